@@ -1,0 +1,18 @@
+Sinope-RX
+=========
+
+.. toctree::
+   :maxdepth: 1
+
+   interface
+   microarch
+   fe
+   fft
+   grid
+   rs
+   chest
+   eq
+   seq
+   verification
+   design_review
+   known_issues

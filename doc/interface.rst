@@ -1,0 +1,676 @@
+Sinope-RX interface specification
+=================================
+
+Sinope-RX is the digital inner receiver of a two-antenna NR reduced-capability
+modem. It takes 12-bit I/Q samples from two antennas at 7.68 Msps, finds and
+tracks the cell, transforms the slots that software schedules, estimates the
+channel and delivers max-log LLRs for one or two layers over AXI4-Stream. This
+page specifies everything that is seen at the ports and in the registers. The
+numbers that a bit-exact model needs for the datapath are in the
+:doc:`microarch` page, which you also need to verify the block.
+
+Every port is synchronous to ``clk`` (76.8 MHz, ten cycles per sample period).
+Widths and field positions named here are defined once in
+``rtl/include/snp_defs.vh`` and ``rtl/include/snp_regs.vh``, and the register
+header for software is ``sw/snp_regs.h``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 6 66
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Block clock, 76.8 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Hardware reset, active low, asynchronous assertion. It is synchronized
+       inside, so the block leaves reset on the second rising edge of ``clk``
+       after ``rst_n`` rises.
+   * - ``test_en``
+     - in
+     - 1
+     - Holds every clock gate open (scan and test). Tie low in operation.
+   * - ``trx_strobe``
+     - in
+     - 1
+     - Sample strobe. One cycle high per sample, nominally every tenth cycle.
+   * - ``trx_a0_i``, ``trx_a0_q``, ``trx_a1_i``, ``trx_a1_q``
+     - in
+     - 12 each
+     - Two's complement ADC samples of antennas 0 and 1, valid in the cycle
+       ``trx_strobe`` is high.
+   * - ``trx_gain``
+     - out
+     - 5
+     - Gain word to the transceiver. Step ``g`` is an amplitude gain of
+       2^(g/4) (about 1.5 dB a step). The transceiver applies a new word to
+       the sample that arrives ``LATENCY`` strobes after the word changes.
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control.
+   * - ``apb_paddr``
+     - in
+     - 12
+     - Byte address. Bits 1:0 are ignored.
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - Write data.
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - Write byte strobes. Read-write registers update only the strobed bytes.
+       ``PUSH`` and the write-one-to-clear registers ignore them.
+   * - ``apb_pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``apb_prdata``
+     - out
+     - 32
+     - Read data, valid with ``apb_pready`` on a read.
+   * - ``apb_pready``
+     - out
+     - 1
+     - Ends the access phase.
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - Error response, valid with ``apb_pready``.
+   * - ``axis_tvalid``, ``axis_tready``
+     - out, in
+     - 1 each
+     - AXI4-Stream handshake. ``axis_tready`` can be held low for any time.
+   * - ``axis_tdata``
+     - out
+     - 64
+     - LLR bytes or an equalized symbol, see `Output beats`_.
+   * - ``axis_tkeep``
+     - out
+     - 8
+     - Valid bytes of ``axis_tdata``.
+   * - ``axis_tid``
+     - out
+     - 4
+     - Job tag from the descriptor.
+   * - ``axis_tuser``
+     - out
+     - 16
+     - RE position and error flag, see `Output beats`_.
+   * - ``axis_tlast``
+     - out
+     - 1
+     - Last beat of a job.
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, the OR of ``IRQ_STATUS & IRQ_MASK``.
+
+Sample interface
+----------------
+
+A strobe is accepted when at least eight cycles have passed since the last
+accepted strobe, that is, when the previous accepted strobe was in cycle
+``t - 8`` or earlier. A strobe closer than that is ignored and sets
+``STATUS.STROBE_GAP``. Strobes are ignored while the block is in hardware
+reset.
+
+The 64-bit sample counter counts accepted strobes from hardware reset. The
+sample accepted while the counter reads ``n`` has index ``n``, and the counter
+then reads ``n + 1``. A sample time ``t`` has passed once the counter is
+greater than ``t``. The counter keeps running through the soft reset and while
+``CTRL.ENABLE`` is low.
+
+The gain word changes only in the sample period that puts the new gain exactly
+on the first cyclic-prefix sample of a symbol at the ADC output. With latency
+``L`` from ``AGC_LIMITS.LATENCY``, a gain that must land on sample ``c`` is
+driven from the accepted strobe of sample ``c - L`` on. ``LATENCY`` can be 0
+to 255 samples.
+
+Timing reference
+----------------
+
+A slot at 15 kHz subcarrier spacing is 7,680 samples and 14 symbols. Symbols 0
+and 7 have a 40-sample cyclic prefix and the others 36. Symbol ``l`` starts
+(first cyclic-prefix sample) at ``offset(l)`` in the slot and its useful part
+starts at ``offset(l) + CP(l)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Symbol
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+   * - offset
+     - 0
+     - 552
+     - 1100
+     - 1648
+     - 2196
+     - 2744
+     - 3292
+     - 3840
+     - 4392
+     - 4940
+     - 5488
+     - 6036
+     - 6584
+     - 7132
+   * - CP
+     - 40
+     - 36
+     - 36
+     - 36
+     - 36
+     - 36
+     - 36
+     - 40
+     - 36
+     - 36
+     - 36
+     - 36
+     - 36
+     - 36
+
+Software names each slot by the sample time ``T`` of its first sample in its
+own timeline. Nominal slot starts are ``S(n) = ORIGIN + 7680 n``. The block
+adds the timing offset ``D`` (register ``TIMING``, later driven by the timing
+loop), so slot ``n`` starts at the boundary ``b(n) = S(n) + D(n)``. There is
+exactly one boundary per nominal slot. The value of ``D`` committed at
+boundary ``n`` first places boundary ``n + 1``, so ``D(n + 1)`` is the ``D`` in
+effect after the commit at ``b(n)``. A slot never moves once it has started.
+
+The FFT window of symbol ``l`` of slot ``n`` is the 512 samples starting at
+``b(n) + offset(l) + CP(l) - A``, where ``A`` is the window advance
+(``WINDOW``, 0 to 36) committed at ``b(n)``. Every comparison that involves a
+job's time uses ``T + D`` of the job's slot: the dispatch time, lateness, bank
+allocation, FFT windows and the capture deadline.
+
+Boundaries start when ``CTRL.ENABLE`` is set. The first boundary is at
+``ORIGIN + D``. If that time has already passed, the block steps ``S`` by one
+slot per cycle until ``S + D`` lies in the future, and no boundary is emitted
+while it steps. ``ORIGIN`` can be written only while ``ENABLE`` is low.
+
+At each boundary the shadow registers commit together (see `Shadow
+registers`_). ``A``, ``D``, the NCO increment and every other shadow register
+change only there. Loop measurements made in slot ``n`` take effect at the
+boundary that starts slot ``n + 2``. If a measurement is missing at that
+boundary, the old value is held and ``STATUS.MEAS_MISSING`` is set.
+
+Jobs
+----
+
+A job is described by six 32-bit words written to ``DESC0`` to ``DESC5`` in
+any order and queued by a write to ``PUSH``. The queue holds eight jobs. Jobs
+leave the queue in order. Fields are named in ``snp_defs.vh``.
+
+.. list-table:: Descriptor layout
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 1:0
+     - ``TYPE``: 0 search, 1 SSB, 2 PDCCH, 3 PDSCH.
+   * - 0
+     - 2
+     - ``IRQ``: raise ``IRQ_STATUS.JOB_DONE`` when the job finishes.
+   * - 0
+     - 3
+     - ``FORMAT``: 0 LLRs, 1 equalized symbols.
+   * - 0
+     - 7:4
+     - ``TAG``: job tag, sent on ``axis_tid`` and in event records.
+   * - 0
+     - 9:8
+     - ``MOD``: 0 QPSK, 1 16QAM, 2 64QAM, 3 256QAM.
+   * - 0
+     - 10
+     - ``LAYERS``: 0 one layer, 1 two layers.
+   * - 0
+     - 11
+     - ``DOPPLER``: 0 AVERAGE, 1 INTERPOLATE.
+   * - 0
+     - 12, 14:13
+     - Delay-spread class override enable and class.
+   * - 0
+     - 15, 17:16
+     - SNR class override enable and class.
+   * - 0
+     - 21:18
+     - ``START_SYM``: first symbol, 0 to 13.
+   * - 0
+     - 25:22
+     - ``NUM_SYM``: number of symbols, 1 to 14.
+   * - 1, 2
+     - 31:0
+     - ``T``: sample time of the slot start in software's timeline, low word
+       then high word.
+   * - 3
+     - 9:0
+     - ``FRAME``: system frame number, 0 to 1023.
+   * - 3
+     - 13:10
+     - ``SLOT``: slot in the frame, 0 to 9.
+   * - 3
+     - 18:14
+     - ``RB_START``: first resource block of the carrier, 0 to 24.
+   * - 3
+     - 23:19
+     - ``RB_NUM``: number of resource blocks, 1 to 25.
+   * - 3
+     - 24
+     - ``DMRS_TYPE``: 0 configuration type 1, 1 configuration type 2.
+   * - 3
+     - 25
+     - ``DOUBLE``: double-symbol DMRS.
+   * - 3
+     - 27:26
+     - ``CDM_NODATA``: CDM groups without data, 1 to 3.
+   * - 3
+     - 31:28
+     - ``PORT``: first DMRS port minus 1000. The second layer uses
+       ``PORT + 1``.
+   * - 4
+     - 15:0
+     - ``NID``: DMRS scrambling identity.
+   * - 4
+     - 16
+     - ``NSCID``.
+   * - 4
+     - 30:17
+     - ``DMRS_POS``: bit ``l`` marks symbol ``l`` as a DMRS symbol. With
+       ``DOUBLE``, it marks the first symbol of each pair.
+   * - 5
+     - 13:0
+     - ``CAPTURE``: symbols to transform and keep for a later PDSCH (PDCCH
+       jobs only).
+   * - 5
+     - 16:14
+     - ``SSB_INDEX`` (SSB jobs).
+   * - 5
+     - 17
+     - ``HALF_FRAME`` (SSB jobs).
+
+Unused bits must be written as zero and are ignored.
+
+PUSH checks
+~~~~~~~~~~~
+
+A write to ``PUSH`` checks the staged descriptor and either enqueues it or
+returns ``PSLVERR``. The staging registers keep their contents in both cases,
+so software can fix one word and push again. The checks, in order, and the
+status bit each sets:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Check
+     - Outcome
+     - Status bit
+   * - Soft reset in progress
+     - ``PSLVERR``
+     - none
+   * - Queue full in the cycle the push completes (a dispatch in the same
+       cycle does not make room)
+     - ``PSLVERR``
+     - ``PUSH_FULL``
+   * - ``START_SYM + NUM_SYM > 14``, ``NUM_SYM = 0``, ``RB_NUM = 0``,
+       ``RB_START + RB_NUM > 25``, ``SLOT > 9``, ``TYPE = SSB`` or ``SEARCH``
+       (not supported), PDCCH with ``MOD`` not QPSK or ``LAYERS`` set, two
+       layers with an odd ``PORT``, ``PORT`` outside the configuration type
+       (type 1: 0 to 3 single, 0 to 7 double; type 2: 0 to 5 single, 0 to 11
+       double), ``CDM_NODATA`` 0 or below the ports' CDM group plus one, a
+       PDSCH with no DMRS symbol inside its symbols, a double-symbol pair
+       that leaves the job's symbols, ``CAPTURE`` set on a job that is not a
+       PDCCH, or a second job of the same type with the same ``T``, or a
+       PDCCH and a PDSCH with the same ``T`` that share a symbol
+     - ``PSLVERR``
+     - ``PUSH_MALFORMED``
+   * - ``T`` below the ``T`` of the job pushed before it, unless the job is a
+       late PDSCH that joins an open capture (below)
+     - ``PSLVERR``
+     - ``PUSH_ORDER``
+
+A PDSCH whose ``T`` matches a dispatched PDCCH job that holds a capture, and
+that is pushed before that capture's deadline, is a late PDSCH. It is not
+queued. It joins the PDCCH's slot directly, bypassing the ``T`` order and the
+lateness check, provided that its symbols lie inside the capture mask. If they
+do not, it is checked as an ordinary push. Its latency is counted from the
+later of each symbol's last sample and the push.
+
+Dispatch
+~~~~~~~~
+
+The job at the head of the queue is dispatched while the counter equals
+``T + D - LEAD`` (``WAKE_LEAD``). Jobs with the same ``T`` are dispatched in
+the same sample period, in queue order. A job that reaches the head when the
+counter is already past ``T + D - LEAD`` is rejected as late. The first job of
+a slot takes one of the two grid banks. If neither is free, it and every job
+of its slot are rejected with no bank. A rejected job emits no beats. It
+writes an event record (`Events`_), sets ``STATUS.JOB_LATE`` or
+``STATUS.JOB_NO_BANK`` and raises ``IRQ_STATUS.JOB_REJECT``.
+
+A slot is transformed once, as the union of its jobs' symbols and the
+capture mask. The slot keeps its bank until its capture deadline
+(``T + D + DEADLINE``) has passed, every accepted job of the slot has
+finished and no FFT write to the bank is outstanding. A job finishes when its
+last beat is accepted. At most two slots are in flight.
+
+Output beats
+------------
+
+A dispatched job emits exactly its data REs, in order, even when a symbol is
+flagged. The data REs of a job are the REs of its symbols and resource blocks
+that are neither DMRS nor in a CDM group without data. PDCCH DMRS is every
+fourth subcarrier starting at offset 1, in every symbol of the job.
+
+One beat carries one RE of one layer. The order within a job is: symbol,
+then subcarrier from low to high, then layer 0 before layer 1. Within a slot,
+beats go symbol by symbol and, within a symbol, job by job in queue order, so
+the beats of the jobs of a slot interleave and ``axis_tid`` tells them apart.
+``axis_tlast`` marks the last beat of each job. Slots are read out oldest
+first. The exception is a late PDSCH: its beats can interleave with the beats
+of later slots at symbol granularity. Within one ``axis_tid`` the order is
+always fixed.
+
+.. list-table:: ``axis_tuser``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 0
+     - Error: the RE comes from a symbol written as zero after an FFT overrun,
+       or the beat is a closing beat.
+   * - 1
+     - Layer.
+   * - 5:2
+     - Symbol in the slot.
+   * - 10:6
+     - Resource block of the carrier.
+   * - 14:11
+     - Subcarrier in the resource block, 0 to 11.
+   * - 15
+     - Zero.
+
+With ``FORMAT`` 0 the beat holds the LLRs of the RE's bits ``b(0)`` to
+``b(Qm - 1)`` in the NR bit order of the modulation mapper, ``b(i)`` in byte
+``i``. An LLR is the signed value ``log(P(b = 0) / P(b = 1))`` in the scaled
+units of the :doc:`microarch` page, saturated to -127 to 127, so -128 never
+appears. ``axis_tkeep`` has its low ``Qm`` bits set (2, 4, 6 or 8).
+
+With ``FORMAT`` 1 the beat holds the equalized symbol: bits 15:0 the real
+part and bits 31:16 the imaginary part, signed, with the constellation's unit
+average power at 2048, bits 47:32 the post-equalization SINR in the format of
+the :doc:`microarch` page, and bits 63:48 zero. ``axis_tkeep`` is ``0x3F``.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Every access takes one wait
+state: ``apb_pready`` is low in the first cycle of the access phase and high
+in the second. It stays low longer only while the register file's clock
+wakes from DRX sleep and while the block is in hardware reset. An access to
+an address that is not listed returns ``PSLVERR`` and reads zero. Writes to
+read-only registers are ignored without an error. Fields not listed read as
+zero.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 8 18 8 66
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - ``0x534E5052``.
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - ``0x00010000``.
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - Bit 0 ``ENABLE``. Bit 1 ``SOFT_RESET``: write 1 to start a soft reset,
+       reads 1 until it has finished. Bit 2 ``BUSY`` (RO): a job is queued or
+       in flight, or a closing beat is pending.
+   * - 0x00C
+     - ``STATUS``
+     - W1C
+     - Sticky error bits: 0 ``PUSH_FULL``, 1 ``PUSH_MALFORMED``,
+       2 ``PUSH_ORDER``, 3 ``JOB_LATE``, 4 ``JOB_NO_BANK``, 5 ``FFT_OVERRUN``,
+       6 ``STROBE_GAP``, 7 ``MEAS_MISSING``, 8 ``MEAS_OVERFLOW``,
+       9 ``EVENT_OVERFLOW``.
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0 ``JOB_DONE``, 1 ``JOB_REJECT``, 2 ``OVERRUN``, 3 ``MEAS``.
+   * - 0x014
+     - ``IRQ_MASK``
+     - RW
+     - 1 enables the matching ``IRQ_STATUS`` bit onto ``irq``. Reset 0.
+   * - 0x018
+     - ``QUEUE_STATUS``
+     - RO
+     - 3:0 jobs queued, 8 full, 9 empty, 18:16 job contexts in use, 21:20
+       slots in flight.
+   * - 0x01C
+     - ``EVENT``
+     - RO
+     - Oldest event record, removed by the read. Bit 31 valid, 27:24 code,
+       3:0 tag. Reads zero when empty.
+   * - 0x020 to 0x034
+     - ``DESC0`` to ``DESC5``
+     - RW
+     - Descriptor staging. Cleared by the soft reset.
+   * - 0x038
+     - ``PUSH``
+     - WO
+     - Any write checks and enqueues the staged descriptor.
+   * - 0x040
+     - ``COUNT_LO``
+     - RO
+     - Sample counter bits 31:0. A read also copies bits 63:32 into
+       ``COUNT_HI``.
+   * - 0x044
+     - ``COUNT_HI``
+     - RO
+     - Bits 63:32 as copied by the last ``COUNT_LO`` read.
+   * - 0x048, 0x04C
+     - ``ORIGIN_LO``, ``ORIGIN_HI``
+     - RW
+     - Nominal start of a slot, 64 bits. Writes are ignored while
+       ``ENABLE`` is set.
+   * - 0x050
+     - ``TIMING``
+     - RW, shadow
+     - ``D``, signed, bits 15:0.
+   * - 0x054
+     - ``WINDOW``
+     - RW, shadow
+     - ``A``, bits 5:0. A value above 36 is written as 36.
+   * - 0x058
+     - ``NCO_INC``
+     - RW, shadow
+     - NCO phase increment per sample, signed, 2^32 for a full turn.
+   * - 0x05C
+     - ``CARRIER_INC``
+     - RW
+     - Fractional part of ``f0 / 7.68 MHz`` times 2^32, for the per-symbol
+       carrier phase. Change it only with no job in flight.
+   * - 0x060
+     - ``CELL``
+     - RW, shadow
+     - 9:0 physical cell identity, 24:16 carrier offset from common resource
+       block 0 in resource blocks.
+   * - 0x064
+     - ``FE_CFG``
+     - RW, shadow
+     - 3:0 ``DC_SHIFT`` (0 disables DC removal), 8:4 ``IQ_STEP``, 9
+       ``IQ_ENABLE``, 10 ``IQ_FREEZE``.
+   * - 0x068
+     - ``AGC_CFG``
+     - RW, shadow
+     - 0 ``ENABLE``, 12:8 ``MANUAL`` gain, 21:16 ``TARGET`` level, 27:24
+       ``HYST``.
+   * - 0x06C
+     - ``AGC_LIMITS``
+     - RW, shadow
+     - 4:0 ``MIN``, 12:8 ``MAX``, 23:16 ``LATENCY`` in samples.
+   * - 0x070
+     - ``AGC_STATUS``
+     - RO
+     - 4:0 gain word, 13:8 last measured level.
+   * - 0x074
+     - ``WAKE_LEAD``
+     - RW
+     - ``LEAD`` in samples, 11:0.
+   * - 0x078
+     - ``DEADLINE``
+     - RW
+     - Capture deadline in samples after ``T + D``, 13:0.
+   * - 0x07C
+     - ``CHEST_CFG``
+     - RW, shadow
+     - 1:0 default delay-spread class, 5:4 default SNR class.
+   * - 0x080
+     - ``EQ_CFG``
+     - RW, shadow
+     - 7:0 ``LLR_SCALE``.
+   * - 0x084
+     - ``GATE_CFG``
+     - RW
+     - 0 ``GATING``: 1 lets the sequencer gate unit clocks and sleep RAMs.
+
+All read-write registers reset to zero except ``AGC_LIMITS.MAX``, which resets
+to 31.
+
+Shadow registers
+~~~~~~~~~~~~~~~~
+
+A write to a shadow register goes to its pending copy, which is what a read
+returns. At every slot boundary all pending copies are copied to the active
+copies in one cycle. A write that completes in the same cycle as a commit is
+not part of that commit and takes effect at the next boundary. While
+``ENABLE`` is low there are no boundaries, so a write also updates the
+active copy at once.
+
+Status and interrupts
+~~~~~~~~~~~~~~~~~~~~~
+
+A status bit that is set in the same cycle as a write of 1 clears it stays
+set. A read returns the value before any set in the same cycle. ``irq`` is
+registered and follows ``IRQ_STATUS`` and ``IRQ_MASK`` one cycle later.
+
+Events
+~~~~~~
+
+Each finished or rejected job writes one record to an eight-entry event FIFO:
+code 0 done, 1 done with flagged REs, 2 rejected late, 3 rejected with no
+bank. A finished job with its ``IRQ`` bit set, or any flagged job, raises
+``IRQ_STATUS.JOB_DONE``. A record that finds the FIFO full is dropped and
+sets ``STATUS.EVENT_OVERFLOW``.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - PUSH to a full queue, malformed descriptor, ``T`` out of order
+     - ``PSLVERR``, staging kept, status bit
+   * - Job late at dispatch, no free bank
+     - Job rejected before it reads anything, event record, status bit,
+       ``JOB_REJECT`` interrupt
+   * - FFT overrun: a window not read before its first sample is overwritten
+     - The symbol's REs are written as zero and every job that reads them
+       carries the error flag on those beats, ``STATUS.FFT_OVERRUN``,
+       ``OVERRUN`` interrupt, the job's event code is 1
+   * - Strobe closer than 8 cycles
+     - Strobe ignored, ``STATUS.STROBE_GAP``
+   * - Event FIFO full
+     - Record dropped, ``STATUS.EVENT_OVERFLOW``
+   * - Loop measurement missing at its boundary
+     - Old value held, ``STATUS.MEAS_MISSING``
+
+Resets
+------
+
+During hardware reset ``axis_tvalid``, ``apb_pready``, ``apb_pslverr`` and
+``irq`` are low, ``trx_gain`` is zero and strobes are ignored. An APB access
+that starts during reset waits with ``apb_pready`` low and completes normally
+after reset. A strobe in the first cycle after the block leaves reset is
+accepted.
+
+The soft reset clears the job queue, the staging registers, the job contexts,
+the FFT requests, the grid banks, the estimation and equalization pipelines
+and the output FIFO. It keeps the configuration, the sample counter, the slot
+boundaries, the front-end loops (DC, IQ, AGC, NCO), ``STATUS``,
+``IRQ_STATUS`` and the event FIFO. The AXI4-Stream output register and the
+per-tag packet state are outside the soft reset. A beat already presented
+stays until it is accepted. Then every tag with an open packet (a beat sent
+and no ``axis_tlast`` yet) gets one closing beat, in ascending tag order, with
+``axis_tlast`` set, ``axis_tkeep`` zero, ``axis_tdata`` zero, the error flag
+set and the other ``axis_tuser`` fields zero. Until the last closing beat is
+accepted, ``CTRL.SOFT_RESET`` and ``CTRL.BUSY`` read 1 and ``PUSH`` returns
+``PSLVERR``. An APB access in the first cycle after the soft reset finishes
+behaves normally.
+
+Meeting requests
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests that meet
+     - Outcome
+   * - ``PUSH`` and a dispatch in the same cycle
+     - Both happen. Fullness is judged before the dispatch, so a push to a
+       queue that was full fails.
+   * - A shadow write and a commit in the same cycle
+     - The write waits for the next boundary.
+   * - A W1C write and a status set in the same cycle
+     - The bit stays set.
+   * - A status read and a set in the same cycle
+     - The read returns the old value.
+   * - An FFT write and a reader on the same grid macro
+     - The write goes first and the reader waits a cycle. A reader only
+       reads symbols already written, so it never sees a half-written symbol.
+   * - Two readers on one grid macro
+     - Fixed priority: estimation, then search, then equalization.
+   * - A late PDSCH push and the capture deadline in the same cycle
+     - The deadline wins and the push is checked as an ordinary push.
+   * - ``EVENT`` read and a new record in the same cycle
+     - The read takes the oldest record, the new one is added behind it.

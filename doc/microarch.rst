@@ -1,0 +1,371 @@
+Sinope-RX microarchitecture
+===========================
+
+This page fixes what passes between the units, who owns each RAM, and the
+arithmetic of the front end, the FFT and the grid, exactly enough for a
+bit-exact model. The estimation, equalization, reference-signal and
+sequencing units have their own pages (:doc:`rs`, :doc:`chest`, :doc:`eq`,
+:doc:`seq`). The ports and registers are in :doc:`interface`.
+
+Notation
+--------
+
+All values are two's complement integers. ``x >> k`` is an arithmetic shift
+right (floor). ``rnd(x, k)`` is ``(x + 2^(k-1)) >> k`` for ``k >= 1`` and
+``x`` for ``k = 0``, that is, rounding half up. ``sat(x, w)`` clamps ``x`` to
+``-2^(w-1)`` and ``2^(w-1) - 1``. Complex values are written ``(re, im)``.
+
+Clocks, resets and gating
+-------------------------
+
+Every unit has a ``clk`` port, which is its gated clock from
+``snp_clk_gate``, an ``rst_n`` port from the one reset synchronizer in the
+top, and a ``seq_srst`` input. ``seq_srst`` is the soft reset: it is high for
+two cycles, every gate is forced open from the cycle before it rises until
+the cycle after it falls, and every unit clears its job state while it is
+high. Each unit drives ``<unit>_idle`` high when it holds no valid data and
+has no pending request. snp_seq closes a unit's gate only while its idle is
+high and opens it when a request reaches it.
+
+The always-clocked group is the strobe capture, the sample counter, the
+boundary generator, the wake comparator and the gate control in snp_seq,
+and the APB front end in snp_csr.
+
+Data formats
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Item
+     - Format
+   * - ADC sample
+     - 12-bit I and Q per antenna.
+   * - Sample pair word (64 bits)
+     - Antenna 0 I in 15:0, antenna 0 Q in 31:16, antenna 1 I in 47:32,
+       antenna 1 Q in 63:48, each 16 bits. This is the front-end output and
+       the FFT input buffer word.
+   * - Grid RE word (64 bits)
+     - The same layout for one subcarrier of one symbol, both antennas.
+   * - Exponent
+     - 6-bit signed, one per symbol and antenna. The true value of a grid
+       RE is the stored value times ``2^E``.
+   * - Estimate word (128 bits)
+     - Layer 0 antenna 0 in 31:0, layer 0 antenna 1 in 63:32, layer 1
+       antenna 0 in 95:64, layer 1 antenna 1 in 127:96, each as 16-bit I
+       below 16-bit Q, in the job's reference exponent.
+   * - Noise variance
+     - 24-bit unsigned, per RE and antenna, in squared units of the job's
+       reference exponent.
+
+Front end (snp_fe)
+------------------
+
+The front end processes each accepted sample ``n`` of each antenna in this
+order: scaling, DC removal, IQ correction, the tap to the search path, the
+NCO, then the peak detector and the FFT input buffer write. Power for the AGC
+is measured after IQ correction.
+
+Scaling
+  ``x = adc * 16`` (16 bits).
+
+DC removal
+  With ``k = DC_SHIFT``: ``y(n) = sat(x(n) - rnd(acc(n), 12), 16)`` and
+  ``acc(n+1) = acc(n) + ((x(n) * 4096 - acc(n)) >> k)``, with ``acc`` a
+  32-bit signed value per component and antenna, reset to zero. ``k = 0``
+  bypasses the stage and holds ``acc`` at zero.
+
+IQ correction
+  ``z = y + w * conj(y)`` with ``w16 = (wr >> 15, wi >> 15)``:
+  ``z_re = sat(y_re + rnd(w16_re * y_re + w16_im * y_im, 15), 16)`` and
+  ``z_im = sat(y_im + rnd(w16_im * y_re - w16_re * y_im, 15), 16)``.
+  The 32-bit accumulators ``wr`` and ``wi`` (Q30) update as
+  ``w = clamp(w - (p >> IQ_STEP), -2^29, 2^29)`` with
+  ``p = (z_re^2 - z_im^2, 2 z_re z_im)``. The product of sample ``n``
+  updates the coefficient used from sample ``n + 2`` on, to leave the loop
+  a full sample period. ``IQ_FREEZE`` holds ``w``. ``IQ_ENABLE = 0`` forces
+  ``w`` to zero, so ``z = y``.
+
+NCO
+  The phase ``phi`` is 32 bits, reset to zero. ``phi(n+1) = phi(n) + inc``,
+  where ``inc`` is the ``NCO_INC`` active after the latest commit at or
+  before sample ``n + 1``. The increment committed at boundary sample ``b``
+  therefore first makes the step from ``b`` to ``b + 1``, and the phase is
+  continuous. With ``p = (rnd(phi, 22)) mod 1024``, ``c = COS(p)`` and
+  ``s = SIN(p)`` from the generated table ``rtl/common/snp_sincos.v``
+  (``round(32767 cos(2 pi p / 1024))`` and the same for sine), the output is
+  ``v_re = sat(rnd(z_re c + z_im s, 15), 16)`` and
+  ``v_im = sat(rnd(z_im c - z_re s, 15), 16)``.
+
+Peak and shift
+  For each symbol (from one symbol tick to the next) and antenna the peak is
+  ``max(min(|v_re|, 32767), min(|v_im|, 32767))``. The FFT input shift is
+  ``s = 14`` for a zero peak and otherwise ``s = max(0, 13 - m)``, where
+  ``m`` is the bit position of the peak's leading one.
+
+AGC
+  The level of a symbol is measured over all its samples as
+  ``P = sum over both antennas of (z_re >> 8)^2 + (z_im >> 8)^2``. The level
+  is ``L = 2m + b``, where ``m`` is the position of the leading one of ``P``
+  and ``b`` the bit below it, and ``L = 0`` for ``P < 2``. A symbol is used
+  for a decision only if no gain change is pending or landed during it. For
+  a used symbol ``l``, with ``e = TARGET - L``: if ``|e| > HYST`` the new
+  gain is ``clamp(g + e, MIN, MAX)``, and if it differs from ``g`` it is
+  driven so that it lands on the first sample of symbol ``l + 2``. With
+  ``AGC_CFG.ENABLE`` low, a ``MANUAL`` value that differs from the current
+  gain lands the same way at the first symbol start that is far enough
+  ahead. The gain tag of a symbol is the gain in effect at the ADC for it.
+
+Symbol record
+  After the last sample of every symbol, snp_fe reports the symbol's gain
+  tag and the two shifts to snp_seq, which copies them into the symbol's FFT
+  request.
+
+FFT (snp_fft)
+-------------
+
+Input buffer and scheduler
+  snp_fe writes sample ``n`` at address ``n mod 2048`` of the 2048 x 64
+  input buffer (1P). A write takes the buffer port whenever it comes, and the
+  FFT reads use the other cycles. The scheduler holds four requests and
+  serves them in arrival order. A request is served once its window is
+  complete. A request whose first sample is more than 1,536 samples older
+  than the counter when its read would start is an overrun: no buffer read
+  is made, and the symbol is transformed as all zero and marked overrun.
+
+Input
+  Each buffer word gives one sample of both antennas. Antenna ``a`` enters as
+  ``sat(x << s_a, 16)`` with its shift ``s_a`` from the request. The two
+  antennas are interleaved sample by sample through the pipeline, so one
+  transform takes 1,024 input cycles.
+
+Transform
+  The transform is the radix-2^2 decimation-in-frequency flow graph of 512
+  points: four stage pairs with block sizes ``M`` of 512, 128, 32 and 8, then
+  one radix-2 stage with ``M = 2``. Internal values are 20 bits per
+  component, and no internal value can overflow.
+
+  In the first stage of a pair, for every block of ``M`` values and
+  ``0 <= i < M/2``: ``a' = rnd(a + b, 1)`` and ``b' = rnd(a - b, 1)`` for
+  ``a = x(i)``, ``b = x(i + M/2)``.
+
+  In the second stage of a pair, within each half of the block and for
+  ``0 <= i < M/4``: ``a' = a + b`` and ``b' = a - b`` for ``a = x(i)`` and
+  ``b = x(i + M/4)``, where ``b`` is first multiplied by ``-j`` (forward) or
+  ``+j`` (inverse) in the second half. The second stage does not scale.
+
+  After each pair, the value at position ``i`` of quarter ``q`` of the block
+  (``0 <= i < M/4``) is multiplied by ``W_M^(i r)``, with ``r`` equal to
+  0, 2, 1, 3 for quarters 0, 1, 2, 3 and ``W_M = exp(-2 pi j / M)`` (forward)
+  or its conjugate (inverse). Twiddles are 16-bit, 14 fractional bits,
+  ``round(16384 cos)`` and ``round(16384 sin)`` from the generated table
+  ``rtl/snp_fft/snp_fft_twiddle.v``. The product is
+  ``(rnd(ar wr - ai wi, 14), rnd(ar wi + ai wr, 14))``. A twiddle of exactly
+  1 (``i r = 0``) is passed without the multiply.
+
+  The last stage, for every pair of neighbours: ``a' = rnd(a + b, 1)``,
+  ``b' = rnd(a - b, 1)``.
+
+Output
+  Output position ``p`` holds bin ``bitrev9(p)``, so bins leave in
+  bit-reversed order, antenna 0 then antenna 1 for each bin. Each component
+  is ``sat(v, 16)``. The exponent of antenna ``a`` is ``5 - s_a``, so the
+  true DFT is the output times ``2^(5 - s_a)``. After the last input the
+  pipeline is flushed at once unless the next request is ready.
+
+Grid (snp_grid)
+---------------
+
+Bins and subcarriers
+  Bin ``f`` (``f`` for ``f < 256``, ``f - 512`` otherwise) is kept when it
+  lies in -150 to 149, and is stored as subcarrier ``k = f + 150``. Other
+  bins are dropped.
+
+Compensation
+  Each symbol ``l`` has a complex factor ``c`` (16 bits, 14 fractional):
+  with gain tag ``g``, ``GM(g mod 4)`` from 16384, 13777, 11585, 9742 (that
+  is ``round(16384 * 2^(-r/4))``), the carrier phase
+  ``theta = CARRIER_INC * (offset(l) + CP(l)) mod 2^32`` and
+  ``p = rnd(theta, 22) mod 1024``, the factor is
+  ``c = (rnd(GM COS(p), 15), rnd(GM SIN(p), 15))``. Each bin ``x`` is stored
+  as ``(sat(rnd(xr cr - xi ci, 14), 16), sat(rnd(xr ci + xi cr, 14), 16))``,
+  and the exponent as ``5 - s_a - (g >> 2)``. The rotation undoes the per-symbol
+  phase that the NR upconversion leaves on each symbol (TS 38.211, 5.4).
+
+Banks
+  Each bank holds 14 symbols of 300 REs on five 1024 x 64 macros. Symbol
+  ``l`` is placed on macro ``l mod 5`` at row ``(l div 5) * 300 + k``. A
+  bank is woken and its written flags cleared when snp_seq allocates it, and
+  it sleeps, losing its contents, when snp_seq releases it. The exponents,
+  written flags and overrun flags sit in flops beside the banks.
+
+Arbitration
+  FFT writes have priority on a macro. Readers are served in the fixed order
+  estimation, search, equalization, one grant per macro per cycle. Read data
+  returns exactly three cycles after the grant, with both exponents and the
+  overrun flag of the symbol.
+
+Exponent alignment
+  Estimation and equalization of a job work in one reference exponent
+  ``E_ref``, the larger of the two antennas' exponents in the job's first
+  DMRS symbol. A value ``v`` with exponent ``E`` is aligned as
+  ``sat(v << (E - E_ref), 16)`` when ``E > E_ref`` and
+  ``rnd(v, E_ref - E)`` otherwise, with shifts above 15 giving the
+  saturated value or zero.
+
+Internal interfaces
+-------------------
+
+Every valid and ready pair follows the AXI4-Stream rules: a transfer happens
+in a cycle where both are high, and the payload is stable while valid waits.
+Pulses are one cycle. Net names are the same at both ends.
+
+Samples and symbols (snp_seq to snp_fe)
+  ``seq_smp_valid`` pulses once per accepted strobe, one cycle after it, with
+  ``seq_smp_data`` (48 bits: antenna 0 I in 11:0, antenna 0 Q in 23:12,
+  antenna 1 I in 35:24, antenna 1 Q in 47:36) and ``seq_smp_index`` (64
+  bits). ``seq_smp_sym_start`` marks a sample that is the first sample of a
+  symbol, with ``seq_smp_sym`` (4 bits) and ``seq_smp_sym_len`` (10 bits, the
+  number of samples until the next symbol start, which includes any boundary
+  shift at symbol 13). ``seq_smp_boundary`` marks a slot boundary sample, and
+  the shadow commit happens in that cycle (``seq_commit``).
+
+Symbol records (snp_fe to snp_seq)
+  ``fe_sym_valid`` pulse with ``fe_sym_index`` (4), ``fe_sym_gain`` (5),
+  ``fe_sym_shift0`` and ``fe_sym_shift1`` (4 each), within 32 cycles of the
+  symbol's last sample. Also ``fe_gain`` (5, the ``trx_gain`` port),
+  ``fe_agc_level`` (6) and ``fe_idle``.
+
+Input buffer writes (snp_fe to snp_fft)
+  ``fe_buf_we``, ``fe_buf_addr`` (11), ``fe_buf_wdata`` (64), at most one
+  write per sample period. The input buffer and its write port run on their
+  own gated clock ``clk_buf`` (``seq_gate_buf``), which runs while snp_fe
+  runs or any FFT request still needs the buffer, and ``seq_buf_sleep``
+  puts the buffer to sleep otherwise. Search tap (snp_fe to snp_pss): ``fe_pss_valid``,
+  ``fe_pss_data`` (64, after IQ correction, before the NCO).
+
+FFT requests (snp_seq to snp_fft)
+  ``seq_fft_req_valid`` and ``fft_req_ready``, with ``seq_fft_req_start``
+  (16, the low bits of the window's first sample index), ``seq_fft_req_bank``,
+  ``seq_fft_req_sym`` (4), ``seq_fft_req_gain`` (5), ``seq_fft_req_shift0``
+  and ``seq_fft_req_shift1`` (4 each) and ``seq_fft_req_adv`` (6, the
+  window advance ``A`` of the slot). snp_seq issues a request only after
+  the symbol record, so every window it names is complete or completes within
+  the request's 36-sample advance. snp_fft also reads ``seq_count`` (64).
+  Completion: ``fft_done_valid`` pulse with ``fft_done_bank``,
+  ``fft_done_sym`` and ``fft_done_overrun`` after the last output of the
+  request.
+
+Inverse requests (snp_chest to snp_fft)
+  ``chest_ifft_valid`` and ``fft_ifft_ready`` with ``chest_ifft_data`` (64,
+  a pair word) and ``chest_ifft_last`` (the 512th input). The first transfer
+  starts an inverse transform, served between forward requests, and the
+  output goes to snp_trk with ``fft_out_inverse`` set.
+
+FFT output (snp_fft to snp_grid and snp_trk)
+  ``fft_out_valid`` (no back-pressure, up to one per cycle), ``fft_out_bin``
+  (9, natural bin index), ``fft_out_ant``, ``fft_out_re`` and ``fft_out_im``
+  (16 each), ``fft_out_exp`` (6, ``5 - s``), ``fft_out_bank``,
+  ``fft_out_sym`` (4), ``fft_out_gain`` (5), ``fft_out_overrun``,
+  ``fft_out_inverse`` and ``fft_out_last`` (the last output of the
+  transform). Antenna 1 of a bin follows antenna 0 of the same bin in the
+  next valid cycle.
+
+Bank control (snp_seq to snp_grid)
+  ``seq_bank_alloc`` and ``seq_bank_release`` pulses with
+  ``seq_bank_alloc_id`` and ``seq_bank_release_id``, and ``seq_gating``
+  (a released bank sleeps only while it is high). snp_grid returns
+  ``grid_written`` (28 bits, bit ``14 b + l`` for bank ``b`` and symbol
+  ``l``), ``grid_overrun`` (28, same layout) and ``grid_idle``.
+  ``cfg_carrier_inc`` (32) comes from snp_csr.
+
+Grid reads (readers ``chest``, ``sss`` and ``eq``)
+  ``<r>_grid_req`` with ``<r>_grid_bank``, ``<r>_grid_sym`` (4) and
+  ``<r>_grid_sc`` (9), granted by ``grid_<r>_gnt`` in the same cycle.
+  Exactly three cycles after a grant ``grid_<r>_rvalid`` is high with
+  ``grid_<r>_rdata`` (64), ``grid_<r>_rexp0`` and ``grid_<r>_rexp1`` (6
+  each) and ``grid_<r>_rflag`` (overrun). A reader must only read symbols
+  whose written flag is set.
+
+Job dispatch (snp_seq to snp_rs, snp_chest, snp_eq)
+  ``seq_job_valid`` pulse with ``seq_job_ctx`` (3, job context 0 to 5),
+  ``seq_job_bank``, ``seq_job_late`` (a late PDSCH joining an open capture)
+  and ``seq_job_desc`` (192 bits, descriptor word ``i`` in bits
+  ``32 i + 31 : 32 i``). Dispatch pulses come in queue order. The window
+  advance of each bank's slot, latched at its boundary, is
+  ``seq_slot_adv`` (12 bits, bank ``b`` in ``6 b + 5 : 6 b``), valid once
+  the slot has started.
+
+Reference signals (snp_chest and snp_eq to snp_rs)
+  DMRS channel: ``chest_rs_start`` pulse with ``chest_rs_desc`` (192),
+  ``chest_rs_sym`` (4) and ``chest_rs_second`` (the second symbol of a
+  double-symbol pair). snp_rs then streams ``rs_dmrs_valid`` and
+  ``chest_rs_ready`` with ``rs_dmrs_sc`` (9), ``rs_dmrs_ref`` (2, the bits
+  ``c(2m)`` and ``c(2m+1)`` of the RE's QPSK reference),
+  ``rs_dmrs_kprime`` and ``rs_dmrs_last``, in increasing subcarrier order.
+  Data channel: ``eq_rs_start`` with ``eq_rs_desc`` and ``eq_rs_sym``,
+  answered by a stream ``rs_data_valid`` and ``eq_rs_ready`` with
+  ``rs_data_sc`` (9) and ``rs_data_last``, or by one ``rs_data_empty`` pulse
+  when the symbol has no data RE. ``cfg_cell_id`` (10) and
+  ``cfg_crb_offset`` (9) come from snp_csr.
+
+Estimates (snp_chest to snp_eq)
+  ``chest_est_ready`` (84 bits, bit ``14 c + l`` for context ``c`` and
+  symbol ``l``) tells snp_eq that the estimate of a data symbol can be read.
+  ``chest_ctx_exp`` (36 bits, 6 per context) is each context's ``E_ref``,
+  valid once any of its symbols is ready. Reads: ``eq_est_req`` with
+  ``eq_est_ctx``, ``eq_est_sym`` and ``eq_est_sc``, one per cycle, never
+  refused, answered exactly four cycles later by ``chest_est_rvalid`` with
+  ``chest_est_rdata`` (128) and ``chest_est_noise`` (24). ``eq_sym_done``
+  with ``eq_sym_done_ctx`` and ``eq_sym_done_sym`` tells snp_chest that
+  every RE of that symbol of that job has been read, so it can free
+  estimate buffers.
+
+Job completion (snp_eq to snp_seq)
+  ``eq_job_done`` pulse with ``eq_job_done_ctx`` and ``eq_job_done_flagged``
+  when the job's last beat is accepted. ``eq_closing`` is high from the soft
+  reset until the last closing beat is accepted.
+
+Push (snp_csr to snp_seq)
+  ``csr_push_req`` pulse with ``csr_push_desc`` (192), answered in the next
+  cycle by ``seq_push_ack`` with ``seq_push_status`` (2: 0 queued,
+  1 full, 2 malformed, 3 order). snp_csr completes the APB access on the
+  answer.
+
+Control and status (snp_csr and snp_seq)
+  snp_csr drives ``csr_enable``, ``csr_srst_req`` (pulse) and the active
+  configuration as ``cfg_<field>`` nets named after the register fields.
+  snp_seq drives ``seq_commit``, ``seq_count``, ``seq_busy``,
+  ``seq_queue_count``, ``seq_ctx_used``, ``seq_slots``, the event record
+  (``seq_event_valid``, ``seq_event_code``, ``seq_event_tag``,
+  ``seq_event_irq``) and ``seq_status_set`` (one pulse bit per ``STATUS``
+  bit that snp_seq or the units raise).
+
+RAM ownership
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Owner
+     - Writers and readers
+   * - Input buffer, 2048 x 64, 1P
+     - snp_fft
+     - written by snp_fe, read by the scheduler
+   * - SDF delay lines
+     - snp_fft
+     - the pipeline only
+   * - Grid banks, 2 x 5 x 1024 x 64, 1P
+     - snp_grid
+     - written from the FFT output, read by the three readers
+   * - LS buffer and estimate buffers
+     - snp_chest
+     - read by snp_eq through the estimate port
+   * - Output FIFO
+     - snp_eq
+     - the AXI4-Stream output
+   * - Job queue
+     - snp_seq
+     - pushed from snp_csr
