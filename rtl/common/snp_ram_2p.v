@@ -1,0 +1,204 @@
+// Two-port RAM wrapper
+
+module snp_ram_2p #(
+    parameter DEPTH = 512,
+    parameter WIDTH = 32,
+    parameter ADDR_WIDTH = 9
+) (
+    input  wire                  clk,
+    input  wire                  sleep,
+    input  wire                  wr_en,
+    input  wire [ADDR_WIDTH-1:0] wr_addr,
+    input  wire [     WIDTH-1:0] wr_mask,
+    input  wire [     WIDTH-1:0] wr_data,
+    input  wire                  rd_en,
+    input  wire [ADDR_WIDTH-1:0] rd_addr,
+    output wire [     WIDTH-1:0] rd_data
+);
+
+  // Arrays up to this size stay in flops
+  localparam integer FLOP_BITS_MAX = 4096;
+  localparam integer MACRO_COUNT = 5;
+
+  // Macro shapes, in the order listed in snp_ram_2p_macro
+  function integer macro_depth;
+    input integer index;
+    begin
+      if (index == 0) macro_depth = 256;
+      else if (index <= 2) macro_depth = 512;
+      else macro_depth = 1024;
+    end
+  endfunction
+
+  function integer macro_width;
+    input integer index;
+    begin
+      case (index)
+        1, 3: macro_width = 16;
+        default: macro_width = 32;
+      endcase
+    end
+  endfunction
+
+  function integer tile_count;
+    input integer depth;
+    input integer width;
+    input integer index;
+    begin
+      tile_count = ((depth + macro_depth(index) - 1) / macro_depth(index)) *
+          ((width + macro_width(index) - 1) / macro_width(index));
+    end
+  endfunction
+
+  // Pick the shape with the fewest tiles, then the fewest bits
+  function integer best_macro;
+    input integer depth;
+    input integer width;
+    integer index;
+    integer tiles;
+    integer bits;
+    integer best_tiles;
+    integer best_bits;
+    begin
+      best_macro = 0;
+      best_tiles = tile_count(depth, width, 0);
+      best_bits  = best_tiles * macro_depth(0) * macro_width(0);
+      for (index = 1; index < MACRO_COUNT; index = index + 1) begin
+        tiles = tile_count(depth, width, index);
+        bits  = tiles * macro_depth(index) * macro_width(index);
+        if (tiles < best_tiles || (tiles == best_tiles && bits < best_bits)) begin
+          best_macro = index;
+          best_tiles = tiles;
+          best_bits  = bits;
+        end
+      end
+    end
+  endfunction
+
+  // Use the macros in synthesis, and in simulation under SNP_RAM_MACRO_MODEL
+`ifdef SYNTHESIS
+  localparam MACROS_PRESENT = 1;
+`elsif SNP_RAM_MACRO_MODEL
+  localparam MACROS_PRESENT = 1;
+`else
+  localparam MACROS_PRESENT = 0;
+`endif
+  localparam USE_MACRO = MACROS_PRESENT && DEPTH * WIDTH > FLOP_BITS_MAX;
+
+  // A read and a write of one address in the same cycle return the old data
+  // from the flops and the simulation model. The macros have no collision
+  // handling, so on silicon that read returns undefined data.
+
+  // Tile with the shape that best_macro picks, for example two 512x32 macros
+  // side by side for 300 x 48 and two 1024x32 macros stacked for 1500 x 20
+  generate
+    if (USE_MACRO) begin : g_macro
+      localparam integer SHAPE = best_macro(DEPTH, WIDTH);
+      localparam integer MACRO_DEPTH = macro_depth(SHAPE);
+      localparam integer MACRO_WIDTH = macro_width(SHAPE);
+      localparam integer MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
+      localparam integer ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+      localparam integer COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+      localparam integer ROW_WIDTH = ROWS > 1 ? $clog2(ROWS) : 1;
+      localparam integer PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
+      localparam integer PAD_WIDTH = PADDED_WIDTH - WIDTH;
+
+      wire                                   gclk;
+      wire [               PADDED_WIDTH-1:0] padded_mask;
+      wire [               PADDED_WIDTH-1:0] padded_data;
+      wire [               PADDED_WIDTH-1:0] row_rd_data   [0:ROWS-1];
+      wire [ADDR_WIDTH+MACRO_ADDR_WIDTH-1:0] wide_wr_addr;
+      wire [ADDR_WIDTH+MACRO_ADDR_WIDTH-1:0] wide_rd_addr;
+      wire [           MACRO_ADDR_WIDTH-1:0] macro_wr_addr;
+      wire [           MACRO_ADDR_WIDTH-1:0] macro_rd_addr;
+      wire [                 ADDR_WIDTH-1:0] wr_row;
+      wire [                 ADDR_WIDTH-1:0] rd_row;
+      reg  [                  ROW_WIDTH-1:0] rd_row_s1;
+
+      // Stop the macro clock while asleep, because the macros have no power-down pin
+      snp_clk_gate u_clk_gate (
+          .clk    (clk),
+          .en     (~sleep),
+          .test_en(1'b0),
+          .gclk   (gclk)
+      );
+
+      // Pad to whole macros, padding bits never written
+      if (PAD_WIDTH > 0) begin : g_pad
+        assign padded_mask = {{PAD_WIDTH{1'b0}}, wr_mask};
+        assign padded_data = {{PAD_WIDTH{1'b0}}, wr_data};
+      end else begin : g_no_pad
+        assign padded_mask = wr_mask;
+        assign padded_data = wr_data;
+      end
+
+      // Split the addresses into row and macro word
+      assign wide_wr_addr = {{MACRO_ADDR_WIDTH{1'b0}}, wr_addr};
+      assign wide_rd_addr = {{MACRO_ADDR_WIDTH{1'b0}}, rd_addr};
+      assign macro_wr_addr = wide_wr_addr[MACRO_ADDR_WIDTH-1:0];
+      assign macro_rd_addr = wide_rd_addr[MACRO_ADDR_WIDTH-1:0];
+      assign wr_row = wide_wr_addr[ADDR_WIDTH+MACRO_ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
+      assign rd_row = wide_rd_addr[ADDR_WIDTH+MACRO_ADDR_WIDTH-1:MACRO_ADDR_WIDTH];
+
+      // Remember which row the last read used
+      always @(posedge clk) begin
+        if (rd_en && !sleep) begin
+          rd_row_s1 <= rd_row[ROW_WIDTH-1:0];
+        end
+      end
+
+      genvar row_index;
+      genvar column;
+      for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_row
+        for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+          snp_ram_2p_macro #(
+              .DEPTH(MACRO_DEPTH),
+              .WIDTH(MACRO_WIDTH),
+              .ADDR_WIDTH(MACRO_ADDR_WIDTH)
+          ) u_macro (
+              .clk    (gclk),
+              .wr_en  (wr_en && !sleep && wr_row == row_index),
+              .wr_addr(macro_wr_addr),
+              .wr_mask(padded_mask[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .wr_data(padded_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
+              .rd_en  (rd_en && !sleep && rd_row == row_index),
+              .rd_addr(macro_rd_addr),
+              .rd_data(row_rd_data[row_index][column*MACRO_WIDTH+:MACRO_WIDTH])
+          );
+        end
+      end
+
+      assign rd_data = row_rd_data[rd_row_s1][WIDTH-1:0];
+    end else begin : g_array
+      reg [WIDTH-1:0] memory[0:DEPTH-1];
+      reg [WIDTH-1:0] array_rd_data;
+
+`ifndef SYNTHESIS
+      reg     sleep_q;
+      integer word;
+`endif
+
+      always @(posedge clk) begin
+        if (wr_en && !sleep) begin
+          memory[wr_addr] <= (memory[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
+        end
+        if (rd_en && !sleep) begin
+          array_rd_data <= memory[rd_addr];
+        end
+
+`ifndef SYNTHESIS
+        // Lose the contents on entry to sleep so that no reader can rely on them
+        sleep_q <= sleep;
+        if (sleep && !sleep_q) begin
+          for (word = 0; word < DEPTH; word = word + 1) begin
+            memory[word] <= {WIDTH{1'bx}};
+          end
+        end
+`endif
+      end
+
+      assign rd_data = array_rd_data;
+    end
+  endgenerate
+
+endmodule
