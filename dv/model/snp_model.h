@@ -1,0 +1,166 @@
+/* Sinope-RX reference model */
+#ifndef SNP_MODEL_H
+#define SNP_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Return codes */
+#define SNP_MODEL_OK 0
+#define SNP_MODEL_E_ARG (-1)
+#define SNP_MODEL_E_NOT_IMPLEMENTED (-2)
+#define SNP_MODEL_E_EMPTY (-3)
+#define SNP_MODEL_E_STATE (-4)
+
+/* Sizes */
+#define SNP_MODEL_FFT_N 512
+#define SNP_MODEL_SC 300
+#define SNP_MODEL_SYMBOLS 14
+#define SNP_MODEL_SLOT_SAMPLES 7680
+
+/* PUSH outcomes */
+#define SNP_MODEL_PUSH_QUEUED 0
+#define SNP_MODEL_PUSH_FULL 1
+#define SNP_MODEL_PUSH_MALFORMED 2
+#define SNP_MODEL_PUSH_ORDER 3
+#define SNP_MODEL_PUSH_JOINED 4
+#define SNP_MODEL_PUSH_SOFT_RESET 5
+
+/* FE sample results, indices into the out[] array of snp_model_fe_sample */
+#define SNP_MODEL_FE_BUF_A0_I 0
+#define SNP_MODEL_FE_BUF_A0_Q 1
+#define SNP_MODEL_FE_BUF_A1_I 2
+#define SNP_MODEL_FE_BUF_A1_Q 3
+#define SNP_MODEL_FE_PSS_A0_I 4
+#define SNP_MODEL_FE_PSS_A0_Q 5
+#define SNP_MODEL_FE_PSS_A1_I 6
+#define SNP_MODEL_FE_PSS_A1_Q 7
+#define SNP_MODEL_FE_GAIN 8
+#define SNP_MODEL_FE_SYM_VALID 9
+#define SNP_MODEL_FE_SYM_INDEX 10
+#define SNP_MODEL_FE_SYM_GAIN 11
+#define SNP_MODEL_FE_SYM_SHIFT0 12
+#define SNP_MODEL_FE_SYM_SHIFT1 13
+#define SNP_MODEL_FE_AGC_LEVEL 14
+#define SNP_MODEL_FE_OUT_WORDS 16
+
+/* Beat fields, indices into the beat[] array of the beat getters */
+#define SNP_MODEL_BEAT_TDATA_LO 0
+#define SNP_MODEL_BEAT_TDATA_HI 1
+#define SNP_MODEL_BEAT_TKEEP 2
+#define SNP_MODEL_BEAT_TID 3
+#define SNP_MODEL_BEAT_TUSER 4
+#define SNP_MODEL_BEAT_TLAST 5
+#define SNP_MODEL_BEAT_WORDS 6
+
+/* Estimate fields, indices into the est[] array of snp_model_chest_estimate */
+#define SNP_MODEL_EST_L0A0_RE 0
+#define SNP_MODEL_EST_L0A0_IM 1
+#define SNP_MODEL_EST_L0A1_RE 2
+#define SNP_MODEL_EST_L0A1_IM 3
+#define SNP_MODEL_EST_L1A0_RE 4
+#define SNP_MODEL_EST_L1A0_IM 5
+#define SNP_MODEL_EST_L1A1_RE 6
+#define SNP_MODEL_EST_L1A1_IM 7
+#define SNP_MODEL_EST_NOISE0 8
+#define SNP_MODEL_EST_NOISE1 9
+#define SNP_MODEL_EST_WORDS 10
+
+/* Arithmetic and tables */
+long long snp_model_rnd(long long x, int k);
+long long snp_model_sat(long long x, int width);
+int snp_model_cos(int p);
+int snp_model_sin(int p);
+int snp_model_twiddle(int inverse, int k, int *wr, int *wi);
+int snp_model_sym_offset(int sym);
+int snp_model_sym_cp(int sym);
+
+/* FFT */
+int snp_model_fft(int inverse, int shift, const int *in_re, const int *in_im,
+                  int *out_re, int *out_im);
+int snp_model_fft_bitrev(int position);
+int snp_model_fft_exponent(int shift);
+int snp_model_fft_overrun(long long start, long long count);
+int snp_model_dft(int inverse, const double *in_re, const double *in_im,
+                  double *out_re, double *out_im);
+
+/* Front end */
+int snp_model_fe_reset(void);
+int snp_model_fe_config(int immediate, int fe_cfg, int agc_cfg, int agc_limits,
+                        int nco_inc);
+int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
+                        int boundary, int *out);
+long long snp_model_fe_phase(void);
+int snp_model_fe_shift(int peak);
+int snp_model_fe_gain_next(void);
+
+/* Grid */
+int snp_model_grid_bin_to_sc(int bin);
+int snp_model_grid_factor(int gain, int carrier_inc, int sym, int *cr, int *ci);
+int snp_model_grid_re(int xr, int xi, int cr, int ci, int *yr, int *yi);
+int snp_model_grid_exponent(int shift, int gain);
+int snp_model_grid_align(int value, int exponent, int exponent_ref);
+int snp_model_grid_symbol(int carrier_inc, int sym, int gain, int shift,
+                          const int *bin_re, const int *bin_im, int *sc_re,
+                          int *sc_im, int *exponent);
+
+/* Reference signals */
+int snp_model_rs_gold_word(int c_init, int n);
+int snp_model_rs_dmrs(const int *desc, int cell, int sym, int second, int *sc,
+                      int *ref_bits, int *kprime, int *count);
+int snp_model_rs_dmrs_port(const int *desc, int cell, int sym, int second,
+                           int port, int *sc, double *re, double *im, int *count);
+int snp_model_rs_data(const int *desc, int cell, int sym, int *sc, int *count);
+int snp_model_rs_is_dmrs_symbol(const int *desc, int sym);
+
+/* Channel estimation and equalization on the model grid */
+int snp_model_float_mode(int on);
+int snp_model_grid_clear(void);
+int snp_model_grid_put(int sym, int sc, int a0_re, int a0_im, int a1_re,
+                       int a1_im);
+int snp_model_grid_put_exp(int sym, int exp0, int exp1, int overrun);
+int snp_model_grid_put_float(int sym, int sc, double a0_re, double a0_im,
+                             double a1_re, double a1_im);
+int snp_model_chest_run(const int *desc, int cell, int chest_cfg, int adv);
+int snp_model_chest_estimate(int sym, int sc, int *est);
+int snp_model_chest_estimate_float(int sym, int sc, double *est);
+int snp_model_chest_exponent(void);
+int snp_model_eq_run(const int *desc, int cell, int eq_cfg);
+int snp_model_eq_beat_count(void);
+int snp_model_eq_beat(int index, int *beat);
+int snp_model_eq_symbol_float(int index, double *re, double *im, double *sinr);
+
+/* Job-level model */
+int snp_model_top_reset(void);
+int snp_model_top_soft_reset(void);
+int snp_model_top_soft_reset_held(int tid);
+int snp_model_top_reg_write(int addr, int data);
+int snp_model_top_reg_write_at(long long count, int addr, int data);
+int snp_model_top_reg_read(int addr, int *data);
+int snp_model_top_push(const int *desc);
+int snp_model_top_push_at(long long count, const int *desc);
+int snp_model_top_sample(int a0_i, int a0_q, int a1_i, int a1_q);
+int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q);
+long long snp_model_top_count(void);
+int snp_model_top_gain(void);
+int snp_model_top_gain_next(void);
+int snp_model_top_boundary(int index, long long *sample);
+int snp_model_top_window(long long slot_start, int sym, long long *sample);
+int snp_model_top_beats_ready(int tid);
+int snp_model_top_beats_pending(void);
+int snp_model_top_next_beat(int tid, int *beat);
+int snp_model_top_next_beat_tid(int tid, int *beat);
+int snp_model_top_last_symbol(double *re, double *im, double *sinr);
+int snp_model_top_next_event(int *record);
+int snp_model_top_status(void);
+int snp_model_top_irq_status(void);
+int snp_model_top_overrun(int bank, int sym);
+int snp_model_top_overrun_at(long long t, int sym);
+int snp_model_top_bank_of(long long t);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,690 @@
+/* Channel estimation model */
+#include <math.h>
+#include <string.h>
+
+#include "snp_model.h"
+#include "snp_model_chest.h"
+#include "snp_model_int.h"
+
+#define MAX_LS 75
+#define STREAMS 4
+
+struct snp_model_grid_store snp_grid_store;
+struct snp_model_chest_store snp_chest_store;
+
+static int float_mode;
+
+int snp_model_float_mode(int on)
+{
+    float_mode = on != 0;
+    return SNP_MODEL_OK;
+}
+
+int snp_model_is_float(void)
+{
+    return float_mode;
+}
+
+int snp_model_grid_clear(void)
+{
+    memset(&snp_grid_store, 0, sizeof(snp_grid_store));
+    return SNP_MODEL_OK;
+}
+
+int snp_model_grid_put(int sym, int sc, int a0_re, int a0_im, int a1_re, int a1_im)
+{
+    if (sym < 0 || sym >= SNP_MODEL_SYMBOLS || sc < 0 || sc >= SNP_MODEL_SC)
+        return SNP_MODEL_E_ARG;
+    snp_grid_store.re[sym][sc][0] = a0_re;
+    snp_grid_store.im[sym][sc][0] = a0_im;
+    snp_grid_store.re[sym][sc][1] = a1_re;
+    snp_grid_store.im[sym][sc][1] = a1_im;
+    return SNP_MODEL_OK;
+}
+
+int snp_model_grid_put_exp(int sym, int exp0, int exp1, int overrun)
+{
+    if (sym < 0 || sym >= SNP_MODEL_SYMBOLS)
+        return SNP_MODEL_E_ARG;
+    snp_grid_store.exponent[sym][0] = exp0;
+    snp_grid_store.exponent[sym][1] = exp1;
+    snp_grid_store.overrun[sym] = overrun != 0;
+    return SNP_MODEL_OK;
+}
+
+int snp_model_grid_put_float(int sym, int sc, double a0_re, double a0_im, double a1_re,
+                             double a1_im)
+{
+    if (sym < 0 || sym >= SNP_MODEL_SYMBOLS || sc < 0 || sc >= SNP_MODEL_SC)
+        return SNP_MODEL_E_ARG;
+    snp_grid_store.float_re[sym][sc][0] = a0_re;
+    snp_grid_store.float_im[sym][sc][0] = a0_im;
+    snp_grid_store.float_re[sym][sc][1] = a1_re;
+    snp_grid_store.float_im[sym][sc][1] = a1_im;
+    snp_grid_store.float_written = 1;
+    return SNP_MODEL_OK;
+}
+
+/* Grid value in double precision, stored float values or integer times 2^E */
+void snp_grid_value_float(int sym, int sc, int antenna, double *re, double *im)
+{
+    if (snp_grid_store.float_written) {
+        *re = snp_grid_store.float_re[sym][sc][antenna];
+        *im = snp_grid_store.float_im[sym][sc][antenna];
+        return;
+    }
+    *re = ldexp(snp_grid_store.re[sym][sc][antenna], snp_grid_store.exponent[sym][antenna]);
+    *im = ldexp(snp_grid_store.im[sym][sc][antenna], snp_grid_store.exponent[sym][antenna]);
+}
+
+static long long floor_div(long long a, long long b)
+{
+    long long q = a / b;
+
+    if ((a % b != 0) && ((a < 0) != (b < 0)))
+        q--;
+    return q;
+}
+
+/* round(x) as floor(x + 0.5) of the fraction a / b */
+long long snp_round_ratio(long long a, long long b)
+{
+    return floor_div(2 * a + b, 2 * b);
+}
+
+/* Delay rotation table, quadrant folded */
+static void rotation(int p, long long *c, long long *s)
+{
+    int r = p & 127;
+    int quadrant = (p >> 7) & 3;
+    int wr;
+    int wi;
+    long long t_r;
+    long long t_q;
+
+    snp_model_twiddle(1, r, &wr, &wi);
+    t_r = wr;
+    snp_model_twiddle(1, 128 - r, &wr, &wi);
+    t_q = wr;
+    switch (quadrant) {
+    case 0:
+        *c = t_r;
+        *s = t_q;
+        break;
+    case 1:
+        *c = -t_q;
+        *s = t_r;
+        break;
+    case 2:
+        *c = -t_r;
+        *s = -t_q;
+        break;
+    default:
+        *c = t_q;
+        *s = -t_r;
+        break;
+    }
+}
+
+static int ls_spacing(const struct snp_desc *desc)
+{
+    return (desc->type != 2 && desc->dmrs_type == 2) ? 6 : 4;
+}
+
+/* Twice the LS position x_i in subcarriers from the job's first subcarrier */
+static int ls_position2(const struct snp_desc *desc, int i)
+{
+    int group;
+
+    if (desc->type == 2)
+        return 8 * i + 2;
+    if (desc->dmrs_type == 1) {
+        group = (desc->port >> 1) & 1;
+        return 8 * i + 2 + 2 * group;
+    }
+    group = (desc->port % 6) >> 1;
+    return 12 * i + 1 + 4 * group;
+}
+
+static int ls_count(const struct snp_desc *desc)
+{
+    if (desc->type != 2 && desc->dmrs_type == 2)
+        return 2 * desc->rb_num;
+    return 3 * desc->rb_num;
+}
+
+static int boost_constant(int groups)
+{
+    static const int table[4] = {23170, 23170, 16384, 13377};
+
+    return table[groups & 3];
+}
+
+static int time_weight(const struct snp_desc *desc)
+{
+    if (desc->dmrs_type == 1)
+        return desc->port >= 4 ? -1 : 1;
+    return desc->port >= 6 ? -1 : 1;
+}
+
+/* LS values of one estimate symbol, fixed point */
+static void measure_fixed(const struct snp_desc *desc, int cell, int adv, int first_sym,
+                          int pair, int e_ref, long long ls[MAX_LS][STREAMS][2])
+{
+    int words[6];
+    int sc[SNP_MODEL_SC];
+    int ref_bits[SNP_MODEL_SC];
+    int kprime[SNP_MODEL_SC];
+    int count;
+    int half;
+    int k;
+    int antenna;
+    int groups = desc->cdm_nodata;
+    long long boost = boost_constant(groups);
+    int weight = time_weight(desc);
+
+    memcpy(words, snp_chest_store.desc_words, sizeof(words));
+    for (half = 0; half < (pair ? 2 : 1); half++) {
+        int sym = first_sym + half;
+
+        snp_model_rs_dmrs(words, cell, sym, half, sc, ref_bits, kprime, &count);
+        for (k = 0; k < count; k++) {
+            long long z[2][2];
+            long long c;
+            long long s;
+            int q_re = 1 - 2 * (ref_bits[k] & 1);
+            int q_im = 1 - 2 * ((ref_bits[k] >> 1) & 1);
+
+            rotation((sc[k] * adv) & 511, &c, &s);
+            for (antenna = 0; antenna < 2; antenna++) {
+                long long y_re = snp_model_grid_align(snp_grid_store.re[sym][sc[k]][antenna],
+                                                      snp_grid_store.exponent[sym][antenna],
+                                                      e_ref);
+                long long y_im = snp_model_grid_align(snp_grid_store.im[sym][sc[k]][antenna],
+                                                      snp_grid_store.exponent[sym][antenna],
+                                                      e_ref);
+                long long v_re = q_re * y_re + q_im * y_im;
+                long long v_im = q_re * y_im - q_im * y_re;
+
+                z[antenna][0] = snp_model_rnd(v_re * c - v_im * s, 14);
+                z[antenna][1] = snp_model_rnd(v_re * s + v_im * c, 14);
+            }
+
+            /* PDCCH: every RE is one LS value of layer 0 */
+            if (desc->type == 2) {
+                for (antenna = 0; antenna < 2; antenna++) {
+                    ls[k][antenna][0] = snp_model_sat(snp_model_rnd(z[antenna][0] * 23170, 15), 16);
+                    ls[k][antenna][1] = snp_model_sat(snp_model_rnd(z[antenna][1] * 23170, 15), 16);
+                }
+                continue;
+            }
+
+            /* PDSCH: hold k' = 0 and despread on k' = 1 */
+            if (kprime[k] == 0) {
+                for (antenna = 0; antenna < 2; antenna++) {
+                    snp_chest_store.held[antenna][0] = z[antenna][0];
+                    snp_chest_store.held[antenna][1] = z[antenna][1];
+                }
+                continue;
+            }
+            for (antenna = 0; antenna < 2; antenna++) {
+                int position = k / 2;
+                int layer;
+
+                for (layer = 0; layer < desc->layers; layer++) {
+                    int stream = 2 * layer + antenna;
+                    int part;
+
+                    for (part = 0; part < 2; part++) {
+                        long long z0 = snp_chest_store.held[antenna][part];
+                        long long z1 = z[antenna][part];
+                        long long u;
+
+                        if (layer == 0 && !(desc->port & 1))
+                            u = z0 + z1;
+                        else
+                            u = z0 - z1;
+                        if (!pair)
+                            ls[position][stream][part] =
+                                snp_model_sat(snp_model_rnd(u * boost, 16), 16);
+                        else if (half == 0)
+                            ls[position][stream][part] =
+                                snp_model_sat(snp_model_rnd(u * boost, 17), 16);
+                        else
+                            ls[position][stream][part] = snp_model_sat(
+                                ls[position][stream][part] +
+                                    weight * snp_model_rnd(u * boost, 17),
+                                16);
+                    }
+                }
+            }
+        }
+    }
+}
+
+/* Noise variance of one estimate symbol from the LS residuals */
+static long long noise_fixed(const struct snp_desc *desc, int pair,
+                             long long ls[MAX_LS][STREAMS][2])
+{
+    int count = ls_count(desc);
+    int streams = 2 * desc->layers;
+    int interior = count - 2;
+    int n = desc->type == 2 ? 1 : (pair ? 4 : 2);
+    int g = desc->type == 2 ? 1 : desc->cdm_nodata;
+    long long sum = 0;
+    long long reciprocal;
+    long long gain;
+    long long p;
+    long long noise;
+    int i;
+    int stream;
+    int part;
+
+    for (i = 1; i < count - 1; i++)
+        for (stream = 0; stream < streams; stream++)
+            for (part = 0; part < 2; part++) {
+                long long r = ls[i][stream][part] -
+                              snp_model_rnd(ls[i - 1][stream][part] + ls[i + 1][stream][part], 1);
+
+                sum += r * r;
+            }
+    reciprocal = interior > 0 ? snp_round_ratio(1LL << 24, interior) : 0;
+    gain = snp_round_ratio((1LL << 14) * 2 * n * g, 3LL * streams);
+    p = snp_model_rnd(sum * reciprocal, 24);
+    noise = snp_model_rnd(p * gain, 14);
+    return noise > (1LL << 24) - 1 ? (1LL << 24) - 1 : noise;
+}
+
+/* Interpolate the LS values over the job's subcarriers */
+static void filter_fixed(const struct snp_desc *desc, int adv, long long ls[MAX_LS][STREAMS][2],
+                         int est[SNP_MODEL_SC][STREAMS][2])
+{
+    int count = ls_count(desc);
+    int spacing = ls_spacing(desc);
+    int width = 12 * desc->rb_num;
+    int first = 12 * desc->rb_start;
+    int j;
+
+    for (j = 0; j < width; j++) {
+        int i0 = 0;
+        int edge;
+        long long unit;
+        long long coefficient[4];
+        long long c;
+        long long s;
+        int stream;
+        int i;
+
+        for (i = 0; i < count; i++)
+            if (ls_position2(desc, i) <= 2 * j)
+                i0 = i;
+        if (i0 == 0)
+            edge = 1;
+        else if (i0 == count - 1)
+            edge = 3;
+        else if (i0 == count - 2)
+            edge = 2;
+        else
+            edge = 0;
+        unit = snp_round_ratio(16384LL * (2 * j - ls_position2(desc, i0)), 2LL * spacing);
+        if (edge == 3) {
+            coefficient[0] = -unit;
+            coefficient[1] = 16384 + unit;
+            coefficient[2] = 0;
+            coefficient[3] = 0;
+        } else {
+            coefficient[0] = 0;
+            coefficient[1] = 16384 - unit;
+            coefficient[2] = unit;
+            coefficient[3] = 0;
+        }
+
+        rotation(((first + j) * adv) & 511, &c, &s);
+        for (stream = 0; stream < STREAMS; stream++) {
+            long long f[2];
+            int part;
+            int t;
+
+            for (part = 0; part < 2; part++) {
+                long long sum = 0;
+
+                for (t = 0; t < 4; t++) {
+                    int position = i0 - 1 + t;
+
+                    if (position >= 0 && position < count)
+                        sum += coefficient[t] * ls[position][stream][part];
+                }
+                f[part] = snp_model_rnd(sum, 14);
+            }
+            est[first + j][stream][0] =
+                (int)snp_model_sat(snp_model_rnd(f[0] * c + f[1] * s, 14), 16);
+            est[first + j][stream][1] =
+                (int)snp_model_sat(snp_model_rnd(f[1] * c - f[0] * s, 14), 16);
+        }
+    }
+}
+
+/* Double-precision LS, noise and interpolation of one estimate symbol */
+static void estimate_float(const struct snp_desc *desc, int cell, int adv, int first_sym,
+                           int pair, double est[SNP_MODEL_SC][STREAMS][2], double *noise)
+{
+    const double pi = 3.14159265358979323846;
+    double ls[MAX_LS][STREAMS][2];
+    double held[2][2] = {{0.0, 0.0}, {0.0, 0.0}};
+    int sc[SNP_MODEL_SC];
+    int ref_bits[SNP_MODEL_SC];
+    int kprime[SNP_MODEL_SC];
+    int words[6];
+    int count;
+    int half;
+    int k;
+    int antenna;
+    int groups = desc->cdm_nodata;
+    int weight = time_weight(desc);
+    int total = ls_count(desc);
+    int streams = 2 * desc->layers;
+    int spacing = ls_spacing(desc);
+    int first = 12 * desc->rb_start;
+    double sum = 0.0;
+    int j;
+
+    memset(ls, 0, sizeof(ls));
+    memcpy(words, snp_chest_store.desc_words, sizeof(words));
+    for (half = 0; half < (pair ? 2 : 1); half++) {
+        int sym = first_sym + half;
+
+        snp_model_rs_dmrs(words, cell, sym, half, sc, ref_bits, kprime, &count);
+        for (k = 0; k < count; k++) {
+            double angle = 2.0 * pi * ((sc[k] * adv) & 511) / 512.0;
+            double q_re = 1 - 2 * (ref_bits[k] & 1);
+            double q_im = 1 - 2 * ((ref_bits[k] >> 1) & 1);
+            double z[2][2];
+
+            for (antenna = 0; antenna < 2; antenna++) {
+                double y_re;
+                double y_im;
+                double v_re;
+                double v_im;
+
+                snp_grid_value_float(sym, sc[k], antenna, &y_re, &y_im);
+                v_re = q_re * y_re + q_im * y_im;
+                v_im = q_re * y_im - q_im * y_re;
+                z[antenna][0] = v_re * cos(angle) - v_im * sin(angle);
+                z[antenna][1] = v_re * sin(angle) + v_im * cos(angle);
+            }
+            if (desc->type == 2) {
+                for (antenna = 0; antenna < 2; antenna++) {
+                    ls[k][antenna][0] = z[antenna][0] / sqrt(2.0);
+                    ls[k][antenna][1] = z[antenna][1] / sqrt(2.0);
+                }
+                continue;
+            }
+            if (kprime[k] == 0) {
+                memcpy(held, z, sizeof(held));
+                continue;
+            }
+            for (antenna = 0; antenna < 2; antenna++) {
+                int layer;
+
+                for (layer = 0; layer < desc->layers; layer++) {
+                    int part;
+
+                    for (part = 0; part < 2; part++) {
+                        double u = (layer == 0 && !(desc->port & 1))
+                                       ? held[antenna][part] + z[antenna][part]
+                                       : held[antenna][part] - z[antenna][part];
+                        double scaled = u / (2.0 * sqrt(2.0 * groups));
+
+                        if (!pair)
+                            ls[k / 2][2 * layer + antenna][part] = scaled;
+                        else
+                            ls[k / 2][2 * layer + antenna][part] +=
+                                (half ? weight : 1) * scaled / 2.0;
+                    }
+                }
+            }
+        }
+    }
+
+    /* Noise from the same residuals */
+    for (k = 1; k < total - 1; k++) {
+        int stream;
+        int part;
+
+        for (stream = 0; stream < streams; stream++)
+            for (part = 0; part < 2; part++) {
+                double r = ls[k][stream][part] -
+                           0.5 * (ls[k - 1][stream][part] + ls[k + 1][stream][part]);
+
+                sum += r * r;
+            }
+    }
+    {
+        int n = desc->type == 2 ? 1 : (pair ? 4 : 2);
+        int g = desc->type == 2 ? 1 : groups;
+
+        *noise = total > 2 ? sum / (total - 2) * 2.0 * n * g / (3.0 * streams) : 0.0;
+    }
+
+    /* Linear interpolation and extrapolation */
+    for (j = 0; j < 12 * desc->rb_num; j++) {
+        int i0 = 0;
+        int i;
+        int stream;
+        double u;
+        double angle = 2.0 * pi * (((first + j) * adv) & 511) / 512.0;
+
+        for (i = 0; i < total; i++)
+            if (ls_position2(desc, i) <= 2 * j)
+                i0 = i;
+        u = (2.0 * j - ls_position2(desc, i0)) / (2.0 * spacing);
+        for (stream = 0; stream < STREAMS; stream++) {
+            double f[2];
+            int part;
+
+            for (part = 0; part < 2; part++) {
+                if (i0 == total - 1 && total > 1)
+                    f[part] = -u * ls[i0 - 1][stream][part] + (1.0 + u) * ls[i0][stream][part];
+                else if (total > 1)
+                    f[part] = (1.0 - u) * ls[i0][stream][part] + u * ls[i0 + 1][stream][part];
+                else
+                    f[part] = ls[i0][stream][part];
+            }
+            est[first + j][stream][0] = f[0] * cos(angle) + f[1] * sin(angle);
+            est[first + j][stream][1] = f[1] * cos(angle) - f[0] * sin(angle);
+        }
+    }
+}
+
+int snp_model_chest_run(const int *desc_words, int cell, int chest_cfg, int adv)
+{
+    struct snp_desc desc;
+    struct snp_model_chest_store *store = &snp_chest_store;
+    long long ls[MAX_LS][STREAMS][2];
+    int sym;
+
+    (void)chest_cfg;
+    memset(store, 0, sizeof(*store));
+    memcpy(store->desc_words, desc_words, sizeof(store->desc_words));
+    snp_desc_unpack(desc_words, &desc);
+    store->desc = desc;
+    if (desc.type != 2 && desc.type != 3)
+        return SNP_MODEL_E_ARG;
+    if (adv < 0 || adv > 36)
+        return SNP_MODEL_E_ARG;
+
+    /* Estimate symbols of the job */
+    for (sym = desc.start_sym; sym < desc.start_sym + desc.num_sym && sym < 14; sym++) {
+        int marked = desc.type == 2 || ((desc.dmrs_pos >> sym) & 1);
+
+        if (marked && store->estimates < SNP_MODEL_SYMBOLS)
+            store->estimate_sym[store->estimates++] = sym;
+    }
+    if (store->estimates == 0)
+        return SNP_MODEL_E_ARG;
+    store->pair = desc.type == 3 && desc.dmrs_double;
+    store->e_ref = snp_grid_store.exponent[store->estimate_sym[0]][0];
+    if (snp_grid_store.exponent[store->estimate_sym[0]][1] > store->e_ref)
+        store->e_ref = snp_grid_store.exponent[store->estimate_sym[0]][1];
+
+    for (sym = 0; sym < store->estimates; sym++) {
+        int m = sym + 1;
+        int sc;
+        int stream;
+        int part;
+
+        memset(ls, 0, sizeof(ls));
+        measure_fixed(&desc, cell, adv, store->estimate_sym[sym], store->pair, store->e_ref, ls);
+        store->noise[sym] = noise_fixed(&desc, store->pair, ls);
+        filter_fixed(&desc, adv, ls, store->estimate[sym]);
+        estimate_float(&desc, cell, adv, store->estimate_sym[sym], store->pair,
+                       store->estimate_float[sym], &store->noise_float[sym]);
+
+        /* Running mean of class AVERAGE */
+        if (m == 1) {
+            memcpy(store->mean[sym], store->estimate[sym], sizeof(store->mean[sym]));
+            memcpy(store->mean_float[sym], store->estimate_float[sym],
+                   sizeof(store->mean_float[sym]));
+            store->mean_noise[sym] = store->noise[sym];
+            store->mean_noise_float[sym] = store->noise_float[sym];
+            continue;
+        }
+        {
+            long long new_weight = snp_round_ratio(16384, m);
+            long long old_weight = 16384 - new_weight;
+            long long noise;
+
+            for (sc = 0; sc < SNP_MODEL_SC; sc++)
+                for (stream = 0; stream < STREAMS; stream++)
+                    for (part = 0; part < 2; part++) {
+                        store->mean[sym][sc][stream][part] = (int)snp_model_sat(
+                            snp_model_rnd(old_weight * store->mean[sym - 1][sc][stream][part] +
+                                              new_weight * store->estimate[sym][sc][stream][part],
+                                          14),
+                            16);
+                        store->mean_float[sym][sc][stream][part] =
+                            ((m - 1) * store->mean_float[sym - 1][sc][stream][part] +
+                             store->estimate_float[sym][sc][stream][part]) /
+                            m;
+                    }
+            noise = snp_model_rnd(old_weight * store->mean_noise[sym - 1] +
+                                      new_weight * store->noise[sym],
+                                  14);
+            store->mean_noise[sym] = noise > (1LL << 24) - 1 ? (1LL << 24) - 1 : noise;
+            store->mean_noise_float[sym] =
+                ((m - 1) * store->mean_noise_float[sym - 1] + store->noise_float[sym]) / m;
+        }
+    }
+    store->valid = 1;
+    return SNP_MODEL_OK;
+}
+
+/* Time rule: fixed-point estimate and noise of (sym, sc) */
+int snp_chest_read(int sym, int sc, int *est, long long *noise, double *est_float,
+                   double *noise_float)
+{
+    struct snp_model_chest_store *store = &snp_chest_store;
+    const struct snp_desc *desc = &store->desc;
+    int m = 0;
+    int newest;
+    int oldest;
+    int stream;
+    int part;
+    long long weight_new = 16384;
+    long long weight_old = 0;
+    double float_new = 1.0;
+    double float_old = 0.0;
+    int both = 0;
+
+    if (!store->valid || sym < desc->start_sym || sym >= desc->start_sym + desc->num_sym ||
+        sc < 12 * desc->rb_start || sc >= 12 * (desc->rb_start + desc->rb_num))
+        return SNP_MODEL_E_ARG;
+
+    while (m < store->estimates && store->estimate_sym[m] <= sym)
+        m++;
+    if (m == 0)
+        m = 1;
+    newest = m - 1;
+    oldest = m - 2;
+
+    if (desc->doppler == 0) {
+        for (stream = 0; stream < STREAMS; stream++)
+            for (part = 0; part < 2; part++) {
+                est[2 * stream + part] = store->mean[newest][sc][stream][part];
+                est_float[2 * stream + part] = store->mean_float[newest][sc][stream][part];
+            }
+        *noise = store->mean_noise[newest];
+        *noise_float = store->mean_noise_float[newest];
+        return SNP_MODEL_OK;
+    }
+
+    if (m >= 2 && sym > store->estimate_sym[newest]) {
+        long long ahead = sym - store->estimate_sym[newest];
+        long long span = store->estimate_sym[newest] - store->estimate_sym[oldest];
+        long long h = snp_round_ratio(16384 * ahead, span);
+
+        weight_new = 16384 + h;
+        weight_old = -h;
+        float_new = 1.0 + (double)ahead / span;
+        float_old = -(double)ahead / span;
+        both = 1;
+    }
+    for (stream = 0; stream < STREAMS; stream++)
+        for (part = 0; part < 2; part++) {
+            long long value = weight_new * store->estimate[newest][sc][stream][part];
+
+            est_float[2 * stream + part] =
+                float_new * store->estimate_float[newest][sc][stream][part];
+            if (both) {
+                value += weight_old * store->estimate[oldest][sc][stream][part];
+                est_float[2 * stream + part] +=
+                    float_old * store->estimate_float[oldest][sc][stream][part];
+            }
+            est[2 * stream + part] = (int)snp_model_sat(snp_model_rnd(value, 14), 16);
+        }
+    if (both) {
+        *noise = (store->noise[newest] + store->noise[oldest] + 1) >> 1;
+        *noise_float = 0.5 * (store->noise_float[newest] + store->noise_float[oldest]);
+    } else {
+        *noise = store->noise[newest];
+        *noise_float = store->noise_float[newest];
+    }
+    return SNP_MODEL_OK;
+}
+
+int snp_model_chest_estimate(int sym, int sc, int *est)
+{
+    double est_float[8];
+    double noise_float;
+    long long noise;
+    int status;
+
+    status = snp_chest_read(sym, sc, est, &noise, est_float, &noise_float);
+    if (status != SNP_MODEL_OK)
+        return status;
+    est[SNP_MODEL_EST_NOISE0] = (int)noise;
+    est[SNP_MODEL_EST_NOISE1] = (int)noise;
+    return SNP_MODEL_OK;
+}
+
+int snp_model_chest_estimate_float(int sym, int sc, double *est)
+{
+    int est_fixed[8];
+    double noise_float;
+    long long noise;
+    int status;
+
+    status = snp_chest_read(sym, sc, est_fixed, &noise, est, &noise_float);
+    if (status != SNP_MODEL_OK)
+        return status;
+    est[SNP_MODEL_EST_NOISE0] = noise_float;
+    est[SNP_MODEL_EST_NOISE1] = noise_float;
+    return SNP_MODEL_OK;
+}
+
+int snp_model_chest_exponent(void)
+{
+    if (!snp_chest_store.valid)
+        return SNP_MODEL_E_STATE;
+    return snp_chest_store.e_ref;
+}
