@@ -1,0 +1,265 @@
+FFT unit (snp_fft)
+==================
+
+snp_fft turns windows of the input buffer into 512-bin spectra for both
+antennas, runs inverse transforms for snp_chest, and measures the cyclic-prefix
+correlation of every forward window for snp_trk. The arithmetic is the one in
+the FFT section of :doc:`microarch`, and this page describes how the unit
+carries it out and where it had to add rules of its own.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``snp_fft_sched``
+     - Input buffer (2048 x 64 on ``snp_ram_1p``), request queue of four,
+       start decision, buffer reader, word queue of four, frame queue of two.
+   * - ``snp_fft_cp``
+     - Cyclic-prefix correlator with four ``snp_mul`` and a result queue of
+       four.
+   * - ``snp_fft_feed``
+     - Turns frames into pipeline tokens, applies the input shift, and starts
+       the flush.
+   * - ``snp_fft_bf``, ``snp_fft_delay``
+     - Butterfly stage and its feedback delay line.
+   * - ``snp_fft_rotate``, ``snp_fft_twiddle``
+     - Twiddle multiply (four ``snp_mul``) and the quarter-wave table that
+       ``scripts/gen_twiddle.py`` generates.
+   * - ``snp_fft_out``
+     - Output position, bin order, saturation, exponent, completion and the
+       correlation report.
+
+Pipeline
+--------
+
+The pipeline is a radix-2^2 single-path delay-feedback FFT. A token is one
+complex sample of one antenna, and the two antennas alternate token by token,
+so a frame is 1,024 tokens and every delay line holds twice the samples of
+the one-antenna graph. Every stage advances on a valid token and not on the
+clock, so a missing token is a bubble that changes nothing but timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Operation
+     - Delay line (tokens)
+     - Storage
+   * - ``u_bf_512a``
+     - Halving butterfly, block 512
+     - 512
+     - ``snp_ram_2p`` 512 x 32
+   * - ``u_bf_512b``
+     - Butterfly with -j, block 512
+     - 256
+     - ``snp_ram_2p`` 256 x 40
+   * - ``u_rotate_512``
+     - Twiddles of block 512
+     - none
+     - 6 register stages
+   * - ``u_bf_128a``
+     - Halving butterfly, block 128
+     - 128
+     - ``snp_ram_2p`` 128 x 40
+   * - ``u_bf_128b``, ``u_rotate_128``
+     - Block 128
+     - 64
+     - flops
+   * - ``u_bf_32a``, ``u_bf_32b``, ``u_rotate_32``
+     - Block 32
+     - 32 and 16
+     - flops
+   * - ``u_bf_8a``, ``u_bf_8b``, ``u_rotate_8``
+     - Block 8
+     - 8 and 4
+     - flops
+   * - ``u_bf_2``
+     - Last halving butterfly
+     - 2
+     - flops
+
+The first delay line stores 16 bits per component, because the input and the
+halved sum and difference of two 16-bit values fit in 16 bits. Every other
+value is 20 bits. The RAM delay lines fetch the next head one shift ahead, so
+a read and a write never meet on one address.
+
+Each stage counts the frame position of the data at its input. The counter
+starts at minus the delay of the stages in front of it, modulo 1,024, so every
+stage sees position 0 when the first token of a frame arrives there. The
+direction of a frame (forward or inverse) travels with its tokens, and each
+delay stage keeps the direction of the previous frame for the tokens it still
+sends out of it. The output of frame position ``p`` leaves 1,022 tokens after
+its input, and the output stage counts positions from there.
+
+The delay lines sleep while no token is in the pipeline and no frame is
+queued. They keep no data that matters across a sleep, because the pipeline
+is always flushed before it stops.
+
+Internal width
+~~~~~~~~~~~~~~
+
+Every internal value is kept as 20-bit two's complement. The input stage
+saturates each shifted component to 15 bits, so the complex magnitude that
+enters is below 2^14.5, and after four unscaled stages it stays below 2^18.5.
+No internal value can therefore wrap, whatever the input.
+
+Schedule
+--------
+
+snp_fe writes sample ``n`` at address ``n mod 2048`` whenever it wants the
+port. The reader uses the other cycles, and a read that loses its cycle to a
+write, or that meets ``seq_buf_sleep``, is held and retried. The reader has
+twice the bandwidth that the pipeline takes (one word per two tokens), so
+writes at the highest rate (one per 8 cycles) do not slow a transform.
+
+The age of the head request is ``d = (seq_count[15:0] - start) mod 2^16``.
+The scheduler takes the head request in the first cycle in which the reader
+is free, the frame queue has room and ``512 <= d < 32768``. If then
+``d > 1536``, the request is an overrun. An overrun frame goes through the
+pipeline as 1,024 zero tokens without a buffer read, so its bins are exactly
+zero. A value of ``d`` of 32,768 or more counts as a window that has not
+started yet, and the request waits.
+
+Because the last window sample is read at least 511 reads after the first
+one, snp_fe must write sample ``n`` within 500 cycles after the counter
+passes ``n``.
+
+An inverse transform starts when ``chest_ifft_valid`` is high, the reader is
+free and the head forward request (if any) is not yet complete. Forward
+requests win when both are ready. The 512 words of the stream go through the
+same word queue as buffer words, with a shift of 0.
+
+When a frame has entered the pipeline and the next frame is not in the frame
+queue, the feeder flushes at once with a dummy frame of 1,024 zero tokens.
+A flush always runs to its end, because the next frame must start at
+position 0 of every stage. A request that becomes ready during a flush
+therefore waits up to 1,024 cycles. When the next frame is queued in time,
+its tokens follow the previous frame without a gap and push it out.
+
+Outputs and completion
+----------------------
+
+Bins leave in bit-reversed order, antenna 0 and then antenna 1 of each bin,
+with ``fft_out_bin`` as the natural bin index and ``fft_out_exp = 5 - s_a``.
+An inverse frame carries ``fft_out_inverse``, exponent 5 and zero bank,
+symbol and gain. ``fft_out_last`` marks the last output of every frame.
+
+``fft_done_valid`` pulses exactly one cycle after ``fft_out_last`` of a
+forward request, including an overrun, and never for an inverse transform.
+``fft_cp_valid`` pulses in the same cycle for a forward request without
+overrun, with the same bank and symbol. An overrun request has no correlation
+result.
+
+``fft_req_ready`` is low during hardware reset, in the first cycle after it
+and while ``seq_srst`` is high. ``fft_ifft_ready`` is high only while an
+inverse stream is being taken. The soft reset empties every queue, drops
+every frame in the pipeline and sets the output stage back to wait for a new
+first frame. The input buffer keeps its contents.
+
+``fft_idle`` is registered. It is high when no request is queued, the reader
+is idle, no frame is queued or in the feeder, no token is in the pipeline and
+no output, completion or correlation pulse is pending.
+
+Cyclic-prefix correlation
+-------------------------
+
+For a forward request with window start ``s``, symbol ``l`` and advance ``A``,
+the number of early samples is ``K = max(0, CP(l) - A)``, with ``CP(l)`` 40
+for symbols 0 and 7 and 36 otherwise. The early samples are
+``x(s - K + j)`` for ``0 <= j < K``, and their late partners
+``x(s - K + j + 512)`` are the last ``K`` samples of the window. With the
+unshifted 16-bit buffer values of antenna ``a`` written as ``e = x_a(s - K + j)``
+and ``t = x_a(s - K + j + 512)``, the unit reports
+
+.. code-block:: text
+
+   fft_cp_re = sum over a and j of  e_re * t_re + e_im * t_im
+   fft_cp_im = sum over a and j of  e_im * t_re - e_re * t_im
+
+as 40-bit signed values, exact, which is the sum of ``e * conj(t)``. With
+``K = 0`` both sums are zero and are still reported.
+
+Each early sample is read just before its late partner, so the correlator
+holds one word and no extra buffer pass is needed. A request reads
+``512 + K`` buffer words in total.
+
+Measured performance
+--------------------
+
+The figures below come from the unit testbench, in cycles of the 76.8 MHz clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Cycles
+   * - Acceptance to first output, window complete, pipeline idle
+     - 1,061
+   * - Acceptance to last output, same case
+     - 2,084
+   * - Completion interval, requests back to back
+     - 1,024
+   * - Wait behind a running flush, at most
+     - 1,024
+
+Verification
+------------
+
+The testbench in ``dv/tb/fft`` writes random samples (a complex tone plus
+uniform noise per antenna) at one sample per 8 to 10 cycles and checks every
+frame in three ways. It compares each antenna with a double-precision DFT of
+the shifted and saturated input, divided by 32 and saturated to 16 bits. The
+error bound per component is
+
+.. code-block:: text
+
+   B = 46 * 0.7071 * (1 + 4 d) + 4.001 * d * sum |x(n)| / 32,   d = 0.7071 / 16384
+
+where 46 is the sum over the rounding points of their gain to the output
+(16, 8, 8, 4, 4, 2, 2, 1 and 1 for the nine stages and twiddle passes in
+order) and ``d`` bounds the twiddle quantization. The RMS error of a frame
+must also stay below 2 LSB. With ``+bitexact`` every frame must match
+``snp_model_fft`` exactly. The testbench also checks the correlation sums
+against a direct sum over its own copy of the samples, the completion pulses,
+the tags, the bin order and the number of buffer reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus
+   * - ``fft_forward``
+     - Ten windows one symbol apart, some issued before they complete.
+   * - ``fft_bitexact``
+     - Shifts around the peak rule and three inverse streams, bit-exact.
+   * - ``fft_antennas``
+     - A tone on one antenna and noise on the other, different shifts,
+       then swapped.
+   * - ``fft_inverse``
+     - Inverse streams with random gaps between forward requests, bit-exact.
+   * - ``fft_backtoback``
+     - Bursts of six requests with complete windows, random gaps.
+   * - ``fft_stall``
+     - The same bursts with a write every 8 cycles.
+   * - ``fft_overrun``
+     - Requests issued past the limit between normal ones.
+   * - ``fft_cp``
+     - Every symbol with advances 0, 36, random and 37 to 40.
+   * - ``fft_srst``, ``fft_hwreset``
+     - Soft or hardware reset during a transform, with a request waiting in
+       the reset that must be taken in the first cycle allowed.
+   * - ``fft_random_1``, ``fft_random_2``
+     - Random mix of symbols, bursts, late requests and inverse streams,
+       bit-exact.
+   * - ``fft_macro``
+     - The random mix on the RAM macro simulation models.
+
+The checkers in ``dv/sva/snp_fft_sva.sv`` cover the handshakes, the buffer
+port, the antenna pairs, the frame length, the overrun and inverse outputs,
+the completion and correlation pulses, and idle.

@@ -1,0 +1,166 @@
+// Checkers for snp_fft
+
+module snp_fft_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        seq_srst,
+    input logic        fe_buf_we,
+    input logic        seq_buf_sleep,
+    input logic        seq_fft_req_valid,
+    input logic        fft_req_ready,
+    input logic [15:0] seq_fft_req_start,
+    input logic        seq_fft_req_bank,
+    input logic [ 3:0] seq_fft_req_sym,
+    input logic [ 4:0] seq_fft_req_gain,
+    input logic [ 3:0] seq_fft_req_shift0,
+    input logic [ 3:0] seq_fft_req_shift1,
+    input logic [ 5:0] seq_fft_req_adv,
+    input logic        chest_ifft_valid,
+    input logic        fft_ifft_ready,
+    input logic [63:0] chest_ifft_data,
+    input logic        chest_ifft_last,
+    input logic        fft_out_valid,
+    input logic [ 8:0] fft_out_bin,
+    input logic        fft_out_ant,
+    input logic [15:0] fft_out_re,
+    input logic [15:0] fft_out_im,
+    input logic [ 5:0] fft_out_exp,
+    input logic        fft_out_overrun,
+    input logic        fft_out_inverse,
+    input logic        fft_out_last,
+    input logic        fft_done_valid,
+    input logic        fft_done_overrun,
+    input logic        fft_cp_valid,
+    input logic        fft_idle,
+    input logic        buffer_read
+);
+
+  logic       expect_second;
+  logic [8:0] first_bin;
+  logic [9:0] outputs_in_frame;
+  logic [8:0] inverse_words;
+
+  // Track the antenna pair, the frame length and the inverse stream length
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_second <= 1'b0;
+      first_bin <= 9'd0;
+      outputs_in_frame <= 10'd0;
+      inverse_words <= 9'd0;
+    end else if (seq_srst) begin
+      expect_second <= 1'b0;
+      outputs_in_frame <= 10'd0;
+      inverse_words <= 9'd0;
+    end else begin
+      if (fft_out_valid) begin
+        expect_second <= !fft_out_ant;
+        first_bin <= fft_out_bin;
+        outputs_in_frame <= fft_out_last ? 10'd0 : outputs_in_frame + 10'd1;
+      end
+      if (chest_ifft_valid && fft_ifft_ready) begin
+        inverse_words <= inverse_words + 9'd1;
+      end
+    end
+  end
+
+  // Requests
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      seq_fft_req_valid && !fft_req_ready |=> seq_fft_req_valid
+      && $stable(
+      {seq_fft_req_start, seq_fft_req_bank, seq_fft_req_sym, seq_fft_req_gain,
+                  seq_fft_req_shift0, seq_fft_req_shift1, seq_fft_req_adv}
+  ))
+  else $error("snp_fft: request withdrawn or changed while waiting");
+
+  a_inverse_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      chest_ifft_valid && !fft_ifft_ready |=> chest_ifft_valid
+      && $stable(
+      {chest_ifft_data, chest_ifft_last}
+  ))
+  else $error("snp_fft: inverse word withdrawn or changed while waiting");
+
+  a_no_ready_in_soft_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_srst |-> !fft_req_ready && !fft_ifft_ready)
+  else $error("snp_fft: ready during the soft reset");
+
+  a_inverse_last :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      chest_ifft_valid && fft_ifft_ready |-> chest_ifft_last == (inverse_words == 9'd511))
+  else $error("snp_fft: inverse last flag not on word 512");
+
+  // Input buffer
+  a_buffer_write_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_buf_we |-> !buffer_read)
+  else $error("snp_fft: buffer read in a write cycle");
+
+  a_buffer_awake :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_buf_sleep |-> !buffer_read)
+  else $error("snp_fft: buffer read while asleep");
+
+  // Output order and content
+  a_output_known :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_out_valid |-> !$isunknown(
+      {
+        fft_out_bin,
+        fft_out_ant,
+        fft_out_re,
+        fft_out_im,
+        fft_out_exp,
+        fft_out_overrun,
+        fft_out_inverse,
+        fft_out_last
+      }
+  ))
+  else $error("snp_fft: unknown output");
+
+  a_antenna_pair :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      fft_out_valid |-> fft_out_ant == expect_second && (!expect_second || fft_out_bin == first_bin))
+  else $error("snp_fft: antenna 1 of bin %0d does not follow antenna 0", first_bin);
+
+  a_frame_length :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      fft_out_valid |-> fft_out_last == (outputs_in_frame == 10'd1023))
+  else $error("snp_fft: frame of other than 1024 outputs");
+
+  a_overrun_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_out_valid && fft_out_overrun |-> fft_out_re == 16'd0 && fft_out_im == 16'd0)
+  else $error("snp_fft: overrun output not zero");
+
+  a_inverse_plain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_out_valid && fft_out_inverse |-> fft_out_exp == 6'd5 && !fft_out_overrun)
+  else $error("snp_fft: inverse output with a shift or an overrun");
+
+  // Completion
+  a_done_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      fft_out_valid && fft_out_last && !fft_out_inverse |=> fft_done_valid)
+  else $error("snp_fft: no completion after the last output");
+
+  a_done_only_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst) fft_done_valid |-> $past(
+      fft_out_valid && fft_out_last && !fft_out_inverse
+  ))
+  else $error("snp_fft: completion without a last output");
+
+  a_cp_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_cp_valid |-> fft_done_valid && !fft_done_overrun)
+  else $error("snp_fft: CP result outside a completion without overrun");
+
+  a_cp_on_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_done_valid && !fft_done_overrun |-> fft_cp_valid)
+  else $error("snp_fft: completion without its CP result");
+
+  // Idle
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_idle |-> !fft_out_valid && !fft_done_valid && !buffer_read)
+  else $error("snp_fft: activity while idle");
+
+endmodule

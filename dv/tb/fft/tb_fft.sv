@@ -1,0 +1,1001 @@
+// FFT unit testbench
+
+`timescale 1ns / 100ps
+
+module tb_fft;
+
+  `include "snp_model_dpi.svh"
+
+  import "DPI-C" function void tb_fft_dft(
+    input  int  inverse,
+    input  real in_re  [512],
+    input  real in_im  [512],
+    output real out_re [512],
+    output real out_im [512]
+  );
+
+  localparam int POINTS = 512;
+  localparam int HISTORY = 65536;
+  localparam int MAX_INVERSE = 64;
+  localparam int SERVE_LIMIT = 1536;
+
+  // Bound the rounding error by 46 rounding points, each weighted by its gain
+  // to the output and at most 0.7071 LSB in magnitude
+  localparam real ROUNDING_BOUND = 46.0 * 0.70711;
+  localparam real TWIDDLE_ERROR = 0.70711 / 16384.0;
+  localparam real RMS_LIMIT = 2.0;
+
+  typedef struct {
+    longint start;
+    int sym;
+    int bank;
+    int adv;
+    int gain;
+    int shift_mode;
+    int shift0;
+    int shift1;
+    longint issue_at;
+    int overrun;
+  } plan_t;
+
+  typedef struct {
+    plan_t  plan;
+    longint accept_cycle;
+    int     id;
+  } accepted_t;
+
+  // Shift modes and overrun classes
+  localparam int SHIFT_PEAK = 0;
+  localparam int SHIFT_RANDOM = 1;
+  localparam int SHIFT_FIXED = 2;
+  localparam int OVERRUN_NO = 0;
+  localparam int OVERRUN_YES = 1;
+  localparam int OVERRUN_EITHER = 2;
+
+  // Clock, reset and run control
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint cycles = 0;
+  longint max_cycles = 0;
+  int seed = 1;
+  int errors = 0;
+  bit bit_exact = 1'b0;
+  string test = "forward";
+
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic seq_srst = 1'b0;
+  logic [63:0] seq_count = 64'd0;
+  logic seq_buf_sleep = 1'b0;
+  logic fe_buf_we = 1'b0;
+  logic [10:0] fe_buf_addr = 11'd0;
+  logic [63:0] fe_buf_wdata = 64'd0;
+  logic seq_fft_req_valid = 1'b0;
+  logic fft_req_ready;
+  logic [15:0] seq_fft_req_start = 16'd0;
+  logic seq_fft_req_bank = 1'b0;
+  logic [3:0] seq_fft_req_sym = 4'd0;
+  logic [4:0] seq_fft_req_gain = 5'd0;
+  logic [3:0] seq_fft_req_shift0 = 4'd0;
+  logic [3:0] seq_fft_req_shift1 = 4'd0;
+  logic [5:0] seq_fft_req_adv = 6'd0;
+  logic chest_ifft_valid = 1'b0;
+  logic fft_ifft_ready;
+  logic [63:0] chest_ifft_data = 64'd0;
+  logic chest_ifft_last = 1'b0;
+  logic fft_out_valid;
+  logic [8:0] fft_out_bin;
+  logic fft_out_ant;
+  logic [15:0] fft_out_re;
+  logic [15:0] fft_out_im;
+  logic [5:0] fft_out_exp;
+  logic fft_out_bank;
+  logic [3:0] fft_out_sym;
+  logic [4:0] fft_out_gain;
+  logic fft_out_overrun;
+  logic fft_out_inverse;
+  logic fft_out_last;
+  logic fft_done_valid;
+  logic fft_done_bank;
+  logic [3:0] fft_done_sym;
+  logic fft_done_overrun;
+  logic fft_cp_valid;
+  logic [3:0] fft_cp_sym;
+  logic fft_cp_bank;
+  logic [39:0] fft_cp_re;
+  logic [39:0] fft_cp_im;
+  logic fft_idle;
+
+  snp_fft u_dut (
+      .clk               (clk),
+      .clk_buf           (clk),
+      .rst_n             (rst_n),
+      .seq_srst          (seq_srst),
+      .seq_count         (seq_count),
+      .seq_buf_sleep     (seq_buf_sleep),
+      .fe_buf_we         (fe_buf_we),
+      .fe_buf_addr       (fe_buf_addr),
+      .fe_buf_wdata      (fe_buf_wdata),
+      .seq_fft_req_valid (seq_fft_req_valid),
+      .fft_req_ready     (fft_req_ready),
+      .seq_fft_req_start (seq_fft_req_start),
+      .seq_fft_req_bank  (seq_fft_req_bank),
+      .seq_fft_req_sym   (seq_fft_req_sym),
+      .seq_fft_req_gain  (seq_fft_req_gain),
+      .seq_fft_req_shift0(seq_fft_req_shift0),
+      .seq_fft_req_shift1(seq_fft_req_shift1),
+      .seq_fft_req_adv   (seq_fft_req_adv),
+      .chest_ifft_valid  (chest_ifft_valid),
+      .fft_ifft_ready    (fft_ifft_ready),
+      .chest_ifft_data   (chest_ifft_data),
+      .chest_ifft_last   (chest_ifft_last),
+      .fft_out_valid     (fft_out_valid),
+      .fft_out_bin       (fft_out_bin),
+      .fft_out_ant       (fft_out_ant),
+      .fft_out_re        (fft_out_re),
+      .fft_out_im        (fft_out_im),
+      .fft_out_exp       (fft_out_exp),
+      .fft_out_bank      (fft_out_bank),
+      .fft_out_sym       (fft_out_sym),
+      .fft_out_gain      (fft_out_gain),
+      .fft_out_overrun   (fft_out_overrun),
+      .fft_out_inverse   (fft_out_inverse),
+      .fft_out_last      (fft_out_last),
+      .fft_done_valid    (fft_done_valid),
+      .fft_done_bank     (fft_done_bank),
+      .fft_done_sym      (fft_done_sym),
+      .fft_done_overrun  (fft_done_overrun),
+      .fft_cp_valid      (fft_cp_valid),
+      .fft_cp_sym        (fft_cp_sym),
+      .fft_cp_bank       (fft_cp_bank),
+      .fft_cp_re         (fft_cp_re),
+      .fft_cp_im         (fft_cp_im),
+      .fft_idle          (fft_idle)
+  );
+
+  // Stop a hung test
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (max_cycles > 0 && cycles >= max_cycles) begin
+      $display("TEST FAILED: watchdog, %0d cycles without finishing", cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycles, message);
+  endfunction
+
+  // Sample content, two settings
+  real           tone_amp                               [      2] [2];
+  int            tone_bin                               [      2] [2];
+  real           tone_phase                             [      2] [2];
+  int            noise_amp                              [      2] [2];
+  longint        switch_index = 64'h7fff_ffff_ffff_ffff;
+  logic   [63:0] history                                [HISTORY];
+
+  function automatic int sat16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return int'(value);
+  endfunction
+
+  function automatic int sat15(longint value);
+    if (value > 16383) return 16383;
+    if (value < -16384) return -16384;
+    return int'(value);
+  endfunction
+
+  function automatic logic [63:0] make_sample(longint index);
+    logic [63:0] word;
+    int setting;
+    setting = index >= switch_index ? 1 : 0;
+    for (int ant = 0; ant < 2; ant++) begin
+      real angle;
+      longint re;
+      longint im;
+      angle = 2.0 * 3.14159265358979 * real'(tone_bin[setting][ant]) * real'(index % POINTS)
+          / real'(POINTS) + tone_phase[setting][ant];
+      re = longint'(tone_amp[setting][ant] * $cos(angle));
+      im = longint'(tone_amp[setting][ant] * $sin(angle));
+      if (noise_amp[setting][ant] > 0) begin
+        re += longint'($urandom_range(2 * noise_amp[setting][ant], 0)) - noise_amp[setting][ant];
+        im += longint'($urandom_range(2 * noise_amp[setting][ant], 0)) - noise_amp[setting][ant];
+      end
+      word[32*ant+:16] = 16'(sat16(re));
+      word[32*ant+16+:16] = 16'(sat16(im));
+    end
+    return word;
+  endfunction
+
+  function automatic int sample_part(longint index, int ant, int part);
+    logic [63:0] word;
+    word = history[index%HISTORY];
+    return int'($signed(word[32*ant+16*part+:16]));
+  endfunction
+
+  // Input buffer writes
+  bit     writer_on = 1'b0;
+  int     gap_min = 8;
+  int     gap_max = 10;
+  int     gap_left = 0;
+  longint next_index = 0;
+  longint generated = 0;
+
+  always @(posedge clk) begin
+    if (!writer_on) begin
+      fe_buf_we <= 1'b0;
+    end else if (gap_left <= 0) begin
+      logic [63:0] word;
+
+      // Generate ahead, so that a request issued before its window is
+      // complete can take its shifts from the whole window
+      while (generated <= next_index + 64) begin
+        history[generated%HISTORY] = make_sample(generated);
+        generated++;
+      end
+      word = history[next_index%HISTORY];
+      fe_buf_we <= 1'b1;
+      fe_buf_addr <= 11'(next_index % 2048);
+      fe_buf_wdata <= word;
+      seq_count <= 64'(next_index + 1);
+      next_index <= next_index + 1;
+      gap_left <= $urandom_range(gap_max, gap_min) - 1;
+    end else begin
+      fe_buf_we <= 1'b0;
+      gap_left  <= gap_left - 1;
+    end
+  end
+
+  // Forward requests
+  plan_t     plan           [$];
+  accepted_t forward        [$];
+  int        request_id = 0;
+  plan_t     presented;
+
+  function automatic int symbol_cp(int sym);
+    return (sym == 0 || sym == 7) ? 40 : 36;
+  endfunction
+
+  function automatic int early_count(int sym, int adv);
+    return adv < symbol_cp(sym) ? symbol_cp(sym) - adv : 0;
+  endfunction
+
+  function automatic int fe_shift(longint start, int ant);
+    int peak = 0;
+    int lead = -1;
+    for (longint n = start; n < start + POINTS; n++) begin
+      for (int part = 0; part < 2; part++) begin
+        int value;
+        value = sample_part(n, ant, part);
+        if (value < 0) value = -value;
+        if (value > 32767) value = 32767;
+        if (value > peak) peak = value;
+      end
+    end
+    if (peak == 0) return 14;
+    for (int bit_index = 0; bit_index < 16; bit_index++) begin
+      if (peak >= (1 << bit_index)) lead = bit_index;
+    end
+    return lead >= 13 ? 0 : 13 - lead;
+  endfunction
+
+  // Choose the shifts
+  function automatic plan_t finish_plan(plan_t item);
+    if (item.shift_mode == SHIFT_PEAK) begin
+      item.shift0 = fe_shift(item.start, 0);
+      item.shift1 = fe_shift(item.start, 1);
+    end else if (item.shift_mode == SHIFT_RANDOM) begin
+      // Stay within one step above the peak rule, because a clipped tone
+      // two steps above it can exceed the 20-bit internal range
+      for (int ant = 0; ant < 2; ant++) begin
+        int shift;
+        shift = fe_shift(item.start, ant) + $urandom_range(3, 0) - 2;
+        shift = shift < 0 ? 0 : shift > 14 ? 14 : shift;
+        if (ant == 0) item.shift0 = shift;
+        else item.shift1 = shift;
+      end
+    end
+    return item;
+  endfunction
+
+  // Requests stay presented through a reset, which must not accept them
+  always @(posedge clk) begin
+    begin
+      bit free;
+      free = !seq_fft_req_valid;
+      if ((!rst_n || seq_srst) && fft_req_ready) fail("request ready during reset");
+      if (seq_fft_req_valid && fft_req_ready && rst_n && !seq_srst) begin
+        accepted_t entry;
+        entry.plan = presented;
+        entry.accept_cycle = cycles;
+        entry.id = request_id;
+        request_id++;
+        forward.push_back(entry);
+        free = 1'b1;
+      end
+      if (free && plan.size() > 0 && seq_count >= 64'(plan[0].issue_at)) begin
+        presented = finish_plan(plan.pop_front());
+        seq_fft_req_valid <= 1'b1;
+        seq_fft_req_start <= 16'(presented.start);
+        seq_fft_req_bank <= 1'(presented.bank);
+        seq_fft_req_sym <= 4'(presented.sym);
+        seq_fft_req_gain <= 5'(presented.gain);
+        seq_fft_req_shift0 <= 4'(presented.shift0);
+        seq_fft_req_shift1 <= 4'(presented.shift1);
+        seq_fft_req_adv <= 6'(presented.adv);
+      end else if (free) begin
+        seq_fft_req_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Inverse streams
+  longint        inverse_plan          [          $];
+  int            inverse_expected      [          $];
+  logic   [63:0] inverse_words         [MAX_INVERSE] [POINTS];
+  int            inverse_count = 0;
+  int            inverse_word = 0;
+  bit            inverse_active = 1'b0;
+  int            inverse_amp = 8192;
+  int            inverse_stall = 30;
+
+  function automatic logic [63:0] inverse_value();
+    logic [63:0] word;
+    for (int part = 0; part < 4; part++) begin
+      word[16*part+:16] = 16'($urandom_range(2 * inverse_amp, 0) - inverse_amp);
+    end
+    return word;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || seq_srst) begin
+      chest_ifft_valid <= 1'b0;
+      chest_ifft_last <= 1'b0;
+      inverse_active <= 1'b0;
+      inverse_word <= 0;
+      if (fft_ifft_ready) fail("inverse input ready during reset");
+    end else begin
+      bit move;
+      move = !chest_ifft_valid || fft_ifft_ready;
+      if (chest_ifft_valid && fft_ifft_ready) begin
+        if (inverse_word == 0) inverse_expected.push_back(inverse_count);
+        if (inverse_word == POINTS - 1) begin
+          inverse_active <= 1'b0;
+          inverse_count  <= inverse_count + 1;
+          inverse_word   <= 0;
+        end else begin
+          inverse_word <= inverse_word + 1;
+        end
+      end
+      if (move) begin
+        int next_word;
+        bit running;
+        next_word = (chest_ifft_valid && fft_ifft_ready) ? inverse_word + 1 : inverse_word;
+        running = inverse_active && !(chest_ifft_valid && fft_ifft_ready && inverse_word == POINTS - 1);
+        if (!running && !inverse_active && inverse_plan.size() > 0 && inverse_count < MAX_INVERSE
+            && seq_count >= 64'(inverse_plan[0])) begin
+          void'(inverse_plan.pop_front());
+          for (int n = 0; n < POINTS; n++) inverse_words[inverse_count][n] = inverse_value();
+          inverse_active <= 1'b1;
+          running   = 1'b1;
+          next_word = 0;
+        end
+        if (running && next_word < POINTS && $urandom_range(99, 0) >= inverse_stall) begin
+          chest_ifft_valid <= 1'b1;
+          chest_ifft_data  <= inverse_words[inverse_count][next_word];
+          chest_ifft_last  <= next_word == POINTS - 1;
+        end else begin
+          chest_ifft_valid <= 1'b0;
+          chest_ifft_last  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Output checking
+  bit        in_frame = 1'b0;
+  int        frame_index = 0;
+  bit        frame_inverse = 1'b0;
+  accepted_t frame;
+  int        frame_inverse_id = 0;
+  longint    frame_first_cycle = 0;
+  int        out_re                            [2][POINTS];
+  int        out_im                            [2][POINTS];
+  bit        done_due = 1'b0;
+  accepted_t done_frame;
+  bit        done_overrun = 1'b0;
+
+  // Statistics
+  int        frames_forward = 0;
+  int        frames_overrun = 0;
+  int        frames_inverse = 0;
+  int        frames_exact = 0;
+  int        cp_checked = 0;
+  real       worst_error = 0.0;
+  real       worst_bound = 0.0;
+  real       worst_rms = 0.0;
+  longint    latency_first_min = 64'h7fff_ffff;
+  longint    latency_first_max = 0;
+  longint    latency_last_min = 64'h7fff_ffff;
+  longint    latency_last_max = 0;
+  longint    last_done_cycle = -1;
+  longint    done_interval_min = 64'h7fff_ffff;
+  longint    done_interval_max = 0;
+  longint    reads_seen = 0;
+  longint    reads_expected = 0;
+
+  function automatic int bit_reverse9(int value);
+    int result = 0;
+    for (int bit_index = 0; bit_index < 9; bit_index++) begin
+      if (value[bit_index]) result |= 1 << (8 - bit_index);
+    end
+    return result;
+  endfunction
+
+  // Check one antenna
+  function automatic void check_antenna(string name, int inverse, int shift, int raw_re[POINTS],
+                                        int raw_im[POINTS], int ant);
+    real in_re[POINTS];
+    real in_im[POINTS];
+    real dft_re[POINTS];
+    real dft_im[POINTS];
+    int model_re[POINTS];
+    int model_im[POINTS];
+    real magnitude_sum = 0.0;
+    real bound;
+    real worst = 0.0;
+    real square_sum = 0.0;
+    real rms;
+    int mismatches = 0;
+    int status;
+
+    for (int n = 0; n < POINTS; n++) begin
+      in_re[n] = real'(sat15(longint'(raw_re[n]) <<< shift));
+      in_im[n] = real'(sat15(longint'(raw_im[n]) <<< shift));
+      magnitude_sum += $sqrt(in_re[n] * in_re[n] + in_im[n] * in_im[n]);
+    end
+    tb_fft_dft(inverse, in_re, in_im, dft_re, dft_im);
+    bound = ROUNDING_BOUND * (1.0 + 4.0 * TWIDDLE_ERROR) + 4.001 * TWIDDLE_ERROR * magnitude_sum / 32.0;
+
+    for (int bin = 0; bin < POINTS; bin++) begin
+      real expect_re;
+      real expect_im;
+      real error_re;
+      real error_im;
+      expect_re = dft_re[bin] / 32.0;
+      expect_im = dft_im[bin] / 32.0;
+      expect_re = expect_re > 32767.0 ? 32767.0 : expect_re < -32768.0 ? -32768.0 : expect_re;
+      expect_im = expect_im > 32767.0 ? 32767.0 : expect_im < -32768.0 ? -32768.0 : expect_im;
+      error_re  = real'(out_re[ant][bin]) - expect_re;
+      error_im  = real'(out_im[ant][bin]) - expect_im;
+      if (error_re < 0.0) error_re = -error_re;
+      if (error_im < 0.0) error_im = -error_im;
+      if (error_re > worst) worst = error_re;
+      if (error_im > worst) worst = error_im;
+      square_sum += error_re * error_re + error_im * error_im;
+    end
+    rms = $sqrt(square_sum / (2.0 * POINTS));
+    if (worst > worst_error) worst_error = worst;
+    if (bound > worst_bound) worst_bound = bound;
+    if (rms > worst_rms) worst_rms = rms;
+    if (worst > bound) begin
+      fail($sformatf("%s antenna %0d: error %.2f LSB above the bound %.2f", name, ant, worst, bound
+           ));
+    end
+    if (rms > RMS_LIMIT) begin
+      fail($sformatf("%s antenna %0d: RMS error %.2f LSB above %.2f", name, ant, rms, RMS_LIMIT));
+    end
+
+    if (bit_exact) begin
+      status = snp_model_fft(inverse, shift, raw_re, raw_im, model_re, model_im);
+      if (status != SNP_MODEL_OK) begin
+        fail($sformatf("%s antenna %0d: model returned %0d", name, ant, status));
+      end
+      for (int bin = 0; bin < POINTS; bin++) begin
+        if (model_re[bin] != out_re[ant][bin] || model_im[bin] != out_im[ant][bin]) begin
+          mismatches++;
+          if (mismatches <= 3) begin
+            fail($sformatf(
+                 "%s antenna %0d bin %0d: (%0d, %0d), model (%0d, %0d)",
+                 name,
+                 ant,
+                 bin,
+                 out_re[ant][bin],
+                 out_im[ant][bin],
+                 model_re[bin],
+                 model_im[bin]
+                 ));
+          end
+        end
+      end
+      if (mismatches == 0) frames_exact++;
+    end
+  endfunction
+
+  function automatic void check_frame();
+    int raw_re[POINTS];
+    int raw_im[POINTS];
+    string name;
+    if (frame_inverse) begin
+      name = $sformatf("inverse %0d", frame_inverse_id);
+      for (int ant = 0; ant < 2; ant++) begin
+        for (int n = 0; n < POINTS; n++) begin
+          logic [63:0] word;
+          word = inverse_words[frame_inverse_id][n];
+          raw_re[n] = int'($signed(word[32*ant+:16]));
+          raw_im[n] = int'($signed(word[32*ant+16+:16]));
+        end
+        check_antenna(name, 1, 0, raw_re, raw_im, ant);
+      end
+      frames_inverse++;
+    end else if (fft_out_overrun) begin
+      for (int ant = 0; ant < 2; ant++) begin
+        for (int bin = 0; bin < POINTS; bin++) begin
+          if (out_re[ant][bin] != 0 || out_im[ant][bin] != 0) begin
+            fail($sformatf("request %0d: overrun output not zero at bin %0d", frame.id, bin));
+          end
+        end
+      end
+      frames_overrun++;
+    end else begin
+      name = $sformatf("request %0d", frame.id);
+      for (int ant = 0; ant < 2; ant++) begin
+        for (int n = 0; n < POINTS; n++) begin
+          raw_re[n] = sample_part(frame.plan.start + n, ant, 0);
+          raw_im[n] = sample_part(frame.plan.start + n, ant, 1);
+        end
+        check_antenna(name, 0, ant == 0 ? frame.plan.shift0 : frame.plan.shift1, raw_re, raw_im,
+                      ant);
+      end
+      frames_forward++;
+    end
+  endfunction
+
+  // Check the CP sums
+  function automatic void check_cp(accepted_t item);
+    longint sum_re = 0;
+    longint sum_im = 0;
+    int count;
+    count = early_count(item.plan.sym, item.plan.adv);
+    for (int index = 0; index < count; index++) begin
+      longint early = item.plan.start - count + index;
+      for (int ant = 0; ant < 2; ant++) begin
+        longint early_re = sample_part(early, ant, 0);
+        longint early_im = sample_part(early, ant, 1);
+        longint late_re = sample_part(early + POINTS, ant, 0);
+        longint late_im = sample_part(early + POINTS, ant, 1);
+        sum_re += early_re * late_re + early_im * late_im;
+        sum_im += early_im * late_re - early_re * late_im;
+      end
+    end
+    if ($signed(fft_cp_re) != sum_re || $signed(fft_cp_im) != sum_im) begin
+      fail($sformatf(
+           "request %0d: CP sums (%0d, %0d), expected (%0d, %0d) over %0d samples",
+           item.id,
+           $signed(
+               fft_cp_re
+           ),
+           $signed(
+               fft_cp_im
+           ),
+           sum_re,
+           sum_im,
+           count
+           ));
+    end
+    if (fft_cp_sym != 4'(item.plan.sym) || fft_cp_bank != 1'(item.plan.bank)) begin
+      fail($sformatf("request %0d: CP tags sym %0d bank %0d", item.id, fft_cp_sym, fft_cp_bank));
+    end
+    cp_checked++;
+  endfunction
+
+  // Drop expectations on a reset
+  function automatic void clear_expectations();
+    forward.delete();
+    inverse_expected.delete();
+    in_frame = 1'b0;
+    done_due = 1'b0;
+    reads_seen = 0;
+    reads_expected = 0;
+    last_done_cycle = -1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n || seq_srst) begin
+      clear_expectations();
+    end else begin
+      // Count buffer reads
+      if (u_dut.u_sched.fft_buf_en && !fe_buf_we) reads_seen++;
+
+      // Completion and correlation one cycle after the last output
+      if (done_due) begin
+        if (!fft_done_valid) begin
+          fail($sformatf("request %0d: no completion after the last output", done_frame.id));
+        end else if (fft_done_bank != 1'(done_frame.plan.bank) || fft_done_sym != 4'(done_frame.plan.sym)
+                     || fft_done_overrun != done_overrun) begin
+          fail($sformatf("request %0d: completion tags wrong", done_frame.id));
+        end
+        if (done_overrun && fft_cp_valid) begin
+          fail($sformatf("request %0d: CP result after an overrun", done_frame.id));
+        end else if (!done_overrun && !fft_cp_valid) begin
+          fail($sformatf("request %0d: no CP result", done_frame.id));
+        end else if (!done_overrun) begin
+          check_cp(done_frame);
+        end
+        if (!done_overrun) begin
+          reads_expected += POINTS + early_count(done_frame.plan.sym, done_frame.plan.adv);
+        end
+        if (last_done_cycle >= 0) begin
+          if (cycles - last_done_cycle < done_interval_min)
+            done_interval_min = cycles - last_done_cycle;
+          if (cycles - last_done_cycle > done_interval_max)
+            done_interval_max = cycles - last_done_cycle;
+        end
+        last_done_cycle = cycles;
+        done_due = 1'b0;
+      end else if (fft_done_valid || fft_cp_valid) begin
+        fail("completion or CP pulse without a finished request");
+      end
+
+      if (fft_out_valid) begin
+        // Start a frame
+        if (!in_frame) begin
+          in_frame = 1'b1;
+          frame_index = 0;
+          frame_inverse = fft_out_inverse;
+          frame_first_cycle = cycles;
+          if (fft_out_inverse) begin
+            if (inverse_expected.size() == 0) begin
+              fail("inverse output without an inverse stream");
+            end else begin
+              frame_inverse_id = inverse_expected.pop_front();
+            end
+          end else if (forward.size() == 0) begin
+            fail("forward output without a request");
+          end else begin
+            frame = forward.pop_front();
+            if (frame.plan.overrun == OVERRUN_NO && fft_out_overrun) begin
+              fail($sformatf("request %0d: unexpected overrun", frame.id));
+            end
+            if (frame.plan.overrun == OVERRUN_YES && !fft_out_overrun) begin
+              fail($sformatf("request %0d: overrun not flagged", frame.id));
+            end
+          end
+        end
+
+        // Check order and tags
+        if (fft_out_inverse != frame_inverse) fail("inverse flag changed inside a frame");
+        if (fft_out_bin != 9'(bit_reverse9(frame_index / 2)) || fft_out_ant != frame_index[0]) begin
+          fail($sformatf(
+               "output %0d: bin %0d antenna %0d out of order", frame_index, fft_out_bin, fft_out_ant
+               ));
+        end
+        if (fft_out_last != (frame_index == 2 * POINTS - 1)) fail("last flag misplaced");
+        if (frame_inverse) begin
+          if (fft_out_exp != 6'd5 || fft_out_overrun)
+            fail("inverse exponent or overrun flag wrong");
+        end else begin
+          int shift;
+          shift = fft_out_ant ? frame.plan.shift1 : frame.plan.shift0;
+          if (fft_out_exp != 6'(5 - shift)) fail("exponent wrong");
+          if (fft_out_bank != 1'(frame.plan.bank) || fft_out_sym != 4'(frame.plan.sym)
+              || fft_out_gain != 5'(frame.plan.gain)) begin
+            fail($sformatf("request %0d: output tags wrong", frame.id));
+          end
+        end
+        out_re[fft_out_ant][fft_out_bin] = int'($signed(fft_out_re));
+        out_im[fft_out_ant][fft_out_bin] = int'($signed(fft_out_im));
+        frame_index++;
+
+        // Finish a frame
+        if (fft_out_last) begin
+          check_frame();
+          in_frame = 1'b0;
+          if (!frame_inverse) begin
+            longint first;
+            longint last;
+            first = frame_first_cycle - frame.accept_cycle;
+            last  = cycles - frame.accept_cycle;
+            if (!fft_out_overrun) begin
+              if (first < latency_first_min) latency_first_min = first;
+              if (first > latency_first_max) latency_first_max = first;
+              if (last < latency_last_min) latency_last_min = last;
+              if (last > latency_last_max) latency_last_max = last;
+            end
+            $display(
+                "[%0d] request %0d done: sym %0d start %0d shifts %0d/%0d%s, first output %0d, last %0d cycles after acceptance",
+                cycles, frame.id, frame.plan.sym, frame.plan.start, frame.plan.shift0,
+                frame.plan.shift1, fft_out_overrun ? " overrun" : "", first, last);
+            done_due = 1'b1;
+            done_frame = frame;
+            done_overrun = fft_out_overrun;
+          end else begin
+            $display("[%0d] inverse %0d done", cycles, frame_inverse_id);
+          end
+        end
+      end
+    end
+  end
+
+  // Idle must fall while work is outstanding
+  int busy_cycles = 0;
+  always @(posedge clk) begin
+    if (rst_n && !seq_srst && (forward.size() > 0 || in_frame || done_due)) begin
+      busy_cycles <= busy_cycles + 1;
+      if (busy_cycles > 2 && fft_idle) fail("idle while work is outstanding");
+    end else begin
+      busy_cycles <= 0;
+    end
+  end
+
+  // Stimulus plans
+  function automatic plan_t new_plan(longint start, int sym, int adv, longint issue_at);
+    plan_t item;
+    item.start = start;
+    item.sym = sym;
+    item.bank = $urandom_range(1, 0);
+    item.adv = adv;
+    item.gain = $urandom_range(31, 0);
+    item.shift_mode = SHIFT_PEAK;
+    item.shift0 = 0;
+    item.shift1 = 0;
+    item.issue_at = issue_at;
+    item.overrun = OVERRUN_NO;
+    return item;
+  endfunction
+
+  // Windows one symbol apart, issued up to 36 samples before they complete
+  function automatic longint add_symbols(int count, longint first, int shift_mode);
+    longint start = first;
+    for (int index = 0; index < count; index++) begin
+      plan_t item;
+      int sym;
+      int adv;
+      sym = index % 14;
+      adv = $urandom_range(36, 0);
+      item = new_plan(start, sym, adv, start + POINTS - $urandom_range(36, 0));
+      item.shift_mode = shift_mode;
+      plan.push_back(item);
+      start += 512 + symbol_cp((index + 1) % 14) + $urandom_range(40, 0);
+    end
+    return start;
+  endfunction
+
+  // Add a burst of close windows
+  function automatic longint add_burst(int count, longint first, int spacing);
+    longint issue;
+    issue = first + (count - 1) * spacing + POINTS;
+    for (int index = 0; index < count; index++) begin
+      plan.push_back(new_plan(
+                     first + index * spacing, $urandom_range(13, 0), $urandom_range(36, 0), issue));
+    end
+    return issue;
+  endfunction
+
+  function automatic void set_content(int setting, int ant, real amp, int bin, int noise);
+    tone_amp[setting][ant]   = amp;
+    tone_bin[setting][ant]   = bin;
+    tone_phase[setting][ant] = real'($urandom_range(6283, 0)) / 1000.0;
+    noise_amp[setting][ant]  = noise;
+  endfunction
+
+  function automatic void configure();
+    longint start;
+    for (int setting = 0; setting < 2; setting++) begin
+      set_content(setting, 0, 400.0, $urandom_range(511, 0), 3000);
+      set_content(setting, 1, 250.0, $urandom_range(511, 0), 1200);
+    end
+    case (test)
+      "forward": begin
+        void'(add_symbols(10, 600, SHIFT_PEAK));
+      end
+      "bitexact": begin
+        start = add_symbols(10, 600, SHIFT_RANDOM);
+        void'(add_symbols(6, start, SHIFT_PEAK));
+        inverse_plan.push_back(2000);
+        inverse_plan.push_back(4000);
+        inverse_plan.push_back(start);
+      end
+      "antennas": begin
+        set_content(0, 0, 250.0, 37, 0);
+        set_content(0, 1, 0.0, 0, 600);
+        set_content(1, 0, 0.0, 0, 200);
+        set_content(1, 1, 60.0, 300, 0);
+        switch_index = 6000;
+        start = 600;
+        for (int index = 0; index < 8; index++) begin
+          plan_t item;
+          item = new_plan(start, index, 8, start + POINTS + 20);
+          item.shift_mode = SHIFT_FIXED;
+          item.shift0 = 1 + index % 3;
+          item.shift1 = 5 - index % 3;
+          plan.push_back(item);
+          start += index == 3 ? 6000 - start + 40 : 700;
+        end
+      end
+      "inverse": begin
+        start = add_symbols(8, 600, SHIFT_PEAK);
+        for (int index = 0; index < 6; index++) inverse_plan.push_back(900 + index * 650);
+        inverse_plan.push_back(start + 200);
+        inverse_stall = 50;
+      end
+      "backtoback", "stall": begin
+        start = 600;
+        for (int burst = 0; burst < 3; burst++) begin
+          start = add_burst(6, start, 60) + $urandom_range(400, 0);
+        end
+        void'(add_burst(4, start, 0));
+        if (test == "stall") begin
+          gap_min = 8;
+          gap_max = 8;
+        end
+      end
+      "overrun": begin
+        start = 600;
+        for (int index = 0; index < 8; index++) begin
+          plan_t item;
+          if (index % 2 == 1) begin
+            item = new_plan(start, index, 0, start + SERVE_LIMIT + 1 + $urandom_range(300, 0));
+            item.overrun = OVERRUN_YES;
+          end else begin
+            item = new_plan(start, index, 0, start + POINTS);
+          end
+          plan.push_back(item);
+          start = item.issue_at + 100;
+        end
+      end
+      "cp": begin
+        start = 600;
+        for (int index = 0; index < 28; index++) begin
+          int adv;
+          adv = index < 14 ? (index % 2 == 0 ? 0 : 36) :
+              index < 24 ? $urandom_range(36, 0) : 36 + index - 23;
+          plan.push_back(new_plan(start, index % 14, adv, start + POINTS));
+          start += 560;
+        end
+      end
+      "srst", "hwreset": begin
+        start = add_symbols(6, 600, SHIFT_PEAK);
+        inverse_plan.push_back(1500);
+        inverse_plan.push_back(start + 100);
+        void'(add_symbols(4, start, SHIFT_PEAK));
+      end
+      "random": begin
+        start = 600;
+        for (int group = 0; group < 8; group++) begin
+          case ($urandom_range(
+              3, 0
+          ))
+            0: start = add_symbols(3, start, SHIFT_RANDOM);
+            1: start = add_burst(4, start, $urandom_range(100, 20)) + 50;
+            2: begin
+              plan_t item;
+              item = new_plan(
+                  start,
+                  $urandom_range(
+                      13, 0
+                  ),
+                  $urandom_range(
+                      36, 0
+                  ),
+                  start + SERVE_LIMIT - 200 + $urandom_range(
+                      400, 0)
+              );
+              item.overrun = item.issue_at - item.start > SERVE_LIMIT ? OVERRUN_YES : OVERRUN_EITHER;
+              plan.push_back(item);
+              start = item.issue_at + 50;
+            end
+            default: begin
+              inverse_plan.push_back(start + 300);
+              start = add_symbols(2, start, SHIFT_PEAK);
+            end
+          endcase
+        end
+      end
+      default: begin
+        $display("TEST FAILED: unknown test %s", test);
+        $fatal(1, "unknown test");
+      end
+    endcase
+  endfunction
+
+  // Resets in mid-traffic
+  task automatic reset_in_traffic(bit hardware);
+    int accepted;
+    while (!(forward.size() > 0 && in_frame)) @(posedge clk);
+    repeat ($urandom_range(300, 20)) @(posedge clk);
+    if (hardware)
+      $display("[%0d] hardware reset with %0d requests outstanding", cycles, forward.size());
+    else $display("[%0d] soft reset with %0d requests outstanding", cycles, forward.size());
+
+    // Present a request with a complete window during the reset
+    if (hardware) begin
+      #2 rst_n = 1'b0;
+      plan.push_front(new_plan(longint'(seq_count) - POINTS - 40, 3, 10, 0));
+      repeat (3) @(posedge clk);
+      #1 rst_n = 1'b1;
+      accepted = request_id;
+      repeat (2) @(posedge clk);
+    end else begin
+      seq_srst <= 1'b1;
+      plan.push_front(new_plan(longint'(seq_count) - POINTS - 40, 3, 10, 0));
+      repeat (2) @(posedge clk);
+      seq_srst <= 1'b0;
+      accepted = request_id;
+      @(posedge clk);
+    end
+
+    // Expect it taken in the first cycle the unit can take it
+    @(negedge clk);
+    if (request_id == accepted) begin
+      fail("request not accepted right after the reset");
+    end else begin
+      $display("[%0d] request accepted right after the reset", cycles);
+    end
+  endtask
+
+  // Main sequence
+  initial begin
+    longint stop_at;
+    if (!$value$plusargs("test=%s", test)) test = "forward";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    bit_exact = $test$plusargs("bitexact");
+    void'($urandom(seed));
+    $display("tb_fft: test %s, seed %0d, bit-exact check %s", test, seed, bit_exact ? "on" : "off");
+    configure();
+    $display("tb_fft: %0d requests and %0d inverse streams planned", plan.size(),
+             inverse_plan.size());
+
+    // Assert reset with an edge before the first clock, then release it
+    #1 rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    #1 rst_n = 1'b1;
+    writer_on = 1'b1;
+
+    if (test == "srst") reset_in_traffic(1'b0);
+    if (test == "hwreset") reset_in_traffic(1'b1);
+
+    // Wait for every planned transform to leave
+    while (!(plan.size() == 0 && inverse_plan.size() == 0 && !inverse_active && !chest_ifft_valid
+             && forward.size() == 0 && inverse_expected.size() == 0 && !in_frame && !done_due
+             && !seq_fft_req_valid)) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    if (!fft_idle) fail("not idle after the last transform");
+    if (reads_seen != reads_expected) begin
+      fail($sformatf("%0d buffer reads, expected %0d", reads_seen, reads_expected));
+    end
+
+    $display("tb_fft: %0d forward, %0d overrun and %0d inverse transforms checked, %0d CP sums",
+             frames_forward, frames_overrun, frames_inverse, cp_checked);
+    $display("tb_fft: worst error %.2f LSB (bound %.2f), worst RMS error %.3f LSB", worst_error,
+             worst_bound, worst_rms);
+    if (bit_exact)
+      $display("tb_fft: %0d antenna transforms bit-exact with the model", frames_exact);
+    if (latency_first_max > 0) begin
+      $display(
+          "tb_fft: latency from acceptance, first output %0d to %0d, last output %0d to %0d cycles",
+          latency_first_min, latency_first_max, latency_last_min, latency_last_max);
+    end
+    if (done_interval_max > 0) begin
+      $display("tb_fft: completion interval %0d to %0d cycles", done_interval_min,
+               done_interval_max);
+    end
+    $display("tb_fft: %0d buffer reads", reads_seen);
+    if (frames_forward + frames_overrun + frames_inverse == 0) fail("no transform checked");
+
+    if (errors == 0) begin
+      $display("TEST PASSED: %s after %0d cycles", test, cycles);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s, %0d errors", test, errors);
+      $fatal(1, "test failed");
+    end
+  end
+
+endmodule

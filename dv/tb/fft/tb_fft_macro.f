@@ -1,0 +1,2 @@
++define+SNP_RAM_MACRO_MODEL
+-F tb_fft.f

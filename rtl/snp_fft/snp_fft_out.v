@@ -1,0 +1,188 @@
+// FFT output stage
+
+module snp_fft_out (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        srst,
+    input  wire        in_valid,
+    input  wire [19:0] in_re,
+    input  wire [19:0] in_im,
+    input  wire        meta_push,
+    input  wire [21:0] meta_data,
+    input  wire        cp_valid,
+    input  wire [39:0] cp_re,
+    input  wire [39:0] cp_im,
+    output wire        cp_pop,
+    output reg         out_valid,
+    output reg  [ 8:0] out_bin,
+    output reg         out_ant,
+    output reg  [15:0] out_re,
+    output reg  [15:0] out_im,
+    output reg  [ 5:0] out_exp,
+    output reg         out_bank,
+    output reg  [ 3:0] out_sym,
+    output reg  [ 4:0] out_gain,
+    output reg         out_overrun,
+    output reg         out_inverse,
+    output reg         out_last,
+    output reg         done_valid,
+    output reg         done_bank,
+    output reg  [ 3:0] done_sym,
+    output reg         done_overrun,
+    output reg         cp_out_valid,
+    output reg  [ 3:0] cp_out_sym,
+    output reg         cp_out_bank,
+    output reg  [39:0] cp_out_re,
+    output reg  [39:0] cp_out_im,
+    output wire        busy
+);
+
+  `include "snp_defs.vh"
+
+  localparam integer DATA_WIDTH = SNP_FFT_DATA_W;
+  localparam integer OUT_WIDTH = SNP_RE_W;
+  localparam integer META_WIDTH = 22;
+  localparam integer META_DEPTH = 4;
+  localparam integer META_COUNT_WIDTH = 3;
+
+  // Frame description fields
+  localparam integer META_SHIFT0_LSB = 0;
+  localparam integer META_SHIFT1_LSB = 4;
+  localparam integer META_GAIN_LSB = 8;
+  localparam integer META_SYM_LSB = 13;
+  localparam integer META_BANK_BIT = 17;
+  localparam integer META_OVERRUN_BIT = 18;
+  localparam integer META_INVERSE_BIT = 19;
+  localparam integer META_DUMMY_BIT = 21;
+
+  // The first output of frame 0 leaves after 1,022 tokens of delay line
+  localparam [9:0] POSITION_INIT = 10'd2;
+  localparam [9:0] POSITION_ONE = 10'd1;
+  localparam [9:0] POSITION_LAST = 10'd1023;
+  localparam [5:0] EXPONENT_BASE = 6'd5;
+  localparam signed [DATA_WIDTH-1:0] OUT_MAX = 20'sd32767;
+  localparam signed [DATA_WIDTH-1:0] OUT_MIN = -20'sd32768;
+
+  wire out_meta_full;
+  wire out_meta_empty;
+  wire [META_WIDTH-1:0] out_meta;
+  wire [META_COUNT_WIDTH-1:0] out_meta_count;
+  reg [9:0] out_position;
+  reg out_prelude;
+  wire out_frame_last = out_position == POSITION_LAST;
+  wire out_meta_pop = in_valid && out_frame_last && !out_prelude;
+  wire out_emit = in_valid && !out_prelude && !out_meta[META_DUMMY_BIT];
+  wire [                 3:0] out_shift = out_position[0] ? out_meta[META_SHIFT1_LSB+:4] :
+      out_meta[META_SHIFT0_LSB+:4];
+
+  // Frame descriptions in pipeline order
+  snp_fifo #(
+      .WIDTH      (META_WIDTH),
+      .DEPTH      (META_DEPTH),
+      .COUNT_WIDTH(META_COUNT_WIDTH)
+  ) u_frames (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (srst),
+      .push     (meta_push),
+      .push_data(meta_data),
+      .full     (out_meta_full),
+      .pop      (out_meta_pop),
+      .pop_data (out_meta),
+      .empty    (out_meta_empty),
+      .count    (out_meta_count)
+  );
+
+  // Track the output position, skipping what precedes the first frame
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_position <= POSITION_INIT;
+      out_prelude  <= 1'b1;
+    end else if (srst) begin
+      out_position <= POSITION_INIT;
+      out_prelude  <= 1'b1;
+    end else if (in_valid) begin
+      out_position <= out_position + POSITION_ONE;
+      if (out_frame_last) begin
+        out_prelude <= 1'b0;
+      end
+    end
+  end
+
+  function [OUT_WIDTH-1:0] saturate;
+    input signed [DATA_WIDTH-1:0] value;
+    begin
+      if (value > OUT_MAX) begin
+        saturate = OUT_MAX[OUT_WIDTH-1:0];
+      end else if (value < OUT_MIN) begin
+        saturate = OUT_MIN[OUT_WIDTH-1:0];
+      end else begin
+        saturate = value[OUT_WIDTH-1:0];
+      end
+    end
+  endfunction
+
+  function [8:0] bit_reverse;
+    input [8:0] value;
+    integer bit_index;
+    begin
+      for (bit_index = 0; bit_index < 9; bit_index = bit_index + 1) begin
+        bit_reverse[bit_index] = value[8-bit_index];
+      end
+    end
+  endfunction
+
+  // Output valid, completion and correlation pulses
+  wire out_done = out_valid && out_last && !out_inverse;
+
+  assign cp_pop = out_done && !out_overrun;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+      done_valid <= 1'b0;
+      cp_out_valid <= 1'b0;
+    end else if (srst) begin
+      out_valid <= 1'b0;
+      done_valid <= 1'b0;
+      cp_out_valid <= 1'b0;
+    end else begin
+      out_valid <= out_emit;
+      done_valid <= out_done;
+      cp_out_valid <= cp_pop && cp_valid;
+    end
+  end
+
+  // Output word
+  always @(posedge clk) begin
+    if (out_emit) begin
+      out_bin <= bit_reverse(out_position[9:1]);
+      out_ant <= out_position[0];
+      out_re <= saturate(in_re);
+      out_im <= saturate(in_im);
+      out_exp <= EXPONENT_BASE - {2'b00, out_shift};
+      out_bank <= out_meta[META_BANK_BIT];
+      out_sym <= out_meta[META_SYM_LSB+:4];
+      out_gain <= out_meta[META_GAIN_LSB+:5];
+      out_overrun <= out_meta[META_OVERRUN_BIT];
+      out_inverse <= out_meta[META_INVERSE_BIT];
+      out_last <= out_frame_last;
+    end
+  end
+
+  // Completion of a forward request
+  always @(posedge clk) begin
+    if (out_done) begin
+      done_bank <= out_bank;
+      done_sym <= out_sym;
+      done_overrun <= out_overrun;
+      cp_out_bank <= out_bank;
+      cp_out_sym <= out_sym;
+      cp_out_re <= cp_re;
+      cp_out_im <= cp_im;
+    end
+  end
+
+  assign busy = out_valid || done_valid || cp_out_valid;
+
+endmodule

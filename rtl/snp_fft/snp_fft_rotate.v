@@ -1,0 +1,261 @@
+// FFT twiddle rotation
+
+module snp_fft_rotate #(
+    parameter LOG2_BLOCK = 9,
+    parameter [9:0] COUNT_INIT = 10'd0
+) (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        srst,
+    input  wire        in_valid,
+    input  wire [19:0] in_re,
+    input  wire [19:0] in_im,
+    input  wire        in_inverse,
+    output wire        out_valid,
+    output wire [19:0] out_re,
+    output wire [19:0] out_im,
+    output wire        out_inverse,
+    output wire        busy
+);
+
+  `include "snp_defs.vh"
+
+  localparam integer DATA_WIDTH = SNP_FFT_DATA_W;
+  localparam integer TWIDDLE_WIDTH = SNP_FFT_TWIDDLE_W;
+  localparam integer FRACTION = SNP_FFT_TWIDDLE_FRAC;
+  localparam integer PRODUCT_WIDTH = DATA_WIDTH + TWIDDLE_WIDTH;
+  localparam integer INDEX_WIDTH = LOG2_BLOCK - 2;
+  localparam integer SPREAD = SNP_FFT_LOG2N - LOG2_BLOCK;
+  localparam integer STAGES = 6;
+  localparam [9:0] COUNT_ONE = 10'd1;
+  localparam [1:0] QUARTER_ONE = 2'd1;
+  localparam [1:0] QUARTER_TWO = 2'd2;
+  localparam [1:0] QUARTER_THREE = 2'd3;
+  localparam [8:0] ANGLE_ZERO = 9'd0;
+  localparam [DATA_WIDTH-1:0] ROUND_ONE = 1;
+
+  reg         [              9:0] fft_count;
+  wire        [              8:0] fft_sample = fft_count[9:1];
+  wire        [              1:0] fft_quarter = fft_sample[LOG2_BLOCK-1:LOG2_BLOCK-2];
+  wire        [  INDEX_WIDTH-1:0] fft_index = fft_sample[INDEX_WIDTH-1:0];
+  wire        [    INDEX_WIDTH:0] fft_index_double = {fft_index, 1'b0};
+  wire        [  INDEX_WIDTH+1:0] fft_power;
+  wire        [              8:0] fft_angle;
+
+  // Stage registers
+  reg         [       STAGES-1:0] fft_valid;
+  reg         [       STAGES-1:0] fft_inverse;
+  reg         [       STAGES-1:0] fft_trivial;
+  reg         [   DATA_WIDTH-1:0] fft_re_s1;
+  reg         [   DATA_WIDTH-1:0] fft_im_s1;
+  reg         [   DATA_WIDTH-1:0] fft_re_s2;
+  reg         [   DATA_WIDTH-1:0] fft_im_s2;
+  reg         [   DATA_WIDTH-1:0] fft_re_s3;
+  reg         [   DATA_WIDTH-1:0] fft_im_s3;
+  reg         [   DATA_WIDTH-1:0] fft_re_s4;
+  reg         [   DATA_WIDTH-1:0] fft_im_s4;
+  reg         [   DATA_WIDTH-1:0] fft_re_s5;
+  reg         [   DATA_WIDTH-1:0] fft_im_s5;
+  reg         [   DATA_WIDTH-1:0] fft_re_s6;
+  reg         [   DATA_WIDTH-1:0] fft_im_s6;
+  reg         [              8:0] fft_angle_s1;
+  reg         [              6:0] fft_table_index;
+  reg         [              1:0] fft_table_quarter;
+  wire signed [TWIDDLE_WIDTH-1:0] fft_table_cosine;
+  wire signed [TWIDDLE_WIDTH-1:0] fft_table_sine;
+  reg signed  [TWIDDLE_WIDTH-1:0] fft_cosine;
+  reg signed  [TWIDDLE_WIDTH-1:0] fft_sine;
+  reg signed  [TWIDDLE_WIDTH-1:0] fft_w_re_s2;
+  reg signed  [TWIDDLE_WIDTH-1:0] fft_w_im_s2;
+  reg signed  [   DATA_WIDTH-1:0] fft_mul_re_s2;
+  reg signed  [   DATA_WIDTH-1:0] fft_mul_im_s2;
+  wire signed [PRODUCT_WIDTH-1:0] fft_product_rr;
+  wire signed [PRODUCT_WIDTH-1:0] fft_product_ii;
+  wire signed [PRODUCT_WIDTH-1:0] fft_product_ri;
+  wire signed [PRODUCT_WIDTH-1:0] fft_product_ir;
+  reg signed  [  PRODUCT_WIDTH:0] fft_sum_re_s5;
+  reg signed  [  PRODUCT_WIDTH:0] fft_sum_im_s5;
+
+  // Count frame positions of the incoming data
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_count <= COUNT_INIT;
+    end else if (srst) begin
+      fft_count <= COUNT_INIT;
+    end else if (in_valid) begin
+      fft_count <= fft_count + COUNT_ONE;
+    end
+  end
+
+  // Twiddle power i r for quarter r order 0, 2, 1, 3
+  assign fft_power = fft_quarter == QUARTER_ONE ? {1'b0, fft_index_double} :
+      fft_quarter == QUARTER_TWO ? {2'b00, fft_index} :
+      fft_quarter == QUARTER_THREE ? {1'b0, fft_index_double} + {2'b00, fft_index} :
+      {(INDEX_WIDTH + 2) {1'b0}};
+
+  generate
+    if (SPREAD > 0) begin : g_spread
+      assign fft_angle = {fft_power, {SPREAD{1'b0}}};
+    end else begin : g_no_spread
+      assign fft_angle = fft_power;
+    end
+  endgenerate
+
+  // Valid, direction and bypass flags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_valid <= {STAGES{1'b0}};
+    end else if (srst) begin
+      fft_valid <= {STAGES{1'b0}};
+    end else begin
+      fft_valid <= {fft_valid[STAGES-2:0], in_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    fft_inverse <= {fft_inverse[STAGES-2:0], in_inverse};
+    fft_trivial <= {fft_trivial[STAGES-2:0], fft_angle == ANGLE_ZERO};
+  end
+
+  // Register the angle
+  always @(posedge clk) begin
+    if (in_valid) begin
+      fft_re_s1 <= in_re;
+      fft_im_s1 <= in_im;
+      fft_angle_s1 <= fft_angle;
+    end
+  end
+
+  // Unfold the quarter-wave table
+  always @(*) begin
+    fft_table_quarter = fft_angle_s1[8:7];
+    fft_table_index   = fft_angle_s1[6:0];
+  end
+
+  snp_fft_twiddle u_twiddle (
+      .index (fft_table_index),
+      .cosine(fft_table_cosine),
+      .sine  (fft_table_sine)
+  );
+
+  always @(*) begin
+    case (fft_table_quarter)
+      QUARTER_ONE: begin
+        fft_cosine = -fft_table_sine;
+        fft_sine   = fft_table_cosine;
+      end
+      QUARTER_TWO: begin
+        fft_cosine = -fft_table_cosine;
+        fft_sine   = -fft_table_sine;
+      end
+      QUARTER_THREE: begin
+        fft_cosine = fft_table_sine;
+        fft_sine   = -fft_table_cosine;
+      end
+      default: begin
+        fft_cosine = fft_table_cosine;
+        fft_sine   = fft_table_sine;
+      end
+    endcase
+  end
+
+  // Load the multiplier operands only for a real rotation, to save power
+  always @(posedge clk) begin
+    if (fft_valid[0]) begin
+      fft_re_s2 <= fft_re_s1;
+      fft_im_s2 <= fft_im_s1;
+    end
+    if (fft_valid[0] && !fft_trivial[0]) begin
+      fft_mul_re_s2 <= fft_re_s1;
+      fft_mul_im_s2 <= fft_im_s1;
+      fft_w_re_s2   <= fft_cosine;
+      fft_w_im_s2   <= fft_inverse[0] ? fft_sine : -fft_sine;
+    end
+  end
+
+  // Form the products
+  snp_mul #(
+      .A_WIDTH(DATA_WIDTH),
+      .B_WIDTH(TWIDDLE_WIDTH)
+  ) u_mul_rr (
+      .clk(clk),
+      .a  (fft_mul_re_s2),
+      .b  (fft_w_re_s2),
+      .p  (fft_product_rr)
+  );
+
+  snp_mul #(
+      .A_WIDTH(DATA_WIDTH),
+      .B_WIDTH(TWIDDLE_WIDTH)
+  ) u_mul_ii (
+      .clk(clk),
+      .a  (fft_mul_im_s2),
+      .b  (fft_w_im_s2),
+      .p  (fft_product_ii)
+  );
+
+  snp_mul #(
+      .A_WIDTH(DATA_WIDTH),
+      .B_WIDTH(TWIDDLE_WIDTH)
+  ) u_mul_ri (
+      .clk(clk),
+      .a  (fft_mul_re_s2),
+      .b  (fft_w_im_s2),
+      .p  (fft_product_ri)
+  );
+
+  snp_mul #(
+      .A_WIDTH(DATA_WIDTH),
+      .B_WIDTH(TWIDDLE_WIDTH)
+  ) u_mul_ir (
+      .clk(clk),
+      .a  (fft_mul_im_s2),
+      .b  (fft_w_re_s2),
+      .p  (fft_product_ir)
+  );
+
+  always @(posedge clk) begin
+    if (fft_valid[1]) begin
+      fft_re_s3 <= fft_re_s2;
+      fft_im_s3 <= fft_im_s2;
+    end
+    if (fft_valid[2]) begin
+      fft_re_s4 <= fft_re_s3;
+      fft_im_s4 <= fft_im_s3;
+    end
+  end
+
+  // Add the products
+  always @(posedge clk) begin
+    if (fft_valid[3]) begin
+      fft_re_s5 <= fft_re_s4;
+      fft_im_s5 <= fft_im_s4;
+      fft_sum_re_s5 <= {fft_product_rr[PRODUCT_WIDTH-1], fft_product_rr} -
+          {fft_product_ii[PRODUCT_WIDTH-1], fft_product_ii};
+      fft_sum_im_s5 <= {fft_product_ri[PRODUCT_WIDTH-1], fft_product_ri} +
+          {fft_product_ir[PRODUCT_WIDTH-1], fft_product_ir};
+    end
+  end
+
+  // Round to 20 bits, or bypass a twiddle of one
+  always @(posedge clk) begin
+    if (fft_valid[4]) begin
+      if (fft_trivial[4]) begin
+        fft_re_s6 <= fft_re_s5;
+        fft_im_s6 <= fft_im_s5;
+      end else begin
+        fft_re_s6 <= fft_sum_re_s5[FRACTION+DATA_WIDTH-1:FRACTION] +
+            (fft_sum_re_s5[FRACTION-1] ? ROUND_ONE : {DATA_WIDTH{1'b0}});
+        fft_im_s6 <= fft_sum_im_s5[FRACTION+DATA_WIDTH-1:FRACTION] +
+            (fft_sum_im_s5[FRACTION-1] ? ROUND_ONE : {DATA_WIDTH{1'b0}});
+      end
+    end
+  end
+
+  assign out_valid = fft_valid[STAGES-1];
+  assign out_re = fft_re_s6;
+  assign out_im = fft_im_s6;
+  assign out_inverse = fft_inverse[STAGES-1];
+  assign busy = |fft_valid;
+
+endmodule
