@@ -1,0 +1,220 @@
+Front end (snp_fe)
+==================
+
+snp_fe takes each accepted sample pair from snp_seq, removes DC, corrects IQ
+imbalance, taps the stream for snp_pss, derotates it with the NCO and writes
+it into the snp_fft input buffer. It also measures every symbol for the FFT
+input shifts and the AGC, and drives the gain word to the transceiver. The
+arithmetic is the one in the front-end section of :doc:`microarch`. This page
+describes how the unit carries it out and the choices it makes where that
+text leaves room.
+
+Structure
+---------
+
+The unit has three parts. ``snp_fe`` captures the sample, runs the per-sample
+control (symbol timing, NCO phase, gain changes) and latches the
+configuration for the sample. ``snp_fe_path`` is a pipeline that takes the two
+antennas of a sample in consecutive cycles through the same datapath, so one
+set of multipliers serves both antennas. ``snp_fe_sym`` accumulates the
+symbol peak and power, reports the symbol record and makes the AGC decision.
+
+The path uses 13 ``snp_mul`` instances: four for the IQ correction, four for
+the derotation, three for the IQ error and two 8-bit squarers for the power.
+Every stage holds at most one adder of 34 bits or a compare and a mux.
+
+Timing
+------
+
+Cycle 0 is the cycle in which ``seq_smp_valid`` is high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Configuration for the sample is sampled
+     - 0
+   * - ``fe_pss_valid``
+     - 10
+   * - ``fe_buf_we``
+     - 14
+   * - ``fe_sym_valid`` after the symbol's last sample
+     - 16
+   * - ``fe_gain`` changes, when the sample is a drive point
+     - 2
+
+Samples may come every 8 cycles, so up to two samples are in the path at once.
+``fe_idle`` is low from the cycle after ``seq_smp_valid`` until the last
+output of the sample, and while a symbol's AGC decision is still on its way
+(three cycles after the record).
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 6 64
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``, ``seq_srst``
+     - in
+     - 1
+     - Gated clock, reset, soft reset.
+   * - ``seq_smp_valid``, ``seq_smp_data``, ``seq_smp_index``
+     - in
+     - 1, 48, 64
+     - Accepted sample, at most one every 8 cycles.
+   * - ``seq_smp_sym_start``, ``seq_smp_sym``, ``seq_smp_sym_len``
+     - in
+     - 1, 4, 10
+     - First sample of a symbol, its number and its length in samples.
+   * - ``seq_smp_boundary``
+     - in
+     - 1
+     - Slot boundary. The unit does not use it, because the commit is seen
+       through the ``cfg_`` inputs.
+   * - ``cfg_dc_shift``, ``cfg_iq_step``, ``cfg_iq_enable``, ``cfg_iq_freeze``
+     - in
+     - 4, 5, 1, 1
+     - ``FE_CFG`` fields.
+   * - ``cfg_agc_enable``, ``cfg_agc_manual``, ``cfg_agc_target``, ``cfg_agc_hyst``
+     - in
+     - 1, 5, 6, 4
+     - ``AGC_CFG`` fields.
+   * - ``cfg_agc_min``, ``cfg_agc_max``, ``cfg_agc_latency``
+     - in
+     - 5, 5, 8
+     - ``AGC_LIMITS`` fields.
+   * - ``cfg_nco_inc``
+     - in
+     - 32
+     - ``NCO_INC``.
+   * - ``fe_buf_we``, ``fe_buf_addr``, ``fe_buf_wdata``
+     - out
+     - 1, 11, 64
+     - Input buffer write, address ``index mod 2048``.
+   * - ``fe_pss_valid``, ``fe_pss_data``
+     - out
+     - 1, 64
+     - Search tap after IQ correction.
+   * - ``fe_sym_valid``, ``fe_sym_index``, ``fe_sym_gain``, ``fe_sym_shift0``,
+       ``fe_sym_shift1``
+     - out
+     - 1, 4, 5, 4, 4
+     - Symbol record.
+   * - ``fe_gain``, ``fe_agc_level``, ``fe_idle``
+     - out
+     - 5, 6, 1
+     - Gain word (``trx_gain``), last measured level, idle.
+
+Configuration per sample
+------------------------
+
+A sample is processed with the configuration seen in the cycle of its
+``seq_smp_valid``. A commit at a boundary sample shows on the ``cfg_`` inputs
+one cycle later, so the fields committed at boundary ``b`` apply from sample
+``b + 1`` on, as :doc:`microarch` states. The NCO increment is the exception
+and is described below. Values that a later stage needs (IQ step, enable and
+freeze) travel with the sample down the path.
+
+NCO
+---
+
+The phase used for sample ``n`` is ``phi(n)``. The step to ``n + 1`` adds the
+``cfg_nco_inc`` seen in the cycle after the sample's ``seq_smp_valid``, so the
+increment committed at boundary ``b`` first makes the step from ``b`` to
+``b + 1`` and the phase stays continuous.
+
+IQ coefficient
+--------------
+
+Each antenna keeps the coefficient in use and the next one. When the path
+reads the coefficient for sample ``n + 1``, the next one becomes the one in
+use, and the product of sample ``n`` updates the next one. When samples are 8
+cycles apart the update of sample ``n`` finishes in the same cycle as the
+read for sample ``n + 1``, and the new value is forwarded.
+
+``IQ_STEP``, ``IQ_FREEZE`` and ``IQ_ENABLE`` of sample ``n`` decide what its
+product does. A frozen sample leaves the next coefficient unchanged. A sample
+with ``IQ_ENABLE`` low passes ``z = y`` and clears both coefficients, so the
+first sample after ``IQ_ENABLE`` is set again starts from zero.
+
+Symbols and records
+-------------------
+
+A symbol starts at a sample with ``seq_smp_sym_start`` and ends after
+``seq_smp_sym_len`` samples. Its record follows 16 cycles after its last
+sample. A symbol start that comes before the count has run out abandons the
+open symbol without a record and without an AGC decision. A start with a
+length of zero is ignored.
+
+AGC
+---
+
+A gain change is pending from the end of the symbol that decided it until it
+takes effect at the ADC. A symbol is used for a decision only if no change is
+pending at its last sample. With ``AGC_CFG.ENABLE`` high the decision follows
+the level and the hysteresis. With it low the decision is the ``MANUAL``
+value. A decision that differs from the gain word is armed when it arrives,
+about 18 cycles after the symbol's last sample.
+
+The word is changed while the sample that lies ``L + 1`` samples before the
+target symbol start is processed, so the transceiver sees it first at the
+strobe of sample ``c - L``. A change lands on the start of symbol ``l + 2``
+only if ``L`` is below the length of symbol ``l + 1`` minus 3, because the
+decision takes up to three samples to arrive. With longer latencies it lands
+one symbol later.
+
+The new gain of an automatic decision is ``clamp(g + e, MIN, MAX)`` with
+``MIN`` applied first. When ``MIN`` is above ``MAX`` a sum below ``MIN`` gives
+``MIN`` and any other sum gives ``MAX``.
+
+Resets
+------
+
+Hardware reset clears every loop (DC accumulators, IQ coefficients, NCO
+phase, gain word and pending changes) and the path. The soft reset keeps the
+loops and keeps processing samples, so the buffer, the tap and the NCO stay
+continuous. It abandons the symbol that is open and any record or decision in
+flight, and a symbol that starts while ``seq_srst`` is high is not measured.
+
+Verification
+------------
+
+The testbench in ``dv/tb/fe`` compares every buffer word, tap word, symbol
+record, level and the gain word seen at every strobe with the reference model
+through DPI. It also checks, independently of the model, that every gain
+change lands on a symbol start, that the record shifts match the peaks of the
+buffer words, that the NCO phase steps follow the increments across a
+boundary, that the image ratio falls by at least 15 dB and that the DC is
+removed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``fe_random``
+     - Noise with DC, IQ, AGC and NCO on, configuration changes at boundaries,
+       sample gaps of 8 to 12 cycles.
+   * - ``fe_nco``
+     - Increment change at a boundary, phase steps checked.
+   * - ``fe_agc_latency1``, ``fe_agc_latency37``, ``fe_agc_latency255``,
+       ``fe_agc_latency0``
+     - Level steps in mid-slot with automatic AGC.
+   * - ``fe_manual``
+     - Manual gain changes at random times.
+   * - ``fe_iq``, ``fe_dc``
+     - Convergence.
+   * - ``fe_srst``, ``fe_reset``
+     - Soft reset in mid-symbol, hardware reset in mid-traffic with a sample
+       in the first cycle after it.
+
+``fe_agc_latency0`` is registered as a known failure. With ``LATENCY`` 0 the
+reference model lands the change before it reaches its drive sample and never
+changes its gain word, while the unit drives the word during the sample
+before the target start.

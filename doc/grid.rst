@@ -1,0 +1,157 @@
+Resource grid (snp_grid)
+========================
+
+snp_grid keeps the 300 active subcarriers of every transformed symbol in one
+of two banks, compensates the AGC gain and the carrier phase on the way in,
+and serves three readers. The arithmetic and the bank layout are the ones in
+the grid section of :doc:`microarch`.
+
+Structure
+---------
+
+``snp_grid_write`` takes the FFT output, keeps bins -150 to 149 and
+multiplies each by the symbol's compensation factor. It holds antenna 0 of a
+bin until antenna 1 arrives and then writes one word. ``snp_grid_read``
+arbitrates the readers and returns their data. ``snp_grid`` holds the ten
+``snp_ram_1p`` macros, the bank sleep control, the written and overrun flags
+and the exponents.
+
+The factor is computed once per symbol, from the first forward output after
+a ``fft_out_last``. Every bin is delayed by the seven cycles that the factor
+takes (carrier phase product, table, gain mantissa product), so the factor is
+loaded exactly when the symbol's first bin reaches the multipliers and no bin
+can be missed. Inverse outputs are not written, but their ``fft_out_last``
+still marks the next output as a first one.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Antenna 1 of a bin on ``fft_out_valid``
+     - 0
+   * - Macro write of the bin's word
+     - 13
+   * - ``grid_written`` bit set, after the transform's last output
+     - 14
+   * - Reader grant
+     - G
+   * - Macro read
+     - G + 1
+   * - ``grid_<r>_rvalid`` with data, exponents and overrun flag
+     - G + 3
+
+The write is announced to the arbiter one cycle ahead. A reader whose macro
+is written in the cycle after its request, or whose macro a higher reader
+also requests, is not granted and must hold its request. The order is writes,
+then ``chest``, ``sss``, ``eq``, with one grant per macro per cycle. Grants are
+combinational from the requests.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 6 64
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``, ``seq_srst``
+     - in
+     - 1
+     - Gated clock, reset, soft reset.
+   * - ``cfg_carrier_inc``
+     - in
+     - 32
+     - ``CARRIER_INC``.
+   * - ``seq_gating``
+     - in
+     - 1
+     - 1 lets a released bank sleep.
+   * - ``fft_out_*``
+     - in
+     - 
+     - FFT output as in :doc:`microarch`.
+   * - ``seq_bank_alloc``, ``seq_bank_alloc_id``, ``seq_bank_release``,
+       ``seq_bank_release_id``
+     - in
+     - 1 each
+     - Bank allocation and release pulses.
+   * - ``grid_written``, ``grid_overrun``
+     - out
+     - 28 each
+     - Bit ``14 b + l`` for bank ``b`` and symbol ``l``.
+   * - ``grid_idle``
+     - out
+     - 1
+     - No bin, half pair or read inside.
+   * - ``<r>_grid_req``, ``<r>_grid_bank``, ``<r>_grid_sym``, ``<r>_grid_sc``
+     - in
+     - 1, 1, 4, 9
+     - Read request of reader ``chest``, ``sss`` or ``eq``.
+   * - ``grid_<r>_gnt``
+     - out
+     - 1
+     - Grant, in the request cycle.
+   * - ``grid_<r>_rvalid``, ``grid_<r>_rdata``, ``grid_<r>_rexp0``,
+       ``grid_<r>_rexp1``, ``grid_<r>_rflag``
+     - out
+     - 1, 64, 6, 6, 1
+     - Read data three cycles after the grant.
+
+Banks, flags and sleep
+----------------------
+
+Allocation clears the bank's written and overrun flags. A released bank
+sleeps from the next cycle while ``seq_gating`` is 1, and its macros lose
+their contents. A bank is awake from the cycle after its allocation, so the
+FFT may send the first bin in the allocation cycle. The exponents and flags
+are stored when the transform's last word is written. The stored exponent is
+``fft_out_exp - (g >> 2)`` in 6 bits.
+
+If an allocation and the last write of a symbol of the same bank meet in one
+cycle, the written flag is set. A read of a symbol whose written flag is clear
+returns undefined data, and the checker in ``dv/sva`` flags it. Bins sent to a
+bank that is asleep are not written.
+
+Resets
+------
+
+The soft reset clears the allocations, so the banks sleep when gating is on,
+and clears the written and overrun flags, the write pipeline, the held
+antenna 0 and every read in flight. No grant is given while ``seq_srst`` is
+high. Hardware reset does the same and also clears the exponents.
+
+Verification
+------------
+
+The testbench in ``dv/tb/grid`` computes the factor and every stored RE from
+the text of :doc:`microarch` with its own table, checks both against the
+reference model through DPI, and compares every read with them. It checks the
+grant rules each cycle, using the write announcement inside the unit to tell
+a write from a free macro, and the three-cycle latency of every read. It looks
+into the RAM wrapper's array to see that a sleeping bank loses its words and
+that a released bank with gating off keeps them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Content
+   * - ``grid_random``, ``grid_random_seed2``
+     - 28 transforms over both banks with random gains, shifts and overrun
+       flags, inverse transforms in between, output gaps, three readers
+       running during the writes, then every RE read.
+   * - ``grid_rotation``
+     - A quarter-turn carrier phase (stored value ``j x``) and a zero phase.
+   * - ``grid_sleep``
+     - Release with gating on and off, flags cleared on allocation, new data
+       after reallocation.
+   * - ``grid_resets``
+     - Soft reset and hardware reset in mid-transform, allocation and a new
+       transform in the first cycle after each.

@@ -1,0 +1,67 @@
+// Front-end checker
+
+module snp_fe_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        seq_srst,
+    input logic        seq_smp_valid,
+    input logic        fe_issue_s1,
+    input logic        fe_buf_we,
+    input logic [63:0] fe_buf_wdata,
+    input logic        fe_pss_valid,
+    input logic        fe_sym_valid,
+    input logic [ 3:0] fe_sym_shift0,
+    input logic [ 3:0] fe_sym_shift1,
+    input logic [ 4:0] fe_gain,
+    input logic        fe_idle
+);
+
+  // Count cycles since the last buffer write
+  int unsigned since_write;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) since_write <= 8;
+    else if (fe_buf_we) since_write <= 1;
+    else if (since_write < 8) since_write <= since_write + 1;
+  end
+
+  a_one_write_per_period :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_buf_we |-> since_write >= 8)
+  else $error("snp_fe: buffer writes closer than 8 cycles");
+
+  a_record_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_sym_valid |=> !fe_sym_valid)
+  else $error("snp_fe: symbol record longer than one cycle");
+
+  a_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_sym_valid |-> fe_sym_shift0 <= 14 && fe_sym_shift1 <= 14)
+  else $error("snp_fe: shift above 14");
+
+  a_gain_moves_on_samples :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_gain != $past(
+      fe_gain
+  ) |-> $past(
+      fe_issue_s1
+  ))
+  else $error("snp_fe: gain word changed outside a sample");
+
+  a_idle_means_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_idle && !seq_smp_valid |=> !fe_buf_we && !fe_pss_valid && !fe_sym_valid)
+  else $error("snp_fe: output while idle");
+
+  a_busy_after_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_smp_valid |=> !fe_idle)
+  else $error("snp_fe: idle with a sample in flight");
+
+  a_known_outputs :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {fe_buf_we, fe_pss_valid, fe_sym_valid, fe_gain, fe_idle}
+  ))
+  else $error("snp_fe: unknown control output");
+
+  a_known_word :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_buf_we |-> !$isunknown(fe_buf_wdata))
+  else $error("snp_fe: unknown buffer word");
+
+endmodule

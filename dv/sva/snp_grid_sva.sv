@@ -1,0 +1,123 @@
+// Grid checker
+
+module snp_grid_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        seq_srst,
+    input logic        fft_out_valid,
+    input logic        fft_out_ant,
+    input logic [ 8:0] fft_out_bin,
+    input logic        fft_out_inverse,
+    input logic        chest_grid_req,
+    input logic        chest_grid_bank,
+    input logic [ 3:0] chest_grid_sym,
+    input logic        sss_grid_req,
+    input logic        sss_grid_bank,
+    input logic [ 3:0] sss_grid_sym,
+    input logic        eq_grid_req,
+    input logic        eq_grid_bank,
+    input logic [ 3:0] eq_grid_sym,
+    input logic        grid_chest_gnt,
+    input logic        grid_sss_gnt,
+    input logic        grid_eq_gnt,
+    input logic        grid_chest_rvalid,
+    input logic        grid_sss_rvalid,
+    input logic        grid_eq_rvalid,
+    input logic [27:0] grid_written,
+    input logic        grid_idle
+);
+
+  function automatic int macro_of(logic bank, logic [3:0] sym);
+    return 5 * bank + sym % 5;
+  endfunction
+
+  // FFT side: antenna 1 of a bin follows antenna 0 of the same bin
+  logic       last_ant0;
+  logic [8:0] last_bin;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_ant0 <= 1'b0;
+      last_bin  <= '0;
+    end else if (seq_srst) begin
+      last_ant0 <= 1'b0;
+    end else if (fft_out_valid && !fft_out_inverse) begin
+      last_ant0 <= !fft_out_ant;
+      last_bin  <= fft_out_bin;
+    end
+  end
+
+  a_pair_order :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      fft_out_valid && !fft_out_inverse |-> (fft_out_ant == last_ant0) && (!fft_out_ant || fft_out_bin == last_bin))
+  else $error("snp_grid: FFT output out of antenna order");
+
+  a_grant_needs_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!grid_chest_gnt || chest_grid_req) && (!grid_sss_gnt || sss_grid_req) && (!grid_eq_gnt || eq_grid_req))
+  else $error("snp_grid: grant without a request");
+
+  a_one_grant_per_macro :
+  assert property (@(posedge clk) disable iff (!rst_n) !(grid_chest_gnt && grid_sss_gnt && macro_of(
+      chest_grid_bank, chest_grid_sym
+  ) == macro_of(
+      sss_grid_bank, sss_grid_sym
+  )) && !(grid_chest_gnt && grid_eq_gnt && macro_of(
+      chest_grid_bank, chest_grid_sym
+  ) == macro_of(
+      eq_grid_bank, eq_grid_sym
+  )) && !(grid_sss_gnt && grid_eq_gnt && macro_of(
+      sss_grid_bank, sss_grid_sym
+  ) == macro_of(
+      eq_grid_bank, eq_grid_sym
+  )))
+  else $error("snp_grid: two grants on one macro");
+
+  a_chest_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst) grid_chest_gnt |-> ##3 grid_chest_rvalid)
+  else $error("snp_grid: chest data not three cycles after its grant");
+
+  a_sss_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst) grid_sss_gnt |-> ##3 grid_sss_rvalid)
+  else $error("snp_grid: sss data not three cycles after its grant");
+
+  a_eq_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst) grid_eq_gnt |-> ##3 grid_eq_rvalid)
+  else $error("snp_grid: eq data not three cycles after its grant");
+
+  a_chest_no_stray_data :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_chest_rvalid |-> $past(
+      grid_chest_gnt, 3
+  ))
+  else $error("snp_grid: chest data without a grant");
+
+  a_sss_no_stray_data :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_sss_rvalid |-> $past(grid_sss_gnt, 3))
+  else $error("snp_grid: sss data without a grant");
+
+  a_eq_no_stray_data :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_eq_rvalid |-> $past(grid_eq_gnt, 3))
+  else $error("snp_grid: eq data without a grant");
+
+  a_read_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!grid_chest_gnt || grid_written[14*chest_grid_bank+chest_grid_sym]) &&
+      (!grid_sss_gnt || grid_written[14*sss_grid_bank+sss_grid_sym]) &&
+      (!grid_eq_gnt || grid_written[14*eq_grid_bank+eq_grid_sym]))
+  else $error("snp_grid: read of a symbol not yet written");
+
+  a_no_grant_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_srst |-> !grid_chest_gnt && !grid_sss_gnt && !grid_eq_gnt)
+  else $error("snp_grid: grant during the soft reset");
+
+  a_busy_on_input :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst) fft_out_valid && !fft_out_inverse |=> !grid_idle)
+  else $error("snp_grid: idle with a bin inside");
+
+  a_known_grants :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {grid_chest_gnt, grid_sss_gnt, grid_eq_gnt, grid_idle}
+  ))
+  else $error("snp_grid: unknown grant or idle");
+
+endmodule

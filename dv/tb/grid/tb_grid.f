@@ -1,0 +1,7 @@
+-F ../../../rtl/snp_grid/snp_grid.f
++incdir+../../model
+../../sva/snp_common_sva.sv
+../../sva/snp_common_bind.sv
+../../sva/snp_grid_sva.sv
+../../sva/snp_grid_bind.sv
+tb_grid.sv

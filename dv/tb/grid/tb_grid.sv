@@ -1,0 +1,673 @@
+// Grid testbench
+
+`timescale 1ns / 100ps
+
+module tb_grid;
+
+  `include "snp_model_dpi.svh"
+
+  localparam int READERS = 3;
+  localparam int CHEST = 0;
+  localparam int SSS = 1;
+  localparam int EQ = 2;
+  localparam int LATENCY = 3;
+  localparam int GRANT_LIMIT = 64;
+  localparam real PI = 3.14159265358979;
+  localparam int OFFSET[14] = '{
+      0,
+      552,
+      1100,
+      1648,
+      2196,
+      2744,
+      3292,
+      3840,
+      4392,
+      4940,
+      5488,
+      6036,
+      6584,
+      7132
+  };
+  localparam int MANTISSA[4] = '{16384, 13777, 11585, 9742};
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // Ports of the unit
+  logic        seq_srst = 1'b0;
+  logic [31:0] cfg_carrier_inc = '0;
+  logic        seq_gating = 1'b1;
+  logic        fft_out_valid = 1'b0;
+  logic [ 8:0] fft_out_bin = '0;
+  logic        fft_out_ant = 1'b0;
+  logic [15:0] fft_out_re = '0;
+  logic [15:0] fft_out_im = '0;
+  logic [ 5:0] fft_out_exp = '0;
+  logic        fft_out_bank = 1'b0;
+  logic [ 3:0] fft_out_sym = '0;
+  logic [ 4:0] fft_out_gain = '0;
+  logic        fft_out_overrun = 1'b0;
+  logic        fft_out_inverse = 1'b0;
+  logic        fft_out_last = 1'b0;
+  logic        seq_bank_alloc = 1'b0;
+  logic        seq_bank_alloc_id = 1'b0;
+  logic        seq_bank_release = 1'b0;
+  logic        seq_bank_release_id = 1'b0;
+  logic [27:0] grid_written;
+  logic [27:0] grid_overrun;
+  logic        grid_idle;
+  logic        req                        [READERS];
+  logic        bank                       [READERS];
+  logic [ 3:0] sym                        [READERS];
+  logic [ 8:0] sc                         [READERS];
+  logic        gnt                        [READERS];
+  logic        rvalid                     [READERS];
+  logic [63:0] rdata                      [READERS];
+  logic [ 5:0] rexp0                      [READERS];
+  logic [ 5:0] rexp1                      [READERS];
+  logic        rflag                      [READERS];
+
+  initial begin
+    for (int r = 0; r < READERS; r++) begin
+      req[r]  = 1'b0;
+      bank[r] = 1'b0;
+      sym[r]  = '0;
+      sc[r]   = '0;
+    end
+  end
+
+  snp_grid dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_srst           (seq_srst),
+      .cfg_carrier_inc    (cfg_carrier_inc),
+      .seq_gating         (seq_gating),
+      .fft_out_valid      (fft_out_valid),
+      .fft_out_bin        (fft_out_bin),
+      .fft_out_ant        (fft_out_ant),
+      .fft_out_re         (fft_out_re),
+      .fft_out_im         (fft_out_im),
+      .fft_out_exp        (fft_out_exp),
+      .fft_out_bank       (fft_out_bank),
+      .fft_out_sym        (fft_out_sym),
+      .fft_out_gain       (fft_out_gain),
+      .fft_out_overrun    (fft_out_overrun),
+      .fft_out_inverse    (fft_out_inverse),
+      .fft_out_last       (fft_out_last),
+      .seq_bank_alloc     (seq_bank_alloc),
+      .seq_bank_alloc_id  (seq_bank_alloc_id),
+      .seq_bank_release   (seq_bank_release),
+      .seq_bank_release_id(seq_bank_release_id),
+      .grid_written       (grid_written),
+      .grid_overrun       (grid_overrun),
+      .grid_idle          (grid_idle),
+      .chest_grid_req     (req[CHEST]),
+      .chest_grid_bank    (bank[CHEST]),
+      .chest_grid_sym     (sym[CHEST]),
+      .chest_grid_sc      (sc[CHEST]),
+      .grid_chest_gnt     (gnt[CHEST]),
+      .grid_chest_rvalid  (rvalid[CHEST]),
+      .grid_chest_rdata   (rdata[CHEST]),
+      .grid_chest_rexp0   (rexp0[CHEST]),
+      .grid_chest_rexp1   (rexp1[CHEST]),
+      .grid_chest_rflag   (rflag[CHEST]),
+      .sss_grid_req       (req[SSS]),
+      .sss_grid_bank      (bank[SSS]),
+      .sss_grid_sym       (sym[SSS]),
+      .sss_grid_sc        (sc[SSS]),
+      .grid_sss_gnt       (gnt[SSS]),
+      .grid_sss_rvalid    (rvalid[SSS]),
+      .grid_sss_rdata     (rdata[SSS]),
+      .grid_sss_rexp0     (rexp0[SSS]),
+      .grid_sss_rexp1     (rexp1[SSS]),
+      .grid_sss_rflag     (rflag[SSS]),
+      .eq_grid_req        (req[EQ]),
+      .eq_grid_bank       (bank[EQ]),
+      .eq_grid_sym        (sym[EQ]),
+      .eq_grid_sc         (sc[EQ]),
+      .grid_eq_gnt        (gnt[EQ]),
+      .grid_eq_rvalid     (rvalid[EQ]),
+      .grid_eq_rdata      (rdata[EQ]),
+      .grid_eq_rexp0      (rexp0[EQ]),
+      .grid_eq_rexp1      (rexp1[EQ]),
+      .grid_eq_rflag      (rflag[EQ])
+  );
+
+  // Progress, errors and the cycle watchdog
+  int     errors = 0;
+  longint cycles = 0;
+  longint max_cycles = 2000000;
+  string  test_name = "random";
+  int     seed = 1;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles >= max_cycles) begin
+      $display("tb_grid: watchdog expired after %0d cycles", cycles);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= 20) $display("tb_grid: ERROR at cycle %0d: %s", cycles, text);
+  endfunction
+
+  // Independent arithmetic from the specification text
+  function automatic int table_value(real value);
+    real product = 32767.0 * value;
+    return product >= 0 ? $rtoi(product + 0.5) : -$rtoi(-product + 0.5);
+  endfunction
+
+  function automatic longint asr(longint value, int k);
+    return value >>> k;
+  endfunction
+
+  function automatic int sat16(longint value);
+    if (value > 32767) return 32767;
+    if (value < -32768) return -32768;
+    return int'(value);
+  endfunction
+
+  function automatic void factor(int gain, logic [31:0] inc, int sym_index, output int cr,
+                                 output int ci);
+    longint k = OFFSET[sym_index] + ((sym_index == 0 || sym_index == 7) ? 40 : 36);
+    longint theta = (longint'(inc) * k) & 64'hFFFF_FFFF;
+    int p = int'(((theta + (1 << 21)) >> 22) & 1023);
+    int c = table_value($cos(2.0 * PI * p / 1024.0));
+    int s = table_value($sin(2.0 * PI * p / 1024.0));
+    cr = int'(asr(longint'(MANTISSA[gain%4]) * c + (1 << 14), 15));
+    ci = int'(asr(longint'(MANTISSA[gain%4]) * s + (1 << 14), 15));
+  endfunction
+
+  function automatic void compensate(int xr, int xi, int cr, int ci, output int yr, output int yi);
+    yr = sat16(asr(longint'(xr) * cr - longint'(xi) * ci + (1 << 13), 14));
+    yi = sat16(asr(longint'(xr) * ci + longint'(xi) * cr + (1 << 13), 14));
+  endfunction
+
+  function automatic int bitrev9(int value);
+    int result = 0;
+    for (int b = 0; b < 9; b++) if (value[b]) result[8-b] = 1'b1;
+    return result;
+  endfunction
+
+  // Expected grid contents
+  logic [63:0] expect_word         [2][14] [300];
+  logic [ 5:0] expect_exp0         [2][14];
+  logic [ 5:0] expect_exp1         [2][14];
+  logic        expect_flag         [2][14];
+  bit          expect_written      [2][14];
+  logic [63:0] raw_word            [2][14] [300];
+  int          model_checks = 0;
+  bit          abort_stream = 1'b0;
+
+  // Send one forward transform of random bins, or an inverse one
+  int          gap_percent = 30;
+
+  task automatic send_transform(bit bank_id, int sym_index, int gain, int shift0, int shift1,
+                                bit overrun, bit inverse = 1'b0, bit zero_gaps = 1'b0);
+    int cr;
+    int ci;
+    int model_cr;
+    int model_ci;
+    logic [5:0] fft_exp[2];
+    fft_exp[0] = 6'(5 - shift0);
+    fft_exp[1] = 6'(5 - shift1);
+    factor(gain, cfg_carrier_inc, sym_index, cr, ci);
+    void'(snp_model_grid_factor(gain, cfg_carrier_inc, sym_index, model_cr, model_ci));
+    if (model_cr != cr || model_ci != ci) begin
+      fail($sformatf("factor %0d %0d, the model gives %0d %0d", cr, ci, model_cr, model_ci));
+    end
+    for (int position = 0; position < 512; position++) begin
+      int bin = bitrev9(position);
+      int k = snp_model_grid_bin_to_sc(bin);
+      logic [31:0] pair = '0;
+      for (int ant = 0; ant < 2; ant++) begin
+        int xr = $signed(16'($urandom));
+        int xi = $signed(16'($urandom));
+        int yr;
+        int yi;
+        int model_yr;
+        int model_yi;
+        if ($urandom % 8 == 0) xr = ($urandom % 2) ? 32767 : -32768;
+        if ($urandom % 8 == 0) xi = ($urandom % 2) ? 32767 : -32768;
+        compensate(xr, xi, cr, ci, yr, yi);
+        void'(snp_model_grid_re(xr, xi, cr, ci, model_yr, model_yi));
+        if (model_yr != yr || model_yi != yi) fail("compensated bin differs from the model");
+        model_checks++;
+        if (!inverse && k >= 0) begin
+          expect_word[bank_id][sym_index][k][32*ant+:32] = {yi[15:0], yr[15:0]};
+          raw_word[bank_id][sym_index][k][32*ant+:32] = {xi[15:0], xr[15:0]};
+        end
+        if (abort_stream) break;
+        while (!zero_gaps && $urandom % 100 < gap_percent) begin
+          fft_out_valid = 1'b0;
+          @(posedge clk) #1;
+        end
+        fft_out_valid   = 1'b1;
+        fft_out_bin     = bin[8:0];
+        fft_out_ant     = ant[0];
+        fft_out_re      = xr[15:0];
+        fft_out_im      = xi[15:0];
+        fft_out_exp     = fft_exp[ant];
+        fft_out_bank    = bank_id;
+        fft_out_sym     = sym_index[3:0];
+        fft_out_gain    = gain[4:0];
+        fft_out_overrun = overrun;
+        fft_out_inverse = inverse;
+        fft_out_last    = position == 511 && ant == 1;
+        @(posedge clk) #1;
+      end
+      if (abort_stream) break;
+    end
+    fft_out_valid = 1'b0;
+    if (abort_stream) begin
+      abort_stream = 1'b0;
+      return;
+    end
+    fft_out_last = 1'b0;
+    if (!inverse) begin
+      expect_exp0[bank_id][sym_index] = 6'(fft_exp[0] - (gain >> 2));
+      expect_exp1[bank_id][sym_index] = 6'(fft_exp[1] - (gain >> 2));
+      expect_flag[bank_id][sym_index] = overrun;
+      if (6'(snp_model_grid_exponent(shift0, gain)) != expect_exp0[bank_id][sym_index]) begin
+        fail("exponent differs from the model");
+      end
+      expect_written[bank_id][sym_index] = 1'b1;
+    end
+  endtask
+
+  // Read checks: fixed latency, data, exponents and flag
+  typedef struct {
+    bit     bank_id;
+    int     sym_index;
+    int     sc_index;
+    longint due;
+  } read_t;
+
+  read_t in_flight[READERS][$];
+  int    reads_checked = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < READERS; r++) begin
+        if (rvalid[r]) begin
+          if (in_flight[r].size() == 0) begin
+            fail($sformatf("reader %0d data with no grant", r));
+          end else begin
+            read_t read;
+            read = in_flight[r].pop_front();
+            if (read.due != cycles) begin
+              fail($sformatf(
+                   "reader %0d data %0d cycles after its grant", r, cycles - read.due + LATENCY));
+            end
+            if (rdata[r] !== expect_word[read.bank_id][read.sym_index][read.sc_index] ||
+                rexp0[r] !== expect_exp0[read.bank_id][read.sym_index] ||
+                rexp1[r] !== expect_exp1[read.bank_id][read.sym_index] ||
+                rflag[r] !== expect_flag[read.bank_id][read.sym_index]) begin
+              fail($sformatf(
+                   "reader %0d bank %0d sym %0d sc %0d: %h %0d %0d %0d, expected %h %0d %0d %0d",
+                   r,
+                   read.bank_id,
+                   read.sym_index,
+                   read.sc_index,
+                   rdata[r],
+                   rexp0[r],
+                   rexp1[r],
+                   rflag[r],
+                   expect_word[read.bank_id][read.sym_index][read.sc_index],
+                   expect_exp0[read.bank_id][read.sym_index],
+                   expect_exp1[read.bank_id][read.sym_index],
+                   expect_flag[read.bank_id][read.sym_index]
+                   ));
+            end
+            reads_checked++;
+          end
+        end
+      end
+    end
+  end
+
+  // Arbitration checks: writes first, then chest, sss, eq, one grant per macro
+  int contested = 0;
+  int write_blocked = 0;
+
+  function automatic int macro_of(bit bank_id, logic [3:0] sym_index);
+    return 5 * bank_id + sym_index % 5;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && !seq_srst) begin
+      int write_macro;
+      write_macro = dut.grid_wnext_valid ?
+          macro_of(dut.grid_wnext_bank, {1'b0, dut.grid_wnext_macro}) : -1;
+      for (int r = 0; r < READERS; r++) begin
+        bit higher;
+        higher = 1'b0;
+        for (int h = 0; h < r; h++)
+        if (req[h] && macro_of(bank[h], sym[h]) == macro_of(bank[r], sym[r])) higher = 1'b1;
+        if (gnt[r] && !req[r]) fail($sformatf("reader %0d granted without a request", r));
+        if (req[r] && gnt[r] && (higher || write_macro == macro_of(bank[r], sym[r]))) begin
+          fail($sformatf("reader %0d granted over a write or a higher reader", r));
+        end
+        if (req[r] && !gnt[r] && !higher && write_macro != macro_of(bank[r], sym[r])) begin
+          fail($sformatf("reader %0d refused with its macro free", r));
+        end
+        if (req[r] && !gnt[r] && higher) contested++;
+        if (req[r] && !gnt[r] && write_macro == macro_of(bank[r], sym[r])) write_blocked++;
+        if (gnt[r]) begin
+          read_t read;
+          read.bank_id = bank[r];
+          read.sym_index = sym[r];
+          read.sc_index = sc[r];
+          read.due = cycles + LATENCY;
+          in_flight[r].push_back(read);
+        end
+      end
+    end else if (rst_n && seq_srst) begin
+      for (int r = 0; r < READERS; r++) if (gnt[r]) fail("grant during the soft reset");
+    end
+  end
+
+  // One reader: random written symbols, request held until granted
+  bit readers_on = 1'b0;
+  int reader_reads[READERS];
+
+  task automatic reader(int r);
+    forever begin
+      int wait_cycles = 0;
+      bit picked = 1'b0;
+      bit pick_bank;
+      int pick_sym;
+      @(posedge clk) #1;
+      if (!readers_on) continue;
+      for (int tries = 0; tries < 8 && !picked; tries++) begin
+        pick_bank = $urandom % 2;
+        pick_sym = $urandom % 14;
+        picked = grid_written[14*pick_bank+pick_sym] && expect_written[pick_bank][pick_sym];
+      end
+      if (!picked || $urandom % 4 == 0) continue;
+      req[r]  = 1'b1;
+      bank[r] = pick_bank;
+      sym[r]  = pick_sym[3:0];
+      sc[r]   = 9'($urandom % 300);
+      while (1) begin
+        @(posedge clk);
+        if (gnt[r]) break;
+        wait_cycles++;
+        if (wait_cycles > GRANT_LIMIT) begin
+          fail($sformatf("reader %0d not granted within %0d cycles", r, GRANT_LIMIT));
+          break;
+        end
+      end
+      #1 req[r] = 1'b0;
+      reader_reads[r]++;
+    end
+  endtask
+
+  // Read every RE of a symbol through one reader
+  task automatic read_symbol(int r, bit bank_id, int sym_index);
+    for (int k = 0; k < 300; k++) begin
+      req[r]  = 1'b1;
+      bank[r] = bank_id;
+      sym[r]  = sym_index[3:0];
+      sc[r]   = k[8:0];
+      do @(posedge clk); while (!gnt[r]);
+      #1 req[r] = 1'b0;
+    end
+  endtask
+
+  task automatic read_all(bit bank_id);
+    fork
+      for (int l = 0; l < 14; l += 3)
+      if (expect_written[bank_id][l]) read_symbol(CHEST, bank_id, l);
+      for (int l = 1; l < 14; l += 3) if (expect_written[bank_id][l]) read_symbol(SSS, bank_id, l);
+      for (int l = 2; l < 14; l += 3) if (expect_written[bank_id][l]) read_symbol(EQ, bank_id, l);
+    join
+    repeat (LATENCY + 2) @(posedge clk);
+    #1;
+  endtask
+
+  // Bank control
+  task automatic allocate(bit bank_id);
+    seq_bank_alloc = 1'b1;
+    seq_bank_alloc_id = bank_id;
+    @(posedge clk) #1;
+    seq_bank_alloc = 1'b0;
+    for (int l = 0; l < 14; l++) expect_written[bank_id][l] = 1'b0;
+  endtask
+
+  task automatic release_bank(bit bank_id);
+    seq_bank_release = 1'b1;
+    seq_bank_release_id = bank_id;
+    @(posedge clk) #1;
+    seq_bank_release = 1'b0;
+  endtask
+
+  task automatic wait_idle();
+    int guard = 0;
+    repeat (2) @(posedge clk);
+    while (!grid_idle && guard < 100) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (!grid_idle) fail("grid never went idle");
+    #1;
+  endtask
+
+  task automatic check_flags();
+    for (int b = 0; b < 2; b++) begin
+      for (int l = 0; l < 14; l++) begin
+        if (grid_written[14*b+l] != expect_written[b][l]) begin
+          fail($sformatf("written flag of bank %0d sym %0d is %0d", b, l, grid_written[14*b+l]));
+        end
+        if (expect_written[b][l] && grid_overrun[14*b+l] != expect_flag[b][l]) begin
+          fail($sformatf("overrun flag of bank %0d sym %0d is %0d", b, l, grid_overrun[14*b+l]));
+        end
+      end
+    end
+  endtask
+
+  // Words of one macro row range, read through the RAM wrapper's array
+  logic [63:0] peek_words[300];
+
+  task automatic peek_macro0(ref int same);
+    same = 0;
+    for (int k = 0; k < 300; k++) begin
+      if (dut.g_macro[0].u_ram.g_array.memory[k] === expect_word[0][0][k]) same++;
+    end
+  endtask
+
+  task automatic hardware_reset();
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  // Random traffic on both banks with readers running
+  task automatic test_random();
+    int order[28];
+    cfg_carrier_inc = $urandom;
+    allocate(0);
+    allocate(1);
+    for (int i = 0; i < 28; i++) order[i] = i;
+    order.shuffle();
+    readers_on = 1'b1;
+    for (int i = 0; i < 28; i++) begin
+      bit b = order[i] / 14;
+      int l = order[i] % 14;
+      if (i % 5 == 3) send_transform($urandom % 2, $urandom % 14, $urandom % 32, 0, 0, 0, 1'b1);
+      send_transform(b, l, $urandom % 32, $urandom % 15, $urandom % 15, $urandom % 6 == 0, 1'b0,
+                     i % 4 == 0);
+      if (i % 7 == 0)
+        $display("tb_grid: %0d transforms written, %0d reads checked", i + 1, reads_checked);
+    end
+    readers_on = 1'b0;
+    repeat (GRANT_LIMIT + 8) @(posedge clk);
+    wait_idle();
+    check_flags();
+    $display("tb_grid: reading every RE of both banks");
+    read_all(0);
+    read_all(1);
+  endtask
+
+  // Carrier rotation by a quarter turn and by zero
+  task automatic test_rotation();
+    int cr;
+    int ci;
+    allocate(0);
+    cfg_carrier_inc = 32'd26843546;
+    factor(0, cfg_carrier_inc, 0, cr, ci);
+    if (cr != 0 || ci != 16384) fail($sformatf("quarter-turn factor %0d %0d", cr, ci));
+    send_transform(0, 0, 0, 2, 3, 0);
+    wait_idle();
+    // Stored value must be j x
+    for (int k = 0; k < 300; k++) begin
+      for (int ant = 0; ant < 2; ant++) begin
+        logic [31:0] x;
+        logic [31:0] y;
+        x = raw_word[0][0][k][32*ant+:32];
+        y = expect_word[0][0][k][32*ant+:32];
+        if (y[15:0] != 16'(sat16(-longint'($signed(x[31:16])))) || y[31:16] != x[15:0]) begin
+          fail($sformatf("quarter turn of %h gives %h", x, y));
+        end
+      end
+    end
+    read_all(0);
+    cfg_carrier_inc = 32'd0;
+    send_transform(0, 5, 8, 0, 14, 1);
+    wait_idle();
+    read_all(0);
+    check_flags();
+  endtask
+
+  // Sleep loses a released bank, gating off keeps it, allocation clears the flags
+  task automatic test_sleep();
+    int same;
+    cfg_carrier_inc = $urandom;
+    seq_gating = 1'b1;
+    allocate(0);
+    send_transform(0, 0, 5, 3, 4, 0);
+    send_transform(0, 7, 9, 1, 1, 1);
+    wait_idle();
+    check_flags();
+    read_all(0);
+    peek_macro0(same);
+    if (same != 300) fail($sformatf("only %0d of 300 words written before sleep", same));
+
+    // Release with gating on
+    release_bank(0);
+    repeat (4) @(posedge clk);
+    #1;
+    peek_macro0(same);
+    $display("tb_grid: %0d of 300 words survived sleep", same);
+    if (same > 30) fail("a sleeping bank kept its contents");
+    if (grid_written[0] !== 1'b1) fail("release cleared the written flag");
+    allocate(0);
+    check_flags();
+    send_transform(0, 0, 6, 2, 2, 0);
+    wait_idle();
+    check_flags();
+    read_all(0);
+
+    // Release with gating off
+    seq_gating = 1'b0;
+    release_bank(0);
+    repeat (4) @(posedge clk);
+    #1;
+    allocate(0);
+    check_flags();
+    peek_macro0(same);
+    if (same != 300) fail($sformatf("%0d of 300 words kept with gating off", same));
+  endtask
+
+  // Soft reset and hardware reset in mid-transform, then traffic in the first cycle after
+  task automatic test_resets();
+    cfg_carrier_inc = $urandom;
+    seq_gating = 1'b1;
+    allocate(0);
+    allocate(1);
+    send_transform(0, 3, 4, 2, 2, 0);
+    fork
+      send_transform(1, 4, 4, 2, 2, 0, 1'b0, 1'b1);
+      begin
+        repeat (300) @(posedge clk);
+        #1 seq_srst = 1'b1;
+        abort_stream = 1'b1;
+        for (int r = 0; r < READERS; r++) begin
+          req[r]  = 1'b1;
+          bank[r] = 0;
+          sym[r]  = 4'd3;
+        end
+        repeat (2) @(posedge clk);
+        #1 seq_srst = 1'b0;
+        for (int r = 0; r < READERS; r++) req[r] = 1'b0;
+      end
+    join
+    wait_idle();
+    for (int b = 0; b < 2; b++) for (int l = 0; l < 14; l++) expect_written[b][l] = 1'b0;
+    check_flags();
+
+    // First cycle after the soft reset: allocation and a new transform
+    allocate(1);
+    send_transform(1, 9, 13, 0, 7, 1, 1'b0, 1'b1);
+    wait_idle();
+    check_flags();
+    read_all(1);
+
+    // Hardware reset in mid-transform
+    fork
+      send_transform(1, 10, 2, 2, 2, 0, 1'b0, 1'b1);
+      begin
+        repeat (200) @(posedge clk);
+        #1 rst_n = 1'b0;
+        abort_stream = 1'b1;
+      end
+    join
+    repeat (2) @(posedge clk);
+    #1 rst_n = 1'b1;
+    for (int b = 0; b < 2; b++) for (int l = 0; l < 14; l++) expect_written[b][l] = 1'b0;
+    check_flags();
+    allocate(1);
+    send_transform(1, 11, 3, 1, 1, 0, 1'b0, 1'b1);
+    wait_idle();
+    check_flags();
+    read_all(1);
+  endtask
+
+  // Run the selected test
+  initial begin
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($urandom(seed));
+    $display("tb_grid: test %s, seed %0d", test_name, seed);
+    hardware_reset();
+    fork
+      reader(CHEST);
+      reader(SSS);
+      reader(EQ);
+    join_none
+    repeat (2) @(posedge clk);
+    #1;
+    case (test_name)
+      "random": test_random();
+      "rotation": test_rotation();
+      "sleep": test_sleep();
+      "resets": test_resets();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    repeat (8) @(posedge clk);
+    for (int r = 0; r < READERS; r++) if (in_flight[r].size() != 0) fail("read data missing");
+    $display(
+        "tb_grid: %0d reads checked, %0d contested, %0d held by writes, %0d model checks, %0d errors",
+        reads_checked, contested, write_blocked, model_checks, errors);
+    if (errors == 0 && reads_checked > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
++incdir+../include
+-f ../common/common.f
+snp_fe_path.v
+snp_fe_sym.v
+snp_fe.v

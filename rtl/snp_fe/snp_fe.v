@@ -1,0 +1,352 @@
+// Front end
+
+module snp_fe (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        seq_srst,
+    input  wire        seq_smp_valid,
+    input  wire [47:0] seq_smp_data,
+    input  wire [63:0] seq_smp_index,
+    input  wire        seq_smp_sym_start,
+    input  wire [ 3:0] seq_smp_sym,
+    input  wire [ 9:0] seq_smp_sym_len,
+    input  wire        seq_smp_boundary,
+    input  wire [ 3:0] cfg_dc_shift,
+    input  wire [ 4:0] cfg_iq_step,
+    input  wire        cfg_iq_enable,
+    input  wire        cfg_iq_freeze,
+    input  wire        cfg_agc_enable,
+    input  wire [ 4:0] cfg_agc_manual,
+    input  wire [ 5:0] cfg_agc_target,
+    input  wire [ 3:0] cfg_agc_hyst,
+    input  wire [ 4:0] cfg_agc_min,
+    input  wire [ 4:0] cfg_agc_max,
+    input  wire [ 7:0] cfg_agc_latency,
+    input  wire [31:0] cfg_nco_inc,
+    output wire        fe_buf_we,
+    output wire [10:0] fe_buf_addr,
+    output wire [63:0] fe_buf_wdata,
+    output wire        fe_pss_valid,
+    output wire [63:0] fe_pss_data,
+    output wire        fe_sym_valid,
+    output wire [ 3:0] fe_sym_index,
+    output wire [ 4:0] fe_sym_gain,
+    output wire [ 3:0] fe_sym_shift0,
+    output wire [ 3:0] fe_sym_shift1,
+    output reg  [ 4:0] fe_gain,
+    output wire [ 5:0] fe_agc_level,
+    output wire        fe_idle
+);
+
+  `include "snp_defs.vh"
+
+  localparam integer LEN_W = 10;
+  localparam [31:0] PHASE_HALF_STEP = 32'h0020_0000;
+  localparam [2:0] TAG_NONE = 3'd0;
+
+  // Capture the sample
+  reg fe_issue_s1;
+  reg [47:0] fe_adc_s1;
+  reg [SNP_BUF_ADDR_W-1:0] fe_addr_s1;
+  reg fe_start_s1;
+  reg [SNP_SYM_W-1:0] fe_sym_s1;
+  reg [LEN_W-1:0] fe_len_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_issue_s1 <= 1'b0;
+    end else begin
+      fe_issue_s1 <= seq_smp_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seq_smp_valid) begin
+      fe_adc_s1   <= seq_smp_data;
+      fe_addr_s1  <= seq_smp_index[SNP_BUF_ADDR_W-1:0];
+      fe_start_s1 <= seq_smp_sym_start;
+      fe_sym_s1   <= seq_smp_sym;
+      fe_len_s1   <= seq_smp_sym_len;
+    end
+  end
+
+  // Take the configuration before a commit in this cycle, which applies from the next sample on
+  reg [3:0] fe_dc_shift_s1;
+  reg [4:0] fe_iq_step_s1;
+  reg fe_iq_enable_s1;
+  reg fe_iq_freeze_s1;
+  reg fe_agc_enable_s1;
+  reg [SNP_GAIN_W-1:0] fe_agc_manual_s1;
+  reg [5:0] fe_agc_target_s1;
+  reg [3:0] fe_agc_hyst_s1;
+  reg [SNP_GAIN_W-1:0] fe_agc_min_s1;
+  reg [SNP_GAIN_W-1:0] fe_agc_max_s1;
+  reg [7:0] fe_agc_latency_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_dc_shift_s1    <= 4'd0;
+      fe_iq_step_s1     <= 5'd0;
+      fe_iq_enable_s1   <= 1'b0;
+      fe_iq_freeze_s1   <= 1'b0;
+      fe_agc_enable_s1  <= 1'b0;
+      fe_agc_manual_s1  <= {SNP_GAIN_W{1'b0}};
+      fe_agc_target_s1  <= 6'd0;
+      fe_agc_hyst_s1    <= 4'd0;
+      fe_agc_min_s1     <= {SNP_GAIN_W{1'b0}};
+      fe_agc_max_s1     <= {SNP_GAIN_W{1'b0}};
+      fe_agc_latency_s1 <= 8'd0;
+    end else if (seq_smp_valid) begin
+      fe_dc_shift_s1    <= cfg_dc_shift;
+      fe_iq_step_s1     <= cfg_iq_step;
+      fe_iq_enable_s1   <= cfg_iq_enable;
+      fe_iq_freeze_s1   <= cfg_iq_freeze;
+      fe_agc_enable_s1  <= cfg_agc_enable;
+      fe_agc_manual_s1  <= cfg_agc_manual;
+      fe_agc_target_s1  <= cfg_agc_target;
+      fe_agc_hyst_s1    <= cfg_agc_hyst;
+      fe_agc_min_s1     <= cfg_agc_min;
+      fe_agc_max_s1     <= cfg_agc_max;
+      fe_agc_latency_s1 <= cfg_agc_latency;
+    end
+  end
+
+  // Symbol timing
+  reg fe_in_sym;
+  reg [LEN_W-1:0] fe_left;
+  wire fe_start = fe_start_s1 && fe_len_s1 != {LEN_W{1'b0}};
+  wire fe_in_sym_now = fe_start || fe_in_sym;
+  wire [LEN_W-1:0] fe_left_after = fe_start ? fe_len_s1 - 1'b1 : (fe_in_sym ? fe_left - 1'b1 : {LEN_W{1'b0}});
+  wire fe_drive_point = fe_in_sym_now && fe_left_after == {2'b00, fe_agc_latency_s1};
+
+  // Gain change state
+  reg fe_armed;
+  reg [SNP_GAIN_W-1:0] fe_armed_gain;
+  reg fe_flight;
+  reg [7:0] fe_land_count;
+  reg [SNP_GAIN_W-1:0] fe_adc_gain;
+  wire fe_decide_change;
+  wire [SNP_GAIN_W-1:0] fe_decide_gain;
+  wire fe_land = fe_flight && fe_land_count == 8'd0;
+  wire fe_waiting = fe_armed || (fe_flight && !fe_land);
+  wire fe_drive = fe_issue_s1 && fe_armed && fe_drive_point;
+  wire [SNP_GAIN_W-1:0] fe_gain_now = fe_land ? fe_gain : fe_adc_gain;
+
+  // Measurement window
+  reg fe_measure_open;
+  wire fe_measure_now = !seq_srst && (fe_start || (fe_measure_open && fe_in_sym));
+  wire fe_last_now = fe_measure_now && fe_left_after == {LEN_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_in_sym       <= 1'b0;
+      fe_left         <= {LEN_W{1'b0}};
+      fe_measure_open <= 1'b0;
+    end else begin
+      if (fe_issue_s1) begin
+        fe_in_sym <= fe_in_sym_now && fe_left_after != {LEN_W{1'b0}};
+        fe_left   <= fe_left_after;
+      end
+      if (seq_srst) begin
+        fe_measure_open <= 1'b0;
+      end else if (fe_issue_s1) begin
+        fe_measure_open <= fe_measure_now && !fe_last_now;
+      end
+    end
+  end
+
+  // Land, drive and arm gain changes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_gain       <= {SNP_GAIN_W{1'b0}};
+      fe_adc_gain   <= {SNP_GAIN_W{1'b0}};
+      fe_armed      <= 1'b0;
+      fe_armed_gain <= {SNP_GAIN_W{1'b0}};
+      fe_flight     <= 1'b0;
+      fe_land_count <= 8'd0;
+    end else begin
+      if (fe_issue_s1 && fe_land) begin
+        fe_adc_gain <= fe_gain;
+        fe_flight   <= 1'b0;
+      end else if (fe_issue_s1 && fe_flight) begin
+        fe_land_count <= fe_land_count - 1'b1;
+      end
+      if (fe_drive) begin
+        fe_gain       <= fe_armed_gain;
+        fe_armed      <= 1'b0;
+        fe_flight     <= 1'b1;
+        fe_land_count <= fe_agc_latency_s1;
+      end else if (fe_decide_change && !fe_armed && !fe_flight) begin
+        fe_armed      <= 1'b1;
+        fe_armed_gain <= fe_decide_gain;
+      end
+    end
+  end
+
+  // Collect the symbol's tags
+  reg [SNP_SYM_W-1:0] fe_open_sym;
+  reg [SNP_GAIN_W-1:0] fe_open_gain;
+  reg [SNP_SYM_W-1:0] fe_close_sym;
+  reg [SNP_GAIN_W-1:0] fe_close_gain;
+  reg fe_close_taint;
+  reg fe_close_agc_enable;
+  reg [SNP_GAIN_W-1:0] fe_close_agc_manual;
+  reg [5:0] fe_close_agc_target;
+  reg [3:0] fe_close_agc_hyst;
+  reg [SNP_GAIN_W-1:0] fe_close_agc_min;
+  reg [SNP_GAIN_W-1:0] fe_close_agc_max;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_open_sym         <= {SNP_SYM_W{1'b0}};
+      fe_open_gain        <= {SNP_GAIN_W{1'b0}};
+      fe_close_sym        <= {SNP_SYM_W{1'b0}};
+      fe_close_gain       <= {SNP_GAIN_W{1'b0}};
+      fe_close_taint      <= 1'b0;
+      fe_close_agc_enable <= 1'b0;
+      fe_close_agc_manual <= {SNP_GAIN_W{1'b0}};
+      fe_close_agc_target <= 6'd0;
+      fe_close_agc_hyst   <= 4'd0;
+      fe_close_agc_min    <= {SNP_GAIN_W{1'b0}};
+      fe_close_agc_max    <= {SNP_GAIN_W{1'b0}};
+    end else if (fe_issue_s1) begin
+      if (fe_start) begin
+        fe_open_sym  <= fe_sym_s1;
+        fe_open_gain <= fe_gain_now;
+      end
+      if (fe_last_now) begin
+        fe_close_sym        <= fe_start ? fe_sym_s1 : fe_open_sym;
+        fe_close_gain       <= fe_start ? fe_gain_now : fe_open_gain;
+        fe_close_taint      <= fe_waiting;
+        fe_close_agc_enable <= fe_agc_enable_s1;
+        fe_close_agc_manual <= fe_agc_manual_s1;
+        fe_close_agc_target <= fe_agc_target_s1;
+        fe_close_agc_hyst   <= fe_agc_hyst_s1;
+        fe_close_agc_min    <= fe_agc_min_s1;
+        fe_close_agc_max    <= fe_agc_max_s1;
+      end
+    end
+  end
+
+  // Phase for this sample, then step by the increment in force after it
+  reg  [SNP_PHASE_W-1:0] fe_phase;
+  reg  [            9:0] fe_nco_index_s2;
+  wire [SNP_PHASE_W-1:0] fe_phase_round = fe_phase + PHASE_HALF_STEP;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_phase        <= {SNP_PHASE_W{1'b0}};
+      fe_nco_index_s2 <= 10'd0;
+    end else if (fe_issue_s1) begin
+      fe_phase        <= fe_phase + cfg_nco_inc;
+      fe_nco_index_s2 <= fe_phase_round[31:22];
+    end
+  end
+
+  // Per-sample configuration and tags
+  reg [               3:0] fe_dc_shift_s2;
+  reg [               4:0] fe_iq_step_s2;
+  reg                      fe_iq_enable_s2;
+  reg                      fe_iq_freeze_s2;
+  reg [               2:0] fe_tag_s2;
+  reg [SNP_BUF_ADDR_W-1:0] fe_addr_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_dc_shift_s2  <= 4'd0;
+      fe_iq_step_s2   <= 5'd0;
+      fe_iq_enable_s2 <= 1'b0;
+      fe_iq_freeze_s2 <= 1'b0;
+      fe_tag_s2       <= TAG_NONE;
+      fe_addr_s2      <= {SNP_BUF_ADDR_W{1'b0}};
+    end else if (fe_issue_s1) begin
+      fe_dc_shift_s2  <= fe_dc_shift_s1;
+      fe_iq_step_s2   <= fe_iq_step_s1;
+      fe_iq_enable_s2 <= fe_iq_enable_s1;
+      fe_iq_freeze_s2 <= fe_iq_freeze_s1;
+      fe_tag_s2       <= {fe_last_now, fe_measure_now, fe_start && fe_measure_now};
+      fe_addr_s2      <= fe_addr_s1;
+    end
+  end
+
+  // Oscillator table
+  wire [15:0] fe_cos;
+  wire [15:0] fe_sin;
+
+  snp_sincos u_sincos (
+      .clk  (clk),
+      .phase(fe_nco_index_s2),
+      .cos  (fe_cos),
+      .sin  (fe_sin)
+  );
+
+  // Sample path
+  wire        fe_meas_valid_s13;
+  wire        fe_meas_ant_s13;
+  wire [ 2:0] fe_meas_tag_s13;
+  wire [14:0] fe_meas_peak_s13;
+  wire [15:0] fe_meas_power_s13;
+  wire        fe_path_busy;
+
+  snp_fe_path u_path (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .fe_issue_s1      (fe_issue_s1),
+      .fe_adc_s1        (fe_adc_s1),
+      .fe_addr_s2       (fe_addr_s2),
+      .fe_dc_shift_s2   (fe_dc_shift_s2),
+      .fe_iq_step_s2    (fe_iq_step_s2),
+      .fe_iq_enable_s2  (fe_iq_enable_s2),
+      .fe_iq_freeze_s2  (fe_iq_freeze_s2),
+      .fe_tag_s2        (fe_tag_s2),
+      .fe_cos           (fe_cos),
+      .fe_sin           (fe_sin),
+      .fe_pss_valid     (fe_pss_valid),
+      .fe_pss_data      (fe_pss_data),
+      .fe_buf_we        (fe_buf_we),
+      .fe_buf_addr      (fe_buf_addr),
+      .fe_buf_wdata     (fe_buf_wdata),
+      .fe_meas_valid_s13(fe_meas_valid_s13),
+      .fe_meas_ant_s13  (fe_meas_ant_s13),
+      .fe_meas_tag_s13  (fe_meas_tag_s13),
+      .fe_meas_peak_s13 (fe_meas_peak_s13),
+      .fe_meas_power_s13(fe_meas_power_s13),
+      .fe_path_busy     (fe_path_busy)
+  );
+
+  // Symbol records and level decisions
+  wire fe_sym_busy;
+
+  snp_fe_sym u_sym (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_srst           (seq_srst),
+      .fe_meas_valid_s13  (fe_meas_valid_s13),
+      .fe_meas_ant_s13    (fe_meas_ant_s13),
+      .fe_meas_tag_s13    (fe_meas_tag_s13),
+      .fe_meas_peak_s13   (fe_meas_peak_s13),
+      .fe_meas_power_s13  (fe_meas_power_s13),
+      .fe_close_sym       (fe_close_sym),
+      .fe_close_gain      (fe_close_gain),
+      .fe_close_taint     (fe_close_taint),
+      .fe_close_agc_enable(fe_close_agc_enable),
+      .fe_close_agc_manual(fe_close_agc_manual),
+      .fe_close_agc_target(fe_close_agc_target),
+      .fe_close_agc_hyst  (fe_close_agc_hyst),
+      .fe_close_agc_min   (fe_close_agc_min),
+      .fe_close_agc_max   (fe_close_agc_max),
+      .fe_gain            (fe_gain),
+      .fe_sym_valid       (fe_sym_valid),
+      .fe_sym_index       (fe_sym_index),
+      .fe_sym_gain        (fe_sym_gain),
+      .fe_sym_shift0      (fe_sym_shift0),
+      .fe_sym_shift1      (fe_sym_shift1),
+      .fe_agc_level       (fe_agc_level),
+      .fe_decide_change   (fe_decide_change),
+      .fe_decide_gain     (fe_decide_gain),
+      .fe_sym_busy        (fe_sym_busy)
+  );
+
+  assign fe_idle = !fe_issue_s1 && !fe_path_busy && !fe_sym_busy;
+
+endmodule

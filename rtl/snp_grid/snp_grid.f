@@ -1,0 +1,5 @@
++incdir+../include
+-f ../common/common.f
+snp_grid_write.v
+snp_grid_read.v
+snp_grid.v

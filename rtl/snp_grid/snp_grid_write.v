@@ -1,0 +1,438 @@
+// Grid write pipeline
+
+module snp_grid_write (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        seq_srst,
+    input  wire [31:0] cfg_carrier_inc,
+    input  wire        fft_out_valid,
+    input  wire [ 8:0] fft_out_bin,
+    input  wire        fft_out_ant,
+    input  wire [15:0] fft_out_re,
+    input  wire [15:0] fft_out_im,
+    input  wire [ 5:0] fft_out_exp,
+    input  wire        fft_out_bank,
+    input  wire [ 3:0] fft_out_sym,
+    input  wire [ 4:0] fft_out_gain,
+    input  wire        fft_out_overrun,
+    input  wire        fft_out_inverse,
+    input  wire        fft_out_last,
+    output wire        grid_wnext_valid,
+    output wire        grid_wnext_bank,
+    output wire [ 2:0] grid_wnext_macro,
+    output reg         grid_wr_valid,
+    output reg         grid_wr_bank,
+    output reg  [ 2:0] grid_wr_macro,
+    output reg  [ 9:0] grid_wr_row,
+    output reg  [63:0] grid_wr_data,
+    output reg         grid_wr_done,
+    output reg         grid_wr_done_bank,
+    output reg  [ 3:0] grid_wr_done_sym,
+    output reg  [ 5:0] grid_wr_done_exp0,
+    output reg  [ 5:0] grid_wr_done_exp1,
+    output reg         grid_wr_done_overrun,
+    output wire        grid_write_busy
+);
+
+  `include "snp_defs.vh"
+
+  localparam integer STAGES = 12;
+  localparam integer FACTOR_W = 16;
+  localparam integer PRODUCT_W = 32;
+  localparam integer SUM_W = 34;
+  localparam integer THETA_B_W = 15;
+  localparam [8:0] BIN_POS_END = 9'd150;
+  localparam [8:0] BIN_NEG_START = 9'd362;
+  localparam [8:0] NEG_TO_SC = 9'd362;
+  localparam [8:0] POS_TO_SC = 9'd150;
+  localparam [31:0] PHASE_HALF_STEP = 32'h0020_0000;
+  localparam signed [SUM_W-1:0] ROUND_14 = 34'sd8192;
+  localparam signed [PRODUCT_W-1:0] ROUND_15 = 32'sd16384;
+
+  // Useful part start of each symbol, offset plus cyclic prefix
+  function [14:0] useful_start;
+    input [3:0] sym;
+    begin
+      case (sym)
+        4'd0: useful_start = {1'b0, SNP_SYM_OFFSET_0} + SNP_CP_LONG[14:0];
+        4'd1: useful_start = {1'b0, SNP_SYM_OFFSET_1} + SNP_CP_SHORT[14:0];
+        4'd2: useful_start = {1'b0, SNP_SYM_OFFSET_2} + SNP_CP_SHORT[14:0];
+        4'd3: useful_start = {1'b0, SNP_SYM_OFFSET_3} + SNP_CP_SHORT[14:0];
+        4'd4: useful_start = {1'b0, SNP_SYM_OFFSET_4} + SNP_CP_SHORT[14:0];
+        4'd5: useful_start = {1'b0, SNP_SYM_OFFSET_5} + SNP_CP_SHORT[14:0];
+        4'd6: useful_start = {1'b0, SNP_SYM_OFFSET_6} + SNP_CP_SHORT[14:0];
+        4'd7: useful_start = {1'b0, SNP_SYM_OFFSET_7} + SNP_CP_LONG[14:0];
+        4'd8: useful_start = {1'b0, SNP_SYM_OFFSET_8} + SNP_CP_SHORT[14:0];
+        4'd9: useful_start = {1'b0, SNP_SYM_OFFSET_9} + SNP_CP_SHORT[14:0];
+        4'd10: useful_start = {1'b0, SNP_SYM_OFFSET_10} + SNP_CP_SHORT[14:0];
+        4'd11: useful_start = {1'b0, SNP_SYM_OFFSET_11} + SNP_CP_SHORT[14:0];
+        4'd12: useful_start = {1'b0, SNP_SYM_OFFSET_12} + SNP_CP_SHORT[14:0];
+        default: useful_start = {1'b0, SNP_SYM_OFFSET_13} + SNP_CP_SHORT[14:0];
+      endcase
+    end
+  endfunction
+
+  // Gain mantissa, round(16384 * 2^(-r/4))
+  function [15:0] gain_mantissa;
+    input [1:0] fraction;
+    begin
+      case (fraction)
+        2'd0: gain_mantissa = 16'd16384;
+        2'd1: gain_mantissa = 16'd13777;
+        2'd2: gain_mantissa = 16'd11585;
+        default: gain_mantissa = 16'd9742;
+      endcase
+    end
+  endfunction
+
+  // Saturate to 16 bits
+  function signed [15:0] sat16;
+    input signed [SUM_W-1:0] value;
+    begin
+      if (value > 34'sd32767) begin
+        sat16 = 16'sh7fff;
+      end else if (value < -34'sd32768) begin
+        sat16 = -16'sh8000;
+      end else begin
+        sat16 = value[15:0];
+      end
+    end
+  endfunction
+
+  // Sign-extend a product
+  function signed [SUM_W-1:0] widen;
+    input signed [PRODUCT_W-1:0] value;
+    begin
+      widen = {{(SUM_W - PRODUCT_W) {value[PRODUCT_W-1]}}, value};
+    end
+  endfunction
+
+  // Find the first output of each transform
+  reg grid_expect_first;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_expect_first <= 1'b1;
+    end else if (seq_srst) begin
+      grid_expect_first <= 1'b1;
+    end else if (fft_out_valid) begin
+      grid_expect_first <= fft_out_last || (fft_out_inverse && grid_expect_first);
+    end
+  end
+
+  // Keep bins -150 to 149
+  wire grid_take = fft_out_valid && !fft_out_inverse && !seq_srst;
+  wire grid_bin_pos = fft_out_bin < BIN_POS_END;
+  wire grid_bin_neg = fft_out_bin >= BIN_NEG_START;
+  wire [SNP_SC_W-1:0] grid_sc_in = grid_bin_pos ? fft_out_bin + POS_TO_SC : fft_out_bin - NEG_TO_SC;
+
+  // Stage registers, index 1 to STAGES
+  reg grid_valid_s[1:STAGES];
+  reg grid_first_s[1:STAGES];
+  reg grid_kept_s[1:STAGES];
+  reg grid_ant_s[1:STAGES];
+  reg grid_last_s[1:STAGES];
+  reg grid_bank_s[1:STAGES];
+  reg grid_over_s[1:STAGES];
+  reg [SNP_SYM_W-1:0] grid_sym_s[1:STAGES];
+  reg [SNP_GAIN_W-1:0] grid_gain_s[1:STAGES];
+  reg [SNP_EXP_W-1:0] grid_exp_s[1:STAGES];
+  reg [SNP_SC_W-1:0] grid_sc_s[1:STAGES];
+  reg [15:0] grid_re_s[1:STAGES];
+  reg [15:0] grid_im_s[1:STAGES];
+  integer stage;
+
+  // Advance the control tags
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 1; stage <= STAGES; stage = stage + 1) begin
+        grid_valid_s[stage] <= 1'b0;
+        grid_first_s[stage] <= 1'b0;
+      end
+    end else if (seq_srst) begin
+      for (stage = 1; stage <= STAGES; stage = stage + 1) begin
+        grid_valid_s[stage] <= 1'b0;
+        grid_first_s[stage] <= 1'b0;
+      end
+    end else begin
+      grid_valid_s[1] <= grid_take;
+      grid_first_s[1] <= grid_take && grid_expect_first;
+      for (stage = 2; stage <= STAGES; stage = stage + 1) begin
+        grid_valid_s[stage] <= grid_valid_s[stage-1];
+        grid_first_s[stage] <= grid_first_s[stage-1];
+      end
+    end
+  end
+
+  // Advance the payload
+  always @(posedge clk) begin
+    if (grid_take) begin
+      grid_kept_s[1] <= grid_bin_pos || grid_bin_neg;
+      grid_ant_s[1]  <= fft_out_ant;
+      grid_last_s[1] <= fft_out_last;
+      grid_bank_s[1] <= fft_out_bank;
+      grid_over_s[1] <= fft_out_overrun;
+      grid_sym_s[1]  <= fft_out_sym;
+      grid_gain_s[1] <= fft_out_gain;
+      grid_exp_s[1]  <= fft_out_exp - {3'b000, fft_out_gain[4:2]};
+      grid_sc_s[1]   <= grid_sc_in;
+      grid_re_s[1]   <= fft_out_re;
+      grid_im_s[1]   <= fft_out_im;
+    end
+    for (stage = 2; stage <= STAGES; stage = stage + 1) begin
+      if (grid_valid_s[stage-1]) begin
+        grid_kept_s[stage] <= grid_kept_s[stage-1];
+        grid_ant_s[stage]  <= grid_ant_s[stage-1];
+        grid_last_s[stage] <= grid_last_s[stage-1];
+        grid_bank_s[stage] <= grid_bank_s[stage-1];
+        grid_over_s[stage] <= grid_over_s[stage-1];
+        grid_sym_s[stage]  <= grid_sym_s[stage-1];
+        grid_gain_s[stage] <= grid_gain_s[stage-1];
+        grid_exp_s[stage]  <= grid_exp_s[stage-1];
+        grid_sc_s[stage]   <= grid_sc_s[stage-1];
+        grid_re_s[stage]   <= grid_re_s[stage-1];
+        grid_im_s[stage]   <= grid_im_s[stage-1];
+      end
+    end
+  end
+
+  // Carrier phase at the useful part of the symbol
+  wire signed [            31:0] grid_theta_a = cfg_carrier_inc;
+  wire signed [   THETA_B_W-1:0] grid_theta_b = useful_start(grid_sym_s[1]);
+  wire signed [32+THETA_B_W-1:0] grid_theta_s3;
+
+  snp_mul #(
+      .A_WIDTH(32),
+      .B_WIDTH(THETA_B_W)
+  ) u_mul_theta (
+      .clk(clk),
+      .a  (grid_theta_a),
+      .b  (grid_theta_b),
+      .p  (grid_theta_s3)
+  );
+
+  wire [31:0] grid_theta_round = grid_theta_s3[31:0] + PHASE_HALF_STEP;
+  reg  [ 9:0] grid_index_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_index_s4 <= 10'd0;
+    end else if (grid_first_s[3]) begin
+      grid_index_s4 <= grid_theta_round[31:22];
+    end
+  end
+
+  wire [15:0] grid_cos_s5;
+  wire [15:0] grid_sin_s5;
+
+  snp_sincos u_sincos (
+      .clk  (clk),
+      .phase(grid_index_s4),
+      .cos  (grid_cos_s5),
+      .sin  (grid_sin_s5)
+  );
+
+  // Scale the rotation by the gain mantissa
+  wire signed [15:0] grid_mantissa_s5 = gain_mantissa(grid_gain_s[5][1:0]);
+  wire signed [PRODUCT_W-1:0] grid_fc_s7;
+  wire signed [PRODUCT_W-1:0] grid_fs_s7;
+
+  snp_mul #(
+      .A_WIDTH(16),
+      .B_WIDTH(16)
+  ) u_mul_factor_cos (
+      .clk(clk),
+      .a  (grid_mantissa_s5),
+      .b  (grid_cos_s5),
+      .p  (grid_fc_s7)
+  );
+
+  snp_mul #(
+      .A_WIDTH(16),
+      .B_WIDTH(16)
+  ) u_mul_factor_sin (
+      .clk(clk),
+      .a  (grid_mantissa_s5),
+      .b  (grid_sin_s5),
+      .p  (grid_fs_s7)
+  );
+
+  wire signed [PRODUCT_W-1:0] grid_fc_round = grid_fc_s7 + ROUND_15;
+  wire signed [PRODUCT_W-1:0] grid_fs_round = grid_fs_s7 + ROUND_15;
+  reg signed  [ FACTOR_W-1:0] grid_factor_re;
+  reg signed  [ FACTOR_W-1:0] grid_factor_im;
+
+  // Load the symbol's factor as its first bin reaches the multipliers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_factor_re <= {FACTOR_W{1'b0}};
+      grid_factor_im <= {FACTOR_W{1'b0}};
+    end else if (grid_first_s[7]) begin
+      grid_factor_re <= grid_fc_round[30:15];
+      grid_factor_im <= grid_fs_round[30:15];
+    end
+  end
+
+  // Compensate each bin
+  wire signed [15:0] grid_xr_s8 = grid_re_s[8];
+  wire signed [15:0] grid_xi_s8 = grid_im_s[8];
+  wire signed [PRODUCT_W-1:0] grid_xr_cr_s10;
+  wire signed [PRODUCT_W-1:0] grid_xi_ci_s10;
+  wire signed [PRODUCT_W-1:0] grid_xr_ci_s10;
+  wire signed [PRODUCT_W-1:0] grid_xi_cr_s10;
+
+  snp_mul #(
+      .A_WIDTH(16),
+      .B_WIDTH(FACTOR_W)
+  ) u_mul_xr_cr (
+      .clk(clk),
+      .a  (grid_xr_s8),
+      .b  (grid_factor_re),
+      .p  (grid_xr_cr_s10)
+  );
+
+  snp_mul #(
+      .A_WIDTH(16),
+      .B_WIDTH(FACTOR_W)
+  ) u_mul_xi_ci (
+      .clk(clk),
+      .a  (grid_xi_s8),
+      .b  (grid_factor_im),
+      .p  (grid_xi_ci_s10)
+  );
+
+  snp_mul #(
+      .A_WIDTH(16),
+      .B_WIDTH(FACTOR_W)
+  ) u_mul_xr_ci (
+      .clk(clk),
+      .a  (grid_xr_s8),
+      .b  (grid_factor_im),
+      .p  (grid_xr_ci_s10)
+  );
+
+  snp_mul #(
+      .A_WIDTH(16),
+      .B_WIDTH(FACTOR_W)
+  ) u_mul_xi_cr (
+      .clk(clk),
+      .a  (grid_xi_s8),
+      .b  (grid_factor_re),
+      .p  (grid_xi_cr_s10)
+  );
+
+  reg signed [SUM_W-1:0] grid_sum_re_s11;
+  reg signed [SUM_W-1:0] grid_sum_im_s11;
+
+  always @(posedge clk) begin
+    if (grid_valid_s[10]) begin
+      grid_sum_re_s11 <= widen(grid_xr_cr_s10) - widen(grid_xi_ci_s10) + ROUND_14;
+      grid_sum_im_s11 <= widen(grid_xr_ci_s10) + widen(grid_xi_cr_s10) + ROUND_14;
+    end
+  end
+
+  reg signed [15:0] grid_yr_s12;
+  reg signed [15:0] grid_yi_s12;
+
+  always @(posedge clk) begin
+    if (grid_valid_s[11]) begin
+      grid_yr_s12 <= sat16(grid_sum_re_s11 >>> 14);
+      grid_yi_s12 <= sat16(grid_sum_im_s11 >>> 14);
+    end
+  end
+
+  // Macro and row of the symbol
+  function [2:0] sym_macro;
+    input [3:0] sym;
+    begin
+      if (sym >= 4'd10) begin
+        sym_macro = sym[2:0] - 3'd2;
+      end else if (sym >= 4'd5) begin
+        sym_macro = sym[2:0] - 3'd5;
+      end else begin
+        sym_macro = sym[2:0];
+      end
+    end
+  endfunction
+
+  function [9:0] sym_row_base;
+    input [3:0] sym;
+    begin
+      if (sym >= 4'd10) begin
+        sym_row_base = 10'd600;
+      end else if (sym >= 4'd5) begin
+        sym_row_base = 10'd300;
+      end else begin
+        sym_row_base = 10'd0;
+      end
+    end
+  endfunction
+
+  // Announce the write one cycle ahead for the readers' arbitration
+  wire grid_pair_s12 = grid_valid_s[12] && grid_ant_s[12];
+  assign grid_wnext_valid = grid_pair_s12 && grid_kept_s[12];
+  assign grid_wnext_bank  = grid_bank_s[12];
+  assign grid_wnext_macro = sym_macro(grid_sym_s[12]);
+
+  // Pair antenna 0 with antenna 1 and write the word
+  reg [31:0] grid_ant0_hold;
+  reg        grid_ant0_held;
+  reg [ 5:0] grid_exp0_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_ant0_hold       <= 32'd0;
+      grid_ant0_held       <= 1'b0;
+      grid_exp0_hold       <= 6'd0;
+      grid_wr_valid        <= 1'b0;
+      grid_wr_bank         <= 1'b0;
+      grid_wr_macro        <= 3'd0;
+      grid_wr_row          <= 10'd0;
+      grid_wr_data         <= {SNP_RE_PAIR_W{1'b0}};
+      grid_wr_done         <= 1'b0;
+      grid_wr_done_bank    <= 1'b0;
+      grid_wr_done_sym     <= 4'd0;
+      grid_wr_done_exp0    <= 6'd0;
+      grid_wr_done_exp1    <= 6'd0;
+      grid_wr_done_overrun <= 1'b0;
+    end else if (seq_srst) begin
+      grid_ant0_held <= 1'b0;
+      grid_wr_valid  <= 1'b0;
+      grid_wr_done   <= 1'b0;
+    end else begin
+      grid_wr_valid <= grid_wnext_valid;
+      grid_wr_done  <= grid_pair_s12 && grid_last_s[12];
+      if (grid_valid_s[12] && !grid_ant_s[12]) begin
+        grid_ant0_hold <= {grid_yi_s12, grid_yr_s12};
+        grid_ant0_held <= 1'b1;
+        grid_exp0_hold <= grid_exp_s[12];
+      end else if (grid_pair_s12) begin
+        grid_ant0_held <= 1'b0;
+      end
+      if (grid_pair_s12) begin
+        grid_wr_bank         <= grid_bank_s[12];
+        grid_wr_macro        <= grid_wnext_macro;
+        grid_wr_row          <= sym_row_base(grid_sym_s[12]) + {1'b0, grid_sc_s[12]};
+        grid_wr_data         <= {grid_yi_s12, grid_yr_s12, grid_ant0_hold};
+        grid_wr_done_bank    <= grid_bank_s[12];
+        grid_wr_done_sym     <= grid_sym_s[12];
+        grid_wr_done_exp0    <= grid_exp0_hold;
+        grid_wr_done_exp1    <= grid_exp_s[12];
+        grid_wr_done_overrun <= grid_over_s[12];
+      end
+    end
+  end
+
+  // Busy while any bin or half pair is inside
+  reg grid_any_valid;
+
+  always @(*) begin
+    grid_any_valid = 1'b0;
+    for (stage = 1; stage <= STAGES; stage = stage + 1) begin
+      grid_any_valid = grid_any_valid | grid_valid_s[stage];
+    end
+  end
+
+  assign grid_write_busy = grid_any_valid | grid_ant0_held | grid_wr_valid | grid_wr_done;
+
+endmodule
