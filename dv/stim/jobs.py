@@ -1,0 +1,222 @@
+# Job descriptors, register setup and expected beats
+
+import numpy as np
+
+from . import grid, nr, ofdm
+
+JOB_PDCCH = 2
+JOB_PDSCH = 3
+MODULATION_CODE = {"QPSK": 0, "16QAM": 1, "64QAM": 2, "256QAM": 3}
+EQUALIZED_UNIT = 2048
+
+# Register byte addresses
+REGISTERS = {
+    "CTRL": 0x008, "STATUS": 0x00C, "IRQ_STATUS": 0x010, "IRQ_MASK": 0x014,
+    "ORIGIN_LO": 0x048, "ORIGIN_HI": 0x04C, "TIMING": 0x050, "WINDOW": 0x054,
+    "NCO_INC": 0x058, "CARRIER_INC": 0x05C, "CELL": 0x060, "FE_CFG": 0x064,
+    "AGC_CFG": 0x068, "AGC_LIMITS": 0x06C, "WAKE_LEAD": 0x074, "DEADLINE": 0x078,
+    "CHEST_CFG": 0x07C, "EQ_CFG": 0x080, "GATE_CFG": 0x084,
+}
+
+# Descriptor fields as (word, lsb, width)
+FIELDS = {
+    "TYPE": (0, 0, 2), "IRQ": (0, 2, 1), "FORMAT": (0, 3, 1), "TAG": (0, 4, 4),
+    "MOD": (0, 8, 2), "LAYERS": (0, 10, 1), "DOPPLER": (0, 11, 1),
+    "DS_OVR": (0, 12, 1), "DS_CLASS": (0, 13, 2), "SNR_OVR": (0, 15, 1), "SNR_CLASS": (0, 16, 2),
+    "START_SYM": (0, 18, 4), "NUM_SYM": (0, 22, 4),
+    "T_LO": (1, 0, 32), "T_HI": (2, 0, 32),
+    "FRAME": (3, 0, 10), "SLOT": (3, 10, 4), "RB_START": (3, 14, 5), "RB_NUM": (3, 19, 5),
+    "DMRS_TYPE": (3, 24, 1), "DOUBLE": (3, 25, 1), "CDM_NODATA": (3, 26, 2), "PORT": (3, 28, 4),
+    "NID": (4, 0, 16), "NSCID": (4, 16, 1), "DMRS_POS": (4, 17, 14),
+    "CAPTURE": (5, 0, 14), "SSB_INDEX": (5, 14, 3), "HALF_FRAME": (5, 17, 1),
+}
+
+
+def pack(fields):
+    words = [0] * 6
+    for name, value in fields.items():
+        word, lsb, width = FIELDS[name]
+        if value < 0 or value >= (1 << width):
+            raise ValueError(f"{name} = {value} does not fit {width} bits")
+        words[word] |= value << lsb
+    return words
+
+
+def carrier_inc(frequency_hz):
+    fraction = (frequency_hz / ofdm.SAMPLE_RATE) % 1.0
+    return int(round(fraction * (1 << 32))) % (1 << 32)
+
+
+def collect_jobs(config, origin):
+    """Jobs of the first cell in queue order, each with its descriptor fields."""
+    cell = config["cells"][0]
+    jobs = []
+    for kind, entries in ((JOB_PDCCH, cell.get("pdcch", [])), (JOB_PDSCH, cell.get("pdsch", []))):
+        for entry in entries:
+            options = entry.get("job", {})
+            if options.get("skip"):
+                continue
+            index = entry.get("slot_index", 0)
+            frame, slot, _ = grid.slot_numbers(cell, index)
+            start = origin + index * ofdm.SLOT_SAMPLES + options.get("t_offset", 0)
+            fields = {
+                "TYPE": kind, "IRQ": options.get("irq", 0), "FORMAT": options.get("format", 0),
+                "TAG": options.get("tag", len(jobs)), "DOPPLER": options.get("doppler", 0),
+                "START_SYM": entry.get("start_symbol", 0),
+                "NUM_SYM": entry.get("symbols", 14 if kind == JOB_PDSCH else 1),
+                "T_LO": start & 0xFFFFFFFF, "T_HI": start >> 32,
+                "FRAME": frame, "SLOT": slot,
+                "RB_START": entry.get("rb_start", 0),
+                "RB_NUM": entry.get("rb_count", 25 if kind == JOB_PDSCH else 24),
+            }
+            for name in ("DS_OVR", "DS_CLASS", "SNR_OVR", "SNR_CLASS", "CAPTURE"):
+                if name.lower() in options:
+                    fields[name] = options[name.lower()]
+            if kind == JOB_PDSCH:
+                dmrs = entry.get("dmrs", {})
+                ports = dmrs.get("ports", list(range(entry.get("layers", 1))))
+                position = 0
+                for symbol in dmrs.get("symbols", [2]):
+                    position |= 1 << symbol
+                fields.update({
+                    "MOD": MODULATION_CODE[entry.get("modulation", "QPSK")],
+                    "LAYERS": entry.get("layers", 1) - 1,
+                    "DMRS_TYPE": dmrs.get("type", 1) - 1,
+                    "DOUBLE": dmrs.get("length", 1) - 1,
+                    "CDM_NODATA": dmrs.get("cdm_groups_without_data", 2),
+                    "PORT": ports[0],
+                    "NID": dmrs.get("scrambling_id", 0),
+                    "NSCID": dmrs.get("n_scid", 0),
+                    "DMRS_POS": position,
+                })
+            else:
+                fields.update({"MOD": 0, "LAYERS": 0, "CDM_NODATA": 1,
+                               "NID": entry.get("scrambling_id", 0)})
+            jobs.append({"kind": kind, "entry": entry, "slot_index": index, "T": start,
+                         "fields": fields, "words": pack(fields),
+                         "order": options.get("queue_order", len(jobs))})
+    jobs.sort(key=lambda job: (job["T"], job["order"]))
+    return jobs
+
+
+def setup_writes(config, origin):
+    """Register writes in the order the testbench issues them, enable last."""
+    setup = config.get("setup", {})
+    carrier = config["carrier"]
+    cell = config["cells"][0] if config["cells"] else {"cell_id": 0}
+    values = {
+        "CELL": cell.get("cell_id", 0) | (carrier.get("crb_offset", 0) << 16),
+        "CARRIER_INC": carrier_inc(carrier.get("frequency_hz", 0.0)),
+        "TIMING": setup.get("timing", 0) & 0xFFFF,
+        "WINDOW": setup.get("window", 0),
+        "WAKE_LEAD": setup.get("wake_lead", 256),
+        "DEADLINE": setup.get("deadline", 0),
+        "EQ_CFG": setup.get("llr_scale", 16),
+        "ORIGIN_LO": origin & 0xFFFFFFFF,
+        "ORIGIN_HI": origin >> 32,
+    }
+    for name, value in setup.get("registers", {}).items():
+        values[name] = value
+    writes = [(REGISTERS[name], value & 0xFFFFFFFF) for name, value in values.items()]
+    writes.append((REGISTERS["CTRL"], 1))
+    return writes
+
+
+def data_subcarriers(fields, symbol):
+    """Data subcarriers of a job on one symbol, by the interface rules."""
+    rb_start = fields["RB_START"]
+    span = np.arange(rb_start * 12, (rb_start + fields["RB_NUM"]) * 12)
+    if fields["TYPE"] == JOB_PDCCH:
+        return span[span % 4 != 1]
+    marked = [bit for bit in range(14) if (fields["DMRS_POS"] >> bit) & 1]
+    pilots = set(marked)
+    if fields["DOUBLE"]:
+        pilots |= {bit + 1 for bit in marked}
+    if symbol not in pilots:
+        return span
+    within = span % 12
+    if fields["DMRS_TYPE"] == 0:
+        group = within % 2
+    else:
+        group = within // 2 % 3
+    return span[group >= fields["CDM_NODATA"]]
+
+
+def expected_beats(jobs, records, timing):
+    """Beats of every job in output order, with the bits and symbols that were sent."""
+    slots = {}
+    for job in jobs:
+        slots.setdefault(job["T"], []).append(job)
+    beats = []
+    for start in sorted(slots):
+        members = slots[start]
+        counts = {id(job): 0 for job in members}
+        totals = {}
+        plans = {}
+        for job in members:
+            fields = job["fields"]
+            symbols = range(fields["START_SYM"], fields["START_SYM"] + fields["NUM_SYM"])
+            plans[id(job)] = {symbol: data_subcarriers(fields, symbol) for symbol in symbols}
+            totals[id(job)] = sum(len(subcarriers) for subcarriers in plans[id(job)].values()) * (
+                fields["LAYERS"] + 1)
+        for symbol in range(nr.SYMBOLS_PER_SLOT):
+            for job in members:
+                if symbol not in plans[id(job)]:
+                    continue
+                record = records[job["slot_index"]]
+                sent = _sent_lookup(record, job)
+                fields = job["fields"]
+                order = nr.BITS_PER_SYMBOL[job["entry"].get("modulation", "QPSK")]
+                last_sample = (start + timing + ofdm.SYMBOL_OFFSETS[symbol] + ofdm.CP_LENGTHS[symbol]
+                               + ofdm.FFT_SIZE - 1)
+                for subcarrier in plans[id(job)][symbol]:
+                    for layer in range(fields["LAYERS"] + 1):
+                        counts[id(job)] += 1
+                        tuser = ((layer << 1) | (symbol << 2) | ((subcarrier // 12) << 6)
+                                 | ((subcarrier % 12) << 11))
+                        known, bits = sent.get((layer, symbol, int(subcarrier)), (0, 0))
+                        value = record["grid"][layer, symbol, subcarrier]
+                        beats.append({
+                            "tid": fields["TAG"],
+                            "tuser": tuser,
+                            "tkeep": 0x3F if fields["FORMAT"] else (1 << order) - 1,
+                            "tlast": int(counts[id(job)] == totals[id(job)]),
+                            "known": known,
+                            "bits": bits,
+                            "eq_re": int(np.round(value.real * EQUALIZED_UNIT)),
+                            "eq_im": int(np.round(value.imag * EQUALIZED_UNIT)),
+                            "last_sample": int(last_sample),
+                        })
+    return beats
+
+
+def _sent_lookup(record, job):
+    """Map (layer, symbol, subcarrier) to the bits the grid holds for the job's kind."""
+    wanted = grid.RE_DATA if job["kind"] == JOB_PDSCH else grid.RE_PDCCH
+    table = {}
+    for layer, symbol, subcarriers, bits in record["bits"]:
+        order = bits.size // max(subcarriers.size, 1)
+        for position, subcarrier in enumerate(subcarriers):
+            if record["kinds"][symbol, subcarrier] != wanted:
+                continue
+            word = 0
+            for index in range(order):
+                word |= int(bits[position * order + index]) << index
+            table[(layer, symbol, int(subcarrier))] = (1, word)
+    return table
+
+
+def write_setup(path, writes, jobs):
+    with open(path, "w") as handle:
+        for address, value in writes:
+            handle.write(f"W {address:03x} {value:08x}\n")
+        for job in jobs:
+            handle.write("P " + " ".join(f"{word:08x}" for word in job["words"]) + "\n")
+
+
+def write_beats(path, beats):
+    with open(path, "w") as handle:
+        for beat in beats:
+            handle.write(f"{beat['tid']:x} {beat['tuser']:04x} {beat['tkeep']:02x} {beat['tlast']} "
+                         f"{beat['known']} {beat['bits']:02x} {beat['eq_re'] & 0xFFFF:04x} "
+                         f"{beat['eq_im'] & 0xFFFF:04x} {beat['last_sample']}\n")

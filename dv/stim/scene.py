@@ -1,0 +1,141 @@
+# Sample stream of one scene
+
+import copy
+
+import numpy as np
+
+from . import channel, grid, ofdm
+
+DEFAULTS = {
+    "seed": 1,
+    "slots": 1,
+    "lead_samples": 1024,
+    "tail_samples": 256,
+    "carrier": {"n_rb": 25, "crb_offset": 0, "frequency_hz": 0.0},
+    "cells": [],
+    "receiver": {
+        "antennas": 2,
+        "snr_db": None,
+        "iq_gain_db": 0.0,
+        "iq_phase_deg": 0.0,
+        "dc_lsb": [0.0, 0.0],
+        "backoff_db": 12.0,
+        "scale": None,
+    },
+}
+
+FULL_SCALE = 2048.0
+PRE_FRACTION_BITS = 16
+
+
+def resolve(config):
+    """Config with every default filled in."""
+    merged = copy.deepcopy(DEFAULTS)
+    for key, value in config.items():
+        if isinstance(value, dict) and isinstance(merged.get(key), dict):
+            merged[key].update(value)
+        else:
+            merged[key] = copy.deepcopy(value)
+    return merged
+
+
+def cell_waveform(cell, carrier, slots, rng):
+    """Transmit samples (ports, slots x 7,680) and the slot records of one cell."""
+    records = []
+    ports = cell.get("ports", 2)
+    waveform = np.zeros((ports, slots * ofdm.SLOT_SAMPLES), dtype=complex)
+    for index in range(slots):
+        built = grid.build_slot(cell, carrier, index, rng)
+        start = index * ofdm.SLOT_SAMPLES
+        for port in range(ports):
+            waveform[port, start:start + ofdm.SLOT_SAMPLES] = ofdm.modulate_slot(
+                built["grid"][port], carrier["frequency_hz"])
+        built["index"] = index
+        records.append(built)
+    return waveform, records
+
+
+def quantize_pre(analog):
+    """Pre-gain words, 16 fractional bits, saturated to 32 bits."""
+    scaled = np.round(analog * (1 << PRE_FRACTION_BITS))
+    limit = float(1 << 31)
+    return np.clip(scaled, -limit, limit - 1).astype(np.int64)
+
+
+def adc_from_pre(pre):
+    """12-bit ADC codes from pre-gain words at the reference gain, half rounded up."""
+    code = (pre + (1 << (PRE_FRACTION_BITS - 1))) >> PRE_FRACTION_BITS
+    return np.clip(code, -2048, 2047)
+
+
+def build(config):
+    """Run one scene and return its streams and records."""
+    config = resolve(config)
+    rng = np.random.default_rng(config["seed"])
+    carrier = config["carrier"]
+    receiver = config["receiver"]
+    antennas = receiver["antennas"]
+    slots = config["slots"]
+    count = config["lead_samples"] + slots * ofdm.SLOT_SAMPLES + config["tail_samples"]
+
+    # Cells through their channels
+    received = np.zeros((antennas, count), dtype=complex)
+    cells = []
+    for cell in config["cells"]:
+        waveform, records = cell_waveform(cell, carrier, slots, rng)
+        link = dict(cell.get("channel", {}))
+        link["delay_samples"] = config["lead_samples"] + link.get("delay_samples", 0.0)
+        received += channel.apply_channel(waveform, link, count, rng, antennas)
+        ratio = 1.0 + link.get("sco_ppm", 0.0) * 1e-6
+        for record in records:
+            record["start_sample"] = link["delay_samples"] + record["index"] * ofdm.SLOT_SAMPLES / ratio
+        cells.append({"config": cell, "records": records})
+
+    # Received energy per occupied RE of the first cell, mean over antennas
+    reference_energy = 0.0
+    if cells:
+        first = cells[0]
+        ports = first["records"][0]["grid"].shape[0]
+        energy = np.zeros(ports)
+        occupied = 0
+        for record in first["records"]:
+            used = (record["kinds"] != grid.RE_EMPTY) & (record["kinds"] != grid.RE_RESERVED)
+            energy += np.sum(np.abs(record["grid"][:, used]) ** 2, axis=1)
+            occupied += np.count_nonzero(used)
+        link = first["config"].get("channel", {})
+        gains = channel.mean_power_gains(link, ports, antennas)
+        per_antenna = gains @ (energy / max(occupied, 1))
+        reference_energy = float(np.mean(per_antenna)) * 10.0 ** (link.get("power_db", 0.0) / 10.0)
+
+    # Receiver noise and analog impairments
+    noise_power = 0.0
+    if receiver["snr_db"] is not None:
+        noise_power = reference_energy / 10.0 ** (receiver["snr_db"] / 10.0)
+        received = channel.add_noise(received, noise_power, rng)
+    received = channel.iq_imbalance(received, receiver["iq_gain_db"], receiver["iq_phase_deg"])
+
+    # Scale to ADC units at the reference gain
+    scale = receiver["scale"]
+    if scale is None:
+        rms = np.sqrt(np.mean(np.abs(received) ** 2))
+        scale = FULL_SCALE * 10.0 ** (-receiver["backoff_db"] / 20.0) / max(rms, 1e-30)
+    analog = received * scale
+    dc = np.asarray(receiver["dc_lsb"], dtype=float)
+    if dc.size == 2:
+        analog = analog + (dc[0] + 1j * dc[1])
+    else:
+        analog = analog + (dc[0::2] + 1j * dc[1::2])[:, None]
+
+    pre = np.stack([quantize_pre(analog.real), quantize_pre(analog.imag)], axis=1)
+    adc = adc_from_pre(pre)
+    return {
+        "config": config,
+        "cells": cells,
+        "analog": analog,
+        "pre": pre,
+        "adc": adc,
+        "scale": float(scale),
+        "noise_power_lsb": float(noise_power * scale ** 2),
+        "reference_energy_lsb": float(reference_energy * scale ** 2),
+        "clipped": int(np.count_nonzero((adc == 2047) | (adc == -2048))),
+    }
