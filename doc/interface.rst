@@ -131,11 +131,13 @@ then reads ``n + 1``. A sample time ``t`` has passed once the counter is
 greater than ``t``. The counter keeps running through the soft reset and while
 ``CTRL.ENABLE`` is low.
 
-The gain word changes only in the sample period that puts the new gain exactly
-on the first cyclic-prefix sample of a symbol at the ADC output. With latency
-``L`` from ``AGC_LIMITS.LATENCY``, a gain that must land on sample ``c`` is
-driven from the accepted strobe of sample ``c - L`` on. ``LATENCY`` can be 0
-to 255 samples.
+The transceiver samples ``trx_gain`` in the cycle of each accepted strobe,
+and the word sampled with sample ``n`` applies to sample ``n + L``, where
+``L`` is ``AGC_LIMITS.LATENCY`` (0 to 255). The gain word changes only so
+that the new gain lands exactly on the first cyclic-prefix sample of a
+symbol. A gain that must land on sample ``c`` is therefore put on
+``trx_gain`` after the strobe of sample ``c - L - 1`` and is present at the
+strobe of sample ``c - L``.
 
 Timing reference
 ----------------
@@ -216,8 +218,9 @@ while it steps. ``ORIGIN`` can be written only while ``ENABLE`` is low.
 At each boundary the shadow registers commit together (see `Shadow
 registers`_). ``A``, ``D``, the NCO increment and every other shadow register
 change only there. Loop measurements made in slot ``n`` take effect at the
-boundary that starts slot ``n + 2``. If a measurement is missing at that
-boundary, the old value is held and ``STATUS.MEAS_MISSING`` is set.
+boundary that starts slot ``n + 2``. If an enabled loop's measurement is missing at that boundary, the old
+value is held and ``STATUS.MEAS_MISSING`` is set. The tracking loops are not
+built yet, so this bit is never set.
 
 Jobs
 ----
@@ -316,7 +319,14 @@ leave the queue in order. Fields are named in ``snp_defs.vh``.
      - 17
      - ``HALF_FRAME`` (SSB jobs).
 
-Unused bits must be written as zero and are ignored.
+Unused bits must be written as zero and are ignored. A PDCCH job uses
+``NID`` as its DMRS scrambling identity and ignores ``PORT``, ``DOUBLE``,
+``CDM_NODATA``, ``DMRS_TYPE``, ``DMRS_POS`` and ``NSCID``. DMRS sequences of
+both channels are counted from common resource block 0, which lies
+``CELL.CRB`` resource blocks below the carrier's first resource block, so a
+CORESET 0 with its own reference point is not supported. The block does not
+rate-match around the SSB: a PDSCH job's data REs are every RE of its
+resource blocks that is not DMRS or in a CDM group without data.
 
 PUSH checks
 ~~~~~~~~~~~
@@ -345,7 +355,8 @@ status bit each sets:
        (not supported), PDCCH with ``MOD`` not QPSK or ``LAYERS`` set, two
        layers with an odd ``PORT``, ``PORT`` outside the configuration type
        (type 1: 0 to 3 single, 0 to 7 double; type 2: 0 to 5 single, 0 to 11
-       double), ``CDM_NODATA`` 0 or below the ports' CDM group plus one, a
+       double), for a PDSCH ``CDM_NODATA`` 0, above 2 for type 1, or below the ports' CDM
+       group plus one, a
        PDSCH with no DMRS symbol inside its symbols, a double-symbol pair
        that leaves the job's symbols, ``CAPTURE`` set on a job that is not a
        PDCCH, or a second job of the same type with the same ``T``, or a
@@ -633,7 +644,8 @@ that starts during reset waits with ``apb_pready`` low and completes normally
 after reset. A strobe in the first cycle after the block leaves reset is
 accepted.
 
-The soft reset clears the job queue, the staging registers, the job contexts,
+The soft reset clears the job queue (so the next push has no previous ``T``
+to be ordered against), the staging registers, the job contexts,
 the FFT requests, the grid banks, the estimation and equalization pipelines
 and the output FIFO. It keeps the configuration, the sample counter, the slot
 boundaries, the front-end loops (DC, IQ, AGC, NCO), ``STATUS``,

@@ -56,8 +56,8 @@ Data formats
        antenna 0 in 95:64, layer 1 antenna 1 in 127:96, each as 16-bit I
        below 16-bit Q, in the job's reference exponent.
    * - Noise variance
-     - 24-bit unsigned, per RE and antenna, in squared units of the job's
-       reference exponent.
+     - 24-bit unsigned, one value per job and data symbol for both antennas,
+       in squared units of the job's reference exponent.
 
 Front end (snp_fe)
 ------------------
@@ -80,19 +80,20 @@ IQ correction
   ``z = y + w * conj(y)`` with ``w16 = (wr >> 15, wi >> 15)``:
   ``z_re = sat(y_re + rnd(w16_re * y_re + w16_im * y_im, 15), 16)`` and
   ``z_im = sat(y_im + rnd(w16_im * y_re - w16_re * y_im, 15), 16)``.
-  The 32-bit accumulators ``wr`` and ``wi`` (Q30) update as
-  ``w = clamp(w - (p >> IQ_STEP), -2^29, 2^29)`` with
-  ``p = (z_re^2 - z_im^2, 2 z_re z_im)``. The product of sample ``n``
+  Each antenna has its own 32-bit accumulators ``wr`` and ``wi`` (Q30),
+  which update as ``w = clamp(w - (p >> IQ_STEP), -2^29, 2^29)`` with
+  ``p = (z_re^2 - z_im^2, 2 z_re z_im)`` computed in 33 bits. The product of sample ``n``
   updates the coefficient used from sample ``n + 2`` on, to leave the loop
   a full sample period. ``IQ_FREEZE`` holds ``w``. ``IQ_ENABLE = 0`` forces
   ``w`` to zero, so ``z = y``.
 
 NCO
   The phase ``phi`` is 32 bits, reset to zero. ``phi(n+1) = phi(n) + inc``,
-  where ``inc`` is the ``NCO_INC`` active after the latest commit at or
-  before sample ``n + 1``. The increment committed at boundary sample ``b``
+  where ``inc`` is the ``NCO_INC`` committed at the latest boundary at or
+  before sample ``n``. The increment committed at boundary sample ``b``
   therefore first makes the step from ``b`` to ``b + 1``, and the phase is
-  continuous. With ``p = (rnd(phi, 22)) mod 1024``, ``c = COS(p)`` and
+  continuous. The other front-end fields committed at ``b`` apply from
+  sample ``b + 1`` on. With ``p = (rnd(phi, 22)) mod 1024``, ``c = COS(p)`` and
   ``s = SIN(p)`` from the generated table ``rtl/common/snp_sincos.v``
   (``round(32767 cos(2 pi p / 1024))`` and the same for sine), the output is
   ``v_re = sat(rnd(z_re c + z_im s, 15), 16)`` and
@@ -108,14 +109,12 @@ AGC
   The level of a symbol is measured over all its samples as
   ``P = sum over both antennas of (z_re >> 8)^2 + (z_im >> 8)^2``. The level
   is ``L = 2m + b``, where ``m`` is the position of the leading one of ``P``
-  and ``b`` the bit below it, and ``L = 0`` for ``P < 2``. A symbol is used
-  for a decision only if no gain change is pending or landed during it. For
+  and ``b`` the bit below it, and ``L = 0`` for ``P < 2``. A symbol is used for a decision only if no gain change is pending at its
+  last sample, that is, decided but not yet landed. For
   a used symbol ``l``, with ``e = TARGET - L``: if ``|e| > HYST`` the new
   gain is ``clamp(g + e, MIN, MAX)``, and if it differs from ``g`` it is
-  driven so that it lands on the first sample of symbol ``l + 2``. With
-  ``AGC_CFG.ENABLE`` low, a ``MANUAL`` value that differs from the current
-  gain lands the same way at the first symbol start that is far enough
-  ahead. The gain tag of a symbol is the gain in effect at the ADC for it.
+  driven so that it lands on the first sample of symbol ``l + 2``. With ``AGC_CFG.ENABLE`` low, the decision at the end of every symbol with
+  no change pending is the ``MANUAL`` value, which lands the same way. The gain tag of a symbol is the gain in effect at the ADC for it.
 
 Symbol record
   After the last sample of every symbol, snp_fe reports the symbol's gain
@@ -136,7 +135,10 @@ Input buffer and scheduler
 
 Input
   Each buffer word gives one sample of both antennas. Antenna ``a`` enters as
-  ``sat(x << s_a, 16)`` with its shift ``s_a`` from the request. The two
+  ``sat(x << s_a, 15)`` with its shift ``s_a`` from the request. The shift
+  rule of the front end keeps ``|x << s_a|`` below ``2^14``, and the 15-bit
+  saturation holds that bound for any input, so no internal value of the
+  transform can overflow. The two
   antennas are interleaved sample by sample through the pipeline, so one
   transform takes 1,024 input cycles.
 
@@ -144,7 +146,7 @@ Transform
   The transform is the radix-2^2 decimation-in-frequency flow graph of 512
   points: four stage pairs with block sizes ``M`` of 512, 128, 32 and 8, then
   one radix-2 stage with ``M = 2``. Internal values are 20 bits per
-  component, and no internal value can overflow.
+  component.
 
   In the first stage of a pair, for every block of ``M`` values and
   ``0 <= i < M/2``: ``a' = rnd(a + b, 1)`` and ``b' = rnd(a - b, 1)`` for
@@ -301,8 +303,8 @@ Reference signals (snp_chest and snp_eq to snp_rs)
   DMRS channel: ``chest_rs_start`` pulse with ``chest_rs_desc`` (192),
   ``chest_rs_sym`` (4) and ``chest_rs_second`` (the second symbol of a
   double-symbol pair). snp_rs then streams ``rs_dmrs_valid`` and
-  ``chest_rs_ready`` with ``rs_dmrs_sc`` (9), ``rs_dmrs_ref`` (2, the bits
-  ``c(2m)`` and ``c(2m+1)`` of the RE's QPSK reference),
+  ``chest_rs_ready`` with ``rs_dmrs_sc`` (9), ``rs_dmrs_ref`` (2, bit 0 is ``c(2m)`` and bit 1 is ``c(2m+1)`` of the
+  RE's QPSK reference, without OCC weights),
   ``rs_dmrs_kprime`` and ``rs_dmrs_last``, in increasing subcarrier order.
   Data channel: ``eq_rs_start`` with ``eq_rs_desc`` and ``eq_rs_sym``,
   answered by a stream ``rs_data_valid`` and ``eq_rs_ready`` with
@@ -317,10 +319,10 @@ Estimates (snp_chest to snp_eq)
   valid once any of its symbols is ready. Reads: ``eq_est_req`` with
   ``eq_est_ctx``, ``eq_est_sym`` and ``eq_est_sc``, one per cycle, never
   refused, answered exactly four cycles later by ``chest_est_rvalid`` with
-  ``chest_est_rdata`` (128) and ``chest_est_noise`` (24). ``eq_sym_done``
-  with ``eq_sym_done_ctx`` and ``eq_sym_done_sym`` tells snp_chest that
-  every RE of that symbol of that job has been read, so it can free
-  estimate buffers.
+  ``chest_est_rdata`` (128) and ``chest_est_noise`` (24). ``eq_sym_done`` with ``eq_sym_done_ctx`` and ``eq_sym_done_sym`` tells
+  snp_chest that every RE of that symbol of that job has been read, so it
+  can free estimate buffers. It pulses for every symbol of the job, also for
+  a symbol with no data RE.
 
 Job completion (snp_eq to snp_seq)
   ``eq_job_done`` pulse with ``eq_job_done_ctx`` and ``eq_job_done_flagged``

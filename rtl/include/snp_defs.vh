@@ -1,6 +1,4 @@
 // Sinope-RX shared definitions
-`ifndef SNP_DEFS_VH
-`define SNP_DEFS_VH
 
 // Timing
 localparam integer SNP_COUNT_W = 64;
@@ -172,4 +170,3 @@ localparam integer SNP_TUSER_RB_LSB = 6;
 localparam integer SNP_TUSER_SC_LSB = 11;
 localparam integer SNP_OUT_FIFO_DEPTH = 64;
 
-`endif

@@ -1,6 +1,4 @@
 // Sinope-RX register map
-`ifndef SNP_REGS_VH
-`define SNP_REGS_VH
 
 localparam integer SNP_APB_ADDR_W = 12;
 localparam integer SNP_APB_DATA_W = 32;
@@ -135,4 +133,3 @@ localparam integer SNP_EQ_LLR_SCALE_W = 8;
 // GATE_CFG
 localparam integer SNP_GATE_ENABLE_BIT = 0;
 
-`endif
