@@ -263,6 +263,10 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
         }
     }
 
+    /* Drive a gain change to the transceiver, before it lands when the latency is zero */
+    if (fe.change_pending && !fe.change_wait_tick && fe.sample == fe.change_drive)
+        fe.gain_drive = fe.change_value;
+
     /* Land a gain change at the ADC */
     if (fe.change_pending && !fe.change_wait_tick && fe.sample == fe.change_land) {
         fe.gain_adc = fe.change_value;
@@ -270,10 +274,6 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
     }
     if (sym_start)
         fe.sym_gain = fe.gain_adc;
-
-    /* Drive a gain change to the transceiver */
-    if (fe.change_pending && !fe.change_wait_tick && fe.sample == fe.change_drive)
-        fe.gain_drive = fe.change_value;
 
     /* Scale and remove DC */
     for (antenna = 0; antenna < 2; antenna++)
