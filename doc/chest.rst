@@ -1,0 +1,504 @@
+Channel estimator (snp_chest)
+=============================
+
+snp_chest turns the DMRS REs of each PDSCH and PDCCH job into a channel
+estimate for every subcarrier, layer and antenna of the job, together with a
+noise variance, and serves them to snp_eq through the time rule. It has two
+stages joined by the LS buffer.
+
+The measurement stage starts on a DMRS symbol as soon as its written flag is
+set and never waits on snp_eq. It asks snp_rs for the symbol's DMRS REs, reads
+each RE once through the chest grid read port, aligns it to the job's
+reference exponent, forms the least-squares (LS) value, rotates it by the
+known delay, despreads the two ports of the CDM group and writes one LS page.
+It also sums the residuals for the noise variance.
+
+The estimate stage takes LS pages in the order they were written. For each
+page it runs a 4-tap frequency filter whose coefficients come from the
+coefficient ROM, restores the rotation, applies the running mean of class
+AVERAGE and writes the result into one of three data estimate buffers. snp_eq
+reads the buffers through the estimate port, which applies the time rule.
+
+Notation follows the :doc:`microarch` page: ``rnd(x, k)`` rounds half up,
+``sat(x, w)`` clamps to ``w`` signed bits, and ``>>`` is an arithmetic shift.
+Complex products are written out per component.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 6 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``, ``seq_srst``
+     - in
+     - 1 each
+     - Gated clock, reset and soft reset.
+   * - ``seq_job_valid``, ``seq_job_ctx``, ``seq_job_bank``,
+       ``seq_job_late``, ``seq_job_desc``
+     - in
+     - 1, 3, 1, 1, 192
+     - Job dispatch. snp_chest keeps PDSCH and PDCCH jobs and ignores the
+       other types.
+   * - ``seq_slot_adv``
+     - in
+     - 12
+     - Window advance ``A`` of each bank's slot.
+   * - ``grid_written``
+     - in
+     - 28
+     - Written flags, bit ``14 b + l``.
+   * - ``chest_grid_req``, ``chest_grid_bank``, ``chest_grid_sym``,
+       ``chest_grid_sc``
+     - out
+     - 1, 1, 4, 9
+     - Grid read request.
+   * - ``grid_chest_gnt``
+     - in
+     - 1
+     - Grant in the request cycle.
+   * - ``grid_chest_rvalid``, ``grid_chest_rdata``, ``grid_chest_rexp0``,
+       ``grid_chest_rexp1``, ``grid_chest_rflag``
+     - in
+     - 1, 64, 6, 6, 1
+     - Read data, three cycles after the grant.
+   * - ``chest_rs_start``, ``chest_rs_desc``, ``chest_rs_sym``,
+       ``chest_rs_second``
+     - out
+     - 1, 192, 4, 1
+     - Start of the DMRS RE stream of one symbol.
+   * - ``rs_dmrs_valid``, ``chest_rs_ready``, ``rs_dmrs_sc``,
+       ``rs_dmrs_ref``, ``rs_dmrs_kprime``, ``rs_dmrs_last``
+     - in, out, in, in, in, in
+     - 1, 1, 9, 2, 1, 1
+     - DMRS RE stream.
+   * - ``eq_est_req``, ``eq_est_ctx``, ``eq_est_sym``, ``eq_est_sc``
+     - in
+     - 1, 3, 4, 9
+     - Estimate read, one per cycle, never refused.
+   * - ``chest_est_rvalid``, ``chest_est_rdata``, ``chest_est_noise``
+     - out
+     - 1, 128, 24
+     - Estimate word and noise variance, four cycles after the read.
+   * - ``chest_est_ready``, ``chest_ctx_exp``
+     - out
+     - 84, 36
+     - Ready flags per context and symbol, ``E_ref`` per context.
+   * - ``eq_sym_done``, ``eq_sym_done_ctx``, ``eq_sym_done_sym``
+     - in
+     - 1, 3, 4
+     - snp_eq has read every RE of that job symbol. It pulses for every
+       symbol of the job, also for a symbol without data REs.
+   * - ``eq_job_done``, ``eq_job_done_ctx``
+     - in
+     - 1, 3
+     - The job has finished.
+   * - ``cfg_ds_class``, ``cfg_snr_class``
+     - in
+     - 2 each
+     - Default delay-spread and SNR classes.
+   * - ``chest_idle``
+     - out
+     - 1
+     - No job context open and every pipeline empty.
+
+Jobs and DMRS symbols
+---------------------
+
+A job is kept from its dispatch until ``eq_job_done`` for its context. The
+job's symbols are ``START_SYM`` to ``START_SYM + NUM_SYM - 1`` and its
+subcarriers are ``12 RB_START`` to ``12 (RB_START + RB_NUM) - 1``.
+
+For a PDSCH job the estimate symbols ``D_1 < D_2 < ...`` are the bits of
+``DMRS_POS`` that lie inside the job's symbols. With ``DOUBLE`` each marks
+the first symbol of a pair, and the pair gives one estimate. For a PDCCH job
+every symbol of the job is an estimate symbol, with one layer and no OCC.
+
+The delay-spread class is ``DS_CLASS`` of the descriptor when its override
+bit is set and ``cfg_ds_class`` otherwise. The SNR class is chosen the same
+way. Both are sampled at dispatch.
+
+The reference exponent ``E_ref`` of a job is the larger of the two exponents
+that the grid returns with the first RE read of the job's first DMRS symbol.
+Every RE of every DMRS symbol of the job is aligned to it as the
+:doc:`microarch` page defines.
+
+Measurement
+-----------
+
+The measurement stage handles one DMRS symbol at a time. It starts a symbol
+when the symbol's written flag is set and a free LS page exists (the second
+symbol of a pair reuses the page of the first). Among the pending DMRS
+symbols of all jobs it picks the oldest slot, then the lowest symbol, then
+the job dispatched first, which is the order in which snp_eq reads the slot.
+
+snp_rs streams the REs of the job's CDM group in the job's RBs in increasing
+subcarrier order. ``rs_dmrs_ref`` holds the Gold bits ``c0 = c(2m)`` in bit 0
+and ``c1 = c(2m+1)`` in bit 1, without the OCC weights, and the two REs of one ``k'`` pair
+follow each other. Each RE is read from the grid in the cycle it is granted.
+Nothing behind the read port stalls, so reads are issued back to back and a
+refused grant only repeats the request.
+
+LS value
+~~~~~~~~
+
+Let ``y`` be the aligned RE of one antenna and ``q = (1 - 2 c0, 1 - 2 c1)``.
+The LS value is ``y`` times the conjugate of ``q``, which is ``sqrt(2)``
+times ``y`` times the conjugate of the unit-power reference:
+
+``v_re = q_re y_re + q_im y_im`` and ``v_im = q_re y_im - q_im y_re``
+(17 bits).
+
+Delay rotation
+~~~~~~~~~~~~~~
+
+Every LS value is rotated by the known delay before despreading. With ``A``
+the window advance of the job's bank and ``k`` the RE's subcarrier (0 to
+299), the phase index is ``p = (k A) mod 512``. The rotation is
+``exp(+2 pi j p / 512)``:
+
+``z_re = rnd(v_re C(p) - v_im S(p), 14)`` and
+``z_im = rnd(v_re S(p) + v_im C(p), 14)`` (18 bits, not saturated).
+
+The table holds ``T(r) = round(16384 cos(2 pi r / 512))`` for ``r`` = 0 to
+128. With ``r = p mod 128`` and the quadrant ``p >> 7``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quadrant
+     - ``C(p)``
+     - ``S(p)``
+   * - 0
+     - ``T(r)``
+     - ``T(128 - r)``
+   * - 1
+     - ``-T(128 - r)``
+     - ``T(r)``
+   * - 2
+     - ``-T(r)``
+     - ``-T(128 - r)``
+   * - 3
+     - ``T(128 - r)``
+     - ``-T(r)``
+
+``round`` is ``floor(x + 0.5)``. The timing loop's target position will be
+added to ``A`` when the timing loop exists. Until then it is zero.
+
+Despreading and scaling
+~~~~~~~~~~~~~~~~~~~~~~~
+
+For PDSCH, let ``z0`` and ``z1`` be the rotated values of the ``k' = 0`` and
+``k' = 1`` REs of one pair on one antenna. The layer sums are
+
+``u0 = z0 + z1`` when ``PORT`` is even and ``u0 = z0 - z1`` when it is odd,
+``u1 = z0 - z1`` (layer 1, port ``PORT + 1``, two layers only).
+
+The constant ``K`` undoes the ``sqrt(2)`` of the LS value and the DMRS power
+boost of TS 38.214 Table 4.1-1, which depends only on the number of CDM groups
+without data ``g`` (``CDM_NODATA``): ``K = round(2^15 / sqrt(2 g))``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``g``
+     - Boost
+     - ``K``
+   * - 1
+     - 0 dB
+     - 23170
+   * - 2
+     - 3 dB
+     - 16384
+   * - 3
+     - 4.77 dB
+     - 13377
+
+A single-symbol pair gives ``ls = sat(rnd(u K, 16), 16)`` per component. For
+a double-symbol pair the first symbol stores ``t = sat(rnd(u K, 17), 16)``
+and the second symbol, with its own sum ``u'``, stores
+``ls = sat(t + w_t rnd(u' K, 17), 16)``. ``w_t`` is -1 for ``PORT`` 4 to 7
+of type 1 and 6 to 11 of type 2, and +1 otherwise. Both layers share it.
+
+For PDCCH every RE is its own LS value, ``ls = sat(rnd(z 23170, 15), 16)``,
+for layer 0.
+
+LS page
+~~~~~~~
+
+The LS buffer holds eight pages of 75 words of 128 bits, in the estimate
+word layout. Word ``i`` of a page holds LS position ``i`` of all four
+streams. Fields of a missing layer are zero. The page also keeps the job's
+context, the estimate symbol, the noise variance of the symbol and the
+parameters the filter needs. Positions ``x_i`` are counted in subcarriers
+from the job's first subcarrier. The CDM group of type 1 is
+``(PORT >> 1) mod 2`` and of type 2 ``(PORT mod 6) >> 1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pattern
+     - LS count ``N``
+     - ``2 x_i``
+     - Spacing ``s``
+   * - Type 1, group ``d``
+     - ``3 RB_NUM``
+     - ``8 i + 2 + 2 d``
+     - 4
+   * - Type 2, group ``d``
+     - ``2 RB_NUM``
+     - ``12 i + 1 + 4 d``
+     - 6
+   * - PDCCH
+     - ``3 RB_NUM``
+     - ``8 i + 2``
+     - 4
+
+Noise variance
+~~~~~~~~~~~~~~
+
+The residual of an interior LS position ``i`` (1 to ``N - 2``) on one stream
+is its difference from the mean of its two neighbours,
+``r = ls(i) - rnd(ls(i-1) + ls(i+1), 1)`` per component (17 bits). For a
+double-symbol pair it is taken on the final values after the second symbol.
+The sum ``Q`` runs over the interior positions and the active streams (two
+per layer) of ``r_re^2 + r_im^2``.
+
+The LS values of one symbol carry ``1 / (n g)`` of the per-RE noise
+variance, where ``n`` is the number of REs in one LS value (1 for PDCCH, 2
+for a single-symbol pair, 4 for a double-symbol pair, with ``g = 1`` for
+PDCCH). The residual carries 3/2 of the LS noise. With ``M = N - 2``
+interior positions and ``T`` active streams, the noise variance of the
+symbol, in squared units of ``E_ref``, is
+
+``P = rnd(Q R(M), 24)`` with ``R(M) = round(2^24 / M)`` and ``R(0) = 0``,
+``n_sym = min(rnd(P G, 14), 2^24 - 1)`` with
+``G = round(2^14 * 2 n g / (3 T))``.
+
+Frequency filter
+----------------
+
+The estimate stage produces the estimate of subcarrier ``12 RB_START + j``
+for ``j`` = 0 to ``12 RB_NUM - 1``, and for each ``j`` the active streams in
+the order layer 0 antenna 0, layer 0 antenna 1, layer 1 antenna 0, layer 1
+antenna 1.
+
+For each ``j``, ``i0`` is the largest ``i`` with ``x_i <= j``, or 0 when
+``j < x_0``. The window is ``w_t = ls(i0 - 1 + t)`` for ``t`` = 0 to 3, with
+positions outside 0 to ``N - 1`` read as zero. The edge code ``e`` is 1 when
+``i0 = 0``, otherwise 3 when ``i0 = N - 1``, 2 when ``i0 = N - 2`` and 0
+else. The position code is ``pos = 2 (j - x_i0) + 12`` (5 bits, 3 to 23).
+
+The coefficients ``c_t`` (16 bits, 14 fractional) come from the coefficient
+ROM at ``{ds_class, snr_class, pattern, e, pos}`` with pattern 0 for type 1,
+1 for type 2 and 2 for PDCCH. The filtered value per component is
+
+``f = rnd(c_0 w_0 + c_1 w_1 + c_2 w_2 + c_3 w_3, 14)`` (not saturated).
+
+Every class holds the interpolating set below for now. With
+``u = (j - x_i0) / s`` and ``U = round(16384 u)``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge code
+     - ``c_0``
+     - ``c_1``
+     - ``c_2``
+     - ``c_3``
+   * - 0, 1, 2
+     - 0
+     - ``16384 - U``
+     - ``U``
+     - 0
+   * - 3
+     - ``-U``
+     - ``16384 + U``
+     - 0
+     - 0
+
+This is linear interpolation between neighbouring LS positions, with linear
+extrapolation from the two outermost positions at both band edges. The ROM is
+generated by ``scripts/gen_chest_rom.py``.
+
+The rotation is then restored with the ``p`` of the output subcarrier:
+
+``e_re = sat(rnd(f_re C(p) + f_im S(p), 14), 16)`` and
+``e_im = sat(rnd(f_im C(p) - f_re S(p), 14), 16)``.
+
+Time rule
+---------
+
+Every estimate symbol of a job gives one estimate ``e_m`` and one noise
+variance ``n_m``. For a data symbol ``l`` of the job, ``m(l)`` is the number
+of estimate symbols at or before ``l``, and 1 when there are none (the
+symbol waits for the first estimate). ``chest_est_ready`` is set for ``l``
+once estimate ``m(l)`` is in its buffer.
+
+Class AVERAGE keeps a running mean. Buffer ``m`` holds
+
+``a_1 = e_1`` and ``a_m = sat(rnd(V_p a_(m-1) + V_n e_m, 14), 16)``,
+``b_1 = n_1`` and ``b_m = min(rnd(V_p b_(m-1) + V_n n_m, 14), 2^24 - 1)``,
+
+with ``V_n = round(16384 / m)`` and ``V_p = 16384 - V_n``. A read of symbol
+``l`` returns ``a_m(l)`` with noise ``b_m(l)``.
+
+Class INTERPOLATE keeps each ``e_m``. A read of symbol ``l`` uses the
+newest estimate ``e_m(l)`` at ``D_new`` and, when ``m(l) >= 2`` and
+``l > D_new``, the one before it at ``D_old``. With
+``H = round(16384 (l - D_new) / (D_new - D_old))`` the weights are
+``W_new = 16384 + H`` and ``W_old = -H``, otherwise 16384 and 0. A read
+returns per component
+
+``h = sat(rnd(W_new e_new + W_old e_old, 14), 16)``
+
+with noise ``(n_new + n_old + 1) >> 1`` when both are used and ``n_new``
+otherwise. Both classes go through this formula, so an AVERAGE read is the
+buffer word itself.
+
+A double-symbol pair counts as one estimate at its first symbol, so its
+second symbol extrapolates with ``l - D_new = 1`` in class INTERPOLATE.
+
+Estimate port
+-------------
+
+``chest_est_rvalid`` is high exactly four cycles after ``eq_est_req``, with
+the estimate word and the noise of ``(eq_est_ctx, eq_est_sym, eq_est_sc)``.
+``eq_est_sc`` is the carrier subcarrier. Fields of a missing layer are zero.
+A read of a symbol whose ready bit is low returns undefined data.
+
+``chest_ctx_exp`` holds ``E_ref`` of each context from the first read of its
+first DMRS symbol until the context is reused.
+
+Buffers and deadlock freedom
+----------------------------
+
+The estimate stage takes a free data buffer for each page. A buffer is freed
+when both of the following hold:
+
+* snp_eq has reported ``eq_sym_done`` for a symbol at or after the last
+  symbol of the job that reads the buffer, or ``eq_job_done`` for the job.
+* In class AVERAGE, the next running mean of the job, if the job has another
+  estimate symbol, has been written.
+
+The last reader of estimate ``m`` is the symbol before ``D_(m+1)`` in class
+AVERAGE. In class INTERPOLATE it is the symbol before ``D_(m+2)`` when a
+symbol lies strictly between ``D_(m+1)`` and ``D_(m+2)``, and the symbol
+before ``D_(m+1)`` otherwise. A missing ``D`` stands for the symbol after the last symbol of the job.
+
+Three buffers are always enough when every slot holds at most one PDSCH and
+one PDCCH job that share no symbol, because the estimate stage writes
+estimates in the order in which snp_eq reads them. Suppose snp_eq waits at
+data symbol ``l`` of job ``J`` for estimate ``m(l)``. Every symbol read
+before ``l`` is done. The other job of the slot lies entirely before or after
+``l``, so it holds no buffer that a symbol after ``l`` needs before
+``e_m(l)``, and the older slot is finished. Of ``J``'s own earlier
+estimates only ``m(l) - 1`` can still be needed, by ``l`` itself in class
+INTERPOLATE or by the running mean in class AVERAGE. At most one buffer is
+held and one is needed, so the estimate stage always finds a free buffer.
+The third buffer lets the estimate stage run one estimate ahead of snp_eq.
+The unit test covers DMRS in symbols 2, 7 and 11 in both classes and a
+PDCCH job ahead of a PDSCH job in one slot.
+
+The measurement stage waits for a free LS page only when eight pages await
+the estimate stage. Two slots of a PDSCH with three estimate symbols and a
+PDCCH with two symbols leave at most seven pages waiting when snp_eq is
+stalled, so that case never makes the measurement stage wait.
+
+Buffer sleep
+------------
+
+The LS buffer and the three data estimate buffers sleep while no job context
+is open, that is, after ``eq_job_done`` or the soft reset has closed the last
+one. They lose their contents, which does no harm because a new job writes
+every LS word and every estimate word before it is read. A job that is
+dispatched opens its context in the next cycle, long before its first write.
+
+Soft reset
+----------
+
+While ``seq_srst`` is high, snp_chest closes every job context, empties the
+LS page queue and the DMRS RE queue, stops the measurement and estimate
+stages and holds ``chest_rs_ready`` low. A read of the estimate port whose
+answer falls after the first cycle of ``seq_srst`` is not answered. The configuration inputs are not
+stored, so nothing else needs clearing. A job dispatched in the first cycle
+after ``seq_srst`` falls is accepted and runs normally.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles per DMRS symbol
+   * - Measurement, type 1, 25 RB
+     - 150 reads plus about 20 of pipeline
+   * - Estimate stage, two layers, 25 RB
+     - 1,200 outputs plus about 20 of pipeline and window fill
+   * - Estimate read
+     - 4 cycles from request to data, one per cycle
+
+Unit tests
+----------
+
+The testbench (``dv/tb/chest``) stands in for snp_grid, snp_rs and snp_eq.
+Its grid port refuses one grant in five, its DMRS stream pauses at random,
+and it reads each job symbol the way snp_eq does, with no estimate read but
+an ``eq_sym_done`` pulse for a symbol without data REs. Every case is made
+by ``chest_cases.py`` from a channel and py3gpp DMRS sequences.
+
+Every estimate word is compared with the channel of the case through the
+time rule, and the error power relative to the channel must stay below the
+case limit. Every noise variance must equal the value of the definition
+above, computed in the case script from the same grid, and in cases with
+AWGN it must also lie within five standard deviations of the AWGN power.
+The standard deviation is that of one symbol's estimate over 400 noise draws
+of the same pattern, divided by the square root of the number of estimate
+symbols that the read combines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Case
+     - Contents
+   * - ``flat``, ``delay``
+     - Flat channel and a 4-sample delay, type 1, one DMRS symbol.
+   * - ``leak18``, ``leak36``
+     - Window advance of 18 and 36 samples.
+   * - ``type2``, ``double``
+     - Type 2, and type 1 double-symbol DMRS with a negative time weight.
+   * - ``rule_avg``, ``rule_int``
+     - DMRS in symbols 2, 7 and 11 with a drifting channel, both classes.
+   * - ``dead_avg``, ``dead_int``
+     - A PDCCH job ahead of a PDSCH job in one slot, with snp_eq stalling up
+       to 3,000 cycles per symbol.
+   * - ``noise_avg``
+     - AWGN at 45,000 squared units per RE, two layers, AVERAGE over three
+       DMRS symbols. One symbol's estimate has a standard deviation of 8.4 %.
+   * - ``noise_int``
+     - The same AWGN, one layer on an odd port, double-symbol DMRS,
+       INTERPOLATE. One symbol's estimate has a standard deviation of 11.6 %.
+   * - ``srst``
+     - Soft reset while the estimate stage runs and estimates are read, then
+       the same job dispatched in the first cycle after it.
+   * - ``late``
+     - A PDSCH dispatched with ``seq_job_late`` after its slot's PDCCH job
+       has finished and symbol 8 is written, so two DMRS symbols are a
+       backlog.
+
+Limits
+------
+
+* Type 2 with one RB has no interior LS position, so its noise variance is
+  zero.
+* A late PDSCH is measured as a backlog in dispatch order. Its buffer use is
+  outside the argument above.
+* The inverse-FFT LS stream and the DMRS phase outputs for snp_trk are not
+  built yet. The LS buffer keeps each page until the estimate stage has used
+  it.

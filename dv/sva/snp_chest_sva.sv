@@ -1,0 +1,68 @@
+// Checkers for snp_chest
+
+module snp_chest_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        seq_srst,
+    input logic        eq_est_req,
+    input logic        chest_est_rvalid,
+    input logic        chest_grid_req,
+    input logic        grid_chest_gnt,
+    input logic        grid_chest_rvalid,
+    input logic        rs_dmrs_valid,
+    input logic        chest_rs_ready,
+    input logic        chest_est_wr_en,
+    input logic [ 1:0] chest_est_wr_buf,
+    input logic [ 2:0] chest_buf_valid,
+    input logic [ 3:0] chest_page_used,
+    input logic        chest_meas_read,
+    input logic [27:0] grid_written,
+    input logic        chest_grid_bank,
+    input logic [ 3:0] chest_grid_sym
+);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || seq_srst);
+
+  // Answer every estimate read exactly four cycles later
+  a_est_latency :
+  assert property (eq_est_req |-> ##4 chest_est_rvalid)
+  else $error("snp_chest: estimate read not answered after four cycles");
+
+  a_est_no_extra :
+  assert property (chest_est_rvalid |-> $past(eq_est_req, 4))
+  else $error("snp_chest: estimate without a read");
+
+  // Grant only what was asked for, and read only written symbols
+  a_grant_requested :
+  assert property (grid_chest_gnt |-> chest_grid_req)
+  else $error("snp_chest: grant without a request");
+
+  a_read_written :
+  assert property (chest_grid_req |-> grid_written[chest_grid_bank*14+chest_grid_sym])
+  else $error("snp_chest: grid read of an unwritten symbol");
+
+  // Expect read data exactly where a read is in flight
+  a_read_data :
+  assert property (grid_chest_rvalid |-> chest_meas_read)
+  else $error("snp_chest: grid data with no read in flight");
+
+  // Never write a buffer that snp_eq can read
+  a_write_free_buffer :
+  assert property (chest_est_wr_en |-> !chest_buf_valid[chest_est_wr_buf])
+  else $error("snp_chest: write into a readable estimate buffer");
+
+  a_page_bound :
+  assert property (chest_page_used <= 4'd8)
+  else $error("snp_chest: LS page count out of range");
+
+  // Take no DMRS RE while the soft reset is high
+  a_srst_no_rs :
+  assert property (disable iff (!rst_n) seq_srst |-> !chest_rs_ready)
+  else $error("snp_chest: DMRS RE accepted during the soft reset");
+
+  c_rs_stall :
+  cover property (rs_dmrs_valid && !chest_rs_ready);
+
+endmodule

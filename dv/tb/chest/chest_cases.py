@@ -1,0 +1,370 @@
+#!/usr/bin/env python3
+"""Write one snp_chest test case: jobs, grid, DMRS streams and expected estimates."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
+from stim import nr  # noqa: E402
+
+SCALE = 3000.0
+SLOT = 3
+NID = 77
+CRB_OFFSET = 0
+
+# Rotation table and LS scale by CDM groups without data
+COS_TABLE = [int(np.floor(16384 * np.cos(2 * np.pi * r / 512) + 0.5)) for r in range(129)]
+BOOST_SCALE = {1: 23170, 2: 16384, 3: 13377}
+PDCCH_SCALE = 23170
+NOISE_MAX = (1 << 24) - 1
+
+# The noise variance must lie within five standard deviations of the AWGN
+# power, divided by the square root of the number of estimate symbols that
+# the read combines. The case table gives the relative standard deviation of
+# one symbol's estimate, measured over 400 noise draws of the same pattern.
+NOISE_SIGMAS = 5.0
+
+
+def descriptor(kind, start, count, rb_start, rb_num, layers, doppler, dmrs_type=0,
+               double=0, groups=2, port=0, positions=(), tag=1):
+    word = [0] * 6
+    word[0] = ((3 if kind == "pdsch" else 2) | (tag << 4) | (layers - 1) << 10 | doppler << 11
+               | start << 18 | count << 22)
+    word[3] = (SLOT << 10 | rb_start << 14 | rb_num << 19 | dmrs_type << 24 | double << 25
+               | groups << 26 | port << 28)
+    mask = sum(1 << p for p in positions)
+    word[4] = NID | mask << 17
+    return word
+
+
+def rnd(value, shift):
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def sat(value, width):
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
+
+
+def rotation(phase):
+    """C(p) and S(p) of exp(+2 pi j p / 512)"""
+    r = phase % 128
+    quadrant = phase >> 7
+    near, far = COS_TABLE[r], COS_TABLE[128 - r]
+    return [(near, far), (-far, near), (-near, -far), (far, -near)][quadrant]
+
+
+def rotated_values(grid_ints, sym, stream, adv):
+    """Rotated LS value z per RE and antenna, from the raw reference bits"""
+    values = []
+    for sc, bits, _ in stream:
+        q_re = 1 - 2 * (bits & 1)
+        q_im = 1 - 2 * (bits >> 1 & 1)
+        cos_value, sin_value = rotation(sc * adv % 512)
+        per_ant = []
+        for ant in range(2):
+            y_re, y_im = grid_ints[sym, sc, ant]
+            v_re = q_re * y_re + q_im * y_im
+            v_im = q_re * y_im - q_im * y_re
+            per_ant.append((rnd(v_re * cos_value - v_im * sin_value, 14),
+                            rnd(v_re * sin_value + v_im * cos_value, 14)))
+        values.append(per_ant)
+    return values
+
+
+def layer_sums(z, layers, port):
+    """Despread k' pairs into [position][stream] sums, None for a missing layer"""
+    page = []
+    for pair in range(len(z) // 2):
+        first, second = z[2 * pair], z[2 * pair + 1]
+        sums = []
+        for layer in range(2):
+            for ant in range(2):
+                if layer >= layers:
+                    sums.append(None)
+                    continue
+                sign = -1 if (layer == 1 or port % 2 == 1) else 1
+                sums.append(tuple(first[ant][c] + sign * second[ant][c] for c in range(2)))
+        page.append(sums)
+    return page
+
+
+def ls_page(job, grid_ints, streams, sym, adv):
+    """LS values [position][stream] as (re, im), streams in estimate word order"""
+    z = rotated_values(grid_ints, sym, streams[sym], adv)
+    if job["kind"] == "pdcch":
+        return [[(sat(rnd(re * PDCCH_SCALE, 15), 16), sat(rnd(im * PDCCH_SCALE, 15), 16))
+                 for re, im in per_ant] + [(0, 0), (0, 0)] for per_ant in z]
+    scale = BOOST_SCALE[job["groups"]]
+    page = layer_sums(z, job["layers"], job["port"])
+    if not job["double"]:
+        return [[(0, 0) if u is None else tuple(sat(rnd(c * scale, 16), 16) for c in u)
+                 for u in sums] for sums in page]
+
+    # Double-symbol pair, the second symbol added with the time weight
+    weight = -1 if job["port"] >= (6 if job["type"] else 4) else 1
+    z_second = rotated_values(grid_ints, sym + 1, streams[sym + 1], adv)
+    page_second = layer_sums(z_second, job["layers"], job["port"])
+    result = []
+    for sums, sums_second in zip(page, page_second):
+        words = []
+        for u, u_second in zip(sums, sums_second):
+            if u is None:
+                words.append((0, 0))
+                continue
+            first = [sat(rnd(u[c] * scale, 17), 16) for c in range(2)]
+            words.append(tuple(sat(first[c] + weight * rnd(u_second[c] * scale, 17), 16)
+                               for c in range(2)))
+        result.append(words)
+    return result
+
+
+def symbol_noise(job, page):
+    """Noise variance of one estimate symbol by the residual definition"""
+    count = len(page)
+    streams = 2 * (1 if job["kind"] == "pdcch" else job["layers"])
+    total = 0
+    for i in range(1, count - 1):
+        for stream in range(streams):
+            for c in range(2):
+                residual = page[i][stream][c] - rnd(page[i - 1][stream][c] + page[i + 1][stream][c], 1)
+                total += residual * residual
+    interior = count - 2
+    reciprocal = int(np.floor(2 ** 24 / interior + 0.5)) if interior > 0 else 0
+    power = rnd(total * reciprocal, 24)
+    if job["kind"] == "pdcch":
+        res_per_ls, groups = 1, 1
+    else:
+        res_per_ls, groups = (4 if job["double"] else 2), job["groups"]
+    gain = int(np.floor(2 ** 14 * 2 * res_per_ls * groups / (3 * streams) + 0.5))
+    return min(rnd(power * gain, 14), NOISE_MAX)
+
+
+def noise_by_rule(job, est_syms, noise, sym):
+    """Noise of a read of symbol sym through the time rule, and how many estimates it combines"""
+    before = [d for d in est_syms if d <= sym] or [est_syms[0]]
+    if job["doppler"] == 0:
+        mean = noise[est_syms[0]]
+        for index in range(1, len(before)):
+            newest = int(np.floor(16384 / (index + 1) + 0.5))
+            mean = min(rnd((16384 - newest) * mean + newest * noise[before[index]], 14), NOISE_MAX)
+        return mean, len(before)
+    if len(before) >= 2 and sym > before[-1]:
+        return (noise[before[-1]] + noise[before[-2]] + 1) >> 1, 2
+    return noise[before[-1]], 1
+
+
+def channel(rng, kind, layers, delay, symbols, drift):
+    """Observed channel per symbol, subcarrier, layer and antenna, before the window advance."""
+    gains = (rng.normal(size=(2, 2)) + 1j * rng.normal(size=(2, 2))) / np.sqrt(2)
+    if kind == "flat":
+        gains = np.array([[1.0, 0.6j], [-0.5, 0.8 + 0.2j]])
+    k = np.arange(300)
+    h = np.zeros((14, 300, 2, 2), complex)
+    for sym in range(14):
+        time_phase = np.exp(1j * drift * sym)
+        for layer in range(layers):
+            for ant in range(2):
+                h[sym, :, layer, ant] = (gains[layer, ant] * time_phase
+                                         * np.exp(-2j * np.pi * (k - 150) * delay / 512))
+    return h
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("case")
+    parser.add_argument("out")
+    args = parser.parse_args()
+    rng = np.random.default_rng(7)
+
+    # Case table: jobs, advance, channel delay, drift per symbol, noise, limit in dB
+    case = args.case
+    adv = 0
+    delay = 0.0
+    drift = 0.0
+    noise = 0.0
+    spread = 0.0
+    limit = -30.0
+    jobs = []
+    stall = 0
+    rule = "exact"
+    extra = []
+    if case == "flat":
+        jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 0, 2, 0, (2,)))
+        limit = -40.0
+    elif case == "delay":
+        delay = 4.0
+        jobs.append(("pdsch", 0, 2, 12, 3, 20, 1, 0, 0, 0, 1, 2, (2,)))
+        limit = -25.0
+    elif case in ("leak18", "leak36"):
+        adv = 18 if case == "leak18" else 36
+        jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 0, 2, 0, (2,)))
+        limit = -30.0
+    elif case in ("type2", "double"):
+        delay = 1.0
+        if case == "type2":
+            jobs.append(("pdsch", 0, 2, 12, 2, 16, 2, 0, 1, 0, 3, 2, (2,)))
+        else:
+            jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 1, 2, 4, (2,)))
+        limit = -30.0
+    elif case in ("rule_avg", "rule_int", "srst"):
+        drift = 0.03
+        doppler = 0 if case != "rule_int" else 1
+        jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, doppler, 0, 0, 2, 0, (2, 7, 11)))
+        rule = "avg" if doppler == 0 else "int"
+        limit = -35.0
+        if case == "srst":
+            # Slow reads, so that they overlap the measurement and the filter
+            stall = 1500
+            extra.append("srst")
+    elif case in ("dead_avg", "dead_int"):
+        drift = 0.01
+        doppler = 0 if case == "dead_avg" else 1
+        jobs.append(("pdcch", 1, 0, 2, 0, 8, 1, doppler, 0, 0, 1, 0, ()))
+        jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, doppler, 0, 0, 2, 0, (2, 7, 11)))
+        rule = "avg" if doppler == 0 else "int"
+        limit = -30.0
+        stall = 3000
+    elif case == "late":
+        # PDSCH pushed after its PDCCH has finished and symbol 8 is written
+        drift = 0.01
+        jobs.append(("pdcch", 1, 0, 2, 0, 8, 1, 0, 0, 0, 1, 0, ()))
+        jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 0, 2, 0, (2, 7, 11)))
+        rule = "avg"
+        limit = -30.0
+        extra.append("late 0 8")
+    elif case == "noise_avg":
+        noise = 0.05
+        spread = 0.084
+        jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 0, 2, 0, (2, 7, 11)))
+        limit = -25.0
+    elif case == "noise_int":
+        # Odd port with a negative time weight, so both despreading signs are used
+        noise = 0.05
+        spread = 0.116
+        adv = 9
+        jobs.append(("pdsch", 0, 2, 12, 0, 25, 1, 1, 0, 1, 2, 5, (2, 9)))
+        limit = -25.0
+    else:
+        raise SystemExit(f"unknown case {case}")
+
+    h = channel(rng, "flat" if case == "flat" else "random", 2, delay, 14, drift)
+    advance_phase = np.exp(-2j * np.pi * (np.arange(300) - 150) * adv / 512)
+    grid = np.zeros((14, 300, 2), complex)
+    lines = [f"adv 0 {adv}", f"limit {limit}", f"stall {stall}"]
+    expected = []
+    kept = []
+    for (kind, ctx, start, count, rb_start, rb_num, layers, doppler, dmrs_type, double,
+         groups, port, positions) in jobs:
+        word = descriptor(kind, start, count, rb_start, rb_num, layers, doppler, dmrs_type,
+                          double, groups, port, positions)
+        lines.append(f"job {ctx} 0 " + " ".join(f"{w:08x}" for w in word))
+        symbols = list(range(start, start + count))
+        k_job = np.arange(12 * rb_start, 12 * (rb_start + rb_num))
+        if kind == "pdcch":
+            est_syms = symbols
+        else:
+            est_syms = [p for p in positions if p in symbols]
+        dmrs_syms = est_syms + ([p + 1 for p in est_syms] if double else [])
+        amplitude = np.sqrt(groups) if kind == "pdsch" else 1.0
+        streams = {}
+
+        # DMRS REs and the stream of raw reference bits
+        for sym in sorted(dmrs_syms):
+            if kind == "pdcch":
+                sc, ref = nr.pdcch_dmrs_res(SLOT, sym, rb_start, rb_num, CRB_OFFSET, NID)
+                kprime = np.zeros(sc.size, int)
+                tx = [ref]
+            else:
+                table = nr.dmrs_port_table(dmrs_type + 1)
+                group = table[port][0]
+                base_port = [p for p, v in table.items() if v[0] == group][0]
+                sc, ref = nr.pdsch_dmrs_res(dmrs_type + 1, base_port, SLOT, sym, 0, rb_start,
+                                            rb_num, CRB_OFFSET, NID, 0)
+                kprime = np.arange(sc.size) % 2
+                tx = []
+                second = 1 if (double and sym - 1 in est_syms) else 0
+                for layer in range(layers):
+                    _, values = nr.pdsch_dmrs_res(dmrs_type + 1, port + layer, SLOT, sym, second,
+                                                  rb_start, rb_num, CRB_OFFSET, NID, 0, amplitude)
+                    tx.append(values)
+            ref = ref * np.sqrt(2)
+            bits0 = (ref.real < 0).astype(int)
+            bits1 = (ref.imag < 0).astype(int)
+            lines.append(f"rs {2 if kind == 'pdcch' else 3} {sym} {sc.size}")
+            streams[sym] = []
+            for index in range(sc.size):
+                bits = bits0[index] | bits1[index] << 1
+                lines.append(f"{sc[index]} {bits} {kprime[index]}")
+                streams[sym].append((int(sc[index]), int(bits), int(kprime[index])))
+            for ant in range(2):
+                total = np.zeros(sc.size, complex)
+                for layer, values in enumerate(tx):
+                    total += h[sym, sc, layer, ant] * advance_phase[sc] * values
+                grid[sym, sc, ant] = total
+
+        # Expected estimates of the data symbols through the time rule
+        for sym in symbols:
+            before = [d for d in est_syms if d <= sym] or [est_syms[0]]
+            if rule == "avg":
+                target = np.mean([h[d] for d in before], axis=0)
+            elif rule == "int" and len(before) >= 2 and sym > before[-1]:
+                new, old = before[-1], before[-2]
+                weight = (sym - new) / (new - old)
+                target = (1 + weight) * h[new] - weight * h[old]
+            elif rule == "exact":
+                target = h[sym]
+            else:
+                target = h[before[-1]]
+            target = target * advance_phase[:, None, None] * SCALE
+            for k in k_job:
+                values = []
+                for layer in range(2):
+                    for ant in range(2):
+                        value = target[k, layer, ant] if layer < layers else 0
+                        values += [int(round(value.real)), int(round(value.imag))]
+                expected.append(f"exp {ctx} {sym} {k} " + " ".join(map(str, values)))
+        kept.append(({"kind": kind, "ctx": ctx, "layers": layers, "doppler": doppler,
+                      "double": double, "groups": groups, "port": port, "type": dmrs_type},
+                     symbols, est_syms, streams))
+
+    lines += extra
+
+    # Quantize the grid, exponent zero
+    noise_values = noise * (rng.normal(size=grid.shape) + 1j * rng.normal(size=grid.shape))
+    quantized = np.round((grid + noise_values) * SCALE)
+    grid_ints = np.zeros((14, 300, 2, 2), dtype=np.int64)
+    for sym in range(14):
+        lines.append(f"exp_grid 0 {sym} 0 0")
+        for k in range(300):
+            parts = []
+            for ant in range(2):
+                for part, value in enumerate((quantized[sym, k, ant].real,
+                                              quantized[sym, k, ant].imag)):
+                    clipped = int(np.clip(value, -32768, 32767))
+                    grid_ints[sym, k, ant, part] = clipped
+                    parts.append(clipped & 0xFFFF)
+            if any(parts):
+                word = parts[0] | parts[1] << 16 | parts[2] << 32 | parts[3] << 48
+                lines.append(f"re 0 {sym} {k} {word:016x}")
+
+    # Noise variance by its definition, and the AWGN power in grid units
+    awgn = 2.0 * noise * noise * SCALE * SCALE
+    for job, symbols, est_syms, streams in kept:
+        per_symbol = {d: symbol_noise(job, ls_page(job, grid_ints, streams, d, adv))
+                      for d in est_syms}
+        for sym in symbols:
+            value, combined = noise_by_rule(job, est_syms, per_symbol, sym)
+            tolerance = NOISE_SIGMAS * spread / np.sqrt(combined) if noise > 0 else -1.0
+            lines.append(f"noise {job['ctx']} {sym} {value} {awgn:.1f} {tolerance:.3f}")
+    lines += expected
+    lines.append("end")
+    with open(args.out, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+    print(f"chest_cases: {case} written to {args.out}, {len(expected)} expected words")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,6 @@
+-F ../../../rtl/snp_chest/snp_chest.f
+../../sva/snp_common_sva.sv
+../../sva/snp_common_bind.sv
+../../sva/snp_chest_sva.sv
+../../sva/snp_chest_bind.sv
+tb_chest.sv

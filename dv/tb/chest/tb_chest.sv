@@ -1,0 +1,662 @@
+// snp_chest unit testbench
+
+module tb_chest;
+
+  localparam int GRID_LATENCY = 3;
+  localparam int EST_LATENCY = 4;
+  localparam int SYMBOL_GAP = 700;
+
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b1;
+  logic         seq_srst = 1'b0;
+  logic         seq_job_valid = 1'b0;
+  logic         seq_job_late = 1'b0;
+  logic [  2:0] seq_job_ctx = '0;
+  logic         seq_job_bank = 1'b0;
+  logic [191:0] seq_job_desc = '0;
+  logic [ 11:0] seq_slot_adv = '0;
+  logic [ 27:0] grid_written = '0;
+  logic         chest_grid_req;
+  logic         chest_grid_bank;
+  logic [  3:0] chest_grid_sym;
+  logic [  8:0] chest_grid_sc;
+  logic         grid_chest_gnt;
+  logic         grid_chest_rvalid;
+  logic [ 63:0] grid_chest_rdata;
+  logic [  5:0] grid_chest_rexp0;
+  logic [  5:0] grid_chest_rexp1;
+  logic         chest_rs_start;
+  logic [191:0] chest_rs_desc;
+  logic [  3:0] chest_rs_sym;
+  logic         chest_rs_second;
+  logic         rs_dmrs_valid = 1'b0;
+  logic         chest_rs_ready;
+  logic [  8:0] rs_dmrs_sc = '0;
+  logic [  1:0] rs_dmrs_ref = '0;
+  logic         rs_dmrs_kprime = 1'b0;
+  logic         rs_dmrs_last = 1'b0;
+  logic         eq_est_req = 1'b0;
+  logic [  2:0] eq_est_ctx = '0;
+  logic [  3:0] eq_est_sym = '0;
+  logic [  8:0] eq_est_sc = '0;
+  logic         chest_est_rvalid;
+  logic [127:0] chest_est_rdata;
+  logic [ 23:0] chest_est_noise;
+  logic [ 83:0] chest_est_ready;
+  logic [ 35:0] chest_ctx_exp;
+  logic         eq_sym_done = 1'b0;
+  logic [  2:0] eq_sym_done_ctx = '0;
+  logic [  3:0] eq_sym_done_sym = '0;
+  logic         eq_job_done = 1'b0;
+  logic [  2:0] eq_job_done_ctx = '0;
+  logic         chest_idle;
+
+  always #5 clk = !clk;
+
+  // Give the asynchronous reset an edge before the first clock
+  initial #1 rst_n = 1'b0;
+
+  snp_chest dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_srst         (seq_srst),
+      .seq_job_valid    (seq_job_valid),
+      .seq_job_ctx      (seq_job_ctx),
+      .seq_job_bank     (seq_job_bank),
+      .seq_job_late     (seq_job_late),
+      .seq_job_desc     (seq_job_desc),
+      .seq_slot_adv     (seq_slot_adv),
+      .grid_written     (grid_written),
+      .chest_grid_req   (chest_grid_req),
+      .chest_grid_bank  (chest_grid_bank),
+      .chest_grid_sym   (chest_grid_sym),
+      .chest_grid_sc    (chest_grid_sc),
+      .grid_chest_gnt   (grid_chest_gnt),
+      .grid_chest_rvalid(grid_chest_rvalid),
+      .grid_chest_rdata (grid_chest_rdata),
+      .grid_chest_rexp0 (grid_chest_rexp0),
+      .grid_chest_rexp1 (grid_chest_rexp1),
+      .grid_chest_rflag (1'b0),
+      .chest_rs_start   (chest_rs_start),
+      .chest_rs_desc    (chest_rs_desc),
+      .chest_rs_sym     (chest_rs_sym),
+      .chest_rs_second  (chest_rs_second),
+      .rs_dmrs_valid    (rs_dmrs_valid),
+      .chest_rs_ready   (chest_rs_ready),
+      .rs_dmrs_sc       (rs_dmrs_sc),
+      .rs_dmrs_ref      (rs_dmrs_ref),
+      .rs_dmrs_kprime   (rs_dmrs_kprime),
+      .rs_dmrs_last     (rs_dmrs_last),
+      .eq_est_req       (eq_est_req),
+      .eq_est_ctx       (eq_est_ctx),
+      .eq_est_sym       (eq_est_sym),
+      .eq_est_sc        (eq_est_sc),
+      .chest_est_rvalid (chest_est_rvalid),
+      .chest_est_rdata  (chest_est_rdata),
+      .chest_est_noise  (chest_est_noise),
+      .chest_est_ready  (chest_est_ready),
+      .chest_ctx_exp    (chest_ctx_exp),
+      .eq_sym_done      (eq_sym_done),
+      .eq_sym_done_ctx  (eq_sym_done_ctx),
+      .eq_sym_done_sym  (eq_sym_done_sym),
+      .eq_job_done      (eq_job_done),
+      .eq_job_done_ctx  (eq_job_done_ctx),
+      .cfg_ds_class     (2'd0),
+      .cfg_snr_class    (2'd0),
+      .chest_idle       (chest_idle)
+  );
+
+  // Case contents
+  typedef struct {
+    int ctx;
+    int bank;
+    logic [191:0] desc;
+    int late_after;
+  } job_t;
+  job_t jobs[$];
+  logic [63:0] grid_word[28][300];
+  logic [5:0] grid_exp[28][2];
+  int rs_sc[int][$];
+  int rs_ref[int][$];
+  int rs_kprime[int][$];
+  int expected[string][8];
+  int noise_exact[string];
+  real noise_awgn[string];
+  real noise_tolerance[string];
+  bit noise_checked[string];
+  int noise_errors = 0;
+  bit soft_reset_case = 1'b0;
+  real limit_db;
+  int stall_max;
+  int errors = 0;
+  longint cycle = 0;
+  longint max_cycles = 2000000;
+  real error_power = 0.0;
+  real signal_power = 0.0;
+  int reads = 0;
+
+  function automatic string key(int ctx, int sym, int sc);
+    return $sformatf("%0d_%0d_%0d", ctx, sym, sc);
+  endfunction
+
+  task automatic load_case(string path);
+    int fd;
+    string word;
+    int values[8];
+    int ctx, bank, sym, sc, count, code, e0, e1, adv;
+    logic [31:0] desc_word[6];
+    logic [63:0] re_word;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "tb_chest: cannot open %s", path);
+    for (int index = 0; index < 28; index++) begin
+      for (int k = 0; k < 300; k++) grid_word[index][k] = '0;
+    end
+    forever begin
+      code = $fscanf(fd, "%s", word);
+      if (code != 1 || word == "end") break;
+      case (word)
+        "adv": begin
+          code = $fscanf(fd, "%d %d", bank, adv);
+          seq_slot_adv[bank*6+:6] = adv[5:0];
+        end
+        "limit": code = $fscanf(fd, "%f", limit_db);
+        "stall": code = $fscanf(fd, "%d", stall_max);
+        "job": begin
+          code = $fscanf(
+              fd,
+              "%d %d %h %h %h %h %h %h",
+              ctx,
+              bank,
+              desc_word[0],
+              desc_word[1],
+              desc_word[2],
+              desc_word[3],
+              desc_word[4],
+              desc_word[5]
+          );
+          jobs.push_back(
+              '{ctx, bank,
+              {desc_word[5], desc_word[4], desc_word[3], desc_word[2], desc_word[1], desc_word[0]},
+              -1});
+        end
+        "late": begin
+          code = $fscanf(fd, "%d %d", ctx, sym);
+          foreach (jobs[index]) if (jobs[index].ctx == ctx) jobs[index].late_after = sym;
+        end
+        "srst":  soft_reset_case = 1'b1;
+        "noise": begin
+          real awgn, tolerance;
+          code = $fscanf(fd, "%d %d %d %f %f", ctx, sym, e0, awgn, tolerance);
+          noise_exact[key(ctx, sym, 0)] = e0;
+          noise_awgn[key(ctx, sym, 0)] = awgn;
+          noise_tolerance[key(ctx, sym, 0)] = tolerance;
+        end
+        "rs": begin
+          code = $fscanf(fd, "%d %d %d", e0, sym, count);
+          for (int index = 0; index < count; index++) begin
+            code = $fscanf(fd, "%d %d %d", sc, values[0], values[1]);
+            rs_sc[e0*16+sym].push_back(sc);
+            rs_ref[e0*16+sym].push_back(values[0]);
+            rs_kprime[e0*16+sym].push_back(values[1]);
+          end
+        end
+        "exp_grid": begin
+          code = $fscanf(fd, "%d %d %d %d", bank, sym, e0, e1);
+          grid_exp[bank*14+sym][0] = e0[5:0];
+          grid_exp[bank*14+sym][1] = e1[5:0];
+        end
+        "re": begin
+          code = $fscanf(fd, "%d %d %d %h", bank, sym, sc, re_word);
+          grid_word[bank*14+sym][sc] = re_word;
+        end
+        "exp": begin
+          code = $fscanf(
+              fd,
+              "%d %d %d %d %d %d %d %d %d %d %d",
+              ctx,
+              sym,
+              sc,
+              values[0],
+              values[1],
+              values[2],
+              values[3],
+              values[4],
+              values[5],
+              values[6],
+              values[7]
+          );
+          expected[key(ctx, sym, sc)] = values;
+        end
+        default: $fatal(1, "tb_chest: bad line %s", word);
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // Progress of the unit stages
+  always @(posedge clk) begin
+    if (dut.chest_cmd_valid)
+      $display(
+          "tb_chest: cycle %0d, measure symbol %0d page %0d",
+          cycle,
+          dut.chest_cmd_sym,
+          dut.chest_cmd_page
+      );
+    if (dut.chest_meas_done)
+      $display("tb_chest: cycle %0d, measured, noise %0d", cycle, dut.chest_meas_noise);
+    if (dut.chest_est_done)
+      $display(
+          "tb_chest: cycle %0d, estimate of symbol %0d in buffer %0d",
+          cycle,
+          dut.chest_est_sym,
+          dut.u_buf.write_buf
+      );
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      $display("tb_chest: watchdog after %0d cycles", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // Grid read port, with refused grants, no grant and no data in flight across a soft reset
+  logic [8:0] read_sc[GRID_LATENCY];
+  logic [4:0] read_slot[GRID_LATENCY];
+  logic read_valid[GRID_LATENCY];
+  logic grant_roll = 1'b1;
+  always @(negedge clk) grant_roll <= $urandom_range(0, 4) != 0;
+  assign grid_chest_gnt = chest_grid_req && grant_roll && !seq_srst;
+  always @(posedge clk) begin
+    read_valid[0] <= chest_grid_req && grid_chest_gnt;
+    read_sc[0] <= chest_grid_sc;
+    read_slot[0] <= chest_grid_bank * 14 + chest_grid_sym;
+    for (int stage = 1; stage < GRID_LATENCY; stage++) begin
+      read_valid[stage] <= read_valid[stage-1] && !seq_srst;
+      read_sc[stage] <= read_sc[stage-1];
+      read_slot[stage] <= read_slot[stage-1];
+    end
+    if (chest_grid_req && grid_chest_gnt && !grid_written[chest_grid_bank*14+chest_grid_sym]) begin
+      $display("tb_chest: read of unwritten symbol %0d", chest_grid_sym);
+      errors++;
+    end
+  end
+  assign grid_chest_rvalid = read_valid[GRID_LATENCY-1];
+  assign grid_chest_rdata  = grid_word[read_slot[GRID_LATENCY-1]][read_sc[GRID_LATENCY-1]];
+  assign grid_chest_rexp0  = grid_exp[read_slot[GRID_LATENCY-1]][0];
+  assign grid_chest_rexp1  = grid_exp[read_slot[GRID_LATENCY-1]][1];
+
+  // Traffic stops at a soft reset
+  bit abort = 1'b0;
+
+  // DMRS stream stand-in, dropped by the soft reset like snp_rs
+  initial begin
+    forever begin
+      int list;
+      @(posedge clk);
+      if (chest_rs_start && rst_n) begin
+        list = chest_rs_desc[1:0] * 16 + chest_rs_sym;
+        if (!rs_sc.exists(list)) begin
+          $display("tb_chest: no DMRS list for type %0d symbol %0d", chest_rs_desc[1:0],
+                   chest_rs_sym);
+          errors++;
+        end else begin
+          // Drive at the falling edge and sample ready there, where it is settled
+          for (int index = 0; index < rs_sc[list].size() && !abort; index++) begin
+            @(negedge clk);
+            while ($urandom_range(0, 3) == 0) @(negedge clk);
+            if (abort) break;
+            rs_dmrs_valid = 1'b1;
+            rs_dmrs_sc = rs_sc[list][index][8:0];
+            rs_dmrs_ref = rs_ref[list][index][1:0];
+            rs_dmrs_kprime = rs_kprime[list][index][0];
+            rs_dmrs_last = index == rs_sc[list].size() - 1;
+            #1;
+            while (!chest_rs_ready && !abort) begin
+              @(negedge clk);
+              #1;
+            end
+            if (abort) break;
+            @(posedge clk);
+            #1;
+            rs_dmrs_valid = 1'b0;
+          end
+          rs_dmrs_valid = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Check every estimate word and its noise four cycles after the read
+  int pending_ctx[$];
+  int pending_sym[$];
+  int pending_sc[$];
+  longint pending_cycle[$];
+  int responses = 0;
+
+  task automatic check_noise(int ctx, int sym);
+    string name;
+    real   ratio;
+    name = key(ctx, sym, 0);
+    if (!noise_exact.exists(name)) begin
+      $display("tb_chest: no expected noise for job %0d symbol %0d", ctx, sym);
+      errors++;
+      return;
+    end
+    if (chest_est_noise != noise_exact[name]) begin
+      if (noise_errors < 5)
+        $display(
+            "tb_chest: job %0d symbol %0d noise %0d, definition gives %0d",
+            ctx,
+            sym,
+            chest_est_noise,
+            noise_exact[name]
+        );
+      noise_errors++;
+      errors++;
+    end
+    if (noise_checked.exists(name)) return;
+    noise_checked[name] = 1'b1;
+    if (noise_tolerance[name] < 0.0) begin
+      $display("tb_chest: job %0d symbol %0d noise %0d, definition %0d, no AWGN", ctx, sym,
+               chest_est_noise, noise_exact[name]);
+      return;
+    end
+    ratio = $itor(chest_est_noise) / noise_awgn[name];
+    $display(
+        "tb_chest: job %0d symbol %0d noise %0d, definition %0d, AWGN %0.0f, ratio %0.3f, tolerance %0.3f",
+        ctx, sym, chest_est_noise, noise_exact[name], noise_awgn[name], ratio,
+        noise_tolerance[name]);
+    if (ratio > 1.0 + noise_tolerance[name] || ratio < 1.0 - noise_tolerance[name]) begin
+      $display("tb_chest: noise of job %0d symbol %0d outside the AWGN tolerance", ctx, sym);
+      errors++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (eq_est_req && !seq_srst) begin
+      pending_ctx.push_back(eq_est_ctx);
+      pending_sym.push_back(eq_est_sym);
+      pending_sc.push_back(eq_est_sc);
+      pending_cycle.push_back(cycle);
+    end
+    if (chest_est_rvalid) begin
+      int ctx, sym, sc;
+      longint issued;
+      if (pending_ctx.size() == 0) begin
+        $display("tb_chest: estimate without a read");
+        errors++;
+      end else begin
+        ctx = pending_ctx.pop_front();
+        sym = pending_sym.pop_front();
+        sc = pending_sc.pop_front();
+        issued = pending_cycle.pop_front();
+        if (cycle - issued != EST_LATENCY) begin
+          $display("tb_chest: estimate after %0d cycles", cycle - issued);
+          errors++;
+        end
+        if (!expected.exists(key(ctx, sym, sc))) begin
+          $display("tb_chest: no expected word for %s", key(ctx, sym, sc));
+          errors++;
+        end else begin
+          for (int lane = 0; lane < 8; lane++) begin
+            real got, want;
+            got  = $itor($signed(chest_est_rdata[lane*16+:16]));
+            want = $itor(expected[key(ctx, sym, sc)][lane]);
+            error_power += (got - want) * (got - want);
+            signal_power += want * want;
+          end
+        end
+        check_noise(ctx, sym);
+        responses++;
+      end
+    end
+  end
+
+  // Tell whether snp_eq finds no data RE in a job symbol
+  function automatic bit empty_symbol(logic [191:0] desc, int sym);
+    bit type2, double, dmrs;
+    int groups;
+    logic [13:0] positions;
+    if (desc[1:0] != 2'd3) return 1'b0;
+    type2 = desc[96+24];
+    double = desc[96+25];
+    groups = desc[96+26+:2];
+    positions = desc[128+17+:14];
+    dmrs = positions[sym] || (double && sym > 0 && positions[sym-1]);
+    return dmrs && (type2 ? groups == 3 : groups >= 2);
+  endfunction
+
+  // Read one job symbol the way snp_eq does, with no read for a symbol without data
+  task automatic read_symbol(int ctx, int sym, int first_sc, int count, bit empty);
+    int stall;
+    while (!chest_est_ready[ctx*14+sym] && !abort) @(posedge clk);
+    if (abort) return;
+    stall = stall_max > 0 ? $urandom_range(0, stall_max) : 0;
+    repeat (stall) @(posedge clk);
+    for (int k = first_sc; k < first_sc + count && !empty; k++) begin
+      @(negedge clk);
+      while ($urandom_range(
+          0, 3
+      ) == 0) begin
+        eq_est_req = 1'b0;
+        @(negedge clk);
+      end
+      if (abort) begin
+        eq_est_req = 1'b0;
+        return;
+      end
+      eq_est_req = 1'b1;
+      eq_est_ctx = ctx[2:0];
+      eq_est_sym = sym[3:0];
+      eq_est_sc  = k[8:0];
+      reads++;
+    end
+    @(negedge clk);
+    eq_est_req = 1'b0;
+    repeat (EST_LATENCY + 1) @(negedge clk);
+    if (abort) return;
+    eq_sym_done = 1'b1;
+    eq_sym_done_ctx = ctx[2:0];
+    eq_sym_done_sym = sym[3:0];
+    @(negedge clk);
+    eq_sym_done = 1'b0;
+  endtask
+
+  // Run the jobs of one slot, entered at a falling edge
+  bit dispatched[$];
+  bit finished[$];
+  bit reader_done;
+  task automatic run_slot(bit with_reset);
+    abort = 1'b0;
+    reader_done = 1'b0;
+    dispatched.delete();
+    finished.delete();
+    foreach (jobs[index]) begin
+      dispatched.push_back(1'b0);
+      finished.push_back(1'b0);
+    end
+
+    // Dispatch the jobs that are not late, one per cycle
+    foreach (jobs[index]) begin
+      if (jobs[index].late_after < 0) begin
+        seq_job_valid = 1'b1;
+        seq_job_ctx = jobs[index].ctx[2:0];
+        seq_job_bank = jobs[index].bank[0];
+        seq_job_desc = jobs[index].desc;
+        dispatched[index] = 1'b1;
+        @(negedge clk);
+      end
+    end
+    seq_job_valid = 1'b0;
+
+    fork
+      // Write the symbols one by one
+      begin
+        for (int sym = 0; sym < 14 && !abort; sym++) begin
+          for (int wait_cycle = 0; wait_cycle < SYMBOL_GAP && !abort; wait_cycle++) @(negedge clk);
+          if (!abort) grid_written[sym] = 1'b1;
+        end
+      end
+
+      // Push a late job once the jobs before it have finished and its symbol is written
+      begin
+        foreach (jobs[index]) begin
+          if (jobs[index].late_after >= 0) begin
+            bit earlier_open;
+            do begin
+              @(negedge clk);
+              earlier_open = 1'b0;
+              for (int other = 0; other < index; other++) if (!finished[other]) earlier_open = 1'b1;
+            end while (!abort && (earlier_open || !grid_written[jobs[index].late_after]));
+            if (!abort) begin
+              $display("tb_chest: cycle %0d, late job %0d pushed after symbol %0d", cycle,
+                       jobs[index].ctx, jobs[index].late_after);
+              seq_job_valid = 1'b1;
+              seq_job_late = 1'b1;
+              seq_job_ctx = jobs[index].ctx[2:0];
+              seq_job_bank = jobs[index].bank[0];
+              seq_job_desc = jobs[index].desc;
+              dispatched[index] = 1'b1;
+              @(negedge clk);
+              seq_job_valid = 1'b0;
+              seq_job_late  = 1'b0;
+            end
+          end
+        end
+      end
+
+      // Read out symbol by symbol, job by job
+      begin
+        for (int sym = 0; sym < 14 && !abort; sym++) begin
+          foreach (jobs[index]) begin
+            int start, count, rb_start, rb_num;
+            start = jobs[index].desc[21:18];
+            count = jobs[index].desc[25:22];
+            rb_start = jobs[index].desc[96+18-:5];
+            rb_num = jobs[index].desc[96+23-:5];
+            if (sym >= start && sym < start + count && !abort) begin
+              while (!dispatched[index] && !abort) @(negedge clk);
+              read_symbol(jobs[index].ctx, sym, 12 * rb_start, 12 * rb_num, empty_symbol(
+                          jobs[index].desc, sym));
+              if (!abort)
+                $display(
+                    "tb_chest: cycle %0d, job %0d symbol %0d %s",
+                    cycle,
+                    jobs[index].ctx,
+                    sym,
+                    empty_symbol(
+                        jobs[index].desc, sym
+                    ) ? "done without data" : "read"
+                );
+              if (sym == start + count - 1 && !abort) begin
+                eq_job_done = 1'b1;
+                eq_job_done_ctx = jobs[index].ctx[2:0];
+                @(negedge clk);
+                eq_job_done = 1'b0;
+                finished[index] = 1'b1;
+              end
+            end
+          end
+        end
+        reader_done = 1'b1;
+      end
+
+      // Soft reset while a DMRS symbol is measured or filtered and estimates are read
+      if (with_reset) begin
+        while (!((dut.chest_meas_busy || !dut.chest_filt_idle) && eq_est_req) && !reader_done)
+        @(negedge clk);
+        if (reader_done) begin
+          $display("tb_chest: no cycle with a read and a DMRS symbol in flight for the soft reset");
+          errors++;
+        end else begin
+          $display(
+              "tb_chest: cycle %0d, soft reset, measurement busy %0b, filter idle %0b, %0d buffers valid",
+              cycle, dut.chest_meas_busy, dut.chest_filt_idle, $countones(dut.u_buf.buf_valid));
+          seq_srst = 1'b1;
+          abort = 1'b1;
+          eq_est_req = 1'b0;
+          eq_sym_done = 1'b0;
+          eq_job_done = 1'b0;
+          seq_job_valid = 1'b0;
+          repeat (2) @(negedge clk);
+          seq_srst = 1'b0;
+        end
+      end
+    join
+  endtask
+
+  string case_name;
+  string case_path;
+  string root;
+  string command;
+  initial begin
+    if (!$value$plusargs("case=%s", case_name)) case_name = "flat";
+    if (!$value$plusargs("root=%s", root)) root = ".";
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    if (case_name == "model") begin
+      $display("tb_chest: the C model has no channel estimation entry points yet");
+      $display("TEST FAILED");
+      $finish;
+    end
+    case_path = $sformatf("chest_%s.txt", case_name);
+    command = $sformatf("python3 %s/dv/tb/chest/chest_cases.py %s %s", root, case_name, case_path);
+    $display("tb_chest: %s", command);
+    if ($system(command) != 0) begin
+      $display("tb_chest: case generation failed");
+      $display("TEST FAILED");
+      $finish;
+    end
+    load_case(case_path);
+    $display("tb_chest: case %s, %0d jobs, limit %0.1f dB", case_name, jobs.size(), limit_db);
+
+    // Reset, then run the slot
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    run_slot(soft_reset_case);
+
+    // After a soft reset the unit must be empty, and the same jobs run again from the first cycle
+    if (soft_reset_case) begin
+      if (!chest_idle || chest_est_ready != '0 || chest_rs_ready) begin
+        $display("tb_chest: state left after the soft reset, idle %0b, ready %h", chest_idle,
+                 chest_est_ready);
+        errors++;
+      end
+      pending_ctx.delete();
+      pending_sym.delete();
+      pending_sc.delete();
+      pending_cycle.delete();
+      reads = responses;
+      noise_checked.delete();
+      grid_written = '0;
+      $display("tb_chest: cycle %0d, soft reset done, jobs dispatched again", cycle);
+      run_slot(1'b0);
+    end
+
+    repeat (20) @(posedge clk);
+    if (responses != reads) begin
+      $display("tb_chest: %0d reads, %0d estimates", reads, responses);
+      errors++;
+    end
+    if (!chest_idle) begin
+      $display("tb_chest: not idle at the end");
+      errors++;
+    end
+    begin
+      real ratio_db;
+      ratio_db = 10.0 * $log10((error_power + 1e-9) / (signal_power + 1e-9));
+      $display("tb_chest: error %0.1f dB relative to the channel, limit %0.1f dB", ratio_db,
+               limit_db);
+      if (ratio_db > limit_db) errors++;
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,28 @@
+`verilator_config
+
+// The shared include file declares every project constant in each module that includes it
+lint_off -rule UNUSEDPARAM -file "*rtl/include/snp_defs.vh"
+
+// Dispatch and grid read ports are common to every reader, and snp_chest needs neither the late flag nor the overrun flag
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest.v" -match "*'seq_job_late'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest.v" -match "*'grid_chest_rflag'*"
+
+// Only the sign of the wrapped dispatch-order difference is compared
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_ctl.v" -match "*'job_difference'*"
+
+// The DMRS entry queue is throttled by its full flag, so its count is not needed
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_meas.v" -match "*'entry_count'*"
+
+// Rotation phases are taken modulo 512
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_meas.v" -match "*'phase_product'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_filt.v" -match "*'start_phase'*"
+
+// Rounding drops the low bits, and the upper bits are zero or sign copies by range
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_meas.v" -match "*'rounded'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_meas.v" -match "*'neighbour_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_meas.v" -match "*'mean_rounded'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_meas.v" -match "*'noise_rounded'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_filt.v" -match "*'noise_mean'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_filt.v" -match "*'tap_total_re'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_filt.v" -match "*'tap_total_im'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_buf.v" -match "*'noise_sum'*"

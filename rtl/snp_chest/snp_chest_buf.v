@@ -1,0 +1,332 @@
+// Channel estimator estimate buffers and read port
+
+module snp_chest_buf (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         seq_srst,
+    // Reads from snp_eq
+    input  wire         eq_est_req,
+    input  wire [  2:0] eq_est_ctx,
+    input  wire [  3:0] eq_est_sym,
+    input  wire [  8:0] eq_est_sc,
+    output reg          chest_est_rvalid,
+    output reg  [127:0] chest_est_rdata,
+    output reg  [ 23:0] chest_est_noise,
+    input  wire         eq_sym_done,
+    input  wire [  2:0] eq_sym_done_ctx,
+    input  wire [  3:0] eq_sym_done_sym,
+    input  wire         eq_job_done,
+    input  wire [  2:0] eq_job_done_ctx,
+    input  wire [  5:0] chest_ctx_doppler,
+    input  wire [  5:0] chest_ctx_layers,
+    input  wire         chest_ram_sleep,
+    // Estimate stage
+    output wire [  2:0] chest_buf_free,
+    output wire [ 71:0] chest_buf_noise,
+    input  wire         chest_est_alloc,
+    input  wire [  1:0] chest_est_alloc_buf,
+    input  wire         chest_avg_rd_en,
+    input  wire [  1:0] chest_avg_rd_buf,
+    input  wire [  8:0] chest_avg_rd_addr,
+    output wire         chest_avg_gnt,
+    output wire [127:0] chest_avg_rd_data,
+    input  wire         chest_est_wr_en,
+    input  wire [  1:0] chest_est_wr_buf,
+    input  wire [  8:0] chest_est_wr_addr,
+    input  wire [127:0] chest_est_wr_mask,
+    input  wire [127:0] chest_est_wr_data,
+    input  wire         chest_est_done,
+    input  wire         chest_est_discard,
+    input  wire [  2:0] chest_est_ctx,
+    input  wire [  3:0] chest_est_sym,
+    input  wire         chest_est_first,
+    input  wire [  1:0] chest_est_prev,
+    input  wire [  3:0] chest_est_last_user,
+    input  wire [ 23:0] chest_new_noise,
+    input  wire         chest_est_hold,
+    input  wire         chest_est_release,
+    output wire         chest_buf_idle
+);
+
+  `include "snp_defs.vh"
+
+  localparam integer BUFFERS = SNP_EST_BUFFERS;
+  localparam signed [19:0] WEIGHT_ONE = 20'sd16384;
+
+  // Buffer state
+  reg  [BUFFERS-1:0] buf_valid;
+  reg  [BUFFERS-1:0] buf_writing;
+  reg  [BUFFERS-1:0] buf_first;
+  reg  [BUFFERS-1:0] buf_hold;
+  reg  [BUFFERS-1:0] buf_read_done;
+  reg  [        2:0] buf_ctx                            [0:BUFFERS-1];
+  reg  [        3:0] buf_sym                            [0:BUFFERS-1];
+  reg  [        1:0] buf_prev                           [0:BUFFERS-1];
+  reg  [        3:0] buf_last_user                      [0:BUFFERS-1];
+  reg  [       23:0] buf_noise                          [0:BUFFERS-1];
+  reg  [        1:0] write_buf;
+
+  wire [BUFFERS-1:0] buf_busy = buf_valid | buf_writing;
+  assign chest_buf_free = ~buf_busy;
+
+  // Look up the buffers of the request
+  reg [BUFFERS-1:0] match;
+  reg [BUFFERS-1:0] candidate;
+  reg [BUFFERS-1:0] newest;
+  reg [BUFFERS-1:0] select_new;
+  integer buffer;
+  integer other;
+  always @(*) begin
+    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
+      match[buffer] = buf_valid[buffer] && buf_ctx[buffer] == eq_est_ctx;
+      candidate[buffer] = match[buffer] && buf_sym[buffer] <= eq_est_sym;
+    end
+    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
+      newest[buffer] = candidate[buffer];
+      for (other = 0; other < BUFFERS; other = other + 1) begin
+        if (other != buffer && candidate[other] && buf_sym[other] > buf_sym[buffer]) begin
+          newest[buffer] = 1'b0;
+        end
+      end
+      select_new[buffer] = newest[buffer] || (candidate == 3'd0 && match[buffer] && buf_first[buffer]);
+    end
+  end
+
+  wire [1:0] new_buf = select_new[1] ? 2'd1 : select_new[2] ? 2'd2 : 2'd0;
+  wire [1:0] old_buf = buf_prev[new_buf];
+  wire [3:0] new_sym = buf_sym[new_buf];
+  wire [3:0] old_sym = buf_sym[old_buf];
+  wire use_two = chest_ctx_doppler[eq_est_ctx] && !buf_first[new_buf] && candidate != 3'd0 &&
+      eq_est_sym > new_sym;
+
+  // Share the read ports, snp_eq first
+  reg [BUFFERS-1:0] eq_read;
+  reg [BUFFERS-1:0] read_enable;
+  always @(*) begin
+    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
+      eq_read[buffer] = eq_est_req && (select_new[buffer] || (use_two && old_buf == buffer[1:0]));
+      read_enable[buffer] = eq_read[buffer] ||
+          (chest_avg_rd_en && chest_avg_gnt && chest_avg_rd_buf == buffer[1:0]);
+    end
+  end
+
+  assign chest_avg_gnt = !eq_read[chest_avg_rd_buf];
+
+  wire [127:0] read_data[0:BUFFERS-1];
+  genvar ram;
+  generate
+    for (ram = 0; ram < BUFFERS; ram = ram + 1) begin : g_ram
+      snp_ram_2p #(
+          .DEPTH     (SNP_SC),
+          .WIDTH     (SNP_EST_WORD_W),
+          .ADDR_WIDTH(SNP_SC_W)
+      ) u_ram (
+          .clk    (clk),
+          .sleep  (chest_ram_sleep),
+          .wr_en  (chest_est_wr_en && chest_est_wr_buf == ram),
+          .wr_addr(chest_est_wr_addr),
+          .wr_mask(chest_est_wr_mask),
+          .wr_data(chest_est_wr_data),
+          .rd_en  (read_enable[ram]),
+          .rd_addr(eq_read[ram] ? eq_est_sc : chest_avg_rd_addr),
+          .rd_data(read_data[ram])
+      );
+    end
+  endgenerate
+
+  reg [1:0] avg_buf_s1;
+  always @(posedge clk) begin
+    avg_buf_s1 <= chest_avg_rd_buf;
+  end
+  assign chest_avg_rd_data = read_data[avg_buf_s1];
+
+  // Register the selection
+  reg       read_valid_s1;
+  reg [1:0] new_buf_s1;
+  reg [1:0] old_buf_s1;
+  reg       use_two_s1;
+  reg [7:0] weight_index_s1;
+  reg       layers_s1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s1 <= 1'b0;
+    end else begin
+      read_valid_s1 <= eq_est_req && !seq_srst;
+    end
+  end
+
+  always @(posedge clk) begin
+    new_buf_s1 <= new_buf;
+    old_buf_s1 <= old_buf;
+    use_two_s1 <= use_two;
+    weight_index_s1 <= {eq_est_sym - new_sym, new_sym - old_sym};
+    layers_s1 <= chest_ctx_layers[eq_est_ctx];
+  end
+
+  // Time weights
+  wire [17:0] extrapolation;
+  snp_chest_interp u_interp (
+      .index(weight_index_s1),
+      .value(extrapolation)
+  );
+
+  wire signed [19:0] offset = use_two_s1 ? {2'b00, extrapolation} : 20'sd0;
+  wire signed [19:0] weight_new = WEIGHT_ONE + offset;
+  wire signed [19:0] weight_old = -offset;
+  wire [127:0] word_new = read_data[new_buf_s1];
+  wire [127:0] word_old = use_two_s1 ? read_data[old_buf_s1] : 128'd0;
+
+  wire signed [35:0] product_new[0:7];
+  wire signed [35:0] product_old[0:7];
+  genvar lane;
+  generate
+    for (lane = 0; lane < 8; lane = lane + 1) begin : g_lane
+      snp_mul #(
+          .A_WIDTH(16),
+          .B_WIDTH(20)
+      ) u_new (
+          .clk(clk),
+          .a  (word_new[lane*16+:16]),
+          .b  (weight_new),
+          .p  (product_new[lane])
+      );
+
+      snp_mul #(
+          .A_WIDTH(16),
+          .B_WIDTH(20)
+      ) u_old (
+          .clk(clk),
+          .a  (word_old[lane*16+:16]),
+          .b  (weight_old),
+          .p  (product_old[lane])
+      );
+    end
+  endgenerate
+
+  // Noise of the read
+  wire [24:0] noise_sum = {1'b0, buf_noise[new_buf_s1]} + {1'b0, buf_noise[old_buf_s1]} + 25'd1;
+  reg         read_valid_s2;
+  reg         read_valid_s3;
+  reg  [23:0] noise_s2;
+  reg  [23:0] noise_s3;
+  reg         layers_s2;
+  reg         layers_s3;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s2 <= 1'b0;
+      read_valid_s3 <= 1'b0;
+    end else begin
+      read_valid_s2 <= read_valid_s1 && !seq_srst;
+      read_valid_s3 <= read_valid_s2 && !seq_srst;
+    end
+  end
+
+  always @(posedge clk) begin
+    noise_s2  <= use_two_s1 ? noise_sum[24:1] : buf_noise[new_buf_s1];
+    noise_s3  <= noise_s2;
+    layers_s2 <= layers_s1;
+    layers_s3 <= layers_s2;
+  end
+
+  // Round, saturate and drop a missing layer
+  function signed [15:0] round_saturate;
+    input signed [36:0] value;
+    reg signed [36:0] rounded;
+    begin
+      rounded = (value + 37'sd8192) >>> 14;
+      if (rounded > 37'sd32767) round_saturate = 16'sd32767;
+      else if (rounded < -37'sd32768) round_saturate = -16'sd32768;
+      else round_saturate = rounded[15:0];
+    end
+  endfunction
+
+  reg [127:0] combined;
+  integer component;
+  always @(*) begin
+    for (component = 0; component < 8; component = component + 1) begin
+      combined[component*16+:16] = round_saturate({product_new[component][35], product_new[component]} +
+          {product_old[component][35], product_old[component]});
+    end
+    if (!layers_s3) combined[127:64] = 64'd0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chest_est_rvalid <= 1'b0;
+      chest_est_rdata  <= 128'd0;
+      chest_est_noise  <= 24'd0;
+    end else begin
+      chest_est_rvalid <= read_valid_s3 && !seq_srst;
+      chest_est_rdata  <= combined;
+      chest_est_noise  <= noise_s3;
+    end
+  end
+
+  // Allocate, fill and free the buffers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_valid <= {BUFFERS{1'b0}};
+      buf_writing <= {BUFFERS{1'b0}};
+      buf_first <= {BUFFERS{1'b0}};
+      buf_hold <= {BUFFERS{1'b0}};
+      buf_read_done <= {BUFFERS{1'b0}};
+      write_buf <= 2'd0;
+      for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
+        buf_ctx[buffer] <= 3'd0;
+        buf_sym[buffer] <= 4'd0;
+        buf_prev[buffer] <= 2'd0;
+        buf_last_user[buffer] <= 4'd0;
+        buf_noise[buffer] <= 24'd0;
+      end
+    end else if (seq_srst) begin
+      buf_valid <= {BUFFERS{1'b0}};
+      buf_writing <= {BUFFERS{1'b0}};
+      buf_hold <= {BUFFERS{1'b0}};
+      buf_read_done <= {BUFFERS{1'b0}};
+    end else begin
+      if (chest_est_alloc) begin
+        buf_writing[chest_est_alloc_buf] <= 1'b1;
+        write_buf <= chest_est_alloc_buf;
+      end
+
+      // Record a finished estimate
+      if (chest_est_done) begin
+        buf_writing[write_buf] <= 1'b0;
+        buf_valid[write_buf] <= !chest_est_discard;
+        buf_ctx[write_buf] <= chest_est_ctx;
+        buf_sym[write_buf] <= chest_est_sym;
+        buf_first[write_buf] <= chest_est_first;
+        buf_prev[write_buf] <= chest_est_prev;
+        buf_last_user[write_buf] <= chest_est_last_user;
+        buf_noise[write_buf] <= chest_new_noise;
+        buf_hold[write_buf] <= chest_est_hold;
+        buf_read_done[write_buf] <= 1'b0;
+        if (chest_est_release) buf_hold[chest_est_prev] <= 1'b0;
+      end
+
+      // Note the symbols snp_eq has finished
+      for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
+        if (buf_valid[buffer] && eq_sym_done && eq_sym_done_ctx == buf_ctx[buffer] &&
+            eq_sym_done_sym >= buf_last_user[buffer]) begin
+          buf_read_done[buffer] <= 1'b1;
+        end
+        if (buf_valid[buffer] && buf_read_done[buffer] && !buf_hold[buffer]) begin
+          buf_valid[buffer] <= 1'b0;
+        end
+        if (buf_valid[buffer] && eq_job_done && eq_job_done_ctx == buf_ctx[buffer]) begin
+          buf_valid[buffer] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  genvar noise_out;
+  generate
+    for (noise_out = 0; noise_out < BUFFERS; noise_out = noise_out + 1) begin : g_noise
+      assign chest_buf_noise[noise_out*24+:24] = buf_noise[noise_out];
+    end
+  endgenerate
+
+  assign chest_buf_idle = buf_busy == {BUFFERS{1'b0}};
+
+endmodule

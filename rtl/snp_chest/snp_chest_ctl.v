@@ -1,0 +1,425 @@
+// Channel estimator job control
+
+module snp_chest_ctl (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         seq_srst,
+    input  wire         seq_job_valid,
+    input  wire [  2:0] seq_job_ctx,
+    input  wire         seq_job_bank,
+    input  wire [191:0] seq_job_desc,
+    input  wire [ 11:0] seq_slot_adv,
+    input  wire [ 27:0] grid_written,
+    input  wire         eq_job_done,
+    input  wire [  2:0] eq_job_done_ctx,
+    input  wire [  1:0] cfg_ds_class,
+    input  wire [  1:0] cfg_snr_class,
+    // Measurement commands
+    output reg          chest_cmd_valid,
+    output reg  [  3:0] chest_cmd_sym,
+    output reg          chest_cmd_second,
+    output reg          chest_cmd_final,
+    output reg          chest_cmd_first,
+    output reg  [  2:0] chest_cmd_page,
+    output reg          chest_cmd_bank,
+    output reg  [  5:0] chest_cmd_adv,
+    output reg  [  5:0] chest_cmd_exp,
+    output reg  [191:0] chest_cmd_desc,
+    input  wire         chest_meas_busy,
+    input  wire         chest_meas_exp_valid,
+    input  wire [  5:0] chest_meas_exp,
+    input  wire         chest_meas_done,
+    input  wire [ 23:0] chest_meas_noise,
+    // LS pages to the estimate stage
+    output wire         chest_page_ready,
+    output wire [  2:0] chest_page_index,
+    output wire [  2:0] chest_page_ctx,
+    output wire         chest_page_gen,
+    output wire [  3:0] chest_page_sym,
+    output wire [  3:0] chest_page_count,
+    output wire [  5:0] chest_page_adv,
+    output wire [ 23:0] chest_page_noise,
+    input  wire         chest_page_pop,
+    // Context fields
+    output reg  [  5:0] chest_ctx_active,
+    output reg  [  5:0] chest_ctx_gen,
+    output reg  [ 11:0] chest_ctx_pattern,
+    output reg  [ 11:0] chest_ctx_group,
+    output reg  [ 29:0] chest_ctx_rb_start,
+    output reg  [ 29:0] chest_ctx_rb_num,
+    output reg  [  5:0] chest_ctx_layers,
+    output reg  [  5:0] chest_ctx_doppler,
+    output reg  [ 23:0] chest_ctx_class,
+    output reg  [ 83:0] chest_ctx_est_mask,
+    output reg  [ 83:0] chest_ctx_job_mask,
+    output reg  [ 23:0] chest_ctx_last,
+    // Ready flags from the estimate stage
+    input  wire         chest_ready_set,
+    input  wire [  2:0] chest_ready_ctx,
+    input  wire         chest_ready_gen,
+    input  wire [ 13:0] chest_ready_mask,
+    output wire [ 83:0] chest_est_ready,
+    output wire [ 35:0] chest_ctx_exp,
+    output wire         chest_ctl_idle
+);
+
+  `include "snp_defs.vh"
+
+  localparam integer PAGES = 8;
+  localparam [1:0] PATTERN_TYPE1 = 2'd0;
+  localparam [1:0] PATTERN_TYPE2 = 2'd1;
+  localparam [1:0] PATTERN_PDCCH = 2'd2;
+  localparam [2:0] SCAN_DECIDE = SNP_JOB_CTX[2:0];
+
+  // Descriptor fields of the dispatched job
+  wire    [ 1:0] desc_type = seq_job_desc[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W];
+  wire           desc_layers = seq_job_desc[SNP_D0_LAYERS_BIT];
+  wire           desc_doppler = seq_job_desc[SNP_D0_DOPPLER_BIT];
+  wire           desc_ds_ovr = seq_job_desc[SNP_D0_DS_OVR_BIT];
+  wire    [ 1:0] desc_ds = seq_job_desc[SNP_D0_DS_CLASS_LSB+:SNP_D0_CLASS_W];
+  wire           desc_snr_ovr = seq_job_desc[SNP_D0_SNR_OVR_BIT];
+  wire    [ 1:0] desc_snr = seq_job_desc[SNP_D0_SNR_CLASS_LSB+:SNP_D0_CLASS_W];
+  wire    [ 3:0] desc_start = seq_job_desc[SNP_D0_START_SYM_LSB+:SNP_SYM_W];
+  wire    [ 3:0] desc_num = seq_job_desc[SNP_D0_NUM_SYM_LSB+:SNP_SYM_W];
+  wire    [ 4:0] desc_rb_start = seq_job_desc[96+SNP_D3_RB_START_LSB+:SNP_RB_W];
+  wire    [ 4:0] desc_rb_num = seq_job_desc[96+SNP_D3_RB_NUM_LSB+:SNP_RB_W];
+  wire           desc_dmrs_type = seq_job_desc[96+SNP_D3_DMRS_TYPE_BIT];
+  wire           desc_double = seq_job_desc[96+SNP_D3_DOUBLE_BIT];
+  wire    [ 2:0] desc_port_pair = seq_job_desc[96+SNP_D3_PORT_LSB+1+:SNP_D3_PORT_W-1];
+  wire    [13:0] desc_dmrs_pos = seq_job_desc[128+SNP_D4_DMRS_POS_LSB+:SNP_SYMBOLS];
+  wire           desc_pdcch = desc_type == SNP_JOB_PDCCH;
+  wire           desc_kept = desc_pdcch || desc_type == SNP_JOB_PDSCH;
+  wire    [ 3:0] desc_last = desc_start + desc_num - 4'd1;
+
+  // Build the job's symbol masks
+  reg     [13:0] dispatch_job_mask;
+  integer        symbol;
+  always @(*) begin
+    for (symbol = 0; symbol < SNP_SYMBOLS; symbol = symbol + 1) begin
+      dispatch_job_mask[symbol] = symbol >= desc_start && symbol <= desc_last;
+    end
+  end
+
+  wire [13:0] dispatch_est_mask = desc_pdcch ? dispatch_job_mask : desc_dmrs_pos & dispatch_job_mask;
+  wire [13:0] dispatch_pend_mask = desc_pdcch ? dispatch_job_mask :
+      (dispatch_est_mask | (desc_double ? {dispatch_est_mask[12:0], 1'b0} : 14'd0)) & dispatch_job_mask;
+  wire [ 1:0] dispatch_pattern = desc_pdcch ? PATTERN_PDCCH : desc_dmrs_type ? PATTERN_TYPE2 : PATTERN_TYPE1;
+
+  // Map the port pair to its CDM group
+  reg [1:0] type2_group;
+  always @(*) begin
+    case (desc_port_pair)
+      3'd0, 3'd3: type2_group = 2'd0;
+      3'd1, 3'd4: type2_group = 2'd1;
+      default:    type2_group = 2'd2;
+    endcase
+  end
+
+  wire [ 1:0] dispatch_group = desc_pdcch ? 2'd0 : desc_dmrs_type ? type2_group : {1'b0, desc_port_pair[0]};
+
+  // Per-context state
+  reg [13:0] ctx_pend[0:SNP_JOB_CTX-1];
+  reg [13:0] ctx_ready[0:SNP_JOB_CTX-1];
+  reg [5:0] ctx_exp[0:SNP_JOB_CTX-1];
+  reg [5:0] ctx_exp_valid;
+  reg [7:0] ctx_slot_seq[0:SNP_JOB_CTX-1];
+  reg [7:0] ctx_job_seq[0:SNP_JOB_CTX-1];
+  reg [5:0] ctx_bank;
+  reg [3:0] ctx_count[0:SNP_JOB_CTX-1];
+  reg [2:0] ctx_page[0:SNP_JOB_CTX-1];
+  reg [191:0] ctx_desc[0:SNP_JOB_CTX-1];
+  reg [7:0] dispatch_seq;
+  reg [2:0] chest_cmd_ctx;
+
+  // Find the slot of a job that shares its bank
+  reg [7:0] shared_slot_seq;
+  reg shared_found;
+  integer peer;
+  always @(*) begin
+    shared_slot_seq = dispatch_seq;
+    shared_found = 1'b0;
+    for (peer = 0; peer < SNP_JOB_CTX; peer = peer + 1) begin
+      if (chest_ctx_active[peer] && ctx_bank[peer] == seq_job_bank && !shared_found) begin
+        shared_slot_seq = ctx_slot_seq[peer];
+        shared_found = 1'b1;
+      end
+    end
+  end
+
+  // Scanner over the contexts
+  reg     [ 2:0] scan_index;
+  reg            best_valid;
+  reg     [ 2:0] best_ctx;
+  reg     [ 3:0] best_sym;
+  reg     [ 7:0] best_slot;
+  reg     [ 7:0] best_job;
+
+  wire    [ 2:0] scan_ctx = scan_index == SCAN_DECIDE ? 3'd0 : scan_index;
+  wire    [13:0] scan_pend = ctx_pend[scan_ctx];
+  reg     [ 3:0] scan_sym;
+  integer        bit_index;
+  always @(*) begin
+    scan_sym = 4'd0;
+    for (bit_index = SNP_SYMBOLS - 1; bit_index >= 0; bit_index = bit_index - 1) begin
+      if (scan_pend[bit_index]) scan_sym = bit_index[3:0];
+    end
+  end
+
+  wire [7:0] slot_difference = ctx_slot_seq[scan_ctx] - best_slot;
+  wire [7:0] job_difference = ctx_job_seq[scan_ctx] - best_job;
+  wire scan_older = !best_valid || slot_difference[7] ||
+      (slot_difference == 8'd0 && (scan_sym < best_sym || (scan_sym == best_sym && job_difference[7])));
+  wire scan_end = scan_index == SCAN_DECIDE;
+  wire scan_candidate = !scan_end && chest_ctx_active[scan_ctx] && scan_pend != 14'd0;
+
+  // Page FIFO
+  reg [2:0] page_write;
+  reg [2:0] page_read;
+  reg [3:0] page_used;
+  reg [3:0] page_complete;
+  reg [2:0] page_ctx[0:PAGES-1];
+  reg page_gen[0:PAGES-1];
+  reg [3:0] page_sym[0:PAGES-1];
+  reg [3:0] page_count[0:PAGES-1];
+  reg [5:0] page_adv[0:PAGES-1];
+  reg [23:0] page_noise[0:PAGES-1];
+  reg [2:0] meas_page;
+
+  // Decide on the best candidate once the scan ends
+  wire [13:0] best_est_mask = chest_ctx_est_mask[best_ctx*SNP_SYMBOLS+:SNP_SYMBOLS];
+  wire [13:0] best_bank_written = ctx_bank[best_ctx] ? grid_written[2*SNP_SYMBOLS-1:SNP_SYMBOLS] :
+      grid_written[SNP_SYMBOLS-1:0];
+  wire best_second = !best_est_mask[best_sym];
+  wire best_written = best_bank_written[best_sym];
+  wire page_free = page_used != PAGES[3:0];
+  wire best_launch = scan_end && best_valid && chest_ctx_active[best_ctx] && best_written &&
+      !chest_meas_busy && !chest_cmd_valid && (best_second || page_free) &&
+      ctx_pend[best_ctx][best_sym];
+  wire best_final = best_second || !ctx_desc[best_ctx][96+SNP_D3_DOUBLE_BIT] ||
+      ctx_desc[best_ctx][SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] == SNP_JOB_PDCCH;
+
+  integer ctx_index;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chest_ctx_active <= 6'd0;
+      chest_ctx_gen <= 6'd0;
+      ctx_exp_valid <= 6'd0;
+      ctx_bank <= 6'd0;
+      dispatch_seq <= 8'd0;
+      for (ctx_index = 0; ctx_index < SNP_JOB_CTX; ctx_index = ctx_index + 1) begin
+        ctx_pend[ctx_index] <= 14'd0;
+        ctx_ready[ctx_index] <= 14'd0;
+        ctx_exp[ctx_index] <= 6'd0;
+        ctx_slot_seq[ctx_index] <= 8'd0;
+        ctx_job_seq[ctx_index] <= 8'd0;
+        ctx_count[ctx_index] <= 4'd0;
+        ctx_page[ctx_index] <= 3'd0;
+      end
+    end else if (seq_srst) begin
+      chest_ctx_active <= 6'd0;
+      ctx_exp_valid <= 6'd0;
+      for (ctx_index = 0; ctx_index < SNP_JOB_CTX; ctx_index = ctx_index + 1) begin
+        ctx_pend[ctx_index]  <= 14'd0;
+        ctx_ready[ctx_index] <= 14'd0;
+      end
+    end else begin
+      // Close finished jobs
+      if (eq_job_done) begin
+        chest_ctx_active[eq_job_done_ctx] <= 1'b0;
+        ctx_pend[eq_job_done_ctx] <= 14'd0;
+        ctx_ready[eq_job_done_ctx] <= 14'd0;
+      end
+
+      // Open a dispatched job
+      if (seq_job_valid && desc_kept) begin
+        chest_ctx_active[seq_job_ctx] <= 1'b1;
+        chest_ctx_gen[seq_job_ctx] <= !chest_ctx_gen[seq_job_ctx];
+        ctx_exp_valid[seq_job_ctx] <= 1'b0;
+        ctx_bank[seq_job_ctx] <= seq_job_bank;
+        ctx_pend[seq_job_ctx] <= dispatch_pend_mask;
+        ctx_ready[seq_job_ctx] <= 14'd0;
+        ctx_slot_seq[seq_job_ctx] <= shared_slot_seq;
+        ctx_job_seq[seq_job_ctx] <= dispatch_seq;
+        ctx_count[seq_job_ctx] <= 4'd0;
+        dispatch_seq <= dispatch_seq + 8'd1;
+      end
+
+      // Take a symbol for measurement
+      if (best_launch) begin
+        ctx_pend[best_ctx][best_sym] <= 1'b0;
+        if (!best_second) begin
+          ctx_count[best_ctx] <= ctx_count[best_ctx] + 4'd1;
+          ctx_page[best_ctx]  <= page_write;
+        end
+      end
+
+      // Record the reference exponent
+      if (chest_meas_exp_valid) begin
+        ctx_exp[chest_cmd_ctx] <= chest_meas_exp;
+        ctx_exp_valid[chest_cmd_ctx] <= 1'b1;
+      end
+
+      // Mark estimated symbols ready
+      if (chest_ready_set && chest_ctx_active[chest_ready_ctx] &&
+          chest_ctx_gen[chest_ready_ctx] == chest_ready_gen) begin
+        ctx_ready[chest_ready_ctx] <= ctx_ready[chest_ready_ctx] | chest_ready_mask;
+      end
+    end
+  end
+
+  // Latch the descriptor fields at dispatch
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chest_ctx_pattern <= 12'd0;
+      chest_ctx_group <= 12'd0;
+      chest_ctx_rb_start <= 30'd0;
+      chest_ctx_rb_num <= 30'd0;
+      chest_ctx_layers <= 6'd0;
+      chest_ctx_doppler <= 6'd0;
+      chest_ctx_class <= 24'd0;
+      chest_ctx_est_mask <= 84'd0;
+      chest_ctx_job_mask <= 84'd0;
+      chest_ctx_last <= 24'd0;
+      for (ctx_index = 0; ctx_index < SNP_JOB_CTX; ctx_index = ctx_index + 1) begin
+        ctx_desc[ctx_index] <= 192'd0;
+      end
+    end else if (seq_job_valid && desc_kept) begin
+      chest_ctx_pattern[seq_job_ctx*2+:2] <= dispatch_pattern;
+      chest_ctx_group[seq_job_ctx*2+:2] <= dispatch_group;
+      chest_ctx_rb_start[seq_job_ctx*5+:5] <= desc_rb_start;
+      chest_ctx_rb_num[seq_job_ctx*5+:5] <= desc_rb_num;
+      chest_ctx_layers[seq_job_ctx] <= desc_layers && !desc_pdcch;
+      chest_ctx_doppler[seq_job_ctx] <= desc_doppler;
+      chest_ctx_class[seq_job_ctx*4+:4] <= {
+        desc_ds_ovr ? desc_ds : cfg_ds_class, desc_snr_ovr ? desc_snr : cfg_snr_class
+      };
+      chest_ctx_est_mask[seq_job_ctx*SNP_SYMBOLS+:SNP_SYMBOLS] <= dispatch_est_mask;
+      chest_ctx_job_mask[seq_job_ctx*SNP_SYMBOLS+:SNP_SYMBOLS] <= dispatch_job_mask;
+      chest_ctx_last[seq_job_ctx*4+:4] <= desc_last;
+      ctx_desc[seq_job_ctx] <= seq_job_desc;
+    end
+  end
+
+  // Scan the contexts one per cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_index <= 3'd0;
+      best_valid <= 1'b0;
+      best_ctx   <= 3'd0;
+      best_sym   <= 4'd0;
+      best_slot  <= 8'd0;
+      best_job   <= 8'd0;
+    end else if (seq_srst || scan_end) begin
+      scan_index <= 3'd0;
+      best_valid <= 1'b0;
+    end else begin
+      scan_index <= scan_index + 3'd1;
+      if (scan_candidate && scan_older) begin
+        best_valid <= 1'b1;
+        best_ctx   <= scan_ctx;
+        best_sym   <= scan_sym;
+        best_slot  <= ctx_slot_seq[scan_ctx];
+        best_job   <= ctx_job_seq[scan_ctx];
+      end
+    end
+  end
+
+  // Issue the measurement command
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chest_cmd_valid <= 1'b0;
+      chest_cmd_ctx <= 3'd0;
+      chest_cmd_sym <= 4'd0;
+      chest_cmd_second <= 1'b0;
+      chest_cmd_final <= 1'b0;
+      chest_cmd_first <= 1'b0;
+      chest_cmd_page <= 3'd0;
+      chest_cmd_bank <= 1'b0;
+      chest_cmd_adv <= 6'd0;
+      chest_cmd_exp <= 6'd0;
+      chest_cmd_desc <= 192'd0;
+    end else begin
+      chest_cmd_valid <= best_launch && !seq_srst;
+      if (best_launch) begin
+        chest_cmd_ctx <= best_ctx;
+        chest_cmd_sym <= best_sym;
+        chest_cmd_second <= best_second;
+        chest_cmd_final <= best_final;
+        chest_cmd_first <= !ctx_exp_valid[best_ctx] && !best_second;
+        chest_cmd_page <= best_second ? ctx_page[best_ctx] : page_write;
+        chest_cmd_bank <= ctx_bank[best_ctx];
+        chest_cmd_adv <= seq_slot_adv[ctx_bank[best_ctx]*SNP_ADV_W+:SNP_ADV_W];
+        chest_cmd_exp <= ctx_exp[best_ctx];
+        chest_cmd_desc <= ctx_desc[best_ctx];
+      end
+    end
+  end
+
+  // Keep the page FIFO
+  wire page_push = best_launch && !best_second;
+  integer page_index;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_write <= 3'd0;
+      page_read <= 3'd0;
+      page_used <= 4'd0;
+      page_complete <= 4'd0;
+      meas_page <= 3'd0;
+      for (page_index = 0; page_index < PAGES; page_index = page_index + 1) begin
+        page_ctx[page_index]   <= 3'd0;
+        page_gen[page_index]   <= 1'b0;
+        page_sym[page_index]   <= 4'd0;
+        page_count[page_index] <= 4'd0;
+        page_adv[page_index]   <= 6'd0;
+        page_noise[page_index] <= 24'd0;
+      end
+    end else if (seq_srst) begin
+      page_write <= 3'd0;
+      page_read <= 3'd0;
+      page_used <= 4'd0;
+      page_complete <= 4'd0;
+    end else begin
+      if (page_push) begin
+        page_write <= page_write + 3'd1;
+        page_ctx[page_write] <= best_ctx;
+        page_gen[page_write] <= chest_ctx_gen[best_ctx];
+        page_sym[page_write] <= best_sym;
+        page_count[page_write] <= ctx_count[best_ctx] + 4'd1;
+        page_adv[page_write] <= seq_slot_adv[ctx_bank[best_ctx]*SNP_ADV_W+:SNP_ADV_W];
+      end
+      if (best_launch) begin
+        meas_page <= best_second ? ctx_page[best_ctx] : page_write;
+      end
+      if (chest_meas_done) begin
+        page_noise[meas_page] <= chest_meas_noise;
+      end
+      if (chest_page_pop) begin
+        page_read <= page_read + 3'd1;
+      end
+      page_used <= page_used + {3'd0, page_push} - {3'd0, chest_page_pop};
+      page_complete <= page_complete + {3'd0, chest_meas_done && chest_cmd_final} -
+          {3'd0, chest_page_pop};
+    end
+  end
+
+  assign chest_page_ready = page_complete != 4'd0;
+  assign chest_page_index = page_read;
+  assign chest_page_ctx   = page_ctx[page_read];
+  assign chest_page_gen   = page_gen[page_read];
+  assign chest_page_sym   = page_sym[page_read];
+  assign chest_page_count = page_count[page_read];
+  assign chest_page_adv   = page_adv[page_read];
+  assign chest_page_noise = page_noise[page_read];
+
+  // Flatten the outputs
+  genvar ctx_out;
+  generate
+    for (ctx_out = 0; ctx_out < SNP_JOB_CTX; ctx_out = ctx_out + 1) begin : g_out
+      assign chest_est_ready[ctx_out*SNP_SYMBOLS+:SNP_SYMBOLS] = ctx_ready[ctx_out];
+      assign chest_ctx_exp[ctx_out*SNP_EXP_W+:SNP_EXP_W] = ctx_exp[ctx_out];
+    end
+  endgenerate
+
+  assign chest_ctl_idle = chest_ctx_active == 6'd0 && page_used == 4'd0 && !chest_cmd_valid;
+
+endmodule

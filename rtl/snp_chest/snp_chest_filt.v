@@ -1,0 +1,745 @@
+// Channel estimator filter engine
+
+module snp_chest_filt (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         seq_srst,
+    // LS pages
+    input  wire         chest_page_ready,
+    input  wire [  2:0] chest_page_index,
+    input  wire [  2:0] chest_page_ctx,
+    input  wire         chest_page_gen,
+    input  wire [  3:0] chest_page_sym,
+    input  wire [  3:0] chest_page_count,
+    input  wire [  5:0] chest_page_adv,
+    input  wire [ 23:0] chest_page_noise,
+    output reg          chest_page_pop,
+    // Context fields
+    input  wire [  5:0] chest_ctx_active,
+    input  wire [  5:0] chest_ctx_gen,
+    input  wire [ 11:0] chest_ctx_pattern,
+    input  wire [ 11:0] chest_ctx_group,
+    input  wire [ 29:0] chest_ctx_rb_start,
+    input  wire [ 29:0] chest_ctx_rb_num,
+    input  wire [  5:0] chest_ctx_layers,
+    input  wire [  5:0] chest_ctx_doppler,
+    input  wire [ 23:0] chest_ctx_class,
+    input  wire [ 83:0] chest_ctx_est_mask,
+    input  wire [ 83:0] chest_ctx_job_mask,
+    input  wire [ 23:0] chest_ctx_last,
+    // LS buffer read
+    output wire         chest_filt_ls_rd_en,
+    output wire [  9:0] chest_filt_ls_rd_addr,
+    input  wire         chest_meas_ls_rd_en,
+    input  wire [127:0] chest_ls_rd_data,
+    // Estimate buffers
+    input  wire [  2:0] chest_buf_free,
+    input  wire [ 71:0] chest_buf_noise,
+    output wire         chest_avg_rd_en,
+    output reg  [  1:0] chest_avg_rd_buf,
+    output wire [  8:0] chest_avg_rd_addr,
+    input  wire         chest_avg_gnt,
+    input  wire [127:0] chest_avg_rd_data,
+    output reg          chest_est_wr_en,
+    output reg  [  1:0] chest_est_wr_buf,
+    output reg  [  8:0] chest_est_wr_addr,
+    output reg  [127:0] chest_est_wr_mask,
+    output reg  [127:0] chest_est_wr_data,
+    output reg          chest_est_alloc,
+    output wire [  1:0] chest_est_alloc_buf,
+    output reg          chest_est_done,
+    output reg          chest_est_discard,
+    output reg  [  2:0] chest_est_ctx,
+    output reg  [  3:0] chest_est_sym,
+    output reg          chest_est_first,
+    output reg  [  1:0] chest_est_prev,
+    output reg  [  3:0] chest_est_last_user,
+    output reg  [ 23:0] chest_new_noise,
+    output reg          chest_est_hold,
+    output reg          chest_est_release,
+    // Ready flags
+    output reg          chest_ready_set,
+    output reg  [  2:0] chest_ready_ctx,
+    output reg          chest_ready_gen,
+    output reg  [ 13:0] chest_ready_mask,
+    output wire         chest_filt_idle
+);
+
+  `include "snp_defs.vh"
+
+  localparam [2:0] STATE_IDLE = 3'd0;
+  localparam [2:0] STATE_PREP = 3'd1;
+  localparam [2:0] STATE_FILL = 3'd2;
+  localparam [2:0] STATE_RUN = 3'd3;
+  localparam [2:0] STATE_DRAIN = 3'd4;
+  localparam [2:0] STATE_DONE = 3'd5;
+  localparam [1:0] PATTERN_TYPE2 = 2'd1;
+  localparam [1:0] PATTERN_PDCCH = 2'd2;
+  localparam [3:0] PREP_CYCLES = 4'd5;
+  localparam [3:0] DRAIN_CYCLES = 4'd14;
+  localparam [4:0] POS_OFFSET = 5'd12;
+  localparam integer FILT_W = 20;
+
+  reg [ 2:0] filt_state;
+  reg [ 3:0] filt_wait;
+
+  // Job fields of the page
+  reg [ 2:0] filt_ctx;
+  reg        filt_gen;
+  reg [ 3:0] filt_sym;
+  reg [ 3:0] filt_count;
+  reg [ 5:0] filt_adv;
+  reg [23:0] filt_noise;
+  reg [ 1:0] filt_pattern;
+  reg [ 1:0] filt_group;
+  reg [ 4:0] filt_rb_start;
+  reg [ 4:0] filt_rb_num;
+  reg        filt_layers;
+  reg        filt_average;
+  reg [ 3:0] filt_class;
+  reg [13:0] filt_est_mask;
+  reg [13:0] filt_job_mask;
+  reg [ 3:0] filt_last;
+  reg [ 9:0] filt_page_base;
+  reg [ 1:0] filt_buf;
+  reg [ 1:0] filt_prev;
+  reg [ 1:0] ctx_last_buf   [0:SNP_JOB_CTX-1];
+
+  assign chest_est_alloc_buf = filt_buf;
+
+  wire page_stale = !chest_ctx_active[chest_page_ctx] ||
+      chest_ctx_gen[chest_page_ctx] != chest_page_gen;
+  wire [1:0] free_buf = chest_buf_free[0] ? 2'd0 : chest_buf_free[1] ? 2'd1 : 2'd2;
+  wire start = filt_state == STATE_IDLE && chest_page_ready && !chest_page_pop && !page_stale &&
+      chest_buf_free != 3'd0 && !seq_srst;
+  wire drop = filt_state == STATE_IDLE && chest_page_ready && !chest_page_pop && page_stale &&
+      !seq_srst;
+  wire [9:0] page_base = {1'b0, chest_page_index, 6'd0} + {4'd0, chest_page_index, 3'd0} +
+      {6'd0, chest_page_index, 1'b0} + {7'd0, chest_page_index};
+
+  // Derived sizes
+  wire filt_type2 = filt_pattern == PATTERN_TYPE2;
+  wire [6:0] ls_count = filt_type2 ? {1'b0, filt_rb_num, 1'b0} :
+      {1'b0, filt_rb_num, 1'b0} + {2'd0, filt_rb_num};
+  wire [8:0] output_count = {filt_rb_num, 3'd0} + {1'b0, filt_rb_num, 2'd0};
+  wire [8:0] first_sc = {filt_rb_start, 3'd0} + {1'b0, filt_rb_start, 2'd0};
+  wire [6:0] first_pos2 = filt_pattern == PATTERN_PDCCH ? 7'd2 :
+      filt_type2 ? 7'd1 + {3'd0, filt_group, 2'd0} : 7'd2 + {4'd0, filt_group, 1'b0};
+  wire [6:0] spacing2 = filt_type2 ? 7'd12 : 7'd8;
+  wire [1:0] last_stream = filt_layers ? 2'd3 : 2'd1;
+  wire use_old = filt_average && filt_count != 4'd1;
+
+  // Next estimate symbols after this one
+  reg [13:0] above_sym;
+  reg [13:0] above_next;
+  reg [3:0] next1;
+  reg has_next1;
+  reg [3:0] next2;
+  reg has_next2;
+  integer symbol;
+  always @(*) begin
+    next1 = 4'd0;
+    has_next1 = 1'b0;
+    next2 = 4'd0;
+    has_next2 = 1'b0;
+    for (symbol = 0; symbol < SNP_SYMBOLS; symbol = symbol + 1) begin
+      above_sym[symbol] = filt_est_mask[symbol] && symbol > filt_sym;
+    end
+    for (symbol = SNP_SYMBOLS - 1; symbol >= 0; symbol = symbol - 1) begin
+      if (above_sym[symbol]) begin
+        next1 = symbol[3:0];
+        has_next1 = 1'b1;
+      end
+    end
+    for (symbol = 0; symbol < SNP_SYMBOLS; symbol = symbol + 1) begin
+      above_next[symbol] = filt_est_mask[symbol] && symbol > next1 && has_next1;
+    end
+    for (symbol = SNP_SYMBOLS - 1; symbol >= 0; symbol = symbol - 1) begin
+      if (above_next[symbol]) begin
+        next2 = symbol[3:0];
+        has_next2 = 1'b1;
+      end
+    end
+  end
+
+  // Last symbol that reads this estimate
+  wire [3:0] end_after_next = has_next2 ? next2 - 4'd1 : filt_last;
+  wire [3:0] last_user = !has_next1 ? filt_last : filt_average ? next1 - 4'd1 :
+      end_after_next > next1 ? end_after_next : next1 - 4'd1;
+  reg [13:0] ready_mask;
+  always @(*) begin
+    for (symbol = 0; symbol < SNP_SYMBOLS; symbol = symbol + 1) begin
+      ready_mask[symbol] = filt_job_mask[symbol] && (!has_next1 || symbol < next1);
+    end
+  end
+
+  // Phase of the first subcarrier
+  wire signed [16:0] start_phase;
+  snp_mul #(
+      .A_WIDTH(10),
+      .B_WIDTH(7)
+  ) u_start_phase (
+      .clk(clk),
+      .a  ({1'b0, first_sc}),
+      .b  ({1'b0, filt_adv}),
+      .p  (start_phase)
+  );
+
+  // Running mean weights and noise
+  wire [14:0] newest_weight;
+  snp_chest_mean u_mean (
+      .index(filt_count),
+      .value(newest_weight)
+  );
+
+  wire [15:0] weight_new = use_old ? {1'b0, newest_weight} : 16'd16384;
+  wire [15:0] weight_old = use_old ? 16'd16384 - {1'b0, newest_weight} : 16'd0;
+  wire [23:0] prev_noise = chest_buf_noise[filt_prev*24+:24];
+  wire signed [40:0] noise_new_product;
+  wire signed [40:0] noise_old_product;
+  snp_mul #(
+      .A_WIDTH(25),
+      .B_WIDTH(16)
+  ) u_noise_new (
+      .clk(clk),
+      .a  ({1'b0, filt_noise}),
+      .b  (weight_new),
+      .p  (noise_new_product)
+  );
+
+  snp_mul #(
+      .A_WIDTH(25),
+      .B_WIDTH(16)
+  ) u_noise_old (
+      .clk(clk),
+      .a  ({1'b0, prev_noise}),
+      .b  (weight_old),
+      .p  (noise_old_product)
+  );
+
+  wire [ 40:0] noise_mean = noise_new_product + noise_old_product + 41'd8192;
+
+  // Sweep registers
+  reg  [  8:0] sweep_j;
+  reg  [  1:0] sweep_stream;
+  reg  [  6:0] sweep_i0;
+  reg  [  6:0] sweep_d2;
+  reg  [  8:0] sweep_phase;
+  reg  [127:0] window                                                                         [0:3];
+  reg  [  1:0] fill_count;
+  reg  [127:0] next_word;
+  reg          next_valid;
+  reg          fetch_pending;
+  reg  [  6:0] fetch_index;
+
+  wire [  6:0] d2_step = sweep_d2 + 7'd2;
+  wire         shift_after = !d2_step[6] && d2_step >= spacing2 && sweep_i0 + 7'd1 < ls_count;
+  wire         last_of_j = sweep_stream == last_stream;
+  wire         last_output = last_of_j && sweep_j == output_count - 9'd1;
+  wire         old_ready = !use_old || sweep_stream != 2'd0 || chest_avg_gnt;
+  wire         shift_ready = !(last_of_j && shift_after) || next_valid;
+  wire         issue = filt_state == STATE_RUN && old_ready && shift_ready;
+  wire         fill_shift = filt_state == STATE_FILL && next_valid;
+  wire         shift_now = fill_shift || (issue && last_of_j && shift_after);
+
+  // Prefetch the next LS word
+  wire         fetch_active = filt_state == STATE_FILL || filt_state == STATE_RUN;
+  wire         fetch_beyond = fetch_index >= ls_count;
+  assign chest_filt_ls_rd_en = fetch_active && !next_valid && !fetch_pending && !fetch_beyond &&
+      !chest_meas_ls_rd_en;
+  assign chest_filt_ls_rd_addr = filt_page_base + {3'd0, fetch_index};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_word <= 128'd0;
+      next_valid <= 1'b0;
+      fetch_pending <= 1'b0;
+      fetch_index <= 7'd0;
+    end else if (seq_srst || filt_state == STATE_PREP) begin
+      next_valid <= 1'b0;
+      fetch_pending <= 1'b0;
+      fetch_index <= 7'd0;
+    end else begin
+      if (fetch_pending) begin
+        next_word <= chest_ls_rd_data;
+        next_valid <= 1'b1;
+        fetch_pending <= 1'b0;
+      end else if (shift_now) begin
+        next_valid <= 1'b0;
+      end else if (fetch_active && !next_valid && fetch_beyond) begin
+        next_word   <= 128'd0;
+        next_valid  <= 1'b1;
+        fetch_index <= fetch_index + 7'd1;
+      end
+      if (chest_filt_ls_rd_en) begin
+        fetch_pending <= 1'b1;
+        fetch_index   <= fetch_index + 7'd1;
+      end
+    end
+  end
+
+  // Control sequence
+  integer ctx_index;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filt_state <= STATE_IDLE;
+      filt_wait <= 4'd0;
+      filt_ctx <= 3'd0;
+      filt_gen <= 1'b0;
+      filt_sym <= 4'd0;
+      filt_count <= 4'd0;
+      filt_adv <= 6'd0;
+      filt_noise <= 24'd0;
+      filt_pattern <= 2'd0;
+      filt_group <= 2'd0;
+      filt_rb_start <= 5'd0;
+      filt_rb_num <= 5'd0;
+      filt_layers <= 1'b0;
+      filt_average <= 1'b0;
+      filt_class <= 4'd0;
+      filt_est_mask <= 14'd0;
+      filt_job_mask <= 14'd0;
+      filt_last <= 4'd0;
+      filt_page_base <= 10'd0;
+      filt_buf <= 2'd0;
+      filt_prev <= 2'd0;
+      chest_page_pop <= 1'b0;
+      chest_est_alloc <= 1'b0;
+      chest_est_done <= 1'b0;
+      chest_est_discard <= 1'b0;
+      chest_est_ctx <= 3'd0;
+      chest_est_sym <= 4'd0;
+      chest_est_first <= 1'b0;
+      chest_est_prev <= 2'd0;
+      chest_est_last_user <= 4'd0;
+      chest_new_noise <= 24'd0;
+      chest_est_hold <= 1'b0;
+      chest_est_release <= 1'b0;
+      chest_avg_rd_buf <= 2'd0;
+      chest_ready_set <= 1'b0;
+      chest_ready_ctx <= 3'd0;
+      chest_ready_gen <= 1'b0;
+      chest_ready_mask <= 14'd0;
+      sweep_j <= 9'd0;
+      sweep_stream <= 2'd0;
+      sweep_i0 <= 7'd0;
+      sweep_d2 <= 7'd0;
+      sweep_phase <= 9'd0;
+      fill_count <= 2'd0;
+      for (ctx_index = 0; ctx_index < SNP_JOB_CTX; ctx_index = ctx_index + 1) begin
+        ctx_last_buf[ctx_index] <= 2'd0;
+      end
+    end else if (seq_srst) begin
+      filt_state <= STATE_IDLE;
+      chest_page_pop <= 1'b0;
+      chest_est_alloc <= 1'b0;
+      chest_est_done <= 1'b0;
+      chest_ready_set <= 1'b0;
+    end else begin
+      chest_page_pop  <= 1'b0;
+      chest_est_alloc <= 1'b0;
+      chest_est_done  <= 1'b0;
+      chest_ready_set <= 1'b0;
+      case (filt_state)
+        STATE_IDLE: begin
+          if (drop) begin
+            chest_page_pop <= 1'b1;
+          end else if (start) begin
+            filt_state <= STATE_PREP;
+            filt_wait <= 4'd0;
+            filt_ctx <= chest_page_ctx;
+            filt_gen <= chest_page_gen;
+            filt_sym <= chest_page_sym;
+            filt_count <= chest_page_count;
+            filt_adv <= chest_page_adv;
+            filt_noise <= chest_page_noise;
+            filt_pattern <= chest_ctx_pattern[chest_page_ctx*2+:2];
+            filt_group <= chest_ctx_group[chest_page_ctx*2+:2];
+            filt_rb_start <= chest_ctx_rb_start[chest_page_ctx*5+:5];
+            filt_rb_num <= chest_ctx_rb_num[chest_page_ctx*5+:5];
+            filt_layers <= chest_ctx_layers[chest_page_ctx];
+            filt_average <= !chest_ctx_doppler[chest_page_ctx];
+            filt_class <= chest_ctx_class[chest_page_ctx*4+:4];
+            filt_est_mask <= chest_ctx_est_mask[chest_page_ctx*SNP_SYMBOLS+:SNP_SYMBOLS];
+            filt_job_mask <= chest_ctx_job_mask[chest_page_ctx*SNP_SYMBOLS+:SNP_SYMBOLS];
+            filt_last <= chest_ctx_last[chest_page_ctx*4+:4];
+            filt_page_base <= page_base;
+            filt_buf <= free_buf;
+            filt_prev <= ctx_last_buf[chest_page_ctx];
+            chest_est_alloc <= 1'b1;
+          end
+        end
+
+        // Wait for the start phase and the noise mean
+        STATE_PREP: begin
+          filt_wait <= filt_wait + 4'd1;
+          sweep_j <= 9'd0;
+          sweep_stream <= 2'd0;
+          sweep_i0 <= 7'd0;
+          sweep_d2 <= 7'd0 - first_pos2;
+          fill_count <= 2'd0;
+          chest_avg_rd_buf <= filt_prev;
+          if (filt_wait == PREP_CYCLES) begin
+            sweep_phase <= start_phase[8:0];
+            chest_new_noise <= noise_mean[40:14] > 27'hFFFFFF ? 24'hFFFFFF : noise_mean[37:14];
+            filt_state <= STATE_FILL;
+          end
+        end
+
+        STATE_FILL: begin
+          if (fill_shift) begin
+            fill_count <= fill_count + 2'd1;
+            if (fill_count == 2'd2) filt_state <= STATE_RUN;
+          end
+        end
+
+        STATE_RUN: begin
+          if (issue) begin
+            if (last_of_j) begin
+              sweep_stream <= 2'd0;
+              sweep_j <= sweep_j + 9'd1;
+              sweep_phase <= sweep_phase + {3'd0, filt_adv};
+              if (shift_after) begin
+                sweep_i0 <= sweep_i0 + 7'd1;
+                sweep_d2 <= d2_step - spacing2;
+              end else begin
+                sweep_d2 <= d2_step;
+              end
+            end else begin
+              sweep_stream <= sweep_stream + 2'd1;
+            end
+            if (last_output) begin
+              filt_state <= STATE_DRAIN;
+              filt_wait  <= 4'd0;
+            end
+          end
+        end
+
+        STATE_DRAIN: begin
+          filt_wait <= filt_wait + 4'd1;
+          if (filt_wait == DRAIN_CYCLES) filt_state <= STATE_DONE;
+        end
+
+        default: begin
+          filt_state <= STATE_IDLE;
+          chest_page_pop <= 1'b1;
+          chest_est_done <= 1'b1;
+          chest_est_discard <= !chest_ctx_active[filt_ctx] || chest_ctx_gen[filt_ctx] != filt_gen;
+          chest_est_ctx <= filt_ctx;
+          chest_est_sym <= filt_sym;
+          chest_est_first <= filt_count == 4'd1;
+          chest_est_prev <= filt_prev;
+          chest_est_last_user <= last_user;
+          chest_est_hold <= filt_average && has_next1;
+          chest_est_release <= use_old;
+          chest_ready_set <= 1'b1;
+          chest_ready_ctx <= filt_ctx;
+          chest_ready_gen <= filt_gen;
+          chest_ready_mask <= ready_mask;
+          ctx_last_buf[filt_ctx] <= filt_buf;
+        end
+      endcase
+    end
+  end
+
+  // Shift the LS window
+  integer tap;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (tap = 0; tap < 4; tap = tap + 1) window[tap] <= 128'd0;
+    end else if (filt_state == STATE_PREP) begin
+      for (tap = 0; tap < 4; tap = tap + 1) window[tap] <= 128'd0;
+    end else if (shift_now) begin
+      window[0] <= window[1];
+      window[1] <= window[2];
+      window[2] <= window[3];
+      window[3] <= next_word;
+    end
+  end
+
+  // Read the previous running mean
+  assign chest_avg_rd_en   = issue && use_old && sweep_stream == 2'd0;
+  assign chest_avg_rd_addr = first_sc + sweep_j;
+
+  reg [127:0] old_word;
+  reg         old_fresh_s1;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      old_fresh_s1 <= 1'b0;
+      old_word <= 128'd0;
+    end else begin
+      old_fresh_s1 <= chest_avg_rd_en;
+      if (old_fresh_s1) old_word <= chest_avg_rd_data;
+    end
+  end
+
+  // Issue one output
+  wire [1:0] edge_code = sweep_i0 == 7'd0 ? 2'd1 : sweep_i0 == ls_count - 7'd1 ? 2'd3 :
+      sweep_i0 == ls_count - 7'd2 ? 2'd2 : 2'd0;
+  wire [4:0] position = sweep_d2[4:0] + POS_OFFSET;
+
+  reg out_valid_s1;
+  reg [127:0] out_taps_s1;
+  reg [1:0] out_stream_s1;
+  reg [8:0] out_address_s1;
+  reg [12:0] out_rom_s1;
+  reg [8:0] out_phase_s1;
+  reg out_use_old_s1;
+  integer lane;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_s1 <= 1'b0;
+    end else begin
+      out_valid_s1 <= issue && !seq_srst;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < 4; lane = lane + 1) begin
+      out_taps_s1[lane*32+:32] <= window[lane][sweep_stream*32+:32];
+    end
+    out_stream_s1 <= sweep_stream;
+    out_address_s1 <= first_sc + sweep_j;
+    out_rom_s1 <= {filt_class, filt_pattern, edge_code, position};
+    out_phase_s1 <= sweep_phase;
+    out_use_old_s1 <= use_old;
+  end
+
+  // Coefficients and restore phase, both registered
+  wire [63:0] coef_s2;
+  snp_chest_coef u_coef (
+      .clk (clk),
+      .addr(out_rom_s1),
+      .coef(coef_s2)
+  );
+
+  wire signed [15:0] restore_cos_s2;
+  wire signed [15:0] restore_sin_s2;
+  snp_chest_phase u_restore_phase (
+      .clk   (clk),
+      .phase (out_phase_s1),
+      .cos_s1(restore_cos_s2),
+      .sin_s1(restore_sin_s2)
+  );
+
+  // Carry the side fields down the pipeline
+  localparam integer SIDE_W = 1 + 2 + 9 + 32;
+  localparam integer PIPE = 11;
+  reg [SIDE_W-1:0] side[2:PIPE];
+  reg [31:0] rotation[3:6];
+  reg valid_pipe[2:PIPE];
+  wire [31:0] old_value_s1 = old_fresh_s1 ? chest_avg_rd_data[out_stream_s1*32+:32] :
+      old_word[out_stream_s1*32+:32];
+  integer stage;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 2; stage <= PIPE; stage = stage + 1) valid_pipe[stage] <= 1'b0;
+    end else begin
+      valid_pipe[2] <= out_valid_s1 && !seq_srst;
+      for (stage = 3; stage <= PIPE; stage = stage + 1) begin
+        valid_pipe[stage] <= valid_pipe[stage-1] && !seq_srst;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    side[2] <= {
+      out_use_old_s1, out_stream_s1, out_address_s1, out_use_old_s1 ? old_value_s1 : 32'd0
+    };
+    for (stage = 3; stage <= PIPE; stage = stage + 1) side[stage] <= side[stage-1];
+    rotation[3] <= {restore_sin_s2, restore_cos_s2};
+    for (stage = 4; stage <= 6; stage = stage + 1) rotation[stage] <= rotation[stage-1];
+  end
+
+  reg [127:0] taps_s2;
+  always @(posedge clk) begin
+    taps_s2 <= out_taps_s1;
+  end
+
+  // Multiply the taps
+  wire signed [31:0] tap_product[0:7];
+  genvar tap_index;
+  generate
+    for (tap_index = 0; tap_index < 8; tap_index = tap_index + 1) begin : g_tap
+      snp_mul #(
+          .A_WIDTH(16),
+          .B_WIDTH(16)
+      ) u_tap (
+          .clk(clk),
+          .a  (taps_s2[(tap_index>>1)*32+(tap_index&1)*16+:16]),
+          .b  (coef_s2[(tap_index>>1)*16+:16]),
+          .p  (tap_product[tap_index])
+      );
+    end
+  endgenerate
+
+  // Sum the taps in two steps
+  reg signed [32:0] tap_pair_s5[0:3];
+  reg signed [FILT_W-1:0] filtered_re_s6;
+  reg signed [FILT_W-1:0] filtered_im_s6;
+  reg signed [33:0] tap_total_re;
+  reg signed [33:0] tap_total_im;
+  always @(posedge clk) begin
+    tap_pair_s5[0] <= tap_product[0] + tap_product[2];
+    tap_pair_s5[1] <= tap_product[4] + tap_product[6];
+    tap_pair_s5[2] <= tap_product[1] + tap_product[3];
+    tap_pair_s5[3] <= tap_product[5] + tap_product[7];
+  end
+
+  always @(*) begin
+    tap_total_re = {tap_pair_s5[0][32], tap_pair_s5[0]} + {tap_pair_s5[1][32], tap_pair_s5[1]} +
+        34'sd8192;
+    tap_total_im = {tap_pair_s5[2][32], tap_pair_s5[2]} + {tap_pair_s5[3][32], tap_pair_s5[3]} +
+        34'sd8192;
+  end
+
+  always @(posedge clk) begin
+    filtered_re_s6 <= tap_total_re[14+:FILT_W];
+    filtered_im_s6 <= tap_total_im[14+:FILT_W];
+  end
+
+  // Restore the rotation with exp(-j 2 pi p / 512)
+  wire signed [15:0] cos_s6 = rotation[6][15:0];
+  wire signed [15:0] sin_s6 = rotation[6][31:16];
+  wire signed [FILT_W+15:0] restore_product[0:3];
+
+  snp_mul #(
+      .A_WIDTH(FILT_W),
+      .B_WIDTH(16)
+  ) u_re_cos (
+      .clk(clk),
+      .a  (filtered_re_s6),
+      .b  (cos_s6),
+      .p  (restore_product[0])
+  );
+
+  snp_mul #(
+      .A_WIDTH(FILT_W),
+      .B_WIDTH(16)
+  ) u_im_sin (
+      .clk(clk),
+      .a  (filtered_im_s6),
+      .b  (sin_s6),
+      .p  (restore_product[1])
+  );
+
+  snp_mul #(
+      .A_WIDTH(FILT_W),
+      .B_WIDTH(16)
+  ) u_im_cos (
+      .clk(clk),
+      .a  (filtered_im_s6),
+      .b  (cos_s6),
+      .p  (restore_product[2])
+  );
+
+  snp_mul #(
+      .A_WIDTH(FILT_W),
+      .B_WIDTH(16)
+  ) u_re_sin (
+      .clk(clk),
+      .a  (filtered_re_s6),
+      .b  (sin_s6),
+      .p  (restore_product[3])
+  );
+
+  function signed [15:0] round_saturate;
+    input signed [FILT_W+16:0] value;
+    reg signed [FILT_W+16:0] rounded;
+    begin
+      rounded = (value + 37'sd8192) >>> 14;
+      if (rounded > 37'sd32767) round_saturate = 16'sd32767;
+      else if (rounded < -37'sd32768) round_saturate = -16'sd32768;
+      else round_saturate = rounded[15:0];
+    end
+  endfunction
+
+  reg signed [15:0] estimate_re_s9;
+  reg signed [15:0] estimate_im_s9;
+  always @(posedge clk) begin
+    estimate_re_s9 <= round_saturate(
+        {restore_product[0][FILT_W+15], restore_product[0]} +
+                                     {restore_product[1][FILT_W+15], restore_product[1]}
+    );
+    estimate_im_s9 <= round_saturate(
+        {restore_product[2][FILT_W+15], restore_product[2]} -
+                                     {restore_product[3][FILT_W+15], restore_product[3]}
+    );
+  end
+
+  // Combine with the previous running mean
+  wire use_old_s9 = side[9][SIDE_W-1];
+  wire signed [15:0] old_re_s9 = side[9][15:0];
+  wire signed [15:0] old_im_s9 = side[9][31:16];
+  wire signed [15:0] mean_new = weight_new;
+  wire signed [15:0] mean_old = use_old_s9 ? weight_old : 16'sd0;
+  wire signed [31:0] mean_product[0:3];
+
+  snp_mul #(
+      .A_WIDTH(16),
+      .B_WIDTH(16)
+  ) u_new_re (
+      .clk(clk),
+      .a  (estimate_re_s9),
+      .b  (mean_new),
+      .p  (mean_product[0])
+  );
+
+  snp_mul #(
+      .A_WIDTH(16),
+      .B_WIDTH(16)
+  ) u_old_re (
+      .clk(clk),
+      .a  (old_re_s9),
+      .b  (mean_old),
+      .p  (mean_product[1])
+  );
+
+  snp_mul #(
+      .A_WIDTH(16),
+      .B_WIDTH(16)
+  ) u_new_im (
+      .clk(clk),
+      .a  (estimate_im_s9),
+      .b  (mean_new),
+      .p  (mean_product[2])
+  );
+
+  snp_mul #(
+      .A_WIDTH(16),
+      .B_WIDTH(16)
+  ) u_old_im (
+      .clk(clk),
+      .a  (old_im_s9),
+      .b  (mean_old),
+      .p  (mean_product[3])
+  );
+
+  // Write the estimate
+  wire [1:0] stream_s11 = side[11][SIDE_W-2-:2];
+  wire [8:0] address_s11 = side[11][40:32];
+  wire signed [FILT_W+16:0] mean_re = {{5{mean_product[0][31]}}, mean_product[0]} +
+      {{5{mean_product[1][31]}}, mean_product[1]};
+  wire signed [FILT_W+16:0] mean_im = {{5{mean_product[2][31]}}, mean_product[2]} +
+      {{5{mean_product[3][31]}}, mean_product[3]};
+  wire [31:0] mean_word = {round_saturate(mean_im), round_saturate(mean_re)};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chest_est_wr_en   <= 1'b0;
+      chest_est_wr_buf  <= 2'd0;
+      chest_est_wr_addr <= 9'd0;
+      chest_est_wr_mask <= 128'd0;
+      chest_est_wr_data <= 128'd0;
+    end else begin
+      chest_est_wr_en   <= valid_pipe[11] && !seq_srst;
+      chest_est_wr_buf  <= filt_buf;
+      chest_est_wr_addr <= address_s11;
+      chest_est_wr_mask <= {96'd0, 32'hFFFFFFFF} << (stream_s11 * 32);
+      chest_est_wr_data <= {4{mean_word}};
+    end
+  end
+
+  assign chest_filt_idle = filt_state == STATE_IDLE && !chest_page_ready;
+
+endmodule
