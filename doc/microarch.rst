@@ -309,7 +309,9 @@ Reference signals (snp_chest and snp_eq to snp_rs)
   Data channel: ``eq_rs_start`` with ``eq_rs_desc`` and ``eq_rs_sym``,
   answered by a stream ``rs_data_valid`` and ``eq_rs_ready`` with
   ``rs_data_sc`` (9) and ``rs_data_last``, or by one ``rs_data_empty`` pulse
-  when the symbol has no data RE. ``cfg_cell_id`` (10) and
+  when the symbol has no data RE. A start is allowed only when the
+  channel's previous stream has ended. The first RE follows 18 cycles after
+  a DMRS start and 2 cycles after a data start. ``cfg_cell_id`` (10) and
   ``cfg_crb_offset`` (9) come from snp_csr.
 
 Estimates (snp_chest to snp_eq)

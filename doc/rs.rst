@@ -1,0 +1,284 @@
+Reference-signal unit (snp_rs)
+==============================
+
+snp_rs tells the two grid scanners which REs of a symbol to read. The DMRS
+channel serves snp_chest: for one symbol of one job it lists the DMRS REs that
+the estimator needs, each with the two Gold-sequence bits of its reference.
+The data channel serves snp_eq: for one symbol of one job it lists the data
+REs, or answers that there are none. The two channels are independent and can
+be busy at the same time. Each has its own pattern decoder and RE walker, and
+the DMRS channel also has the Gold-sequence generator. The unit holds no RAM.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 8 60
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``, ``seq_srst``
+     - in
+     - 1 each
+     - Gated clock, reset and soft reset.
+   * - ``cfg_cell_id``
+     - in
+     - 10
+     - Physical cell identity, used for PBCH DMRS.
+   * - ``cfg_crb_offset``
+     - in
+     - 9
+     - Common resource block of the carrier's resource block 0.
+   * - ``chest_rs_start``, ``chest_rs_desc``, ``chest_rs_sym``,
+       ``chest_rs_second``
+     - in
+     - 1, 192, 4, 1
+     - Start of a DMRS stream for symbol ``chest_rs_sym`` of the job.
+   * - ``rs_dmrs_valid``, ``chest_rs_ready``
+     - out, in
+     - 1 each
+     - DMRS stream handshake.
+   * - ``rs_dmrs_sc``, ``rs_dmrs_ref``, ``rs_dmrs_kprime``, ``rs_dmrs_last``
+     - out
+     - 9, 2, 1, 1
+     - Carrier subcarrier, reference bits, ``k'`` and last RE of the stream.
+   * - ``eq_rs_start``, ``eq_rs_desc``, ``eq_rs_sym``
+     - in
+     - 1, 192, 4
+     - Start of a data stream for symbol ``eq_rs_sym`` of the job.
+   * - ``rs_data_valid``, ``eq_rs_ready``
+     - out, in
+     - 1 each
+     - Data stream handshake.
+   * - ``rs_data_sc``, ``rs_data_last``
+     - out
+     - 9, 1
+     - Carrier subcarrier and last RE of the stream.
+   * - ``rs_data_empty``
+     - out
+     - 1
+     - One-cycle pulse instead of a stream when the symbol has no data RE.
+   * - ``rs_idle``
+     - out
+     - 1
+     - Neither channel has a stream open or a start in progress.
+
+Streams
+-------
+
+A start is a one-cycle pulse with the descriptor and the symbol. snp_rs takes
+the descriptor, the symbol, ``cfg_cell_id`` and ``cfg_crb_offset`` in the start
+cycle only, so you can change them afterwards. The REs then follow with the
+usual valid and ready rules: an RE is transferred in a cycle where both are
+high, and the RE held while ready is low does not change. REs come in
+increasing subcarrier order, at most one per cycle, with no gap while ready
+stays high. ``last`` is set on the final RE, and valid falls after it.
+
+You must only start a channel when it has no stream open, that is, after the
+last RE was transferred or the empty pulse was seen. A start while a stream
+is open abandons that stream. ``chest_rs_second`` does not change the stream,
+because ``chest_rs_sym`` already names the second symbol of a pair.
+
+.. list-table:: Latency
+   :header-rows: 1
+
+   * - Channel
+     - First ``valid`` (or ``rs_data_empty``) with the start in cycle ``t``
+   * - DMRS
+     - cycle ``t + 18``
+   * - Data
+     - cycle ``t + 2``
+
+Subcarriers are carrier subcarriers, 0 to 299, and ``12 RB_START`` is the
+first subcarrier of the job. Within a resource block, ``j`` is the
+subcarrier index 0 to 11.
+
+DMRS REs
+--------
+
+The DMRS channel lists the REs of one pattern in every resource block of the
+job, from ``RB_START`` to ``RB_START + RB_NUM - 1``. It does not check
+``DMRS_POS`` or the job's symbols, because snp_chest asks only for DMRS
+symbols.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 24 22
+
+   * - Job
+     - REs in each resource block
+     - ``k'``
+     - REs per RB ``P``
+   * - PDSCH, type 1, group ``d``
+     - ``j mod 2 = d``
+     - ``(j >> 1) mod 2``
+     - 6
+   * - PDSCH, type 2, group ``d``
+     - ``(j mod 6) >> 1 = d``
+     - ``j mod 2``
+     - 4
+   * - PDCCH
+     - ``j mod 4 = 1``
+     - 0
+     - 3
+   * - SSB (PBCH)
+     - ``j mod 4 = v``
+     - 0
+     - 3
+
+The CDM group ``d`` is that of ``PORT``: ``(PORT >> 1) mod 2`` for type 1 and
+``(PORT mod 6) >> 1`` for type 2. A two-layer job uses ``PORT`` and
+``PORT + 1``, which share the group, so one stream serves both layers. The
+two REs of one ``k'`` pair always follow each other.
+
+Reference bits
+~~~~~~~~~~~~~~
+
+``rs_dmrs_ref`` holds ``c(2m)`` in bit 0 and ``c(2m + 1)`` in bit 1, where
+``c`` is the Gold sequence of TS 38.211, 5.2.1, and ``m`` is the index of the
+RE's sequence element. No OCC weight is applied. For PDSCH and PDCCH, ``m``
+counts from common resource block 0: the ``i``-th RE (from 0) of the stream
+has ``m = P (cfg_crb_offset + RB_START) + i``.
+
+.. list-table:: ``c_init``
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Job
+     - ``c_init``
+   * - PDSCH
+     - ``(2^17 (14 SLOT + l + 1)(2 NID + 1) + 2 NID + NSCID) mod 2^31``
+   * - PDCCH
+     - ``(2^17 (14 SLOT + l + 1)(2 NID + 1) + 2 NID) mod 2^31``
+   * - SSB
+     - ``2^11 (i + 1)(floor(N / 4) + 1) + 2^6 (i + 1) + (N mod 4)``
+
+Here ``l`` is ``chest_rs_sym`` and ``N`` is ``cfg_cell_id``. The PDSCH form is
+that of TS 38.211, 7.4.1.1.1 without ``dmrs-Downlink-r16``, so the CDM group
+does not enter ``c_init``. For the SSB, ``i = (SSB_INDEX mod 4) + 4
+HALF_FRAME``, which is the ``L = 4`` case of 7.4.1.4.1.
+
+Data REs
+--------
+
+The data channel lists every RE of the job's resource blocks in the symbol
+except those in the table. It answers with ``rs_data_empty`` when no RE is
+left, and also for a symbol outside ``START_SYM`` to ``START_SYM + NUM_SYM -
+1``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Job and symbol
+     - REs left out in each resource block
+   * - PDSCH, DMRS symbol
+     - Every CDM group below ``CDM_NODATA``. A DMRS symbol is a bit of
+       ``DMRS_POS`` or, with ``DOUBLE``, the symbol after it. With
+       ``CDM_NODATA`` 2 or 3 for type 1, or 3 for type 2, the symbol is
+       empty.
+   * - PDSCH, other symbol
+     - None.
+   * - PDCCH, every symbol of the job
+     - ``j mod 4 = 1``.
+
+SSB jobs
+--------
+
+SSB jobs are not accepted by ``PUSH`` yet, but both channels already handle
+them. The block occupies the 20 resource blocks from ``RB_START`` (that is,
+``k_SSB = 0``) and the symbols ``START_SYM`` to ``START_SYM + 3``, with
+SSB symbol ``s = sym - START_SYM``. PBCH DMRS uses ``v = cfg_cell_id mod 4``.
+In SSB symbols 1 and 3 every resource block carries PBCH. In SSB symbol 2
+only SSB resource blocks 0 to 3 and 16 to 19 do, because the SSS sits in
+between. The sequence index continues across the symbols, so the first RE of
+symbols 1, 2 and 3 has ``m`` = 0, 60 and 84. The data channel lists the PBCH
+data REs and is empty in SSB symbol 0 and outside the block. The DMRS channel
+gives no RE at all for SSB symbol 0, so snp_chest must not ask for it.
+
+Gold generator
+--------------
+
+The generator holds the two 31-bit registers ``x1`` and ``x2`` of the Gold
+sequence with bit ``k`` equal to ``x(n + k)``, so ``rs_dmrs_ref`` is the XOR
+of their two low bits. Each transferred RE steps both registers by two
+positions.
+
+A stream starts ``1600 + 2 m`` positions into the sequence, which is up to
+8,020 positions for ``cfg_crb_offset`` 511. snp_rs reaches that point with
+jump matrices rather than by stepping. A step of ``2^k`` positions is the
+GF(2) matrix power ``A^(2^k)`` of the register's one-step matrix, and the
+table ``rtl/snp_rs/snp_rs_gold_table.v`` holds these powers for ``k`` from 1
+to 12, for ``x1`` and ``x2``. It is generated by ``scripts/gen_gold_jump.py``,
+which checks every matrix against plain stepping. Bit 0 of the offset is
+always zero, so it needs no matrix.
+
+The DMRS latency of 18 cycles is made up as follows, with the start in
+cycle ``t`` and each step registered at the end of its cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - ``t``
+     - Descriptor fields, carrier resource block of the job
+   * - ``t + 1``
+     - Multiplier operands and ``m``
+   * - ``t + 2``, ``t + 3``
+     - Two-stage multiply (``snp_mul``), jump length ``1600 + 2 m``
+   * - ``t + 4``
+     - ``x1 = 1``, ``x2 = c_init``
+   * - ``t + 5`` to ``t + 16``
+     - One jump per offset bit 1 to 12, applied when the bit is set
+   * - ``t + 17``
+     - First RE into the output register
+
+Resets
+------
+
+``rst_n`` and ``seq_srst`` both close the two channels at once: valid falls,
+no empty pulse is sent, and ``rs_idle`` is high in the next cycle. A start
+during ``seq_srst`` is ignored. A start in the first cycle after either reset
+ends is served normally.
+
+Verification
+------------
+
+The unit testbench ``dv/tb/rs`` runs ``dv/tb/rs/rs_cases.py`` at test time,
+which writes the expected streams into the run folder under ``build/rs``. The
+reference bits come from py3gpp (``nrPRBS``, ``nrPBCHDMRS`` and
+``nrPBCHIndices``, partly through ``dv/stim/nr.py``), and the RE sets from the
+mapping rules of TS 38.211, 7.4.1 and 7.4.3.1. Both channels run at once with
+random back-pressure and random gaps between starts, and every RE is compared
+(subcarrier, reference bits, ``k'``, order and ``last``), as are the empty
+pulses and both latencies. The checker ``dv/sva/snp_rs_sva.sv`` is bound in
+every run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Content
+   * - ``rs_type1``, ``rs_type2``
+     - Random PDSCH jobs of one configuration type: single and double
+       symbol, one and two layers, every port and ``CDM_NODATA`` allowed,
+       ``NSCID``, scrambling identities, slots, RB ranges, carrier offsets.
+   * - ``rs_pdcch``
+     - Random PDCCH jobs.
+   * - ``rs_pbch``
+     - SSB jobs with random cell identities, SSB indices and half frames.
+   * - ``rs_mixed``, ``rs_mixed_full_ready``
+     - All job types mixed, with 70 % and with 100 % ready.
+   * - ``rs_gold``
+     - Full-carrier streams with carrier offsets up to 511, the PDSCH bits
+       also checked against ``nrPRBS`` with py3gpp's own ``c_init``.
+   * - ``rs_reset``
+     - Soft and hardware reset in mid-stream on both channels, then starts in
+       the first cycle after the reset.
+
+All eight tests pass. Synthesis and timing of the unit have not been run.

@@ -1,0 +1,6 @@
+-F ../../../rtl/snp_rs/snp_rs.f
+../../sva/snp_common_sva.sv
+../../sva/snp_common_bind.sv
+../../sva/snp_rs_sva.sv
+../../sva/snp_rs_bind.sv
+tb_rs.sv
