@@ -48,6 +48,18 @@ def sat(value, width):
     return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
 
 
+def align(value, exponent, reference):
+    """Exponent alignment of a grid value to E_ref"""
+    up = exponent - reference
+    if up > 15:
+        return 32767 if value > 0 else (-32768 if value < 0 else 0)
+    if up > 0:
+        return sat(value << up, 16)
+    if up < -15:
+        return 0
+    return rnd(value, -up) if up < 0 else value
+
+
 def rotation(phase):
     """C(p) and S(p) of exp(+2 pi j p / 512)"""
     r = phase % 128
@@ -191,6 +203,8 @@ def main():
     stall = 0
     rule = "exact"
     extra = []
+    scale = SCALE
+    exponents = {}
     if case == "flat":
         jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 0, 2, 0, (2,)))
         limit = -40.0
@@ -247,6 +261,13 @@ def main():
         adv = 9
         jobs.append(("pdsch", 0, 2, 12, 0, 25, 1, 1, 0, 1, 2, 5, (2, 9)))
         limit = -25.0
+    elif case == "align":
+        # Mixed and negative exponents, shifts up and down against E_ref = -1
+        scale = 1000.0
+        delay = 1.0
+        exponents = {2: (-1, -2), 7: (1, -1), 11: (-2, 0)}
+        jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 0, 2, 0, (2, 7, 11)))
+        limit = -30.0
     else:
         raise SystemExit(f"unknown case {case}")
 
@@ -270,6 +291,7 @@ def main():
         dmrs_syms = est_syms + ([p + 1 for p in est_syms] if double else [])
         amplitude = np.sqrt(groups) if kind == "pdsch" else 1.0
         streams = {}
+        reference = max(exponents.get(est_syms[0], (0, 0)))
 
         # DMRS REs and the stream of raw reference bits
         for sym in sorted(dmrs_syms):
@@ -318,7 +340,7 @@ def main():
                 target = h[sym]
             else:
                 target = h[before[-1]]
-            target = target * advance_phase[:, None, None] * SCALE
+            target = target * advance_phase[:, None, None] * scale * 2.0 ** -reference
             for k in k_job:
                 values = []
                 for layer in range(2):
@@ -327,22 +349,26 @@ def main():
                         values += [int(round(value.real)), int(round(value.imag))]
                 expected.append(f"exp {ctx} {sym} {k} " + " ".join(map(str, values)))
         kept.append(({"kind": kind, "ctx": ctx, "layers": layers, "doppler": doppler,
-                      "double": double, "groups": groups, "port": port, "type": dmrs_type},
+                      "double": double, "groups": groups, "port": port, "type": dmrs_type,
+                      "reference": reference},
                      symbols, est_syms, streams))
 
     lines += extra
 
-    # Quantize the grid, exponent zero
+    # Quantize the grid with each symbol's exponents
     noise_values = noise * (rng.normal(size=grid.shape) + 1j * rng.normal(size=grid.shape))
-    quantized = np.round((grid + noise_values) * SCALE)
     grid_ints = np.zeros((14, 300, 2, 2), dtype=np.int64)
     for sym in range(14):
-        lines.append(f"exp_grid 0 {sym} 0 0")
+        sym_exp = exponents.get(sym, (0, 0))
+        lines.append(f"exp_grid 0 {sym} {sym_exp[0]} {sym_exp[1]}")
+        quantized = np.round((grid[sym] + noise_values[sym]) * scale
+                             * 2.0 ** -np.array(sym_exp)[None, :])
+        if exponents and np.abs(np.concatenate([quantized.real, quantized.imag])).max() > 32767:
+            raise SystemExit(f"chest_cases: {case} clips in symbol {sym}")
         for k in range(300):
             parts = []
             for ant in range(2):
-                for part, value in enumerate((quantized[sym, k, ant].real,
-                                              quantized[sym, k, ant].imag)):
+                for part, value in enumerate((quantized[k, ant].real, quantized[k, ant].imag)):
                     clipped = int(np.clip(value, -32768, 32767))
                     grid_ints[sym, k, ant, part] = clipped
                     parts.append(clipped & 0xFFFF)
@@ -351,9 +377,15 @@ def main():
                 lines.append(f"re 0 {sym} {k} {word:016x}")
 
     # Noise variance by its definition, and the AWGN power in grid units
-    awgn = 2.0 * noise * noise * SCALE * SCALE
+    awgn = 2.0 * noise * noise * scale * scale
     for job, symbols, est_syms, streams in kept:
-        per_symbol = {d: symbol_noise(job, ls_page(job, grid_ints, streams, d, adv))
+        aligned = np.zeros_like(grid_ints)
+        for sym in range(14):
+            for ant in range(2):
+                sym_exp = exponents.get(sym, (0, 0))[ant]
+                aligned[sym, :, ant] = np.vectorize(align)(grid_ints[sym, :, ant], sym_exp,
+                                                           job["reference"])
+        per_symbol = {d: symbol_noise(job, ls_page(job, aligned, streams, d, adv))
                       for d in est_syms}
         for sym in symbols:
             value, combined = noise_by_rule(job, est_syms, per_symbol, sym)

@@ -6,6 +6,8 @@ module tb_chest;
   localparam int EST_LATENCY = 4;
   localparam int SYMBOL_GAP = 700;
 
+  `include "snp_model_dpi.svh"
+
   logic         clk = 1'b0;
   logic         rst_n = 1'b1;
   logic         seq_srst = 1'b0;
@@ -134,6 +136,15 @@ module tb_chest;
   real error_power = 0.0;
   real signal_power = 0.0;
   int reads = 0;
+
+  // Reference model expectations
+  bit model_check = 1'b0;
+  int model_word[string][SNP_MODEL_EST_WORDS];
+  int model_exp[int];
+  int model_compared = 0;
+  int model_mismatches = 0;
+  int noise_mismatches = 0;
+  int exp_mismatches = 0;
 
   function automatic string key(int ctx, int sym, int sc);
     return $sformatf("%0d_%0d_%0d", ctx, sym, sc);
@@ -330,6 +341,124 @@ module tb_chest;
     end
   end
 
+  // Run the model on each job over the grid of its bank
+  task automatic load_model();
+    foreach (jobs[index]) begin
+      int words[6];
+      int est[SNP_MODEL_EST_WORDS];
+      int bank, adv, status, start, count, first_sc, width;
+      bank = jobs[index].bank;
+      adv  = seq_slot_adv[bank*6+:6];
+      void'(snp_model_grid_clear());
+      for (int sym = 0; sym < 14; sym++) begin
+        logic signed [5:0] exponent[2];
+        for (int k = 0; k < 300; k++) begin
+          logic signed [15:0] field[4];
+          for (int part = 0; part < 4; part++) field[part] = grid_word[bank*14+sym][k][part*16+:16];
+          void'(snp_model_grid_put(sym, k, field[0], field[1], field[2], field[3]));
+        end
+        exponent[0] = grid_exp[bank*14+sym][0];
+        exponent[1] = grid_exp[bank*14+sym][1];
+        void'(snp_model_grid_put_exp(sym, exponent[0], exponent[1], 0));
+      end
+
+      for (int part = 0; part < 6; part++) words[part] = jobs[index].desc[part*32+:32];
+      status = snp_model_chest_run(words, 0, 0, adv);
+      if (status != SNP_MODEL_OK) begin
+        $display("tb_chest: model refused job %0d, status %0d", jobs[index].ctx, status);
+        errors++;
+        continue;
+      end
+      model_exp[jobs[index].ctx] = snp_model_chest_exponent();
+
+      // Read back every estimate of the job through the time rule
+      start = jobs[index].desc[21:18];
+      count = jobs[index].desc[25:22];
+      first_sc = 12 * jobs[index].desc[96+18-:5];
+      width = 12 * jobs[index].desc[96+23-:5];
+      for (int sym = start; sym < start + count; sym++) begin
+        for (int k = first_sc; k < first_sc + width; k++) begin
+          string name;
+          name   = key(jobs[index].ctx, sym, k);
+          status = snp_model_chest_estimate(sym, k, est);
+          if (status != SNP_MODEL_OK) begin
+            $display("tb_chest: model has no estimate for %s, status %0d", name, status);
+            errors++;
+          end else begin
+            model_word[name] = est;
+          end
+        end
+      end
+      $display("tb_chest: model ran job %0d, adv %0d, E_ref %0d, %0d estimate words",
+               jobs[index].ctx, adv, model_exp[jobs[index].ctx], count * width);
+    end
+  endtask
+
+  // Compare one returned word with the model, bit for bit
+  function automatic string lane_name(int lane);
+    return $sformatf("L%0dA%0d %s", lane / 4, (lane / 2) % 2, lane % 2 != 0 ? "im" : "re");
+  endfunction
+
+  task automatic check_model(int ctx, int sym, int sc);
+    string name;
+    int want[SNP_MODEL_EST_WORDS];
+    int seen[8];
+    int bad_lane;
+    logic [5:0] seen_exp;
+    name = key(ctx, sym, sc);
+    if (!model_word.exists(name)) begin
+      $display("tb_chest: no model word for %s", name);
+      errors++;
+      return;
+    end
+    want = model_word[name];
+    model_compared++;
+
+    // Unpack the word before printing, signed lanes
+    for (int lane = 0; lane < 8; lane++) begin
+      logic signed [15:0] field;
+      field = chest_est_rdata[lane*16+:16];
+      seen[lane] = field;
+    end
+
+    bad_lane = -1;
+    for (int lane = 7; lane >= 0; lane--) if (seen[lane] != want[lane]) bad_lane = lane;
+    if (bad_lane >= 0) begin
+      if (model_mismatches == 0) begin
+        $display("tb_chest: first estimate mismatch at job %0d symbol %0d subcarrier %0d, lane %s",
+                 ctx, sym, sc, lane_name(bad_lane));
+        for (int lane = 0; lane < 8; lane++) begin
+          string marker;
+          marker = seen[lane] != want[lane] ? "  <<" : "";
+          $display("tb_chest:   %s seen %0d, model %0d%s", lane_name(lane), seen[lane], want[lane],
+                   marker);
+        end
+      end
+      model_mismatches++;
+    end
+
+    if ($unsigned(chest_est_noise) != want[SNP_MODEL_EST_NOISE0]) begin
+      if (noise_mismatches == 0)
+        $display(
+            "tb_chest: first noise mismatch at job %0d symbol %0d subcarrier %0d, seen %0d, model %0d",
+            ctx,
+            sym,
+            sc,
+            chest_est_noise,
+            want[SNP_MODEL_EST_NOISE0]
+        );
+      noise_mismatches++;
+    end
+
+    // Check E_ref of the context while its estimates are read
+    seen_exp = chest_ctx_exp[ctx*6+:6];
+    if (model_exp.exists(ctx) && $signed(seen_exp) != model_exp[ctx]) begin
+      if (exp_mismatches == 0)
+        $display("tb_chest: job %0d E_ref %0d, model %0d", ctx, $signed(seen_exp), model_exp[ctx]);
+      exp_mismatches++;
+    end
+  endtask
+
   // Check every estimate word and its noise four cycles after the read
   int pending_ctx[$];
   int pending_sym[$];
@@ -411,6 +540,7 @@ module tb_chest;
           end
         end
         check_noise(ctx, sym);
+        if (model_check) check_model(ctx, sym, sc);
         responses++;
       end
     end
@@ -597,11 +727,7 @@ module tb_chest;
     if (!$value$plusargs("case=%s", case_name)) case_name = "flat";
     if (!$value$plusargs("root=%s", root)) root = ".";
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    if (case_name == "model") begin
-      $display("tb_chest: the C model has no channel estimation entry points yet");
-      $display("TEST FAILED");
-      $finish;
-    end
+    model_check = $test$plusargs("model");
     case_path = $sformatf("chest_%s.txt", case_name);
     command = $sformatf("python3 %s/dv/tb/chest/chest_cases.py %s %s", root, case_name, case_path);
     $display("tb_chest: %s", command);
@@ -612,6 +738,7 @@ module tb_chest;
     end
     load_case(case_path);
     $display("tb_chest: case %s, %0d jobs, limit %0.1f dB", case_name, jobs.size(), limit_db);
+    if (model_check) load_model();
 
     // Reset, then run the slot
     repeat (4) @(negedge clk);
@@ -653,6 +780,16 @@ module tb_chest;
       $display("tb_chest: error %0.1f dB relative to the channel, limit %0.1f dB", ratio_db,
                limit_db);
       if (ratio_db > limit_db) errors++;
+    end
+    if (model_check) begin
+      $display(
+          "tb_chest: model comparison, %0d words, %0d estimate mismatches, %0d noise mismatches, %0d E_ref mismatches",
+          model_compared, model_mismatches, noise_mismatches, exp_mismatches);
+      if (model_compared == 0) begin
+        $display("tb_chest: no estimate compared with the model");
+        errors++;
+      end
+      errors += model_mismatches + noise_mismatches + exp_mismatches;
     end
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
