@@ -4,4 +4,4 @@
 lint_off -rule LATCH -file "*rtl/common/snp_clk_gate.v"
 
 // Every module includes the shared definitions and uses only some of them
-lint_off -rule UNUSEDPARAM -file "*rtl/include/snp_*.vh"
+lint_off -rule UNUSEDPARAM -file "*rtl/include/snp_*.vh" -match "*"

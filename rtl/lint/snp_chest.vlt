@@ -1,8 +1,5 @@
 `verilator_config
 
-// The shared include file declares every project constant in each module that includes it
-lint_off -rule UNUSEDPARAM -file "*rtl/include/snp_defs.vh"
-
 // Dispatch and grid read ports are common to every reader, and snp_chest needs neither the late flag nor the overrun flag
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest.v" -match "*'seq_job_late'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest.v" -match "*'grid_chest_rflag'*"

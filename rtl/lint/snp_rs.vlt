@@ -14,5 +14,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_rs/snp_rs_gold.v" -match "*rs_gold_p
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_rs/snp_rs_gold.v" -match "*rs_gold_desc*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_rs/snp_rs_pattern.v" -match "*rs_pat_desc*"
 
-// Shared definitions are included whole
-lint_off -rule UNUSEDPARAM -file "*rtl/include/snp_defs.vh" -match "*"

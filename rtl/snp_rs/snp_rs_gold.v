@@ -16,7 +16,6 @@ module snp_rs_gold (
     output wire [  1:0] rs_gold_bits
 );
 
-  `undef SNP_DEFS_VH
   `include "snp_defs.vh"
 
   localparam integer WORD3 = 96;

@@ -14,7 +14,6 @@ module snp_rs_pattern (
     output wire [  1:0] rs_pat_ssb_symbol
 );
 
-  `undef SNP_DEFS_VH
   `include "snp_defs.vh"
 
   localparam integer WORD3 = 96;

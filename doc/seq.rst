@@ -1,0 +1,492 @@
+Sequencer and register file
+===========================
+
+snp_seq owns the timing reference, the job queue, dispatch, the two slot
+banks, the FFT requests and the clock gates. snp_csr is the APB4 register
+file in front of it. Both follow the rules of the :doc:`interface` page, and
+this page describes how they do it and what they decide where that page is
+silent. Internal nets keep the names of the :doc:`microarch` page.
+
+snp_seq runs entirely on the free-running clock. It is small, and it sees
+every strobe, so it has no gate of its own. snp_csr has two clocks: the APB
+front end, ``STATUS``, ``IRQ_STATUS``, ``irq``, the event FIFO and the
+``COUNT_HI`` snapshot run on ``clk``, and the configuration and staging
+registers run on the gated clock ``csr_gclk``.
+
+Timing reference
+----------------
+
+The strobe capture keeps the number of cycles since the last accepted strobe,
+saturating at 8, and accepts a strobe when it reads 8. The counter resets to
+8, so a strobe in the first cycle after reset is accepted. An accepted strobe
+is registered with its index, so ``seq_smp_valid`` follows the strobe by one
+cycle, and ``seq_count`` then reads one more.
+
+The boundary generator keeps the next nominal start ``S`` and the next
+boundary ``b = S + D`` in registers. Setting ``ENABLE`` loads ``S = ORIGIN``
+and ``b = ORIGIN + D`` and then steps both by 7,680 once per cycle while
+``b`` has passed, counting a sample accepted in that cycle. After that, a
+boundary is marked on the first accepted sample whose index is ``b`` or
+more, ``S`` steps by one slot, and ``b`` is recomputed from the new ``S``
+and the ``D`` that the boundary commits. A step of ``D`` that puts the next
+boundary in the past therefore emits it on the next sample.
+
+Symbol starts come from a slot-relative sample position that restarts at each
+boundary and is compared with the symbol offsets. The length given with
+symbol 13 is the low ten bits of ``b(n + 1)`` minus its first sample, so a
+change of ``D`` between two slots must stay within -548 to 475. There are no
+symbol ticks before the first boundary or while ``ENABLE`` is low.
+
+Queue and push checks
+---------------------
+
+The queue holds eight descriptors in flops with head and tail pointers.
+``csr_push_req`` is asserted in the first access cycle of a ``PUSH`` write,
+and snp_seq answers in the next cycle, which is the cycle ``apb_pready`` is
+high. The checks that need only the descriptor are registered from the
+staging registers every cycle, because a push always follows the last
+staging write by at least one cycle.
+
+The order reference is the ``T`` of the last queued job. Because ``T`` never
+decreases, every job with the same ``T`` was pushed since the last change of
+``T``, so the same-type and shared-symbol checks compare the new job with
+this group alone: its types and the symbols of its PDCCH and PDSCH jobs.
+Rejected pushes and late PDSCH joins leave the reference alone.
+
+The checks apply to every job type unless the list in :doc:`interface`
+names a type. A PDCCH descriptor must therefore carry a valid ``PORT`` and
+``CDM_NODATA`` even though the PDCCH pattern does not use them. A
+double-symbol pair leaves the job's symbols when exactly one of its two
+symbols is inside them, and a pair marked at symbol 13 always does.
+
+A PDSCH push is a late join when a slot in flight has the same ``T``, holds
+a capture (a PDCCH job with a non-zero ``CAPTURE``), has not passed its
+deadline in the push cycle, and the PDSCH symbols lie inside the capture
+mask. A late join needs no queue entry, so a full queue does not refuse it.
+It is malformed if its fields fail, if the slot already has a PDSCH, or if it
+shares a symbol with the slot's PDCCH. An accepted join waits in one
+register and is put on the dispatch bus with ``seq_job_late`` set in the
+first cycle in which the queue does not dispatch.
+
+Dispatch and slots
+------------------
+
+The head of the queue is compared with ``S``, the counter with
+``b - LEAD``, and ``T`` with the slot of each bank, and the results are
+registered. A decision is taken in the next cycle, unless the head, the
+counter or the boundary changed in between. Decisions wait four cycles after
+a boundary for ``b`` and ``b - LEAD`` to settle. The jobs of one slot leave
+two cycles apart, well inside the sample period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Head
+     - Action
+   * - ``T < S``, or ``T = S`` and the counter past ``b - LEAD``
+     - Rejected late (code 2)
+   * - ``T = S``, counter equal to ``b - LEAD``, a slot with this ``T``
+     - Joins that slot's bank
+   * - Same, the first job of the slot, a bank free
+     - Takes the lowest free bank, ``seq_bank_alloc``
+   * - Same, no bank free, or the slot's first job was refused a bank
+     - Rejected with no bank (code 3)
+   * - ``T`` above ``S``, or the counter before ``b - LEAD``
+     - Waits
+
+Every dispatched job takes the lowest free of the six job contexts. A job
+that finds no free context is rejected with no bank. Two slots of at most
+two jobs each use four contexts, so this cannot happen while SSB and search
+jobs are refused. The context is freed by ``eq_job_done``.
+
+Each bank keeps the slot's ``T``, the low 16 bits of its boundary, its
+deadline ``b + DEADLINE``, the union of its jobs' symbols and capture mask,
+the capture mask itself, the PDCCH symbols, a PDSCH flag, the number of open
+jobs, the symbols requested and the number of FFT requests outstanding. A
+slot starts at the next boundary, and the window advance committed there is
+latched one cycle later into ``seq_slot_adv``.
+
+Events
+------
+
+One event record can be written per cycle. A finished job has priority, and a
+rejection waits one cycle when ``eq_job_done`` arrives in the same cycle.
+``seq_event_irq`` is set for a finished job whose ``IRQ`` bit is set, for a
+flagged job and for every rejection.
+
+FFT requests
+------------
+
+The slot that owns the symbols being received is set at each boundary. A
+symbol record for symbol 13 can arrive after the next boundary, so the owner
+of symbol 13 is latched separately when that symbol starts. A record makes a
+request when the owning slot has started, the symbol is in its union and has
+not been requested. The window start is the low 16 bits of
+``b + offset(l) + CP(l) - A``. Requests wait in a four-entry FIFO, which
+cannot fill because there is at most one record per symbol period.
+
+Bank release
+------------
+
+A bank is released when its slot has started, the counter is past its
+deadline, no job of the slot is open or waiting to join, no FFT request is
+outstanding and every requested symbol has its written flag in
+``grid_written``. The flag is checked as well as ``fft_done_valid`` because
+the grid writes the last REs a few cycles after the FFT reports completion.
+One bank is released per cycle.
+
+Clock gates
+-----------
+
+While ``GATE_CFG.GATING`` is 0, or from the cycle before the soft reset to
+the cycle after it, every enable is high. Otherwise each enable is high while
+the unit is not idle or a request for it is present in that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Enable
+     - Opened by
+   * - ``seq_gate_fe``
+     - ``seq_smp_valid``, ``!fe_idle``
+   * - ``seq_gate_fft``
+     - ``seq_fft_req_valid``, ``chest_ifft_valid``, ``!fft_idle``
+   * - ``seq_gate_buf``
+     - ``seq_gate_fft``, ``fe_buf_we``
+   * - ``seq_gate_grid``
+     - ``fft_out_valid``, ``chest_grid_req``, ``eq_grid_req``, bank pulses,
+       ``!grid_idle``
+   * - ``seq_gate_rs``
+     - ``chest_rs_start``, ``eq_rs_start``, ``!rs_idle``
+   * - ``seq_gate_chest``
+     - ``seq_job_valid``, ``eq_est_req``, ``eq_sym_done``, ``eq_job_done``,
+       ``!chest_idle``
+   * - ``seq_gate_eq``
+     - ``seq_job_valid``, ``!eq_idle``
+   * - ``seq_gate_csr``
+     - ``apb_psel``, ``seq_commit``
+
+The wake lead is the dispatch time itself: a dispatch opens snp_chest and
+snp_eq, and the first FFT request opens snp_fft. ``seq_buf_sleep`` is high
+while gating is on, no slot is in flight, no FFT request is queued or
+outstanding and ``fft_idle`` is high. snp_fe keeps writing samples, so
+snp_fft must drop buffer writes while the buffer sleeps.
+
+Soft reset
+----------
+
+A write of 1 to ``CTRL.SOFT_RESET`` sends ``csr_srst_req``. snp_seq opens
+every gate for one cycle, drives ``seq_srst`` for two cycles and keeps the
+gates open for one more. During ``seq_srst`` it clears the queue, the order
+reference, the job contexts, the waiting late join, the request FIFO and the
+slot state, and it releases bank 0 and then bank 1 if they were held. The
+counter, the boundaries and the events are kept. snp_csr clears the staging
+registers while ``seq_srst`` is high, so a staging write in those two cycles
+is lost. ``CTRL.SOFT_RESET`` reads 1 from the write until ``seq_srst`` and
+then while ``eq_closing`` is high, and a write of 1 in that time is ignored.
+
+Register file
+-------------
+
+Every access completes in its second access cycle. Read data and read side
+effects (the ``EVENT`` pop, the ``COUNT_HI`` snapshot) are taken in the first
+access cycle, and writes take effect at the end of the second. A status set
+meets a read when it lands in the read's first access cycle, and an event
+record meets an ``EVENT`` read in that cycle too. The event FIFO is built
+with nine entries and counted as full at eight, so a record that arrives in
+the cycle a read frees a place is kept.
+
+``apb_pstrb`` selects the bytes of every read-write register. ``CTRL``,
+``IRQ_MASK`` and ``GATE_CFG`` change only with byte 0 strobed, and so does
+the start of a soft reset. Bits outside the listed fields are not stored.
+``WINDOW`` clamps bits 5:0 to 36. ``CTRL.BUSY`` is ``seq_busy`` (a job
+queued, a job context in use or a late join waiting) or ``eq_closing``. A
+slot held only for its capture deadline is not busy, and it appears in
+``QUEUE_STATUS`` as a slot in flight.
+
+Clear ``ENABLE`` only while no job is queued or in flight, or follow it with
+a soft reset, because a slot dispatched but not started keeps the boundary it
+was given.
+
+snp_seq ports
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 6 8 52
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Free-running clock, synchronized reset
+   * - ``trx_strobe``
+     - in
+     - 1
+     - Sample strobe
+   * - ``trx_a0_i``, ``trx_a0_q``, ``trx_a1_i``, ``trx_a1_q``
+     - in
+     - 12
+     - ADC samples
+   * - ``apb_psel``
+     - in
+     - 1
+     - Opens the register file gate
+   * - ``csr_enable``, ``csr_srst_req``
+     - in
+     - 1
+     - ``CTRL.ENABLE``, soft reset request pulse
+   * - ``csr_push_req``
+     - in
+     - 1
+     - Push pulse in the first access cycle
+   * - ``csr_push_desc``
+     - in
+     - 192
+     - Staged descriptor
+   * - ``cfg_origin``
+     - in
+     - 64
+     - ``ORIGIN``
+   * - ``cfg_timing_d``
+     - in
+     - 16
+     - Active ``D``
+   * - ``cfg_window_adv``
+     - in
+     - 6
+     - Active ``A``
+   * - ``cfg_wake_lead``
+     - in
+     - 12
+     - ``LEAD``
+   * - ``cfg_deadline``
+     - in
+     - 14
+     - ``DEADLINE``
+   * - ``cfg_gating``
+     - in
+     - 1
+     - ``GATE_CFG.GATING``
+   * - ``seq_smp_valid``, ``seq_smp_sym_start``, ``seq_smp_boundary``,
+       ``seq_commit``
+     - out
+     - 1
+     - Sample, symbol start, boundary and commit marks
+   * - ``seq_smp_data``
+     - out
+     - 48
+     - Sample of both antennas
+   * - ``seq_smp_index``, ``seq_count``
+     - out
+     - 64
+     - Sample index, counter
+   * - ``seq_smp_sym``
+     - out
+     - 4
+     - Symbol in the slot
+   * - ``seq_smp_sym_len``
+     - out
+     - 10
+     - Samples to the next symbol start
+   * - ``seq_push_ack``
+     - out
+     - 1
+     - Push answer
+   * - ``seq_push_status``
+     - out
+     - 2
+     - 0 queued, 1 full, 2 malformed, 3 order
+   * - ``seq_job_valid``, ``seq_job_bank``, ``seq_job_late``
+     - out
+     - 1
+     - Dispatch pulse, bank, late join
+   * - ``seq_job_ctx``
+     - out
+     - 3
+     - Job context
+   * - ``seq_job_desc``
+     - out
+     - 192
+     - Descriptor
+   * - ``seq_slot_adv``
+     - out
+     - 12
+     - Window advance of each bank's slot
+   * - ``seq_fft_req_valid``, ``seq_fft_req_bank``
+     - out
+     - 1
+     - FFT request, bank
+   * - ``fft_req_ready``
+     - in
+     - 1
+     - Request taken
+   * - ``seq_fft_req_start``
+     - out
+     - 16
+     - Window start
+   * - ``seq_fft_req_sym``, ``seq_fft_req_shift0``, ``seq_fft_req_shift1``
+     - out
+     - 4
+     - Symbol and input shifts
+   * - ``seq_fft_req_gain``
+     - out
+     - 5
+     - Gain tag
+   * - ``seq_fft_req_adv``
+     - out
+     - 6
+     - Window advance
+   * - ``fft_done_valid``, ``fft_done_bank``, ``fft_done_overrun``
+     - in
+     - 1
+     - Request completion
+   * - ``fft_done_sym``
+     - in
+     - 4
+     - Completed symbol
+   * - ``seq_bank_alloc``, ``seq_bank_alloc_id``, ``seq_bank_release``,
+       ``seq_bank_release_id``
+     - out
+     - 1
+     - Bank control
+   * - ``grid_written``
+     - in
+     - 28
+     - Written flags
+   * - ``fe_sym_valid``
+     - in
+     - 1
+     - Symbol record
+   * - ``fe_sym_index``, ``fe_sym_shift0``, ``fe_sym_shift1``
+     - in
+     - 4
+     - Record symbol and shifts
+   * - ``fe_sym_gain``
+     - in
+     - 5
+     - Record gain tag
+   * - ``eq_job_done``, ``eq_job_done_flagged``
+     - in
+     - 1
+     - Job finished
+   * - ``eq_job_done_ctx``
+     - in
+     - 3
+     - Finished context
+   * - ``seq_srst``
+     - out
+     - 1
+     - Soft reset, two cycles
+   * - ``seq_busy``
+     - out
+     - 1
+     - A job queued or in flight
+   * - ``seq_queue_count``
+     - out
+     - 4
+     - Jobs queued
+   * - ``seq_ctx_used``
+     - out
+     - 3
+     - Job contexts in use
+   * - ``seq_slots``
+     - out
+     - 2
+     - Slots in flight
+   * - ``seq_event_valid``, ``seq_event_irq``
+     - out
+     - 1
+     - Event record, interrupt request
+   * - ``seq_event_code``, ``seq_event_tag``
+     - out
+     - 4
+     - Event code and tag
+   * - ``seq_status_set``
+     - out
+     - 10
+     - ``STATUS`` set pulses
+   * - ``fe_idle``, ``fft_idle``, ``grid_idle``, ``rs_idle``, ``chest_idle``,
+       ``eq_idle``
+     - in
+     - 1
+     - Unit idle flags
+   * - ``fe_buf_we``, ``fft_out_valid``, ``chest_ifft_valid``,
+       ``chest_grid_req``, ``eq_grid_req``, ``chest_rs_start``,
+       ``eq_rs_start``, ``eq_est_req``, ``eq_sym_done``
+     - in
+     - 1
+     - Requests that open gates
+   * - ``seq_gate_fe``, ``seq_gate_fft``, ``seq_gate_buf``,
+       ``seq_gate_grid``, ``seq_gate_rs``, ``seq_gate_chest``,
+       ``seq_gate_eq``, ``seq_gate_csr``
+     - out
+     - 1
+     - Gate enables
+   * - ``seq_buf_sleep``
+     - out
+     - 1
+     - Input buffer sleep
+   * - ``seq_gating``
+     - out
+     - 1
+     - ``GATE_CFG.GATING`` to snp_grid
+
+snp_csr has ``clk``, ``csr_gclk`` and ``rst_n``, the APB4 signals and
+``irq`` of the top level, the snp_seq outputs listed above that it reads,
+``eq_closing``, ``fe_gain`` and ``fe_agc_level``. It drives
+``csr_push_req``, ``csr_push_desc``, ``csr_enable``, ``csr_srst_req`` and
+one ``cfg_<field>`` net for each configuration field.
+
+Verification
+------------
+
+The testbench in ``dv/tb/seq`` runs snp_seq and snp_csr together with an
+APB driver, stand-ins for the symbol records, FFT completions, written flags
+and job completions, and a reference model of the rules in
+:doc:`interface`. The model predicts every sample, boundary, symbol start,
+commit and active ``D`` and ``A`` value cycle by cycle, the outcome of every
+push, and the order, time, bank and lateness of every dispatch and
+rejection. The checkers in ``dv/sva`` are bound in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Covers
+   * - ``seq_registers``
+     - Access started in reset, reset values, unmapped addresses, read-only
+       writes, field masks, ``WINDOW`` clamp, byte strobes, ``ORIGIN`` locked
+       while enabled, the counter read
+   * - ``seq_push_checks``
+     - Each malformed case alone, valid corner descriptors, same ``T``,
+       order, staging kept, full queue ahead of the other checks
+   * - ``seq_dispatch``
+     - Dispatch times with ``D`` and ``LEAD``, a slot of two jobs, bank
+       allocation, no bank, late and misaligned ``T``, release, events and
+       interrupts
+   * - ``seq_late_pdsch``
+     - Join before the deadline, second join, PDSCH outside the capture,
+       push after the deadline
+   * - ``seq_boundaries``
+     - ``D`` stepping up and down, ``A`` changes, catch-up at enable,
+       ``ORIGIN + D`` on the next sample
+   * - ``seq_shadow``
+     - Writes completing one cycle before, in and after the commit cycle
+   * - ``seq_soft_reset``
+     - Queue, staging and slots cleared, ``PUSH`` refused, ``STATUS`` and
+       configuration kept, access in the first cycle after the closing beats
+   * - ``seq_status``
+     - Strobe gap, W1C in the set cycle, read in the set cycle, event FIFO
+       overflow and order, ``irq`` timing, ``EVENT`` read meeting a record
+   * - ``seq_strobes``
+     - Random strobe spacing, strobe in the first cycle after reset
+
+The ``COUNT_HI`` snapshot is checked only with a counter below 2^32, and the
+meeting of a late push with the deadline in the same cycle is not tested.

@@ -1,0 +1,193 @@
+// Sequencer checkers
+
+module snp_seq_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         trx_strobe,
+    input logic         cfg_gating,
+    input logic         csr_push_req,
+    input logic         seq_push_ack,
+    input logic         seq_smp_valid,
+    input logic         seq_smp_boundary,
+    input logic         seq_smp_sym_start,
+    input logic [  3:0] seq_smp_sym,
+    input logic         seq_srst,
+    input logic         seq_job_valid,
+    input logic [  2:0] seq_job_ctx,
+    input logic [191:0] seq_job_desc,
+    input logic         seq_bank_alloc,
+    input logic         seq_bank_alloc_id,
+    input logic         seq_job_bank,
+    input logic         seq_bank_release,
+    input logic         seq_fft_req_valid,
+    input logic         fft_req_ready,
+    input logic [ 15:0] seq_fft_req_start,
+    input logic         seq_fft_req_bank,
+    input logic [  3:0] seq_fft_req_sym,
+    input logic         fft_done_valid,
+    input logic [  3:0] fft_done_sym,
+    input logic [  3:0] seq_queue_count,
+    input logic [  2:0] seq_ctx_used,
+    input logic         seq_event_valid,
+    input logic         fe_idle,
+    input logic         fft_idle,
+    input logic         grid_idle,
+    input logic         rs_idle,
+    input logic         chest_idle,
+    input logic         eq_idle,
+    input logic         seq_gate_fe,
+    input logic         seq_gate_fft,
+    input logic         seq_gate_buf,
+    input logic         seq_gate_grid,
+    input logic         seq_gate_rs,
+    input logic         seq_gate_chest,
+    input logic         seq_gate_eq,
+    input logic         seq_gate_csr
+);
+
+  wire all_open = seq_gate_fe && seq_gate_fft && seq_gate_buf && seq_gate_grid && seq_gate_rs &&
+      seq_gate_chest && seq_gate_eq && seq_gate_csr;
+
+  // Samples and boundaries
+  a_sample_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_smp_valid |=> !seq_smp_valid [* 7])
+  else $error("snp_seq: samples closer than 8 cycles");
+
+  a_sample_after_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_smp_valid |-> $past(trx_strobe))
+  else $error("snp_seq: sample without a strobe");
+
+  a_boundary_is_symbol_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_smp_boundary |-> seq_smp_valid && seq_smp_sym_start && seq_smp_sym == 4'd0)
+  else $error("snp_seq: boundary not on the start of symbol 0");
+
+  a_symbol_range :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_smp_sym_start |-> seq_smp_sym < 4'd14)
+  else $error("snp_seq: symbol %0d out of range", seq_smp_sym);
+
+  // Push handshake
+  a_push_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_push_req |=> seq_push_ack)
+  else $error("snp_seq: push not answered in the next cycle");
+
+  a_push_no_stray_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_push_ack |-> $past(csr_push_req))
+  else $error("snp_seq: push answer without a request");
+
+  // Dispatch
+  a_context_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_job_valid |-> seq_job_ctx < 3'd6 && !$isunknown(
+      {seq_job_ctx, seq_job_bank, seq_job_desc}
+  ))
+  else $error("snp_seq: bad dispatch context %0d", seq_job_ctx);
+
+  a_alloc_with_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_bank_alloc |-> seq_job_valid && seq_job_bank == seq_bank_alloc_id)
+  else $error("snp_seq: bank allocated without a dispatch to it");
+
+  a_alloc_release_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(seq_bank_alloc && seq_bank_release))
+  else $error("snp_seq: allocation and release in one cycle");
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_queue_count <= 4'd8 && seq_ctx_used <= 3'd6)
+  else $error("snp_seq: queue %0d or contexts %0d out of range", seq_queue_count, seq_ctx_used);
+
+  a_no_event_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_srst |-> !seq_job_valid)
+  else $error("snp_seq: dispatch during the soft reset");
+
+  // FFT requests hold until taken
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      seq_fft_req_valid && !fft_req_ready |=>
+      seq_fft_req_valid && $stable(
+      {seq_fft_req_start, seq_fft_req_bank, seq_fft_req_sym}
+  ))
+  else $error("snp_seq: FFT request changed while waiting");
+
+  a_done_symbol :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_done_valid |-> fft_done_sym < 4'd14)
+  else $error("snp_seq: FFT completion for symbol %0d", fft_done_sym);
+
+  // Soft reset lasts two cycles, with every gate open around it
+  a_srst_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(seq_srst) |=> seq_srst ##1 !seq_srst)
+  else $error("snp_seq: soft reset not two cycles long");
+
+  a_srst_gates :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_srst || $fell(
+      seq_srst
+  ) || $past(
+      seq_srst, 2
+  ) && !$past(
+      seq_srst
+  ) |-> all_open)
+  else $error("snp_seq: a gate closed around the soft reset");
+
+  a_srst_gates_before :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(seq_srst) |-> $past(all_open))
+  else $error("snp_seq: a gate closed in the cycle before the soft reset");
+
+  // No unit is gated while it holds data or work
+  a_gating_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_gating |-> all_open)
+  else $error("snp_seq: a gate closed with gating off");
+
+  a_busy_units_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fe_idle || seq_gate_fe) && (fft_idle || seq_gate_fft) && (grid_idle || seq_gate_grid) &&
+      (rs_idle || seq_gate_rs) && (chest_idle || seq_gate_chest) && (eq_idle || seq_gate_eq))
+  else $error("snp_seq: a busy unit was gated");
+
+  a_work_opens_gates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!seq_smp_valid || seq_gate_fe) && (!seq_fft_req_valid || seq_gate_fft) &&
+      (!seq_job_valid || seq_gate_chest && seq_gate_eq) &&
+      (!(seq_bank_alloc || seq_bank_release) || seq_gate_grid))
+  else $error("snp_seq: a request met a closed gate");
+
+  c_boundary :
+  cover property (@(posedge clk) seq_smp_boundary);
+  c_dispatch :
+  cover property (@(posedge clk) seq_job_valid);
+  c_event :
+  cover property (@(posedge clk) seq_event_valid);
+
+endmodule
+
+// Request FIFO and slot bookkeeping
+module snp_seq_slot_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       seq_srst,
+    input logic       seq_record_hit,
+    input logic       seq_req_full,
+    input logic       seq_dispatch,
+    input logic       seq_late_go,
+    input logic [5:0] seq_ctx_valid,
+    input logic [1:0] seq_slot_valid
+);
+
+  a_request_room :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_record_hit |-> !seq_req_full)
+  else $error("snp_seq: FFT request dropped on a full FIFO");
+
+  a_one_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n) !(seq_dispatch && seq_late_go))
+  else $error("snp_seq: two dispatches in one cycle");
+
+  a_dispatch_has_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_dispatch || seq_late_go |-> seq_ctx_valid != 6'h3F)
+  else $error("snp_seq: dispatch without a free context");
+
+  a_contexts_need_slots :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      seq_ctx_valid != 6'd0 |-> seq_slot_valid != 2'd0)
+  else $error("snp_seq: job context open with no slot in flight");
+
+endmodule

@@ -1,0 +1,7 @@
+`verilator_config
+
+// Completions are counted per bank, the symbol is carried for the checkers
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq.v" -match "*fft_done_sym*"
+
+// The request FIFO is sized so that it cannot fill, so its count is not needed
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq_slot.v" -match "*seq_req_count*"

@@ -1,0 +1,4 @@
++incdir+../include
+-f ../common/common.f
+snp_csr_shadow.v
+snp_csr.v

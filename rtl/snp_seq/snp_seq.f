@@ -1,0 +1,6 @@
++incdir+../include
+-f ../common/common.f
+snp_seq_time.v
+snp_seq_queue.v
+snp_seq_slot.v
+snp_seq.v

@@ -1,0 +1,336 @@
+// Sequencer
+
+module snp_seq (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         trx_strobe,
+    input  wire [ 11:0] trx_a0_i,
+    input  wire [ 11:0] trx_a0_q,
+    input  wire [ 11:0] trx_a1_i,
+    input  wire [ 11:0] trx_a1_q,
+    input  wire         apb_psel,
+    input  wire         csr_enable,
+    input  wire         csr_srst_req,
+    input  wire         csr_push_req,
+    input  wire [191:0] csr_push_desc,
+    input  wire [ 63:0] cfg_origin,
+    input  wire [ 15:0] cfg_timing_d,
+    input  wire [  5:0] cfg_window_adv,
+    input  wire [ 11:0] cfg_wake_lead,
+    input  wire [ 13:0] cfg_deadline,
+    input  wire         cfg_gating,
+    output wire         seq_smp_valid,
+    output wire [ 47:0] seq_smp_data,
+    output wire [ 63:0] seq_smp_index,
+    output wire         seq_smp_sym_start,
+    output wire [  3:0] seq_smp_sym,
+    output wire [  9:0] seq_smp_sym_len,
+    output wire         seq_smp_boundary,
+    output wire         seq_commit,
+    output wire [ 63:0] seq_count,
+    output wire         seq_push_ack,
+    output wire [  1:0] seq_push_status,
+    output wire         seq_job_valid,
+    output wire [  2:0] seq_job_ctx,
+    output wire         seq_job_bank,
+    output wire         seq_job_late,
+    output wire [191:0] seq_job_desc,
+    output wire [ 11:0] seq_slot_adv,
+    output wire         seq_fft_req_valid,
+    input  wire         fft_req_ready,
+    output wire [ 15:0] seq_fft_req_start,
+    output wire         seq_fft_req_bank,
+    output wire [  3:0] seq_fft_req_sym,
+    output wire [  4:0] seq_fft_req_gain,
+    output wire [  3:0] seq_fft_req_shift0,
+    output wire [  3:0] seq_fft_req_shift1,
+    output wire [  5:0] seq_fft_req_adv,
+    input  wire         fft_done_valid,
+    input  wire         fft_done_bank,
+    input  wire [  3:0] fft_done_sym,
+    input  wire         fft_done_overrun,
+    output wire         seq_bank_alloc,
+    output wire         seq_bank_alloc_id,
+    output wire         seq_bank_release,
+    output wire         seq_bank_release_id,
+    input  wire [ 27:0] grid_written,
+    input  wire         fe_sym_valid,
+    input  wire [  3:0] fe_sym_index,
+    input  wire [  4:0] fe_sym_gain,
+    input  wire [  3:0] fe_sym_shift0,
+    input  wire [  3:0] fe_sym_shift1,
+    input  wire         eq_job_done,
+    input  wire [  2:0] eq_job_done_ctx,
+    input  wire         eq_job_done_flagged,
+    output wire         seq_srst,
+    output wire         seq_busy,
+    output wire [  3:0] seq_queue_count,
+    output wire [  2:0] seq_ctx_used,
+    output wire [  1:0] seq_slots,
+    output wire         seq_event_valid,
+    output wire [  3:0] seq_event_code,
+    output wire [  3:0] seq_event_tag,
+    output wire         seq_event_irq,
+    output wire [  9:0] seq_status_set,
+    input  wire         fe_idle,
+    input  wire         fe_buf_we,
+    input  wire         fft_idle,
+    input  wire         fft_out_valid,
+    input  wire         chest_ifft_valid,
+    input  wire         grid_idle,
+    input  wire         chest_grid_req,
+    input  wire         eq_grid_req,
+    input  wire         rs_idle,
+    input  wire         chest_rs_start,
+    input  wire         eq_rs_start,
+    input  wire         chest_idle,
+    input  wire         eq_est_req,
+    input  wire         eq_sym_done,
+    input  wire         eq_idle,
+    output wire         seq_gate_fe,
+    output wire         seq_gate_fft,
+    output wire         seq_gate_buf,
+    output wire         seq_gate_grid,
+    output wire         seq_gate_rs,
+    output wire         seq_gate_chest,
+    output wire         seq_gate_eq,
+    output wire         seq_gate_csr,
+    output wire         seq_buf_sleep,
+    output wire         seq_gating
+);
+
+  // Include again in every module, because the guard would hide the
+  // localparams from all modules after the first in one compilation unit
+  `include "snp_defs.vh"
+  `include "snp_regs.vh"
+
+  localparam [2:0] SEQ_SRST_IDLE = 3'd0;
+  localparam [2:0] SEQ_SRST_OPEN = 3'd1;
+  localparam [2:0] SEQ_SRST_FIRST = 3'd2;
+  localparam [2:0] SEQ_SRST_SECOND = 3'd3;
+  localparam [2:0] SEQ_SRST_CLOSE = 3'd4;
+
+  reg  [  2:0] seq_srst_state;
+  reg          seq_buf_sleep_q;
+
+  wire [ 63:0] seq_nominal_next;
+  wire [ 63:0] seq_boundary_next;
+  wire [ 63:0] seq_dispatch_time;
+  wire         seq_time_settled;
+  wire         seq_strobe_gap;
+  wire         seq_queue_pop;
+  wire         seq_head_valid;
+  wire [191:0] seq_head_desc;
+  wire         seq_late_valid;
+  wire         seq_late_bank;
+  wire [191:0] seq_late_desc;
+  wire [  1:0] seq_slot_open;
+  wire [127:0] seq_slot_t;
+  wire [ 27:0] seq_slot_capture;
+  wire [ 27:0] seq_slot_pdcch_syms;
+  wire [  1:0] seq_slot_pdsch;
+  wire         seq_push_full;
+  wire         seq_push_malformed;
+  wire         seq_push_order;
+  wire         seq_job_late_set;
+  wire         seq_job_no_bank_set;
+  wire         seq_jobs_active;
+  wire         seq_requests_pending;
+  reg          seq_overrun_set;
+
+  // Soft reset sequence with the gates held open around it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_srst_state <= SEQ_SRST_IDLE;
+    end else begin
+      case (seq_srst_state)
+        SEQ_SRST_IDLE: begin
+          if (csr_srst_req) begin
+            seq_srst_state <= SEQ_SRST_OPEN;
+          end
+        end
+        SEQ_SRST_OPEN: seq_srst_state <= SEQ_SRST_FIRST;
+        SEQ_SRST_FIRST: seq_srst_state <= SEQ_SRST_SECOND;
+        SEQ_SRST_SECOND: seq_srst_state <= SEQ_SRST_CLOSE;
+        default: seq_srst_state <= SEQ_SRST_IDLE;
+      endcase
+    end
+  end
+
+  wire seq_srst_first = seq_srst_state == SEQ_SRST_FIRST;
+  assign seq_srst = seq_srst_first || seq_srst_state == SEQ_SRST_SECOND;
+
+  snp_seq_time u_time (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .trx_strobe       (trx_strobe),
+      .trx_a0_i         (trx_a0_i),
+      .trx_a0_q         (trx_a0_q),
+      .trx_a1_i         (trx_a1_i),
+      .trx_a1_q         (trx_a1_q),
+      .csr_enable       (csr_enable),
+      .cfg_origin       (cfg_origin),
+      .cfg_timing_d     (cfg_timing_d),
+      .cfg_wake_lead    (cfg_wake_lead),
+      .seq_smp_valid    (seq_smp_valid),
+      .seq_smp_data     (seq_smp_data),
+      .seq_smp_index    (seq_smp_index),
+      .seq_smp_sym_start(seq_smp_sym_start),
+      .seq_smp_sym      (seq_smp_sym),
+      .seq_smp_sym_len  (seq_smp_sym_len),
+      .seq_smp_boundary (seq_smp_boundary),
+      .seq_count        (seq_count),
+      .seq_strobe_gap   (seq_strobe_gap),
+      .seq_nominal_next (seq_nominal_next),
+      .seq_boundary_next(seq_boundary_next),
+      .seq_dispatch_time(seq_dispatch_time),
+      .seq_time_settled (seq_time_settled)
+  );
+
+  assign seq_commit = seq_smp_boundary;
+
+  snp_seq_queue u_queue (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_clear          (seq_srst),
+      .csr_push_req       (csr_push_req),
+      .csr_push_desc      (csr_push_desc),
+      .seq_slot_open      (seq_slot_open),
+      .seq_slot_t         (seq_slot_t),
+      .seq_slot_capture   (seq_slot_capture),
+      .seq_slot_pdcch_syms(seq_slot_pdcch_syms),
+      .seq_slot_pdsch     (seq_slot_pdsch),
+      .seq_queue_pop      (seq_queue_pop),
+      .seq_push_ack       (seq_push_ack),
+      .seq_push_status    (seq_push_status),
+      .seq_late_valid     (seq_late_valid),
+      .seq_late_bank      (seq_late_bank),
+      .seq_late_desc      (seq_late_desc),
+      .seq_head_valid     (seq_head_valid),
+      .seq_head_desc      (seq_head_desc),
+      .seq_queue_count    (seq_queue_count),
+      .seq_push_full      (seq_push_full),
+      .seq_push_malformed (seq_push_malformed),
+      .seq_push_order     (seq_push_order)
+  );
+
+  snp_seq_slot u_slot (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_srst            (seq_srst),
+      .seq_srst_first      (seq_srst_first),
+      .seq_count           (seq_count),
+      .seq_nominal_next    (seq_nominal_next),
+      .seq_boundary_next   (seq_boundary_next),
+      .seq_dispatch_time   (seq_dispatch_time),
+      .seq_time_settled    (seq_time_settled),
+      .seq_smp_valid       (seq_smp_valid),
+      .seq_smp_boundary    (seq_smp_boundary),
+      .seq_smp_sym_start   (seq_smp_sym_start),
+      .seq_smp_sym         (seq_smp_sym),
+      .cfg_window_adv      (cfg_window_adv),
+      .cfg_deadline        (cfg_deadline),
+      .seq_head_valid      (seq_head_valid),
+      .seq_head_desc       (seq_head_desc),
+      .seq_queue_pop       (seq_queue_pop),
+      .seq_late_valid      (seq_late_valid),
+      .seq_late_bank       (seq_late_bank),
+      .seq_late_desc       (seq_late_desc),
+      .seq_slot_open       (seq_slot_open),
+      .seq_slot_t          (seq_slot_t),
+      .seq_slot_capture    (seq_slot_capture),
+      .seq_slot_pdcch_syms (seq_slot_pdcch_syms),
+      .seq_slot_pdsch      (seq_slot_pdsch),
+      .seq_job_valid       (seq_job_valid),
+      .seq_job_ctx         (seq_job_ctx),
+      .seq_job_bank        (seq_job_bank),
+      .seq_job_late        (seq_job_late),
+      .seq_job_desc        (seq_job_desc),
+      .seq_slot_adv        (seq_slot_adv),
+      .seq_bank_alloc      (seq_bank_alloc),
+      .seq_bank_alloc_id   (seq_bank_alloc_id),
+      .seq_bank_release    (seq_bank_release),
+      .seq_bank_release_id (seq_bank_release_id),
+      .grid_written        (grid_written),
+      .fe_sym_valid        (fe_sym_valid),
+      .fe_sym_index        (fe_sym_index),
+      .fe_sym_gain         (fe_sym_gain),
+      .fe_sym_shift0       (fe_sym_shift0),
+      .fe_sym_shift1       (fe_sym_shift1),
+      .seq_fft_req_valid   (seq_fft_req_valid),
+      .fft_req_ready       (fft_req_ready),
+      .seq_fft_req_start   (seq_fft_req_start),
+      .seq_fft_req_bank    (seq_fft_req_bank),
+      .seq_fft_req_sym     (seq_fft_req_sym),
+      .seq_fft_req_gain    (seq_fft_req_gain),
+      .seq_fft_req_shift0  (seq_fft_req_shift0),
+      .seq_fft_req_shift1  (seq_fft_req_shift1),
+      .seq_fft_req_adv     (seq_fft_req_adv),
+      .fft_done_valid      (fft_done_valid),
+      .fft_done_bank       (fft_done_bank),
+      .eq_job_done         (eq_job_done),
+      .eq_job_done_ctx     (eq_job_done_ctx),
+      .eq_job_done_flagged (eq_job_done_flagged),
+      .seq_event_valid     (seq_event_valid),
+      .seq_event_code      (seq_event_code),
+      .seq_event_tag       (seq_event_tag),
+      .seq_event_irq       (seq_event_irq),
+      .seq_job_late_set    (seq_job_late_set),
+      .seq_job_no_bank_set (seq_job_no_bank_set),
+      .seq_ctx_used        (seq_ctx_used),
+      .seq_slots           (seq_slots),
+      .seq_jobs_active     (seq_jobs_active),
+      .seq_requests_pending(seq_requests_pending)
+  );
+
+  // Register the FFT overrun flag with the other status pulses
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_overrun_set <= 1'b0;
+    end else begin
+      seq_overrun_set <= fft_done_valid && fft_done_overrun;
+    end
+  end
+
+  // Collect status pulses
+  assign seq_status_set[SNP_ST_PUSH_FULL_BIT]      = seq_push_full;
+  assign seq_status_set[SNP_ST_PUSH_MALFORMED_BIT] = seq_push_malformed;
+  assign seq_status_set[SNP_ST_PUSH_ORDER_BIT]     = seq_push_order;
+  assign seq_status_set[SNP_ST_JOB_LATE_BIT]       = seq_job_late_set;
+  assign seq_status_set[SNP_ST_JOB_NO_BANK_BIT]    = seq_job_no_bank_set;
+  assign seq_status_set[SNP_ST_FFT_OVERRUN_BIT]    = seq_overrun_set;
+  assign seq_status_set[SNP_ST_STROBE_GAP_BIT]     = seq_strobe_gap;
+  assign seq_status_set[SNP_ST_MEAS_MISSING_BIT]   = 1'b0;
+  assign seq_status_set[SNP_ST_MEAS_OVERFLOW_BIT]  = 1'b0;
+  assign seq_status_set[SNP_ST_EVENT_OVERFLOW_BIT] = 1'b0;
+
+  assign seq_busy                                  = seq_queue_count != 4'd0 || seq_jobs_active;
+
+  // Open every gate while gating is off or around the soft reset
+  wire seq_open_all = !cfg_gating || seq_srst_state != SEQ_SRST_IDLE;
+
+  // Open each gate for work in the unit or a request headed for it
+  assign seq_gate_fe = seq_open_all || seq_smp_valid || !fe_idle;
+  assign seq_gate_fft = seq_open_all || seq_fft_req_valid || chest_ifft_valid || !fft_idle;
+  assign seq_gate_buf = seq_gate_fft || fe_buf_we;
+  assign seq_gate_grid = seq_open_all || !grid_idle || fft_out_valid || chest_grid_req ||
+      eq_grid_req || seq_bank_alloc || seq_bank_release;
+  assign seq_gate_rs = seq_open_all || !rs_idle || chest_rs_start || eq_rs_start;
+  assign seq_gate_chest = seq_open_all || !chest_idle || seq_job_valid || eq_est_req ||
+      eq_sym_done || eq_job_done;
+  assign seq_gate_eq = seq_open_all || !eq_idle || seq_job_valid;
+  assign seq_gate_csr = seq_open_all || apb_psel || seq_commit;
+
+  // Sleep the input buffer while no slot can need its samples
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_buf_sleep_q <= 1'b0;
+    end else begin
+      seq_buf_sleep_q <= !seq_open_all && !seq_requests_pending && fft_idle;
+    end
+  end
+
+  assign seq_buf_sleep = seq_buf_sleep_q;
+  assign seq_gating = cfg_gating;
+
+endmodule

@@ -1,0 +1,585 @@
+// Sequencer dispatch, slots and job contexts
+
+module snp_seq_slot (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         seq_srst,
+    input  wire         seq_srst_first,
+    input  wire [ 63:0] seq_count,
+    input  wire [ 63:0] seq_nominal_next,
+    input  wire [ 63:0] seq_boundary_next,
+    input  wire [ 63:0] seq_dispatch_time,
+    input  wire         seq_time_settled,
+    input  wire         seq_smp_valid,
+    input  wire         seq_smp_boundary,
+    input  wire         seq_smp_sym_start,
+    input  wire [  3:0] seq_smp_sym,
+    input  wire [  5:0] cfg_window_adv,
+    input  wire [ 13:0] cfg_deadline,
+    input  wire         seq_head_valid,
+    input  wire [191:0] seq_head_desc,
+    output wire         seq_queue_pop,
+    input  wire         seq_late_valid,
+    input  wire         seq_late_bank,
+    input  wire [191:0] seq_late_desc,
+    output wire [  1:0] seq_slot_open,
+    output wire [127:0] seq_slot_t,
+    output wire [ 27:0] seq_slot_capture,
+    output wire [ 27:0] seq_slot_pdcch_syms,
+    output wire [  1:0] seq_slot_pdsch,
+    output reg          seq_job_valid,
+    output reg  [  2:0] seq_job_ctx,
+    output reg          seq_job_bank,
+    output reg          seq_job_late,
+    output reg  [191:0] seq_job_desc,
+    output wire [ 11:0] seq_slot_adv,
+    output reg          seq_bank_alloc,
+    output reg          seq_bank_alloc_id,
+    output reg          seq_bank_release,
+    output reg          seq_bank_release_id,
+    input  wire [ 27:0] grid_written,
+    input  wire         fe_sym_valid,
+    input  wire [  3:0] fe_sym_index,
+    input  wire [  4:0] fe_sym_gain,
+    input  wire [  3:0] fe_sym_shift0,
+    input  wire [  3:0] fe_sym_shift1,
+    output wire         seq_fft_req_valid,
+    input  wire         fft_req_ready,
+    output wire [ 15:0] seq_fft_req_start,
+    output wire         seq_fft_req_bank,
+    output wire [  3:0] seq_fft_req_sym,
+    output wire [  4:0] seq_fft_req_gain,
+    output wire [  3:0] seq_fft_req_shift0,
+    output wire [  3:0] seq_fft_req_shift1,
+    output wire [  5:0] seq_fft_req_adv,
+    input  wire         fft_done_valid,
+    input  wire         fft_done_bank,
+    input  wire         eq_job_done,
+    input  wire [  2:0] eq_job_done_ctx,
+    input  wire         eq_job_done_flagged,
+    output reg          seq_event_valid,
+    output reg  [  3:0] seq_event_code,
+    output reg  [  3:0] seq_event_tag,
+    output reg          seq_event_irq,
+    output reg          seq_job_late_set,
+    output reg          seq_job_no_bank_set,
+    output reg  [  2:0] seq_ctx_used,
+    output wire [  1:0] seq_slots,
+    output wire         seq_jobs_active,
+    output wire         seq_requests_pending
+);
+
+  // Include again in every module, because the guard would hide the
+  // localparams from all modules after the first in one compilation unit
+  `include "snp_defs.vh"
+  `include "snp_regs.vh"
+
+  localparam integer SEQ_REQ_W = 16 + 1 + SNP_SYM_W + SNP_GAIN_W + 2 * SNP_SHIFT_W + SNP_ADV_W;
+  localparam integer SEQ_REQ_DEPTH = 4;
+  localparam [31:0] SEQ_CP_LONG_WORD = SNP_CP_LONG;
+  localparam [31:0] SEQ_CP_SHORT_WORD = SNP_CP_SHORT;
+  localparam [15:0] SEQ_CP_LONG = SEQ_CP_LONG_WORD[15:0];
+  localparam [15:0] SEQ_CP_SHORT = SEQ_CP_SHORT_WORD[15:0];
+
+  // Slot state, one slot per bank
+  reg [1:0] seq_slot_valid;
+  reg [1:0] seq_slot_started;
+  reg [1:0] seq_slot_adv_load;
+  reg [63:0] seq_slot_time[0:SNP_BANKS-1];
+  reg [15:0] seq_slot_base[0:SNP_BANKS-1];
+  reg [63:0] seq_slot_deadline[0:SNP_BANKS-1];
+  reg [13:0] seq_slot_syms[0:SNP_BANKS-1];
+  reg [13:0] seq_slot_issued[0:SNP_BANKS-1];
+  reg [13:0] seq_slot_cap[0:SNP_BANKS-1];
+  reg [13:0] seq_slot_pdcch[0:SNP_BANKS-1];
+  reg [1:0] seq_slot_has_pdsch;
+  reg [2:0] seq_slot_jobs[0:SNP_BANKS-1];
+  reg [3:0] seq_slot_outstanding[0:SNP_BANKS-1];
+  reg [5:0] seq_slot_window[0:SNP_BANKS-1];
+  reg seq_release_b1;
+
+  // Job contexts
+  reg [5:0] seq_ctx_valid;
+  reg [5:0] seq_ctx_bank;
+  reg [5:0] seq_ctx_irq;
+  reg [3:0] seq_ctx_tag[0:SNP_JOB_CTX-1];
+
+  // Head flags, registered from the queue head
+  reg seq_head_ok_s1;
+  reg seq_head_before_s1;
+  reg seq_head_match_s1;
+  reg seq_count_equal_s1;
+  reg seq_count_past_s1;
+  reg [1:0] seq_head_slot_s1;
+  reg seq_head_no_bank_s1;
+  reg seq_head_moved;
+  reg seq_count_moved;
+
+  // Slots rejected for no bank
+  reg seq_no_bank_valid;
+  reg [63:0] seq_no_bank_t;
+
+  // Late PDSCH waiting for a context
+  reg seq_late_pending;
+  reg seq_late_pending_bank;
+  reg [191:0] seq_late_pending_desc;
+
+  // Slot of the current symbols
+  reg seq_cur_valid;
+  reg seq_cur_bank;
+  reg seq_last_sym_valid;
+  reg seq_last_sym_bank;
+
+  reg [2:0] seq_free_ctx;
+  reg seq_ctx_available;
+  integer index;
+
+  // Head fields
+  wire [63:0] seq_head_t = seq_head_desc[32+:64];
+  wire [1:0] seq_head_type = seq_head_desc[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W];
+  wire [3:0] seq_head_tag = seq_head_desc[SNP_D0_TAG_LSB+:SNP_D0_TAG_W];
+  wire [13:0] seq_head_capture = seq_head_desc[160+SNP_D5_CAPTURE_LSB+:SNP_SYMBOLS];
+  wire [3:0] seq_late_tag = seq_late_pending_desc[SNP_D0_TAG_LSB+:SNP_D0_TAG_W];
+  reg [13:0] seq_head_syms;
+  always @(*) begin
+    for (index = 0; index < SNP_SYMBOLS; index = index + 1) begin
+      seq_head_syms[index] = index >= seq_head_desc[SNP_D0_START_SYM_LSB+:SNP_SYM_W] &&
+          index < {28'd0, seq_head_desc[SNP_D0_START_SYM_LSB+:SNP_SYM_W]} +
+          {28'd0, seq_head_desc[SNP_D0_NUM_SYM_LSB+:SNP_SYM_W]};
+    end
+  end
+
+  // Lowest free context
+  always @(*) begin
+    seq_free_ctx      = 3'd0;
+    seq_ctx_available = 1'b0;
+    for (index = SNP_JOB_CTX - 1; index >= 0; index = index - 1) begin
+      if (!seq_ctx_valid[index]) begin
+        seq_free_ctx      = index[2:0];
+        seq_ctx_available = 1'b1;
+      end
+    end
+  end
+
+  // Evaluate the head against the next slot start
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_head_ok_s1      <= 1'b0;
+      seq_head_before_s1  <= 1'b0;
+      seq_head_match_s1   <= 1'b0;
+      seq_count_equal_s1  <= 1'b0;
+      seq_count_past_s1   <= 1'b0;
+      seq_head_slot_s1    <= 2'd0;
+      seq_head_no_bank_s1 <= 1'b0;
+      seq_head_moved      <= 1'b0;
+      seq_count_moved     <= 1'b0;
+    end else begin
+      seq_head_ok_s1      <= seq_head_valid;
+      seq_head_before_s1  <= seq_head_t < seq_nominal_next;
+      seq_head_match_s1   <= seq_head_t == seq_nominal_next;
+      seq_count_equal_s1  <= seq_count == seq_dispatch_time;
+      seq_count_past_s1   <= seq_count > seq_dispatch_time;
+      seq_head_slot_s1[0] <= seq_slot_valid[0] && seq_head_t == seq_slot_time[0];
+      seq_head_slot_s1[1] <= seq_slot_valid[1] && seq_head_t == seq_slot_time[1];
+      seq_head_no_bank_s1 <= seq_no_bank_valid && seq_head_t == seq_no_bank_t;
+      seq_head_moved      <= seq_queue_pop;
+      seq_count_moved     <= seq_smp_valid;
+    end
+  end
+
+  // Decide on the head
+  wire seq_decide = seq_head_ok_s1 && seq_head_valid && seq_time_settled && !seq_head_moved &&
+      !seq_count_moved && !seq_srst;
+  wire seq_is_late = seq_head_before_s1 || (seq_head_match_s1 && seq_count_past_s1);
+  wire seq_is_due = seq_head_match_s1 && seq_count_equal_s1;
+  wire seq_joins = seq_head_slot_s1 != 2'd0;
+  wire seq_join_bank = !seq_head_slot_s1[0];
+  wire seq_bank_free = seq_slot_valid != 2'b11;
+  wire seq_free_bank = seq_slot_valid[0];
+  wire seq_late_reject = seq_decide && seq_is_late && !eq_job_done;
+  wire seq_join_go = seq_decide && !seq_is_late && seq_is_due && seq_joins && seq_ctx_available;
+  wire seq_alloc_go = seq_decide && !seq_is_late && seq_is_due && !seq_joins &&
+      !seq_head_no_bank_s1 && seq_bank_free && seq_ctx_available;
+  wire seq_no_bank_reject = seq_decide && !seq_is_late && seq_is_due && !eq_job_done &&
+      !seq_join_go && !seq_alloc_go;
+  wire seq_dispatch = seq_join_go || seq_alloc_go;
+  wire seq_dispatch_bank = seq_joins ? seq_join_bank : seq_free_bank;
+
+  assign seq_queue_pop = seq_dispatch || seq_late_reject || seq_no_bank_reject;
+
+  // Late PDSCH dispatch when the dispatcher is quiet
+  wire seq_late_go = seq_late_pending && !seq_srst && !seq_queue_pop && seq_ctx_available;
+  wire seq_late_drop = seq_late_pending && !seq_srst && !seq_queue_pop && !seq_ctx_available &&
+      !eq_job_done;
+
+  // Record slots rejected for no bank
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_no_bank_valid <= 1'b0;
+      seq_no_bank_t     <= 64'd0;
+    end else if (seq_srst) begin
+      seq_no_bank_valid <= 1'b0;
+    end else if (seq_no_bank_reject && !seq_joins && !seq_bank_free) begin
+      seq_no_bank_valid <= 1'b1;
+      seq_no_bank_t     <= seq_head_t;
+    end
+  end
+
+  // Hold a late PDSCH until a context is free
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_late_pending      <= 1'b0;
+      seq_late_pending_bank <= 1'b0;
+      seq_late_pending_desc <= 192'd0;
+    end else if (seq_srst) begin
+      seq_late_pending <= 1'b0;
+    end else if (seq_late_valid) begin
+      seq_late_pending      <= 1'b1;
+      seq_late_pending_bank <= seq_late_bank;
+      seq_late_pending_desc <= seq_late_desc;
+    end else if (seq_late_go || seq_late_drop) begin
+      seq_late_pending <= 1'b0;
+    end
+  end
+
+  // Drive the dispatch bus
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_job_valid     <= 1'b0;
+      seq_job_ctx       <= 3'd0;
+      seq_job_bank      <= 1'b0;
+      seq_job_late      <= 1'b0;
+      seq_job_desc      <= 192'd0;
+      seq_bank_alloc    <= 1'b0;
+      seq_bank_alloc_id <= 1'b0;
+    end else begin
+      seq_job_valid  <= seq_dispatch || seq_late_go;
+      seq_bank_alloc <= seq_alloc_go;
+      if (seq_alloc_go) begin
+        seq_bank_alloc_id <= seq_free_bank;
+      end
+      if (seq_dispatch) begin
+        seq_job_ctx  <= seq_free_ctx;
+        seq_job_bank <= seq_dispatch_bank;
+        seq_job_late <= 1'b0;
+        seq_job_desc <= seq_head_desc;
+      end else if (seq_late_go) begin
+        seq_job_ctx  <= seq_free_ctx;
+        seq_job_bank <= seq_late_pending_bank;
+        seq_job_late <= 1'b1;
+        seq_job_desc <= seq_late_pending_desc;
+      end
+    end
+  end
+
+  // Track job contexts
+  wire seq_take_ctx = seq_dispatch || seq_late_go;
+  wire seq_done = eq_job_done && seq_ctx_valid[eq_job_done_ctx];
+  wire seq_done_bank = seq_ctx_bank[eq_job_done_ctx];
+  wire [5:0] seq_ctx_next = (seq_ctx_valid & ~({5'd0, seq_done} << eq_job_done_ctx)) |
+      ({5'd0, seq_take_ctx} << seq_free_ctx);
+  reg [2:0] seq_ctx_count;
+  always @(*) begin
+    seq_ctx_count = 3'd0;
+    for (index = 0; index < SNP_JOB_CTX; index = index + 1) begin
+      seq_ctx_count = seq_ctx_count + {2'd0, seq_ctx_next[index]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_ctx_valid <= 6'd0;
+      seq_ctx_bank  <= 6'd0;
+      seq_ctx_irq   <= 6'd0;
+      seq_ctx_used  <= 3'd0;
+      for (index = 0; index < SNP_JOB_CTX; index = index + 1) begin
+        seq_ctx_tag[index] <= 4'd0;
+      end
+    end else if (seq_srst) begin
+      seq_ctx_valid <= 6'd0;
+      seq_ctx_used  <= 3'd0;
+    end else begin
+      seq_ctx_valid <= seq_ctx_next;
+      seq_ctx_used  <= seq_ctx_count;
+      if (seq_dispatch) begin
+        seq_ctx_bank[seq_free_ctx] <= seq_dispatch_bank;
+        seq_ctx_irq[seq_free_ctx]  <= seq_head_desc[SNP_D0_IRQ_BIT];
+        seq_ctx_tag[seq_free_ctx]  <= seq_head_tag;
+      end else if (seq_late_go) begin
+        seq_ctx_bank[seq_free_ctx] <= seq_late_pending_bank;
+        seq_ctx_irq[seq_free_ctx]  <= seq_late_pending_desc[SNP_D0_IRQ_BIT];
+        seq_ctx_tag[seq_free_ctx]  <= seq_late_tag;
+      end
+    end
+  end
+
+  // Write events, a finished job ahead of a rejection
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_event_valid     <= 1'b0;
+      seq_event_code      <= SNP_EV_DONE;
+      seq_event_tag       <= 4'd0;
+      seq_event_irq       <= 1'b0;
+      seq_job_late_set    <= 1'b0;
+      seq_job_no_bank_set <= 1'b0;
+    end else begin
+      seq_event_valid     <= seq_done || seq_late_reject || seq_no_bank_reject || seq_late_drop;
+      seq_job_late_set    <= seq_late_reject;
+      seq_job_no_bank_set <= seq_no_bank_reject || seq_late_drop;
+      if (seq_done) begin
+        seq_event_code <= eq_job_done_flagged ? SNP_EV_DONE_FLAGGED : SNP_EV_DONE;
+        seq_event_tag  <= seq_ctx_tag[eq_job_done_ctx];
+        seq_event_irq  <= seq_ctx_irq[eq_job_done_ctx] || eq_job_done_flagged;
+      end else if (seq_late_reject) begin
+        seq_event_code <= SNP_EV_LATE;
+        seq_event_tag  <= seq_head_tag;
+        seq_event_irq  <= 1'b1;
+      end else if (seq_no_bank_reject) begin
+        seq_event_code <= SNP_EV_NO_BANK;
+        seq_event_tag  <= seq_head_tag;
+        seq_event_irq  <= 1'b1;
+      end else if (seq_late_drop) begin
+        seq_event_code <= SNP_EV_NO_BANK;
+        seq_event_tag  <= seq_late_tag;
+        seq_event_irq  <= 1'b1;
+      end
+    end
+  end
+
+  // Requests waiting for the FFT
+  wire seq_req_full;
+  wire seq_req_empty;
+  wire [SEQ_REQ_W-1:0] seq_req_word;
+  wire [2:0] seq_req_count;
+  wire seq_record_bank = fe_sym_index == 4'd13 ? seq_last_sym_bank : seq_cur_bank;
+  wire seq_record_slot = fe_sym_index == 4'd13 ? seq_last_sym_valid : seq_cur_valid;
+  wire seq_record_hit = fe_sym_valid && seq_record_slot && !seq_srst &&
+      seq_slot_valid[seq_record_bank] && seq_slot_started[seq_record_bank] &&
+      seq_slot_syms[seq_record_bank][fe_sym_index] && !seq_slot_issued[seq_record_bank][fe_sym_index];
+  wire seq_req_push = seq_record_hit && !seq_req_full;
+  wire seq_req_pop = seq_fft_req_valid && fft_req_ready;
+  reg [15:0] seq_useful_start;
+  wire [5:0] seq_record_adv = seq_slot_window[seq_record_bank];
+  wire [15:0] seq_window_start = seq_slot_base[seq_record_bank] + seq_useful_start -
+      {10'd0, seq_record_adv};
+
+  // Start of the useful part of each symbol
+  always @(*) begin
+    case (fe_sym_index)
+      4'd0: seq_useful_start = {2'd0, SNP_SYM_OFFSET_0} + SEQ_CP_LONG;
+      4'd1: seq_useful_start = {2'd0, SNP_SYM_OFFSET_1} + SEQ_CP_SHORT;
+      4'd2: seq_useful_start = {2'd0, SNP_SYM_OFFSET_2} + SEQ_CP_SHORT;
+      4'd3: seq_useful_start = {2'd0, SNP_SYM_OFFSET_3} + SEQ_CP_SHORT;
+      4'd4: seq_useful_start = {2'd0, SNP_SYM_OFFSET_4} + SEQ_CP_SHORT;
+      4'd5: seq_useful_start = {2'd0, SNP_SYM_OFFSET_5} + SEQ_CP_SHORT;
+      4'd6: seq_useful_start = {2'd0, SNP_SYM_OFFSET_6} + SEQ_CP_SHORT;
+      4'd7: seq_useful_start = {2'd0, SNP_SYM_OFFSET_7} + SEQ_CP_LONG;
+      4'd8: seq_useful_start = {2'd0, SNP_SYM_OFFSET_8} + SEQ_CP_SHORT;
+      4'd9: seq_useful_start = {2'd0, SNP_SYM_OFFSET_9} + SEQ_CP_SHORT;
+      4'd10: seq_useful_start = {2'd0, SNP_SYM_OFFSET_10} + SEQ_CP_SHORT;
+      4'd11: seq_useful_start = {2'd0, SNP_SYM_OFFSET_11} + SEQ_CP_SHORT;
+      4'd12: seq_useful_start = {2'd0, SNP_SYM_OFFSET_12} + SEQ_CP_SHORT;
+      default: seq_useful_start = {2'd0, SNP_SYM_OFFSET_13} + SEQ_CP_SHORT;
+    endcase
+  end
+
+  snp_fifo #(
+      .WIDTH      (SEQ_REQ_W),
+      .DEPTH      (SEQ_REQ_DEPTH),
+      .COUNT_WIDTH(3)
+  ) u_req_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clr(seq_srst),
+      .push(seq_req_push),
+      .push_data({
+        seq_window_start,
+        seq_record_bank,
+        fe_sym_index,
+        fe_sym_gain,
+        fe_sym_shift0,
+        fe_sym_shift1,
+        seq_record_adv
+      }),
+      .full(seq_req_full),
+      .pop(seq_req_pop),
+      .pop_data(seq_req_word),
+      .empty(seq_req_empty),
+      .count(seq_req_count)
+  );
+
+  assign seq_fft_req_valid = !seq_req_empty;
+  assign {seq_fft_req_start, seq_fft_req_bank, seq_fft_req_sym, seq_fft_req_gain,
+          seq_fft_req_shift0, seq_fft_req_shift1, seq_fft_req_adv} = seq_req_word;
+
+  // Follow which slot owns the symbols now being received
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_cur_valid      <= 1'b0;
+      seq_cur_bank       <= 1'b0;
+      seq_last_sym_valid <= 1'b0;
+      seq_last_sym_bank  <= 1'b0;
+    end else if (seq_srst) begin
+      seq_cur_valid      <= 1'b0;
+      seq_last_sym_valid <= 1'b0;
+    end else begin
+      if (seq_smp_boundary) begin
+        seq_cur_valid <= seq_slot_valid[0] && !seq_slot_started[0] ||
+            seq_slot_valid[1] && !seq_slot_started[1];
+        seq_cur_bank <= !(seq_slot_valid[0] && !seq_slot_started[0]);
+      end else if (seq_bank_release && seq_bank_release_id == seq_cur_bank) begin
+        seq_cur_valid <= 1'b0;
+      end
+      if (seq_smp_sym_start && seq_smp_sym == 4'd13) begin
+        seq_last_sym_valid <= seq_cur_valid;
+        seq_last_sym_bank  <= seq_cur_bank;
+      end else if (seq_bank_release && seq_bank_release_id == seq_last_sym_bank) begin
+        seq_last_sym_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Deadlines and the release condition of each slot
+  wire [1:0] seq_deadline_past;
+  wire [1:0] seq_release_ready;
+  genvar bank;
+  generate
+    for (bank = 0; bank < SNP_BANKS; bank = bank + 1) begin : g_slot
+      assign seq_deadline_past[bank] = seq_count > seq_slot_deadline[bank];
+      assign seq_release_ready[bank] = seq_slot_valid[bank] && seq_slot_started[bank] &&
+          seq_deadline_past[bank] && seq_slot_jobs[bank] == 3'd0 &&
+          seq_slot_outstanding[bank] == 4'd0 &&
+          (seq_slot_issued[bank] & ~grid_written[14*bank+:14]) == 14'd0 &&
+          !(seq_late_pending && seq_late_pending_bank == bank) &&
+          !(seq_late_valid && seq_late_bank == bank) &&
+          !(seq_bank_release && seq_bank_release_id == bank);
+      assign seq_slot_open[bank] = seq_slot_valid[bank] && seq_slot_cap[bank] != 14'd0 &&
+          !seq_deadline_past[bank];
+      assign seq_slot_t[64*bank+:64] = seq_slot_time[bank];
+      assign seq_slot_capture[14*bank+:14] = seq_slot_cap[bank];
+      assign seq_slot_pdcch_syms[14*bank+:14] = seq_slot_pdcch[bank];
+      assign seq_slot_pdsch[bank] = seq_slot_has_pdsch[bank];
+      assign seq_slot_adv[6*bank+:6] = seq_slot_window[bank];
+    end
+  endgenerate
+
+  wire seq_release_go = !seq_srst && seq_release_ready != 2'd0;
+  wire seq_release_bank = !seq_release_ready[0];
+
+  // Release banks, both in turn during the soft reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_bank_release    <= 1'b0;
+      seq_bank_release_id <= 1'b0;
+      seq_release_b1      <= 1'b0;
+    end else if (seq_srst) begin
+      seq_release_b1 <= seq_srst_first && seq_slot_valid[1];
+      if (seq_srst_first) begin
+        seq_bank_release    <= seq_slot_valid[0];
+        seq_bank_release_id <= 1'b0;
+      end else begin
+        seq_bank_release    <= seq_release_b1;
+        seq_bank_release_id <= 1'b1;
+      end
+    end else begin
+      seq_bank_release <= seq_release_go;
+      if (seq_release_go) begin
+        seq_bank_release_id <= seq_release_bank;
+      end
+    end
+  end
+
+  // Update each slot
+  generate
+    for (bank = 0; bank < SNP_BANKS; bank = bank + 1) begin : g_slot_state
+      wire seq_here_dispatch = seq_dispatch && seq_dispatch_bank == bank;
+      wire seq_here_alloc = seq_alloc_go && seq_free_bank == bank;
+      wire seq_here_late = seq_late_valid && seq_late_bank == bank;
+      wire seq_here_late_drop = seq_late_drop && seq_late_pending_bank == bank;
+      wire seq_here_done = seq_done && seq_done_bank == bank;
+      wire seq_here_push = seq_req_push && seq_record_bank == bank;
+      wire seq_here_fft_done = fft_done_valid && fft_done_bank == bank;
+      wire seq_here_release = seq_release_go && seq_release_bank == bank;
+      wire [2:0] seq_jobs_up = {2'd0, seq_here_dispatch || seq_here_late};
+      wire [2:0] seq_jobs_down = {2'd0, seq_here_done || seq_here_late_drop};
+      wire [3:0] seq_req_up = {3'd0, seq_here_push};
+      wire [3:0] seq_req_down = {3'd0, seq_here_fft_done && seq_slot_outstanding[bank] != 4'd0};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seq_slot_valid[bank]       <= 1'b0;
+          seq_slot_started[bank]     <= 1'b0;
+          seq_slot_adv_load[bank]    <= 1'b0;
+          seq_slot_time[bank]        <= 64'd0;
+          seq_slot_base[bank]        <= 16'd0;
+          seq_slot_deadline[bank]    <= 64'd0;
+          seq_slot_syms[bank]        <= 14'd0;
+          seq_slot_issued[bank]      <= 14'd0;
+          seq_slot_cap[bank]         <= 14'd0;
+          seq_slot_pdcch[bank]       <= 14'd0;
+          seq_slot_has_pdsch[bank]   <= 1'b0;
+          seq_slot_jobs[bank]        <= 3'd0;
+          seq_slot_outstanding[bank] <= 4'd0;
+          seq_slot_window[bank]      <= 6'd0;
+        end else if (seq_srst || seq_here_release) begin
+          seq_slot_valid[bank]       <= 1'b0;
+          seq_slot_started[bank]     <= 1'b0;
+          seq_slot_adv_load[bank]    <= 1'b0;
+          seq_slot_syms[bank]        <= 14'd0;
+          seq_slot_issued[bank]      <= 14'd0;
+          seq_slot_cap[bank]         <= 14'd0;
+          seq_slot_pdcch[bank]       <= 14'd0;
+          seq_slot_has_pdsch[bank]   <= 1'b0;
+          seq_slot_jobs[bank]        <= 3'd0;
+          seq_slot_outstanding[bank] <= 4'd0;
+        end else begin
+          if (seq_here_alloc) begin
+            seq_slot_valid[bank]    <= 1'b1;
+            seq_slot_time[bank]     <= seq_head_t;
+            seq_slot_base[bank]     <= seq_boundary_next[15:0];
+            seq_slot_deadline[bank] <= seq_boundary_next + {50'd0, cfg_deadline};
+          end
+          if (seq_here_dispatch) begin
+            seq_slot_syms[bank] <= seq_slot_syms[bank] | seq_head_syms | seq_head_capture;
+            seq_slot_cap[bank]  <= seq_slot_cap[bank] | seq_head_capture;
+            if (seq_head_type == SNP_JOB_PDCCH) begin
+              seq_slot_pdcch[bank] <= seq_slot_pdcch[bank] | seq_head_syms;
+            end
+            if (seq_head_type == SNP_JOB_PDSCH) begin
+              seq_slot_has_pdsch[bank] <= 1'b1;
+            end
+          end
+          if (seq_here_late) begin
+            seq_slot_has_pdsch[bank] <= 1'b1;
+          end
+          if (seq_here_late_drop) begin
+            seq_slot_has_pdsch[bank] <= 1'b0;
+          end
+
+          // Start the slot on its boundary and latch the committed advance
+          if (seq_smp_boundary && seq_slot_valid[bank] && !seq_slot_started[bank]) begin
+            seq_slot_started[bank]  <= 1'b1;
+            seq_slot_adv_load[bank] <= 1'b1;
+          end else begin
+            seq_slot_adv_load[bank] <= 1'b0;
+          end
+          if (seq_slot_adv_load[bank]) begin
+            seq_slot_window[bank] <= cfg_window_adv;
+          end
+
+          if (seq_here_push) begin
+            seq_slot_issued[bank][fe_sym_index] <= 1'b1;
+          end
+          seq_slot_jobs[bank] <= seq_slot_jobs[bank] + seq_jobs_up - seq_jobs_down;
+          seq_slot_outstanding[bank] <= seq_slot_outstanding[bank] + seq_req_up - seq_req_down;
+        end
+      end
+    end
+  endgenerate
+
+  assign seq_slots = {seq_slot_valid == 2'b11, seq_slot_valid == 2'b01 || seq_slot_valid == 2'b10};
+  assign seq_jobs_active = seq_ctx_valid != 6'd0 || seq_late_pending;
+  assign seq_requests_pending = !seq_req_empty || seq_slot_outstanding[0] != 4'd0 ||
+      seq_slot_outstanding[1] != 4'd0 || seq_slot_valid != 2'd0;
+
+endmodule
