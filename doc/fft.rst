@@ -145,7 +145,7 @@ Outputs and completion
 ----------------------
 
 Bins leave in bit-reversed order, antenna 0 and then antenna 1 of each bin,
-with ``fft_out_bin`` as the natural bin index and ``fft_out_exp = 5 - s_a``.
+with ``fft_out_bin`` as the natural bin index and ``fft_out_exp = 6 - u_a``.
 An inverse frame carries ``fft_out_inverse``, exponent 5 and zero bank,
 symbol and gain. ``fft_out_last`` marks the last output of every frame.
 

@@ -101,9 +101,11 @@ NCO
 
 Peak and shift
   For each symbol (from one symbol tick to the next) and antenna the peak is
-  ``max(min(|v_re|, 32767), min(|v_im|, 32767))``. The FFT input shift is
-  ``s = 14`` for a zero peak and otherwise ``s = max(0, 13 - m)``, where
-  ``m`` is the bit position of the peak's leading one.
+  ``max(min(|v_re|, 32767), min(|v_im|, 32767))``. The FFT input shift code
+  is ``u = 15`` for a zero peak and otherwise ``u = 14 - m``, where ``m`` is
+  the bit position of the peak's leading one (0 to 14). The FFT scales the
+  antenna by ``2^(u - 1)``, so a peak at full scale is halved and every
+  other peak is raised into ``2^13`` to ``2^14``.
 
 AGC
   The level of a symbol is measured over all its samples as
@@ -134,11 +136,11 @@ Input buffer and scheduler
   is made, and the symbol is transformed as all zero and marked overrun.
 
 Input
-  Each buffer word gives one sample of both antennas. Antenna ``a`` enters as
-  ``sat(x << s_a, 15)`` with its shift ``s_a`` from the request. The shift
-  rule of the front end keeps ``|x << s_a|`` below ``2^14``, and the 15-bit
-  saturation holds that bound for any input, so no internal value of the
-  transform can overflow. The two
+  Each buffer word gives one sample of both antennas. Antenna ``a`` enters as ``sat(rnd(x << u_a, 1), 15)`` with its shift code
+  ``u_a`` from the request. The shift rule of the front end keeps the input
+  below ``2^14``, and the 15-bit saturation holds that bound for any input,
+  so no internal value of the transform can overflow. Inverse transforms use
+  ``u = 1``, which passes the input unchanged. The two
   antennas are interleaved sample by sample through the pipeline, so one
   transform takes 1,024 input cycles.
 
@@ -172,8 +174,8 @@ Transform
 Output
   Output position ``p`` holds bin ``bitrev9(p)``, so bins leave in
   bit-reversed order, antenna 0 then antenna 1 for each bin. Each component
-  is ``sat(v, 16)``. The exponent of antenna ``a`` is ``5 - s_a``, so the
-  true DFT is the output times ``2^(5 - s_a)``. After the last input the
+  is ``sat(v, 16)``. The exponent of antenna ``a`` is ``6 - u_a``, so the true DFT is the output
+  times ``2^(6 - u_a)``. After the last input the
   pipeline is flushed at once unless the next request is ready.
 
 Grid (snp_grid)
@@ -192,7 +194,7 @@ Compensation
   ``p = rnd(theta, 22) mod 1024``, the factor is
   ``c = (rnd(GM COS(p), 15), rnd(GM SIN(p), 15))``. Each bin ``x`` is stored
   as ``(sat(rnd(xr cr - xi ci, 14), 16), sat(rnd(xr ci + xi cr, 14), 16))``,
-  and the exponent as ``5 - s_a - (g >> 2)``. The rotation undoes the per-symbol
+  and the exponent as ``6 - u_a - (g >> 2)``. The rotation undoes the per-symbol
   phase that the NR upconversion leaves on each symbol (TS 38.211, 5.4).
 
 Banks
@@ -268,7 +270,7 @@ Inverse requests (snp_chest to snp_fft)
 FFT output (snp_fft to snp_grid and snp_trk)
   ``fft_out_valid`` (no back-pressure, up to one per cycle), ``fft_out_bin``
   (9, natural bin index), ``fft_out_ant``, ``fft_out_re`` and ``fft_out_im``
-  (16 each), ``fft_out_exp`` (6, ``5 - s``), ``fft_out_bank``,
+  (16 each), ``fft_out_exp`` (6, ``6 - u``), ``fft_out_bank``,
   ``fft_out_sym`` (4), ``fft_out_gain`` (5), ``fft_out_overrun``,
   ``fft_out_inverse`` and ``fft_out_last`` (the last output of the
   transform). Antenna 1 of a bin follows antenna 0 of the same bin in the

@@ -84,9 +84,9 @@ int snp_model_fe_shift(int peak)
     int m;
 
     if (peak <= 0)
-        return 14;
+        return 15;
     m = snp_leading_one((unsigned long long)peak);
-    return m >= 13 ? 0 : 13 - m;
+    return m >= 14 ? 0 : 14 - m;
 }
 
 static int agc_level(long long power)

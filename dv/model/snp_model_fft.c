@@ -30,7 +30,7 @@ int snp_model_fft_bitrev(int position)
 
 int snp_model_fft_exponent(int shift)
 {
-    return 5 - shift;
+    return 6 - shift;
 }
 
 int snp_model_fft_overrun(long long start, long long count)
@@ -144,13 +144,13 @@ int snp_model_fft(int inverse, int shift, const int *in_re, const int *in_im,
     int span;
     int p;
 
-    if (shift < 0 || shift > 14)
+    if (shift < 0 || shift > 15)
         return SNP_MODEL_E_ARG;
 
     /* Shift and saturate input */
     for (p = 0; p < FFT_N; p++) {
-        re[p] = snp_model_sat((long long)in_re[p] * (1LL << shift), 15);
-        im[p] = snp_model_sat((long long)in_im[p] * (1LL << shift), 15);
+        re[p] = snp_model_sat(snp_model_rnd((long long)in_re[p] * (1LL << shift), 1), 15);
+        im[p] = snp_model_sat(snp_model_rnd((long long)in_im[p] * (1LL << shift), 1), 15);
     }
 
     /* Run four stage pairs and the last radix-2 stage */

@@ -45,7 +45,7 @@ int snp_model_grid_re(int xr, int xi, int cr, int ci, int *yr, int *yi)
 
 int snp_model_grid_exponent(int shift, int gain)
 {
-    return 5 - shift - (gain >> 2);
+    return 6 - shift - (gain >> 2);
 }
 
 int snp_model_grid_align(int value, int exponent, int exponent_ref)

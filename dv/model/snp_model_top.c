@@ -1,4 +1,5 @@
 /* Job-level model */
+#include <math.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -775,6 +776,46 @@ static void produce(void)
     }
 }
 
+/*
+ * Double-precision grid of one antenna: the DFT of the same front-end words,
+ * compensated by the exact gain and the table phase. The double-precision
+ * estimation and equalization read it, so the accuracy bound also covers the
+ * FFT and the grid.
+ */
+static void transform_float(struct snp_model_grid_store *grid, int sym, int gain,
+                            const int *word_re, const int *word_im, int antenna)
+{
+    const double pi = 3.14159265358979323846;
+    static double in_re[SNP_MODEL_FFT_N];
+    static double in_im[SNP_MODEL_FFT_N];
+    static double out_re[SNP_MODEL_FFT_N];
+    static double out_im[SNP_MODEL_FFT_N];
+    long long theta;
+    double scale;
+    double angle;
+    int n;
+    int k;
+
+    for (n = 0; n < SNP_MODEL_FFT_N; n++) {
+        in_re[n] = word_re[n];
+        in_im[n] = word_im[n];
+    }
+    snp_model_dft(0, in_re, in_im, out_re, out_im);
+    theta = ((long long)(unsigned)top.carrier_inc *
+             (snp_model_sym_offset(sym) + snp_model_sym_cp(sym))) & 0xFFFFFFFFLL;
+    angle = 2.0 * pi * snp_phase_index(theta) / 1024.0;
+    scale = pow(2.0, -gain / 4.0);
+    for (k = 0; k < SNP_MODEL_SC; k++) {
+        int bin = (k - SNP_MODEL_SC / 2 + SNP_MODEL_FFT_N) % SNP_MODEL_FFT_N;
+        double re = scale * out_re[bin];
+        double im = scale * out_im[bin];
+
+        grid->float_re[sym][k][antenna] = re * cos(angle) - im * sin(angle);
+        grid->float_im[sym][k][antenna] = re * sin(angle) + im * cos(angle);
+    }
+    grid->float_written = 1;
+}
+
 /* Transform the window of one symbol into its bank */
 static void transform_symbol(int bank, int sym, int gain, int shift0, int shift1)
 {
@@ -806,6 +847,7 @@ static void transform_symbol(int bank, int sym, int gain, int shift0, int shift1
     for (antenna = 0; antenna < 2; antenna++) {
         int exponent;
 
+        transform_float(grid, sym, gain, in_re[antenna], in_im[antenna], antenna);
         snp_model_fft(0, shifts[antenna], in_re[antenna], in_im[antenna], bin_re, bin_im);
         snp_model_grid_symbol(top.carrier_inc, sym, gain, shifts[antenna], bin_re, bin_im, sc_re,
                               sc_im, &exponent);
@@ -1531,6 +1573,8 @@ int snp_model_top_overrun(int bank, int sym)
     /* Zero the stored REs, keep the exponents */
     memset(top.banks[bank].re[sym], 0, sizeof(top.banks[bank].re[sym]));
     memset(top.banks[bank].im[sym], 0, sizeof(top.banks[bank].im[sym]));
+    memset(top.banks[bank].float_re[sym], 0, sizeof(top.banks[bank].float_re[sym]));
+    memset(top.banks[bank].float_im[sym], 0, sizeof(top.banks[bank].float_im[sym]));
     top.banks[bank].overrun[sym] = 1;
     slot->version++;
 

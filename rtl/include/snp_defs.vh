@@ -35,7 +35,7 @@ localparam integer SNP_PAIR_W = 64;
 localparam integer SNP_GAIN_W = 5;
 localparam integer SNP_GAIN_MAX = 31;
 localparam integer SNP_SHIFT_W = 4;
-localparam integer SNP_SHIFT_MAX = 14;
+localparam integer SNP_SHIFT_MAX = 15;
 localparam integer SNP_PHASE_W = 32;
 
 // Sample pair word: antenna 0 in the low half, I below Q

@@ -37,8 +37,8 @@ module snp_fe_sym (
   localparam integer TAG_FIRST = 0;
   localparam integer TAG_MEASURE = 1;
   localparam integer TAG_LAST = 2;
-  localparam [3:0] SHIFT_EMPTY = 4'd14;
-  localparam [3:0] SHIFT_TOP = 4'd13;
+  localparam [3:0] SHIFT_EMPTY = 4'd15;
+  localparam [3:0] SHIFT_TOP = 4'd14;
   localparam integer ERROR_W = 8;
 
   // Leading one of the peak

@@ -35,6 +35,7 @@ module snp_fft_feed (
   localparam [9:0] COUNT_LAST = 10'd1023;
   localparam signed [WIDE_WIDTH-1:0] SAMPLE_MAX = 31'sh0000_3fff;
   localparam signed [WIDE_WIDTH-1:0] SAMPLE_MIN = -31'sh0000_4000;
+  localparam signed [WIDE_WIDTH-1:0] ROUND_HALF = 31'sh0000_0001;
 
   reg fft_active;
   reg fft_dummy;
@@ -104,8 +105,12 @@ module snp_fft_feed (
   wire signed [WIDE_WIDTH-1:0] fft_extended_im = {
     {(WIDE_WIDTH - SAMPLE_WIDTH) {fft_word_im[SAMPLE_WIDTH-1]}}, fft_word_im
   };
-  wire signed [WIDE_WIDTH-1:0] fft_wide_re = fft_extended_re <<< fft_shift;
-  wire signed [WIDE_WIDTH-1:0] fft_wide_im = fft_extended_im <<< fft_shift;
+  wire signed [WIDE_WIDTH-1:0] fft_shifted_re = fft_extended_re <<< fft_shift;
+  wire signed [WIDE_WIDTH-1:0] fft_shifted_im = fft_extended_im <<< fft_shift;
+
+  // Halve with rounding, so a shift code u scales by 2^(u-1)
+  wire signed [WIDE_WIDTH-1:0] fft_wide_re = (fft_shifted_re + ROUND_HALF) >>> 1;
+  wire signed [WIDE_WIDTH-1:0] fft_wide_im = (fft_shifted_im + ROUND_HALF) >>> 1;
 
   function [SAMPLE_WIDTH-1:0] saturate;
     input signed [WIDE_WIDTH-1:0] value;

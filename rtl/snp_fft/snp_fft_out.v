@@ -59,7 +59,7 @@ module snp_fft_out (
   localparam [9:0] POSITION_INIT = 10'd2;
   localparam [9:0] POSITION_ONE = 10'd1;
   localparam [9:0] POSITION_LAST = 10'd1023;
-  localparam [5:0] EXPONENT_BASE = 6'd5;
+  localparam [5:0] EXPONENT_BASE = 6'd6;
   localparam signed [DATA_WIDTH-1:0] OUT_MAX = 20'sd32767;
   localparam signed [DATA_WIDTH-1:0] OUT_MIN = -20'sd32768;
 

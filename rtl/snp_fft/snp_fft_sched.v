@@ -48,6 +48,9 @@ module snp_fft_sched (
   // Frame word fields
   localparam integer FRAME_SHIFT0_LSB = 0;
   localparam integer FRAME_SHIFT1_LSB = 4;
+
+  // Inverse input enters unscaled, which is a shift code of one
+  localparam [3:0] INVERSE_SHIFT = 4'd1;
   localparam integer FRAME_GAIN_LSB = 8;
   localparam integer FRAME_SYM_LSB = 13;
   localparam integer FRAME_BANK_BIT = 17;
@@ -163,6 +166,8 @@ module snp_fft_sched (
     fft_frame_push_data = {FRAME_WIDTH{1'b0}};
     if (fft_inverse_go) begin
       fft_frame_push_data[FRAME_INVERSE_BIT] = 1'b1;
+      fft_frame_push_data[FRAME_SHIFT1_LSB+:4] = INVERSE_SHIFT;
+      fft_frame_push_data[FRAME_SHIFT0_LSB+:4] = INVERSE_SHIFT;
     end else begin
       fft_frame_push_data[FRAME_ZERO_BIT] = fft_head_overrun;
       fft_frame_push_data[FRAME_OVERRUN_BIT] = fft_head_overrun;

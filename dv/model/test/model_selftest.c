@@ -44,7 +44,7 @@ static void test_fft_exact(void)
 
     /* Delta of 16384 leaves 16384 / 32 in every bin */
     in_re[0] = 16384;
-    check(snp_model_fft(0, 0, in_re, in_im, out_re, out_im) == SNP_MODEL_OK, "delta status");
+    check(snp_model_fft(0, 1, in_re, in_im, out_re, out_im) == SNP_MODEL_OK, "delta status");
     for (k = 0; k < N; k++)
         all_ok &= out_re[k] == 512 && out_im[k] == 0;
     check(all_ok, "delta gives 512 in every bin");
@@ -52,18 +52,18 @@ static void test_fft_exact(void)
     /* Imaginary delta through the inverse */
     in_re[0] = 0;
     in_im[0] = -4096;
-    snp_model_fft(1, 2, in_re, in_im, out_re, out_im);
+    snp_model_fft(1, 3, in_re, in_im, out_re, out_im);
     all_ok = 1;
     for (k = 0; k < N; k++)
         all_ok &= out_re[k] == 0 && out_im[k] == -512;
-    check(all_ok, "inverse delta with shift 2 gives -512j");
+    check(all_ok, "inverse delta with shift code 3 gives -512j");
 
-    /* DC of 100 with shift 4 grows to 16 * 1600 in bin 0 */
+    /* DC of 100 with shift code 5 grows to 16 * 1600 in bin 0 */
     for (k = 0; k < N; k++) {
         in_re[k] = 100;
         in_im[k] = -100;
     }
-    snp_model_fft(0, 4, in_re, in_im, out_re, out_im);
+    snp_model_fft(0, 5, in_re, in_im, out_re, out_im);
     all_ok = out_re[0] == 25600 && out_im[0] == -25600;
     for (k = 1; k < N; k++)
         all_ok &= out_re[k] == 0 && out_im[k] == 0;
@@ -74,10 +74,10 @@ static void test_fft_exact(void)
         in_re[k] = k == 0 ? 20000 : 0;
         in_im[k] = 0;
     }
-    snp_model_fft(0, 1, in_re, in_im, out_re, out_im);
+    snp_model_fft(0, 2, in_re, in_im, out_re, out_im);
     check(out_re[7] == 512 && out_im[7] == 0, "shifted input saturates to 16383");
 
-    check(snp_model_fft_exponent(0) == 5 && snp_model_fft_exponent(14) == -9, "exponent 5 - s");
+    check(snp_model_fft_exponent(0) == 6 && snp_model_fft_exponent(15) == -9, "exponent 6 - u");
     check(snp_model_fft_bitrev(1) == 256 && snp_model_fft_bitrev(3) == 384 &&
               snp_model_fft_bitrev(511) == 511 && snp_model_fft_bitrev(0x0F0) == 0x01E,
           "bit reversal of the output position");
@@ -136,7 +136,7 @@ static void compare_with_dft(int inverse, int shift, int trials)
             x_im[k] = (double)in_im[k] * (1 << shift);
             input_power += x_re[k] * x_re[k] + x_im[k] * x_im[k];
         }
-        check(snp_model_fft(inverse, shift, in_re, in_im, out_re, out_im) == SNP_MODEL_OK,
+        check(snp_model_fft(inverse, shift + 1, in_re, in_im, out_re, out_im) == SNP_MODEL_OK,
               "no internal overflow");
         snp_model_dft(inverse, x_re, x_im, ref_re, ref_im);
         for (k = 0; k < N; k++) {
@@ -192,7 +192,7 @@ static void test_fft_random(void)
 }
 
 /*
- * Forward then inverse with shift 1 returns the input. The forward bin biases
+ * Forward then inverse with shift code 2 returns the input. The forward bin biases
  * sum to 992/4 and reach sample 0 with gain 2/32. The inverse sees even inputs,
  * so its first halving is exact and it adds 15/4, and sample 0 is off by 77/4.
  * The forward error reaches the output with power gain 512 (2/32)^2 = 2. The
@@ -229,8 +229,8 @@ static void test_fft_round_trip(void)
             x_re[k] = in_re[k];
             x_im[k] = in_im[k];
         }
-        snp_model_fft(0, 0, in_re, in_im, mid_re, mid_im);
-        snp_model_fft(1, 1, mid_re, mid_im, out_re, out_im);
+        snp_model_fft(0, 1, in_re, in_im, mid_re, mid_im);
+        snp_model_fft(1, 2, mid_re, mid_im, out_re, out_im);
         snp_model_dft(0, x_re, x_im, ref_re, ref_im);
         offset_sum[0] += out_re[0] - in_re[0];
         offset_sum[1] += out_im[0] - in_im[0];
@@ -312,10 +312,10 @@ static void test_fe_nco(void)
 static void test_fe_shift(void)
 {
     printf("fe: FFT input shift from the symbol peak\n");
-    check(snp_model_fe_shift(0) == 14, "zero peak gives 14");
-    check(snp_model_fe_shift(1) == 13, "peak 1 gives 13");
-    check(snp_model_fe_shift(8191) == 1, "peak 8191 gives 1");
-    check(snp_model_fe_shift(8192) == 0, "peak 8192 gives 0");
+    check(snp_model_fe_shift(0) == 15, "zero peak gives 15");
+    check(snp_model_fe_shift(1) == 14, "peak 1 gives 14");
+    check(snp_model_fe_shift(8191) == 2, "peak 8191 gives 2");
+    check(snp_model_fe_shift(16384) == 0, "peak 16384 gives 0");
     check(snp_model_fe_shift(32767) == 0, "peak 32767 gives 0");
 }
 
@@ -424,7 +424,7 @@ static void test_grid(void)
     check(cr == 16384 && ci == 0, "unit factor for gain 0 and no carrier phase");
     snp_model_grid_factor(6, 0, 0, &cr, &ci);
     check(cr == 11585 && ci == 0, "gain 6 mantissa");
-    check(snp_model_grid_exponent(3, 6) == 1, "exponent 5 - s - (g >> 2)");
+    check(snp_model_grid_exponent(3, 6) == 2, "exponent 6 - u - (g >> 2)");
 
     /* A 1/32 turn per sample puts symbol 0 (40 samples in) a quarter turn on */
     snp_model_grid_factor(0, 1 << 27, 0, &cr, &ci);

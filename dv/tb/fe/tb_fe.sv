@@ -283,9 +283,9 @@ module tb_fe;
 
   function automatic int shift_from_peak(int peak);
     int msb = 0;
-    if (peak == 0) return 14;
+    if (peak == 0) return 15;
     for (int b = 0; b < 15; b++) if (peak[b]) msb = b;
-    return msb >= 13 ? 0 : 13 - msb;
+    return msb >= 14 ? 0 : 14 - msb;
   endfunction
 
   function automatic int limited_magnitude(logic signed [15:0] value);

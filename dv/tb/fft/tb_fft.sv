@@ -275,11 +275,11 @@ module tb_fft;
         if (value > peak) peak = value;
       end
     end
-    if (peak == 0) return 14;
+    if (peak == 0) return 15;
     for (int bit_index = 0; bit_index < 16; bit_index++) begin
       if (peak >= (1 << bit_index)) lead = bit_index;
     end
-    return lead >= 13 ? 0 : 13 - lead;
+    return lead >= 14 ? 0 : 14 - lead;
   endfunction
 
   // Choose the shifts
@@ -293,7 +293,7 @@ module tb_fft;
       for (int ant = 0; ant < 2; ant++) begin
         int shift;
         shift = fe_shift(item.start, ant) + $urandom_range(3, 0) - 2;
-        shift = shift < 0 ? 0 : shift > 14 ? 14 : shift;
+        shift = shift < 0 ? 0 : shift > 15 ? 15 : shift;
         if (ant == 0) item.shift0 = shift;
         else item.shift1 = shift;
       end
@@ -453,8 +453,8 @@ module tb_fft;
     int status;
 
     for (int n = 0; n < POINTS; n++) begin
-      in_re[n] = real'(sat15(longint'(raw_re[n]) <<< shift));
-      in_im[n] = real'(sat15(longint'(raw_im[n]) <<< shift));
+      in_re[n] = real'(sat15(((longint'(raw_re[n]) <<< shift) + 1) >>> 1));
+      in_im[n] = real'(sat15(((longint'(raw_im[n]) <<< shift) + 1) >>> 1));
       magnitude_sum += $sqrt(in_re[n] * in_re[n] + in_im[n] * in_im[n]);
     end
     tb_fft_dft(inverse, in_re, in_im, dft_re, dft_im);
@@ -528,7 +528,7 @@ module tb_fft;
           raw_re[n] = int'($signed(word[32*ant+:16]));
           raw_im[n] = int'($signed(word[32*ant+16+:16]));
         end
-        check_antenna(name, 1, 0, raw_re, raw_im, ant);
+        check_antenna(name, 1, 1, raw_re, raw_im, ant);
       end
       frames_inverse++;
     end else if (fft_out_overrun) begin
@@ -680,7 +680,7 @@ module tb_fft;
         end else begin
           int shift;
           shift = fft_out_ant ? frame.plan.shift1 : frame.plan.shift0;
-          if (fft_out_exp != 6'(5 - shift)) fail("exponent wrong");
+          if (fft_out_exp != 6'(6 - shift)) fail("exponent wrong");
           if (fft_out_bank != 1'(frame.plan.bank) || fft_out_sym != 4'(frame.plan.sym)
               || fft_out_gain != 5'(frame.plan.gain)) begin
             fail($sformatf("request %0d: output tags wrong", frame.id));

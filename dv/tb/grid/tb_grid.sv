@@ -214,8 +214,8 @@ module tb_grid;
     int model_cr;
     int model_ci;
     logic [5:0] fft_exp[2];
-    fft_exp[0] = 6'(5 - shift0);
-    fft_exp[1] = 6'(5 - shift1);
+    fft_exp[0] = 6'(6 - shift0);
+    fft_exp[1] = 6'(6 - shift1);
     factor(gain, cfg_carrier_inc, sym_index, cr, ci);
     void'(snp_model_grid_factor(gain, cfg_carrier_inc, sym_index, model_cr, model_ci));
     if (model_cr != cr || model_ci != ci) begin
