@@ -53,9 +53,8 @@ decreases, every job with the same ``T`` was pushed since the last change of
 this group alone: its types and the symbols of its PDCCH and PDSCH jobs.
 Rejected pushes and late PDSCH joins leave the reference alone.
 
-The checks apply to every job type unless the list in :doc:`interface`
-names a type. A PDCCH descriptor must therefore carry a valid ``PORT`` and
-``CDM_NODATA`` even though the PDCCH pattern does not use them. A
+The port, CDM group, DMRS position and double-symbol checks apply to PDSCH
+descriptors only, because a PDCCH job ignores those fields. A
 double-symbol pair leaves the job's symbols when exactly one of its two
 symbols is inside them, and a pair marked at symbol 13 always does.
 

@@ -88,6 +88,8 @@ module snp_seq_queue (
     end
   end
 
+  localparam [1:0] CDM_GROUPS_TYPE1 = 2'd2;
+
   // CDM group of the first port, ports checked against the configuration type
   always @(*) begin
     if (!seq_dmrs_type) begin
@@ -113,12 +115,15 @@ module snp_seq_queue (
     if (seq_slot >= SEQ_SLOTS_PER_FRAME) seq_desc_bad = 1'b1;
     if (seq_type == SNP_JOB_SSB || seq_type == SNP_JOB_SEARCH) seq_desc_bad = 1'b1;
     if (seq_is_pdcch && (seq_mod != SNP_MOD_QPSK || seq_layers)) seq_desc_bad = 1'b1;
-    if (seq_layers && seq_port[0]) seq_desc_bad = 1'b1;
-    if (seq_port_bad) seq_desc_bad = 1'b1;
-    if ({2'd0, seq_cdm_nodata} < seq_pair_group + 4'd1) seq_desc_bad = 1'b1;
-    if (seq_is_pdsch && (seq_dmrs_pos & seq_desc_syms) == 14'd0) seq_desc_bad = 1'b1;
-    if (seq_double && (seq_dmrs_pos & (seq_desc_syms ^ {1'b0, seq_desc_syms[13:1]})) != 14'd0) begin
-      seq_desc_bad = 1'b1;
+    if (seq_is_pdsch) begin
+      if (seq_layers && seq_port[0]) seq_desc_bad = 1'b1;
+      if (seq_port_bad) seq_desc_bad = 1'b1;
+      if ({2'd0, seq_cdm_nodata} < seq_pair_group + 4'd1) seq_desc_bad = 1'b1;
+      if (!seq_dmrs_type && seq_cdm_nodata > CDM_GROUPS_TYPE1) seq_desc_bad = 1'b1;
+      if ((seq_dmrs_pos & seq_desc_syms) == 14'd0) seq_desc_bad = 1'b1;
+      if (seq_double && (seq_dmrs_pos & (seq_desc_syms ^ {1'b0, seq_desc_syms[13:1]})) != 14'd0) begin
+        seq_desc_bad = 1'b1;
+      end
     end
     if (!seq_is_pdcch && seq_capture != 14'd0) seq_desc_bad = 1'b1;
   end
