@@ -1,0 +1,112 @@
+// Checkers for snp_eq
+
+module snp_eq_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        seq_srst,
+    input logic        axis_tvalid,
+    input logic        axis_tready,
+    input logic [63:0] axis_tdata,
+    input logic [ 7:0] axis_tkeep,
+    input logic [ 3:0] axis_tid,
+    input logic [15:0] axis_tuser,
+    input logic        axis_tlast,
+    input logic        eq_grid_req,
+    input logic        grid_eq_gnt,
+    input logic        grid_eq_rvalid,
+    input logic        eq_est_req,
+    input logic        chest_est_rvalid,
+    input logic [ 6:0] eq_reserved,
+    input logic        out_push,
+    input logic [ 6:0] out_count,
+    input logic        eq_closing,
+    input logic        eq_job_done,
+    input logic        eq_idle
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Hold a presented beat until it is accepted
+  a_axis_stable :
+  assert property (axis_tvalid && !axis_tready |=> axis_tvalid && $stable(
+      {axis_tdata, axis_tkeep, axis_tid, axis_tuser, axis_tlast}
+  ))
+  else $error("snp_eq: AXI4-Stream beat changed while waiting");
+
+  // Never send an LLR of -128
+  a_no_minus_128 :
+  assert property (axis_tvalid && axis_tkeep != 8'h3F |-> axis_tdata[7:0] != 8'h80 &&
+      axis_tdata[15:8] != 8'h80)
+  else $error("snp_eq: LLR of -128");
+
+  // Grid data returns three cycles after each grant
+  a_grid_latency :
+  assert property (eq_grid_req && grid_eq_gnt && !seq_srst |-> ##3 grid_eq_rvalid)
+  else $error("snp_eq: grid data missing three cycles after the grant");
+
+  // Estimates return four cycles after each request
+  a_est_latency :
+  assert property (eq_est_req |-> ##4 chest_est_rvalid)
+  else $error("snp_eq: estimate missing four cycles after the request");
+
+  // Keep reservations within the output FIFO
+  a_credit_bound :
+  assert property (eq_reserved <= 7'd64)
+  else $error("snp_eq: %0d beats reserved", eq_reserved);
+
+  a_fifo_no_overflow :
+  assert property (out_push |-> out_count < 7'd64)
+  else $error("snp_eq: push into a full output FIFO");
+
+  // No grid read while the soft reset is high
+  a_srst_no_grid_req :
+  assert property (seq_srst |-> !eq_grid_req)
+  else $error("snp_eq: grid read during the soft reset");
+
+  // Closing beats carry TLAST, the error flag and nothing else
+  a_closing_beat :
+  assert property (axis_tvalid && axis_tkeep == 8'h00 |-> axis_tlast && axis_tdata == 64'd0 &&
+      axis_tuser == 16'h0001 && eq_closing)
+  else $error("snp_eq: malformed closing beat");
+
+  a_closing_in_srst :
+  assert property (seq_srst |-> eq_closing)
+  else $error("snp_eq: eq_closing low during the soft reset");
+
+  // No job completion for a beat accepted while closing
+  a_no_done_while_closing :
+  assert property (eq_closing && axis_tvalid && axis_tready |=> !eq_job_done)
+  else $error("snp_eq: eq_job_done for a beat accepted while closing");
+
+  a_idle_quiet :
+  assert property (eq_idle |-> !axis_tvalid && !eq_closing)
+  else $error("snp_eq: idle with a beat or a closing pending");
+
+endmodule
+
+bind snp_eq snp_eq_sva u_snp_eq_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .seq_srst        (seq_srst),
+    .axis_tvalid     (axis_tvalid),
+    .axis_tready     (axis_tready),
+    .axis_tdata      (axis_tdata),
+    .axis_tkeep      (axis_tkeep),
+    .axis_tid        (axis_tid),
+    .axis_tuser      (axis_tuser),
+    .axis_tlast      (axis_tlast),
+    .eq_grid_req     (eq_grid_req),
+    .grid_eq_gnt     (grid_eq_gnt),
+    .grid_eq_rvalid  (grid_eq_rvalid),
+    .eq_est_req      (eq_est_req),
+    .chest_est_rvalid(chest_est_rvalid),
+    .eq_reserved     (eq_reserved),
+    .out_push        (u_out.out_push),
+    .out_count       (u_out.out_count),
+    .eq_closing      (eq_closing),
+    .eq_job_done     (eq_job_done),
+    .eq_idle         (eq_idle)
+);

@@ -1,0 +1,240 @@
+// Equalizer arithmetic testbench
+
+`timescale 1ns / 100ps
+
+module tb_eq_arith;
+
+  localparam int EXP_WIDTH = 10;
+  localparam int RECIP_LATENCY = 8;
+  localparam int SOLVE_LATENCY = 28;
+
+  logic clk = 1'b0;
+  longint cycles = 0;
+  longint max_cycles = 2000000;
+  int errors = 0;
+  string test = "recip";
+
+  always #5 clk = ~clk;
+
+  // Stop a hung run
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (max_cycles > 0 && cycles > max_cycles) begin
+      $display("ERROR watchdog expired after %0d cycles", cycles);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // Reciprocal under test
+  logic        [         15:0] recip_in_m;
+  logic signed [EXP_WIDTH-1:0] recip_in_e;
+  logic        [         15:0] recip_out_m;
+  logic signed [EXP_WIDTH-1:0] recip_out_e;
+
+  snp_eq_recip #(
+      .EXP_WIDTH(EXP_WIDTH)
+  ) u_recip (
+      .clk              (clk),
+      .mantissa         (recip_in_m),
+      .exponent         (recip_in_e),
+      .recip_mantissa_s8(recip_out_m),
+      .recip_exponent_s8(recip_out_e)
+  );
+
+  // Solve under test
+  logic signed [15:0] h[4][2];
+  logic signed [15:0] y[2][2];
+  logic [23:0] noise;
+  logic signed [15:0] x_re;
+  logic signed [15:0] x_im;
+  logic [15:0] sinr_m;
+  logic signed [EXP_WIDTH-1:0] sinr_e;
+
+  snp_eq_solve #(
+      .EXP_WIDTH(EXP_WIDTH)
+  ) u_solve (
+      .clk              (clk),
+      .hk0_re           (h[0][0]),
+      .hk0_im           (h[0][1]),
+      .hk1_re           (h[1][0]),
+      .hk1_im           (h[1][1]),
+      .ho0_re           (h[2][0]),
+      .ho0_im           (h[2][1]),
+      .ho1_re           (h[3][0]),
+      .ho1_im           (h[3][1]),
+      .y0_re            (y[0][0]),
+      .y0_im            (y[0][1]),
+      .y1_re            (y[1][0]),
+      .y1_im            (y[1][1]),
+      .noise            (noise),
+      .x_re_s28         (x_re),
+      .x_im_s28         (x_im),
+      .sinr_mantissa_s28(sinr_m),
+      .sinr_exponent_s28(sinr_e)
+  );
+
+  function automatic real power2(int exponent);
+    real value = 1.0;
+    for (int step = 0; step < exponent; step++) value = value * 2.0;
+    for (int step = 0; step > exponent; step--) value = value / 2.0;
+    return value;
+  endfunction
+
+  function automatic real magnitude(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  // Check every normalized mantissa against exact division
+  task automatic run_recip();
+    real product;
+    real worst = 0.0;
+    int exponent_sum;
+    int expected_m[$];
+    int expected_e[$];
+    $display("[recip] every normalized mantissa, relative error bound 2^-13");
+    for (int index = 0; index < 32768 + RECIP_LATENCY; index++) begin
+      @(negedge clk);
+      if (index >= RECIP_LATENCY) begin
+        exponent_sum = expected_e.pop_front() + int'(recip_out_e);
+        product = real'(expected_m.pop_front()) * real'(recip_out_m) * power2(exponent_sum);
+        if (magnitude(product - 1.0) > worst) worst = magnitude(product - 1.0);
+        if (magnitude(product - 1.0) > power2(-13)) begin
+          errors++;
+          if (errors < 10)
+            $display(
+                "ERROR [recip] mantissa %0d product %f", index - RECIP_LATENCY + 32768, product
+            );
+        end
+      end
+      if (index < 32768) begin
+        recip_in_m = 16'(32768 + index);
+        recip_in_e = EXP_WIDTH'($urandom_range(0, 80) - 40);
+        expected_m.push_back(int'(recip_in_m));
+        expected_e.push_back(int'(recip_in_e));
+      end
+      if (index % 8192 == 0) $display("[recip] %0d mantissas driven", index);
+    end
+    $display("[recip] worst relative error %e", worst);
+  endtask
+
+  // Closed-form MMSE on a flat channel
+  typedef struct {
+    real re;
+    real im;
+  } complex_t;
+
+  function automatic complex_t cmul(complex_t a, complex_t b);
+    return '{a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re};
+  endfunction
+
+  function automatic complex_t cconj(complex_t a);
+    return '{a.re, -a.im};
+  endfunction
+
+  task automatic run_flat(bit two_layers, int trials);
+    complex_t hc[2][2];
+    complex_t yc[2];
+    complex_t sym[2];
+    real v;
+    real p0, p1, det, inv_kk;
+    complex_t b;
+    real want_sinr[$];
+    real got;
+    real worst = 0.0;
+    int checked = 0;
+    real amplitude;
+    int draw_re;
+    int draw_im;
+    $display("[flat] %0s layer, %0d channels, SINR within 2^-10", two_layers ? "two" : "one",
+             trials);
+    for (int trial = 0; trial < trials + SOLVE_LATENCY; trial++) begin
+      @(negedge clk);
+      if (trial >= SOLVE_LATENCY) begin
+        got = real'(sinr_m) * power2(int'(sinr_e));
+        begin
+          real want = want_sinr.pop_front();
+          real relative = magnitude(got - want) / want;
+          if (relative > worst) worst = relative;
+          if (relative > power2(-10)) begin
+            errors++;
+            if (errors < 10) $display("ERROR [flat] SINR %f, closed form %f", got, want);
+          end
+        end
+        checked++;
+      end
+      if (trial < trials) begin
+        amplitude = power2($urandom_range(6, 14));
+        for (int layer = 0; layer < 2; layer++) begin
+          for (int antenna = 0; antenna < 2; antenna++) begin
+            draw_re = $urandom_range(0, 2000);
+            draw_im = $urandom_range(0, 2000);
+            hc[layer][antenna].re = $rtoi(amplitude * (draw_re - 1000) / 1000.0);
+            hc[layer][antenna].im = $rtoi(amplitude * (draw_im - 1000) / 1000.0);
+            if (!two_layers && layer == 1) hc[layer][antenna] = '{0.0, 0.0};
+          end
+        end
+        v = $floor(
+            amplitude * amplitude * power2(
+                -$urandom_range(0, 10)
+            ) * ($urandom_range(
+                500, 1000
+            ) / 1000.0)
+        ) + 1.0;
+        if (v > 16777215.0) v = 16777215.0;
+        for (int antenna = 0; antenna < 2; antenna++) begin
+          yc[antenna] = '{$rtoi(amplitude * 0.7), $rtoi(-amplitude * 0.3)};
+        end
+
+        // Closed form: 1 / (v [(H^H H + v I)^-1]_00) - 1 for layer 0
+        p0 = hc[0][0].re ** 2 + hc[0][0].im ** 2 + hc[0][1].re ** 2 + hc[0][1].im ** 2;
+        p1 = hc[1][0].re ** 2 + hc[1][0].im ** 2 + hc[1][1].re ** 2 + hc[1][1].im ** 2;
+        b  = cmul(cconj(hc[0][0]), hc[1][0]);
+        b.re += cmul(cconj(hc[0][1]), hc[1][1]).re;
+        b.im += cmul(cconj(hc[0][1]), hc[1][1]).im;
+        det = (p0 + v) * (p1 + v) - (b.re ** 2 + b.im ** 2);
+        inv_kk = (p1 + v) / det;
+        want_sinr.push_back(1.0 / (v * inv_kk) - 1.0);
+
+        h[0][0] = 16'($rtoi(hc[0][0].re));
+        h[0][1] = 16'($rtoi(hc[0][0].im));
+        h[1][0] = 16'($rtoi(hc[0][1].re));
+        h[1][1] = 16'($rtoi(hc[0][1].im));
+        h[2][0] = 16'($rtoi(hc[1][0].re));
+        h[2][1] = 16'($rtoi(hc[1][0].im));
+        h[3][0] = 16'($rtoi(hc[1][1].re));
+        h[3][1] = 16'($rtoi(hc[1][1].im));
+        y[0][0] = 16'($rtoi(yc[0].re));
+        y[0][1] = 16'($rtoi(yc[0].im));
+        y[1][0] = 16'($rtoi(yc[1].re));
+        y[1][1] = 16'($rtoi(yc[1].im));
+        noise   = 24'($rtoi(v));
+      end
+    end
+    $display("[flat] %0d checked, worst relative SINR error %e", checked, worst);
+  endtask
+
+  initial begin
+    void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    $display("[tb_eq_arith] test %s", test);
+    recip_in_m = '0;
+    recip_in_e = '0;
+    h = '{default: '0};
+    y = '{default: '0};
+    noise = 24'd1;
+    repeat (4) @(posedge clk);
+    case (test)
+      "recip": run_recip();
+      "mrc":   run_flat(1'b0, 2000);
+      "mmse":  run_flat(1'b1, 2000);
+      default: begin
+        $display("ERROR unknown test %s", test);
+        errors++;
+      end
+    endcase
+    $display("%s", errors == 0 ? "TEST PASSED" : "TEST FAILED");
+    $finish;
+  end
+
+endmodule

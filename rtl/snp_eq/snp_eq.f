@@ -1,0 +1,11 @@
+snp_eq.v
++incdir+../include
+-F ../common/common.f
+snp_eq_seed.v
+snp_eq_fnorm.v
+snp_eq_cnorm.v
+snp_eq_recip.v
+snp_eq_solve.v
+snp_eq_llr.v
+snp_eq_out.v
+snp_eq_scan.v

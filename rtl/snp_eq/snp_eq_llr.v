@@ -1,0 +1,346 @@
+// Max-log LLRs and beat payload
+
+module snp_eq_llr #(
+    parameter EXP_WIDTH = 10
+) (
+    input  wire                        clk,
+    input  wire signed [         15:0] x_re,
+    input  wire signed [         15:0] x_im,
+    input  wire        [         15:0] sinr_mantissa,
+    input  wire signed [EXP_WIDTH-1:0] sinr_exponent,
+    input  wire        [          1:0] modulation,
+    input  wire        [          7:0] llr_scale,
+    input  wire                        symbol_format,
+    output reg         [         63:0] payload_s10,
+    output reg         [          7:0] keep_s10
+);
+
+  `include "snp_defs.vh"
+
+  localparam integer DELAY = 10;
+  localparam integer BITS = 8;
+  localparam signed [EXP_WIDTH-1:0] EXP_ZERO = 0;
+  localparam signed [EXP_WIDTH-1:0] EXP_SINR_POINT = 6;
+  localparam signed [EXP_WIDTH-1:0] EXP_LLR_POINT = 28;
+  localparam signed [EXP_WIDTH-1:0] EXP_RIGHT_CAP = 48;
+  localparam signed [EXP_WIDTH-1:0] EXP_LEFT_CAP = 8;
+
+  // Level unit and weight per modulation
+  localparam [10:0] LEVEL_QPSK = 11'd1448;
+  localparam [10:0] LEVEL_16QAM = 11'd648;
+  localparam [10:0] LEVEL_64QAM = 11'd316;
+  localparam [10:0] LEVEL_256QAM = 11'd157;
+  localparam [14:0] WEIGHT_QPSK = 15'd23170;
+  localparam [14:0] WEIGHT_16QAM = 15'd10362;
+  localparam [14:0] WEIGHT_64QAM = 15'd5056;
+  localparam [14:0] WEIGHT_256QAM = 15'd2513;
+
+  reg [14:0] weight;
+  reg [10:0] level;
+
+  always @(*) begin
+    case (modulation)
+      SNP_MOD_QPSK: begin
+        weight = WEIGHT_QPSK;
+        level  = LEVEL_QPSK;
+      end
+      SNP_MOD_16QAM: begin
+        weight = WEIGHT_16QAM;
+        level  = LEVEL_16QAM;
+      end
+      SNP_MOD_64QAM: begin
+        weight = WEIGHT_64QAM;
+        level  = LEVEL_64QAM;
+      end
+      default: begin
+        weight = WEIGHT_256QAM;
+        level  = LEVEL_256QAM;
+      end
+    endcase
+  end
+
+  // Scale times weight
+  wire signed [24:0] scaled_weight_s2;
+
+  snp_mul #(
+      .A_WIDTH(9),
+      .B_WIDTH(16)
+  ) u_mul_weight (
+      .clk(clk),
+      .a  ({1'b0, llr_scale}),
+      .b  ({1'b0, weight}),
+      .p  (scaled_weight_s2)
+  );
+
+  // Fold the components
+  reg signed [17:0] folded_s1   [0:1];
+  reg signed [17:0] bit2_s2     [0:1];
+  reg signed [17:0] bit4_s3     [0:1];
+  reg signed [17:0] bit6_s4     [0:1];
+  reg signed [17:0] component_s4[0:1];
+  reg signed [17:0] component_s3[0:1];
+  reg signed [17:0] component_s2[0:1];
+  reg signed [17:0] component_s1[0:1];
+  reg signed [17:0] bit2_s3     [0:1];
+  reg signed [17:0] bit2_s4     [0:1];
+  reg signed [17:0] bit4_s4     [0:1];
+  reg        [17:0] level2_s1;
+  reg        [17:0] level4_s1;
+  reg        [17:0] level4_s2;
+  reg        [17:0] level6_s1;
+  reg        [17:0] level6_s2;
+  reg        [17:0] level6_s3;
+  integer           part;
+
+  function signed [17:0] magnitude;
+    input signed [17:0] value;
+    begin
+      magnitude = value[17] ? -value : value;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    component_s1[0] <= {{2{x_re[15]}}, x_re};
+    component_s1[1] <= {{2{x_im[15]}}, x_im};
+    folded_s1[0]    <= magnitude({{2{x_re[15]}}, x_re});
+    folded_s1[1]    <= magnitude({{2{x_im[15]}}, x_im});
+
+    // Outer level first, 2L for 16QAM, 4L for 64QAM, 8L for 256QAM
+    case (modulation)
+      SNP_MOD_16QAM: begin
+        level2_s1 <= {6'd0, level, 1'b0};
+        level4_s1 <= 18'd0;
+        level6_s1 <= 18'd0;
+      end
+      SNP_MOD_64QAM: begin
+        level2_s1 <= {5'd0, level, 2'b0};
+        level4_s1 <= {6'd0, level, 1'b0};
+        level6_s1 <= 18'd0;
+      end
+      default: begin
+        level2_s1 <= {4'd0, level, 3'b0};
+        level4_s1 <= {5'd0, level, 2'b0};
+        level6_s1 <= {6'd0, level, 1'b0};
+      end
+    endcase
+    level4_s2 <= level4_s1;
+    level6_s2 <= level6_s1;
+    level6_s3 <= level6_s2;
+
+    for (part = 0; part < 2; part = part + 1) begin
+      component_s2[part] <= component_s1[part];
+      bit2_s2[part]      <= $signed(level2_s1) - folded_s1[part];
+      component_s3[part] <= component_s2[part];
+      bit2_s3[part]      <= bit2_s2[part];
+      bit4_s3[part]      <= $signed(level4_s2) - magnitude(bit2_s2[part]);
+      component_s4[part] <= component_s3[part];
+      bit2_s4[part]      <= bit2_s3[part];
+      bit4_s4[part]      <= bit4_s3[part];
+      bit6_s4[part]      <= $signed(level6_s3) - magnitude(bit4_s3[part]);
+    end
+  end
+
+  // Delay the controls and the symbol payload
+  reg [1:0] modulation_delay[0:DELAY-1];
+  reg format_delay[0:DELAY-1];
+  reg [47:0] symbol_delay[0:DELAY-1];
+  integer delay_index;
+
+  // Convert SINR to 6 fractional bits
+  wire signed [EXP_WIDTH-1:0] sinr_point = sinr_exponent + EXP_SINR_POINT;
+  wire [EXP_WIDTH-1:0] sinr_right = -sinr_point;
+  wire [4:0] sinr_right_amount = sinr_right > 16 ? 5'd16 : sinr_right[4:0];
+  reg [15:0] sinr_field;
+
+  always @(*) begin
+    if (sinr_mantissa == 16'd0) begin
+      sinr_field = 16'd0;
+    end else if (sinr_point > EXP_ZERO) begin
+      sinr_field = 16'hFFFF;
+    end else if (sinr_point == EXP_ZERO) begin
+      sinr_field = sinr_mantissa;
+    end else begin
+      sinr_field = sinr_mantissa >> sinr_right_amount;
+    end
+  end
+
+  always @(posedge clk) begin
+    modulation_delay[0] <= modulation;
+    format_delay[0]     <= symbol_format;
+    symbol_delay[0]     <= {sinr_field, x_im, x_re};
+    for (delay_index = 1; delay_index < DELAY; delay_index = delay_index + 1) begin
+      modulation_delay[delay_index] <= modulation_delay[delay_index-1];
+      format_delay[delay_index]     <= format_delay[delay_index-1];
+      symbol_delay[delay_index]     <= symbol_delay[delay_index-1];
+    end
+  end
+
+  // Weight g = SINR times scale times K
+  reg         [         15:0] sinr_mantissa_s1;
+  reg         [         15:0] sinr_mantissa_s2;
+  reg signed  [EXP_WIDTH-1:0] sinr_exponent_delay[0:3];
+  wire signed [         41:0] weight_product_s4;
+  wire        [         15:0] g_mantissa_s6;
+  wire signed [EXP_WIDTH-1:0] g_exponent_s6;
+  wire                        g_zero_s6;
+
+  always @(posedge clk) begin
+    sinr_mantissa_s1       <= sinr_mantissa;
+    sinr_mantissa_s2       <= sinr_mantissa_s1;
+    sinr_exponent_delay[0] <= sinr_exponent;
+    sinr_exponent_delay[1] <= sinr_exponent_delay[0];
+    sinr_exponent_delay[2] <= sinr_exponent_delay[1];
+    sinr_exponent_delay[3] <= sinr_exponent_delay[2];
+  end
+
+  snp_mul #(
+      .A_WIDTH(17),
+      .B_WIDTH(25)
+  ) u_mul_g (
+      .clk(clk),
+      .a  ({1'b0, sinr_mantissa_s2}),
+      .b  (scaled_weight_s2),
+      .p  (weight_product_s4)
+  );
+
+  snp_eq_fnorm #(
+      .IN_WIDTH (40),
+      .EXP_WIDTH(EXP_WIDTH)
+  ) u_norm_g (
+      .clk        (clk),
+      .value      (weight_product_s4[39:0]),
+      .exponent   (sinr_exponent_delay[3]),
+      .mantissa_s2(g_mantissa_s6),
+      .exponent_s2(g_exponent_s6),
+      .zero_s2    (g_zero_s6)
+  );
+
+  // Distance terms in byte order b(0) to b(7)
+  reg signed [17:0] distance_s5[0:BITS-1];
+  reg signed [17:0] distance_s6[0:BITS-1];
+  integer           bit_index;
+
+  always @(posedge clk) begin
+    distance_s5[0] <= component_s4[0];
+    distance_s5[1] <= component_s4[1];
+    distance_s5[2] <= bit2_s4[0];
+    distance_s5[3] <= bit2_s4[1];
+    distance_s5[4] <= bit4_s4[0];
+    distance_s5[5] <= bit4_s4[1];
+    distance_s5[6] <= bit6_s4[0];
+    distance_s5[7] <= bit6_s4[1];
+    for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
+      distance_s6[bit_index] <= distance_s5[bit_index];
+    end
+  end
+
+  // Weight each distance
+  wire [BITS*35-1:0] llr_product_s8;
+  genvar product_index;
+  generate
+    for (product_index = 0; product_index < BITS; product_index = product_index + 1) begin : g_llr
+      snp_mul #(
+          .A_WIDTH(18),
+          .B_WIDTH(17)
+      ) u_mul (
+          .clk(clk),
+          .a  (distance_s6[product_index]),
+          .b  ({1'b0, g_mantissa_s6}),
+          .p  (llr_product_s8[product_index*35+:35])
+      );
+    end
+  endgenerate
+
+  reg signed [EXP_WIDTH-1:0] llr_right_s7;
+  reg signed [EXP_WIDTH-1:0] llr_right_s8;
+  reg                        g_zero_s7;
+  reg                        g_zero_s8;
+
+  always @(posedge clk) begin
+    llr_right_s7 <= EXP_LLR_POINT - g_exponent_s6;
+    llr_right_s8 <= llr_right_s7;
+    g_zero_s7    <= g_zero_s6;
+    g_zero_s8    <= g_zero_s7;
+  end
+
+  // Shift, then round and clamp
+  wire llr_round = llr_right_s8 > EXP_ZERO;
+  wire signed [EXP_WIDTH-1:0] llr_left = -llr_right_s8;
+  wire [5:0] llr_right_amount = llr_right_s8 > EXP_RIGHT_CAP ? 6'd47 : llr_right_s8[5:0] - 6'd1;
+  wire [3:0] llr_left_amount = llr_left > EXP_LEFT_CAP ? 4'd8 : llr_left[3:0];
+  reg signed [44:0] llr_shift_s9[0:BITS-1];
+  reg llr_round_s9;
+  reg g_zero_s9;
+  reg signed [44:0] llr_wide[0:BITS-1];
+
+  always @(*) begin
+    for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
+      llr_wide[bit_index] = {
+        {10{llr_product_s8[bit_index*35+34]}}, llr_product_s8[bit_index*35+:35]
+      };
+    end
+  end
+
+  always @(posedge clk) begin
+    for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
+      if (llr_round) begin
+        llr_shift_s9[bit_index] <= llr_wide[bit_index] >>> llr_right_amount;
+      end else begin
+        llr_shift_s9[bit_index] <= llr_wide[bit_index] <<< llr_left_amount;
+      end
+    end
+    llr_round_s9 <= llr_round;
+    g_zero_s9    <= g_zero_s8;
+  end
+
+  // Clamp to the LLR range, never -128
+  function [7:0] clamp_llr;
+    input signed [44:0] value;
+    begin
+      if (value > 45'sd127) begin
+        clamp_llr = 8'sd127;
+      end else if (value < -45'sd127) begin
+        clamp_llr = -8'sd127;
+      end else begin
+        clamp_llr = value[7:0];
+      end
+    end
+  endfunction
+
+  reg        [ 7:0] llr_byte    [0:BITS-1];
+  reg signed [44:0] llr_rounded;
+
+  // Call the clamp on every path, so no function variable is held
+  always @(*) begin
+    for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
+      llr_rounded = llr_round_s9 ? (llr_shift_s9[bit_index] + 45'sd1) >>> 1 :
+          llr_shift_s9[bit_index];
+      llr_byte[bit_index] = g_zero_s9 ? 8'd0 : clamp_llr(llr_rounded);
+    end
+  end
+
+  // Assemble the beat
+  wire [ 1:0] modulation_s9 = modulation_delay[DELAY-2];
+  wire        format_s9 = format_delay[DELAY-2];
+  wire [47:0] symbol_s9 = symbol_delay[DELAY-2];
+  reg  [63:0] llr_payload;
+  reg  [ 7:0] llr_keep;
+
+  always @(*) begin
+    case (modulation_s9)
+      SNP_MOD_QPSK: llr_keep = 8'h03;
+      SNP_MOD_16QAM: llr_keep = 8'h0F;
+      SNP_MOD_64QAM: llr_keep = 8'h3F;
+      default: llr_keep = 8'hFF;
+    endcase
+    for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
+      llr_payload[bit_index*8+:8] = llr_keep[bit_index] ? llr_byte[bit_index] : 8'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    payload_s10 <= format_s9 ? {16'd0, symbol_s9} : llr_payload;
+    keep_s10    <= format_s9 ? 8'h3F : llr_keep;
+  end
+
+endmodule

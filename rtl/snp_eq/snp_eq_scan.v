@@ -1,0 +1,305 @@
+// Data-RE scanner
+
+module snp_eq_scan (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         seq_srst,
+    input  wire         seq_job_valid,
+    input  wire [  2:0] seq_job_ctx,
+    input  wire         seq_job_bank,
+    input  wire         seq_job_late,
+    input  wire [191:0] seq_job_desc,
+    input  wire [ 27:0] grid_written,
+    input  wire [ 83:0] chest_est_ready,
+    input  wire         chest_est_rvalid,
+    output wire         eq_grid_req,
+    output reg          eq_grid_bank,
+    output reg  [  3:0] eq_grid_sym,
+    output wire [  8:0] eq_grid_sc,
+    input  wire         grid_eq_gnt,
+    output reg          eq_rs_start,
+    output reg  [191:0] eq_rs_desc,
+    output reg  [  3:0] eq_rs_sym,
+    input  wire         rs_data_valid,
+    output wire         eq_rs_ready,
+    input  wire [  8:0] rs_data_sc,
+    input  wire         rs_data_last,
+    input  wire         rs_data_empty,
+    output reg          eq_sym_done,
+    output reg  [  2:0] eq_sym_done_ctx,
+    output reg  [  3:0] eq_sym_done_sym,
+    input  wire         scan_credit_ok,
+    output wire         scan_issue,
+    output reg  [  2:0] scan_ctx,
+    output wire         scan_issue_last,
+    output wire         scan_two_layers,
+    output wire [  1:0] scan_modulation,
+    output wire         scan_format,
+    output wire [  3:0] scan_tag,
+    output reg          scan_nodata_done,
+    output reg  [  2:0] scan_nodata_ctx,
+    output wire         scan_idle
+);
+
+  `include "snp_defs.vh"
+
+  localparam integer CTX = SNP_JOB_CTX;
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_START = 2'd1;
+  localparam [1:0] STATE_STREAM = 2'd2;
+  localparam [1:0] STATE_DRAIN = 2'd3;
+
+  // Job table
+  reg [CTX-1:0] scan_active;
+  reg [CTX-1:0] scan_late;
+  reg [CTX-1:0] scan_bank;
+  reg [CTX-1:0] scan_has_data;
+  reg [CTX-1:0] scan_older[0:CTX-1];
+  reg [3:0] scan_sym[0:CTX-1];
+  reg [3:0] scan_end_sym[0:CTX-1];
+  reg [3:0] scan_last_data_sym[0:CTX-1];
+  reg [191:0] scan_desc[0:CTX-1];
+
+  // Data symbols of the dispatched job
+  wire [31:0] desc_word0 = seq_job_desc[31:0];
+  wire [31:0] desc_word3 = seq_job_desc[127:96];
+  wire [31:0] desc_word4 = seq_job_desc[159:128];
+  wire [3:0] desc_start = desc_word0[SNP_D0_START_SYM_LSB+:4];
+  wire [3:0] desc_count = desc_word0[SNP_D0_NUM_SYM_LSB+:4];
+  wire [3:0] desc_end = desc_start + desc_count - 4'd1;
+  wire desc_pdsch = desc_word0[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] == SNP_JOB_PDSCH;
+  wire [13:0] desc_dmrs_pos = desc_word4[SNP_D4_DMRS_POS_LSB+:14];
+  wire desc_double = desc_word3[SNP_D3_DOUBLE_BIT];
+  wire desc_type2 = desc_word3[SNP_D3_DMRS_TYPE_BIT];
+  wire [1:0] desc_nodata = desc_word3[SNP_D3_CDM_NODATA_LSB+:SNP_D3_CDM_NODATA_W];
+  wire desc_full_cdm = desc_type2 ? desc_nodata == 2'd3 : desc_nodata >= 2'd2;
+  wire [13:0] desc_dmrs_all = desc_dmrs_pos | (desc_double ? {desc_dmrs_pos[12:0], 1'b0} : 14'd0);
+  reg [13:0] desc_data_mask;
+  reg [3:0] desc_last_data;
+  integer sym_index;
+
+  always @(*) begin
+    desc_last_data = 4'd0;
+    for (sym_index = 0; sym_index < SNP_SYMBOLS; sym_index = sym_index + 1) begin
+      desc_data_mask[sym_index] = sym_index[3:0] >= desc_start && sym_index[3:0] <= desc_end &&
+          !(desc_pdsch && desc_full_cdm && desc_dmrs_all[sym_index]);
+      if (desc_data_mask[sym_index]) begin
+        desc_last_data = sym_index[3:0];
+      end
+    end
+  end
+
+  // Pick the next (job, symbol)
+  reg     [CTX-1:0] pick_oldest;
+  reg     [CTX-1:0] pick_slot;
+  reg     [CTX-1:0] pick_normal;
+  reg     [CTX-1:0] pick_late;
+  reg     [CTX-1:0] pick_ready;
+  reg               pick_bank;
+  reg               pick_valid;
+  reg     [    2:0] pick_ctx;
+  reg     [    4:0] grid_index;
+  reg     [    6:0] est_index;
+  integer           base_index;
+  integer           job;
+  integer           other;
+
+  always @(*) begin
+    pick_bank = 1'b0;
+    for (job = 0; job < CTX; job = job + 1) begin
+      pick_oldest[job] = scan_active[job] && !scan_late[job];
+      pick_late[job]   = scan_active[job] && scan_late[job];
+      for (other = 0; other < CTX; other = other + 1) begin
+        if (other != job && scan_active[other] && !scan_late[other] && scan_older[other][job]) begin
+          pick_oldest[job] = 1'b0;
+        end
+        if (other != job && scan_active[other] && scan_late[other] && scan_older[other][job]) begin
+          pick_late[job] = 1'b0;
+        end
+      end
+      if (pick_oldest[job]) begin
+        pick_bank = scan_bank[job];
+      end
+      base_index = job * SNP_SYMBOLS;
+      grid_index = {1'b0, scan_sym[job]} + (scan_bank[job] ? 5'd14 : 5'd0);
+      est_index = base_index[6:0] + {3'd0, scan_sym[job]};
+      pick_ready[job] = grid_written[grid_index] && chest_est_ready[est_index];
+    end
+    for (job = 0; job < CTX; job = job + 1) begin
+      pick_slot[job] = scan_active[job] && !scan_late[job] && scan_bank[job] == pick_bank;
+    end
+    for (job = 0; job < CTX; job = job + 1) begin
+      pick_normal[job] = pick_slot[job];
+      for (other = 0; other < CTX; other = other + 1) begin
+        if (other != job && pick_slot[other] && (scan_sym[other] < scan_sym[job] ||
+            (scan_sym[other] == scan_sym[job] && scan_older[other][job]))) begin
+          pick_normal[job] = 1'b0;
+        end
+      end
+    end
+    pick_valid = 1'b0;
+    pick_ctx   = 3'd0;
+    for (job = CTX - 1; job >= 0; job = job - 1) begin
+      if (pick_normal[job] && pick_ready[job]) begin
+        pick_valid = 1'b1;
+        pick_ctx   = job[2:0];
+      end
+    end
+    for (job = CTX - 1; job >= 0; job = job - 1) begin
+      if (pick_late[job] && pick_ready[job]) begin
+        pick_valid = 1'b1;
+        pick_ctx   = job[2:0];
+      end
+    end
+  end
+
+  // Symbol state machine
+  reg [1:0] scan_state;
+  reg scan_pace;
+  reg [3:0] scan_outstanding;
+  reg [1:0] scan_current_mod;
+  reg scan_current_two;
+  reg scan_current_format;
+  reg [3:0] scan_current_tag;
+  reg scan_current_last_sym;
+  wire scan_grant = eq_grid_req && grid_eq_gnt;
+  wire       scan_sym_end = ((scan_state == STATE_START || scan_state == STATE_STREAM) &&
+      rs_data_empty) ||
+      (scan_state == STATE_DRAIN && scan_outstanding == 4'd0);
+  wire [3:0] scan_outstanding_next = scan_outstanding + {3'd0, scan_grant} -
+      {3'd0, chest_est_rvalid};
+
+  assign eq_grid_req = scan_state == STATE_STREAM && rs_data_valid && scan_credit_ok && !scan_pace &&
+      !seq_srst;
+  assign eq_rs_ready = scan_grant;
+  assign eq_grid_sc = rs_data_sc;
+  assign scan_issue = scan_grant;
+  assign scan_issue_last = scan_current_last_sym && rs_data_last;
+  assign scan_two_layers = scan_current_two;
+  assign scan_modulation = scan_current_mod;
+  assign scan_format = scan_current_format;
+  assign scan_tag = scan_current_tag;
+  assign scan_idle = !(|scan_active) && scan_state == STATE_IDLE && scan_outstanding == 4'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_state       <= STATE_IDLE;
+      scan_pace        <= 1'b0;
+      scan_outstanding <= 4'd0;
+      scan_ctx         <= 3'd0;
+      eq_rs_start      <= 1'b0;
+      eq_sym_done      <= 1'b0;
+      eq_sym_done_ctx  <= 3'd0;
+      eq_sym_done_sym  <= 4'd0;
+      scan_nodata_done <= 1'b0;
+      scan_nodata_ctx  <= 3'd0;
+      scan_active      <= {CTX{1'b0}};
+    end else if (seq_srst) begin
+      scan_state       <= STATE_IDLE;
+      scan_pace        <= 1'b0;
+      scan_outstanding <= 4'd0;
+      eq_rs_start      <= 1'b0;
+      eq_sym_done      <= 1'b0;
+      scan_nodata_done <= 1'b0;
+      scan_active      <= {CTX{1'b0}};
+    end else begin
+      eq_rs_start      <= 1'b0;
+      eq_sym_done      <= 1'b0;
+      scan_nodata_done <= 1'b0;
+      scan_pace        <= scan_grant && scan_current_two;
+      scan_outstanding <= scan_outstanding_next;
+
+      // Take a dispatched job
+      if (seq_job_valid) begin
+        scan_active[seq_job_ctx] <= 1'b1;
+      end
+
+      case (scan_state)
+        STATE_IDLE: begin
+          if (pick_valid) begin
+            scan_ctx    <= pick_ctx;
+            eq_rs_start <= 1'b1;
+            scan_state  <= STATE_START;
+          end
+        end
+        STATE_START: begin
+          scan_state <= STATE_STREAM;
+        end
+        STATE_STREAM: begin
+          if (scan_grant && rs_data_last) begin
+            scan_state <= STATE_DRAIN;
+          end
+        end
+        default: ;
+      endcase
+
+      // Close the symbol and step the job
+      if (scan_sym_end) begin
+        scan_state      <= STATE_IDLE;
+        eq_sym_done     <= 1'b1;
+        eq_sym_done_ctx <= scan_ctx;
+        eq_sym_done_sym <= scan_sym[scan_ctx];
+        if (scan_sym[scan_ctx] == scan_end_sym[scan_ctx]) begin
+          scan_active[scan_ctx] <= 1'b0;
+          scan_nodata_done      <= !scan_has_data[scan_ctx];
+          scan_nodata_ctx       <= scan_ctx;
+        end
+      end
+    end
+  end
+
+  // Job table contents
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (job = 0; job < CTX; job = job + 1) begin
+        scan_sym[job]           <= 4'd0;
+        scan_end_sym[job]       <= 4'd0;
+        scan_last_data_sym[job] <= 4'd0;
+        scan_older[job]         <= {CTX{1'b0}};
+      end
+      scan_late     <= {CTX{1'b0}};
+      scan_bank     <= {CTX{1'b0}};
+      scan_has_data <= {CTX{1'b0}};
+    end else begin
+      if (scan_sym_end && !seq_srst) begin
+        scan_sym[scan_ctx] <= scan_sym[scan_ctx] + 4'd1;
+      end
+      if (seq_job_valid) begin
+        scan_sym[seq_job_ctx]           <= desc_start;
+        scan_end_sym[seq_job_ctx]       <= desc_end;
+        scan_last_data_sym[seq_job_ctx] <= desc_last_data;
+        scan_late[seq_job_ctx]          <= seq_job_late;
+        scan_bank[seq_job_ctx]          <= seq_job_bank;
+        scan_has_data[seq_job_ctx]      <= |desc_data_mask;
+        for (job = 0; job < CTX; job = job + 1) begin
+          scan_older[job][seq_job_ctx] <= scan_active[job] && job[2:0] != seq_job_ctx;
+          scan_older[seq_job_ctx][job] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seq_job_valid) begin
+      scan_desc[seq_job_ctx] <= seq_job_desc;
+    end
+  end
+
+  // Latch the fields of the picked (job, symbol)
+  wire [31:0] pick_word0 = scan_desc[pick_ctx][31:0];
+
+  always @(posedge clk) begin
+    if (scan_state == STATE_IDLE && pick_valid) begin
+      eq_rs_desc            <= scan_desc[pick_ctx];
+      eq_rs_sym             <= scan_sym[pick_ctx];
+      eq_grid_bank          <= scan_bank[pick_ctx];
+      eq_grid_sym           <= scan_sym[pick_ctx];
+      scan_current_mod      <= pick_word0[SNP_D0_MOD_LSB+:SNP_D0_MOD_W];
+      scan_current_two      <= pick_word0[SNP_D0_LAYERS_BIT];
+      scan_current_format   <= pick_word0[SNP_D0_FORMAT_BIT];
+      scan_current_tag      <= pick_word0[SNP_D0_TAG_LSB+:SNP_D0_TAG_W];
+      scan_current_last_sym <= scan_sym[pick_ctx] == scan_last_data_sym[pick_ctx];
+    end
+  end
+
+endmodule
