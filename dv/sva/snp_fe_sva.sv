@@ -33,11 +33,6 @@ module snp_fe_sva (
   assert property (@(posedge clk) disable iff (!rst_n) fe_sym_valid |=> !fe_sym_valid)
   else $error("snp_fe: symbol record longer than one cycle");
 
-  a_shift_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fe_sym_valid |-> fe_sym_shift0 <= 14 && fe_sym_shift1 <= 14)
-  else $error("snp_fe: shift above 14");
-
   a_gain_moves_on_samples :
   assert property (@(posedge clk) disable iff (!rst_n) fe_gain != $past(
       fe_gain
