@@ -74,9 +74,9 @@ module snp_chest_buf (
   reg [BUFFERS-1:0] candidate;
   reg [BUFFERS-1:0] newest;
   reg [BUFFERS-1:0] select_new;
-  integer buffer;
-  integer other;
-  always @(*) begin
+  always @(*) begin : find_newest
+    integer buffer;
+    integer other;
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
       match[buffer] = buf_valid[buffer] && buf_ctx[buffer] == eq_est_ctx;
       candidate[buffer] = match[buffer] && buf_sym[buffer] <= eq_est_sym;
@@ -102,7 +102,8 @@ module snp_chest_buf (
   // Share the read ports, snp_eq first
   reg [BUFFERS-1:0] eq_read;
   reg [BUFFERS-1:0] read_enable;
-  always @(*) begin
+  always @(*) begin : share_reads
+    integer buffer;
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
       eq_read[buffer] = eq_est_req && (select_new[buffer] || (use_two && old_buf == buffer[1:0]));
       read_enable[buffer] = eq_read[buffer] ||
@@ -263,7 +264,8 @@ module snp_chest_buf (
   end
 
   // Allocate, fill and free the buffers
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : track_buffers
+    integer buffer;
     if (!rst_n) begin
       buf_valid <= {BUFFERS{1'b0}};
       buf_writing <= {BUFFERS{1'b0}};

@@ -136,8 +136,8 @@ module snp_chest_filt (
   reg has_next1;
   reg [3:0] next2;
   reg has_next2;
-  integer symbol;
-  always @(*) begin
+  always @(*) begin : find_next
+    integer symbol;
     next1 = 4'd0;
     has_next1 = 1'b0;
     next2 = 4'd0;
@@ -167,7 +167,8 @@ module snp_chest_filt (
   wire [3:0] last_user = !has_next1 ? filt_last : filt_average ? next1 - 4'd1 :
       end_after_next > next1 ? end_after_next : next1 - 4'd1;
   reg [13:0] ready_mask;
-  always @(*) begin
+  always @(*) begin : mark_ready
+    integer symbol;
     for (symbol = 0; symbol < SNP_SYMBOLS; symbol = symbol + 1) begin
       ready_mask[symbol] = filt_job_mask[symbol] && (!has_next1 || symbol < next1);
     end
@@ -530,8 +531,8 @@ module snp_chest_filt (
   reg valid_pipe[2:PIPE];
   wire [31:0] old_value_s1 = old_fresh_s1 ? chest_avg_rd_data[out_stream_s1*32+:32] :
       old_word[out_stream_s1*32+:32];
-  integer stage;
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : shift_valid
+    integer stage;
     if (!rst_n) begin
       for (stage = 2; stage <= PIPE; stage = stage + 1) valid_pipe[stage] <= 1'b0;
     end else begin
@@ -542,7 +543,8 @@ module snp_chest_filt (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : shift_side
+    integer stage;
     side[2] <= {
       out_use_old_s1, out_stream_s1, out_address_s1, out_use_old_s1 ? old_value_s1 : 32'd0
     };

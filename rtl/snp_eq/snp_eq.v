@@ -157,9 +157,8 @@ module snp_eq (
 
   // Issue metadata until the estimate returns
   localparam integer ISSUE_WIDTH = 3 + 4 + 4 + 5 + 4 + 1 + 1 + 2 + 1;
-  reg     [EST_LATENCY-1:0] eq_issue_valid;
-  reg     [ISSUE_WIDTH-1:0] eq_issue_meta  [0:EST_LATENCY-1];
-  integer                   stage;
+  reg [EST_LATENCY-1:0] eq_issue_valid;
+  reg [ISSUE_WIDTH-1:0] eq_issue_meta  [0:EST_LATENCY-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,7 +170,8 @@ module snp_eq (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : shift_issue
+    integer stage;
     eq_issue_meta[0] <= {
       eq_issue_ctx,
       eq_issue_tag,
@@ -335,7 +335,8 @@ module snp_eq (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : shift_beat
+    integer stage;
     eq_beat_meta[0] <= eq_pass_meta;
     for (stage = 1; stage < BEAT_LATENCY; stage = stage + 1) begin
       eq_beat_meta[stage] <= eq_beat_meta[stage-1];

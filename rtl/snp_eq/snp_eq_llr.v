@@ -218,9 +218,9 @@ module snp_eq_llr #(
   // Distance terms in byte order b(0) to b(7)
   reg signed [17:0] distance_s5[0:BITS-1];
   reg signed [17:0] distance_s6[0:BITS-1];
-  integer           bit_index;
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : delay_distances
+    integer bit_index;
     distance_s5[0] <= component_s4[0];
     distance_s5[1] <= component_s4[1];
     distance_s5[2] <= bit2_s4[0];
@@ -273,7 +273,8 @@ module snp_eq_llr #(
   reg g_zero_s9;
   reg signed [44:0] llr_wide[0:BITS-1];
 
-  always @(*) begin
+  always @(*) begin : widen_products
+    integer bit_index;
     for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
       llr_wide[bit_index] = {
         {10{llr_product_s8[bit_index*35+34]}}, llr_product_s8[bit_index*35+:35]
@@ -281,7 +282,8 @@ module snp_eq_llr #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : shift_products
+    integer bit_index;
     for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
       if (llr_round) begin
         llr_shift_s9[bit_index] <= llr_wide[bit_index] >>> llr_right_amount;
@@ -311,7 +313,8 @@ module snp_eq_llr #(
   reg signed [44:0] llr_rounded;
 
   // Call the clamp on every path, so no function variable is held
-  always @(*) begin
+  always @(*) begin : clamp_bytes
+    integer bit_index;
     for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
       llr_rounded = llr_round_s9 ? (llr_shift_s9[bit_index] + 45'sd1) >>> 1 :
           llr_shift_s9[bit_index];
@@ -326,7 +329,8 @@ module snp_eq_llr #(
   reg  [63:0] llr_payload;
   reg  [ 7:0] llr_keep;
 
-  always @(*) begin
+  always @(*) begin : assemble_beat
+    integer bit_index;
     case (modulation_s9)
       SNP_MOD_QPSK: llr_keep = 8'h03;
       SNP_MOD_16QAM: llr_keep = 8'h0F;

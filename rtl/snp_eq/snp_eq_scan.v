@@ -90,21 +90,21 @@ module snp_eq_scan (
   end
 
   // Pick the next (job, symbol)
-  reg     [CTX-1:0] pick_oldest;
-  reg     [CTX-1:0] pick_slot;
-  reg     [CTX-1:0] pick_normal;
-  reg     [CTX-1:0] pick_late;
-  reg     [CTX-1:0] pick_ready;
-  reg               pick_bank;
-  reg               pick_valid;
-  reg     [    2:0] pick_ctx;
-  reg     [    4:0] grid_index;
-  reg     [    6:0] est_index;
-  integer           base_index;
-  integer           job;
-  integer           other;
+  reg [CTX-1:0] pick_oldest;
+  reg [CTX-1:0] pick_slot;
+  reg [CTX-1:0] pick_normal;
+  reg [CTX-1:0] pick_late;
+  reg [CTX-1:0] pick_ready;
+  reg           pick_bank;
+  reg           pick_valid;
+  reg [    2:0] pick_ctx;
+  reg [    4:0] grid_index;
+  reg [    6:0] est_index;
 
-  always @(*) begin
+  always @(*) begin : pick_next
+    integer base_index;
+    integer job;
+    integer other;
     pick_bank = 1'b0;
     for (job = 0; job < CTX; job = job + 1) begin
       pick_oldest[job] = scan_active[job] && !scan_late[job];
@@ -249,7 +249,8 @@ module snp_eq_scan (
   end
 
   // Job table contents
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : update_jobs
+    integer job;
     if (!rst_n) begin
       for (job = 0; job < CTX; job = job + 1) begin
         scan_sym[job]           <= 4'd0;

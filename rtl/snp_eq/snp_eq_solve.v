@@ -43,6 +43,8 @@ module snp_eq_solve #(
   localparam signed [EXP_WIDTH-1:0] EXP_LEFT_CAP = 17;
 
   // Normalize a product of two normalized mantissas
+  // Call it from continuous assignments only. The Yosys slang frontend turns the inputs of a
+  // function called from more than one clocked block into conflicting registers.
   function [FLOAT_WIDTH-1:0] product_norm;
     input [33:0] product;
     input signed [EXP_WIDTH-1:0] exponent;
@@ -381,6 +383,8 @@ module snp_eq_solve #(
 
   // Form G, v P, S and the two parts of A
   wire       [           33:0] g_sum = second[0] + second[1];
+  wire       [FLOAT_WIDTH-1:0] vp_norm_s7 = product_norm(second[2], vp_e_s7);
+  wire       [FLOAT_WIDTH-1:0] s_norm_s7 = product_norm(second[3], s_e_s7);
   reg        [           15:0] g_m_s8;
   reg signed [  EXP_WIDTH-1:0] g_e_s8;
   reg                          g_zero_s8;
@@ -410,8 +414,8 @@ module snp_eq_solve #(
       g_e_s8 <= g_e_s7 + EXP_THIRTEEN;
     end
     g_zero_s8  <= g_zero_s7;
-    vp_s8      <= vp_zero_s7 ? {1'b1, 16'd0, EXP_ZERO} : product_norm(second[2], vp_e_s7);
-    s_s8       <= product_norm(second[3], s_e_s7);
+    vp_s8      <= vp_zero_s7 ? {1'b1, 16'd0, EXP_ZERO} : vp_norm_s7;
+    s_s8       <= s_norm_s7;
     a1_re_s8   <= second[4] + second[5];
     a1_im_s8   <= second[6] - second[7];
     a2_re_s8   <= second[8];
@@ -545,6 +549,7 @@ module snp_eq_solve #(
   reg signed [    EXP_WIDTH-1:0] q_e_s11;
   reg signed [    EXP_WIDTH-1:0] q_e_s12;
   reg        [  FLOAT_WIDTH-1:0] q_s13;
+  wire       [  FLOAT_WIDTH-1:0] q_norm_s12 = product_norm(q_product_s12, q_e_s12);
 
   snp_mul #(
       .A_WIDTH(17),
@@ -559,7 +564,7 @@ module snp_eq_solve #(
   always @(posedge clk) begin
     q_e_s11 <= d_s10[EXP_WIDTH-1:0] + s_s10[EXP_WIDTH-1:0];
     q_e_s12 <= q_e_s11;
-    q_s13   <= product_norm(q_product_s12, q_e_s12);
+    q_s13   <= q_norm_s12;
   end
 
   // R = 1 / Q
@@ -585,6 +590,8 @@ module snp_eq_solve #(
   reg signed [  EXP_WIDTH-1:0] b_e_s23;
   reg        [FLOAT_WIDTH-1:0] t_s24;
   reg        [FLOAT_WIDTH-1:0] b_s24;
+  wire       [FLOAT_WIDTH-1:0] t_norm_s23 = product_norm(t_product_s23, t_e_s23);
+  wire       [FLOAT_WIDTH-1:0] b_norm_s23 = product_norm(b_product_s23, b_e_s23);
 
   snp_mul #(
       .A_WIDTH(17),
@@ -611,8 +618,8 @@ module snp_eq_solve #(
     b_e_s22 <= d_s21[EXP_WIDTH-1:0] + r_e_s21;
     t_e_s23 <= t_e_s22;
     b_e_s23 <= b_e_s22;
-    t_s24   <= product_norm(t_product_s23, t_e_s23);
-    b_s24   <= product_norm(b_product_s23, b_e_s23);
+    t_s24   <= t_norm_s23;
+    b_s24   <= b_norm_s23;
   end
 
   // SINR = B D and x = A T
@@ -674,6 +681,7 @@ module snp_eq_solve #(
   reg signed [51:0] x_im_shift_s27;
   reg x_round_s27;
   reg [FLOAT_WIDTH-1:0] sinr_s27;
+  wire [FLOAT_WIDTH-1:0] sinr_norm_s26 = product_norm(sinr_product_s26, sinr_e_s26);
 
   always @(posedge clk) begin
     if (x_round) begin
@@ -684,7 +692,7 @@ module snp_eq_solve #(
       x_im_shift_s27 <= $signed({{18{x_im_product_s26[33]}}, x_im_product_s26}) <<< x_left_amount;
     end
     x_round_s27 <= x_round;
-    sinr_s27    <= product_norm(sinr_product_s26, sinr_e_s26);
+    sinr_s27    <= sinr_norm_s26;
   end
 
   // Round and saturate

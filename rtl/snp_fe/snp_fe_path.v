@@ -44,6 +44,9 @@ module snp_fe_path (
   localparam signed [UPDATE_W-1:0] IQ_LOW = -34'sd536870912;
   localparam [14:0] MAGNITUDE_MAX = 15'd32767;
 
+  // Call these functions from continuous assignments only. The Yosys slang frontend turns the
+  // inputs of a function called from more than one clocked block into conflicting registers.
+
   // Saturate to 16 bits
   function signed [15:0] sat16;
     input signed [SUM_W-1:0] value;
@@ -167,6 +170,8 @@ module snp_fe_path (
   wire signed [SUM_W-1:0] fe_y_wide_i = fe_x_long_i - fe_dc_long_i;
   wire signed [SUM_W-1:0] fe_dc_long_q = {{(SUM_W - ROUND_W) {fe_dc_q_s3[ROUND_W-1]}}, fe_dc_q_s3};
   wire signed [SUM_W-1:0] fe_y_wide_q = fe_x_long_q - fe_dc_long_q;
+  wire signed [SNP_SAMPLE_W-1:0] fe_y_sat_i = sat16(fe_y_wide_i);
+  wire signed [SNP_SAMPLE_W-1:0] fe_y_sat_q = sat16(fe_y_wide_q);
   wire dc_bypass_s3 = fe_shift_s3 == 4'd0;
   wire signed [DIFF_W-1:0] fe_step_i_s3 = fe_err_i_s3 >>> fe_shift_s3;
   wire signed [DIFF_W-1:0] fe_step_q_s3 = fe_err_q_s3 >>> fe_shift_s3;
@@ -213,8 +218,8 @@ module snp_fe_path (
       fe_iq_enable_s4 <= fe_iq_enable_s3;
       fe_iq_freeze_s4 <= fe_iq_freeze_s3;
       fe_iq_step_s4   <= fe_iq_step_s3;
-      fe_y_i_s4       <= dc_bypass_s3 ? fe_x_i_s3 : sat16(fe_y_wide_i);
-      fe_y_q_s4       <= dc_bypass_s3 ? fe_x_q_s3 : sat16(fe_y_wide_q);
+      fe_y_i_s4       <= dc_bypass_s3 ? fe_x_i_s3 : fe_y_sat_i;
+      fe_y_q_s4       <= dc_bypass_s3 ? fe_x_q_s3 : fe_y_sat_q;
     end
   end
 
@@ -344,6 +349,9 @@ module snp_fe_path (
     end
   end
 
+  wire signed [SUM_W-1:0] fe_corr_i_s6 = widen(fe_wr_yi_s6) + widen(fe_wi_yq_s6) + ROUND_15;
+  wire signed [SUM_W-1:0] fe_corr_q_s6 = widen(fe_wi_yi_s6) - widen(fe_wr_yq_s6) + ROUND_15;
+
   always @(posedge clk) begin
     if (fe_valid_s6) begin
       fe_iq_enable_s7 <= fe_iq_enable_s6;
@@ -351,8 +359,8 @@ module snp_fe_path (
       fe_iq_step_s7   <= fe_iq_step_s6;
       fe_y_i_s7       <= fe_y_i_s6;
       fe_y_q_s7       <= fe_y_q_s6;
-      fe_corr_i_s7    <= widen(fe_wr_yi_s6) + widen(fe_wi_yq_s6) + ROUND_15;
-      fe_corr_q_s7    <= widen(fe_wi_yi_s6) - widen(fe_wr_yq_s6) + ROUND_15;
+      fe_corr_i_s7    <= fe_corr_i_s6;
+      fe_corr_q_s7    <= fe_corr_q_s6;
     end
   end
 
@@ -361,6 +369,8 @@ module snp_fe_path (
   wire signed [SUM_W-1:0] fe_y_long_q = {{(SUM_W - SNP_SAMPLE_W) {fe_y_q_s7[15]}}, fe_y_q_s7};
   wire signed [SUM_W-1:0] fe_z_wide_i = fe_y_long_i + (fe_corr_i_s7 >>> 15);
   wire signed [SUM_W-1:0] fe_z_wide_q = fe_y_long_q + (fe_corr_q_s7 >>> 15);
+  wire signed [SNP_SAMPLE_W-1:0] fe_z_sat_i = sat16(fe_z_wide_i);
+  wire signed [SNP_SAMPLE_W-1:0] fe_z_sat_q = sat16(fe_z_wide_q);
 
   reg fe_valid_s8;
   reg fe_ant_s8;
@@ -388,8 +398,8 @@ module snp_fe_path (
       fe_iq_enable_s8 <= fe_iq_enable_s7;
       fe_iq_freeze_s8 <= fe_iq_freeze_s7;
       fe_iq_step_s8   <= fe_iq_step_s7;
-      fe_z_i_s8       <= fe_iq_enable_s7 ? sat16(fe_z_wide_i) : fe_y_i_s7;
-      fe_z_q_s8       <= fe_iq_enable_s7 ? sat16(fe_z_wide_q) : fe_y_q_s7;
+      fe_z_i_s8       <= fe_iq_enable_s7 ? fe_z_sat_i : fe_y_i_s7;
+      fe_z_q_s8       <= fe_iq_enable_s7 ? fe_z_sat_q : fe_y_q_s7;
     end
   end
 
@@ -584,14 +594,18 @@ module snp_fe_path (
     end
   end
 
+  wire signed [   SUM_W-1:0] fe_rot_i_s10 = widen(fe_zi_c_s10) + widen(fe_zq_s_s10) + ROUND_15;
+  wire signed [   SUM_W-1:0] fe_rot_q_s10 = widen(fe_zq_c_s10) - widen(fe_zi_s_s10) + ROUND_15;
+  wire signed [UPDATE_W-1:0] fe_err_re_s10 = widen(fe_zi_zi_s10) - widen(fe_zq_zq_s10);
+
   always @(posedge clk) begin
     if (fe_valid_s10) begin
       fe_iq_enable_s11 <= fe_iq_enable_s10;
       fe_iq_freeze_s11 <= fe_iq_freeze_s10;
       fe_iq_step_s11   <= fe_iq_step_s10;
-      fe_rot_i_s11     <= widen(fe_zi_c_s10) + widen(fe_zq_s_s10) + ROUND_15;
-      fe_rot_q_s11     <= widen(fe_zq_c_s10) - widen(fe_zi_s_s10) + ROUND_15;
-      fe_err_re_s11    <= widen(fe_zi_zi_s10) - widen(fe_zq_zq_s10);
+      fe_rot_i_s11     <= fe_rot_i_s10;
+      fe_rot_q_s11     <= fe_rot_q_s10;
+      fe_err_re_s11    <= fe_err_re_s10;
       fe_err_im_s11    <= {fe_zi_zq_s10[PRODUCT_W-1], fe_zi_zq_s10, 1'b0};
       fe_power_s11     <= fe_pi_sq_s10 + fe_pq_sq_s10;
     end
@@ -615,6 +629,8 @@ module snp_fe_path (
   reg signed [SNP_SAMPLE_W-1:0] fe_v_i_s12;
   reg signed [SNP_SAMPLE_W-1:0] fe_v_q_s12;
   reg [POWER_SQ_W-1:0] fe_power_s12;
+  wire signed [SNP_SAMPLE_W-1:0] fe_v_i_s11 = sat16(fe_rot_i_s11 >>> 15);
+  wire signed [SNP_SAMPLE_W-1:0] fe_v_q_s11 = sat16(fe_rot_q_s11 >>> 15);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -634,8 +650,8 @@ module snp_fe_path (
       fe_iq_freeze_s12 <= fe_iq_freeze_s11;
       fe_w_re_s12      <= fe_w_re_s11 - fe_delta_re_s11;
       fe_w_im_s12      <= fe_w_im_s11 - fe_delta_im_s11;
-      fe_v_i_s12       <= sat16(fe_rot_i_s11 >>> 15);
-      fe_v_q_s12       <= sat16(fe_rot_q_s11 >>> 15);
+      fe_v_i_s12       <= fe_v_i_s11;
+      fe_v_q_s12       <= fe_v_q_s11;
       fe_power_s12     <= fe_power_s11;
     end
   end

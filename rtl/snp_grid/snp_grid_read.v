@@ -145,14 +145,14 @@ module snp_grid_read (
   assign grid_eq_gnt = grid_gnt[EQ];
 
   // Register the granted reads
-  reg                         grid_valid_r1 [0:READERS-1];
-  reg     [MACRO_INDEX_W-1:0] grid_target_r1[0:READERS-1];
-  reg     [             11:0] grid_exp_r1   [0:READERS-1];
-  reg                         grid_flag_r1  [0:READERS-1];
-  reg     [              9:0] grid_row_r1   [0:READERS-1];
-  integer                     index;
+  reg                     grid_valid_r1 [0:READERS-1];
+  reg [MACRO_INDEX_W-1:0] grid_target_r1[0:READERS-1];
+  reg [             11:0] grid_exp_r1   [0:READERS-1];
+  reg                     grid_flag_r1  [0:READERS-1];
+  reg [              9:0] grid_row_r1   [0:READERS-1];
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : flag_grants
+    integer index;
     if (!rst_n) begin
       for (index = 0; index < READERS; index = index + 1) begin
         grid_valid_r1[index] <= 1'b0;
@@ -164,7 +164,8 @@ module snp_grid_read (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : capture_requests
+    integer index;
     for (index = 0; index < READERS; index = index + 1) begin
       if (grid_gnt[index]) begin
         grid_target_r1[index] <= grid_target[index];
@@ -176,9 +177,9 @@ module snp_grid_read (
   end
 
   // Drive each macro from its granted reader
-  integer macro;
-
-  always @(*) begin
+  always @(*) begin : drive_macros
+    integer macro;
+    integer index;
     grid_rd_en   = {MACROS{1'b0}};
     grid_rd_addr = {MACROS * SNP_GRID_MACRO_ADDR_W{1'b0}};
     for (macro = 0; macro < MACROS; macro = macro + 1) begin
@@ -197,7 +198,8 @@ module snp_grid_read (
   reg [             11:0] grid_exp_r2   [0:READERS-1];
   reg                     grid_flag_r2  [0:READERS-1];
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : delay_valid
+    integer index;
     if (!rst_n) begin
       for (index = 0; index < READERS; index = index + 1) begin
         grid_valid_r2[index] <= 1'b0;
@@ -209,7 +211,8 @@ module snp_grid_read (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : delay_fields
+    integer index;
     for (index = 0; index < READERS; index = index + 1) begin
       if (grid_valid_r1[index]) begin
         grid_target_r2[index] <= grid_target_r1[index];

@@ -140,10 +140,10 @@ module snp_grid_write (
   reg [SNP_SC_W-1:0] grid_sc_s[1:STAGES];
   reg [15:0] grid_re_s[1:STAGES];
   reg [15:0] grid_im_s[1:STAGES];
-  integer stage;
 
   // Advance the control tags
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : shift_tags
+    integer stage;
     if (!rst_n) begin
       for (stage = 1; stage <= STAGES; stage = stage + 1) begin
         grid_valid_s[stage] <= 1'b0;
@@ -165,7 +165,8 @@ module snp_grid_write (
   end
 
   // Advance the payload
-  always @(posedge clk) begin
+  always @(posedge clk) begin : shift_payload
+    integer stage;
     if (grid_take) begin
       grid_kept_s[1] <= grid_bin_pos || grid_bin_neg;
       grid_ant_s[1]  <= fft_out_ant;
@@ -426,7 +427,8 @@ module snp_grid_write (
   // Busy while any bin or half pair is inside
   reg grid_any_valid;
 
-  always @(*) begin
+  always @(*) begin : find_valid
+    integer stage;
     grid_any_valid = 1'b0;
     for (stage = 1; stage <= STAGES; stage = stage + 1) begin
       grid_any_valid = grid_any_valid | grid_valid_s[stage];

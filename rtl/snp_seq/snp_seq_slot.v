@@ -132,7 +132,6 @@ module snp_seq_slot (
 
   reg [2:0] seq_free_ctx;
   reg seq_ctx_available;
-  integer index;
 
   // Head fields
   wire [63:0] seq_head_t = seq_head_desc[32+:64];
@@ -141,7 +140,8 @@ module snp_seq_slot (
   wire [13:0] seq_head_capture = seq_head_desc[160+SNP_D5_CAPTURE_LSB+:SNP_SYMBOLS];
   wire [3:0] seq_late_tag = seq_late_pending_desc[SNP_D0_TAG_LSB+:SNP_D0_TAG_W];
   reg [13:0] seq_head_syms;
-  always @(*) begin
+  always @(*) begin : mark_head_syms
+    integer index;
     for (index = 0; index < SNP_SYMBOLS; index = index + 1) begin
       seq_head_syms[index] = index >= seq_head_desc[SNP_D0_START_SYM_LSB+:SNP_SYM_W] &&
           index < {28'd0, seq_head_desc[SNP_D0_START_SYM_LSB+:SNP_SYM_W]} +
@@ -150,7 +150,8 @@ module snp_seq_slot (
   end
 
   // Lowest free context
-  always @(*) begin
+  always @(*) begin : find_free_ctx
+    integer index;
     seq_free_ctx      = 3'd0;
     seq_ctx_available = 1'b0;
     for (index = SNP_JOB_CTX - 1; index >= 0; index = index - 1) begin
@@ -279,14 +280,16 @@ module snp_seq_slot (
   wire [5:0] seq_ctx_next = (seq_ctx_valid & ~({5'd0, seq_done} << eq_job_done_ctx)) |
       ({5'd0, seq_take_ctx} << seq_free_ctx);
   reg [2:0] seq_ctx_count;
-  always @(*) begin
+  always @(*) begin : count_ctx
+    integer index;
     seq_ctx_count = 3'd0;
     for (index = 0; index < SNP_JOB_CTX; index = index + 1) begin
       seq_ctx_count = seq_ctx_count + {2'd0, seq_ctx_next[index]};
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : update_ctx
+    integer index;
     if (!rst_n) begin
       seq_ctx_valid <= 6'd0;
       seq_ctx_bank  <= 6'd0;
