@@ -6,7 +6,7 @@ import os
 import sys
 import time
 
-from . import files, scene
+from . import files, random_jobs, scene
 
 
 def apply_setting(config, setting):
@@ -44,6 +44,8 @@ def main(argv=None):
         config["seed"] = args.seed
     for setting in args.set:
         apply_setting(config, setting)
+    if "random" in config:
+        config = random_jobs.expand(config)
 
     started = time.time()
     print(f"stim: building {args.config} seed {config.get('seed')}", flush=True)

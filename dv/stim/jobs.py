@@ -9,6 +9,9 @@ JOB_PDSCH = 3
 MODULATION_CODE = {"QPSK": 0, "16QAM": 1, "64QAM": 2, "256QAM": 3}
 EQUALIZED_UNIT = 2048
 
+# Expected job outcomes and their event codes
+OUTCOMES = {"done": 0, "late": 2, "no_bank": 3}
+
 # Register byte addresses
 REGISTERS = {
     "CTRL": 0x008, "STATUS": 0x00C, "IRQ_STATUS": 0x010, "IRQ_MASK": 0x014,
@@ -92,15 +95,25 @@ def collect_jobs(config, origin):
             else:
                 fields.update({"MOD": 0, "LAYERS": 0, "CDM_NODATA": 1,
                                "NID": entry.get("scrambling_id", 0)})
+            outcome = options.get("expect", "done")
+            if outcome not in OUTCOMES:
+                raise ValueError(f"unknown job outcome {outcome}")
+            push_at = options.get("push_at")
             jobs.append({"kind": kind, "entry": entry, "slot_index": index, "T": start,
                          "fields": fields, "words": pack(fields),
-                         "order": options.get("queue_order", len(jobs))})
+                         "order": options.get("queue_order", len(jobs)),
+                         "expect": outcome,
+                         "push_at": None if push_at is None else start + push_at})
     jobs.sort(key=lambda job: (job["T"], job["order"]))
     return jobs
 
 
 def setup_writes(config, origin):
-    """Register writes in the order the testbench issues them, enable last."""
+    """Register writes as (address, value, sample count or None), enable last.
+
+    Writes with a sample count are issued once the counter reaches it, which
+    is the origin plus the configured offset.
+    """
     setup = config.get("setup", {})
     carrier = config["carrier"]
     cell = config["cells"][0] if config["cells"] else {"cell_id": 0}
@@ -117,8 +130,11 @@ def setup_writes(config, origin):
     }
     for name, value in setup.get("registers", {}).items():
         values[name] = value
-    writes = [(REGISTERS[name], value & 0xFFFFFFFF) for name, value in values.items()]
-    writes.append((REGISTERS["CTRL"], 1))
+    writes = [(REGISTERS[name], value & 0xFFFFFFFF, None, None) for name, value in values.items()]
+    writes.append((REGISTERS["CTRL"], 1, None, None))
+    for timed in setup.get("timed", []):
+        writes.append((REGISTERS[timed["register"]], timed["value"] & 0xFFFFFFFF,
+                       origin + timed["at"], timed.get("edge")))
     return writes
 
 
@@ -146,7 +162,8 @@ def expected_beats(jobs, records, timing):
     """Beats of every job in output order, with the bits and symbols that were sent."""
     slots = {}
     for job in jobs:
-        slots.setdefault(job["T"], []).append(job)
+        if job["expect"] == "done":
+            slots.setdefault(job["T"], []).append(job)
     beats = []
     for start in sorted(slots):
         members = slots[start]
@@ -169,6 +186,9 @@ def expected_beats(jobs, records, timing):
                 order = nr.BITS_PER_SYMBOL[job["entry"].get("modulation", "QPSK")]
                 last_sample = (start + timing + ofdm.SYMBOL_OFFSETS[symbol] + ofdm.CP_LENGTHS[symbol]
                                + ofdm.FFT_SIZE - 1)
+                # A late PDSCH counts from its push when that comes later
+                if job["push_at"] is not None:
+                    last_sample = max(last_sample, job["push_at"])
                 for subcarrier in plans[id(job)][symbol]:
                     for layer in range(fields["LAYERS"] + 1):
                         counts[id(job)] += 1
@@ -207,11 +227,31 @@ def _sent_lookup(record, job):
 
 
 def write_setup(path, writes, jobs):
+    """Setup lines for the testbench.
+
+    W address value: write at setup. T count address value: write once the
+    counter reaches count. C count address value edge: write that completes
+    edge clock edges after the strobe of sample count is sampled. P words: push
+    at setup. L count words: push at a sample count. X tag code: an expected
+    rejection.
+    """
     with open(path, "w") as handle:
-        for address, value in writes:
-            handle.write(f"W {address:03x} {value:08x}\n")
+        for address, value, count, edge in writes:
+            if count is None:
+                handle.write(f"W {address:03x} {value:08x}\n")
+            elif edge is None:
+                handle.write(f"T {count:x} {address:03x} {value:08x}\n")
+            else:
+                handle.write(f"C {count:x} {address:03x} {value:08x} {edge:x}\n")
         for job in jobs:
-            handle.write("P " + " ".join(f"{word:08x}" for word in job["words"]) + "\n")
+            words = " ".join(f"{word:08x}" for word in job["words"])
+            if job["push_at"] is None:
+                handle.write(f"P {words}\n")
+            else:
+                handle.write(f"L {job['push_at']:x} {words}\n")
+        for job in jobs:
+            if job["expect"] != "done":
+                handle.write(f"X {job['fields']['TAG']:x} {OUTCOMES[job['expect']]:x}\n")
 
 
 def write_beats(path, beats):

@@ -1,0 +1,26 @@
+-F ../../../rtl/snp_top.f
++incdir+../../../rtl/include
++incdir+../../model
+../../sva/snp_common_sva.sv
+../../sva/snp_common_bind.sv
+../../sva/snp_fe_sva.sv
+../../sva/snp_fe_bind.sv
+../../sva/snp_fft_sva.sv
+../../sva/snp_fft_bind.sv
+../../sva/snp_grid_sva.sv
+../../sva/snp_grid_bind.sv
+../../sva/snp_rs_sva.sv
+../../sva/snp_rs_bind.sv
+../../sva/snp_chest_sva.sv
+../../sva/snp_chest_bind.sv
+../../sva/snp_eq_sva.sv
+../../sva/snp_seq_sva.sv
+../../sva/snp_seq_bind.sv
+../../sva/snp_csr_sva.sv
+../../sva/snp_csr_bind.sv
+../../sva/snp_apb_sva.sv
+../../sva/snp_axis_sva.sv
+tb_top_if.sv
+tb_top_pkg.sv
+tb_top_bind.sv
+tb_top.sv

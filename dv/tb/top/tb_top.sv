@@ -1,0 +1,1149 @@
+// Top-level testbench
+
+`timescale 1ns / 1ps
+
+module tb_top;
+
+  import tb_top_pkg::*;
+
+  `include "snp_defs.vh"
+  `include "snp_regs.vh"
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic irq;
+
+  longint max_cycles = 0;
+  int seed = 1;
+  string test;
+  string root;
+  string stim_prefix;
+  string stim_path;
+  bit in_reset = 1'b1;
+  longint reset_edge = 0;
+
+  // 76.8 MHz
+  always #6.510 clk = ~clk;
+
+  tb_trx_if trx_bus (.clk(clk));
+  tb_apb_if apb_bus (.clk(clk));
+  tb_axis_if axis_bus (.clk(clk));
+
+  snp_top u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .test_en    (1'b0),
+      .trx_strobe (trx_bus.strobe),
+      .trx_a0_i   (trx_bus.a0_i),
+      .trx_a0_q   (trx_bus.a0_q),
+      .trx_a1_i   (trx_bus.a1_i),
+      .trx_a1_q   (trx_bus.a1_q),
+      .trx_gain   (trx_bus.gain),
+      .apb_psel   (apb_bus.psel),
+      .apb_penable(apb_bus.penable),
+      .apb_pwrite (apb_bus.pwrite),
+      .apb_paddr  (apb_bus.paddr),
+      .apb_pwdata (apb_bus.pwdata),
+      .apb_pstrb  (apb_bus.pstrb),
+      .apb_pprot  (apb_bus.pprot),
+      .apb_prdata (apb_bus.prdata),
+      .apb_pready (apb_bus.pready),
+      .apb_pslverr(apb_bus.pslverr),
+      .axis_tvalid(axis_bus.tvalid),
+      .axis_tready(axis_bus.tready),
+      .axis_tdata (axis_bus.tdata),
+      .axis_tkeep (axis_bus.tkeep),
+      .axis_tid   (axis_bus.tid),
+      .axis_tuser (axis_bus.tuser),
+      .axis_tlast (axis_bus.tlast),
+      .irq        (irq)
+  );
+
+  trx_bfm           trx;
+  apb_driver        apb;
+  axis_sink         sink;
+  scoreboard        board;
+
+  // Job list of the current case
+  bit        [31:0] job_words       [$][6];
+  int               rejections = 0;
+  int               late_pushes = 0;
+  longint           origin = 0;
+  int               timing = 0;
+
+  // Cycle count, progress and watchdog
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle % 100000 == 0)
+      note($sformatf(
+           "progress: %0d samples, %0d beats accepted, %0d matched the model",
+           trx.captured,
+           sink.accepted,
+           board.model_matched
+           ));
+    if (max_cycles > 0 && cycle >= max_cycles) begin
+      $display("[%0d] ERROR: watchdog, %0d cycles without finishing", cycle, cycle);
+      $display("TEST FAILED: %s, watchdog", test);
+      $finish;
+    end
+  end
+
+  // Outputs idle while the block is in reset
+  always @(posedge clk) begin
+    if (in_reset) begin
+      if (axis_bus.tvalid !== 1'b0 || apb_bus.pready !== 1'b0 || apb_bus.pslverr !== 1'b0
+          || irq !== 1'b0
+          || trx_bus.gain !== 5'd0)
+        fail($sformatf(
+             "output not idle in reset: tvalid %b pready %b pslverr %b irq %b gain %0d",
+             axis_bus.tvalid,
+             apb_bus.pready,
+             apb_bus.pslverr,
+             irq,
+             trx_bus.gain
+             ));
+    end
+  end
+
+  // Hardware reset, released on an edge; the block runs from the second edge after
+  task automatic hardware_reset(int cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    in_reset = 1'b1;
+    if (trx != null && trx.use_model) model_ok(snp_model_top_reset(), "top_reset");
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    reset_edge = cycle;
+    @(posedge clk);
+    @(posedge clk);
+    in_reset = 1'b0;
+  endtask
+
+  // Generate a stimulus case into the run folder; +stim_set takes overrides separated by ';'
+  function automatic bit generate_case(string case_path, string settings);
+    string command;
+    string setting;
+    int    status;
+    command = $sformatf("PYTHONPATH=%s python3 -m dv.stim.gen %s/%s --out %s", root, root,
+                        case_path, stim_prefix);
+    if ($value$plusargs("stim_seed=%d", status))
+      command = $sformatf("%s --seed %0d", command, status);
+    setting = "";
+    for (int index = 0; index <= settings.len(); index++) begin
+      if (index == settings.len() || settings[index] == ";") begin
+        if (setting.len() > 0) command = $sformatf("%s --set '%s'", command, setting);
+        setting = "";
+      end else begin
+        setting = {setting, settings.substr(index, index)};
+      end
+    end
+    note($sformatf("stim: %s", command));
+    status = $system(command);
+    if (status != 0) begin
+      fail($sformatf("stimulus generator exited with %0d", status));
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  // Push a job once the sample counter reaches a count
+  task automatic push_later(longint count, bit [31:0] words[6]);
+    bit error;
+    while (trx.captured < count) @(posedge clk);
+    note($sformatf("setup: late push of job %0d at sample %0d", words[0][7:4], trx.captured));
+    apb.push(words, error);
+    if (error) fail($sformatf("late push of job %0d returned pslverr", words[0][7:4]));
+    late_pushes--;
+  endtask
+
+  // Write a register once the sample counter reaches a count
+  task automatic write_later(longint count, bit [11:0] address, bit [31:0] value);
+    while (trx.captured < count) @(posedge clk);
+    note($sformatf("setup: timed write %03h = %08h at sample %0d", address, value, trx.captured));
+    apb.write_ok(address, value);
+    late_pushes--;
+  endtask
+
+  function automatic realtime abs_time(realtime value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // Write that completes a number of edges after the strobe of one sample, at nominal strobes
+  task automatic write_at_edge(longint count, bit [11:0] address, bit [31:0] value, int edges);
+    realtime setup_time;
+    realtime target;
+    bit      error;
+    while (trx.captured < count) @(posedge clk);
+    #1;
+    target = trx.capture_time[count-1] + (10 + edges) * clock_period;
+    setup_time = target - 3 * clock_period;
+    while ($realtime < setup_time - 1.0) @(posedge clk);
+    apb.write(address, value, error, 4'hF, 1'b1);
+    if (error)
+      fail($sformatf("write %03h at the commit of sample %0d returned pslverr", address, count));
+    if (abs_time(
+            trx.capture_time[count] - (target - edges * clock_period)
+        ) > 1.0 || abs_time(
+            apb.last_end - target
+        ) > 1.0)
+      fail($sformatf(
+           "write %03h missed its edge: strobe at %0t, write ended at %0t",
+           address,
+           trx.capture_time[count],
+           apb.last_end
+           ));
+    else
+      note($sformatf(
+           "setup: write %03h = %08h ended %0d edges after the strobe of sample %0d",
+           address,
+           value,
+           edges,
+           count
+           ));
+    late_pushes--;
+  endtask
+
+  // Register writes and pushes from the .setup file
+  task automatic apply_setup(string path, bit push_jobs = 1, bit [15:0] tag_mask = 16'hFFFF);
+    int           handle;
+    int           read;
+    string        kind;
+    bit    [31:0] address;
+    bit    [31:0] value;
+    bit    [31:0] words   [6];
+    bit    [63:0] count;
+    int           edges;
+    bit           error;
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      fail($sformatf("cannot open setup file %s", path));
+      return;
+    end
+    job_words.delete();
+    rejections = 0;
+    while (!$feof(
+        handle
+    )) begin
+      read = $fscanf(handle, "%s", kind);
+      if (read != 1) break;
+      if (kind == "W") begin
+        read = $fscanf(handle, "%h %h\n", address, value);
+        if (address[11:0] == SNP_REG_ORIGIN_LO) origin[31:0] = value;
+        if (address[11:0] == SNP_REG_ORIGIN_HI) origin[63:32] = value;
+        if (address[11:0] == SNP_REG_TIMING) timing = int'(signed'(value[15:0]));
+        if (address[11:0] == SNP_REG_AGC_LIMITS)
+          trx.latency = int'(value[SNP_AGC_LATENCY_LSB+:SNP_AGC_LATENCY_W]);
+        if (push_jobs) apb.write_ok(address[11:0], value);
+      end else if (kind == "T") begin
+        read = $fscanf(handle, "%h %h %h\n", count, address, value);
+        if (push_jobs) begin
+          late_pushes++;
+          fork
+            automatic longint    at = longint'(count);
+            automatic bit [11:0] where = address[11:0];
+            automatic bit [31:0] data = value;
+            write_later(at, where, data);
+          join_none
+        end
+      end else if (kind == "C") begin
+        read = $fscanf(handle, "%h %h %h %h\n", count, address, value, edges);
+        if (push_jobs) begin
+          late_pushes++;
+          fork
+            automatic longint        at = longint'(count);
+            automatic bit     [11:0] where = address[11:0];
+            automatic bit     [31:0] data = value;
+            automatic int            offset = edges;
+            write_at_edge(at, where, data, offset);
+          join_none
+        end
+      end else if (kind == "X") begin
+        read = $fscanf(handle, "%h %h\n", address, value);
+        if (tag_mask[address[3:0]]) rejections++;
+      end else if (kind == "P" || kind == "L") begin
+        count = 0;
+        if (kind == "L") read = $fscanf(handle, "%h", count);
+        read = $fscanf(
+            handle,
+            "%h %h %h %h %h %h\n",
+            words[0],
+            words[1],
+            words[2],
+            words[3],
+            words[4],
+            words[5]
+        );
+        if (!tag_mask[words[0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W]]) continue;
+        job_words.push_back(words);
+        board.format_symbols[words[0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W]] = words[0][SNP_D0_FORMAT_BIT];
+        if (push_jobs && kind == "P") begin
+          apb.push(words, error);
+          if (error) fail($sformatf("push of job %0d returned pslverr", words[0][7:4]));
+        end else if (push_jobs) begin
+          late_pushes++;
+          fork
+            automatic longint    at = longint'(count);
+            automatic bit [31:0] job[6] = words;
+            push_later(at, job);
+          join_none
+        end
+      end
+    end
+    $fclose(handle);
+    note($sformatf("setup: %0d jobs from %s, %0d to be rejected", job_words.size(), path, rejections
+         ));
+  endtask
+
+  // Read event records until the FIFO is empty and compare them with the model
+  task automatic drain_events(output int done, output int rejected);
+    bit [31:0] record;
+    int        expected;
+    int        code;
+    done = 0;
+    rejected = 0;
+    for (int reads = 0; reads <= SNP_EVENT_DEPTH; reads++) begin
+      apb.read_ok(SNP_REG_EVENT, record);
+      if (!record[SNP_EV_VALID_BIT]) break;
+      if (reads == SNP_EVENT_DEPTH) fail("EVENT still valid after draining the FIFO depth");
+      note($sformatf("event: tag %0d code %0d", record[3:0], record[27:24]));
+      if (record[27:24] <= SNP_EV_DONE_FLAGGED) done++;
+      else rejected++;
+      if (trx.use_model) begin
+        code = snp_model_top_next_event(expected);
+        if (code != SNP_MODEL_OK)
+          fail($sformatf("model has no event for record %08h (%0d)", record, code));
+        else if (record != 32'(expected))
+          fail($sformatf("event %08h, model %08h", record, expected));
+      end
+    end
+    if (trx.use_model && snp_model_top_next_event(expected) == SNP_MODEL_OK)
+      fail($sformatf("model holds event %08h that the block never wrote", expected));
+  endtask
+
+  // Configure the sink and the strobe from plusargs
+  function automatic void apply_modes();
+    string text;
+    int    value;
+    if ($value$plusargs("strobe=%s", text)) begin
+      if (text == "jitter") trx.mode = trx_bfm::JITTER;
+      else if (text == "violate") trx.mode = trx_bfm::VIOLATE;
+      else if (text == "fixed") trx.mode = trx_bfm::FIXED;
+    end
+    if ($value$plusargs("strobe_gap=%d", value)) trx.fixed_gap = value;
+    if ($value$plusargs("ready=%s", text)) begin
+      if (text == "random") sink.mode = axis_sink::RANDOM;
+      else if (text == "quarter") sink.mode = axis_sink::ONE_IN_FOUR;
+      else if (text == "hold") sink.mode = axis_sink::LONG_HOLD;
+    end
+    if ($value$plusargs("latency_check=%d", value)) board.check_latency = value != 0;
+    if ($value$plusargs("model_only=%d", value)) board.model_only = value != 0;
+    if ($value$plusargs("check_order=%d", value)) board.check_order = value != 0;
+    if ($value$plusargs("gain_latency=%d", value)) trx.latency = value;
+  endfunction
+
+  // Hold TREADY low until the counter reaches a sample, then use the chosen mode
+  task automatic hold_sink(longint release_at);
+    int mode;
+    mode = sink.mode;
+    sink.mode = axis_sink::HOLD;
+    note($sformatf("sink: TREADY held low until sample %0d", release_at));
+    while (trx.captured < release_at) @(posedge clk);
+    sink.mode = mode;
+    note("sink: hold released");
+  endtask
+
+  // Start the bus models on a fresh reset
+  task automatic start_models();
+    fork
+      trx.run();
+      sink.run();
+      forever begin
+        @(posedge clk);
+        board.poll();
+      end
+    join_none
+  endtask
+
+  // Wait until every expected beat has arrived and matched, or the limit passes
+  task automatic wait_beats(longint limit);
+    longint start;
+    start = cycle;
+    while (cycle - start < limit) begin
+      @(posedge clk);
+      if (board.expected_left() == 0 && board.waiting_left() == 0 && !axis_bus.tvalid
+          && late_pushes == 0)
+        break;
+    end
+    repeat (200) @(posedge clk);
+    board.poll();
+  endtask
+
+  // Every gain change must land on the first sample of a symbol
+  function automatic void check_landings();
+    longint position;
+    bit     found;
+    foreach (trx.landings[index]) begin
+      position = longint'(trx.landings[index]) - origin - longint'(timing);
+      position = position % longint'(SNP_SLOT_SAMPLES);
+      if (position < 0) position += longint'(SNP_SLOT_SAMPLES);
+      found = 0;
+      for (int symbol = 0; symbol < SNP_SYMBOLS; symbol++)
+      if (position == longint'(symbol_offset(symbol))) found = 1;
+      if (!found)
+        fail($sformatf(
+             "gain change lands on sample %0d, %0d into the slot", trx.landings[index], position));
+    end
+    note($sformatf(
+         "trx: %0d gain changes, %0d gain words checked against the model",
+         trx.landings.size(),
+         trx.gain_checks
+         ));
+  endfunction
+
+  // Beats, model leftovers and events at the end of a data case
+  task automatic finish_case(int expect_status);
+    int        done;
+    int        rejected;
+    bit [31:0] status;
+    board.report();
+    if (board.expected_left() != 0)
+      fail($sformatf("%0d expected beats never arrived", board.expected_left()));
+    for (int tag = 0; tag < 16; tag++)
+      if (board.expected[tag].size() > 0)
+        note($sformatf(
+             "job %0d: %0d beats missing from %s on",
+             tag,
+             board.expected[tag].size(),
+             tuser_text(
+                 board.expected[tag][0].tuser
+             )
+             ));
+    if (board.waiting_left() != 0)
+      fail($sformatf("%0d beats never matched a model beat", board.waiting_left()));
+    for (int tag = 0; tag < 16; tag++) begin
+      if (trx.use_model && snp_model_top_beats_ready(tag) > 0)
+        fail($sformatf(
+             "model holds %0d beats of job %0d that never came out",
+             snp_model_top_beats_ready(
+                 tag
+             ),
+             tag
+             ));
+    end
+    drain_events(done, rejected);
+    if (done != job_words.size() - rejections || rejected != rejections)
+      fail($sformatf(
+           "%0d jobs finished and %0d rejected, expected %0d and %0d",
+           done,
+           rejected,
+           job_words.size() - rejections,
+           rejections
+           ));
+    apb.read_ok(SNP_REG_STATUS, status);
+    if (status != 32'(expect_status))
+      fail($sformatf("STATUS %08h, expected %08h", status, expect_status));
+    // The model sees accepted strobes only, so it never sets STROBE_GAP
+    if (trx.use_model && 32'(snp_model_top_status()) != (status & ~(32'd1 << SNP_ST_STROBE_GAP_BIT)))
+      fail($sformatf("STATUS %08h, model %08h", status, snp_model_top_status()));
+  endtask
+
+  // Data case: stimulus, setup, every beat against the model and the stimulus
+  task automatic test_case();
+    string  case_path;
+    string  extra;
+    longint limit;
+    longint hold_until;
+    int     max_ber_ppm;
+    int     max_evm_centi_db;
+    int     accuracy_centi_db;
+    int     expect_status;
+    int     value;
+    real    difference;
+    if (!$value$plusargs("case=%s", case_path)) begin
+      fail("no +case= given");
+      return;
+    end
+    if (!$value$plusargs("stim_set=%s", extra)) extra = "";
+    if (!$value$plusargs("max_ber_ppm=%d", max_ber_ppm)) max_ber_ppm = 0;
+    if (!$value$plusargs("expect_status=%h", expect_status)) expect_status = 0;
+    if (!$value$plusargs("max_evm_centi_db=%d", max_evm_centi_db)) max_evm_centi_db = 0;
+    if (!$value$plusargs("accuracy_centi_db=%d", accuracy_centi_db)) accuracy_centi_db = -1;
+    board.track_float = accuracy_centi_db >= 0;
+    if (!generate_case(case_path, extra)) return;
+    if (!trx.load({stim_path, ".pre"})) return;
+    if (!board.load({stim_path, ".beats"})) return;
+    apply_modes();
+
+    hardware_reset(8);
+    start_models();
+    if ($value$plusargs("hold_until=%d", hold_until))
+      fork
+        hold_sink(hold_until);
+      join_none
+    apply_setup({stim_path, ".setup"});
+    limit = longint'(trx.count) * 12 + 200000;
+    wait_beats(limit);
+
+    if (board.model_only) begin
+      board.report();
+      if (board.expected_left() != 0)
+        fail($sformatf("model: %0d expected beats never produced", board.expected_left()));
+      return;
+    end
+    finish_case(expect_status);
+    if (board.bits_checked > 0
+        && board.bit_errors * 1000000 > longint'(max_ber_ppm) * board.bits_checked)
+      fail($sformatf(
+           "%0d bit errors in %0d, limit %0d ppm", board.bit_errors, board.bits_checked, max_ber_ppm
+           ));
+    if (board.symbols_checked > 0 && max_evm_centi_db != 0 && 100.0 * board.evm_db() > $itor(
+            max_evm_centi_db
+        ))
+      fail($sformatf("EVM above %0.2f dB", max_evm_centi_db / 100.0));
+
+    // Compare with the double-precision run
+    if (accuracy_centi_db >= 0) begin
+      if (board.symbols_checked == 0 || board.float_checked != board.symbols_checked) begin
+        fail($sformatf(
+             "accuracy: %0d equalized symbols, %0d double-precision symbols",
+             board.symbols_checked,
+             board.float_checked
+             ));
+      end else begin
+        difference = board.evm_db() - board.float_evm_db();
+        note($sformatf(
+             "accuracy: EVM %0.2f dB, double precision %0.2f dB, difference %0.2f dB, limit %0.2f dB",
+             board.evm_db(),
+             board.float_evm_db(),
+             difference,
+             accuracy_centi_db / 100.0
+             ));
+        if (100.0 * (difference < 0 ? -difference : difference) > $itor(accuracy_centi_db))
+          fail("accuracy: EVM differs from the double-precision run by more than the limit");
+      end
+    end
+    if (trx.mode == trx_bfm::VIOLATE) note($sformatf("trx: %0d extra strobes", trx.extra_strobes));
+    if ($value$plusargs("check_landing=%d", value) && value != 0) check_landings();
+  endtask
+
+  // Sample counter against the strobes sent around a read
+  task automatic check_count(string where);
+    bit [31:0] count_low;
+    longint    low;
+    longint    high;
+    apb.read_ok(SNP_REG_COUNT_LO, count_low);
+    #1;
+    low  = trx.count_before(apb.last_end - 3 * clock_period);
+    high = trx.count_before(apb.last_end + 1.0);
+    if (longint'(count_low) < low || longint'(count_low) > high)
+      fail($sformatf("COUNT_LO %0d %s, %0d to %0d strobes sent", count_low, where, low, high));
+    else note($sformatf("COUNT_LO %0d %s, %0d strobes sent", count_low, where, high));
+  endtask
+
+  // Drive a strobe, a write and then a read in the cycle after the current edge
+  task automatic first_cycle_accesses(string where, bit [11:0] address, bit [31:0] value);
+    bit [31:0] data;
+    bit        error;
+    apb.write(address, value, error, 4'hF, 1'b1);
+    if (error)
+      fail($sformatf("write %03h in the first cycle after %s returned pslverr", address, where));
+    apb.read(address, data, error, 1'b1);
+    if (error || data != value)
+      fail($sformatf(
+           "read %03h after %s: %08h error %0d, wrote %08h", address, where, data, error, value));
+    check_count($sformatf("after a strobe in the first cycle after %s", where));
+  endtask
+
+  // Register map, strobes and error responses
+  task automatic test_registers();
+    bit [31:0] data;
+    bit        error;
+    bit [31:0] count_low;
+    bit [31:0] count_high;
+    int        unmapped   [4] = '{32'h03C, 32'h088, 32'h100, 32'hFFC};
+
+    // Access in the first cycle after reset
+    note("ID read in the first cycle after reset");
+    hardware_reset(8);
+    apb.access(1'b0, SNP_REG_ID, 32'd0, 4'd0, data, error, 1'b1);
+    if (error || data != SNP_ID_VALUE)
+      fail($sformatf("ID %08h error %0d in the first cycle after reset", data, error));
+    start_models();
+
+    apb.read_ok(SNP_REG_VERSION, data);
+    if (data != SNP_VERSION_VALUE) fail($sformatf("VERSION %08h", data));
+    apb.read_ok(SNP_REG_AGC_LIMITS, data);
+    if (data != 32'h0000_1F00) fail($sformatf("AGC_LIMITS reset %08h, expected 00001f00", data));
+    apb.read_ok(SNP_REG_QUEUE_STATUS, data);
+    if (data[3:0] != 0 || !data[SNP_QS_EMPTY_BIT] || data[SNP_QS_FULL_BIT])
+      fail($sformatf("QUEUE_STATUS after reset %08h", data));
+
+    // Read-write, byte strobes, read-only and unmapped addresses
+    note("read-write, strobed, read-only and unmapped accesses");
+    apb.write_ok(SNP_REG_IRQ_MASK, 32'h0000_000F);
+    apb.read_ok(SNP_REG_IRQ_MASK, data);
+    if (data != 32'h0000_000F) fail($sformatf("IRQ_MASK %08h", data));
+    apb.write_ok(SNP_REG_DESC3, 32'h1122_3344);
+    apb.write(SNP_REG_DESC3, 32'hAABB_CCDD, error, 4'b0101);
+    apb.read_ok(SNP_REG_DESC3, data);
+    if (error || data != 32'h11BB_33DD)
+      fail($sformatf("DESC3 after strobed write %08h, expected 11bb33dd", data));
+    apb.write(SNP_REG_ID, 32'h0, error);
+    apb.read_ok(SNP_REG_ID, data);
+    if (error || data != SNP_ID_VALUE)
+      fail($sformatf("ID write changed it to %08h or errored (%0d)", data, error));
+    foreach (unmapped[index]) begin
+      apb.read(unmapped[index][11:0], data, error);
+      if (!error || data != 0)
+        fail($sformatf("read of unmapped %03h: pslverr %0d data %08h", unmapped[index], error, data
+             ));
+      apb.access(1'b1, unmapped[index][11:0], 32'hFFFF_FFFF, 4'hF, data, error);
+      if (!error) fail($sformatf("write of unmapped %03h without pslverr", unmapped[index]));
+    end
+
+    // Window advance is clamped at 36
+    note("WINDOW clamp, counter, ORIGIN while enabled, W1C");
+    apb.write_ok(SNP_REG_WINDOW, 32'd50);
+    apb.read_ok(SNP_REG_WINDOW, data);
+    if (data != 32'd36) fail($sformatf("WINDOW after writing 50 reads %0d", data));
+
+    // Counter runs, and COUNT_HI is a copy taken by COUNT_LO
+    apb.read_ok(SNP_REG_COUNT_LO, count_low);
+    apb.read_ok(SNP_REG_COUNT_HI, count_high);
+    if (count_high != 0 || count_low == 0 || longint'(count_low) > trx.captured)
+      fail($sformatf("COUNT %08h_%08h with %0d strobes sent", count_high, count_low, trx.captured));
+
+    // ORIGIN holds while enabled
+    apb.write_ok(SNP_REG_ORIGIN_LO, 32'd100000);
+    apb.write_ok(SNP_REG_CTRL, 32'd1);
+    apb.write_ok(SNP_REG_ORIGIN_LO, 32'd5);
+    apb.read_ok(SNP_REG_ORIGIN_LO, data);
+    if (data != 32'd100000) fail($sformatf("ORIGIN_LO changed to %0d while enabled", data));
+
+    // W1C on STATUS and IRQ_STATUS with nothing set
+    apb.write_ok(SNP_REG_STATUS, 32'hFFFF_FFFF);
+    apb.read_ok(SNP_REG_STATUS, data);
+    if (data != 0) fail($sformatf("STATUS %08h after clearing", data));
+    apb.read_ok(SNP_REG_CTRL, data);
+    if (data != 32'd1) fail($sformatf("CTRL %08h, expected only ENABLE", data));
+  endtask
+
+  // PUSH errors, in the order the checks are made
+  task automatic test_push_errors();
+    bit     [31:0] base  [6];
+    bit     [31:0] words [6];
+    bit     [31:0] data;
+    bit            error;
+    longint        start;
+
+    hardware_reset(8);
+    start_models();
+    apb.write_ok(SNP_REG_CELL, 32'd17);
+    apb.write_ok(SNP_REG_ORIGIN_LO, 32'd100000);
+    apb.write_ok(SNP_REG_CTRL, 32'd1);
+
+    // A valid PDSCH far in the future: QPSK, 1 layer, symbols 0 to 13, 25 RB, DMRS in symbol 2
+    start   = 100000 + 10 * SNP_SLOT_SAMPLES;
+    base[0] = (32'd3 << SNP_D0_TYPE_LSB) | (32'd14 << SNP_D0_NUM_SYM_LSB);
+    base[1] = start[31:0];
+    base[2] = start[63:32];
+    base[3] = (32'd25 << SNP_D3_RB_NUM_LSB) | (32'd2 << SNP_D3_CDM_NODATA_LSB);
+    base[4] = (32'd17 << SNP_D4_NID_LSB) | (32'd1 << (SNP_D4_DMRS_POS_LSB + 2));
+    base[5] = 32'd0;
+
+    // Malformed descriptors
+    note("twenty malformed descriptors");
+    for (int variant = 0; variant < 20; variant++) begin
+      words = base;
+      case (variant)
+        0:  words[0][SNP_D0_NUM_SYM_LSB+:4] = 4'd0;
+        1:  words[0][SNP_D0_START_SYM_LSB+:4] = 4'd3;
+        2:  words[3][SNP_D3_RB_START_LSB+:5] = 5'd1;
+        3:  words[3][SNP_D3_SLOT_LSB+:4] = 4'd10;
+        4:  words[0][SNP_D0_TYPE_LSB+:2] = SNP_JOB_SSB;
+        5: begin
+          words[0][SNP_D0_TYPE_LSB+:2] = SNP_JOB_PDCCH;
+          words[0][SNP_D0_MOD_LSB+:2]  = SNP_MOD_16QAM;
+        end
+        6: begin
+          words[0][SNP_D0_LAYERS_BIT]  = 1'b1;
+          words[3][SNP_D3_PORT_LSB+:4] = 4'd1;
+        end
+        7:  words[4][SNP_D4_DMRS_POS_LSB+:14] = 14'd0;
+        8:  words[3][SNP_D3_CDM_NODATA_LSB+:2] = 2'd3;
+        9:  words[5][SNP_D5_CAPTURE_LSB+:14] = 14'h0004;
+        10: words[3][SNP_D3_RB_NUM_LSB+:5] = 5'd0;
+        11: words[0][SNP_D0_TYPE_LSB+:2] = SNP_JOB_SEARCH;
+        12: begin
+          words[0][SNP_D0_TYPE_LSB+:2] = SNP_JOB_PDCCH;
+          words[0][SNP_D0_LAYERS_BIT]  = 1'b1;
+        end
+        13: words[3][SNP_D3_PORT_LSB+:4] = 4'd4;
+        14: begin
+          words[3][SNP_D3_DMRS_TYPE_BIT] = 1'b1;
+          words[3][SNP_D3_PORT_LSB+:4]   = 4'd6;
+        end
+        15: words[3][SNP_D3_CDM_NODATA_LSB+:2] = 2'd0;
+        16: begin
+          words[3][SNP_D3_PORT_LSB+:4] = 4'd2;
+          words[3][SNP_D3_CDM_NODATA_LSB+:2] = 2'd1;
+        end
+        17: begin
+          words[3][SNP_D3_DOUBLE_BIT] = 1'b1;
+          words[4][SNP_D4_DMRS_POS_LSB+:14] = 14'h2000;
+        end
+        18: begin
+          words[0][SNP_D0_START_SYM_LSB+:4] = 4'd3;
+          words[0][SNP_D0_NUM_SYM_LSB+:4]   = 4'd11;
+        end
+        default: begin
+          words[3][SNP_D3_DMRS_TYPE_BIT] = 1'b1;
+          words[3][SNP_D3_PORT_LSB+:4]   = 4'd4;
+        end
+      endcase
+      apb.push(words, error);
+      apb.read_ok(SNP_REG_STATUS, data);
+      if (!error || !data[SNP_ST_PUSH_MALFORMED_BIT])
+        fail($sformatf("malformed variant %0d: pslverr %0d STATUS %08h", variant, error, data));
+      apb.read_ok(SNP_REG_DESC0, data);
+      if (data != words[0])
+        fail($sformatf("staging DESC0 %08h after a failed push, wrote %08h", data, words[0]));
+
+      // Empty the queue again after a wrongly accepted push, so later checks stay independent
+      if (!error) begin
+        apb.write_ok(SNP_REG_CTRL, 32'd3);
+        do apb.read_ok(SNP_REG_CTRL, data); while (data[SNP_CTRL_SOFT_RESET_BIT]);
+      end
+      apb.write_ok(SNP_REG_STATUS, 32'd1 << SNP_ST_PUSH_MALFORMED_BIT);
+    end
+
+    // Duplicate type and shared symbols at one T
+    note("second PDSCH and overlapping PDCCH at one T");
+    apb.push(base, error);
+    if (error) fail("push of a valid PDSCH returned pslverr");
+    apb.push(base, error);
+    apb.read_ok(SNP_REG_STATUS, data);
+    if (!error || !data[SNP_ST_PUSH_MALFORMED_BIT])
+      fail($sformatf("second PDSCH with the same T: pslverr %0d STATUS %08h", error, data));
+    words = base;
+    words[0][SNP_D0_TYPE_LSB+:2] = SNP_JOB_PDCCH;
+    words[0][SNP_D0_NUM_SYM_LSB+:4] = 4'd1;
+    words[3][SNP_D3_RB_NUM_LSB+:5] = 5'd24;
+    apb.push(words, error);
+    apb.read_ok(SNP_REG_STATUS, data);
+    if (!error || !data[SNP_ST_PUSH_MALFORMED_BIT])
+      fail($sformatf("PDCCH sharing symbol 0 with a PDSCH: pslverr %0d STATUS %08h", error, data));
+    apb.write_ok(SNP_REG_STATUS, 32'd1 << SNP_ST_PUSH_MALFORMED_BIT);
+    apb.write_ok(SNP_REG_CTRL, 32'd3);
+    do apb.read_ok(SNP_REG_CTRL, data); while (data[SNP_CTRL_SOFT_RESET_BIT]);
+
+    // Eight pushes fill the queue, the ninth fails
+    note("nine pushes to a queue of eight");
+    for (int index = 0; index < 9; index++) begin
+      words = base;
+      start = 100000 + (longint'(index) + 10) * longint'(SNP_SLOT_SAMPLES);
+      words[1] = start[31:0];
+      words[0][SNP_D0_TAG_LSB+:4] = 4'(index);
+      apb.push(words, error);
+      if (error != (index == 8))
+        fail($sformatf("push %0d of a full-queue run: pslverr %0d", index, error));
+    end
+    apb.read_ok(SNP_REG_QUEUE_STATUS, data);
+    if (data[3:0] != 4'd8 || !data[SNP_QS_FULL_BIT])
+      fail($sformatf("QUEUE_STATUS %08h with eight jobs", data));
+    apb.read_ok(SNP_REG_STATUS, data);
+    if (data != (32'd1 << SNP_ST_PUSH_FULL_BIT))
+      fail($sformatf("STATUS %08h after a full push", data));
+    apb.write_ok(SNP_REG_STATUS, data);
+
+    // Soft reset empties the queue and the staging registers
+    note("soft reset of a full queue");
+    apb.write_ok(SNP_REG_CTRL, 32'd3);
+    do apb.read_ok(SNP_REG_CTRL, data); while (data[SNP_CTRL_SOFT_RESET_BIT]);
+    apb.read_ok(SNP_REG_QUEUE_STATUS, data);
+    if (data[3:0] != 0 || !data[SNP_QS_EMPTY_BIT])
+      fail($sformatf("QUEUE_STATUS %08h after soft reset", data));
+    apb.read_ok(SNP_REG_DESC4, data);
+    if (data != 0) fail($sformatf("DESC4 %08h after soft reset", data));
+
+    // T below the previous job's
+    note("push with T below the previous job's");
+    words = base;
+    apb.push(words, error);
+    if (error) fail("push after soft reset failed");
+    start = 100000 + 9 * SNP_SLOT_SAMPLES;
+    words[1] = start[31:0];
+    words[0][SNP_D0_TAG_LSB+:4] = 4'd1;
+    apb.push(words, error);
+    apb.read_ok(SNP_REG_STATUS, data);
+    if (!error || data != (32'd1 << SNP_ST_PUSH_ORDER_BIT))
+      fail($sformatf("out-of-order push: pslverr %0d STATUS %08h", error, data));
+  endtask
+
+  // A job whose dispatch time has passed is rejected with an event and an interrupt
+  task automatic test_late_job();
+    bit     [31:0] words    [6];
+    bit     [31:0] data;
+    bit            error;
+    int            done;
+    int            rejected;
+    longint        start;
+
+    hardware_reset(8);
+    start_models();
+    apb.write_ok(SNP_REG_CELL, 32'd17);
+    apb.write_ok(SNP_REG_WAKE_LEAD, 32'd256);
+    apb.write_ok(SNP_REG_IRQ_MASK, 32'd1 << SNP_IRQ_JOB_REJECT_BIT);
+    apb.write_ok(SNP_REG_CTRL, 32'd1);
+    repeat (3000) @(posedge clk);
+
+    // Slot start 200 samples ago, behind the 256-sample lead
+    note("push of a job whose dispatch time has passed");
+    apb.read_ok(SNP_REG_COUNT_LO, data);
+    start = longint'(data) - 200;
+    words[0] = (32'd3 << SNP_D0_TYPE_LSB) | (32'd5 << SNP_D0_TAG_LSB)
+        | (32'd14 << SNP_D0_NUM_SYM_LSB);
+    words[1] = start[31:0];
+    words[2] = 32'd0;
+    words[3] = (32'd25 << SNP_D3_RB_NUM_LSB) | (32'd2 << SNP_D3_CDM_NODATA_LSB);
+    words[4] = (32'd17 << SNP_D4_NID_LSB) | (32'd1 << (SNP_D4_DMRS_POS_LSB + 2));
+    words[5] = 32'd0;
+    apb.push(words, error);
+    if (error) fail("late job push returned pslverr");
+    repeat (200) @(posedge clk);
+
+    apb.read_ok(SNP_REG_STATUS, data);
+    if (data != (32'd1 << SNP_ST_JOB_LATE_BIT))
+      fail($sformatf("STATUS %08h after a late job", data));
+    apb.read_ok(SNP_REG_IRQ_STATUS, data);
+    if (!data[SNP_IRQ_JOB_REJECT_BIT]) fail($sformatf("IRQ_STATUS %08h after a late job", data));
+    if (irq !== 1'b1) fail("irq low with JOB_REJECT set and unmasked");
+    drain_events(done, rejected);
+    if (done != 0 || rejected != 1)
+      fail($sformatf("%0d done and %0d rejected events, expected one rejection", done, rejected));
+    apb.write_ok(SNP_REG_IRQ_STATUS, 32'd1 << SNP_IRQ_JOB_REJECT_BIT);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) fail("irq still high after clearing IRQ_STATUS");
+    if (sink.accepted != 0) fail($sformatf("%0d beats from a rejected job", sink.accepted));
+  endtask
+
+  // Soft reset with nothing running
+  task automatic soft_reset_idle();
+    bit [31:0] data;
+    bit        error;
+    trx.paused = 1;
+    repeat (10) @(posedge clk);
+    // A write set up at this edge completes three edges later, with one wait state
+    trx.force_at = $realtime + 3 * clock_period;
+    apb.write(SNP_REG_CTRL, 32'd3, error, 4'hF, 1'b1);
+    if (error) fail("CTRL soft reset write returned pslverr");
+    do apb.read(SNP_REG_CTRL, data, error, 1'b1); while (data[SNP_CTRL_SOFT_RESET_BIT] && !error);
+    if (error || data != 32'd1)
+      fail($sformatf("CTRL %08h error %0d after an idle soft reset", data, error));
+    first_cycle_accesses("an idle soft reset", SNP_REG_DESC0, 32'h00C4_0003);
+    apb.read_ok(SNP_REG_IRQ_MASK, data);
+    if (data != 32'd5) fail($sformatf("IRQ_MASK %08h after a soft reset, expected 5", data));
+    apb.read_ok(SNP_REG_WAKE_LEAD, data);
+    if (data != 32'd300) fail($sformatf("WAKE_LEAD %0d after a soft reset, expected 300", data));
+    apb.read_ok(SNP_REG_DESC2, data);
+    if (data != 32'd0) fail($sformatf("DESC2 %08h after a soft reset, expected 0", data));
+  endtask
+
+  // Stop the strobes and assert the hardware reset at the current edge
+  task automatic reset_assert();
+    beat_t beat;
+    trx.stop = 1;
+    board.paused = 1;
+    while (trx.running) @(posedge clk);
+    rst_n <= 1'b0;
+    in_reset = 1'b1;
+    if (trx.use_model) model_ok(snp_model_top_reset(), "top_reset");
+  endtask
+
+  // Release the reset with a strobe in the first cycle after the block leaves it
+  task automatic reset_release();
+    beat_t beat;
+    while (sink.beats.try_get(beat) != 0);
+    trx.reset_state();
+    trx.stop = 0;
+    trx.paused = 1;
+    board = new(sink.beats, trx);
+    rst_n <= 1'b1;
+    reset_edge   = cycle;
+    trx.force_at = $realtime + 2 * clock_period;
+    fork
+      trx.run();
+    join_none
+    @(posedge clk);
+    @(posedge clk);
+    in_reset = 1'b0;
+  endtask
+
+  // Resets with nothing running, each followed by accesses in its first cycle
+  task automatic test_reset_idle();
+    bit [31:0] data;
+    bit        error;
+
+    hardware_reset(8);
+    start_models();
+    apb.write_ok(SNP_REG_IRQ_MASK, 32'd5);
+    apb.write_ok(SNP_REG_WAKE_LEAD, 32'd300);
+    apb.write_ok(SNP_REG_DESC2, 32'h0000_1234);
+    apb.write_ok(SNP_REG_CTRL, 32'd1);
+    repeat (500) @(posedge clk);
+
+    note("soft reset with no traffic");
+    soft_reset_idle();
+
+    note("hardware reset with no traffic");
+    reset_assert();
+    repeat (12) @(posedge clk);
+    reset_release();
+    first_cycle_accesses("an idle hardware reset", SNP_REG_IRQ_MASK, 32'd10);
+    apb.read_ok(SNP_REG_WAKE_LEAD, data);
+    if (data != 32'd0) fail($sformatf("WAKE_LEAD %0d after a hardware reset", data));
+    apb.read_ok(SNP_REG_CTRL, data);
+    if (data != 32'd0) fail($sformatf("CTRL %08h after a hardware reset", data));
+    apb.read_ok(SNP_REG_AGC_LIMITS, data);
+    if (data != 32'h0000_1F00) fail($sformatf("AGC_LIMITS %08h after a hardware reset", data));
+    repeat (300) @(posedge clk);
+    check_count("300 cycles after the hardware reset");
+  endtask
+
+  // Soft reset under backpressure, then new jobs
+  task automatic test_soft_reset();
+    string        case_path;
+    bit    [31:0] data;
+    bit           error;
+    beat_t        beat;
+    beat_t        held;
+    bit           presented;
+    bit           open_before[16];
+    int           closing;
+    bit    [15:0] mask;
+    int           done;
+    int           rejected;
+    bit    [31:0] later      [ $] [6];
+    bit    [63:0] start;
+
+    if (!$value$plusargs("case=%s", case_path)) begin
+      fail("no +case= given");
+      return;
+    end
+    if (!generate_case(case_path, "")) return;
+    if (!trx.load({stim_path, ".pre"})) return;
+    if (!board.load({stim_path, ".beats"})) return;
+    hardware_reset(8);
+    start_models();
+    apply_setup({stim_path, ".setup"});
+    if (job_words.size() < 2) begin
+      fail("soft reset case needs two jobs");
+      return;
+    end
+
+    // Stall the sink once some beats have passed and the output is full
+    while (sink.accepted < 500) @(posedge clk);
+    sink.mode = axis_sink::HOLD;
+    repeat (4000) @(posedge clk);
+    presented = axis_bus.tvalid === 1'b1;
+    if (!presented) fail("no beat presented under a long hold");
+    held = new();
+    held.tdata = axis_bus.tdata;
+    held.tkeep = axis_bus.tkeep;
+    held.tid = axis_bus.tid;
+    held.tuser = axis_bus.tuser;
+    held.tlast = axis_bus.tlast;
+    board.poll();
+    while (board.waiting_left() != 0) begin
+      @(posedge clk);
+      board.poll();
+    end
+    open_before = board.open_packet;
+    if (presented) open_before[held.tid] = !held.tlast;
+
+    // Drain events of jobs already finished
+    drain_events(done, rejected);
+
+    // Soft reset, checked busy and refusing PUSH while the beat is held
+    board.paused = 1;
+    note($sformatf(
+         "soft reset with %0d beats accepted and job %0d presented", sink.accepted, held.tid));
+    apb.write_ok(SNP_REG_CTRL, 32'd3);
+    if (trx.use_model)
+      model_ok(snp_model_top_soft_reset_held(presented ? int'(held.tid) : -1),
+               "top_soft_reset_held");
+    repeat (100) @(posedge clk);
+    apb.read_ok(SNP_REG_CTRL, data);
+    if (!data[SNP_CTRL_SOFT_RESET_BIT] || !data[SNP_CTRL_BUSY_BIT])
+      fail($sformatf("CTRL %08h while a beat is held", data));
+    apb.push(job_words[1], error);
+    if (!error) fail("PUSH accepted during a soft reset");
+
+    // Release the held and closing beats one by one
+    closing = 0;
+    for (int tag = 0; tag < 16; tag++) if (open_before[tag]) closing++;
+    sink.mode = axis_sink::MANUAL;
+    axis_bus.tready <= 1'b0;
+    for (int index = 0; index <= closing; index++) begin
+      do @(posedge clk); while (axis_bus.tvalid !== 1'b1);
+      if (index == closing) begin
+        trx.paused = 1;
+        repeat (10) @(posedge clk);
+        trx.force_at = $realtime + clock_period;
+      end
+      axis_bus.tready <= 1'b1;
+      @(posedge clk);
+      axis_bus.tready <= 1'b0;
+    end
+
+    // Access in the first cycle after the soft reset
+    first_cycle_accesses("the soft reset", SNP_REG_DESC0, job_words[0][0]);
+    apb.read_ok(SNP_REG_CTRL, data);
+    if (data != 32'd1) fail($sformatf("CTRL %08h after the soft reset, expected 1", data));
+
+    // Check the held beat, then the closing beats
+    for (int index = 0; index <= closing; index++) begin
+      if (board.beats.try_get(beat) == 0) begin
+        fail($sformatf("%0d beats after the soft reset, expected %0d", index, closing + 1));
+        break;
+      end
+      if (trx.use_model && !board.match_model(beat))
+        fail($sformatf("model has no beat for %s", beat.text()));
+      if (index == 0) begin
+        if (beat.tdata != held.tdata || beat.tkeep != held.tkeep || beat.tid != held.tid
+            || beat.tuser != held.tuser || beat.tlast != held.tlast)
+          fail($sformatf("held beat changed: presented %s, accepted %s", held.text(), beat.text()));
+        continue;
+      end
+      if (beat.tid != 4'(closing_tag(
+              open_before, index
+          )) || beat.tkeep != 0 || !beat.tlast || beat.tdata != 0 || beat.tuser != 16'h0001)
+        fail($sformatf("closing beat %0d is %s", index, beat.text()));
+    end
+    note($sformatf("soft reset closed %0d packets", closing));
+
+    // Push again the jobs still ahead
+    mask = 0;
+    foreach (job_words[index]) begin
+      start = {job_words[index][2], job_words[index][1]};
+      if (longint'(start) > trx.captured + 1000) begin
+        later.push_back(job_words[index]);
+        mask[job_words[index][0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W]] = 1'b1;
+      end
+    end
+    if (later.size() == 0) begin
+      fail("no job of the case is still ahead after the soft reset");
+      return;
+    end
+    board = new(sink.beats, trx);
+    if (!board.load({stim_path, ".beats"}, mask)) return;
+    job_words.delete();
+    rejections = 0;
+    foreach (later[index]) begin
+      job_words.push_back(later[index]);
+      board.format_symbols[later[index][0][7:4]] = later[index][0][SNP_D0_FORMAT_BIT];
+      apb.push(later[index], error);
+      if (error)
+        fail($sformatf("push of job %0d after the soft reset failed", later[index][0][7:4]));
+    end
+    note($sformatf("%0d jobs pushed again after the soft reset", later.size()));
+    sink.mode = axis_sink::READY;
+    wait_beats(longint'(trx.count) * 12 + 200000);
+    finish_case(0);
+  endtask
+
+  // Find the tag of a closing beat
+  function automatic int closing_tag(bit open[16], int position);
+    int seen;
+    seen = 0;
+    for (int tag = 0; tag < 16; tag++) begin
+      if (!open[tag]) continue;
+      seen++;
+      if (seen == position) return tag;
+    end
+    return 0;
+  endfunction
+
+  // Hardware reset in mid-traffic, with an APB access that starts during reset
+  task automatic test_hardware_reset();
+    string         case_path;
+    bit     [31:0] data;
+    bit            error;
+    longint        accesses_before;
+
+    if (!$value$plusargs("case=%s", case_path)) begin
+      fail("no +case= given");
+      return;
+    end
+    if (!generate_case(case_path, "")) return;
+    if (!trx.load({stim_path, ".pre"})) return;
+    if (!board.load({stim_path, ".beats"})) return;
+    hardware_reset(8);
+    start_models();
+    apply_setup({stim_path, ".setup"});
+    while (sink.accepted < 300) @(posedge clk);
+
+    // Reset with traffic running, strobes the block must ignore and an APB read waiting on it
+    note($sformatf("hardware reset with %0d beats accepted", sink.accepted));
+    reset_assert();
+    accesses_before = apb.accesses;
+    fork
+      apb.read(SNP_REG_ID, data, error);
+    join_none
+    for (int step = 0; step < 20; step++) begin
+      @(posedge clk);
+      trx_bus.strobe <= (step == 5 || step == 15);
+    end
+    if (apb.accesses != accesses_before) fail("APB access completed during reset");
+    @(posedge clk);
+    trx_bus.strobe <= 1'b0;
+    reset_release();
+    while (apb.accesses == accesses_before) @(posedge clk);
+    if (error || data != SNP_ID_VALUE)
+      fail($sformatf("ID %08h error %0d for an access started in reset", data, error));
+    check_count("after the hardware reset");
+
+    // The same case again from the new counter origin, checked in full
+    if (!board.load({stim_path, ".beats"})) return;
+    apply_setup({stim_path, ".setup"});
+    wait_beats(longint'(trx.count) * 12 + 200000);
+    finish_case(0);
+  endtask
+
+  initial begin
+    // Assert the reset after time zero, so that every asynchronous reset sees an edge
+    #1 rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test)) test = "";
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 0;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("root=%s", root)) root = ".";
+    if (!$value$plusargs("stim_out=%s", stim_prefix)) stim_prefix = "stim";
+    stim_path = stim_prefix;
+    $display("tb_top: test %s, seed %0d, cycle limit %0d", test, seed, max_cycles);
+
+    trx   = new(trx_bus);
+    apb   = new(apb_bus, trx);
+    sink  = new(axis_bus);
+    board = new(sink.beats, trx);
+    apb.idle();
+    trx_bus.strobe  = 1'b0;
+    axis_bus.tready = 1'b0;
+
+    case (test)
+      "case": test_case();
+      "registers": test_registers();
+      "push_errors": test_push_errors();
+      "late_job": test_late_job();
+      "reset_idle": test_reset_idle();
+      "soft_reset": test_soft_reset();
+      "hardware_reset": test_hardware_reset();
+      default: fail($sformatf("unknown test '%s'", test));
+    endcase
+
+    repeat (20) @(posedge clk);
+    if (errors == 0) $display("TEST PASSED: %s after %0d cycles", test, cycle);
+    else $display("TEST FAILED: %s, %0d errors", test, errors);
+    $finish;
+  end
+
+endmodule
