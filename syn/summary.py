@@ -1,0 +1,144 @@
+#!/usr/bin/env python3
+"""Synthesis timing summary"""
+import json
+import re
+import sys
+from collections import OrderedDict
+
+CORNERS = ("slow", "fast")
+SECTIONS = ["design"] + [f"{corner} {part}" for corner in CORNERS
+                         for part in ("setup", "hold", "paths", "failing")] + ["end"]
+NUMBER = r"(-?[0-9.]+(?:e[-+]?[0-9]+)?|INF|-INF)"
+PATH = re.compile(rf"(path|hold|fail) {NUMBER} (\d+) {NUMBER} (\d+) (\S+) (\S+)$")
+SLACK = re.compile(rf"(worst slack|tns) (max|min) {NUMBER}$")
+ALSO = re.compile(rf"also {NUMBER} (\S+) (\S+)$")
+DESIGN = re.compile(r"(cells|buffers|macros|area|registers|unclocked) ([0-9.]+)$")
+RAM_MAX_BITS = 4096
+
+
+def fail(message):
+    print(f"summary: {message}")
+    sys.exit(1)
+
+
+def parse(path):
+    sections = OrderedDict()
+    current = None
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.rstrip("\n")
+            if line.startswith("### "):
+                current = line[4:]
+                if current not in SECTIONS or current in sections:
+                    fail(f"line {number}: unexpected section '{current}'")
+                sections[current] = []
+                continue
+            if current is None or not line.strip():
+                continue
+            if line.startswith("Warning"):
+                print(f"  {line}")
+                continue
+            for pattern in (PATH, ALSO, SLACK, DESIGN):
+                match = pattern.match(line)
+                if match:
+                    sections[current].append(match.groups())
+                    break
+            else:
+                fail(f"line {number}: cannot parse '{line}'")
+    missing = [name for name in SECTIONS if name not in sections]
+    if missing:
+        fail(f"missing section {', '.join(missing)} in {path}")
+    return sections
+
+
+def field(section, rows, name, mode=None):
+    for row in rows:
+        if row[0] == name and (mode is None or row[1] == mode):
+            return row[-1]
+    fail(f"section '{section}' has no {name} {mode or ''}")
+
+
+# Strip bit indices and cell suffixes so a bus counts once
+def group_name(pin):
+    name = re.sub(r"\[\d+\]", "", pin)
+    name = re.sub(r"\$_[A-Z0-9_]+_", "", name)
+    return re.sub(r"/[A-Z_0-9]+$", "", name)
+
+
+# Hold inferred RAMs to the flow's limit, which the config raises for ROMs
+def check_memories(path):
+    with open(path) as handle:
+        modules = json.load(handle)["modules"]
+    large = []
+    for module, info in modules.items():
+        for name, cell in info["cells"].items():
+            if not cell["type"].startswith("$mem"):
+                continue
+            parameters = cell["parameters"]
+            rows, width = int(parameters["SIZE"], 2), int(parameters["WIDTH"], 2)
+            if int(parameters["WR_PORTS"], 2) > 0 and rows * width > RAM_MAX_BITS:
+                large.append(f"{module} {name} {rows}x{width}")
+    if large:
+        fail("RAM over %d bits outside the macro wrapper: %s" % (RAM_MAX_BITS, "; ".join(large)))
+
+
+def main():
+    if len(sys.argv) != 3:
+        fail("usage: summary.py STA_LOG MEMORY_JSON")
+    check_memories(sys.argv[2])
+    sections = parse(sys.argv[1])
+
+    # Print size
+    design = sections["design"]
+    cells = int(field("design", design, "cells"))
+    buffers = int(field("design", design, "buffers"))
+    macros = int(field("design", design, "macros"))
+    area = float(field("design", design, "area"))
+    registers = int(field("design", design, "registers"))
+    unclocked = int(field("design", design, "unclocked"))
+    print(f"cells {cells} (buffers {buffers}), registers {registers}, macros {macros}, "
+          f"area {area / 1e6:.3f} mm2")
+    if unclocked:
+        fail(f"{unclocked} registers have no clock")
+
+    # Print slack per corner
+    print(f"{'corner':8}{'setup WNS':>12}{'setup TNS':>14}{'hold WNS':>12}{'hold TNS':>12}")
+    for corner in CORNERS:
+        setup = sections[f"{corner} setup"]
+        hold = sections[f"{corner} hold"]
+        print(f"{corner:8}{field(corner, setup, 'worst slack', 'max'):>12}"
+              f"{field(corner, setup, 'tns', 'max'):>14}"
+              f"{field(corner, hold, 'worst slack', 'min'):>12}"
+              f"{field(corner, hold, 'tns', 'min'):>12}")
+
+    # Print worst paths
+    for corner in CORNERS:
+        rows = sections[f"{corner} paths"]
+        if not any(row[0] == "path" for row in rows):
+            fail(f"no setup paths at the {corner} corner")
+        print(f"worst paths at the {corner} corner (slack, levels, slowest stage, fanout):")
+        for kind, slack, levels, stage, fanout, start, end in rows:
+            label = "setup" if kind == "path" else "hold"
+            print(f"  {label} {float(slack):8.3f} {int(levels):4d} {float(stage):7.3f} "
+                  f"{int(fanout):5d}  {start} -> {end}")
+
+    # Group failing endpoints
+    for corner in CORNERS:
+        groups = OrderedDict()
+        rows = sections[f"{corner} failing"]
+        for row in rows:
+            start, end = row[-2:]
+            key = (group_name(start), group_name(end))
+            if row[0] == "fail":
+                groups[key] = [0, float(row[1]), int(row[2]), float(row[3])]
+            elif key not in groups:
+                fail(f"endpoint {end} at the {corner} corner has no group")
+            groups[key][0] += 1
+        print(f"failing endpoints at the {corner} corner: {len(rows)} in {len(groups)} groups "
+              "(worst slack, levels, slowest stage, endpoints):")
+        for (start, end), (count, slack, levels, stage) in groups.items():
+            print(f"  {slack:8.3f} {levels:4d} {stage:7.3f} x{count:<5d} {start} -> {end}")
+
+
+if __name__ == "__main__":
+    main()
