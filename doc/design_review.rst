@@ -27,7 +27,7 @@ First review
      - high
      - Causal time rule with a running mean, three data estimate buffers and
        a PBCH buffer, buffers allocated in read-out order.
-     - not yet built
+     - ``chest_dead_avg``, ``chest_dead_int``, ``top_latency_dmrs3_average``, ``top_pdcch_pdsch_hold``
    * - R2
      - A PDSCH with K0 = 0 is pushed after its PDCCH is decoded, which is
        after ``T``. It was rejected as late and its symbols were never
@@ -35,7 +35,7 @@ First review
      - high
      - A capture mask on PDCCH descriptors holds the bank to a deadline, and
        a PDSCH with the same ``T`` joins until then.
-     - not yet built
+     - ``seq_late_pdsch``, ``top_late_pdsch``
    * - R3
      - ``D`` froze during DRX sleep and dispatch ignored it. A 5 ppm clock
        error moved the timing by 98 samples over a 2.56 s sleep and later
@@ -43,7 +43,7 @@ First review
      - high
      - Every job time uses ``T + D``. An always-clocked drift accumulator
        applies the SCO estimate every sample, also in sleep.
-     - not yet built
+     - not yet built (drift accumulator and DRX sleep)
    * - R4
      - Loop updates landed at times set by decoder back-pressure, so later
        front-end and FFT output depended on ``axis_tready``.
@@ -51,79 +51,79 @@ First review
      - Measurements of slot ``n`` take effect at the start of slot
        ``n + 2``. The old value is held when one is missing. The estimation
        measurement stage never waits on equalization.
-     - not yet built
+     - not yet built (tracking loops)
    * - R5
      - A window advance of 18 puts a 0.44 rad step between type 1 DMRS REs,
        and real filter coefficients average rotated values.
      - medium
      - LS values are rotated by the known delay before the filter and the
        rotation is restored after it.
-     - not yet built
+     - ``chest_leak18``, ``chest_leak36``, ``top_pdsch_carrier_window``
    * - R6
      - In an SSB-only schedule the front end went idle and the input buffer
        slept while a symbol was still to be read.
      - high
      - The input buffer stays awake while the front end runs or any FFT
        request needs it.
-     - not yet built
+     - not yet built (SSB jobs), gating rule in ``make formal``
    * - R7
      - A soft reset while the decoder held ``axis_tready`` low dropped or
        changed the presented beat.
      - high
      - The output register and packet state are outside the soft reset. The
        held beat completes, then closing beats follow.
-     - not yet built
+     - ``eq_srst``, ``top_soft_reset``
    * - R8
      - An APB access during DRX sleep met an unclocked register file.
      - high
      - The APB front end is always clocked. ``apb_psel`` opens the register
        file and sequencer gates, and ``apb_pready`` waits for their clocks.
-     - not yet built
+     - not yet built (DRX sleep)
    * - R9
      - Two cells on one PSS root 300 samples apart: a candidate was replaced
        while its grid slots were still being written.
      - medium
      - Generation numbers on candidates, requests and SSS work. A
        replacement waits until the old candidate's burst is read.
-     - not yet built
+     - not yet built (cell search)
    * - R10
      - A six-word push broken by ``PSLVERR`` or a soft reset had no framing.
      - medium
      - Staging registers and an atomic ``PUSH``, cleared by the soft reset.
-     - not yet built
+     - ``seq_push_checks``, ``seq_soft_reset``, ``top_push_errors``
    * - R11
      - Reading out one whole job at a time delayed PDSCH symbol 2 by about
        19,000 cycles behind an SSB job.
      - high
      - Slots are read out symbol by symbol and job by job, with the job tag
        in ``axis_tid`` and ``axis_tlast`` per job.
-     - not yet built
+     - ``eq_pdcch``, ``top_pdcch_pdsch_hold`` for PDCCH and PDSCH jobs; SSB jobs not yet built
    * - R12
      - DMRS in symbols 2, 7 and 11 with INTERPOLATE: symbol 3 waited for the
        later DMRS and finished about 26,000 cycles after its last sample.
      - high
      - Causal time rule. Symbols before the first DMRS symbol wait, and the
        known-issues list names that case.
-     - not yet built
+     - ``top_latency_dmrs3_average``, ``top_latency_dmrs3_interpolate``
    * - R13
      - The PSS correlator was sized without the five frequency hypotheses and
        was clocked only on sample cycles.
      - high
      - Segment sums shared across hypotheses, then one rotation per
        hypothesis, clocked every cycle from a decimated-sample FIFO.
-     - not yet built
+     - not yet built (cell search)
    * - R14
      - The SSS metrics of four candidates had no storage.
      - medium
      - One 4096 x 16 metric RAM, asleep outside search.
-     - not yet built
+     - not yet built (cell search)
    * - R15
      - With one antenna at a time in the FFT, each input word was read twice
        and each RE written twice.
      - low
      - Antennas interleaved sample by sample in the pipeline, bins leave in
        pairs.
-     - not yet built
+     - ``fft_antennas``
 
 Second review
 -------------
@@ -146,7 +146,7 @@ Second review
      - high
      - Rotate the raw LS values by the known delay before despreading and
        restore the rotation after the filter.
-     - not yet built
+     - ``chest_leak18``, ``chest_leak36``, ``chest_model_leak18``
    * - S2
      - The NR transmitter restarts the carrier phase at every symbol, so at
        2,140 MHz each symbol arrives 30 degrees on from the last. Estimates
@@ -157,7 +157,7 @@ Second review
        every symbol by its known phase together with the gain compensation.
        Search uses the same phase. The stimulus includes the upconversion
        phase.
-     - not yet built
+     - ``grid_rotation``, ``top_pdsch_carrier_window``
    * - S3
      - The capture deadline released a bank that an accepted late PDSCH was
        still reading.
@@ -165,7 +165,7 @@ Second review
      - The deadline ends only the acceptance of new jobs. The bank is
        released when the deadline has passed, every accepted job has
        finished and no FFT write to it is outstanding.
-     - not yet built
+     - ``top_late_pdsch``, whose PDSCH runs past the deadline
    * - S4
      - A soft reset closed one packet although jobs of two tags had open
        packets, so a later job with the other tag was appended to the
@@ -173,7 +173,7 @@ Second review
      - high
      - Open-packet state per tag outside the soft reset, one closing beat for
        every open tag in ascending order, busy until the last is accepted.
-     - not yet built
+     - ``eq_srst``, ``top_soft_reset``
    * - S5
      - With slot boundaries defined as times congruent to the origin plus
        ``D``, a ``D`` step of +1 at a boundary made a second boundary one
@@ -181,7 +181,7 @@ Second review
      - medium
      - Boundaries step from nominal slot starts, one per nominal slot, and
        a committed ``D`` first places the next boundary.
-     - not yet built
+     - ``seq_boundaries``
    * - S6
      - The K0 = 0 PDSCH has a lower ``T`` than the next slot's PDCCH job
        already queued, and its dispatch time has passed, so the order and
@@ -189,4 +189,4 @@ Second review
      - high
      - A PDSCH that matches an open capture bypasses the queue, the order
        check and the lateness check, and joins that slot directly.
-     - not yet built
+     - ``seq_late_pdsch``, ``top_late_pdsch``

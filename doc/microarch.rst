@@ -325,8 +325,10 @@ Estimates (snp_chest to snp_eq)
   refused, answered exactly four cycles later by ``chest_est_rvalid`` with
   ``chest_est_rdata`` (128) and ``chest_est_noise`` (24). ``eq_sym_done`` with ``eq_sym_done_ctx`` and ``eq_sym_done_sym`` tells
   snp_chest that every RE of that symbol of that job has been read, so it
-  can free estimate buffers. It pulses for every symbol of the job, also for
-  a symbol with no data RE.
+  can free estimate buffers. It pulses for every symbol of the job up to
+  the job's last symbol with a data RE, also for a symbol with no data RE
+  before it. The job ends with its last beat, so symbols after that one get
+  no pulse and are released by ``eq_job_done``.
 
 Job completion (snp_eq to snp_seq)
   ``eq_job_done`` pulse with ``eq_job_done_ctx`` and ``eq_job_done_flagged``
