@@ -11,6 +11,10 @@ test:
 elab:
 	bash scripts/elab.sh
 
+.PHONY: formal
+formal:
+	python3 dv/formal/run_formal.py
+
 mutants:
 	python3 scripts/mutants.py run
 

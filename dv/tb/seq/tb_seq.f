@@ -8,4 +8,11 @@
 ../../sva/snp_seq_bind.sv
 ../../sva/snp_csr_sva.sv
 ../../sva/snp_csr_bind.sv
+../../formal/snp_fifo_order_sva.sv
+../../formal/snp_fifo_formal_bind.sv
+../../formal/snp_seq_queue_sva.sv
+../../formal/snp_seq_queue_formal_bind.sv
+../../formal/snp_seq_gate_sva.sv
+../../formal/snp_seq_job_sva.sv
+../../formal/snp_seq_formal_bind.sv
 tb_seq.sv

@@ -20,6 +20,15 @@
 ../../sva/snp_csr_bind.sv
 ../../sva/snp_apb_sva.sv
 ../../sva/snp_axis_sva.sv
+../../formal/snp_fifo_order_sva.sv
+../../formal/snp_fifo_formal_bind.sv
+../../formal/snp_seq_queue_sva.sv
+../../formal/snp_seq_queue_formal_bind.sv
+../../formal/snp_seq_gate_sva.sv
+../../formal/snp_seq_job_sva.sv
+../../formal/snp_seq_formal_bind.sv
+../../formal/snp_eq_out_sva.sv
+../../formal/snp_eq_out_formal_bind.sv
 tb_top_if.sv
 tb_top_pkg.sv
 tb_top_bind.sv

@@ -1,0 +1,176 @@
+// Clock gate checkers
+
+module snp_seq_gate_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic cfg_gating,
+    input logic apb_psel,
+    input logic seq_srst,
+    input logic seq_commit,
+    input logic seq_smp_valid,
+    input logic seq_fft_req_valid,
+    input logic seq_job_valid,
+    input logic seq_bank_alloc,
+    input logic seq_bank_release,
+    input logic seq_queue_pop,
+    input logic seq_head_valid,
+    input logic fe_idle,
+    input logic fe_buf_we,
+    input logic fft_idle,
+    input logic fft_out_valid,
+    input logic chest_ifft_valid,
+    input logic grid_idle,
+    input logic chest_grid_req,
+    input logic eq_grid_req,
+    input logic rs_idle,
+    input logic chest_rs_start,
+    input logic eq_rs_start,
+    input logic chest_idle,
+    input logic eq_est_req,
+    input logic eq_sym_done,
+    input logic eq_job_done,
+    input logic eq_idle,
+    input logic seq_gate_fe,
+    input logic seq_gate_fft,
+    input logic seq_gate_buf,
+    input logic seq_gate_grid,
+    input logic seq_gate_rs,
+    input logic seq_gate_chest,
+    input logic seq_gate_eq,
+    input logic seq_gate_csr,
+    input logic seq_buf_sleep
+);
+
+  logic all_open;
+  logic srst_q;
+  logic all_open_q;
+  logic sleep_allowed_q;
+
+  assign all_open = seq_gate_fe && seq_gate_fft && seq_gate_buf && seq_gate_grid && seq_gate_rs &&
+      seq_gate_chest && seq_gate_eq && seq_gate_csr;
+
+  // Keep the previous cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srst_q          <= 1'b0;
+      all_open_q      <= 1'b1;
+      sleep_allowed_q <= 1'b0;
+    end else begin
+      srst_q          <= seq_srst;
+      all_open_q      <= all_open;
+      sleep_allowed_q <= cfg_gating && !seq_srst && fft_idle && !seq_fft_req_valid;
+    end
+  end
+
+  // Work in a unit or headed for it opens its gate in the same cycle
+  wire fe_work = !fe_idle || seq_smp_valid;
+  wire fft_work = !fft_idle || seq_fft_req_valid || chest_ifft_valid;
+  wire buf_work = fft_work || fe_buf_we;
+  wire grid_work = !grid_idle || fft_out_valid || chest_grid_req || eq_grid_req ||
+      seq_bank_alloc || seq_bank_release;
+  wire rs_work = !rs_idle || chest_rs_start || eq_rs_start;
+  wire chest_work = !chest_idle || seq_job_valid || eq_est_req || eq_sym_done || eq_job_done;
+  wire eq_work = !eq_idle || seq_job_valid;
+  wire csr_work = apb_psel || seq_commit;
+
+`ifdef FORMAL
+  a_gate_fe :
+  assert property (@(posedge clk) !rst_n || !fe_work || seq_gate_fe);
+
+  a_gate_fft :
+  assert property (@(posedge clk) !rst_n || !fft_work || seq_gate_fft);
+
+  a_gate_buf :
+  assert property (@(posedge clk) !rst_n || !buf_work || seq_gate_buf);
+
+  a_gate_grid :
+  assert property (@(posedge clk) !rst_n || !grid_work || seq_gate_grid);
+
+  a_gate_rs :
+  assert property (@(posedge clk) !rst_n || !rs_work || seq_gate_rs);
+
+  a_gate_chest :
+  assert property (@(posedge clk) !rst_n || !chest_work || seq_gate_chest);
+
+  a_gate_eq :
+  assert property (@(posedge clk) !rst_n || !eq_work || seq_gate_eq);
+
+  a_gate_csr :
+  assert property (@(posedge clk) !rst_n || !csr_work || seq_gate_csr);
+
+  a_gate_srst_before :
+  assert property (@(posedge clk) !rst_n || !(seq_srst && !srst_q) || all_open_q);
+
+  a_gate_srst_during :
+  assert property (@(posedge clk) !rst_n || !seq_srst || all_open);
+
+  a_gate_srst_after :
+  assert property (@(posedge clk) !rst_n || !(!seq_srst && srst_q) || all_open);
+
+  a_gate_off :
+  assert property (@(posedge clk) !rst_n || cfg_gating || all_open);
+
+  a_gate_buf_sleep :
+  assert property (@(posedge clk) !rst_n || !seq_buf_sleep || sleep_allowed_q);
+
+  a_seq_pop_from_head :
+  assert property (@(posedge clk) !rst_n || !seq_queue_pop || seq_head_valid);
+`else
+  a_gate_fe :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_work |-> seq_gate_fe)
+  else $error("snp_seq: snp_fe gated with work");
+
+  a_gate_fft :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_work |-> seq_gate_fft)
+  else $error("snp_seq: snp_fft gated with work");
+
+  a_gate_buf :
+  assert property (@(posedge clk) disable iff (!rst_n) buf_work |-> seq_gate_buf)
+  else $error("snp_seq: input buffer gated with work");
+
+  a_gate_grid :
+  assert property (@(posedge clk) disable iff (!rst_n) grid_work |-> seq_gate_grid)
+  else $error("snp_seq: snp_grid gated with work");
+
+  a_gate_rs :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_work |-> seq_gate_rs)
+  else $error("snp_seq: snp_rs gated with work");
+
+  a_gate_chest :
+  assert property (@(posedge clk) disable iff (!rst_n) chest_work |-> seq_gate_chest)
+  else $error("snp_seq: snp_chest gated with work");
+
+  a_gate_eq :
+  assert property (@(posedge clk) disable iff (!rst_n) eq_work |-> seq_gate_eq)
+  else $error("snp_seq: snp_eq gated with work");
+
+  a_gate_csr :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_work |-> seq_gate_csr)
+  else $error("snp_seq: snp_csr gated with an access or a commit");
+
+  a_gate_srst_before :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(seq_srst) |-> all_open_q)
+  else $error("snp_seq: a gate closed in the cycle before the soft reset");
+
+  a_gate_srst_during :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_srst |-> all_open)
+  else $error("snp_seq: a gate closed during the soft reset");
+
+  a_gate_srst_after :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(seq_srst) |-> all_open)
+  else $error("snp_seq: a gate closed in the cycle after the soft reset");
+
+  a_gate_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_gating |-> all_open)
+  else $error("snp_seq: a gate closed with gating off");
+
+  a_gate_buf_sleep :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_buf_sleep |-> sleep_allowed_q)
+  else $error("snp_seq: input buffer asleep with the FFT busy or gating off");
+
+  a_seq_pop_from_head :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_queue_pop |-> seq_head_valid)
+  else $error("snp_seq: pop of an empty job queue");
+`endif
+
+endmodule
