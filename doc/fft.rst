@@ -69,24 +69,23 @@ clock, so a missing token is a bubble that changes nothing but timing.
    * - ``u_bf_128b``, ``u_rotate_128``
      - Block 128
      - 64
-     - flops
+     - token-addressed flops
    * - ``u_bf_32a``, ``u_bf_32b``, ``u_rotate_32``
      - Block 32
      - 32 and 16
-     - flops
+     - token-addressed flops
    * - ``u_bf_8a``, ``u_bf_8b``, ``u_rotate_8``
      - Block 8
      - 8 and 4
-     - flops
+     - shift register
    * - ``u_bf_2``
      - Last halving butterfly
      - 2
-     - flops
+     - shift register
 
 The first delay line stores 16 bits per component, because the input and the
 halved sum and difference of two 16-bit values fit in 16 bits. Every other
-value is 20 bits. The RAM delay lines fetch the next head one shift ahead, so
-a read and a write never meet on one address.
+value is 20 bits.
 
 Each stage counts the frame position of the data at its input. The counter
 starts at minus the delay of the stages in front of it, modulo 1,024, so every
@@ -99,6 +98,53 @@ its input, and the output stage counts positions from there.
 The delay lines sleep while no token is in the pipeline and no frame is
 queued. They keep no data that matters across a sleep, because the pipeline
 is always flushed before it stops.
+
+Delay lines
+~~~~~~~~~~~
+
+Every delay line presents its head (the word written one line length of
+shifts earlier) from a register, so the butterfly never starts behind a
+RAM output or a read select. No delay line decodes an address into its
+entries. Three structures are used, chosen by length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Length (tokens)
+     - Structure
+     - Reason
+   * - 512, 256, 128
+     - ``snp_ram_2p``
+     - The lines hold 5 to 16 kbit, where a macro is smaller and uses less
+       power than flops.
+   * - 64, 32, 16
+     - Token-addressed flops
+     - The lines hold 640 to 2,560 bits, below the 4,096 bits at which
+       ``snp_ram_2p`` places a macro, and the smallest two-port macro that
+       it offers has 256 words. Only one entry is clocked per shift.
+   * - 8, 4, 2
+     - Shift register
+     - The read select and head register of a token line would cost more
+       than the line itself, and few flops are clocked per shift.
+
+A RAM line writes the word at its pointer and reads the word two shifts
+ahead of it. Two registers hold the head and the word after it, and a read
+that returns in the cycle of the next shift goes straight to the head. The
+macro output therefore drives registers only, and a read never meets the
+write address, which the macros leave undefined.
+
+A token line holds a one-hot write token that rotates on every shift. Each
+entry has its own clock gate, enabled by its token bit and the shift. On
+every shift the head register loads the entry after the token through an
+AND-OR select, which is the oldest word once the write is done.
+
+A shift register line moves every word on each shift, and its head is the
+last word.
+
+The flop lines are clocked through ``snp_clk_gate`` instead of using flop
+enables. This removes a multiplexer in front of every flop, and the shift
+signal drives clock gates rather than every bit of the line.
 
 Internal width
 ~~~~~~~~~~~~~~
@@ -206,6 +252,37 @@ The figures below come from the unit testbench, in cycles of the 76.8 MHz clock.
      - 1,024
    * - Wait behind a running flush, at most
      - 1,024
+
+Synthesis
+---------
+
+The figures below were measured by ``make synth DESIGN=snp_fft``, at the
+13.021 ns clock, before placement. About half of the cells are buffers that
+the flow inserts during mapping and removes again at floorplan.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells (buffers)
+     - 164,251 (85,076)
+   * - Registers
+     - 11,069
+   * - SRAM macros
+     - 6
+   * - Area
+     - 2.880 mm²
+   * - Worst setup slack, slow and fast corners
+     - 1.181 ns and 2.578 ns
+   * - Failing setup endpoints
+     - 0
+
+The area is 1.03 mm² of SRAM macros (the input buffer alone is 0.49 mm²),
+0.62 mm² of mapping buffers, 0.54 mm² of flops and 0.70 mm² of other logic.
+The flop delay lines hold 5,361 of the flops. The worst setup paths run
+through the first stage of the twiddle multipliers. Hold is not repaired
+before placement, so hold slack is negative at the macro data pins here.
 
 Verification
 ------------

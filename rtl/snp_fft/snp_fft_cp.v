@@ -30,8 +30,10 @@ module snp_fft_cp (
   localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
 
   reg         [   SNP_PAIR_W-1:0] cp_early_hold;
-  reg         [   SNP_PAIR_W-1:0] cp_early_s1;
-  reg         [   SNP_PAIR_W-1:0] cp_late_s1;
+  reg         [ SAMPLE_WIDTH-1:0] cp_early_a1_re;
+  reg         [ SAMPLE_WIDTH-1:0] cp_early_a1_im;
+  reg         [ SAMPLE_WIDTH-1:0] cp_late_a1_re;
+  reg         [ SAMPLE_WIDTH-1:0] cp_late_a1_im;
   reg                             cp_last_s1;
   reg                             cp_issue_a0;
   reg                             cp_issue_a1;
@@ -47,10 +49,11 @@ module snp_fft_cp (
   reg                             cp_push;
   reg signed  [    SUM_WIDTH-1:0] cp_push_re;
   reg signed  [    SUM_WIDTH-1:0] cp_push_im;
-  wire signed [ SAMPLE_WIDTH-1:0] cp_early_re;
-  wire signed [ SAMPLE_WIDTH-1:0] cp_early_im;
-  wire signed [ SAMPLE_WIDTH-1:0] cp_late_re;
-  wire signed [ SAMPLE_WIDTH-1:0] cp_late_im;
+  wire        [   SNP_PAIR_W-1:0] cp_early_word;
+  reg signed  [ SAMPLE_WIDTH-1:0] cp_early_re;
+  reg signed  [ SAMPLE_WIDTH-1:0] cp_early_im;
+  reg signed  [ SAMPLE_WIDTH-1:0] cp_late_re;
+  reg signed  [ SAMPLE_WIDTH-1:0] cp_late_im;
   wire signed [PRODUCT_WIDTH-1:0] cp_product_rr;
   wire signed [PRODUCT_WIDTH-1:0] cp_product_ii;
   wire signed [PRODUCT_WIDTH-1:0] cp_product_ir;
@@ -69,10 +72,29 @@ module snp_fft_cp (
     if (early_valid) begin
       cp_early_hold <= data;
     end
+  end
+
+  assign cp_early_word = late_mask ? {SNP_PAIR_W{1'b0}} : cp_early_hold;
+
+  // Load the multiplier operands with antenna 0 and keep antenna 1 for the
+  // next cycle. The antenna select sits in front of these registers, because
+  // the multipliers take their inputs straight from flops.
+  always @(posedge clk) begin
     if (late_valid) begin
-      cp_early_s1 <= late_mask ? {SNP_PAIR_W{1'b0}} : cp_early_hold;
-      cp_late_s1  <= data;
-      cp_last_s1  <= late_last;
+      cp_early_re <= cp_early_word[SNP_PAIR_A0_I_LSB+:SAMPLE_WIDTH];
+      cp_early_im <= cp_early_word[SNP_PAIR_A0_Q_LSB+:SAMPLE_WIDTH];
+      cp_late_re <= data[SNP_PAIR_A0_I_LSB+:SAMPLE_WIDTH];
+      cp_late_im <= data[SNP_PAIR_A0_Q_LSB+:SAMPLE_WIDTH];
+      cp_early_a1_re <= cp_early_word[SNP_PAIR_A1_I_LSB+:SAMPLE_WIDTH];
+      cp_early_a1_im <= cp_early_word[SNP_PAIR_A1_Q_LSB+:SAMPLE_WIDTH];
+      cp_late_a1_re <= data[SNP_PAIR_A1_I_LSB+:SAMPLE_WIDTH];
+      cp_late_a1_im <= data[SNP_PAIR_A1_Q_LSB+:SAMPLE_WIDTH];
+      cp_last_s1 <= late_last;
+    end else if (cp_issue_a0) begin
+      cp_early_re <= cp_early_a1_re;
+      cp_early_im <= cp_early_a1_im;
+      cp_late_re  <= cp_late_a1_re;
+      cp_late_im  <= cp_late_a1_im;
     end
   end
 
@@ -101,16 +123,6 @@ module snp_fft_cp (
     cp_product_last <= {cp_product_last[0], cp_issue_a1 & cp_last_s1};
     cp_term_last <= cp_product_last[1];
   end
-
-  // Select the antenna
-  assign cp_early_re = cp_issue_a1 ? cp_early_s1[SNP_PAIR_A1_I_LSB+:SAMPLE_WIDTH] :
-      cp_early_s1[SNP_PAIR_A0_I_LSB+:SAMPLE_WIDTH];
-  assign cp_early_im = cp_issue_a1 ? cp_early_s1[SNP_PAIR_A1_Q_LSB+:SAMPLE_WIDTH] :
-      cp_early_s1[SNP_PAIR_A0_Q_LSB+:SAMPLE_WIDTH];
-  assign cp_late_re = cp_issue_a1 ? cp_late_s1[SNP_PAIR_A1_I_LSB+:SAMPLE_WIDTH] :
-      cp_late_s1[SNP_PAIR_A0_I_LSB+:SAMPLE_WIDTH];
-  assign cp_late_im = cp_issue_a1 ? cp_late_s1[SNP_PAIR_A1_Q_LSB+:SAMPLE_WIDTH] :
-      cp_late_s1[SNP_PAIR_A0_Q_LSB+:SAMPLE_WIDTH];
 
   // Products of early times conjugate late
   snp_mul #(

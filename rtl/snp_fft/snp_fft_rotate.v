@@ -67,6 +67,7 @@ module snp_fft_rotate #(
   reg signed  [TWIDDLE_WIDTH-1:0] fft_sine;
   reg signed  [TWIDDLE_WIDTH-1:0] fft_w_re_s2;
   reg signed  [TWIDDLE_WIDTH-1:0] fft_w_im_s2;
+  wire signed [TWIDDLE_WIDTH-1:0] fft_w_im;
   reg signed  [   DATA_WIDTH-1:0] fft_mul_re_s2;
   reg signed  [   DATA_WIDTH-1:0] fft_mul_im_s2;
   wire signed [PRODUCT_WIDTH-1:0] fft_product_rr;
@@ -159,6 +160,8 @@ module snp_fft_rotate #(
     endcase
   end
 
+  assign fft_w_im = fft_inverse[0] ? fft_sine : -fft_sine;
+
   // Load the multiplier operands only for a real rotation, to save power
   always @(posedge clk) begin
     if (fft_valid[0]) begin
@@ -168,10 +171,24 @@ module snp_fft_rotate #(
     if (fft_valid[0] && !fft_trivial[0]) begin
       fft_mul_re_s2 <= fft_re_s1;
       fft_mul_im_s2 <= fft_im_s1;
-      fft_w_re_s2   <= fft_cosine;
-      fft_w_im_s2   <= fft_inverse[0] ? fft_sine : -fft_sine;
     end
   end
+
+  // Keep every twiddle bit in a flop of its own. Block 8 has only four
+  // twiddles, so many bits are equal, and synthesis merged them into one
+  // flop that drove over 300 multiplier inputs.
+  genvar bit_index;
+  generate
+    for (bit_index = 0; bit_index < TWIDDLE_WIDTH; bit_index = bit_index + 1) begin : g_twiddle
+      (* keep *)
+      always @(posedge clk) begin
+        if (fft_valid[0] && !fft_trivial[0]) begin
+          fft_w_re_s2[bit_index] <= fft_cosine[bit_index];
+          fft_w_im_s2[bit_index] <= fft_w_im[bit_index];
+        end
+      end
+    end
+  endgenerate
 
   // Form the products
   snp_mul #(

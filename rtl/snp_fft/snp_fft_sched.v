@@ -165,7 +165,7 @@ module snp_fft_sched (
   always @(*) begin
     fft_frame_push_data = {FRAME_WIDTH{1'b0}};
     if (fft_inverse_go) begin
-      fft_frame_push_data[FRAME_INVERSE_BIT] = 1'b1;
+      fft_frame_push_data[FRAME_INVERSE_BIT]   = 1'b1;
       fft_frame_push_data[FRAME_SHIFT1_LSB+:4] = INVERSE_SHIFT;
       fft_frame_push_data[FRAME_SHIFT0_LSB+:4] = INVERSE_SHIFT;
     end else begin
