@@ -92,7 +92,8 @@ Ports
      - in
      - 1, 3, 4
      - snp_eq has read every RE of that job symbol. It pulses for every
-       symbol of the job, also for a symbol without data REs.
+       symbol up to the job's last data symbol, also for a symbol without
+       data REs. Later symbols are released by ``eq_job_done``.
    * - ``eq_job_done``, ``eq_job_done_ctx``
      - in
      - 1, 3
@@ -151,7 +152,7 @@ The LS value is ``y`` times the conjugate of ``q``, which is ``sqrt(2)``
 times ``y`` times the conjugate of the unit-power reference:
 
 ``v_re = q_re y_re + q_im y_im`` and ``v_im = q_re y_im - q_im y_re``
-(17 bits).
+(18 bits, because a full-scale RE times ``(-1, -1)`` reaches 65536).
 
 Delay rotation
 ~~~~~~~~~~~~~~
@@ -491,6 +492,10 @@ symbols that the read combines.
      - A PDSCH dispatched with ``seq_job_late`` after its slot's PDCCH job
        has finished and symbol 8 is written, so two DMRS symbols are a
        backlog.
+   * - ``clip``
+     - One RB of type 1 double-symbol DMRS at full scale, so that antenna 0
+       REs of (-32768, -32768) meet ``q = (-1, -1)`` and the LS value reaches
+       65536. There is no AWGN, so the noise variance is zero.
 
 Limits
 ------

@@ -53,7 +53,8 @@ module snp_chest_meas (
   `include "snp_defs.vh"
 
   localparam integer ENTRY_W = 13;
-  localparam integer LS_W = 17;
+  localparam integer LS_W = 18;
+  localparam integer RESIDUAL_W = 17;
   localparam integer ROT_W = 18;
   localparam integer SUM_W = 19;
   localparam integer ACC_W = 44;
@@ -631,7 +632,7 @@ module snp_chest_meas (
 
   // Form the residuals
   reg residual_valid_s10;
-  reg signed [LS_W-1:0] residual_s10[0:7];
+  reg signed [RESIDUAL_W-1:0] residual_s10[0:7];
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       residual_valid_s10 <= 1'b0;
@@ -642,22 +643,24 @@ module snp_chest_meas (
 
   generate
     for (lane = 0; lane < 8; lane = lane + 1) begin : g_residual
-      wire signed [LS_W:0] neighbour_sum = {{2{previous2[lane*16+15]}}, previous2[lane*16+:16]} +
+      wire signed [RESIDUAL_W:0] neighbour_sum =
+          {{2{previous2[lane*16+15]}}, previous2[lane*16+:16]} +
           {{2{chest_ls_wr_data[lane*16+15]}}, chest_ls_wr_data[lane*16+:16]} + 18'sd1;
 
       always @(posedge clk) begin
-        residual_s10[lane] <= {previous1[lane*16+15], previous1[lane*16+:16]} - neighbour_sum[LS_W:1];
+        residual_s10[lane] <= {previous1[lane*16+15], previous1[lane*16+:16]} -
+            neighbour_sum[RESIDUAL_W:1];
       end
     end
   endgenerate
 
   // Square the residuals
-  wire signed [2*LS_W-1:0] square[0:7];
+  wire signed [2*RESIDUAL_W-1:0] square[0:7];
   generate
     for (lane = 0; lane < 8; lane = lane + 1) begin : g_square
       snp_mul #(
-          .A_WIDTH(LS_W),
-          .B_WIDTH(LS_W)
+          .A_WIDTH(RESIDUAL_W),
+          .B_WIDTH(RESIDUAL_W)
       ) u_square (
           .clk(clk),
           .a  (residual_s10[lane]),
@@ -671,8 +674,8 @@ module snp_chest_meas (
   reg residual_valid_s12;
   reg residual_valid_s13;
   reg residual_valid_s14;
-  reg [2*LS_W:0] square_pair_s13[0:3];
-  reg [2*LS_W+1:0] square_quad_s14[0:1];
+  reg [2*RESIDUAL_W:0] square_pair_s13[0:3];
+  reg [2*RESIDUAL_W+1:0] square_quad_s14[0:1];
   reg [ACC_W-1:0] residual_total;
   integer pair;
   always @(posedge clk or negedge rst_n) begin
@@ -706,8 +709,9 @@ module snp_chest_meas (
     end else if (chest_cmd_valid || seq_srst) begin
       residual_total <= {ACC_W{1'b0}};
     end else if (residual_valid_s14) begin
-      residual_total <= residual_total + {{(ACC_W - 2 * LS_W - 2) {1'b0}}, square_quad_s14[0]} +
-          {{(ACC_W - 2 * LS_W - 2) {1'b0}}, square_quad_s14[1]};
+      residual_total <= residual_total +
+          {{(ACC_W - 2 * RESIDUAL_W - 2) {1'b0}}, square_quad_s14[0]} +
+          {{(ACC_W - 2 * RESIDUAL_W - 2) {1'b0}}, square_quad_s14[1]};
     end
   end
 

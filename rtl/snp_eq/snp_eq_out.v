@@ -208,7 +208,7 @@ module snp_eq_out (
   // Drop eq_closing once nothing is held or open, not one cycle later
   assign eq_closing = seq_srst || (out_closing && (out_valid || |out_open));
   assign out_idle = out_count == {(ADDR_WIDTH + 1) {1'b0}} && out_skid_empty && !out_read_pending &&
-      !out_valid && !out_closing;
+      !out_valid && !out_closing && !eq_closing;
 
   assign axis_tvalid = out_valid;
   assign axis_tdata = out_entry[DATA_LSB+:64];

@@ -267,7 +267,9 @@ module snp_eq_scan (
       end
       if (seq_job_valid) begin
         scan_sym[seq_job_ctx]           <= desc_start;
-        scan_end_sym[seq_job_ctx]       <= desc_end;
+        // Stop a job with data at its last data symbol, because eq_job_done on its last beat
+        // closes the context in snp_chest and a later empty symbol would never become ready.
+        scan_end_sym[seq_job_ctx]       <= |desc_data_mask ? desc_last_data : desc_end;
         scan_last_data_sym[seq_job_ctx] <= desc_last_data;
         scan_late[seq_job_ctx]          <= seq_job_late;
         scan_bank[seq_job_ctx]          <= seq_job_bank;

@@ -261,6 +261,11 @@ def main():
         adv = 9
         jobs.append(("pdsch", 0, 2, 12, 0, 25, 1, 1, 0, 1, 2, 5, (2, 9)))
         limit = -25.0
+    elif case == "clip":
+        # One RB at full scale, so that an antenna 0 RE of (-32768, -32768) meets q = (-1, -1)
+        scale = 32768.0
+        jobs.append(("pdsch", 0, 1, 10, 10, 1, 1, 0, 0, 1, 2, 0, (1, 7)))
+        limit = -30.0
     elif case == "align":
         # Mixed and negative exponents, shifts up and down against E_ref = -1
         scale = 1000.0
@@ -271,7 +276,7 @@ def main():
     else:
         raise SystemExit(f"unknown case {case}")
 
-    h = channel(rng, "flat" if case == "flat" else "random", 2, delay, 14, drift)
+    h = channel(rng, "flat" if case in ("flat", "clip") else "random", 2, delay, 14, drift)
     advance_phase = np.exp(-2j * np.pi * (np.arange(300) - 150) * adv / 512)
     grid = np.zeros((14, 300, 2), complex)
     lines = [f"adv 0 {adv}", f"limit {limit}", f"stall {stall}"]

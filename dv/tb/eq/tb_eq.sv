@@ -530,9 +530,19 @@ module tb_eq;
   endtask
 
   // Dispatch one job
+  // Last symbol that snp_eq scans, the last data symbol unless the job has none
+  function automatic int last_scanned_sym(desc_t desc);
+    int start = field(desc[0], 18, 4);
+    int sym_count = field(desc[0], 22, 4);
+    for (int sym = start + sym_count - 1; sym >= start; sym--) begin
+      for (int sc = 0; sc < SC; sc++) if (is_data_re(desc, sym, sc)) return sym;
+    end
+    return start + sym_count - 1;
+  endfunction
+
   task automatic dispatch(int id);
     int start = field(jobs[id].desc[0], 18, 4);
-    int sym_count = field(jobs[id].desc[0], 22, 4);
+    int last = last_scanned_sym(jobs[id].desc);
     @(posedge clk);
     seq_job_valid <= 1'b1;
     seq_job_ctx   <= 3'(jobs[id].ctx);
@@ -540,8 +550,7 @@ module tb_eq;
     seq_job_late  <= jobs[id].late;
     for (int word = 0; word < 6; word++) seq_job_desc[32*word+:32] <= jobs[id].desc[word];
     jobs[id].dispatched = 1'b1;
-    for (int sym = start; sym < start + sym_count; sym++)
-      expect_sym_done[jobs[id].ctx].push_back(sym);
+    for (int sym = start; sym <= last; sym++) expect_sym_done[jobs[id].ctx].push_back(sym);
     @(posedge clk);
     seq_job_valid <= 1'b0;
   endtask
@@ -874,6 +883,7 @@ module tb_eq;
       want_closing = seq_srst || (closing_pending && (held_pending || open_tags != 0));
       if (eq_closing !== want_closing)
         fail($sformatf("eq_closing %0b, expected %0b", eq_closing, want_closing));
+      if (eq_idle && eq_closing) fail("eq_idle high while eq_closing is high");
 
       // Payload held while waiting
       if (previous_waiting && (!axis_tvalid || seen !== previous))
@@ -1082,6 +1092,24 @@ module tb_eq;
     wait_done("empty");
   endtask
 
+  // Empty DMRS pair after the last data symbol, written after the last beat, then a new slot
+  task automatic test_trailing();
+    desc_t descs[$];
+    sink_mode  = SINK_RANDOM;
+    writer_gap = 3000;
+    descs.push_back(make_pdcch(4, 0, 1, 15, 1, 1'b0));
+    descs.push_back(make_desc(
+                    3, 5, 2, 1'b0, 1'b0, 1, 7, 24, 1, 1'b0, 1'b1, 2, 7, 14'b00000001000010, 1'b0));
+    run_slot(descs);
+    wait_done("trailing");
+    writer_gap = 40;
+    descs.delete();
+    descs.push_back(make_desc(
+                    3, 6, 1, 1'b1, 1'b0, 0, 7, 21, 2, 1'b0, 1'b0, 1, 0, 14'b00000000010001, 1'b1));
+    run_slot(descs);
+    wait_done("trailing");
+  endtask
+
   task automatic test_llr();
     int scales  [6] = '{16, 1, 4, 40, 120, 255};
     int tag = 1;
@@ -1281,6 +1309,31 @@ module tb_eq;
       fail($sformatf("%0d closing beats, expected at least two", closing_beats));
   endtask
 
+  // Soft reset with nothing to close, twice, then a job
+  task automatic test_srst_idle();
+    desc_t descs[$];
+    int waited;
+    repeat (20) @(posedge clk);
+    if (!eq_idle) fail("eq_idle low before any job");
+    for (int round = 0; round < 2; round++) begin
+      $display("[srst_idle] soft reset %0d with no job", round);
+      seq_srst <= 1'b1;
+      @(posedge clk);
+      @(posedge clk);
+      seq_srst <= 1'b0;
+      waited = 0;
+      while (!eq_idle && waited < 4) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!eq_idle) fail("eq_idle still low four cycles after the soft reset");
+      repeat (round * 10) @(posedge clk);
+    end
+    descs.push_back(random_pdsch(1, 1, 1'b0, 1'b0));
+    run_slot(descs);
+    wait_done("srst_idle");
+  endtask
+
   // Hardware reset in mid-job, then a job in the first cycle after it
   task automatic test_reset();
     desc_t descs[$];
@@ -1338,6 +1391,8 @@ module tb_eq;
       "flat": test_flat();
       "backpressure": test_backpressure();
       "srst": test_srst();
+      "srst_idle": test_srst_idle();
+      "trailing": test_trailing();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test));
     endcase
