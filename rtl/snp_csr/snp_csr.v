@@ -63,8 +63,6 @@ module snp_csr (
     output wire         cfg_gating
 );
 
-  // Include again in every module, because the guard would hide the
-  // localparams from all modules after the first in one compilation unit
   `include "snp_defs.vh"
   `include "snp_regs.vh"
 

@@ -99,8 +99,6 @@ module snp_seq (
     output wire         seq_gating
 );
 
-  // Include again in every module, because the guard would hide the
-  // localparams from all modules after the first in one compilation unit
   `include "snp_defs.vh"
   `include "snp_regs.vh"
 

@@ -25,8 +25,6 @@ module snp_seq_queue (
     output reg          seq_push_order
 );
 
-  // Include again in every module, because the guard would hide the
-  // localparams from all modules after the first in one compilation unit
   `include "snp_defs.vh"
 
   localparam [1:0] SEQ_PUSH_QUEUED = 2'd0;

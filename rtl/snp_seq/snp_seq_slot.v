@@ -69,8 +69,6 @@ module snp_seq_slot (
     output wire         seq_requests_pending
 );
 
-  // Include again in every module, because the guard would hide the
-  // localparams from all modules after the first in one compilation unit
   `include "snp_defs.vh"
   `include "snp_regs.vh"
 

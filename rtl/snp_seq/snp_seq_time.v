@@ -27,8 +27,6 @@ module snp_seq_time (
     output wire        seq_time_settled
 );
 
-  // Include again in every module, because the guard would hide the
-  // localparams from all modules after the first in one compilation unit
   `include "snp_defs.vh"
 
   localparam [1:0] SEQ_TIME_OFF = 2'd0;
