@@ -23,8 +23,11 @@ Every unit has a ``clk`` port, which is its gated clock from
 top, and a ``seq_srst`` input. ``seq_srst`` is the soft reset: it is high for
 two cycles, every gate is forced open from the cycle before it rises until
 the cycle after it falls, and every unit clears its job state while it is
-high. Each unit drives ``<unit>_idle`` high when it holds no valid data and
-has no pending request. snp_seq closes a unit's gate only while its idle is
+high. Each unit drives ``<unit>_idle`` high when it holds no valid data and has no
+pending request. A request holds the gate open while it is presented, so
+idle must be low from the cycle after the unit accepts a request until the
+work it started is done, with no gap in between. ``GATE_CFG.GATING`` can
+change at any time. snp_seq closes a unit's gate only while its idle is
 high and opens it when a request reaches it.
 
 The always-clocked group is the strobe capture, the sample counter, the
