@@ -118,6 +118,8 @@ struct top_slot {
     int overrun;
     int version;
     int jobs[SLOT_JOBS];
+    long long job_uid[SLOT_JOBS];
+    struct snp_desc job_desc[SLOT_JOBS];
     int job_count;
     int next_sym;
     int next_job;
@@ -499,6 +501,26 @@ static int jobs_in_use(void)
     return count;
 }
 
+/*
+ * Job k of a slot while it runs. A finished job's context can be taken by a
+ * job of the other slot, so the uid tells the two apart.
+ */
+static struct top_job *slot_job(const struct top_slot *slot, int k)
+{
+    struct top_job *job = &top.jobs[slot->jobs[k]];
+
+    return job->live && job->uid == slot->job_uid[k] ? job : NULL;
+}
+
+/* Add a job to a slot, keeping its descriptor for the push checks */
+static void slot_add_job(struct top_slot *slot, int index)
+{
+    slot->jobs[slot->job_count] = index;
+    slot->job_uid[slot->job_count] = top.jobs[index].uid;
+    slot->job_desc[slot->job_count] = top.jobs[index].desc;
+    slot->job_count++;
+}
+
 static void check_release(int bank)
 {
     struct top_slot *slot = &top.slots[bank];
@@ -507,7 +529,7 @@ static void check_release(int bank)
     if (!slot->live || top.count <= slot->deadline || (slot->written & slot->need) != slot->need)
         return;
     for (k = 0; k < slot->job_count; k++)
-        if (top.jobs[slot->jobs[k]].live)
+        if (slot_job(slot, k))
             return;
     slot->live = 0;
 }
@@ -617,7 +639,7 @@ static void dispatch(void)
                 if (index < 0) {
                     reject_job(&head->desc, EVENT_NO_BANK);
                 } else {
-                    slot->jobs[slot->job_count++] = index;
+                    slot_add_job(slot, index);
                     slot->need |= top.jobs[index].symbols | head->desc.capture;
                 }
             }
@@ -737,9 +759,9 @@ static void produce(void)
         while (slot->next_sym < SNP_MODEL_SYMBOLS && !blocked) {
             while (slot->next_job < slot->job_count) {
                 int index = slot->jobs[slot->next_job];
-                struct top_job *job = &top.jobs[index];
+                struct top_job *job = slot_job(slot, slot->next_job);
 
-                if (!job->late && job->live && ((job->symbols >> slot->next_sym) & 1) &&
+                if (job && !job->late && ((job->symbols >> slot->next_sym) & 1) &&
                     !((job->produced >> slot->next_sym) & 1)) {
                     if (!item_ready(job, slot->next_sym)) {
                         blocked = 1;
@@ -763,9 +785,9 @@ static void produce(void)
 
         for (k = 0; k < slot->job_count; k++) {
             int index = slot->jobs[k];
-            struct top_job *job = &top.jobs[index];
+            struct top_job *job = slot_job(slot, k);
 
-            if (!job->late)
+            if (!job || !job->late)
                 continue;
             while (job->live && job->next_sym < job->desc.start_sym + job->desc.num_sym &&
                    item_ready(job, job->next_sym)) {
@@ -1214,10 +1236,10 @@ static int capture_slot(const struct snp_desc *desc)
         if (!slot->live || slot->t != desc->t || top.count > slot->deadline)
             continue;
         for (k = 0; k < slot->job_count; k++) {
-            const struct top_job *job = &top.jobs[slot->jobs[k]];
+            const struct snp_desc *member = &slot->job_desc[k];
 
-            if (job->desc.type == 2 && job->desc.capture &&
-                (job_symbol_mask(desc) & ~job->desc.capture) == 0)
+            if (member->type == 2 && member->capture &&
+                (job_symbol_mask(desc) & ~member->capture) == 0)
                 return bank;
         }
     }
@@ -1249,10 +1271,10 @@ static int push_descriptor(const int *words)
         int k;
 
         for (k = 0; k < slot->job_count; k++) {
-            const struct top_job *job = &top.jobs[slot->jobs[k]];
+            const struct snp_desc *member = &slot->job_desc[k];
 
-            types |= 1 << job->desc.type;
-            masks[job->desc.type] |= job_symbol_mask(&job->desc);
+            types |= 1 << member->type;
+            masks[member->type] |= job_symbol_mask(member);
         }
         malformed = conflicts(&desc, types, masks);
     } else if (!malformed && top.have_last_t && desc.t == top.last_t) {
@@ -1269,7 +1291,7 @@ static int push_descriptor(const int *words)
         int index = slot->job_count < SLOT_JOBS ? new_job(words, join, 1) : -1;
 
         if (index >= 0) {
-            slot->jobs[slot->job_count++] = index;
+            slot_add_job(slot, index);
             slot->need |= top.jobs[index].symbols;
             produce();
             return SNP_MODEL_PUSH_JOINED;
@@ -1580,10 +1602,10 @@ int snp_model_top_overrun(int bank, int sym)
 
     for (k = 0; k < slot->job_count; k++) {
         int index = slot->jobs[k];
-        struct top_job *job = &top.jobs[index];
+        struct top_job *job = slot_job(slot, k);
         int l;
 
-        if (!job->live)
+        if (!job)
             continue;
         for (l = 0; l < SNP_MODEL_SYMBOLS; l++) {
             int count;

@@ -381,23 +381,140 @@ module tb_top;
   // Every gain change must land on the first sample of a symbol
   function automatic void check_landings();
     longint position;
+    longint slot;
     bit     found;
+    string  window;
+    int     wanted_slot;
+    int     first_symbol;
+    int     last_symbol;
+    int     within_window;
+    if (!$value$plusargs(
+            "landing_window=%s", window
+        ) || $sscanf(
+            window, "%d,%d,%d", wanted_slot, first_symbol, last_symbol
+        ) != 3)
+      wanted_slot = -1;
+    within_window = 0;
     foreach (trx.landings[index]) begin
       position = longint'(trx.landings[index]) - origin - longint'(timing);
+      slot = position / longint'(SNP_SLOT_SAMPLES);
       position = position % longint'(SNP_SLOT_SAMPLES);
-      if (position < 0) position += longint'(SNP_SLOT_SAMPLES);
+      if (position < 0) begin
+        position += longint'(SNP_SLOT_SAMPLES);
+        slot--;
+      end
       found = 0;
-      for (int symbol = 0; symbol < SNP_SYMBOLS; symbol++)
-      if (position == longint'(symbol_offset(symbol))) found = 1;
+      for (int symbol = 0; symbol < SNP_SYMBOLS; symbol++) begin
+        if (position != longint'(symbol_offset(symbol))) continue;
+        found = 1;
+        note($sformatf(
+             "trx: gain %0d lands on sample %0d, slot %0d symbol %0d",
+             trx.sampled_gain[trx.landings[index]-trx.latency],
+             trx.landings[index],
+             slot,
+             symbol
+             ));
+        if (slot == longint'(wanted_slot) && symbol >= first_symbol && symbol <= last_symbol)
+          within_window++;
+      end
       if (!found)
         fail($sformatf(
              "gain change lands on sample %0d, %0d into the slot", trx.landings[index], position));
     end
+    if (wanted_slot >= 0 && within_window == 0)
+      fail($sformatf(
+           "no gain change lands in slot %0d between symbols %0d and %0d",
+           wanted_slot,
+           first_symbol,
+           last_symbol
+           ));
     note($sformatf(
          "trx: %0d gain changes, %0d gain words checked against the model",
          trx.landings.size(),
          trx.gain_checks
          ));
+  endfunction
+
+  // Boundaries and window advances that the model applied, from +expect_slots=b:A,b:A,...
+  function automatic void check_slots();
+    string  list;
+    string  item;
+    int     relative;
+    int     advance;
+    longint window;
+    int     code;
+    if (!$value$plusargs("expect_slots=%s", list)) return;
+    item = "";
+    for (int index = 0; index <= list.len(); index++) begin
+      if (index < list.len() && list[index] != ",") begin
+        item = {item, list.substr(index, index)};
+        continue;
+      end
+      if ($sscanf(item, "%d:%d", relative, advance) != 2) begin
+        fail($sformatf("bad +expect_slots item '%s'", item));
+        return;
+      end
+      item = "";
+      code = snp_model_top_window(origin + longint'(relative), 0, window);
+      if (code != SNP_MODEL_OK)
+        fail($sformatf("model has no boundary at %0d after the origin (%0d)", relative, code));
+      else if (window != origin + longint'(relative + symbol_cp(0) - advance))
+        fail($sformatf(
+             "model window of symbol 0 at %0d after the origin, expected A %0d from the boundary at %0d",
+             window - origin,
+             advance,
+             relative
+             ));
+      else note($sformatf("slot: boundary %0d after the origin, A %0d", relative, advance));
+    end
+  endfunction
+
+  // Gate activity against the minimum counts the test asks for
+  function automatic void check_gating();
+    int wakes;
+    int sleeps;
+    int alone;
+    int rises;
+    for (int unit = 0; unit < 8; unit++)
+    note($sformatf(
+         "gate: %-5s closed %0d cycles, woken %0d times",
+         gate_names[unit],
+         gate_closed[unit],
+         gate_wakes[unit]
+         ));
+    note($sformatf(
+         "gate: buffer slept %0d times, FFT held a request %0d cycles, %0d of them alone and %0d with fft_idle high, gating set %0d times with a request in the FFT",
+         buf_sleeps,
+         fft_held_cycles,
+         fft_alone_cycles,
+         fft_idle_held_cycles,
+         gating_rises_busy
+         ));
+    note($sformatf("gate: snp_rs idle with a stream open for %0d cycles", rs_idle_open_cycles));
+
+    // The datapath units must have been closed and woken again
+    if ($value$plusargs("gate_wakes=%d", wakes))
+      for (int unit = 1; unit < 7; unit++)
+      if (gate_closed[unit] == 0 || gate_wakes[unit] < longint'(wakes))
+        fail($sformatf(
+             "gate %s closed %0d cycles and woken %0d times, expected at least %0d wakes",
+             gate_names[unit],
+             gate_closed[unit],
+             gate_wakes[unit],
+             wakes
+             ));
+    if ($value$plusargs("buf_sleeps=%d", sleeps) && buf_sleeps < longint'(sleeps))
+      fail($sformatf("input buffer slept %0d times, expected at least %0d", buf_sleeps, sleeps));
+    if ($value$plusargs("gate_alone=%d", alone) && fft_alone_cycles < longint'(alone))
+      fail($sformatf(
+           "FFT alone with a request for %0d cycles, expected at least %0d", fft_alone_cycles, alone
+           ));
+    if ($value$plusargs("gate_rise_busy=%d", rises) && gating_rises_busy < longint'(rises))
+      fail($sformatf(
+           "gating set %0d times with a request in the FFT, expected at least %0d",
+           gating_rises_busy,
+           rises
+           ));
   endfunction
 
   // Beats, model leftovers and events at the end of a data case
@@ -524,6 +641,8 @@ module tb_top;
     end
     if (trx.mode == trx_bfm::VIOLATE) note($sformatf("trx: %0d extra strobes", trx.extra_strobes));
     if ($value$plusargs("check_landing=%d", value) && value != 0) check_landings();
+    check_slots();
+    check_gating();
   endtask
 
   // Sample counter against the strobes sent around a read

@@ -11,6 +11,17 @@ package tb_top_pkg;
   int error_limit = 25;
   longint cycle = 0;
 
+  // Clock gate activity, counted by the monitor bound into snp_seq
+  string gate_names[8] = '{"fe", "fft", "buf", "grid", "rs", "chest", "eq", "csr"};
+  longint gate_closed[8];
+  longint gate_wakes[8];
+  longint buf_sleeps = 0;
+  longint fft_held_cycles = 0;
+  longint fft_alone_cycles = 0;
+  longint fft_idle_held_cycles = 0;
+  longint rs_idle_open_cycles = 0;
+  longint gating_rises_busy = 0;
+
   function automatic void fail(string message);
     errors++;
     if (errors <= error_limit) $display("[%0d] ERROR: %s", cycle, message);
@@ -39,6 +50,10 @@ package tb_top_pkg;
         7132
     };
     return offsets[symbol];
+  endfunction
+
+  function automatic int symbol_cp(int symbol);
+    return (symbol % 7 == 0) ? 40 : 36;
   endfunction
 
   function automatic string tuser_text(bit [15:0] tuser);
@@ -507,6 +522,7 @@ package tb_top_pkg;
     bit               open_packet       [16];
     bit               format_symbols    [16];
     longint           compared                    = 0;
+    longint           digest                      = 0;
     longint           model_matched               = 0;
     longint           bit_errors                  = 0;
     longint           bits_checked                = 0;
@@ -783,6 +799,8 @@ package tb_top_pkg;
           beat
       ) != 0) begin
         compared++;
+        digest = {digest[62:0], digest[63]} ^ beat.tdata ^ {beat.tuser, beat.tkeep, beat.tid,
+                                                             beat.tlast, 35'd0};
         if (beat.tkeep != 0) open_packet[beat.tid] = !beat.tlast;
         else open_packet[beat.tid] = 0;
         if (use_stim) check_stim(beat);
@@ -800,11 +818,12 @@ package tb_top_pkg;
     function void report();
       real evm;
       note($sformatf(
-           "scoreboard: %0d beats, %0d matched the model, %0d waiting, %0d expected left",
+           "scoreboard: %0d beats, %0d matched the model, %0d waiting, %0d expected left, digest %016h",
            compared,
            model_matched,
            waiting_left(),
-           use_stim ? expected_left() : 0
+           use_stim ? expected_left() : 0,
+           digest
            ));
       if (bits_checked > 0)
         note($sformatf("scoreboard: %0d bit errors in %0d LLR signs", bit_errors, bits_checked));

@@ -1,0 +1,164 @@
+Verification
+============
+
+The block is verified against one transaction-level C reference model,
+written from this specification and called from the SystemVerilog testbenches
+over DPI. The model is bit-exact per job for the front end, the FFT with its
+exponents, the grid, the estimates and noise variances, the equalized symbols
+and the LLRs, in beat order. It also has a double-precision mode, which the
+accuracy test and the theory checks use. Its API and its reading of points
+where the specification leaves a choice are in ``dv/model/README.rst``.
+
+Stimulus comes from the Python package ``dv/stim``. py3gpp generates the
+PSS, SSS, PBCH and PDSCH DMRS sequences and the resource grids, so the
+sequence generators of the block and of the model are checked against an
+independent implementation. NumPy builds the channels. The OFDM modulator
+applies the per-symbol upconversion phase of TS 38.211, 5.4, so the carrier
+phase compensation is exercised. The stimulus runs at test time into
+``build/``, and only small scene descriptions are kept in
+``dv/tests/cases``.
+
+Every test runs under Verilator with assertions on, with randomized initial
+state (``--x-assign unique --x-initial unique`` and
+``+verilator+rand+reset+2``), on a fixed seed, and with a cycle watchdog that
+fails the test. ``make test`` runs every registered test and closes with
+``N passed, N failed``. A test registered as a known failure is still run and
+is listed as ``XFAIL``.
+
+Channel profiles
+----------------
+
+The project's own tapped-delay profiles, with Jakes fading per tap:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Profile
+     - Taps (ns / dB)
+     - RMS delay spread
+   * - short
+     - 0/0, 30/-2, 70/-5, 120/-9, 200/-14
+     - 41 ns
+   * - medium
+     - 0/-1, 110/0, 260/-2, 450/-4, 700/-7, 1000/-11
+     - 232 ns
+   * - long
+     - 0/-2, 350/0, 900/-1.5, 1600/-3.5, 2400/-6, 3300/-9, 4200/-13
+     - 945 ns
+
+SNR is the mean received energy per occupied RE of the serving cell,
+averaged over the antennas, over the noise energy per RE.
+
+Unit tests
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Tests
+     - What they check
+   * - ``common_*``
+     - Multiplier against ``*`` at the extremes, FIFO against a queue model,
+       RAM wrappers with masks, sleep losing contents and macro tiling, clock
+       gate without glitches, reset synchronizer.
+   * - ``fe_*``
+     - Every front-end output bit-exact against the model: buffer words,
+       search tap, symbol records, gain word. NCO phase continuity across an
+       increment change, AGC landing exactly on a CP start at latencies 0, 1,
+       37 and 255 with steps in mid-slot, manual gain, IQ convergence, DC
+       removal, soft and hardware reset.
+   * - ``fft_*``
+     - Both antennas against a double-precision DFT with a derived error
+       bound and bit-exact against the model, forward and inverse, a tone on
+       one antenna and noise on the other, back-to-back requests, random
+       buffer stalls, overrun, CP correlation, resets.
+   * - ``grid_*``
+     - Stored REs and exponents bit-exact, reader priority and the fixed read
+       latency under write traffic, carrier-phase rotation, bank sleep losing
+       contents, resets.
+   * - ``rs_*``
+     - Both RE streams against py3gpp for random parameter sets of both
+       configuration types, single and double symbol, PDCCH and PBCH, under
+       random back-pressure, and the Gold sequence for random ``c_init``.
+   * - ``chest_*``
+     - Estimates against the true channel, leakage between two ports of one
+       CDM group at window advances of 18 and 36, the time rule in both
+       classes, noise variance against the AWGN power, deadlock-free buffer
+       use, soft reset, late PDSCH. ``chest_model_*`` compare every estimate
+       word and noise value with the model.
+   * - ``eq_*``
+     - Reciprocal against exact division, post-SINR against the closed-form
+       MMSE value on flat channels, every beat of PDSCH and PDCCH jobs
+       bit-exact against the model, the LLR tables of all four modulations,
+       back-pressure with long holds and one stall in four, closing beats on
+       a soft reset with two tags open.
+   * - ``seq_*``
+     - PUSH checks one by one, queue order, dispatch times, lateness, the late
+       PDSCH, boundaries with ``D`` stepping up and down, shadow commit with a
+       write in the commit cycle, soft reset, status and events, strobe gaps.
+   * - ``model_selftest``, ``stim_selftest``
+     - The reference model against hand-worked values and a double-precision
+       DFT, and the stimulus against py3gpp and its own demodulator.
+
+Top-level tests
+---------------
+
+The top-level testbench drives ``snp_top`` through a transceiver model
+(strobe every tenth cycle, jitter down to one in eight, a mode that breaks
+the eight-cycle rule, and the gain word applied after its latency), an APB4
+driver and an AXI4-Stream sink with random back-pressure, long holds and the
+exact one-stall-in-four pattern. Bound checkers watch APB4 and AXI4-Stream.
+The scoreboard compares every beat with the model's next beat for the same
+tag and reports the first mismatch with job, symbol and subcarrier. The
+tests are listed in ``dv/tb/top/tests.tsv``. The corner-case tests below
+also compare every beat with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``top_gating_full``
+     - A full-allocation two-layer slot with ``GATE_CFG.GATING`` set, every
+       unit closed and woken, the latency target at one stall in four.
+   * - ``top_gating_gaps``
+     - Six slots with jobs in four of them, so the units are closed and the
+       input buffer sleeps in the idle slots and the sequencer wakes them.
+   * - ``top_gating_switch``
+     - ``GATING`` set at the edge a window completes and 40 and 100 cycles
+       later, with a request inside the FFT.
+   * - ``top_gating_late_pdsch``
+     - A PDCCH capture with gating on, so the FFT is the only busy unit until
+       the late PDSCH reads the captured symbols.
+   * - ``top_timing_dmrs``
+     - ``TIMING`` and ``WINDOW`` moves committed at boundaries followed by a
+       DMRS symbol, one write in the cycle before a commit and one in the
+       commit cycle, with the boundaries and window advances of the model
+       checked against the shadow rule.
+   * - ``top_agc_step_data``, ``top_agc_step_interpolate``
+     - An automatic AGC step landing on symbol 2 of a job whose DMRS is in
+       symbol 0 (and 9), so that the grid compensates the gain inside a job.
+   * - ``top_nco_step``
+     - ``NCO_INC`` changed in four slots of traffic, with writes one cycle
+       before and in the commit cycle.
+   * - ``top_random_127``
+     - A random-slot seed in which a job context is reused by the next slot
+       while the previous slot still holds its bank.
+
+In every test a monitor bound into snp_seq fails the run when the FFT or
+input buffer gate is closed while the FFT holds a request, and reports how
+often each gate was closed and woken. ``make sweep`` runs the random-slot
+case over a seed range outside CI (``make sweep SEEDS=100-199 JOBS=4``, the
+default), prints the result of each seed and a summary line, and fails if
+any seed fails. The runs are kept in ``build/sweep``.
+
+Formal checks and mutants
+-------------------------
+
+``make formal`` runs the SymbiYosys properties of ``dv/formal``, listed with
+their results in ``dv/formal/README.rst``. ``make mutants`` applies each row
+of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the tests named
+in that row. Rows that are equivalent to the design are proved so in
+``dv/formal/equiv``.
