@@ -444,6 +444,110 @@ Timing
    * - Estimate read
      - 4 cycles from request to data, one per cycle
 
+Implementation
+--------------
+
+The unit is split into the modules below. Every multiply sits on
+``snp_mul`` with both operands taken straight from registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``snp_chest_ctl``
+     - Job contexts, the symbol scanner, measurement commands and the LS
+       page queue, whose oldest page is registered before the estimate
+       stage sees it
+   * - ``snp_chest_meas``
+     - DMRS RE queue, grid reads, exponent alignment, LS values and the
+       noise variance
+   * - ``snp_chest_rotate``
+     - Delay rotation, despreading, boost scaling and the LS write
+   * - ``snp_chest_filt``
+     - Page start, window sweep and LS prefetch of the estimate stage
+   * - ``snp_chest_taps``
+     - Filter taps, rotation restore and the running mean
+   * - ``snp_chest_buf``
+     - Data estimate buffers, buffer release and the estimate port
+
+The measurement stage registers the grid word and the two exponent
+differences, aligns in the next cycle and forms the LS value in the one
+after. The boost factor ``K``, the noise gain ``G`` and the mode bits are
+decoded once per command, when ``chest_cmd_valid`` is high, and the
+reciprocal ``R(M)`` is registered before its multiplier. The estimate stage
+registers the running-mean weights and the previous noise once per page.
+
+The estimate port keeps its latency of four cycles as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - Find the newest and the older buffer of the request, read both
+       macros, register the one-hot selects and the symbol numbers
+   * - 1
+     - Macro access, select the two words, look up ``H`` and register the
+       words and the weights ``W_new`` and ``W_old``
+   * - 2, 3
+     - The two multiplier stages
+   * - 4
+     - Add, round, saturate and drop a missing layer, straight from the
+       product registers to ``chest_est_rdata``
+
+The SRAM macros deliver their data 6.6 ns after the clock at the slow
+corner, so nothing but the word select fits behind them. To keep four
+cycles, ``chest_est_rdata`` is driven by logic from the product registers
+and is not registered in snp_chest. ``chest_est_rvalid`` and
+``chest_est_noise`` are registered. snp_eq registers the word behind a
+two-way select, so the path closes at the top level.
+
+Synthesis figures
+-----------------
+
+The figures below were measured with ``make synth DESIGN=snp_chest`` at a
+period of 13.02 ns. Slack is given at the slow and fast corners.
+At the slow corner 579 endpoints still fail. The worst start at the boost
+factor register, which drives all eight scaling multipliers (fanout 544),
+and at the weight registers of the estimate port. The combinational answer
+of the estimate port misses the unit's 3.9 ns output budget by 0.9 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tree
+     - Cells
+     - Synthesis buffers
+     - Registers
+     - Macros
+     - Area (mm²)
+     - WNS slow (ns)
+     - TNS slow (ns)
+     - WNS fast (ns)
+     - TNS fast (ns)
+   * - Before the register stages
+     - 315,137
+     - 162,337
+     - 11,613
+     - 16
+     - 6.099
+     - -19.901
+     - -12,122.6
+     - -1.563
+     - -81.9
+   * - With the register stages
+     - 338,790
+     - 174,370
+     - 12,284
+     - 16
+     - 6.326
+     - -8.312
+     - -1,220.6
+     - 3.468
+     - 0
+
 Unit tests
 ----------
 

@@ -7,7 +7,9 @@ snp_chest_recip.v
 snp_chest_mean.v
 snp_chest_phase.v
 snp_chest_ctl.v
+snp_chest_rotate.v
 snp_chest_meas.v
+snp_chest_taps.v
 snp_chest_filt.v
 snp_chest_buf.v
 snp_chest.v

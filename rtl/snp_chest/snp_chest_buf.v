@@ -9,9 +9,9 @@ module snp_chest_buf (
     input  wire [  2:0] eq_est_ctx,
     input  wire [  3:0] eq_est_sym,
     input  wire [  8:0] eq_est_sc,
-    output reg          chest_est_rvalid,
-    output reg  [127:0] chest_est_rdata,
-    output reg  [ 23:0] chest_est_noise,
+    output wire         chest_est_rvalid,
+    output wire [127:0] chest_est_rdata,
+    output wire [ 23:0] chest_est_noise,
     input  wire         eq_sym_done,
     input  wire [  2:0] eq_sym_done_ctx,
     input  wire [  3:0] eq_sym_done_sym,
@@ -142,12 +142,14 @@ module snp_chest_buf (
   assign chest_avg_rd_data = read_data[avg_buf_s1];
 
   // Register the selection
-  reg       read_valid_s1;
-  reg [1:0] new_buf_s1;
-  reg [1:0] old_buf_s1;
-  reg       use_two_s1;
-  reg [7:0] weight_index_s1;
-  reg       layers_s1;
+  reg               read_valid_s1;
+  reg [BUFFERS-1:0] new_select_s1;
+  reg [BUFFERS-1:0] old_select_s1;
+  reg               use_two_s1;
+  reg [        3:0] read_sym_s1;
+  reg [        3:0] new_sym_s1;
+  reg [        3:0] old_sym_s1;
+  reg               layers_s1;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_s1 <= 1'b0;
@@ -156,26 +158,75 @@ module snp_chest_buf (
     end
   end
 
-  always @(posedge clk) begin
-    new_buf_s1 <= new_buf;
-    old_buf_s1 <= old_buf;
-    use_two_s1 <= use_two;
-    weight_index_s1 <= {eq_est_sym - new_sym, new_sym - old_sym};
-    layers_s1 <= chest_ctx_layers[eq_est_ctx];
+  always @(posedge clk) begin : register_selection
+    integer buffer;
+    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
+      new_select_s1[buffer] <= new_buf == buffer[1:0];
+      old_select_s1[buffer] <= use_two && old_buf == buffer[1:0];
+    end
+    use_two_s1  <= use_two;
+    read_sym_s1 <= eq_est_sym;
+    new_sym_s1  <= new_sym;
+    old_sym_s1  <= old_sym;
+    layers_s1   <= chest_ctx_layers[eq_est_ctx];
   end
 
   // Time weights
+  wire [ 7:0] weight_index = {read_sym_s1 - new_sym_s1, new_sym_s1 - old_sym_s1};
   wire [17:0] extrapolation;
   snp_chest_interp u_interp (
-      .index(weight_index_s1),
+      .index(weight_index),
       .value(extrapolation)
   );
 
-  wire signed [19:0] offset = use_two_s1 ? {2'b00, extrapolation} : 20'sd0;
-  wire signed [19:0] weight_new = WEIGHT_ONE + offset;
-  wire signed [19:0] weight_old = -offset;
-  wire [127:0] word_new = read_data[new_buf_s1];
-  wire [127:0] word_old = use_two_s1 ? read_data[old_buf_s1] : 128'd0;
+  wire signed [ 19:0] offset = use_two_s1 ? {2'b00, extrapolation} : 20'sd0;
+
+  // Pick the words after the macro access, which leaves no time for a multiply
+  reg         [127:0] selected_new;
+  reg         [127:0] selected_old;
+  reg         [ 23:0] noise_new;
+  reg         [ 23:0] noise_old;
+  always @(*) begin : select_words
+    integer buffer;
+    selected_new = 128'd0;
+    selected_old = 128'd0;
+    noise_new = 24'd0;
+    noise_old = 24'd0;
+    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
+      selected_new = selected_new | (read_data[buffer] & {128{new_select_s1[buffer]}});
+      selected_old = selected_old | (read_data[buffer] & {128{old_select_s1[buffer]}});
+      noise_new = noise_new | (buf_noise[buffer] & {24{new_select_s1[buffer]}});
+      noise_old = noise_old | (buf_noise[buffer] & {24{old_select_s1[buffer]}});
+    end
+  end
+
+  reg                read_valid_s2;
+  reg        [127:0] word_new_s2;
+  reg        [127:0] word_old_s2;
+  reg signed [ 19:0] weight_new_s2;
+  reg signed [ 19:0] weight_old_s2;
+  reg        [ 23:0] noise_new_s2;
+  reg        [ 23:0] noise_old_s2;
+  reg                use_two_s2;
+  reg                layers_s2;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s2 <= 1'b0;
+    end else begin
+      read_valid_s2 <= read_valid_s1 && !seq_srst;
+    end
+  end
+
+  always @(posedge clk) begin
+    word_new_s2   <= selected_new;
+    word_old_s2   <= selected_old;
+    weight_new_s2 <= WEIGHT_ONE + offset;
+    weight_old_s2 <= -offset;
+    noise_new_s2  <= noise_new;
+    noise_old_s2  <= noise_old;
+    use_two_s2    <= use_two_s1;
+    layers_s2     <= layers_s1;
+  end
 
   wire signed [35:0] product_new[0:7];
   wire signed [35:0] product_old[0:7];
@@ -187,8 +238,8 @@ module snp_chest_buf (
           .B_WIDTH(20)
       ) u_new (
           .clk(clk),
-          .a  (word_new[lane*16+:16]),
-          .b  (weight_new),
+          .a  (word_new_s2[lane*16+:16]),
+          .b  (weight_new_s2),
           .p  (product_new[lane])
       );
 
@@ -197,35 +248,28 @@ module snp_chest_buf (
           .B_WIDTH(20)
       ) u_old (
           .clk(clk),
-          .a  (word_old[lane*16+:16]),
-          .b  (weight_old),
+          .a  (word_old_s2[lane*16+:16]),
+          .b  (weight_old_s2),
           .p  (product_old[lane])
       );
     end
   endgenerate
 
   // Noise of the read
-  wire [24:0] noise_sum = {1'b0, buf_noise[new_buf_s1]} + {1'b0, buf_noise[old_buf_s1]} + 25'd1;
-  reg         read_valid_s2;
+  wire [24:0] noise_sum = {1'b0, noise_new_s2} + {1'b0, noise_old_s2} + 25'd1;
   reg         read_valid_s3;
-  reg  [23:0] noise_s2;
   reg  [23:0] noise_s3;
-  reg         layers_s2;
   reg         layers_s3;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid_s2 <= 1'b0;
       read_valid_s3 <= 1'b0;
     end else begin
-      read_valid_s2 <= read_valid_s1 && !seq_srst;
       read_valid_s3 <= read_valid_s2 && !seq_srst;
     end
   end
 
   always @(posedge clk) begin
-    noise_s2  <= use_two_s1 ? noise_sum[24:1] : buf_noise[new_buf_s1];
-    noise_s3  <= noise_s2;
-    layers_s2 <= layers_s1;
+    noise_s3  <= use_two_s2 ? noise_sum[24:1] : noise_new_s2;
     layers_s3 <= layers_s2;
   end
 
@@ -241,27 +285,37 @@ module snp_chest_buf (
     end
   endfunction
 
-  reg [127:0] combined;
-  integer component;
-  always @(*) begin
-    for (component = 0; component < 8; component = component + 1) begin
-      combined[component*16+:16] = round_saturate({product_new[component][35], product_new[component]} +
-          {product_old[component][35], product_old[component]});
+  wire [127:0] combined;
+  genvar component;
+  generate
+    for (component = 0; component < 8; component = component + 1) begin : g_combine
+      wire signed [36:0] sum = {product_new[component][35], product_new[component]} +
+          {product_old[component][35], product_old[component]};
+      assign combined[component*16+:16] = round_saturate(sum);
     end
-    if (!layers_s3) combined[127:64] = 64'd0;
-  end
+  endgenerate
 
+  // Answer from the product registers without a further register, to keep
+  // the four-cycle latency. The macro access fills the first cycle, so the
+  // selection takes the second and the multiply the third and fourth.
+  reg        rvalid_s4;
+  reg [23:0] noise_s4;
+  reg        layers_s4;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chest_est_rvalid <= 1'b0;
-      chest_est_rdata  <= 128'd0;
-      chest_est_noise  <= 24'd0;
+      rvalid_s4 <= 1'b0;
+      noise_s4  <= 24'd0;
+      layers_s4 <= 1'b0;
     end else begin
-      chest_est_rvalid <= read_valid_s3 && !seq_srst;
-      chest_est_rdata  <= combined;
-      chest_est_noise  <= noise_s3;
+      rvalid_s4 <= read_valid_s3 && !seq_srst;
+      noise_s4  <= noise_s3;
+      layers_s4 <= layers_s3;
     end
   end
+
+  assign chest_est_rvalid = rvalid_s4;
+  assign chest_est_noise  = noise_s4;
+  assign chest_est_rdata  = layers_s4 ? combined : {64'd0, combined[63:0]};
 
   // Allocate, fill and free the buffers
   always @(posedge clk or negedge rst_n) begin : track_buffers

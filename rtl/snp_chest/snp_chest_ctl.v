@@ -402,14 +402,45 @@ module snp_chest_ctl (
     end
   end
 
-  assign chest_page_ready = page_complete != 4'd0;
-  assign chest_page_index = page_read;
-  assign chest_page_ctx   = page_ctx[page_read];
-  assign chest_page_gen   = page_gen[page_read];
-  assign chest_page_sym   = page_sym[page_read];
-  assign chest_page_count = page_count[page_read];
-  assign chest_page_adv   = page_adv[page_read];
-  assign chest_page_noise = page_noise[page_read];
+  // Register the oldest page, held back for a cycle after each pop
+  reg        head_ready;
+  reg [ 2:0] head_index;
+  reg [ 2:0] head_ctx;
+  reg        head_gen;
+  reg [ 3:0] head_sym;
+  reg [ 3:0] head_count;
+  reg [ 5:0] head_adv;
+  reg [23:0] head_noise;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_ready <= 1'b0;
+      head_index <= 3'd0;
+      head_ctx   <= 3'd0;
+      head_gen   <= 1'b0;
+      head_sym   <= 4'd0;
+      head_count <= 4'd0;
+      head_adv   <= 6'd0;
+      head_noise <= 24'd0;
+    end else begin
+      head_ready <= page_complete != 4'd0 && !chest_page_pop && !seq_srst;
+      head_index <= page_read;
+      head_ctx   <= page_ctx[page_read];
+      head_gen   <= page_gen[page_read];
+      head_sym   <= page_sym[page_read];
+      head_count <= page_count[page_read];
+      head_adv   <= page_adv[page_read];
+      head_noise <= page_noise[page_read];
+    end
+  end
+
+  assign chest_page_ready = head_ready;
+  assign chest_page_index = head_index;
+  assign chest_page_ctx   = head_ctx;
+  assign chest_page_gen   = head_gen;
+  assign chest_page_sym   = head_sym;
+  assign chest_page_count = head_count;
+  assign chest_page_adv   = head_adv;
+  assign chest_page_noise = head_noise;
 
   // Flatten the outputs
   genvar ctx_out;

@@ -1,0 +1,373 @@
+// Channel estimator rotation, despreading and LS write
+
+module snp_chest_rotate (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         seq_srst,
+    // Job constants
+    input  wire         chest_cmd_valid,
+    input  wire [  5:0] meas_adv,
+    input  wire [  9:0] meas_page_base,
+    input  wire         meas_pdcch,
+    input  wire         meas_layers,
+    input  wire         meas_double,
+    input  wire         meas_second,
+    input  wire         meas_port_odd,
+    input  wire         meas_time_negative,
+    input  wire [ 15:0] meas_scale,
+    // LS values of one RE
+    input  wire         ls_valid_s1,
+    input  wire [  1:0] ls_flags_s1,
+    input  wire [  8:0] ls_sc_s1,
+    input  wire [ 71:0] ls_values_s1,
+    // LS buffer
+    output wire         chest_ls_rd_en,
+    output wire [  9:0] chest_ls_rd_addr,
+    input  wire [127:0] chest_ls_rd_data,
+    output reg          chest_ls_wr_en,
+    output reg  [  9:0] chest_ls_wr_addr,
+    output reg  [127:0] chest_ls_wr_data,
+    output reg          chest_ls_wr_last
+);
+
+  localparam integer LS_W = 18;
+  localparam integer ROT_W = 18;
+  localparam integer SUM_W = 19;
+  localparam integer DELAY = 4;
+
+  // Form the rotation phase k A
+  wire signed [16:0] phase_product;
+  snp_mul #(
+      .A_WIDTH(10),
+      .B_WIDTH(7)
+  ) u_phase_mul (
+      .clk(clk),
+      .a  ({1'b0, ls_sc_s1}),
+      .b  ({1'b0, meas_adv}),
+      .p  (phase_product)
+  );
+
+  // Delay the LS values to the table output
+  reg              ls_valid [2:DELAY];
+  reg [       1:0] ls_flags [2:DELAY];
+  reg [4*LS_W-1:0] ls_values[2:DELAY];
+  always @(posedge clk or negedge rst_n) begin : delay_valid
+    integer stage;
+    if (!rst_n) begin
+      for (stage = 2; stage <= DELAY; stage = stage + 1) begin
+        ls_valid[stage] <= 1'b0;
+      end
+    end else begin
+      ls_valid[2] <= ls_valid_s1 && !seq_srst;
+      for (stage = 3; stage <= DELAY; stage = stage + 1) begin
+        ls_valid[stage] <= ls_valid[stage-1] && !seq_srst;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : delay_values
+    integer stage;
+    ls_flags[2]  <= ls_flags_s1;
+    ls_values[2] <= ls_values_s1;
+    for (stage = 3; stage <= DELAY; stage = stage + 1) begin
+      ls_flags[stage]  <= ls_flags[stage-1];
+      ls_values[stage] <= ls_values[stage-1];
+    end
+  end
+
+  // Look up the rotation
+  wire signed [15:0] rotate_cos_s4;
+  wire signed [15:0] rotate_sin_s4;
+  snp_chest_phase u_phase (
+      .clk   (clk),
+      .phase (phase_product[8:0]),
+      .cos_s1(rotate_cos_s4),
+      .sin_s1(rotate_sin_s4)
+  );
+
+  // Rotate both antennas by exp(+j 2 pi p / 512)
+  wire signed [LS_W+15:0] rotate_products[0:7];
+  genvar antenna;
+  generate
+    for (antenna = 0; antenna < 2; antenna = antenna + 1) begin : g_rotate
+      wire signed [LS_W-1:0] value_re = ls_values[DELAY][antenna*2*LS_W+:LS_W];
+      wire signed [LS_W-1:0] value_im = ls_values[DELAY][antenna*2*LS_W+LS_W+:LS_W];
+
+      snp_mul #(
+          .A_WIDTH(LS_W),
+          .B_WIDTH(16)
+      ) u_re_cos (
+          .clk(clk),
+          .a  (value_re),
+          .b  (rotate_cos_s4),
+          .p  (rotate_products[antenna*4])
+      );
+
+      snp_mul #(
+          .A_WIDTH(LS_W),
+          .B_WIDTH(16)
+      ) u_im_sin (
+          .clk(clk),
+          .a  (value_im),
+          .b  (rotate_sin_s4),
+          .p  (rotate_products[antenna*4+1])
+      );
+
+      snp_mul #(
+          .A_WIDTH(LS_W),
+          .B_WIDTH(16)
+      ) u_re_sin (
+          .clk(clk),
+          .a  (value_re),
+          .b  (rotate_sin_s4),
+          .p  (rotate_products[antenna*4+2])
+      );
+
+      snp_mul #(
+          .A_WIDTH(LS_W),
+          .B_WIDTH(16)
+      ) u_im_cos (
+          .clk(clk),
+          .a  (value_im),
+          .b  (rotate_cos_s4),
+          .p  (rotate_products[antenna*4+3])
+      );
+    end
+  endgenerate
+
+  reg       rotate_valid_s5;
+  reg       rotate_valid_s6;
+  reg [1:0] rotate_flags_s5;
+  reg [1:0] rotate_flags_s6;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotate_valid_s5 <= 1'b0;
+      rotate_valid_s6 <= 1'b0;
+    end else begin
+      rotate_valid_s5 <= ls_valid[DELAY] && !seq_srst;
+      rotate_valid_s6 <= rotate_valid_s5 && !seq_srst;
+    end
+  end
+
+  always @(posedge clk) begin
+    rotate_flags_s5 <= ls_flags[DELAY];
+    rotate_flags_s6 <= rotate_flags_s5;
+  end
+
+  // Round the rotated values
+  function signed [ROT_W-1:0] round14;
+    input signed [LS_W+16:0] sum;
+    reg signed [LS_W+16:0] rounded;
+    begin
+      rounded = (sum + 34'sd8192) >>> 14;
+      round14 = rounded[ROT_W-1:0];
+    end
+  endfunction
+
+  wire signed [ROT_W-1:0] rot0_re = round14(
+      {rotate_products[0][LS_W+15], rotate_products[0]} -
+      {rotate_products[1][LS_W+15], rotate_products[1]}
+  );
+  wire signed [ROT_W-1:0] rot0_im = round14(
+      {rotate_products[2][LS_W+15], rotate_products[2]} +
+      {rotate_products[3][LS_W+15], rotate_products[3]}
+  );
+  wire signed [ROT_W-1:0] rot1_re = round14(
+      {rotate_products[4][LS_W+15], rotate_products[4]} -
+      {rotate_products[5][LS_W+15], rotate_products[5]}
+  );
+  wire signed [ROT_W-1:0] rot1_im = round14(
+      {rotate_products[6][LS_W+15], rotate_products[6]} +
+      {rotate_products[7][LS_W+15], rotate_products[7]}
+  );
+
+  reg rot_valid_s7;
+  reg [1:0] rot_flags_s7;
+  reg signed [ROT_W-1:0] rot0_re_s7;
+  reg signed [ROT_W-1:0] rot0_im_s7;
+  reg signed [ROT_W-1:0] rot1_re_s7;
+  reg signed [ROT_W-1:0] rot1_im_s7;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_valid_s7 <= 1'b0;
+    end else begin
+      rot_valid_s7 <= rotate_valid_s6 && !seq_srst;
+    end
+  end
+
+  always @(posedge clk) begin
+    rot_flags_s7 <= rotate_flags_s6;
+    rot0_re_s7   <= rot0_re;
+    rot0_im_s7   <= rot0_im;
+    rot1_re_s7   <= rot1_re;
+    rot1_im_s7   <= rot1_im;
+  end
+
+  // Despread the k' pair
+  wire                   rot_kprime = rot_flags_s7[0];
+  wire                   rot_last = rot_flags_s7[1];
+  reg signed [ROT_W-1:0] first0_re;
+  reg signed [ROT_W-1:0] first0_im;
+  reg signed [ROT_W-1:0] first1_re;
+  reg signed [ROT_W-1:0] first1_im;
+  always @(posedge clk) begin
+    if (rot_valid_s7 && !rot_kprime) begin
+      first0_re <= rot0_re_s7;
+      first0_im <= rot0_im_s7;
+      first1_re <= rot1_re_s7;
+      first1_im <= rot1_im_s7;
+    end
+  end
+
+  wire word_make = rot_valid_s7 && (meas_pdcch || rot_kprime);
+
+  function signed [SUM_W-1:0] pair_sum;
+    input signed [ROT_W-1:0] first;
+    input signed [ROT_W-1:0] second;
+    input subtract;
+    begin
+      pair_sum = subtract ? {first[ROT_W-1], first} - {second[ROT_W-1], second} :
+          {first[ROT_W-1], first} + {second[ROT_W-1], second};
+    end
+  endfunction
+
+  wire signed [SUM_W-1:0] rot_single[0:3];
+  assign rot_single[0] = {rot0_re_s7[ROT_W-1], rot0_re_s7};
+  assign rot_single[1] = {rot0_im_s7[ROT_W-1], rot0_im_s7};
+  assign rot_single[2] = {rot1_re_s7[ROT_W-1], rot1_re_s7};
+  assign rot_single[3] = {rot1_im_s7[ROT_W-1], rot1_im_s7};
+
+  // Layer sums in the estimate word order
+  wire signed [SUM_W-1:0] layer_sum[0:7];
+  assign layer_sum[0] = meas_pdcch ? rot_single[0] : pair_sum(first0_re, rot0_re_s7, meas_port_odd);
+  assign layer_sum[1] = meas_pdcch ? rot_single[1] : pair_sum(first0_im, rot0_im_s7, meas_port_odd);
+  assign layer_sum[2] = meas_pdcch ? rot_single[2] : pair_sum(first1_re, rot1_re_s7, meas_port_odd);
+  assign layer_sum[3] = meas_pdcch ? rot_single[3] : pair_sum(first1_im, rot1_im_s7, meas_port_odd);
+  assign layer_sum[4] = meas_layers ? pair_sum(first0_re, rot0_re_s7, 1'b1) : {SUM_W{1'b0}};
+  assign layer_sum[5] = meas_layers ? pair_sum(first0_im, rot0_im_s7, 1'b1) : {SUM_W{1'b0}};
+  assign layer_sum[6] = meas_layers ? pair_sum(first1_re, rot1_re_s7, 1'b1) : {SUM_W{1'b0}};
+  assign layer_sum[7] = meas_layers ? pair_sum(first1_im, rot1_im_s7, 1'b1) : {SUM_W{1'b0}};
+
+  // Number the LS positions
+  reg  [6:0] word_index;
+  wire [9:0] word_address = meas_page_base + {3'd0, word_index};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_index <= 7'd0;
+    end else if (chest_cmd_valid || seq_srst) begin
+      word_index <= 7'd0;
+    end else if (word_make) begin
+      word_index <= word_index + 7'd1;
+    end
+  end
+
+  // Fetch the first symbol of a double-symbol pair
+  assign chest_ls_rd_en   = word_make && meas_second;
+  assign chest_ls_rd_addr = word_address;
+
+  // Register the layer sums for the scaling
+  reg [8*SUM_W-1:0] layer_sum_s8;
+  always @(posedge clk) begin : register_sums
+    integer lane;
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      layer_sum_s8[lane*SUM_W+:SUM_W] <= layer_sum[lane];
+    end
+  end
+
+  // Scale by the power boost
+  wire signed [SUM_W+15:0] scale_products[0:7];
+  genvar lane;
+  generate
+    for (lane = 0; lane < 8; lane = lane + 1) begin : g_scale
+      snp_mul #(
+          .A_WIDTH(SUM_W),
+          .B_WIDTH(16)
+      ) u_scale (
+          .clk(clk),
+          .a  (layer_sum_s8[lane*SUM_W+:SUM_W]),
+          .b  (meas_scale),
+          .p  (scale_products[lane])
+      );
+    end
+  endgenerate
+
+  reg         scale_valid_s8;
+  reg         scale_valid_s9;
+  reg         scale_valid_s10;
+  reg         scale_last_s8;
+  reg         scale_last_s9;
+  reg         scale_last_s10;
+  reg [  9:0] scale_address_s8;
+  reg [  9:0] scale_address_s9;
+  reg [  9:0] scale_address_s10;
+  reg [127:0] stored_s9;
+  reg [127:0] stored_s10;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_valid_s8  <= 1'b0;
+      scale_valid_s9  <= 1'b0;
+      scale_valid_s10 <= 1'b0;
+    end else begin
+      scale_valid_s8  <= word_make && !seq_srst;
+      scale_valid_s9  <= scale_valid_s8 && !seq_srst;
+      scale_valid_s10 <= scale_valid_s9 && !seq_srst;
+    end
+  end
+
+  always @(posedge clk) begin
+    scale_last_s8 <= rot_last;
+    scale_last_s9 <= scale_last_s8;
+    scale_last_s10 <= scale_last_s9;
+    scale_address_s8 <= word_address;
+    scale_address_s9 <= scale_address_s8;
+    scale_address_s10 <= scale_address_s9;
+    stored_s9 <= chest_ls_rd_data;
+    stored_s10 <= stored_s9;
+  end
+
+  // Round, add the first symbol and saturate
+  function signed [15:0] saturate16;
+    input signed [SUM_W+16:0] value;
+    begin
+      if (value > 36'sd32767) saturate16 = 16'sd32767;
+      else if (value < -36'sd32768) saturate16 = -16'sd32768;
+      else saturate16 = value[15:0];
+    end
+  endfunction
+
+  wire [127:0] word_value;
+  generate
+    for (lane = 0; lane < 8; lane = lane + 1) begin : g_word
+      wire signed [SUM_W+16:0] product_wide = {
+        scale_products[lane][SUM_W+15], scale_products[lane]
+      };
+      wire signed [SUM_W+16:0] stored_value = {
+        {(SUM_W + 1) {stored_s10[lane*16+15]}}, stored_s10[lane*16+:16]
+      };
+      wire signed [SUM_W+16:0] single_value = (product_wide + 36'sd32768) >>> 16;
+      wire signed [SUM_W+16:0] pdcch_value = (product_wide + 36'sd16384) >>> 15;
+      wire signed [SUM_W+16:0] half_value = (product_wide + 36'sd65536) >>> 17;
+      wire signed [SUM_W+16:0] pair_value = meas_time_negative ? stored_value - half_value :
+          stored_value + half_value;
+      wire signed [SUM_W+16:0] scaled = meas_pdcch ? pdcch_value : !meas_double ? single_value :
+          meas_second ? pair_value : half_value;
+      assign word_value[lane*16+:16] = saturate16(scaled);
+    end
+  endgenerate
+
+  // Write the LS word
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chest_ls_wr_en   <= 1'b0;
+      chest_ls_wr_addr <= 10'd0;
+      chest_ls_wr_data <= 128'd0;
+      chest_ls_wr_last <= 1'b0;
+    end else begin
+      chest_ls_wr_en   <= scale_valid_s10 && !seq_srst;
+      chest_ls_wr_addr <= scale_address_s10;
+      chest_ls_wr_data <= word_value;
+      chest_ls_wr_last <= scale_valid_s10 && scale_last_s10 && !seq_srst;
+    end
+  end
+
+endmodule
