@@ -2,12 +2,16 @@
 
 // Normalizers, multipliers and shifters keep only the bits the format defines
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_eq/snp_eq_solve.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_eq/snp_eq_terms.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_eq/snp_eq_ratio.v"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_eq/snp_eq_pnorm.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_eq/snp_eq_cnorm.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_eq/snp_eq_recip.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_eq/snp_eq_llr.v"
 
 // Zero flags of normalized values that can never be zero are left open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/snp_eq/snp_eq_solve.v"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/snp_eq/snp_eq_ratio.v"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/snp_eq/snp_eq_recip.v"
 
 // Descriptor words carry fields for other units, the grid read valid is fixed-latency

@@ -2,14 +2,15 @@
 
 module snp_eq_cnorm #(
     parameter IN_WIDTH  = 34,
-    parameter EXP_WIDTH = 10
+    parameter EXP_WIDTH = 10,
+    parameter COPIES    = 1
 ) (
     input  wire                        clk,
     input  wire signed [ IN_WIDTH-1:0] value_re,
     input  wire signed [ IN_WIDTH-1:0] value_im,
     input  wire signed [EXP_WIDTH-1:0] exponent,
-    output reg signed  [         15:0] re_s2,
-    output reg signed  [         15:0] im_s2,
+    output reg         [COPIES*16-1:0] re_s2,
+    output reg         [COPIES*16-1:0] im_s2,
     output reg signed  [EXP_WIDTH-1:0] exponent_s2,
     output reg                         zero_s2
 );
@@ -58,9 +59,14 @@ module snp_eq_cnorm #(
 
   assign lead_exponent = $signed({{(EXP_WIDTH - LEAD_WIDTH) {1'b0}}, lead_s1});
 
+  // Keep every copy, so that each multiplier has its own driver
+  (* keep *)
   always @(posedge clk) begin
-    re_s2       <= zero_s1 ? 16'sd0 : shifted_re[31:16];
-    im_s2       <= zero_s1 ? 16'sd0 : shifted_im[31:16];
+    re_s2 <= zero_s1 ? {COPIES * 16{1'b0}} : {COPIES{shifted_re[31:16]}};
+    im_s2 <= zero_s1 ? {COPIES * 16{1'b0}} : {COPIES{shifted_im[31:16]}};
+  end
+
+  always @(posedge clk) begin
     exponent_s2 <= zero_s1 ? {EXP_WIDTH{1'b0}} : exponent_s1 + lead_exponent - MANTISSA_TOP;
     zero_s2     <= zero_s1;
   end

@@ -2,12 +2,13 @@
 
 module snp_eq_fnorm #(
     parameter IN_WIDTH  = 34,
-    parameter EXP_WIDTH = 10
+    parameter EXP_WIDTH = 10,
+    parameter COPIES    = 1
 ) (
     input  wire                        clk,
     input  wire        [ IN_WIDTH-1:0] value,
     input  wire signed [EXP_WIDTH-1:0] exponent,
-    output reg         [         15:0] mantissa_s2,
+    output reg         [COPIES*16-1:0] mantissa_s2,
     output reg signed  [EXP_WIDTH-1:0] exponent_s2,
     output reg                         zero_s2
 );
@@ -50,8 +51,13 @@ module snp_eq_fnorm #(
 
   assign lead_exponent = $signed({{(EXP_WIDTH - LEAD_WIDTH) {1'b0}}, lead_s1});
 
+  // Keep every copy of the mantissa, so that each multiplier has its own driver
+  (* keep *)
   always @(posedge clk) begin
-    mantissa_s2 <= zero_s1 ? 16'd0 : shifted[31:16];
+    mantissa_s2 <= zero_s1 ? {COPIES * 16{1'b0}} : {COPIES{shifted[31:16]}};
+  end
+
+  always @(posedge clk) begin
     exponent_s2 <= zero_s1 ? {EXP_WIDTH{1'b0}} : exponent_s1 + lead_exponent - MANTISSA_TOP;
     zero_s2     <= zero_s1;
   end

@@ -19,6 +19,8 @@ module snp_eq_llr #(
 
   localparam integer DELAY = 10;
   localparam integer BITS = 8;
+  localparam integer CLIP_WIDTH = 9;
+  localparam signed [CLIP_WIDTH:0] ROUND_ONE = 1;
   localparam signed [EXP_WIDTH-1:0] EXP_ZERO = 0;
   localparam signed [EXP_WIDTH-1:0] EXP_SINR_POINT = 6;
   localparam signed [EXP_WIDTH-1:0] EXP_LLR_POINT = 28;
@@ -59,18 +61,42 @@ module snp_eq_llr #(
     endcase
   end
 
-  // Scale times weight
-  wire signed [24:0] scaled_weight_s2;
+  // Register the weight, so that both multiplier inputs come from flops
+  reg [14:0] weight_s1;
+  reg [14:0] weight_s2;
 
-  snp_mul #(
-      .A_WIDTH(9),
-      .B_WIDTH(16)
-  ) u_mul_weight (
-      .clk(clk),
-      .a  ({1'b0, llr_scale}),
-      .b  ({1'b0, weight}),
-      .p  (scaled_weight_s2)
-  );
+  always @(posedge clk) begin
+    weight_s1 <= weight;
+    weight_s2 <= weight_s1;
+  end
+
+  // Clip a shifted product to nine bits
+  function [CLIP_WIDTH-1:0] clip;
+    input signed [44:0] value;
+    begin
+      if (value > 45'sd255) begin
+        clip = 9'h0FF;
+      end else if (value < -45'sd256) begin
+        clip = 9'h100;
+      end else begin
+        clip = value[CLIP_WIDTH-1:0];
+      end
+    end
+  endfunction
+
+  // Clamp a rounded value to the LLR range
+  function [7:0] clamp_llr;
+    input signed [CLIP_WIDTH:0] value;
+    begin
+      if (value > 10'sd127) begin
+        clamp_llr = 8'sd127;
+      end else if (value < -10'sd127) begin
+        clamp_llr = -8'sd127;
+      end else begin
+        clamp_llr = value[7:0];
+      end
+    end
+  endfunction
 
   // Fold the components
   reg signed [17:0] folded_s1   [0:1];
@@ -175,37 +201,46 @@ module snp_eq_llr #(
     end
   end
 
-  // Weight g = SINR times scale times K
-  reg         [         15:0] sinr_mantissa_s1;
-  reg         [         15:0] sinr_mantissa_s2;
+  // Weight g = SINR times scale times K, with the scale applied first
   reg signed  [EXP_WIDTH-1:0] sinr_exponent_delay[0:3];
-  wire signed [         41:0] weight_product_s4;
-  wire        [         15:0] g_mantissa_s6;
+  wire signed [         25:0] scaled_sinr_s2;
+  wire signed [         40:0] weight_product_s4;
+  wire        [  BITS*16-1:0] g_mantissa_s6;
   wire signed [EXP_WIDTH-1:0] g_exponent_s6;
   wire                        g_zero_s6;
 
-  always @(posedge clk) begin
-    sinr_mantissa_s1       <= sinr_mantissa;
-    sinr_mantissa_s2       <= sinr_mantissa_s1;
+  always @(posedge clk) begin : delay_exponent
+    integer stage;
     sinr_exponent_delay[0] <= sinr_exponent;
-    sinr_exponent_delay[1] <= sinr_exponent_delay[0];
-    sinr_exponent_delay[2] <= sinr_exponent_delay[1];
-    sinr_exponent_delay[3] <= sinr_exponent_delay[2];
+    for (stage = 1; stage < 4; stage = stage + 1) begin
+      sinr_exponent_delay[stage] <= sinr_exponent_delay[stage-1];
+    end
   end
 
   snp_mul #(
       .A_WIDTH(17),
-      .B_WIDTH(25)
+      .B_WIDTH(9)
+  ) u_mul_scale (
+      .clk(clk),
+      .a  ({1'b0, sinr_mantissa}),
+      .b  ({1'b0, llr_scale}),
+      .p  (scaled_sinr_s2)
+  );
+
+  snp_mul #(
+      .A_WIDTH(25),
+      .B_WIDTH(16)
   ) u_mul_g (
       .clk(clk),
-      .a  ({1'b0, sinr_mantissa_s2}),
-      .b  (scaled_weight_s2),
+      .a  (scaled_sinr_s2[24:0]),
+      .b  ({1'b0, weight_s2}),
       .p  (weight_product_s4)
   );
 
   snp_eq_fnorm #(
       .IN_WIDTH (40),
-      .EXP_WIDTH(EXP_WIDTH)
+      .EXP_WIDTH(EXP_WIDTH),
+      .COPIES   (BITS)
   ) u_norm_g (
       .clk        (clk),
       .value      (weight_product_s4[39:0]),
@@ -215,38 +250,39 @@ module snp_eq_llr #(
       .zero_s2    (g_zero_s6)
   );
 
-  // Distance terms in byte order b(0) to b(7)
-  reg signed [17:0] distance_s5[0:BITS-1];
-  reg signed [17:0] distance_s6[0:BITS-1];
+  // Distance terms in byte order b(0) to b(7). Every term fits in 16 signed
+  // bits, so the upper bits are dropped here to narrow the multipliers.
+  reg signed [15:0] distance_s5[0:BITS-1];
+  reg signed [15:0] distance_s6[0:BITS-1];
 
   always @(posedge clk) begin : delay_distances
     integer bit_index;
-    distance_s5[0] <= component_s4[0];
-    distance_s5[1] <= component_s4[1];
-    distance_s5[2] <= bit2_s4[0];
-    distance_s5[3] <= bit2_s4[1];
-    distance_s5[4] <= bit4_s4[0];
-    distance_s5[5] <= bit4_s4[1];
-    distance_s5[6] <= bit6_s4[0];
-    distance_s5[7] <= bit6_s4[1];
+    distance_s5[0] <= component_s4[0][15:0];
+    distance_s5[1] <= component_s4[1][15:0];
+    distance_s5[2] <= bit2_s4[0][15:0];
+    distance_s5[3] <= bit2_s4[1][15:0];
+    distance_s5[4] <= bit4_s4[0][15:0];
+    distance_s5[5] <= bit4_s4[1][15:0];
+    distance_s5[6] <= bit6_s4[0][15:0];
+    distance_s5[7] <= bit6_s4[1][15:0];
     for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
       distance_s6[bit_index] <= distance_s5[bit_index];
     end
   end
 
   // Weight each distance
-  wire [BITS*35-1:0] llr_product_s8;
+  wire [BITS*33-1:0] llr_product_s8;
   genvar product_index;
   generate
     for (product_index = 0; product_index < BITS; product_index = product_index + 1) begin : g_llr
       snp_mul #(
-          .A_WIDTH(18),
+          .A_WIDTH(16),
           .B_WIDTH(17)
       ) u_mul (
           .clk(clk),
           .a  (distance_s6[product_index]),
-          .b  ({1'b0, g_mantissa_s6}),
-          .p  (llr_product_s8[product_index*35+:35])
+          .b  ({1'b0, g_mantissa_s6[product_index*16+:16]}),
+          .p  (llr_product_s8[product_index*33+:33])
       );
     end
   endgenerate
@@ -263,64 +299,43 @@ module snp_eq_llr #(
     g_zero_s8    <= g_zero_s7;
   end
 
-  // Shift, then round and clamp
+  // Shift, then clip to nine bits. Clipping before the rounding step gives the
+  // same byte, because both limits already round to a clamped value.
   wire llr_round = llr_right_s8 > EXP_ZERO;
   wire signed [EXP_WIDTH-1:0] llr_left = -llr_right_s8;
   wire [5:0] llr_right_amount = llr_right_s8 > EXP_RIGHT_CAP ? 6'd47 : llr_right_s8[5:0] - 6'd1;
   wire [3:0] llr_left_amount = llr_left > EXP_LEFT_CAP ? 4'd8 : llr_left[3:0];
-  reg signed [44:0] llr_shift_s9[0:BITS-1];
+  wire [BITS*CLIP_WIDTH-1:0] llr_clipped;
+  reg [BITS*CLIP_WIDTH-1:0] llr_clipped_s9;
   reg llr_round_s9;
   reg g_zero_s9;
-  reg signed [44:0] llr_wide[0:BITS-1];
 
-  always @(*) begin : widen_products
-    integer bit_index;
-    for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
-      llr_wide[bit_index] = {
-        {10{llr_product_s8[bit_index*35+34]}}, llr_product_s8[bit_index*35+:35]
-      };
+  genvar lane;
+  generate
+    for (lane = 0; lane < BITS; lane = lane + 1) begin : g_clip
+      wire signed [44:0] wide = {{12{llr_product_s8[lane*33+32]}}, llr_product_s8[lane*33+:33]};
+      wire signed [44:0] shifted = llr_round ? wide >>> llr_right_amount : wide <<< llr_left_amount;
+      assign llr_clipped[lane*CLIP_WIDTH+:CLIP_WIDTH] = clip(shifted);
     end
+  endgenerate
+
+  always @(posedge clk) begin
+    llr_clipped_s9 <= llr_clipped;
+    llr_round_s9   <= llr_round;
+    g_zero_s9      <= g_zero_s8;
   end
 
-  always @(posedge clk) begin : shift_products
-    integer bit_index;
-    for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
-      if (llr_round) begin
-        llr_shift_s9[bit_index] <= llr_wide[bit_index] >>> llr_right_amount;
-      end else begin
-        llr_shift_s9[bit_index] <= llr_wide[bit_index] <<< llr_left_amount;
-      end
-    end
-    llr_round_s9 <= llr_round;
-    g_zero_s9    <= g_zero_s8;
-  end
+  // Round and clamp to the LLR range, never -128
+  wire [BITS*8-1:0] llr_bytes;
 
-  // Clamp to the LLR range, never -128
-  function [7:0] clamp_llr;
-    input signed [44:0] value;
-    begin
-      if (value > 45'sd127) begin
-        clamp_llr = 8'sd127;
-      end else if (value < -45'sd127) begin
-        clamp_llr = -8'sd127;
-      end else begin
-        clamp_llr = value[7:0];
-      end
+  generate
+    for (lane = 0; lane < BITS; lane = lane + 1) begin : g_byte
+      wire signed [CLIP_WIDTH-1:0] clipped = llr_clipped_s9[lane*CLIP_WIDTH+:CLIP_WIDTH];
+      wire signed [  CLIP_WIDTH:0] widened = {clipped[CLIP_WIDTH-1], clipped};
+      wire signed [  CLIP_WIDTH:0] rounded = llr_round_s9 ? (widened + ROUND_ONE) >>> 1 : widened;
+      assign llr_bytes[lane*8+:8] = g_zero_s9 ? 8'd0 : clamp_llr(rounded);
     end
-  endfunction
-
-  reg        [ 7:0] llr_byte    [0:BITS-1];
-  reg signed [44:0] llr_rounded;
-
-  // Call the clamp on every path, so no function variable is held
-  always @(*) begin : clamp_bytes
-    integer bit_index;
-    for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
-      llr_rounded = llr_round_s9 ? (llr_shift_s9[bit_index] + 45'sd1) >>> 1 :
-          llr_shift_s9[bit_index];
-      llr_byte[bit_index] = g_zero_s9 ? 8'd0 : clamp_llr(llr_rounded);
-    end
-  end
+  endgenerate
 
   // Assemble the beat
   wire [ 1:0] modulation_s9 = modulation_delay[DELAY-2];
@@ -338,7 +353,7 @@ module snp_eq_llr #(
       default: llr_keep = 8'hFF;
     endcase
     for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
-      llr_payload[bit_index*8+:8] = llr_keep[bit_index] ? llr_byte[bit_index] : 8'd0;
+      llr_payload[bit_index*8+:8] = llr_keep[bit_index] ? llr_bytes[bit_index*8+:8] : 8'd0;
     end
   end
 

@@ -1,12 +1,13 @@
 // Newton-Raphson reciprocal
 
 module snp_eq_recip #(
-    parameter EXP_WIDTH = 10
+    parameter EXP_WIDTH = 10,
+    parameter COPIES    = 1
 ) (
     input  wire                        clk,
     input  wire        [         15:0] mantissa,
     input  wire signed [EXP_WIDTH-1:0] exponent,
-    output wire        [         15:0] recip_mantissa_s8,
+    output wire        [COPIES*16-1:0] recip_mantissa_s8,
     output wire signed [EXP_WIDTH-1:0] recip_exponent_s8
 );
 
@@ -88,7 +89,8 @@ module snp_eq_recip #(
   // Normalize the result
   snp_eq_fnorm #(
       .IN_WIDTH (19),
-      .EXP_WIDTH(EXP_WIDTH)
+      .EXP_WIDTH(EXP_WIDTH),
+      .COPIES   (COPIES)
   ) u_norm (
       .clk        (clk),
       .value      (refined_s6[34:16]),

@@ -1,0 +1,178 @@
+// Exact channel and signal terms
+
+module snp_eq_terms (
+    input  wire               clk,
+    input  wire signed [15:0] hk0_re,
+    input  wire signed [15:0] hk0_im,
+    input  wire signed [15:0] hk1_re,
+    input  wire signed [15:0] hk1_im,
+    input  wire signed [15:0] ho0_re,
+    input  wire signed [15:0] ho0_im,
+    input  wire signed [15:0] ho1_re,
+    input  wire signed [15:0] ho1_im,
+    input  wire signed [15:0] y0_re,
+    input  wire signed [15:0] y0_im,
+    input  wire signed [15:0] y1_re,
+    input  wire signed [15:0] y1_im,
+    input  wire        [23:0] noise,
+    output reg         [32:0] power_k_s4,
+    output reg         [33:0] power_w_s4,
+    output reg signed  [33:0] det_re_s4,
+    output reg signed  [33:0] det_im_s4,
+    output reg signed  [33:0] u_re_s4,
+    output reg signed  [33:0] u_im_s4,
+    output reg signed  [33:0] z_re_s4,
+    output reg signed  [33:0] z_im_s4,
+    output reg         [23:0] noise_s4
+);
+
+  localparam integer SQUARES = 8;
+  localparam integer COMPLEX = 6;
+  localparam [COMPLEX-1:0] CONJUGATE = 6'b110000;
+
+  // Squares of the channel components, layer k first
+  wire [SQUARES*16-1:0] square_in = {
+    ho1_im, ho1_re, ho0_im, ho0_re, hk1_im, hk1_re, hk0_im, hk0_re
+  };
+
+  // Complex products (a + jb)(c + jd): hk0 ho1, ho0 hk1, ho1 y0, ho0 y1,
+  // then conj(hk0) y0 and conj(hk1) y1
+  wire [COMPLEX*16-1:0] left_re = {hk1_re, hk0_re, ho0_re, ho1_re, ho0_re, hk0_re};
+  wire [COMPLEX*16-1:0] left_im = {hk1_im, hk0_im, ho0_im, ho1_im, ho0_im, hk0_im};
+  wire [COMPLEX*16-1:0] right_re = {y1_re, y0_re, y1_re, y0_re, hk1_re, ho1_re};
+  wire [COMPLEX*16-1:0] right_im = {y1_im, y0_im, y1_im, y0_im, hk1_im, ho1_im};
+
+  reg [SQUARES*16-1:0] square_s1;
+  wire [SQUARES*32-1:0] square_s3;
+  wire [COMPLEX*34-1:0] product_re_s3;
+  wire [COMPLEX*34-1:0] product_im_s3;
+
+  // Register the squares. Every multiplier input has its own flop, kept so that
+  // synthesis does not merge copies of the same channel component again.
+  (* keep *)
+  always @(posedge clk) begin
+    square_s1 <= square_in;
+  end
+
+  genvar index;
+  generate
+    for (index = 0; index < SQUARES; index = index + 1) begin : g_square
+      snp_mul #(
+          .A_WIDTH(16),
+          .B_WIDTH(16)
+      ) u_mul (
+          .clk(clk),
+          .a  (square_s1[index*16+:16]),
+          .b  (square_s1[index*16+:16]),
+          .p  (square_s3[index*32+:32])
+      );
+    end
+  endgenerate
+
+  // Form each complex product from three real ones: k1 = c (a + b),
+  // k2 = a (d - c), k3 = b (c + d), re = k1 - k3, im = k1 + k2. A conjugated
+  // left factor uses a - b in k1 and re = k1 + k3.
+  generate
+    for (index = 0; index < COMPLEX; index = index + 1) begin : g_complex
+      wire signed [16:0] a = {left_re[index*16+15], left_re[index*16+:16]};
+      wire signed [16:0] b = {left_im[index*16+15], left_im[index*16+:16]};
+      wire signed [16:0] c = {right_re[index*16+15], right_re[index*16+:16]};
+      wire signed [16:0] d = {right_im[index*16+15], right_im[index*16+:16]};
+      wire signed [16:0] left_sum = CONJUGATE[index] ? a - b : a + b;
+      reg signed  [16:0] k1_left_s1;
+      reg signed  [16:0] k1_right_s1;
+      reg signed  [16:0] k2_left_s1;
+      reg signed  [16:0] k2_right_s1;
+      reg signed  [16:0] k3_left_s1;
+      reg signed  [16:0] k3_right_s1;
+      wire signed [33:0] k1_s3;
+      wire signed [33:0] k2_s3;
+      wire signed [33:0] k3_s3;
+
+      (* keep *)
+      always @(posedge clk) begin
+        k1_left_s1  <= c;
+        k1_right_s1 <= left_sum;
+        k2_left_s1  <= a;
+        k2_right_s1 <= d - c;
+        k3_left_s1  <= b;
+        k3_right_s1 <= c + d;
+      end
+
+      snp_mul #(
+          .A_WIDTH(17),
+          .B_WIDTH(17)
+      ) u_mul_k1 (
+          .clk(clk),
+          .a  (k1_left_s1),
+          .b  (k1_right_s1),
+          .p  (k1_s3)
+      );
+
+      snp_mul #(
+          .A_WIDTH(17),
+          .B_WIDTH(17)
+      ) u_mul_k2 (
+          .clk(clk),
+          .a  (k2_left_s1),
+          .b  (k2_right_s1),
+          .p  (k2_s3)
+      );
+
+      snp_mul #(
+          .A_WIDTH(17),
+          .B_WIDTH(17)
+      ) u_mul_k3 (
+          .clk(clk),
+          .a  (k3_left_s1),
+          .b  (k3_right_s1),
+          .p  (k3_s3)
+      );
+
+      assign product_re_s3[index*34+:34] = CONJUGATE[index] ? k1_s3 + k3_s3 : k1_s3 - k3_s3;
+      assign product_im_s3[index*34+:34] = k1_s3 + k2_s3;
+    end
+  endgenerate
+
+  // Delay the noise
+  reg [23:0] noise_s1;
+  reg [23:0] noise_s2;
+  reg [23:0] noise_s3;
+
+  always @(posedge clk) begin
+    noise_s1 <= noise;
+    noise_s2 <= noise_s1;
+    noise_s3 <= noise_s2;
+    noise_s4 <= noise_s3;
+  end
+
+  // Sum the exact terms
+  wire [33:0] square_wide[0:SQUARES-1];
+  wire signed [33:0] product_re[0:COMPLEX-1];
+  wire signed [33:0] product_im[0:COMPLEX-1];
+
+  generate
+    for (index = 0; index < SQUARES; index = index + 1) begin : g_square_wide
+      assign square_wide[index] = {2'b00, square_s3[index*32+:32]};
+    end
+    for (index = 0; index < COMPLEX; index = index + 1) begin : g_product
+      assign product_re[index] = product_re_s3[index*34+:34];
+      assign product_im[index] = product_im_s3[index*34+:34];
+    end
+  endgenerate
+
+  wire [33:0] power_k_sum = square_wide[0] + square_wide[1] + square_wide[2] + square_wide[3];
+
+  always @(posedge clk) begin
+    power_k_s4 <= power_k_sum[32:0];
+    power_w_s4 <= square_wide[4] + square_wide[5] + square_wide[6] + square_wide[7] +
+        {10'd0, noise_s3};
+    det_re_s4 <= product_re[0] - product_re[1];
+    det_im_s4 <= product_im[0] - product_im[1];
+    u_re_s4 <= product_re[2] - product_re[3];
+    u_im_s4 <= product_im[2] - product_im[3];
+    z_re_s4 <= product_re[4] + product_re[5];
+    z_im_s4 <= product_im[4] + product_im[5];
+  end
+
+endmodule
