@@ -49,6 +49,11 @@ module snp_fe_sva (
   assert property (@(posedge clk) disable iff (!rst_n) seq_smp_valid |=> !fe_idle)
   else $error("snp_fe: idle with a sample in flight");
 
+  a_busy_on_output :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_buf_we || fe_pss_valid || fe_sym_valid |-> !fe_idle)
+  else $error("snp_fe: idle while a write or a record is presented");
+
   a_known_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {fe_buf_we, fe_pss_valid, fe_sym_valid, fe_gain, fe_idle}

@@ -39,6 +39,29 @@ module snp_fft_sva (
   logic [8:0] first_bin;
   logic [9:0] outputs_in_frame;
   logic [8:0] inverse_words;
+  logic [3:0] forward_open;
+  logic [1:0] inverse_open;
+  logic       forward_take;
+  logic       inverse_first;
+  logic       inverse_end;
+
+  assign forward_take  = seq_fft_req_valid && fft_req_ready;
+  assign inverse_first = chest_ifft_valid && fft_ifft_ready && inverse_words == 9'd0;
+  assign inverse_end   = fft_out_valid && fft_out_inverse && fft_out_last;
+
+  // Count requests between their accept and their last output
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_open <= 4'd0;
+      inverse_open <= 2'd0;
+    end else if (seq_srst) begin
+      forward_open <= 4'd0;
+      inverse_open <= 2'd0;
+    end else begin
+      forward_open <= forward_open + 4'(forward_take) - 4'(fft_done_valid);
+      inverse_open <= inverse_open + 2'(inverse_first) - 2'(inverse_end);
+    end
+  end
 
   // Track the antenna pair, the frame length and the inverse stream length
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,6 +181,23 @@ module snp_fft_sva (
   else $error("snp_fft: completion without its CP result");
 
   // Idle
+  a_idle_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) forward_take |=> !fft_idle)
+  else $error("snp_fft: idle in the cycle after a request was taken");
+
+  a_idle_after_inverse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chest_ifft_valid && fft_ifft_ready |=> !fft_idle)
+  else $error("snp_fft: idle in the cycle after an inverse word was taken");
+
+  a_idle_until_done :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      forward_open != 4'd0 || inverse_open != 2'd0 |-> !fft_idle)
+  else
+    $error(
+        "snp_fft: idle with %0d forward and %0d inverse requests inside", forward_open, inverse_open
+    );
+
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       fft_idle |-> !fft_out_valid && !fft_done_valid && !buffer_read)

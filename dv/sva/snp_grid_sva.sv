@@ -114,6 +114,16 @@ module snp_grid_sva (
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst) fft_out_valid && !fft_out_inverse |=> !grid_idle)
   else $error("snp_grid: idle with a bin inside");
 
+  a_busy_on_read :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      grid_chest_gnt || grid_sss_gnt || grid_eq_gnt |=> !grid_idle [* 3])
+  else $error("snp_grid: idle with a read inside");
+
+  a_busy_on_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grid_chest_rvalid || grid_sss_rvalid || grid_eq_rvalid |-> !grid_idle)
+  else $error("snp_grid: idle while read data is presented");
+
   a_known_grants :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {grid_chest_gnt, grid_sss_gnt, grid_eq_gnt, grid_idle}

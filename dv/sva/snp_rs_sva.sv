@@ -161,6 +161,15 @@ module snp_rs_sva (
       chest_rs_start || eq_rs_start |=> !rs_idle)
   else $error("snp_rs: idle right after a start");
 
+  a_idle_stream_open :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      dmrs_open || data_open |-> !rs_idle)
+  else $error("snp_rs: idle with a stream open");
+
+  a_idle_on_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) rs_data_empty |-> !rs_idle)
+  else $error("snp_rs: idle while the empty pulse is presented");
+
   c_both_channels :
   cover property (@(posedge clk) disable iff (!rst_n) rs_dmrs_valid && rs_data_valid);
 

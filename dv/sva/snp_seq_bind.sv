@@ -42,7 +42,9 @@ bind snp_seq snp_seq_sva u_snp_seq_sva (
     .seq_gate_rs      (seq_gate_rs),
     .seq_gate_chest   (seq_gate_chest),
     .seq_gate_eq      (seq_gate_eq),
-    .seq_gate_csr     (seq_gate_csr)
+    .seq_gate_csr     (seq_gate_csr),
+    .seq_buf_sleep    (seq_buf_sleep),
+    .fe_buf_we        (fe_buf_we)
 );
 
 bind snp_seq_slot snp_seq_slot_sva u_snp_seq_slot_sva (

@@ -42,7 +42,9 @@ module snp_seq_sva (
     input logic         seq_gate_rs,
     input logic         seq_gate_chest,
     input logic         seq_gate_eq,
-    input logic         seq_gate_csr
+    input logic         seq_gate_csr,
+    input logic         seq_buf_sleep,
+    input logic         fe_buf_we
 );
 
   wire all_open = seq_gate_fe && seq_gate_fft && seq_gate_buf && seq_gate_grid && seq_gate_rs &&
@@ -149,6 +151,33 @@ module snp_seq_sva (
       (!seq_job_valid || seq_gate_chest && seq_gate_eq) &&
       (!(seq_bank_alloc || seq_bank_release) || seq_gate_grid))
   else $error("snp_seq: a request met a closed gate");
+
+  // Input buffer clocked for every write and awake for every request
+  logic [3:0] fft_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_held <= 4'd0;
+    end else if (seq_srst) begin
+      fft_held <= 4'd0;
+    end else begin
+      fft_held <= fft_held + 4'(seq_fft_req_valid && fft_req_ready) - 4'(fft_done_valid);
+    end
+  end
+
+  a_buf_clocked_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_buf_we |-> seq_gate_buf)
+  else $error("snp_seq: buffer write with the buffer gate closed");
+
+  a_buf_open_for_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_fft_req_valid |-> seq_gate_fft && seq_gate_buf && !seq_buf_sleep)
+  else $error("snp_seq: FFT request with the buffer gated or asleep");
+
+  a_buf_awake_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      fft_held != 4'd0 |-> !seq_buf_sleep)
+  else $error("snp_seq: input buffer asleep with %0d requests inside snp_fft", fft_held);
 
   c_boundary :
   cover property (@(posedge clk) seq_smp_boundary);

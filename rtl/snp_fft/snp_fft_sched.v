@@ -108,6 +108,8 @@ module snp_fft_sched (
 
   assign req_ready = fft_run && !fft_req_full && !srst;
 
+  wire fft_req_take = req_valid && req_ready;
+
   snp_fifo #(
       .WIDTH      (REQ_WIDTH),
       .DEPTH      (SNP_FFT_REQ_DEPTH),
@@ -116,7 +118,7 @@ module snp_fft_sched (
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (srst),
-      .push     (req_valid && req_ready),
+      .push     (fft_req_take),
       .push_data({req_adv, req_shift1, req_shift0, req_gain, req_sym, req_bank, req_start}),
       .full     (fft_req_full),
       .pop      (fft_req_pop),
@@ -354,7 +356,10 @@ module snp_fft_sched (
       .busy        (fft_cp_busy)
   );
 
-  assign busy = !fft_req_empty || fft_read_state != READ_IDLE || !fft_frame_empty ||
-      !fft_word_empty || fft_window_s1 || fft_cp_busy;
+  // Count a request as work in the cycle it is taken. fft_idle is registered,
+  // so it would otherwise rise for one cycle after every accept.
+  assign busy = fft_req_take || fft_inverse_go || !fft_req_empty ||
+      fft_read_state != READ_IDLE || !fft_frame_empty || !fft_word_empty || fft_window_s1 ||
+      fft_cp_busy;
 
 endmodule

@@ -158,6 +158,8 @@ module snp_rs (
       .rs_scan_busy       (rs_data_busy)
   );
 
-  assign rs_idle = !rs_dmrs_busy && !rs_gold_busy && !rs_data_busy && !rs_data_go;
+  // Stay busy through the empty pulse, because a gated clock would hold it high
+  assign rs_idle = !rs_dmrs_busy && !rs_gold_busy && !rs_data_busy && !rs_data_go &&
+      !rs_dmrs_empty && !rs_data_empty;
 
 endmodule
