@@ -19,9 +19,12 @@ COLUMNS = ["id", "file", "line", "old", "new", "operator", "kind", "test", "resu
 HEADER = "# " + "\t".join(COLUMNS)
 SEED = 20261220
 MAX_WAIVERS = 2
+EQUIV = os.path.join(ROOT, "dv", "formal", "equiv")
+CPUS = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 2
 CONTROL = re.compile(r"state|valid|ready|count|\w*_en\b|\ben\b|\bif\s*\(|\bcase\s*\(")
 DECLARATION = re.compile(r"^(module|endmodule|input|output|inout|wire|reg|integer|genvar|localparam|"
                          r"parameter|function|endfunction|task|endtask|generate|endgenerate|`|//|\)|\()")
+RESET_BRANCH = re.compile(r"\bif\s*\(\s*!\s*rst_n\s*\)")
 STRUCTURE = re.compile(r"^(end|begin|else|end else|endcase|default)?\s*(begin)?\s*(:\s*\w+)?\s*$")
 
 
@@ -105,9 +108,9 @@ def write_table(rows):
             handle.write("\t".join(row[column] for column in COLUMNS) + "\n")
 
 
-def locate(row):
+def locate(row, root=ROOT):
     """Line number of the row's old text, or None when the line is gone"""
-    path = os.path.join(ROOT, row["file"])
+    path = os.path.join(root, row["file"])
     if not os.path.isfile(path):
         return None
     with open(path) as handle:
@@ -115,17 +118,25 @@ def locate(row):
     number = int(row["line"])
     if 0 < number <= len(lines) and lines[number - 1] == row["old"]:
         return number
-    matches = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    # Follow a line that moved, to the nearest copy of its text
+    matches = sorted((abs(index + 1 - number), index + 1) for index, text in enumerate(lines)
+                     if text == row["old"])
+    if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
+        return None
+    return matches[0][1]
 
 
-def mutate_copy(row, number, destination):
+def mutate_copy(row, destination):
     """Copy the tree without build and .git, and apply the fault to the copy"""
     if os.path.isdir(destination):
         shutil.rmtree(destination)
     shutil.copytree(ROOT, destination, symlinks=True,
                     ignore=lambda folder, names: [n for n in names if folder == ROOT and n in
                                                   ("build", ".git")] + ["__pycache__"])
+    # Find the line again in the copy, since the tree can change while rows run
+    number = locate(row, destination)
+    if number is None:
+        return False
     path = os.path.join(destination, row["file"])
     with open(path) as handle:
         lines = handle.read().splitlines(True)
@@ -133,6 +144,32 @@ def mutate_copy(row, number, destination):
     lines[number - 1] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
+    return True
+
+
+def command_apply(options):
+    """Apply one row's fault to a copy of the tree, or of a folder inside it"""
+    rows = [row for row in read_table() if row["id"] == options.row]
+    if not rows:
+        raise SystemExit(f"mutants: no row {options.row}")
+    row = rows[0]
+    number = locate(row)
+    if number is None:
+        raise SystemExit(f"mutants: {row['id']} line is gone")
+    relative = row["file"]
+    if options.prefix:
+        if not relative.startswith(options.prefix):
+            raise SystemExit(f"mutants: {relative} is not under {options.prefix}")
+        relative = relative[len(options.prefix):]
+    path = os.path.join(options.tree, relative)
+    with open(path) as handle:
+        lines = handle.read().splitlines(True)
+    indent = re.match(r"\s*", lines[number - 1]).group(0)
+    lines[number - 1] = indent + row["new"] + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+    print(f"mutants: {row['id']} applied to {path}:{number}")
+    return 0
 
 
 def run_tests(tree, tests, results, jobs, build_jobs):
@@ -150,9 +187,10 @@ def run_tests(tree, tests, results, jobs, build_jobs):
     return outcome
 
 
-def run_row(row, number, build_jobs):
+def run_row(row, build_jobs):
     tree = os.path.join(WORK, row["id"])
-    mutate_copy(row, number, tree)
+    if not mutate_copy(row, tree):
+        return "line-gone"
     tests = row["test"].split(",")
     outcome = run_tests(tree, tests, os.path.join(tree, "results.tsv"), 1, build_jobs)
     statuses = [outcome.get(test, "MISSING") for test in tests]
@@ -180,11 +218,20 @@ def command_run(options):
     # Run only rows whose tests pass on the unmutated tree
     tests = sorted({test for row in rows for test in row["test"].split(",")})
     print(f"mutants: {len(rows)} rows, baseline run of {len(tests)} tests", flush=True)
-    baseline = run_tests(ROOT, tests, os.path.join(WORK, "baseline.tsv"), os.cpu_count(), 0)
+    baseline = run_tests(ROOT, tests, os.path.join(WORK, "baseline.tsv"), CPUS, 0)
     active = []
     for row in rows:
         statuses = [baseline.get(test, "MISSING") for test in row["test"].split(",")]
         number = locate(row)
+        # A row proved equivalent keeps its result while its proof is in place
+        if row["result"] == "equivalent":
+            proofs = [os.path.join(EQUIV, row["id"].lower() + suffix) for suffix in (".sby", ".eqy")]
+            if number is None:
+                row["result"] = "line-gone"
+            elif not any(os.path.isfile(proof) for proof in proofs):
+                row["result"] = "no-proof"
+                print(f"mutants: {row['id']} has no proof in {os.path.relpath(EQUIV, ROOT)}")
+            continue
         if "MISSING" in statuses:
             row["result"] = "no-such-test"
         elif number is None:
@@ -193,13 +240,13 @@ def command_run(options):
             row["result"] = "pending"
             print(f"mutants: {row['id']} pending, {row['test']} does not pass yet")
         else:
-            active.append((row, number))
+            active.append(row)
 
     # Mutate and run, a few rows at a time, sharing the object cache of the baseline
     os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    workers = max(1, CPUS // 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(run_row, row, number, 2): row for row, number in active}
+        futures = {pool.submit(run_row, row, 2): row for row in active}
         for count, future in enumerate(concurrent.futures.as_completed(futures), 1):
             row = futures[future]
             row["result"] = future.result()
@@ -211,19 +258,53 @@ def command_run(options):
     counts = {}
     for row in rows:
         counts[row["result"]] = counts.get(row["result"], 0) + 1
-    bad = [row for row in rows if row["result"] not in ("killed", "pending")]
+    bad = [row for row in rows if row["result"] not in ("killed", "equivalent", "pending")]
     unwaived = [row for row in bad if row["waiver"] in ("", "-")]
     for row in bad:
         note = f"waived: {row['waiver']}" if row in waived else "not waived"
         print(f"mutants: {row['id']} {row['result']} {row['file']}:{row['line']} "
               f"'{row['old']}' -> '{row['new']}', {note}")
     print("mutants: " + ", ".join(f"{value} {key}" for key, value in sorted(counts.items())))
-    print(f"{counts.get('killed', 0)} killed, {len(bad)} survived")
+    print(f"{counts.get('killed', 0)} killed, {counts.get('equivalent', 0)} equivalent, "
+          f"{len(bad)} survived")
     return 1 if unwaived else 0
 
 
 def unit_list(unit):
     return os.path.join(ROOT, "rtl", unit, f"{unit}.f")
+
+
+def reset_branches(lines):
+    """Line numbers inside if (!rst_n) branches, whose reset values are often equivalent faults"""
+    inside = set()
+    depth = 0
+    single = False
+    for number, line in enumerate(lines, 1):
+        text = line.split("//")[0]
+        if depth == 0 and not single:
+            match = RESET_BRANCH.search(text)
+            if not match:
+                continue
+            rest = text[match.end():]
+            if re.match(r"\s*begin\b", rest):
+                depth = 1
+            elif rest.strip():
+                inside.add(number)
+            else:
+                single = True
+            continue
+        if single:
+            inside.add(number)
+            single = False
+            continue
+        for word in re.findall(r"\b(begin|end)\b", text):
+            depth += 1 if word == "begin" else -1
+            if depth == 0:
+                break
+        # The line that closes the branch carries the next condition, which stays drawable
+        if depth > 0:
+            inside.add(number)
+    return inside
 
 
 def candidates(unit):
@@ -238,8 +319,11 @@ def candidates(unit):
         synthesis_only, guard = False, None
         with open(os.path.join(ROOT, relative)) as handle:
             lines = handle.read().splitlines()
+        inside_reset = reset_branches(lines)
         for number, line in enumerate(lines, 1):
             text = line.strip()
+            if number in inside_reset:
+                continue
             if text.startswith(("`ifdef SYNTHESIS", "`ifndef SYNTHESIS")):
                 guard = text.split()[0]
                 synthesis_only = guard == "`ifdef"
@@ -341,11 +425,17 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
     commands.add_parser("run")
+    apply = commands.add_parser("apply")
+    apply.add_argument("--row", required=True)
+    apply.add_argument("--tree", required=True)
+    apply.add_argument("--prefix", default="")
     draw = commands.add_parser("draw")
     draw.add_argument("--unit", required=True)
     draw.add_argument("--count", type=int, required=True)
     draw.add_argument("--test", default="")
     options = parser.parse_args()
+    if options.command == "apply":
+        return command_apply(options)
     for tool in ("verilator", "shuf"):
         if shutil.which(tool) is None:
             raise SystemExit(f"{tool} not found")

@@ -690,6 +690,56 @@ task automatic test_strobes();
   manual_strobe = 0;
 endtask
 
+// ---------------------------------------------------------------------------
+task automatic test_no_bank_record();
+  longint unsigned origin = 30000;
+  longint unsigned t3 = origin + 3 * SLOT;
+  longint due;
+  logic [31:0] data;
+  int ctx = -1;
+
+  $display("no_bank_record: both banks held open past their deadlines");
+  strobe_run = 1;
+  start_timing(origin, 0, 300, 50);
+  auto_done = 0;
+  push_expect(make_desc(PDSCH, 1, origin + SLOT, 0, 14), OUT_QUEUED, "PDSCH slot 1");
+  push_expect(make_desc(PDSCH, 2, origin + 2 * SLOT, 0, 14), OUT_QUEUED, "PDSCH slot 2");
+  push_expect(make_desc(PDSCH, 3, t3, 2, 12), OUT_QUEUED, "PDSCH slot 3");
+
+  // Hold the counter at the dispatch time of slot 3
+  due = longint'(t3) - 300;
+  wait_count(due);
+  @(negedge clk);
+  manual_strobe = 1;
+  trx_strobe <= 1'b0;
+  while (rejected_no_bank < 1 && model_count == due) @(posedge clk);
+  if (rejected_no_bank != 1) fail("slot 3 PDSCH not rejected for no bank");
+
+  $display("no_bank_record: free bank 0, then push a PDCCH at the rejected T");
+  foreach (ctx_busy[c]) if (ctx_busy[c] && ctx_desc[c][7:4] == 1) ctx = c;
+  if (ctx < 0) fail("test setup: slot 1 job not in flight");
+  else finish_job(ctx, 0);
+  while (model_slot[0].valid) @(posedge clk);
+  push_expect(make_desc(PDCCH, 4, t3, 0, 2, 0), OUT_QUEUED, "PDCCH at the rejected T");
+  repeat (20) @(posedge clk);
+  if (model_count != due) fail("test setup: counter moved");
+  if (rejected_no_bank != 2 || dispatched != 2)
+    fail($sformatf("%0d dispatched, %0d no bank; expected 2, 2", dispatched, rejected_no_bank));
+
+  $display("no_bank_record: STATUS and events");
+  rd(STATUS, data);
+  if (!data[ST_JOB_NO_BANK] || data[ST_JOB_LATE])
+    fail($sformatf("STATUS %h after two no-bank rejections", data));
+  wr(STATUS, 32'h1 << ST_JOB_NO_BANK);
+  rd(STATUS, data);
+  if (data[ST_JOB_NO_BANK]) fail("JOB_NO_BANK not cleared");
+
+  // Let the rest finish
+  manual_strobe = 0;
+  auto_done = 1;
+  drain(6 * SLOT);
+endtask
+
 task automatic run_test(string name);
   reset_block();
   case (name)
@@ -702,6 +752,7 @@ task automatic run_test(string name);
     "soft_reset": test_soft_reset();
     "status": test_status();
     "strobes": test_strobes();
+    "no_bank_record": test_no_bank_record();
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       $fatal(1, "unknown test");

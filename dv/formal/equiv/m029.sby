@@ -1,0 +1,49 @@
+[options]
+mode prove
+
+[engines]
+abc scorr -F 2; pdr
+
+[script]
+# Build the unmodified copy
+read_verilog -I gold/include gold/common/snp_fifo.v gold/snp_csr/snp_csr*.v
+hierarchy -check -top snp_csr
+proc
+flatten
+memory
+opt_dff
+techmap -map +/techmap.v t:$shiftx
+setundef -zero
+sim -clock clk -resetn rst_n -n 1 -w
+async2sync
+rename snp_csr gold
+design -stash gold
+
+# Build the faulty copy
+read_verilog -I gate/include gate/common/snp_fifo.v gate/snp_csr/snp_csr*.v
+hierarchy -check -top snp_csr
+proc
+flatten
+memory
+opt_dff
+techmap -map +/techmap.v t:$shiftx
+setundef -zero
+sim -clock clk -resetn rst_n -n 1 -w
+async2sync
+rename snp_csr gate
+design -copy-from gold gold
+
+# Compare the outputs from the reset state
+miter -equiv -flatten -make_outputs gold gate miter
+opt_merge
+opt_clean
+read_verilog -formal m029.sv
+hierarchy -top m029
+proc
+flatten
+setundef -zero
+
+[files]
+gold
+gate
+m029.sv
