@@ -1,0 +1,19 @@
+[gold]
+read_verilog -nosynthesis -I gold/include gold/common/snp_ram_1p.v gold/common/snp_ram_1p_macro.v gold/common/snp_ram_2p.v gold/common/snp_ram_2p_macro.v gold/common/snp_clk_gate.v gold/common/snp_fifo.v gold/snp_eq/snp_eq_out.v
+prep -top snp_eq_out
+flatten
+memory_map
+setundef -zero
+async2sync
+
+[gate]
+read_verilog -nosynthesis -I gate/include gate/common/snp_ram_1p.v gate/common/snp_ram_1p_macro.v gate/common/snp_ram_2p.v gate/common/snp_ram_2p_macro.v gate/common/snp_clk_gate.v gate/common/snp_fifo.v gate/snp_eq/snp_eq_out.v
+prep -top snp_eq_out
+flatten
+memory_map
+setundef -zero
+async2sync
+
+[strategy sat]
+use sat
+depth 5
