@@ -21,6 +21,8 @@ module snp_eq_sva (
     input logic [ 6:0] out_count,
     input logic        eq_closing,
     input logic        eq_job_done,
+    input logic        eq_sym_done,
+    input logic [ 3:0] scan_outstanding,
     input logic        eq_idle
 );
 
@@ -85,6 +87,20 @@ module snp_eq_sva (
   assert property (eq_idle |-> !axis_tvalid && !eq_closing)
   else $error("snp_eq: idle with a beat or a closing pending");
 
+  // Hold idle low through completions, so the gate cannot swallow them
+  a_idle_done :
+  assert property (eq_job_done || eq_sym_done |-> !eq_idle)
+  else $error("snp_eq: idle while eq_job_done or eq_sym_done is presented");
+
+  a_idle_after_accept :
+  assert property (axis_tvalid && axis_tready |=> !eq_idle)
+  else $error("snp_eq: idle in the cycle after a beat was accepted");
+
+  // Count only estimate reads that are still in flight
+  a_est_outstanding :
+  assert property (scan_outstanding <= 4'd5)
+  else $error("snp_eq: %0d estimate reads outstanding", scan_outstanding);
+
 endmodule
 
 bind snp_eq snp_eq_sva u_snp_eq_sva (
@@ -108,5 +124,7 @@ bind snp_eq snp_eq_sva u_snp_eq_sva (
     .out_count       (u_out.out_count),
     .eq_closing      (eq_closing),
     .eq_job_done     (eq_job_done),
+    .eq_sym_done     (eq_sym_done),
+    .scan_outstanding(u_scan.scan_outstanding),
     .eq_idle         (eq_idle)
 );

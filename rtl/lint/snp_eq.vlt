@@ -14,9 +14,11 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/snp_eq/snp_eq_solve.v"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/snp_eq/snp_eq_ratio.v"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/snp_eq/snp_eq_recip.v"
 
-// Descriptor words carry fields for other units, the grid read valid is fixed-latency
+// Descriptor words carry fields for other units, the grid and estimate read valids are
+// fixed-latency and the issue pipeline stands in for them
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_eq/snp_eq_scan.v"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_eq/snp_eq.v" -match "*grid_eq_rvalid*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_eq/snp_eq.v" -match "*chest_est_rvalid*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_eq/snp_eq.v" -match "*eq_sc_*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_eq/snp_eq.v" -match "*eq_meta_*"
 

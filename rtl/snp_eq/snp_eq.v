@@ -79,6 +79,11 @@ module snp_eq (
   reg  [6:0] eq_reserved;
   wire       eq_out_pop;
 
+  // Estimate reads in flight, cleared by the soft reset
+  localparam integer ISSUE_WIDTH = 3 + 4 + 4 + 5 + 4 + 1 + 1 + 2 + 1;
+  reg [EST_LATENCY-1:0] eq_issue_valid;
+  reg [ISSUE_WIDTH-1:0] eq_issue_meta  [0:EST_LATENCY-1];
+
   snp_eq_scan u_scan (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -90,7 +95,7 @@ module snp_eq (
       .seq_job_desc    (seq_job_desc),
       .grid_written    (grid_written),
       .chest_est_ready (chest_est_ready),
-      .chest_est_rvalid(chest_est_rvalid),
+      .scan_est_return (eq_issue_valid[EST_LATENCY-1]),
       .eq_grid_req     (eq_grid_req),
       .eq_grid_bank    (eq_grid_bank),
       .eq_grid_sym     (eq_grid_sym),
@@ -156,10 +161,6 @@ module snp_eq (
   wire [8:0] eq_sc_in_rb = eq_grid_sc - (eq_rb_wide << 3) - (eq_rb_wide << 2);
 
   // Issue metadata until the estimate returns
-  localparam integer ISSUE_WIDTH = 3 + 4 + 4 + 5 + 4 + 1 + 1 + 2 + 1;
-  reg [EST_LATENCY-1:0] eq_issue_valid;
-  reg [ISSUE_WIDTH-1:0] eq_issue_meta  [0:EST_LATENCY-1];
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_issue_valid <= {EST_LATENCY{1'b0}};
@@ -239,9 +240,16 @@ module snp_eq (
     end
   endfunction
 
+  // Select the reference exponent a stage early to start the align path at a flop
+  wire [ISSUE_WIDTH-1:0] eq_meta_s4 = eq_issue_meta[EST_LATENCY-2];
+  wire [            2:0] eq_ctx_s4 = eq_meta_s4[ISSUE_WIDTH-1-:3];
+  reg  [            5:0] eq_reference;
+
+  always @(posedge clk) begin
+    eq_reference <= chest_ctx_exp[eq_ctx_s4*SNP_EXP_W+:SNP_EXP_W];
+  end
+
   wire [ISSUE_WIDTH-1:0] eq_meta_s5 = eq_issue_meta[EST_LATENCY-1];
-  wire [            2:0] eq_ctx_s5 = eq_meta_s5[ISSUE_WIDTH-1-:3];
-  wire [            5:0] eq_reference = chest_ctx_exp[eq_ctx_s5*SNP_EXP_W+:SNP_EXP_W];
   wire                   eq_two_s5 = eq_meta_s5[3];
   wire [           15:0] eq_y0_re = align(eq_grid_data_s5[15:0], eq_grid_exp0_s5, eq_reference);
   wire [           15:0] eq_y0_im = align(eq_grid_data_s5[31:16], eq_grid_exp0_s5, eq_reference);
@@ -430,7 +438,9 @@ module snp_eq (
     end
   end
 
+  // Stay busy until every completion has been presented
   assign eq_idle = eq_scan_idle && eq_out_idle && !(|eq_issue_valid) && !eq_pass_valid &&
-      !eq_second_valid && !(|eq_beat_valid) && eq_reserved == 7'd0 && !eq_nodata_pending;
+      !eq_second_valid && !(|eq_beat_valid) && eq_reserved == 7'd0 && !eq_out_done &&
+      !eq_nodata_done && !eq_nodata_pending && !eq_job_done && !eq_sym_done;
 
 endmodule

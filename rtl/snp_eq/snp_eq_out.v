@@ -182,13 +182,17 @@ module snp_eq_out (
   end
 
   // Report finished jobs
+  reg out_accepted;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      out_accepted         <= 1'b0;
       out_job_done         <= 1'b0;
       out_job_done_ctx     <= 3'd0;
       out_job_done_flagged <= 1'b0;
       out_flagged          <= {SNP_JOB_CTX{1'b0}};
     end else begin
+      out_accepted         <= out_accept;
       out_job_done         <= out_accept && out_last && !out_closing && !seq_srst;
       out_job_done_ctx     <= out_ctx;
       out_job_done_flagged <= out_flagged[out_ctx] | out_error;
@@ -207,8 +211,9 @@ module snp_eq_out (
 
   // Drop eq_closing once nothing is held or open, not one cycle later
   assign eq_closing = seq_srst || (out_closing && (out_valid || |out_open));
+  // Stay busy in the cycle after an accept, which covers out_job_done
   assign out_idle = out_count == {(ADDR_WIDTH + 1) {1'b0}} && out_skid_empty && !out_read_pending &&
-      !out_valid && !out_closing && !eq_closing;
+      !out_valid && !out_closing && !eq_closing && !out_accepted;
 
   assign axis_tvalid = out_valid;
   assign axis_tdata = out_entry[DATA_LSB+:64];

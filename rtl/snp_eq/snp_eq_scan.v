@@ -11,7 +11,7 @@ module snp_eq_scan (
     input  wire [191:0] seq_job_desc,
     input  wire [ 27:0] grid_written,
     input  wire [ 83:0] chest_est_ready,
-    input  wire         chest_est_rvalid,
+    input  wire         scan_est_return,
     output wire         eq_grid_req,
     output reg          eq_grid_bank,
     output reg  [  3:0] eq_grid_sym,
@@ -166,8 +166,10 @@ module snp_eq_scan (
   wire       scan_sym_end = ((scan_state == STATE_START || scan_state == STATE_STREAM) &&
       rs_data_empty) ||
       (scan_state == STATE_DRAIN && scan_outstanding == 4'd0);
+  // Count returns from the issue pipeline rather than chest_est_rvalid, because a read granted
+  // just before the soft reset can still be answered after it.
   wire [3:0] scan_outstanding_next = scan_outstanding + {3'd0, scan_grant} -
-      {3'd0, chest_est_rvalid};
+      {3'd0, scan_est_return};
 
   assign eq_grid_req = scan_state == STATE_STREAM && rs_data_valid && scan_credit_ok && !scan_pace &&
       !seq_srst;

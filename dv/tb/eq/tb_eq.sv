@@ -49,7 +49,9 @@ module tb_eq;
   endtask
 
   // Unit under test
-  logic         seq_srst = 1'b0;
+  logic         srst_drive = 1'b0;
+  logic         srst_pulse = 1'b0;
+  wire          seq_srst = srst_drive || srst_pulse;
   logic         seq_job_valid = 1'b0;
   logic [  2:0] seq_job_ctx = '0;
   logic         seq_job_bank = 1'b0;
@@ -708,6 +710,28 @@ module tb_eq;
     endcase
   end
 
+  // Soft reset placed a set number of cycles after a grid grant
+  int srst_grant_delay = 0;
+  bit srst_fired = 1'b0;
+  int srst_left = 0;
+  logic [3:0] grant_history = '0;
+  logic [4:0] grant_recent;
+
+  assign grant_recent = {grant_history, eq_grid_req && grid_eq_gnt};
+
+  always @(posedge clk) begin
+    grant_history <= grant_recent[3:0];
+    if (srst_left > 0) begin
+      srst_left <= srst_left - 1;
+      if (srst_left == 1) srst_pulse <= 1'b0;
+    end else if (srst_grant_delay > 0 && grant_recent[srst_grant_delay-1]) begin
+      srst_pulse <= 1'b1;
+      srst_left <= 2;
+      srst_fired <= 1'b1;
+      srst_grant_delay <= 0;
+    end
+  end
+
   // Soft-reset closing state
   logic [TAGS-1:0] open_tags = '0;
   bit closing_pending = 1'b0;
@@ -1218,6 +1242,27 @@ module tb_eq;
     end
   endtask
 
+  // Drop every job and beat behind the output register after a soft reset
+  task automatic forget_jobs();
+    foreach (expect_tag[tag]) begin
+      beat_t keep[$];
+      if (held_pending && tag == int'(held_beat.id) && expect_tag[tag].size() > 0)
+        keep.push_back(expect_tag[tag][0]);
+      expect_tag[tag] = keep;
+    end
+    expect_order.delete();
+    foreach (expect_sym_done[ctx]) expect_sym_done[ctx].delete();
+    foreach (jobs[id]) begin
+      if (jobs[id].dispatched) jobs[id].done = 1'b1;
+    end
+    for (int ctx = 0; ctx < CTX; ctx++) ctx_busy[ctx] = 1'b0;
+    bank_busy[0] = 1'b0;
+    bank_busy[1] = 1'b0;
+    foreach (slot_open[slot]) slot_open[slot] = 1'b0;
+    written_next = '0;
+    ready_next   = '0;
+  endtask
+
   // Soft reset with two tags open, then a new job in the first cycle after it
   task automatic test_srst();
     desc_t descs[$];
@@ -1260,29 +1305,11 @@ module tb_eq;
     end
     if ($countones(open_tags) < 2) fail("never had two open tags");
     $display("[srst] open tags %04h before the soft reset", open_tags);
-    seq_srst <= 1'b1;
+    srst_drive <= 1'b1;
     @(posedge clk);
     @(posedge clk);
-    seq_srst <= 1'b0;
-
-    // Everything behind the output register is gone
-    foreach (expect_tag[tag]) begin
-      beat_t keep[$];
-      if (held_pending && tag == int'(held_beat.id) && expect_tag[tag].size() > 0)
-        keep.push_back(expect_tag[tag][0]);
-      expect_tag[tag] = keep;
-    end
-    expect_order.delete();
-    foreach (expect_sym_done[ctx]) expect_sym_done[ctx].delete();
-    foreach (jobs[id]) begin
-      if (jobs[id].dispatched) jobs[id].done = 1'b1;
-    end
-    for (int ctx = 0; ctx < CTX; ctx++) ctx_busy[ctx] = 1'b0;
-    bank_busy[0] = 1'b0;
-    bank_busy[1] = 1'b0;
-    foreach (slot_open[slot]) slot_open[slot] = 1'b0;
-    written_next = '0;
-    ready_next   = '0;
+    srst_drive <= 1'b0;
+    forget_jobs();
 
     // New job in the first cycle after the soft reset
     descs.delete();
@@ -1309,6 +1336,74 @@ module tb_eq;
       fail($sformatf("%0d closing beats, expected at least two", closing_beats));
   endtask
 
+  // Soft reset one to four cycles after a grid grant, so that the estimate stand-in still
+  // answers a cancelled read after seq_srst falls
+  task automatic test_srst_read();
+    desc_t descs[$];
+    int waited;
+    int modulation;
+    longint first;
+    sink_mode  = SINK_RANDOM;
+    writer_gap = 5;
+    for (int delay = 1; delay <= 4; delay++) begin
+      descs.delete();
+      modulation = $urandom_range(0, 3);
+      descs.push_back(make_desc(
+                      3,
+                      delay,
+                      modulation,
+                      delay[0],
+                      1'b0,
+                      0,
+                      14,
+                      0,
+                      25,
+                      1'b0,
+                      1'b0,
+                      2,
+                      0,
+                      14'b00000000000100,
+                      1'b0
+                      ));
+      run_slot(descs);
+
+      // Arm the soft reset once beats are flowing
+      waited = 0;
+      first  = accepted;
+      while (accepted < first + 10 * delay && waited < 200000) begin
+        @(posedge clk);
+        waited++;
+      end
+      srst_fired = 1'b0;
+      srst_grant_delay = delay;
+      waited = 0;
+      while (!(srst_fired && !seq_srst) && waited < 200000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!srst_fired) begin
+        fail("no grid grant to place the soft reset after");
+        srst_grant_delay = 0;
+      end
+      $display("[srst_read] soft reset %0d cycles after a grant", delay);
+      forget_jobs();
+
+      // Idle once the closing beats are gone
+      waited = 0;
+      while (eq_closing && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (8) @(posedge clk);
+      if (!eq_idle)
+        fail($sformatf("eq_idle low after a soft reset %0d cycles after a grant", delay));
+    end
+    descs.delete();
+    descs.push_back(random_pdsch(5, 1, 1'b1, 1'b0));
+    run_slot(descs);
+    wait_done("srst_read");
+  endtask
+
   // Soft reset with nothing to close, twice, then a job
   task automatic test_srst_idle();
     desc_t descs[$];
@@ -1317,10 +1412,10 @@ module tb_eq;
     if (!eq_idle) fail("eq_idle low before any job");
     for (int round = 0; round < 2; round++) begin
       $display("[srst_idle] soft reset %0d with no job", round);
-      seq_srst <= 1'b1;
+      srst_drive <= 1'b1;
       @(posedge clk);
       @(posedge clk);
-      seq_srst <= 1'b0;
+      srst_drive <= 1'b0;
       waited = 0;
       while (!eq_idle && waited < 4) begin
         @(posedge clk);
@@ -1392,6 +1487,7 @@ module tb_eq;
       "backpressure": test_backpressure();
       "srst": test_srst();
       "srst_idle": test_srst_idle();
+      "srst_read": test_srst_read();
       "trailing": test_trailing();
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test));
