@@ -1,4 +1,4 @@
-// Estimate filter as snp_chest_buf sees it
+// Estimate filter strobe and payload as snp_chest_buf sees them
 
 module m021_view (
     input  wire         clk,
@@ -30,37 +30,39 @@ module m021_view (
     input  wire [ 71:0] chest_buf_noise,
     input  wire         chest_avg_gnt,
     input  wire [127:0] chest_avg_rd_data,
-    output wire         chest_page_pop,
-    output wire         chest_filt_ls_rd_en,
-    output wire [  9:0] chest_filt_ls_rd_addr,
-    output wire         chest_avg_rd_en,
-    output wire [  1:0] chest_avg_rd_buf,
-    output wire [  8:0] chest_avg_rd_addr,
-    output wire         chest_est_wr_en,
-    output wire [  1:0] chest_est_wr_buf,
-    output wire [  8:0] chest_est_wr_addr,
-    output wire [127:0] chest_est_wr_mask,
-    output wire [127:0] chest_est_wr_data,
-    output wire         chest_est_alloc,
-    output wire [  1:0] chest_est_alloc_buf,
-    output wire         chest_est_done,
-    output wire         chest_est_discard,
-    output wire [  2:0] chest_est_ctx,
-    output wire [  3:0] chest_est_sym,
-    output wire         chest_est_first,
-    output wire [  1:0] chest_est_prev,
-    output wire [ 23:0] chest_new_noise,
-    output wire         chest_est_hold,
-    output wire         chest_est_release,
-    output wire         chest_ready_set,
-    output wire [  2:0] chest_ready_ctx,
-    output wire         chest_ready_gen,
-    output wire [ 13:0] chest_ready_mask,
-    output wire         chest_filt_idle,
     output wire [  3:0] chest_est_last_user_seen
 );
 
+  wire chest_page_pop;
+  wire chest_filt_ls_rd_en;
+  wire [  9:0] chest_filt_ls_rd_addr;
+  wire chest_avg_rd_en;
+  wire [  1:0] chest_avg_rd_buf;
+  wire [  8:0] chest_avg_rd_addr;
+  wire chest_est_wr_en;
+  wire [  1:0] chest_est_wr_buf;
+  wire [  8:0] chest_est_wr_addr;
+  wire [127:0] chest_est_wr_mask;
+  wire [127:0] chest_est_wr_data;
+  wire chest_est_alloc;
+  wire [  1:0] chest_est_alloc_buf;
+  wire chest_est_discard;
+  wire [  2:0] chest_est_ctx;
+  wire [  3:0] chest_est_sym;
+  wire chest_est_first;
+  wire [  1:0] chest_est_prev;
+  wire [ 23:0] chest_new_noise;
+  wire chest_est_hold;
+  wire chest_est_release;
+  wire chest_ready_set;
+  wire [  2:0] chest_ready_ctx;
+  wire chest_ready_gen;
+  wire [ 13:0] chest_ready_mask;
+  wire chest_filt_idle;
+
+
   wire [3:0] chest_est_last_user;
+  wire       chest_est_done;
 
   snp_chest_filt u_filt (
       .clk                  (clk),
