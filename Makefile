@@ -1,6 +1,6 @@
 # Sinope-RX build targets
 
-.PHONY: lint test elab mutants mutants-draw clean
+.PHONY: lint test elab mutants mutants-draw sweep clean
 
 lint:
 	bash scripts/lint.sh
@@ -11,6 +11,10 @@ test:
 elab:
 	bash scripts/elab.sh
 
+.PHONY: coverage
+coverage:
+	python3 scripts/coverage.py
+
 .PHONY: formal
 formal:
 	python3 dv/formal/run_formal.py
@@ -18,38 +22,60 @@ formal:
 mutants:
 	python3 scripts/mutants.py run
 
+sweep:
+	python3 dv/tb/top/sweep.py --seeds $(or $(SEEDS),100-199) --jobs $(or $(JOBS),4)
+
 mutants-draw:
 	@if [ -z "$(UNIT)" ] || [ -z "$(N)" ]; then \
 	  echo "usage: make mutants-draw UNIT=<unit> N=<count> [TEST=<test,...>]"; exit 1; fi
 	python3 scripts/mutants.py draw --unit $(UNIT) --count $(N) $(if $(TEST),--test $(TEST))
+
+.PHONY: mutants-equiv
+mutants-equiv:
+	bash dv/formal/equiv/run.sh
 
 clean:
 	rm -rf build
 
 # Synthesis and layout
 DESIGN ?= snp_top
+SYN_UNIT = $(DESIGN:snp_%=%)
 NUM_CORES ?= 4
+SYN_WORK ?= build/syn
+SYN_HOME = $(abspath $(SYN_WORK))
 FLOW_ENV = TMPDIR=/tmp TERM=$(if $(filter-out dumb,$(TERM)),$(TERM),xterm)
 FLOW = $(FLOW_ENV) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk DESIGN=$(DESIGN) NUM_CORES=$(NUM_CORES)
 
 FLOW_CHECK = @test -n "$(FLOW_HOME)" || { echo "flow: FLOW_HOME is not set"; exit 1; }
 
-.PHONY: synth sta pnr
+.PHONY: synth sta place place-sta pnr
 
 synth:
 	$(FLOW_CHECK)
-	@mkdir -p build/syn/$(DESIGN)
-	@echo "synth: $(DESIGN) into build/syn/$(DESIGN)"
-	$(FLOW) WORK_HOME=$(CURDIR)/build/syn/$(DESIGN) synth
-	bash syn/sta.sh $(DESIGN)
+	@mkdir -p $(SYN_HOME)/$(DESIGN)
+	@echo "synth: $(DESIGN) into $(SYN_HOME)/$(DESIGN)"
+	$(FLOW) WORK_HOME=$(SYN_HOME)/$(DESIGN) synth
+	SYN_WORK=$(SYN_HOME) bash syn/sta.sh $(DESIGN) synth
 
 sta:
 	$(FLOW_CHECK)
-	bash syn/sta.sh $(DESIGN)
+	SYN_WORK=$(SYN_HOME) bash syn/sta.sh $(DESIGN) synth
+
+# Place and repair timing in the layout folder, so make pnr carries on from it
+place:
+	$(FLOW_CHECK)
+	@mkdir -p $(SYN_HOME)/pnr_$(SYN_UNIT)
+	@echo "place: $(DESIGN) into $(SYN_HOME)/pnr_$(SYN_UNIT)"
+	$(FLOW) WORK_HOME=$(SYN_HOME)/pnr_$(SYN_UNIT) place_repair_timing
+	SYN_WORK=$(SYN_HOME) NUM_CORES=$(NUM_CORES) bash syn/sta.sh $(DESIGN) place
+
+place-sta:
+	$(FLOW_CHECK)
+	SYN_WORK=$(SYN_HOME) NUM_CORES=$(NUM_CORES) bash syn/sta.sh $(DESIGN) place
 
 pnr:
 	$(FLOW_CHECK)
-	@mkdir -p build/syn/pnr_$(DESIGN:snp_%=%)
-	@echo "pnr: $(DESIGN) into build/syn/pnr_$(DESIGN:snp_%=%)"
-	$(FLOW) WORK_HOME=$(CURDIR)/build/syn/pnr_$(DESIGN:snp_%=%) finish
+	@mkdir -p $(SYN_HOME)/pnr_$(SYN_UNIT)
+	@echo "pnr: $(DESIGN) into $(SYN_HOME)/pnr_$(SYN_UNIT)"
+	$(FLOW) WORK_HOME=$(SYN_HOME)/pnr_$(SYN_UNIT) finish

@@ -2,7 +2,7 @@ Known issues
 ============
 
 Every failing test, missed target and feature not yet built is listed here
-with its reason. A test listed as a known failure is still run by
+with its reason. A test registered as a known failure is still run by
 ``make test`` and reported as ``XFAIL``.
 
 Features not yet built
@@ -14,35 +14,90 @@ Features not yet built
 
    * - Feature
      - Reason
-   * - Cell search (snp_pss, snp_sss), SEARCH and SSB jobs
-     - Not built yet. ``PUSH`` rejects both job types as malformed.
+   * - Cell search (snp_pss, snp_sss), SEARCH and SSB jobs, PBCH buffer
+     - Not built yet. ``PUSH`` refuses both job types as malformed. The grid
+       has a third read port for snp_sss, tied off in snp_top.
    * - Tracking loops (snp_trk), drift accumulator, loop measurements
-     - Not built yet. ``D`` and the NCO increment come only from software.
-       The CP correlation sums of snp_fft and the inverse FFT output have no
-       consumer yet.
+     - Not built yet. ``D`` and the NCO increment come only from software,
+       and ``STATUS.MEAS_MISSING`` is never set. The CP correlation sums and
+       the inverse FFT have no consumer yet, and snp_chest does not stream
+       its LS values to the inverse FFT.
    * - Wiener coefficient sets by delay-spread and SNR class
-     - Not built yet. The filter uses its interpolating coefficient set.
+     - Not built yet. Every class of the coefficient ROM holds the
+       interpolating set.
    * - DRX sleep and wake timer
-     - Not built yet. Clock gating of the units works, the sleep of the
-       always-clocked group does not exist.
-   * - Measurement FIFO
+     - Not built yet. Unit clock gating and bank sleep work, but the
+       always-clocked group never sleeps, and ``apb_psel`` has no wake path
+       to test.
+   * - Measurement FIFO and its status bits
      - Not built yet, because it carries search and tracking records.
-   * - Data symbols before the first DMRS symbol of a job
-     - They wait for that DMRS symbol by design (causal time rule), so their
-       latency can exceed one symbol period.
+   * - CORESET 0 reference point, ``dmrs-Downlink-r16`` scrambling
+     - Not supported. PDCCH and PDSCH DMRS are always counted from common
+       resource block 0.
 
-Checks not run yet
-------------------
+Design limits
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Limit
+     - Reason
+   * - Data symbols before a job's first DMRS symbol
+     - They wait for that symbol by the causal time rule, so their latency
+       exceeds one symbol period (about 15,000 cycles for symbols 0 and 1 of
+       a job with DMRS in symbol 2).
+   * - FFT output saturation for narrow allocations
+     - The per-symbol exponent follows the time-domain peak. When the
+       symbol's energy sits in one or two resource blocks with nothing else
+       on the carrier, the largest bins saturate at 16 bits. The reference
+       model saturates the same way and the LLRs keep their signs in the
+       tests, but the estimate loses accuracy.
+   * - Estimate port answer
+     - The last cycle of the four-cycle estimate port is combinational from
+       the multiplier registers of snp_chest into the first register of
+       snp_eq, because the macro read time leaves no room for another
+       register at four cycles.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Reason
+   * - ``top_gating_full``
+     - With ``GATE_CFG.GATING`` set, symbols 0 and 1 of the job are data
+       symbols before its first DMRS symbol and miss the latency check (see
+       above). Every beat is bit-exact.
+
+Checks not met or not run
+-------------------------
 
 .. list-table::
    :header-rows: 1
    :widths: 35 65
 
    * - Check
-     - Reason
-   * - ``make coverage``, ``make formal``
-     - Join CI once every unit runs at the top level.
-   * - ``make synth``, ``make pnr``, power
-     - Not run yet, so no timing, area or power figure is claimed.
-   * - Cell-search target (``make targets``)
+     - State
+   * - Timing at 76.8 MHz
+     - snp_chest misses setup at synthesis (``make synth DESIGN=snp_chest``),
+       mostly on nets with hundreds of loads. The figures after placement
+       are in ``syn/README.rst``. Hold at the SRAM data pins is left to the
+       flow's hold repair.
+   * - Area
+     - snp_chest and snp_eq synthesize to about 340,000 and 290,000 cells,
+       half of them mapping buffers that the flow removes at floorplan. The
+       multipliers dominate and can be shared further.
+   * - ``make coverage``
+     - Whole-RTL coverage is 93.9 % of lines and 99.0 % of branches, but the
+       FFT overrun cover point is never hit at the top level, so the target
+       fails. The uncovered lines are listed in ``dv/coverage/README.rst``.
+   * - ``make pnr``, gate-level reset check, power
+     - Not run to completion, so no routed timing, no netlist simulation from
+       X and no power figure is claimed.
+   * - Cell-search target
      - Needs the search units.

@@ -1,29 +1,53 @@
 #!/usr/bin/env bash
-# Time a synthesized netlist at both corners
+# Time a synthesized or placed design at both corners
 set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
 design=${1:-snp_top}
-work=$PWD/build/syn/$design
-for tool in sta make python3; do
+stage=${2:-synth}
+syn_work=$(realpath -m "${SYN_WORK:-build/syn}")
+case $stage in
+  synth) work=$syn_work/$design ;;
+  place) work=$syn_work/pnr_${design#snp_} ;;
+  *) echo "sta: unknown stage $stage (synth or place)"; exit 1 ;;
+esac
+for tool in sta openroad make python3; do
   command -v "$tool" >/dev/null || { echo "sta: $tool not found"; exit 1; }
 done
 [[ -n ${FLOW_HOME:-} ]] || { echo "sta: FLOW_HOME is not set"; exit 1; }
+flow=(make -s --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
+  DESIGN="$design" WORK_HOME="$work")
 
 # Ask the flow for its library lists and result folder
 flow_variable() {
-  make -s -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" DESIGN="$design" \
-    WORK_HOME="$work" "print-$1" | sed -n "s/^$1: //p"
+  "${flow[@]}" "print-$1" | sed -n "s/^$1: //p"
 }
 SLOW_LIB_FILES=$(flow_variable SLOW_LIB_FILES)
 FAST_LIB_FILES=$(flow_variable FAST_LIB_FILES)
 results=$(flow_variable RESULTS_DIR)
 [[ -n $SLOW_LIB_FILES && -n $FAST_LIB_FILES && -n $results ]] || { echo "sta: the flow gave no libraries for $design"; exit 1; }
-export SLOW_LIB_FILES FAST_LIB_FILES DESIGN=$design
-export NETLIST=$results/1_2_yosys.v SDC_FILE=$PWD/syn/constraint.sdc STA_DIR=$work
-[[ -f $NETLIST ]] || { echo "sta: no netlist at $NETLIST (run make synth DESIGN=$design)"; exit 1; }
+export SLOW_LIB_FILES FAST_LIB_FILES DESIGN=$design STA_DIR=$work
+export STA_REPORT=$work/sta_report.txt SDC_FILE=$PWD/syn/constraint.sdc
+rm -f "$STA_REPORT"
 
-echo "sta: timing $design at the slow and fast corners"
-sta -no_init -exit syn/sta.tcl > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; echo "sta: OpenSTA failed"; exit 1; }
-python3 syn/summary.py "$work/sta.log" "$results/mem.json" | tee "$work/summary.txt"
+# Time the netlist in OpenSTA
+if [[ $stage == synth ]]; then
+  export NETLIST=$results/1_2_yosys.v
+  [[ -f $NETLIST ]] || { echo "sta: no netlist at $NETLIST (run make synth DESIGN=$design)"; exit 1; }
+  echo "sta: timing the $design netlist at the slow and fast corners"
+  sta -no_init -exit syn/sta.tcl > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; echo "sta: OpenSTA failed"; exit 1; }
+fi
+
+# Time the placed database in OpenROAD with placement parasitics. The flow's
+# run target ends in tee, so a failure shows up as a missing report.
+if [[ $stage == place ]]; then
+  export PLACED_DB=${PLACED_DB:-3_6_place_repair_timing.odb}
+  [[ -f $results/$PLACED_DB ]] || { echo "sta: no placed design at $results/$PLACED_DB (run make place DESIGN=$design)"; exit 1; }
+  echo "sta: timing $PLACED_DB of $design at the slow and fast corners"
+  "${flow[@]}" NUM_CORES="${NUM_CORES:-4}" RUN_SCRIPT="$PWD/syn/sta.tcl" RUN_LOG_NAME_STEM=place_sta run \
+    > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; echo "sta: OpenROAD failed"; exit 1; }
+fi
+
+[[ -s $STA_REPORT ]] || { tail -20 "$work/sta.log"; echo "sta: no timing report from $design"; exit 1; }
+python3 syn/summary.py "$STA_REPORT" "$results/mem.json" | tee "$work/summary.txt"

@@ -5,17 +5,29 @@ set out_dir $::env(STA_DIR)
 set path_count 3
 set fail_limit 50000
 
-# Load the libraries and the netlist
-define_corners slow fast
-foreach corner {slow fast} {
-  set key "[string toupper $corner]_LIB_FILES"
-  foreach lib $::env($key) {
-    read_liberty -corner $corner $lib
+# Load the placed database or the synthesized netlist
+if {[info exists ::env(PLACED_DB)]} {
+  source $::env(SCRIPTS_DIR)/load.tcl
+  load_design $::env(PLACED_DB) 3_place.sdc
+  estimate_parasitics -placement
+} else {
+  define_corners slow fast
+  foreach corner {slow fast} {
+    set key "[string toupper $corner]_LIB_FILES"
+    foreach lib $::env($key) {
+      read_liberty -corner $corner $lib
+    }
   }
+  read_verilog $::env(NETLIST)
+  link_design $design
+  read_sdc $::env(SDC_FILE)
 }
-read_verilog $::env(NETLIST)
-link_design $design
-read_sdc $::env(SDC_FILE)
+
+# Write the summary lines to their own file, apart from the tool log
+set report [open $::env(STA_REPORT) w]
+proc note {line} {
+  puts $::report $line
+}
 
 # Count the logic levels and the slowest stage of a path
 proc path_line {tag path_end} {
@@ -46,7 +58,7 @@ proc path_line {tag path_end} {
     incr index
   }
   set end [get_property $path_end endpoint]
-  puts [format "%s %.3f %d %.3f %d %s %s" $tag [get_property $path_end slack] $levels \
+  note [format "%s %.3f %d %.3f %d %s %s" $tag [get_property $path_end slack] $levels \
     $slowest $slowest_fanout [get_full_name $start] [get_full_name $end]]
 }
 
@@ -81,13 +93,13 @@ foreach pin $clock_pins {
     incr unclocked
   }
 }
-puts "### design"
-puts "cells [llength $cells]"
-puts "buffers $buffers"
-puts "macros $macros"
-puts [format "area %.1f" $area]
-puts "registers [llength $clock_pins]"
-puts "unclocked $unclocked"
+note "### design"
+note "cells [llength $cells]"
+note "buffers $buffers"
+note "macros $macros"
+note [format "area %.1f" $area]
+note "registers [llength $clock_pins]"
+note "unclocked $unclocked"
 
 # Report worst and total slack at one corner
 proc slack_lines {corner delay fail_limit} {
@@ -100,21 +112,39 @@ proc slack_lines {corner delay fail_limit} {
   set worst [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack \
     -group_path_count 1 -endpoint_path_count 1]
   if {[llength $worst]} {
-    puts [format "worst slack %s %.3f" $delay [get_property [lindex $worst 0] slack]]
+    note [format "worst slack %s %.3f" $delay [get_property [lindex $worst 0] slack]]
   } else {
-    puts "worst slack $delay INF"
+    note "worst slack $delay INF"
   }
-  puts [format "tns %s %.3f" $delay $total]
+  note [format "tns %s %.3f" $delay $total]
+}
+
+# List failing endpoints, one full line for the first of each bus pair
+proc failing_lines {corner delay fail_limit} {
+  set ends [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack \
+    -slack_max 0 -group_path_count $fail_limit -endpoint_path_count 1]
+  set seen [dict create]
+  foreach path_end $ends {
+    set start [get_full_name [get_property $path_end startpoint]]
+    set end [get_full_name [get_property $path_end endpoint]]
+    set key "[group_name $start] [group_name $end]"
+    if {[dict exists $seen $key]} {
+      note [format "also %.3f %s %s" [get_property $path_end slack] $start $end]
+    } else {
+      dict set seen $key 1
+      path_line fail $path_end
+    }
+  }
 }
 
 # Report each corner
 foreach corner {slow fast} {
-  puts "### $corner setup"
+  note "### $corner setup"
   slack_lines $corner max $fail_limit
-  puts "### $corner hold"
+  note "### $corner hold"
   slack_lines $corner min $fail_limit
 
-  puts "### $corner paths"
+  note "### $corner paths"
   set ends [find_timing_paths -path_delay max -scenes $corner -sort_by_slack \
     -group_path_count $path_count -endpoint_path_count 1]
   foreach path_end [lrange $ends 0 [expr {$path_count - 1}]] {
@@ -127,21 +157,10 @@ foreach corner {slow fast} {
   }
 
   # Search again because a later search frees the earlier path ends
-  puts "### $corner failing"
-  set ends [find_timing_paths -path_delay max -scenes $corner -sort_by_slack \
-    -slack_max 0 -group_path_count $fail_limit -endpoint_path_count 1]
-  set seen [dict create]
-  foreach path_end $ends {
-    set start [get_full_name [get_property $path_end startpoint]]
-    set end [get_full_name [get_property $path_end endpoint]]
-    set key "[group_name $start] [group_name $end]"
-    if {[dict exists $seen $key]} {
-      puts [format "also %.3f %s %s" [get_property $path_end slack] $start $end]
-    } else {
-      dict set seen $key 1
-      path_line fail $path_end
-    }
-  }
+  note "### $corner failing"
+  failing_lines $corner max $fail_limit
+  note "### $corner hold failing"
+  failing_lines $corner min $fail_limit
 
   # Keep the full reports beside the summary
   report_checks -path_delay max -scenes $corner -group_path_count $path_count \
@@ -149,4 +168,5 @@ foreach corner {slow fast} {
   report_checks -path_delay min -scenes $corner -group_path_count $path_count \
     -fields {fanout capacitance slew} -digits 3 > $out_dir/${corner}_hold.rpt
 }
-puts "### end"
+note "### end"
+close $report

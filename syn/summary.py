@@ -7,7 +7,7 @@ from collections import OrderedDict
 
 CORNERS = ("slow", "fast")
 SECTIONS = ["design"] + [f"{corner} {part}" for corner in CORNERS
-                         for part in ("setup", "hold", "paths", "failing")] + ["end"]
+                         for part in ("setup", "hold", "paths", "failing", "hold failing")] + ["end"]
 NUMBER = r"(-?[0-9.]+(?:e[-+]?[0-9]+)?|INF|-INF)"
 PATH = re.compile(rf"(path|hold|fail) {NUMBER} (\d+) {NUMBER} (\d+) (\S+) (\S+)$")
 SLACK = re.compile(rf"(worst slack|tns) (max|min) {NUMBER}$")
@@ -82,6 +82,22 @@ def check_memories(path):
         fail("RAM over %d bits outside the macro wrapper: %s" % (RAM_MAX_BITS, "; ".join(large)))
 
 
+def print_failing(corner, check, rows):
+    groups = OrderedDict()
+    for row in rows:
+        start, end = row[-2:]
+        key = (group_name(start), group_name(end))
+        if row[0] == "fail":
+            groups[key] = [0, float(row[1]), int(row[2]), float(row[3])]
+        elif key not in groups:
+            fail(f"{check} endpoint {end} at the {corner} corner has no group")
+        groups[key][0] += 1
+    print(f"failing {check} endpoints at the {corner} corner: {len(rows)} in {len(groups)} groups "
+          "(worst slack, levels, slowest stage, endpoints):")
+    for (start, end), (count, slack, levels, stage) in groups.items():
+        print(f"  {slack:8.3f} {levels:4d} {stage:7.3f} x{count:<5d} {start} -> {end}")
+
+
 def main():
     if len(sys.argv) != 3:
         fail("usage: summary.py STA_LOG MEMORY_JSON")
@@ -124,21 +140,8 @@ def main():
 
     # Group failing endpoints
     for corner in CORNERS:
-        groups = OrderedDict()
-        rows = sections[f"{corner} failing"]
-        for row in rows:
-            start, end = row[-2:]
-            key = (group_name(start), group_name(end))
-            if row[0] == "fail":
-                groups[key] = [0, float(row[1]), int(row[2]), float(row[3])]
-            elif key not in groups:
-                fail(f"endpoint {end} at the {corner} corner has no group")
-            groups[key][0] += 1
-        print(f"failing endpoints at the {corner} corner: {len(rows)} in {len(groups)} groups "
-              "(worst slack, levels, slowest stage, endpoints):")
-        for (start, end), (count, slack, levels, stage) in groups.items():
-            print(f"  {slack:8.3f} {levels:4d} {stage:7.3f} x{count:<5d} {start} -> {end}")
-
+        for check, section in (("setup", f"{corner} failing"), ("hold", f"{corner} hold failing")):
+            print_failing(corner, check, sections[section])
 
 if __name__ == "__main__":
     main()
