@@ -162,3 +162,20 @@ their results in ``dv/formal/README.rst``. ``make mutants`` applies each row
 of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the tests named
 in that row. Rows that are equivalent to the design are proved so in
 ``dv/formal/equiv``.
+
+Fifty properties on the gate control, the job queue, the output packets and
+the common FIFO pass without a depth bound. The mutant table holds 26 rows
+drawn on the eight built units and six on the common modules. The remaining
+rows of the thirty are drawn when the search and tracking units exist. Every
+row is killed by its named tests or proved equivalent (``make
+mutants-equiv``), except two that carry a waiver with its reason in the
+table.
+
+Coverage
+--------
+
+``make coverage`` rebuilds the registered tests with line and branch
+coverage, merges the data and checks the cover points of
+``dv/coverage/snp_cover.sv``. Its figures, exclusions and uncovered lines are
+in ``dv/coverage/README.rst``. It is not part of CI yet, and it fails while
+the FFT overrun cover point is not reached by a top-level test.
