@@ -84,14 +84,20 @@ Checks not met or not run
    * - Check
      - State
    * - Timing at 76.8 MHz
-     - snp_chest misses setup at synthesis (``make synth DESIGN=snp_chest``),
-       mostly on nets with hundreds of loads. The figures after placement
-       are in ``syn/README.rst``. Hold at the SRAM data pins is left to the
-       flow's hold repair.
+     - After placement and timing repair (``make place``), snp_eq meets setup
+       with +1.10 ns and hold at both corners. snp_chest misses setup at the
+       slow corner by -1.31 ns (TNS -12.6 ns), only on the estimate-port
+       answer, which is combinational from the multiplier registers to the
+       ``chest_est_rdata`` port and is timed against a 3.9 ns output budget.
+       Its internal paths and hold meet. The port needs a register, which
+       costs one cycle of estimate-port latency in snp_chest and snp_eq.
+   * - Full-size synthesis
+     - ``make synth`` of the whole ``snp_top`` did not finish in the time of
+       this change, so no full-size cell count or timing is claimed.
    * - Area
-     - snp_chest and snp_eq synthesize to about 340,000 and 290,000 cells,
-       half of them mapping buffers that the flow removes at floorplan. The
-       multipliers dominate and can be shared further.
+     - After placement snp_chest has 193,000 cells in 5.26 mm2 and snp_eq
+       165,000 cells in 2.47 mm2, mostly multipliers, which can be shared
+       further.
    * - ``make coverage``
      - Whole-RTL coverage is 93.9 % of lines and 99.0 % of branches, but the
        FFT overrun cover point is never hit at the top level, so the target
