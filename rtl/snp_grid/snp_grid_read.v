@@ -55,31 +55,7 @@ module snp_grid_read (
   localparam integer MACRO_INDEX_W = 4;
 
   // Macro and row of a symbol
-  function [2:0] sym_macro;
-    input [3:0] sym;
-    begin
-      if (sym >= 4'd10) begin
-        sym_macro = sym[2:0] - 3'd2;
-      end else if (sym >= 4'd5) begin
-        sym_macro = sym[2:0] - 3'd5;
-      end else begin
-        sym_macro = sym[2:0];
-      end
-    end
-  endfunction
-
-  function [9:0] sym_row_base;
-    input [3:0] sym;
-    begin
-      if (sym >= 4'd10) begin
-        sym_row_base = 10'd600;
-      end else if (sym >= 4'd5) begin
-        sym_row_base = 10'd300;
-      end else begin
-        sym_row_base = 10'd0;
-      end
-    end
-  endfunction
+  `include "snp_grid_map.vh"
 
   // Macros are numbered bank by bank
   function [MACRO_INDEX_W-1:0] macro_index;

@@ -1,0 +1,29 @@
+// Grid bank placement of a symbol
+
+// Macro of a symbol, symbol l on macro l mod 5
+function [2:0] sym_macro;
+  input [3:0] sym;
+  begin
+    if (sym >= 4'd10) begin
+      sym_macro = sym[2:0] - 3'd2;
+    end else if (sym >= 4'd5) begin
+      sym_macro = sym[2:0] - 3'd5;
+    end else begin
+      sym_macro = sym[2:0];
+    end
+  end
+endfunction
+
+// First row of a symbol, 300 rows for each round of five
+function [9:0] sym_row_base;
+  input [3:0] sym;
+  begin
+    if (sym >= 4'd10) begin
+      sym_row_base = 10'd600;
+    end else if (sym >= 4'd5) begin
+      sym_row_base = 10'd300;
+    end else begin
+      sym_row_base = 10'd0;
+    end
+  end
+endfunction
