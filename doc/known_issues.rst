@@ -92,8 +92,15 @@ Checks not met or not run
        Its internal paths and hold meet. The port needs a register, which
        costs one cycle of estimate-port latency in snp_chest and snp_eq.
    * - Full-size synthesis
-     - ``make synth`` of the whole ``snp_top`` did not finish in the time of
-       this change, so no full-size cell count or timing is claimed.
+     - ``make synth`` of the whole ``snp_top`` gives 880,603 cells (453,181
+       of them mapping buffers that the flow removes at floorplan), 35
+       macros and 16.3 mm2. Setup slack at synthesis is -14.58 ns at the
+       slow corner and +0.94 ns at the fast corner, before any fanout
+       buffering. The worst paths start at nets with hundreds of loads
+       (``meas_scale`` in snp_chest, the queue head in snp_seq) and at the
+       IQ-correction error path of snp_fe. The whole block has not been
+       placed, because it is far above the size the flow lays out in one
+       run.
    * - Area
      - After placement snp_chest has 193,000 cells in 5.26 mm2 and snp_eq
        165,000 cells in 2.47 mm2, mostly multipliers, which can be shared
