@@ -29,11 +29,12 @@ proc note {line} {
   puts $::report $line
 }
 
-# Count the logic levels and the slowest stage of a path
+# Count the cells, the buffers among them and the slowest stage of a path
 proc path_line {tag path_end} {
   set start [get_property $path_end startpoint]
   set points [get_property $path_end points]
   set levels 0
+  set buffers 0
   set previous 0.0
   set slowest 0.0
   set slowest_fanout 0
@@ -46,6 +47,10 @@ proc path_line {tag path_end} {
     if {$is_output && !$is_port} {
       if {$index > 0} {
         incr levels
+        set lib_cell [get_lib_cells -of_objects [get_cells -of_objects $pin]]
+        if {[get_property $lib_cell is_buffer]} {
+          incr buffers
+        }
       }
       if {$arrival - $previous > $slowest} {
         set slowest [expr {$arrival - $previous}]
@@ -58,8 +63,8 @@ proc path_line {tag path_end} {
     incr index
   }
   set end [get_property $path_end endpoint]
-  note [format "%s %.3f %d %.3f %d %s %s" $tag [get_property $path_end slack] $levels \
-    $slowest $slowest_fanout [get_full_name $start] [get_full_name $end]]
+  note [format "%s %.3f %d %d %.3f %d %s %s" $tag [get_property $path_end slack] $levels \
+    $buffers $slowest $slowest_fanout [get_full_name $start] [get_full_name $end]]
 }
 
 # Name a bus once, without bit indices, cell suffixes or pin

@@ -9,7 +9,7 @@ CORNERS = ("slow", "fast")
 SECTIONS = ["design"] + [f"{corner} {part}" for corner in CORNERS
                          for part in ("setup", "hold", "paths", "failing", "hold failing")] + ["end"]
 NUMBER = r"(-?[0-9.]+(?:e[-+]?[0-9]+)?|INF|-INF)"
-PATH = re.compile(rf"(path|hold|fail) {NUMBER} (\d+) {NUMBER} (\d+) (\S+) (\S+)$")
+PATH = re.compile(rf"(path|hold|fail) {NUMBER} (\d+) (\d+) {NUMBER} (\d+) (\S+) (\S+)$")
 SLACK = re.compile(rf"(worst slack|tns) (max|min) {NUMBER}$")
 ALSO = re.compile(rf"also {NUMBER} (\S+) (\S+)$")
 DESIGN = re.compile(r"(cells|buffers|macros|area|registers|unclocked) ([0-9.]+)$")
@@ -88,14 +88,14 @@ def print_failing(corner, check, rows):
         start, end = row[-2:]
         key = (group_name(start), group_name(end))
         if row[0] == "fail":
-            groups[key] = [0, float(row[1]), int(row[2]), float(row[3])]
+            groups[key] = [0, float(row[1]), int(row[2]), int(row[3]), float(row[4])]
         elif key not in groups:
             fail(f"{check} endpoint {end} at the {corner} corner has no group")
         groups[key][0] += 1
     print(f"failing {check} endpoints at the {corner} corner: {len(rows)} in {len(groups)} groups "
-          "(worst slack, levels, slowest stage, endpoints):")
-    for (start, end), (count, slack, levels, stage) in groups.items():
-        print(f"  {slack:8.3f} {levels:4d} {stage:7.3f} x{count:<5d} {start} -> {end}")
+          "(worst slack, levels, buffers, slowest stage, endpoints):")
+    for (start, end), (count, slack, levels, buffers, stage) in groups.items():
+        print(f"  {slack:8.3f} {levels:4d} {buffers:4d} {stage:7.3f} x{count:<5d} {start} -> {end}")
 
 
 def main():
@@ -132,10 +132,10 @@ def main():
         rows = sections[f"{corner} paths"]
         if not any(row[0] == "path" for row in rows):
             fail(f"no setup paths at the {corner} corner")
-        print(f"worst paths at the {corner} corner (slack, levels, slowest stage, fanout):")
-        for kind, slack, levels, stage, fanout, start, end in rows:
+        print(f"worst paths at the {corner} corner (slack, levels, buffers, slowest stage, fanout):")
+        for kind, slack, levels, buffers, stage, fanout, start, end in rows:
             label = "setup" if kind == "path" else "hold"
-            print(f"  {label} {float(slack):8.3f} {int(levels):4d} {float(stage):7.3f} "
+            print(f"  {label} {float(slack):8.3f} {int(levels):4d} {int(buffers):4d} {float(stage):7.3f} "
                   f"{int(fanout):5d}  {start} -> {end}")
 
     # Group failing endpoints
