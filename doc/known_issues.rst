@@ -84,8 +84,9 @@ Checks not met or not run
    * - Check
      - State
    * - Timing at 76.8 MHz
-     - After placement and timing repair (``make place``), snp_eq meets setup
-       with +1.10 ns and hold at both corners. snp_chest misses setup at the
+     - After placement and timing repair (``make place``), snp_fft meets
+       setup with +1.45 ns and snp_eq with +1.10 ns, and both meet hold at
+       both corners. snp_chest misses setup at the
        slow corner by -1.31 ns (TNS -12.6 ns), only on the estimate-port
        answer, which is combinational from the multiplier registers to the
        ``chest_est_rdata`` port and is timed against a 3.9 ns output budget.
