@@ -12,6 +12,9 @@ Sinope-RX
    rs
    chest
    eq
+   pss
+   sss
+   trk
    seq
    verification
    design_review

@@ -219,8 +219,7 @@ At each boundary the shadow registers commit together (see `Shadow
 registers`_). ``A``, ``D``, the NCO increment and every other shadow register
 change only there. Loop measurements made in slot ``n`` take effect at the
 boundary that starts slot ``n + 2``. If an enabled loop's measurement is missing at that boundary, the old
-value is held and ``STATUS.MEAS_MISSING`` is set. The tracking loops are not
-built yet, so this bit is never set.
+value is held and ``STATUS.MEAS_MISSING`` is set (see `Tracking`_).
 
 Jobs
 ----
@@ -318,6 +317,10 @@ leave the queue in order. Fields are named in ``snp_defs.vh``.
    * - 5
      - 17
      - ``HALF_FRAME`` (SSB jobs).
+   * - 5
+     - 21:18
+     - ``K_SSB``: subcarrier offset of the SSB in its first resource block
+       (SSB jobs).
 
 Unused bits must be written as zero and are ignored. A PDCCH job uses
 ``NID`` as its DMRS scrambling identity and ignores ``PORT``, ``DOUBLE``,
@@ -351,8 +354,10 @@ status bit each sets:
      - ``PSLVERR``
      - ``PUSH_FULL``
    * - ``START_SYM + NUM_SYM > 14``, ``NUM_SYM = 0``, ``RB_NUM = 0``,
-       ``RB_START + RB_NUM > 25``, ``SLOT > 9``, ``TYPE = SSB`` or ``SEARCH``
-       (not supported), PDCCH with ``MOD`` not QPSK or ``LAYERS`` set, two
+       ``RB_START + RB_NUM > 25``, ``SLOT > 9``, an SSB job with
+       ``NUM_SYM`` other than 4, ``LAYERS`` set or
+       ``12 RB_START + K_SSB > 60``, a SEARCH job with the same ``T`` as
+       another job, PDCCH with ``MOD`` not QPSK or ``LAYERS`` set, two
        layers with an odd ``PORT``, ``PORT`` outside the configuration type
        (type 1: 0 to 3 single, 0 to 7 double; type 2: 0 to 5 single, 0 to 11
        double), for a PDSCH ``CDM_NODATA`` 0, above 2 for type 1, or below the ports' CDM
@@ -439,6 +444,240 @@ With ``FORMAT`` 1 the beat holds the equalized symbol: bits 15:0 the real
 part and bits 31:16 the imaginary part, signed, with the constellation's unit
 average power at 2048, bits 47:32 the post-equalization SINR in the format of
 the :doc:`microarch` page, and bits 63:48 zero. ``axis_tkeep`` is ``0x3F``.
+
+Cell search
+-----------
+
+A SEARCH job finds up to four cells on the carrier. You push it like any
+other job. Only ``TYPE``, ``IRQ``, ``TAG`` and ``T`` are used, and the other
+fields must be zero. The search needs both grid banks, so it is dispatched at
+``T + D - LEAD`` only when no slot is in flight, and it is rejected with no
+bank otherwise. Jobs behind it in the queue wait until it ends, and are
+rejected as late if their time passes meanwhile. While a search runs, a push
+of any job is accepted into the queue as usual.
+
+The search runs in burst periods of ``SEARCH_CFG.PERIOD`` samples, the
+first starting at ``T + D``. The SSB is assumed to be centered on the NCO
+frequency, with SSB subcarrier 120 at FFT bin 0 (grid subcarrier 150).
+
+First period
+  snp_pss correlates the decimated samples of both antennas, taken after IQ
+  correction and before the NCO, against the three PSS roots and five
+  frequency hypotheses (-2 to +2 subcarrier spacings). Peaks whose
+  noise-normalized metric reaches ``SEARCH_CFG.THRESHOLD`` are candidates.
+  At the end of the period the four best candidates by metric are kept, each
+  with its timing, root, integer hypothesis, fractional CFO, metric and a
+  generation number. If there is no candidate, the search ends with no
+  record. Otherwise the block writes the best candidate's total CFO ``f``
+  (in subcarrier spacings) into the pending ``NCO_INC`` as
+  ``round(f * 2^23)``, which becomes active at the next slot boundary.
+
+Later periods
+  snp_pss adds correlation power at each candidate's timing and can replace
+  the weakest candidate by a stronger new peak. A replacement waits until
+  snp_sss has read the old candidate's symbols of the current burst, and it
+  increments the candidate's generation. For each candidate the block
+  transforms the four SSB symbols of the burst into grid symbol slots
+  reserved for it (candidates 0 and 1 in bank 0, slots 0 to 3 and 4 to 7,
+  candidates 2 and 3 in bank 1), with the carrier-phase rotation of any
+  other symbol. snp_sss reads them, drops work whose generation is stale,
+  estimates the channel from the PSS, correlates the SSS over 336 identities
+  and three integer shifts, accumulates the metrics over bursts, tests the
+  eight PBCH DMRS hypotheses (SSB index 0 to 3 and half-frame) and refines
+  the CFO.
+
+End
+  The search ends after ``SEARCH_CFG.BURSTS`` periods that carried SSB
+  transforms, or earlier when, after a burst, the best identity's
+  accumulated metric ``m1`` and the second best ``m2`` over all candidates
+  satisfy ``16 m1 >= (16 + MARGIN) m2`` with ``MARGIN`` non-zero. One
+  measurement record per valid candidate is then written (`Measurement
+  records`_), in candidate order, and the job finishes with an event record
+  (code 0) and ``JOB_DONE`` if its ``IRQ`` bit is set. ``SEARCH_STATUS``
+  shows the progress.
+
+The arithmetic of the correlator, the detector, the SSS and PBCH DMRS
+detection and the measurements is in the :doc:`pss` and :doc:`sss` pages.
+
+SSB jobs
+--------
+
+An SSB job measures the serving cell's SS/PBCH block in one slot. Its
+``START_SYM`` is the PSS symbol and ``NUM_SYM`` must be 4. The SSB lies on
+carrier subcarriers ``12 RB_START + K_SSB`` to ``12 RB_START + K_SSB + 239``,
+with ``K_SSB`` in descriptor word 5, bits 21:18, and the identity is
+``CELL.ID``. ``SSB_INDEX`` and ``HALF_FRAME`` give the expected hypothesis.
+The job takes a job context and a bank like other jobs and shares its slot.
+snp_sss reads the four symbols once they are written, measures RSRP, SINR
+and the residual CFO, tests the eight PBCH DMRS hypotheses and writes one
+SSB record. The job finishes when the record is written.
+
+Tracking
+--------
+
+snp_trk runs three loops from the slots that the block transforms. Each is
+enabled by a ``TRK_CFG`` bit and has its gain there.
+
+Frequency
+  A frequency-locked loop on the cyclic-prefix correlation of every
+  transformed symbol and on the phase between DMRS symbols of a PDSCH job.
+  Its output is an offset added to ``NCO_INC``.
+
+Sample clock
+  The phase slope across DMRS subcarriers, followed from slot to slot,
+  gives the sample-clock offset. The drift accumulator in the always-clocked
+  group adds the offset every sample and moves ``D`` by whole samples at
+  slot boundaries, also during DRX sleep.
+
+Timing
+  Once per slot the LS values of the first DMRS symbol of a PDSCH job go
+  through the inverse FFT, and the delay profile gives the timing error,
+  which steps ``D``, and the delay-spread class of the channel estimator.
+
+Measurements of slot ``n`` take effect at the boundary that starts slot
+``n + 2``. The active values are then
+``NCO = NCO_INC + F``, ``D = TIMING + G`` and the active delay-spread
+class, where ``F`` and ``G`` are the loop offsets. If an enabled loop has no
+measurement of slot ``n`` at that boundary, its output is held and
+``STATUS.MEAS_MISSING`` is set. A window move of ``D`` applies only at a
+boundary, with one boundary per nominal slot. ``TRK_CFG.CLEAR`` sets
+``F``, ``G``, the drift rate and the drift accumulator to zero. The loop
+equations are in the :doc:`trk` page.
+
+Measurement records
+-------------------
+
+Search candidates, SSB measurements and, with ``TRK_CFG.RECORD`` set, one
+tracking record per slot go into a 32-entry measurement FIFO. A record is
+four words. ``MEAS0`` to ``MEAS3`` show the oldest record, and a read of
+``MEAS3`` removes it. ``MEAS0`` reads zero when the FIFO is empty.
+``IRQ_STATUS.MEAS`` is set by every record written. A record that finds the
+FIFO full is dropped, sets ``STATUS.MEAS_OVERFLOW`` and ``IRQ_STATUS.MEAS``
+and counts in ``MEAS_STATUS.DROPPED``.
+
+Word 0 is common to every record.
+
+.. list-table:: Record word 0
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bits
+     - Field
+   * - 31
+     - Valid.
+   * - 29:28
+     - Type: 0 search candidate, 1 SSB measurement, 2 tracking.
+   * - 27:24
+     - Job tag (zero for tracking records).
+   * - 23:0
+     - Depends on the type.
+
+.. list-table:: Search candidate and SSB record
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 9:0
+     - Cell identity ``3 N_ID1 + N_ID2``.
+   * - 0
+     - 12:10
+     - SSB index.
+   * - 0
+     - 13
+     - Half-frame.
+   * - 0
+     - 15:14
+     - Candidate number (search), zero for SSB records.
+   * - 0
+     - 19:16
+     - Generation (search), zero for SSB records.
+   * - 0
+     - 20
+     - Identity found: the SSS metric of the best identity is above zero
+       (search). For SSB records, the best PBCH DMRS hypothesis equals
+       ``SSB_INDEX`` and ``HALF_FRAME`` of the descriptor.
+   * - 1
+     - 31:0
+     - Search: sample index, low 32 bits, of the first sample after the
+       cyclic prefix of the PSS symbol in the last burst. SSB: bits 31:0 of
+       the job's ``T``.
+   * - 2
+     - 15:0
+     - CFO, signed, in 2^-12 subcarrier spacings. Search: the total CFO of
+       the candidate (integer hypothesis, fraction and the SSS refinement).
+       SSB: the residual CFO after the NCO.
+   * - 2
+     - 31:16
+     - RSRP as ``L(P)`` of the mean PSS and SSS RE energy, in squared grid
+       units at exponent 0.
+   * - 3
+     - 15:0
+     - SINR as ``L(S) - L(N)``, signed.
+   * - 3
+     - 31:16
+     - Search: accumulated SSS metric of the best identity, saturated.
+       SSB: the PBCH DMRS metric of the best hypothesis.
+
+``L(x)`` is a base-2 logarithm in 1/16 steps: for ``x >= 1`` with leading
+one at bit ``m``, ``L(x) = 16 m + f``, where ``f`` is the four bits below
+the leading one (zero-filled), and ``L(0) = 0``.
+
+.. list-table:: Tracking record
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 13:0
+     - Slot count of the measured slot, low 14 bits.
+   * - 0
+     - 16:14
+     - Measurements present: bit 14 frequency, 15 sample clock, 16 timing.
+   * - 0
+     - 18:17
+     - Delay-spread class.
+   * - 1
+     - 31:0
+     - Frequency offset ``F`` after the update, signed, NCO units.
+   * - 2
+     - 31:0
+     - Sample-clock offset after the update, signed, in 2^-32 samples per
+       sample.
+   * - 3
+     - 15:0
+     - Timing error of the slot, signed, in 1/16 sample.
+   * - 3
+     - 31:16
+     - RMS delay spread, in 1/16 sample.
+
+DRX sleep
+---------
+
+With ``DRX_CFG.ENABLE`` and ``GATE_CFG.GATING`` set, the block falls asleep
+when every unit is idle, no slot or search is in flight, the measurement
+loops have nothing pending and the queue's head job (if any) has its
+``T + D - LEAD`` more than ``DRX_SLEEP.LEAD`` samples away. During sleep
+only the strobe capture, the sample counter, the boundary generator, the
+drift accumulator, the wake comparator, the gate control and the APB front
+end are clocked, and every SRAM sleeps. A sleeping SRAM keeps no contents.
+Slot boundaries, shadow commits and loop updates continue, because they run
+in the always-clocked group.
+
+The block wakes at the earliest of the head job's ``T + D - LEAD`` minus the
+largest unit wake lead, a push, and a clear of ``DRX_CFG.ENABLE``. Each unit's
+gate opens its own lead (``DRX_LEAD0`` and ``DRX_LEAD1``) ahead of the head
+job's ``T + D - LEAD``, and a unit with a zero lead opens on its first
+request. The front end must be running for its AGC and DC loops to settle,
+so its lead is normally several symbols.
+
+An APB access wakes the register file: ``apb_psel`` opens the snp_csr and
+snp_seq gates, and ``apb_pready`` stays low until their clocks run, so the
+access completes normally. ``DRX_STATUS`` counts the samples spent asleep.
 
 Registers
 ---------
@@ -580,9 +819,77 @@ zero.
      - ``GATE_CFG``
      - RW
      - 0 ``GATING``: 1 lets the sequencer gate unit clocks and sleep RAMs.
+   * - 0x088
+     - ``SEARCH_CFG``
+     - RW
+     - 7:0 ``THRESHOLD`` (see :doc:`pss`), 15:8 ``MARGIN``, 19:16
+       ``BURSTS`` (1 to 15, 0 counts as 1). Resets to ``0x0004_0030``.
+   * - 0x08C
+     - ``SEARCH_PERIOD``
+     - RW
+     - 20:0 ``PERIOD``, burst period in samples. Resets to 153,600 (20 ms).
+   * - 0x090
+     - ``SEARCH_STATUS``
+     - RO
+     - 0 ``RUNNING``, 1 ``FIRST`` (first period), 7:4 periods done, 11:8
+       valid candidates, 13:12 best candidate.
+   * - 0x094
+     - ``TRK_CFG``
+     - RW
+     - 0 ``FREQ``, 1 ``SCO``, 2 ``TIMING``, 3 ``DS_CLASS`` (loop enables and
+       the delay-spread class from the delay profile), 4 ``RECORD``, 5
+       ``CLEAR`` (write 1 to clear the loop state, reads 0), 31:8 loop
+       gains as given in :doc:`trk`.
+   * - 0x098
+     - ``TRK_FREQ``
+     - RO
+     - Active frequency offset ``F``, signed, NCO units.
+   * - 0x09C
+     - ``TRK_SCO``
+     - RO
+     - Active sample-clock offset, signed, 2^-32 samples per sample.
+   * - 0x0A0
+     - ``TRK_TIMING``
+     - RO
+     - 15:0 active timing offset ``G``, signed samples, 31:16 last timing
+       error in 1/16 sample.
+   * - 0x0A4
+     - ``MEAS_STATUS``
+     - RO
+     - 5:0 records held, 15:8 ``DROPPED`` (saturating, cleared when
+       ``STATUS.MEAS_OVERFLOW`` is cleared).
+   * - 0x0A8 to 0x0B4
+     - ``MEAS0`` to ``MEAS3``
+     - RO
+     - Oldest measurement record. A read of ``MEAS3`` removes it.
+   * - 0x0B8
+     - ``DRX_CFG``
+     - RW
+     - 0 ``ENABLE``.
+   * - 0x0BC
+     - ``DRX_SLEEP``
+     - RW
+     - 23:0 ``LEAD``, the least distance in samples to the next job's
+       dispatch for the block to fall asleep.
+   * - 0x0C0
+     - ``DRX_LEAD0``
+     - RW
+     - Wake leads in samples: 15:0 snp_fe, 31:16 snp_fft.
+   * - 0x0C4
+     - ``DRX_LEAD1``
+     - RW
+     - Wake leads in samples: 15:0 snp_pss, 31:16 snp_trk.
+   * - 0x0C8
+     - ``DRX_STATUS``
+     - RO
+     - 0 ``ASLEEP``.
+   * - 0x0CC
+     - ``DRX_SLEPT``
+     - RO
+     - Samples spent asleep since reset, saturating at 2^32 - 1.
 
 All read-write registers reset to zero except ``AGC_LIMITS.MAX``, which resets
-to 31.
+to 31, and the search registers as listed.
 
 Shadow registers
 ~~~~~~~~~~~~~~~~
@@ -632,6 +939,9 @@ Errors
      - Strobe ignored, ``STATUS.STROBE_GAP``
    * - Event FIFO full
      - Record dropped, ``STATUS.EVENT_OVERFLOW``
+   * - Measurement FIFO full
+     - Record dropped, ``STATUS.MEAS_OVERFLOW``, ``MEAS_STATUS.DROPPED``
+       counts, ``MEAS`` interrupt
    * - Loop measurement missing at its boundary
      - Old value held, ``STATUS.MEAS_MISSING``
 

@@ -353,6 +353,69 @@ Control and status (snp_csr and snp_seq)
   ``seq_event_irq``) and ``seq_status_set`` (one pulse bit per ``STATUS``
   bit that snp_seq or the units raise).
 
+Search (snp_seq, snp_pss, snp_sss)
+  snp_seq drives ``seq_search_run`` (level, from dispatch of a SEARCH job
+  to its end), ``seq_search_burst`` (pulse on the first sample of every burst
+  period, the first one included) with ``seq_search_burst_num`` (4, 0 for the
+  first period) and ``seq_search_end`` (pulse). snp_pss keeps four candidate
+  entries and drives, per entry ``c`` in bits ``[w c + w - 1 : w c]``:
+  ``pss_cand_valid`` (4 x 1), ``pss_cand_timing`` (4 x 21, the sample offset
+  from the burst start of the first sample after the PSS cyclic prefix,
+  7.68 Msps), ``pss_cand_root`` (4 x 2, ``N_ID2``), ``pss_cand_cfo`` (4 x 16,
+  signed total CFO in 2^-12 subcarrier spacings, integer hypothesis and
+  fraction), ``pss_cand_metric`` (4 x 16), ``pss_cand_gen`` (4 x 4) and
+  ``pss_best`` (2). The table is stable from one cycle after the end of the
+  first period. ``seq_cand_lock`` (4) is high for candidate ``c`` from the
+  first FFT request of its burst until snp_sss reports it read, and snp_pss
+  changes no field of a locked entry. ``pss_period_done`` pulses when the
+  table of a period is final. ``pss_idle`` follows the usual rule.
+  For each candidate and burst, once its four symbols are written, snp_seq
+  pulses ``seq_sss_start`` with ``seq_sss_cand`` (2), ``seq_sss_gen`` (4),
+  ``seq_sss_root`` (2), ``seq_sss_shift`` (3, signed integer subcarrier
+  shift of the SSB in the grid), ``seq_sss_bank``, ``seq_sss_slot`` (4,
+  grid symbol slot of the PSS), ``seq_sss_timing`` (32, word 1 of the
+  record) and ``seq_sss_cfo`` (16). snp_sss answers with ``sss_cand_done``
+  pulse and ``sss_cand_done_cand`` (2) when it has read the grid, reports
+  ``sss_lead`` (the margin test of the interface page, valid after each
+  ``sss_cand_done``) and writes records on ``sss_meas_valid`` with
+  ``sss_meas_data`` (128, word ``i`` in bits ``32 i + 31 : 32 i``) after
+  ``seq_search_end``. ``cfg_search_margin`` (8) and ``cfg_search_threshold``
+  (8) come from snp_csr. snp_sss has the third grid read port
+  (``sss_grid_*``).
+
+SSB jobs (snp_seq to snp_sss)
+  snp_sss takes SSB jobs from ``seq_job_valid`` like the other units, reads
+  the job's four symbols once ``grid_written`` shows them, writes its record
+  on ``sss_meas_valid`` and pulses ``sss_job_done`` with
+  ``sss_job_done_ctx`` (3). For a search, ``sss_job_done`` pulses after the
+  last record with the search's context.
+
+Tracking (snp_fft, snp_chest, snp_trk, snp_seq)
+  snp_trk takes the cyclic-prefix correlation (``fft_cp_*``), the inverse
+  FFT output (``fft_out_*`` with ``fft_out_inverse``), the DMRS measurement
+  records of snp_chest (``chest_trk_*``, see :doc:`chest`) and the slot marks
+  ``seq_smp_boundary`` with ``seq_slot_count`` (14, slot count of the slot
+  that starts at that boundary). Once per slot ``n`` it pulses
+  ``trk_meas_valid`` with ``trk_meas_slot`` (14, ``n``), the presence bits
+  ``trk_meas_freq``, ``trk_meas_sco`` and ``trk_meas_timing``, and the new
+  loop outputs ``trk_freq`` (32, ``F``), ``trk_sco`` (32, the drift rate),
+  ``trk_timing_step`` (8, signed whole samples to step ``D``) and
+  ``trk_ds_class`` (2). snp_seq applies them at the boundary that starts
+  slot ``n + 2`` and drives the active values ``seq_nco_inc`` (32, to
+  snp_fe), ``seq_timing_d`` (16) and ``seq_ds_class`` (2, to snp_chest).
+  Tracking records go to snp_csr on ``trk_rec_valid`` with ``trk_rec_data``
+  (128). ``cfg_trk_*`` nets carry ``TRK_CFG``.
+
+Measurement FIFO (snp_csr)
+  snp_csr takes ``sss_meas_valid`` and ``trk_rec_valid``, at most one of each
+  per cycle. When both come in one cycle, the snp_sss record is written first
+  and the tracking record one cycle later.
+
+DRX (snp_seq)
+  ``seq_asleep`` is high during DRX sleep. ``seq_ram_sleep`` (one bit per
+  RAM group: input buffer, grid banks, chest, eq, pss, sss, trk, csr) holds
+  each group's SRAMs asleep.
+
 RAM ownership
 -------------
 
@@ -380,3 +443,15 @@ RAM ownership
    * - Job queue
      - snp_seq
      - pushed from snp_csr
+   * - Metric store, 4096 x 16, 1P
+     - snp_sss
+     - snp_sss only, asleep outside search
+   * - Delay-profile buffer, 512 x 16
+     - snp_trk
+     - written from the inverse FFT output
+   * - Decimated-sample FIFO and PSS histories
+     - snp_pss
+     - snp_pss only
+   * - Measurement FIFO, 32 records of 128 bits
+     - snp_csr
+     - written by snp_sss and snp_trk, read over APB

@@ -155,6 +155,8 @@ localparam integer SNP_D5_CAPTURE_LSB = 0;
 localparam integer SNP_D5_SSB_INDEX_LSB = 14;
 localparam integer SNP_D5_SSB_INDEX_W = 3;
 localparam integer SNP_D5_HALF_FRAME_BIT = 17;
+localparam integer SNP_D5_K_SSB_LSB = 18;
+localparam integer SNP_D5_K_SSB_W = 4;
 
 // AXI4-Stream output
 localparam integer SNP_TDATA_W = 64;
@@ -170,3 +172,45 @@ localparam integer SNP_TUSER_RB_LSB = 6;
 localparam integer SNP_TUSER_SC_LSB = 11;
 localparam integer SNP_OUT_FIFO_DEPTH = 64;
 
+
+// Search
+localparam integer SNP_CANDIDATES = 4;
+localparam integer SNP_CAND_W = 2;
+localparam integer SNP_GEN_W = 4;
+localparam integer SNP_CAND_TIMING_W = 21;
+localparam integer SNP_CFO_W = 16;
+localparam integer SNP_CFO_FRAC = 12;
+localparam integer SNP_METRIC_W = 16;
+localparam integer SNP_SSB_SYMBOLS = 4;
+localparam integer SNP_SSB_SC = 240;
+localparam integer SNP_SSB_SEARCH_SC0 = 30;
+localparam integer SNP_SSS_IDS = 336;
+localparam integer SNP_SSS_SHIFTS = 3;
+localparam integer SNP_PBCH_HYPOTHESES = 8;
+localparam integer SNP_NCO_CFO_SHIFT = 11;
+
+// Measurement records: four 32-bit words
+localparam integer SNP_MEAS_W = 128;
+localparam integer SNP_MEAS_DEPTH = 32;
+localparam integer SNP_MEAS_VALID_BIT = 31;
+localparam integer SNP_MEAS_TYPE_LSB = 28;
+localparam integer SNP_MEAS_TYPE_W = 2;
+localparam integer SNP_MEAS_TAG_LSB = 24;
+localparam [1:0] SNP_MEAS_SEARCH = 2'd0;
+localparam [1:0] SNP_MEAS_SSB = 2'd1;
+localparam [1:0] SNP_MEAS_TRACK = 2'd2;
+localparam integer SNP_MR_CELL_LSB = 0;
+localparam integer SNP_MR_CELL_W = 10;
+localparam integer SNP_MR_SSB_INDEX_LSB = 10;
+localparam integer SNP_MR_HALF_FRAME_BIT = 13;
+localparam integer SNP_MR_CAND_LSB = 14;
+localparam integer SNP_MR_GEN_LSB = 16;
+localparam integer SNP_MR_FOUND_BIT = 20;
+localparam integer SNP_MR_SLOT_LSB = 0;
+localparam integer SNP_MR_SLOT_W = 14;
+localparam integer SNP_MR_PRESENT_LSB = 14;
+localparam integer SNP_MR_DS_CLASS_LSB = 17;
+
+// Tracking
+localparam integer SNP_TRK_STEP_W = 8;
+localparam integer SNP_SLOT_COUNT_W = 14;

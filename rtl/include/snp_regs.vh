@@ -37,6 +37,24 @@ localparam [11:0] SNP_REG_DEADLINE = 12'h078;
 localparam [11:0] SNP_REG_CHEST_CFG = 12'h07C;
 localparam [11:0] SNP_REG_EQ_CFG = 12'h080;
 localparam [11:0] SNP_REG_GATE_CFG = 12'h084;
+localparam [11:0] SNP_REG_SEARCH_CFG = 12'h088;
+localparam [11:0] SNP_REG_SEARCH_PERIOD = 12'h08C;
+localparam [11:0] SNP_REG_SEARCH_STATUS = 12'h090;
+localparam [11:0] SNP_REG_TRK_CFG = 12'h094;
+localparam [11:0] SNP_REG_TRK_FREQ = 12'h098;
+localparam [11:0] SNP_REG_TRK_SCO = 12'h09C;
+localparam [11:0] SNP_REG_TRK_TIMING = 12'h0A0;
+localparam [11:0] SNP_REG_MEAS_STATUS = 12'h0A4;
+localparam [11:0] SNP_REG_MEAS0 = 12'h0A8;
+localparam [11:0] SNP_REG_MEAS1 = 12'h0AC;
+localparam [11:0] SNP_REG_MEAS2 = 12'h0B0;
+localparam [11:0] SNP_REG_MEAS3 = 12'h0B4;
+localparam [11:0] SNP_REG_DRX_CFG = 12'h0B8;
+localparam [11:0] SNP_REG_DRX_SLEEP = 12'h0BC;
+localparam [11:0] SNP_REG_DRX_LEAD0 = 12'h0C0;
+localparam [11:0] SNP_REG_DRX_LEAD1 = 12'h0C4;
+localparam [11:0] SNP_REG_DRX_STATUS = 12'h0C8;
+localparam [11:0] SNP_REG_DRX_SLEPT = 12'h0CC;
 
 // Fixed values
 localparam [31:0] SNP_ID_VALUE = 32'h534E_5052;
@@ -133,3 +151,43 @@ localparam integer SNP_EQ_LLR_SCALE_W = 8;
 // GATE_CFG
 localparam integer SNP_GATE_ENABLE_BIT = 0;
 
+
+// SEARCH_CFG and SEARCH_PERIOD
+localparam integer SNP_SEARCH_THRESHOLD_LSB = 0;
+localparam integer SNP_SEARCH_THRESHOLD_W = 8;
+localparam integer SNP_SEARCH_MARGIN_LSB = 8;
+localparam integer SNP_SEARCH_MARGIN_W = 8;
+localparam integer SNP_SEARCH_BURSTS_LSB = 16;
+localparam integer SNP_SEARCH_BURSTS_W = 4;
+localparam [31:0] SNP_SEARCH_CFG_RESET = 32'h0004_0030;
+localparam integer SNP_SEARCH_PERIOD_W = 21;
+localparam [20:0] SNP_SEARCH_PERIOD_RESET = 21'd153600;
+
+// SEARCH_STATUS
+localparam integer SNP_SS_RUNNING_BIT = 0;
+localparam integer SNP_SS_FIRST_BIT = 1;
+localparam integer SNP_SS_PERIODS_LSB = 4;
+localparam integer SNP_SS_VALID_LSB = 8;
+localparam integer SNP_SS_BEST_LSB = 12;
+
+// TRK_CFG
+localparam integer SNP_TRK_FREQ_BIT = 0;
+localparam integer SNP_TRK_SCO_BIT = 1;
+localparam integer SNP_TRK_TIMING_BIT = 2;
+localparam integer SNP_TRK_DS_CLASS_BIT = 3;
+localparam integer SNP_TRK_RECORD_BIT = 4;
+localparam integer SNP_TRK_CLEAR_BIT = 5;
+localparam integer SNP_TRK_GAINS_LSB = 8;
+localparam integer SNP_TRK_GAINS_W = 24;
+
+// MEAS_STATUS
+localparam integer SNP_MS_COUNT_LSB = 0;
+localparam integer SNP_MS_COUNT_W = 6;
+localparam integer SNP_MS_DROPPED_LSB = 8;
+localparam integer SNP_MS_DROPPED_W = 8;
+
+// DRX
+localparam integer SNP_DRX_ENABLE_BIT = 0;
+localparam integer SNP_DRX_SLEEP_LEAD_W = 24;
+localparam integer SNP_DRX_LEAD_W = 16;
+localparam integer SNP_DRX_ASLEEP_BIT = 0;
