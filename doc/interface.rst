@@ -478,9 +478,11 @@ Later periods
   snp_sss has read the old candidate's symbols of the current burst, and it
   increments the candidate's generation. For each candidate the block
   transforms the four SSB symbols of the burst into grid symbol slots
-  reserved for it (candidates 0 and 1 in bank 0, slots 0 to 3 and 4 to 7,
-  candidates 2 and 3 in bank 1), with the carrier-phase rotation of any
-  other symbol. snp_sss reads them, drops work whose generation is stale,
+  reserved for it (candidates 0 and 1 in bank 0, candidates 2 and 3 in
+  bank 1, the even candidate in symbol slots 2 to 5 and the odd one in 8 to
+  11), with the carrier-phase rotation of the symbol slot. These slots keep
+  548 samples between the rotation points of consecutive SSB symbols, as
+  the SSB itself has, so the rotation leaves no phase step between them. snp_sss reads them, drops work whose generation is stale,
   estimates the channel from the PSS, correlates the SSS over 336 identities
   and three integer shifts, accumulates the metrics over bursts, tests the
   eight PBCH DMRS hypotheses (SSB index 0 to 3 and half-frame) and refines
