@@ -364,11 +364,15 @@ Search (snp_seq, snp_pss, snp_sss)
   7.68 Msps), ``pss_cand_root`` (4 x 2, ``N_ID2``), ``pss_cand_cfo`` (4 x 16,
   signed total CFO in 2^-12 subcarrier spacings, integer hypothesis and
   fraction), ``pss_cand_metric`` (4 x 16), ``pss_cand_gen`` (4 x 4) and
-  ``pss_best`` (2). The table is stable from one cycle after the end of the
-  first period. ``seq_cand_lock`` (4) is high for candidate ``c`` from the
-  first FFT request of its burst until snp_sss reports it read, and snp_pss
-  changes no field of a locked entry. ``pss_period_done`` pulses when the
-  table of a period is final. ``pss_idle`` follows the usual rule.
+  ``pss_best`` (2). ``pss_period_done`` pulses when the table of a period
+  is final, within 1,000 cycles of the burst that ends the period, and the
+  table then stays stable until the next period ends. ``seq_cand_lock`` (4)
+  is high for candidate ``c`` from the first FFT request of its burst until
+  snp_sss reports it read, and snp_pss changes no field of a locked entry.
+  ``seq_search_burst`` is high in the cycle of ``seq_smp_valid`` of the
+  burst's first sample, and snp_pss also reads ``seq_smp_valid`` to find
+  that sample's tap. ``seq_search_run`` must rise at least two samples
+  before the first burst. ``pss_idle`` follows the usual rule.
   For each candidate and burst, once its four symbols are written, snp_seq
   pulses ``seq_sss_start`` with ``seq_sss_cand`` (2), ``seq_sss_gen`` (4),
   ``seq_sss_root`` (2), ``seq_sss_shift`` (3, signed integer subcarrier
