@@ -374,14 +374,18 @@ Search (snp_seq, snp_pss, snp_sss)
   ``seq_sss_root`` (2), ``seq_sss_shift`` (3, signed integer subcarrier
   shift of the SSB in the grid), ``seq_sss_bank``, ``seq_sss_slot`` (4,
   grid symbol slot of the PSS), ``seq_sss_timing`` (32, word 1 of the
-  record) and ``seq_sss_cfo`` (16). snp_sss answers with ``sss_cand_done``
+  record) and ``seq_sss_cfo`` (16, the CFO in 2^-12 subcarrier spacings at
+  which the candidate's SSB appears centered at grid subcarrier
+  ``150 + seq_sss_shift``, that is the NCO's CFO plus 4096
+  ``seq_sss_shift``). snp_sss answers with ``sss_cand_done``
   pulse and ``sss_cand_done_cand`` (2) when it has read the grid, reports
   ``sss_lead`` (the margin test of the interface page, valid after each
   ``sss_cand_done``) and writes records on ``sss_meas_valid`` with
   ``sss_meas_data`` (128, word ``i`` in bits ``32 i + 31 : 32 i``) after
   ``seq_search_end``. ``cfg_search_margin`` (8) and ``cfg_search_threshold``
   (8) come from snp_csr. snp_sss has the third grid read port
-  (``sss_grid_*``).
+  (``sss_grid_*``), reads ``grid_written`` and holds its metric store
+  asleep while ``seq_search_run`` is low.
 
 SSB jobs (snp_seq to snp_sss)
   snp_sss takes SSB jobs from ``seq_job_valid`` like the other units, reads

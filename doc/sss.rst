@@ -1,0 +1,354 @@
+SSS and PBCH DMRS detection (snp_sss)
+=====================================
+
+snp_sss reads the four symbols of an SS/PBCH block from the grid, detects
+the SSS identity of each search candidate, tests the eight PBCH DMRS
+hypotheses, and measures CFO, RSRP and SINR. It serves the search candidates
+that snp_seq hands over with ``seq_sss_start`` and the SSB jobs of a known
+cell. The notation ``rnd``, ``sat`` and ``>>`` is the one of
+:doc:`microarch`, and ``L(x)`` is the logarithm of the record section of
+:doc:`interface`.
+
+Work items
+----------
+
+A work item is one SSB in the grid, described by a bank, the grid symbol
+``p`` of its PSS and the grid subcarrier ``o`` of SSB subcarrier 0. SSB
+symbols 0 to 3 (PSS, PBCH, SSS, PBCH) are grid symbols ``p`` to ``p + 3`` and
+SSB subcarrier ``k`` is grid subcarrier ``o + k``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Item
+     - Search candidate
+     - SSB job
+   * - Request
+     - ``seq_sss_start``
+     - ``seq_job_valid`` with ``TYPE`` SSB
+   * - Bank, ``p``
+     - ``seq_sss_bank``, ``seq_sss_slot``
+     - ``seq_job_bank``, ``START_SYM``
+   * - ``o``
+     - ``30 + seq_sss_shift``
+     - ``12 RB_START + K_SSB``
+   * - ``N_ID2``
+     - ``seq_sss_root``
+     - ``cfg_cell_id mod 3``
+   * - ``N_ID1`` tested
+     - 0 to 335, with shifts ``s`` of -1, 0 and +1
+     - ``cfg_cell_id div 3``, shift 0
+   * - Starts
+     - at once, the symbols are written
+     - once ``grid_written`` shows all four symbols
+
+An SSB job must place its block inside the carrier
+(``o + 239 <= 299``). ``cfg_cell_id`` is sampled when the job starts.
+
+Requests are queued and served one at a time: SSB jobs first, in arrival
+order (two are held), then pending candidates, lowest candidate number first.
+Each candidate holds one pending start. snp_seq must not start a candidate
+again before its ``sss_cand_done``, and a checker asserts this. A work item runs these steps in order:
+energy reads, product reads, correlation, measurement, PBCH DMRS reads,
+done. The grid reads are in the order given below, and each read is held
+on ``sss_grid_req`` until ``grid_sss_gnt``.
+
+Energy and reference exponent
+-----------------------------
+
+The energy reads are, for ``n`` = 0 to 126, PSS then SSS at SSB subcarrier
+``56 + n``, 254 reads in all. The exponents of the PSS symbol (``EP0``,
+``EP1``) are taken from the first return and those of the SSS symbol
+(``ES0``, ``ES1``) from the second. The reference exponent is
+``E = max(EP0, EP1, ES0, ES1)``.
+
+For each of the four pairs of symbol and antenna, the unsigned 40-bit sum
+``e`` of ``re^2 + im^2`` of the stored values is kept. With ``d = E - E_x``
+for the exponent ``E_x`` of that symbol and antenna, the energy sum is::
+
+    P = sum over the four of rnd(e, 2 d)      (0 when 2 d >= 40)
+
+``P`` is unsigned, 42 bits. The normalization shift is ``r = max(lp - 16,
+0)``, where ``lp`` is the bit position of the leading one of ``P`` (``r = 0``
+for ``P = 0``).
+
+Alignment
+  A value ``v`` of a symbol and antenna with exponent ``E_x`` is aligned to
+  ``E`` as in the grid section of :doc:`microarch`: ``rnd(v, E - E_x)`` when
+  ``E_x <= E``, zero for a shift of 16 or more, and ``sat(v << (E_x - E),
+  16)`` when ``E_x > E`` (this case only arises for the PBCH symbols).
+
+Products
+--------
+
+The product reads are, for ``j`` = 0 to 128, PSS then SSS at SSB subcarrier
+``55 + j``, 258 reads in all. With the aligned values ``(pr, pi)`` of the
+PSS and ``(sr, si)`` of the SSS on antenna ``a``::
+
+    q_re = sum over a of (pr sr + pi si)
+    q_im = sum over a of (pr si - pi sr)
+    Z(j) = (sat(rnd(q_re, r), 16), sat(rnd(q_im, r), 16))
+
+that is ``conj(PSS) SSS`` summed over the antennas. The 129 values ``Z(j)``
+are kept in a 129 x 32 buffer (``Z_re`` in bits 15:0). The PSS sign is
+applied in the correlation, so ``Z`` does not depend on ``N_ID2``.
+
+Correlation
+-----------
+
+The sequences are those of TS 38.211, 7.4.2.2 and 7.4.2.3: ``x_p`` with
+``x_p(i + 7) = x_p(i + 4) + x_p(i)`` and initial ``x_p(0..6)`` =
+0, 1, 1, 0, 1, 1, 1, ``x_0`` with ``x_0(i + 7) = x_0(i + 4) + x_0(i)``,
+``x_1`` with ``x_1(i + 7) = x_1(i + 1) + x_1(i)``, both with initial
+1, 0, 0, 0, 0, 0, 0, all modulo 2 and of period 127. For identity ``N_ID1``
+with ``m0 = 15 (N_ID1 div 112) + 5 N_ID2`` and ``m1 = N_ID1 mod 112``, the
+sign bit of index ``n`` is::
+
+    b(n) = x_p((n + 43 N_ID2) mod 127) xor x_0((n + m0) mod 127)
+           xor x_1((n + m1) mod 127)
+
+and it is the sign of the product of the PSS and SSS symbols. For shift
+``s`` the sums over ``n`` = 0 to 126 are::
+
+    A_re = sum of (-1)^b(n) Z_re(n + 1 + s)
+    A_im = sum of (-1)^b(n) Z_im(n + 1 + s)
+
+They are 23 bits and exact. The burst metric is ``u = sat(rnd(A_re, 4),
+16)``. Hypotheses run in the order ``N_ID1`` = 0 to 335 and, for each,
+``s`` = -1, 0, +1, one ``n`` per cycle, 128,016 cycles per candidate. The
+hypothesis number is ``h = 3 N_ID1 + s + 1``.
+
+An SSB job computes ``A_re`` and ``A_im`` for its one hypothesis and does
+not touch the metric store.
+
+Metric store
+------------
+
+The store is one 4096 x 16 single-port RAM, address ``1024 c + h`` for
+candidate ``c``. Its sleep input is high while ``seq_search_run`` is low, so
+its contents are lost between searches. Each hypothesis of a candidate is
+read once and written once per burst::
+
+    M = sat(M_old + u, 16)
+
+where ``M_old`` is the stored value, or zero in the candidate's first burst
+of its generation. A candidate is in its first burst when it has not been
+served since the SEARCH job was dispatched, or when ``seq_sss_gen`` differs
+from the generation it was last served with. This is how work of a stale
+generation is dropped: the new generation writes every hypothesis fresh,
+with no clearing pass.
+
+While the metrics are written, the two largest values of the candidate are
+kept, ``M1`` with its hypothesis ``h1`` and ``M2``, both starting at -32768
+with ``h1 = 0``. For each ``M`` in hypothesis order: if ``M > M1``, then
+``M2 = M1`` and ``M1 = M``, ``h1 = h``, and the pair ``(A_re, A_im)`` of
+this hypothesis in this burst is kept as ``C``; otherwise if ``M > M2``,
+``M2 = M``. Ties therefore go to the lower hypothesis. The best identity of
+the candidate is ``N_ID1 = h1 div 3``, its shift ``s1 = (h1 mod 3) - 1``,
+and its cell identity ``3 N_ID1 + N_ID2``. For an SSB job ``C`` is the pair
+of its one hypothesis.
+
+Early end
+  After each candidate, ``m1`` is the largest ``M1`` over the candidates
+  served in this search, and ``m2`` is the second largest value of the set
+  of their ``M1`` and ``M2`` (equal to ``m1`` when two candidates share the
+  largest ``M1``). ``sss_lead`` is high when ``cfg_search_margin`` is not
+  zero, ``m1 > 0`` and ``16 m1 >= (16 + cfg_search_margin) m2``, computed
+  exactly. It changes one cycle before ``sss_cand_done`` and is low from the
+  dispatch of a SEARCH job until the first candidate is done.
+
+Measurement
+-----------
+
+Phase and magnitude
+  A CORDIC in vectoring mode takes ``(x, y) = (C_re, C_im)``. If ``x < 0``,
+  ``(x, y) = (-x, -y)`` and ``z = -32768``, else ``z = 0``. Then for ``i`` =
+  0 to 13: if ``y >= 0``, ``x' = x + (y >> i)``, ``y' = y - (x >> i)``,
+  ``z' = z + T(i)``, else ``x' = x - (y >> i)``, ``y' = y + (x >> i)``,
+  ``z' = z - T(i)``. ``x`` and ``y`` are 26 bits and never overflow. ``z``
+  is taken modulo 2^16 as a signed value, the phase ``phi`` in 2^-16 turns.
+  ``T(i) = round(65536 atan(2^-i) / (2 pi))``, that is 8192, 4836, 2555,
+  1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1. The magnitude is
+  ``g = rnd(x 39797, 16)`` with the final ``x``.
+
+Fine CFO
+  The SSS is 1,096 samples after the PSS, so
+  ``f = rnd(phi 1914, 16)``, in 2^-12 subcarrier spacings, signed. This
+  covers about 0.23 subcarrier spacings either way.
+
+CFO field
+  Search: ``sat(seq_sss_cfo + 4096 s1 + f, 16)``, where ``seq_sss_cfo`` is
+  the CFO, in 2^-12 subcarrier spacings, at which the candidate's SSB
+  appears centered at grid subcarrier ``o + 120``, that is the NCO's CFO plus
+  4096 ``seq_sss_shift``. SSB: ``f``.
+
+RSRP
+  ``P_mean = rnd(P 129, 16)``, about ``P / 508``, the mean energy per RE and
+  antenna. The field is ``sat(L(P_mean) + 32 E, 16)``, signed.
+
+SINR
+  With ``S = g 2^(r + 1)`` and ``N = P - S`` when ``P > S``, else
+  ``N = 0``, the field is ``sat(L(S) - L(N), 16)``, signed, with
+  ``L(S) = L(g) + 16 (r + 1)`` for ``g >= 1`` and 0 for ``g = 0``.
+
+PBCH DMRS
+---------
+
+The eight hypotheses ``ibar`` = 0 to 7 (SSB index ``ibar mod 4``,
+half-frame ``ibar div 4``, L = 4) are tested for the best cell identity
+``N_ID`` of the item, with ``v = N_ID mod 4``. For each hypothesis in turn
+the DMRS REs are read in increasing ``m`` (144 reads, 1,152 in all):
+``m`` = 0 to 59 in SSB symbol 1 at SSB subcarrier ``4 m + v``, ``m`` = 60 to
+71 in symbol 2 at ``4 (m - 60) + v``, ``m`` = 72 to 83 in symbol 2 at
+``192 + 4 (m - 72) + v`` and ``m`` = 84 to 143 in symbol 3 at
+``4 (m - 84) + v``, each at the subcarrier shifted by ``s1``
+(``o + s1 + k``). The reference is the sequence of TS 38.211, 7.4.1.4.1,
+with ``c_init = 2^11 (ibar + 1) (N_ID div 4 + 1) + 2^6 (ibar + 1) + v``
+and bits ``c0 = c(2 m)``, ``c1 = c(2 m + 1)``.
+
+Each RE of antenna ``a`` is aligned to ``E`` as ``(yr, yi)`` and
+despread without the 1/sqrt(2)::
+
+    t_re = (1 - 2 c0) yr + (1 - 2 c1) yi
+    t_im = (1 - 2 c0) yi - (1 - 2 c1) yr
+
+The REs form twelve blocks of twelve (``m div 12``). Per block and antenna
+``B`` is the sum of ``t``, and the metric is::
+
+    D(ibar) = sum over blocks and antennas of |B_re| + |B_im|
+
+27 bits, exact. The best hypothesis has the largest ``D``, the lowest
+``ibar`` on a tie. The DMRS field of the SSB record is
+``min(D >> 6, 65535)``.
+
+Records
+-------
+
+The record layout is the one of :doc:`interface`. For search records:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Value
+   * - Tag
+     - ``TAG`` of the SEARCH job
+   * - Cell identity
+     - ``3 (h1 div 3) + N_ID2`` of the candidate's last burst
+   * - SSB index, half-frame
+     - Best PBCH DMRS hypothesis of the last burst
+   * - Candidate, generation
+     - ``c``, generation of the last burst
+   * - Identity found
+     - ``M1 > 0``
+   * - Word 1
+     - ``seq_sss_timing`` of the last burst
+   * - CFO, RSRP, SINR
+     - Measurement of the last burst
+   * - Word 3, bits 31:16
+     - ``M1``, signed
+
+SSB records carry the job's tag, ``cfg_cell_id``, the best hypothesis, the
+match bit (best ``ibar`` equals ``SSB_INDEX + 4 HALF_FRAME`` of the
+descriptor), bits 31:0 of ``T``, ``f``, RSRP, SINR and the DMRS field. Bit
+30 of word 0 and the bits not named are zero.
+
+At ``seq_search_end`` the unit finishes any item in progress and any
+pending start, then writes one search record per candidate served in this
+search, in candidate order, one per cycle, and pulses ``sss_job_done`` with
+the SEARCH job's context in the cycle after the last record (at once if
+there is none). An SSB job writes its record and pulses ``sss_job_done`` in
+the next cycle.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 6 58
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``, ``seq_srst``
+     - in
+     - 1
+     - Gated clock, reset, soft reset.
+   * - ``seq_job_valid``, ``seq_job_ctx``, ``seq_job_bank``,
+       ``seq_job_desc``
+     - in
+     - 1, 3, 1, 192
+     - Dispatch. SEARCH and SSB jobs are taken, others ignored.
+   * - ``seq_search_run``, ``seq_search_end``
+     - in
+     - 1
+     - Search level and end pulse.
+   * - ``seq_sss_start``, ``seq_sss_cand``, ``seq_sss_gen``,
+       ``seq_sss_root``, ``seq_sss_shift``, ``seq_sss_bank``,
+       ``seq_sss_slot``, ``seq_sss_timing``, ``seq_sss_cfo``
+     - in
+     - 1, 2, 4, 2, 3, 1, 4, 32, 16
+     - Candidate start.
+   * - ``cfg_cell_id``, ``cfg_search_margin``
+     - in
+     - 10, 8
+     - Serving cell, ``SEARCH_CFG.MARGIN``.
+   * - ``grid_written``
+     - in
+     - 28
+     - Written flags of the grid.
+   * - ``sss_grid_req``, ``sss_grid_bank``, ``sss_grid_sym``,
+       ``sss_grid_sc``
+     - out
+     - 1, 1, 4, 9
+     - Grid read request.
+   * - ``grid_sss_gnt``, ``grid_sss_rvalid``, ``grid_sss_rdata``,
+       ``grid_sss_rexp0``, ``grid_sss_rexp1``, ``grid_sss_rflag``
+     - in
+     - 1, 1, 64, 6, 6, 1
+     - Grant and read data. The overrun flag is not used.
+   * - ``sss_cand_done``, ``sss_cand_done_cand``, ``sss_lead``
+     - out
+     - 1, 2, 1
+     - A candidate's grid reads are done.
+   * - ``sss_meas_valid``, ``sss_meas_data``
+     - out
+     - 1, 128
+     - Record, one cycle each.
+   * - ``sss_job_done``, ``sss_job_done_ctx``
+     - out
+     - 1, 3
+     - Job finished.
+   * - ``sss_idle``
+     - out
+     - 1
+     - No request pending, no item, record or job end outstanding.
+
+The requests are ``seq_sss_start``, ``seq_job_valid`` with ``TYPE`` SEARCH
+or SSB and ``seq_search_end``. ``sss_idle`` is low from the cycle after any
+of them until the work it started is done, and ``sss_cand_done`` pulses
+exactly once for each start that is served. ``seq_srst`` drops every pending
+request, item and record, and clears the candidate state.
+
+Timing
+------
+
+``sss_cand_done`` pulses one cycle after the read data of the last DMRS
+read returns, so a candidate holds its grid slots for about 130,000 cycles
+(1.7 ms) plus the time it waits behind other candidates. Four candidates
+take about 6.8 ms of the 20 ms burst period.
+
+Structure
+---------
+
+``snp_sss_ctl`` holds the requests, the candidate state and the records.
+``snp_sss_read`` issues the grid reads and keeps the PBCH DMRS generator
+(an ``snp_rs_gold``). ``snp_sss_front`` computes the energies, the reference
+exponent, the products and the DMRS metrics. ``snp_sss_corr`` runs the
+sequences, the correlation and the metric store, and ``snp_sss_meas`` the
+CORDIC and the record fields. The constants of the sequences and of the
+CORDIC are in ``rtl/include/snp_sss_tables.vh``, generated by
+``scripts/gen_sss_tables.py``.
