@@ -1,0 +1,480 @@
+Tracking loops (snp_trk)
+========================
+
+snp_trk closes three loops around the receiver: a frequency-locked loop that
+corrects the NCO, a sample-clock-offset estimate that feeds the drift
+accumulator in snp_seq, and a timing loop that steps ``D`` and picks the
+delay-spread class for snp_chest. Every input is a measurement of one slot.
+snp_trk collects the measurements of slot ``n``, closes the slot at a fixed
+time in slot ``n + 1``, runs the loop updates and reports the new outputs with
+one ``trk_meas_valid`` pulse. snp_seq applies them at the boundary that starts
+slot ``n + 2``.
+
+All angles come from one time-shared CORDIC, and all multiplies from two
+``snp_mul`` groups, one in the close engine and one in the delay-profile pass.
+Notation follows the :doc:`microarch` page: ``rnd(x, k)`` rounds half up,
+``sat(x, w)`` clamps to ``w`` signed bits and ``>>`` is an arithmetic shift.
+``wrap(x, w)`` keeps the low ``w`` bits of ``x`` as a signed value.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 8 56
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``, ``rst_n``, ``seq_srst``
+     - in
+     - 1 each
+     - Gated clock, reset and soft reset.
+   * - ``seq_smp_boundary``, ``seq_slot_count``
+     - in
+     - 1, 14
+     - Slot boundary pulse and the count of the slot that starts there.
+   * - ``seq_count``
+     - in
+     - 64
+     - Sample counter. Bits 15:0 are used.
+   * - ``seq_timing_d``
+     - in
+     - 16
+     - Active ``D``, signed samples. Sampled in the cycle of each boundary,
+       where it still holds the ``D`` that placed that boundary.
+   * - ``seq_ram_sleep_trk``
+     - in
+     - 1
+     - Sleep request for the delay-profile RAM.
+   * - ``fft_cp_valid``, ``fft_cp_bank``, ``fft_cp_sym``
+     - in
+     - 1, 1, 4
+     - Cyclic-prefix correlation of one forward request (:doc:`fft`).
+   * - ``fft_cp_re``, ``fft_cp_im``
+     - in
+     - 40 each
+     - Sum of ``e * conj(t)`` over both antennas.
+   * - ``fft_out_valid``, ``fft_out_inverse``, ``fft_out_last``
+     - in
+     - 1 each
+     - FFT output. Only outputs with ``fft_out_inverse`` are used.
+   * - ``fft_out_bin``, ``fft_out_ant``
+     - in
+     - 9, 1
+     - Natural bin index and antenna.
+   * - ``fft_out_re``, ``fft_out_im``
+     - in
+     - 16 each
+     - Output value. The exponent of an inverse transform is always 5 and
+       is not used.
+   * - ``chest_trk_valid``, ``chest_trk_bank``, ``chest_trk_sym``
+     - in
+     - 1, 1, 4
+     - DMRS measurement record of one DMRS symbol of a PDSCH job.
+   * - ``chest_trk_freq_re``, ``chest_trk_freq_im``, ``chest_trk_freq_delta``
+     - in
+     - 32, 32, 4
+     - Sum of ``conj(LS(k)) LS(k + delta)`` over both antennas, layer 0.
+   * - ``chest_trk_time_re``, ``chest_trk_time_im``
+     - in
+     - 32 each
+     - Sum of ``conj(LS_prev(k)) LS(k)`` against the previous DMRS symbol
+       of the same job.
+   * - ``chest_trk_time_valid``, ``chest_trk_time_dist``
+     - in
+     - 1, 4
+     - The time sum is present, and the distance in symbols.
+   * - ``chest_trk_exp``, ``chest_trk_noise``
+     - in
+     - 6, 24
+     - Not used. Every sum of one slot shares the job's reference exponent.
+   * - ``cfg_trk_freq``, ``cfg_trk_sco``, ``cfg_trk_timing``,
+       ``cfg_trk_ds_class``, ``cfg_trk_record``, ``cfg_trk_clear``
+     - in
+     - 1 each
+     - ``TRK_CFG`` enables, and the ``CLEAR`` pulse.
+   * - ``cfg_trk_gains``
+     - in
+     - 24
+     - ``TRK_CFG`` bits 31:8 (see `Gains`_).
+   * - ``trk_meas_valid``, ``trk_meas_slot``
+     - out
+     - 1, 14
+     - Report pulse and the measured slot ``n``.
+   * - ``trk_meas_freq``, ``trk_meas_sco``, ``trk_meas_timing``
+     - out
+     - 1 each
+     - Presence bits, valid with the pulse.
+   * - ``trk_freq``, ``trk_sco``
+     - out
+     - 32 each
+     - ``F`` in NCO units and the drift rate in 2^-32 samples per sample.
+   * - ``trk_timing_step``, ``trk_ds_class``
+     - out
+     - 8, 2
+     - Signed whole-sample step of ``D`` and the delay-spread class.
+   * - ``trk_rec_valid``, ``trk_rec_data``
+     - out
+     - 1, 128
+     - Tracking record, in the cycle of ``trk_meas_valid`` when
+       ``RECORD`` is set.
+   * - ``trk_idle``
+     - out
+     - 1
+     - No slot open, no profile pass and no close in progress.
+
+Every output keeps its value between reports. ``trk_freq`` and ``trk_sco``
+change only in the cycle of ``trk_meas_valid`` and on ``CLEAR``.
+
+Gains
+-----
+
+``TRK_CFG`` bits 31:8 reach snp_trk as ``cfg_trk_gains``. Every gain is a
+shift, so a field of zero is the largest gain.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 11:8
+     - ``FREQ_KP``
+     - Proportional shift ``kp`` of the frequency loop, 0 to 15.
+   * - 15:12
+     - ``FREQ_KI``
+     - Integral shift ``ki = FREQ_KI + 4``. Zero turns the integral path
+       off, which makes the loop first order.
+   * - 19:16
+     - ``SCO_K``
+     - Smoothing shift ``ks`` of the drift rate, 0 to 15.
+   * - 21:20
+     - ``TIME_K``
+     - Shift ``kt`` of the timing step, 0 to 3.
+   * - 24:22
+     - ``TIME_HYST``
+     - Hysteresis ``h`` in samples, 0 to 7.
+   * - 27:25
+     - ``PATH_THR``
+     - First-path threshold shift ``kthr = PATH_THR + 3``, so the default
+       threshold is the peak over 8 (-9 dB).
+   * - 31:28
+     - none
+     - Not used.
+
+The enables and gains are sampled when a slot closes, so they apply from the
+next close on. ``TRK_CFG`` is not a shadow register.
+
+Slots and attribution
+---------------------
+
+snp_trk keeps the slot count ``m`` and the sample count ``c_b =
+seq_count[15:0]`` of the most recent boundary, and ``D`` of the current and
+the previous slot (``D(m)`` and ``D(m - 1)``). Before the first boundary after
+reset every input is dropped. The time into the current slot is
+``t = (seq_count[15:0] - c_b) mod 2^16``.
+
+Each input is assigned to a slot as follows.
+
+Cyclic-prefix correlation
+  Symbol ``l`` belongs to slot ``m`` when ``t >= U(l) + 476`` and to slot
+  ``m - 1`` otherwise, where ``U(l) = offset(l) + CP(l)`` is the start of the
+  useful part. A window of slot ``m`` cannot complete before ``U(l) + 476``
+  (``A`` is at most 36). A result of slot ``m - 1`` arrives at most 1,776
+  samples after its window start (the overrun limit of 1,536 samples plus
+  the pipeline), which is more than 5,000 samples before that point. The result also marks its bank as holding
+  that slot.
+
+DMRS record
+  The record belongs to the slot that its bank was last marked with by a
+  correlation result. A record for a bank that no correlation result has
+  marked since the soft reset is dropped.
+
+Inverse transform
+  The transform belongs to the slot of the most recent DMRS record before its
+  first output. snp_chest streams the LS values of a symbol only after it has
+  measured the symbol, and the inverse FFT takes at least 1,024 cycles, so
+  the record always comes first.
+
+An input is used only when its slot is ``m`` or ``m - 1`` and its slot has
+not closed. The slot of parity ``s mod 2`` owns one of two measurement sets.
+Slot ``n`` closes when ``t`` first reaches 4,096 while ``m = n + 1``. An input
+for slot ``n`` after that is dropped. In every schedule that snp_seq admits,
+the last correlation result of slot ``n`` arrives at most 1,536 + 240
+samples after the window start of symbol 13, that is, before
+``b(n + 1) + 1,400``. The DMRS records and the inverse transform follow
+within the measurement time of snp_chest, estimated at under 1,500 samples
+more when the DMRS lies in symbols 12 and 13, so the 4,096 samples leave a
+margin. A late PDSCH (``K0 = 0``) that is measured as a backlog after the
+close contributes nothing.
+
+A slot that receives no input is never opened and gets no report, which
+snp_seq treats like a report with every presence bit low. The report of slot
+``n`` leaves at most 200 cycles after the close, so at ``b(n + 1) + 4,116``
+samples at the latest, and the boundary that starts slot ``n + 2`` is at
+least 7,552 samples after ``b(n + 1)`` (a ``D`` step of at most -127 and one
+drift step).
+
+Per slot the set holds:
+
+* ``C = (Cre, Cim)``, the sum of every correlation result of the slot (44
+  bits each), and a flag that one arrived.
+* ``P = (Pre, Pim)``, the sum of ``chest_trk_freq`` over the slot's DMRS
+  records (36 bits each), the ``delta`` of the first record, and a flag.
+* The time sum, symbol and distance of one DMRS record with
+  ``chest_trk_time_valid``: the one with the largest distance, the first one
+  on a tie.
+* The delay-profile results of the last inverse transform of the slot.
+
+Clock and idle
+--------------
+
+snp_trk must be clocked in every cycle that carries ``seq_smp_boundary``,
+``fft_cp_valid``, an inverse ``fft_out_valid``, ``chest_trk_valid`` or
+``cfg_trk_clear``. snp_seq opens the snp_trk gate for these as for any other
+request. ``trk_idle`` is registered and is low while a measurement set is
+open, the profile pass or the close engine runs, or a report is pending, so
+the gate stays open from the first input of a slot until its report.
+
+The soft reset empties both measurement sets, the bank marks and the profile
+pass, and cancels a close. It keeps the loop state, the drift reference, the
+slot count and the sampled ``D`` values. The loop state is cleared only by
+``CLEAR`` and by the hardware reset.
+
+CORDIC
+------
+
+The CORDIC takes a complex value ``(x, y)`` of 44 signed bits and returns its
+angle ``a`` as a 20-bit signed value in units of 2^-20 turn (``-2^19`` is
+minus a half turn).
+
+1. Let ``g = max(|x|, |y|)``. If ``g = 0`` the angle is 0. Otherwise let ``b``
+   be the position of the leading one of ``g``. For ``b >= 22``,
+   ``x1 = x >> (b - 22)`` and ``y1 = y >> (b - 22)``. For ``b < 22``,
+   ``x1 = x << (22 - b)`` and ``y1 = y << (22 - b)``. Both fit in 24 bits.
+2. If ``x1 < 0``: ``x = -x1``, ``y = -y1`` and ``z = -2^19``. Otherwise
+   ``x = x1``, ``y = y1`` and ``z = 0``.
+3. For ``i = 0`` to 17, with ``d = +1`` when ``y >= 0`` and ``-1`` otherwise:
+   ``x' = x + d (y >> i)``, ``y' = y - d (x >> i)``, ``z' = wrap(z + d
+   a(i), 20)``. ``x`` and ``y`` are 26-bit signed and never overflow.
+4. The angle is ``z`` after the 18th step.
+
+The table is ``a(i) = round(2^20 atan(2^-i) / (2 pi))``: 131072, 77376,
+40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5, 3, 1.
+The magnitude is not used, so the CORDIC gain needs no correction. One angle
+takes 22 cycles.
+
+Frequency loop
+--------------
+
+The loop state is ``F`` and the integral ``V``, 32-bit signed, and two
+copies of ``F`` taken at boundaries: at each boundary ``Fe1`` takes the value
+of ``Fe0`` and ``Fe0`` takes ``F``. When slot ``n`` closes, ``Fe1`` is the
+``F`` of the latest report for a slot at or before ``n - 2``, which is the
+correction that snp_fe applied during slot ``n``.
+
+Cyclic prefix
+  With a residual offset ``f`` in turns per sample, the correlation has the
+  angle ``-512 f``. With ``a_cp`` the angle of ``C``, the error in NCO units
+  is ``e_cp = -8 a_cp``. It is zero when the slot has no correlation result.
+
+DMRS phase
+  The time sum of symbol ``l`` at distance ``k`` has the angle ``f Delta``,
+  with ``Delta = U(l) - U(l - k)`` in samples. The record is used only when
+  ``1 <= k <= l``. With ``a_t`` its angle:
+
+  .. code-block:: text
+
+     pred = rnd(e_cp * Delta, 12)
+     w    = wrap(a_t - pred, 20)
+     e_dm = e_cp + rnd(w * R(k), 16)
+
+  where ``R(k) = round(2^28 * 14 / (7680 k))``: 489335, 244668, 163112,
+  122334, 97867, 81556, 69905, 61167, 54371, 48934, 44485, 40778, 37641
+  for ``k`` = 1 to 13. The cyclic prefix resolves the offset within half a
+  subcarrier, and the DMRS phase refines it within its own unambiguous
+  range around that value. ``R`` uses the mean symbol length, so the
+  refinement has a gain error below 0.8 %, which the loop absorbs.
+
+Update
+  The slot's error is ``e = e_dm`` when a DMRS record is used, else
+  ``e_cp`` when a correlation result arrived. Otherwise, or with
+  ``FREQ`` low, the frequency presence bit is low and ``F`` and ``V`` hold.
+
+  .. code-block:: text
+
+     ec = sat(e - (F - Fe1), 32)
+     V  = sat(V + rnd(ec, ki), 32)      only when FREQ_KI is not 0
+     F  = sat(F + rnd(ec, kp) + V, 32)
+
+  The sum in the last line is formed in 34 bits before the clamp. The
+  term ``F - Fe1`` removes the correction already decided but not yet
+  applied, because a report takes effect two slots after its measurement.
+  With ``kp = 0`` and the integral off, the loop corrects the whole error in
+  one report.
+
+Sample-clock offset
+-------------------
+
+A delay of ``tau`` samples rotates subcarrier ``k`` by ``-2 pi k tau / 512``,
+so the angle ``a_p`` of ``P`` gives the delay of slot ``n`` in 2^-16 samples:
+
+.. code-block:: text
+
+   tau  = -rnd(a_p * Q(delta), 10)
+   tabs = tau + 65536 * D(n)
+
+with ``Q(delta) = round(2^15 / delta)``: 32768, 16384, 10923, 8192 for
+``delta`` = 1 to 4. A slot whose ``delta`` is 0 or above 4, or that has no
+DMRS record, has no delay measurement. ``tabs`` is 34 bits and places the
+delay against the nominal slot start, so whole-sample moves of ``D`` by the
+timing loop or the drift accumulator do not appear as drift.
+
+The reference is the ``tabs`` and slot count ``nr`` of the latest slot with a
+delay measurement. With ``gap = (n - nr) mod 2^14`` from 1 to 4:
+
+.. code-block:: text
+
+   dt  = sat(tabs - tabs_ref, 24)
+   r   = rnd(dt * M(gap), 16)
+   sco = sat(sco + rnd(r - sco, ks), 32)
+
+with ``M(gap) = round(2^32 / (7680 gap))``: 559241, 279620, 186414, 139810.
+The sample-clock presence bit is then high if ``SCO`` is set, and ``sco``
+updates only then. A delay measurement always becomes the new reference,
+also when ``SCO`` is low or the gap is out of range.
+
+Delay profile
+-------------
+
+Power
+  Each inverse output ``(re, im)`` of antenna ``a`` gives ``re^2 + im^2``.
+  Antenna 1 of a bin follows antenna 0, and the bin's power ``p`` is the sum
+  over both (33 bits). It is stored at address ``fft_out_bin`` of the 512 x
+  16 RAM as ``pack(p)``: for ``p < 2048`` the word is ``p``; otherwise, with
+  ``j`` the position of the leading one of ``p``, the word is ``(j - 10) *
+  2048 + (p >> (j - 10))``. The value of a word ``w`` is ``val(w) =
+  (w mod 2048) << (w >> 11)``. Packing keeps the order of the powers, so
+  a larger word never has a smaller value.
+
+Folding
+  Bins ``j`` and ``j + 256`` (``0 <= j < 256``) are added:
+  ``q(j) = val(w(j)) + val(w(j + 256))``. This folds the copy that comb-2
+  DMRS produces 256 samples away. Index ``j`` is the delay ``d = j`` for
+  ``j < 128`` and ``d = j - 256`` otherwise, so the profile covers -128 to
+  127 samples around the useful-part start. The peak ``pk`` is the largest
+  ``q(j)``. Because bins ``j`` and ``j + 256`` leave the FFT one after the
+  other, ``pk`` is found as the words are written.
+
+First path
+  With ``pk = 0`` the slot has no profile. Otherwise the threshold is
+  ``thr = pk >> kthr``, and the first path ``d_f`` is the smallest delay
+  ``d`` in -128 to 127 with ``q >= thr``. The read pass reads the RAM once in
+  delay order, 512 reads, two per delay.
+
+Delay spread
+  With ``s = max(0, jp - 11)``, where ``jp`` is the leading-one position of
+  ``pk``, each delay ``d`` from ``d_f`` to ``min(d_f + 31, 127)`` with
+  ``q >= thr`` contributes ``v = q >> s`` (at most 4095) with ``r = d - d_f``:
+
+  .. code-block:: text
+
+     S0 = sum v,   S1 = sum v r,   S2 = sum v r^2
+     X  = S0 S2 - S1^2
+
+  The RMS delay spread in 1/16 sample, ``sd``, is the largest integer from 0
+  to 511 with ``(sd S0)^2 <= 256 X``, found bit by bit from bit 8 down.
+
+Classes
+  The delay-spread class is 0 for ``sd < 16`` (below 1 sample, 130 ns at
+  7.68 Msps), 1 for ``sd < 32`` (2 samples), 2 for ``sd < 64`` (4 samples)
+  and 3 otherwise.
+
+Timing loop
+  The profile of slot ``n`` was taken with ``D(n)``, and the steps already
+  decided move slot ``n + 1`` by ``D(n + 1) - D(n)``, so the error left is
+
+  .. code-block:: text
+
+     e = d_f - (D(n + 1) - D(n))          (16-bit, saturated)
+     step = 0                              if |e| <= h
+     step = sat(rnd(e, kt), 8)             otherwise
+
+  snp_chest rotates the LS values by ``A`` only, so the target position is
+  zero: a first path at the start of the useful part gives ``d_f = 0``.
+
+The timing presence bit is high when the slot has a profile and ``TIMING`` or
+``DS_CLASS`` is set. ``trk_timing_step`` is ``step`` with ``TIMING`` set and
+zero otherwise. ``trk_ds_class`` takes the slot's class only with
+``DS_CLASS`` set and holds otherwise. A second inverse transform of one slot
+replaces the profile of the first.
+
+Report and record
+-----------------
+
+When slot ``n`` closes, the close engine computes the angles of ``C``, the
+time sum and ``P`` (when present), runs the three updates above in the order
+frequency, sample clock, timing, and then pulses ``trk_meas_valid`` for one
+cycle with the new outputs. ``trk_meas_freq`` and ``trk_meas_sco`` are the
+presence bits above. With ``RECORD`` set, ``trk_rec_valid`` pulses in the
+same cycle with this record:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 31, 29:28
+     - Valid (1) and type 2. Bits 27:24 are zero.
+   * - 0
+     - 13:0
+     - ``n``.
+   * - 0
+     - 16:14
+     - Presence bits: frequency, sample clock, timing.
+   * - 0
+     - 18:17
+     - ``trk_ds_class`` after the update.
+   * - 1
+     - 31:0
+     - ``F`` after the update.
+   * - 2
+     - 31:0
+     - ``sco`` after the update.
+   * - 3
+     - 15:0
+     - ``16 d_f`` when the slot has a profile, else zero.
+   * - 3
+     - 31:16
+     - ``sd`` when the slot has a profile, else zero.
+
+``CLEAR`` sets ``F``, ``V``, ``Fe0``, ``Fe1`` and ``sco`` to zero and forgets
+the delay reference in the cycle after the pulse. A ``CLEAR`` that comes while
+a close runs is held and applied in the cycle after that close's report, so
+the report still carries the updated values.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Contents
+   * - ``snp_trk``
+     - Boundary tracking, attribution, the two measurement sets, idle.
+   * - ``snp_trk_profile``
+     - Power, packing, the delay-profile RAM on ``snp_ram_1p``, peak, read
+       pass, moments and the bit-serial spread.
+   * - ``snp_trk_close``
+     - Close engine: angle sequence, the three loop updates, report and
+       record.
+   * - ``snp_trk_cordic``
+     - The vectoring CORDIC.
