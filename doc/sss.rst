@@ -51,7 +51,8 @@ order (two are held), then pending candidates, lowest candidate number first.
 Each candidate holds one pending start. snp_seq must not start a candidate
 again before its ``sss_cand_done``, and a checker asserts this. A work item runs these steps in order:
 energy reads, product reads, correlation, measurement, PBCH DMRS reads,
-done. The grid reads are in the order given below, and each read is held
+done. The product reads start once the energy is known, and the
+correlation once the last product is written. The grid reads are in the order given below, and each read is held
 on ``sss_grid_req`` until ``grid_sss_gnt``.
 
 Energy and reference exponent
@@ -69,7 +70,7 @@ for the exponent ``E_x`` of that symbol and antenna, the energy sum is::
 
     P = sum over the four of rnd(e, 2 d)      (0 when 2 d >= 40)
 
-``P`` is unsigned, 42 bits. The normalization shift is ``r = max(lp - 16,
+``P`` is unsigned, 42 bits. The normalization shift is ``r = max(lp - 13,
 0)``, where ``lp`` is the bit position of the leading one of ``P`` (``r = 0``
 for ``P = 0``).
 
@@ -82,37 +83,48 @@ Alignment
 Products
 --------
 
-The product reads are, for ``j`` = 0 to 128, PSS then SSS at SSB subcarrier
-``55 + j``, 258 reads in all. With the aligned values ``(pr, pi)`` of the
-PSS and ``(sr, si)`` of the SSS on antenna ``a``::
-
-    q_re = sum over a of (pr sr + pi si)
-    q_im = sum over a of (pr si - pi sr)
-    Z(j) = (sat(rnd(q_re, r), 16), sat(rnd(q_im, r), 16))
-
-that is ``conj(PSS) SSS`` summed over the antennas. The 129 values ``Z(j)``
-are kept in a 129 x 32 buffer (``Z_re`` in bits 15:0). The PSS sign is
-applied in the correlation, so ``Z`` does not depend on ``N_ID2``.
-
-Correlation
------------
-
 The sequences are those of TS 38.211, 7.4.2.2 and 7.4.2.3: ``x_p`` with
 ``x_p(i + 7) = x_p(i + 4) + x_p(i)`` and initial ``x_p(0..6)`` =
 0, 1, 1, 0, 1, 1, 1, ``x_0`` with ``x_0(i + 7) = x_0(i + 4) + x_0(i)``,
 ``x_1`` with ``x_1(i + 7) = x_1(i + 1) + x_1(i)``, both with initial
-1, 0, 0, 0, 0, 0, 0, all modulo 2 and of period 127. For identity ``N_ID1``
-with ``m0 = 15 (N_ID1 div 112) + 5 N_ID2`` and ``m1 = N_ID1 mod 112``, the
-sign bit of index ``n`` is::
+1, 0, 0, 0, 0, 0, 0, all modulo 2 and of period 127.
 
-    b(n) = x_p((n + 43 N_ID2) mod 127) xor x_0((n + m0) mod 127)
-           xor x_1((n + m1) mod 127)
+There is one product pass per shift ``s``, in the order -1, 0, +1 (SSB jobs
+have the pass ``s = 0`` only). Index ``m`` of the PSS and SSS lies at SSB
+subcarrier ``56 + s + m``. A pass runs ``t`` = 0 to 129 and, for each
+``t``, reads the PSS at ``m = t`` when ``t <= 126``, then the SSS at
+``m = t - 3`` when ``t >= 3``, 254 reads per pass.
 
-and it is the sign of the product of the PSS and SSS symbols. For shift
-``s`` the sums over ``n`` = 0 to 126 are::
+Each PSS value is aligned and multiplied by its sequence sign, per antenna
+and as 17-bit values::
 
-    A_re = sum of (-1)^b(n) Z_re(n + 1 + s)
-    A_im = sum of (-1)^b(n) Z_im(n + 1 + s)
+    p(m) = (1 - 2 x_p((m + 43 N_ID2) mod 127)) (pr, pi)
+
+The channel estimate of index ``n`` is the sum of ``p(m)`` over ``m`` from
+``max(0, n - 3)`` to ``min(126, n + 3)``, that is seven subcarriers or
+fewer at the edges, 20 bits per component. With the estimate ``(hr, hi)``
+and the aligned SSS ``(sr, si)`` on antenna ``a``::
+
+    q_re = sum over a of (hr sr + hi si)
+    q_im = sum over a of (hr si - hi sr)
+    Z_s(n) = (sat(rnd(q_re, r), 16), sat(rnd(q_im, r), 16))
+
+The products are exact (38 bits). The 381 values are kept in a 381 x 32
+buffer, ``Z_re`` in bits 15:0, at address ``127 (s + 1) + n`` for a search
+and ``n`` for an SSB job.
+
+Correlation
+-----------
+
+For identity ``N_ID1`` with ``m0 = 15 (N_ID1 div 112) + 5 N_ID2`` and
+``m1 = N_ID1 mod 112``, the SSS sign bit of index ``n`` is::
+
+    b(n) = x_0((n + m0) mod 127) xor x_1((n + m1) mod 127)
+
+and for shift ``s`` the sums over ``n`` = 0 to 126 are::
+
+    A_re = sum of (-1)^b(n) Z_re(s, n)
+    A_im = sum of (-1)^b(n) Z_im(s, n)
 
 They are 23 bits and exact. The burst metric is ``u = sat(rnd(A_re, 4),
 16)``. Hypotheses run in the order ``N_ID1`` = 0 to 335 and, for each,
@@ -140,11 +152,12 @@ generation is dropped: the new generation writes every hypothesis fresh,
 with no clearing pass.
 
 While the metrics are written, the two largest values of the candidate are
-kept, ``M1`` with its hypothesis ``h1`` and ``M2``, both starting at -32768
-with ``h1 = 0``. For each ``M`` in hypothesis order: if ``M > M1``, then
-``M2 = M1`` and ``M1 = M``, ``h1 = h``, and the pair ``(A_re, A_im)`` of
-this hypothesis in this burst is kept as ``C``; otherwise if ``M > M2``,
-``M2 = M``. Ties therefore go to the lower hypothesis. The best identity of
+kept, ``M1`` with its hypothesis ``h1`` and ``M2``. The first hypothesis
+(``h = 0``) sets ``M1 = M``, ``h1 = 0`` and ``M2 = -32768``. For each later
+``M`` in hypothesis order: if ``M > M1``, then ``M2 = M1`` and ``M1 = M``,
+``h1 = h``; otherwise if ``M > M2``, ``M2 = M``. Whenever ``M1`` is set,
+the pair ``(A_re, A_im)`` of this hypothesis in this burst is kept as
+``C``. Ties therefore go to the lower hypothesis. The best identity of
 the candidate is ``N_ID1 = h1 div 3``, its shift ``s1 = (h1 mod 3) - 1``,
 and its cell identity ``3 N_ID1 + N_ID2``. For an SSB job ``C`` is the pair
 of its one hypothesis.
@@ -155,8 +168,10 @@ Early end
   of their ``M1`` and ``M2`` (equal to ``m1`` when two candidates share the
   largest ``M1``). ``sss_lead`` is high when ``cfg_search_margin`` is not
   zero, ``m1 > 0`` and ``16 m1 >= (16 + cfg_search_margin) m2``, computed
-  exactly. It changes one cycle before ``sss_cand_done`` and is low from the
-  dispatch of a SEARCH job until the first candidate is done.
+  exactly. It takes its new value in the cycle of ``sss_cand_done`` and is
+  low from the dispatch of a SEARCH job until the first candidate is done.
+  Note that ``m2`` is usually the ``M1`` of another candidate, so with two
+  real cells of similar strength the lead stays low.
 
 Measurement
 -----------
@@ -169,8 +184,11 @@ Phase and magnitude
   ``z' = z - T(i)``. ``x`` and ``y`` are 26 bits and never overflow. ``z``
   is taken modulo 2^16 as a signed value, the phase ``phi`` in 2^-16 turns.
   ``T(i) = round(65536 atan(2^-i) / (2 pi))``, that is 8192, 4836, 2555,
-  1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1. The magnitude is
-  ``g = rnd(x 39797, 16)`` with the final ``x``.
+  1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1. The scaled
+  magnitude is ``g = rnd(x 11526, 16)`` with the final ``x``. The constant
+  removes the CORDIC gain and the estimate's weight: the window weights
+  add up to 877 over the 127 SSS REs, and ``P`` counts 254 REs, so
+  11526 is ``round(65536 / 1.64676 x 254 / 877)``.
 
 Fine CFO
   The SSS is 1,096 samples after the PSS, so
@@ -188,9 +206,10 @@ RSRP
   antenna. The field is ``sat(L(P_mean) + 32 E, 16)``, signed.
 
 SINR
-  With ``S = g 2^(r + 1)`` and ``N = P - S`` when ``P > S``, else
-  ``N = 0``, the field is ``sat(L(S) - L(N), 16)``, signed, with
-  ``L(S) = L(g) + 16 (r + 1)`` for ``g >= 1`` and 0 for ``g = 0``.
+  With ``S = g 2^r``, the signal energy of the PSS and SSS REs, and
+  ``N = P - S`` when ``P > S``, else ``N = 0``, the field is
+  ``sat(L(S) - L(N), 16)``, signed, with ``L(S) = L(g) + 16 r`` for
+  ``g >= 1`` and 0 for ``g = 0``.
 
 PBCH DMRS
 ---------
@@ -327,19 +346,24 @@ Ports
      - 1
      - No request pending, no item, record or job end outstanding.
 
-The requests are ``seq_sss_start``, ``seq_job_valid`` with ``TYPE`` SEARCH
-or SSB and ``seq_search_end``. ``sss_idle`` is low from the cycle after any
-of them until the work it started is done, and ``sss_cand_done`` pulses
-exactly once for each start that is served. ``seq_srst`` drops every pending
+The requests are ``seq_sss_start``, ``seq_job_valid`` with ``TYPE`` SSB and
+``seq_search_end``. ``sss_idle`` is low from the cycle after any of them
+until the work it started is done, and also while ``sss_cand_done``,
+``sss_meas_valid`` or ``sss_job_done`` is high, so that a gated clock never
+holds a pulse. A SEARCH dispatch only records the job's context and tag and
+clears the candidate state, in the cycle it arrives. ``sss_cand_done``
+pulses exactly once for each start that is served. ``seq_srst`` drops every pending
 request, item and record, and clears the candidate state.
 
 Timing
 ------
 
-``sss_cand_done`` pulses one cycle after the read data of the last DMRS
-read returns, so a candidate holds its grid slots for about 130,000 cycles
+``sss_cand_done`` pulses about ten cycles after the read data of the last
+DMRS read returns, once the DMRS metrics and the margin test are complete.
+A candidate therefore holds its grid slots for about 132,000 cycles
 (1.7 ms) plus the time it waits behind other candidates. Four candidates
-take about 6.8 ms of the 20 ms burst period.
+took 526,500 cycles (6.9 ms) in the ``sss_ident`` test (``make test``),
+with 70 % of the grid requests granted, within the 20 ms burst period.
 
 Structure
 ---------
@@ -352,3 +376,46 @@ sequences, the correlation and the metric store, and ``snp_sss_meas`` the
 CORDIC and the record fields. The constants of the sequences and of the
 CORDIC are in ``rtl/include/snp_sss_tables.vh``, generated by
 ``scripts/gen_sss_tables.py``.
+
+Verification
+------------
+
+The unit testbench ``dv/tb/sss`` puts SS/PBCH blocks made by
+``dv/tb/sss/sss_cases.py`` into a model of the grid read port, which grants
+a random share of the requests and returns data three cycles after the
+grant. The blocks come from py3gpp sequences through ``dv/stim``, with a
+flat channel per antenna, a small delay, a residual CFO and AWGN, and an
+exponent per symbol and antenna between -1 and +1. The tests check the
+records against the truth of the stimulus (cell identity, SSB index,
+half-frame, integer shift, candidate, generation, timing and, for SSB jobs,
+the match bit and the residual CFO within 200 units), the job ends, the
+gating rule and the checker in ``dv/sva/snp_sss_sva.sv``. They are not yet
+compared bit for bit with a reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Case
+   * - ``sss_ident``
+     - Four cells at 10 dB, one burst.
+   * - ``sss_lead``
+     - One cell at 3 dB and three candidates of noise alone, margin 8, the
+       lead must be high.
+   * - ``sss_shift``
+     - Integer shifts of -1, 0 and +1, margin 0, the lead must stay low.
+   * - ``sss_pbch``
+     - Eight cells covering every SSB index and half-frame, two bursts with
+       a new generation each.
+   * - ``sss_stale``
+     - A cell at 15 dB, then a different cell at 0 dB under a new
+       generation, which must be reported.
+   * - ``sss_ssb``
+     - Four SSB jobs, one dispatched before its symbols are written and one
+       with the wrong expected hypothesis.
+   * - ``sss_accum``
+     - Four candidates over four bursts at -6 dB per antenna.
+   * - ``sss_reset``
+     - Soft reset in mid-candidate, then a clean search, 40 % of the reads
+       granted.
