@@ -20,6 +20,7 @@ VERILATOR_FLAGS = [
 ]
 RUN_FLAGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
 STATUSES = ("must-pass", "known-fail")
+CPUS = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 2
 C_SOURCES = (".c", ".cc", ".cpp")
 
 
@@ -151,11 +152,20 @@ def run(test, timeout):
     return test
 
 
+def build_plan(builds, cpus, build_jobs):
+    """Concurrent builds and the compile jobs of each, so the compiles fill the cores"""
+    if build_jobs > 0:
+        return max(1, cpus // build_jobs), build_jobs
+    workers = max(1, min(len(builds), cpus // 2))
+    return workers, max(2, cpus // workers)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("patterns", nargs="*", help="test names or glob patterns")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--build-jobs", type=int, default=0)
+    parser.add_argument("--jobs", type=int, default=CPUS)
+    parser.add_argument("--build-jobs", type=int, default=0,
+                        help="compile jobs of each build, 0 to share the cores between builds")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("SNP_TEST_TIMEOUT", 900)))
     parser.add_argument("--results", default=os.path.join(ROOT, "build", "test_results.tsv"))
     options = parser.parse_args()
@@ -171,42 +181,68 @@ def main():
         return 1
     print(f"{len(tests)} tests from {len({t.bench for t in tests})} testbench folders", flush=True)
 
-    # Build each testbench once
+    # Group the tests of one testbench on one build
     builds = {}
-    runnable = []
+    commands = []
     for test in tests:
         if test.command:
-            runnable.append(test)
+            commands.append(test)
         else:
             builds.setdefault(test.build_dir, []).append(test)
     for build_dir, group in builds.items():
         if len({(t.top, tuple(t.sources)) for t in group}) > 1:
             raise SystemExit(f"tests {', '.join(t.name for t in group)} share {build_dir} "
                              "but differ in top or sources")
-        try:
-            built = build(group[0], options.build_jobs)
-        except SystemExit as error:
-            print(f"build {os.path.relpath(build_dir, ROOT)}: FAILED ({error})", flush=True)
-            built = False
-        if built:
-            runnable += group
-        else:
-            for test in group:
-                test.result = "BUILD-ERROR"
+    workers, compile_jobs = build_plan(builds, CPUS, options.build_jobs)
+    print(f"building {len(builds)} testbenches, {workers} at a time with {compile_jobs} "
+          f"compile jobs each, on {CPUS} cores", flush=True)
 
-    # Run in parallel
-    done = len(tests) - len(runnable)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = []
-        for test in runnable:
-            futures.append(pool.submit(run, test, options.timeout))
-        for future in concurrent.futures.as_completed(futures):
-            test = future.result()
-            done += 1
-            print(f"[{done}/{len(tests)}] {test.result:7} {test.name} ({test.seconds:.1f} s)",
-                  flush=True)
-            if test.result != "PASS":
-                print(tail(os.path.join(test.run_dir, "sim.log")), flush=True)
+    # Build testbenches side by side and run each one's tests as soon as it is built
+    start = time.time()
+    done = 0
+    build_seconds = {}
+    run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs))
+    runs = [run_pool.submit(run, test, options.timeout) for test in commands]
+
+    def build_group(group):
+        began = time.time()
+        try:
+            built = build(group[0], compile_jobs)
+        except SystemExit as error:
+            print(f"build {os.path.relpath(group[0].build_dir, ROOT)}: FAILED ({error})", flush=True)
+            built = False
+        build_seconds[group[0].build_dir] = time.time() - began
+        return group, built
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as build_pool:
+        pending = [build_pool.submit(build_group, group) for group in builds.values()]
+        for future in concurrent.futures.as_completed(pending):
+            group, built = future.result()
+            for test in group:
+                if built:
+                    runs.append(run_pool.submit(run, test, options.timeout))
+                else:
+                    test.result = "BUILD-ERROR"
+                    done += 1
+    build_wall = time.time() - start
+
+    for future in concurrent.futures.as_completed(runs):
+        test = future.result()
+        done += 1
+        print(f"[{done}/{len(tests)}] {test.result:7} {test.name} ({test.seconds:.1f} s)", flush=True)
+        if test.result != "PASS":
+            print(tail(os.path.join(test.run_dir, "sim.log")), flush=True)
+    run_pool.shutdown()
+    total_wall = time.time() - start
+
+    # Report where the time went
+    longest = max(build_seconds.items(), key=lambda item: item[1], default=(None, 0.0))
+    print(f"time: builds {build_wall:.0f} s wall, {sum(build_seconds.values()):.0f} s summed, "
+          f"longest {os.path.relpath(longest[0], ROOT) if longest[0] else '-'} {longest[1]:.0f} s; "
+          f"runs {sum(t.seconds for t in tests):.0f} s summed; total {total_wall:.0f} s wall",
+          flush=True)
+    slowest = sorted(tests, key=lambda t: t.seconds, reverse=True)[:5]
+    print("time: slowest runs " + ", ".join(f"{t.name} {t.seconds:.0f} s" for t in slowest), flush=True)
 
     # Summarize
     passed = failed = 0
