@@ -15,6 +15,7 @@ import flist
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WORK = os.path.join(ROOT, "build", "mutants")
+TEST_RESULTS = os.path.join(ROOT, "build", "test_results.tsv")
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "kind", "test", "result", "waiver"]
 HEADER = "# " + "\t".join(COLUMNS)
 SEED = 20261220
@@ -187,6 +188,29 @@ def run_tests(tree, tests, results, jobs, build_jobs):
     return outcome
 
 
+def newest_source():
+    """Modification time of the newest file that a test build or run reads"""
+    newest = 0.0
+    for folder in ("rtl", "dv", "scripts"):
+        for base, directories, files in os.walk(os.path.join(ROOT, folder)):
+            directories[:] = [d for d in directories if d != "__pycache__"]
+            for name in files:
+                newest = max(newest, os.path.getmtime(os.path.join(base, name)))
+    return newest
+
+
+def recent_results(tests):
+    """Results of a make test run on this very tree, when they cover every test named"""
+    if not os.path.isfile(TEST_RESULTS) or os.path.getmtime(TEST_RESULTS) < newest_source():
+        return None
+    outcome = {}
+    with open(TEST_RESULTS) as handle:
+        for line in handle:
+            name, status = line.split("\t")[:2]
+            outcome[name] = status
+    return outcome if all(test in outcome for test in tests) else None
+
+
 def run_row(row, build_jobs):
     tree = os.path.join(WORK, row["id"])
     if not mutate_copy(row, tree):
@@ -217,8 +241,13 @@ def command_run(options):
 
     # Run only rows whose tests pass on the unmutated tree
     tests = sorted({test for row in rows for test in row["test"].split(",")})
-    print(f"mutants: {len(rows)} rows, baseline run of {len(tests)} tests", flush=True)
-    baseline = run_tests(ROOT, tests, os.path.join(WORK, "baseline.tsv"), CPUS, 0)
+    baseline = recent_results(tests)
+    if baseline is None:
+        print(f"mutants: {len(rows)} rows, baseline run of {len(tests)} tests", flush=True)
+        baseline = run_tests(ROOT, tests, os.path.join(WORK, "baseline.tsv"), CPUS, 0)
+    else:
+        print(f"mutants: {len(rows)} rows, baseline of {len(tests)} tests taken from "
+              f"{os.path.relpath(TEST_RESULTS, ROOT)}, newer than every source", flush=True)
     active = []
     for row in rows:
         statuses = [baseline.get(test, "MISSING") for test in row["test"].split(",")]
