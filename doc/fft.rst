@@ -84,8 +84,8 @@ clock, so a missing token is a bubble that changes nothing but timing.
      - shift register
 
 The first delay line stores 16 bits per component, because the input and the
-halved sum and difference of two 16-bit values fit in 16 bits. Every other
-value is 20 bits.
+halved sum and difference of two inputs fit in 16 bits (the input clamp is
+symmetric, at plus and minus 32,767). Every other value is 21 bits.
 
 Each stage counts the frame position of the data at its input. The counter
 starts at minus the delay of the stages in front of it, modulo 1,024, so every
@@ -149,10 +149,85 @@ signal drives clock gates rather than every bit of the line.
 Internal width
 ~~~~~~~~~~~~~~
 
-Every internal value is kept as 20-bit two's complement. The input stage
-saturates each shifted component to 15 bits, so the complex magnitude that
-enters is below 2^14.5, and after four unscaled stages it stays below 2^18.5.
-No internal value can therefore wrap, whatever the input.
+Every internal value is kept as 21-bit two's complement. The input stage
+clamps each shifted component to plus or minus 32,767, so the complex
+magnitude that enters is below 2^15.5. Each component of a value inside the
+pipeline is a sum of inputs times twiddles of magnitude at most 1 + 2^-15,
+halved once per scaling stage already passed, so after four unscaled stages
+it stays below 2^19.5 plus the rounding errors, well inside 2^20. No
+internal value can therefore wrap, whatever the input.
+
+Output shift
+~~~~~~~~~~~~
+
+A symbol whose energy sits in a few bins (one or two RBs on an otherwise
+empty carrier, or a tone) reaches bin magnitudes up to the sum of its input
+magnitudes, far above what its time-domain peak suggests. The output stage
+therefore picks its shift from a bound on the input and not from the peak.
+
+The feeder accumulates ``B_a`` (see the FFT Output section of
+:doc:`microarch`) from the clamped tokens of each antenna as they enter, so
+the bound of a frame is complete with its last input token, dozens of cycles
+before its first bin reaches the output stage. The shift ``s_a`` and the
+exponent ``5 - u_a + s_a`` follow from it, and each bin leaves as
+``sat(rne(v, s_a), 16)``.
+
+The bound holds for every input, as follows. For a complex value with
+``M = max(|re|, |im|)`` and ``m = min(|re|, |im|)``, ``(M + m/2)^2 =
+M^2 + M m + m^2/4 >= M^2 + m^2`` because ``M >= 3m/4``, so
+``|x| <= M + m/2`` and the sum ``S`` of the input magnitudes is at most
+``B_a / 2``. Every bin of the exact DFT has ``|X_k| <= S``. The transform
+result ``v`` differs from ``X_k / 32`` by at most the error bound of the
+testbench (see Verification), ``32.55 + 1.73e-4 S / 32`` in magnitude.
+The rule gives ``B_a < 511 * 2^(12 + s)``, so ``S / 32 < 32,704 * 2^s`` and
+
+.. code-block:: text
+
+   |v| / 2^s < 32,704 * 1.000173 + 32.55 / 2^s < 32,743 - 0.71
+
+The rounding ``rne`` adds at most 0.71 to the magnitude, so every output
+has magnitude below 32,743 and neither component reaches the 16-bit limit.
+The grid factor has magnitude at most ``16,384.6 / 16,384``, so a rotated
+component stays at or below 32,767 after its rounding and the grid does
+not saturate either. With 16-bit inputs ``B_a`` is at most
+``512 * 3 * 32,767``, below ``511 * 2^17``, so ``s_a = 5`` always
+satisfies the rule.
+
+The bound is pessimistic for wideband symbols. A full-allocation symbol gets
+an output shift of 2 or 3, where its largest bin would have fitted with a
+shift two smaller. To keep its SQNR, the input enters at twice the scale of
+the peak rule alone (16 bits instead of 15, hence the 21-bit internal
+width), and the output rounds half to even, which removes the bias of the
+half-up rounding that would otherwise add to every bin. The SQNR of the
+occupied bins against a double-precision DFT of the buffer samples, for 400
+64QAM symbols on bins -150 to 149 with a time-domain RMS level spread from
+300 to 6,000 per component, is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Mean (dB)
+     - 10th percentile (dB)
+     - Minimum (dB)
+   * - Peak rule (exponent ``6 - u``, 20 bits)
+     - 69.11
+     - 65.99
+     - 63.79
+   * - Bound rule (exponent ``5 - u + s``, 21 bits)
+     - 69.39
+     - 67.36
+     - 64.10
+
+The same run finds a saturated bin in 246 of 400 one- and two-RB symbols at
+full scale under the peak rule, and none under the bound rule, where the
+largest output magnitude over those symbols and over 2,560 full-scale tones
+and square waves is 23,170.5. The figures come from
+``python3 dv/tb/fft/fft_sqnr.py`` (also registered as the test
+``fft_sqnr_study``), which carries its own fixed-point model of both rules.
+Neither change is enough alone: in the same study, the bound rule without
+the wider input, or with half-up output rounding, falls below the mean SQNR
+of the peak rule.
 
 Schedule
 --------
@@ -191,9 +266,9 @@ Outputs and completion
 ----------------------
 
 Bins leave in bit-reversed order, antenna 0 and then antenna 1 of each bin,
-with ``fft_out_bin`` as the natural bin index and ``fft_out_exp = 6 - u_a``.
-An inverse frame carries ``fft_out_inverse``, exponent 5 and zero bank,
-symbol and gain. ``fft_out_last`` marks the last output of every frame.
+with ``fft_out_bin`` as the natural bin index and
+``fft_out_exp = 5 - u_a + s_a``. An inverse frame carries
+``fft_out_inverse``, exponent ``5 + s_a`` and zero bank, symbol and gain. ``fft_out_last`` marks the last output of every frame.
 
 ``fft_done_valid`` pulses exactly one cycle after ``fft_out_last`` of a
 forward request, including an overrun, and never for an inverse transform.

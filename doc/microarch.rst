@@ -12,7 +12,11 @@ Notation
 
 All values are two's complement integers. ``x >> k`` is an arithmetic shift
 right (floor). ``rnd(x, k)`` is ``(x + 2^(k-1)) >> k`` for ``k >= 1`` and
-``x`` for ``k = 0``, that is, rounding half up. ``sat(x, w)`` clamps ``x`` to
+``x`` for ``k = 0``, that is, rounding half up. ``rne(x, k)`` rounds
+``x / 2^k`` to the nearest integer with ties to the even one: with
+``q = x >> k`` and ``r = x - q 2^k`` it is ``q + 1`` when ``r > 2^(k-1)`` or
+when ``r = 2^(k-1)`` and ``q`` is odd, and ``q`` otherwise, and ``x`` for
+``k = 0``. ``sat(x, w)`` clamps ``x`` to
 ``-2^(w-1)`` and ``2^(w-1) - 1``. Complex values are written ``(re, im)``.
 
 Clocks, resets and gating
@@ -107,8 +111,8 @@ Peak and shift
   ``max(min(|v_re|, 32767), min(|v_im|, 32767))``. The FFT input shift code
   is ``u = 15`` for a zero peak and otherwise ``u = 14 - m``, where ``m`` is
   the bit position of the peak's leading one (0 to 14). The FFT scales the
-  antenna by ``2^(u - 1)``, so a peak at full scale is halved and every
-  other peak is raised into ``2^13`` to ``2^14``.
+  antenna by ``2^u``, so every peak other than zero is raised into ``2^14``
+  to ``2^15 - 1``.
 
 AGC
   The level of a symbol is measured over all its samples as
@@ -139,19 +143,20 @@ Input buffer and scheduler
   is made, and the symbol is transformed as all zero and marked overrun.
 
 Input
-  Each buffer word gives one sample of both antennas. Antenna ``a`` enters as ``sat(rnd(x << u_a, 1), 15)`` with its shift code
-  ``u_a`` from the request. The shift rule of the front end keeps the input
-  below ``2^14``, and the 15-bit saturation holds that bound for any input,
-  so no internal value of the transform can overflow. Inverse transforms use
-  ``u = 1``, which passes the input unchanged. The two
-  antennas are interleaved sample by sample through the pipeline, so one
-  transform takes 1,024 input cycles.
+  Each buffer word gives one sample of both antennas. Antenna ``a`` enters
+  as ``clamp(x << u_a, -32767, 32767)`` per component, with its shift code
+  ``u_a`` from the request. Inverse transforms use ``u = 0``, which passes
+  the input unchanged. The clamp is symmetric so that the halved difference
+  of two inputs still fits in 16 bits. The two antennas are interleaved
+  sample by sample through the pipeline, so one transform takes 1,024 input
+  cycles.
 
 Transform
   The transform is the radix-2^2 decimation-in-frequency flow graph of 512
   points: four stage pairs with block sizes ``M`` of 512, 128, 32 and 8, then
-  one radix-2 stage with ``M = 2``. Internal values are 20 bits per
-  component.
+  one radix-2 stage with ``M = 2``. Internal values are 21 bits per
+  component, and no internal value can overflow for any input (see
+  :doc:`fft`).
 
   In the first stage of a pair, for every block of ``M`` values and
   ``0 <= i < M/2``: ``a' = rnd(a + b, 1)`` and ``b' = rnd(a - b, 1)`` for
@@ -176,10 +181,24 @@ Transform
 
 Output
   Output position ``p`` holds bin ``bitrev9(p)``, so bins leave in
-  bit-reversed order, antenna 0 then antenna 1 for each bin. Each component
-  is ``sat(v, 16)``. The exponent of antenna ``a`` is ``6 - u_a``, so the true DFT is the output
-  times ``2^(6 - u_a)``. After the last input the
-  pipeline is flushed at once unless the next request is ready.
+  bit-reversed order, antenna 0 then antenna 1 for each bin. After the last
+  input the pipeline is flushed at once unless the next request is ready.
+
+  While the 512 inputs ``x`` of antenna ``a`` enter the transform (after the
+  shift and clamp above), the unit accumulates the bound
+
+  .. code-block:: text
+
+     B_a = sum over n of  2 max(|x_re(n)|, |x_im(n)|) + min(|x_re(n)|, |x_im(n)|)
+
+  The output shift ``s_a`` is the smallest ``s`` in 0 to 5 with
+  ``B_a < 511 * 2^(12 + s)``. Each component of the transform result ``v``
+  leaves as ``sat(rne(v, s_a), 16)``, and the exponent of antenna ``a`` is
+  ``5 - u_a + s_a``, so the true DFT of the buffer samples is the output
+  times ``2^(5 - u_a + s_a)``. The complex magnitude of every output is
+  below 32,743, so ``sat`` never acts and the grid rotation cannot saturate
+  either. An inverse frame has ``u = 0`` and exponent ``5 + s``. An overrun
+  frame has ``B = 0``, so ``s = 0`` and its exponent is ``5 - u_a``.
 
 Grid (snp_grid)
 ---------------
@@ -197,7 +216,7 @@ Compensation
   ``p = rnd(theta, 22) mod 1024``, the factor is
   ``c = (rnd(GM COS(p), 15), rnd(GM SIN(p), 15))``. Each bin ``x`` is stored
   as ``(sat(rnd(xr cr - xi ci, 14), 16), sat(rnd(xr ci + xi cr, 14), 16))``,
-  and the exponent as ``6 - u_a - (g >> 2)``. The rotation undoes the per-symbol
+  and the exponent as ``E_a - (g >> 2)``, with ``E_a`` the FFT exponent. The rotation undoes the per-symbol
   phase that the NR upconversion leaves on each symbol (TS 38.211, 5.4).
 
 Banks
@@ -273,7 +292,7 @@ Inverse requests (snp_chest to snp_fft)
 FFT output (snp_fft to snp_grid and snp_trk)
   ``fft_out_valid`` (no back-pressure, up to one per cycle), ``fft_out_bin``
   (9, natural bin index), ``fft_out_ant``, ``fft_out_re`` and ``fft_out_im``
-  (16 each), ``fft_out_exp`` (6, ``6 - u``), ``fft_out_bank``,
+  (16 each), ``fft_out_exp`` (6, ``5 - u + s``), ``fft_out_bank``,
   ``fft_out_sym`` (4), ``fft_out_gain`` (5), ``fft_out_overrun``,
   ``fft_out_inverse`` and ``fft_out_last`` (the last output of the
   transform). Antenna 1 of a bin follows antenna 0 of the same bin in the
