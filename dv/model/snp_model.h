@@ -76,11 +76,13 @@ int snp_model_twiddle(int inverse, int k, int *wr, int *wi);
 int snp_model_sym_offset(int sym);
 int snp_model_sym_cp(int sym);
 
-/* FFT */
+/* FFT: returns the output shift (0 to 5) or an error below zero */
 int snp_model_fft(int inverse, int shift, const int *in_re, const int *in_im,
                   int *out_re, int *out_im);
 int snp_model_fft_bitrev(int position);
-int snp_model_fft_exponent(int shift);
+int snp_model_fft_exponent(int shift, int out_shift);
+int snp_model_fft_out_shift(long long bound);
+long long snp_model_rne(long long x, int k);
 int snp_model_fft_overrun(long long start, long long count);
 int snp_model_dft(int inverse, const double *in_re, const double *in_im,
                   double *out_re, double *out_im);
@@ -99,9 +101,9 @@ int snp_model_fe_gain_next(void);
 int snp_model_grid_bin_to_sc(int bin);
 int snp_model_grid_factor(int gain, int carrier_inc, int sym, int *cr, int *ci);
 int snp_model_grid_re(int xr, int xi, int cr, int ci, int *yr, int *yi);
-int snp_model_grid_exponent(int shift, int gain);
+int snp_model_grid_exponent(int fft_exponent, int gain);
 int snp_model_grid_align(int value, int exponent, int exponent_ref);
-int snp_model_grid_symbol(int carrier_inc, int sym, int gain, int shift,
+int snp_model_grid_symbol(int carrier_inc, int sym, int gain, int fft_exponent,
                           const int *bin_re, const int *bin_im, int *sc_re,
                           int *sc_im, int *exponent);
 

@@ -72,7 +72,9 @@ import "DPI-C" function int snp_model_fft(input int inverse, input int shift,
                                           input int in_re[512], input int in_im[512],
                                           output int out_re[512], output int out_im[512]);
 import "DPI-C" function int snp_model_fft_bitrev(input int position);
-import "DPI-C" function int snp_model_fft_exponent(input int shift);
+import "DPI-C" function int snp_model_fft_exponent(input int shift, input int out_shift);
+import "DPI-C" function int snp_model_fft_out_shift(input longint bound);
+import "DPI-C" function longint snp_model_rne(input longint x, input int k);
 import "DPI-C" function int snp_model_fft_overrun(input longint start, input longint count);
 import "DPI-C" function int snp_model_dft(input int inverse,
                                           input real in_re[512], input real in_im[512],
@@ -96,11 +98,11 @@ import "DPI-C" function int snp_model_grid_factor(input int gain, input int carr
                                                   input int sym, output int cr, output int ci);
 import "DPI-C" function int snp_model_grid_re(input int xr, input int xi, input int cr,
                                               input int ci, output int yr, output int yi);
-import "DPI-C" function int snp_model_grid_exponent(input int shift, input int gain);
+import "DPI-C" function int snp_model_grid_exponent(input int fft_exponent, input int gain);
 import "DPI-C" function int snp_model_grid_align(input int value, input int exponent,
                                                  input int exponent_ref);
 import "DPI-C" function int snp_model_grid_symbol(input int carrier_inc, input int sym,
-                                                  input int gain, input int shift,
+                                                  input int gain, input int fft_exponent,
                                                   input int bin_re[512], input int bin_im[512],
                                                   output int sc_re[300], output int sc_im[300],
                                                   output int exponent);

@@ -5,7 +5,9 @@
 #include "snp_model_int.h"
 
 #define FFT_N SNP_MODEL_FFT_N
-#define FFT_INTERNAL_W 20
+#define FFT_INTERNAL_W 21
+#define FFT_INPUT_LIMIT 32767
+#define FFT_SHIFT_MAX 5
 
 static int internal_overflow;
 
@@ -28,9 +30,54 @@ int snp_model_fft_bitrev(int position)
     return bin;
 }
 
-int snp_model_fft_exponent(int shift)
+int snp_model_fft_exponent(int shift, int out_shift)
 {
-    return 6 - shift;
+    return 5 - shift + out_shift;
+}
+
+/* Smallest output shift s with B below 511 * 2^(12 + s) */
+int snp_model_fft_out_shift(long long bound)
+{
+    int s;
+
+    for (s = 0; s < FFT_SHIFT_MAX; s++)
+        if (bound < 511LL * (1LL << (12 + s)))
+            return s;
+    return FFT_SHIFT_MAX;
+}
+
+/* Round half to even */
+long long snp_model_rne(long long x, int k)
+{
+    long long q;
+    long long r;
+    long long half;
+
+    if (k <= 0)
+        return x;
+    q = x >> k;
+    r = x - q * (1LL << k);
+    half = 1LL << (k - 1);
+    if (r > half || (r == half && (q & 1)))
+        return q + 1;
+    return q;
+}
+
+static long long clamp_input(long long x)
+{
+    if (x > FFT_INPUT_LIMIT)
+        return FFT_INPUT_LIMIT;
+    if (x < -FFT_INPUT_LIMIT)
+        return -FFT_INPUT_LIMIT;
+    return x;
+}
+
+static long long magnitude_bound(long long re, long long im)
+{
+    long long a = re < 0 ? -re : re;
+    long long b = im < 0 ? -im : im;
+
+    return a > b ? 2 * a + b : 2 * b + a;
 }
 
 int snp_model_fft_overrun(long long start, long long count)
@@ -144,14 +191,19 @@ int snp_model_fft(int inverse, int shift, const int *in_re, const int *in_im,
     int span;
     int p;
 
+    long long bound = 0;
+    int out_shift;
+
     if (shift < 0 || shift > 15)
         return SNP_MODEL_E_ARG;
 
-    /* Shift and saturate input */
+    /* Shift and clamp the input, and sum the magnitude bound */
     for (p = 0; p < FFT_N; p++) {
-        re[p] = snp_model_sat(snp_model_rnd((long long)in_re[p] * (1LL << shift), 1), 15);
-        im[p] = snp_model_sat(snp_model_rnd((long long)in_im[p] * (1LL << shift), 1), 15);
+        re[p] = clamp_input((long long)in_re[p] * (1LL << shift));
+        im[p] = clamp_input((long long)in_im[p] * (1LL << shift));
+        bound += magnitude_bound(re[p], im[p]);
     }
+    out_shift = snp_model_fft_out_shift(bound);
 
     /* Run four stage pairs and the last radix-2 stage */
     internal_overflow = 0;
@@ -166,10 +218,10 @@ int snp_model_fft(int inverse, int shift, const int *in_re, const int *in_im,
     for (p = 0; p < FFT_N; p++) {
         int bin = snp_model_fft_bitrev(p);
 
-        out_re[bin] = (int)snp_model_sat(re[p], 16);
-        out_im[bin] = (int)snp_model_sat(im[p], 16);
+        out_re[bin] = (int)snp_model_sat(snp_model_rne(re[p], out_shift), 16);
+        out_im[bin] = (int)snp_model_sat(snp_model_rne(im[p], out_shift), 16);
     }
-    return internal_overflow ? SNP_MODEL_E_STATE : SNP_MODEL_OK;
+    return internal_overflow ? SNP_MODEL_E_STATE : out_shift;
 }
 
 /* Unscaled DFT in double precision, sum of x(n) exp(-+2 pi j n k / 512) */

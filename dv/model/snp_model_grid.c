@@ -43,9 +43,9 @@ int snp_model_grid_re(int xr, int xi, int cr, int ci, int *yr, int *yi)
     return SNP_MODEL_OK;
 }
 
-int snp_model_grid_exponent(int shift, int gain)
+int snp_model_grid_exponent(int fft_exponent, int gain)
 {
-    return 6 - shift - (gain >> 2);
+    return fft_exponent - (gain >> 2);
 }
 
 int snp_model_grid_align(int value, int exponent, int exponent_ref)
@@ -62,7 +62,7 @@ int snp_model_grid_align(int value, int exponent, int exponent_ref)
     return (int)snp_model_rnd(value, -up);
 }
 
-int snp_model_grid_symbol(int carrier_inc, int sym, int gain, int shift,
+int snp_model_grid_symbol(int carrier_inc, int sym, int gain, int fft_exponent,
                           const int *bin_re, const int *bin_im, int *sc_re,
                           int *sc_im, int *exponent)
 {
@@ -80,6 +80,6 @@ int snp_model_grid_symbol(int carrier_inc, int sym, int gain, int shift,
         if (k >= 0)
             snp_model_grid_re(bin_re[bin], bin_im[bin], cr, ci, &sc_re[k], &sc_im[k]);
     }
-    *exponent = snp_model_grid_exponent(shift, gain);
+    *exponent = snp_model_grid_exponent(fft_exponent, gain);
     return SNP_MODEL_OK;
 }

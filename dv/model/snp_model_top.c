@@ -868,11 +868,14 @@ static void transform_symbol(int bank, int sym, int gain, int shift0, int shift1
     }
     for (antenna = 0; antenna < 2; antenna++) {
         int exponent;
+        int out_shift;
 
         transform_float(grid, sym, gain, in_re[antenna], in_im[antenna], antenna);
-        snp_model_fft(0, shifts[antenna], in_re[antenna], in_im[antenna], bin_re, bin_im);
-        snp_model_grid_symbol(top.carrier_inc, sym, gain, shifts[antenna], bin_re, bin_im, sc_re,
-                              sc_im, &exponent);
+        out_shift = snp_model_fft(0, shifts[antenna], in_re[antenna], in_im[antenna], bin_re,
+                                  bin_im);
+        snp_model_grid_symbol(top.carrier_inc, sym, gain,
+                              snp_model_fft_exponent(shifts[antenna], out_shift), bin_re, bin_im,
+                              sc_re, sc_im, &exponent);
         for (k = 0; k < SNP_MODEL_SC; k++) {
             grid->re[sym][k][antenna] = sc_re[k];
             grid->im[sym][k][antenna] = sc_im[k];

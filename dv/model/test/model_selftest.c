@@ -30,7 +30,7 @@ static int random_int(int low, int high)
     return low + (int)(rng_state % (unsigned long long)(high - low + 1));
 }
 
-/* Delta and DC transforms, results worked by hand */
+/* Delta, DC, tone and saturation cases, results worked by hand */
 static void test_fft_exact(void)
 {
     int in_re[N] = {0};
@@ -38,46 +38,65 @@ static void test_fft_exact(void)
     int out_re[N];
     int out_im[N];
     int all_ok = 1;
+    int shift;
     int k;
 
-    printf("fft: delta and DC\n");
+    printf("fft: delta, DC, tone and output shift\n");
 
-    /* Delta of 16384 leaves 16384 / 32 in every bin */
-    in_re[0] = 16384;
-    check(snp_model_fft(0, 1, in_re, in_im, out_re, out_im) == SNP_MODEL_OK, "delta status");
+    /* Delta of 8192 shifted once leaves 16384 / 32 in every bin, bound 32768 */
+    in_re[0] = 8192;
+    shift = snp_model_fft(0, 1, in_re, in_im, out_re, out_im);
+    check(shift == 0, "delta needs no output shift");
     for (k = 0; k < N; k++)
         all_ok &= out_re[k] == 512 && out_im[k] == 0;
     check(all_ok, "delta gives 512 in every bin");
 
     /* Imaginary delta through the inverse */
     in_re[0] = 0;
-    in_im[0] = -4096;
-    snp_model_fft(1, 3, in_re, in_im, out_re, out_im);
-    all_ok = 1;
+    in_im[0] = -2048;
+    shift = snp_model_fft(1, 3, in_re, in_im, out_re, out_im);
+    all_ok = shift == 0;
     for (k = 0; k < N; k++)
         all_ok &= out_re[k] == 0 && out_im[k] == -512;
     check(all_ok, "inverse delta with shift code 3 gives -512j");
 
-    /* DC of 100 with shift code 5 grows to 16 * 1600 in bin 0 */
+    /* DC of (100, -100) shifted by 5 is (3200, -3200): B = 512 * 9600 needs s = 2 */
     for (k = 0; k < N; k++) {
         in_re[k] = 100;
         in_im[k] = -100;
     }
-    snp_model_fft(0, 5, in_re, in_im, out_re, out_im);
-    all_ok = out_re[0] == 25600 && out_im[0] == -25600;
+    shift = snp_model_fft(0, 5, in_re, in_im, out_re, out_im);
+    all_ok = shift == 2 && out_re[0] == 12800 && out_im[0] == -12800;
     for (k = 1; k < N; k++)
         all_ok &= out_re[k] == 0 && out_im[k] == 0;
-    check(all_ok, "DC gives 25600 in bin 0 and zero elsewhere");
+    check(all_ok, "DC gives 51200 / 4 in bin 0 and zero elsewhere");
+    check(snp_model_fft_exponent(5, shift) == 2, "exponent 5 - u + s");
 
-    /* Input saturation after the shift */
+    /* Full-scale DC on both components reaches the largest shift */
     for (k = 0; k < N; k++) {
-        in_re[k] = k == 0 ? 20000 : 0;
+        in_re[k] = 32767;
+        in_im[k] = 32767;
+    }
+    shift = snp_model_fft(0, 0, in_re, in_im, out_re, out_im);
+    check(shift == 5, "full-scale DC gives the output shift 5");
+    check(out_re[0] == 16384 && out_im[0] == 16384, "full-scale DC stays below 2^15");
+
+    /* Input clamp after the shift, symmetric at 32767, halved five times half up */
+    for (k = 0; k < N; k++) {
+        in_re[k] = k == 0 ? -20000 : 0;
         in_im[k] = 0;
     }
-    snp_model_fft(0, 2, in_re, in_im, out_re, out_im);
-    check(out_re[7] == 512 && out_im[7] == 0, "shifted input saturates to 16383");
+    shift = snp_model_fft(0, 2, in_re, in_im, out_re, out_im);
+    check(shift == 0 && out_re[7] == -1023 && out_im[7] == 0, "shifted input clamps to -32767");
 
-    check(snp_model_fft_exponent(0) == 6 && snp_model_fft_exponent(15) == -9, "exponent 6 - u");
+    /* The bound rule at its edges */
+    check(snp_model_fft_out_shift(511LL * 4096 - 1) == 0 && snp_model_fft_out_shift(511LL * 4096) == 1,
+          "output shift threshold 511 * 2^12");
+    check(snp_model_fft_out_shift(511LL * 65536) == 5, "output shift saturates at 5");
+    check(snp_model_rne(6, 2) == 2 && snp_model_rne(10, 2) == 2 && snp_model_rne(14, 2) == 4 &&
+              snp_model_rne(-6, 2) == -2 && snp_model_rne(-10, 2) == -2 && snp_model_rne(7, 1) == 4,
+          "round half to even");
+
     check(snp_model_fft_bitrev(1) == 256 && snp_model_fft_bitrev(3) == 384 &&
               snp_model_fft_bitrev(511) == 511 && snp_model_fft_bitrev(0x0F0) == 0x01E,
           "bit reversal of the output position");
@@ -86,27 +105,29 @@ static void test_fft_exact(void)
 }
 
 /*
- * Error model of the fixed-point transform against DFT / 32, per component.
- * A halving stage rounds half up, so it leaves 0 or 1/2: a bias of 1/4 and
- * a variance of 1/16. Behind the stage that halves span M the graph is a set
- * of DFTs of M/2 points scaled by 2/M, which has unit power gain and sends a
- * constant bias into the first bin of each block with gain 16, 8, 4, 2 and 1
- * for the five halving stages. Bin 0 therefore carries a bias of 31/4 in each
- * component, and the bins sum to 992/4. A twiddle rounding has variance 1/12
- * at power gain 1/2, and twiddle quantization adds 2^-28 / 12 of the node power
- * four times at gain 1/2.
+ * Error model of the fixed-point transform against DFT / 32, per component,
+ * with the output scaled back by 2^s. A halving stage rounds half up, so it
+ * leaves 0 or 1/2: a bias of 1/4 and a variance of 1/16. Behind the stage that
+ * halves span M the graph is a set of DFTs of M/2 points scaled by 2/M, which
+ * has unit power gain and sends a constant bias into the first bin of each
+ * block with gain 16, 8, 4, 2 and 1 for the five halving stages. Bin 0
+ * therefore carries a bias of 31/4 in each component, and the bins sum to
+ * 992/4. A twiddle rounding has variance 1/12 at power gain 1/2, twiddle
+ * quantization adds 2^-28 / 12 of the node power four times at gain 1/2, and
+ * the output rounding to even adds 4^s / 12 without bias.
  */
 #define HALVING_BIAS 0.25
 #define BIN0_BIAS (31.0 * HALVING_BIAS)
 #define BIN_SUM_BIAS (992.0 * HALVING_BIAS)
 #define BIAS_BOUND (31.0 * HALVING_BIAS * 1.41421356)
 
-static double random_mse(double input_power)
+static double random_mse(double input_power, int out_shift)
 {
-    return 5.0 * 0.0625 + 4.0 * 0.5 / 12.0 + 4.0 * 0.5 * input_power / 12.0 / 268435456.0;
+    return 5.0 * 0.0625 + 4.0 * 0.5 / 12.0 + 4.0 * 0.5 * input_power / 12.0 / 268435456.0 +
+           (double)(1 << (2 * out_shift)) / 12.0;
 }
 
-static void compare_with_dft(int inverse, int shift, int trials)
+static void compare_with_dft(int inverse, int shift, int amplitude, int trials)
 {
     static double errors[64][2][N];
     int in_re[N];
@@ -124,24 +145,30 @@ static void compare_with_dft(int inverse, int shift, int trials)
     double worst = 0.0;
     double rms;
     double model;
+    int out_shift = 0;
     int trial;
     int part;
     int k;
 
     for (trial = 0; trial < trials; trial++) {
+        int status;
+
         for (k = 0; k < N; k++) {
-            in_re[k] = random_int(-8000, 8000) >> shift;
-            in_im[k] = random_int(-8000, 8000) >> shift;
+            in_re[k] = random_int(-amplitude, amplitude) >> shift;
+            in_im[k] = random_int(-amplitude, amplitude) >> shift;
             x_re[k] = (double)in_re[k] * (1 << shift);
             x_im[k] = (double)in_im[k] * (1 << shift);
             input_power += x_re[k] * x_re[k] + x_im[k] * x_im[k];
         }
-        check(snp_model_fft(inverse, shift + 1, in_re, in_im, out_re, out_im) == SNP_MODEL_OK,
-              "no internal overflow");
+        status = snp_model_fft(inverse, shift, in_re, in_im, out_re, out_im);
+        check(status >= 0, "no internal overflow");
+        if (trial == 0)
+            out_shift = status;
+        check(status == out_shift, "one output shift for inputs of one level");
         snp_model_dft(inverse, x_re, x_im, ref_re, ref_im);
         for (k = 0; k < N; k++) {
-            errors[trial][0][k] = out_re[k] - ref_re[k] / 32.0;
-            errors[trial][1][k] = out_im[k] - ref_im[k] / 32.0;
+            errors[trial][0][k] = out_re[k] * (double)(1 << out_shift) - ref_re[k] / 32.0;
+            errors[trial][1][k] = out_im[k] * (double)(1 << out_shift) - ref_im[k] / 32.0;
             if (fabs(errors[trial][0][k]) > worst)
                 worst = fabs(errors[trial][0][k]);
             if (fabs(errors[trial][1][k]) > worst)
@@ -165,15 +192,17 @@ static void compare_with_dft(int inverse, int shift, int trials)
         }
     }
     rms = sqrt(residual_sum / (2.0 * (trials - 1) * N));
-    model = sqrt(random_mse(input_power));
-    printf("  %s shift %d: bin 0 bias %.2f %.2f (model %.2f), bin sum %.1f %.1f (model %.1f)\n",
-           inverse ? "inverse" : "forward", shift, bias[0][0], bias[1][0], BIN0_BIAS,
+    model = sqrt(random_mse(input_power, out_shift));
+    printf("  %s shift %d, output shift %d: bin 0 bias %.2f %.2f (model %.2f), "
+           "bin sum %.1f %.1f (model %.1f)\n",
+           inverse ? "inverse" : "forward", shift, out_shift, bias[0][0], bias[1][0], BIN0_BIAS,
            bin_sum[0], bin_sum[1], BIN_SUM_BIAS);
-    printf("  %s shift %d: residual rms %.3f LSB (model %.3f), max error %.2f LSB\n",
-           inverse ? "inverse" : "forward", shift, rms, model, worst);
+    printf("  %s shift %d, output shift %d: residual rms %.3f LSB (model %.3f), "
+           "max error %.2f LSB\n",
+           inverse ? "inverse" : "forward", shift, out_shift, rms, model, worst);
 
     /* Inputs that are multiples of 2^shift make the first halvings exact */
-    if (shift == 0) {
+    if (shift == 0 && out_shift == 0) {
         check(fabs(bias[0][0] - BIN0_BIAS) < 1.0 && fabs(bias[1][0] - BIN0_BIAS) < 1.0,
               "bin 0 bias");
         check(fabs(bin_sum[0] - BIN_SUM_BIAS) < 8.0 && fabs(bin_sum[1] - BIN_SUM_BIAS) < 8.0,
@@ -186,18 +215,19 @@ static void compare_with_dft(int inverse, int shift, int trials)
 static void test_fft_random(void)
 {
     printf("fft: random input against the double-precision DFT\n");
-    compare_with_dft(0, 0, 40);
-    compare_with_dft(1, 0, 40);
-    compare_with_dft(0, 3, 40);
+    compare_with_dft(0, 0, 2000, 40);
+    compare_with_dft(1, 0, 2000, 40);
+    compare_with_dft(0, 0, 16000, 40);
+    compare_with_dft(0, 3, 16000, 40);
 }
 
 /*
- * Forward then inverse with shift code 2 returns the input. The forward bin biases
- * sum to 992/4 and reach sample 0 with gain 2/32. The inverse sees even inputs,
- * so its first halving is exact and it adds 15/4, and sample 0 is off by 77/4.
- * The forward error reaches the output with power gain 512 (2/32)^2 = 2. The
- * inverse adds its own error, at most 1.5 LSB squared per component with the
- * bias included, and the two norms add at worst.
+ * Forward with shift code u1 then inverse with u2 returns the input times
+ * 2^g, g = u1 + u2 - s1 - s2 - 1, from the two output shifts. The forward
+ * error at its output scale reaches the result with power gain
+ * 512 (2^(u2 - s2) / 32)^2, and the inverse adds its own error, at most
+ * 1.5 LSB squared per component with the bias included, plus its output
+ * rounding of 4^s2 / 12. The two norms add at worst.
  */
 static void test_fft_round_trip(void)
 {
@@ -213,47 +243,57 @@ static void test_fft_round_trip(void)
     double ref_im[N];
     double forward_sum = 0.0;
     double trip_sum = 0.0;
-    double offset_sum[2] = {0.0, 0.0};
     double forward_mse;
     double trip_mse;
+    double gain;
     double bound;
     int trials = 10;
+    int same = 1;
+    int first = 0;
+    int second = 0;
     int trial;
     int k;
 
     printf("fft: forward then inverse\n");
     for (trial = 0; trial < trials; trial++) {
+        int s1;
+        int s2;
+        double scale;
+
         for (k = 0; k < N; k++) {
             in_re[k] = random_int(-4000, 4000);
             in_im[k] = random_int(-4000, 4000);
-            x_re[k] = in_re[k];
-            x_im[k] = in_im[k];
+            x_re[k] = in_re[k] * 2.0;
+            x_im[k] = in_im[k] * 2.0;
         }
-        snp_model_fft(0, 1, in_re, in_im, mid_re, mid_im);
-        snp_model_fft(1, 2, mid_re, mid_im, out_re, out_im);
+        s1 = snp_model_fft(0, 1, in_re, in_im, mid_re, mid_im);
+        s2 = snp_model_fft(1, 2, mid_re, mid_im, out_re, out_im);
+        if (trial == 0) {
+            first = s1;
+            second = s2;
+        }
+        same &= s1 == first && s2 == second;
         snp_model_dft(0, x_re, x_im, ref_re, ref_im);
-        offset_sum[0] += out_re[0] - in_re[0];
-        offset_sum[1] += out_im[0] - in_im[0];
+        scale = 1.0 / (32.0 * (1 << s1));
         for (k = 0; k < N; k++) {
-            double forward_re = mid_re[k] - ref_re[k] / 32.0;
-            double forward_im = mid_im[k] - ref_im[k] / 32.0;
-            double trip_re = out_re[k] - in_re[k];
-            double trip_im = out_im[k] - in_im[k];
+            double forward_re = mid_re[k] - ref_re[k] * scale;
+            double forward_im = mid_im[k] - ref_im[k] * scale;
+            double expect = pow(2.0, 1 + 2 - s1 - s2 - 1);
+            double trip_re = out_re[k] - in_re[k] * expect;
+            double trip_im = out_im[k] - in_im[k] * expect;
 
             forward_sum += forward_re * forward_re + forward_im * forward_im;
             trip_sum += trip_re * trip_re + trip_im * trip_im;
         }
     }
+    check(same && first >= 0 && second >= 0, "one pair of output shifts for every trial");
     forward_mse = forward_sum / (2.0 * trials * N);
     trip_mse = trip_sum / (2.0 * trials * N);
-    printf("  sample 0 offset %.2f %.2f (model %.2f)\n", offset_sum[0] / trials,
-           offset_sum[1] / trials, 77.0 * HALVING_BIAS);
-    bound = sqrt(2.0 * forward_mse) + sqrt(1.5);
+    gain = 512.0 * pow(pow(2.0, 2 - second) / 32.0, 2.0);
+    bound = sqrt(gain * forward_mse) + sqrt(1.5 + (double)(1 << (2 * second)) / 12.0);
     bound *= bound;
-    printf("  round trip mse %.3f LSB^2 (bound %.3f)\n", trip_mse, bound);
-    check(fabs(offset_sum[0] / trials - 77.0 * HALVING_BIAS) < 2.0 &&
-              fabs(offset_sum[1] / trials - 77.0 * HALVING_BIAS) < 2.0,
-          "sample 0 offset");
+    printf("  output shifts %d and %d, forward mse %.3f LSB^2, round trip mse %.3f LSB^2 "
+           "(bound %.3f)\n", first, second, forward_mse, trip_mse, bound);
     check(trip_mse < bound, "round trip error energy");
 }
 
@@ -424,7 +464,7 @@ static void test_grid(void)
     check(cr == 16384 && ci == 0, "unit factor for gain 0 and no carrier phase");
     snp_model_grid_factor(6, 0, 0, &cr, &ci);
     check(cr == 11585 && ci == 0, "gain 6 mantissa");
-    check(snp_model_grid_exponent(3, 6) == 2, "exponent 6 - u - (g >> 2)");
+    check(snp_model_grid_exponent(3, 6) == 2, "exponent E - (g >> 2)");
 
     /* A 1/32 turn per sample puts symbol 0 (40 samples in) a quarter turn on */
     snp_model_grid_factor(0, 1 << 27, 0, &cr, &ci);

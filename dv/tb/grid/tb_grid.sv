@@ -273,7 +273,7 @@ module tb_grid;
       expect_exp0[bank_id][sym_index] = 6'(fft_exp[0] - (gain >> 2));
       expect_exp1[bank_id][sym_index] = 6'(fft_exp[1] - (gain >> 2));
       expect_flag[bank_id][sym_index] = overrun;
-      if (6'(snp_model_grid_exponent(shift0, gain)) != expect_exp0[bank_id][sym_index]) begin
+      if (6'(snp_model_grid_exponent(6 - shift0, gain)) != expect_exp0[bank_id][sym_index]) begin
         fail("exponent differs from the model");
       end
       expect_written[bank_id][sym_index] = 1'b1;
