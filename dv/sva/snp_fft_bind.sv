@@ -32,5 +32,9 @@ bind snp_fft snp_fft_sva u_snp_fft_sva (
     .fft_done_overrun  (fft_done_overrun),
     .fft_cp_valid      (fft_cp_valid),
     .fft_idle          (fft_idle),
-    .buffer_read       (u_sched.fft_read_grant)
+    .buffer_read       (u_sched.fft_read_grant),
+    .scale_push        (fft_shift_push),
+    .scale_full        (u_out.out_scales_full),
+    .scale_empty       (u_out.out_scales_empty),
+    .scale_need        (u_out.out_emit || u_out.out_meta_pop)
 );

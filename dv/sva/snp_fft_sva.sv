@@ -32,7 +32,11 @@ module snp_fft_sva (
     input logic        fft_done_overrun,
     input logic        fft_cp_valid,
     input logic        fft_idle,
-    input logic        buffer_read
+    input logic        buffer_read,
+    input logic        scale_push,
+    input logic        scale_full,
+    input logic        scale_empty,
+    input logic        scale_need
 );
 
   logic       expect_second;
@@ -155,8 +159,39 @@ module snp_fft_sva (
 
   a_inverse_plain :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fft_out_valid && fft_out_inverse |-> fft_out_exp == 6'd5 && !fft_out_overrun)
-  else $error("snp_fft: inverse output with a shift or an overrun");
+      fft_out_valid && fft_out_inverse |-> fft_out_exp >= 6'd5 && fft_out_exp <= 6'd10 && !fft_out_overrun)
+  else $error("snp_fft: inverse output with an input shift or an overrun");
+
+  // Output shift rule keeps every bin below the saturation margin
+  a_output_margin :
+  assert property (@(posedge clk) disable iff (!rst_n) fft_out_valid |-> $signed(
+      fft_out_re
+  ) * $signed(
+      fft_out_re
+  ) + $signed(
+      fft_out_im
+  ) * $signed(
+      fft_out_im
+  ) < 32743 * 32743)
+  else
+    $error(
+        "snp_fft: output (%0d, %0d) at the saturation margin",
+        $signed(
+            fft_out_re
+        ),
+        $signed(
+            fft_out_im
+        )
+    );
+
+  // Output shift queue
+  a_scale_room :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst) scale_push |-> !scale_full)
+  else $error("snp_fft: output shift pushed into a full queue");
+
+  a_scale_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst) scale_need |-> !scale_empty)
+  else $error("snp_fft: output shift needed before its frame's bound is complete");
 
   // Completion
   a_done_after_last :

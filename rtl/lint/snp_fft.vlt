@@ -10,11 +10,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft.v" -match "*'fft_inverse
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_sched.v" -match "*'fft_req_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_sched.v" -match "*'fft_frame_count'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_out.v" -match "*'out_meta_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_out.v" -match "*'out_scales_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_cp.v" -match "*'cp_full'*"
 // The first stage stores 16 bits, and the halved sums drop their low bit
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_bf.v" -match "*'fft_write_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_bf.v" -match "*'fft_*_round'*"
-// Unscaled stage sums stay within 20 bits by the input saturation, so the carry is dropped
+// Unscaled stage sums stay within 21 bits by the input clamp, so the carry is dropped
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_bf.v" -match "*'fft_sum_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_bf.v" -match "*'fft_diff_*'*"
 // Small blocks use only the low sample bits, and the last bypass flag leaves with the data

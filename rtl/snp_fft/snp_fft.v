@@ -48,8 +48,9 @@ module snp_fft (
 );
 
   `include "snp_defs.vh"
+  `include "snp_fft_defs.vh"
 
-  localparam integer DATA_WIDTH = SNP_FFT_DATA_W;
+  localparam integer DATA_WIDTH = SNP_FFT_INTERNAL_W;
   localparam integer EXTEND_WIDTH = DATA_WIDTH - SNP_SAMPLE_W;
 
   // Scheduler to feeder
@@ -72,13 +73,15 @@ module snp_fft (
   wire        fft_token_inverse;
   wire        fft_meta_push;
   wire [21:0] fft_meta_data;
+  wire        fft_shift_push;
+  wire [ 5:0] fft_shift_data;
   wire        fft_feed_busy;
   wire        fft_out_busy;
 
   // Pipeline taps, one per stage boundary
   wire [13:0] fft_valid;
-  wire [19:0] fft_re            [0:13];
-  wire [19:0] fft_im            [0:13];
+  wire [20:0] fft_re            [0:13];
+  wire [20:0] fft_im            [0:13];
   wire [13:0] fft_inverse;
   wire [ 3:0] fft_rotate_busy;
   reg         fft_sleep;
@@ -134,6 +137,8 @@ module snp_fft (
       .token_inverse(fft_token_inverse),
       .meta_push    (fft_meta_push),
       .meta_data    (fft_meta_data),
+      .shift_push   (fft_shift_push),
+      .shift_data   (fft_shift_data),
       .busy         (fft_feed_busy)
   );
 
@@ -143,7 +148,7 @@ module snp_fft (
   assign fft_inverse[0] = fft_token_inverse;
 
   // Pair 1, block 512. The first stage keeps 16 bits, because the halved
-  // sum and difference of two 16-bit values fit in 16 bits.
+  // sum and difference of two inputs clamped to 32767 fit in 16 bits.
   snp_fft_bf #(
       .DELAY           (512),
       .DELAY_ADDR_WIDTH(9),
@@ -171,7 +176,7 @@ module snp_fft (
   snp_fft_bf #(
       .DELAY           (256),
       .DELAY_ADDR_WIDTH(8),
-      .STORE_WIDTH     (20),
+      .STORE_WIDTH     (21),
       .USE_RAM         (1),
       .PHASE_BIT       (8),
       .SCALE           (0),
@@ -214,7 +219,7 @@ module snp_fft (
   snp_fft_bf #(
       .DELAY           (128),
       .DELAY_ADDR_WIDTH(7),
-      .STORE_WIDTH     (20),
+      .STORE_WIDTH     (21),
       .USE_RAM         (1),
       .PHASE_BIT       (7),
       .SCALE           (1),
@@ -238,7 +243,7 @@ module snp_fft (
   snp_fft_bf #(
       .DELAY           (64),
       .DELAY_ADDR_WIDTH(6),
-      .STORE_WIDTH     (20),
+      .STORE_WIDTH     (21),
       .USE_RAM         (0),
       .PHASE_BIT       (6),
       .SCALE           (0),
@@ -281,7 +286,7 @@ module snp_fft (
   snp_fft_bf #(
       .DELAY           (32),
       .DELAY_ADDR_WIDTH(5),
-      .STORE_WIDTH     (20),
+      .STORE_WIDTH     (21),
       .USE_RAM         (0),
       .PHASE_BIT       (5),
       .SCALE           (1),
@@ -305,7 +310,7 @@ module snp_fft (
   snp_fft_bf #(
       .DELAY           (16),
       .DELAY_ADDR_WIDTH(4),
-      .STORE_WIDTH     (20),
+      .STORE_WIDTH     (21),
       .USE_RAM         (0),
       .PHASE_BIT       (4),
       .SCALE           (0),
@@ -348,7 +353,7 @@ module snp_fft (
   snp_fft_bf #(
       .DELAY           (8),
       .DELAY_ADDR_WIDTH(3),
-      .STORE_WIDTH     (20),
+      .STORE_WIDTH     (21),
       .USE_RAM         (0),
       .PHASE_BIT       (3),
       .SCALE           (1),
@@ -372,7 +377,7 @@ module snp_fft (
   snp_fft_bf #(
       .DELAY           (4),
       .DELAY_ADDR_WIDTH(2),
-      .STORE_WIDTH     (20),
+      .STORE_WIDTH     (21),
       .USE_RAM         (0),
       .PHASE_BIT       (2),
       .SCALE           (0),
@@ -415,7 +420,7 @@ module snp_fft (
   snp_fft_bf #(
       .DELAY           (2),
       .DELAY_ADDR_WIDTH(1),
-      .STORE_WIDTH     (20),
+      .STORE_WIDTH     (21),
       .USE_RAM         (0),
       .PHASE_BIT       (1),
       .SCALE           (1),
@@ -445,6 +450,8 @@ module snp_fft (
       .in_im       (fft_im[13]),
       .meta_push   (fft_meta_push),
       .meta_data   (fft_meta_data),
+      .shift_push  (fft_shift_push),
+      .shift_data  (fft_shift_data),
       .cp_valid    (fft_cp_ready),
       .cp_re       (fft_cp_sum_re),
       .cp_im       (fft_cp_sum_im),

@@ -3,7 +3,7 @@
 module snp_fft_bf #(
     parameter DELAY = 512,
     parameter DELAY_ADDR_WIDTH = 9,
-    parameter STORE_WIDTH = 20,
+    parameter STORE_WIDTH = 21,
     parameter USE_RAM = 1,
     parameter PHASE_BIT = 9,
     parameter SCALE = 1,
@@ -15,18 +15,19 @@ module snp_fft_bf #(
     input  wire        srst,
     input  wire        sleep,
     input  wire        in_valid,
-    input  wire [19:0] in_re,
-    input  wire [19:0] in_im,
+    input  wire [20:0] in_re,
+    input  wire [20:0] in_im,
     input  wire        in_inverse,
     output reg         out_valid,
-    output reg  [19:0] out_re,
-    output reg  [19:0] out_im,
+    output reg  [20:0] out_re,
+    output reg  [20:0] out_im,
     output reg         out_inverse
 );
 
   `include "snp_defs.vh"
+  `include "snp_fft_defs.vh"
 
-  localparam integer DATA_WIDTH = SNP_FFT_DATA_W;
+  localparam integer DATA_WIDTH = SNP_FFT_INTERNAL_W;
   localparam integer EXTEND_WIDTH = DATA_WIDTH - STORE_WIDTH;
   localparam [9:0] COUNT_ONE = 10'd1;
   localparam [9:0] COUNT_LAST = 10'd1023;

@@ -16,10 +16,13 @@ module snp_fft_feed (
     output reg         token_inverse,
     output wire        meta_push,
     output wire [21:0] meta_data,
+    output reg         shift_push,
+    output reg  [ 5:0] shift_data,
     output wire        busy
 );
 
   `include "snp_defs.vh"
+  `include "snp_fft_defs.vh"
 
   localparam integer SAMPLE_WIDTH = SNP_SAMPLE_W;
   localparam integer WIDE_WIDTH = 2 * SAMPLE_WIDTH - 1;
@@ -33,15 +36,32 @@ module snp_fft_feed (
 
   localparam [9:0] COUNT_ONE = 10'd1;
   localparam [9:0] COUNT_LAST = 10'd1023;
-  localparam signed [WIDE_WIDTH-1:0] SAMPLE_MAX = 31'sh0000_3fff;
-  localparam signed [WIDE_WIDTH-1:0] SAMPLE_MIN = -31'sh0000_4000;
-  localparam signed [WIDE_WIDTH-1:0] ROUND_HALF = 31'sh0000_0001;
+  localparam integer MAGNITUDE_WIDTH = SAMPLE_WIDTH - 1;
+  localparam integer METRIC_WIDTH = SAMPLE_WIDTH + 1;
+  localparam integer BOUND_WIDTH = SNP_FFT_BOUND_W;
+  localparam integer SCALE_WIDTH = SNP_FFT_OUT_SHIFT_W;
+  localparam [31:0] SAMPLE_MAX_WORD = SNP_FFT_INPUT_MAX;
+  localparam [31:0] BOUND_LIMIT_WORD = SNP_FFT_BOUND_LIMIT;
+  localparam signed [WIDE_WIDTH-1:0] SAMPLE_MAX = SAMPLE_MAX_WORD[WIDE_WIDTH-1:0];
+  localparam signed [WIDE_WIDTH-1:0] SAMPLE_MIN = -SAMPLE_MAX;
+  localparam [BOUND_WIDTH-1:0] BOUND_LIMIT = BOUND_LIMIT_WORD[BOUND_WIDTH-1:0];
 
   reg fft_active;
   reg fft_dummy;
   reg fft_flush_due;
   reg [FRAME_WIDTH-1:0] fft_frame;
   reg [9:0] fft_count;
+  reg token_antenna;
+  reg token_end;
+  reg bound_valid_s2;
+  reg [METRIC_WIDTH-1:0] bound_metric_s2;
+  reg bound_antenna_s2;
+  reg bound_end_s2;
+  reg [BOUND_WIDTH-1:0] bound_sum0;
+  reg [BOUND_WIDTH-1:0] bound_sum1;
+  reg [BOUND_WIDTH-1:0] bound_total0;
+  reg [BOUND_WIDTH-1:0] bound_total1;
+  reg bound_ready;
   wire fft_zero = fft_frame[FRAME_ZERO_BIT] | fft_dummy;
   wire fft_antenna = fft_count[0];
   wire fft_emit = fft_active && (fft_zero || word_valid);
@@ -108,10 +128,6 @@ module snp_fft_feed (
   wire signed [WIDE_WIDTH-1:0] fft_shifted_re = fft_extended_re <<< fft_shift;
   wire signed [WIDE_WIDTH-1:0] fft_shifted_im = fft_extended_im <<< fft_shift;
 
-  // Halve with rounding, so a shift code u scales by 2^(u-1)
-  wire signed [WIDE_WIDTH-1:0] fft_wide_re = (fft_shifted_re + ROUND_HALF) >>> 1;
-  wire signed [WIDE_WIDTH-1:0] fft_wide_im = (fft_shifted_im + ROUND_HALF) >>> 1;
-
   function [SAMPLE_WIDTH-1:0] saturate;
     input signed [WIDE_WIDTH-1:0] value;
     begin
@@ -138,12 +154,107 @@ module snp_fft_feed (
 
   always @(posedge clk) begin
     if (fft_emit) begin
-      token_re <= fft_zero ? {SAMPLE_WIDTH{1'b0}} : saturate(fft_wide_re);
-      token_im <= fft_zero ? {SAMPLE_WIDTH{1'b0}} : saturate(fft_wide_im);
+      token_re <= fft_zero ? {SAMPLE_WIDTH{1'b0}} : saturate(fft_shifted_re);
+      token_im <= fft_zero ? {SAMPLE_WIDTH{1'b0}} : saturate(fft_shifted_im);
       token_inverse <= fft_frame[FRAME_INVERSE_BIT];
+      token_antenna <= fft_antenna;
+      token_end <= fft_frame_end;
     end
   end
 
-  assign busy = fft_active || token_valid;
+  // Bound each token's magnitude by max + min / 2, doubled
+  wire [MAGNITUDE_WIDTH-1:0] bound_abs_re = token_re[SAMPLE_WIDTH-1] ?
+      -token_re[MAGNITUDE_WIDTH-1:0] : token_re[MAGNITUDE_WIDTH-1:0];
+  wire [MAGNITUDE_WIDTH-1:0] bound_abs_im = token_im[SAMPLE_WIDTH-1] ?
+      -token_im[MAGNITUDE_WIDTH-1:0] : token_im[MAGNITUDE_WIDTH-1:0];
+  wire bound_re_larger = bound_abs_re > bound_abs_im;
+  wire [MAGNITUDE_WIDTH-1:0] bound_larger = bound_re_larger ? bound_abs_re : bound_abs_im;
+  wire [MAGNITUDE_WIDTH-1:0] bound_smaller = bound_re_larger ? bound_abs_im : bound_abs_re;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_valid_s2 <= 1'b0;
+    end else if (srst) begin
+      bound_valid_s2 <= 1'b0;
+    end else begin
+      bound_valid_s2 <= token_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (token_valid) begin
+      bound_metric_s2 <= {1'b0, bound_larger, 1'b0} + {2'b00, bound_smaller};
+      bound_antenna_s2 <= token_antenna;
+      bound_end_s2 <= token_end;
+    end
+  end
+
+  // Sum the bound per antenna and hand it over at the end of every frame
+  wire [BOUND_WIDTH-1:0] bound_metric_wide = {
+    {(BOUND_WIDTH - METRIC_WIDTH) {1'b0}}, bound_metric_s2
+  };
+  wire [BOUND_WIDTH-1:0] bound_next0 = bound_sum0 + (bound_antenna_s2 ? {BOUND_WIDTH{1'b0}} :
+      bound_metric_wide);
+  wire [BOUND_WIDTH-1:0] bound_next1 = bound_sum1 + (bound_antenna_s2 ? bound_metric_wide :
+      {BOUND_WIDTH{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_sum0   <= {BOUND_WIDTH{1'b0}};
+      bound_sum1   <= {BOUND_WIDTH{1'b0}};
+      bound_total0 <= {BOUND_WIDTH{1'b0}};
+      bound_total1 <= {BOUND_WIDTH{1'b0}};
+      bound_ready  <= 1'b0;
+    end else if (srst) begin
+      bound_sum0   <= {BOUND_WIDTH{1'b0}};
+      bound_sum1   <= {BOUND_WIDTH{1'b0}};
+      bound_total0 <= {BOUND_WIDTH{1'b0}};
+      bound_total1 <= {BOUND_WIDTH{1'b0}};
+      bound_ready  <= 1'b0;
+    end else begin
+      bound_ready <= bound_valid_s2 && bound_end_s2;
+      if (bound_valid_s2 && bound_end_s2) begin
+        bound_sum0   <= {BOUND_WIDTH{1'b0}};
+        bound_sum1   <= {BOUND_WIDTH{1'b0}};
+        bound_total0 <= bound_next0;
+        bound_total1 <= bound_next1;
+      end else if (bound_valid_s2) begin
+        bound_sum0 <= bound_next0;
+        bound_sum1 <= bound_next1;
+      end
+    end
+  end
+
+  // Pick the smallest output shift whose threshold lies above the bound
+  function [SCALE_WIDTH-1:0] output_shift;
+    input [BOUND_WIDTH-1:0] bound;
+    integer step;
+    begin
+      output_shift = {SCALE_WIDTH{1'b0}};
+      for (step = 0; step < SNP_FFT_OUT_SHIFT_MAX; step = step + 1) begin
+        if ((bound >> (SNP_FFT_BOUND_STEP + step)) >= BOUND_LIMIT) begin
+          output_shift = output_shift + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift_push <= 1'b0;
+    end else if (srst) begin
+      shift_push <= 1'b0;
+    end else begin
+      shift_push <= bound_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (bound_ready) begin
+      shift_data <= {output_shift(bound_total1), output_shift(bound_total0)};
+    end
+  end
+
+  assign busy = fft_active || token_valid || bound_valid_s2 || bound_ready || shift_push;
 
 endmodule

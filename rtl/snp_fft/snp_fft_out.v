@@ -5,10 +5,12 @@ module snp_fft_out (
     input  wire        rst_n,
     input  wire        srst,
     input  wire        in_valid,
-    input  wire [19:0] in_re,
-    input  wire [19:0] in_im,
+    input  wire [20:0] in_re,
+    input  wire [20:0] in_im,
     input  wire        meta_push,
     input  wire [21:0] meta_data,
+    input  wire        shift_push,
+    input  wire [ 5:0] shift_data,
     input  wire        cp_valid,
     input  wire [39:0] cp_re,
     input  wire [39:0] cp_im,
@@ -38,8 +40,9 @@ module snp_fft_out (
 );
 
   `include "snp_defs.vh"
+  `include "snp_fft_defs.vh"
 
-  localparam integer DATA_WIDTH = SNP_FFT_DATA_W;
+  localparam integer DATA_WIDTH = SNP_FFT_INTERNAL_W;
   localparam integer OUT_WIDTH = SNP_RE_W;
   localparam integer META_WIDTH = 22;
   localparam integer META_DEPTH = 4;
@@ -59,9 +62,13 @@ module snp_fft_out (
   localparam [9:0] POSITION_INIT = 10'd2;
   localparam [9:0] POSITION_ONE = 10'd1;
   localparam [9:0] POSITION_LAST = 10'd1023;
-  localparam [5:0] EXPONENT_BASE = 6'd6;
-  localparam signed [DATA_WIDTH-1:0] OUT_MAX = 20'sd32767;
-  localparam signed [DATA_WIDTH-1:0] OUT_MIN = -20'sd32768;
+  localparam integer SCALE_WIDTH = SNP_FFT_OUT_SHIFT_W;
+  localparam integer ROUNDED_WIDTH = DATA_WIDTH + 1;
+  localparam [31:0] EXPONENT_WORD = SNP_FFT_EXP_BASE;
+  localparam [5:0] EXPONENT_BASE = EXPONENT_WORD[5:0];
+  localparam signed [ROUNDED_WIDTH-1:0] OUT_MAX = (1 <<< (OUT_WIDTH - 1)) - 1;
+  localparam signed [ROUNDED_WIDTH-1:0] OUT_MIN = -(1 <<< (OUT_WIDTH - 1));
+  localparam [DATA_WIDTH-1:0] DATA_ONE = 1;
 
   wire out_meta_full;
   wire out_meta_empty;
@@ -74,6 +81,12 @@ module snp_fft_out (
   wire out_emit = in_valid && !out_prelude && !out_meta[META_DUMMY_BIT];
   wire [                 3:0] out_shift = out_position[0] ? out_meta[META_SHIFT1_LSB+:4] :
       out_meta[META_SHIFT0_LSB+:4];
+  wire out_scales_full;
+  wire out_scales_empty;
+  wire [2*SCALE_WIDTH-1:0] out_scales;
+  wire [META_COUNT_WIDTH-1:0] out_scales_count;
+  wire [SCALE_WIDTH-1:0] out_scale = out_position[0] ? out_scales[SCALE_WIDTH+:SCALE_WIDTH] :
+      out_scales[0+:SCALE_WIDTH];
 
   // Frame descriptions in pipeline order
   snp_fifo #(
@@ -93,6 +106,24 @@ module snp_fft_out (
       .count    (out_meta_count)
   );
 
+  // Output shifts of the frames, pushed after each frame's last input
+  snp_fifo #(
+      .WIDTH      (2 * SCALE_WIDTH),
+      .DEPTH      (META_DEPTH),
+      .COUNT_WIDTH(META_COUNT_WIDTH)
+  ) u_scales (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (srst),
+      .push     (shift_push),
+      .push_data(shift_data),
+      .full     (out_scales_full),
+      .pop      (out_meta_pop),
+      .pop_data (out_scales),
+      .empty    (out_scales_empty),
+      .count    (out_scales_count)
+  );
+
   // Track the output position, skipping what precedes the first frame
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,8 +140,25 @@ module snp_fft_out (
     end
   end
 
-  function [OUT_WIDTH-1:0] saturate;
+  // Divide by 2^scale, rounding half to even
+  function signed [ROUNDED_WIDTH-1:0] round_even;
     input signed [DATA_WIDTH-1:0] value;
+    input [SCALE_WIDTH-1:0] scale;
+    reg signed [DATA_WIDTH-1:0] quotient;
+    reg [DATA_WIDTH-1:0] remainder;
+    reg [DATA_WIDTH-1:0] half;
+    reg up;
+    begin
+      quotient = value >>> scale;
+      remainder = value & ((DATA_ONE << scale) - DATA_ONE);
+      half = (DATA_ONE << scale) >> 1;
+      up = scale != {SCALE_WIDTH{1'b0}} && (remainder > half || (remainder == half && quotient[0]));
+      round_even = {quotient[DATA_WIDTH-1], quotient} + {{DATA_WIDTH{1'b0}}, up};
+    end
+  endfunction
+
+  function [OUT_WIDTH-1:0] saturate;
+    input signed [ROUNDED_WIDTH-1:0] value;
     begin
       if (value > OUT_MAX) begin
         saturate = OUT_MAX[OUT_WIDTH-1:0];
@@ -158,9 +206,9 @@ module snp_fft_out (
     if (out_emit) begin
       out_bin <= bit_reverse(out_position[9:1]);
       out_ant <= out_position[0];
-      out_re <= saturate(in_re);
-      out_im <= saturate(in_im);
-      out_exp <= EXPONENT_BASE - {2'b00, out_shift};
+      out_re <= saturate(round_even(in_re, out_scale));
+      out_im <= saturate(round_even(in_im, out_scale));
+      out_exp <= EXPONENT_BASE - {2'b00, out_shift} + {3'b000, out_scale};
       out_bank <= out_meta[META_BANK_BIT];
       out_sym <= out_meta[META_SYM_LSB+:4];
       out_gain <= out_meta[META_GAIN_LSB+:5];

@@ -8,19 +8,20 @@ module snp_fft_rotate #(
     input  wire        rst_n,
     input  wire        srst,
     input  wire        in_valid,
-    input  wire [19:0] in_re,
-    input  wire [19:0] in_im,
+    input  wire [20:0] in_re,
+    input  wire [20:0] in_im,
     input  wire        in_inverse,
     output wire        out_valid,
-    output wire [19:0] out_re,
-    output wire [19:0] out_im,
+    output wire [20:0] out_re,
+    output wire [20:0] out_im,
     output wire        out_inverse,
     output wire        busy
 );
 
   `include "snp_defs.vh"
+  `include "snp_fft_defs.vh"
 
-  localparam integer DATA_WIDTH = SNP_FFT_DATA_W;
+  localparam integer DATA_WIDTH = SNP_FFT_INTERNAL_W;
   localparam integer TWIDDLE_WIDTH = SNP_FFT_TWIDDLE_W;
   localparam integer FRACTION = SNP_FFT_TWIDDLE_FRAC;
   localparam integer PRODUCT_WIDTH = DATA_WIDTH + TWIDDLE_WIDTH;
@@ -254,7 +255,7 @@ module snp_fft_rotate #(
     end
   end
 
-  // Round to 20 bits, or bypass a twiddle of one
+  // Round to the internal width, or bypass a twiddle of one
   always @(posedge clk) begin
     if (fft_valid[4]) begin
       if (fft_trivial[4]) begin

@@ -49,8 +49,8 @@ module snp_fft_sched (
   localparam integer FRAME_SHIFT0_LSB = 0;
   localparam integer FRAME_SHIFT1_LSB = 4;
 
-  // Inverse input enters unscaled, which is a shift code of one
-  localparam [3:0] INVERSE_SHIFT = 4'd1;
+  // Inverse input enters unscaled
+  localparam [3:0] INVERSE_SHIFT = 4'd0;
   localparam integer FRAME_GAIN_LSB = 8;
   localparam integer FRAME_SYM_LSB = 13;
   localparam integer FRAME_BANK_BIT = 17;

@@ -25,6 +25,17 @@ module tb_fft;
   localparam real TWIDDLE_ERROR = 0.70711 / 16384.0;
   localparam real RMS_LIMIT = 2.0;
 
+  // Output shift rule and the magnitude that no output may reach
+  localparam int INPUT_MAX = 32767;
+  localparam longint BOUND_LIMIT = 511;
+  localparam int BOUND_STEP = 12;
+  localparam int OUT_SHIFT_MAX = 5;
+  localparam real OUTPUT_LIMIT = 32743.0;
+
+  // Sample content kinds
+  localparam int CONTENT_TONE = 0;
+  localparam int CONTENT_TABLE = 1;
+
   typedef struct {
     longint start;
     int sym;
@@ -182,10 +193,47 @@ module tb_fft;
     return int'(value);
   endfunction
 
-  function automatic int sat15(longint value);
-    if (value > 16383) return 16383;
-    if (value < -16384) return -16384;
+  function automatic real magnitude_of(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+  function automatic int clamp_input(longint value);
+    if (value > INPUT_MAX) return INPUT_MAX;
+    if (value < -INPUT_MAX) return -INPUT_MAX;
     return int'(value);
+  endfunction
+
+  // Periodic content: a 512-sample symbol with QAM on a range of bins
+  int content_kind[2][2];
+  int table_re[2][2][POINTS];
+  int table_im[2][2][POINTS];
+
+  function automatic void set_table(int setting, int ant, int first_bin, int bin_count, real peak);
+    real spectrum_re[POINTS];
+    real spectrum_im[POINTS];
+    real time_re[POINTS];
+    real time_im[POINTS];
+    real largest = 0.0;
+    for (int k = 0; k < POINTS; k++) begin
+      spectrum_re[k] = 0.0;
+      spectrum_im[k] = 0.0;
+    end
+    for (int k = first_bin; k < first_bin + bin_count; k++) begin
+      spectrum_re[(k+POINTS)%POINTS] = real'(2 * int'($urandom_range(7, 0)) - 7);
+      spectrum_im[(k+POINTS)%POINTS] = real'(2 * int'($urandom_range(7, 0)) - 7);
+    end
+    tb_fft_dft(1, spectrum_re, spectrum_im, time_re, time_im);
+    for (int n = 0; n < POINTS; n++) begin
+      if (magnitude_of(time_re[n]) > largest) largest = magnitude_of(time_re[n]);
+      if (magnitude_of(time_im[n]) > largest) largest = magnitude_of(time_im[n]);
+    end
+    for (int n = 0; n < POINTS; n++) begin
+      table_re[setting][ant][n] =
+          int'($rtoi(time_re[n] * peak / largest + (time_re[n] < 0.0 ? -0.5 : 0.5)));
+      table_im[setting][ant][n] =
+          int'($rtoi(time_im[n] * peak / largest + (time_im[n] < 0.0 ? -0.5 : 0.5)));
+    end
+    content_kind[setting][ant] = CONTENT_TABLE;
   endfunction
 
   function automatic logic [63:0] make_sample(longint index);
@@ -200,7 +248,10 @@ module tb_fft;
           / real'(POINTS) + tone_phase[setting][ant];
       re = longint'(tone_amp[setting][ant] * $cos(angle));
       im = longint'(tone_amp[setting][ant] * $sin(angle));
-      if (noise_amp[setting][ant] > 0) begin
+      if (content_kind[setting][ant] == CONTENT_TABLE) begin
+        re = table_re[setting][ant][index%POINTS];
+        im = table_im[setting][ant][index%POINTS];
+      end else if (noise_amp[setting][ant] > 0) begin
         re += longint'($urandom_range(2 * noise_amp[setting][ant], 0)) - noise_amp[setting][ant];
         im += longint'($urandom_range(2 * noise_amp[setting][ant], 0)) - noise_amp[setting][ant];
       end
@@ -288,11 +339,10 @@ module tb_fft;
       item.shift0 = fe_shift(item.start, 0);
       item.shift1 = fe_shift(item.start, 1);
     end else if (item.shift_mode == SHIFT_RANDOM) begin
-      // Stay within one step above the peak rule, because a clipped tone
-      // two steps above it can exceed the 20-bit internal range
+      // Go up to two steps above the peak rule, so that the input clamp acts
       for (int ant = 0; ant < 2; ant++) begin
         int shift;
-        shift = fe_shift(item.start, ant) + $urandom_range(3, 0) - 2;
+        shift = fe_shift(item.start, ant) + $urandom_range(4, 0) - 2;
         shift = shift < 0 ? 0 : shift > 15 ? 15 : shift;
         if (ant == 0) item.shift0 = shift;
         else item.shift1 = shift;
@@ -402,8 +452,8 @@ module tb_fft;
   accepted_t frame;
   int        frame_inverse_id = 0;
   longint    frame_first_cycle = 0;
-  int        out_re                            [2][POINTS];
-  int        out_im                            [2][POINTS];
+  int        out_re                            [              2] [POINTS];
+  int        out_im                            [              2] [POINTS];
   bit        done_due = 1'b0;
   accepted_t done_frame;
   bit        done_overrun = 1'b0;
@@ -417,6 +467,16 @@ module tb_fft;
   real       worst_error = 0.0;
   real       worst_bound = 0.0;
   real       worst_rms = 0.0;
+  real       largest_output = 0.0;
+  int        exponent_seen                     [              2];
+  int        shift_counts                      [OUT_SHIFT_MAX+1];
+  bit        measure_sqnr = 1'b0;
+  real       sqnr_sum = 0.0;
+  real       sqnr_min = 1000.0;
+  int        sqnr_count = 0;
+  real       sqnr_floor = 0.0;
+  int        occupied_first = -150;
+  int        occupied_count = 300;
   longint    latency_first_min = 64'h7fff_ffff;
   longint    latency_first_max = 0;
   longint    latency_last_min = 64'h7fff_ffff;
@@ -442,9 +502,14 @@ module tb_fft;
     real in_im[POINTS];
     real dft_re[POINTS];
     real dft_im[POINTS];
+    real raw_dft_re[POINTS];
+    real raw_dft_im[POINTS];
     int model_re[POINTS];
     int model_im[POINTS];
     real magnitude_sum = 0.0;
+    longint input_bound = 0;
+    int out_shift = 0;
+    real scale;
     real bound;
     real worst = 0.0;
     real square_sum = 0.0;
@@ -452,30 +517,56 @@ module tb_fft;
     int mismatches = 0;
     int status;
 
+    // Shift and clamp the input, and bound it by 2 max + min per sample
     for (int n = 0; n < POINTS; n++) begin
-      in_re[n] = real'(sat15(((longint'(raw_re[n]) <<< shift) + 1) >>> 1));
-      in_im[n] = real'(sat15(((longint'(raw_im[n]) <<< shift) + 1) >>> 1));
+      int abs_re;
+      int abs_im;
+      in_re[n] = real'(clamp_input(longint'(raw_re[n]) <<< shift));
+      in_im[n] = real'(clamp_input(longint'(raw_im[n]) <<< shift));
       magnitude_sum += $sqrt(in_re[n] * in_re[n] + in_im[n] * in_im[n]);
+      abs_re = int'(magnitude_of(in_re[n]));
+      abs_im = int'(magnitude_of(in_im[n]));
+      input_bound += abs_re > abs_im ? 2 * abs_re + abs_im : 2 * abs_im + abs_re;
     end
-    tb_fft_dft(inverse, in_re, in_im, dft_re, dft_im);
-    bound = ROUNDING_BOUND * (1.0 + 4.0 * TWIDDLE_ERROR) + 4.001 * TWIDDLE_ERROR * magnitude_sum / 32.0;
+    while (out_shift < OUT_SHIFT_MAX && input_bound >= (BOUND_LIMIT << (BOUND_STEP + out_shift)))
+    out_shift++;
+    shift_counts[out_shift]++;
+    if (exponent_seen[ant] != 5 - shift + out_shift) begin
+      fail($sformatf(
+           "%s antenna %0d: exponent %0d, expected %0d",
+           name,
+           ant,
+           exponent_seen[ant],
+           5 - shift + out_shift
+           ));
+    end
 
+    // Compare with the DFT, scaled by 1/32 and the output shift
+    tb_fft_dft(inverse, in_re, in_im, dft_re, dft_im);
+    scale = 32.0 * real'(1 << out_shift);
+    bound = (ROUNDING_BOUND * (1.0 + 4.0 * TWIDDLE_ERROR) + 4.001 * TWIDDLE_ERROR * magnitude_sum
+             / 32.0) / real'(1 << out_shift) + (out_shift > 0 ? 0.5 : 0.0);
     for (int bin = 0; bin < POINTS; bin++) begin
-      real expect_re;
-      real expect_im;
       real error_re;
       real error_im;
-      expect_re = dft_re[bin] / 32.0;
-      expect_im = dft_im[bin] / 32.0;
-      expect_re = expect_re > 32767.0 ? 32767.0 : expect_re < -32768.0 ? -32768.0 : expect_re;
-      expect_im = expect_im > 32767.0 ? 32767.0 : expect_im < -32768.0 ? -32768.0 : expect_im;
-      error_re  = real'(out_re[ant][bin]) - expect_re;
-      error_im  = real'(out_im[ant][bin]) - expect_im;
-      if (error_re < 0.0) error_re = -error_re;
-      if (error_im < 0.0) error_im = -error_im;
+      real magnitude;
+      error_re = magnitude_of(real'(out_re[ant][bin]) - dft_re[bin] / scale);
+      error_im = magnitude_of(real'(out_im[ant][bin]) - dft_im[bin] / scale);
       if (error_re > worst) worst = error_re;
       if (error_im > worst) worst = error_im;
       square_sum += error_re * error_re + error_im * error_im;
+      magnitude = $sqrt(real'(out_re[ant][bin]) ** 2 + real'(out_im[ant][bin]) ** 2);
+      if (magnitude > largest_output) largest_output = magnitude;
+      if (magnitude >= OUTPUT_LIMIT) begin
+        fail($sformatf(
+             "%s antenna %0d bin %0d: output (%0d, %0d) at the saturation margin",
+             name,
+             ant,
+             bin,
+             out_re[ant][bin],
+             out_im[ant][bin]
+             ));
+      end
     end
     rms = $sqrt(square_sum / (2.0 * POINTS));
     if (worst > worst_error) worst_error = worst;
@@ -487,6 +578,38 @@ module tb_fft;
     end
     if (rms > RMS_LIMIT) begin
       fail($sformatf("%s antenna %0d: RMS error %.2f LSB above %.2f", name, ant, rms, RMS_LIMIT));
+    end
+
+    // Measure the SQNR of the occupied bins against the DFT of the buffer samples
+    if (measure_sqnr && !inverse) begin
+      real raw_in_re[POINTS];
+      real raw_in_im[POINTS];
+      real signal = 0.0;
+      real noise = 0.0;
+      real weight;
+      real sqnr;
+      for (int n = 0; n < POINTS; n++) begin
+        raw_in_re[n] = real'(raw_re[n]);
+        raw_in_im[n] = real'(raw_im[n]);
+      end
+      tb_fft_dft(0, raw_in_re, raw_in_im, raw_dft_re, raw_dft_im);
+      weight = 2.0 ** (5 - shift + out_shift);
+      for (int k = occupied_first; k < occupied_first + occupied_count; k++) begin
+        int bin;
+        bin = (k + POINTS) % POINTS;
+        signal += raw_dft_re[bin] ** 2 + raw_dft_im[bin] ** 2;
+        noise += (real'(out_re[ant][bin]) * weight - raw_dft_re[bin]) ** 2
+            + (real'(out_im[ant][bin]) * weight - raw_dft_im[bin]) ** 2;
+      end
+      sqnr = 10.0 * $log10(signal / noise);
+      sqnr_sum += sqnr;
+      sqnr_count++;
+      if (sqnr < sqnr_min) sqnr_min = sqnr;
+      $display("%s antenna %0d: SQNR %.2f dB, shift %0d, output shift %0d", name, ant, sqnr, shift,
+               out_shift);
+      if (sqnr < sqnr_floor) begin
+        fail($sformatf("%s antenna %0d: SQNR %.2f dB below %.2f dB", name, ant, sqnr, sqnr_floor));
+      end
     end
 
     if (bit_exact) begin
@@ -528,7 +651,7 @@ module tb_fft;
           raw_re[n] = int'($signed(word[32*ant+:16]));
           raw_im[n] = int'($signed(word[32*ant+16+:16]));
         end
-        check_antenna(name, 1, 1, raw_re, raw_im, ant);
+        check_antenna(name, 1, 0, raw_re, raw_im, ant);
       end
       frames_inverse++;
     end else if (fft_out_overrun) begin
@@ -674,13 +797,17 @@ module tb_fft;
                ));
         end
         if (fft_out_last != (frame_index == 2 * POINTS - 1)) fail("last flag misplaced");
+        if (frame_index < 2) begin
+          exponent_seen[fft_out_ant] = int'($signed(fft_out_exp));
+        end else if (int'($signed(fft_out_exp)) != exponent_seen[fft_out_ant]) begin
+          fail("exponent changed inside a frame");
+        end
         if (frame_inverse) begin
-          if (fft_out_exp != 6'd5 || fft_out_overrun)
-            fail("inverse exponent or overrun flag wrong");
+          if (fft_out_overrun) fail("overrun flag on an inverse transform");
         end else begin
           int shift;
           shift = fft_out_ant ? frame.plan.shift1 : frame.plan.shift0;
-          if (fft_out_exp != 6'(6 - shift)) fail("exponent wrong");
+          if (fft_out_overrun && fft_out_exp != 6'(5 - shift)) fail("overrun exponent wrong");
           if (fft_out_bank != 1'(frame.plan.bank) || fft_out_sym != 4'(frame.plan.sym)
               || fft_out_gain != 5'(frame.plan.gain)) begin
             fail($sformatf("request %0d: output tags wrong", frame.id));
@@ -776,10 +903,11 @@ module tb_fft;
   endfunction
 
   function automatic void set_content(int setting, int ant, real amp, int bin, int noise);
-    tone_amp[setting][ant]   = amp;
-    tone_bin[setting][ant]   = bin;
+    content_kind[setting][ant] = CONTENT_TONE;
+    tone_amp[setting][ant] = amp;
+    tone_bin[setting][ant] = bin;
     tone_phase[setting][ant] = real'($urandom_range(6283, 0)) / 1000.0;
-    noise_amp[setting][ant]  = noise;
+    noise_amp[setting][ant] = noise;
   endfunction
 
   function automatic void configure();
@@ -814,6 +942,48 @@ module tb_fft;
           item.shift1 = 5 - index % 3;
           plan.push_back(item);
           start += index == 3 ? 6000 - start + 40 : 700;
+        end
+      end
+      "narrow": begin
+        // One RB on one antenna and two on the other at full scale, then swapped
+        set_table(0, 0, $urandom_range(138, 0) - 150, 12, 32767.0);
+        set_table(0, 1, $urandom_range(126, 0) - 150, 24, 32767.0);
+        set_table(1, 0, $urandom_range(126, 0), 24, 32767.0);
+        set_table(1, 1, $urandom_range(138, 0), 12, 32767.0);
+        switch_index = 6000;
+        start = 600;
+        for (int index = 0; index < 10; index++) begin
+          plan.push_back(new_plan(start, index, $urandom_range(36, 0), start + POINTS + 20));
+          start += index == 4 ? 6000 - start + 40 : 1000;
+        end
+      end
+      "tone": begin
+        // A full-scale tone on antenna 0 and then on antenna 1, the other quiet
+        set_content(0, 0, 32767.0, $urandom_range(511, 0), 0);
+        set_content(0, 1, 0.0, 0, 100);
+        set_content(1, 0, 0.0, 0, 100);
+        set_content(1, 1, 32767.0, $urandom_range(511, 0), 0);
+        tone_phase[0][0] = 3.14159265358979 / 4.0;
+        switch_index = 6000;
+        start = 600;
+        for (int index = 0; index < 10; index++) begin
+          plan.push_back(new_plan(start, index, $urandom_range(36, 0), start + POINTS + 20));
+          start += index == 4 ? 6000 - start + 40 : 1000;
+        end
+      end
+      "sqnr": begin
+        // Full allocation at a high and a low level
+        set_table(0, 0, -150, 300, 20000.0);
+        set_table(0, 1, -150, 300, 9000.0);
+        set_table(1, 0, -150, 300, 2500.0);
+        set_table(1, 1, -150, 300, 28000.0);
+        measure_sqnr = 1'b1;
+        sqnr_floor = 63.8;
+        switch_index = 6000;
+        start = 600;
+        for (int index = 0; index < 10; index++) begin
+          plan.push_back(new_plan(start, index, $urandom_range(36, 0), start + POINTS + 20));
+          start += index == 4 ? 6000 - start + 40 : 1000;
         end
       end
       "inverse": begin
@@ -975,6 +1145,16 @@ module tb_fft;
              frames_forward, frames_overrun, frames_inverse, cp_checked);
     $display("tb_fft: worst error %.2f LSB (bound %.2f), worst RMS error %.3f LSB", worst_error,
              worst_bound, worst_rms);
+    $display(
+        "tb_fft: largest output magnitude %.1f, output shifts 0 to 5 used %0d %0d %0d %0d %0d %0d times",
+        largest_output, shift_counts[0], shift_counts[1], shift_counts[2], shift_counts[3],
+        shift_counts[4], shift_counts[5]);
+    if (sqnr_count > 0) begin
+      $display(
+          "tb_fft: full-allocation SQNR mean %.2f dB, minimum %.2f dB over %0d antenna transforms",
+          sqnr_sum / real'(sqnr_count), sqnr_min, sqnr_count);
+    end
+    if (measure_sqnr && sqnr_count == 0) fail("no SQNR measured");
     if (bit_exact)
       $display("tb_fft: %0d antenna transforms bit-exact with the model", frames_exact);
     if (latency_first_max > 0) begin

@@ -1,0 +1,13 @@
+// Sinope-RX FFT definitions
+
+// Pipeline
+localparam integer SNP_FFT_INTERNAL_W = 21;
+localparam integer SNP_FFT_INPUT_MAX = 32767;
+
+// Output shift from the input bound, the smallest s with B < 511 * 2^(12 + s)
+localparam integer SNP_FFT_BOUND_W = 26;
+localparam integer SNP_FFT_BOUND_LIMIT = 511;
+localparam integer SNP_FFT_BOUND_STEP = 12;
+localparam integer SNP_FFT_OUT_SHIFT_W = 3;
+localparam integer SNP_FFT_OUT_SHIFT_MAX = 5;
+localparam integer SNP_FFT_EXP_BASE = 5;
