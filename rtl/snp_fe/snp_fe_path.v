@@ -79,9 +79,12 @@ module snp_fe_path (
     end
   endfunction
 
-  // Antenna slots, antenna 0 then antenna 1
+  // Antenna slots, antenna 0 then antenna 1. A second copy of the valid
+  // flag loads half of the next stage, because one flag would drive about
+  // 300 register enables.
   reg fe_slot_pending;
   reg fe_valid_s2;
+  reg fe_load_s2;
   reg fe_ant_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -96,6 +99,15 @@ module snp_fe_path (
     end
   end
 
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_load_s2 <= 1'b0;
+    end else begin
+      fe_load_s2 <= fe_issue_s1 | fe_slot_pending;
+    end
+  end
+
   // Loop state per antenna
   reg signed [ACC_W-1:0] fe_dc_acc_i[0:1];
   reg signed [ACC_W-1:0] fe_dc_acc_q[0:1];
@@ -104,13 +116,25 @@ module snp_fe_path (
   reg signed [IQ_W-1:0] fe_iq_n_re[0:1];
   reg signed [IQ_W-1:0] fe_iq_n_im[0:1];
 
-  // Scale the antenna's sample
-  wire [11:0] fe_adc_i_s2 = fe_ant_s2 ? fe_adc_s1[35:24] : fe_adc_s1[11:0];
-  wire [11:0] fe_adc_q_s2 = fe_ant_s2 ? fe_adc_s1[47:36] : fe_adc_s1[23:12];
-  wire signed [SNP_SAMPLE_W-1:0] fe_x_i_s2 = {fe_adc_i_s2, 4'd0};
-  wire signed [SNP_SAMPLE_W-1:0] fe_x_q_s2 = {fe_adc_q_s2, 4'd0};
-  wire signed [ACC_W-1:0] fe_acc_i_s2 = fe_dc_acc_i[fe_ant_s2];
-  wire signed [ACC_W-1:0] fe_acc_q_s2 = fe_dc_acc_q[fe_ant_s2];
+  // Select the antenna's sample and DC estimate a cycle ahead. Antenna 1
+  // follows antenna 0 by one cycle, and an estimate is written back two cycles
+  // after its read, long before the antenna's next sample, so the early read
+  // sees the same value. The antenna select then drives registers only.
+  reg signed [SNP_SAMPLE_W-1:0] fe_x_i_s2;
+  reg signed [SNP_SAMPLE_W-1:0] fe_x_q_s2;
+  reg signed [ACC_W-1:0] fe_acc_i_s2;
+  reg signed [ACC_W-1:0] fe_acc_q_s2;
+  wire [11:0] fe_adc_i_s1 = fe_slot_pending ? fe_adc_s1[35:24] : fe_adc_s1[11:0];
+  wire [11:0] fe_adc_q_s1 = fe_slot_pending ? fe_adc_s1[47:36] : fe_adc_s1[23:12];
+
+  always @(posedge clk) begin
+    if (fe_issue_s1 || fe_slot_pending) begin
+      fe_x_i_s2   <= {fe_adc_i_s1, 4'd0};
+      fe_x_q_s2   <= {fe_adc_q_s1, 4'd0};
+      fe_acc_i_s2 <= fe_dc_acc_i[fe_slot_pending];
+      fe_acc_q_s2 <= fe_dc_acc_q[fe_slot_pending];
+    end
+  end
 
   // DC estimate rounding and error
   wire signed [DIFF_W-1:0] fe_acc_long_i = {fe_acc_i_s2[ACC_W-1], fe_acc_i_s2};
@@ -135,6 +159,8 @@ module snp_fe_path (
   reg signed [ROUND_W-1:0] fe_dc_q_s3;
   reg signed [DIFF_W-1:0] fe_err_i_s3;
   reg signed [DIFF_W-1:0] fe_err_q_s3;
+  reg signed [ACC_W-1:0] fe_acc_i_s3;
+  reg signed [ACC_W-1:0] fe_acc_q_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,8 +184,12 @@ module snp_fe_path (
       fe_x_q_s3       <= fe_x_q_s2;
       fe_dc_i_s3      <= fe_acc_round_i[ACC_W:12];
       fe_dc_q_s3      <= fe_acc_round_q[ACC_W:12];
-      fe_err_i_s3     <= fe_x_wide_i - fe_acc_long_i;
-      fe_err_q_s3     <= fe_x_wide_q - fe_acc_long_q;
+    end
+    if (fe_load_s2) begin
+      fe_err_i_s3 <= fe_x_wide_i - fe_acc_long_i;
+      fe_err_q_s3 <= fe_x_wide_q - fe_acc_long_q;
+      fe_acc_i_s3 <= fe_acc_i_s2;
+      fe_acc_q_s3 <= fe_acc_q_s2;
     end
   end
 
@@ -175,8 +205,6 @@ module snp_fe_path (
   wire dc_bypass_s3 = fe_shift_s3 == 4'd0;
   wire signed [DIFF_W-1:0] fe_step_i_s3 = fe_err_i_s3 >>> fe_shift_s3;
   wire signed [DIFF_W-1:0] fe_step_q_s3 = fe_err_q_s3 >>> fe_shift_s3;
-  wire signed [ACC_W-1:0] fe_acc_i_s3 = fe_dc_acc_i[fe_ant_s3];
-  wire signed [ACC_W-1:0] fe_acc_q_s3 = fe_dc_acc_q[fe_ant_s3];
   wire signed [ACC_W-1:0] fe_acc_next_i = fe_acc_i_s3 + fe_step_i_s3[ACC_W-1:0];
   wire signed [ACC_W-1:0] fe_acc_next_q = fe_acc_q_s3 + fe_step_q_s3[ACC_W-1:0];
 
@@ -223,11 +251,18 @@ module snp_fe_path (
     end
   end
 
-  // IQ correction products
-  wire signed [IQ_W-1:0] fe_w_re_s4 = fe_iq_w_re[fe_ant_s4];
-  wire signed [IQ_W-1:0] fe_w_im_s4 = fe_iq_w_im[fe_ant_s4];
-  wire signed [SNP_SAMPLE_W-1:0] fe_w16_re_s4 = fe_w_re_s4[30:15];
-  wire signed [SNP_SAMPLE_W-1:0] fe_w16_im_s4 = fe_w_im_s4[30:15];
+  // IQ correction products. The coefficient in use is read a stage early,
+  // because the antenna's own coefficient is written only in its next sample.
+  reg signed [SNP_SAMPLE_W-1:0] fe_w16_re_s4;
+  reg signed [SNP_SAMPLE_W-1:0] fe_w16_im_s4;
+
+  always @(posedge clk) begin
+    if (fe_valid_s3) begin
+      fe_w16_re_s4 <= fe_iq_w_re[fe_ant_s3][30:15];
+      fe_w16_im_s4 <= fe_iq_w_im[fe_ant_s3][30:15];
+    end
+  end
+
   wire signed [PRODUCT_W-1:0] fe_wr_yi_s6;
   wire signed [PRODUCT_W-1:0] fe_wi_yq_s6;
   wire signed [PRODUCT_W-1:0] fe_wi_yi_s6;
@@ -532,6 +567,7 @@ module snp_fe_path (
   reg       fe_iq_freeze_s9;
   reg [4:0] fe_iq_step_s9;
   reg       fe_valid_s10;
+  reg       fe_load_s10;
   reg       fe_ant_s10;
   reg [2:0] fe_tag_s10;
   reg       fe_iq_enable_s10;
@@ -553,6 +589,15 @@ module snp_fe_path (
       fe_valid_s10 <= fe_valid_s9;
       fe_ant_s10   <= fe_ant_s9;
       fe_tag_s10   <= fe_tag_s9;
+    end
+  end
+
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_load_s10 <= 1'b0;
+    end else begin
+      fe_load_s10 <= fe_valid_s9;
     end
   end
 
@@ -605,15 +650,26 @@ module snp_fe_path (
       fe_iq_step_s11   <= fe_iq_step_s10;
       fe_rot_i_s11     <= fe_rot_i_s10;
       fe_rot_q_s11     <= fe_rot_q_s10;
-      fe_err_re_s11    <= fe_err_re_s10;
-      fe_err_im_s11    <= {fe_zi_zq_s10[PRODUCT_W-1], fe_zi_zq_s10, 1'b0};
       fe_power_s11     <= fe_pi_sq_s10 + fe_pq_sq_s10;
+    end
+    if (fe_load_s10) begin
+      fe_err_re_s11 <= fe_err_re_s10;
+      fe_err_im_s11 <= {fe_zi_zq_s10[PRODUCT_W-1], fe_zi_zq_s10, 1'b0};
     end
   end
 
-  // Step the IQ coefficient
-  wire signed [IQ_W-1:0] fe_w_re_now = fe_iq_w_re[fe_ant_s11];
-  wire signed [IQ_W-1:0] fe_w_im_now = fe_iq_w_im[fe_ant_s11];
+  // Step the IQ coefficient, read a stage early for the same reason. The
+  // copy of the valid flag splits the enables of this stage.
+  reg signed [IQ_W-1:0] fe_w_re_now;
+  reg signed [IQ_W-1:0] fe_w_im_now;
+
+  always @(posedge clk) begin
+    if (fe_load_s10) begin
+      fe_w_re_now <= fe_iq_w_re[fe_ant_s10];
+      fe_w_im_now <= fe_iq_w_im[fe_ant_s10];
+    end
+  end
+
   wire signed [UPDATE_W-1:0] fe_w_re_s11 = {{(UPDATE_W - IQ_W) {fe_w_re_now[IQ_W-1]}}, fe_w_re_now};
   wire signed [UPDATE_W-1:0] fe_w_im_s11 = {{(UPDATE_W - IQ_W) {fe_w_im_now[IQ_W-1]}}, fe_w_im_now};
   wire signed [UPDATE_W-1:0] fe_delta_re_s11 = fe_err_re_s11 >>> fe_iq_step_s11;
