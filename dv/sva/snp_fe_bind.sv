@@ -13,5 +13,7 @@ bind snp_fe snp_fe_sva u_snp_fe_sva (
     .fe_sym_shift0(fe_sym_shift0),
     .fe_sym_shift1(fe_sym_shift1),
     .fe_gain      (fe_gain),
-    .fe_idle      (fe_idle)
+    .fe_idle      (fe_idle),
+    .cfg_nco_inc  (cfg_nco_inc),
+    .fe_phase     (fe_phase)
 );

@@ -13,7 +13,9 @@ module snp_fe_sva (
     input logic [ 3:0] fe_sym_shift0,
     input logic [ 3:0] fe_sym_shift1,
     input logic [ 4:0] fe_gain,
-    input logic        fe_idle
+    input logic        fe_idle,
+    input logic [31:0] cfg_nco_inc,
+    input logic [31:0] fe_phase
 );
 
   // Count cycles since the last buffer write
@@ -53,6 +55,30 @@ module snp_fe_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       fe_buf_we || fe_pss_valid || fe_sym_valid |-> !fe_idle)
   else $error("snp_fe: idle while a write or a record is presented");
+
+  // Phase continuity: every accepted sample steps the phase by the increment
+  // in force at that sample, the new one at a boundary included, and the phase
+  // never moves between samples
+  a_nco_step :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_issue_s1 |=> fe_phase == $past(
+      fe_phase
+  ) + $past(
+      cfg_nco_inc
+  ))
+  else
+    $error(
+        "snp_fe: phase stepped by %0h, increment in force %0h",
+        fe_phase - $past(
+            fe_phase
+        ),
+        $past(
+            cfg_nco_inc
+        )
+    );
+
+  a_nco_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !fe_issue_s1 |=> $stable(fe_phase))
+  else $error("snp_fe: phase moved without a sample");
 
   a_known_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

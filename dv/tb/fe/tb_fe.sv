@@ -611,6 +611,63 @@ module tb_fe;
 
   real nco_angle[longint];
 
+  // NCO phase across several increment changes, each at a boundary
+  task automatic test_nco_updates();
+    fe_config_t c = default_cfg();
+    real sig[4] = '{1500.0, 0.0, 0.0, 1500.0};
+    int increments[6] = '{
+        32'sh0290_0000,
+        -32'sh06f0_0000,
+        0,
+        32'sh7fff_0000,
+        32'sh0000_1000,
+        -32'sh0123_4567
+    };
+    longint boundaries[$];
+    c.agc_manual = 0;
+    c.nco_inc = increments[0];
+    set_cfg_now(c);
+    for (int n = 0; n < 6 * SLOT; n++) begin
+      if (n % SLOT == 100 && n / SLOT + 1 < 6) begin
+        c.nco_inc = increments[n/SLOT+1];
+        set_cfg_pending(c);
+        $display("tb_fe: increment %08h staged in slot %0d", c.nco_inc, n / SLOT);
+      end
+      if (n % SLOT == 0 && n > 0) boundaries.push_back(sample_index);
+      send_sample(sig);
+    end
+    wait_drain();
+    check_nco_schedule(boundaries, increments);
+  endtask
+
+  task automatic check_nco_schedule(longint boundaries[$], int increments[6]);
+    real worst = 0.0;
+    longint checks = 0;
+    for (longint n = 1; n < buf_seen; n++) begin
+      int  in_force = 0;
+      real expect_step;
+      real step;
+      real error;
+      while (in_force < boundaries.size() && n - 1 >= boundaries[in_force]) in_force++;
+      expect_step = -2.0 * PI * $itor(increments[in_force]) / 4294967296.0;
+      step = nco_angle[n] - nco_angle[n-1];
+      error = step - expect_step;
+      while (error > PI) error -= 2.0 * PI;
+      while (error < -PI) error += 2.0 * PI;
+      if (error < 0) error = -error;
+      if (error > worst) worst = error;
+      if (error > 0.012) begin
+        fail($sformatf("phase step %0d to %0d is %f rad, expected %f", n - 1, n, step, expect_step
+             ));
+      end
+      checks++;
+    end
+    $display("tb_fe: %0d phase steps checked across %0d increment changes, worst error %f rad",
+             checks, boundaries.size(), worst);
+    if (boundaries.size() != 5) fail($sformatf("%0d boundaries, expected 5", boundaries.size()));
+  endtask
+
+
   always @(posedge clk) begin
     if (rst_n && fe_buf_we) begin
       real vr;
@@ -846,6 +903,7 @@ module tb_fe;
     case (test_name)
       "random": test_random();
       "nco": test_nco();
+      "nco_updates": test_nco_updates();
       "agc_latency1": test_agc(1, 3);
       "agc_latency37": test_agc(37, 3);
       "agc_latency255": test_agc(255, 3);
