@@ -90,6 +90,23 @@ module snp_fft_sva (
     end
   end
 
+  // Sum the pauses of snp_chest inside an inverse stream
+  int unsigned inverse_pause;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inverse_pause <= 0;
+    end else if (seq_srst || (chest_ifft_valid && fft_ifft_ready && inverse_words == 9'd511)) begin
+      inverse_pause <= 0;
+    end else if (inverse_words != 9'd0 && !chest_ifft_valid) begin
+      inverse_pause <= inverse_pause + 1;
+    end
+  end
+
+  a_inverse_pause :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst) inverse_pause <= 4096)
+  else $error("snp_fft: inverse stream paused for more than 4,096 cycles");
+
   // Requests
   a_request_stable :
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)

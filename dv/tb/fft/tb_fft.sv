@@ -614,8 +614,11 @@ module tb_fft;
 
     if (bit_exact) begin
       status = snp_model_fft(inverse, shift, raw_re, raw_im, model_re, model_im);
-      if (status != SNP_MODEL_OK) begin
+      if (status < 0) begin
         fail($sformatf("%s antenna %0d: model returned %0d", name, ant, status));
+      end else if (status != out_shift) begin
+        fail($sformatf(
+             "%s antenna %0d: model output shift %0d, expected %0d", name, ant, status, out_shift));
       end
       for (int bin = 0; bin < POINTS; bin++) begin
         if (model_re[bin] != out_re[ant][bin] || model_im[bin] != out_im[ant][bin]) begin
@@ -847,6 +850,14 @@ module tb_fft;
     end
   end
 
+  // Largest window age at which a forward request starts without overrun
+  int largest_age = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_sched.fft_forward_go && !u_dut.u_sched.fft_head_overrun) begin
+      if (int'(u_dut.u_sched.fft_age) > largest_age) largest_age = int'(u_dut.u_sched.fft_age);
+    end
+  end
+
   // Idle must fall while work is outstanding
   int busy_cycles = 0;
   always @(posedge clk) begin
@@ -900,6 +911,39 @@ module tb_fft;
                      first + index * spacing, $urandom_range(13, 0), $urandom_range(36, 0), issue));
     end
     return issue;
+  endfunction
+
+  // Full slots of 14 symbol windows, and one inverse stream per slot that
+  // starts one sample before a window completes
+  localparam int SLOT_SAMPLES = 7680;
+  int symbol_offset[14] = '{
+      0,
+      552,
+      1100,
+      1648,
+      2196,
+      2744,
+      3292,
+      3840,
+      4392,
+      4940,
+      5488,
+      6036,
+      6584,
+      7132
+  };
+
+  function automatic void add_slots(int count, longint first, int inverse_symbol);
+    for (int slot = 0; slot < count; slot++) begin
+      for (int sym = 0; sym < 14; sym++) begin
+        longint start;
+        int adv;
+        adv   = $urandom_range(36, 0);
+        start = first + slot * SLOT_SAMPLES + symbol_offset[sym] + symbol_cp(sym) - adv;
+        plan.push_back(new_plan(start, sym, adv, start + POINTS - $urandom_range(36, 0)));
+        if (sym == (inverse_symbol + 5 * slot) % 14) inverse_plan.push_back(start + POINTS - 1);
+      end
+    end
   endfunction
 
   function automatic void set_content(int setting, int ant, real amp, int bin, int noise);
@@ -1016,6 +1060,12 @@ module tb_fft;
           plan.push_back(item);
           start = item.issue_at + 100;
         end
+      end
+      "interleave8", "interleave10": begin
+        add_slots(3, 600, 2);
+        inverse_stall = 0;
+        gap_min = test == "interleave8" ? 8 : 10;
+        gap_max = gap_min;
       end
       "cp": begin
         start = 600;
@@ -1167,6 +1217,8 @@ module tb_fft;
                done_interval_max);
     end
     $display("tb_fft: %0d buffer reads", reads_seen);
+    $display("tb_fft: largest window age at a start %0d samples, overrun above %0d", largest_age,
+             SERVE_LIMIT);
     if (frames_forward + frames_overrun + frames_inverse == 0) fail("no transform checked");
 
     if (errors == 0) begin
