@@ -49,6 +49,20 @@ Samples may come every 8 cycles, so up to two samples are in the path at once.
 output of the sample, and while a symbol's AGC decision is still on its way
 (three cycles after the record).
 
+Antenna state
+~~~~~~~~~~~~~
+
+The DC estimate and the IQ coefficient of an antenna are read into a
+register one cycle before the stage that computes with them, and the
+antenna's ADC sample is selected in the same cycle. The antenna select
+therefore drives registers only, and the DC error subtraction and the
+correction multipliers start from flops. The early read sees the same value
+as a read in the stage itself, because an antenna's state is written only
+while its own sample passes, at least 8 cycles before the antenna's next
+read. The valid flags of two stages would each enable about 300 registers,
+so each has a second copy that loads half of them. The copies are kept
+through synthesis with the ``keep`` attribute.
+
 Ports
 -----
 
@@ -127,7 +141,9 @@ NCO
 The phase used for sample ``n`` is ``phi(n)``. The step to ``n + 1`` adds the
 ``cfg_nco_inc`` seen in the cycle after the sample's ``seq_smp_valid``, so the
 increment committed at boundary ``b`` first makes the step from ``b`` to
-``b + 1`` and the phase stays continuous.
+``b + 1`` and the phase stays continuous. The phase moves only on a sample.
+A tracking loop that writes ``cfg_nco_inc`` through snp_seq at boundaries
+needs nothing else from the unit.
 
 IQ coefficient
 --------------
@@ -191,7 +207,10 @@ through DPI. It also checks, independently of the model, that every gain
 change lands on a symbol start, that the record shifts match the peaks of the
 buffer words, that the NCO phase steps follow the increments across a
 boundary, that the image ratio falls by at least 15 dB and that the DC is
-removed.
+removed. The checker in ``dv/sva/snp_fe_sva.sv`` asserts that the phase
+steps by exactly the ``cfg_nco_inc`` in force at every accepted sample,
+including the sample where it changes (``a_nco_step``), and holds between
+samples (``a_nco_hold``).
 
 .. list-table::
    :header-rows: 1
@@ -203,6 +222,10 @@ removed.
        sample gaps of 8 to 12 cycles.
    * - ``fe_nco``
      - Increment change at a boundary, phase steps checked.
+   * - ``fe_nco_updates``
+     - Five increment changes at five boundaries over six slots (negative,
+       zero, near half a turn per sample, small), every phase step of the
+       derotated output checked, and every buffer word against the model.
    * - ``fe_agc_latency1``, ``fe_agc_latency37``, ``fe_agc_latency255``,
        ``fe_agc_latency0``
      - Level steps in mid-slot with automatic AGC.

@@ -23,16 +23,16 @@ Structure
      - Cyclic-prefix correlator with four ``snp_mul`` and a result queue of
        four.
    * - ``snp_fft_feed``
-     - Turns frames into pipeline tokens, applies the input shift, and starts
-       the flush.
+     - Turns frames into pipeline tokens, applies the input shift and clamp,
+       sums the input bound of each antenna, and starts the flush.
    * - ``snp_fft_bf``, ``snp_fft_delay``
      - Butterfly stage and its feedback delay line.
    * - ``snp_fft_rotate``, ``snp_fft_twiddle``
      - Twiddle multiply (four ``snp_mul``) and the quarter-wave table that
        ``scripts/gen_twiddle.py`` generates.
    * - ``snp_fft_out``
-     - Output position, bin order, saturation, exponent, completion and the
-       correlation report.
+     - Output position, bin order, output shift queue, rounding, exponent,
+       completion and the correlation report.
 
 Pipeline
 --------
@@ -57,7 +57,7 @@ clock, so a missing token is a bubble that changes nothing but timing.
    * - ``u_bf_512b``
      - Butterfly with -j, block 512
      - 256
-     - ``snp_ram_2p`` 256 x 40
+     - ``snp_ram_2p`` 256 x 42
    * - ``u_rotate_512``
      - Twiddles of block 512
      - none
@@ -65,7 +65,7 @@ clock, so a missing token is a bubble that changes nothing but timing.
    * - ``u_bf_128a``
      - Halving butterfly, block 128
      - 128
-     - ``snp_ram_2p`` 128 x 40
+     - ``snp_ram_2p`` 128 x 42
    * - ``u_bf_128b``, ``u_rotate_128``
      - Block 128
      - 64
@@ -120,7 +120,7 @@ entries. Three structures are used, chosen by length.
        power than flops.
    * - 64, 32, 16
      - Token-addressed flops
-     - The lines hold 640 to 2,560 bits, below the 4,096 bits at which
+     - The lines hold 672 to 2,688 bits, below the 4,096 bits at which
        ``snp_ram_2p`` places a macro, and the smallest two-port macro that
        it offers has 256 words. Only one entry is clocked per shift.
    * - 8, 4, 2
@@ -255,6 +255,22 @@ free and the head forward request (if any) is not yet complete. Forward
 requests win when both are ready. The 512 words of the stream go through the
 same word queue as buffer words, with a shift of 0.
 
+An inverse stream holds the reader until its last word, so it delays the
+forward request that completes while it runs. The worst moment for it to
+start is one sample before a window completes: the forward request then
+waits for the whole stream, which the pipeline takes at one word per two
+cycles. With three full slots (14 forward requests each, strobes every 8
+or every 10 cycles) and one such inverse stream per slot, the largest window
+age at which a forward request starts is 613 samples (strobes every 8
+cycles) and 638 samples (every 10 cycles), far below the overrun limit of
+1,536 (tests ``fft_interleave8`` and ``fft_interleave10``). The scheduler
+therefore needs no change for one inverse stream per slot, under one rule
+for snp_chest: once it has sent the first word of a stream, it may hold
+``chest_ifft_valid`` low for at most 4,096 cycles in total before the last
+word. Those 4,096 cycles add at most 512 samples of age at one sample per 8
+cycles, which still leaves a margin of more than 350 samples. The checker
+asserts the rule (``a_inverse_pause``).
+
 When a frame has entered the pipeline and the next frame is not in the frame
 queue, the feeder flushes at once with a dummy frame of 1,024 zero tokens.
 A flush always runs to its end, because the next frame must start at
@@ -362,23 +378,28 @@ before placement, so hold slack is negative at the macro data pins here.
 Verification
 ------------
 
-The testbench in ``dv/tb/fft`` writes random samples (a complex tone plus
-uniform noise per antenna) at one sample per 8 to 10 cycles and checks every
-frame in three ways. It compares each antenna with a double-precision DFT of
-the shifted and saturated input, divided by 32 and saturated to 16 bits. The
-error bound per component is
+The testbench in ``dv/tb/fft`` writes samples at one sample per 8 to 10
+cycles (a complex tone plus uniform noise per antenna, or a periodic
+512-sample symbol with QAM on a chosen range of bins) and checks every frame
+in three ways. It computes the output shift from its own copy of the input
+bound and checks the exponent, and it compares each antenna with a
+double-precision DFT of the shifted and clamped input, divided by
+``32 * 2^s``. The error bound per component is
 
 .. code-block:: text
 
-   B = 46 * 0.7071 * (1 + 4 d) + 4.001 * d * sum |x(n)| / 32,   d = 0.7071 / 16384
+   B = (46 * 0.7071 * (1 + 4 d) + 4.001 * d * sum |x(n)| / 32) / 2^s + (0.5 if s > 0)
+   d = 0.7071 / 16384
 
 where 46 is the sum over the rounding points of their gain to the output
 (16, 8, 8, 4, 4, 2, 2, 1 and 1 for the nine stages and twiddle passes in
-order) and ``d`` bounds the twiddle quantization. The RMS error of a frame
-must also stay below 2 LSB. With ``+bitexact`` every frame must match
-``snp_model_fft`` exactly. The testbench also checks the correlation sums
-against a direct sum over its own copy of the samples, the completion pulses,
-the tags, the bin order and the number of buffer reads.
+order), ``d`` bounds the twiddle quantization and 0.5 is the output
+rounding. The RMS error of a frame must also stay below 2 LSB, and no output
+may reach a magnitude of 32,743. With ``+bitexact`` every frame and its
+output shift must match ``snp_model_fft`` exactly. The testbench also checks
+the correlation sums against a direct sum over its own copy of the samples,
+the completion pulses, the tags, the bin order and the number of buffer
+reads.
 
 .. list-table::
    :header-rows: 1
@@ -389,12 +410,29 @@ the tags, the bin order and the number of buffer reads.
    * - ``fft_forward``
      - Ten windows one symbol apart, some issued before they complete.
    * - ``fft_bitexact``
-     - Shifts around the peak rule and three inverse streams, bit-exact.
+     - Shifts from two below to two above the peak rule, so that the input
+       clamp acts, and three inverse streams, bit-exact.
    * - ``fft_antennas``
      - A tone on one antenna and noise on the other, different shifts,
        then swapped.
+   * - ``fft_narrow``
+     - One RB on one antenna and two RBs on the other, each at full scale
+       on an otherwise empty carrier, then swapped. No bin may saturate.
+   * - ``fft_tone``
+     - A full-scale tone on antenna 0 (at 45 degrees) and then on antenna
+       1, with low noise on the other antenna.
+   * - ``fft_sqnr``
+     - Full allocation (64QAM on bins -150 to 149) at four levels. The SQNR
+       of the occupied bins against a DFT of the buffer samples must be at
+       least 63.8 dB, the minimum of the peak rule in the study above. The
+       run measures 69.24 dB mean and 67.57 dB minimum over 20 antenna
+       transforms.
    * - ``fft_inverse``
      - Inverse streams with random gaps between forward requests, bit-exact.
+   * - ``fft_interleave8``, ``fft_interleave10``
+     - Three full slots with one inverse stream per slot, each starting one
+       sample before a window completes, strobes every 8 or every 10 cycles,
+       bit-exact.
    * - ``fft_backtoback``
      - Bursts of six requests with complete windows, random gaps.
    * - ``fft_stall``
@@ -411,7 +449,11 @@ the tags, the bin order and the number of buffer reads.
        bit-exact.
    * - ``fft_macro``
      - The random mix on the RAM macro simulation models.
+   * - ``fft_sqnr_study``
+     - The SQNR and saturation study of the output shift rule (see Output
+       shift).
 
 The checkers in ``dv/sva/snp_fft_sva.sv`` cover the handshakes, the buffer
 port, the antenna pairs, the frame length, the overrun and inverse outputs,
+the output margin, the output shift queue, the pauses of an inverse stream,
 the completion and correlation pulses, and idle.

@@ -54,6 +54,17 @@ Design limits
        on the carrier, the largest bins saturate at 16 bits. The reference
        model saturates the same way and the LLRs keep their signs in the
        tests, but the estimate loses accuracy.
+   * - FFT output level of wideband symbols
+     - The output shift bounds every bin by the sum of the input magnitudes,
+       which only a tone reaches. A full-allocation symbol therefore leaves
+       the FFT about two bits below the 16-bit range (largest output near
+       3,000 in ``fft_sqnr``). Its SQNR stays at that of the earlier peak
+       rule only because the input was widened to 16 bits.
+   * - Pauses of the inverse FFT stream
+     - snp_fft keeps forward requests clear of overrun only while snp_chest
+       pauses an inverse stream for at most 4,096 cycles in total. The
+       hardware does not enforce it, and snp_chest does not stream yet. The
+       bound checker of snp_fft asserts it.
    * - Estimate port answer
      - The last cycle of the four-cycle estimate port is combinational from
        the multiplier registers of snp_chest into the first register of
