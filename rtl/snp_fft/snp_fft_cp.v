@@ -41,7 +41,6 @@ module snp_fft_cp (
   reg         [              1:0] cp_product_last;
   reg                             cp_term_valid;
   reg                             cp_term_last;
-  reg                             cp_fresh;
   reg signed  [   TERM_WIDTH-1:0] cp_term_re;
   reg signed  [   TERM_WIDTH-1:0] cp_term_im;
   reg signed  [    SUM_WIDTH-1:0] cp_sum_re;
@@ -58,8 +57,6 @@ module snp_fft_cp (
   wire signed [PRODUCT_WIDTH-1:0] cp_product_ii;
   wire signed [PRODUCT_WIDTH-1:0] cp_product_ir;
   wire signed [PRODUCT_WIDTH-1:0] cp_product_ri;
-  wire signed [    SUM_WIDTH-1:0] cp_sum_base_re;
-  wire signed [    SUM_WIDTH-1:0] cp_sum_base_im;
   wire signed [    SUM_WIDTH-1:0] cp_sum_next_re;
   wire signed [    SUM_WIDTH-1:0] cp_sum_next_im;
   wire        [  COUNT_WIDTH-1:0] cp_count;
@@ -175,34 +172,36 @@ module snp_fft_cp (
     end
   end
 
-  // Accumulate, restarting after each result
-  assign cp_sum_base_re = cp_fresh ? {SUM_WIDTH{1'b0}} : cp_sum_re;
-  assign cp_sum_base_im = cp_fresh ? {SUM_WIDTH{1'b0}} : cp_sum_im;
-  assign cp_sum_next_re = cp_sum_base_re +
+  // Accumulate, clearing the sums with each result. The sums are cleared
+  // rather than a zero selected in front of the adders, because the select
+  // drove over 200 loads ahead of the 40-bit carry chain.
+  assign cp_sum_next_re = cp_sum_re +
       {{(SUM_WIDTH - TERM_WIDTH) {cp_term_re[TERM_WIDTH-1]}}, cp_term_re};
-  assign cp_sum_next_im = cp_sum_base_im +
+  assign cp_sum_next_im = cp_sum_im +
       {{(SUM_WIDTH - TERM_WIDTH) {cp_term_im[TERM_WIDTH-1]}}, cp_term_im};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cp_fresh <= 1'b1;
-      cp_push  <= 1'b0;
+      cp_push   <= 1'b0;
+      cp_sum_re <= {SUM_WIDTH{1'b0}};
+      cp_sum_im <= {SUM_WIDTH{1'b0}};
     end else if (srst) begin
-      cp_fresh <= 1'b1;
-      cp_push  <= 1'b0;
+      cp_push   <= 1'b0;
+      cp_sum_re <= {SUM_WIDTH{1'b0}};
+      cp_sum_im <= {SUM_WIDTH{1'b0}};
     end else begin
       cp_push <= cp_term_valid && cp_term_last;
-      if (cp_term_valid) begin
-        cp_fresh <= cp_term_last;
+      if (cp_term_valid && cp_term_last) begin
+        cp_sum_re <= {SUM_WIDTH{1'b0}};
+        cp_sum_im <= {SUM_WIDTH{1'b0}};
+      end else if (cp_term_valid) begin
+        cp_sum_re <= cp_sum_next_re;
+        cp_sum_im <= cp_sum_next_im;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (cp_term_valid) begin
-      cp_sum_re <= cp_sum_next_re;
-      cp_sum_im <= cp_sum_next_im;
-    end
     if (cp_term_valid && cp_term_last) begin
       cp_push_re <= cp_sum_next_re;
       cp_push_im <= cp_sum_next_im;
