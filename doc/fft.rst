@@ -225,9 +225,9 @@ largest output magnitude over those symbols and over 2,560 full-scale tones
 and square waves is 23,170.5. The figures come from
 ``python3 dv/tb/fft/fft_sqnr.py`` (also registered as the test
 ``fft_sqnr_study``), which carries its own fixed-point model of both rules.
-Neither change is enough alone: in the same study, the bound rule without
-the wider input, or with half-up output rounding, falls below the mean SQNR
-of the peak rule.
+Neither change is enough alone. In the same run the bound rule gives a mean
+of 66.36 dB with the 15-bit input of the peak rule and 68.80 dB with
+half-up output rounding, both below the peak rule.
 
 Schedule
 --------

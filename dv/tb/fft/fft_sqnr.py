@@ -114,21 +114,27 @@ def peak_rule(re, im):
     return sat(v_re, 16), sat(v_im, 16), 6 - shift[:, 0], np.zeros(len(re), int)
 
 
-def bound_rule(re, im):
+def bound_rule(re, im, wide=True, even=True):
     """Output and exponent with the output shift from the input bound"""
     shift = peak_shift(re, im)[:, None]
-    x_re = np.clip(re << shift, -32767, 32767)
-    x_im = np.clip(im << shift, -32767, 32767)
+    if wide:
+        x_re = np.clip(re << shift, -32767, 32767)
+        x_im = np.clip(im << shift, -32767, 32767)
+    else:
+        x_re = sat(rnd(re << shift, 1), 15)
+        x_im = sat(rnd(im << shift, 1), 15)
     larger = np.maximum(np.abs(x_re), np.abs(x_im))
     smaller = np.minimum(np.abs(x_re), np.abs(x_im))
     bound = (2 * larger + smaller).sum(1)
     out_shift = np.zeros(len(re), int)
     for s in range(5):
         out_shift += bound >= 511 << (12 + s)
-    v_re, v_im = transform(x_re, x_im, 21)
-    out_re = np.stack([rne(v_re[t], out_shift[t]) for t in range(len(re))])
-    out_im = np.stack([rne(v_im[t], out_shift[t]) for t in range(len(re))])
-    return sat(out_re, 16), sat(out_im, 16), 5 - shift[:, 0] + out_shift, out_shift, (out_re, out_im)
+    v_re, v_im = transform(x_re, x_im, 21 if wide else 20)
+    rounding = rne if even else rnd
+    out_re = np.stack([rounding(v_re[t], out_shift[t]) for t in range(len(re))])
+    out_im = np.stack([rounding(v_im[t], out_shift[t]) for t in range(len(re))])
+    exponent = (5 if wide else 6) - shift[:, 0] + out_shift
+    return sat(out_re, 16), sat(out_im, 16), exponent, out_shift, (out_re, out_im)
 
 
 def full_allocation(rng, count):
@@ -181,6 +187,9 @@ def main():
         print(f"  {name:10s} SQNR dB  mean {figure.mean():6.2f}  10th percentile "
               f"{np.percentile(figure, 10):6.2f}  minimum {figure.min():6.2f}")
     print(f"  output shifts {np.bincount(new_shift, minlength=6).tolist()}")
+    for name, wide, even in (("15-bit input", False, True), ("half-up rounding", True, False)):
+        variant = sqnr(re, im, *bound_rule(re, im, wide, even)[:3])
+        print(f"  bound rule with {name}: SQNR dB mean {variant.mean():6.2f}")
     for name, before, after in (("mean", old.mean(), new.mean()),
                                 ("10th percentile", np.percentile(old, 10), np.percentile(new, 10)),
                                 ("minimum", old.min(), new.min())):
