@@ -81,12 +81,13 @@ module snp_fe_path (
 
   // Antenna slots, antenna 0 then antenna 1. A second copy of the valid
   // flag loads half of the next stage, because one flag would drive about
-  // 300 register enables.
+  // 300 register enables. Both copies are kept, or synthesis merges them.
   reg fe_slot_pending;
   reg fe_valid_s2;
   reg fe_load_s2;
   reg fe_ant_s2;
 
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_slot_pending <= 1'b0;
@@ -574,6 +575,7 @@ module snp_fe_path (
   reg       fe_iq_freeze_s10;
   reg [4:0] fe_iq_step_s10;
 
+  (* keep *)
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_valid_s9  <= 1'b0;
