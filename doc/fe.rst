@@ -198,6 +198,38 @@ loops and keeps processing samples, so the buffer, the tap and the NCO stay
 continuous. It abandons the symbol that is open and any record or decision in
 flight, and a symbol that starts while ``seq_srst`` is high is not measured.
 
+Synthesis
+---------
+
+``make synth DESIGN=snp_fe NUM_CORES=2`` on commit 53957e9 gives the figures
+below at the 13.021 ns clock, before placement, next to those that
+``syn/README.rst`` records for commit 050c468, before the antenna state was
+read early.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - Now
+   * - Cells (buffers)
+     - 70,576
+     - 71,683 (37,288)
+   * - Area
+     - 0.833 mm²
+     - 0.848 mm²
+   * - Worst setup slack, slow and fast corners
+     - 1.353 ns and 5.949 ns
+     - 2.176 ns and 6.217 ns
+   * - Worst hold slack, slow and fast corners
+     - 0.166 ns and 0.014 ns
+     - 0.166 ns and 0.014 ns
+
+The DC error register ``fe_err_q_s3`` now has 5.96 ns of setup slack at the
+slow corner, and ``fe_ant_s2`` drives only the next stage's antenna flag.
+The worst setup path is now the ``cfg_nco_inc`` input into the phase
+accumulator, under the 30 % input budget of the unit constraints.
+
 Verification
 ------------
 

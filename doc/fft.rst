@@ -347,9 +347,10 @@ The figures below come from the unit testbench, in cycles of the 76.8 MHz clock.
 Synthesis
 ---------
 
-The figures below were measured by ``make synth DESIGN=snp_fft``, at the
-13.021 ns clock, before placement. About half of the cells are buffers that
-the flow inserts during mapping and removes again at floorplan.
+The figures below were measured by ``make synth DESIGN=snp_fft NUM_CORES=2``
+on commit 9794ca2, at the 13.021 ns clock, before placement. About half of
+the cells are buffers that the flow inserts during mapping and removes again
+at floorplan.
 
 .. list-table::
    :header-rows: 1
@@ -357,23 +358,25 @@ the flow inserts during mapping and removes again at floorplan.
    * - Figure
      - Value
    * - Cells (buffers)
-     - 164,251 (85,076)
+     - 173,009 (89,596)
    * - Registers
-     - 11,069
+     - 11,605
    * - SRAM macros
      - 6
    * - Area
-     - 2.880 mm²
+     - 2.978 mm²
    * - Worst setup slack, slow and fast corners
-     - 1.181 ns and 2.578 ns
+     - 0.918 ns and 2.578 ns
    * - Failing setup endpoints
      - 0
 
-The area is 1.03 mm² of SRAM macros (the input buffer alone is 0.49 mm²),
-0.62 mm² of mapping buffers, 0.54 mm² of flops and 0.70 mm² of other logic.
-The flop delay lines hold 5,361 of the flops. The worst setup paths run
-through the first stage of the twiddle multipliers. Hold is not repaired
-before placement, so hold slack is negative at the macro data pins here.
+The 21-bit pipeline and the output shift logic add 0.098 mm² and 536
+registers to the 20-bit unit (2.880 mm², 11,069 registers). The macros are
+the same, because the 42-bit delay words still fit two 32-bit macro
+columns. The worst setup paths run through the first stage of the twiddle
+multipliers. Hold is not repaired before placement, so hold slack is
+negative at the macro pins here. The unit has not been placed since the
+change.
 
 Verification
 ------------
