@@ -653,10 +653,8 @@ module snp_fe_path (
       fe_rot_i_s11     <= fe_rot_i_s10;
       fe_rot_q_s11     <= fe_rot_q_s10;
       fe_power_s11     <= fe_pi_sq_s10 + fe_pq_sq_s10;
-    end
-    if (fe_load_s10) begin
-      fe_err_re_s11 <= fe_err_re_s10;
-      fe_err_im_s11 <= {fe_zi_zq_s10[PRODUCT_W-1], fe_zi_zq_s10, 1'b0};
+      fe_err_re_s11    <= fe_err_re_s10;
+      fe_err_im_s11    <= {fe_zi_zq_s10[PRODUCT_W-1], fe_zi_zq_s10, 1'b0};
     end
   end
 
