@@ -23,16 +23,16 @@ Structure
      - Cyclic-prefix correlator with four ``snp_mul`` and a result queue of
        four.
    * - ``snp_fft_feed``
-     - Turns frames into pipeline tokens, applies the input shift, and starts
-       the flush.
+     - Turns frames into pipeline tokens, applies the input shift and clamp,
+       sums the input bound of each antenna, and starts the flush.
    * - ``snp_fft_bf``, ``snp_fft_delay``
      - Butterfly stage and its feedback delay line.
    * - ``snp_fft_rotate``, ``snp_fft_twiddle``
      - Twiddle multiply (four ``snp_mul``) and the quarter-wave table that
        ``scripts/gen_twiddle.py`` generates.
    * - ``snp_fft_out``
-     - Output position, bin order, saturation, exponent, completion and the
-       correlation report.
+     - Output position, bin order, output shift queue, rounding, exponent,
+       completion and the correlation report.
 
 Pipeline
 --------
@@ -57,7 +57,7 @@ clock, so a missing token is a bubble that changes nothing but timing.
    * - ``u_bf_512b``
      - Butterfly with -j, block 512
      - 256
-     - ``snp_ram_2p`` 256 x 40
+     - ``snp_ram_2p`` 256 x 42
    * - ``u_rotate_512``
      - Twiddles of block 512
      - none
@@ -65,7 +65,7 @@ clock, so a missing token is a bubble that changes nothing but timing.
    * - ``u_bf_128a``
      - Halving butterfly, block 128
      - 128
-     - ``snp_ram_2p`` 128 x 40
+     - ``snp_ram_2p`` 128 x 42
    * - ``u_bf_128b``, ``u_rotate_128``
      - Block 128
      - 64
@@ -84,8 +84,8 @@ clock, so a missing token is a bubble that changes nothing but timing.
      - shift register
 
 The first delay line stores 16 bits per component, because the input and the
-halved sum and difference of two 16-bit values fit in 16 bits. Every other
-value is 20 bits.
+halved sum and difference of two inputs fit in 16 bits (the input clamp is
+symmetric, at plus and minus 32,767). Every other value is 21 bits.
 
 Each stage counts the frame position of the data at its input. The counter
 starts at minus the delay of the stages in front of it, modulo 1,024, so every
@@ -120,7 +120,7 @@ entries. Three structures are used, chosen by length.
        power than flops.
    * - 64, 32, 16
      - Token-addressed flops
-     - The lines hold 640 to 2,560 bits, below the 4,096 bits at which
+     - The lines hold 672 to 2,688 bits, below the 4,096 bits at which
        ``snp_ram_2p`` places a macro, and the smallest two-port macro that
        it offers has 256 words. Only one entry is clocked per shift.
    * - 8, 4, 2
@@ -149,10 +149,85 @@ signal drives clock gates rather than every bit of the line.
 Internal width
 ~~~~~~~~~~~~~~
 
-Every internal value is kept as 20-bit two's complement. The input stage
-saturates each shifted component to 15 bits, so the complex magnitude that
-enters is below 2^14.5, and after four unscaled stages it stays below 2^18.5.
-No internal value can therefore wrap, whatever the input.
+Every internal value is kept as 21-bit two's complement. The input stage
+clamps each shifted component to plus or minus 32,767, so the complex
+magnitude that enters is below 2^15.5. Each component of a value inside the
+pipeline is a sum of inputs times twiddles of magnitude at most 1 + 2^-15,
+halved once per scaling stage already passed, so after four unscaled stages
+it stays below 2^19.5 plus the rounding errors, well inside 2^20. No
+internal value can therefore wrap, whatever the input.
+
+Output shift
+~~~~~~~~~~~~
+
+A symbol whose energy sits in a few bins (one or two RBs on an otherwise
+empty carrier, or a tone) reaches bin magnitudes up to the sum of its input
+magnitudes, far above what its time-domain peak suggests. The output stage
+therefore picks its shift from a bound on the input and not from the peak.
+
+The feeder accumulates ``B_a`` (see the FFT Output section of
+:doc:`microarch`) from the clamped tokens of each antenna as they enter, so
+the bound of a frame is complete with its last input token, dozens of cycles
+before its first bin reaches the output stage. The shift ``s_a`` and the
+exponent ``5 - u_a + s_a`` follow from it, and each bin leaves as
+``sat(rne(v, s_a), 16)``.
+
+The bound holds for every input, as follows. For a complex value with
+``M = max(|re|, |im|)`` and ``m = min(|re|, |im|)``, ``(M + m/2)^2 =
+M^2 + M m + m^2/4 >= M^2 + m^2`` because ``M >= 3m/4``, so
+``|x| <= M + m/2`` and the sum ``S`` of the input magnitudes is at most
+``B_a / 2``. Every bin of the exact DFT has ``|X_k| <= S``. The transform
+result ``v`` differs from ``X_k / 32`` by at most the error bound of the
+testbench (see Verification), ``32.55 + 1.73e-4 S / 32`` in magnitude.
+The rule gives ``B_a < 511 * 2^(12 + s)``, so ``S / 32 < 32,704 * 2^s`` and
+
+.. code-block:: text
+
+   |v| / 2^s < 32,704 * 1.000173 + 32.55 / 2^s < 32,743 - 0.71
+
+The rounding ``rne`` adds at most 0.71 to the magnitude, so every output
+has magnitude below 32,743 and neither component reaches the 16-bit limit.
+The grid factor has magnitude at most ``16,384.6 / 16,384``, so a rotated
+component stays at or below 32,767 after its rounding and the grid does
+not saturate either. With 16-bit inputs ``B_a`` is at most
+``512 * 3 * 32,767``, below ``511 * 2^17``, so ``s_a = 5`` always
+satisfies the rule.
+
+The bound is pessimistic for wideband symbols. A full-allocation symbol gets
+an output shift of 2 or 3, where its largest bin would have fitted with a
+shift two smaller. To keep its SQNR, the input enters at twice the scale of
+the peak rule alone (16 bits instead of 15, hence the 21-bit internal
+width), and the output rounds half to even, which removes the bias of the
+half-up rounding that would otherwise add to every bin. The SQNR of the
+occupied bins against a double-precision DFT of the buffer samples, for 400
+64QAM symbols on bins -150 to 149 with a time-domain RMS level spread from
+300 to 6,000 per component, is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Mean (dB)
+     - 10th percentile (dB)
+     - Minimum (dB)
+   * - Peak rule (exponent ``6 - u``, 20 bits)
+     - 69.11
+     - 65.99
+     - 63.79
+   * - Bound rule (exponent ``5 - u + s``, 21 bits)
+     - 69.39
+     - 67.36
+     - 64.10
+
+The same run finds a saturated bin in 246 of 400 one- and two-RB symbols at
+full scale under the peak rule, and none under the bound rule, where the
+largest output magnitude over those symbols and over 2,560 full-scale tones
+and square waves is 23,170.5. The figures come from
+``python3 dv/tb/fft/fft_sqnr.py`` (also registered as the test
+``fft_sqnr_study``), which carries its own fixed-point model of both rules.
+Neither change is enough alone. In the same run the bound rule gives a mean
+of 66.36 dB with the 15-bit input of the peak rule and 68.80 dB with
+half-up output rounding, both below the peak rule.
 
 Schedule
 --------
@@ -180,6 +255,22 @@ free and the head forward request (if any) is not yet complete. Forward
 requests win when both are ready. The 512 words of the stream go through the
 same word queue as buffer words, with a shift of 0.
 
+An inverse stream holds the reader until its last word, so it delays the
+forward request that completes while it runs. The worst moment for it to
+start is one sample before a window completes: the forward request then
+waits for the whole stream, which the pipeline takes at one word per two
+cycles. With three full slots (14 forward requests each, strobes every 8
+or every 10 cycles) and one such inverse stream per slot, the largest window
+age at which a forward request starts is 613 samples (strobes every 8
+cycles) and 638 samples (every 10 cycles), far below the overrun limit of
+1,536 (tests ``fft_interleave8`` and ``fft_interleave10``). The scheduler
+therefore needs no change for one inverse stream per slot, under one rule
+for snp_chest: once it has sent the first word of a stream, it may hold
+``chest_ifft_valid`` low for at most 4,096 cycles in total before the last
+word. Those 4,096 cycles add at most 512 samples of age at one sample per 8
+cycles, which still leaves a margin of more than 350 samples. The checker
+asserts the rule (``a_inverse_pause``).
+
 When a frame has entered the pipeline and the next frame is not in the frame
 queue, the feeder flushes at once with a dummy frame of 1,024 zero tokens.
 A flush always runs to its end, because the next frame must start at
@@ -191,9 +282,9 @@ Outputs and completion
 ----------------------
 
 Bins leave in bit-reversed order, antenna 0 and then antenna 1 of each bin,
-with ``fft_out_bin`` as the natural bin index and ``fft_out_exp = 6 - u_a``.
-An inverse frame carries ``fft_out_inverse``, exponent 5 and zero bank,
-symbol and gain. ``fft_out_last`` marks the last output of every frame.
+with ``fft_out_bin`` as the natural bin index and
+``fft_out_exp = 5 - u_a + s_a``. An inverse frame carries
+``fft_out_inverse``, exponent ``5 + s_a`` and zero bank, symbol and gain. ``fft_out_last`` marks the last output of every frame.
 
 ``fft_done_valid`` pulses exactly one cycle after ``fft_out_last`` of a
 forward request, including an overrun, and never for an inverse transform.
@@ -256,9 +347,10 @@ The figures below come from the unit testbench, in cycles of the 76.8 MHz clock.
 Synthesis
 ---------
 
-The figures below were measured by ``make synth DESIGN=snp_fft``, at the
-13.021 ns clock, before placement. About half of the cells are buffers that
-the flow inserts during mapping and removes again at floorplan.
+The figures below were measured by ``make synth DESIGN=snp_fft NUM_CORES=2``
+on commit 9794ca2, at the 13.021 ns clock, before placement. About half of
+the cells are buffers that the flow inserts during mapping and removes again
+at floorplan.
 
 .. list-table::
    :header-rows: 1
@@ -266,44 +358,51 @@ the flow inserts during mapping and removes again at floorplan.
    * - Figure
      - Value
    * - Cells (buffers)
-     - 164,251 (85,076)
+     - 173,009 (89,596)
    * - Registers
-     - 11,069
+     - 11,605
    * - SRAM macros
      - 6
    * - Area
-     - 2.880 mm²
+     - 2.978 mm²
    * - Worst setup slack, slow and fast corners
-     - 1.181 ns and 2.578 ns
+     - 0.918 ns and 2.578 ns
    * - Failing setup endpoints
      - 0
 
-The area is 1.03 mm² of SRAM macros (the input buffer alone is 0.49 mm²),
-0.62 mm² of mapping buffers, 0.54 mm² of flops and 0.70 mm² of other logic.
-The flop delay lines hold 5,361 of the flops. The worst setup paths run
-through the first stage of the twiddle multipliers. Hold is not repaired
-before placement, so hold slack is negative at the macro data pins here.
+The 21-bit pipeline and the output shift logic add 0.098 mm² and 536
+registers to the 20-bit unit (2.880 mm², 11,069 registers). The macros are
+the same, because the 42-bit delay words still fit two 32-bit macro
+columns. The worst setup paths run through the first stage of the twiddle
+multipliers. Hold is not repaired before placement, so hold slack is
+negative at the macro pins here. The unit has not been placed since the
+change.
 
 Verification
 ------------
 
-The testbench in ``dv/tb/fft`` writes random samples (a complex tone plus
-uniform noise per antenna) at one sample per 8 to 10 cycles and checks every
-frame in three ways. It compares each antenna with a double-precision DFT of
-the shifted and saturated input, divided by 32 and saturated to 16 bits. The
-error bound per component is
+The testbench in ``dv/tb/fft`` writes samples at one sample per 8 to 10
+cycles (a complex tone plus uniform noise per antenna, or a periodic
+512-sample symbol with QAM on a chosen range of bins) and checks every frame
+in three ways. It computes the output shift from its own copy of the input
+bound and checks the exponent, and it compares each antenna with a
+double-precision DFT of the shifted and clamped input, divided by
+``32 * 2^s``. The error bound per component is
 
 .. code-block:: text
 
-   B = 46 * 0.7071 * (1 + 4 d) + 4.001 * d * sum |x(n)| / 32,   d = 0.7071 / 16384
+   B = (46 * 0.7071 * (1 + 4 d) + 4.001 * d * sum |x(n)| / 32) / 2^s + (0.5 if s > 0)
+   d = 0.7071 / 16384
 
 where 46 is the sum over the rounding points of their gain to the output
 (16, 8, 8, 4, 4, 2, 2, 1 and 1 for the nine stages and twiddle passes in
-order) and ``d`` bounds the twiddle quantization. The RMS error of a frame
-must also stay below 2 LSB. With ``+bitexact`` every frame must match
-``snp_model_fft`` exactly. The testbench also checks the correlation sums
-against a direct sum over its own copy of the samples, the completion pulses,
-the tags, the bin order and the number of buffer reads.
+order), ``d`` bounds the twiddle quantization and 0.5 is the output
+rounding. The RMS error of a frame must also stay below 2 LSB, and no output
+may reach a magnitude of 32,743. With ``+bitexact`` every frame and its
+output shift must match ``snp_model_fft`` exactly. The testbench also checks
+the correlation sums against a direct sum over its own copy of the samples,
+the completion pulses, the tags, the bin order and the number of buffer
+reads.
 
 .. list-table::
    :header-rows: 1
@@ -314,12 +413,29 @@ the tags, the bin order and the number of buffer reads.
    * - ``fft_forward``
      - Ten windows one symbol apart, some issued before they complete.
    * - ``fft_bitexact``
-     - Shifts around the peak rule and three inverse streams, bit-exact.
+     - Shifts from two below to two above the peak rule, so that the input
+       clamp acts, and three inverse streams, bit-exact.
    * - ``fft_antennas``
      - A tone on one antenna and noise on the other, different shifts,
        then swapped.
+   * - ``fft_narrow``
+     - One RB on one antenna and two RBs on the other, each at full scale
+       on an otherwise empty carrier, then swapped. No bin may saturate.
+   * - ``fft_tone``
+     - A full-scale tone on antenna 0 (at 45 degrees) and then on antenna
+       1, with low noise on the other antenna.
+   * - ``fft_sqnr``
+     - Full allocation (64QAM on bins -150 to 149) at four levels. The SQNR
+       of the occupied bins against a DFT of the buffer samples must be at
+       least 63.8 dB, the minimum of the peak rule in the study above. The
+       run measures 69.24 dB mean and 67.57 dB minimum over 20 antenna
+       transforms.
    * - ``fft_inverse``
      - Inverse streams with random gaps between forward requests, bit-exact.
+   * - ``fft_interleave8``, ``fft_interleave10``
+     - Three full slots with one inverse stream per slot, each starting one
+       sample before a window completes, strobes every 8 or every 10 cycles,
+       bit-exact.
    * - ``fft_backtoback``
      - Bursts of six requests with complete windows, random gaps.
    * - ``fft_stall``
@@ -336,7 +452,11 @@ the tags, the bin order and the number of buffer reads.
        bit-exact.
    * - ``fft_macro``
      - The random mix on the RAM macro simulation models.
+   * - ``fft_sqnr_study``
+     - The SQNR and saturation study of the output shift rule (see Output
+       shift).
 
 The checkers in ``dv/sva/snp_fft_sva.sv`` cover the handshakes, the buffer
 port, the antenna pairs, the frame length, the overrun and inverse outputs,
+the output margin, the output shift queue, the pauses of an inverse stream,
 the completion and correlation pulses, and idle.
