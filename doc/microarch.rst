@@ -325,7 +325,7 @@ Estimates (snp_chest to snp_eq)
   ``chest_ctx_exp`` (36 bits, 6 per context) is each context's ``E_ref``,
   valid once any of its symbols is ready. Reads: ``eq_est_req`` with
   ``eq_est_ctx``, ``eq_est_sym`` and ``eq_est_sc``, one per cycle, never
-  refused, answered exactly four cycles later by ``chest_est_rvalid`` with
+  refused, answered exactly five cycles later by ``chest_est_rvalid`` with
   ``chest_est_rdata`` (128) and ``chest_est_noise`` (24). ``eq_sym_done`` with ``eq_sym_done_ctx`` and ``eq_sym_done_sym`` tells
   snp_chest that every RE of that symbol of that job has been read, so it
   can free estimate buffers. It pulses for every symbol of the job up to

@@ -49,10 +49,10 @@ module snp_eq_sva (
   assert property (eq_grid_req && grid_eq_gnt && !seq_srst |-> ##3 grid_eq_rvalid)
   else $error("snp_eq: grid data missing three cycles after the grant");
 
-  // Estimates return four cycles after each request
+  // Estimates return five cycles after each request
   a_est_latency :
-  assert property (eq_est_req |-> ##4 chest_est_rvalid)
-  else $error("snp_eq: estimate missing four cycles after the request");
+  assert property (eq_est_req |-> ##5 chest_est_rvalid)
+  else $error("snp_eq: estimate missing five cycles after the request");
 
   // Keep reservations within the output FIFO
   a_credit_bound :
@@ -98,7 +98,7 @@ module snp_eq_sva (
 
   // Count only estimate reads that are still in flight
   a_est_outstanding :
-  assert property (scan_outstanding <= 4'd5)
+  assert property (scan_outstanding <= 4'd6)
   else $error("snp_eq: %0d estimate reads outstanding", scan_outstanding);
 
 endmodule

@@ -58,7 +58,7 @@ module snp_eq (
   `include "snp_defs.vh"
 
   localparam integer EXP_WIDTH = 10;
-  localparam integer EST_LATENCY = 5;
+  localparam integer EST_LATENCY = 6;
   localparam integer SOLVE_LATENCY = 28;
   localparam integer LLR_LATENCY = 10;
   localparam integer BEAT_LATENCY = SOLVE_LATENCY + LLR_LATENCY;
@@ -192,12 +192,16 @@ module snp_eq (
   // Hold the grid word until the estimate arrives
   reg [63:0] eq_grid_data_s4;
   reg [63:0] eq_grid_data_s5;
+  reg [63:0] eq_grid_data_s6;
   reg [ 5:0] eq_grid_exp0_s4;
   reg [ 5:0] eq_grid_exp0_s5;
+  reg [ 5:0] eq_grid_exp0_s6;
   reg [ 5:0] eq_grid_exp1_s4;
   reg [ 5:0] eq_grid_exp1_s5;
+  reg [ 5:0] eq_grid_exp1_s6;
   reg        eq_grid_flag_s4;
   reg        eq_grid_flag_s5;
+  reg        eq_grid_flag_s6;
 
   always @(posedge clk) begin
     eq_grid_data_s4 <= grid_eq_rdata;
@@ -208,6 +212,10 @@ module snp_eq (
     eq_grid_exp0_s5 <= eq_grid_exp0_s4;
     eq_grid_exp1_s5 <= eq_grid_exp1_s4;
     eq_grid_flag_s5 <= eq_grid_flag_s4;
+    eq_grid_data_s6 <= eq_grid_data_s5;
+    eq_grid_exp0_s6 <= eq_grid_exp0_s5;
+    eq_grid_exp1_s6 <= eq_grid_exp1_s5;
+    eq_grid_flag_s6 <= eq_grid_flag_s5;
   end
 
   // Align a grid component to the reference exponent
@@ -241,22 +249,22 @@ module snp_eq (
   endfunction
 
   // Select the reference exponent a stage early to start the align path at a flop
-  wire [ISSUE_WIDTH-1:0] eq_meta_s4 = eq_issue_meta[EST_LATENCY-2];
-  wire [            2:0] eq_ctx_s4 = eq_meta_s4[ISSUE_WIDTH-1-:3];
+  wire [ISSUE_WIDTH-1:0] eq_meta_s5 = eq_issue_meta[EST_LATENCY-2];
+  wire [            2:0] eq_ctx_s5 = eq_meta_s5[ISSUE_WIDTH-1-:3];
   reg  [            5:0] eq_reference;
 
   always @(posedge clk) begin
-    eq_reference <= chest_ctx_exp[eq_ctx_s4*SNP_EXP_W+:SNP_EXP_W];
+    eq_reference <= chest_ctx_exp[eq_ctx_s5*SNP_EXP_W+:SNP_EXP_W];
   end
 
-  wire [ISSUE_WIDTH-1:0] eq_meta_s5 = eq_issue_meta[EST_LATENCY-1];
-  wire                   eq_two_s5 = eq_meta_s5[3];
-  wire [           15:0] eq_y0_re = align(eq_grid_data_s5[15:0], eq_grid_exp0_s5, eq_reference);
-  wire [           15:0] eq_y0_im = align(eq_grid_data_s5[31:16], eq_grid_exp0_s5, eq_reference);
-  wire [           15:0] eq_y1_re = align(eq_grid_data_s5[47:32], eq_grid_exp1_s5, eq_reference);
-  wire [           15:0] eq_y1_im = align(eq_grid_data_s5[63:48], eq_grid_exp1_s5, eq_reference);
+  wire [ISSUE_WIDTH-1:0] eq_meta_s6 = eq_issue_meta[EST_LATENCY-1];
+  wire                   eq_two_s6 = eq_meta_s6[3];
+  wire [           15:0] eq_y0_re = align(eq_grid_data_s6[15:0], eq_grid_exp0_s6, eq_reference);
+  wire [           15:0] eq_y0_im = align(eq_grid_data_s6[31:16], eq_grid_exp0_s6, eq_reference);
+  wire [           15:0] eq_y1_re = align(eq_grid_data_s6[47:32], eq_grid_exp1_s6, eq_reference);
+  wire [           15:0] eq_y1_im = align(eq_grid_data_s6[63:48], eq_grid_exp1_s6, eq_reference);
   wire [           63:0] eq_layer0 = chest_est_rdata[63:0];
-  wire [           63:0] eq_layer1 = eq_two_s5 ? chest_est_rdata[127:64] : 64'd0;
+  wire [           63:0] eq_layer1 = eq_two_s6 ? chest_est_rdata[127:64] : 64'd0;
   wire [           23:0] eq_noise = chest_est_noise == 24'd0 ? 24'd1 : chest_est_noise;
 
   // Layer passes: layer 0 now, layer 1 in the next cycle
@@ -269,7 +277,7 @@ module snp_eq (
   reg [PASS_WIDTH-1:0] eq_second;
   reg [BEAT_META-1:0] eq_second_meta;
   wire [ISSUE_WIDTH-1:0] eq_meta_first = {
-    eq_meta_s5[ISSUE_WIDTH-1:5], eq_meta_s5[4] & !eq_two_s5, eq_meta_s5[3:0]
+    eq_meta_s6[ISSUE_WIDTH-1:5], eq_meta_s6[4] & !eq_two_s6, eq_meta_s6[3:0]
   };
 
   always @(posedge clk or negedge rst_n) begin
@@ -281,7 +289,7 @@ module snp_eq (
       eq_second_valid <= 1'b0;
     end else begin
       eq_pass_valid   <= eq_issue_valid[EST_LATENCY-1] || eq_second_valid;
-      eq_second_valid <= eq_issue_valid[EST_LATENCY-1] && eq_two_s5;
+      eq_second_valid <= eq_issue_valid[EST_LATENCY-1] && eq_two_s6;
     end
   end
 
@@ -291,10 +299,10 @@ module snp_eq (
       eq_pass_meta <= eq_second_meta;
     end else begin
       eq_pass      <= {eq_layer0, eq_layer1, eq_y1_im, eq_y1_re, eq_y0_im, eq_y0_re, eq_noise};
-      eq_pass_meta <= {eq_meta_first, 1'b0, eq_grid_flag_s5, cfg_llr_scale};
+      eq_pass_meta <= {eq_meta_first, 1'b0, eq_grid_flag_s6, cfg_llr_scale};
     end
     eq_second      <= {eq_layer1, eq_layer0, eq_y1_im, eq_y1_re, eq_y0_im, eq_y0_re, eq_noise};
-    eq_second_meta <= {eq_meta_s5, 1'b1, eq_grid_flag_s5, cfg_llr_scale};
+    eq_second_meta <= {eq_meta_s6, 1'b1, eq_grid_flag_s6, cfg_llr_scale};
   end
 
   // Solve

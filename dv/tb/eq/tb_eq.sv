@@ -620,20 +620,21 @@ module tb_eq;
            "grid read of bank %0d symbol %0d before it is written", eq_grid_bank, eq_grid_sym));
   end
 
-  // Estimate read stand-in: data four cycles after the request
-  logic [15:0] est_pipe[3];
-  logic [2:0] est_pipe_valid = '0;
+  // Estimate read stand-in: data five cycles after the request
+  logic [15:0] est_pipe[4];
+  logic [3:0] est_pipe_valid = '0;
 
   always @(posedge clk) begin
-    est_pipe_valid <= rst_n ? {est_pipe_valid[1:0], eq_est_req} : 3'b000;
+    est_pipe_valid <= rst_n ? {est_pipe_valid[2:0], eq_est_req} : 4'b0000;
     est_pipe[0] <= {eq_est_ctx, eq_est_sym, eq_est_sc};
     est_pipe[1] <= est_pipe[0];
     est_pipe[2] <= est_pipe[1];
-    chest_est_rvalid <= rst_n && est_pipe_valid[2];
-    if (est_pipe_valid[2]) begin
-      automatic int ctx = est_pipe[2][15:13];
-      automatic int sym = est_pipe[2][12:9];
-      automatic int sc = est_pipe[2][8:0];
+    est_pipe[3] <= est_pipe[2];
+    chest_est_rvalid <= rst_n && est_pipe_valid[3];
+    if (est_pipe_valid[3]) begin
+      automatic int ctx = est_pipe[3][15:13];
+      automatic int sym = est_pipe[3][12:9];
+      automatic int sc = est_pipe[3][8:0];
       chest_est_rdata <= est_mem[ctx][sym][sc];
       chest_est_noise <= 24'(noise_mem[ctx][sym]);
     end else begin
@@ -714,13 +715,13 @@ module tb_eq;
   int srst_grant_delay = 0;
   bit srst_fired = 1'b0;
   int srst_left = 0;
-  logic [3:0] grant_history = '0;
-  logic [4:0] grant_recent;
+  logic [4:0] grant_history = '0;
+  logic [5:0] grant_recent;
 
   assign grant_recent = {grant_history, eq_grid_req && grid_eq_gnt};
 
   always @(posedge clk) begin
-    grant_history <= grant_recent[3:0];
+    grant_history <= grant_recent[4:0];
     if (srst_left > 0) begin
       srst_left <= srst_left - 1;
       if (srst_left == 1) srst_pulse <= 1'b0;
@@ -1336,7 +1337,7 @@ module tb_eq;
       fail($sformatf("%0d closing beats, expected at least two", closing_beats));
   endtask
 
-  // Soft reset one to four cycles after a grid grant, so that the estimate stand-in still
+  // Soft reset one to five cycles after a grid grant, so that the estimate stand-in still
   // answers a cancelled read after seq_srst falls
   task automatic test_srst_read();
     desc_t descs[$];
@@ -1345,7 +1346,7 @@ module tb_eq;
     longint first;
     sink_mode  = SINK_RANDOM;
     writer_gap = 5;
-    for (int delay = 1; delay <= 4; delay++) begin
+    for (int delay = 1; delay <= 5; delay++) begin
       descs.delete();
       modulation = $urandom_range(0, 3);
       descs.push_back(make_desc(
