@@ -59,7 +59,7 @@ module snp_eq (
 
   localparam integer EXP_WIDTH = 10;
   localparam integer EST_LATENCY = 6;
-  localparam integer SOLVE_LATENCY = 28;
+  localparam integer SOLVE_LATENCY = 29;
   localparam integer LLR_LATENCY = 10;
   localparam integer BEAT_LATENCY = SOLVE_LATENCY + LLR_LATENCY;
   localparam integer CREDIT_ROOM = SNP_OUT_FIFO_DEPTH - 2;
@@ -270,15 +270,19 @@ module snp_eq (
   // Layer passes: layer 0 now, layer 1 in the next cycle
   localparam integer PASS_WIDTH = 64 + 64 + 64 + 24;
   localparam integer BEAT_META = ISSUE_WIDTH + 1 + 1 + 8;
+  localparam integer SELECT_COPIES = 4;
   reg eq_pass_valid;
+  reg eq_pass_first;
+  reg eq_pass_second;
   reg [PASS_WIDTH-1:0] eq_pass;
   reg [BEAT_META-1:0] eq_pass_meta;
   reg eq_second_valid;
-  reg [PASS_WIDTH-1:0] eq_second;
+  reg [SELECT_COPIES-1:0] eq_second_select;
   reg [BEAT_META-1:0] eq_second_meta;
   wire [ISSUE_WIDTH-1:0] eq_meta_first = {
     eq_meta_s6[ISSUE_WIDTH-1:5], eq_meta_s6[4] & !eq_two_s6, eq_meta_s6[3:0]
   };
+  wire eq_second_next = eq_issue_valid[EST_LATENCY-1] && eq_two_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,19 +293,46 @@ module snp_eq (
       eq_second_valid <= 1'b0;
     end else begin
       eq_pass_valid   <= eq_issue_valid[EST_LATENCY-1] || eq_second_valid;
-      eq_second_valid <= eq_issue_valid[EST_LATENCY-1] && eq_two_s6;
+      eq_second_valid <= eq_second_next;
     end
   end
 
-  always @(posedge clk) begin
-    if (eq_second_valid) begin
-      eq_pass      <= eq_second;
-      eq_pass_meta <= eq_second_meta;
+  // Copy the layer 1 select, one copy per slice of the pass register
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_second_select <= {SELECT_COPIES{1'b0}};
+    end else if (seq_srst) begin
+      eq_second_select <= {SELECT_COPIES{1'b0}};
     end else begin
-      eq_pass      <= {eq_layer0, eq_layer1, eq_y1_im, eq_y1_re, eq_y0_im, eq_y0_re, eq_noise};
-      eq_pass_meta <= {eq_meta_first, 1'b0, eq_grid_flag_s6, cfg_llr_scale};
+      eq_second_select <= {SELECT_COPIES{eq_second_next}};
     end
-    eq_second      <= {eq_layer1, eq_layer0, eq_y1_im, eq_y1_re, eq_y0_im, eq_y0_re, eq_noise};
+  end
+
+  // Swap the layers for the second pass of an RE and keep its grid word
+  always @(posedge clk) begin
+    if (eq_second_select[0]) begin
+      eq_pass[PASS_WIDTH-1-:64] <= eq_pass[PASS_WIDTH-65-:64];
+    end else begin
+      eq_pass[PASS_WIDTH-1-:64] <= eq_layer0;
+    end
+    if (eq_second_select[1]) begin
+      eq_pass[PASS_WIDTH-65-:64] <= eq_pass[PASS_WIDTH-1-:64];
+    end else begin
+      eq_pass[PASS_WIDTH-65-:64] <= eq_layer1;
+    end
+    if (!eq_second_select[2]) begin
+      eq_pass[87:0] <= {eq_y1_im, eq_y1_re, eq_y0_im, eq_y0_re, eq_noise};
+    end
+    if (eq_second_select[3]) begin
+      eq_pass_meta   <= eq_second_meta;
+      eq_pass_first  <= 1'b0;
+      eq_pass_second <= 1'b1;
+    end else begin
+      eq_pass_meta   <= {eq_meta_first, 1'b0, eq_grid_flag_s6, cfg_llr_scale};
+      eq_pass_first  <= eq_two_s6;
+      eq_pass_second <= 1'b0;
+    end
     eq_second_meta <= {eq_meta_s6, 1'b1, eq_grid_flag_s6, cfg_llr_scale};
   end
 
@@ -318,6 +349,8 @@ module snp_eq (
       .EXP_WIDTH(EXP_WIDTH)
   ) u_solve (
       .clk              (clk),
+      .pair_first       (eq_pass_first),
+      .pair_second      (eq_pass_second),
       .hk0_re           (eq_hk[15:0]),
       .hk0_im           (eq_hk[31:16]),
       .hk1_re           (eq_hk[47:32]),
@@ -331,10 +364,10 @@ module snp_eq (
       .y1_re            (eq_y[47:32]),
       .y1_im            (eq_y[63:48]),
       .noise            (eq_pass[23:0]),
-      .x_re_s28         (eq_x_re),
-      .x_im_s28         (eq_x_im),
-      .sinr_mantissa_s28(eq_sinr_mantissa),
-      .sinr_exponent_s28(eq_sinr_exponent)
+      .x_re_s29         (eq_x_re),
+      .x_im_s29         (eq_x_im),
+      .sinr_mantissa_s29(eq_sinr_mantissa),
+      .sinr_exponent_s29(eq_sinr_exponent)
   );
 
   // Beat metadata alongside the solve and the LLRs

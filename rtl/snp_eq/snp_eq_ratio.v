@@ -4,22 +4,22 @@ module snp_eq_ratio #(
     parameter EXP_WIDTH = 10
 ) (
     input  wire                        clk,
-    input  wire        [         32:0] power_k_s4,
-    input  wire        [         33:0] power_w_s4,
-    input  wire signed [         33:0] det_re_s4,
-    input  wire signed [         33:0] det_im_s4,
-    input  wire signed [         33:0] u_re_s4,
-    input  wire signed [         33:0] u_im_s4,
-    input  wire signed [         33:0] z_re_s4,
-    input  wire signed [         33:0] z_im_s4,
-    input  wire        [         23:0] noise_s4,
-    output reg         [         15:0] s_mantissa_s9,
-    output reg signed  [EXP_WIDTH-1:0] s_exponent_s9,
-    output reg         [         15:0] d_mantissa_s10,
-    output reg signed  [EXP_WIDTH-1:0] d_exponent_s10,
-    output wire signed [         15:0] a_re_s12,
-    output wire signed [         15:0] a_im_s12,
-    output wire signed [EXP_WIDTH-1:0] a_exponent_s12
+    input  wire        [         32:0] power_k_s5,
+    input  wire        [         33:0] power_w_s5,
+    input  wire signed [         33:0] det_re_s5,
+    input  wire signed [         33:0] det_im_s5,
+    input  wire signed [         33:0] u_re_s5,
+    input  wire signed [         33:0] u_im_s5,
+    input  wire signed [         33:0] z_re_s5,
+    input  wire signed [         33:0] z_im_s5,
+    input  wire        [         23:0] noise_s5,
+    output reg         [         15:0] s_mantissa_s10,
+    output reg signed  [EXP_WIDTH-1:0] s_exponent_s10,
+    output reg         [         15:0] d_mantissa_s11,
+    output reg signed  [EXP_WIDTH-1:0] d_exponent_s11,
+    output wire signed [         15:0] a_re_s13,
+    output wire signed [         15:0] a_im_s13,
+    output wire signed [EXP_WIDTH-1:0] a_exponent_s13
 );
 
   localparam signed [EXP_WIDTH-1:0] EXP_ZERO = 0;
@@ -32,25 +32,25 @@ module snp_eq_ratio #(
   localparam signed [EXP_WIDTH-1:0] EXP_ALIGN_CAP = 40;
 
   // Normalize the exact terms
-  wire        [         63:0] fv_m_s6;
-  wire signed [EXP_WIDTH-1:0] fv_e_s6;
-  wire        [         15:0] fp_m_s6;
-  wire signed [EXP_WIDTH-1:0] fp_e_s6;
-  wire                        fp_zero_s6;
-  wire        [         15:0] fw_m_s6;
-  wire signed [EXP_WIDTH-1:0] fw_e_s6;
-  wire        [         63:0] cd_re_s6;
-  wire        [         63:0] cd_im_s6;
-  wire signed [EXP_WIDTH-1:0] cd_e_s6;
-  wire                        cd_zero_s6;
-  wire        [         31:0] cu_re_s6;
-  wire        [         31:0] cu_im_s6;
-  wire signed [EXP_WIDTH-1:0] cu_e_s6;
-  wire                        cu_zero_s6;
-  wire        [         15:0] cz_re_s6;
-  wire        [         15:0] cz_im_s6;
-  wire signed [EXP_WIDTH-1:0] cz_e_s6;
-  wire                        cz_zero_s6;
+  wire        [         63:0] fv_m_s7;
+  wire signed [EXP_WIDTH-1:0] fv_e_s7;
+  wire        [         15:0] fp_m_s7;
+  wire signed [EXP_WIDTH-1:0] fp_e_s7;
+  wire                        fp_zero_s7;
+  wire        [         15:0] fw_m_s7;
+  wire signed [EXP_WIDTH-1:0] fw_e_s7;
+  wire        [         63:0] cd_re_s7;
+  wire        [         63:0] cd_im_s7;
+  wire signed [EXP_WIDTH-1:0] cd_e_s7;
+  wire                        cd_zero_s7;
+  wire        [         31:0] cu_re_s7;
+  wire        [         31:0] cu_im_s7;
+  wire signed [EXP_WIDTH-1:0] cu_e_s7;
+  wire                        cu_zero_s7;
+  wire        [         15:0] cz_re_s7;
+  wire        [         15:0] cz_im_s7;
+  wire signed [EXP_WIDTH-1:0] cz_e_s7;
+  wire                        cz_zero_s7;
 
   snp_eq_fnorm #(
       .IN_WIDTH (24),
@@ -58,10 +58,10 @@ module snp_eq_ratio #(
       .COPIES   (4)
   ) u_norm_noise (
       .clk        (clk),
-      .value      (noise_s4),
+      .value      (noise_s5),
       .exponent   (EXP_ZERO),
-      .mantissa_s2(fv_m_s6),
-      .exponent_s2(fv_e_s6),
+      .mantissa_s2(fv_m_s7),
+      .exponent_s2(fv_e_s7),
       .zero_s2    ()
   );
 
@@ -70,11 +70,11 @@ module snp_eq_ratio #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_norm_power (
       .clk        (clk),
-      .value      (power_k_s4),
+      .value      (power_k_s5),
       .exponent   (EXP_ZERO),
-      .mantissa_s2(fp_m_s6),
-      .exponent_s2(fp_e_s6),
-      .zero_s2    (fp_zero_s6)
+      .mantissa_s2(fp_m_s7),
+      .exponent_s2(fp_e_s7),
+      .zero_s2    (fp_zero_s7)
   );
 
   snp_eq_fnorm #(
@@ -82,10 +82,10 @@ module snp_eq_ratio #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_norm_other (
       .clk        (clk),
-      .value      (power_w_s4),
+      .value      (power_w_s5),
       .exponent   (EXP_ZERO),
-      .mantissa_s2(fw_m_s6),
-      .exponent_s2(fw_e_s6),
+      .mantissa_s2(fw_m_s7),
+      .exponent_s2(fw_e_s7),
       .zero_s2    ()
   );
 
@@ -95,13 +95,13 @@ module snp_eq_ratio #(
       .COPIES   (4)
   ) u_norm_det (
       .clk        (clk),
-      .value_re   (det_re_s4),
-      .value_im   (det_im_s4),
+      .value_re   (det_re_s5),
+      .value_im   (det_im_s5),
       .exponent   (EXP_ZERO),
-      .re_s2      (cd_re_s6),
-      .im_s2      (cd_im_s6),
-      .exponent_s2(cd_e_s6),
-      .zero_s2    (cd_zero_s6)
+      .re_s2      (cd_re_s7),
+      .im_s2      (cd_im_s7),
+      .exponent_s2(cd_e_s7),
+      .zero_s2    (cd_zero_s7)
   );
 
   snp_eq_cnorm #(
@@ -110,13 +110,13 @@ module snp_eq_ratio #(
       .COPIES   (2)
   ) u_norm_u (
       .clk        (clk),
-      .value_re   (u_re_s4),
-      .value_im   (u_im_s4),
+      .value_re   (u_re_s5),
+      .value_im   (u_im_s5),
       .exponent   (EXP_ZERO),
-      .re_s2      (cu_re_s6),
-      .im_s2      (cu_im_s6),
-      .exponent_s2(cu_e_s6),
-      .zero_s2    (cu_zero_s6)
+      .re_s2      (cu_re_s7),
+      .im_s2      (cu_im_s7),
+      .exponent_s2(cu_e_s7),
+      .zero_s2    (cu_zero_s7)
   );
 
   snp_eq_cnorm #(
@@ -124,27 +124,27 @@ module snp_eq_ratio #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_norm_z (
       .clk        (clk),
-      .value_re   (z_re_s4),
-      .value_im   (z_im_s4),
+      .value_re   (z_re_s5),
+      .value_im   (z_im_s5),
       .exponent   (EXP_ZERO),
-      .re_s2      (cz_re_s6),
-      .im_s2      (cz_im_s6),
-      .exponent_s2(cz_e_s6),
-      .zero_s2    (cz_zero_s6)
+      .re_s2      (cz_re_s7),
+      .im_s2      (cz_im_s7),
+      .exponent_s2(cz_e_s7),
+      .zero_s2    (cz_zero_s7)
   );
 
   // Square the determinant
-  wire signed [31:0] g_re_product_s8;
-  wire signed [31:0] g_im_product_s8;
+  wire signed [31:0] g_re_product_s9;
+  wire signed [31:0] g_im_product_s9;
 
   snp_mul #(
       .A_WIDTH(16),
       .B_WIDTH(16)
   ) u_mul_g_re (
       .clk(clk),
-      .a  (cd_re_s6[15:0]),
-      .b  (cd_re_s6[31:16]),
-      .p  (g_re_product_s8)
+      .a  (cd_re_s7[15:0]),
+      .b  (cd_re_s7[31:16]),
+      .p  (g_re_product_s9)
   );
 
   snp_mul #(
@@ -152,23 +152,23 @@ module snp_eq_ratio #(
       .B_WIDTH(16)
   ) u_mul_g_im (
       .clk(clk),
-      .a  (cd_im_s6[15:0]),
-      .b  (cd_im_s6[31:16]),
-      .p  (g_im_product_s8)
+      .a  (cd_im_s7[15:0]),
+      .b  (cd_im_s7[31:16]),
+      .p  (g_im_product_s9)
   );
 
   // Scale the powers by the noise
-  wire [33:0] vp_product_s8;
-  wire [33:0] s_product_s8;
+  wire [33:0] vp_product_s9;
+  wire [33:0] s_product_s9;
 
   snp_mul #(
       .A_WIDTH(17),
       .B_WIDTH(17)
   ) u_mul_vp (
       .clk(clk),
-      .a  ({1'b0, fv_m_s6[15:0]}),
-      .b  ({1'b0, fp_m_s6}),
-      .p  (vp_product_s8)
+      .a  ({1'b0, fv_m_s7[15:0]}),
+      .b  ({1'b0, fp_m_s7}),
+      .p  (vp_product_s9)
   );
 
   snp_mul #(
@@ -176,25 +176,25 @@ module snp_eq_ratio #(
       .B_WIDTH(17)
   ) u_mul_s (
       .clk(clk),
-      .a  ({1'b0, fv_m_s6[31:16]}),
-      .b  ({1'b0, fw_m_s6}),
-      .p  (s_product_s8)
+      .a  ({1'b0, fv_m_s7[31:16]}),
+      .b  ({1'b0, fw_m_s7}),
+      .p  (s_product_s9)
   );
 
   // Project the signal on the determinant
-  wire signed [31:0] a1_re_re_s8;
-  wire signed [31:0] a1_im_im_s8;
-  wire signed [31:0] a1_re_im_s8;
-  wire signed [31:0] a1_im_re_s8;
+  wire signed [31:0] a1_re_re_s9;
+  wire signed [31:0] a1_im_im_s9;
+  wire signed [31:0] a1_re_im_s9;
+  wire signed [31:0] a1_im_re_s9;
 
   snp_mul #(
       .A_WIDTH(16),
       .B_WIDTH(16)
   ) u_mul_a1_re_re (
       .clk(clk),
-      .a  (cd_re_s6[47:32]),
-      .b  (cu_re_s6[15:0]),
-      .p  (a1_re_re_s8)
+      .a  (cd_re_s7[47:32]),
+      .b  (cu_re_s7[15:0]),
+      .p  (a1_re_re_s9)
   );
 
   snp_mul #(
@@ -202,9 +202,9 @@ module snp_eq_ratio #(
       .B_WIDTH(16)
   ) u_mul_a1_im_im (
       .clk(clk),
-      .a  (cd_im_s6[47:32]),
-      .b  (cu_im_s6[15:0]),
-      .p  (a1_im_im_s8)
+      .a  (cd_im_s7[47:32]),
+      .b  (cu_im_s7[15:0]),
+      .p  (a1_im_im_s9)
   );
 
   snp_mul #(
@@ -212,9 +212,9 @@ module snp_eq_ratio #(
       .B_WIDTH(16)
   ) u_mul_a1_re_im (
       .clk(clk),
-      .a  (cd_re_s6[63:48]),
-      .b  (cu_im_s6[31:16]),
-      .p  (a1_re_im_s8)
+      .a  (cd_re_s7[63:48]),
+      .b  (cu_im_s7[31:16]),
+      .p  (a1_re_im_s9)
   );
 
   snp_mul #(
@@ -222,23 +222,23 @@ module snp_eq_ratio #(
       .B_WIDTH(16)
   ) u_mul_a1_im_re (
       .clk(clk),
-      .a  (cd_im_s6[63:48]),
-      .b  (cu_re_s6[31:16]),
-      .p  (a1_im_re_s8)
+      .a  (cd_im_s7[63:48]),
+      .b  (cu_re_s7[31:16]),
+      .p  (a1_im_re_s9)
   );
 
   // Scale the matched filter by the noise
-  wire signed [32:0] a2_re_product_s8;
-  wire signed [32:0] a2_im_product_s8;
+  wire signed [32:0] a2_re_product_s9;
+  wire signed [32:0] a2_im_product_s9;
 
   snp_mul #(
       .A_WIDTH(17),
       .B_WIDTH(16)
   ) u_mul_a2_re (
       .clk(clk),
-      .a  ({1'b0, fv_m_s6[47:32]}),
-      .b  (cz_re_s6),
-      .p  (a2_re_product_s8)
+      .a  ({1'b0, fv_m_s7[47:32]}),
+      .b  (cz_re_s7),
+      .p  (a2_re_product_s9)
   );
 
   snp_mul #(
@@ -246,21 +246,12 @@ module snp_eq_ratio #(
       .B_WIDTH(16)
   ) u_mul_a2_im (
       .clk(clk),
-      .a  ({1'b0, fv_m_s6[63:48]}),
-      .b  (cz_im_s6),
-      .p  (a2_im_product_s8)
+      .a  ({1'b0, fv_m_s7[63:48]}),
+      .b  (cz_im_s7),
+      .p  (a2_im_product_s9)
   );
 
   // Carry the exponents of the products
-  reg signed [EXP_WIDTH-1:0] g_e_s7;
-  reg signed [EXP_WIDTH-1:0] vp_e_s7;
-  reg signed [EXP_WIDTH-1:0] s_e_s7;
-  reg signed [EXP_WIDTH-1:0] a1_e_s7;
-  reg signed [EXP_WIDTH-1:0] a2_e_s7;
-  reg                        g_zero_s7;
-  reg                        vp_zero_s7;
-  reg                        a1_zero_s7;
-  reg                        a2_zero_s7;
   reg signed [EXP_WIDTH-1:0] g_e_s8;
   reg signed [EXP_WIDTH-1:0] vp_e_s8;
   reg signed [EXP_WIDTH-1:0] s_e_s8;
@@ -270,26 +261,35 @@ module snp_eq_ratio #(
   reg                        vp_zero_s8;
   reg                        a1_zero_s8;
   reg                        a2_zero_s8;
+  reg signed [EXP_WIDTH-1:0] g_e_s9;
+  reg signed [EXP_WIDTH-1:0] vp_e_s9;
+  reg signed [EXP_WIDTH-1:0] s_e_s9;
+  reg signed [EXP_WIDTH-1:0] a1_e_s9;
+  reg signed [EXP_WIDTH-1:0] a2_e_s9;
+  reg                        g_zero_s9;
+  reg                        vp_zero_s9;
+  reg                        a1_zero_s9;
+  reg                        a2_zero_s9;
 
   always @(posedge clk) begin
-    g_e_s7     <= cd_e_s6 + cd_e_s6;
-    vp_e_s7    <= fv_e_s6 + fp_e_s6;
-    s_e_s7     <= fv_e_s6 + fw_e_s6;
-    a1_e_s7    <= cd_e_s6 + cu_e_s6;
-    a2_e_s7    <= fv_e_s6 + cz_e_s6;
-    g_zero_s7  <= cd_zero_s6;
-    vp_zero_s7 <= fp_zero_s6;
-    a1_zero_s7 <= cd_zero_s6 | cu_zero_s6;
-    a2_zero_s7 <= cz_zero_s6;
-    g_e_s8     <= g_e_s7;
-    vp_e_s8    <= vp_e_s7;
-    s_e_s8     <= s_e_s7;
-    a1_e_s8    <= a1_e_s7;
-    a2_e_s8    <= a2_e_s7;
-    g_zero_s8  <= g_zero_s7;
-    vp_zero_s8 <= vp_zero_s7;
-    a1_zero_s8 <= a1_zero_s7;
-    a2_zero_s8 <= a2_zero_s7;
+    g_e_s8     <= cd_e_s7 + cd_e_s7;
+    vp_e_s8    <= fv_e_s7 + fp_e_s7;
+    s_e_s8     <= fv_e_s7 + fw_e_s7;
+    a1_e_s8    <= cd_e_s7 + cu_e_s7;
+    a2_e_s8    <= fv_e_s7 + cz_e_s7;
+    g_zero_s8  <= cd_zero_s7;
+    vp_zero_s8 <= fp_zero_s7;
+    a1_zero_s8 <= cd_zero_s7 | cu_zero_s7;
+    a2_zero_s8 <= cz_zero_s7;
+    g_e_s9     <= g_e_s8;
+    vp_e_s9    <= vp_e_s8;
+    s_e_s9     <= s_e_s8;
+    a1_e_s9    <= a1_e_s8;
+    a2_e_s9    <= a2_e_s8;
+    g_zero_s9  <= g_zero_s8;
+    vp_zero_s9 <= vp_zero_s8;
+    a1_zero_s9 <= a1_zero_s8;
+    a2_zero_s9 <= a2_zero_s8;
   end
 
   // Normalize v P and S
@@ -302,8 +302,8 @@ module snp_eq_ratio #(
   snp_eq_pnorm #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_pnorm_vp (
-      .product        (vp_product_s8),
-      .exponent       (vp_e_s8),
+      .product        (vp_product_s9),
+      .exponent       (vp_e_s9),
       .mantissa       (vp_m_norm),
       .result_exponent(vp_e_norm),
       .zero           (vp_zero_norm)
@@ -312,107 +312,107 @@ module snp_eq_ratio #(
   snp_eq_pnorm #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_pnorm_s (
-      .product        (s_product_s8),
-      .exponent       (s_e_s8),
+      .product        (s_product_s9),
+      .exponent       (s_e_s9),
       .mantissa       (s_m_norm),
       .result_exponent(s_e_norm),
       .zero           ()
   );
 
   // Form G, v P, S and the two parts of A
-  wire       [           33:0] g_sum = {{2{g_re_product_s8[31]}}, g_re_product_s8} +
-      {{2{g_im_product_s8[31]}}, g_im_product_s8};
-  wire [33:0] a1_re_sum = {{2{a1_re_re_s8[31]}}, a1_re_re_s8} + {{2{a1_im_im_s8[31]}}, a1_im_im_s8};
-  wire [33:0] a1_im_sum = {{2{a1_re_im_s8[31]}}, a1_re_im_s8} - {{2{a1_im_re_s8[31]}}, a1_im_re_s8};
-  wire signed [  EXP_WIDTH:0] a_diff = {a1_e_s8[EXP_WIDTH-1], a1_e_s8} -
-      {a2_e_s8[EXP_WIDTH-1], a2_e_s8};
+  wire       [           33:0] g_sum = {{2{g_re_product_s9[31]}}, g_re_product_s9} +
+      {{2{g_im_product_s9[31]}}, g_im_product_s9};
+  wire [33:0] a1_re_sum = {{2{a1_re_re_s9[31]}}, a1_re_re_s9} + {{2{a1_im_im_s9[31]}}, a1_im_im_s9};
+  wire [33:0] a1_im_sum = {{2{a1_re_im_s9[31]}}, a1_re_im_s9} - {{2{a1_im_re_s9[31]}}, a1_im_re_s9};
+  wire signed [  EXP_WIDTH:0] a_diff = {a1_e_s9[EXP_WIDTH-1], a1_e_s9} -
+      {a2_e_s9[EXP_WIDTH-1], a2_e_s9};
   wire a1_larger = !a_diff[EXP_WIDTH];
   wire [EXP_WIDTH:0] a_shift = a1_larger ? a_diff : -a_diff;
-  reg [15:0] g_m_s9;
-  reg signed [EXP_WIDTH-1:0] g_e_s9;
-  reg g_zero_s9;
-  reg [15:0] vp_m_s9;
-  reg signed [EXP_WIDTH-1:0] vp_e_s9;
-  reg vp_zero_s9;
-  reg signed [33:0] a_big_re_s9;
-  reg signed [33:0] a_big_im_s9;
-  reg signed [33:0] a_small_re_s9;
-  reg signed [33:0] a_small_im_s9;
-  reg signed [EXP_WIDTH-1:0] a_e_s9;
-  reg [11:0] a_amount_s9;
-  wire signed [33:0] a2_re_wide = {a2_re_product_s8[32], a2_re_product_s8};
-  wire signed [33:0] a2_im_wide = {a2_im_product_s8[32], a2_im_product_s8};
+  reg [15:0] g_m_s10;
+  reg signed [EXP_WIDTH-1:0] g_e_s10;
+  reg g_zero_s10;
+  reg [15:0] vp_m_s10;
+  reg signed [EXP_WIDTH-1:0] vp_e_s10;
+  reg vp_zero_s10;
+  reg signed [33:0] a_big_re_s10;
+  reg signed [33:0] a_big_im_s10;
+  reg signed [33:0] a_small_re_s10;
+  reg signed [33:0] a_small_im_s10;
+  reg signed [EXP_WIDTH-1:0] a_e_s10;
+  reg [11:0] a_amount_s10;
+  wire signed [33:0] a2_re_wide = {a2_re_product_s9[32], a2_re_product_s9};
+  wire signed [33:0] a2_im_wide = {a2_im_product_s9[32], a2_im_product_s9};
   wire [5:0] a_amount = a_shift > {1'b0, EXP_ALIGN_CAP} ? 6'd40 : a_shift[5:0];
 
   always @(posedge clk) begin
     if (g_sum[31]) begin
-      g_m_s9 <= g_sum[31:16];
-      g_e_s9 <= g_e_s8 + EXP_SIXTEEN;
+      g_m_s10 <= g_sum[31:16];
+      g_e_s10 <= g_e_s9 + EXP_SIXTEEN;
     end else if (g_sum[30]) begin
-      g_m_s9 <= g_sum[30:15];
-      g_e_s9 <= g_e_s8 + EXP_FIFTEEN;
+      g_m_s10 <= g_sum[30:15];
+      g_e_s10 <= g_e_s9 + EXP_FIFTEEN;
     end else if (g_sum[29]) begin
-      g_m_s9 <= g_sum[29:14];
-      g_e_s9 <= g_e_s8 + EXP_FOURTEEN;
+      g_m_s10 <= g_sum[29:14];
+      g_e_s10 <= g_e_s9 + EXP_FOURTEEN;
     end else begin
-      g_m_s9 <= g_sum[28:13];
-      g_e_s9 <= g_e_s8 + EXP_THIRTEEN;
+      g_m_s10 <= g_sum[28:13];
+      g_e_s10 <= g_e_s9 + EXP_THIRTEEN;
     end
-    g_zero_s9     <= g_zero_s8;
-    vp_m_s9       <= vp_zero_s8 ? 16'd0 : vp_m_norm;
-    vp_e_s9       <= vp_zero_s8 ? EXP_ZERO : vp_e_norm;
-    vp_zero_s9    <= vp_zero_s8 | vp_zero_norm;
-    s_mantissa_s9 <= s_m_norm;
-    s_exponent_s9 <= s_e_norm;
+    g_zero_s10     <= g_zero_s9;
+    vp_m_s10       <= vp_zero_s9 ? 16'd0 : vp_m_norm;
+    vp_e_s10       <= vp_zero_s9 ? EXP_ZERO : vp_e_norm;
+    vp_zero_s10    <= vp_zero_s9 | vp_zero_norm;
+    s_mantissa_s10 <= s_m_norm;
+    s_exponent_s10 <= s_e_norm;
   end
 
   // Order the two parts of A by exponent, a zero part becomes the smaller one
   always @(posedge clk) begin
-    if (a1_zero_s8) begin
-      a_big_re_s9   <= a2_re_wide;
-      a_big_im_s9   <= a2_im_wide;
-      a_small_re_s9 <= 34'sd0;
-      a_small_im_s9 <= 34'sd0;
-      a_e_s9        <= a2_e_s8;
-    end else if (a2_zero_s8 || a1_larger) begin
-      a_big_re_s9   <= a1_re_sum;
-      a_big_im_s9   <= a1_im_sum;
-      a_small_re_s9 <= a2_zero_s8 ? 34'sd0 : a2_re_wide;
-      a_small_im_s9 <= a2_zero_s8 ? 34'sd0 : a2_im_wide;
-      a_e_s9        <= a1_e_s8;
+    if (a1_zero_s9) begin
+      a_big_re_s10   <= a2_re_wide;
+      a_big_im_s10   <= a2_im_wide;
+      a_small_re_s10 <= 34'sd0;
+      a_small_im_s10 <= 34'sd0;
+      a_e_s10        <= a2_e_s9;
+    end else if (a2_zero_s9 || a1_larger) begin
+      a_big_re_s10   <= a1_re_sum;
+      a_big_im_s10   <= a1_im_sum;
+      a_small_re_s10 <= a2_zero_s9 ? 34'sd0 : a2_re_wide;
+      a_small_im_s10 <= a2_zero_s9 ? 34'sd0 : a2_im_wide;
+      a_e_s10        <= a1_e_s9;
     end else begin
-      a_big_re_s9   <= a2_re_wide;
-      a_big_im_s9   <= a2_im_wide;
-      a_small_re_s9 <= a1_re_sum;
-      a_small_im_s9 <= a1_im_sum;
-      a_e_s9        <= a2_e_s8;
+      a_big_re_s10   <= a2_re_wide;
+      a_big_im_s10   <= a2_im_wide;
+      a_small_re_s10 <= a1_re_sum;
+      a_small_im_s10 <= a1_im_sum;
+      a_e_s10        <= a2_e_s9;
     end
   end
 
   // Keep one copy of the shift for each part
   (* keep *)
   always @(posedge clk) begin
-    a_amount_s9 <= {a_amount, a_amount};
+    a_amount_s10 <= {a_amount, a_amount};
   end
 
   // Add G and v P, then renormalize D in the same cycle
-  wire signed [EXP_WIDTH:0] d_diff = {g_e_s9[EXP_WIDTH-1], g_e_s9} - {vp_e_s9[EXP_WIDTH-1], vp_e_s9};
+  wire signed [EXP_WIDTH:0] d_diff = {g_e_s10[EXP_WIDTH-1], g_e_s10} - {vp_e_s10[EXP_WIDTH-1], vp_e_s10};
   wire g_larger = !d_diff[EXP_WIDTH];
   wire [EXP_WIDTH:0] d_shift = g_larger ? d_diff : -d_diff;
   wire [4:0] d_amount = d_shift > {1'b0, EXP_SHIFT_CAP} ? 5'd31 : d_shift[4:0];
-  wire [15:0] d_big = g_larger ? g_m_s9 : vp_m_s9;
-  wire [15:0] d_small = g_larger ? vp_m_s9 : g_m_s9;
-  wire signed [EXP_WIDTH-1:0] d_big_e = g_larger ? g_e_s9 : vp_e_s9;
+  wire [15:0] d_big = g_larger ? g_m_s10 : vp_m_s10;
+  wire [15:0] d_small = g_larger ? vp_m_s10 : g_m_s10;
+  wire signed [EXP_WIDTH-1:0] d_big_e = g_larger ? g_e_s10 : vp_e_s10;
   reg [16:0] d_sum;
   reg signed [EXP_WIDTH-1:0] d_sum_e;
 
   always @(*) begin
-    if (g_zero_s9) begin
-      d_sum   = {1'b0, vp_m_s9};
-      d_sum_e = vp_e_s9;
-    end else if (vp_zero_s9) begin
-      d_sum   = {1'b0, g_m_s9};
-      d_sum_e = g_e_s9;
+    if (g_zero_s10) begin
+      d_sum   = {1'b0, vp_m_s10};
+      d_sum_e = vp_e_s10;
+    end else if (vp_zero_s10) begin
+      d_sum   = {1'b0, g_m_s10};
+      d_sum_e = g_e_s10;
     end else begin
       d_sum   = {1'b0, d_big} + {1'b0, d_small >> d_amount};
       d_sum_e = d_big_e;
@@ -420,27 +420,27 @@ module snp_eq_ratio #(
   end
 
   always @(posedge clk) begin
-    if (g_zero_s9 && vp_zero_s9) begin
-      d_mantissa_s10 <= 16'd0;
-      d_exponent_s10 <= EXP_ZERO;
+    if (g_zero_s10 && vp_zero_s10) begin
+      d_mantissa_s11 <= 16'd0;
+      d_exponent_s11 <= EXP_ZERO;
     end else if (d_sum[16]) begin
-      d_mantissa_s10 <= d_sum[16:1];
-      d_exponent_s10 <= d_sum_e + EXP_ONE;
+      d_mantissa_s11 <= d_sum[16:1];
+      d_exponent_s11 <= d_sum_e + EXP_ONE;
     end else begin
-      d_mantissa_s10 <= d_sum[15:0];
-      d_exponent_s10 <= d_sum_e;
+      d_mantissa_s11 <= d_sum[15:0];
+      d_exponent_s11 <= d_sum_e;
     end
   end
 
   // Add the two parts of A
-  reg signed [33:0] a_re_s10;
-  reg signed [33:0] a_im_s10;
-  reg signed [EXP_WIDTH-1:0] a_e_s10;
+  reg signed [33:0] a_re_s11;
+  reg signed [33:0] a_im_s11;
+  reg signed [EXP_WIDTH-1:0] a_e_s11;
 
   always @(posedge clk) begin
-    a_re_s10 <= a_big_re_s9 + (a_small_re_s9 >>> a_amount_s9[5:0]);
-    a_im_s10 <= a_big_im_s9 + (a_small_im_s9 >>> a_amount_s9[11:6]);
-    a_e_s10  <= a_e_s9;
+    a_re_s11 <= a_big_re_s10 + (a_small_re_s10 >>> a_amount_s10[5:0]);
+    a_im_s11 <= a_big_im_s10 + (a_small_im_s10 >>> a_amount_s10[11:6]);
+    a_e_s11  <= a_e_s10;
   end
 
   // Normalize A
@@ -449,12 +449,12 @@ module snp_eq_ratio #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_norm_a (
       .clk        (clk),
-      .value_re   (a_re_s10),
-      .value_im   (a_im_s10),
-      .exponent   (a_e_s10),
-      .re_s2      (a_re_s12),
-      .im_s2      (a_im_s12),
-      .exponent_s2(a_exponent_s12),
+      .value_re   (a_re_s11),
+      .value_im   (a_im_s11),
+      .exponent   (a_e_s11),
+      .re_s2      (a_re_s13),
+      .im_s2      (a_im_s13),
+      .exponent_s2(a_exponent_s13),
       .zero_s2    ()
   );
 

@@ -4,6 +4,8 @@ module snp_eq_solve #(
     parameter EXP_WIDTH = 10
 ) (
     input  wire                        clk,
+    input  wire                        pair_first,
+    input  wire                        pair_second,
     input  wire signed [         15:0] hk0_re,
     input  wire signed [         15:0] hk0_im,
     input  wire signed [         15:0] hk1_re,
@@ -17,10 +19,10 @@ module snp_eq_solve #(
     input  wire signed [         15:0] y1_re,
     input  wire signed [         15:0] y1_im,
     input  wire        [         23:0] noise,
-    output reg signed  [         15:0] x_re_s28,
-    output reg signed  [         15:0] x_im_s28,
-    output reg         [         15:0] sinr_mantissa_s28,
-    output reg signed  [EXP_WIDTH-1:0] sinr_exponent_s28
+    output reg signed  [         15:0] x_re_s29,
+    output reg signed  [         15:0] x_im_s29,
+    output reg         [         15:0] sinr_mantissa_s29,
+    output reg signed  [EXP_WIDTH-1:0] sinr_exponent_s29
 );
 
   localparam integer S_DELAY = 12;
@@ -64,71 +66,73 @@ module snp_eq_solve #(
   endfunction
 
   // Exact terms
-  wire        [32:0] power_k_s4;
-  wire        [33:0] power_w_s4;
-  wire signed [33:0] det_re_s4;
-  wire signed [33:0] det_im_s4;
-  wire signed [33:0] u_re_s4;
-  wire signed [33:0] u_im_s4;
-  wire signed [33:0] z_re_s4;
-  wire signed [33:0] z_im_s4;
-  wire        [23:0] noise_s4;
+  wire        [32:0] power_k_s5;
+  wire        [33:0] power_w_s5;
+  wire signed [33:0] det_re_s5;
+  wire signed [33:0] det_im_s5;
+  wire signed [33:0] u_re_s5;
+  wire signed [33:0] u_im_s5;
+  wire signed [33:0] z_re_s5;
+  wire signed [33:0] z_im_s5;
+  wire        [23:0] noise_s5;
 
   snp_eq_terms u_terms (
-      .clk       (clk),
-      .hk0_re    (hk0_re),
-      .hk0_im    (hk0_im),
-      .hk1_re    (hk1_re),
-      .hk1_im    (hk1_im),
-      .ho0_re    (ho0_re),
-      .ho0_im    (ho0_im),
-      .ho1_re    (ho1_re),
-      .ho1_im    (ho1_im),
-      .y0_re     (y0_re),
-      .y0_im     (y0_im),
-      .y1_re     (y1_re),
-      .y1_im     (y1_im),
-      .noise     (noise),
-      .power_k_s4(power_k_s4),
-      .power_w_s4(power_w_s4),
-      .det_re_s4 (det_re_s4),
-      .det_im_s4 (det_im_s4),
-      .u_re_s4   (u_re_s4),
-      .u_im_s4   (u_im_s4),
-      .z_re_s4   (z_re_s4),
-      .z_im_s4   (z_im_s4),
-      .noise_s4  (noise_s4)
+      .clk        (clk),
+      .pair_first (pair_first),
+      .pair_second(pair_second),
+      .hk0_re     (hk0_re),
+      .hk0_im     (hk0_im),
+      .hk1_re     (hk1_re),
+      .hk1_im     (hk1_im),
+      .ho0_re     (ho0_re),
+      .ho0_im     (ho0_im),
+      .ho1_re     (ho1_re),
+      .ho1_im     (ho1_im),
+      .y0_re      (y0_re),
+      .y0_im      (y0_im),
+      .y1_re      (y1_re),
+      .y1_im      (y1_im),
+      .noise      (noise),
+      .power_k_s5 (power_k_s5),
+      .power_w_s5 (power_w_s5),
+      .det_re_s5  (det_re_s5),
+      .det_im_s5  (det_im_s5),
+      .u_re_s5    (u_re_s5),
+      .u_im_s5    (u_im_s5),
+      .z_re_s5    (z_re_s5),
+      .z_im_s5    (z_im_s5),
+      .noise_s5   (noise_s5)
   );
 
   // S, D and A
-  wire        [         15:0] s_m_s9;
-  wire signed [EXP_WIDTH-1:0] s_e_s9;
-  wire        [         15:0] d_m_s10;
-  wire signed [EXP_WIDTH-1:0] d_e_s10;
-  wire signed [         15:0] a_re_s12;
-  wire signed [         15:0] a_im_s12;
-  wire signed [EXP_WIDTH-1:0] a_e_s12;
+  wire        [         15:0] s_m_s10;
+  wire signed [EXP_WIDTH-1:0] s_e_s10;
+  wire        [         15:0] d_m_s11;
+  wire signed [EXP_WIDTH-1:0] d_e_s11;
+  wire signed [         15:0] a_re_s13;
+  wire signed [         15:0] a_im_s13;
+  wire signed [EXP_WIDTH-1:0] a_e_s13;
 
   snp_eq_ratio #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_ratio (
       .clk           (clk),
-      .power_k_s4    (power_k_s4),
-      .power_w_s4    (power_w_s4),
-      .det_re_s4     (det_re_s4),
-      .det_im_s4     (det_im_s4),
-      .u_re_s4       (u_re_s4),
-      .u_im_s4       (u_im_s4),
-      .z_re_s4       (z_re_s4),
-      .z_im_s4       (z_im_s4),
-      .noise_s4      (noise_s4),
-      .s_mantissa_s9 (s_m_s9),
-      .s_exponent_s9 (s_e_s9),
-      .d_mantissa_s10(d_m_s10),
-      .d_exponent_s10(d_e_s10),
-      .a_re_s12      (a_re_s12),
-      .a_im_s12      (a_im_s12),
-      .a_exponent_s12(a_e_s12)
+      .power_k_s5    (power_k_s5),
+      .power_w_s5    (power_w_s5),
+      .det_re_s5     (det_re_s5),
+      .det_im_s5     (det_im_s5),
+      .u_re_s5       (u_re_s5),
+      .u_im_s5       (u_im_s5),
+      .z_re_s5       (z_re_s5),
+      .z_im_s5       (z_im_s5),
+      .noise_s5      (noise_s5),
+      .s_mantissa_s10(s_m_s10),
+      .s_exponent_s10(s_e_s10),
+      .d_mantissa_s11(d_m_s11),
+      .d_exponent_s11(d_e_s11),
+      .a_re_s13      (a_re_s13),
+      .a_im_s13      (a_im_s13),
+      .a_exponent_s13(a_e_s13)
   );
 
   // Delay S, D and A to their later uses
@@ -138,9 +142,9 @@ module snp_eq_solve #(
 
   always @(posedge clk) begin : delay_terms
     integer stage;
-    s_delay[0] <= {s_m_s9, s_e_s9};
-    d_delay[0] <= {d_m_s10, d_e_s10};
-    a_delay[0] <= {a_re_s12, a_im_s12, a_e_s12};
+    s_delay[0] <= {s_m_s10, s_e_s10};
+    d_delay[0] <= {d_m_s11, d_e_s11};
+    a_delay[0] <= {a_re_s13, a_im_s13, a_e_s13};
     for (stage = 1; stage < S_DELAY; stage = stage + 1) begin
       s_delay[stage] <= s_delay[stage-1];
     end
@@ -152,88 +156,88 @@ module snp_eq_solve #(
     end
   end
 
-  // S at s10 and s21, D at s21 and s24, A at s24
-  wire        [  FLOAT_WIDTH-1:0] s_s10 = s_delay[0];
-  wire        [  FLOAT_WIDTH-1:0] s_s21 = s_delay[11];
-  wire        [  FLOAT_WIDTH-1:0] d_s21 = d_delay[10];
-  wire        [  FLOAT_WIDTH-1:0] d_s24 = d_delay[13];
-  wire        [COMPLEX_WIDTH-1:0] a_s24 = a_delay[11];
+  // S at s11 and s22, D at s22 and s25, A at s25
+  wire        [  FLOAT_WIDTH-1:0] s_s11 = s_delay[0];
+  wire        [  FLOAT_WIDTH-1:0] s_s22 = s_delay[11];
+  wire        [  FLOAT_WIDTH-1:0] d_s22 = d_delay[10];
+  wire        [  FLOAT_WIDTH-1:0] d_s25 = d_delay[13];
+  wire        [COMPLEX_WIDTH-1:0] a_s25 = a_delay[11];
 
   // Q = D S
-  wire        [             33:0] q_product_s12;
-  reg signed  [    EXP_WIDTH-1:0] q_e_s11;
+  wire        [             33:0] q_product_s13;
   reg signed  [    EXP_WIDTH-1:0] q_e_s12;
+  reg signed  [    EXP_WIDTH-1:0] q_e_s13;
   wire        [             15:0] q_m_norm;
   wire signed [    EXP_WIDTH-1:0] q_e_norm;
-  reg         [             15:0] q_m_s13;
-  reg signed  [    EXP_WIDTH-1:0] q_e_s13;
+  reg         [             15:0] q_m_s14;
+  reg signed  [    EXP_WIDTH-1:0] q_e_s14;
 
   snp_mul #(
       .A_WIDTH(17),
       .B_WIDTH(17)
   ) u_mul_q (
       .clk(clk),
-      .a  ({1'b0, d_m_s10}),
-      .b  ({1'b0, s_s10[EXP_WIDTH+:16]}),
-      .p  (q_product_s12)
+      .a  ({1'b0, d_m_s11}),
+      .b  ({1'b0, s_s11[EXP_WIDTH+:16]}),
+      .p  (q_product_s13)
   );
 
   snp_eq_pnorm #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_pnorm_q (
-      .product        (q_product_s12),
-      .exponent       (q_e_s12),
+      .product        (q_product_s13),
+      .exponent       (q_e_s13),
       .mantissa       (q_m_norm),
       .result_exponent(q_e_norm),
       .zero           ()
   );
 
   always @(posedge clk) begin
-    q_e_s11 <= d_e_s10 + s_s10[EXP_WIDTH-1:0];
-    q_e_s12 <= q_e_s11;
-    q_m_s13 <= q_m_norm;
-    q_e_s13 <= q_e_norm;
+    q_e_s12 <= d_e_s11 + s_s11[EXP_WIDTH-1:0];
+    q_e_s13 <= q_e_s12;
+    q_m_s14 <= q_m_norm;
+    q_e_s14 <= q_e_norm;
   end
 
   // R = 1 / Q
-  wire        [         31:0] r_m_s21;
-  wire signed [EXP_WIDTH-1:0] r_e_s21;
+  wire        [         31:0] r_m_s22;
+  wire signed [EXP_WIDTH-1:0] r_e_s22;
 
   snp_eq_recip #(
       .EXP_WIDTH(EXP_WIDTH),
       .COPIES   (2)
   ) u_recip (
       .clk              (clk),
-      .mantissa         (q_m_s13),
-      .exponent         (q_e_s13),
-      .recip_mantissa_s8(r_m_s21),
-      .recip_exponent_s8(r_e_s21)
+      .mantissa         (q_m_s14),
+      .exponent         (q_e_s14),
+      .recip_mantissa_s8(r_m_s22),
+      .recip_exponent_s8(r_e_s22)
   );
 
   // T = S R and B = D R
-  wire [33:0] t_product_s23;
-  wire [33:0] b_product_s23;
-  reg signed [EXP_WIDTH-1:0] t_e_s22;
+  wire [33:0] t_product_s24;
+  wire [33:0] b_product_s24;
   reg signed [EXP_WIDTH-1:0] t_e_s23;
-  reg signed [EXP_WIDTH-1:0] b_e_s22;
+  reg signed [EXP_WIDTH-1:0] t_e_s24;
   reg signed [EXP_WIDTH-1:0] b_e_s23;
+  reg signed [EXP_WIDTH-1:0] b_e_s24;
   wire [15:0] t_m_norm;
   wire signed [EXP_WIDTH-1:0] t_e_norm;
   wire [15:0] b_m_norm;
   wire signed [EXP_WIDTH-1:0] b_e_norm;
-  reg [31:0] t_m_s24;
-  reg signed [EXP_WIDTH-1:0] t_e_s24;
-  reg [15:0] b_m_s24;
-  reg signed [EXP_WIDTH-1:0] b_e_s24;
+  reg [31:0] t_m_s25;
+  reg signed [EXP_WIDTH-1:0] t_e_s25;
+  reg [15:0] b_m_s25;
+  reg signed [EXP_WIDTH-1:0] b_e_s25;
 
   snp_mul #(
       .A_WIDTH(17),
       .B_WIDTH(17)
   ) u_mul_t (
       .clk(clk),
-      .a  ({1'b0, s_s21[EXP_WIDTH+:16]}),
-      .b  ({1'b0, r_m_s21[15:0]}),
-      .p  (t_product_s23)
+      .a  ({1'b0, s_s22[EXP_WIDTH+:16]}),
+      .b  ({1'b0, r_m_s22[15:0]}),
+      .p  (t_product_s24)
   );
 
   snp_mul #(
@@ -241,16 +245,16 @@ module snp_eq_solve #(
       .B_WIDTH(17)
   ) u_mul_b (
       .clk(clk),
-      .a  ({1'b0, d_s21[EXP_WIDTH+:16]}),
-      .b  ({1'b0, r_m_s21[31:16]}),
-      .p  (b_product_s23)
+      .a  ({1'b0, d_s22[EXP_WIDTH+:16]}),
+      .b  ({1'b0, r_m_s22[31:16]}),
+      .p  (b_product_s24)
   );
 
   snp_eq_pnorm #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_pnorm_t (
-      .product        (t_product_s23),
-      .exponent       (t_e_s23),
+      .product        (t_product_s24),
+      .exponent       (t_e_s24),
       .mantissa       (t_m_norm),
       .result_exponent(t_e_norm),
       .zero           ()
@@ -259,49 +263,49 @@ module snp_eq_solve #(
   snp_eq_pnorm #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_pnorm_b (
-      .product        (b_product_s23),
-      .exponent       (b_e_s23),
+      .product        (b_product_s24),
+      .exponent       (b_e_s24),
       .mantissa       (b_m_norm),
       .result_exponent(b_e_norm),
       .zero           ()
   );
 
   always @(posedge clk) begin
-    t_e_s22 <= s_s21[EXP_WIDTH-1:0] + r_e_s21;
-    b_e_s22 <= d_s21[EXP_WIDTH-1:0] + r_e_s21;
-    t_e_s23 <= t_e_s22;
-    b_e_s23 <= b_e_s22;
-    t_e_s24 <= t_e_norm;
-    b_m_s24 <= b_m_norm;
-    b_e_s24 <= b_e_norm;
+    t_e_s23 <= s_s22[EXP_WIDTH-1:0] + r_e_s22;
+    b_e_s23 <= d_s22[EXP_WIDTH-1:0] + r_e_s22;
+    t_e_s24 <= t_e_s23;
+    b_e_s24 <= b_e_s23;
+    t_e_s25 <= t_e_norm;
+    b_m_s25 <= b_m_norm;
+    b_e_s25 <= b_e_norm;
   end
 
   // Keep one copy of T for each multiplier
   (* keep *)
   always @(posedge clk) begin
-    t_m_s24 <= {t_m_norm, t_m_norm};
+    t_m_s25 <= {t_m_norm, t_m_norm};
   end
 
   // SINR = B D and x = A T
-  wire [33:0] sinr_product_s26;
-  wire signed [33:0] x_re_product_s26;
-  wire signed [33:0] x_im_product_s26;
-  wire signed [15:0] a_re_s24 = a_s24[EXP_WIDTH+16+:16];
-  wire signed [15:0] a_im_s24 = a_s24[EXP_WIDTH+:16];
-  wire signed [EXP_WIDTH-1:0] a_e_s24 = a_s24[EXP_WIDTH-1:0];
-  reg signed [EXP_WIDTH-1:0] sinr_e_s25;
+  wire [33:0] sinr_product_s27;
+  wire signed [33:0] x_re_product_s27;
+  wire signed [33:0] x_im_product_s27;
+  wire signed [15:0] a_re_s25 = a_s25[EXP_WIDTH+16+:16];
+  wire signed [15:0] a_im_s25 = a_s25[EXP_WIDTH+:16];
+  wire signed [EXP_WIDTH-1:0] a_e_s25 = a_s25[EXP_WIDTH-1:0];
   reg signed [EXP_WIDTH-1:0] sinr_e_s26;
-  reg signed [EXP_WIDTH-1:0] x_e_s25;
+  reg signed [EXP_WIDTH-1:0] sinr_e_s27;
   reg signed [EXP_WIDTH-1:0] x_e_s26;
+  reg signed [EXP_WIDTH-1:0] x_e_s27;
 
   snp_mul #(
       .A_WIDTH(17),
       .B_WIDTH(17)
   ) u_mul_sinr (
       .clk(clk),
-      .a  ({1'b0, b_m_s24}),
-      .b  ({1'b0, d_s24[EXP_WIDTH+:16]}),
-      .p  (sinr_product_s26)
+      .a  ({1'b0, b_m_s25}),
+      .b  ({1'b0, d_s25[EXP_WIDTH+:16]}),
+      .p  (sinr_product_s27)
   );
 
   snp_mul #(
@@ -309,9 +313,9 @@ module snp_eq_solve #(
       .B_WIDTH(17)
   ) u_mul_x_re (
       .clk(clk),
-      .a  (a_re_s24),
-      .b  ({1'b0, t_m_s24[15:0]}),
-      .p  (x_re_product_s26[32:0])
+      .a  (a_re_s25),
+      .b  ({1'b0, t_m_s25[15:0]}),
+      .p  (x_re_product_s27[32:0])
   );
 
   snp_mul #(
@@ -319,30 +323,30 @@ module snp_eq_solve #(
       .B_WIDTH(17)
   ) u_mul_x_im (
       .clk(clk),
-      .a  (a_im_s24),
-      .b  ({1'b0, t_m_s24[31:16]}),
-      .p  (x_im_product_s26[32:0])
+      .a  (a_im_s25),
+      .b  ({1'b0, t_m_s25[31:16]}),
+      .p  (x_im_product_s27[32:0])
   );
 
-  assign x_re_product_s26[33] = x_re_product_s26[32];
-  assign x_im_product_s26[33] = x_im_product_s26[32];
+  assign x_re_product_s27[33] = x_re_product_s27[32];
+  assign x_im_product_s27[33] = x_im_product_s27[32];
 
   always @(posedge clk) begin
-    sinr_e_s25 <= b_e_s24 + d_s24[EXP_WIDTH-1:0];
-    sinr_e_s26 <= sinr_e_s25;
-    x_e_s25    <= a_e_s24 + t_e_s24;
-    x_e_s26    <= x_e_s25;
+    sinr_e_s26 <= b_e_s25 + d_s25[EXP_WIDTH-1:0];
+    sinr_e_s27 <= sinr_e_s26;
+    x_e_s26    <= a_e_s25 + t_e_s25;
+    x_e_s27    <= x_e_s26;
   end
 
   // Place x at 2048 for 1.0, first the shift. The shifted value is clipped to
   // 18 bits, which leaves the rounded and saturated result unchanged.
-  wire signed [EXP_WIDTH-1:0] x_right = -x_e_s26 - EXP_OUT_POINT;
+  wire signed [EXP_WIDTH-1:0] x_right = -x_e_s27 - EXP_OUT_POINT;
   wire x_round = x_right > EXP_ZERO;
   wire signed [EXP_WIDTH-1:0] x_left = -x_right;
   wire [5:0] x_right_amount = x_right > EXP_RIGHT_CAP ? 6'd47 : x_right[5:0] - 6'd1;
   wire [4:0] x_left_amount = x_left > EXP_LEFT_CAP ? 5'd17 : x_left[4:0];
-  wire signed [51:0] x_re_wide = {{18{x_re_product_s26[33]}}, x_re_product_s26};
-  wire signed [51:0] x_im_wide = {{18{x_im_product_s26[33]}}, x_im_product_s26};
+  wire signed [51:0] x_re_wide = {{18{x_re_product_s27[33]}}, x_re_product_s27};
+  wire signed [51:0] x_im_wide = {{18{x_im_product_s27[33]}}, x_im_product_s27};
   wire signed [51:0] x_re_shifted = x_round ? x_re_wide >>> x_right_amount :
       x_re_wide <<< x_left_amount;
   wire signed [51:0] x_im_shifted = x_round ? x_im_wide >>> x_right_amount :
@@ -351,45 +355,45 @@ module snp_eq_solve #(
   wire [CLIP_WIDTH-1:0] x_im_clipped = clip(x_im_shifted);
   wire [15:0] sinr_m_norm;
   wire signed [EXP_WIDTH-1:0] sinr_e_norm;
-  reg signed [CLIP_WIDTH-1:0] x_re_shift_s27;
-  reg signed [CLIP_WIDTH-1:0] x_im_shift_s27;
-  reg x_round_s27;
-  reg [15:0] sinr_m_s27;
-  reg signed [EXP_WIDTH-1:0] sinr_e_s27;
+  reg signed [CLIP_WIDTH-1:0] x_re_shift_s28;
+  reg signed [CLIP_WIDTH-1:0] x_im_shift_s28;
+  reg x_round_s28;
+  reg [15:0] sinr_m_s28;
+  reg signed [EXP_WIDTH-1:0] sinr_e_s28;
 
   snp_eq_pnorm #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_pnorm_sinr (
-      .product        (sinr_product_s26),
-      .exponent       (sinr_e_s26),
+      .product        (sinr_product_s27),
+      .exponent       (sinr_e_s27),
       .mantissa       (sinr_m_norm),
       .result_exponent(sinr_e_norm),
       .zero           ()
   );
 
   always @(posedge clk) begin
-    x_re_shift_s27 <= x_re_clipped;
-    x_im_shift_s27 <= x_im_clipped;
-    x_round_s27    <= x_round;
-    sinr_m_s27     <= sinr_m_norm;
-    sinr_e_s27     <= sinr_e_norm;
+    x_re_shift_s28 <= x_re_clipped;
+    x_im_shift_s28 <= x_im_clipped;
+    x_round_s28    <= x_round;
+    sinr_m_s28     <= sinr_m_norm;
+    sinr_e_s28     <= sinr_e_norm;
   end
 
   // Round and saturate
-  wire signed [CLIP_WIDTH:0] x_re_widened = {x_re_shift_s27[CLIP_WIDTH-1], x_re_shift_s27};
-  wire signed [CLIP_WIDTH:0] x_im_widened = {x_im_shift_s27[CLIP_WIDTH-1], x_im_shift_s27};
-  wire signed [CLIP_WIDTH:0] x_re_rounded = x_round_s27 ? (x_re_widened + ROUND_ONE) >>> 1 :
+  wire signed [CLIP_WIDTH:0] x_re_widened = {x_re_shift_s28[CLIP_WIDTH-1], x_re_shift_s28};
+  wire signed [CLIP_WIDTH:0] x_im_widened = {x_im_shift_s28[CLIP_WIDTH-1], x_im_shift_s28};
+  wire signed [CLIP_WIDTH:0] x_re_rounded = x_round_s28 ? (x_re_widened + ROUND_ONE) >>> 1 :
       x_re_widened;
-  wire signed [CLIP_WIDTH:0] x_im_rounded = x_round_s27 ? (x_im_widened + ROUND_ONE) >>> 1 :
+  wire signed [CLIP_WIDTH:0] x_im_rounded = x_round_s28 ? (x_im_widened + ROUND_ONE) >>> 1 :
       x_im_widened;
   wire signed [15:0] x_re_saturated = saturate16(x_re_rounded);
   wire signed [15:0] x_im_saturated = saturate16(x_im_rounded);
 
   always @(posedge clk) begin
-    x_re_s28          <= x_re_saturated;
-    x_im_s28          <= x_im_saturated;
-    sinr_mantissa_s28 <= sinr_m_s27;
-    sinr_exponent_s28 <= sinr_e_s27;
+    x_re_s29          <= x_re_saturated;
+    x_im_s29          <= x_im_saturated;
+    sinr_mantissa_s29 <= sinr_m_s28;
+    sinr_exponent_s29 <= sinr_e_s28;
   end
 
 endmodule

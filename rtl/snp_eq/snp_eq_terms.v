@@ -2,6 +2,8 @@
 
 module snp_eq_terms (
     input  wire               clk,
+    input  wire               pair_first,
+    input  wire               pair_second,
     input  wire signed [15:0] hk0_re,
     input  wire signed [15:0] hk0_im,
     input  wire signed [15:0] hk1_re,
@@ -15,34 +17,35 @@ module snp_eq_terms (
     input  wire signed [15:0] y1_re,
     input  wire signed [15:0] y1_im,
     input  wire        [23:0] noise,
-    output reg         [32:0] power_k_s4,
-    output reg         [33:0] power_w_s4,
-    output reg signed  [33:0] det_re_s4,
-    output reg signed  [33:0] det_im_s4,
-    output reg signed  [33:0] u_re_s4,
-    output reg signed  [33:0] u_im_s4,
-    output reg signed  [33:0] z_re_s4,
-    output reg signed  [33:0] z_im_s4,
-    output reg         [23:0] noise_s4
+    output reg         [32:0] power_k_s5,
+    output reg         [33:0] power_w_s5,
+    output reg signed  [33:0] det_re_s5,
+    output reg signed  [33:0] det_im_s5,
+    output reg signed  [33:0] u_re_s5,
+    output reg signed  [33:0] u_im_s5,
+    output reg signed  [33:0] z_re_s5,
+    output reg signed  [33:0] z_im_s5,
+    output reg         [23:0] noise_s5
 );
 
-  localparam integer SQUARES = 8;
-  localparam integer COMPLEX = 6;
-  localparam [COMPLEX-1:0] CONJUGATE = 6'b110000;
+  localparam integer SQUARES = 4;
+  localparam integer COMPLEX = 5;
+  localparam [COMPLEX-1:0] CONJUGATE = 5'b11000;
+  localparam integer COPIES = 3;
 
-  // Squares of the channel components, layer k first
-  wire [SQUARES*16-1:0] square_in = {
-    ho1_im, ho1_re, ho0_im, ho0_re, hk1_im, hk1_re, hk0_im, hk0_re
-  };
+  // Squares of the own layer's channel. The other layer's squares come from
+  // the partner pass of a two-layer RE, which is zero for one layer.
+  wire [SQUARES*16-1:0] square_in = {hk1_im, hk1_re, hk0_im, hk0_re};
 
-  // Complex products (a + jb)(c + jd): hk0 ho1, ho0 hk1, ho1 y0, ho0 y1,
-  // then conj(hk0) y0 and conj(hk1) y1
-  wire [COMPLEX*16-1:0] left_re = {hk1_re, hk0_re, ho0_re, ho1_re, ho0_re, hk0_re};
-  wire [COMPLEX*16-1:0] left_im = {hk1_im, hk0_im, ho0_im, ho1_im, ho0_im, hk0_im};
-  wire [COMPLEX*16-1:0] right_re = {y1_re, y0_re, y1_re, y0_re, hk1_re, ho1_re};
-  wire [COMPLEX*16-1:0] right_im = {y1_im, y0_im, y1_im, y0_im, hk1_im, ho1_im};
+  // Complex products (a + jb)(c + jd): hk0 ho1, ho1 y0, ho0 y1, then
+  // conj(hk0) y0 and conj(hk1) y1. The determinant takes hk0 ho1 of both
+  // passes of a pair, because ho0 hk1 of one layer is hk0 ho1 of the other.
+  wire [COMPLEX*16-1:0] left_re = {hk1_re, hk0_re, ho0_re, ho1_re, hk0_re};
+  wire [COMPLEX*16-1:0] left_im = {hk1_im, hk0_im, ho0_im, ho1_im, hk0_im};
+  wire [COMPLEX*16-1:0] right_re = {y1_re, y0_re, y1_re, y0_re, ho1_re};
+  wire [COMPLEX*16-1:0] right_im = {y1_im, y0_im, y1_im, y0_im, ho1_im};
 
-  reg [SQUARES*16-1:0] square_s1;
+  reg  [SQUARES*16-1:0] square_s1;
   wire [SQUARES*32-1:0] square_s3;
   wire [COMPLEX*34-1:0] product_re_s3;
   wire [COMPLEX*34-1:0] product_im_s3;
@@ -134,19 +137,43 @@ module snp_eq_terms (
     end
   endgenerate
 
-  // Delay the noise
+  // Delay the noise and the pair flags
   reg [23:0] noise_s1;
   reg [23:0] noise_s2;
   reg [23:0] noise_s3;
+  reg [23:0] noise_s4;
+  reg        first_s1;
+  reg        first_s2;
+  reg        first_s3;
+  reg        second_s1;
+  reg        second_s2;
+  reg        second_s3;
 
   always @(posedge clk) begin
-    noise_s1 <= noise;
-    noise_s2 <= noise_s1;
-    noise_s3 <= noise_s2;
-    noise_s4 <= noise_s3;
+    noise_s1  <= noise;
+    noise_s2  <= noise_s1;
+    noise_s3  <= noise_s2;
+    noise_s4  <= noise_s3;
+    noise_s5  <= noise_s4;
+    first_s1  <= pair_first;
+    first_s2  <= first_s1;
+    first_s3  <= first_s2;
+    second_s1 <= pair_second;
+    second_s2 <= second_s1;
+    second_s3 <= second_s2;
   end
 
-  // Sum the exact terms
+  // Keep one copy of each pair flag per group of partner selects
+  reg [COPIES-1:0] first_s4;
+  reg [COPIES-1:0] second_s4;
+
+  (* keep *)
+  always @(posedge clk) begin
+    first_s4  <= {COPIES{first_s3}};
+    second_s4 <= {COPIES{second_s3}};
+  end
+
+  // Sum the terms of this pass
   wire [33:0] square_wide[0:SQUARES-1];
   wire signed [33:0] product_re[0:COMPLEX-1];
   wire signed [33:0] product_im[0:COMPLEX-1];
@@ -161,18 +188,74 @@ module snp_eq_terms (
     end
   endgenerate
 
-  wire [33:0] power_k_sum = square_wide[0] + square_wide[1] + square_wide[2] + square_wide[3];
+  wire [33:0] power_sum_s3 = square_wide[0] + square_wide[1] + square_wide[2] + square_wide[3];
+  wire [33:0] power_noise_s3 = power_sum_s3 + {10'd0, noise_s3};
+  reg [33:0] power_s4;
+  reg [33:0] power_noise_s4;
+  reg [33:0] power_noise_s5;
+  reg signed [33:0] cross_re_s4;
+  reg signed [33:0] cross_im_s4;
+  reg signed [33:0] cross_re_s5;
+  reg signed [33:0] cross_im_s5;
+  reg signed [33:0] u_re_s4;
+  reg signed [33:0] u_im_s4;
+  reg signed [33:0] z_re_s4;
+  reg signed [33:0] z_im_s4;
 
   always @(posedge clk) begin
-    power_k_s4 <= power_k_sum[32:0];
-    power_w_s4 <= square_wide[4] + square_wide[5] + square_wide[6] + square_wide[7] +
-        {10'd0, noise_s3};
-    det_re_s4 <= product_re[0] - product_re[1];
-    det_im_s4 <= product_im[0] - product_im[1];
-    u_re_s4 <= product_re[2] - product_re[3];
-    u_im_s4 <= product_im[2] - product_im[3];
-    z_re_s4 <= product_re[4] + product_re[5];
-    z_im_s4 <= product_im[4] + product_im[5];
+    power_s4       <= power_sum_s3;
+    power_noise_s4 <= power_noise_s3;
+    power_noise_s5 <= power_noise_s4;
+    cross_re_s4    <= product_re[0];
+    cross_im_s4    <= product_im[0];
+    cross_re_s5    <= cross_re_s4;
+    cross_im_s5    <= cross_im_s4;
+    u_re_s4        <= product_re[1] - product_re[2];
+    u_im_s4        <= product_im[1] - product_im[2];
+    z_re_s4        <= product_re[3] + product_re[4];
+    z_im_s4        <= product_im[3] + product_im[4];
+  end
+
+  // Take the partner's power and cross product: the next pass for layer 0 of
+  // a pair, the previous pass for layer 1, zero for one layer
+  reg [33:0] partner_power_noise;
+  reg signed [33:0] partner_cross_re;
+  reg signed [33:0] partner_cross_im;
+
+  always @(*) begin
+    if (first_s4[0]) begin
+      partner_power_noise = power_noise_s3;
+    end else if (second_s4[0]) begin
+      partner_power_noise = power_noise_s5;
+    end else begin
+      partner_power_noise = {10'd0, noise_s4};
+    end
+    if (first_s4[1]) begin
+      partner_cross_re = product_re[0];
+    end else if (second_s4[1]) begin
+      partner_cross_re = cross_re_s5;
+    end else begin
+      partner_cross_re = 34'sd0;
+    end
+    if (first_s4[2]) begin
+      partner_cross_im = product_im[0];
+    end else if (second_s4[2]) begin
+      partner_cross_im = cross_im_s5;
+    end else begin
+      partner_cross_im = 34'sd0;
+    end
+  end
+
+  // Form the terms of the layer
+  always @(posedge clk) begin
+    power_k_s5 <= power_s4[32:0];
+    power_w_s5 <= partner_power_noise;
+    det_re_s5  <= cross_re_s4 - partner_cross_re;
+    det_im_s5  <= cross_im_s4 - partner_cross_im;
+    u_re_s5    <= u_re_s4;
+    u_im_s5    <= u_im_s4;
+    z_re_s5    <= z_re_s4;
+    z_im_s5    <= z_im_s4;
   end
 
 endmodule

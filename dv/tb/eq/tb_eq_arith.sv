@@ -6,7 +6,7 @@ module tb_eq_arith;
 
   localparam int EXP_WIDTH = 10;
   localparam int RECIP_LATENCY = 8;
-  localparam int SOLVE_LATENCY = 28;
+  localparam int SOLVE_LATENCY = 29;
 
   logic clk = 1'b0;
   longint cycles = 0;
@@ -46,6 +46,8 @@ module tb_eq_arith;
   logic signed [15:0] h[4][2];
   logic signed [15:0] y[2][2];
   logic [23:0] noise;
+  logic pair_first;
+  logic pair_second;
   logic signed [15:0] x_re;
   logic signed [15:0] x_im;
   logic [15:0] sinr_m;
@@ -55,6 +57,8 @@ module tb_eq_arith;
       .EXP_WIDTH(EXP_WIDTH)
   ) u_solve (
       .clk              (clk),
+      .pair_first       (pair_first),
+      .pair_second      (pair_second),
       .hk0_re           (h[0][0]),
       .hk0_im           (h[0][1]),
       .hk1_re           (h[1][0]),
@@ -68,10 +72,10 @@ module tb_eq_arith;
       .y1_re            (y[1][0]),
       .y1_im            (y[1][1]),
       .noise            (noise),
-      .x_re_s28         (x_re),
-      .x_im_s28         (x_im),
-      .sinr_mantissa_s28(sinr_m),
-      .sinr_exponent_s28(sinr_e)
+      .x_re_s29         (x_re),
+      .x_im_s29         (x_im),
+      .sinr_mantissa_s29(sinr_m),
+      .sinr_exponent_s29(sinr_e)
   );
 
   function automatic real power2(int exponent);
@@ -132,86 +136,114 @@ module tb_eq_arith;
     return '{a.re, -a.im};
   endfunction
 
+  // One pass of the solve: layer k against the other layer o
+  typedef struct {
+    logic signed [15:0] h[4][2];
+    logic signed [15:0] y[2][2];
+    logic [23:0] noise;
+    bit first;
+    bit second;
+    real want;
+  } pass_t;
+
   task automatic run_flat(bit two_layers, int trials);
     complex_t hc[2][2];
     complex_t yc[2];
-    complex_t sym[2];
     real v;
-    real p0, p1, det, inv_kk;
+    real p0, p1, det;
     complex_t b;
+    pass_t passes[$];
+    pass_t pass;
     real want_sinr[$];
     real got;
     real worst = 0.0;
     int checked = 0;
+    int cycle = 0;
     real amplitude;
     int draw_re;
     int draw_im;
     $display("[flat] %0s layer, %0d channels, SINR within 2^-10", two_layers ? "two" : "one",
              trials);
-    for (int trial = 0; trial < trials + SOLVE_LATENCY; trial++) begin
+
+    // Draw the channels, one pass per layer
+    for (int trial = 0; trial < trials; trial++) begin
+      amplitude = power2($urandom_range(6, 14));
+      for (int layer = 0; layer < 2; layer++) begin
+        for (int antenna = 0; antenna < 2; antenna++) begin
+          draw_re = $urandom_range(0, 2000);
+          draw_im = $urandom_range(0, 2000);
+          hc[layer][antenna].re = $rtoi(amplitude * (draw_re - 1000) / 1000.0);
+          hc[layer][antenna].im = $rtoi(amplitude * (draw_im - 1000) / 1000.0);
+          if (!two_layers && layer == 1) hc[layer][antenna] = '{0.0, 0.0};
+        end
+      end
+      v = $floor(
+          amplitude * amplitude * power2(
+              -$urandom_range(0, 10)
+          ) * ($urandom_range(
+              500, 1000
+          ) / 1000.0)
+      ) + 1.0;
+      if (v > 16777215.0) v = 16777215.0;
+      for (int antenna = 0; antenna < 2; antenna++) begin
+        yc[antenna] = '{$rtoi(amplitude * 0.7), $rtoi(-amplitude * 0.3)};
+      end
+
+      // Closed form: 1 / (v [(H^H H + v I)^-1]_kk) - 1 for layer k
+      p0 = hc[0][0].re ** 2 + hc[0][0].im ** 2 + hc[0][1].re ** 2 + hc[0][1].im ** 2;
+      p1 = hc[1][0].re ** 2 + hc[1][0].im ** 2 + hc[1][1].re ** 2 + hc[1][1].im ** 2;
+      b  = cmul(cconj(hc[0][0]), hc[1][0]);
+      b.re += cmul(cconj(hc[0][1]), hc[1][1]).re;
+      b.im += cmul(cconj(hc[0][1]), hc[1][1]).im;
+      det = (p0 + v) * (p1 + v) - (b.re ** 2 + b.im ** 2);
+
+      for (int layer = 0; layer < (two_layers ? 2 : 1); layer++) begin
+        for (int antenna = 0; antenna < 2; antenna++) begin
+          pass.h[antenna][0]   = 16'($rtoi(hc[layer][antenna].re));
+          pass.h[antenna][1]   = 16'($rtoi(hc[layer][antenna].im));
+          pass.h[2+antenna][0] = 16'($rtoi(hc[1-layer][antenna].re));
+          pass.h[2+antenna][1] = 16'($rtoi(hc[1-layer][antenna].im));
+          pass.y[antenna][0]   = 16'($rtoi(yc[antenna].re));
+          pass.y[antenna][1]   = 16'($rtoi(yc[antenna].im));
+        end
+        pass.noise  = 24'($rtoi(v));
+        pass.first  = two_layers && layer == 0;
+        pass.second = two_layers && layer == 1;
+        pass.want   = 1.0 / (v * ((layer == 0 ? p1 : p0) + v) / det) - 1.0;
+        passes.push_back(pass);
+      end
+    end
+
+    // Drive one pass per cycle and check each SINR after the solve latency
+    while (passes.size() > 0 || want_sinr.size() > 0) begin
       @(negedge clk);
-      if (trial >= SOLVE_LATENCY) begin
+      if (cycle >= SOLVE_LATENCY) begin
+        real want = want_sinr.pop_front();
+        real relative;
         got = real'(sinr_m) * power2(int'(sinr_e));
-        begin
-          real want = want_sinr.pop_front();
-          real relative = magnitude(got - want) / want;
-          if (relative > worst) worst = relative;
-          if (relative > power2(-10)) begin
-            errors++;
-            if (errors < 10) $display("ERROR [flat] SINR %f, closed form %f", got, want);
-          end
+        relative = magnitude(got - want) / want;
+        if (relative > worst) worst = relative;
+        if (relative > power2(-10)) begin
+          errors++;
+          if (errors < 10) $display("ERROR [flat] SINR %f, closed form %f", got, want);
         end
         checked++;
       end
-      if (trial < trials) begin
-        amplitude = power2($urandom_range(6, 14));
-        for (int layer = 0; layer < 2; layer++) begin
-          for (int antenna = 0; antenna < 2; antenna++) begin
-            draw_re = $urandom_range(0, 2000);
-            draw_im = $urandom_range(0, 2000);
-            hc[layer][antenna].re = $rtoi(amplitude * (draw_re - 1000) / 1000.0);
-            hc[layer][antenna].im = $rtoi(amplitude * (draw_im - 1000) / 1000.0);
-            if (!two_layers && layer == 1) hc[layer][antenna] = '{0.0, 0.0};
-          end
-        end
-        v = $floor(
-            amplitude * amplitude * power2(
-                -$urandom_range(0, 10)
-            ) * ($urandom_range(
-                500, 1000
-            ) / 1000.0)
-        ) + 1.0;
-        if (v > 16777215.0) v = 16777215.0;
-        for (int antenna = 0; antenna < 2; antenna++) begin
-          yc[antenna] = '{$rtoi(amplitude * 0.7), $rtoi(-amplitude * 0.3)};
-        end
-
-        // Closed form: 1 / (v [(H^H H + v I)^-1]_00) - 1 for layer 0
-        p0 = hc[0][0].re ** 2 + hc[0][0].im ** 2 + hc[0][1].re ** 2 + hc[0][1].im ** 2;
-        p1 = hc[1][0].re ** 2 + hc[1][0].im ** 2 + hc[1][1].re ** 2 + hc[1][1].im ** 2;
-        b  = cmul(cconj(hc[0][0]), hc[1][0]);
-        b.re += cmul(cconj(hc[0][1]), hc[1][1]).re;
-        b.im += cmul(cconj(hc[0][1]), hc[1][1]).im;
-        det = (p0 + v) * (p1 + v) - (b.re ** 2 + b.im ** 2);
-        inv_kk = (p1 + v) / det;
-        want_sinr.push_back(1.0 / (v * inv_kk) - 1.0);
-
-        h[0][0] = 16'($rtoi(hc[0][0].re));
-        h[0][1] = 16'($rtoi(hc[0][0].im));
-        h[1][0] = 16'($rtoi(hc[0][1].re));
-        h[1][1] = 16'($rtoi(hc[0][1].im));
-        h[2][0] = 16'($rtoi(hc[1][0].re));
-        h[2][1] = 16'($rtoi(hc[1][0].im));
-        h[3][0] = 16'($rtoi(hc[1][1].re));
-        h[3][1] = 16'($rtoi(hc[1][1].im));
-        y[0][0] = 16'($rtoi(yc[0].re));
-        y[0][1] = 16'($rtoi(yc[0].im));
-        y[1][0] = 16'($rtoi(yc[1].re));
-        y[1][1] = 16'($rtoi(yc[1].im));
-        noise   = 24'($rtoi(v));
+      if (passes.size() > 0) begin
+        pass        = passes.pop_front();
+        h           = pass.h;
+        y           = pass.y;
+        noise       = pass.noise;
+        pair_first  = pass.first;
+        pair_second = pass.second;
+        want_sinr.push_back(pass.want);
+      end else begin
+        pair_first  = 1'b0;
+        pair_second = 1'b0;
       end
+      cycle++;
     end
-    $display("[flat] %0d checked, worst relative SINR error %e", checked, worst);
+    $display("[flat] %0d layers checked, worst relative SINR error %e", checked, worst);
   endtask
 
   initial begin
@@ -223,6 +255,8 @@ module tb_eq_arith;
     h = '{default: '0};
     y = '{default: '0};
     noise = 24'd1;
+    pair_first = 1'b0;
+    pair_second = 1'b0;
     repeat (4) @(posedge clk);
     case (test)
       "recip": run_recip();
