@@ -307,7 +307,7 @@ module snp_eq_llr #(
   wire [3:0] llr_left_amount = llr_left > EXP_LEFT_CAP ? 4'd8 : llr_left[3:0];
   wire [BITS*CLIP_WIDTH-1:0] llr_clipped;
   reg [BITS*CLIP_WIDTH-1:0] llr_clipped_s9;
-  reg llr_round_s9;
+  reg [BITS-1:0] llr_round_s9;
   reg g_zero_s9;
 
   genvar lane;
@@ -321,8 +321,13 @@ module snp_eq_llr #(
 
   always @(posedge clk) begin
     llr_clipped_s9 <= llr_clipped;
-    llr_round_s9   <= llr_round;
     g_zero_s9      <= g_zero_s8;
+  end
+
+  // Keep one copy of the rounding flag for each byte
+  (* keep *)
+  always @(posedge clk) begin
+    llr_round_s9 <= {BITS{llr_round}};
   end
 
   // Round and clamp to the LLR range, never -128
@@ -331,8 +336,9 @@ module snp_eq_llr #(
   generate
     for (lane = 0; lane < BITS; lane = lane + 1) begin : g_byte
       wire signed [CLIP_WIDTH-1:0] clipped = llr_clipped_s9[lane*CLIP_WIDTH+:CLIP_WIDTH];
-      wire signed [  CLIP_WIDTH:0] widened = {clipped[CLIP_WIDTH-1], clipped};
-      wire signed [  CLIP_WIDTH:0] rounded = llr_round_s9 ? (widened + ROUND_ONE) >>> 1 : widened;
+      wire signed [CLIP_WIDTH:0] widened = {clipped[CLIP_WIDTH-1], clipped};
+      wire signed [  CLIP_WIDTH:0] rounded = llr_round_s9[lane] ? (widened + ROUND_ONE) >>> 1 :
+          widened;
       assign llr_bytes[lane*8+:8] = g_zero_s9 ? 8'd0 : clamp_llr(rounded);
     end
   endgenerate
