@@ -146,7 +146,8 @@ module tb_eq_arith;
     real want;
   } pass_t;
 
-  task automatic run_flat(bit two_layers, int trials);
+  task automatic run_flat(bit two_layers, bit mixed, int trials);
+    bit pair;
     complex_t hc[2][2];
     complex_t yc[2];
     real v;
@@ -162,11 +163,12 @@ module tb_eq_arith;
     real amplitude;
     int draw_re;
     int draw_im;
-    $display("[flat] %0s layer, %0d channels, SINR within 2^-10", two_layers ? "two" : "one",
-             trials);
+    $display("[flat] %0s layer, %0d channels, SINR within 2^-10",
+             mixed ? "one and two" : (two_layers ? "two" : "one"), trials);
 
     // Draw the channels, one pass per layer
     for (int trial = 0; trial < trials; trial++) begin
+      pair = mixed ? 1'($urandom_range(0, 1)) : two_layers;
       amplitude = power2($urandom_range(6, 14));
       for (int layer = 0; layer < 2; layer++) begin
         for (int antenna = 0; antenna < 2; antenna++) begin
@@ -174,7 +176,7 @@ module tb_eq_arith;
           draw_im = $urandom_range(0, 2000);
           hc[layer][antenna].re = $rtoi(amplitude * (draw_re - 1000) / 1000.0);
           hc[layer][antenna].im = $rtoi(amplitude * (draw_im - 1000) / 1000.0);
-          if (!two_layers && layer == 1) hc[layer][antenna] = '{0.0, 0.0};
+          if (!pair && layer == 1) hc[layer][antenna] = '{0.0, 0.0};
         end
       end
       v = $floor(
@@ -197,7 +199,7 @@ module tb_eq_arith;
       b.im += cmul(cconj(hc[0][1]), hc[1][1]).im;
       det = (p0 + v) * (p1 + v) - (b.re ** 2 + b.im ** 2);
 
-      for (int layer = 0; layer < (two_layers ? 2 : 1); layer++) begin
+      for (int layer = 0; layer < (pair ? 2 : 1); layer++) begin
         for (int antenna = 0; antenna < 2; antenna++) begin
           pass.h[antenna][0]   = 16'($rtoi(hc[layer][antenna].re));
           pass.h[antenna][1]   = 16'($rtoi(hc[layer][antenna].im));
@@ -207,8 +209,8 @@ module tb_eq_arith;
           pass.y[antenna][1]   = 16'($rtoi(yc[antenna].im));
         end
         pass.noise  = 24'($rtoi(v));
-        pass.first  = two_layers && layer == 0;
-        pass.second = two_layers && layer == 1;
+        pass.first  = pair && layer == 0;
+        pass.second = pair && layer == 1;
         pass.want   = 1.0 / (v * ((layer == 0 ? p1 : p0) + v) / det) - 1.0;
         passes.push_back(pass);
       end
@@ -260,8 +262,9 @@ module tb_eq_arith;
     repeat (4) @(posedge clk);
     case (test)
       "recip": run_recip();
-      "mrc":   run_flat(1'b0, 2000);
-      "mmse":  run_flat(1'b1, 2000);
+      "mrc":   run_flat(1'b0, 1'b0, 2000);
+      "mmse":  run_flat(1'b1, 1'b0, 2000);
+      "mixed": run_flat(1'b1, 1'b1, 4000);
       default: begin
         $display("ERROR unknown test %s", test);
         errors++;
