@@ -307,7 +307,7 @@ module snp_eq_llr #(
   wire [3:0] llr_left_amount = llr_left > EXP_LEFT_CAP ? 4'd8 : llr_left[3:0];
   wire [BITS*CLIP_WIDTH-1:0] llr_clipped;
   reg [BITS*CLIP_WIDTH-1:0] llr_clipped_s9;
-  reg [BITS-1:0] llr_round_s9;
+  wire [BITS-1:0] llr_round_s9;
   reg g_zero_s9;
 
   genvar lane;
@@ -324,11 +324,20 @@ module snp_eq_llr #(
     g_zero_s9      <= g_zero_s8;
   end
 
-  // Keep one copy of the rounding flag for each byte
-  (* keep *)
-  always @(posedge clk) begin
-    llr_round_s9 <= {BITS{llr_round}};
-  end
+  // Keep one copy of the rounding flag for each byte. Each copy is its own
+  // register, because synthesis folds the bits of one register together.
+  generate
+    for (lane = 0; lane < BITS; lane = lane + 1) begin : g_round
+      reg round_s9;
+
+      (* keep *)
+      always @(posedge clk) begin
+        round_s9 <= llr_round;
+      end
+
+      assign llr_round_s9[lane] = round_s9;
+    end
+  endgenerate
 
   // Round and clamp to the LLR range, never -128
   wire [BITS*8-1:0] llr_bytes;

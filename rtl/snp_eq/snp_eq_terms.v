@@ -163,15 +163,26 @@ module snp_eq_terms (
     second_s3 <= second_s2;
   end
 
-  // Keep one copy of each pair flag per group of partner selects
-  reg [COPIES-1:0] first_s4;
-  reg [COPIES-1:0] second_s4;
+  // Keep one copy of each pair flag per group of partner selects. Each copy is
+  // its own register, because synthesis folds the bits of one register together.
+  wire [COPIES-1:0] first_s4;
+  wire [COPIES-1:0] second_s4;
 
-  (* keep *)
-  always @(posedge clk) begin
-    first_s4  <= {COPIES{first_s3}};
-    second_s4 <= {COPIES{second_s3}};
-  end
+  generate
+    for (index = 0; index < COPIES; index = index + 1) begin : g_flag
+      reg first_copy_s4;
+      reg second_copy_s4;
+
+      (* keep *)
+      always @(posedge clk) begin
+        first_copy_s4  <= first_s3;
+        second_copy_s4 <= second_s3;
+      end
+
+      assign first_s4[index]  = first_copy_s4;
+      assign second_s4[index] = second_copy_s4;
+    end
+  endgenerate
 
   // Sum the terms of this pass
   wire [33:0] square_wide[0:SQUARES-1];
