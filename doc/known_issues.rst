@@ -106,6 +106,10 @@ Checks not met or not run
      - After placement snp_chest has 193,000 cells in 5.26 mm2 and snp_eq
        165,000 cells in 2.47 mm2, mostly multipliers, which can be shared
        further.
+   * - Area of snp_eq after the shared term stage
+     - Only synthesis figures exist for it (see :doc:`microarch`, Equalizer
+       area). The placed figure above predates it, because ``make place`` has
+       not been run again.
    * - ``make coverage``
      - Whole-RTL coverage is 93.9 % of lines and 99.0 % of branches, but the
        FFT overrun cover point is never hit at the top level, so the target

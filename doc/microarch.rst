@@ -380,3 +380,73 @@ RAM ownership
    * - Job queue
      - snp_seq
      - pushed from snp_csr
+
+Equalizer area (snp_eq)
+-----------------------
+
+snp_eq is mostly multipliers. The two layers of an RE share the per-layer
+solve, the reciprocal and the LLR stage, one layer per cycle, and the
+two passes of an RE also share the exact-term stage (see :doc:`eq`). These
+stages run every cycle at one beat per cycle, so none of their multipliers is
+idle half the time, and no further time sharing is possible without missing
+the budget of one beat per cycle.
+
+The figures below are synthesis figures from ``make synth DESIGN=snp_eq
+NUM_CORES=2`` (IHP SG13G2, 13.021 ns clock, before placement). Before is the
+tree with the four-cycle estimate port and a term stage per pass, after is
+the tree with the five-cycle port, the shared term stage and the register
+copies that split high-fanout selects. A multiplier's cells are the
+registers of its ``snp_mul`` instance and the logic in their fan-in back to
+its operand registers. The mapping buffers are counted apart, because the flow
+removes them at floorplan.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells before
+     - Area before (mm²)
+     - Cells after
+     - Area after (mm²)
+   * - Multipliers (54 before, 47 after)
+     - 104,198
+     - 1.215
+     - 91,329
+     - 1.058
+   * - Other registers
+     - 9,488
+     - 0.465
+     - 9,663
+     - 0.473
+   * - SRAM macros (output FIFO)
+     - 3
+     - 0.289
+     - 3
+     - 0.289
+   * - Other logic
+     - 27,296
+     - 0.328
+     - 26,714
+     - 0.320
+   * - Total without mapping buffers
+     - 140,985
+     - 2.297
+     - 127,709
+     - 2.140
+   * - Mapping buffers
+     - 146,109
+     - 1.086
+     - 131,925
+     - 0.957
+   * - Total
+     - 287,094
+     - 3.383
+     - 259,634
+     - 3.098
+
+Setup slack at synthesis is +2.04 ns before and +0.38 ns after at the slow
+corner, and +4.06 ns and +4.04 ns at the fast corner. The worst path after
+the change is inside the LLR weight multiplier (``u_llr.u_mul_g``), which the
+change does not touch. Hold is repaired only at placement, so hold slack is
+negative at the macro data pins at synthesis, by the same amount before and
+after. The placed design has not been run again (``make place``).
