@@ -83,7 +83,7 @@ Ports
    * - ``chest_est_rvalid``, ``chest_est_rdata``, ``chest_est_noise``
      - out
      - 1, 128, 24
-     - Estimate word and noise variance, four cycles after the read.
+     - Estimate word and noise variance, five cycles after the read.
    * - ``chest_est_ready``, ``chest_ctx_exp``
      - out
      - 84, 36
@@ -367,7 +367,7 @@ second symbol extrapolates with ``l - D_new = 1`` in class INTERPOLATE.
 Estimate port
 -------------
 
-``chest_est_rvalid`` is high exactly four cycles after ``eq_est_req``, with
+``chest_est_rvalid`` is high exactly five cycles after ``eq_est_req``, with
 the estimate word and the noise of ``(eq_est_ctx, eq_est_sym, eq_est_sc)``.
 ``eq_est_sc`` is the carrier subcarrier. Fields of a missing layer are zero.
 A read of a symbol whose ready bit is low returns undefined data.
@@ -442,7 +442,7 @@ Timing
    * - Estimate stage, two layers, 25 RB
      - 1,200 outputs plus about 20 of pipeline and window fill
    * - Estimate read
-     - 4 cycles from request to data, one per cycle
+     - 5 cycles from request to data, one per cycle
 
 Implementation
 --------------
@@ -478,7 +478,7 @@ decoded once per command, when ``chest_cmd_valid`` is high, and the
 reciprocal ``R(M)`` is registered before its multiplier. The estimate stage
 registers the running-mean weights and the previous noise once per page.
 
-The estimate port keeps its latency of four cycles as follows.
+The estimate port takes five cycles as follows.
 
 .. list-table::
    :header-rows: 1
@@ -494,15 +494,18 @@ The estimate port keeps its latency of four cycles as follows.
    * - 2, 3
      - The two multiplier stages
    * - 4
-     - Add, round, saturate and drop a missing layer, straight from the
-       product registers to ``chest_est_rdata``
+     - Add, round, saturate and drop a missing layer, into the output
+       register
+   * - 5
+     - ``chest_est_rvalid``, ``chest_est_rdata`` and ``chest_est_noise``
+       leave from registers
 
-The SRAM macros deliver their data 6.6 ns after the clock at the slow
-corner, so nothing but the word select fits behind them. To keep four
-cycles, ``chest_est_rdata`` is driven by logic from the product registers
-and is not registered in snp_chest. ``chest_est_rvalid`` and
-``chest_est_noise`` are registered. snp_eq registers the word behind a
-two-way select, so the path closes at the top level.
+The request reaches the macro enables late, after the 3.9 ns input budget.
+To keep that path short, each buffer carries registered decodes of its
+fields (a one-hot context, the thermometers ``sym <= l`` and ``sym < l``
+over the 16 symbol codes, and a one-hot previous buffer), which are written
+together with the fields. ``eq_est_ctx`` and ``eq_est_sym`` then only index
+these decodes.
 
 Synthesis figures
 -----------------

@@ -54,11 +54,6 @@ Design limits
        on the carrier, the largest bins saturate at 16 bits. The reference
        model saturates the same way and the LLRs keep their signs in the
        tests, but the estimate loses accuracy.
-   * - Estimate port answer
-     - The last cycle of the four-cycle estimate port is combinational from
-       the multiplier registers of snp_chest into the first register of
-       snp_eq, because the macro read time leaves no room for another
-       register at four cycles.
 
 Failing tests
 -------------
@@ -90,8 +85,9 @@ Checks not met or not run
        slow corner by -1.31 ns (TNS -12.6 ns), only on the estimate-port
        answer, which is combinational from the multiplier registers to the
        ``chest_est_rdata`` port and is timed against a 3.9 ns output budget.
-       Its internal paths and hold meet. The port needs a register, which
-       costs one cycle of estimate-port latency in snp_chest and snp_eq.
+       Its internal paths and hold meet. The answer is now registered in
+       snp_chest, at five cycles of estimate-port latency, and snp_chest has
+       not been placed again since.
    * - Full-size synthesis
      - ``make synth`` of the whole ``snp_top`` gives 880,603 cells (453,181
        of them mapping buffers that the flow removes at floorplan), 35

@@ -228,6 +228,12 @@ Every valid and ready pair follows the AXI4-Stream rules: a transfer happens
 in a cycle where both are high, and the payload is stable while valid waits.
 Pulses are one cycle. Net names are the same at both ends.
 
+No path between units may be combinational from a multiplier or a macro
+output. Every unit output that leaves a multiplier or a macro passes through
+a register first, because the SRAM macros deliver their data late in the
+cycle and a product arrives after its adder tree, so neither leaves room for
+a wire to the next unit and logic there.
+
 Samples and symbols (snp_seq to snp_fe)
   ``seq_smp_valid`` pulses once per accepted strobe, one cycle after it, with
   ``seq_smp_data`` (48 bits: antenna 0 I in 11:0, antenna 0 Q in 23:12,
@@ -325,7 +331,7 @@ Estimates (snp_chest to snp_eq)
   ``chest_ctx_exp`` (36 bits, 6 per context) is each context's ``E_ref``,
   valid once any of its symbols is ready. Reads: ``eq_est_req`` with
   ``eq_est_ctx``, ``eq_est_sym`` and ``eq_est_sc``, one per cycle, never
-  refused, answered exactly four cycles later by ``chest_est_rvalid`` with
+  refused, answered exactly five cycles later by ``chest_est_rvalid`` with
   ``chest_est_rdata`` (128) and ``chest_est_noise`` (24). ``eq_sym_done`` with ``eq_sym_done_ctx`` and ``eq_sym_done_sym`` tells
   snp_chest that every RE of that symbol of that job has been read, so it
   can free estimate buffers. It pulses for every symbol of the job up to

@@ -25,13 +25,13 @@ module snp_chest_sva (
   endclocking
   default disable iff (!rst_n || seq_srst);
 
-  // Answer every estimate read exactly four cycles later
+  // Answer every estimate read exactly five cycles later
   a_est_latency :
-  assert property (eq_est_req |-> ##4 chest_est_rvalid)
-  else $error("snp_chest: estimate read not answered after four cycles");
+  assert property (eq_est_req |-> ##5 chest_est_rvalid)
+  else $error("snp_chest: estimate read not answered after five cycles");
 
   a_est_no_extra :
-  assert property (chest_est_rvalid |-> $past(eq_est_req, 4))
+  assert property (chest_est_rvalid |-> $past(eq_est_req, 5))
   else $error("snp_chest: estimate without a read");
 
   // Grant only what was asked for, and read only written symbols

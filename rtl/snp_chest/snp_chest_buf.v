@@ -52,6 +52,8 @@ module snp_chest_buf (
 
   localparam integer BUFFERS = SNP_EST_BUFFERS;
   localparam signed [19:0] WEIGHT_ONE = 20'sd16384;
+  localparam integer CTX_CODES = 8;
+  localparam integer SYM_CODES = 16;
 
   // Buffer state
   reg  [BUFFERS-1:0] buf_valid;
@@ -69,18 +71,26 @@ module snp_chest_buf (
   wire [BUFFERS-1:0] buf_busy = buf_valid | buf_writing;
   assign chest_buf_free = ~buf_busy;
 
+  // Symbol and context decodes of each buffer, kept beside its fields
+  reg [BUFFERS-1:0] buf_ctx_hot [0:CTX_CODES-1];
+  reg [BUFFERS-1:0] buf_upto    [0:SYM_CODES-1];
+  reg [BUFFERS-1:0] buf_below   [0:SYM_CODES-1];
+  reg [BUFFERS-1:0] buf_prev_hot[  0:BUFFERS-1];
+
   // Look up the buffers of the request
+  // The request fields only index the decodes above, because they reach the
+  // macro enables after the input budget.
   reg [BUFFERS-1:0] match;
   reg [BUFFERS-1:0] candidate;
   reg [BUFFERS-1:0] newest;
   reg [BUFFERS-1:0] select_new;
+  reg [BUFFERS-1:0] extend;
+  reg [BUFFERS-1:0] old_hot;
   always @(*) begin : find_newest
     integer buffer;
     integer other;
-    for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
-      match[buffer] = buf_valid[buffer] && buf_ctx[buffer] == eq_est_ctx;
-      candidate[buffer] = match[buffer] && buf_sym[buffer] <= eq_est_sym;
-    end
+    match = buf_valid & buf_ctx_hot[eq_est_ctx];
+    candidate = match & buf_upto[eq_est_sym];
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
       newest[buffer] = candidate[buffer];
       for (other = 0; other < BUFFERS; other = other + 1) begin
@@ -89,6 +99,7 @@ module snp_chest_buf (
         end
       end
       select_new[buffer] = newest[buffer] || (candidate == 3'd0 && match[buffer] && buf_first[buffer]);
+      extend[buffer] = !buf_first[buffer] && buf_below[eq_est_sym][buffer];
     end
   end
 
@@ -96,8 +107,11 @@ module snp_chest_buf (
   wire [1:0] old_buf = buf_prev[new_buf];
   wire [3:0] new_sym = buf_sym[new_buf];
   wire [3:0] old_sym = buf_sym[old_buf];
-  wire use_two = chest_ctx_doppler[eq_est_ctx] && !buf_first[new_buf] && candidate != 3'd0 &&
-      eq_est_sym > new_sym;
+  wire use_two = chest_ctx_doppler[eq_est_ctx] && candidate != 3'd0 && extend[new_buf];
+
+  always @(*) begin
+    old_hot = buf_prev_hot[new_buf] & {BUFFERS{use_two}};
+  end
 
   // Share the read ports, snp_eq first
   reg [BUFFERS-1:0] eq_read;
@@ -105,7 +119,7 @@ module snp_chest_buf (
   always @(*) begin : share_reads
     integer buffer;
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
-      eq_read[buffer] = eq_est_req && (select_new[buffer] || (use_two && old_buf == buffer[1:0]));
+      eq_read[buffer] = eq_est_req && (select_new[buffer] || old_hot[buffer]);
       read_enable[buffer] = eq_read[buffer] ||
           (chest_avg_rd_en && chest_avg_gnt && chest_avg_rd_buf == buffer[1:0]);
     end
@@ -162,7 +176,7 @@ module snp_chest_buf (
     integer buffer;
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
       new_select_s1[buffer] <= new_buf == buffer[1:0];
-      old_select_s1[buffer] <= use_two && old_buf == buffer[1:0];
+      old_select_s1[buffer] <= old_hot[buffer];
     end
     use_two_s1  <= use_two;
     read_sym_s1 <= eq_est_sym;
@@ -295,9 +309,7 @@ module snp_chest_buf (
     end
   endgenerate
 
-  // Answer from the product registers without a further register, to keep
-  // the four-cycle latency. The macro access fills the first cycle, so the
-  // selection takes the second and the multiply the third and fourth.
+  // Register the answer, so that no path leaves the unit from the multipliers
   reg        rvalid_s4;
   reg [23:0] noise_s4;
   reg        layers_s4;
@@ -313,13 +325,31 @@ module snp_chest_buf (
     end
   end
 
-  assign chest_est_rvalid = rvalid_s4;
-  assign chest_est_noise  = noise_s4;
-  assign chest_est_rdata  = layers_s4 ? combined : {64'd0, combined[63:0]};
+  reg         rvalid_s5;
+  reg [ 23:0] noise_s5;
+  reg [127:0] rdata_s5;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rvalid_s5 <= 1'b0;
+      noise_s5  <= 24'd0;
+    end else begin
+      rvalid_s5 <= rvalid_s4 && !seq_srst;
+      noise_s5  <= noise_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    rdata_s5 <= layers_s4 ? combined : {64'd0, combined[63:0]};
+  end
+
+  assign chest_est_rvalid = rvalid_s5;
+  assign chest_est_noise  = noise_s5;
+  assign chest_est_rdata  = rdata_s5;
 
   // Allocate, fill and free the buffers
   always @(posedge clk or negedge rst_n) begin : track_buffers
     integer buffer;
+    integer code;
     if (!rst_n) begin
       buf_valid <= {BUFFERS{1'b0}};
       buf_writing <= {BUFFERS{1'b0}};
@@ -333,6 +363,14 @@ module snp_chest_buf (
         buf_prev[buffer] <= 2'd0;
         buf_last_user[buffer] <= 4'd0;
         buf_noise[buffer] <= 24'd0;
+        buf_prev_hot[buffer] <= 3'b001;
+      end
+      for (code = 0; code < CTX_CODES; code = code + 1) begin
+        buf_ctx_hot[code] <= code == 0 ? {BUFFERS{1'b1}} : {BUFFERS{1'b0}};
+      end
+      for (code = 0; code < SYM_CODES; code = code + 1) begin
+        buf_upto[code]  <= {BUFFERS{1'b1}};
+        buf_below[code] <= code > 0 ? {BUFFERS{1'b1}} : {BUFFERS{1'b0}};
       end
     end else if (seq_srst) begin
       buf_valid <= {BUFFERS{1'b0}};
@@ -355,6 +393,16 @@ module snp_chest_buf (
         buf_prev[write_buf] <= chest_est_prev;
         buf_last_user[write_buf] <= chest_est_last_user;
         buf_noise[write_buf] <= chest_new_noise;
+        for (code = 0; code < BUFFERS; code = code + 1) begin
+          buf_prev_hot[write_buf][code] <= chest_est_prev == code[1:0];
+        end
+        for (code = 0; code < CTX_CODES; code = code + 1) begin
+          buf_ctx_hot[code][write_buf] <= chest_est_ctx == code[2:0];
+        end
+        for (code = 0; code < SYM_CODES; code = code + 1) begin
+          buf_upto[code][write_buf]  <= chest_est_sym <= code[3:0];
+          buf_below[code][write_buf] <= chest_est_sym < code[3:0];
+        end
         buf_hold[write_buf] <= chest_est_hold;
         buf_read_done[write_buf] <= 1'b0;
         if (chest_est_release) buf_hold[chest_est_prev] <= 1'b0;

@@ -3,7 +3,7 @@
 module tb_chest;
 
   localparam int GRID_LATENCY = 3;
-  localparam int EST_LATENCY = 4;
+  localparam int EST_LATENCY = 5;
   localparam int SYMBOL_GAP = 700;
 
   `include "snp_model_dpi.svh"
@@ -459,7 +459,7 @@ module tb_chest;
     end
   endtask
 
-  // Check every estimate word and its noise four cycles after the read
+  // Check every estimate word and its noise five cycles after the read
   int pending_ctx[$];
   int pending_sym[$];
   int pending_sc[$];
