@@ -214,15 +214,15 @@ module snp_chest_buf (
     end
   end
 
-  reg                read_valid_s2;
-  reg        [127:0] word_new_s2;
-  reg        [127:0] word_old_s2;
-  reg signed [ 19:0] weight_new_s2;
-  reg signed [ 19:0] weight_old_s2;
-  reg        [ 23:0] noise_new_s2;
-  reg        [ 23:0] noise_old_s2;
-  reg                use_two_s2;
-  reg                layers_s2;
+  reg         read_valid_s2;
+  reg [127:0] word_new_s2;
+  reg [127:0] word_old_s2;
+  reg [159:0] weight_new_s2;
+  reg [159:0] weight_old_s2;
+  reg [ 23:0] noise_new_s2;
+  reg [ 23:0] noise_old_s2;
+  reg         use_two_s2;
+  reg         layers_s2;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_s2 <= 1'b0;
@@ -231,15 +231,20 @@ module snp_chest_buf (
     end
   end
 
+  // Keep one copy of the weights for each lane
+  (* keep *)
   always @(posedge clk) begin
-    word_new_s2   <= selected_new;
-    word_old_s2   <= selected_old;
-    weight_new_s2 <= WEIGHT_ONE + offset;
-    weight_old_s2 <= -offset;
-    noise_new_s2  <= noise_new;
-    noise_old_s2  <= noise_old;
-    use_two_s2    <= use_two_s1;
-    layers_s2     <= layers_s1;
+    weight_new_s2 <= {8{WEIGHT_ONE + offset}};
+    weight_old_s2 <= {8{-offset}};
+  end
+
+  always @(posedge clk) begin
+    word_new_s2  <= selected_new;
+    word_old_s2  <= selected_old;
+    noise_new_s2 <= noise_new;
+    noise_old_s2 <= noise_old;
+    use_two_s2   <= use_two_s1;
+    layers_s2    <= layers_s1;
   end
 
   wire signed [35:0] product_new[0:7];
@@ -253,7 +258,7 @@ module snp_chest_buf (
       ) u_new (
           .clk(clk),
           .a  (word_new_s2[lane*16+:16]),
-          .b  (weight_new_s2),
+          .b  (weight_new_s2[lane*20+:20]),
           .p  (product_new[lane])
       );
 
@@ -263,7 +268,7 @@ module snp_chest_buf (
       ) u_old (
           .clk(clk),
           .a  (word_old_s2[lane*16+:16]),
-          .b  (weight_old_s2),
+          .b  (weight_old_s2[lane*20+:20]),
           .p  (product_old[lane])
       );
     end

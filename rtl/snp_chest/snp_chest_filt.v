@@ -248,9 +248,47 @@ module snp_chest_filt (
   wire         fill_shift = filt_state == STATE_FILL && next_valid;
   wire         shift_now = fill_shift || (issue && last_of_j && shift_after);
 
+  // Next state of the sweep
+  reg  [  2:0] state_next;
+  always @(*) begin
+    state_next = filt_state;
+    case (filt_state)
+      STATE_IDLE:  if (start && !drop) state_next = STATE_PREP;
+      STATE_PREP:  if (filt_wait == PREP_CYCLES) state_next = STATE_FILL;
+      STATE_FILL:  if (fill_shift && fill_count == 2'd2) state_next = STATE_RUN;
+      STATE_RUN:   if (issue && last_output) state_next = STATE_DRAIN;
+      STATE_DRAIN: if (filt_wait == DRAIN_CYCLES) state_next = STATE_DONE;
+      default:     state_next = STATE_IDLE;
+    endcase
+    if (seq_srst) state_next = STATE_IDLE;
+  end
+
+  // Keep one copy of the state for each window word
+  // The state decides the window shift, which reaches 512 flops, so each
+  // word of the window has its own state copy and its own shift term.
+  reg [2:0] window_state[0:3];
+  (* keep *)
+  always @(posedge clk or negedge rst_n) begin : copy_state
+    integer word;
+    if (!rst_n) begin
+      for (word = 0; word < 4; word = word + 1) window_state[word] <= STATE_IDLE;
+    end else begin
+      for (word = 0; word < 4; word = word + 1) window_state[word] <= state_next;
+    end
+  end
+
+  reg [3:0] window_shift;
+  always @(*) begin : shift_words
+    integer word;
+    for (word = 0; word < 4; word = word + 1) begin
+      window_shift[word] = (window_state[word] == STATE_FILL && next_valid) ||
+          (window_state[word] == STATE_RUN && old_ready && shift_ready && last_of_j && shift_after);
+    end
+  end
+
   // Prefetch the next LS word
-  wire         fetch_active = filt_state == STATE_FILL || filt_state == STATE_RUN;
-  wire         fetch_beyond = fetch_index >= ls_count;
+  wire fetch_active = filt_state == STATE_FILL || filt_state == STATE_RUN;
+  wire fetch_beyond = fetch_index >= ls_count;
   assign chest_filt_ls_rd_en = fetch_active && !next_valid && !fetch_pending && !fetch_beyond &&
       !chest_meas_ls_rd_en;
   assign chest_filt_ls_rd_addr = filt_page_base + {3'd0, fetch_index};
@@ -336,12 +374,13 @@ module snp_chest_filt (
         ctx_last_buf[ctx_index] <= 2'd0;
       end
     end else if (seq_srst) begin
-      filt_state <= STATE_IDLE;
+      filt_state <= state_next;
       chest_page_pop <= 1'b0;
       chest_est_alloc <= 1'b0;
       chest_est_done <= 1'b0;
       chest_ready_set <= 1'b0;
     end else begin
+      filt_state      <= state_next;
       chest_page_pop  <= 1'b0;
       chest_est_alloc <= 1'b0;
       chest_est_done  <= 1'b0;
@@ -351,7 +390,6 @@ module snp_chest_filt (
           if (drop) begin
             chest_page_pop <= 1'b1;
           end else if (start) begin
-            filt_state <= STATE_PREP;
             filt_wait <= 4'd0;
             filt_ctx <= chest_page_ctx;
             filt_gen <= chest_page_gen;
@@ -388,14 +426,12 @@ module snp_chest_filt (
           if (filt_wait == PREP_CYCLES) begin
             sweep_phase <= start_phase[8:0];
             chest_new_noise <= noise_mean[40:14] > 27'hFFFFFF ? 24'hFFFFFF : noise_mean[37:14];
-            filt_state <= STATE_FILL;
           end
         end
 
         STATE_FILL: begin
           if (fill_shift) begin
             fill_count <= fill_count + 2'd1;
-            if (fill_count == 2'd2) filt_state <= STATE_RUN;
           end
         end
 
@@ -414,20 +450,15 @@ module snp_chest_filt (
             end else begin
               sweep_stream <= sweep_stream + 2'd1;
             end
-            if (last_output) begin
-              filt_state <= STATE_DRAIN;
-              filt_wait  <= 4'd0;
-            end
+            if (last_output) filt_wait <= 4'd0;
           end
         end
 
         STATE_DRAIN: begin
           filt_wait <= filt_wait + 4'd1;
-          if (filt_wait == DRAIN_CYCLES) filt_state <= STATE_DONE;
         end
 
         default: begin
-          filt_state <= STATE_IDLE;
           chest_page_pop <= 1'b1;
           chest_est_done <= 1'b1;
           chest_est_discard <= !chest_ctx_active[filt_ctx] || chest_ctx_gen[filt_ctx] != filt_gen;
@@ -449,17 +480,18 @@ module snp_chest_filt (
   end
 
   // Shift the LS window
+  // Only the last word is cleared for a page, because the three fill shifts
+  // move it to the first tap and overwrite the other three.
   integer tap;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (tap = 0; tap < 4; tap = tap + 1) window[tap] <= 128'd0;
-    end else if (filt_state == STATE_PREP) begin
-      for (tap = 0; tap < 4; tap = tap + 1) window[tap] <= 128'd0;
-    end else if (shift_now) begin
-      window[0] <= window[1];
-      window[1] <= window[2];
-      window[2] <= window[3];
-      window[3] <= next_word;
+    end else begin
+      for (tap = 0; tap < 3; tap = tap + 1) begin
+        if (window_shift[tap]) window[tap] <= window[tap+1];
+      end
+      if (window_state[3] == STATE_PREP) window[3] <= 128'd0;
+      else if (window_shift[3]) window[3] <= next_word;
     end
   end
 

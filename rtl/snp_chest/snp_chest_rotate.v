@@ -274,6 +274,15 @@ module snp_chest_rotate (
     end
   end
 
+  // Copy the boost factor for each lane
+  // The factor is fixed for a whole symbol and the first word follows the
+  // command by far more than one cycle, so the copies may lag it by one.
+  reg [8*16-1:0] lane_scale;
+  (* keep *)
+  always @(posedge clk) begin
+    lane_scale <= {8{meas_scale}};
+  end
+
   // Scale by the power boost
   wire signed [SUM_W+15:0] scale_products[0:7];
   genvar lane;
@@ -285,7 +294,7 @@ module snp_chest_rotate (
       ) u_scale (
           .clk(clk),
           .a  (layer_sum_s8[lane*SUM_W+:SUM_W]),
-          .b  (meas_scale),
+          .b  (lane_scale[lane*16+:16]),
           .p  (scale_products[lane])
       );
     end
