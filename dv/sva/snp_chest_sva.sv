@@ -18,7 +18,16 @@ module snp_chest_sva (
     input logic        chest_meas_read,
     input logic [27:0] grid_written,
     input logic        chest_grid_bank,
-    input logic [ 3:0] chest_grid_sym
+    input logic [ 3:0] chest_grid_sym,
+    input logic        chest_ifft_valid,
+    input logic        fft_ifft_ready,
+    input logic [63:0] chest_ifft_data,
+    input logic        chest_ifft_last,
+    input logic        chest_ifft_push,
+    input logic        chest_ifft_full,
+    input logic        chest_meas_done,
+    input logic        chest_trk_sums_busy,
+    input logic [ 2:0] chest_trk_class_step
 );
 
   default clocking @(posedge clk);
@@ -61,6 +70,27 @@ module snp_chest_sva (
   a_srst_no_rs :
   assert property (disable iff (!rst_n) seq_srst |-> !chest_rs_ready)
   else $error("snp_chest: DMRS RE accepted during the soft reset");
+
+  // Hold the inverse FFT input while it waits, and never overrun its FIFO
+  a_ifft_stable :
+  assert property (chest_ifft_valid && !fft_ifft_ready |=> chest_ifft_valid && $stable(
+      chest_ifft_data
+  ) && $stable(
+      chest_ifft_last
+  ))
+  else $error("snp_chest: inverse FFT input changed while waiting");
+
+  a_ifft_room :
+  assert property (chest_ifft_push |-> !chest_ifft_full)
+  else $error("snp_chest: inverse FFT output FIFO overrun");
+
+  // Send the tracking record only after every product is summed and the class is settled
+  a_trk_sums_done :
+  assert property (chest_meas_done |-> !chest_trk_sums_busy && chest_trk_class_step == 3'd0)
+  else $error("snp_chest: measurement done with tracking sums in flight");
+
+  c_ifft_wait :
+  cover property (chest_ifft_valid && !fft_ifft_ready);
 
   c_rs_stall :
   cover property (rs_dmrs_valid && !chest_rs_ready);

@@ -23,3 +23,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_filt.v" -match "*'no
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_taps.v" -match "*'tap_total_re'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_taps.v" -match "*'tap_total_im'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_buf.v" -match "*'noise_sum'*"
+
+// Type 2 CDM groups take bits 2:1 of the port modulo 6
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_ifft.v" -match "*'type2_port'*"
+
+// The stream issues against the output FIFO count, so the FIFO never fills
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_ifft.v" -match "*'fifo_full'*"

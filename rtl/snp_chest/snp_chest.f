@@ -9,6 +9,8 @@ snp_chest_phase.v
 snp_chest_ctl.v
 snp_chest_rotate.v
 snp_chest_meas.v
+snp_chest_trk.v
+snp_chest_ifft.v
 snp_chest_taps.v
 snp_chest_filt.v
 snp_chest_buf.v

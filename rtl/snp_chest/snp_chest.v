@@ -47,12 +47,32 @@ module snp_chest (
     input  wire [  2:0] eq_job_done_ctx,
     input  wire [  1:0] cfg_ds_class,
     input  wire [  1:0] cfg_snr_class,
+    input  wire         cfg_trk_ds_enable,
+    input  wire [  1:0] trk_ds_class,
+    output wire         chest_ifft_valid,
+    input  wire         fft_ifft_ready,
+    output wire [ 63:0] chest_ifft_data,
+    output wire         chest_ifft_last,
+    output wire         chest_trk_valid,
+    output wire         chest_trk_bank,
+    output wire [  3:0] chest_trk_sym,
+    output wire [  5:0] chest_trk_exp,
+    output wire [ 31:0] chest_trk_freq_re,
+    output wire [ 31:0] chest_trk_freq_im,
+    output wire [  3:0] chest_trk_freq_delta,
+    output wire [ 31:0] chest_trk_time_re,
+    output wire [ 31:0] chest_trk_time_im,
+    output wire         chest_trk_time_valid,
+    output wire [  3:0] chest_trk_time_dist,
+    output wire [ 23:0] chest_trk_noise,
     output wire         chest_idle
 );
 
   localparam integer LS_DEPTH = 600;
   localparam integer LS_ADDR_W = 10;
   localparam integer LS_WORD_W = 128;
+
+  wire         chest_ram_sleep;
 
   // Measurement commands
   wire         chest_cmd_valid;
@@ -70,6 +90,13 @@ module snp_chest (
   wire [  5:0] chest_meas_exp;
   wire         chest_meas_done;
   wire [ 23:0] chest_meas_noise;
+  wire         chest_meas_noise_valid;
+  wire [  5:0] chest_meas_ref_exp;
+  wire         chest_ls_valid_s1;
+  wire [ 71:0] chest_ls_values_s1;
+  wire [  1:0] chest_trk_snr_class;
+  wire         chest_trk_busy;
+  wire         chest_ifft_busy;
 
   // Pages
   wire         chest_page_ready;
@@ -153,6 +180,9 @@ module snp_chest (
       .eq_job_done_ctx     (eq_job_done_ctx),
       .cfg_ds_class        (cfg_ds_class),
       .cfg_snr_class       (cfg_snr_class),
+      .cfg_trk_ds_enable   (cfg_trk_ds_enable),
+      .trk_ds_class        (trk_ds_class),
+      .chest_trk_snr_class (chest_trk_snr_class),
       .chest_cmd_valid     (chest_cmd_valid),
       .chest_cmd_sym       (chest_cmd_sym),
       .chest_cmd_second    (chest_cmd_second),
@@ -199,53 +229,108 @@ module snp_chest (
   );
 
   snp_chest_meas u_meas (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .seq_srst            (seq_srst),
-      .chest_cmd_valid     (chest_cmd_valid),
-      .chest_cmd_sym       (chest_cmd_sym),
-      .chest_cmd_second    (chest_cmd_second),
-      .chest_cmd_final     (chest_cmd_final),
-      .chest_cmd_first     (chest_cmd_first),
-      .chest_cmd_page      (chest_cmd_page),
-      .chest_cmd_bank      (chest_cmd_bank),
-      .chest_cmd_adv       (chest_cmd_adv),
-      .chest_cmd_exp       (chest_cmd_exp),
-      .chest_cmd_desc      (chest_cmd_desc),
-      .chest_meas_busy     (chest_meas_busy),
-      .chest_meas_exp_valid(chest_meas_exp_valid),
-      .chest_meas_exp      (chest_meas_exp),
-      .chest_meas_done     (chest_meas_done),
-      .chest_meas_noise    (chest_meas_noise),
-      .chest_rs_start      (chest_rs_start),
-      .chest_rs_desc       (chest_rs_desc),
-      .chest_rs_sym        (chest_rs_sym),
-      .chest_rs_second     (chest_rs_second),
-      .rs_dmrs_valid       (rs_dmrs_valid),
-      .chest_rs_ready      (chest_rs_ready),
-      .rs_dmrs_sc          (rs_dmrs_sc),
-      .rs_dmrs_ref         (rs_dmrs_ref),
-      .rs_dmrs_kprime      (rs_dmrs_kprime),
-      .rs_dmrs_last        (rs_dmrs_last),
-      .chest_grid_req      (chest_grid_req),
-      .chest_grid_bank     (chest_grid_bank),
-      .chest_grid_sym      (chest_grid_sym),
-      .chest_grid_sc       (chest_grid_sc),
-      .grid_chest_gnt      (grid_chest_gnt),
-      .grid_chest_rvalid   (grid_chest_rvalid),
-      .grid_chest_rdata    (grid_chest_rdata),
-      .grid_chest_rexp0    (grid_chest_rexp0),
-      .grid_chest_rexp1    (grid_chest_rexp1),
-      .chest_ls_wr_en      (chest_ls_wr_en),
-      .chest_ls_wr_addr    (chest_ls_wr_addr),
-      .chest_ls_wr_data    (chest_ls_wr_data),
-      .chest_ls_rd_en      (chest_meas_ls_rd_en),
-      .chest_ls_rd_addr    (chest_meas_ls_rd_addr),
-      .chest_ls_rd_data    (chest_ls_rd_data)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_srst              (seq_srst),
+      .chest_cmd_valid       (chest_cmd_valid),
+      .chest_cmd_sym         (chest_cmd_sym),
+      .chest_cmd_second      (chest_cmd_second),
+      .chest_cmd_final       (chest_cmd_final),
+      .chest_cmd_first       (chest_cmd_first),
+      .chest_cmd_page        (chest_cmd_page),
+      .chest_cmd_bank        (chest_cmd_bank),
+      .chest_cmd_adv         (chest_cmd_adv),
+      .chest_cmd_exp         (chest_cmd_exp),
+      .chest_cmd_desc        (chest_cmd_desc),
+      .chest_meas_busy       (chest_meas_busy),
+      .chest_meas_exp_valid  (chest_meas_exp_valid),
+      .chest_meas_exp        (chest_meas_exp),
+      .chest_meas_done       (chest_meas_done),
+      .chest_meas_noise      (chest_meas_noise),
+      .chest_meas_noise_valid(chest_meas_noise_valid),
+      .chest_meas_ref_exp    (chest_meas_ref_exp),
+      .ls_valid_s1           (chest_ls_valid_s1),
+      .ls_values_s1          (chest_ls_values_s1),
+      .chest_rs_start        (chest_rs_start),
+      .chest_rs_desc         (chest_rs_desc),
+      .chest_rs_sym          (chest_rs_sym),
+      .chest_rs_second       (chest_rs_second),
+      .rs_dmrs_valid         (rs_dmrs_valid),
+      .chest_rs_ready        (chest_rs_ready),
+      .rs_dmrs_sc            (rs_dmrs_sc),
+      .rs_dmrs_ref           (rs_dmrs_ref),
+      .rs_dmrs_kprime        (rs_dmrs_kprime),
+      .rs_dmrs_last          (rs_dmrs_last),
+      .chest_grid_req        (chest_grid_req),
+      .chest_grid_bank       (chest_grid_bank),
+      .chest_grid_sym        (chest_grid_sym),
+      .chest_grid_sc         (chest_grid_sc),
+      .grid_chest_gnt        (grid_chest_gnt),
+      .grid_chest_rvalid     (grid_chest_rvalid),
+      .grid_chest_rdata      (grid_chest_rdata),
+      .grid_chest_rexp0      (grid_chest_rexp0),
+      .grid_chest_rexp1      (grid_chest_rexp1),
+      .chest_ls_wr_en        (chest_ls_wr_en),
+      .chest_ls_wr_addr      (chest_ls_wr_addr),
+      .chest_ls_wr_data      (chest_ls_wr_data),
+      .chest_ls_rd_en        (chest_meas_ls_rd_en),
+      .chest_ls_rd_addr      (chest_meas_ls_rd_addr),
+      .chest_ls_rd_data      (chest_ls_rd_data)
+  );
+
+  snp_chest_trk u_trk (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_srst              (seq_srst),
+      .chest_ram_sleep       (chest_ram_sleep),
+      .chest_cmd_valid       (chest_cmd_valid),
+      .chest_cmd_sym         (chest_cmd_sym),
+      .chest_cmd_second      (chest_cmd_second),
+      .chest_cmd_first       (chest_cmd_first),
+      .chest_cmd_bank        (chest_cmd_bank),
+      .chest_cmd_desc        (chest_cmd_desc),
+      .ls_valid_s1           (chest_ls_valid_s1),
+      .ls_values_s1          (chest_ls_values_s1),
+      .chest_meas_ref_exp    (chest_meas_ref_exp),
+      .chest_meas_noise_valid(chest_meas_noise_valid),
+      .chest_meas_done       (chest_meas_done),
+      .chest_meas_noise      (chest_meas_noise),
+      .chest_trk_valid       (chest_trk_valid),
+      .chest_trk_bank        (chest_trk_bank),
+      .chest_trk_sym         (chest_trk_sym),
+      .chest_trk_exp         (chest_trk_exp),
+      .chest_trk_freq_re     (chest_trk_freq_re),
+      .chest_trk_freq_im     (chest_trk_freq_im),
+      .chest_trk_freq_delta  (chest_trk_freq_delta),
+      .chest_trk_time_re     (chest_trk_time_re),
+      .chest_trk_time_im     (chest_trk_time_im),
+      .chest_trk_time_valid  (chest_trk_time_valid),
+      .chest_trk_time_dist   (chest_trk_time_dist),
+      .chest_trk_noise       (chest_trk_noise),
+      .chest_trk_snr_class   (chest_trk_snr_class),
+      .chest_trk_busy        (chest_trk_busy)
+  );
+
+  snp_chest_ifft u_ifft (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_srst        (seq_srst),
+      .chest_cmd_valid (chest_cmd_valid),
+      .chest_cmd_first (chest_cmd_first),
+      .chest_cmd_final (chest_cmd_final),
+      .chest_cmd_desc  (chest_cmd_desc),
+      .chest_meas_done (chest_meas_done),
+      .chest_ls_wr_en  (chest_ls_wr_en),
+      .chest_ls_wr_data(chest_ls_wr_data[63:0]),
+      .chest_ifft_valid(chest_ifft_valid),
+      .fft_ifft_ready  (fft_ifft_ready),
+      .chest_ifft_data (chest_ifft_data),
+      .chest_ifft_last (chest_ifft_last),
+      .chest_ifft_busy (chest_ifft_busy)
   );
 
   // Let the buffers sleep while no job context is open, because nothing in them is read again
-  wire chest_ram_sleep = chest_ctx_active == 6'd0;
+  assign chest_ram_sleep = chest_ctx_active == 6'd0;
 
   // LS buffer, the measurement read first
   snp_ram_2p #(
@@ -370,6 +455,7 @@ module snp_chest (
       .chest_buf_idle     (chest_buf_idle)
   );
 
-  assign chest_idle = chest_ctl_idle && !chest_meas_busy && chest_filt_idle && chest_buf_idle;
+  assign chest_idle = chest_ctl_idle && !chest_meas_busy && chest_filt_idle && chest_buf_idle &&
+      !chest_trk_busy && !chest_ifft_busy;
 
 endmodule

@@ -14,6 +14,9 @@ module snp_chest_ctl (
     input  wire [  2:0] eq_job_done_ctx,
     input  wire [  1:0] cfg_ds_class,
     input  wire [  1:0] cfg_snr_class,
+    input  wire         cfg_trk_ds_enable,
+    input  wire [  1:0] trk_ds_class,
+    input  wire [  1:0] chest_trk_snr_class,
     // Measurement commands
     output reg          chest_cmd_valid,
     output reg  [  3:0] chest_cmd_sym,
@@ -267,6 +270,13 @@ module snp_chest_ctl (
     end
   end
 
+  // Pick the classes, the SNR class measured on PDSCH unless overridden
+  wire [1:0] dispatch_ds = desc_ds_ovr ? desc_ds : cfg_trk_ds_enable ? trk_ds_class : cfg_ds_class;
+  wire [1:0] dispatch_snr = desc_snr_ovr ? desc_snr : cfg_snr_class;
+  reg [5:0] ctx_snr_measured;
+  wire snr_update = chest_meas_done && chest_cmd_final && page_count[meas_page] == 4'd1 &&
+      ctx_snr_measured[chest_cmd_ctx];
+
   // Latch the descriptor fields at dispatch
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,23 +290,26 @@ module snp_chest_ctl (
       chest_ctx_est_mask <= 84'd0;
       chest_ctx_job_mask <= 84'd0;
       chest_ctx_last <= 24'd0;
+      ctx_snr_measured <= 6'd0;
       for (ctx_index = 0; ctx_index < SNP_JOB_CTX; ctx_index = ctx_index + 1) begin
         ctx_desc[ctx_index] <= 192'd0;
       end
-    end else if (seq_job_valid && desc_kept) begin
-      chest_ctx_pattern[seq_job_ctx*2+:2] <= dispatch_pattern;
-      chest_ctx_group[seq_job_ctx*2+:2] <= dispatch_group;
-      chest_ctx_rb_start[seq_job_ctx*5+:5] <= desc_rb_start;
-      chest_ctx_rb_num[seq_job_ctx*5+:5] <= desc_rb_num;
-      chest_ctx_layers[seq_job_ctx] <= desc_layers && !desc_pdcch;
-      chest_ctx_doppler[seq_job_ctx] <= desc_doppler;
-      chest_ctx_class[seq_job_ctx*4+:4] <= {
-        desc_ds_ovr ? desc_ds : cfg_ds_class, desc_snr_ovr ? desc_snr : cfg_snr_class
-      };
-      chest_ctx_est_mask[seq_job_ctx*SNP_SYMBOLS+:SNP_SYMBOLS] <= dispatch_est_mask;
-      chest_ctx_job_mask[seq_job_ctx*SNP_SYMBOLS+:SNP_SYMBOLS] <= dispatch_job_mask;
-      chest_ctx_last[seq_job_ctx*4+:4] <= desc_last;
-      ctx_desc[seq_job_ctx] <= seq_job_desc;
+    end else begin
+      if (snr_update) chest_ctx_class[chest_cmd_ctx*4+:2] <= chest_trk_snr_class;
+      if (seq_job_valid && desc_kept) begin
+        chest_ctx_pattern[seq_job_ctx*2+:2] <= dispatch_pattern;
+        chest_ctx_group[seq_job_ctx*2+:2] <= dispatch_group;
+        chest_ctx_rb_start[seq_job_ctx*5+:5] <= desc_rb_start;
+        chest_ctx_rb_num[seq_job_ctx*5+:5] <= desc_rb_num;
+        chest_ctx_layers[seq_job_ctx] <= desc_layers && !desc_pdcch;
+        chest_ctx_doppler[seq_job_ctx] <= desc_doppler;
+        chest_ctx_class[seq_job_ctx*4+:4] <= {dispatch_ds, dispatch_snr};
+        ctx_snr_measured[seq_job_ctx] <= !desc_snr_ovr && !desc_pdcch;
+        chest_ctx_est_mask[seq_job_ctx*SNP_SYMBOLS+:SNP_SYMBOLS] <= dispatch_est_mask;
+        chest_ctx_job_mask[seq_job_ctx*SNP_SYMBOLS+:SNP_SYMBOLS] <= dispatch_job_mask;
+        chest_ctx_last[seq_job_ctx*4+:4] <= desc_last;
+        ctx_desc[seq_job_ctx] <= seq_job_desc;
+      end
     end
   end
 

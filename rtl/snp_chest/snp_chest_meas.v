@@ -20,6 +20,11 @@ module snp_chest_meas (
     output reg  [  5:0] chest_meas_exp,
     output reg          chest_meas_done,
     output reg  [ 23:0] chest_meas_noise,
+    output reg          chest_meas_noise_valid,
+    output wire [  5:0] chest_meas_ref_exp,
+    // LS values before the rotation
+    output reg          ls_valid_s1,
+    output reg  [ 71:0] ls_values_s1,
     // DMRS stream
     output reg          chest_rs_start,
     output wire [191:0] chest_rs_desc,
@@ -60,6 +65,7 @@ module snp_chest_meas (
   localparam [15:0] SCALE_G2 = 16'd16384;
   localparam [15:0] SCALE_G3 = 16'd13377;
   localparam [3:0] NOISE_WAIT = 4'd8;
+  localparam [3:0] NOISE_LAST = 4'd15;
 
   // Decode the job constants of the command
   wire cmd_pdcch = chest_cmd_desc[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] == SNP_JOB_PDCCH;
@@ -115,6 +121,7 @@ module snp_chest_meas (
 
   // The command descriptor holds still until the measurement is done
   assign chest_rs_desc   = chest_cmd_desc;
+  assign chest_meas_ref_exp = meas_exp;
   assign chest_rs_sym    = meas_sym;
   assign chest_rs_second = meas_second;
 
@@ -367,10 +374,8 @@ module snp_chest_meas (
       aligned1_re_q, ref_im_negative
   );
 
-  reg ls_valid_s1;
   reg [1:0] ls_flags_s1;
   reg [8:0] ls_sc_s1;
-  reg [4*LS_W-1:0] ls_values_s1;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ls_valid_s1 <= 1'b0;
@@ -566,13 +571,16 @@ module snp_chest_meas (
       mean_power <= 37'd0;
       chest_meas_done <= 1'b0;
       chest_meas_noise <= 24'd0;
+      chest_meas_noise_valid <= 1'b0;
     end else if (seq_srst) begin
       noise_running <= 1'b0;
       noise_start <= 1'b0;
       chest_meas_done <= 1'b0;
+      chest_meas_noise_valid <= 1'b0;
     end else begin
       noise_start <= word_last;
       chest_meas_done <= 1'b0;
+      chest_meas_noise_valid <= 1'b0;
       if (noise_start) begin
         noise_running <= 1'b1;
         noise_step <= 4'd0;
@@ -582,11 +590,16 @@ module snp_chest_meas (
           mean_power <= mean_rounded[60:24];
         end
         if (noise_step == NOISE_WAIT + 4'd3) begin
-          noise_running   <= 1'b0;
-          chest_meas_done <= 1'b1;
+          chest_meas_noise_valid <= 1'b1;
           if (!meas_final) chest_meas_noise <= 24'd0;
           else if (noise_rounded[55:14] > 42'hFFFFFF) chest_meas_noise <= 24'hFFFFFF;
           else chest_meas_noise <= noise_rounded[37:14];
+        end
+
+        // Leave the SNR class of the tracking stage time to settle
+        if (noise_step == NOISE_LAST) begin
+          noise_running   <= 1'b0;
+          chest_meas_done <= 1'b1;
         end
       end
     end

@@ -29,10 +29,14 @@ NOISE_SIGMAS = 5.0
 
 
 def descriptor(kind, start, count, rb_start, rb_num, layers, doppler, dmrs_type=0,
-               double=0, groups=2, port=0, positions=(), tag=1):
+               double=0, groups=2, port=0, positions=(), tag=1, ds_ovr=None, snr_ovr=None):
     word = [0] * 6
     word[0] = ((3 if kind == "pdsch" else 2) | (tag << 4) | (layers - 1) << 10 | doppler << 11
                | start << 18 | count << 22)
+    if ds_ovr is not None:
+        word[0] |= 1 << 12 | ds_ovr << 13
+    if snr_ovr is not None:
+        word[0] |= 1 << 15 | snr_ovr << 16
     word[3] = (SLOT << 10 | rb_start << 14 | rb_num << 19 | dmrs_type << 24 | double << 25
                | groups << 26 | port << 28)
     mask = sum(1 << p for p in positions)
@@ -154,6 +158,82 @@ def symbol_noise(job, page):
     return min(rnd(power * gain, 14), NOISE_MAX)
 
 
+def tracking_values(job, grid_ints, stream, sym, negate):
+    """Unrotated LS value per RE and antenna, time-weighted and scaled to 16 bits"""
+    values = []
+    for sc, bits, _ in stream:
+        q_re = 1 - 2 * (bits & 1)
+        q_im = 1 - 2 * (bits >> 1 & 1)
+        per_ant = []
+        for ant in range(2):
+            y_re, y_im = (int(x) for x in grid_ints[sym, sc, ant])
+            v_re = q_re * y_re + q_im * y_im
+            v_im = q_re * y_im - q_im * y_re
+            if negate:
+                v_re, v_im = -v_re, -v_im
+            per_ant.append((sat(rnd(v_re, 2), 16), sat(rnd(v_im, 2), 16)))
+        values.append(per_ant)
+    return values
+
+
+def conj_product_sum(first, second):
+    """Sum over REs and antennas of conj(first) second"""
+    total_re = total_im = 0
+    for a_ant, b_ant in zip(first, second):
+        for (a_re, a_im), (b_re, b_im) in zip(a_ant, b_ant):
+            total_re += a_re * b_re + a_im * b_im
+            total_im += a_re * b_im - a_im * b_re
+    return total_re, total_im
+
+
+def tracking_records(job, grid_ints, streams, dmrs_syms, est_syms, noise):
+    """Tracking record per DMRS symbol, and the measured SNR class of the job"""
+    records = []
+    previous = None
+    power = count = 0
+    snr_class = None
+    weight = -1 if job["port"] >= (6 if job["type"] else 4) else 1
+    for sym in sorted(dmrs_syms):
+        second = job["double"] and sym not in est_syms
+        values = tracking_values(job, grid_ints, streams[sym], sym, second and weight < 0)
+        per_ant = [[re[ant] for re in values] for ant in range(2)]
+        freq = conj_product_sum([a[:-2] for a in per_ant], [a[2:] for a in per_ant])
+        if previous is None:
+            power, _ = conj_product_sum(per_ant, per_ant)
+            count = len(values)
+            time, dist, valid = (0, 0), 0, 0
+        else:
+            total = conj_product_sum(previous[1], per_ant)
+            time, dist, valid = (sat(rnd(total[0], 8), 32), sat(rnd(total[1], 8), 32)), \
+                sym - previous[0], 1
+        sym_noise = 0 if (job["double"] and sym in est_syms) else noise.get(sym, 0)
+        if snr_class is None and not (job["double"] and sym in est_syms):
+            scaled = count * sym_noise
+            snr_class = sum(power >= scaled << shift for shift in (0, 2, 4))
+        records.append((0, sym, job["reference"], sat(rnd(freq[0], 8), 32),
+                        sat(rnd(freq[1], 8), 32), 6 if job["type"] else 4, time[0], time[1],
+                        valid, dist, sym_noise))
+        previous = (sym, per_ant)
+    return records, snr_class
+
+
+def stream_words(job, page, rb_start):
+    """Inverse FFT input bins of the first estimate symbol, layer 0 in pair words"""
+    if job["type"]:
+        group = (job["port"] % 6) >> 1
+        positions = [12 * rb_start + 6 * i + 2 * group for i in range(len(page))]
+    else:
+        group = (job["port"] >> 1) % 2
+        positions = [12 * rb_start + 4 * i + 1 + group for i in range(len(page))]
+    words = {}
+    for k, lanes in zip(positions, page):
+        (a0_re, a0_im), (a1_re, a1_im) = (tuple(int(c) for c in lane) for lane in lanes[:2])
+        word = ((a0_re & 0xFFFF) | (a0_im & 0xFFFF) << 16 | (a1_re & 0xFFFF) << 32
+                | (a1_im & 0xFFFF) << 48)
+        words[(k - 150) % 512] = word
+    return words
+
+
 def noise_by_rule(job, est_syms, noise, sym):
     """Noise of a read of symbol sym through the time rule, and how many estimates it combines"""
     before = [d for d in est_syms if d <= sym] or [est_syms[0]]
@@ -205,6 +285,11 @@ def main():
     extra = []
     scale = SCALE
     exponents = {}
+    cfg_ds = cfg_snr = trk_enable = trk_ds = 0
+    overrides = {}
+    again = False
+    ifft_hold = False
+    awgn_check = True
     if case == "flat":
         jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 0, 2, 0, (2,)))
         limit = -40.0
@@ -273,19 +358,48 @@ def main():
         exponents = {2: (-1, -2), 7: (1, -1), 11: (-2, 0)}
         jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 0, 2, 0, (2, 7, 11)))
         limit = -30.0
+    elif case in ("class_trk", "class_ovr"):
+        # Classes from snp_trk, CHEST_CFG and the descriptor overrides
+        cfg_ds, cfg_snr, trk_enable, trk_ds = 1, 2, 1, 3
+        if case == "class_ovr":
+            overrides = {0: (2, 1), 1: (0, 3)}
+        jobs.append(("pdcch", 1, 0, 2, 0, 8, 1, 0, 0, 0, 1, 0, ()))
+        jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 0, 2, 0, (2, 7, 11)))
+        rule = "avg"
+        limit = -30.0
+    elif case in ("snr_low", "snr_mid", "snr_high"):
+        # Measured SNR classes 0, 1 and 2, the first estimate a double-symbol pair in snr_mid
+        noise = {"snr_low": 0.5, "snr_mid": 0.25, "snr_high": 0.1}[case]
+        double = 1 if case == "snr_mid" else 0
+        awgn_check = False
+        jobs.append(("pdsch", 0, 2, 12, 0, 25, 1, 0, 0, double, 2, 0, (2, 9)))
+        limit = 0.0
+    elif case in ("ifft_twice", "ifft_hold"):
+        # The same slot run twice, the second stream skipped while the first one waits
+        again = True
+        ifft_hold = case == "ifft_hold"
+        delay = 2.0
+        jobs.append(("pdsch", 0, 2, 12, 1, 24, 2, 0, 1, 0, 2, 2, (2, 11)))
+        limit = -25.0
     else:
         raise SystemExit(f"unknown case {case}")
 
     h = channel(rng, "flat" if case in ("flat", "clip") else "random", 2, delay, 14, drift)
     advance_phase = np.exp(-2j * np.pi * (np.arange(300) - 150) * adv / 512)
     grid = np.zeros((14, 300, 2), complex)
-    lines = [f"adv 0 {adv}", f"limit {limit}", f"stall {stall}"]
+    lines = [f"adv 0 {adv}", f"limit {limit}", f"stall {stall}",
+             f"cfg {cfg_ds} {cfg_snr} {trk_enable} {trk_ds}"]
+    if again:
+        lines.append("again")
+    if ifft_hold:
+        lines.append("ifft_hold")
     expected = []
     kept = []
     for (kind, ctx, start, count, rb_start, rb_num, layers, doppler, dmrs_type, double,
          groups, port, positions) in jobs:
+        ds_ovr, snr_ovr = overrides.get(ctx, (None, None))
         word = descriptor(kind, start, count, rb_start, rb_num, layers, doppler, dmrs_type,
-                          double, groups, port, positions)
+                          double, groups, port, positions, ds_ovr=ds_ovr, snr_ovr=snr_ovr)
         lines.append(f"job {ctx} 0 " + " ".join(f"{w:08x}" for w in word))
         symbols = list(range(start, start + count))
         k_job = np.arange(12 * rb_start, 12 * (rb_start + rb_num))
@@ -355,8 +469,9 @@ def main():
                 expected.append(f"exp {ctx} {sym} {k} " + " ".join(map(str, values)))
         kept.append(({"kind": kind, "ctx": ctx, "layers": layers, "doppler": doppler,
                       "double": double, "groups": groups, "port": port, "type": dmrs_type,
-                      "reference": reference},
-                     symbols, est_syms, streams))
+                      "reference": reference, "rb_start": rb_start, "ds_ovr": ds_ovr,
+                      "snr_ovr": snr_ovr},
+                     symbols, est_syms, streams, dmrs_syms))
 
     lines += extra
 
@@ -383,7 +498,8 @@ def main():
 
     # Noise variance by its definition, and the AWGN power in grid units
     awgn = 2.0 * noise * noise * scale * scale
-    for job, symbols, est_syms, streams in kept:
+    streamed = 0
+    for job, symbols, est_syms, streams, dmrs_syms in kept:
         aligned = np.zeros_like(grid_ints)
         for sym in range(14):
             for ant in range(2):
@@ -392,15 +508,40 @@ def main():
                                                            job["reference"])
         per_symbol = {d: symbol_noise(job, ls_page(job, aligned, streams, d, adv))
                       for d in est_syms}
+
+        # Tracking records, SNR class and the inverse FFT stream of a PDSCH job
+        snr_class = cfg_snr
+        if job["kind"] == "pdsch":
+            final_noise = {(d + 1 if job["double"] else d): per_symbol[d] for d in est_syms}
+            records, measured = tracking_records(job, aligned, streams, dmrs_syms, est_syms,
+                                                 final_noise)
+            for record in records:
+                lines.append("trk " + " ".join(str(v) for v in record))
+            snr_class = measured
+            if streamed == 0:
+                first = ls_page(job, aligned, streams, est_syms[0], adv)
+                for index, word in sorted(stream_words(job, first, job["rb_start"]).items()):
+                    lines.append(f"ifft {index} {word:016x}")
+                streamed = 1
+        ds_class = trk_ds if trk_enable else cfg_ds
+        if job["ds_ovr"] is not None:
+            ds_class = job["ds_ovr"]
+        if job["snr_ovr"] is not None:
+            snr_class = job["snr_ovr"]
+        lines.append(f"class {job['ctx']} {ds_class} {snr_class}")
         for sym in symbols:
             value, combined = noise_by_rule(job, est_syms, per_symbol, sym)
-            tolerance = NOISE_SIGMAS * spread / np.sqrt(combined) if noise > 0 else -1.0
+            tolerance = (NOISE_SIGMAS * spread / np.sqrt(combined) if noise > 0 and awgn_check
+                         else -1.0)
             lines.append(f"noise {job['ctx']} {sym} {value} {awgn:.1f} {tolerance:.3f}")
+    lines.append(f"ifft_count {streamed * (2 if again and not ifft_hold else 1)}")
     lines += expected
     lines.append("end")
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines) + "\n")
-    print(f"chest_cases: {case} written to {args.out}, {len(expected)} expected words")
+    classes = [line for line in lines if line.startswith("class ")]
+    print(f"chest_cases: {case} written to {args.out}, {len(expected)} expected words, "
+          f"{', '.join(classes)}")
 
 
 if __name__ == "__main__":

@@ -52,6 +52,26 @@ module tb_chest;
   logic         eq_job_done = 1'b0;
   logic [  2:0] eq_job_done_ctx = '0;
   logic         chest_idle;
+  logic [  1:0] cfg_ds_class = '0;
+  logic [  1:0] cfg_snr_class = '0;
+  logic         cfg_trk_ds_enable = 1'b0;
+  logic [  1:0] trk_ds_class = '0;
+  logic         chest_ifft_valid;
+  logic         fft_ifft_ready;
+  logic [ 63:0] chest_ifft_data;
+  logic         chest_ifft_last;
+  logic         chest_trk_valid;
+  logic         chest_trk_bank;
+  logic [  3:0] chest_trk_sym;
+  logic [  5:0] chest_trk_exp;
+  logic [ 31:0] chest_trk_freq_re;
+  logic [ 31:0] chest_trk_freq_im;
+  logic [  3:0] chest_trk_freq_delta;
+  logic [ 31:0] chest_trk_time_re;
+  logic [ 31:0] chest_trk_time_im;
+  logic         chest_trk_time_valid;
+  logic [  3:0] chest_trk_time_dist;
+  logic [ 23:0] chest_trk_noise;
 
   always #5 clk = !clk;
 
@@ -59,53 +79,71 @@ module tb_chest;
   initial #1 rst_n = 1'b0;
 
   snp_chest dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .seq_srst         (seq_srst),
-      .seq_job_valid    (seq_job_valid),
-      .seq_job_ctx      (seq_job_ctx),
-      .seq_job_bank     (seq_job_bank),
-      .seq_job_late     (seq_job_late),
-      .seq_job_desc     (seq_job_desc),
-      .seq_slot_adv     (seq_slot_adv),
-      .grid_written     (grid_written),
-      .chest_grid_req   (chest_grid_req),
-      .chest_grid_bank  (chest_grid_bank),
-      .chest_grid_sym   (chest_grid_sym),
-      .chest_grid_sc    (chest_grid_sc),
-      .grid_chest_gnt   (grid_chest_gnt),
-      .grid_chest_rvalid(grid_chest_rvalid),
-      .grid_chest_rdata (grid_chest_rdata),
-      .grid_chest_rexp0 (grid_chest_rexp0),
-      .grid_chest_rexp1 (grid_chest_rexp1),
-      .grid_chest_rflag (1'b0),
-      .chest_rs_start   (chest_rs_start),
-      .chest_rs_desc    (chest_rs_desc),
-      .chest_rs_sym     (chest_rs_sym),
-      .chest_rs_second  (chest_rs_second),
-      .rs_dmrs_valid    (rs_dmrs_valid),
-      .chest_rs_ready   (chest_rs_ready),
-      .rs_dmrs_sc       (rs_dmrs_sc),
-      .rs_dmrs_ref      (rs_dmrs_ref),
-      .rs_dmrs_kprime   (rs_dmrs_kprime),
-      .rs_dmrs_last     (rs_dmrs_last),
-      .eq_est_req       (eq_est_req),
-      .eq_est_ctx       (eq_est_ctx),
-      .eq_est_sym       (eq_est_sym),
-      .eq_est_sc        (eq_est_sc),
-      .chest_est_rvalid (chest_est_rvalid),
-      .chest_est_rdata  (chest_est_rdata),
-      .chest_est_noise  (chest_est_noise),
-      .chest_est_ready  (chest_est_ready),
-      .chest_ctx_exp    (chest_ctx_exp),
-      .eq_sym_done      (eq_sym_done),
-      .eq_sym_done_ctx  (eq_sym_done_ctx),
-      .eq_sym_done_sym  (eq_sym_done_sym),
-      .eq_job_done      (eq_job_done),
-      .eq_job_done_ctx  (eq_job_done_ctx),
-      .cfg_ds_class     (2'd0),
-      .cfg_snr_class    (2'd0),
-      .chest_idle       (chest_idle)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_srst            (seq_srst),
+      .seq_job_valid       (seq_job_valid),
+      .seq_job_ctx         (seq_job_ctx),
+      .seq_job_bank        (seq_job_bank),
+      .seq_job_late        (seq_job_late),
+      .seq_job_desc        (seq_job_desc),
+      .seq_slot_adv        (seq_slot_adv),
+      .grid_written        (grid_written),
+      .chest_grid_req      (chest_grid_req),
+      .chest_grid_bank     (chest_grid_bank),
+      .chest_grid_sym      (chest_grid_sym),
+      .chest_grid_sc       (chest_grid_sc),
+      .grid_chest_gnt      (grid_chest_gnt),
+      .grid_chest_rvalid   (grid_chest_rvalid),
+      .grid_chest_rdata    (grid_chest_rdata),
+      .grid_chest_rexp0    (grid_chest_rexp0),
+      .grid_chest_rexp1    (grid_chest_rexp1),
+      .grid_chest_rflag    (1'b0),
+      .chest_rs_start      (chest_rs_start),
+      .chest_rs_desc       (chest_rs_desc),
+      .chest_rs_sym        (chest_rs_sym),
+      .chest_rs_second     (chest_rs_second),
+      .rs_dmrs_valid       (rs_dmrs_valid),
+      .chest_rs_ready      (chest_rs_ready),
+      .rs_dmrs_sc          (rs_dmrs_sc),
+      .rs_dmrs_ref         (rs_dmrs_ref),
+      .rs_dmrs_kprime      (rs_dmrs_kprime),
+      .rs_dmrs_last        (rs_dmrs_last),
+      .eq_est_req          (eq_est_req),
+      .eq_est_ctx          (eq_est_ctx),
+      .eq_est_sym          (eq_est_sym),
+      .eq_est_sc           (eq_est_sc),
+      .chest_est_rvalid    (chest_est_rvalid),
+      .chest_est_rdata     (chest_est_rdata),
+      .chest_est_noise     (chest_est_noise),
+      .chest_est_ready     (chest_est_ready),
+      .chest_ctx_exp       (chest_ctx_exp),
+      .eq_sym_done         (eq_sym_done),
+      .eq_sym_done_ctx     (eq_sym_done_ctx),
+      .eq_sym_done_sym     (eq_sym_done_sym),
+      .eq_job_done         (eq_job_done),
+      .eq_job_done_ctx     (eq_job_done_ctx),
+      .cfg_ds_class        (cfg_ds_class),
+      .cfg_snr_class       (cfg_snr_class),
+      .cfg_trk_ds_enable   (cfg_trk_ds_enable),
+      .trk_ds_class        (trk_ds_class),
+      .chest_ifft_valid    (chest_ifft_valid),
+      .fft_ifft_ready      (fft_ifft_ready),
+      .chest_ifft_data     (chest_ifft_data),
+      .chest_ifft_last     (chest_ifft_last),
+      .chest_trk_valid     (chest_trk_valid),
+      .chest_trk_bank      (chest_trk_bank),
+      .chest_trk_sym       (chest_trk_sym),
+      .chest_trk_exp       (chest_trk_exp),
+      .chest_trk_freq_re   (chest_trk_freq_re),
+      .chest_trk_freq_im   (chest_trk_freq_im),
+      .chest_trk_freq_delta(chest_trk_freq_delta),
+      .chest_trk_time_re   (chest_trk_time_re),
+      .chest_trk_time_im   (chest_trk_time_im),
+      .chest_trk_time_valid(chest_trk_time_valid),
+      .chest_trk_time_dist (chest_trk_time_dist),
+      .chest_trk_noise     (chest_trk_noise),
+      .chest_idle          (chest_idle)
   );
 
   // Case contents
@@ -128,6 +166,17 @@ module tb_chest;
   bit noise_checked[string];
   int noise_errors = 0;
   bit soft_reset_case = 1'b0;
+  bit again_case = 1'b0;
+  bit ifft_hold_case = 1'b0;
+
+  // Tracking expectations
+  longint trk_expected[string][11];
+  bit trk_seen[string];
+  int trk_records = 0;
+  int trk_errors = 0;
+  logic [63:0] ifft_expected[int];
+  int ifft_count_expected = -1;
+  int class_expected[int][2];
   real limit_db;
   int stall_max;
   int errors = 0;
@@ -194,7 +243,31 @@ module tb_chest;
           code = $fscanf(fd, "%d %d", ctx, sym);
           foreach (jobs[index]) if (jobs[index].ctx == ctx) jobs[index].late_after = sym;
         end
-        "srst":  soft_reset_case = 1'b1;
+        "srst": soft_reset_case = 1'b1;
+        "again": again_case = 1'b1;
+        "ifft_hold": ifft_hold_case = 1'b1;
+        "cfg": begin
+          code = $fscanf(fd, "%d %d %d %d", values[0], values[1], values[2], values[3]);
+          cfg_ds_class = values[0][1:0];
+          cfg_snr_class = values[1][1:0];
+          cfg_trk_ds_enable = values[2][0];
+          trk_ds_class = values[3][1:0];
+        end
+        "trk": begin
+          longint fields[11];
+          for (int index = 0; index < 11; index++) code = $fscanf(fd, "%d", fields[index]);
+          trk_expected[$sformatf("%0d_%0d", fields[0], fields[1])] = fields;
+        end
+        "ifft": begin
+          logic [63:0] bin_word;
+          code = $fscanf(fd, "%d %h", sc, bin_word);
+          ifft_expected[sc] = bin_word;
+        end
+        "ifft_count": code = $fscanf(fd, "%d", ifft_count_expected);
+        "class": begin
+          code = $fscanf(fd, "%d %d %d", ctx, values[0], values[1]);
+          class_expected[ctx] = '{values[0], values[1]};
+        end
         "noise": begin
           real awgn, tolerance;
           code = $fscanf(fd, "%d %d %d %f %f", ctx, sym, e0, awgn, tolerance);
@@ -546,6 +619,99 @@ module tb_chest;
     end
   end
 
+  // Compare each tracking record with the case script's sums
+  always @(posedge clk) begin
+    if (chest_trk_valid) begin
+      string  name;
+      longint seen [11];
+      name = $sformatf("%0d_%0d", chest_trk_bank, chest_trk_sym);
+      seen = '{
+          chest_trk_bank,
+          chest_trk_sym,
+          $signed(chest_trk_exp),
+          $signed(chest_trk_freq_re),
+          $signed(chest_trk_freq_im),
+          chest_trk_freq_delta,
+          $signed(chest_trk_time_re),
+          $signed(chest_trk_time_im),
+          chest_trk_time_valid,
+          chest_trk_time_dist,
+          chest_trk_noise
+      };
+      trk_records++;
+      if (!trk_expected.exists(name)) begin
+        $display("tb_chest: tracking record for bank and symbol %s not expected", name);
+        trk_errors++;
+      end else begin
+        trk_seen[name] = 1'b1;
+        $display(
+            "tb_chest: cycle %0d, tracking record of symbol %0d, freq (%0d, %0d), time (%0d, %0d) valid %0b",
+            cycle, chest_trk_sym, seen[3], seen[4], seen[6], seen[7], seen[8]);
+        for (int field = 0; field < 11; field++) begin
+          if (seen[field] != trk_expected[name][field]) begin
+            $display("tb_chest: tracking record %s field %0d is %0d, expected %0d", name, field,
+                     seen[field], trk_expected[name][field]);
+            trk_errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // Inverse FFT input stand-in, with random ready and a hold for the skip case
+  bit ifft_release = 1'b0;
+  bit ready_roll = 1'b1;
+  int ifft_index = 0;
+  int ifft_streams = 0;
+  int ifft_errors = 0;
+  always @(negedge clk) ready_roll <= $urandom_range(0, 3) != 0;
+  assign fft_ifft_ready = ready_roll && (!ifft_hold_case || ifft_release) && !seq_srst;
+  always @(posedge clk) begin
+    if (seq_srst) ifft_index <= 0;
+    if (chest_ifft_valid && fft_ifft_ready && !seq_srst) begin
+      logic [63:0] want;
+      want = ifft_expected.exists(ifft_index) ? ifft_expected[ifft_index] : 64'd0;
+      if (chest_ifft_data != want) begin
+        if (ifft_errors < 5)
+          $display(
+              "tb_chest: inverse FFT bin %0d is %h, expected %h", ifft_index, chest_ifft_data, want
+          );
+        ifft_errors++;
+      end
+      if (chest_ifft_last != (ifft_index == 511)) begin
+        $display("tb_chest: inverse FFT last flag %0b at bin %0d", chest_ifft_last, ifft_index);
+        ifft_errors++;
+      end
+      if (chest_ifft_last) begin
+        ifft_streams++;
+        $display("tb_chest: cycle %0d, inverse FFT stream %0d complete", cycle, ifft_streams);
+        ifft_index <= 0;
+      end else begin
+        ifft_index <= ifft_index + 1;
+      end
+    end
+  end
+
+  // Check the classes that the filter uses for each estimate
+  int class_errors = 0;
+  int class_checks = 0;
+  always @(posedge clk) begin
+    if (dut.chest_est_done && !dut.chest_est_discard) begin
+      int ctx;
+      logic [3:0] used;
+      ctx  = dut.chest_est_ctx;
+      used = dut.u_filt.filt_class;
+      class_checks++;
+      if (!class_expected.exists(
+              ctx
+          ) || used != {class_expected[ctx][0][1:0], class_expected[ctx][1][1:0]}) begin
+        $display("tb_chest: job %0d estimate with delay-spread class %0d and SNR class %0d", ctx,
+                 used[3:2], used[1:0]);
+        class_errors++;
+      end
+    end
+  end
+
   // Tell whether snp_eq finds no data RE in a job symbol
   function automatic bit empty_symbol(logic [191:0] desc, int sym);
     bit type2, double, dmrs;
@@ -765,6 +931,22 @@ module tb_chest;
       run_slot(1'b0);
     end
 
+    // Run the same slot again, with the first stream held back in the skip case
+    if (again_case) begin
+      grid_written = '0;
+      $display("tb_chest: cycle %0d, slot run again", cycle);
+      fork
+        run_slot(1'b0);
+        if (ifft_hold_case) begin
+          @(posedge dut.chest_meas_done);
+          @(negedge clk);
+          $display("tb_chest: cycle %0d, first symbol measured again, inverse FFT released", cycle);
+          ifft_release = 1'b1;
+        end
+      join
+    end
+    while (chest_ifft_valid || dut.chest_ifft_busy) @(posedge clk);
+
     repeat (20) @(posedge clk);
     if (responses != reads) begin
       $display("tb_chest: %0d reads, %0d estimates", reads, responses);
@@ -791,6 +973,20 @@ module tb_chest;
       end
       errors += model_mismatches + noise_mismatches + exp_mismatches;
     end
+    // Tracking outputs and classes
+    foreach (trk_expected[name]) begin
+      if (!trk_seen.exists(name)) begin
+        $display("tb_chest: no tracking record for bank and symbol %s", name);
+        trk_errors++;
+      end
+    end
+    $display("tb_chest: %0d tracking records, %0d errors", trk_records, trk_errors);
+    $display("tb_chest: %0d inverse FFT streams, %0d expected, %0d bin errors", ifft_streams,
+             ifft_count_expected, ifft_errors);
+    if (soft_reset_case ? ifft_streams < 1 : ifft_streams != ifft_count_expected) ifft_errors++;
+    $display("tb_chest: %0d class checks, %0d errors", class_checks, class_errors);
+    if (class_checks == 0) class_errors++;
+    errors += trk_errors + ifft_errors + class_errors;
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
