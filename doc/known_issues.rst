@@ -22,9 +22,6 @@ Features not yet built
        and ``STATUS.MEAS_MISSING`` is never set. The CP correlation sums and
        the inverse FFT have no consumer yet, and snp_chest does not stream
        its LS values to the inverse FFT.
-   * - Wiener coefficient sets by delay-spread and SNR class
-     - Not built yet. Every class of the coefficient ROM holds the
-       interpolating set.
    * - DRX sleep and wake timer
      - Not built yet. Unit clock gating and bank sleep work, but the
        always-clocked group never sleeps, and ``apb_psel`` has no wake path
@@ -64,6 +61,15 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``chest_model_delay``, ``chest_model_leak36``, ``chest_model_type2``,
+       ``chest_model_double``, ``chest_model_noise_avg``,
+       ``chest_model_noise_int``, ``chest_model_align``, ``chest_model_clip``
+     - The coefficient ROM holds the Wiener sets, and the reference model
+       still filters with the interpolating set, so every case whose channel
+       is not flat across the band differs bit for bit. The model must read
+       the generated ``dv/model/snp_model_chest_rom.h``. Top-level tests that
+       compare estimates or LLRs with the model are affected the same way
+       and have not been run.
    * - ``top_gating_full``
      - With ``GATE_CFG.GATING`` set, symbols 0 and 1 of the job are data
        symbols before its first DMRS symbol and miss the latency check (see

@@ -381,6 +381,13 @@ def main():
         delay = 2.0
         jobs.append(("pdsch", 0, 2, 12, 1, 24, 2, 0, 1, 0, 2, 2, (2, 11)))
         limit = -25.0
+    elif case.startswith("wiener"):
+        # Every coefficient set at the largest window advance, classes from the descriptor
+        adv = 36
+        delay = 1.0
+        overrides = {0: (int(case[6]), int(case[7]))}
+        jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 0, 2, 0, (2,)))
+        limit = -20.0
     else:
         raise SystemExit(f"unknown case {case}")
 
