@@ -228,12 +228,6 @@ Every valid and ready pair follows the AXI4-Stream rules: a transfer happens
 in a cycle where both are high, and the payload is stable while valid waits.
 Pulses are one cycle. Net names are the same at both ends.
 
-No path between units may be combinational from a multiplier or a macro
-output. Every unit output that leaves a multiplier or a macro passes through
-a register first, because the SRAM macros deliver their data late in the
-cycle and a product arrives after its adder tree, so neither leaves room for
-a wire to the next unit and logic there.
-
 Samples and symbols (snp_seq to snp_fe)
   ``seq_smp_valid`` pulses once per accepted strobe, one cycle after it, with
   ``seq_smp_data`` (48 bits: antenna 0 I in 11:0, antenna 0 Q in 23:12,
@@ -274,7 +268,13 @@ Inverse requests (snp_chest to snp_fft)
   ``chest_ifft_valid`` and ``fft_ifft_ready`` with ``chest_ifft_data`` (64,
   a pair word) and ``chest_ifft_last`` (the 512th input). The first transfer
   starts an inverse transform, served between forward requests, and the
-  output goes to snp_trk with ``fft_out_inverse`` set.
+  output goes to snp_trk with ``fft_out_inverse`` set. snp_chest sends one
+  stream for the first estimate of each PDSCH job, that is, at most one per
+  slot. The 512 words are bins 0 to 511 in order, with the layer 0 LS value
+  of carrier subcarrier ``k`` in bin ``(k - 150) mod 512`` and zeros
+  elsewhere, in the job's ``E_ref``. The stream waits as long as
+  ``fft_ifft_ready`` is low, and the stream of a later slot that finds it
+  still waiting is skipped. A slot without a PDSCH job has no stream.
 
 FFT output (snp_fft to snp_grid and snp_trk)
   ``fft_out_valid`` (no back-pressure, up to one per cycle), ``fft_out_bin``
@@ -338,6 +338,27 @@ Estimates (snp_chest to snp_eq)
   the job's last symbol with a data RE, also for a symbol with no data RE
   before it. The job ends with its last beat, so symbols after that one get
   no pulse and are released by ``eq_job_done``.
+
+  No path between units may be combinational from a multiplier or a macro
+  output. Every unit output that leaves a multiplier or a macro passes
+  through a register first. The SRAM macros deliver their data late in the
+  cycle and a product arrives after its adder tree, so neither leaves time
+  for the wire to the next unit and the logic there. This is why the
+  estimate port takes five cycles.
+
+Tracking measurements (snp_chest to snp_trk)
+  ``chest_trk_valid`` pulses once for every DMRS symbol of every PDSCH job,
+  in measurement order, with ``chest_trk_bank``, ``chest_trk_sym`` (4),
+  ``chest_trk_exp`` (6, the job's ``E_ref``), ``chest_trk_freq_re`` and
+  ``chest_trk_freq_im`` (32 each, signed), ``chest_trk_freq_delta`` (4),
+  ``chest_trk_time_re`` and ``chest_trk_time_im`` (32 each, signed),
+  ``chest_trk_time_valid``, ``chest_trk_time_dist`` (4) and
+  ``chest_trk_noise`` (24). The angle of the frequency sum is the phase step
+  across ``chest_trk_freq_delta`` subcarriers and the angle of the time sum
+  the phase step across ``chest_trk_time_dist`` symbols. The
+  :doc:`chest` page defines the arithmetic. There is no back-pressure.
+  ``trk_ds_class`` (2) from snp_trk is the delay-spread class of the slot,
+  which snp_chest samples at dispatch while ``cfg_trk_ds_enable`` is high.
 
 Job completion (snp_eq to snp_seq)
   ``eq_job_done`` pulse with ``eq_job_done_ctx`` and ``eq_job_done_flagged``
