@@ -28,5 +28,9 @@ bind snp_chest snp_chest_sva u_snp_chest_sva (
     .chest_meas_done(chest_meas_done),
     .chest_trk_sums_busy(u_trk.take_s2 || u_trk.take_s3 || u_trk.take_s4 || u_trk.take_s5 ||
                          u_trk.take_s6),
-    .chest_trk_class_step(u_trk.class_step)
+    .chest_trk_class_step(u_trk.class_step),
+    .chest_scale_upper(u_meas.u_rotate.scale_upper_s9),
+    .chest_scale_next(u_meas.u_rotate.scale_valid_s8),
+    .chest_square_upper(u_meas.upper_pending),
+    .chest_square_next(u_meas.residual_valid_s10)
 );

@@ -27,7 +27,11 @@ module snp_chest_sva (
     input logic        chest_ifft_full,
     input logic        chest_meas_done,
     input logic        chest_trk_sums_busy,
-    input logic [ 2:0] chest_trk_class_step
+    input logic [ 2:0] chest_trk_class_step,
+    input logic        chest_scale_upper,
+    input logic        chest_scale_next,
+    input logic        chest_square_upper,
+    input logic        chest_square_next
 );
 
   default clocking @(posedge clk);
@@ -88,6 +92,15 @@ module snp_chest_sva (
   a_trk_sums_done :
   assert property (chest_meas_done |-> !chest_trk_sums_busy && chest_trk_class_step == 3'd0)
   else $error("snp_chest: measurement done with tracking sums in flight");
+
+  // Leave the shared multipliers free for layer 1 in the cycle after a two-layer word
+  a_scale_shared :
+  assert property (chest_scale_upper |-> !chest_scale_next)
+  else $error("snp_chest: LS word on the scaling multipliers during a layer 1 pass");
+
+  a_square_shared :
+  assert property (chest_square_upper |-> !chest_square_next)
+  else $error("snp_chest: residual on the square multipliers during a layer 1 pass");
 
   c_ifft_wait :
   cover property (chest_ifft_valid && !fft_ifft_ready);

@@ -192,38 +192,29 @@ module snp_chest_filt (
       .value(newest_weight)
   );
 
-  // Register the page weights ahead of the multipliers
+  // Register the page weight ahead of the multipliers
   reg [15:0] weight_new;
-  reg [15:0] weight_old;
   reg [23:0] prev_noise;
+  reg signed [24:0] noise_step;
   always @(posedge clk) begin
     weight_new <= use_old ? {1'b0, newest_weight} : 16'd16384;
-    weight_old <= use_old ? 16'd16384 - {1'b0, newest_weight} : 16'd0;
     prev_noise <= chest_buf_noise[filt_prev*24+:24];
+    noise_step <= $signed({1'b0, filt_noise}) - $signed({1'b0, prev_noise});
   end
-  wire signed [40:0] noise_new_product;
-  wire signed [40:0] noise_old_product;
+
+  // Form V_n n + V_p b as 16384 b + V_n (n - b), since V_p = 16384 - V_n
+  wire signed [40:0] noise_step_product;
   snp_mul #(
       .A_WIDTH(25),
       .B_WIDTH(16)
-  ) u_noise_new (
+  ) u_noise_step (
       .clk(clk),
-      .a  ({1'b0, filt_noise}),
+      .a  (noise_step),
       .b  (weight_new),
-      .p  (noise_new_product)
+      .p  (noise_step_product)
   );
 
-  snp_mul #(
-      .A_WIDTH(25),
-      .B_WIDTH(16)
-  ) u_noise_old (
-      .clk(clk),
-      .a  ({1'b0, prev_noise}),
-      .b  (weight_old),
-      .p  (noise_old_product)
-  );
-
-  wire [ 40:0] noise_mean = noise_new_product + noise_old_product + 41'd8192;
+  wire [ 40:0] noise_mean = {3'd0, prev_noise, 14'd0} + noise_step_product + 41'd8192;
 
   // Sweep registers
   reg  [  8:0] sweep_j;
@@ -561,7 +552,6 @@ module snp_chest_filt (
       .out_phase_s1     (out_phase_s1),
       .out_old_s1       (out_old_s1),
       .weight_new       (weight_new),
-      .weight_old       (weight_old),
       .filt_buf         (filt_buf),
       .chest_est_wr_en  (chest_est_wr_en),
       .chest_est_wr_buf (chest_est_wr_buf),

@@ -463,64 +463,81 @@ module snp_chest_meas (
     end
   endgenerate
 
-  // Square the residuals
-  wire signed [2*RESIDUAL_W-1:0] square[0:7];
+  // Square layer 0 and then layer 1 on one set of multipliers
+  // A two-layer word takes two REs, so words are at least two cycles apart,
+  // and a word without layer 1 has zero residuals there and needs one pass.
+  reg                         upper_pending;
+  reg                         square_valid_s11;
+  reg signed [RESIDUAL_W-1:0] square_in_s11    [0:3];
+  reg signed [RESIDUAL_W-1:0] upper_hold       [0:3];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upper_pending <= 1'b0;
+      square_valid_s11 <= 1'b0;
+    end else begin
+      upper_pending <= residual_valid_s10 && meas_layers && !seq_srst;
+      square_valid_s11 <= (residual_valid_s10 || upper_pending) && !seq_srst;
+    end
+  end
+
+  always @(posedge clk) begin : pick_lanes
+    integer quarter;
+    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
+      if (residual_valid_s10) begin
+        square_in_s11[quarter] <= residual_s10[quarter];
+        upper_hold[quarter] <= residual_s10[quarter+4];
+      end else begin
+        square_in_s11[quarter] <= upper_hold[quarter];
+      end
+    end
+  end
+
+  wire signed [2*RESIDUAL_W-1:0] square[0:3];
   generate
-    for (lane = 0; lane < 8; lane = lane + 1) begin : g_square
+    for (lane = 0; lane < 4; lane = lane + 1) begin : g_square
       snp_mul #(
           .A_WIDTH(RESIDUAL_W),
           .B_WIDTH(RESIDUAL_W)
       ) u_square (
           .clk(clk),
-          .a  (residual_s10[lane]),
-          .b  (residual_s10[lane]),
+          .a  (square_in_s11[lane]),
+          .b  (square_in_s11[lane]),
           .p  (square[lane])
       );
     end
   endgenerate
 
-  reg residual_valid_s11;
   reg residual_valid_s12;
   reg residual_valid_s13;
   reg residual_valid_s14;
-  reg [2*RESIDUAL_W:0] square_pair_s13[0:3];
-  reg [2*RESIDUAL_W+1:0] square_quad_s14[0:1];
-  reg [ACC_W-1:0] residual_total;
-  integer pair;
+  reg [2*RESIDUAL_W+1:0] square_sum_s14;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      residual_valid_s11 <= 1'b0;
       residual_valid_s12 <= 1'b0;
       residual_valid_s13 <= 1'b0;
       residual_valid_s14 <= 1'b0;
     end else begin
-      residual_valid_s11 <= residual_valid_s10 && !seq_srst;
-      residual_valid_s12 <= residual_valid_s11 && !seq_srst;
+      residual_valid_s12 <= square_valid_s11 && !seq_srst;
       residual_valid_s13 <= residual_valid_s12 && !seq_srst;
       residual_valid_s14 <= residual_valid_s13 && !seq_srst;
     end
   end
 
-  // Add the squares in a tree
+  // Add the four squares
   always @(posedge clk) begin
-    for (pair = 0; pair < 4; pair = pair + 1) begin
-      square_pair_s13[pair] <= {1'b0, square[2*pair]} + {1'b0, square[2*pair+1]};
-    end
-    for (pair = 0; pair < 2; pair = pair + 1) begin
-      square_quad_s14[pair] <= {1'b0, square_pair_s13[2*pair]} + {1'b0, square_pair_s13[2*pair+1]};
-    end
+    square_sum_s14 <= {2'b00, square[0]} + {2'b00, square[1]} + {2'b00, square[2]} +
+        {2'b00, square[3]};
   end
 
   // Accumulate over the symbol
+  reg [ACC_W-1:0] residual_total;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       residual_total <= {ACC_W{1'b0}};
     end else if (chest_cmd_valid || seq_srst) begin
       residual_total <= {ACC_W{1'b0}};
     end else if (residual_valid_s14) begin
-      residual_total <= residual_total +
-          {{(ACC_W - 2 * RESIDUAL_W - 2) {1'b0}}, square_quad_s14[0]} +
-          {{(ACC_W - 2 * RESIDUAL_W - 2) {1'b0}}, square_quad_s14[1]};
+      residual_total <= residual_total + {{(ACC_W - 2 * RESIDUAL_W - 2) {1'b0}}, square_sum_s14};
     end
   end
 

@@ -265,35 +265,43 @@ module snp_chest_rotate (
   assign chest_ls_rd_en   = word_make && meas_second;
   assign chest_ls_rd_addr = word_address;
 
-  // Register the layer sums for the scaling
-  reg [8*SUM_W-1:0] layer_sum_s8;
+  // Register layer 0 for the scaling, and hold layer 1 for the next cycle
+  // A two-layer word takes two REs, so layer 1 can use the multipliers in
+  // the cycle after layer 0. A PDCCH word or a one-layer word has no layer 1.
+  reg [4*SUM_W-1:0] scale_in_s8;
+  reg [4*SUM_W-1:0] upper_sum;
   always @(posedge clk) begin : register_sums
-    integer lane;
-    for (lane = 0; lane < 8; lane = lane + 1) begin
-      layer_sum_s8[lane*SUM_W+:SUM_W] <= layer_sum[lane];
+    integer quarter;
+    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
+      if (word_make) begin
+        scale_in_s8[quarter*SUM_W+:SUM_W] <= layer_sum[quarter];
+        upper_sum[quarter*SUM_W+:SUM_W]   <= layer_sum[quarter+4];
+      end else begin
+        scale_in_s8[quarter*SUM_W+:SUM_W] <= upper_sum[quarter*SUM_W+:SUM_W];
+      end
     end
   end
 
   // Copy the boost factor for each lane
   // The factor is fixed for a whole symbol and the first word follows the
   // command by far more than one cycle, so the copies may lag it by one.
-  reg [8*16-1:0] lane_scale;
+  reg [4*16-1:0] lane_scale;
   (* keep *)
   always @(posedge clk) begin
-    lane_scale <= {8{meas_scale}};
+    lane_scale <= {4{meas_scale}};
   end
 
   // Scale by the power boost
-  wire signed [SUM_W+15:0] scale_products[0:7];
+  wire signed [SUM_W+15:0] scale_products[0:3];
   genvar lane;
   generate
-    for (lane = 0; lane < 8; lane = lane + 1) begin : g_scale
+    for (lane = 0; lane < 4; lane = lane + 1) begin : g_scale
       snp_mul #(
           .A_WIDTH(SUM_W),
           .B_WIDTH(16)
       ) u_scale (
           .clk(clk),
-          .a  (layer_sum_s8[lane*SUM_W+:SUM_W]),
+          .a  (scale_in_s8[lane*SUM_W+:SUM_W]),
           .b  (lane_scale[lane*16+:16]),
           .p  (scale_products[lane])
       );
@@ -303,23 +311,38 @@ module snp_chest_rotate (
   reg         scale_valid_s8;
   reg         scale_valid_s9;
   reg         scale_valid_s10;
+  reg         scale_valid_s11;
+  reg         scale_upper_s9;
+  reg         scale_upper_s10;
+  reg         scale_upper_s11;
   reg         scale_last_s8;
   reg         scale_last_s9;
   reg         scale_last_s10;
+  reg         scale_last_s11;
   reg [  9:0] scale_address_s8;
   reg [  9:0] scale_address_s9;
   reg [  9:0] scale_address_s10;
+  reg [  9:0] scale_address_s11;
   reg [127:0] stored_s9;
   reg [127:0] stored_s10;
+  reg [127:0] stored_s11;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scale_valid_s8  <= 1'b0;
       scale_valid_s9  <= 1'b0;
       scale_valid_s10 <= 1'b0;
+      scale_valid_s11 <= 1'b0;
+      scale_upper_s9  <= 1'b0;
+      scale_upper_s10 <= 1'b0;
+      scale_upper_s11 <= 1'b0;
     end else begin
       scale_valid_s8  <= word_make && !seq_srst;
       scale_valid_s9  <= scale_valid_s8 && !seq_srst;
       scale_valid_s10 <= scale_valid_s9 && !seq_srst;
+      scale_valid_s11 <= scale_valid_s10 && !seq_srst;
+      scale_upper_s9  <= scale_valid_s8 && meas_layers && !seq_srst;
+      scale_upper_s10 <= scale_upper_s9 && !seq_srst;
+      scale_upper_s11 <= scale_upper_s10 && !seq_srst;
     end
   end
 
@@ -327,11 +350,14 @@ module snp_chest_rotate (
     scale_last_s8 <= rot_last;
     scale_last_s9 <= scale_last_s8;
     scale_last_s10 <= scale_last_s9;
+    scale_last_s11 <= scale_last_s10;
     scale_address_s8 <= word_address;
     scale_address_s9 <= scale_address_s8;
     scale_address_s10 <= scale_address_s9;
+    scale_address_s11 <= scale_address_s10;
     stored_s9 <= chest_ls_rd_data;
     stored_s10 <= stored_s9;
+    stored_s11 <= stored_s10;
   end
 
   // Round, add the first symbol and saturate
@@ -344,25 +370,64 @@ module snp_chest_rotate (
     end
   endfunction
 
-  wire [127:0] word_value;
-  generate
-    for (lane = 0; lane < 8; lane = lane + 1) begin : g_word
-      wire signed [SUM_W+16:0] product_wide = {
-        scale_products[lane][SUM_W+15], scale_products[lane]
-      };
-      wire signed [SUM_W+16:0] stored_value = {
-        {(SUM_W + 1) {stored_s10[lane*16+15]}}, stored_s10[lane*16+:16]
-      };
-      wire signed [SUM_W+16:0] single_value = (product_wide + 36'sd32768) >>> 16;
-      wire signed [SUM_W+16:0] pdcch_value = (product_wide + 36'sd16384) >>> 15;
-      wire signed [SUM_W+16:0] half_value = (product_wide + 36'sd65536) >>> 17;
-      wire signed [SUM_W+16:0] pair_value = meas_time_negative ? stored_value - half_value :
-          stored_value + half_value;
-      wire signed [SUM_W+16:0] scaled = meas_pdcch ? pdcch_value : !meas_double ? single_value :
-          meas_second ? pair_value : half_value;
-      assign word_value[lane*16+:16] = saturate16(scaled);
+  function [15:0] scale_lane;
+    input signed [SUM_W+15:0] product;
+    input [15:0] stored;
+    input pdcch;
+    input double;
+    input second;
+    input time_negative;
+    reg signed [SUM_W+16:0] product_wide;
+    reg signed [SUM_W+16:0] stored_value;
+    reg signed [SUM_W+16:0] single_value;
+    reg signed [SUM_W+16:0] pdcch_value;
+    reg signed [SUM_W+16:0] half_value;
+    reg signed [SUM_W+16:0] pair_value;
+    reg signed [SUM_W+16:0] scaled;
+    begin
+      product_wide = {product[SUM_W+15], product};
+      stored_value = {{(SUM_W + 1) {stored[15]}}, stored};
+      single_value = (product_wide + 36'sd32768) >>> 16;
+      pdcch_value = (product_wide + 36'sd16384) >>> 15;
+      half_value = (product_wide + 36'sd65536) >>> 17;
+      pair_value = time_negative ? stored_value - half_value : stored_value + half_value;
+      scaled = pdcch ? pdcch_value : !double ? single_value : second ? pair_value : half_value;
+      scale_lane = saturate16(scaled);
     end
-  endgenerate
+  endfunction
+
+  // Keep layer 0 for a cycle while layer 1 leaves the multipliers
+  reg [63:0] lower_word_s11;
+  reg [63:0] upper_word;
+  always @(*) begin : form_words
+    integer quarter;
+    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
+      upper_word[quarter*16+:16] = scale_lane(
+        scale_products[quarter],
+        stored_s11[(quarter+4)*16+:16],
+        meas_pdcch,
+        meas_double,
+        meas_second,
+        meas_time_negative
+      );
+    end
+  end
+
+  always @(posedge clk) begin : form_lower
+    integer quarter;
+    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
+      lower_word_s11[quarter*16+:16] <= scale_lane(
+          scale_products[quarter],
+          stored_s10[quarter*16+:16],
+          meas_pdcch,
+          meas_double,
+          meas_second,
+          meas_time_negative
+      );
+    end
+  end
+
+  wire [127:0] word_value = {scale_upper_s11 ? upper_word : 64'd0, lower_word_s11};
 
   // Write the LS word
   always @(posedge clk or negedge rst_n) begin
@@ -372,10 +437,10 @@ module snp_chest_rotate (
       chest_ls_wr_data <= 128'd0;
       chest_ls_wr_last <= 1'b0;
     end else begin
-      chest_ls_wr_en   <= scale_valid_s10 && !seq_srst;
-      chest_ls_wr_addr <= scale_address_s10;
+      chest_ls_wr_en   <= scale_valid_s11 && !seq_srst;
+      chest_ls_wr_addr <= scale_address_s11;
       chest_ls_wr_data <= word_value;
-      chest_ls_wr_last <= scale_valid_s10 && scale_last_s10 && !seq_srst;
+      chest_ls_wr_last <= scale_valid_s11 && scale_last_s11 && !seq_srst;
     end
   end
 

@@ -14,7 +14,6 @@ module snp_chest_taps (
     input  wire [ 31:0] out_old_s1,
     // Page constants
     input  wire [ 15:0] weight_new,
-    input  wire [ 15:0] weight_old,
     input  wire [  1:0] filt_buf,
     // Estimate write
     output reg          chest_est_wr_en,
@@ -172,73 +171,57 @@ module snp_chest_taps (
     end
   endfunction
 
-  reg signed [15:0] estimate_re_s9;
-  reg signed [15:0] estimate_im_s9;
+  // Form V_n e + V_p a as 16384 a + V_n (e - a), since V_p = 16384 - V_n
+  wire signed [15:0] old_re_s8 = side[8][15:0];
+  wire signed [15:0] old_im_s8 = side[8][31:16];
+  wire signed [15:0] estimate_re = round_saturate(
+      {restore_product[0][FILT_W+15], restore_product[0]} +
+      {restore_product[1][FILT_W+15], restore_product[1]}
+  );
+  wire signed [15:0] estimate_im = round_saturate(
+      {restore_product[2][FILT_W+15], restore_product[2]} -
+      {restore_product[3][FILT_W+15], restore_product[3]}
+  );
+
+  reg signed [16:0] step_re_s9;
+  reg signed [16:0] step_im_s9;
   always @(posedge clk) begin
-    estimate_re_s9 <= round_saturate(
-        {restore_product[0][FILT_W+15], restore_product[0]} +
-                                     {restore_product[1][FILT_W+15], restore_product[1]}
-    );
-    estimate_im_s9 <= round_saturate(
-        {restore_product[2][FILT_W+15], restore_product[2]} -
-                                     {restore_product[3][FILT_W+15], restore_product[3]}
-    );
+    step_re_s9 <= {estimate_re[15], estimate_re} - {old_re_s8[15], old_re_s8};
+    step_im_s9 <= {estimate_im[15], estimate_im} - {old_im_s8[15], old_im_s8};
   end
 
-  // Combine with the previous running mean
-  wire signed [15:0] old_re_s9 = side[9][15:0];
-  wire signed [15:0] old_im_s9 = side[9][31:16];
   wire signed [15:0] mean_new = weight_new;
-  wire signed [15:0] mean_old = weight_old;
-  wire signed [31:0] mean_product[0:3];
+  wire signed [32:0] mean_product[0:1];
 
   snp_mul #(
-      .A_WIDTH(16),
+      .A_WIDTH(17),
       .B_WIDTH(16)
-  ) u_new_re (
+  ) u_step_re (
       .clk(clk),
-      .a  (estimate_re_s9),
+      .a  (step_re_s9),
       .b  (mean_new),
       .p  (mean_product[0])
   );
 
   snp_mul #(
-      .A_WIDTH(16),
+      .A_WIDTH(17),
       .B_WIDTH(16)
-  ) u_old_re (
+  ) u_step_im (
       .clk(clk),
-      .a  (old_re_s9),
-      .b  (mean_old),
-      .p  (mean_product[1])
-  );
-
-  snp_mul #(
-      .A_WIDTH(16),
-      .B_WIDTH(16)
-  ) u_new_im (
-      .clk(clk),
-      .a  (estimate_im_s9),
+      .a  (step_im_s9),
       .b  (mean_new),
-      .p  (mean_product[2])
-  );
-
-  snp_mul #(
-      .A_WIDTH(16),
-      .B_WIDTH(16)
-  ) u_old_im (
-      .clk(clk),
-      .a  (old_im_s9),
-      .b  (mean_old),
-      .p  (mean_product[3])
+      .p  (mean_product[1])
   );
 
   // Write the estimate
   wire [1:0] stream_s11 = side[11][SIDE_W-1-:2];
   wire [8:0] address_s11 = side[11][40:32];
-  wire signed [FILT_W+16:0] mean_re = {{5{mean_product[0][31]}}, mean_product[0]} +
-      {{5{mean_product[1][31]}}, mean_product[1]};
-  wire signed [FILT_W+16:0] mean_im = {{5{mean_product[2][31]}}, mean_product[2]} +
-      {{5{mean_product[3][31]}}, mean_product[3]};
+  wire signed [15:0] old_re_s11 = side[11][15:0];
+  wire signed [15:0] old_im_s11 = side[11][31:16];
+  wire signed [FILT_W+16:0] mean_re = {{7{old_re_s11[15]}}, old_re_s11, 14'd0} +
+      {{4{mean_product[0][32]}}, mean_product[0]};
+  wire signed [FILT_W+16:0] mean_im = {{7{old_im_s11[15]}}, old_im_s11, 14'd0} +
+      {{4{mean_product[1][32]}}, mean_product[1]};
   wire [31:0] mean_word = {round_saturate(mean_im), round_saturate(mean_re)};
 
   always @(posedge clk or negedge rst_n) begin
