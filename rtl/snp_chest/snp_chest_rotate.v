@@ -397,11 +397,20 @@ module snp_chest_rotate (
   endfunction
 
   // Keep layer 0 for a cycle while layer 1 leaves the multipliers
-  reg [63:0] lower_word_s11;
+  reg [63:0] lower_word;
   reg [63:0] upper_word;
+  reg [63:0] lower_word_s11;
   always @(*) begin : form_words
     integer quarter;
     for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
+      lower_word[quarter*16+:16] = scale_lane(
+        scale_products[quarter],
+        stored_s10[quarter*16+:16],
+        meas_pdcch,
+        meas_double,
+        meas_second,
+        meas_time_negative
+      );
       upper_word[quarter*16+:16] = scale_lane(
         scale_products[quarter],
         stored_s11[(quarter+4)*16+:16],
@@ -413,18 +422,8 @@ module snp_chest_rotate (
     end
   end
 
-  always @(posedge clk) begin : form_lower
-    integer quarter;
-    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
-      lower_word_s11[quarter*16+:16] <= scale_lane(
-          scale_products[quarter],
-          stored_s10[quarter*16+:16],
-          meas_pdcch,
-          meas_double,
-          meas_second,
-          meas_time_negative
-      );
-    end
+  always @(posedge clk) begin
+    lower_word_s11 <= lower_word;
   end
 
   wire [127:0] word_value = {scale_upper_s11 ? upper_word : 64'd0, lower_word_s11};
