@@ -76,9 +76,11 @@ module snp_chest_rotate (
   end
 
   // Look up the rotation
-  wire signed [15:0] rotate_cos_s4;
-  wire signed [15:0] rotate_sin_s4;
-  snp_chest_phase u_phase (
+  wire [63:0] rotate_cos_s4;
+  wire [63:0] rotate_sin_s4;
+  snp_chest_phase #(
+      .COPIES(4)
+  ) u_phase (
       .clk   (clk),
       .phase (phase_product[8:0]),
       .cos_s1(rotate_cos_s4),
@@ -99,7 +101,7 @@ module snp_chest_rotate (
       ) u_re_cos (
           .clk(clk),
           .a  (value_re),
-          .b  (rotate_cos_s4),
+          .b  (rotate_cos_s4[antenna*32+:16]),
           .p  (rotate_products[antenna*4])
       );
 
@@ -109,7 +111,7 @@ module snp_chest_rotate (
       ) u_im_sin (
           .clk(clk),
           .a  (value_im),
-          .b  (rotate_sin_s4),
+          .b  (rotate_sin_s4[antenna*32+:16]),
           .p  (rotate_products[antenna*4+1])
       );
 
@@ -119,7 +121,7 @@ module snp_chest_rotate (
       ) u_re_sin (
           .clk(clk),
           .a  (value_re),
-          .b  (rotate_sin_s4),
+          .b  (rotate_sin_s4[antenna*32+16+:16]),
           .p  (rotate_products[antenna*4+2])
       );
 
@@ -129,7 +131,7 @@ module snp_chest_rotate (
       ) u_im_cos (
           .clk(clk),
           .a  (value_im),
-          .b  (rotate_cos_s4),
+          .b  (rotate_cos_s4[antenna*32+16+:16]),
           .p  (rotate_products[antenna*4+3])
       );
     end
@@ -396,6 +398,13 @@ module snp_chest_rotate (
     end
   endfunction
 
+  // Copy the symbol mode for each lane of the word
+  reg [15:0] lane_mode;
+  (* keep *)
+  always @(posedge clk) begin
+    lane_mode <= {4{meas_pdcch, meas_double, meas_second, meas_time_negative}};
+  end
+
   // Keep layer 0 for a cycle while layer 1 leaves the multipliers
   reg [63:0] lower_word;
   reg [63:0] upper_word;
@@ -406,18 +415,18 @@ module snp_chest_rotate (
       lower_word[quarter*16+:16] = scale_lane(
         scale_products[quarter],
         stored_s10[quarter*16+:16],
-        meas_pdcch,
-        meas_double,
-        meas_second,
-        meas_time_negative
+        lane_mode[quarter*4+3],
+        lane_mode[quarter*4+2],
+        lane_mode[quarter*4+1],
+        lane_mode[quarter*4]
       );
       upper_word[quarter*16+:16] = scale_lane(
         scale_products[quarter],
         stored_s11[(quarter+4)*16+:16],
-        meas_pdcch,
-        meas_double,
-        meas_second,
-        meas_time_negative
+        lane_mode[quarter*4+3],
+        lane_mode[quarter*4+2],
+        lane_mode[quarter*4+1],
+        lane_mode[quarter*4]
       );
     end
   end

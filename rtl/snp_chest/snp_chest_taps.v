@@ -33,9 +33,11 @@ module snp_chest_taps (
       .coef(coef_s2)
   );
 
-  wire signed [15:0] restore_cos_s2;
-  wire signed [15:0] restore_sin_s2;
-  snp_chest_phase u_restore_phase (
+  wire [31:0] restore_cos_s2;
+  wire [31:0] restore_sin_s2;
+  snp_chest_phase #(
+      .COPIES(2)
+  ) u_restore_phase (
       .clk   (clk),
       .phase (out_phase_s1),
       .cos_s1(restore_cos_s2),
@@ -46,7 +48,7 @@ module snp_chest_taps (
   localparam integer SIDE_W = 2 + 9 + 32;
   localparam integer PIPE = 11;
   reg [SIDE_W-1:0] side[2:PIPE];
-  reg [31:0] rotation[3:6];
+  reg [63:0] rotation[3:6];
   reg valid_pipe[2:PIPE];
   always @(posedge clk or negedge rst_n) begin : shift_valid
     integer stage;
@@ -117,7 +119,9 @@ module snp_chest_taps (
 
   // Restore the rotation with exp(-j 2 pi p / 512)
   wire signed [15:0] cos_s6 = rotation[6][15:0];
-  wire signed [15:0] sin_s6 = rotation[6][31:16];
+  wire signed [15:0] cos_copy_s6 = rotation[6][31:16];
+  wire signed [15:0] sin_s6 = rotation[6][47:32];
+  wire signed [15:0] sin_copy_s6 = rotation[6][63:48];
   wire signed [FILT_W+15:0] restore_product[0:3];
 
   snp_mul #(
@@ -146,7 +150,7 @@ module snp_chest_taps (
   ) u_im_cos (
       .clk(clk),
       .a  (filtered_im_s6),
-      .b  (cos_s6),
+      .b  (cos_copy_s6),
       .p  (restore_product[2])
   );
 
@@ -156,7 +160,7 @@ module snp_chest_taps (
   ) u_re_sin (
       .clk(clk),
       .a  (filtered_re_s6),
-      .b  (sin_s6),
+      .b  (sin_copy_s6),
       .p  (restore_product[3])
   );
 
@@ -190,7 +194,12 @@ module snp_chest_taps (
     step_im_s9 <= {estimate_im[15], estimate_im} - {old_im_s8[15], old_im_s8};
   end
 
-  wire signed [15:0] mean_new = weight_new;
+  // Keep one copy of the page weight for each multiplier
+  reg [31:0] step_weight;
+  (* keep *)
+  always @(posedge clk) begin
+    step_weight <= {2{weight_new}};
+  end
   wire signed [32:0] mean_product[0:1];
 
   snp_mul #(
@@ -199,7 +208,7 @@ module snp_chest_taps (
   ) u_step_re (
       .clk(clk),
       .a  (step_re_s9),
-      .b  (mean_new),
+      .b  (step_weight[15:0]),
       .p  (mean_product[0])
   );
 
@@ -209,7 +218,7 @@ module snp_chest_taps (
   ) u_step_im (
       .clk(clk),
       .a  (step_im_s9),
-      .b  (mean_new),
+      .b  (step_weight[31:16]),
       .p  (mean_product[1])
   );
 
