@@ -456,7 +456,10 @@ carrier subcarrier ``k_i = 12 RB_START + x_i`` rounded down (``4 i + 1 + d``
 for type 1 and ``6 i + 2 d`` for type 2, with ``d`` the CDM group) and goes
 to bin ``(k_i - 150) mod 512``. A bin's word holds the layer 0 values of
 antenna 0 in bits 31:0 and antenna 1 in bits 63:32, which is the low half
-of the LS page word, in ``E_ref``. Every other bin is zero.
+of the LS page word, in ``E_ref``. Every other bin is zero. The stream
+carries no exponent of its own, and ``E_ref`` is ``chest_trk_exp`` of the
+record of the same symbol. Note that snp_fft saturates its input to 15 bits,
+so LS values beyond 16,383 in magnitude are clipped in the transform.
 
 The subcarriers between LS positions are left at zero rather than
 interpolated. The LS positions form a comb with a spacing of 4 or 6
@@ -560,7 +563,11 @@ Soft reset
 
 While ``seq_srst`` is high, snp_chest closes every job context, empties the
 LS page queue and the DMRS RE queue, stops the measurement and estimate
-stages and holds ``chest_rs_ready`` low. A read of the estimate port whose
+stages and holds ``chest_rs_ready`` low. It also drops the LS stream and the
+stream buffer, so a stream cut by the soft reset is not finished (snp_fft
+clears its inverse input under the same soft reset), and forgets the
+previous DMRS symbol of every bank, so the next record of a job has
+``chest_trk_time_valid`` low. A read of the estimate port whose
 answer falls after the first cycle of ``seq_srst`` is not answered. The configuration inputs are not
 stored, so nothing else needs clearing. A job dispatched in the first cycle
 after ``seq_srst`` falls is accepted and runs normally.
@@ -617,7 +624,30 @@ differences, aligns in the next cycle and forms the LS value in the one
 after. The boost factor ``K``, the noise gain ``G`` and the mode bits are
 decoded once per command, when ``chest_cmd_valid`` is high, and the
 reciprocal ``R(M)`` is registered before its multiplier. The estimate stage
-registers the running-mean weights and the previous noise once per page.
+registers the running-mean weight and the previous noise once per page.
+
+Registers that feed many multipliers are kept in one copy per multiplier or
+per lane, marked ``keep`` so that synthesis does not merge them: the boost
+factor and the mode bits of the LS word (four copies), the rotation phase
+(one per multiplier), the weight of the running mean and the interpolation
+offset of the estimate port (one per lane). The copies of per-symbol and
+per-page constants are loaded one cycle after the original, which is always
+early enough, because the first word of a symbol or page follows its command
+by many cycles. The filter window of the estimate stage shifts under four
+copies of the sweep state, one per window word, so that no single net
+reaches all 512 window flops.
+
+Multipliers are shared where the throughput leaves them idle. A two-layer
+PDSCH word needs two DMRS REs, so LS words of two layers are at least two
+cycles apart. The boost scaling and the residual squares therefore run
+layer 0 in the cycle of the word and layer 1 in the next one, on four
+multipliers each instead of eight. PDCCH and one-layer words have no layer 1
+and use one cycle. Three weighted sums are formed with one multiply per lane
+from the identity ``V a + (16384 - V) b = 16384 b + V (a - b)``: the
+running mean of the estimates and of the noise, whose weights sum to 16384,
+and the time interpolation of the estimate port, as
+``16384 e_new + H (e_new - e_old)``. The results are the same integers as
+the formulas above.
 
 The estimate port takes five cycles as follows.
 
@@ -631,7 +661,7 @@ The estimate port takes five cycles as follows.
        macros, register the one-hot selects and the symbol numbers
    * - 1
      - Macro access, select the two words, look up ``H`` and register the
-       words and the weights ``W_new`` and ``W_old``
+       newer word, the difference of the two words and ``H``
    * - 2, 3
      - The two multiplier stages
    * - 4

@@ -19,9 +19,8 @@ Features not yet built
        has a third read port for snp_sss, tied off in snp_top.
    * - Tracking loops (snp_trk), drift accumulator, loop measurements
      - Not built yet. ``D`` and the NCO increment come only from software,
-       and ``STATUS.MEAS_MISSING`` is never set. The CP correlation sums and
-       the inverse FFT have no consumer yet, and snp_chest does not stream
-       its LS values to the inverse FFT.
+       and ``STATUS.MEAS_MISSING`` is never set. The CP correlation sums, the
+       inverse FFT and the snp_chest tracking records have no consumer yet.
    * - DRX sleep and wake timer
      - Not built yet. Unit clock gating and bank sleep work, but the
        always-clocked group never sleeps, and ``apb_psel`` has no wake path
@@ -45,6 +44,11 @@ Design limits
      - They wait for that symbol by the causal time rule, so their latency
        exceeds one symbol period (about 15,000 cycles for symbols 0 and 1 of
        a job with DMRS in symbol 2).
+   * - LS stream above 15 bits
+     - The LS stream carries 16-bit LS values in ``E_ref``, and snp_fft
+       saturates every input to 15 bits, so a value beyond 16,383 in
+       magnitude is clipped in the delay profile. This takes a channel
+       within 6 dB of the grid's full scale.
    * - FFT output saturation for narrow allocations
      - The per-symbol exponent follows the time-domain peak. When the
        symbol's energy sits in one or two resource blocks with nothing else
@@ -108,6 +112,13 @@ Checks not met or not run
      - After placement snp_chest has 193,000 cells in 5.26 mm2 and snp_eq
        165,000 cells in 2.47 mm2, mostly multipliers, which can be shared
        further.
+   * - snp_chest ports at the top level
+     - ``snp_top`` does not yet connect ``cfg_trk_ds_enable``,
+       ``trk_ds_class``, the ``chest_ifft_*`` stream or the ``chest_trk_*``
+       record of snp_chest, and snp_eq must take the estimate answer five
+       cycles after its request. Until then ``make lint`` fails on
+       ``snp_top`` (missing pins), ``make elab`` fails on the undriven
+       inputs, and the top-level tests were not run.
    * - ``make coverage``
      - Whole-RTL coverage is 93.9 % of lines and 99.0 % of branches, but the
        FFT overrun cover point is never hit at the top level, so the target
