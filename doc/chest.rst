@@ -786,6 +786,9 @@ inverse FFT stand-in holds ``fft_ifft_ready`` low one cycle in four.
      - Type 2 on 24 RB from RB 1, the slot run twice. In ``ifft_hold``
        ``fft_ifft_ready`` stays low until the second run has measured its first
        DMRS symbol, so the second stream is skipped.
+   * - ``pdcch_only``
+     - A slot with one PDCCH job and no PDSCH job, so there is no tracking
+       record and no LS stream, and the classes come from ``CHEST_CFG``.
    * - ``wiener00`` to ``wiener33``
      - Every coefficient set, chosen by the descriptor, at a window advance
        of 36 samples with a 1-sample delay, limit -20 dB.

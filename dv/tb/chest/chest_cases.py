@@ -381,6 +381,11 @@ def main():
         delay = 2.0
         jobs.append(("pdsch", 0, 2, 12, 1, 24, 2, 0, 1, 0, 2, 2, (2, 11)))
         limit = -25.0
+    elif case == "pdcch_only":
+        # A slot without PDSCH, so no tracking record and no LS stream
+        cfg_ds, cfg_snr = 2, 1
+        jobs.append(("pdcch", 1, 0, 3, 2, 10, 1, 0, 0, 0, 1, 0, ()))
+        limit = -30.0
     elif case.startswith("wiener"):
         # Every coefficient set at the largest window advance, classes from the descriptor
         adv = 36
