@@ -19,12 +19,8 @@ Features not yet built
        has a third read port for snp_sss, tied off in snp_top.
    * - Tracking loops (snp_trk), drift accumulator, loop measurements
      - Not built yet. ``D`` and the NCO increment come only from software,
-       and ``STATUS.MEAS_MISSING`` is never set. The CP correlation sums and
-       the inverse FFT have no consumer yet, and snp_chest does not stream
-       its LS values to the inverse FFT.
-   * - Wiener coefficient sets by delay-spread and SNR class
-     - Not built yet. Every class of the coefficient ROM holds the
-       interpolating set.
+       and ``STATUS.MEAS_MISSING`` is never set. The CP correlation sums, the
+       inverse FFT and the snp_chest tracking records have no consumer yet.
    * - DRX sleep and wake timer
      - Not built yet. Unit clock gating and bank sleep work, but the
        always-clocked group never sleeps, and ``apb_psel`` has no wake path
@@ -48,6 +44,11 @@ Design limits
      - They wait for that symbol by the causal time rule, so their latency
        exceeds one symbol period (about 15,000 cycles for symbols 0 and 1 of
        a job with DMRS in symbol 2).
+   * - LS stream above 15 bits
+     - The LS stream carries 16-bit LS values in ``E_ref``, and snp_fft
+       saturates every input to 15 bits, so a value beyond 16,383 in
+       magnitude is clipped in the delay profile. This takes a channel
+       within 6 dB of the grid's full scale.
    * - FFT output saturation for narrow allocations
      - The per-symbol exponent follows the time-domain peak. When the
        symbol's energy sits in one or two resource blocks with nothing else
@@ -65,11 +66,6 @@ Design limits
        pauses an inverse stream for at most 4,096 cycles in total. The
        hardware does not enforce it, and snp_chest does not stream yet. The
        bound checker of snp_fft asserts it.
-   * - Estimate port answer
-     - The last cycle of the four-cycle estimate port is combinational from
-       the multiplier registers of snp_chest into the first register of
-       snp_eq, because the macro read time leaves no room for another
-       register at four cycles.
 
 Failing tests
 -------------
@@ -80,6 +76,15 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``chest_model_delay``, ``chest_model_leak36``, ``chest_model_type2``,
+       ``chest_model_double``, ``chest_model_noise_avg``,
+       ``chest_model_noise_int``, ``chest_model_align``, ``chest_model_clip``
+     - The coefficient ROM holds the Wiener sets, and the reference model
+       still filters with the interpolating set, so every case whose channel
+       is not flat across the band differs bit for bit. The model must read
+       the generated ``dv/model/snp_model_chest_rom.h``. Top-level tests that
+       compare estimates or LLRs with the model are affected the same way
+       and have not been run.
    * - ``top_gating_full``
      - With ``GATE_CFG.GATING`` set, symbols 0 and 1 of the job are data
        symbols before its first DMRS symbol and miss the latency check (see
@@ -101,8 +106,9 @@ Checks not met or not run
        slow corner by -1.31 ns (TNS -12.6 ns), only on the estimate-port
        answer, which is combinational from the multiplier registers to the
        ``chest_est_rdata`` port and is timed against a 3.9 ns output budget.
-       Its internal paths and hold meet. The port needs a register, which
-       costs one cycle of estimate-port latency in snp_chest and snp_eq.
+       Its internal paths and hold meet. The answer is now registered in
+       snp_chest, at five cycles of estimate-port latency, and snp_chest has
+       not been placed again since.
    * - Full-size synthesis
      - ``make synth`` of the whole ``snp_top`` gives 880,603 cells (453,181
        of them mapping buffers that the flow removes at floorplan), 35

@@ -18,20 +18,33 @@ module snp_chest_sva (
     input logic        chest_meas_read,
     input logic [27:0] grid_written,
     input logic        chest_grid_bank,
-    input logic [ 3:0] chest_grid_sym
+    input logic [ 3:0] chest_grid_sym,
+    input logic        chest_ifft_valid,
+    input logic        fft_ifft_ready,
+    input logic [63:0] chest_ifft_data,
+    input logic        chest_ifft_last,
+    input logic        chest_ifft_push,
+    input logic        chest_ifft_full,
+    input logic        chest_meas_done,
+    input logic        chest_trk_sums_busy,
+    input logic [ 2:0] chest_trk_class_step,
+    input logic        chest_scale_upper,
+    input logic        chest_scale_next,
+    input logic        chest_square_upper,
+    input logic        chest_square_next
 );
 
   default clocking @(posedge clk);
   endclocking
   default disable iff (!rst_n || seq_srst);
 
-  // Answer every estimate read exactly four cycles later
+  // Answer every estimate read exactly five cycles later
   a_est_latency :
-  assert property (eq_est_req |-> ##4 chest_est_rvalid)
-  else $error("snp_chest: estimate read not answered after four cycles");
+  assert property (eq_est_req |-> ##5 chest_est_rvalid)
+  else $error("snp_chest: estimate read not answered after five cycles");
 
   a_est_no_extra :
-  assert property (chest_est_rvalid |-> $past(eq_est_req, 4))
+  assert property (chest_est_rvalid |-> $past(eq_est_req, 5))
   else $error("snp_chest: estimate without a read");
 
   // Grant only what was asked for, and read only written symbols
@@ -61,6 +74,36 @@ module snp_chest_sva (
   a_srst_no_rs :
   assert property (disable iff (!rst_n) seq_srst |-> !chest_rs_ready)
   else $error("snp_chest: DMRS RE accepted during the soft reset");
+
+  // Hold the inverse FFT input while it waits, and never overrun its FIFO
+  a_ifft_stable :
+  assert property (chest_ifft_valid && !fft_ifft_ready |=> chest_ifft_valid && $stable(
+      chest_ifft_data
+  ) && $stable(
+      chest_ifft_last
+  ))
+  else $error("snp_chest: inverse FFT input changed while waiting");
+
+  a_ifft_room :
+  assert property (chest_ifft_push |-> !chest_ifft_full)
+  else $error("snp_chest: inverse FFT output FIFO overrun");
+
+  // Send the tracking record only after every product is summed and the class is settled
+  a_trk_sums_done :
+  assert property (chest_meas_done |-> !chest_trk_sums_busy && chest_trk_class_step == 3'd0)
+  else $error("snp_chest: measurement done with tracking sums in flight");
+
+  // Leave the shared multipliers free for layer 1 in the cycle after a two-layer word
+  a_scale_shared :
+  assert property (chest_scale_upper |-> !chest_scale_next)
+  else $error("snp_chest: LS word on the scaling multipliers during a layer 1 pass");
+
+  a_square_shared :
+  assert property (chest_square_upper |-> !chest_square_next)
+  else $error("snp_chest: residual on the square multipliers during a layer 1 pass");
+
+  c_ifft_wait :
+  cover property (chest_ifft_valid && !fft_ifft_ready);
 
   c_rs_stall :
   cover property (rs_dmrs_valid && !chest_rs_ready);

@@ -20,6 +20,11 @@ module snp_chest_meas (
     output reg  [  5:0] chest_meas_exp,
     output reg          chest_meas_done,
     output reg  [ 23:0] chest_meas_noise,
+    output reg          chest_meas_noise_valid,
+    output wire [  5:0] chest_meas_ref_exp,
+    // LS values before the rotation
+    output reg          ls_valid_s1,
+    output reg  [ 71:0] ls_values_s1,
     // DMRS stream
     output reg          chest_rs_start,
     output wire [191:0] chest_rs_desc,
@@ -60,6 +65,7 @@ module snp_chest_meas (
   localparam [15:0] SCALE_G2 = 16'd16384;
   localparam [15:0] SCALE_G3 = 16'd13377;
   localparam [3:0] NOISE_WAIT = 4'd8;
+  localparam [3:0] NOISE_LAST = 4'd15;
 
   // Decode the job constants of the command
   wire cmd_pdcch = chest_cmd_desc[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] == SNP_JOB_PDCCH;
@@ -115,6 +121,7 @@ module snp_chest_meas (
 
   // The command descriptor holds still until the measurement is done
   assign chest_rs_desc   = chest_cmd_desc;
+  assign chest_meas_ref_exp = meas_exp;
   assign chest_rs_sym    = meas_sym;
   assign chest_rs_second = meas_second;
 
@@ -367,10 +374,8 @@ module snp_chest_meas (
       aligned1_re_q, ref_im_negative
   );
 
-  reg ls_valid_s1;
   reg [1:0] ls_flags_s1;
   reg [8:0] ls_sc_s1;
-  reg [4*LS_W-1:0] ls_values_s1;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ls_valid_s1 <= 1'b0;
@@ -458,64 +463,81 @@ module snp_chest_meas (
     end
   endgenerate
 
-  // Square the residuals
-  wire signed [2*RESIDUAL_W-1:0] square[0:7];
+  // Square layer 0 and then layer 1 on one set of multipliers
+  // A two-layer word takes two REs, so words are at least two cycles apart,
+  // and a word without layer 1 has zero residuals there and needs one pass.
+  reg                         upper_pending;
+  reg                         square_valid_s11;
+  reg signed [RESIDUAL_W-1:0] square_in_s11    [0:3];
+  reg signed [RESIDUAL_W-1:0] upper_hold       [0:3];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upper_pending <= 1'b0;
+      square_valid_s11 <= 1'b0;
+    end else begin
+      upper_pending <= residual_valid_s10 && meas_layers && !seq_srst;
+      square_valid_s11 <= (residual_valid_s10 || upper_pending) && !seq_srst;
+    end
+  end
+
+  always @(posedge clk) begin : pick_lanes
+    integer quarter;
+    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
+      if (residual_valid_s10) begin
+        square_in_s11[quarter] <= residual_s10[quarter];
+        upper_hold[quarter] <= residual_s10[quarter+4];
+      end else begin
+        square_in_s11[quarter] <= upper_hold[quarter];
+      end
+    end
+  end
+
+  wire signed [2*RESIDUAL_W-1:0] square[0:3];
   generate
-    for (lane = 0; lane < 8; lane = lane + 1) begin : g_square
+    for (lane = 0; lane < 4; lane = lane + 1) begin : g_square
       snp_mul #(
           .A_WIDTH(RESIDUAL_W),
           .B_WIDTH(RESIDUAL_W)
       ) u_square (
           .clk(clk),
-          .a  (residual_s10[lane]),
-          .b  (residual_s10[lane]),
+          .a  (square_in_s11[lane]),
+          .b  (square_in_s11[lane]),
           .p  (square[lane])
       );
     end
   endgenerate
 
-  reg residual_valid_s11;
   reg residual_valid_s12;
   reg residual_valid_s13;
   reg residual_valid_s14;
-  reg [2*RESIDUAL_W:0] square_pair_s13[0:3];
-  reg [2*RESIDUAL_W+1:0] square_quad_s14[0:1];
-  reg [ACC_W-1:0] residual_total;
-  integer pair;
+  reg [2*RESIDUAL_W+1:0] square_sum_s14;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      residual_valid_s11 <= 1'b0;
       residual_valid_s12 <= 1'b0;
       residual_valid_s13 <= 1'b0;
       residual_valid_s14 <= 1'b0;
     end else begin
-      residual_valid_s11 <= residual_valid_s10 && !seq_srst;
-      residual_valid_s12 <= residual_valid_s11 && !seq_srst;
+      residual_valid_s12 <= square_valid_s11 && !seq_srst;
       residual_valid_s13 <= residual_valid_s12 && !seq_srst;
       residual_valid_s14 <= residual_valid_s13 && !seq_srst;
     end
   end
 
-  // Add the squares in a tree
+  // Add the four squares
   always @(posedge clk) begin
-    for (pair = 0; pair < 4; pair = pair + 1) begin
-      square_pair_s13[pair] <= {1'b0, square[2*pair]} + {1'b0, square[2*pair+1]};
-    end
-    for (pair = 0; pair < 2; pair = pair + 1) begin
-      square_quad_s14[pair] <= {1'b0, square_pair_s13[2*pair]} + {1'b0, square_pair_s13[2*pair+1]};
-    end
+    square_sum_s14 <= {2'b00, square[0]} + {2'b00, square[1]} + {2'b00, square[2]} +
+        {2'b00, square[3]};
   end
 
   // Accumulate over the symbol
+  reg [ACC_W-1:0] residual_total;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       residual_total <= {ACC_W{1'b0}};
     end else if (chest_cmd_valid || seq_srst) begin
       residual_total <= {ACC_W{1'b0}};
     end else if (residual_valid_s14) begin
-      residual_total <= residual_total +
-          {{(ACC_W - 2 * RESIDUAL_W - 2) {1'b0}}, square_quad_s14[0]} +
-          {{(ACC_W - 2 * RESIDUAL_W - 2) {1'b0}}, square_quad_s14[1]};
+      residual_total <= residual_total + {{(ACC_W - 2 * RESIDUAL_W - 2) {1'b0}}, square_sum_s14};
     end
   end
 
@@ -566,13 +588,16 @@ module snp_chest_meas (
       mean_power <= 37'd0;
       chest_meas_done <= 1'b0;
       chest_meas_noise <= 24'd0;
+      chest_meas_noise_valid <= 1'b0;
     end else if (seq_srst) begin
       noise_running <= 1'b0;
       noise_start <= 1'b0;
       chest_meas_done <= 1'b0;
+      chest_meas_noise_valid <= 1'b0;
     end else begin
       noise_start <= word_last;
       chest_meas_done <= 1'b0;
+      chest_meas_noise_valid <= 1'b0;
       if (noise_start) begin
         noise_running <= 1'b1;
         noise_step <= 4'd0;
@@ -582,11 +607,16 @@ module snp_chest_meas (
           mean_power <= mean_rounded[60:24];
         end
         if (noise_step == NOISE_WAIT + 4'd3) begin
-          noise_running   <= 1'b0;
-          chest_meas_done <= 1'b1;
+          chest_meas_noise_valid <= 1'b1;
           if (!meas_final) chest_meas_noise <= 24'd0;
           else if (noise_rounded[55:14] > 42'hFFFFFF) chest_meas_noise <= 24'hFFFFFF;
           else chest_meas_noise <= noise_rounded[37:14];
+        end
+
+        // Leave the SNR class of the tracking stage time to settle
+        if (noise_step == NOISE_LAST) begin
+          noise_running   <= 1'b0;
+          chest_meas_done <= 1'b1;
         end
       end
     end

@@ -14,7 +14,6 @@ module snp_chest_taps (
     input  wire [ 31:0] out_old_s1,
     // Page constants
     input  wire [ 15:0] weight_new,
-    input  wire [ 15:0] weight_old,
     input  wire [  1:0] filt_buf,
     // Estimate write
     output reg          chest_est_wr_en,
@@ -34,9 +33,11 @@ module snp_chest_taps (
       .coef(coef_s2)
   );
 
-  wire signed [15:0] restore_cos_s2;
-  wire signed [15:0] restore_sin_s2;
-  snp_chest_phase u_restore_phase (
+  wire [31:0] restore_cos_s2;
+  wire [31:0] restore_sin_s2;
+  snp_chest_phase #(
+      .COPIES(2)
+  ) u_restore_phase (
       .clk   (clk),
       .phase (out_phase_s1),
       .cos_s1(restore_cos_s2),
@@ -47,7 +48,7 @@ module snp_chest_taps (
   localparam integer SIDE_W = 2 + 9 + 32;
   localparam integer PIPE = 11;
   reg [SIDE_W-1:0] side[2:PIPE];
-  reg [31:0] rotation[3:6];
+  reg [63:0] rotation[3:6];
   reg valid_pipe[2:PIPE];
   always @(posedge clk or negedge rst_n) begin : shift_valid
     integer stage;
@@ -118,7 +119,9 @@ module snp_chest_taps (
 
   // Restore the rotation with exp(-j 2 pi p / 512)
   wire signed [15:0] cos_s6 = rotation[6][15:0];
-  wire signed [15:0] sin_s6 = rotation[6][31:16];
+  wire signed [15:0] cos_copy_s6 = rotation[6][31:16];
+  wire signed [15:0] sin_s6 = rotation[6][47:32];
+  wire signed [15:0] sin_copy_s6 = rotation[6][63:48];
   wire signed [FILT_W+15:0] restore_product[0:3];
 
   snp_mul #(
@@ -147,7 +150,7 @@ module snp_chest_taps (
   ) u_im_cos (
       .clk(clk),
       .a  (filtered_im_s6),
-      .b  (cos_s6),
+      .b  (cos_copy_s6),
       .p  (restore_product[2])
   );
 
@@ -157,7 +160,7 @@ module snp_chest_taps (
   ) u_re_sin (
       .clk(clk),
       .a  (filtered_re_s6),
-      .b  (sin_s6),
+      .b  (sin_copy_s6),
       .p  (restore_product[3])
   );
 
@@ -172,73 +175,62 @@ module snp_chest_taps (
     end
   endfunction
 
-  reg signed [15:0] estimate_re_s9;
-  reg signed [15:0] estimate_im_s9;
+  // Form V_n e + V_p a as 16384 a + V_n (e - a), since V_p = 16384 - V_n
+  wire signed [15:0] old_re_s8 = side[8][15:0];
+  wire signed [15:0] old_im_s8 = side[8][31:16];
+  wire signed [15:0] estimate_re = round_saturate(
+      {restore_product[0][FILT_W+15], restore_product[0]} +
+      {restore_product[1][FILT_W+15], restore_product[1]}
+  );
+  wire signed [15:0] estimate_im = round_saturate(
+      {restore_product[2][FILT_W+15], restore_product[2]} -
+      {restore_product[3][FILT_W+15], restore_product[3]}
+  );
+
+  reg signed [16:0] step_re_s9;
+  reg signed [16:0] step_im_s9;
   always @(posedge clk) begin
-    estimate_re_s9 <= round_saturate(
-        {restore_product[0][FILT_W+15], restore_product[0]} +
-                                     {restore_product[1][FILT_W+15], restore_product[1]}
-    );
-    estimate_im_s9 <= round_saturate(
-        {restore_product[2][FILT_W+15], restore_product[2]} -
-                                     {restore_product[3][FILT_W+15], restore_product[3]}
-    );
+    step_re_s9 <= {estimate_re[15], estimate_re} - {old_re_s8[15], old_re_s8};
+    step_im_s9 <= {estimate_im[15], estimate_im} - {old_im_s8[15], old_im_s8};
   end
 
-  // Combine with the previous running mean
-  wire signed [15:0] old_re_s9 = side[9][15:0];
-  wire signed [15:0] old_im_s9 = side[9][31:16];
-  wire signed [15:0] mean_new = weight_new;
-  wire signed [15:0] mean_old = weight_old;
-  wire signed [31:0] mean_product[0:3];
+  // Keep one copy of the page weight for each multiplier
+  reg [31:0] step_weight;
+  (* keep *)
+  always @(posedge clk) begin
+    step_weight <= {2{weight_new}};
+  end
+  wire signed [32:0] mean_product[0:1];
 
   snp_mul #(
-      .A_WIDTH(16),
+      .A_WIDTH(17),
       .B_WIDTH(16)
-  ) u_new_re (
+  ) u_step_re (
       .clk(clk),
-      .a  (estimate_re_s9),
-      .b  (mean_new),
+      .a  (step_re_s9),
+      .b  (step_weight[15:0]),
       .p  (mean_product[0])
   );
 
   snp_mul #(
-      .A_WIDTH(16),
+      .A_WIDTH(17),
       .B_WIDTH(16)
-  ) u_old_re (
+  ) u_step_im (
       .clk(clk),
-      .a  (old_re_s9),
-      .b  (mean_old),
+      .a  (step_im_s9),
+      .b  (step_weight[31:16]),
       .p  (mean_product[1])
-  );
-
-  snp_mul #(
-      .A_WIDTH(16),
-      .B_WIDTH(16)
-  ) u_new_im (
-      .clk(clk),
-      .a  (estimate_im_s9),
-      .b  (mean_new),
-      .p  (mean_product[2])
-  );
-
-  snp_mul #(
-      .A_WIDTH(16),
-      .B_WIDTH(16)
-  ) u_old_im (
-      .clk(clk),
-      .a  (old_im_s9),
-      .b  (mean_old),
-      .p  (mean_product[3])
   );
 
   // Write the estimate
   wire [1:0] stream_s11 = side[11][SIDE_W-1-:2];
   wire [8:0] address_s11 = side[11][40:32];
-  wire signed [FILT_W+16:0] mean_re = {{5{mean_product[0][31]}}, mean_product[0]} +
-      {{5{mean_product[1][31]}}, mean_product[1]};
-  wire signed [FILT_W+16:0] mean_im = {{5{mean_product[2][31]}}, mean_product[2]} +
-      {{5{mean_product[3][31]}}, mean_product[3]};
+  wire signed [15:0] old_re_s11 = side[11][15:0];
+  wire signed [15:0] old_im_s11 = side[11][31:16];
+  wire signed [FILT_W+16:0] mean_re = {{7{old_re_s11[15]}}, old_re_s11, 14'd0} +
+      {{4{mean_product[0][32]}}, mean_product[0]};
+  wire signed [FILT_W+16:0] mean_im = {{7{old_im_s11[15]}}, old_im_s11, 14'd0} +
+      {{4{mean_product[1][32]}}, mean_product[1]};
   wire [31:0] mean_word = {round_saturate(mean_im), round_saturate(mean_re)};
 
   always @(posedge clk or negedge rst_n) begin
