@@ -163,4 +163,38 @@ int snp_model_top_bank_of(long long t);
 }
 #endif
 
+
+/* Tracking loops */
+struct snp_model_trk_report {
+    int slot;
+    int present_freq;
+    int present_sco;
+    int present_timing;
+    int freq;
+    int sco;
+    int timing_step;
+    int ds_class;
+    int record;
+    int word[4];
+};
+
+void snp_model_trk_reset(void);
+void snp_model_trk_soft_reset(void);
+void snp_model_trk_config(int freq, int sco, int timing, int ds_class, int record, int gains);
+void snp_model_trk_clear(void);
+void snp_model_trk_boundary(long long count, int slot, int d);
+void snp_model_trk_cp(long long count, int bank, int sym, long long re, long long im);
+void snp_model_trk_dmrs(long long count, int bank, int sym, int freq_re, int freq_im,
+                        int delta, int time_valid, int time_re, int time_im, int dist);
+void snp_model_trk_profile(long long count, const int *re0, const int *im0, const int *re1,
+                           const int *im1);
+void snp_model_trk_advance(long long count);
+int snp_model_trk_report(struct snp_model_trk_report *report);
+int snp_model_trk_report_dpi(int *slot, int *present, int *freq, int *sco, int *timing_step,
+                             int *ds_class, int *word0, int *word1, int *word2, int *word3);
+int snp_model_trk_state(int which);
+long long snp_model_trk_cordic(long long x, long long y);
+int snp_model_trk_pack(long long power);
+long long snp_model_trk_unpack(int word);
+
 #endif

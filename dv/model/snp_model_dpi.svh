@@ -178,4 +178,35 @@ import "DPI-C" function int snp_model_top_overrun(input int bank, input int sym)
 import "DPI-C" function int snp_model_top_overrun_at(input longint t, input int sym);
 import "DPI-C" function int snp_model_top_bank_of(input longint t);
 
+// Tracking loops
+import "DPI-C" function void snp_model_trk_reset();
+import "DPI-C" function void snp_model_trk_soft_reset();
+import "DPI-C" function void snp_model_trk_config(input int freq, input int sco, input int timing,
+                                                  input int ds_class, input int record,
+                                                  input int gains);
+import "DPI-C" function void snp_model_trk_clear();
+import "DPI-C" function void snp_model_trk_boundary(input longint count, input int slot,
+                                                    input int d);
+import "DPI-C" function void snp_model_trk_cp(input longint count, input int bank, input int sym,
+                                              input longint re, input longint im);
+import "DPI-C" function void snp_model_trk_dmrs(input longint count, input int bank,
+                                                input int sym, input int freq_re,
+                                                input int freq_im, input int delta,
+                                                input int time_valid, input int time_re,
+                                                input int time_im, input int dist);
+import "DPI-C" function void snp_model_trk_profile(input longint count, input int re0[512],
+                                                   input int im0[512], input int re1[512],
+                                                   input int im1[512]);
+import "DPI-C" function void snp_model_trk_advance(input longint count);
+import "DPI-C" function int snp_model_trk_report_dpi(output int slot, output int present,
+                                                     output int freq, output int sco,
+                                                     output int timing_step,
+                                                     output int ds_class, output int word0,
+                                                     output int word1, output int word2,
+                                                     output int word3);
+import "DPI-C" function int snp_model_trk_state(input int which);
+import "DPI-C" function longint snp_model_trk_cordic(input longint x, input longint y);
+import "DPI-C" function int snp_model_trk_pack(input longint power);
+import "DPI-C" function longint snp_model_trk_unpack(input int word);
+
 `endif

@@ -1208,6 +1208,104 @@ static void test_top_push(void)
     }
 }
 
+/* Tracking: CORDIC, packing and one response of each loop */
+static void test_trk(void)
+{
+    static int re0[N];
+    static int im0[N];
+    static int re1[N];
+    static int im1[N];
+    struct snp_model_trk_report report;
+    const double pi = 3.14159265358979323846;
+    double worst = 0.0;
+    long long previous = -1;
+    int monotonic = 1;
+    int trial;
+    int slot;
+    int k;
+
+    printf("trk: CORDIC, profile packing and loop responses\n");
+    for (trial = 0; trial < 2000; trial++) {
+        long long x = (long long)random_int(-2000000, 2000000) * random_int(1, 4000);
+        long long y = (long long)random_int(-2000000, 2000000) * random_int(1, 4000);
+        double exact = atan2((double)y, (double)x) / (2.0 * pi) * 1048576.0;
+        double error = fabs((double)snp_model_trk_cordic(x, y) - exact);
+
+        if (error > 524288.0)
+            error = 1048576.0 - error;
+        if (error > worst)
+            worst = error;
+    }
+    printf("  CORDIC worst error %.1f units of 2^-20 turn\n", worst);
+    check(worst < 8.0, "CORDIC angle within 8 units of 2^-20 turn");
+    check(llabs(snp_model_trk_cordic(-5, 0) + 524288) <= 4 && snp_model_trk_cordic(0, 0) == 0,
+          "CORDIC at a half turn and at zero");
+    for (k = 0; k < 40; k++) {
+        long long power = (1LL << k) + k;
+        long long value = snp_model_trk_unpack(snp_model_trk_pack(power));
+
+        monotonic &= value >= previous && value <= power && value * 1024 >= power * 1023 - 1024;
+        previous = value;
+    }
+    check(monotonic, "packing keeps order and 10 bits of the power");
+
+    /* Frequency: a correlation of -512 f turns with f = 2^-16, kp = 0, no integral */
+    snp_model_trk_reset();
+    snp_model_trk_config(1, 0, 0, 0, 1, 0);
+    snp_model_trk_boundary(100, 0, 0);
+    snp_model_trk_cp(100 + 3000, 0, 3, 1000000, -(long long)(1000000 * tan(2 * pi / 128)));
+    snp_model_trk_boundary(100 + 7680, 1, 0);
+    snp_model_trk_advance(100 + 7680 + 4096);
+    check(snp_model_trk_report(&report) && report.slot == 0 && report.present_freq &&
+              report.freq > 65536 - 64 && report.freq < 65536 + 64,
+          "one report corrects a CFO step of 2^-16 turn per sample");
+    check(((unsigned)report.word[0] & 0xF001FFFFU) == (0xA0000000U | (1U << 14)),
+          "record word 0 of a frequency report");
+
+    /* Sample clock: the delay grows by 1/64 sample per slot, comb 2 */
+    snp_model_trk_reset();
+    snp_model_trk_config(0, 1, 0, 0, 0, 0);
+    for (slot = 0; slot < 4; slot++) {
+        long long base = 100 + 7680LL * slot;
+        double tau = slot / 64.0;
+        double angle = -2.0 * pi * 2.0 * tau / 512.0;
+
+        snp_model_trk_boundary(base, slot, 0);
+        snp_model_trk_cp(base + 3000, 1, 3, 1000, 0);
+        snp_model_trk_dmrs(base + 3500, 1, 2, (int)(100000000 * cos(angle)),
+                           (int)(100000000 * sin(angle)), 2, 0, 0, 0, 0);
+    }
+    snp_model_trk_boundary(100 + 7680LL * 4, 4, 0);
+    snp_model_trk_advance(100 + 7680LL * 4 + 4096);
+    while (snp_model_trk_report(&report))
+        if (report.slot == 3)
+            break;
+    printf("  sample clock after 3 slots: %d (expected %.0f)\n", report.sco,
+           4294967296.0 / 64.0 / 7680.0);
+    check(report.slot == 3 && report.present_sco &&
+              fabs(report.sco - 4294967296.0 / 64.0 / 7680.0) < 200.0,
+          "drift rate of 1/64 sample per slot");
+
+    /* Timing: one path at delay 5 gives a step of 5 and spread 0 */
+    snp_model_trk_reset();
+    snp_model_trk_config(0, 0, 1, 1, 1, 0);
+    for (k = 0; k < N; k++) {
+        re0[k] = k == 5 ? 3000 : 0;
+        im0[k] = 0;
+        re1[k] = k == 5 ? 0 : 0;
+        im1[k] = k == 5 ? 3000 : 0;
+    }
+    snp_model_trk_boundary(100, 0, 0);
+    snp_model_trk_cp(100 + 3000, 0, 3, 1000, 0);
+    snp_model_trk_dmrs(100 + 3500, 0, 2, 1000, 0, 2, 0, 0, 0, 0);
+    snp_model_trk_profile(100 + 4000, re0, im0, re1, im1);
+    snp_model_trk_boundary(100 + 7680, 1, 0);
+    snp_model_trk_advance(100 + 7680 + 4096);
+    check(snp_model_trk_report(&report) && report.present_timing && report.timing_step == 5 &&
+              report.ds_class == 0 && (report.word[3] & 0xFFFF) == 80,
+          "a single path at delay 5 gives a step of 5 and class 0");
+}
+
 int main(void)
 {
     printf("model self-test\n");
@@ -1223,6 +1321,7 @@ int main(void)
     test_top_slot();
     test_top_evm();
     test_top_push();
+    test_trk();
     printf("%d checks, %d failed\n", checks, failures);
     printf("%s\n", failures ? "FAIL" : "PASS");
     return failures ? 1 : 0;
