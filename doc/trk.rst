@@ -42,8 +42,9 @@ Ports
    * - ``seq_timing_d``
      - in
      - 16
-     - Active ``D``, signed samples. Sampled in the cycle of each boundary,
-       where it still holds the ``D`` that placed that boundary.
+     - Active ``D``, signed samples. In the cycle of a boundary it still
+       holds the ``D`` that placed that boundary, and it changes in the next
+       cycle to the ``D`` that places the next one.
    * - ``seq_ram_sleep_trk``
      - in
      - 1
@@ -146,8 +147,8 @@ shift, so a field of zero is the largest gain.
      - Proportional shift ``kp`` of the frequency loop, 0 to 15.
    * - 15:12
      - ``FREQ_KI``
-     - Integral shift ``ki = FREQ_KI + 4``. Zero turns the integral path
-       off, which makes the loop first order.
+     - Integral shift ``ki = FREQ_KI``. Zero turns the integral path off,
+       which makes the loop first order.
    * - 19:16
      - ``SCO_K``
      - Smoothing shift ``ks`` of the drift rate, 0 to 15.
@@ -165,8 +166,9 @@ shift, so a field of zero is the largest gain.
      - none
      - Not used.
 
-The enables and gains are sampled when a slot closes, so they apply from the
-next close on. ``TRK_CFG`` is not a shadow register.
+The enables and gains are sampled when a slot closes, and ``PATH_THR`` when
+a profile pass starts, so a change applies from the next close or pass on.
+``TRK_CFG`` is not a shadow register.
 
 Slots and attribution
 ---------------------
@@ -394,12 +396,14 @@ Classes
   and 3 otherwise.
 
 Timing loop
-  The profile of slot ``n`` was taken with ``D(n)``, and the steps already
-  decided move slot ``n + 1`` by ``D(n + 1) - D(n)``, so the error left is
+  The profile of slot ``n`` was taken with ``D(n)``, sampled at the boundary
+  that started slot ``n``. When slot ``n`` closes, ``seq_timing_d`` holds
+  ``D(n + 2)``, which already contains every step reported up to slot
+  ``n - 1`` and every drift step up to that boundary, so the error left is
 
   .. code-block:: text
 
-     e = d_f - (D(n + 1) - D(n))          (16-bit, saturated)
+     e = d_f - (D(n + 2) - D(n))          (16-bit, saturated)
      step = 0                              if |e| <= h
      step = sat(rnd(e, kt), 8)             otherwise
 
@@ -410,7 +414,9 @@ The timing presence bit is high when the slot has a profile and ``TIMING`` or
 ``DS_CLASS`` is set. ``trk_timing_step`` is ``step`` with ``TIMING`` set and
 zero otherwise. ``trk_ds_class`` takes the slot's class only with
 ``DS_CLASS`` set and holds otherwise. A second inverse transform of one slot
-replaces the profile of the first.
+replaces the profile of the first. The read pass takes about 600 cycles
+after the last inverse output. An inverse transform whose first output comes
+before the pass has ended cancels it, and the earlier profile is lost.
 
 Report and record
 -----------------

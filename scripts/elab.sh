@@ -34,6 +34,12 @@ else
   done
 fi
 
+# Add snp_trk on its own while the top level does not instantiate it
+if [[ -f rtl/snp_top.f ]] && ! grep -q "snp_trk" rtl/snp_top.f; then
+  lists+=(rtl/snp_trk/snp_trk.f)
+  tops+=(snp_trk)
+fi
+
 # Add the common modules at their default sizes
 lists+=(rtl/common/common.f)
 for file in $(python3 scripts/flist.py rtl/common/common.f); do

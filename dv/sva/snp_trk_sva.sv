@@ -1,0 +1,116 @@
+// Checkers for snp_trk
+
+module snp_trk_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         seq_srst,
+    input logic         fft_cp_valid,
+    input logic         fft_out_valid,
+    input logic         fft_out_inverse,
+    input logic         chest_trk_valid,
+    input logic         cfg_trk_clear,
+    input logic         trk_meas_valid,
+    input logic [ 13:0] trk_meas_slot,
+    input logic         trk_meas_freq,
+    input logic         trk_meas_sco,
+    input logic         trk_meas_timing,
+    input logic [ 31:0] trk_freq,
+    input logic [ 31:0] trk_sco,
+    input logic [  7:0] trk_timing_step,
+    input logic [  1:0] trk_ds_class,
+    input logic         trk_rec_valid,
+    input logic [127:0] trk_rec_data,
+    input logic         trk_idle,
+    input logic         profile_reading,
+    input logic         close_due,
+    input logic         close_busy
+);
+
+  logic        reported;
+  logic [13:0] last_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reported  <= 1'b0;
+      last_slot <= '0;
+    end else if (trk_meas_valid) begin
+      reported  <= 1'b1;
+      last_slot <= trk_meas_slot;
+    end
+  end
+
+  // Known outputs
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {trk_meas_valid, trk_rec_valid, trk_idle, trk_freq, trk_sco, trk_timing_step, trk_ds_class}
+  ))
+  else $error("snp_trk: unknown output");
+
+  a_report_known :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_meas_valid |-> !$isunknown(
+      {trk_meas_slot, trk_meas_freq, trk_meas_sco, trk_meas_timing}
+  ))
+  else $error("snp_trk: unknown report fields");
+
+  // At most one report per slot, in slot order
+  a_one_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_meas_valid && reported |-> trk_meas_slot != last_slot)
+  else $error("snp_trk: second report for slot %0d", trk_meas_slot);
+
+  a_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_meas_valid && reported |-> (14'(trk_meas_slot - last_slot) < 14'd8192))
+  else $error("snp_trk: report for slot %0d after slot %0d", trk_meas_slot, last_slot);
+
+  // Outputs hold between reports
+  a_freq_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !trk_meas_valid && !$past(
+      cfg_trk_clear
+  ) && !$past(
+      trk_meas_valid
+  ) |-> $stable(
+      trk_freq
+  ) && $stable(
+      trk_sco
+  ))
+  else $error("snp_trk: loop output changed without a report or clear");
+
+  a_step_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !trk_meas_valid |-> $stable(
+      trk_timing_step
+  ) && $stable(
+      trk_ds_class
+  ))
+  else $error("snp_trk: timing output changed without a report");
+
+  // Records come only with reports
+  a_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rec_valid |-> trk_meas_valid && trk_rec_data[31] && trk_rec_data[29:28] == 2'd2 &&
+      trk_rec_data[13:0] == trk_meas_slot && trk_rec_data[63:32] == trk_freq &&
+      trk_rec_data[95:64] == trk_sco)
+  else $error("snp_trk: record does not match the report");
+
+  // Idle is low from the cycle after any input until the work is done
+  a_idle_after_input :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_cp_valid || chest_trk_valid || (fft_out_valid && fft_out_inverse) || cfg_trk_clear
+      |=> !trk_idle)
+  else $error("snp_trk: idle right after an input");
+
+  a_idle_report :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_meas_valid |-> !trk_idle)
+  else $error("snp_trk: report while idle");
+
+  // An inverse transform that cuts a profile pass short loses that profile
+  c_profile_cut :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      profile_reading && fft_out_valid && fft_out_inverse);
+
+  // A close never finds the engine busy
+  a_close_free :
+  assert property (@(posedge clk) disable iff (!rst_n) close_due |-> !close_busy)
+  else $error("snp_trk: close due while the previous one runs");
+
+endmodule

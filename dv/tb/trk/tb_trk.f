@@ -1,0 +1,6 @@
+-F ../../../rtl/snp_trk/snp_trk.f
+../../sva/snp_common_sva.sv
+../../sva/snp_common_bind.sv
+../../sva/snp_trk_sva.sv
+../../sva/snp_trk_bind.sv
+tb_trk.sv

@@ -1,0 +1,788 @@
+// snp_trk unit testbench
+
+`timescale 1ns / 1ps
+
+module tb_trk;
+
+  localparam int SLOT_SAMPLES = 7680;
+  localparam int CYCLES_PER_SAMPLE = 10;
+  localparam real TWO_PI = 6.283185307179586;
+  localparam real TURN = 4294967296.0;
+  localparam real SAMPLE_RATE = 7.68e6;
+
+  // Useful-part start of each symbol
+  localparam int USEFUL[14] = '{
+      40,
+      588,
+      1136,
+      1684,
+      2232,
+      2780,
+      3328,
+      3880,
+      4428,
+      4976,
+      5524,
+      6072,
+      6620,
+      7168
+  };
+
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b0;
+  logic         seq_srst = 1'b0;
+  logic         seq_smp_boundary = 1'b0;
+  logic [ 13:0] seq_slot_count = '0;
+  logic [ 63:0] seq_count = '0;
+  logic [ 15:0] seq_timing_d = '0;
+  logic         seq_ram_sleep_trk = 1'b0;
+  logic         fft_cp_valid = 1'b0;
+  logic         fft_cp_bank = 1'b0;
+  logic [  3:0] fft_cp_sym = '0;
+  logic [ 39:0] fft_cp_re = '0;
+  logic [ 39:0] fft_cp_im = '0;
+  logic         fft_out_valid = 1'b0;
+  logic [  8:0] fft_out_bin = '0;
+  logic         fft_out_ant = 1'b0;
+  logic [ 15:0] fft_out_re = '0;
+  logic [ 15:0] fft_out_im = '0;
+  logic [  5:0] fft_out_exp = 6'd5;
+  logic         fft_out_inverse = 1'b0;
+  logic         fft_out_last = 1'b0;
+  logic         chest_trk_valid = 1'b0;
+  logic         chest_trk_bank = 1'b0;
+  logic [  3:0] chest_trk_sym = '0;
+  logic [  5:0] chest_trk_exp = '0;
+  logic [ 31:0] chest_trk_freq_re = '0;
+  logic [ 31:0] chest_trk_freq_im = '0;
+  logic [  3:0] chest_trk_freq_delta = '0;
+  logic [ 31:0] chest_trk_time_re = '0;
+  logic [ 31:0] chest_trk_time_im = '0;
+  logic         chest_trk_time_valid = 1'b0;
+  logic [  3:0] chest_trk_time_dist = '0;
+  logic [ 23:0] chest_trk_noise = '0;
+  logic         cfg_trk_freq = 1'b0;
+  logic         cfg_trk_sco = 1'b0;
+  logic         cfg_trk_timing = 1'b0;
+  logic         cfg_trk_ds_class = 1'b0;
+  logic         cfg_trk_record = 1'b0;
+  logic         cfg_trk_clear = 1'b0;
+  logic [ 23:0] cfg_trk_gains = '0;
+  logic         trk_meas_valid;
+  logic [ 13:0] trk_meas_slot;
+  logic         trk_meas_freq;
+  logic         trk_meas_sco;
+  logic         trk_meas_timing;
+  logic [ 31:0] trk_freq;
+  logic [ 31:0] trk_sco;
+  logic [  7:0] trk_timing_step;
+  logic [  1:0] trk_ds_class;
+  logic         trk_rec_valid;
+  logic [127:0] trk_rec_data;
+  logic         trk_idle;
+
+  // 76.8 MHz
+  always #6.510 clk = ~clk;
+
+  snp_trk u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_srst            (seq_srst),
+      .seq_smp_boundary    (seq_smp_boundary),
+      .seq_slot_count      (seq_slot_count),
+      .seq_count           (seq_count),
+      .seq_timing_d        (seq_timing_d),
+      .seq_ram_sleep_trk   (seq_ram_sleep_trk),
+      .fft_cp_valid        (fft_cp_valid),
+      .fft_cp_bank         (fft_cp_bank),
+      .fft_cp_sym          (fft_cp_sym),
+      .fft_cp_re           (fft_cp_re),
+      .fft_cp_im           (fft_cp_im),
+      .fft_out_valid       (fft_out_valid),
+      .fft_out_bin         (fft_out_bin),
+      .fft_out_ant         (fft_out_ant),
+      .fft_out_re          (fft_out_re),
+      .fft_out_im          (fft_out_im),
+      .fft_out_exp         (fft_out_exp),
+      .fft_out_inverse     (fft_out_inverse),
+      .fft_out_last        (fft_out_last),
+      .chest_trk_valid     (chest_trk_valid),
+      .chest_trk_bank      (chest_trk_bank),
+      .chest_trk_sym       (chest_trk_sym),
+      .chest_trk_exp       (chest_trk_exp),
+      .chest_trk_freq_re   (chest_trk_freq_re),
+      .chest_trk_freq_im   (chest_trk_freq_im),
+      .chest_trk_freq_delta(chest_trk_freq_delta),
+      .chest_trk_time_re   (chest_trk_time_re),
+      .chest_trk_time_im   (chest_trk_time_im),
+      .chest_trk_time_valid(chest_trk_time_valid),
+      .chest_trk_time_dist (chest_trk_time_dist),
+      .chest_trk_noise     (chest_trk_noise),
+      .cfg_trk_freq        (cfg_trk_freq),
+      .cfg_trk_sco         (cfg_trk_sco),
+      .cfg_trk_timing      (cfg_trk_timing),
+      .cfg_trk_ds_class    (cfg_trk_ds_class),
+      .cfg_trk_record      (cfg_trk_record),
+      .cfg_trk_clear       (cfg_trk_clear),
+      .cfg_trk_gains       (cfg_trk_gains),
+      .trk_meas_valid      (trk_meas_valid),
+      .trk_meas_slot       (trk_meas_slot),
+      .trk_meas_freq       (trk_meas_freq),
+      .trk_meas_sco        (trk_meas_sco),
+      .trk_meas_timing     (trk_meas_timing),
+      .trk_freq            (trk_freq),
+      .trk_sco             (trk_sco),
+      .trk_timing_step     (trk_timing_step),
+      .trk_ds_class        (trk_ds_class),
+      .trk_rec_valid       (trk_rec_valid),
+      .trk_rec_data        (trk_rec_data),
+      .trk_idle            (trk_idle)
+  );
+
+  // Test settings
+  string  test = "freq_lock";
+  int     seed = 1;
+  longint max_cycles = 0;
+  longint cycle = 0;
+  int     errors = 0;
+  int     slots = 30;
+  int     settle = 10;
+  int     quiet_first = -1;
+  int     quiet_last = -1;
+  bit     verbose = 1'b0;
+
+  // Channel
+  real    cfo_true = 0.0;
+  real    cfo_step = 0.0;
+  int     cfo_step_slot = -1;
+  real    tau_start = 0.0;
+  real    drift = 0.0;
+  real    noise = 0.001;
+  int     tap_delay             [$];
+  real    tap_amp               [$];
+  bit     alias_copy = 1'b0;
+  int     dmrs_sym              [$];
+  int     skip_first = -1;
+  int     skip_last = -1;
+  bit     skip_dmrs_only = 1'b0;
+  int     srst_slot = -1;
+  int     clear_slot = -1;
+  real    freq_tol_hz = 5.0;
+  real    sco_tol_ppm = 0.5;
+  int     timing_tol = 1;
+
+  // Sequencer model
+  longint sample = 0;
+  int     phase = 0;
+  int     slot = 0;
+  longint next_boundary = 2000;
+  longint nominal_next = 2000;
+  longint d_active = 0;
+  longint d_active_placing = 0;
+  longint f_active = 0;
+  longint sco_active = 0;
+  longint sco_acc = 0;
+  bit     started = 1'b0;
+
+  // Reports and the expected state of each slot
+  bit     rep_seen              [int];
+  bit     rep_freq              [int];
+  bit     rep_sco               [int];
+  bit     rep_timing            [int];
+  longint rep_f                 [int];
+  longint rep_s                 [int];
+  int     rep_step              [int];
+  int     rep_class             [int];
+  int     rep_terr              [int];
+  int     rep_spread            [int];
+  bit     slot_has_input        [int];
+  bit     exp_freq              [int];
+  bit     exp_timing            [int];
+  real    slot_f_res            [int];
+  real    slot_tau_rel          [int];
+  int     reports = 0;
+  int     records = 0;
+
+  // Scheduled measurement inputs
+  typedef struct {
+    longint at;
+    int     sym;
+    bit     bank;
+    longint re;
+    longint im;
+  } cp_event_t;
+
+  typedef struct {
+    longint at;
+    int     sym;
+    bit     bank;
+    longint freq_re;
+    longint freq_im;
+    bit     time_valid;
+    int     distance;
+    longint time_re;
+    longint time_im;
+  } chest_event_t;
+
+  typedef struct {
+    longint at;
+    int     slot;
+    real    tau;
+  } inverse_event_t;
+
+  cp_event_t      cp_queue        [  $];
+  chest_event_t   chest_queue     [  $];
+  inverse_event_t inverse_queue   [  $];
+
+  int             stream_pos = -1;
+  int             stream_re0      [512];
+  int             stream_im0      [512];
+  int             stream_re1      [512];
+  int             stream_im1      [512];
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (max_cycles > 0 && cycle >= max_cycles) begin
+      $display("[%0d] tb_trk: watchdog, %0d cycles without finishing", cycle, cycle);
+      $display("TEST FAILED: %s, watchdog", test);
+      $finish;
+    end
+  end
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $display("[%0d] tb_trk: ERROR %s", cycle, message);
+  endtask
+
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = ($urandom % 1000000 + 1) / 1000001.0;
+    u2 = ($urandom % 1000000) / 1000000.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
+  endfunction
+
+  function automatic int bitrev9(int value);
+    int result = 0;
+    for (int i = 0; i < 9; i++) if (value[i]) result |= 1 << (8 - i);
+    return result;
+  endfunction
+
+  // Round half away from zero, in 64 bits
+  function automatic longint round_real(real value);
+    return longint'(value);
+  endfunction
+
+  function automatic int clamp16(real value);
+    if (value > 32767.0) return 32767;
+    if (value < -32768.0) return -32768;
+    return int'(round_real(value));
+  endfunction
+
+  // Build the inverse output of a profile whose first path sits at delay tau
+  task automatic build_profile(real tau);
+    int base = int'(round_real(tau));
+    for (int n = 0; n < 512; n++) begin
+      stream_re0[n] = 0;
+      stream_im0[n] = 0;
+      stream_re1[n] = 0;
+      stream_im1[n] = 0;
+    end
+    for (int t = 0; t < tap_delay.size(); t++) begin
+      int  position = (base + tap_delay[t]) & 511;
+      real angle = (noise > 0.0) ? TWO_PI * ($urandom % 1000) / 1000.0 : 0.0;
+      real turn = (noise > 0.0) ? 1.0 : 0.0;
+      stream_re0[position] = clamp16(tap_amp[t] * $cos(angle));
+      stream_im0[position] = clamp16(tap_amp[t] * $sin(angle));
+      stream_re1[position] = clamp16(tap_amp[t] * $cos(angle + turn));
+      stream_im1[position] = clamp16(tap_amp[t] * $sin(angle + turn));
+      if (alias_copy) begin
+        stream_re0[position^256] = stream_re0[position];
+        stream_im0[position^256] = -stream_im0[position];
+        stream_re1[position^256] = stream_re1[position];
+        stream_im1[position^256] = -stream_im1[position];
+      end
+    end
+    if (noise > 0.0) begin
+      for (int n = 0; n < 512; n++) begin
+        stream_re0[n] = clamp16(stream_re0[n] + 2.0 * gauss());
+        stream_im0[n] = clamp16(stream_im0[n] + 2.0 * gauss());
+        stream_re1[n] = clamp16(stream_re1[n] + 2.0 * gauss());
+        stream_im1[n] = clamp16(stream_im1[n] + 2.0 * gauss());
+      end
+    end
+  endtask
+
+  // Measurements of slot m, from its residual offset and delay
+  task automatic schedule_slot(int m, longint boundary);
+    real f_res = (cfo_true - f_active) / TURN;
+    real tau_rel = tau_start + drift * boundary - d_active_placing;
+    real cp_amp = 4.0e9;
+    real chest_amp = 2.0e8;
+    real angle;
+    int  previous = -1;
+    bit  first_dmrs = 1'b1;
+    bit  skipped = (m >= skip_first && m <= skip_last);
+    slot_f_res[m] = f_res * SAMPLE_RATE;
+    slot_tau_rel[m] = tau_rel;
+    slot_has_input[m] = !skipped || skip_dmrs_only;
+    exp_freq[m] = cfg_trk_freq && (!skipped || skip_dmrs_only);
+    exp_timing[m] = (cfg_trk_timing || cfg_trk_ds_class) && tap_delay.size() > 0 &&
+        dmrs_sym.size() > 0 && !skipped;
+    if (!skipped || skip_dmrs_only) begin
+      for (int l = 0; l < 14; l++) begin
+        cp_event_t event_cp;
+        angle = -TWO_PI * 512.0 * f_res;
+        event_cp.at = boundary + USEFUL[l] + 512 + 180;
+        event_cp.sym = l;
+        event_cp.bank = m[0];
+        event_cp.re = round_real(cp_amp * ($cos(angle) + noise * gauss()));
+        event_cp.im = round_real(cp_amp * ($sin(angle) + noise * gauss()));
+        cp_queue.push_back(event_cp);
+      end
+    end
+    if (!skipped) begin
+      foreach (dmrs_sym[i]) begin
+        chest_event_t event_chest;
+        int           l = dmrs_sym[i];
+        angle = -TWO_PI * 2.0 * tau_rel / 512.0;
+        event_chest.at = boundary + USEFUL[l] + 512 + 400;
+        event_chest.sym = l;
+        event_chest.bank = m[0];
+        event_chest.freq_re = round_real(chest_amp * ($cos(angle) + noise * gauss()));
+        event_chest.freq_im = round_real(chest_amp * ($sin(angle) + noise * gauss()));
+        event_chest.time_valid = previous >= 0;
+        event_chest.distance = previous >= 0 ? l - previous : 0;
+        angle = previous >= 0 ? TWO_PI * f_res * (USEFUL[l] - USEFUL[previous]) : 0.0;
+        event_chest.time_re = round_real(chest_amp * ($cos(angle) + noise * gauss()));
+        event_chest.time_im = round_real(chest_amp * ($sin(angle) + noise * gauss()));
+        chest_queue.push_back(event_chest);
+        if (first_dmrs && tap_delay.size() > 0) begin
+          inverse_event_t event_inverse;
+          event_inverse.at   = event_chest.at + 100;
+          event_inverse.slot = m;
+          event_inverse.tau  = tau_rel;
+          inverse_queue.push_back(event_inverse);
+        end
+        first_dmrs = 1'b0;
+        previous   = l;
+      end
+    end
+  endtask
+
+  // Sample counter, boundaries and the loop outputs applied two slots later
+  always @(posedge clk) begin
+    seq_smp_boundary <= 1'b0;
+    seq_srst <= 1'b0;
+    cfg_trk_clear <= 1'b0;
+    if (started) begin
+      phase <= (phase == CYCLES_PER_SAMPLE - 1) ? 0 : phase + 1;
+      if (phase == 0) begin
+        sample <= sample + 1;
+        seq_count <= 64'(sample + 1);
+        if (sample + 1 == next_boundary) begin
+          seq_smp_boundary <= 1'b1;
+          seq_slot_count   <= 14'(slot);
+          d_active_placing = d_active;
+          if (slot == cfo_step_slot) cfo_true = cfo_true + cfo_step;
+
+          // Commit the report of the slot two back, then the drift
+          if (rep_seen.exists(slot - 2)) begin
+            if (rep_freq[slot-2]) f_active = rep_f[slot-2];
+            if (rep_sco[slot-2]) sco_active = rep_s[slot-2];
+            if (rep_timing[slot-2]) d_active += rep_step[slot-2];
+          end
+          sco_acc += sco_active * SLOT_SAMPLES;
+          while (sco_acc >= 64'sd4294967296) begin
+            sco_acc -= 64'sd4294967296;
+            d_active += 1;
+          end
+          while (sco_acc < 0) begin
+            sco_acc += 64'sd4294967296;
+            d_active -= 1;
+          end
+
+          schedule_slot(slot, sample + 1);
+          if (slot == srst_slot) begin
+            fork
+              begin
+                repeat (2000 * CYCLES_PER_SAMPLE) @(posedge clk);
+                seq_srst <= 1'b1;
+                @(posedge clk);
+                seq_srst <= 1'b1;
+              end
+            join_none
+          end
+          if (slot == clear_slot) begin
+            cfg_trk_clear <= 1'b1;
+            f_active = 0;
+            sco_active = 0;
+            sco_acc = 0;
+            fork
+              begin
+                repeat (5) @(posedge clk);
+                if (trk_freq != 0 || trk_sco != 0) fail("CLEAR left the loop outputs nonzero");
+              end
+            join_none
+          end
+          slot <= slot + 1;
+          nominal_next += SLOT_SAMPLES;
+          next_boundary <= nominal_next + d_active;
+        end
+      end
+    end
+  end
+
+  // The active D changes in the cycle after the boundary
+  always @(posedge clk) begin
+    if (seq_smp_boundary) seq_timing_d <= 16'(d_active);
+  end
+
+  // Drive scheduled inputs
+  always @(posedge clk) begin
+    fft_cp_valid <= 1'b0;
+    chest_trk_valid <= 1'b0;
+    fft_out_valid <= 1'b0;
+    fft_out_inverse <= 1'b0;
+    fft_out_last <= 1'b0;
+    if (phase == 3 && cp_queue.size() > 0 && cp_queue[0].at <= sample) begin
+      cp_event_t event_cp;
+      event_cp = cp_queue.pop_front();
+      fft_cp_valid <= 1'b1;
+      fft_cp_bank <= event_cp.bank;
+      fft_cp_sym <= 4'(event_cp.sym);
+      fft_cp_re <= 40'(event_cp.re);
+      fft_cp_im <= 40'(event_cp.im);
+    end
+    if (phase == 5 && chest_queue.size() > 0 && chest_queue[0].at <= sample) begin
+      chest_event_t event_chest;
+      event_chest = chest_queue.pop_front();
+      chest_trk_valid <= 1'b1;
+      chest_trk_bank <= event_chest.bank;
+      chest_trk_sym <= 4'(event_chest.sym);
+      chest_trk_freq_re <= 32'(event_chest.freq_re);
+      chest_trk_freq_im <= 32'(event_chest.freq_im);
+      chest_trk_freq_delta <= 4'd2;
+      chest_trk_time_valid <= event_chest.time_valid;
+      chest_trk_time_dist <= 4'(event_chest.distance);
+      chest_trk_time_re <= 32'(event_chest.time_re);
+      chest_trk_time_im <= 32'(event_chest.time_im);
+    end
+    if (stream_pos < 0 && inverse_queue.size() > 0 && inverse_queue[0].at <= sample) begin
+      inverse_event_t event_inverse;
+      event_inverse = inverse_queue.pop_front();
+      build_profile(event_inverse.tau);
+      stream_pos = 0;
+    end
+    if (stream_pos >= 0) begin
+      int bin;
+      bin = bitrev9(stream_pos >> 1);
+      fft_out_valid <= 1'b1;
+      fft_out_inverse <= 1'b1;
+      fft_out_bin <= 9'(bin);
+      fft_out_ant <= stream_pos[0];
+      fft_out_re <= 16'(stream_pos[0] ? stream_re1[bin] : stream_re0[bin]);
+      fft_out_im <= 16'(stream_pos[0] ? stream_im1[bin] : stream_im0[bin]);
+      fft_out_last <= (stream_pos == 1023);
+      stream_pos = (stream_pos == 1023) ? -1 : stream_pos + 1;
+    end
+  end
+
+  // Collect reports and records
+  always @(posedge clk) begin
+    if (rst_n && trk_meas_valid) begin
+      int m;
+      m = int'(trk_meas_slot);
+      if (verbose)
+        $display(
+            "[%0d] tb_trk: report slot %0d freq %0d sco %0d timing %0d F %0d S %0d step %0d class %0d",
+            cycle,
+            m,
+            trk_meas_freq,
+            trk_meas_sco,
+            trk_meas_timing,
+            $signed(
+                trk_freq
+            ),
+            $signed(
+                trk_sco
+            ),
+            $signed(
+                trk_timing_step
+            ),
+            trk_ds_class
+        );
+      reports++;
+      rep_seen[m] = 1'b1;
+      rep_freq[m] = trk_meas_freq;
+      rep_sco[m] = trk_meas_sco;
+      rep_timing[m] = trk_meas_timing;
+      rep_f[m] = longint'($signed(trk_freq));
+      rep_s[m] = longint'($signed(trk_sco));
+      rep_step[m] = int'($signed(trk_timing_step));
+      rep_class[m] = int'(trk_ds_class);
+      if (trk_rec_valid) begin
+        records++;
+        rep_terr[m]   = int'($signed(trk_rec_data[111:96]));
+        rep_spread[m] = int'(trk_rec_data[127:112]);
+        if (trk_rec_data[18:17] != trk_ds_class) fail($sformatf("slot %0d: record class", m));
+        if (trk_rec_data[16:14] != {trk_meas_timing, trk_meas_sco, trk_meas_freq})
+          fail($sformatf("slot %0d: record presence bits", m));
+      end
+      if (sample - (next_boundary - SLOT_SAMPLES) > 4200)
+        fail($sformatf(
+             "slot %0d: report %0d samples into the next slot",
+             m,
+             sample - (next_boundary - SLOT_SAMPLES)
+             ));
+    end
+  end
+
+  // Outputs hold while no report comes
+  longint held_f = 0;
+  longint held_cycle = 0;
+  always @(posedge clk) begin
+    if (trk_meas_valid || cfg_trk_clear || seq_srst) held_cycle <= cycle;
+    else if (cycle > held_cycle + 2 && longint'($signed(trk_freq)) != held_f)
+      fail("trk_freq changed between reports");
+    held_f <= longint'($signed(trk_freq));
+  end
+
+  // Test setups
+  task automatic configure();
+    int kp = 1;
+    int ki = 0;
+    int ks = 2;
+    int kt = 0;
+    int hyst = 1;
+    dmrs_sym  = '{2, 7, 11};
+    tap_delay = '{0};
+    tap_amp   = '{8000.0};
+    case (test)
+      "freq_lock": begin
+        cfo_true = 3000.0 / SAMPLE_RATE * TURN;
+        cfg_trk_freq = 1'b1;
+        kp = 0;
+      end
+      "freq_step": begin
+        cfo_true = 1000.0 / SAMPLE_RATE * TURN;
+        cfo_step = -2500.0 / SAMPLE_RATE * TURN;
+        cfo_step_slot = 15;
+        quiet_first = 15;
+        quiet_last = 26;
+        slots = 35;
+        cfg_trk_freq = 1'b1;
+      end
+      "freq_integral": begin
+        cfo_true = -4000.0 / SAMPLE_RATE * TURN;
+        cfg_trk_freq = 1'b1;
+        kp = 1;
+        ki = 2;
+        slots = 40;
+        settle = 25;
+      end
+      "freq_cp_only": begin
+        cfo_true = 2000.0 / SAMPLE_RATE * TURN;
+        dmrs_sym = '{};
+        tap_delay = '{};
+        cfg_trk_freq = 1'b1;
+        freq_tol_hz = 20.0;
+      end
+      "sco_lock": begin
+        drift = 5.0e-6;
+        tau_start = 0.3;
+        noise = 0.00001;
+        cfg_trk_sco = 1'b1;
+        slots = 40;
+        settle = 20;
+      end
+      "timing_lock": begin
+        tau_start = 17.0;
+        cfg_trk_timing = 1'b1;
+        tap_delay = '{0, 3};
+        tap_amp = '{8000.0, 4000.0};
+        kt = 1;
+      end
+      "timing_alias": begin
+        tau_start = -9.0;
+        alias_copy = 1'b1;
+        cfg_trk_timing = 1'b1;
+        tap_delay = '{0, 2};
+        tap_amp = '{8000.0, 6000.0};
+      end
+      "hold": begin
+        cfo_true = 1500.0 / SAMPLE_RATE * TURN;
+        tau_start = 4.0;
+        cfg_trk_freq = 1'b1;
+        cfg_trk_timing = 1'b1;
+        skip_first = 12;
+        skip_last = 15;
+        slots = 25;
+      end
+      "hold_dmrs": begin
+        cfo_true = 1500.0 / SAMPLE_RATE * TURN;
+        cfg_trk_freq = 1'b1;
+        cfg_trk_timing = 1'b1;
+        skip_first = 12;
+        skip_last = 15;
+        skip_dmrs_only = 1'b1;
+        tau_start = 5.0;
+        slots = 25;
+      end
+      "ds_class0", "ds_class1", "ds_class2", "ds_class3", "ds_edge1", "ds_edge2", "ds_under1": begin
+        noise = 0.0;
+        cfg_trk_ds_class = 1'b1;
+        cfg_trk_record = 1'b1;
+        slots = 8;
+        settle = 3;
+        tap_amp = '{8000.0, 8000.0};
+        case (test)
+          "ds_class0": tap_delay = '{0, 1};
+          "ds_class1": tap_delay = '{0, 3};
+          "ds_class2": tap_delay = '{0, 6};
+          "ds_class3": tap_delay = '{0, 12};
+          "ds_edge1":  tap_delay = '{0, 2};
+          "ds_edge2":  tap_delay = '{0, 4};
+          default: begin
+            tap_delay = '{0, 2};
+            tap_amp   = '{8000.0, 7000.0};
+          end
+        endcase
+      end
+      "record": begin
+        cfo_true = 800.0 / SAMPLE_RATE * TURN;
+        tau_start = 3.0;
+        drift = 2.0e-6;
+        noise = 0.0001;
+        cfg_trk_freq = 1'b1;
+        cfg_trk_sco = 1'b1;
+        cfg_trk_timing = 1'b1;
+        cfg_trk_ds_class = 1'b1;
+        cfg_trk_record = 1'b1;
+        sco_tol_ppm = 1.0;
+        tap_delay = '{0, 2, 5};
+        tap_amp = '{8000.0, 5000.0, 3000.0};
+      end
+      "srst": begin
+        cfo_true = 1200.0 / SAMPLE_RATE * TURN;
+        cfg_trk_freq = 1'b1;
+        srst_slot = 12;
+        slots = 20;
+      end
+      "clear": begin
+        cfo_true = 1200.0 / SAMPLE_RATE * TURN;
+        drift = 3.0e-6;
+        noise = 0.00001;
+        cfg_trk_freq = 1'b1;
+        cfg_trk_sco = 1'b1;
+        clear_slot = 12;
+        quiet_first = 12;
+        quiet_last = 19;
+        slots = 20;
+      end
+      default: begin
+        $display("tb_trk: unknown test %s", test);
+        $display("TEST FAILED: %s, unknown test", test);
+        $finish;
+      end
+    endcase
+    cfg_trk_gains = 24'(kp | (ki << 4) | (ks << 8) | (kt << 12) | (hyst << 14));
+  endtask
+
+  // Spread of the two-tap profiles, in double precision
+  function automatic real two_tap_spread();
+    real p0 = tap_amp[0] * tap_amp[0];
+    real p1 = tap_amp[1] * tap_amp[1];
+    real s = tap_delay[1];
+    real mean = p1 * s / (p0 + p1);
+    return $sqrt((p0 * mean * mean + p1 * (s - mean) * (s - mean)) / (p0 + p1));
+  endfunction
+
+  // Checks after the run
+  task automatic check_results();
+    int last = slot - 3;
+    for (int m = 1; m <= last; m++) begin
+      bit expect_report = slot_has_input.exists(m) && slot_has_input[m];
+      if (test == "srst" && m == srst_slot - 1) begin
+        if (rep_seen.exists(m)) fail($sformatf("slot %0d: report after the soft reset", m));
+        continue;
+      end
+      if (!expect_report && rep_seen.exists(m))
+        fail($sformatf("slot %0d: report for a slot without input", m));
+      if (expect_report && !rep_seen.exists(m)) begin
+        fail($sformatf("slot %0d: no report", m));
+        continue;
+      end
+      if (!rep_seen.exists(m)) continue;
+      if (rep_freq[m] != exp_freq[m])
+        fail($sformatf("slot %0d: frequency presence %0d", m, rep_freq[m]));
+      if (rep_timing[m] != exp_timing[m])
+        fail($sformatf("slot %0d: timing presence %0d", m, rep_timing[m]));
+      if (!exp_timing[m] && rep_seen.exists(m - 1) && rep_step[m] != rep_step[m-1])
+        fail($sformatf("slot %0d: timing step changed without a profile", m));
+      if (m < settle || (m >= quiet_first && m <= quiet_last)) continue;
+      if (cfg_trk_freq && (slot_f_res[m] > freq_tol_hz || slot_f_res[m] < -freq_tol_hz))
+        fail($sformatf("slot %0d: residual CFO %.2f Hz", m, slot_f_res[m]));
+      if (cfg_trk_sco && rep_sco[m]) begin
+        real ppm = rep_s[m] / TURN * 1.0e6;
+        if (ppm - drift * 1.0e6 > sco_tol_ppm || drift * 1.0e6 - ppm > sco_tol_ppm)
+          fail($sformatf("slot %0d: SCO %.3f ppm against %.3f", m, ppm, drift * 1.0e6));
+      end
+      if (cfg_trk_timing && (slot_tau_rel[m] > timing_tol + 0.5 ||
+                             slot_tau_rel[m] < -timing_tol - 0.5))
+        fail($sformatf("slot %0d: residual delay %.2f samples", m, slot_tau_rel[m]));
+      if (test.substr(0, 2) == "ds_") begin
+        real sigma = two_tap_spread();
+        int  spread = $rtoi(sigma * 16.0 + 1.0e-9);
+        int  expected = spread < 16 ? 0 : spread < 32 ? 1 : spread < 64 ? 2 : 3;
+        if (rep_class[m] != expected)
+          fail($sformatf(
+               "slot %0d: class %0d, expected %0d (spread %.4f)", m, rep_class[m], expected, sigma
+               ));
+        if (rep_spread[m] > spread || rep_spread[m] < spread - 1)
+          fail($sformatf("slot %0d: spread %0d/16, expected %0d/16", m, rep_spread[m], spread));
+      end
+      if (cfg_trk_record && rep_terr.exists(
+              m
+          ) && rep_timing[m] && rep_terr[m] != 16 * round_real(
+              slot_tau_rel[m]
+          ))
+        fail($sformatf(
+             "slot %0d: timing error %0d/16, expected %0d samples",
+             m,
+             rep_terr[m],
+             round_real(
+                 slot_tau_rel[m]
+             )
+             ));
+    end
+    if (cfg_trk_record && records != reports) fail("records and reports differ");
+  endtask
+
+  initial begin
+    void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    verbose = $test$plusargs("verbose");
+    void'($urandom(seed));
+    configure();
+    $display("tb_trk: test %s, seed %0d, %0d slots", test, seed, slots);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    started <= 1'b1;
+    while (slot < slots) begin
+      int shown;
+      shown = slot;
+      @(posedge clk);
+      if (slot != shown && slot % 5 == 0)
+        $display("[%0d] tb_trk: slot %0d, %0d reports", cycle, slot, reports);
+    end
+    check_results();
+    if (errors == 0 && reports > 0) $display("TEST PASSED: %s, %0d reports", test, reports);
+    else $display("TEST FAILED: %s, %0d errors, %0d reports", test, errors, reports);
+    $finish;
+  end
+
+endmodule
