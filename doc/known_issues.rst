@@ -31,6 +31,11 @@ Features not yet built
        to test.
    * - Measurement FIFO and its status bits
      - Not built yet, because it carries search and tracking records.
+   * - snp_trk at the top level
+     - The unit and its testbench exist, but snp_top does not instantiate
+       it, so it is linted and elaborated on its own. snp_seq must also open
+       the snp_trk gate on ``seq_smp_boundary`` and on every snp_trk input,
+       and apply the reports two slots later, as the tracking page states.
    * - CORESET 0 reference point, ``dmrs-Downlink-r16`` scrambling
      - Not supported. PDCCH and PDSCH DMRS are always counted from common
        resource block 0.
@@ -54,6 +59,27 @@ Design limits
        on the carrier, the largest bins saturate at 16 bits. The reference
        model saturates the same way and the LLRs keep their signs in the
        tests, but the estimate loses accuracy.
+   * - Late PDSCH in the tracking loops
+     - A DMRS symbol or inverse transform that reaches snp_trk after its slot
+       has closed (4,096 samples into the next slot) is dropped. A late PDSCH
+       measured as a backlog can miss the close, and its slot then has no
+       sample-clock or timing measurement.
+   * - Back-to-back inverse transforms
+     - An inverse transform whose first output comes during the profile read
+       pass of the previous one (about 600 cycles) cancels that pass, and the
+       earlier slot loses its profile. The unit testbench never sends two
+       inverse transforms that close together.
+   * - Sample-clock estimate noise
+     - The delay comes from the phase slope over ``delta`` subcarriers (1 to
+       4), so its noise per slot is large against a drift of a few
+       hundredths of a sample per slot. The unit tests reach 0.5 ppm with
+       phase noise of 10^-5 rad only. The smoothing ``SCO_K`` needed at a
+       realistic SNR has not been measured.
+   * - Exponent of the DMRS records
+     - ``chest_trk_exp`` is ignored, so records of one slot with different
+       exponents would be summed unaligned. Every record of one job shares
+       its reference exponent, so this matters only with two PDSCH jobs in
+       one slot, which the job rules forbid.
    * - Estimate port answer
      - The last cycle of the four-cycle estimate port is combinational from
        the multiplier registers of snp_chest into the first register of
@@ -69,6 +95,18 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``trk_freq_integral_bitexact``
+     - The C model uses the integral shift ``FREQ_KI + 4`` of an earlier
+       version of the tracking page, and the page now gives ``FREQ_KI``.
+       Convergence passes in ``trk_freq_integral``.
+   * - ``trk_timing_lock_bitexact``, ``trk_timing_alias_bitexact``,
+       ``trk_hold_bitexact``, ``trk_hold_dmrs_bitexact``,
+       ``trk_record_bitexact``
+     - The C model takes the timing error against ``D(n + 1) - D(n)``, as an
+       earlier version of the tracking page did, and the page now uses
+       ``D(n + 2) - D(n)``. Only the timing steps differ, and only in slots
+       after a step. Every other report field matches bit for bit, and the
+       same tests without the model comparison pass.
    * - ``top_gating_full``
      - With ``GATE_CFG.GATING`` set, symbols 0 and 1 of the job are data
        symbols before its first DMRS symbol and miss the latency check (see

@@ -4,6 +4,64 @@
 
 module tb_trk;
 
+  // Model imports declared here, because the shared header names an argument
+  // dist, which is a SystemVerilog keyword
+  import "DPI-C" function void snp_model_trk_reset();
+  import "DPI-C" function void snp_model_trk_soft_reset();
+  import "DPI-C" function void snp_model_trk_config(
+    input int freq,
+    input int sco,
+    input int timing,
+    input int ds_class,
+    input int record,
+    input int gains
+  );
+  import "DPI-C" function void snp_model_trk_clear();
+  import "DPI-C" function void snp_model_trk_boundary(
+    input longint count,
+    input int slot,
+    input int d
+  );
+  import "DPI-C" function void snp_model_trk_cp(
+    input longint count,
+    input int bank,
+    input int sym,
+    input longint re,
+    input longint im
+  );
+  import "DPI-C" function void snp_model_trk_dmrs(
+    input longint count,
+    input int bank,
+    input int sym,
+    input int freq_re,
+    input int freq_im,
+    input int delta,
+    input int time_valid,
+    input int time_re,
+    input int time_im,
+    input int distance
+  );
+  import "DPI-C" function void snp_model_trk_profile(
+    input longint count,
+    input int re0[512],
+    input int im0[512],
+    input int re1[512],
+    input int im1[512]
+  );
+  import "DPI-C" function void snp_model_trk_advance(input longint count);
+  import "DPI-C" function int snp_model_trk_report_dpi(
+    output int slot,
+    output int present,
+    output int freq,
+    output int sco,
+    output int timing_step,
+    output int ds_class,
+    output int word0,
+    output int word1,
+    output int word2,
+    output int word3
+  );
+
   localparam int SLOT_SAMPLES = 7680;
   localparam int CYCLES_PER_SAMPLE = 10;
   localparam real TWO_PI = 6.283185307179586;
@@ -150,6 +208,8 @@ module tb_trk;
   int     quiet_first = -1;
   int     quiet_last = -1;
   bit     verbose = 1'b0;
+  bit     bitexact = 1'b0;
+  int     compared = 0;
 
   // Channel
   real    cfo_true = 0.0;
@@ -539,6 +599,104 @@ module tb_trk;
     end
   end
 
+  // Replay every input into the model in the order snp_trk sees it. A
+  // boundary goes first, because inputs of its cycle are registered before
+  // snp_trk attributes them.
+  int profile_re0[512];
+  int profile_im0[512];
+  int profile_re1[512];
+  int profile_im1[512];
+  bit profile_open = 1'b0;
+
+  always @(posedge clk) begin
+    if (bitexact && rst_n) begin
+      if (seq_srst) snp_model_trk_soft_reset();
+      if (cfg_trk_clear) snp_model_trk_clear();
+      if (seq_smp_boundary)
+        snp_model_trk_boundary(longint'(seq_count), int'(seq_slot_count), int'($signed(seq_timing_d
+                               )));
+      if (fft_cp_valid)
+        snp_model_trk_cp(longint'(seq_count), int'(fft_cp_bank), int'(fft_cp_sym), longint'($signed(
+                         fft_cp_re)), longint'($signed(fft_cp_im)));
+      if (chest_trk_valid)
+        snp_model_trk_dmrs(longint'(seq_count), int'(chest_trk_bank), int'(chest_trk_sym),
+                           int'($signed(chest_trk_freq_re)), int'($signed(chest_trk_freq_im)),
+                           int'(chest_trk_freq_delta), int'(chest_trk_time_valid), int'($signed(
+                           chest_trk_time_re)), int'($signed(chest_trk_time_im)),
+                           int'(chest_trk_time_dist));
+      if (fft_out_valid && fft_out_inverse) begin
+        if (!profile_open) begin
+          profile_re0 = stream_re0;
+          profile_im0 = stream_im0;
+          profile_re1 = stream_re1;
+          profile_im1 = stream_im1;
+          snp_model_trk_profile(longint'(seq_count), profile_re0, profile_im0, profile_re1,
+                                profile_im1);
+        end
+        profile_open = !fft_out_last;
+      end
+      if (trk_meas_valid) begin
+        int slot_model;
+        int present;
+        int freq;
+        int sco;
+        int step;
+        int ds_class;
+        int word0;
+        int word1;
+        int word2;
+        int word3;
+        snp_model_trk_advance(longint'(seq_count));
+        if (snp_model_trk_report_dpi(
+                slot_model, present, freq, sco, step, ds_class, word0, word1, word2, word3
+            ) == 0) begin
+          fail($sformatf("slot %0d: report that the model does not have", trk_meas_slot));
+        end else begin
+          compared++;
+          if (slot_model != int'(trk_meas_slot) ||
+              present != int'({trk_meas_timing, trk_meas_sco, trk_meas_freq}) ||
+              freq != int'(trk_freq) || sco != int'(trk_sco) ||
+              ds_class != int'(trk_ds_class) ||
+              (trk_meas_timing && step != int'($signed(
+                  trk_timing_step
+              ))))
+            fail($sformatf(
+                 "slot %0d: report (presence %0d, F %0d, sco %0d, step %0d, class %0d), model slot %0d (presence %0d, F %0d, sco %0d, step %0d, class %0d)",
+                 trk_meas_slot,
+                 {
+                   trk_meas_timing, trk_meas_sco, trk_meas_freq
+                 },
+                 $signed(
+                     trk_freq
+                 ),
+                 $signed(
+                     trk_sco
+                 ),
+                 $signed(
+                     trk_timing_step
+                 ),
+                 trk_ds_class,
+                 slot_model,
+                 present,
+                 freq,
+                 sco,
+                 step,
+                 ds_class
+                 ));
+          if (trk_rec_valid && {word3, word2, word1, word0} != trk_rec_data)
+            fail($sformatf(
+                 "slot %0d: record %h, model %h",
+                 trk_meas_slot,
+                 trk_rec_data,
+                 {
+                   word3, word2, word1, word0
+                 }
+                 ));
+        end
+      end
+    end
+  end
+
   // Outputs hold while no report comes
   longint held_f = 0;
   longint held_cycle = 0;
@@ -764,9 +922,13 @@ module tb_trk;
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    verbose = $test$plusargs("verbose");
+    verbose  = $test$plusargs("verbose");
+    bitexact = $test$plusargs("bitexact");
     void'($urandom(seed));
     configure();
+    snp_model_trk_reset();
+    snp_model_trk_config(int'(cfg_trk_freq), int'(cfg_trk_sco), int'(cfg_trk_timing),
+                         int'(cfg_trk_ds_class), int'(cfg_trk_record), int'(cfg_trk_gains));
     $display("tb_trk: test %s, seed %0d, %0d slots", test, seed, slots);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -780,6 +942,8 @@ module tb_trk;
         $display("[%0d] tb_trk: slot %0d, %0d reports", cycle, slot, reports);
     end
     check_results();
+    if (bitexact && compared != reports) fail("not every report was compared with the model");
+    if (bitexact) $display("tb_trk: %0d reports compared bit for bit with the model", compared);
     if (errors == 0 && reports > 0) $display("TEST PASSED: %s, %0d reports", test, reports);
     else $display("TEST FAILED: %s, %0d errors, %0d reports", test, errors, reports);
     $finish;
