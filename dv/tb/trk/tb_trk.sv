@@ -226,6 +226,8 @@ module tb_trk;
   int     skip_last = -1;
   bit     skip_dmrs_only = 1'b0;
   int     srst_slot = -1;
+  int     hwreset_slot = -1;
+  bit     poke_cp = 1'b0;
   int     clear_slot = -1;
   real    freq_tol_hz = 5.0;
   real    sco_tol_ppm = 0.5;
@@ -471,6 +473,22 @@ module tb_trk;
                 seq_srst <= 1'b1;
                 @(posedge clk);
                 seq_srst <= 1'b1;
+                @(posedge clk);
+                poke_cp = 1'b1;
+              end
+            join_none
+          end
+          if (slot == hwreset_slot) begin
+            fork
+              begin
+                repeat (3000 * CYCLES_PER_SAMPLE) @(posedge clk);
+                rst_n <= 1'b0;
+                repeat (20) @(posedge clk);
+                rst_n <= 1'b1;
+                poke_cp = 1'b1;
+                @(posedge clk);
+                if (trk_freq != 0 || trk_sco != 0 || !trk_idle || trk_meas_valid)
+                  fail("outputs not at their reset values after the reset");
               end
             join_none
           end
@@ -506,7 +524,15 @@ module tb_trk;
     fft_out_valid <= 1'b0;
     fft_out_inverse <= 1'b0;
     fft_out_last <= 1'b0;
-    if (phase == 3 && cp_queue.size() > 0 && cp_queue[0].at <= sample) begin
+    // An input in the first cycle after a reset ends
+    if (poke_cp) begin
+      poke_cp = 1'b0;
+      fft_cp_valid <= 1'b1;
+      fft_cp_bank <= slot[0];
+      fft_cp_sym <= 4'd0;
+      fft_cp_re <= 40'd1000;
+      fft_cp_im <= 40'd0;
+    end else if (phase == 3 && cp_queue.size() > 0 && cp_queue[0].at <= sample) begin
       cp_event_t event_cp;
       event_cp = cp_queue.pop_front();
       fft_cp_valid <= 1'b1;
@@ -609,6 +635,11 @@ module tb_trk;
   bit profile_open = 1'b0;
 
   always @(posedge clk) begin
+    if (bitexact && !rst_n) begin
+      snp_model_trk_reset();
+      snp_model_trk_config(int'(cfg_trk_freq), int'(cfg_trk_sco), int'(cfg_trk_timing),
+                           int'(cfg_trk_ds_class), int'(cfg_trk_record), int'(cfg_trk_gains));
+    end
     if (bitexact && rst_n) begin
       if (seq_srst) snp_model_trk_soft_reset();
       if (cfg_trk_clear) snp_model_trk_clear();
@@ -701,7 +732,7 @@ module tb_trk;
   longint held_f = 0;
   longint held_cycle = 0;
   always @(posedge clk) begin
-    if (trk_meas_valid || cfg_trk_clear || seq_srst) held_cycle <= cycle;
+    if (trk_meas_valid || cfg_trk_clear || seq_srst || !rst_n) held_cycle <= cycle;
     else if (cycle > held_cycle + 2 && longint'($signed(trk_freq)) != held_f)
       fail("trk_freq changed between reports");
     held_f <= longint'($signed(trk_freq));
@@ -828,6 +859,16 @@ module tb_trk;
         srst_slot = 12;
         slots = 20;
       end
+      "hwreset": begin
+        cfo_true = 1200.0 / SAMPLE_RATE * TURN;
+        tau_start = 2.0;
+        cfg_trk_freq = 1'b1;
+        cfg_trk_ds_class = 1'b1;
+        hwreset_slot = 12;
+        quiet_first = 12;
+        quiet_last = 22;
+        slots = 26;
+      end
       "clear": begin
         cfo_true = 1200.0 / SAMPLE_RATE * TURN;
         drift = 3.0e-6;
@@ -862,6 +903,12 @@ module tb_trk;
     int last = slot - 3;
     for (int m = 1; m <= last; m++) begin
       bit expect_report = slot_has_input.exists(m) && slot_has_input[m];
+      // The reset empties slot 11, and slot 12 reopens on its last symbol
+      if (test == "hwreset" && m == hwreset_slot - 1) begin
+        if (rep_seen.exists(m)) fail($sformatf("slot %0d: report across the hardware reset", m));
+        continue;
+      end
+      if (test == "hwreset" && m == hwreset_slot) continue;
       if (test == "srst" && m == srst_slot - 1) begin
         if (rep_seen.exists(m)) fail($sformatf("slot %0d: report after the soft reset", m));
         continue;
