@@ -95,6 +95,14 @@ Failing tests
 
    * - Test
      - Reason
+   * - Every test of the ``fft``, ``fe``, ``grid``, ``eq``, ``chest`` and
+       ``top`` testbenches
+     - They fail to build, because ``dv/model/snp_model_dpi.svh`` names an
+       argument of ``snp_model_trk_dmrs`` ``dist``, a SystemVerilog keyword.
+       ``dv/model/snp_model.h`` also declares the tracking functions after
+       its ``extern "C"`` block closes, so C++ builds mangle them. The
+       ``trk`` testbench declares its own imports and compiles the model
+       inside ``extern "C"`` to work around both.
    * - ``trk_freq_integral_bitexact``
      - The C model uses the integral shift ``FREQ_KI + 4`` of an earlier
        version of the tracking page, and the page now gives ``FREQ_KI``.
