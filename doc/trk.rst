@@ -465,6 +465,55 @@ the delay reference in the cycle after the pulse. A ``CLEAR`` that comes while
 a close runs is held and applied in the cycle after that close's report, so
 the report still carries the updated values.
 
+Unit tests
+----------
+
+The testbench (``dv/tb/trk``) stands in for snp_seq, snp_fft and snp_chest.
+It keeps the channel (carrier offset, delay, drift and a tapped delay
+profile), synthesizes the correlation sums, DMRS records and inverse outputs
+of every slot from the offset and delay left after the corrections that
+snp_seq would apply two slots after each report, and runs the drift
+accumulator on ``trk_sco``. The loops are checked against the injected
+values after a settling time. With ``+bitexact`` every input is also
+replayed into the C model in the order snp_trk sees it, and every report and
+record must match the model bit for bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Contents
+   * - ``freq_lock``, ``freq_cp_only``
+     - 3 kHz offset with ``FREQ_KP`` 0 and DMRS phase, and 2 kHz from the
+       cyclic prefix alone. The residual must stay within 5 Hz (20 Hz without
+       DMRS) from slot 10 on.
+   * - ``freq_step``, ``freq_integral``
+     - A -2.5 kHz step at slot 15, and -4 kHz with the integral path on.
+   * - ``sco_lock``
+     - 5 ppm drift. The drift rate must come within 0.5 ppm.
+   * - ``timing_lock``, ``timing_alias``
+     - A first path 17 samples late with a second path, and 9 samples early
+       with copies 256 samples away. The residual delay must stay within the
+       hysteresis plus half a sample.
+   * - ``hold``, ``hold_dmrs``
+     - Slots 12 to 15 with no input at all, and with correlation results but
+       no DMRS. No report, or presence bits low, and held outputs.
+   * - ``ds_class0`` to ``ds_class3``, ``ds_edge1``, ``ds_edge2``,
+       ``ds_under1``
+     - Two paths 1, 3, 6 and 12 samples apart, exactly on the class
+       boundaries of 1 and 2 samples, and just below 1 sample. The class and
+       the spread in the record are checked against a double-precision spread.
+   * - ``record``
+     - Every loop on, with the record fields checked.
+   * - ``srst``, ``hwreset``, ``clear``
+     - Soft and hardware reset in mid-slot, each followed by an input in its
+       first cycle, and ``CLEAR``.
+
+The tests that exercise the integral shift or a timing step also run with
+``+bitexact`` as known failures until the model follows this page (see
+:doc:`known_issues`).
+
 Structure
 ---------
 
