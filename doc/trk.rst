@@ -197,7 +197,9 @@ DMRS record
 
 Inverse transform
   The transform belongs to the slot of the most recent DMRS record before its
-  first output. snp_chest streams the LS values of a symbol only after it has
+  first output, not counting dropped records for unmarked banks. Its profile
+  is used only if that slot is still open when the read pass ends, about 600
+  cycles after the last output. snp_chest streams the LS values of a symbol only after it has
   measured the symbol, and the inverse FFT takes at least 1,024 cycles, so
   the record always comes first.
 

@@ -295,8 +295,8 @@ module snp_trk (
           if (cp_bank_s1) bank_slot1 <= cp_slot;
           else bank_slot0 <= cp_slot;
         end
-        if (chest_valid_s1) begin
-          chest_slot_known <= chest_in_known;
+        if (chest_valid_s1 && chest_in_known) begin
+          chest_slot_known <= 1'b1;
           chest_slot <= chest_in_slot;
         end
         if (prof_first_out) begin
