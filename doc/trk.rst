@@ -187,8 +187,8 @@ Cyclic-prefix correlation
   useful part. A window of slot ``m`` cannot complete before ``U(l) + 476``
   (``A`` is at most 36). A result of slot ``m - 1`` arrives at most 1,776
   samples after its window start (the overrun limit of 1,536 samples plus
-  the pipeline), which is more than 5,000 samples before that point. The result also marks its bank as holding
-  that slot.
+  the pipeline), which is more than 5,000 samples before that point. The
+  result also marks its bank as holding that slot.
 
 DMRS record
   The record belongs to the slot that its bank was last marked with by a
@@ -197,11 +197,11 @@ DMRS record
 
 Inverse transform
   The transform belongs to the slot of the most recent DMRS record before its
-  first output, not counting dropped records for unmarked banks. Its profile
-  is used only if that slot is still open when the read pass ends, about 600
-  cycles after the last output. snp_chest streams the LS values of a symbol only after it has
-  measured the symbol, and the inverse FFT takes at least 1,024 cycles, so
-  the record always comes first.
+  first output, not counting dropped records for unmarked banks. snp_chest
+  streams the LS values of a symbol only after it has measured the symbol,
+  and the inverse FFT takes at least 1,024 cycles, so the record always comes
+  first. The profile is used only if its slot is still open when the read
+  pass ends, about 600 cycles after the last output.
 
 An input is used only when its slot is ``m`` or ``m - 1`` and its slot has
 not closed. The slot of parity ``s mod 2`` owns one of two measurement sets.
@@ -362,7 +362,9 @@ Power
   ``j`` the position of the leading one of ``p``, the word is ``(j - 10) *
   2048 + (p >> (j - 10))``. The value of a word ``w`` is ``val(w) =
   (w mod 2048) << (w >> 11)``. Packing keeps the order of the powers, so
-  a larger word never has a smaller value.
+  a larger word never has a smaller value. The RAM is awake from the first
+  inverse output to the end of the read pass, and asleep otherwise or while
+  ``seq_ram_sleep_trk`` is high.
 
 Folding
   Bins ``j`` and ``j + 256`` (``0 <= j < 256``) are added:
@@ -414,7 +416,8 @@ Timing loop
 
 The timing presence bit is high when the slot has a profile and ``TIMING`` or
 ``DS_CLASS`` is set. ``trk_timing_step`` is ``step`` with ``TIMING`` set and
-zero otherwise. ``trk_ds_class`` takes the slot's class only with
+zero otherwise. With the timing presence bit low it keeps its last value,
+which snp_seq must not apply. ``trk_ds_class`` takes the slot's class only with
 ``DS_CLASS`` set and holds otherwise. A second inverse transform of one slot
 replaces the profile of the first. The read pass takes about 600 cycles
 after the last inverse output. An inverse transform whose first output comes
