@@ -495,6 +495,9 @@ record must match the model bit for bit.
        DMRS) from slot 10 on.
    * - ``freq_step``, ``freq_integral``
      - A -2.5 kHz step at slot 15, and -4 kHz with the integral path on.
+   * - ``freq_ties``
+     - DMRS in symbols 2, 5, 8 and 11, so three phase records tie on their
+       distance.
    * - ``sco_lock``
      - 5 ppm drift. The drift rate must come within 0.5 ppm.
    * - ``timing_lock``, ``timing_alias``

@@ -276,7 +276,8 @@ module snp_trk_close (
       .p  (mul_p)
   );
 
-  // Table values and saturated results, outside the clocked blocks
+  // Call the functions outside the clocked blocks, because Yosys turns the
+  // variables of a function called inside one into flops with several drivers
   assign phase_gain_value = phase_gain(phase_dist);
   assign slope_gain_value = slope_gain(slope_delta);
   assign rate_gain_value = rate_gain(slot_gap);

@@ -771,6 +771,11 @@ module tb_trk;
         slots = 40;
         settle = 25;
       end
+      "freq_ties": begin
+        cfo_true = -2200.0 / SAMPLE_RATE * TURN;
+        dmrs_sym = '{2, 5, 8, 11};
+        cfg_trk_freq = 1'b1;
+      end
       "freq_cp_only": begin
         cfo_true = 2000.0 / SAMPLE_RATE * TURN;
         dmrs_sym = '{};
