@@ -101,13 +101,13 @@ module snp_trk (
   reg     [ TIME_W-1:0] trk_boundary_count;
   reg     [    D_W-1:0] trk_d_cur;
   reg     [    D_W-1:0] trk_d_prev;
-  wire    [ TIME_W-1:0] trk_time;
+  reg     [ TIME_W-1:0] trk_time;
+  wire    [ TIME_W-1:0] trk_time_next;
   wire    [ SLOT_W-1:0] trk_slot_prev;
 
   // Registered inputs
   reg                   cp_valid_s1;
   reg                   cp_bank_s1;
-  reg     [        3:0] cp_sym_s1;
   reg     [       39:0] cp_re_s1;
   reg     [       39:0] cp_im_s1;
   reg                   chest_valid_s1;
@@ -159,7 +159,8 @@ module snp_trk (
   wire                  close_due;
 
   // Attribution of this cycle's inputs
-  wire    [ SLOT_W-1:0] cp_slot;
+  reg     [ SLOT_W-1:0] cp_slot;
+  wire    [ SLOT_W-1:0] cp_slot_next;
   wire                  cp_take;
   wire                  cp_set;
   wire    [ SLOT_W-1:0] chest_in_slot;
@@ -195,7 +196,9 @@ module snp_trk (
     end
   endfunction
 
-  assign trk_time = seq_count[15:0] - trk_boundary_count;
+  // Keep the time into the slot in a register, zero in the cycle after a
+  // boundary, so that it always agrees with the registered slot count
+  assign trk_time_next = seq_count[15:0] - trk_boundary_count;
   assign trk_slot_prev = trk_slot - SLOT_ONE;
 
   // Register the measurement inputs
@@ -214,10 +217,10 @@ module snp_trk (
 
   always @(posedge clk) begin
     if (fft_cp_valid) begin
+      cp_slot <= cp_slot_next;
       cp_bank_s1 <= fft_cp_bank;
-      cp_sym_s1  <= fft_cp_sym;
-      cp_re_s1   <= fft_cp_re;
-      cp_im_s1   <= fft_cp_im;
+      cp_re_s1 <= fft_cp_re;
+      cp_im_s1 <= fft_cp_im;
     end
     if (chest_trk_valid) begin
       chest_bank_s1 <= chest_trk_bank;
@@ -233,7 +236,7 @@ module snp_trk (
   end
 
   // Attribute each input to a slot and a set
-  assign cp_slot = (trk_time >= late_time(cp_sym_s1)) ? trk_slot : trk_slot_prev;
+  assign cp_slot_next = (trk_time >= late_time(fft_cp_sym)) ? trk_slot : trk_slot_prev;
   assign cp_set = cp_slot[0];
   assign cp_take = cp_valid_s1 && accept(
       trk_slot_known, cp_slot, trk_slot, set_open[cp_set], set_done[cp_set], set_slot[cp_set]
@@ -267,6 +270,7 @@ module snp_trk (
       trk_slot_known <= 1'b0;
       trk_slot <= {SLOT_W{1'b0}};
       trk_boundary_count <= {TIME_W{1'b0}};
+      trk_time <= {TIME_W{1'b0}};
       trk_d_cur <= {D_W{1'b0}};
       trk_d_prev <= {D_W{1'b0}};
       bank_known <= 2'b00;
@@ -277,6 +281,7 @@ module snp_trk (
       prof_slot_known <= 1'b0;
       prof_slot <= {SLOT_W{1'b0}};
     end else begin
+      trk_time <= seq_smp_boundary ? {TIME_W{1'b0}} : trk_time_next;
       if (seq_smp_boundary) begin
         trk_slot_known <= 1'b1;
         trk_slot <= seq_slot_count;

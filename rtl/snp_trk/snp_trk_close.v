@@ -79,6 +79,11 @@ module snp_trk_close (
   localparam [4:0] ST_SCO = 5'd15;
   localparam [4:0] ST_TIMING = 5'd16;
   localparam [4:0] ST_REPORT = 5'd17;
+  localparam [4:0] ST_FINE_ADD = 5'd18;
+  localparam [4:0] ST_INTEGRAL_ADD = 5'd19;
+  localparam [4:0] ST_FREQ_ADD = 5'd20;
+  localparam [4:0] ST_SCO_ADD = 5'd21;
+  localparam [4:0] ST_STEP = 5'd22;
 
   // Rounding shift, half up, for a shift of 0 to 31
   function [WIDE_W-1:0] rnd_wide;
@@ -246,6 +251,11 @@ module snp_trk_close (
   wire signed [ TIME_W-1:0] time_step_wide;
   wire        [        4:0] ki_shift;
   wire                      timing_present;
+  reg signed  [ WIDE_W-1:0] close_term;
+  reg signed  [       15:0] close_time_error;
+  wire signed [ WIDE_W-1:0] round_in;
+  wire        [        4:0] round_shift;
+  wire signed [ WIDE_W-1:0] round_out;
   wire        [       19:0] phase_gain_value;
   wire        [       16:0] slope_gain_value;
   wire        [       19:0] rate_gain_value;
@@ -300,15 +310,17 @@ module snp_trk_close (
   assign mul_p_pred = (mul_p + 45'sd2048) >>> 12;
   assign phase_wrap = close_angle - mul_p_pred[ANGLE_W-1:0];
   assign mul_p_fine = ($signed({mul_p[MUL_P_W-1], mul_p}) + 46'sd32768) >>> 16;
-  assign wide_error = {{(WIDE_W - 24) {close_e_cp[23]}}, close_e_cp} + mul_p_fine[WIDE_W-1:0];
+  assign wide_error = {{(WIDE_W - 24) {close_e_cp[23]}}, close_e_cp} + close_term;
   assign wide_ec = {{2{close_error[LOOP_W-1]}}, close_error} -
       ({{2{loop_f[LOOP_W-1]}}, loop_f} - {{2{loop_f_edge1[LOOP_W-1]}}, loop_f_edge1});
-  assign wide_v = {{2{loop_v[LOOP_W-1]}}, loop_v} + rnd_wide(
-      {{2{close_ec[LOOP_W-1]}}, close_ec}, ki_shift
-  );
-  assign wide_f = {{2{loop_f[LOOP_W-1]}}, loop_f} + rnd_wide(
-      {{2{close_ec[LOOP_W-1]}}, close_ec}, {1'b0, close_kp}
-  ) + {{2{close_v[LOOP_W-1]}}, close_v};
+  assign wide_v = {{2{loop_v[LOOP_W-1]}}, loop_v} + close_term;
+  assign wide_f = {{2{loop_f[LOOP_W-1]}}, loop_f} + close_term + {{2{close_v[LOOP_W-1]}}, close_v};
+
+  // One rounding shifter for the integral, proportional and drift terms
+  assign round_in = (close_state == ST_SCO) ? close_term : {{2{close_ec[LOOP_W-1]}}, close_ec};
+  assign round_shift = (close_state == ST_INTEGRAL) ? ki_shift :
+      (close_state == ST_FREQ) ? {1'b0, close_kp} : {1'b0, close_ks};
+  assign round_out = rnd_wide(round_in, round_shift);
 
   // Delay and drift arithmetic
   assign mul_p_tau = ($signed({mul_p[MUL_P_W-1], mul_p}) + 46'sd512) >>> 10;
@@ -318,16 +330,16 @@ module snp_trk_close (
       (tau_diff < -35'sd8388608) ? -24'sd8388608 : tau_diff[DT_W-1:0];
   assign mul_p_rate = ($signed({mul_p[MUL_P_W-1], mul_p}) + 46'sd32768) >>> 16;
   assign wide_rate = mul_p_rate[WIDE_W-1:0] - {{2{loop_sco[LOOP_W-1]}}, loop_sco};
-  assign wide_sco = {{2{loop_sco[LOOP_W-1]}}, loop_sco} + rnd_wide(wide_rate, {1'b0, close_ks});
+  assign wide_sco = {{2{loop_sco[LOOP_W-1]}}, loop_sco} + close_term;
 
   // Timing error after the steps already decided
   assign time_error_wide = {{(TIME_W - 8) {prof_first[7]}}, prof_first} -
       ({{2{d_next[15]}}, d_next} - {{2{d_slot[15]}}, d_slot});
   assign time_error = (time_error_wide > 18'sd32767) ? 16'sd32767 :
       (time_error_wide < -18'sd32768) ? -16'sd32768 : time_error_wide[15:0];
-  assign time_error_mag = time_error[15] ? -time_error : time_error;
+  assign time_error_mag = close_time_error[15] ? -close_time_error : close_time_error;
   assign time_step_wide = $signed(
-      {time_error[15], time_error[15], time_error} +
+      {close_time_error[15], close_time_error[15], close_time_error} +
       ((close_kt == 2'd0) ? 18'd0 : (18'd1 << (close_kt - 2'd1)))
   ) >>> close_kt;
 
@@ -376,11 +388,14 @@ module snp_trk_close (
         end
         ST_FINE: begin
           close_wait <= close_wait + 1'b1;
-          if (close_wait == 2'd2) close_state <= ST_ERROR;
+          if (close_wait == 2'd2) close_state <= ST_FINE_ADD;
         end
+        ST_FINE_ADD: close_state <= ST_ERROR;
         ST_ERROR: close_state <= ST_INTEGRAL;
-        ST_INTEGRAL: close_state <= ST_FREQ;
-        ST_FREQ: close_state <= ST_SLOPE;
+        ST_INTEGRAL: close_state <= ST_INTEGRAL_ADD;
+        ST_INTEGRAL_ADD: close_state <= ST_FREQ;
+        ST_FREQ: close_state <= ST_FREQ_ADD;
+        ST_FREQ_ADD: close_state <= ST_SLOPE;
         ST_SLOPE: begin
           if (slope_ok) begin
             cordic_start <= 1'b1;
@@ -401,8 +416,10 @@ module snp_trk_close (
           close_wait <= close_wait + 1'b1;
           if (close_wait == 2'd2) close_state <= ST_SCO;
         end
-        ST_SCO: close_state <= ST_TIMING;
-        ST_TIMING: close_state <= ST_REPORT;
+        ST_SCO: close_state <= ST_SCO_ADD;
+        ST_SCO_ADD: close_state <= ST_TIMING;
+        ST_TIMING: close_state <= ST_STEP;
+        ST_STEP: close_state <= ST_REPORT;
         default: close_state <= ST_IDLE;
       endcase
     end
@@ -489,26 +506,36 @@ module snp_trk_close (
         if (cordic_done) close_angle <= cordic_angle;
       end
       ST_FINE: begin
-        if (close_wait == 2'd2) begin
-          close_error   <= wide_error[LOOP_W-1:0];
-          close_freq_ok <= 1'b1;
-        end
+        if (close_wait == 2'd2) close_term <= mul_p_fine[WIDE_W-1:0];
+      end
+      ST_FINE_ADD: begin
+        close_error   <= wide_error[LOOP_W-1:0];
+        close_freq_ok <= 1'b1;
       end
       ST_ERROR: begin
         close_ec <= sat_ec;
       end
-      ST_INTEGRAL: begin
+      ST_INTEGRAL, ST_FREQ, ST_SCO: begin
+        close_term <= round_out;
+      end
+      ST_INTEGRAL_ADD: begin
         if (close_ki != 4'd0) close_v <= sat_v;
       end
-      ST_FREQ: begin
+      ST_FREQ_ADD: begin
         close_f <= sat_f;
       end
       ST_TAU: begin
         if (close_wait == 2'd2) close_tau <= tau_abs;
       end
-      ST_SCO: begin
+      ST_RATE: begin
+        if (close_wait == 2'd2) close_term <= wide_rate;
+      end
+      ST_SCO_ADD: begin
         close_sco <= sat_sco;
         close_sco_ok <= 1'b1;
+      end
+      ST_TIMING: begin
+        close_time_error <= time_error;
       end
       default: begin
       end
@@ -517,7 +544,7 @@ module snp_trk_close (
 
   // Timing step with hysteresis
   always @(posedge clk) begin
-    if (close_state == ST_TIMING) begin
+    if (close_state == ST_STEP) begin
       if (time_error_mag <= {13'd0, close_hyst}) begin
         close_step <= 8'sd0;
       end else if (time_step_wide > 18'sd127) begin
