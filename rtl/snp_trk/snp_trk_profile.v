@@ -148,6 +148,7 @@ module snp_trk_profile (
   reg         [SPREAD_W-1:0] root_sd;
   reg signed  [  SPREAD_W:0] root_cand;
   wire signed [    M1_W-1:0] root_m1;
+  reg signed  [    M1_W-1:0] root_m1_s3;
   wire signed [    M2_W-1:0] root_m2;
   wire                       pass_ge;
   wire                       pass_start;
@@ -338,7 +339,7 @@ module snp_trk_profile (
         end
         ST_ROOT: begin
           root_wait <= root_wait + 1'b1;
-          if (root_wait == 3'd4) begin
+          if (root_wait == 3'd5) begin
             root_wait <= 3'd0;
             root_bit  <= root_bit - 1'b1;
             if (root_bit == 4'd0) pass_state <= ST_DONE;
@@ -521,10 +522,15 @@ module snp_trk_profile (
       .B_WIDTH(M1_W)
   ) u_mul_m2 (
       .clk(clk),
-      .a  (root_m1),
-      .b  (root_m1),
+      .a  (root_m1_s3),
+      .b  (root_m1_s3),
       .p  (root_m2)
   );
+
+  // Register the first product, which fans out to the whole second multiplier
+  always @(posedge clk) begin
+    root_m1_s3 <= root_m1;
+  end
 
   always @(posedge clk) begin
     if (pass_state == ST_CROSS && cross_wait == 3'd2) begin
@@ -532,7 +538,7 @@ module snp_trk_profile (
     end
     if (pass_state == ST_CROSS) begin
       root_sd <= {SPREAD_W{1'b0}};
-    end else if (pass_state == ST_ROOT && root_wait == 3'd4 && root_m2 <= root_limit) begin
+    end else if (pass_state == ST_ROOT && root_wait == 3'd5 && root_m2 <= root_limit) begin
       root_sd <= root_cand[SPREAD_W-1:0];
     end
   end
