@@ -42,8 +42,9 @@ Ports
    * - ``seq_timing_d``
      - in
      - 16
-     - Active ``D``, signed samples. Sampled in the cycle of each boundary,
-       where it still holds the ``D`` that placed that boundary.
+     - Active ``D``, signed samples. In the cycle of a boundary it still
+       holds the ``D`` that placed that boundary, and it changes in the next
+       cycle to the ``D`` that places the next one.
    * - ``seq_ram_sleep_trk``
      - in
      - 1
@@ -146,8 +147,8 @@ shift, so a field of zero is the largest gain.
      - Proportional shift ``kp`` of the frequency loop, 0 to 15.
    * - 15:12
      - ``FREQ_KI``
-     - Integral shift ``ki = FREQ_KI + 4``. Zero turns the integral path
-       off, which makes the loop first order.
+     - Integral shift ``ki = FREQ_KI``. Zero turns the integral path off,
+       which makes the loop first order.
    * - 19:16
      - ``SCO_K``
      - Smoothing shift ``ks`` of the drift rate, 0 to 15.
@@ -165,8 +166,9 @@ shift, so a field of zero is the largest gain.
      - none
      - Not used.
 
-The enables and gains are sampled when a slot closes, so they apply from the
-next close on. ``TRK_CFG`` is not a shadow register.
+The enables and gains are sampled when a slot closes, and ``PATH_THR`` when
+a profile pass starts, so a change applies from the next close or pass on.
+``TRK_CFG`` is not a shadow register.
 
 Slots and attribution
 ---------------------
@@ -185,8 +187,8 @@ Cyclic-prefix correlation
   useful part. A window of slot ``m`` cannot complete before ``U(l) + 476``
   (``A`` is at most 36). A result of slot ``m - 1`` arrives at most 1,776
   samples after its window start (the overrun limit of 1,536 samples plus
-  the pipeline), which is more than 5,000 samples before that point. The result also marks its bank as holding
-  that slot.
+  the pipeline), which is more than 5,000 samples before that point. The
+  result also marks its bank as holding that slot.
 
 DMRS record
   The record belongs to the slot that its bank was last marked with by a
@@ -195,9 +197,11 @@ DMRS record
 
 Inverse transform
   The transform belongs to the slot of the most recent DMRS record before its
-  first output. snp_chest streams the LS values of a symbol only after it has
-  measured the symbol, and the inverse FFT takes at least 1,024 cycles, so
-  the record always comes first.
+  first output, not counting dropped records for unmarked banks. snp_chest
+  streams the LS values of a symbol only after it has measured the symbol,
+  and the inverse FFT takes at least 1,024 cycles, so the record always comes
+  first. The profile is used only if its slot is still open when the read
+  pass ends, about 600 cycles after the last output.
 
 An input is used only when its slot is ``m`` or ``m - 1`` and its slot has
 not closed. The slot of parity ``s mod 2`` owns one of two measurement sets.
@@ -358,7 +362,9 @@ Power
   ``j`` the position of the leading one of ``p``, the word is ``(j - 10) *
   2048 + (p >> (j - 10))``. The value of a word ``w`` is ``val(w) =
   (w mod 2048) << (w >> 11)``. Packing keeps the order of the powers, so
-  a larger word never has a smaller value.
+  a larger word never has a smaller value. The RAM is awake from the first
+  inverse output to the end of the read pass, and asleep otherwise or while
+  ``seq_ram_sleep_trk`` is high.
 
 Folding
   Bins ``j`` and ``j + 256`` (``0 <= j < 256``) are added:
@@ -394,12 +400,14 @@ Classes
   and 3 otherwise.
 
 Timing loop
-  The profile of slot ``n`` was taken with ``D(n)``, and the steps already
-  decided move slot ``n + 1`` by ``D(n + 1) - D(n)``, so the error left is
+  The profile of slot ``n`` was taken with ``D(n)``, sampled at the boundary
+  that started slot ``n``. When slot ``n`` closes, ``seq_timing_d`` holds
+  ``D(n + 2)``, which already contains every step reported up to slot
+  ``n - 1`` and every drift step up to that boundary, so the error left is
 
   .. code-block:: text
 
-     e = d_f - (D(n + 1) - D(n))          (16-bit, saturated)
+     e = d_f - (D(n + 2) - D(n))          (16-bit, saturated)
      step = 0                              if |e| <= h
      step = sat(rnd(e, kt), 8)             otherwise
 
@@ -408,9 +416,12 @@ Timing loop
 
 The timing presence bit is high when the slot has a profile and ``TIMING`` or
 ``DS_CLASS`` is set. ``trk_timing_step`` is ``step`` with ``TIMING`` set and
-zero otherwise. ``trk_ds_class`` takes the slot's class only with
+zero otherwise. With the timing presence bit low it keeps its last value,
+which snp_seq must not apply. ``trk_ds_class`` takes the slot's class only with
 ``DS_CLASS`` set and holds otherwise. A second inverse transform of one slot
-replaces the profile of the first.
+replaces the profile of the first. The read pass takes about 600 cycles
+after the last inverse output. An inverse transform whose first output comes
+before the pass has ended cancels it, and the earlier profile is lost.
 
 Report and record
 -----------------
@@ -458,6 +469,58 @@ same cycle with this record:
 the delay reference in the cycle after the pulse. A ``CLEAR`` that comes while
 a close runs is held and applied in the cycle after that close's report, so
 the report still carries the updated values.
+
+Unit tests
+----------
+
+The testbench (``dv/tb/trk``) stands in for snp_seq, snp_fft and snp_chest.
+It keeps the channel (carrier offset, delay, drift and a tapped delay
+profile), synthesizes the correlation sums, DMRS records and inverse outputs
+of every slot from the offset and delay left after the corrections that
+snp_seq would apply two slots after each report, and runs the drift
+accumulator on ``trk_sco``. The loops are checked against the injected
+values after a settling time. With ``+bitexact`` every input is also
+replayed into the C model in the order snp_trk sees it, and every report and
+record must match the model bit for bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Contents
+   * - ``freq_lock``, ``freq_cp_only``
+     - 3 kHz offset with ``FREQ_KP`` 0 and DMRS phase, and 2 kHz from the
+       cyclic prefix alone. The residual must stay within 5 Hz (20 Hz without
+       DMRS) from slot 10 on.
+   * - ``freq_step``, ``freq_integral``
+     - A -2.5 kHz step at slot 15, and -4 kHz with the integral path on.
+   * - ``freq_ties``
+     - DMRS in symbols 2, 5, 8 and 11, so three phase records tie on their
+       distance.
+   * - ``sco_lock``
+     - 5 ppm drift. The drift rate must come within 0.5 ppm.
+   * - ``timing_lock``, ``timing_alias``
+     - A first path 17 samples late with a second path, and 9 samples early
+       with copies 256 samples away. The residual delay must stay within the
+       hysteresis plus half a sample.
+   * - ``hold``, ``hold_dmrs``
+     - Slots 12 to 15 with no input at all, and with correlation results but
+       no DMRS. No report, or presence bits low, and held outputs.
+   * - ``ds_class0`` to ``ds_class3``, ``ds_edge1``, ``ds_edge2``,
+       ``ds_under1``
+     - Two paths 1, 3, 6 and 12 samples apart, exactly on the class
+       boundaries of 1 and 2 samples, and just below 1 sample. The class and
+       the spread in the record are checked against a double-precision spread.
+   * - ``record``
+     - Every loop on, with the record fields checked.
+   * - ``srst``, ``hwreset``, ``clear``
+     - Soft and hardware reset in mid-slot, each followed by an input in its
+       first cycle, and ``CLEAR``.
+
+The tests that exercise the integral shift or a timing step also run with
+``+bitexact`` as known failures until the model follows this page (see
+:doc:`known_issues`).
 
 Structure
 ---------
