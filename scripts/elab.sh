@@ -21,9 +21,15 @@ mkdir -p "$out"
 # Pick the full top level, or every unit that has a file list
 lists=()
 tops=()
+# Units that have a file list but no instance in snp_top yet
+outside_top=(snp_pss)
 if [[ -f rtl/snp_top.f ]]; then
   lists+=(rtl/snp_top.f)
   tops+=(snp_top)
+  for unit in "${outside_top[@]}"; do
+    lists+=("rtl/$unit/$unit.f")
+    tops+=("$unit")
+  done
 else
   echo "elab: rtl/snp_top.f does not exist yet, elaborating the units one by one"
   for folder in rtl/*/; do

@@ -3,8 +3,8 @@
 
 snp_pss_taps.v holds the 41-tap decimation filter (one half, the filter is
 symmetric), snp_pss_ref.v the signs of the three PSS references at 1.92 Msps
-and snp_pss_atan.v the arctangent steps and the per-root angle offsets of
-the CFO estimate. The PSS is built from the formula of TS 38.211, 7.4.2.2.1.
+and snp_pss_atan.v the arctangent steps and the per-root offsets of the CFO
+estimate. The PSS is built from the formula of TS 38.211, 7.4.2.2.1.
 With --doc the script prints the numbers that doc/pss.rst lists.
 """
 import math
@@ -29,6 +29,7 @@ LENGTH = 128
 SEGMENTS = 16
 SEGMENT = 8
 ANGLE_ONE = 1 << 15
+FRACTION_ONE = 1 << 12
 ATAN_STEPS = 14
 
 
@@ -81,15 +82,16 @@ def sign_bits(samples):
     return bits
 
 
-# Angle of the segment-to-segment product of the noiseless, unshifted PSS
+# Angle between the two half-window sums of the noiseless, unshifted PSS, in
+# 2^-12 subcarrier spacings
 def root_offset(nid2):
     samples = reference(nid2)
     bits = sign_bits(samples)
     signs = [complex(1 - 2 * re, 1 - 2 * im) for re, im in bits]
-    segments = [sum(samples[8 * s + k] * signs[8 * s + k].conjugate() for k in range(SEGMENT))
-                for s in range(SEGMENTS)]
-    product = sum(segments[s] * segments[s - 1].conjugate() for s in range(1, SEGMENTS))
-    return round_away(math.atan2(product.imag, product.real) * ANGLE_ONE / math.pi)
+    halves = [sum(samples[i] * signs[i].conjugate() for i in range(half * LENGTH // 2, (half + 1) * LENGTH // 2))
+              for half in range(2)]
+    product = halves[1] * halves[0].conjugate()
+    return round_away(math.atan2(product.imag, product.real) * FRACTION_ONE / math.pi)
 
 
 def atan_steps():

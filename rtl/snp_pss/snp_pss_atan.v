@@ -30,9 +30,9 @@ module snp_pss_atan (
 
   always @(*) begin
     case (root)
-      2'd0: offset = 16'sd14;
-      2'd1: offset = -16'sd68;
-      2'd2: offset = 16'sd123;
+      2'd0: offset = 16'sd177;
+      2'd1: offset = 16'sd64;
+      2'd2: offset = -16'sd344;
       default: offset = 16'sd0;
     endcase
   end

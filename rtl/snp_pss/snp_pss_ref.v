@@ -8,7 +8,9 @@ module snp_pss_ref (
 );
 
   always @(*) begin
-    case ({root, segment})
+    case ({
+      root, segment
+    })
       6'd0: signs = 16'h26a9;
       6'd1: signs = 16'h6bd7;
       6'd2: signs = 16'h1881;

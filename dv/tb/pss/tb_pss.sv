@@ -1,0 +1,411 @@
+// snp_pss unit testbench
+
+module tb_pss;
+
+  localparam int FE_LATENCY = 10;
+  localparam int RUN_AHEAD = 32;
+  localparam int DONE_LIMIT = 1000;
+  localparam int TIMING_TOLERANCE = 4;
+  localparam int CFO_TOLERANCE = 410;
+  localparam int LOCK_BEFORE = 300;
+  localparam int LOCK_AFTER = 2000;
+
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b1;
+  logic        seq_srst = 1'b0;
+  logic        seq_smp_valid = 1'b0;
+  logic        fe_pss_valid;
+  logic [63:0] fe_pss_data;
+  logic        seq_search_run = 1'b0;
+  logic        seq_search_burst = 1'b0;
+  logic [ 3:0] seq_search_burst_num = 4'd0;
+  logic        seq_search_end = 1'b0;
+  logic [ 3:0] seq_cand_lock = 4'd0;
+  logic [ 7:0] cfg_search_threshold = 8'd48;
+  logic [ 3:0] pss_cand_valid;
+  logic [83:0] pss_cand_timing;
+  logic [ 7:0] pss_cand_root;
+  logic [63:0] pss_cand_cfo;
+  logic [63:0] pss_cand_metric;
+  logic [15:0] pss_cand_gen;
+  logic [ 1:0] pss_best;
+  logic        pss_period_done;
+  logic        pss_idle;
+
+  always #5 clk = !clk;
+
+  // Give the asynchronous reset an edge before the first clock
+  initial #1 rst_n = 1'b0;
+
+  snp_pss dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .seq_srst            (seq_srst),
+      .seq_smp_valid       (seq_smp_valid),
+      .fe_pss_valid        (fe_pss_valid),
+      .fe_pss_data         (fe_pss_data),
+      .seq_search_run      (seq_search_run),
+      .seq_search_burst    (seq_search_burst),
+      .seq_search_burst_num(seq_search_burst_num),
+      .seq_search_end      (seq_search_end),
+      .seq_cand_lock       (seq_cand_lock),
+      .cfg_search_threshold(cfg_search_threshold),
+      .pss_cand_valid      (pss_cand_valid),
+      .pss_cand_timing     (pss_cand_timing),
+      .pss_cand_root       (pss_cand_root),
+      .pss_cand_cfo        (pss_cand_cfo),
+      .pss_cand_metric     (pss_cand_metric),
+      .pss_cand_gen        (pss_cand_gen),
+      .pss_best            (pss_best),
+      .pss_period_done     (pss_period_done),
+      .pss_idle            (pss_idle)
+  );
+
+  // Front-end tap, a fixed delay after the accepted sample
+  logic [FE_LATENCY-1:0] tap_valid_line = '0;
+  logic [63:0] tap_data_line[FE_LATENCY];
+  logic [63:0] sample_word = '0;
+
+  always @(posedge clk) begin
+    tap_valid_line   <= {tap_valid_line[FE_LATENCY-2:0], seq_smp_valid};
+    tap_data_line[0] <= sample_word;
+    for (int stage = 1; stage < FE_LATENCY; stage++) tap_data_line[stage] <= tap_data_line[stage-1];
+  end
+
+  assign fe_pss_valid = tap_valid_line[FE_LATENCY-1];
+  assign fe_pss_data  = tap_data_line[FE_LATENCY-1];
+
+  // Case contents
+  string test;
+  string root;
+  longint max_cycles = 0;
+  longint cycle = 0;
+  int errors = 0;
+  int samples;
+  int lead;
+  int period;
+  int periods;
+  int threshold;
+  int gap;
+  int with_lock;
+  logic [63:0] taps[0:65535];
+  int expect_root[$];
+  int expect_timing[$];
+  int expect_cfo[$];
+  int expect_low[$];
+  int expect_high[$];
+  int expect_kept[$];
+
+  // Cycle count and watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (max_cycles > 0 && cycle >= max_cycles) begin
+      $display("[%0d] tb_pss: watchdog, %0d cycles without finishing", cycle, cycle);
+      $display("TEST FAILED: %s, watchdog", test);
+      $finish;
+    end
+  end
+
+  // Field access
+  function automatic int cand_timing(int entry);
+    return int'(pss_cand_timing[entry*21+:21]);
+  endfunction
+
+  function automatic int cand_root(int entry);
+    return int'(pss_cand_root[entry*2+:2]);
+  endfunction
+
+  function automatic int cand_cfo(int entry);
+    return int'($signed(pss_cand_cfo[entry*16+:16]));
+  endfunction
+
+  function automatic int cand_metric(int entry);
+    return int'(pss_cand_metric[entry*16+:16]);
+  endfunction
+
+  function automatic int cand_gen(int entry);
+    return int'(pss_cand_gen[entry*4+:4]);
+  endfunction
+
+  function automatic int round_hyp(int cfo);
+    return cfo >= 0 ? (cfo + 2048) / 4096 : -((-cfo + 2047) / 4096);
+  endfunction
+
+  task automatic show_table(string label);
+    $display("[%0d] tb_pss: %s, best %0d", cycle, label, pss_best);
+    for (int entry = 0; entry < 4; entry++) begin
+      if (pss_cand_valid[entry])
+        $display(
+            "  entry %0d: root %0d timing %0d cfo %0d metric %0d gen %0d",
+            entry,
+            cand_root(
+                entry
+            ),
+            cand_timing(
+                entry
+            ),
+            cand_cfo(
+                entry
+            ),
+            cand_metric(
+                entry
+            ),
+            cand_gen(
+                entry
+            )
+        );
+    end
+  endtask
+
+  task automatic fail(string message);
+    $display("[%0d] tb_pss: ERROR %s", cycle, message);
+    errors++;
+  endtask
+
+  // Load the case made by pss_cases.py
+  task automatic load_case(string folder);
+    int file;
+    int count;
+    int fields[6];
+    string command;
+    command = $sformatf("python3 %s/dv/tb/pss/pss_cases.py %s %s", root, test, folder);
+    if ($system(command) != 0) begin
+      $display("TEST FAILED: %s, case script failed", test);
+      $finish;
+    end
+    file = $fopen({folder, "/case.txt"}, "r");
+    if (file == 0 || $fscanf(
+            file, "%d %d %d %d %d %d %d", samples, lead, period, periods, threshold, gap, with_lock
+        ) != 7) begin
+      $display("TEST FAILED: %s, no case file", test);
+      $finish;
+    end
+    $fclose(file);
+    $readmemh({folder, "/taps.hex"}, taps);
+    file = $fopen({folder, "/expect.txt"}, "r");
+    if (file == 0 || $fscanf(file, "%d", count) != 1) begin
+      $display("TEST FAILED: %s, no expectation file", test);
+      $finish;
+    end
+    for (int item = 0; item < count; item++) begin
+      if ($fscanf(
+              file,
+              "%d %d %d %d %d %d",
+              fields[0],
+              fields[1],
+              fields[2],
+              fields[3],
+              fields[4],
+              fields[5]
+          ) != 6) begin
+        $display("TEST FAILED: %s, short expectation file", test);
+        $finish;
+      end
+      expect_root.push_back(fields[0]);
+      expect_timing.push_back(fields[1]);
+      expect_cfo.push_back(fields[2]);
+      expect_low.push_back(fields[3]);
+      expect_high.push_back(fields[4]);
+      expect_kept.push_back(fields[5]);
+    end
+    $fclose(file);
+    $display(
+        "tb_pss: %s, %0d samples, %0d periods of %0d, threshold %0d, strobe gap %0d, %0d cells",
+        test, samples, periods, period, threshold, gap, count);
+  endtask
+
+  // Drive the samples, the bursts and the run
+  int burst_sample[$];
+  longint burst_cycle[$];
+  int done_count = 0;
+  int done_latency_max = 0;
+  int fifo_high = 0;
+  int queue_high = 0;
+  logic drive_done = 1'b0;
+
+  task automatic drive();
+    int burst = 0;
+    for (int index = 0; index < samples; index++) begin
+      if (index == lead - RUN_AHEAD) seq_search_run <= 1'b1;
+      sample_word   <= taps[index];
+      seq_smp_valid <= 1'b1;
+      if (burst < periods && index == lead + burst * period) begin
+        seq_search_burst <= 1'b1;
+        seq_search_burst_num <= 4'(burst);
+        burst_cycle.push_back(cycle);
+        burst++;
+      end
+      if (with_lock != 0 && index == lead + 2 * period - LOCK_BEFORE) lock_on();
+      if (with_lock != 0 && index == lead + 2 * period + LOCK_AFTER) lock_off();
+      @(posedge clk);
+      seq_smp_valid <= 1'b0;
+      seq_search_burst <= 1'b0;
+      repeat (gap - 1) @(posedge clk);
+    end
+    drive_done = 1'b1;
+  endtask
+
+  // Count merges and their latency after the burst
+  always @(posedge clk) begin
+    if (pss_period_done) begin
+      int latency;
+      done_count <= done_count + 1;
+      latency = int'(cycle - burst_cycle[done_count+1]);
+      if (latency > done_latency_max) done_latency_max <= latency;
+      show_table($sformatf(
+                 "table after period %0d (%0d cycles after the burst)", done_count, latency));
+    end
+    if (int'(dut.u_decim.pss_dec_count) > fifo_high) fifo_high <= int'(dut.u_decim.pss_dec_count);
+    if (int'(dut.u_decim.queue_count) > queue_high) queue_high <= int'(dut.u_decim.queue_count);
+    if (dut.tap_drop || dut.dec_drop) fail("tap queue or decimated-sample FIFO overflow");
+  end
+
+  // Hold every lock across the end of the second period and check nothing moves
+  logic [83:0] locked_timing;
+  logic [63:0] locked_cfo;
+  logic [15:0] locked_gen;
+  logic [ 3:0] locked_valid;
+  logic        locked = 1'b0;
+
+  task automatic lock_on();
+    seq_cand_lock <= 4'hF;
+    locked_timing = pss_cand_timing;
+    locked_cfo = pss_cand_cfo;
+    locked_gen = pss_cand_gen;
+    locked_valid = pss_cand_valid;
+    locked = 1'b1;
+    show_table("locks raised");
+  endtask
+
+  int replaced = -1;
+
+  task automatic lock_off();
+    if (pss_cand_timing !== locked_timing || pss_cand_cfo !== locked_cfo ||
+        pss_cand_gen !== locked_gen || pss_cand_valid !== locked_valid)
+      fail("table changed under the locks");
+    if (done_count < 2) fail("second merge has not happened while locked");
+    locked = 1'b0;
+    seq_cand_lock <= 4'h0;
+    fork
+      check_release();
+    join_none
+  endtask
+
+  // Look at the table two cycles after the locks fell, away from the sample driver
+  task automatic check_release();
+    repeat (2) @(posedge clk);
+    show_table("locks released");
+    for (int entry = 0; entry < 4; entry++) begin
+      if (cand_gen(entry) != int'(locked_gen[entry*4+:4])) begin
+        if (replaced >= 0) fail("more than one generation moved");
+        replaced = entry;
+        if (cand_gen(entry) != int'(locked_gen[entry*4+:4]) + 1)
+          fail("generation moved by more than one");
+      end
+    end
+    if (replaced < 0) fail("no replacement after the locks fell");
+    else $display("tb_pss: entry %0d replaced after the locks fell", replaced);
+  endtask
+
+  always @(posedge clk) begin
+    if (locked && (pss_cand_timing !== locked_timing || pss_cand_gen !== locked_gen))
+      fail("locked entry changed");
+  end
+
+  // Compare the final table with the cells of the stimulus
+  task automatic check_table();
+    int valid_count = 0;
+    for (int entry = 0; entry < 4; entry++) valid_count += pss_cand_valid[entry];
+    if (expect_root.size() == 0 && valid_count != 0)
+      fail("candidates without a item above the threshold");
+    for (int item = 0; item < expect_root.size(); item++) begin
+      int found = -1;
+      for (int entry = 0; entry < 4; entry++) begin
+        if (pss_cand_valid[entry] && cand_root(
+                entry
+            ) == expect_root[item] && cand_timing(
+                entry
+            ) >= expect_timing[item] - TIMING_TOLERANCE && cand_timing(
+                entry
+            ) <= expect_timing[item] + TIMING_TOLERANCE)
+          found = entry;
+      end
+      if (expect_kept[item] == 0) begin
+        if (found >= 0) fail($sformatf("cell %0d should have been replaced", item));
+        continue;
+      end
+      if (found < 0) begin
+        fail($sformatf(
+             "cell %0d (root %0d, timing %0d) not in the table",
+             item,
+             expect_root[item],
+             expect_timing[item]
+             ));
+        continue;
+      end
+      if (round_hyp(
+              cand_cfo(found)
+          ) < expect_low[item] - 1 || round_hyp(
+              cand_cfo(found)
+          ) > expect_high[item] + 1)
+        fail($sformatf("cell %0d hypothesis off", item));
+      if (cand_cfo(
+              found
+          ) < expect_cfo[item] - CFO_TOLERANCE || cand_cfo(
+              found
+          ) > expect_cfo[item] + CFO_TOLERANCE)
+        fail($sformatf("cell %0d CFO %0d, expected %0d", item, cand_cfo(found), expect_cfo[item]));
+      else
+        $display(
+            "tb_pss: cell %0d found in entry %0d, timing %0d (%0d), CFO %0d (%0d)",
+            item,
+            found,
+            cand_timing(
+                found
+            ),
+            expect_timing[item],
+            cand_cfo(
+                found
+            ),
+            expect_cfo[item]
+        );
+    end
+  endtask
+
+  initial begin
+    string folder;
+    if (!$value$plusargs("test=%s", test)) test = "hyp_0";
+    if (!$value$plusargs("root=%s", root)) root = "../../..";
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    folder = $sformatf("case_%s", test);
+    load_case(folder);
+    cfg_search_threshold = 8'(threshold);
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(posedge clk);
+
+    drive();
+    wait (done_count >= periods - 1 || cycle > burst_cycle[periods-1] + longint'(DONE_LIMIT));
+    repeat (20) @(posedge clk);
+    show_table("final table");
+    check_table();
+    if (done_count != periods - 1)
+      fail($sformatf("%0d merges, expected %0d", done_count, periods - 1));
+    if (done_latency_max > DONE_LIMIT) fail("period done later than its limit");
+
+    seq_search_end <= 1'b1;
+    @(posedge clk);
+    seq_search_end <= 1'b0;
+    seq_search_run <= 1'b0;
+    repeat (100) @(posedge clk);
+    if (!pss_idle) fail("not idle after the search");
+
+    $display(
+        "tb_pss: decimated FIFO high-water %0d, tap queue high-water %0d, period done at most %0d cycles after the burst",
+        fifo_high, queue_high, done_latency_max);
+    if (errors == 0) $display("TEST PASSED: %s", test);
+    else $display("TEST FAILED: %s, %0d errors", test, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,285 @@
+// PSS peak test and challenger list
+
+module snp_pss_peak (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         pss_clear,
+    input  wire         pss_power_valid,
+    input  wire [  1:0] pss_power_root,
+    input  wire [  2:0] pss_power_hyp,
+    input  wire [ 26:0] pss_power_value,
+    input  wire [ 47:0] pss_power_prod,
+    input  wire         pss_power_last,
+    input  wire [ 18:0] pss_pos_index,
+    input  wire         pss_pos_first,
+    input  wire [ 14:0] pss_pos_energy,
+    input  wire [  7:0] cfg_search_threshold,
+    input  wire [  3:0] pss_table_valid,
+    input  wire [  7:0] pss_table_root,
+    input  wire [ 75:0] pss_table_pos,
+    input  wire         pss_chal_clear,
+    output reg          pss_period_end,
+    output reg  [  3:0] pss_chal_valid,
+    output reg  [  7:0] pss_chal_root,
+    output reg  [ 11:0] pss_chal_hyp,
+    output reg  [ 75:0] pss_chal_pos,
+    output reg  [107:0] pss_chal_power,
+    output reg  [ 59:0] pss_chal_energy,
+    output reg  [191:0] pss_chal_prod,
+    output reg  [ 63:0] pss_chal_metric,
+    output wire         pss_peak_idle
+);
+
+  localparam integer ROOTS = 3;
+  localparam integer DEPTH = 5;
+  localparam integer CENTER = 2;
+  localparam integer POWER_W = 27;
+  localparam integer ENERGY_W = 15;
+  localparam integer PROD_W = 48;
+  localparam integer INDEX_W = 19;
+  localparam integer METRIC_W = 16;
+  localparam integer CHALLENGERS = 4;
+  localparam [INDEX_W-1:0] FIRST_TESTED = 19'd134;
+  localparam [INDEX_W-1:0] CENTER_BACK = 19'd2;
+  localparam [INDEX_W-1:0] SUPPRESS = 19'd2;
+
+  // Best hypothesis of each root over the stream
+  reg [POWER_W-1:0] pss_best_power[0:ROOTS-1];
+  reg [2:0] pss_best_hyp[0:ROOTS-1];
+  reg [PROD_W-1:0] pss_best_prod[0:ROOTS-1];
+
+  always @(posedge clk) begin
+    if (pss_power_valid) begin
+      if (pss_power_hyp == 3'd0 || pss_power_value > pss_best_power[pss_power_root]) begin
+        pss_best_power[pss_power_root] <= pss_power_value;
+        pss_best_hyp[pss_power_root]   <= pss_power_hyp;
+        pss_best_prod[pss_power_root]  <= pss_power_prod;
+      end
+    end
+  end
+
+  // Position event one cycle after the last pair
+  reg pss_event;
+  reg pss_active;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pss_event      <= 1'b0;
+      pss_active     <= 1'b0;
+      pss_period_end <= 1'b0;
+    end else if (pss_clear) begin
+      pss_event      <= 1'b0;
+      pss_active     <= 1'b0;
+      pss_period_end <= 1'b0;
+    end else begin
+      pss_event      <= pss_power_valid && pss_power_last;
+      pss_period_end <= pss_event && pss_pos_first && pss_active;
+      if (pss_event && pss_pos_first) begin
+        pss_active <= 1'b1;
+      end
+    end
+  end
+
+  // Threshold times energy, two stages
+  wire signed [ENERGY_W+9:0] bound_s3;
+  reg pss_bound_valid_s1;
+  reg pss_bound_valid_s2;
+  reg pss_bound_valid_s3;
+
+  // Suppression history, newest in slot 0
+  reg [POWER_W-1:0] pss_hist_power[0:ROOTS-1][0:DEPTH-1];
+  reg [2:0] pss_hist_hyp[0:ROOTS-1][0:DEPTH-1];
+  reg [PROD_W-1:0] pss_hist_prod[0:ROOTS-1][0:DEPTH-1];
+  reg [ENERGY_W-1:0] pss_hist_energy[0:DEPTH-1];
+  reg [ENERGY_W+8:0] pss_hist_bound[0:DEPTH-1];
+  reg [INDEX_W-1:0] pss_newest;
+
+  integer root;
+  integer slot;
+  always @(posedge clk) begin
+    if (pss_event) begin
+      for (root = 0; root < ROOTS; root = root + 1) begin
+        pss_hist_power[root][0] <= pss_best_power[root];
+        pss_hist_hyp[root][0]   <= pss_best_hyp[root];
+        pss_hist_prod[root][0]  <= pss_best_prod[root];
+        for (slot = 1; slot < DEPTH; slot = slot + 1) begin
+          pss_hist_power[root][slot] <= pss_hist_power[root][slot-1];
+          pss_hist_hyp[root][slot]   <= pss_hist_hyp[root][slot-1];
+          pss_hist_prod[root][slot]  <= pss_hist_prod[root][slot-1];
+        end
+      end
+      pss_hist_energy[0] <= pss_pos_energy;
+      for (slot = 1; slot < DEPTH; slot = slot + 1) begin
+        pss_hist_energy[slot] <= pss_hist_energy[slot-1];
+        pss_hist_bound[slot]  <= pss_hist_bound[slot-1];
+      end
+      pss_newest <= pss_pos_index;
+    end
+    if (pss_bound_valid_s3) begin
+      pss_hist_bound[0] <= bound_s3[ENERGY_W+8:0];
+    end
+  end
+
+  snp_mul #(
+      .A_WIDTH(ENERGY_W + 1),
+      .B_WIDTH(9)
+  ) u_bound (
+      .clk(clk),
+      .a  ({1'b0, pss_hist_energy[0]}),
+      .b  ({1'b0, cfg_search_threshold}),
+      .p  (bound_s3)
+  );
+
+  // Test the three roots one after the other
+  reg pss_test;
+  reg [1:0] pss_test_root;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pss_bound_valid_s1 <= 1'b0;
+      pss_bound_valid_s2 <= 1'b0;
+      pss_bound_valid_s3 <= 1'b0;
+      pss_test           <= 1'b0;
+      pss_test_root      <= 2'd0;
+    end else if (pss_clear) begin
+      pss_bound_valid_s1 <= 1'b0;
+      pss_bound_valid_s2 <= 1'b0;
+      pss_bound_valid_s3 <= 1'b0;
+      pss_test           <= 1'b0;
+      pss_test_root      <= 2'd0;
+    end else begin
+      pss_bound_valid_s1 <= pss_event;
+      pss_bound_valid_s2 <= pss_bound_valid_s1;
+      pss_bound_valid_s3 <= pss_bound_valid_s2;
+      if (pss_event) begin
+        pss_test      <= pss_pos_index >= FIRST_TESTED;
+        pss_test_root <= 2'd0;
+      end else if (pss_test) begin
+        pss_test      <= pss_test_root != 2'd2;
+        pss_test_root <= pss_test_root + 2'd1;
+      end
+    end
+  end
+
+  wire [POWER_W-1:0] center_power = pss_hist_power[pss_test_root][CENTER];
+  wire [INDEX_W-1:0] center_index = pss_newest - CENTER_BACK;
+  wire local_max = center_power > pss_hist_power[pss_test_root][3] &&
+      center_power > pss_hist_power[pss_test_root][4] &&
+      center_power >= pss_hist_power[pss_test_root][1] &&
+      center_power >= pss_hist_power[pss_test_root][0];
+  wire above = {center_power, 2'b00} >= {5'd0, pss_hist_bound[CENTER]};
+
+  // Drop a peak that sits on a candidate of the same root
+  reg near_candidate;
+  reg [INDEX_W-1:0] candidate_pos;
+  integer candidate;
+  always @(*) begin
+    near_candidate = 1'b0;
+    candidate_pos  = {INDEX_W{1'b0}};
+    for (candidate = 0; candidate < CHALLENGERS; candidate = candidate + 1) begin
+      candidate_pos = pss_table_pos[candidate*INDEX_W+:INDEX_W];
+      if (pss_table_valid[candidate] && pss_table_root[candidate*2+:2] == pss_test_root &&
+          candidate_pos + SUPPRESS >= center_index && center_index + SUPPRESS >= candidate_pos) begin
+        near_candidate = 1'b1;
+      end
+    end
+  end
+
+  wire [13:0] power_log;
+  wire [13:0] energy_log;
+
+  snp_pss_log u_power_log (
+      .value({5'd0, center_power}),
+      .log  (power_log)
+  );
+
+  snp_pss_log u_energy_log (
+      .value({17'd0, pss_hist_energy[CENTER]}),
+      .log  (energy_log)
+  );
+
+  wire [METRIC_W-1:0] center_metric = power_log > energy_log ? {2'd0, power_log - energy_log} : {METRIC_W{1'b0}};
+
+  // Register the peak
+  reg pss_peak;
+  reg [1:0] pss_peak_root;
+  reg [2:0] pss_peak_hyp;
+  reg [INDEX_W-1:0] pss_peak_pos;
+  reg [POWER_W-1:0] pss_peak_power;
+  reg [ENERGY_W-1:0] pss_peak_energy;
+  reg [PROD_W-1:0] pss_peak_prod;
+  reg [METRIC_W-1:0] pss_peak_metric;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pss_peak <= 1'b0;
+    end else begin
+      pss_peak <= pss_test && !pss_clear && local_max && above && !near_candidate;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pss_test) begin
+      pss_peak_root   <= pss_test_root;
+      pss_peak_hyp    <= pss_hist_hyp[pss_test_root][CENTER];
+      pss_peak_pos    <= center_index;
+      pss_peak_power  <= center_power;
+      pss_peak_energy <= pss_hist_energy[CENTER];
+      pss_peak_prod   <= pss_hist_prod[pss_test_root][CENTER];
+      pss_peak_metric <= center_metric;
+    end
+  end
+
+  // Lowest free slot, or the weakest slot (highest slot of equal metrics)
+  reg have_free;
+  reg [1:0] free_slot;
+  reg [1:0] weak_slot;
+  reg [METRIC_W-1:0] weak_metric;
+  integer entry;
+  always @(*) begin
+    have_free   = 1'b0;
+    free_slot   = 2'd0;
+    weak_slot   = 2'd0;
+    weak_metric = pss_chal_metric[METRIC_W-1:0];
+    for (entry = CHALLENGERS - 1; entry >= 0; entry = entry - 1) begin
+      if (!pss_chal_valid[entry]) begin
+        have_free = 1'b1;
+        free_slot = entry[1:0];
+      end
+    end
+    for (entry = 1; entry < CHALLENGERS; entry = entry + 1) begin
+      if (pss_chal_metric[entry*METRIC_W+:METRIC_W] <= weak_metric) begin
+        weak_slot   = entry[1:0];
+        weak_metric = pss_chal_metric[entry*METRIC_W+:METRIC_W];
+      end
+    end
+  end
+
+  wire insert = pss_peak && (have_free || pss_peak_metric > weak_metric);
+  wire [1:0] insert_slot = have_free ? free_slot : weak_slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pss_chal_valid <= 4'd0;
+    end else if (pss_clear || pss_chal_clear) begin
+      pss_chal_valid <= 4'd0;
+    end else if (insert) begin
+      pss_chal_valid[insert_slot] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (insert) begin
+      pss_chal_root[insert_slot*2+:2]                 <= pss_peak_root;
+      pss_chal_hyp[insert_slot*3+:3]                  <= pss_peak_hyp;
+      pss_chal_pos[insert_slot*INDEX_W+:INDEX_W]      <= pss_peak_pos;
+      pss_chal_power[insert_slot*POWER_W+:POWER_W]    <= pss_peak_power;
+      pss_chal_energy[insert_slot*ENERGY_W+:ENERGY_W] <= pss_peak_energy;
+      pss_chal_prod[insert_slot*PROD_W+:PROD_W]       <= pss_peak_prod;
+      pss_chal_metric[insert_slot*METRIC_W+:METRIC_W] <= pss_peak_metric;
+    end
+  end
+
+  assign pss_peak_idle = !pss_event && !pss_test && !pss_peak && !pss_bound_valid_s1 && !pss_bound_valid_s2 && !pss_bound_valid_s3 && !pss_period_end;
+
+endmodule
