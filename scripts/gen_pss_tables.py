@@ -156,7 +156,9 @@ def render_ref():
         ");",
         "",
         "  always @(*) begin",
-        "    case ({root, segment})",
+        "    case ({",
+        "      root, segment",
+        "    })",
     ]
     for nid2 in range(3):
         for s, word in enumerate(segment_words(nid2)):
