@@ -36,6 +36,8 @@ CASES = {
     "noise": dict(cells=[], periods=3, threshold=112),
     "full_load": dict(cells=[(2, 2900, -0.7, 0.0)], periods=3, gap=8),
     "low_snr": dict(cells=[(1, 3300, 1.4, -6.0)], periods=5),
+    "srst": dict(cells=[(1, 2300, 0.6, 3.0)], periods=5, restart=True),
+    "reset": dict(cells=[(2, 4100, -0.6, 3.0)], periods=5, restart=True),
 }
 PERIOD = 8192
 
@@ -82,7 +84,7 @@ def build(name, seed):
     taps = np.clip(taps.real, -FULL_SCALE, FULL_SCALE) + 1j * np.clip(taps.imag, -FULL_SCALE, FULL_SCALE)
     return dict(name=name, seed=seed, lead=lead, period=PERIOD, periods=periods, cells=cells,
                 threshold=case.get("threshold", 48), gap=case.get("gap", 10),
-                lock=case.get("lock", False), taps=taps)
+                lock=case.get("lock", False), restart=case.get("restart", False), taps=taps)
 
 
 def write(case, folder):
@@ -97,7 +99,7 @@ def write(case, folder):
             handle.write("".join(f"{word:04x}" for word in words) + "\n")
     with open(os.path.join(folder, "case.txt"), "w") as handle:
         handle.write(f"{taps.shape[1]} {case['lead']} {case['period']} {case['periods']} "
-                     f"{case['threshold']} {case['gap']} {int(case['lock'])}\n")
+                     f"{case['threshold']} {case['gap']} {int(case['lock'])} {int(case['restart'])}\n")
     # Expected cells: root, timing, CFO in 2^-12 subcarriers, lowest and highest
     # hypothesis, and whether the cell must be in the final table
     with open(os.path.join(folder, "expect.txt"), "w") as handle:

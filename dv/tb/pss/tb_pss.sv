@@ -88,6 +88,7 @@ module tb_pss;
   int threshold;
   int gap;
   int with_lock;
+  int with_restart;
   logic [63:0] taps[0:65535];
   int expect_root[$];
   int expect_timing[$];
@@ -175,8 +176,17 @@ module tb_pss;
     end
     file = $fopen({folder, "/case.txt"}, "r");
     if (file == 0 || $fscanf(
-            file, "%d %d %d %d %d %d %d", samples, lead, period, periods, threshold, gap, with_lock
-        ) != 7) begin
+            file,
+            "%d %d %d %d %d %d %d %d",
+            samples,
+            lead,
+            period,
+            periods,
+            threshold,
+            gap,
+            with_lock,
+            with_restart
+        ) != 8) begin
       $display("TEST FAILED: %s, no case file", test);
       $finish;
     end
@@ -215,8 +225,7 @@ module tb_pss;
   endtask
 
   // Drive the samples, the bursts and the run
-  int burst_sample[$];
-  longint burst_cycle[$];
+  longint last_burst_cycle = 0;
   int done_count = 0;
   int done_latency_max = 0;
   int fifo_high = 0;
@@ -225,15 +234,21 @@ module tb_pss;
 
   task automatic drive();
     int burst = 0;
+    int restart = lead + period + period / 2;
     for (int index = 0; index < samples; index++) begin
       if (index == lead - RUN_AHEAD) seq_search_run <= 1'b1;
       sample_word   <= taps[index];
       seq_smp_valid <= 1'b1;
       if (burst < periods && index == lead + burst * period) begin
         seq_search_burst <= 1'b1;
-        seq_search_burst_num <= 4'(burst);
-        burst_cycle.push_back(cycle);
+        seq_search_burst_num <= 4'(with_restart != 0 && burst >= 2 ? burst - 2 : burst);
+        last_burst_cycle = cycle;
         burst++;
+      end
+      if (with_restart != 0 && index == restart) begin
+        fork
+          restart_search();
+        join_none
       end
       if (with_lock != 0 && index == lead + 2 * period - LOCK_BEFORE) lock_on();
       if (with_lock != 0 && index == lead + 2 * period + LOCK_AFTER) lock_off();
@@ -245,12 +260,33 @@ module tb_pss;
     drive_done = 1'b1;
   endtask
 
+  // Reset in mid-search and start again in the first cycle after the reset
+  task automatic restart_search();
+    if (test == "reset") begin
+      $display("[%0d] tb_pss: hardware reset in mid-search", cycle);
+      seq_search_run <= 1'b0;
+      rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n = 1'b1;
+    end else begin
+      $display("[%0d] tb_pss: soft reset in mid-search", cycle);
+      seq_srst <= 1'b1;
+      seq_search_run <= 1'b0;
+      repeat (2) @(posedge clk);
+      seq_srst <= 1'b0;
+    end
+    if (pss_cand_valid != 4'd0 || pss_period_done) fail("table not cleared by the reset");
+    seq_search_run <= 1'b1;
+    @(posedge clk);
+    if (pss_cand_valid != 4'd0) fail("table not empty after the reset");
+  endtask
+
   // Count merges and their latency after the burst
   always @(posedge clk) begin
     if (pss_period_done) begin
       int latency;
       done_count <= done_count + 1;
-      latency = int'(cycle - burst_cycle[done_count+1]);
+      latency = int'(cycle - last_burst_cycle);
       if (latency > done_latency_max) done_latency_max <= latency;
       show_table($sformatf(
                  "table after period %0d (%0d cycles after the burst)", done_count, latency));
@@ -385,12 +421,13 @@ module tb_pss;
     repeat (5) @(posedge clk);
 
     drive();
-    wait (done_count >= periods - 1 || cycle > burst_cycle[periods-1] + longint'(DONE_LIMIT));
+    wait (drive_done);
+    repeat (DONE_LIMIT) @(posedge clk);
     repeat (20) @(posedge clk);
     show_table("final table");
     check_table();
-    if (done_count != periods - 1)
-      fail($sformatf("%0d merges, expected %0d", done_count, periods - 1));
+    if (done_count != periods - 1 - with_restart)
+      fail($sformatf("%0d merges, expected %0d", done_count, periods - 1 - with_restart));
     if (done_latency_max > DONE_LIMIT) fail("period done later than its limit");
 
     seq_search_end <= 1'b1;
