@@ -85,7 +85,8 @@ First review
      - medium
      - Generation numbers on candidates, requests and SSS work. A
        replacement waits until the old candidate's burst is read.
-     - not yet built (cell search)
+     - ``pss_two_cells``, ``pss_lock`` (snp_pss alone), top level not yet
+       built
    * - R10
      - A six-word push broken by ``PSLVERR`` or a soft reset had no framing.
      - medium
@@ -111,7 +112,7 @@ First review
      - high
      - Segment sums shared across hypotheses, then one rotation per
        hypothesis, clocked every cycle from a decimated-sample FIFO.
-     - not yet built (cell search)
+     - ``pss_full_load`` (snp_pss alone, not yet against the model)
    * - R14
      - The SSS metrics of four candidates had no storage.
      - medium

@@ -31,6 +31,9 @@ Features not yet built
        to test.
    * - Measurement FIFO and its status bits
      - Not built yet, because it carries search and tracking records.
+   * - snp_pss in the top level
+     - Built and tested alone (``pss_*`` tests), but not yet instantiated in
+       snp_top, so ``make elab`` reads it as a top of its own.
    * - CORESET 0 reference point, ``dmrs-Downlink-r16`` scrambling
      - Not supported. PDCCH and PDSCH DMRS are always counted from common
        resource block 0.
@@ -54,6 +57,17 @@ Design limits
        on the carrier, the largest bins saturate at 16 bits. The reference
        model saturates the same way and the LLRs keep their signs in the
        tests, but the estimate loses accuracy.
+   * - PSS near the end of a burst period
+     - snp_pss tests only positions whose window and the two positions
+       after it lie in the period, so a PSS that starts in the last 536
+       samples of a period is not found in that period.
+   * - PSS timing resolution
+     - The correlator runs at 1.92 Msps, so a candidate's timing is a
+       multiple of 4 samples less 1, up to 2 samples from the true start.
+   * - First burst of a search
+     - snp_pss places the burst marker by counting samples inside snp_fe,
+       which needs ``seq_search_run`` to rise at least two samples before
+       the first burst (``WAKE_LEAD`` of 2 or more).
    * - Estimate port answer
      - The last cycle of the four-cycle estimate port is combinational from
        the multiplier registers of snp_chest into the first register of
@@ -115,3 +129,8 @@ Checks not met or not run
        X and no power figure is claimed.
    * - Cell-search target
      - Needs the search units.
+   * - snp_pss against the C model
+     - The unit tests compare the candidate table with the stimulus (root,
+       timing within 4 samples, integer hypothesis, CFO within 0.1
+       subcarrier spacings), not bit for bit, because the C model of
+       snp_pss is not in this tree yet.
