@@ -4,7 +4,7 @@ import json
 
 import numpy as np
 
-from . import channel, jobs, ofdm
+from . import channel, jobs, ofdm, search
 from .scene import PRE_FRACTION_BITS
 
 
@@ -96,7 +96,7 @@ def origin_of(result):
 
 def write_all(prefix, result, with_pre=True):
     names = {"samples": prefix + ".hex", "sidecar": prefix + ".json", "grids": prefix + ".npz",
-             "setup": prefix + ".setup", "beats": prefix + ".beats"}
+             "setup": prefix + ".setup", "beats": prefix + ".beats", "ssb": prefix + ".ssb"}
     write_samples(names["samples"], result["adc"])
     if with_pre:
         names["pre"] = prefix + ".pre"
@@ -111,12 +111,15 @@ def write_all(prefix, result, with_pre=True):
     beats = jobs.expected_beats(job_list, records, timing)
     jobs.write_setup(names["setup"], jobs.setup_writes(result["config"], origin), job_list)
     jobs.write_beats(names["beats"], beats)
+    ssbs = search.truth(result, origin)
+    search.write_truth(names["ssb"], ssbs)
 
     summary = sidecar(result, names)
     summary["origin"] = origin
     summary["jobs"] = [{"T": job["T"], "words": [f"{word:08x}" for word in job["words"]],
                         "fields": job["fields"]} for job in job_list]
     summary["beat_count"] = len(beats)
+    summary["ssb"] = ssbs
     with open(names["sidecar"], "w") as handle:
         json.dump(summary, handle, indent=1, default=_plain)
         handle.write("\n")

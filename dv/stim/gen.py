@@ -6,7 +6,7 @@ import os
 import sys
 import time
 
-from . import files, random_jobs, scene
+from . import files, random_jobs, scene, trials
 
 
 def apply_setting(config, setting):
@@ -46,6 +46,8 @@ def main(argv=None):
         apply_setting(config, setting)
     if "random" in config:
         config = random_jobs.expand(config)
+    if "trial" in config:
+        config = trials.expand(config)
 
     started = time.time()
     print(f"stim: building {args.config} seed {config.get('seed')}", flush=True)

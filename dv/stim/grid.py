@@ -8,6 +8,9 @@ from .nr import SLOTS_PER_FRAME, SUBCARRIERS_PER_RB, SYMBOLS_PER_SLOT
 SSB_SUBCARRIERS = 240
 SSB_RBS = 20
 
+# First SSB subcarrier that a search expects, SSB subcarrier 120 on FFT bin 0
+SSB_SEARCH_FIRST = 30
+
 # RE kinds in the map that goes with every grid
 RE_EMPTY = 0
 RE_DATA = 1
@@ -41,7 +44,7 @@ def ssb_in_slot(ssb, absolute_slot):
 
 def place_ssb(grid, kinds, cell_id, ssb, index, first_symbol, rng):
     """PSS, SSS, PBCH and PBCH DMRS of one SSB on port 0 (3GPP TS 38.211, 7.4.3.1)."""
-    base = ssb.get("first_subcarrier", 30)
+    base = ssb.get("first_subcarrier", SSB_SEARCH_FIRST)
     half_frame = ssb.get("half_frame", 0)
     power = 10.0 ** (ssb.get("power_db", 0.0) / 20.0)
     ssb_symbols = first_symbol + np.arange(4)

@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from . import grid, nr, ofdm
+from . import grid, nr, ofdm, search
 
 JOB_PDCCH = 2
 JOB_PDSCH = 3
@@ -19,6 +19,7 @@ REGISTERS = {
     "NCO_INC": 0x058, "CARRIER_INC": 0x05C, "CELL": 0x060, "FE_CFG": 0x064,
     "AGC_CFG": 0x068, "AGC_LIMITS": 0x06C, "WAKE_LEAD": 0x074, "DEADLINE": 0x078,
     "CHEST_CFG": 0x07C, "EQ_CFG": 0x080, "GATE_CFG": 0x084,
+    "SEARCH_CFG": 0x088, "SEARCH_PERIOD": 0x08C,
 }
 
 # Descriptor fields as (word, lsb, width)
@@ -32,6 +33,7 @@ FIELDS = {
     "DMRS_TYPE": (3, 24, 1), "DOUBLE": (3, 25, 1), "CDM_NODATA": (3, 26, 2), "PORT": (3, 28, 4),
     "NID": (4, 0, 16), "NSCID": (4, 16, 1), "DMRS_POS": (4, 17, 14),
     "CAPTURE": (5, 0, 14), "SSB_INDEX": (5, 14, 3), "HALF_FRAME": (5, 17, 1),
+    "K_SSB": (5, 18, 4),
 }
 
 
@@ -104,6 +106,8 @@ def collect_jobs(config, origin):
                          "order": options.get("queue_order", len(jobs)),
                          "expect": outcome,
                          "push_at": None if push_at is None else start + push_at})
+    jobs += search.search_jobs(config, origin, pack)
+    jobs += search.ssb_jobs(config, origin, pack)
     jobs.sort(key=lambda job: (job["T"], job["order"]))
     return jobs
 
@@ -128,6 +132,7 @@ def setup_writes(config, origin):
         "ORIGIN_LO": origin & 0xFFFFFFFF,
         "ORIGIN_HI": origin >> 32,
     }
+    values.update(search.search_registers(config))
     for name, value in setup.get("registers", {}).items():
         values[name] = value
     writes = [(REGISTERS[name], value & 0xFFFFFFFF, None, None) for name, value in values.items()]
@@ -162,7 +167,7 @@ def expected_beats(jobs, records, timing):
     """Beats of every job in output order, with the bits and symbols that were sent."""
     slots = {}
     for job in jobs:
-        if job["expect"] == "done":
+        if job["expect"] == "done" and job["kind"] in (JOB_PDCCH, JOB_PDSCH):
             slots.setdefault(job["T"], []).append(job)
     beats = []
     for start in sorted(slots):

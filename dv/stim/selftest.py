@@ -11,7 +11,7 @@ import numpy as np
 import py3gpp
 from scipy.special import j0
 
-from . import channel, files, grid, jobs, nr, ofdm, scene
+from . import channel, files, grid, jobs, nr, ofdm, scene, search
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
@@ -398,6 +398,46 @@ def test_model_dmrs():
     check("PDCCH DMRS agrees with the model in 50 configurations", mismatches == 0, f"{mismatches} differ")
 
 
+def test_search_scene():
+    config = {"seed": 5, "slots": 2, "lead_samples": 700,
+              "carrier": {"n_rb": 25, "frequency_hz": 2140e6},
+              "cells": [{"cell_id": 502, "ports": 1,
+                         "ssb": {"indices": [0, 1, 2, 3], "half_frame": 1, "period_slots": 2},
+                         "start_slot": 5, "channel": {"profile": "identity"}}],
+              "receiver": {"snr_db": None, "antennas": 1},
+              "search": {"slot_index": 0, "period_slots": 2, "bursts": 1}}
+    result = scene.build(config)
+    rows = search.truth(result, 700)
+    check("search scene has four SSBs", len(rows) == 4, f"{len(rows)} rows")
+
+    # Take each SSB back from its truth sample, carrier term and all
+    received = result["analog"][0] / result["scale"]
+    base = grid.SSB_SEARCH_FIRST
+    for row in rows:
+        start = int(round(row["pss_sample"]))
+        first = 2 if row["ssb_index"] % 2 == 0 else 8
+        symbols = []
+        for offset in range(4):
+            position = start + int(ofdm.SYMBOL_OFFSETS[first + offset] - ofdm.SYMBOL_OFFSETS[first])
+            position += int(ofdm.CP_LENGTHS[first + offset] - ofdm.CP_LENGTHS[first])
+            spectrum = np.fft.fft(received[position:position + ofdm.FFT_SIZE]) / np.sqrt(ofdm.FFT_SIZE)
+            values = spectrum[ofdm.bins()] * np.exp(
+                -1j * ofdm.upconversion_phase(first + offset, 2140e6))
+            symbols.append(values)
+        centre = base + 56 + np.arange(127)
+        pss_error = np.max(np.abs(symbols[0][centre] - nr.pss(row["cell_id"])))
+        sss_error = np.max(np.abs(symbols[2][centre] - nr.sss(row["cell_id"])))
+        pilots = base + np.arange(240)[np.arange(240) % 4 == row["cell_id"] % 4]
+        dmrs = nr.pbch_dmrs(row["cell_id"], row["ssb_index"] + 4 * row["half_frame"])
+        dmrs_error = np.max(np.abs(symbols[1][pilots] - dmrs[:60]))
+        check(f"SSB {row['ssb_index']} at sample {start}: PSS, SSS and PBCH DMRS",
+              max(pss_error, sss_error, dmrs_error) < 1e-3,
+              f"errors {pss_error:.1e} {sss_error:.1e} {dmrs_error:.1e}")
+    check("search registers", search.search_registers(config) == {
+        "SEARCH_CFG": 0x10030, "SEARCH_PERIOD": 15360})
+    check("record CFO unit", search.cfo_units(-22500.0) == -6144)
+
+
 def main():
     print("selftest: sequences", flush=True)
     test_sequences()
@@ -417,6 +457,8 @@ def main():
     test_beats()
     print("selftest: DMRS against the reference model", flush=True)
     test_model_dmrs()
+    print("selftest: search scene", flush=True)
+    test_search_scene()
     failed = RESULTS.count(False)
     print(f"{len(RESULTS) - failed} passed, {failed} failed")
     print("PASS" if failed == 0 else "FAIL")
