@@ -131,6 +131,16 @@ int snp_model_eq_beat_count(void);
 int snp_model_eq_beat(int index, int *beat);
 int snp_model_eq_symbol_float(int index, double *re, double *im, double *sinr);
 
+/* Search sequences and measurement records */
+int snp_model_pss_seq(int nid2, int *seq);
+int snp_model_sss_seq(int cell, int *seq);
+int snp_model_pbch_dmrs_bits(int cell, int ibar, int *bits);
+int snp_model_meas_log2(long long x);
+int snp_model_meas_pack(int type, int tag, int cell, int ssb_index, int half_frame,
+                        int candidate, int generation, int found, long long word1,
+                        int cfo, int rsrp, int sinr, int metric, int *record);
+int snp_model_search_available(void);
+
 /* Job-level model */
 int snp_model_top_reset(void);
 int snp_model_top_soft_reset(void);
@@ -154,6 +164,9 @@ int snp_model_top_next_beat_tid(int tid, int *beat);
 int snp_model_top_last_symbol(double *re, double *im, double *sinr);
 int snp_model_top_next_event(int *record);
 int snp_model_top_status(void);
+int snp_model_top_next_meas(int *record);
+int snp_model_top_meas_write(const int *record);
+int snp_model_top_search_missing(void);
 int snp_model_top_irq_status(void);
 int snp_model_top_overrun(int bank, int sym);
 int snp_model_top_overrun_at(long long t, int sym);

@@ -145,6 +145,14 @@ import "DPI-C" function int snp_model_eq_beat(input int index, output int beat[6
 import "DPI-C" function int snp_model_eq_symbol_float(input int index, output real re,
                                                       output real im, output real sinr);
 
+// Search sequences and measurement records
+import "DPI-C" function int snp_model_pss_seq(input int nid2, output int seq[127]);
+import "DPI-C" function int snp_model_sss_seq(input int cell, output int seq[127]);
+import "DPI-C" function int snp_model_pbch_dmrs_bits(input int cell, input int ibar,
+                                                     output int bits[288]);
+import "DPI-C" function int snp_model_meas_log2(input longint x);
+import "DPI-C" function int snp_model_search_available();
+
 // Job-level model
 import "DPI-C" function int snp_model_top_reset();
 import "DPI-C" function int snp_model_top_soft_reset();
@@ -173,6 +181,8 @@ import "DPI-C" function int snp_model_top_last_symbol(output real re, output rea
                                                       output real sinr);
 import "DPI-C" function int snp_model_top_next_event(output int record);
 import "DPI-C" function int snp_model_top_status();
+import "DPI-C" function int snp_model_top_next_meas(output int record[4]);
+import "DPI-C" function int snp_model_top_search_missing();
 import "DPI-C" function int snp_model_top_irq_status();
 import "DPI-C" function int snp_model_top_overrun(input int bank, input int sym);
 import "DPI-C" function int snp_model_top_overrun_at(input longint t, input int sym);

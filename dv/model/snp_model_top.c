@@ -49,6 +49,22 @@
 #define REG_CHEST_CFG 0x07C
 #define REG_EQ_CFG 0x080
 #define REG_GATE_CFG 0x084
+#define REG_SEARCH_CFG 0x088
+#define REG_SEARCH_PERIOD 0x08C
+#define REG_SEARCH_STATUS 0x090
+#define REG_MEAS_STATUS 0x0A4
+#define REG_MEAS0 0x0A8
+#define REG_MEAS3 0x0B4
+
+/* Hold search and SSB jobs at the queue head until the snp_pss and snp_sss
+   arithmetic is modelled, so that no test passes on a guessed record */
+#define SEARCH_ENGINE_BUILT 0
+
+#define SEARCH_CFG_RESET 0x00040030
+#define SEARCH_PERIOD_RESET 153600
+#define MEAS_DEPTH 32
+#define JOB_SEARCH 0
+#define JOB_SSB 1
 
 /* STATUS and IRQ_STATUS bits */
 #define ST_PUSH_FULL 0x001
@@ -57,10 +73,12 @@
 #define ST_JOB_LATE 0x008
 #define ST_JOB_NO_BANK 0x010
 #define ST_FFT_OVERRUN 0x020
+#define ST_MEAS_OVERFLOW 0x100
 #define ST_EVENT_OVERFLOW 0x200
 #define IRQ_JOB_DONE 0x1
 #define IRQ_JOB_REJECT 0x2
 #define IRQ_OVERRUN 0x4
+#define IRQ_MEAS 0x8
 
 #define EVENT_DONE 0
 #define EVENT_DONE_FLAGGED 1
@@ -228,6 +246,14 @@ struct top_state {
     struct pending_write writes[PENDING_WRITES];
     int write_count;
 
+    /* Search registers, measurement FIFO and the missing search engine */
+    int search_cfg;
+    int search_period;
+    int meas[MEAS_DEPTH][4];
+    int meas_count;
+    int meas_dropped;
+    int search_missing;
+
     /* Chest store contents */
     int loaded_bank;
     long long loaded_slot;
@@ -307,6 +333,27 @@ static int pop_event(int *record)
     memmove(top.events, top.events + 1, (size_t)(top.event_count - 1) * sizeof(int));
     top.event_count--;
     return SNP_MODEL_OK;
+}
+
+/* Measurement FIFO */
+static void add_meas(const int *record)
+{
+    top.irq_status |= IRQ_MEAS;
+    if (top.meas_count == MEAS_DEPTH) {
+        top.status |= ST_MEAS_OVERFLOW;
+        if (top.meas_dropped < 255)
+            top.meas_dropped++;
+        return;
+    }
+    memcpy(top.meas[top.meas_count++], record, sizeof(top.meas[0]));
+}
+
+static void pop_meas(void)
+{
+    if (top.meas_count == 0)
+        return;
+    memmove(top.meas, top.meas + 1, (size_t)(top.meas_count - 1) * sizeof(top.meas[0]));
+    top.meas_count--;
 }
 
 static void reject_job(const struct snp_desc *desc, int code)
@@ -597,6 +644,10 @@ static void dispatch(void)
 
         if (top.count < due)
             return;
+        if (top.count == due && head->desc.type <= JOB_SSB && !SEARCH_ENGINE_BUILT) {
+            top.search_missing = 1;
+            return;
+        }
         if (top.count > due) {
             reject_job(&head->desc, EVENT_LATE);
         } else if (top.have_rejected_t && top.rejected_t == head->desc.t) {
@@ -992,6 +1043,8 @@ int snp_model_top_reset(void)
     top.active[SH_AGC_LIMITS] = 31 << 8;
     top.loaded_bank = -1;
     top.chest_job = -1;
+    top.search_cfg = SEARCH_CFG_RESET;
+    top.search_period = SEARCH_PERIOD_RESET;
     top_ready = 1;
     snp_model_fe_reset();
     return SNP_MODEL_OK;
@@ -1052,6 +1105,8 @@ static void apply_write(int addr, int data)
         break;
     case REG_STATUS:
         top.status &= ~data;
+        if (data & ST_MEAS_OVERFLOW)
+            top.meas_dropped = 0;
         break;
     case REG_IRQ_STATUS:
         top.irq_status &= ~data;
@@ -1082,6 +1137,12 @@ static void apply_write(int addr, int data)
     case REG_GATE_CFG:
         top.gate_cfg = data & 1;
         break;
+    case REG_SEARCH_CFG:
+        top.search_cfg = data & 0xFFFFF;
+        break;
+    case REG_SEARCH_PERIOD:
+        top.search_period = data & 0x1FFFFF;
+        break;
     default:
         break;
     }
@@ -1092,6 +1153,10 @@ static int register_listed(int addr)
     if (addr & 3)
         addr &= ~3;
     if (addr >= 0 && addr <= REG_PUSH)
+        return 1;
+    if (addr >= REG_SEARCH_CFG && addr <= REG_SEARCH_STATUS)
+        return 1;
+    if (addr >= REG_MEAS_STATUS && addr <= REG_MEAS3)
         return 1;
     return addr >= REG_COUNT_LO && addr <= REG_GATE_CFG;
 }
@@ -1201,6 +1266,24 @@ int snp_model_top_reg_read(int addr, int *data)
     case REG_GATE_CFG:
         value = top.gate_cfg;
         break;
+    case REG_SEARCH_CFG:
+        value = top.search_cfg;
+        break;
+    case REG_SEARCH_PERIOD:
+        value = top.search_period;
+        break;
+    case REG_MEAS_STATUS:
+        value = top.meas_count | (top.meas_dropped << 8);
+        break;
+    case REG_MEAS0:
+    case REG_MEAS0 + 4:
+    case REG_MEAS0 + 8:
+    case REG_MEAS3:
+        if (top.meas_count > 0)
+            value = top.meas[0][(addr - REG_MEAS0) / 4];
+        if (addr == REG_MEAS3)
+            pop_meas();
+        break;
     default:
         break;
     }
@@ -1215,11 +1298,29 @@ static int conflicts(const struct snp_desc *desc, int types, const int *masks)
 
     if ((types >> desc->type) & 1)
         return 1;
+
+    /* A search shares its T with no other job */
+    if (types != 0 && (desc->type == JOB_SEARCH || (types & (1 << JOB_SEARCH))))
+        return 1;
     if (desc->type == 3 && ((types >> 2) & 1) && (masks[2] & mask))
         return 1;
     if (desc->type == 2 && ((types >> 3) & 1) && (masks[3] & mask))
         return 1;
     return 0;
+}
+
+/* Field checks of an SSB job, K_SSB taken from word 5 */
+static int ssb_malformed(const struct snp_desc *desc, const int *words)
+{
+    int k_ssb = SNP_FIELD(words[5], 18, 4);
+
+    if (desc->num_sym != 4 || desc->start_sym + desc->num_sym > 14)
+        return 1;
+    if (desc->rb_num == 0 || desc->rb_start + desc->rb_num > 25 || desc->slot > 9)
+        return 1;
+    if (desc->layers != 1 || desc->capture)
+        return 1;
+    return 12 * desc->rb_start + k_ssb > 60;
 }
 
 /* Slot with a capture that a PDSCH with this T can join */
@@ -1261,7 +1362,12 @@ static int push_descriptor(const int *words)
     snp_desc_unpack(words, &desc);
     join = capture_slot(&desc);
 
-    malformed = snp_desc_check(&desc);
+    if (desc.type == JOB_SEARCH)
+        malformed = 0;
+    else if (desc.type == JOB_SSB)
+        malformed = ssb_malformed(&desc, words);
+    else
+        malformed = snp_desc_check(&desc);
     if (desc.type == 3 && desc.dmrs_type == 1 && desc.cdm_nodata > 2)
         malformed = 1;
     if (!malformed && join >= 0) {
@@ -1556,6 +1662,29 @@ int snp_model_top_next_event(int *record)
 {
     model_init();
     return pop_event(record);
+}
+
+int snp_model_top_next_meas(int *record)
+{
+    model_init();
+    if (top.meas_count == 0)
+        return SNP_MODEL_E_EMPTY;
+    memcpy(record, top.meas[0], sizeof(top.meas[0]));
+    pop_meas();
+    return SNP_MODEL_OK;
+}
+
+int snp_model_top_meas_write(const int *record)
+{
+    model_init();
+    add_meas(record);
+    return SNP_MODEL_OK;
+}
+
+int snp_model_top_search_missing(void)
+{
+    model_init();
+    return top.search_missing;
 }
 
 int snp_model_top_status(void)
