@@ -364,24 +364,32 @@ Search (snp_seq, snp_pss, snp_sss)
   7.68 Msps), ``pss_cand_root`` (4 x 2, ``N_ID2``), ``pss_cand_cfo`` (4 x 16,
   signed total CFO in 2^-12 subcarrier spacings, integer hypothesis and
   fraction), ``pss_cand_metric`` (4 x 16), ``pss_cand_gen`` (4 x 4) and
-  ``pss_best`` (2). The table is stable from one cycle after the end of the
-  first period. ``seq_cand_lock`` (4) is high for candidate ``c`` from the
-  first FFT request of its burst until snp_sss reports it read, and snp_pss
-  changes no field of a locked entry. ``pss_period_done`` pulses when the
-  table of a period is final. ``pss_idle`` follows the usual rule.
+  ``pss_best`` (2). ``pss_period_done`` pulses when the table of a period
+  is final, within 1,000 cycles of the burst that ends the period, and the
+  table then stays stable until the next period ends. ``seq_cand_lock`` (4)
+  is high for candidate ``c`` from the first FFT request of its burst until
+  snp_sss reports it read, and snp_pss changes no field of a locked entry.
+  ``seq_search_burst`` is high in the cycle of ``seq_smp_valid`` of the
+  burst's first sample, and snp_pss also reads ``seq_smp_valid`` to find
+  that sample's tap. ``seq_search_run`` must rise at least two samples
+  before the first burst. ``pss_idle`` follows the usual rule.
   For each candidate and burst, once its four symbols are written, snp_seq
   pulses ``seq_sss_start`` with ``seq_sss_cand`` (2), ``seq_sss_gen`` (4),
   ``seq_sss_root`` (2), ``seq_sss_shift`` (3, signed integer subcarrier
   shift of the SSB in the grid), ``seq_sss_bank``, ``seq_sss_slot`` (4,
   grid symbol slot of the PSS), ``seq_sss_timing`` (32, word 1 of the
-  record) and ``seq_sss_cfo`` (16). snp_sss answers with ``sss_cand_done``
+  record) and ``seq_sss_cfo`` (16, the CFO in 2^-12 subcarrier spacings at
+  which the candidate's SSB appears centered at grid subcarrier
+  ``150 + seq_sss_shift``, that is the NCO's CFO plus 4096
+  ``seq_sss_shift``). snp_sss answers with ``sss_cand_done``
   pulse and ``sss_cand_done_cand`` (2) when it has read the grid, reports
   ``sss_lead`` (the margin test of the interface page, valid after each
   ``sss_cand_done``) and writes records on ``sss_meas_valid`` with
   ``sss_meas_data`` (128, word ``i`` in bits ``32 i + 31 : 32 i``) after
   ``seq_search_end``. ``cfg_search_margin`` (8) and ``cfg_search_threshold``
   (8) come from snp_csr. snp_sss has the third grid read port
-  (``sss_grid_*``).
+  (``sss_grid_*``), reads ``grid_written`` and holds its metric store
+  asleep while ``seq_search_run`` is low.
 
 SSB jobs (snp_seq to snp_sss)
   snp_sss takes SSB jobs from ``seq_job_valid`` like the other units, reads
