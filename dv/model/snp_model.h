@@ -140,6 +140,17 @@ int snp_model_meas_pack(int type, int tag, int cell, int ssb_index, int half_fra
                         int candidate, int generation, int found, long long word1,
                         int cfo, int rsrp, int sinr, int metric, int *record);
 int snp_model_search_available(void);
+int snp_model_pss_start(int threshold);
+int snp_model_pss_stop(void);
+int snp_model_pss_clear(void);
+int snp_model_pss_burst(void);
+int snp_model_pss_tap(const int *x);
+int snp_model_pss_candidate(int c, int *fields);
+int snp_model_pss_best(void);
+int snp_model_pss_period_done(void);
+int snp_model_pss_segment(int root, int segment);
+int snp_model_pss_log8(unsigned long long x);
+int snp_model_pss_cfo(long long d_re, long long d_im, int root, int h);
 
 /* Job-level model */
 int snp_model_top_reset(void);

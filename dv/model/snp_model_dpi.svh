@@ -147,8 +147,8 @@ import "DPI-C" function int snp_model_eq_symbol_float(input int index, output re
 
 // Search sequences and measurement records
 import "DPI-C" function int snp_model_pss_seq(input int nid2, output int seq[127]);
-import "DPI-C" function int snp_model_sss_seq(input int cell, output int seq[127]);
-import "DPI-C" function int snp_model_pbch_dmrs_bits(input int cell, input int ibar,
+import "DPI-C" function int snp_model_sss_seq(input int cell_id, output int seq[127]);
+import "DPI-C" function int snp_model_pbch_dmrs_bits(input int cell_id, input int ibar,
                                                      output int bits[288]);
 import "DPI-C" function int snp_model_meas_log2(input longint x);
 import "DPI-C" function int snp_model_search_available();

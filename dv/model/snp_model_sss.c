@@ -1,6 +1,9 @@
 /* Search sequences and measurement records */
+#include <string.h>
+
 #include "snp_model.h"
 #include "snp_model_int.h"
+#include "snp_model_search.h"
 
 #define SEQ_LENGTH 127
 #define PBCH_DMRS_BITS 288
@@ -115,8 +118,269 @@ int snp_model_meas_pack(int type, int tag, int cell, int ssb_index, int half_fra
     return SNP_MODEL_OK;
 }
 
-/* The correlator, detector and SSS engine follow the snp_pss and snp_sss pages */
 int snp_model_search_available(void)
 {
-    return SNP_MODEL_E_NOT_IMPLEMENTED;
+    return SNP_MODEL_OK;
+}
+
+/* snp_sss work item: energies, products, correlation, measurement, PBCH DMRS */
+
+static const int cordic_step[14] = {8192, 4836, 2555, 1297, 651, 326, 163,
+                                    81,   41,   20,   10,   5,   3,   1};
+
+static void aligned(const struct snp_model_grid_store *grid, int sym, int sc, int antenna,
+                    int exponent, int *re, int *im)
+{
+    int own = grid->exponent[sym][antenna];
+
+    *re = snp_model_grid_align(grid->re[sym][sc][antenna], own, exponent);
+    *im = snp_model_grid_align(grid->im[sym][sc][antenna], own, exponent);
+}
+
+static unsigned long long rnd_unsigned(unsigned long long x, int k)
+{
+    if (k <= 0)
+        return x;
+    if (k >= 40)
+        return 0;
+    return (x + (1ULL << (k - 1))) >> k;
+}
+
+/* L(x) of a positive count that may pass 63 bits of a signed value */
+static int log_unsigned(unsigned long long x)
+{
+    int m;
+
+    if (x == 0)
+        return 0;
+    m = snp_leading_one(x);
+    return 16 * m + (int)(m >= 4 ? (x >> (m - 4)) & 15 : (x << (4 - m)) & 15);
+}
+
+int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
+{
+    const struct snp_model_grid_store *grid = item->grid;
+    int p = item->pss_sym;
+    int o = item->first_sc;
+    int x_p[127];
+    int x_0[127];
+    int x_1[127];
+    static const int start_p[7] = {0, 1, 1, 0, 1, 1, 1};
+    static const int start_01[7] = {1, 0, 0, 0, 0, 0, 0};
+    unsigned long long energy[2][2];
+    int z_re[129];
+    int z_im[129];
+    int exponent;
+    int norm;
+    int lp;
+    int sym;
+    int antenna;
+    int n;
+    int j;
+    int nid1;
+    int nid1_first = item->nid1 < 0 ? 0 : item->nid1;
+    int nid1_last = item->nid1 < 0 ? 335 : item->nid1;
+    int shift_first = item->nid1 < 0 ? -1 : 0;
+    int shift_last = item->nid1 < 0 ? 1 : 0;
+    long long x;
+    long long y;
+    long long z;
+    int i;
+    unsigned long long signal;
+    unsigned long long noise;
+    int ibar;
+    int cell;
+    int v;
+
+    memset(out, 0, sizeof(*out));
+    if (o < 0 || o + 239 > SNP_MODEL_SC - 1 || p < 0 || p + 3 >= SNP_MODEL_SYMBOLS)
+        return SNP_MODEL_E_ARG;
+
+    /* Energy and reference exponent */
+    exponent = grid->exponent[p][0];
+    for (sym = 0; sym < 2; sym++)
+        for (antenna = 0; antenna < 2; antenna++)
+            if (grid->exponent[p + 2 * sym][antenna] > exponent)
+                exponent = grid->exponent[p + 2 * sym][antenna];
+    out->energy = 0;
+    for (sym = 0; sym < 2; sym++)
+        for (antenna = 0; antenna < 2; antenna++) {
+            int shift = 2 * (exponent - grid->exponent[p + 2 * sym][antenna]);
+
+            energy[sym][antenna] = 0;
+            for (n = 0; n < 127; n++) {
+                long long re = grid->re[p + 2 * sym][o + 56 + n][antenna];
+                long long im = grid->im[p + 2 * sym][o + 56 + n][antenna];
+
+                energy[sym][antenna] += (unsigned long long)(re * re + im * im);
+            }
+            out->energy += rnd_unsigned(energy[sym][antenna], shift);
+        }
+    lp = out->energy ? snp_leading_one(out->energy) : 0;
+    norm = lp > 16 ? lp - 16 : 0;
+    out->exponent = exponent;
+    out->norm = norm;
+
+    /* Products conj(PSS) SSS over both antennas */
+    for (j = 0; j < 129; j++) {
+        long long q_re = 0;
+        long long q_im = 0;
+
+        for (antenna = 0; antenna < 2; antenna++) {
+            int pr;
+            int pi;
+            int sr;
+            int si;
+
+            aligned(grid, p, o + 55 + j, antenna, exponent, &pr, &pi);
+            aligned(grid, p + 2, o + 55 + j, antenna, exponent, &sr, &si);
+            q_re += (long long)pr * sr + (long long)pi * si;
+            q_im += (long long)pr * si - (long long)pi * sr;
+        }
+        z_re[j] = (int)snp_model_sat(snp_model_rnd(q_re, norm), 16);
+        z_im[j] = (int)snp_model_sat(snp_model_rnd(q_im, norm), 16);
+    }
+
+    /* Correlation over the identities and shifts */
+    m_sequence(start_p, 4, x_p);
+    m_sequence(start_01, 4, x_0);
+    m_sequence(start_01, 1, x_1);
+    out->m1 = -32768;
+    out->m2 = -32768;
+    out->h1 = 0;
+    for (nid1 = nid1_first; nid1 <= nid1_last; nid1++) {
+        int m0 = 15 * (nid1 / 112) + 5 * item->nid2;
+        int m1 = nid1 % 112;
+        int shift;
+
+        for (shift = shift_first; shift <= shift_last; shift++) {
+            long long a_re = 0;
+            long long a_im = 0;
+            int h = 3 * nid1 + shift + 1;
+            int metric;
+
+            for (n = 0; n < 127; n++) {
+                int b = x_p[(n + 43 * item->nid2) % 127] ^ x_0[(n + m0) % 127] ^
+                        x_1[(n + m1) % 127];
+
+                a_re += b ? -z_re[n + 1 + shift] : z_re[n + 1 + shift];
+                a_im += b ? -z_im[n + 1 + shift] : z_im[n + 1 + shift];
+            }
+            if (item->metrics) {
+                int u = (int)snp_model_sat(snp_model_rnd(a_re, 4), 16);
+                int old = item->first_burst ? 0 : item->metrics[h];
+
+                metric = (int)snp_model_sat((long long)old + u, 16);
+                item->metrics[h] = (short)metric;
+            } else {
+                metric = 0;
+            }
+            if (!item->metrics || metric > out->m1) {
+                out->m2 = out->m1;
+                out->m1 = metric;
+                out->h1 = h;
+                out->c_re = a_re;
+                out->c_im = a_im;
+            } else if (metric > out->m2) {
+                out->m2 = metric;
+            }
+        }
+    }
+    out->nid1 = out->h1 / 3;
+    out->shift = out->h1 % 3 - 1;
+    if (item->nid1 >= 0) {
+        out->nid1 = item->nid1;
+        out->shift = 0;
+    }
+    cell = 3 * out->nid1 + item->nid2;
+    out->cell = cell;
+
+    /* Phase and magnitude */
+    x = out->c_re;
+    y = out->c_im;
+    z = 0;
+    if (x < 0) {
+        x = -x;
+        y = -y;
+        z = -32768;
+    }
+    for (i = 0; i < 14; i++) {
+        long long x_old = x;
+        long long y_old = y;
+
+        if (y_old >= 0) {
+            x = x_old + snp_asr(y_old, i);
+            y = y_old - snp_asr(x_old, i);
+            z += cordic_step[i];
+        } else {
+            x = x_old - snp_asr(y_old, i);
+            y = y_old + snp_asr(x_old, i);
+            z -= cordic_step[i];
+        }
+    }
+    out->phase = snp_sext(z, 16);
+    out->magnitude = snp_model_rnd(x * 39797, 16);
+    out->fine_cfo = (int)snp_model_rnd((long long)out->phase * 1914, 16);
+
+    /* RSRP and SINR */
+    out->rsrp = (int)snp_model_sat(
+        (long long)log_unsigned(rnd_unsigned(out->energy * 129ULL, 16)) + 32LL * exponent, 16);
+    signal = out->magnitude > 0 ? (unsigned long long)out->magnitude << (norm + 1) : 0;
+    noise = out->energy > signal ? out->energy - signal : 0;
+    out->sinr = (int)snp_model_sat(
+        (long long)(out->magnitude > 0
+                        ? log_unsigned((unsigned long long)out->magnitude) + 16 * (norm + 1)
+                        : 0) -
+            log_unsigned(noise),
+        16);
+
+    /* PBCH DMRS hypotheses of the best identity */
+    v = cell % 4;
+    out->ibar = 0;
+    for (ibar = 0; ibar < 8; ibar++) {
+        int bits[288];
+        long long block_re[12][2];
+        long long block_im[12][2];
+        long long metric = 0;
+        int m;
+
+        memset(block_re, 0, sizeof(block_re));
+        memset(block_im, 0, sizeof(block_im));
+        snp_model_pbch_dmrs_bits(cell, ibar, bits);
+        for (m = 0; m < 144; m++) {
+            int k;
+            int yr;
+            int yi;
+            int s0 = 1 - 2 * bits[2 * m];
+            int s1 = 1 - 2 * bits[2 * m + 1];
+
+            if (m < 60) {
+                sym = p + 1;
+                k = 4 * m + v;
+            } else if (m < 72) {
+                sym = p + 2;
+                k = 4 * (m - 60) + v;
+            } else if (m < 84) {
+                sym = p + 2;
+                k = 192 + 4 * (m - 72) + v;
+            } else {
+                sym = p + 3;
+                k = 4 * (m - 84) + v;
+            }
+            for (antenna = 0; antenna < 2; antenna++) {
+                aligned(grid, sym, o + out->shift + k, antenna, exponent, &yr, &yi);
+                block_re[m / 12][antenna] += s0 * yr + s1 * yi;
+                block_im[m / 12][antenna] += s0 * yi - s1 * yr;
+            }
+        }
+        for (m = 0; m < 12; m++)
+            for (antenna = 0; antenna < 2; antenna++)
+                metric += (block_re[m][antenna] < 0 ? -block_re[m][antenna] : block_re[m][antenna]) +
+                          (block_im[m][antenna] < 0 ? -block_im[m][antenna] : block_im[m][antenna]);
+        out->dmrs[ibar] = metric;
+        if (metric > out->dmrs[out->ibar])
+            out->ibar = ibar;
+    }
+    out->dmrs_field = out->dmrs[out->ibar] >> 6 > 65535 ? 65535 : (int)(out->dmrs[out->ibar] >> 6);
+    return SNP_MODEL_OK;
 }

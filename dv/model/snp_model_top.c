@@ -6,6 +6,7 @@
 #include "snp_model.h"
 #include "snp_model_chest.h"
 #include "snp_model_int.h"
+#include "snp_model_search.h"
 
 #define QUEUE_DEPTH 8
 #define BANKS 2
@@ -56,9 +57,10 @@
 #define REG_MEAS0 0x0A8
 #define REG_MEAS3 0x0B4
 
-/* Hold search and SSB jobs at the queue head until the snp_pss and snp_sss
-   arithmetic is modelled, so that no test passes on a guessed record */
-#define SEARCH_ENGINE_BUILT 0
+/* SSB jobs are modelled; the hold stays for a build without them */
+#define SSB_JOBS_BUILT 1
+#define CANDIDATES 4
+#define SYMBOL_LOG 32
 
 #define SEARCH_CFG_RESET 0x00040030
 #define SEARCH_PERIOD_RESET 153600
@@ -166,6 +168,43 @@ struct pending_write {
     int data;
 };
 
+struct search_candidate {
+    int pending;
+    int burst;
+    int gen;
+    int root;
+    int cfo;
+    long long pss_first;
+    int adv;
+    int written;
+    int served;
+    int served_gen;
+    struct snp_model_grid_store grid;
+    short metrics[SNP_SSS_HYPOTHESES];
+    int record[4];
+    int m1;
+    int m2;
+};
+
+struct search_state {
+    int live;
+    int tag;
+    int irq;
+    long long start;
+    long long period;
+    int bursts;
+    int margin;
+    int burst;
+    long long next_burst;
+    int periods_done;
+    int nco_cfo;
+    int scheduled;
+    int served;
+    struct search_candidate cand[CANDIDATES];
+};
+
+static struct search_state search;
+
 struct top_state {
     long long count;
     long long uid;
@@ -245,6 +284,15 @@ struct top_state {
     /* Writes with a later time */
     struct pending_write writes[PENDING_WRITES];
     int write_count;
+
+    /* Symbol records of the front end, for the search windows */
+    long long tick_start;
+    long long record_start[SYMBOL_LOG];
+    long long record_end[SYMBOL_LOG];
+    int record_gain[SYMBOL_LOG];
+    int record_shift[SYMBOL_LOG][2];
+    int record_count;
+    int nco_history[HISTORY];
 
     /* Search registers, measurement FIFO and the missing search engine */
     int search_cfg;
@@ -520,6 +568,8 @@ static void soft_reset(int held_tid)
     memset(top.deferred, 0, sizeof(top.deferred));
     top.loaded_bank = -1;
     top.chest_job = -1;
+    search.live = 0;
+    snp_model_pss_clear();
 }
 
 static int closing_pending(void)
@@ -545,7 +595,7 @@ static int jobs_in_use(void)
 
     for (k = 0; k < JOBS; k++)
         count += top.jobs[k].live;
-    return count;
+    return count + search.live;
 }
 
 /*
@@ -624,6 +674,8 @@ static int new_job(const int *words, int bank, int late)
         int count = 0;
 
         job->item_seq[sym] = -1;
+        if (job->desc.type == JOB_SSB)
+            continue;
         if ((job->symbols >> sym) & 1) {
             snp_model_rs_data(words, job->cell, sym, sc, &count);
             if (count > 0)
@@ -632,6 +684,8 @@ static int new_job(const int *words, int bank, int late)
     }
     return index;
 }
+
+static void search_start(const struct snp_desc *desc);
 
 /* Dispatch from the queue head at the current counter */
 static void dispatch(void)
@@ -642,9 +696,20 @@ static void dispatch(void)
         int bank = -1;
         int k;
 
+        if (search.live)
+            return;
         if (top.count < due)
             return;
-        if (top.count == due && head->desc.type <= JOB_SSB && !SEARCH_ENGINE_BUILT) {
+        if (top.count == due && head->desc.type == JOB_SEARCH) {
+            if (slots_in_flight() > 0)
+                reject_job(&head->desc, EVENT_NO_BANK);
+            else
+                search_start(&head->desc);
+            memmove(top.queue, top.queue + 1, (size_t)(top.queued - 1) * sizeof(top.queue[0]));
+            top.queued--;
+            continue;
+        }
+        if (top.count == due && head->desc.type == JOB_SSB && !SSB_JOBS_BUILT) {
             top.search_missing = 1;
             return;
         }
@@ -812,7 +877,8 @@ static void produce(void)
                 int index = slot->jobs[slot->next_job];
                 struct top_job *job = slot_job(slot, slot->next_job);
 
-                if (job && !job->late && ((job->symbols >> slot->next_sym) & 1) &&
+                if (job && !job->late && job->desc.type != JOB_SSB &&
+                    ((job->symbols >> slot->next_sym) & 1) &&
                     !((job->produced >> slot->next_sym) & 1)) {
                     if (!item_ready(job, slot->next_sym)) {
                         blocked = 1;
@@ -935,6 +1001,43 @@ static void transform_symbol(int bank, int sym, int gain, int shift0, int shift1
     slot->version++;
 }
 
+/* SSB jobs whose four symbols are written: snp_sss, the record and the end */
+static void ssb_jobs_check(int bank)
+{
+    struct top_slot *slot = &top.slots[bank];
+    int k;
+
+    if (!slot->live)
+        return;
+    for (k = 0; k < slot->job_count; k++) {
+        struct top_job *job = slot_job(slot, k);
+        struct snp_sss_item item;
+        struct snp_sss_result result;
+        int record[4];
+        int cell;
+        int k_ssb;
+
+        if (!job || job->desc.type != JOB_SSB || (slot->written & job->symbols) != job->symbols)
+            continue;
+        cell = top.active[SH_CELL] & 0x3FF;
+        k_ssb = SNP_FIELD(job->words[5], 18, 4);
+        item.grid = &top.banks[bank];
+        item.pss_sym = job->desc.start_sym;
+        item.first_sc = 12 * job->desc.rb_start + k_ssb;
+        item.nid2 = cell % 3;
+        item.nid1 = cell / 3;
+        item.metrics = NULL;
+        item.first_burst = 1;
+        snp_sss_run(&item, &result);
+        snp_model_meas_pack(1, job->desc.tag, cell, result.ibar % 4, result.ibar / 4, 0, 0,
+                            result.ibar == job->desc.ssb_index + 4 * job->desc.half_frame,
+                            job->desc.t, result.fine_cfo, result.rsrp, result.sinr,
+                            result.dmrs_field, record);
+        add_meas(record);
+        finish_job(slot->jobs[k]);
+    }
+}
+
 /* Symbol record from the front end */
 static void symbol_record(int sym, int gain, int shift0, int shift1)
 {
@@ -966,6 +1069,8 @@ static void symbol_record(int sym, int gain, int shift0, int shift1)
         }
         transform_symbol(bank, sym, gain, shift0, shift1);
     }
+    for (bank = 0; bank < BANKS; bank++)
+        ssb_jobs_check(bank);
     produce();
     for (bank = 0; bank < BANKS; bank++)
         check_release(bank);
@@ -985,6 +1090,7 @@ static void complete_deferred(void)
         wait->used = 0;
         if (slot->live && slot->uid == wait->slot) {
             transform_symbol(wait->bank, wait->sym, wait->gain, wait->shift0, wait->shift1);
+            ssb_jobs_check(wait->bank);
             done = 1;
         }
     }
@@ -1037,6 +1143,8 @@ int snp_model_top_reset(void)
     long long capacity = top.beat_capacity;
 
     memset(&top, 0, sizeof(top));
+    memset(&search, 0, sizeof(search));
+    snp_model_pss_clear();
     top.beats = beats;
     top.beat_capacity = capacity;
     top.pending[SH_AGC_LIMITS] = 31 << 8;
@@ -1147,6 +1255,8 @@ static void apply_write(int addr, int data)
         break;
     }
 }
+
+static int search_status(void);
 
 static int register_listed(int addr)
 {
@@ -1271,6 +1381,9 @@ int snp_model_top_reg_read(int addr, int *data)
         break;
     case REG_SEARCH_PERIOD:
         value = top.search_period;
+        break;
+    case REG_SEARCH_STATUS:
+        value = search_status();
         break;
     case REG_MEAS_STATUS:
         value = top.meas_count | (top.meas_dropped << 8);
@@ -1441,6 +1554,275 @@ int snp_model_top_push_at(long long count, const int *desc)
     return snp_model_top_push(desc);
 }
 
+/* Search */
+
+static void log_symbol(long long index, const int *out)
+{
+    int slot = top.record_count % SYMBOL_LOG;
+
+    top.record_start[slot] = top.tick_start;
+    top.record_end[slot] = index;
+    top.record_gain[slot] = out[SNP_MODEL_FE_SYM_GAIN];
+    top.record_shift[slot][0] = out[SNP_MODEL_FE_SYM_SHIFT0];
+    top.record_shift[slot][1] = out[SNP_MODEL_FE_SYM_SHIFT1];
+    top.record_count++;
+}
+
+/* Symbol record whose interval holds a sample, or -1 while it has not come */
+static int record_of(long long sample)
+{
+    int k;
+
+    for (k = 0; k < SYMBOL_LOG && k < top.record_count; k++) {
+        int slot = (top.record_count - 1 - k) % SYMBOL_LOG;
+
+        if (top.record_start[slot] <= sample && sample <= top.record_end[slot])
+            return slot;
+    }
+    return -1;
+}
+
+static int search_status(void)
+{
+    int valid = 0;
+    int c;
+
+    for (c = 0; c < CANDIDATES; c++) {
+        int fields[8];
+
+        snp_model_pss_candidate(c, fields);
+        valid += fields[0];
+    }
+    if (!search.live && !search.periods_done)
+        valid = 0;
+    return search.live | ((search.live && search.burst <= 1) << 1) |
+           ((search.periods_done & 15) << 4) | (valid << 8) | (snp_model_pss_best() << 12);
+}
+
+static void search_start(const struct snp_desc *desc)
+{
+    int bursts = SNP_FIELD(top.search_cfg, 16, 4);
+
+    memset(&search, 0, sizeof(search));
+    search.live = 1;
+    search.tag = desc->tag;
+    search.irq = desc->irq;
+    search.start = desc->t + timing_offset();
+    search.period = top.search_period;
+    search.bursts = bursts ? bursts : 1;
+    search.margin = SNP_FIELD(top.search_cfg, 8, 8);
+    search.next_burst = search.start;
+    snp_model_pss_start(SNP_FIELD(top.search_cfg, 0, 8));
+}
+
+/* Records in candidate order, then the done event */
+static void search_end(void)
+{
+    int c;
+
+    for (c = 0; c < CANDIDATES; c++)
+        if (search.cand[c].served)
+            add_meas(search.cand[c].record);
+    add_event(EVENT_DONE, search.tag);
+    if (search.irq)
+        top.irq_status |= IRQ_JOB_DONE;
+    search.live = 0;
+    snp_model_pss_stop();
+}
+
+/* sss_lead over the candidates served in this search */
+static int search_lead(void)
+{
+    long long m1 = -32768;
+    long long m2 = -32768;
+    int c;
+
+    for (c = 0; c < CANDIDATES; c++) {
+        const struct search_candidate *cand = &search.cand[c];
+        int values[2];
+        int k;
+
+        if (!cand->served)
+            continue;
+        values[0] = cand->m1;
+        values[1] = cand->m2;
+        for (k = 0; k < 2; k++) {
+            if (values[k] > m1) {
+                m2 = m1;
+                m1 = values[k];
+            } else if (values[k] > m2) {
+                m2 = values[k];
+            }
+        }
+    }
+    return search.margin != 0 && m1 > 0 && 16 * m1 >= (16 + search.margin) * m2;
+}
+
+/* snp_sss on one candidate whose four symbols are written */
+static void search_serve(int c)
+{
+    struct search_candidate *cand = &search.cand[c];
+    struct snp_sss_item item;
+    struct snp_sss_result result;
+    int shift = (int)snp_model_rnd(cand->cfo - search.nco_cfo, 12);
+    int base_cfo;
+    int cfo;
+
+    if (shift < -4)
+        shift = -4;
+    if (shift > 3)
+        shift = 3;
+    base_cfo = search.nco_cfo + 4096 * shift;
+    item.grid = &cand->grid;
+    item.pss_sym = c % 2 ? 8 : 2;
+    item.first_sc = 30 + shift;
+    item.nid2 = cand->root;
+    item.nid1 = -1;
+    item.metrics = cand->metrics;
+    item.first_burst = !cand->served || cand->served_gen != cand->gen;
+    snp_sss_run(&item, &result);
+    cfo = (int)snp_model_sat((long long)base_cfo + 4096LL * result.shift + result.fine_cfo, 16);
+    snp_model_meas_pack(0, search.tag, result.cell, result.ibar % 4, result.ibar / 4, c, cand->gen,
+                        result.m1 > 0, cand->pss_first, cfo, result.rsrp, result.sinr,
+                        result.m1 & 0xFFFF, cand->record);
+    cand->m1 = result.m1;
+    cand->m2 = result.m2;
+    cand->served = 1;
+    cand->served_gen = cand->gen;
+    cand->pending = 0;
+    search.served++;
+}
+
+/* Transform one window of a candidate into its grid symbol slot */
+static void search_transform(int c, int symbol, int record)
+{
+    static int in_re[SNP_MODEL_FFT_N];
+    static int in_im[SNP_MODEL_FFT_N];
+    static int bin_re[SNP_MODEL_FFT_N];
+    static int bin_im[SNP_MODEL_FFT_N];
+    static int sc_re[SNP_MODEL_SC];
+    static int sc_im[SNP_MODEL_SC];
+    struct search_candidate *cand = &search.cand[c];
+    int slot = (c % 2 ? 8 : 2) + symbol;
+    long long first = cand->pss_first + 548LL * symbol - cand->adv;
+    int gain = top.record_gain[record];
+    int antenna;
+    int n;
+    int k;
+
+    for (antenna = 0; antenna < 2; antenna++) {
+        int shift = top.record_shift[record][antenna];
+        int exponent;
+
+        for (n = 0; n < SNP_MODEL_FFT_N; n++) {
+            in_re[n] = top.history[(first + n) & HISTORY_MASK][2 * antenna];
+            in_im[n] = top.history[(first + n) & HISTORY_MASK][2 * antenna + 1];
+        }
+        snp_model_fft(0, shift, in_re, in_im, bin_re, bin_im);
+        snp_model_grid_symbol(top.carrier_inc, slot, gain, shift, bin_re, bin_im, sc_re, sc_im,
+                              &exponent);
+        for (k = 0; k < SNP_MODEL_SC; k++) {
+            cand->grid.re[slot][k][antenna] = sc_re[k];
+            cand->grid.im[slot][k][antenna] = sc_im[k];
+        }
+        cand->grid.exponent[slot][antenna] = exponent;
+    }
+    cand->written |= 1 << symbol;
+}
+
+/* Burst marker, search tap, candidate windows and the end of the search */
+static void search_sample(long long index, const int *out)
+{
+    int tap[4];
+    int c;
+
+    if (index == search.next_burst) {
+        snp_model_pss_burst();
+        if (search.burst >= 1)
+            search.periods_done++;
+
+        /* First table: load the NCO with the best candidate, or end with no record */
+        if (search.burst == 1) {
+            int fields[8];
+            int any = 0;
+
+            for (c = 0; c < CANDIDATES; c++) {
+                snp_model_pss_candidate(c, fields);
+                any |= fields[0];
+            }
+            if (!any) {
+                search_end();
+                return;
+            }
+            snp_model_pss_candidate(snp_model_pss_best(), fields);
+            search.nco_cfo = fields[3];
+            apply_write(REG_NCO_INC, (int)((unsigned)fields[3] << 11));
+        }
+
+        /* Four SSB windows per valid candidate in the periods that carry them */
+        if (search.burst >= 1 && search.burst <= search.bursts) {
+            search.scheduled = 0;
+            search.served = 0;
+            for (c = 0; c < CANDIDATES; c++) {
+                struct search_candidate *cand = &search.cand[c];
+                int fields[8];
+
+                snp_model_pss_candidate(c, fields);
+                cand->pending = fields[0];
+                if (!fields[0])
+                    continue;
+                cand->burst = search.burst;
+                cand->gen = fields[5];
+                cand->root = fields[2];
+                cand->cfo = fields[3];
+                cand->pss_first = index + fields[1];
+                cand->adv = top.active[SH_WINDOW];
+                cand->written = 0;
+                search.scheduled++;
+            }
+        }
+        search.burst++;
+        search.next_burst = index + search.period;
+    }
+    tap[0] = out[SNP_MODEL_FE_PSS_A0_I];
+    tap[1] = out[SNP_MODEL_FE_PSS_A0_Q];
+    tap[2] = out[SNP_MODEL_FE_PSS_A1_I];
+    tap[3] = out[SNP_MODEL_FE_PSS_A1_Q];
+    snp_model_pss_tap(tap);
+
+    /* Windows served once the symbol record of their last sample is in */
+    for (c = 0; c < CANDIDATES; c++) {
+        struct search_candidate *cand = &search.cand[c];
+        int symbol;
+
+        if (!cand->pending)
+            continue;
+        for (symbol = 0; symbol < 4; symbol++) {
+            long long last = cand->pss_first + 548LL * symbol - cand->adv + SNP_MODEL_FFT_N - 1;
+            int record;
+
+            if ((cand->written >> symbol) & 1 || last > index)
+                continue;
+            record = record_of(last);
+            if (record < 0)
+                continue;
+            if (symbol == 0)
+                search.nco_cfo = (int)snp_model_rnd(top.nco_history[cand->pss_first &
+                                                                    HISTORY_MASK], 11);
+            search_transform(c, symbol, record);
+        }
+        if (cand->written == 15)
+            search_serve(c);
+    }
+
+    /* End after the last burst, or once the best identity leads */
+    if (search.scheduled > 0 && search.served == search.scheduled) {
+        search.scheduled = 0;
+        if (search.burst > search.bursts || search_lead())
+            search_end();
+    }
+}
+
 /* One accepted sample pair */
 int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
 {
@@ -1498,6 +1880,8 @@ int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
                 top.tick_slot = top.slot_start;
             }
     }
+    if (sym_start)
+        top.tick_start = index;
 
     snp_model_fe_sample(adc, sym_start, sym, sym_len, boundary, out);
     top.history[index & HISTORY_MASK][0] = out[SNP_MODEL_FE_BUF_A0_I];
@@ -1506,6 +1890,11 @@ int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
     top.history[index & HISTORY_MASK][3] = out[SNP_MODEL_FE_BUF_A1_Q];
     top.gain = out[SNP_MODEL_FE_GAIN];
     top.level = out[SNP_MODEL_FE_AGC_LEVEL];
+    top.nco_history[index & HISTORY_MASK] = top.active[SH_NCO_INC];
+    if (out[SNP_MODEL_FE_SYM_VALID])
+        log_symbol(index, out);
+    if (search.live)
+        search_sample(index, out);
     top.count = index + 1;
 
     if (out[SNP_MODEL_FE_SYM_VALID])

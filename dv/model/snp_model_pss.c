@@ -1,0 +1,624 @@
+/* PSS correlator and candidate tracker */
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "snp_model.h"
+#include "snp_model_int.h"
+
+#define TAPS 41
+#define HISTORY 64
+#define WINDOW 128
+#define SEGMENTS 16
+#define SEGMENT_LENGTH 8
+#define ROOTS 3
+#define HYPOTHESES 5
+#define CANDIDATES 4
+#define BLOCK 64
+#define FIRST_POSITION 132
+#define TIMING_OFFSET 525
+#define P_MAX 0xFFFFFFFFULL
+#define N_MAX 0xFFFFFFULL
+
+static const int filter_half[21] = {-99,  -212,  -220,  -102, 162,  336,  259,
+                                    -125, -520,  -559,  -42,  713,  1056, 460,
+                                    -881, -1974, -1549, 995,  4983, 8641, 10124};
+static const int cos16[16] = {256, 237, 181, 98, 0, -98, -181, -237,
+                              -256, -237, -181, -98, 0, 98, 181, 237};
+static const int atan_step[14] = {8192, 4836, 2555, 1297, 651, 326, 163,
+                                  81,   41,   20,   10,   5,   3,   1};
+static const int root_offset[ROOTS] = {14, -68, 123};
+
+/* Hypotheses in the order of the best-hypothesis rule */
+static const int hypothesis_order[HYPOTHESES] = {0, -1, 1, -2, 2};
+
+struct pss_position {
+    unsigned long long q[ROOTS];
+    int h[ROOTS];
+    unsigned long long p[ROOTS][HYPOTHESES];
+    long long d_re[ROOTS];
+    long long d_im[ROOTS];
+    unsigned long long n;
+    int valid;
+};
+
+struct pss_entry {
+    int valid;
+    int root;
+    int h;
+    int position;
+    unsigned long long p_acc;
+    unsigned long long n_acc;
+    long long d_re;
+    long long d_im;
+    int generation;
+    int metric;
+    int cfo;
+    int measured;
+    unsigned long long p_meas;
+    unsigned long long n_meas;
+    long long d_re_meas;
+    long long d_im_meas;
+};
+
+struct pss_challenger {
+    int valid;
+    int root;
+    int h;
+    int position;
+    unsigned long long q;
+    unsigned long long n;
+    long long d_re;
+    long long d_im;
+    int metric;
+};
+
+static struct {
+    int ready;
+    int running;
+    int in_period;
+    int period;
+    int threshold;
+    long long sample;
+    int history[HISTORY][4];
+    int history_at;
+    int shift;
+    long long block_sum;
+    int block_fill;
+    int levels[WINDOW][4];
+    long long decimated;
+    struct pss_entry table[CANDIDATES];
+    struct pss_challenger challengers[CANDIDATES];
+    int best;
+    int period_done;
+} pss;
+
+static int reference[ROOTS][WINDOW][2];
+static int reference_ready;
+
+/* Sign reference of each root, from the PSS and its 128-point inverse transform */
+static void build_reference(void)
+{
+    int root;
+
+    for (root = 0; root < ROOTS; root++) {
+        int seq[127];
+        int i;
+
+        snp_model_pss_seq(root, seq);
+        for (i = 0; i < WINDOW; i++) {
+            double re = 0.0;
+            double im = 0.0;
+            int m;
+
+            for (m = 0; m < 127; m++) {
+                double angle = 2.0 * 3.14159265358979323846 * (double)((m - 64) * i % WINDOW) / WINDOW;
+
+                re += seq[m] * cos(angle);
+                im += seq[m] * sin(angle);
+            }
+            if (fabs(re) < 1e-6)
+                re = 0.0;
+            if (fabs(im) < 1e-6)
+                im = 0.0;
+            reference[root][i][0] = re < 0.0;
+            reference[root][i][1] = im < 0.0;
+        }
+    }
+    reference_ready = 1;
+}
+
+/* Segment word of the generated table: bit 2k bre, bit 2k+1 bim */
+int snp_model_pss_segment(int root, int segment)
+{
+    int word = 0;
+    int k;
+
+    if (root < 0 || root >= ROOTS || segment < 0 || segment >= SEGMENTS)
+        return SNP_MODEL_E_ARG;
+    if (!reference_ready)
+        build_reference();
+    for (k = 0; k < SEGMENT_LENGTH; k++) {
+        word |= reference[root][SEGMENT_LENGTH * segment + k][0] << (2 * k);
+        word |= reference[root][SEGMENT_LENGTH * segment + k][1] << (2 * k + 1);
+    }
+    return word;
+}
+
+/* L8(x): 256 m + the eight bits below the leading one */
+int snp_model_pss_log8(unsigned long long x)
+{
+    int m;
+    int fraction;
+
+    if (x == 0)
+        return 0;
+    m = snp_leading_one(x);
+    fraction = m >= 8 ? (int)((x >> (m - 8)) & 255) : (int)((x << (8 - m)) & 255);
+    return 256 * m + fraction;
+}
+
+static int metric_of(unsigned long long power, unsigned long long energy)
+{
+    int metric = snp_model_pss_log8(power) - snp_model_pss_log8(energy);
+
+    return metric > 0 ? metric : 0;
+}
+
+static int bit_length(long long value)
+{
+    int bits = 0;
+
+    while (value > 0) {
+        value >>= 1;
+        bits++;
+    }
+    return bits;
+}
+
+/* CFO of an accumulated segment product, in 2^-12 subcarrier spacings */
+int snp_model_pss_cfo(long long d_re, long long d_im, int root, int h)
+{
+    long long magnitude = llabs(d_re) > llabs(d_im) ? llabs(d_re) : llabs(d_im);
+    int shift = bit_length(magnitude) - 16;
+    long long x;
+    long long y;
+    long long phi = 0;
+    long long fraction;
+    int i;
+
+    if (shift < 0)
+        shift = 0;
+    x = snp_asr(d_re, shift);
+    y = snp_asr(d_im, shift);
+    if (x < 0) {
+        phi = y >= 0 ? 32768 : -32768;
+        x = -x;
+        y = -y;
+    }
+    for (i = 0; i < 14; i++) {
+        long long x_old = x;
+        long long y_old = y;
+
+        if (y_old >= 0) {
+            x = x_old + snp_asr(y_old, i);
+            y = y_old - snp_asr(x_old, i);
+            phi += atan_step[i];
+        } else {
+            x = x_old - snp_asr(y_old, i);
+            y = y_old + snp_asr(x_old, i);
+            phi -= atan_step[i];
+        }
+    }
+    fraction = phi - root_offset[root] - 4096LL * h;
+    if (fraction < -3072)
+        fraction = -3072;
+    if (fraction > 3072)
+        fraction = 3072;
+    return snp_sext(4096LL * h + fraction, 16);
+}
+
+int snp_model_pss_start(int threshold)
+{
+    if (!reference_ready)
+        build_reference();
+    memset(&pss, 0, sizeof(pss));
+    pss.ready = 1;
+    pss.running = 1;
+    pss.threshold = threshold & 0xFF;
+    return SNP_MODEL_OK;
+}
+
+int snp_model_pss_stop(void)
+{
+    pss.running = 0;
+    pss.in_period = 0;
+    return SNP_MODEL_OK;
+}
+
+int snp_model_pss_clear(void)
+{
+    memset(&pss, 0, sizeof(pss));
+    return SNP_MODEL_OK;
+}
+
+/* Ring of the last five positions, newest last */
+static struct pss_position ring[5];
+static int ring_fill;
+
+static void add_challenger(const struct pss_challenger *peak)
+{
+    int slot;
+    int weakest = -1;
+
+    for (slot = 0; slot < CANDIDATES; slot++)
+        if (!pss.challengers[slot].valid) {
+            pss.challengers[slot] = *peak;
+            return;
+        }
+    for (slot = 0; slot < CANDIDATES; slot++)
+        if (weakest < 0 || pss.challengers[slot].metric <= pss.challengers[weakest].metric)
+            weakest = slot;
+    if (peak->metric > pss.challengers[weakest].metric)
+        pss.challengers[weakest] = *peak;
+}
+
+/* Peaks at the middle position of the ring */
+static void find_peaks(long long position)
+{
+    const struct pss_position *middle = &ring[2];
+    int root;
+
+    if (ring_fill < 5 || position < FIRST_POSITION)
+        return;
+    for (root = 0; root < ROOTS; root++) {
+        unsigned long long q = middle->q[root];
+        struct pss_challenger peak;
+        int c;
+        int taken = 0;
+
+        if (!(q > ring[1].q[root] && q > ring[0].q[root] && q >= ring[3].q[root] &&
+              q >= ring[4].q[root]))
+            continue;
+        if (4ULL * q < (unsigned long long)pss.threshold * middle->n)
+            continue;
+        for (c = 0; c < CANDIDATES; c++)
+            if (pss.table[c].valid && pss.table[c].root == root &&
+                llabs((long long)pss.table[c].position - position) <= 2)
+                taken = 1;
+        if (taken)
+            continue;
+        memset(&peak, 0, sizeof(peak));
+        peak.valid = 1;
+        peak.root = root;
+        peak.h = middle->h[root];
+        peak.position = (int)position;
+        peak.q = q;
+        peak.n = middle->n;
+        peak.d_re = middle->d_re[root];
+        peak.d_im = middle->d_im[root];
+        peak.metric = metric_of(q, middle->n);
+        add_challenger(&peak);
+    }
+}
+
+/* Correlation of the window that ends at the newest level */
+static void correlate(struct pss_position *out)
+{
+    long long g_re[ROOTS][2][SEGMENTS];
+    long long g_im[ROOTS][2][SEGMENTS];
+    int root;
+    int antenna;
+    int s;
+    int k;
+    int first = (int)((pss.decimated - WINDOW) & (WINDOW - 1));
+
+    memset(out, 0, sizeof(*out));
+    out->valid = 1;
+    for (antenna = 0; antenna < 2; antenna++)
+        for (k = 0; k < WINDOW; k++) {
+            const int *level = pss.levels[(first + k) & (WINDOW - 1)];
+
+            out->n += (unsigned long long)(level[2 * antenna] * level[2 * antenna] +
+                                           level[2 * antenna + 1] * level[2 * antenna + 1]);
+        }
+    for (root = 0; root < ROOTS; root++)
+        for (antenna = 0; antenna < 2; antenna++)
+            for (s = 0; s < SEGMENTS; s++) {
+                long long re = 0;
+                long long im = 0;
+
+                for (k = 0; k < SEGMENT_LENGTH; k++) {
+                    int index = SEGMENT_LENGTH * s + k;
+                    const int *level = pss.levels[(first + index) & (WINDOW - 1)];
+                    int u_re = level[2 * antenna];
+                    int u_im = level[2 * antenna + 1];
+                    int r_re = 1 - 2 * reference[root][index][0];
+                    int r_im = 1 - 2 * reference[root][index][1];
+
+                    re += u_re * r_re + u_im * r_im;
+                    im += u_im * r_re - u_re * r_im;
+                }
+                g_re[root][antenna][s] = re;
+                g_im[root][antenna][s] = im;
+            }
+
+    for (root = 0; root < ROOTS; root++) {
+        int order;
+
+        /* Power per hypothesis */
+        for (order = 0; order < HYPOTHESES; order++) {
+            int h = hypothesis_order[order];
+            unsigned long long power = 0;
+
+            for (antenna = 0; antenna < 2; antenna++) {
+                long long sum_re = 0;
+                long long sum_im = 0;
+                long long c_re;
+                long long c_im;
+
+                for (s = 0; s < SEGMENTS; s++) {
+                    int p = (abs(h) * s) & 15;
+                    int w_re = cos16[p];
+                    int w_im = h > 0 ? -cos16[(p + 12) & 15] : h < 0 ? cos16[(p + 12) & 15] : 0;
+
+                    sum_re += g_re[root][antenna][s] * w_re - g_im[root][antenna][s] * w_im;
+                    sum_im += g_re[root][antenna][s] * w_im + g_im[root][antenna][s] * w_re;
+                }
+                c_re = snp_model_rnd(sum_re, 8);
+                c_im = snp_model_rnd(sum_im, 8);
+                power += (unsigned long long)(c_re * c_re + c_im * c_im);
+            }
+            out->p[root][h + 2] = power;
+        }
+
+        /* Best hypothesis, first largest in the order 0, -1, +1, -2, +2 */
+        out->h[root] = 0;
+        out->q[root] = out->p[root][2];
+        for (order = 1; order < HYPOTHESES; order++) {
+            int h = hypothesis_order[order];
+
+            if (out->p[root][h + 2] > out->q[root]) {
+                out->q[root] = out->p[root][h + 2];
+                out->h[root] = h;
+            }
+        }
+
+        /* Segment-to-segment product */
+        for (antenna = 0; antenna < 2; antenna++)
+            for (s = 1; s < SEGMENTS; s++) {
+                long long a_re = g_re[root][antenna][s];
+                long long a_im = g_im[root][antenna][s];
+                long long b_re = g_re[root][antenna][s - 1];
+                long long b_im = g_im[root][antenna][s - 1];
+
+                out->d_re[root] += a_re * b_re + a_im * b_im;
+                out->d_im[root] += a_im * b_re - a_re * b_im;
+            }
+    }
+}
+
+/* One decimated sample of both antennas */
+static void decimated_sample(const int *y)
+{
+    struct pss_position position;
+    int component;
+    long long d = pss.decimated;
+    int c;
+
+    /* Quantize with the block shift */
+    for (component = 0; component < 4; component++) {
+        int q = (int)snp_asr(y[component], pss.shift);
+
+        if (q < -4)
+            q = -4;
+        if (q > 3)
+            q = 3;
+        pss.levels[d & (WINDOW - 1)][component] = 2 * q + 1;
+        pss.block_sum += y[component] < 0 ? -(long long)y[component] : y[component];
+    }
+    pss.block_fill++;
+    if (pss.block_fill == BLOCK) {
+        pss.shift = pss.block_sum < 256 ? 0 : snp_leading_one((unsigned long long)pss.block_sum) - 8;
+        pss.block_sum = 0;
+        pss.block_fill = 0;
+    }
+    pss.decimated = d + 1;
+    if (d < WINDOW - 1)
+        return;
+
+    correlate(&position);
+
+    /* Measurements at the table's own positions */
+    for (c = 0; c < CANDIDATES; c++) {
+        struct pss_entry *entry = &pss.table[c];
+
+        if (entry->valid && entry->position == d) {
+            entry->measured = 1;
+            entry->p_meas = position.p[entry->root][entry->h + 2];
+            entry->n_meas = position.n;
+            entry->d_re_meas = position.d_re[entry->root];
+            entry->d_im_meas = position.d_im[entry->root];
+        }
+    }
+
+    /* Peak test two positions behind */
+    memmove(ring, ring + 1, 4 * sizeof(ring[0]));
+    ring[4] = position;
+    if (ring_fill < 5)
+        ring_fill++;
+    find_peaks(d - 2);
+}
+
+static int entry_metric(const struct pss_entry *entry)
+{
+    return metric_of(entry->p_acc, entry->n_acc);
+}
+
+/* End of a period: accumulate, take the challengers, metrics, CFO and best */
+static void merge(void)
+{
+    int order[CANDIDATES];
+    int count = 0;
+    int c;
+    int k;
+
+    for (c = 0; c < CANDIDATES; c++) {
+        struct pss_entry *entry = &pss.table[c];
+
+        if (!entry->valid || !entry->measured)
+            continue;
+        entry->p_acc += entry->p_meas;
+        if (entry->p_acc > P_MAX)
+            entry->p_acc = P_MAX;
+        entry->n_acc += entry->n_meas;
+        if (entry->n_acc > N_MAX)
+            entry->n_acc = N_MAX;
+        entry->d_re += entry->d_re_meas;
+        entry->d_im += entry->d_im_meas;
+    }
+
+    /* Challengers by decreasing metric, equal metrics in slot order */
+    for (c = 0; c < CANDIDATES; c++)
+        if (pss.challengers[c].valid)
+            order[count++] = c;
+    for (c = 1; c < count; c++)
+        for (k = c; k > 0 && pss.challengers[order[k]].metric >
+                              pss.challengers[order[k - 1]].metric; k--) {
+            int swap = order[k];
+
+            order[k] = order[k - 1];
+            order[k - 1] = swap;
+        }
+    for (k = 0; k < count; k++) {
+        const struct pss_challenger *peak = &pss.challengers[order[k]];
+        int target = -1;
+        int generation;
+
+        for (c = 0; c < CANDIDATES && target < 0; c++)
+            if (!pss.table[c].valid)
+                target = c;
+        if (target >= 0) {
+            generation = pss.table[target].generation;
+        } else {
+            int weakest = 0;
+
+            for (c = 1; c < CANDIDATES; c++)
+                if (entry_metric(&pss.table[c]) <= entry_metric(&pss.table[weakest]))
+                    weakest = c;
+            if (peak->metric <= entry_metric(&pss.table[weakest]))
+                continue;
+            target = weakest;
+            generation = (pss.table[target].generation + 1) & 15;
+        }
+        memset(&pss.table[target], 0, sizeof(pss.table[target]));
+        pss.table[target].valid = 1;
+        pss.table[target].root = peak->root;
+        pss.table[target].h = peak->h;
+        pss.table[target].position = peak->position;
+        pss.table[target].p_acc = peak->q;
+        pss.table[target].n_acc = peak->n;
+        pss.table[target].d_re = peak->d_re;
+        pss.table[target].d_im = peak->d_im;
+        pss.table[target].generation = generation;
+    }
+
+    pss.best = 0;
+    for (c = 0; c < CANDIDATES; c++) {
+        struct pss_entry *entry = &pss.table[c];
+
+        entry->measured = 0;
+        if (!entry->valid)
+            continue;
+        entry->metric = entry_metric(entry);
+        entry->cfo = snp_model_pss_cfo(entry->d_re, entry->d_im, entry->root, entry->h);
+    }
+    for (c = CANDIDATES - 1; c >= 0; c--)
+        if (pss.table[c].valid && (!pss.table[pss.best].valid ||
+                                   pss.table[c].metric >= pss.table[pss.best].metric))
+            pss.best = c;
+    memset(pss.challengers, 0, sizeof(pss.challengers));
+    pss.period_done = 1;
+}
+
+/* Burst marker on the next tap: the period in progress ends and a new one starts */
+int snp_model_pss_burst(void)
+{
+    if (!pss.running)
+        return SNP_MODEL_E_STATE;
+    if (pss.in_period)
+        merge();
+    else
+        memset(pss.history, 0, sizeof(pss.history));
+    pss.in_period = 1;
+    pss.period++;
+    pss.sample = 0;
+    pss.decimated = 0;
+    pss.block_sum = 0;
+    pss.block_fill = 0;
+    ring_fill = 0;
+    memset(pss.challengers, 0, sizeof(pss.challengers));
+    return SNP_MODEL_OK;
+}
+
+/* One tap of both antennas (I, Q, I, Q) */
+int snp_model_pss_tap(const int *x)
+{
+    int y[4];
+    int component;
+    int k;
+
+    if (!pss.running || !pss.in_period)
+        return SNP_MODEL_OK;
+    pss.history_at = (pss.history_at + 1) & (HISTORY - 1);
+    memcpy(pss.history[pss.history_at], x, sizeof(pss.history[0]));
+    pss.sample++;
+    if ((pss.sample & 3) != 0)
+        return SNP_MODEL_OK;
+
+    /* Filter the group that ends with this sample */
+    for (component = 0; component < 4; component++) {
+        long long sum = 0;
+
+        for (k = 0; k < TAPS; k++) {
+            int tap = filter_half[k < 21 ? k : 40 - k];
+
+            sum += (long long)tap * pss.history[(pss.history_at - k) & (HISTORY - 1)][component];
+        }
+        y[component] = (int)snp_model_sat(snp_model_rnd(sum, 15), 16);
+    }
+    decimated_sample(y);
+    return SNP_MODEL_OK;
+}
+
+/* Candidate table: valid, timing, root, cfo, metric, generation, position, hypothesis */
+int snp_model_pss_candidate(int c, int *fields)
+{
+    const struct pss_entry *entry;
+
+    if (c < 0 || c >= CANDIDATES)
+        return SNP_MODEL_E_ARG;
+    entry = &pss.table[c];
+    fields[0] = entry->valid;
+    fields[1] = entry->valid ? 4 * entry->position - TIMING_OFFSET : 0;
+    fields[2] = entry->root;
+    fields[3] = entry->cfo;
+    fields[4] = entry->metric;
+    fields[5] = entry->generation;
+    fields[6] = entry->position;
+    fields[7] = entry->h;
+    return SNP_MODEL_OK;
+}
+
+int snp_model_pss_best(void)
+{
+    return pss.best;
+}
+
+int snp_model_pss_period_done(void)
+{
+    int done = pss.period_done;
+
+    pss.period_done = 0;
+    return done;
+}

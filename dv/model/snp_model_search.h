@@ -1,0 +1,44 @@
+/* Search unit models */
+#ifndef SNP_MODEL_SEARCH_H
+#define SNP_MODEL_SEARCH_H
+
+#include "snp_model_chest.h"
+
+#define SNP_SSS_HYPOTHESES 1008
+
+/* One SSB in a grid store and the answer of snp_sss for it */
+struct snp_sss_item {
+    const struct snp_model_grid_store *grid;
+    int pss_sym;
+    int first_sc;
+    int nid2;
+    int nid1;
+    short *metrics;
+    int first_burst;
+};
+
+struct snp_sss_result {
+    int m1;
+    int m2;
+    int h1;
+    int nid1;
+    int shift;
+    int cell;
+    long long c_re;
+    long long c_im;
+    int exponent;
+    unsigned long long energy;
+    int norm;
+    int phase;
+    long long magnitude;
+    int fine_cfo;
+    int rsrp;
+    int sinr;
+    int ibar;
+    long long dmrs[8];
+    int dmrs_field;
+};
+
+int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out);
+
+#endif
