@@ -1,6 +1,6 @@
 # Sinope-RX build targets
 
-.PHONY: lint test elab mutants mutants-draw sweep clean
+.PHONY: lint test elab mutants mutants-draw sweep targets clean
 
 lint:
 	bash scripts/lint.sh
@@ -21,6 +21,10 @@ formal:
 
 mutants:
 	python3 scripts/mutants.py run
+
+# Cell-search target on the bit-exact model, 200 fixed-seed trials
+targets:
+	python3 scripts/targets.py --trials $(or $(TRIALS),200) --jobs $(or $(JOBS),2)
 
 sweep:
 	python3 dv/tb/top/sweep.py --seeds $(or $(SEEDS),100-199) --jobs $(or $(JOBS),4)

@@ -139,7 +139,6 @@ int snp_model_meas_log2(long long x);
 int snp_model_meas_pack(int type, int tag, int cell, int ssb_index, int half_frame,
                         int candidate, int generation, int found, long long word1,
                         int cfo, int rsrp, int sinr, int metric, int *record);
-int snp_model_search_available(void);
 int snp_model_pss_start(int threshold);
 int snp_model_pss_stop(void);
 int snp_model_pss_clear(void);

@@ -151,7 +151,6 @@ import "DPI-C" function int snp_model_sss_seq(input int cell_id, output int seq[
 import "DPI-C" function int snp_model_pbch_dmrs_bits(input int cell_id, input int ibar,
                                                      output int bits[288]);
 import "DPI-C" function int snp_model_meas_log2(input longint x);
-import "DPI-C" function int snp_model_search_available();
 
 // Job-level model
 import "DPI-C" function int snp_model_top_reset();

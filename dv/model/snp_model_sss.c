@@ -118,11 +118,6 @@ int snp_model_meas_pack(int type, int tag, int cell, int ssb_index, int half_fra
     return SNP_MODEL_OK;
 }
 
-int snp_model_search_available(void)
-{
-    return SNP_MODEL_OK;
-}
-
 /* snp_sss work item: energies, products, correlation, measurement, PBCH DMRS */
 
 static const int cordic_step[14] = {8192, 4836, 2555, 1297, 651, 326, 163,

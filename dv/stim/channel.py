@@ -65,6 +65,12 @@ def sample_at(signal, positions):
                              np.zeros(INTERPOLATOR_TAPS, dtype=complex)])
     for start in range(0, positions.size, CHUNK):
         part = positions[start:start + CHUNK]
+
+        # Skip chunks that only reach zero input, which is common in sparse scenes
+        low = int(np.floor(np.min(part))) - half
+        high = int(np.ceil(np.max(part))) + half + 1
+        if not np.any(signal[max(low, 0):max(min(high, signal.size), 0)]):
+            continue
         base = np.floor(part)
         phase = np.round((part - base) * INTERPOLATOR_PHASES).astype(np.int64)
         base = base.astype(np.int64) + (phase == INTERPOLATOR_PHASES)

@@ -22,6 +22,12 @@ def write_samples(path, adc):
         handle.write(_hex_lines(adc, 3))
 
 
+def write_samples_binary(path, adc):
+    """ADC codes as little-endian int16, four per sample in the hex file's order."""
+    antennas, _, count = adc.shape
+    adc.transpose(2, 0, 1).reshape(count, 2 * antennas).astype("<i2").tofile(path)
+
+
 def write_pre(path, pre):
     with open(path, "w") as handle:
         handle.write(_hex_lines(pre, 8))

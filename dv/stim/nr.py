@@ -101,8 +101,15 @@ def sss(cell_id):
     return np.asarray(py3gpp.nrSSS(cell_id), dtype=float)
 
 
+@functools.lru_cache(maxsize=1024)
+def _pbch_dmrs_cached(cell_id, ibar_ssb):
+    values = np.asarray(py3gpp.nrPBCHDMRS(cell_id, ibar_ssb), dtype=complex)
+    values.flags.writeable = False
+    return values
+
+
 def pbch_dmrs(cell_id, ibar_ssb):
-    return np.asarray(py3gpp.nrPBCHDMRS(cell_id, ibar_ssb), dtype=complex)
+    return _pbch_dmrs_cached(int(cell_id), int(ibar_ssb)).copy()
 
 
 # PBCH DMRS, 3GPP TS 38.211, 7.4.1.4.1 (own form, cross-check only)

@@ -90,17 +90,198 @@ static void check_records(void)
     check((unsigned)record[0] == 0x92100011u, "SSB record word 0");
 }
 
+/* Segment words of the snp_pss page and the log of its metric */
+static void check_pss_tables(void)
+{
+    static const unsigned words[3][16] = {
+        {0x26a9, 0x6bd7, 0x1881, 0x4e3d, 0x5f78, 0x7edf, 0x524c, 0xe9b0, 0x9305, 0x6cbe, 0x745e,
+         0x1d7d, 0x586e, 0xa23b, 0xf50f, 0x00c9},
+        {0xe98d, 0x4f82, 0x6964, 0xaca1, 0x33cd, 0x0604, 0x450b, 0x7202, 0xa89d, 0x2bec, 0xe8e9,
+         0x659a, 0x8243, 0xcf0f, 0xa16e, 0x6304},
+        {0x6091, 0x1331, 0xdfaf, 0x7bac, 0xb4f5, 0x526f, 0xb615, 0xfe38, 0x1854, 0xf8d2, 0x4cbf,
+         0xd6d1, 0x411f, 0x4176, 0x99b9, 0xb28f}};
+    char what[64];
+    int root;
+    int segment;
+
+    for (root = 0; root < 3; root++)
+        for (segment = 0; segment < 16; segment++) {
+            snprintf(what, sizeof(what), "PSS reference root %d segment %d", root, segment);
+            check((unsigned)snp_model_pss_segment(root, segment) == words[root][segment], what);
+        }
+    check(snp_model_pss_log8(0) == 0 && snp_model_pss_log8(1) == 0 &&
+              snp_model_pss_log8(3) == 256 + 128 && snp_model_pss_log8(1000) == 9 * 256 + 244,
+          "L8(x)");
+    check(abs(snp_model_pss_cfo(1 << 20, 0, 0, 0) + 14) <= 1,
+          "CFO of a product at zero phase, root 0, within the last CORDIC step");
+    check(snp_model_pss_cfo(0, 1 << 20, 1, 2) == 4096 * 2 + 3072, "CFO clamp above hypothesis 2");
+}
+
+/* One slot with SSB index 0 of a cell in symbols 2 to 5, SSB subcarrier 120 on DC */
+static void clean_slot(int cell, int ibar, double amplitude, double *slot_re, double *slot_im)
+{
+    static double grid_re[4][SNP_MODEL_FFT_N];
+    static double grid_im[4][SNP_MODEL_FFT_N];
+    static double out_re[SNP_MODEL_FFT_N];
+    static double out_im[SNP_MODEL_FFT_N];
+    int pss[127];
+    int sss[127];
+    int bits[288];
+    int v = cell % 4;
+    int used = 0;
+    int sym;
+    int k;
+    int n;
+
+    memset(grid_re, 0, sizeof(grid_re));
+    memset(grid_im, 0, sizeof(grid_im));
+    snp_model_pss_seq(cell % 3, pss);
+    snp_model_sss_seq(cell, sss);
+    snp_model_pbch_dmrs_bits(cell, ibar, bits);
+    for (n = 0; n < 127; n++) {
+        int bin = (56 + n - 120 + SNP_MODEL_FFT_N) % SNP_MODEL_FFT_N;
+
+        grid_re[0][bin] = pss[n];
+        grid_re[2][bin] = sss[n];
+    }
+
+    /* PBCH DMRS in SSB symbols 1, 2 (edges) and 3, PBCH data left empty */
+    for (sym = 1; sym < 4; sym++)
+        for (k = v; k < 240; k += 4) {
+            int bin = (k - 120 + SNP_MODEL_FFT_N) % SNP_MODEL_FFT_N;
+
+            if (sym == 2 && k >= 48 && k < 192)
+                continue;
+            grid_re[sym][bin] = (1 - 2 * bits[2 * used]) / 1.41421356;
+            grid_im[sym][bin] = (1 - 2 * bits[2 * used + 1]) / 1.41421356;
+            used++;
+        }
+    memset(slot_re, 0, SNP_MODEL_SLOT_SAMPLES * sizeof(double));
+    memset(slot_im, 0, SNP_MODEL_SLOT_SAMPLES * sizeof(double));
+    for (sym = 0; sym < 4; sym++) {
+        int start = snp_model_sym_offset(2 + sym);
+        int cp = snp_model_sym_cp(2 + sym);
+
+        snp_model_dft(1, grid_re[sym], grid_im[sym], out_re, out_im);
+        for (n = 0; n < SNP_MODEL_FFT_N + cp; n++) {
+            int index = (n - cp + SNP_MODEL_FFT_N) % SNP_MODEL_FFT_N;
+
+            slot_re[start + n] = amplitude * out_re[index] / 22.6;
+            slot_im[start + n] = amplitude * out_im[index] / 22.6;
+        }
+    }
+}
+
+/* Small deterministic noise so that silence is not exactly zero */
+static int noise(unsigned *state)
+{
+    *state = *state * 1103515245u + 12345u;
+    return (int)((*state >> 16) % 9) - 4;
+}
+
+static int adc(double value)
+{
+    long long code = (long long)(value < 0 ? value - 0.5 : value + 0.5);
+
+    return (int)(code > 2047 ? 2047 : code < -2048 ? -2048 : code);
+}
+
+/* A search and an SSB job on a clean cell through the job-level model */
+static void check_detect(int cell, int ibar)
+{
+    static double slot_re[SNP_MODEL_SLOT_SAMPLES];
+    static double slot_im[SNP_MODEL_SLOT_SAMPLES];
+    const long long origin = 1024;
+    const long long period = 2 * SNP_MODEL_SLOT_SAMPLES;
+    int words[6];
+    int record[4];
+    long long n;
+    unsigned state = 7;
+    int best = 0;
+    int found = 0;
+    int best_metric = -40000;
+    int records = 0;
+    char what[128];
+
+    clean_slot(cell, ibar, 300.0, slot_re, slot_im);
+    snp_model_top_reset();
+    snp_model_top_reg_write(0x060, cell);
+    snp_model_top_reg_write(0x074, 256);
+    snp_model_top_reg_write(0x048, (int)origin);
+    snp_model_top_reg_write(0x088, 0x00010030);
+    snp_model_top_reg_write(0x08C, (int)period);
+    snp_model_top_reg_write(0x008, 1);
+    memset(words, 0, sizeof(words));
+    words[0] = 0x50;
+    words[1] = (int)origin;
+    check(snp_model_top_push(words) == SNP_MODEL_PUSH_QUEUED, "search push");
+
+    /* Detection period, one SSS period, then an SSB job in the next slot with an SSB */
+    for (n = 0; n < origin + 3 * period + SNP_MODEL_SLOT_SAMPLES; n++) {
+        long long position = n - origin;
+        int in_slot = position >= 0 && position % period < SNP_MODEL_SLOT_SAMPLES;
+        int re = noise(&state);
+        int im = noise(&state);
+
+        if (in_slot) {
+            re = adc(slot_re[position % period] + re);
+            im = adc(slot_im[position % period] + im);
+        }
+        if (n == origin + 2 * period + 10) {
+            words[0] = 0x01080061;
+            words[1] = (int)(origin + 3 * period);
+            words[3] = (20 << 19) | (2 << 14);
+            words[5] = (6 << 18) | ((ibar % 4) << 14) | ((ibar / 4) << 17);
+            check(snp_model_top_push(words) == SNP_MODEL_PUSH_QUEUED, "SSB job push");
+        }
+        snp_model_top_sample(re, im, re, im);
+    }
+
+    /* The record with the largest SSS metric names the cell */
+    while (snp_model_top_next_meas(record) == SNP_MODEL_OK) {
+        int type = ((unsigned)record[0] >> 28) & 3;
+        int metric = (short)((unsigned)record[3] >> 16);
+
+        printf("search_selftest: record %08x %08x %08x %08x\n", (unsigned)record[0],
+               (unsigned)record[1], (unsigned)record[2], (unsigned)record[3]);
+        records++;
+        if (type == 1) {
+            snprintf(what, sizeof(what), "SSB job record of cell %d ibar %d", cell, ibar);
+            check((record[0] & 0x3FF) == cell && ((record[0] >> 20) & 1) &&
+                      ((record[0] >> 10) & 7) == ibar % 4 && ((record[0] >> 13) & 1) == ibar / 4,
+                  what);
+            continue;
+        }
+        if (metric > best_metric) {
+            best_metric = metric;
+            best = record[0];
+            found = 1;
+            snprintf(what, sizeof(what), "search timing of cell %d: %u, sent %lld", cell,
+                     (unsigned)record[1], origin + period + 1136);
+            check(llabs((long long)(unsigned)record[1] - (origin + period + 1136)) <= 4, what);
+            snprintf(what, sizeof(what), "search CFO of cell %d: %d", cell,
+                     (short)(record[2] & 0xFFFF));
+            check(abs((short)(record[2] & 0xFFFF)) < 82, what);
+        }
+    }
+    snprintf(what, sizeof(what), "search record of cell %d ibar %d: %08x", cell, ibar,
+             (unsigned)best);
+    check(found && (best & 0x3FF) == cell && ((best >> 20) & 1) &&
+              ((best >> 10) & 7) == ibar % 4 && ((best >> 13) & 1) == ibar / 4,
+          what);
+    check(records >= 2, "search and SSB records written");
+}
+
 int main(int argc, char **argv)
 {
     if (argc == 2 && strcmp(argv[1], "detect") == 0) {
         printf("search_selftest: detection of a clean SSB\n");
-        if (snp_model_search_available() != SNP_MODEL_OK) {
-            printf("search_selftest: the search engine is not modelled yet\n");
-            printf("FAIL\n");
-            return 1;
-        }
-        printf("PASS\n");
-        return 0;
+        check_detect(301, 0);
+        check_detect(1007, 6);
+        check_detect(2, 3);
+        printf("search_selftest: %d checks, %d failed\n", checks, failures);
+        printf("%s\n", failures ? "FAIL" : "PASS");
+        return failures ? 1 : 0;
     }
     if (argc != 2) {
         printf("usage: search_selftest <sequences file> | detect\n");
@@ -111,6 +292,8 @@ int main(int argc, char **argv)
         failures++;
     printf("search_selftest: records and L(x)\n");
     check_records();
+    printf("search_selftest: PSS reference, L8(x) and CFO\n");
+    check_pss_tables();
     printf("search_selftest: %d checks, %d failed\n", checks, failures);
     printf("%s\n", failures ? "FAIL" : "PASS");
     return failures ? 1 : 0;

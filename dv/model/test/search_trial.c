@@ -85,7 +85,7 @@ static int sign12(unsigned value)
 int main(int argc, char **argv)
 {
     FILE *samples;
-    char line[128];
+    char line[128] = "hex";
     long long fed = 0;
     long long tail;
     int record[4];
@@ -93,7 +93,7 @@ int main(int argc, char **argv)
     int count = 0;
 
     if (argc != 4) {
-        fprintf(stderr, "usage: search_trial <setup> <samples.hex> <tail samples>\n");
+        fprintf(stderr, "usage: search_trial <setup> <samples.hex or .bin> <tail samples>\n");
         return 2;
     }
     tail = atoll(argv[3]);
@@ -102,12 +102,26 @@ int main(int argc, char **argv)
         return 2;
 
     /* Stimulus samples, then a quiet tail for the last burst to finish */
-    samples = fopen(argv[2], "r");
+    samples = fopen(argv[2], "rb");
     if (!samples) {
         fprintf(stderr, "search_trial: cannot open %s\n", argv[2]);
         return 2;
     }
-    while (fgets(line, sizeof(line), samples)) {
+    if (strlen(argv[2]) > 4 && strcmp(argv[2] + strlen(argv[2]) - 4, ".bin") == 0) {
+        unsigned char raw[8];
+
+        while (fread(raw, 1, sizeof(raw), samples) == sizeof(raw)) {
+            int word[4];
+            int k;
+
+            for (k = 0; k < 4; k++)
+                word[k] = (short)(raw[2 * k] | (raw[2 * k + 1] << 8));
+            snp_model_top_sample(word[0], word[1], word[2], word[3]);
+            fed++;
+        }
+        line[0] = 0;
+    }
+    while (line[0] != 0 && fgets(line, sizeof(line), samples)) {
         unsigned word[4];
 
         if (sscanf(line, "%x %x %x %x", &word[0], &word[1], &word[2], &word[3]) != 4) {
@@ -127,8 +141,7 @@ int main(int argc, char **argv)
     printf("samples: %lld\n", fed);
 
     if (snp_model_top_search_missing()) {
-        printf("model: the search engine of snp_pss and snp_sss is not modelled, "
-               "no record can be computed\n");
+        printf("model: an SSB job was held at the queue head, no record can be computed\n");
         return 3;
     }
     while (snp_model_top_next_meas(record) == SNP_MODEL_OK) {
