@@ -6,6 +6,7 @@
 #include "snp_model.h"
 #include "snp_model_chest.h"
 #include "snp_model_int.h"
+#include "snp_model_search.h"
 
 #define QUEUE_DEPTH 8
 #define BANKS 2
@@ -49,6 +50,23 @@
 #define REG_CHEST_CFG 0x07C
 #define REG_EQ_CFG 0x080
 #define REG_GATE_CFG 0x084
+#define REG_SEARCH_CFG 0x088
+#define REG_SEARCH_PERIOD 0x08C
+#define REG_SEARCH_STATUS 0x090
+#define REG_MEAS_STATUS 0x0A4
+#define REG_MEAS0 0x0A8
+#define REG_MEAS3 0x0B4
+
+/* SSB jobs are modelled; the hold stays for a build without them */
+#define SSB_JOBS_BUILT 1
+#define CANDIDATES 4
+#define SYMBOL_LOG 32
+
+#define SEARCH_CFG_RESET 0x00040030
+#define SEARCH_PERIOD_RESET 153600
+#define MEAS_DEPTH 32
+#define JOB_SEARCH 0
+#define JOB_SSB 1
 
 /* STATUS and IRQ_STATUS bits */
 #define ST_PUSH_FULL 0x001
@@ -57,10 +75,12 @@
 #define ST_JOB_LATE 0x008
 #define ST_JOB_NO_BANK 0x010
 #define ST_FFT_OVERRUN 0x020
+#define ST_MEAS_OVERFLOW 0x100
 #define ST_EVENT_OVERFLOW 0x200
 #define IRQ_JOB_DONE 0x1
 #define IRQ_JOB_REJECT 0x2
 #define IRQ_OVERRUN 0x4
+#define IRQ_MEAS 0x8
 
 #define EVENT_DONE 0
 #define EVENT_DONE_FLAGGED 1
@@ -148,6 +168,43 @@ struct pending_write {
     int data;
 };
 
+struct search_candidate {
+    int pending;
+    int burst;
+    int gen;
+    int root;
+    int cfo;
+    long long pss_first;
+    int adv;
+    int written;
+    int served;
+    int served_gen;
+    struct snp_model_grid_store grid;
+    short metrics[SNP_SSS_HYPOTHESES];
+    int record[4];
+    int m1;
+    int m2;
+};
+
+struct search_state {
+    int live;
+    int tag;
+    int irq;
+    long long start;
+    long long period;
+    int bursts;
+    int margin;
+    int burst;
+    long long next_burst;
+    int periods_done;
+    int nco_cfo;
+    int scheduled;
+    int served;
+    struct search_candidate cand[CANDIDATES];
+};
+
+static struct search_state search;
+
 struct top_state {
     long long count;
     long long uid;
@@ -228,6 +285,23 @@ struct top_state {
     struct pending_write writes[PENDING_WRITES];
     int write_count;
 
+    /* Symbol records of the front end, for the search windows */
+    long long tick_start;
+    long long record_start[SYMBOL_LOG];
+    long long record_end[SYMBOL_LOG];
+    int record_gain[SYMBOL_LOG];
+    int record_shift[SYMBOL_LOG][2];
+    int record_count;
+    int nco_history[HISTORY];
+
+    /* Search registers, measurement FIFO and the missing search engine */
+    int search_cfg;
+    int search_period;
+    int meas[MEAS_DEPTH][4];
+    int meas_count;
+    int meas_dropped;
+    int search_missing;
+
     /* Chest store contents */
     int loaded_bank;
     long long loaded_slot;
@@ -307,6 +381,27 @@ static int pop_event(int *record)
     memmove(top.events, top.events + 1, (size_t)(top.event_count - 1) * sizeof(int));
     top.event_count--;
     return SNP_MODEL_OK;
+}
+
+/* Measurement FIFO */
+static void add_meas(const int *record)
+{
+    top.irq_status |= IRQ_MEAS;
+    if (top.meas_count == MEAS_DEPTH) {
+        top.status |= ST_MEAS_OVERFLOW;
+        if (top.meas_dropped < 255)
+            top.meas_dropped++;
+        return;
+    }
+    memcpy(top.meas[top.meas_count++], record, sizeof(top.meas[0]));
+}
+
+static void pop_meas(void)
+{
+    if (top.meas_count == 0)
+        return;
+    memmove(top.meas, top.meas + 1, (size_t)(top.meas_count - 1) * sizeof(top.meas[0]));
+    top.meas_count--;
 }
 
 static void reject_job(const struct snp_desc *desc, int code)
@@ -473,6 +568,8 @@ static void soft_reset(int held_tid)
     memset(top.deferred, 0, sizeof(top.deferred));
     top.loaded_bank = -1;
     top.chest_job = -1;
+    search.live = 0;
+    snp_model_pss_clear();
 }
 
 static int closing_pending(void)
@@ -498,7 +595,7 @@ static int jobs_in_use(void)
 
     for (k = 0; k < JOBS; k++)
         count += top.jobs[k].live;
-    return count;
+    return count + search.live;
 }
 
 /*
@@ -577,6 +674,8 @@ static int new_job(const int *words, int bank, int late)
         int count = 0;
 
         job->item_seq[sym] = -1;
+        if (job->desc.type == JOB_SSB)
+            continue;
         if ((job->symbols >> sym) & 1) {
             snp_model_rs_data(words, job->cell, sym, sc, &count);
             if (count > 0)
@@ -585,6 +684,8 @@ static int new_job(const int *words, int bank, int late)
     }
     return index;
 }
+
+static void search_start(const struct snp_desc *desc);
 
 /* Dispatch from the queue head at the current counter */
 static void dispatch(void)
@@ -595,8 +696,23 @@ static void dispatch(void)
         int bank = -1;
         int k;
 
+        if (search.live)
+            return;
         if (top.count < due)
             return;
+        if (top.count == due && head->desc.type == JOB_SEARCH) {
+            if (slots_in_flight() > 0)
+                reject_job(&head->desc, EVENT_NO_BANK);
+            else
+                search_start(&head->desc);
+            memmove(top.queue, top.queue + 1, (size_t)(top.queued - 1) * sizeof(top.queue[0]));
+            top.queued--;
+            continue;
+        }
+        if (top.count == due && head->desc.type == JOB_SSB && !SSB_JOBS_BUILT) {
+            top.search_missing = 1;
+            return;
+        }
         if (top.count > due) {
             reject_job(&head->desc, EVENT_LATE);
         } else if (top.have_rejected_t && top.rejected_t == head->desc.t) {
@@ -761,7 +877,8 @@ static void produce(void)
                 int index = slot->jobs[slot->next_job];
                 struct top_job *job = slot_job(slot, slot->next_job);
 
-                if (job && !job->late && ((job->symbols >> slot->next_sym) & 1) &&
+                if (job && !job->late && job->desc.type != JOB_SSB &&
+                    ((job->symbols >> slot->next_sym) & 1) &&
                     !((job->produced >> slot->next_sym) & 1)) {
                     if (!item_ready(job, slot->next_sym)) {
                         blocked = 1;
@@ -884,6 +1001,43 @@ static void transform_symbol(int bank, int sym, int gain, int shift0, int shift1
     slot->version++;
 }
 
+/* SSB jobs whose four symbols are written: snp_sss, the record and the end */
+static void ssb_jobs_check(int bank)
+{
+    struct top_slot *slot = &top.slots[bank];
+    int k;
+
+    if (!slot->live)
+        return;
+    for (k = 0; k < slot->job_count; k++) {
+        struct top_job *job = slot_job(slot, k);
+        struct snp_sss_item item;
+        struct snp_sss_result result;
+        int record[4];
+        int cell;
+        int k_ssb;
+
+        if (!job || job->desc.type != JOB_SSB || (slot->written & job->symbols) != job->symbols)
+            continue;
+        cell = top.active[SH_CELL] & 0x3FF;
+        k_ssb = SNP_FIELD(job->words[5], 18, 4);
+        item.grid = &top.banks[bank];
+        item.pss_sym = job->desc.start_sym;
+        item.first_sc = 12 * job->desc.rb_start + k_ssb;
+        item.nid2 = cell % 3;
+        item.nid1 = cell / 3;
+        item.metrics = NULL;
+        item.first_burst = 1;
+        snp_sss_run(&item, &result);
+        snp_model_meas_pack(1, job->desc.tag, cell, result.ibar % 4, result.ibar / 4, 0, 0,
+                            result.ibar == job->desc.ssb_index + 4 * job->desc.half_frame,
+                            job->desc.t, result.fine_cfo, result.rsrp, result.sinr,
+                            result.dmrs_field, record);
+        add_meas(record);
+        finish_job(slot->jobs[k]);
+    }
+}
+
 /* Symbol record from the front end */
 static void symbol_record(int sym, int gain, int shift0, int shift1)
 {
@@ -915,6 +1069,8 @@ static void symbol_record(int sym, int gain, int shift0, int shift1)
         }
         transform_symbol(bank, sym, gain, shift0, shift1);
     }
+    for (bank = 0; bank < BANKS; bank++)
+        ssb_jobs_check(bank);
     produce();
     for (bank = 0; bank < BANKS; bank++)
         check_release(bank);
@@ -934,6 +1090,7 @@ static void complete_deferred(void)
         wait->used = 0;
         if (slot->live && slot->uid == wait->slot) {
             transform_symbol(wait->bank, wait->sym, wait->gain, wait->shift0, wait->shift1);
+            ssb_jobs_check(wait->bank);
             done = 1;
         }
     }
@@ -986,12 +1143,16 @@ int snp_model_top_reset(void)
     long long capacity = top.beat_capacity;
 
     memset(&top, 0, sizeof(top));
+    memset(&search, 0, sizeof(search));
+    snp_model_pss_clear();
     top.beats = beats;
     top.beat_capacity = capacity;
     top.pending[SH_AGC_LIMITS] = 31 << 8;
     top.active[SH_AGC_LIMITS] = 31 << 8;
     top.loaded_bank = -1;
     top.chest_job = -1;
+    top.search_cfg = SEARCH_CFG_RESET;
+    top.search_period = SEARCH_PERIOD_RESET;
     top_ready = 1;
     snp_model_fe_reset();
     return SNP_MODEL_OK;
@@ -1052,6 +1213,8 @@ static void apply_write(int addr, int data)
         break;
     case REG_STATUS:
         top.status &= ~data;
+        if (data & ST_MEAS_OVERFLOW)
+            top.meas_dropped = 0;
         break;
     case REG_IRQ_STATUS:
         top.irq_status &= ~data;
@@ -1082,16 +1245,28 @@ static void apply_write(int addr, int data)
     case REG_GATE_CFG:
         top.gate_cfg = data & 1;
         break;
+    case REG_SEARCH_CFG:
+        top.search_cfg = data & 0xFFFFF;
+        break;
+    case REG_SEARCH_PERIOD:
+        top.search_period = data & 0x1FFFFF;
+        break;
     default:
         break;
     }
 }
+
+static int search_status(void);
 
 static int register_listed(int addr)
 {
     if (addr & 3)
         addr &= ~3;
     if (addr >= 0 && addr <= REG_PUSH)
+        return 1;
+    if (addr >= REG_SEARCH_CFG && addr <= REG_SEARCH_STATUS)
+        return 1;
+    if (addr >= REG_MEAS_STATUS && addr <= REG_MEAS3)
         return 1;
     return addr >= REG_COUNT_LO && addr <= REG_GATE_CFG;
 }
@@ -1201,6 +1376,27 @@ int snp_model_top_reg_read(int addr, int *data)
     case REG_GATE_CFG:
         value = top.gate_cfg;
         break;
+    case REG_SEARCH_CFG:
+        value = top.search_cfg;
+        break;
+    case REG_SEARCH_PERIOD:
+        value = top.search_period;
+        break;
+    case REG_SEARCH_STATUS:
+        value = search_status();
+        break;
+    case REG_MEAS_STATUS:
+        value = top.meas_count | (top.meas_dropped << 8);
+        break;
+    case REG_MEAS0:
+    case REG_MEAS0 + 4:
+    case REG_MEAS0 + 8:
+    case REG_MEAS3:
+        if (top.meas_count > 0)
+            value = top.meas[0][(addr - REG_MEAS0) / 4];
+        if (addr == REG_MEAS3)
+            pop_meas();
+        break;
     default:
         break;
     }
@@ -1215,11 +1411,29 @@ static int conflicts(const struct snp_desc *desc, int types, const int *masks)
 
     if ((types >> desc->type) & 1)
         return 1;
+
+    /* A search shares its T with no other job */
+    if (types != 0 && (desc->type == JOB_SEARCH || (types & (1 << JOB_SEARCH))))
+        return 1;
     if (desc->type == 3 && ((types >> 2) & 1) && (masks[2] & mask))
         return 1;
     if (desc->type == 2 && ((types >> 3) & 1) && (masks[3] & mask))
         return 1;
     return 0;
+}
+
+/* Field checks of an SSB job, K_SSB taken from word 5 */
+static int ssb_malformed(const struct snp_desc *desc, const int *words)
+{
+    int k_ssb = SNP_FIELD(words[5], 18, 4);
+
+    if (desc->num_sym != 4 || desc->start_sym + desc->num_sym > 14)
+        return 1;
+    if (desc->rb_num == 0 || desc->rb_start + desc->rb_num > 25 || desc->slot > 9)
+        return 1;
+    if (desc->layers != 1 || desc->capture)
+        return 1;
+    return 12 * desc->rb_start + k_ssb > 60;
 }
 
 /* Slot with a capture that a PDSCH with this T can join */
@@ -1261,7 +1475,12 @@ static int push_descriptor(const int *words)
     snp_desc_unpack(words, &desc);
     join = capture_slot(&desc);
 
-    malformed = snp_desc_check(&desc);
+    if (desc.type == JOB_SEARCH)
+        malformed = 0;
+    else if (desc.type == JOB_SSB)
+        malformed = ssb_malformed(&desc, words);
+    else
+        malformed = snp_desc_check(&desc);
     if (desc.type == 3 && desc.dmrs_type == 1 && desc.cdm_nodata > 2)
         malformed = 1;
     if (!malformed && join >= 0) {
@@ -1335,6 +1554,275 @@ int snp_model_top_push_at(long long count, const int *desc)
     return snp_model_top_push(desc);
 }
 
+/* Search */
+
+static void log_symbol(long long index, const int *out)
+{
+    int slot = top.record_count % SYMBOL_LOG;
+
+    top.record_start[slot] = top.tick_start;
+    top.record_end[slot] = index;
+    top.record_gain[slot] = out[SNP_MODEL_FE_SYM_GAIN];
+    top.record_shift[slot][0] = out[SNP_MODEL_FE_SYM_SHIFT0];
+    top.record_shift[slot][1] = out[SNP_MODEL_FE_SYM_SHIFT1];
+    top.record_count++;
+}
+
+/* Symbol record whose interval holds a sample, or -1 while it has not come */
+static int record_of(long long sample)
+{
+    int k;
+
+    for (k = 0; k < SYMBOL_LOG && k < top.record_count; k++) {
+        int slot = (top.record_count - 1 - k) % SYMBOL_LOG;
+
+        if (top.record_start[slot] <= sample && sample <= top.record_end[slot])
+            return slot;
+    }
+    return -1;
+}
+
+static int search_status(void)
+{
+    int valid = 0;
+    int c;
+
+    for (c = 0; c < CANDIDATES; c++) {
+        int fields[8];
+
+        snp_model_pss_candidate(c, fields);
+        valid += fields[0];
+    }
+    if (!search.live && !search.periods_done)
+        valid = 0;
+    return search.live | ((search.live && search.burst <= 1) << 1) |
+           ((search.periods_done & 15) << 4) | (valid << 8) | (snp_model_pss_best() << 12);
+}
+
+static void search_start(const struct snp_desc *desc)
+{
+    int bursts = SNP_FIELD(top.search_cfg, 16, 4);
+
+    memset(&search, 0, sizeof(search));
+    search.live = 1;
+    search.tag = desc->tag;
+    search.irq = desc->irq;
+    search.start = desc->t + timing_offset();
+    search.period = top.search_period;
+    search.bursts = bursts ? bursts : 1;
+    search.margin = SNP_FIELD(top.search_cfg, 8, 8);
+    search.next_burst = search.start;
+    snp_model_pss_start(SNP_FIELD(top.search_cfg, 0, 8));
+}
+
+/* Records in candidate order, then the done event */
+static void search_end(void)
+{
+    int c;
+
+    for (c = 0; c < CANDIDATES; c++)
+        if (search.cand[c].served)
+            add_meas(search.cand[c].record);
+    add_event(EVENT_DONE, search.tag);
+    if (search.irq)
+        top.irq_status |= IRQ_JOB_DONE;
+    search.live = 0;
+    snp_model_pss_stop();
+}
+
+/* sss_lead over the candidates served in this search */
+static int search_lead(void)
+{
+    long long m1 = -32768;
+    long long m2 = -32768;
+    int c;
+
+    for (c = 0; c < CANDIDATES; c++) {
+        const struct search_candidate *cand = &search.cand[c];
+        int values[2];
+        int k;
+
+        if (!cand->served)
+            continue;
+        values[0] = cand->m1;
+        values[1] = cand->m2;
+        for (k = 0; k < 2; k++) {
+            if (values[k] > m1) {
+                m2 = m1;
+                m1 = values[k];
+            } else if (values[k] > m2) {
+                m2 = values[k];
+            }
+        }
+    }
+    return search.margin != 0 && m1 > 0 && 16 * m1 >= (16 + search.margin) * m2;
+}
+
+/* snp_sss on one candidate whose four symbols are written */
+static void search_serve(int c)
+{
+    struct search_candidate *cand = &search.cand[c];
+    struct snp_sss_item item;
+    struct snp_sss_result result;
+    int shift = (int)snp_model_rnd(cand->cfo - search.nco_cfo, 12);
+    int base_cfo;
+    int cfo;
+
+    if (shift < -4)
+        shift = -4;
+    if (shift > 3)
+        shift = 3;
+    base_cfo = search.nco_cfo + 4096 * shift;
+    item.grid = &cand->grid;
+    item.pss_sym = c % 2 ? 8 : 2;
+    item.first_sc = 30 + shift;
+    item.nid2 = cand->root;
+    item.nid1 = -1;
+    item.metrics = cand->metrics;
+    item.first_burst = !cand->served || cand->served_gen != cand->gen;
+    snp_sss_run(&item, &result);
+    cfo = (int)snp_model_sat((long long)base_cfo + 4096LL * result.shift + result.fine_cfo, 16);
+    snp_model_meas_pack(0, search.tag, result.cell, result.ibar % 4, result.ibar / 4, c, cand->gen,
+                        result.m1 > 0, cand->pss_first, cfo, result.rsrp, result.sinr,
+                        result.m1 & 0xFFFF, cand->record);
+    cand->m1 = result.m1;
+    cand->m2 = result.m2;
+    cand->served = 1;
+    cand->served_gen = cand->gen;
+    cand->pending = 0;
+    search.served++;
+}
+
+/* Transform one window of a candidate into its grid symbol slot */
+static void search_transform(int c, int symbol, int record)
+{
+    static int in_re[SNP_MODEL_FFT_N];
+    static int in_im[SNP_MODEL_FFT_N];
+    static int bin_re[SNP_MODEL_FFT_N];
+    static int bin_im[SNP_MODEL_FFT_N];
+    static int sc_re[SNP_MODEL_SC];
+    static int sc_im[SNP_MODEL_SC];
+    struct search_candidate *cand = &search.cand[c];
+    int slot = (c % 2 ? 8 : 2) + symbol;
+    long long first = cand->pss_first + 548LL * symbol - cand->adv;
+    int gain = top.record_gain[record];
+    int antenna;
+    int n;
+    int k;
+
+    for (antenna = 0; antenna < 2; antenna++) {
+        int shift = top.record_shift[record][antenna];
+        int exponent;
+
+        for (n = 0; n < SNP_MODEL_FFT_N; n++) {
+            in_re[n] = top.history[(first + n) & HISTORY_MASK][2 * antenna];
+            in_im[n] = top.history[(first + n) & HISTORY_MASK][2 * antenna + 1];
+        }
+        snp_model_fft(0, shift, in_re, in_im, bin_re, bin_im);
+        snp_model_grid_symbol(top.carrier_inc, slot, gain, shift, bin_re, bin_im, sc_re, sc_im,
+                              &exponent);
+        for (k = 0; k < SNP_MODEL_SC; k++) {
+            cand->grid.re[slot][k][antenna] = sc_re[k];
+            cand->grid.im[slot][k][antenna] = sc_im[k];
+        }
+        cand->grid.exponent[slot][antenna] = exponent;
+    }
+    cand->written |= 1 << symbol;
+}
+
+/* Burst marker, search tap, candidate windows and the end of the search */
+static void search_sample(long long index, const int *out)
+{
+    int tap[4];
+    int c;
+
+    if (index == search.next_burst) {
+        snp_model_pss_burst();
+        if (search.burst >= 1)
+            search.periods_done++;
+
+        /* First table: load the NCO with the best candidate, or end with no record */
+        if (search.burst == 1) {
+            int fields[8];
+            int any = 0;
+
+            for (c = 0; c < CANDIDATES; c++) {
+                snp_model_pss_candidate(c, fields);
+                any |= fields[0];
+            }
+            if (!any) {
+                search_end();
+                return;
+            }
+            snp_model_pss_candidate(snp_model_pss_best(), fields);
+            search.nco_cfo = fields[3];
+            apply_write(REG_NCO_INC, (int)((unsigned)fields[3] << 11));
+        }
+
+        /* Four SSB windows per valid candidate in the periods that carry them */
+        if (search.burst >= 1 && search.burst <= search.bursts) {
+            search.scheduled = 0;
+            search.served = 0;
+            for (c = 0; c < CANDIDATES; c++) {
+                struct search_candidate *cand = &search.cand[c];
+                int fields[8];
+
+                snp_model_pss_candidate(c, fields);
+                cand->pending = fields[0];
+                if (!fields[0])
+                    continue;
+                cand->burst = search.burst;
+                cand->gen = fields[5];
+                cand->root = fields[2];
+                cand->cfo = fields[3];
+                cand->pss_first = index + fields[1];
+                cand->adv = top.active[SH_WINDOW];
+                cand->written = 0;
+                search.scheduled++;
+            }
+        }
+        search.burst++;
+        search.next_burst = index + search.period;
+    }
+    tap[0] = out[SNP_MODEL_FE_PSS_A0_I];
+    tap[1] = out[SNP_MODEL_FE_PSS_A0_Q];
+    tap[2] = out[SNP_MODEL_FE_PSS_A1_I];
+    tap[3] = out[SNP_MODEL_FE_PSS_A1_Q];
+    snp_model_pss_tap(tap);
+
+    /* Windows served once the symbol record of their last sample is in */
+    for (c = 0; c < CANDIDATES; c++) {
+        struct search_candidate *cand = &search.cand[c];
+        int symbol;
+
+        if (!cand->pending)
+            continue;
+        for (symbol = 0; symbol < 4; symbol++) {
+            long long last = cand->pss_first + 548LL * symbol - cand->adv + SNP_MODEL_FFT_N - 1;
+            int record;
+
+            if ((cand->written >> symbol) & 1 || last > index)
+                continue;
+            record = record_of(last);
+            if (record < 0)
+                continue;
+            if (symbol == 0)
+                search.nco_cfo = (int)snp_model_rnd(top.nco_history[cand->pss_first &
+                                                                    HISTORY_MASK], 11);
+            search_transform(c, symbol, record);
+        }
+        if (cand->written == 15)
+            search_serve(c);
+    }
+
+    /* End after the last burst, or once the best identity leads */
+    if (search.scheduled > 0 && search.served == search.scheduled) {
+        search.scheduled = 0;
+        if (search.burst > search.bursts || search_lead())
+            search_end();
+    }
+}
+
 /* One accepted sample pair */
 int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
 {
@@ -1392,6 +1880,8 @@ int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
                 top.tick_slot = top.slot_start;
             }
     }
+    if (sym_start)
+        top.tick_start = index;
 
     snp_model_fe_sample(adc, sym_start, sym, sym_len, boundary, out);
     top.history[index & HISTORY_MASK][0] = out[SNP_MODEL_FE_BUF_A0_I];
@@ -1400,6 +1890,11 @@ int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
     top.history[index & HISTORY_MASK][3] = out[SNP_MODEL_FE_BUF_A1_Q];
     top.gain = out[SNP_MODEL_FE_GAIN];
     top.level = out[SNP_MODEL_FE_AGC_LEVEL];
+    top.nco_history[index & HISTORY_MASK] = top.active[SH_NCO_INC];
+    if (out[SNP_MODEL_FE_SYM_VALID])
+        log_symbol(index, out);
+    if (search.live)
+        search_sample(index, out);
     top.count = index + 1;
 
     if (out[SNP_MODEL_FE_SYM_VALID])
@@ -1556,6 +2051,29 @@ int snp_model_top_next_event(int *record)
 {
     model_init();
     return pop_event(record);
+}
+
+int snp_model_top_next_meas(int *record)
+{
+    model_init();
+    if (top.meas_count == 0)
+        return SNP_MODEL_E_EMPTY;
+    memcpy(record, top.meas[0], sizeof(top.meas[0]));
+    pop_meas();
+    return SNP_MODEL_OK;
+}
+
+int snp_model_top_meas_write(const int *record)
+{
+    model_init();
+    add_meas(record);
+    return SNP_MODEL_OK;
+}
+
+int snp_model_top_search_missing(void)
+{
+    model_init();
+    return top.search_missing;
 }
 
 int snp_model_top_status(void)
