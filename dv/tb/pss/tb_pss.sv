@@ -229,6 +229,9 @@ module tb_pss;
   int done_count = 0;
   int done_latency_max = 0;
   int fifo_high = 0;
+  longint corr_cycles = 0;
+  longint corr_samples = 0;
+  longint search_cycles = 0;
   int queue_high = 0;
   logic drive_done = 1'b0;
 
@@ -291,6 +294,9 @@ module tb_pss;
       show_table($sformatf(
                  "table after period %0d (%0d cycles after the burst)", done_count, latency));
     end
+    if (dut.u_corr.pss_run) corr_cycles <= corr_cycles + 1;
+    if (dut.u_corr.pss_dec_pop) corr_samples <= corr_samples + 1;
+    if (seq_search_run) search_cycles <= search_cycles + 1;
     if (int'(dut.u_decim.pss_dec_count) > fifo_high) fifo_high <= int'(dut.u_decim.pss_dec_count);
     if (int'(dut.u_decim.queue_count) > queue_high) queue_high <= int'(dut.u_decim.queue_count);
     if (dut.tap_drop || dut.dec_drop) fail("tap queue or decimated-sample FIFO overflow");
@@ -440,6 +446,15 @@ module tb_pss;
     $display(
         "tb_pss: decimated FIFO high-water %0d, tap queue high-water %0d, period done at most %0d cycles after the burst",
         fifo_high, queue_high, done_latency_max);
+    if (corr_samples > 0) begin
+      $display(
+          "tb_pss: correlator %.2f cycles per decimated sample, %.1f MACs and rotations per busy cycle, busy %.1f %% of the search",
+          real'(corr_cycles) / real'(corr_samples), real'(1248 * corr_samples) / real'(corr_cycles),
+          100.0 * real'(corr_cycles) / real'(search_cycles));
+      // A reset in mid-search cuts one position short
+      if (corr_cycles > 32 * corr_samples || corr_cycles < 32 * (corr_samples - with_restart))
+        fail("correlator not at 32 cycles per decimated sample");
+    end
     if (errors == 0) $display("TEST PASSED: %s", test);
     else $display("TEST FAILED: %s, %0d errors", test, errors);
     $finish;
