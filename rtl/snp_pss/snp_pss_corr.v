@@ -208,25 +208,38 @@ module snp_pss_corr (
           .signs  (signs)
       );
 
-      // Add the eight taps against the reference signs
-      integer k;
-      reg signed [4:0] level_re;
-      reg signed [4:0] level_im;
-      reg signed [4:0] part_re;
-      reg signed [4:0] part_im;
+      // Sign-flip the 16 terms of each part, then add them in a balanced tree
+      wire signed [SEG_W-1:0] term_re_tap[0:15];
+      wire signed [SEG_W-1:0] term_im_tap[0:15];
+      wire signed [SEG_W-1:0] tree_re[0:14];
+      wire signed [SEG_W-1:0] tree_im[0:14];
+
+      for (tap = 0; tap < 8; tap = tap + 1) begin : g_term
+        wire signed [4:0] level_re = {segment_codes[tap][2], segment_codes[tap][2:0], 1'b1};
+        wire signed [4:0] level_im = {segment_codes[tap][5], segment_codes[tap][5:3], 1'b1};
+        wire signed [4:0] re_by_re = signs[2*tap] ? -level_re : level_re;
+        wire signed [4:0] im_by_im = signs[2*tap+1] ? -level_im : level_im;
+        wire signed [4:0] im_by_re = signs[2*tap] ? -level_im : level_im;
+        wire signed [4:0] re_by_im = signs[2*tap+1] ? level_re : -level_re;
+        assign term_re_tap[2*tap]   = {{(SEG_W - 5) {re_by_re[4]}}, re_by_re};
+        assign term_re_tap[2*tap+1] = {{(SEG_W - 5) {im_by_im[4]}}, im_by_im};
+        assign term_im_tap[2*tap]   = {{(SEG_W - 5) {im_by_re[4]}}, im_by_re};
+        assign term_im_tap[2*tap+1] = {{(SEG_W - 5) {re_by_im[4]}}, re_by_im};
+      end
+
+      for (tap = 0; tap < 8; tap = tap + 1) begin : g_tree_leaf
+        assign tree_re[tap] = term_re_tap[2*tap] + term_re_tap[2*tap+1];
+        assign tree_im[tap] = term_im_tap[2*tap] + term_im_tap[2*tap+1];
+      end
+
+      for (tap = 0; tap < 7; tap = tap + 1) begin : g_tree_node
+        assign tree_re[8+tap] = tree_re[2*tap] + tree_re[2*tap+1];
+        assign tree_im[8+tap] = tree_im[2*tap] + tree_im[2*tap+1];
+      end
+
       always @(*) begin
-        sum_re = {SEG_W{1'b0}};
-        sum_im = {SEG_W{1'b0}};
-        for (k = 0; k < 8; k = k + 1) begin
-          level_re = {segment_codes[k][2], segment_codes[k][2:0], 1'b1};
-          level_im = {segment_codes[k][5], segment_codes[k][5:3], 1'b1};
-          part_re = signs[2*k] ? -level_re : level_re;
-          part_im = signs[2*k+1] ? -level_im : level_im;
-          sum_re = sum_re + {{(SEG_W - 5) {part_re[4]}}, part_re} + {{(SEG_W - 5) {part_im[4]}}, part_im};
-          part_re = signs[2*k] ? -level_im : level_im;
-          part_im = signs[2*k+1] ? -level_re : level_re;
-          sum_im = sum_im + {{(SEG_W - 5) {part_re[4]}}, part_re} - {{(SEG_W - 5) {part_im[4]}}, part_im};
-        end
+        sum_re = tree_re[14];
+        sum_im = tree_im[14];
       end
 
       always @(posedge clk) begin

@@ -283,22 +283,53 @@ module snp_pss_decim (
     end
   endfunction
 
-  wire signed [SNP_SAMPLE_W-1:0] y_value[0:COMPONENTS-1];
-  wire        [     BLOCK_W-1:0] y_abs  [0:COMPONENTS-1];
-  wire        [      CODE_W-1:0] y_code [0:COMPONENTS-1];
+  wire signed [SNP_SAMPLE_W-1:0] y_value          [0:COMPONENTS-1];
+  wire        [     BLOCK_W-1:0] y_abs            [0:COMPONENTS-1];
+  wire        [      CODE_W-1:0] y_code           [0:COMPONENTS-1];
 
+  reg signed  [SNP_SAMPLE_W-1:0] pss_y_s5         [0:COMPONENTS-1];
+  reg                            pss_y_valid_s5;
+  reg                            pss_y_new_s5;
+  reg         [     BLOCK_W-1:0] pss_abs_s6;
+  reg                            pss_abs_valid_s6;
+  reg                            pss_abs_new_s6;
+
+  // Register the decimated sample, then its magnitude sum
   generate
     for (component = 0; component < COMPONENTS; component = component + 1) begin : g_quant
       assign y_value[component] = round_sat(pss_acc[component]);
-      assign y_abs[component]   = magnitude(y_value[component]);
-      assign y_code[component]  = quantize(y_value[component], pss_shift);
+      assign y_abs[component]   = magnitude(pss_y_s5[component]);
+      assign y_code[component]  = quantize(pss_y_s5[component], pss_shift);
+
+      always @(posedge clk) begin
+        if (pss_out_valid) begin
+          pss_y_s5[component] <= y_value[component];
+        end
+      end
     end
   endgenerate
 
-  wire [BLOCK_W-1:0] sample_abs = y_abs[0] + y_abs[1] + y_abs[2] + y_abs[3];
-  wire [BLOCK_W-1:0] block_base = pss_out_new ? {BLOCK_W{1'b0}} : pss_block_sum;
-  wire [        5:0] count_base = pss_out_new ? 6'd0 : pss_block_count;
-  wire [BLOCK_W-1:0] block_next = block_base + sample_abs;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pss_y_valid_s5   <= 1'b0;
+      pss_y_new_s5     <= 1'b0;
+      pss_abs_valid_s6 <= 1'b0;
+      pss_abs_new_s6   <= 1'b0;
+      pss_abs_s6       <= {BLOCK_W{1'b0}};
+    end else begin
+      pss_y_valid_s5   <= pss_out_valid && !pss_clear;
+      pss_y_new_s5     <= pss_out_new;
+      pss_abs_valid_s6 <= pss_y_valid_s5 && !pss_clear;
+      pss_abs_new_s6   <= pss_y_new_s5;
+      if (pss_y_valid_s5) begin
+        pss_abs_s6 <= y_abs[0] + y_abs[1] + y_abs[2] + y_abs[3];
+      end
+    end
+  end
+
+  wire [BLOCK_W-1:0] block_base = pss_abs_new_s6 ? {BLOCK_W{1'b0}} : pss_block_sum;
+  wire [        5:0] count_base = pss_abs_new_s6 ? 6'd0 : pss_block_count;
+  wire [BLOCK_W-1:0] block_next = block_base + pss_abs_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -309,7 +340,7 @@ module snp_pss_decim (
       pss_block_sum   <= {BLOCK_W{1'b0}};
       pss_block_count <= 6'd0;
       pss_shift       <= 4'd0;
-    end else if (pss_out_valid) begin
+    end else if (pss_abs_valid_s6) begin
       if (count_base == BLOCK_LAST) begin
         pss_block_sum   <= {BLOCK_W{1'b0}};
         pss_block_count <= 6'd0;
@@ -333,8 +364,8 @@ module snp_pss_decim (
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (pss_clear),
-      .push     (pss_out_valid),
-      .push_data({pss_out_new, y_code[3], y_code[2], y_code[1], y_code[0]}),
+      .push     (pss_y_valid_s5),
+      .push_data({pss_y_new_s5, y_code[3], y_code[2], y_code[1], y_code[0]}),
       .full     (fifo_full),
       .pop      (pss_dec_pop),
       .pop_data (pss_dec_data),
@@ -343,7 +374,8 @@ module snp_pss_decim (
   );
 
   assign pss_dec_valid = !fifo_empty;
-  assign pss_dec_drop = pss_out_valid && fifo_full;
-  assign pss_decim_idle = queue_empty && !pss_mac_busy && pss_issue_s1 == 1'b0 && pss_issue_s == 2'd0 && !pss_out_valid && fifo_empty;
+  assign pss_dec_drop = pss_y_valid_s5 && fifo_full;
+  assign pss_decim_idle = queue_empty && !pss_mac_busy && pss_issue_s1 == 1'b0 && pss_issue_s == 2'd0 && !pss_out_valid &&
+      !pss_y_valid_s5 && !pss_abs_valid_s6 && fifo_empty;
 
 endmodule
