@@ -128,8 +128,16 @@ module tb_pss;
     return int'(pss_cand_gen[entry*4+:4]);
   endfunction
 
-  function automatic int round_hyp(int cfo);
-    return cfo >= 0 ? (cfo + 2048) / 4096 : -((-cfo + 2047) / 4096);
+  // Integer hypothesis of an entry, from inside the table
+  function automatic int entry_hyp(int entry);
+    logic [2:0] hyp;
+    case (entry)
+      0: hyp = dut.u_table.pss_hyp[0];
+      1: hyp = dut.u_table.pss_hyp[1];
+      2: hyp = dut.u_table.pss_hyp[2];
+      default: hyp = dut.u_table.pss_hyp[3];
+    endcase
+    return int'($signed(hyp));
   endfunction
 
   task automatic show_table(string label);
@@ -385,12 +393,16 @@ module tb_pss;
              ));
         continue;
       end
-      if (round_hyp(
-              cand_cfo(found)
-          ) < expect_low[item] - 1 || round_hyp(
-              cand_cfo(found)
-          ) > expect_high[item] + 1)
-        fail($sformatf("cell %0d hypothesis off", item));
+      if (entry_hyp(found) < expect_low[item] || entry_hyp(found) > expect_high[item])
+        fail($sformatf(
+             "cell %0d under hypothesis %0d, expected %0d to %0d",
+             item,
+             entry_hyp(
+                 found
+             ),
+             expect_low[item],
+             expect_high[item]
+             ));
       if (cand_cfo(
               found
           ) < expect_cfo[item] - CFO_TOLERANCE || cand_cfo(
