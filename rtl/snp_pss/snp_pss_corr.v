@@ -33,6 +33,7 @@ module snp_pss_corr (
   localparam [4:0] STEP_LAST = 5'd31;
   localparam [3:0] SEG_LAST = 4'd15;
   localparam [3:0] SEG_HALF_LAST = 4'd7;
+  localparam integer SEGMENTS = 16;
 
   // Level squares of one 3-bit code
   function [5:0] code_square;
@@ -78,6 +79,7 @@ module snp_pss_corr (
   reg [ENERGY_W-1:0] pss_energy;
   reg pss_run;
   reg [4:0] pss_step;
+  reg [SEGMENTS-1:0] pss_pick;
   reg [INDEX_W-1:0] pss_index;
   reg pss_first;
 
@@ -107,23 +109,27 @@ module snp_pss_corr (
       pss_energy <= ENERGY_CLEAR;
       pss_run    <= 1'b0;
       pss_step   <= 5'd0;
+      pss_pick   <= {SEGMENTS{1'b0}};
       pss_index  <= {INDEX_W{1'b0}};
       pss_first  <= 1'b0;
     end else if (pss_clear) begin
       pss_energy <= ENERGY_CLEAR;
       pss_run    <= 1'b0;
       pss_step   <= 5'd0;
+      pss_pick   <= {SEGMENTS{1'b0}};
       pss_index  <= {INDEX_W{1'b0}};
       pss_first  <= 1'b0;
     end else if (pss_dec_pop) begin
       pss_energy <= pss_energy + energy_in - energy_out;
       pss_run    <= 1'b1;
       pss_step   <= 5'd0;
+      pss_pick   <= {{(SEGMENTS - 1) {1'b0}}, 1'b1};
       pss_index  <= new_first ? {INDEX_W{1'b0}} : pss_index + 1'b1;
       pss_first  <= new_first;
     end else if (pss_run) begin
       pss_run  <= pss_step != STEP_LAST;
       pss_step <= pss_step + 5'd1;
+      pss_pick <= {pss_pick[SEGMENTS-2:0], pss_pick[SEGMENTS-1]};
     end
   end
 
@@ -135,7 +141,15 @@ module snp_pss_corr (
   genvar tap;
   generate
     for (tap = 0; tap < 8; tap = tap + 1) begin : g_tap
-      wire [CODES_W-1:0] codes = pss_window[{step_segment, tap[2:0]}];
+      // Select the segment with the one-hot pick, to keep the select fanout low
+      reg [CODES_W-1:0] codes;
+      integer pick;
+      always @(*) begin
+        codes = {CODES_W{1'b0}};
+        for (pick = 0; pick < SEGMENTS; pick = pick + 1) begin
+          codes = codes | (pss_window[8*pick+tap] & {CODES_W{pss_pick[pick]}});
+        end
+      end
       assign segment_codes[tap] = step_antenna ? codes[11:6] : codes[5:0];
     end
   endgenerate

@@ -19,8 +19,8 @@ module snp_pss_decim (
 
   `include "snp_defs.vh"
 
-  localparam [5:0] LINE_LAST = 6'd40;
   localparam integer LINE = 41;
+  localparam integer PAIRS = 21;
   localparam integer SUM_W = 17;
   localparam integer TAP_W = 16;
   localparam integer PRODUCT_W = SUM_W + TAP_W;
@@ -67,6 +67,7 @@ module snp_pss_decim (
   reg pss_group_new;
   reg pss_mac_busy;
   reg [4:0] pss_pair;
+  reg [PAIRS-1:0] pss_pick;
   wire queue_mark = queue_data[SNP_PAIR_W];
   wire queue_first = queue_data[SNP_PAIR_W+1];
   wire mac_start = line_shift && pss_running && !queue_mark && pss_group == GROUP_LAST;
@@ -90,12 +91,14 @@ module snp_pss_decim (
       pss_group_new <= 1'b0;
       pss_mac_busy  <= 1'b0;
       pss_pair      <= 5'd0;
+      pss_pick      <= {PAIRS{1'b0}};
     end else if (pss_clear) begin
       pss_running   <= 1'b0;
       pss_group     <= 2'd0;
       pss_group_new <= 1'b0;
       pss_mac_busy  <= 1'b0;
       pss_pair      <= 5'd0;
+      pss_pick      <= {PAIRS{1'b0}};
     end else begin
       if (line_shift && queue_mark) begin
         pss_running   <= 1'b1;
@@ -107,7 +110,9 @@ module snp_pss_decim (
       if (mac_start) begin
         pss_mac_busy <= 1'b1;
         pss_pair     <= 5'd0;
+        pss_pick     <= {{(PAIRS - 1) {1'b0}}, 1'b1};
       end else if (pss_mac_busy) begin
+        pss_pick <= {pss_pick[PAIRS-2:0], 1'b0};
         if (pss_pair == PAIR_LAST) begin
           pss_mac_busy  <= 1'b0;
           pss_group_new <= 1'b0;
@@ -118,15 +123,28 @@ module snp_pss_decim (
   end
 
   // Pre-add the symmetric pair of each component
-  wire       [TAP_W-1:0] tap_value;
-  reg signed [SUM_W-1:0] pss_sum_s1                            [0:COMPONENTS-1];
-  reg signed [TAP_W-1:0] pss_tap_s1;
-  reg                    pss_issue_s1;
-  reg                    pss_issue_first_s1;
-  reg                    pss_issue_last_s1;
-  reg                    pss_issue_new_s1;
-  wire       [      5:0] pair_index = {1'b0, pss_pair};
-  wire       [      5:0] mirror_index = LINE_LAST - pair_index;
+  wire       [     TAP_W-1:0] tap_value;
+  reg signed [     SUM_W-1:0] pss_sum_s1         [0:COMPONENTS-1];
+  reg signed [     TAP_W-1:0] pss_tap_s1;
+  reg                         pss_issue_s1;
+  reg                         pss_issue_first_s1;
+  reg                         pss_issue_last_s1;
+  reg                         pss_issue_new_s1;
+
+  // Select the pair with the one-hot pick, to keep the select fanout low
+  reg        [SNP_PAIR_W-1:0] near_word;
+  reg        [SNP_PAIR_W-1:0] far_word;
+  integer                     pick;
+  always @(*) begin
+    near_word = {SNP_PAIR_W{1'b0}};
+    far_word  = {SNP_PAIR_W{1'b0}};
+    for (pick = 0; pick < PAIRS; pick = pick + 1) begin
+      near_word = near_word | (pss_line[pick] & {SNP_PAIR_W{pss_pick[pick]}});
+      if (pick < PAIRS - 1) begin
+        far_word = far_word | (pss_line[LINE-1-pick] & {SNP_PAIR_W{pss_pick[pick]}});
+      end
+    end
+  end
 
   snp_pss_taps u_taps (
       .index(pss_pair),
@@ -136,9 +154,8 @@ module snp_pss_decim (
   genvar component;
   generate
     for (component = 0; component < COMPONENTS; component = component + 1) begin : g_pre
-      wire signed [SNP_SAMPLE_W-1:0] near_value = pss_line[pair_index][component*SNP_SAMPLE_W+:SNP_SAMPLE_W];
-      wire signed [SNP_SAMPLE_W-1:0] far_value = pss_line[mirror_index][component*SNP_SAMPLE_W+:SNP_SAMPLE_W];
-      wire signed [SNP_SAMPLE_W-1:0] far_used = pss_pair == PAIR_LAST ? {SNP_SAMPLE_W{1'b0}} : far_value;
+      wire signed [SNP_SAMPLE_W-1:0] near_value = near_word[component*SNP_SAMPLE_W+:SNP_SAMPLE_W];
+      wire signed [SNP_SAMPLE_W-1:0] far_used = far_word[component*SNP_SAMPLE_W+:SNP_SAMPLE_W];
       always @(posedge clk) begin
         if (pss_mac_busy) begin
           pss_sum_s1[component] <= {near_value[SNP_SAMPLE_W-1], near_value} + {far_used[SNP_SAMPLE_W-1], far_used};

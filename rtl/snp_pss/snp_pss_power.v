@@ -26,6 +26,7 @@ module snp_pss_power (
   localparam integer POWER_W = 27;
   localparam integer PART_W = 24;
   localparam [3:0] PAIR_LAST = 4'd14;
+  localparam integer PAIRS = 15;
 
   // Hypothesis of each stream slot: 0, -1, +1, -2, +2
   function [2:0] slot_hyp;
@@ -42,30 +43,35 @@ module snp_pss_power (
   endfunction
 
   // Walk the 15 root and hypothesis pairs
-  reg       pss_walk;
-  reg [3:0] pss_pair;
-  reg [1:0] pss_root;
-  reg [2:0] pss_slot;
+  reg             pss_walk;
+  reg [      3:0] pss_pair;
+  reg [PAIRS-1:0] pss_pick;
+  reg [      1:0] pss_root;
+  reg [      2:0] pss_slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pss_walk <= 1'b0;
       pss_pair <= 4'd0;
+      pss_pick <= {PAIRS{1'b0}};
       pss_root <= 2'd0;
       pss_slot <= 3'd0;
     end else if (pss_clear) begin
       pss_walk <= 1'b0;
       pss_pair <= 4'd0;
+      pss_pick <= {PAIRS{1'b0}};
       pss_root <= 2'd0;
       pss_slot <= 3'd0;
     end else if (pss_hold_valid) begin
       pss_walk <= 1'b1;
       pss_pair <= 4'd0;
+      pss_pick <= {{(PAIRS - 1) {1'b0}}, 1'b1};
       pss_root <= 2'd0;
       pss_slot <= 3'd0;
     end else if (pss_walk) begin
       pss_walk <= pss_pair != PAIR_LAST;
       pss_pair <= pss_pair + 4'd1;
+      pss_pick <= {pss_pick[PAIRS-2:0], 1'b0};
       if (pss_slot == 3'd4) begin
         pss_slot <= 3'd0;
         pss_root <= pss_root + 2'd1;
@@ -76,22 +82,31 @@ module snp_pss_power (
   end
 
   // Register both halves of the pair for the two antennas, and their sums
-  reg signed  [     C_W-1:0] pss_half_s1                                      [0:7];
-  reg signed  [   SUM_W-1:0] pss_sum_s1                                       [0:3];
-  reg         [         2:1] pss_valid_s;
-  reg         [         2:0] pss_last_s;
-  reg         [         1:0] pss_root_s1;
-  reg         [         1:0] pss_root_s2;
-  reg         [         1:0] pss_root_s3;
-  reg         [         2:0] pss_slot_s1;
-  reg         [         2:0] pss_slot_s2;
-  reg         [         2:0] pss_slot_s3;
-  reg                        pss_valid_s3;
+  reg signed [     C_W-1:0] pss_half_s1  [0:7];
+  reg signed [   SUM_W-1:0] pss_sum_s1   [0:3];
+  reg        [         2:1] pss_valid_s;
+  reg        [         2:0] pss_last_s;
+  reg        [         1:0] pss_root_s1;
+  reg        [         1:0] pss_root_s2;
+  reg        [         1:0] pss_root_s3;
+  reg        [         2:0] pss_slot_s1;
+  reg        [         2:0] pss_slot_s2;
+  reg        [         2:0] pss_slot_s3;
+  reg                       pss_valid_s3;
 
   // Half order: antenna 0 first re, im, second re, im, then antenna 1
-  wire        [HALVES_W-1:0] halves0 = pss_hold0[pss_pair*HALVES_W+:HALVES_W];
-  wire        [HALVES_W-1:0] halves1 = pss_hold1[pss_pair*HALVES_W+:HALVES_W];
-  wire signed [     C_W-1:0] half_in                                          [0:7];
+  reg        [HALVES_W-1:0] halves0;
+  reg        [HALVES_W-1:0] halves1;
+  integer                   pick;
+  always @(*) begin
+    halves0 = {HALVES_W{1'b0}};
+    halves1 = {HALVES_W{1'b0}};
+    for (pick = 0; pick < PAIRS; pick = pick + 1) begin
+      halves0 = halves0 | (pss_hold0[pick*HALVES_W+:HALVES_W] & {HALVES_W{pss_pick[pick]}});
+      halves1 = halves1 | (pss_hold1[pick*HALVES_W+:HALVES_W] & {HALVES_W{pss_pick[pick]}});
+    end
+  end
+  wire signed [C_W-1:0] half_in[0:7];
 
   assign half_in[0] = halves0[C_W-1:0];
   assign half_in[1] = halves0[2*C_W-1:C_W];
