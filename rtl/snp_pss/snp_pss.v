@@ -182,6 +182,7 @@ module snp_pss (
   wire [191:0] chal_prod;
   wire [ 63:0] chal_metric;
   wire         chal_clear;
+  wire         merging;
   wire [  3:0] table_valid;
   wire [  7:0] table_root;
   wire [ 75:0] table_pos;
@@ -205,6 +206,7 @@ module snp_pss (
       .pss_table_root      (table_root),
       .pss_table_pos       (table_pos),
       .pss_chal_clear      (chal_clear),
+      .pss_merging         (merging),
       .pss_period_end      (period_end),
       .pss_chal_valid      (chal_valid),
       .pss_chal_root       (chal_root),
@@ -243,6 +245,7 @@ module snp_pss (
       .pss_chal_metric(chal_metric),
       .seq_cand_lock  (seq_cand_lock),
       .pss_chal_clear (chal_clear),
+      .pss_merging    (merging),
       .pss_table_valid(table_valid),
       .pss_table_root (table_root),
       .pss_table_pos  (table_pos),

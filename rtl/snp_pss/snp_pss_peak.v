@@ -18,6 +18,7 @@ module snp_pss_peak (
     input  wire [  7:0] pss_table_root,
     input  wire [ 75:0] pss_table_pos,
     input  wire         pss_chal_clear,
+    input  wire         pss_merging,
     output reg          pss_period_end,
     output reg  [  3:0] pss_chal_valid,
     output reg  [  7:0] pss_chal_root,
@@ -261,7 +262,7 @@ module snp_pss_peak (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pss_chal_valid <= 4'd0;
-    end else if (pss_clear || pss_chal_clear) begin
+    end else if ((pss_clear && !pss_merging) || pss_chal_clear) begin
       pss_chal_valid <= 4'd0;
     end else if (insert) begin
       pss_chal_valid[insert_slot] <= 1'b1;

@@ -23,6 +23,7 @@ module snp_pss_table (
     input  wire [ 63:0] pss_chal_metric,
     input  wire [  3:0] seq_cand_lock,
     output reg          pss_chal_clear,
+    output wire         pss_merging,
     output wire [  3:0] pss_table_valid,
     output wire [  7:0] pss_table_root,
     output wire [ 75:0] pss_table_pos,
@@ -90,6 +91,9 @@ module snp_pss_table (
   endgenerate
   assign pss_table_valid = pss_valid;
 
+  reg [2:0] pss_state;
+  wire merging = pss_state != MERGE_IDLE;
+
   // Take the power of each candidate at its own position
   reg [ENTRIES-1:0] measure_hit;
   integer meas;
@@ -108,7 +112,7 @@ module snp_pss_table (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pss_seen <= {ENTRIES{1'b0}};
-    end else if (pss_clear || pss_chal_clear) begin
+    end else if ((pss_clear && !merging) || pss_chal_clear) begin
       pss_seen <= {ENTRIES{1'b0}};
     end else begin
       pss_seen <= pss_seen | measure_hit;
@@ -125,8 +129,7 @@ module snp_pss_table (
     end
   end
 
-  // Merge sequence
-  reg [2:0] pss_state;
+  // Merge sequence, which finishes even when the search stops under it
   reg [1:0] pss_item;
   reg [ENTRIES-1:0] pss_taken;
   wire cordic_done;
@@ -368,7 +371,6 @@ module snp_pss_table (
 
   // Publish each entry while its lock is low
   reg [ENTRIES-1:0] pss_stale;
-  wire merging = pss_state != MERGE_IDLE;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -409,6 +411,7 @@ module snp_pss_table (
     end
   end
 
+  assign pss_merging = merging;
   assign pss_table_idle = !merging && pss_stale == {ENTRIES{1'b0}} && !pss_period_done;
 
 endmodule
