@@ -1,11 +1,6 @@
 #!/usr/bin/env python3
-"""Stimulus and expectations for the snp_pss testbench.
+"""Write one snp_pss test case: search taps, burst schedule and expected cells."""
 
-Each case is a stream of search taps at 7.68 Msps for both antennas, made
-from the py3gpp PSS on a 512-point OFDM symbol with SSB subcarrier 120 at
-DC, plus the burst, lock and threshold schedule. The expected cells come
-from the stimulus itself: root, integer hypothesis, timing and CFO.
-"""
 import argparse
 import json
 import os
