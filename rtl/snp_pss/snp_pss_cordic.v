@@ -19,9 +19,14 @@ module snp_pss_cordic (
   localparam signed [ANGLE_W-1:0] HALF_TURN = 18'sd32768;
   localparam signed [ANGLE_W+1:0] FRACTION_MAX = 20'sd3072;
 
-  // Normalize to 16 bits of magnitude
-  wire [31:0] magnitude_re = pss_cordic_re[31] ? -pss_cordic_re : pss_cordic_re;
-  wire [31:0] magnitude_im = pss_cordic_im[31] ? -pss_cordic_im : pss_cordic_im;
+  // Take the inputs, then find the magnitude's length, then normalize
+  reg [31:0] pss_in_re;
+  reg [31:0] pss_in_im;
+  reg [5:0] pss_drop;
+  reg pss_load1;
+  reg pss_load2;
+  wire [31:0] magnitude_re = pss_in_re[31] ? -pss_in_re : pss_in_re;
+  wire [31:0] magnitude_im = pss_in_im[31] ? -pss_in_im : pss_in_im;
   wire [31:0] magnitude = magnitude_re > magnitude_im ? magnitude_re : magnitude_im;
 
   reg [5:0] length;
@@ -35,9 +40,18 @@ module snp_pss_cordic (
     end
   end
 
-  wire [5:0] drop = length > KEEP_W ? length - KEEP_W : 6'd0;
-  wire signed [31:0] scaled_re = $signed(pss_cordic_re) >>> drop;
-  wire signed [31:0] scaled_im = $signed(pss_cordic_im) >>> drop;
+  always @(posedge clk) begin
+    if (pss_cordic_start) begin
+      pss_in_re <= pss_cordic_re;
+      pss_in_im <= pss_cordic_im;
+    end
+    if (pss_load1) begin
+      pss_drop <= length > KEEP_W ? length - KEEP_W : 6'd0;
+    end
+  end
+
+  wire signed [31:0] scaled_re = $signed(pss_in_re) >>> pss_drop;
+  wire signed [31:0] scaled_im = $signed(pss_in_im) >>> pss_drop;
   wire signed [XY_W-1:0] start_re = scaled_re[XY_W-1:0];
   wire signed [XY_W-1:0] start_im = scaled_im[XY_W-1:0];
 
@@ -68,16 +82,22 @@ module snp_pss_cordic (
     if (!rst_n) begin
       pss_busy   <= 1'b0;
       pss_finish <= 1'b0;
+      pss_load1  <= 1'b0;
+      pss_load2  <= 1'b0;
       pss_step   <= 4'd0;
       pss_root   <= 2'd0;
       pss_hyp    <= 3'sd0;
     end else begin
       pss_finish <= pss_busy && pss_step == STEP_LAST;
+      pss_load1  <= pss_cordic_start;
+      pss_load2  <= pss_load1;
       if (pss_cordic_start) begin
-        pss_busy <= 1'b1;
-        pss_step <= 4'd0;
         pss_root <= pss_cordic_root;
         pss_hyp  <= pss_cordic_hyp;
+      end
+      if (pss_load2) begin
+        pss_busy <= 1'b1;
+        pss_step <= 4'd0;
       end else if (pss_busy) begin
         pss_busy <= pss_step != STEP_LAST;
         pss_step <= pss_step + 4'd1;
@@ -86,7 +106,7 @@ module snp_pss_cordic (
   end
 
   always @(posedge clk) begin
-    if (pss_cordic_start) begin
+    if (pss_load2) begin
       if (start_re < 0) begin
         pss_x   <= -start_re;
         pss_y   <= -start_im;

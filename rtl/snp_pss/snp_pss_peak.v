@@ -186,21 +186,6 @@ module snp_pss_peak (
     end
   end
 
-  wire [13:0] power_log;
-  wire [13:0] energy_log;
-
-  snp_pss_log u_power_log (
-      .value({5'd0, center_power}),
-      .log  (power_log)
-  );
-
-  snp_pss_log u_energy_log (
-      .value({17'd0, pss_hist_energy[CENTER]}),
-      .log  (energy_log)
-  );
-
-  wire [METRIC_W-1:0] center_metric = power_log > energy_log ? {2'd0, power_log - energy_log} : {METRIC_W{1'b0}};
-
   // Register the peak
   reg pss_peak;
   reg [1:0] pss_peak_root;
@@ -209,7 +194,6 @@ module snp_pss_peak (
   reg [POWER_W-1:0] pss_peak_power;
   reg [ENERGY_W-1:0] pss_peak_energy;
   reg [PROD_W-1:0] pss_peak_prod;
-  reg [METRIC_W-1:0] pss_peak_metric;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,7 +211,50 @@ module snp_pss_peak (
       pss_peak_power  <= center_power;
       pss_peak_energy <= pss_hist_energy[CENTER];
       pss_peak_prod   <= pss_hist_prod[pss_test_root][CENTER];
-      pss_peak_metric <= center_metric;
+    end
+  end
+
+  // Take the metric of the registered peak
+  wire [13:0] power_log;
+  wire [13:0] energy_log;
+
+  snp_pss_log u_power_log (
+      .value({5'd0, pss_peak_power}),
+      .log  (power_log)
+  );
+
+  snp_pss_log u_energy_log (
+      .value({17'd0, pss_peak_energy}),
+      .log  (energy_log)
+  );
+
+  wire [METRIC_W-1:0] peak_metric = power_log > energy_log ? {2'd0, power_log - energy_log} : {METRIC_W{1'b0}};
+  reg pss_found;
+  reg [1:0] pss_found_root;
+  reg [2:0] pss_found_hyp;
+  reg [INDEX_W-1:0] pss_found_pos;
+  reg [POWER_W-1:0] pss_found_power;
+  reg [ENERGY_W-1:0] pss_found_energy;
+  reg [PROD_W-1:0] pss_found_prod;
+  reg [METRIC_W-1:0] pss_found_metric;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pss_found <= 1'b0;
+    end else begin
+      pss_found <= pss_peak && !pss_clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pss_peak) begin
+      pss_found_root   <= pss_peak_root;
+      pss_found_hyp    <= pss_peak_hyp;
+      pss_found_pos    <= pss_peak_pos;
+      pss_found_power  <= pss_peak_power;
+      pss_found_energy <= pss_peak_energy;
+      pss_found_prod   <= pss_peak_prod;
+      pss_found_metric <= peak_metric;
     end
   end
 
@@ -256,7 +283,7 @@ module snp_pss_peak (
     end
   end
 
-  wire insert = pss_peak && (have_free || pss_peak_metric > weak_metric);
+  wire insert = pss_found && (have_free || pss_found_metric > weak_metric);
   wire [1:0] insert_slot = have_free ? free_slot : weak_slot;
 
   always @(posedge clk or negedge rst_n) begin
@@ -271,16 +298,16 @@ module snp_pss_peak (
 
   always @(posedge clk) begin
     if (insert) begin
-      pss_chal_root[insert_slot*2+:2]                 <= pss_peak_root;
-      pss_chal_hyp[insert_slot*3+:3]                  <= pss_peak_hyp;
-      pss_chal_pos[insert_slot*INDEX_W+:INDEX_W]      <= pss_peak_pos;
-      pss_chal_power[insert_slot*POWER_W+:POWER_W]    <= pss_peak_power;
-      pss_chal_energy[insert_slot*ENERGY_W+:ENERGY_W] <= pss_peak_energy;
-      pss_chal_prod[insert_slot*PROD_W+:PROD_W]       <= pss_peak_prod;
-      pss_chal_metric[insert_slot*METRIC_W+:METRIC_W] <= pss_peak_metric;
+      pss_chal_root[insert_slot*2+:2]                 <= pss_found_root;
+      pss_chal_hyp[insert_slot*3+:3]                  <= pss_found_hyp;
+      pss_chal_pos[insert_slot*INDEX_W+:INDEX_W]      <= pss_found_pos;
+      pss_chal_power[insert_slot*POWER_W+:POWER_W]    <= pss_found_power;
+      pss_chal_energy[insert_slot*ENERGY_W+:ENERGY_W] <= pss_found_energy;
+      pss_chal_prod[insert_slot*PROD_W+:PROD_W]       <= pss_found_prod;
+      pss_chal_metric[insert_slot*METRIC_W+:METRIC_W] <= pss_found_metric;
     end
   end
 
-  assign pss_peak_idle = !pss_event && !pss_test && !pss_peak && !pss_bound_valid_s1 && !pss_bound_valid_s2 && !pss_bound_valid_s3 && !pss_period_end;
+  assign pss_peak_idle = !pss_event && !pss_test && !pss_peak && !pss_found && !pss_bound_valid_s1 && !pss_bound_valid_s2 && !pss_bound_valid_s3 && !pss_period_end;
 
 endmodule

@@ -149,7 +149,26 @@ module snp_pss_table (
       .log  (energy_log)
   );
 
-  wire [METRIC_W-1:0] item_metric = power_log > energy_log ? {2'd0, power_log - energy_log} : {METRIC_W{1'b0}};
+  // Register the logarithms, and write the metric one cycle later
+  reg [13:0] pss_power_log;
+  reg [13:0] pss_energy_log;
+  reg pss_log_valid;
+  reg [1:0] pss_log_item;
+  wire [METRIC_W-1:0] item_metric = pss_power_log > pss_energy_log ? {2'd0, pss_power_log - pss_energy_log} : {METRIC_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pss_log_valid <= 1'b0;
+    end else begin
+      pss_log_valid <= pss_state == MERGE_METRIC && !pss_table_clear;
+    end
+  end
+
+  always @(posedge clk) begin
+    pss_power_log  <= power_log;
+    pss_energy_log <= energy_log;
+    pss_log_item   <= pss_item;
+  end
 
   // Strongest challenger not yet taken, lowest slot of equal metrics
   reg have_challenger;
@@ -212,7 +231,7 @@ module snp_pss_table (
     end
   end
 
-  wire insert = pss_state == MERGE_INSERT && have_challenger &&
+  wire insert = pss_state == MERGE_INSERT && !pss_log_valid && have_challenger &&
       (have_free || challenger_metric > weak_metric);
   wire [1:0] target = have_free ? free_entry : weak_entry;
   wire cordic_start = pss_state == MERGE_CFO && pss_valid[pss_item];
@@ -248,7 +267,9 @@ module snp_pss_table (
           end
         end
         MERGE_INSERT: begin
-          if (have_challenger) begin
+          if (pss_log_valid) begin
+            pss_taken <= {ENTRIES{1'b0}};
+          end else if (have_challenger) begin
             pss_taken[challenger] <= 1'b1;
           end else begin
             pss_state <= MERGE_CFO;
@@ -333,8 +354,8 @@ module snp_pss_table (
         end
       end
     end
-    if (pss_state == MERGE_METRIC) begin
-      pss_metric[pss_item] <= item_metric;
+    if (pss_log_valid) begin
+      pss_metric[pss_log_item] <= item_metric;
     end
     if (insert) begin
       pss_root[target] <= pss_chal_root[challenger*2+:2];
