@@ -367,7 +367,24 @@ module tb_pss;
     int valid_count = 0;
     for (int entry = 0; entry < 4; entry++) valid_count += pss_cand_valid[entry];
     if (expect_root.size() == 0 && valid_count != 0)
-      fail("candidates without a item above the threshold");
+      fail("candidates without a cell above the threshold");
+
+    // Best entry and timing grid
+    for (int entry = 0; entry < 4; entry++) begin
+      if (!pss_cand_valid[entry]) continue;
+      if (cand_timing(entry) % 4 != 3)
+        fail($sformatf("entry %0d timing off the 4-sample grid", entry));
+      if (cand_metric(
+              entry
+          ) > cand_metric(
+              pss_best
+          ) || (cand_metric(
+              entry
+          ) == cand_metric(
+              pss_best
+          ) && entry < pss_best) || !pss_cand_valid[pss_best])
+        fail($sformatf("best entry %0d, but entry %0d is stronger", pss_best, entry));
+    end
     for (int item = 0; item < expect_root.size(); item++) begin
       int found = -1;
       for (int entry = 0; entry < 4; entry++) begin
