@@ -4,7 +4,7 @@ import json
 
 import numpy as np
 
-from . import channel, jobs, ofdm
+from . import channel, jobs, ofdm, search
 from .scene import PRE_FRACTION_BITS
 
 
@@ -20,6 +20,12 @@ def _hex_lines(words, digits):
 def write_samples(path, adc):
     with open(path, "w") as handle:
         handle.write(_hex_lines(adc, 3))
+
+
+def write_samples_binary(path, adc):
+    """ADC codes as little-endian int16, four per sample in the hex file's order."""
+    antennas, _, count = adc.shape
+    adc.transpose(2, 0, 1).reshape(count, 2 * antennas).astype("<i2").tofile(path)
 
 
 def write_pre(path, pre):
@@ -96,7 +102,7 @@ def origin_of(result):
 
 def write_all(prefix, result, with_pre=True):
     names = {"samples": prefix + ".hex", "sidecar": prefix + ".json", "grids": prefix + ".npz",
-             "setup": prefix + ".setup", "beats": prefix + ".beats"}
+             "setup": prefix + ".setup", "beats": prefix + ".beats", "ssb": prefix + ".ssb"}
     write_samples(names["samples"], result["adc"])
     if with_pre:
         names["pre"] = prefix + ".pre"
@@ -111,12 +117,15 @@ def write_all(prefix, result, with_pre=True):
     beats = jobs.expected_beats(job_list, records, timing)
     jobs.write_setup(names["setup"], jobs.setup_writes(result["config"], origin), job_list)
     jobs.write_beats(names["beats"], beats)
+    ssbs = search.truth(result, origin)
+    search.write_truth(names["ssb"], ssbs)
 
     summary = sidecar(result, names)
     summary["origin"] = origin
     summary["jobs"] = [{"T": job["T"], "words": [f"{word:08x}" for word in job["words"]],
                         "fields": job["fields"]} for job in job_list]
     summary["beat_count"] = len(beats)
+    summary["ssb"] = ssbs
     with open(names["sidecar"], "w") as handle:
         json.dump(summary, handle, indent=1, default=_plain)
         handle.write("\n")
