@@ -24,6 +24,13 @@ tops=()
 if [[ -f rtl/snp_top.f ]]; then
   lists+=(rtl/snp_top.f)
   tops+=(snp_top)
+  # Units that the top level does not instantiate yet
+  for unit in snp_sss; do
+    if ! grep -q "$unit/$unit.f" rtl/snp_top.f; then
+      lists+=("rtl/$unit/$unit.f")
+      tops+=("$unit")
+    fi
+  done
 else
   echo "elab: rtl/snp_top.f does not exist yet, elaborating the units one by one"
   for folder in rtl/*/; do

@@ -1,0 +1,22 @@
+// SSS checker bind
+
+bind snp_sss snp_sss_sva u_snp_sss_sva (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .seq_srst          (seq_srst),
+    .seq_search_run    (seq_search_run),
+    .seq_sss_start     (seq_sss_start),
+    .seq_sss_cand      (seq_sss_cand),
+    .grid_written      (grid_written),
+    .sss_grid_req      (sss_grid_req),
+    .sss_grid_bank     (sss_grid_bank),
+    .sss_grid_sym      (sss_grid_sym),
+    .sss_grid_sc       (sss_grid_sc),
+    .sss_cand_done     (sss_cand_done),
+    .sss_cand_done_cand(sss_cand_done_cand),
+    .sss_meas_valid    (sss_meas_valid),
+    .sss_meas_data     (sss_meas_data),
+    .sss_job_done      (sss_job_done),
+    .sss_idle          (sss_idle),
+    .sss_store_en      (u_corr.u_store.en)
+);

@@ -1,0 +1,15 @@
+`verilator_config
+
+// Overrun symbols still carry zero REs, which the detection handles like noise
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss.v" -match "*grid_sss_rflag*"
+
+// The DMRS field keeps the metric divided by 64
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_ctl.v" -match "*sss_dmrs_metric*"
+
+// Only the head job's four written flags, N_ID1 and N_ID2 are kept of the wider values
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_ctl.v" -match "*sss_head_symbols*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_ctl.v" -match "*sss_third_product*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_ctl.v" -match "*sss_cell_id2*"
+
+// The rounded products fit the bits that are kept
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_meas.v" -match "*_wide'*"

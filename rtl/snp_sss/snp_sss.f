@@ -1,0 +1,10 @@
++incdir+../include
+-F ../common/common.f
+../snp_rs/snp_rs_gold_table.v
+../snp_rs/snp_rs_gold.v
+snp_sss_ctl.v
+snp_sss_read.v
+snp_sss_front.v
+snp_sss_corr.v
+snp_sss_meas.v
+snp_sss.v

@@ -1,0 +1,417 @@
+// SSS correlator and metric store
+
+module snp_sss_corr (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              seq_srst,
+    input  wire              seq_search_run,
+    input  wire              sss_buf_we,
+    input  wire       [ 7:0] sss_buf_waddr,
+    input  wire       [31:0] sss_buf_wdata,
+    input  wire              sss_corr_start,
+    input  wire              sss_corr_search,
+    input  wire       [ 1:0] sss_corr_nid2,
+    input  wire       [ 8:0] sss_corr_nid1,
+    input  wire       [ 1:0] sss_corr_cand,
+    input  wire              sss_corr_fresh,
+    output reg               sss_corr_done,
+    output reg signed [15:0] sss_corr_m1,
+    output reg signed [15:0] sss_corr_m2,
+    output reg        [ 8:0] sss_corr_id1,
+    output reg        [ 1:0] sss_corr_shift1,
+    output reg signed [22:0] sss_corr_c_re,
+    output reg signed [22:0] sss_corr_c_im,
+    output wire              sss_corr_busy
+);
+
+  `include "snp_sss_tables.vh"
+
+  localparam integer SEQ_W = 127;
+  localparam integer ACC_W = 23;
+  localparam [6:0] RE_LAST = 7'd126;
+  localparam [6:0] STORE_READ_RE = 7'd64;
+  localparam [8:0] ID1_LAST = 9'd335;
+  localparam [6:0] ID1_WRAP = 7'd111;
+  localparam [1:0] SHIFT_LAST = 2'd2;
+  localparam [1:0] SHIFT_ZERO = 2'd1;
+  localparam signed [15:0] METRIC_MIN = -16'sd32768;
+  localparam signed [15:0] METRIC_MAX = 16'sd32767;
+
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_SEEK = 2'd1;
+  localparam [1:0] ST_RUN = 2'd2;
+  localparam [1:0] ST_DRAIN = 2'd3;
+
+  // Sequence rotations, bit k of a register is x(k + offset)
+  function [SEQ_W-1:0] rot1;
+    input [SEQ_W-1:0] x;
+    begin
+      rot1 = {x[0], x[SEQ_W-1:1]};
+    end
+  endfunction
+
+  function [SEQ_W-1:0] rot5;
+    input [SEQ_W-1:0] x;
+    begin
+      rot5 = {x[4:0], x[SEQ_W-1:5]};
+    end
+  endfunction
+
+  function [SEQ_W-1:0] rot15;
+    input [SEQ_W-1:0] x;
+    begin
+      rot15 = {x[14:0], x[SEQ_W-1:15]};
+    end
+  endfunction
+
+  function [SEQ_W-1:0] rot43;
+    input [SEQ_W-1:0] x;
+    begin
+      rot43 = {x[42:0], x[SEQ_W-1:43]};
+    end
+  endfunction
+
+  reg [1:0] sss_corr_state;
+  reg sss_corr_mode_search;
+  reg sss_corr_fresh_q;
+  reg [1:0] sss_corr_cand_q;
+  reg [8:0] sss_corr_target;
+
+  reg [8:0] sss_corr_id1_s0;
+  reg [6:0] sss_corr_wrap_s0;
+  reg [1:0] sss_corr_shift_s0;
+  reg [6:0] sss_corr_re_s0;
+  reg [9:0] sss_corr_hyp_s0;
+  reg [SEQ_W-1:0] sss_corr_base_p;
+  reg [SEQ_W-1:0] sss_corr_base0;
+  reg [SEQ_W-1:0] sss_corr_base1;
+  reg [SEQ_W-1:0] sss_corr_work_p;
+  reg [SEQ_W-1:0] sss_corr_work0;
+  reg [SEQ_W-1:0] sss_corr_work1;
+
+  // Base sequences of the next identity
+  wire sss_corr_wrap = sss_corr_wrap_s0 == ID1_WRAP;
+  wire [SEQ_W-1:0] sss_corr_next_base0 = sss_corr_wrap ? rot15(sss_corr_base0) : sss_corr_base0;
+  wire [SEQ_W-1:0] sss_corr_next_base1 = sss_corr_wrap ? SSS_SEQ_X1 : rot1(sss_corr_base1);
+
+  // Initial bases for root N_ID2
+  reg [SEQ_W-1:0] sss_corr_init_p;
+  reg [SEQ_W-1:0] sss_corr_init0;
+
+  always @(*) begin
+    case (sss_corr_nid2)
+      2'd1: begin
+        sss_corr_init_p = rot43(SSS_SEQ_PSS);
+        sss_corr_init0  = rot5(SSS_SEQ_X0);
+      end
+      2'd2: begin
+        sss_corr_init_p = rot43(rot43(SSS_SEQ_PSS));
+        sss_corr_init0  = rot5(rot5(SSS_SEQ_X0));
+      end
+      default: begin
+        sss_corr_init_p = SSS_SEQ_PSS;
+        sss_corr_init0  = SSS_SEQ_X0;
+      end
+    endcase
+  end
+
+  // Hypothesis position
+  wire sss_corr_running = sss_corr_state == ST_RUN;
+  wire sss_corr_re_last = sss_corr_re_s0 == RE_LAST;
+  wire sss_corr_id_last = !sss_corr_mode_search || sss_corr_shift_s0 == SHIFT_LAST;
+  wire sss_corr_all_last = sss_corr_re_last && sss_corr_id_last &&
+      (!sss_corr_mode_search || sss_corr_id1_s0 == ID1_LAST);
+  wire sss_corr_sign_s0 = sss_corr_work_p[0] ^ sss_corr_work0[0] ^ sss_corr_work1[0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_corr_state       <= ST_IDLE;
+      sss_corr_mode_search <= 1'b0;
+      sss_corr_fresh_q     <= 1'b0;
+      sss_corr_cand_q      <= 2'd0;
+      sss_corr_target      <= 9'd0;
+      sss_corr_id1_s0      <= 9'd0;
+      sss_corr_wrap_s0     <= 7'd0;
+      sss_corr_shift_s0    <= 2'd0;
+      sss_corr_re_s0       <= 7'd0;
+      sss_corr_hyp_s0      <= 10'd0;
+      sss_corr_base_p      <= {SEQ_W{1'b0}};
+      sss_corr_base0       <= {SEQ_W{1'b0}};
+      sss_corr_base1       <= {SEQ_W{1'b0}};
+      sss_corr_work_p      <= {SEQ_W{1'b0}};
+      sss_corr_work0       <= {SEQ_W{1'b0}};
+      sss_corr_work1       <= {SEQ_W{1'b0}};
+    end else if (seq_srst) begin
+      sss_corr_state <= ST_IDLE;
+    end else begin
+      case (sss_corr_state)
+        ST_IDLE: begin
+          if (sss_corr_start) begin
+            sss_corr_mode_search <= sss_corr_search;
+            sss_corr_fresh_q     <= sss_corr_fresh || !sss_corr_search;
+            sss_corr_cand_q      <= sss_corr_cand;
+            sss_corr_target      <= sss_corr_search ? 9'd0 : sss_corr_nid1;
+            sss_corr_id1_s0      <= 9'd0;
+            sss_corr_wrap_s0     <= 7'd0;
+            sss_corr_shift_s0    <= sss_corr_search ? 2'd0 : SHIFT_ZERO;
+            sss_corr_re_s0       <= 7'd0;
+            sss_corr_hyp_s0      <= 10'd0;
+            sss_corr_base_p      <= sss_corr_init_p;
+            sss_corr_base0       <= sss_corr_init0;
+            sss_corr_base1       <= SSS_SEQ_X1;
+            sss_corr_state       <= ST_SEEK;
+          end
+        end
+
+        // Step the bases to the identity of an SSB job
+        ST_SEEK: begin
+          if (sss_corr_id1_s0 == sss_corr_target) begin
+            sss_corr_work_p <= sss_corr_base_p;
+            sss_corr_work0  <= sss_corr_base0;
+            sss_corr_work1  <= sss_corr_base1;
+            sss_corr_state  <= ST_RUN;
+          end else begin
+            sss_corr_id1_s0  <= sss_corr_id1_s0 + 9'd1;
+            sss_corr_wrap_s0 <= sss_corr_wrap ? 7'd0 : sss_corr_wrap_s0 + 7'd1;
+            sss_corr_base0   <= sss_corr_next_base0;
+            sss_corr_base1   <= sss_corr_next_base1;
+          end
+        end
+
+        ST_RUN: begin
+          sss_corr_re_s0 <= sss_corr_re_last ? 7'd0 : sss_corr_re_s0 + 7'd1;
+          if (!sss_corr_re_last) begin
+            sss_corr_work_p <= rot1(sss_corr_work_p);
+            sss_corr_work0  <= rot1(sss_corr_work0);
+            sss_corr_work1  <= rot1(sss_corr_work1);
+          end else if (sss_corr_all_last) begin
+            sss_corr_state <= ST_DRAIN;
+          end else if (sss_corr_id_last) begin
+            sss_corr_hyp_s0   <= sss_corr_hyp_s0 + 10'd1;
+            sss_corr_shift_s0 <= 2'd0;
+            sss_corr_id1_s0   <= sss_corr_id1_s0 + 9'd1;
+            sss_corr_wrap_s0  <= sss_corr_wrap ? 7'd0 : sss_corr_wrap_s0 + 7'd1;
+            sss_corr_base0    <= sss_corr_next_base0;
+            sss_corr_base1    <= sss_corr_next_base1;
+            sss_corr_work_p   <= sss_corr_base_p;
+            sss_corr_work0    <= sss_corr_next_base0;
+            sss_corr_work1    <= sss_corr_next_base1;
+          end else begin
+            sss_corr_hyp_s0   <= sss_corr_hyp_s0 + 10'd1;
+            sss_corr_shift_s0 <= sss_corr_shift_s0 + 2'd1;
+            sss_corr_work_p   <= sss_corr_base_p;
+            sss_corr_work0    <= sss_corr_base0;
+            sss_corr_work1    <= sss_corr_base1;
+          end
+        end
+
+        // Wait for the last metric to be written
+        ST_DRAIN: begin
+          if (sss_corr_done) begin
+            sss_corr_state <= ST_IDLE;
+          end
+        end
+
+        default: sss_corr_state <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Product buffer, written by the front end, read here
+  wire [31:0] sss_buf_rdata;
+  wire [ 7:0] sss_buf_raddr = {1'b0, sss_corr_re_s0} + {6'd0, sss_corr_shift_s0};
+
+  snp_ram_1p #(
+      .DEPTH     (129),
+      .WIDTH     (32),
+      .ADDR_WIDTH(8)
+  ) u_buf (
+      .clk  (clk),
+      .sleep(1'b0),
+      .en   (sss_buf_we || sss_corr_running),
+      .we   (sss_buf_we),
+      .addr (sss_buf_we ? sss_buf_waddr : sss_buf_raddr),
+      .wmask({32{1'b1}}),
+      .wdata(sss_buf_wdata),
+      .rdata(sss_buf_rdata)
+  );
+
+  // Accumulate one hypothesis
+  reg sss_corr_valid_s1;
+  reg sss_corr_sign_s1;
+  reg sss_corr_first_s1;
+  reg sss_corr_last_s1;
+  reg sss_corr_final_s1;
+  reg [9:0] sss_corr_hyp_s1;
+  reg [8:0] sss_corr_id1_s1;
+  reg [1:0] sss_corr_shift_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_corr_valid_s1 <= 1'b0;
+      sss_corr_sign_s1  <= 1'b0;
+      sss_corr_first_s1 <= 1'b0;
+      sss_corr_last_s1  <= 1'b0;
+      sss_corr_final_s1 <= 1'b0;
+      sss_corr_hyp_s1   <= 10'd0;
+      sss_corr_id1_s1   <= 9'd0;
+      sss_corr_shift_s1 <= 2'd0;
+    end else begin
+      sss_corr_valid_s1 <= sss_corr_running && !seq_srst;
+      sss_corr_sign_s1  <= sss_corr_sign_s0;
+      sss_corr_first_s1 <= sss_corr_re_s0 == 7'd0;
+      sss_corr_last_s1  <= sss_corr_re_last;
+      sss_corr_final_s1 <= sss_corr_all_last;
+      sss_corr_hyp_s1   <= sss_corr_hyp_s0;
+      sss_corr_id1_s1   <= sss_corr_id1_s0;
+      sss_corr_shift_s1 <= sss_corr_shift_s0;
+    end
+  end
+
+  wire signed [15:0] sss_corr_z_re = sss_buf_rdata[15:0];
+  wire signed [15:0] sss_corr_z_im = sss_buf_rdata[31:16];
+  reg signed [ACC_W-1:0] sss_corr_acc_re;
+  reg signed [ACC_W-1:0] sss_corr_acc_im;
+  wire signed [ACC_W-1:0] sss_corr_base_re = sss_corr_first_s1 ? {ACC_W{1'b0}} : sss_corr_acc_re;
+  wire signed [ACC_W-1:0] sss_corr_base_im = sss_corr_first_s1 ? {ACC_W{1'b0}} : sss_corr_acc_im;
+
+  reg sss_corr_valid_s2;
+  reg sss_corr_final_s2;
+  reg [9:0] sss_corr_hyp_s2;
+  reg [8:0] sss_corr_id1_s2;
+  reg [1:0] sss_corr_shift_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_corr_acc_re   <= {ACC_W{1'b0}};
+      sss_corr_acc_im   <= {ACC_W{1'b0}};
+      sss_corr_valid_s2 <= 1'b0;
+      sss_corr_final_s2 <= 1'b0;
+      sss_corr_hyp_s2   <= 10'd0;
+      sss_corr_id1_s2   <= 9'd0;
+      sss_corr_shift_s2 <= 2'd0;
+    end else begin
+      sss_corr_valid_s2 <= sss_corr_valid_s1 && sss_corr_last_s1 && !seq_srst;
+      sss_corr_final_s2 <= sss_corr_final_s1;
+      sss_corr_hyp_s2   <= sss_corr_hyp_s1;
+      sss_corr_id1_s2   <= sss_corr_id1_s1;
+      sss_corr_shift_s2 <= sss_corr_shift_s1;
+      if (sss_corr_valid_s1) begin
+        if (sss_corr_sign_s1) begin
+          sss_corr_acc_re <= sss_corr_base_re - {{(ACC_W - 16) {sss_corr_z_re[15]}}, sss_corr_z_re};
+          sss_corr_acc_im <= sss_corr_base_im - {{(ACC_W - 16) {sss_corr_z_im[15]}}, sss_corr_z_im};
+        end else begin
+          sss_corr_acc_re <= sss_corr_base_re + {{(ACC_W - 16) {sss_corr_z_re[15]}}, sss_corr_z_re};
+          sss_corr_acc_im <= sss_corr_base_im + {{(ACC_W - 16) {sss_corr_z_im[15]}}, sss_corr_z_im};
+        end
+      end
+    end
+  end
+
+  // Read the stored metric in mid-hypothesis, write the new one after it
+  wire sss_corr_store_read = sss_corr_running && sss_corr_mode_search &&
+      sss_corr_re_s0 == STORE_READ_RE;
+  reg sss_corr_store_read_q;
+  reg signed [15:0] sss_corr_old;
+  wire [15:0] sss_corr_store_rdata;
+
+  // Burst metric and accumulation
+  wire signed [ACC_W-1:0] sss_corr_round = (sss_corr_acc_re + 23'sd8) >>> 4;
+  wire signed [15:0] sss_corr_u = (sss_corr_round > 23'sd32767) ? METRIC_MAX :
+      (sss_corr_round < -23'sd32768) ? METRIC_MIN : sss_corr_round[15:0];
+  wire signed [16:0] sss_corr_sum = {sss_corr_u[15], sss_corr_u} +
+      (sss_corr_fresh_q ? 17'sd0 : {sss_corr_old[15], sss_corr_old});
+  wire signed [15:0] sss_corr_metric = (sss_corr_sum > 17'sd32767) ? METRIC_MAX :
+      (sss_corr_sum < -17'sd32768) ? METRIC_MIN : sss_corr_sum[15:0];
+
+  reg sss_corr_valid_s3;
+  reg sss_corr_final_s3;
+  reg [9:0] sss_corr_hyp_s3;
+  reg [8:0] sss_corr_id1_s3;
+  reg [1:0] sss_corr_shift_s3;
+  reg signed [15:0] sss_corr_metric_s3;
+  reg signed [ACC_W-1:0] sss_corr_a_re_s3;
+  reg signed [ACC_W-1:0] sss_corr_a_im_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_corr_store_read_q <= 1'b0;
+      sss_corr_old          <= 16'sd0;
+      sss_corr_valid_s3     <= 1'b0;
+      sss_corr_final_s3     <= 1'b0;
+      sss_corr_hyp_s3       <= 10'd0;
+      sss_corr_id1_s3       <= 9'd0;
+      sss_corr_shift_s3     <= 2'd0;
+      sss_corr_metric_s3    <= 16'sd0;
+      sss_corr_a_re_s3      <= {ACC_W{1'b0}};
+      sss_corr_a_im_s3      <= {ACC_W{1'b0}};
+    end else begin
+      sss_corr_store_read_q <= sss_corr_store_read;
+      if (sss_corr_store_read_q) begin
+        sss_corr_old <= sss_corr_store_rdata;
+      end
+      sss_corr_valid_s3 <= sss_corr_valid_s2 && !seq_srst;
+      sss_corr_final_s3 <= sss_corr_final_s2;
+      if (sss_corr_valid_s2) begin
+        sss_corr_hyp_s3    <= sss_corr_hyp_s2;
+        sss_corr_id1_s3    <= sss_corr_id1_s2;
+        sss_corr_shift_s3  <= sss_corr_shift_s2;
+        sss_corr_metric_s3 <= sss_corr_metric;
+        sss_corr_a_re_s3   <= sss_corr_acc_re;
+        sss_corr_a_im_s3   <= sss_corr_acc_im;
+      end
+    end
+  end
+
+  // Metric store, 1024 words per candidate
+  wire sss_corr_store_write = sss_corr_valid_s3 && sss_corr_mode_search;
+
+  snp_ram_1p #(
+      .DEPTH     (4096),
+      .WIDTH     (16),
+      .ADDR_WIDTH(12)
+  ) u_store (
+      .clk(clk),
+      .sleep(!seq_search_run),
+      .en(sss_corr_store_read || sss_corr_store_write),
+      .we(sss_corr_store_write),
+      .addr (sss_corr_store_write ? {sss_corr_cand_q, sss_corr_hyp_s3} :
+                                    {sss_corr_cand_q, sss_corr_hyp_s0}),
+      .wmask({16{1'b1}}),
+      .wdata(sss_corr_metric_s3),
+      .rdata(sss_corr_store_rdata)
+  );
+
+  // Two largest metrics, the first hypothesis always loads
+  wire sss_corr_first_hyp = sss_corr_hyp_s3 == 10'd0;
+  wire sss_corr_new_best = sss_corr_first_hyp || sss_corr_metric_s3 > sss_corr_m1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_corr_done   <= 1'b0;
+      sss_corr_m1     <= METRIC_MIN;
+      sss_corr_m2     <= METRIC_MIN;
+      sss_corr_id1    <= 9'd0;
+      sss_corr_shift1 <= SHIFT_ZERO;
+      sss_corr_c_re   <= {ACC_W{1'b0}};
+      sss_corr_c_im   <= {ACC_W{1'b0}};
+    end else begin
+      sss_corr_done <= sss_corr_valid_s3 && sss_corr_final_s3 && !seq_srst;
+      if (sss_corr_valid_s3) begin
+        if (sss_corr_new_best) begin
+          sss_corr_m2     <= sss_corr_first_hyp ? METRIC_MIN : sss_corr_m1;
+          sss_corr_m1     <= sss_corr_metric_s3;
+          sss_corr_id1    <= sss_corr_id1_s3;
+          sss_corr_shift1 <= sss_corr_shift_s3;
+          sss_corr_c_re   <= sss_corr_a_re_s3;
+          sss_corr_c_im   <= sss_corr_a_im_s3;
+        end else if (sss_corr_metric_s3 > sss_corr_m2) begin
+          sss_corr_m2 <= sss_corr_metric_s3;
+        end
+      end
+    end
+  end
+
+  assign sss_corr_busy = sss_corr_state != ST_IDLE;
+
+endmodule

@@ -1,0 +1,579 @@
+// SSS energies, products and PBCH DMRS metrics
+
+module snp_sss_front (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              seq_srst,
+    input  wire              sss_item_start,
+    input  wire              grid_sss_rvalid,
+    input  wire       [63:0] grid_sss_rdata,
+    input  wire       [ 5:0] grid_sss_rexp0,
+    input  wire       [ 5:0] grid_sss_rexp1,
+    input  wire       [ 1:0] sss_rd_kind,
+    input  wire              sss_rd_second,
+    input  wire              sss_rd_last,
+    input  wire       [ 1:0] sss_rd_bits,
+    input  wire              sss_rd_block_first,
+    input  wire              sss_rd_block_last,
+    input  wire              sss_rd_hyp_last,
+    input  wire       [ 2:0] sss_rd_hyp,
+    output reg               sss_energy_done,
+    output reg               sss_product_done,
+    output reg               sss_dmrs_done,
+    output reg signed [ 5:0] sss_exp_ref,
+    output reg        [ 4:0] sss_norm_shift,
+    output reg        [41:0] sss_energy,
+    output reg               sss_buf_we,
+    output reg        [ 7:0] sss_buf_waddr,
+    output reg        [31:0] sss_buf_wdata,
+    output reg        [ 2:0] sss_dmrs_best,
+    output reg        [26:0] sss_dmrs_metric
+);
+
+  `include "snp_defs.vh"
+
+  localparam [1:0] KIND_ENERGY = 2'd0;
+  localparam [1:0] KIND_PRODUCT = 2'd1;
+  localparam [1:0] KIND_DMRS = 2'd2;
+  localparam integer MULS = 8;
+  localparam integer E_W = 40;
+  localparam integer P_W = 42;
+  localparam integer Q_W = 34;
+  localparam integer T_W = 17;
+  localparam integer B_W = 21;
+  localparam integer D_W = 27;
+  localparam [5:0] NORM_LEAD = 6'd16;
+
+  // Align a value of exponent ex to the reference exponent
+  function [15:0] align;
+    input [15:0] value;
+    input [5:0] ex;
+    input [5:0] ref_exp;
+    reg signed [6:0] diff;
+    reg signed [16:0] wide;
+    reg signed [31:0] shifted;
+    reg [4:0] amount;
+    begin
+      diff = {ref_exp[5], ref_exp} - {ex[5], ex};
+      if (diff >= 7'sd16) begin
+        align = 16'd0;
+      end else if (diff > 7'sd0) begin
+        amount = diff[4:0];
+        wide   = $signed({value[15], value}) + $signed(17'sd1 <<< (amount - 5'd1));
+        wide   = wide >>> amount;
+        align  = wide[15:0];
+      end else if (diff == 7'sd0 || value == 16'd0) begin
+        align = value;
+      end else if (diff <= -7'sd16) begin
+        align = value[15] ? 16'h8000 : 16'h7fff;
+      end else begin
+        amount  = 5'd0 - diff[4:0];
+        shifted = $signed({{16{value[15]}}, value}) <<< amount;
+        if (shifted > 32'sd32767) align = 16'h7fff;
+        else if (shifted < -32'sd32768) align = 16'h8000;
+        else align = shifted[15:0];
+      end
+    end
+  endfunction
+
+  // Exponents of the PSS and SSS symbols
+  reg [5:0] sss_exp_pss0;
+  reg [5:0] sss_exp_pss1;
+  reg [5:0] sss_exp_sss0;
+  reg [5:0] sss_exp_sss1;
+  reg [63:0] sss_pss_word;
+
+  wire sss_rd_energy = grid_sss_rvalid && sss_rd_kind == KIND_ENERGY;
+  wire sss_rd_product = grid_sss_rvalid && sss_rd_kind == KIND_PRODUCT;
+  wire sss_rd_dmrs = grid_sss_rvalid && sss_rd_kind == KIND_DMRS;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_exp_pss0 <= 6'd0;
+      sss_exp_pss1 <= 6'd0;
+      sss_exp_sss0 <= 6'd0;
+      sss_exp_sss1 <= 6'd0;
+      sss_pss_word <= 64'd0;
+    end else begin
+      if (sss_rd_energy && !sss_rd_second) begin
+        sss_exp_pss0 <= grid_sss_rexp0;
+        sss_exp_pss1 <= grid_sss_rexp1;
+      end
+      if (sss_rd_energy && sss_rd_second) begin
+        sss_exp_sss0 <= grid_sss_rexp0;
+        sss_exp_sss1 <= grid_sss_rexp1;
+      end
+      if (sss_rd_product && !sss_rd_second) begin
+        sss_pss_word <= grid_sss_rdata;
+      end
+    end
+  end
+
+  // Aligned values
+  wire [5:0] sss_ref = sss_exp_ref;
+  wire [15:0] sss_pss_re0 = align(sss_pss_word[15:0], sss_exp_pss0, sss_ref);
+  wire [15:0] sss_pss_im0 = align(sss_pss_word[31:16], sss_exp_pss0, sss_ref);
+  wire [15:0] sss_pss_re1 = align(sss_pss_word[47:32], sss_exp_pss1, sss_ref);
+  wire [15:0] sss_pss_im1 = align(sss_pss_word[63:48], sss_exp_pss1, sss_ref);
+  wire [15:0] sss_new_re0 = align(grid_sss_rdata[15:0], grid_sss_rexp0, sss_ref);
+  wire [15:0] sss_new_im0 = align(grid_sss_rdata[31:16], grid_sss_rexp0, sss_ref);
+  wire [15:0] sss_new_re1 = align(grid_sss_rdata[47:32], grid_sss_rexp1, sss_ref);
+  wire [15:0] sss_new_im1 = align(grid_sss_rdata[63:48], grid_sss_rexp1, sss_ref);
+
+  // Multiplier operands
+  reg [15:0] sss_op_a_s1[0:MULS-1];
+  reg [15:0] sss_op_b_s1[0:MULS-1];
+  reg sss_energy_s1;
+  reg sss_product_s1;
+  reg sss_second_s1;
+  reg sss_last_s1;
+  integer op;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (op = 0; op < MULS; op = op + 1) begin
+        sss_op_a_s1[op] <= 16'd0;
+        sss_op_b_s1[op] <= 16'd0;
+      end
+      sss_energy_s1  <= 1'b0;
+      sss_product_s1 <= 1'b0;
+      sss_second_s1  <= 1'b0;
+      sss_last_s1    <= 1'b0;
+    end else begin
+      sss_energy_s1  <= sss_rd_energy && !seq_srst;
+      sss_product_s1 <= sss_rd_product && sss_rd_second && !seq_srst;
+      sss_second_s1  <= sss_rd_second;
+      sss_last_s1    <= sss_rd_last;
+      if (sss_rd_energy) begin
+        sss_op_a_s1[0] <= grid_sss_rdata[15:0];
+        sss_op_b_s1[0] <= grid_sss_rdata[15:0];
+        sss_op_a_s1[1] <= grid_sss_rdata[31:16];
+        sss_op_b_s1[1] <= grid_sss_rdata[31:16];
+        sss_op_a_s1[2] <= grid_sss_rdata[47:32];
+        sss_op_b_s1[2] <= grid_sss_rdata[47:32];
+        sss_op_a_s1[3] <= grid_sss_rdata[63:48];
+        sss_op_b_s1[3] <= grid_sss_rdata[63:48];
+      end else if (sss_rd_product && sss_rd_second) begin
+        sss_op_a_s1[0] <= sss_pss_re0;
+        sss_op_b_s1[0] <= sss_new_re0;
+        sss_op_a_s1[1] <= sss_pss_im0;
+        sss_op_b_s1[1] <= sss_new_im0;
+        sss_op_a_s1[2] <= sss_pss_re1;
+        sss_op_b_s1[2] <= sss_new_re1;
+        sss_op_a_s1[3] <= sss_pss_im1;
+        sss_op_b_s1[3] <= sss_new_im1;
+        sss_op_a_s1[4] <= sss_pss_re0;
+        sss_op_b_s1[4] <= sss_new_im0;
+        sss_op_a_s1[5] <= sss_pss_im0;
+        sss_op_b_s1[5] <= sss_new_re0;
+        sss_op_a_s1[6] <= sss_pss_re1;
+        sss_op_b_s1[6] <= sss_new_im1;
+        sss_op_a_s1[7] <= sss_pss_im1;
+        sss_op_b_s1[7] <= sss_new_re1;
+      end
+    end
+  end
+
+  // Products
+  wire signed [31:0] sss_product[0:MULS-1];
+
+  genvar mul_index;
+  generate
+    for (mul_index = 0; mul_index < MULS; mul_index = mul_index + 1) begin : g_mul
+      snp_mul #(
+          .A_WIDTH(16),
+          .B_WIDTH(16)
+      ) u_mul (
+          .clk(clk),
+          .a  (sss_op_a_s1[mul_index]),
+          .b  (sss_op_b_s1[mul_index]),
+          .p  (sss_product[mul_index])
+      );
+    end
+  endgenerate
+
+  reg sss_energy_s2;
+  reg sss_energy_s3;
+  reg sss_product_s2;
+  reg sss_product_s3;
+  reg sss_second_s2;
+  reg sss_second_s3;
+  reg sss_last_s2;
+  reg sss_last_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_energy_s2  <= 1'b0;
+      sss_energy_s3  <= 1'b0;
+      sss_product_s2 <= 1'b0;
+      sss_product_s3 <= 1'b0;
+      sss_second_s2  <= 1'b0;
+      sss_second_s3  <= 1'b0;
+      sss_last_s2    <= 1'b0;
+      sss_last_s3    <= 1'b0;
+    end else begin
+      sss_energy_s2  <= sss_energy_s1 && !seq_srst;
+      sss_energy_s3  <= sss_energy_s2 && !seq_srst;
+      sss_product_s2 <= sss_product_s1 && !seq_srst;
+      sss_product_s3 <= sss_product_s2 && !seq_srst;
+      sss_second_s2  <= sss_second_s1;
+      sss_second_s3  <= sss_second_s2;
+      sss_last_s2    <= sss_last_s1;
+      sss_last_s3    <= sss_last_s2;
+    end
+  end
+
+  // Energy sums per symbol and antenna
+  wire [32:0] sss_energy_ant0 = {1'b0, sss_product[0]} + {1'b0, sss_product[1]};
+  wire [32:0] sss_energy_ant1 = {1'b0, sss_product[2]} + {1'b0, sss_product[3]};
+  reg [E_W-1:0] sss_e_pss0;
+  reg [E_W-1:0] sss_e_pss1;
+  reg [E_W-1:0] sss_e_sss0;
+  reg [E_W-1:0] sss_e_sss1;
+  reg sss_energy_last_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_e_pss0         <= {E_W{1'b0}};
+      sss_e_pss1         <= {E_W{1'b0}};
+      sss_e_sss0         <= {E_W{1'b0}};
+      sss_e_sss1         <= {E_W{1'b0}};
+      sss_energy_last_s4 <= 1'b0;
+    end else if (sss_item_start) begin
+      sss_e_pss0         <= {E_W{1'b0}};
+      sss_e_pss1         <= {E_W{1'b0}};
+      sss_e_sss0         <= {E_W{1'b0}};
+      sss_e_sss1         <= {E_W{1'b0}};
+      sss_energy_last_s4 <= 1'b0;
+    end else begin
+      sss_energy_last_s4 <= sss_energy_s3 && sss_last_s3 && !seq_srst;
+      if (sss_energy_s3 && !sss_second_s3) begin
+        sss_e_pss0 <= sss_e_pss0 + {7'd0, sss_energy_ant0};
+        sss_e_pss1 <= sss_e_pss1 + {7'd0, sss_energy_ant1};
+      end
+      if (sss_energy_s3 && sss_second_s3) begin
+        sss_e_sss0 <= sss_e_sss0 + {7'd0, sss_energy_ant0};
+        sss_e_sss1 <= sss_e_sss1 + {7'd0, sss_energy_ant1};
+      end
+    end
+  end
+
+  // Reference exponent, the largest of the four
+  wire signed [5:0] sss_max_pss = $signed(
+      sss_exp_pss0
+  ) > $signed(
+      sss_exp_pss1
+  ) ? sss_exp_pss0 : sss_exp_pss1;
+  wire signed [5:0] sss_max_sss = $signed(
+      sss_exp_sss0
+  ) > $signed(
+      sss_exp_sss1
+  ) ? sss_exp_sss0 : sss_exp_sss1;
+  wire signed [5:0] sss_max_all = sss_max_pss > sss_max_sss ? sss_max_pss : sss_max_sss;
+
+  // Energy term at the reference exponent, rnd(e, 2 d)
+  function [E_W:0] energy_term;
+    input [E_W-1:0] energy;
+    input [5:0] ex;
+    input [5:0] ref_exp;
+    reg [  6:0] diff;
+    reg [  7:0] amount;
+    reg [E_W:0] wide;
+    begin
+      diff   = {ref_exp[5], ref_exp} - {ex[5], ex};
+      amount = {diff, 1'b0};
+      if (amount >= 8'd40) begin
+        energy_term = {(E_W + 1) {1'b0}};
+      end else if (amount == 8'd0) begin
+        energy_term = {1'b0, energy};
+      end else begin
+        wide = {1'b0, energy} + ({{E_W{1'b0}}, 1'b1} << (amount - 8'd1));
+        energy_term = wide >> amount;
+      end
+    end
+  endfunction
+
+  // Leading one of the energy
+  function [5:0] lead_one;
+    input [P_W-1:0] value;
+    integer bit_index;
+    begin
+      lead_one = 6'd0;
+      for (bit_index = 0; bit_index < P_W; bit_index = bit_index + 1) begin
+        if (value[bit_index]) lead_one = bit_index[5:0];
+      end
+    end
+  endfunction
+
+  reg [E_W:0] sss_term_s5[0:3];
+  reg sss_energy_s5;
+  reg sss_energy_s6;
+  wire [5:0] sss_lead_pos = lead_one(sss_energy);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_exp_ref     <= 6'sd0;
+      sss_term_s5[0]  <= {(E_W + 1) {1'b0}};
+      sss_term_s5[1]  <= {(E_W + 1) {1'b0}};
+      sss_term_s5[2]  <= {(E_W + 1) {1'b0}};
+      sss_term_s5[3]  <= {(E_W + 1) {1'b0}};
+      sss_energy_s5   <= 1'b0;
+      sss_energy_s6   <= 1'b0;
+      sss_energy      <= {P_W{1'b0}};
+      sss_norm_shift  <= 5'd0;
+      sss_energy_done <= 1'b0;
+    end else begin
+      sss_energy_s5   <= sss_energy_last_s4 && !seq_srst;
+      sss_energy_s6   <= sss_energy_s5 && !seq_srst;
+      sss_energy_done <= sss_energy_s6 && !seq_srst;
+      if (sss_energy_last_s4) begin
+        sss_exp_ref    <= sss_max_all;
+        sss_term_s5[0] <= energy_term(sss_e_pss0, sss_exp_pss0, sss_max_all);
+        sss_term_s5[1] <= energy_term(sss_e_pss1, sss_exp_pss1, sss_max_all);
+        sss_term_s5[2] <= energy_term(sss_e_sss0, sss_exp_sss0, sss_max_all);
+        sss_term_s5[3] <= energy_term(sss_e_sss1, sss_exp_sss1, sss_max_all);
+      end
+      if (sss_energy_s5) begin
+        sss_energy <= {1'b0, sss_term_s5[0]} + {1'b0, sss_term_s5[1]} +
+            {1'b0, sss_term_s5[2]} + {1'b0, sss_term_s5[3]};
+      end
+      if (sss_energy_s6) begin
+        sss_norm_shift <= sss_lead_pos > NORM_LEAD ? sss_lead_pos[4:0] - NORM_LEAD[4:0] : 5'd0;
+      end
+    end
+  end
+
+  // Products summed over the antennas
+  wire signed [Q_W-1:0] sss_q_re = {{2{sss_product[0][31]}}, sss_product[0]} +
+      {{2{sss_product[1][31]}}, sss_product[1]} + {{2{sss_product[2][31]}}, sss_product[2]} +
+      {{2{sss_product[3][31]}}, sss_product[3]};
+  wire signed [Q_W-1:0] sss_q_im = {{2{sss_product[4][31]}}, sss_product[4]} -
+      {{2{sss_product[5][31]}}, sss_product[5]} + {{2{sss_product[6][31]}}, sss_product[6]} -
+      {{2{sss_product[7][31]}}, sss_product[7]};
+
+  reg signed [Q_W-1:0] sss_q_re_s4;
+  reg signed [Q_W-1:0] sss_q_im_s4;
+  reg sss_product_s4;
+  reg sss_product_last_s4;
+
+  // Round by the normalization shift and saturate
+  function [15:0] normalize;
+    input [Q_W-1:0] value;
+    input [4:0] shift;
+    reg signed [Q_W:0] wide;
+    begin
+      if (shift == 5'd0) begin
+        wide = $signed({value[Q_W-1], value});
+      end else begin
+        wide = $signed({value[Q_W-1], value}) + $signed({{Q_W{1'b0}}, 1'b1} << (shift - 5'd1));
+        wide = wide >>> shift;
+      end
+      if (wide > 35'sd32767) normalize = 16'h7fff;
+      else if (wide < -35'sd32768) normalize = 16'h8000;
+      else normalize = wide[15:0];
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_q_re_s4         <= {Q_W{1'b0}};
+      sss_q_im_s4         <= {Q_W{1'b0}};
+      sss_product_s4      <= 1'b0;
+      sss_product_last_s4 <= 1'b0;
+      sss_buf_we          <= 1'b0;
+      sss_buf_waddr       <= 8'd0;
+      sss_buf_wdata       <= 32'd0;
+      sss_product_done    <= 1'b0;
+    end else if (sss_item_start || seq_srst) begin
+      sss_product_s4   <= 1'b0;
+      sss_buf_we       <= 1'b0;
+      sss_buf_waddr    <= 8'd0;
+      sss_product_done <= 1'b0;
+    end else begin
+      sss_product_s4      <= sss_product_s3;
+      sss_product_last_s4 <= sss_last_s3;
+      if (sss_product_s3) begin
+        sss_q_re_s4 <= sss_q_re;
+        sss_q_im_s4 <= sss_q_im;
+      end
+      sss_buf_we <= sss_product_s4;
+      if (sss_buf_we) begin
+        sss_buf_waddr <= sss_buf_waddr + 8'd1;
+      end
+      if (sss_product_s4) begin
+        sss_buf_wdata <= {
+          normalize(sss_q_im_s4, sss_norm_shift), normalize(sss_q_re_s4, sss_norm_shift)
+        };
+      end
+      sss_product_done <= sss_product_s4 && sss_product_last_s4;
+    end
+  end
+
+  // PBCH DMRS: aligned REs
+  reg sss_dmrs_s1;
+  reg [1:0] sss_bits_s1;
+  reg [3:0] sss_flags_s1;
+  reg [2:0] sss_hyp_s1;
+  reg [15:0] sss_y_s1[0:3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_dmrs_s1  <= 1'b0;
+      sss_bits_s1  <= 2'd0;
+      sss_flags_s1 <= 4'd0;
+      sss_hyp_s1   <= 3'd0;
+      sss_y_s1[0]  <= 16'd0;
+      sss_y_s1[1]  <= 16'd0;
+      sss_y_s1[2]  <= 16'd0;
+      sss_y_s1[3]  <= 16'd0;
+    end else begin
+      sss_dmrs_s1 <= sss_rd_dmrs && !seq_srst;
+      if (sss_rd_dmrs) begin
+        sss_bits_s1  <= sss_rd_bits;
+        sss_flags_s1 <= {sss_rd_block_first, sss_rd_block_last, sss_rd_hyp_last, sss_rd_last};
+        sss_hyp_s1   <= sss_rd_hyp;
+        sss_y_s1[0]  <= sss_new_re0;
+        sss_y_s1[1]  <= sss_new_im0;
+        sss_y_s1[2]  <= sss_new_re1;
+        sss_y_s1[3]  <= sss_new_im1;
+      end
+    end
+  end
+
+  // Despread without the 1/sqrt(2)
+  function [T_W-1:0] signed_term;
+    input [15:0] value;
+    input negate;
+    begin
+      signed_term = negate ? {T_W{1'b0}} - {value[15], value} : {value[15], value};
+    end
+  endfunction
+
+  reg sss_dmrs_s2;
+  reg [3:0] sss_flags_s2;
+  reg [2:0] sss_hyp_s2;
+  reg [T_W-1:0] sss_t_s2[0:3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_dmrs_s2  <= 1'b0;
+      sss_flags_s2 <= 4'd0;
+      sss_hyp_s2   <= 3'd0;
+      sss_t_s2[0]  <= {T_W{1'b0}};
+      sss_t_s2[1]  <= {T_W{1'b0}};
+      sss_t_s2[2]  <= {T_W{1'b0}};
+      sss_t_s2[3]  <= {T_W{1'b0}};
+    end else begin
+      sss_dmrs_s2 <= sss_dmrs_s1 && !seq_srst;
+      if (sss_dmrs_s1) begin
+        sss_flags_s2 <= sss_flags_s1;
+        sss_hyp_s2 <= sss_hyp_s1;
+        sss_t_s2[0] <= signed_term(
+            sss_y_s1[0], sss_bits_s1[0]
+        ) + signed_term(
+            sss_y_s1[1], sss_bits_s1[1]
+        );
+        sss_t_s2[1] <= signed_term(
+            sss_y_s1[1], sss_bits_s1[0]
+        ) - signed_term(
+            sss_y_s1[0], sss_bits_s1[1]
+        );
+        sss_t_s2[2] <= signed_term(
+            sss_y_s1[2], sss_bits_s1[0]
+        ) + signed_term(
+            sss_y_s1[3], sss_bits_s1[1]
+        );
+        sss_t_s2[3] <= signed_term(
+            sss_y_s1[3], sss_bits_s1[0]
+        ) - signed_term(
+            sss_y_s1[2], sss_bits_s1[1]
+        );
+      end
+    end
+  end
+
+  // Block sums
+  reg [B_W-1:0] sss_block[0:3];
+  reg sss_block_done_s3;
+  reg sss_hyp_done_s3;
+  reg sss_all_done_s3;
+  reg [2:0] sss_hyp_s3;
+  integer lane;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (lane = 0; lane < 4; lane = lane + 1) begin
+        sss_block[lane] <= {B_W{1'b0}};
+      end
+      sss_block_done_s3 <= 1'b0;
+      sss_hyp_done_s3   <= 1'b0;
+      sss_all_done_s3   <= 1'b0;
+      sss_hyp_s3        <= 3'd0;
+    end else begin
+      sss_block_done_s3 <= sss_dmrs_s2 && sss_flags_s2[2] && !seq_srst;
+      sss_hyp_done_s3   <= sss_dmrs_s2 && sss_flags_s2[1] && !seq_srst;
+      sss_all_done_s3   <= sss_dmrs_s2 && sss_flags_s2[0] && !seq_srst;
+      if (sss_dmrs_s2) begin
+        sss_hyp_s3 <= sss_hyp_s2;
+        for (lane = 0; lane < 4; lane = lane + 1) begin
+          sss_block[lane] <= (sss_flags_s2[3] ? {B_W{1'b0}} : sss_block[lane]) +
+              {{(B_W - T_W) {sss_t_s2[lane][T_W-1]}}, sss_t_s2[lane]};
+        end
+      end
+    end
+  end
+
+  // Block magnitudes into the hypothesis metric
+  function [B_W-1:0] magnitude;
+    input [B_W-1:0] value;
+    begin
+      magnitude = value[B_W-1] ? {B_W{1'b0}} - value : value;
+    end
+  endfunction
+
+  wire [D_W-1:0] sss_block_mag = {6'd0, magnitude(
+      sss_block[0]
+  )} + {6'd0, magnitude(
+      sss_block[1]
+  )} + {6'd0, magnitude(
+      sss_block[2]
+  )} + {6'd0, magnitude(
+      sss_block[3]
+  )};
+  reg [D_W-1:0] sss_dmrs_sum;
+  reg sss_hyp_done_s4;
+  reg sss_all_done_s4;
+  reg [2:0] sss_hyp_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_dmrs_sum    <= {D_W{1'b0}};
+      sss_hyp_done_s4 <= 1'b0;
+      sss_all_done_s4 <= 1'b0;
+      sss_hyp_s4      <= 3'd0;
+      sss_dmrs_best   <= 3'd0;
+      sss_dmrs_metric <= {D_W{1'b0}};
+      sss_dmrs_done   <= 1'b0;
+    end else if (sss_item_start || seq_srst) begin
+      sss_dmrs_sum    <= {D_W{1'b0}};
+      sss_hyp_done_s4 <= 1'b0;
+      sss_all_done_s4 <= 1'b0;
+      sss_dmrs_done   <= 1'b0;
+    end else begin
+      sss_hyp_done_s4 <= sss_hyp_done_s3;
+      sss_all_done_s4 <= sss_all_done_s3;
+      sss_hyp_s4      <= sss_hyp_s3;
+      sss_dmrs_done   <= sss_all_done_s4;
+      if (sss_hyp_done_s4) begin
+        sss_dmrs_sum <= {D_W{1'b0}};
+        if (sss_hyp_s4 == 3'd0 || sss_dmrs_sum > sss_dmrs_metric) begin
+          sss_dmrs_best   <= sss_hyp_s4;
+          sss_dmrs_metric <= sss_dmrs_sum;
+        end
+      end else if (sss_block_done_s3) begin
+        sss_dmrs_sum <= sss_dmrs_sum + sss_block_mag;
+      end
+    end
+  end
+
+endmodule
