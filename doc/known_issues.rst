@@ -73,10 +73,6 @@ Failing tests
      - With ``GATE_CFG.GATING`` set, symbols 0 and 1 of the job are data
        symbols before its first DMRS symbol and miss the latency check (see
        above). Every beat is bit-exact.
-   * - ``sss_accum``
-     - At -6 dB per antenna the per-RE PSS channel estimate is as noisy as
-       the SSS, and after four bursts one of the four candidates still
-       reports a wrong identity.
 
 Checks not met or not run
 -------------------------

@@ -51,7 +51,8 @@ order (two are held), then pending candidates, lowest candidate number first.
 Each candidate holds one pending start. snp_seq must not start a candidate
 again before its ``sss_cand_done``, and a checker asserts this. A work item runs these steps in order:
 energy reads, product reads, correlation, measurement, PBCH DMRS reads,
-done. The grid reads are in the order given below, and each read is held
+done. The product reads start once the energy is known, and the
+correlation once the last product is written. The grid reads are in the order given below, and each read is held
 on ``sss_grid_req`` until ``grid_sss_gnt``.
 
 Energy and reference exponent
@@ -69,7 +70,7 @@ for the exponent ``E_x`` of that symbol and antenna, the energy sum is::
 
     P = sum over the four of rnd(e, 2 d)      (0 when 2 d >= 40)
 
-``P`` is unsigned, 42 bits. The normalization shift is ``r = max(lp - 16,
+``P`` is unsigned, 42 bits. The normalization shift is ``r = max(lp - 13,
 0)``, where ``lp`` is the bit position of the leading one of ``P`` (``r = 0``
 for ``P = 0``).
 
@@ -82,37 +83,48 @@ Alignment
 Products
 --------
 
-The product reads are, for ``j`` = 0 to 128, PSS then SSS at SSB subcarrier
-``55 + j``, 258 reads in all. With the aligned values ``(pr, pi)`` of the
-PSS and ``(sr, si)`` of the SSS on antenna ``a``::
-
-    q_re = sum over a of (pr sr + pi si)
-    q_im = sum over a of (pr si - pi sr)
-    Z(j) = (sat(rnd(q_re, r), 16), sat(rnd(q_im, r), 16))
-
-that is ``conj(PSS) SSS`` summed over the antennas. The 129 values ``Z(j)``
-are kept in a 129 x 32 buffer (``Z_re`` in bits 15:0). The PSS sign is
-applied in the correlation, so ``Z`` does not depend on ``N_ID2``.
-
-Correlation
------------
-
 The sequences are those of TS 38.211, 7.4.2.2 and 7.4.2.3: ``x_p`` with
 ``x_p(i + 7) = x_p(i + 4) + x_p(i)`` and initial ``x_p(0..6)`` =
 0, 1, 1, 0, 1, 1, 1, ``x_0`` with ``x_0(i + 7) = x_0(i + 4) + x_0(i)``,
 ``x_1`` with ``x_1(i + 7) = x_1(i + 1) + x_1(i)``, both with initial
-1, 0, 0, 0, 0, 0, 0, all modulo 2 and of period 127. For identity ``N_ID1``
-with ``m0 = 15 (N_ID1 div 112) + 5 N_ID2`` and ``m1 = N_ID1 mod 112``, the
-sign bit of index ``n`` is::
+1, 0, 0, 0, 0, 0, 0, all modulo 2 and of period 127.
 
-    b(n) = x_p((n + 43 N_ID2) mod 127) xor x_0((n + m0) mod 127)
-           xor x_1((n + m1) mod 127)
+There is one product pass per shift ``s``, in the order -1, 0, +1 (SSB jobs
+have the pass ``s = 0`` only). Index ``m`` of the PSS and SSS lies at SSB
+subcarrier ``56 + s + m``. A pass runs ``t`` = 0 to 129 and, for each
+``t``, reads the PSS at ``m = t`` when ``t <= 126``, then the SSS at
+``m = t - 3`` when ``t >= 3``, 254 reads per pass.
 
-and it is the sign of the product of the PSS and SSS symbols. For shift
-``s`` the sums over ``n`` = 0 to 126 are::
+Each PSS value is aligned and multiplied by its sequence sign, per antenna
+and as 17-bit values::
 
-    A_re = sum of (-1)^b(n) Z_re(n + 1 + s)
-    A_im = sum of (-1)^b(n) Z_im(n + 1 + s)
+    p(m) = (1 - 2 x_p((m + 43 N_ID2) mod 127)) (pr, pi)
+
+The channel estimate of index ``n`` is the sum of ``p(m)`` over ``m`` from
+``max(0, n - 3)`` to ``min(126, n + 3)``, that is seven subcarriers or
+fewer at the edges, 20 bits per component. With the estimate ``(hr, hi)``
+and the aligned SSS ``(sr, si)`` on antenna ``a``::
+
+    q_re = sum over a of (hr sr + hi si)
+    q_im = sum over a of (hr si - hi sr)
+    Z_s(n) = (sat(rnd(q_re, r), 16), sat(rnd(q_im, r), 16))
+
+The products are exact (38 bits). The 381 values are kept in a 381 x 32
+buffer, ``Z_re`` in bits 15:0, at address ``127 (s + 1) + n`` for a search
+and ``n`` for an SSB job.
+
+Correlation
+-----------
+
+For identity ``N_ID1`` with ``m0 = 15 (N_ID1 div 112) + 5 N_ID2`` and
+``m1 = N_ID1 mod 112``, the SSS sign bit of index ``n`` is::
+
+    b(n) = x_0((n + m0) mod 127) xor x_1((n + m1) mod 127)
+
+and for shift ``s`` the sums over ``n`` = 0 to 126 are::
+
+    A_re = sum of (-1)^b(n) Z_re(s, n)
+    A_im = sum of (-1)^b(n) Z_im(s, n)
 
 They are 23 bits and exact. The burst metric is ``u = sat(rnd(A_re, 4),
 16)``. Hypotheses run in the order ``N_ID1`` = 0 to 335 and, for each,
@@ -172,8 +184,11 @@ Phase and magnitude
   ``z' = z - T(i)``. ``x`` and ``y`` are 26 bits and never overflow. ``z``
   is taken modulo 2^16 as a signed value, the phase ``phi`` in 2^-16 turns.
   ``T(i) = round(65536 atan(2^-i) / (2 pi))``, that is 8192, 4836, 2555,
-  1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1. The magnitude is
-  ``g = rnd(x 39797, 16)`` with the final ``x``.
+  1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1. The scaled
+  magnitude is ``g = rnd(x 11526, 16)`` with the final ``x``. The constant
+  removes the CORDIC gain and the estimate's weight: the window weights
+  add up to 877 over the 127 SSS REs, and ``P`` counts 254 REs, so
+  11526 is ``round(65536 / 1.64676 x 254 / 877)``.
 
 Fine CFO
   The SSS is 1,096 samples after the PSS, so
@@ -191,9 +206,10 @@ RSRP
   antenna. The field is ``sat(L(P_mean) + 32 E, 16)``, signed.
 
 SINR
-  With ``S = g 2^(r + 1)`` and ``N = P - S`` when ``P > S``, else
-  ``N = 0``, the field is ``sat(L(S) - L(N), 16)``, signed, with
-  ``L(S) = L(g) + 16 (r + 1)`` for ``g >= 1`` and 0 for ``g = 0``.
+  With ``S = g 2^r``, the signal energy of the PSS and SSS REs, and
+  ``N = P - S`` when ``P > S``, else ``N = 0``, the field is
+  ``sat(L(S) - L(N), 16)``, signed, with ``L(S) = L(g) + 16 r`` for
+  ``g >= 1`` and 0 for ``g = 0``.
 
 PBCH DMRS
 ---------
@@ -344,10 +360,10 @@ Timing
 
 ``sss_cand_done`` pulses about ten cycles after the read data of the last
 DMRS read returns, once the DMRS metrics and the margin test are complete.
-A candidate therefore holds its grid slots for about 131,000 cycles
+A candidate therefore holds its grid slots for about 132,000 cycles
 (1.7 ms) plus the time it waits behind other candidates. Four candidates
-took 523,500 cycles (6.8 ms) in the ``sss_ident`` test, with 70 % of the
-grid requests granted, within the 20 ms burst period.
+took 526,500 cycles (6.9 ms) in the ``sss_ident`` test (``make test``),
+with 70 % of the grid requests granted, within the 20 ms burst period.
 
 Structure
 ---------

@@ -64,6 +64,8 @@ module snp_sss (
   wire               sss_rd_block_last;
   wire               sss_rd_hyp_last;
   wire        [ 2:0] sss_rd_hyp;
+  wire               sss_rd_window_clear;
+  wire               sss_rd_window_zero;
 
   // Front end results
   wire               sss_energy_done;
@@ -73,7 +75,7 @@ module snp_sss (
   wire        [ 4:0] sss_norm_shift;
   wire        [41:0] sss_energy;
   wire               sss_buf_we;
-  wire        [ 7:0] sss_buf_waddr;
+  wire        [ 8:0] sss_buf_waddr;
   wire        [31:0] sss_buf_wdata;
   wire        [ 2:0] sss_dmrs_best;
   wire        [26:0] sss_dmrs_metric;
@@ -147,70 +149,74 @@ module snp_sss (
   );
 
   snp_sss_read u_read (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .seq_srst          (seq_srst),
-      .sss_item_start    (sss_item_start),
-      .sss_item_bank     (sss_item_bank),
-      .sss_item_sym      (sss_item_sym),
-      .sss_item_sc       (sss_item_sc),
-      .sss_item_nid2     (sss_item_nid2),
-      .sss_item_nid1     (sss_item_nid1),
-      .sss_item_search   (sss_item_search),
-      .sss_grid_req      (sss_grid_req),
-      .sss_grid_bank     (sss_grid_bank),
-      .sss_grid_sym      (sss_grid_sym),
-      .sss_grid_sc       (sss_grid_sc),
-      .grid_sss_gnt      (grid_sss_gnt),
-      .sss_rd_kind       (sss_rd_kind),
-      .sss_rd_second     (sss_rd_second),
-      .sss_rd_last       (sss_rd_last),
-      .sss_rd_bits       (sss_rd_bits),
-      .sss_rd_block_first(sss_rd_block_first),
-      .sss_rd_block_last (sss_rd_block_last),
-      .sss_rd_hyp_last   (sss_rd_hyp_last),
-      .sss_rd_hyp        (sss_rd_hyp),
-      .sss_energy_done   (sss_energy_done),
-      .sss_product_done  (sss_product_done),
-      .sss_dmrs_done     (sss_dmrs_done),
-      .sss_corr_start    (sss_corr_start),
-      .sss_corr_done     (sss_corr_done),
-      .sss_corr_id1      (sss_corr_id1),
-      .sss_corr_shift1   (sss_corr_shift1),
-      .sss_meas_start    (sss_meas_start),
-      .sss_meas_done     (sss_meas_done),
-      .sss_item_done     (sss_item_done),
-      .sss_read_busy     (sss_read_busy)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_srst           (seq_srst),
+      .sss_item_start     (sss_item_start),
+      .sss_item_bank      (sss_item_bank),
+      .sss_item_sym       (sss_item_sym),
+      .sss_item_sc        (sss_item_sc),
+      .sss_item_nid2      (sss_item_nid2),
+      .sss_item_nid1      (sss_item_nid1),
+      .sss_item_search    (sss_item_search),
+      .sss_grid_req       (sss_grid_req),
+      .sss_grid_bank      (sss_grid_bank),
+      .sss_grid_sym       (sss_grid_sym),
+      .sss_grid_sc        (sss_grid_sc),
+      .grid_sss_gnt       (grid_sss_gnt),
+      .sss_rd_kind        (sss_rd_kind),
+      .sss_rd_second      (sss_rd_second),
+      .sss_rd_last        (sss_rd_last),
+      .sss_rd_bits        (sss_rd_bits),
+      .sss_rd_block_first (sss_rd_block_first),
+      .sss_rd_block_last  (sss_rd_block_last),
+      .sss_rd_hyp_last    (sss_rd_hyp_last),
+      .sss_rd_hyp         (sss_rd_hyp),
+      .sss_rd_window_clear(sss_rd_window_clear),
+      .sss_rd_window_zero (sss_rd_window_zero),
+      .sss_energy_done    (sss_energy_done),
+      .sss_product_done   (sss_product_done),
+      .sss_dmrs_done      (sss_dmrs_done),
+      .sss_corr_start     (sss_corr_start),
+      .sss_corr_done      (sss_corr_done),
+      .sss_corr_id1       (sss_corr_id1),
+      .sss_corr_shift1    (sss_corr_shift1),
+      .sss_meas_start     (sss_meas_start),
+      .sss_meas_done      (sss_meas_done),
+      .sss_item_done      (sss_item_done),
+      .sss_read_busy      (sss_read_busy)
   );
 
   snp_sss_front u_front (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .seq_srst          (seq_srst),
-      .sss_item_start    (sss_item_start),
-      .grid_sss_rvalid   (grid_sss_rvalid),
-      .grid_sss_rdata    (grid_sss_rdata),
-      .grid_sss_rexp0    (grid_sss_rexp0),
-      .grid_sss_rexp1    (grid_sss_rexp1),
-      .sss_rd_kind       (sss_rd_kind),
-      .sss_rd_second     (sss_rd_second),
-      .sss_rd_last       (sss_rd_last),
-      .sss_rd_bits       (sss_rd_bits),
-      .sss_rd_block_first(sss_rd_block_first),
-      .sss_rd_block_last (sss_rd_block_last),
-      .sss_rd_hyp_last   (sss_rd_hyp_last),
-      .sss_rd_hyp        (sss_rd_hyp),
-      .sss_energy_done   (sss_energy_done),
-      .sss_product_done  (sss_product_done),
-      .sss_dmrs_done     (sss_dmrs_done),
-      .sss_exp_ref       (sss_exp_ref),
-      .sss_norm_shift    (sss_norm_shift),
-      .sss_energy        (sss_energy),
-      .sss_buf_we        (sss_buf_we),
-      .sss_buf_waddr     (sss_buf_waddr),
-      .sss_buf_wdata     (sss_buf_wdata),
-      .sss_dmrs_best     (sss_dmrs_best),
-      .sss_dmrs_metric   (sss_dmrs_metric)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_srst           (seq_srst),
+      .sss_item_start     (sss_item_start),
+      .grid_sss_rvalid    (grid_sss_rvalid),
+      .grid_sss_rdata     (grid_sss_rdata),
+      .grid_sss_rexp0     (grid_sss_rexp0),
+      .grid_sss_rexp1     (grid_sss_rexp1),
+      .sss_rd_kind        (sss_rd_kind),
+      .sss_rd_second      (sss_rd_second),
+      .sss_rd_last        (sss_rd_last),
+      .sss_rd_bits        (sss_rd_bits),
+      .sss_rd_block_first (sss_rd_block_first),
+      .sss_rd_block_last  (sss_rd_block_last),
+      .sss_rd_hyp_last    (sss_rd_hyp_last),
+      .sss_rd_hyp         (sss_rd_hyp),
+      .sss_rd_window_clear(sss_rd_window_clear),
+      .sss_rd_window_zero (sss_rd_window_zero),
+      .sss_energy_done    (sss_energy_done),
+      .sss_product_done   (sss_product_done),
+      .sss_dmrs_done      (sss_dmrs_done),
+      .sss_exp_ref        (sss_exp_ref),
+      .sss_norm_shift     (sss_norm_shift),
+      .sss_energy         (sss_energy),
+      .sss_buf_we         (sss_buf_we),
+      .sss_buf_waddr      (sss_buf_waddr),
+      .sss_buf_wdata      (sss_buf_wdata),
+      .sss_dmrs_best      (sss_dmrs_best),
+      .sss_dmrs_metric    (sss_dmrs_metric)
   );
 
   snp_sss_corr u_corr (

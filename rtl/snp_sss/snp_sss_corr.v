@@ -6,7 +6,7 @@ module snp_sss_corr (
     input  wire              seq_srst,
     input  wire              seq_search_run,
     input  wire              sss_buf_we,
-    input  wire       [ 7:0] sss_buf_waddr,
+    input  wire       [ 8:0] sss_buf_waddr,
     input  wire       [31:0] sss_buf_wdata,
     input  wire              sss_corr_start,
     input  wire              sss_corr_search,
@@ -29,6 +29,7 @@ module snp_sss_corr (
   localparam integer SEQ_W = 127;
   localparam integer ACC_W = 23;
   localparam [6:0] RE_LAST = 7'd126;
+  localparam [8:0] SHIFT_BASE = 9'd127;
   localparam [6:0] STORE_READ_RE = 7'd64;
   localparam [8:0] ID1_LAST = 9'd335;
   localparam [6:0] ID1_WRAP = 7'd111;
@@ -64,13 +65,6 @@ module snp_sss_corr (
     end
   endfunction
 
-  function [SEQ_W-1:0] rot43;
-    input [SEQ_W-1:0] x;
-    begin
-      rot43 = {x[42:0], x[SEQ_W-1:43]};
-    end
-  endfunction
-
   reg [1:0] sss_corr_state;
   reg sss_corr_mode_search;
   reg sss_corr_fresh_q;
@@ -82,10 +76,8 @@ module snp_sss_corr (
   reg [1:0] sss_corr_shift_s0;
   reg [6:0] sss_corr_re_s0;
   reg [9:0] sss_corr_hyp_s0;
-  reg [SEQ_W-1:0] sss_corr_base_p;
   reg [SEQ_W-1:0] sss_corr_base0;
   reg [SEQ_W-1:0] sss_corr_base1;
-  reg [SEQ_W-1:0] sss_corr_work_p;
   reg [SEQ_W-1:0] sss_corr_work0;
   reg [SEQ_W-1:0] sss_corr_work1;
 
@@ -95,23 +87,13 @@ module snp_sss_corr (
   wire [SEQ_W-1:0] sss_corr_next_base1 = sss_corr_wrap ? SSS_SEQ_X1 : rot1(sss_corr_base1);
 
   // Initial bases for root N_ID2
-  reg [SEQ_W-1:0] sss_corr_init_p;
   reg [SEQ_W-1:0] sss_corr_init0;
 
   always @(*) begin
     case (sss_corr_nid2)
-      2'd1: begin
-        sss_corr_init_p = rot43(SSS_SEQ_PSS);
-        sss_corr_init0  = rot5(SSS_SEQ_X0);
-      end
-      2'd2: begin
-        sss_corr_init_p = rot43(rot43(SSS_SEQ_PSS));
-        sss_corr_init0  = rot5(rot5(SSS_SEQ_X0));
-      end
-      default: begin
-        sss_corr_init_p = SSS_SEQ_PSS;
-        sss_corr_init0  = SSS_SEQ_X0;
-      end
+      2'd1: sss_corr_init0 = rot5(SSS_SEQ_X0);
+      2'd2: sss_corr_init0 = rot5(rot5(SSS_SEQ_X0));
+      default: sss_corr_init0 = SSS_SEQ_X0;
     endcase
   end
 
@@ -119,9 +101,9 @@ module snp_sss_corr (
   wire sss_corr_running = sss_corr_state == ST_RUN;
   wire sss_corr_re_last = sss_corr_re_s0 == RE_LAST;
   wire sss_corr_id_last = !sss_corr_mode_search || sss_corr_shift_s0 == SHIFT_LAST;
+  wire sss_corr_sign_s0 = sss_corr_work0[0] ^ sss_corr_work1[0];
   wire sss_corr_all_last = sss_corr_re_last && sss_corr_id_last &&
       (!sss_corr_mode_search || sss_corr_id1_s0 == ID1_LAST);
-  wire sss_corr_sign_s0 = sss_corr_work_p[0] ^ sss_corr_work0[0] ^ sss_corr_work1[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,10 +117,8 @@ module snp_sss_corr (
       sss_corr_shift_s0    <= 2'd0;
       sss_corr_re_s0       <= 7'd0;
       sss_corr_hyp_s0      <= 10'd0;
-      sss_corr_base_p      <= {SEQ_W{1'b0}};
       sss_corr_base0       <= {SEQ_W{1'b0}};
       sss_corr_base1       <= {SEQ_W{1'b0}};
-      sss_corr_work_p      <= {SEQ_W{1'b0}};
       sss_corr_work0       <= {SEQ_W{1'b0}};
       sss_corr_work1       <= {SEQ_W{1'b0}};
     end else if (seq_srst) begin
@@ -156,7 +136,6 @@ module snp_sss_corr (
             sss_corr_shift_s0    <= sss_corr_search ? 2'd0 : SHIFT_ZERO;
             sss_corr_re_s0       <= 7'd0;
             sss_corr_hyp_s0      <= 10'd0;
-            sss_corr_base_p      <= sss_corr_init_p;
             sss_corr_base0       <= sss_corr_init0;
             sss_corr_base1       <= SSS_SEQ_X1;
             sss_corr_state       <= ST_SEEK;
@@ -166,10 +145,9 @@ module snp_sss_corr (
         // Step the bases to the identity of an SSB job
         ST_SEEK: begin
           if (sss_corr_id1_s0 == sss_corr_target) begin
-            sss_corr_work_p <= sss_corr_base_p;
-            sss_corr_work0  <= sss_corr_base0;
-            sss_corr_work1  <= sss_corr_base1;
-            sss_corr_state  <= ST_RUN;
+            sss_corr_work0 <= sss_corr_base0;
+            sss_corr_work1 <= sss_corr_base1;
+            sss_corr_state <= ST_RUN;
           end else begin
             sss_corr_id1_s0  <= sss_corr_id1_s0 + 9'd1;
             sss_corr_wrap_s0 <= sss_corr_wrap ? 7'd0 : sss_corr_wrap_s0 + 7'd1;
@@ -181,9 +159,8 @@ module snp_sss_corr (
         ST_RUN: begin
           sss_corr_re_s0 <= sss_corr_re_last ? 7'd0 : sss_corr_re_s0 + 7'd1;
           if (!sss_corr_re_last) begin
-            sss_corr_work_p <= rot1(sss_corr_work_p);
-            sss_corr_work0  <= rot1(sss_corr_work0);
-            sss_corr_work1  <= rot1(sss_corr_work1);
+            sss_corr_work0 <= rot1(sss_corr_work0);
+            sss_corr_work1 <= rot1(sss_corr_work1);
           end else if (sss_corr_all_last) begin
             sss_corr_state <= ST_DRAIN;
           end else if (sss_corr_id_last) begin
@@ -193,13 +170,11 @@ module snp_sss_corr (
             sss_corr_wrap_s0  <= sss_corr_wrap ? 7'd0 : sss_corr_wrap_s0 + 7'd1;
             sss_corr_base0    <= sss_corr_next_base0;
             sss_corr_base1    <= sss_corr_next_base1;
-            sss_corr_work_p   <= sss_corr_base_p;
             sss_corr_work0    <= sss_corr_next_base0;
             sss_corr_work1    <= sss_corr_next_base1;
           end else begin
             sss_corr_hyp_s0   <= sss_corr_hyp_s0 + 10'd1;
             sss_corr_shift_s0 <= sss_corr_shift_s0 + 2'd1;
-            sss_corr_work_p   <= sss_corr_base_p;
             sss_corr_work0    <= sss_corr_base0;
             sss_corr_work1    <= sss_corr_base1;
           end
@@ -219,12 +194,19 @@ module snp_sss_corr (
 
   // Product buffer, written by the front end, read here
   wire [31:0] sss_buf_rdata;
-  wire [ 7:0] sss_buf_raddr = {1'b0, sss_corr_re_s0} + {6'd0, sss_corr_shift_s0};
+  reg  [ 8:0] sss_buf_raddr;
+
+  always @(*) begin
+    if (!sss_corr_mode_search) sss_buf_raddr = {2'd0, sss_corr_re_s0};
+    else if (sss_corr_shift_s0 == 2'd0) sss_buf_raddr = {2'd0, sss_corr_re_s0};
+    else if (sss_corr_shift_s0 == 2'd1) sss_buf_raddr = {2'd0, sss_corr_re_s0} + SHIFT_BASE;
+    else sss_buf_raddr = {2'd0, sss_corr_re_s0} + {SHIFT_BASE[7:0], 1'b0};
+  end
 
   snp_ram_1p #(
-      .DEPTH     (129),
+      .DEPTH     (381),
       .WIDTH     (32),
-      .ADDR_WIDTH(8)
+      .ADDR_WIDTH(9)
   ) u_buf (
       .clk  (clk),
       .sleep(1'b0),

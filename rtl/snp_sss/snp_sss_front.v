@@ -17,6 +17,8 @@ module snp_sss_front (
     input  wire              sss_rd_block_last,
     input  wire              sss_rd_hyp_last,
     input  wire       [ 2:0] sss_rd_hyp,
+    input  wire              sss_rd_window_clear,
+    input  wire              sss_rd_window_zero,
     output reg               sss_energy_done,
     output reg               sss_product_done,
     output reg               sss_dmrs_done,
@@ -24,7 +26,7 @@ module snp_sss_front (
     output reg        [ 4:0] sss_norm_shift,
     output reg        [41:0] sss_energy,
     output reg               sss_buf_we,
-    output reg        [ 7:0] sss_buf_waddr,
+    output reg        [ 8:0] sss_buf_waddr,
     output reg        [31:0] sss_buf_wdata,
     output reg        [ 2:0] sss_dmrs_best,
     output reg        [26:0] sss_dmrs_metric
@@ -38,11 +40,14 @@ module snp_sss_front (
   localparam integer MULS = 8;
   localparam integer E_W = 40;
   localparam integer P_W = 42;
-  localparam integer Q_W = 34;
+  localparam integer Q_W = 38;
+  localparam integer OP_W = 20;
+  localparam integer P_TERM_W = 17;
+  localparam integer WINDOW = 7;
   localparam integer T_W = 17;
   localparam integer B_W = 21;
   localparam integer D_W = 27;
-  localparam [5:0] NORM_LEAD = 6'd16;
+  localparam [5:0] NORM_LEAD = 6'd13;
 
   // Align a value of exponent ex to the reference exponent
   function [15:0] align;
@@ -81,7 +86,6 @@ module snp_sss_front (
   reg [5:0] sss_exp_pss1;
   reg [5:0] sss_exp_sss0;
   reg [5:0] sss_exp_sss1;
-  reg [63:0] sss_pss_word;
 
   wire sss_rd_energy = grid_sss_rvalid && sss_rd_kind == KIND_ENERGY;
   wire sss_rd_product = grid_sss_rvalid && sss_rd_kind == KIND_PRODUCT;
@@ -93,7 +97,6 @@ module snp_sss_front (
       sss_exp_pss1 <= 6'd0;
       sss_exp_sss0 <= 6'd0;
       sss_exp_sss1 <= 6'd0;
-      sss_pss_word <= 64'd0;
     end else begin
       if (sss_rd_energy && !sss_rd_second) begin
         sss_exp_pss0 <= grid_sss_rexp0;
@@ -103,25 +106,101 @@ module snp_sss_front (
         sss_exp_sss0 <= grid_sss_rexp0;
         sss_exp_sss1 <= grid_sss_rexp1;
       end
-      if (sss_rd_product && !sss_rd_second) begin
-        sss_pss_word <= grid_sss_rdata;
-      end
     end
   end
 
   // Aligned values
-  wire [5:0] sss_ref = sss_exp_ref;
-  wire [15:0] sss_pss_re0 = align(sss_pss_word[15:0], sss_exp_pss0, sss_ref);
-  wire [15:0] sss_pss_im0 = align(sss_pss_word[31:16], sss_exp_pss0, sss_ref);
-  wire [15:0] sss_pss_re1 = align(sss_pss_word[47:32], sss_exp_pss1, sss_ref);
-  wire [15:0] sss_pss_im1 = align(sss_pss_word[63:48], sss_exp_pss1, sss_ref);
+  wire [ 5:0] sss_ref = sss_exp_ref;
   wire [15:0] sss_new_re0 = align(grid_sss_rdata[15:0], grid_sss_rexp0, sss_ref);
   wire [15:0] sss_new_im0 = align(grid_sss_rdata[31:16], grid_sss_rexp0, sss_ref);
   wire [15:0] sss_new_re1 = align(grid_sss_rdata[47:32], grid_sss_rexp1, sss_ref);
   wire [15:0] sss_new_im1 = align(grid_sss_rdata[63:48], grid_sss_rexp1, sss_ref);
 
+  // PSS values with their sign, seven subcarriers of both antennas
+  function [P_TERM_W-1:0] pss_term;
+    input [15:0] value;
+    input negate;
+    begin
+      pss_term = negate ? {P_TERM_W{1'b0}} - {value[15], value} : {value[15], value};
+    end
+  endfunction
+
+  function [OP_W-1:0] extend_term;
+    input [P_TERM_W-1:0] value;
+    begin
+      extend_term = {{(OP_W - P_TERM_W) {value[P_TERM_W-1]}}, value};
+    end
+  endfunction
+
+  reg [P_TERM_W-1:0] sss_win_re0[0:WINDOW-1];
+  reg [P_TERM_W-1:0] sss_win_im0[0:WINDOW-1];
+  reg [P_TERM_W-1:0] sss_win_re1[0:WINDOW-1];
+  reg [P_TERM_W-1:0] sss_win_im1[0:WINDOW-1];
+  integer tap;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (tap = 0; tap < WINDOW; tap = tap + 1) begin
+        sss_win_re0[tap] <= {P_TERM_W{1'b0}};
+        sss_win_im0[tap] <= {P_TERM_W{1'b0}};
+        sss_win_re1[tap] <= {P_TERM_W{1'b0}};
+        sss_win_im1[tap] <= {P_TERM_W{1'b0}};
+      end
+    end else if (sss_rd_product && (!sss_rd_second || sss_rd_window_zero)) begin
+      for (tap = 1; tap < WINDOW; tap = tap + 1) begin
+        sss_win_re0[tap] <= sss_rd_window_clear ? {P_TERM_W{1'b0}} : sss_win_re0[tap-1];
+        sss_win_im0[tap] <= sss_rd_window_clear ? {P_TERM_W{1'b0}} : sss_win_im0[tap-1];
+        sss_win_re1[tap] <= sss_rd_window_clear ? {P_TERM_W{1'b0}} : sss_win_re1[tap-1];
+        sss_win_im1[tap] <= sss_rd_window_clear ? {P_TERM_W{1'b0}} : sss_win_im1[tap-1];
+      end
+      if (sss_rd_second) begin
+        sss_win_re0[0] <= {P_TERM_W{1'b0}};
+        sss_win_im0[0] <= {P_TERM_W{1'b0}};
+        sss_win_re1[0] <= {P_TERM_W{1'b0}};
+        sss_win_im1[0] <= {P_TERM_W{1'b0}};
+      end else begin
+        sss_win_re0[0] <= pss_term(sss_new_re0, sss_rd_bits[0]);
+        sss_win_im0[0] <= pss_term(sss_new_im0, sss_rd_bits[0]);
+        sss_win_re1[0] <= pss_term(sss_new_re1, sss_rd_bits[0]);
+        sss_win_im1[0] <= pss_term(sss_new_im1, sss_rd_bits[0]);
+      end
+    end
+  end
+
+  // Channel estimate of the SSS subcarrier, the oldest tap leaves when a zero enters
+  reg [OP_W-1:0] sss_h_re0;
+  reg [OP_W-1:0] sss_h_im0;
+  reg [OP_W-1:0] sss_h_re1;
+  reg [OP_W-1:0] sss_h_im1;
+
+  always @(*) begin
+    sss_h_re0 = {OP_W{1'b0}};
+    sss_h_im0 = {OP_W{1'b0}};
+    sss_h_re1 = {OP_W{1'b0}};
+    sss_h_im1 = {OP_W{1'b0}};
+    for (tap = 0; tap < WINDOW - 1; tap = tap + 1) begin
+      sss_h_re0 = sss_h_re0 + extend_term(sss_win_re0[tap]);
+      sss_h_im0 = sss_h_im0 + extend_term(sss_win_im0[tap]);
+      sss_h_re1 = sss_h_re1 + extend_term(sss_win_re1[tap]);
+      sss_h_im1 = sss_h_im1 + extend_term(sss_win_im1[tap]);
+    end
+    if (!sss_rd_window_zero) begin
+      sss_h_re0 = sss_h_re0 + extend_term(sss_win_re0[WINDOW-1]);
+      sss_h_im0 = sss_h_im0 + extend_term(sss_win_im0[WINDOW-1]);
+      sss_h_re1 = sss_h_re1 + extend_term(sss_win_re1[WINDOW-1]);
+      sss_h_im1 = sss_h_im1 + extend_term(sss_win_im1[WINDOW-1]);
+    end
+  end
+
   // Multiplier operands
-  reg [15:0] sss_op_a_s1[0:MULS-1];
+  function [OP_W-1:0] extend_value;
+    input [15:0] value;
+    begin
+      extend_value = {{(OP_W - 16) {value[15]}}, value};
+    end
+  endfunction
+
+  reg [OP_W-1:0] sss_op_a_s1[0:MULS-1];
   reg [15:0] sss_op_b_s1[0:MULS-1];
   reg sss_energy_s1;
   reg sss_product_s1;
@@ -132,7 +211,7 @@ module snp_sss_front (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (op = 0; op < MULS; op = op + 1) begin
-        sss_op_a_s1[op] <= 16'd0;
+        sss_op_a_s1[op] <= {OP_W{1'b0}};
         sss_op_b_s1[op] <= 16'd0;
       end
       sss_energy_s1  <= 1'b0;
@@ -145,43 +224,43 @@ module snp_sss_front (
       sss_second_s1  <= sss_rd_second;
       sss_last_s1    <= sss_rd_last;
       if (sss_rd_energy) begin
-        sss_op_a_s1[0] <= grid_sss_rdata[15:0];
+        sss_op_a_s1[0] <= extend_value(grid_sss_rdata[15:0]);
         sss_op_b_s1[0] <= grid_sss_rdata[15:0];
-        sss_op_a_s1[1] <= grid_sss_rdata[31:16];
+        sss_op_a_s1[1] <= extend_value(grid_sss_rdata[31:16]);
         sss_op_b_s1[1] <= grid_sss_rdata[31:16];
-        sss_op_a_s1[2] <= grid_sss_rdata[47:32];
+        sss_op_a_s1[2] <= extend_value(grid_sss_rdata[47:32]);
         sss_op_b_s1[2] <= grid_sss_rdata[47:32];
-        sss_op_a_s1[3] <= grid_sss_rdata[63:48];
+        sss_op_a_s1[3] <= extend_value(grid_sss_rdata[63:48]);
         sss_op_b_s1[3] <= grid_sss_rdata[63:48];
       end else if (sss_rd_product && sss_rd_second) begin
-        sss_op_a_s1[0] <= sss_pss_re0;
+        sss_op_a_s1[0] <= sss_h_re0;
         sss_op_b_s1[0] <= sss_new_re0;
-        sss_op_a_s1[1] <= sss_pss_im0;
+        sss_op_a_s1[1] <= sss_h_im0;
         sss_op_b_s1[1] <= sss_new_im0;
-        sss_op_a_s1[2] <= sss_pss_re1;
+        sss_op_a_s1[2] <= sss_h_re1;
         sss_op_b_s1[2] <= sss_new_re1;
-        sss_op_a_s1[3] <= sss_pss_im1;
+        sss_op_a_s1[3] <= sss_h_im1;
         sss_op_b_s1[3] <= sss_new_im1;
-        sss_op_a_s1[4] <= sss_pss_re0;
+        sss_op_a_s1[4] <= sss_h_re0;
         sss_op_b_s1[4] <= sss_new_im0;
-        sss_op_a_s1[5] <= sss_pss_im0;
+        sss_op_a_s1[5] <= sss_h_im0;
         sss_op_b_s1[5] <= sss_new_re0;
-        sss_op_a_s1[6] <= sss_pss_re1;
+        sss_op_a_s1[6] <= sss_h_re1;
         sss_op_b_s1[6] <= sss_new_im1;
-        sss_op_a_s1[7] <= sss_pss_im1;
+        sss_op_a_s1[7] <= sss_h_im1;
         sss_op_b_s1[7] <= sss_new_re1;
       end
     end
   end
 
   // Products
-  wire signed [31:0] sss_product[0:MULS-1];
+  wire signed [OP_W+15:0] sss_product[0:MULS-1];
 
   genvar mul_index;
   generate
     for (mul_index = 0; mul_index < MULS; mul_index = mul_index + 1) begin : g_mul
       snp_mul #(
-          .A_WIDTH(16),
+          .A_WIDTH(OP_W),
           .B_WIDTH(16)
       ) u_mul (
           .clk(clk),
@@ -224,8 +303,8 @@ module snp_sss_front (
   end
 
   // Energy sums per symbol and antenna
-  wire [32:0] sss_energy_ant0 = {1'b0, sss_product[0]} + {1'b0, sss_product[1]};
-  wire [32:0] sss_energy_ant1 = {1'b0, sss_product[2]} + {1'b0, sss_product[3]};
+  wire [32:0] sss_energy_ant0 = {1'b0, sss_product[0][31:0]} + {1'b0, sss_product[1][31:0]};
+  wire [32:0] sss_energy_ant1 = {1'b0, sss_product[2][31:0]} + {1'b0, sss_product[3][31:0]};
   reg [E_W-1:0] sss_e_pss0;
   reg [E_W-1:0] sss_e_pss1;
   reg [E_W-1:0] sss_e_sss0;
@@ -344,12 +423,31 @@ module snp_sss_front (
   end
 
   // Products summed over the antennas
-  wire signed [Q_W-1:0] sss_q_re = {{2{sss_product[0][31]}}, sss_product[0]} +
-      {{2{sss_product[1][31]}}, sss_product[1]} + {{2{sss_product[2][31]}}, sss_product[2]} +
-      {{2{sss_product[3][31]}}, sss_product[3]};
-  wire signed [Q_W-1:0] sss_q_im = {{2{sss_product[4][31]}}, sss_product[4]} -
-      {{2{sss_product[5][31]}}, sss_product[5]} + {{2{sss_product[6][31]}}, sss_product[6]} -
-      {{2{sss_product[7][31]}}, sss_product[7]};
+  function [Q_W-1:0] extend_product;
+    input [OP_W+15:0] value;
+    begin
+      extend_product = {{(Q_W - OP_W - 16) {value[OP_W+15]}}, value};
+    end
+  endfunction
+
+  wire signed [Q_W-1:0] sss_q_re = extend_product(
+      sss_product[0]
+  ) + extend_product(
+      sss_product[1]
+  ) + extend_product(
+      sss_product[2]
+  ) + extend_product(
+      sss_product[3]
+  );
+  wire signed [Q_W-1:0] sss_q_im = extend_product(
+      sss_product[4]
+  ) - extend_product(
+      sss_product[5]
+  ) + extend_product(
+      sss_product[6]
+  ) - extend_product(
+      sss_product[7]
+  );
 
   reg signed [Q_W-1:0] sss_q_re_s4;
   reg signed [Q_W-1:0] sss_q_im_s4;
@@ -368,8 +466,8 @@ module snp_sss_front (
         wide = $signed({value[Q_W-1], value}) + $signed({{Q_W{1'b0}}, 1'b1} << (shift - 5'd1));
         wide = wide >>> shift;
       end
-      if (wide > 35'sd32767) normalize = 16'h7fff;
-      else if (wide < -35'sd32768) normalize = 16'h8000;
+      if (wide > 39'sd32767) normalize = 16'h7fff;
+      else if (wide < -39'sd32768) normalize = 16'h8000;
       else normalize = wide[15:0];
     end
   endfunction
@@ -381,13 +479,13 @@ module snp_sss_front (
       sss_product_s4      <= 1'b0;
       sss_product_last_s4 <= 1'b0;
       sss_buf_we          <= 1'b0;
-      sss_buf_waddr       <= 8'd0;
+      sss_buf_waddr       <= 9'd0;
       sss_buf_wdata       <= 32'd0;
       sss_product_done    <= 1'b0;
     end else if (sss_item_start || seq_srst) begin
       sss_product_s4   <= 1'b0;
       sss_buf_we       <= 1'b0;
-      sss_buf_waddr    <= 8'd0;
+      sss_buf_waddr    <= 9'd0;
       sss_product_done <= 1'b0;
     end else begin
       sss_product_s4      <= sss_product_s3;
@@ -398,7 +496,7 @@ module snp_sss_front (
       end
       sss_buf_we <= sss_product_s4;
       if (sss_buf_we) begin
-        sss_buf_waddr <= sss_buf_waddr + 8'd1;
+        sss_buf_waddr <= sss_buf_waddr + 9'd1;
       end
       if (sss_product_s4) begin
         sss_buf_wdata <= {

@@ -25,7 +25,7 @@ module snp_sss_meas (
   localparam integer S_W = 56;
   localparam [3:0] STEP_LAST = 4'd13;
   localparam signed [11:0] CFO_SCALE = 12'sd1914;
-  localparam signed [16:0] GAIN_SCALE = 17'sd39797;
+  localparam signed [16:0] GAIN_SCALE = 17'sd11526;
   localparam signed [8:0] MEAN_SCALE = 9'sd129;
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_ROTATE = 3'd1;
@@ -115,13 +115,13 @@ module snp_sss_meas (
   reg [35:0] sss_mean;
 
   // Record fields
-  wire [S_W-1:0] sss_signal = {{(S_W - 27) {1'b0}}, sss_gain} << ({1'b0, sss_norm_shift} + 6'd1);
+  wire [S_W-1:0] sss_signal = {{(S_W - 27) {1'b0}}, sss_gain} << sss_norm_shift;
   wire [S_W-1:0] sss_energy_wide = {{(S_W - 42) {1'b0}}, sss_energy};
   wire [S_W-1:0] sss_noise = sss_energy_wide > sss_signal ? sss_energy_wide - sss_signal :
       {S_W{1'b0}};
   wire [9:0] sss_log_gain = log16({{(S_W - 27) {1'b0}}, sss_gain});
   wire [10:0] sss_log_signal = sss_gain == 27'd0 ? 11'd0 :
-      {1'b0, sss_log_gain} + {2'd0, sss_norm_shift, 4'd0} + 11'd16;
+      {1'b0, sss_log_gain} + {2'd0, sss_norm_shift, 4'd0};
   wire [9:0] sss_log_noise = log16(sss_noise);
   wire [9:0] sss_log_mean = log16({{(S_W - 36) {1'b0}}, sss_mean});
   wire signed [12:0] sss_rsrp_wide = $signed(

@@ -24,6 +24,8 @@ module snp_sss_read (
     output reg        sss_rd_block_last,
     output reg        sss_rd_hyp_last,
     output reg  [2:0] sss_rd_hyp,
+    output reg        sss_rd_window_clear,
+    output reg        sss_rd_window_zero,
     input  wire       sss_energy_done,
     input  wire       sss_product_done,
     input  wire       sss_dmrs_done,
@@ -38,6 +40,7 @@ module snp_sss_read (
 );
 
   `include "snp_defs.vh"
+  `include "snp_sss_tables.vh"
 
   localparam [3:0] PH_IDLE = 4'd0;
   localparam [3:0] PH_ENERGY = 4'd1;
@@ -55,7 +58,12 @@ module snp_sss_read (
   localparam [1:0] KIND_DMRS = 2'd2;
 
   localparam [7:0] ENERGY_LAST = 8'd126;
-  localparam [7:0] PRODUCT_LAST = 8'd128;
+  localparam [7:0] PRODUCT_LAST = 8'd129;
+  localparam [7:0] PSS_LAST = 8'd126;
+  localparam [7:0] WINDOW_HALF = 8'd3;
+  localparam [1:0] SHIFT_FIRST = 2'd0;
+  localparam [1:0] SHIFT_ZERO = 2'd1;
+  localparam [1:0] SHIFT_LAST = 2'd2;
   localparam [8:0] SSS_FIRST_SC = 9'd56;
   localparam [8:0] PRODUCT_FIRST_SC = 9'd55;
   localparam [5:0] DMRS_LONG_LAST = 6'd59;
@@ -75,6 +83,8 @@ module snp_sss_read (
   reg sss_search_q;
   reg [7:0] sss_count;
   reg sss_half;
+  reg [1:0] sss_pass;
+  reg [126:0] sss_pss_seq;
   reg [2:0] sss_hyp;
   reg [1:0] sss_seg;
   reg [5:0] sss_mm;
@@ -116,8 +126,23 @@ module snp_sss_read (
       .rs_gold_bits      (sss_gold_bits)
   );
 
+  // PSS sign of root N_ID2, x_p(m + 43 N_ID2) in bit 0
+  reg [126:0] sss_pss_init;
+
+  always @(*) begin
+    case (sss_nid2_q)
+      2'd1: sss_pss_init = {SSS_SEQ_PSS[42:0], SSS_SEQ_PSS[126:43]};
+      2'd2: sss_pss_init = {SSS_SEQ_PSS[85:0], SSS_SEQ_PSS[126:86]};
+      default: sss_pss_init = SSS_SEQ_PSS;
+    endcase
+  end
+
   // Read address of the current phase
-  wire sss_reading = sss_phase == PH_ENERGY || sss_phase == PH_PRODUCT || sss_reading_dmrs;
+  wire sss_product_read = sss_half ? sss_count >= WINDOW_HALF : sss_count <= PSS_LAST;
+  wire sss_reading = sss_phase == PH_ENERGY || sss_reading_dmrs ||
+      (sss_phase == PH_PRODUCT && sss_product_read);
+  wire [8:0] sss_product_sc = sss_sc_q + PRODUCT_FIRST_SC + {7'd0, sss_pass} +
+      {1'b0, sss_count} - (sss_half ? {1'b0, WINDOW_HALF} : 9'd0);
   wire [8:0] sss_dmrs_k = (sss_seg == 2'd1 && sss_mm >= DMRS_LOW_COUNT) ?
       {1'b0, sss_mm, 2'd0} + DMRS_HIGH_OFFSET + {7'd0, sss_cell[1:0]} :
       {1'b0, sss_mm, 2'd0} + {7'd0, sss_cell[1:0]};
@@ -130,7 +155,7 @@ module snp_sss_read (
       end
       PH_PRODUCT: begin
         sss_grid_sym = sss_sym_q + {2'd0, sss_half, 1'b0};
-        sss_grid_sc  = sss_sc_q + PRODUCT_FIRST_SC + {1'b0, sss_count};
+        sss_grid_sc  = sss_product_sc;
       end
       default: begin
         sss_grid_sym = sss_sym_q + {2'd0, sss_seg} + 4'd1;
@@ -145,7 +170,8 @@ module snp_sss_read (
   wire sss_seg_last_mm = sss_seg == 2'd1 ? sss_mm == DMRS_SHORT_LAST : sss_mm == DMRS_LONG_LAST;
   wire sss_hyp_last = sss_seg == SEG_LAST && sss_seg_last_mm;
   wire sss_pass_last = sss_phase == PH_ENERGY ? sss_half && sss_count == ENERGY_LAST :
-      sss_phase == PH_PRODUCT ? sss_half && sss_count == PRODUCT_LAST :
+      sss_phase == PH_PRODUCT ? sss_half && sss_count == PRODUCT_LAST &&
+          (sss_pass == SHIFT_LAST || !sss_search_q) :
       sss_hyp_last && sss_hyp == HYP_LAST;
 
   // Phases of one item
@@ -160,6 +186,8 @@ module snp_sss_read (
       sss_search_q   <= 1'b0;
       sss_count      <= 8'd0;
       sss_half       <= 1'b0;
+      sss_pass       <= 2'd0;
+      sss_pss_seq    <= 127'd0;
       sss_hyp        <= 3'd0;
       sss_seg        <= 2'd0;
       sss_mm         <= 6'd0;
@@ -206,8 +234,8 @@ module snp_sss_read (
           end
         end
 
-        // PSS and SSS pairs, for the energy and then for the products
-        PH_ENERGY, PH_PRODUCT: begin
+        // PSS and SSS pairs for the energy
+        PH_ENERGY: begin
           if (grid_sss_gnt) begin
             sss_half <= !sss_half;
             if (sss_half) begin
@@ -215,14 +243,37 @@ module snp_sss_read (
             end
             if (sss_pass_last) begin
               sss_count <= 8'd0;
-              sss_phase <= sss_phase == PH_ENERGY ? PH_ENERGY_WAIT : PH_PRODUCT_WAIT;
+              sss_phase <= PH_ENERGY_WAIT;
             end
           end
         end
 
         PH_ENERGY_WAIT: begin
           if (sss_energy_done) begin
-            sss_phase <= PH_PRODUCT;
+            sss_pass    <= sss_search_q ? SHIFT_FIRST : SHIFT_ZERO;
+            sss_pss_seq <= sss_pss_init;
+            sss_phase   <= PH_PRODUCT;
+          end
+        end
+
+        // One pass per shift: the PSS runs three subcarriers ahead of the SSS
+        PH_PRODUCT: begin
+          if (grid_sss_gnt || !sss_product_read) begin
+            sss_half <= !sss_half;
+            if (sss_half) begin
+              sss_count <= sss_count + 8'd1;
+            end
+            if (grid_sss_gnt && !sss_half) begin
+              sss_pss_seq <= {sss_pss_seq[0], sss_pss_seq[126:1]};
+            end
+            if (sss_half && sss_count == PRODUCT_LAST) begin
+              sss_count   <= 8'd0;
+              sss_pass    <= sss_pass + 2'd1;
+              sss_pss_seq <= sss_pss_init;
+              if (sss_pass_last) begin
+                sss_phase <= PH_PRODUCT_WAIT;
+              end
+            end
           end
         end
 
@@ -293,38 +344,44 @@ module snp_sss_read (
   end
 
   // Tags that return with the data three cycles after the grant
-  reg [11:0] sss_tag_q1;
-  reg [11:0] sss_tag_q2;
+  reg [13:0] sss_tag_q1;
+  reg [13:0] sss_tag_q2;
   wire [1:0] sss_kind = sss_phase == PH_ENERGY ? KIND_ENERGY :
       sss_phase == PH_PRODUCT ? KIND_PRODUCT : KIND_DMRS;
-  wire [11:0] sss_tag = {
+  wire [1:0] sss_bits = sss_phase == PH_PRODUCT ? {1'b0, sss_pss_seq[0]} : sss_gold_bits;
+  wire [13:0] sss_tag = {
     sss_kind,
     sss_half,
     sss_pass_last,
-    sss_gold_bits,
+    sss_bits,
     sss_block == 4'd0,
     sss_block == BLOCK_LAST,
     sss_hyp_last,
-    sss_hyp
+    sss_hyp,
+    sss_count == 8'd0,
+    sss_count > PSS_LAST
   };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sss_tag_q1         <= 12'd0;
-      sss_tag_q2         <= 12'd0;
-      sss_rd_kind        <= 2'd0;
-      sss_rd_second      <= 1'b0;
-      sss_rd_last        <= 1'b0;
-      sss_rd_bits        <= 2'd0;
-      sss_rd_block_first <= 1'b0;
-      sss_rd_block_last  <= 1'b0;
-      sss_rd_hyp_last    <= 1'b0;
-      sss_rd_hyp         <= 3'd0;
+      sss_tag_q1          <= 14'd0;
+      sss_tag_q2          <= 14'd0;
+      sss_rd_window_clear <= 1'b0;
+      sss_rd_window_zero  <= 1'b0;
+      sss_rd_kind         <= 2'd0;
+      sss_rd_second       <= 1'b0;
+      sss_rd_last         <= 1'b0;
+      sss_rd_bits         <= 2'd0;
+      sss_rd_block_first  <= 1'b0;
+      sss_rd_block_last   <= 1'b0;
+      sss_rd_hyp_last     <= 1'b0;
+      sss_rd_hyp          <= 3'd0;
     end else begin
       sss_tag_q1 <= sss_tag;
       sss_tag_q2 <= sss_tag_q1;
       {sss_rd_kind, sss_rd_second, sss_rd_last, sss_rd_bits, sss_rd_block_first,
-       sss_rd_block_last, sss_rd_hyp_last, sss_rd_hyp} <= sss_tag_q2;
+       sss_rd_block_last, sss_rd_hyp_last, sss_rd_hyp, sss_rd_window_clear,
+       sss_rd_window_zero} <= sss_tag_q2;
     end
   end
 
