@@ -5,6 +5,7 @@
 snp_sss_ctl.v
 snp_sss_read.v
 snp_sss_front.v
+snp_sss_dmrs.v
 snp_sss_corr.v
 snp_sss_meas.v
 snp_sss.v

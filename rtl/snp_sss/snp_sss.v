@@ -79,6 +79,7 @@ module snp_sss (
   wire        [31:0] sss_buf_wdata;
   wire        [ 2:0] sss_dmrs_best;
   wire        [26:0] sss_dmrs_metric;
+  wire        [63:0] sss_aligned;
 
   // Correlator and measurement results
   wire               sss_corr_start;
@@ -199,24 +200,37 @@ module snp_sss (
       .sss_rd_kind        (sss_rd_kind),
       .sss_rd_second      (sss_rd_second),
       .sss_rd_last        (sss_rd_last),
-      .sss_rd_bits        (sss_rd_bits),
-      .sss_rd_block_first (sss_rd_block_first),
-      .sss_rd_block_last  (sss_rd_block_last),
-      .sss_rd_hyp_last    (sss_rd_hyp_last),
-      .sss_rd_hyp         (sss_rd_hyp),
+      .sss_rd_pss_sign    (sss_rd_bits[0]),
       .sss_rd_window_clear(sss_rd_window_clear),
       .sss_rd_window_zero (sss_rd_window_zero),
       .sss_energy_done    (sss_energy_done),
       .sss_product_done   (sss_product_done),
-      .sss_dmrs_done      (sss_dmrs_done),
       .sss_exp_ref        (sss_exp_ref),
       .sss_norm_shift     (sss_norm_shift),
       .sss_energy         (sss_energy),
       .sss_buf_we         (sss_buf_we),
       .sss_buf_waddr      (sss_buf_waddr),
       .sss_buf_wdata      (sss_buf_wdata),
-      .sss_dmrs_best      (sss_dmrs_best),
-      .sss_dmrs_metric    (sss_dmrs_metric)
+      .sss_aligned        (sss_aligned)
+  );
+
+  snp_sss_dmrs u_dmrs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_srst          (seq_srst),
+      .sss_item_start    (sss_item_start),
+      .grid_sss_rvalid   (grid_sss_rvalid),
+      .sss_rd_kind       (sss_rd_kind),
+      .sss_rd_last       (sss_rd_last),
+      .sss_rd_bits       (sss_rd_bits),
+      .sss_rd_block_first(sss_rd_block_first),
+      .sss_rd_block_last (sss_rd_block_last),
+      .sss_rd_hyp_last   (sss_rd_hyp_last),
+      .sss_rd_hyp        (sss_rd_hyp),
+      .sss_aligned       (sss_aligned),
+      .sss_dmrs_done     (sss_dmrs_done),
+      .sss_dmrs_best     (sss_dmrs_best),
+      .sss_dmrs_metric   (sss_dmrs_metric)
   );
 
   snp_sss_corr u_corr (

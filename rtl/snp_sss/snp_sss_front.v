@@ -12,31 +12,24 @@ module snp_sss_front (
     input  wire       [ 1:0] sss_rd_kind,
     input  wire              sss_rd_second,
     input  wire              sss_rd_last,
-    input  wire       [ 1:0] sss_rd_bits,
-    input  wire              sss_rd_block_first,
-    input  wire              sss_rd_block_last,
-    input  wire              sss_rd_hyp_last,
-    input  wire       [ 2:0] sss_rd_hyp,
+    input  wire              sss_rd_pss_sign,
     input  wire              sss_rd_window_clear,
     input  wire              sss_rd_window_zero,
     output reg               sss_energy_done,
     output reg               sss_product_done,
-    output reg               sss_dmrs_done,
     output reg signed [ 5:0] sss_exp_ref,
     output reg        [ 4:0] sss_norm_shift,
     output reg        [41:0] sss_energy,
     output reg               sss_buf_we,
     output reg        [ 8:0] sss_buf_waddr,
     output reg        [31:0] sss_buf_wdata,
-    output reg        [ 2:0] sss_dmrs_best,
-    output reg        [26:0] sss_dmrs_metric
+    output wire       [63:0] sss_aligned
 );
 
   `include "snp_defs.vh"
 
   localparam [1:0] KIND_ENERGY = 2'd0;
   localparam [1:0] KIND_PRODUCT = 2'd1;
-  localparam [1:0] KIND_DMRS = 2'd2;
   localparam integer MULS = 8;
   localparam integer E_W = 40;
   localparam integer P_W = 42;
@@ -44,9 +37,6 @@ module snp_sss_front (
   localparam integer OP_W = 20;
   localparam integer P_TERM_W = 17;
   localparam integer WINDOW = 7;
-  localparam integer T_W = 17;
-  localparam integer B_W = 21;
-  localparam integer D_W = 27;
   localparam [5:0] NORM_LEAD = 6'd13;
 
   // Align a value of exponent ex to the reference exponent
@@ -89,7 +79,6 @@ module snp_sss_front (
 
   wire sss_rd_energy = grid_sss_rvalid && sss_rd_kind == KIND_ENERGY;
   wire sss_rd_product = grid_sss_rvalid && sss_rd_kind == KIND_PRODUCT;
-  wire sss_rd_dmrs = grid_sss_rvalid && sss_rd_kind == KIND_DMRS;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,10 +148,10 @@ module snp_sss_front (
         sss_win_re1[0] <= {P_TERM_W{1'b0}};
         sss_win_im1[0] <= {P_TERM_W{1'b0}};
       end else begin
-        sss_win_re0[0] <= pss_term(sss_new_re0, sss_rd_bits[0]);
-        sss_win_im0[0] <= pss_term(sss_new_im0, sss_rd_bits[0]);
-        sss_win_re1[0] <= pss_term(sss_new_re1, sss_rd_bits[0]);
-        sss_win_im1[0] <= pss_term(sss_new_im1, sss_rd_bits[0]);
+        sss_win_re0[0] <= pss_term(sss_new_re0, sss_rd_pss_sign);
+        sss_win_im0[0] <= pss_term(sss_new_im0, sss_rd_pss_sign);
+        sss_win_re1[0] <= pss_term(sss_new_re1, sss_rd_pss_sign);
+        sss_win_im1[0] <= pss_term(sss_new_im1, sss_rd_pss_sign);
       end
     end
   end
@@ -172,17 +161,18 @@ module snp_sss_front (
   reg [OP_W-1:0] sss_h_im0;
   reg [OP_W-1:0] sss_h_re1;
   reg [OP_W-1:0] sss_h_im1;
+  integer term;
 
   always @(*) begin
     sss_h_re0 = {OP_W{1'b0}};
     sss_h_im0 = {OP_W{1'b0}};
     sss_h_re1 = {OP_W{1'b0}};
     sss_h_im1 = {OP_W{1'b0}};
-    for (tap = 0; tap < WINDOW - 1; tap = tap + 1) begin
-      sss_h_re0 = sss_h_re0 + extend_term(sss_win_re0[tap]);
-      sss_h_im0 = sss_h_im0 + extend_term(sss_win_im0[tap]);
-      sss_h_re1 = sss_h_re1 + extend_term(sss_win_re1[tap]);
-      sss_h_im1 = sss_h_im1 + extend_term(sss_win_im1[tap]);
+    for (term = 0; term < WINDOW - 1; term = term + 1) begin
+      sss_h_re0 = sss_h_re0 + extend_term(sss_win_re0[term]);
+      sss_h_im0 = sss_h_im0 + extend_term(sss_win_im0[term]);
+      sss_h_re1 = sss_h_re1 + extend_term(sss_win_re1[term]);
+      sss_h_im1 = sss_h_im1 + extend_term(sss_win_im1[term]);
     end
     if (!sss_rd_window_zero) begin
       sss_h_re0 = sss_h_re0 + extend_term(sss_win_re0[WINDOW-1]);
@@ -507,171 +497,7 @@ module snp_sss_front (
     end
   end
 
-  // PBCH DMRS: aligned REs
-  reg sss_dmrs_s1;
-  reg [1:0] sss_bits_s1;
-  reg [3:0] sss_flags_s1;
-  reg [2:0] sss_hyp_s1;
-  reg [15:0] sss_y_s1[0:3];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sss_dmrs_s1  <= 1'b0;
-      sss_bits_s1  <= 2'd0;
-      sss_flags_s1 <= 4'd0;
-      sss_hyp_s1   <= 3'd0;
-      sss_y_s1[0]  <= 16'd0;
-      sss_y_s1[1]  <= 16'd0;
-      sss_y_s1[2]  <= 16'd0;
-      sss_y_s1[3]  <= 16'd0;
-    end else begin
-      sss_dmrs_s1 <= sss_rd_dmrs && !seq_srst;
-      if (sss_rd_dmrs) begin
-        sss_bits_s1  <= sss_rd_bits;
-        sss_flags_s1 <= {sss_rd_block_first, sss_rd_block_last, sss_rd_hyp_last, sss_rd_last};
-        sss_hyp_s1   <= sss_rd_hyp;
-        sss_y_s1[0]  <= sss_new_re0;
-        sss_y_s1[1]  <= sss_new_im0;
-        sss_y_s1[2]  <= sss_new_re1;
-        sss_y_s1[3]  <= sss_new_im1;
-      end
-    end
-  end
-
-  // Despread without the 1/sqrt(2)
-  function [T_W-1:0] signed_term;
-    input [15:0] value;
-    input negate;
-    begin
-      signed_term = negate ? {T_W{1'b0}} - {value[15], value} : {value[15], value};
-    end
-  endfunction
-
-  reg sss_dmrs_s2;
-  reg [3:0] sss_flags_s2;
-  reg [2:0] sss_hyp_s2;
-  reg [T_W-1:0] sss_t_s2[0:3];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sss_dmrs_s2  <= 1'b0;
-      sss_flags_s2 <= 4'd0;
-      sss_hyp_s2   <= 3'd0;
-      sss_t_s2[0]  <= {T_W{1'b0}};
-      sss_t_s2[1]  <= {T_W{1'b0}};
-      sss_t_s2[2]  <= {T_W{1'b0}};
-      sss_t_s2[3]  <= {T_W{1'b0}};
-    end else begin
-      sss_dmrs_s2 <= sss_dmrs_s1 && !seq_srst;
-      if (sss_dmrs_s1) begin
-        sss_flags_s2 <= sss_flags_s1;
-        sss_hyp_s2 <= sss_hyp_s1;
-        sss_t_s2[0] <= signed_term(
-            sss_y_s1[0], sss_bits_s1[0]
-        ) + signed_term(
-            sss_y_s1[1], sss_bits_s1[1]
-        );
-        sss_t_s2[1] <= signed_term(
-            sss_y_s1[1], sss_bits_s1[0]
-        ) - signed_term(
-            sss_y_s1[0], sss_bits_s1[1]
-        );
-        sss_t_s2[2] <= signed_term(
-            sss_y_s1[2], sss_bits_s1[0]
-        ) + signed_term(
-            sss_y_s1[3], sss_bits_s1[1]
-        );
-        sss_t_s2[3] <= signed_term(
-            sss_y_s1[3], sss_bits_s1[0]
-        ) - signed_term(
-            sss_y_s1[2], sss_bits_s1[1]
-        );
-      end
-    end
-  end
-
-  // Block sums
-  reg [B_W-1:0] sss_block[0:3];
-  reg sss_block_done_s3;
-  reg sss_hyp_done_s3;
-  reg sss_all_done_s3;
-  reg [2:0] sss_hyp_s3;
-  integer lane;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (lane = 0; lane < 4; lane = lane + 1) begin
-        sss_block[lane] <= {B_W{1'b0}};
-      end
-      sss_block_done_s3 <= 1'b0;
-      sss_hyp_done_s3   <= 1'b0;
-      sss_all_done_s3   <= 1'b0;
-      sss_hyp_s3        <= 3'd0;
-    end else begin
-      sss_block_done_s3 <= sss_dmrs_s2 && sss_flags_s2[2] && !seq_srst;
-      sss_hyp_done_s3   <= sss_dmrs_s2 && sss_flags_s2[1] && !seq_srst;
-      sss_all_done_s3   <= sss_dmrs_s2 && sss_flags_s2[0] && !seq_srst;
-      if (sss_dmrs_s2) begin
-        sss_hyp_s3 <= sss_hyp_s2;
-        for (lane = 0; lane < 4; lane = lane + 1) begin
-          sss_block[lane] <= (sss_flags_s2[3] ? {B_W{1'b0}} : sss_block[lane]) +
-              {{(B_W - T_W) {sss_t_s2[lane][T_W-1]}}, sss_t_s2[lane]};
-        end
-      end
-    end
-  end
-
-  // Block magnitudes into the hypothesis metric
-  function [B_W-1:0] magnitude;
-    input [B_W-1:0] value;
-    begin
-      magnitude = value[B_W-1] ? {B_W{1'b0}} - value : value;
-    end
-  endfunction
-
-  wire [D_W-1:0] sss_block_mag = {6'd0, magnitude(
-      sss_block[0]
-  )} + {6'd0, magnitude(
-      sss_block[1]
-  )} + {6'd0, magnitude(
-      sss_block[2]
-  )} + {6'd0, magnitude(
-      sss_block[3]
-  )};
-  reg [D_W-1:0] sss_dmrs_sum;
-  reg sss_hyp_done_s4;
-  reg sss_all_done_s4;
-  reg [2:0] sss_hyp_s4;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sss_dmrs_sum    <= {D_W{1'b0}};
-      sss_hyp_done_s4 <= 1'b0;
-      sss_all_done_s4 <= 1'b0;
-      sss_hyp_s4      <= 3'd0;
-      sss_dmrs_best   <= 3'd0;
-      sss_dmrs_metric <= {D_W{1'b0}};
-      sss_dmrs_done   <= 1'b0;
-    end else if (sss_item_start || seq_srst) begin
-      sss_dmrs_sum    <= {D_W{1'b0}};
-      sss_hyp_done_s4 <= 1'b0;
-      sss_all_done_s4 <= 1'b0;
-      sss_dmrs_done   <= 1'b0;
-    end else begin
-      sss_hyp_done_s4 <= sss_hyp_done_s3;
-      sss_all_done_s4 <= sss_all_done_s3;
-      sss_hyp_s4      <= sss_hyp_s3;
-      sss_dmrs_done   <= sss_all_done_s4;
-      if (sss_hyp_done_s4) begin
-        sss_dmrs_sum <= {D_W{1'b0}};
-        if (sss_hyp_s4 == 3'd0 || sss_dmrs_sum > sss_dmrs_metric) begin
-          sss_dmrs_best   <= sss_hyp_s4;
-          sss_dmrs_metric <= sss_dmrs_sum;
-        end
-      end else if (sss_block_done_s3) begin
-        sss_dmrs_sum <= sss_dmrs_sum + sss_block_mag;
-      end
-    end
-  end
+  // Aligned RE of the current return, for the DMRS metrics
+  assign sss_aligned = {sss_new_im1, sss_new_re1, sss_new_im0, sss_new_re0};
 
 endmodule

@@ -1,0 +1,200 @@
+// PBCH DMRS hypothesis metrics
+
+module snp_sss_dmrs (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        seq_srst,
+    input  wire        sss_item_start,
+    input  wire        grid_sss_rvalid,
+    input  wire [ 1:0] sss_rd_kind,
+    input  wire        sss_rd_last,
+    input  wire [ 1:0] sss_rd_bits,
+    input  wire        sss_rd_block_first,
+    input  wire        sss_rd_block_last,
+    input  wire        sss_rd_hyp_last,
+    input  wire [ 2:0] sss_rd_hyp,
+    input  wire [63:0] sss_aligned,
+    output reg         sss_dmrs_done,
+    output reg  [ 2:0] sss_dmrs_best,
+    output reg  [26:0] sss_dmrs_metric
+);
+
+  localparam [1:0] KIND_DMRS = 2'd2;
+  localparam integer T_W = 17;
+  localparam integer B_W = 21;
+  localparam integer D_W = 27;
+
+  wire sss_rd_dmrs = grid_sss_rvalid && sss_rd_kind == KIND_DMRS;
+  wire [15:0] sss_new_re0 = sss_aligned[15:0];
+  wire [15:0] sss_new_im0 = sss_aligned[31:16];
+  wire [15:0] sss_new_re1 = sss_aligned[47:32];
+  wire [15:0] sss_new_im1 = sss_aligned[63:48];
+
+  // Aligned REs
+  reg sss_dmrs_s1;
+  reg [1:0] sss_bits_s1;
+  reg [3:0] sss_flags_s1;
+  reg [2:0] sss_hyp_s1;
+  reg [15:0] sss_y_s1[0:3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_dmrs_s1  <= 1'b0;
+      sss_bits_s1  <= 2'd0;
+      sss_flags_s1 <= 4'd0;
+      sss_hyp_s1   <= 3'd0;
+      sss_y_s1[0]  <= 16'd0;
+      sss_y_s1[1]  <= 16'd0;
+      sss_y_s1[2]  <= 16'd0;
+      sss_y_s1[3]  <= 16'd0;
+    end else begin
+      sss_dmrs_s1 <= sss_rd_dmrs && !seq_srst;
+      if (sss_rd_dmrs) begin
+        sss_bits_s1  <= sss_rd_bits;
+        sss_flags_s1 <= {sss_rd_block_first, sss_rd_block_last, sss_rd_hyp_last, sss_rd_last};
+        sss_hyp_s1   <= sss_rd_hyp;
+        sss_y_s1[0]  <= sss_new_re0;
+        sss_y_s1[1]  <= sss_new_im0;
+        sss_y_s1[2]  <= sss_new_re1;
+        sss_y_s1[3]  <= sss_new_im1;
+      end
+    end
+  end
+
+  // Despread without the 1/sqrt(2)
+  function [T_W-1:0] signed_term;
+    input [15:0] value;
+    input negate;
+    begin
+      signed_term = negate ? {T_W{1'b0}} - {value[15], value} : {value[15], value};
+    end
+  endfunction
+
+  reg sss_dmrs_s2;
+  reg [3:0] sss_flags_s2;
+  reg [2:0] sss_hyp_s2;
+  reg [T_W-1:0] sss_t_s2[0:3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_dmrs_s2  <= 1'b0;
+      sss_flags_s2 <= 4'd0;
+      sss_hyp_s2   <= 3'd0;
+      sss_t_s2[0]  <= {T_W{1'b0}};
+      sss_t_s2[1]  <= {T_W{1'b0}};
+      sss_t_s2[2]  <= {T_W{1'b0}};
+      sss_t_s2[3]  <= {T_W{1'b0}};
+    end else begin
+      sss_dmrs_s2 <= sss_dmrs_s1 && !seq_srst;
+      if (sss_dmrs_s1) begin
+        sss_flags_s2 <= sss_flags_s1;
+        sss_hyp_s2 <= sss_hyp_s1;
+        sss_t_s2[0] <= signed_term(
+            sss_y_s1[0], sss_bits_s1[0]
+        ) + signed_term(
+            sss_y_s1[1], sss_bits_s1[1]
+        );
+        sss_t_s2[1] <= signed_term(
+            sss_y_s1[1], sss_bits_s1[0]
+        ) - signed_term(
+            sss_y_s1[0], sss_bits_s1[1]
+        );
+        sss_t_s2[2] <= signed_term(
+            sss_y_s1[2], sss_bits_s1[0]
+        ) + signed_term(
+            sss_y_s1[3], sss_bits_s1[1]
+        );
+        sss_t_s2[3] <= signed_term(
+            sss_y_s1[3], sss_bits_s1[0]
+        ) - signed_term(
+            sss_y_s1[2], sss_bits_s1[1]
+        );
+      end
+    end
+  end
+
+  // Block sums
+  reg [B_W-1:0] sss_block[0:3];
+  reg sss_block_done_s3;
+  reg sss_hyp_done_s3;
+  reg sss_all_done_s3;
+  reg [2:0] sss_hyp_s3;
+  integer lane;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (lane = 0; lane < 4; lane = lane + 1) begin
+        sss_block[lane] <= {B_W{1'b0}};
+      end
+      sss_block_done_s3 <= 1'b0;
+      sss_hyp_done_s3   <= 1'b0;
+      sss_all_done_s3   <= 1'b0;
+      sss_hyp_s3        <= 3'd0;
+    end else begin
+      sss_block_done_s3 <= sss_dmrs_s2 && sss_flags_s2[2] && !seq_srst;
+      sss_hyp_done_s3   <= sss_dmrs_s2 && sss_flags_s2[1] && !seq_srst;
+      sss_all_done_s3   <= sss_dmrs_s2 && sss_flags_s2[0] && !seq_srst;
+      if (sss_dmrs_s2) begin
+        sss_hyp_s3 <= sss_hyp_s2;
+        for (lane = 0; lane < 4; lane = lane + 1) begin
+          sss_block[lane] <= (sss_flags_s2[3] ? {B_W{1'b0}} : sss_block[lane]) +
+              {{(B_W - T_W) {sss_t_s2[lane][T_W-1]}}, sss_t_s2[lane]};
+        end
+      end
+    end
+  end
+
+  // Block magnitudes into the hypothesis metric
+  function [B_W-1:0] magnitude;
+    input [B_W-1:0] value;
+    begin
+      magnitude = value[B_W-1] ? {B_W{1'b0}} - value : value;
+    end
+  endfunction
+
+  wire [D_W-1:0] sss_block_mag = {6'd0, magnitude(
+      sss_block[0]
+  )} + {6'd0, magnitude(
+      sss_block[1]
+  )} + {6'd0, magnitude(
+      sss_block[2]
+  )} + {6'd0, magnitude(
+      sss_block[3]
+  )};
+  reg [D_W-1:0] sss_dmrs_sum;
+  reg sss_hyp_done_s4;
+  reg sss_all_done_s4;
+  reg [2:0] sss_hyp_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_dmrs_sum    <= {D_W{1'b0}};
+      sss_hyp_done_s4 <= 1'b0;
+      sss_all_done_s4 <= 1'b0;
+      sss_hyp_s4      <= 3'd0;
+      sss_dmrs_best   <= 3'd0;
+      sss_dmrs_metric <= {D_W{1'b0}};
+      sss_dmrs_done   <= 1'b0;
+    end else if (sss_item_start || seq_srst) begin
+      sss_dmrs_sum    <= {D_W{1'b0}};
+      sss_hyp_done_s4 <= 1'b0;
+      sss_all_done_s4 <= 1'b0;
+      sss_dmrs_done   <= 1'b0;
+    end else begin
+      sss_hyp_done_s4 <= sss_hyp_done_s3;
+      sss_all_done_s4 <= sss_all_done_s3;
+      sss_hyp_s4      <= sss_hyp_s3;
+      sss_dmrs_done   <= sss_all_done_s4;
+      if (sss_hyp_done_s4) begin
+        sss_dmrs_sum <= {D_W{1'b0}};
+        if (sss_hyp_s4 == 3'd0 || sss_dmrs_sum > sss_dmrs_metric) begin
+          sss_dmrs_best   <= sss_hyp_s4;
+          sss_dmrs_metric <= sss_dmrs_sum;
+        end
+      end else if (sss_block_done_s3) begin
+        sss_dmrs_sum <= sss_dmrs_sum + sss_block_mag;
+      end
+    end
+  end
+
+endmodule
