@@ -190,3 +190,12 @@ Second review
      - A PDSCH that matches an open capture bypasses the queue, the order
        check and the lateness check, and joins that slot directly.
      - ``seq_late_pdsch``, ``top_late_pdsch``
+
+Unit coverage of the search cases
+---------------------------------
+
+R14 is covered at unit level by ``sss_accum`` and ``sss_accum_seed2``
+(four candidates over four bursts in the metric store) and the snp_sss part
+of R9, dropping work of a stale generation, by ``sss_stale``. The
+replacement timing in snp_seq and snp_pss and the top-level search with two
+cells on one root are not built yet.

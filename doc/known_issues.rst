@@ -54,6 +54,19 @@ Design limits
        on the carrier, the largest bins saturate at 16 bits. The reference
        model saturates the same way and the LLRs keep their signs in the
        tests, but the estimate loses accuracy.
+   * - SSS metric and residual CFO
+     - The SSS metric is the real part of the coherent sum, so the phase
+       that a residual CFO turns between the PSS and the SSS costs gain:
+       about 1 dB at 0.05 subcarrier spacings and 6.6 dB at 0.1. The
+       search relies on the NCO being set from the best candidate's PSS
+       CFO.
+   * - PBCH DMRS in search records
+     - The SSB index and half-frame of a search record come from the last
+       burst alone, and are not accumulated over bursts.
+   * - Early end of a search with several cells
+     - ``m2`` of the margin test is the second largest metric over all
+       candidates, which is usually the best metric of another real cell,
+       so with two cells of similar strength the search runs all its bursts.
    * - Estimate port answer
      - The last cycle of the four-cycle estimate port is combinational from
        the multiplier registers of snp_chest into the first register of
@@ -115,3 +128,11 @@ Checks not met or not run
        X and no power figure is claimed.
    * - Cell-search target
      - Needs the search units.
+   * - snp_sss against the reference model
+     - The unit tests check snp_sss records against the truth of the
+       stimulus (identity, shift, SSB index, half-frame) only. The model of
+       snp_sss is not written yet, so no test is bit-exact.
+   * - snp_sss in the top level
+     - snp_top ties off the third grid read port and does not instantiate
+       snp_sss, so ``make elab`` elaborates snp_sss as a separate top and no
+       top-level test runs it.
