@@ -420,6 +420,7 @@ compared bit for bit with a reference model.
    * - ``sss_accum``, ``sss_accum_seed2``
      - Four candidates over four bursts at -6 dB per antenna, the second
        with 50 % of the reads granted.
-   * - ``sss_reset``
-     - Soft reset in mid-candidate, then a clean search, 40 % of the reads
-       granted.
+   * - ``sss_reset``, ``sss_hard_reset``
+     - Soft reset (the first with 40 % of the reads granted) or ``rst_n``
+       in mid-candidate, then a clean search whose SEARCH job comes in the
+       first cycle after the reset.

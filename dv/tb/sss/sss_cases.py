@@ -207,11 +207,11 @@ def build(test, rng):
                                expect=burst == 3)
             case.emit("wait_all")
         case.emit("end")
-    elif test == "reset":
-        # Soft reset in mid-candidate, then a clean candidate
+    elif test in ("reset", "hard_reset"):
+        # Reset in mid-candidate, then a clean candidate
         search_job(case, 0, 2, 8)
         case.candidate(1, 0, int(cells[0]), 3, 10.0, 0, expect=False)
-        case.emit("soft_reset", 20000)
+        case.emit("reset", 20000, int(test == "hard_reset"))
         search_job(case, 0, 2, 8)
         case.candidate(1, 0, int(cells[1]), 6, 10.0, 0)
         case.emit("wait_all")

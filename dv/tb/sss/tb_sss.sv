@@ -120,6 +120,7 @@ module tb_sss;
   int                     starts         [4];
   int                     search_tag;
   int                     search_ctx;
+  bit                     immediate = 1'b0;
 
   longint                 cycle = 0;
   longint                 max_cycles = 0;
@@ -160,7 +161,13 @@ module tb_sss;
   end
 
   task automatic pulse_job(int ctx, int bank, logic [191:0] desc);
-    @(negedge clk);
+    if (immediate) begin
+      immediate = 1'b0;
+      #1;
+      if (!sss_idle) fail("not idle after the reset");
+    end else begin
+      @(negedge clk);
+    end
     seq_job_valid <= 1'b1;
     seq_job_ctx   <= ctx[2:0];
     seq_job_bank  <= bank[0];
@@ -380,22 +387,23 @@ module tb_sss;
           void'($fscanf(file, "%d", lead));
           if (int'(sss_lead) != lead) fail($sformatf("lead %0d, expected %0d", sss_lead, lead));
         end
-        "soft_reset": begin
-          int cycles;
-          void'($fscanf(file, "%d", cycles));
+        "reset": begin
+          int cycles, hard;
+          void'($fscanf(file, "%d %d", cycles, hard));
           repeat (cycles) @(negedge clk);
           if (sss_idle) fail("idle in mid-candidate");
-          seq_srst <= 1'b1;
-          repeat (2) @(negedge clk);
+          if (hard) rst_n <= 1'b0;
+          else seq_srst <= 1'b1;
+          repeat (hard ? 3 : 2) @(negedge clk);
+          rst_n <= 1'b1;
           seq_srst <= 1'b0;
-          seq_search_run <= 1'b0;
           grid_written <= '0;
           for (int cand = 0; cand < 4; cand++) begin
             starts[cand] = 0;
             cand_done_count[cand] = 0;
           end
-          @(negedge clk);
-          if (!sss_idle) fail("not idle after the soft reset");
+          // The next job comes in the first cycle after the reset
+          immediate = 1'b1;
         end
         "end": begin
           @(negedge clk);
