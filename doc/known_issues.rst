@@ -86,6 +86,11 @@ Failing tests
      - With ``GATE_CFG.GATING`` set, symbols 0 and 1 of the job are data
        symbols before its first DMRS symbol and miss the latency check (see
        above). Every beat is bit-exact.
+   * - ``sss_ssb_model``, ``sss_ident_model``, ``sss_accum_model``
+     - The model of snp_sss follows the first version of the snp_sss page
+       (one PSS subcarrier per channel estimate, normalization ``lp - 16``,
+       magnitude constant 39797). Identity, SSB index, RSRP and the DMRS
+       field agree, the CFO, SINR and metrics differ.
 
 Checks not met or not run
 -------------------------
@@ -129,9 +134,8 @@ Checks not met or not run
    * - Cell-search target
      - Needs the search units.
    * - snp_sss against the reference model
-     - The unit tests check snp_sss records against the truth of the
-       stimulus (identity, shift, SSB index, half-frame) only. The model of
-       snp_sss is not written yet, so no test is bit-exact.
+     - The must-pass unit tests check snp_sss records against the truth of
+       the stimulus (identity, shift, SSB index, half-frame) only.
    * - snp_sss in the top level
      - snp_top ties off the third grid read port and does not instantiate
        snp_sss, so ``make elab`` elaborates snp_sss as a separate top and no

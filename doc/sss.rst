@@ -392,8 +392,10 @@ exponent per symbol and antenna between -1 and +1. The tests check the
 records against the truth of the stimulus (cell identity, SSB index,
 half-frame, integer shift, candidate, generation, timing and, for SSB jobs,
 the match bit and the residual CFO within 200 units), the job ends, the
-gating rule and the checker in ``dv/sva/snp_sss_sva.sv``. They are not yet
-compared bit for bit with a reference model.
+gating rule and the checker in ``dv/sva/snp_sss_sva.sv``. With ``+model=1``
+the testbench also runs each work item through ``snp_sss_run`` of the
+reference model (``dv/tb/sss/tb_sss_model.c`` calls it over DPI) and
+compares every record bit for bit.
 
 .. list-table::
    :header-rows: 1
@@ -420,6 +422,9 @@ compared bit for bit with a reference model.
    * - ``sss_accum``, ``sss_accum_seed2``
      - Four candidates over four bursts at -6 dB per antenna, the second
        with 50 % of the reads granted.
+   * - ``sss_ssb_model``, ``sss_ident_model``, ``sss_accum_model``
+     - The cases of ``sss_ssb``, ``sss_ident`` and ``sss_accum``, bit for bit
+       against the reference model.
    * - ``sss_reset``, ``sss_hard_reset``
      - Soft reset (the first with 40 % of the reads granted) or ``rst_n``
        in mid-candidate, then a clean search whose SEARCH job comes in the

@@ -56,6 +56,66 @@ module tb_sss;
 
   snp_sss u_dut (.*);
 
+  // Reference model of the work items
+  import "DPI-C" function int tb_sss_model_exponents(
+    input int bank,
+    input int sym,
+    input int exponent0,
+    input int exponent1
+  );
+  import "DPI-C" function int tb_sss_model_word(
+    input int bank,
+    input int sym,
+    input int sc,
+    input int re0,
+    input int im0,
+    input int re1,
+    input int im1
+  );
+  import "DPI-C" function int tb_sss_model_run(
+    input int bank,
+    input int pss_sym,
+    input int first_sc,
+    input int nid2,
+    input int nid1,
+    input int cand,
+    input int first_burst,
+    output int result[9]
+  );
+
+  bit           use_model = 1'b0;
+  bit           model_served     [4];
+  int           model_gen        [4];
+  logic [127:0] model_search     [4];
+  logic [127:0] model_ssb        [$];
+  int           ssb_jobs         [$] [4];
+  int           cell_config = 0;
+
+  function automatic logic [127:0] pack_record(int kind, int tag, int cell_id, int ibar, int cand,
+                                               int gen, int found, longint word1, int cfo, int rsrp,
+                                               int sinr, int metric);
+    logic [127:0] record = '0;
+    record[31] = 1'b1;
+    record[29:28] = kind[1:0];
+    record[27:24] = tag[3:0];
+    record[20] = found[0];
+    record[19:16] = gen[3:0];
+    record[15:14] = cand[1:0];
+    record[13] = ibar[2];
+    record[11:10] = ibar[1:0];
+    record[9:0] = cell_id[9:0];
+    record[63:32] = word1[31:0];
+    record[79:64] = cfo[15:0];
+    record[95:80] = rsrp[15:0];
+    record[111:96] = sinr[15:0];
+    record[127:112] = metric[15:0];
+    return record;
+  endfunction
+
+  function automatic int saturate16(int value);
+    return value > 32767 ? 32767 : value < -32768 ? -32768 : value;
+  endfunction
+
   // Grid model: both banks, exponents, written flags, random grants
   logic [            63:0] grid_mem           [           2] [SYMBOLS][SC];
   logic [             5:0] grid_exp           [           2] [SYMBOLS][ 2];
@@ -112,12 +172,12 @@ module tb_sss;
     int cfo;
   } ssb_expect_t;
 
-  search_expect_t         search_expect  [$];
-  ssb_expect_t            ssb_expect     [$];
-  logic           [127:0] records        [$];
-  int                     job_done_ctx   [$];
-  int                     cand_done_count[4];
-  int                     starts         [4];
+  search_expect_t         search_expect    [$];
+  ssb_expect_t            ssb_expect       [$];
+  logic           [127:0] records          [$];
+  int                     job_done_ctx     [$];
+  int                     cand_done_count  [4];
+  int                     starts           [4];
   int                     search_tag;
   int                     search_ctx;
   bit                     immediate = 1'b0;
@@ -220,6 +280,8 @@ module tb_sss;
       if (int'(record[15:14]) != want.cand) fail($sformatf("record candidate %0d", record[15:14]));
       if (int'(record[19:16]) != want.gen) fail("record generation");
       if (record[63:32] != want.timing[31:0]) fail("record timing");
+      if (use_model && record !== model_search[want.cand])
+        fail($sformatf("cand %0d record %h, model %h", want.cand, record, model_search[want.cand]));
       if (want.cell_id < 0) continue;
       if (int'(record[9:0]) != want.cell_id)
         fail($sformatf("cand %0d cell %0d, expected %0d", want.cand, record[9:0], want.cell_id));
@@ -263,6 +325,8 @@ module tb_sss;
       if (cfo - want.cfo > 200 || want.cfo - cfo > 200)
         fail($sformatf("SSB residual CFO %0d, stimulus %0d", cfo, want.cfo));
       if (index < job_done_ctx.size() && job_done_ctx[index] != want.ctx) fail("SSB job context");
+      if (use_model && index < model_ssb.size() && record !== model_ssb[index])
+        fail($sformatf("SSB record %h, model %h", record, model_ssb[index]));
     end
   endtask
 
@@ -287,9 +351,28 @@ module tb_sss;
           for (int sc = 0; sc < SC; sc++) begin
             void'($fscanf(file, "%h", word));
             grid_mem[bank][sym][sc] = word;
+            void'(tb_sss_model_word(
+                bank,
+                sym,
+                sc,
+                signed16(
+                    word[15:0]
+                ),
+                signed16(
+                    word[31:16]
+                ),
+                signed16(
+                    word[47:32]
+                ),
+                signed16(
+                    word[63:48])
+            ));
           end
           grid_exp[bank][sym][0] = exp0[5:0];
           grid_exp[bank][sym][1] = exp1[5:0];
+          void'(tb_sss_model_exponents(
+              bank, sym, exp0 >= 32 ? exp0 - 64 : exp0, exp1 >= 32 ? exp1 - 64 : exp1
+          ));
           @(negedge clk);
           grid_written[14*bank+sym] <= 1'b1;
         end
@@ -302,6 +385,7 @@ module tb_sss;
           int cell_id;
           void'($fscanf(file, "%d", cell_id));
           cfg_cell_id <= cell_id[9:0];
+          cell_config = cell_id;
         end
         "search": begin
           int ctx, word0;
@@ -309,6 +393,7 @@ module tb_sss;
           void'($fscanf(file, "%d %d", ctx, word0));
           desc[31:0] = word0;
           search_ctx = ctx;
+          for (int cand = 0; cand < 4; cand++) model_served[cand] = 1'b0;
           search_tag = (word0 >> 4) & 15;
           seq_search_run <= 1'b1;
           pulse_job(ctx, 0, desc);
@@ -330,6 +415,30 @@ module tb_sss;
           seq_sss_timing <= timing[31:0];
           seq_sss_cfo    <= cfo[15:0];
           starts[cand]++;
+          if (use_model) begin
+            int result[9];
+            int first_sc = 30 + (shift >= 4 ? shift - 8 : shift);
+            int first_burst = !model_served[cand] || model_gen[cand] != gen;
+            void'(tb_sss_model_run(bank, slot, first_sc, root_id, -1, cand, first_burst, result));
+            model_served[cand] = 1'b1;
+            model_gen[cand] = gen;
+            model_search[cand] = pack_record(
+                0,
+                search_tag,
+                result[0],
+                result[1],
+                cand,
+                gen,
+                result[2] > 0,
+                timing,
+                saturate16(
+                    signed16(cfo[15:0]) + 4096 * result[4] + result[5]
+                ),
+                result[6],
+                result[7],
+                result[2]
+            );
+          end
           @(negedge clk);
           seq_sss_start <= 1'b0;
         end
@@ -358,6 +467,9 @@ module tb_sss;
             void'($fscanf(file, "%d", word));
             desc[32*index+:32] = word[31:0];
           end
+          ssb_jobs.push_back('{bank, int'(desc[21:18]),
+                             12 * int'(desc[96+14+:5]) + int'(desc[160+18+:4]),
+                             int'(desc[160+14+:3]) + 4 * int'(desc[160+17])});
           pulse_job(ctx, bank, desc);
         end
         "expect_ssb": begin
@@ -380,8 +492,34 @@ module tb_sss;
           void'($fscanf(file, "%d", cycles));
           repeat (cycles) @(negedge clk);
         end
-        "wait_all":  wait_all_done();
-        "wait_jobs": wait_jobs(ssb_expect.size());
+        "wait_all": wait_all_done();
+        "wait_jobs": begin
+          wait_jobs(ssb_expect.size());
+          // Run the model before the grid slots are loaded again
+          while (use_model && model_ssb.size() < ssb_jobs.size()) begin
+            int job[4];
+            int result[9];
+            int index = model_ssb.size();
+            job = ssb_jobs[index];
+            void'(tb_sss_model_run(
+                job[0], job[1], job[2], cell_config % 3, cell_config / 3, 0, 1, result
+            ));
+            model_ssb.push_back(pack_record(
+                                1,
+                                ssb_expect[index].tag,
+                                cell_config,
+                                result[1],
+                                0,
+                                0,
+                                result[1] == job[3],
+                                ssb_expect[index].time_low,
+                                result[5],
+                                result[6],
+                                result[7],
+                                result[8]
+                                ));
+          end
+        end
         "expect_lead": begin
           int lead;
           void'($fscanf(file, "%d", lead));
@@ -432,6 +570,7 @@ module tb_sss;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("root=%s", root));
     void'($value$plusargs("grant=%d", grant_percent));
+    void'($value$plusargs("model=%d", use_model));
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($urandom(seed));
     case_path = $sformatf("sss_%s.txt", test);
