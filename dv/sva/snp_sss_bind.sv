@@ -18,5 +18,9 @@ bind snp_sss snp_sss_sva u_snp_sss_sva (
     .sss_meas_data     (sss_meas_data),
     .sss_job_done      (sss_job_done),
     .sss_idle          (sss_idle),
-    .sss_store_en      (u_corr.u_store.en)
+    .sss_store_en      (u_corr.u_store.en),
+    .seq_job_valid     (seq_job_valid),
+    .seq_job_type      (seq_job_desc[1:0]),
+    .sss_ssb_count     (u_ctl.sss_ssb_count),
+    .sss_ssb_pop       (u_ctl.sss_ssb_pop)
 );

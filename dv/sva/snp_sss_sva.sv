@@ -18,7 +18,11 @@ module snp_sss_sva (
     input logic [127:0] sss_meas_data,
     input logic         sss_job_done,
     input logic         sss_idle,
-    input logic         sss_store_en
+    input logic         sss_store_en,
+    input logic         seq_job_valid,
+    input logic [  1:0] seq_job_type,
+    input logic [  1:0] sss_ssb_count,
+    input logic         sss_ssb_pop
 );
 
   localparam int SC_LIMIT = 300;
@@ -87,6 +91,12 @@ module snp_sss_sva (
   a_store_search :
   assert property (@(posedge clk) disable iff (!rst_n) sss_store_en |-> seq_search_run)
   else $error("snp_sss: metric store access outside a search");
+
+  // At most two SSB jobs wait, one per slot in flight
+  a_ssb_room :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      seq_job_valid && seq_job_type == 2'd1 |-> sss_ssb_count < 2'd2 || sss_ssb_pop)
+  else $error("snp_sss: third SSB job while two wait");
 
   // Idle only with nothing outstanding
   a_idle_quiet :

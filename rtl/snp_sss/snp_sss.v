@@ -81,6 +81,12 @@ module snp_sss (
   wire        [26:0] sss_dmrs_metric;
   wire        [63:0] sss_aligned;
 
+  // Read return, registered in snp_sss_read
+  wire               sss_ret_valid;
+  wire        [63:0] sss_ret_data;
+  wire        [ 5:0] sss_ret_exp0;
+  wire        [ 5:0] sss_ret_exp1;
+
   // Correlator and measurement results
   wire               sss_corr_start;
   wire               sss_corr_done;
@@ -165,6 +171,14 @@ module snp_sss (
       .sss_grid_sym       (sss_grid_sym),
       .sss_grid_sc        (sss_grid_sc),
       .grid_sss_gnt       (grid_sss_gnt),
+      .grid_sss_rvalid    (grid_sss_rvalid),
+      .grid_sss_rdata     (grid_sss_rdata),
+      .grid_sss_rexp0     (grid_sss_rexp0),
+      .grid_sss_rexp1     (grid_sss_rexp1),
+      .sss_ret_valid      (sss_ret_valid),
+      .sss_ret_data       (sss_ret_data),
+      .sss_ret_exp0       (sss_ret_exp0),
+      .sss_ret_exp1       (sss_ret_exp1),
       .sss_rd_kind        (sss_rd_kind),
       .sss_rd_second      (sss_rd_second),
       .sss_rd_last        (sss_rd_last),
@@ -193,10 +207,10 @@ module snp_sss (
       .rst_n              (rst_n),
       .seq_srst           (seq_srst),
       .sss_item_start     (sss_item_start),
-      .grid_sss_rvalid    (grid_sss_rvalid),
-      .grid_sss_rdata     (grid_sss_rdata),
-      .grid_sss_rexp0     (grid_sss_rexp0),
-      .grid_sss_rexp1     (grid_sss_rexp1),
+      .sss_ret_valid      (sss_ret_valid),
+      .sss_ret_data       (sss_ret_data),
+      .sss_ret_exp0       (sss_ret_exp0),
+      .sss_ret_exp1       (sss_ret_exp1),
       .sss_rd_kind        (sss_rd_kind),
       .sss_rd_second      (sss_rd_second),
       .sss_rd_last        (sss_rd_last),
@@ -219,7 +233,7 @@ module snp_sss (
       .rst_n             (rst_n),
       .seq_srst          (seq_srst),
       .sss_item_start    (sss_item_start),
-      .grid_sss_rvalid   (grid_sss_rvalid),
+      .sss_ret_valid     (sss_ret_valid),
       .sss_rd_kind       (sss_rd_kind),
       .sss_rd_last       (sss_rd_last),
       .sss_rd_bits       (sss_rd_bits),

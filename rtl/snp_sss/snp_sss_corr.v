@@ -250,12 +250,50 @@ module snp_sss_corr (
     end
   end
 
-  wire signed [15:0] sss_corr_z_re = sss_buf_rdata[15:0];
-  wire signed [15:0] sss_corr_z_im = sss_buf_rdata[31:16];
+  // Register the buffer data, the macro read leaves no room for the add
+  reg sss_corr_valid_r;
+  reg sss_corr_sign_r;
+  reg sss_corr_first_r;
+  reg sss_corr_last_r;
+  reg sss_corr_final_r;
+  reg [9:0] sss_corr_hyp_r;
+  reg [8:0] sss_corr_id1_r;
+  reg [1:0] sss_corr_shift_r;
+  reg signed [15:0] sss_corr_z_re;
+  reg signed [15:0] sss_corr_z_im;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_corr_valid_r <= 1'b0;
+      sss_corr_sign_r  <= 1'b0;
+      sss_corr_first_r <= 1'b0;
+      sss_corr_last_r  <= 1'b0;
+      sss_corr_final_r <= 1'b0;
+      sss_corr_hyp_r   <= 10'd0;
+      sss_corr_id1_r   <= 9'd0;
+      sss_corr_shift_r <= 2'd0;
+      sss_corr_z_re    <= 16'sd0;
+      sss_corr_z_im    <= 16'sd0;
+    end else begin
+      sss_corr_valid_r <= sss_corr_valid_s1 && !seq_srst;
+      sss_corr_sign_r  <= sss_corr_sign_s1;
+      sss_corr_first_r <= sss_corr_first_s1;
+      sss_corr_last_r  <= sss_corr_last_s1;
+      sss_corr_final_r <= sss_corr_final_s1;
+      sss_corr_hyp_r   <= sss_corr_hyp_s1;
+      sss_corr_id1_r   <= sss_corr_id1_s1;
+      sss_corr_shift_r <= sss_corr_shift_s1;
+      if (sss_corr_valid_s1) begin
+        sss_corr_z_re <= sss_buf_rdata[15:0];
+        sss_corr_z_im <= sss_buf_rdata[31:16];
+      end
+    end
+  end
+
   reg signed [ACC_W-1:0] sss_corr_acc_re;
   reg signed [ACC_W-1:0] sss_corr_acc_im;
-  wire signed [ACC_W-1:0] sss_corr_base_re = sss_corr_first_s1 ? {ACC_W{1'b0}} : sss_corr_acc_re;
-  wire signed [ACC_W-1:0] sss_corr_base_im = sss_corr_first_s1 ? {ACC_W{1'b0}} : sss_corr_acc_im;
+  wire signed [ACC_W-1:0] sss_corr_base_re = sss_corr_first_r ? {ACC_W{1'b0}} : sss_corr_acc_re;
+  wire signed [ACC_W-1:0] sss_corr_base_im = sss_corr_first_r ? {ACC_W{1'b0}} : sss_corr_acc_im;
 
   reg sss_corr_valid_s2;
   reg sss_corr_final_s2;
@@ -273,13 +311,13 @@ module snp_sss_corr (
       sss_corr_id1_s2   <= 9'd0;
       sss_corr_shift_s2 <= 2'd0;
     end else begin
-      sss_corr_valid_s2 <= sss_corr_valid_s1 && sss_corr_last_s1 && !seq_srst;
-      sss_corr_final_s2 <= sss_corr_final_s1;
-      sss_corr_hyp_s2   <= sss_corr_hyp_s1;
-      sss_corr_id1_s2   <= sss_corr_id1_s1;
-      sss_corr_shift_s2 <= sss_corr_shift_s1;
-      if (sss_corr_valid_s1) begin
-        if (sss_corr_sign_s1) begin
+      sss_corr_valid_s2 <= sss_corr_valid_r && sss_corr_last_r && !seq_srst;
+      sss_corr_final_s2 <= sss_corr_final_r;
+      sss_corr_hyp_s2   <= sss_corr_hyp_r;
+      sss_corr_id1_s2   <= sss_corr_id1_r;
+      sss_corr_shift_s2 <= sss_corr_shift_r;
+      if (sss_corr_valid_r) begin
+        if (sss_corr_sign_r) begin
           sss_corr_acc_re <= sss_corr_base_re - {{(ACC_W - 16) {sss_corr_z_re[15]}}, sss_corr_z_re};
           sss_corr_acc_im <= sss_corr_base_im - {{(ACC_W - 16) {sss_corr_z_im[15]}}, sss_corr_z_im};
         end else begin

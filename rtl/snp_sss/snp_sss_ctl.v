@@ -106,7 +106,7 @@ module snp_sss_ctl (
   reg sss_end_pending;
 
   reg [2:0] sss_state;
-  reg [1:0] sss_prep;
+  reg [2:0] sss_prep;
   reg [1:0] sss_rec_index;
   reg [9:0] sss_cell_q;
 
@@ -162,9 +162,15 @@ module snp_sss_ctl (
         sss_lead_best = cand[1:0];
       end
     end
-    sss_lead_m2 = sss_rec_m2[sss_lead_best];
+  end
+
+  // Second largest, one cycle later from the registered leader
+  reg [1:0] sss_best_q;
+
+  always @(*) begin
+    sss_lead_m2 = sss_rec_m2[sss_best_q];
     for (cand = 0; cand < CANDS; cand = cand + 1) begin
-      if (sss_served[cand] && cand[1:0] != sss_lead_best && sss_rec_m1[cand] > sss_lead_m2) begin
+      if (sss_served[cand] && cand[1:0] != sss_best_q && sss_rec_m1[cand] > sss_lead_m2) begin
         sss_lead_m2 = sss_rec_m1[cand];
       end
     end
@@ -250,11 +256,12 @@ module snp_sss_ctl (
       sss_search_tag     <= 4'd0;
       sss_end_pending    <= 1'b0;
       sss_state          <= ST_IDLE;
-      sss_prep           <= 2'd0;
+      sss_prep           <= 3'd0;
       sss_rec_index      <= 2'd0;
       sss_cell_q         <= 10'd0;
       sss_m1_q           <= 16'sd0;
       sss_m2_q           <= 16'sd0;
+      sss_best_q         <= 2'd0;
       sss_item_start     <= 1'b0;
       sss_item_bank      <= 1'b0;
       sss_item_sym       <= 4'd0;
@@ -356,7 +363,7 @@ module snp_sss_ctl (
         ST_IDLE: begin
           if (sss_head_ready) begin
             sss_cell_q <= cfg_cell_id;
-            sss_prep   <= 2'd0;
+            sss_prep   <= 3'd0;
             sss_state  <= ST_PREP;
           end else if (sss_pend != {CANDS{1'b0}}) begin
             sss_item_start <= 1'b1;
@@ -386,8 +393,8 @@ module snp_sss_ctl (
 
         // Wait for N_ID1 of the serving cell
         ST_PREP: begin
-          sss_prep <= sss_prep + 2'd1;
-          if (sss_prep == 2'd2) begin
+          sss_prep <= sss_prep + 3'd1;
+          if (sss_prep == 3'd2) begin
             sss_item_start  <= 1'b1;
             sss_item_search <= 1'b0;
             sss_item_cand   <= 2'd0;
@@ -416,7 +423,7 @@ module snp_sss_ctl (
             sss_rec_sinr[sss_item_cand] <= sss_meas_sinr;
             sss_rec_m1[sss_item_cand] <= sss_corr_m1;
             sss_rec_m2[sss_item_cand] <= sss_corr_m2;
-            sss_prep <= 2'd0;
+            sss_prep <= 3'd0;
             sss_state <= ST_LEAD;
           end else if (sss_item_done) begin
             sss_meas_valid <= 1'b1;
@@ -427,12 +434,15 @@ module snp_sss_ctl (
 
         // Margin test over the candidates, then the done pulse
         ST_LEAD: begin
-          sss_prep <= sss_prep + 2'd1;
-          if (sss_prep == 2'd0) begin
-            sss_m1_q <= sss_lead_m1;
+          sss_prep <= sss_prep + 3'd1;
+          if (sss_prep == 3'd0) begin
+            sss_m1_q   <= sss_lead_m1;
+            sss_best_q <= sss_lead_best;
+          end
+          if (sss_prep == 3'd1) begin
             sss_m2_q <= sss_lead_m2;
           end
-          if (sss_prep == 2'd3) begin
+          if (sss_prep == 3'd4) begin
             sss_lead           <= sss_lead_now;
             sss_cand_done      <= 1'b1;
             sss_cand_done_cand <= sss_item_cand;

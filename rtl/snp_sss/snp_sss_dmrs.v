@@ -5,7 +5,7 @@ module snp_sss_dmrs (
     input  wire        rst_n,
     input  wire        seq_srst,
     input  wire        sss_item_start,
-    input  wire        grid_sss_rvalid,
+    input  wire        sss_ret_valid,
     input  wire [ 1:0] sss_rd_kind,
     input  wire        sss_rd_last,
     input  wire [ 1:0] sss_rd_bits,
@@ -24,7 +24,7 @@ module snp_sss_dmrs (
   localparam integer B_W = 21;
   localparam integer D_W = 27;
 
-  wire sss_rd_dmrs = grid_sss_rvalid && sss_rd_kind == KIND_DMRS;
+  wire sss_rd_dmrs = sss_ret_valid && sss_rd_kind == KIND_DMRS;
   wire [15:0] sss_new_re0 = sss_aligned[15:0];
   wire [15:0] sss_new_im0 = sss_aligned[31:16];
   wire [15:0] sss_new_re1 = sss_aligned[47:32];

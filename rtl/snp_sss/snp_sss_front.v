@@ -5,10 +5,10 @@ module snp_sss_front (
     input  wire              rst_n,
     input  wire              seq_srst,
     input  wire              sss_item_start,
-    input  wire              grid_sss_rvalid,
-    input  wire       [63:0] grid_sss_rdata,
-    input  wire       [ 5:0] grid_sss_rexp0,
-    input  wire       [ 5:0] grid_sss_rexp1,
+    input  wire              sss_ret_valid,
+    input  wire       [63:0] sss_ret_data,
+    input  wire       [ 5:0] sss_ret_exp0,
+    input  wire       [ 5:0] sss_ret_exp1,
     input  wire       [ 1:0] sss_rd_kind,
     input  wire              sss_rd_second,
     input  wire              sss_rd_last,
@@ -77,8 +77,8 @@ module snp_sss_front (
   reg [5:0] sss_exp_sss0;
   reg [5:0] sss_exp_sss1;
 
-  wire sss_rd_energy = grid_sss_rvalid && sss_rd_kind == KIND_ENERGY;
-  wire sss_rd_product = grid_sss_rvalid && sss_rd_kind == KIND_PRODUCT;
+  wire sss_rd_energy = sss_ret_valid && sss_rd_kind == KIND_ENERGY;
+  wire sss_rd_product = sss_ret_valid && sss_rd_kind == KIND_PRODUCT;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -88,22 +88,22 @@ module snp_sss_front (
       sss_exp_sss1 <= 6'd0;
     end else begin
       if (sss_rd_energy && !sss_rd_second) begin
-        sss_exp_pss0 <= grid_sss_rexp0;
-        sss_exp_pss1 <= grid_sss_rexp1;
+        sss_exp_pss0 <= sss_ret_exp0;
+        sss_exp_pss1 <= sss_ret_exp1;
       end
       if (sss_rd_energy && sss_rd_second) begin
-        sss_exp_sss0 <= grid_sss_rexp0;
-        sss_exp_sss1 <= grid_sss_rexp1;
+        sss_exp_sss0 <= sss_ret_exp0;
+        sss_exp_sss1 <= sss_ret_exp1;
       end
     end
   end
 
   // Aligned values
   wire [ 5:0] sss_ref = sss_exp_ref;
-  wire [15:0] sss_new_re0 = align(grid_sss_rdata[15:0], grid_sss_rexp0, sss_ref);
-  wire [15:0] sss_new_im0 = align(grid_sss_rdata[31:16], grid_sss_rexp0, sss_ref);
-  wire [15:0] sss_new_re1 = align(grid_sss_rdata[47:32], grid_sss_rexp1, sss_ref);
-  wire [15:0] sss_new_im1 = align(grid_sss_rdata[63:48], grid_sss_rexp1, sss_ref);
+  wire [15:0] sss_new_re0 = align(sss_ret_data[15:0], sss_ret_exp0, sss_ref);
+  wire [15:0] sss_new_im0 = align(sss_ret_data[31:16], sss_ret_exp0, sss_ref);
+  wire [15:0] sss_new_re1 = align(sss_ret_data[47:32], sss_ret_exp1, sss_ref);
+  wire [15:0] sss_new_im1 = align(sss_ret_data[63:48], sss_ret_exp1, sss_ref);
 
   // PSS values with their sign, seven subcarriers of both antennas
   function [P_TERM_W-1:0] pss_term;
@@ -214,14 +214,14 @@ module snp_sss_front (
       sss_second_s1  <= sss_rd_second;
       sss_last_s1    <= sss_rd_last;
       if (sss_rd_energy) begin
-        sss_op_a_s1[0] <= extend_value(grid_sss_rdata[15:0]);
-        sss_op_b_s1[0] <= grid_sss_rdata[15:0];
-        sss_op_a_s1[1] <= extend_value(grid_sss_rdata[31:16]);
-        sss_op_b_s1[1] <= grid_sss_rdata[31:16];
-        sss_op_a_s1[2] <= extend_value(grid_sss_rdata[47:32]);
-        sss_op_b_s1[2] <= grid_sss_rdata[47:32];
-        sss_op_a_s1[3] <= extend_value(grid_sss_rdata[63:48]);
-        sss_op_b_s1[3] <= grid_sss_rdata[63:48];
+        sss_op_a_s1[0] <= extend_value(sss_ret_data[15:0]);
+        sss_op_b_s1[0] <= sss_ret_data[15:0];
+        sss_op_a_s1[1] <= extend_value(sss_ret_data[31:16]);
+        sss_op_b_s1[1] <= sss_ret_data[31:16];
+        sss_op_a_s1[2] <= extend_value(sss_ret_data[47:32]);
+        sss_op_b_s1[2] <= sss_ret_data[47:32];
+        sss_op_a_s1[3] <= extend_value(sss_ret_data[63:48]);
+        sss_op_b_s1[3] <= sss_ret_data[63:48];
       end else if (sss_rd_product && sss_rd_second) begin
         sss_op_a_s1[0] <= sss_h_re0;
         sss_op_b_s1[0] <= sss_new_re0;
@@ -374,39 +374,54 @@ module snp_sss_front (
     end
   endfunction
 
-  reg [E_W:0] sss_term_s5[0:3];
+  reg [E_W:0] sss_term_s6[0:3];
+  reg [E_W+1:0] sss_pair_s7[0:1];
   reg sss_energy_s5;
   reg sss_energy_s6;
+  reg sss_energy_s7;
+  reg sss_energy_s8;
   wire [5:0] sss_lead_pos = lead_one(sss_energy);
 
+  // Reference exponent, terms, pair sums, total, then the shift, one step per cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sss_exp_ref     <= 6'sd0;
-      sss_term_s5[0]  <= {(E_W + 1) {1'b0}};
-      sss_term_s5[1]  <= {(E_W + 1) {1'b0}};
-      sss_term_s5[2]  <= {(E_W + 1) {1'b0}};
-      sss_term_s5[3]  <= {(E_W + 1) {1'b0}};
+      sss_term_s6[0]  <= {(E_W + 1) {1'b0}};
+      sss_term_s6[1]  <= {(E_W + 1) {1'b0}};
+      sss_term_s6[2]  <= {(E_W + 1) {1'b0}};
+      sss_term_s6[3]  <= {(E_W + 1) {1'b0}};
+      sss_pair_s7[0]  <= {(E_W + 2) {1'b0}};
+      sss_pair_s7[1]  <= {(E_W + 2) {1'b0}};
       sss_energy_s5   <= 1'b0;
       sss_energy_s6   <= 1'b0;
+      sss_energy_s7   <= 1'b0;
+      sss_energy_s8   <= 1'b0;
       sss_energy      <= {P_W{1'b0}};
       sss_norm_shift  <= 5'd0;
       sss_energy_done <= 1'b0;
     end else begin
       sss_energy_s5   <= sss_energy_last_s4 && !seq_srst;
       sss_energy_s6   <= sss_energy_s5 && !seq_srst;
-      sss_energy_done <= sss_energy_s6 && !seq_srst;
+      sss_energy_s7   <= sss_energy_s6 && !seq_srst;
+      sss_energy_s8   <= sss_energy_s7 && !seq_srst;
+      sss_energy_done <= sss_energy_s8 && !seq_srst;
       if (sss_energy_last_s4) begin
-        sss_exp_ref    <= sss_max_all;
-        sss_term_s5[0] <= energy_term(sss_e_pss0, sss_exp_pss0, sss_max_all);
-        sss_term_s5[1] <= energy_term(sss_e_pss1, sss_exp_pss1, sss_max_all);
-        sss_term_s5[2] <= energy_term(sss_e_sss0, sss_exp_sss0, sss_max_all);
-        sss_term_s5[3] <= energy_term(sss_e_sss1, sss_exp_sss1, sss_max_all);
+        sss_exp_ref <= sss_max_all;
       end
       if (sss_energy_s5) begin
-        sss_energy <= {1'b0, sss_term_s5[0]} + {1'b0, sss_term_s5[1]} +
-            {1'b0, sss_term_s5[2]} + {1'b0, sss_term_s5[3]};
+        sss_term_s6[0] <= energy_term(sss_e_pss0, sss_exp_pss0, sss_exp_ref);
+        sss_term_s6[1] <= energy_term(sss_e_pss1, sss_exp_pss1, sss_exp_ref);
+        sss_term_s6[2] <= energy_term(sss_e_sss0, sss_exp_sss0, sss_exp_ref);
+        sss_term_s6[3] <= energy_term(sss_e_sss1, sss_exp_sss1, sss_exp_ref);
       end
       if (sss_energy_s6) begin
+        sss_pair_s7[0] <= {1'b0, sss_term_s6[0]} + {1'b0, sss_term_s6[1]};
+        sss_pair_s7[1] <= {1'b0, sss_term_s6[2]} + {1'b0, sss_term_s6[3]};
+      end
+      if (sss_energy_s7) begin
+        sss_energy <= sss_pair_s7[0] + sss_pair_s7[1];
+      end
+      if (sss_energy_s8) begin
         sss_norm_shift <= sss_lead_pos > NORM_LEAD ? sss_lead_pos[4:0] - NORM_LEAD[4:0] : 5'd0;
       end
     end
@@ -420,27 +435,19 @@ module snp_sss_front (
     end
   endfunction
 
-  wire signed [Q_W-1:0] sss_q_re = extend_product(
-      sss_product[0]
-  ) + extend_product(
-      sss_product[1]
-  ) + extend_product(
-      sss_product[2]
-  ) + extend_product(
-      sss_product[3]
-  );
-  wire signed [Q_W-1:0] sss_q_im = extend_product(
-      sss_product[4]
-  ) - extend_product(
-      sss_product[5]
-  ) + extend_product(
-      sss_product[6]
-  ) - extend_product(
-      sss_product[7]
-  );
+  wire signed [Q_W-1:0] sss_qa_re = extend_product(sss_product[0]) + extend_product(sss_product[1]);
+  wire signed [Q_W-1:0] sss_qb_re = extend_product(sss_product[2]) + extend_product(sss_product[3]);
+  wire signed [Q_W-1:0] sss_qa_im = extend_product(sss_product[4]) - extend_product(sss_product[5]);
+  wire signed [Q_W-1:0] sss_qb_im = extend_product(sss_product[6]) - extend_product(sss_product[7]);
 
-  reg signed [Q_W-1:0] sss_q_re_s4;
-  reg signed [Q_W-1:0] sss_q_im_s4;
+  reg signed [Q_W-1:0] sss_qa_re_s4;
+  reg signed [Q_W-1:0] sss_qb_re_s4;
+  reg signed [Q_W-1:0] sss_qa_im_s4;
+  reg signed [Q_W-1:0] sss_qb_im_s4;
+  reg signed [Q_W-1:0] sss_q_re_s5;
+  reg signed [Q_W-1:0] sss_q_im_s5;
+  reg sss_product_s5;
+  reg sss_product_last_s5;
   reg sss_product_s4;
   reg sss_product_last_s4;
 
@@ -464,36 +471,51 @@ module snp_sss_front (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sss_q_re_s4         <= {Q_W{1'b0}};
-      sss_q_im_s4         <= {Q_W{1'b0}};
+      sss_qa_re_s4        <= {Q_W{1'b0}};
+      sss_qb_re_s4        <= {Q_W{1'b0}};
+      sss_qa_im_s4        <= {Q_W{1'b0}};
+      sss_qb_im_s4        <= {Q_W{1'b0}};
+      sss_q_re_s5         <= {Q_W{1'b0}};
+      sss_q_im_s5         <= {Q_W{1'b0}};
       sss_product_s4      <= 1'b0;
       sss_product_last_s4 <= 1'b0;
+      sss_product_s5      <= 1'b0;
+      sss_product_last_s5 <= 1'b0;
       sss_buf_we          <= 1'b0;
       sss_buf_waddr       <= 9'd0;
       sss_buf_wdata       <= 32'd0;
       sss_product_done    <= 1'b0;
     end else if (sss_item_start || seq_srst) begin
       sss_product_s4   <= 1'b0;
+      sss_product_s5   <= 1'b0;
       sss_buf_we       <= 1'b0;
       sss_buf_waddr    <= 9'd0;
       sss_product_done <= 1'b0;
     end else begin
       sss_product_s4      <= sss_product_s3;
       sss_product_last_s4 <= sss_last_s3;
+      sss_product_s5      <= sss_product_s4;
+      sss_product_last_s5 <= sss_product_last_s4;
       if (sss_product_s3) begin
-        sss_q_re_s4 <= sss_q_re;
-        sss_q_im_s4 <= sss_q_im;
+        sss_qa_re_s4 <= sss_qa_re;
+        sss_qb_re_s4 <= sss_qb_re;
+        sss_qa_im_s4 <= sss_qa_im;
+        sss_qb_im_s4 <= sss_qb_im;
       end
-      sss_buf_we <= sss_product_s4;
+      if (sss_product_s4) begin
+        sss_q_re_s5 <= sss_qa_re_s4 + sss_qb_re_s4;
+        sss_q_im_s5 <= sss_qa_im_s4 + sss_qb_im_s4;
+      end
+      sss_buf_we <= sss_product_s5;
       if (sss_buf_we) begin
         sss_buf_waddr <= sss_buf_waddr + 9'd1;
       end
-      if (sss_product_s4) begin
+      if (sss_product_s5) begin
         sss_buf_wdata <= {
-          normalize(sss_q_im_s4, sss_norm_shift), normalize(sss_q_re_s4, sss_norm_shift)
+          normalize(sss_q_im_s5, sss_norm_shift), normalize(sss_q_re_s5, sss_norm_shift)
         };
       end
-      sss_product_done <= sss_product_s4 && sss_product_last_s4;
+      sss_product_done <= sss_product_s5 && sss_product_last_s5;
     end
   end
 

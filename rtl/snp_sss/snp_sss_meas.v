@@ -64,9 +64,11 @@ module snp_sss_meas (
   reg [15:0] sss_z;
   reg [2:0] sss_wait;
 
-  wire signed [XY_W-1:0] sss_x_shift = sss_x >>> sss_step;
-  wire signed [XY_W-1:0] sss_y_shift = sss_y >>> sss_step;
-  wire [15:0] sss_angle = sss_atan(sss_step);
+  // Shifted values and the angle of a step, registered before the add
+  reg signed [XY_W-1:0] sss_x_shift;
+  reg signed [XY_W-1:0] sss_y_shift;
+  reg [15:0] sss_angle;
+  reg sss_shifted;
   wire signed [XY_W-1:0] sss_c_re_wide = {{(XY_W - 23) {sss_corr_c_re[22]}}, sss_corr_c_re};
   wire signed [XY_W-1:0] sss_c_im_wide = {{(XY_W - 23) {sss_corr_c_im[22]}}, sss_corr_c_im};
 
@@ -152,6 +154,10 @@ module snp_sss_meas (
       sss_y          <= {XY_W{1'b0}};
       sss_z          <= 16'd0;
       sss_wait       <= 3'd0;
+      sss_x_shift    <= {XY_W{1'b0}};
+      sss_y_shift    <= {XY_W{1'b0}};
+      sss_angle      <= 16'd0;
+      sss_shifted    <= 1'b0;
       sss_fine       <= 16'sd0;
       sss_gain       <= 27'd0;
       sss_mean       <= 36'd0;
@@ -167,7 +173,8 @@ module snp_sss_meas (
       case (sss_meas_state)
         ST_IDLE: begin
           if (sss_meas_start) begin
-            sss_step <= 4'd0;
+            sss_step    <= 4'd0;
+            sss_shifted <= 1'b0;
             if (sss_corr_c_re < 23'sd0) begin
               sss_x <= -sss_c_re_wide;
               sss_y <= -sss_c_im_wide;
@@ -181,21 +188,28 @@ module snp_sss_meas (
           end
         end
 
-        // One CORDIC step per cycle
+        // One CORDIC step per two cycles
         ST_ROTATE: begin
-          if (!sss_y[XY_W-1]) begin
-            sss_x <= sss_x + sss_y_shift;
-            sss_y <= sss_y - sss_x_shift;
-            sss_z <= sss_z + sss_angle;
+          sss_shifted <= !sss_shifted;
+          if (!sss_shifted) begin
+            sss_x_shift <= sss_x >>> sss_step;
+            sss_y_shift <= sss_y >>> sss_step;
+            sss_angle   <= sss_atan(sss_step);
           end else begin
-            sss_x <= sss_x - sss_y_shift;
-            sss_y <= sss_y + sss_x_shift;
-            sss_z <= sss_z - sss_angle;
-          end
-          sss_step <= sss_step + 4'd1;
-          if (sss_step == STEP_LAST) begin
-            sss_wait       <= 3'd0;
-            sss_meas_state <= ST_PRODUCT;
+            if (!sss_y[XY_W-1]) begin
+              sss_x <= sss_x + sss_y_shift;
+              sss_y <= sss_y - sss_x_shift;
+              sss_z <= sss_z + sss_angle;
+            end else begin
+              sss_x <= sss_x - sss_y_shift;
+              sss_y <= sss_y + sss_x_shift;
+              sss_z <= sss_z - sss_angle;
+            end
+            sss_step <= sss_step + 4'd1;
+            if (sss_step == STEP_LAST) begin
+              sss_wait       <= 3'd0;
+              sss_meas_state <= ST_PRODUCT;
+            end
           end
         end
 

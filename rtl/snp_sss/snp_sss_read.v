@@ -1,42 +1,50 @@
 // SSS item sequence and grid reads
 
 module snp_sss_read (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire       seq_srst,
-    input  wire       sss_item_start,
-    input  wire       sss_item_bank,
-    input  wire [3:0] sss_item_sym,
-    input  wire [8:0] sss_item_sc,
-    input  wire [1:0] sss_item_nid2,
-    input  wire [8:0] sss_item_nid1,
-    input  wire       sss_item_search,
-    output wire       sss_grid_req,
-    output wire       sss_grid_bank,
-    output reg  [3:0] sss_grid_sym,
-    output reg  [8:0] sss_grid_sc,
-    input  wire       grid_sss_gnt,
-    output reg  [1:0] sss_rd_kind,
-    output reg        sss_rd_second,
-    output reg        sss_rd_last,
-    output reg  [1:0] sss_rd_bits,
-    output reg        sss_rd_block_first,
-    output reg        sss_rd_block_last,
-    output reg        sss_rd_hyp_last,
-    output reg  [2:0] sss_rd_hyp,
-    output reg        sss_rd_window_clear,
-    output reg        sss_rd_window_zero,
-    input  wire       sss_energy_done,
-    input  wire       sss_product_done,
-    input  wire       sss_dmrs_done,
-    output reg        sss_corr_start,
-    input  wire       sss_corr_done,
-    input  wire [8:0] sss_corr_id1,
-    input  wire [1:0] sss_corr_shift1,
-    output reg        sss_meas_start,
-    input  wire       sss_meas_done,
-    output reg        sss_item_done,
-    output wire       sss_read_busy
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        seq_srst,
+    input  wire        sss_item_start,
+    input  wire        sss_item_bank,
+    input  wire [ 3:0] sss_item_sym,
+    input  wire [ 8:0] sss_item_sc,
+    input  wire [ 1:0] sss_item_nid2,
+    input  wire [ 8:0] sss_item_nid1,
+    input  wire        sss_item_search,
+    output wire        sss_grid_req,
+    output wire        sss_grid_bank,
+    output reg  [ 3:0] sss_grid_sym,
+    output reg  [ 8:0] sss_grid_sc,
+    input  wire        grid_sss_gnt,
+    input  wire        grid_sss_rvalid,
+    input  wire [63:0] grid_sss_rdata,
+    input  wire [ 5:0] grid_sss_rexp0,
+    input  wire [ 5:0] grid_sss_rexp1,
+    output reg         sss_ret_valid,
+    output reg  [63:0] sss_ret_data,
+    output reg  [ 5:0] sss_ret_exp0,
+    output reg  [ 5:0] sss_ret_exp1,
+    output reg  [ 1:0] sss_rd_kind,
+    output reg         sss_rd_second,
+    output reg         sss_rd_last,
+    output reg  [ 1:0] sss_rd_bits,
+    output reg         sss_rd_block_first,
+    output reg         sss_rd_block_last,
+    output reg         sss_rd_hyp_last,
+    output reg  [ 2:0] sss_rd_hyp,
+    output reg         sss_rd_window_clear,
+    output reg         sss_rd_window_zero,
+    input  wire        sss_energy_done,
+    input  wire        sss_product_done,
+    input  wire        sss_dmrs_done,
+    output reg         sss_corr_start,
+    input  wire        sss_corr_done,
+    input  wire [ 8:0] sss_corr_id1,
+    input  wire [ 1:0] sss_corr_shift1,
+    output reg         sss_meas_start,
+    input  wire        sss_meas_done,
+    output reg         sss_item_done,
+    output wire        sss_read_busy
 );
 
   `include "snp_defs.vh"
@@ -343,9 +351,10 @@ module snp_sss_read (
     end
   end
 
-  // Tags that return with the data three cycles after the grant
+  // Tags that return with the data three cycles after the grant, both registered once more
   reg [13:0] sss_tag_q1;
   reg [13:0] sss_tag_q2;
+  reg [13:0] sss_tag_q3;
   wire [1:0] sss_kind = sss_phase == PH_ENERGY ? KIND_ENERGY :
       sss_phase == PH_PRODUCT ? KIND_PRODUCT : KIND_DMRS;
   wire [1:0] sss_bits = sss_phase == PH_PRODUCT ? {1'b0, sss_pss_seq[0]} : sss_gold_bits;
@@ -366,6 +375,11 @@ module snp_sss_read (
     if (!rst_n) begin
       sss_tag_q1          <= 14'd0;
       sss_tag_q2          <= 14'd0;
+      sss_tag_q3          <= 14'd0;
+      sss_ret_valid       <= 1'b0;
+      sss_ret_data        <= 64'd0;
+      sss_ret_exp0        <= 6'd0;
+      sss_ret_exp1        <= 6'd0;
       sss_rd_window_clear <= 1'b0;
       sss_rd_window_zero  <= 1'b0;
       sss_rd_kind         <= 2'd0;
@@ -379,9 +393,16 @@ module snp_sss_read (
     end else begin
       sss_tag_q1 <= sss_tag;
       sss_tag_q2 <= sss_tag_q1;
+      sss_tag_q3 <= sss_tag_q2;
       {sss_rd_kind, sss_rd_second, sss_rd_last, sss_rd_bits, sss_rd_block_first,
        sss_rd_block_last, sss_rd_hyp_last, sss_rd_hyp, sss_rd_window_clear,
-       sss_rd_window_zero} <= sss_tag_q2;
+       sss_rd_window_zero} <= sss_tag_q3;
+      sss_ret_valid <= grid_sss_rvalid && !seq_srst;
+      if (grid_sss_rvalid) begin
+        sss_ret_data <= grid_sss_rdata;
+        sss_ret_exp0 <= grid_sss_rexp0;
+        sss_ret_exp1 <= grid_sss_rexp1;
+      end
     end
   end
 
