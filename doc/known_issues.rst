@@ -136,6 +136,12 @@ Checks not met or not run
    * - snp_sss against the reference model
      - The must-pass unit tests check snp_sss records against the truth of
        the stimulus (identity, shift, SSB index, half-frame) only.
+   * - snp_sss timing
+     - ``make synth DESIGN=snp_sss`` gives 126,909 cells (66,237 of them
+       mapping buffers), two macros and 1.82 mm2, with setup slack +1.47 ns
+       at the slow corner and +2.60 ns at the fast corner. Hold fails by up
+       to -0.59 ns only at the SRAM input pins, before placement and its
+       hold repair. ``make place DESIGN=snp_sss`` has not been run.
    * - snp_sss in the top level
      - snp_top ties off the third grid read port and does not instantiate
        snp_sss, so ``make elab`` elaborates snp_sss as a separate top and no

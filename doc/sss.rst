@@ -361,7 +361,7 @@ request, item and record, and clears the candidate state.
 Timing
 ------
 
-``sss_cand_done`` pulses about a dozen cycles after the read data of the last
+``sss_cand_done`` pulses about 15 cycles after the read data of the last
 DMRS read returns, once the DMRS metrics and the margin test are complete.
 A candidate therefore holds its grid slots for about 132,000 cycles
 (1.7 ms) plus the time it waits behind other candidates. Four candidates
