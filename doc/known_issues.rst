@@ -89,8 +89,9 @@ Failing tests
    * - ``sss_ssb_model``, ``sss_ident_model``, ``sss_accum_model``
      - The model of snp_sss follows the first version of the snp_sss page
        (one PSS subcarrier per channel estimate, normalization ``lp - 16``,
-       magnitude constant 39797). Identity, SSB index, RSRP and the DMRS
-       field agree, the CFO, SINR and metrics differ.
+       magnitude constant 39797, phase of the last burst alone). Identity,
+       SSB index, RSRP and the DMRS field agree, the CFO, SINR and metrics
+       differ.
 
 Checks not met or not run
 -------------------------

@@ -179,17 +179,26 @@ Measurement
 -----------
 
 Phase and magnitude
-  A CORDIC in vectoring mode takes ``(x, y) = (C_re, C_im)``. If ``x < 0``,
+  The phase of ``C`` is the CFO rotation from the PSS to the SSS, whatever
+  the channel, so pairs of several bursts add coherently. Each candidate
+  keeps ``C_acc`` (27 bits per component) and the ``(N_ID1, s1)`` it
+  belongs to. For a search candidate that is not in its first burst and
+  whose best ``(N_ID1, s1)`` is the one kept, ``C_acc = C_acc + C``,
+  otherwise ``C_acc = C``. An SSB job uses ``C_acc = C``. Fifteen bursts
+  at most cannot overflow 27 bits.
+
+  A CORDIC in vectoring mode takes ``(x, y)``. If ``x < 0``,
   ``(x, y) = (-x, -y)`` and ``z = -32768``, else ``z = 0``. Then for ``i`` =
   0 to 13: if ``y >= 0``, ``x' = x + (y >> i)``, ``y' = y - (x >> i)``,
   ``z' = z + T(i)``, else ``x' = x - (y >> i)``, ``y' = y + (x >> i)``,
-  ``z' = z - T(i)``. ``x`` and ``y`` are 26 bits and never overflow. ``z``
-  is taken modulo 2^16 as a signed value, the phase ``phi`` in 2^-16 turns.
+  ``z' = z - T(i)``. ``x`` and ``y`` are 30 bits and never overflow. ``z``
+  is taken modulo 2^16 as a signed value, in 2^-16 turns.
   ``T(i) = round(65536 atan(2^-i) / (2 pi))``, that is 8192, 4836, 2555,
-  1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1. The scaled
-  magnitude is ``g = rnd(x 11526, 16)`` with the final ``x``. The constant
-  removes the CORDIC gain and the estimate's weight: the window weights
-  add up to 877 over the 127 SSS REs, and ``P`` counts 254 REs, so
+  1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1. The phase ``phi`` is the
+  final ``z`` of a run on ``C_acc``. A second run on ``C`` gives the
+  scaled magnitude ``g = rnd(x 11526, 16)`` with its final ``x``. The
+  constant removes the CORDIC gain and the estimate's weight: the window
+  weights add up to 877 over the 127 SSS REs, and ``P`` counts 254 REs, so
   11526 is ``round(65536 / 1.64676 x 254 / 877)``.
 
 Fine CFO
@@ -390,8 +399,9 @@ grant. The blocks come from py3gpp sequences through ``dv/stim``, with a
 flat channel per antenna, a small delay, a residual CFO and AWGN, and an
 exponent per symbol and antenna between -1 and +1. The tests check the
 records against the truth of the stimulus (cell identity, SSB index,
-half-frame, integer shift, candidate, generation, timing and, for SSB jobs,
-the match bit and the residual CFO within 200 units), the job ends, the
+half-frame, integer shift, candidate, generation, timing, the fine CFO of a
+search record within 82 units, that is 2 % of a subcarrier spacing, and, for
+SSB jobs, the match bit and the residual CFO within 200 units), the job ends, the
 gating rule and the checker in ``dv/sva/snp_sss_sva.sv``. With ``+model=1``
 the testbench also runs each work item through ``snp_sss_run`` of the
 reference model (``dv/tb/sss/tb_sss_model.c`` calls it over DPI) and
@@ -420,8 +430,9 @@ compares every record bit for bit.
      - Four SSB jobs, one dispatched before its symbols are written and one
        with the wrong expected hypothesis.
    * - ``sss_accum``, ``sss_accum_seed2``
-     - Four candidates over four bursts at -6 dB per antenna, the second
-       with 50 % of the reads granted.
+     - Four candidates over four bursts at -6 dB per antenna with residual
+       CFOs up to 0.03 subcarrier spacings, the second with 50 % of the
+       reads granted.
    * - ``sss_ssb_model``, ``sss_ident_model``, ``sss_accum_model``
      - The cases of ``sss_ssb``, ``sss_ident`` and ``sss_accum``, bit for bit
        against the reference model.

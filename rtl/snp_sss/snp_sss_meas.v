@@ -13,6 +13,9 @@ module snp_sss_meas (
     input  wire               sss_meas_search,
     input  wire signed [15:0] sss_meas_cfo_in,
     input  wire        [ 1:0] sss_corr_shift1,
+    input  wire        [ 8:0] sss_corr_id1,
+    input  wire        [ 1:0] sss_meas_cand,
+    input  wire               sss_meas_fresh,
     output reg                sss_meas_done,
     output reg signed  [15:0] sss_meas_cfo,
     output reg signed  [15:0] sss_meas_rsrp,
@@ -21,7 +24,8 @@ module snp_sss_meas (
 
   `include "snp_sss_tables.vh"
 
-  localparam integer XY_W = 26;
+  localparam integer XY_W = 30;
+  localparam integer ACC_W = 27;
   localparam integer S_W = 56;
   localparam [3:0] STEP_LAST = 4'd13;
   localparam signed [11:0] CFO_SCALE = 12'sd1914;
@@ -69,12 +73,44 @@ module snp_sss_meas (
   reg signed [XY_W-1:0] sss_y_shift;
   reg [15:0] sss_angle;
   reg sss_shifted;
-  wire signed [XY_W-1:0] sss_c_re_wide = {{(XY_W - 23) {sss_corr_c_re[22]}}, sss_corr_c_re};
-  wire signed [XY_W-1:0] sss_c_im_wide = {{(XY_W - 23) {sss_corr_c_im[22]}}, sss_corr_c_im};
+  reg [15:0] sss_phase;
+  wire [15:0] sss_angle_next = sss_y[XY_W-1] ? sss_z - sss_angle : sss_z + sss_angle;
+  wire signed [ACC_W-1:0] sss_c_re_wide = {{(ACC_W - 23) {sss_corr_c_re[22]}}, sss_corr_c_re};
+  wire signed [ACC_W-1:0] sss_c_im_wide = {{(ACC_W - 23) {sss_corr_c_im[22]}}, sss_corr_c_im};
+
+  // Pair of the best hypothesis summed over the bursts that kept that hypothesis
+  reg signed [ACC_W-1:0] sss_acc_re[0:3];
+  reg signed [ACC_W-1:0] sss_acc_im[0:3];
+  reg [10:0] sss_acc_hyp[0:3];
+  reg sss_acc_pass;
+  integer cand;
+
+  wire [10:0] sss_hyp_now = {sss_corr_id1, sss_corr_shift1};
+  wire sss_acc_keep = sss_meas_search && !sss_meas_fresh && sss_acc_hyp[sss_meas_cand] == sss_hyp_now;
+  wire signed [ACC_W-1:0] sss_sum_re = sss_c_re_wide + (sss_acc_keep ? sss_acc_re[sss_meas_cand] : {ACC_W{1'b0}});
+  wire signed [ACC_W-1:0] sss_sum_im = sss_c_im_wide + (sss_acc_keep ? sss_acc_im[sss_meas_cand] : {ACC_W{1'b0}});
+
+  // CORDIC start from a pair, rotated by a half turn when its real part is negative
+  function [XY_W-1:0] start_x;
+    input [ACC_W-1:0] re;
+    begin
+      start_x = re[ACC_W-1] ? {XY_W{1'b0}} - {{(XY_W - ACC_W) {re[ACC_W-1]}}, re} :
+          {{(XY_W - ACC_W) {re[ACC_W-1]}}, re};
+    end
+  endfunction
+
+  function [XY_W-1:0] start_y;
+    input [ACC_W-1:0] re;
+    input [ACC_W-1:0] im;
+    begin
+      start_y = re[ACC_W-1] ? {XY_W{1'b0}} - {{(XY_W - ACC_W) {im[ACC_W-1]}}, im} :
+          {{(XY_W - ACC_W) {im[ACC_W-1]}}, im};
+    end
+  endfunction
 
   // Record products
   wire signed [27:0] sss_cfo_product;
-  wire signed [42:0] sss_gain_product;
+  wire signed [XY_W+16:0] sss_gain_product;
   wire signed [51:0] sss_mean_product;
 
   snp_mul #(
@@ -82,13 +118,13 @@ module snp_sss_meas (
       .B_WIDTH(12)
   ) u_mul_cfo (
       .clk(clk),
-      .a  (sss_z),
+      .a  (sss_phase),
       .b  (CFO_SCALE),
       .p  (sss_cfo_product)
   );
 
   snp_mul #(
-      .A_WIDTH(26),
+      .A_WIDTH(XY_W),
       .B_WIDTH(17)
   ) u_mul_gain (
       .clk(clk),
@@ -109,7 +145,7 @@ module snp_sss_meas (
 
   // Rounded products
   wire signed [27:0] sss_fine_wide = (sss_cfo_product + 28'sd32768) >>> 16;
-  wire signed [42:0] sss_gain_wide = (sss_gain_product + 43'sd32768) >>> 16;
+  wire signed [XY_W+16:0] sss_gain_wide = (sss_gain_product + 47'sd32768) >>> 16;
   wire signed [51:0] sss_mean_wide = (sss_mean_product + 52'sd32768) >>> 16;
 
   reg signed [15:0] sss_fine;
@@ -158,13 +194,20 @@ module snp_sss_meas (
       sss_y_shift    <= {XY_W{1'b0}};
       sss_angle      <= 16'd0;
       sss_shifted    <= 1'b0;
+      sss_phase      <= 16'd0;
+      sss_acc_pass   <= 1'b0;
       sss_fine       <= 16'sd0;
-      sss_gain       <= 27'd0;
-      sss_mean       <= 36'd0;
-      sss_meas_done  <= 1'b0;
-      sss_meas_cfo   <= 16'sd0;
-      sss_meas_rsrp  <= 16'sd0;
-      sss_meas_sinr  <= 16'sd0;
+      for (cand = 0; cand < 4; cand = cand + 1) begin
+        sss_acc_re[cand]  <= {ACC_W{1'b0}};
+        sss_acc_im[cand]  <= {ACC_W{1'b0}};
+        sss_acc_hyp[cand] <= 11'd0;
+      end
+      sss_gain      <= 27'd0;
+      sss_mean      <= 36'd0;
+      sss_meas_done <= 1'b0;
+      sss_meas_cfo  <= 16'sd0;
+      sss_meas_rsrp <= 16'sd0;
+      sss_meas_sinr <= 16'sd0;
     end else if (seq_srst) begin
       sss_meas_state <= ST_IDLE;
       sss_meas_done  <= 1'b0;
@@ -173,18 +216,16 @@ module snp_sss_meas (
       case (sss_meas_state)
         ST_IDLE: begin
           if (sss_meas_start) begin
-            sss_step    <= 4'd0;
-            sss_shifted <= 1'b0;
-            if (sss_corr_c_re < 23'sd0) begin
-              sss_x <= -sss_c_re_wide;
-              sss_y <= -sss_c_im_wide;
-              sss_z <= 16'h8000;
-            end else begin
-              sss_x <= sss_c_re_wide;
-              sss_y <= sss_c_im_wide;
-              sss_z <= 16'h0000;
-            end
-            sss_meas_state <= ST_ROTATE;
+            sss_step                   <= 4'd0;
+            sss_shifted                <= 1'b0;
+            sss_acc_pass               <= 1'b1;
+            sss_acc_re[sss_meas_cand]  <= sss_sum_re;
+            sss_acc_im[sss_meas_cand]  <= sss_sum_im;
+            sss_acc_hyp[sss_meas_cand] <= sss_hyp_now;
+            sss_x                      <= start_x(sss_sum_re);
+            sss_y                      <= start_y(sss_sum_re, sss_sum_im);
+            sss_z                      <= sss_sum_re[ACC_W-1] ? 16'h8000 : 16'h0000;
+            sss_meas_state             <= ST_ROTATE;
           end
         end
 
@@ -199,14 +240,20 @@ module snp_sss_meas (
             if (!sss_y[XY_W-1]) begin
               sss_x <= sss_x + sss_y_shift;
               sss_y <= sss_y - sss_x_shift;
-              sss_z <= sss_z + sss_angle;
             end else begin
               sss_x <= sss_x - sss_y_shift;
               sss_y <= sss_y + sss_x_shift;
-              sss_z <= sss_z - sss_angle;
             end
+            sss_z <= sss_angle_next;
             sss_step <= sss_step + 4'd1;
-            if (sss_step == STEP_LAST) begin
+            if (sss_step == STEP_LAST && sss_acc_pass) begin
+              sss_phase    <= sss_angle_next;
+              sss_acc_pass <= 1'b0;
+              sss_step     <= 4'd0;
+              sss_x        <= start_x(sss_c_re_wide);
+              sss_y        <= start_y(sss_c_re_wide, sss_c_im_wide);
+              sss_z        <= 16'h0000;
+            end else if (sss_step == STEP_LAST) begin
               sss_wait       <= 3'd0;
               sss_meas_state <= ST_PRODUCT;
             end

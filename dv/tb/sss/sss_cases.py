@@ -197,13 +197,14 @@ def build(test, rng):
         case.ssb_job(2, 9, 1, 8, 2, 2, cell, 0, 0, 6.0, 0.0)
         case.emit("wait_jobs")
     elif test == "accum":
-        # Four candidates over four bursts at low SNR
+        # Four candidates over four bursts at low SNR with a small residual CFO
         search_job(case, 5, 12, 4)
         ids = [int(cell) for cell in cells[:4]]
         ibars = [int(rng.integers(0, 8)) for _ in range(4)]
+        cfos = [float(rng.uniform(-0.03, 0.03)) for _ in range(4)]
         for burst in range(4):
             for cand in range(4):
-                case.candidate(cand, 7, ids[cand], ibars[cand], -6.0, 0,
+                case.candidate(cand, 7, ids[cand], ibars[cand], -6.0, 0, cfo=cfos[cand],
                                expect=burst == 3)
             case.emit("wait_all")
         case.emit("end")

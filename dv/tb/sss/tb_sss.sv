@@ -8,6 +8,8 @@ module tb_sss;
   localparam int SYMBOLS = 14;
   localparam int READ_LATENCY = 3;
   localparam int CFO_UNIT = 4096;
+  // Two percent of a subcarrier spacing, the cell-search target
+  localparam int CFO_LIMIT = 82;
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b1;
@@ -298,6 +300,8 @@ module tb_sss;
       if (integer_shift != want.offset)
         fail($sformatf("cand %0d shift %0d, expected %0d", want.cand, integer_shift, want.offset));
       if (!record[20]) fail("identity not found");
+      if (fine - want.cfo > CFO_LIMIT || want.cfo - fine > CFO_LIMIT)
+        fail($sformatf("cand %0d residual CFO %0d, stimulus %0d", want.cand, fine, want.cfo));
     end
   endtask
 
