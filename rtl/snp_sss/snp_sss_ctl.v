@@ -166,12 +166,13 @@ module snp_sss_ctl (
 
   // Second largest, one cycle later from the registered leader
   reg [1:0] sss_best_q;
+  integer other;
 
   always @(*) begin
     sss_lead_m2 = sss_rec_m2[sss_best_q];
-    for (cand = 0; cand < CANDS; cand = cand + 1) begin
-      if (sss_served[cand] && cand[1:0] != sss_best_q && sss_rec_m1[cand] > sss_lead_m2) begin
-        sss_lead_m2 = sss_rec_m1[cand];
+    for (other = 0; other < CANDS; other = other + 1) begin
+      if (sss_served[other] && other[1:0] != sss_best_q && sss_rec_m1[other] > sss_lead_m2) begin
+        sss_lead_m2 = sss_rec_m1[other];
       end
     end
   end
