@@ -106,6 +106,19 @@ Design limits
      - snp_pss places the burst marker by counting samples inside snp_fe,
        which needs ``seq_search_run`` to rise at least two samples before
        the first burst (``WAKE_LEAD`` of 2 or more).
+   * - SSS metric and residual CFO
+     - The SSS metric is the real part of the coherent sum, so the phase
+       that a residual CFO turns between the PSS and the SSS costs gain:
+       about 1 dB at 0.05 subcarrier spacings and 6.6 dB at 0.1. The
+       search relies on the NCO being set from the best candidate's PSS
+       CFO.
+   * - PBCH DMRS in search records
+     - The SSB index and half-frame of a search record come from the last
+       burst alone, and are not accumulated over bursts.
+   * - Early end of a search with several cells
+     - ``m2`` of the margin test is the second largest metric over all
+       candidates, which is usually the best metric of another real cell,
+       so with two cells of similar strength the search runs all its bursts.
    * - Estimate port answer
      - The last cycle of the four-cycle estimate port is combinational from
        the multiplier registers of snp_chest into the first register of
@@ -154,6 +167,12 @@ Failing tests
      - With ``GATE_CFG.GATING`` set, symbols 0 and 1 of the job are data
        symbols before its first DMRS symbol and miss the latency check (see
        above). Every beat is bit-exact.
+   * - ``sss_ssb_model``, ``sss_ident_model``, ``sss_accum_model``
+     - The model of snp_sss follows the first version of the snp_sss page
+       (one PSS subcarrier per channel estimate, normalization ``lp - 16``,
+       magnitude constant 39797, phase of the last burst alone). Identity,
+       SSB index, RSRP and the DMRS field agree, the CFO, SINR and metrics
+       differ.
 
 Checks not met or not run
 -------------------------
@@ -206,3 +225,16 @@ Checks not met or not run
        timing within 4 samples, integer hypothesis, CFO within 0.1
        subcarrier spacings), not bit for bit, because the C model of
        snp_pss is not in this tree yet.
+   * - snp_sss against the reference model
+     - The must-pass unit tests check snp_sss records against the truth of
+       the stimulus (identity, shift, SSB index, half-frame) only.
+   * - snp_sss timing
+     - ``make synth DESIGN=snp_sss`` gives 126,909 cells (66,237 of them
+       mapping buffers), two macros and 1.82 mm2, with setup slack +1.47 ns
+       at the slow corner and +2.60 ns at the fast corner. Hold fails by up
+       to -0.59 ns only at the SRAM input pins, before placement and its
+       hold repair. ``make place DESIGN=snp_sss`` has not been run.
+   * - snp_sss in the top level
+     - snp_top ties off the third grid read port and does not instantiate
+       snp_sss, so ``make elab`` elaborates snp_sss as a separate top and no
+       top-level test runs it.

@@ -21,15 +21,9 @@ mkdir -p "$out"
 # Pick the full top level, or every unit that has a file list
 lists=()
 tops=()
-# Units that have a file list but no instance in snp_top yet
-outside_top=(snp_pss)
 if [[ -f rtl/snp_top.f ]]; then
   lists+=(rtl/snp_top.f)
   tops+=(snp_top)
-  for unit in "${outside_top[@]}"; do
-    lists+=("rtl/$unit/$unit.f")
-    tops+=("$unit")
-  done
 else
   echo "elab: rtl/snp_top.f does not exist yet, elaborating the units one by one"
   for folder in rtl/*/; do
@@ -38,12 +32,6 @@ else
     lists+=("$folder$unit.f")
     tops+=("$unit")
   done
-fi
-
-# Add snp_trk on its own while the top level does not instantiate it
-if [[ -f rtl/snp_top.f ]] && ! grep -q "snp_trk" rtl/snp_top.f; then
-  lists+=(rtl/snp_trk/snp_trk.f)
-  tops+=(snp_trk)
 fi
 
 # Add the common modules at their default sizes
