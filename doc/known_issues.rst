@@ -30,7 +30,8 @@ Features not yet built
        always-clocked group never sleeps, and ``apb_psel`` has no wake path
        to test.
    * - Measurement FIFO and its status bits
-     - Not built yet, because it carries search and tracking records.
+     - Not built yet, because it carries search and tracking records. The
+       reference model holds the FIFO and the search registers.
    * - CORESET 0 reference point, ``dmrs-Downlink-r16`` scrambling
      - Not supported. PDCCH and PDSCH DMRS are always counted from common
        resource block 0.
@@ -60,6 +61,48 @@ Design limits
        snp_eq, because the macro read time leaves no room for another
        register at four cycles.
 
+Search algorithm
+----------------
+
+These follow from the snp_pss and snp_sss pages and were measured on the
+bit-exact model (``make targets``, ``search_trial``). The cases are given so
+that they can be rerun.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Weakness
+     - Case and measurement
+   * - Candidate replacement at low SNR
+     - A challenger enters with its single-period metric and replaces the
+       weakest entry, whose metric is the ratio of accumulated sums. At -6
+       dB the best noise peak of a 20 ms period reaches a ratio of about 15
+       (metric near 1,000), above a true SSB's accumulated ratio of about 12
+       (metric 934 in trial 1 after two periods), so true candidates are
+       replaced every period. In 64 of the 168 missed trials of ``make
+       targets`` no record lies on a transmitted SSB.
+   * - PSS CFO bias with sub-sample timing
+     - Cell 301, identity channel, 40 dB, CFO 0, IQ correction off: the PSS
+       CFO estimates are 409 and 541 at a delay of 0 samples, 835 and -573
+       at 1, -263 and -461 at 2 and -39 and 121 at 3 (2^-12 subcarrier
+       spacings). The root offsets of the snp_pss page do not remove this
+       bias, which reaches 0.2 subcarrier spacings.
+   * - SSS metric against residual CFO
+     - ``u`` is the rounded real part of ``A``. A residual CFO ``r`` rotates
+       the SSS by ``2.14 r`` turns against the PSS, so the metric of the
+       true identity falls to zero at ``r = 0.117`` and turns negative
+       beyond, while the fine CFO could correct up to 0.23.
+   * - Wrong identity on a found SSB
+     - In the other 104 missed trials a record lies on a transmitted SSB
+       but names a wrong identity, which the two rows above explain at
+       high SNR. At -6 dB the noise of the SSS sum adds to it. The
+       contribution of each cause has not been separated.
+   * - Identity found bit
+     - The bit is ``M1 > 0``, and the largest of 1,008 noisy metrics is
+       almost always positive, so wrong identities also carry it (every
+       record of ``top_search_cfo_bias``).
+
 Failing tests
 -------------
 
@@ -73,6 +116,27 @@ Failing tests
      - With ``GATE_CFG.GATING`` set, symbols 0 and 1 of the job are data
        symbols before its first DMRS symbol and miss the latency check (see
        above). Every beat is bit-exact.
+   * - ``top_search_*``, ``top_ssb_job``
+     - Registered as must-pass. They fail until snp_pss and snp_sss are
+       integrated at the top level: ``SEARCH_CFG`` and the measurement
+       registers answer with ``PSLVERR`` and ``PUSH`` refuses SEARCH and SSB
+       jobs.
+   * - ``top_search_cfo_bias``
+     - Cell 17 on an identity channel at 25 dB with a CFO of 0.3 subcarrier
+       spacings. The PSS CFO estimates of its four SSBs are 680 to 1,002
+       (sent 1,229, in 2^-12 subcarrier spacings), so the NCO leaves a
+       residual of 0.13. The SSS metric is the real part of ``A``, which
+       turns negative once the residual rotates the SSS by more than 90
+       degrees against the PSS (0.117 subcarrier spacings over 1,096
+       samples), so all four records name a wrong identity with the found
+       bit set. The model reproduces this from the snp_pss and snp_sss
+       pages.
+   * - ``top_search_nco_commit``
+     - The NCO load of the first period is written at the burst that ends
+       it and commits at the next slot boundary, so SSBs in the first slot
+       of the second period are transformed with the old increment. With a
+       CFO of 0.3 subcarrier spacings, SSBs 0 and 1 of that slot get a wrong
+       identity.
 
 Checks not met or not run
 -------------------------
@@ -114,4 +178,5 @@ Checks not met or not run
      - Not run to completion, so no routed timing, no netlist simulation from
        X and no power figure is claimed.
    * - Cell-search target
-     - Needs the search units.
+     - Missed. ``make targets`` on the bit-exact model gives correct identity and SSB index in 16.0 % of the 200 trials and a residual CFO under 2 % of a subcarrier spacing in 10.5 %, against 90 % for both.
+       The RTL has not run the trials.

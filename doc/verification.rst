@@ -100,6 +100,10 @@ Unit tests
    * - ``model_selftest``, ``stim_selftest``
      - The reference model against hand-worked values and a double-precision
        DFT, and the stimulus against py3gpp and its own demodulator.
+   * - ``model_search_sequences``, ``model_search_detect``
+     - The model's PSS, SSS and PBCH DMRS against py3gpp vectors written at
+       test time, ``L(x)`` and the record layout, and the detection of a
+       clean SSB (a known failure until the search is modelled).
 
 Top-level tests
 ---------------
@@ -146,6 +150,112 @@ also compare every beat with the model.
    * - ``top_random_127``
      - A random-slot seed in which a job context is reused by the next slot
        while the previous slot still holds its bank.
+
+Search and SSB tests
+~~~~~~~~~~~~~~~~~~~~
+
+The search scenes carry an SSB burst set of TS 38.213, 4.1 case A (L = 4,
+SSBs in symbols 2 and 8 of two consecutive slots) with py3gpp PSS, SSS and
+PBCH DMRS and random QPSK PBCH data, through the team's channel profiles,
+with AWGN per antenna, CFO, IQ imbalance and the upconversion phase at
+2,140 MHz. Software reads every record over ``MEAS0`` to ``MEAS3``, and the
+testbench compares it bit for bit with the model's next record. Each found
+record is also checked against the transmitted SSBs: identity, SSB index and
+half-frame of an SSB within 16 samples of word 1, and CFO within 5 % of a
+subcarrier spacing (2 % for SSB jobs). A failure message gives the scene,
+the expected record and the record seen. The hardware reset is followed by
+a ``SEARCH_CFG`` read in its first cycle.
+
+The tests use a ``SEARCH_PERIOD`` of 8 ms (61,440 samples) with the cell's
+burst period set to match, to keep simulated time short. 8 ms leaves room
+for the SSS work of four candidates (about 6.8 ms) in every period. The
+bursts sit in slots 2 and 3 of each period, after the slot boundary at
+which the NCO load of the first period commits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``top_search_burst``
+     - One cell (301) with the short profile at 10 dB, CFO of 1.5 subcarrier
+       spacings (exactly between two hypotheses), IQ imbalance with blind
+       correction on, two SSS bursts, all four SSBs found.
+   * - ``top_search_two_cells``
+     - Cells 100 and 301 on PSS root 1, 300 samples apart and 3 dB apart,
+       each sending SSBs 0 and 1, both cells found. A record that names the
+       other cell at a shared timing is reported, not failed.
+   * - ``top_ssb_job``
+     - Two SSB jobs on the serving cell (SSB 0 and 3 of the second
+       half-frame), with a residual CFO of 150 Hz.
+   * - ``top_search_pdsch``
+     - A search and a PDSCH job in one schedule. The PDSCH slot comes after
+       the search ends. Every beat is bit-exact against the model. The BER
+       is not limited, because the residual CFO after the search is the
+       search's own estimate.
+   * - ``top_search_soft_reset``
+     - A soft reset during the second burst of that schedule. The block
+       must be idle (``CTRL`` 1, no search running, queue empty, no record),
+       an access in the first cycle after the soft reset behaves normally,
+       and the PDSCH pushed again is bit-exact.
+   * - ``top_search_gating``
+     - ``GATE_CFG.GATING`` set and cleared five times during a search, with
+       records bit-exact and all four SSBs found.
+   * - ``top_search_trial_1``, ``top_search_trial_2``
+     - The first two trials of the cell-search target at -6 dB, shortened
+       to 8 ms periods and two SSS bursts, bit-exact against the model.
+   * - ``top_search_cfo_bias``
+     - A clean cell (17, identity channel, 25 dB, CFO of 0.3 subcarrier
+       spacings). Known failure, see :doc:`known_issues`.
+   * - ``top_search_nco_commit``
+     - The same cell with its bursts in the slot that starts each period,
+       before the NCO load commits. Known failure, see :doc:`known_issues`.
+
+These tests are registered as must-pass (the last two as known failures)
+and fail until snp_pss and snp_sss are integrated at the top level.
+
+Cell-search target
+~~~~~~~~~~~~~~~~~~
+
+``make targets`` measures the cell-search requirement on the bit-exact
+reference model, not on the RTL. 200 trials of four 20 ms bursts are about
+1.2 x 10^9 clock cycles, far beyond the speed of an RTL simulation, so the
+RTL runs only the two short trials above, bit-exact against the model. Each
+trial draws from its seed (1 to 200) a cell identity, a CFO uniform in
+±2.5 subcarrier spacings, a start of the burst set within the first period
+and one of the three profiles (static, no Doppler), at -6 dB SNR per
+antenna, with the upconversion phase at 2,140 MHz. The search runs with the
+reset values of ``THRESHOLD`` and ``MARGIN`` for one detection period and
+three SSS periods, which is four bursts. The record with the largest
+accumulated SSS metric is the search's answer. A trial is correct when that
+record has its found bit set and names the identity, SSB index and
+half-frame of an SSB transmitted within 16 samples of its word 1, and its
+CFO is within the bound when it differs from the transmitted CFO by less
+than 2 % of a subcarrier spacing. The target fails if either share is below
+90 %. ``make targets TRIALS=20 JOBS=2`` runs fewer trials. The outcome of
+every trial is kept in ``build/targets/search.json``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Figure (``make targets``, 200 trials)
+     - Target
+     - Measured
+   * - Correct identity and SSB index
+     - at least 90 %
+     - 16.0 %
+   * - Residual CFO under 2 % of a subcarrier spacing
+     - at least 90 %
+     - 10.5 %
+
+The run took 1,477 s with two jobs. The target is missed, and the model
+follows the snp_pss and snp_sss pages, so the misses are the algorithm's.
+Of the 168 missed trials, 64 have no record on a transmitted SSB (within
+16 samples), because noise peaks displaced the true PSS candidates. The
+other 104 have a record on a transmitted SSB that names a wrong identity.
+The weaknesses found are listed in :doc:`known_issues`.
 
 In every test a monitor bound into snp_seq fails the run when the FFT or
 input buffer gate is closed while the FFT holds a request, and reports how

@@ -83,8 +83,13 @@ def judge(outcome, truth):
                                and match[0]["half_frame"] == half_frame)
     true_cfo = truth[0]["cfo_units"] if truth else 0
     outcome["cfo"] = abs(cfo - true_cfo) < CFO_LIMIT
+    outcome["true_records"] = sum(
+        1 for r in records if any(row["cell_id"] == r[0] & 0x3FF and abs(
+            (int(round(row["pss_sample"])) & 0xFFFFFFFF) - r[1]) <= TIMING_TOLERANCE
+            for row in truth))
     outcome["message"] = (f"cell {cell} SSB {index} found {found} CFO {cfo} "
-                          f"(sent {true_cfo}, residual {cfo - true_cfo})")
+                          f"(sent {true_cfo}, residual {cfo - true_cfo}), "
+                          f"{outcome['true_records']} of {len(records)} records on a sent SSB")
 
 
 def main():

@@ -679,7 +679,7 @@ module tb_top;
     bit        error;
     bit [31:0] count_low;
     bit [31:0] count_high;
-    int        unmapped   [4] = '{32'h03C, 32'h088, 32'h100, 32'hFFC};
+    int        unmapped   [4] = '{32'h03C, 32'h0D0, 32'h100, 32'hFFC};
 
     // Access in the first cycle after reset
     note("ID read in the first cycle after reset");
@@ -792,7 +792,12 @@ module tb_top;
         8:  words[3][SNP_D3_CDM_NODATA_LSB+:2] = 2'd3;
         9:  words[5][SNP_D5_CAPTURE_LSB+:14] = 14'h0004;
         10: words[3][SNP_D3_RB_NUM_LSB+:5] = 5'd0;
-        11: words[0][SNP_D0_TYPE_LSB+:2] = SNP_JOB_SEARCH;
+        11: begin
+          words[0][SNP_D0_TYPE_LSB+:2] = SNP_JOB_SSB;
+          words[0][SNP_D0_START_SYM_LSB+:4] = 4'd2;
+          words[0][SNP_D0_NUM_SYM_LSB+:4] = 4'd4;
+          words[0][SNP_D0_LAYERS_BIT] = 1'b1;
+        end
         12: begin
           words[0][SNP_D0_TYPE_LSB+:2] = SNP_JOB_PDCCH;
           words[0][SNP_D0_LAYERS_BIT]  = 1'b1;
@@ -852,6 +857,14 @@ module tb_top;
     apb.read_ok(SNP_REG_STATUS, data);
     if (!error || !data[SNP_ST_PUSH_MALFORMED_BIT])
       fail($sformatf("PDCCH sharing symbol 0 with a PDSCH: pslverr %0d STATUS %08h", error, data));
+    words = '{default: 32'd0};
+    words[0][SNP_D0_TYPE_LSB+:2] = SNP_JOB_SEARCH;
+    words[1] = base[1];
+    words[2] = base[2];
+    apb.push(words, error);
+    apb.read_ok(SNP_REG_STATUS, data);
+    if (!error || !data[SNP_ST_PUSH_MALFORMED_BIT])
+      fail($sformatf("SEARCH with the T of a PDSCH: pslverr %0d STATUS %08h", error, data));
     apb.write_ok(SNP_REG_STATUS, 32'd1 << SNP_ST_PUSH_MALFORMED_BIT);
     apb.write_ok(SNP_REG_CTRL, 32'd3);
     do apb.read_ok(SNP_REG_CTRL, data); while (data[SNP_CTRL_SOFT_RESET_BIT]);
@@ -1229,6 +1242,336 @@ module tb_top;
     finish_case(0);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Cell search and SSB jobs
+
+  ssb_truth search_truth       [$];
+  int       search_records = 0;
+  int       search_correct = 0;
+  int       search_cells       [$];
+
+  // Read the oldest measurement record, MEAS3 last because its read removes it
+  task automatic read_meas(output bit [31:0] record[4]);
+    for (int word = 0; word < 4; word++) apb.read_ok(SNP_REG_MEAS0 + 12'(4 * word), record[word]);
+  endtask
+
+  // Wait until the stimulus has been sent and no job is queued or in flight
+  task automatic wait_idle(longint limit, string where);
+    bit [31:0] control;
+    bit [31:0] search_status;
+    longint    start;
+    start = cycle;
+    forever begin
+      repeat (2000) @(posedge clk);
+      if (trx.captured < longint'(trx.count)) continue;
+      apb.read_ok(SNP_REG_CTRL, control);
+      apb.read_ok(SNP_REG_SEARCH_STATUS, search_status);
+      if (!control[SNP_CTRL_BUSY_BIT] && !search_status[SNP_SS_RUNNING_BIT]) break;
+      if (cycle - start > limit) begin
+        fail($sformatf(
+             "%s: block still busy %0d samples after the stimulus ended, CTRL %08h SEARCH_STATUS %08h",
+             where,
+             trx.captured - longint'(trx.count),
+             control,
+             search_status
+             ));
+        break;
+      end
+    end
+    note($sformatf("%s: idle at sample %0d, SEARCH_STATUS %08h", where, trx.captured, search_status
+         ));
+  endtask
+
+  // A record that disagrees with the stimulus fails, or is only reported when records may name other cells
+  function automatic void truth_miss(bit strict, string message);
+    if (strict) fail(message);
+    else note($sformatf("search: not counted, %s", message));
+  endfunction
+
+  // Check one record against the transmitted SSBs
+  function automatic void check_truth(bit [31:0] record[4], int number, string case_path,
+                                      int cfo_tolerance, int timing_tolerance, bit strict);
+    int     cell_seen;
+    int     cfo;
+    longint sample;
+    longint distance;
+    bit     seen;
+    cell_seen = int'(record[0][9:0]);
+    cfo = int'($signed(record[2][15:0]));
+
+    // SSB records: the serving cell at the job's T with the residual CFO
+    if (record[0][29:28] == SNP_MEAS_SSB) begin
+      if (cell_seen != search_truth[0].cell_id || !record[0][SNP_MR_FOUND_BIT]
+          || cfo > search_truth[0].cfo_units + cfo_tolerance
+          || cfo < search_truth[0].cfo_units - cfo_tolerance)
+        fail($sformatf(
+             "SSB record %0d: stimulus %s sent cell %0d with CFO %0d, expected that cell, found set and CFO within %0d, seen %s",
+             number,
+             case_path,
+             search_truth[0].cell_id,
+             search_truth[0].cfo_units,
+             cfo_tolerance,
+             record_text(
+                 record
+             )
+             ));
+      else search_correct++;
+      return;
+    end
+    if (!record[0][SNP_MR_FOUND_BIT]) return;
+
+    // Search records: an SSB of that cell within the timing tolerance of word 1
+    seen = 0;
+    foreach (search_truth[index]) begin
+      sample   = search_truth[index].pss_sample & 64'hFFFF_FFFF;
+      distance = sample - longint'(record[1]);
+      if (distance < 0) distance = -distance;
+      if (search_truth[index].cell_id != cell_seen || distance > longint'(timing_tolerance))
+        continue;
+      seen = 1;
+      if (search_truth[index].ssb_index != int'(record[0][12:10])
+          || search_truth[index].half_frame != int'(record[0][13])
+          || cfo > search_truth[index].cfo_units + cfo_tolerance
+          || cfo < search_truth[index].cfo_units - cfo_tolerance)
+        truth_miss(strict, $sformatf(
+                   "search record %0d: stimulus %s sent cell %0d SSB %0d half-frame %0d at sample %0d with CFO %0d, seen %s",
+                   number,
+                   case_path,
+                   cell_seen,
+                   search_truth[index].ssb_index,
+                   search_truth[index].half_frame,
+                   search_truth[index].pss_sample,
+                   search_truth[index].cfo_units,
+                   record_text(
+                       record
+                   )
+                   ));
+      else begin
+        search_correct++;
+        if (!(cell_seen inside {search_cells})) search_cells.push_back(cell_seen);
+      end
+      break;
+    end
+    if (!seen)
+      truth_miss(strict, $sformatf(
+                 "search record %0d: stimulus %s sent no SSB of cell %0d within %0d samples of sample %0d, seen %s",
+                 number,
+                 case_path,
+                 cell_seen,
+                 timing_tolerance,
+                 record[1],
+                 record_text(
+                     record
+                 )
+                 ));
+  endfunction
+
+  // Drain the measurement FIFO, every record against the model and the stimulus
+  task automatic check_meas(string case_path, bit truth_check);
+    bit [31:0] record           [4];
+    int        expected         [4];
+    bit [31:0] status;
+    int        code;
+    int        cfo_tolerance;
+    int        timing_tolerance;
+    int        strict;
+    if (!$value$plusargs("cfo_tolerance=%d", cfo_tolerance)) cfo_tolerance = 205;
+    if (!$value$plusargs("timing_tolerance=%d", timing_tolerance)) timing_tolerance = 16;
+    if (!$value$plusargs("truth_strict=%d", strict)) strict = 1;
+    if (trx.use_model && snp_model_top_search_missing())
+      fail("model: an SSB job is held at the queue head, so no record can be compared bit-exact");
+    apb.read_ok(SNP_REG_MEAS_STATUS, status);
+    note($sformatf("search: MEAS_STATUS %08h", status));
+    for (int number = 0; number <= SNP_MEAS_DEPTH; number++) begin
+      read_meas(record);
+      if (!record[0][SNP_MEAS_VALID_BIT]) break;
+      if (number == SNP_MEAS_DEPTH) fail("MEAS0 still valid after draining the FIFO depth");
+      search_records++;
+      note($sformatf("search: record %0d %s", number, record_text(record)));
+      if (trx.use_model && !snp_model_top_search_missing()) begin
+        code = snp_model_top_next_meas(expected);
+        if (code != SNP_MODEL_OK)
+          fail($sformatf(
+               "stimulus %s: record %0d %s, model has no record",
+               case_path,
+               number,
+               record_text(
+                   record
+               )
+               ));
+        else if (record[0] != 32'(expected[0]) || record[1] != 32'(expected[1])
+                 || record[2] != 32'(expected[2]) || record[3] != 32'(expected[3]))
+          fail($sformatf(
+               "stimulus %s: record %0d expected %s, seen %s",
+               case_path,
+               number,
+               record_text(
+                   '{32'(expected[0]), 32'(expected[1]), 32'(expected[2]), 32'(expected[3])}
+               ),
+               record_text(
+                   record
+               )
+               ));
+      end
+      if (truth_check)
+        check_truth(record, number, case_path, cfo_tolerance, timing_tolerance, strict != 0);
+    end
+    if (trx.use_model && !snp_model_top_search_missing() && snp_model_top_next_meas(
+            expected
+        ) == SNP_MODEL_OK)
+      fail($sformatf(
+           "stimulus %s: model holds record %s that the block never wrote",
+           case_path,
+           record_text(
+               '{32'(expected[0]), 32'(expected[1]), 32'(expected[2]), 32'(expected[3])}
+           )
+           ));
+    apb.read_ok(SNP_REG_MEAS_STATUS, status);
+    if (status[SNP_MS_COUNT_LSB+:SNP_MS_COUNT_W] != 0)
+      fail($sformatf("MEAS_STATUS %08h after draining the FIFO", status));
+  endtask
+
+  // Soft reset in mid-search, then the jobs still ahead pushed again
+  task automatic search_soft_reset(longint at, string where);
+    bit [31:0] data;
+    bit        error;
+    bit [31:0] later [$][6];
+    bit [15:0] mask;
+    bit [63:0] start;
+    while (trx.captured < at) @(posedge clk);
+    apb.read_ok(SNP_REG_SEARCH_STATUS, data);
+    note($sformatf("%s: soft reset at sample %0d, SEARCH_STATUS %08h", where, trx.captured, data));
+    if (!data[SNP_SS_RUNNING_BIT])
+      fail($sformatf("%s: no search running at the soft reset", where));
+    apb.write(SNP_REG_CTRL, 32'd3, error);
+    if (error) fail("CTRL soft reset write returned pslverr");
+    do apb.read(SNP_REG_CTRL, data, error, 1'b1); while (data[SNP_CTRL_SOFT_RESET_BIT] && !error);
+
+    // Access in the first cycle after the soft reset, then the block idle
+    first_cycle_accesses($sformatf("a soft reset in %s", where), SNP_REG_DESC0, 32'h0000_0010);
+    apb.read_ok(SNP_REG_CTRL, data);
+    if (data != 32'd1)
+      fail($sformatf("CTRL %08h after a soft reset in mid-search, expected 1", data));
+    apb.read_ok(SNP_REG_SEARCH_STATUS, data);
+    if (data[SNP_SS_RUNNING_BIT])
+      fail($sformatf("SEARCH_STATUS %08h after a soft reset in mid-search", data));
+    apb.read_ok(SNP_REG_QUEUE_STATUS, data);
+    if (data[3:0] != 0 || !data[SNP_QS_EMPTY_BIT] || data[21:16] != 0)
+      fail($sformatf("QUEUE_STATUS %08h after a soft reset in mid-search", data));
+
+    // Push again the jobs whose time is still ahead
+    mask = 0;
+    foreach (job_words[index]) begin
+      start = {job_words[index][2], job_words[index][1]};
+      if (longint'(start) > trx.captured + 1000) begin
+        later.push_back(job_words[index]);
+        mask[job_words[index][0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W]] = 1'b1;
+      end
+    end
+    board = new(sink.beats, trx);
+    if (!board.load({stim_path, ".beats"}, mask)) return;
+    job_words.delete();
+    rejections = 0;
+    foreach (later[index]) begin
+      job_words.push_back(later[index]);
+      board.format_symbols[later[index][0][7:4]] = later[index][0][SNP_D0_FORMAT_BIT];
+      apb.push(later[index], error);
+      if (error)
+        fail($sformatf("push of job %0d after the soft reset failed", later[index][0][7:4]));
+    end
+    note($sformatf("%s: %0d jobs pushed again after the soft reset", where, later.size()));
+  endtask
+
+  // Search and SSB case: records bit-exact against the model and checked against the stimulus
+  task automatic test_search();
+    string         case_path;
+    string         extra;
+    string         action;
+    bit     [31:0] data;
+    bit            error;
+    bit            truth_check;
+    longint        action_at;
+    int            expect_status;
+    int            expect_correct;
+    int            expect_cells;
+    int            value;
+    if (!$value$plusargs("case=%s", case_path)) begin
+      fail("no +case= given");
+      return;
+    end
+    if (!$value$plusargs("stim_set=%s", extra)) extra = "";
+    if (!$value$plusargs("expect_status=%h", expect_status)) expect_status = 0;
+    if (!$value$plusargs("search_action=%s", action)) action = "";
+    if (!$value$plusargs("action_at=%d", action_at)) action_at = 0;
+    if (!$value$plusargs("expect_correct=%d", expect_correct)) expect_correct = 0;
+    if (!$value$plusargs("expect_cells=%d", expect_cells)) expect_cells = 0;
+    truth_check = 1;
+    if ($value$plusargs("truth_check=%d", value)) truth_check = value != 0;
+    if (!generate_case(case_path, extra)) return;
+    if (!trx.load({stim_path, ".pre"})) return;
+    if (!board.load({stim_path, ".beats"})) return;
+    if (!load_truth({stim_path, ".ssb"}, search_truth)) return;
+    apply_modes();
+
+    // Access in the first cycle after the hardware reset
+    hardware_reset(8);
+    apb.access(1'b0, SNP_REG_SEARCH_CFG, 32'd0, 4'd0, data, error, 1'b1);
+    if (error || data != SNP_SEARCH_CFG_RESET)
+      fail($sformatf(
+           "SEARCH_CFG %08h error %0d in the first cycle after reset, expected %08h",
+           data,
+           error,
+           SNP_SEARCH_CFG_RESET
+           ));
+    apb.read_ok(SNP_REG_SEARCH_PERIOD, data);
+    if (data != 32'(SNP_SEARCH_PERIOD_RESET))
+      fail($sformatf("SEARCH_PERIOD %0d after reset, expected %0d", data, SNP_SEARCH_PERIOD_RESET));
+    start_models();
+    apply_setup({stim_path, ".setup"});
+
+    // Mid-search actions
+    if (action == "soft_reset") begin
+      search_soft_reset(origin + action_at, "search");
+    end else if (action != "") begin
+      fail($sformatf("unknown +search_action=%s", action));
+      return;
+    end
+
+    wait_idle(longint'(trx.count) * 12 + 400000, "search");
+    wait_beats(longint'(trx.count) * 12 + 200000);
+    check_meas(case_path, truth_check);
+    finish_case(expect_status);
+    if ($value$plusargs(
+            "max_ber_ppm=%d", value
+        ) && board.bits_checked > 0 &&
+            board.bit_errors * 1000000 > longint'(value) * board.bits_checked)
+      fail($sformatf(
+           "%0d bit errors in %0d, limit %0d ppm", board.bit_errors, board.bits_checked, value));
+    apb.read_ok(SNP_REG_SEARCH_STATUS, data);
+    if (data[SNP_SS_RUNNING_BIT]) fail($sformatf("SEARCH_STATUS %08h at the end", data));
+    note($sformatf(
+         "search: %0d records, %0d agree with the stimulus, %0d distinct cells",
+         search_records,
+         search_correct,
+         search_cells.size()
+         ));
+    if (search_correct < expect_correct)
+      fail($sformatf(
+           "stimulus %s: %0d records agree with the transmitted SSBs, expected at least %0d",
+           case_path,
+           search_correct,
+           expect_correct
+           ));
+    if (search_cells.size() < expect_cells)
+      fail($sformatf(
+           "stimulus %s: %0d distinct cells found, expected %0d",
+           case_path,
+           search_cells.size(),
+           expect_cells
+           ));
+    check_gating();
+  endtask
+
   initial begin
     // Assert the reset after time zero, so that every asynchronous reset sees an edge
     #1 rst_n = 1'b0;
@@ -1256,6 +1599,7 @@ module tb_top;
       "reset_idle": test_reset_idle();
       "soft_reset": test_soft_reset();
       "hardware_reset": test_hardware_reset();
+      "search": test_search();
       default: fail($sformatf("unknown test '%s'", test));
     endcase
 

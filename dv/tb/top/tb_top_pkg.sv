@@ -72,6 +72,88 @@ package tb_top_pkg;
     if (code != SNP_MODEL_OK) fail($sformatf("model %s returned %0d", call, code));
   endfunction
 
+  // Transmitted SSBs of a search or SSB case, from the .ssb file
+  class ssb_truth;
+    int     cell_id;
+    int     ssb_index;
+    int     half_frame;
+    int     burst;
+    longint pss_sample;
+    int     cfo_units;
+  endclass
+
+  function automatic bit load_truth(string path, ref ssb_truth rows[$]);
+    int       handle;
+    int       read;
+    string    kind;
+    ssb_truth row;
+    rows.delete();
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      fail($sformatf("cannot open SSB truth file %s", path));
+      return 0;
+    end
+    while (!$feof(
+        handle
+    )) begin
+      read = $fscanf(handle, "%s", kind);
+      if (read != 1) break;
+      row = new();
+      read = $fscanf(
+          handle,
+          "%d %d %d %d %d %d\n",
+          row.cell_id,
+          row.ssb_index,
+          row.half_frame,
+          row.burst,
+          row.pss_sample,
+          row.cfo_units
+      );
+      if (kind != "S" || read != 6) begin
+        fail($sformatf("unparsed line in %s", path));
+        break;
+      end
+      rows.push_back(row);
+    end
+    $fclose(handle);
+    note($sformatf("search: %0d transmitted SSBs from %s", rows.size(), path));
+    return rows.size() > 0;
+  endfunction
+
+  // One measurement record in words, as the designer reads it
+  function automatic string record_text(bit [31:0] record[4]);
+    shortint cfo;
+    shortint sinr;
+    int      metric;
+    cfo    = shortint'(record[2][15:0]);
+    sinr   = shortint'(record[3][15:0]);
+    metric = record[0][29:28] == 2'd0 ? int'(shortint'(record[3][31:16])) : int'(record[3][31:16]);
+    if (record[0][29:28] == 2'd2)
+      return $sformatf(
+          "tracking record %08h %08h %08h %08h", record[0], record[1], record[2], record[3]
+      );
+    return $sformatf(
+        "%s tag %0d cell %0d SSB %0d half-frame %0d candidate %0d generation %0d found %0d sample %0d CFO %0d RSRP %0d SINR %0d metric %0d (words %08h %08h %08h %08h)",
+        record[0][29:28] == 2'd0 ? "search" : "SSB",
+        record[0][27:24],
+        record[0][9:0],
+        record[0][12:10],
+        record[0][13],
+        record[0][15:14],
+        record[0][19:16],
+        record[0][20],
+        record[1],
+        cfo,
+        record[2][31:16],
+        sinr,
+        metric,
+        record[0],
+        record[1],
+        record[2],
+        record[3]
+    );
+  endfunction
+
   // Reference beats that the stimulus generator wrote
   class stim_beat;
     bit     [ 3:0] tid;
