@@ -37,6 +37,9 @@ struct snp_sss_result {
     int ibar;
     long long dmrs[8];
     int dmrs_field;
+    double float_cfo;
+    double float_rsrp;
+    double float_sinr;
 };
 
 int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out);

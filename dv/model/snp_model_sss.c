@@ -1,4 +1,5 @@
 /* Search sequences and measurement records */
+#include <math.h>
 #include <string.h>
 
 #include "snp_model.h"
@@ -328,6 +329,19 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
                         : 0) -
             log_unsigned(noise),
         16);
+
+    /* The same measurements in double precision, in the units of the fields */
+    {
+        const double pi = 3.14159265358979323846;
+        double energy = (double)out->energy;
+        double amplitude = hypot((double)out->c_re, (double)out->c_im) * pow(2.0, norm + 1);
+
+        out->float_cfo = atan2((double)out->c_im, (double)out->c_re) / (2.0 * pi) * 1914.0;
+        out->float_rsrp = energy > 0.0 ? 16.0 * (log2(energy / 508.0) + 2.0 * exponent) : 0.0;
+        out->float_sinr = amplitude > 0.0 && energy > amplitude
+                              ? 16.0 * log2(amplitude / (energy - amplitude))
+                              : 0.0;
+    }
 
     /* PBCH DMRS hypotheses of the best identity */
     v = cell % 4;

@@ -1,9 +1,11 @@
 /* Search sequences and records against py3gpp vectors */
+#include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
 #include "snp_model.h"
+#include "snp_model_search.h"
 
 static int checks;
 static int failures;
@@ -115,6 +117,91 @@ static void check_pss_tables(void)
     check(abs(snp_model_pss_cfo(1 << 20, 0, 0, 0) + 14) <= 1,
           "CFO of a product at zero phase, root 0, within the last CORDIC step");
     check(snp_model_pss_cfo(0, 1 << 20, 1, 2) == 4096 * 2 + 3072, "CFO clamp above hypothesis 2");
+}
+
+static int noise_lsb(unsigned *state)
+{
+    *state = *state * 1103515245u + 12345u;
+    return (int)((*state >> 8) % 401) - 200;
+}
+
+/* snp_sss on a grid built by hand, fixed point against double precision and theory */
+static void check_sss_unit(void)
+{
+    static struct snp_model_grid_store grid;
+    const double pi = 3.14159265358979323846;
+    const double amplitude = 1000.0;
+    const int cell = 502;
+    const int first = 30;
+    const double cfo = 205.0;
+    double turn = cfo / 4096.0 * 1096.0 / 512.0;
+    struct snp_sss_item item;
+    struct snp_sss_result result;
+    short metrics[SNP_SSS_HYPOTHESES];
+    int pss[127];
+    int sss[127];
+    int bits[288];
+    int v = cell % 4;
+    int used = 0;
+    int sym;
+    int k;
+    int n;
+    char what[128];
+    unsigned state = 11;
+
+    memset(&grid, 0, sizeof(grid));
+    snp_model_pss_seq(cell % 3, pss);
+    snp_model_sss_seq(cell, sss);
+    snp_model_pbch_dmrs_bits(cell, 5, bits);
+    for (n = 0; n < 127; n++) {
+        for (k = 0; k < 2; k++) {
+            grid.re[2][first + 56 + n][k] = (int)(amplitude * pss[n]);
+            grid.re[4][first + 56 + n][k] = (int)lround(amplitude * sss[n] * cos(2 * pi * turn));
+            grid.im[4][first + 56 + n][k] = (int)lround(amplitude * sss[n] * sin(2 * pi * turn));
+        }
+    }
+    for (sym = 1; sym < 4; sym++)
+        for (k = v; k < 240; k += 4) {
+            if (sym == 2 && k >= 48 && k < 192)
+                continue;
+            for (n = 0; n < 2; n++) {
+                grid.re[2 + sym][first + k][n] = (int)(amplitude * (1 - 2 * bits[2 * used]));
+                grid.im[2 + sym][first + k][n] = (int)(amplitude * (1 - 2 * bits[2 * used + 1]));
+            }
+            used++;
+        }
+
+    /* Noise of about 16 dB below the REs on every stored value */
+    for (sym = 2; sym < 6; sym++)
+        for (k = 0; k < SNP_MODEL_SC; k++)
+            for (n = 0; n < 2; n++) {
+                grid.re[sym][k][n] += noise_lsb(&state);
+                grid.im[sym][k][n] += noise_lsb(&state);
+            }
+
+    item.grid = &grid;
+    item.pss_sym = 2;
+    item.first_sc = first;
+    item.nid2 = cell % 3;
+    item.nid1 = -1;
+    item.metrics = metrics;
+    item.first_burst = 1;
+    check(snp_sss_run(&item, &result) == SNP_MODEL_OK, "snp_sss on a hand-built grid");
+    snprintf(what, sizeof(what), "identity %d shift %d ibar %d", result.cell, result.shift,
+             result.ibar);
+    check(result.cell == cell && result.shift == 0 && result.ibar == 5, what);
+    snprintf(what, sizeof(what), "fine CFO %d, double %.1f, sent %.0f", result.fine_cfo,
+             result.float_cfo, cfo);
+    check(fabs(result.fine_cfo - result.float_cfo) <= 2.0 && fabs(result.float_cfo - cfo) <= 8.0,
+          what);
+    snprintf(what, sizeof(what), "RSRP %d, double %.1f, theory %.1f", result.rsrp,
+             result.float_rsrp, 16.0 * log2(amplitude * amplitude));
+    check(fabs(result.rsrp - result.float_rsrp) <= 2.0 &&
+              fabs(result.float_rsrp - 16.0 * log2(amplitude * amplitude)) <= 1.0,
+          what);
+    snprintf(what, sizeof(what), "SINR %d, double %.1f", result.sinr, result.float_sinr);
+    check(result.sinr > 0 && fabs(result.sinr - result.float_sinr) <= 3.0, what);
+    printf("search_selftest: %s\n", what);
 }
 
 /* One slot with SSB index 0 of a cell in symbols 2 to 5, SSB subcarrier 120 on DC */
@@ -294,6 +381,8 @@ int main(int argc, char **argv)
     check_records();
     printf("search_selftest: PSS reference, L8(x) and CFO\n");
     check_pss_tables();
+    printf("search_selftest: snp_sss on a hand-built grid\n");
+    check_sss_unit();
     printf("search_selftest: %d checks, %d failed\n", checks, failures);
     printf("%s\n", failures ? "FAIL" : "PASS");
     return failures ? 1 : 0;
