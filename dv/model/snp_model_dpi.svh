@@ -151,6 +151,16 @@ import "DPI-C" function int snp_model_sss_seq(input int cell_id, output int seq[
 import "DPI-C" function int snp_model_pbch_dmrs_bits(input int cell_id, input int ibar,
                                                      output int bits[288]);
 import "DPI-C" function int snp_model_meas_log2(input longint x);
+import "DPI-C" function int snp_model_pss_start(input int threshold);
+import "DPI-C" function int snp_model_pss_stop();
+import "DPI-C" function int snp_model_pss_clear();
+import "DPI-C" function int snp_model_pss_burst();
+import "DPI-C" function int snp_model_pss_tap(input int x[4]);
+import "DPI-C" function int snp_model_pss_candidate(input int c, output int fields[8]);
+import "DPI-C" function int snp_model_pss_best();
+import "DPI-C" function int snp_model_pss_segment(input int root, input int segment);
+import "DPI-C" function int snp_model_pss_cfo(input longint d_re, input longint d_im,
+                                              input int root, input int h);
 
 // Job-level model
 import "DPI-C" function int snp_model_top_reset();

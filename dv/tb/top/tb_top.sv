@@ -1242,7 +1242,6 @@ module tb_top;
     finish_case(0);
   endtask
 
-  // ---------------------------------------------------------------------------
   // Cell search and SSB jobs
 
   ssb_truth search_truth       [$];
