@@ -256,6 +256,9 @@ Of the 168 missed trials, 64 have no record on a transmitted SSB (within
 16 samples), because noise peaks displaced the true PSS candidates. The
 other 104 have a record on a transmitted SSB that names a wrong identity.
 The weaknesses found are listed in :doc:`known_issues`.
+``scripts/targets.py --snr`` repeats the trials at another SNR to
+characterize the search. Such a run never passes, because it is not the
+target.
 
 In every test a monitor bound into snp_seq fails the run when the FFT or
 input buffer gate is closed while the FFT holds a request, and reports how

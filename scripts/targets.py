@@ -34,11 +34,13 @@ def build_driver():
     subprocess.run(command, check=True)
 
 
-def run_trial(seed):
+def run_trial(seed, snr_db=None):
     """One trial: stimulus, the model's records and the verdict."""
     with open(CASE) as handle:
         config = json.load(handle)
     config["seed"] = seed
+    if snr_db is not None:
+        config["receiver"]["snr_db"] = snr_db
     config = trials.expand(config)
     result = scene.build(config)
     prefix = os.path.join(WORK, f"trial_{seed}")
@@ -97,6 +99,8 @@ def main():
     parser.add_argument("--trials", type=int, default=200)
     parser.add_argument("--first-seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--snr", type=float,
+                        help="another SNR per antenna, to characterize the search only")
     options = parser.parse_args()
 
     print("targets: cell search on the bit-exact C reference model, not on the RTL. "
@@ -106,6 +110,10 @@ def main():
           "model, in make test (top_search_trial_*).", flush=True)
     with open(CASE) as handle:
         base = json.load(handle)
+    if options.snr is not None:
+        base["receiver"]["snr_db"] = options.snr
+        print("targets: the SNR differs from the requirement's -6 dB, so the run is a "
+              "characterization and not the target", flush=True)
     print(f"targets: {base['receiver']['snr_db']} dB SNR per antenna, CFO uniform in "
           f"+-{base['trial']['cfo_range']} subcarrier spacings, profiles "
           f"{', '.join(base['trial'].get('profiles', trials.PROFILES))}, "
@@ -117,7 +125,7 @@ def main():
     outcomes = []
     seeds = range(options.first_seed, options.first_seed + options.trials)
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        futures = {pool.submit(run_trial, seed): seed for seed in seeds}
+        futures = {pool.submit(run_trial, seed, options.snr): seed for seed in seeds}
         for future in concurrent.futures.as_completed(futures):
             outcome = future.result()
             outcomes.append(outcome)
@@ -145,7 +153,7 @@ def main():
           f"(target at least {100 * SHARE_LIMIT:.0f} %)")
     print(f"targets: residual CFO under 2 % of a subcarrier spacing in {100 * cfo:.1f} % "
           f"(target at least {100 * SHARE_LIMIT:.0f} %)")
-    ok = identity >= SHARE_LIMIT and cfo >= SHARE_LIMIT
+    ok = identity >= SHARE_LIMIT and cfo >= SHARE_LIMIT and options.snr is None
     print("PASS" if ok else "FAIL")
     return 0 if ok else 1
 
