@@ -181,7 +181,7 @@ Checks not met or not run
      - Missed. ``make targets`` on the bit-exact model gives correct identity and SSB index in 16.0 % of the 200 trials and a residual CFO under 2 % of a subcarrier spacing in 10.5 %, against 90 % for both.
        The RTL has not run the trials. As a characterization only,
        ``scripts/targets.py --trials 20 --snr`` on seeds 1 to 20 gives 60 %
-       and 50 % at 0 dB and 75 % and 70 % at +6 dB. At +6 dB the PSS finds
-       the SSBs in the missed trials, and the identity is lost in snp_sss
-       (trial 6: PSS CFO estimates 6,407 to 7,455 against 6,987 sent, NCO
-       loaded with 7,455).
+       and 50 % at 0 dB and 75 % and 70 % at +6 dB. In trial 6 at +6 dB the
+       PSS finds all four SSBs and the identity is lost in snp_sss: the PSS
+       CFO estimates are 6,407 to 7,455 against 6,987 sent, and the NCO is
+       loaded with 7,455, a residual of 0.11 subcarrier spacings.
