@@ -998,3 +998,12 @@ Meeting requests
      - The deadline wins and the push is checked as an ordinary push.
    * - ``EVENT`` read and a new record in the same cycle
      - The read takes the oldest record, the new one is added behind it.
+   * - A ``MEAS3`` read and a record into a full FIFO in the same cycle
+     - The read removes the oldest record and the new one is kept.
+   * - A ``MEAS`` read and the first record into an empty FIFO in the same
+       cycle
+     - The read returns zero and removes nothing. The record shows one cycle
+       later.
+   * - The search NCO load and a software write of ``NCO_INC`` in the same
+       cycle
+     - The search value is written and the software write is lost.

@@ -25,12 +25,11 @@ Features not yet built
    * - Wiener coefficient sets by delay-spread and SNR class
      - Not built yet. Every class of the coefficient ROM holds the
        interpolating set.
-   * - DRX sleep and wake timer
-     - Not built yet. Unit clock gating and bank sleep work, but the
-       always-clocked group never sleeps, and ``apb_psel`` has no wake path
-       to test.
-   * - Measurement FIFO and its status bits
-     - Not built yet, because it carries search and tracking records.
+   * - DRX sleep, the wake timer and the DRX registers
+     - Not built yet. ``DRX_CFG`` to ``DRX_SLEPT`` (0x0B8 to 0x0CC) are not
+       mapped and return ``PSLVERR``. Unit clock gating and bank sleep work,
+       but the always-clocked group never sleeps, and ``apb_psel`` has no
+       wake path to test.
    * - CORESET 0 reference point, ``dmrs-Downlink-r16`` scrambling
      - Not supported. PDCCH and PDSCH DMRS are always counted from common
        resource block 0.

@@ -209,6 +209,42 @@ Clear ``ENABLE`` only while no job is queued or in flight, or follow it with
 a soft reset, because a slot dispatched but not started keeps the boundary it
 was given.
 
+Measurement FIFO
+----------------
+
+The measurement FIFO in snp_csr holds 32 records of 128 bits in the
+``snp_ram_2p`` wrapper, with a read pointer, a write pointer and a fill
+count. It runs on ``clk``, so records are taken while the register file is
+gated. The wrapper keeps arrays of up to 4,096 bits in flops, so these 4,096
+bits are flops. A macro would need four 256 x 32 tiles for one record per
+cycle, or a writer that splits each record over four cycles and a buffer
+for records that arrive back to back, whose rate the interface does not
+bound. The wrapper sleeps the array while ``GATE_CFG.GATING`` is set, the
+FIFO is empty and no record is offered.
+
+A record from snp_sss is written in the cycle it arrives. A tracking record
+that meets a snp_sss record, or a tracking record already held, waits in a
+holding register and is written in the next cycle without a snp_sss record,
+so nothing is lost and the order of each source is kept. A record that
+finds 32 stored and no pop in the same cycle is dropped.
+
+The RAM answers one cycle after the read, so ``MEAS0`` to ``MEAS3`` show a
+record from the cycle after it is written. ``MEAS_STATUS`` counts it from
+the cycle it is written. A ``MEAS3`` read pops the record only if the record
+was shown in the read's first access cycle, so a read that meets the first
+record into an empty FIFO returns zero and leaves the record in place. A pop
+frees its entry in its own cycle, so a record arriving then is kept.
+
+``DROPPED`` counts dropped records up to 255. A write of 1 to
+``STATUS.MEAS_OVERFLOW`` clears it, and a drop in the same cycle leaves it
+at 1. ``TRK_TIMING`` bits 31:16 are taken from word 3 of the last tracking
+record, so they change only with ``TRK_CFG.RECORD`` set.
+
+The search NCO load (``seq_nco_load`` with ``seq_nco_load_value``) writes the
+pending ``NCO_INC`` copy like a software write, and the active copy too
+while ``ENABLE`` is low. A software write of ``NCO_INC`` that completes in
+the same cycle is lost.
+
 snp_seq ports
 -------------
 

@@ -1,4 +1,5 @@
 +incdir+../include
 -f ../common/common.f
 snp_csr_shadow.v
+snp_csr_meas.v
 snp_csr.v

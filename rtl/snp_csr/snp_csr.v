@@ -33,6 +33,16 @@ module snp_csr (
     input  wire         eq_closing,
     input  wire [  4:0] fe_gain,
     input  wire [  5:0] fe_agc_level,
+    input  wire         seq_nco_load,
+    input  wire [ 31:0] seq_nco_load_value,
+    input  wire [ 13:0] seq_search_status,
+    input  wire [ 31:0] seq_trk_freq,
+    input  wire [ 31:0] seq_trk_sco,
+    input  wire [ 15:0] seq_trk_g,
+    input  wire         sss_meas_valid,
+    input  wire [127:0] sss_meas_data,
+    input  wire         trk_rec_valid,
+    input  wire [127:0] trk_rec_data,
     output wire         csr_push_req,
     output wire [191:0] csr_push_desc,
     output wire         csr_enable,
@@ -60,7 +70,18 @@ module snp_csr (
     output wire [  1:0] cfg_ds_class,
     output wire [  1:0] cfg_snr_class,
     output wire [  7:0] cfg_llr_scale,
-    output wire         cfg_gating
+    output wire         cfg_gating,
+    output wire [  7:0] cfg_search_threshold,
+    output wire [  7:0] cfg_search_margin,
+    output wire [  3:0] cfg_search_bursts,
+    output wire [ 20:0] cfg_search_period,
+    output wire         cfg_trk_freq,
+    output wire         cfg_trk_sco,
+    output wire         cfg_trk_timing,
+    output wire         cfg_trk_ds_class,
+    output wire         cfg_trk_record,
+    output wire [ 23:0] cfg_trk_gains,
+    output reg          csr_trk_clear
 );
 
   `include "snp_defs.vh"
@@ -87,6 +108,10 @@ module snp_csr (
   localparam [31:0] CSR_EQ_CFG_MASK = 32'h0000_00FF;
   localparam [31:0] CSR_LEAD_MASK = 32'h0000_0FFF;
   localparam [31:0] CSR_DEADLINE_MASK = 32'h0000_3FFF;
+  localparam [31:0] CSR_SEARCH_CFG_MASK = 32'h000F_FFFF;
+  localparam [31:0] CSR_SEARCH_PERIOD_MASK = 32'h001F_FFFF;
+  localparam [31:0] CSR_SEARCH_PERIOD_RESET = {11'd0, SNP_SEARCH_PERIOD_RESET};
+  localparam [31:0] CSR_TRK_CFG_MASK = 32'hFFFF_FF1F;
 
   // Access phase
   reg csr_started;
@@ -110,6 +135,9 @@ module snp_csr (
   reg [31:0] csr_wake_lead;
   reg [31:0] csr_deadline;
   reg csr_gating;
+  reg [31:0] csr_search_cfg;
+  reg [31:0] csr_search_period;
+  reg [31:0] csr_trk_cfg;
 
   wire [31:0] csr_timing_pending;
   wire [31:0] csr_timing_active;
@@ -137,6 +165,14 @@ module snp_csr (
   reg csr_mapped;
   integer word;
 
+  // Measurement FIFO
+  wire [5:0] csr_meas_count;
+  wire [7:0] csr_meas_dropped;
+  wire [127:0] csr_meas_head;
+  wire csr_meas_write;
+  wire csr_meas_drop;
+  reg [15:0] csr_trk_error;
+
   // Address decode
   wire [9:0] csr_word_addr = apb_paddr[11:2];
   wire csr_hit_ctrl = csr_word_addr == SNP_REG_CTRL[11:2];
@@ -161,6 +197,10 @@ module snp_csr (
   wire csr_hit_chest_cfg = csr_word_addr == SNP_REG_CHEST_CFG[11:2];
   wire csr_hit_eq_cfg = csr_word_addr == SNP_REG_EQ_CFG[11:2];
   wire csr_hit_gate_cfg = csr_word_addr == SNP_REG_GATE_CFG[11:2];
+  wire csr_hit_search_cfg = csr_word_addr == SNP_REG_SEARCH_CFG[11:2];
+  wire csr_hit_search_period = csr_word_addr == SNP_REG_SEARCH_PERIOD[11:2];
+  wire csr_hit_trk_cfg = csr_word_addr == SNP_REG_TRK_CFG[11:2];
+  wire csr_hit_meas3 = csr_word_addr == SNP_REG_MEAS3[11:2];
   wire csr_hit_desc = csr_word_addr >= SNP_REG_DESC0[11:2] && csr_word_addr <= SNP_REG_DESC5[11:2];
   wire [2:0] csr_desc_index = csr_word_addr[2:0];
 
@@ -212,16 +252,16 @@ module snp_csr (
     csr_mapped    = 1'b1;
     csr_read_data = 32'd0;
     case (csr_word_addr)
-      SNP_REG_ID[11:2]:          csr_read_data = SNP_ID_VALUE;
-      SNP_REG_VERSION[11:2]:     csr_read_data = SNP_VERSION_VALUE;
+      SNP_REG_ID[11:2]:            csr_read_data = SNP_ID_VALUE;
+      SNP_REG_VERSION[11:2]:       csr_read_data = SNP_VERSION_VALUE;
       SNP_REG_CTRL[11:2]: begin
         csr_read_data[SNP_CTRL_ENABLE_BIT]     = csr_enable_q;
         csr_read_data[SNP_CTRL_SOFT_RESET_BIT] = csr_srst_busy;
         csr_read_data[SNP_CTRL_BUSY_BIT]       = seq_busy || eq_closing;
       end
-      SNP_REG_STATUS[11:2]:      csr_read_data[SNP_STATUS_W-1:0] = csr_status;
-      SNP_REG_IRQ_STATUS[11:2]:  csr_read_data[SNP_IRQ_W-1:0] = csr_irq_status;
-      SNP_REG_IRQ_MASK[11:2]:    csr_read_data[SNP_IRQ_W-1:0] = csr_irq_mask;
+      SNP_REG_STATUS[11:2]:        csr_read_data[SNP_STATUS_W-1:0] = csr_status;
+      SNP_REG_IRQ_STATUS[11:2]:    csr_read_data[SNP_IRQ_W-1:0] = csr_irq_status;
+      SNP_REG_IRQ_MASK[11:2]:      csr_read_data[SNP_IRQ_W-1:0] = csr_irq_mask;
       SNP_REG_QUEUE_STATUS[11:2]: begin
         csr_read_data[SNP_QS_COUNT_LSB+:4] = seq_queue_count;
         csr_read_data[SNP_QS_FULL_BIT]     = seq_queue_count == CSR_QUEUE_FULL;
@@ -234,35 +274,50 @@ module snp_csr (
         csr_read_data[SNP_EV_CODE_LSB+:SNP_EV_CODE_W] = csr_event_empty ? 4'd0 : csr_event_word[7:4];
         csr_read_data[SNP_EV_TAG_LSB+:SNP_D0_TAG_W] = csr_event_empty ? 4'd0 : csr_event_word[3:0];
       end
-      SNP_REG_DESC0[11:2]:       csr_read_data = csr_desc[0];
-      SNP_REG_DESC1[11:2]:       csr_read_data = csr_desc[1];
-      SNP_REG_DESC2[11:2]:       csr_read_data = csr_desc[2];
-      SNP_REG_DESC3[11:2]:       csr_read_data = csr_desc[3];
-      SNP_REG_DESC4[11:2]:       csr_read_data = csr_desc[4];
-      SNP_REG_DESC5[11:2]:       csr_read_data = csr_desc[5];
-      SNP_REG_PUSH[11:2]:        csr_read_data = 32'd0;
-      SNP_REG_COUNT_LO[11:2]:    csr_read_data = seq_count[31:0];
-      SNP_REG_COUNT_HI[11:2]:    csr_read_data = csr_count_hi;
-      SNP_REG_ORIGIN_LO[11:2]:   csr_read_data = csr_origin_lo;
-      SNP_REG_ORIGIN_HI[11:2]:   csr_read_data = csr_origin_hi;
-      SNP_REG_TIMING[11:2]:      csr_read_data = csr_timing_pending;
-      SNP_REG_WINDOW[11:2]:      csr_read_data = csr_window_pending;
-      SNP_REG_NCO_INC[11:2]:     csr_read_data = csr_nco_pending;
-      SNP_REG_CARRIER_INC[11:2]: csr_read_data = csr_carrier_inc;
-      SNP_REG_CELL[11:2]:        csr_read_data = csr_cell_pending;
-      SNP_REG_FE_CFG[11:2]:      csr_read_data = csr_fe_pending;
-      SNP_REG_AGC_CFG[11:2]:     csr_read_data = csr_agc_pending;
-      SNP_REG_AGC_LIMITS[11:2]:  csr_read_data = csr_limits_pending;
+      SNP_REG_DESC0[11:2]:         csr_read_data = csr_desc[0];
+      SNP_REG_DESC1[11:2]:         csr_read_data = csr_desc[1];
+      SNP_REG_DESC2[11:2]:         csr_read_data = csr_desc[2];
+      SNP_REG_DESC3[11:2]:         csr_read_data = csr_desc[3];
+      SNP_REG_DESC4[11:2]:         csr_read_data = csr_desc[4];
+      SNP_REG_DESC5[11:2]:         csr_read_data = csr_desc[5];
+      SNP_REG_PUSH[11:2]:          csr_read_data = 32'd0;
+      SNP_REG_COUNT_LO[11:2]:      csr_read_data = seq_count[31:0];
+      SNP_REG_COUNT_HI[11:2]:      csr_read_data = csr_count_hi;
+      SNP_REG_ORIGIN_LO[11:2]:     csr_read_data = csr_origin_lo;
+      SNP_REG_ORIGIN_HI[11:2]:     csr_read_data = csr_origin_hi;
+      SNP_REG_TIMING[11:2]:        csr_read_data = csr_timing_pending;
+      SNP_REG_WINDOW[11:2]:        csr_read_data = csr_window_pending;
+      SNP_REG_NCO_INC[11:2]:       csr_read_data = csr_nco_pending;
+      SNP_REG_CARRIER_INC[11:2]:   csr_read_data = csr_carrier_inc;
+      SNP_REG_CELL[11:2]:          csr_read_data = csr_cell_pending;
+      SNP_REG_FE_CFG[11:2]:        csr_read_data = csr_fe_pending;
+      SNP_REG_AGC_CFG[11:2]:       csr_read_data = csr_agc_pending;
+      SNP_REG_AGC_LIMITS[11:2]:    csr_read_data = csr_limits_pending;
       SNP_REG_AGC_STATUS[11:2]: begin
         csr_read_data[SNP_AGC_GAIN_LSB+:SNP_GAIN_W]       = fe_gain;
         csr_read_data[SNP_AGC_LEVEL_LSB+:SNP_AGC_LEVEL_W] = fe_agc_level;
       end
-      SNP_REG_WAKE_LEAD[11:2]:   csr_read_data = csr_wake_lead;
-      SNP_REG_DEADLINE[11:2]:    csr_read_data = csr_deadline;
-      SNP_REG_CHEST_CFG[11:2]:   csr_read_data = csr_chest_pending;
-      SNP_REG_EQ_CFG[11:2]:      csr_read_data = csr_eq_pending;
-      SNP_REG_GATE_CFG[11:2]:    csr_read_data[SNP_GATE_ENABLE_BIT] = csr_gating;
-      default:                   csr_mapped = 1'b0;
+      SNP_REG_WAKE_LEAD[11:2]:     csr_read_data = csr_wake_lead;
+      SNP_REG_DEADLINE[11:2]:      csr_read_data = csr_deadline;
+      SNP_REG_CHEST_CFG[11:2]:     csr_read_data = csr_chest_pending;
+      SNP_REG_EQ_CFG[11:2]:        csr_read_data = csr_eq_pending;
+      SNP_REG_GATE_CFG[11:2]:      csr_read_data[SNP_GATE_ENABLE_BIT] = csr_gating;
+      SNP_REG_SEARCH_CFG[11:2]:    csr_read_data = csr_search_cfg;
+      SNP_REG_SEARCH_PERIOD[11:2]: csr_read_data = csr_search_period;
+      SNP_REG_SEARCH_STATUS[11:2]: csr_read_data[13:0] = seq_search_status;
+      SNP_REG_TRK_CFG[11:2]:       csr_read_data = csr_trk_cfg;
+      SNP_REG_TRK_FREQ[11:2]:      csr_read_data = seq_trk_freq;
+      SNP_REG_TRK_SCO[11:2]:       csr_read_data = seq_trk_sco;
+      SNP_REG_TRK_TIMING[11:2]:    csr_read_data = {csr_trk_error, seq_trk_g};
+      SNP_REG_MEAS_STATUS[11:2]: begin
+        csr_read_data[SNP_MS_COUNT_LSB+:SNP_MS_COUNT_W]     = csr_meas_count;
+        csr_read_data[SNP_MS_DROPPED_LSB+:SNP_MS_DROPPED_W] = csr_meas_dropped;
+      end
+      SNP_REG_MEAS0[11:2]:         csr_read_data = csr_meas_head[31:0];
+      SNP_REG_MEAS1[11:2]:         csr_read_data = csr_meas_head[63:32];
+      SNP_REG_MEAS2[11:2]:         csr_read_data = csr_meas_head[95:64];
+      SNP_REG_MEAS3[11:2]:         csr_read_data = csr_meas_head[127:96];
+      default:                     csr_mapped = 1'b0;
     endcase
   end
 
@@ -310,7 +365,9 @@ module snp_csr (
   );
 
   // Status and interrupt bits, a set wins over a clear in the same cycle
-  wire [9:0] csr_status_set = seq_status_set | ({9'd0, csr_event_drop} << SNP_ST_EVENT_OVERFLOW_BIT);
+  wire [9:0] csr_status_set = seq_status_set |
+      ({9'd0, csr_event_drop} << SNP_ST_EVENT_OVERFLOW_BIT) |
+      ({9'd0, csr_meas_drop} << SNP_ST_MEAS_OVERFLOW_BIT);
   wire       csr_event_done = seq_event_valid && seq_event_irq &&
       (seq_event_code == SNP_EV_DONE || seq_event_code == SNP_EV_DONE_FLAGGED);
   wire       csr_event_reject = seq_event_valid &&
@@ -319,7 +376,7 @@ module snp_csr (
   assign csr_irq_set[SNP_IRQ_JOB_DONE_BIT]   = csr_event_done;
   assign csr_irq_set[SNP_IRQ_JOB_REJECT_BIT] = csr_event_reject;
   assign csr_irq_set[SNP_IRQ_OVERRUN_BIT]    = seq_status_set[SNP_ST_FFT_OVERRUN_BIT];
-  assign csr_irq_set[SNP_IRQ_MEAS_BIT]       = 1'b0;
+  assign csr_irq_set[SNP_IRQ_MEAS_BIT]       = csr_meas_write || csr_meas_drop;
   wire [9:0] csr_status_clear = csr_write && csr_hit_status ? apb_pwdata[9:0] : 10'd0;
   wire [3:0] csr_irq_clear = csr_write && csr_hit_irq_status ? apb_pwdata[3:0] : 4'd0;
 
@@ -358,14 +415,17 @@ module snp_csr (
 
   always @(posedge csr_gclk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_enable_q    <= 1'b0;
-      csr_irq_mask    <= 4'd0;
-      csr_origin_lo   <= 32'd0;
-      csr_origin_hi   <= 32'd0;
-      csr_carrier_inc <= 32'd0;
-      csr_wake_lead   <= 32'd0;
-      csr_deadline    <= 32'd0;
-      csr_gating      <= 1'b0;
+      csr_enable_q      <= 1'b0;
+      csr_irq_mask      <= 4'd0;
+      csr_origin_lo     <= 32'd0;
+      csr_origin_hi     <= 32'd0;
+      csr_carrier_inc   <= 32'd0;
+      csr_wake_lead     <= 32'd0;
+      csr_deadline      <= 32'd0;
+      csr_gating        <= 1'b0;
+      csr_search_cfg    <= SNP_SEARCH_CFG_RESET;
+      csr_search_period <= CSR_SEARCH_PERIOD_RESET;
+      csr_trk_cfg       <= 32'd0;
     end else if (csr_write) begin
       if (csr_hit_ctrl && apb_pstrb[0]) begin
         csr_enable_q <= apb_pwdata[SNP_CTRL_ENABLE_BIT];
@@ -391,8 +451,55 @@ module snp_csr (
       if (csr_hit_gate_cfg && apb_pstrb[0]) begin
         csr_gating <= apb_pwdata[SNP_GATE_ENABLE_BIT];
       end
+      if (csr_hit_search_cfg) begin
+        csr_search_cfg <= ((csr_search_cfg & ~csr_byte_mask) | csr_wdata_masked) &
+            CSR_SEARCH_CFG_MASK;
+      end
+      if (csr_hit_search_period) begin
+        csr_search_period <= ((csr_search_period & ~csr_byte_mask) | csr_wdata_masked) &
+            CSR_SEARCH_PERIOD_MASK;
+      end
+      if (csr_hit_trk_cfg) begin
+        csr_trk_cfg <= ((csr_trk_cfg & ~csr_byte_mask) | csr_wdata_masked) & CSR_TRK_CFG_MASK;
+      end
     end
   end
+
+  // Pulse the loop clear on a write of TRK_CFG.CLEAR
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_trk_clear <= 1'b0;
+    end else begin
+      csr_trk_clear <= csr_write && csr_hit_trk_cfg && apb_pstrb[0] &&
+          apb_pwdata[SNP_TRK_CLEAR_BIT];
+    end
+  end
+
+  // Keep the timing error of the last tracking record
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_trk_error <= 16'd0;
+    end else if (trk_rec_valid) begin
+      csr_trk_error <= trk_rec_data[96+:16];
+    end
+  end
+
+  snp_csr_meas u_meas (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_gating      (csr_gating),
+      .sss_meas_valid  (sss_meas_valid),
+      .sss_meas_data   (sss_meas_data),
+      .trk_rec_valid   (trk_rec_valid),
+      .trk_rec_data    (trk_rec_data),
+      .csr_meas_pop    (csr_read_first && csr_hit_meas3),
+      .csr_meas_clear  (csr_status_clear[SNP_ST_MEAS_OVERFLOW_BIT]),
+      .csr_meas_head   (csr_meas_head),
+      .csr_meas_count  (csr_meas_count),
+      .csr_meas_dropped(csr_meas_dropped),
+      .csr_meas_write  (csr_meas_write),
+      .csr_meas_drop   (csr_meas_drop)
+  );
 
   // Descriptor staging, cleared by the soft reset
   always @(posedge csr_gclk or negedge rst_n) begin
@@ -415,6 +522,10 @@ module snp_csr (
 
   // Shadow registers
   wire csr_direct = !csr_enable_q;
+
+  // The search NCO load wins over a software write in the same cycle
+  wire [31:0] csr_nco_wdata = seq_nco_load ? seq_nco_load_value : apb_pwdata;
+  wire [3:0] csr_nco_strobe = seq_nco_load ? 4'hF : apb_pstrb;
 
   // Clamp the window advance before it is stored
   wire [31:0] csr_window_wdata = {
@@ -457,9 +568,9 @@ module snp_csr (
   ) u_nco (
       .clk             (csr_gclk),
       .rst_n           (rst_n),
-      .csr_write       (csr_write && csr_hit_nco_inc),
-      .csr_write_data  (apb_pwdata),
-      .csr_write_strobe(apb_pstrb),
+      .csr_write       (csr_write && csr_hit_nco_inc || seq_nco_load),
+      .csr_write_data  (csr_nco_wdata),
+      .csr_write_strobe(csr_nco_strobe),
       .csr_direct      (csr_direct),
       .csr_commit      (seq_commit),
       .csr_pending     (csr_nco_pending),
@@ -557,30 +668,40 @@ module snp_csr (
   );
 
   // Configuration nets
-  assign csr_enable      = csr_enable_q;
-  assign cfg_timing_d    = csr_timing_active[15:0];
-  assign cfg_window_adv  = csr_window_active[SNP_ADV_W-1:0];
-  assign cfg_nco_inc     = csr_nco_active;
-  assign cfg_carrier_inc = csr_carrier_inc;
-  assign cfg_cell_id     = csr_cell_active[SNP_CELL_ID_LSB+:SNP_CELL_ID_W];
-  assign cfg_crb_offset  = csr_cell_active[SNP_CELL_CRB_LSB+:SNP_CELL_CRB_W];
-  assign cfg_dc_shift    = csr_fe_active[SNP_FE_DC_SHIFT_LSB+:SNP_FE_DC_SHIFT_W];
-  assign cfg_iq_step     = csr_fe_active[SNP_FE_IQ_STEP_LSB+:SNP_FE_IQ_STEP_W];
-  assign cfg_iq_enable   = csr_fe_active[SNP_FE_IQ_ENABLE_BIT];
-  assign cfg_iq_freeze   = csr_fe_active[SNP_FE_IQ_FREEZE_BIT];
-  assign cfg_agc_enable  = csr_agc_active[SNP_AGC_ENABLE_BIT];
-  assign cfg_agc_manual  = csr_agc_active[SNP_AGC_MANUAL_LSB+:SNP_GAIN_W];
-  assign cfg_agc_target  = csr_agc_active[SNP_AGC_TARGET_LSB+:SNP_AGC_TARGET_W];
-  assign cfg_agc_hyst    = csr_agc_active[SNP_AGC_HYST_LSB+:SNP_AGC_HYST_W];
-  assign cfg_agc_min     = csr_limits_active[SNP_AGC_MIN_LSB+:SNP_GAIN_W];
-  assign cfg_agc_max     = csr_limits_active[SNP_AGC_MAX_LSB+:SNP_GAIN_W];
-  assign cfg_agc_latency = csr_limits_active[SNP_AGC_LATENCY_LSB+:SNP_AGC_LATENCY_W];
-  assign cfg_origin      = {csr_origin_hi, csr_origin_lo};
-  assign cfg_wake_lead   = csr_wake_lead[SNP_LEAD_W-1:0];
-  assign cfg_deadline    = csr_deadline[SNP_DEADLINE_W-1:0];
-  assign cfg_ds_class    = csr_chest_active[SNP_CHEST_DS_CLASS_LSB+:2];
-  assign cfg_snr_class   = csr_chest_active[SNP_CHEST_SNR_CLASS_LSB+:2];
-  assign cfg_llr_scale   = csr_eq_active[SNP_EQ_LLR_SCALE_LSB+:SNP_EQ_LLR_SCALE_W];
-  assign cfg_gating      = csr_gating;
+  assign csr_enable           = csr_enable_q;
+  assign cfg_timing_d         = csr_timing_active[15:0];
+  assign cfg_window_adv       = csr_window_active[SNP_ADV_W-1:0];
+  assign cfg_nco_inc          = csr_nco_active;
+  assign cfg_carrier_inc      = csr_carrier_inc;
+  assign cfg_cell_id          = csr_cell_active[SNP_CELL_ID_LSB+:SNP_CELL_ID_W];
+  assign cfg_crb_offset       = csr_cell_active[SNP_CELL_CRB_LSB+:SNP_CELL_CRB_W];
+  assign cfg_dc_shift         = csr_fe_active[SNP_FE_DC_SHIFT_LSB+:SNP_FE_DC_SHIFT_W];
+  assign cfg_iq_step          = csr_fe_active[SNP_FE_IQ_STEP_LSB+:SNP_FE_IQ_STEP_W];
+  assign cfg_iq_enable        = csr_fe_active[SNP_FE_IQ_ENABLE_BIT];
+  assign cfg_iq_freeze        = csr_fe_active[SNP_FE_IQ_FREEZE_BIT];
+  assign cfg_agc_enable       = csr_agc_active[SNP_AGC_ENABLE_BIT];
+  assign cfg_agc_manual       = csr_agc_active[SNP_AGC_MANUAL_LSB+:SNP_GAIN_W];
+  assign cfg_agc_target       = csr_agc_active[SNP_AGC_TARGET_LSB+:SNP_AGC_TARGET_W];
+  assign cfg_agc_hyst         = csr_agc_active[SNP_AGC_HYST_LSB+:SNP_AGC_HYST_W];
+  assign cfg_agc_min          = csr_limits_active[SNP_AGC_MIN_LSB+:SNP_GAIN_W];
+  assign cfg_agc_max          = csr_limits_active[SNP_AGC_MAX_LSB+:SNP_GAIN_W];
+  assign cfg_agc_latency      = csr_limits_active[SNP_AGC_LATENCY_LSB+:SNP_AGC_LATENCY_W];
+  assign cfg_origin           = {csr_origin_hi, csr_origin_lo};
+  assign cfg_wake_lead        = csr_wake_lead[SNP_LEAD_W-1:0];
+  assign cfg_deadline         = csr_deadline[SNP_DEADLINE_W-1:0];
+  assign cfg_ds_class         = csr_chest_active[SNP_CHEST_DS_CLASS_LSB+:2];
+  assign cfg_snr_class        = csr_chest_active[SNP_CHEST_SNR_CLASS_LSB+:2];
+  assign cfg_llr_scale        = csr_eq_active[SNP_EQ_LLR_SCALE_LSB+:SNP_EQ_LLR_SCALE_W];
+  assign cfg_gating           = csr_gating;
+  assign cfg_search_threshold = csr_search_cfg[SNP_SEARCH_THRESHOLD_LSB+:SNP_SEARCH_THRESHOLD_W];
+  assign cfg_search_margin    = csr_search_cfg[SNP_SEARCH_MARGIN_LSB+:SNP_SEARCH_MARGIN_W];
+  assign cfg_search_bursts    = csr_search_cfg[SNP_SEARCH_BURSTS_LSB+:SNP_SEARCH_BURSTS_W];
+  assign cfg_search_period    = csr_search_period[SNP_SEARCH_PERIOD_W-1:0];
+  assign cfg_trk_freq         = csr_trk_cfg[SNP_TRK_FREQ_BIT];
+  assign cfg_trk_sco          = csr_trk_cfg[SNP_TRK_SCO_BIT];
+  assign cfg_trk_timing       = csr_trk_cfg[SNP_TRK_TIMING_BIT];
+  assign cfg_trk_ds_class     = csr_trk_cfg[SNP_TRK_DS_CLASS_BIT];
+  assign cfg_trk_record       = csr_trk_cfg[SNP_TRK_RECORD_BIT];
+  assign cfg_trk_gains        = csr_trk_cfg[SNP_TRK_GAINS_LSB+:SNP_TRK_GAINS_W];
 
 endmodule

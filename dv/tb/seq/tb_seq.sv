@@ -33,6 +33,17 @@ module tb_seq;
   localparam bit [11:0] CHEST_CFG = 12'h07C;
   localparam bit [11:0] EQ_CFG = 12'h080;
   localparam bit [11:0] GATE_CFG = 12'h084;
+  localparam bit [11:0] SEARCH_CFG = 12'h088;
+  localparam bit [11:0] SEARCH_PERIOD = 12'h08C;
+  localparam bit [11:0] SEARCH_STATUS = 12'h090;
+  localparam bit [11:0] TRK_CFG = 12'h094;
+  localparam bit [11:0] TRK_FREQ = 12'h098;
+  localparam bit [11:0] TRK_SCO = 12'h09C;
+  localparam bit [11:0] TRK_TIMING = 12'h0A0;
+  localparam bit [11:0] MEAS_STATUS = 12'h0A4;
+  localparam bit [11:0] MEAS0 = 12'h0A8;
+  localparam bit [11:0] MEAS3 = 12'h0B4;
+  localparam bit [11:0] DRX_CFG = 12'h0B8;
   localparam int ST_PUSH_FULL = 0;
   localparam int ST_PUSH_MALFORMED = 1;
   localparam int ST_PUSH_ORDER = 2;
@@ -40,6 +51,8 @@ module tb_seq;
   localparam int ST_JOB_NO_BANK = 4;
   localparam int ST_FFT_OVERRUN = 5;
   localparam int ST_STROBE_GAP = 6;
+  localparam int ST_MEAS_MISSING = 7;
+  localparam int ST_MEAS_OVERFLOW = 8;
   localparam int ST_EVENT_OVERFLOW = 9;
   localparam int OUT_QUEUED = 0;
   localparam int OUT_FULL = 1;
@@ -192,6 +205,34 @@ module tb_seq;
   logic         seq_gate_csr;
   logic         seq_buf_sleep;
   logic         seq_gating;
+  logic         sss_meas_valid = 1'b0;
+  logic [127:0] sss_meas_data = '0;
+  logic         trk_rec_valid = 1'b0;
+  logic [127:0] trk_rec_data = '0;
+  logic         seq_nco_load;
+  logic [ 31:0] seq_nco_load_value;
+  logic [ 13:0] seq_search_status;
+  logic [ 31:0] seq_trk_freq;
+  logic [ 31:0] seq_trk_sco;
+  logic [ 15:0] seq_trk_g;
+  logic [  7:0] cfg_search_threshold;
+  logic [  7:0] cfg_search_margin;
+  logic [  3:0] cfg_search_bursts;
+  logic [ 20:0] cfg_search_period;
+  logic         cfg_trk_freq;
+  logic         cfg_trk_sco;
+  logic         cfg_trk_timing;
+  logic         cfg_trk_ds_class;
+  logic         cfg_trk_record;
+  logic [ 23:0] cfg_trk_gains;
+  logic         csr_trk_clear;
+
+  assign seq_nco_load = 1'b0;
+  assign seq_nco_load_value = '0;
+  assign seq_search_status = '0;
+  assign seq_trk_freq = '0;
+  assign seq_trk_sco = '0;
+  assign seq_trk_g = '0;
 
   snp_rst_sync u_rst_sync (
       .clk        (clk),
@@ -306,66 +347,87 @@ module tb_seq;
   );
 
   snp_csr u_csr (
-      .clk            (clk),
-      .csr_gclk       (csr_gclk),
-      .rst_n          (rst_n_sync),
-      .apb_psel       (apb_psel),
-      .apb_penable    (apb_penable),
-      .apb_pwrite     (apb_pwrite),
-      .apb_paddr      (apb_paddr),
-      .apb_pwdata     (apb_pwdata),
-      .apb_pstrb      (apb_pstrb),
-      .apb_pprot      (3'd0),
-      .apb_prdata     (apb_prdata),
-      .apb_pready     (apb_pready),
-      .apb_pslverr    (apb_pslverr),
-      .irq            (irq),
-      .seq_gate_csr   (seq_gate_csr),
-      .seq_commit     (seq_commit),
-      .seq_srst       (seq_srst),
-      .seq_count      (seq_count),
-      .seq_busy       (seq_busy),
-      .seq_queue_count(seq_queue_count),
-      .seq_ctx_used   (seq_ctx_used),
-      .seq_slots      (seq_slots),
-      .seq_event_valid(seq_event_valid),
-      .seq_event_code (seq_event_code),
-      .seq_event_tag  (seq_event_tag),
-      .seq_event_irq  (seq_event_irq),
-      .seq_status_set (seq_status_set),
-      .seq_push_ack   (seq_push_ack),
-      .seq_push_status(seq_push_status),
-      .eq_closing     (eq_closing),
-      .fe_gain        (5'd0),
-      .fe_agc_level   (6'd0),
-      .csr_push_req   (csr_push_req),
-      .csr_push_desc  (csr_push_desc),
-      .csr_enable     (csr_enable),
-      .csr_srst_req   (csr_srst_req),
-      .cfg_dc_shift   (cfg_dc_shift),
-      .cfg_iq_step    (cfg_iq_step),
-      .cfg_iq_enable  (cfg_iq_enable),
-      .cfg_iq_freeze  (cfg_iq_freeze),
-      .cfg_agc_enable (cfg_agc_enable),
-      .cfg_agc_manual (cfg_agc_manual),
-      .cfg_agc_target (cfg_agc_target),
-      .cfg_agc_hyst   (cfg_agc_hyst),
-      .cfg_agc_min    (cfg_agc_min),
-      .cfg_agc_max    (cfg_agc_max),
-      .cfg_agc_latency(cfg_agc_latency),
-      .cfg_nco_inc    (cfg_nco_inc),
-      .cfg_carrier_inc(cfg_carrier_inc),
-      .cfg_cell_id    (cfg_cell_id),
-      .cfg_crb_offset (cfg_crb_offset),
-      .cfg_window_adv (cfg_window_adv),
-      .cfg_timing_d   (cfg_timing_d),
-      .cfg_origin     (cfg_origin),
-      .cfg_wake_lead  (cfg_wake_lead),
-      .cfg_deadline   (cfg_deadline),
-      .cfg_ds_class   (cfg_ds_class),
-      .cfg_snr_class  (cfg_snr_class),
-      .cfg_llr_scale  (cfg_llr_scale),
-      .cfg_gating     (cfg_gating)
+      .clk                 (clk),
+      .csr_gclk            (csr_gclk),
+      .rst_n               (rst_n_sync),
+      .apb_psel            (apb_psel),
+      .apb_penable         (apb_penable),
+      .apb_pwrite          (apb_pwrite),
+      .apb_paddr           (apb_paddr),
+      .apb_pwdata          (apb_pwdata),
+      .apb_pstrb           (apb_pstrb),
+      .apb_pprot           (3'd0),
+      .apb_prdata          (apb_prdata),
+      .apb_pready          (apb_pready),
+      .apb_pslverr         (apb_pslverr),
+      .irq                 (irq),
+      .seq_gate_csr        (seq_gate_csr),
+      .seq_commit          (seq_commit),
+      .seq_srst            (seq_srst),
+      .seq_count           (seq_count),
+      .seq_busy            (seq_busy),
+      .seq_queue_count     (seq_queue_count),
+      .seq_ctx_used        (seq_ctx_used),
+      .seq_slots           (seq_slots),
+      .seq_event_valid     (seq_event_valid),
+      .seq_event_code      (seq_event_code),
+      .seq_event_tag       (seq_event_tag),
+      .seq_event_irq       (seq_event_irq),
+      .seq_status_set      (seq_status_set),
+      .seq_push_ack        (seq_push_ack),
+      .seq_push_status     (seq_push_status),
+      .eq_closing          (eq_closing),
+      .fe_gain             (5'd0),
+      .fe_agc_level        (6'd0),
+      .seq_nco_load        (seq_nco_load),
+      .seq_nco_load_value  (seq_nco_load_value),
+      .seq_search_status   (seq_search_status),
+      .seq_trk_freq        (seq_trk_freq),
+      .seq_trk_sco         (seq_trk_sco),
+      .seq_trk_g           (seq_trk_g),
+      .sss_meas_valid      (sss_meas_valid),
+      .sss_meas_data       (sss_meas_data),
+      .trk_rec_valid       (trk_rec_valid),
+      .trk_rec_data        (trk_rec_data),
+      .csr_push_req        (csr_push_req),
+      .csr_push_desc       (csr_push_desc),
+      .csr_enable          (csr_enable),
+      .csr_srst_req        (csr_srst_req),
+      .cfg_dc_shift        (cfg_dc_shift),
+      .cfg_iq_step         (cfg_iq_step),
+      .cfg_iq_enable       (cfg_iq_enable),
+      .cfg_iq_freeze       (cfg_iq_freeze),
+      .cfg_agc_enable      (cfg_agc_enable),
+      .cfg_agc_manual      (cfg_agc_manual),
+      .cfg_agc_target      (cfg_agc_target),
+      .cfg_agc_hyst        (cfg_agc_hyst),
+      .cfg_agc_min         (cfg_agc_min),
+      .cfg_agc_max         (cfg_agc_max),
+      .cfg_agc_latency     (cfg_agc_latency),
+      .cfg_nco_inc         (cfg_nco_inc),
+      .cfg_carrier_inc     (cfg_carrier_inc),
+      .cfg_cell_id         (cfg_cell_id),
+      .cfg_crb_offset      (cfg_crb_offset),
+      .cfg_window_adv      (cfg_window_adv),
+      .cfg_timing_d        (cfg_timing_d),
+      .cfg_origin          (cfg_origin),
+      .cfg_wake_lead       (cfg_wake_lead),
+      .cfg_deadline        (cfg_deadline),
+      .cfg_ds_class        (cfg_ds_class),
+      .cfg_snr_class       (cfg_snr_class),
+      .cfg_llr_scale       (cfg_llr_scale),
+      .cfg_gating          (cfg_gating),
+      .cfg_search_threshold(cfg_search_threshold),
+      .cfg_search_margin   (cfg_search_margin),
+      .cfg_search_bursts   (cfg_search_bursts),
+      .cfg_search_period   (cfg_search_period),
+      .cfg_trk_freq        (cfg_trk_freq),
+      .cfg_trk_sco         (cfg_trk_sco),
+      .cfg_trk_timing      (cfg_trk_timing),
+      .cfg_trk_ds_class    (cfg_trk_ds_class),
+      .cfg_trk_record      (cfg_trk_record),
+      .cfg_trk_gains       (cfg_trk_gains),
+      .csr_trk_clear       (csr_trk_clear)
   );
 
   // Check only once the first reset has reached every flop
@@ -1188,6 +1250,7 @@ module tb_seq;
     if (model_count >= stop) fail("jobs did not drain");
   endtask
 
+  `include "tb_seq_meas_tests.svh"
   `include "tb_seq_tests.svh"
 
   initial begin

@@ -94,7 +94,7 @@ task automatic test_registers();
   $display("registers: unmapped addresses");
   rd(12'h03C, data, 1);
   if (data !== 0) fail("unmapped read not zero");
-  rd(12'h088, data, 1);
+  rd(12'h0B8, data, 1);
   rd(12'hFFC, data, 1);
   wr(12'h03C, 32'hFFFF_FFFF, 1);
   wr(12'h100, 32'hFFFF_FFFF, 1);
@@ -753,6 +753,8 @@ task automatic run_test(string name);
     "status": test_status();
     "strobes": test_strobes();
     "no_bank_record": test_no_bank_record();
+    "meas_registers": test_meas_registers();
+    "meas_fifo": test_meas_fifo();
     default: begin
       $display("TEST FAILED: unknown test %s", name);
       $fatal(1, "unknown test");
