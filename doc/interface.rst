@@ -335,7 +335,9 @@ PUSH checks
 ~~~~~~~~~~~
 
 A write to ``PUSH`` checks the staged descriptor and either enqueues it or
-returns ``PSLVERR``. The staging registers keep their contents in both cases,
+returns ``PSLVERR``. A SEARCH job is checked only for the full queue, a job
+with the same ``T`` and the order. Its other fields are ignored, so the
+field checks below do not apply to it. The staging registers keep their contents in both cases,
 so software can fix one word and push again. The checks, in order, and the
 status bit each sets:
 

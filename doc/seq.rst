@@ -209,6 +209,90 @@ Clear ``ENABLE`` only while no job is queued or in flight, or follow it with
 a soft reset, because a slot dispatched but not started keeps the boundary it
 was given.
 
+SSB jobs
+--------
+
+An SSB job is checked, queued and dispatched like a PDCCH or PDSCH job. It
+takes a job context, joins or allocates the bank of its slot, and its four
+symbols join the union that is transformed. snp_sss answers with
+``sss_job_done`` and the context, which frees the context and writes event
+code 0 as ``eq_job_done`` does. An SSB job never has flagged REs. When
+``eq_job_done`` and ``sss_job_done`` come in one cycle, the snp_eq job is
+taken first and the SSB completion is held one cycle in ``seq_sss_done_q``.
+
+Cell search
+-----------
+
+snp_seq_search sequences a SEARCH job. The dispatcher starts it at
+``T + D - LEAD`` only when neither bank holds a slot and a context is free,
+and rejects it with no bank otherwise. The dispatch pulse names bank 0 and
+allocates it, and bank 1 is allocated in the next cycle. While a search runs
+the dispatcher stops, so the jobs behind it wait and are checked for
+lateness when it has ended. Late PDSCH joins cannot occur, because no slot
+is in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Phase
+     - Action
+   * - First period
+     - ``seq_search_run`` rises with the dispatch. ``seq_search_burst`` marks
+       the sample ``T + D`` and every ``SEARCH_PERIOD`` samples after it, with
+       ``seq_search_burst_num`` counting from 0 and stopping at 15.
+   * - End of the first period
+     - On ``pss_period_done``, with no valid candidate the search ends. With
+       candidates, ``seq_nco_load`` writes ``pss_cand_cfo[pss_best] << 11``,
+       sign-extended, into the pending ``NCO_INC``.
+   * - Later periods
+     - At each burst start every valid candidate that is not busy is taken
+       with the live table. If the first table comes after the second burst
+       has started, the candidates are taken then with that burst's start.
+   * - Windows
+     - SSB symbol ``i`` of candidate ``c`` has its window at
+       ``burst start + pss_cand_timing[c] + 548 i - A``, with ``A`` the
+       active advance when the candidate is taken. It goes to bank
+       ``c >> 1``, symbol slot ``2 + i`` (even ``c``) or ``8 + i`` (odd
+       ``c``).
+   * - Requests
+     - A window is requested once the symbol record that covers its last
+       sample has arrived, one request per cycle, lowest candidate and
+       symbol first. ``seq_cand_lock[c]`` rises with the first request of
+       ``c``.
+   * - snp_sss start
+     - When all four transforms of ``c`` are complete and their written
+       flags are set, ``seq_sss_start`` carries the candidate's table fields
+       and ``seq_sss_shift = rnd(pss_cand_cfo[c] - loaded CFO, 12)``
+       saturated to -3 to 3. ``sss_cand_done`` for ``c`` drops its lock.
+   * - End
+     - When every candidate taken in a burst has been read, the search ends
+       if ``SEARCH_CFG.BURSTS`` periods (0 counts as 1) carried requests or
+       ``sss_lead`` is high. ``seq_search_run`` falls with the
+       ``seq_search_end`` pulse.
+   * - Release
+     - After ``sss_job_done`` with the search's context and with no search
+       transform outstanding, bank 0 and then bank 1 are released and the
+       search finishes with event code 0, its tag and the ``IRQ`` rule of
+       other jobs.
+
+A search that finds no candidate ends the same way: ``seq_search_end``
+pulses, snp_seq waits for ``sss_job_done`` with the search's context, and
+the job writes event code 0. snp_sss must therefore answer a search end
+even when it writes no record. A soft reset in mid-search drops
+``seq_search_run`` and every lock without an end pulse, writes no event
+and frees both banks with the rest of the grid.
+
+The shifts and gain tag of a search request come from the symbol records of
+snp_fe whose symbols overlap the window: each shift is the smaller of the
+overlapping records' shifts, and the gain tag is the later record's. A gain
+step inside a search window is not compensated, so the part of the window
+before the step is scaled by the wrong gain. snp_seq keeps the start and
+length of every symbol of the current slot to give each record its sample
+range, and the last record, so that a window that starts before the
+candidate is taken still sees the symbol it starts in. The windows are
+compared in the low 32 bits of the sample index.
+
 Measurement FIFO
 ----------------
 

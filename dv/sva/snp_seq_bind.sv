@@ -48,13 +48,18 @@ bind snp_seq snp_seq_sva u_snp_seq_sva (
 );
 
 bind snp_seq_slot snp_seq_slot_sva u_snp_seq_slot_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .seq_srst      (seq_srst),
-    .seq_record_hit(seq_record_hit),
-    .seq_req_full  (seq_req_full),
-    .seq_dispatch  (seq_dispatch),
-    .seq_late_go   (seq_late_go),
-    .seq_ctx_valid (seq_ctx_valid),
-    .seq_slot_valid(seq_slot_valid)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .seq_srst         (seq_srst),
+    .seq_record_hit   (seq_record_hit),
+    .seq_req_full     (seq_req_full),
+    .seq_dispatch     (seq_dispatch),
+    .seq_late_go      (seq_late_go),
+    .seq_ctx_valid    (seq_ctx_valid),
+    .seq_slot_valid   (seq_slot_valid),
+    .seq_search_active(seq_search_active),
+    .sss_job_done     (sss_job_done),
+    .seq_sss_done_q   (seq_sss_done_q),
+    .seq_search_done  (seq_search_done),
+    .seq_srch_done_q  (seq_srch_done_q)
 );

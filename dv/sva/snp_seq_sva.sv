@@ -85,9 +85,13 @@ module snp_seq_sva (
   ))
   else $error("snp_seq: bad dispatch context %0d", seq_job_ctx);
 
+  // A search takes bank 0 with its dispatch and bank 1 in the next cycle
   a_alloc_with_dispatch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_bank_alloc |-> seq_job_valid && seq_job_bank == seq_bank_alloc_id)
+      seq_bank_alloc |-> seq_job_valid && seq_job_bank == seq_bank_alloc_id ||
+      seq_bank_alloc_id && $past(
+      seq_bank_alloc && seq_job_valid && seq_job_desc[1:0] == 2'd0
+  ))
   else $error("snp_seq: bank allocated without a dispatch to it");
 
   a_alloc_release_apart :
@@ -198,7 +202,12 @@ module snp_seq_slot_sva (
     input logic       seq_dispatch,
     input logic       seq_late_go,
     input logic [5:0] seq_ctx_valid,
-    input logic [1:0] seq_slot_valid
+    input logic [1:0] seq_slot_valid,
+    input logic       seq_search_active,
+    input logic       sss_job_done,
+    input logic       seq_sss_done_q,
+    input logic       seq_search_done,
+    input logic       seq_srch_done_q
 );
 
   a_request_room :
@@ -216,7 +225,16 @@ module snp_seq_slot_sva (
 
   a_contexts_need_slots :
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
-      seq_ctx_valid != 6'd0 |-> seq_slot_valid != 2'd0)
+      seq_ctx_valid != 6'd0 |-> seq_slot_valid != 2'd0 || seq_search_active || seq_search_done ||
+      seq_srch_done_q)
   else $error("snp_seq: job context open with no slot in flight");
+
+  a_sss_done_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_sss_done_q |-> !sss_job_done)
+  else $error("snp_seq: second SSB completion while one is held");
+
+  a_search_done_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_srch_done_q |-> !seq_search_done)
+  else $error("snp_seq: second search completion while one is held");
 
 endmodule

@@ -67,6 +67,9 @@ module snp_grid (
   wire        grid_wnext_valid;
   wire        grid_wnext_bank;
   wire [ 2:0] grid_wnext_macro;
+  wire        grid_wfirst_valid;
+  wire        grid_wfirst_bank;
+  wire [ 3:0] grid_wfirst_sym;
   wire        grid_wr_valid;
   wire        grid_wr_bank;
   wire [ 2:0] grid_wr_macro;
@@ -100,6 +103,9 @@ module snp_grid (
       .grid_wnext_valid    (grid_wnext_valid),
       .grid_wnext_bank     (grid_wnext_bank),
       .grid_wnext_macro    (grid_wnext_macro),
+      .grid_wfirst_valid   (grid_wfirst_valid),
+      .grid_wfirst_bank    (grid_wfirst_bank),
+      .grid_wfirst_sym     (grid_wfirst_sym),
       .grid_wr_valid       (grid_wr_valid),
       .grid_wr_bank        (grid_wr_bank),
       .grid_wr_macro       (grid_wr_macro),
@@ -148,6 +154,7 @@ module snp_grid (
   // Written and overrun flags and exponents beside the banks
   reg [EXP_PAIR_W-1:0] grid_exp_store[0:SYM_SLOTS-1];
   wire [          4:0] grid_done_slot = grid_wr_done_bank ? {1'b0, grid_wr_done_sym} + 5'd14 : {1'b0, grid_wr_done_sym};
+  wire [          4:0] grid_first_slot = grid_wfirst_bank ? {1'b0, grid_wfirst_sym} + 5'd14 : {1'b0, grid_wfirst_sym};
   integer slot;
 
   always @(posedge clk or negedge rst_n) begin
@@ -167,6 +174,12 @@ module snp_grid (
       if (grid_wr_done) begin
         grid_written[grid_done_slot] <= 1'b1;
         grid_overrun[grid_done_slot] <= grid_wr_done_overrun;
+      end
+
+      // A new transform of a symbol slot re-arms its flag before its first write.
+      // A done of the previous transform in the same cycle loses.
+      if (grid_wfirst_valid) begin
+        grid_written[grid_first_slot] <= 1'b0;
       end
     end
   end

@@ -20,6 +20,9 @@ module snp_grid_write (
     output wire        grid_wnext_valid,
     output wire        grid_wnext_bank,
     output wire [ 2:0] grid_wnext_macro,
+    output wire        grid_wfirst_valid,
+    output wire        grid_wfirst_bank,
+    output wire [ 3:0] grid_wfirst_sym,
     output reg         grid_wr_valid,
     output reg         grid_wr_bank,
     output reg  [ 2:0] grid_wr_macro,
@@ -346,9 +349,14 @@ module snp_grid_write (
 
   // Announce the write one cycle ahead for the readers' arbitration
   wire grid_pair_s12 = grid_valid_s[12] && grid_ant_s[12];
-  assign grid_wnext_valid = grid_pair_s12 && grid_kept_s[12];
-  assign grid_wnext_bank  = grid_bank_s[12];
-  assign grid_wnext_macro = sym_macro(grid_sym_s[12]);
+  assign grid_wnext_valid  = grid_pair_s12 && grid_kept_s[12];
+  assign grid_wnext_bank   = grid_bank_s[12];
+  assign grid_wnext_macro  = sym_macro(grid_sym_s[12]);
+
+  // Mark the first bin of each transform one cycle before its first write
+  assign grid_wfirst_valid = grid_first_s[12];
+  assign grid_wfirst_bank  = grid_bank_s[12];
+  assign grid_wfirst_sym   = grid_sym_s[12];
 
   // Pair antenna 0 with antenna 1 and write the word
   reg [31:0] grid_ant0_hold;

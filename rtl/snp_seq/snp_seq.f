@@ -3,4 +3,5 @@
 snp_seq_time.v
 snp_seq_queue.v
 snp_seq_slot.v
+snp_seq_search.v
 snp_seq.v

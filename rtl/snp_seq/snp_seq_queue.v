@@ -77,6 +77,10 @@ module snp_seq_queue (
   wire [13:0] seq_capture = csr_push_desc[160+SNP_D5_CAPTURE_LSB+:SNP_SYMBOLS];
   wire seq_is_pdcch = seq_type == SNP_JOB_PDCCH;
   wire seq_is_pdsch = seq_type == SNP_JOB_PDSCH;
+  wire seq_is_ssb = seq_type == SNP_JOB_SSB;
+  wire seq_is_search = seq_type == SNP_JOB_SEARCH;
+  wire [3:0] seq_k_ssb = csr_push_desc[160+SNP_D5_K_SSB_LSB+:SNP_D5_K_SSB_W];
+  wire [8:0] seq_ssb_first_sc = {4'd0, seq_rb_start} * 9'd12 + {5'd0, seq_k_ssb};
   wire [3:0] seq_type_onehot = 4'd1 << seq_type;
 
   // Symbols of the job
@@ -87,6 +91,9 @@ module snp_seq_queue (
   end
 
   localparam [1:0] CDM_GROUPS_TYPE1 = 2'd2;
+  localparam [31:0] SSB_SYMBOLS_WORD = SNP_SSB_SYMBOLS;
+  localparam [3:0] SSB_SYMBOLS = SSB_SYMBOLS_WORD[3:0];
+  localparam [8:0] SSB_FIRST_SC_MAX = 9'd60;
 
   // CDM group of the first port, ports checked against the configuration type
   always @(*) begin
@@ -111,7 +118,8 @@ module snp_seq_queue (
     if (seq_rb_num == 5'd0) seq_desc_bad = 1'b1;
     if ({1'b0, seq_rb_start} + {1'b0, seq_rb_num} > SEQ_RB) seq_desc_bad = 1'b1;
     if (seq_slot >= SEQ_SLOTS_PER_FRAME) seq_desc_bad = 1'b1;
-    if (seq_type == SNP_JOB_SSB || seq_type == SNP_JOB_SEARCH) seq_desc_bad = 1'b1;
+    if (seq_is_ssb && (seq_num_sym != SSB_SYMBOLS || seq_layers)) seq_desc_bad = 1'b1;
+    if (seq_is_ssb && seq_ssb_first_sc > SSB_FIRST_SC_MAX) seq_desc_bad = 1'b1;
     if (seq_is_pdcch && (seq_mod != SNP_MOD_QPSK || seq_layers)) seq_desc_bad = 1'b1;
     if (seq_is_pdsch) begin
       if (seq_layers && seq_port[0]) seq_desc_bad = 1'b1;
@@ -124,6 +132,9 @@ module snp_seq_queue (
       end
     end
     if (!seq_is_pdcch && seq_capture != 14'd0) seq_desc_bad = 1'b1;
+
+    // A search uses only its type, interrupt flag, tag and T
+    if (seq_is_search) seq_desc_bad = 1'b0;
   end
 
   // The staging registers are stable for at least a cycle before a push, so
@@ -142,6 +153,7 @@ module snp_seq_queue (
   wire seq_same_t = seq_last_valid && seq_t == seq_last_t;
   wire       seq_group_clash = seq_same_t &&
       ((seq_group_types & seq_type_onehot) != 4'd0 ||
+       seq_is_search || seq_group_types[SNP_JOB_SEARCH] ||
        (seq_is_pdcch && (seq_group_pdsch_syms & seq_desc_syms_s1) != 14'd0) ||
        (seq_is_pdsch && (seq_group_pdcch_syms & seq_desc_syms_s1) != 14'd0));
   wire seq_order_bad = seq_last_valid && seq_t < seq_last_t;

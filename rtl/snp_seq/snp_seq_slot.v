@@ -57,6 +57,26 @@ module snp_seq_slot (
     input  wire         eq_job_done,
     input  wire [  2:0] eq_job_done_ctx,
     input  wire         eq_job_done_flagged,
+    input  wire         sss_job_done,
+    input  wire [  2:0] sss_job_done_ctx,
+    input  wire         seq_search_active,
+    input  wire         seq_search_sss_take,
+    input  wire         seq_search_release,
+    input  wire         seq_search_release_id,
+    input  wire         seq_search_done,
+    input  wire [  2:0] seq_search_ctx,
+    input  wire         seq_search_req_push,
+    input  wire [ 15:0] seq_search_req_start,
+    input  wire         seq_search_req_bank,
+    input  wire [  3:0] seq_search_req_sym,
+    input  wire [  4:0] seq_search_req_gain,
+    input  wire [  3:0] seq_search_req_shift0,
+    input  wire [  3:0] seq_search_req_shift1,
+    input  wire [  5:0] seq_search_req_adv,
+    output wire         seq_search_go,
+    output wire [  2:0] seq_search_go_ctx,
+    output wire [ 63:0] seq_search_go_start,
+    output wire         seq_req_room,
     output reg          seq_event_valid,
     output reg  [  3:0] seq_event_code,
     output reg  [  3:0] seq_event_tag,
@@ -101,6 +121,14 @@ module snp_seq_slot (
   reg [5:0] seq_ctx_bank;
   reg [5:0] seq_ctx_irq;
   reg [3:0] seq_ctx_tag[0:SNP_JOB_CTX-1];
+  reg [5:0] seq_ctx_search;
+
+  // Finished SSB jobs and searches waiting behind a finished snp_eq job
+  reg seq_sss_done_q;
+  reg [2:0] seq_sss_done_ctx_q;
+  reg seq_srch_done_q;
+  reg [2:0] seq_srch_done_ctx_q;
+  reg seq_search_alloc1;
 
   // Head flags, registered from the queue head
   reg seq_head_ok_s1;
@@ -188,28 +216,45 @@ module snp_seq_slot (
 
   // Decide on the head
   wire seq_decide = seq_head_ok_s1 && seq_head_valid && seq_time_settled && !seq_head_moved &&
-      !seq_count_moved && !seq_srst;
+      !seq_count_moved && !seq_srst && !seq_search_active;
+  wire seq_head_search = seq_head_type == SNP_JOB_SEARCH;
+
+  // One finished job per cycle: snp_eq, then a held SSB job, then a held search
+  wire seq_done_eq = eq_job_done;
+  wire seq_done_sss = !eq_job_done && seq_sss_done_q;
+  wire seq_done_srch = !eq_job_done && !seq_sss_done_q && seq_srch_done_q;
+  wire seq_done_busy = eq_job_done || seq_sss_done_q || seq_srch_done_q;
+  wire [2:0] seq_done_ctx = seq_done_eq ? eq_job_done_ctx :
+      seq_done_sss ? seq_sss_done_ctx_q : seq_srch_done_ctx_q;
+  wire seq_done_flagged = seq_done_eq && eq_job_done_flagged;
   wire seq_is_late = seq_head_before_s1 || (seq_head_match_s1 && seq_count_past_s1);
   wire seq_is_due = seq_head_match_s1 && seq_count_equal_s1;
-  wire seq_joins = seq_head_slot_s1 != 2'd0;
+  wire seq_joins = seq_head_slot_s1 != 2'd0 && !seq_head_search;
   wire seq_join_bank = !seq_head_slot_s1[0];
   wire seq_bank_free = seq_slot_valid != 2'b11;
   wire seq_free_bank = seq_slot_valid[0];
-  wire seq_late_reject = seq_decide && seq_is_late && !eq_job_done;
+  wire seq_late_reject = seq_decide && seq_is_late && !seq_done_busy;
   wire seq_join_go = seq_decide && !seq_is_late && seq_is_due && seq_joins && seq_ctx_available;
   wire seq_alloc_go = seq_decide && !seq_is_late && seq_is_due && !seq_joins &&
-      !seq_head_no_bank_s1 && seq_bank_free && seq_ctx_available;
-  wire seq_no_bank_reject = seq_decide && !seq_is_late && seq_is_due && !eq_job_done &&
-      !seq_join_go && !seq_alloc_go;
-  wire seq_dispatch = seq_join_go || seq_alloc_go;
-  wire seq_dispatch_bank = seq_joins ? seq_join_bank : seq_free_bank;
+      !seq_head_search && !seq_head_no_bank_s1 && seq_bank_free && seq_ctx_available;
+
+  // A search takes both banks and needs both free
+  assign seq_search_go = seq_decide && !seq_is_late && seq_is_due && seq_head_search &&
+      seq_slot_valid == 2'b00 && seq_ctx_available;
+  assign seq_search_go_ctx = seq_free_ctx;
+  assign seq_search_go_start = seq_boundary_next;
+
+  wire seq_no_bank_reject = seq_decide && !seq_is_late && seq_is_due && !seq_done_busy &&
+      !seq_join_go && !seq_alloc_go && !seq_search_go;
+  wire seq_dispatch = seq_join_go || seq_alloc_go || seq_search_go;
+  wire seq_dispatch_bank = seq_joins ? seq_join_bank : seq_head_search ? 1'b0 : seq_free_bank;
 
   assign seq_queue_pop = seq_dispatch || seq_late_reject || seq_no_bank_reject;
 
   // Late PDSCH dispatch when the dispatcher is quiet
   wire seq_late_go = seq_late_pending && !seq_srst && !seq_queue_pop && seq_ctx_available;
   wire seq_late_drop = seq_late_pending && !seq_srst && !seq_queue_pop && !seq_ctx_available &&
-      !eq_job_done;
+      !seq_done_busy;
 
   // Record slots rejected for no bank
   always @(posedge clk or negedge rst_n) begin
@@ -251,11 +296,17 @@ module snp_seq_slot (
       seq_job_desc      <= 192'd0;
       seq_bank_alloc    <= 1'b0;
       seq_bank_alloc_id <= 1'b0;
+      seq_search_alloc1 <= 1'b0;
     end else begin
-      seq_job_valid  <= seq_dispatch || seq_late_go;
-      seq_bank_alloc <= seq_alloc_go;
+      seq_job_valid     <= seq_dispatch || seq_late_go;
+      seq_bank_alloc    <= seq_alloc_go || seq_search_go || seq_search_alloc1;
+      seq_search_alloc1 <= seq_search_go;
       if (seq_alloc_go) begin
         seq_bank_alloc_id <= seq_free_bank;
+      end else if (seq_search_go) begin
+        seq_bank_alloc_id <= 1'b0;
+      end else if (seq_search_alloc1) begin
+        seq_bank_alloc_id <= 1'b1;
       end
       if (seq_dispatch) begin
         seq_job_ctx  <= seq_free_ctx;
@@ -273,9 +324,10 @@ module snp_seq_slot (
 
   // Track job contexts
   wire seq_take_ctx = seq_dispatch || seq_late_go;
-  wire seq_done = eq_job_done && seq_ctx_valid[eq_job_done_ctx];
-  wire seq_done_bank = seq_ctx_bank[eq_job_done_ctx];
-  wire [5:0] seq_ctx_next = (seq_ctx_valid & ~({5'd0, seq_done} << eq_job_done_ctx)) |
+  wire seq_done = seq_done_busy && seq_ctx_valid[seq_done_ctx];
+  wire seq_done_bank = seq_ctx_bank[seq_done_ctx];
+  wire seq_done_in_slot = seq_done && !seq_ctx_search[seq_done_ctx];
+  wire [5:0] seq_ctx_next = (seq_ctx_valid & ~({5'd0, seq_done} << seq_done_ctx)) |
       ({5'd0, seq_take_ctx} << seq_free_ctx);
   reg [2:0] seq_ctx_count;
   always @(*) begin : count_ctx
@@ -290,9 +342,10 @@ module snp_seq_slot (
     integer index;
     if (!rst_n) begin
       seq_ctx_valid <= 6'd0;
-      seq_ctx_bank  <= 6'd0;
-      seq_ctx_irq   <= 6'd0;
-      seq_ctx_used  <= 3'd0;
+      seq_ctx_bank <= 6'd0;
+      seq_ctx_irq <= 6'd0;
+      seq_ctx_used <= 3'd0;
+      seq_ctx_search <= 6'd0;
       for (index = 0; index < SNP_JOB_CTX; index = index + 1) begin
         seq_ctx_tag[index] <= 4'd0;
       end
@@ -303,13 +356,41 @@ module snp_seq_slot (
       seq_ctx_valid <= seq_ctx_next;
       seq_ctx_used  <= seq_ctx_count;
       if (seq_dispatch) begin
+        seq_ctx_search[seq_free_ctx] <= seq_search_go;
         seq_ctx_bank[seq_free_ctx] <= seq_dispatch_bank;
-        seq_ctx_irq[seq_free_ctx]  <= seq_head_desc[SNP_D0_IRQ_BIT];
-        seq_ctx_tag[seq_free_ctx]  <= seq_head_tag;
+        seq_ctx_irq[seq_free_ctx] <= seq_head_desc[SNP_D0_IRQ_BIT];
+        seq_ctx_tag[seq_free_ctx] <= seq_head_tag;
       end else if (seq_late_go) begin
+        seq_ctx_search[seq_free_ctx] <= 1'b0;
         seq_ctx_bank[seq_free_ctx] <= seq_late_pending_bank;
-        seq_ctx_irq[seq_free_ctx]  <= seq_late_pending_desc[SNP_D0_IRQ_BIT];
-        seq_ctx_tag[seq_free_ctx]  <= seq_late_tag;
+        seq_ctx_irq[seq_free_ctx] <= seq_late_pending_desc[SNP_D0_IRQ_BIT];
+        seq_ctx_tag[seq_free_ctx] <= seq_late_tag;
+      end
+    end
+  end
+
+  // Hold finished SSB jobs and searches until the event path is free
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_sss_done_q      <= 1'b0;
+      seq_sss_done_ctx_q  <= 3'd0;
+      seq_srch_done_q     <= 1'b0;
+      seq_srch_done_ctx_q <= 3'd0;
+    end else if (seq_srst) begin
+      seq_sss_done_q  <= 1'b0;
+      seq_srch_done_q <= 1'b0;
+    end else begin
+      if (sss_job_done && !seq_search_sss_take) begin
+        seq_sss_done_q     <= 1'b1;
+        seq_sss_done_ctx_q <= sss_job_done_ctx;
+      end else if (seq_done_sss) begin
+        seq_sss_done_q <= 1'b0;
+      end
+      if (seq_search_done) begin
+        seq_srch_done_q     <= 1'b1;
+        seq_srch_done_ctx_q <= seq_search_ctx;
+      end else if (seq_done_srch) begin
+        seq_srch_done_q <= 1'b0;
       end
     end
   end
@@ -328,9 +409,9 @@ module snp_seq_slot (
       seq_job_late_set    <= seq_late_reject;
       seq_job_no_bank_set <= seq_no_bank_reject || seq_late_drop;
       if (seq_done) begin
-        seq_event_code <= eq_job_done_flagged ? SNP_EV_DONE_FLAGGED : SNP_EV_DONE;
-        seq_event_tag  <= seq_ctx_tag[eq_job_done_ctx];
-        seq_event_irq  <= seq_ctx_irq[eq_job_done_ctx] || eq_job_done_flagged;
+        seq_event_code <= seq_done_flagged ? SNP_EV_DONE_FLAGGED : SNP_EV_DONE;
+        seq_event_tag  <= seq_ctx_tag[seq_done_ctx];
+        seq_event_irq  <= seq_ctx_irq[seq_done_ctx] || seq_done_flagged;
       end else if (seq_late_reject) begin
         seq_event_code <= SNP_EV_LATE;
         seq_event_tag  <= seq_head_tag;
@@ -359,6 +440,8 @@ module snp_seq_slot (
       seq_slot_syms[seq_record_bank][fe_sym_index] && !seq_slot_issued[seq_record_bank][fe_sym_index];
   wire seq_req_push = seq_record_hit && !seq_req_full;
   wire seq_req_pop = seq_fft_req_valid && fft_req_ready;
+  wire seq_fifo_push = seq_req_push || seq_search_req_push;
+  assign seq_req_room = !seq_req_full && !seq_req_push;
   reg [15:0] seq_useful_start;
   wire [5:0] seq_record_adv = seq_slot_window[seq_record_bank];
   wire [15:0] seq_window_start = seq_slot_base[seq_record_bank] + seq_useful_start -
@@ -392,8 +475,8 @@ module snp_seq_slot (
       .clk(clk),
       .rst_n(rst_n),
       .clr(seq_srst),
-      .push(seq_req_push),
-      .push_data({
+      .push(seq_fifo_push),
+      .push_data(seq_req_push ? {
         seq_window_start,
         seq_record_bank,
         fe_sym_index,
@@ -401,6 +484,14 @@ module snp_seq_slot (
         fe_sym_shift0,
         fe_sym_shift1,
         seq_record_adv
+      } : {
+        seq_search_req_start,
+        seq_search_req_bank,
+        seq_search_req_sym,
+        seq_search_req_gain,
+        seq_search_req_shift0,
+        seq_search_req_shift1,
+        seq_search_req_adv
       }),
       .full(seq_req_full),
       .pop(seq_req_pop),
@@ -483,9 +574,11 @@ module snp_seq_slot (
         seq_bank_release_id <= 1'b1;
       end
     end else begin
-      seq_bank_release <= seq_release_go;
+      seq_bank_release <= seq_release_go || seq_search_release;
       if (seq_release_go) begin
         seq_bank_release_id <= seq_release_bank;
+      end else if (seq_search_release) begin
+        seq_bank_release_id <= seq_search_release_id;
       end
     end
   end
@@ -493,11 +586,11 @@ module snp_seq_slot (
   // Update each slot
   generate
     for (bank = 0; bank < SNP_BANKS; bank = bank + 1) begin : g_slot_state
-      wire seq_here_dispatch = seq_dispatch && seq_dispatch_bank == bank;
+      wire seq_here_dispatch = seq_dispatch && !seq_search_go && seq_dispatch_bank == bank;
       wire seq_here_alloc = seq_alloc_go && seq_free_bank == bank;
       wire seq_here_late = seq_late_valid && seq_late_bank == bank;
       wire seq_here_late_drop = seq_late_drop && seq_late_pending_bank == bank;
-      wire seq_here_done = seq_done && seq_done_bank == bank;
+      wire seq_here_done = seq_done_in_slot && seq_done_bank == bank;
       wire seq_here_push = seq_req_push && seq_record_bank == bank;
       wire seq_here_fft_done = fft_done_valid && fft_done_bank == bank;
       wire seq_here_release = seq_release_go && seq_release_bank == bank;
@@ -581,6 +674,6 @@ module snp_seq_slot (
   assign seq_slots = {seq_slot_valid == 2'b11, seq_slot_valid == 2'b01 || seq_slot_valid == 2'b10};
   assign seq_jobs_active = seq_ctx_valid != 6'd0 || seq_late_pending;
   assign seq_requests_pending = !seq_req_empty || seq_slot_outstanding[0] != 4'd0 ||
-      seq_slot_outstanding[1] != 4'd0 || seq_slot_valid != 2'd0;
+      seq_slot_outstanding[1] != 4'd0 || seq_slot_valid != 2'd0 || seq_search_active;
 
 endmodule

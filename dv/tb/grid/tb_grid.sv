@@ -638,6 +638,74 @@ module tb_grid;
     read_all(1);
   endtask
 
+
+  // Watch the written flag of one symbol while it is transformed again
+  bit rearm_watch = 1'b0;
+  bit rearm_bank;
+  int rearm_sym;
+  int rearm_writes = 0;
+  int rearm_high_writes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rearm_watch && dut.grid_wr_valid && dut.grid_wr_bank == rearm_bank &&
+        dut.grid_wr_row >= 10'(300 * (rearm_sym / 5)) &&
+        dut.grid_wr_row < 10'(300 * (rearm_sym / 5) + 300) &&
+        {1'b0, dut.grid_wr_macro} == 4'(rearm_sym % 5)) begin
+      rearm_writes++;
+      if (grid_written[14*rearm_bank+rearm_sym]) rearm_high_writes++;
+    end
+  end
+
+  // A symbol slot written again reads as not written until its new data is complete
+  task automatic test_rearm();
+    cfg_carrier_inc = $urandom;
+    allocate(0);
+    allocate(1);
+    send_transform(0, 3, 4, 2, 2, 0);
+    send_transform(1, 9, 4, 2, 2, 0);
+    wait_idle();
+    check_flags();
+    read_all(0);
+
+    $display("tb_grid: symbol 3 of bank 0 transformed again");
+    rearm_bank = 0;
+    rearm_sym = 3;
+    rearm_watch = 1'b1;
+    expect_written[0][3] = 1'b0;
+    send_transform(0, 3, 7, 1, 3, 0);
+    if (grid_written[3]) fail("written flag high right after the new transform's last bin");
+    wait_idle();
+    rearm_watch = 1'b0;
+    if (rearm_writes != 300) fail($sformatf("%0d writes of the symbol seen", rearm_writes));
+    if (rearm_high_writes != 0)
+      fail($sformatf("%0d writes with the old written flag still set", rearm_high_writes));
+    check_flags();
+    read_all(0);
+
+    $display("tb_grid: an inverse transform leaves the flags alone");
+    send_transform(0, 3, 0, 0, 0, 0, 1'b1, 1'b1);
+    wait_idle();
+    check_flags();
+
+    $display("tb_grid: two transforms of one symbol back to back");
+    rearm_writes = 0;
+    rearm_high_writes = 0;
+    rearm_bank = 1;
+    rearm_sym = 9;
+    rearm_watch = 1'b1;
+    expect_written[1][9] = 1'b0;
+    send_transform(1, 9, 2, 2, 2, 0, 1'b0, 1'b1);
+    expect_written[1][9] = 1'b0;
+    send_transform(1, 9, 5, 3, 1, 0, 1'b0, 1'b1);
+    wait_idle();
+    rearm_watch = 1'b0;
+    if (rearm_writes != 600) fail($sformatf("%0d writes of the symbol seen", rearm_writes));
+    if (rearm_high_writes != 0)
+      fail($sformatf("%0d writes with the written flag set", rearm_high_writes));
+    check_flags();
+    read_all(1);
+  endtask
+
   // Run the selected test
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -658,6 +726,7 @@ module tb_grid;
       "rotation": test_rotation();
       "sleep": test_sleep();
       "resets": test_resets();
+      "rearm": test_rearm();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (8) @(posedge clk);

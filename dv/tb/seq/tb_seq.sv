@@ -227,9 +227,33 @@ module tb_seq;
   logic [ 23:0] cfg_trk_gains;
   logic         csr_trk_clear;
 
-  assign seq_nco_load = 1'b0;
-  assign seq_nco_load_value = '0;
-  assign seq_search_status = '0;
+  logic         seq_search_run;
+  logic         seq_search_burst;
+  logic [  3:0] seq_search_burst_num;
+  logic         seq_search_end;
+  logic         pss_period_done = 1'b0;
+  logic [  3:0] pss_cand_valid = '0;
+  logic [ 83:0] pss_cand_timing = '0;
+  logic [  7:0] pss_cand_root = '0;
+  logic [ 63:0] pss_cand_cfo = '0;
+  logic [ 15:0] pss_cand_gen = '0;
+  logic [  1:0] pss_best = '0;
+  logic [  3:0] seq_cand_lock;
+  logic         seq_sss_start;
+  logic [  1:0] seq_sss_cand;
+  logic [  3:0] seq_sss_gen;
+  logic [  1:0] seq_sss_root;
+  logic [  2:0] seq_sss_shift;
+  logic         seq_sss_bank;
+  logic [  3:0] seq_sss_slot;
+  logic [ 31:0] seq_sss_timing;
+  logic [ 15:0] seq_sss_cfo;
+  logic         sss_cand_done = 1'b0;
+  logic [  1:0] sss_cand_done_cand = '0;
+  logic         sss_lead = 1'b0;
+  logic         sss_job_done = 1'b0;
+  logic [  2:0] sss_job_done_ctx = '0;
+
   assign seq_trk_freq = '0;
   assign seq_trk_sco = '0;
   assign seq_trk_g = '0;
@@ -248,102 +272,133 @@ module tb_seq;
   );
 
   snp_seq u_seq (
-      .clk                (clk),
-      .rst_n              (rst_n_sync),
-      .trx_strobe         (trx_strobe),
-      .trx_a0_i           (trx_a0_i),
-      .trx_a0_q           (trx_a0_q),
-      .trx_a1_i           (trx_a1_i),
-      .trx_a1_q           (trx_a1_q),
-      .apb_psel           (apb_psel),
-      .csr_enable         (csr_enable),
-      .csr_srst_req       (csr_srst_req),
-      .csr_push_req       (csr_push_req),
-      .csr_push_desc      (csr_push_desc),
-      .cfg_origin         (cfg_origin),
-      .cfg_timing_d       (cfg_timing_d),
-      .cfg_window_adv     (cfg_window_adv),
-      .cfg_wake_lead      (cfg_wake_lead),
-      .cfg_deadline       (cfg_deadline),
-      .cfg_gating         (cfg_gating),
-      .seq_smp_valid      (seq_smp_valid),
-      .seq_smp_data       (seq_smp_data),
-      .seq_smp_index      (seq_smp_index),
-      .seq_smp_sym_start  (seq_smp_sym_start),
-      .seq_smp_sym        (seq_smp_sym),
-      .seq_smp_sym_len    (seq_smp_sym_len),
-      .seq_smp_boundary   (seq_smp_boundary),
-      .seq_commit         (seq_commit),
-      .seq_count          (seq_count),
-      .seq_push_ack       (seq_push_ack),
-      .seq_push_status    (seq_push_status),
-      .seq_job_valid      (seq_job_valid),
-      .seq_job_ctx        (seq_job_ctx),
-      .seq_job_bank       (seq_job_bank),
-      .seq_job_late       (seq_job_late),
-      .seq_job_desc       (seq_job_desc),
-      .seq_slot_adv       (seq_slot_adv),
-      .seq_fft_req_valid  (seq_fft_req_valid),
-      .fft_req_ready      (fft_req_ready),
-      .seq_fft_req_start  (seq_fft_req_start),
-      .seq_fft_req_bank   (seq_fft_req_bank),
-      .seq_fft_req_sym    (seq_fft_req_sym),
-      .seq_fft_req_gain   (seq_fft_req_gain),
-      .seq_fft_req_shift0 (seq_fft_req_shift0),
-      .seq_fft_req_shift1 (seq_fft_req_shift1),
-      .seq_fft_req_adv    (seq_fft_req_adv),
-      .fft_done_valid     (fft_done_valid),
-      .fft_done_bank      (fft_done_bank),
-      .fft_done_sym       (fft_done_sym),
-      .fft_done_overrun   (fft_done_overrun),
-      .seq_bank_alloc     (seq_bank_alloc),
-      .seq_bank_alloc_id  (seq_bank_alloc_id),
-      .seq_bank_release   (seq_bank_release),
-      .seq_bank_release_id(seq_bank_release_id),
-      .grid_written       (grid_written),
-      .fe_sym_valid       (fe_sym_valid),
-      .fe_sym_index       (fe_sym_index),
-      .fe_sym_gain        (fe_sym_gain),
-      .fe_sym_shift0      (fe_sym_shift0),
-      .fe_sym_shift1      (fe_sym_shift1),
-      .eq_job_done        (eq_job_done),
-      .eq_job_done_ctx    (eq_job_done_ctx),
-      .eq_job_done_flagged(eq_job_done_flagged),
-      .seq_srst           (seq_srst),
-      .seq_busy           (seq_busy),
-      .seq_queue_count    (seq_queue_count),
-      .seq_ctx_used       (seq_ctx_used),
-      .seq_slots          (seq_slots),
-      .seq_event_valid    (seq_event_valid),
-      .seq_event_code     (seq_event_code),
-      .seq_event_tag      (seq_event_tag),
-      .seq_event_irq      (seq_event_irq),
-      .seq_status_set     (seq_status_set),
-      .fe_idle            (1'b1),
-      .fe_buf_we          (1'b0),
-      .fft_idle           (1'b1),
-      .fft_out_valid      (1'b0),
-      .chest_ifft_valid   (1'b0),
-      .grid_idle          (1'b1),
-      .chest_grid_req     (1'b0),
-      .eq_grid_req        (1'b0),
-      .rs_idle            (1'b1),
-      .chest_rs_start     (1'b0),
-      .eq_rs_start        (1'b0),
-      .chest_idle         (1'b1),
-      .eq_est_req         (1'b0),
-      .eq_sym_done        (1'b0),
-      .eq_idle            (1'b1),
-      .seq_gate_fe        (seq_gate_fe),
-      .seq_gate_fft       (seq_gate_fft),
-      .seq_gate_buf       (seq_gate_buf),
-      .seq_gate_grid      (seq_gate_grid),
-      .seq_gate_rs        (seq_gate_rs),
-      .seq_gate_chest     (seq_gate_chest),
-      .seq_gate_eq        (seq_gate_eq),
-      .seq_gate_csr       (seq_gate_csr),
-      .seq_buf_sleep      (seq_buf_sleep),
-      .seq_gating         (seq_gating)
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .trx_strobe          (trx_strobe),
+      .trx_a0_i            (trx_a0_i),
+      .trx_a0_q            (trx_a0_q),
+      .trx_a1_i            (trx_a1_i),
+      .trx_a1_q            (trx_a1_q),
+      .apb_psel            (apb_psel),
+      .csr_enable          (csr_enable),
+      .csr_srst_req        (csr_srst_req),
+      .csr_push_req        (csr_push_req),
+      .csr_push_desc       (csr_push_desc),
+      .cfg_origin          (cfg_origin),
+      .cfg_timing_d        (cfg_timing_d),
+      .cfg_window_adv      (cfg_window_adv),
+      .cfg_wake_lead       (cfg_wake_lead),
+      .cfg_deadline        (cfg_deadline),
+      .cfg_gating          (cfg_gating),
+      .cfg_search_bursts   (cfg_search_bursts),
+      .cfg_search_period   (cfg_search_period),
+      .seq_smp_valid       (seq_smp_valid),
+      .seq_smp_data        (seq_smp_data),
+      .seq_smp_index       (seq_smp_index),
+      .seq_smp_sym_start   (seq_smp_sym_start),
+      .seq_smp_sym         (seq_smp_sym),
+      .seq_smp_sym_len     (seq_smp_sym_len),
+      .seq_smp_boundary    (seq_smp_boundary),
+      .seq_commit          (seq_commit),
+      .seq_count           (seq_count),
+      .seq_push_ack        (seq_push_ack),
+      .seq_push_status     (seq_push_status),
+      .seq_job_valid       (seq_job_valid),
+      .seq_job_ctx         (seq_job_ctx),
+      .seq_job_bank        (seq_job_bank),
+      .seq_job_late        (seq_job_late),
+      .seq_job_desc        (seq_job_desc),
+      .seq_slot_adv        (seq_slot_adv),
+      .seq_fft_req_valid   (seq_fft_req_valid),
+      .fft_req_ready       (fft_req_ready),
+      .seq_fft_req_start   (seq_fft_req_start),
+      .seq_fft_req_bank    (seq_fft_req_bank),
+      .seq_fft_req_sym     (seq_fft_req_sym),
+      .seq_fft_req_gain    (seq_fft_req_gain),
+      .seq_fft_req_shift0  (seq_fft_req_shift0),
+      .seq_fft_req_shift1  (seq_fft_req_shift1),
+      .seq_fft_req_adv     (seq_fft_req_adv),
+      .fft_done_valid      (fft_done_valid),
+      .fft_done_bank       (fft_done_bank),
+      .fft_done_sym        (fft_done_sym),
+      .fft_done_overrun    (fft_done_overrun),
+      .seq_bank_alloc      (seq_bank_alloc),
+      .seq_bank_alloc_id   (seq_bank_alloc_id),
+      .seq_bank_release    (seq_bank_release),
+      .seq_bank_release_id (seq_bank_release_id),
+      .grid_written        (grid_written),
+      .fe_sym_valid        (fe_sym_valid),
+      .fe_sym_index        (fe_sym_index),
+      .fe_sym_gain         (fe_sym_gain),
+      .fe_sym_shift0       (fe_sym_shift0),
+      .fe_sym_shift1       (fe_sym_shift1),
+      .eq_job_done         (eq_job_done),
+      .eq_job_done_ctx     (eq_job_done_ctx),
+      .eq_job_done_flagged (eq_job_done_flagged),
+      .seq_search_run      (seq_search_run),
+      .seq_search_burst    (seq_search_burst),
+      .seq_search_burst_num(seq_search_burst_num),
+      .seq_search_end      (seq_search_end),
+      .pss_period_done     (pss_period_done),
+      .pss_cand_valid      (pss_cand_valid),
+      .pss_cand_timing     (pss_cand_timing),
+      .pss_cand_root       (pss_cand_root),
+      .pss_cand_cfo        (pss_cand_cfo),
+      .pss_cand_gen        (pss_cand_gen),
+      .pss_best            (pss_best),
+      .seq_cand_lock       (seq_cand_lock),
+      .seq_sss_start       (seq_sss_start),
+      .seq_sss_cand        (seq_sss_cand),
+      .seq_sss_gen         (seq_sss_gen),
+      .seq_sss_root        (seq_sss_root),
+      .seq_sss_shift       (seq_sss_shift),
+      .seq_sss_bank        (seq_sss_bank),
+      .seq_sss_slot        (seq_sss_slot),
+      .seq_sss_timing      (seq_sss_timing),
+      .seq_sss_cfo         (seq_sss_cfo),
+      .sss_cand_done       (sss_cand_done),
+      .sss_cand_done_cand  (sss_cand_done_cand),
+      .sss_lead            (sss_lead),
+      .sss_job_done        (sss_job_done),
+      .sss_job_done_ctx    (sss_job_done_ctx),
+      .seq_nco_load        (seq_nco_load),
+      .seq_nco_load_value  (seq_nco_load_value),
+      .seq_search_status   (seq_search_status),
+      .seq_srst            (seq_srst),
+      .seq_busy            (seq_busy),
+      .seq_queue_count     (seq_queue_count),
+      .seq_ctx_used        (seq_ctx_used),
+      .seq_slots           (seq_slots),
+      .seq_event_valid     (seq_event_valid),
+      .seq_event_code      (seq_event_code),
+      .seq_event_tag       (seq_event_tag),
+      .seq_event_irq       (seq_event_irq),
+      .seq_status_set      (seq_status_set),
+      .fe_idle             (1'b1),
+      .fe_buf_we           (1'b0),
+      .fft_idle            (1'b1),
+      .fft_out_valid       (1'b0),
+      .chest_ifft_valid    (1'b0),
+      .grid_idle           (1'b1),
+      .chest_grid_req      (1'b0),
+      .eq_grid_req         (1'b0),
+      .rs_idle             (1'b1),
+      .chest_rs_start      (1'b0),
+      .eq_rs_start         (1'b0),
+      .chest_idle          (1'b1),
+      .eq_est_req          (1'b0),
+      .eq_sym_done         (1'b0),
+      .eq_idle             (1'b1),
+      .seq_gate_fe         (seq_gate_fe),
+      .seq_gate_fft        (seq_gate_fft),
+      .seq_gate_buf        (seq_gate_buf),
+      .seq_gate_grid       (seq_gate_grid),
+      .seq_gate_rs         (seq_gate_rs),
+      .seq_gate_chest      (seq_gate_chest),
+      .seq_gate_eq         (seq_gate_eq),
+      .seq_gate_csr        (seq_gate_csr),
+      .seq_buf_sleep       (seq_buf_sleep),
+      .seq_gating          (seq_gating)
   );
 
   snp_csr u_csr (
@@ -548,6 +603,9 @@ module tb_seq;
     bit join_late;
   } action_t;
   action_t expected_actions[$];
+  bit model_search_active = 0;
+  int model_search_tag = 0;
+  longint unsigned model_search_start = 0;
   int dispatched = 0;
   int rejected_late = 0;
   int rejected_no_bank = 0;
@@ -591,8 +649,9 @@ module tb_seq;
     bit [13:0] syms = job_syms(desc);
     int group;
     int port_max;
+    if (kind == SEARCH) return 0;
     if (start + num > 14 || num == 0 || rb_num == 0 || rb_start + rb_num > 25 || slot > 9) return 1;
-    if (kind == SSB || kind == SEARCH) return 1;
+    if (kind == SSB && (num != 4 || layers || 12 * rb_start + int'(desc[181:178]) > 60)) return 1;
     if (kind == PDCCH && (modulation != 0 || layers)) return 1;
     if (layers && port % 2 == 1) return 1;
     port_max = type2 ? (double_symbol ? 11 : 5) : (double_symbol ? 7 : 3);
@@ -633,7 +692,7 @@ module tb_seq;
     end
     if (model_queue.size() == 8) return OUT_FULL;
     if (fields_bad(desc)) return OUT_MALFORMED;
-    if (same_t && (model_group_types[kind] ||
+    if (same_t && (model_group_types[kind] || kind == SEARCH || model_group_types[SEARCH] ||
                    (kind == PDCCH && (model_group_pdsch & syms) != 0) ||
                    (kind == PDSCH && (model_group_pdcch & syms) != 0)))
       return OUT_MALFORMED;
@@ -677,7 +736,7 @@ module tb_seq;
     longint unsigned due;
     action_t action;
     int bank;
-    if (model_queue.size() == 0 || !model_running) return;
+    if (model_queue.size() == 0 || !model_running || model_search_active) return;
     head = model_queue[0];
     t = desc_t(head);
     due = model_b_next - model_lead;
@@ -686,6 +745,16 @@ module tb_seq;
     action.bank = -1;
     if (t < model_s_next || (t == model_s_next && model_count > due)) begin
       action.kind = 1;
+    end else if (t == model_s_next && model_count == due && head[1:0] == SEARCH) begin
+      if (model_slot[0].valid || model_slot[1].valid) begin
+        action.kind = 2;
+      end else begin
+        action.kind = 0;
+        action.bank = 0;
+        model_search_active = 1;
+        model_search_tag = head[7:4];
+        model_search_start = model_b_next;
+      end
     end else if (t == model_s_next && model_count == due) begin
       bank = -1;
       for (int b = 0; b < 2; b++) if (model_slot[b].valid && model_slot[b].t == t) bank = b;
@@ -931,13 +1000,14 @@ module tb_seq;
         end
       end
     end
-    if (checking && seq_bank_alloc && (!seq_job_valid || seq_bank_alloc_id !== seq_job_bank))
+    if (checking && seq_bank_alloc && (!seq_job_valid || seq_bank_alloc_id !== seq_job_bank) &&
+        !(model_search_active && seq_bank_alloc_id))
       fail("bank allocation without a dispatch to that bank");
   end
 
   // Check every FFT request against the slot it names
   always @(posedge clk) begin
-    if (checking && seq_fft_req_valid && fft_req_ready) begin
+    if (checking && seq_fft_req_valid && fft_req_ready && !model_search_active) begin
       int b;
       int l;
       longint unsigned start;
@@ -1003,32 +1073,43 @@ module tb_seq;
     end
   end
 
-  // FFT completion and grid written flags
+  // FFT completion and grid written flags, one completion per cycle in request order
+  typedef struct {
+    longint due;
+    int bank;
+    int sym;
+  } fft_pending_t;
+  fft_pending_t fft_pending[$];
+
   always @(posedge clk) begin
     if (checking && seq_fft_req_valid && fft_req_ready) begin
-      automatic int b = seq_fft_req_bank;
-      automatic int l = seq_fft_req_sym;
-      fork
-        begin
-          repeat (fft_delay) @(negedge clk);
-          while (fft_done_valid) @(negedge clk);
-          fft_done_valid <= 1'b1;
-          fft_done_bank <= 1'(b);
-          fft_done_sym <= 4'(l);
-          grid_written[14*b+l] <= 1'b1;
-          @(negedge clk);
-          fft_done_valid <= 1'b0;
-        end
-      join_none
+      fft_pending_t pending;
+      pending.due  = cycle + fft_delay;
+      pending.bank = seq_fft_req_bank;
+      pending.sym  = seq_fft_req_sym;
+      fft_pending.push_back(pending);
+      grid_written[14*pending.bank+pending.sym] <= 1'b0;
     end
     if (checking && seq_bank_alloc) grid_written[14*seq_bank_alloc_id+:14] <= '0;
+  end
+
+  always @(negedge clk) begin
+    fft_done_valid <= 1'b0;
+    if (fft_pending.size() != 0 && fft_pending[0].due <= cycle) begin
+      fft_pending_t pending;
+      pending = fft_pending.pop_front();
+      fft_done_valid <= 1'b1;
+      fft_done_bank <= 1'(pending.bank);
+      fft_done_sym <= 4'(pending.sym);
+      grid_written[14*pending.bank+pending.sym] <= 1'b1;
+    end
   end
 
   // Finish a job once all its symbols are written
   always @(posedge clk) begin
     if (checking && auto_done) begin
       for (int c = 0; c < 6; c++) begin
-        if (ctx_busy[c] && !eq_job_done) begin
+        if (ctx_busy[c] && !eq_job_done && !sss_job_done && ctx_desc[c][1:0] != SEARCH) begin
           bit [13:0] syms;
           syms = job_syms(ctx_desc[c]);
           if ((grid_written[14*ctx_bank[c]+:14] & syms) == syms) begin
@@ -1042,6 +1123,18 @@ module tb_seq;
 
   task automatic finish_job(int c, bit flagged);
     ctx_busy[c] = 0;
+    if (ctx_desc[c][1:0] == SSB) begin
+      fork
+        begin
+          @(negedge clk);
+          sss_job_done     <= 1'b1;
+          sss_job_done_ctx <= 3'(c);
+          @(negedge clk);
+          sss_job_done <= 1'b0;
+        end
+      join_none
+      return;
+    end
     fork
       begin
         @(negedge clk);
@@ -1057,7 +1150,12 @@ module tb_seq;
   // Track finished jobs and released banks
   always @(posedge clk) begin
     if (checking && eq_job_done) model_slot[ctx_bank[eq_job_done_ctx]].jobs--;
-    if (checking && seq_bank_release && !seq_srst && !model_srst_busy) begin
+    if (checking && sss_job_done && ctx_desc[sss_job_done_ctx][1:0] == SSB)
+      model_slot[ctx_bank[sss_job_done_ctx]].jobs--;
+    if (checking && seq_event_valid && seq_event_code == 0 && model_search_active &&
+        seq_event_tag == 4'(model_search_tag))
+      model_search_active = 0;
+    if (checking && seq_bank_release && !seq_srst && !model_srst_busy && !model_search_active) begin
       int b;
       b = seq_bank_release_id;
       if (!model_slot[b].valid) fail($sformatf("release of free bank %0d", b));
@@ -1224,6 +1322,7 @@ module tb_seq;
     model_slot[0] = '{default: 0};
     model_slot[1] = '{default: 0};
     model_no_bank_valid = 0;
+    model_search_active = 0;
     expected_actions.delete();
     foreach (ctx_busy[c]) ctx_busy[c] = 0;
     last_sym = -1;
@@ -1251,6 +1350,7 @@ module tb_seq;
   endtask
 
   `include "tb_seq_meas_tests.svh"
+  `include "tb_seq_search_tests.svh"
   `include "tb_seq_tests.svh"
 
   initial begin

@@ -1,0 +1,583 @@
+// Cell search and SSB job tests
+
+localparam int SEARCH_PERIOD_TEST = 6000;
+localparam int SSB_STEP = 548;
+
+// Candidate table of the snp_pss stand-in
+int cand_timing[4];
+int cand_cfo[4];
+int cand_root[4];
+int cand_gen[4];
+bit [3:0] cand_valid;
+int cand_best;
+
+task automatic set_table();
+  for (int c = 0; c < 4; c++) begin
+    pss_cand_timing[21*c+:21] = 21'(cand_timing[c]);
+    pss_cand_cfo[16*c+:16] = 16'(cand_cfo[c]);
+    pss_cand_root[2*c+:2] = 2'(cand_root[c]);
+    pss_cand_gen[4*c+:4] = 4'(cand_gen[c]);
+  end
+  pss_cand_valid = cand_valid;
+  pss_best = 2'(cand_best);
+endtask
+
+// Symbol records with the samples they cover, logged from the sample marks
+typedef struct {
+  longint first;
+  longint last;
+  int shift0;
+  int shift1;
+  int gain;
+} record_t;
+record_t record_log[$];
+longint sym_start_last = -1;
+longint sym_start_prev = -1;
+
+always @(posedge clk) begin
+  if (checking && fe_sym_valid && sym_start_prev >= 0) begin
+    record_t record;
+    record.first  = sym_start_prev;
+    record.last   = sym_start_last - 1;
+    record.shift0 = fe_sym_shift0;
+    record.shift1 = fe_sym_shift1;
+    record.gain   = fe_sym_gain;
+    record_log.push_back(record);
+    if (record_log.size() > 64) void'(record_log.pop_front());
+  end
+  if (checking && seq_smp_sym_start) begin
+    sym_start_prev = sym_start_last;
+    sym_start_last = seq_smp_index;
+  end
+end
+
+// Search monitor: bursts, NCO load, requests, locks, snp_sss starts and releases
+longint burst_start[16];
+int bursts_seen = 0;
+int search_requests = 0;
+int sss_starts = 0;
+int nco_loads = 0;
+int search_releases[$];
+int search_allocs[$];
+int ends_seen = 0;
+int search_adv = 0;
+int loaded_cfo = 0;
+bit [3:0] taken_in_burst[16];
+int requests_of_cand[4];
+int lock_falls = 0;
+bit search_checks = 1'b0;
+bit cand_done_q = 1'b0;
+logic [1:0] cand_done_cand_q = '0;
+logic [3:0] lock_q = '0;
+bit sss_auto = 1'b1;
+int sss_delay = 200;
+
+function automatic int expected_shift(int cfo, int loaded);
+  int value = (cfo - loaded + 2048) >>> 12;
+  if (value > 3) value = 3;
+  if (value < -3) value = -3;
+  return value;
+endfunction
+
+always @(posedge clk) begin
+  if (checking && search_checks) begin
+    if (seq_search_burst) begin
+      if (!seq_smp_valid) fail("burst mark without a sample");
+      if (seq_smp_index != model_search_start + longint'(bursts_seen) * SEARCH_PERIOD_TEST)
+        fail($sformatf(
+             "burst %0d at sample %0d, expected %0d",
+             bursts_seen,
+             seq_smp_index,
+             model_search_start + longint'(bursts_seen) * SEARCH_PERIOD_TEST
+             ));
+      if (seq_search_burst_num !== 4'(bursts_seen))
+        fail($sformatf("burst number %0d, expected %0d", seq_search_burst_num, bursts_seen));
+      if (!seq_search_run) fail("burst mark while the search is not running");
+      burst_start[bursts_seen] = seq_smp_index;
+      $display("  cycle %0d: burst %0d at sample %0d", cycle, bursts_seen, seq_smp_index);
+      bursts_seen++;
+    end
+    if (seq_nco_load) begin
+      nco_loads++;
+      if (seq_nco_load_value !== 32'(cand_cfo[cand_best] * 2048))
+        fail($sformatf(
+             "NCO load %h, expected %h", seq_nco_load_value, 32'(cand_cfo[cand_best] * 2048)));
+      loaded_cfo = cand_cfo[cand_best];
+    end
+    if (seq_bank_alloc) search_allocs.push_back(seq_bank_alloc_id);
+    if (seq_bank_release) search_releases.push_back(seq_bank_release_id);
+    if (seq_search_end) begin
+      ends_seen++;
+      if (seq_search_run) fail("search still running at its end mark");
+    end
+    if (seq_fft_req_valid && fft_req_ready) check_search_request();
+    if (seq_sss_start) check_sss_start();
+    for (int c = 0; c < 4; c++) begin
+      if (cand_done_q && cand_done_cand_q == 2'(c)) begin
+        if (seq_cand_lock[c]) fail($sformatf("candidate %0d still locked after its read", c));
+        lock_falls++;
+      end else if (lock_q[c] && !seq_cand_lock[c] && !seq_srst) begin
+        fail($sformatf("candidate %0d unlocked without a read", c));
+      end
+    end
+  end
+  cand_done_q      = sss_cand_done;
+  cand_done_cand_q = sss_cand_done_cand;
+  lock_q           = seq_cand_lock;
+end
+
+// A search request must name the window of one candidate's SSB symbol
+task automatic check_search_request();
+  int b = seq_fft_req_bank;
+  int l = seq_fft_req_sym;
+  int c = 2 * b + (l >= 8 ? 1 : 0);
+  int i = l >= 8 ? l - 8 : l - 2;
+  int k = bursts_seen - 1;
+  longint first;
+  int shift0 = 15;
+  int shift1 = 15;
+  int gain = 0;
+  if (i < 0 || i > 3 || k < 1) begin
+    fail($sformatf("search request for bank %0d symbol %0d in burst %0d", b, l, k));
+    return;
+  end
+  first = burst_start[k] + cand_timing[c] + SSB_STEP * i - search_adv;
+  foreach (record_log[r]) begin
+    if (record_log[r].last >= first && record_log[r].first <= first + 511) begin
+      if (record_log[r].shift0 < shift0) shift0 = record_log[r].shift0;
+      if (record_log[r].shift1 < shift1) shift1 = record_log[r].shift1;
+      gain = record_log[r].gain;
+    end
+  end
+  if (model_count <= first + 511) fail("search request before its window is complete");
+  if (seq_fft_req_start !== 16'(first))
+    fail($sformatf(
+         "candidate %0d symbol %0d window %h, expected %h", c, i, seq_fft_req_start, 16'(first)));
+  if (seq_fft_req_shift0 !== 4'(shift0) || seq_fft_req_shift1 !== 4'(shift1) ||
+      seq_fft_req_gain !== 5'(gain))
+    fail($sformatf(
+         "candidate %0d symbol %0d shifts %0d %0d gain %0d, expected %0d %0d %0d",
+         c,
+         i,
+         seq_fft_req_shift0,
+         seq_fft_req_shift1,
+         seq_fft_req_gain,
+         shift0,
+         shift1,
+         gain
+         ));
+  if (seq_fft_req_adv !== 6'(search_adv)) fail("search request advance differs");
+  if (!seq_cand_lock[c]) fail($sformatf("candidate %0d not locked at its request", c));
+  if (!cand_valid[c]) fail($sformatf("request for invalid candidate %0d", c));
+  if (verbose)
+    $display("  cycle %0d: search request candidate %0d symbol %0d start %h", cycle, c, i,
+             seq_fft_req_start);
+  taken_in_burst[k][c] = 1;
+  requests_of_cand[c]++;
+  search_requests++;
+endtask
+
+// A snp_sss start must follow the four written symbols of its candidate
+task automatic check_sss_start();
+  int c = seq_sss_cand;
+  int k = bursts_seen - 1;
+  int slot = (c % 2 == 1) ? 8 : 2;
+  sss_starts++;
+  if (grid_written[14*(c/2)+slot+:4] !== 4'hF) fail("snp_sss started before its symbols are written");
+  if (seq_sss_bank !== 1'(c / 2) || seq_sss_slot !== 4'(slot))
+    fail($sformatf("snp_sss start of candidate %0d in bank %0d slot %0d", c, seq_sss_bank,
+                   seq_sss_slot));
+  if (seq_sss_gen !== 4'(cand_gen[c]) || seq_sss_root !== 2'(cand_root[c]) ||
+      seq_sss_cfo !== 16'(cand_cfo[c]))
+    fail($sformatf("snp_sss start of candidate %0d carries other table fields", c));
+  if (seq_sss_timing !== 32'(burst_start[k] + cand_timing[c]))
+    fail($sformatf(
+         "snp_sss timing %h, expected %h", seq_sss_timing, 32'(burst_start[k] + cand_timing[c])));
+  if ($signed(seq_sss_shift) != expected_shift(cand_cfo[c], loaded_cfo))
+    fail($sformatf(
+         "snp_sss shift %0d, expected %0d",
+         $signed(seq_sss_shift),
+         expected_shift(cand_cfo[c], loaded_cfo)
+         ));
+  $display("  cycle %0d: snp_sss start candidate %0d shift %0d", cycle, c, $signed(seq_sss_shift));
+  if (sss_auto) begin
+    fork
+      begin
+        repeat (sss_delay) @(negedge clk);
+        sss_cand_done      <= 1'b1;
+        sss_cand_done_cand <= 2'(c);
+        @(negedge clk);
+        sss_cand_done <= 1'b0;
+      end
+    join_none
+  end
+endtask
+
+task automatic clear_search_log();
+  bursts_seen = 0;
+  search_requests = 0;
+  sss_starts = 0;
+  nco_loads = 0;
+  ends_seen = 0;
+  lock_falls = 0;
+  search_releases.delete();
+  search_allocs.delete();
+  foreach (taken_in_burst[k]) taken_in_burst[k] = 0;
+  foreach (requests_of_cand[c]) requests_of_cand[c] = 0;
+endtask
+
+// Start timing, configure the search and push one SEARCH job
+task automatic start_search(int bursts, int adv, int tag, bit irq_flag, output longint t,
+                            output int ctx);
+  logic [191:0] desc;
+  clear_search_log();
+  search_adv = adv;
+  strobe_run = 1;
+  start_timing(40000, 3, 100, 0, adv);
+  wr(SEARCH_PERIOD, SEARCH_PERIOD_TEST);
+  wr(SEARCH_CFG, 32'h30 | (32'(bursts) << 16));
+  wr(IRQ_MASK, 32'hF);
+  t = model_s_next + 7680;
+  desc = '0;
+  desc[1:0] = 2'(SEARCH);
+  desc[2] = irq_flag;
+  desc[7:4] = 4'(tag);
+  desc[95:32] = t;
+  search_checks = 1;
+  push_expect(desc, OUT_QUEUED, "SEARCH");
+  wait (seq_job_valid);
+  ctx = seq_job_ctx;
+  @(posedge clk);
+  if (seq_job_desc[1:0] !== SEARCH || seq_job_bank !== 1'b0) fail("search not dispatched on bank 0");
+  repeat (3) @(posedge clk);
+  if (search_allocs.size() != 2 || search_allocs[0] != 0 || search_allocs[1] != 1)
+    fail($sformatf("search allocated %0d banks", search_allocs.size()));
+  if (!seq_search_run) fail("search not running after its dispatch");
+endtask
+
+// Wait for the end mark, answer it and check the release and the event
+task automatic finish_search(int ctx, int tag, bit irq_flag);
+  logic [31:0] data;
+  longint stop = model_count + 8 * SEARCH_PERIOD_TEST;
+  while (ends_seen == 0 && model_count < stop) @(posedge clk);
+  if (ends_seen != 1) begin
+    fail("search did not end");
+    return;
+  end
+  $display("  cycle %0d: search end, %0d requests, %0d snp_sss starts", cycle, search_requests,
+           sss_starts);
+  rd(SEARCH_STATUS, data);
+  if (!data[0]) fail("SEARCH_STATUS.RUNNING low before the search finished");
+  repeat (40) @(posedge clk);
+  if (search_releases.size() != 0) fail("banks released before snp_sss finished");
+  @(negedge clk);
+  sss_job_done     <= 1'b1;
+  sss_job_done_ctx <= 3'(ctx);
+  @(negedge clk);
+  sss_job_done <= 1'b0;
+  repeat (10) @(posedge clk);
+  if (search_releases.size() != 2 || search_releases[0] != 0 || search_releases[1] != 1)
+    fail($sformatf("search released %0d banks", search_releases.size()));
+  ctx_busy[ctx] = 0;
+  if (model_search_active) fail("no done event for the search");
+  rd(SEARCH_STATUS, data);
+  if (data[0]) fail("SEARCH_STATUS.RUNNING still set");
+  check_rd(QUEUE_STATUS, 32'h200, "QUEUE_STATUS after the search");
+  rd(IRQ_STATUS, data);
+  if (data[0] !== irq_flag) fail("JOB_DONE interrupt does not follow the search's IRQ bit");
+  wr(IRQ_STATUS, 32'hF);
+  for (int n = 0; n < 8; n++) begin
+    rd(EVENT, data);
+    if (data[31] && data[27:24] == 0 && data[3:0] == 4'(tag)) break;
+    if (!data[31]) begin
+      fail("no event record for the search");
+      break;
+    end
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_search_push();
+  logic [191:0] desc;
+  logic [191:0] ssb;
+  longint unsigned t = 200000;
+
+  $display("search_push: SEARCH uses only type, flag, tag and T");
+  desc = '0;
+  desc[1:0] = 2'(SEARCH);
+  desc[95:32] = t;
+  push_expect(desc, OUT_QUEUED, "SEARCH with zero fields");
+  push_expect(make_desc(PDSCH, 2, t, 0, 14), OUT_MALFORMED, "PDSCH with the SEARCH's T");
+  push_expect(make_desc(SSB, 3, t, 2, 4), OUT_MALFORMED, "SSB with the SEARCH's T");
+  desc[7:4] = 4;
+  push_expect(desc, OUT_MALFORMED, "second SEARCH with the same T");
+  push_expect(make_desc(PDSCH, 5, t + 7680, 0, 14), OUT_QUEUED, "PDSCH in a later slot");
+  desc[95:32] = t + 7680;
+  push_expect(desc, OUT_MALFORMED, "SEARCH with the T of a queued PDSCH");
+  desc[95:32] = t + 2 * 7680;
+  desc[25:22] = 0;
+  desc[119:115] = 0;
+  desc[109:106] = 15;
+  push_expect(desc, OUT_QUEUED, "SEARCH with fields that other jobs refuse");
+  desc[95:32] = t;
+  push_expect(desc, OUT_ORDER, "SEARCH out of order");
+
+  $display("search_push: SSB checks");
+  ssb = make_desc(SSB, 6, t + 3 * 7680, 2, 4);
+  ssb[114:110] = 4;
+  ssb[119:115] = 20;
+  ssb[181:178] = 12;
+  push_expect(ssb, OUT_QUEUED, "SSB at 12 RB_START + K_SSB = 60");
+  push_expect(make_desc(PDSCH, 7, t + 3 * 7680, 0, 14), OUT_QUEUED, "PDSCH in the SSB's slot");
+  push_expect(make_desc(PDCCH, 8, t + 3 * 7680, 0, 2), OUT_MALFORMED, "PDCCH sharing symbols");
+  push_expect(ssb, OUT_MALFORMED, "second SSB of one slot");
+  ssb[95:32] = t + 4 * 7680;
+  ssb[181:178] = 13;
+  push_expect(ssb, OUT_MALFORMED, "SSB at 61");
+  ssb[181:178] = 0;
+  ssb[114:110] = 6;
+  ssb[119:115] = 1;
+  push_expect(ssb, OUT_MALFORMED, "SSB at 72");
+  ssb = make_desc(SSB, 9, t + 4 * 7680, 2, 3);
+  push_expect(ssb, OUT_MALFORMED, "SSB of three symbols");
+  ssb = make_desc(SSB, 9, t + 4 * 7680, 2, 5);
+  push_expect(ssb, OUT_MALFORMED, "SSB of five symbols");
+  ssb = make_desc(SSB, 9, t + 4 * 7680, 2, 4);
+  ssb[10] = 1;
+  push_expect(ssb, OUT_MALFORMED, "SSB with two layers");
+  ssb = make_desc(SSB, 9, t + 4 * 7680, 2, 4, 14'h0, 14'h0010);
+  push_expect(ssb, OUT_MALFORMED, "SSB with a capture");
+  ssb = make_desc(SSB, 9, t + 4 * 7680, 11, 4);
+  push_expect(ssb, OUT_MALFORMED, "SSB past symbol 13");
+  ssb = make_desc(SSB, 9, t + 4 * 7680, 10, 4);
+  ssb[10:8] = 3'b011;
+  push_expect(ssb, OUT_QUEUED, "SSB in symbols 10 to 13, MOD ignored");
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_ssb_job();
+  longint unsigned origin = 30000;
+  logic [191:0] ssb;
+  logic [31:0] data;
+  int done_events = 0;
+
+  $display("ssb_job: SSB and PDSCH in one slot, SSB alone in the next");
+  strobe_run = 1;
+  start_timing(origin, -2, 400, 0, 6);
+  ssb = make_desc(SSB, 1, origin + 7680, 2, 4) | (192'd1 << 2);
+  push_expect(ssb, OUT_QUEUED, "SSB slot 1");
+  push_expect(make_desc(PDSCH, 2, origin + 7680, 6, 8, 14'h0100), OUT_QUEUED, "PDSCH slot 1");
+  push_expect(make_desc(SSB, 3, origin + 2 * 7680, 8, 4), OUT_QUEUED, "SSB slot 2");
+  drain(12 * 7680);
+  if (dispatched != 3) fail($sformatf("%0d jobs dispatched, expected 3", dispatched));
+  for (int n = 0; n < 8; n++) begin
+    rd(EVENT, data);
+    if (data[31] && data[27:24] == 0) done_events++;
+  end
+  if (done_events != 3) fail($sformatf("%0d done events, expected 3", done_events));
+  rd(IRQ_STATUS, data);
+  if (!data[0]) fail("JOB_DONE missing for the SSB job with its IRQ bit");
+  check_rd(QUEUE_STATUS, 32'h200, "QUEUE_STATUS after the SSB jobs");
+
+  $display("ssb_job: SSB and PDSCH finishing in the same cycle");
+  auto_done = 0;
+  push_expect(make_desc(SSB, 4, model_s_next + 7680, 2, 4), OUT_QUEUED, "SSB");
+  push_expect(make_desc(PDSCH, 5, model_s_next + 7680, 0, 14), OUT_QUEUED, "PDSCH");
+  while (dispatched != 5) @(posedge clk);
+  repeat (4) @(posedge clk);
+  begin
+    int ssb_ctx = -1;
+    int pdsch_ctx = -1;
+    for (int c = 0; c < 6; c++) begin
+      if (ctx_busy[c] && ctx_desc[c][1:0] == SSB) ssb_ctx = c;
+      if (ctx_busy[c] && ctx_desc[c][1:0] == PDSCH) pdsch_ctx = c;
+    end
+    wait (grid_written[14*ctx_bank[pdsch_ctx]+:14] == 14'h3FFF);
+    ctx_busy[ssb_ctx] = 0;
+    ctx_busy[pdsch_ctx] = 0;
+    @(negedge clk);
+    sss_job_done     <= 1'b1;
+    sss_job_done_ctx <= 3'(ssb_ctx);
+    eq_job_done      <= 1'b1;
+    eq_job_done_ctx  <= 3'(pdsch_ctx);
+    @(negedge clk);
+    sss_job_done <= 1'b0;
+    eq_job_done  <= 1'b0;
+  end
+  auto_done = 1;
+  drain(4 * 7680);
+  done_events = 0;
+  for (int n = 0; n < 8; n++) begin
+    rd(EVENT, data);
+    if (data[31] && data[27:24] == 0) done_events++;
+  end
+  if (done_events != 2) fail($sformatf("%0d done events, expected 2", done_events));
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_search();
+  longint t;
+  int ctx;
+  logic [31:0] data;
+
+  $display("search: three candidates, two transformed bursts, table after the second burst start");
+  cand_valid  = 4'b0111;
+  cand_timing = '{700, 2500, 1500, 0};
+  cand_cfo    = '{-4200, 9000, 300, 0};
+  cand_root   = '{1, 2, 0, 0};
+  cand_gen    = '{3, 1, 7, 0};
+  cand_best   = 2;
+  start_search(2, 8, 11, 1, t, ctx);
+  if (model_search_start != t + 3) fail("test setup: search start differs");
+
+  // First period: no table yet, then the final table shortly after burst 1 starts
+  wait (bursts_seen == 2);
+  rd(SEARCH_STATUS, data);
+  if (data[1:0] != 2'b11) fail($sformatf("SEARCH_STATUS %h in the first period", data));
+  repeat (60) @(posedge clk);
+  set_table();
+  @(negedge clk);
+  pss_period_done <= 1'b1;
+  @(negedge clk);
+  pss_period_done <= 1'b0;
+  repeat (4) @(posedge clk);
+  if (nco_loads != 1) fail("NCO not loaded after the first period");
+  check_rd(NCO_INC, 32'(cand_cfo[2] * 2048), "NCO_INC after the search load");
+  rd(SEARCH_STATUS, data);
+  if (data[1] || data[11:8] != 4'b0111 || data[13:12] != 2 || data[7:4] != 1)
+    fail($sformatf("SEARCH_STATUS %h after the first period", data));
+
+  $display("search: a PDSCH queued behind the search waits and is then late");
+  push_expect(make_desc(PDSCH, 12, t + 7680, 0, 14), OUT_QUEUED, "PDSCH behind the search");
+
+  $display("search: candidate 1 is replaced before burst 2");
+  while (lock_falls != 3) @(posedge clk);
+  if (bursts_seen != 2) fail("test setup: burst 1 not read before burst 2");
+  cand_gen[1] = 2;
+  cand_timing[1] = 2600;
+  set_table();
+  wait (bursts_seen == 3);
+  finish_search(ctx, 11, 1);
+  repeat (20) @(posedge clk);
+  if (rejected_late != 1) fail("job behind the search not rejected as late");
+  if (bursts_seen != 3) fail($sformatf("%0d bursts, expected 3", bursts_seen));
+  for (int c = 0; c < 3; c++)
+    if (requests_of_cand[c] != 8)
+      fail($sformatf("candidate %0d had %0d requests, expected 8", c, requests_of_cand[c]));
+  if (sss_starts != 6) fail($sformatf("%0d snp_sss starts, expected 6", sss_starts));
+  if (lock_falls != 6) fail($sformatf("%0d lock releases, expected 6", lock_falls));
+  search_checks = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_search_no_candidate();
+  longint t;
+  int ctx;
+  $display("search_no_candidate: empty table ends the search after the first period");
+  cand_valid = 4'b0000;
+  cand_best  = 0;
+  start_search(3, 0, 5, 0, t, ctx);
+  wait (bursts_seen == 1);
+  repeat (SEARCH_PERIOD_TEST * 10 - 100) @(posedge clk);
+  set_table();
+  @(negedge clk);
+  pss_period_done <= 1'b1;
+  @(negedge clk);
+  pss_period_done <= 1'b0;
+  finish_search(ctx, 5, 0);
+  if (nco_loads != 0 || search_requests != 0 || sss_starts != 0)
+    fail("empty search loaded the NCO, requested transforms or started snp_sss");
+  search_checks = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_search_early_end();
+  longint t;
+  int ctx;
+  $display("search_early_end: margin reached after the first transformed burst");
+  cand_valid  = 4'b1001;
+  cand_timing = '{300, 0, 0, 3000};
+  cand_cfo    = '{100, 0, 0, -30000};
+  cand_root   = '{0, 0, 0, 2};
+  cand_gen    = '{0, 0, 0, 9};
+  cand_best   = 0;
+  start_search(8, 36, 9, 0, t, ctx);
+  sss_lead = 1'b1;
+
+  // Table before the end of the first period
+  wait (bursts_seen == 1);
+  repeat (SEARCH_PERIOD_TEST * 10 - 200) @(posedge clk);
+  set_table();
+  @(negedge clk);
+  pss_period_done <= 1'b1;
+  @(negedge clk);
+  pss_period_done <= 1'b0;
+  finish_search(ctx, 9, 0);
+  sss_lead = 1'b0;
+  if (bursts_seen != 2) fail($sformatf("%0d bursts, expected 2", bursts_seen));
+  if (sss_starts != 2) fail($sformatf("%0d snp_sss starts, expected 2", sss_starts));
+  search_checks = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_search_soft_reset();
+  longint t;
+  int ctx;
+  $display("search_soft_reset: soft reset while burst 1 is transformed");
+  cand_valid  = 4'b0011;
+  cand_timing = '{900, 1200, 0, 0};
+  cand_cfo    = '{0, 4096, 0, 0};
+  cand_root   = '{0, 1, 0, 0};
+  cand_gen    = '{0, 0, 0, 0};
+  cand_best   = 0;
+  sss_auto    = 0;
+  start_search(4, 4, 6, 1, t, ctx);
+  wait (bursts_seen == 1);
+  repeat (SEARCH_PERIOD_TEST * 10 - 200) @(posedge clk);
+  set_table();
+  @(negedge clk);
+  pss_period_done <= 1'b1;
+  @(negedge clk);
+  pss_period_done <= 1'b0;
+  wait (sss_starts == 1);
+  wr(CTRL, 32'h3);
+  model_srst_busy = 1;
+  model_queue.delete();
+  expected_actions.delete();
+  model_last_valid = 0;
+  model_search_active = 0;
+  foreach (ctx_busy[c]) ctx_busy[c] = 0;
+  repeat (10) @(posedge clk);
+  model_srst_busy = 0;
+  if (seq_search_run || seq_cand_lock != 0) fail("search still running after the soft reset");
+  if (ends_seen != 0) fail("soft reset gave a search end mark");
+  check_rd(QUEUE_STATUS, 32'h200, "QUEUE_STATUS after the soft reset");
+  check_rd(SEARCH_STATUS, 0, "SEARCH_STATUS after the soft reset");
+  check_rd(EVENT, 0, "no event for the search");
+  sss_auto = 1;
+  search_checks = 0;
+
+  $display("search_soft_reset: jobs run normally afterwards");
+  push_expect(make_desc(PDSCH, 7, model_s_next + 7680, 0, 14), OUT_QUEUED, "PDSCH after the reset");
+  drain(4 * 7680);
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_search_no_bank();
+  logic [191:0] desc;
+  logic [31:0] data;
+  $display("search_no_bank: a SEARCH due while a slot is in flight");
+  strobe_run = 1;
+  start_timing(20000, 0, 300, 9000, 0);
+  push_expect(make_desc(PDCCH, 1, 20000 + 7680, 0, 2, 0, 14'h3FFC), OUT_QUEUED, "PDCCH with capture");
+  desc = '0;
+  desc[1:0] = 2'(SEARCH);
+  desc[7:4] = 4'd2;
+  desc[95:32] = 20000 + 2 * 7680;
+  push_expect(desc, OUT_QUEUED, "SEARCH one slot later");
+  push_expect(make_desc(PDSCH, 3, 20000 + 3 * 7680, 0, 14), OUT_QUEUED, "PDSCH after the SEARCH");
+  drain(12 * 7680);
+  if (rejected_no_bank != 1 || dispatched != 2)
+    fail($sformatf("%0d dispatched, %0d no bank; expected 2, 1", dispatched, rejected_no_bank));
+  if (seq_search_run) fail("rejected search is running");
+endtask

@@ -1,0 +1,597 @@
+// Sequencer cell search
+
+module snp_seq_search (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        seq_srst,
+    input  wire        seq_smp_valid,
+    input  wire [63:0] seq_count,
+    input  wire [31:0] seq_smp_index,
+    input  wire        seq_smp_sym_start,
+    input  wire [ 3:0] seq_smp_sym,
+    input  wire [ 9:0] seq_smp_sym_len,
+    input  wire [ 5:0] cfg_window_adv,
+    input  wire [ 3:0] cfg_search_bursts,
+    input  wire [20:0] cfg_search_period,
+    input  wire        seq_search_go,
+    input  wire [ 2:0] seq_search_go_ctx,
+    input  wire [63:0] seq_search_go_start,
+    input  wire        fe_sym_valid,
+    input  wire [ 3:0] fe_sym_index,
+    input  wire [ 4:0] fe_sym_gain,
+    input  wire [ 3:0] fe_sym_shift0,
+    input  wire [ 3:0] fe_sym_shift1,
+    input  wire        pss_period_done,
+    input  wire [ 3:0] pss_cand_valid,
+    input  wire [83:0] pss_cand_timing,
+    input  wire [ 7:0] pss_cand_root,
+    input  wire [63:0] pss_cand_cfo,
+    input  wire [15:0] pss_cand_gen,
+    input  wire [ 1:0] pss_best,
+    input  wire        sss_cand_done,
+    input  wire [ 1:0] sss_cand_done_cand,
+    input  wire        sss_lead,
+    input  wire        sss_job_done,
+    input  wire [ 2:0] sss_job_done_ctx,
+    input  wire        fft_done_valid,
+    input  wire        fft_done_bank,
+    input  wire [ 3:0] fft_done_sym,
+    input  wire [27:0] grid_written,
+    input  wire        seq_req_room,
+    output wire        seq_search_active,
+    output wire        seq_search_sss_take,
+    output reg         seq_search_run,
+    output wire        seq_search_burst,
+    output wire [ 3:0] seq_search_burst_num,
+    output reg         seq_search_end,
+    output reg  [ 3:0] seq_cand_lock,
+    output reg         seq_sss_start,
+    output reg  [ 1:0] seq_sss_cand,
+    output reg  [ 3:0] seq_sss_gen,
+    output reg  [ 1:0] seq_sss_root,
+    output reg  [ 2:0] seq_sss_shift,
+    output reg         seq_sss_bank,
+    output reg  [ 3:0] seq_sss_slot,
+    output reg  [31:0] seq_sss_timing,
+    output reg  [15:0] seq_sss_cfo,
+    output reg         seq_nco_load,
+    output reg  [31:0] seq_nco_load_value,
+    output wire [13:0] seq_search_status,
+    output wire        seq_search_req_push,
+    output wire [15:0] seq_search_req_start,
+    output wire        seq_search_req_bank,
+    output wire [ 3:0] seq_search_req_sym,
+    output wire [ 4:0] seq_search_req_gain,
+    output wire [ 3:0] seq_search_req_shift0,
+    output wire [ 3:0] seq_search_req_shift1,
+    output wire [ 5:0] seq_search_req_adv,
+    output reg         seq_search_release,
+    output reg         seq_search_release_id,
+    output reg         seq_search_done,
+    output reg  [ 2:0] seq_search_ctx
+);
+
+  `include "snp_defs.vh"
+
+  localparam [2:0] SEARCH_IDLE = 3'd0;
+  localparam [2:0] SEARCH_FIRST = 3'd1;
+  localparam [2:0] SEARCH_RUN = 3'd2;
+  localparam [2:0] SEARCH_END = 3'd3;
+  localparam [2:0] SEARCH_RELEASE0 = 3'd4;
+  localparam [2:0] SEARCH_RELEASE1 = 3'd5;
+  localparam [2:0] SEARCH_DONE = 3'd6;
+
+  localparam integer CANDS = SNP_CANDIDATES;
+  localparam integer REQS = SNP_CANDIDATES * SNP_SSB_SYMBOLS;
+  localparam [31:0] SSB_SPACING = 32'd548;
+  localparam [31:0] WINDOW_LAST = SNP_FFT_N - 1;
+  localparam [3:0] SHIFT_NONE = 4'd15;
+  localparam [3:0] BURSTS_MAX = 4'd15;
+  localparam signed [16:0] SHIFT_ROUND = 17'sd2048;
+
+  reg [2:0] seq_search_state;
+
+  // Burst timing
+  reg [63:0] seq_burst_next;
+  reg [3:0] seq_burst_count;
+  reg [3:0] seq_period_now;
+  reg [31:0] seq_burst_start_q;
+  reg [3:0] seq_carried;
+  reg seq_burst_counted;
+
+  // Symbol starts and lengths of the current slot
+  reg [31:0] seq_sym_start_at[0:SNP_SYMBOLS-1];
+  reg [9:0] seq_sym_len_at[0:SNP_SYMBOLS-1];
+
+  // Last symbol record with its sample range
+  reg seq_rec_seen;
+  reg seq_rec_valid_s1;
+  reg [31:0] seq_rec_first_s1;
+  reg [31:0] seq_rec_last_s1;
+  reg [3:0] seq_rec_shift0_s1;
+  reg [3:0] seq_rec_shift1_s1;
+  reg [4:0] seq_rec_gain_s1;
+
+  // Candidate work of the current burst
+  reg [CANDS-1:0] seq_cand_busy;
+  reg [CANDS-1:0] seq_cand_started;
+  reg [15:0] seq_cfo_loaded;
+  reg [3:0] seq_cand_gen_q[0:CANDS-1];
+  reg [1:0] seq_cand_root_q[0:CANDS-1];
+  reg [15:0] seq_cand_cfo_q[0:CANDS-1];
+  reg [31:0] seq_cand_time_q[0:CANDS-1];
+  reg [5:0] seq_cand_adv_q[0:CANDS-1];
+
+  // Four window requests per candidate
+  reg [REQS-1:0] seq_req_wait;
+  reg [REQS-1:0] seq_req_ready;
+  reg [REQS-1:0] seq_req_issued;
+  reg [REQS-1:0] seq_req_done;
+  reg [31:0] seq_req_first[0:REQS-1];
+  reg [3:0] seq_req_shift0[0:REQS-1];
+  reg [3:0] seq_req_shift1[0:REQS-1];
+  reg [4:0] seq_req_gain[0:REQS-1];
+  reg [4:0] seq_outstanding;
+  reg seq_busy_was;
+
+  integer index;
+
+  wire seq_srch_running = seq_search_state == SEARCH_FIRST || seq_search_state == SEARCH_RUN;
+  reg seq_burst_due;
+  wire seq_burst_hit = seq_srch_running && seq_smp_valid && seq_burst_due;
+  wire [63:0] seq_period_step = {43'd0, cfg_search_period};
+  wire [3:0] seq_bursts_target = cfg_search_bursts == 4'd0 ? 4'd1 : cfg_search_bursts;
+
+  // Grid symbol slot of a request
+  function [3:0] req_slot;
+    input [2:0] request;
+    begin
+      req_slot = (request[2] ? 4'd8 : 4'd2) + {2'd0, request[1:0]};
+    end
+  endfunction
+
+  // Mark the sample that starts the next burst, one cycle before it arrives
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_burst_due <= 1'b0;
+    end else begin
+      seq_burst_due <= seq_count == seq_burst_next;
+    end
+  end
+
+  // Record the start and length of every symbol
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (index = 0; index < SNP_SYMBOLS; index = index + 1) begin
+        seq_sym_start_at[index] <= 32'd0;
+        seq_sym_len_at[index]   <= 10'd0;
+      end
+    end else if (seq_smp_sym_start) begin
+      seq_sym_start_at[seq_smp_sym] <= seq_smp_index;
+      seq_sym_len_at[seq_smp_sym]   <= seq_smp_sym_len;
+    end
+  end
+
+  // Register each symbol record with the samples it covers
+  wire [31:0] seq_rec_first = seq_sym_start_at[fe_sym_index];
+  wire [31:0] seq_rec_last = seq_rec_first + {22'd0, seq_sym_len_at[fe_sym_index]} - 32'd1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_rec_seen      <= 1'b0;
+      seq_rec_valid_s1  <= 1'b0;
+      seq_rec_first_s1  <= 32'd0;
+      seq_rec_last_s1   <= 32'd0;
+      seq_rec_shift0_s1 <= 4'd0;
+      seq_rec_shift1_s1 <= 4'd0;
+      seq_rec_gain_s1   <= 5'd0;
+    end else begin
+      seq_rec_valid_s1 <= fe_sym_valid;
+      if (fe_sym_valid) begin
+        seq_rec_seen      <= 1'b1;
+        seq_rec_first_s1  <= seq_rec_first;
+        seq_rec_last_s1   <= seq_rec_last;
+        seq_rec_shift0_s1 <= fe_sym_shift0;
+        seq_rec_shift1_s1 <= fe_sym_shift1;
+        seq_rec_gain_s1   <= fe_sym_gain;
+      end
+    end
+  end
+
+  // Take the candidates at each later burst start, or when the first table
+  // comes after the second burst has started
+  wire seq_take_now = seq_search_state == SEARCH_RUN && seq_burst_hit && seq_burst_count != 4'd0;
+  wire seq_take_late = seq_search_state == SEARCH_FIRST && pss_period_done &&
+      seq_burst_count >= 4'd2 && pss_cand_valid != 4'd0;
+  wire [31:0] seq_take_base = seq_burst_hit ? seq_smp_index : seq_burst_start_q;
+
+  // Windows of the candidates at the burst start, taken from the live table
+  reg [31:0] seq_new_first[0:REQS-1];
+  reg [REQS-1:0] seq_new_overlap;
+  reg [REQS-1:0] seq_new_complete;
+  reg [CANDS-1:0] seq_take;
+
+  always @(*) begin
+    for (index = 0; index < REQS; index = index + 1) begin
+      seq_new_first[index] = seq_take_base +
+          {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*(index/SNP_SSB_SYMBOLS)+:SNP_CAND_TIMING_W]} +
+          SSB_SPACING * (index % SNP_SSB_SYMBOLS) - {26'd0, cfg_window_adv};
+      seq_new_overlap[index] = seq_rec_seen && $signed(seq_rec_last_s1 - seq_new_first[index]) >=
+          0 && $signed(seq_new_first[index] + WINDOW_LAST - seq_rec_first_s1) >= 0;
+      seq_new_complete[index] = seq_new_overlap[index] &&
+          $signed(seq_rec_last_s1 - seq_new_first[index] - WINDOW_LAST) >= 0;
+    end
+    for (index = 0; index < CANDS; index = index + 1) begin
+      seq_take[index] = (seq_take_now || seq_take_late) && pss_cand_valid[index] &&
+          !seq_cand_busy[index];
+    end
+  end
+
+  // Records against the waiting windows
+  reg [REQS-1:0] seq_rec_overlap;
+  reg [REQS-1:0] seq_rec_complete;
+
+  always @(*) begin
+    for (index = 0; index < REQS; index = index + 1) begin
+      seq_rec_overlap[index] = seq_rec_valid_s1 && seq_req_wait[index] &&
+          $signed(seq_rec_last_s1 - seq_req_first[index]) >= 0 &&
+          $signed(seq_req_first[index] + WINDOW_LAST - seq_rec_first_s1) >= 0;
+      seq_rec_complete[index] = seq_rec_overlap[index] &&
+          $signed(seq_rec_last_s1 - seq_req_first[index] - WINDOW_LAST) >= 0;
+    end
+  end
+
+  // Pick the lowest ready request
+  reg [3:0] seq_pick;
+  reg seq_pick_valid;
+
+  always @(*) begin
+    seq_pick = 4'd0;
+    seq_pick_valid = 1'b0;
+    for (index = REQS - 1; index >= 0; index = index - 1) begin
+      if (seq_req_ready[index]) begin
+        seq_pick = index[3:0];
+        seq_pick_valid = 1'b1;
+      end
+    end
+  end
+
+  wire seq_issue = seq_pick_valid && seq_req_room && !seq_srst;
+  wire [1:0] seq_pick_cand = seq_pick[3:2];
+
+  assign seq_search_req_push   = seq_issue;
+  assign seq_search_req_start  = seq_req_first[seq_pick][15:0];
+  assign seq_search_req_bank   = seq_pick_cand[1];
+  assign seq_search_req_sym    = (seq_pick_cand[0] ? 4'd8 : 4'd2) + {2'd0, seq_pick[1:0]};
+  assign seq_search_req_gain   = seq_req_gain[seq_pick];
+  assign seq_search_req_shift0 = seq_req_shift0[seq_pick];
+  assign seq_search_req_shift1 = seq_req_shift1[seq_pick];
+  assign seq_search_req_adv    = seq_cand_adv_q[seq_pick_cand];
+
+  // Completions from the FFT and the grid
+  reg [ REQS-1:0] seq_done_hit;
+  reg [CANDS-1:0] seq_cand_written;
+
+  always @(*) begin
+    for (index = 0; index < REQS; index = index + 1) begin
+      seq_done_hit[index] = fft_done_valid && seq_req_issued[index] && !seq_req_done[index] &&
+          fft_done_bank == index[3] && fft_done_sym == req_slot(index[2:0]);
+    end
+    for (index = 0; index < CANDS; index = index + 1) begin
+      seq_cand_written[index] = seq_req_done[4*index+:4] == 4'hF &&
+          grid_written[14*(index/2)+(index%2 == 1 ? 8 : 2)+:4] == 4'hF;
+    end
+  end
+
+  // Start snp_sss on the lowest candidate whose four symbols are written
+  reg [1:0] seq_start_cand;
+  reg seq_start_valid;
+  wire [CANDS-1:0] seq_start_ready = seq_cand_busy & ~seq_cand_started & seq_cand_written;
+
+  always @(*) begin
+    seq_start_cand  = 2'd0;
+    seq_start_valid = 1'b0;
+    for (index = CANDS - 1; index >= 0; index = index - 1) begin
+      if (seq_start_ready[index]) begin
+        seq_start_cand  = index[1:0];
+        seq_start_valid = 1'b1;
+      end
+    end
+  end
+
+  // Integer shift of the SSB from the CFO left after the NCO load
+  wire signed [16:0] seq_cfo_left = $signed(
+      {seq_cand_cfo_q[seq_start_cand][15], seq_cand_cfo_q[seq_start_cand]}
+  ) - $signed(
+      {seq_cfo_loaded[15], seq_cfo_loaded}
+  ) + SHIFT_ROUND;
+  wire signed [4:0] seq_shift_round = seq_cfo_left[16:12];
+  wire [2:0] seq_shift_sat = seq_shift_round > 5'sd3 ? 3'd3 :
+      seq_shift_round < -5'sd3 ? 3'b101 : seq_shift_round[2:0];
+
+  // Per-request state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_req_wait   <= {REQS{1'b0}};
+      seq_req_ready  <= {REQS{1'b0}};
+      seq_req_issued <= {REQS{1'b0}};
+      seq_req_done   <= {REQS{1'b0}};
+      for (index = 0; index < REQS; index = index + 1) begin
+        seq_req_first[index]  <= 32'd0;
+        seq_req_shift0[index] <= 4'd0;
+        seq_req_shift1[index] <= 4'd0;
+        seq_req_gain[index]   <= 5'd0;
+      end
+    end else if (seq_srst || seq_search_state == SEARCH_IDLE) begin
+      seq_req_wait   <= {REQS{1'b0}};
+      seq_req_ready  <= {REQS{1'b0}};
+      seq_req_issued <= {REQS{1'b0}};
+      seq_req_done   <= {REQS{1'b0}};
+    end else begin
+      for (index = 0; index < REQS; index = index + 1) begin
+        if (seq_take[index/SNP_SSB_SYMBOLS]) begin
+          seq_req_first[index]  <= seq_new_first[index];
+          seq_req_wait[index]   <= !seq_new_complete[index];
+          seq_req_ready[index]  <= seq_new_complete[index];
+          seq_req_issued[index] <= 1'b0;
+          seq_req_done[index]   <= 1'b0;
+          seq_req_shift0[index] <= seq_new_overlap[index] ? seq_rec_shift0_s1 : SHIFT_NONE;
+          seq_req_shift1[index] <= seq_new_overlap[index] ? seq_rec_shift1_s1 : SHIFT_NONE;
+          seq_req_gain[index]   <= seq_new_overlap[index] ? seq_rec_gain_s1 : 5'd0;
+        end else begin
+          if (seq_rec_overlap[index]) begin
+            if (seq_rec_shift0_s1 < seq_req_shift0[index]) begin
+              seq_req_shift0[index] <= seq_rec_shift0_s1;
+            end
+            if (seq_rec_shift1_s1 < seq_req_shift1[index]) begin
+              seq_req_shift1[index] <= seq_rec_shift1_s1;
+            end
+            seq_req_gain[index] <= seq_rec_gain_s1;
+          end
+          if (seq_rec_complete[index]) begin
+            seq_req_wait[index]  <= 1'b0;
+            seq_req_ready[index] <= 1'b1;
+          end
+          if (seq_issue && seq_pick == index[3:0]) begin
+            seq_req_ready[index]  <= 1'b0;
+            seq_req_issued[index] <= 1'b1;
+          end
+          if (seq_done_hit[index]) begin
+            seq_req_done[index] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Requests inside snp_fft
+  wire seq_done_any = seq_done_hit != {REQS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_outstanding <= 5'd0;
+    end else if (seq_srst || seq_search_state == SEARCH_IDLE) begin
+      seq_outstanding <= 5'd0;
+    end else begin
+      seq_outstanding <= seq_outstanding + {4'd0, seq_issue} - {4'd0, seq_done_any};
+    end
+  end
+
+  // Candidates of the burst: taken, locked on their first request, started, read
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_cand_busy    <= {CANDS{1'b0}};
+      seq_cand_started <= {CANDS{1'b0}};
+      seq_cand_lock    <= {CANDS{1'b0}};
+      for (index = 0; index < CANDS; index = index + 1) begin
+        seq_cand_gen_q[index]  <= 4'd0;
+        seq_cand_root_q[index] <= 2'd0;
+        seq_cand_cfo_q[index]  <= 16'd0;
+        seq_cand_time_q[index] <= 32'd0;
+        seq_cand_adv_q[index]  <= 6'd0;
+      end
+    end else if (seq_srst || seq_search_state == SEARCH_IDLE) begin
+      seq_cand_busy    <= {CANDS{1'b0}};
+      seq_cand_started <= {CANDS{1'b0}};
+      seq_cand_lock    <= {CANDS{1'b0}};
+    end else begin
+      for (index = 0; index < CANDS; index = index + 1) begin
+        if (seq_take[index]) begin
+          seq_cand_busy[index] <= 1'b1;
+          seq_cand_started[index] <= 1'b0;
+          seq_cand_gen_q[index] <= pss_cand_gen[4*index+:4];
+          seq_cand_root_q[index] <= pss_cand_root[2*index+:2];
+          seq_cand_cfo_q[index] <= pss_cand_cfo[16*index+:16];
+          seq_cand_time_q[index]  <= seq_take_base +
+              {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*index+:SNP_CAND_TIMING_W]};
+          seq_cand_adv_q[index] <= cfg_window_adv;
+        end
+        if (seq_issue && seq_pick_cand == index[1:0]) begin
+          seq_cand_lock[index] <= 1'b1;
+        end
+        if (seq_sss_start && seq_sss_cand == index[1:0]) begin
+          seq_cand_started[index] <= 1'b1;
+        end
+        if (sss_cand_done && sss_cand_done_cand == index[1:0] && seq_cand_started[index]) begin
+          seq_cand_busy[index] <= 1'b0;
+          seq_cand_lock[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Start pulses to snp_sss
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_sss_start  <= 1'b0;
+      seq_sss_cand   <= 2'd0;
+      seq_sss_gen    <= 4'd0;
+      seq_sss_root   <= 2'd0;
+      seq_sss_shift  <= 3'd0;
+      seq_sss_bank   <= 1'b0;
+      seq_sss_slot   <= 4'd0;
+      seq_sss_timing <= 32'd0;
+      seq_sss_cfo    <= 16'd0;
+    end else begin
+      seq_sss_start <= seq_start_valid && !seq_srst && !seq_sss_start;
+      if (seq_start_valid && !seq_sss_start) begin
+        seq_sss_cand   <= seq_start_cand;
+        seq_sss_gen    <= seq_cand_gen_q[seq_start_cand];
+        seq_sss_root   <= seq_cand_root_q[seq_start_cand];
+        seq_sss_shift  <= seq_shift_sat;
+        seq_sss_bank   <= seq_start_cand[1];
+        seq_sss_slot   <= seq_start_cand[0] ? 4'd8 : 4'd2;
+        seq_sss_timing <= seq_cand_time_q[seq_start_cand];
+        seq_sss_cfo    <= seq_cand_cfo_q[seq_start_cand];
+      end
+    end
+  end
+
+  // End a burst once every candidate taken in it has been read
+  wire seq_busy_now = seq_cand_busy != {CANDS{1'b0}};
+  reg  seq_burst_over;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_busy_was   <= 1'b0;
+      seq_burst_over <= 1'b0;
+    end else begin
+      seq_busy_was   <= seq_busy_now && !seq_srst;
+      seq_burst_over <= seq_busy_was && !seq_busy_now && !seq_srst;
+    end
+  end
+
+  wire seq_final = seq_carried >= seq_bursts_target || sss_lead;
+  wire seq_sss_any_done = seq_search_state == SEARCH_END && sss_job_done &&
+      sss_job_done_ctx == seq_search_ctx;
+  reg seq_sss_answered;
+
+  assign seq_search_sss_take = seq_sss_any_done;
+
+  // Search sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_search_state      <= SEARCH_IDLE;
+      seq_search_ctx        <= 3'd0;
+      seq_search_run        <= 1'b0;
+      seq_search_end        <= 1'b0;
+      seq_period_now        <= 4'd0;
+      seq_burst_start_q     <= 32'd0;
+      seq_burst_next        <= 64'd0;
+      seq_burst_count       <= 4'd0;
+      seq_carried           <= 4'd0;
+      seq_burst_counted     <= 1'b0;
+      seq_cfo_loaded        <= 16'd0;
+      seq_nco_load          <= 1'b0;
+      seq_nco_load_value    <= 32'd0;
+      seq_search_release    <= 1'b0;
+      seq_search_release_id <= 1'b0;
+      seq_search_done       <= 1'b0;
+      seq_sss_answered      <= 1'b0;
+    end else if (seq_srst) begin
+      seq_search_state   <= SEARCH_IDLE;
+      seq_search_run     <= 1'b0;
+      seq_search_end     <= 1'b0;
+      seq_nco_load       <= 1'b0;
+      seq_search_release <= 1'b0;
+      seq_search_done    <= 1'b0;
+    end else begin
+      seq_search_end     <= 1'b0;
+      seq_nco_load       <= 1'b0;
+      seq_search_release <= 1'b0;
+      seq_search_done    <= 1'b0;
+
+      // Burst starts, one period apart from the first
+      if (seq_burst_hit) begin
+        seq_period_now    <= seq_burst_count;
+        seq_burst_start_q <= seq_smp_index;
+        seq_burst_next    <= seq_burst_next + seq_period_step;
+        seq_burst_counted <= 1'b0;
+        if (seq_burst_count != BURSTS_MAX) begin
+          seq_burst_count <= seq_burst_count + 4'd1;
+        end
+      end
+
+      // Count the periods that carried transforms
+      if (seq_issue && !seq_burst_counted && seq_carried != BURSTS_MAX) begin
+        seq_carried       <= seq_carried + 4'd1;
+        seq_burst_counted <= 1'b1;
+      end
+
+      case (seq_search_state)
+        SEARCH_IDLE: begin
+          if (seq_search_go) begin
+            seq_search_state <= SEARCH_FIRST;
+            seq_search_ctx   <= seq_search_go_ctx;
+            seq_search_run   <= 1'b1;
+            seq_burst_next   <= seq_search_go_start;
+            seq_burst_count  <= 4'd0;
+            seq_period_now   <= 4'd0;
+            seq_carried      <= 4'd0;
+            seq_sss_answered <= 1'b0;
+          end
+        end
+        SEARCH_FIRST: begin
+          if (pss_period_done && seq_burst_count != 4'd0) begin
+            if (pss_cand_valid == 4'd0) begin
+              seq_search_state <= SEARCH_END;
+              seq_search_run   <= 1'b0;
+              seq_search_end   <= 1'b1;
+            end else begin
+              seq_search_state <= SEARCH_RUN;
+              seq_cfo_loaded <= pss_cand_cfo[16*pss_best+:16];
+              seq_nco_load <= 1'b1;
+              seq_nco_load_value <= {
+                {5{pss_cand_cfo[16*pss_best+15]}},
+                pss_cand_cfo[16*pss_best+:16],
+                {SNP_NCO_CFO_SHIFT{1'b0}}
+              };
+            end
+          end
+        end
+        SEARCH_RUN: begin
+          if (seq_burst_over && seq_final) begin
+            seq_search_state <= SEARCH_END;
+            seq_search_run   <= 1'b0;
+            seq_search_end   <= 1'b1;
+          end
+        end
+        SEARCH_END: begin
+          if (seq_sss_any_done) begin
+            seq_sss_answered <= 1'b1;
+          end
+          if ((seq_sss_any_done || seq_sss_answered) && seq_outstanding == 5'd0) begin
+            seq_search_state      <= SEARCH_RELEASE0;
+            seq_search_release    <= 1'b1;
+            seq_search_release_id <= 1'b0;
+          end
+        end
+        SEARCH_RELEASE0: begin
+          seq_search_state      <= SEARCH_RELEASE1;
+          seq_search_release    <= 1'b1;
+          seq_search_release_id <= 1'b1;
+        end
+        SEARCH_RELEASE1: begin
+          seq_search_state <= SEARCH_DONE;
+          seq_search_done  <= 1'b1;
+        end
+        default: begin
+          seq_search_state <= SEARCH_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign seq_search_burst = seq_burst_hit;
+  assign seq_search_burst_num = seq_burst_count;
+  assign seq_search_active = seq_search_state != SEARCH_IDLE;
+  assign seq_search_status = {
+    seq_search_active ? pss_best : 2'd0,
+    seq_search_active ? pss_cand_valid : 4'd0,
+    seq_search_active ? seq_period_now : 4'd0,
+    2'd0,
+    seq_search_state == SEARCH_FIRST,
+    seq_search_active
+  };
+
+endmodule
