@@ -543,7 +543,10 @@ Measurements of slot ``n`` take effect at the boundary that starts slot
 ``NCO = NCO_INC + F``, ``D = TIMING + G`` and the active delay-spread
 class, where ``F`` and ``G`` are the loop offsets. If an enabled loop has no
 measurement of slot ``n`` at that boundary, its output is held and
-``STATUS.MEAS_MISSING`` is set. A window move of ``D`` applies only at a
+``STATUS.MEAS_MISSING`` is set. A measurement counts as missing only for a
+slot that feeds the loop: for the frequency loop a slot that was
+transformed for a job, and for the sample-clock, timing and delay-spread
+loops a slot with a PDSCH job. Idle slots and searches never set the bit. A window move of ``D`` applies only at a
 boundary, with one boundary per nominal slot. ``TRK_CFG.CLEAR`` sets
 ``F``, ``G``, the drift rate and the drift accumulator to zero. The loop
 equations are in the :doc:`trk` page.

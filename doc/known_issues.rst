@@ -14,14 +14,15 @@ Features not yet built
 
    * - Feature
      - Reason
-   * - Cell search (snp_pss, snp_sss), SEARCH and SSB jobs, PBCH buffer
-     - Not built yet. ``PUSH`` refuses both job types as malformed. The grid
-       has a third read port for snp_sss, tied off in snp_top.
-   * - Tracking loops (snp_trk), drift accumulator, loop measurements
-     - Not built yet. ``D`` and the NCO increment come only from software,
-       and ``STATUS.MEAS_MISSING`` is never set. The CP correlation sums and
-       the inverse FFT have no consumer yet, and snp_chest does not stream
-       its LS values to the inverse FFT.
+   * - Cell search units (snp_pss, snp_sss), PBCH buffer
+     - Not in snp_top yet. snp_seq and snp_csr accept, sequence and finish
+       SEARCH and SSB jobs against the nets of the microarchitecture page,
+       tested with stand-ins for both units in ``dv/tb/seq`` only.
+   * - Tracking loops (snp_trk)
+     - Not in snp_top yet. snp_seq applies the loop outputs, runs the drift
+       accumulator and sets ``STATUS.MEAS_MISSING``, tested with a stand-in
+       for snp_trk in ``dv/tb/seq`` only. snp_fe still takes
+       ``cfg_nco_inc`` until snp_top connects it to ``seq_nco_inc``.
    * - Wiener coefficient sets by delay-spread and SNR class
      - Not built yet. Every class of the coefficient ROM holds the
        interpolating set.

@@ -293,6 +293,74 @@ range, and the last record, so that a window that starts before the
 candidate is taken still sees the symbol it starts in. The windows are
 compared in the low 32 bits of the sample index.
 
+Tracking loops
+--------------
+
+snp_seq_track applies the outputs of snp_trk. ``seq_slot_count`` is the
+14-bit count of the slot that starts at the next boundary, so in the
+boundary cycle it names the slot starting there. It counts every boundary
+from hardware reset and wraps.
+
+snp_seq holds the newest ``trk_meas_valid`` record. The boundary that starts
+slot ``m`` uses the record of slot ``m - 2``, taken from the hold or from a
+record that arrives in the boundary cycle itself, and then empties the hold.
+For each enabled loop whose presence bit is set, it takes the value:
+``F = trk_freq``, the drift rate ``= trk_sco``, ``G = G + trk_timing_step``
+and the delay-spread class ``= trk_ds_class`` (presence bit
+``trk_meas_timing``). A loop that is disabled or not present holds its value.
+An older record is dropped.
+
+A loop counts its measurement as missing, and the boundary sets
+``STATUS.MEAS_MISSING``, only when the loop is enabled and slot ``m - 2`` is a
+slot that feeds it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Loop
+     - Slot ``m - 2`` expects a measurement when
+   * - Frequency
+     - a job slot started at its boundary (any transformed slot)
+   * - Sample clock, timing, delay-spread class
+     - a job slot with a PDSCH job started at its boundary
+
+A search and idle slots expect nothing, so they never flag. A late PDSCH
+that joins a slot after its boundary does not make the slot expect a
+measurement, but a measurement that arrives for it is applied.
+
+The active values are registered one cycle after the boundary that changes
+them: ``seq_nco_inc = cfg_nco_inc + F`` to snp_fe, ``seq_timing_d =
+cfg_timing_d + G`` to the boundary generator and every comparison that uses
+``D``, and ``seq_ds_class``, which is the tracked class once one has been
+applied with ``TRK_CFG.DS_CLASS`` set, and ``CHEST_CFG``'s default otherwise.
+Because the first sample after a boundary is at least eight cycles later,
+the extra cycle is never seen.
+
+The drift accumulator (48 bits, 32 fractional) adds the active rate in
+2^-32 samples per sample on every accepted sample while ``CTRL.ENABLE`` is
+set. It holds while ``ENABLE`` is low, because there are no boundaries to
+apply its moves and software sets ``ORIGIN`` and ``TIMING`` again when it
+enables. At each boundary the integer part (rounded down) is added to
+``G`` and removed from the accumulator, so ``D = TIMING + G`` always holds
+and ``TRK_TIMING`` shows the drift too.
+
+A write of 1 to ``TRK_CFG.CLEAR`` zeroes ``F``, ``G``, the rate and the
+accumulator at the next boundary, so that ``D`` and the NCO increment still
+change only there. While ``ENABLE`` is low it acts at once. The soft reset
+keeps the loop state.
+
+There is one boundary per nominal slot whatever ``D`` does: the boundary
+generator places boundary ``n + 1`` at ``S(n + 1) + D``, with ``S`` stepped
+at every boundary. A change of ``D`` at one boundary lengthens or shortens
+symbol 13 of the slot that starts there, so it must stay within -547 to
++475 samples to keep that symbol between 1 and 1,023 samples long (the width
+of ``seq_smp_sym_len``). The timing loop moves ``D`` by at most 128 samples a
+slot and the drift by one sample a slot at rates below 2^32 / 7,680, and
+the sum with a software change of ``TIMING`` must respect the same limit.
+A decrease that puts the next boundary in the past places it on the next
+sample.
+
 Measurement FIFO
 ----------------
 

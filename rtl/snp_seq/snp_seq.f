@@ -4,4 +4,5 @@ snp_seq_time.v
 snp_seq_queue.v
 snp_seq_slot.v
 snp_seq_search.v
+snp_seq_track.v
 snp_seq.v

@@ -77,6 +77,8 @@ module snp_seq_slot (
     output wire [  2:0] seq_search_go_ctx,
     output wire [ 63:0] seq_search_go_start,
     output wire         seq_req_room,
+    output wire         seq_slot_starting,
+    output wire         seq_slot_starting_pdsch,
     output reg          seq_event_valid,
     output reg  [  3:0] seq_event_code,
     output reg  [  3:0] seq_event_tag,
@@ -670,6 +672,12 @@ module snp_seq_slot (
       end
     end
   endgenerate
+
+  // Slot that starts at the current boundary, for the loops' expectations
+  wire seq_start_bank = !(seq_slot_valid[0] && !seq_slot_started[0]);
+  assign seq_slot_starting = seq_slot_valid[0] && !seq_slot_started[0] ||
+      seq_slot_valid[1] && !seq_slot_started[1];
+  assign seq_slot_starting_pdsch = seq_slot_has_pdsch[seq_start_bank];
 
   assign seq_slots = {seq_slot_valid == 2'b11, seq_slot_valid == 2'b01 || seq_slot_valid == 2'b10};
   assign seq_jobs_active = seq_ctx_valid != 6'd0 || seq_late_pending;

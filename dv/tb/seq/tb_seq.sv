@@ -253,11 +253,19 @@ module tb_seq;
   logic         sss_lead = 1'b0;
   logic         sss_job_done = 1'b0;
   logic [  2:0] sss_job_done_ctx = '0;
-
-  assign seq_trk_freq = '0;
-  assign seq_trk_sco = '0;
-  assign seq_trk_g = '0;
-
+  logic         trk_meas_valid = 1'b0;
+  logic [ 13:0] trk_meas_slot = '0;
+  logic         trk_meas_freq = 1'b0;
+  logic         trk_meas_sco = 1'b0;
+  logic         trk_meas_timing = 1'b0;
+  logic [ 31:0] trk_freq = '0;
+  logic [ 31:0] trk_sco = '0;
+  logic [  7:0] trk_timing_step = '0;
+  logic [  1:0] trk_ds_class = '0;
+  logic [ 13:0] seq_slot_count;
+  logic [ 31:0] seq_nco_inc;
+  logic [ 15:0] seq_timing_d;
+  logic [  1:0] seq_ds_class;
   snp_rst_sync u_rst_sync (
       .clk        (clk),
       .rst_n_async(rst_n),
@@ -290,6 +298,13 @@ module tb_seq;
       .cfg_wake_lead       (cfg_wake_lead),
       .cfg_deadline        (cfg_deadline),
       .cfg_gating          (cfg_gating),
+      .cfg_nco_inc         (cfg_nco_inc),
+      .cfg_ds_class        (cfg_ds_class),
+      .cfg_trk_freq        (cfg_trk_freq),
+      .cfg_trk_sco         (cfg_trk_sco),
+      .cfg_trk_timing      (cfg_trk_timing),
+      .cfg_trk_ds_class    (cfg_trk_ds_class),
+      .csr_trk_clear       (csr_trk_clear),
       .cfg_search_bursts   (cfg_search_bursts),
       .cfg_search_period   (cfg_search_period),
       .seq_smp_valid       (seq_smp_valid),
@@ -364,6 +379,22 @@ module tb_seq;
       .seq_nco_load        (seq_nco_load),
       .seq_nco_load_value  (seq_nco_load_value),
       .seq_search_status   (seq_search_status),
+      .seq_slot_count      (seq_slot_count),
+      .trk_meas_valid      (trk_meas_valid),
+      .trk_meas_slot       (trk_meas_slot),
+      .trk_meas_freq       (trk_meas_freq),
+      .trk_meas_sco        (trk_meas_sco),
+      .trk_meas_timing     (trk_meas_timing),
+      .trk_freq            (trk_freq),
+      .trk_sco             (trk_sco),
+      .trk_timing_step     (trk_timing_step),
+      .trk_ds_class        (trk_ds_class),
+      .seq_nco_inc         (seq_nco_inc),
+      .seq_timing_d        (seq_timing_d),
+      .seq_ds_class        (seq_ds_class),
+      .seq_trk_freq        (seq_trk_freq),
+      .seq_trk_sco         (seq_trk_sco),
+      .seq_trk_g           (seq_trk_g),
       .seq_srst            (seq_srst),
       .seq_busy            (seq_busy),
       .seq_queue_count     (seq_queue_count),
@@ -553,6 +584,87 @@ module tb_seq;
   longint model_b_cur = 0;
   int model_sym = 0;
   bit model_commit_due = 0;
+
+  // Tracking loop model: measurements by slot, loop state and drift
+  typedef struct {
+    bit freq;
+    bit sco;
+    bit timing;
+    longint freq_value;
+    longint rate_value;
+    int step;
+    int ds;
+  } meas_t;
+  meas_t meas_by_slot[int];
+  int model_slot_next = 0;
+  bit model_trk_en[4];
+  longint model_f = 0;
+  longint model_rate = 0;
+  int model_g = 0;
+  longint model_acc = 0;
+  bit model_clear_pending = 0;
+  bit model_expect_freq[2];
+  bit model_expect_pdsch[2];
+  int model_missing = 0;
+  int model_applied = 0;
+
+  function automatic longint model_d_total();
+    return longint'($signed(16'(model_d_active + 16'(model_g))));
+  endfunction
+
+  // Apply the loops at the boundary that starts slot m
+  task automatic model_track_boundary(bit slot_starting, bit slot_pdsch);
+    int m = model_slot_next;
+    int due = (m - 2) & 16'h3FFF;
+    bit got_freq = 0;
+    bit got_sco = 0;
+    bit got_timing = 0;
+    longint move;
+    meas_t meas;
+    model_slot_next = (model_slot_next + 1) & 16'h3FFF;
+    if (meas_by_slot.exists(due)) begin
+      meas = meas_by_slot[due];
+      got_freq = meas.freq;
+      got_sco = meas.sco;
+      got_timing = meas.timing;
+      meas_by_slot.delete(due);
+    end
+    if (model_trk_en[0] && model_expect_freq[1] && !got_freq ||
+        model_trk_en[1] && model_expect_pdsch[1] && !got_sco ||
+        (model_trk_en[2] || model_trk_en[3]) && model_expect_pdsch[1] && !got_timing)
+    begin
+      model_missing++;
+      if (verbose)
+        $display(
+            "  model: slot %0d missing, expect %b %b, got %b %b %b",
+            due,
+            model_expect_freq[1],
+            model_expect_pdsch[1],
+            got_freq,
+            got_sco,
+            got_timing
+        );
+    end
+    model_expect_freq[1]  = model_expect_freq[0];
+    model_expect_freq[0]  = slot_starting;
+    model_expect_pdsch[1] = model_expect_pdsch[0];
+    model_expect_pdsch[0] = slot_starting && slot_pdsch;
+    if (model_clear_pending) begin
+      model_clear_pending = 0;
+      model_f = 0;
+      model_rate = 0;
+      model_g = 0;
+      model_acc = 0;
+      return;
+    end
+    move = model_acc >>> 32;
+    model_acc -= move << 32;
+    model_g =
+        int'($signed(16'(model_g + int'(move) + (model_trk_en[2] && got_timing ? meas.step : 0))));
+    if (model_trk_en[0] && got_freq) model_f = meas.freq_value;
+    if (model_trk_en[1] && got_sco) model_rate = meas.rate_value;
+    if (got_freq || got_sco || got_timing) model_applied++;
+  endtask
   bit expect_valid = 0;
   bit expect_boundary = 0;
   bit expect_sym_start = 0;
@@ -853,7 +965,7 @@ module tb_seq;
       if (model_commit_due) begin
         model_d_active = model_d_pending;
         model_a_active = model_a_pending;
-        model_b_next = model_s_next + longint'($signed(model_d_active));
+        model_b_next = model_s_next + model_d_total();
         model_commit_due = 0;
       end
 
@@ -872,16 +984,26 @@ module tb_seq;
         if (apb_paddr == ORIGIN_LO && !model_enable) model_origin[31:0] = apb_pwdata;
         if (apb_paddr == ORIGIN_HI && !model_enable) model_origin[63:32] = apb_pwdata;
         if (apb_paddr == WAKE_LEAD) model_lead = apb_pwdata[11:0];
+        if (apb_paddr == TRK_CFG && apb_pstrb[0]) begin
+          for (int loop = 0; loop < 4; loop++) model_trk_en[loop] = apb_pwdata[loop];
+          if (apb_pwdata[5]) begin
+            if (model_enable) begin
+              model_clear_pending = 1;
+            end else begin
+              model_f = 0;
+              model_rate = 0;
+              model_g = 0;
+              model_acc = 0;
+            end
+          end
+        end
         if (apb_paddr == DEADLINE) model_deadline = apb_pwdata[13:0];
         if (apb_paddr == CTRL && apb_pstrb[0]) begin
           if (apb_pwdata[0] && !model_enable) begin
             // First boundary at ORIGIN + D, stepped past the counter
             model_s_next = model_origin;
-            while (model_count > model_s_next + longint'($signed(
-                model_d_active
-            )))
-            model_s_next += SLOT;
-            model_b_next  = model_s_next + longint'($signed(model_d_active));
+            while (model_count > model_s_next + model_d_total()) model_s_next += SLOT;
+            model_b_next  = model_s_next + model_d_total();
             model_running = 1;
           end
           if (!apb_pwdata[0]) begin
@@ -899,6 +1021,7 @@ module tb_seq;
         last_accept = cycle;
         index = model_count;
         model_count++;
+        if (model_enable) model_acc += model_rate;
         expect_valid = 1;
         expect_index = index;
         expect_data  = {trx_a1_q, trx_a1_i, trx_a0_q, trx_a0_i};
@@ -916,6 +1039,19 @@ module tb_seq;
           model_sym = 0;
           model_s_next += SLOT;
           model_commit_due = 1;
+          begin
+            bit starting;
+            bit pdsch;
+            starting = 0;
+            pdsch = 0;
+            for (int b = 0; b < 2; b++) begin
+              if (model_slot[b].valid && !model_slot[b].started) begin
+                starting = 1;
+                pdsch = model_slot[b].pdsch;
+              end
+            end
+            model_track_boundary(starting, pdsch);
+          end
           for (int b = 0; b < 2; b++) begin
             if (model_slot[b].valid && !model_slot[b].started) begin
               model_slot[b].started = 1;
@@ -964,18 +1100,14 @@ module tb_seq;
           if (seq_job_late !== action.join_late) fail("late flag differs");
           if (!action.join_late && model_count != desc_t(
                   action.desc
-              ) + longint'($signed(
-                  model_d_active
-              )) - model_lead)
+              ) + model_d_total() - model_lead)
             fail($sformatf(
                  "job tag %0d dispatched at count %0d, expected %0d",
                  seq_job_desc[7:4],
                  model_count,
                  desc_t(
                      action.desc
-                 ) + longint'($signed(
-                     model_d_active
-                 )) - model_lead
+                 ) + model_d_total() - model_lead
                  ));
           if (ctx_busy[seq_job_ctx]) fail($sformatf("context %0d given twice", seq_job_ctx));
           ctx_busy[seq_job_ctx] = 1;
@@ -1046,7 +1178,7 @@ module tb_seq;
       $display("  cycle %0d: record symbol %0d", cycle, fe_sym_index);
   always @(posedge clk)
     if (verbose && seq_smp_boundary)
-      $display("  cycle %0d: boundary %0d", cycle, seq_smp_index);
+      $display("  cycle %0d: boundary %0d slot %0d", cycle, seq_smp_index, seq_slot_count);
   bit auto_done = 1'b1;
   int fft_delay = 60;
   int last_sym = -1;
@@ -1351,6 +1483,7 @@ module tb_seq;
 
   `include "tb_seq_meas_tests.svh"
   `include "tb_seq_search_tests.svh"
+  `include "tb_seq_track_tests.svh"
   `include "tb_seq_tests.svh"
 
   initial begin

@@ -758,9 +758,11 @@ task automatic run_test(string name);
     "search": test_search();
     "search_no_candidate": test_search_no_candidate();
     "search_early_end": test_search_early_end();
-    "search_soft_reset": test_search_soft_reset();
-    "search_no_bank": test_search_no_bank();
-    default: begin
+    "search_soft_reset": test_search_soft_reset();    "search_no_bank": test_search_no_bank();
+    "track_apply": test_track_apply();
+    "track_missing": test_track_missing();
+    "track_drift": test_track_drift();
+default: begin
       $display("TEST FAILED: unknown test %s", name);
       $fatal(1, "unknown test");
     end
