@@ -335,7 +335,9 @@ PUSH checks
 ~~~~~~~~~~~
 
 A write to ``PUSH`` checks the staged descriptor and either enqueues it or
-returns ``PSLVERR``. The staging registers keep their contents in both cases,
+returns ``PSLVERR``. A SEARCH job is checked only for the full queue, a job
+with the same ``T`` and the order. Its other fields are ignored, so the
+field checks below do not apply to it. The staging registers keep their contents in both cases,
 so software can fix one word and push again. The checks, in order, and the
 status bit each sets:
 
@@ -541,7 +543,10 @@ Measurements of slot ``n`` take effect at the boundary that starts slot
 ``NCO = NCO_INC + F``, ``D = TIMING + G`` and the active delay-spread
 class, where ``F`` and ``G`` are the loop offsets. If an enabled loop has no
 measurement of slot ``n`` at that boundary, its output is held and
-``STATUS.MEAS_MISSING`` is set. A window move of ``D`` applies only at a
+``STATUS.MEAS_MISSING`` is set. A measurement counts as missing only for a
+slot that feeds the loop: for the frequency loop a slot that was
+transformed for a job, and for the sample-clock, timing and delay-spread
+loops a slot with a PDSCH job. Idle slots and searches never set the bit. A window move of ``D`` applies only at a
 boundary, with one boundary per nominal slot. ``TRK_CFG.CLEAR`` sets
 ``F``, ``G``, the drift rate and the drift accumulator to zero. The loop
 equations are in the :doc:`trk` page.
@@ -998,3 +1003,12 @@ Meeting requests
      - The deadline wins and the push is checked as an ordinary push.
    * - ``EVENT`` read and a new record in the same cycle
      - The read takes the oldest record, the new one is added behind it.
+   * - A ``MEAS3`` read and a record into a full FIFO in the same cycle
+     - The read removes the oldest record and the new one is kept.
+   * - A ``MEAS`` read and the first record into an empty FIFO in the same
+       cycle
+     - The read returns zero and removes nothing. The record shows one cycle
+       later.
+   * - The search NCO load and a software write of ``NCO_INC`` in the same
+       cycle
+     - The search value is written and the software write is lost.

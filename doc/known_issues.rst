@@ -37,6 +37,23 @@ Features not yet built
        snp_top, so ``make elab`` reads it as a top of its own.
      - Not built yet, because it carries search and tracking records. The
        reference model holds the FIFO and the search registers.
+   * - Cell search units (snp_pss, snp_sss), PBCH buffer
+     - Not in snp_top yet. snp_seq and snp_csr accept, sequence and finish
+       SEARCH and SSB jobs against the nets of the microarchitecture page,
+       tested with stand-ins for both units in ``dv/tb/seq`` only.
+   * - Tracking loops (snp_trk)
+     - Not in snp_top yet. snp_seq applies the loop outputs, runs the drift
+       accumulator and sets ``STATUS.MEAS_MISSING``, tested with a stand-in
+       for snp_trk in ``dv/tb/seq`` only. snp_fe still takes
+       ``cfg_nco_inc`` until snp_top connects it to ``seq_nco_inc``.
+   * - Wiener coefficient sets by delay-spread and SNR class
+     - Not built yet. Every class of the coefficient ROM holds the
+       interpolating set.
+   * - DRX sleep, the wake timer and the DRX registers
+     - Not built yet. ``DRX_CFG`` to ``DRX_SLEPT`` (0x0B8 to 0x0CC) are not
+       mapped and return ``PSLVERR``. Unit clock gating and bank sleep work,
+       but the always-clocked group never sleeps, and ``apb_psel`` has no
+       wake path to test.
    * - CORESET 0 reference point, ``dmrs-Downlink-r16`` scrambling
      - Not supported. PDCCH and PDSCH DMRS are always counted from common
        resource block 0.

@@ -209,6 +209,194 @@ Clear ``ENABLE`` only while no job is queued or in flight, or follow it with
 a soft reset, because a slot dispatched but not started keeps the boundary it
 was given.
 
+SSB jobs
+--------
+
+An SSB job is checked, queued and dispatched like a PDCCH or PDSCH job. It
+takes a job context, joins or allocates the bank of its slot, and its four
+symbols join the union that is transformed. snp_sss answers with
+``sss_job_done`` and the context, which frees the context and writes event
+code 0 as ``eq_job_done`` does. An SSB job never has flagged REs. When
+``eq_job_done`` and ``sss_job_done`` come in one cycle, the snp_eq job is
+taken first and the SSB completion is held one cycle in ``seq_sss_done_q``.
+
+Cell search
+-----------
+
+snp_seq_search sequences a SEARCH job. The dispatcher starts it at
+``T + D - LEAD`` only when neither bank holds a slot and a context is free,
+and rejects it with no bank otherwise. The dispatch pulse names bank 0 and
+allocates it, and bank 1 is allocated in the next cycle. While a search runs
+the dispatcher stops, so the jobs behind it wait and are checked for
+lateness when it has ended. Late PDSCH joins cannot occur, because no slot
+is in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Phase
+     - Action
+   * - First period
+     - ``seq_search_run`` rises with the dispatch. ``seq_search_burst`` marks
+       the sample ``T + D`` and every ``SEARCH_PERIOD`` samples after it, with
+       ``seq_search_burst_num`` counting from 0 and stopping at 15.
+   * - End of the first period
+     - On ``pss_period_done``, with no valid candidate the search ends. With
+       candidates, ``seq_nco_load`` writes ``pss_cand_cfo[pss_best] << 11``,
+       sign-extended, into the pending ``NCO_INC``.
+   * - Later periods
+     - At each burst start every valid candidate that is not busy is taken
+       with the live table. If the first table comes after the second burst
+       has started, the candidates are taken then with that burst's start.
+   * - Windows
+     - SSB symbol ``i`` of candidate ``c`` has its window at
+       ``burst start + pss_cand_timing[c] + 548 i - A``, with ``A`` the
+       active advance when the candidate is taken. It goes to bank
+       ``c >> 1``, symbol slot ``2 + i`` (even ``c``) or ``8 + i`` (odd
+       ``c``).
+   * - Requests
+     - A window is requested once the symbol record that covers its last
+       sample has arrived, one request per cycle, lowest candidate and
+       symbol first. ``seq_cand_lock[c]`` rises with the first request of
+       ``c``.
+   * - snp_sss start
+     - When all four transforms of ``c`` are complete and their written
+       flags are set, ``seq_sss_start`` carries the candidate's table fields
+       and ``seq_sss_shift = rnd(pss_cand_cfo[c] - loaded CFO, 12)``
+       saturated to -3 to 3. ``sss_cand_done`` for ``c`` drops its lock.
+   * - End
+     - When every candidate taken in a burst has been read, the search ends
+       if ``SEARCH_CFG.BURSTS`` periods (0 counts as 1) carried requests or
+       ``sss_lead`` is high. ``seq_search_run`` falls with the
+       ``seq_search_end`` pulse.
+   * - Release
+     - After ``sss_job_done`` with the search's context and with no search
+       transform outstanding, bank 0 and then bank 1 are released and the
+       search finishes with event code 0, its tag and the ``IRQ`` rule of
+       other jobs.
+
+A search that finds no candidate ends the same way: ``seq_search_end``
+pulses, snp_seq waits for ``sss_job_done`` with the search's context, and
+the job writes event code 0. snp_sss must therefore answer a search end
+even when it writes no record. A soft reset in mid-search drops
+``seq_search_run`` and every lock without an end pulse, writes no event
+and frees both banks with the rest of the grid.
+
+The shifts and gain tag of a search request come from the symbol records of
+snp_fe whose symbols overlap the window: each shift is the smaller of the
+overlapping records' shifts, and the gain tag is the later record's. A gain
+step inside a search window is not compensated, so the part of the window
+before the step is scaled by the wrong gain. snp_seq keeps the start and
+length of every symbol of the current slot to give each record its sample
+range, and the last record, so that a window that starts before the
+candidate is taken still sees the symbol it starts in. The windows are
+compared in the low 32 bits of the sample index.
+
+Tracking loops
+--------------
+
+snp_seq_track applies the outputs of snp_trk. ``seq_slot_count`` is the
+14-bit count of the slot that starts at the next boundary, so in the
+boundary cycle it names the slot starting there. It counts every boundary
+from hardware reset and wraps.
+
+snp_seq holds the newest ``trk_meas_valid`` record. The boundary that starts
+slot ``m`` uses the record of slot ``m - 2``, taken from the hold or from a
+record that arrives in the boundary cycle itself, and then empties the hold.
+For each enabled loop whose presence bit is set, it takes the value:
+``F = trk_freq``, the drift rate ``= trk_sco``, ``G = G + trk_timing_step``
+and the delay-spread class ``= trk_ds_class`` (presence bit
+``trk_meas_timing``). A loop that is disabled or not present holds its value.
+An older record is dropped.
+
+A loop counts its measurement as missing, and the boundary sets
+``STATUS.MEAS_MISSING``, only when the loop is enabled and slot ``m - 2`` is a
+slot that feeds it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Loop
+     - Slot ``m - 2`` expects a measurement when
+   * - Frequency
+     - a job slot started at its boundary (any transformed slot)
+   * - Sample clock, timing, delay-spread class
+     - a job slot with a PDSCH job started at its boundary
+
+A search and idle slots expect nothing, so they never flag. A late PDSCH
+that joins a slot after its boundary does not make the slot expect a
+measurement, but a measurement that arrives for it is applied.
+
+The active values are registered one cycle after the boundary that changes
+them: ``seq_nco_inc = cfg_nco_inc + F`` to snp_fe, ``seq_timing_d =
+cfg_timing_d + G`` to the boundary generator and every comparison that uses
+``D``, and ``seq_ds_class``, which is the tracked class once one has been
+applied with ``TRK_CFG.DS_CLASS`` set, and ``CHEST_CFG``'s default otherwise.
+Because the first sample after a boundary is at least eight cycles later,
+the extra cycle is never seen.
+
+The drift accumulator (48 bits, 32 fractional) adds the active rate in
+2^-32 samples per sample on every accepted sample while ``CTRL.ENABLE`` is
+set. It holds while ``ENABLE`` is low, because there are no boundaries to
+apply its moves and software sets ``ORIGIN`` and ``TIMING`` again when it
+enables. At each boundary the integer part (rounded down) is added to
+``G`` and removed from the accumulator, so ``D = TIMING + G`` always holds
+and ``TRK_TIMING`` shows the drift too.
+
+A write of 1 to ``TRK_CFG.CLEAR`` zeroes ``F``, ``G``, the rate and the
+accumulator at the next boundary, so that ``D`` and the NCO increment still
+change only there. While ``ENABLE`` is low it acts at once. The soft reset
+keeps the loop state.
+
+There is one boundary per nominal slot whatever ``D`` does: the boundary
+generator places boundary ``n + 1`` at ``S(n + 1) + D``, with ``S`` stepped
+at every boundary. A change of ``D`` at one boundary lengthens or shortens
+symbol 13 of the slot that starts there, so it must stay within -547 to
++475 samples to keep that symbol between 1 and 1,023 samples long (the width
+of ``seq_smp_sym_len``). The timing loop moves ``D`` by at most 128 samples a
+slot and the drift by one sample a slot at rates below 2^32 / 7,680, and
+the sum with a software change of ``TIMING`` must respect the same limit.
+A decrease that puts the next boundary in the past places it on the next
+sample.
+
+Measurement FIFO
+----------------
+
+The measurement FIFO in snp_csr holds 32 records of 128 bits in the
+``snp_ram_2p`` wrapper, with a read pointer, a write pointer and a fill
+count. It runs on ``clk``, so records are taken while the register file is
+gated. The wrapper keeps arrays of up to 4,096 bits in flops, so these 4,096
+bits are flops. A macro would need four 256 x 32 tiles for one record per
+cycle, or a writer that splits each record over four cycles and a buffer
+for records that arrive back to back, whose rate the interface does not
+bound. The wrapper sleeps the array while ``GATE_CFG.GATING`` is set, the
+FIFO is empty and no record is offered.
+
+A record from snp_sss is written in the cycle it arrives. A tracking record
+that meets a snp_sss record, or a tracking record already held, waits in a
+holding register and is written in the next cycle without a snp_sss record,
+so nothing is lost and the order of each source is kept. A record that
+finds 32 stored and no pop in the same cycle is dropped.
+
+The RAM answers one cycle after the read, so ``MEAS0`` to ``MEAS3`` show a
+record from the cycle after it is written. ``MEAS_STATUS`` counts it from
+the cycle it is written. A ``MEAS3`` read pops the record only if the record
+was shown in the read's first access cycle, so a read that meets the first
+record into an empty FIFO returns zero and leaves the record in place. A pop
+frees its entry in its own cycle, so a record arriving then is kept.
+
+``DROPPED`` counts dropped records up to 255. A write of 1 to
+``STATUS.MEAS_OVERFLOW`` clears it, and a drop in the same cycle leaves it
+at 1. ``TRK_TIMING`` bits 31:16 are taken from word 3 of the last tracking
+record, so they change only with ``TRK_CFG.RECORD`` set.
+
+The search NCO load (``seq_nco_load`` with ``seq_nco_load_value``) writes the
+pending ``NCO_INC`` copy like a software write, and the active copy too
+while ``ENABLE`` is low. A software write of ``NCO_INC`` that completes in
+the same cycle is lost.
+
 snp_seq ports
 -------------
 

@@ -33,6 +33,17 @@ module tb_seq;
   localparam bit [11:0] CHEST_CFG = 12'h07C;
   localparam bit [11:0] EQ_CFG = 12'h080;
   localparam bit [11:0] GATE_CFG = 12'h084;
+  localparam bit [11:0] SEARCH_CFG = 12'h088;
+  localparam bit [11:0] SEARCH_PERIOD = 12'h08C;
+  localparam bit [11:0] SEARCH_STATUS = 12'h090;
+  localparam bit [11:0] TRK_CFG = 12'h094;
+  localparam bit [11:0] TRK_FREQ = 12'h098;
+  localparam bit [11:0] TRK_SCO = 12'h09C;
+  localparam bit [11:0] TRK_TIMING = 12'h0A0;
+  localparam bit [11:0] MEAS_STATUS = 12'h0A4;
+  localparam bit [11:0] MEAS0 = 12'h0A8;
+  localparam bit [11:0] MEAS3 = 12'h0B4;
+  localparam bit [11:0] DRX_CFG = 12'h0B8;
   localparam int ST_PUSH_FULL = 0;
   localparam int ST_PUSH_MALFORMED = 1;
   localparam int ST_PUSH_ORDER = 2;
@@ -40,6 +51,8 @@ module tb_seq;
   localparam int ST_JOB_NO_BANK = 4;
   localparam int ST_FFT_OVERRUN = 5;
   localparam int ST_STROBE_GAP = 6;
+  localparam int ST_MEAS_MISSING = 7;
+  localparam int ST_MEAS_OVERFLOW = 8;
   localparam int ST_EVENT_OVERFLOW = 9;
   localparam int OUT_QUEUED = 0;
   localparam int OUT_FULL = 1;
@@ -192,7 +205,67 @@ module tb_seq;
   logic         seq_gate_csr;
   logic         seq_buf_sleep;
   logic         seq_gating;
+  logic         sss_meas_valid = 1'b0;
+  logic [127:0] sss_meas_data = '0;
+  logic         trk_rec_valid = 1'b0;
+  logic [127:0] trk_rec_data = '0;
+  logic         seq_nco_load;
+  logic [ 31:0] seq_nco_load_value;
+  logic [ 13:0] seq_search_status;
+  logic [ 31:0] seq_trk_freq;
+  logic [ 31:0] seq_trk_sco;
+  logic [ 15:0] seq_trk_g;
+  logic [  7:0] cfg_search_threshold;
+  logic [  7:0] cfg_search_margin;
+  logic [  3:0] cfg_search_bursts;
+  logic [ 20:0] cfg_search_period;
+  logic         cfg_trk_freq;
+  logic         cfg_trk_sco;
+  logic         cfg_trk_timing;
+  logic         cfg_trk_ds_class;
+  logic         cfg_trk_record;
+  logic [ 23:0] cfg_trk_gains;
+  logic         csr_trk_clear;
 
+  logic         seq_search_run;
+  logic         seq_search_burst;
+  logic [  3:0] seq_search_burst_num;
+  logic         seq_search_end;
+  logic         pss_period_done = 1'b0;
+  logic [  3:0] pss_cand_valid = '0;
+  logic [ 83:0] pss_cand_timing = '0;
+  logic [  7:0] pss_cand_root = '0;
+  logic [ 63:0] pss_cand_cfo = '0;
+  logic [ 15:0] pss_cand_gen = '0;
+  logic [  1:0] pss_best = '0;
+  logic [  3:0] seq_cand_lock;
+  logic         seq_sss_start;
+  logic [  1:0] seq_sss_cand;
+  logic [  3:0] seq_sss_gen;
+  logic [  1:0] seq_sss_root;
+  logic [  2:0] seq_sss_shift;
+  logic         seq_sss_bank;
+  logic [  3:0] seq_sss_slot;
+  logic [ 31:0] seq_sss_timing;
+  logic [ 15:0] seq_sss_cfo;
+  logic         sss_cand_done = 1'b0;
+  logic [  1:0] sss_cand_done_cand = '0;
+  logic         sss_lead = 1'b0;
+  logic         sss_job_done = 1'b0;
+  logic [  2:0] sss_job_done_ctx = '0;
+  logic         trk_meas_valid = 1'b0;
+  logic [ 13:0] trk_meas_slot = '0;
+  logic         trk_meas_freq = 1'b0;
+  logic         trk_meas_sco = 1'b0;
+  logic         trk_meas_timing = 1'b0;
+  logic [ 31:0] trk_freq = '0;
+  logic [ 31:0] trk_sco = '0;
+  logic [  7:0] trk_timing_step = '0;
+  logic [  1:0] trk_ds_class = '0;
+  logic [ 13:0] seq_slot_count;
+  logic [ 31:0] seq_nco_inc;
+  logic [ 15:0] seq_timing_d;
+  logic [  1:0] seq_ds_class;
   snp_rst_sync u_rst_sync (
       .clk        (clk),
       .rst_n_async(rst_n),
@@ -207,165 +280,240 @@ module tb_seq;
   );
 
   snp_seq u_seq (
-      .clk                (clk),
-      .rst_n              (rst_n_sync),
-      .trx_strobe         (trx_strobe),
-      .trx_a0_i           (trx_a0_i),
-      .trx_a0_q           (trx_a0_q),
-      .trx_a1_i           (trx_a1_i),
-      .trx_a1_q           (trx_a1_q),
-      .apb_psel           (apb_psel),
-      .csr_enable         (csr_enable),
-      .csr_srst_req       (csr_srst_req),
-      .csr_push_req       (csr_push_req),
-      .csr_push_desc      (csr_push_desc),
-      .cfg_origin         (cfg_origin),
-      .cfg_timing_d       (cfg_timing_d),
-      .cfg_window_adv     (cfg_window_adv),
-      .cfg_wake_lead      (cfg_wake_lead),
-      .cfg_deadline       (cfg_deadline),
-      .cfg_gating         (cfg_gating),
-      .seq_smp_valid      (seq_smp_valid),
-      .seq_smp_data       (seq_smp_data),
-      .seq_smp_index      (seq_smp_index),
-      .seq_smp_sym_start  (seq_smp_sym_start),
-      .seq_smp_sym        (seq_smp_sym),
-      .seq_smp_sym_len    (seq_smp_sym_len),
-      .seq_smp_boundary   (seq_smp_boundary),
-      .seq_commit         (seq_commit),
-      .seq_count          (seq_count),
-      .seq_push_ack       (seq_push_ack),
-      .seq_push_status    (seq_push_status),
-      .seq_job_valid      (seq_job_valid),
-      .seq_job_ctx        (seq_job_ctx),
-      .seq_job_bank       (seq_job_bank),
-      .seq_job_late       (seq_job_late),
-      .seq_job_desc       (seq_job_desc),
-      .seq_slot_adv       (seq_slot_adv),
-      .seq_fft_req_valid  (seq_fft_req_valid),
-      .fft_req_ready      (fft_req_ready),
-      .seq_fft_req_start  (seq_fft_req_start),
-      .seq_fft_req_bank   (seq_fft_req_bank),
-      .seq_fft_req_sym    (seq_fft_req_sym),
-      .seq_fft_req_gain   (seq_fft_req_gain),
-      .seq_fft_req_shift0 (seq_fft_req_shift0),
-      .seq_fft_req_shift1 (seq_fft_req_shift1),
-      .seq_fft_req_adv    (seq_fft_req_adv),
-      .fft_done_valid     (fft_done_valid),
-      .fft_done_bank      (fft_done_bank),
-      .fft_done_sym       (fft_done_sym),
-      .fft_done_overrun   (fft_done_overrun),
-      .seq_bank_alloc     (seq_bank_alloc),
-      .seq_bank_alloc_id  (seq_bank_alloc_id),
-      .seq_bank_release   (seq_bank_release),
-      .seq_bank_release_id(seq_bank_release_id),
-      .grid_written       (grid_written),
-      .fe_sym_valid       (fe_sym_valid),
-      .fe_sym_index       (fe_sym_index),
-      .fe_sym_gain        (fe_sym_gain),
-      .fe_sym_shift0      (fe_sym_shift0),
-      .fe_sym_shift1      (fe_sym_shift1),
-      .eq_job_done        (eq_job_done),
-      .eq_job_done_ctx    (eq_job_done_ctx),
-      .eq_job_done_flagged(eq_job_done_flagged),
-      .seq_srst           (seq_srst),
-      .seq_busy           (seq_busy),
-      .seq_queue_count    (seq_queue_count),
-      .seq_ctx_used       (seq_ctx_used),
-      .seq_slots          (seq_slots),
-      .seq_event_valid    (seq_event_valid),
-      .seq_event_code     (seq_event_code),
-      .seq_event_tag      (seq_event_tag),
-      .seq_event_irq      (seq_event_irq),
-      .seq_status_set     (seq_status_set),
-      .fe_idle            (1'b1),
-      .fe_buf_we          (1'b0),
-      .fft_idle           (1'b1),
-      .fft_out_valid      (1'b0),
-      .chest_ifft_valid   (1'b0),
-      .grid_idle          (1'b1),
-      .chest_grid_req     (1'b0),
-      .eq_grid_req        (1'b0),
-      .rs_idle            (1'b1),
-      .chest_rs_start     (1'b0),
-      .eq_rs_start        (1'b0),
-      .chest_idle         (1'b1),
-      .eq_est_req         (1'b0),
-      .eq_sym_done        (1'b0),
-      .eq_idle            (1'b1),
-      .seq_gate_fe        (seq_gate_fe),
-      .seq_gate_fft       (seq_gate_fft),
-      .seq_gate_buf       (seq_gate_buf),
-      .seq_gate_grid      (seq_gate_grid),
-      .seq_gate_rs        (seq_gate_rs),
-      .seq_gate_chest     (seq_gate_chest),
-      .seq_gate_eq        (seq_gate_eq),
-      .seq_gate_csr       (seq_gate_csr),
-      .seq_buf_sleep      (seq_buf_sleep),
-      .seq_gating         (seq_gating)
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .trx_strobe          (trx_strobe),
+      .trx_a0_i            (trx_a0_i),
+      .trx_a0_q            (trx_a0_q),
+      .trx_a1_i            (trx_a1_i),
+      .trx_a1_q            (trx_a1_q),
+      .apb_psel            (apb_psel),
+      .csr_enable          (csr_enable),
+      .csr_srst_req        (csr_srst_req),
+      .csr_push_req        (csr_push_req),
+      .csr_push_desc       (csr_push_desc),
+      .cfg_origin          (cfg_origin),
+      .cfg_timing_d        (cfg_timing_d),
+      .cfg_window_adv      (cfg_window_adv),
+      .cfg_wake_lead       (cfg_wake_lead),
+      .cfg_deadline        (cfg_deadline),
+      .cfg_gating          (cfg_gating),
+      .cfg_nco_inc         (cfg_nco_inc),
+      .cfg_ds_class        (cfg_ds_class),
+      .cfg_trk_freq        (cfg_trk_freq),
+      .cfg_trk_sco         (cfg_trk_sco),
+      .cfg_trk_timing      (cfg_trk_timing),
+      .cfg_trk_ds_class    (cfg_trk_ds_class),
+      .csr_trk_clear       (csr_trk_clear),
+      .cfg_search_bursts   (cfg_search_bursts),
+      .cfg_search_period   (cfg_search_period),
+      .seq_smp_valid       (seq_smp_valid),
+      .seq_smp_data        (seq_smp_data),
+      .seq_smp_index       (seq_smp_index),
+      .seq_smp_sym_start   (seq_smp_sym_start),
+      .seq_smp_sym         (seq_smp_sym),
+      .seq_smp_sym_len     (seq_smp_sym_len),
+      .seq_smp_boundary    (seq_smp_boundary),
+      .seq_commit          (seq_commit),
+      .seq_count           (seq_count),
+      .seq_push_ack        (seq_push_ack),
+      .seq_push_status     (seq_push_status),
+      .seq_job_valid       (seq_job_valid),
+      .seq_job_ctx         (seq_job_ctx),
+      .seq_job_bank        (seq_job_bank),
+      .seq_job_late        (seq_job_late),
+      .seq_job_desc        (seq_job_desc),
+      .seq_slot_adv        (seq_slot_adv),
+      .seq_fft_req_valid   (seq_fft_req_valid),
+      .fft_req_ready       (fft_req_ready),
+      .seq_fft_req_start   (seq_fft_req_start),
+      .seq_fft_req_bank    (seq_fft_req_bank),
+      .seq_fft_req_sym     (seq_fft_req_sym),
+      .seq_fft_req_gain    (seq_fft_req_gain),
+      .seq_fft_req_shift0  (seq_fft_req_shift0),
+      .seq_fft_req_shift1  (seq_fft_req_shift1),
+      .seq_fft_req_adv     (seq_fft_req_adv),
+      .fft_done_valid      (fft_done_valid),
+      .fft_done_bank       (fft_done_bank),
+      .fft_done_sym        (fft_done_sym),
+      .fft_done_overrun    (fft_done_overrun),
+      .seq_bank_alloc      (seq_bank_alloc),
+      .seq_bank_alloc_id   (seq_bank_alloc_id),
+      .seq_bank_release    (seq_bank_release),
+      .seq_bank_release_id (seq_bank_release_id),
+      .grid_written        (grid_written),
+      .fe_sym_valid        (fe_sym_valid),
+      .fe_sym_index        (fe_sym_index),
+      .fe_sym_gain         (fe_sym_gain),
+      .fe_sym_shift0       (fe_sym_shift0),
+      .fe_sym_shift1       (fe_sym_shift1),
+      .eq_job_done         (eq_job_done),
+      .eq_job_done_ctx     (eq_job_done_ctx),
+      .eq_job_done_flagged (eq_job_done_flagged),
+      .seq_search_run      (seq_search_run),
+      .seq_search_burst    (seq_search_burst),
+      .seq_search_burst_num(seq_search_burst_num),
+      .seq_search_end      (seq_search_end),
+      .pss_period_done     (pss_period_done),
+      .pss_cand_valid      (pss_cand_valid),
+      .pss_cand_timing     (pss_cand_timing),
+      .pss_cand_root       (pss_cand_root),
+      .pss_cand_cfo        (pss_cand_cfo),
+      .pss_cand_gen        (pss_cand_gen),
+      .pss_best            (pss_best),
+      .seq_cand_lock       (seq_cand_lock),
+      .seq_sss_start       (seq_sss_start),
+      .seq_sss_cand        (seq_sss_cand),
+      .seq_sss_gen         (seq_sss_gen),
+      .seq_sss_root        (seq_sss_root),
+      .seq_sss_shift       (seq_sss_shift),
+      .seq_sss_bank        (seq_sss_bank),
+      .seq_sss_slot        (seq_sss_slot),
+      .seq_sss_timing      (seq_sss_timing),
+      .seq_sss_cfo         (seq_sss_cfo),
+      .sss_cand_done       (sss_cand_done),
+      .sss_cand_done_cand  (sss_cand_done_cand),
+      .sss_lead            (sss_lead),
+      .sss_job_done        (sss_job_done),
+      .sss_job_done_ctx    (sss_job_done_ctx),
+      .seq_nco_load        (seq_nco_load),
+      .seq_nco_load_value  (seq_nco_load_value),
+      .seq_search_status   (seq_search_status),
+      .seq_slot_count      (seq_slot_count),
+      .trk_meas_valid      (trk_meas_valid),
+      .trk_meas_slot       (trk_meas_slot),
+      .trk_meas_freq       (trk_meas_freq),
+      .trk_meas_sco        (trk_meas_sco),
+      .trk_meas_timing     (trk_meas_timing),
+      .trk_freq            (trk_freq),
+      .trk_sco             (trk_sco),
+      .trk_timing_step     (trk_timing_step),
+      .trk_ds_class        (trk_ds_class),
+      .seq_nco_inc         (seq_nco_inc),
+      .seq_timing_d        (seq_timing_d),
+      .seq_ds_class        (seq_ds_class),
+      .seq_trk_freq        (seq_trk_freq),
+      .seq_trk_sco         (seq_trk_sco),
+      .seq_trk_g           (seq_trk_g),
+      .seq_srst            (seq_srst),
+      .seq_busy            (seq_busy),
+      .seq_queue_count     (seq_queue_count),
+      .seq_ctx_used        (seq_ctx_used),
+      .seq_slots           (seq_slots),
+      .seq_event_valid     (seq_event_valid),
+      .seq_event_code      (seq_event_code),
+      .seq_event_tag       (seq_event_tag),
+      .seq_event_irq       (seq_event_irq),
+      .seq_status_set      (seq_status_set),
+      .fe_idle             (1'b1),
+      .fe_buf_we           (1'b0),
+      .fft_idle            (1'b1),
+      .fft_out_valid       (1'b0),
+      .chest_ifft_valid    (1'b0),
+      .grid_idle           (1'b1),
+      .chest_grid_req      (1'b0),
+      .eq_grid_req         (1'b0),
+      .rs_idle             (1'b1),
+      .chest_rs_start      (1'b0),
+      .eq_rs_start         (1'b0),
+      .chest_idle          (1'b1),
+      .eq_est_req          (1'b0),
+      .eq_sym_done         (1'b0),
+      .eq_idle             (1'b1),
+      .seq_gate_fe         (seq_gate_fe),
+      .seq_gate_fft        (seq_gate_fft),
+      .seq_gate_buf        (seq_gate_buf),
+      .seq_gate_grid       (seq_gate_grid),
+      .seq_gate_rs         (seq_gate_rs),
+      .seq_gate_chest      (seq_gate_chest),
+      .seq_gate_eq         (seq_gate_eq),
+      .seq_gate_csr        (seq_gate_csr),
+      .seq_buf_sleep       (seq_buf_sleep),
+      .seq_gating          (seq_gating)
   );
 
   snp_csr u_csr (
-      .clk            (clk),
-      .csr_gclk       (csr_gclk),
-      .rst_n          (rst_n_sync),
-      .apb_psel       (apb_psel),
-      .apb_penable    (apb_penable),
-      .apb_pwrite     (apb_pwrite),
-      .apb_paddr      (apb_paddr),
-      .apb_pwdata     (apb_pwdata),
-      .apb_pstrb      (apb_pstrb),
-      .apb_pprot      (3'd0),
-      .apb_prdata     (apb_prdata),
-      .apb_pready     (apb_pready),
-      .apb_pslverr    (apb_pslverr),
-      .irq            (irq),
-      .seq_gate_csr   (seq_gate_csr),
-      .seq_commit     (seq_commit),
-      .seq_srst       (seq_srst),
-      .seq_count      (seq_count),
-      .seq_busy       (seq_busy),
-      .seq_queue_count(seq_queue_count),
-      .seq_ctx_used   (seq_ctx_used),
-      .seq_slots      (seq_slots),
-      .seq_event_valid(seq_event_valid),
-      .seq_event_code (seq_event_code),
-      .seq_event_tag  (seq_event_tag),
-      .seq_event_irq  (seq_event_irq),
-      .seq_status_set (seq_status_set),
-      .seq_push_ack   (seq_push_ack),
-      .seq_push_status(seq_push_status),
-      .eq_closing     (eq_closing),
-      .fe_gain        (5'd0),
-      .fe_agc_level   (6'd0),
-      .csr_push_req   (csr_push_req),
-      .csr_push_desc  (csr_push_desc),
-      .csr_enable     (csr_enable),
-      .csr_srst_req   (csr_srst_req),
-      .cfg_dc_shift   (cfg_dc_shift),
-      .cfg_iq_step    (cfg_iq_step),
-      .cfg_iq_enable  (cfg_iq_enable),
-      .cfg_iq_freeze  (cfg_iq_freeze),
-      .cfg_agc_enable (cfg_agc_enable),
-      .cfg_agc_manual (cfg_agc_manual),
-      .cfg_agc_target (cfg_agc_target),
-      .cfg_agc_hyst   (cfg_agc_hyst),
-      .cfg_agc_min    (cfg_agc_min),
-      .cfg_agc_max    (cfg_agc_max),
-      .cfg_agc_latency(cfg_agc_latency),
-      .cfg_nco_inc    (cfg_nco_inc),
-      .cfg_carrier_inc(cfg_carrier_inc),
-      .cfg_cell_id    (cfg_cell_id),
-      .cfg_crb_offset (cfg_crb_offset),
-      .cfg_window_adv (cfg_window_adv),
-      .cfg_timing_d   (cfg_timing_d),
-      .cfg_origin     (cfg_origin),
-      .cfg_wake_lead  (cfg_wake_lead),
-      .cfg_deadline   (cfg_deadline),
-      .cfg_ds_class   (cfg_ds_class),
-      .cfg_snr_class  (cfg_snr_class),
-      .cfg_llr_scale  (cfg_llr_scale),
-      .cfg_gating     (cfg_gating)
+      .clk                 (clk),
+      .csr_gclk            (csr_gclk),
+      .rst_n               (rst_n_sync),
+      .apb_psel            (apb_psel),
+      .apb_penable         (apb_penable),
+      .apb_pwrite          (apb_pwrite),
+      .apb_paddr           (apb_paddr),
+      .apb_pwdata          (apb_pwdata),
+      .apb_pstrb           (apb_pstrb),
+      .apb_pprot           (3'd0),
+      .apb_prdata          (apb_prdata),
+      .apb_pready          (apb_pready),
+      .apb_pslverr         (apb_pslverr),
+      .irq                 (irq),
+      .seq_gate_csr        (seq_gate_csr),
+      .seq_commit          (seq_commit),
+      .seq_srst            (seq_srst),
+      .seq_count           (seq_count),
+      .seq_busy            (seq_busy),
+      .seq_queue_count     (seq_queue_count),
+      .seq_ctx_used        (seq_ctx_used),
+      .seq_slots           (seq_slots),
+      .seq_event_valid     (seq_event_valid),
+      .seq_event_code      (seq_event_code),
+      .seq_event_tag       (seq_event_tag),
+      .seq_event_irq       (seq_event_irq),
+      .seq_status_set      (seq_status_set),
+      .seq_push_ack        (seq_push_ack),
+      .seq_push_status     (seq_push_status),
+      .eq_closing          (eq_closing),
+      .fe_gain             (5'd0),
+      .fe_agc_level        (6'd0),
+      .seq_nco_load        (seq_nco_load),
+      .seq_nco_load_value  (seq_nco_load_value),
+      .seq_search_status   (seq_search_status),
+      .seq_trk_freq        (seq_trk_freq),
+      .seq_trk_sco         (seq_trk_sco),
+      .seq_trk_g           (seq_trk_g),
+      .sss_meas_valid      (sss_meas_valid),
+      .sss_meas_data       (sss_meas_data),
+      .trk_rec_valid       (trk_rec_valid),
+      .trk_rec_data        (trk_rec_data),
+      .csr_push_req        (csr_push_req),
+      .csr_push_desc       (csr_push_desc),
+      .csr_enable          (csr_enable),
+      .csr_srst_req        (csr_srst_req),
+      .cfg_dc_shift        (cfg_dc_shift),
+      .cfg_iq_step         (cfg_iq_step),
+      .cfg_iq_enable       (cfg_iq_enable),
+      .cfg_iq_freeze       (cfg_iq_freeze),
+      .cfg_agc_enable      (cfg_agc_enable),
+      .cfg_agc_manual      (cfg_agc_manual),
+      .cfg_agc_target      (cfg_agc_target),
+      .cfg_agc_hyst        (cfg_agc_hyst),
+      .cfg_agc_min         (cfg_agc_min),
+      .cfg_agc_max         (cfg_agc_max),
+      .cfg_agc_latency     (cfg_agc_latency),
+      .cfg_nco_inc         (cfg_nco_inc),
+      .cfg_carrier_inc     (cfg_carrier_inc),
+      .cfg_cell_id         (cfg_cell_id),
+      .cfg_crb_offset      (cfg_crb_offset),
+      .cfg_window_adv      (cfg_window_adv),
+      .cfg_timing_d        (cfg_timing_d),
+      .cfg_origin          (cfg_origin),
+      .cfg_wake_lead       (cfg_wake_lead),
+      .cfg_deadline        (cfg_deadline),
+      .cfg_ds_class        (cfg_ds_class),
+      .cfg_snr_class       (cfg_snr_class),
+      .cfg_llr_scale       (cfg_llr_scale),
+      .cfg_gating          (cfg_gating),
+      .cfg_search_threshold(cfg_search_threshold),
+      .cfg_search_margin   (cfg_search_margin),
+      .cfg_search_bursts   (cfg_search_bursts),
+      .cfg_search_period   (cfg_search_period),
+      .cfg_trk_freq        (cfg_trk_freq),
+      .cfg_trk_sco         (cfg_trk_sco),
+      .cfg_trk_timing      (cfg_trk_timing),
+      .cfg_trk_ds_class    (cfg_trk_ds_class),
+      .cfg_trk_record      (cfg_trk_record),
+      .cfg_trk_gains       (cfg_trk_gains),
+      .csr_trk_clear       (csr_trk_clear)
   );
 
   // Check only once the first reset has reached every flop
@@ -436,6 +584,87 @@ module tb_seq;
   longint model_b_cur = 0;
   int model_sym = 0;
   bit model_commit_due = 0;
+
+  // Tracking loop model: measurements by slot, loop state and drift
+  typedef struct {
+    bit freq;
+    bit sco;
+    bit timing;
+    longint freq_value;
+    longint rate_value;
+    int step;
+    int ds;
+  } meas_t;
+  meas_t meas_by_slot[int];
+  int model_slot_next = 0;
+  bit model_trk_en[4];
+  longint model_f = 0;
+  longint model_rate = 0;
+  int model_g = 0;
+  longint model_acc = 0;
+  bit model_clear_pending = 0;
+  bit model_expect_freq[2];
+  bit model_expect_pdsch[2];
+  int model_missing = 0;
+  int model_applied = 0;
+
+  function automatic longint model_d_total();
+    return longint'($signed(16'(model_d_active + 16'(model_g))));
+  endfunction
+
+  // Apply the loops at the boundary that starts slot m
+  task automatic model_track_boundary(bit slot_starting, bit slot_pdsch);
+    int m = model_slot_next;
+    int due = (m - 2) & 16'h3FFF;
+    bit got_freq = 0;
+    bit got_sco = 0;
+    bit got_timing = 0;
+    longint move;
+    meas_t meas;
+    model_slot_next = (model_slot_next + 1) & 16'h3FFF;
+    if (meas_by_slot.exists(due)) begin
+      meas = meas_by_slot[due];
+      got_freq = meas.freq;
+      got_sco = meas.sco;
+      got_timing = meas.timing;
+      meas_by_slot.delete(due);
+    end
+    if (model_trk_en[0] && model_expect_freq[1] && !got_freq ||
+        model_trk_en[1] && model_expect_pdsch[1] && !got_sco ||
+        (model_trk_en[2] || model_trk_en[3]) && model_expect_pdsch[1] && !got_timing)
+    begin
+      model_missing++;
+      if (verbose)
+        $display(
+            "  model: slot %0d missing, expect %b %b, got %b %b %b",
+            due,
+            model_expect_freq[1],
+            model_expect_pdsch[1],
+            got_freq,
+            got_sco,
+            got_timing
+        );
+    end
+    model_expect_freq[1]  = model_expect_freq[0];
+    model_expect_freq[0]  = slot_starting;
+    model_expect_pdsch[1] = model_expect_pdsch[0];
+    model_expect_pdsch[0] = slot_starting && slot_pdsch;
+    if (model_clear_pending) begin
+      model_clear_pending = 0;
+      model_f = 0;
+      model_rate = 0;
+      model_g = 0;
+      model_acc = 0;
+      return;
+    end
+    move = model_acc >>> 32;
+    model_acc -= move << 32;
+    model_g =
+        int'($signed(16'(model_g + int'(move) + (model_trk_en[2] && got_timing ? meas.step : 0))));
+    if (model_trk_en[0] && got_freq) model_f = meas.freq_value;
+    if (model_trk_en[1] && got_sco) model_rate = meas.rate_value;
+    if (got_freq || got_sco || got_timing) model_applied++;
+  endtask
   bit expect_valid = 0;
   bit expect_boundary = 0;
   bit expect_sym_start = 0;
@@ -486,6 +715,9 @@ module tb_seq;
     bit join_late;
   } action_t;
   action_t expected_actions[$];
+  bit model_search_active = 0;
+  int model_search_tag = 0;
+  longint unsigned model_search_start = 0;
   int dispatched = 0;
   int rejected_late = 0;
   int rejected_no_bank = 0;
@@ -529,8 +761,9 @@ module tb_seq;
     bit [13:0] syms = job_syms(desc);
     int group;
     int port_max;
+    if (kind == SEARCH) return 0;
     if (start + num > 14 || num == 0 || rb_num == 0 || rb_start + rb_num > 25 || slot > 9) return 1;
-    if (kind == SSB || kind == SEARCH) return 1;
+    if (kind == SSB && (num != 4 || layers || 12 * rb_start + int'(desc[181:178]) > 60)) return 1;
     if (kind == PDCCH && (modulation != 0 || layers)) return 1;
     if (layers && port % 2 == 1) return 1;
     port_max = type2 ? (double_symbol ? 11 : 5) : (double_symbol ? 7 : 3);
@@ -571,7 +804,7 @@ module tb_seq;
     end
     if (model_queue.size() == 8) return OUT_FULL;
     if (fields_bad(desc)) return OUT_MALFORMED;
-    if (same_t && (model_group_types[kind] ||
+    if (same_t && (model_group_types[kind] || kind == SEARCH || model_group_types[SEARCH] ||
                    (kind == PDCCH && (model_group_pdsch & syms) != 0) ||
                    (kind == PDSCH && (model_group_pdcch & syms) != 0)))
       return OUT_MALFORMED;
@@ -615,7 +848,7 @@ module tb_seq;
     longint unsigned due;
     action_t action;
     int bank;
-    if (model_queue.size() == 0 || !model_running) return;
+    if (model_queue.size() == 0 || !model_running || model_search_active) return;
     head = model_queue[0];
     t = desc_t(head);
     due = model_b_next - model_lead;
@@ -624,6 +857,16 @@ module tb_seq;
     action.bank = -1;
     if (t < model_s_next || (t == model_s_next && model_count > due)) begin
       action.kind = 1;
+    end else if (t == model_s_next && model_count == due && head[1:0] == SEARCH) begin
+      if (model_slot[0].valid || model_slot[1].valid) begin
+        action.kind = 2;
+      end else begin
+        action.kind = 0;
+        action.bank = 0;
+        model_search_active = 1;
+        model_search_tag = head[7:4];
+        model_search_start = model_b_next;
+      end
     end else if (t == model_s_next && model_count == due) begin
       bank = -1;
       for (int b = 0; b < 2; b++) if (model_slot[b].valid && model_slot[b].t == t) bank = b;
@@ -722,7 +965,7 @@ module tb_seq;
       if (model_commit_due) begin
         model_d_active = model_d_pending;
         model_a_active = model_a_pending;
-        model_b_next = model_s_next + longint'($signed(model_d_active));
+        model_b_next = model_s_next + model_d_total();
         model_commit_due = 0;
       end
 
@@ -741,16 +984,26 @@ module tb_seq;
         if (apb_paddr == ORIGIN_LO && !model_enable) model_origin[31:0] = apb_pwdata;
         if (apb_paddr == ORIGIN_HI && !model_enable) model_origin[63:32] = apb_pwdata;
         if (apb_paddr == WAKE_LEAD) model_lead = apb_pwdata[11:0];
+        if (apb_paddr == TRK_CFG && apb_pstrb[0]) begin
+          for (int loop = 0; loop < 4; loop++) model_trk_en[loop] = apb_pwdata[loop];
+          if (apb_pwdata[5]) begin
+            if (model_enable) begin
+              model_clear_pending = 1;
+            end else begin
+              model_f = 0;
+              model_rate = 0;
+              model_g = 0;
+              model_acc = 0;
+            end
+          end
+        end
         if (apb_paddr == DEADLINE) model_deadline = apb_pwdata[13:0];
         if (apb_paddr == CTRL && apb_pstrb[0]) begin
           if (apb_pwdata[0] && !model_enable) begin
             // First boundary at ORIGIN + D, stepped past the counter
             model_s_next = model_origin;
-            while (model_count > model_s_next + longint'($signed(
-                model_d_active
-            )))
-            model_s_next += SLOT;
-            model_b_next  = model_s_next + longint'($signed(model_d_active));
+            while (model_count > model_s_next + model_d_total()) model_s_next += SLOT;
+            model_b_next  = model_s_next + model_d_total();
             model_running = 1;
           end
           if (!apb_pwdata[0]) begin
@@ -768,6 +1021,7 @@ module tb_seq;
         last_accept = cycle;
         index = model_count;
         model_count++;
+        if (model_enable) model_acc += model_rate;
         expect_valid = 1;
         expect_index = index;
         expect_data  = {trx_a1_q, trx_a1_i, trx_a0_q, trx_a0_i};
@@ -785,6 +1039,19 @@ module tb_seq;
           model_sym = 0;
           model_s_next += SLOT;
           model_commit_due = 1;
+          begin
+            bit starting;
+            bit pdsch;
+            starting = 0;
+            pdsch = 0;
+            for (int b = 0; b < 2; b++) begin
+              if (model_slot[b].valid && !model_slot[b].started) begin
+                starting = 1;
+                pdsch = model_slot[b].pdsch;
+              end
+            end
+            model_track_boundary(starting, pdsch);
+          end
           for (int b = 0; b < 2; b++) begin
             if (model_slot[b].valid && !model_slot[b].started) begin
               model_slot[b].started = 1;
@@ -833,18 +1100,14 @@ module tb_seq;
           if (seq_job_late !== action.join_late) fail("late flag differs");
           if (!action.join_late && model_count != desc_t(
                   action.desc
-              ) + longint'($signed(
-                  model_d_active
-              )) - model_lead)
+              ) + model_d_total() - model_lead)
             fail($sformatf(
                  "job tag %0d dispatched at count %0d, expected %0d",
                  seq_job_desc[7:4],
                  model_count,
                  desc_t(
                      action.desc
-                 ) + longint'($signed(
-                     model_d_active
-                 )) - model_lead
+                 ) + model_d_total() - model_lead
                  ));
           if (ctx_busy[seq_job_ctx]) fail($sformatf("context %0d given twice", seq_job_ctx));
           ctx_busy[seq_job_ctx] = 1;
@@ -869,13 +1132,14 @@ module tb_seq;
         end
       end
     end
-    if (checking && seq_bank_alloc && (!seq_job_valid || seq_bank_alloc_id !== seq_job_bank))
+    if (checking && seq_bank_alloc && (!seq_job_valid || seq_bank_alloc_id !== seq_job_bank) &&
+        !(model_search_active && seq_bank_alloc_id))
       fail("bank allocation without a dispatch to that bank");
   end
 
   // Check every FFT request against the slot it names
   always @(posedge clk) begin
-    if (checking && seq_fft_req_valid && fft_req_ready) begin
+    if (checking && seq_fft_req_valid && fft_req_ready && !model_search_active) begin
       int b;
       int l;
       longint unsigned start;
@@ -914,7 +1178,7 @@ module tb_seq;
       $display("  cycle %0d: record symbol %0d", cycle, fe_sym_index);
   always @(posedge clk)
     if (verbose && seq_smp_boundary)
-      $display("  cycle %0d: boundary %0d", cycle, seq_smp_index);
+      $display("  cycle %0d: boundary %0d slot %0d", cycle, seq_smp_index, seq_slot_count);
   bit auto_done = 1'b1;
   int fft_delay = 60;
   int last_sym = -1;
@@ -941,32 +1205,43 @@ module tb_seq;
     end
   end
 
-  // FFT completion and grid written flags
+  // FFT completion and grid written flags, one completion per cycle in request order
+  typedef struct {
+    longint due;
+    int bank;
+    int sym;
+  } fft_pending_t;
+  fft_pending_t fft_pending[$];
+
   always @(posedge clk) begin
     if (checking && seq_fft_req_valid && fft_req_ready) begin
-      automatic int b = seq_fft_req_bank;
-      automatic int l = seq_fft_req_sym;
-      fork
-        begin
-          repeat (fft_delay) @(negedge clk);
-          while (fft_done_valid) @(negedge clk);
-          fft_done_valid <= 1'b1;
-          fft_done_bank <= 1'(b);
-          fft_done_sym <= 4'(l);
-          grid_written[14*b+l] <= 1'b1;
-          @(negedge clk);
-          fft_done_valid <= 1'b0;
-        end
-      join_none
+      fft_pending_t pending;
+      pending.due  = cycle + fft_delay;
+      pending.bank = seq_fft_req_bank;
+      pending.sym  = seq_fft_req_sym;
+      fft_pending.push_back(pending);
+      grid_written[14*pending.bank+pending.sym] <= 1'b0;
     end
     if (checking && seq_bank_alloc) grid_written[14*seq_bank_alloc_id+:14] <= '0;
+  end
+
+  always @(negedge clk) begin
+    fft_done_valid <= 1'b0;
+    if (fft_pending.size() != 0 && fft_pending[0].due <= cycle) begin
+      fft_pending_t pending;
+      pending = fft_pending.pop_front();
+      fft_done_valid <= 1'b1;
+      fft_done_bank <= 1'(pending.bank);
+      fft_done_sym <= 4'(pending.sym);
+      grid_written[14*pending.bank+pending.sym] <= 1'b1;
+    end
   end
 
   // Finish a job once all its symbols are written
   always @(posedge clk) begin
     if (checking && auto_done) begin
       for (int c = 0; c < 6; c++) begin
-        if (ctx_busy[c] && !eq_job_done) begin
+        if (ctx_busy[c] && !eq_job_done && !sss_job_done && ctx_desc[c][1:0] != SEARCH) begin
           bit [13:0] syms;
           syms = job_syms(ctx_desc[c]);
           if ((grid_written[14*ctx_bank[c]+:14] & syms) == syms) begin
@@ -980,6 +1255,18 @@ module tb_seq;
 
   task automatic finish_job(int c, bit flagged);
     ctx_busy[c] = 0;
+    if (ctx_desc[c][1:0] == SSB) begin
+      fork
+        begin
+          @(negedge clk);
+          sss_job_done     <= 1'b1;
+          sss_job_done_ctx <= 3'(c);
+          @(negedge clk);
+          sss_job_done <= 1'b0;
+        end
+      join_none
+      return;
+    end
     fork
       begin
         @(negedge clk);
@@ -995,7 +1282,12 @@ module tb_seq;
   // Track finished jobs and released banks
   always @(posedge clk) begin
     if (checking && eq_job_done) model_slot[ctx_bank[eq_job_done_ctx]].jobs--;
-    if (checking && seq_bank_release && !seq_srst && !model_srst_busy) begin
+    if (checking && sss_job_done && ctx_desc[sss_job_done_ctx][1:0] == SSB)
+      model_slot[ctx_bank[sss_job_done_ctx]].jobs--;
+    if (checking && seq_event_valid && seq_event_code == 0 && model_search_active &&
+        seq_event_tag == 4'(model_search_tag))
+      model_search_active = 0;
+    if (checking && seq_bank_release && !seq_srst && !model_srst_busy && !model_search_active) begin
       int b;
       b = seq_bank_release_id;
       if (!model_slot[b].valid) fail($sformatf("release of free bank %0d", b));
@@ -1162,6 +1454,7 @@ module tb_seq;
     model_slot[0] = '{default: 0};
     model_slot[1] = '{default: 0};
     model_no_bank_valid = 0;
+    model_search_active = 0;
     expected_actions.delete();
     foreach (ctx_busy[c]) ctx_busy[c] = 0;
     last_sym = -1;
@@ -1188,6 +1481,9 @@ module tb_seq;
     if (model_count >= stop) fail("jobs did not drain");
   endtask
 
+  `include "tb_seq_meas_tests.svh"
+  `include "tb_seq_search_tests.svh"
+  `include "tb_seq_track_tests.svh"
   `include "tb_seq_tests.svh"
 
   initial begin
