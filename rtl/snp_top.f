@@ -8,4 +8,7 @@
 -f snp_rs/snp_rs.f
 -f snp_chest/snp_chest.f
 -f snp_eq/snp_eq.f
+-f snp_pss/snp_pss.f
+-f snp_sss/snp_sss.f
+-f snp_trk/snp_trk.f
 snp_top.v

@@ -40,6 +40,9 @@ module snp_top (
   wire         top_clk_chest;
   wire         top_clk_eq;
   wire         top_clk_csr;
+  wire         top_clk_pss;
+  wire         top_clk_sss;
+  wire         top_clk_trk;
 
   // Unit outputs
   wire         seq_smp_valid;
@@ -222,11 +225,94 @@ module snp_top (
   wire         eq_closing;
   wire         eq_idle;
   wire [  4:0] fe_gain;
+  wire         chest_ifft_valid;
+  wire [ 63:0] chest_ifft_data;
+  wire         chest_ifft_last;
+  wire         chest_trk_valid;
+  wire         chest_trk_bank;
+  wire [  3:0] chest_trk_sym;
+  wire [  5:0] chest_trk_exp;
+  wire [ 31:0] chest_trk_freq_re;
+  wire [ 31:0] chest_trk_freq_im;
+  wire [  3:0] chest_trk_freq_delta;
+  wire [ 31:0] chest_trk_time_re;
+  wire [ 31:0] chest_trk_time_im;
+  wire         chest_trk_time_valid;
+  wire [  3:0] chest_trk_time_dist;
+  wire [ 23:0] chest_trk_noise;
 
-  // Hold the inverse-transform input idle, because snp_chest has no LS stream port yet
-  wire         chest_ifft_valid = 1'b0;
-  wire [ 63:0] chest_ifft_data = 64'd0;
-  wire         chest_ifft_last = 1'b0;
+  // Search, tracking and measurement nets
+  wire         seq_search_run;
+  wire         seq_search_burst;
+  wire [  3:0] seq_search_burst_num;
+  wire         seq_search_end;
+  wire [  3:0] seq_cand_lock;
+  wire         seq_sss_start;
+  wire [  1:0] seq_sss_cand;
+  wire [  3:0] seq_sss_gen;
+  wire [  1:0] seq_sss_root;
+  wire [  2:0] seq_sss_shift;
+  wire         seq_sss_bank;
+  wire [  3:0] seq_sss_slot;
+  wire [ 31:0] seq_sss_timing;
+  wire [ 15:0] seq_sss_cfo;
+  wire         seq_nco_load;
+  wire [ 31:0] seq_nco_load_value;
+  wire [ 13:0] seq_search_status;
+  wire [ 13:0] seq_slot_count;
+  wire [ 31:0] seq_nco_inc;
+  wire [ 15:0] seq_timing_d;
+  wire [  1:0] seq_ds_class;
+  wire [ 31:0] seq_trk_freq;
+  wire [ 31:0] seq_trk_sco;
+  wire [ 15:0] seq_trk_g;
+  wire         seq_gate_pss;
+  wire         seq_gate_sss;
+  wire         seq_gate_trk;
+  wire [  7:0] cfg_search_threshold;
+  wire [  7:0] cfg_search_margin;
+  wire [  3:0] cfg_search_bursts;
+  wire [ 20:0] cfg_search_period;
+  wire         cfg_trk_freq;
+  wire         cfg_trk_sco;
+  wire         cfg_trk_timing;
+  wire         cfg_trk_ds_class;
+  wire         cfg_trk_record;
+  wire [ 23:0] cfg_trk_gains;
+  wire         csr_trk_clear;
+  wire [  3:0] pss_cand_valid;
+  wire [ 83:0] pss_cand_timing;
+  wire [  7:0] pss_cand_root;
+  wire [ 63:0] pss_cand_cfo;
+  wire [ 63:0] pss_cand_metric;
+  wire [ 15:0] pss_cand_gen;
+  wire [  1:0] pss_best;
+  wire         pss_period_done;
+  wire         pss_idle;
+  wire         sss_grid_req;
+  wire         sss_grid_bank;
+  wire [  3:0] sss_grid_sym;
+  wire [  8:0] sss_grid_sc;
+  wire         sss_cand_done;
+  wire [  1:0] sss_cand_done_cand;
+  wire         sss_lead;
+  wire         sss_meas_valid;
+  wire [127:0] sss_meas_data;
+  wire         sss_job_done;
+  wire [  2:0] sss_job_done_ctx;
+  wire         sss_idle;
+  wire         trk_meas_valid;
+  wire [ 13:0] trk_meas_slot;
+  wire         trk_meas_freq;
+  wire         trk_meas_sco;
+  wire         trk_meas_timing;
+  wire [ 31:0] trk_freq;
+  wire [ 31:0] trk_sco;
+  wire [  7:0] trk_timing_step;
+  wire [  1:0] trk_ds_class;
+  wire         trk_rec_valid;
+  wire [127:0] trk_rec_data;
+  wire         trk_idle;
 
   snp_rst_sync u_rst_sync (
       .clk        (clk),
@@ -290,6 +376,27 @@ module snp_top (
       .gclk   (top_clk_csr)
   );
 
+  snp_clk_gate u_gate_pss (
+      .clk    (clk),
+      .en     (seq_gate_pss),
+      .test_en(test_en),
+      .gclk   (top_clk_pss)
+  );
+
+  snp_clk_gate u_gate_sss (
+      .clk    (clk),
+      .en     (seq_gate_sss),
+      .test_en(test_en),
+      .gclk   (top_clk_sss)
+  );
+
+  snp_clk_gate u_gate_trk (
+      .clk    (clk),
+      .en     (seq_gate_trk),
+      .test_en(test_en),
+      .gclk   (top_clk_trk)
+  );
+
   snp_seq u_seq (
       .clk(clk),
       .rst_n(top_rst_n),
@@ -309,6 +416,15 @@ module snp_top (
       .cfg_wake_lead(cfg_wake_lead),
       .cfg_deadline(cfg_deadline),
       .cfg_gating(cfg_gating),
+      .cfg_nco_inc(cfg_nco_inc),
+      .cfg_ds_class(cfg_ds_class),
+      .cfg_trk_freq(cfg_trk_freq),
+      .cfg_trk_sco(cfg_trk_sco),
+      .cfg_trk_timing(cfg_trk_timing),
+      .cfg_trk_ds_class(cfg_trk_ds_class),
+      .csr_trk_clear(csr_trk_clear),
+      .cfg_search_bursts(cfg_search_bursts),
+      .cfg_search_period(cfg_search_period),
       .seq_smp_valid(seq_smp_valid),
       .seq_smp_data(seq_smp_data),
       .seq_smp_index(seq_smp_index),
@@ -352,6 +468,51 @@ module snp_top (
       .eq_job_done(eq_job_done),
       .eq_job_done_ctx(eq_job_done_ctx),
       .eq_job_done_flagged(eq_job_done_flagged),
+      .seq_search_run(seq_search_run),
+      .seq_search_burst(seq_search_burst),
+      .seq_search_burst_num(seq_search_burst_num),
+      .seq_search_end(seq_search_end),
+      .pss_period_done(pss_period_done),
+      .pss_cand_valid(pss_cand_valid),
+      .pss_cand_timing(pss_cand_timing),
+      .pss_cand_root(pss_cand_root),
+      .pss_cand_cfo(pss_cand_cfo),
+      .pss_cand_gen(pss_cand_gen),
+      .pss_best(pss_best),
+      .seq_cand_lock(seq_cand_lock),
+      .seq_sss_start(seq_sss_start),
+      .seq_sss_cand(seq_sss_cand),
+      .seq_sss_gen(seq_sss_gen),
+      .seq_sss_root(seq_sss_root),
+      .seq_sss_shift(seq_sss_shift),
+      .seq_sss_bank(seq_sss_bank),
+      .seq_sss_slot(seq_sss_slot),
+      .seq_sss_timing(seq_sss_timing),
+      .seq_sss_cfo(seq_sss_cfo),
+      .sss_cand_done(sss_cand_done),
+      .sss_cand_done_cand(sss_cand_done_cand),
+      .sss_lead(sss_lead),
+      .sss_job_done(sss_job_done),
+      .sss_job_done_ctx(sss_job_done_ctx),
+      .seq_nco_load(seq_nco_load),
+      .seq_nco_load_value(seq_nco_load_value),
+      .seq_search_status(seq_search_status),
+      .seq_slot_count(seq_slot_count),
+      .trk_meas_valid(trk_meas_valid),
+      .trk_meas_slot(trk_meas_slot),
+      .trk_meas_freq(trk_meas_freq),
+      .trk_meas_sco(trk_meas_sco),
+      .trk_meas_timing(trk_meas_timing),
+      .trk_freq(trk_freq),
+      .trk_sco(trk_sco),
+      .trk_timing_step(trk_timing_step),
+      .trk_ds_class(trk_ds_class),
+      .seq_nco_inc(seq_nco_inc),
+      .seq_timing_d(seq_timing_d),
+      .seq_ds_class(seq_ds_class),
+      .seq_trk_freq(seq_trk_freq),
+      .seq_trk_sco(seq_trk_sco),
+      .seq_trk_g(seq_trk_g),
       .seq_srst(seq_srst),
       .seq_busy(seq_busy),
       .seq_queue_count(seq_queue_count),
@@ -377,6 +538,16 @@ module snp_top (
       .eq_est_req(eq_est_req),
       .eq_sym_done(eq_sym_done),
       .eq_idle(eq_idle),
+      .pss_idle(pss_idle),
+      .fe_pss_valid(fe_pss_valid),
+      .sss_idle(sss_idle),
+      .trk_idle(trk_idle),
+      .fft_cp_valid(fft_cp_valid),
+      .fft_out_inverse(fft_out_inverse),
+      .chest_trk_valid(chest_trk_valid),
+      .seq_gate_pss(seq_gate_pss),
+      .seq_gate_sss(seq_gate_sss),
+      .seq_gate_trk(seq_gate_trk),
       .seq_gate_fe(seq_gate_fe),
       .seq_gate_fft(seq_gate_fft),
       .seq_gate_buf(seq_gate_buf),
@@ -422,6 +593,16 @@ module snp_top (
       .eq_closing(eq_closing),
       .fe_gain(fe_gain),
       .fe_agc_level(fe_agc_level),
+      .seq_nco_load(seq_nco_load),
+      .seq_nco_load_value(seq_nco_load_value),
+      .seq_search_status(seq_search_status),
+      .seq_trk_freq(seq_trk_freq),
+      .seq_trk_sco(seq_trk_sco),
+      .seq_trk_g(seq_trk_g),
+      .sss_meas_valid(sss_meas_valid),
+      .sss_meas_data(sss_meas_data),
+      .trk_rec_valid(trk_rec_valid),
+      .trk_rec_data(trk_rec_data),
       .csr_push_req(csr_push_req),
       .csr_push_desc(csr_push_desc),
       .csr_enable(csr_enable),
@@ -449,7 +630,18 @@ module snp_top (
       .cfg_ds_class(cfg_ds_class),
       .cfg_snr_class(cfg_snr_class),
       .cfg_llr_scale(cfg_llr_scale),
-      .cfg_gating(cfg_gating)
+      .cfg_gating(cfg_gating),
+      .cfg_search_threshold(cfg_search_threshold),
+      .cfg_search_margin(cfg_search_margin),
+      .cfg_search_bursts(cfg_search_bursts),
+      .cfg_search_period(cfg_search_period),
+      .cfg_trk_freq(cfg_trk_freq),
+      .cfg_trk_sco(cfg_trk_sco),
+      .cfg_trk_timing(cfg_trk_timing),
+      .cfg_trk_ds_class(cfg_trk_ds_class),
+      .cfg_trk_record(cfg_trk_record),
+      .cfg_trk_gains(cfg_trk_gains),
+      .csr_trk_clear(csr_trk_clear)
   );
 
   snp_fe u_fe (
@@ -474,7 +666,7 @@ module snp_top (
       .cfg_agc_min(cfg_agc_min),
       .cfg_agc_max(cfg_agc_max),
       .cfg_agc_latency(cfg_agc_latency),
-      .cfg_nco_inc(cfg_nco_inc),
+      .cfg_nco_inc(seq_nco_inc),
       .fe_buf_we(fe_buf_we),
       .fe_buf_addr(fe_buf_addr),
       .fe_buf_wdata(fe_buf_wdata),
@@ -572,10 +764,10 @@ module snp_top (
       .grid_chest_rexp0(grid_chest_rexp0),
       .grid_chest_rexp1(grid_chest_rexp1),
       .grid_chest_rflag(grid_chest_rflag),
-      .sss_grid_req(1'b0),
-      .sss_grid_bank(1'b0),
-      .sss_grid_sym(4'd0),
-      .sss_grid_sc(9'd0),
+      .sss_grid_req(sss_grid_req),
+      .sss_grid_bank(sss_grid_bank),
+      .sss_grid_sym(sss_grid_sym),
+      .sss_grid_sc(sss_grid_sc),
       .grid_sss_gnt(grid_sss_gnt),
       .grid_sss_rvalid(grid_sss_rvalid),
       .grid_sss_rdata(grid_sss_rdata),
@@ -668,6 +860,24 @@ module snp_top (
       .eq_job_done_ctx(eq_job_done_ctx),
       .cfg_ds_class(cfg_ds_class),
       .cfg_snr_class(cfg_snr_class),
+      .cfg_trk_ds_enable(cfg_trk_ds_class),
+      .trk_ds_class(seq_ds_class),
+      .chest_ifft_valid(chest_ifft_valid),
+      .fft_ifft_ready(fft_ifft_ready),
+      .chest_ifft_data(chest_ifft_data),
+      .chest_ifft_last(chest_ifft_last),
+      .chest_trk_valid(chest_trk_valid),
+      .chest_trk_bank(chest_trk_bank),
+      .chest_trk_sym(chest_trk_sym),
+      .chest_trk_exp(chest_trk_exp),
+      .chest_trk_freq_re(chest_trk_freq_re),
+      .chest_trk_freq_im(chest_trk_freq_im),
+      .chest_trk_freq_delta(chest_trk_freq_delta),
+      .chest_trk_time_re(chest_trk_time_re),
+      .chest_trk_time_im(chest_trk_time_im),
+      .chest_trk_time_valid(chest_trk_time_valid),
+      .chest_trk_time_dist(chest_trk_time_dist),
+      .chest_trk_noise(chest_trk_noise),
       .chest_idle(chest_idle)
   );
 
@@ -724,6 +934,127 @@ module snp_top (
       .axis_tuser(axis_tuser),
       .axis_tlast(axis_tlast),
       .eq_idle(eq_idle)
+  );
+
+  snp_pss u_pss (
+      .clk(top_clk_pss),
+      .rst_n(top_rst_n),
+      .seq_srst(seq_srst),
+      .seq_smp_valid(seq_smp_valid),
+      .fe_pss_valid(fe_pss_valid),
+      .fe_pss_data(fe_pss_data),
+      .seq_search_run(seq_search_run),
+      .seq_search_burst(seq_search_burst),
+      .seq_search_burst_num(seq_search_burst_num),
+      .seq_search_end(seq_search_end),
+      .seq_cand_lock(seq_cand_lock),
+      .cfg_search_threshold(cfg_search_threshold),
+      .pss_cand_valid(pss_cand_valid),
+      .pss_cand_timing(pss_cand_timing),
+      .pss_cand_root(pss_cand_root),
+      .pss_cand_cfo(pss_cand_cfo),
+      .pss_cand_metric(pss_cand_metric),
+      .pss_cand_gen(pss_cand_gen),
+      .pss_best(pss_best),
+      .pss_period_done(pss_period_done),
+      .pss_idle(pss_idle)
+  );
+
+  snp_sss u_sss (
+      .clk(top_clk_sss),
+      .rst_n(top_rst_n),
+      .seq_srst(seq_srst),
+      .seq_job_valid(seq_job_valid),
+      .seq_job_ctx(seq_job_ctx),
+      .seq_job_bank(seq_job_bank),
+      .seq_job_desc(seq_job_desc),
+      .seq_search_run(seq_search_run),
+      .seq_search_end(seq_search_end),
+      .seq_sss_start(seq_sss_start),
+      .seq_sss_cand(seq_sss_cand),
+      .seq_sss_gen(seq_sss_gen),
+      .seq_sss_root(seq_sss_root),
+      .seq_sss_shift(seq_sss_shift),
+      .seq_sss_bank(seq_sss_bank),
+      .seq_sss_slot(seq_sss_slot),
+      .seq_sss_timing(seq_sss_timing),
+      .seq_sss_cfo(seq_sss_cfo),
+      .cfg_cell_id(cfg_cell_id),
+      .cfg_search_margin(cfg_search_margin),
+      .grid_written(grid_written),
+      .sss_grid_req(sss_grid_req),
+      .sss_grid_bank(sss_grid_bank),
+      .sss_grid_sym(sss_grid_sym),
+      .sss_grid_sc(sss_grid_sc),
+      .grid_sss_gnt(grid_sss_gnt),
+      .grid_sss_rvalid(grid_sss_rvalid),
+      .grid_sss_rdata(grid_sss_rdata),
+      .grid_sss_rexp0(grid_sss_rexp0),
+      .grid_sss_rexp1(grid_sss_rexp1),
+      .grid_sss_rflag(grid_sss_rflag),
+      .sss_cand_done(sss_cand_done),
+      .sss_cand_done_cand(sss_cand_done_cand),
+      .sss_lead(sss_lead),
+      .sss_meas_valid(sss_meas_valid),
+      .sss_meas_data(sss_meas_data),
+      .sss_job_done(sss_job_done),
+      .sss_job_done_ctx(sss_job_done_ctx),
+      .sss_idle(sss_idle)
+  );
+
+  snp_trk u_trk (
+      .clk(top_clk_trk),
+      .rst_n(top_rst_n),
+      .seq_srst(seq_srst),
+      .seq_smp_boundary(seq_smp_boundary),
+      .seq_slot_count(seq_slot_count),
+      .seq_count(seq_count),
+      .seq_timing_d(seq_timing_d),
+      .seq_ram_sleep_trk(1'b0),
+      .fft_cp_valid(fft_cp_valid),
+      .fft_cp_bank(fft_cp_bank),
+      .fft_cp_sym(fft_cp_sym),
+      .fft_cp_re(fft_cp_re),
+      .fft_cp_im(fft_cp_im),
+      .fft_out_valid(fft_out_valid),
+      .fft_out_bin(fft_out_bin),
+      .fft_out_ant(fft_out_ant),
+      .fft_out_re(fft_out_re),
+      .fft_out_im(fft_out_im),
+      .fft_out_exp(fft_out_exp),
+      .fft_out_inverse(fft_out_inverse),
+      .fft_out_last(fft_out_last),
+      .chest_trk_valid(chest_trk_valid),
+      .chest_trk_bank(chest_trk_bank),
+      .chest_trk_sym(chest_trk_sym),
+      .chest_trk_exp(chest_trk_exp),
+      .chest_trk_freq_re(chest_trk_freq_re),
+      .chest_trk_freq_im(chest_trk_freq_im),
+      .chest_trk_freq_delta(chest_trk_freq_delta),
+      .chest_trk_time_re(chest_trk_time_re),
+      .chest_trk_time_im(chest_trk_time_im),
+      .chest_trk_time_valid(chest_trk_time_valid),
+      .chest_trk_time_dist(chest_trk_time_dist),
+      .chest_trk_noise(chest_trk_noise),
+      .cfg_trk_freq(cfg_trk_freq),
+      .cfg_trk_sco(cfg_trk_sco),
+      .cfg_trk_timing(cfg_trk_timing),
+      .cfg_trk_ds_class(cfg_trk_ds_class),
+      .cfg_trk_record(cfg_trk_record),
+      .cfg_trk_clear(csr_trk_clear),
+      .cfg_trk_gains(cfg_trk_gains),
+      .trk_meas_valid(trk_meas_valid),
+      .trk_meas_slot(trk_meas_slot),
+      .trk_meas_freq(trk_meas_freq),
+      .trk_meas_sco(trk_meas_sco),
+      .trk_meas_timing(trk_meas_timing),
+      .trk_freq(trk_freq),
+      .trk_sco(trk_sco),
+      .trk_timing_step(trk_timing_step),
+      .trk_ds_class(trk_ds_class),
+      .trk_rec_valid(trk_rec_valid),
+      .trk_rec_data(trk_rec_data),
+      .trk_idle(trk_idle)
   );
 
   assign trx_gain = fe_gain;
