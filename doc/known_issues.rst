@@ -138,8 +138,8 @@ Checks not met or not run
      - The must-pass unit tests check snp_sss records against the truth of
        the stimulus (identity, shift, SSB index, half-frame) only.
    * - snp_sss timing
-     - ``make synth DESIGN=snp_sss`` gives 126,909 cells (66,237 of them
-       mapping buffers), two macros and 1.82 mm2, with setup slack +1.47 ns
+     - ``make synth DESIGN=snp_sss`` gives 129,847 cells (67,866 of them
+       mapping buffers), two macros and 1.85 mm2, with setup slack +0.94 ns
        at the slow corner and +2.60 ns at the fast corner. Hold fails by up
        to -0.59 ns only at the SRAM input pins, before placement and its
        hold repair. ``make place DESIGN=snp_sss`` has not been run.

@@ -364,8 +364,9 @@ until the work it started is done, and also while ``sss_cand_done``,
 ``sss_meas_valid`` or ``sss_job_done`` is high, so that a gated clock never
 holds a pulse. A SEARCH dispatch only records the job's context and tag and
 clears the candidate state, in the cycle it arrives. ``sss_cand_done``
-pulses exactly once for each start that is served. ``seq_srst`` drops every pending
-request, item and record, and clears the candidate state.
+pulses exactly once for each start that is served. ``seq_srst`` and
+``rst_n`` drop every pending request, item and record, and clear the
+candidate state, so the next burst of every candidate is a first burst.
 
 Timing
 ------

@@ -1,4 +1,4 @@
-// SSS energies, products and PBCH DMRS metrics
+// SSS energies and products
 
 module snp_sss_front (
     input  wire              clk,
