@@ -143,6 +143,12 @@ Checks not met or not run
        at the slow corner and +2.60 ns at the fast corner. Hold fails by up
        to -0.59 ns only at the SRAM input pins, before placement and its
        hold repair. ``make place DESIGN=snp_sss`` has not been run.
+   * - snp_sss area and read energy
+     - The eight 20 x 16 multipliers of snp_sss_front work only during the
+       energy and product passes, about 1,000 of the 132,000 cycles of a
+       candidate, and could be shared. The correlator reads the product
+       buffer once per cycle and shift, so three shifts read each word three
+       times per identity.
    * - snp_sss in the top level
      - snp_top ties off the third grid read port and does not instantiate
        snp_sss, so ``make elab`` elaborates snp_sss as a separate top and no

@@ -12,6 +12,7 @@ bind snp_sss snp_sss_sva u_snp_sss_sva (
     .sss_grid_bank     (sss_grid_bank),
     .sss_grid_sym      (sss_grid_sym),
     .sss_grid_sc       (sss_grid_sc),
+    .grid_sss_gnt      (grid_sss_gnt),
     .sss_cand_done     (sss_cand_done),
     .sss_cand_done_cand(sss_cand_done_cand),
     .sss_meas_valid    (sss_meas_valid),

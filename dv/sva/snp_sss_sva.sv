@@ -12,6 +12,7 @@ module snp_sss_sva (
     input logic         sss_grid_bank,
     input logic [  3:0] sss_grid_sym,
     input logic [  8:0] sss_grid_sc,
+    input logic         grid_sss_gnt,
     input logic         sss_cand_done,
     input logic [  1:0] sss_cand_done_cand,
     input logic         sss_meas_valid,
@@ -54,6 +55,14 @@ module snp_sss_sva (
       sss_grid_req |-> int'(sss_grid_sc) < SC_LIMIT && int'(sss_grid_sym) < BANK_SYMBOLS)
   else
     $error("snp_sss: read outside the grid, symbol %0d subcarrier %0d", sss_grid_sym, sss_grid_sc);
+
+  // A refused read stays presented with the same address
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      sss_grid_req && !grid_sss_gnt |=> sss_grid_req && $stable(
+      {sss_grid_bank, sss_grid_sym, sss_grid_sc}
+  ))
+  else $error("snp_sss: refused read withdrawn or changed");
 
   // One done pulse per start
   a_start_once :
