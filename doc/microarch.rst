@@ -389,7 +389,7 @@ Search (snp_seq, snp_pss, snp_sss)
   ``seq_search_end``. ``cfg_search_margin`` (8) and ``cfg_search_threshold``
   (8) come from snp_csr. snp_sss has the third grid read port
   (``sss_grid_*``), reads ``grid_written`` and holds its metric store
-  asleep while ``seq_search_run`` is low.
+  asleep while ``seq_search_run`` is low and no candidate work remains.
 
 SSB jobs (snp_seq to snp_sss)
   snp_sss takes SSB jobs from ``seq_job_valid`` like the other units, reads

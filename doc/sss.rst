@@ -140,9 +140,11 @@ Metric store
 ------------
 
 The store is one 4096 x 16 single-port RAM, address ``1024 c + h`` for
-candidate ``c``. Its sleep input is high while ``seq_search_run`` is low, so
-its contents are lost between searches. Each hypothesis of a candidate is
-read once and written once per burst::
+candidate ``c``. Its sleep input is high while ``seq_search_run`` is low and
+no candidate start is pending or served, so its contents are lost between
+searches. A search that ends, with ``seq_search_run`` falling, before its
+last candidates are served keeps the store awake for them. Each hypothesis
+of a candidate is read once and written once per burst::
 
     M = sat(M_old + u, 16)
 
@@ -316,7 +318,7 @@ Ports
      - in
      - 1
      - Search level and end pulse. The metric store sleeps while
-       ``seq_search_run`` is low.
+       ``seq_search_run`` is low and no candidate work remains.
    * - ``seq_sss_start``, ``seq_sss_cand``, ``seq_sss_gen``,
        ``seq_sss_root``, ``seq_sss_shift``, ``seq_sss_bank``,
        ``seq_sss_slot``, ``seq_sss_timing``, ``seq_sss_cfo``
@@ -418,7 +420,8 @@ compares every record bit for bit.
      - Four cells at 10 dB, one burst.
    * - ``sss_lead``
      - One cell at 3 dB and three candidates of noise alone, margin 8, the
-       lead must be high.
+       lead must be high. The search ends, and ``seq_search_run`` falls,
+       before the candidates are served.
    * - ``sss_shift``
      - Integer shifts of -1, 0 and +1, margin 0, the lead must stay low.
    * - ``sss_pbch``

@@ -96,9 +96,10 @@ module snp_sss_sva (
       seq_srst |=> !sss_meas_valid && !sss_job_done && !sss_cand_done)
   else $error("snp_sss: output during soft reset");
 
-  // The metric store is used only during a search
+  // The metric store is used only during a search or for its last candidates
   a_store_search :
-  assert property (@(posedge clk) disable iff (!rst_n) sss_store_en |-> seq_search_run)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sss_store_en |-> seq_search_run || outstanding != '0)
   else $error("snp_sss: metric store access outside a search");
 
   // At most two SSB jobs wait, one per slot in flight

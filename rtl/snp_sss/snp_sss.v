@@ -104,6 +104,8 @@ module snp_sss (
   wire signed [15:0] sss_meas_sinr;
   wire               sss_read_busy;
   wire               sss_ctl_idle;
+  wire               sss_search_work;
+  wire               sss_store_sleep;
 
   snp_sss_ctl u_ctl (
       .clk               (clk),
@@ -152,6 +154,7 @@ module snp_sss (
       .sss_meas_data     (sss_meas_data),
       .sss_job_done      (sss_job_done),
       .sss_job_done_ctx  (sss_job_done_ctx),
+      .sss_search_work   (sss_search_work),
       .sss_idle          (sss_ctl_idle)
   );
 
@@ -251,7 +254,7 @@ module snp_sss (
       .clk            (clk),
       .rst_n          (rst_n),
       .seq_srst       (seq_srst),
-      .seq_search_run (seq_search_run),
+      .sss_store_sleep(sss_store_sleep),
       .sss_buf_we     (sss_buf_we),
       .sss_buf_waddr  (sss_buf_waddr),
       .sss_buf_wdata  (sss_buf_wdata),
@@ -292,6 +295,9 @@ module snp_sss (
       .sss_meas_rsrp  (sss_meas_rsrp),
       .sss_meas_sinr  (sss_meas_sinr)
   );
+
+  // Keep the metric store awake until the last candidate work of a search is done
+  assign sss_store_sleep = !seq_search_run && !sss_search_work;
 
   assign sss_idle = sss_ctl_idle && !sss_read_busy && !sss_corr_busy;
 

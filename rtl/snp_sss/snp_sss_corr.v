@@ -4,7 +4,7 @@ module snp_sss_corr (
     input  wire              clk,
     input  wire              rst_n,
     input  wire              seq_srst,
-    input  wire              seq_search_run,
+    input  wire              sss_store_sleep,
     input  wire              sss_buf_we,
     input  wire       [ 8:0] sss_buf_waddr,
     input  wire       [31:0] sss_buf_wdata,
@@ -392,7 +392,7 @@ module snp_sss_corr (
       .ADDR_WIDTH(12)
   ) u_store (
       .clk(clk),
-      .sleep(!seq_search_run),
+      .sleep(sss_store_sleep),
       .en(sss_corr_store_read || sss_corr_store_write),
       .we(sss_corr_store_write),
       .addr (sss_corr_store_write ? {sss_corr_cand_q, sss_corr_hyp_s3} :

@@ -47,6 +47,7 @@ module snp_sss_ctl (
     output reg         [127:0] sss_meas_data,
     output reg                 sss_job_done,
     output reg         [  2:0] sss_job_done_ctx,
+    output wire                sss_search_work,
     output wire                sss_idle
 );
 
@@ -480,6 +481,10 @@ module snp_sss_ctl (
       endcase
     end
   end
+
+  // Candidate work pending or in progress
+  assign sss_search_work = sss_pend != {CANDS{1'b0}} ||
+      (sss_state != ST_IDLE && sss_state != ST_PREP && sss_item_search);
 
   // Stay awake while a pulse is out, or a stopped clock would hold it high
   assign sss_idle = sss_pend == {CANDS{1'b0}} && sss_ssb_count == 2'd0 && !sss_end_pending &&

@@ -150,14 +150,14 @@ def build(test, rng):
         case.emit("wait_all")
         case.emit("end")
     elif test == "lead":
-        # One cell and three candidates of noise alone: the cell leads
+        # One cell and three candidates of noise alone: the cell leads. The search
+        # ends, with the run level, before the candidates are served.
         search_job(case, 2, 4, 8)
         case.candidate(0, 1, int(cells[0]), int(rng.integers(0, 8)), 3.0, 0)
         for cand in range(1, 4):
             case.candidate(cand, 1, int(cells[cand]), 0, 0.0, 0, amplitude=0.0)
-        case.emit("wait_all")
+        case.emit("end_now")
         case.emit("expect_lead", 1)
-        case.emit("end")
     elif test == "shift":
         # Every integer shift, margin zero so the lead stays low
         search_job(case, 1, 3, 0)

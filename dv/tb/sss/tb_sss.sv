@@ -547,6 +547,18 @@ module tb_sss;
           // The next job comes in the first cycle after the reset
           immediate = 1'b1;
         end
+        "end_now": begin
+          // End the search before the candidates are done, with the run level
+          @(negedge clk);
+          seq_search_end <= 1'b1;
+          seq_search_run <= 1'b0;
+          @(negedge clk);
+          seq_search_end <= 1'b0;
+          wait_jobs(1);
+          if (job_done_ctx[0] != search_ctx) fail("search job context");
+          wait_all_done();
+          check_search();
+        end
         "end": begin
           @(negedge clk);
           seq_search_end <= 1'b1;
