@@ -201,7 +201,7 @@ flight, and a symbol that starts while ``seq_srst`` is high is not measured.
 Synthesis
 ---------
 
-``make synth DESIGN=snp_fe NUM_CORES=2`` on commit 53957e9 gives the figures
+``make synth DESIGN=snp_fe NUM_CORES=2`` on commit b7c8587 gives the figures
 below at the 13.021 ns clock, before placement, next to those that
 ``syn/README.rst`` records for commit 050c468, before the antenna state was
 read early.
@@ -212,23 +212,31 @@ read early.
    * - Figure
      - Before
      - Now
-   * - Cells (buffers)
+   * - Cells (mapping buffers)
      - 70,576
-     - 71,683 (37,288)
+     - 47,194 (12,976)
+   * - Registers
+     - not recorded
+     - 2,993
    * - Area
      - 0.833 mm²
-     - 0.848 mm²
+     - 0.587 mm²
    * - Worst setup slack, slow and fast corners
      - 1.353 ns and 5.949 ns
-     - 2.176 ns and 6.217 ns
+     - 2.910 ns and 6.523 ns
    * - Worst hold slack, slow and fast corners
      - 0.166 ns and 0.014 ns
      - 0.166 ns and 0.014 ns
 
-The DC error register ``fe_err_q_s3`` now has 5.96 ns of setup slack at the
-slow corner, and ``fe_ant_s2`` drives only the next stage's antenna flag.
-The worst setup path is now the ``cfg_nco_inc`` input into the phase
-accumulator, under the 30 % input budget of the unit constraints.
+Most of the difference in cells and area is mapping buffers, whose number
+varies between runs: a run on commit 53957e9, whose logic differs only in
+which copy of a valid flag enables 68 registers, gave 71,683 cells with
+37,288 buffers, and about 34,300 other cells in both runs. The DC error
+register ``fe_err_q_s3`` had 5.96 ns of setup slack at the slow corner in
+that run, and ``fe_ant_s2`` drives only the next stage's antenna flag. The
+worst setup path is now the ``cfg_nco_inc`` input into the phase
+accumulator, under the 30 % input budget of the unit constraints. No
+register output in the unit drives more than 193 loads.
 
 Verification
 ------------
