@@ -165,7 +165,23 @@ the unit is not idle or a request for it is present in that cycle.
    * - ``seq_gate_eq``
      - ``seq_job_valid``, ``!eq_idle``
    * - ``seq_gate_csr``
-     - ``apb_psel``, ``seq_commit``
+     - ``apb_psel``, ``seq_commit``, ``seq_nco_load``
+   * - ``seq_gate_pss``
+     - ``seq_search_run`` (every cycle of a search), ``seq_search_end``,
+       ``fe_pss_valid``, ``!pss_idle``
+   * - ``seq_gate_sss``
+     - ``seq_job_valid`` (SSB jobs), ``seq_sss_start``, ``seq_search_end``,
+       ``!sss_idle``
+   * - ``seq_gate_trk``
+     - ``seq_smp_boundary`` (with ``seq_slot_count``), ``fft_cp_valid``,
+       ``fft_out_valid`` with ``fft_out_inverse``, ``chest_trk_valid``,
+       ``!trk_idle``
+
+``chest_trk_valid`` stands for the valid of the DMRS measurement records of
+snp_chest, whose names the :doc:`microarch` page leaves to snp_chest. The
+formal harness ``seq`` proves every gate rule of this table, and the soft
+reset and gating-off rules over all eleven gates (``dv/formal``,
+``python3 dv/formal/run_formal.py seq``).
 
 The wake lead is the dispatch time itself: a dispatch opens snp_chest and
 snp_eq, and the first FFT request opens snp_fft. ``seq_buf_sleep`` is high

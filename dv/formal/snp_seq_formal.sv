@@ -47,7 +47,44 @@ module snp_seq_formal (
     input logic chest_idle,
     input logic eq_est_req,
     input logic eq_sym_done,
-    input logic eq_idle
+    input logic eq_idle,
+    input logic [31:0] cfg_nco_inc,
+    input logic [1:0] cfg_ds_class,
+    input logic cfg_trk_freq,
+    input logic cfg_trk_sco,
+    input logic cfg_trk_timing,
+    input logic cfg_trk_ds_class,
+    input logic csr_trk_clear,
+    input logic [3:0] cfg_search_bursts,
+    input logic [20:0] cfg_search_period,
+    input logic pss_period_done,
+    input logic [3:0] pss_cand_valid,
+    input logic [83:0] pss_cand_timing,
+    input logic [7:0] pss_cand_root,
+    input logic [63:0] pss_cand_cfo,
+    input logic [15:0] pss_cand_gen,
+    input logic [1:0] pss_best,
+    input logic sss_cand_done,
+    input logic [1:0] sss_cand_done_cand,
+    input logic sss_lead,
+    input logic sss_job_done,
+    input logic [2:0] sss_job_done_ctx,
+    input logic trk_meas_valid,
+    input logic [13:0] trk_meas_slot,
+    input logic trk_meas_freq,
+    input logic trk_meas_sco,
+    input logic trk_meas_timing,
+    input logic [31:0] trk_freq,
+    input logic [31:0] trk_sco,
+    input logic [7:0] trk_timing_step,
+    input logic [1:0] trk_ds_class,
+    input logic pss_idle,
+    input logic fe_pss_valid,
+    input logic sss_idle,
+    input logic trk_idle,
+    input logic fft_cp_valid,
+    input logic fft_out_inverse,
+    input logic chest_trk_valid
 );
 
   logic started = 1'b0;
@@ -100,6 +137,33 @@ module snp_seq_formal (
   logic seq_gate_csr;
   logic seq_buf_sleep;
   logic seq_gating;
+  logic seq_search_run;
+  logic seq_search_burst;
+  logic [3:0] seq_search_burst_num;
+  logic seq_search_end;
+  logic [3:0] seq_cand_lock;
+  logic seq_sss_start;
+  logic [1:0] seq_sss_cand;
+  logic [3:0] seq_sss_gen;
+  logic [1:0] seq_sss_root;
+  logic [2:0] seq_sss_shift;
+  logic seq_sss_bank;
+  logic [3:0] seq_sss_slot;
+  logic [31:0] seq_sss_timing;
+  logic [15:0] seq_sss_cfo;
+  logic seq_nco_load;
+  logic [31:0] seq_nco_load_value;
+  logic [13:0] seq_search_status;
+  logic [13:0] seq_slot_count;
+  logic [31:0] seq_nco_inc;
+  logic [15:0] seq_timing_d;
+  logic [1:0] seq_ds_class;
+  logic [31:0] seq_trk_freq;
+  logic [31:0] seq_trk_sco;
+  logic [15:0] seq_trk_g;
+  logic seq_gate_pss;
+  logic seq_gate_sss;
+  logic seq_gate_trk;
 
   // Start in reset
   always @(posedge clk) started <= 1'b1;
@@ -204,7 +268,71 @@ module snp_seq_formal (
       .seq_gate_eq(seq_gate_eq),
       .seq_gate_csr(seq_gate_csr),
       .seq_buf_sleep(seq_buf_sleep),
-      .seq_gating(seq_gating)
+      .seq_gating(seq_gating),
+      .cfg_nco_inc(cfg_nco_inc),
+      .cfg_ds_class(cfg_ds_class),
+      .cfg_trk_freq(cfg_trk_freq),
+      .cfg_trk_sco(cfg_trk_sco),
+      .cfg_trk_timing(cfg_trk_timing),
+      .cfg_trk_ds_class(cfg_trk_ds_class),
+      .csr_trk_clear(csr_trk_clear),
+      .cfg_search_bursts(cfg_search_bursts),
+      .cfg_search_period(cfg_search_period),
+      .pss_period_done(pss_period_done),
+      .pss_cand_valid(pss_cand_valid),
+      .pss_cand_timing(pss_cand_timing),
+      .pss_cand_root(pss_cand_root),
+      .pss_cand_cfo(pss_cand_cfo),
+      .pss_cand_gen(pss_cand_gen),
+      .pss_best(pss_best),
+      .sss_cand_done(sss_cand_done),
+      .sss_cand_done_cand(sss_cand_done_cand),
+      .sss_lead(sss_lead),
+      .sss_job_done(sss_job_done),
+      .sss_job_done_ctx(sss_job_done_ctx),
+      .trk_meas_valid(trk_meas_valid),
+      .trk_meas_slot(trk_meas_slot),
+      .trk_meas_freq(trk_meas_freq),
+      .trk_meas_sco(trk_meas_sco),
+      .trk_meas_timing(trk_meas_timing),
+      .trk_freq(trk_freq),
+      .trk_sco(trk_sco),
+      .trk_timing_step(trk_timing_step),
+      .trk_ds_class(trk_ds_class),
+      .pss_idle(pss_idle),
+      .fe_pss_valid(fe_pss_valid),
+      .sss_idle(sss_idle),
+      .trk_idle(trk_idle),
+      .fft_cp_valid(fft_cp_valid),
+      .fft_out_inverse(fft_out_inverse),
+      .chest_trk_valid(chest_trk_valid),
+      .seq_search_run(seq_search_run),
+      .seq_search_burst(seq_search_burst),
+      .seq_search_burst_num(seq_search_burst_num),
+      .seq_search_end(seq_search_end),
+      .seq_cand_lock(seq_cand_lock),
+      .seq_sss_start(seq_sss_start),
+      .seq_sss_cand(seq_sss_cand),
+      .seq_sss_gen(seq_sss_gen),
+      .seq_sss_root(seq_sss_root),
+      .seq_sss_shift(seq_sss_shift),
+      .seq_sss_bank(seq_sss_bank),
+      .seq_sss_slot(seq_sss_slot),
+      .seq_sss_timing(seq_sss_timing),
+      .seq_sss_cfo(seq_sss_cfo),
+      .seq_nco_load(seq_nco_load),
+      .seq_nco_load_value(seq_nco_load_value),
+      .seq_search_status(seq_search_status),
+      .seq_slot_count(seq_slot_count),
+      .seq_nco_inc(seq_nco_inc),
+      .seq_timing_d(seq_timing_d),
+      .seq_ds_class(seq_ds_class),
+      .seq_trk_freq(seq_trk_freq),
+      .seq_trk_sco(seq_trk_sco),
+      .seq_trk_g(seq_trk_g),
+      .seq_gate_pss(seq_gate_pss),
+      .seq_gate_sss(seq_gate_sss),
+      .seq_gate_trk(seq_gate_trk)
   );
 
 endmodule

@@ -38,7 +38,21 @@ bind snp_seq snp_seq_gate_sva u_snp_seq_gate_sva (
     .seq_gate_chest   (seq_gate_chest),
     .seq_gate_eq      (seq_gate_eq),
     .seq_gate_csr     (seq_gate_csr),
-    .seq_buf_sleep    (seq_buf_sleep)
+    .seq_buf_sleep    (seq_buf_sleep),
+    .pss_idle         (pss_idle),
+    .fe_pss_valid     (fe_pss_valid),
+    .seq_search_run   (seq_search_run),
+    .seq_search_end   (seq_search_end),
+    .sss_idle         (sss_idle),
+    .seq_sss_start    (seq_sss_start),
+    .trk_idle         (trk_idle),
+    .seq_smp_boundary (seq_smp_boundary),
+    .fft_cp_valid     (fft_cp_valid),
+    .fft_out_inverse  (fft_out_inverse),
+    .chest_trk_valid  (chest_trk_valid),
+    .seq_gate_pss     (seq_gate_pss),
+    .seq_gate_sss     (seq_gate_sss),
+    .seq_gate_trk     (seq_gate_trk)
 );
 
 bind snp_seq snp_seq_job_sva u_snp_seq_job_sva (

@@ -38,7 +38,21 @@ module snp_seq_gate_sva (
     input logic seq_gate_chest,
     input logic seq_gate_eq,
     input logic seq_gate_csr,
-    input logic seq_buf_sleep
+    input logic seq_buf_sleep,
+    input logic pss_idle,
+    input logic fe_pss_valid,
+    input logic seq_search_run,
+    input logic seq_search_end,
+    input logic sss_idle,
+    input logic seq_sss_start,
+    input logic trk_idle,
+    input logic seq_smp_boundary,
+    input logic fft_cp_valid,
+    input logic fft_out_inverse,
+    input logic chest_trk_valid,
+    input logic seq_gate_pss,
+    input logic seq_gate_sss,
+    input logic seq_gate_trk
 );
 
   logic all_open;
@@ -47,7 +61,8 @@ module snp_seq_gate_sva (
   logic sleep_allowed_q;
 
   assign all_open = seq_gate_fe && seq_gate_fft && seq_gate_buf && seq_gate_grid && seq_gate_rs &&
-      seq_gate_chest && seq_gate_eq && seq_gate_csr;
+      seq_gate_chest && seq_gate_eq && seq_gate_csr && seq_gate_pss && seq_gate_sss &&
+      seq_gate_trk;
 
   // Keep the previous cycle
   always @(posedge clk or negedge rst_n) begin
@@ -72,6 +87,10 @@ module snp_seq_gate_sva (
   wire chest_work = !chest_idle || seq_job_valid || eq_est_req || eq_sym_done || eq_job_done;
   wire eq_work = !eq_idle || seq_job_valid;
   wire csr_work = apb_psel || seq_commit;
+  wire pss_work = !pss_idle || seq_search_run || seq_search_end || fe_pss_valid;
+  wire sss_work = !sss_idle || seq_job_valid || seq_sss_start || seq_search_end;
+  wire trk_work = !trk_idle || seq_smp_boundary || fft_cp_valid ||
+      fft_out_valid && fft_out_inverse || chest_trk_valid;
 
 `ifdef FORMAL
   a_gate_fe :
@@ -97,6 +116,15 @@ module snp_seq_gate_sva (
 
   a_gate_csr :
   assert property (@(posedge clk) !rst_n || !csr_work || seq_gate_csr);
+
+  a_gate_pss :
+  assert property (@(posedge clk) !rst_n || !pss_work || seq_gate_pss);
+
+  a_gate_sss :
+  assert property (@(posedge clk) !rst_n || !sss_work || seq_gate_sss);
+
+  a_gate_trk :
+  assert property (@(posedge clk) !rst_n || !trk_work || seq_gate_trk);
 
   a_gate_srst_before :
   assert property (@(posedge clk) !rst_n || !(seq_srst && !srst_q) || all_open_q);
@@ -147,6 +175,18 @@ module snp_seq_gate_sva (
   a_gate_csr :
   assert property (@(posedge clk) disable iff (!rst_n) csr_work |-> seq_gate_csr)
   else $error("snp_seq: snp_csr gated with an access or a commit");
+
+  a_gate_pss :
+  assert property (@(posedge clk) disable iff (!rst_n) pss_work |-> seq_gate_pss)
+  else $error("snp_seq: snp_pss gated with work or a search running");
+
+  a_gate_sss :
+  assert property (@(posedge clk) disable iff (!rst_n) sss_work |-> seq_gate_sss)
+  else $error("snp_seq: snp_sss gated with work");
+
+  a_gate_trk :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_work |-> seq_gate_trk)
+  else $error("snp_seq: snp_trk gated with work");
 
   a_gate_srst_before :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(seq_srst) |-> all_open_q)

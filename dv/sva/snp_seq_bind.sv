@@ -44,7 +44,20 @@ bind snp_seq snp_seq_sva u_snp_seq_sva (
     .seq_gate_eq      (seq_gate_eq),
     .seq_gate_csr     (seq_gate_csr),
     .seq_buf_sleep    (seq_buf_sleep),
-    .fe_buf_we        (fe_buf_we)
+    .fe_buf_we        (fe_buf_we),
+    .pss_idle         (pss_idle),
+    .sss_idle         (sss_idle),
+    .trk_idle         (trk_idle),
+    .seq_search_run   (seq_search_run),
+    .seq_sss_start    (seq_sss_start),
+    .seq_gate_pss     (seq_gate_pss),
+    .seq_gate_sss     (seq_gate_sss),
+    .seq_gate_trk     (seq_gate_trk),
+    .seq_search_burst (seq_search_burst),
+    .seq_search_end   (seq_search_end),
+    .seq_cand_lock    (seq_cand_lock),
+    .seq_sss_cand     (seq_sss_cand),
+    .seq_nco_load     (seq_nco_load)
 );
 
 bind snp_seq_slot snp_seq_slot_sva u_snp_seq_slot_sva (

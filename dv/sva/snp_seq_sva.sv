@@ -44,11 +44,24 @@ module snp_seq_sva (
     input logic         seq_gate_eq,
     input logic         seq_gate_csr,
     input logic         seq_buf_sleep,
-    input logic         fe_buf_we
+    input logic         fe_buf_we,
+    input logic         pss_idle,
+    input logic         sss_idle,
+    input logic         trk_idle,
+    input logic         seq_search_run,
+    input logic         seq_sss_start,
+    input logic         seq_gate_pss,
+    input logic         seq_gate_sss,
+    input logic         seq_gate_trk,
+    input logic         seq_search_burst,
+    input logic         seq_search_end,
+    input logic [  3:0] seq_cand_lock,
+    input logic [  1:0] seq_sss_cand,
+    input logic         seq_nco_load
 );
 
   wire all_open = seq_gate_fe && seq_gate_fft && seq_gate_buf && seq_gate_grid && seq_gate_rs &&
-      seq_gate_chest && seq_gate_eq && seq_gate_csr;
+      seq_gate_chest && seq_gate_eq && seq_gate_csr && seq_gate_pss && seq_gate_sss && seq_gate_trk;
 
   // Samples and boundaries
   a_sample_gap :
@@ -146,14 +159,18 @@ module snp_seq_sva (
   a_busy_units_clocked :
   assert property (@(posedge clk) disable iff (!rst_n)
       (fe_idle || seq_gate_fe) && (fft_idle || seq_gate_fft) && (grid_idle || seq_gate_grid) &&
-      (rs_idle || seq_gate_rs) && (chest_idle || seq_gate_chest) && (eq_idle || seq_gate_eq))
+      (rs_idle || seq_gate_rs) && (chest_idle || seq_gate_chest) && (eq_idle || seq_gate_eq) &&
+      (pss_idle || seq_gate_pss) && (sss_idle || seq_gate_sss) && (trk_idle || seq_gate_trk))
   else $error("snp_seq: a busy unit was gated");
 
   a_work_opens_gates :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!seq_smp_valid || seq_gate_fe) && (!seq_fft_req_valid || seq_gate_fft) &&
       (!seq_job_valid || seq_gate_chest && seq_gate_eq) &&
-      (!(seq_bank_alloc || seq_bank_release) || seq_gate_grid))
+      (!(seq_bank_alloc || seq_bank_release) || seq_gate_grid) &&
+      (!seq_search_run || seq_gate_pss) && (!seq_search_end || seq_gate_pss && seq_gate_sss) &&
+      (!seq_sss_start || seq_gate_sss) && (!seq_job_valid || seq_gate_sss) &&
+      (!seq_smp_boundary || seq_gate_trk))
   else $error("snp_seq: a request met a closed gate");
 
   // Input buffer clocked for every write and awake for every request
@@ -182,6 +199,31 @@ module snp_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
       fft_held != 4'd0 |-> !seq_buf_sleep)
   else $error("snp_seq: input buffer asleep with %0d requests inside snp_fft", fft_held);
+
+  // Search marks
+  a_burst_in_search :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_search_burst |-> seq_search_run)
+  else $error("snp_seq: burst mark outside a search");
+
+  a_end_drops_run :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_search_end |-> !seq_search_run)
+  else $error("snp_seq: search end with the search still running");
+
+  a_run_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      seq_search_run
+  ) |-> seq_search_end || $past(
+      seq_srst
+  ))
+  else $error("snp_seq: search stopped without an end mark or a soft reset");
+
+  a_start_locked :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_sss_start |-> seq_cand_lock[seq_sss_cand])
+  else $error("snp_seq: snp_sss started on an unlocked candidate");
+
+  a_nco_load_in_search :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_nco_load |-> seq_search_run && seq_gate_csr)
+  else $error("snp_seq: NCO load outside a search or with the register file gated");
 
   c_boundary :
   cover property (@(posedge clk) seq_smp_boundary);

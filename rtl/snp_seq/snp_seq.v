@@ -141,6 +141,13 @@ module snp_seq (
     input  wire         eq_est_req,
     input  wire         eq_sym_done,
     input  wire         eq_idle,
+    input  wire         pss_idle,
+    input  wire         fe_pss_valid,
+    input  wire         sss_idle,
+    input  wire         trk_idle,
+    input  wire         fft_cp_valid,
+    input  wire         fft_out_inverse,
+    input  wire         chest_trk_valid,
     output wire         seq_gate_fe,
     output wire         seq_gate_fft,
     output wire         seq_gate_buf,
@@ -149,6 +156,9 @@ module snp_seq (
     output wire         seq_gate_chest,
     output wire         seq_gate_eq,
     output wire         seq_gate_csr,
+    output wire         seq_gate_pss,
+    output wire         seq_gate_sss,
+    output wire         seq_gate_trk,
     output wire         seq_buf_sleep,
     output wire         seq_gating
 );
@@ -521,6 +531,14 @@ module snp_seq (
       eq_sym_done || eq_job_done;
   assign seq_gate_eq = seq_open_all || !eq_idle || seq_job_valid;
   assign seq_gate_csr = seq_open_all || apb_psel || seq_commit || seq_nco_load;
+
+  // snp_pss runs every cycle of a search, from its decimated-sample FIFO
+  assign seq_gate_pss = seq_open_all || !pss_idle || seq_search_run || seq_search_end ||
+      fe_pss_valid;
+  assign seq_gate_sss = seq_open_all || !sss_idle || seq_job_valid || seq_sss_start ||
+      seq_search_end;
+  assign seq_gate_trk = seq_open_all || !trk_idle || seq_smp_boundary || fft_cp_valid ||
+      fft_out_valid && fft_out_inverse || chest_trk_valid;
 
   // Sleep the input buffer while no slot can need its samples
   always @(posedge clk or negedge rst_n) begin

@@ -203,6 +203,9 @@ module tb_seq;
   logic         seq_gate_chest;
   logic         seq_gate_eq;
   logic         seq_gate_csr;
+  logic         seq_gate_pss;
+  logic         seq_gate_sss;
+  logic         seq_gate_trk;
   logic         seq_buf_sleep;
   logic         seq_gating;
   logic         sss_meas_valid = 1'b0;
@@ -420,6 +423,13 @@ module tb_seq;
       .eq_est_req          (1'b0),
       .eq_sym_done         (1'b0),
       .eq_idle             (1'b1),
+      .pss_idle            (1'b1),
+      .fe_pss_valid        (1'b0),
+      .sss_idle            (1'b1),
+      .trk_idle            (1'b1),
+      .fft_cp_valid        (1'b0),
+      .fft_out_inverse     (1'b0),
+      .chest_trk_valid     (1'b0),
       .seq_gate_fe         (seq_gate_fe),
       .seq_gate_fft        (seq_gate_fft),
       .seq_gate_buf        (seq_gate_buf),
@@ -428,6 +438,9 @@ module tb_seq;
       .seq_gate_chest      (seq_gate_chest),
       .seq_gate_eq         (seq_gate_eq),
       .seq_gate_csr        (seq_gate_csr),
+      .seq_gate_pss        (seq_gate_pss),
+      .seq_gate_sss        (seq_gate_sss),
+      .seq_gate_trk        (seq_gate_trk),
       .seq_buf_sleep       (seq_buf_sleep),
       .seq_gating          (seq_gating)
   );

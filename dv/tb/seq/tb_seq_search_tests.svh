@@ -494,7 +494,7 @@ endtask
 task automatic test_search_early_end();
   longint t;
   int ctx;
-  $display("search_early_end: margin reached after the first transformed burst");
+  $display("search_early_end: margin reached after the first transformed burst, gating on");
   cand_valid  = 4'b1001;
   cand_timing = '{300, 0, 0, 3000};
   cand_cfo    = '{100, 0, 0, -30000};
@@ -502,6 +502,7 @@ task automatic test_search_early_end();
   cand_gen    = '{0, 0, 0, 9};
   cand_best   = 0;
   start_search(8, 36, 9, 0, t, ctx);
+  wr(GATE_CFG, 32'h1);
   sss_lead = 1'b1;
 
   // Table before the end of the first period
@@ -513,6 +514,7 @@ task automatic test_search_early_end();
   @(negedge clk);
   pss_period_done <= 1'b0;
   finish_search(ctx, 9, 0);
+  check_rd(NCO_INC, 32'(cand_cfo[0] * 2048), "NCO_INC loaded with the register file gated");
   sss_lead = 1'b0;
   if (bursts_seen != 2) fail($sformatf("%0d bursts, expected 2", bursts_seen));
   if (sss_starts != 2) fail($sformatf("%0d snp_sss starts, expected 2", sss_starts));
