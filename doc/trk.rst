@@ -522,6 +522,31 @@ The tests that exercise the integral shift or a timing step also run with
 ``+bitexact`` as known failures until the model follows this page (see
 :doc:`known_issues`).
 
+Synthesis
+---------
+
+``make synth DESIGN=snp_trk`` gives the figures below, before placement and
+with the flow's mapping buffers still in the netlist. Hold is not repaired
+at this stage, and the failing hold paths end at the profile RAM inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells (buffers)
+     - Registers
+     - Area
+     - Setup WNS, slow corner
+     - Setup WNS, fast corner
+   * - 92,725 (48,141)
+     - 3,443
+     - 1.128 mm2
+     - +0.160 ns
+     - +2.482 ns
+
+The worst setup path is the first stage of the 28 x 28 multiplier of the
+spread, which the three wide multipliers of the profile pass could share,
+because each runs once per slot.
+
 Structure
 ---------
 
