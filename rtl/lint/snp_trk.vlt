@@ -17,3 +17,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_trk/snp_trk_profile.v" -match "*'wid
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_trk/snp_trk_profile.v" -match "*'prof_pack_mant'*"
 // The normalized CORDIC input fits in 24 bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_trk/snp_trk_cordic.v" -match "*'cordic_scaled_*'*"
+// X stays below 2^44, so the shift by 8 drops only sign bits of the cross difference
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_trk/snp_trk_profile.v" -match "*'cross_diff'*"

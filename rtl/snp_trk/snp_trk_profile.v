@@ -35,7 +35,6 @@ module snp_trk_profile (
   localparam integer S0_W = 18;
   localparam integer S1_W = 23;
   localparam integer S2_W = 28;
-  localparam integer X_W = 46;
   localparam integer M1_W = 28;
   localparam integer M2_W = 56;
   localparam integer COUNT_W = 10;
@@ -140,16 +139,17 @@ module snp_trk_profile (
   reg signed  [    S1_W-1:0] mom_s1;
   reg signed  [    S2_W-1:0] mom_s2;
   reg         [         2:0] cross_wait;
-  wire signed [     X_W-1:0] cross_s0s2;
-  wire signed [     X_W-1:0] cross_s1s1;
+  reg signed  [    M2_W-1:0] cross_first;
+  wire signed [    M2_W-1:0] cross_diff;
   reg signed  [    M2_W-1:0] root_limit;
   reg         [         3:0] root_bit;
   reg         [         2:0] root_wait;
   reg         [SPREAD_W-1:0] root_sd;
   reg signed  [  SPREAD_W:0] root_cand;
   wire signed [    M1_W-1:0] root_m1;
-  reg signed  [    M1_W-1:0] root_m1_s3;
-  wire signed [    M2_W-1:0] root_m2;
+  reg signed  [    M1_W-1:0] wide_a;
+  reg signed  [    M1_W-1:0] wide_b;
+  wire signed [    M2_W-1:0] wide_p;
   wire                       pass_ge;
   wire                       pass_start;
   wire                       pass_read;
@@ -331,7 +331,7 @@ module snp_trk_profile (
         end
         ST_CROSS: begin
           cross_wait <= cross_wait + 1'b1;
-          if (cross_wait == 3'd3) begin
+          if (cross_wait == 3'd6) begin
             pass_state <= ST_ROOT;
             root_bit   <= 4'd8;
             root_wait  <= 3'd0;
@@ -481,27 +481,6 @@ module snp_trk_profile (
     end
   end
 
-  // Cross terms of the spread
-  snp_mul #(
-      .A_WIDTH(S0_W),
-      .B_WIDTH(S2_W)
-  ) u_mul_s0s2 (
-      .clk(clk),
-      .a  (mom_s0),
-      .b  (mom_s2),
-      .p  (cross_s0s2)
-  );
-
-  snp_mul #(
-      .A_WIDTH(S1_W),
-      .B_WIDTH(S1_W)
-  ) u_mul_s1s1 (
-      .clk(clk),
-      .a  (mom_s1),
-      .b  (mom_s1),
-      .p  (cross_s1s1)
-  );
-
   // Spread bit by bit: keep a bit while (sd S0)^2 <= 256 X
   always @(*) begin
     root_cand = {1'b0, root_sd | (9'd1 << root_bit)};
@@ -517,28 +496,41 @@ module snp_trk_profile (
       .p  (root_m1)
   );
 
+  // Share one wide multiplier between S0 S2, S1^2 and the squares of the
+  // search, because each runs once per profile
+  always @(posedge clk) begin
+    if (pass_state == ST_CROSS && cross_wait == 3'd0) begin
+      wide_a <= {{(M1_W - S0_W) {mom_s0[S0_W-1]}}, mom_s0};
+      wide_b <= mom_s2;
+    end else if (pass_state == ST_CROSS && cross_wait == 3'd3) begin
+      wide_a <= {{(M1_W - S1_W) {mom_s1[S1_W-1]}}, mom_s1};
+      wide_b <= {{(M1_W - S1_W) {mom_s1[S1_W-1]}}, mom_s1};
+    end else if (pass_state == ST_ROOT && root_wait == 3'd2) begin
+      wide_a <= root_m1;
+      wide_b <= root_m1;
+    end
+  end
+
   snp_mul #(
       .A_WIDTH(M1_W),
       .B_WIDTH(M1_W)
-  ) u_mul_m2 (
+  ) u_mul_wide (
       .clk(clk),
-      .a  (root_m1_s3),
-      .b  (root_m1_s3),
-      .p  (root_m2)
+      .a  (wide_a),
+      .b  (wide_b),
+      .p  (wide_p)
   );
 
-  // Register the first product, which fans out to the whole second multiplier
-  always @(posedge clk) begin
-    root_m1_s3 <= root_m1;
-  end
+  assign cross_diff = cross_first - wide_p;
 
   always @(posedge clk) begin
-    if (pass_state == ST_CROSS && cross_wait == 3'd2) begin
-      root_limit <= {{(M2_W - X_W - 8) {cross_s0s2[X_W-1]}}, cross_s0s2 - cross_s1s1, 8'd0};
+    if (pass_state == ST_CROSS && cross_wait == 3'd3) cross_first <= wide_p;
+    if (pass_state == ST_CROSS && cross_wait == 3'd6) begin
+      root_limit <= {cross_diff[M2_W-9:0], 8'd0};
     end
     if (pass_state == ST_CROSS) begin
       root_sd <= {SPREAD_W{1'b0}};
-    end else if (pass_state == ST_ROOT && root_wait == 3'd5 && root_m2 <= root_limit) begin
+    end else if (pass_state == ST_ROOT && root_wait == 3'd5 && wide_p <= root_limit) begin
       root_sd <= root_cand[SPREAD_W-1:0];
     end
   end
