@@ -537,15 +537,14 @@ at this stage, and the failing hold paths end at the profile RAM inputs.
      - Area
      - Setup WNS, slow corner
      - Setup WNS, fast corner
-   * - 92,725 (48,141)
-     - 3,443
-     - 1.128 mm2
-     - +0.160 ns
-     - +2.482 ns
+   * - 78,499 (41,007)
+     - 3,297
+     - 0.980 mm2
+     - +0.398 ns
+     - +2.481 ns
 
-The worst setup path is the first stage of the 28 x 28 multiplier of the
-spread, which the three wide multipliers of the profile pass could share,
-because each runs once per slot.
+The worst setup path at the slow corner runs from ``seq_timing_d``, with
+the input delay of the constraints, to the registered timing error.
 
 Structure
 ---------
