@@ -522,6 +522,30 @@ The tests that exercise the integral shift or a timing step also run with
 ``+bitexact`` as known failures until the model follows this page (see
 :doc:`known_issues`).
 
+Synthesis
+---------
+
+``make synth DESIGN=snp_trk`` gives the figures below, before placement and
+with the flow's mapping buffers still in the netlist. Hold is not repaired
+at this stage, and the failing hold paths end at the profile RAM inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells (buffers)
+     - Registers
+     - Area
+     - Setup WNS, slow corner
+     - Setup WNS, fast corner
+   * - 78,499 (41,007)
+     - 3,297
+     - 0.980 mm2
+     - +0.398 ns
+     - +2.481 ns
+
+The worst setup path at the slow corner runs from ``seq_timing_d``, with
+the input delay of the constraints, to the registered timing error.
+
 Structure
 ---------
 
