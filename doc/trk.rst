@@ -518,9 +518,8 @@ record must match the model bit for bit.
      - Soft and hardware reset in mid-slot, each followed by an input in its
        first cycle, and ``CLEAR``.
 
-The tests that exercise the integral shift or a timing step also run with
-``+bitexact`` as known failures until the model follows this page (see
-:doc:`known_issues`).
+The tests that exercise the integral shift or a timing step also run a
+second time with ``+bitexact``.
 
 Synthesis
 ---------

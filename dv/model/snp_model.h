@@ -184,11 +184,6 @@ int snp_model_top_overrun(int bank, int sym);
 int snp_model_top_overrun_at(long long t, int sym);
 int snp_model_top_bank_of(long long t);
 
-#ifdef __cplusplus
-}
-#endif
-
-
 /* Tracking loops */
 struct snp_model_trk_report {
     int slot;
@@ -213,6 +208,7 @@ void snp_model_trk_dmrs(long long count, int bank, int sym, int freq_re, int fre
                         int delta, int time_valid, int time_re, int time_im, int dist);
 void snp_model_trk_profile(long long count, const int *re0, const int *im0, const int *re1,
                            const int *im1);
+void snp_model_trk_set_d(int d);
 void snp_model_trk_advance(long long count);
 int snp_model_trk_report(struct snp_model_trk_report *report);
 int snp_model_trk_report_dpi(int *slot, int *present, int *freq, int *sco, int *timing_step,
@@ -221,5 +217,9 @@ int snp_model_trk_state(int which);
 long long snp_model_trk_cordic(long long x, long long y);
 int snp_model_trk_pack(long long power);
 long long snp_model_trk_unpack(int word);
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif

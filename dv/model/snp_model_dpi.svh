@@ -214,10 +214,11 @@ import "DPI-C" function void snp_model_trk_dmrs(input longint count, input int b
                                                 input int sym, input int freq_re,
                                                 input int freq_im, input int delta,
                                                 input int time_valid, input int time_re,
-                                                input int time_im, input int dist);
+                                                input int time_im, input int distance);
 import "DPI-C" function void snp_model_trk_profile(input longint count, input int re0[512],
                                                    input int im0[512], input int re1[512],
                                                    input int im1[512]);
+import "DPI-C" function void snp_model_trk_set_d(input int d);
 import "DPI-C" function void snp_model_trk_advance(input longint count);
 import "DPI-C" function int snp_model_trk_report_dpi(output int slot, output int present,
                                                      output int freq, output int sco,

@@ -54,6 +54,7 @@ static struct {
     long long boundary_count;
     int d_now;
     int d_prev;
+    int d_live;
     int bank_slot[TRK_BANKS];
     int bank_marked[TRK_BANKS];
     int dmrs_slot;
@@ -253,7 +254,7 @@ static void close_slot(struct trk_set *set)
         long long ec = sat_bits(e - (trk.freq - trk.freq_e1), 32);
 
         if (ki_field != 0)
-            trk.integral = sat_bits(trk.integral + snp_model_rnd(ec, ki_field + 4), 32);
+            trk.integral = sat_bits(trk.integral + snp_model_rnd(ec, ki_field), 32);
         trk.freq = sat_bits(trk.freq + snp_model_rnd(ec, kp) + trk.integral, 32);
         present_freq = 1;
     }
@@ -279,7 +280,7 @@ static void close_slot(struct trk_set *set)
 
     /* Timing and delay-spread class */
     if (set->profile_seen && (trk.en_timing || trk.en_ds)) {
-        long long error = sat_bits(set->profile_first - (long long)(trk.d_now - trk.d_prev), 16);
+        long long error = sat_bits(set->profile_first - (long long)(trk.d_live - trk.d_prev), 16);
 
         present_timing = 1;
         if (error > hyst || error < -hyst)
@@ -512,6 +513,11 @@ void snp_model_trk_profile(long long count, const int *re0, const int *im0, cons
     set->profile_peak = peak;
     set->profile_first = first;
     set->profile_spread = spread;
+}
+
+void snp_model_trk_set_d(int d)
+{
+    trk.d_live = d;
 }
 
 void snp_model_trk_advance(long long count)

@@ -18,6 +18,12 @@
 ../../sva/snp_seq_bind.sv
 ../../sva/snp_csr_sva.sv
 ../../sva/snp_csr_bind.sv
+../../sva/snp_pss_sva.sv
+../../sva/snp_pss_bind.sv
+../../sva/snp_sss_sva.sv
+../../sva/snp_sss_bind.sv
+../../sva/snp_trk_sva.sv
+../../sva/snp_trk_bind.sv
 ../../sva/snp_apb_sva.sv
 ../../sva/snp_axis_sva.sv
 ../../formal/snp_fifo_order_sva.sv

@@ -4,63 +4,7 @@
 
 module tb_trk;
 
-  // Model imports declared here, because the shared header names an argument
-  // dist, which is a SystemVerilog keyword
-  import "DPI-C" function void snp_model_trk_reset();
-  import "DPI-C" function void snp_model_trk_soft_reset();
-  import "DPI-C" function void snp_model_trk_config(
-    input int freq,
-    input int sco,
-    input int timing,
-    input int ds_class,
-    input int record,
-    input int gains
-  );
-  import "DPI-C" function void snp_model_trk_clear();
-  import "DPI-C" function void snp_model_trk_boundary(
-    input longint count,
-    input int slot,
-    input int d
-  );
-  import "DPI-C" function void snp_model_trk_cp(
-    input longint count,
-    input int bank,
-    input int sym,
-    input longint re,
-    input longint im
-  );
-  import "DPI-C" function void snp_model_trk_dmrs(
-    input longint count,
-    input int bank,
-    input int sym,
-    input int freq_re,
-    input int freq_im,
-    input int delta,
-    input int time_valid,
-    input int time_re,
-    input int time_im,
-    input int distance
-  );
-  import "DPI-C" function void snp_model_trk_profile(
-    input longint count,
-    input int re0[512],
-    input int im0[512],
-    input int re1[512],
-    input int im1[512]
-  );
-  import "DPI-C" function void snp_model_trk_advance(input longint count);
-  import "DPI-C" function int snp_model_trk_report_dpi(
-    output int slot,
-    output int present,
-    output int freq,
-    output int sco,
-    output int timing_step,
-    output int ds_class,
-    output int word0,
-    output int word1,
-    output int word2,
-    output int word3
-  );
+  `include "snp_model_dpi.svh"
 
   localparam int SLOT_SAMPLES = 7680;
   localparam int CYCLES_PER_SAMPLE = 10;
@@ -641,6 +585,7 @@ module tb_trk;
                            int'(cfg_trk_ds_class), int'(cfg_trk_record), int'(cfg_trk_gains));
     end
     if (bitexact && rst_n) begin
+      snp_model_trk_set_d(int'($signed(seq_timing_d)));
       if (seq_srst) snp_model_trk_soft_reset();
       if (cfg_trk_clear) snp_model_trk_clear();
       if (seq_smp_boundary)
