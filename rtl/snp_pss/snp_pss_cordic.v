@@ -52,8 +52,16 @@ module snp_pss_cordic (
 
   wire signed [31:0] scaled_re = $signed(pss_in_re) >>> pss_drop;
   wire signed [31:0] scaled_im = $signed(pss_in_im) >>> pss_drop;
-  wire signed [XY_W-1:0] start_re = scaled_re[XY_W-1:0];
-  wire signed [XY_W-1:0] start_im = scaled_im[XY_W-1:0];
+  reg signed [XY_W-1:0] start_re;
+  reg signed [XY_W-1:0] start_im;
+  reg pss_load3;
+
+  always @(posedge clk) begin
+    if (pss_load2) begin
+      start_re <= scaled_re[XY_W-1:0];
+      start_im <= scaled_im[XY_W-1:0];
+    end
+  end
 
   // Vectoring steps
   wire signed [15:0] step_angle;
@@ -84,6 +92,7 @@ module snp_pss_cordic (
       pss_finish <= 1'b0;
       pss_load1  <= 1'b0;
       pss_load2  <= 1'b0;
+      pss_load3  <= 1'b0;
       pss_step   <= 4'd0;
       pss_root   <= 2'd0;
       pss_hyp    <= 3'sd0;
@@ -91,11 +100,12 @@ module snp_pss_cordic (
       pss_finish <= pss_busy && pss_step == STEP_LAST;
       pss_load1  <= pss_cordic_start;
       pss_load2  <= pss_load1;
+      pss_load3  <= pss_load2;
       if (pss_cordic_start) begin
         pss_root <= pss_cordic_root;
         pss_hyp  <= pss_cordic_hyp;
       end
-      if (pss_load2) begin
+      if (pss_load3) begin
         pss_busy <= 1'b1;
         pss_step <= 4'd0;
       end else if (pss_busy) begin
@@ -106,7 +116,7 @@ module snp_pss_cordic (
   end
 
   always @(posedge clk) begin
-    if (pss_load2) begin
+    if (pss_load3) begin
       if (start_re < 0) begin
         pss_x   <= -start_re;
         pss_y   <= -start_im;

@@ -179,10 +179,18 @@ module snp_pss_corr (
     end
   end
 
-  wire signed [COEF_W-1:0] cos_one = cos16(pss_segment_s1);
-  wire signed [COEF_W-1:0] sin_one = cos16(pss_segment_s1 - 4'd4);
-  wire signed [COEF_W-1:0] cos_two = cos16({pss_segment_s1[2:0], 1'b0});
-  wire signed [COEF_W-1:0] sin_two = cos16({pss_segment_s1[2:0], 1'b0} - 4'd4);
+  // Rotation factors of the segment, registered beside its sums
+  reg signed [COEF_W-1:0] cos_one;
+  reg signed [COEF_W-1:0] sin_one;
+  reg signed [COEF_W-1:0] cos_two;
+  reg signed [COEF_W-1:0] sin_two;
+
+  always @(posedge clk) begin
+    cos_one <= cos16(step_segment);
+    sin_one <= cos16(step_segment - 4'd4);
+    cos_two <= cos16({step_segment[2:0], 1'b0});
+    sin_two <= cos16({step_segment[2:0], 1'b0} - 4'd4);
+  end
 
   // Per root: segment sum, rotations, products and accumulation
   reg signed [ACC_W-1:0] pss_acc_re[0:ROOTS-1][0:HYPS-1];
