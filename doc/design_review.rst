@@ -112,7 +112,8 @@ First review
      - high
      - Segment sums shared across hypotheses, then one rotation per
        hypothesis, clocked every cycle from a decimated-sample FIFO.
-     - ``pss_full_load`` (snp_pss alone, not yet against the model)
+     - ``pss_full_load`` (snp_pss alone, against the model except metric
+       and CFO)
    * - R14
      - The SSS metrics of four candidates had no storage.
      - medium

@@ -64,10 +64,11 @@ Design limits
    * - PSS timing resolution
      - The correlator runs at 1.92 Msps, so a candidate's timing is a
        multiple of 4 samples less 1, up to 2 samples from the true start.
-   * - First burst of a search
-     - snp_pss places the burst marker by counting samples inside snp_fe,
-       which needs ``seq_search_run`` to rise at least two samples before
-       the first burst (``WAKE_LEAD`` of 2 or more).
+   * - Search tap latency
+     - snp_pss places the burst on the tap that comes 10 cycles after the
+       burst's ``seq_smp_valid``, the tap latency of snp_fe. A change of that
+       latency must change ``TAP_LATENCY`` in snp_pss, and the bound checker
+       of snp_pss fails until it does.
    * - Estimate port answer
      - The last cycle of the four-cycle estimate port is combinational from
        the multiplier registers of snp_chest into the first register of
@@ -83,6 +84,13 @@ Failing tests
 
    * - Test
      - Reason
+   * - ``pss_model_all``
+     - Compares metrics and CFOs with the C model, which does not yet follow
+       the half-window sums of :doc:`pss`.
+   * - ``pss_low_snr``
+     - The same model difference changes which noise entry the model
+       replaces after the fourth period. Root, timing and CFO of the cell
+       are found as expected.
    * - ``top_gating_full``
      - With ``GATE_CFG.GATING`` set, symbols 0 and 1 of the job are data
        symbols before its first DMRS symbol and miss the latency check (see
@@ -130,7 +138,8 @@ Checks not met or not run
    * - Cell-search target
      - Needs the search units.
    * - snp_pss against the C model
-     - The unit tests compare the candidate table with the stimulus (root,
-       timing within 4 samples, integer hypothesis, CFO within 0.1
-       subcarrier spacings), not bit for bit, because the C model of
-       snp_pss is not in this tree yet.
+     - The model in this tree rounds the correlation once and takes the CFO
+       from segment-to-segment products, while :doc:`pss` sums two rounded
+       half windows and takes the CFO from their product. The unit tests
+       compare every other field of the table bit for bit and leave metrics
+       and CFOs out (see ``pss_model_all`` and ``pss_low_snr``).

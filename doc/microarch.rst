@@ -370,9 +370,9 @@ Search (snp_seq, snp_pss, snp_sss)
   is high for candidate ``c`` from the first FFT request of its burst until
   snp_sss reports it read, and snp_pss changes no field of a locked entry.
   ``seq_search_burst`` is high in the cycle of ``seq_smp_valid`` of the
-  burst's first sample, and snp_pss also reads ``seq_smp_valid`` to find
-  that sample's tap. ``seq_search_run`` must rise at least two samples
-  before the first burst. ``pss_idle`` follows the usual rule.
+  burst's first sample, and snp_pss takes the search tap 10 cycles later
+  (the tap latency of snp_fe) as that sample's. ``pss_idle`` follows the
+  usual rule.
   For each candidate and burst, once its four symbols are written, snp_seq
   pulses ``seq_sss_start`` with ``seq_sss_cand`` (2), ``seq_sss_gen`` (4),
   ``seq_sss_root`` (2), ``seq_sss_shift`` (3, signed integer subcarrier

@@ -5,6 +5,8 @@ bind snp_pss snp_pss_sva u_snp_pss_sva (
     .rst_n(rst_n),
     .seq_srst(seq_srst),
     .seq_search_run(seq_search_run),
+    .seq_smp_valid(seq_smp_valid),
+    .fe_pss_valid(fe_pss_valid),
     .seq_cand_lock(seq_cand_lock),
     .tap_drop(tap_drop),
     .dec_drop(dec_drop),

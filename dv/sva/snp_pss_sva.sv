@@ -5,6 +5,8 @@ module snp_pss_sva (
     input logic        rst_n,
     input logic        seq_srst,
     input logic        seq_search_run,
+    input logic        seq_smp_valid,
+    input logic        fe_pss_valid,
     input logic [ 3:0] seq_cand_lock,
     input logic        tap_drop,
     input logic        dec_drop,
@@ -32,6 +34,12 @@ module snp_pss_sva (
     input logic        pss_period_done,
     input logic        pss_idle
 );
+
+  // The burst mark is placed on the tap that comes 10 cycles after its sample
+  a_tap_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      seq_search_run && seq_smp_valid |-> ##10 fe_pss_valid)
+  else $error("snp_pss: search tap not 10 cycles after its sample");
 
   a_no_tap_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !tap_drop)

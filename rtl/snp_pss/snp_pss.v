@@ -26,7 +26,7 @@ module snp_pss (
 
   `include "snp_defs.vh"
 
-  localparam [2:0] FLIGHT_MAX = 3'd7;
+  localparam integer TAP_LATENCY = 10;
 
   // Search start and stop
   reg  pss_run_q;
@@ -52,44 +52,24 @@ module snp_pss (
     end
   end
 
-  // Count samples inside snp_fe and place the burst marker on its tap
-  reg  [2:0] pss_flight;
-  reg        pss_mark_wait;
-  reg  [2:0] pss_mark_skip;
-  reg        pss_mark_first;
-  wire       tap_seen = fe_pss_valid && pss_flight != 3'd0;
-  wire [2:0] flight_left = pss_flight - {2'd0, tap_seen};
-  wire       tap_valid = fe_pss_valid && !pss_clear;
-  wire       tap_mark = tap_valid && pss_mark_wait && pss_mark_skip == 3'd0;
+  // Delay the burst mark to the tap of its sample. snp_fe taps every sample
+  // exactly TAP_LATENCY cycles after its seq_smp_valid, and the checker asserts it.
+  reg  [TAP_LATENCY-1:0] pss_mark_line;
+  reg  [TAP_LATENCY-1:0] pss_first_line;
+  wire                   tap_valid = fe_pss_valid && !pss_clear;
+  wire                   tap_mark = tap_valid && pss_mark_line[TAP_LATENCY-1];
+  wire                   tap_first = pss_first_line[TAP_LATENCY-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pss_flight     <= 3'd0;
-      pss_mark_wait  <= 1'b0;
-      pss_mark_skip  <= 3'd0;
-      pss_mark_first <= 1'b0;
-    end else if (pss_clear && !search_start) begin
-      pss_flight     <= 3'd0;
-      pss_mark_wait  <= 1'b0;
-      pss_mark_skip  <= 3'd0;
-      pss_mark_first <= 1'b0;
+      pss_mark_line  <= {TAP_LATENCY{1'b0}};
+      pss_first_line <= {TAP_LATENCY{1'b0}};
+    end else if (seq_srst || !seq_search_run) begin
+      pss_mark_line  <= {TAP_LATENCY{1'b0}};
+      pss_first_line <= {TAP_LATENCY{1'b0}};
     end else begin
-      if (seq_smp_valid && flight_left != FLIGHT_MAX) begin
-        pss_flight <= flight_left + 3'd1;
-      end else begin
-        pss_flight <= flight_left;
-      end
-      if (seq_search_burst && seq_smp_valid) begin
-        pss_mark_wait  <= 1'b1;
-        pss_mark_skip  <= flight_left;
-        pss_mark_first <= seq_search_burst_num == 4'd0;
-      end else if (tap_valid && pss_mark_wait) begin
-        if (pss_mark_skip == 3'd0) begin
-          pss_mark_wait <= 1'b0;
-        end else begin
-          pss_mark_skip <= pss_mark_skip - 3'd1;
-        end
-      end
+      pss_mark_line  <= {pss_mark_line[TAP_LATENCY-2:0], seq_search_burst && seq_smp_valid};
+      pss_first_line <= {pss_first_line[TAP_LATENCY-2:0], seq_search_burst_num == 4'd0};
     end
   end
 
@@ -109,7 +89,7 @@ module snp_pss (
       .pss_tap_valid (tap_valid),
       .pss_tap_data  (fe_pss_data),
       .pss_tap_mark  (tap_mark),
-      .pss_tap_first (pss_mark_first),
+      .pss_tap_first (tap_first),
       .pss_dec_pop   (dec_pop),
       .pss_dec_valid (dec_valid),
       .pss_dec_data  (dec_data),

@@ -10,6 +10,18 @@ module tb_pss;
   localparam int LOCK_BEFORE = 300;
   localparam int LOCK_AFTER = 2000;
 
+  // Reference model of snp_pss
+  import "DPI-C" function int snp_model_pss_start(input int threshold);
+  import "DPI-C" function int snp_model_pss_stop();
+  import "DPI-C" function int snp_model_pss_clear();
+  import "DPI-C" function int snp_model_pss_burst();
+  import "DPI-C" function int snp_model_pss_tap(input int x[4]);
+  import "DPI-C" function int snp_model_pss_candidate(
+    input  int c,
+    output int fields[8]
+  );
+  import "DPI-C" function int snp_model_pss_best();
+
   logic        clk = 1'b0;
   logic        rst_n = 1'b1;
   logic        seq_srst = 1'b0;
@@ -77,6 +89,7 @@ module tb_pss;
 
   // Case contents
   string test;
+  string case_name;
   string root;
   longint max_cycles = 0;
   longint cycle = 0;
@@ -177,7 +190,7 @@ module tb_pss;
     int count;
     int fields[6];
     string command;
-    command = $sformatf("python3 %s/dv/tb/pss/pss_cases.py %s %s", root, test, folder);
+    command = $sformatf("python3 %s/dv/tb/pss/pss_cases.py %s %s", root, case_name, folder);
     if ($system(command) != 0) begin
       $display("TEST FAILED: %s, case script failed", test);
       $finish;
@@ -246,21 +259,30 @@ module tb_pss;
   task automatic drive();
     int burst = 0;
     int restart = lead + period + period / 2;
+    int x[4];
     for (int index = 0; index < samples; index++) begin
-      if (index == lead - RUN_AHEAD) seq_search_run <= 1'b1;
+      if (index == lead - RUN_AHEAD) begin
+        seq_search_run <= 1'b1;
+        void'(snp_model_pss_start(threshold));
+      end
       sample_word   <= taps[index];
       seq_smp_valid <= 1'b1;
-      if (burst < periods && index == lead + burst * period) begin
-        seq_search_burst <= 1'b1;
-        seq_search_burst_num <= 4'(with_restart != 0 && burst >= 2 ? burst - 2 : burst);
-        last_burst_cycle = cycle;
-        burst++;
-      end
       if (with_restart != 0 && index == restart) begin
+        void'(snp_model_pss_clear());
+        void'(snp_model_pss_start(threshold));
         fork
           restart_search();
         join_none
       end
+      if (burst < periods && index == lead + burst * period) begin
+        seq_search_burst <= 1'b1;
+        seq_search_burst_num <= 4'(with_restart != 0 && burst >= 2 ? burst - 2 : burst);
+        last_burst_cycle = cycle;
+        void'(snp_model_pss_burst());
+        burst++;
+      end
+      for (int part = 0; part < 4; part++) x[part] = int'($signed(taps[index][16*part+:16]));
+      if (index >= lead - RUN_AHEAD) void'(snp_model_pss_tap(x));
       if (with_lock != 0 && index == lead + 2 * period - LOCK_BEFORE) lock_on();
       if (with_lock != 0 && index == lead + 2 * period + LOCK_AFTER) lock_off();
       @(posedge clk);
@@ -273,7 +295,7 @@ module tb_pss;
 
   // Reset in mid-search and start again in the first cycle after the reset
   task automatic restart_search();
-    if (test == "reset") begin
+    if (case_name == "reset") begin
       $display("[%0d] tb_pss: hardware reset in mid-search", cycle);
       seq_search_run <= 1'b0;
       rst_n = 1'b0;
@@ -292,6 +314,59 @@ module tb_pss;
     if (pss_cand_valid != 4'd0) fail("table not empty after the reset");
   endtask
 
+  // Compare the published table with the model's, field by field
+  int model_checks = 0;
+  bit check_all = 1'b0;
+
+  task automatic compare_model(string label);
+    int fields[8];
+    int got[8];
+    logic [18:0] position;
+    string names[8] = '{
+        "valid",
+        "timing",
+        "root",
+        "CFO",
+        "metric",
+        "generation",
+        "position",
+        "hypothesis"
+    };
+    for (int entry = 0; entry < 4; entry++) begin
+      void'(snp_model_pss_candidate(entry, fields));
+      case (entry)
+        0: position = dut.u_table.pss_pos[0];
+        1: position = dut.u_table.pss_pos[1];
+        2: position = dut.u_table.pss_pos[2];
+        default: position = dut.u_table.pss_pos[3];
+      endcase
+      got[0] = int'(pss_cand_valid[entry]);
+      got[1] = cand_timing(entry);
+      got[2] = cand_root(entry);
+      got[3] = cand_cfo(entry);
+      got[4] = cand_metric(entry);
+      got[5] = cand_gen(entry);
+      got[6] = int'(position);
+      got[7] = entry_hyp(entry);
+      for (int field = 0; field < 8; field++) begin
+        if (field > 0 && fields[0] == 0) break;
+        if (!check_all && (field == 3 || field == 4)) continue;
+        if (got[field] != fields[field])
+          fail($sformatf(
+               "%s: entry %0d %s %0d, model %0d",
+               label,
+               entry,
+               names[field],
+               got[field],
+               fields[field]
+               ));
+      end
+    end
+    if (pss_cand_valid != 4'd0 && int'(pss_best) != snp_model_pss_best())
+      fail($sformatf("%s: best %0d, model %0d", label, pss_best, snp_model_pss_best()));
+    model_checks++;
+  endtask
+
   // Count merges and their latency after the burst
   always @(posedge clk) begin
     if (pss_period_done) begin
@@ -299,6 +374,7 @@ module tb_pss;
       done_count <= done_count + 1;
       latency = int'(cycle - last_burst_cycle);
       if (latency > done_latency_max) done_latency_max <= latency;
+      if (seq_cand_lock == 4'd0) compare_model($sformatf("period %0d", done_count));
       show_table($sformatf(
                  "table after period %0d (%0d cycles after the burst)", done_count, latency));
     end
@@ -446,9 +522,11 @@ module tb_pss;
   initial begin
     string folder;
     if (!$value$plusargs("test=%s", test)) test = "hyp_0";
+    if (!$value$plusargs("case=%s", case_name)) case_name = test;
     if (!$value$plusargs("root=%s", root)) root = "../../..";
     void'($value$plusargs("max_cycles=%d", max_cycles));
-    folder = $sformatf("case_%s", test);
+    check_all = $test$plusargs("model_all");
+    folder = $sformatf("case_%s", case_name);
     load_case(folder);
     cfg_search_threshold = 8'(threshold);
     repeat (3) @(posedge clk);
@@ -461,6 +539,7 @@ module tb_pss;
     repeat (20) @(posedge clk);
     show_table("final table");
     check_table();
+    compare_model("final table");
     if (done_count != periods - 1 - with_restart)
       fail($sformatf("%0d merges, expected %0d", done_count, periods - 1 - with_restart));
     if (done_latency_max > DONE_LIMIT) fail("period done later than its limit");
@@ -484,6 +563,8 @@ module tb_pss;
       if (corr_cycles > 32 * corr_samples || corr_cycles < 32 * (corr_samples - with_restart))
         fail("correlator not at 32 cycles per decimated sample");
     end
+    $display("tb_pss: %0d tables compared with the model, metric and CFO %s", model_checks,
+             check_all ? "included" : "left out");
     if (errors == 0) $display("TEST PASSED: %s", test);
     else $display("TEST FAILED: %s, %0d errors", test, errors);
     $finish;
