@@ -137,6 +137,14 @@ Checks not met or not run
        X and no power figure is claimed.
    * - Cell-search target
      - Needs the search units.
+   * - snp_pss synthesis
+     - ``make synth DESIGN=snp_pss`` gives 212,064 cells (112,646 of them
+       mapping buffers), 13,753 registers and 2.37 mm2. Setup slack is
+       -11.31 ns at the slow corner and +1.85 ns at the fast corner, and
+       hold is met at both. Every failing path at the slow corner starts at
+       a net with hundreds of loads before any fanout buffering (the
+       position event in snp_pss_peak with about 1,000, the segment count
+       and stage valid flags in snp_pss_corr). The unit has not been placed.
    * - snp_pss against the C model
      - The model in this tree rounds the correlation once and takes the CFO
        from segment-to-segment products, while :doc:`pss` sums two rounded
