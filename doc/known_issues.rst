@@ -138,6 +138,11 @@ Design limits
      - ``m2`` of the margin test is the second largest metric over all
        candidates, which is usually the best metric of another real cell,
        so with two cells of similar strength the search runs all its bursts.
+   * - Search tap latency
+     - snp_pss places the burst on the tap that comes 10 cycles after the
+       burst's ``seq_smp_valid``, the tap latency of snp_fe. A change of that
+       latency must change ``TAP_LATENCY`` in snp_pss, and the bound checker
+       of snp_pss fails until it does.
    * - Estimate port answer
      - The last cycle of the four-cycle estimate port is combinational from
        the multiplier registers of snp_chest into the first register of
@@ -224,6 +229,13 @@ Failing tests
        ``D(n + 2) - D(n)``. Only the timing steps differ, and only in slots
        after a step. Every other report field matches bit for bit, and the
        same tests without the model comparison pass.
+   * - ``pss_model_all``
+     - Compares metrics and CFOs with the C model, which does not yet follow
+       the half-window sums of :doc:`pss`.
+   * - ``pss_low_snr``
+     - The same model difference changes which noise entry the model
+       replaces after the fourth period. Root, timing and CFO of the cell
+       are found as expected.
    * - ``top_gating_full``
      - With ``GATE_CFG.GATING`` set, symbols 0 and 1 of the job are data
        symbols before its first DMRS symbol and miss the latency check (see
@@ -302,6 +314,14 @@ Checks not met or not run
        X and no power figure is claimed.
    * - Cell-search target
      - Needs the search units.
+   * - snp_pss synthesis
+     - ``make synth DESIGN=snp_pss`` gives 212,064 cells (112,646 of them
+       mapping buffers), 13,753 registers and 2.37 mm2. Setup slack is
+       -11.31 ns at the slow corner and +1.85 ns at the fast corner, and
+       hold is met at both. Every failing path at the slow corner starts at
+       a net with hundreds of loads before any fanout buffering (the
+       position event in snp_pss_peak with about 1,000, the segment count
+       and stage valid flags in snp_pss_corr). The unit has not been placed.
    * - snp_pss against the C model
      - The unit tests compare the candidate table with the stimulus (root,
        timing within 4 samples, integer hypothesis, CFO within 0.1
@@ -333,3 +353,8 @@ Checks not met or not run
        PSS finds all four SSBs and the identity is lost in snp_sss: the PSS
        CFO estimates are 6,407 to 7,455 against 6,987 sent, and the NCO is
        loaded with 7,455, a residual of 0.11 subcarrier spacings.
+     - The model in this tree rounds the correlation once and takes the CFO
+       from segment-to-segment products, while :doc:`pss` sums two rounded
+       half windows and takes the CFO from their product. The unit tests
+       compare every other field of the table bit for bit and leave metrics
+       and CFOs out (see ``pss_model_all`` and ``pss_low_snr``).
