@@ -27,7 +27,7 @@ static const int cos16[16] = {256, 237, 181, 98, 0, -98, -181, -237,
                               -256, -237, -181, -98, 0, 98, 181, 237};
 static const int atan_step[14] = {8192, 4836, 2555, 1297, 651, 326, 163,
                                   81,   41,   20,   10,   5,   3,   1};
-static const int root_offset[ROOTS] = {14, -68, 123};
+static const int root_offset[ROOTS] = {177, 64, -344};
 
 /* Hypotheses in the order of the best-hypothesis rule */
 static const int hypothesis_order[HYPOTHESES] = {0, -1, 1, -2, 2};
@@ -36,6 +36,8 @@ struct pss_position {
     unsigned long long q[ROOTS];
     int h[ROOTS];
     unsigned long long p[ROOTS][HYPOTHESES];
+    long long dh_re[ROOTS][HYPOTHESES];
+    long long dh_im[ROOTS][HYPOTHESES];
     long long d_re[ROOTS];
     long long d_im[ROOTS];
     unsigned long long n;
@@ -176,7 +178,7 @@ static int bit_length(long long value)
     return bits;
 }
 
-/* CFO of an accumulated segment product, in 2^-12 subcarrier spacings */
+/* CFO of an accumulated half-window product, in 2^-12 subcarrier spacings */
 int snp_model_pss_cfo(long long d_re, long long d_im, int root, int h)
 {
     long long magnitude = llabs(d_re) > llabs(d_im) ? llabs(d_re) : llabs(d_im);
@@ -210,7 +212,7 @@ int snp_model_pss_cfo(long long d_re, long long d_im, int root, int h)
             phi -= atan_step[i];
         }
     }
-    fraction = phi - root_offset[root] - 4096LL * h;
+    fraction = snp_model_rnd(phi, 3) - root_offset[root];
     if (fraction < -3072)
         fraction = -3072;
     if (fraction > 3072)
@@ -351,23 +353,39 @@ static void correlate(struct pss_position *out)
             int h = hypothesis_order[order];
             unsigned long long power = 0;
 
+            out->dh_re[root][h + 2] = 0;
+            out->dh_im[root][h + 2] = 0;
             for (antenna = 0; antenna < 2; antenna++) {
-                long long sum_re = 0;
-                long long sum_im = 0;
+                long long half_re[2];
+                long long half_im[2];
                 long long c_re;
                 long long c_im;
+                int half;
 
-                for (s = 0; s < SEGMENTS; s++) {
-                    int p = (abs(h) * s) & 15;
-                    int w_re = cos16[p];
-                    int w_im = h > 0 ? -cos16[(p + 12) & 15] : h < 0 ? cos16[(p + 12) & 15] : 0;
+                /* Rotated segments summed per half window, each half rounded once */
+                for (half = 0; half < 2; half++) {
+                    long long sum_re = 0;
+                    long long sum_im = 0;
 
-                    sum_re += g_re[root][antenna][s] * w_re - g_im[root][antenna][s] * w_im;
-                    sum_im += g_re[root][antenna][s] * w_im + g_im[root][antenna][s] * w_re;
+                    for (s = 8 * half; s < 8 * half + 8; s++) {
+                        int p = (abs(h) * s) & 15;
+                        int w_re = cos16[p];
+                        int w_im = h > 0 ? -cos16[(p + 12) & 15]
+                                         : h < 0 ? cos16[(p + 12) & 15] : 0;
+
+                        sum_re += g_re[root][antenna][s] * w_re - g_im[root][antenna][s] * w_im;
+                        sum_im += g_re[root][antenna][s] * w_im + g_im[root][antenna][s] * w_re;
+                    }
+                    half_re[half] = snp_model_rnd(sum_re, 8);
+                    half_im[half] = snp_model_rnd(sum_im, 8);
                 }
-                c_re = snp_model_rnd(sum_re, 8);
-                c_im = snp_model_rnd(sum_im, 8);
+                c_re = half_re[0] + half_re[1];
+                c_im = half_im[0] + half_im[1];
                 power += (unsigned long long)(c_re * c_re + c_im * c_im);
+
+                /* Half-window product E2 conj(E1) */
+                out->dh_re[root][h + 2] += half_re[1] * half_re[0] + half_im[1] * half_im[0];
+                out->dh_im[root][h + 2] += half_im[1] * half_re[0] - half_re[1] * half_im[0];
             }
             out->p[root][h + 2] = power;
         }
@@ -384,17 +402,8 @@ static void correlate(struct pss_position *out)
             }
         }
 
-        /* Segment-to-segment product */
-        for (antenna = 0; antenna < 2; antenna++)
-            for (s = 1; s < SEGMENTS; s++) {
-                long long a_re = g_re[root][antenna][s];
-                long long a_im = g_im[root][antenna][s];
-                long long b_re = g_re[root][antenna][s - 1];
-                long long b_im = g_im[root][antenna][s - 1];
-
-                out->d_re[root] += a_re * b_re + a_im * b_im;
-                out->d_im[root] += a_im * b_re - a_re * b_im;
-            }
+        out->d_re[root] = out->dh_re[root][out->h[root] + 2];
+        out->d_im[root] = out->dh_im[root][out->h[root] + 2];
     }
 }
 
@@ -437,8 +446,8 @@ static void decimated_sample(const int *y)
             entry->measured = 1;
             entry->p_meas = position.p[entry->root][entry->h + 2];
             entry->n_meas = position.n;
-            entry->d_re_meas = position.d_re[entry->root];
-            entry->d_im_meas = position.d_im[entry->root];
+            entry->d_re_meas = position.dh_re[entry->root][entry->h + 2];
+            entry->d_im_meas = position.dh_im[entry->root][entry->h + 2];
         }
     }
 

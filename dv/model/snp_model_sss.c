@@ -164,8 +164,8 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
     static const int start_p[7] = {0, 1, 1, 0, 1, 1, 1};
     static const int start_01[7] = {1, 0, 0, 0, 0, 0, 0};
     unsigned long long energy[2][2];
-    int z_re[129];
-    int z_im[129];
+    static int z_re[3][127];
+    static int z_im[3][127];
     int exponent;
     int norm;
     int lp;
@@ -213,34 +213,55 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
             out->energy += rnd_unsigned(energy[sym][antenna], shift);
         }
     lp = out->energy ? snp_leading_one(out->energy) : 0;
-    norm = lp > 16 ? lp - 16 : 0;
+    norm = lp > 13 ? lp - 13 : 0;
     out->exponent = exponent;
     out->norm = norm;
 
-    /* Products conj(PSS) SSS over both antennas */
-    for (j = 0; j < 129; j++) {
-        long long q_re = 0;
-        long long q_im = 0;
-
-        for (antenna = 0; antenna < 2; antenna++) {
-            int pr;
-            int pi;
-            int sr;
-            int si;
-
-            aligned(grid, p, o + 55 + j, antenna, exponent, &pr, &pi);
-            aligned(grid, p + 2, o + 55 + j, antenna, exponent, &sr, &si);
-            q_re += (long long)pr * sr + (long long)pi * si;
-            q_im += (long long)pr * si - (long long)pi * sr;
-        }
-        z_re[j] = (int)snp_model_sat(snp_model_rnd(q_re, norm), 16);
-        z_im[j] = (int)snp_model_sat(snp_model_rnd(q_im, norm), 16);
-    }
-
-    /* Correlation over the identities and shifts */
+    /* One product pass per shift: a seven-subcarrier PSS estimate against the SSS */
     m_sequence(start_p, 4, x_p);
     m_sequence(start_01, 4, x_0);
     m_sequence(start_01, 1, x_1);
+    for (j = shift_first; j <= shift_last; j++) {
+        long long p_re[127][2];
+        long long p_im[127][2];
+        int m;
+
+        for (m = 0; m < 127; m++) {
+            int sign = 1 - 2 * x_p[(m + 43 * item->nid2) % 127];
+
+            for (antenna = 0; antenna < 2; antenna++) {
+                int pr;
+                int pi;
+
+                aligned(grid, p, o + 56 + j + m, antenna, exponent, &pr, &pi);
+                p_re[m][antenna] = sign * pr;
+                p_im[m][antenna] = sign * pi;
+            }
+        }
+        for (n = 0; n < 127; n++) {
+            long long q_re = 0;
+            long long q_im = 0;
+
+            for (antenna = 0; antenna < 2; antenna++) {
+                long long h_re = 0;
+                long long h_im = 0;
+                int sr;
+                int si;
+
+                for (m = n - 3 < 0 ? 0 : n - 3; m <= (n + 3 > 126 ? 126 : n + 3); m++) {
+                    h_re += p_re[m][antenna];
+                    h_im += p_im[m][antenna];
+                }
+                aligned(grid, p + 2, o + 56 + j + n, antenna, exponent, &sr, &si);
+                q_re += h_re * sr + h_im * si;
+                q_im += h_re * si - h_im * sr;
+            }
+            z_re[j + 1][n] = (int)snp_model_sat(snp_model_rnd(q_re, norm), 16);
+            z_im[j + 1][n] = (int)snp_model_sat(snp_model_rnd(q_im, norm), 16);
+        }
+    }
+
+    /* Correlation over the identities and shifts */
     out->m1 = -32768;
     out->m2 = -32768;
     out->h1 = 0;
@@ -256,11 +277,10 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
             int metric;
 
             for (n = 0; n < 127; n++) {
-                int b = x_p[(n + 43 * item->nid2) % 127] ^ x_0[(n + m0) % 127] ^
-                        x_1[(n + m1) % 127];
+                int b = x_0[(n + m0) % 127] ^ x_1[(n + m1) % 127];
 
-                a_re += b ? -z_re[n + 1 + shift] : z_re[n + 1 + shift];
-                a_im += b ? -z_im[n + 1 + shift] : z_im[n + 1 + shift];
+                a_re += b ? -z_re[shift + 1][n] : z_re[shift + 1][n];
+                a_im += b ? -z_im[shift + 1][n] : z_im[shift + 1][n];
             }
             if (item->metrics) {
                 int u = (int)snp_model_sat(snp_model_rnd(a_re, 4), 16);
@@ -271,7 +291,7 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
             } else {
                 metric = 0;
             }
-            if (!item->metrics || metric > out->m1) {
+            if (!item->metrics || h == 0 || metric > out->m1) {
                 out->m2 = out->m1;
                 out->m1 = metric;
                 out->h1 = h;
@@ -315,17 +335,17 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
         }
     }
     out->phase = snp_sext(z, 16);
-    out->magnitude = snp_model_rnd(x * 39797, 16);
+    out->magnitude = snp_model_rnd(x * 11526, 16);
     out->fine_cfo = (int)snp_model_rnd((long long)out->phase * 1914, 16);
 
     /* RSRP and SINR */
     out->rsrp = (int)snp_model_sat(
         (long long)log_unsigned(rnd_unsigned(out->energy * 129ULL, 16)) + 32LL * exponent, 16);
-    signal = out->magnitude > 0 ? (unsigned long long)out->magnitude << (norm + 1) : 0;
+    signal = out->magnitude > 0 ? (unsigned long long)out->magnitude << norm : 0;
     noise = out->energy > signal ? out->energy - signal : 0;
     out->sinr = (int)snp_model_sat(
         (long long)(out->magnitude > 0
-                        ? log_unsigned((unsigned long long)out->magnitude) + 16 * (norm + 1)
+                        ? log_unsigned((unsigned long long)out->magnitude) + 16 * norm
                         : 0) -
             log_unsigned(noise),
         16);
@@ -334,7 +354,8 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
     {
         const double pi = 3.14159265358979323846;
         double energy = (double)out->energy;
-        double amplitude = hypot((double)out->c_re, (double)out->c_im) * pow(2.0, norm + 1);
+        double amplitude = hypot((double)out->c_re, (double)out->c_im) * pow(2.0, norm) *
+                           254.0 / 877.0;
 
         out->float_cfo = atan2((double)out->c_im, (double)out->c_re) / (2.0 * pi) * 1914.0;
         out->float_rsrp = energy > 0.0 ? 16.0 * (log2(energy / 508.0) + 2.0 * exponent) : 0.0;

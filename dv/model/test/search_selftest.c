@@ -114,9 +114,12 @@ static void check_pss_tables(void)
     check(snp_model_pss_log8(0) == 0 && snp_model_pss_log8(1) == 0 &&
               snp_model_pss_log8(3) == 256 + 128 && snp_model_pss_log8(1000) == 9 * 256 + 244,
           "L8(x)");
-    check(abs(snp_model_pss_cfo(1 << 20, 0, 0, 0) + 14) <= 1,
+    check(abs(snp_model_pss_cfo(1 << 20, 0, 0, 0) + 177) <= 1,
           "CFO of a product at zero phase, root 0, within the last CORDIC step");
-    check(snp_model_pss_cfo(0, 1 << 20, 1, 2) == 4096 * 2 + 3072, "CFO clamp above hypothesis 2");
+    check(abs(snp_model_pss_cfo(0, 1 << 20, 2, -1) - (-4096 + 2048 + 344)) <= 1,
+          "CFO of a product at a quarter turn, root 2, hypothesis -1");
+    check(snp_model_pss_cfo(-(1 << 20), 1, 1, 2) == 4096 * 2 + 3072,
+          "CFO clamp above hypothesis 2");
 }
 
 static int noise_lsb(unsigned *state)
