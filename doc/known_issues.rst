@@ -82,12 +82,6 @@ that they can be rerun.
        (metric 934 in trial 1 after two periods), so true candidates are
        replaced every period. In 64 of the 168 missed trials of ``make
        targets`` no record lies on a transmitted SSB.
-   * - PSS CFO bias with sub-sample timing
-     - Cell 301, identity channel, 40 dB, CFO 0, IQ correction off: the PSS
-       CFO estimates are 409 and 541 at a delay of 0 samples, 835 and -573
-       at 1, -263 and -461 at 2 and -39 and 121 at 3 (2^-12 subcarrier
-       spacings). The root offsets of the snp_pss page do not remove this
-       bias, which reaches 0.2 subcarrier spacings.
    * - SSS metric against residual CFO
      - ``u`` is the rounded real part of ``A``. A residual CFO ``r`` rotates
        the SSS by ``2.14 r`` turns against the PSS, so the metric of the
@@ -95,13 +89,14 @@ that they can be rerun.
        beyond, while the fine CFO could correct up to 0.23.
    * - Wrong identity on a found SSB
      - In the other 104 missed trials a record lies on a transmitted SSB
-       but names a wrong identity, which the two rows above explain at
-       high SNR. At -6 dB the noise of the SSS sum adds to it. The
-       contribution of each cause has not been separated.
+       but names a wrong identity. The row above explains it for a
+       residual CFO above 0.117 subcarrier spacings, and at -6 dB the noise
+       of the SSS sum adds to it. The contribution of each cause has not
+       been separated.
    * - Identity found bit
      - The bit is ``M1 > 0``, and the largest of 1,008 noisy metrics is
-       almost always positive, so wrong identities also carry it (every
-       record of ``top_search_cfo_bias``).
+       almost always positive, so wrong identities also carry it (the two
+       wrong records of ``top_search_nco_commit``).
 
 Failing tests
 -------------
@@ -121,16 +116,6 @@ Failing tests
        integrated at the top level: ``SEARCH_CFG`` and the measurement
        registers answer with ``PSLVERR`` and ``PUSH`` refuses SEARCH and SSB
        jobs.
-   * - ``top_search_cfo_bias``
-     - Cell 17 on an identity channel at 25 dB with a CFO of 0.3 subcarrier
-       spacings. The PSS CFO estimates of its four SSBs are 680 to 1,002
-       (sent 1,229, in 2^-12 subcarrier spacings), so the NCO leaves a
-       residual of 0.13. The SSS metric is the real part of ``A``, which
-       turns negative once the residual rotates the SSS by more than 90
-       degrees against the PSS (0.117 subcarrier spacings over 1,096
-       samples), so all four records name a wrong identity with the found
-       bit set. The model reproduces this from the snp_pss and snp_sss
-       pages.
    * - ``top_search_nco_commit``
      - The NCO load of the first period is written at the burst that ends
        it and commits at the next slot boundary, so SSBs in the first slot

@@ -190,10 +190,11 @@ which the NCO load of the first period commits.
      - Two SSB jobs on the serving cell (SSB 0 and 3 of the second
        half-frame), with a residual CFO of 150 Hz.
    * - ``top_search_pdsch``
-     - A search and a PDSCH job in one schedule. The PDSCH slot comes after
-       the search ends. Every beat is bit-exact against the model. The BER
-       is not limited, because the residual CFO after the search is the
-       search's own estimate.
+     - A search and a PDSCH job in one schedule (cell 17 at 25 dB, CFO of
+       0.3 subcarrier spacings). The PDSCH slot comes after the search ends.
+       Every beat is bit-exact against the model. The BER is not limited,
+       because the NCO keeps the PSS estimate of the search, about 0.03
+       subcarrier spacings off.
    * - ``top_search_soft_reset``
      - A soft reset during the second burst of that schedule. The block
        must be idle (``CTRL`` 1, no search running, queue empty, no record),
@@ -205,14 +206,14 @@ which the NCO load of the first period commits.
    * - ``top_search_trial_1``, ``top_search_trial_2``
      - The first two trials of the cell-search target at -6 dB, shortened
        to 8 ms periods and two SSS bursts, bit-exact against the model.
-   * - ``top_search_cfo_bias``
-     - A clean cell (17, identity channel, 25 dB, CFO of 0.3 subcarrier
-       spacings). Known failure, see :doc:`known_issues`.
+   * - ``top_search_clean_cfo``
+     - The same cell without the PDSCH, all four SSBs found with the CFO
+       within 2 % of a subcarrier spacing.
    * - ``top_search_nco_commit``
      - The same cell with its bursts in the slot that starts each period,
        before the NCO load commits. Known failure, see :doc:`known_issues`.
 
-These tests are registered as must-pass (the last two as known failures)
+These tests are registered as must-pass (the last one as a known failure)
 and fail until snp_pss and snp_sss are integrated at the top level.
 
 Cell-search target
