@@ -79,8 +79,8 @@ that they can be rerun.
        weakest entry, whose metric is the ratio of accumulated sums. At -6
        dB the best noise peak of a 20 ms period reaches a ratio of about 15
        (metric near 1,000), above a true SSB's accumulated ratio of about 12
-       (metric 934 in trial 1 after two periods), so true candidates are
-       replaced every period. In 64 of the 168 missed trials of ``make
+       (metric 933 in trial 1 after two periods), so true candidates are
+       replaced every period. In 66 of the 105 missed trials of ``make
        targets`` no record lies on a transmitted SSB.
    * - SSS metric against residual CFO
      - ``u`` is the rounded real part of ``A``. A residual CFO ``r`` rotates
@@ -88,7 +88,7 @@ that they can be rerun.
        true identity falls to zero at ``r = 0.117`` and turns negative
        beyond, while the fine CFO could correct up to 0.23.
    * - Wrong identity on a found SSB
-     - In the other 104 missed trials a record lies on a transmitted SSB
+     - In the other 39 missed trials a record lies on a transmitted SSB
        but names a wrong identity. The row above explains it for a
        residual CFO above 0.117 subcarrier spacings, and at -6 dB the noise
        of the SSS sum adds to it. The contribution of each cause has not
@@ -163,10 +163,8 @@ Checks not met or not run
      - Not run to completion, so no routed timing, no netlist simulation from
        X and no power figure is claimed.
    * - Cell-search target
-     - Missed. ``make targets`` on the bit-exact model gives correct identity and SSB index in 16.0 % of the 200 trials and a residual CFO under 2 % of a subcarrier spacing in 10.5 %, against 90 % for both.
+     - Missed. ``make targets`` on the bit-exact model gives correct identity and SSB index in 47.5 % of the 200 trials and a residual CFO under 2 % of a subcarrier spacing in 42.0 %, against 90 % for both.
        The RTL has not run the trials. As a characterization only,
-       ``scripts/targets.py --trials 20 --snr`` on seeds 1 to 20 gives 60 %
-       and 50 % at 0 dB and 75 % and 70 % at +6 dB. In trial 6 at +6 dB the
-       PSS finds all four SSBs and the identity is lost in snp_sss: the PSS
-       CFO estimates are 6,407 to 7,455 against 6,987 sent, and the NCO is
-       loaded with 7,455, a residual of 0.11 subcarrier spacings.
+       ``scripts/targets.py --trials 20 --snr`` on seeds 1 to 20 gives 95 %
+       for both figures at 0 dB and 100 % at +6 dB, so the search misses
+       only near the required -6 dB.

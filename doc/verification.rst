@@ -246,16 +246,16 @@ every trial is kept in ``build/targets/search.json``.
      - Measured
    * - Correct identity and SSB index
      - at least 90 %
-     - 16.0 %
+     - 47.5 %
    * - Residual CFO under 2 % of a subcarrier spacing
      - at least 90 %
-     - 10.5 %
+     - 42.0 %
 
-The run took 1,477 s with two jobs. The target is missed, and the model
+The run took 746 s with two jobs. The target is missed, and the model
 follows the snp_pss and snp_sss pages, so the misses are the algorithm's.
-Of the 168 missed trials, 64 have no record on a transmitted SSB (within
+Of the 105 missed trials, 66 have no record on a transmitted SSB (within
 16 samples), because noise peaks displaced the true PSS candidates. The
-other 104 have a record on a transmitted SSB that names a wrong identity.
+other 39 have a record on a transmitted SSB that names a wrong identity.
 The weaknesses found are listed in :doc:`known_issues`.
 ``scripts/targets.py --snr`` repeats the trials at another SNR to
 characterize the search. Such a run never passes, because it is not the
