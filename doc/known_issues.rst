@@ -166,5 +166,5 @@ Checks not met or not run
      - Missed. ``make targets`` on the bit-exact model gives correct identity and SSB index in 47.5 % of the 200 trials and a residual CFO under 2 % of a subcarrier spacing in 42.0 %, against 90 % for both.
        The RTL has not run the trials. As a characterization only,
        ``scripts/targets.py --trials 20 --snr`` on seeds 1 to 20 gives 95 %
-       for both figures at 0 dB and 100 % at +6 dB, so the search misses
-       only near the required -6 dB.
+       for both figures at 0 dB and 100 % at +6 dB. SNRs between 0 and -6
+       dB have not been run.
