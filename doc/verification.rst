@@ -102,8 +102,10 @@ Unit tests
        DFT, and the stimulus against py3gpp and its own demodulator.
    * - ``model_search_sequences``, ``model_search_detect``
      - The model's PSS, SSS and PBCH DMRS against py3gpp vectors written at
-       test time, ``L(x)`` and the record layout, and the detection of a
-       clean SSB (a known failure until the search is modelled).
+       test time, the PSS sign reference against the snp_pss page, ``L(x)``
+       and the record layout, snp_sss on a hand-built grid against double
+       precision, and a search and an SSB job on a clean SSB through the
+       job-level model.
 
 Top-level tests
 ---------------
