@@ -167,29 +167,24 @@ that they can be rerun.
        weakest entry, whose metric is the ratio of accumulated sums. At -6
        dB the best noise peak of a 20 ms period reaches a ratio of about 15
        (metric near 1,000), above a true SSB's accumulated ratio of about 12
-       (metric 934 in trial 1 after two periods), so true candidates are
-       replaced every period. In 64 of the 168 missed trials of ``make
+       (metric 933 in trial 1 after two periods), so true candidates are
+       replaced every period. In 66 of the 105 missed trials of ``make
        targets`` no record lies on a transmitted SSB.
-   * - PSS CFO bias with sub-sample timing
-     - Cell 301, identity channel, 40 dB, CFO 0, IQ correction off: the PSS
-       CFO estimates are 409 and 541 at a delay of 0 samples, 835 and -573
-       at 1, -263 and -461 at 2 and -39 and 121 at 3 (2^-12 subcarrier
-       spacings). The root offsets of the snp_pss page do not remove this
-       bias, which reaches 0.2 subcarrier spacings.
    * - SSS metric against residual CFO
      - ``u`` is the rounded real part of ``A``. A residual CFO ``r`` rotates
        the SSS by ``2.14 r`` turns against the PSS, so the metric of the
        true identity falls to zero at ``r = 0.117`` and turns negative
        beyond, while the fine CFO could correct up to 0.23.
    * - Wrong identity on a found SSB
-     - In the other 104 missed trials a record lies on a transmitted SSB
-       but names a wrong identity, which the two rows above explain at
-       high SNR. At -6 dB the noise of the SSS sum adds to it. The
-       contribution of each cause has not been separated.
+     - In the other 39 missed trials a record lies on a transmitted SSB
+       but names a wrong identity. The row above explains it for a
+       residual CFO above 0.117 subcarrier spacings, and at -6 dB the noise
+       of the SSS sum adds to it. The contribution of each cause has not
+       been separated.
    * - Identity found bit
      - The bit is ``M1 > 0``, and the largest of 1,008 noisy metrics is
-       almost always positive, so wrong identities also carry it (every
-       record of ``top_search_cfo_bias``).
+       almost always positive, so wrong identities also carry it (the two
+       wrong records of ``top_search_nco_commit``).
 
 Failing tests
 -------------
@@ -251,16 +246,6 @@ Failing tests
        integrated at the top level: ``SEARCH_CFG`` and the measurement
        registers answer with ``PSLVERR`` and ``PUSH`` refuses SEARCH and SSB
        jobs.
-   * - ``top_search_cfo_bias``
-     - Cell 17 on an identity channel at 25 dB with a CFO of 0.3 subcarrier
-       spacings. The PSS CFO estimates of its four SSBs are 680 to 1,002
-       (sent 1,229, in 2^-12 subcarrier spacings), so the NCO leaves a
-       residual of 0.13. The SSS metric is the real part of ``A``, which
-       turns negative once the residual rotates the SSS by more than 90
-       degrees against the PSS (0.117 subcarrier spacings over 1,096
-       samples), so all four records name a wrong identity with the found
-       bit set. The model reproduces this from the snp_pss and snp_sss
-       pages.
    * - ``top_search_nco_commit``
      - The NCO load of the first period is written at the burst that ends
        it and commits at the next slot boundary, so SSBs in the first slot
@@ -358,3 +343,8 @@ Checks not met or not run
        half windows and takes the CFO from their product. The unit tests
        compare every other field of the table bit for bit and leave metrics
        and CFOs out (see ``pss_model_all`` and ``pss_low_snr``).
+     - Missed. ``make targets`` on the bit-exact model gives correct identity and SSB index in 47.5 % of the 200 trials and a residual CFO under 2 % of a subcarrier spacing in 42.0 %, against 90 % for both.
+       The RTL has not run the trials. As a characterization only,
+       ``scripts/targets.py --trials 20 --snr`` on seeds 1 to 20 gives 95 %
+       for both figures at 0 dB and 100 % at +6 dB. SNRs between 0 and -6
+       dB have not been run.

@@ -102,8 +102,10 @@ Unit tests
        DFT, and the stimulus against py3gpp and its own demodulator.
    * - ``model_search_sequences``, ``model_search_detect``
      - The model's PSS, SSS and PBCH DMRS against py3gpp vectors written at
-       test time, ``L(x)`` and the record layout, and the detection of a
-       clean SSB (a known failure until the search is modelled).
+       test time, the PSS sign reference against the snp_pss page, ``L(x)``
+       and the record layout, snp_sss on a hand-built grid against double
+       precision, and a search and an SSB job on a clean SSB through the
+       job-level model.
 
 Top-level tests
 ---------------
@@ -190,10 +192,11 @@ which the NCO load of the first period commits.
      - Two SSB jobs on the serving cell (SSB 0 and 3 of the second
        half-frame), with a residual CFO of 150 Hz.
    * - ``top_search_pdsch``
-     - A search and a PDSCH job in one schedule. The PDSCH slot comes after
-       the search ends. Every beat is bit-exact against the model. The BER
-       is not limited, because the residual CFO after the search is the
-       search's own estimate.
+     - A search and a PDSCH job in one schedule (cell 17 at 25 dB, CFO of
+       0.3 subcarrier spacings). The PDSCH slot comes after the search ends.
+       Every beat is bit-exact against the model. The BER is not limited,
+       because the NCO keeps the PSS estimate of the search, about 0.03
+       subcarrier spacings off.
    * - ``top_search_soft_reset``
      - A soft reset during the second burst of that schedule. The block
        must be idle (``CTRL`` 1, no search running, queue empty, no record),
@@ -205,14 +208,14 @@ which the NCO load of the first period commits.
    * - ``top_search_trial_1``, ``top_search_trial_2``
      - The first two trials of the cell-search target at -6 dB, shortened
        to 8 ms periods and two SSS bursts, bit-exact against the model.
-   * - ``top_search_cfo_bias``
-     - A clean cell (17, identity channel, 25 dB, CFO of 0.3 subcarrier
-       spacings). Known failure, see :doc:`known_issues`.
+   * - ``top_search_clean_cfo``
+     - The same cell without the PDSCH, all four SSBs found with the CFO
+       within 2 % of a subcarrier spacing.
    * - ``top_search_nco_commit``
      - The same cell with its bursts in the slot that starts each period,
        before the NCO load commits. Known failure, see :doc:`known_issues`.
 
-These tests are registered as must-pass (the last two as known failures)
+These tests are registered as must-pass (the last one as a known failure)
 and fail until snp_pss and snp_sss are integrated at the top level.
 
 Cell-search target
@@ -245,16 +248,16 @@ every trial is kept in ``build/targets/search.json``.
      - Measured
    * - Correct identity and SSB index
      - at least 90 %
-     - 16.0 %
+     - 47.5 %
    * - Residual CFO under 2 % of a subcarrier spacing
      - at least 90 %
-     - 10.5 %
+     - 42.0 %
 
-The run took 1,477 s with two jobs. The target is missed, and the model
+The run took 746 s with two jobs. The target is missed, and the model
 follows the snp_pss and snp_sss pages, so the misses are the algorithm's.
-Of the 168 missed trials, 64 have no record on a transmitted SSB (within
+Of the 105 missed trials, 66 have no record on a transmitted SSB (within
 16 samples), because noise peaks displaced the true PSS candidates. The
-other 104 have a record on a transmitted SSB that names a wrong identity.
+other 39 have a record on a transmitted SSB that names a wrong identity.
 The weaknesses found are listed in :doc:`known_issues`.
 ``scripts/targets.py --snr`` repeats the trials at another SNR to
 characterize the search. Such a run never passes, because it is not the
