@@ -114,6 +114,15 @@ FFT may send the first bin in the allocation cycle. The exponents and flags
 are stored when the transform's last word is written. The stored exponent is
 ``fft_out_exp - (g >> 2)`` in 6 bits.
 
+A symbol slot can be transformed again without a new allocation, as the
+search does in every burst. The written flag of that bank and symbol is
+cleared when the first bin of the new forward transform reaches the last
+pipeline stage, one cycle before its first write, and it is set again when
+the new transform's last word is written. Readers therefore never see the
+old flag while the new data is being written. If the last write of the
+previous transform of the same slot meets that first bin in one cycle, the
+flag is cleared. Inverse transforms leave every flag alone.
+
 If an allocation and the last write of a symbol of the same bank meet in one
 cycle, the written flag is set. A read of a symbol whose written flag is clear
 returns undefined data, and the checker in ``dv/sva`` flags it. Bins sent to a
@@ -155,3 +164,7 @@ that a released bank with gating off keeps them.
    * - ``grid_resets``
      - Soft reset and hardware reset in mid-transform, allocation and a new
        transform in the first cycle after each.
+   * - ``grid_rearm``
+     - A symbol transformed a second time, and two transforms of one symbol
+       back to back: no write of the new data while the flag is set, flag
+       set again after the last write, inverse transform between them.

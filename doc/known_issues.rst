@@ -59,6 +59,29 @@ Design limits
        the multiplier registers of snp_chest into the first register of
        snp_eq, because the macro read time leaves no room for another
        register at four cycles.
+   * - Measurement FIFO in flops
+     - The 32 x 128 FIFO goes through ``snp_ram_2p``, which keeps arrays of
+       up to 4,096 bits in flops, so it costs 4,096 flops. A macro needs a
+       record split over four writes and an input buffer whose depth the
+       snp_sss record rate does not bound yet.
+   * - Gain step inside a search window
+     - A search request takes the smaller shift of the symbol records its
+       window overlaps and the later record's gain tag, so the part of the
+       window before an AGC step is scaled by the wrong gain.
+   * - Search end with no candidate
+     - snp_seq waits for ``sss_job_done`` after every ``seq_search_end``,
+       also when no candidate was found. A snp_sss that does not answer an
+       empty search leaves the search, and the queue behind it, waiting.
+   * - SEARCH and SSB dispatches
+     - ``seq_job_valid`` carries SEARCH and SSB jobs too. snp_rs, snp_chest
+       and snp_eq must ignore those types, which this branch does not check.
+   * - ``TRK_TIMING`` bits 31:16
+     - The last timing error is taken from word 3 of the tracking records,
+       so it changes only while ``TRK_CFG.RECORD`` is set.
+   * - Tracking measurement hold
+     - snp_seq holds one measurement. A measurement of slot ``n`` that
+       arrives after the boundary of slot ``n + 2``, or is replaced by a
+       newer one before it, is dropped and the loops count it as missing.
 
 Failing tests
 -------------
@@ -102,6 +125,19 @@ Checks not met or not run
        IQ-correction error path of snp_fe. The whole block has not been
        placed, because it is far above the size the flow lays out in one
        run.
+   * - snp_seq timing and size
+     - ``make synth DESIGN=snp_seq NUM_CORES=2`` with the registered queue
+       head and the per-unit soft reset copies gives setup slack +0.465 ns
+       at the slow corner and +4.670 ns at the fast corner, hold +0.166 ns
+       and +0.014 ns, with 102,209 cells (55,286 of them buffers), 7,229
+       registers and 1.331 mm2. The search adds about 1,400 registers (the
+       registered candidate windows and the request state). snp_seq has not
+       been placed, and the full-size figures above predate this change.
+   * - snp_top lint and elaboration
+     - snp_top does not yet connect the new snp_seq and snp_csr ports
+       (search, tracking, measurement records, the three gates and the soft
+       reset copies), so ``scripts/lint.sh`` reports missing pins on
+       snp_top until it is wired.
    * - Area
      - After placement snp_chest has 193,000 cells in 5.26 mm2 and snp_eq
        165,000 cells in 2.47 mm2, mostly multipliers, which can be shared

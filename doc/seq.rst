@@ -202,6 +202,24 @@ registers while ``seq_srst`` is high, so a staging write in those two cycles
 is lost. ``CTRL.SOFT_RESET`` reads 1 from the write until ``seq_srst`` and
 then while ``eq_closing`` is high, and a write of 1 in that time is ignored.
 
+The soft reset leaves snp_seq as thirteen flops that all take the same next
+state: ``seq_srst`` for snp_csr, ``seq_srst_fe``, ``seq_srst_fft``,
+``seq_srst_grid``, ``seq_srst_rs``, ``seq_srst_chest``, ``seq_srst_eq``,
+``seq_srst_pss``, ``seq_srst_sss`` and ``seq_srst_trk`` for the units, and
+one each for the queue, the slot logic and the search inside snp_seq. Every
+copy is high in the same two cycles, so the units see exactly the
+``seq_srst`` of the :doc:`microarch` page, and each copy drives one unit
+instead of the whole block. The copies carry the ``keep`` attribute so that
+synthesis does not merge them. Connect each unit's ``seq_srst`` port to its
+own copy.
+
+The queue keeps its head descriptor in a register beside the eight entries.
+A pop loads the next entry, and a push into a queue that is empty after that
+cycle's pop loads the pushed descriptor, so the register shows the head in
+the same cycle as the entry multiplexer did. The dispatch compares start
+from this register. The queue harness proves the copy equal to the head
+entry whenever the queue is not empty (``h_queue_head_copy``).
+
 Register file
 -------------
 
@@ -258,12 +276,14 @@ is in flight.
        the sample ``T + D`` and every ``SEARCH_PERIOD`` samples after it, with
        ``seq_search_burst_num`` counting from 0 and stopping at 15.
    * - End of the first period
-     - On ``pss_period_done``, with no valid candidate the search ends. With
+     - One cycle after ``pss_period_done``, with no valid candidate the
+       search ends. With
        candidates, ``seq_nco_load`` writes ``pss_cand_cfo[pss_best] << 11``,
        sign-extended, into the pending ``NCO_INC``.
    * - Later periods
-     - At each burst start every valid candidate that is not busy is taken
-       with the live table. If the first table comes after the second burst
+     - At each burst start every valid candidate that is not busy is taken.
+       snp_seq registers the table and the window offsets every cycle, so a
+       candidate is taken as the table stood one cycle earlier. If the first table comes after the second burst
        has started, the candidates are taken then with that burst's start.
    * - Windows
      - SSB symbol ``i`` of candidate ``c`` has its window at
@@ -318,8 +338,9 @@ boundary cycle it names the slot starting there. It counts every boundary
 from hardware reset and wraps.
 
 snp_seq holds the newest ``trk_meas_valid`` record. The boundary that starts
-slot ``m`` uses the record of slot ``m - 2``, taken from the hold or from a
-record that arrives in the boundary cycle itself, and then empties the hold.
+slot ``m`` uses the held record if it is the record of slot ``m - 2``, and
+then empties the hold. A record that arrives in the boundary cycle is held
+for the next boundary, which keeps the loop inputs off the boundary path.
 For each enabled loop whose presence bit is set, it takes the value:
 ``F = trk_freq``, the drift rate ``= trk_sco``, ``G = G + trk_timing_step``
 and the delay-spread class ``= trk_ds_class`` (presence bit
@@ -640,6 +661,115 @@ snp_seq ports
      - 1
      - ``GATE_CFG.GATING`` to snp_grid
 
+.. list-table:: Ports added for search, SSB jobs, tracking and gating
+   :header-rows: 1
+   :widths: 34 6 8 52
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``cfg_nco_inc``, ``cfg_ds_class``
+     - in
+     - 32, 2
+     - Active ``NCO_INC`` and the ``CHEST_CFG`` delay-spread class
+   * - ``cfg_trk_freq``, ``cfg_trk_sco``, ``cfg_trk_timing``,
+       ``cfg_trk_ds_class``, ``csr_trk_clear``
+     - in
+     - 1
+     - Loop enables and the ``TRK_CFG.CLEAR`` pulse
+   * - ``cfg_search_bursts``, ``cfg_search_period``
+     - in
+     - 4, 21
+     - ``SEARCH_CFG.BURSTS`` and ``SEARCH_PERIOD``
+   * - ``seq_search_run``, ``seq_search_burst``, ``seq_search_end``
+     - out
+     - 1
+     - Search level, burst start and end marks
+   * - ``seq_search_burst_num``
+     - out
+     - 4
+     - Period number with the burst mark
+   * - ``pss_period_done``, ``pss_cand_valid``, ``pss_cand_timing``,
+       ``pss_cand_root``, ``pss_cand_cfo``, ``pss_cand_gen``, ``pss_best``
+     - in
+     - 1, 4, 84, 8, 64, 16, 2
+     - Candidate table of snp_pss
+   * - ``seq_cand_lock``
+     - out
+     - 4
+     - Candidate locks
+   * - ``seq_sss_start`` with ``seq_sss_cand``, ``seq_sss_gen``,
+       ``seq_sss_root``, ``seq_sss_shift``, ``seq_sss_bank``,
+       ``seq_sss_slot``, ``seq_sss_timing``, ``seq_sss_cfo``
+     - out
+     - 1, 2, 4, 2, 3, 1, 4, 32, 16
+     - snp_sss start
+   * - ``sss_cand_done``, ``sss_cand_done_cand``, ``sss_lead``
+     - in
+     - 1, 2, 1
+     - Candidate read, margin test
+   * - ``sss_job_done``, ``sss_job_done_ctx``
+     - in
+     - 1, 3
+     - SSB job or search finished
+   * - ``seq_nco_load``, ``seq_nco_load_value``
+     - out
+     - 1, 32
+     - Search NCO load to the pending ``NCO_INC``
+   * - ``seq_search_status``
+     - out
+     - 14
+     - ``SEARCH_STATUS`` bits 13:0
+   * - ``seq_slot_count``
+     - out
+     - 14
+     - Count of the slot starting at the boundary
+   * - ``trk_meas_valid``, ``trk_meas_slot``, ``trk_meas_freq``,
+       ``trk_meas_sco``, ``trk_meas_timing``
+     - in
+     - 1, 14, 1, 1, 1
+     - Loop measurement of a slot and its presence bits
+   * - ``trk_freq``, ``trk_sco``, ``trk_timing_step``, ``trk_ds_class``
+     - in
+     - 32, 32, 8, 2
+     - Loop outputs
+   * - ``seq_nco_inc``, ``seq_timing_d``, ``seq_ds_class``
+     - out
+     - 32, 16, 2
+     - Active NCO increment, ``D`` and delay-spread class
+   * - ``seq_trk_freq``, ``seq_trk_sco``, ``seq_trk_g``
+     - out
+     - 32, 32, 16
+     - ``F``, the drift rate and ``G`` for ``TRK_FREQ``, ``TRK_SCO`` and
+       ``TRK_TIMING``
+   * - ``pss_idle``, ``sss_idle``, ``trk_idle``
+     - in
+     - 1
+     - Idle flags of the search and tracking units
+   * - ``fe_pss_valid``, ``fft_cp_valid``, ``fft_out_inverse``,
+       ``chest_trk_valid``
+     - in
+     - 1
+     - Requests that open the new gates
+   * - ``seq_gate_pss``, ``seq_gate_sss``, ``seq_gate_trk``
+     - out
+     - 1
+     - Gate enables
+   * - ``seq_srst_fe`` to ``seq_srst_trk``
+     - out
+     - 1
+     - Soft reset copies, one per unit
+
+snp_csr adds ``seq_nco_load``, ``seq_nco_load_value``,
+``seq_search_status``, ``seq_trk_freq``, ``seq_trk_sco``, ``seq_trk_g``,
+``sss_meas_valid``, ``sss_meas_data``, ``trk_rec_valid`` and
+``trk_rec_data`` as inputs, and drives ``cfg_search_threshold``,
+``cfg_search_margin``, ``cfg_search_bursts``, ``cfg_search_period``,
+``cfg_trk_freq``, ``cfg_trk_sco``, ``cfg_trk_timing``,
+``cfg_trk_ds_class``, ``cfg_trk_record``, ``cfg_trk_gains`` (24) and the
+``csr_trk_clear`` pulse.
+
 snp_csr has ``clk``, ``csr_gclk`` and ``rst_n``, the APB4 signals and
 ``irq`` of the top level, the snp_seq outputs listed above that it reads,
 ``eq_closing``, ``fe_gain`` and ``fe_agc_level``. It drives
@@ -690,6 +820,41 @@ rejection. The checkers in ``dv/sva`` are bound in every test.
        overflow and order, ``irq`` timing, ``EVENT`` read meeting a record
    * - ``seq_strobes``
      - Random strobe spacing, strobe in the first cycle after reset
+   * - ``seq_meas_registers``
+     - Reset values and masks of the search and tracking registers,
+       ``TRK_CFG.CLEAR`` pulse, DRX addresses unmapped
+   * - ``seq_meas_fifo``
+     - Record order from both sources, both in one cycle, a held tracking
+       record behind a later snp_sss record, overflow, ``DROPPED`` and its
+       saturation and clear, ``MEAS`` interrupt, pop meeting a record into
+       a full and into an empty FIFO
+   * - ``seq_search_push``
+     - SEARCH with ignored fields, same ``T``, order; SSB symbol count,
+       layers, capture, ``12 RB_START + K_SSB`` limit, second SSB of a slot
+   * - ``seq_ssb_job``
+     - SSB jobs alone and with a PDSCH, completions from snp_sss, events,
+       SSB and PDSCH completions in one cycle
+   * - ``seq_search``
+     - Search with three candidates over two transformed bursts, the first
+       table after the second burst has started, NCO load and ``NCO_INC``,
+       window placement, shifts and gain tags from the symbol records,
+       locks, snp_sss start fields, a candidate replaced between bursts, a
+       job behind the search rejected as late, release and event
+   * - ``seq_search_no_candidate``, ``seq_search_early_end``
+     - Empty table; ``sss_lead`` ending after one burst with gating on and a
+       saturated SSB shift
+   * - ``seq_search_soft_reset``, ``seq_search_no_bank``
+     - Soft reset in mid-search; a search due while a slot is in flight
+   * - ``seq_track_apply``
+     - Every loop applied at slot ``n + 2``, ``seq_nco_inc``,
+       ``seq_timing_d``, ``seq_ds_class``, the loop registers, boundaries
+       placed with ``G``
+   * - ``seq_track_missing``
+     - ``MEAS_MISSING`` for a transformed slot without a measurement, none
+       for idle slots
+   * - ``seq_track_drift``
+     - Drift at positive and negative rates moving the boundaries,
+       ``TRK_CFG.CLEAR`` at the next boundary and at once while disabled
 
 The ``COUNT_HI`` snapshot is checked only with a counter below 2^32, and the
 meeting of a late push with the deadline in the same cycle is not tested.

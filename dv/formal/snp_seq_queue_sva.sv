@@ -119,6 +119,10 @@ module snp_seq_queue_sva (
   h_queue_entry :
   assert property (@(posedge clk) !rst_n || !tracked ||
       seq_queue_entry[seq_queue_head+tracked_ahead[2:0]] == tracked_desc);
+
+  h_queue_head_copy :
+  assert property (@(posedge clk) !rst_n || seq_queue_count == 4'd0 ||
+      seq_head_desc == seq_queue_entry[seq_queue_head]);
 `else
   a_queue_answer :
   assert property (@(posedge clk) disable iff (!rst_n) seq_push_ack == push_q)
@@ -165,6 +169,11 @@ module snp_seq_queue_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       tracked |-> seq_queue_entry[seq_queue_head+tracked_ahead[2:0]] == tracked_desc)
   else $error("snp_seq_queue: tracked entry overwritten");
+
+  h_queue_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_queue_count != 4'd0 |-> seq_head_desc == seq_queue_entry[seq_queue_head])
+  else $error("snp_seq_queue: head copy differs from the head entry");
 `endif
 
 endmodule

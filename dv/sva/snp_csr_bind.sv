@@ -18,3 +18,15 @@ bind snp_csr snp_csr_sva u_snp_csr_sva (
     .seq_srst       (seq_srst),
     .csr_srst_req   (csr_srst_req)
 );
+
+bind snp_csr_meas snp_csr_meas_sva u_snp_csr_meas_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .sss_meas_valid  (sss_meas_valid),
+    .trk_rec_valid   (trk_rec_valid),
+    .csr_trk_held    (csr_trk_held),
+    .csr_meas_fill   (csr_meas_fill),
+    .csr_meas_write  (csr_meas_write),
+    .csr_meas_drop   (csr_meas_drop),
+    .csr_meas_head_ok(csr_meas_head_ok)
+);

@@ -65,3 +65,38 @@ module snp_csr_sva (
   cover property (@(posedge clk) csr_event_drop);
 
 endmodule
+
+// Measurement FIFO
+module snp_csr_meas_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       sss_meas_valid,
+    input logic       trk_rec_valid,
+    input logic       csr_trk_held,
+    input logic [5:0] csr_meas_fill,
+    input logic       csr_meas_write,
+    input logic       csr_meas_drop,
+    input logic       csr_meas_head_ok
+);
+
+  a_meas_fill_range :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_meas_fill <= 6'd32)
+  else $error("snp_csr: measurement FIFO holds %0d records", csr_meas_fill);
+
+  a_meas_write_or_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(csr_meas_write && csr_meas_drop))
+  else $error("snp_csr: record written and dropped in one cycle");
+
+  a_meas_hold_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_trk_held && sss_meas_valid |-> !trk_rec_valid)
+  else $error("snp_csr: a held tracking record was replaced before it was written");
+
+  a_meas_head_shown :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_meas_head_ok |-> csr_meas_fill != 6'd0)
+  else $error("snp_csr: record shown from an empty FIFO");
+
+  c_meas_drop :
+  cover property (@(posedge clk) csr_meas_drop);
+
+endmodule

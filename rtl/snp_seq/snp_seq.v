@@ -117,6 +117,15 @@ module snp_seq (
     output wire [ 31:0] seq_trk_sco,
     output wire [ 15:0] seq_trk_g,
     output wire         seq_srst,
+    output wire         seq_srst_fe,
+    output wire         seq_srst_fft,
+    output wire         seq_srst_grid,
+    output wire         seq_srst_rs,
+    output wire         seq_srst_chest,
+    output wire         seq_srst_eq,
+    output wire         seq_srst_pss,
+    output wire         seq_srst_sss,
+    output wire         seq_srst_trk,
     output wire         seq_busy,
     output wire [  3:0] seq_queue_count,
     output wire [  2:0] seq_ctx_used,
@@ -241,7 +250,46 @@ module snp_seq (
   end
 
   wire seq_srst_first = seq_srst_state == SEQ_SRST_FIRST;
-  assign seq_srst = seq_srst_first || seq_srst_state == SEQ_SRST_SECOND;
+
+  // The soft reset reaches every unit, so each unit and each part of snp_seq
+  // gets its own flop, set for the FIRST and SECOND states. The keep
+  // attribute stops synthesis from merging the copies back into one.
+  localparam integer SEQ_SRST_COPIES = 13;
+  localparam integer SEQ_COPY_CSR = 0;
+  localparam integer SEQ_COPY_FE = 1;
+  localparam integer SEQ_COPY_FFT = 2;
+  localparam integer SEQ_COPY_GRID = 3;
+  localparam integer SEQ_COPY_RS = 4;
+  localparam integer SEQ_COPY_CHEST = 5;
+  localparam integer SEQ_COPY_EQ = 6;
+  localparam integer SEQ_COPY_PSS = 7;
+  localparam integer SEQ_COPY_SSS = 8;
+  localparam integer SEQ_COPY_TRK = 9;
+  localparam integer SEQ_COPY_QUEUE = 10;
+  localparam integer SEQ_COPY_SLOT = 11;
+  localparam integer SEQ_COPY_SEARCH = 12;
+
+  wire seq_srst_next = seq_srst_state == SEQ_SRST_OPEN || seq_srst_state == SEQ_SRST_FIRST;
+  (* keep = 1 *) reg [SEQ_SRST_COPIES-1:0] seq_srst_copy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_srst_copy <= {SEQ_SRST_COPIES{1'b0}};
+    end else begin
+      seq_srst_copy <= {SEQ_SRST_COPIES{seq_srst_next}};
+    end
+  end
+
+  assign seq_srst       = seq_srst_copy[SEQ_COPY_CSR];
+  assign seq_srst_fe    = seq_srst_copy[SEQ_COPY_FE];
+  assign seq_srst_fft   = seq_srst_copy[SEQ_COPY_FFT];
+  assign seq_srst_grid  = seq_srst_copy[SEQ_COPY_GRID];
+  assign seq_srst_rs    = seq_srst_copy[SEQ_COPY_RS];
+  assign seq_srst_chest = seq_srst_copy[SEQ_COPY_CHEST];
+  assign seq_srst_eq    = seq_srst_copy[SEQ_COPY_EQ];
+  assign seq_srst_pss   = seq_srst_copy[SEQ_COPY_PSS];
+  assign seq_srst_sss   = seq_srst_copy[SEQ_COPY_SSS];
+  assign seq_srst_trk   = seq_srst_copy[SEQ_COPY_TRK];
 
   snp_seq_time u_time (
       .clk              (clk),
@@ -275,7 +323,7 @@ module snp_seq (
   snp_seq_queue u_queue (
       .clk                (clk),
       .rst_n              (rst_n),
-      .seq_clear          (seq_srst),
+      .seq_clear          (seq_srst_copy[SEQ_COPY_QUEUE]),
       .csr_push_req       (csr_push_req),
       .csr_push_desc      (csr_push_desc),
       .seq_slot_open      (seq_slot_open),
@@ -300,7 +348,7 @@ module snp_seq (
   snp_seq_slot u_slot (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .seq_srst               (seq_srst),
+      .seq_srst               (seq_srst_copy[SEQ_COPY_SLOT]),
       .seq_srst_first         (seq_srst_first),
       .seq_count              (seq_count),
       .seq_nominal_next       (seq_nominal_next),
@@ -391,7 +439,7 @@ module snp_seq (
   snp_seq_search u_search (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .seq_srst             (seq_srst),
+      .seq_srst             (seq_srst_copy[SEQ_COPY_SEARCH]),
       .seq_smp_valid        (seq_smp_valid),
       .seq_count            (seq_count),
       .seq_smp_index        (seq_smp_index[31:0]),

@@ -18,7 +18,7 @@ module snp_seq_queue (
     output reg          seq_late_bank,
     output reg  [191:0] seq_late_desc,
     output wire         seq_head_valid,
-    output wire [191:0] seq_head_desc,
+    output reg  [191:0] seq_head_desc,
     output reg  [  3:0] seq_queue_count,
     output reg          seq_push_full,
     output reg          seq_push_malformed,
@@ -276,6 +276,21 @@ module snp_seq_queue (
   end
 
   assign seq_head_valid = seq_queue_count != 4'd0;
-  assign seq_head_desc  = seq_queue_entry[seq_queue_head];
+
+  // Keep the head descriptor in flops, so that the dispatch compares start
+  // from a register instead of the entry multiplexer. A push into a queue
+  // that the same cycle leaves empty goes straight to the head.
+  wire [2:0] seq_head_after = seq_queue_head + 3'd1;
+  wire seq_head_bypass = seq_enqueue && seq_queue_count == {3'd0, seq_queue_pop};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_head_desc <= 192'd0;
+    end else if (seq_head_bypass) begin
+      seq_head_desc <= csr_push_desc;
+    end else if (seq_queue_pop) begin
+      seq_head_desc <= seq_queue_entry[seq_head_after];
+    end
+  end
 
 endmodule

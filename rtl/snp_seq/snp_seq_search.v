@@ -95,6 +95,7 @@ module snp_seq_search (
   reg [63:0] seq_burst_next;
   reg [3:0] seq_burst_count;
   reg [3:0] seq_period_now;
+  reg [CANDS-1:0] seq_tab_valid;
   reg [31:0] seq_burst_start_q;
   reg [3:0] seq_carried;
   reg seq_burst_counted;
@@ -128,6 +129,7 @@ module snp_seq_search (
   reg [REQS-1:0] seq_req_issued;
   reg [REQS-1:0] seq_req_done;
   reg [31:0] seq_req_first[0:REQS-1];
+  reg [31:0] seq_req_last[0:REQS-1];
   reg [3:0] seq_req_shift0[0:REQS-1];
   reg [3:0] seq_req_shift1[0:REQS-1];
   reg [4:0] seq_req_gain[0:REQS-1];
@@ -172,9 +174,33 @@ module snp_seq_search (
     end
   end
 
-  // Register each symbol record with the samples it covers
-  wire [31:0] seq_rec_first = seq_sym_start_at[fe_sym_index];
-  wire [31:0] seq_rec_last = seq_rec_first + {22'd0, seq_sym_len_at[fe_sym_index]} - 32'd1;
+  // Register each symbol record, then look up the samples it covers
+  reg seq_rec_valid_s0;
+  reg [3:0] seq_rec_index_s0;
+  reg [3:0] seq_rec_shift0_s0;
+  reg [3:0] seq_rec_shift1_s0;
+  reg [4:0] seq_rec_gain_s0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_rec_valid_s0  <= 1'b0;
+      seq_rec_index_s0  <= 4'd0;
+      seq_rec_shift0_s0 <= 4'd0;
+      seq_rec_shift1_s0 <= 4'd0;
+      seq_rec_gain_s0   <= 5'd0;
+    end else begin
+      seq_rec_valid_s0 <= fe_sym_valid;
+      if (fe_sym_valid) begin
+        seq_rec_index_s0  <= fe_sym_index;
+        seq_rec_shift0_s0 <= fe_sym_shift0;
+        seq_rec_shift1_s0 <= fe_sym_shift1;
+        seq_rec_gain_s0   <= fe_sym_gain;
+      end
+    end
+  end
+
+  wire [31:0] seq_rec_first = seq_sym_start_at[seq_rec_index_s0];
+  wire [31:0] seq_rec_last = seq_rec_first + {22'd0, seq_sym_len_at[seq_rec_index_s0]} - 32'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -186,14 +212,14 @@ module snp_seq_search (
       seq_rec_shift1_s1 <= 4'd0;
       seq_rec_gain_s1   <= 5'd0;
     end else begin
-      seq_rec_valid_s1 <= fe_sym_valid;
-      if (fe_sym_valid) begin
+      seq_rec_valid_s1 <= seq_rec_valid_s0;
+      if (seq_rec_valid_s0) begin
         seq_rec_seen      <= 1'b1;
         seq_rec_first_s1  <= seq_rec_first;
         seq_rec_last_s1   <= seq_rec_last;
-        seq_rec_shift0_s1 <= fe_sym_shift0;
-        seq_rec_shift1_s1 <= fe_sym_shift1;
-        seq_rec_gain_s1   <= fe_sym_gain;
+        seq_rec_shift0_s1 <= seq_rec_shift0_s0;
+        seq_rec_shift1_s1 <= seq_rec_shift1_s0;
+        seq_rec_gain_s1   <= seq_rec_gain_s0;
       end
     end
   end
@@ -201,28 +227,65 @@ module snp_seq_search (
   // Take the candidates at each later burst start, or when the first table
   // comes after the second burst has started
   wire seq_take_now = seq_search_state == SEARCH_RUN && seq_burst_hit && seq_burst_count != 4'd0;
-  wire seq_take_late = seq_search_state == SEARCH_FIRST && pss_period_done &&
-      seq_burst_count >= 4'd2 && pss_cand_valid != 4'd0;
+  reg seq_period_done_q;
+  wire seq_take_late = seq_search_state == SEARCH_FIRST && seq_period_done_q &&
+      seq_burst_count >= 4'd2 && seq_tab_valid != 4'd0;
+
+  // Act on the final table one cycle after it, when the registered copy holds it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_period_done_q <= 1'b0;
+    end else begin
+      seq_period_done_q <= pss_period_done;
+    end
+  end
   wire [31:0] seq_take_base = seq_burst_hit ? seq_smp_index : seq_burst_start_q;
 
-  // Windows of the candidates at the burst start, taken from the live table
+  // Window offsets from the burst start, registered from the table and the
+  // advance every cycle, so that the take compares start from flops
+  reg [31:0] seq_tab_off[0:REQS-1];
+  reg [31:0] seq_tab_off_last[0:REQS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_tab_valid <= {CANDS{1'b0}};
+      for (index = 0; index < REQS; index = index + 1) begin
+        seq_tab_off[index]      <= 32'd0;
+        seq_tab_off_last[index] <= 32'd0;
+      end
+    end else begin
+      seq_tab_valid <= pss_cand_valid;
+      for (index = 0; index < REQS; index = index + 1) begin
+        seq_tab_off[index] <=
+            {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*(index/SNP_SSB_SYMBOLS)+:SNP_CAND_TIMING_W]} +
+            SSB_SPACING * (index % SNP_SSB_SYMBOLS) - {26'd0, cfg_window_adv};
+        seq_tab_off_last[index] <=
+            {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*(index/SNP_SSB_SYMBOLS)+:SNP_CAND_TIMING_W]} +
+            SSB_SPACING * (index % SNP_SSB_SYMBOLS) + WINDOW_LAST - {26'd0, cfg_window_adv};
+      end
+    end
+  end
+
+  // Windows of the candidates at the burst start, against the last record
   reg [31:0] seq_new_first[0:REQS-1];
+  reg [31:0] seq_new_last[0:REQS-1];
   reg [REQS-1:0] seq_new_overlap;
   reg [REQS-1:0] seq_new_complete;
   reg [CANDS-1:0] seq_take;
+  wire [31:0] seq_rec_last_rel = seq_rec_last_s1 - seq_take_base;
+  wire [31:0] seq_rec_first_rel = seq_rec_first_s1 - seq_take_base;
 
   always @(*) begin
     for (index = 0; index < REQS; index = index + 1) begin
-      seq_new_first[index] = seq_take_base +
-          {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*(index/SNP_SSB_SYMBOLS)+:SNP_CAND_TIMING_W]} +
-          SSB_SPACING * (index % SNP_SSB_SYMBOLS) - {26'd0, cfg_window_adv};
-      seq_new_overlap[index] = seq_rec_seen && $signed(seq_rec_last_s1 - seq_new_first[index]) >=
-          0 && $signed(seq_new_first[index] + WINDOW_LAST - seq_rec_first_s1) >= 0;
+      seq_new_first[index] = seq_take_base + seq_tab_off[index];
+      seq_new_last[index] = seq_take_base + seq_tab_off_last[index];
+      seq_new_overlap[index] = seq_rec_seen && $signed(seq_rec_last_rel - seq_tab_off[index]) >=
+          0 && $signed(seq_tab_off_last[index] - seq_rec_first_rel) >= 0;
       seq_new_complete[index] = seq_new_overlap[index] &&
-          $signed(seq_rec_last_s1 - seq_new_first[index] - WINDOW_LAST) >= 0;
+          $signed(seq_rec_last_rel - seq_tab_off_last[index]) >= 0;
     end
     for (index = 0; index < CANDS; index = index + 1) begin
-      seq_take[index] = (seq_take_now || seq_take_late) && pss_cand_valid[index] &&
+      seq_take[index] = (seq_take_now || seq_take_late) && seq_tab_valid[index] &&
           !seq_cand_busy[index];
     end
   end
@@ -235,9 +298,9 @@ module snp_seq_search (
     for (index = 0; index < REQS; index = index + 1) begin
       seq_rec_overlap[index] = seq_rec_valid_s1 && seq_req_wait[index] &&
           $signed(seq_rec_last_s1 - seq_req_first[index]) >= 0 &&
-          $signed(seq_req_first[index] + WINDOW_LAST - seq_rec_first_s1) >= 0;
+          $signed(seq_req_last[index] - seq_rec_first_s1) >= 0;
       seq_rec_complete[index] = seq_rec_overlap[index] &&
-          $signed(seq_rec_last_s1 - seq_req_first[index] - WINDOW_LAST) >= 0;
+          $signed(seq_rec_last_s1 - seq_req_last[index]) >= 0;
     end
   end
 
@@ -318,6 +381,7 @@ module snp_seq_search (
       seq_req_done   <= {REQS{1'b0}};
       for (index = 0; index < REQS; index = index + 1) begin
         seq_req_first[index]  <= 32'd0;
+        seq_req_last[index]   <= 32'd0;
         seq_req_shift0[index] <= 4'd0;
         seq_req_shift1[index] <= 4'd0;
         seq_req_gain[index]   <= 5'd0;
@@ -331,6 +395,7 @@ module snp_seq_search (
       for (index = 0; index < REQS; index = index + 1) begin
         if (seq_take[index/SNP_SSB_SYMBOLS]) begin
           seq_req_first[index]  <= seq_new_first[index];
+          seq_req_last[index]   <= seq_new_last[index];
           seq_req_wait[index]   <= !seq_new_complete[index];
           seq_req_ready[index]  <= seq_new_complete[index];
           seq_req_issued[index] <= 1'b0;
@@ -532,8 +597,8 @@ module snp_seq_search (
           end
         end
         SEARCH_FIRST: begin
-          if (pss_period_done && seq_burst_count != 4'd0) begin
-            if (pss_cand_valid == 4'd0) begin
+          if (seq_period_done_q && seq_burst_count != 4'd0) begin
+            if (seq_tab_valid == 4'd0) begin
               seq_search_state <= SEARCH_END;
               seq_search_run   <= 1'b0;
               seq_search_end   <= 1'b1;

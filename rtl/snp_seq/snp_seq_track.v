@@ -67,7 +67,6 @@ module snp_seq_track (
 
   assign seq_slot_count = seq_slot_next;
   wire [SNP_SLOT_COUNT_W-1:0] seq_due_slot = seq_slot_next - {{(SNP_SLOT_COUNT_W - 2) {1'b0}}, 2'd2};
-  wire seq_match_new = trk_meas_valid && trk_meas_slot == seq_due_slot;
 
   // Count slots at their boundaries
   always @(posedge clk or negedge rst_n) begin
@@ -88,7 +87,7 @@ module snp_seq_track (
       seq_meas_rate_q    <= 32'd0;
       seq_meas_step_q    <= 8'd0;
       seq_meas_ds_q      <= 2'd0;
-    end else if (trk_meas_valid && !(seq_smp_boundary && seq_match_new)) begin
+    end else if (trk_meas_valid) begin
       seq_meas_held      <= 1'b1;
       seq_meas_slot_q    <= trk_meas_slot;
       seq_meas_present_q <= {trk_meas_timing, trk_meas_sco, trk_meas_freq};
@@ -101,16 +100,15 @@ module snp_seq_track (
     end
   end
 
-  // A measurement in the boundary cycle counts for that boundary
-  wire seq_use_new = seq_match_new;
-  wire seq_have = seq_use_new || seq_meas_held;
-  wire [SNP_SLOT_COUNT_W-1:0] seq_have_slot = seq_use_new ? trk_meas_slot : seq_meas_slot_q;
-  wire [                 2:0] seq_have_present = seq_use_new ?
-      {trk_meas_timing, trk_meas_sco, trk_meas_freq} : seq_meas_present_q;
-  wire [31:0] seq_have_freq = seq_use_new ? trk_freq : seq_meas_freq_q;
-  wire [31:0] seq_have_rate = seq_use_new ? trk_sco : seq_meas_rate_q;
-  wire [7:0] seq_have_step = seq_use_new ? trk_timing_step : seq_meas_step_q;
-  wire [1:0] seq_have_ds = seq_use_new ? trk_ds_class : seq_meas_ds_q;
+  // Only a held measurement counts, so one that arrives in the boundary cycle
+  // is held for the next boundary
+  wire seq_have = seq_meas_held;
+  wire [SNP_SLOT_COUNT_W-1:0] seq_have_slot = seq_meas_slot_q;
+  wire [2:0] seq_have_present = seq_meas_present_q;
+  wire [31:0] seq_have_freq = seq_meas_freq_q;
+  wire [31:0] seq_have_rate = seq_meas_rate_q;
+  wire [7:0] seq_have_step = seq_meas_step_q;
+  wire [1:0] seq_have_ds = seq_meas_ds_q;
 
   // The boundary that starts slot m applies the measurement of slot m - 2
   wire seq_match = seq_have && seq_have_slot == seq_due_slot;
