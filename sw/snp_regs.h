@@ -40,6 +40,18 @@
 #define SNP_REG_CHEST_CFG                0x07Cu
 #define SNP_REG_EQ_CFG                   0x080u
 #define SNP_REG_GATE_CFG                 0x084u
+#define SNP_REG_SEARCH_CFG               0x088u
+#define SNP_REG_SEARCH_PERIOD            0x08Cu
+#define SNP_REG_SEARCH_STATUS            0x090u
+#define SNP_REG_TRK_CFG                  0x094u
+#define SNP_REG_TRK_FREQ                 0x098u
+#define SNP_REG_TRK_SCO                  0x09Cu
+#define SNP_REG_TRK_TIMING               0x0A0u
+#define SNP_REG_MEAS_STATUS              0x0A4u
+#define SNP_REG_MEAS0                    0x0A8u
+#define SNP_REG_MEAS1                    0x0ACu
+#define SNP_REG_MEAS2                    0x0B0u
+#define SNP_REG_MEAS3                    0x0B4u
 
 /* Fixed values */
 #define SNP_ID_VALUE                     0x534E5052u
@@ -136,6 +148,40 @@
 /* GATE_CFG */
 #define SNP_GATE_ENABLE_BIT              0u
 
+/* SEARCH_CFG and SEARCH_PERIOD */
+#define SNP_SEARCH_THRESHOLD_LSB         0u
+#define SNP_SEARCH_THRESHOLD_W           8u
+#define SNP_SEARCH_MARGIN_LSB            8u
+#define SNP_SEARCH_MARGIN_W              8u
+#define SNP_SEARCH_BURSTS_LSB            16u
+#define SNP_SEARCH_BURSTS_W              4u
+#define SNP_SEARCH_CFG_RESET             0x00040030u
+#define SNP_SEARCH_PERIOD_W              21u
+#define SNP_SEARCH_PERIOD_RESET          153600u
+
+/* SEARCH_STATUS */
+#define SNP_SS_RUNNING_BIT               0u
+#define SNP_SS_FIRST_BIT                 1u
+#define SNP_SS_PERIODS_LSB               4u
+#define SNP_SS_VALID_LSB                 8u
+#define SNP_SS_BEST_LSB                  12u
+
+/* TRK_CFG */
+#define SNP_TRK_FREQ_BIT                 0u
+#define SNP_TRK_SCO_BIT                  1u
+#define SNP_TRK_TIMING_BIT               2u
+#define SNP_TRK_DS_CLASS_BIT             3u
+#define SNP_TRK_RECORD_BIT               4u
+#define SNP_TRK_CLEAR_BIT                5u
+#define SNP_TRK_GAINS_LSB                8u
+#define SNP_TRK_GAINS_W                  24u
+
+/* MEAS_STATUS */
+#define SNP_MS_COUNT_LSB                 0u
+#define SNP_MS_COUNT_W                   6u
+#define SNP_MS_DROPPED_LSB               8u
+#define SNP_MS_DROPPED_W                 8u
+
 /* Descriptor words, six 32-bit words staged in DESC0 to DESC5 */
 
 /* Job types */
@@ -204,5 +250,7 @@
 #define SNP_D5_SSB_INDEX_LSB             14u
 #define SNP_D5_SSB_INDEX_W               3u
 #define SNP_D5_HALF_FRAME_BIT            17u
+#define SNP_D5_K_SSB_LSB                 18u
+#define SNP_D5_K_SSB_W                   4u
 
 #endif
