@@ -130,10 +130,10 @@ Checks not met or not run
        head and the per-unit soft reset copies gives setup slack +0.465 ns
        at the slow corner and +4.670 ns at the fast corner, hold +0.166 ns
        and +0.014 ns, with 102,209 cells (55,286 of them buffers), 7,229
-       registers and 1.331 mm2. The first synthesis of this change, before the
-       search windows, record ranges and soft reset copies were registered,
-       gave 5,794 registers and -1.994 ns at the slow corner on the search
-       window compares. snp_seq has not been placed, and the full-size
+       registers and 1.331 mm2. The first synthesis of this change, with the
+       queue head and soft reset copies registered but the search windows
+       and record ranges not yet, gave 5,794 registers and -1.994 ns at the
+       slow corner on the search window compares. snp_seq has not been placed, and the full-size
        figures above predate this change.
    * - snp_top lint and elaboration
      - snp_top does not yet connect the new snp_seq and snp_csr ports
