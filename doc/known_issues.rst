@@ -72,6 +72,11 @@ Design limits
      - snp_seq waits for ``sss_job_done`` after every ``seq_search_end``,
        also when no candidate was found. A snp_sss that does not answer an
        empty search leaves the search, and the queue behind it, waiting.
+   * - First search table in the second burst's start cycle
+     - snp_seq acts on the first table one cycle after ``pss_period_done``.
+       If that cycle is the one that marks the second burst, the candidates
+       are taken only at the third burst, so one burst carries no
+       transforms. Not covered by a test.
    * - SEARCH and SSB dispatches
      - ``seq_job_valid`` carries SEARCH and SSB jobs too. snp_rs, snp_chest
        and snp_eq must ignore those types, which this branch does not check.
