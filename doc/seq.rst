@@ -175,7 +175,7 @@ the unit is not idle or a request for it is present in that cycle.
    * - ``seq_gate_trk``
      - ``seq_smp_boundary`` (with ``seq_slot_count``), ``fft_cp_valid``,
        ``fft_out_valid`` with ``fft_out_inverse``, ``chest_trk_valid``,
-       ``!trk_idle``
+       ``csr_trk_clear``, ``!trk_idle``
 
 ``chest_trk_valid`` stands for the valid of the DMRS measurement records of
 snp_chest, whose names the :doc:`microarch` page leaves to snp_chest. The

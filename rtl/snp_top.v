@@ -75,6 +75,15 @@ module snp_top (
   wire         seq_bank_release;
   wire         seq_bank_release_id;
   wire         seq_srst;
+  wire         seq_srst_fe;
+  wire         seq_srst_fft;
+  wire         seq_srst_grid;
+  wire         seq_srst_rs;
+  wire         seq_srst_chest;
+  wire         seq_srst_eq;
+  wire         seq_srst_pss;
+  wire         seq_srst_sss;
+  wire         seq_srst_trk;
   wire         seq_busy;
   wire [  3:0] seq_queue_count;
   wire [  2:0] seq_ctx_used;
@@ -514,6 +523,15 @@ module snp_top (
       .seq_trk_sco(seq_trk_sco),
       .seq_trk_g(seq_trk_g),
       .seq_srst(seq_srst),
+      .seq_srst_fe(seq_srst_fe),
+      .seq_srst_fft(seq_srst_fft),
+      .seq_srst_grid(seq_srst_grid),
+      .seq_srst_rs(seq_srst_rs),
+      .seq_srst_chest(seq_srst_chest),
+      .seq_srst_eq(seq_srst_eq),
+      .seq_srst_pss(seq_srst_pss),
+      .seq_srst_sss(seq_srst_sss),
+      .seq_srst_trk(seq_srst_trk),
       .seq_busy(seq_busy),
       .seq_queue_count(seq_queue_count),
       .seq_ctx_used(seq_ctx_used),
@@ -647,7 +665,7 @@ module snp_top (
   snp_fe u_fe (
       .clk(top_clk_fe),
       .rst_n(top_rst_n),
-      .seq_srst(seq_srst),
+      .seq_srst(seq_srst_fe),
       .seq_smp_valid(seq_smp_valid),
       .seq_smp_data(seq_smp_data),
       .seq_smp_index(seq_smp_index),
@@ -686,7 +704,7 @@ module snp_top (
       .clk(top_clk_fft),
       .clk_buf(top_clk_buf),
       .rst_n(top_rst_n),
-      .seq_srst(seq_srst),
+      .seq_srst(seq_srst_fft),
       .seq_count(seq_count),
       .seq_buf_sleep(seq_buf_sleep),
       .fe_buf_we(fe_buf_we),
@@ -732,7 +750,7 @@ module snp_top (
   snp_grid u_grid (
       .clk(top_clk_grid),
       .rst_n(top_rst_n),
-      .seq_srst(seq_srst),
+      .seq_srst(seq_srst_grid),
       .cfg_carrier_inc(cfg_carrier_inc),
       .seq_gating(seq_gating),
       .fft_out_valid(fft_out_valid),
@@ -789,7 +807,7 @@ module snp_top (
   snp_rs u_rs (
       .clk(top_clk_rs),
       .rst_n(top_rst_n),
-      .seq_srst(seq_srst),
+      .seq_srst(seq_srst_rs),
       .cfg_cell_id(cfg_cell_id),
       .cfg_crb_offset(cfg_crb_offset),
       .chest_rs_start(chest_rs_start),
@@ -816,7 +834,7 @@ module snp_top (
   snp_chest u_chest (
       .clk(top_clk_chest),
       .rst_n(top_rst_n),
-      .seq_srst(seq_srst),
+      .seq_srst(seq_srst_chest),
       .seq_job_valid(seq_job_valid),
       .seq_job_ctx(seq_job_ctx),
       .seq_job_bank(seq_job_bank),
@@ -884,7 +902,7 @@ module snp_top (
   snp_eq u_eq (
       .clk(top_clk_eq),
       .rst_n(top_rst_n),
-      .seq_srst(seq_srst),
+      .seq_srst(seq_srst_eq),
       .seq_job_valid(seq_job_valid),
       .seq_job_ctx(seq_job_ctx),
       .seq_job_bank(seq_job_bank),
@@ -939,7 +957,7 @@ module snp_top (
   snp_pss u_pss (
       .clk(top_clk_pss),
       .rst_n(top_rst_n),
-      .seq_srst(seq_srst),
+      .seq_srst(seq_srst_pss),
       .seq_smp_valid(seq_smp_valid),
       .fe_pss_valid(fe_pss_valid),
       .fe_pss_data(fe_pss_data),
@@ -963,7 +981,7 @@ module snp_top (
   snp_sss u_sss (
       .clk(top_clk_sss),
       .rst_n(top_rst_n),
-      .seq_srst(seq_srst),
+      .seq_srst(seq_srst_sss),
       .seq_job_valid(seq_job_valid),
       .seq_job_ctx(seq_job_ctx),
       .seq_job_bank(seq_job_bank),
@@ -1005,7 +1023,7 @@ module snp_top (
   snp_trk u_trk (
       .clk(top_clk_trk),
       .rst_n(top_rst_n),
-      .seq_srst(seq_srst),
+      .seq_srst(seq_srst_trk),
       .seq_smp_boundary(seq_smp_boundary),
       .seq_slot_count(seq_slot_count),
       .seq_count(seq_count),

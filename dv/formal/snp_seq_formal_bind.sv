@@ -50,6 +50,7 @@ bind snp_seq snp_seq_gate_sva u_snp_seq_gate_sva (
     .fft_cp_valid     (fft_cp_valid),
     .fft_out_inverse  (fft_out_inverse),
     .chest_trk_valid  (chest_trk_valid),
+    .csr_trk_clear    (csr_trk_clear),
     .seq_gate_pss     (seq_gate_pss),
     .seq_gate_sss     (seq_gate_sss),
     .seq_gate_trk     (seq_gate_trk)

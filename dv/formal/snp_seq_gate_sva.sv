@@ -50,6 +50,7 @@ module snp_seq_gate_sva (
     input logic fft_cp_valid,
     input logic fft_out_inverse,
     input logic chest_trk_valid,
+    input logic csr_trk_clear,
     input logic seq_gate_pss,
     input logic seq_gate_sss,
     input logic seq_gate_trk
@@ -90,7 +91,7 @@ module snp_seq_gate_sva (
   wire pss_work = !pss_idle || seq_search_run || seq_search_end || fe_pss_valid;
   wire sss_work = !sss_idle || seq_job_valid || seq_sss_start || seq_search_end;
   wire trk_work = !trk_idle || seq_smp_boundary || fft_cp_valid ||
-      fft_out_valid && fft_out_inverse || chest_trk_valid;
+      fft_out_valid && fft_out_inverse || chest_trk_valid || csr_trk_clear;
 
 `ifdef FORMAL
   a_gate_fe :

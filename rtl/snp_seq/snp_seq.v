@@ -586,7 +586,7 @@ module snp_seq (
   assign seq_gate_sss = seq_open_all || !sss_idle || seq_job_valid || seq_sss_start ||
       seq_search_end;
   assign seq_gate_trk = seq_open_all || !trk_idle || seq_smp_boundary || fft_cp_valid ||
-      fft_out_valid && fft_out_inverse || chest_trk_valid;
+      fft_out_valid && fft_out_inverse || chest_trk_valid || csr_trk_clear;
 
   // Sleep the input buffer while no slot can need its samples
   always @(posedge clk or negedge rst_n) begin
