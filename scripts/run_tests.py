@@ -214,24 +214,35 @@ def main():
         build_seconds[group[0].build_dir] = time.time() - began
         return group, built
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as build_pool:
-        pending = [build_pool.submit(build_group, group) for group in builds.values()]
-        for future in concurrent.futures.as_completed(pending):
-            group, built = future.result()
-            for test in group:
-                if built:
-                    runs.append(run_pool.submit(run, test, options.timeout))
-                else:
-                    test.result = "BUILD-ERROR"
-                    done += 1
-    build_wall = time.time() - start
-
-    for future in concurrent.futures.as_completed(runs):
-        test = future.result()
+    def report(test):
+        nonlocal done
         done += 1
         print(f"[{done}/{len(tests)}] {test.result:7} {test.name} ({test.seconds:.1f} s)", flush=True)
         if test.result != "PASS":
             print(tail(os.path.join(test.run_dir, "sim.log")), flush=True)
+
+    build_wall = 0.0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as build_pool:
+        pending = {build_pool.submit(build_group, group) for group in builds.values()}
+        running = set(runs)
+        while pending or running:
+            finished, _ = concurrent.futures.wait(pending | running,
+                                                  return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in finished:
+                if future in pending:
+                    pending.discard(future)
+                    group, built = future.result()
+                    for test in group:
+                        if built:
+                            running.add(run_pool.submit(run, test, options.timeout))
+                        else:
+                            test.result = "BUILD-ERROR"
+                            report(test)
+                    if not pending:
+                        build_wall = time.time() - start
+                else:
+                    running.discard(future)
+                    report(future.result())
     run_pool.shutdown()
     total_wall = time.time() - start
 
