@@ -629,8 +629,8 @@ registers the running-mean weight and the previous noise once per page.
 Registers that feed many multipliers are kept in one copy per multiplier or
 per lane, marked ``keep`` so that synthesis does not merge them: the boost
 factor and the mode bits of the LS word (four copies), the rotation phase
-(one per multiplier), the weight of the running mean and the interpolation
-offset of the estimate port (one per lane). The copies of per-symbol and
+(one per multiplier), the weight of the running mean (one per multiplier)
+and the time weights of the estimate port (one per lane). The copies of per-symbol and
 per-page constants are loaded one cycle after the original, which is always
 early enough, because the first word of a symbol or page follows its command
 by many cycles. The filter window of the estimate stage shifts under four
@@ -642,12 +642,12 @@ PDSCH word needs two DMRS REs, so LS words of two layers are at least two
 cycles apart. The boost scaling and the residual squares therefore run
 layer 0 in the cycle of the word and layer 1 in the next one, on four
 multipliers each instead of eight. PDCCH and one-layer words have no layer 1
-and use one cycle. Three weighted sums are formed with one multiply per lane
-from the identity ``V a + (16384 - V) b = 16384 b + V (a - b)``: the
-running mean of the estimates and of the noise, whose weights sum to 16384,
-and the time interpolation of the estimate port, as
-``16384 e_new + H (e_new - e_old)``. The results are the same integers as
-the formulas above.
+and use one cycle. The running means of the estimates and of the noise use
+one multiply per lane, from the identity
+``V_n a + V_p b = 16384 b + V_n (a - b)``, because their weights sum to
+16384. The results are the same integers as the formulas above. The time
+interpolation of the estimate port keeps two multipliers per lane, because
+the subtraction would not fit behind the macro access in its cycle.
 
 The estimate port takes five cycles as follows.
 
@@ -661,7 +661,7 @@ The estimate port takes five cycles as follows.
        macros, register the one-hot selects and the symbol numbers
    * - 1
      - Macro access, select the two words, look up ``H`` and register the
-       newer word, the difference of the two words and ``H``
+       words and the weights ``W_new`` and ``W_old``
    * - 2, 3
      - The two multiplier stages
    * - 4

@@ -51,6 +51,7 @@ module snp_chest_buf (
   `include "snp_defs.vh"
 
   localparam integer BUFFERS = SNP_EST_BUFFERS;
+  localparam signed [19:0] WEIGHT_ONE = 20'sd16384;
   localparam integer CTX_CODES = 8;
   localparam integer SYM_CODES = 16;
 
@@ -195,6 +196,7 @@ module snp_chest_buf (
   wire signed [ 19:0] offset = use_two_s1 ? {2'b00, extrapolation} : 20'sd0;
 
   // Pick the words after the macro access, which leaves no time for a multiply
+  // or a subtraction, so the two weighted words keep a multiplier each
   reg         [127:0] selected_new;
   reg         [127:0] selected_old;
   reg         [ 23:0] noise_new;
@@ -215,8 +217,9 @@ module snp_chest_buf (
 
   reg         read_valid_s2;
   reg [127:0] word_new_s2;
-  reg [135:0] difference_s2;
-  reg [159:0] offset_s2;
+  reg [127:0] word_old_s2;
+  reg [159:0] weight_new_s2;
+  reg [159:0] weight_old_s2;
   reg [ 23:0] noise_new_s2;
   reg [ 23:0] noise_old_s2;
   reg         use_two_s2;
@@ -229,46 +232,45 @@ module snp_chest_buf (
     end
   end
 
-  // Keep one copy of the offset for each lane
+  // Keep one copy of the weights for each lane
   (* keep *)
   always @(posedge clk) begin
-    offset_s2 <= {8{offset}};
+    weight_new_s2 <= {8{WEIGHT_ONE + offset}};
+    weight_old_s2 <= {8{-offset}};
   end
 
-  // Form W_new e_new + W_old e_old as 16384 e_new + H (e_new - e_old), one multiply per lane
-  always @(posedge clk) begin : register_words
-    integer lane_index;
-    word_new_s2 <= selected_new;
-    for (lane_index = 0; lane_index < 8; lane_index = lane_index + 1) begin
-      difference_s2[lane_index*17+:17] <=
-          {selected_new[lane_index*16+15], selected_new[lane_index*16+:16]} -
-          {selected_old[lane_index*16+15], selected_old[lane_index*16+:16]};
-    end
+  always @(posedge clk) begin
+    word_new_s2  <= selected_new;
+    word_old_s2  <= selected_old;
     noise_new_s2 <= noise_new;
     noise_old_s2 <= noise_old;
     use_two_s2   <= use_two_s1;
     layers_s2    <= layers_s1;
   end
 
-  reg [127:0] word_new_s3;
-  reg [127:0] word_new_s4;
-  always @(posedge clk) begin
-    word_new_s3 <= word_new_s2;
-    word_new_s4 <= word_new_s3;
-  end
-
-  wire signed [36:0] product[0:7];
+  wire signed [35:0] product_new[0:7];
+  wire signed [35:0] product_old[0:7];
   genvar lane;
   generate
     for (lane = 0; lane < 8; lane = lane + 1) begin : g_lane
       snp_mul #(
-          .A_WIDTH(17),
+          .A_WIDTH(16),
           .B_WIDTH(20)
-      ) u_step (
+      ) u_new (
           .clk(clk),
-          .a  (difference_s2[lane*17+:17]),
-          .b  (offset_s2[lane*20+:20]),
-          .p  (product[lane])
+          .a  (word_new_s2[lane*16+:16]),
+          .b  (weight_new_s2[lane*20+:20]),
+          .p  (product_new[lane])
+      );
+
+      snp_mul #(
+          .A_WIDTH(16),
+          .B_WIDTH(20)
+      ) u_old (
+          .clk(clk),
+          .a  (word_old_s2[lane*16+:16]),
+          .b  (weight_old_s2[lane*20+:20]),
+          .p  (product_old[lane])
       );
     end
   endgenerate
@@ -307,8 +309,8 @@ module snp_chest_buf (
   genvar component;
   generate
     for (component = 0; component < 8; component = component + 1) begin : g_combine
-      wire signed [36:0] sum = {{7{word_new_s4[component*16+15]}}, word_new_s4[component*16+:16], 14'd0} +
-          product[component];
+      wire signed [36:0] sum = {product_new[component][35], product_new[component]} +
+          {product_old[component][35], product_old[component]};
       assign combined[component*16+:16] = round_saturate(sum);
     end
   endgenerate
