@@ -565,17 +565,38 @@ module snp_chest_meas (
       .p  (mean_product)
   );
 
+  // Scale the mean power in two halves, each with its own copy of the gain
+  // One gain register would drive every partial product of a 38 x 18 multiply.
   reg [36:0] mean_power;
-  wire signed [55:0] noise_product;
+  reg [33:0] gain_copy;
+  (* keep *)
+  always @(posedge clk) begin
+    gain_copy <= {2{noise_gain}};
+  end
+
+  wire signed [37:0] noise_low_product;
+  wire signed [36:0] noise_high_product;
   snp_mul #(
-      .A_WIDTH(38),
+      .A_WIDTH(20),
       .B_WIDTH(18)
-  ) u_noise_mul (
+  ) u_noise_low (
       .clk(clk),
-      .a  ({1'b0, mean_power}),
-      .b  ({1'b0, noise_gain}),
-      .p  (noise_product)
+      .a  ({1'b0, mean_power[18:0]}),
+      .b  ({1'b0, gain_copy[16:0]}),
+      .p  (noise_low_product)
   );
+
+  snp_mul #(
+      .A_WIDTH(19),
+      .B_WIDTH(18)
+  ) u_noise_high (
+      .clk(clk),
+      .a  ({1'b0, mean_power[36:19]}),
+      .b  ({1'b0, gain_copy[33:17]}),
+      .p  (noise_high_product)
+  );
+
+  wire [55:0] noise_product = {noise_high_product, 19'd0} + {18'd0, noise_low_product};
 
   // Step through the noise scaling after the last word
   wire [ACC_W+26:0] mean_rounded = mean_product + 71'd8388608;

@@ -175,15 +175,11 @@ module snp_chest_trk (
       .rd_data(prev_data)
   );
 
-  // Register the operands, the partner two REs back for the frequency term
+  // Keep the partner two REs back for the frequency term
   reg [4*VALUE_W-1:0] history1;
   reg [4*VALUE_W-1:0] history2;
   reg take_s3;
   reg freq_s3;
-  reg [4*VALUE_W-1:0] freq_a_s3;
-  reg [4*VALUE_W-1:0] time_a_s3;
-  reg [4*VALUE_W-1:0] freq_b_s3;
-  reg [4*VALUE_W-1:0] time_b_s3;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       take_s3 <= 1'b0;
@@ -199,10 +195,6 @@ module snp_chest_trk (
       history1 <= value_s2;
       history2 <= history1;
     end
-    freq_a_s3 <= history2;
-    freq_b_s3 <= value_s2;
-    time_a_s3 <= trk_has_prev ? prev_data : value_s2;
-    time_b_s3 <= value_s2;
   end
 
   // Form conj(a) b for both antennas
@@ -217,8 +209,17 @@ module snp_chest_trk (
       localparam integer B_PART = term & 1;
       localparam integer A_LSB = (2 * ANTENNA + A_PART) * VALUE_W;
       localparam integer B_LSB = (2 * ANTENNA + B_PART) * VALUE_W;
-      wire [VALUE_W-1:0] a_value = KIND == 0 ? freq_a_s3[A_LSB+:VALUE_W] : time_a_s3[A_LSB+:VALUE_W];
-      wire [VALUE_W-1:0] b_value = KIND == 0 ? freq_b_s3[B_LSB+:VALUE_W] : time_b_s3[B_LSB+:VALUE_W];
+      reg [VALUE_W-1:0] a_value;
+      reg [VALUE_W-1:0] b_value;
+
+      // Register the operands of each multiplier on their own
+      (* keep *)
+      always @(posedge clk) begin
+        if (KIND == 0) a_value <= history2[A_LSB+:VALUE_W];
+        else a_value <= trk_has_prev ? prev_data[A_LSB+:VALUE_W] : value_s2[A_LSB+:VALUE_W];
+        b_value <= value_s2[B_LSB+:VALUE_W];
+      end
+
       snp_mul #(
           .A_WIDTH(VALUE_W),
           .B_WIDTH(VALUE_W)
