@@ -682,11 +682,14 @@ Synthesis figures
 -----------------
 
 The figures below were measured with ``make synth DESIGN=snp_chest`` at a
-period of 13.02 ns. Slack is given at the slow and fast corners.
-At the slow corner 579 endpoints still fail. The worst start at the boost
-factor register, which drives all eight scaling multipliers (fanout 544),
-and at the weight registers of the estimate port. The combinational answer
-of the estimate port misses the unit's 3.9 ns output budget by 0.9 ns.
+period of 13.02 ns, on the commits named in the first column. Slack is given
+at the slow and fast corners. Synthesis slack carries the mapping buffers of
+nets with many loads, which the flow removes at floorplan, so it is a poor
+guide to placed timing (see the synthesis notes in ``syn``). With the
+estimate port registered, the estimate-port paths and the boost-factor fanout
+no longer fail. On ``e90e06c`` 36 endpoints fail at the
+slow corner, all from the noise gain register of the measurement stage into its 38 x 18 multiplier (fanout 202) and from the tracking operand registers into their multipliers. Hold fails only at SRAM data and address pins,
+which the flow repairs after placement.
 
 .. list-table::
    :header-rows: 1
@@ -720,6 +723,26 @@ of the estimate port misses the unit's 3.9 ns output budget by 0.9 ns.
      - -8.312
      - -1,220.6
      - 3.468
+     - 0
+   * - Estimate port registered, fanout copies (``6ad141c``)
+     - 344,821
+     - 177,344
+     - 12,926
+     - 16
+     - 6.397
+     - -2.038
+     - -40.2
+     - 3.934
+     - 0
+   * - Tracking outputs, Wiener sets, shared multipliers (``e90e06c``)
+     - 410,340
+     - 211,016
+     - 15,480
+     - 20
+     - 7.556
+     - -2.674
+     - -35.8
+     - 3.208
      - 0
 
 Unit tests

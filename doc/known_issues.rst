@@ -97,7 +97,9 @@ Checks not met or not run
        ``chest_est_rdata`` port and is timed against a 3.9 ns output budget.
        Its internal paths and hold meet. The answer is now registered in
        snp_chest, at five cycles of estimate-port latency, and snp_chest has
-       not been placed again since.
+       not been placed again since. Its latest synthesis figures are in the
+       :doc:`chest` page. They still fail setup at synthesis on nets with
+       about 200 loads, which placement buffers.
    * - Full-size synthesis
      - ``make synth`` of the whole ``snp_top`` gives 880,603 cells (453,181
        of them mapping buffers that the flow removes at floorplan), 35
@@ -109,9 +111,13 @@ Checks not met or not run
        placed, because it is far above the size the flow lays out in one
        run.
    * - Area
-     - After placement snp_chest has 193,000 cells in 5.26 mm2 and snp_eq
-       165,000 cells in 2.47 mm2, mostly multipliers, which can be shared
-       further.
+     - After placement snp_eq has 165,000 cells in 2.47 mm2, mostly
+       multipliers. snp_chest shares its boost scaling, residual squares and
+       running means, but the tracking record adds 17 multipliers and four
+       macros, and its synthesis area is 7.56 mm2 with the synthesis
+       buffers (see :doc:`microarch`). It has not been placed since. The
+       multipliers used once per DMRS symbol or page (noise scaling, the SNR
+       class product, the start phase) are not shared yet.
    * - snp_chest ports at the top level
      - ``snp_top`` does not yet connect ``cfg_trk_ds_enable``,
        ``trk_ds_class``, the ``chest_ifft_*`` stream or the ``chest_trk_*``
