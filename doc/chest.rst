@@ -629,8 +629,10 @@ registers the running-mean weight and the previous noise once per page.
 Registers that feed many multipliers are kept in one copy per multiplier or
 per lane, marked ``keep`` so that synthesis does not merge them: the boost
 factor and the mode bits of the LS word (four copies), the rotation phase
-(one per multiplier), the weight of the running mean (one per multiplier)
-and the time weights of the estimate port (one per lane). The copies of per-symbol and
+(one per multiplier), the weight of the running mean (one per multiplier),
+the time weights of the estimate port (one per lane) and the operands of the
+tracking products (one pair per multiplier). The noise scaling multiplies
+the mean power in two halves, each with its own copy of the gain ``G``. The copies of per-symbol and
 per-page constants are loaded one cycle after the original, which is always
 early enough, because the first word of a symbol or page follows its command
 by many cycles. The filter window of the estimate stage shifts under four
