@@ -689,8 +689,8 @@ at the slow and fast corners. Synthesis slack carries the mapping buffers of
 nets with many loads, which the flow removes at floorplan, so it is a poor
 guide to placed timing (see the synthesis notes in ``syn``). With the
 estimate port registered, the estimate-port paths and the boost-factor fanout
-no longer fail. On ``e90e06c`` 36 endpoints fail at the
-slow corner, all from the noise gain register of the measurement stage into its 38 x 18 multiplier (fanout 202) and from the tracking operand registers into their multipliers. Hold fails only at SRAM data and address pins,
+no longer fail, and on ``41b8b9d`` setup is met at both corners at
+synthesis. Hold fails only at SRAM data and address pins,
 which the flow repairs after placement.
 
 .. list-table::
@@ -736,15 +736,15 @@ which the flow repairs after placement.
      - -40.2
      - 3.934
      - 0
-   * - Tracking outputs, Wiener sets, shared multipliers (``e90e06c``)
-     - 410,340
-     - 211,016
-     - 15,480
+   * - Tracking outputs, Wiener sets, shared multipliers (``41b8b9d``)
+     - 409,543
+     - 210,627
+     - 15,869
      - 20
-     - 7.556
-     - -2.674
-     - -35.8
-     - 3.208
+     - 7.561
+     - 0.551
+     - 0
+     - 3.234
      - 0
 
 Unit tests

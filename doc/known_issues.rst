@@ -97,9 +97,9 @@ Checks not met or not run
        ``chest_est_rdata`` port and is timed against a 3.9 ns output budget.
        Its internal paths and hold meet. The answer is now registered in
        snp_chest, at five cycles of estimate-port latency, and snp_chest has
-       not been placed again since. Its latest synthesis figures are in the
-       :doc:`chest` page. They still fail setup at synthesis on nets with
-       about 200 loads, which placement buffers.
+       not been placed again since. At synthesis it now meets setup with
+       +0.55 ns at the slow corner (``make synth``, see the :doc:`chest`
+       page).
    * - Full-size synthesis
      - ``make synth`` of the whole ``snp_top`` gives 880,603 cells (453,181
        of them mapping buffers that the flow removes at floorplan), 35

@@ -412,12 +412,12 @@ Area of snp_chest
 -----------------
 
 The table splits the cells and area of snp_chest as synthesized by
-``make synth DESIGN=snp_chest`` on commit ``e90e06c``. It is a synthesis
+``make synth DESIGN=snp_chest`` on commit ``41b8b9d``. It is a synthesis
 figure, before placement. Flip-flops, SRAM macros and synthesis buffers are
 counted from the synthesis cell report. The multiplier row is an estimate:
-each of the 68 ``snp_mul`` instances was synthesized alone with Yosys and
+each of the 69 ``snp_mul`` instances was synthesized alone with Yosys and
 ABC on the same typical library, and its logic is counted without its
-pipeline registers, which sit in the flip-flop row (5,870 of them,
+pipeline registers, which sit in the flip-flop row (5,910 of them,
 0.29 mm²). Other logic is the rest of the combinational cells. The
 flow removes the synthesis buffers at floorplan and buffers the nets again
 during placement, so the placed area is smaller than the total here.
@@ -428,21 +428,21 @@ during placement, so the placed area is smaller than the total here.
    * - Part
      - Cells
      - Area (mm²)
-   * - Multipliers (68 ``snp_mul``, logic only, estimate)
-     - about 124,800
+   * - Multipliers (69 ``snp_mul``, logic only, estimate)
+     - about 125,100
      - about 1.29
    * - Flip-flops and latches
-     - 15,440
-     - 0.756
+     - 15,829
+     - 0.775
    * - SRAM macros
      - 20
      - 3.358
    * - Synthesis buffers
-     - 211,016
-     - 1.568
+     - 210,627
+     - 1.565
    * - Other logic
-     - about 59,000
-     - about 0.59
+     - about 58,000
+     - about 0.57
    * - Total
-     - 410,340
-     - 7.556
+     - 409,543
+     - 7.561
