@@ -629,8 +629,10 @@ registers the running-mean weight and the previous noise once per page.
 Registers that feed many multipliers are kept in one copy per multiplier or
 per lane, marked ``keep`` so that synthesis does not merge them: the boost
 factor and the mode bits of the LS word (four copies), the rotation phase
-(one per multiplier), the weight of the running mean and the interpolation
-offset of the estimate port (one per lane). The copies of per-symbol and
+(one per multiplier), the weight of the running mean (one per multiplier),
+the time weights of the estimate port (one per lane) and the operands of the
+tracking products (one pair per multiplier). The noise scaling multiplies
+the mean power in two halves, each with its own copy of the gain ``G``. The copies of per-symbol and
 per-page constants are loaded one cycle after the original, which is always
 early enough, because the first word of a symbol or page follows its command
 by many cycles. The filter window of the estimate stage shifts under four
@@ -642,12 +644,12 @@ PDSCH word needs two DMRS REs, so LS words of two layers are at least two
 cycles apart. The boost scaling and the residual squares therefore run
 layer 0 in the cycle of the word and layer 1 in the next one, on four
 multipliers each instead of eight. PDCCH and one-layer words have no layer 1
-and use one cycle. Three weighted sums are formed with one multiply per lane
-from the identity ``V a + (16384 - V) b = 16384 b + V (a - b)``: the
-running mean of the estimates and of the noise, whose weights sum to 16384,
-and the time interpolation of the estimate port, as
-``16384 e_new + H (e_new - e_old)``. The results are the same integers as
-the formulas above.
+and use one cycle. The running means of the estimates and of the noise use
+one multiply per lane, from the identity
+``V_n a + V_p b = 16384 b + V_n (a - b)``, because their weights sum to
+16384. The results are the same integers as the formulas above. The time
+interpolation of the estimate port keeps two multipliers per lane, because
+the subtraction would not fit behind the macro access in its cycle.
 
 The estimate port takes five cycles as follows.
 
@@ -661,7 +663,7 @@ The estimate port takes five cycles as follows.
        macros, register the one-hot selects and the symbol numbers
    * - 1
      - Macro access, select the two words, look up ``H`` and register the
-       newer word, the difference of the two words and ``H``
+       words and the weights ``W_new`` and ``W_old``
    * - 2, 3
      - The two multiplier stages
    * - 4
@@ -682,11 +684,14 @@ Synthesis figures
 -----------------
 
 The figures below were measured with ``make synth DESIGN=snp_chest`` at a
-period of 13.02 ns. Slack is given at the slow and fast corners.
-At the slow corner 579 endpoints still fail. The worst start at the boost
-factor register, which drives all eight scaling multipliers (fanout 544),
-and at the weight registers of the estimate port. The combinational answer
-of the estimate port misses the unit's 3.9 ns output budget by 0.9 ns.
+period of 13.02 ns, on the commits named in the first column. Slack is given
+at the slow and fast corners. Synthesis slack carries the mapping buffers of
+nets with many loads, which the flow removes at floorplan, so it is a poor
+guide to placed timing (see the synthesis notes in ``syn``). With the
+estimate port registered, the estimate-port paths and the boost-factor fanout
+no longer fail, and on ``41b8b9d`` setup is met at both corners at
+synthesis. Hold fails only at SRAM data and address pins,
+which the flow repairs after placement.
 
 .. list-table::
    :header-rows: 1
@@ -720,6 +725,26 @@ of the estimate port misses the unit's 3.9 ns output budget by 0.9 ns.
      - -8.312
      - -1,220.6
      - 3.468
+     - 0
+   * - Estimate port registered, fanout copies (``6ad141c``)
+     - 344,821
+     - 177,344
+     - 12,926
+     - 16
+     - 6.397
+     - -2.038
+     - -40.2
+     - 3.934
+     - 0
+   * - Tracking outputs, Wiener sets, shared multipliers (``41b8b9d``)
+     - 409,543
+     - 210,627
+     - 15,869
+     - 20
+     - 7.561
+     - 0.551
+     - 0
+     - 3.234
      - 0
 
 Unit tests

@@ -299,7 +299,9 @@ Checks not met or not run
        ``chest_est_rdata`` port and is timed against a 3.9 ns output budget.
        Its internal paths and hold meet. The answer is now registered in
        snp_chest, at five cycles of estimate-port latency, and snp_chest has
-       not been placed again since.
+       not been placed again since. At synthesis it now meets setup with
+       +0.55 ns at the slow corner (``make synth``, see the :doc:`chest`
+       page).
    * - Full-size synthesis
      - ``make synth`` of the whole ``snp_top`` gives 880,603 cells (453,181
        of them mapping buffers that the flow removes at floorplan), 35
@@ -333,6 +335,20 @@ Checks not met or not run
      - Only synthesis figures exist for it (see :doc:`microarch`, Equalizer
        area). The placed figure above predates it, because ``make place`` has
        not been run again.
+     - After placement snp_eq has 165,000 cells in 2.47 mm2, mostly
+       multipliers. snp_chest shares its boost scaling, residual squares and
+       running means, but the tracking record adds 17 multipliers and four
+       macros, and its synthesis area is 7.56 mm2 with the synthesis
+       buffers (see :doc:`microarch`). It has not been placed since. The
+       multipliers used once per DMRS symbol or page (noise scaling, the SNR
+       class product, the start phase) are not shared yet.
+   * - snp_chest ports at the top level
+     - ``snp_top`` does not yet connect ``cfg_trk_ds_enable``,
+       ``trk_ds_class``, the ``chest_ifft_*`` stream or the ``chest_trk_*``
+       record of snp_chest, and snp_eq must take the estimate answer five
+       cycles after its request. Until then ``make lint`` fails on
+       ``snp_top`` (missing pins), ``make elab`` fails on the undriven
+       inputs, and the top-level tests were not run.
    * - ``make coverage``
      - Whole-RTL coverage is 93.9 % of lines and 99.0 % of branches, but the
        FFT overrun cover point is never hit at the top level, so the target

@@ -579,3 +579,42 @@ the change is inside the LLR weight multiplier (``u_llr.u_mul_g``), which the
 change does not touch. Hold is repaired only at placement, so hold slack is
 negative at the macro data pins at synthesis, by the same amount before and
 after. The placed design has not been run again (``make place``).
+
+Area of snp_chest
+-----------------
+
+The table splits the cells and area of snp_chest as synthesized by
+``make synth DESIGN=snp_chest`` on commit ``41b8b9d``. It is a synthesis
+figure, before placement. Flip-flops, SRAM macros and synthesis buffers are
+counted from the synthesis cell report. The multiplier row is an estimate:
+each of the 69 ``snp_mul`` instances was synthesized alone with Yosys and
+ABC on the same typical library, and its logic is counted without its
+pipeline registers, which sit in the flip-flop row (5,910 of them,
+0.29 mm²). Other logic is the rest of the combinational cells. The
+flow removes the synthesis buffers at floorplan and buffers the nets again
+during placement, so the placed area is smaller than the total here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Area (mm²)
+   * - Multipliers (69 ``snp_mul``, logic only, estimate)
+     - about 125,100
+     - about 1.29
+   * - Flip-flops and latches
+     - 15,829
+     - 0.775
+   * - SRAM macros
+     - 20
+     - 3.358
+   * - Synthesis buffers
+     - 210,627
+     - 1.565
+   * - Other logic
+     - about 58,000
+     - about 0.57
+   * - Total
+     - 409,543
+     - 7.561
