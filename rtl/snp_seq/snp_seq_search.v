@@ -136,7 +136,15 @@ module snp_seq_search (
   reg [4:0] seq_outstanding;
   reg seq_busy_was;
 
-  integer index;
+  integer symbol;
+  integer window;
+  integer match;
+  integer complete;
+  integer pick;
+  integer written;
+  integer start;
+  integer entry;
+  integer candidate;
 
   wire seq_srch_running = seq_search_state == SEARCH_FIRST || seq_search_state == SEARCH_RUN;
   reg seq_burst_due;
@@ -164,9 +172,9 @@ module snp_seq_search (
   // Record the start and length of every symbol
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (index = 0; index < SNP_SYMBOLS; index = index + 1) begin
-        seq_sym_start_at[index] <= 32'd0;
-        seq_sym_len_at[index]   <= 10'd0;
+      for (symbol = 0; symbol < SNP_SYMBOLS; symbol = symbol + 1) begin
+        seq_sym_start_at[symbol] <= 32'd0;
+        seq_sym_len_at[symbol]   <= 10'd0;
       end
     end else if (seq_smp_sym_start) begin
       seq_sym_start_at[seq_smp_sym] <= seq_smp_index;
@@ -249,19 +257,19 @@ module snp_seq_search (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_tab_valid <= {CANDS{1'b0}};
-      for (index = 0; index < REQS; index = index + 1) begin
-        seq_tab_off[index]      <= 32'd0;
-        seq_tab_off_last[index] <= 32'd0;
+      for (window = 0; window < REQS; window = window + 1) begin
+        seq_tab_off[window]      <= 32'd0;
+        seq_tab_off_last[window] <= 32'd0;
       end
     end else begin
       seq_tab_valid <= pss_cand_valid;
-      for (index = 0; index < REQS; index = index + 1) begin
-        seq_tab_off[index] <=
-            {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*(index/SNP_SSB_SYMBOLS)+:SNP_CAND_TIMING_W]} +
-            SSB_SPACING * (index % SNP_SSB_SYMBOLS) - {26'd0, cfg_window_adv};
-        seq_tab_off_last[index] <=
-            {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*(index/SNP_SSB_SYMBOLS)+:SNP_CAND_TIMING_W]} +
-            SSB_SPACING * (index % SNP_SSB_SYMBOLS) + WINDOW_LAST - {26'd0, cfg_window_adv};
+      for (window = 0; window < REQS; window = window + 1) begin
+        seq_tab_off[window] <=
+            {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*(window/SNP_SSB_SYMBOLS)+:SNP_CAND_TIMING_W]} +
+            SSB_SPACING * (window % SNP_SSB_SYMBOLS) - {26'd0, cfg_window_adv};
+        seq_tab_off_last[window] <=
+            {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*(window/SNP_SSB_SYMBOLS)+:SNP_CAND_TIMING_W]} +
+            SSB_SPACING * (window % SNP_SSB_SYMBOLS) + WINDOW_LAST - {26'd0, cfg_window_adv};
       end
     end
   end
@@ -276,17 +284,17 @@ module snp_seq_search (
   wire [31:0] seq_rec_first_rel = seq_rec_first_s1 - seq_take_base;
 
   always @(*) begin
-    for (index = 0; index < REQS; index = index + 1) begin
-      seq_new_first[index] = seq_take_base + seq_tab_off[index];
-      seq_new_last[index] = seq_take_base + seq_tab_off_last[index];
-      seq_new_overlap[index] = seq_rec_seen && $signed(seq_rec_last_rel - seq_tab_off[index]) >=
-          0 && $signed(seq_tab_off_last[index] - seq_rec_first_rel) >= 0;
-      seq_new_complete[index] = seq_new_overlap[index] &&
-          $signed(seq_rec_last_rel - seq_tab_off_last[index]) >= 0;
+    for (match = 0; match < REQS; match = match + 1) begin
+      seq_new_first[match] = seq_take_base + seq_tab_off[match];
+      seq_new_last[match] = seq_take_base + seq_tab_off_last[match];
+      seq_new_overlap[match] = seq_rec_seen && $signed(seq_rec_last_rel - seq_tab_off[match]) >=
+          0 && $signed(seq_tab_off_last[match] - seq_rec_first_rel) >= 0;
+      seq_new_complete[match] = seq_new_overlap[match] &&
+          $signed(seq_rec_last_rel - seq_tab_off_last[match]) >= 0;
     end
-    for (index = 0; index < CANDS; index = index + 1) begin
-      seq_take[index] = (seq_take_now || seq_take_late) && seq_tab_valid[index] &&
-          !seq_cand_busy[index];
+    for (match = 0; match < CANDS; match = match + 1) begin
+      seq_take[match] = (seq_take_now || seq_take_late) && seq_tab_valid[match] &&
+          !seq_cand_busy[match];
     end
   end
 
@@ -295,12 +303,12 @@ module snp_seq_search (
   reg [REQS-1:0] seq_rec_complete;
 
   always @(*) begin
-    for (index = 0; index < REQS; index = index + 1) begin
-      seq_rec_overlap[index] = seq_rec_valid_s1 && seq_req_wait[index] &&
-          $signed(seq_rec_last_s1 - seq_req_first[index]) >= 0 &&
-          $signed(seq_req_last[index] - seq_rec_first_s1) >= 0;
-      seq_rec_complete[index] = seq_rec_overlap[index] &&
-          $signed(seq_rec_last_s1 - seq_req_last[index]) >= 0;
+    for (complete = 0; complete < REQS; complete = complete + 1) begin
+      seq_rec_overlap[complete] = seq_rec_valid_s1 && seq_req_wait[complete] &&
+          $signed(seq_rec_last_s1 - seq_req_first[complete]) >= 0 &&
+          $signed(seq_req_last[complete] - seq_rec_first_s1) >= 0;
+      seq_rec_complete[complete] = seq_rec_overlap[complete] &&
+          $signed(seq_rec_last_s1 - seq_req_last[complete]) >= 0;
     end
   end
 
@@ -311,9 +319,9 @@ module snp_seq_search (
   always @(*) begin
     seq_pick = 4'd0;
     seq_pick_valid = 1'b0;
-    for (index = REQS - 1; index >= 0; index = index - 1) begin
-      if (seq_req_ready[index]) begin
-        seq_pick = index[3:0];
+    for (pick = REQS - 1; pick >= 0; pick = pick - 1) begin
+      if (seq_req_ready[pick]) begin
+        seq_pick = pick[3:0];
         seq_pick_valid = 1'b1;
       end
     end
@@ -336,13 +344,13 @@ module snp_seq_search (
   reg [CANDS-1:0] seq_cand_written;
 
   always @(*) begin
-    for (index = 0; index < REQS; index = index + 1) begin
-      seq_done_hit[index] = fft_done_valid && seq_req_issued[index] && !seq_req_done[index] &&
-          fft_done_bank == index[3] && fft_done_sym == req_slot(index[2:0]);
+    for (written = 0; written < REQS; written = written + 1) begin
+      seq_done_hit[written] = fft_done_valid && seq_req_issued[written] && !seq_req_done[written] &&
+          fft_done_bank == written[3] && fft_done_sym == req_slot(written[2:0]);
     end
-    for (index = 0; index < CANDS; index = index + 1) begin
-      seq_cand_written[index] = seq_req_done[4*index+:4] == 4'hF &&
-          grid_written[14*(index/2)+(index%2 == 1 ? 8 : 2)+:4] == 4'hF;
+    for (written = 0; written < CANDS; written = written + 1) begin
+      seq_cand_written[written] = seq_req_done[4*written+:4] == 4'hF &&
+          grid_written[14*(written/2)+(written%2 == 1 ? 8 : 2)+:4] == 4'hF;
     end
   end
 
@@ -354,9 +362,9 @@ module snp_seq_search (
   always @(*) begin
     seq_start_cand  = 2'd0;
     seq_start_valid = 1'b0;
-    for (index = CANDS - 1; index >= 0; index = index - 1) begin
-      if (seq_start_ready[index]) begin
-        seq_start_cand  = index[1:0];
+    for (start = CANDS - 1; start >= 0; start = start - 1) begin
+      if (seq_start_ready[start]) begin
+        seq_start_cand  = start[1:0];
         seq_start_valid = 1'b1;
       end
     end
@@ -372,19 +380,19 @@ module snp_seq_search (
   wire [2:0] seq_shift_sat = seq_shift_round > 5'sd3 ? 3'd3 :
       seq_shift_round < -5'sd3 ? 3'b101 : seq_shift_round[2:0];
 
-  // Per-request state
+  // Per-entry state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_req_wait   <= {REQS{1'b0}};
       seq_req_ready  <= {REQS{1'b0}};
       seq_req_issued <= {REQS{1'b0}};
       seq_req_done   <= {REQS{1'b0}};
-      for (index = 0; index < REQS; index = index + 1) begin
-        seq_req_first[index]  <= 32'd0;
-        seq_req_last[index]   <= 32'd0;
-        seq_req_shift0[index] <= 4'd0;
-        seq_req_shift1[index] <= 4'd0;
-        seq_req_gain[index]   <= 5'd0;
+      for (entry = 0; entry < REQS; entry = entry + 1) begin
+        seq_req_first[entry]  <= 32'd0;
+        seq_req_last[entry]   <= 32'd0;
+        seq_req_shift0[entry] <= 4'd0;
+        seq_req_shift1[entry] <= 4'd0;
+        seq_req_gain[entry]   <= 5'd0;
       end
     end else if (seq_srst || seq_search_state == SEARCH_IDLE) begin
       seq_req_wait   <= {REQS{1'b0}};
@@ -392,37 +400,37 @@ module snp_seq_search (
       seq_req_issued <= {REQS{1'b0}};
       seq_req_done   <= {REQS{1'b0}};
     end else begin
-      for (index = 0; index < REQS; index = index + 1) begin
-        if (seq_take[index/SNP_SSB_SYMBOLS]) begin
-          seq_req_first[index]  <= seq_new_first[index];
-          seq_req_last[index]   <= seq_new_last[index];
-          seq_req_wait[index]   <= !seq_new_complete[index];
-          seq_req_ready[index]  <= seq_new_complete[index];
-          seq_req_issued[index] <= 1'b0;
-          seq_req_done[index]   <= 1'b0;
-          seq_req_shift0[index] <= seq_new_overlap[index] ? seq_rec_shift0_s1 : SHIFT_NONE;
-          seq_req_shift1[index] <= seq_new_overlap[index] ? seq_rec_shift1_s1 : SHIFT_NONE;
-          seq_req_gain[index]   <= seq_new_overlap[index] ? seq_rec_gain_s1 : 5'd0;
+      for (entry = 0; entry < REQS; entry = entry + 1) begin
+        if (seq_take[entry/SNP_SSB_SYMBOLS]) begin
+          seq_req_first[entry]  <= seq_new_first[entry];
+          seq_req_last[entry]   <= seq_new_last[entry];
+          seq_req_wait[entry]   <= !seq_new_complete[entry];
+          seq_req_ready[entry]  <= seq_new_complete[entry];
+          seq_req_issued[entry] <= 1'b0;
+          seq_req_done[entry]   <= 1'b0;
+          seq_req_shift0[entry] <= seq_new_overlap[entry] ? seq_rec_shift0_s1 : SHIFT_NONE;
+          seq_req_shift1[entry] <= seq_new_overlap[entry] ? seq_rec_shift1_s1 : SHIFT_NONE;
+          seq_req_gain[entry]   <= seq_new_overlap[entry] ? seq_rec_gain_s1 : 5'd0;
         end else begin
-          if (seq_rec_overlap[index]) begin
-            if (seq_rec_shift0_s1 < seq_req_shift0[index]) begin
-              seq_req_shift0[index] <= seq_rec_shift0_s1;
+          if (seq_rec_overlap[entry]) begin
+            if (seq_rec_shift0_s1 < seq_req_shift0[entry]) begin
+              seq_req_shift0[entry] <= seq_rec_shift0_s1;
             end
-            if (seq_rec_shift1_s1 < seq_req_shift1[index]) begin
-              seq_req_shift1[index] <= seq_rec_shift1_s1;
+            if (seq_rec_shift1_s1 < seq_req_shift1[entry]) begin
+              seq_req_shift1[entry] <= seq_rec_shift1_s1;
             end
-            seq_req_gain[index] <= seq_rec_gain_s1;
+            seq_req_gain[entry] <= seq_rec_gain_s1;
           end
-          if (seq_rec_complete[index]) begin
-            seq_req_wait[index]  <= 1'b0;
-            seq_req_ready[index] <= 1'b1;
+          if (seq_rec_complete[entry]) begin
+            seq_req_wait[entry]  <= 1'b0;
+            seq_req_ready[entry] <= 1'b1;
           end
-          if (seq_issue && seq_pick == index[3:0]) begin
-            seq_req_ready[index]  <= 1'b0;
-            seq_req_issued[index] <= 1'b1;
+          if (seq_issue && seq_pick == entry[3:0]) begin
+            seq_req_ready[entry]  <= 1'b0;
+            seq_req_issued[entry] <= 1'b1;
           end
-          if (seq_done_hit[index]) begin
-            seq_req_done[index] <= 1'b1;
+          if (seq_done_hit[entry]) begin
+            seq_req_done[entry] <= 1'b1;
           end
         end
       end
@@ -448,38 +456,38 @@ module snp_seq_search (
       seq_cand_busy    <= {CANDS{1'b0}};
       seq_cand_started <= {CANDS{1'b0}};
       seq_cand_lock    <= {CANDS{1'b0}};
-      for (index = 0; index < CANDS; index = index + 1) begin
-        seq_cand_gen_q[index]  <= 4'd0;
-        seq_cand_root_q[index] <= 2'd0;
-        seq_cand_cfo_q[index]  <= 16'd0;
-        seq_cand_time_q[index] <= 32'd0;
-        seq_cand_adv_q[index]  <= 6'd0;
+      for (candidate = 0; candidate < CANDS; candidate = candidate + 1) begin
+        seq_cand_gen_q[candidate]  <= 4'd0;
+        seq_cand_root_q[candidate] <= 2'd0;
+        seq_cand_cfo_q[candidate]  <= 16'd0;
+        seq_cand_time_q[candidate] <= 32'd0;
+        seq_cand_adv_q[candidate]  <= 6'd0;
       end
     end else if (seq_srst || seq_search_state == SEARCH_IDLE) begin
       seq_cand_busy    <= {CANDS{1'b0}};
       seq_cand_started <= {CANDS{1'b0}};
       seq_cand_lock    <= {CANDS{1'b0}};
     end else begin
-      for (index = 0; index < CANDS; index = index + 1) begin
-        if (seq_take[index]) begin
-          seq_cand_busy[index] <= 1'b1;
-          seq_cand_started[index] <= 1'b0;
-          seq_cand_gen_q[index] <= pss_cand_gen[4*index+:4];
-          seq_cand_root_q[index] <= pss_cand_root[2*index+:2];
-          seq_cand_cfo_q[index] <= pss_cand_cfo[16*index+:16];
-          seq_cand_time_q[index]  <= seq_take_base +
-              {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*index+:SNP_CAND_TIMING_W]};
-          seq_cand_adv_q[index] <= cfg_window_adv;
+      for (candidate = 0; candidate < CANDS; candidate = candidate + 1) begin
+        if (seq_take[candidate]) begin
+          seq_cand_busy[candidate] <= 1'b1;
+          seq_cand_started[candidate] <= 1'b0;
+          seq_cand_gen_q[candidate] <= pss_cand_gen[4*candidate+:4];
+          seq_cand_root_q[candidate] <= pss_cand_root[2*candidate+:2];
+          seq_cand_cfo_q[candidate] <= pss_cand_cfo[16*candidate+:16];
+          seq_cand_time_q[candidate]  <= seq_take_base +
+              {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*candidate+:SNP_CAND_TIMING_W]};
+          seq_cand_adv_q[candidate] <= cfg_window_adv;
         end
-        if (seq_issue && seq_pick_cand == index[1:0]) begin
-          seq_cand_lock[index] <= 1'b1;
+        if (seq_issue && seq_pick_cand == candidate[1:0]) begin
+          seq_cand_lock[candidate] <= 1'b1;
         end
-        if (seq_sss_start && seq_sss_cand == index[1:0]) begin
-          seq_cand_started[index] <= 1'b1;
+        if (seq_sss_start && seq_sss_cand == candidate[1:0]) begin
+          seq_cand_started[candidate] <= 1'b1;
         end
-        if (sss_cand_done && sss_cand_done_cand == index[1:0] && seq_cand_started[index]) begin
-          seq_cand_busy[index] <= 1'b0;
-          seq_cand_lock[index] <= 1'b0;
+        if (sss_cand_done && sss_cand_done_cand == candidate[1:0] && seq_cand_started[candidate]) begin
+          seq_cand_busy[candidate] <= 1'b0;
+          seq_cand_lock[candidate] <= 1'b0;
         end
       end
     end
