@@ -88,6 +88,40 @@ module tb_top;
     end
   end
 
+  // Activity dump window for power analysis
+  initial begin : power_window
+    string   dump_path;
+    longint  dump_start;
+    longint  dump_cycles;
+    realtime dump_begin;
+    if ($value$plusargs("power_dump=%s", dump_path)) begin
+      if (!$value$plusargs("power_start=%d", dump_start)) dump_start = 0;
+      if (!$value$plusargs("power_cycles=%d", dump_cycles)) dump_cycles = 76800;
+      do @(posedge clk); while (trx == null || trx.captured < dump_start);
+      dump_begin = $realtime;
+      $dumpfile(dump_path);
+      $dumpvars(0, u_dut);
+      note($sformatf(
+           "power: window opens at sample %0d, %0.3f ns, %0d beats accepted",
+           trx.captured,
+           dump_begin,
+           sink.accepted
+           ));
+      repeat (dump_cycles) @(posedge clk);
+      // End the run with the window, because the SAIF writer closes its file only at the end
+      note($sformatf(
+           "power: window closes after %0d cycles, %0.3f ns to %0.3f ns, sample %0d, %0d beats accepted, %0d errors",
+           dump_cycles,
+           dump_begin,
+           $realtime,
+           trx.captured,
+           sink.accepted,
+           errors
+           ));
+      $finish;
+    end
+  end
+
   // Outputs idle while the block is in reset
   always @(posedge clk) begin
     if (in_reset) begin
