@@ -79,3 +79,11 @@ pnr:
 	@mkdir -p $(SYN_HOME)/pnr_$(SYN_UNIT)
 	@echo "pnr: $(DESIGN) into $(SYN_HOME)/pnr_$(SYN_UNIT)"
 	$(FLOW) WORK_HOME=$(SYN_HOME)/pnr_$(SYN_UNIT) finish
+
+# Power at the typical corner, with activity from the top-level testbench
+SCHEDULE ?= full
+
+.PHONY: power
+power:
+	$(FLOW_CHECK)
+	DESIGN=$(DESIGN) SYN_WORK=$(SYN_HOME) bash syn/power.sh $(SCHEDULE)
