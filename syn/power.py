@@ -266,8 +266,9 @@ def add_flat_arrays(bits):
     """Add the flat names that synthesis gives to the bits of unpacked arrays.
 
     An array x[L:H] of W-bit words becomes one vector in the netlist, with the
-    left element in the most significant word, so x[e][b] is x[(H - e) * W + b].
-    Every array of the RTL is declared ascending.
+    left element in the most significant word, so x[e][b] is x[(H - e) * W + b],
+    or x[0][(H - e) * W + b] where synthesis made it a one-word memory. Every
+    array of the RTL is declared ascending.
     """
     arrays = {}
     for key in bits:
@@ -279,8 +280,10 @@ def add_flat_arrays(bits):
             entry[2].append((int(match.group(2)), int(match.group(3)), key))
     for base, (high, width, members) in arrays.items():
         for element, bit, key in members:
-            flat = f"{base}[{(high - element) * width + bit}]"
-            bits.setdefault(flat, bits[key])
+            flat = (high - element) * width + bit
+            bits.setdefault(f"{base}[{flat}]", bits[key])
+            # Arrays that pass through memory inference come out as word 0
+            bits.setdefault(f"{base}[0][{flat}]", bits[key])
 
 
 def activity(arguments):
