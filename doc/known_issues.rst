@@ -110,8 +110,17 @@ Checks not met or not run
      - Whole-RTL coverage is 93.9 % of lines and 99.0 % of branches, but the
        FFT overrun cover point is never hit at the top level, so the target
        fails. The uncovered lines are listed in ``dv/coverage/README.rst``.
-   * - ``make pnr``, gate-level reset check, power
-     - Not run to completion, so no routed timing, no netlist simulation from
-       X and no power figure is claimed.
+   * - ``make pnr``, gate-level reset check
+     - Not run to completion, so no routed timing and no netlist simulation
+       from X is claimed.
+   * - Power, SSB-measurement-only schedule
+     - Not measured. The schedule needs SSB jobs and DRX sleep, which are
+       not built, so ``make power SCHEDULE=ssb`` fails. The 10 % target
+       has no figure.
+   * - Power, clock tree and combinational activity
+     - ``make power`` uses the synthesized netlist with an ideal clock, so
+       the clock-tree buffers are not counted. Combinational activity is
+       propagated by OpenSTA from the registers and ports, which are
+       annotated from simulation, and assumes independent inputs.
    * - Cell-search target
      - Needs the search units.
