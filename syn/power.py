@@ -19,16 +19,23 @@ def build(arguments):
                            "power")
     os.makedirs(arguments.build_dir, exist_ok=True)
     command = ["verilator"] + run_tests.VERILATOR_FLAGS
-    command += ["--trace-saif", "--trace-underscore", "-j", str(arguments.jobs),
+    # Raise the trace limits, which leave out long delay lines and wide buses by default
+    command += ["--trace-saif", "--trace-underscore", "--trace-max-array", "4096",
+                "--trace-max-width", "4096", "-j", str(arguments.jobs),
                 "--top-module", "tb_top", "-Mdir", arguments.build_dir, "-o", "sim"]
     command += run_tests.build_arguments(bench)
     command += sorted(run_tests.glob.glob(os.path.join(ROOT, "rtl", "lint", "*.vlt")))
-    # Skip the build when the binary is newer than every source
+    # Skip the build when the command is unchanged and the binary is newer than every source
     binary = os.path.join(arguments.build_dir, "sim")
+    log = os.path.join(arguments.build_dir, "build.log")
     sources = [token for token in command if os.path.isfile(token)]
     sources += [os.path.join(ROOT, "dv", "tb", "top", name) for name in ("tb_top.f", "build.args")]
-    if os.path.isfile(binary) and all(os.path.getmtime(source) < os.path.getmtime(binary)
-                                      for source in sources):
+    previous = ""
+    if os.path.isfile(log):
+        with open(log) as handle:
+            previous = handle.readline().rstrip("\n")
+    if os.path.isfile(binary) and previous == " ".join(command) and \
+            all(os.path.getmtime(source) < os.path.getmtime(binary) for source in sources):
         print("power: the traced testbench is up to date", flush=True)
         return 0
     environment = dict(os.environ)
@@ -36,7 +43,6 @@ def build(arguments):
         environment["OBJCACHE"] = "ccache"
         environment["CCACHE_BASEDIR"] = ROOT
         environment.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
-    log = os.path.join(arguments.build_dir, "build.log")
     print(f"power: building the traced testbench in {os.path.relpath(arguments.build_dir, ROOT)}",
           flush=True)
     start = time.time()
@@ -467,7 +473,7 @@ def summary(arguments):
     # Report lines from OpenSTA
     groups = {}
     units = []
-    mapped_set = mapped_missing = registers = None
+    mapped_set = mapped_missing = registers = buffers = None
     done = False
     with open(report) as handle:
         for line in handle:
@@ -482,6 +488,8 @@ def summary(arguments):
                 mapped_set = int(fields[1])
             elif fields[0] == "mapped_pins_missing" and len(fields) == 2:
                 mapped_missing = int(fields[1])
+            elif fields[0] == "buffers" and len(fields) == 3:
+                buffers = (int(fields[1]), float(fields[2]))
             elif fields[0] == "registers" and len(fields) == 2:
                 registers = int(fields[1])
             elif fields == ["done"]:
@@ -491,7 +499,7 @@ def summary(arguments):
     for group in ("total", "sequential", "combinational", "clock", "macro"):
         if group not in groups:
             failures.append(f"no {group} group in the power report")
-    if not done or mapped_set is None or registers is None:
+    if not done or mapped_set is None or registers is None or buffers is None:
         failures.append("the power report is incomplete")
     if not units:
         failures.append("no unit lines in the power report")
@@ -524,6 +532,9 @@ def summary(arguments):
             internal, switching, leakage, total = (value * milli for value in groups[group])
             lines.append(f"{group:<16}{internal:11.3f}{switching:11.3f}{leakage:11.3f}"
                          f"{total:11.3f}")
+    if buffers:
+        lines.append(f"of which {buffers[0]} synthesis buffers (sg13g2_buf_*) take "
+                     f"{buffers[1] * milli:.3f} mW")
     lines.append("")
     lines.append("annotation")
     lines.append(f"  pins in the netlist                 {pins}")

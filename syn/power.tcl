@@ -92,6 +92,14 @@ foreach key [lsort [array names unit_power]] {
   lassign [split $key ,] kind unit
   note [format "unit %s %s %d %.6e" $kind $unit $unit_count($key) $unit_power($key)]
 }
+# Buffers that synthesis inserts and the flow removes at floorplan
+set buffer_power 0.0
+set buffer_count 0
+foreach cell [get_cells -quiet -filter "ref_name =~ sg13g2_buf_*" *] {
+  set buffer_power [expr {$buffer_power + [lindex [sta::instance_power $cell $scene] 3]}]
+  incr buffer_count
+}
+note [format "buffers %d %.6e" $buffer_count $buffer_power]
 note "registers $registers"
 note "done"
 close $report
