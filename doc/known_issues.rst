@@ -113,6 +113,13 @@ Checks not met or not run
    * - ``make pnr``, gate-level reset check
      - Not run to completion, so no routed timing and no netlist simulation
        from X is claimed.
+   * - Power, full allocation
+     - ``make power`` gives 121.4 mW at the typical corner against the
+       20 mW target, with 68.0 mW combinational (42.6 mW of it in synthesis
+       buffers), 37.9 mW sequential and 14.0 mW in the SRAM macros. snp_seq
+       alone spends 11.1 mW in registers on the ungated clock. 1,596
+       registers (delay lines in snp_eq and snp_chest) are not matched to
+       the simulation by name and take propagated activity.
    * - Power, SSB-measurement-only schedule
      - Not measured. The schedule needs SSB jobs and DRX sleep, which are
        not built, so ``make power SCHEDULE=ssb`` fails. The 10 % target
