@@ -353,9 +353,25 @@ Checks not met or not run
      - Whole-RTL coverage is 93.9 % of lines and 99.0 % of branches, but the
        FFT overrun cover point is never hit at the top level, so the target
        fails. The uncovered lines are listed in ``dv/coverage/README.rst``.
-   * - ``make pnr``, gate-level reset check, power
-     - Not run to completion, so no routed timing, no netlist simulation from
-       X and no power figure is claimed.
+   * - ``make pnr``, gate-level reset check
+     - Not run to completion, so no routed timing and no netlist simulation
+       from X is claimed.
+   * - Power, full allocation
+     - ``make power`` gives 121.4 mW at the typical corner against the
+       20 mW target, with 68.0 mW combinational (42.6 mW of it in synthesis
+       buffers), 37.9 mW sequential and 14.0 mW in the SRAM macros. snp_seq
+       alone spends 11.1 mW in registers on the ungated clock. 1,596
+       registers (delay lines in snp_eq and snp_chest) are not matched to
+       the simulation by name and take propagated activity.
+   * - Power, SSB-measurement-only schedule
+     - Not measured. The schedule needs SSB jobs and DRX sleep, which are
+       not built, so ``make power SCHEDULE=ssb`` fails. The 10 % target
+       has no figure.
+   * - Power, clock tree and combinational activity
+     - ``make power`` uses the synthesized netlist with an ideal clock, so
+       the clock-tree buffers are not counted. Combinational activity is
+       propagated by OpenSTA from the registers and ports, which are
+       annotated from simulation, and assumes independent inputs.
    * - Cell-search target
      - Needs the search units.
    * - snp_pss synthesis
