@@ -19,7 +19,17 @@ module snp_cover (
     input logic [ 15:0] out_open,
     input logic         csr_push_first,
     input logic         csr_srst_busy,
-    input logic [  3:0] csr_event_count
+    input logic [  3:0] csr_event_count,
+    input logic         seq_search_burst,
+    input logic         pss_replace,
+    input logic         sss_stale_start,
+    input logic         sss_meas_valid,
+    input logic [127:0] sss_meas_data,
+    input logic         trk_meas_valid,
+    input logic         trk_meas_freq,
+    input logic         trk_meas_sco,
+    input logic         trk_meas_timing,
+    input logic         csr_meas_drop
 );
 
   `include "snp_defs.vh"
@@ -177,26 +187,56 @@ module snp_cover (
   c_long_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) stall_cycles == 11'(STALL_COVER + 1));
 
+  // Search, SSB jobs and tracking
+  c_search_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) seq_search_burst);
+  c_pss_replace :
+  cover property (@(posedge clk) disable iff (!rst_n) pss_replace);
+  c_sss_stale_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) sss_stale_start);
+  c_ssb_record :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sss_meas_valid && sss_meas_data[SNP_MEAS_TYPE_LSB+:SNP_MEAS_TYPE_W] == SNP_MEAS_SSB);
+  c_trk_report_freq :
+  cover property (@(posedge clk) disable iff (!rst_n) trk_meas_valid && trk_meas_freq);
+  c_trk_report_sco :
+  cover property (@(posedge clk) disable iff (!rst_n) trk_meas_valid && trk_meas_sco);
+  c_trk_report_timing :
+  cover property (@(posedge clk) disable iff (!rst_n) trk_meas_valid && trk_meas_timing);
+  c_meas_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) csr_meas_drop);
+
 endmodule
 
 bind snp_top snp_cover u_snp_cover (
-    .clk            (clk),
-    .rst_n          (top_rst_n),
-    .seq_job_valid  (seq_job_valid),
-    .seq_job_bank   (seq_job_bank),
-    .seq_job_late   (seq_job_late),
-    .seq_job_desc   (seq_job_desc),
-    .seq_slots      (seq_slots),
-    .seq_srst       (seq_srst),
-    .seq_status_set (seq_status_set),
-    .seq_event_valid(seq_event_valid),
-    .seq_event_code (seq_event_code),
-    .axis_tvalid    (axis_tvalid),
-    .axis_tready    (axis_tready),
-    .axis_tid       (axis_tid),
-    .fe_land        (u_fe.fe_land),
-    .out_open       (u_eq.u_out.out_open),
-    .csr_push_first (u_csr.csr_push_first),
-    .csr_srst_busy  (u_csr.csr_srst_busy),
-    .csr_event_count(u_csr.csr_event_count)
+    .clk             (clk),
+    .rst_n           (top_rst_n),
+    .seq_job_valid   (seq_job_valid),
+    .seq_job_bank    (seq_job_bank),
+    .seq_job_late    (seq_job_late),
+    .seq_job_desc    (seq_job_desc),
+    .seq_slots       (seq_slots),
+    .seq_srst        (seq_srst),
+    .seq_status_set  (seq_status_set),
+    .seq_event_valid (seq_event_valid),
+    .seq_event_code  (seq_event_code),
+    .axis_tvalid     (axis_tvalid),
+    .axis_tready     (axis_tready),
+    .axis_tid        (axis_tid),
+    .fe_land         (u_fe.fe_land),
+    .out_open        (u_eq.u_out.out_open),
+    .csr_push_first  (u_csr.csr_push_first),
+    .csr_srst_busy   (u_csr.csr_srst_busy),
+    .csr_event_count (u_csr.csr_event_count),
+    .seq_search_burst(seq_search_burst),
+    .pss_replace     (u_pss.u_table.insert && !u_pss.u_table.have_free),
+    .sss_stale_start (u_sss.u_ctl.sss_item_start && u_sss.u_ctl.sss_item_search &&
+                       u_sss.u_ctl.sss_item_fresh && u_sss.u_ctl.sss_served[u_sss.u_ctl.sss_item_cand]),
+    .sss_meas_valid  (sss_meas_valid),
+    .sss_meas_data   (sss_meas_data),
+    .trk_meas_valid  (trk_meas_valid),
+    .trk_meas_freq   (trk_meas_freq),
+    .trk_meas_sco    (trk_meas_sco),
+    .trk_meas_timing (trk_meas_timing),
+    .csr_meas_drop   (u_csr.csr_meas_drop)
 );
