@@ -1,0 +1,2 @@
+../../../rtl/snp_pss/snp_pss_ref.v
+tb_pss_ref.sv
