@@ -20,7 +20,7 @@ formal:
 	python3 dv/formal/run_formal.py
 
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run $(ROWS)
 
 # Cell-search target on the bit-exact model, 200 fixed-seed trials
 targets:

@@ -239,17 +239,25 @@ def command_run(options):
         return 1
     os.makedirs(WORK, exist_ok=True)
 
+    # Keep the recorded result of rows left out by name
+    if options.rows:
+        unknown = set(options.rows) - {row["id"] for row in rows}
+        if unknown:
+            raise SystemExit(f"mutants: no row {', '.join(sorted(unknown))}")
+        print(f"mutants: running {len(options.rows)} rows, the others keep their recorded result")
+    chosen = [row for row in rows if not options.rows or row["id"] in options.rows]
+
     # Run only rows whose tests pass on the unmutated tree
-    tests = sorted({test for row in rows for test in row["test"].split(",")})
+    tests = sorted({test for row in chosen for test in row["test"].split(",")})
     baseline = recent_results(tests)
     if baseline is None:
-        print(f"mutants: {len(rows)} rows, baseline run of {len(tests)} tests", flush=True)
+        print(f"mutants: {len(chosen)} rows, baseline run of {len(tests)} tests", flush=True)
         baseline = run_tests(ROOT, tests, os.path.join(WORK, "baseline.tsv"), CPUS, 0)
     else:
-        print(f"mutants: {len(rows)} rows, baseline of {len(tests)} tests taken from "
+        print(f"mutants: {len(chosen)} rows, baseline of {len(tests)} tests taken from "
               f"{os.path.relpath(TEST_RESULTS, ROOT)}, newer than every source", flush=True)
     active = []
-    for row in rows:
+    for row in chosen:
         statuses = [baseline.get(test, "MISSING") for test in row["test"].split(",")]
         number = locate(row)
         # A row proved equivalent keeps its result while its proof is in place
@@ -271,8 +279,9 @@ def command_run(options):
         else:
             active.append(row)
 
-    # Mutate and run, a few rows at a time, sharing the object cache of the baseline
+    # Mutate and run, a few rows at a time, sharing the object and stimulus caches of the baseline
     os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+    os.environ.setdefault("SNP_STIM_CACHE", os.path.join(ROOT, "build", "stim_cache"))
     workers = max(1, CPUS // 2)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = {pool.submit(run_row, row, 2): row for row in active}
@@ -453,7 +462,8 @@ def command_draw(options):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
-    commands.add_parser("run")
+    run = commands.add_parser("run")
+    run.add_argument("rows", nargs="*", help="row ids to run, every row when none is given")
     apply = commands.add_parser("apply")
     apply.add_argument("--row", required=True)
     apply.add_argument("--tree", required=True)

@@ -4,10 +4,12 @@ import argparse
 import concurrent.futures
 import fnmatch
 import glob
+import heapq
 import os
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 import flist
@@ -112,6 +114,8 @@ def build(test, build_jobs):
 
 
 def tail(path, lines=30):
+    if not os.path.isfile(path):
+        return f"{os.path.relpath(path, ROOT)} was not written"
     with open(path, errors="replace") as handle:
         return "".join(handle.readlines()[-lines:])
 
@@ -150,6 +154,73 @@ def run(test, timeout):
     else:
         test.result = "FAIL"
     return test
+
+
+def estimates(tests, results):
+    """Expected run seconds of each test, from the last results file or else its cycle limit"""
+    last = {}
+    if os.path.isfile(results):
+        with open(results) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) >= 3 and fields[2].replace(".", "", 1).isdigit():
+                    last[fields[0]] = float(fields[2])
+    # Scale cycle limits to seconds at about 30,000 cycles a second
+    return {t.name: last.get(t.name, t.cycles / 30000.0) for t in tests}
+
+
+class RunQueue:
+    """Worker threads that always start the longest waiting test first"""
+
+    def __init__(self, workers, timeout, expected):
+        self.timeout = timeout
+        self.expected = expected
+        self.heap = []
+        self.finished = []
+        self.condition = threading.Condition()
+        self.closed = False
+        self.order = 0
+        self.threads = [threading.Thread(target=self.work, daemon=True) for _ in range(workers)]
+        for thread in self.threads:
+            thread.start()
+
+    def put(self, test):
+        with self.condition:
+            self.order += 1
+            heapq.heappush(self.heap, (-self.expected.get(test.name, 0.0), self.order, test))
+            self.condition.notify()
+
+    def close(self):
+        with self.condition:
+            self.closed = True
+            self.condition.notify_all()
+
+    def work(self):
+        while True:
+            with self.condition:
+                self.condition.wait_for(lambda: self.heap or self.closed)
+                if not self.heap:
+                    return
+                test = heapq.heappop(self.heap)[2]
+            try:
+                run(test, self.timeout)
+            except Exception as error:  # noqa: BLE001
+                print(f"{test.name}: runner error {error}", flush=True)
+                test.result = "FAIL"
+            with self.condition:
+                self.finished.append(test)
+                self.condition.notify_all()
+
+    def results(self, count):
+        """Yield tests as they finish, until count have finished"""
+        given = 0
+        while given < count:
+            with self.condition:
+                self.condition.wait_for(lambda: len(self.finished) > given)
+                ready = self.finished[given:]
+            for test in ready:
+                given += 1
+                yield test
 
 
 def build_plan(builds, cpus, build_jobs):
@@ -197,12 +268,17 @@ def main():
     print(f"building {len(builds)} testbenches, {workers} at a time with {compile_jobs} "
           f"compile jobs each, on {CPUS} cores", flush=True)
 
-    # Build testbenches side by side and run each one's tests as soon as it is built
+    # Build testbenches side by side, the one with the most run time first, and run each
+    # one's tests as soon as it is built, the longest first
     start = time.time()
     done = 0
     build_seconds = {}
-    run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs))
-    runs = [run_pool.submit(run, test, options.timeout) for test in commands]
+    expected = estimates(tests, options.results)
+    run_queue = RunQueue(max(1, options.jobs), options.timeout, expected)
+    queued = 0
+    for test in commands:
+        run_queue.put(test)
+        queued += 1
 
     def build_group(group):
         began = time.time()
@@ -214,25 +290,26 @@ def main():
         build_seconds[group[0].build_dir] = time.time() - began
         return group, built
 
+    ordered = sorted(builds.values(), key=lambda g: -sum(expected[t.name] for t in g))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as build_pool:
-        pending = [build_pool.submit(build_group, group) for group in builds.values()]
+        pending = [build_pool.submit(build_group, group) for group in ordered]
         for future in concurrent.futures.as_completed(pending):
             group, built = future.result()
             for test in group:
                 if built:
-                    runs.append(run_pool.submit(run, test, options.timeout))
+                    run_queue.put(test)
+                    queued += 1
                 else:
                     test.result = "BUILD-ERROR"
                     done += 1
     build_wall = time.time() - start
 
-    for future in concurrent.futures.as_completed(runs):
-        test = future.result()
+    run_queue.close()
+    for test in run_queue.results(queued):
         done += 1
         print(f"[{done}/{len(tests)}] {test.result:7} {test.name} ({test.seconds:.1f} s)", flush=True)
         if test.result != "PASS":
             print(tail(os.path.join(test.run_dir, "sim.log")), flush=True)
-    run_pool.shutdown()
     total_wall = time.time() - start
 
     # Report where the time went

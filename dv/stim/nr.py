@@ -1,9 +1,14 @@
 # NR sequences and mapping
 
 import functools
+import importlib.metadata
+import os
 
 import numpy as np
 import py3gpp
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+GOLD_CACHE = os.environ.get("SNP_STIM_CACHE", os.path.join(ROOT, "build", "stim_cache"))
 
 SYMBOLS_PER_SLOT = 14
 SLOTS_PER_FRAME = 10
@@ -54,8 +59,33 @@ def dmrs_port_table(config_type):
 # Gold sequence, 3GPP TS 38.211, 5.2.1
 @functools.lru_cache(maxsize=4096)
 def _gold_cached(c_init, length):
-    bits = py3gpp.nrPRBS(c_init, length).astype(np.uint8)
+    bits = _gold_stored(c_init, length)
     bits.flags.writeable = False
+    return bits
+
+
+# Keep each sequence on disk under its c_init, so later processes skip py3gpp's slow
+# generator. A stored sequence serves every shorter request, since a shorter Gold
+# sequence is a prefix of a longer one.
+def _gold_stored(c_init, length):
+    if not GOLD_CACHE:
+        return py3gpp.nrPRBS(c_init, length).astype(np.uint8)
+    folder = os.path.join(GOLD_CACHE, "gold-py3gpp-" + importlib.metadata.version("py3gpp"))
+    path = os.path.join(folder, f"{c_init:08x}.npy")
+    try:
+        stored = np.load(path)
+        if stored.dtype == np.uint8 and stored.ndim == 1 and len(stored) >= length:
+            return stored[:length].copy()
+    except (OSError, ValueError):
+        pass
+    bits = py3gpp.nrPRBS(c_init, length).astype(np.uint8)
+
+    # Replace the file in one step, because other test processes read it meanwhile
+    os.makedirs(folder, exist_ok=True)
+    temporary = f"{path}.{os.getpid()}.tmp"
+    with open(temporary, "wb") as handle:
+        np.save(handle, bits)
+    os.replace(temporary, path)
     return bits
 
 
