@@ -297,6 +297,22 @@ Checks not met or not run
      - Whole-RTL coverage is 93.9 % of lines and 99.0 % of branches, but the
        FFT overrun cover point is never hit at the top level, so the target
        fails. The uncovered lines are listed in ``dv/coverage/README.rst``.
+   * - ``make elab``
+     - Fails on the integrated tree. Yosys ``check -assert`` finds 96
+       problems, all multiple conflicting drivers of the loop variable
+       ``index`` of snp_seq_search (an ``integer`` at module level that
+       several ``always`` blocks use as their loop index), so the flattened
+       design has a multiply driven net. Expected no multiply driven net.
+   * - Mutant M036 (snp_sss_front window shift)
+     - Survives the ``sss_*`` tests. With the fault the estimate window
+       also shifts in cycles that carry no product read (a refused grid read
+       inside the product pass), so the channel estimates can differ. The
+       must-pass ``sss_*`` tests check records only against the identity,
+       shift, SSB index and half-frame of the stimulus, and the bit-exact
+       ``sss_*_model`` tests are known failures. Both waivers are taken, so
+       ``make mutants`` fails until a test checks the estimates.
+   * - CI time of the test and mutant stages
+     - Not measured whole on the shared host, see :doc:`verification`.
    * - ``make pnr``, gate-level reset check, power
      - Not run to completion, so no routed timing, no netlist simulation from
        X and no power figure is claimed.

@@ -271,18 +271,25 @@ Formal checks and mutants
 -------------------------
 
 ``make formal`` runs the SymbiYosys properties of ``dv/formal``, listed with
-their results in ``dv/formal/README.rst``. ``make mutants`` applies each row
-of ``dv/mutants/mutants.tsv`` to a copy of the tree and runs the tests named
-in that row. Rows that are equivalent to the design are proved so in
-``dv/formal/equiv``.
+their results in ``dv/formal/README.rst``. All 53 properties on the gate
+control (the snp_pss, snp_sss and snp_trk gates included), the job queue,
+the output packets and the common FIFO pass without a depth bound.
 
-Fifty properties on the gate control, the job queue, the output packets and
-the common FIFO pass without a depth bound. The mutant table holds 26 rows
-drawn on the eight built units and six on the common modules. The remaining
-rows of the thirty are drawn when the search and tracking units exist. Every
-row is killed by its named tests or proved equivalent (``make
-mutants-equiv``), except two that carry a waiver with its reason in the
-table.
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the tree and runs the tests named in that row. ``make mutants ROWS="M034
+M035"`` runs only the rows named, and the other rows keep the result
+recorded in the table. Rows that are equivalent to the design are proved so
+in ``dv/formal/equiv`` (``make mutants-equiv``). The rows are drawn with
+``make mutants-draw UNIT=<unit> N=<count> TEST=<tests>``, which takes the
+lines with ``shuf`` from a fixed random source, half of them in control
+logic, and picks each fault from the fixed operator list of
+``scripts/mutants.py``.
+
+The table holds 26 rows on the first eight units, six on the common modules
+and four on the search and tracking units (two on snp_pss, one each on
+snp_sss and snp_trk). Two rows carry a waiver with its reason in the table,
+which is the most allowed. The results of the rows are listed in the table
+itself.
 
 Coverage
 --------
@@ -292,3 +299,77 @@ coverage, merges the data and checks the cover points of
 ``dv/coverage/snp_cover.sv``. Its figures, exclusions and uncovered lines are
 in ``dv/coverage/README.rst``. It is not part of CI yet, and it fails while
 the FFT overrun cover point is not reached by a top-level test.
+
+CI time
+-------
+
+``.ci/run`` installs the packages, checks the tools and then runs ``make
+lint``, ``make test``, ``make elab`` and ``make mutants`` in that order. It
+stops at the first stage that fails and prints the elapsed time at the start
+of each stage. The aim for lint, test and elab together is ten minutes.
+
+The stages were timed one at a time with ``/usr/bin/time`` on the
+eight-core host that the team shares. The load average was 14 to 18 during
+the runs, and each stage was held to one or two cores with ``taskset``, so
+the figures are upper bounds for an idle machine with ``nproc`` cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 38 14 12 24
+
+   * - Stage
+     - Command
+     - Wall time
+     - CPU time
+     - Result
+   * - lint
+     - ``taskset -c 3 make lint``
+     - 97 s
+     - 28 s
+     - pass, 21 tops
+   * - elab
+     - ``taskset -c 2 make elab``
+     - 62 s
+     - 26 s
+     - fails, see :doc:`known_issues`
+   * - test
+     - not run whole
+     - 
+     - 
+     - 
+   * - mutants
+     - not run whole
+     - 
+     - 
+     - 
+
+The test stage was not run whole on this host, to keep within the share of
+cores that one member may use. Its runner prints where the time goes: the
+wall and summed time of the builds, the longest build and the five slowest
+runs. On two cores, the 50 tests of the snp_pss, snp_sss and snp_trk benches
+took 362 s (builds 227 s, longest ``tb_sss`` at 123 s, runs 465 s summed).
+
+Two costs stand out among the tests. The ``rs_*`` tests spend most of their
+time in the case generator, in the Gold generator of py3gpp
+(``nrPRBS``), about 24 s of CPU time per test. The ``top_search_*`` tests
+simulate about 100 s each, and their stimulus takes about 27 s, two thirds of
+it in writing the hex files. To shorten the stage without changing a test:
+
+* The stimulus package keeps every Gold sequence that py3gpp generates in
+  ``build/stim_cache``, one file per ``c_init``, under the py3gpp version.
+  A stored sequence serves every shorter request, so each sequence is
+  generated once per run and shared by every test process, by the coverage
+  builds and by the mutant copies. ``SNP_STIM_CACHE`` names another folder,
+  and an empty value turns the store off. The case file of ``rs_type1``
+  came out identical with and without the store, and its generation went
+  from 23.7 s to 0.6 s of CPU time when the sequences were stored.
+  ``stim_selftest``, which compares the sequences with its own Gold
+  generator, passed with the store.
+* ``scripts/run_tests.py`` builds the testbench with the most expected run
+  time first and always starts the longest waiting test first, so the long
+  top-level search tests no longer come last. The expected time is the
+  test's time in the last results file, or else its cycle limit at 30,000
+  cycles a second.
+
+A CI that keeps ``build/stim_cache`` between runs skips the Gold generator
+entirely.
