@@ -294,9 +294,13 @@ Checks not met or not run
        area). The placed figure above predates it, because ``make place`` has
        not been run again.
    * - ``make coverage``
-     - Whole-RTL coverage is 93.9 % of lines and 99.0 % of branches, but the
-       FFT overrun cover point is never hit at the top level, so the target
-       fails. The uncovered lines are listed in ``dv/coverage/README.rst``.
+     - Not measured on the integrated tree. A run held to two cores of the
+       shared host was stopped after about 20 minutes with 3 of 15 coverage
+       builds done. Before integration it gave 93.9 % of lines and 99.0 % of
+       branches, and the FFT overrun cover point was never hit at the top
+       level, so the target failed. No top-level test enables the tracking
+       loops or fills the measurement FIFO, so the tracking-report and
+       FIFO-overflow cover points will be missed as well.
    * - ``make elab``
      - Fails on the integrated tree. Yosys ``check -assert`` finds 96
        problems, all multiple conflicting drivers of the loop variable

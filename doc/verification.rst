@@ -296,9 +296,12 @@ Coverage
 
 ``make coverage`` rebuilds the registered tests with line and branch
 coverage, merges the data and checks the cover points of
-``dv/coverage/snp_cover.sv``. Its figures, exclusions and uncovered lines are
-in ``dv/coverage/README.rst``. It is not part of CI yet, and it fails while
-the FFT overrun cover point is not reached by a top-level test.
+``dv/coverage/snp_cover.sv``, among them the search bursts, PSS candidate
+replacement, stale SSS generations, SSB job records, the tracking reports
+with each presence bit and measurement FIFO overflow. Its figures,
+exclusions and uncovered lines are in ``dv/coverage/README.rst``. It is not
+part of CI yet. It has not been measured on the integrated tree, and it
+fails while the FFT overrun cover point is not reached by a top-level test.
 
 CI time
 -------

@@ -252,7 +252,9 @@ def command_run(options):
     baseline = recent_results(tests)
     if baseline is None:
         print(f"mutants: {len(chosen)} rows, baseline run of {len(tests)} tests", flush=True)
-        baseline = run_tests(ROOT, tests, os.path.join(WORK, "baseline.tsv"), CPUS, 0)
+        # Name the file after the process, so runs of other rows can go on at the same time
+        results = os.path.join(WORK, f"baseline-{os.getpid()}.tsv")
+        baseline = run_tests(ROOT, tests, results, CPUS, 0)
     else:
         print(f"mutants: {len(chosen)} rows, baseline of {len(tests)} tests taken from "
               f"{os.path.relpath(TEST_RESULTS, ROOT)}, newer than every source", flush=True)
@@ -290,6 +292,12 @@ def command_run(options):
             row["result"] = future.result()
             print(f"[{count}/{len(active)}] {row['id']} {row['result']:11} {row['file']}:"
                   f"{row['line']} {row['operator']} ({row['test']})", flush=True)
+
+    # Write back only the results of the rows run, since another run may have updated others
+    results = {row["id"]: row["result"] for row in chosen}
+    rows = read_table()
+    for row in rows:
+        row["result"] = results.get(row["id"], row["result"])
     write_table(rows)
 
     # Summarize
