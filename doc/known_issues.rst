@@ -298,9 +298,9 @@ Checks not met or not run
        shared host was stopped after about 20 minutes with 3 of 15 coverage
        builds done. Before integration it gave 93.9 % of lines and 99.0 % of
        branches, and the FFT overrun cover point was never hit at the top
-       level, so the target failed. No top-level test enables the tracking
-       loops or fills the measurement FIFO, so the tracking-report and
-       FIFO-overflow cover points will be missed as well.
+       level, so the target failed. No top-level test writes ``TRK_CFG`` or
+       fills the measurement FIFO, so the cover points of the frequency and
+       SCO presence bits and of FIFO overflow will be missed as well.
    * - ``make elab``
      - Fails on the integrated tree. Yosys ``check -assert`` finds 96
        problems, all multiple conflicting drivers of the loop variable
