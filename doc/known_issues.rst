@@ -234,11 +234,20 @@ Failing tests
        magnitude constant 39797, phase of the last burst alone). Identity,
        SSB index, RSRP and the DMRS field agree, the CFO, SINR and metrics
        differ.
-   * - ``top_search_*``, ``top_ssb_job``
-     - Registered as must-pass. They fail until snp_pss and snp_sss are
-       integrated at the top level: ``SEARCH_CFG`` and the measurement
-       registers answer with ``PSLVERR`` and ``PUSH`` refuses SEARCH and SSB
-       jobs.
+   * - ``top_search_burst``
+     - Registered as must-pass, fails on the integrated tree. All four
+       records name the right cell, SSB index and half-frame, but their
+       words 2 and 3 differ from the model (record 0: RSRP 580, SINR 62,
+       metric 4,847 seen against 360, 24 and 3,371 expected), and record 3
+       has sample 86,639 against 148,079. The CFO, SINR and metric fields
+       are those in which the snp_sss model is known to differ (see
+       ``sss_*_model``), the RSRP is not.
+   * - ``top_search_pdsch``
+     - Registered as must-pass, fails on the integrated tree. The search
+       goes idle at sample 182,089 and no beat of the 3,900 expected from
+       the PDSCH job is accepted before the watchdog at 3,500,000 cycles.
+   * - Other ``top_search_*`` tests, ``top_ssb_job``
+     - Registered as must-pass and not yet run on the integrated tree.
    * - ``top_search_cfo_bias``
      - Cell 17 on an identity channel at 25 dB with a CFO of 0.3 subcarrier
        spacings. The PSS CFO estimates of its four SSBs are 680 to 1,002
