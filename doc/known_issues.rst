@@ -247,7 +247,8 @@ Failing tests
        goes idle at sample 182,089 and no beat of the 3,900 expected from
        the PDSCH job is accepted before the watchdog at 3,500,000 cycles.
    * - Other ``top_search_*`` tests, ``top_ssb_job``
-     - Registered as must-pass and not yet run on the integrated tree.
+     - Registered as must-pass, not run on the integrated tree when this
+       list was written.
    * - ``top_search_cfo_bias``
      - Cell 17 on an identity channel at 25 dB with a CFO of 0.3 subcarrier
        spacings. The PSS CFO estimates of its four SSBs are 680 to 1,002
