@@ -367,7 +367,12 @@ it in writing the hex files. To shorten the stage without changing a test:
   came out identical with and without the store, and its generation went
   from 23.7 s to 0.6 s of CPU time when the sequences were stored.
   ``stim_selftest``, which compares the sequences with its own Gold
-  generator, passed with the store.
+  generator, passed with the store. ``python3 scripts/run_tests.py 'rs_*'
+  --jobs 2`` on two cores took 164 s (256 s of runs summed) with an empty
+  store, apart from the sequences of ``rs_type1``, and 43 s (82 s summed)
+  when run again. The rest of ``rs_pbch`` and ``rs_gold`` is py3gpp work
+  that the store does not cover (``nrPBCHDMRS`` and the direct ``nrPRBS``
+  check of ``rs_gold``).
 * ``scripts/run_tests.py`` builds the testbench with the most expected run
   time first and always starts the longest waiting test first, so the long
   top-level search tests no longer come last. The expected time is the
