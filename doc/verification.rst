@@ -347,16 +347,24 @@ the figures are upper bounds for an idle machine with ``nproc`` cores.
      - 
      - 
    * - mutants
-     - not run whole
+     - ``taskset -c 6,7 make mutants ROWS="M034 M035 M036 M037"``
+     - 14 min
      - 
-     - 
-     - 
+     - 2 killed, 2 survived
 
 The test stage was not run whole on this host, to keep within the share of
 cores that one member may use. Its runner prints where the time goes: the
 wall and summed time of the builds, the longest build and the five slowest
 runs. On two cores, the 50 tests of the snp_pss, snp_sss and snp_trk benches
 took 362 s (builds 227 s, longest ``tb_sss`` at 123 s, runs 465 s summed).
+
+The mutant stage was not run whole either. Its time goes into building the
+testbench again in every copy of the tree. A row on snp_eq took 343 to 613 s
+on two cores, of which 339 to 463 s was the build of ``tb_eq``, while its
+tests ran for 4 to 150 s. Rows on snp_pss, snp_sss and snp_trk took 61 to
+185 s. ``.ci/run`` installs ccache, which ``scripts/run_tests.py`` uses with
+the tree as base folder, so the copies share compiled objects there. ccache
+is not installed on this host, so the figures above are without it.
 
 Two costs stand out among the tests. The ``rs_*`` tests spend most of their
 time in the case generator, in the Gold generator of py3gpp
