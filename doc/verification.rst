@@ -369,8 +369,10 @@ is not installed on this host, so the figures above are without it.
 Two costs stand out among the tests. The ``rs_*`` tests spend most of their
 time in the case generator, in the Gold generator of py3gpp
 (``nrPRBS``), about 24 s of CPU time per test. The ``top_search_*`` tests
-simulate about 100 s each, and their stimulus takes about 27 s, two thirds of
-it in writing the hex files. To shorten the stage without changing a test:
+simulate for 100 to 180 s of CPU time each (``top_search_burst`` and
+``top_search_pdsch``), and the stimulus of ``top_search_burst`` takes about
+27 s, two thirds of it in writing the hex files. To shorten the stage
+without changing a test:
 
 * The stimulus package keeps every Gold sequence that py3gpp generates in
   ``build/stim_cache``, one file per ``c_init``, under the py3gpp version.
@@ -389,9 +391,10 @@ it in writing the hex files. To shorten the stage without changing a test:
   check of ``rs_gold``).
 * ``scripts/run_tests.py`` builds the testbench with the most expected run
   time first and always starts the longest waiting test first, so the long
-  top-level search tests no longer come last. The expected time is the
-  test's time in the last results file, or else its cycle limit at 30,000
-  cycles a second.
+  top-level search tests start as soon as ``tb_top`` is built instead of
+  after the short tests queued before them. The expected time is the test's
+  time in the last results file, or else its cycle limit at 30,000 cycles a
+  second. Its effect on the whole stage has not been measured.
 
 A CI that keeps ``build/stim_cache`` between runs skips the Gold generator
 entirely.
