@@ -97,6 +97,9 @@ Unit tests
      - PUSH checks one by one, queue order, dispatch times, lateness, the late
        PDSCH, boundaries with ``D`` stepping up and down, shadow commit with a
        write in the commit cycle, soft reset, status and events, strobe gaps.
+   * - ``tables_pss_ref``
+     - Every word of the snp_pss reference sign table against the signs of
+       the 128-point PSS computed from py3gpp's ``nrPSS``.
    * - ``model_selftest``, ``stim_selftest``
      - The reference model against hand-worked values and a double-precision
        DFT, and the stimulus against py3gpp and its own demodulator.
