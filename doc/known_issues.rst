@@ -274,6 +274,31 @@ Failing tests
        integrated at the top level: ``SEARCH_CFG`` and the measurement
        registers answer with ``PSLVERR`` and ``PUSH`` refuses SEARCH and SSB
        jobs.
+   * - ``top_search_burst``
+     - Registered as must-pass, fails on the integrated tree. All four
+       records name the right cell, SSB index and half-frame, but their
+       words 2 and 3 differ from the model (record 0: RSRP 580, SINR 62,
+       metric 4,847 seen against 360, 24 and 3,371 expected), and record 3
+       has sample 86,639 against 148,079. The CFO, SINR and metric fields
+       are those in which the snp_sss model is known to differ (see
+       ``sss_*_model``), the RSRP is not.
+   * - ``top_search_pdsch``
+     - Registered as must-pass, fails on the integrated tree. The search
+       goes idle at sample 182,089 and no beat of the 3,900 expected from
+       the PDSCH job is accepted before the watchdog at 3,500,000 cycles.
+   * - Other ``top_search_*`` tests, ``top_ssb_job``
+     - Registered as must-pass, not run on the integrated tree when this
+       list was written.
+   * - ``top_search_cfo_bias``
+     - Cell 17 on an identity channel at 25 dB with a CFO of 0.3 subcarrier
+       spacings. The PSS CFO estimates of its four SSBs are 680 to 1,002
+       (sent 1,229, in 2^-12 subcarrier spacings), so the NCO leaves a
+       residual of 0.13. The SSS metric is the real part of ``A``, which
+       turns negative once the residual rotates the SSS by more than 90
+       degrees against the PSS (0.117 subcarrier spacings over 1,096
+       samples), so all four records name a wrong identity with the found
+       bit set. The model reproduces this from the snp_pss and snp_sss
+       pages.
    * - ``top_search_nco_commit``
      - The NCO load of the first period is written at the burst that ends
        it and commits at the next slot boundary, so SSBs in the first slot
@@ -372,6 +397,32 @@ Checks not met or not run
        the clock-tree buffers are not counted. Combinational activity is
        propagated by OpenSTA from the registers and ports, which are
        annotated from simulation, and assumes independent inputs.
+     - Not measured on the integrated tree. A run held to two cores of the
+       shared host was stopped after about 20 minutes with 3 of 15 coverage
+       builds done. Before integration it gave 93.9 % of lines and 99.0 % of
+       branches, and the FFT overrun cover point was never hit at the top
+       level, so the target failed. No top-level test writes ``TRK_CFG`` or
+       fills the measurement FIFO, so the cover points of the frequency and
+       SCO presence bits and of FIFO overflow will be missed as well.
+   * - ``make elab``
+     - Fails on the integrated tree. Yosys ``check -assert`` finds 96
+       problems, all multiple conflicting drivers of the loop variable
+       ``index`` of snp_seq_search (an ``integer`` at module level that
+       several ``always`` blocks use as their loop index), so the flattened
+       design has a multiply driven net. Expected no multiply driven net.
+   * - Mutant M036 (snp_sss_front window shift)
+     - Survives the ``sss_*`` tests. With the fault the estimate window
+       also shifts in cycles that carry no product read (a refused grid read
+       inside the product pass), so the channel estimates can differ. The
+       must-pass ``sss_*`` tests check records only against the identity,
+       shift, SSB index and half-frame of the stimulus, and the bit-exact
+       ``sss_*_model`` tests are known failures. Both waivers are taken, so
+       ``make mutants`` fails until a test checks the estimates.
+   * - CI time of the test and mutant stages
+     - Not measured whole on the shared host, see :doc:`verification`.
+   * - ``make pnr``, gate-level reset check, power
+     - Not run to completion, so no routed timing, no netlist simulation from
+       X and no power figure is claimed.
    * - Cell-search target
      - Needs the search units.
    * - snp_pss synthesis
