@@ -395,12 +395,10 @@ without changing a test:
   when run again. The rest of ``rs_pbch`` and ``rs_gold`` is py3gpp work
   that the store does not cover (``nrPBCHDMRS`` and the direct ``nrPRBS``
   check of ``rs_gold``).
-* ``scripts/run_tests.py`` builds the testbench with the most expected run
-  time first and always starts the longest waiting test first, so the long
-  top-level search tests start as soon as ``tb_top`` is built instead of
-  after the short tests queued before them. The expected time is the test's
-  time in the last results file, or else its cycle limit at 30,000 cycles a
-  second. Its effect on the whole stage has not been measured.
+* ``scripts/run_tests.py`` builds the testbenches side by side and starts
+  each test as soon as its testbench is built, printing each result as it
+  finishes, so the long top-level tests start while the short benches still
+  build. Its effect on the whole stage is measured by ``.ci/run`` (below).
 
 A CI that keeps ``build/stim_cache`` between runs skips the Gold generator
 entirely.
