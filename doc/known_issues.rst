@@ -247,23 +247,10 @@ Failing tests
        ``D(n + 2) - D(n)``. Only the timing steps differ, and only in slots
        after a step. Every other report field matches bit for bit, and the
        same tests without the model comparison pass.
-   * - ``pss_model_all``
-     - Compares metrics and CFOs with the C model, which does not yet follow
-       the half-window sums of :doc:`pss`.
-   * - ``pss_low_snr``
-     - The same model difference changes which noise entry the model
-       replaces after the fourth period. Root, timing and CFO of the cell
-       are found as expected.
    * - ``top_gating_full``
      - With ``GATE_CFG.GATING`` set, symbols 0 and 1 of the job are data
        symbols before its first DMRS symbol and miss the latency check (see
        above). Every beat is bit-exact.
-   * - ``sss_ssb_model``, ``sss_ident_model``, ``sss_accum_model``
-     - The model of snp_sss follows the first version of the snp_sss page
-       (one PSS subcarrier per channel estimate, normalization ``lp - 16``,
-       magnitude constant 39797, phase of the last burst alone). Identity,
-       SSB index, RSRP and the DMRS field agree, the CFO, SINR and metrics
-       differ.
    * - ``top_search_*``, ``top_ssb_job``
      - Registered as must-pass. They fail until snp_pss and snp_sss are
        integrated at the top level: ``SEARCH_CFG`` and the measurement

@@ -6,6 +6,14 @@
 
 #define SNP_SSS_HYPOTHESES 1008
 
+/* PSS-to-SSS phase summed over the bursts of one best hypothesis */
+struct snp_sss_phase {
+    long long re;
+    long long im;
+    int nid1;
+    int shift;
+};
+
 /* One SSB in a grid store and the answer of snp_sss for it */
 struct snp_sss_item {
     const struct snp_model_grid_store *grid;
@@ -14,6 +22,7 @@ struct snp_sss_item {
     int nid2;
     int nid1;
     short *metrics;
+    struct snp_sss_phase *phase;
     int first_burst;
 };
 
@@ -26,6 +35,8 @@ struct snp_sss_result {
     int cell;
     long long c_re;
     long long c_im;
+    long long acc_re;
+    long long acc_im;
     int exponent;
     unsigned long long energy;
     int norm;

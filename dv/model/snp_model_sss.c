@@ -124,6 +124,35 @@ int snp_model_meas_pack(int type, int tag, int cell, int ssb_index, int half_fra
 static const int cordic_step[14] = {8192, 4836, 2555, 1297, 651, 326, 163,
                                     81,   41,   20,   10,   5,   3,   1};
 
+/* Vectoring CORDIC: final angle in 2^-16 turns and final x */
+static void cordic(long long x, long long y, long long *angle, long long *length)
+{
+    long long z = 0;
+    int i;
+
+    if (x < 0) {
+        x = -x;
+        y = -y;
+        z = -32768;
+    }
+    for (i = 0; i < 14; i++) {
+        long long x_old = x;
+        long long y_old = y;
+
+        if (y_old >= 0) {
+            x = x_old + snp_asr(y_old, i);
+            y = y_old - snp_asr(x_old, i);
+            z += cordic_step[i];
+        } else {
+            x = x_old - snp_asr(y_old, i);
+            y = y_old + snp_asr(x_old, i);
+            z -= cordic_step[i];
+        }
+    }
+    *angle = z;
+    *length = x;
+}
+
 static void aligned(const struct snp_model_grid_store *grid, int sym, int sc, int antenna,
                     int exponent, int *re, int *im)
 {
@@ -179,9 +208,7 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
     int shift_first = item->nid1 < 0 ? -1 : 0;
     int shift_last = item->nid1 < 0 ? 1 : 0;
     long long x;
-    long long y;
     long long z;
-    int i;
     unsigned long long signal;
     unsigned long long noise;
     int ibar;
@@ -311,30 +338,26 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
     cell = 3 * out->nid1 + item->nid2;
     out->cell = cell;
 
-    /* Phase and magnitude */
-    x = out->c_re;
-    y = out->c_im;
-    z = 0;
-    if (x < 0) {
-        x = -x;
-        y = -y;
-        z = -32768;
-    }
-    for (i = 0; i < 14; i++) {
-        long long x_old = x;
-        long long y_old = y;
+    /* Sum the phase pair over the bursts that kept the best hypothesis */
+    out->acc_re = out->c_re;
+    out->acc_im = out->c_im;
+    if (item->phase) {
+        struct snp_sss_phase *kept = item->phase;
 
-        if (y_old >= 0) {
-            x = x_old + snp_asr(y_old, i);
-            y = y_old - snp_asr(x_old, i);
-            z += cordic_step[i];
-        } else {
-            x = x_old - snp_asr(y_old, i);
-            y = y_old + snp_asr(x_old, i);
-            z -= cordic_step[i];
+        if (!item->first_burst && kept->nid1 == out->nid1 && kept->shift == out->shift) {
+            out->acc_re += kept->re;
+            out->acc_im += kept->im;
         }
+        kept->re = out->acc_re;
+        kept->im = out->acc_im;
+        kept->nid1 = out->nid1;
+        kept->shift = out->shift;
     }
+
+    /* Phase of the sum and magnitude of this burst */
+    cordic(out->acc_re, out->acc_im, &z, &x);
     out->phase = snp_sext(z, 16);
+    cordic(out->c_re, out->c_im, &z, &x);
     out->magnitude = snp_model_rnd(x * 11526, 16);
     out->fine_cfo = (int)snp_model_rnd((long long)out->phase * 1914, 16);
 
@@ -357,7 +380,7 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
         double amplitude = hypot((double)out->c_re, (double)out->c_im) * pow(2.0, norm) *
                            254.0 / 877.0;
 
-        out->float_cfo = atan2((double)out->c_im, (double)out->c_re) / (2.0 * pi) * 1914.0;
+        out->float_cfo = atan2((double)out->acc_im, (double)out->acc_re) / (2.0 * pi) * 1914.0;
         out->float_rsrp = energy > 0.0 ? 16.0 * (log2(energy / 508.0) + 2.0 * exponent) : 0.0;
         out->float_sinr = amplitude > 0.0 && energy > amplitude
                               ? 16.0 * log2(amplitude / (energy - amplitude))

@@ -181,6 +181,7 @@ struct search_candidate {
     int served_gen;
     struct snp_model_grid_store grid;
     short metrics[SNP_SSS_HYPOTHESES];
+    struct snp_sss_phase phase;
     int record[4];
     int m1;
     int m2;
@@ -1030,6 +1031,7 @@ static void ssb_jobs_check(int bank)
         item.nid2 = cell % 3;
         item.nid1 = cell / 3;
         item.metrics = NULL;
+        item.phase = NULL;
         item.first_burst = 1;
         snp_sss_run(&item, &result);
         snp_model_meas_pack(1, job->desc.tag, cell, result.ibar % 4, result.ibar / 4, 0, 0,
@@ -1671,8 +1673,8 @@ static void search_serve(int c)
     int base_cfo;
     int cfo;
 
-    if (shift < -4)
-        shift = -4;
+    if (shift < -3)
+        shift = -3;
     if (shift > 3)
         shift = 3;
     base_cfo = search.nco_cfo + 4096 * shift;
@@ -1682,6 +1684,7 @@ static void search_serve(int c)
     item.nid2 = cand->root;
     item.nid1 = -1;
     item.metrics = cand->metrics;
+    item.phase = &cand->phase;
     item.first_burst = !cand->served || cand->served_gen != cand->gen;
     snp_sss_run(&item, &result);
     cfo = (int)snp_model_sat((long long)base_cfo + 4096LL * result.shift + result.fine_cfo, 16);
@@ -1697,7 +1700,7 @@ static void search_serve(int c)
 }
 
 /* Transform one window of a candidate into its grid symbol slot */
-static void search_transform(int c, int symbol, int record)
+static void search_transform(int c, int symbol, int gain, const int *shifts)
 {
     static int in_re[SNP_MODEL_FFT_N];
     static int in_im[SNP_MODEL_FFT_N];
@@ -1708,13 +1711,12 @@ static void search_transform(int c, int symbol, int record)
     struct search_candidate *cand = &search.cand[c];
     int slot = (c % 2 ? 8 : 2) + symbol;
     long long first = cand->pss_first + 548LL * symbol - cand->adv;
-    int gain = top.record_gain[record];
     int antenna;
     int n;
     int k;
 
     for (antenna = 0; antenna < 2; antenna++) {
-        int shift = top.record_shift[record][antenna];
+        int shift = shifts[antenna];
         int exponent;
 
         for (n = 0; n < SNP_MODEL_FFT_N; n++) {
@@ -1740,6 +1742,11 @@ static void search_sample(long long index, const int *out)
     int c;
 
     if (index == search.next_burst) {
+        int before[CANDIDATES][8];
+
+        /* Keep the table one cycle before the burst, which later bursts take */
+        for (c = 0; c < CANDIDATES; c++)
+            snp_model_pss_candidate(c, before[c]);
         snp_model_pss_burst();
         if (search.burst >= 1)
             search.periods_done++;
@@ -1762,15 +1769,27 @@ static void search_sample(long long index, const int *out)
             apply_write(REG_NCO_INC, (int)((unsigned)fields[3] << 11));
         }
 
-        /* Four SSB windows per valid candidate in the periods that carry them */
+        /*
+         * Take every valid candidate that is not busy. The first table comes
+         * after burst 1 has started and is taken with its start, and later
+         * bursts take the table of the merge before, since their own merge
+         * is still running at the burst.
+         */
         if (search.burst >= 1 && search.burst <= search.bursts) {
             search.scheduled = 0;
             search.served = 0;
             for (c = 0; c < CANDIDATES; c++) {
                 struct search_candidate *cand = &search.cand[c];
                 int fields[8];
+                int k;
 
-                snp_model_pss_candidate(c, fields);
+                if (cand->pending)
+                    continue;
+                if (search.burst == 1)
+                    snp_model_pss_candidate(c, fields);
+                else
+                    for (k = 0; k < 8; k++)
+                        fields[k] = before[c][k];
                 cand->pending = fields[0];
                 if (!fields[0])
                     continue;
@@ -1801,18 +1820,32 @@ static void search_sample(long long index, const int *out)
         if (!cand->pending)
             continue;
         for (symbol = 0; symbol < 4; symbol++) {
-            long long last = cand->pss_first + 548LL * symbol - cand->adv + SNP_MODEL_FFT_N - 1;
+            long long first = cand->pss_first + 548LL * symbol - cand->adv;
+            long long last = first + SNP_MODEL_FFT_N - 1;
+            int shifts[2];
             int record;
+            int k;
 
             if ((cand->written >> symbol) & 1 || last > index)
                 continue;
             record = record_of(last);
             if (record < 0)
                 continue;
-            if (symbol == 0)
-                search.nco_cfo = (int)snp_model_rnd(top.nco_history[cand->pss_first &
-                                                                    HISTORY_MASK], 11);
-            search_transform(c, symbol, record);
+
+            /* Take the smaller shift of the records the window overlaps */
+            shifts[0] = top.record_shift[record][0];
+            shifts[1] = top.record_shift[record][1];
+            for (k = 0; k < SYMBOL_LOG && k < top.record_count; k++) {
+                int slot = (top.record_count - 1 - k) % SYMBOL_LOG;
+
+                if (top.record_end[slot] < first || top.record_start[slot] > last)
+                    continue;
+                if (top.record_shift[slot][0] < shifts[0])
+                    shifts[0] = top.record_shift[slot][0];
+                if (top.record_shift[slot][1] < shifts[1])
+                    shifts[1] = top.record_shift[slot][1];
+            }
+            search_transform(c, symbol, top.record_gain[record], shifts);
         }
         if (cand->written == 15)
             search_serve(c);

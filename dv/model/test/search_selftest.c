@@ -306,9 +306,13 @@ static void check_detect(int cell, int ibar)
     words[1] = (int)origin;
     check(snp_model_top_push(words) == SNP_MODEL_PUSH_QUEUED, "search push");
 
-    /* Detection period, one SSS period, then an SSB job in the next slot with an SSB */
-    for (n = 0; n < origin + 3 * period + SNP_MODEL_SLOT_SAMPLES; n++) {
-        long long position = n - origin;
+    /*
+     * Detection period, one SSS period, then an SSB job in a slot with an SSB.
+     * The SSB lies in the second slot of every period, after the NCO load of
+     * the first period has committed at the boundary between the two.
+     */
+    for (n = 0; n < origin + 3 * period + 2 * SNP_MODEL_SLOT_SAMPLES; n++) {
+        long long position = n - origin - SNP_MODEL_SLOT_SAMPLES;
         int in_slot = position >= 0 && position % period < SNP_MODEL_SLOT_SAMPLES;
         int re = noise(&state);
         int im = noise(&state);
@@ -319,7 +323,7 @@ static void check_detect(int cell, int ibar)
         }
         if (n == origin + 2 * period + 10) {
             words[0] = 0x01080061;
-            words[1] = (int)(origin + 3 * period);
+            words[1] = (int)(origin + 3 * period + SNP_MODEL_SLOT_SAMPLES);
             words[3] = (20 << 19) | (2 << 14);
             words[5] = (6 << 18) | ((ibar % 4) << 14) | ((ibar / 4) << 17);
             check(snp_model_top_push(words) == SNP_MODEL_PUSH_QUEUED, "SSB job push");
@@ -347,8 +351,10 @@ static void check_detect(int cell, int ibar)
             best = record[0];
             found = 1;
             snprintf(what, sizeof(what), "search timing of cell %d: %u, sent %lld", cell,
-                     (unsigned)record[1], origin + period + 1136);
-            check(llabs((long long)(unsigned)record[1] - (origin + period + 1136)) <= 4, what);
+                     (unsigned)record[1], origin + period + SNP_MODEL_SLOT_SAMPLES + 1136);
+            check(llabs((long long)(unsigned)record[1] -
+                        (origin + period + SNP_MODEL_SLOT_SAMPLES + 1136)) <= 4,
+                  what);
             snprintf(what, sizeof(what), "search CFO of cell %d: %d", cell,
                      (short)(record[2] & 0xFFFF));
             check(abs((short)(record[2] & 0xFFFF)) < 82, what);

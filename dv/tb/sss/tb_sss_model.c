@@ -14,6 +14,7 @@ extern "C" {
 
 static struct snp_model_grid_store stores[BANKS];
 static short metrics[CANDIDATES][SNP_SSS_HYPOTHESES];
+static struct snp_sss_phase phases[CANDIDATES];
 
 /* Exponents of one grid symbol */
 int tb_sss_model_exponents(int bank, int sym, int exponent0, int exponent1)
@@ -58,6 +59,7 @@ int tb_sss_model_run(int bank, int pss_sym, int first_sc, int nid2, int nid1, in
     item.nid2 = nid2;
     item.nid1 = nid1;
     item.metrics = nid1 < 0 ? metrics[cand] : NULL;
+    item.phase = nid1 < 0 ? &phases[cand] : NULL;
     item.first_burst = first_burst;
     code = snp_sss_run(&item, &out);
     result[0] = out.cell;
