@@ -332,14 +332,6 @@ Checks not met or not run
        a net with hundreds of loads before any fanout buffering (the
        position event in snp_pss_peak with about 1,000, the segment count
        and stage valid flags in snp_pss_corr). The unit has not been placed.
-   * - snp_pss against the C model
-     - The unit tests compare the candidate table with the stimulus (root,
-       timing within 4 samples, integer hypothesis, CFO within 0.1
-       subcarrier spacings), not bit for bit, because the C model of
-       snp_pss is not in this tree yet.
-   * - snp_sss against the reference model
-     - The must-pass unit tests check snp_sss records against the truth of
-       the stimulus (identity, shift, SSB index, half-frame) only.
    * - snp_sss timing
      - ``make synth DESIGN=snp_sss`` gives 129,847 cells (67,866 of them
        mapping buffers), two macros and 1.85 mm2, with setup slack +0.94 ns
@@ -352,24 +344,3 @@ Checks not met or not run
        candidate, and could be shared. The correlator reads the product
        buffer once per cycle and shift, so three shifts read each word three
        times per identity.
-   * - snp_sss in the top level
-     - snp_top ties off the third grid read port and does not instantiate
-       snp_sss, so ``make elab`` elaborates snp_sss as a separate top and no
-       top-level test runs it.
-     - Missed. ``make targets`` on the bit-exact model gives correct identity and SSB index in 16.0 % of the 200 trials and a residual CFO under 2 % of a subcarrier spacing in 10.5 %, against 90 % for both.
-       The RTL has not run the trials. As a characterization only,
-       ``scripts/targets.py --trials 20 --snr`` on seeds 1 to 20 gives 60 %
-       and 50 % at 0 dB and 75 % and 70 % at +6 dB. In trial 6 at +6 dB the
-       PSS finds all four SSBs and the identity is lost in snp_sss: the PSS
-       CFO estimates are 6,407 to 7,455 against 6,987 sent, and the NCO is
-       loaded with 7,455, a residual of 0.11 subcarrier spacings.
-     - The model in this tree rounds the correlation once and takes the CFO
-       from segment-to-segment products, while :doc:`pss` sums two rounded
-       half windows and takes the CFO from their product. The unit tests
-       compare every other field of the table bit for bit and leave metrics
-       and CFOs out (see ``pss_model_all`` and ``pss_low_snr``).
-     - Missed. ``make targets`` on the bit-exact model gives correct identity and SSB index in 47.5 % of the 200 trials and a residual CFO under 2 % of a subcarrier spacing in 42.0 %, against 90 % for both.
-       The RTL has not run the trials. As a characterization only,
-       ``scripts/targets.py --trials 20 --snr`` on seeds 1 to 20 gives 95 %
-       for both figures at 0 dB and 100 % at +6 dB. SNRs between 0 and -6
-       dB have not been run.

@@ -1717,15 +1717,16 @@ static void search_transform(int c, int symbol, int gain, const int *shifts)
 
     for (antenna = 0; antenna < 2; antenna++) {
         int shift = shifts[antenna];
+        int out_shift;
         int exponent;
 
         for (n = 0; n < SNP_MODEL_FFT_N; n++) {
             in_re[n] = top.history[(first + n) & HISTORY_MASK][2 * antenna];
             in_im[n] = top.history[(first + n) & HISTORY_MASK][2 * antenna + 1];
         }
-        snp_model_fft(0, shift, in_re, in_im, bin_re, bin_im);
-        snp_model_grid_symbol(top.carrier_inc, slot, gain, shift, bin_re, bin_im, sc_re, sc_im,
-                              &exponent);
+        out_shift = snp_model_fft(0, shift, in_re, in_im, bin_re, bin_im);
+        snp_model_grid_symbol(top.carrier_inc, slot, gain, snp_model_fft_exponent(shift, out_shift),
+                              bin_re, bin_im, sc_re, sc_im, &exponent);
         for (k = 0; k < SNP_MODEL_SC; k++) {
             cand->grid.re[slot][k][antenna] = sc_re[k];
             cand->grid.im[slot][k][antenna] = sc_im[k];
