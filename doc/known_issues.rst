@@ -251,11 +251,39 @@ Failing tests
      - With ``GATE_CFG.GATING`` set, symbols 0 and 1 of the job are data
        symbols before its first DMRS symbol and miss the latency check (see
        above). Every beat is bit-exact.
-   * - ``top_search_*``, ``top_ssb_job``
-     - Registered as must-pass. They fail until snp_pss and snp_sss are
-       integrated at the top level: ``SEARCH_CFG`` and the measurement
-       registers answer with ``PSLVERR`` and ``PUSH`` refuses SEARCH and SSB
-       jobs.
+   * - ``top_search_burst``, ``top_search_two_cells``,
+       ``top_search_trial_1``, ``top_search_trial_2``,
+       ``top_search_clean_cfo``
+     - The block gives snp_sss the candidate's own PSS CFO as
+       ``seq_sss_cfo``, where the snp_sss and microarchitecture pages give
+       the NCO's CFO plus 4096 ``seq_sss_shift``. Only the best candidate,
+       whose CFO loaded the NCO, gets the right CFO field. In
+       ``top_search_clean_cfo`` candidate 3 reports 1,431 (its PSS CFO of
+       1,297 plus a fine CFO of 134) against the 1,229 that was sent and
+       that the model reports.
+   * - The same tests
+     - A candidate whose SSS work of one burst is still running at the next
+       burst is not taken at that burst, and with ``BURSTS`` 1 the block
+       takes the idle candidates at a second burst. The interface page has
+       every candidate transformed in every burst and the search end after
+       ``BURSTS`` periods with transforms, so its rule decides, and the
+       sequencer page's "every valid candidate that is not busy is taken"
+       disagrees with it. In ``top_search_clean_cfo`` candidates 0 to 2
+       report samples 151,371, 143,691 and 140,399 of a second burst beyond
+       the stimulus (RSRP -320, SINR 0), and in ``top_search_burst``
+       candidate 3 reports burst 1 (sample 86,639 against 148,079). With the
+       SSBs in slots 2 and 3 of an 8 ms period the SSS work of four
+       candidates ends after the next burst.
+   * - ``top_search_burst``
+     - In the second burst the accumulated SSS metric of candidates 0 to 2
+       differs from the model by 1 (4,847 against 4,848 for candidate 0),
+       with cell, timing, RSRP, SINR and the fine CFO equal. The pages have
+       not shown which side is wrong.
+   * - ``top_search_gating``
+     - With ``GATE_CFG.GATING`` set and cleared five times during the
+       search, the search never ends. 78,843 samples after the stimulus
+       ``CTRL`` reads 5 and ``SEARCH_STATUS`` 0x0F41, and no record or event
+       is written. The model writes four records and the done event.
    * - ``top_search_nco_commit``
      - The NCO load of the first period is written at the burst that ends
        it and commits at the next slot boundary, so SSBs in the first slot

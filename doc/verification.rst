@@ -169,10 +169,13 @@ the expected record and the record seen. The hardware reset is followed by
 a ``SEARCH_CFG`` read in its first cycle.
 
 The tests use a ``SEARCH_PERIOD`` of 8 ms (61,440 samples) with the cell's
-burst period set to match, to keep simulated time short. 8 ms leaves room
-for the SSS work of four candidates (about 6.8 ms) in every period. The
-bursts sit in slots 2 and 3 of each period, after the slot boundary at
-which the NCO load of the first period commits.
+burst period set to match, to keep simulated time short. The bursts sit in
+slots 2 and 3 of each period, after the slot boundary at which the NCO load
+of the first period commits. The SSS work of four candidates (about 6.8 ms)
+then starts about 2 ms into the period, so the last candidates are still
+served when the next burst comes. The model serves every candidate at once,
+so it takes every candidate at every burst as the interface page does, and
+a shorter period would only make the block skip more of them.
 
 .. list-table::
    :header-rows: 1
@@ -215,8 +218,9 @@ which the NCO load of the first period commits.
      - The same cell with its bursts in the slot that starts each period,
        before the NCO load commits. Known failure, see :doc:`known_issues`.
 
-These tests are registered as must-pass (the last one as a known failure)
-and fail until snp_pss and snp_sss are integrated at the top level.
+``top_ssb_job``, ``top_search_pdsch`` and ``top_search_soft_reset`` are
+must-pass. The other search tests are registered as known failures, with
+the block faults that they show listed in :doc:`known_issues`.
 
 Cell-search target
 ~~~~~~~~~~~~~~~~~~
