@@ -274,6 +274,12 @@ Failing tests
        candidate 3 reports burst 1 (sample 86,639 against 148,079). With the
        SSBs in slots 2 and 3 of an 8 ms period the SSS work of four
        candidates ends after the next burst.
+   * - ``top_search_pdsch``
+     - The same second burst with ``BURSTS`` 1 ends the search at sample
+       182,089, after the ``T`` of 154,624 of the PDSCH job queued behind
+       it, so the job is rejected as late and the testbench times out
+       waiting for its beats. The model ends the search after the first
+       burst and dispatches the job.
    * - ``top_search_burst``
      - In the second burst the accumulated SSS metric of candidates 0 to 2
        differs from the model by 1 (4,847 against 4,848 for candidate 0),
