@@ -188,6 +188,7 @@ static void check_sss_unit(void)
     item.nid2 = cell % 3;
     item.nid1 = -1;
     item.metrics = metrics;
+    item.phase = NULL;
     item.first_burst = 1;
     check(snp_sss_run(&item, &result) == SNP_MODEL_OK, "snp_sss on a hand-built grid");
     snprintf(what, sizeof(what), "identity %d shift %d ibar %d", result.cell, result.shift,
