@@ -191,7 +191,7 @@ that they can be rerun.
        dB the best noise peak of a 20 ms period reaches a ratio of about 15
        (metric near 1,000), above a true SSB's accumulated ratio of about 12
        (metric 933 in trial 1 after two periods), so true candidates are
-       replaced every period. In 66 of the 105 missed trials of ``make
+       replaced every period. In 102 of the 105 missed trials of ``make
        targets`` no record lies on a transmitted SSB.
    * - SSS metric against residual CFO
      - ``u`` is the rounded real part of ``A``. A residual CFO ``r`` rotates
@@ -199,7 +199,7 @@ that they can be rerun.
        true identity falls to zero at ``r = 0.117`` and turns negative
        beyond, while the fine CFO could correct up to 0.23.
    * - Wrong identity on a found SSB
-     - In the other 39 missed trials a record lies on a transmitted SSB
+     - In the other 3 missed trials a record lies on a transmitted SSB
        but names a wrong identity. The row above explains it for a
        residual CFO above 0.117 subcarrier spacings, and at -6 dB the noise
        of the SSS sum adds to it. The contribution of each cause has not
@@ -357,7 +357,10 @@ Checks not met or not run
      - Not run to completion, so no routed timing, no netlist simulation from
        X and no power figure is claimed.
    * - Cell-search target
-     - Needs the search units.
+     - Missed. ``make targets`` on the bit-exact model gives correct
+       identity and SSB index in 47.5 % of the 200 trials and a residual
+       CFO under 2 % of a subcarrier spacing in 45.0 %, against 90 % for
+       both. The RTL has not run the trials.
    * - snp_pss synthesis
      - ``make synth DESIGN=snp_pss`` gives 212,064 cells (112,646 of them
        mapping buffers), 13,753 registers and 2.37 mm2. Setup slack is
