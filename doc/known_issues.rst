@@ -280,11 +280,13 @@ Failing tests
        it, so the job is rejected as late and the testbench times out
        waiting for its beats. The model ends the search after the first
        burst and dispatches the job.
-   * - ``top_search_burst``
-     - In the second burst the accumulated SSS metric of candidates 0 to 2
-       differs from the model by 1 (4,847 against 4,848 for candidate 0),
-       with cell, timing, RSRP, SINR and the fine CFO equal. The pages have
-       not shown which side is wrong.
+   * - ``top_search_burst``, ``top_search_trial_1``,
+       ``top_search_nco_commit``
+     - Some records differ from the model by 1 in the accumulated SSS
+       metric (4,847 against 4,848 for candidate 0 of ``top_search_burst``
+       in the second burst) or in the SINR (127 against 126 for candidate 3
+       of ``top_search_nco_commit``), with cell, timing and RSRP equal. The
+       pages have not shown which side is wrong.
    * - ``top_search_gating``
      - With ``GATE_CFG.GATING`` set and cleared five times during the
        search, the search never ends. 78,843 samples after the stimulus
