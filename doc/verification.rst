@@ -218,8 +218,9 @@ a shorter period would only make the block skip more of them.
      - The same cell with its bursts in the slot that starts each period,
        before the NCO load commits. Known failure, see :doc:`known_issues`.
 
-``top_ssb_job`` and ``top_search_soft_reset`` are must-pass. The other search tests are registered as known failures, with
-the block faults that they show listed in :doc:`known_issues`.
+``top_ssb_job`` and ``top_search_soft_reset`` are must-pass. The other
+search tests are registered as known failures, with the block faults that
+they show listed in :doc:`known_issues`.
 
 Cell-search target
 ~~~~~~~~~~~~~~~~~~
