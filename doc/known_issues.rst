@@ -196,7 +196,7 @@ that they can be rerun.
        dB the best noise peak of a 20 ms period reaches a ratio of about 15
        (metric near 1,000), above a true SSB's accumulated ratio of about 12
        (metric 933 in trial 1 after two periods), so true candidates are
-       replaced every period. In 66 of the 105 missed trials of ``make
+       replaced every period. In 102 of the 105 missed trials of ``make
        targets`` no record lies on a transmitted SSB.
    * - SSS metric against residual CFO
      - ``u`` is the rounded real part of ``A``. A residual CFO ``r`` rotates
@@ -204,7 +204,7 @@ that they can be rerun.
        true identity falls to zero at ``r = 0.117`` and turns negative
        beyond, while the fine CFO could correct up to 0.23.
    * - Wrong identity on a found SSB
-     - In the other 39 missed trials a record lies on a transmitted SSB
+     - In the other 3 missed trials a record lies on a transmitted SSB
        but names a wrong identity. The row above explains it for a
        residual CFO above 0.117 subcarrier spacings, and at -6 dB the noise
        of the SSS sum adds to it. The contribution of each cause has not
@@ -252,13 +252,6 @@ Failing tests
        ``D(n + 2) - D(n)``. Only the timing steps differ, and only in slots
        after a step. Every other report field matches bit for bit, and the
        same tests without the model comparison pass.
-   * - ``pss_model_all``
-     - Compares metrics and CFOs with the C model, which does not yet follow
-       the half-window sums of :doc:`pss`.
-   * - ``pss_low_snr``
-     - The same model difference changes which noise entry the model
-       replaces after the fourth period. Root, timing and CFO of the cell
-       are found as expected.
    * - ``top_gating_full``
      - With ``GATE_CFG.GATING`` set, symbols 0 and 1 of the job are data
        symbols before its first DMRS symbol and miss the latency check (see
@@ -299,6 +292,47 @@ Failing tests
        samples), so all four records name a wrong identity with the found
        bit set. The model reproduces this from the snp_pss and snp_sss
        pages.
+   * - ``top_search_burst``, ``top_search_two_cells``,
+       ``top_search_trial_1``, ``top_search_trial_2``,
+       ``top_search_clean_cfo``
+     - The block gives snp_sss the candidate's own PSS CFO as
+       ``seq_sss_cfo``, where the snp_sss and microarchitecture pages give
+       the NCO's CFO plus 4096 ``seq_sss_shift``. Only the best candidate,
+       whose CFO loaded the NCO, gets the right CFO field. In
+       ``top_search_clean_cfo`` candidate 3 reports 1,431 (its PSS CFO of
+       1,297 plus a fine CFO of 134) against the 1,229 that was sent and
+       that the model reports.
+   * - The same tests
+     - A candidate whose SSS work of one burst is still running at the next
+       burst is not taken at that burst, and with ``BURSTS`` 1 the block
+       takes the idle candidates at a second burst. The interface page has
+       every candidate transformed in every burst and the search end after
+       ``BURSTS`` periods with transforms, so its rule decides, and the
+       sequencer page's "every valid candidate that is not busy is taken"
+       disagrees with it. In ``top_search_clean_cfo`` candidates 0 to 2
+       report samples 151,371, 143,691 and 140,399 of a second burst beyond
+       the stimulus (RSRP -320, SINR 0), and in ``top_search_burst``
+       candidate 3 reports burst 1 (sample 86,639 against 148,079). With the
+       SSBs in slots 2 and 3 of an 8 ms period the SSS work of four
+       candidates ends after the next burst.
+   * - ``top_search_pdsch``
+     - The same second burst with ``BURSTS`` 1 ends the search at sample
+       182,089, after the ``T`` of 154,624 of the PDSCH job queued behind
+       it, so the job is rejected as late and the testbench times out
+       waiting for its beats. The model ends the search after the first
+       burst and dispatches the job.
+   * - ``top_search_burst``, ``top_search_trial_1``,
+       ``top_search_nco_commit``
+     - Some records differ from the model by 1 in the accumulated SSS
+       metric (4,847 against 4,848 for candidate 0 of ``top_search_burst``
+       in the second burst) or in the SINR (127 against 126 for candidate 3
+       of ``top_search_nco_commit``), with cell, timing and RSRP equal. The
+       pages have not shown which side is wrong.
+   * - ``top_search_gating``
+     - With ``GATE_CFG.GATING`` set and cleared five times during the
+       search, the search never ends. 78,843 samples after the stimulus
+       ``CTRL`` reads 5 and ``SEARCH_STATUS`` 0x0F41, and no record or event
+       is written. The model writes four records and the done event.
    * - ``top_search_nco_commit``
      - The NCO load of the first period is written at the burst that ends
        it and commits at the next slot boundary, so SSBs in the first slot
@@ -424,7 +458,10 @@ Checks not met or not run
      - Not run to completion, so no routed timing, no netlist simulation from
        X and no power figure is claimed.
    * - Cell-search target
-     - Needs the search units.
+     - Missed. ``make targets`` on the bit-exact model gives correct
+       identity and SSB index in 47.5 % of the 200 trials and a residual
+       CFO under 2 % of a subcarrier spacing in 45.0 %, against 90 % for
+       both. The RTL has not run the trials.
    * - snp_pss synthesis
      - ``make synth DESIGN=snp_pss`` gives 212,064 cells (112,646 of them
        mapping buffers), 13,753 registers and 2.37 mm2. Setup slack is
@@ -433,14 +470,6 @@ Checks not met or not run
        a net with hundreds of loads before any fanout buffering (the
        position event in snp_pss_peak with about 1,000, the segment count
        and stage valid flags in snp_pss_corr). The unit has not been placed.
-   * - snp_pss against the C model
-     - The unit tests compare the candidate table with the stimulus (root,
-       timing within 4 samples, integer hypothesis, CFO within 0.1
-       subcarrier spacings), not bit for bit, because the C model of
-       snp_pss is not in this tree yet.
-   * - snp_sss against the reference model
-     - The must-pass unit tests check snp_sss records against the truth of
-       the stimulus (identity, shift, SSB index, half-frame) only.
    * - snp_sss timing
      - ``make synth DESIGN=snp_sss`` gives 129,847 cells (67,866 of them
        mapping buffers), two macros and 1.85 mm2, with setup slack +0.94 ns
@@ -453,24 +482,3 @@ Checks not met or not run
        candidate, and could be shared. The correlator reads the product
        buffer once per cycle and shift, so three shifts read each word three
        times per identity.
-   * - snp_sss in the top level
-     - snp_top ties off the third grid read port and does not instantiate
-       snp_sss, so ``make elab`` elaborates snp_sss as a separate top and no
-       top-level test runs it.
-     - Missed. ``make targets`` on the bit-exact model gives correct identity and SSB index in 16.0 % of the 200 trials and a residual CFO under 2 % of a subcarrier spacing in 10.5 %, against 90 % for both.
-       The RTL has not run the trials. As a characterization only,
-       ``scripts/targets.py --trials 20 --snr`` on seeds 1 to 20 gives 60 %
-       and 50 % at 0 dB and 75 % and 70 % at +6 dB. In trial 6 at +6 dB the
-       PSS finds all four SSBs and the identity is lost in snp_sss: the PSS
-       CFO estimates are 6,407 to 7,455 against 6,987 sent, and the NCO is
-       loaded with 7,455, a residual of 0.11 subcarrier spacings.
-     - The model in this tree rounds the correlation once and takes the CFO
-       from segment-to-segment products, while :doc:`pss` sums two rounded
-       half windows and takes the CFO from their product. The unit tests
-       compare every other field of the table bit for bit and leave metrics
-       and CFOs out (see ``pss_model_all`` and ``pss_low_snr``).
-     - Missed. ``make targets`` on the bit-exact model gives correct identity and SSB index in 47.5 % of the 200 trials and a residual CFO under 2 % of a subcarrier spacing in 42.0 %, against 90 % for both.
-       The RTL has not run the trials. As a characterization only,
-       ``scripts/targets.py --trials 20 --snr`` on seeds 1 to 20 gives 95 %
-       for both figures at 0 dB and 100 % at +6 dB. SNRs between 0 and -6
-       dB have not been run.

@@ -172,10 +172,13 @@ the expected record and the record seen. The hardware reset is followed by
 a ``SEARCH_CFG`` read in its first cycle.
 
 The tests use a ``SEARCH_PERIOD`` of 8 ms (61,440 samples) with the cell's
-burst period set to match, to keep simulated time short. 8 ms leaves room
-for the SSS work of four candidates (about 6.8 ms) in every period. The
-bursts sit in slots 2 and 3 of each period, after the slot boundary at
-which the NCO load of the first period commits.
+burst period set to match, to keep simulated time short. The bursts sit in
+slots 2 and 3 of each period, after the slot boundary at which the NCO load
+of the first period commits. The SSS work of four candidates (about 6.8 ms)
+then starts about 2 ms into the period, so the last candidates are still
+served when the next burst comes. The model serves every candidate at once,
+so it takes every candidate at every burst as the interface page does, and
+a shorter period would only make the block skip more of them.
 
 .. list-table::
    :header-rows: 1
@@ -218,8 +221,9 @@ which the NCO load of the first period commits.
      - The same cell with its bursts in the slot that starts each period,
        before the NCO load commits. Known failure, see :doc:`known_issues`.
 
-These tests are registered as must-pass (the last one as a known failure)
-and fail until snp_pss and snp_sss are integrated at the top level.
+``top_ssb_job`` and ``top_search_soft_reset`` are must-pass. The other
+search tests are registered as known failures, with the block faults that
+they show listed in :doc:`known_issues`.
 
 Cell-search target
 ~~~~~~~~~~~~~~~~~~
@@ -254,13 +258,13 @@ every trial is kept in ``build/targets/search.json``.
      - 47.5 %
    * - Residual CFO under 2 % of a subcarrier spacing
      - at least 90 %
-     - 42.0 %
+     - 45.0 %
 
-The run took 746 s with two jobs. The target is missed, and the model
+The run took 1,366 s with two jobs on a loaded machine. The target is missed, and the model
 follows the snp_pss and snp_sss pages, so the misses are the algorithm's.
-Of the 105 missed trials, 66 have no record on a transmitted SSB (within
+Of the 105 missed trials, 102 have no record on a transmitted SSB (within
 16 samples), because noise peaks displaced the true PSS candidates. The
-other 39 have a record on a transmitted SSB that names a wrong identity.
+other 3 have a record on a transmitted SSB that names a wrong identity.
 The weaknesses found are listed in :doc:`known_issues`.
 ``scripts/targets.py --snr`` repeats the trials at another SNR to
 characterize the search. Such a run never passes, because it is not the
