@@ -125,6 +125,8 @@ int snp_model_grid_put_exp(int sym, int exp0, int exp1, int overrun);
 int snp_model_grid_put_float(int sym, int sc, double a0_re, double a0_im,
                              double a1_re, double a1_im);
 int snp_model_chest_run(const int *desc, int cell, int chest_cfg, int adv);
+int snp_model_chest_linear(int on);
+int snp_model_chest_classes(void);
 int snp_model_chest_estimate(int sym, int sc, int *est);
 int snp_model_chest_estimate_float(int sym, int sc, double *est);
 int snp_model_chest_exponent(void);
@@ -183,6 +185,7 @@ int snp_model_top_irq_status(void);
 int snp_model_top_overrun(int bank, int sym);
 int snp_model_top_overrun_at(long long t, int sym);
 int snp_model_top_bank_of(long long t);
+int snp_model_top_grid_saturated(void);
 
 /* Tracking loops */
 struct snp_model_trk_report {

@@ -5,6 +5,7 @@
 #include "snp_model.h"
 #include "snp_model_chest.h"
 #include "snp_model_int.h"
+#include "snp_model_chest_taps.h"
 
 #define MAX_LS 75
 #define STREAMS 4
@@ -13,6 +14,75 @@ struct snp_model_grid_store snp_grid_store;
 struct snp_model_chest_store snp_chest_store;
 
 static int float_mode;
+
+/* Classes of the running job, and the linear set kept for comparison */
+static int filter_ds_class;
+static int filter_snr_class;
+static int filter_linear;
+static short filter_rom[4][4][3][4][24][4];
+static int filter_rom_ready;
+
+/* Dense coefficient ROM from the generated rows */
+static void filter_rom_load(void)
+{
+    int row;
+
+    for (row = 0; row < SNP_CHEST_TAP_ROWS; row++) {
+        const short *entry = snp_chest_tap_rows[row];
+
+        memcpy(filter_rom[entry[0]][entry[1]][entry[2]][entry[3]][entry[4]], entry + 5,
+               4 * sizeof(short));
+    }
+    filter_rom_ready = 1;
+}
+
+/* Bit 0 puts the fixed-point path on the linear set, bit 1 the double-precision path */
+int snp_model_chest_linear(int on)
+{
+    int old = filter_linear;
+
+    filter_linear = on & 3;
+    return old;
+}
+
+int snp_model_chest_classes(void)
+{
+    return filter_ds_class | (filter_snr_class << 4);
+}
+
+static int filter_pattern(const struct snp_desc *desc)
+{
+    if (desc->type == 2)
+        return 2;
+    return desc->dmrs_type == 2 ? 1 : 0;
+}
+
+/* Taps of one output subcarrier, 14 fractional bits */
+static void filter_taps(const struct snp_desc *desc, int edge, int position, long long unit,
+                        long long *coefficient, int linear)
+{
+    int t;
+
+    if (linear) {
+        if (edge == 3) {
+            coefficient[0] = -unit;
+            coefficient[1] = 16384 + unit;
+            coefficient[2] = 0;
+            coefficient[3] = 0;
+        } else {
+            coefficient[0] = 0;
+            coefficient[1] = 16384 - unit;
+            coefficient[2] = unit;
+            coefficient[3] = 0;
+        }
+        return;
+    }
+    if (!filter_rom_ready)
+        filter_rom_load();
+    for (t = 0; t < 4; t++)
+        coefficient[t] =
+            filter_rom[filter_ds_class][filter_snr_class][filter_pattern(desc)][edge][position][t];
+}
 
 int snp_model_float_mode(int on)
 {
@@ -295,6 +365,40 @@ static long long noise_fixed(const struct snp_desc *desc, int pair,
     return noise > (1LL << 24) - 1 ? (1LL << 24) - 1 : noise;
 }
 
+/* SNR class from the tracking values of the first DMRS symbol */
+static int snr_measure(int cell, int sym, int e_ref, long long noise)
+{
+    int words[6];
+    int sc[SNP_MODEL_SC];
+    int ref_bits[SNP_MODEL_SC];
+    int kprime[SNP_MODEL_SC];
+    int count;
+    int k;
+    int antenna;
+    long long power = 0;
+    long long x;
+
+    memcpy(words, snp_chest_store.desc_words, sizeof(words));
+    snp_model_rs_dmrs(words, cell, sym, 0, sc, ref_bits, kprime, &count);
+    for (k = 0; k < count; k++) {
+        int q_re = 1 - 2 * (ref_bits[k] & 1);
+        int q_im = 1 - 2 * ((ref_bits[k] >> 1) & 1);
+
+        for (antenna = 0; antenna < 2; antenna++) {
+            long long y_re = snp_model_grid_align(snp_grid_store.re[sym][sc[k]][antenna],
+                                                  snp_grid_store.exponent[sym][antenna], e_ref);
+            long long y_im = snp_model_grid_align(snp_grid_store.im[sym][sc[k]][antenna],
+                                                  snp_grid_store.exponent[sym][antenna], e_ref);
+            long long t_re = snp_model_sat(snp_model_rnd(q_re * y_re + q_im * y_im, 2), 16);
+            long long t_im = snp_model_sat(snp_model_rnd(q_re * y_im - q_im * y_re, 2), 16);
+
+            power += t_re * t_re + t_im * t_im;
+        }
+    }
+    x = (long long)count * noise;
+    return (power >= x) + (power >= 4 * x) + (power >= 16 * x);
+}
+
 /* Interpolate the LS values over the job's subcarriers */
 static void filter_fixed(const struct snp_desc *desc, int adv, long long ls[MAX_LS][STREAMS][2],
                          int est[SNP_MODEL_SC][STREAMS][2])
@@ -327,17 +431,8 @@ static void filter_fixed(const struct snp_desc *desc, int adv, long long ls[MAX_
         else
             edge = 0;
         unit = snp_round_ratio(16384LL * (2 * j - ls_position2(desc, i0)), 2LL * spacing);
-        if (edge == 3) {
-            coefficient[0] = -unit;
-            coefficient[1] = 16384 + unit;
-            coefficient[2] = 0;
-            coefficient[3] = 0;
-        } else {
-            coefficient[0] = 0;
-            coefficient[1] = 16384 - unit;
-            coefficient[2] = unit;
-            coefficient[3] = 0;
-        }
+        filter_taps(desc, edge, 2 * j - ls_position2(desc, i0) + 12, unit, coefficient,
+                    filter_linear & 1);
 
         rotation(((first + j) * adv) & 511, &c, &s);
         for (stream = 0; stream < STREAMS; stream++) {
@@ -466,24 +561,36 @@ static void estimate_float(const struct snp_desc *desc, int cell, int adv, int f
         *noise = total > 2 ? sum / (total - 2) * 2.0 * n * g / (3.0 * streams) : 0.0;
     }
 
-    /* Linear interpolation and extrapolation */
+    /* Linear interpolation and extrapolation, or the class set */
     for (j = 0; j < 12 * desc->rb_num; j++) {
         int i0 = 0;
         int i;
         int stream;
         double u;
         double angle = 2.0 * pi * (((first + j) * adv) & 511) / 512.0;
+        int edge;
+        long long taps[4];
 
         for (i = 0; i < total; i++)
             if (ls_position2(desc, i) <= 2 * j)
                 i0 = i;
         u = (2.0 * j - ls_position2(desc, i0)) / (2.0 * spacing);
+        edge = i0 == 0 ? 1 : i0 == total - 1 ? 3 : i0 == total - 2 ? 2 : 0;
+        if (!(filter_linear & 2))
+            filter_taps(desc, edge, 2 * j - ls_position2(desc, i0) + 12, 0, taps, 0);
         for (stream = 0; stream < STREAMS; stream++) {
             double f[2];
             int part;
 
             for (part = 0; part < 2; part++) {
-                if (i0 == total - 1 && total > 1)
+                if (!(filter_linear & 2)) {
+                    int t;
+
+                    f[part] = 0.0;
+                    for (t = 0; t < 4; t++)
+                        if (i0 - 1 + t >= 0 && i0 - 1 + t < total)
+                            f[part] += taps[t] / 16384.0 * ls[i0 - 1 + t][stream][part];
+                } else if (i0 == total - 1 && total > 1)
                     f[part] = -u * ls[i0 - 1][stream][part] + (1.0 + u) * ls[i0][stream][part];
                 else if (total > 1)
                     f[part] = (1.0 - u) * ls[i0][stream][part] + u * ls[i0 + 1][stream][part];
@@ -503,7 +610,6 @@ int snp_model_chest_run(const int *desc_words, int cell, int chest_cfg, int adv)
     long long ls[MAX_LS][STREAMS][2];
     int sym;
 
-    (void)chest_cfg;
     memset(store, 0, sizeof(*store));
     memcpy(store->desc_words, desc_words, sizeof(store->desc_words));
     snp_desc_unpack(desc_words, &desc);
@@ -536,6 +642,18 @@ int snp_model_chest_run(const int *desc_words, int cell, int chest_cfg, int adv)
         memset(ls, 0, sizeof(ls));
         measure_fixed(&desc, cell, adv, store->estimate_sym[sym], store->pair, store->e_ref, ls);
         store->noise[sym] = noise_fixed(&desc, store->pair, ls);
+
+        /* Classes: descriptor override, else the configuration or the first estimate */
+        if (sym == 0) {
+            filter_ds_class = desc.ds_override ? desc.ds_class : chest_cfg & 3;
+            if (desc.snr_override)
+                filter_snr_class = desc.snr_class;
+            else if (desc.type == 3)
+                filter_snr_class = snr_measure(cell, store->estimate_sym[0], store->e_ref,
+                                               store->noise[0]);
+            else
+                filter_snr_class = (chest_cfg >> 4) & 3;
+        }
         filter_fixed(&desc, adv, ls, store->estimate[sym]);
         estimate_float(&desc, cell, adv, store->estimate_sym[sym], store->pair,
                        store->estimate_float[sym], &store->noise_float[sym]);

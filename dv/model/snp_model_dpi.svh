@@ -198,6 +198,9 @@ import "DPI-C" function int snp_model_top_irq_status();
 import "DPI-C" function int snp_model_top_overrun(input int bank, input int sym);
 import "DPI-C" function int snp_model_top_overrun_at(input longint t, input int sym);
 import "DPI-C" function int snp_model_top_bank_of(input longint t);
+import "DPI-C" function int snp_model_top_grid_saturated();
+import "DPI-C" function int snp_model_chest_linear(input int on);
+import "DPI-C" function int snp_model_chest_classes();
 
 // Tracking loops
 import "DPI-C" function void snp_model_trk_reset();

@@ -7,6 +7,7 @@
 #include "snp_model_chest.h"
 #include "snp_model_int.h"
 #include "snp_model_search.h"
+#include "snp_model_track_top.h"
 
 #define QUEUE_DEPTH 8
 #define BANKS 2
@@ -75,6 +76,7 @@
 #define ST_JOB_LATE 0x008
 #define ST_JOB_NO_BANK 0x010
 #define ST_FFT_OVERRUN 0x020
+#define ST_MEAS_MISSING 0x080
 #define ST_MEAS_OVERFLOW 0x100
 #define ST_EVENT_OVERFLOW 0x200
 #define IRQ_JOB_DONE 0x1
@@ -313,6 +315,7 @@ struct top_state {
 
 static struct top_state top;
 static int top_ready;
+static int grid_saturated;
 
 static void process_time(void);
 static void produce(void);
@@ -412,9 +415,10 @@ static void reject_job(const struct snp_desc *desc, int code)
 }
 
 /* Registers */
+/* D = TIMING + G */
 static long long timing_offset(void)
 {
-    return (long long)(short)(top.active[SH_TIMING] & 0xFFFF);
+    return (long long)(short)((top.active[SH_TIMING] + track_top_g()) & 0xFFFF);
 }
 
 static int shadow_of(int addr)
@@ -453,8 +457,11 @@ static int shadow_mask(int index)
 
 static void fe_push_config(int immediate)
 {
+    int nco = (int)(unsigned)(((long long)top.pending[SH_NCO_INC] + track_top_freq()) &
+                              0xFFFFFFFFLL);
+
     snp_model_fe_config(immediate, top.pending[SH_FE_CFG], top.pending[SH_AGC_CFG],
-                        top.pending[SH_AGC_LIMITS], top.pending[SH_NCO_INC]);
+                        top.pending[SH_AGC_LIMITS], nco);
 }
 
 static void commit_shadows(void)
@@ -570,6 +577,7 @@ static void soft_reset(int held_tid)
     top.chest_job = -1;
     search.live = 0;
     snp_model_pss_clear();
+    track_top_soft_reset();
 }
 
 static int closing_pending(void)
@@ -664,7 +672,8 @@ static int new_job(const int *words, int bank, int late)
     job->bank = bank;
     job->late = late;
     job->cell = top.active[SH_CELL];
-    job->chest_cfg = top.active[SH_CHEST_CFG];
+    job->chest_cfg = (top.active[SH_CHEST_CFG] & ~3) |
+                     track_top_ds_class(top.active[SH_CHEST_CFG] & 3);
     job->eq_cfg = top.active[SH_EQ_CFG];
     job->symbols = job_symbol_mask(&job->desc);
     job->next_sym = job->desc.start_sym;
@@ -915,6 +924,62 @@ static void produce(void)
     }
 }
 
+/* Tracking inputs of one transformed symbol: correlation, then DMRS records */
+static void track_symbol(int bank, int sym, long long first)
+{
+    struct top_slot *slot = &top.slots[bank];
+    int k;
+
+    if (!((slot->overrun >> sym) & 1))
+        track_top_cp(top.count, bank, sym, slot->adv, (const int(*)[4])top.history,
+                     HISTORY_MASK, first);
+    for (k = 0; k < slot->job_count; k++) {
+        struct top_job *job = slot_job(slot, k);
+
+        if (job && job->desc.type == 3)
+            track_top_dmrs(top.count, bank, job->uid, job->words, job->cell, &top.banks[bank],
+                           sym, slot->adv);
+    }
+}
+
+/* Loop outputs of slot m - 2 at the boundary that starts slot m */
+static void track_boundary(long long index)
+{
+    int has_job = 0;
+    int has_pdsch = 0;
+    int bank;
+    int k;
+
+    for (bank = 0; bank < BANKS; bank++) {
+        struct top_slot *slot = &top.slots[bank];
+
+        if (!slot->live || slot->start != index)
+            continue;
+        for (k = 0; k < slot->job_count; k++) {
+            struct top_job *job = slot_job(slot, k);
+
+            if (!job || job->late)
+                continue;
+            has_job = 1;
+            if (job->desc.type == 3)
+                has_pdsch = 1;
+        }
+    }
+    if (track_top_boundary(index + 1, (int)(top.boundary_count & 0x3FFF), (int)timing_offset(),
+                           has_job, has_pdsch))
+        top.status |= ST_MEAS_MISSING;
+}
+
+/* Drift, slot close and the live D of every sample */
+static void track_sample(long long index)
+{
+    int record[4];
+
+    if (track_top_sample_record(index + 1, top.enable, record))
+        add_meas(record);
+    track_top_live_d((int)timing_offset());
+}
+
 /*
  * Double-precision grid of one antenna: the DFT of the same front-end words,
  * compensated by the exact gain and the table phase. The double-precision
@@ -998,10 +1063,15 @@ static void transform_symbol(int bank, int sym, int gain, int shift0, int shift1
             grid->im[sym][k][antenna] = sc_im[k];
         }
         grid->exponent[sym][antenna] = exponent;
+        for (k = 0; k < SNP_MODEL_SC; k++)
+            if (sc_re[k] >= 32767 || sc_re[k] <= -32768 || sc_im[k] >= 32767 ||
+                sc_im[k] <= -32768)
+                grid_saturated++;
     }
     grid->overrun[sym] = (slot->overrun >> sym) & 1;
     slot->written |= 1 << sym;
     slot->version++;
+    track_symbol(bank, sym, first);
 }
 
 /* SSB jobs whose four symbols are written: snp_sss, the record and the end */
@@ -1158,6 +1228,8 @@ int snp_model_top_reset(void)
     top.search_period = SEARCH_PERIOD_RESET;
     top_ready = 1;
     snp_model_fe_reset();
+    track_top_reset();
+    grid_saturated = 0;
     return SNP_MODEL_OK;
 }
 
@@ -1199,6 +1271,12 @@ static void apply_write(int addr, int data)
     }
     if (addr >= REG_DESC0 && addr <= REG_DESC5) {
         top.staging[(addr - REG_DESC0) / 4] = data;
+        return;
+    }
+    if (track_top_listed(addr)) {
+        track_top_write(addr, data, top.enable);
+        fe_push_config(!top.enable);
+        track_top_live_d((int)timing_offset());
         return;
     }
     switch (addr) {
@@ -1271,6 +1349,8 @@ static int register_listed(int addr)
         return 1;
     if (addr >= REG_MEAS_STATUS && addr <= REG_MEAS3)
         return 1;
+    if (track_top_listed(addr))
+        return 1;
     return addr >= REG_COUNT_LO && addr <= REG_GATE_CFG;
 }
 
@@ -1323,6 +1403,8 @@ int snp_model_top_reg_read(int addr, int *data)
         *data = top.staging[(addr - REG_DESC0) / 4];
         return SNP_MODEL_OK;
     }
+    if (track_top_read(addr, data))
+        return SNP_MODEL_OK;
     switch (addr) {
     case REG_ID:
         value = 0x534E5052;
@@ -1850,7 +1932,9 @@ int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
         long long next;
 
         boundary = 1;
+        track_boundary(index);
         commit_shadows();
+        fe_push_config(0);
         top.slot_start = index;
         top.slot_adv = top.active[SH_WINDOW];
         top.in_slot = 1;
@@ -1885,6 +1969,7 @@ int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
     }
     if (sym_start)
         top.tick_start = index;
+    track_sample(index);
 
     snp_model_fe_sample(adc, sym_start, sym, sym_len, boundary, out);
     top.history[index & HISTORY_MASK][0] = out[SNP_MODEL_FE_BUF_A0_I];
@@ -2165,6 +2250,12 @@ int snp_model_top_overrun_at(long long t, int sym)
         if (top.slots[bank].live && top.slots[bank].t == t)
             return snp_model_top_overrun(bank, sym);
     return SNP_MODEL_E_ARG;
+}
+
+/* Stored REs at a 16-bit limit since reset */
+int snp_model_top_grid_saturated(void)
+{
+    return grid_saturated;
 }
 
 int snp_model_top_bank_of(long long t)
