@@ -43,7 +43,8 @@ First review
      - high
      - Every job time uses ``T + D``. An always-clocked drift accumulator
        applies the SCO estimate every sample, also in sleep.
-     - not yet built (drift accumulator and DRX sleep)
+     - ``top_track_drift_gap`` (drift accumulator alone, DRX sleep not
+       built)
    * - R4
      - Loop updates landed at times set by decoder back-pressure, so later
        front-end and FFT output depended on ``axis_tready``.
@@ -51,14 +52,17 @@ First review
      - Measurements of slot ``n`` take effect at the start of slot
        ``n + 2``. The old value is held when one is missing. The estimation
        measurement stage never waits on equalization.
-     - not yet built (tracking loops)
+     - ``top_track_sco_only`` and ``top_track_sco_only_random``, also
+       ``top_track_cfo_ramp`` and ``top_track_timing_dmrs`` with their
+       ``_random`` runs (known failures for other reasons)
    * - R5
      - A window advance of 18 puts a 0.44 rad step between type 1 DMRS REs,
        and real filter coefficients average rotated values.
      - medium
      - LS values are rotated by the known delay before the filter and the
        rotation is restored after it.
-     - ``chest_leak18``, ``chest_leak36``, ``top_pdsch_carrier_window``
+     - ``chest_leak18``, ``chest_leak36``, ``top_pdsch_carrier_window``,
+       ``top_accuracy_window``
    * - R6
      - In an SSB-only schedule the front end went idle and the input buffer
        slept while a symbol was still to be read.

@@ -255,6 +255,35 @@ Failing tests
        of the second period are transformed with the old increment. With a
        CFO of 0.3 subcarrier spacings, SSBs 0 and 1 of that slot get a wrong
        identity.
+   * - ``top_track_cfo_ramp``, ``top_track_cfo_ramp_random``
+     - The block applies a tracked ``F`` one sample after the boundary. The
+       NCO step from ``b`` to ``b + 1`` still uses the old increment, while
+       the front-end page makes the increment committed at ``b`` take that
+       step and the sequencer page says the extra register cycle is never
+       seen. Beats differ by one LSB from slot 2 and ``TRK_FREQ`` from slot
+       4. A model that delays the ``F`` part by one sample matched every
+       beat and register over five slots.
+   * - ``top_track_sco``, ``top_track_sco_long``, ``top_track_timing_dmrs``,
+       ``top_track_timing_dmrs_random``
+     - The LS stream of a type 1 job has one value every 4 subcarriers, so
+       the delay profile repeats every 128 samples. The first-path search
+       runs from -128, so it takes the copy of the path 128 samples early
+       (the record reads ``d_f = -128`` for a path at 0) and the timing loop
+       steps ``D`` by -128. Block and model agree, so the tracking page must
+       change (a search window of one comb period, or a fold by 128). Every
+       beat matches the model through the window moves onto DMRS symbols.
+   * - ``top_timing_dmrs``
+     - Every beat matches the model, but the BER is 4.4 x 10^-3 against a
+       limit of 10^-3. ``TIMING`` of -6 puts the path 6 samples into the
+       window, the rotation uses ``A`` alone and the class 0 Wiener set
+       assumes a channel centred on zero delay. Before the model had the
+       class sets, the test failed on model mismatches instead.
+   * - ``top_fft_overrun_forced``
+     - No schedule that snp_seq admits overruns the FFT input buffer, so
+       the test forces ``seq_fft_req_valid`` and ``fft_req_ready`` low from
+       the testbench. The snp_seq request FIFO and its checker do not see
+       the forced nets alike, ``a_count_step`` stops the simulation at the
+       release, and ``c_fft_overrun`` is still not reached at the top level.
 
 Checks not met or not run
 -------------------------

@@ -151,6 +151,76 @@ also compare every beat with the model.
      - A random-slot seed in which a job context is reused by the next slot
        while the previous slot still holds its bank.
 
+Tracking, estimator classes and FFT scaling
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tracking scenes are written by ``python3 -m dv.stim.track_cases`` into
+``dv/tests/cases``. In the middle of every slot the testbench reads
+``TRK_FREQ``, ``TRK_SCO`` and ``TRK_TIMING`` and compares them with the
+model, which runs the loops from the same samples (see the model's README),
+and every beat is compared with the model as in the other tests. At the end
+the loop outputs are checked against the injected offsets. Jobs after the
+fourth slot are pushed 11,520 samples ahead of their slot to stay within
+the queue depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``top_track_cfo_ramp``, ``top_track_cfo_ramp_random``
+     - A CFO from 1,500 Hz rising by 10 Hz per ms over 16 slots with DMRS
+       in symbols 2 and 11, ``FREQ`` on with ``FREQ_KP`` 1, without and with
+       random backpressure. ``NCO_INC + F`` must be within 60 Hz of the CFO
+       at the end.
+   * - ``top_track_sco``, ``top_track_sco_long``
+     - 20 ppm sample-clock offset over 40 and 200 slots with ``SCO`` and
+       ``TIMING`` on, no symbol lost (every beat bit-exact, BER below
+       10^-3). The drift rate must come within 0.5 ppm of the offset. The
+       200-slot run takes about 30 minutes and needs
+       ``SNP_TEST_TIMEOUT=2400``.
+   * - ``top_track_sco_only``, ``top_track_sco_only_random``
+     - The same offset over 40 slots with ``SCO`` alone, without and with
+       random backpressure. Both runs must give the model's per-slot ``F``,
+       drift rate, ``G`` and gain word, so their histories are identical
+       (``track.log`` in each run folder).
+   * - ``top_track_timing_dmrs``, ``top_track_timing_dmrs_random``
+     - A first path 7 samples late with ``WINDOW`` 18 and ``TIMING`` on
+       (``TIME_K`` 0, no hysteresis), DMRS in symbols 0 and 7, so the window
+       move lands on a DMRS symbol. ``G`` must end at 7. The second run
+       under random backpressure must give the same per-slot ``F``, drift
+       rate, ``G`` and gain word, because both are compared with the same
+       model history.
+   * - ``top_track_drift_gap``
+     - 50 ppm offset, ``SCO`` alone, jobs in slots 0 to 5 and 46 to 51 and
+       idle slots between. The block stays awake through the gap, because
+       DRX sleep is not built. After the gap every job must dispatch and
+       decode on the model's ``T + D`` with BER below 10^-3.
+   * - ``top_wiener_ds<d>_snr<s>``
+     - One QPSK layer, equalized symbols, classes forced by the descriptor:
+       class 0 on the short profile at 24 dB, 1 and 2 on the medium profile
+       stretched to 150 and 400 ns RMS at 15 and 8 dB, 3 on the long profile
+       at 2 dB. The EVM of the block with the class set must not exceed the
+       double-precision EVM of the linear set on the same samples.
+   * - ``top_wiener_ds<d>_snr<s>_accuracy``
+     - The same scenes against the double-precision run of the class set,
+       within 0.5 dB.
+   * - ``top_accuracy_window``
+     - The 64QAM two-layer accuracy scene with ``WINDOW`` 18 and the
+       measured SNR class, within 0.5 dB of double precision. The absolute
+       EVM is printed beside the difference.
+   * - ``top_fft_one_rb_full``
+     - One RB on an empty carrier at 6 dB below full scale, no stored grid
+       RE at a 16-bit limit, EVM within 0.5 dB of double precision.
+   * - ``top_fft_overrun_forced``
+     - A forced fault, because no schedule that snp_seq admits overruns the
+       input buffer. The testbench holds the FFT request handshake idle from
+       both sides for 1,800 samples while symbol 3 waits. The symbol's REs
+       must be zero and its beats flagged as the model computes them,
+       ``STATUS.FFT_OVERRUN`` and ``IRQ_STATUS.OVERRUN`` set, the interrupt
+       pin high and the job's event code 1.
+
 Search and SSB tests
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -12,6 +12,10 @@ PROFILES = {
              (3300, -9.0), (4200, -13.0)],
 }
 
+# The medium profile stretched to the RMS spreads of estimator classes 1 and 2
+PROFILES["medium_150ns"] = [(delay * 150.0 / 231.93, power) for delay, power in PROFILES["medium"]]
+PROFILES["medium_400ns"] = [(delay * 400.0 / 231.93, power) for delay, power in PROFILES["medium"]]
+
 INTERPOLATOR_TAPS = 32
 INTERPOLATOR_PHASES = 4096
 INTERPOLATOR_CUTOFF = 0.8
@@ -147,8 +151,10 @@ def apply_channel(transmit, config, count, rng, antennas=2):
 
     # Frequency offset, continuous from the first sample
     cfo = config.get("cfo_hz", 0.0)
-    if cfo:
-        phase = 2 * np.pi * cfo * np.arange(count) / SAMPLE_RATE + config.get("cfo_phase", 0.0)
+    ramp = config.get("cfo_ramp_hz_per_s", 0.0)
+    if cfo or ramp:
+        seconds = np.arange(count) / SAMPLE_RATE
+        phase = 2 * np.pi * (cfo * seconds + 0.5 * ramp * seconds ** 2) + config.get("cfo_phase", 0.0)
         received *= np.exp(1j * phase)[None, :]
     return amplitude * received
 

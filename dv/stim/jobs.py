@@ -19,7 +19,7 @@ REGISTERS = {
     "NCO_INC": 0x058, "CARRIER_INC": 0x05C, "CELL": 0x060, "FE_CFG": 0x064,
     "AGC_CFG": 0x068, "AGC_LIMITS": 0x06C, "WAKE_LEAD": 0x074, "DEADLINE": 0x078,
     "CHEST_CFG": 0x07C, "EQ_CFG": 0x080, "GATE_CFG": 0x084,
-    "SEARCH_CFG": 0x088, "SEARCH_PERIOD": 0x08C,
+    "SEARCH_CFG": 0x088, "SEARCH_PERIOD": 0x08C, "TRK_CFG": 0x094,
 }
 
 # Descriptor fields as (word, lsb, width)

@@ -39,4 +39,5 @@ tb_top_if.sv
 tb_top_pkg.sv
 tb_top_bind.sv
 tb_top_gate.sv
+tb_top_force.sv
 tb_top.sv

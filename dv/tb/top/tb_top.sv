@@ -69,6 +69,9 @@ module tb_top;
   int               rejections = 0;
   int               late_pushes = 0;
   longint           origin = 0;
+  bit               track_done = 1;
+  int               track_slots;
+  string            track_log;
   int               timing = 0;
 
   // Cycle count, progress and watchdog
@@ -306,6 +309,7 @@ module tb_top;
       if (!record[SNP_EV_VALID_BIT]) break;
       if (reads == SNP_EVENT_DEPTH) fail("EVENT still valid after draining the FIFO depth");
       note($sformatf("event: tag %0d code %0d", record[3:0], record[27:24]));
+      event_codes_seen[record[27:24]] = 1'b1;
       if (record[27:24] <= SNP_EV_DONE_FLAGGED) done++;
       else rejected++;
       if (trx.use_model) begin
@@ -564,6 +568,124 @@ module tb_top;
       fail($sformatf("STATUS %08h, model %08h", status, snp_model_top_status()));
   endtask
 
+  // Loop outputs in the middle of every slot, against the model, optionally logged
+  task automatic track_history(int slots, string path);
+    int        handle;
+    bit [31:0] value;
+    int        expected;
+    bit [31:0] freq;
+    bit [31:0] sco;
+    bit [31:0] timing_word;
+    handle = 0;
+    if (path.len() > 0) begin
+      handle = $fopen(path, "w");
+      if (handle == 0) fail($sformatf("track: cannot open %s", path));
+    end
+    for (int slot = 0; slot < slots; slot++) begin
+      while (trx.captured < origin + 7680 * slot + 3840) @(posedge clk);
+      apb.read_ok(SNP_REG_TRK_FREQ, freq);
+      void'(snp_model_top_reg_read(int'(SNP_REG_TRK_FREQ), expected));
+      if (freq != 32'(expected))
+        fail($sformatf("track: slot %0d TRK_FREQ %08h, model %08h", slot, freq, expected));
+      apb.read_ok(SNP_REG_TRK_SCO, sco);
+      void'(snp_model_top_reg_read(int'(SNP_REG_TRK_SCO), expected));
+      if (sco != 32'(expected))
+        fail($sformatf("track: slot %0d TRK_SCO %08h, model %08h", slot, sco, expected));
+      apb.read_ok(SNP_REG_TRK_TIMING, timing_word);
+      void'(snp_model_top_reg_read(int'(SNP_REG_TRK_TIMING), expected));
+      if (timing_word[15:0] != 16'(expected))
+        fail($sformatf(
+             "track: slot %0d TRK_TIMING G %04h, model %04h", slot, timing_word[15:0], 16'(expected)
+             ));
+      note($sformatf(
+           "track: slot %0d F %0d sco %0d G %0d timing word %0d, model %0d, gain %0d",
+           slot,
+           int'(freq),
+           int'(sco),
+           int'(signed'(timing_word[15:0])),
+           int'(signed'(timing_word[31:16])),
+           expected >>> 16,
+           trx_bus.gain
+           ));
+      if (handle != 0)
+        $fdisplay(handle, "%0d %08h %08h %04h %02h", slot, freq, sco, timing_word[15:0],
+                  trx_bus.gain);
+    end
+    if (handle != 0) $fclose(handle);
+    track_done = 1;
+  endtask
+
+  // Drift rate and G of the last slot read against the injected offset
+  task automatic check_track_targets();
+    bit [31:0] sco;
+    bit [31:0] timing_word;
+    int        expect_value;
+    int        tolerance;
+    apb.read_ok(SNP_REG_TRK_SCO, sco);
+    apb.read_ok(SNP_REG_TRK_TIMING, timing_word);
+    if ($value$plusargs("expect_sco=%d", expect_value)) begin
+      if (!$value$plusargs("sco_tolerance=%d", tolerance)) tolerance = 2147;
+      note($sformatf(
+           "track: drift rate %0d against %0d, limit %0d", int'(sco), expect_value, tolerance
+           ));
+      if (int'(sco) - expect_value > tolerance || expect_value - int'(sco) > tolerance)
+        fail("track: drift rate outside the limit");
+    end
+    if ($value$plusargs("expect_g=%d", expect_value)) begin
+      if (!$value$plusargs("g_tolerance=%d", tolerance)) tolerance = 0;
+      note($sformatf(
+           "track: G %0d against %0d, limit %0d",
+           int'(signed'(timing_word[15:0])),
+           expect_value,
+           tolerance
+           ));
+      if (int'(signed'(timing_word[15:0])) - expect_value > tolerance
+          || expect_value - int'(signed'(timing_word[15:0])) > tolerance)
+        fail("track: G outside the limit");
+    end
+  endtask
+
+  // Forced fault: stall the FFT requests past the overrun limit while symbol sym of slot 0 waits
+  task automatic stall_fft(int sym, int length);
+    longint start;
+    int     code;
+    start = origin + longint'(timing) + longint'(symbol_offset(sym) + symbol_cp(sym));
+    while (trx.captured < start + 200) @(posedge clk);
+    note($sformatf("fft: requests stalled from sample %0d for %0d samples", trx.captured, length));
+    fft_stall = 1'b1;
+    while (!fft_stall_active) @(posedge clk);
+    code = snp_model_top_overrun(snp_model_top_bank_of(origin), sym);
+    if (code != SNP_MODEL_OK) fail($sformatf("model top_overrun returned %0d", code));
+    while (trx.captured < start + 200 + longint'(length)) @(posedge clk);
+    fft_stall = 1'b0;
+    note($sformatf("fft: stall released at sample %0d", trx.captured));
+  endtask
+
+  // Residual CFO after the NCO and the frequency loop, in Hz
+  task automatic check_residual_cfo();
+    bit [31:0] freq;
+    bit [31:0] nco;
+    int        expect_hz;
+    int        tolerance_hz;
+    real       applied_hz;
+    longint    sum;
+    if (!$value$plusargs("expect_cfo_hz=%d", expect_hz)) return;
+    if (!$value$plusargs("cfo_tolerance_hz=%d", tolerance_hz)) tolerance_hz = 20;
+    apb.read_ok(SNP_REG_TRK_FREQ, freq);
+    apb.read_ok(SNP_REG_NCO_INC, nco);
+    sum = longint'(int'(nco)) + longint'(int'(freq));
+    applied_hz = $itor(sum) * 7.68e6 / 4294967296.0;
+    note($sformatf(
+         "track: NCO %0.1f Hz against %0d Hz, residual %0.1f Hz, limit %0d Hz",
+         applied_hz,
+         expect_hz,
+         $itor(expect_hz) - applied_hz,
+         tolerance_hz
+         ));
+    if (abs_time($itor(expect_hz) - applied_hz) > $itor(tolerance_hz))
+      fail("track: residual CFO above the limit");
+  endtask
+
   // Data case: stimulus, setup, every beat against the model and the stimulus
   task automatic test_case();
     string  case_path;
@@ -576,6 +698,13 @@ module tb_top;
     int     expect_status;
     int     value;
     real    difference;
+    int     linear_margin;
+    int     saturated_max;
+    int     stall_sym;
+    int     stall_len;
+    bit [31:0] irq_word;
+    int     expect_irq;
+    int     expect_code;
     if (!$value$plusargs("case=%s", case_path)) begin
       fail("no +case= given");
       return;
@@ -585,7 +714,11 @@ module tb_top;
     if (!$value$plusargs("expect_status=%h", expect_status)) expect_status = 0;
     if (!$value$plusargs("max_evm_centi_db=%d", max_evm_centi_db)) max_evm_centi_db = 0;
     if (!$value$plusargs("accuracy_centi_db=%d", accuracy_centi_db)) accuracy_centi_db = -1;
-    board.track_float = accuracy_centi_db >= 0;
+    if (!$value$plusargs("linear_margin_centi_db=%d", linear_margin)) linear_margin = -1;
+    board.track_float = accuracy_centi_db >= 0 || linear_margin >= 0;
+
+    // The double-precision path takes the linear set, for the comparison with the class set
+    if (linear_margin >= 0) void'(snp_model_chest_linear(2));
     if (!generate_case(case_path, extra)) return;
     if (!trx.load({stim_path, ".pre"})) return;
     if (!board.load({stim_path, ".beats"})) return;
@@ -598,8 +731,23 @@ module tb_top;
         hold_sink(hold_until);
       join_none
     apply_setup({stim_path, ".setup"});
+    track_done = 1;
+    if ($value$plusargs("track_slots=%d", track_slots)) begin
+      if (!$value$plusargs("track_log=%s", track_log)) track_log = "";
+      track_done = 0;
+      fork
+        track_history(track_slots, track_log);
+      join_none
+    end
+    if ($value$plusargs("fft_stall_sym=%d", stall_sym)) begin
+      if (!$value$plusargs("fft_stall_len=%d", stall_len)) stall_len = 1800;
+      fork
+        stall_fft(stall_sym, stall_len);
+      join_none
+    end
     limit = longint'(trx.count) * 12 + 200000;
     wait_beats(limit);
+    while (!track_done) @(posedge clk);
 
     if (board.model_only) begin
       board.report();
@@ -643,6 +791,52 @@ module tb_top;
     if ($value$plusargs("check_landing=%d", value) && value != 0) check_landings();
     check_slots();
     check_gating();
+    check_residual_cfo();
+    check_track_targets();
+
+    // Interrupt status and event codes of an error case
+    if ($value$plusargs("expect_irq=%h", expect_irq)) begin
+      apb.read_ok(SNP_REG_IRQ_STATUS, irq_word);
+      note($sformatf("irq: IRQ_STATUS %08h, model %08h, pin %0b", irq_word,
+                     snp_model_top_irq_status(), irq));
+      if ((irq_word & 32'(expect_irq)) != 32'(expect_irq))
+        fail($sformatf("irq: IRQ_STATUS %08h lacks %08h", irq_word, expect_irq));
+      if (irq_word != 32'(snp_model_top_irq_status()))
+        fail($sformatf("irq: IRQ_STATUS %08h, model %08h", irq_word, snp_model_top_irq_status()));
+      if (irq !== 1'b1) fail("irq: pin low with a masked-in bit set");
+    end
+    if ($value$plusargs("expect_event_code=%d", expect_code) && !event_codes_seen[expect_code])
+      fail($sformatf("event: no record with code %0d", expect_code));
+
+    // Class set against the linear set, both on the same received samples
+    if (linear_margin >= 0) begin
+      void'(snp_model_chest_linear(0));
+      if (board.symbols_checked == 0 || board.float_checked != board.symbols_checked) begin
+        fail($sformatf(
+             "wiener: %0d equalized symbols, %0d double-precision symbols",
+             board.symbols_checked,
+             board.float_checked
+             ));
+      end else begin
+        note($sformatf(
+             "wiener: EVM %0.2f dB with classes %02h, linear set in double precision %0.2f dB, margin %0.2f dB",
+             board.evm_db(),
+             snp_model_chest_classes(),
+             board.float_evm_db(),
+             linear_margin / 100.0
+             ));
+        if (100.0 * (board.float_evm_db() - board.evm_db()) < $itor(linear_margin))
+          fail("wiener: the class set does not beat the linear set by the margin");
+      end
+    end
+
+    // Stored grid REs at the 16-bit limit, from the model whose beats matched the block
+    if ($value$plusargs("grid_saturated_max=%d", saturated_max)) begin
+      note($sformatf("grid: %0d stored REs at the 16-bit limit", snp_model_top_grid_saturated()));
+      if (snp_model_top_grid_saturated() > saturated_max)
+        fail($sformatf("grid: more than %0d saturated REs", saturated_max));
+      if (board.model_matched == 0) fail("grid: no beat matched the model");
+    end
   endtask
 
   // Sample counter against the strobes sent around a read

@@ -1,0 +1,116 @@
+"""Tracking scenes written to dv/tests/cases"""
+import argparse
+import json
+import os
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+CASES = os.path.join(ROOT, "dv", "tests", "cases")
+
+# TRK_CFG enables and gain fields
+FREQ = 0x01
+SCO = 0x02
+TIMING = 0x04
+DS_CLASS = 0x08
+
+
+def gains(freq_kp=0, freq_ki=0, sco_k=0, time_k=0, time_hyst=0, path_thr=0):
+    return (freq_kp << 8) | (freq_ki << 12) | (sco_k << 16) | (time_k << 20) | (time_hyst << 22) | (path_thr << 25)
+
+
+def pdsch(slot, tag, dmrs=(2, 11), modulation="16QAM", layers=1, rb_start=0, rb_count=25, fmt=0):
+    job = {"tag": tag % 16}
+
+    # Later jobs are pushed one slot and a half ahead, to stay within the queue depth
+    if slot >= 4:
+        job["push_at"] = -11520
+    if fmt:
+        job["format"] = 1
+    return {"slot_index": slot, "start_symbol": 0, "symbols": 14, "rb_start": rb_start,
+            "rb_count": rb_count, "modulation": modulation, "layers": layers,
+            "dmrs": {"type": 1, "symbols": list(dmrs), "length": 1, "cdm_groups_without_data": 2,
+                     "ports": [0, 1][:layers], "n_scid": 0, "scrambling_id": 17},
+            "job": job}
+
+
+def scene(seed, slots, channel, jobs, registers, ports=1, snr_db=30.0, backoff_db=12.0, setup=None):
+    extra = dict(setup or {})
+    extra["registers"] = registers
+    return {"seed": seed, "slots": slots, "lead_samples": 1024,
+            "carrier": {"n_rb": 25, "crb_offset": 0, "frequency_hz": 0.0},
+            "cells": [{"cell_id": 17, "ports": ports, "channel": channel, "pdsch": jobs}],
+            "receiver": {"snr_db": snr_db, "backoff_db": backoff_db},
+            "setup": extra}
+
+
+def cases():
+    # Slowly moving CFO under the frequency loop
+    yield "track_cfo_ramp", scene(
+        71, 16,
+        {"profile": "identity", "cfo_hz": 1500.0, "cfo_ramp_hz_per_s": 10000.0, "cfo_phase": 0.3},
+        [pdsch(slot, slot) for slot in range(16)],
+        {"TRK_CFG": FREQ | gains(freq_kp=1)})
+
+    # Sample-clock offset of 20 ppm under the drift and timing loops
+    for name, slots in (("track_sco", 40), ("track_sco_long", 200)):
+        yield name, scene(
+            72, slots,
+            {"profile": "identity", "sco_ppm": 20.0},
+            [pdsch(slot, slot) for slot in range(slots)],
+            {"TRK_CFG": SCO | TIMING | gains(sco_k=1, time_k=0, time_hyst=1)})
+
+    # The same offset with the drift loop alone
+    yield "track_sco_only", scene(
+        75, 40,
+        {"profile": "identity", "sco_ppm": 20.0},
+        [pdsch(slot, slot) for slot in range(40)],
+        {"TRK_CFG": SCO | gains(sco_k=1)})
+
+    # A timing step of the loop moves the windows of a slot whose symbol 0 carries DMRS
+    yield "track_timing_dmrs", scene(
+        73, 8,
+        {"profile": "identity", "delay_samples": 7.0},
+        [pdsch(slot, slot, dmrs=(0, 7)) for slot in range(8)],
+        {"TRK_CFG": TIMING | gains(time_k=0, time_hyst=0)},
+        setup={"window": 18})
+
+    # Drift across a long idle gap between two groups of jobs
+    busy = list(range(6)) + list(range(46, 52))
+    yield "track_drift_gap", scene(
+        74, 52,
+        {"profile": "identity", "sco_ppm": 50.0},
+        [pdsch(slot, slot) for slot in busy],
+        {"TRK_CFG": SCO | gains(sco_k=0)})
+
+
+# Estimator classes and the channel and SNR each one is built for
+WIENER = [(0, 3, "short", 24.0), (1, 2, "medium_150ns", 15.0), (2, 1, "medium_400ns", 8.0),
+          (3, 0, "long", 2.0)]
+
+
+def wiener_cases():
+    for ds_class, snr_class, profile, snr_db in WIENER:
+        job = pdsch(0, 5, dmrs=(2,), modulation="QPSK", fmt=1)
+        job["job"].update({"ds_ovr": 1, "ds_class": ds_class, "snr_ovr": 1, "snr_class": snr_class})
+        yield f"wiener_ds{ds_class}_snr{snr_class}", scene(
+            80 + ds_class, 1, {"profile": profile, "doppler_hz": 0.0}, [job], {},
+            ports=1, snr_db=snr_db)
+
+    # One RB on an empty carrier at full scale
+    yield "fft_one_rb_full", scene(
+        90, 1, {"profile": "identity"}, [pdsch(0, 6, dmrs=(2,), rb_start=10, rb_count=1, fmt=1)],
+        {}, snr_db=30.0, backoff_db=6.0)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.parse_args()
+    for name, config in list(cases()) + list(wiener_cases()):
+        path = os.path.join(CASES, name + ".json")
+        with open(path, "w") as handle:
+            json.dump(config, handle, indent=1)
+            handle.write("\n")
+        print(f"track_cases: wrote {os.path.relpath(path, ROOT)}")
+
+
+if __name__ == "__main__":
+    main()
