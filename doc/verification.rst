@@ -161,7 +161,11 @@ model, which runs the loops from the same samples (see the model's README),
 and every beat is compared with the model as in the other tests. At the end
 the loop outputs are checked against the injected offsets. Jobs after the
 fourth slot are pushed 11,520 samples ahead of their slot to stay within
-the queue depth.
+the queue depth, and the event FIFO is read once per slot. The first delay
+measurement of a scene has no reference, so every scene with ``SCO`` on
+ends with ``STATUS.MEAS_MISSING`` set, in the block and in the model. The
+drift scenes use a window advance of 8 samples, because an early path
+with no advance puts the next cyclic prefix into the window.
 
 .. list-table::
    :header-rows: 1
@@ -193,8 +197,9 @@ the queue depth.
        rate, ``G`` and gain word, because both are compared with the same
        model history.
    * - ``top_track_drift_gap``
-     - 50 ppm offset, ``SCO`` alone, jobs in slots 0 to 5 and 46 to 51 and
-       idle slots between. The block stays awake through the gap, because
+     - 50 ppm offset, ``SCO`` alone (``SCO_K`` 1), jobs in slots 0 to 11
+       and 40 to 45 and idle slots between. ``G`` must end within 3 samples
+       of the drift of the cell (-17 samples). The block stays awake through the gap, because
        DRX sleep is not built. After the gap every job must dispatch and
        decode on the model's ``T + D`` with BER below 10^-3.
    * - ``top_wiener_ds<d>_snr<s>``

@@ -56,14 +56,16 @@ def cases():
             72, slots,
             {"profile": "identity", "sco_ppm": 20.0},
             [pdsch(slot, slot) for slot in range(slots)],
-            {"TRK_CFG": SCO | TIMING | gains(sco_k=1, time_k=0, time_hyst=1)})
+            {"TRK_CFG": SCO | TIMING | gains(sco_k=1, time_k=0, time_hyst=1)},
+            setup={"window": 8})
 
     # The same offset with the drift loop alone
     yield "track_sco_only", scene(
         75, 40,
         {"profile": "identity", "sco_ppm": 20.0},
         [pdsch(slot, slot) for slot in range(40)],
-        {"TRK_CFG": SCO | gains(sco_k=1)})
+        {"TRK_CFG": SCO | gains(sco_k=1)},
+        setup={"window": 8})
 
     # A timing step of the loop moves the windows of a slot whose symbol 0 carries DMRS
     yield "track_timing_dmrs", scene(
@@ -74,12 +76,13 @@ def cases():
         setup={"window": 18})
 
     # Drift across a long idle gap between two groups of jobs
-    busy = list(range(6)) + list(range(46, 52))
+    busy = list(range(12)) + list(range(40, 46))
     yield "track_drift_gap", scene(
-        74, 52,
+        74, 46,
         {"profile": "identity", "sco_ppm": 50.0},
         [pdsch(slot, slot) for slot in busy],
-        {"TRK_CFG": SCO | gains(sco_k=0)})
+        {"TRK_CFG": SCO | gains(sco_k=1)},
+        setup={"window": 8})
 
 
 # Estimator classes and the channel and SNR each one is built for

@@ -70,6 +70,8 @@ module tb_top;
   int               late_pushes = 0;
   longint           origin = 0;
   bit               track_done = 1;
+  int               early_done = 0;
+  int               early_rejected = 0;
   int               track_slots;
   string            track_log;
   int               timing = 0;
@@ -552,6 +554,8 @@ module tb_top;
              ));
     end
     drain_events(done, rejected);
+    done += early_done;
+    rejected += early_rejected;
     if (done != job_words.size() - rejections || rejected != rejections)
       fail($sformatf(
            "%0d jobs finished and %0d rejected, expected %0d and %0d",
@@ -576,6 +580,8 @@ module tb_top;
     bit [31:0] freq;
     bit [31:0] sco;
     bit [31:0] timing_word;
+    int        done;
+    int        rejected;
     handle = 0;
     if (path.len() > 0) begin
       handle = $fopen(path, "w");
@@ -610,6 +616,11 @@ module tb_top;
       if (handle != 0)
         $fdisplay(handle, "%0d %08h %08h %04h %02h", slot, freq, sco, timing_word[15:0],
                   trx_bus.gain);
+
+      // Drain the event FIFO each slot, because a long scene has more jobs than its depth
+      drain_events(done, rejected);
+      early_done += done;
+      early_rejected += rejected;
     end
     if (handle != 0) $fclose(handle);
     track_done = 1;
