@@ -65,7 +65,7 @@ module tb_top;
   scoreboard        board;
 
   // Job list of the current case
-  bit        [31:0] job_words       [$][6];
+  bit        [31:0] job_words          [$][6];
   int               rejections = 0;
   int               late_pushes = 0;
   longint           origin = 0;
@@ -614,8 +614,9 @@ module tb_top;
            trx_bus.gain
            ));
       if (handle != 0)
-        $fdisplay(handle, "%0d %08h %08h %04h %02h", slot, freq, sco, timing_word[15:0],
-                  trx_bus.gain);
+        $fdisplay(
+            handle, "%0d %08h %08h %04h %02h", slot, freq, sco, timing_word[15:0], trx_bus.gain
+        );
 
       // Drain the event FIFO each slot, because a long scene has more jobs than its depth
       drain_events(done, rejected);
@@ -637,8 +638,7 @@ module tb_top;
     if ($value$plusargs("expect_sco=%d", expect_value)) begin
       if (!$value$plusargs("sco_tolerance=%d", tolerance)) tolerance = 2147;
       note($sformatf(
-           "track: drift rate %0d against %0d, limit %0d", int'(sco), expect_value, tolerance
-           ));
+           "track: drift rate %0d against %0d, limit %0d", int'(sco), expect_value, tolerance));
       if (int'(sco) - expect_value > tolerance || expect_value - int'(sco) > tolerance)
         fail("track: drift rate outside the limit");
     end
@@ -674,12 +674,12 @@ module tb_top;
 
   // Residual CFO after the NCO and the frequency loop, in Hz
   task automatic check_residual_cfo();
-    bit [31:0] freq;
-    bit [31:0] nco;
-    int        expect_hz;
-    int        tolerance_hz;
-    real       applied_hz;
-    longint    sum;
+    bit     [31:0] freq;
+    bit     [31:0] nco;
+    int            expect_hz;
+    int            tolerance_hz;
+    real           applied_hz;
+    longint        sum;
     if (!$value$plusargs("expect_cfo_hz=%d", expect_hz)) return;
     if (!$value$plusargs("cfo_tolerance_hz=%d", tolerance_hz)) tolerance_hz = 20;
     apb.read_ok(SNP_REG_TRK_FREQ, freq);
@@ -690,7 +690,9 @@ module tb_top;
          "track: NCO %0.1f Hz against %0d Hz, residual %0.1f Hz, limit %0d Hz",
          applied_hz,
          expect_hz,
-         $itor(expect_hz) - applied_hz,
+         $itor(
+             expect_hz
+         ) - applied_hz,
          tolerance_hz
          ));
     if (abs_time($itor(expect_hz) - applied_hz) > $itor(tolerance_hz))
@@ -699,23 +701,23 @@ module tb_top;
 
   // Data case: stimulus, setup, every beat against the model and the stimulus
   task automatic test_case();
-    string  case_path;
-    string  extra;
-    longint limit;
-    longint hold_until;
-    int     max_ber_ppm;
-    int     max_evm_centi_db;
-    int     accuracy_centi_db;
-    int     expect_status;
-    int     value;
-    real    difference;
-    int     linear_margin;
-    int     saturated_max;
-    int     stall_sym;
-    int     stall_len;
-    bit [31:0] irq_word;
-    int     expect_irq;
-    int     expect_code;
+    string         case_path;
+    string         extra;
+    longint        limit;
+    longint        hold_until;
+    int            max_ber_ppm;
+    int            max_evm_centi_db;
+    int            accuracy_centi_db;
+    int            expect_status;
+    int            value;
+    real           difference;
+    int            linear_margin;
+    int            saturated_max;
+    int            stall_sym;
+    int            stall_len;
+    bit     [31:0] irq_word;
+    int            expect_irq;
+    int            expect_code;
     if (!$value$plusargs("case=%s", case_path)) begin
       fail("no +case= given");
       return;
@@ -808,8 +810,8 @@ module tb_top;
     // Interrupt status and event codes of an error case
     if ($value$plusargs("expect_irq=%h", expect_irq)) begin
       apb.read_ok(SNP_REG_IRQ_STATUS, irq_word);
-      note($sformatf("irq: IRQ_STATUS %08h, model %08h, pin %0b", irq_word,
-                     snp_model_top_irq_status(), irq));
+      note($sformatf(
+           "irq: IRQ_STATUS %08h, model %08h, pin %0b", irq_word, snp_model_top_irq_status(), irq));
       if ((irq_word & 32'(expect_irq)) != 32'(expect_irq))
         fail($sformatf("irq: IRQ_STATUS %08h lacks %08h", irq_word, expect_irq));
       if (irq_word != 32'(snp_model_top_irq_status()))
