@@ -262,7 +262,10 @@ Failing tests
        step and the sequencer page says the extra register cycle is never
        seen. Beats differ by one LSB from slot 2 and ``TRK_FREQ`` from slot
        4. A model that delays the ``F`` part by one sample matched every
-       beat and register over five slots.
+       beat and register over five slots. The residual CFO at the end is
+       24 Hz, within the 60 Hz limit, and both runs give identical loop
+       histories and beats, but the uncorrected first slots also put the
+       BER at 0.11, above the 0.1 limit of the test.
    * - ``top_track_sco``, ``top_track_sco_long``, ``top_track_timing_dmrs``,
        ``top_track_timing_dmrs_random``
      - The LS stream of a type 1 job has one value every 4 subcarriers, so
