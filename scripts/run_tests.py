@@ -218,8 +218,9 @@ def main():
         nonlocal done
         done += 1
         print(f"[{done}/{len(tests)}] {test.result:7} {test.name} ({test.seconds:.1f} s)", flush=True)
-        if test.result != "PASS":
-            print(tail(os.path.join(test.run_dir, "sim.log")), flush=True)
+        log = os.path.join(test.run_dir, "sim.log")
+        if test.result != "PASS" and os.path.isfile(log):
+            print(tail(log), flush=True)
 
     build_wall = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as build_pool:
