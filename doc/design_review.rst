@@ -69,7 +69,9 @@ First review
      - high
      - The input buffer stays awake while the front end runs or any FFT
        request needs it.
-     - not yet built (SSB jobs), gating rule in ``make formal``
+     - gating rule in ``make formal`` (``a_gate_buf``). The SSB-only
+       schedule with gating (``top_ssb_job`` runs SSB jobs without it) is
+       not built, because it needs DRX sleep
    * - R7
      - A soft reset while the decoder held ``axis_tready`` low dropped or
        changed the presented beat.
@@ -82,15 +84,16 @@ First review
      - high
      - The APB front end is always clocked. ``apb_psel`` opens the register
        file and sequencer gates, and ``apb_pready`` waits for their clocks.
-     - not yet built (DRX sleep)
+     - not built (DRX sleep)
    * - R9
      - Two cells on one PSS root 300 samples apart: a candidate was replaced
        while its grid slots were still being written.
      - medium
      - Generation numbers on candidates, requests and SSS work. A
        replacement waits until the old candidate's burst is read.
-     - ``pss_two_cells``, ``pss_lock`` (snp_pss alone), top level not yet
-       built
+     - ``pss_two_cells``, ``pss_lock``, ``sss_stale``; at the top level
+       ``top_search_two_cells``, a known failure for the search
+       sequencing faults in ``doc/known_issues.rst``
    * - R10
      - A six-word push broken by ``PSLVERR`` or a soft reset had no framing.
      - medium
@@ -102,7 +105,8 @@ First review
      - high
      - Slots are read out symbol by symbol and job by job, with the job tag
        in ``axis_tid`` and ``axis_tlast`` per job.
-     - ``eq_pdcch``, ``top_pdcch_pdsch_hold`` for PDCCH and PDSCH jobs; SSB jobs not yet built
+     - ``eq_pdcch``, ``top_pdcch_pdsch_hold`` for PDCCH and PDSCH jobs. SSB
+       jobs carry no PBCH beats yet, so they do not take part
    * - R12
      - DMRS in symbols 2, 7 and 11 with INTERPOLATE: symbol 3 waited for the
        later DMRS and finished about 26,000 cycles after its last sample.
@@ -116,13 +120,14 @@ First review
      - high
      - Segment sums shared across hypotheses, then one rotation per
        hypothesis, clocked every cycle from a decimated-sample FIFO.
-     - ``pss_full_load`` (snp_pss alone, against the model except metric
-       and CFO)
+     - ``pss_full_load``, bit-exact against the model at strobes every
+       8 cycles, FIFO high-water mark 1 of 4
    * - R14
      - The SSS metrics of four candidates had no storage.
      - medium
      - One 4096 x 16 metric RAM, asleep outside search.
-     - not yet built (cell search)
+     - ``sss_accum``, ``sss_accum_seed2``, ``sss_accum_model`` (four
+       candidates over four bursts)
    * - R15
      - With one antenna at a time in the FFT, each input word was read twice
        and each RE written twice.
@@ -196,12 +201,3 @@ Second review
      - A PDSCH that matches an open capture bypasses the queue, the order
        check and the lateness check, and joins that slot directly.
      - ``seq_late_pdsch``, ``top_late_pdsch``
-
-Unit coverage of the search cases
----------------------------------
-
-R14 is covered at unit level by ``sss_accum`` and ``sss_accum_seed2``
-(four candidates over four bursts in the metric store) and the snp_sss part
-of R9, dropping work of a stale generation, by ``sss_stale``. The
-replacement timing in snp_seq and snp_pss and the top-level search with two
-cells on one root are not built yet.
