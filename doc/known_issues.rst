@@ -281,6 +281,14 @@ Failing tests
        window, the rotation uses ``A`` alone and the class 0 Wiener set
        assumes a channel centred on zero delay. Before the model had the
        class sets, the test failed on model mismatches instead.
+   * - ``top_track_drift_gap``
+     - Every beat matches the model, and after the 28 idle slots the drift
+       rate reads -214,547 against -214,737 for 50 ppm and ``G`` reads -17
+       against the cell's drift of -17 samples, so dispatch and windows
+       follow ``T + D``. The BER is 5.2 x 10^-3 against the test's limit of
+       10^-3, in class INTERPOLATE (6.3 x 10^-3 in AVERAGE). Which slots
+       carry the errors has not been measured. The 20 ppm scene with the
+       same loop (``top_track_sco_only``) decodes without error.
    * - ``top_fft_overrun_forced``
      - No schedule that snp_seq admits overruns the FFT input buffer, so
        the test forces ``seq_fft_req_valid`` and ``fft_req_ready`` low from

@@ -198,7 +198,7 @@ with no advance puts the next cyclic prefix into the window.
        model history.
    * - ``top_track_drift_gap``
      - 50 ppm offset, ``SCO`` alone (``SCO_K`` 1), jobs in slots 0 to 11
-       and 40 to 45 and idle slots between. ``G`` must end within 3 samples
+       and 40 to 45 in class INTERPOLATE and idle slots between. ``G`` must end within 3 samples
        of the drift of the cell (-17 samples). The block stays awake through the gap, because
        DRX sleep is not built. After the gap every job must dispatch and
        decode on the model's ``T + D`` with BER below 10^-3.

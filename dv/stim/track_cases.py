@@ -76,11 +76,15 @@ def cases():
         setup={"window": 18})
 
     # Drift across a long idle gap between two groups of jobs
+    # At 50 ppm the delay moves 0.38 samples within a slot, so the jobs interpolate in time
     busy = list(range(12)) + list(range(40, 46))
+    gap_jobs = [pdsch(slot, slot) for slot in busy]
+    for job in gap_jobs:
+        job["job"]["doppler"] = 1
     yield "track_drift_gap", scene(
         74, 46,
         {"profile": "identity", "sco_ppm": 50.0},
-        [pdsch(slot, slot) for slot in busy],
+        gap_jobs,
         {"TRK_CFG": SCO | gains(sco_k=1)},
         setup={"window": 8})
 
