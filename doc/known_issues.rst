@@ -239,6 +239,12 @@ Failing tests
        ``top_track_timing_dmrs``, ``top_track_timing_dmrs_random``
      - Delay profile alias of the comb DMRS (above). ``top_track_sco_long``
        runs 200 slots and needs ``SNP_TEST_TIMEOUT=2400``.
+   * - ``top_track_drift_gap``
+     - R3 with the drift accumulator alone (DRX sleep is not built, so the
+       block stays awake through the gap): 50 ppm over 28 idle slots, every
+       beat matches the model and ``G`` reaches -17 as expected, but the BER
+       is 5.2e-3 against the test's limit of 1e-3. Where the errors fall
+       has not been found.
    * - ``top_fft_overrun_forced``
      - The test forces the FFT request handshake to hold a request past the
        overrun limit, because no legal schedule overruns the input buffer.
