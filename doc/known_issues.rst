@@ -293,11 +293,6 @@ Checks not met or not run
      - Not run to completion on the integrated block. The cover points of
        the tracking reports with each presence bit, the measurement FIFO
        overflow and the FFT overrun are not reached by a top-level test.
-   * - Mutant M036
-     - ``snp_sss_front.v`` ``&&`` to ``||`` survived the snp_sss tests when
-       they were run before the bit-exact ``sss_*_model`` tests passed, and
-       both waivers are used, so ``make mutants`` fails on it until it is
-       run against those tests.
    * - ``make pnr``, gate-level reset check
      - Not run to completion, so no routed timing and no netlist simulation
        from X is claimed.
