@@ -374,13 +374,14 @@ The table holds 26 rows on the first eight units, six on the common modules
 and four on the search and tracking units (two on snp_pss, one each on
 snp_sss and snp_trk). Two rows carry a waiver with its reason in the table,
 which is the most allowed. The results of the rows are listed in the table
-itself: 27 killed, 6 proved equivalent and 3 survived, two of them waived.
+itself: 28 killed, 6 proved equivalent and 2 survived, both waived.
 The new rows and the four rows that had no result yet were run with ``make
 mutants ROWS=...`` on two cores, and the others keep the result of their
 earlier run. M035, a changed word of the PSS reference table, survived the
 ``pss_*`` tests and is killed by ``tables_pss_ref``, which compares the
-table with signs computed from the py3gpp PSS. M036 in snp_sss survives
-without a waiver, so ``make mutants`` fails (see :doc:`known_issues`).
+table with signs computed from the py3gpp PSS. M036 in snp_sss survived
+the ``sss_*`` tests that check records against the stimulus and is killed
+by the bit-exact ``sss_*_model`` tests.
 
 Coverage
 --------
