@@ -274,11 +274,11 @@ Checks not met or not run
        SSB-measurement-only schedule is not measured, because it needs DRX
        sleep.
    * - Timing at 76.8 MHz
-     - Placed with ``make place``: snp_fe, snp_grid, snp_rs and snp_pss meet
-       setup and hold at both corners (see ``syn/README.rst``). snp_chest,
-       snp_eq, snp_seq, snp_csr, snp_sss and snp_trk have synthesis figures
-       only after this change, and snp_fft's placement of the changed unit
-       had not finished. The full top level was not synthesized again.
+     - Placed with ``make place``: snp_fe, snp_fft, snp_grid, snp_rs and
+       snp_pss meet setup and hold at both corners (see ``syn/README.rst``).
+       snp_chest, snp_eq, snp_seq, snp_sss and snp_trk have synthesis
+       figures only after their changes, snp_csr has none, and the full top
+       level was not synthesized again.
    * - Full-size synthesis
      - The last ``make synth`` of the whole ``snp_top`` predates the search
        and tracking units: 880,603 cells and 16.3 mm2, with -14.58 ns at the
