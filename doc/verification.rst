@@ -403,54 +403,42 @@ lint``, ``make test``, ``make elab`` and ``make mutants`` in that order. It
 stops at the first stage that fails and prints the elapsed time at the start
 of each stage. The aim for lint, test and elab together is ten minutes.
 
-The stages were timed one at a time with ``/usr/bin/time`` on the
-eight-core host that the team shares. The load average was 14 to 18 during
-the runs, and each stage was held to one or two cores with ``taskset``, so
-the figures are upper bounds for an idle machine with ``nproc`` cores.
+The stage times below come from one ``.ci/run`` in a fresh clone with an
+empty ``HOME``, on the eight-core host while a layout run shared it.
+The runner printed the split of the test stage.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 38 14 12 24
+   :widths: 14 16 70
 
    * - Stage
-     - Command
      - Wall time
-     - CPU time
      - Result
    * - lint
-     - ``taskset -c 3 make lint``
-     - 97 s
-     - 28 s
+     - 31 s
      - pass, 21 tops
-   * - elab
-     - ``taskset -c 2 make elab``
-     - 62 s
-     - 26 s
-     - fails, see :doc:`known_issues`
    * - test
-     - not run whole
-     - 
-     - 
-     - 
+     - 1,419 s
+     - 262 passed, 0 failed, 18 known failures. Builds took 447 s wall
+       (1,340 s summed, longest ``tb_eq`` at 413 s) and the runs 4,947 s
+       summed. ``top_track_sco_long``, a known failure that needs about 30
+       minutes, ends at the 900 s time-out and alone keeps the stage past
+       ten minutes.
+   * - elab
+     - 28 s
+     - pass
    * - mutants
-     - ``taskset -c 6,7 make mutants ROWS="M034 M035 M036 M037"``
-     - 14 min
-     - 
-     - 2 killed, 2 survived
+     - 830 s
+     - 28 killed, 6 equivalent, 2 survived (both waived), with the baseline
+       taken from the test stage
 
-The test stage was not run whole on this host, to keep within the share of
-cores that one member may use. Its runner prints where the time goes: the
-wall and summed time of the builds, the longest build and the five slowest
-runs. On two cores, the 50 tests of the snp_pss, snp_sss and snp_trk benches
-took 362 s (builds 227 s, longest ``tb_sss`` at 123 s, runs 465 s summed).
-
-The mutant stage was not run whole either. Its time goes into building the
-testbench again in every copy of the tree. A row on snp_eq took 343 to 613 s
-on two cores, of which 339 to 463 s was the build of ``tb_eq``, while its
+A mutant row spends most of its time building the testbench again in its
+copy of the tree. Measured row by row on two cores of the loaded host, a row
+on snp_eq took 343 to 613 s, of which 339 to 463 s was the build of ``tb_eq``, while its
 tests ran for 4 to 150 s. Rows on snp_pss, snp_sss and snp_trk took 61 to
 185 s. ``.ci/run`` installs ccache, which ``scripts/run_tests.py`` uses with
-the tree as base folder, so the copies share compiled objects there. ccache
-is not installed on this host, so the figures above are without it.
+the tree as base folder, so the copies share compiled objects there. The
+row-by-row figures were taken before ccache was installed on this host.
 
 Two costs stand out among the tests. The ``rs_*`` tests spend most of their
 time in the case generator, in the Gold generator of py3gpp
