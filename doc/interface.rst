@@ -514,7 +514,18 @@ with ``K_SSB`` in descriptor word 5, bits 21:18, and the identity is
 The job takes a job context and a bank like other jobs and shares its slot.
 snp_sss reads the four symbols once they are written, measures RSRP, SINR
 and the residual CFO, tests the eight PBCH DMRS hypotheses and writes one
-SSB record. The job finishes when the record is written.
+SSB record.
+
+An SSB job also emits the PBCH LLRs. Its data REs are the PBCH REs of SSB
+symbols 1 to 3 that do not carry PBCH DMRS: 180, 72 and 180 REs, 432 in
+all. The beats follow `Output beats`_ with one layer and QPSK (``Qm`` of
+2), ``axis_tuser`` gives the carrier resource block and subcarrier of each
+RE, and ``FORMAT`` 1 gives the equalized symbols instead. The LLRs are not
+descrambled. The channel estimate of a PBCH symbol comes from the PBCH DMRS
+of the descriptor's ``SSB_INDEX`` and ``HALF_FRAME`` in that symbol and is
+held in the PBCH estimate buffer of snp_chest, so an SSB job never takes one
+of the three data estimate buffers. The job finishes when its record is
+written and its last beat is accepted.
 
 Tracking
 --------
