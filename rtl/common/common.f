@@ -1,3 +1,4 @@
++incdir+../include
 snp_clk_gate.v
 snp_rst_sync.v
 snp_mul.v
