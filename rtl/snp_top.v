@@ -30,6 +30,8 @@ module snp_top (
     output wire irq
 );
 
+  `include "snp_defs.vh"
+
   // Reset and gated clocks
   wire         top_rst_n;
   wire         top_clk_fe;
@@ -43,6 +45,7 @@ module snp_top (
   wire         top_clk_pss;
   wire         top_clk_sss;
   wire         top_clk_trk;
+  wire         top_clk_core;
 
   // Unit outputs
   wire         seq_smp_valid;
@@ -102,6 +105,16 @@ module snp_top (
   wire         seq_gate_eq;
   wire         seq_gate_csr;
   wire         seq_buf_sleep;
+  wire         seq_gate_core;
+  wire [  6:0] seq_ram_sleep;
+  wire         seq_asleep;
+  wire [ 31:0] seq_drx_slept;
+  wire         cfg_drx_enable;
+  wire [ 23:0] cfg_drx_sleep_lead;
+  wire [ 15:0] cfg_drx_lead_fe;
+  wire [ 15:0] cfg_drx_lead_fft;
+  wire [ 15:0] cfg_drx_lead_pss;
+  wire [ 15:0] cfg_drx_lead_trk;
   wire         seq_gating;
   wire         csr_push_req;
   wire [191:0] csr_push_desc;
@@ -406,8 +419,16 @@ module snp_top (
       .gclk   (top_clk_trk)
   );
 
+  snp_clk_gate u_gate_core (
+      .clk    (clk),
+      .en     (seq_gate_core),
+      .test_en(test_en),
+      .gclk   (top_clk_core)
+  );
+
   snp_seq u_seq (
       .clk(clk),
+      .clk_core(top_clk_core),
       .rst_n(top_rst_n),
       .trx_strobe(trx_strobe),
       .trx_a0_i(trx_a0_i),
@@ -574,8 +595,18 @@ module snp_top (
       .seq_gate_chest(seq_gate_chest),
       .seq_gate_eq(seq_gate_eq),
       .seq_gate_csr(seq_gate_csr),
+      .seq_gate_core(seq_gate_core),
       .seq_buf_sleep(seq_buf_sleep),
-      .seq_gating(seq_gating)
+      .seq_ram_sleep(seq_ram_sleep),
+      .seq_gating(seq_gating),
+      .seq_asleep(seq_asleep),
+      .seq_drx_slept(seq_drx_slept),
+      .cfg_drx_enable(cfg_drx_enable),
+      .cfg_drx_sleep_lead(cfg_drx_sleep_lead),
+      .cfg_drx_lead_fe(cfg_drx_lead_fe),
+      .cfg_drx_lead_fft(cfg_drx_lead_fft),
+      .cfg_drx_lead_pss(cfg_drx_lead_pss),
+      .cfg_drx_lead_trk(cfg_drx_lead_trk)
   );
 
   snp_csr u_csr (
@@ -594,6 +625,7 @@ module snp_top (
       .apb_pslverr(apb_pslverr),
       .irq(irq),
       .seq_gate_csr(seq_gate_csr),
+      .seq_gate_core(seq_gate_core),
       .seq_commit(seq_commit),
       .seq_srst(seq_srst),
       .seq_count(seq_count),
@@ -659,7 +691,15 @@ module snp_top (
       .cfg_trk_ds_class(cfg_trk_ds_class),
       .cfg_trk_record(cfg_trk_record),
       .cfg_trk_gains(cfg_trk_gains),
-      .csr_trk_clear(csr_trk_clear)
+      .csr_trk_clear(csr_trk_clear),
+      .seq_asleep(seq_asleep),
+      .seq_drx_slept(seq_drx_slept),
+      .cfg_drx_enable(cfg_drx_enable),
+      .cfg_drx_sleep_lead(cfg_drx_sleep_lead),
+      .cfg_drx_lead_fe(cfg_drx_lead_fe),
+      .cfg_drx_lead_fft(cfg_drx_lead_fft),
+      .cfg_drx_lead_pss(cfg_drx_lead_pss),
+      .cfg_drx_lead_trk(cfg_drx_lead_trk)
   );
 
   snp_fe u_fe (
@@ -1028,7 +1068,7 @@ module snp_top (
       .seq_slot_count(seq_slot_count),
       .seq_count(seq_count),
       .seq_timing_d(seq_timing_d),
-      .seq_ram_sleep_trk(1'b0),
+      .seq_ram_sleep_trk(seq_ram_sleep[SNP_RAM_TRK]),
       .fft_cp_valid(fft_cp_valid),
       .fft_cp_bank(fft_cp_bank),
       .fft_cp_sym(fft_cp_sym),

@@ -52,6 +52,12 @@
 #define SNP_REG_MEAS1                    0x0ACu
 #define SNP_REG_MEAS2                    0x0B0u
 #define SNP_REG_MEAS3                    0x0B4u
+#define SNP_REG_DRX_CFG                  0x0B8u
+#define SNP_REG_DRX_SLEEP                0x0BCu
+#define SNP_REG_DRX_LEAD0                0x0C0u
+#define SNP_REG_DRX_LEAD1                0x0C4u
+#define SNP_REG_DRX_STATUS               0x0C8u
+#define SNP_REG_DRX_SLEPT                0x0CCu
 
 /* Fixed values */
 #define SNP_ID_VALUE                     0x534E5052u
@@ -181,6 +187,16 @@
 #define SNP_MS_COUNT_W                   6u
 #define SNP_MS_DROPPED_LSB               8u
 #define SNP_MS_DROPPED_W                 8u
+
+/* DRX_CFG, DRX_SLEEP, DRX_LEAD0, DRX_LEAD1, DRX_STATUS */
+#define SNP_DRX_ENABLE_BIT               0u
+#define SNP_DRX_SLEEP_LEAD_W             24u
+#define SNP_DRX_LEAD_W                   16u
+#define SNP_DRX_LEAD0_FE_LSB             0u
+#define SNP_DRX_LEAD0_FFT_LSB            16u
+#define SNP_DRX_LEAD1_PSS_LSB            0u
+#define SNP_DRX_LEAD1_TRK_LSB            16u
+#define SNP_DRX_ASLEEP_BIT               0u
 
 /* Descriptor words, six 32-bit words staged in DESC0 to DESC5 */
 

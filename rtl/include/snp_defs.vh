@@ -214,3 +214,15 @@ localparam integer SNP_MR_DS_CLASS_LSB = 17;
 // Tracking
 localparam integer SNP_TRK_STEP_W = 8;
 localparam integer SNP_SLOT_COUNT_W = 14;
+
+// DRX sleep and RAM groups
+localparam integer SNP_DRX_SETTLE_W = 3;
+localparam integer SNP_DRX_SLEPT_W = 32;
+localparam integer SNP_RAM_GROUPS = 7;
+localparam integer SNP_RAM_BUF = 0;
+localparam integer SNP_RAM_GRID = 1;
+localparam integer SNP_RAM_CHEST = 2;
+localparam integer SNP_RAM_EQ = 3;
+localparam integer SNP_RAM_PSS = 4;
+localparam integer SNP_RAM_SSS = 5;
+localparam integer SNP_RAM_TRK = 6;

@@ -190,4 +190,6 @@ localparam integer SNP_MS_DROPPED_W = 8;
 localparam integer SNP_DRX_ENABLE_BIT = 0;
 localparam integer SNP_DRX_SLEEP_LEAD_W = 24;
 localparam integer SNP_DRX_LEAD_W = 16;
+localparam integer SNP_DRX_LEAD_LOW_LSB = 0;
+localparam integer SNP_DRX_LEAD_HIGH_LSB = 16;
 localparam integer SNP_DRX_ASLEEP_BIT = 0;

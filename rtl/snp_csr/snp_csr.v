@@ -16,6 +16,7 @@ module snp_csr (
     output wire         apb_pslverr,
     output reg          irq,
     input  wire         seq_gate_csr,
+    input  wire         seq_gate_core,
     input  wire         seq_commit,
     input  wire         seq_srst,
     input  wire [ 63:0] seq_count,
@@ -43,6 +44,8 @@ module snp_csr (
     input  wire [127:0] sss_meas_data,
     input  wire         trk_rec_valid,
     input  wire [127:0] trk_rec_data,
+    input  wire         seq_asleep,
+    input  wire [ 31:0] seq_drx_slept,
     output wire         csr_push_req,
     output wire [191:0] csr_push_desc,
     output wire         csr_enable,
@@ -81,7 +84,13 @@ module snp_csr (
     output wire         cfg_trk_ds_class,
     output wire         cfg_trk_record,
     output wire [ 23:0] cfg_trk_gains,
-    output reg          csr_trk_clear
+    output reg          csr_trk_clear,
+    output wire         cfg_drx_enable,
+    output wire [ 23:0] cfg_drx_sleep_lead,
+    output wire [ 15:0] cfg_drx_lead_fe,
+    output wire [ 15:0] cfg_drx_lead_fft,
+    output wire [ 15:0] cfg_drx_lead_pss,
+    output wire [ 15:0] cfg_drx_lead_trk
 );
 
   `include "snp_defs.vh"
@@ -112,6 +121,7 @@ module snp_csr (
   localparam [31:0] CSR_SEARCH_PERIOD_MASK = 32'h001F_FFFF;
   localparam [31:0] CSR_SEARCH_PERIOD_RESET = {11'd0, SNP_SEARCH_PERIOD_RESET};
   localparam [31:0] CSR_TRK_CFG_MASK = 32'hFFFF_FF1F;
+  localparam [31:0] CSR_DRX_SLEEP_MASK = 32'h00FF_FFFF;
 
   // Access phase
   reg csr_started;
@@ -138,6 +148,10 @@ module snp_csr (
   reg [31:0] csr_search_cfg;
   reg [31:0] csr_search_period;
   reg [31:0] csr_trk_cfg;
+  reg csr_drx_enable;
+  reg [31:0] csr_drx_sleep;
+  reg [31:0] csr_drx_lead0;
+  reg [31:0] csr_drx_lead1;
 
   wire [31:0] csr_timing_pending;
   wire [31:0] csr_timing_active;
@@ -201,12 +215,17 @@ module snp_csr (
   wire csr_hit_search_period = csr_word_addr == SNP_REG_SEARCH_PERIOD[11:2];
   wire csr_hit_trk_cfg = csr_word_addr == SNP_REG_TRK_CFG[11:2];
   wire csr_hit_meas3 = csr_word_addr == SNP_REG_MEAS3[11:2];
+  wire csr_hit_drx_cfg = csr_word_addr == SNP_REG_DRX_CFG[11:2];
+  wire csr_hit_drx_sleep = csr_word_addr == SNP_REG_DRX_SLEEP[11:2];
+  wire csr_hit_drx_lead0 = csr_word_addr == SNP_REG_DRX_LEAD0[11:2];
+  wire csr_hit_drx_lead1 = csr_word_addr == SNP_REG_DRX_LEAD1[11:2];
   wire csr_hit_desc = csr_word_addr >= SNP_REG_DESC0[11:2] && csr_word_addr <= SNP_REG_DESC5[11:2];
   wire [2:0] csr_desc_index = csr_word_addr[2:0];
 
   // Access phase timing
   wire csr_srst_busy = csr_srst_pending || seq_srst || eq_closing;
-  wire csr_first = apb_psel && apb_penable && !csr_started && seq_gate_csr;
+  // Hold the access until the register file and the sequencer core are clocked
+  wire csr_first = apb_psel && apb_penable && !csr_started && seq_gate_csr && seq_gate_core;
   wire csr_push_first = csr_first && apb_pwrite && csr_hit_push;
   wire csr_complete = apb_pready;
   wire csr_write = csr_complete && apb_pwrite;
@@ -317,6 +336,12 @@ module snp_csr (
       SNP_REG_MEAS1[11:2]:         csr_read_data = csr_meas_head[63:32];
       SNP_REG_MEAS2[11:2]:         csr_read_data = csr_meas_head[95:64];
       SNP_REG_MEAS3[11:2]:         csr_read_data = csr_meas_head[127:96];
+      SNP_REG_DRX_CFG[11:2]:       csr_read_data[SNP_DRX_ENABLE_BIT] = csr_drx_enable;
+      SNP_REG_DRX_SLEEP[11:2]:     csr_read_data = csr_drx_sleep;
+      SNP_REG_DRX_LEAD0[11:2]:     csr_read_data = csr_drx_lead0;
+      SNP_REG_DRX_LEAD1[11:2]:     csr_read_data = csr_drx_lead1;
+      SNP_REG_DRX_STATUS[11:2]:    csr_read_data[SNP_DRX_ASLEEP_BIT] = seq_asleep;
+      SNP_REG_DRX_SLEPT[11:2]:     csr_read_data = seq_drx_slept;
       default:                     csr_mapped = 1'b0;
     endcase
   end
@@ -426,6 +451,10 @@ module snp_csr (
       csr_search_cfg    <= SNP_SEARCH_CFG_RESET;
       csr_search_period <= CSR_SEARCH_PERIOD_RESET;
       csr_trk_cfg       <= 32'd0;
+      csr_drx_enable    <= 1'b0;
+      csr_drx_sleep     <= 32'd0;
+      csr_drx_lead0     <= 32'd0;
+      csr_drx_lead1     <= 32'd0;
     end else if (csr_write) begin
       if (csr_hit_ctrl && apb_pstrb[0]) begin
         csr_enable_q <= apb_pwdata[SNP_CTRL_ENABLE_BIT];
@@ -461,6 +490,18 @@ module snp_csr (
       end
       if (csr_hit_trk_cfg) begin
         csr_trk_cfg <= ((csr_trk_cfg & ~csr_byte_mask) | csr_wdata_masked) & CSR_TRK_CFG_MASK;
+      end
+      if (csr_hit_drx_cfg && apb_pstrb[0]) begin
+        csr_drx_enable <= apb_pwdata[SNP_DRX_ENABLE_BIT];
+      end
+      if (csr_hit_drx_sleep) begin
+        csr_drx_sleep <= ((csr_drx_sleep & ~csr_byte_mask) | csr_wdata_masked) & CSR_DRX_SLEEP_MASK;
+      end
+      if (csr_hit_drx_lead0) begin
+        csr_drx_lead0 <= (csr_drx_lead0 & ~csr_byte_mask) | csr_wdata_masked;
+      end
+      if (csr_hit_drx_lead1) begin
+        csr_drx_lead1 <= (csr_drx_lead1 & ~csr_byte_mask) | csr_wdata_masked;
       end
     end
   end
@@ -703,5 +744,11 @@ module snp_csr (
   assign cfg_trk_ds_class     = csr_trk_cfg[SNP_TRK_DS_CLASS_BIT];
   assign cfg_trk_record       = csr_trk_cfg[SNP_TRK_RECORD_BIT];
   assign cfg_trk_gains        = csr_trk_cfg[SNP_TRK_GAINS_LSB+:SNP_TRK_GAINS_W];
+  assign cfg_drx_enable       = csr_drx_enable;
+  assign cfg_drx_sleep_lead   = csr_drx_sleep[SNP_DRX_SLEEP_LEAD_W-1:0];
+  assign cfg_drx_lead_fe      = csr_drx_lead0[SNP_DRX_LEAD_LOW_LSB+:SNP_DRX_LEAD_W];
+  assign cfg_drx_lead_fft     = csr_drx_lead0[SNP_DRX_LEAD_HIGH_LSB+:SNP_DRX_LEAD_W];
+  assign cfg_drx_lead_pss     = csr_drx_lead1[SNP_DRX_LEAD_LOW_LSB+:SNP_DRX_LEAD_W];
+  assign cfg_drx_lead_trk     = csr_drx_lead1[SNP_DRX_LEAD_HIGH_LSB+:SNP_DRX_LEAD_W];
 
 endmodule

@@ -5,4 +5,5 @@ snp_seq_queue.v
 snp_seq_slot.v
 snp_seq_search.v
 snp_seq_track.v
+snp_seq_drx.v
 snp_seq.v

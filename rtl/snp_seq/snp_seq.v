@@ -2,6 +2,7 @@
 
 module snp_seq (
     input  wire         clk,
+    input  wire         clk_core,
     input  wire         rst_n,
     input  wire         trx_strobe,
     input  wire [ 11:0] trx_a0_i,
@@ -28,6 +29,12 @@ module snp_seq (
     input  wire         csr_trk_clear,
     input  wire [  3:0] cfg_search_bursts,
     input  wire [ 20:0] cfg_search_period,
+    input  wire         cfg_drx_enable,
+    input  wire [ 23:0] cfg_drx_sleep_lead,
+    input  wire [ 15:0] cfg_drx_lead_fe,
+    input  wire [ 15:0] cfg_drx_lead_fft,
+    input  wire [ 15:0] cfg_drx_lead_pss,
+    input  wire [ 15:0] cfg_drx_lead_trk,
     output wire         seq_smp_valid,
     output wire [ 47:0] seq_smp_data,
     output wire [ 63:0] seq_smp_index,
@@ -168,8 +175,12 @@ module snp_seq (
     output wire         seq_gate_pss,
     output wire         seq_gate_sss,
     output wire         seq_gate_trk,
+    output wire         seq_gate_core,
     output wire         seq_buf_sleep,
-    output wire         seq_gating
+    output wire [  6:0] seq_ram_sleep,
+    output wire         seq_gating,
+    output wire         seq_asleep,
+    output wire [ 31:0] seq_drx_slept
 );
 
   `include "snp_defs.vh"
@@ -321,7 +332,7 @@ module snp_seq (
   assign seq_commit = seq_smp_boundary;
 
   snp_seq_queue u_queue (
-      .clk                (clk),
+      .clk                (clk_core),
       .rst_n              (rst_n),
       .seq_clear          (seq_srst_copy[SEQ_COPY_QUEUE]),
       .csr_push_req       (csr_push_req),
@@ -346,7 +357,7 @@ module snp_seq (
   );
 
   snp_seq_slot u_slot (
-      .clk                    (clk),
+      .clk                    (clk_core),
       .rst_n                  (rst_n),
       .seq_srst               (seq_srst_copy[SEQ_COPY_SLOT]),
       .seq_srst_first         (seq_srst_first),
@@ -437,7 +448,7 @@ module snp_seq (
   );
 
   snp_seq_search u_search (
-      .clk                  (clk),
+      .clk                  (clk_core),
       .rst_n                (rst_n),
       .seq_srst             (seq_srst_copy[SEQ_COPY_SEARCH]),
       .seq_smp_valid        (seq_smp_valid),
@@ -565,12 +576,55 @@ module snp_seq (
 
   assign seq_busy                                  = seq_queue_count != 4'd0 || seq_jobs_active;
 
-  // Open every gate while gating is off or around the soft reset
-  wire seq_open_all = !cfg_gating || seq_srst_state != SEQ_SRST_IDLE;
+  // DRX sleep and the per-unit wake leads
+  wire seq_srst_busy = seq_srst_state != SEQ_SRST_IDLE;
+  wire seq_drx_hold_fe;
+  wire seq_drx_hold_pss;
+  wire seq_drx_hold_trk;
+  wire seq_drx_open_fft;
 
-  // Open each gate for work in the unit or a request headed for it
-  assign seq_gate_fe = seq_open_all || seq_smp_valid || !fe_idle;
-  assign seq_gate_fft = seq_open_all || seq_fft_req_valid || chest_ifft_valid || !fft_idle;
+  wire seq_units_idle = fe_idle && fft_idle && grid_idle && rs_idle && chest_idle && eq_idle &&
+      pss_idle && sss_idle && trk_idle;
+  wire seq_core_idle = !seq_jobs_active && !seq_requests_pending && !seq_search_run;
+
+  snp_seq_drx u_drx (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_gating        (cfg_gating),
+      .cfg_drx_enable    (cfg_drx_enable),
+      .cfg_drx_sleep_lead(cfg_drx_sleep_lead),
+      .cfg_drx_lead_fe   (cfg_drx_lead_fe),
+      .cfg_drx_lead_fft  (cfg_drx_lead_fft),
+      .cfg_drx_lead_pss  (cfg_drx_lead_pss),
+      .cfg_drx_lead_trk  (cfg_drx_lead_trk),
+      .cfg_wake_lead     (cfg_wake_lead),
+      .seq_timing_d      (seq_timing_d),
+      .seq_count         (seq_count),
+      .seq_smp_valid     (seq_smp_valid),
+      .seq_head_valid    (seq_head_valid),
+      .seq_head_t        (seq_head_desc[32+:64]),
+      .seq_queue_pop     (seq_queue_pop),
+      .csr_push_req      (csr_push_req),
+      .seq_srst_busy     (seq_srst_busy),
+      .seq_units_idle    (seq_units_idle),
+      .seq_core_idle     (seq_core_idle),
+      .seq_asleep        (seq_asleep),
+      .seq_drx_hold_fe   (seq_drx_hold_fe),
+      .seq_drx_hold_pss  (seq_drx_hold_pss),
+      .seq_drx_hold_trk  (seq_drx_hold_trk),
+      .seq_drx_open_fft  (seq_drx_open_fft),
+      .seq_drx_slept     (seq_drx_slept)
+  );
+
+  // Open every gate while gating is off or around the soft reset
+  wire seq_open_all = !cfg_gating || seq_srst_busy;
+
+  // Open each gate for work in the unit or a request headed for it. Samples,
+  // search taps and boundaries are not requests while the block sleeps or
+  // while the unit waits for its lead.
+  assign seq_gate_fe = seq_open_all || seq_smp_valid && !seq_drx_hold_fe || !fe_idle;
+  assign seq_gate_fft = seq_open_all || seq_fft_req_valid || chest_ifft_valid || !fft_idle ||
+      seq_drx_open_fft;
   assign seq_gate_buf = seq_gate_fft || fe_buf_we;
   assign seq_gate_grid = seq_open_all || !grid_idle || fft_out_valid || chest_grid_req ||
       eq_grid_req || seq_bank_alloc || seq_bank_release;
@@ -582,11 +636,34 @@ module snp_seq (
 
   // snp_pss runs every cycle of a search, from its decimated-sample FIFO
   assign seq_gate_pss = seq_open_all || !pss_idle || seq_search_run || seq_search_end ||
-      fe_pss_valid;
+      fe_pss_valid && !seq_drx_hold_pss;
   assign seq_gate_sss = seq_open_all || !sss_idle || seq_job_valid || seq_sss_start ||
       seq_search_end;
-  assign seq_gate_trk = seq_open_all || !trk_idle || seq_smp_boundary || fft_cp_valid ||
-      fft_out_valid && fft_out_inverse || chest_trk_valid || csr_trk_clear;
+  assign seq_gate_trk = seq_open_all || !trk_idle || seq_smp_boundary && !seq_drx_hold_trk ||
+      fft_cp_valid || fft_out_valid && fft_out_inverse || chest_trk_valid || csr_trk_clear;
+
+  // Keep the queue, dispatch, slots and search running for a few cycles
+  // after their last work, so that the event, status and push answers they
+  // register on the way out still get their clock edge.
+  localparam [1:0] SEQ_CORE_TAIL = 2'd3;
+  reg  [1:0] seq_core_tail;
+  wire       seq_core_work = !seq_core_idle || seq_queue_count != 4'd0 && !seq_asleep;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_core_tail <= SEQ_CORE_TAIL;
+    end else if (seq_open_all || apb_psel || csr_push_req || seq_core_work || eq_job_done ||
+                 sss_job_done) begin
+      seq_core_tail <= SEQ_CORE_TAIL;
+    end else if (seq_core_tail != 2'd0) begin
+      seq_core_tail <= seq_core_tail - 2'd1;
+    end
+  end
+
+  // A push request always comes inside an access, so apb_psel covers it,
+  // and snp_csr waits for this enable before it requests one.
+  assign seq_gate_core = seq_open_all || apb_psel || seq_core_work || eq_job_done ||
+      sss_job_done || seq_core_tail != 2'd0;
 
   // Sleep the input buffer while no slot can need its samples
   always @(posedge clk or negedge rst_n) begin
@@ -597,7 +674,27 @@ module snp_seq (
     end
   end
 
+  // Sleep every other RAM group while its unit has no job that can use it
+  reg [SNP_RAM_GROUPS-1:1] seq_ram_sleep_q;
+  wire seq_no_slot = seq_slots == 2'd0 && !seq_search_active;
+  wire seq_no_ctx = seq_ctx_used == 3'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_ram_sleep_q <= {(SNP_RAM_GROUPS - 1) {1'b0}};
+    end else begin
+      seq_ram_sleep_q[SNP_RAM_GRID] <= !seq_open_all && seq_no_slot && grid_idle;
+      seq_ram_sleep_q[SNP_RAM_CHEST] <= !seq_open_all && seq_no_slot && seq_no_ctx && chest_idle;
+      seq_ram_sleep_q[SNP_RAM_EQ] <= !seq_open_all && seq_no_slot && seq_no_ctx && eq_idle;
+      seq_ram_sleep_q[SNP_RAM_PSS]   <= !seq_open_all && !seq_search_active && !seq_search_run &&
+          pss_idle;
+      seq_ram_sleep_q[SNP_RAM_SSS] <= !seq_open_all && seq_no_slot && seq_no_ctx && sss_idle;
+      seq_ram_sleep_q[SNP_RAM_TRK] <= !seq_open_all && seq_no_slot && trk_idle;
+    end
+  end
+
   assign seq_buf_sleep = seq_buf_sleep_q;
+  assign seq_ram_sleep = {seq_ram_sleep_q, seq_buf_sleep_q};
   assign seq_gating = cfg_gating;
 
 endmodule

@@ -1,0 +1,211 @@
+// DRX sleep and wake timer
+
+module snp_seq_drx (
+    input  wire        clk,
+    input  wire        rst_n,
+    input  wire        cfg_gating,
+    input  wire        cfg_drx_enable,
+    input  wire [23:0] cfg_drx_sleep_lead,
+    input  wire [15:0] cfg_drx_lead_fe,
+    input  wire [15:0] cfg_drx_lead_fft,
+    input  wire [15:0] cfg_drx_lead_pss,
+    input  wire [15:0] cfg_drx_lead_trk,
+    input  wire [11:0] cfg_wake_lead,
+    input  wire [15:0] seq_timing_d,
+    input  wire [63:0] seq_count,
+    input  wire        seq_smp_valid,
+    input  wire        seq_head_valid,
+    input  wire [63:0] seq_head_t,
+    input  wire        seq_queue_pop,
+    input  wire        csr_push_req,
+    input  wire        seq_srst_busy,
+    input  wire        seq_units_idle,
+    input  wire        seq_core_idle,
+    output wire        seq_asleep,
+    output wire        seq_drx_hold_fe,
+    output wire        seq_drx_hold_pss,
+    output wire        seq_drx_hold_trk,
+    output wire        seq_drx_open_fft,
+    output reg  [31:0] seq_drx_slept
+);
+
+  `include "snp_defs.vh"
+
+  localparam [1:0] DRX_AWAKE = 2'd0;
+  localparam [1:0] DRX_ASLEEP = 2'd1;
+  localparam [1:0] DRX_WAKING = 2'd2;
+
+  localparam [SNP_DRX_SETTLE_W-1:0] DRX_SETTLE_CYCLES = 5;
+  localparam [SNP_DRX_SLEPT_W-1:0] DRX_SLEPT_MAX = {SNP_DRX_SLEPT_W{1'b1}};
+
+  reg [1:0] drx_state;
+  reg [SNP_DRX_SETTLE_W-1:0] drx_settle;
+
+  // Head time pipeline
+  reg drx_head_ok_s1;
+  reg [64:0] drx_head_time_s1;
+  reg [15:0] drx_max_lead_s1;
+  reg [63:0] drx_far_count_s1;
+  reg drx_head_ok_s2;
+  reg [63:0] drx_head_time_s2;
+  reg [63:0] drx_wake_time_s2;
+  reg [63:0] drx_open_fe_s2;
+  reg [63:0] drx_open_fft_s2;
+  reg [63:0] drx_open_pss_s2;
+  reg [63:0] drx_open_trk_s2;
+  reg drx_far_s2;
+  reg drx_wake_due;
+  reg drx_passed;
+  reg drx_far;
+  reg drx_due_fe;
+  reg drx_due_fft;
+  reg drx_due_pss;
+  reg drx_due_trk;
+
+  wire [64:0] drx_head_t_ext = {1'b0, seq_head_t};
+  wire [64:0] drx_d_ext = {{49{seq_timing_d[15]}}, seq_timing_d};
+  wire [64:0] drx_lead_ext = {53'd0, cfg_wake_lead};
+  wire [64:0] drx_head_sum = drx_head_t_ext + drx_d_ext - drx_lead_ext;
+  wire [                15:0] drx_max_front = cfg_drx_lead_fe > cfg_drx_lead_fft ?
+      cfg_drx_lead_fe : cfg_drx_lead_fft;
+  wire [                15:0] drx_max_back = cfg_drx_lead_pss > cfg_drx_lead_trk ?
+      cfg_drx_lead_pss : cfg_drx_lead_trk;
+
+  // Subtract a lead from the head time, stopping at zero
+  function [63:0] drx_before;
+    input [63:0] time_value;
+    input [15:0] lead;
+    begin
+      if (time_value < {48'd0, lead}) begin
+        drx_before = 64'd0;
+      end else begin
+        drx_before = time_value - {48'd0, lead};
+      end
+    end
+  endfunction
+
+  // Stage 1: head T + D - LEAD, the largest lead and the sleep horizon
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drx_head_ok_s1   <= 1'b0;
+      drx_head_time_s1 <= 65'd0;
+      drx_max_lead_s1  <= 16'd0;
+      drx_far_count_s1 <= 64'd0;
+    end else begin
+      drx_head_ok_s1   <= seq_head_valid;
+      drx_head_time_s1 <= drx_head_sum;
+      drx_max_lead_s1  <= drx_max_front > drx_max_back ? drx_max_front : drx_max_back;
+      drx_far_count_s1 <= seq_count + {40'd0, cfg_drx_sleep_lead};
+    end
+  end
+
+  // A head time below zero is already due
+  wire [63:0] drx_head_time_s1_clamped = drx_head_time_s1[64] ? 64'd0 : drx_head_time_s1[63:0];
+
+  // Stage 2: wake times of the block and of each unit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drx_head_ok_s2   <= 1'b0;
+      drx_head_time_s2 <= 64'd0;
+      drx_wake_time_s2 <= 64'd0;
+      drx_open_fe_s2   <= 64'd0;
+      drx_open_fft_s2  <= 64'd0;
+      drx_open_pss_s2  <= 64'd0;
+      drx_open_trk_s2  <= 64'd0;
+      drx_far_s2       <= 1'b0;
+    end else begin
+      drx_head_ok_s2   <= drx_head_ok_s1;
+      drx_head_time_s2 <= drx_head_time_s1_clamped;
+      drx_wake_time_s2 <= drx_before(drx_head_time_s1_clamped, drx_max_lead_s1);
+      drx_open_fe_s2   <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_fe);
+      drx_open_fft_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_fft);
+      drx_open_pss_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_pss);
+      drx_open_trk_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_trk);
+      drx_far_s2       <= drx_head_time_s1_clamped > drx_far_count_s1;
+    end
+  end
+
+  // Stage 3: compare with the counter
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drx_wake_due <= 1'b0;
+      drx_passed   <= 1'b0;
+      drx_far      <= 1'b1;
+      drx_due_fe   <= 1'b0;
+      drx_due_fft  <= 1'b0;
+      drx_due_pss  <= 1'b0;
+      drx_due_trk  <= 1'b0;
+    end else begin
+      drx_wake_due <= drx_head_ok_s2 && seq_count >= drx_wake_time_s2;
+      drx_passed   <= drx_head_ok_s2 && seq_count > drx_head_time_s2;
+      drx_far      <= !drx_head_ok_s2 || drx_far_s2;
+      drx_due_fe   <= drx_head_ok_s2 && cfg_drx_lead_fe != 16'd0 && seq_count >= drx_open_fe_s2;
+      drx_due_fft  <= drx_head_ok_s2 && cfg_drx_lead_fft != 16'd0 && seq_count >= drx_open_fft_s2;
+      drx_due_pss  <= drx_head_ok_s2 && cfg_drx_lead_pss != 16'd0 && seq_count >= drx_open_pss_s2;
+      drx_due_trk  <= drx_head_ok_s2 && cfg_drx_lead_trk != 16'd0 && seq_count >= drx_open_trk_s2;
+    end
+  end
+
+  // Hold sleep entry off until a push or a pop has passed the pipeline
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drx_settle <= DRX_SETTLE_CYCLES;
+    end else if (csr_push_req || seq_queue_pop || seq_srst_busy) begin
+      drx_settle <= DRX_SETTLE_CYCLES;
+    end else if (drx_settle != {SNP_DRX_SETTLE_W{1'b0}}) begin
+      drx_settle <= drx_settle - 1'b1;
+    end
+  end
+
+  wire drx_allowed = cfg_drx_enable && cfg_gating && !seq_srst_busy;
+  wire drx_enter = drx_allowed && !csr_push_req && drx_settle == {SNP_DRX_SETTLE_W{1'b0}} &&
+      seq_units_idle && seq_core_idle && drx_far && !drx_wake_due;
+  wire drx_abort = !drx_allowed || csr_push_req;
+
+  // Sleep, wake on the timer, then follow the head job to its dispatch
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drx_state <= DRX_AWAKE;
+    end else begin
+      case (drx_state)
+        DRX_AWAKE: begin
+          if (drx_enter) begin
+            drx_state <= DRX_ASLEEP;
+          end
+        end
+        DRX_ASLEEP: begin
+          if (drx_abort) begin
+            drx_state <= DRX_AWAKE;
+          end else if (drx_wake_due) begin
+            drx_state <= DRX_WAKING;
+          end
+        end
+        default: begin
+          if (drx_abort || seq_queue_pop || !seq_head_valid || drx_passed) begin
+            drx_state <= DRX_AWAKE;
+          end
+        end
+      endcase
+    end
+  end
+
+  wire drx_waking = drx_state == DRX_WAKING;
+
+  assign seq_asleep = drx_state == DRX_ASLEEP;
+
+  // A unit follows its own lead while the block wakes
+  assign seq_drx_hold_fe = seq_asleep || drx_waking && !drx_due_fe;
+  assign seq_drx_hold_pss = seq_asleep || drx_waking && !drx_due_pss;
+  assign seq_drx_hold_trk = seq_asleep || drx_waking && !drx_due_trk;
+  assign seq_drx_open_fft = drx_waking && drx_due_fft;
+
+  // Count samples spent asleep
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_drx_slept <= {SNP_DRX_SLEPT_W{1'b0}};
+    end else if (seq_asleep && seq_smp_valid && seq_drx_slept != DRX_SLEPT_MAX) begin
+      seq_drx_slept <= seq_drx_slept + 1'b1;
+    end
+  end
+
+endmodule
