@@ -16,7 +16,9 @@ bind snp_csr snp_csr_sva u_snp_csr_sva (
     .csr_event_push (csr_event_push),
     .csr_event_drop (csr_event_drop),
     .seq_srst       (seq_srst),
-    .csr_srst_req   (csr_srst_req)
+    .csr_srst_req   (csr_srst_req),
+    .seq_gate_csr   (seq_gate_csr),
+    .seq_gate_core  (seq_gate_core)
 );
 
 bind snp_csr_meas snp_csr_meas_sva u_snp_csr_meas_sva (

@@ -16,8 +16,16 @@ module snp_csr_sva (
     input logic       csr_event_push,
     input logic       csr_event_drop,
     input logic       seq_srst,
-    input logic       csr_srst_req
+    input logic       csr_srst_req,
+    input logic       seq_gate_csr,
+    input logic       seq_gate_core
 );
+
+  // Access answered only once the register file and sequencer clocks ran
+  a_ready_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |->
+      $past(seq_gate_csr && seq_gate_core))
+  else $error("snp_csr: access answered before its clocks ran");
 
   // APB4 completion with one wait state
   a_ready_in_access :

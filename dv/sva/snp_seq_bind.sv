@@ -57,7 +57,9 @@ bind snp_seq snp_seq_sva u_snp_seq_sva (
     .seq_search_end   (seq_search_end),
     .seq_cand_lock    (seq_cand_lock),
     .seq_sss_cand     (seq_sss_cand),
-    .seq_nco_load     (seq_nco_load)
+    .seq_nco_load     (seq_nco_load),
+    .seq_drx_hold_fe  (seq_drx_hold_fe),
+    .seq_drx_hold_trk (seq_drx_hold_trk)
 );
 
 bind snp_seq_slot snp_seq_slot_sva u_snp_seq_slot_sva (

@@ -57,7 +57,9 @@ module snp_seq_sva (
     input logic         seq_search_end,
     input logic [  3:0] seq_cand_lock,
     input logic [  1:0] seq_sss_cand,
-    input logic         seq_nco_load
+    input logic         seq_nco_load,
+    input logic         seq_drx_hold_fe,
+    input logic         seq_drx_hold_trk
 );
 
   wire all_open = seq_gate_fe && seq_gate_fft && seq_gate_buf && seq_gate_grid && seq_gate_rs &&
@@ -165,12 +167,12 @@ module snp_seq_sva (
 
   a_work_opens_gates :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!seq_smp_valid || seq_gate_fe) && (!seq_fft_req_valid || seq_gate_fft) &&
+      (!seq_smp_valid || seq_drx_hold_fe || seq_gate_fe) && (!seq_fft_req_valid || seq_gate_fft) &&
       (!seq_job_valid || seq_gate_chest && seq_gate_eq) &&
       (!(seq_bank_alloc || seq_bank_release) || seq_gate_grid) &&
       (!seq_search_run || seq_gate_pss) && (!seq_search_end || seq_gate_pss && seq_gate_sss) &&
       (!seq_sss_start || seq_gate_sss) && (!seq_job_valid || seq_gate_sss) &&
-      (!seq_smp_boundary || seq_gate_trk))
+      (!seq_smp_boundary || seq_drx_hold_trk || seq_gate_trk))
   else $error("snp_seq: a request met a closed gate");
 
   // Input buffer clocked for every write and awake for every request

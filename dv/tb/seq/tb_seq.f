@@ -15,4 +15,6 @@
 ../../formal/snp_seq_gate_sva.sv
 ../../formal/snp_seq_job_sva.sv
 ../../formal/snp_seq_formal_bind.sv
+../../formal/snp_seq_drx_sva.sv
+../../formal/snp_seq_drx_formal_bind.sv
 tb_seq.sv

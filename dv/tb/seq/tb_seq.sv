@@ -44,6 +44,11 @@ module tb_seq;
   localparam bit [11:0] MEAS0 = 12'h0A8;
   localparam bit [11:0] MEAS3 = 12'h0B4;
   localparam bit [11:0] DRX_CFG = 12'h0B8;
+  localparam bit [11:0] DRX_SLEEP = 12'h0BC;
+  localparam bit [11:0] DRX_LEAD0 = 12'h0C0;
+  localparam bit [11:0] DRX_LEAD1 = 12'h0C4;
+  localparam bit [11:0] DRX_STATUS = 12'h0C8;
+  localparam bit [11:0] DRX_SLEPT = 12'h0CC;
   localparam int ST_PUSH_FULL = 0;
   localparam int ST_PUSH_MALFORMED = 1;
   localparam int ST_PUSH_ORDER = 2;
@@ -269,6 +274,30 @@ module tb_seq;
   logic [ 31:0] seq_nco_inc;
   logic [ 15:0] seq_timing_d;
   logic [  1:0] seq_ds_class;
+  logic         clk_core;
+  logic         seq_gate_core;
+  logic [  6:0] seq_ram_sleep;
+  logic         seq_asleep;
+  logic [ 31:0] seq_drx_slept;
+  logic         cfg_drx_enable;
+  logic [ 23:0] cfg_drx_sleep_lead;
+  logic [ 15:0] cfg_drx_lead_fe;
+  logic [ 15:0] cfg_drx_lead_fft;
+  logic [ 15:0] cfg_drx_lead_pss;
+  logic [ 15:0] cfg_drx_lead_trk;
+
+  // Unit stand-ins: idle flags and requests that the DRX tests drive
+  logic         fe_idle = 1'b1;
+  logic         fft_idle = 1'b1;
+  logic         grid_idle = 1'b1;
+  logic         rs_idle = 1'b1;
+  logic         chest_idle = 1'b1;
+  logic         eq_idle = 1'b1;
+  logic         pss_idle = 1'b1;
+  logic         sss_idle = 1'b1;
+  logic         trk_idle = 1'b1;
+  logic         fe_pss_valid = 1'b0;
+
   snp_rst_sync u_rst_sync (
       .clk        (clk),
       .rst_n_async(rst_n),
@@ -282,8 +311,16 @@ module tb_seq;
       .gclk   (csr_gclk)
   );
 
+  snp_clk_gate u_core_gate (
+      .clk    (clk),
+      .en     (seq_gate_core),
+      .test_en(1'b0),
+      .gclk   (clk_core)
+  );
+
   snp_seq u_seq (
       .clk                 (clk),
+      .clk_core            (clk_core),
       .rst_n               (rst_n_sync),
       .trx_strobe          (trx_strobe),
       .trx_a0_i            (trx_a0_i),
@@ -408,25 +445,25 @@ module tb_seq;
       .seq_event_tag       (seq_event_tag),
       .seq_event_irq       (seq_event_irq),
       .seq_status_set      (seq_status_set),
-      .fe_idle             (1'b1),
+      .fe_idle             (fe_idle),
       .fe_buf_we           (1'b0),
-      .fft_idle            (1'b1),
+      .fft_idle            (fft_idle),
       .fft_out_valid       (1'b0),
       .chest_ifft_valid    (1'b0),
-      .grid_idle           (1'b1),
+      .grid_idle           (grid_idle),
       .chest_grid_req      (1'b0),
       .eq_grid_req         (1'b0),
-      .rs_idle             (1'b1),
+      .rs_idle             (rs_idle),
       .chest_rs_start      (1'b0),
       .eq_rs_start         (1'b0),
-      .chest_idle          (1'b1),
+      .chest_idle          (chest_idle),
       .eq_est_req          (1'b0),
       .eq_sym_done         (1'b0),
-      .eq_idle             (1'b1),
-      .pss_idle            (1'b1),
-      .fe_pss_valid        (1'b0),
-      .sss_idle            (1'b1),
-      .trk_idle            (1'b1),
+      .eq_idle             (eq_idle),
+      .pss_idle            (pss_idle),
+      .fe_pss_valid        (fe_pss_valid),
+      .sss_idle            (sss_idle),
+      .trk_idle            (trk_idle),
       .fft_cp_valid        (1'b0),
       .fft_out_inverse     (1'b0),
       .chest_trk_valid     (1'b0),
@@ -442,7 +479,17 @@ module tb_seq;
       .seq_gate_sss        (seq_gate_sss),
       .seq_gate_trk        (seq_gate_trk),
       .seq_buf_sleep       (seq_buf_sleep),
-      .seq_gating          (seq_gating)
+      .seq_gating          (seq_gating),
+      .seq_gate_core       (seq_gate_core),
+      .seq_ram_sleep       (seq_ram_sleep),
+      .seq_asleep          (seq_asleep),
+      .seq_drx_slept       (seq_drx_slept),
+      .cfg_drx_enable      (cfg_drx_enable),
+      .cfg_drx_sleep_lead  (cfg_drx_sleep_lead),
+      .cfg_drx_lead_fe     (cfg_drx_lead_fe),
+      .cfg_drx_lead_fft    (cfg_drx_lead_fft),
+      .cfg_drx_lead_pss    (cfg_drx_lead_pss),
+      .cfg_drx_lead_trk    (cfg_drx_lead_trk)
   );
 
   snp_csr u_csr (
@@ -461,6 +508,7 @@ module tb_seq;
       .apb_pslverr         (apb_pslverr),
       .irq                 (irq),
       .seq_gate_csr        (seq_gate_csr),
+      .seq_gate_core       (seq_gate_core),
       .seq_commit          (seq_commit),
       .seq_srst            (seq_srst),
       .seq_count           (seq_count),
@@ -526,7 +574,15 @@ module tb_seq;
       .cfg_trk_ds_class    (cfg_trk_ds_class),
       .cfg_trk_record      (cfg_trk_record),
       .cfg_trk_gains       (cfg_trk_gains),
-      .csr_trk_clear       (csr_trk_clear)
+      .csr_trk_clear       (csr_trk_clear),
+      .seq_asleep          (seq_asleep),
+      .seq_drx_slept       (seq_drx_slept),
+      .cfg_drx_enable      (cfg_drx_enable),
+      .cfg_drx_sleep_lead  (cfg_drx_sleep_lead),
+      .cfg_drx_lead_fe     (cfg_drx_lead_fe),
+      .cfg_drx_lead_fft    (cfg_drx_lead_fft),
+      .cfg_drx_lead_pss    (cfg_drx_lead_pss),
+      .cfg_drx_lead_trk    (cfg_drx_lead_trk)
   );
 
   // Check only once the first reset has reached every flop
@@ -1497,6 +1553,7 @@ module tb_seq;
   `include "tb_seq_meas_tests.svh"
   `include "tb_seq_search_tests.svh"
   `include "tb_seq_track_tests.svh"
+  `include "tb_seq_drx_tests.svh"
   `include "tb_seq_tests.svh"
 
   initial begin

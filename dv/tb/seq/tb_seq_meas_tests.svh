@@ -52,6 +52,7 @@ endtask
 // ---------------------------------------------------------------------------
 task automatic test_meas_registers();
   logic [31:0] data;
+  bit err;
   bit cleared = 0;
 
   $display("meas_registers: reset values");
@@ -111,10 +112,33 @@ task automatic test_meas_registers();
   join
   if (cleared) fail("clear pulse without CLEAR written");
 
-  $display("meas_registers: DRX registers are not mapped");
-  for (int a = 12'h0B8; a <= 12'h0CC; a += 4) begin
+  $display("meas_registers: DRX registers, reset values and masks");
+  check_rd(DRX_CFG, 32'h0, "DRX_CFG reset");
+  check_rd(DRX_SLEEP, 32'h0, "DRX_SLEEP reset");
+  check_rd(DRX_LEAD0, 32'h0, "DRX_LEAD0 reset");
+  check_rd(DRX_LEAD1, 32'h0, "DRX_LEAD1 reset");
+  check_rd(DRX_STATUS, 32'h0, "DRX_STATUS reset");
+  check_rd(DRX_SLEPT, 32'h0, "DRX_SLEPT reset");
+  wr(DRX_CFG, 32'hFFFF_FFFE);
+  check_rd(DRX_CFG, 32'h0, "DRX_CFG bits outside ENABLE");
+  wr(DRX_SLEEP, 32'hFFFF_FFFF);
+  check_rd(DRX_SLEEP, 32'h00FF_FFFF, "DRX_SLEEP mask");
+  wr(DRX_LEAD0, 32'h1234_5678);
+  check_rd(DRX_LEAD0, 32'h1234_5678, "DRX_LEAD0");
+  wr(DRX_LEAD1, 32'h9ABC_DEF0);
+  check_rd(DRX_LEAD1, 32'h9ABC_DEF0, "DRX_LEAD1");
+  apb(1, DRX_LEAD1, 32'h0000_0000, 4'b0100, data, err);
+  check_rd(DRX_LEAD1, 32'h9A00_DEF0, "DRX_LEAD1 byte strobe");
+  wr(DRX_STATUS, 32'hFFFF_FFFF);
+  wr(DRX_SLEPT, 32'hFFFF_FFFF);
+  check_rd(DRX_STATUS, 32'h0, "DRX_STATUS read-only");
+  check_rd(DRX_SLEPT, 32'h0, "DRX_SLEPT read-only");
+  wr(DRX_SLEEP, 32'h0);
+  wr(DRX_LEAD0, 32'h0);
+  wr(DRX_LEAD1, 32'h0);
+  for (int a = 12'h0D0; a <= 12'h0DC; a += 4) begin
     rd(12'(a), data, 1);
-    if (data !== 0) fail("unmapped DRX register read not zero");
+    if (data !== 0) fail("unmapped register read not zero");
     wr(12'(a), 32'hFFFF_FFFF, 1);
   end
 endtask

@@ -1,0 +1,513 @@
+// DRX sleep tests
+
+bit     drx_asleep_q = 1'b0;
+bit     psel_q = 1'b0;
+longint drx_rise_cycle = -1;
+longint drx_fall_cycle = -1;
+longint drx_fall_count = -1;
+longint psel_rise_cycle = -1;
+longint drx_samples_asleep = 0;
+longint fft_open_count = -1;
+longint fe_first_index = -1;
+longint pss_open_count = -1;
+longint trk_open_count = -1;
+longint job_count = -1;
+bit     drx_watch_open = 1'b0;
+int     drx_gate_faults = 0;
+longint last_access_cycle = -100;
+
+// Stand-in for the snp_fe search tap: one tap per sample that snp_fe is clocked for
+always @(negedge clk) fe_pss_valid <= seq_smp_valid && seq_gate_fe;
+
+// Follow the sleep edges, the first gate openings and the samples asleep
+always @(posedge clk) begin
+  if (checking) begin
+    if (seq_asleep && !drx_asleep_q) drx_rise_cycle = cycle;
+    if (!seq_asleep && drx_asleep_q) begin
+      drx_fall_cycle = cycle;
+      drx_fall_count = seq_count;
+    end
+    if (apb_psel && !psel_q) psel_rise_cycle = cycle;
+    if (seq_asleep && seq_smp_valid) drx_samples_asleep++;
+    if (seq_asleep && cfg_gating && (seq_gate_fe || seq_gate_fft || seq_gate_buf || seq_gate_grid ||
+                       seq_gate_rs || seq_gate_chest || seq_gate_eq || seq_gate_pss ||
+                       seq_gate_sss || seq_gate_trk)) begin
+      drx_gate_faults++;
+      if (drx_gate_faults < 4) fail("a unit gate opened while the block sleeps");
+    end
+    if (apb_psel) last_access_cycle = cycle;
+    if (seq_asleep && seq_gate_core && cycle > last_access_cycle + 4 &&
+        cycle > drx_rise_cycle + 4) begin
+      drx_gate_faults++;
+      if (drx_gate_faults < 4) fail("sequencer core clocked in sleep without an access");
+    end
+    if (drx_watch_open) begin
+      if (fft_open_count < 0 && seq_gate_fft) fft_open_count = seq_count;
+      if (fe_first_index < 0 && seq_gate_fe && seq_smp_valid) fe_first_index = seq_smp_index;
+      if (pss_open_count < 0 && seq_gate_pss) pss_open_count = seq_count;
+      if (trk_open_count < 0 && seq_gate_trk) trk_open_count = seq_count;
+      if (job_count < 0 && seq_job_valid) job_count = seq_count;
+    end
+  end
+  drx_asleep_q = seq_asleep;
+  psel_q = apb_psel;
+end
+
+// Configure DRX and gating
+task automatic drx_setup(int sleep_lead, int lead_fe, int lead_fft, int lead_pss, int lead_trk);
+  wr(GATE_CFG, 32'h1);
+  wr(DRX_SLEEP, 32'(sleep_lead));
+  wr(DRX_LEAD0, {16'(lead_fft), 16'(lead_fe)});
+  wr(DRX_LEAD1, {16'(lead_trk), 16'(lead_pss)});
+  wr(DRX_CFG, 32'h1);
+endtask
+
+// Wait for a sleep state, failing after a number of cycles
+task automatic drx_wait(bit asleep, int limit, string what);
+  int waited = 0;
+  while (seq_asleep !== asleep && waited < limit) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (seq_asleep !== asleep) fail($sformatf("%s: ASLEEP still %b after %0d cycles", what, !asleep, limit));
+endtask
+
+// Check that the block stays awake for a number of cycles
+task automatic drx_stays_awake(int cycles, string what);
+  repeat (cycles) begin
+    @(posedge clk);
+    if (seq_asleep) begin
+      fail($sformatf("%s: fell asleep", what));
+      return;
+    end
+  end
+endtask
+
+// Stage a descriptor and push it later with push_staged
+task automatic stage(logic [191:0] desc);
+  for (int w = 0; w < 6; w++) wr(DESC0 + 12'(4 * w), desc[32*w+:32]);
+endtask
+
+task automatic push_staged(logic [191:0] desc, string what);
+  int expected;
+  int join_bank;
+  logic [31:0] rdata;
+  bit err;
+  expected = push_outcome(desc, join_bank);
+  apb(1, PUSH, 32'h0, 4'hF, rdata, err);
+  model_push(desc, expected, join_bank);
+  if (err !== (expected != OUT_QUEUED && expected != OUT_JOIN))
+    fail($sformatf("push %s: PSLVERR %b, expected outcome %0d", what, err, expected));
+  $display("  cycle %0d: push %s outcome %0d", cycle, what, expected);
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_drx_entry();
+  longint unsigned origin = 20000;
+  longint unsigned t;
+  logic [31:0] data;
+  string names[9] = '{"fe", "fft", "grid", "rs", "chest", "eq", "pss", "sss", "trk"};
+
+  $display("drx_entry: sleep with an empty queue, DRX_STATUS.ASLEEP");
+  strobe_run = 1;
+  start_timing(origin, 5, 300, 16383);
+  drx_setup(2000, 0, 0, 0, 0);
+  drx_wait(1, 200, "empty queue");
+  check_rd(DRX_STATUS, 32'h1, "DRX_STATUS asleep");
+
+  $display("drx_entry: DRX_CFG.ENABLE and GATE_CFG.GATING are both needed");
+  wr(DRX_CFG, 32'h0);
+  drx_wait(0, 4, "ENABLE clear");
+  check_rd(DRX_STATUS, 32'h0, "DRX_STATUS awake");
+  drx_stays_awake(200, "ENABLE clear");
+  wr(GATE_CFG, 32'h0);
+  wr(DRX_CFG, 32'h1);
+  drx_stays_awake(200, "GATING clear");
+  wr(GATE_CFG, 32'h1);
+  drx_wait(1, 200, "GATING set");
+
+  $display("drx_entry: every unit must be idle");
+  for (int unit = 0; unit < 9; unit++) begin
+    wr(DRX_CFG, 32'h0);
+    drx_wait(0, 4, "ENABLE clear");
+    @(negedge clk);
+    case (unit)
+      0: fe_idle = 1'b0;
+      1: fft_idle = 1'b0;
+      2: grid_idle = 1'b0;
+      3: rs_idle = 1'b0;
+      4: chest_idle = 1'b0;
+      5: eq_idle = 1'b0;
+      6: pss_idle = 1'b0;
+      7: sss_idle = 1'b0;
+      default: trk_idle = 1'b0;
+    endcase
+    wr(DRX_CFG, 32'h1);
+    drx_stays_awake(300, {names[unit], " busy"});
+    @(negedge clk);
+    {fe_idle, fft_idle, grid_idle, rs_idle, chest_idle, eq_idle, pss_idle, sss_idle, trk_idle} =
+        '1;
+    drx_wait(1, 50, {names[unit], " idle again"});
+  end
+
+  $display("drx_entry: the head job must be more than DRX_SLEEP.LEAD away");
+  wr(DRX_CFG, 32'h0);
+  t = model_s_next + 2 * SLOT;
+  push_expect(make_desc(PDSCH, 1, t, 0, 14), OUT_QUEUED, "PDSCH two slots ahead");
+  wait_count(t + 5 - 300 - 2000 - 100);
+  wr(DRX_CFG, 32'h1);
+  drx_wait(1, 200, "head 2,100 samples away");
+  wr(DRX_CFG, 32'h0);
+  wait_count(t + 5 - 300 - 2000 + 20);
+  wr(DRX_CFG, 32'h1);
+  drx_stays_awake(400, "head 1,980 samples away");
+
+  $display("drx_entry: no sleep with a slot in flight");
+  while (!seq_job_valid) @(posedge clk);
+  while (seq_slots == 0) @(posedge clk);
+  drx_stays_awake(100, "slot in flight");
+  drain(3 * SLOT);
+  drx_wait(1, 2 * SLOT * 10, "after the slot");
+  if (drx_gate_faults != 0) fail("unit gates opened in sleep");
+endtask
+
+// ---------------------------------------------------------------------------
+// One sleep that ends on the timer, with the given unit leads
+task automatic drx_timer_case(int lead_fe, int lead_fft, int lead_pss, int lead_trk, int tag);
+  longint unsigned t;
+  longint head_time;
+  longint wake;
+  int max_lead;
+
+  max_lead = lead_fe;
+  if (lead_fft > max_lead) max_lead = lead_fft;
+  if (lead_pss > max_lead) max_lead = lead_pss;
+  if (lead_trk > max_lead) max_lead = lead_trk;
+  $display("drx_wake: leads fe %0d fft %0d pss %0d trk %0d", lead_fe, lead_fft, lead_pss,
+           lead_trk);
+  wr(DRX_LEAD0, {16'(lead_fft), 16'(lead_fe)});
+  wr(DRX_LEAD1, {16'(lead_trk), 16'(lead_pss)});
+  t = model_s_next + 3 * SLOT;
+  push_expect(make_desc(PDSCH, tag, t, 0, 14), OUT_QUEUED, "PDSCH three slots ahead");
+  head_time = longint'(t) + model_d_total() - model_lead;
+  wake = head_time - max_lead;
+  drx_wait(1, 400, "after the push");
+  fft_open_count = -1;
+  fe_first_index = -1;
+  pss_open_count = -1;
+  trk_open_count = -1;
+  job_count = -1;
+  drx_watch_open = 1;
+  while (seq_asleep) @(posedge clk);
+  @(negedge clk);
+  if (drx_fall_count != wake)
+    fail($sformatf("woke at count %0d, expected %0d", drx_fall_count, wake));
+  while (job_count < 0) @(posedge clk);
+  repeat (20) @(posedge clk);
+  drx_watch_open = 0;
+  if (job_count != head_time) fail($sformatf("dispatch at %0d, expected %0d", job_count, head_time));
+  if (lead_fft != 0 && fft_open_count != head_time - lead_fft)
+    fail($sformatf("snp_fft opened at %0d, expected %0d", fft_open_count, head_time - lead_fft));
+  if (lead_fft == 0 && fft_open_count >= 0 && fft_open_count < head_time)
+    fail($sformatf("snp_fft with a zero lead opened at %0d before the dispatch", fft_open_count));
+  if (lead_fe != 0 && fe_first_index != head_time - lead_fe)
+    fail($sformatf("first snp_fe sample %0d, expected %0d", fe_first_index, head_time - lead_fe));
+  if (lead_fe == 0 && fe_first_index < head_time)
+    fail($sformatf("snp_fe with a zero lead took sample %0d before the dispatch", fe_first_index));
+  if (pss_open_count >= 0 && pss_open_count < head_time - lead_pss && pss_open_count < head_time)
+    fail($sformatf("snp_pss opened at %0d before its lead", pss_open_count));
+  if (trk_open_count >= 0 && trk_open_count < head_time - lead_trk && trk_open_count < head_time)
+    fail($sformatf("snp_trk opened at %0d before its lead", trk_open_count));
+  drain(3 * SLOT);
+endtask
+
+task automatic test_drx_wake();
+  longint unsigned origin = 20000;
+
+  strobe_run = 1;
+  start_timing(origin, 5, 300, 2000);
+  drx_setup(2000, 0, 0, 0, 0);
+  drx_timer_case(600, 200, 0, 0, 1);
+  drx_timer_case(0, 1000, 300, 50, 2);
+  drx_timer_case(0, 0, 0, 0, 3);
+  drx_timer_case(150, 150, 4000, 7000, 4);
+  if (drx_gate_faults != 0) fail("unit gates opened in sleep");
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_drx_push_enable();
+  longint unsigned origin = 20000;
+  longint unsigned t;
+  longint pushed;
+
+  $display("drx_push_enable: a push wakes the block, which sleeps again");
+  strobe_run = 1;
+  start_timing(origin, 0, 300, 2000);
+  drx_setup(1000, 100, 100, 0, 0);
+  drx_wait(1, 200, "empty queue");
+  t = model_s_next + 4 * SLOT;
+  stage(make_desc(PDSCH, 1, t, 0, 14));
+  if (!seq_asleep) fail("awake before the push");
+  push_staged(make_desc(PDSCH, 1, t, 0, 14), "PDSCH while asleep");
+  pushed = cycle;
+  if (!(drx_fall_cycle > drx_rise_cycle && drx_fall_cycle <= pushed))
+    fail("the push did not wake the block");
+  drx_wait(1, 100, "after the push");
+
+  $display("drx_push_enable: a push behind the head wakes the block too");
+  stage(make_desc(PDSCH, 2, t + SLOT, 0, 14));
+  push_staged(make_desc(PDSCH, 2, t + SLOT, 0, 14), "second PDSCH while asleep");
+  if (!(drx_fall_cycle > drx_rise_cycle)) fail("the second push did not wake the block");
+  drx_wait(1, 100, "after the second push");
+
+  $display("drx_push_enable: clearing DRX_CFG.ENABLE wakes the block");
+  wr(DRX_CFG, 32'h0);
+  @(posedge clk);
+  @(negedge clk);
+  if (seq_asleep) fail("asleep a cycle after the ENABLE clear completed");
+  drx_stays_awake(300, "ENABLE clear");
+  wr(DRX_CFG, 32'h1);
+  drx_wait(1, 100, "ENABLE set again");
+
+  $display("drx_push_enable: clearing GATE_CFG.GATING wakes the block");
+  wr(GATE_CFG, 32'h0);
+  @(posedge clk);
+  @(negedge clk);
+  if (seq_asleep) fail("asleep a cycle after the GATING clear completed");
+  wr(GATE_CFG, 32'h1);
+  drain(12 * SLOT);
+  if (drx_gate_faults != 0) fail("unit gates opened in sleep");
+endtask
+
+// ---------------------------------------------------------------------------
+// Release the one busy unit at a known edge and start an access at an offset
+// from the cycle the block falls asleep, then check the access and the sleep.
+task automatic drx_access_case(int offset, bit do_push, longint unsigned t, int calibration,
+                               string what);
+  logic [31:0] data;
+  bit err;
+  longint release_cycle;
+  longint base;
+  wr(DRX_CFG, 32'h0);
+  drx_wait(0, 4, "ENABLE clear");
+  @(negedge clk);
+  trk_idle = 1'b0;
+  wr(DRX_CFG, 32'h1);
+  if (do_push) stage(make_desc(PDSCH, 9, t, 0, 14));
+  repeat (20) @(negedge clk);
+  base = cycle;
+  release_cycle = base + 3;
+  fork
+    begin
+      while (cycle < release_cycle) @(negedge clk);
+      trk_idle = 1'b1;
+    end
+    begin
+      while (cycle < release_cycle + calibration + offset - 1) @(negedge clk);
+      if (do_push) begin
+        push_staged(make_desc(PDSCH, 9, t, 0, 14), what);
+      end else begin
+        apb(0, DRX_STATUS, 0, 0, data, err);
+        if (err) fail($sformatf("%s: PSLVERR", what));
+      end
+    end
+  join
+  if (drx_rise_cycle != release_cycle + calibration)
+    fail($sformatf("%s: asleep at %0d, expected %0d", what, drx_rise_cycle,
+                   release_cycle + calibration));
+  if (psel_rise_cycle != drx_rise_cycle + offset)
+    fail($sformatf("%s: PSEL at %0d, sleep at %0d, offset %0d wanted", what, psel_rise_cycle,
+                   drx_rise_cycle, offset));
+  $display("  cycle %0d: %s, PSEL %0d cycles from sleep entry", cycle, what,
+           psel_rise_cycle - drx_rise_cycle);
+endtask
+
+task automatic test_drx_apb();
+  longint unsigned origin = 20000;
+  longint unsigned t;
+  longint release_cycle;
+  int calibration;
+  logic [31:0] data;
+
+  strobe_run = 1;
+  start_timing(origin, 0, 300, 2000);
+  drx_setup(1000, 0, 0, 0, 0);
+  drx_wait(1, 200, "empty queue");
+
+  $display("drx_apb: reads and writes during sleep take one wait state");
+  check_rd(DRX_STATUS, 32'h1, "DRX_STATUS in sleep");
+  wr(IRQ_MASK, 32'h5);
+  check_rd(IRQ_MASK, 32'h5, "IRQ_MASK written in sleep");
+  wr(TIMING, 32'h3);
+  check_rd(TIMING, 32'h3, "TIMING written in sleep");
+  if (!seq_asleep) fail("an access woke the block");
+
+  $display("drx_apb: entry delay from the last busy unit");
+  wr(DRX_CFG, 32'h0);
+  drx_wait(0, 4, "ENABLE clear");
+  @(negedge clk);
+  trk_idle = 1'b0;
+  wr(DRX_CFG, 32'h1);
+  repeat (20) @(negedge clk);
+  trk_idle = 1'b1;
+  release_cycle = cycle;
+  drx_wait(1, 50, "calibration");
+  @(negedge clk);
+  calibration = int'(drx_rise_cycle - release_cycle);
+  $display("  sleep %0d cycles after the unit goes idle", calibration);
+
+  drx_access_case(-1, 0, 0, calibration, "read starting the cycle before sleep");
+  drx_access_case(0, 0, 0, calibration, "read starting in the first cycle of sleep");
+  drx_access_case(1, 0, 0, calibration, "read starting in the second cycle of sleep");
+  t = model_s_next + 4 * SLOT;
+  drx_access_case(-1, 1, t, calibration, "push starting the cycle before sleep");
+  drx_wait(1, 100, "after the push");
+  check_rd(QUEUE_STATUS, 32'h1, "queue after a push at sleep entry");
+  drx_access_case(0, 1, t + SLOT, calibration, "push starting in the first cycle of sleep");
+  drx_wait(1, 100, "after the second push");
+  check_rd(QUEUE_STATUS, 32'h2, "queue after a push in sleep");
+
+  $display("drx_apb: accesses while the block wakes");
+  wr(DRX_LEAD0, 32'd800);
+  while (seq_asleep) @(posedge clk);
+  @(negedge clk);
+  check_rd(QUEUE_STATUS, 32'h2, "QUEUE_STATUS while waking");
+  rd(COUNT_LO, data);
+  if (data < 32'(t) - 300 - 800) fail("woke early");
+  drain(8 * SLOT);
+  if (drx_gate_faults != 0) fail("unit gates opened in sleep");
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_drx_slept();
+  longint unsigned origin = 20000;
+  logic [31:0] data;
+  longint slept_before;
+
+  $display("drx_slept: DRX_SLEPT counts samples asleep");
+  strobe_run = 1;
+  start_timing(origin, 0, 300, 2000);
+  drx_samples_asleep = 0;
+  drx_setup(1000, 0, 0, 0, 0);
+  drx_wait(1, 200, "empty queue");
+  wait_samples(500);
+  wr(DRX_CFG, 32'h0);
+  repeat (3) @(posedge clk);
+  rd(DRX_SLEPT, data);
+  if (longint'(data) != drx_samples_asleep)
+    fail($sformatf("DRX_SLEPT %0d, counted %0d", data, drx_samples_asleep));
+  slept_before = drx_samples_asleep;
+  wait_samples(200);
+  check_rd(DRX_SLEPT, 32'(slept_before), "DRX_SLEPT holds while awake");
+  wr(DRX_CFG, 32'h1);
+  drx_wait(1, 200, "second sleep");
+  wait_samples(300);
+  wr(DRX_CFG, 32'h0);
+  repeat (3) @(posedge clk);
+  rd(DRX_SLEPT, data);
+  if (longint'(data) != drx_samples_asleep)
+    fail($sformatf("DRX_SLEPT %0d over two sleeps, counted %0d", data, drx_samples_asleep));
+
+  $display("drx_slept: saturation at 2^32 - 1 from a preset count");
+  $assertoff(0, u_seq.u_drx.u_snp_seq_drx_sva);
+  @(negedge clk);
+  force u_seq.u_drx.seq_drx_slept = 32'hFFFF_FFF0;
+  @(negedge clk);
+  release u_seq.u_drx.seq_drx_slept;
+  @(negedge clk);
+  $asserton(0, u_seq.u_drx.u_snp_seq_drx_sva);
+  check_rd(DRX_SLEPT, 32'hFFFF_FFF0, "preset DRX_SLEPT");
+  wr(DRX_CFG, 32'h1);
+  drx_wait(1, 200, "third sleep");
+  wait_samples(40);
+  check_rd(DRX_SLEPT, 32'hFFFF_FFFF, "DRX_SLEPT saturated");
+  wait_samples(20);
+  check_rd(DRX_SLEPT, 32'hFFFF_FFFF, "DRX_SLEPT stays saturated");
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_drx_ram_sleep();
+  longint unsigned origin = 20000;
+  longint unsigned t;
+  int low_seen[7];
+  int high_in_job[7];
+
+  $display("drx_ram_sleep: every group awake with gating off");
+  strobe_run = 1;
+  start_timing(origin, 0, 300, 2000);
+  repeat (20) @(posedge clk);
+  if (seq_ram_sleep !== 7'd0) fail($sformatf("RAM sleep %b with gating off", seq_ram_sleep));
+
+  $display("drx_ram_sleep: every group asleep with gating on and no work");
+  wr(GATE_CFG, 32'h1);
+  repeat (5) @(posedge clk);
+  if (seq_ram_sleep !== 7'h7F) fail($sformatf("RAM sleep %b idle with gating on", seq_ram_sleep));
+
+  $display("drx_ram_sleep: a job wakes its groups from the dispatch to its release");
+  t = model_s_next + 2 * SLOT;
+  push_expect(make_desc(PDSCH, 1, t, 0, 14), OUT_QUEUED, "PDSCH");
+  while (!seq_job_valid) @(posedge clk);
+  foreach (low_seen[g]) begin
+    low_seen[g] = 0;
+    high_in_job[g] = 0;
+  end
+  repeat (3) @(posedge clk);
+  while (seq_slots != 0) begin
+    for (int g = 0; g < 7; g++) begin
+      if (!seq_ram_sleep[g]) low_seen[g]++;
+      if (seq_ram_sleep[g] && g != 4) high_in_job[g]++;
+    end
+    @(posedge clk);
+  end
+  for (int g = 0; g < 7; g++) begin
+    if (g != 4 && low_seen[g] == 0) fail($sformatf("RAM group %0d never woke for the job", g));
+    if (high_in_job[g] != 0)
+      fail($sformatf("RAM group %0d asleep for %0d cycles of the job", g, high_in_job[g]));
+  end
+  if (!seq_ram_sleep[4]) fail("pss RAM woken by a PDSCH job");
+  drain(2 * SLOT);
+  repeat (5) @(posedge clk);
+  if (seq_ram_sleep !== 7'h7F) fail($sformatf("RAM sleep %b after the job", seq_ram_sleep));
+
+  $display("drx_ram_sleep: every group asleep during DRX sleep");
+  drx_setup(1000, 0, 0, 0, 0);
+  drx_wait(1, 200, "DRX sleep");
+  repeat (100) begin
+    @(posedge clk);
+    if (seq_ram_sleep !== 7'h7F) fail($sformatf("RAM sleep %b in DRX sleep", seq_ram_sleep));
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_drx_drift();
+  longint unsigned origin = 20000;
+  longint unsigned t;
+  int g_before;
+  logic [31:0] data;
+
+  $display("drx_drift: sample-clock rate 1/1000 moves D through a sleep of six slots");
+  strobe_run = 1;
+  start_timing(origin, -4, 300, 2000, 2);
+  wr(TRK_CFG, 32'h2);
+  track_checks = 1;
+  next_slot();
+  next_slot();
+  drive_meas(cur_slot - 1, 0, 1, 0, 0, 32'sd4294967, 0, 0);
+  repeat (3) next_slot(200);
+  rd(TRK_TIMING, data);
+  g_before = $signed(data[15:0]);
+  t = model_s_next + 7 * SLOT;
+  push_expect(make_desc(PDSCH, 1, t, 0, 14), OUT_QUEUED, "PDSCH after the sleep");
+  drx_setup(2000, 500, 500, 0, 0);
+  drx_wait(1, 400, "sleep");
+  while (seq_asleep) @(posedge clk);
+  @(negedge clk);
+  rd(TRK_TIMING, data);
+  if ($signed(data[15:0]) - g_before < 40)
+    fail($sformatf("G moved by %0d over the sleep", $signed(data[15:0]) - g_before));
+  if (drx_fall_count != longint'(t) + model_d_total() - 300 - 500)
+    fail($sformatf("woke at %0d, expected %0d with the drifted D", drx_fall_count,
+                   longint'(t) + model_d_total() - 300 - 500));
+  drain(3 * SLOT);
+  if (missing_pulses != 0) fail("MEAS_MISSING through the sleep");
+endtask
