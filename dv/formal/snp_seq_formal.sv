@@ -78,6 +78,12 @@ module snp_seq_formal (
     input logic [31:0] trk_sco,
     input logic [7:0] trk_timing_step,
     input logic [1:0] trk_ds_class,
+    input logic cfg_drx_enable,
+    input logic [23:0] cfg_drx_sleep_lead,
+    input logic [15:0] cfg_drx_lead_fe,
+    input logic [15:0] cfg_drx_lead_fft,
+    input logic [15:0] cfg_drx_lead_pss,
+    input logic [15:0] cfg_drx_lead_trk,
     input logic pss_idle,
     input logic fe_pss_valid,
     input logic sss_idle,
@@ -137,6 +143,10 @@ module snp_seq_formal (
   logic seq_gate_csr;
   logic seq_buf_sleep;
   logic seq_gating;
+  logic seq_gate_core;
+  logic [6:0] seq_ram_sleep;
+  logic seq_asleep;
+  logic [31:0] seq_drx_slept;
   logic seq_search_run;
   logic seq_search_burst;
   logic [3:0] seq_search_burst_num;
@@ -172,8 +182,10 @@ module snp_seq_formal (
     if (!started) assume (!rst_n);
   end
 
+  // The core clock is the block clock here, the proofs are about its enable
   snp_seq u_seq (
       .clk(clk),
+      .clk_core(clk),
       .rst_n(rst_n),
       .trx_strobe(trx_strobe),
       .trx_a0_i(trx_a0_i),
@@ -269,6 +281,16 @@ module snp_seq_formal (
       .seq_gate_csr(seq_gate_csr),
       .seq_buf_sleep(seq_buf_sleep),
       .seq_gating(seq_gating),
+      .seq_gate_core(seq_gate_core),
+      .seq_ram_sleep(seq_ram_sleep),
+      .seq_asleep(seq_asleep),
+      .seq_drx_slept(seq_drx_slept),
+      .cfg_drx_enable(cfg_drx_enable),
+      .cfg_drx_sleep_lead(cfg_drx_sleep_lead),
+      .cfg_drx_lead_fe(cfg_drx_lead_fe),
+      .cfg_drx_lead_fft(cfg_drx_lead_fft),
+      .cfg_drx_lead_pss(cfg_drx_lead_pss),
+      .cfg_drx_lead_trk(cfg_drx_lead_trk),
       .cfg_nco_inc(cfg_nco_inc),
       .cfg_ds_class(cfg_ds_class),
       .cfg_trk_freq(cfg_trk_freq),

@@ -53,7 +53,20 @@ bind snp_seq snp_seq_gate_sva u_snp_seq_gate_sva (
     .csr_trk_clear    (csr_trk_clear),
     .seq_gate_pss     (seq_gate_pss),
     .seq_gate_sss     (seq_gate_sss),
-    .seq_gate_trk     (seq_gate_trk)
+    .seq_gate_trk     (seq_gate_trk),
+    .csr_push_req     (csr_push_req),
+    .seq_asleep       (seq_asleep),
+    .seq_drx_hold_fe  (seq_drx_hold_fe),
+    .seq_drx_hold_pss (seq_drx_hold_pss),
+    .seq_drx_hold_trk (seq_drx_hold_trk),
+    .seq_jobs_active  (seq_jobs_active),
+    .seq_requests_pending(seq_requests_pending),
+    .seq_queue_count  (seq_queue_count),
+    .sss_job_done     (sss_job_done),
+    .seq_gate_core    (seq_gate_core),
+    .seq_slots        (seq_slots),
+    .seq_ctx_used     (seq_ctx_used),
+    .seq_ram_sleep    (seq_ram_sleep)
 );
 
 bind snp_seq snp_seq_job_sva u_snp_seq_job_sva (

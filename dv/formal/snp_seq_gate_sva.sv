@@ -53,7 +53,20 @@ module snp_seq_gate_sva (
     input logic csr_trk_clear,
     input logic seq_gate_pss,
     input logic seq_gate_sss,
-    input logic seq_gate_trk
+    input logic seq_gate_trk,
+    input logic csr_push_req,
+    input logic seq_asleep,
+    input logic seq_drx_hold_fe,
+    input logic seq_drx_hold_pss,
+    input logic seq_drx_hold_trk,
+    input logic seq_jobs_active,
+    input logic seq_requests_pending,
+    input logic [3:0] seq_queue_count,
+    input logic sss_job_done,
+    input logic seq_gate_core,
+    input logic [1:0] seq_slots,
+    input logic [2:0] seq_ctx_used,
+    input logic [6:0] seq_ram_sleep
 );
 
   logic all_open;
@@ -61,9 +74,13 @@ module snp_seq_gate_sva (
   logic all_open_q;
   logic sleep_allowed_q;
 
+  logic ram_sleep_allowed_q;
+  logic gating_q;
+  logic ctx_sleep_allowed_q;
+
   assign all_open = seq_gate_fe && seq_gate_fft && seq_gate_buf && seq_gate_grid && seq_gate_rs &&
       seq_gate_chest && seq_gate_eq && seq_gate_csr && seq_gate_pss && seq_gate_sss &&
-      seq_gate_trk;
+      seq_gate_trk && seq_gate_core;
 
   // Keep the previous cycle
   always @(posedge clk or negedge rst_n) begin
@@ -71,15 +88,22 @@ module snp_seq_gate_sva (
       srst_q          <= 1'b0;
       all_open_q      <= 1'b1;
       sleep_allowed_q <= 1'b0;
+      ram_sleep_allowed_q <= 1'b0;
+      ctx_sleep_allowed_q <= 1'b0;
+      gating_q <= 1'b0;
     end else begin
+      gating_q <= cfg_gating;
       srst_q          <= seq_srst;
       all_open_q      <= all_open;
       sleep_allowed_q <= cfg_gating && !seq_srst && fft_idle && !seq_fft_req_valid;
+      ram_sleep_allowed_q <= cfg_gating && !seq_srst && seq_slots == 2'd0;
+      ctx_sleep_allowed_q <= cfg_gating && !seq_srst && seq_slots == 2'd0 && seq_ctx_used == 3'd0;
     end
   end
 
   // Work in a unit or headed for it opens its gate in the same cycle
-  wire fe_work = !fe_idle || seq_smp_valid;
+  // Samples, search taps and boundaries are no request while DRX holds the unit
+  wire fe_work = !fe_idle || seq_smp_valid && !seq_drx_hold_fe;
   wire fft_work = !fft_idle || seq_fft_req_valid || chest_ifft_valid;
   wire buf_work = fft_work || fe_buf_we;
   wire grid_work = !grid_idle || fft_out_valid || chest_grid_req || eq_grid_req ||
@@ -88,9 +112,15 @@ module snp_seq_gate_sva (
   wire chest_work = !chest_idle || seq_job_valid || eq_est_req || eq_sym_done || eq_job_done;
   wire eq_work = !eq_idle || seq_job_valid;
   wire csr_work = apb_psel || seq_commit;
-  wire pss_work = !pss_idle || seq_search_run || seq_search_end || fe_pss_valid;
+  wire core_work = apb_psel || seq_jobs_active || seq_requests_pending ||
+      seq_search_run || seq_queue_count != 4'd0 && !seq_asleep || eq_job_done || sss_job_done;
+  wire ram_sleep_any = seq_ram_sleep[1] || seq_ram_sleep[6];
+  wire ctx_sleep_any = seq_ram_sleep[2] || seq_ram_sleep[3] || seq_ram_sleep[5];
+  wire drx_hold_any = seq_drx_hold_fe || seq_drx_hold_pss || seq_drx_hold_trk;
+  wire pss_work = !pss_idle || seq_search_run || seq_search_end ||
+      fe_pss_valid && !seq_drx_hold_pss;
   wire sss_work = !sss_idle || seq_job_valid || seq_sss_start || seq_search_end;
-  wire trk_work = !trk_idle || seq_smp_boundary || fft_cp_valid ||
+  wire trk_work = !trk_idle || seq_smp_boundary && !seq_drx_hold_trk || fft_cp_valid ||
       fft_out_valid && fft_out_inverse || chest_trk_valid || csr_trk_clear;
 
 `ifdef FORMAL
@@ -144,6 +174,18 @@ module snp_seq_gate_sva (
 
   a_seq_pop_from_head :
   assert property (@(posedge clk) !rst_n || !seq_queue_pop || seq_head_valid);
+
+  a_gate_core :
+  assert property (@(posedge clk) !rst_n || !core_work || seq_gate_core);
+
+  a_gate_drx_hold :
+  assert property (@(posedge clk) !rst_n || !drx_hold_any || gating_q);
+
+  a_gate_ram_sleep :
+  assert property (@(posedge clk) !rst_n || !ram_sleep_any || ram_sleep_allowed_q);
+
+  a_gate_ctx_ram_sleep :
+  assert property (@(posedge clk) !rst_n || !ctx_sleep_any || ctx_sleep_allowed_q);
 `else
   a_gate_fe :
   assert property (@(posedge clk) disable iff (!rst_n) fe_work |-> seq_gate_fe)
@@ -212,6 +254,22 @@ module snp_seq_gate_sva (
   a_seq_pop_from_head :
   assert property (@(posedge clk) disable iff (!rst_n) seq_queue_pop |-> seq_head_valid)
   else $error("snp_seq: pop of an empty job queue");
+
+  a_gate_core :
+  assert property (@(posedge clk) disable iff (!rst_n) core_work |-> seq_gate_core)
+  else $error("snp_seq: sequencer core gated with work or an access");
+
+  a_gate_drx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) drx_hold_any |-> gating_q)
+  else $error("snp_seq: DRX holds a unit after gating was off");
+
+  a_gate_ram_sleep :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_sleep_any |-> ram_sleep_allowed_q)
+  else $error("snp_seq: grid or trk RAM asleep with a slot in flight or gating off");
+
+  a_gate_ctx_ram_sleep :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_sleep_any |-> ctx_sleep_allowed_q)
+  else $error("snp_seq: chest, eq or sss RAM asleep with a job context in use");
 `endif
 
 endmodule
