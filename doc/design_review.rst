@@ -43,8 +43,8 @@ First review
      - high
      - Every job time uses ``T + D``. An always-clocked drift accumulator
        applies the SCO estimate every sample, also in sleep.
-     - ``top_track_drift_gap`` (drift accumulator alone, DRX sleep not
-       built)
+     - ``top_track_drift_gap`` (drift accumulator alone, no DRX sleep),
+       ``seq_drx_drift`` (``D`` drifting through a sleep, unit level)
    * - R4
      - Loop updates landed at times set by decoder back-pressure, so later
        front-end and FFT output depended on ``axis_tready``.
@@ -69,9 +69,10 @@ First review
      - high
      - The input buffer stays awake while the front end runs or any FFT
        request needs it.
-     - gating rule in ``make formal`` (``a_gate_buf``). The SSB-only
-       schedule with gating (``top_ssb_job`` runs SSB jobs without it) is
-       not built, because it needs DRX sleep
+     - gating rule in ``make formal`` (``a_gate_buf``), RAM sleep rules
+       (``a_gate_ram_sleep``, ``a_gate_ctx_ram_sleep``), ``seq_drx_ram_sleep``.
+       The SSB-only schedule with gating and DRX (``top_ssb_job`` runs SSB
+       jobs without it) is not written at the top level
    * - R7
      - A soft reset while the decoder held ``axis_tready`` low dropped or
        changed the presented beat.
@@ -84,7 +85,9 @@ First review
      - high
      - The APB front end is always clocked. ``apb_psel`` opens the register
        file and sequencer gates, and ``apb_pready`` waits for their clocks.
-     - not built (DRX sleep)
+     - ``seq_drx_apb`` (accesses in sleep, around the entry cycle and
+       while waking), ``a_ready_clocked``, ``a_gate_core``. Not yet run at
+       the top level
    * - R9
      - Two cells on one PSS root 300 samples apart: a candidate was replaced
        while its grid slots were still being written.

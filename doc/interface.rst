@@ -677,25 +677,50 @@ DRX sleep
 ---------
 
 With ``DRX_CFG.ENABLE`` and ``GATE_CFG.GATING`` set, the block falls asleep
-when every unit is idle, no slot or search is in flight, the measurement
-loops have nothing pending and the queue's head job (if any) has its
-``T + D - LEAD`` more than ``DRX_SLEEP.LEAD`` samples away. During sleep
-only the strobe capture, the sample counter, the boundary generator, the
-drift accumulator, the wake comparator, the gate control and the APB front
-end are clocked, and every SRAM sleeps. A sleeping SRAM keeps no contents.
-Slot boundaries, shadow commits and loop updates continue, because they run
-in the always-clocked group.
+when every unit is idle, no job is in flight (no slot, search, job context
+or late join), the measurement loops have nothing pending (snp_trk is idle)
+and the queue's head job, if any, has its ``H = T + D - LEAD`` more than
+``DRX_SLEEP.LEAD`` samples away, that is, ``H`` is above the counter plus
+``DRX_SLEEP.LEAD``, and the wake time ``W`` below has not been reached.
+``D`` is the active value, drift included, and an empty queue counts as far
+away. The block does not fall asleep while a push is being answered or in
+the five cycles after a push or a dispatch.
+``DRX_STATUS.ASLEEP`` reads 1 from the cycle after the decision.
 
-The block wakes at the earliest of the head job's ``T + D - LEAD`` minus the
-largest unit wake lead, a push, and a clear of ``DRX_CFG.ENABLE``. Each unit's
-gate opens its own lead (``DRX_LEAD0`` and ``DRX_LEAD1``) ahead of the head
-job's ``T + D - LEAD``, and a unit with a zero lead opens on its first
-request. The front end must be running for its AGC and DC loops to settle,
-so its lead is normally several symbols.
+During sleep only the strobe capture, the sample counter, the boundary
+generator, the drift accumulator, the wake comparator, the gate control and
+the APB front end are clocked, and every SRAM sleeps. Slot boundaries,
+shadow commits and loop updates continue, because they run in the
+always-clocked group. A sleeping SRAM keeps no contents. Because the block
+sleeps only with no job in flight, this loses the input buffer, the grid
+banks and the unit RAMs, which hold nothing that is read again. The job
+queue, every register, the event FIFO and the measurement FIFO keep their
+contents.
 
-An APB access wakes the register file: ``apb_psel`` opens the snp_csr and
-snp_seq gates, and ``apb_pready`` stays low until their clocks run, so the
-access completes normally. ``DRX_STATUS`` counts the samples spent asleep.
+The block wakes at the earliest of these events:
+
+- The counter reaches ``W = H - Lmax``, where ``Lmax`` is the largest of
+  the four unit wake leads. ``ASLEEP`` falls within the sample period in
+  which the counter reads ``W``, and ``W`` stops at zero.
+- A push, whether or not it changes the head. The block falls asleep
+  again if the new head is far enough away.
+- A clear of ``DRX_CFG.ENABLE`` or of ``GATE_CFG.GATING``, or a soft reset.
+
+Each unit's gate opens its own lead ahead of ``H`` (``DRX_LEAD0`` and
+``DRX_LEAD1``): snp_fft from the counter value ``H - lead``, snp_fe from
+the sample with index ``H - lead``, snp_pss and snp_trk from ``H - lead``
+for their search taps and slot boundaries. A unit with a zero lead opens on
+its first request after the dispatch. The front end must be running for its
+AGC and DC loops to settle, so its lead is normally several symbols. After
+the head job is dispatched or rejected the block is awake and every gate
+follows its requests.
+
+An APB access wakes the register file but not the block: ``apb_psel``
+opens the snp_csr and snp_seq gates in the setup cycle, and ``apb_pready``
+stays low until their clocks run. Because they run from the first access
+cycle, an access during sleep, one that starts in the cycle the block falls
+asleep and one during the wake all keep the single wait state.
+``DRX_SLEPT`` counts the samples accepted while ``ASLEEP`` is 1.
 
 Registers
 ---------
@@ -703,8 +728,10 @@ Registers
 Registers are 32 bits wide at word addresses. Every access takes one wait
 state: ``apb_pready`` is low in the first cycle of the access phase and high
 in the second. It stays low longer only while the register file's clock
-wakes from DRX sleep and while the block is in hardware reset. An access to
-an address that is not listed returns ``PSLVERR`` and reads zero. Writes to
+wakes from DRX sleep and while the block is in hardware reset. In this
+design the clock wakes in the setup cycle, so an access during DRX sleep
+also takes one wait state. An access to an address that is not listed
+returns ``PSLVERR`` and reads zero. Writes to
 read-only registers are ignored without an error. Fields not listed read as
 zero.
 
@@ -883,7 +910,7 @@ zero.
    * - 0x0B8
      - ``DRX_CFG``
      - RW
-     - 0 ``ENABLE``.
+     - 0 ``ENABLE``. Changes only with byte 0 strobed.
    * - 0x0BC
      - ``DRX_SLEEP``
      - RW
@@ -904,7 +931,8 @@ zero.
    * - 0x0CC
      - ``DRX_SLEPT``
      - RO
-     - Samples spent asleep since reset, saturating at 2^32 - 1.
+     - Samples spent asleep since hardware reset, saturating at 2^32 - 1.
+       The soft reset keeps it.
 
 All read-write registers reset to zero except ``AGC_LIMITS.MAX``, which resets
 to 31, and the search registers as listed.

@@ -14,16 +14,28 @@ Features not yet built
 
    * - Feature
      - Reason
-   * - DRX sleep, the wake timer and the DRX registers
-     - Not built. The always-clocked group never sleeps, ``apb_psel`` has no
-       wake path to test, and the registers ``DRX_CFG`` to ``DRX_SLEPT``
-       (0x0B8 to 0x0CC) answer ``PSLVERR``. The drift accumulator runs in
-       the always-clocked group already.
-   * - SRAM sleep of the search, metric and delay-profile RAMs
-     - snp_sss sleeps its metric store outside a search and snp_trk its
-       delay-profile RAM outside a profile pass, but snp_seq drives no sleep
-       request for them (``seq_ram_sleep_trk`` is tied low in snp_top),
-       because the DRX sleep that would use it is not built.
+   * - RAM sleep requests to snp_grid, snp_chest, snp_eq, snp_pss and
+       snp_sss
+     - snp_seq drives ``seq_ram_sleep`` bits 1 to 5, but these units have no
+       input for them yet, so snp_top leaves them open. snp_grid, snp_chest,
+       snp_sss (metric store) and snp_fft (delay lines) sleep their macros
+       from their own state. The snp_eq output FIFO RAM and the snp_sss
+       correlator table (381 x 32) have their sleep tied low. During DRX
+       sleep their unit gates are closed, so their macro clocks stop, but
+       their enables are not forced low and they keep their contents.
+   * - Top-level DRX tests
+     - DRX sleep is tested in ``dv/tb/seq`` with stand-ins for the units.
+       No top-level test enables ``DRX_CFG.ENABLE`` yet, so the return of
+       the real units to work after a sleep, R3 across a sleep and the
+       SSB-only schedule with DRX are not run at the top level.
+   * - snp_csr size
+     - ``rtl/snp_csr/snp_csr.v`` is about 760 lines with the DRX registers,
+       past the 600 lines after which a file is split. The read multiplexer
+       and the plain registers could move to a module of their own.
+   * - DRX checkers in the top-level bench
+     - ``snp_seq_drx_sva`` and its bind (``dv/formal``) are in the seq
+       bench and the formal harness, but ``dv/tb/top/tb_top.f`` does not
+       list them, so they are not bound in top-level tests.
    * - PBCH LLRs of SSB jobs
      - An SSB job writes its measurement record but sends no PBCH LLRs.
        snp_rs, snp_chest and snp_eq ignore SSB and SEARCH dispatches, and
@@ -240,8 +252,8 @@ Failing tests
      - Delay profile alias of the comb DMRS (above). ``top_track_sco_long``
        runs 200 slots and needs ``SNP_TEST_TIMEOUT=2400``.
    * - ``top_track_drift_gap``
-     - R3 with the drift accumulator alone (DRX sleep is not built, so the
-       block stays awake through the gap): 50 ppm over 28 idle slots, every
+     - R3 with the drift accumulator alone (the test does not enable DRX
+       sleep, so the block stays awake through the gap): 50 ppm over 28 idle slots, every
        beat matches the model and ``G`` reaches -17 as expected, but the BER
        is 5.2e-3 against the test's limit of 1e-3. Where the errors fall
        has not been found.
@@ -271,8 +283,8 @@ Checks not met or not run
      - 121.4 mW for the full-allocation slot against 20 mW (``make power``).
        The combinational part includes 42.6 mW in the synthesis buffers
        that the flow removes at floorplan, and no clock tree is counted. The
-       SSB-measurement-only schedule is not measured, because it needs DRX
-       sleep.
+       SSB-measurement-only schedule is not measured, because no top-level
+       schedule with DRX sleep exists yet.
    * - Timing at 76.8 MHz
      - Placed with ``make place``: snp_fe, snp_fft, snp_grid, snp_rs and
        snp_pss meet setup and hold at both corners (see ``syn/README.rst``).

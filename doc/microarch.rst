@@ -35,8 +35,11 @@ change at any time. snp_seq closes a unit's gate only while its idle is
 high and opens it when a request reaches it.
 
 The always-clocked group is the strobe capture, the sample counter, the
-boundary generator, the wake comparator and the gate control in snp_seq,
-and the APB front end in snp_csr.
+boundary generator, the drift accumulator, the wake comparator and the gate
+control in snp_seq, and the APB front end in snp_csr. The rest of snp_seq
+(queue, dispatch, slots and search sequencing) has its own gate,
+``seq_gate_core``, opened by its work, by ``apb_psel`` and by the wake (see
+:doc:`seq`).
 
 Data formats
 ------------
@@ -466,9 +469,12 @@ Measurement FIFO (snp_csr)
   and the tracking record one cycle later.
 
 DRX (snp_seq)
-  ``seq_asleep`` is high during DRX sleep. ``seq_ram_sleep`` (one bit per
-  RAM group: input buffer, grid banks, chest, eq, pss, sss, trk, csr) holds
-  each group's SRAMs asleep.
+  ``seq_asleep`` is high during DRX sleep. ``seq_ram_sleep`` (7 bits, one per
+  RAM group: bit 0 input buffer, 1 grid banks, 2 chest, 3 eq, 4 pss, 5 sss,
+  6 trk) holds each group's SRAMs asleep, registered, with the rules of the
+  :doc:`seq` page. Bit 0 is also ``seq_buf_sleep`` and bit 6 drives
+  ``seq_ram_sleep_trk``. The measurement FIFO of snp_csr is built in flops
+  and keeps its records through sleep, so it has no bit.
 
 RAM ownership
 -------------

@@ -7,11 +7,16 @@ file in front of it. Both follow the rules of the :doc:`interface` page, and
 this page describes how they do it and what they decide where that page is
 silent. Internal nets keep the names of the :doc:`microarch` page.
 
-snp_seq runs entirely on the free-running clock. It is small, and it sees
-every strobe, so it has no gate of its own. snp_csr has two clocks: the APB
-front end, ``STATUS``, ``IRQ_STATUS``, ``irq``, the event FIFO and the
-``COUNT_HI`` snapshot run on ``clk``, and the configuration and staging
-registers run on the gated clock ``csr_gclk``.
+snp_seq has two clocks. The strobe capture, the sample counter, the
+boundary generator, the loop outputs with the drift accumulator
+(snp_seq_track), the DRX wake timer (snp_seq_drx), the soft reset sequence
+and the gate control run on ``clk``. The queue, dispatch, the slot banks and
+the search sequencing (snp_seq_queue, snp_seq_slot and snp_seq_search) run
+on ``clk_core``, which the top gates with ``seq_gate_core``. snp_csr has two
+clocks as well: the APB front end, ``STATUS``, ``IRQ_STATUS``, ``irq``, the
+event and measurement FIFOs and the ``COUNT_HI`` snapshot run on ``clk``,
+and the configuration and staging registers run on the gated clock
+``csr_gclk``. Together these ``clk`` parts are the always-clocked group.
 
 Timing reference
 ----------------
@@ -149,9 +154,10 @@ the unit is not idle or a request for it is present in that cycle.
    * - Enable
      - Opened by
    * - ``seq_gate_fe``
-     - ``seq_smp_valid``, ``!fe_idle``
+     - ``seq_smp_valid`` unless DRX holds snp_fe, ``!fe_idle``
    * - ``seq_gate_fft``
-     - ``seq_fft_req_valid``, ``chest_ifft_valid``, ``!fft_idle``
+     - ``seq_fft_req_valid``, ``chest_ifft_valid``, ``!fft_idle``, its DRX
+       wake lead
    * - ``seq_gate_buf``
      - ``seq_gate_fft``, ``fe_buf_we``
    * - ``seq_gate_grid``
@@ -168,26 +174,140 @@ the unit is not idle or a request for it is present in that cycle.
      - ``apb_psel``, ``seq_commit``, ``seq_nco_load``
    * - ``seq_gate_pss``
      - ``seq_search_run`` (every cycle of a search), ``seq_search_end``,
-       ``fe_pss_valid``, ``!pss_idle``
+       ``fe_pss_valid`` unless DRX holds snp_pss, ``!pss_idle``
    * - ``seq_gate_sss``
      - ``seq_job_valid`` (SSB jobs), ``seq_sss_start``, ``seq_search_end``,
        ``!sss_idle``
    * - ``seq_gate_trk``
-     - ``seq_smp_boundary`` (with ``seq_slot_count``), ``fft_cp_valid``,
-       ``fft_out_valid`` with ``fft_out_inverse``, ``chest_trk_valid``,
-       ``csr_trk_clear``, ``!trk_idle``
+     - ``seq_smp_boundary`` (with ``seq_slot_count``) unless DRX holds
+       snp_trk, ``fft_cp_valid``, ``fft_out_valid`` with
+       ``fft_out_inverse``, ``chest_trk_valid``, ``csr_trk_clear``,
+       ``!trk_idle``
+   * - ``seq_gate_core``
+     - ``apb_psel``, a job context in use, a late join
+       waiting, a slot in flight or an FFT request pending, a search, a
+       queued job unless asleep, ``eq_job_done``, ``sss_job_done``, and
+       three cycles after the last of these
 
 ``chest_trk_valid`` stands for the valid of the DMRS measurement records of
 snp_chest, whose names the :doc:`microarch` page leaves to snp_chest. The
 formal harness ``seq`` proves every gate rule of this table, and the soft
-reset and gating-off rules over all eleven gates (``dv/formal``,
+reset and gating-off rules over all twelve gates (``dv/formal``,
 ``python3 dv/formal/run_formal.py seq``).
+
+The core gate closes only with the queue empty and nothing in flight, or
+with the block asleep. A core with nothing in flight misses boundaries,
+symbol starts and records, which is safe because its slot owner registers
+are cleared with the last bank release. After a wake the registered dispatch
+compares restart from the values of the last clocked cycle, which were
+"wait", because the head was then more than its lead away. The three-cycle
+tail lets the registered event, status and push answers of the last work
+reach the always-clocked group. ``csr_push_req`` is not a term of the
+enable, because it comes only inside an access and snp_csr raises it only
+once the enable is high, which would close a combinational loop.
 
 The wake lead is the dispatch time itself: a dispatch opens snp_chest and
 snp_eq, and the first FFT request opens snp_fft. ``seq_buf_sleep`` is high
 while gating is on, no slot is in flight, no FFT request is queued or
 outstanding and ``fft_idle`` is high. snp_fe keeps writing samples, so
-snp_fft must drop buffer writes while the buffer sleeps.
+snp_fft must drop buffer writes while the buffer sleeps. A slot is in flight
+from its dispatch, so the buffer is awake for every window of a slot that
+starts no earlier than its dispatch time (``A`` no more than ``LEAD``).
+
+``seq_ram_sleep`` carries one registered sleep request per RAM group. Every
+bit is low while gating is off or around the soft reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Bit
+     - Group
+     - Asleep while
+   * - 0
+     - Input buffer
+     - ``seq_buf_sleep`` (above)
+   * - 1
+     - Grid banks
+     - no slot in flight, no search and ``grid_idle``
+   * - 2
+     - snp_chest
+     - no slot, no search, no job context and ``chest_idle``
+   * - 3
+     - snp_eq
+     - no slot, no search, no job context and ``eq_idle``
+   * - 4
+     - snp_pss
+     - no search and ``pss_idle``
+   * - 5
+     - snp_sss
+     - no slot, no search, no job context and ``sss_idle``
+   * - 6
+     - snp_trk
+     - no slot, no search and ``trk_idle``
+
+A group wakes from the cycle after its slot, context or search appears,
+which is the cycle after the dispatch, and a unit's first RAM write comes
+thousands of cycles later, after the first symbol record. Bit 0 reaches
+snp_fft as ``seq_buf_sleep`` and bit 6 reaches snp_trk as
+``seq_ram_sleep_trk``. snp_grid sleeps released banks from ``seq_gating``
+itself, and snp_chest, snp_pss and snp_sss sleep their RAMs from their own
+state. Bits 1 to 5 have no input in those units yet (see
+:doc:`known_issues`). The measurement FIFO is built in flops, keeps its
+records through DRX sleep and sleeps itself while empty, so it has no bit.
+
+DRX sleep
+---------
+
+snp_seq_drx decides when the block sleeps. Its states are awake, asleep and
+waking, and ``seq_asleep`` (``DRX_STATUS.ASLEEP``) is high in the asleep
+state only.
+
+A three-stage pipeline follows the head job. It registers the head time
+``H = T + D - LEAD`` (``D`` the active value with ``G``, a negative result
+counting as 0), the largest of the four unit leads and the counter plus
+``DRX_SLEEP.LEAD``. It then forms the wake time ``W = H - max lead`` and each
+unit's open time ``H - lead``, stopping at 0. Its last stage compares these
+with the counter: the wake is due once the counter is ``W`` or more, a unit
+is due once the counter reaches its open time and its lead is not zero, and
+the head is far when ``H`` is above the counter plus ``DRX_SLEEP.LEAD``. An
+empty queue counts as far and never due.
+
+The block falls asleep from the awake state when ``DRX_CFG.ENABLE`` and
+``GATE_CFG.GATING`` are set, no soft reset runs, no push is requested, no
+push or pop has happened in the last five cycles, every unit's idle is
+high, no job context is in use, no late join waits, no slot is in flight,
+no FFT request is pending, no search runs, the head is far and its wake is
+not due. ``seq_asleep`` rises in the next cycle.
+
+From the asleep state a push, a clear of ``DRX_CFG.ENABLE`` or of
+``GATE_CFG.GATING`` and a soft reset return the block to awake, and a due
+wake moves it to waking. ``seq_asleep`` falls two cycles after the counter
+reaches ``W``, within the sample period in which the counter reads ``W``.
+The block stays waking until the head is dispatched or rejected, the
+counter passes ``H``, the queue empties or one of the events above comes,
+and then it is awake.
+
+While asleep, and while waking until a unit's own lead has come, samples
+are no request for snp_fe, search taps no request for snp_pss and
+boundaries no request for snp_trk. snp_fe therefore takes its first sample
+with index ``H - lead``, and snp_pss and snp_trk follow from their open
+times. snp_fft has no such request, so its gate is held open from its open
+time. A unit with a zero lead is held until the block is awake, which is
+the dispatch, and opens on its first request. While asleep the core gate
+opens only for an APB access, and the register file gate only for an access
+and the commit at each boundary.
+
+``DRX_SLEPT`` counts the samples accepted while ``seq_asleep`` is high and
+stops at 2^32 - 1. Only hardware reset clears it.
+
+Because ``apb_psel`` opens ``seq_gate_csr`` and ``seq_gate_core`` in the
+setup cycle, both clocks run in the first access cycle, and an access in
+sleep keeps its one wait state. snp_csr starts an access only in a cycle
+in which both enables are high, so ``apb_pready`` cannot rise before the
+clocks run. An access does not wake the block. A push is answered by the
+core while it is clocked for the access, and it wakes the block, which can
+fall asleep again five cycles later if the new head is far.
 
 Soft reset
 ----------
@@ -761,6 +881,48 @@ snp_seq ports
      - 1
      - Soft reset copies, one per unit
 
+.. list-table:: Ports added for DRX sleep
+   :header-rows: 1
+   :widths: 34 6 8 52
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk_core``
+     - in
+     - 1
+     - Gated clock of the queue, dispatch, slots and search
+   * - ``cfg_drx_enable``
+     - in
+     - 1
+     - ``DRX_CFG.ENABLE``
+   * - ``cfg_drx_sleep_lead``
+     - in
+     - 24
+     - ``DRX_SLEEP.LEAD``
+   * - ``cfg_drx_lead_fe``, ``cfg_drx_lead_fft``, ``cfg_drx_lead_pss``,
+       ``cfg_drx_lead_trk``
+     - in
+     - 16
+     - Unit wake leads from ``DRX_LEAD0`` and ``DRX_LEAD1``
+   * - ``seq_gate_core``
+     - out
+     - 1
+     - Enable of the ``clk_core`` gate, also to snp_csr
+   * - ``seq_ram_sleep``
+     - out
+     - 7
+     - RAM group sleep requests
+   * - ``seq_asleep``
+     - out
+     - 1
+     - ``DRX_STATUS.ASLEEP``
+   * - ``seq_drx_slept``
+     - out
+     - 32
+     - ``DRX_SLEPT``
+
 snp_csr adds ``seq_nco_load``, ``seq_nco_load_value``,
 ``seq_search_status``, ``seq_trk_freq``, ``seq_trk_sco``, ``seq_trk_g``,
 ``sss_meas_valid``, ``sss_meas_data``, ``trk_rec_valid`` and
@@ -772,9 +934,11 @@ snp_csr adds ``seq_nco_load``, ``seq_nco_load_value``,
 
 snp_csr has ``clk``, ``csr_gclk`` and ``rst_n``, the APB4 signals and
 ``irq`` of the top level, the snp_seq outputs listed above that it reads,
-``eq_closing``, ``fe_gain`` and ``fe_agc_level``. It drives
+``eq_closing``, ``fe_gain``, ``fe_agc_level``, ``seq_gate_core``,
+``seq_asleep`` and ``seq_drx_slept``. It drives
 ``csr_push_req``, ``csr_push_desc``, ``csr_enable``, ``csr_srst_req`` and
-one ``cfg_<field>`` net for each configuration field.
+one ``cfg_<field>`` net for each configuration field, the DRX ones
+included.
 
 Verification
 ------------
@@ -822,7 +986,8 @@ rejection. The checkers in ``dv/sva`` are bound in every test.
      - Random strobe spacing, strobe in the first cycle after reset
    * - ``seq_meas_registers``
      - Reset values and masks of the search and tracking registers,
-       ``TRK_CFG.CLEAR`` pulse, DRX addresses unmapped
+       ``TRK_CFG.CLEAR`` pulse, reset values, masks and byte strobes of the
+       DRX registers, read-only ``DRX_STATUS`` and ``DRX_SLEPT``
    * - ``seq_meas_fifo``
      - Record order from both sources, both in one cycle, a held tracking
        record behind a later snp_sss record, overflow, ``DROPPED`` and its
@@ -855,6 +1020,40 @@ rejection. The checkers in ``dv/sva`` are bound in every test.
    * - ``seq_track_drift``
      - Drift at positive and negative rates moving the boundaries,
        ``TRK_CFG.CLEAR`` at the next boundary and at once while disabled
+   * - ``seq_drx_entry``
+     - Sleep with an empty queue, ``ENABLE`` and ``GATING`` each needed, each
+       of the nine unit idles alone, the head 2,100 and 1,980 samples away
+       with ``DRX_SLEEP.LEAD`` 2,000, a slot in flight
+   * - ``seq_drx_wake``
+     - Wake at ``W`` for four sets of unit leads, among them all zero,
+       snp_fft opening at its lead, snp_fe's first sample, snp_pss and
+       snp_trk not before their leads, zero leads held to the dispatch, the
+       dispatch at ``H``
+   * - ``seq_drx_push_enable``
+     - Wake on a push to an empty queue and behind the head and sleep
+       again, wake on an ``ENABLE`` clear and a ``GATING`` clear, jobs
+       queued across the sleeps dispatched on time
+   * - ``seq_drx_apb``
+     - Reads and writes in sleep with one wait state, a read starting one
+       cycle before, in and one cycle after the first cycle of sleep, a
+       push starting one cycle before and in the first cycle of sleep,
+       accesses while waking
+   * - ``seq_drx_slept``
+     - ``DRX_SLEPT`` against the samples counted asleep over two sleeps,
+       held while awake, saturation from a count preset by the testbench
+   * - ``seq_drx_ram_sleep``
+     - Every RAM group awake with gating off, asleep with gating on and no
+       work, awake from the dispatch to the release of a PDSCH slot (snp_pss
+       stays asleep), asleep through DRX sleep
+   * - ``seq_drx_drift``
+     - A drift rate of 1/1,000 moving ``D`` through a sleep of about seven
+       slots, the wake at ``W`` with the drifted ``D``, the loops against
+       the model at every boundary, the dispatch after the wake
 
+Every DRX test also checks that no unit gate opens while the block sleeps
+and that the core gate opens then only around an access. The unit idles
+and requests are stand-ins, so the tests show the gate rules and not that
+the real units come back to work after a sleep. That is left to the
+top-level DRX tests.
 The ``COUNT_HI`` snapshot is checked only with a counter below 2^32, and the
 meeting of a late push with the deadline in the same cycle is not tested.
