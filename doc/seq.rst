@@ -211,8 +211,10 @@ snp_eq, and the first FFT request opens snp_fft. ``seq_buf_sleep`` is high
 while gating is on, no slot is in flight, no FFT request is queued or
 outstanding and ``fft_idle`` is high. snp_fe keeps writing samples, so
 snp_fft must drop buffer writes while the buffer sleeps. A slot is in flight
-from its dispatch, so the buffer is awake for every window of a slot that
-starts no earlier than its dispatch time (``A`` no more than ``LEAD``).
+from its dispatch at ``b - LEAD``, and its first window starts at
+``b + 40 - A``, after ``b`` because ``A`` is at most 36, so the buffer is
+awake for every sample that a request of the slot reads. This holds for a
+slot of SSB jobs alone too.
 
 ``seq_ram_sleep`` carries one registered sleep request per RAM group. Every
 bit is low while gating is off or around the soft reset.
@@ -1030,9 +1032,9 @@ rejection. The checkers in ``dv/sva`` are bound in every test.
        snp_trk not before their leads, zero leads held to the dispatch, the
        dispatch at ``H``
    * - ``seq_drx_push_enable``
-     - Wake on a push to an empty queue and behind the head and sleep
-       again, wake on an ``ENABLE`` clear and a ``GATING`` clear, jobs
-       queued across the sleeps dispatched on time
+     - Wake on a soft reset, on a push to an empty queue and behind the
+       head and sleep again, wake on an ``ENABLE`` clear and a ``GATING``
+       clear, jobs queued across the sleeps dispatched on time
    * - ``seq_drx_apb``
      - Reads and writes in sleep with one wait state, a read starting one
        cycle before, in and one cycle after the first cycle of sleep, a

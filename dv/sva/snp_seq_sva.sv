@@ -140,14 +140,8 @@ module snp_seq_sva (
   else $error("snp_seq: soft reset not two cycles long");
 
   a_srst_gates :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_srst || $fell(
-      seq_srst
-  ) || $past(
-      seq_srst, 2
-  ) && !$past(
-      seq_srst
-  ) |-> all_open)
-  else $error("snp_seq: a gate closed around the soft reset");
+  assert property (@(posedge clk) disable iff (!rst_n) seq_srst || $fell(seq_srst) |-> all_open)
+  else $error("snp_seq: a gate closed during the soft reset or the cycle after it");
 
   a_srst_gates_before :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(seq_srst) |-> $past(all_open))

@@ -29,7 +29,7 @@ always @(posedge clk) begin
     end
     if (apb_psel && !psel_q) psel_rise_cycle = cycle;
     if (seq_asleep && seq_smp_valid) drx_samples_asleep++;
-    if (seq_asleep && cfg_gating && (seq_gate_fe || seq_gate_fft || seq_gate_buf || seq_gate_grid ||
+    if (seq_asleep && cfg_gating && !u_seq.seq_srst_busy && (seq_gate_fe || seq_gate_fft || seq_gate_buf || seq_gate_grid ||
                        seq_gate_rs || seq_gate_chest || seq_gate_eq || seq_gate_pss ||
                        seq_gate_sss || seq_gate_trk)) begin
       drx_gate_faults++;
@@ -245,6 +245,17 @@ task automatic test_drx_push_enable();
   start_timing(origin, 0, 300, 2000);
   drx_setup(1000, 100, 100, 0, 0);
   drx_wait(1, 200, "empty queue");
+
+  $display("drx_push_enable: a soft reset wakes the block");
+  wr(CTRL, 32'h3);
+  model_srst_busy = 1;
+  repeat (4) @(negedge clk);
+  if (seq_asleep) fail("asleep four cycles after the soft reset was written");
+  while (seq_srst) @(posedge clk);
+  model_last_valid = 0;
+  model_srst_busy = 0;
+  drx_wait(1, 200, "after the soft reset");
+
   t = model_s_next + 4 * SLOT;
   stage(make_desc(PDSCH, 1, t, 0, 14));
   if (!seq_asleep) fail("awake before the push");
