@@ -297,8 +297,8 @@ with index ``H - lead``, and snp_pss and snp_trk follow from their open
 times. snp_fft has no such request, so its gate is held open from its open
 time. A unit with a zero lead is held until the block is awake, which is
 the dispatch, and opens on its first request. While asleep the core gate
-opens only for an APB access, and the register file gate only for an access
-and the commit at each boundary.
+opens only for an APB access and its three-cycle tail, and the register file
+gate only for an access and the commit at each boundary.
 
 ``DRX_SLEPT`` counts the samples accepted while ``seq_asleep`` is high and
 stops at 2^32 - 1. Only hardware reset clears it.
