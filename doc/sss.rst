@@ -128,8 +128,16 @@ and for shift ``s`` the sums over ``n`` = 0 to 126 are::
     A_re = sum of (-1)^b(n) Z_re(s, n)
     A_im = sum of (-1)^b(n) Z_im(s, n)
 
-They are 23 bits and exact. The burst metric is ``u = sat(rnd(A_re, 4),
-16)``. Hypotheses run in the order ``N_ID1`` = 0 to 335 and, for each,
+They are 23 bits and exact. The burst metric is the magnitude of the sum,
+approximated as the larger part plus 3/8 of the smaller::
+
+    a = max(|A_re|, |A_im|),  b = min(|A_re|, |A_im|)
+    u = min(rnd(a + ((3 b) >> 3), 4), 32767)
+
+The approximation lies within 6.8 % of the true magnitude. A residual CFO turns the PSS-to-SSS phase of every hypothesis
+alike, so the metric does not depend on it, and a residual up to the range
+of the fine CFO estimate (about 0.23 subcarrier spacings) costs only the
+small loss of the subcarrier offset itself. Hypotheses run in the order ``N_ID1`` = 0 to 335 and, for each,
 ``s`` = -1, 0, +1, one ``n`` per cycle, 128,016 cycles per candidate. The
 hypothesis number is ``h = 3 N_ID1 + s + 1``.
 
@@ -165,6 +173,16 @@ the pair ``(A_re, A_im)`` of this hypothesis in this burst is kept as
 the candidate is ``N_ID1 = h1 div 3``, its shift ``s1 = (h1 mod 3) - 1``,
 and its cell identity ``3 N_ID1 + N_ID2``. For an SSB job ``C`` is the pair
 of its one hypothesis.
+
+Found bit
+  The sum ``S`` of the ``M`` written for the candidate in this burst, all
+  1,008 of them, is kept beside ``M1``. Nearly all of them are noise, so
+  ``S / 1008`` is the noise level of the metrics. The identity counts as
+  found when ``M1 > 0`` and ``2016 M1 >= 9 S``, computed exactly, that is
+  when ``M1`` is at least 4.5 times the mean metric. With noise alone and
+  one burst the largest of 1,008 magnitudes passes this with a probability
+  of about 10^-4, and with more bursts the mean of a sum spreads less, so
+  the probability falls further. ``S`` needs 25 bits.
 
 Early end
   After each candidate, ``m1`` is the largest ``M1`` over the candidates
@@ -274,7 +292,7 @@ The record layout is the one of :doc:`interface`. For search records:
    * - Candidate, generation
      - ``c``, generation of the last burst
    * - Identity found
-     - ``M1 > 0``
+     - Found bit of the last burst (``2016 M1 >= 9 S``)
    * - Word 1
      - ``seq_sss_timing`` of the last burst
    * - CFO, RSRP, SINR
@@ -405,8 +423,9 @@ records against the truth of the stimulus (cell identity, SSB index,
 half-frame, integer shift, candidate, generation, timing, the fine CFO of a
 search record within 82 units, that is 2 % of a subcarrier spacing, and, for
 SSB jobs, the match bit and the residual CFO within 200 units), the job ends, the
-gating rule and the checker in ``dv/sva/snp_sss_sva.sv``. With ``+model=1``
-the testbench also runs each work item through ``snp_sss_run`` of the
+gating rule and the checker in ``dv/sva/snp_sss_sva.sv``. The found bit of a
+candidate of noise alone must be clear. With ``+model=1`` the testbench also
+runs each work item through ``snp_sss_run`` of the
 reference model (``dv/tb/sss/tb_sss_model.c`` calls it over DPI) and
 compares every record bit for bit.
 
@@ -437,6 +456,14 @@ compares every record bit for bit.
      - Four candidates over four bursts at -6 dB per antenna with residual
        CFOs up to 0.03 subcarrier spacings, the second with 50 % of the
        reads granted.
+   * - ``sss_residual``, ``sss_residual_model``
+     - Four candidates over two bursts at 3 dB with residual CFOs of 0.13,
+       -0.16, 0.2 and -0.2 subcarrier spacings, the second also bit for bit
+       against the reference model.
+   * - ``sss_found``, ``sss_found_model``
+     - Two cells at 0 dB and two candidates of noise alone over three
+       bursts. The cells must carry the found bit and the noise candidates
+       must not. The second also runs bit for bit against the model.
    * - ``sss_ssb_model``, ``sss_ident_model``, ``sss_accum_model``
      - The cases of ``sss_ssb``, ``sss_ident`` and ``sss_accum``, bit for bit
        against the reference model.

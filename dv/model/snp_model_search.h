@@ -29,6 +29,8 @@ struct snp_sss_item {
 struct snp_sss_result {
     int m1;
     int m2;
+    long long metric_sum;
+    int found;
     int h1;
     int nid1;
     int shift;

@@ -310,11 +310,17 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
                 a_im += b ? -z_im[shift + 1][n] : z_im[shift + 1][n];
             }
             if (item->metrics) {
-                int u = (int)snp_model_sat(snp_model_rnd(a_re, 4), 16);
+                long long mag_re = a_re < 0 ? -a_re : a_re;
+                long long mag_im = a_im < 0 ? -a_im : a_im;
+                long long larger = mag_re > mag_im ? mag_re : mag_im;
+                long long smaller = mag_re > mag_im ? mag_im : mag_re;
+                int u = (int)snp_model_sat(
+                    snp_model_rnd(larger + ((3 * smaller) >> 3), 4), 16);
                 int old = item->first_burst ? 0 : item->metrics[h];
 
                 metric = (int)snp_model_sat((long long)old + u, 16);
                 item->metrics[h] = (short)metric;
+                out->metric_sum += metric;
             } else {
                 metric = 0;
             }
@@ -329,6 +335,7 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
             }
         }
     }
+    out->found = out->m1 > 0 && 2016LL * out->m1 >= 9LL * out->metric_sum;
     out->nid1 = out->h1 / 3;
     out->shift = out->h1 % 3 - 1;
     if (item->nid1 >= 0) {

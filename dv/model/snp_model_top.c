@@ -1771,7 +1771,7 @@ static void search_serve(int c)
     snp_sss_run(&item, &result);
     cfo = (int)snp_model_sat((long long)base_cfo + 4096LL * result.shift + result.fine_cfo, 16);
     snp_model_meas_pack(0, search.tag, result.cell, result.ibar % 4, result.ibar / 4, c, cand->gen,
-                        result.m1 > 0, cand->pss_first, cfo, result.rsrp, result.sinr,
+                        result.found, cand->pss_first, cfo, result.rsrp, result.sinr,
                         result.m1 & 0xFFFF, cand->record);
     cand->m1 = result.m1;
     cand->m2 = result.m2;

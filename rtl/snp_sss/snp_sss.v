@@ -96,6 +96,7 @@ module snp_sss (
   wire        [ 1:0] sss_corr_shift1;
   wire signed [22:0] sss_corr_c_re;
   wire signed [22:0] sss_corr_c_im;
+  wire               sss_corr_found;
   wire               sss_corr_busy;
   wire               sss_meas_start;
   wire               sss_meas_done;
@@ -141,6 +142,7 @@ module snp_sss (
       .sss_item_done     (sss_item_done),
       .sss_corr_m1       (sss_corr_m1),
       .sss_corr_m2       (sss_corr_m2),
+      .sss_corr_found    (sss_corr_found),
       .sss_corr_id1      (sss_corr_id1),
       .sss_dmrs_best     (sss_dmrs_best),
       .sss_dmrs_metric   (sss_dmrs_metric),
@@ -271,6 +273,7 @@ module snp_sss (
       .sss_corr_shift1(sss_corr_shift1),
       .sss_corr_c_re  (sss_corr_c_re),
       .sss_corr_c_im  (sss_corr_c_im),
+      .sss_corr_found (sss_corr_found),
       .sss_corr_busy  (sss_corr_busy)
   );
 

@@ -21,6 +21,7 @@ module snp_sss_corr (
     output reg        [ 1:0] sss_corr_shift1,
     output reg signed [22:0] sss_corr_c_re,
     output reg signed [22:0] sss_corr_c_im,
+    output wire              sss_corr_found,
     output wire              sss_corr_busy
 );
 
@@ -37,6 +38,8 @@ module snp_sss_corr (
   localparam [1:0] SHIFT_ZERO = 2'd1;
   localparam signed [15:0] METRIC_MIN = -16'sd32768;
   localparam signed [15:0] METRIC_MAX = 16'sd32767;
+  localparam integer MAG_W = 24;
+  localparam integer SUM_W = 25;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_SEEK = 2'd1;
@@ -335,21 +338,24 @@ module snp_sss_corr (
   reg signed [15:0] sss_corr_old;
   wire [15:0] sss_corr_store_rdata;
 
-  // Burst metric and accumulation
-  wire signed [ACC_W-1:0] sss_corr_round = (sss_corr_acc_re + 23'sd8) >>> 4;
-  wire signed [15:0] sss_corr_u = (sss_corr_round > 23'sd32767) ? METRIC_MAX :
-      (sss_corr_round < -23'sd32768) ? METRIC_MIN : sss_corr_round[15:0];
-  wire signed [16:0] sss_corr_sum = {sss_corr_u[15], sss_corr_u} +
-      (sss_corr_fresh_q ? 17'sd0 : {sss_corr_old[15], sss_corr_old});
-  wire signed [15:0] sss_corr_metric = (sss_corr_sum > 17'sd32767) ? METRIC_MAX :
-      (sss_corr_sum < -17'sd32768) ? METRIC_MIN : sss_corr_sum[15:0];
+  // Magnitude of the sum, larger part plus 3/8 of the smaller
+  wire [ACC_W-1:0] sss_corr_abs_re = sss_corr_acc_re[ACC_W-1] ? -sss_corr_acc_re : sss_corr_acc_re;
+  wire [ACC_W-1:0] sss_corr_abs_im = sss_corr_acc_im[ACC_W-1] ? -sss_corr_acc_im : sss_corr_acc_im;
+  wire sss_corr_re_larger = sss_corr_abs_re > sss_corr_abs_im;
+  wire [ACC_W-1:0] sss_corr_larger = sss_corr_re_larger ? sss_corr_abs_re : sss_corr_abs_im;
+  wire [ACC_W-1:0] sss_corr_smaller = sss_corr_re_larger ? sss_corr_abs_im : sss_corr_abs_re;
+  wire [MAG_W:0] sss_corr_smaller_3 = {1'b0, sss_corr_smaller, 1'b0} + {2'd0, sss_corr_smaller};
+  wire [MAG_W:0] sss_corr_mag = {2'd0, sss_corr_larger} + (sss_corr_smaller_3 >> 3);
+  wire [MAG_W:0] sss_corr_mag_round = (sss_corr_mag + 25'd8) >> 4;
+  wire [15:0] sss_corr_u = sss_corr_mag_round > 25'd32767 ? METRIC_MAX : sss_corr_mag_round[15:0];
 
+  // Register the burst metric, then accumulate it over the bursts
   reg sss_corr_valid_s3;
   reg sss_corr_final_s3;
   reg [9:0] sss_corr_hyp_s3;
   reg [8:0] sss_corr_id1_s3;
   reg [1:0] sss_corr_shift_s3;
-  reg signed [15:0] sss_corr_metric_s3;
+  reg signed [15:0] sss_corr_u_s3;
   reg signed [ACC_W-1:0] sss_corr_a_re_s3;
   reg signed [ACC_W-1:0] sss_corr_a_im_s3;
 
@@ -362,7 +368,7 @@ module snp_sss_corr (
       sss_corr_hyp_s3       <= 10'd0;
       sss_corr_id1_s3       <= 9'd0;
       sss_corr_shift_s3     <= 2'd0;
-      sss_corr_metric_s3    <= 16'sd0;
+      sss_corr_u_s3         <= 16'sd0;
       sss_corr_a_re_s3      <= {ACC_W{1'b0}};
       sss_corr_a_im_s3      <= {ACC_W{1'b0}};
     end else begin
@@ -373,18 +379,56 @@ module snp_sss_corr (
       sss_corr_valid_s3 <= sss_corr_valid_s2 && !seq_srst;
       sss_corr_final_s3 <= sss_corr_final_s2;
       if (sss_corr_valid_s2) begin
-        sss_corr_hyp_s3    <= sss_corr_hyp_s2;
-        sss_corr_id1_s3    <= sss_corr_id1_s2;
-        sss_corr_shift_s3  <= sss_corr_shift_s2;
-        sss_corr_metric_s3 <= sss_corr_metric;
-        sss_corr_a_re_s3   <= sss_corr_acc_re;
-        sss_corr_a_im_s3   <= sss_corr_acc_im;
+        sss_corr_hyp_s3   <= sss_corr_hyp_s2;
+        sss_corr_id1_s3   <= sss_corr_id1_s2;
+        sss_corr_shift_s3 <= sss_corr_shift_s2;
+        sss_corr_u_s3     <= sss_corr_u;
+        sss_corr_a_re_s3  <= sss_corr_acc_re;
+        sss_corr_a_im_s3  <= sss_corr_acc_im;
+      end
+    end
+  end
+
+  wire signed [16:0] sss_corr_sum = {sss_corr_u_s3[15], sss_corr_u_s3} +
+      (sss_corr_fresh_q ? 17'sd0 : {sss_corr_old[15], sss_corr_old});
+  wire signed [15:0] sss_corr_metric = (sss_corr_sum > 17'sd32767) ? METRIC_MAX :
+      (sss_corr_sum < -17'sd32768) ? METRIC_MIN : sss_corr_sum[15:0];
+
+  reg sss_corr_valid_s4;
+  reg sss_corr_final_s4;
+  reg [9:0] sss_corr_hyp_s4;
+  reg [8:0] sss_corr_id1_s4;
+  reg [1:0] sss_corr_shift_s4;
+  reg signed [15:0] sss_corr_metric_s4;
+  reg signed [ACC_W-1:0] sss_corr_a_re_s4;
+  reg signed [ACC_W-1:0] sss_corr_a_im_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_corr_valid_s4  <= 1'b0;
+      sss_corr_final_s4  <= 1'b0;
+      sss_corr_hyp_s4    <= 10'd0;
+      sss_corr_id1_s4    <= 9'd0;
+      sss_corr_shift_s4  <= 2'd0;
+      sss_corr_metric_s4 <= 16'sd0;
+      sss_corr_a_re_s4   <= {ACC_W{1'b0}};
+      sss_corr_a_im_s4   <= {ACC_W{1'b0}};
+    end else begin
+      sss_corr_valid_s4 <= sss_corr_valid_s3 && !seq_srst;
+      sss_corr_final_s4 <= sss_corr_final_s3;
+      if (sss_corr_valid_s3) begin
+        sss_corr_hyp_s4    <= sss_corr_hyp_s3;
+        sss_corr_id1_s4    <= sss_corr_id1_s3;
+        sss_corr_shift_s4  <= sss_corr_shift_s3;
+        sss_corr_metric_s4 <= sss_corr_metric;
+        sss_corr_a_re_s4   <= sss_corr_a_re_s3;
+        sss_corr_a_im_s4   <= sss_corr_a_im_s3;
       end
     end
   end
 
   // Metric store, 1024 words per candidate
-  wire sss_corr_store_write = sss_corr_valid_s3 && sss_corr_mode_search;
+  wire sss_corr_store_write = sss_corr_valid_s4 && sss_corr_mode_search;
 
   snp_ram_1p #(
       .DEPTH     (4096),
@@ -395,16 +439,16 @@ module snp_sss_corr (
       .sleep(sss_store_sleep),
       .en(sss_corr_store_read || sss_corr_store_write),
       .we(sss_corr_store_write),
-      .addr (sss_corr_store_write ? {sss_corr_cand_q, sss_corr_hyp_s3} :
+      .addr (sss_corr_store_write ? {sss_corr_cand_q, sss_corr_hyp_s4} :
                                     {sss_corr_cand_q, sss_corr_hyp_s0}),
       .wmask({16{1'b1}}),
-      .wdata(sss_corr_metric_s3),
+      .wdata(sss_corr_metric_s4),
       .rdata(sss_corr_store_rdata)
   );
 
   // Two largest metrics, the first hypothesis always loads
-  wire sss_corr_first_hyp = sss_corr_hyp_s3 == 10'd0;
-  wire sss_corr_new_best = sss_corr_first_hyp || sss_corr_metric_s3 > sss_corr_m1;
+  wire sss_corr_first_hyp = sss_corr_hyp_s4 == 10'd0;
+  wire sss_corr_new_best = sss_corr_first_hyp || sss_corr_metric_s4 > sss_corr_m1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -416,21 +460,41 @@ module snp_sss_corr (
       sss_corr_c_re   <= {ACC_W{1'b0}};
       sss_corr_c_im   <= {ACC_W{1'b0}};
     end else begin
-      sss_corr_done <= sss_corr_valid_s3 && sss_corr_final_s3 && !seq_srst;
-      if (sss_corr_valid_s3) begin
+      sss_corr_done <= sss_corr_valid_s4 && sss_corr_final_s4 && !seq_srst;
+      if (sss_corr_valid_s4) begin
         if (sss_corr_new_best) begin
           sss_corr_m2     <= sss_corr_first_hyp ? METRIC_MIN : sss_corr_m1;
-          sss_corr_m1     <= sss_corr_metric_s3;
-          sss_corr_id1    <= sss_corr_id1_s3;
-          sss_corr_shift1 <= sss_corr_shift_s3;
-          sss_corr_c_re   <= sss_corr_a_re_s3;
-          sss_corr_c_im   <= sss_corr_a_im_s3;
-        end else if (sss_corr_metric_s3 > sss_corr_m2) begin
-          sss_corr_m2 <= sss_corr_metric_s3;
+          sss_corr_m1     <= sss_corr_metric_s4;
+          sss_corr_id1    <= sss_corr_id1_s4;
+          sss_corr_shift1 <= sss_corr_shift_s4;
+          sss_corr_c_re   <= sss_corr_a_re_s4;
+          sss_corr_c_im   <= sss_corr_a_im_s4;
+        end else if (sss_corr_metric_s4 > sss_corr_m2) begin
+          sss_corr_m2 <= sss_corr_metric_s4;
         end
       end
     end
   end
+
+  // Sum of the metrics of the item, the noise reference of the found bit
+  reg [SUM_W-1:0] sss_corr_metric_sum;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_corr_metric_sum <= {SUM_W{1'b0}};
+    end else if (sss_corr_valid_s4) begin
+      sss_corr_metric_sum <= (sss_corr_first_hyp ? {SUM_W{1'b0}} : sss_corr_metric_sum) +
+          {{(SUM_W - 15) {1'b0}}, sss_corr_metric_s4[14:0]};
+    end
+  end
+
+  // Found when 2016 M1 >= 9 S, that is M1 at least 4.5 times the mean metric
+  wire [SUM_W+3:0] sss_corr_m1_wide = {{(SUM_W - 11) {1'b0}}, sss_corr_m1[14:0]};
+  wire [SUM_W+3:0] sss_corr_m1_scaled = (sss_corr_m1_wide << 11) - (sss_corr_m1_wide << 5);
+  wire [SUM_W+3:0] sss_corr_sum_wide = {4'd0, sss_corr_metric_sum};
+  wire [SUM_W+3:0] sss_corr_sum_scaled = (sss_corr_sum_wide << 3) + sss_corr_sum_wide;
+  assign sss_corr_found = !sss_corr_m1[15] && sss_corr_m1 != 16'sd0 &&
+      sss_corr_m1_scaled >= sss_corr_sum_scaled;
 
   assign sss_corr_busy = sss_corr_state != ST_IDLE;
 

@@ -34,6 +34,7 @@ module snp_sss_ctl (
     input  wire                sss_item_done,
     input  wire signed [ 15:0] sss_corr_m1,
     input  wire signed [ 15:0] sss_corr_m2,
+    input  wire                sss_corr_found,
     input  wire        [  8:0] sss_corr_id1,
     input  wire        [  2:0] sss_dmrs_best,
     input  wire        [ 26:0] sss_dmrs_metric,
@@ -88,6 +89,7 @@ module snp_sss_ctl (
   reg [15:0] sss_rec_sinr[0:CANDS-1];
   reg signed [15:0] sss_rec_m1[0:CANDS-1];
   reg signed [15:0] sss_rec_m2[0:CANDS-1];
+  reg [CANDS-1:0] sss_rec_found;
 
   // SSB jobs, two entries in arrival order
   reg [1:0] sss_ssb_count;
@@ -213,7 +215,7 @@ module snp_sss_ctl (
     SNP_MEAS_SEARCH,
     sss_search_tag,
     3'd0,
-    sss_rec_m1[sss_ri] > 16'sd0,
+    sss_rec_found[sss_ri],
     sss_gen[sss_ri],
     sss_ri,
     sss_rec_ibar[sss_ri][2],
@@ -251,6 +253,7 @@ module snp_sss_ctl (
     if (!rst_n) begin
       sss_pend           <= {CANDS{1'b0}};
       sss_served         <= {CANDS{1'b0}};
+      sss_rec_found      <= {CANDS{1'b0}};
       sss_ssb_count      <= 2'd0;
       sss_ssb_wr         <= 1'b0;
       sss_ssb_rd         <= 1'b0;
@@ -425,6 +428,7 @@ module snp_sss_ctl (
             sss_rec_sinr[sss_item_cand] <= sss_meas_sinr;
             sss_rec_m1[sss_item_cand] <= sss_corr_m1;
             sss_rec_m2[sss_item_cand] <= sss_corr_m2;
+            sss_rec_found[sss_item_cand] <= sss_corr_found;
             sss_prep <= 3'd0;
             sss_state <= ST_LEAD;
           end else if (sss_item_done) begin

@@ -110,7 +110,7 @@ class Case:
                    amplitude=amplitude)
         timing = int(self.rng.integers(0, 1 << 31))
         self.emit("start", cand, gen, cell_id % 3, shift & 7, bank, slot, timing, cfo_in & 0xFFFF)
-        if expect or amplitude == 0.0:
+        if expect:
             # A candidate of noise alone has a record with any identity
             self.emit("expect_search", cand, cell_id if amplitude else -1, ibar, offset, gen,
                       timing, cfo_in, int(round(cfo * 4096)))
@@ -206,6 +206,34 @@ def build(test, rng):
             for cand in range(4):
                 case.candidate(cand, 7, ids[cand], ibars[cand], -6.0, 0, cfo=cfos[cand],
                                expect=burst == 3)
+            case.emit("wait_all")
+        case.emit("end")
+    elif test == "residual":
+        # Residual CFOs between 0.13 and 0.2 subcarrier spacings, over two bursts
+        search_job(case, 6, 13, 0)
+        ids = [int(cell) for cell in cells[:4]]
+        ibars = [int(rng.integers(0, 8)) for _ in range(4)]
+        cfos = [0.13, -0.16, 0.2, -0.2]
+        for burst in range(2):
+            for cand in range(4):
+                case.candidate(cand, 4, ids[cand], ibars[cand], 3.0, 0, cfo=cfos[cand],
+                               expect=burst == 1)
+            case.emit("wait_all")
+        case.emit("end")
+    elif test == "found":
+        # Two cells at 0 dB and two candidates of noise alone, over three bursts
+        search_job(case, 3, 14, 0)
+        ids = [int(cell) for cell in cells[:2]]
+        ibars = [int(rng.integers(0, 8)) for _ in range(2)]
+        cfos = [float(rng.uniform(-0.1, 0.1)) for _ in range(2)]
+        for burst in range(3):
+            for cand in range(4):
+                if cand % 2:
+                    case.candidate(cand, 2, int(cells[2 + burst]), 0, 0.0, 0, amplitude=0.0,
+                                   expect=burst == 2)
+                else:
+                    case.candidate(cand, 2, ids[cand // 2], ibars[cand // 2], 0.0, 0,
+                                   cfo=cfos[cand // 2], expect=burst == 2)
             case.emit("wait_all")
         case.emit("end")
     elif test in ("reset", "hard_reset"):

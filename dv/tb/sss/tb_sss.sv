@@ -82,7 +82,7 @@ module tb_sss;
     input int nid1,
     input int cand,
     input int first_burst,
-    output int result[9]
+    output int result[10]
   );
 
   bit           use_model = 1'b0;
@@ -284,7 +284,10 @@ module tb_sss;
       if (record[63:32] != want.timing[31:0]) fail("record timing");
       if (use_model && record !== model_search[want.cand])
         fail($sformatf("cand %0d record %h, model %h", want.cand, record, model_search[want.cand]));
-      if (want.cell_id < 0) continue;
+      if (want.cell_id < 0) begin
+        if (record[20]) fail($sformatf("cand %0d of noise alone has the found bit", want.cand));
+        continue;
+      end
       if (int'(record[9:0]) != want.cell_id)
         fail($sformatf("cand %0d cell %0d, expected %0d", want.cand, record[9:0], want.cell_id));
       if (int'({record[13], record[11:10]}) != want.ibar)
@@ -420,7 +423,7 @@ module tb_sss;
           seq_sss_cfo    <= cfo[15:0];
           starts[cand]++;
           if (use_model) begin
-            int result[9];
+            int result[10];
             int first_sc = 30 + (shift >= 4 ? shift - 8 : shift);
             int first_burst = !model_served[cand] || model_gen[cand] != gen;
             void'(tb_sss_model_run(bank, slot, first_sc, root_id, -1, cand, first_burst, result));
@@ -433,7 +436,7 @@ module tb_sss;
                 result[1],
                 cand,
                 gen,
-                result[2] > 0,
+                result[9],
                 timing,
                 saturate16(
                     signed16(cfo[15:0]) + 4096 * result[4] + result[5]
@@ -502,7 +505,7 @@ module tb_sss;
           // Run the model before the grid slots are loaded again
           while (use_model && model_ssb.size() < ssb_jobs.size()) begin
             int job[4];
-            int result[9];
+            int result[10];
             int index = model_ssb.size();
             job = ssb_jobs[index];
             void'(tb_sss_model_run(

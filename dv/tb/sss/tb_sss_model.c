@@ -71,6 +71,7 @@ int tb_sss_model_run(int bank, int pss_sym, int first_sc, int nid2, int nid1, in
     result[6] = out.rsrp;
     result[7] = out.sinr;
     result[8] = out.dmrs_field;
+    result[9] = out.found;
     return code;
 }
 
