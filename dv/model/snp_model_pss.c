@@ -19,6 +19,7 @@
 #define TIMING_OFFSET 525
 #define P_MAX 0xFFFFFFFFULL
 #define N_MAX 0xFFFFFFULL
+#define REPLACE_MARGIN 128
 
 static const int filter_half[21] = {-99,  -212,  -220,  -102, 162,  336,  259,
                                     -125, -520,  -559,  -42,  713,  1056, 460,
@@ -515,7 +516,8 @@ static void merge(void)
             for (c = 1; c < CANDIDATES; c++)
                 if (entry_metric(&pss.table[c]) <= entry_metric(&pss.table[weakest]))
                     weakest = c;
-            if (peak->metric <= entry_metric(&pss.table[weakest]))
+            /* The challenger is the largest peak of a whole period, so it must clear a margin */
+            if (peak->metric <= entry_metric(&pss.table[weakest]) + REPLACE_MARGIN)
                 continue;
             target = weakest;
             generation = (pss.table[target].generation + 1) & 15;

@@ -52,6 +52,7 @@ module snp_pss_table (
   localparam integer CFO_W = 16;
   localparam integer GEN_W = 4;
   localparam [TIMING_W-1:0] TIMING_BACK = 21'd525;
+  localparam [METRIC_W:0] REPLACE_MARGIN = 17'd128;
 
   localparam [2:0] MERGE_IDLE = 3'd0;
   localparam [2:0] MERGE_FOLD = 3'd1;
@@ -231,8 +232,10 @@ module snp_pss_table (
     end
   end
 
+  // Replace only past the margin, because a challenger is the largest peak of a whole period
+  wire [METRIC_W:0] weak_bar = {1'b0, weak_metric} + REPLACE_MARGIN;
   wire insert = pss_state == MERGE_INSERT && !pss_log_valid && have_challenger &&
-      (have_free || challenger_metric > weak_metric);
+      (have_free || {1'b0, challenger_metric} > weak_bar);
   wire [1:0] target = have_free ? free_entry : weak_entry;
   wire cordic_start = pss_state == MERGE_CFO && pss_valid[pss_item];
 

@@ -28,6 +28,8 @@ CASES = {
     "two_cells": dict(cells=[(1, 1800, 0.3, 3.0), (1, 2100, -0.4, 0.0)], periods=3),
     "lock": dict(cells=[(0, 1400, 0.0, 6.0), (1, 2500, 0.4, 6.0), (2, 5000, -0.3, 6.0)],
                  gone=[(0, 6200, 1.1, -3.0)], late=[(1, 3900, -1.2, 9.0)], periods=4, lock=True),
+    "margin": dict(cells=[(0, 1400, 0.0, 3.0), (1, 2600, 0.0, 3.0), (2, 3800, 0.0, 3.0),
+                          (0, 5000, 0.0, 3.0)], held=[(1, 6200, 0.0, 4.0)], periods=4),
     "noise": dict(cells=[], periods=3, threshold=112),
     "full_load": dict(cells=[(2, 2900, -0.7, 0.0)], periods=3, gap=8),
     "low_snr": dict(cells=[(1, 3300, 1.4, -6.0)], periods=5),
@@ -57,10 +59,10 @@ def build(name, seed):
     total = lead + PERIOD * periods + 64
     signal = np.zeros((2, total), dtype=complex)
     cells = []
-    for kind in ("cells", "late", "gone"):
+    for kind in ("cells", "late", "gone", "held"):
         for cell in case.get(kind, []):
             root, start, cfo, snr = cell
-            first = 1 if kind == "late" else 0
+            first = 1 if kind in ("late", "held") else 0
             amplitude = 10 ** (snr / 20)
             for period in range(first, periods):
                 begin = lead + PERIOD * period + start
@@ -105,7 +107,7 @@ def write(case, folder):
             if cfo * 2 == np.floor(cfo * 2) and cfo != np.floor(cfo):
                 low, high = int(np.floor(cfo)), int(np.floor(cfo)) + 1
             handle.write(f"{cell['root']} {cell['timing']} {int(round(cfo * 4096))} {low} {high} "
-                         f"{int(cell['kind'] != 'gone')}\n")
+                         f"{int(cell['kind'] not in ('gone', 'held'))}\n")
     meta = {key: value for key, value in case.items() if key != "taps"}
     with open(os.path.join(folder, "case.json"), "w") as handle:
         json.dump(meta, handle, indent=1)
