@@ -614,8 +614,9 @@ Word 0 is common to every record.
      - Generation (search), zero for SSB records.
    * - 0
      - 20
-     - Identity found: the SSS metric of the best identity is at least 4.5
-       times the mean metric of all identities of the candidate (search). For SSB records, the best PBCH DMRS hypothesis equals
+     - Identity found: the SSS metric of the best identity stands above the
+       mean metric of all identities of the candidate by a factor that
+       depends on the bursts summed (search, :doc:`sss`). For SSB records, the best PBCH DMRS hypothesis equals
        ``SSB_INDEX`` and ``HALF_FRAME`` of the descriptor.
    * - 1
      - 31:0

@@ -177,12 +177,34 @@ of its one hypothesis.
 Found bit
   The sum ``S`` of the ``M`` written for the candidate in this burst, all
   1,008 of them, is kept beside ``M1``. Nearly all of them are noise, so
-  ``S / 1008`` is the noise level of the metrics. The identity counts as
-  found when ``M1 > 0`` and ``2016 M1 >= 9 S``, computed exactly, that is
-  when ``M1`` is at least 4.5 times the mean metric. With noise alone and
-  one burst the largest of 1,008 magnitudes passes this with a probability
-  of about 10^-4, and with more bursts the mean of a sum spreads less, so
-  the probability falls further. ``S`` needs 25 bits.
+  ``S / 1008`` is the noise level of the metrics. The candidate also counts
+  the bursts ``B`` summed in its metrics (1 in a first burst, then one more
+  per burst, at most 7). The identity counts as found when ``M1 > 0`` and
+  ``8064 M1 >= K(B) S``, computed exactly, that is when ``M1`` is at least
+  ``K(B) / 8`` times the mean metric.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - ``B``
+       - 1
+       - 2
+       - 3
+       - 4
+       - 5 to 7
+     * - ``K(B)``
+       - 33
+       - 26
+       - 23
+       - 21
+       - 20
+
+  A sum over more bursts spreads less about its mean, so the factor falls
+  with ``B``. The factors were set from the statistics of the metric alone
+  (a simulation of 1,008 noise metrics per candidate) so that with noise
+  alone the largest metric passes in about one candidate in 1,000. ``S``
+  needs 25 bits, and the comparison is registered twice because it is read
+  only when the item is done.
 
 Early end
   After each candidate, ``m1`` is the largest ``M1`` over the candidates
@@ -292,7 +314,7 @@ The record layout is the one of :doc:`interface`. For search records:
    * - Candidate, generation
      - ``c``, generation of the last burst
    * - Identity found
-     - Found bit of the last burst (``2016 M1 >= 9 S``)
+     - Found bit of the last burst (``8064 M1 >= K(B) S``)
    * - Word 1
      - ``seq_sss_timing`` of the last burst
    * - CFO, RSRP, SINR

@@ -12,6 +12,7 @@ struct snp_sss_phase {
     long long im;
     int nid1;
     int shift;
+    int bursts;
 };
 
 /* One SSB in a grid store and the answer of snp_sss for it */

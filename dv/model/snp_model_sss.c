@@ -121,6 +121,8 @@ int snp_model_meas_pack(int type, int tag, int cell, int ssb_index, int half_fra
 
 /* snp_sss work item: energies, products, correlation, measurement, PBCH DMRS */
 
+static const int found_factor[8] = {33, 33, 26, 23, 21, 20, 20, 20};
+
 static const int cordic_step[14] = {8192, 4836, 2555, 1297, 651, 326, 163,
                                     81,   41,   20,   10,   5,   3,   1};
 
@@ -214,6 +216,7 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
     int ibar;
     int cell;
     int v;
+    int bursts;
 
     memset(out, 0, sizeof(*out));
     if (o < 0 || o + 239 > SNP_MODEL_SC - 1 || p < 0 || p + 3 >= SNP_MODEL_SYMBOLS)
@@ -335,7 +338,16 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
             }
         }
     }
-    out->found = out->m1 > 0 && 2016LL * out->m1 >= 9LL * out->metric_sum;
+    /* Found bit: the threshold factor in eighths falls as the bursts average the noise */
+    bursts = 1;
+    if (item->phase) {
+        bursts = item->first_burst ? 1 : item->phase->bursts + 1;
+        if (bursts > 7)
+            bursts = 7;
+        item->phase->bursts = bursts;
+    }
+    out->found = out->m1 > 0 &&
+                 8064LL * out->m1 >= (long long)found_factor[bursts] * out->metric_sum;
     out->nid1 = out->h1 / 3;
     out->shift = out->h1 % 3 - 1;
     if (item->nid1 >= 0) {

@@ -21,7 +21,7 @@ module snp_sss_corr (
     output reg        [ 1:0] sss_corr_shift1,
     output reg signed [22:0] sss_corr_c_re,
     output reg signed [22:0] sss_corr_c_im,
-    output wire              sss_corr_found,
+    output reg               sss_corr_found,
     output wire              sss_corr_busy
 );
 
@@ -40,6 +40,7 @@ module snp_sss_corr (
   localparam signed [15:0] METRIC_MAX = 16'sd32767;
   localparam integer MAG_W = 24;
   localparam integer SUM_W = 25;
+  localparam integer FOUND_W = 32;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_SEEK = 2'd1;
@@ -488,13 +489,71 @@ module snp_sss_corr (
     end
   end
 
-  // Found when 2016 M1 >= 9 S, that is M1 at least 4.5 times the mean metric
-  wire [SUM_W+3:0] sss_corr_m1_wide = {{(SUM_W - 11) {1'b0}}, sss_corr_m1[14:0]};
-  wire [SUM_W+3:0] sss_corr_m1_scaled = (sss_corr_m1_wide << 11) - (sss_corr_m1_wide << 5);
-  wire [SUM_W+3:0] sss_corr_sum_wide = {4'd0, sss_corr_metric_sum};
-  wire [SUM_W+3:0] sss_corr_sum_scaled = (sss_corr_sum_wide << 3) + sss_corr_sum_wide;
-  assign sss_corr_found = !sss_corr_m1[15] && sss_corr_m1 != 16'sd0 &&
-      sss_corr_m1_scaled >= sss_corr_sum_scaled;
+  // Bursts summed in the metrics of each candidate, up to 7
+  reg [2:0] sss_corr_bursts[0:3];
+  reg [2:0] sss_corr_count;
+  integer cand;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_corr_count <= 3'd0;
+      for (cand = 0; cand < 4; cand = cand + 1) begin
+        sss_corr_bursts[cand] <= 3'd0;
+      end
+    end else if (sss_corr_state == ST_IDLE && sss_corr_start) begin
+      if (!sss_corr_search || sss_corr_fresh) begin
+        sss_corr_count <= 3'd1;
+      end else if (sss_corr_bursts[sss_corr_cand] != 3'd7) begin
+        sss_corr_count <= sss_corr_bursts[sss_corr_cand] + 3'd1;
+      end else begin
+        sss_corr_count <= 3'd7;
+      end
+      if (sss_corr_search) begin
+        sss_corr_bursts[sss_corr_cand] <= sss_corr_fresh ? 3'd1 :
+            (sss_corr_bursts[sss_corr_cand] == 3'd7 ? 3'd7 : sss_corr_bursts[sss_corr_cand] + 3'd1);
+      end
+    end
+  end
+
+  // Threshold factor in eighths, lower as the bursts average the noise
+  reg [5:0] sss_corr_factor;
+
+  always @(*) begin
+    case (sss_corr_count)
+      3'd0, 3'd1: sss_corr_factor = 6'd33;
+      3'd2: sss_corr_factor = 6'd26;
+      3'd3: sss_corr_factor = 6'd23;
+      3'd4: sss_corr_factor = 6'd21;
+      default: sss_corr_factor = 6'd20;
+    endcase
+  end
+
+  // Found when 8064 M1 >= factor S, registered twice
+  wire [FOUND_W-1:0] sss_corr_sum_wide = {{(FOUND_W - SUM_W) {1'b0}}, sss_corr_metric_sum};
+  wire [FOUND_W-1:0] sss_corr_m1_wide = {{(FOUND_W - 15) {1'b0}}, sss_corr_m1[14:0]};
+  wire [FOUND_W-1:0] sss_corr_m1_scaled = (sss_corr_m1_wide << 13) - (sss_corr_m1_wide << 7);
+  reg [FOUND_W-1:0] sss_corr_bar;
+  reg [FOUND_W-1:0] sss_corr_bar_terms[0:5];
+  integer term;
+
+  always @(*) begin
+    for (term = 0; term < 6; term = term + 1) begin
+      sss_corr_bar_terms[term] = sss_corr_factor[term] ? sss_corr_sum_wide << term : {FOUND_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_corr_bar   <= {FOUND_W{1'b0}};
+      sss_corr_found <= 1'b0;
+    end else begin
+      sss_corr_bar <= (sss_corr_bar_terms[0] + sss_corr_bar_terms[1]) +
+          (sss_corr_bar_terms[2] + sss_corr_bar_terms[3]) +
+          (sss_corr_bar_terms[4] + sss_corr_bar_terms[5]);
+      sss_corr_found <= !sss_corr_m1[15] && sss_corr_m1 != 16'sd0 &&
+          sss_corr_m1_scaled >= sss_corr_bar;
+    end
+  end
 
   assign sss_corr_busy = sss_corr_state != ST_IDLE;
 
