@@ -35,6 +35,7 @@ static const int hypothesis_order[HYPOTHESES] = {0, -1, 1, -2, 2};
 
 struct pss_position {
     unsigned long long q[ROOTS];
+    unsigned long long plain[ROOTS][HYPOTHESES];
     int h[ROOTS];
     unsigned long long p[ROOTS][HYPOTHESES];
     long long dh_re[ROOTS][HYPOTHESES];
@@ -389,19 +390,28 @@ static void correlate(struct pss_position *out)
                 out->dh_im[root][h + 2] += half_im[1] * half_re[0] - half_re[1] * half_im[0];
             }
             out->p[root][h + 2] = power;
+            out->plain[root][h + 2] = power;
+
+            /* Half a spacing either side: the halves turned by a quarter turn against each other */
+            {
+                long long d_re = out->dh_re[root][h + 2];
+                long long d_im = out->dh_im[root][h + 2];
+                long long half = (long long)power - 2 * d_re + 2 * (d_im < 0 ? -d_im : d_im);
+
+                if (half > (long long)power)
+                    out->p[root][h + 2] = (unsigned long long)half;
+            }
         }
 
-        /* Best hypothesis, first largest in the order 0, -1, +1, -2, +2 */
+        /* Best hypothesis on the plain power, first largest in the order 0, -1, +1, -2, +2 */
         out->h[root] = 0;
-        out->q[root] = out->p[root][2];
         for (order = 1; order < HYPOTHESES; order++) {
             int h = hypothesis_order[order];
 
-            if (out->p[root][h + 2] > out->q[root]) {
-                out->q[root] = out->p[root][h + 2];
+            if (out->plain[root][h + 2] > out->plain[root][out->h[root] + 2])
                 out->h[root] = h;
-            }
         }
+        out->q[root] = out->p[root][out->h[root] + 2];
 
         out->d_re[root] = out->dh_re[root][out->h[root] + 2];
         out->d_im[root] = out->dh_im[root][out->h[root] + 2];

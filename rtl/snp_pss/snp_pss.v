@@ -129,6 +129,7 @@ module snp_pss (
   wire [ 1:0] power_root;
   wire [ 2:0] power_hyp;
   wire [26:0] power_value;
+  wire [26:0] power_plain;
   wire [47:0] power_prod;
   wire        power_last;
   wire        power_busy;
@@ -145,6 +146,7 @@ module snp_pss (
       .pss_power_root (power_root),
       .pss_power_hyp  (power_hyp),
       .pss_power_value(power_value),
+      .pss_power_plain(power_plain),
       .pss_power_prod (power_prod),
       .pss_power_last (power_last),
       .pss_power_busy (power_busy),
@@ -176,6 +178,7 @@ module snp_pss (
       .pss_power_root      (power_root),
       .pss_power_hyp       (power_hyp),
       .pss_power_value     (power_value),
+      .pss_power_plain     (power_plain),
       .pss_power_prod      (power_prod),
       .pss_power_last      (power_last),
       .pss_pos_index       (pos_index),

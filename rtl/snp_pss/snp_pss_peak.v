@@ -8,6 +8,7 @@ module snp_pss_peak (
     input  wire [  1:0] pss_power_root,
     input  wire [  2:0] pss_power_hyp,
     input  wire [ 26:0] pss_power_value,
+    input  wire [ 26:0] pss_power_plain,
     input  wire [ 47:0] pss_power_prod,
     input  wire         pss_power_last,
     input  wire [ 18:0] pss_pos_index,
@@ -44,15 +45,17 @@ module snp_pss_peak (
   localparam [INDEX_W-1:0] CENTER_BACK = 19'd2;
   localparam [INDEX_W-1:0] SUPPRESS = 19'd2;
 
-  // Best hypothesis of each root over the stream
+  // Best hypothesis of each root over the stream, chosen on the plain power
   reg [POWER_W-1:0] pss_best_power[0:ROOTS-1];
+  reg [POWER_W-1:0] pss_best_plain[0:ROOTS-1];
   reg [2:0] pss_best_hyp[0:ROOTS-1];
   reg [PROD_W-1:0] pss_best_prod[0:ROOTS-1];
 
   always @(posedge clk) begin
     if (pss_power_valid) begin
-      if (pss_power_hyp == 3'd0 || pss_power_value > pss_best_power[pss_power_root]) begin
+      if (pss_power_hyp == 3'd0 || pss_power_plain > pss_best_plain[pss_power_root]) begin
         pss_best_power[pss_power_root] <= pss_power_value;
+        pss_best_plain[pss_power_root] <= pss_power_plain;
         pss_best_hyp[pss_power_root]   <= pss_power_hyp;
         pss_best_prod[pss_power_root]  <= pss_power_prod;
       end

@@ -11,6 +11,7 @@ module snp_pss_power (
     output reg  [  1:0] pss_power_root,
     output reg  [  2:0] pss_power_hyp,
     output reg  [ 26:0] pss_power_value,
+    output reg  [ 26:0] pss_power_plain,
     output reg  [ 47:0] pss_power_prod,
     output reg          pss_power_last,
     output wire         pss_power_busy,
@@ -25,6 +26,7 @@ module snp_pss_power (
   localparam integer CROSS_W = 2 * C_W;
   localparam integer POWER_W = 27;
   localparam integer PART_W = 24;
+  localparam integer HALF_W = 29;
   localparam [3:0] PAIR_LAST = 4'd14;
   localparam integer PAIRS = 15;
 
@@ -229,6 +231,48 @@ module snp_pss_power (
   wire signed [PART_W-1:0] prod_re = cross_wide[0] + cross_wide[1] + cross_wide[4] + cross_wide[5];
   wire signed [PART_W-1:0] prod_im = cross_wide[2] - cross_wide[3] + cross_wide[6] - cross_wide[7];
 
+  // Register the sums before the half-spacing power
+  reg pss_valid_s4;
+  reg pss_last_s4;
+  reg [1:0] pss_root_s4;
+  reg [2:0] pss_hyp_s4;
+  reg [POWER_W-1:0] pss_power_s4;
+  reg signed [PART_W-1:0] pss_prod_re_s4;
+  reg signed [PART_W-1:0] pss_prod_im_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pss_valid_s4   <= 1'b0;
+      pss_last_s4    <= 1'b0;
+      pss_root_s4    <= 2'd0;
+      pss_hyp_s4     <= 3'd0;
+      pss_power_s4   <= {POWER_W{1'b0}};
+      pss_prod_re_s4 <= {PART_W{1'b0}};
+      pss_prod_im_s4 <= {PART_W{1'b0}};
+    end else begin
+      pss_valid_s4 <= pss_valid_s3 && !pss_clear;
+      pss_last_s4  <= pss_valid_s3 && pss_last_s[2] && !pss_clear;
+      if (pss_valid_s3) begin
+        pss_root_s4    <= pss_root_s3;
+        pss_hyp_s4     <= slot_hyp(pss_slot_s3);
+        pss_power_s4   <= power_sum;
+        pss_prod_re_s4 <= prod_re;
+        pss_prod_im_s4 <= prod_im;
+      end
+    end
+  end
+
+  // Power half a spacing off, the second half turned a quarter turn: P - 2 Dre + 2 |Dim|
+  wire [PART_W-1:0] prod_im_mag = pss_prod_im_s4[PART_W-1] ? -pss_prod_im_s4 : pss_prod_im_s4;
+  wire signed [HALF_W-1:0] half_power = $signed(
+      {{(HALF_W - POWER_W) {1'b0}}, pss_power_s4}
+  ) - $signed(
+      {{(HALF_W - PART_W - 1) {pss_prod_re_s4[PART_W-1]}}, pss_prod_re_s4, 1'b0}
+  ) + $signed(
+      {{(HALF_W - PART_W - 1) {1'b0}}, prod_im_mag, 1'b0}
+  );
+  wire half_wins = half_power > $signed({{(HALF_W - POWER_W) {1'b0}}, pss_power_s4});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pss_power_valid <= 1'b0;
@@ -236,20 +280,23 @@ module snp_pss_power (
       pss_power_root  <= 2'd0;
       pss_power_hyp   <= 3'd0;
       pss_power_value <= {POWER_W{1'b0}};
+      pss_power_plain <= {POWER_W{1'b0}};
       pss_power_prod  <= {(2 * PART_W) {1'b0}};
     end else begin
-      pss_power_valid <= pss_valid_s3 && !pss_clear;
-      pss_power_last  <= pss_valid_s3 && pss_last_s[2] && !pss_clear;
-      if (pss_valid_s3) begin
-        pss_power_root  <= pss_root_s3;
-        pss_power_hyp   <= slot_hyp(pss_slot_s3);
-        pss_power_value <= power_sum;
-        pss_power_prod  <= {prod_im, prod_re};
+      pss_power_valid <= pss_valid_s4 && !pss_clear;
+      pss_power_last  <= pss_last_s4 && !pss_clear;
+      if (pss_valid_s4) begin
+        pss_power_root  <= pss_root_s4;
+        pss_power_hyp   <= pss_hyp_s4;
+        pss_power_value <= half_wins ? half_power[POWER_W-1:0] : pss_power_s4;
+        pss_power_plain <= pss_power_s4;
+        pss_power_prod  <= {pss_prod_im_s4, pss_prod_re_s4};
       end
     end
   end
 
   assign pss_power_busy = pss_walk;
-  assign pss_power_idle = !pss_walk && pss_valid_s == 2'd0 && !pss_valid_s3 && !pss_power_valid;
+  assign pss_power_idle = !pss_walk && pss_valid_s == 2'd0 && !pss_valid_s3 && !pss_valid_s4 &&
+      !pss_power_valid;
 
 endmodule

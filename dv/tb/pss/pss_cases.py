@@ -30,6 +30,7 @@ CASES = {
                  gone=[(0, 6200, 1.1, -3.0)], late=[(1, 3900, -1.2, 9.0)], periods=4, lock=True),
     "margin": dict(cells=[(0, 1400, 0.0, 3.0), (1, 2600, 0.0, 3.0), (2, 3800, 0.0, 3.0),
                           (0, 5000, 0.0, 3.0)], held=[(1, 6200, 0.0, 4.0)], periods=4),
+    "half": dict(cells=[(2, 3000, 2.45, -3.0), (0, 5200, -0.5, -3.0)], periods=3),
     "noise": dict(cells=[], periods=3, threshold=112),
     "full_load": dict(cells=[(2, 2900, -0.7, 0.0)], periods=3, gap=8),
     "low_snr": dict(cells=[(1, 3300, 1.4, -6.0)], periods=5),
