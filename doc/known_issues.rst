@@ -184,25 +184,43 @@ bit-exact model (``make targets``).
 
    * - Weakness
      - Case and measurement
-   * - Candidate replacement at low SNR
-     - A challenger enters with its single-period metric and replaces the
-       weakest entry, whose metric is a ratio of accumulated sums. At -6
-       dB the best noise peak of a 20 ms period reaches a ratio of about 15,
-       above a true SSB's accumulated ratio of about 12, so true candidates
-       are replaced every period. In 102 of the 105 missed trials of
-       ``make targets`` no record lies on a transmitted SSB.
-   * - SSS metric against residual CFO
-     - The metric is the real part of the coherent sum, so the metric of
-       the true identity falls to zero at a residual of 0.117 subcarrier
-       spacings and turns negative beyond, while the fine CFO could correct
-       up to 0.23.
+   * - PSS detection in one period
+     - At -6 dB per antenna a true SSB reaches about the metric of the
+       largest noise peak of a 20 ms period (near 1,000), so it enters the
+       challenger list, which keeps the four best peaks of the period, in
+       only some periods. The replacement margin of 128 keeps a true
+       candidate once it is in the table, but a cell whose four SSBs never
+       make the list is not found. Most missed trials of ``make targets``
+       have no record on a transmitted SSB (see `Checks not met or not
+       run`_).
+   * - Fine CFO range
+     - The PSS-to-SSS phase gives the residual CFO only within about 0.23
+       subcarrier spacings. When the NCO was loaded from another
+       candidate, the residual of a true cell against its grid can be up to
+       half a spacing, and the CFO field is then off by 1,914 units (0.47
+       spacings). A second phase over 548 samples, from the PBCH DMRS of
+       consecutive symbols, would resolve it but is not built.
+   * - Integer shift of a far candidate
+     - A candidate more than 3.5 spacings from the NCO CFO is transformed
+       at the clamped shift of 3, so its SSS and PBCH DMRS are read half a
+       spacing or more off. This happens when the first table's best entry
+       is a noise peak.
+   * - PSS CFO near half a spacing
+     - The PSS CFO estimate is biased at a fraction of half a spacing. With
+       the hypothesis chosen on the power with the half-spacing term, the
+       ``pss_boundary`` cell at -1.5 spacings took hypothesis -2 and read
+       -6,558 against -6,144, outside the test's 410 units. The hypothesis
+       is therefore chosen on the plain power, which reads -6,186, and the
+       bias itself is not removed.
    * - NCO commit in the first slot of the second period
      - The best CFO of the first period commits at the next slot boundary,
        so SSBs in the first slot of the second period are transformed with
        the old increment (``top_search_nco_commit``).
-   * - Identity found bit
-     - The bit is ``M1 > 0``, which the largest of 1,008 noisy metrics
-       almost always meets, so wrong identities carry it too.
+   * - Found-bit factors
+     - The factors ``K(B)`` of the found bit come from the statistics of
+       1,008 noise metrics per candidate, not from trials. A true cell whose
+       summed metric is the largest but below the factor is reported without
+       the found bit.
 
 Failing tests
 -------------
@@ -262,11 +280,14 @@ Checks not met or not run
    * - Check
      - State
    * - Cell-search target
-     - Missed after one attempt at the algorithm: 47.5 % of 200 trials with
-       the correct identity and SSB index within four bursts and 45.0 %
-       with a residual CFO under 2 % of a subcarrier spacing, against 90 %
-       for each (``make targets``, on the bit-exact model, because 200
-       trials of four 20 ms bursts are far too slow on the RTL).
+     - Missed after the second attempt at the algorithm: 73.5 % of 200
+       trials with the correct identity and SSB index within four bursts and
+       65.5 % with a residual CFO under 2 % of a subcarrier spacing, against
+       90 % for each (``make targets`` at commit 8dcc78a, on the bit-exact
+       model, because 200 trials of four 20 ms bursts are far too slow on
+       the RTL). The first attempt measured 47.5 % and 45.0 %. Of the 53
+       wrong answers, 43 have no record on a transmitted SSB (PSS detection
+       in one period, above). :doc:`verification` breaks the misses down.
    * - Power
      - 121.4 mW for the full-allocation slot against 20 mW (``make power``).
        The combinational part includes 42.6 mW in the synthesis buffers

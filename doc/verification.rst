@@ -323,24 +323,36 @@ every trial is kept in ``build/targets/search.json``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 20 20 20
 
    * - Figure (``make targets``, 200 trials)
      - Target
      - Measured
+     - First attempt
    * - Correct identity and SSB index
      - at least 90 %
+     - 73.5 %
      - 47.5 %
    * - Residual CFO under 2 % of a subcarrier spacing
      - at least 90 %
+     - 65.5 %
      - 45.0 %
 
-The run took 1,366 s with two jobs on a loaded machine. The target is missed, and the model
-follows the snp_pss and snp_sss pages, so the misses are the algorithm's.
-Of the 105 missed trials, 102 have no record on a transmitted SSB (within
-16 samples), because noise peaks displaced the true PSS candidates. The
-other 3 have a record on a transmitted SSB that names a wrong identity.
-The weaknesses found are listed in :doc:`known_issues`.
+The measured column is the run at commit 8dcc78a, which took 1,368 s with
+two jobs on a loaded machine. The first attempt's column is the run before
+the replacement margin, the half-spacing power, the magnitude SSS metric
+and the found-bit factors. The target is still missed, and the model follows
+the snp_pss and snp_sss pages, so the misses are the algorithm's. Of the 53
+trials with a wrong answer, 43 have no record on a transmitted SSB (within
+16 samples), because no SSB of the cell reached the candidate table in
+time. Eight name the right cell, five of them without the found bit, and two
+have a record on a transmitted SSB that names a wrong identity. Of the 17
+trials with the right identity and a CFO outside the bound, 6 are off by
+about 1,914 units, the wrap of the fine CFO, and 4 by 82 to 105 units. The
+weaknesses are listed in :doc:`known_issues`. The replacement margin was
+chosen on trials with seeds 1,001 to 1,020 and 2,001 to 2,030, and the
+half-spacing power was compared on seeds 3,001 to 3,040, none of them seeds
+of the 200 trials.
 ``scripts/targets.py --snr`` repeats the trials at another SNR to
 characterize the search. Such a run never passes, because it is not the
 target.
