@@ -318,8 +318,11 @@ record has its found bit set and names the identity, SSB index and
 half-frame of an SSB transmitted within 16 samples of its word 1, and its
 CFO is within the bound when it differs from the transmitted CFO by less
 than 2 % of a subcarrier spacing. The target fails if either share is below
-90 %. ``make targets TRIALS=20 JOBS=2`` runs fewer trials. The outcome of
-every trial is kept in ``build/targets/search.json``.
+90 %. ``make targets TRIALS=20 JOBS=2`` runs fewer trials, and such a run,
+or one with other seeds, is a characterization that never passes. The
+outcome of every trial is kept in ``build/targets/search.json``, and the run
+ends with a count of the ways the trials missed (no record on a transmitted
+SSB, the right cell without the found bit, the fine CFO wrap).
 
 .. list-table::
    :header-rows: 1

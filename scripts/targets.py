@@ -19,8 +19,10 @@ DRIVER = os.path.join(WORK, "search_trial")
 
 # Requirement figures
 SHARE_LIMIT = 0.90
+TARGET_TRIALS = 200
 CFO_LIMIT = 0.02 * (1 << search.CFO_FRACTION_BITS)
 TIMING_TOLERANCE = 16
+FINE_WRAP = 1914
 
 
 def build_driver():
@@ -85,6 +87,9 @@ def judge(outcome, truth):
                                and match[0]["half_frame"] == half_frame)
     true_cfo = truth[0]["cfo_units"] if truth else 0
     outcome["cfo"] = abs(cfo - true_cfo) < CFO_LIMIT
+    outcome["cell"] = cell
+    outcome["found"] = found
+    outcome["residual"] = cfo - true_cfo
     outcome["true_records"] = sum(
         1 for r in records if any(row["cell_id"] == r[0] & 0x3FF and abs(
             (int(round(row["pss_sample"])) & 0xFFFFFFFF) - r[1]) <= TIMING_TOLERANCE
@@ -94,9 +99,25 @@ def judge(outcome, truth):
                           f"{outcome['true_records']} of {len(records)} records on a sent SSB")
 
 
+def breakdown(outcomes):
+    """Counts of the ways a trial misses, from the verdicts of judge()."""
+    wrong = [item for item in outcomes if not item["identity"]]
+    right = [item for item in outcomes if item["identity"] and not item["cfo"]]
+    lines = [f"{len(wrong)} wrong answers"]
+    lines.append(f"  {sum(1 for item in wrong if item.get('true_records', 0) == 0)} "
+                 "with no record on a transmitted SSB")
+    named = [item for item in wrong if item.get("cell") == item["drawn"]["cell_id"]]
+    lines.append(f"  {len(named)} naming the right cell, "
+                 f"{sum(1 for item in named if not item.get('found'))} of them without the found bit")
+    lines.append(f"{len(right)} right answers with the CFO outside the bound")
+    wraps = sum(1 for item in right if abs(abs(item.get("residual", 0)) - FINE_WRAP) < 240)
+    lines.append(f"  {wraps} of them off by about {FINE_WRAP} units, the fine CFO wrap")
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--trials", type=int, default=200)
+    parser.add_argument("--trials", type=int, default=TARGET_TRIALS)
     parser.add_argument("--first-seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--snr", type=float,
@@ -153,7 +174,13 @@ def main():
           f"(target at least {100 * SHARE_LIMIT:.0f} %)")
     print(f"targets: residual CFO under 2 % of a subcarrier spacing in {100 * cfo:.1f} % "
           f"(target at least {100 * SHARE_LIMIT:.0f} %)")
-    ok = identity >= SHARE_LIMIT and cfo >= SHARE_LIMIT and options.snr is None
+    for line in breakdown(outcomes):
+        print(f"targets: {line}")
+    target_run = options.snr is None and options.trials == TARGET_TRIALS and options.first_seed == 1
+    if not target_run:
+        print(f"targets: not the {TARGET_TRIALS} fixed-seed trials at -6 dB, so the run is a "
+              "characterization and cannot pass")
+    ok = identity >= SHARE_LIMIT and cfo >= SHARE_LIMIT and target_run
     print("PASS" if ok else "FAIL")
     return 0 if ok else 1
 
