@@ -32,5 +32,7 @@ bind snp_pss snp_pss_sva u_snp_pss_sva (
     .pss_cand_metric(pss_cand_metric),
     .pss_cand_gen(pss_cand_gen),
     .pss_period_done(pss_period_done),
-    .pss_idle(pss_idle)
+    .pss_idle(pss_idle),
+    .half_valid(u_power.pss_valid_s4),
+    .half_power(u_power.half_power)
 );

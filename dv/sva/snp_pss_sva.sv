@@ -32,7 +32,9 @@ module snp_pss_sva (
     input logic [63:0] pss_cand_metric,
     input logic [15:0] pss_cand_gen,
     input logic        pss_period_done,
-    input logic        pss_idle
+    input logic        pss_idle,
+    input logic        half_valid,
+    input logic [28:0] half_power
 );
 
   // The burst mark is placed on the tap that comes 10 cycles after its sample
@@ -113,5 +115,10 @@ module snp_pss_sva (
       {pss_cand_valid, pss_period_done, pss_idle}
   ))
   else $error("snp_pss: unknown control output");
+
+  // The half-spacing power is never negative and fits the 27-bit power
+  a_half_power_range :
+  assert property (@(posedge clk) disable iff (!rst_n) half_valid |-> half_power[28:27] == 2'b00)
+  else $error("snp_pss: half-spacing power out of range");
 
 endmodule

@@ -23,7 +23,12 @@ module snp_sss_sva (
     input logic         seq_job_valid,
     input logic [  1:0] seq_job_type,
     input logic [  1:0] sss_ssb_count,
-    input logic         sss_ssb_pop
+    input logic         sss_ssb_pop,
+    input logic         corr_start,
+    input logic         corr_search,
+    input logic         corr_fresh,
+    input logic [  1:0] corr_cand,
+    input logic [ 11:0] corr_bursts
 );
 
   localparam int SC_LIMIT = 300;
@@ -113,5 +118,11 @@ module snp_sss_sva (
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
       sss_idle |-> outstanding == '0 && !sss_grid_req)
   else $error("snp_sss: idle with work outstanding");
+
+  // A burst that adds to the stored metrics follows one that counted
+  a_burst_count :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      corr_start && corr_search && !corr_fresh |-> corr_bursts[3*corr_cand+:3] != 3'd0)
+  else $error("snp_sss: metrics summed for a candidate with no counted burst");
 
 endmodule
