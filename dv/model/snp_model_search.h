@@ -12,6 +12,7 @@ struct snp_sss_phase {
     long long im;
     int nid1;
     int shift;
+    int bursts;
 };
 
 /* One SSB in a grid store and the answer of snp_sss for it */
@@ -29,6 +30,8 @@ struct snp_sss_item {
 struct snp_sss_result {
     int m1;
     int m2;
+    long long metric_sum;
+    int found;
     int h1;
     int nid1;
     int shift;

@@ -121,6 +121,8 @@ int snp_model_meas_pack(int type, int tag, int cell, int ssb_index, int half_fra
 
 /* snp_sss work item: energies, products, correlation, measurement, PBCH DMRS */
 
+static const int found_factor[8] = {33, 33, 26, 23, 21, 20, 20, 20};
+
 static const int cordic_step[14] = {8192, 4836, 2555, 1297, 651, 326, 163,
                                     81,   41,   20,   10,   5,   3,   1};
 
@@ -214,6 +216,7 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
     int ibar;
     int cell;
     int v;
+    int bursts;
 
     memset(out, 0, sizeof(*out));
     if (o < 0 || o + 239 > SNP_MODEL_SC - 1 || p < 0 || p + 3 >= SNP_MODEL_SYMBOLS)
@@ -310,11 +313,17 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
                 a_im += b ? -z_im[shift + 1][n] : z_im[shift + 1][n];
             }
             if (item->metrics) {
-                int u = (int)snp_model_sat(snp_model_rnd(a_re, 4), 16);
+                long long mag_re = a_re < 0 ? -a_re : a_re;
+                long long mag_im = a_im < 0 ? -a_im : a_im;
+                long long larger = mag_re > mag_im ? mag_re : mag_im;
+                long long smaller = mag_re > mag_im ? mag_im : mag_re;
+                int u = (int)snp_model_sat(
+                    snp_model_rnd(larger + ((3 * smaller) >> 3), 4), 16);
                 int old = item->first_burst ? 0 : item->metrics[h];
 
                 metric = (int)snp_model_sat((long long)old + u, 16);
                 item->metrics[h] = (short)metric;
+                out->metric_sum += metric;
             } else {
                 metric = 0;
             }
@@ -329,6 +338,16 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
             }
         }
     }
+    /* Found bit: the threshold factor in eighths falls as the bursts average the noise */
+    bursts = 1;
+    if (item->phase) {
+        bursts = item->first_burst ? 1 : item->phase->bursts + 1;
+        if (bursts > 7)
+            bursts = 7;
+        item->phase->bursts = bursts;
+    }
+    out->found = out->m1 > 0 &&
+                 8064LL * out->m1 >= (long long)found_factor[bursts] * out->metric_sum;
     out->nid1 = out->h1 / 3;
     out->shift = out->h1 % 3 - 1;
     if (item->nid1 >= 0) {
