@@ -1,12 +1,16 @@
 # Sinope-RX build targets
 
-.PHONY: lint test elab mutants mutants-draw sweep targets clean
+.PHONY: lint test test-long elab mutants mutants-draw sweep targets clean
 
 lint:
 	bash scripts/lint.sh
 
 test:
 	python3 scripts/run_tests.py $(TESTS)
+
+# Tests registered as long, outside CI
+test-long:
+	python3 scripts/run_tests.py --long $(TESTS)
 
 elab:
 	bash scripts/elab.sh

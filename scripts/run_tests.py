@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import fnmatch
 import glob
+import heapq
 import os
 import shutil
 import subprocess
@@ -20,6 +21,7 @@ VERILATOR_FLAGS = [
 ]
 RUN_FLAGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
 STATUSES = ("must-pass", "known-fail")
+TIERS = ("long",)
 CPUS = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 2
 C_SOURCES = (".c", ".cc", ".cpp")
 
@@ -27,19 +29,24 @@ C_SOURCES = (".c", ".cc", ".cpp")
 class Test:
     def __init__(self, bench, fields, where):
         self.bench = bench
-        self.name, self.top, sources, plusargs, cycles, self.status = fields
+        self.name, self.top, sources, plusargs, cycles, status = fields
+        # A status may carry the tier, as in known-fail,long
+        self.status, *tiers = status.split(",")
+        self.long = "long" in tiers
         # A test whose top is "cmd" runs the sources column as a shell command
         self.command = sources if self.top == "cmd" else None
         self.sources = sources.split()
         self.plusargs = [] if plusargs == "-" else plusargs.replace("{root}", ROOT).split()
-        if not cycles.isdigit() or self.status not in STATUSES or not self.sources:
-            raise SystemExit(f"{where}: bad cycle limit, status or sources")
+        if not cycles.isdigit() or self.status not in STATUSES or not self.sources \
+                or any(tier not in TIERS for tier in tiers):
+            raise SystemExit(f"{where}: bad cycle limit, status, tier or sources")
         self.cycles = int(cycles)
         variant = "+".join(os.path.splitext(os.path.basename(s))[0] for s in self.sources)
         self.build_dir = os.path.join(ROOT, "build", bench, f"{self.top}-{variant}")
         self.run_dir = os.path.join(ROOT, "build", bench, self.name)
         self.result = None
         self.seconds = 0.0
+        self.estimate = 0.0
 
 
 def load_tests():
@@ -160,6 +167,70 @@ def build_plan(builds, cpus, build_jobs):
     return workers, max(2, cpus // workers)
 
 
+def read_times(paths):
+    """Run time of each test from earlier result files, the later file winning"""
+    times = {}
+    for path in paths:
+        if not os.path.isfile(path):
+            continue
+        with open(path) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) >= 3 and fields[1] in ("PASS", "FAIL", "TIMEOUT", "-"):
+                    try:
+                        times[fields[0]] = float(fields[2])
+                    except ValueError:
+                        continue
+    return times
+
+
+def estimate_times(tests, times):
+    """Expected run time of each test, from its last run or else from its cycle limit
+
+    A test never run is given the seconds per watchdog cycle of the tests of its bench that
+    have a time, so that a new long test is still started early.
+    """
+    rates = {}
+    for bench in {t.bench for t in tests}:
+        known = [t for t in tests if t.bench == bench and t.name in times and t.cycles > 0]
+        cycles = sum(t.cycles for t in known)
+        if cycles:
+            rates[bench] = sum(times[t.name] for t in known) / cycles
+    fallback = max(rates.values(), default=1e-4)
+    for test in tests:
+        if test.name in times:
+            test.estimate = times[test.name]
+        else:
+            test.estimate = test.cycles * rates.get(test.bench, fallback)
+    return sum(1 for t in tests if t.name in times)
+
+
+def write_times(path, tests):
+    """Merge this run's times into the times of earlier runs"""
+    times = read_times([path])
+    for test in tests:
+        if test.result in ("PASS", "FAIL", "TIMEOUT"):
+            times[test.name] = test.seconds
+    with open(path, "w") as handle:
+        for name in sorted(times):
+            handle.write(f"{name}\t-\t{times[name]:.1f}\n")
+
+
+def select(tests, patterns, tier):
+    """Tests matching the patterns in the tier asked for, and the long tests left out
+
+    A long test is left out of the default tier unless a pattern names it exactly.
+    """
+    if patterns:
+        tests = [t for t in tests if any(fnmatch.fnmatch(t.name, p) for p in patterns)]
+    if tier == "all":
+        return tests, []
+    if tier == "long":
+        return [t for t in tests if t.long], []
+    chosen = [t for t in tests if not t.long or t.name in patterns]
+    return chosen, [t for t in tests if t not in chosen]
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("patterns", nargs="*", help="test names or glob patterns")
@@ -167,19 +238,36 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=0,
                         help="compile jobs of each build, 0 to share the cores between builds")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("SNP_TEST_TIMEOUT", 900)))
+    parser.add_argument("--long", dest="tier", action="store_const", const="long", default="short",
+                        help="run only the tests registered as long")
+    parser.add_argument("--all", dest="tier", action="store_const", const="all",
+                        help="run the long tests as well")
+    parser.add_argument("--long-timeout", type=int,
+                        default=int(os.environ.get("SNP_LONG_TEST_TIMEOUT", 3600)),
+                        help="time-out of each long test in seconds")
     parser.add_argument("--results", default=os.path.join(ROOT, "build", "test_results.tsv"))
     options = parser.parse_args()
 
     if shutil.which("verilator") is None:
         raise SystemExit("verilator not found")
-    tests = load_tests()
-    if options.patterns:
-        tests = [t for t in tests if any(fnmatch.fnmatch(t.name, p) for p in options.patterns)]
+    tests, skipped = select(load_tests(), options.patterns, options.tier)
+    if skipped:
+        print(f"skipped {len(skipped)} long test{'s' if len(skipped) > 1 else ''} "
+              f"(make test-long): {', '.join(t.name for t in skipped)}", flush=True)
     if not tests:
         print("no registered test matches")
         print("0 passed, 0 failed")
         return 1
     print(f"{len(tests)} tests from {len({t.bench for t in tests})} testbench folders", flush=True)
+
+    # Order the runs longest first from the times of earlier runs
+    times_path = os.path.join(ROOT, "build", "test_times.tsv")
+    known = estimate_times(tests, read_times([options.results, times_path]))
+    print(f"order: longest first, {known} of {len(tests)} tests timed by an earlier run",
+          flush=True)
+
+    def timeout(test):
+        return options.long_timeout if test.long else options.timeout
 
     # Group the tests of one testbench on one build
     builds = {}
@@ -197,12 +285,22 @@ def main():
     print(f"building {len(builds)} testbenches, {workers} at a time with {compile_jobs} "
           f"compile jobs each, on {CPUS} cores", flush=True)
 
+    # Start the build of the longest test first
+    groups = sorted(builds.values(), key=lambda g: (max(t.estimate for t in g),
+                                                    sum(t.estimate for t in g)), reverse=True)
+
     # Build testbenches side by side and run each one's tests as soon as it is built
     start = time.time()
     done = 0
     build_seconds = {}
+    ready = []
     run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs))
-    runs = [run_pool.submit(run, test, options.timeout) for test in commands]
+
+    def make_ready(test):
+        heapq.heappush(ready, (-test.estimate, test.name, test))
+
+    for test in commands:
+        make_ready(test)
 
     def build_group(group):
         began = time.time()
@@ -224,9 +322,13 @@ def main():
 
     build_wall = 0.0
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as build_pool:
-        pending = {build_pool.submit(build_group, group) for group in builds.values()}
-        running = set(runs)
-        while pending or running:
+        pending = {build_pool.submit(build_group, group) for group in groups}
+        running = set()
+        while pending or running or ready:
+            # Fill the free run slots with the longest ready tests
+            while ready and len(running) < max(1, options.jobs):
+                test = heapq.heappop(ready)[2]
+                running.add(run_pool.submit(run, test, timeout(test)))
             finished, _ = concurrent.futures.wait(pending | running,
                                                   return_when=concurrent.futures.FIRST_COMPLETED)
             for future in finished:
@@ -235,7 +337,7 @@ def main():
                     group, built = future.result()
                     for test in group:
                         if built:
-                            running.add(run_pool.submit(run, test, options.timeout))
+                            make_ready(test)
                         else:
                             test.result = "BUILD-ERROR"
                             report(test)
@@ -260,6 +362,7 @@ def main():
     passed = failed = 0
     known = []
     os.makedirs(os.path.dirname(options.results), exist_ok=True)
+    write_times(times_path, tests)
     with open(options.results, "w") as handle:
         for test in tests:
             handle.write(f"{test.name}\t{test.result}\t{test.seconds:.1f}\n")
@@ -273,9 +376,10 @@ def main():
     for test in known:
         label = "XPASS" if test.result == "PASS" else "XFAIL"
         print(f"{label}: {test.name} (registered as a known failure, {test.result})")
+    if skipped:
+        print(f"not run: {len(skipped)} long (make test-long)")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed + len(known) > 0 else 1
-
 
 if __name__ == "__main__":
     sys.exit(main())
