@@ -855,6 +855,12 @@ module tb_top;
     if ($value$plusargs("expect_event_code=%d", expect_code) && !event_codes_seen[expect_code])
       fail($sformatf("event: no record with code %0d", expect_code));
 
+    // A forced overrun must reach the output as error-flagged beats
+    if ($test$plusargs("fft_stall_sym=")) begin
+      note($sformatf("fft: %0d error-flagged beats", board.flagged));
+      if (board.flagged == 0) fail("fft: forced overrun left no error-flagged beat");
+    end
+
     // Class set against the linear set, both on the same received samples
     if (linear_margin >= 0) begin
       void'(snp_model_chest_linear(0));

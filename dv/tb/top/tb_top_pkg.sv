@@ -609,6 +609,7 @@ package tb_top_pkg;
     longint           compared                    = 0;
     longint           digest                      = 0;
     longint           model_matched               = 0;
+    longint           flagged                     = 0;
     longint           bit_errors                  = 0;
     longint           bits_checked                = 0;
     real              error_power                 = 0.0;
@@ -884,6 +885,7 @@ package tb_top_pkg;
           beat
       ) != 0) begin
         compared++;
+        if (beat.tuser[0]) flagged++;
         digest = {digest[62:0], digest[63]} ^ beat.tdata ^ {beat.tuser, beat.tkeep, beat.tid,
                                                              beat.tlast, 35'd0};
         if (beat.tkeep != 0) open_packet[beat.tid] = !beat.tlast;
