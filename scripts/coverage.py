@@ -2,6 +2,7 @@
 """Line, branch and cover-point coverage of the registered tests"""
 import argparse
 import concurrent.futures
+import fnmatch
 import glob
 import os
 import re
@@ -138,7 +139,11 @@ def prepare(tests, build_jobs):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("patterns", nargs="*",
+                        help="run only these tests again and keep the data of the others")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--all", action="store_true",
+                        help="run the known failures and the long tests as well")
     parser.add_argument("--report-only", action="store_true",
                         help="report on the data of the last run")
     options = parser.parse_args()
@@ -148,19 +153,41 @@ def main():
     start = time.time()
     failures = []
 
-    # Build and run every test with a Verilator top
+    # Take every must-pass test with a Verilator top that is not long
     tests = [t for t in run_tests.load_tests() if not t.command]
-    print(f"coverage: {len(tests)} Verilator tests", flush=True)
+    left = [] if options.all else [t for t in tests if t.status != "must-pass" or t.long]
+    tests = [t for t in tests if t not in left]
+    print(f"coverage: {len(tests)} Verilator tests, {len(left)} known failures and long tests "
+          f"left out", flush=True)
     os.makedirs(OUT, exist_ok=True)
     results = os.path.join(OUT, "results.tsv")
-    if options.report_only:
+    last = {}
+    if os.path.isfile(results):
         with open(results) as handle:
-            last = dict(line.rstrip("\n").split("\t")[:2] for line in handle)
-        for test in tests:
-            test.run_dir = os.path.join(OUT, test.bench, test.name)
-            test.result = last.get(test.name, "NOT-RUN")
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) == 3:
+                    last[fields[0]] = (fields[1], float(fields[2]))
+    for test in tests:
+        test.run_dir = os.path.join(OUT, test.bench, test.name)
+    if options.report_only:
+        chosen = []
+    elif options.patterns:
+        chosen = [t for t in tests if any(fnmatch.fnmatch(t.name, p) for p in options.patterns)]
+        if not chosen:
+            raise SystemExit("coverage: no test matches " + " ".join(options.patterns))
     else:
-        runnable = prepare(tests, max(1, options.jobs // 2))
+        chosen = tests
+    for test in tests:
+        if test not in chosen:
+            test.result, test.seconds = last.get(test.name, ("NOT-RUN", 0.0))
+    if chosen:
+        runnable = prepare(chosen, max(1, options.jobs // 2))
+
+        # Start the longest runs first
+        run_tests.estimate_times(runnable, run_tests.read_times(
+            [os.path.join(ROOT, "build", name) for name in ("test_results.tsv", "test_times.tsv")]))
+        runnable.sort(key=lambda t: t.estimate, reverse=True)
         with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
             for done, test in enumerate(pool.map(lambda t: run_tests.run(t, 1800), runnable), 1):
                 print(f"[{done}/{len(runnable)}] {test.result:7} {test.name} "

@@ -127,6 +127,16 @@ def locate(row, root=ROOT):
     return matches[0][1]
 
 
+def replace_line(path, number, text):
+    """Put the text on a line of the file, keeping the line's indent"""
+    with open(path) as handle:
+        lines = handle.read().splitlines(True)
+    indent = re.match(r"\s*", lines[number - 1]).group(0)
+    lines[number - 1] = indent + text + "\n"
+    with open(path, "w") as handle:
+        handle.writelines(lines)
+
+
 def mutate_copy(row, destination):
     """Copy the tree without build and .git, and apply the fault to the copy"""
     if os.path.isdir(destination):
@@ -138,13 +148,7 @@ def mutate_copy(row, destination):
     number = locate(row, destination)
     if number is None:
         return False
-    path = os.path.join(destination, row["file"])
-    with open(path) as handle:
-        lines = handle.read().splitlines(True)
-    indent = re.match(r"\s*", lines[number - 1]).group(0)
-    lines[number - 1] = indent + row["new"] + "\n"
-    with open(path, "w") as handle:
-        handle.writelines(lines)
+    replace_line(os.path.join(destination, row["file"]), number, row["new"])
     return True
 
 
@@ -163,12 +167,7 @@ def command_apply(options):
             raise SystemExit(f"mutants: {relative} is not under {options.prefix}")
         relative = relative[len(options.prefix):]
     path = os.path.join(options.tree, relative)
-    with open(path) as handle:
-        lines = handle.read().splitlines(True)
-    indent = re.match(r"\s*", lines[number - 1]).group(0)
-    lines[number - 1] = indent + row["new"] + "\n"
-    with open(path, "w") as handle:
-        handle.writelines(lines)
+    replace_line(path, number, row["new"])
     print(f"mutants: {row['id']} applied to {path}:{number}")
     return 0
 
