@@ -11,12 +11,7 @@ module tb_common_ram_2p #(
     input logic clk
 );
 
-`ifdef SNP_RAM_MACRO_MODEL
-  localparam bit MACRO_VIEW = 1'b1;
-`else
-  localparam bit MACRO_VIEW = 1'b0;
-`endif
-  localparam bit ON_MACROS = MACRO_VIEW && MACROS > 0;
+  localparam bit ON_MACROS = tb_common_pkg::MACRO_VIEW && MACROS > 0;
   localparam bit CONTENTS_LOST = !ON_MACROS;
 
   logic                   sleep = 1'b0;
@@ -64,11 +59,7 @@ module tb_common_ram_2p #(
   end
 
   function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word = '0;
-    for (int bit_index = 0; bit_index < WIDTH; bit_index += 32) begin
-      word = (word << 32) | WIDTH'($urandom);
-    end
-    return word;
+    return WIDTH'(tb_common_pkg::random_bits(WIDTH));
   endfunction
 
   // Drive one cycle and check rd_data, which holds unless a read happened
@@ -129,11 +120,10 @@ module tb_common_ram_2p #(
     longint edges;
 
     // Count the macro models under this wrapper
-    if (tb_common_pkg::macros_under(prefix) != (ON_MACROS ? MACROS : 0)) begin
+    if (tb_common_pkg::wrong_macro_count(
+            $sformatf("ram_2p %0dx%0d", DEPTH, WIDTH), prefix, ON_MACROS ? MACROS : 0
+        ))
       errors++;
-      $display("ERROR [ram_2p %0dx%0d] %0d macro models, expected %0d", DEPTH, WIDTH,
-               tb_common_pkg::macros_under(prefix), ON_MACROS ? MACROS : 0);
-    end
 
     $display("[ram_2p %0dx%0d] fill, %0d random cycles, sleep", DEPTH, WIDTH, cycles);
     for (int address = 0; address < DEPTH; address++) known[address] = '0;

@@ -6,12 +6,6 @@ module tb_common_ram_shapes (
     input logic clk
 );
 
-`ifdef SNP_RAM_MACRO_MODEL
-  localparam bit MACRO_VIEW = 1'b1;
-`else
-  localparam bit MACRO_VIEW = 1'b0;
-`endif
-
   // Depth, width, then the expected macro depth, macro width, rows and columns
   // (zero rows for flops). At least one size selects each macro shape, and
   // 241 x 17 and the last size sit just above and at the flop limit.
@@ -58,7 +52,7 @@ module tb_common_ram_shapes (
     bit on_macros;
     bit bad;
     string probe;
-    on_macros = MACRO_VIEW && expected[4] > 0;
+    on_macros = tb_common_pkg::MACRO_VIEW && expected[4] > 0;
     checked++;
     bad = use_macro != on_macros;
     if (tb_common_pkg::macros_under(prefix) != (on_macros ? expected[4] * expected[5] : 0)) begin
