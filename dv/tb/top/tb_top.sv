@@ -1290,6 +1290,40 @@ module tb_top;
   endtask
 
   // Soft reset under backpressure, then new jobs
+  // Push again the jobs whose time is still ahead, on a new scoreboard for their tags
+  task automatic push_jobs_ahead(string label, bit need_one, output bit pushed);
+    bit [31:0] later [$][6];
+    bit [15:0] mask;
+    bit [63:0] start;
+    bit        error;
+    pushed = 1'b0;
+    mask   = 0;
+    foreach (job_words[index]) begin
+      start = {job_words[index][2], job_words[index][1]};
+      if (longint'(start) > trx.captured + 1000) begin
+        later.push_back(job_words[index]);
+        mask[job_words[index][0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W]] = 1'b1;
+      end
+    end
+    if (need_one && later.size() == 0) begin
+      fail("no job of the case is still ahead after the soft reset");
+      return;
+    end
+    board = new(sink.beats, trx);
+    if (!board.load({stim_path, ".beats"}, mask)) return;
+    job_words.delete();
+    rejections = 0;
+    foreach (later[index]) begin
+      job_words.push_back(later[index]);
+      board.format_symbols[later[index][0][7:4]] = later[index][0][SNP_D0_FORMAT_BIT];
+      apb.push(later[index], error);
+      if (error)
+        fail($sformatf("push of job %0d after the soft reset failed", later[index][0][7:4]));
+    end
+    note($sformatf("%s%0d jobs pushed again after the soft reset", label, later.size()));
+    pushed = 1'b1;
+  endtask
+
   task automatic test_soft_reset();
     string        case_path;
     bit    [31:0] data;
@@ -1299,11 +1333,9 @@ module tb_top;
     bit           presented;
     bit           open_before[16];
     int           closing;
-    bit    [15:0] mask;
     int           done;
     int           rejected;
-    bit    [31:0] later      [ $] [6];
-    bit    [63:0] start;
+    bit           pushed;
 
     if (!$value$plusargs("case=%s", case_path)) begin
       fail("no +case= given");
@@ -1402,30 +1434,8 @@ module tb_top;
     note($sformatf("soft reset closed %0d packets", closing));
 
     // Push again the jobs still ahead
-    mask = 0;
-    foreach (job_words[index]) begin
-      start = {job_words[index][2], job_words[index][1]};
-      if (longint'(start) > trx.captured + 1000) begin
-        later.push_back(job_words[index]);
-        mask[job_words[index][0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W]] = 1'b1;
-      end
-    end
-    if (later.size() == 0) begin
-      fail("no job of the case is still ahead after the soft reset");
-      return;
-    end
-    board = new(sink.beats, trx);
-    if (!board.load({stim_path, ".beats"}, mask)) return;
-    job_words.delete();
-    rejections = 0;
-    foreach (later[index]) begin
-      job_words.push_back(later[index]);
-      board.format_symbols[later[index][0][7:4]] = later[index][0][SNP_D0_FORMAT_BIT];
-      apb.push(later[index], error);
-      if (error)
-        fail($sformatf("push of job %0d after the soft reset failed", later[index][0][7:4]));
-    end
-    note($sformatf("%0d jobs pushed again after the soft reset", later.size()));
+    push_jobs_ahead("", 1'b1, pushed);
+    if (!pushed) return;
     sink.mode = axis_sink::READY;
     wait_beats(longint'(trx.count) * 12 + 200000);
     finish_case(0);
@@ -1681,9 +1691,7 @@ module tb_top;
   task automatic search_soft_reset(longint at, string where);
     bit [31:0] data;
     bit        error;
-    bit [31:0] later [$][6];
-    bit [15:0] mask;
-    bit [63:0] start;
+    bit        pushed;
     while (trx.captured < at) @(posedge clk);
     apb.read_ok(SNP_REG_SEARCH_STATUS, data);
     note($sformatf("%s: soft reset at sample %0d, SEARCH_STATUS %08h", where, trx.captured, data));
@@ -1706,26 +1714,7 @@ module tb_top;
       fail($sformatf("QUEUE_STATUS %08h after a soft reset in mid-search", data));
 
     // Push again the jobs whose time is still ahead
-    mask = 0;
-    foreach (job_words[index]) begin
-      start = {job_words[index][2], job_words[index][1]};
-      if (longint'(start) > trx.captured + 1000) begin
-        later.push_back(job_words[index]);
-        mask[job_words[index][0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W]] = 1'b1;
-      end
-    end
-    board = new(sink.beats, trx);
-    if (!board.load({stim_path, ".beats"}, mask)) return;
-    job_words.delete();
-    rejections = 0;
-    foreach (later[index]) begin
-      job_words.push_back(later[index]);
-      board.format_symbols[later[index][0][7:4]] = later[index][0][SNP_D0_FORMAT_BIT];
-      apb.push(later[index], error);
-      if (error)
-        fail($sformatf("push of job %0d after the soft reset failed", later[index][0][7:4]));
-    end
-    note($sformatf("%s: %0d jobs pushed again after the soft reset", where, later.size()));
+    push_jobs_ahead({where, ": "}, 1'b0, pushed);
   endtask
 
   // Search and SSB case: records bit-exact against the model and checked against the stimulus
