@@ -15,9 +15,16 @@ test-long:
 elab:
 	bash scripts/elab.sh
 
-.PHONY: coverage
+# Coverage in two parts of under an hour each at two jobs, and the report on both
+.PHONY: coverage coverage-units coverage-top
+coverage-units:
+	python3 scripts/coverage.py --part units --jobs $(or $(JOBS),2)
+
+coverage-top:
+	python3 scripts/coverage.py --part top --jobs $(or $(JOBS),2)
+
 coverage:
-	python3 scripts/coverage.py
+	python3 scripts/coverage.py --report-only
 
 .PHONY: formal
 formal:

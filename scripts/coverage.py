@@ -20,6 +20,7 @@ COVER_POINTS = os.path.join(ROOT, "dv", "coverage", "snp_cover.sv")
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions")
 TOP_SOURCE = os.path.join(ROOT, "rtl", "snp_top.v")
 TARGET = 90.0
+PARTS = ("units", "top")
 SEPARATOR = re.compile("\x01([^\x02]*)\x02([^\x01']*)")
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)")
 
@@ -111,7 +112,7 @@ def ranges(numbers):
     return ", ".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
 
 
-def prepare(tests, build_jobs):
+def prepare(tests, jobs):
     """Move every Verilator test into build/coverage and add the coverage flags"""
     run_tests.VERILATOR_FLAGS += ["--coverage-line", "--coverage-user"]
     run_tests.RUN_FLAGS += ["+verilator+coverage+file+coverage.dat"]
@@ -123,11 +124,13 @@ def prepare(tests, build_jobs):
         if TOP_SOURCE in arguments:
             test.sources.append(os.path.relpath(COVER_POINTS, ROOT))
 
-    # Build two testbenches at a time
+    # Build up to two testbenches at a time, sharing the jobs between them
     groups = {}
     for test in tests:
         groups.setdefault(test.build_dir, []).append(test)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+    workers = min(2, len(groups))
+    build_jobs = max(1, jobs // workers)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         built = dict(zip(groups, pool.map(lambda g: run_tests.build(g[0], build_jobs),
                                           groups.values())))
     for build_dir, group in groups.items():
@@ -141,7 +144,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("patterns", nargs="*",
                         help="run only these tests again and keep the data of the others")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--part", choices=PARTS,
+                        help="run the unit or the top-level tests again and keep the data of the rest")
     parser.add_argument("--all", action="store_true",
                         help="run the known failures and the long tests as well")
     parser.add_argument("--report-only", action="store_true",
@@ -172,17 +177,20 @@ def main():
         test.run_dir = os.path.join(OUT, test.bench, test.name)
     if options.report_only:
         chosen = []
-    elif options.patterns:
-        chosen = [t for t in tests if any(fnmatch.fnmatch(t.name, p) for p in options.patterns)]
+    elif options.patterns or options.part:
+        chosen = [t for t in tests if (not options.patterns
+                                       or any(fnmatch.fnmatch(t.name, p) for p in options.patterns))
+                  and (not options.part or (t.bench == "top") == (options.part == "top"))]
         if not chosen:
-            raise SystemExit("coverage: no test matches " + " ".join(options.patterns))
+            raise SystemExit("coverage: no test matches")
     else:
         chosen = tests
     for test in tests:
         if test not in chosen:
             test.result, test.seconds = last.get(test.name, ("NOT-RUN", 0.0))
     if chosen:
-        runnable = prepare(chosen, max(1, options.jobs // 2))
+        print(f"coverage: running {len(chosen)} tests", flush=True)
+        runnable = prepare(chosen, options.jobs)
 
         # Start the longest runs first
         run_tests.estimate_times(runnable, run_tests.read_times(
@@ -216,6 +224,16 @@ def main():
         write(flat, records)
         inputs.append(flat)
     print(f"  {len(inputs)} of {len(tests)} runs merged")
+    if any(t.result == "NOT-RUN" for t in tests):
+        print("  run make coverage-units and make coverage-top to measure every test")
+
+    # Data older than the RTL or the cover points does not describe them
+    sources = [COVER_POINTS] + glob.glob(os.path.join(ROOT, "rtl", "**", "*.v*"), recursive=True)
+    newest = max(os.path.getmtime(path) for path in sources)
+    stale = [path for path in inputs
+             if os.path.getmtime(os.path.join(os.path.dirname(path), "coverage.dat")) < newest]
+    if stale:
+        failures.append(f"{len(stale)} runs older than the newest RTL or cover point source")
     if not inputs:
         raise SystemExit("coverage: FAILED, no coverage data")
     merged = os.path.join(OUT, "merged.dat")
