@@ -3,7 +3,8 @@ Known issues
 
 Every failing test, missed target and feature not yet built is listed here
 with its reason. A test registered as a known failure is still run by
-``make test`` and reported as ``XFAIL``.
+``make test``, or by ``make test-long`` in the long tier, and reported as
+``XFAIL``.
 
 Features not yet built
 ----------------------
@@ -238,19 +239,13 @@ Failing tests
    * - ``top_track_sco``, ``top_track_sco_long``,
        ``top_track_timing_dmrs``, ``top_track_timing_dmrs_random``
      - Delay profile alias of the comb DMRS (above). ``top_track_sco_long``
-       runs 200 slots and needs ``SNP_TEST_TIMEOUT=2400``.
+       runs 200 slots in the long tier, outside CI.
    * - ``top_track_drift_gap``
      - R3 with the drift accumulator alone (DRX sleep is not built, so the
        block stays awake through the gap): 50 ppm over 28 idle slots, every
        beat matches the model and ``G`` reaches -17 as expected, but the BER
        is 5.2e-3 against the test's limit of 1e-3. Where the errors fall
        has not been found.
-   * - ``top_fft_overrun_forced``
-     - The test forces the FFT request handshake to hold a request past the
-       overrun limit, because no legal schedule overruns the input buffer.
-       The force is not seen alike by the snp_seq request FIFO and its
-       checker, which stops on ``a_count_step`` at the release, so the fault
-       never reaches snp_fft.
 
 Checks not met or not run
 -------------------------

@@ -21,9 +21,9 @@ phase compensation is exercised. The stimulus runs at test time into
 Every test runs under Verilator with assertions on, with randomized initial
 state (``--x-assign unique --x-initial unique`` and
 ``+verilator+rand+reset+2``), on a fixed seed, and with a cycle watchdog that
-fails the test. ``make test`` runs every registered test and closes with
-``N passed, N failed``. A test registered as a known failure is still run and
-is listed as ``XFAIL``.
+fails the test. ``make test`` runs every registered test outside the long
+tier (see `Long tests`_) and closes with ``N passed, N failed``. A test
+registered as a known failure is still run and is listed as ``XFAIL``.
 
 Channel profiles
 ----------------
@@ -187,8 +187,7 @@ with no advance puts the next cyclic prefix into the window.
      - 20 ppm sample-clock offset over 40 and 200 slots with ``SCO`` and
        ``TIMING`` on, no symbol lost (every beat bit-exact, BER below
        10^-3). The drift rate must come within 0.5 ppm of the offset. The
-       200-slot run takes about 30 minutes and needs
-       ``SNP_TEST_TIMEOUT=2400``.
+       200-slot run takes about 30 minutes and is in the long tier.
    * - ``top_track_sco_only``, ``top_track_sco_only_random``
      - The same offset over 40 slots with ``SCO`` alone, without and with
        random backpressure. Both runs must give the model's per-slot ``F``,
@@ -226,10 +225,14 @@ with no advance puts the next cyclic prefix into the window.
    * - ``top_fft_overrun_forced``
      - A forced fault, because no schedule that snp_seq admits overruns the
        input buffer. The testbench holds the FFT request handshake idle from
-       both sides for 1,800 samples while symbol 3 waits. The symbol's REs
-       must be zero and its beats flagged as the model computes them,
-       ``STATUS.FFT_OVERRUN`` and ``IRQ_STATUS.OVERRUN`` set, the interrupt
-       pin high and the job's event code 1.
+       both sides for 1,800 samples while symbol 3 waits, so the request
+       reaches snp_fft about 2,000 samples old. The symbol's REs must be
+       zero and its beats flagged as the model computes them (300 flagged
+       beats, and at least one is required), ``STATUS.FFT_OVERRUN`` and
+       ``IRQ_STATUS.OVERRUN`` set, the interrupt pin high and the job's event
+       code 1. The force is applied and released on the falling clock edge,
+       because a change at the rising edge gave the request FIFO of snp_seq
+       another pop than its bound checker sampled (``a_count_step``).
 
 Search and SSB tests
 ~~~~~~~~~~~~~~~~~~~~
@@ -352,6 +355,38 @@ case over a seed range outside CI (``make sweep SEEDS=100-199 JOBS=4``, the
 default), prints the result of each seed and a summary line, and fails if
 any seed fails. The runs are kept in ``build/sweep``.
 
+Long tests
+----------
+
+A test whose status in ``tests.tsv`` carries ``,long`` (for example
+``known-fail,long``) is in the long tier. ``make test`` leaves the long tier
+out and prints how many tests it left out and their names, at the start and
+again above the summary line. ``make test-long`` runs the long tier alone. A
+long test has its own time-out of 3,600 s (``--long-timeout`` or
+``SNP_LONG_TEST_TIMEOUT``), where the others have 900 s (``--timeout`` or
+``SNP_TEST_TIMEOUT``). A long test named exactly on the command line, as in
+``python3 scripts/run_tests.py top_track_sco_long``, runs with the long
+time-out too, and ``--all`` runs both tiers.
+
+The long tier is outside CI, because CI aims at ten minutes for lint, test
+and elab together. It holds one test:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Test
+     - Run time
+     - Reason
+   * - ``top_track_sco_long``
+     - about 30 minutes
+     - 200 slots of drift, three times the ten-minute aim on its own.
+       ``top_track_sco`` runs the same scene for 40 slots in CI.
+
+The other targets that are run by hand and not by CI are ``make coverage``,
+``make formal``, ``make sweep``, ``make targets`` and the synthesis and
+power targets.
+
 Formal checks and mutants
 -------------------------
 
@@ -466,7 +501,18 @@ without changing a test:
 * ``scripts/run_tests.py`` builds the testbenches side by side and starts
   each test as soon as its testbench is built, printing each result as it
   finishes, so the long top-level tests start while the short benches still
-  build. Its effect on the whole stage is measured by ``.ci/run`` (below).
+  build.
+* The runner orders the builds and the runs longest first. Every run's time
+  is kept in ``build/test_times.tsv``, and the times of the last run are
+  also read from ``build/test_results.tsv``. Whenever a run slot is free,
+  the longest test whose testbench is built is started, and the testbench
+  of the longest test is built first. The stage then ends close to the
+  build of that testbench plus its longest test, as long as the other runs
+  fit beside it. A test with no recorded time is ranked by its cycle limit,
+  at the seconds per cycle of the timed tests of its testbench. In a fresh
+  clone no time is recorded, so the cycle limits alone give the order, and
+  a CI that keeps ``build/test_times.tsv`` between runs gets the measured
+  order.
 
 A CI that keeps ``build/stim_cache`` between runs skips the Gold generator
 entirely.
