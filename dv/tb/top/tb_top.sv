@@ -1290,6 +1290,23 @@ module tb_top;
   endtask
 
   // Soft reset under backpressure, then new jobs
+  // Generate the case, load it and set it up after a hardware reset
+  task automatic start_case(output bit started);
+    string case_path;
+    started = 1'b0;
+    if (!$value$plusargs("case=%s", case_path)) begin
+      fail("no +case= given");
+      return;
+    end
+    if (!generate_case(case_path, "")) return;
+    if (!trx.load({stim_path, ".pre"})) return;
+    if (!board.load({stim_path, ".beats"})) return;
+    hardware_reset(8);
+    start_models();
+    apply_setup({stim_path, ".setup"});
+    started = 1'b1;
+  endtask
+
   // Push again the jobs whose time is still ahead, on a new scoreboard for their tags
   task automatic push_jobs_ahead(string label, bit need_one, output bit pushed);
     bit [31:0] later [$][6];
@@ -1325,7 +1342,6 @@ module tb_top;
   endtask
 
   task automatic test_soft_reset();
-    string        case_path;
     bit    [31:0] data;
     bit           error;
     beat_t        beat;
@@ -1336,17 +1352,10 @@ module tb_top;
     int           done;
     int           rejected;
     bit           pushed;
+    bit           started;
 
-    if (!$value$plusargs("case=%s", case_path)) begin
-      fail("no +case= given");
-      return;
-    end
-    if (!generate_case(case_path, "")) return;
-    if (!trx.load({stim_path, ".pre"})) return;
-    if (!board.load({stim_path, ".beats"})) return;
-    hardware_reset(8);
-    start_models();
-    apply_setup({stim_path, ".setup"});
+    start_case(started);
+    if (!started) return;
     if (job_words.size() < 2) begin
       fail("soft reset case needs two jobs");
       return;
@@ -1455,21 +1464,13 @@ module tb_top;
 
   // Hardware reset in mid-traffic, with an APB access that starts during reset
   task automatic test_hardware_reset();
-    string         case_path;
     bit     [31:0] data;
     bit            error;
     longint        accesses_before;
+    bit            started;
 
-    if (!$value$plusargs("case=%s", case_path)) begin
-      fail("no +case= given");
-      return;
-    end
-    if (!generate_case(case_path, "")) return;
-    if (!trx.load({stim_path, ".pre"})) return;
-    if (!board.load({stim_path, ".beats"})) return;
-    hardware_reset(8);
-    start_models();
-    apply_setup({stim_path, ".setup"});
+    start_case(started);
+    if (!started) return;
     while (sink.accepted < 300) @(posedge clk);
 
     // Reset with traffic running, strobes the block must ignore and an APB read waiting on it
