@@ -209,8 +209,11 @@ def write_times(path, tests):
     """Merge this run's times into the times of earlier runs"""
     times = read_times([path])
     for test in tests:
-        if test.result in ("PASS", "FAIL", "TIMEOUT"):
+        if test.result in ("PASS", "FAIL"):
             times[test.name] = test.seconds
+        elif test.result == "TIMEOUT":
+            # A time-out gives only a lower bound of the run time
+            times[test.name] = max(test.seconds, times.get(test.name, 0.0))
     with open(path, "w") as handle:
         for name in sorted(times):
             handle.write(f"{name}\t-\t{times[name]:.1f}\n")
@@ -361,7 +364,8 @@ def main():
     # Summarize
     passed = failed = 0
     known = []
-    os.makedirs(os.path.dirname(options.results), exist_ok=True)
+    for path in (options.results, times_path):
+        os.makedirs(os.path.dirname(path), exist_ok=True)
     write_times(times_path, tests)
     with open(options.results, "w") as handle:
         for test in tests:
