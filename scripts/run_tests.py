@@ -7,6 +7,7 @@ import glob
 import heapq
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -139,11 +140,15 @@ def run(test, timeout):
     with open(log, "w") as handle:
         handle.write((command if test.command else " ".join(command)) + "\n")
         handle.flush()
+        # Run in a session of its own, so a time-out also ends what the test started
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, cwd=where,
+                                   stdin=subprocess.DEVNULL, shell=bool(test.command),
+                                   start_new_session=True)
         try:
-            code = subprocess.call(command, stdout=handle, stderr=subprocess.STDOUT,
-                                   cwd=where, stdin=subprocess.DEVNULL, timeout=timeout,
-                                   shell=bool(test.command))
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             code = None
     test.seconds = time.time() - start
     with open(log, errors="replace") as handle:
