@@ -196,13 +196,19 @@ def main():
         run_tests.estimate_times(runnable, run_tests.read_times(
             [os.path.join(ROOT, "build", name) for name in ("test_results.tsv", "test_times.tsv")]))
         runnable.sort(key=lambda t: t.estimate, reverse=True)
+
+        # Write the results after every run, so an interrupted run keeps what it measured
+        for test in runnable:
+            test.result, test.seconds = "NOT-RUN", 0.0
         with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-            for done, test in enumerate(pool.map(lambda t: run_tests.run(t, 1800), runnable), 1):
+            futures = [pool.submit(run_tests.run, test, 1800) for test in runnable]
+            for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
+                test = future.result()
                 print(f"[{done}/{len(runnable)}] {test.result:7} {test.name} "
                       f"({test.seconds:.1f} s)", flush=True)
-        with open(results, "w") as handle:
-            for test in tests:
-                handle.write(f"{test.name}\t{test.result}\t{test.seconds:.1f}\n")
+                with open(results, "w") as handle:
+                    for entry in tests:
+                        handle.write(f"{entry.name}\t{entry.result}\t{entry.seconds:.1f}\n")
 
     # Keep passing runs and drop the hierarchy, so every testbench adds to one point
     print("\nTests")
