@@ -15,16 +15,16 @@ test-long:
 elab:
 	bash scripts/elab.sh
 
-# Coverage in two parts of under an hour each at two jobs, and the report on both
+# Coverage of the must-pass tests outside the long tier, whole or in two parts
 .PHONY: coverage coverage-units coverage-top
+coverage:
+	python3 scripts/coverage.py --jobs $(or $(JOBS),2)
+
 coverage-units:
 	python3 scripts/coverage.py --part units --jobs $(or $(JOBS),2)
 
 coverage-top:
 	python3 scripts/coverage.py --part top --jobs $(or $(JOBS),2)
-
-coverage:
-	python3 scripts/coverage.py --report-only
 
 .PHONY: formal
 formal:

@@ -285,9 +285,18 @@ Checks not met or not run
        snp_chest and the energy and product multipliers of snp_sss are idle
        most of the time and are not shared yet.
    * - ``make coverage``
-     - Not run to completion on the integrated block. The cover points of
-       the tracking reports with each presence bit, the measurement FIFO
-       overflow and the FFT overrun are not reached by a top-level test.
+     - Run to completion on the 258 must-pass tests outside the long tier,
+       and failed. The RTL line figure is 78.6 % against 90 %, because
+       most entries of the generated tables ``snp_chest_coef.v``,
+       ``snp_chest_interp.v`` and ``snp_chest_mean.v`` are never indexed by
+       a test. The cover points ``c_pss_replace``,
+       ``c_sss_stale_dropped``, ``c_trk_report_freq``,
+       ``c_trk_report_timing`` and ``c_meas_overflow`` are never reached
+       by a passing test (reasons in :doc:`verification`).
+   * - Test stage time
+     - Not timed again after ``top_track_sco_long`` moved to the long tier
+       and the runner began to start the longest tests first, because the
+       whole suite was run only once, for coverage.
    * - ``make pnr``, gate-level reset check
      - Not run to completion, so no routed timing and no netlist simulation
        from X is claimed.

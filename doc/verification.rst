@@ -421,14 +421,51 @@ by the bit-exact ``sss_*_model`` tests.
 Coverage
 --------
 
-``make coverage`` rebuilds the registered tests with line and branch
-coverage, merges the data and checks the cover points of
-``dv/coverage/snp_cover.sv``, among them the search bursts, PSS candidate
-replacement, stale SSS generations, SSB job records, the tracking reports
-with each presence bit and measurement FIFO overflow. Its figures,
-exclusions and uncovered lines are in ``dv/coverage/README.rst``. It is not
-part of CI yet. It has not been measured on the integrated tree, and it
-fails while the FFT overrun cover point is not reached by a top-level test.
+``make coverage`` rebuilds the must-pass tests outside the long tier with
+line and branch coverage, merges the data of the passing runs and checks the
+cover points of ``dv/coverage/snp_cover.sv``. Known failures are left out
+because their data would not be merged, and the long tier because it alone
+would take the run far past an hour and a half at two jobs.
+``make coverage-units`` and ``make coverage-top`` run the same in two parts
+that keep each other's data. Its figures, exclusions, uncovered lines and
+the tests that reach each cover point are in ``dv/coverage/README.rst``.
+Coverage is not part of CI.
+
+The last run took 65 minutes at two jobs on the integrated tree, with all
+258 tests passing. It fails on two counts. The whole-RTL line figure is
+78.6 % against 90 %, because 755 of the 792 uncovered line points are
+entries of three generated tables of snp_chest that the tested layouts and
+classes never index. Branches reach 98.3 %. Five cover points are never
+reached:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Reason
+   * - ``c_pss_replace``
+     - No must-pass test reaches it. The known failure
+       ``top_search_trial_1`` reaches it 4 times when run with coverage,
+       but its data is not merged.
+   * - ``c_sss_stale_dropped``
+     - No must-pass test reaches it, nor do ``top_search_burst`` and
+       ``top_search_trial_1``, the two search known failures that were
+       run with coverage.
+   * - ``c_trk_report_freq``
+     - Reached only by the known failure ``top_track_cfo_ramp`` (15
+       times). No must-pass test turns the frequency loop on.
+   * - ``c_trk_report_timing``
+     - Reached only by the known failure ``top_track_timing_dmrs`` (7
+       times). No must-pass test turns the timing loop on.
+   * - ``c_meas_overflow``
+     - No must-pass test fills the 32-record measurement FIFO.
+
+The other 37 cover points are reached, among them ``c_fft_overrun`` by
+``top_fft_overrun_forced``, ``c_search_burst`` by
+``top_search_soft_reset``, ``c_ssb_record`` by ``top_ssb_job`` and
+``c_trk_report_sco`` by ``top_track_sco_only`` and
+``top_track_sco_only_random``.
 
 CI time
 -------
@@ -466,6 +503,12 @@ The runner printed the split of the test stage.
      - 830 s
      - 28 killed, 6 equivalent, 2 survived (both waived), with the baseline
        taken from the test stage
+
+``top_track_sco_long`` has since moved to the long tier,
+``top_fft_overrun_forced`` passes, and the runner starts the longest tests
+first. ``make test`` now runs 279 tests, 263 of them must-pass and 16 known
+failures. The stage has not been timed again since these changes, so no
+figure after them is given here.
 
 A mutant row spends most of its time building the testbench again in its
 copy of the tree. Measured row by row on two cores of the loaded host, a row
