@@ -38,6 +38,13 @@ package tb_common_pkg;
     return word;
   endfunction
 
+  // Report a wrapper that chose macros where flops were expected, or the reverse
+  function automatic bit wrong_macro_use(string label, bit use_macro, bit expected);
+    if (use_macro == expected) return 1'b0;
+    $display("ERROR [%s] macro use %0d, expected %0d", label, use_macro, expected);
+    return 1'b1;
+  endfunction
+
   // Report a macro count other than expected under a RAM wrapper
   function automatic bit wrong_macro_count(string label, string prefix, int expected);
     if (macros_under(prefix) == expected) return 1'b0;

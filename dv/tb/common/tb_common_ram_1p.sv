@@ -48,11 +48,10 @@ module tb_common_ram_1p #(
   // Check that the wrapper uses the macros where expected
   initial begin
     prefix = $sformatf("%m.u_dut.");
-    if (u_dut.USE_MACRO != ON_MACROS) begin
+    if (tb_common_pkg::wrong_macro_use(
+            $sformatf("ram_1p %0dx%0d", DEPTH, WIDTH), u_dut.USE_MACRO, ON_MACROS
+        ))
       errors++;
-      $display("ERROR [ram_1p %0dx%0d] macro use %0d, expected %0d", DEPTH, WIDTH, u_dut.USE_MACRO,
-               ON_MACROS);
-    end
   end
 
   function automatic logic [WIDTH-1:0] random_word();
