@@ -1,6 +1,6 @@
 # Sinope-RX build targets
 
-.PHONY: lint test elab mutants mutants-draw sweep targets clean
+.PHONY: lint test test-long elab mutants mutants-draw sweep targets clean
 
 lint:
 	bash scripts/lint.sh
@@ -8,12 +8,23 @@ lint:
 test:
 	python3 scripts/run_tests.py $(TESTS)
 
+# Tests registered as long, outside CI
+test-long:
+	python3 scripts/run_tests.py --long $(TESTS)
+
 elab:
 	bash scripts/elab.sh
 
-.PHONY: coverage
+# Coverage of the must-pass tests outside the long tier, whole or in two parts
+.PHONY: coverage coverage-units coverage-top
 coverage:
-	python3 scripts/coverage.py
+	python3 scripts/coverage.py --jobs $(or $(JOBS),2)
+
+coverage-units:
+	python3 scripts/coverage.py --part units --jobs $(or $(JOBS),2)
+
+coverage-top:
+	python3 scripts/coverage.py --part top --jobs $(or $(JOBS),2)
 
 .PHONY: formal
 formal:

@@ -3,7 +3,8 @@ Known issues
 
 Every failing test, missed target and feature not yet built is listed here
 with its reason. A test registered as a known failure is still run by
-``make test`` and reported as ``XFAIL``.
+``make test``, or by ``make test-long`` in the long tier, and reported as
+``XFAIL``.
 
 Features not yet built
 ----------------------
@@ -268,19 +269,13 @@ Failing tests
    * - ``top_track_sco``, ``top_track_sco_long``,
        ``top_track_timing_dmrs``, ``top_track_timing_dmrs_random``
      - Delay profile alias of the comb DMRS (above). ``top_track_sco_long``
-       runs 200 slots and needs ``SNP_TEST_TIMEOUT=2400``.
+       runs 200 slots in the long tier, outside CI.
    * - ``top_track_drift_gap``
      - R3 with the drift accumulator alone (the test does not enable DRX
        sleep, so the block stays awake through the gap): 50 ppm over 28 idle slots, every
        beat matches the model and ``G`` reaches -17 as expected, but the BER
        is 5.2e-3 against the test's limit of 1e-3. Where the errors fall
        has not been found.
-   * - ``top_fft_overrun_forced``
-     - The test forces the FFT request handshake to hold a request past the
-       overrun limit, because no legal schedule overruns the input buffer.
-       The force is not seen alike by the snp_seq request FIFO and its
-       checker, which stops on ``a_count_step`` at the release, so the fault
-       never reaches snp_fft.
 
 Checks not met or not run
 -------------------------
@@ -323,9 +318,18 @@ Checks not met or not run
        snp_chest and the energy and product multipliers of snp_sss are idle
        most of the time and are not shared yet.
    * - ``make coverage``
-     - Not run to completion on the integrated block. The cover points of
-       the tracking reports with each presence bit, the measurement FIFO
-       overflow and the FFT overrun are not reached by a top-level test.
+     - Run to completion on the 258 must-pass tests outside the long tier,
+       and failed. The RTL line figure is 78.6 % against 90 %, because
+       most entries of the generated tables ``snp_chest_coef.v``,
+       ``snp_chest_interp.v`` and ``snp_chest_mean.v`` are never indexed by
+       a test. The cover points ``c_pss_replace``,
+       ``c_sss_stale_dropped``, ``c_trk_report_freq``,
+       ``c_trk_report_timing`` and ``c_meas_overflow`` are never reached
+       by a passing test (reasons in :doc:`verification`).
+   * - Test stage time
+     - Not timed again after ``top_track_sco_long`` moved to the long tier
+       and the runner began to start the longest tests first, because the
+       whole suite was run only once, for coverage.
    * - ``make pnr``, gate-level reset check
      - Not run to completion, so no routed timing and no netlist simulation
        from X is claimed.

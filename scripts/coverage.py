@@ -2,6 +2,7 @@
 """Line, branch and cover-point coverage of the registered tests"""
 import argparse
 import concurrent.futures
+import fnmatch
 import glob
 import os
 import re
@@ -19,6 +20,7 @@ COVER_POINTS = os.path.join(ROOT, "dv", "coverage", "snp_cover.sv")
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions")
 TOP_SOURCE = os.path.join(ROOT, "rtl", "snp_top.v")
 TARGET = 90.0
+PARTS = ("units", "top")
 SEPARATOR = re.compile("\x01([^\x02]*)\x02([^\x01']*)")
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)")
 
@@ -110,7 +112,7 @@ def ranges(numbers):
     return ", ".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
 
 
-def prepare(tests, build_jobs):
+def prepare(tests, jobs):
     """Move every Verilator test into build/coverage and add the coverage flags"""
     run_tests.VERILATOR_FLAGS += ["--coverage-line", "--coverage-user"]
     run_tests.RUN_FLAGS += ["+verilator+coverage+file+coverage.dat"]
@@ -122,11 +124,13 @@ def prepare(tests, build_jobs):
         if TOP_SOURCE in arguments:
             test.sources.append(os.path.relpath(COVER_POINTS, ROOT))
 
-    # Build two testbenches at a time
+    # Build up to two testbenches at a time, sharing the jobs between them
     groups = {}
     for test in tests:
         groups.setdefault(test.build_dir, []).append(test)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+    workers = min(2, len(groups))
+    build_jobs = max(1, jobs // workers)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         built = dict(zip(groups, pool.map(lambda g: run_tests.build(g[0], build_jobs),
                                           groups.values())))
     for build_dir, group in groups.items():
@@ -138,7 +142,13 @@ def prepare(tests, build_jobs):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("patterns", nargs="*",
+                        help="run only these tests again and keep the data of the others")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--part", choices=PARTS,
+                        help="run the unit or the top-level tests again and keep the data of the rest")
+    parser.add_argument("--all", action="store_true",
+                        help="run the known failures and the long tests as well")
     parser.add_argument("--report-only", action="store_true",
                         help="report on the data of the last run")
     options = parser.parse_args()
@@ -148,26 +158,57 @@ def main():
     start = time.time()
     failures = []
 
-    # Build and run every test with a Verilator top
+    # Take every must-pass test with a Verilator top that is not long
     tests = [t for t in run_tests.load_tests() if not t.command]
-    print(f"coverage: {len(tests)} Verilator tests", flush=True)
+    left = [] if options.all else [t for t in tests if t.status != "must-pass" or t.long]
+    tests = [t for t in tests if t not in left]
+    print(f"coverage: {len(tests)} Verilator tests, {len(left)} known failures and long tests "
+          f"left out", flush=True)
     os.makedirs(OUT, exist_ok=True)
     results = os.path.join(OUT, "results.tsv")
-    if options.report_only:
+    last = {}
+    if os.path.isfile(results):
         with open(results) as handle:
-            last = dict(line.rstrip("\n").split("\t")[:2] for line in handle)
-        for test in tests:
-            test.run_dir = os.path.join(OUT, test.bench, test.name)
-            test.result = last.get(test.name, "NOT-RUN")
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) == 3:
+                    last[fields[0]] = (fields[1], float(fields[2]))
+    for test in tests:
+        test.run_dir = os.path.join(OUT, test.bench, test.name)
+    if options.report_only:
+        chosen = []
+    elif options.patterns or options.part:
+        chosen = [t for t in tests if (not options.patterns
+                                       or any(fnmatch.fnmatch(t.name, p) for p in options.patterns))
+                  and (not options.part or (t.bench == "top") == (options.part == "top"))]
+        if not chosen:
+            raise SystemExit("coverage: no test matches")
     else:
-        runnable = prepare(tests, max(1, options.jobs // 2))
+        chosen = tests
+    for test in tests:
+        if test not in chosen:
+            test.result, test.seconds = last.get(test.name, ("NOT-RUN", 0.0))
+    if chosen:
+        print(f"coverage: running {len(chosen)} tests", flush=True)
+        runnable = prepare(chosen, options.jobs)
+
+        # Start the longest runs first
+        run_tests.estimate_times(runnable, run_tests.read_times(
+            [os.path.join(ROOT, "build", name) for name in ("test_results.tsv", "test_times.tsv")]))
+        runnable.sort(key=lambda t: t.estimate, reverse=True)
+
+        # Write the results after every run, so an interrupted run keeps what it measured
+        for test in runnable:
+            test.result, test.seconds = "NOT-RUN", 0.0
         with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-            for done, test in enumerate(pool.map(lambda t: run_tests.run(t, 1800), runnable), 1):
+            futures = [pool.submit(run_tests.run, test, 1800) for test in runnable]
+            for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
+                test = future.result()
                 print(f"[{done}/{len(runnable)}] {test.result:7} {test.name} "
                       f"({test.seconds:.1f} s)", flush=True)
-        with open(results, "w") as handle:
-            for test in tests:
-                handle.write(f"{test.name}\t{test.result}\t{test.seconds:.1f}\n")
+                with open(results, "w") as handle:
+                    for entry in tests:
+                        handle.write(f"{entry.name}\t{entry.result}\t{entry.seconds:.1f}\n")
 
     # Keep passing runs and drop the hierarchy, so every testbench adds to one point
     print("\nTests")
@@ -189,6 +230,16 @@ def main():
         write(flat, records)
         inputs.append(flat)
     print(f"  {len(inputs)} of {len(tests)} runs merged")
+    if any(t.result == "NOT-RUN" for t in tests):
+        print("  run make coverage-units and make coverage-top to measure every test")
+
+    # Data older than the RTL or the cover points does not describe them
+    sources = [COVER_POINTS] + glob.glob(os.path.join(ROOT, "rtl", "**", "*.v*"), recursive=True)
+    newest = max(os.path.getmtime(path) for path in sources)
+    stale = [path for path in inputs
+             if os.path.getmtime(os.path.join(os.path.dirname(path), "coverage.dat")) < newest]
+    if stale:
+        failures.append(f"{len(stale)} runs older than the newest RTL or cover point source")
     if not inputs:
         raise SystemExit("coverage: FAILED, no coverage data")
     merged = os.path.join(OUT, "merged.dat")

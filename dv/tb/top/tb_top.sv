@@ -855,6 +855,12 @@ module tb_top;
     if ($value$plusargs("expect_event_code=%d", expect_code) && !event_codes_seen[expect_code])
       fail($sformatf("event: no record with code %0d", expect_code));
 
+    // A forced overrun must reach the output as error-flagged beats
+    if ($test$plusargs("fft_stall_sym=")) begin
+      note($sformatf("fft: %0d error-flagged beats", board.flagged));
+      if (board.flagged == 0) fail("fft: forced overrun left no error-flagged beat");
+    end
+
     // Class set against the linear set, both on the same received samples
     if (linear_margin >= 0) begin
       void'(snp_model_chest_linear(0));
@@ -1284,21 +1290,10 @@ module tb_top;
   endtask
 
   // Soft reset under backpressure, then new jobs
-  task automatic test_soft_reset();
-    string        case_path;
-    bit    [31:0] data;
-    bit           error;
-    beat_t        beat;
-    beat_t        held;
-    bit           presented;
-    bit           open_before[16];
-    int           closing;
-    bit    [15:0] mask;
-    int           done;
-    int           rejected;
-    bit    [31:0] later      [ $] [6];
-    bit    [63:0] start;
-
+  // Generate the case, load it and set it up after a hardware reset
+  task automatic start_case(output bit started);
+    string case_path;
+    started = 1'b0;
     if (!$value$plusargs("case=%s", case_path)) begin
       fail("no +case= given");
       return;
@@ -1309,6 +1304,58 @@ module tb_top;
     hardware_reset(8);
     start_models();
     apply_setup({stim_path, ".setup"});
+    started = 1'b1;
+  endtask
+
+  // Push again the jobs whose time is still ahead, on a new scoreboard for their tags
+  task automatic push_jobs_ahead(string label, bit need_one, output bit pushed);
+    bit [31:0] later [$][6];
+    bit [15:0] mask;
+    bit [63:0] start;
+    bit        error;
+    pushed = 1'b0;
+    mask   = 0;
+    foreach (job_words[index]) begin
+      start = {job_words[index][2], job_words[index][1]};
+      if (longint'(start) > trx.captured + 1000) begin
+        later.push_back(job_words[index]);
+        mask[job_words[index][0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W]] = 1'b1;
+      end
+    end
+    if (need_one && later.size() == 0) begin
+      fail("no job of the case is still ahead after the soft reset");
+      return;
+    end
+    board = new(sink.beats, trx);
+    if (!board.load({stim_path, ".beats"}, mask)) return;
+    job_words.delete();
+    rejections = 0;
+    foreach (later[index]) begin
+      job_words.push_back(later[index]);
+      board.format_symbols[later[index][0][7:4]] = later[index][0][SNP_D0_FORMAT_BIT];
+      apb.push(later[index], error);
+      if (error)
+        fail($sformatf("push of job %0d after the soft reset failed", later[index][0][7:4]));
+    end
+    note($sformatf("%s%0d jobs pushed again after the soft reset", label, later.size()));
+    pushed = 1'b1;
+  endtask
+
+  task automatic test_soft_reset();
+    bit    [31:0] data;
+    bit           error;
+    beat_t        beat;
+    beat_t        held;
+    bit           presented;
+    bit           open_before[16];
+    int           closing;
+    int           done;
+    int           rejected;
+    bit           pushed;
+    bit           started;
+
+    start_case(started);
+    if (!started) return;
     if (job_words.size() < 2) begin
       fail("soft reset case needs two jobs");
       return;
@@ -1396,30 +1443,8 @@ module tb_top;
     note($sformatf("soft reset closed %0d packets", closing));
 
     // Push again the jobs still ahead
-    mask = 0;
-    foreach (job_words[index]) begin
-      start = {job_words[index][2], job_words[index][1]};
-      if (longint'(start) > trx.captured + 1000) begin
-        later.push_back(job_words[index]);
-        mask[job_words[index][0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W]] = 1'b1;
-      end
-    end
-    if (later.size() == 0) begin
-      fail("no job of the case is still ahead after the soft reset");
-      return;
-    end
-    board = new(sink.beats, trx);
-    if (!board.load({stim_path, ".beats"}, mask)) return;
-    job_words.delete();
-    rejections = 0;
-    foreach (later[index]) begin
-      job_words.push_back(later[index]);
-      board.format_symbols[later[index][0][7:4]] = later[index][0][SNP_D0_FORMAT_BIT];
-      apb.push(later[index], error);
-      if (error)
-        fail($sformatf("push of job %0d after the soft reset failed", later[index][0][7:4]));
-    end
-    note($sformatf("%0d jobs pushed again after the soft reset", later.size()));
+    push_jobs_ahead("", 1'b1, pushed);
+    if (!pushed) return;
     sink.mode = axis_sink::READY;
     wait_beats(longint'(trx.count) * 12 + 200000);
     finish_case(0);
@@ -1439,21 +1464,13 @@ module tb_top;
 
   // Hardware reset in mid-traffic, with an APB access that starts during reset
   task automatic test_hardware_reset();
-    string         case_path;
     bit     [31:0] data;
     bit            error;
     longint        accesses_before;
+    bit            started;
 
-    if (!$value$plusargs("case=%s", case_path)) begin
-      fail("no +case= given");
-      return;
-    end
-    if (!generate_case(case_path, "")) return;
-    if (!trx.load({stim_path, ".pre"})) return;
-    if (!board.load({stim_path, ".beats"})) return;
-    hardware_reset(8);
-    start_models();
-    apply_setup({stim_path, ".setup"});
+    start_case(started);
+    if (!started) return;
     while (sink.accepted < 300) @(posedge clk);
 
     // Reset with traffic running, strobes the block must ignore and an APB read waiting on it
@@ -1675,9 +1692,7 @@ module tb_top;
   task automatic search_soft_reset(longint at, string where);
     bit [31:0] data;
     bit        error;
-    bit [31:0] later [$][6];
-    bit [15:0] mask;
-    bit [63:0] start;
+    bit        pushed;
     while (trx.captured < at) @(posedge clk);
     apb.read_ok(SNP_REG_SEARCH_STATUS, data);
     note($sformatf("%s: soft reset at sample %0d, SEARCH_STATUS %08h", where, trx.captured, data));
@@ -1700,26 +1715,7 @@ module tb_top;
       fail($sformatf("QUEUE_STATUS %08h after a soft reset in mid-search", data));
 
     // Push again the jobs whose time is still ahead
-    mask = 0;
-    foreach (job_words[index]) begin
-      start = {job_words[index][2], job_words[index][1]};
-      if (longint'(start) > trx.captured + 1000) begin
-        later.push_back(job_words[index]);
-        mask[job_words[index][0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W]] = 1'b1;
-      end
-    end
-    board = new(sink.beats, trx);
-    if (!board.load({stim_path, ".beats"}, mask)) return;
-    job_words.delete();
-    rejections = 0;
-    foreach (later[index]) begin
-      job_words.push_back(later[index]);
-      board.format_symbols[later[index][0][7:4]] = later[index][0][SNP_D0_FORMAT_BIT];
-      apb.push(later[index], error);
-      if (error)
-        fail($sformatf("push of job %0d after the soft reset failed", later[index][0][7:4]));
-    end
-    note($sformatf("%s: %0d jobs pushed again after the soft reset", where, later.size()));
+    push_jobs_ahead({where, ": "}, 1'b0, pushed);
   endtask
 
   // Search and SSB case: records bit-exact against the model and checked against the stimulus
