@@ -308,9 +308,14 @@ Checks not met or not run
        figures only after their changes, snp_csr has none, and the full top
        level was not synthesized again.
    * - Full-size synthesis
-     - The last ``make synth`` of the whole ``snp_top`` predates the search
-       and tracking units: 880,603 cells and 16.3 mm2, with -14.58 ns at the
-       slow corner before fanout buffering.
+     - ``make synth`` of the whole ``snp_top`` at commit 47d7c66, before
+       DRX sleep and the later fixes: 1,453,725 cells (756,071 of them
+       synthesis buffers), 78,664 registers and 23.6 mm2, with -19.83 ns
+       at the slow corner and -2.95 ns at the fast corner before fanout
+       buffering. The top level cannot be placed by the flow, so no placed
+       figure of the whole block exists. The fast-corner failure is the
+       unbuffered ``apb_paddr`` fanout into the measurement FIFO read mux
+       of snp_csr (see ``syn/README.rst``).
    * - Area
      - snp_chest grew to 7.56 mm2 at synthesis with the tracking record and
        its register copies, and snp_eq shrank by 7 of 54 multipliers (see
