@@ -186,6 +186,11 @@ int snp_model_top_overrun(int bank, int sym);
 int snp_model_top_overrun_at(long long t, int sym);
 int snp_model_top_bank_of(long long t);
 int snp_model_top_grid_saturated(void);
+int snp_model_top_drx_asleep(void);
+long long snp_model_top_drx_slept(void);
+int snp_model_top_drx_sleeps(void);
+int snp_model_top_drx_interval(int index, long long *fall, long long *wake, int *cause);
+long long snp_model_top_drx_wake_due(void);
 
 /* Tracking loops */
 struct snp_model_trk_report {

@@ -199,6 +199,12 @@ import "DPI-C" function int snp_model_top_overrun(input int bank, input int sym)
 import "DPI-C" function int snp_model_top_overrun_at(input longint t, input int sym);
 import "DPI-C" function int snp_model_top_bank_of(input longint t);
 import "DPI-C" function int snp_model_top_grid_saturated();
+import "DPI-C" function int snp_model_top_drx_asleep();
+import "DPI-C" function longint snp_model_top_drx_slept();
+import "DPI-C" function int snp_model_top_drx_sleeps();
+import "DPI-C" function int snp_model_top_drx_interval(input int index, output longint fall,
+                                                        output longint wake, output int cause);
+import "DPI-C" function longint snp_model_top_drx_wake_due();
 import "DPI-C" function int snp_model_chest_linear(input int on);
 import "DPI-C" function int snp_model_chest_classes();
 

@@ -57,6 +57,13 @@
 #define REG_MEAS_STATUS 0x0A4
 #define REG_MEAS0 0x0A8
 #define REG_MEAS3 0x0B4
+#define REG_DRX_CFG 0x0B8
+#define REG_DRX_SLEEP 0x0BC
+#define REG_DRX_LEAD0 0x0C0
+#define REG_DRX_LEAD1 0x0C4
+#define REG_DRX_STATUS 0x0C8
+#define REG_DRX_SLEPT 0x0CC
+#define DRX_LOG 64
 
 /* SSB jobs are modelled; the hold stays for a build without them */
 #define SSB_JOBS_BUILT 1
@@ -304,6 +311,18 @@ struct top_state {
     int meas_count;
     int meas_dropped;
     int search_missing;
+
+    /* DRX sleep */
+    int drx_enable;
+    int drx_sleep_lead;
+    int drx_lead0;
+    int drx_lead1;
+    int asleep;
+    long long slept;
+    long long sleep_fall[DRX_LOG];
+    long long sleep_wake[DRX_LOG];
+    int sleep_cause[DRX_LOG];
+    int sleeps;
 
     /* Chest store contents */
     int loaded_bank;
@@ -1194,6 +1213,79 @@ static void apply_due_writes(void)
     }
 }
 
+/* DRX sleep */
+#define DRX_WAKE_HEAD 1
+#define DRX_WAKE_PUSH 2
+#define DRX_WAKE_DISABLE 3
+#define DRX_WAKE_GATING 4
+#define DRX_WAKE_SOFT_RESET 5
+
+static int drx_max_lead(void)
+{
+    int leads[4];
+    int largest = 0;
+    int k;
+
+    leads[0] = top.drx_lead0 & 0xFFFF;
+    leads[1] = (top.drx_lead0 >> 16) & 0xFFFF;
+    leads[2] = top.drx_lead1 & 0xFFFF;
+    leads[3] = (top.drx_lead1 >> 16) & 0xFFFF;
+    for (k = 0; k < 4; k++)
+        if (leads[k] > largest)
+            largest = leads[k];
+    return largest;
+}
+
+/* Dispatch time T + D - LEAD of the queue head, or -1 with an empty queue */
+static long long head_due(void)
+{
+    if (top.queued == 0)
+        return -1;
+    return top.queue[0].desc.t + timing_offset() - top.wake_lead;
+}
+
+static void drx_wake(int cause)
+{
+    int entry = (top.sleeps - 1) % DRX_LOG;
+
+    if (!top.asleep)
+        return;
+    top.asleep = 0;
+    top.sleep_wake[entry] = top.count;
+    top.sleep_cause[entry] = cause;
+}
+
+/*
+ * Sleep and wake at the current counter. Sample n counts as asleep when the
+ * block is asleep once the counter reads n. The RTL decides per cycle, so
+ * its fall can come a few samples after this one while units finish.
+ */
+static void drx_update(void)
+{
+    long long due = head_due();
+    int entry;
+
+    if (top.asleep) {
+        if (due >= 0 && top.count >= due - drx_max_lead())
+            drx_wake(DRX_WAKE_HEAD);
+        return;
+    }
+    if (!top.drx_enable || !top.gate_cfg || !top.enable)
+        return;
+    if (slots_in_flight() > 0 || jobs_in_use() > 0 || closing_pending() || track_top_pending())
+        return;
+    if (due >= 0 && due - top.count <= top.drx_sleep_lead)
+        return;
+    if (due >= 0 && top.count >= due - drx_max_lead())
+        return;
+    entry = top.sleeps % DRX_LOG;
+    top.asleep = 1;
+    top.sleep_fall[entry] = top.count;
+    top.sleep_wake[entry] = -1;
+    top.sleep_cause[entry] = 0;
+    top.sleeps++;
+}
+
 /* Work at a new counter value */
 static void process_time(void)
 {
@@ -1204,6 +1296,7 @@ static void process_time(void)
     dispatch();
     for (bank = 0; bank < BANKS; bank++)
         check_release(bank);
+    drx_update();
 }
 
 static void model_init(void)
@@ -1291,8 +1384,10 @@ static void apply_write(int addr, int data)
             top.have_boundary = 0;
             top.in_slot = 0;
         }
-        if (data & 2)
+        if (data & 2) {
+            drx_wake(DRX_WAKE_SOFT_RESET);
             soft_reset(-2);
+        }
         break;
     case REG_STATUS:
         top.status &= ~data;
@@ -1327,6 +1422,22 @@ static void apply_write(int addr, int data)
         break;
     case REG_GATE_CFG:
         top.gate_cfg = data & 1;
+        if (!top.gate_cfg)
+            drx_wake(DRX_WAKE_GATING);
+        break;
+    case REG_DRX_CFG:
+        top.drx_enable = data & 1;
+        if (!top.drx_enable)
+            drx_wake(DRX_WAKE_DISABLE);
+        break;
+    case REG_DRX_SLEEP:
+        top.drx_sleep_lead = data & 0xFFFFFF;
+        break;
+    case REG_DRX_LEAD0:
+        top.drx_lead0 = data;
+        break;
+    case REG_DRX_LEAD1:
+        top.drx_lead1 = data;
         break;
     case REG_SEARCH_CFG:
         top.search_cfg = data & 0xFFFFF;
@@ -1353,6 +1464,8 @@ static int register_listed(int addr)
         return 1;
     if (track_top_listed(addr))
         return 1;
+    if (addr >= REG_DRX_CFG && addr <= REG_DRX_SLEPT)
+        return 1;
     return addr >= REG_COUNT_LO && addr <= REG_GATE_CFG;
 }
 
@@ -1364,6 +1477,7 @@ int snp_model_top_reg_write(int addr, int data)
         return 1;
     apply_write(addr, data);
     dispatch();
+    drx_update();
     return SNP_MODEL_OK;
 }
 
@@ -1472,6 +1586,24 @@ int snp_model_top_reg_read(int addr, int *data)
     case REG_SEARCH_STATUS:
         value = search_status();
         break;
+    case REG_DRX_CFG:
+        value = top.drx_enable;
+        break;
+    case REG_DRX_SLEEP:
+        value = top.drx_sleep_lead;
+        break;
+    case REG_DRX_LEAD0:
+        value = top.drx_lead0;
+        break;
+    case REG_DRX_LEAD1:
+        value = top.drx_lead1;
+        break;
+    case REG_DRX_STATUS:
+        value = top.asleep;
+        break;
+    case REG_DRX_SLEPT:
+        value = (int)(unsigned)top.slept;
+        break;
     case REG_MEAS_STATUS:
         value = top.meas_count | (top.meas_dropped << 8);
         break;
@@ -1553,6 +1685,7 @@ static int push_descriptor(const int *words)
     int join;
     int malformed;
 
+    drx_wake(DRX_WAKE_PUSH);
     if (closing_pending())
         return SNP_MODEL_PUSH_SOFT_RESET;
     if (top.queued == QUEUE_DEPTH) {
@@ -1625,12 +1758,15 @@ static int push_descriptor(const int *words)
 
 int snp_model_top_push(const int *desc)
 {
+    int outcome;
     int k;
 
     model_init();
     for (k = 0; k < 6; k++)
         top.staging[k] = desc[k];
-    return push_descriptor(desc);
+    outcome = push_descriptor(desc);
+    drx_update();
+    return outcome;
 }
 
 int snp_model_top_push_at(long long count, const int *desc)
@@ -1956,6 +2092,8 @@ int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
 
     model_init();
     index = top.count;
+    if (top.asleep && top.slept < 0xFFFFFFFFLL)
+        top.slept++;
     adc[0] = a0_i;
     adc[1] = a0_q;
     adc[2] = a1_i;
@@ -2301,4 +2439,43 @@ int snp_model_top_bank_of(long long t)
         if (top.slots[bank].live && top.slots[bank].t == t)
             return bank;
     return SNP_MODEL_E_EMPTY;
+}
+
+/* DRX sleep as the model follows it */
+int snp_model_top_drx_asleep(void)
+{
+    model_init();
+    return top.asleep;
+}
+
+long long snp_model_top_drx_slept(void)
+{
+    model_init();
+    return top.slept;
+}
+
+int snp_model_top_drx_sleeps(void)
+{
+    model_init();
+    return top.sleeps;
+}
+
+int snp_model_top_drx_interval(int index, long long *fall, long long *wake, int *cause)
+{
+    model_init();
+    if (index < 0 || index >= top.sleeps || index < top.sleeps - DRX_LOG)
+        return SNP_MODEL_E_ARG;
+    *fall = top.sleep_fall[index % DRX_LOG];
+    *wake = top.sleep_wake[index % DRX_LOG];
+    *cause = top.sleep_cause[index % DRX_LOG];
+    return SNP_MODEL_OK;
+}
+
+long long snp_model_top_drx_wake_due(void)
+{
+    long long due;
+
+    model_init();
+    due = head_due();
+    return due < 0 ? -1 : due - drx_max_lead();
 }

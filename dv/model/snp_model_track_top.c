@@ -39,6 +39,7 @@ struct track_top_state {
     int expect_slot[EXPECT_SLOTS];
     int expect_job[EXPECT_SLOTS];
     int expect_pdsch[EXPECT_SLOTS];
+    int last_slot;
     struct track_bank bank[BANKS];
 };
 
@@ -252,12 +253,27 @@ int track_top_boundary(long long count, int slot, int d_placed, int has_job, int
         track.clear_pending = 0;
     }
 
+    track.last_slot = slot & SLOT_MASK;
     index = slot & (EXPECT_SLOTS - 1);
     track.expect_valid[index] = 1;
     track.expect_slot[index] = slot & SLOT_MASK;
     track.expect_job[index] = has_job;
     track.expect_pdsch[index] = has_pdsch;
     return missing;
+}
+
+/* A report held for its boundary, or a job slot whose loop update is still ahead */
+int track_top_pending(void)
+{
+    int k;
+
+    if (track.hold_valid)
+        return 1;
+    for (k = 0; k < EXPECT_SLOTS; k++)
+        if (track.expect_valid[k] && track.expect_job[k] &&
+            ((track.last_slot - track.expect_slot[k]) & SLOT_MASK) < 2)
+            return 1;
+    return 0;
 }
 
 void track_top_live_d(int d)
