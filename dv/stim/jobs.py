@@ -20,6 +20,7 @@ REGISTERS = {
     "AGC_CFG": 0x068, "AGC_LIMITS": 0x06C, "WAKE_LEAD": 0x074, "DEADLINE": 0x078,
     "CHEST_CFG": 0x07C, "EQ_CFG": 0x080, "GATE_CFG": 0x084,
     "SEARCH_CFG": 0x088, "SEARCH_PERIOD": 0x08C, "TRK_CFG": 0x094,
+    "DRX_CFG": 0x0B8, "DRX_SLEEP": 0x0BC, "DRX_LEAD0": 0x0C0, "DRX_LEAD1": 0x0C4,
 }
 
 # Descriptor fields as (word, lsb, width)

@@ -62,7 +62,7 @@ def ssb_jobs(config, origin, pack):
         jobs.append({"kind": JOB_SSB, "entry": entry, "slot_index": index, "T": start,
                      "fields": fields, "words": pack(fields),
                      "order": entry.get("queue_order", 0), "expect": entry.get("expect", "done"),
-                     "push_at": None})
+                     "push_at": None if "push_at" not in entry else start + entry["push_at"]})
     return jobs
 
 
