@@ -1346,6 +1346,84 @@ static void test_trk(void)
           "a single path at delay 5 gives a step of 5 and class 0");
 }
 
+/* DRX sleep: fall, wake by the head job, by a push and by a clear, and the count */
+static void test_top_drx(void)
+{
+    int words[6];
+    int beat[6];
+    int value;
+    int cause;
+    long long fall;
+    long long wake;
+    long long start;
+    long long due;
+    long long t;
+
+    printf("top: DRX sleep and wake\n");
+    top_configure();
+    snp_model_top_reg_write(0x084, 1);
+    snp_model_top_reg_write(0x0BC, 2048);
+    snp_model_top_reg_write(0x0C0, 1100 | (600 << 16));
+    snp_model_top_reg_write(0x0C4, 300 << 16);
+    check(!snp_model_top_drx_asleep(), "awake until DRX_CFG.ENABLE");
+    snp_model_top_reg_write(0x0B8, 1);
+    check(snp_model_top_drx_asleep() && snp_model_top_drx_sleeps() == 1,
+          "asleep at once with an empty queue");
+    start = snp_model_top_count();
+    top_idle_samples(1000);
+    snp_model_top_reg_read(0x0CC, &value);
+    check(value == 1000, "DRX_SLEPT counts the samples asleep");
+    snp_model_top_reg_read(0x0C8, &value);
+    check(value == 1, "DRX_STATUS.ASLEEP");
+
+    /* A push of a distant job wakes the block, which sleeps again at once */
+    t = TOP_ORIGIN + 3 * SNP_MODEL_SLOT_SAMPLES;
+    top_pdsch_words(words, 4, 0, 1, 0, 14, 1 << 2);
+    words[1] = (int)t;
+    check(snp_model_top_push(words) == SNP_MODEL_PUSH_QUEUED, "push in sleep queued");
+    check(snp_model_top_drx_interval(0, &fall, &wake, &cause) == SNP_MODEL_OK && fall == start &&
+              wake == start + 1000 && cause == 2,
+          "first sleep ends at the push");
+    check(snp_model_top_drx_sleeps() == 2 && snp_model_top_drx_asleep(), "asleep again after the push");
+    due = t - 256 - 1100;
+    check(snp_model_top_drx_wake_due() == due, "wake due at T + D - LEAD less the largest lead");
+
+    /* The head job wakes the block at its due count */
+    top_idle_samples(due - snp_model_top_count());
+    check(!snp_model_top_drx_asleep(), "awake when the counter reaches the wake time");
+    check(snp_model_top_drx_interval(1, &fall, &wake, &cause) == SNP_MODEL_OK &&
+              fall == start + 1000 && wake == due && cause == 1,
+          "second sleep ends at the head's wake time");
+    check(snp_model_top_drx_slept() == due - start, "DRX_SLEPT over both sleeps");
+
+    /* The job runs, and the block sleeps after the boundary that applies its loop record */
+    while (snp_model_top_count() < t + 2 * SNP_MODEL_SLOT_SAMPLES + 1) {
+        snp_model_top_sample(0, 0, 0, 0);
+        while (snp_model_top_next_beat(-1, beat) == SNP_MODEL_OK)
+            ;
+        if (snp_model_top_count() <= t + 2 * SNP_MODEL_SLOT_SAMPLES && snp_model_top_drx_asleep())
+            break;
+    }
+    check(snp_model_top_drx_sleeps() == 3 && snp_model_top_drx_interval(2, &fall, &wake, &cause) ==
+                                                  SNP_MODEL_OK && fall == t + 2 * SNP_MODEL_SLOT_SAMPLES + 1,
+          "asleep from the sample after the boundary of slot n + 2");
+    check(snp_model_top_next_event(&value) == SNP_MODEL_OK && value == (int)0x80000004,
+          "job after the wake done");
+
+    /* A head job within DRX_SLEEP.LEAD keeps the block awake, a clear wakes it */
+    snp_model_top_reg_write(0x0B8, 0);
+    check(!snp_model_top_drx_asleep() && snp_model_top_drx_interval(2, &fall, &wake, &cause) ==
+                                             SNP_MODEL_OK && cause == 3,
+          "clear of DRX_CFG.ENABLE wakes");
+    t = ((snp_model_top_count() + 2500 - TOP_ORIGIN) / SNP_MODEL_SLOT_SAMPLES + 1) *
+            SNP_MODEL_SLOT_SAMPLES + TOP_ORIGIN;
+    words[1] = (int)t;
+    check(snp_model_top_push(words) == SNP_MODEL_PUSH_QUEUED, "near job queued");
+    top_idle_samples(t - 256 - 2048 - snp_model_top_count() + 1);
+    snp_model_top_reg_write(0x0B8, 1);
+    check(!snp_model_top_drx_asleep(), "no sleep with the head within DRX_SLEEP.LEAD");
+}
+
 int main(void)
 {
     printf("model self-test\n");
@@ -1361,6 +1439,7 @@ int main(void)
     test_top_slot();
     test_top_evm();
     test_top_push();
+    test_top_drx();
     test_trk();
     printf("%d checks, %d failed\n", checks, failures);
     printf("%s\n", failures ? "FAIL" : "PASS");
