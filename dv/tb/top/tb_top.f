@@ -1,6 +1,7 @@
 -F ../../../rtl/snp_top.f
 +incdir+../../../rtl/include
 +incdir+../../model
++incdir+.
 ../../sva/snp_common_sva.sv
 ../../sva/snp_common_bind.sv
 ../../sva/snp_fe_sva.sv

@@ -1812,6 +1812,8 @@ module tb_top;
     check_gating();
   endtask
 
+  `include "tb_top_drx.svh"
+
   initial begin
     // Assert the reset after time zero, so that every asynchronous reset sees an edge
     #1 rst_n = 1'b0;
@@ -1840,6 +1842,7 @@ module tb_top;
       "soft_reset": test_soft_reset();
       "hardware_reset": test_hardware_reset();
       "search": test_search();
+      "drx": test_drx();
       default: fail($sformatf("unknown test '%s'", test));
     endcase
 
