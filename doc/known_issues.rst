@@ -58,6 +58,22 @@ faults of the block against its specification, not of the model.
        ``top_search_pdsch`` the extra burst ends the search at sample
        182,089, after the PDSCH job's ``T`` of 154,624, so the job is
        rejected late and the test stops on its watchdog.
+   * - SSB jobs under clock gating
+     - With ``GATE_CFG.GATING`` set and DRX off, an SSB job never writes
+       its record or its event and ``CTRL`` stays busy
+       (``top_ssb_job_gating``: ``ssb_job.json`` with ``GATE_CFG`` 1, both
+       jobs transformed, no record 50,000 samples after the stimulus, model
+       record ``951022e1 00000400 0229002a 24d70088`` of job 5). Later jobs
+       are then rejected with no bank, so ``top_drx_schedule`` and
+       ``top_drx_ssb_only`` fail on it too.
+   * - Soft reset under clock gating
+     - With ``GATE_CFG.GATING`` set, DRX off and the block idle between two
+       PDSCH slots, a soft reset (``CTRL`` written 3 at sample 23,024 of
+       ``drx_pdsch_bursts.json``) stops the run on ``a_srst_gates`` of the
+       snp_seq checker, a gate closed around the soft reset, against the
+       rule that every gate is open from the cycle before ``seq_srst`` rises
+       to the cycle after it falls (``top_soft_reset_gating``). It also
+       stops ``top_drx_soft_reset``.
    * - Search under clock gating
      - With ``GATE_CFG.GATING`` toggled five times in mid-search
        (``top_search_gating``) the search never ends: no record, no event,
@@ -245,6 +261,17 @@ Failing tests
        beat matches the model and ``G`` reaches -17 as expected, but the BER
        is 5.2e-3 against the test's limit of 1e-3. Where the errors fall
        has not been found.
+   * - ``top_ssb_job_gating``
+     - SSB jobs under clock gating (above).
+   * - ``top_soft_reset_gating``
+     - Soft reset under clock gating (above).
+   * - ``top_drx_schedule``, ``top_drx_ssb_only``, ``top_drx_sleep_lead``,
+       ``top_drx_apb``, ``top_drx_soft_reset``, ``top_drx_hardware_reset``,
+       ``top_drx_drift``, ``top_drx_gate_switch``, ``top_drx_push_wake``
+     - DRX sleep is not built, so each fails at its first DRX register
+       write. ``top_drx_schedule`` and ``top_drx_ssb_only`` also need SSB
+       jobs to finish under clock gating, and ``top_drx_soft_reset`` a soft
+       reset under clock gating (above).
    * - ``top_fft_overrun_forced``
      - The test forces the FFT request handshake to hold a request past the
        overrun limit, because no legal schedule overruns the input buffer.
@@ -289,6 +316,35 @@ Checks not met or not run
        :doc:`microarch`). Multipliers used once per DMRS symbol or page in
        snp_chest and the energy and product multipliers of snp_sss are idle
        most of the time and are not shared yet.
+   * - Front end across DRX sleep
+     - The pages do not say what the DC, IQ and AGC loops and the NCO phase
+       of snp_fe do while its clock is gated in sleep. The DRX scenes keep
+       the front end without state, so no test covers it, and the model
+       runs the front end on every sample.
+   * - Fall into DRX sleep
+     - The interface page asks that the measurement loops have nothing
+       pending. The model reads this as no tracking report held or still due
+       for a job slot, which puts the fall on the first sample after the
+       boundary that starts slot ``n + 2`` of the last job slot ``n``, and
+       the tests allow the block 4 samples more. A block that reads it
+       otherwise fails every DRX test at the first fall.
+   * - Wake causes
+     - A clear of ``GATE_CFG.GATING`` in sleep is not among the wake causes
+       of the interface page. The model wakes on it, and no test clears it
+       in sleep. The DRX sleep section says that ``DRX_STATUS`` counts the
+       samples asleep, while the register map gives that count to
+       ``DRX_SLEPT`` and ``ASLEEP`` to ``DRX_STATUS``. The tests follow the
+       register map.
+   * - ``apb_pready`` in DRX sleep
+     - The gated clocks are not visible from the ports, so the tests check
+       that every access in and around a sleep completes with the right
+       data and no ``PSLVERR``, and report the cycles beyond one wait
+       state, but cannot show that ``apb_pready`` rose only once the clocks
+       ran.
+   * - PBCH beats of SSB jobs in DRX scenes
+     - Neither the block nor the model sends them yet, so
+       ``top_drx_schedule`` and ``top_drx_ssb_only`` compare the SSB records
+       only.
    * - ``make coverage``
      - Not run to completion on the integrated block. The cover points of
        the tracking reports with each presence bit, the measurement FIFO

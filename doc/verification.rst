@@ -352,6 +352,117 @@ case over a seed range outside CI (``make sweep SEEDS=100-199 JOBS=4``, the
 default), prints the result of each seed and a summary line, and fails if
 any seed fails. The runs are kept in ``build/sweep``.
 
+DRX sleep tests
+~~~~~~~~~~~~~~~
+
+The DRX tests run ``+test=drx`` on scenes in ``dv/tests/cases/drx_*.json``.
+The job-level model follows the sleep and wake rules of the interface page
+sample by sample (see ``dv/model/README.rst``), and the testbench follows
+every sleep of the model on the block through the registers alone. From the
+model's fall it reads ``DRX_STATUS`` back to back until the block reads
+asleep, and ``DRX_SLEPT`` then gives the sample at which the block fell
+asleep. That sample must lie from one sample before to 4 samples after the
+model's, because the block decides per cycle once its units are idle. The
+wake must come within one sample of the model's, which is the head job's
+``T + D - LEAD`` less the largest of the four unit leads, or the sample of a
+push. ``DRX_SLEPT`` read after the wake must equal the samples from the
+block's fall to the model's wake within one sample, plus one for each wake
+that fell asleep again at the same count (a push of a distant job, a soft
+reset). Every 2,048 samples inside a sleep both registers are read again,
+and ``G`` of ``TRK_TIMING`` is compared with the model at each fall and
+wake. After a wake by the head job, the snp_fe and snp_fft gates, seen by
+the gate monitor bound into snp_seq, must have stayed closed from the fall
+and first opened within a sample of their own lead (``DRX_LEAD0``) before
+the dispatch. The snp_pss and snp_trk leads are not checked, because their
+gate enables are not among the names the testbench may use. Beats, records and events are compared with the model as in the other
+tests, and a test fails if fewer sleeps than it names were checked.
+
+Every scene sets ``GATE_CFG.GATING``, ``DRX_SLEEP.LEAD`` 2,048, unit leads
+of 1,100 (snp_fe), 600 (snp_fft), 0 (snp_pss) and 300 (snp_trk) samples and
+``WAKE_LEAD`` 256, and sets ``DRX_CFG.ENABLE`` 900 samples before the origin,
+after the setup pushes. The front end is kept without state (DC removal, IQ
+correction, AGC, the frequency loop and ``NCO_INC`` at zero), because the
+pages do not say what its loops and the NCO phase do while snp_fe is gated
+in sleep. A sleep then leaves no trace in the samples, and the model can run
+the front end on every sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``top_drx_schedule``
+     - SSB jobs of cell 737 in slots 0, 5 and 10, with the SSB period
+       shortened from 20 to 5 slots, and a sleep between the bursts. Every
+       SSB record bit-exact. The model and the block send no PBCH beats yet,
+       so none are compared.
+   * - ``top_drx_ssb_only``
+     - R6. SSB jobs in slots 0, 1, 5 and 6. The block stays awake from slot
+       0 to 1, where the next job is within ``DRX_SLEEP.LEAD``, and sleeps
+       from 1 to 5. The gate monitor fails the run if the input buffer
+       sleeps while a request is inside the FFT, and the buffer must have
+       slept once.
+   * - ``top_drx_sleep_lead``
+     - PDSCH jobs in slots 0, 4 and 8 with ``DRX_SLEEP.LEAD`` 20,000, more
+       than either gap, so the block must never sleep and ``DRX_SLEPT``
+       stays zero.
+   * - ``top_drx_apb``
+     - The same jobs with ``LEAD`` 2,048, and accesses back to back for 40
+       samples across the first fall and the first wake: a write of
+       ``IRQ_MASK``, its read back and a read of ``DRX_STATUS``. Because
+       they leave no idle cycle, one of them is in its access phase in the
+       cycle the block falls asleep, in the first cycle of sleep and while
+       it wakes. Each must complete with the data written and no
+       ``PSLVERR``, and the train must see the fall and the wake. Cycles
+       beyond one wait state are reported.
+   * - ``top_drx_soft_reset``
+     - A soft reset in the first sleep, accesses in the first cycle after
+       it, ``DRX_CFG`` kept and the queue empty. The later jobs are pushed
+       again, each push wakes the block, which falls asleep again, and they
+       run bit-exact.
+   * - ``top_drx_hardware_reset``
+     - A hardware reset in the first sleep, a write and read of
+       ``DRX_SLEEP`` in the first cycle after it, the DRX registers at
+       their reset values, then the whole scene again from the new counter
+       origin.
+   * - ``top_drx_drift``
+     - R3. A sample-clock offset of -810 ppm, PDSCH jobs in slots 0 to 5
+       (``SCO`` loop, ``SCO_K`` 1) and 23 and 24 in class INTERPOLATE, and a
+       sleep of about 121,500 samples between. The drift of 98 samples that
+       5 ppm gives over 2.56 s is reached here by a larger offset over a
+       shorter sleep, because no register presets the drift accumulator.
+       ``G`` must equal the model's at the fall and the wake and move
+       across the sleep within 10 samples of the offset's drift (the loop
+       learns 783 of the 810 ppm, and ``G`` moves only at boundaries).
+       ``TRK_FREQ``, ``TRK_SCO`` and ``TRK_TIMING`` must equal the model's
+       in every slot, and the first job after the wake must dispatch on
+       time and match the model beat for beat. At this offset subcarrier
+       150 is shifted by 0.12 subcarrier spacings and the windows trail the
+       cell by the loop's learning lag, so most LLRs are wrong and the BER
+       is not checked.
+   * - ``top_drx_gate_switch``
+     - ``GATING`` cleared and set again with a request inside the FFT (set
+       at the edge a window completes and 40 and 100 cycles later) in slot
+       0, and again in slot 4 after a sleep, with every beat bit-exact.
+   * - ``top_drx_push_wake``
+     - A PDSCH job pushed 700 samples before its ``T`` into a sleep with an
+       empty queue, so the push wakes the block and the job dispatches at
+       ``T - 256`` and runs bit-exact. A second job pushed 10,000 samples
+       before its ``T`` wakes the next sleep briefly, and the block sleeps
+       on to that job's wake.
+   * - ``top_ssb_job_gating``
+     - ``top_ssb_job`` with ``GATING`` set and DRX off. Known failure, see
+       :doc:`known_issues`.
+   * - ``top_soft_reset_gating``
+     - The soft reset of ``top_drx_soft_reset`` with ``GATING`` set and DRX
+       off. Known failure, see :doc:`known_issues`.
+
+``+drx_off=1`` runs a DRX test with the DRX registers left out of the setup
+and the sleep checks off, which checks the rest of the scene on a block
+without DRX sleep. On the RTL without DRX sleep, every DRX test fails at its
+first DRX register write, which answers ``PSLVERR``.
+
 Formal checks and mutants
 -------------------------
 

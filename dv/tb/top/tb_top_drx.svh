@@ -13,6 +13,60 @@
   int     drx_longest_g_rtl = 0;
   int     drx_longest_g_model = 0;
 
+  longint drx_gate_first          [2];
+  bit     drx_gate_armed = 0;
+
+  // First sample of a sleep at which the snp_fe and snp_fft gates are open
+  always @(posedge clk) begin
+    if (drx_gate_armed)
+      for (int unit = 0; unit < 2; unit++)
+      if (gate_state[unit] && drx_gate_first[unit] < 0) drx_gate_first[unit] = trx.captured;
+  end
+
+  function automatic int drx_lead(int unit);
+    int value;
+    void'(snp_model_top_reg_read(int'(unit < 2 ? SNP_REG_DRX_LEAD0 : SNP_REG_DRX_LEAD1), value));
+    return unit % 2 == 0 ? value & 32'hFFFF : (value >> 16) & 32'hFFFF;
+  endfunction
+
+  function automatic int drx_max_lead();
+    int largest = 0;
+    for (int unit = 0; unit < 4; unit++) if (drx_lead(unit) > largest) largest = drx_lead(unit);
+    return largest;
+  endfunction
+
+  // Gates of snp_fe and snp_fft open their own lead ahead of the dispatch, not before
+  task automatic drx_check_leads(int sleep, longint dispatch);
+    string names[2] = '{"snp_fe", "snp_fft"};
+    longint expected;
+    while (drx_now() < dispatch + 2) @(posedge clk);
+    drx_gate_armed = 0;
+    for (int unit = 0; unit < 2; unit++) begin
+      if (drx_lead(unit) == 0) continue;
+      expected = dispatch - longint'(drx_lead(unit));
+      if (drx_gate_first[unit] < expected - 1 || drx_gate_first[unit] > expected + 1)
+        fail($sformatf(
+             "drx: sleep %0d: %s gate first open at sample %0d, expected its lead %0d before the dispatch at %0d, that is %0d",
+             sleep,
+             names[unit],
+             drx_gate_first[unit],
+             drx_lead(
+                 unit
+             ),
+             dispatch,
+             expected
+             ));
+      else
+        note($sformatf(
+             "drx: sleep %0d: %s gate opens at sample %0d, %0d before the dispatch",
+             sleep,
+             names[unit],
+             drx_gate_first[unit],
+             dispatch - drx_gate_first[unit]
+             ));
+    end
+  endtask
+
   // Time of an access in samples: strobes accepted before its completing edge
   function automatic longint drx_now();
     return trx.captured;
@@ -144,6 +198,8 @@
            fall - 1,
            fall + drx_fall_slack
            ));
+    drx_gate_first = '{-1, -1};
+    drx_gate_armed = 1;
     drx_read_g(g_rtl_fall);
     g_model_fall = drx_model_g();
     note($sformatf(
@@ -276,6 +332,8 @@
     drx_slept_seen = longint'(slept);
     drx_sleeps_checked++;
     seen++;
+    if (cause == 1) drx_check_leads(seen - 1, wake + longint'(drx_max_lead()));
+    drx_gate_armed = 0;
   endtask
 
   // Every sleep of the model checked on the block, started over by each hardware reset

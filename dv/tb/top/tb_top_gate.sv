@@ -72,6 +72,7 @@ module tb_top_gate_monitor (
 
       if (seq_srst) held <= 0;
       else held <= held + int'(seq_fft_req_valid && fft_req_ready) - int'(fft_done_valid);
+      gate_state = gates;
       gates_q  <= gates;
       gating_q <= cfg_gating;
       sleep_q  <= seq_buf_sleep;

@@ -24,6 +24,7 @@ package tb_top_pkg;
   longint fft_idle_held_cycles = 0;
   longint rs_idle_open_cycles = 0;
   longint gating_rises_busy = 0;
+  bit [7:0] gate_state = '1;
 
   function automatic void fail(string message);
     errors++;
