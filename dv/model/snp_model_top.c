@@ -1270,7 +1270,7 @@ static void drx_update(void)
             drx_wake(DRX_WAKE_HEAD);
         return;
     }
-    if (!top.drx_enable || !top.gate_cfg || !top.enable)
+    if (!top.drx_enable || !top.gate_cfg)
         return;
     if (slots_in_flight() > 0 || jobs_in_use() > 0 || closing_pending() || track_top_pending())
         return;
