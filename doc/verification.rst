@@ -433,8 +433,8 @@ the front end on every sample.
        5 ppm gives over 2.56 s is reached here by a larger offset over a
        shorter sleep, because no register presets the drift accumulator.
        ``G`` must equal the model's at the fall and the wake and move
-       across the sleep within 10 samples of the offset's drift (the loop
-       learns 783 of the 810 ppm, and ``G`` moves only at boundaries).
+       across the sleep within 5 samples of the offset's drift over the
+       boundaries it spans (the loop learns 783 of the 810 ppm).
        ``TRK_FREQ``, ``TRK_SCO`` and ``TRK_TIMING`` must equal the model's
        in every slot, and the first job after the wake must dispatch on
        time and match the model beat for beat. At this offset subcarrier
@@ -460,8 +460,37 @@ the front end on every sample.
 
 ``+drx_off=1`` runs a DRX test with the DRX registers left out of the setup
 and the sleep checks off, which checks the rest of the scene on a block
-without DRX sleep. On the RTL without DRX sleep, every DRX test fails at its
-first DRX register write, which answers ``PSLVERR``.
+without DRX sleep. The table gives the results on the RTL before DRX sleep
+was built, where every DRX register answers ``PSLVERR``. The ``+drx_off=1``
+runs were made by hand and are not registered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Test
+     - As registered
+     - With ``+drx_off=1``
+   * - ``top_drx_schedule``
+     - Fails at the first DRX write
+     - Fails, SSB jobs under clock gating. With ``GATE_CFG`` 0 as well,
+       passes with all three records bit-exact.
+   * - ``top_drx_ssb_only``
+     - Fails at the first DRX write
+     - Fails, SSB jobs under clock gating. With ``GATE_CFG`` 0 as well,
+       passes with all four records bit-exact.
+   * - ``top_drx_sleep_lead``, ``top_drx_apb``, ``top_drx_hardware_reset``,
+       ``top_drx_gate_switch``, ``top_drx_push_wake``
+     - Fail at the first DRX write
+     - Pass, every beat bit-exact.
+   * - ``top_drx_drift``
+     - Fails at the first DRX write
+     - Passes, 28,800 beats bit-exact and the loop registers equal to the
+       model's in all 25 slots. No sleep, so the drift across it is not
+       measured.
+   * - ``top_drx_soft_reset``
+     - Fails at the first DRX write
+     - Stops on ``a_srst_gates``, soft reset under clock gating.
 
 Formal checks and mutants
 -------------------------

@@ -12,6 +12,7 @@
   longint drx_longest = 0;
   int     drx_longest_g_rtl = 0;
   int     drx_longest_g_model = 0;
+  int     drx_longest_slots = 0;
 
   longint drx_gate_first          [2];
   bit     drx_gate_armed = 0;
@@ -328,6 +329,7 @@
       drx_longest = wake - first_fall;
       drx_longest_g_rtl = g_rtl_wake - g_rtl_fall;
       drx_longest_g_model = g_model_wake - g_model_fall;
+      drx_longest_slots = drx_boundaries(first_fall, wake);
     end
     drx_slept_seen = longint'(slept);
     drx_sleeps_checked++;
@@ -542,17 +544,30 @@
     apply_setup(setup_path);
   endtask
 
-  // Drift of D across the longest sleep, against the injected sample-clock offset
+  // Boundaries of the model after one sample and up to another
+  function automatic int drx_boundaries(longint after, longint upto);
+    longint sample;
+    int     count;
+    count = 0;
+    for (int index = 0; snp_model_top_boundary(index, sample) == SNP_MODEL_OK; index++)
+    if (sample > after && sample <= upto) count++;
+    return count;
+  endfunction
+
+  // Drift of D across the longest sleep, against the injected offset over the slots it spans
   task automatic drx_check_drift();
     int  ppm;
     int  tolerance;
     real injected;
     if (!$value$plusargs("drx_drift_ppm=%d", ppm)) return;
     if (!$value$plusargs("drx_drift_tolerance=%d", tolerance)) tolerance = 3;
-    injected = -$itor(ppm) * 1.0e-6 * $itor(drx_longest);
+
+    // G moves only at boundaries, so the drift counts whole slots
+    injected = -$itor(ppm) * 1.0e-6 * $itor(drx_longest_slots) * $itor(SNP_SLOT_SAMPLES);
     note($sformatf(
-         "drx: longest sleep %0d samples, G moved %0d (model %0d), %0.1f samples at %0d ppm, limit %0d",
+         "drx: longest sleep %0d samples over %0d boundaries, G moved %0d (model %0d), %0.1f samples at %0d ppm, limit %0d",
          drx_longest,
+         drx_longest_slots,
          drx_longest_g_rtl,
          drx_longest_g_model,
          injected,
@@ -570,9 +585,10 @@
             tolerance
         ))
       fail($sformatf(
-           "drx: D moved %0d samples across a sleep of %0d samples, the offset of %0d ppm moves it %0.1f",
+           "drx: D moved %0d samples across a sleep of %0d samples and %0d boundaries, the offset of %0d ppm moves it %0.1f",
            drx_longest_g_rtl,
            drx_longest,
+           drx_longest_slots,
            ppm,
            injected
            ));
