@@ -14,6 +14,7 @@
   int     drx_longest_g_model = 0;
   int     drx_longest_slots = 0;
 
+  bit     drx_loopback = 0;
   longint drx_gate_first          [2];
   bit     drx_gate_armed = 0;
 
@@ -79,6 +80,7 @@
     longint started;
     bit     error;
     string  kind;
+    int     served;
     kind = "read";
     if (write) kind = "write";
     apb.lock.get(1);
@@ -91,6 +93,14 @@
       apb.model_write(address, wdata, 4'hF, error);
     end
     apb.lock.put(1);
+
+    // The loopback serves the DRX registers from the model, to check the testbench alone
+    if (drx_loopback && address >= SNP_REG_DRX_CFG && address <= SNP_REG_DRX_SLEPT) begin
+      error = 0;
+      if (!write) void'(snp_model_top_reg_read(int'(address), served));
+      if (!write) rdata = served;
+    end
+
     // Report each refused address once, because the polls repeat it
     if (error && !drx_refused.exists({write, address})) begin
       drx_refused[{write, address}] = 1;
@@ -334,7 +344,7 @@
     drx_slept_seen = longint'(slept);
     drx_sleeps_checked++;
     seen++;
-    if (cause == 1) drx_check_leads(seen - 1, wake + longint'(drx_max_lead()));
+    if (cause == 1 && !drx_loopback) drx_check_leads(seen - 1, wake + longint'(drx_max_lead()));
     drx_gate_armed = 0;
   endtask
 
@@ -429,6 +439,36 @@
            ));
   endtask
 
+  // DRX writes of a setup file given to the model alone, for the loopback
+  function automatic void drx_model_setup(string path);
+    int           source;
+    string        line;
+    string        kind;
+    bit    [31:0] count;
+    bit    [31:0] address;
+    bit    [31:0] value;
+    source = $fopen(path, "r");
+    if (source == 0) begin
+      fail($sformatf("drx: cannot read %s", path));
+      return;
+    end
+    while ($fgets(
+        line, source
+    ) > 0) begin
+      if ($sscanf(line, "%s", kind) != 1) continue;
+      if (kind == "W" && $sscanf(
+              line, "%s %h %h", kind, address, value
+          ) == 3 && address[11:0] >= SNP_REG_DRX_CFG && address[11:0] <= SNP_REG_DRX_SLEPT)
+        model_ok(snp_model_top_reg_write(int'(address), int'(value)), "top_reg_write");
+      if (kind == "T" && $sscanf(
+              line, "%s %h %h %h", kind, count, address, value
+          ) == 4 && address[11:0] >= SNP_REG_DRX_CFG && address[11:0] <= SNP_REG_DRX_SLEPT)
+        model_ok(snp_model_top_reg_write_at(longint'(count), int'(address), int'(value)),
+                 "top_reg_write_at");
+    end
+    $fclose(source);
+  endfunction
+
   // Copy of a setup file without the DRX registers, for runs of the same scene with DRX off
   function automatic string drx_strip_setup(string path);
     int    source;
@@ -469,7 +509,7 @@
     bit [63:0] start;
     while (drx_now() < at) @(posedge clk);
     data = 0;
-    if (!drx_off) apb.read_ok(SNP_REG_DRX_STATUS, data);
+    if (!drx_off) drx_read(SNP_REG_DRX_STATUS, data, "before the reset");
     note($sformatf("drx: soft reset at sample %0d, DRX_STATUS %08h", drx_now(), data));
     if (!data[SNP_DRX_ASLEEP_BIT] && !drx_off)
       fail($sformatf("drx: block awake at sample %0d, where the soft reset must meet a sleep", at));
@@ -478,7 +518,7 @@
     do apb.read(SNP_REG_CTRL, data, error, 1'b1); while (data[SNP_CTRL_SOFT_RESET_BIT] && !error);
     if (error || data != 32'd1)
       fail($sformatf("drx: CTRL %08h error %0d after a soft reset in sleep", data, error));
-    if (!drx_off) begin
+    if (!drx_off && !drx_loopback) begin
       first_cycle_accesses("a soft reset in DRX sleep", SNP_REG_DRX_LEAD1, 32'h012C_0000);
       apb.read_ok(SNP_REG_DRX_CFG, data);
       if (data != 32'd1) fail($sformatf("drx: DRX_CFG %08h after a soft reset, expected 1", data));
@@ -519,7 +559,7 @@
     bit        error;
     while (drx_now() < at) @(posedge clk);
     data = 0;
-    if (!drx_off) apb.read_ok(SNP_REG_DRX_STATUS, data);
+    if (!drx_off) drx_read(SNP_REG_DRX_STATUS, data, "before the reset");
     note($sformatf("drx: hardware reset at sample %0d, DRX_STATUS %08h", drx_now(), data));
     if (!data[SNP_DRX_ASLEEP_BIT] && !drx_off)
       fail($sformatf(
@@ -529,7 +569,7 @@
     repeat (12) @(posedge clk);
     reset_release();
     drx_epoch++;
-    if (!drx_off) begin
+    if (!drx_off && !drx_loopback) begin
       first_cycle_accesses("a hardware reset in DRX sleep", SNP_REG_DRX_SLEEP, 32'd4096);
       apb.read_ok(SNP_REG_DRX_CFG, data);
       if (data != 0) fail($sformatf("drx: DRX_CFG %08h after a hardware reset", data));
@@ -542,6 +582,7 @@
     end
     if (!board.load({stim_path, ".beats"})) return;
     apply_setup(setup_path);
+    if (drx_loopback) drx_model_setup({stim_path, ".setup"});
   endtask
 
   // Boundaries of the model after one sample and up to another
@@ -622,6 +663,7 @@
     if (!$value$plusargs("drx_min_sleeps=%d", min_sleeps)) min_sleeps = 1;
     if (!$value$plusargs("drx_fall_slack=%d", drx_fall_slack)) drx_fall_slack = 4;
     if (!$value$plusargs("drx_off=%d", drx_off)) drx_off = 0;
+    if ($value$plusargs("drx_loopback=%d", value)) drx_loopback = value != 0;
     if (!$value$plusargs("drx_train=%s", trains)) trains = "";
     if (!generate_case(case_path, extra)) return;
     if (!trx.load({stim_path, ".pre"})) return;
@@ -639,12 +681,16 @@
 
     // The same scene with DRX left off checks everything else on a block without it
     setup_path = {stim_path, ".setup"};
-    if (drx_off != 0) begin
+    if (drx_off != 0 || drx_loopback) begin
       setup_path = drx_strip_setup(setup_path);
-      min_sleeps = 0;
+      if (drx_off != 0) min_sleeps = 0;
       note("drx: DRX registers left out of the setup");
     end
     apply_setup(setup_path);
+    if (drx_loopback) begin
+      drx_model_setup({stim_path, ".setup"});
+      note("drx: loopback, DRX registers served by the model");
+    end
     if (drx_off == 0) begin
       drx_watch_on = 1;
       fork
@@ -698,7 +744,7 @@
 
     // Sleeps seen against the model and the minimum the test asks for
     if (drx_off == 0) begin
-      apb.read_ok(SNP_REG_DRX_SLEPT, data);
+      drx_read(SNP_REG_DRX_SLEPT, data, "at the end");
       note($sformatf(
            "drx: %0d sleeps checked, %0d model sleeps, %0d wakes merged, DRX_SLEPT %0d, model %0d, %0d reads in sleep, longest %0d cycles beyond one wait state",
            drx_sleeps_checked,
