@@ -460,9 +460,17 @@ the front end on every sample.
 
 ``+drx_off=1`` runs a DRX test with the DRX registers left out of the setup
 and the sleep checks off, which checks the rest of the scene on a block
-without DRX sleep. The table gives the results on the RTL before DRX sleep
-was built, where every DRX register answers ``PSLVERR``. The ``+drx_off=1``
-runs were made by hand and are not registered.
+without DRX sleep. ``+drx_loopback=1`` also keeps the DRX registers away
+from the block, but the testbench then reads ``DRX_STATUS`` and
+``DRX_SLEPT`` from the model, so the sleep checks run against the model's
+own sleeps and show that the checks hold for a block that follows the rules
+exactly (the gate leads are not checked then). The table gives the results
+on the RTL before DRX sleep was built, where every DRX register answers
+``PSLVERR``. The ``+drx_off=1`` and ``+drx_loopback=1`` runs were made by
+hand and are not registered. With ``+drx_loopback=1``, ``top_drx_sleep_lead``,
+``top_drx_apb``, ``top_drx_hardware_reset``, ``top_drx_gate_switch``,
+``top_drx_drift`` and ``top_drx_push_wake`` pass, and the others fail as in
+the last column.
 
 .. list-table::
    :header-rows: 1

@@ -502,12 +502,17 @@
 
   // Soft reset while asleep, an access in its first cycle, then the jobs still ahead pushed again
   task automatic drx_soft_reset(longint at, bit drx_off);
+    int        done;
+    int        rejected;
     bit [31:0] data;
     bit        error;
-    bit [31:0] later [$][6];
+    bit [31:0] later    [$][6];
     bit [15:0] mask;
     bit [63:0] start;
     while (drx_now() < at) @(posedge clk);
+
+    // Events of the jobs already finished, which the soft reset keeps
+    drain_events(done, rejected);
     data = 0;
     if (!drx_off) drx_read(SNP_REG_DRX_STATUS, data, "before the reset");
     note($sformatf("drx: soft reset at sample %0d, DRX_STATUS %08h", drx_now(), data));
