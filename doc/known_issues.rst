@@ -62,7 +62,7 @@ faults of the block against its specification, not of the model.
      - With ``GATE_CFG.GATING`` set and DRX off, an SSB job never writes
        its record or its event and ``CTRL`` stays busy
        (``top_ssb_job_gating``: ``ssb_job.json`` with ``GATE_CFG`` 1, both
-       jobs transformed, no record 50,000 samples after the stimulus, model
+       jobs transformed, no record 43,000 samples after the stimulus, model
        record ``951022e1 00000400 0229002a 24d70088`` of job 5). Later jobs
        are then rejected with no bank, so ``top_drx_schedule`` and
        ``top_drx_ssb_only`` fail on it too.

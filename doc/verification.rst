@@ -373,9 +373,10 @@ and ``G`` of ``TRK_TIMING`` is compared with the model at each fall and
 wake. After a wake by the head job, the snp_fe and snp_fft gates, seen by
 the gate monitor bound into snp_seq, must have stayed closed from the fall
 and first opened within a sample of their own lead (``DRX_LEAD0``) before
-the dispatch. The snp_pss and snp_trk leads are not checked, because their
-gate enables are not among the names the testbench may use. Beats, records and events are compared with the model as in the other
-tests, and a test fails if fewer sleeps than it names were checked.
+the dispatch. The snp_pss and snp_trk leads are not checked, because the gate
+monitor sees only the eight gates it already watched. Beats, records
+and events are compared with the model as in the other tests, and a test
+fails if fewer sleeps than it names were checked.
 
 Every scene sets ``GATE_CFG.GATING``, ``DRX_SLEEP.LEAD`` 2,048, unit leads
 of 1,100 (snp_fe), 600 (snp_fft), 0 (snp_pss) and 300 (snp_trk) samples and
