@@ -366,13 +366,20 @@ A search and idle slots expect nothing, so they never flag. A late PDSCH
 that joins a slot after its boundary does not make the slot expect a
 measurement, but a measurement that arrives for it is applied.
 
-The active values are registered one cycle after the boundary that changes
-them: ``seq_nco_inc = cfg_nco_inc + F`` to snp_fe, ``seq_timing_d =
-cfg_timing_d + G`` to the boundary generator and every comparison that uses
-``D``, and ``seq_ds_class``, which is the tracked class once one has been
-applied with ``TRK_CFG.DS_CLASS`` set, and ``CHEST_CFG``'s default otherwise.
-Because the first sample after a boundary is at least eight cycles later,
-the extra cycle is never seen.
+The active values are ``seq_nco_inc = cfg_nco_inc + F`` to snp_fe,
+``seq_timing_d = cfg_timing_d + G`` to the boundary generator and every
+comparison that uses ``D``, and ``seq_ds_class``, which is the tracked class
+once one has been applied with ``TRK_CFG.DS_CLASS`` set, and ``CHEST_CFG``'s
+default otherwise. ``seq_nco_inc`` and ``seq_timing_d`` are registers.
+``seq_nco_inc`` is loaded in the boundary cycle with the ``F`` that the
+boundary commits, because snp_fe makes the NCO step out of the boundary sample
+in the next cycle (see :doc:`fe`), so a tracked ``F`` committed at boundary
+``b`` already makes the step from ``b`` to ``b + 1``. ``cfg_nco_inc`` and
+``cfg_timing_d`` reach the sums one cycle after their commit. For ``D`` the
+extra cycle is never seen, because the first sample after a boundary is at
+least eight cycles later. For an ``NCO_INC`` committed by software at a
+boundary, the step from ``b`` to ``b + 1`` still uses the old register value
+(see :doc:`known_issues`).
 
 The drift accumulator (48 bits, 32 fractional) adds the active rate in
 2^-32 samples per sample on every accepted sample while ``CTRL.ENABLE`` is

@@ -194,13 +194,18 @@ module snp_seq_track (
     end
   end
 
-  // Active values, registered one cycle after the commit that changes them
+  // Offset after this cycle's update
+  wire [31:0] seq_freq_next = seq_clear_now ? 32'd0 : seq_apply_freq ? seq_have_freq : seq_freq_q;
+
+  // Active values. The NCO sum takes the offset committed in the boundary
+  // cycle, because snp_fe makes the step out of the boundary sample in the
+  // next cycle. CSR values show one cycle after their commit.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_nco_inc  <= 32'd0;
       seq_timing_d <= 16'd0;
     end else begin
-      seq_nco_inc  <= cfg_nco_inc + seq_freq_q;
+      seq_nco_inc  <= cfg_nco_inc + seq_freq_next;
       seq_timing_d <= cfg_timing_d + seq_g_q;
     end
   end
