@@ -331,9 +331,9 @@ so the angle ``a_p`` of ``P`` gives the delay of slot ``n`` in 2^-16 samples:
    tau  = -rnd(a_p * Q(delta), 10)
    tabs = tau + 65536 * D(n)
 
-with ``Q(delta) = round(2^15 / delta)``: 32768, 16384, 10923, 8192 for
-``delta`` = 1 to 4. A slot whose ``delta`` is 0 or above 4, or that has no
-DMRS record, has no delay measurement. ``tabs`` is 34 bits and places the
+with ``Q(delta) = round(2^15 / delta)``: 32768, 16384, 10923, 8192, 6554,
+5461 for ``delta`` = 1 to 6. A slot whose ``delta`` is 0 or above 6, or that
+has no DMRS record, has no delay measurement. ``tabs`` is 34 bits and places the
 delay against the nominal slot start, so whole-sample moves of ``D`` by the
 timing loop or the drift accumulator do not appear as drift.
 
@@ -368,22 +368,53 @@ Power
 
 Folding
   Bins ``j`` and ``j + 256`` (``0 <= j < 256``) are added:
-  ``q(j) = val(w(j)) + val(w(j + 256))``. This folds the copy that comb-2
-  DMRS produces 256 samples away. Index ``j`` is the delay ``d = j`` for
-  ``j < 128`` and ``d = j - 256`` otherwise, so the profile covers -128 to
-  127 samples around the useful-part start. The peak ``pk`` is the largest
-  ``q(j)``. Because bins ``j`` and ``j + 256`` leave the FFT one after the
-  other, ``pk`` is found as the words are written.
+  ``q(j) = val(w(j)) + val(w(j + 256))``. Index ``j`` is the delay ``d = j``
+  for ``j < 128`` and ``d = j - 256`` otherwise. The peak ``pk`` is the
+  largest ``q(j)``. Because bins ``j`` and ``j + 256`` leave the FFT one
+  after the other, ``pk`` is found as the words are written.
+
+Delay range
+  snp_chest streams one LS value every ``delta`` subcarriers (see
+  :doc:`chest`), so the profile repeats every ``512 / delta`` samples, and a
+  path at ``d`` also appears at ``d`` minus that period. The first path and
+  the spread are therefore searched only in the delays that one period
+  covers, from ``d_lo`` to ``d_hi``. The ``delta`` is that of the latest DMRS
+  record before the transform's first output.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - ``delta``
+       - Pattern
+       - Period
+       - ``d_lo``
+       - ``d_hi``
+     * - 6
+       - Type 2
+       - 85.3 samples
+       - -42
+       - 42
+     * - any other
+       - Type 1
+       - 128 samples
+       - -64
+       - 63
+
+  A channel whose paths span more than one period cannot be told from its
+  copies. At 7.68 Msps this is 16.7 us for type 1 and 11.1 us for type 2,
+  far longer than the cyclic prefix.
 
 First path
   With ``pk = 0`` the slot has no profile. Otherwise the threshold is
   ``thr = pk >> kthr``, and the first path ``d_f`` is the smallest delay
-  ``d`` in -128 to 127 with ``q >= thr``. The read pass reads the RAM once in
-  delay order, 512 reads, two per delay.
+  ``d`` from ``d_lo`` to ``d_hi`` with ``q >= thr``. When no delay in the
+  range reaches ``thr`` the slot has no profile either. The read pass reads
+  the RAM once in delay order from -128 to 127, 512 reads, two per delay,
+  and ignores the delays outside the range.
 
 Delay spread
   With ``s = max(0, jp - 11)``, where ``jp`` is the leading-one position of
-  ``pk``, each delay ``d`` from ``d_f`` to ``min(d_f + 31, 127)`` with
+  ``pk``, each delay ``d`` from ``d_f`` to ``min(d_f + 31, d_hi)`` with
   ``q >= thr`` contributes ``v = q >> s`` (at most 4095) with ``r = d - d_f``:
 
   .. code-block:: text
@@ -411,8 +442,9 @@ Timing loop
      step = 0                              if |e| <= h
      step = sat(rnd(e, kt), 8)             otherwise
 
-  snp_chest rotates the LS values by ``A`` only, so the target position is
-  zero: a first path at the start of the useful part gives ``d_f = 0``.
+  The target position is zero. snp_chest rotates the LS values by ``A``
+  before the stream, so a first path at the start of the useful part gives
+  ``d_f = 0``.
 
 The timing presence bit is high when the slot has a profile and ``TIMING`` or
 ``DS_CLASS`` is set. ``trk_timing_step`` is ``step`` with ``TIMING`` set and
@@ -504,6 +536,11 @@ record must match the model bit for bit.
      - A first path 17 samples late with a second path, and 9 samples early
        with copies 256 samples away. The residual delay must stay within the
        hysteresis plus half a sample.
+   * - ``timing_comb4``, ``timing_comb6``
+     - The profile of a type 1 comb (``delta`` 4, a path 7 samples late with
+       copies every 128 samples) and of a type 2 comb (``delta`` 6, 20
+       samples late with copies every 85.3 samples). The loop must take the
+       path, not a copy.
    * - ``hold``, ``hold_dmrs``
      - Slots 12 to 15 with no input at all, and with correlation results but
        no DMRS. No report, or presence bits low, and held outputs.
@@ -519,7 +556,7 @@ record must match the model bit for bit.
        first cycle, and ``CLEAR``.
 
 The tests that exercise the integral shift or a timing step also run a
-second time with ``+bitexact``.
+second time with ``+bitexact``, and the two comb tests run with it only.
 
 Synthesis
 ---------

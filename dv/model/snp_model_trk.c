@@ -11,6 +11,7 @@
 #define TRK_PROFILE_BINS 512
 #define TRK_FOLD 256
 #define TRK_SPREAD_SPAN 31
+#define TRK_COMB6_DELTA 6
 #define TRK_ANGLE_W 20
 #define TRK_CORDIC_STEPS 18
 #define TRK_SLOT_MASK 0x3FFF
@@ -23,7 +24,7 @@ static const long long dmrs_ratio[14] = {0,     489335, 244668, 163112, 122334,
                                          97867, 81556,  69905,  61167,  54371,
                                          48934, 44485,  40778,  37641};
 
-static const long long delay_ratio[5] = {0, 32768, 16384, 10923, 8192};
+static const long long delay_ratio[7] = {0, 32768, 16384, 10923, 8192, 6554, 5461};
 
 static const long long sco_ratio[5] = {0, 559241, 279620, 186414, 139810};
 
@@ -59,6 +60,7 @@ static struct {
     int bank_marked[TRK_BANKS];
     int dmrs_slot;
     int dmrs_seen;
+    int dmrs_comb6;
     struct trk_set sets[TRK_SETS];
 
     /* Loop state */
@@ -260,7 +262,7 @@ static void close_slot(struct trk_set *set)
     }
 
     /* Sample clock */
-    if (set->slope_seen && set->slope_delta >= 1 && set->slope_delta <= 4) {
+    if (set->slope_seen && set->slope_delta >= 1 && set->slope_delta <= 6) {
         long long a_p = snp_model_trk_cordic(set->slope_re, set->slope_im);
         long long tau = -snp_model_rnd(a_p * delay_ratio[set->slope_delta], 10);
         long long tabs = tau + 65536LL * trk.d_prev;
@@ -411,6 +413,7 @@ void snp_model_trk_dmrs(long long count, int bank, int sym, int freq_re, int fre
     slot = trk.bank_slot[bank & 1];
     trk.dmrs_slot = slot;
     trk.dmrs_seen = 1;
+    trk.dmrs_comb6 = delta == TRK_COMB6_DELTA;
     set = accept(count, slot);
     if (!set)
         return;
@@ -442,6 +445,8 @@ void snp_model_trk_profile(long long count, const int *re0, const int *im0, cons
     long long x;
     int kthr = ((trk.gains >> 17) & 0x7) + 3;
     int first = 0;
+    int lowest = trk.dmrs_comb6 ? -42 : -64;
+    int highest = trk.dmrs_comb6 ? 42 : 63;
     int shift;
     int spread = 0;
     int found = 0;
@@ -476,21 +481,23 @@ void snp_model_trk_profile(long long count, const int *re0, const int *im0, cons
     if (peak == 0)
         return;
 
-    /* First path in delay order */
+    /* First path in delay order, within the unambiguous delays of the comb */
     threshold = peak >> kthr;
-    for (d = -128; d < 128 && !found; d++) {
+    for (d = lowest; d <= highest && !found; d++) {
         index = d < 0 ? d + TRK_FOLD : d;
         if (q[index] >= threshold) {
             first = d;
             found = 1;
         }
     }
+    if (!found)
+        return;
 
     /* Moments over the paths that follow it */
     shift = leading_one((unsigned long long)peak) - 11;
     if (shift < 0)
         shift = 0;
-    for (d = first; d <= first + TRK_SPREAD_SPAN && d <= 127; d++) {
+    for (d = first; d <= first + TRK_SPREAD_SPAN && d <= highest; d++) {
         long long v;
         long long r = d - first;
 

@@ -32,7 +32,7 @@ localparam integer SNP_TRK_CORDIC_STEPS = 18;
 localparam integer SNP_TRK_ATTRIB_MARGIN = 476;
 localparam integer SNP_TRK_CLOSE_SAMPLES = 4096;
 localparam integer SNP_TRK_GAP_MAX = 4;
-localparam integer SNP_TRK_DELTA_MAX = 4;
+localparam integer SNP_TRK_DELTA_MAX = 6;
 
 // Delay profile
 localparam integer SNP_TRK_PROFILE_DEPTH = 512;
@@ -43,3 +43,10 @@ localparam integer SNP_TRK_POWER_W = 33;
 localparam integer SNP_TRK_FOLD_W = 34;
 localparam integer SNP_TRK_SPREAD_TAPS = 32;
 localparam integer SNP_TRK_MOMENT_BITS = 12;
+
+// Unambiguous delays of the LS comb, 4 and 6 subcarriers
+localparam integer SNP_TRK_COMB4_FIRST = -64;
+localparam integer SNP_TRK_COMB4_LAST = 63;
+localparam integer SNP_TRK_COMB6_FIRST = -42;
+localparam integer SNP_TRK_COMB6_LAST = 42;
+localparam integer SNP_TRK_COMB6_DELTA = 6;

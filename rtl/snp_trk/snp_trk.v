@@ -129,6 +129,8 @@ module snp_trk (
   reg     [ SLOT_W-1:0] chest_slot;
   reg                   prof_slot_known;
   reg     [ SLOT_W-1:0] prof_slot;
+  reg                   chest_comb6;
+  reg                   prof_comb6;
 
   // Measurement sets, indexed by slot parity
   reg     [        1:0] set_open;
@@ -280,6 +282,8 @@ module snp_trk (
       chest_slot <= {SLOT_W{1'b0}};
       prof_slot_known <= 1'b0;
       prof_slot <= {SLOT_W{1'b0}};
+      chest_comb6 <= 1'b0;
+      prof_comb6 <= 1'b0;
     end else begin
       trk_time <= seq_smp_boundary ? {TIME_W{1'b0}} : trk_time_next;
       if (seq_smp_boundary) begin
@@ -303,10 +307,12 @@ module snp_trk (
         if (chest_valid_s1 && chest_in_known) begin
           chest_slot_known <= 1'b1;
           chest_slot <= chest_in_slot;
+          chest_comb6 <= (chest_delta_s1 == SNP_TRK_COMB6_DELTA[3:0]);
         end
         if (prof_first_out) begin
           prof_slot_known <= chest_slot_known;
           prof_slot <= chest_slot;
+          prof_comb6 <= chest_comb6;
         end
       end
     end
@@ -458,6 +464,7 @@ module snp_trk (
       .srst          (seq_srst),
       .ram_sleep_req (seq_ram_sleep_trk),
       .thr_shift     ({1'b0, cfg_trk_gains[SNP_TRK_THR_LSB+:SNP_TRK_THR_W]}),
+      .comb6         (prof_comb6),
       .in_valid      (inverse_valid),
       .in_bin        (fft_out_bin),
       .in_ant        (fft_out_ant),

@@ -159,7 +159,9 @@ module snp_trk_close (
         4'd1: slope_gain = 17'd32768;
         4'd2: slope_gain = 17'd16384;
         4'd3: slope_gain = 17'd10923;
-        default: slope_gain = 17'd8192;
+        4'd4: slope_gain = 17'd8192;
+        4'd5: slope_gain = 17'd6554;
+        default: slope_gain = 17'd5461;
       endcase
     end
   endfunction

@@ -6,6 +6,7 @@ module snp_trk_profile (
     input  wire        srst,
     input  wire        ram_sleep_req,
     input  wire [ 3:0] thr_shift,
+    input  wire        comb6,
     input  wire        in_valid,
     input  wire [ 8:0] in_bin,
     input  wire        in_ant,
@@ -45,6 +46,10 @@ module snp_trk_profile (
   localparam [31:0] MOMENT_TOP_WORD = V_W - 1;
   localparam [COUNT_W-1:0] READS = READS_WORD[COUNT_W-1:0];
   localparam [7:0] LAST_TAP = LAST_TAP_WORD[7:0];
+  localparam [31:0] COMB4_LO_WORD = SNP_TRK_COMB4_FIRST + 128;
+  localparam [31:0] COMB4_HI_WORD = SNP_TRK_COMB4_LAST + 128;
+  localparam [31:0] COMB6_LO_WORD = SNP_TRK_COMB6_FIRST + 128;
+  localparam [31:0] COMB6_HI_WORD = SNP_TRK_COMB6_LAST + 128;
   localparam [POS_W-1:0] MANT_TOP = MANT_TOP_WORD[POS_W-1:0];
   localparam [POS_W-1:0] MOMENT_TOP = MOMENT_TOP_WORD[POS_W-1:0];
 
@@ -112,6 +117,8 @@ module snp_trk_profile (
   reg         [  FOLD_W-1:0] pass_thr;
   reg         [   POS_W-1:0] pass_scale;
   reg                        pass_present;
+  reg         [         7:0] pass_lo;
+  reg         [         7:0] pass_hi;
   reg                        pass_valid_r1;
   reg                        pass_odd_r1;
   reg         [         7:0] pass_u_r1;
@@ -151,6 +158,7 @@ module snp_trk_profile (
   reg signed  [    M1_W-1:0] wide_b;
   wire signed [    M2_W-1:0] wide_p;
   wire                       pass_ge;
+  wire                       pass_in_range;
   wire                       pass_start;
   wire                       pass_read;
   wire        [  ADDR_W-1:0] pass_addr;
@@ -359,6 +367,8 @@ module snp_trk_profile (
       pass_thr <= prof_peak >> (thr_shift + SNP_TRK_THR_OFFSET[3:0]);
       pass_scale <= (pass_peak_lead > MOMENT_TOP) ? pass_peak_lead - MOMENT_TOP : {POS_W{1'b0}};
       pass_present <= (prof_peak != {FOLD_W{1'b0}});
+      pass_lo <= comb6 ? COMB6_LO_WORD[7:0] : COMB4_LO_WORD[7:0];
+      pass_hi <= comb6 ? COMB6_HI_WORD[7:0] : COMB4_HI_WORD[7:0];
     end
   end
 
@@ -390,8 +400,10 @@ module snp_trk_profile (
     pass_u_r3 <= pass_u_r2;
   end
 
-  // First path and the taps of the spread window
+  // First path and the taps of the spread window, both inside the
+  // unambiguous delays of the comb, because the profile repeats beyond them
   assign pass_ge = (pass_q_r3 >= pass_thr);
+  assign pass_in_range = (pass_u_r3 >= pass_lo) && (pass_u_r3 <= pass_hi);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,9 +423,9 @@ module snp_trk_profile (
     end else begin
       mom_valid_r4 <= 1'b0;
       if (pass_valid_r3) begin
-        if (!pass_found && pass_ge) begin
+        if (!pass_found && pass_ge && pass_in_range) begin
           pass_found <= 1'b1;
-          pass_window <= 1'b1;
+          pass_window <= (pass_u_r3 != pass_hi);
           pass_first <= pass_u_r3;
           pass_r <= 5'd0;
           pass_rsq <= 10'd0;
@@ -421,7 +433,7 @@ module snp_trk_profile (
         end else if (pass_window) begin
           pass_r <= pass_r + 1'b1;
           pass_rsq <= pass_rsq + {4'd0, pass_r, 1'b0} + 10'd1;
-          pass_window <= ({3'd0, pass_r} + 8'd1 < LAST_TAP);
+          pass_window <= ({3'd0, pass_r} + 8'd1 < LAST_TAP) && (pass_u_r3 != pass_hi);
           mom_valid_r4 <= pass_ge;
         end
       end
@@ -429,7 +441,7 @@ module snp_trk_profile (
   end
 
   always @(posedge clk) begin
-    if (pass_valid_r3 && !pass_found && pass_ge) begin
+    if (pass_valid_r3 && !pass_found && pass_ge && pass_in_range) begin
       mom_r_r4   <= 6'sd0;
       mom_rsq_r4 <= 11'sd0;
     end else begin
@@ -543,10 +555,10 @@ module snp_trk_profile (
       result_spread  <= {SPREAD_W{1'b0}};
       result_class   <= 2'd0;
     end else if (pass_state == ST_DONE) begin
-      result_present <= pass_present;
-      result_first   <= pass_present ? pass_first - 8'd128 : 8'd0;
-      result_spread  <= pass_present ? root_sd : {SPREAD_W{1'b0}};
-      if (!pass_present || root_sd < 9'd16) result_class <= 2'd0;
+      result_present <= pass_present && pass_found;
+      result_first   <= pass_present && pass_found ? pass_first - 8'd128 : 8'd0;
+      result_spread  <= pass_present && pass_found ? root_sd : {SPREAD_W{1'b0}};
+      if (!(pass_present && pass_found) || root_sd < 9'd16) result_class <= 2'd0;
       else if (root_sd < 9'd32) result_class <= 2'd1;
       else if (root_sd < 9'd64) result_class <= 2'd2;
       else result_class <= 2'd3;

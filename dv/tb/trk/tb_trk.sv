@@ -165,6 +165,7 @@ module tb_trk;
   int     tap_delay             [$];
   real    tap_amp               [$];
   bit     alias_copy = 1'b0;
+  int     comb_delta = 2;
   int     dmrs_sym              [$];
   int     skip_first = -1;
   int     skip_last = -1;
@@ -309,6 +310,15 @@ module tb_trk;
         stream_re1[position^256] = stream_re1[position];
         stream_im1[position^256] = -stream_im1[position];
       end
+
+      // Copies of an LS comb, one profile period apart
+      for (int k = 1; k < comb_delta && comb_delta > 2; k++) begin
+        int copy = (position + int'(round_real(512.0 * k / comb_delta))) & 511;
+        stream_re0[copy] = stream_re0[position];
+        stream_im0[copy] = stream_im0[position];
+        stream_re1[copy] = stream_re1[position];
+        stream_im1[copy] = stream_im1[position];
+      end
     end
     if (noise > 0.0) begin
       for (int n = 0; n < 512; n++) begin
@@ -352,7 +362,7 @@ module tb_trk;
       foreach (dmrs_sym[i]) begin
         chest_event_t event_chest;
         int           l = dmrs_sym[i];
-        angle = -TWO_PI * 2.0 * tau_rel / 512.0;
+        angle = -TWO_PI * real'(comb_delta) * tau_rel / 512.0;
         event_chest.at = boundary + USEFUL[l] + 512 + 400;
         event_chest.sym = l;
         event_chest.bank = m[0];
@@ -493,7 +503,7 @@ module tb_trk;
       chest_trk_sym <= 4'(event_chest.sym);
       chest_trk_freq_re <= 32'(event_chest.freq_re);
       chest_trk_freq_im <= 32'(event_chest.freq_im);
-      chest_trk_freq_delta <= 4'd2;
+      chest_trk_freq_delta <= 4'(comb_delta);
       chest_trk_time_valid <= event_chest.time_valid;
       chest_trk_time_dist <= 4'(event_chest.distance);
       chest_trk_time_re <= 32'(event_chest.time_re);
@@ -749,6 +759,18 @@ module tb_trk;
         cfg_trk_timing = 1'b1;
         tap_delay = '{0, 2};
         tap_amp = '{8000.0, 6000.0};
+      end
+      "timing_comb4", "timing_comb6": begin
+        cfg_trk_timing = 1'b1;
+        tap_delay = '{0, 3};
+        tap_amp = '{8000.0, 4000.0};
+        if (test == "timing_comb4") begin
+          tau_start  = 7.0;
+          comb_delta = 4;
+        end else begin
+          tau_start  = 20.0;
+          comb_delta = 6;
+        end
       end
       "hold": begin
         cfo_true = 1500.0 / SAMPLE_RATE * TURN;
