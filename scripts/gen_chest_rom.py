@@ -29,6 +29,9 @@ def rnd(value):
 DS_CLASS_NS = [50.0, 150.0, 400.0, 1000.0]
 SNR_CLASS_DB = [2.0, 8.0, 15.0, 24.0]
 SAMPLE_NS = 1e9 / 7.68e6
+# Each set also spans this many samples of timing offset on both sides of the
+# rotation point, the largest timing hysteresis (7) plus rounding
+TIMING_MARGIN = 8.0
 FFT_SIZE = 512
 TAP_MAX = 32767
 TAP_MIN = -32768
@@ -44,7 +47,7 @@ def correlation(offset, width):
 
 def wiener(edge, d2, spacing, ds_class, snr_class, pattern):
     """Unit-sum Wiener taps for the output d2 / 2 subcarriers after LS position i0"""
-    width = np.sqrt(12.0) * DS_CLASS_NS[ds_class] / SAMPLE_NS
+    width = np.sqrt(12.0) * DS_CLASS_NS[ds_class] / SAMPLE_NS + 2.0 * TIMING_MARGIN
     noise = 1.0 / (2.0 * 10.0 ** (SNR_CLASS_DB[snr_class] / 10.0))
     taps = EDGE_TAPS[edge]
     # Type 2 with one RB has only two LS positions, so its lower edge uses two taps
