@@ -23,5 +23,9 @@ bind snp_trk snp_trk_sva u_snp_trk_sva (
     .trk_idle       (trk_idle),
     .profile_reading(u_profile.pass_read),
     .close_due      (close_due && set_open[trk_slot_prev[0]]),
-    .close_busy     (close_busy)
+    .close_busy     (close_busy),
+    .profile_done   (u_profile.result_valid),
+    .profile_present(u_profile.result_present),
+    .profile_first  (u_profile.result_first),
+    .profile_comb6  (u_profile.pass_lo != 8'd64)
 );

@@ -23,7 +23,11 @@ module snp_trk_sva (
     input logic         trk_idle,
     input logic         profile_reading,
     input logic         close_due,
-    input logic         close_busy
+    input logic         close_busy,
+    input logic         profile_done,
+    input logic         profile_present,
+    input logic [  7:0] profile_first,
+    input logic         profile_comb6
 );
 
   logic        reported;
@@ -107,6 +111,20 @@ module snp_trk_sva (
   c_profile_cut :
   cover property (@(posedge clk) disable iff (!rst_n)
       profile_reading && fft_out_valid && fft_out_inverse);
+
+  // A first path lies within one period of the comb profile
+  logic signed [7:0] first_delay;
+  logic signed [7:0] first_low;
+  logic signed [7:0] first_high;
+
+  assign first_delay = profile_first;
+  assign first_low   = profile_comb6 ? -8'sd42 : -8'sd64;
+  assign first_high  = profile_comb6 ? 8'sd42 : 8'sd63;
+
+  a_first_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      profile_done && profile_present |-> first_delay >= first_low && first_delay <= first_high)
+  else $error("snp_trk: first path %0d outside the comb period", first_delay);
 
   // A close never finds the engine busy
   a_close_free :
