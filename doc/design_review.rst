@@ -44,7 +44,8 @@ First review
      - Every job time uses ``T + D``. An always-clocked drift accumulator
        applies the SCO estimate every sample, also in sleep.
      - ``top_track_drift_gap`` (drift accumulator alone, DRX sleep not
-       built)
+       built). Known failure on its BER, from the drift inside a slot (see
+       :doc:`known_issues`).
    * - R4
      - Loop updates landed at times set by decoder back-pressure, so later
        front-end and FFT output depended on ``axis_tready``.
@@ -52,17 +53,21 @@ First review
      - Measurements of slot ``n`` take effect at the start of slot
        ``n + 2``. The old value is held when one is missing. The estimation
        measurement stage never waits on equalization.
-     - ``top_track_sco_only`` and ``top_track_sco_only_random``, also
-       ``top_track_cfo_ramp`` and ``top_track_timing_dmrs`` with their
-       ``_random`` runs (known failures for other reasons)
+     - ``top_track_sco_only``, ``top_track_timing_dmrs`` and
+       ``top_track_cfo_ramp``, each with its ``_random`` run
+       (``top_track_cfo_ramp`` is a known failure on its BER, with every
+       beat bit-exact)
    * - R5
      - A window advance of 18 puts a 0.44 rad step between type 1 DMRS REs,
        and real filter coefficients average rotated values.
      - medium
      - LS values are rotated by the known delay before the filter and the
-       rotation is restored after it.
+       rotation is restored after it. The delay is ``A``, because the timing
+       loop aims the first path at the start of the useful part. Every
+       Wiener set allows 8 samples of timing offset on either side.
      - ``chest_leak18``, ``chest_leak36``, ``top_pdsch_carrier_window``,
-       ``top_accuracy_window``
+       ``top_accuracy_window``, ``top_timing_dmrs`` (``TIMING`` -6), and
+       ``top_wiener_*`` against the linear set
    * - R6
      - In an SSB-only schedule the front end went idle and the input buffer
        slept while a symbol was still to be read.

@@ -62,26 +62,15 @@ faults of the block against its specification, not of the model.
      - With ``GATE_CFG.GATING`` toggled five times in mid-search
        (``top_search_gating``) the search never ends: no record, no event,
        ``CTRL`` reads busy and ``SEARCH_STATUS`` reads ``0x0F41``.
-   * - Tracked NCO offset one sample late
-     - snp_seq applies a tracked ``F`` one sample after the boundary, so the
-       NCO step from ``b`` to ``b + 1`` still uses the old increment, while
-       the front-end page makes the increment committed at ``b`` take that
-       step. Beats differ by one LSB from slot 2 of ``top_track_cfo_ramp``
-       and ``TRK_FREQ`` from slot 4.
-   * - Delay profile alias of the comb DMRS
-     - snp_chest streams the LS values of one port, four or six
-       subcarriers apart, so the profile repeats every 128 samples, while
-       snp_trk folds only bins 256 apart. The first-path search from -128
-       then takes the alias, and the timing loop steps ``D`` by -128 every
-       other slot (``top_track_sco``, ``top_track_timing_dmrs``). Block and
-       model agree.
-   * - Wiener sets against a timing offset
-     - snp_chest rotates the LS values by ``A`` alone, so a timing offset
-       puts the channel off center, and the narrow class 0 set, which is
-       also the reset class of ``CHEST_CFG``, then loses the edge
-       subcarriers. With ``TIMING`` at -6, ``top_timing_dmrs`` matches the
-       model beat for beat but has a BER of 4.4e-3 against its limit of
-       1e-3.
+   * - ``NCO_INC`` committed by software one sample late
+     - snp_seq sees only the active copy of ``NCO_INC``, which changes in the
+       cycle after the commit, so for a software write the NCO step from
+       ``b`` to ``b + 1`` still uses the old increment. The front-end page
+       and the model make the new one take that step. A probe of
+       ``top_nco_step`` shows the old increment at snp_fe in the cycle after
+       each of its three commits, and the test still passes, so no test
+       catches it. A tracked ``F`` is not affected. A fix needs the pending
+       copy from snp_csr in snp_seq.
 
 Design limits
 -------------
@@ -171,6 +160,27 @@ Design limits
    * - Limits of a ``D`` change between slots
      - The change must stay within -547 to +475 samples per boundary. The
        hardware does not check it.
+   * - Sample-clock drift inside a slot
+     - ``D`` moves by whole samples at boundaries, and the time rule takes
+       a data symbol's estimate from the DMRS symbols at or before it, so
+       nothing corrects the delay that a sample-clock offset adds between a
+       DMRS symbol and a later data symbol. At 50 ppm the delay moves 0.027
+       samples per symbol. With DMRS in symbols 2 and 11, symbol 10 uses the
+       estimate of symbol 2 alone and is 0.22 samples off, a phase error of
+       0.40 rad on the outermost subcarriers. A fix needs a per-symbol phase
+       slope from the drift rate in the estimate path of snp_chest or in
+       snp_eq.
+   * - Delay range of the timing loop
+     - The profile of an LS comb repeats every 128 samples for type 1 and
+       85.3 samples for type 2, so snp_trk searches the first path from -64
+       to 63 and from -42 to 42 samples. A path outside that range, or a
+       channel longer than one period, is taken at its copy.
+   * - Timing margin of the Wiener sets
+     - Every set is designed for its delay spread plus 8 samples on either
+       side of the rotation point. Against the sets without that margin this
+       costs up to 1.9 dB of estimation error at 24 dB SNR on a channel
+       exactly at the rotation point (design calculation of the set's mean
+       squared error over 25 RB, not a simulation).
 
 Search algorithm
 ----------------
@@ -217,8 +227,6 @@ Failing tests
      - Symbols 0 and 1 of the job are data symbols before its first DMRS
        symbol and miss the latency check (see above). Every beat is
        bit-exact.
-   * - ``top_timing_dmrs``
-     - Wiener sets against a timing offset (above).
    * - ``top_search_burst``, ``top_search_two_cells``,
        ``top_search_trial_1``, ``top_search_trial_2``,
        ``top_search_clean_cfo``
@@ -234,17 +242,23 @@ Failing tests
      - NCO commit in the first slot of the second period, and the CFO sent
        with a search candidate (above).
    * - ``top_track_cfo_ramp``, ``top_track_cfo_ramp_random``
-     - Tracked NCO offset one sample late (above).
-   * - ``top_track_sco``, ``top_track_sco_long``,
-       ``top_track_timing_dmrs``, ``top_track_timing_dmrs_random``
-     - Delay profile alias of the comb DMRS (above). ``top_track_sco_long``
-       runs 200 slots and needs ``SNP_TEST_TIMEOUT=2400``.
+     - Every beat matches the model and ``NCO_INC + F`` ends 23.5 Hz from
+       the CFO, but 25,279 of 230,400 LLR signs are wrong (11.0 % against
+       the test's limit of 10 %). The errors fall in slots 0 to 6 (6,289,
+       6,295, 5,941, 4,082, 1,827, 837 and 8), while the loop pulls in the
+       1,500 Hz start with ``FREQ_KP`` 1 and its reports take effect two
+       slots late, and none fall after slot 6. The Wiener sets without the
+       timing margin give 25,317 errors on the same scene, so the limit is
+       missed by the acquisition of the scene, not by a fault found so far.
    * - ``top_track_drift_gap``
-     - R3 with the drift accumulator alone (DRX sleep is not built, so the
-       block stays awake through the gap): 50 ppm over 28 idle slots, every
-       beat matches the model and ``G`` reaches -17 as expected, but the BER
-       is 5.2e-3 against the test's limit of 1e-3. Where the errors fall
-       has not been found.
+     - Sample-clock drift inside a slot (above). R3 with the drift
+       accumulator alone (DRX sleep is not built, so the block stays awake
+       through the gap): 50 ppm over 28 idle slots. Every beat matches the
+       model, ``G`` ends at -17 and the drift rate at -214,547 against
+       -214,737, but 1,213 of 259,200 LLR signs are wrong (4.7e-3 against
+       the test's limit of 1e-3). Every error lies in symbols 8, 9 and 10
+       (64, 373 and 776 errors) and in resource blocks 0 to 4 and 21 to 24,
+       spread evenly over the job slots before and after the gap.
    * - ``top_fft_overrun_forced``
      - The test forces the FFT request handshake to hold a request past the
        overrun limit, because no legal schedule overruns the input buffer.

@@ -17,7 +17,8 @@ def gains(freq_kp=0, freq_ki=0, sco_k=0, time_k=0, time_hyst=0, path_thr=0):
     return (freq_kp << 8) | (freq_ki << 12) | (sco_k << 16) | (time_k << 20) | (time_hyst << 22) | (path_thr << 25)
 
 
-def pdsch(slot, tag, dmrs=(2, 11), modulation="16QAM", layers=1, rb_start=0, rb_count=25, fmt=0):
+def pdsch(slot, tag, dmrs=(2, 11), modulation="16QAM", layers=1, rb_start=0, rb_count=25, fmt=0,
+          dmrs_type=1):
     job = {"tag": tag % 16}
 
     # Later jobs are pushed one slot and a half ahead, to stay within the queue depth
@@ -27,7 +28,7 @@ def pdsch(slot, tag, dmrs=(2, 11), modulation="16QAM", layers=1, rb_start=0, rb_
         job["format"] = 1
     return {"slot_index": slot, "start_symbol": 0, "symbols": 14, "rb_start": rb_start,
             "rb_count": rb_count, "modulation": modulation, "layers": layers,
-            "dmrs": {"type": 1, "symbols": list(dmrs), "length": 1, "cdm_groups_without_data": 2,
+            "dmrs": {"type": dmrs_type, "symbols": list(dmrs), "length": 1, "cdm_groups_without_data": 2,
                      "ports": [0, 1][:layers], "n_scid": 0, "scrambling_id": 17},
             "job": job}
 
@@ -67,13 +68,23 @@ def cases():
         {"TRK_CFG": SCO | gains(sco_k=1)},
         setup={"window": 8})
 
-    # A timing step of the loop moves the windows of a slot whose symbol 0 carries DMRS
+    # A timing step of the loop moves the windows of a slot whose symbol 0 carries DMRS.
+    # ORIGIN stays at the lead, because by default it follows the first slot's arrival,
+    # which would leave the path at the start of the useful part.
     yield "track_timing_dmrs", scene(
         73, 8,
         {"profile": "identity", "delay_samples": 7.0},
         [pdsch(slot, slot, dmrs=(0, 7)) for slot in range(8)],
         {"TRK_CFG": TIMING | gains(time_k=0, time_hyst=0)},
-        setup={"window": 18})
+        setup={"window": 18, "origin": 1024})
+
+    # The same with type 2 DMRS, whose LS comb repeats every 85.3 samples
+    yield "track_timing_type2", scene(
+        76, 8,
+        {"profile": "identity", "delay_samples": 9.0},
+        [pdsch(slot, slot, dmrs=(0, 7), dmrs_type=2) for slot in range(8)],
+        {"TRK_CFG": TIMING | gains(time_k=0, time_hyst=0)},
+        setup={"window": 18, "origin": 1024})
 
     # Drift across a long idle gap between two groups of jobs
     # At 50 ppm the delay moves 0.38 samples within a slot, so the jobs interpolate in time
