@@ -177,10 +177,13 @@ Design limits
        channel longer than one period, is taken at its copy.
    * - Timing margin of the Wiener sets
      - Every set is designed for its delay spread plus 8 samples on either
-       side of the rotation point. Against the sets without that margin this
-       costs up to 1.9 dB of estimation error at 24 dB SNR on a channel
-       exactly at the rotation point (design calculation of the set's mean
-       squared error over 25 RB, not a simulation).
+       side of the rotation point. On a channel exactly at the rotation
+       point this costs up to 1.9 dB of estimation error at 24 dB SNR
+       against the sets without the margin, by the mean squared error of the
+       design model over 25 RB in double precision. ``top_accuracy`` now
+       gives an EVM of -28.94 dB and ``top_accuracy_window`` -28.90 dB
+       (``make test``), against the -29.22 dB and -29.19 dB measured before
+       the margin.
 
 Search algorithm
 ----------------
