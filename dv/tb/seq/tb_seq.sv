@@ -255,6 +255,7 @@ module tb_seq;
   logic [  1:0] sss_cand_done_cand = '0;
   logic         sss_lead = 1'b0;
   logic         sss_job_done = 1'b0;
+  logic         sss_grid_req = 1'b0;
   logic [  2:0] sss_job_done_ctx = '0;
   logic         trk_meas_valid = 1'b0;
   logic [ 13:0] trk_meas_slot = '0;
@@ -416,6 +417,7 @@ module tb_seq;
       .grid_idle           (1'b1),
       .chest_grid_req      (1'b0),
       .eq_grid_req         (1'b0),
+      .sss_grid_req        (sss_grid_req),
       .rs_idle             (1'b1),
       .chest_rs_start      (1'b0),
       .eq_rs_start         (1'b0),
