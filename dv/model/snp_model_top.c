@@ -170,9 +170,18 @@ struct pending_write {
     int data;
 };
 
+struct search_take {
+    int gen;
+    int root;
+    int cfo;
+    long long pss_first;
+    int adv;
+};
+
 struct search_candidate {
     int pending;
-    int burst;
+    int held;
+    struct search_take next;
     int gen;
     int root;
     int cfo;
@@ -201,8 +210,9 @@ struct search_state {
     long long next_burst;
     int periods_done;
     int nco_cfo;
-    int scheduled;
-    int served;
+    int nco_wait;
+    int nco_active;
+    int taken;
     struct search_candidate cand[CANDIDATES];
 };
 
@@ -1745,6 +1755,27 @@ static int search_lead(void)
     return search.margin != 0 && m1 > 0 && 16 * m1 >= (16 + search.margin) * m2;
 }
 
+/* Windows of one burst of a candidate */
+static void search_load(struct search_candidate *cand, const struct search_take *take)
+{
+    cand->pending = 1;
+    cand->gen = take->gen;
+    cand->root = take->root;
+    cand->cfo = take->cfo;
+    cand->pss_first = take->pss_first;
+    cand->adv = take->adv;
+    cand->written = 0;
+}
+
+/* Loaded increment active from the first boundary after the load */
+static void search_boundary(void)
+{
+    if (search.live && search.nco_wait) {
+        search.nco_wait = 0;
+        search.nco_active = 1;
+    }
+}
+
 /* snp_sss on one candidate whose four symbols are written */
 static void search_serve(int c)
 {
@@ -1778,7 +1809,10 @@ static void search_serve(int c)
     cand->served = 1;
     cand->served_gen = cand->gen;
     cand->pending = 0;
-    search.served++;
+    if (cand->held) {
+        search_load(cand, &cand->next);
+        cand->held = 0;
+    }
 }
 
 /* Transform one window of a candidate into its grid symbol slot */
@@ -1822,6 +1856,7 @@ static void search_transform(int c, int symbol, int gain, const int *shifts)
 static void search_sample(long long index, const int *out)
 {
     int tap[4];
+    int served;
     int c;
 
     if (index == search.next_burst) {
@@ -1849,41 +1884,34 @@ static void search_sample(long long index, const int *out)
             }
             snp_model_pss_candidate(snp_model_pss_best(), fields);
             search.nco_cfo = fields[3];
+            search.nco_wait = 1;
             apply_write(REG_NCO_INC, (int)((unsigned)fields[3] << 11));
         }
 
         /*
-         * Take every valid candidate that is not busy. The first table comes
-         * after burst 1 has started and is taken with its start, and later
-         * bursts take the table of the merge before, since their own merge
-         * is still running at the burst.
+         * Take every valid candidate once the loaded increment is active, as
+         * the table stood before this burst's merge. A candidate whose windows
+         * of the burst before are still open keeps the take until it is served.
          */
-        if (search.burst >= 1 && search.burst <= search.bursts) {
-            search.scheduled = 0;
-            search.served = 0;
+        if (search.nco_active && search.taken < search.bursts) {
+            search.taken++;
             for (c = 0; c < CANDIDATES; c++) {
                 struct search_candidate *cand = &search.cand[c];
-                int fields[8];
-                int k;
+                struct search_take take;
 
-                if (cand->pending)
+                if (!before[c][0])
                     continue;
-                if (search.burst == 1)
-                    snp_model_pss_candidate(c, fields);
-                else
-                    for (k = 0; k < 8; k++)
-                        fields[k] = before[c][k];
-                cand->pending = fields[0];
-                if (!fields[0])
-                    continue;
-                cand->burst = search.burst;
-                cand->gen = fields[5];
-                cand->root = fields[2];
-                cand->cfo = fields[3];
-                cand->pss_first = index + fields[1];
-                cand->adv = top.active[SH_WINDOW];
-                cand->written = 0;
-                search.scheduled++;
+                take.gen = before[c][5];
+                take.root = before[c][2];
+                take.cfo = before[c][3];
+                take.pss_first = index + before[c][1];
+                take.adv = top.active[SH_WINDOW];
+                if (cand->pending) {
+                    cand->next = take;
+                    cand->held = 1;
+                } else {
+                    search_load(cand, &take);
+                }
             }
         }
         search.burst++;
@@ -1896,6 +1924,7 @@ static void search_sample(long long index, const int *out)
     snp_model_pss_tap(tap);
 
     /* Windows served once the symbol record of their last sample is in */
+    served = 0;
     for (c = 0; c < CANDIDATES; c++) {
         struct search_candidate *cand = &search.cand[c];
         int symbol;
@@ -1930,14 +1959,18 @@ static void search_sample(long long index, const int *out)
             }
             search_transform(c, symbol, top.record_gain[record], shifts);
         }
-        if (cand->written == 15)
+        if (cand->written == 15) {
             search_serve(c);
+            served = 1;
+        }
     }
 
-    /* End after the last burst, or once the best identity leads */
-    if (search.scheduled > 0 && search.served == search.scheduled) {
-        search.scheduled = 0;
-        if (search.burst > search.bursts || search_lead())
+    /* End once every take is served, after the last burst or with a lead */
+    if (served) {
+        for (c = 0; c < CANDIDATES; c++)
+            if (search.cand[c].pending || search.cand[c].held)
+                return;
+        if (search.taken >= search.bursts || search_lead())
             search_end();
     }
 }
@@ -1968,6 +2001,7 @@ int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
         boundary = 1;
         track_boundary(index);
         commit_shadows();
+        search_boundary();
         fe_push_config(0);
         top.slot_start = index;
         top.slot_adv = top.active[SH_WINDOW];

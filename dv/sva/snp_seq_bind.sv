@@ -76,3 +76,19 @@ bind snp_seq_slot snp_seq_slot_sva u_snp_seq_slot_sva (
     .seq_search_done  (seq_search_done),
     .seq_srch_done_q  (seq_srch_done_q)
 );
+
+bind snp_seq_search snp_seq_search_sva u_snp_seq_search_sva (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .seq_srst        (seq_srst),
+    .seq_issue       (seq_issue),
+    .seq_pick_cand   (seq_pick_cand),
+    .seq_nco_active  (seq_nco_active),
+    .seq_cand_reading(seq_cand_reading),
+    .seq_cand_next   (seq_cand_next),
+    .seq_hold        (seq_hold),
+    .seq_load_next   (seq_load_next),
+    .seq_new_overlap (seq_new_overlap),
+    .seq_sss_start   (seq_sss_start),
+    .seq_sss_cand    (seq_sss_cand)
+);

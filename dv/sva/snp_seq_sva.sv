@@ -280,3 +280,61 @@ module snp_seq_slot_sva (
   else $error("snp_seq: second search completion while one is held");
 
 endmodule
+
+// Search candidates, held takes and the NCO load
+module snp_seq_search_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        seq_srst,
+    input logic        seq_issue,
+    input logic [ 1:0] seq_pick_cand,
+    input logic        seq_nco_active,
+    input logic [ 3:0] seq_cand_reading,
+    input logic [ 3:0] seq_cand_next,
+    input logic [ 3:0] seq_hold,
+    input logic [ 3:0] seq_load_next,
+    input logic [15:0] seq_new_overlap,
+    input logic        seq_sss_start,
+    input logic [ 1:0] seq_sss_cand
+);
+
+  logic [15:0] held_windows;
+  logic [ 3:0] reading_q;
+
+  always_comb
+    for (int window = 0; window < 16; window++) held_windows[window] = seq_load_next[window/4];
+
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) reading_q <= 4'd0;
+    else reading_q <= seq_cand_reading;
+
+  a_request_after_nco :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst) seq_issue |-> seq_nco_active)
+  else $error("snp_seq: search transform before the loaded NCO increment is active");
+
+  a_request_not_while_read :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      seq_issue |-> !seq_cand_reading[seq_pick_cand])
+  else $error("snp_seq: candidate %0d transformed while snp_sss reads it", seq_pick_cand);
+
+  a_one_held_take :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      (seq_hold & seq_cand_next & ~seq_load_next) == 4'd0)
+  else $error("snp_seq: second take held for a candidate, one burst lost");
+
+  a_held_windows_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      (seq_new_overlap & held_windows) == 16'd0)
+  else $error("snp_seq: held take loaded after its windows began");
+
+  a_start_once_per_read :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      seq_sss_start |-> !reading_q[seq_sss_cand])
+  else $error("snp_seq: snp_sss started on candidate %0d before its last read ended", seq_sss_cand);
+
+  c_held_take :
+  cover property (@(posedge clk) seq_load_next != 4'd0);
+  c_request_waits_for_read :
+  cover property (@(posedge clk) seq_cand_reading != 4'd0 && seq_issue);
+
+endmodule

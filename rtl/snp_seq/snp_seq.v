@@ -445,6 +445,7 @@ module snp_seq (
       .seq_count            (seq_count),
       .seq_smp_index        (seq_smp_index[31:0]),
       .seq_smp_sym_start    (seq_smp_sym_start),
+      .seq_smp_boundary     (seq_smp_boundary),
       .seq_smp_sym          (seq_smp_sym),
       .seq_smp_sym_len      (seq_smp_sym_len),
       .cfg_window_adv       (cfg_window_adv),

@@ -8,6 +8,7 @@ module snp_seq_search (
     input  wire [63:0] seq_count,
     input  wire [31:0] seq_smp_index,
     input  wire        seq_smp_sym_start,
+    input  wire        seq_smp_boundary,
     input  wire [ 3:0] seq_smp_sym,
     input  wire [ 9:0] seq_smp_sym_len,
     input  wire [ 5:0] cfg_window_adv,
@@ -96,9 +97,9 @@ module snp_seq_search (
   reg [3:0] seq_burst_count;
   reg [3:0] seq_period_now;
   reg [CANDS-1:0] seq_tab_valid;
-  reg [31:0] seq_burst_start_q;
-  reg [3:0] seq_carried;
-  reg seq_burst_counted;
+  reg [3:0] seq_taken;
+  reg seq_nco_wait;
+  reg seq_nco_active;
 
   // Symbol starts and lengths of the current slot
   reg [31:0] seq_sym_start_at[0:SNP_SYMBOLS-1];
@@ -113,15 +114,21 @@ module snp_seq_search (
   reg [3:0] seq_rec_shift1_s1;
   reg [4:0] seq_rec_gain_s1;
 
-  // Candidate work of the current burst
-  reg [CANDS-1:0] seq_cand_busy;
-  reg [CANDS-1:0] seq_cand_started;
+  // Candidate work: windows of a burst, a take held behind them, snp_sss reading
+  reg [CANDS-1:0] seq_cand_work;
+  reg [CANDS-1:0] seq_cand_next;
+  reg [CANDS-1:0] seq_cand_reading;
   reg [15:0] seq_cfo_loaded;
   reg [3:0] seq_cand_gen_q[0:CANDS-1];
   reg [1:0] seq_cand_root_q[0:CANDS-1];
   reg [15:0] seq_cand_cfo_q[0:CANDS-1];
   reg [31:0] seq_cand_time_q[0:CANDS-1];
   reg [5:0] seq_cand_adv_q[0:CANDS-1];
+  reg [3:0] seq_next_gen[0:CANDS-1];
+  reg [1:0] seq_next_root[0:CANDS-1];
+  reg [15:0] seq_next_cfo[0:CANDS-1];
+  reg [31:0] seq_next_time[0:CANDS-1];
+  reg [5:0] seq_next_adv[0:CANDS-1];
 
   // Four window requests per candidate
   reg [REQS-1:0] seq_req_wait;
@@ -232,12 +239,13 @@ module snp_seq_search (
     end
   end
 
-  // Take the candidates at each later burst start, or when the first table
-  // comes after the second burst has started
-  wire seq_take_now = seq_search_state == SEARCH_RUN && seq_burst_hit && seq_burst_count != 4'd0;
+  // Take every valid candidate at each burst start once the loaded NCO
+  // increment is active, until BURSTS bursts have been taken. A commit in the
+  // burst's own cycle counts, because it already applies to that sample.
+  wire seq_nco_ready = seq_nco_active || seq_nco_wait && seq_smp_boundary;
+  wire seq_take_now = seq_search_state == SEARCH_RUN && seq_burst_hit && seq_nco_ready &&
+      seq_taken < seq_bursts_target;
   reg seq_period_done_q;
-  wire seq_take_late = seq_search_state == SEARCH_FIRST && seq_period_done_q &&
-      seq_burst_count >= 4'd2 && seq_tab_valid != 4'd0;
 
   // Act on the final table one cycle after it, when the registered copy holds it
   always @(posedge clk or negedge rst_n) begin
@@ -247,19 +255,17 @@ module snp_seq_search (
       seq_period_done_q <= pss_period_done;
     end
   end
-  wire [31:0] seq_take_base = seq_burst_hit ? seq_smp_index : seq_burst_start_q;
+  wire [31:0] seq_take_base = seq_smp_index;
 
   // Window offsets from the burst start, registered from the table and the
   // advance every cycle, so that the take compares start from flops
   reg [31:0] seq_tab_off[0:REQS-1];
-  reg [31:0] seq_tab_off_last[0:REQS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_tab_valid <= {CANDS{1'b0}};
       for (window = 0; window < REQS; window = window + 1) begin
-        seq_tab_off[window]      <= 32'd0;
-        seq_tab_off_last[window] <= 32'd0;
+        seq_tab_off[window] <= 32'd0;
       end
     end else begin
       seq_tab_valid <= pss_cand_valid;
@@ -267,34 +273,57 @@ module snp_seq_search (
         seq_tab_off[window] <=
             {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*(window/SNP_SSB_SYMBOLS)+:SNP_CAND_TIMING_W]} +
             SSB_SPACING * (window % SNP_SSB_SYMBOLS) - {26'd0, cfg_window_adv};
-        seq_tab_off_last[window] <=
-            {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*(window/SNP_SSB_SYMBOLS)+:SNP_CAND_TIMING_W]} +
-            SSB_SPACING * (window % SNP_SSB_SYMBOLS) + WINDOW_LAST - {26'd0, cfg_window_adv};
       end
     end
   end
 
-  // Windows of the candidates at the burst start, against the last record
+  // Start of snp_sss work, needed by the take below
+  reg [1:0] seq_start_cand;
+  reg seq_start_valid;
+  wire seq_start_fire = seq_start_valid && !seq_sss_start && !seq_srst;
+
+  // A take loads the windows at once unless the candidate still has windows
+  // or an snp_sss start of an earlier burst, and is then held until that
+  // start leaves
+  reg [CANDS-1:0] seq_take;
+  reg [CANDS-1:0] seq_fire;
+  reg [CANDS-1:0] seq_load_now;
+  reg [CANDS-1:0] seq_load_next;
+  reg [CANDS-1:0] seq_load;
+  reg [CANDS-1:0] seq_hold;
+
+  always @(*) begin
+    for (match = 0; match < CANDS; match = match + 1) begin
+      seq_take[match] = seq_take_now && seq_tab_valid[match];
+      seq_fire[match] = seq_start_fire && seq_start_cand == match[1:0];
+      seq_load_now[match] = seq_take[match] &&
+          (!seq_cand_work[match] || seq_fire[match] && !seq_cand_next[match]);
+      seq_load_next[match] = seq_fire[match] && seq_cand_next[match];
+      seq_load[match] = seq_load_now[match] || seq_load_next[match];
+      seq_hold[match] = seq_take[match] && !seq_load_now[match];
+    end
+  end
+
+  // Windows of a load, against the last record
   reg [31:0] seq_new_first[0:REQS-1];
   reg [31:0] seq_new_last[0:REQS-1];
   reg [REQS-1:0] seq_new_overlap;
   reg [REQS-1:0] seq_new_complete;
-  reg [CANDS-1:0] seq_take;
-  wire [31:0] seq_rec_last_rel = seq_rec_last_s1 - seq_take_base;
-  wire [31:0] seq_rec_first_rel = seq_rec_first_s1 - seq_take_base;
+  reg [31:0] seq_next_first[0:CANDS-1];
 
   always @(*) begin
     for (match = 0; match < REQS; match = match + 1) begin
-      seq_new_first[match] = seq_take_base + seq_tab_off[match];
-      seq_new_last[match] = seq_take_base + seq_tab_off_last[match];
-      seq_new_overlap[match] = seq_rec_seen && $signed(seq_rec_last_rel - seq_tab_off[match]) >=
-          0 && $signed(seq_tab_off_last[match] - seq_rec_first_rel) >= 0;
+      if (seq_load_next[match/SNP_SSB_SYMBOLS]) begin
+        seq_new_first[match] = seq_next_first[match/SNP_SSB_SYMBOLS] +
+            SSB_SPACING * (match % SNP_SSB_SYMBOLS);
+      end else begin
+        seq_new_first[match] = seq_take_base + seq_tab_off[match];
+      end
+      seq_new_last[match] = seq_new_first[match] + WINDOW_LAST;
+      seq_new_overlap[match] = seq_rec_seen && $signed(seq_rec_last_s1 - seq_new_first[match]) >=
+          0 && $signed(seq_new_last[match] - seq_rec_first_s1) >= 0;
       seq_new_complete[match] = seq_new_overlap[match] &&
-          $signed(seq_rec_last_rel - seq_tab_off_last[match]) >= 0;
-    end
-    for (match = 0; match < CANDS; match = match + 1) begin
-      seq_take[match] = (seq_take_now || seq_take_late) && seq_tab_valid[match] &&
-          !seq_cand_busy[match];
+          $signed(seq_rec_last_s1 - seq_new_last[match]) >= 0;
     end
   end
 
@@ -312,7 +341,8 @@ module snp_seq_search (
     end
   end
 
-  // Pick the lowest ready request
+  // Pick the lowest ready request of a candidate that snp_sss is not
+  // reading, so that a new burst never overwrites the symbols of the last
   reg [3:0] seq_pick;
   reg seq_pick_valid;
 
@@ -320,7 +350,7 @@ module snp_seq_search (
     seq_pick = 4'd0;
     seq_pick_valid = 1'b0;
     for (pick = REQS - 1; pick >= 0; pick = pick - 1) begin
-      if (seq_req_ready[pick]) begin
+      if (seq_req_ready[pick] && !seq_cand_reading[pick/SNP_SSB_SYMBOLS]) begin
         seq_pick = pick[3:0];
         seq_pick_valid = 1'b1;
       end
@@ -355,9 +385,7 @@ module snp_seq_search (
   end
 
   // Start snp_sss on the lowest candidate whose four symbols are written
-  reg [1:0] seq_start_cand;
-  reg seq_start_valid;
-  wire [CANDS-1:0] seq_start_ready = seq_cand_busy & ~seq_cand_started & seq_cand_written;
+  wire [CANDS-1:0] seq_start_ready = seq_cand_work & ~seq_cand_reading & seq_cand_written;
 
   always @(*) begin
     seq_start_cand  = 2'd0;
@@ -401,7 +429,7 @@ module snp_seq_search (
       seq_req_done   <= {REQS{1'b0}};
     end else begin
       for (entry = 0; entry < REQS; entry = entry + 1) begin
-        if (seq_take[entry/SNP_SSB_SYMBOLS]) begin
+        if (seq_load[entry/SNP_SSB_SYMBOLS]) begin
           seq_req_first[entry]  <= seq_new_first[entry];
           seq_req_last[entry]   <= seq_new_last[entry];
           seq_req_wait[entry]   <= !seq_new_complete[entry];
@@ -450,11 +478,12 @@ module snp_seq_search (
     end
   end
 
-  // Candidates of the burst: taken, locked on their first request, started, read
+  // Candidates: taken, locked on their first request, started, read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_cand_busy    <= {CANDS{1'b0}};
-      seq_cand_started <= {CANDS{1'b0}};
+      seq_cand_work    <= {CANDS{1'b0}};
+      seq_cand_next    <= {CANDS{1'b0}};
+      seq_cand_reading <= {CANDS{1'b0}};
       seq_cand_lock    <= {CANDS{1'b0}};
       for (candidate = 0; candidate < CANDS; candidate = candidate + 1) begin
         seq_cand_gen_q[candidate]  <= 4'd0;
@@ -462,16 +491,36 @@ module snp_seq_search (
         seq_cand_cfo_q[candidate]  <= 16'd0;
         seq_cand_time_q[candidate] <= 32'd0;
         seq_cand_adv_q[candidate]  <= 6'd0;
+        seq_next_gen[candidate]    <= 4'd0;
+        seq_next_root[candidate]   <= 2'd0;
+        seq_next_cfo[candidate]    <= 16'd0;
+        seq_next_time[candidate]   <= 32'd0;
+        seq_next_first[candidate]  <= 32'd0;
+        seq_next_adv[candidate]    <= 6'd0;
       end
     end else if (seq_srst || seq_search_state == SEARCH_IDLE) begin
-      seq_cand_busy    <= {CANDS{1'b0}};
-      seq_cand_started <= {CANDS{1'b0}};
+      seq_cand_work    <= {CANDS{1'b0}};
+      seq_cand_next    <= {CANDS{1'b0}};
+      seq_cand_reading <= {CANDS{1'b0}};
       seq_cand_lock    <= {CANDS{1'b0}};
     end else begin
       for (candidate = 0; candidate < CANDS; candidate = candidate + 1) begin
-        if (seq_take[candidate]) begin
-          seq_cand_busy[candidate] <= 1'b1;
-          seq_cand_started[candidate] <= 1'b0;
+        if (seq_fire[candidate]) begin
+          seq_cand_work[candidate]    <= 1'b0;
+          seq_cand_reading[candidate] <= 1'b1;
+        end
+
+        // Load a take from the table or from its held copy
+        if (seq_load_next[candidate]) begin
+          seq_cand_work[candidate]   <= 1'b1;
+          seq_cand_next[candidate]   <= 1'b0;
+          seq_cand_gen_q[candidate]  <= seq_next_gen[candidate];
+          seq_cand_root_q[candidate] <= seq_next_root[candidate];
+          seq_cand_cfo_q[candidate]  <= seq_next_cfo[candidate];
+          seq_cand_time_q[candidate] <= seq_next_time[candidate];
+          seq_cand_adv_q[candidate]  <= seq_next_adv[candidate];
+        end else if (seq_load_now[candidate]) begin
+          seq_cand_work[candidate] <= 1'b1;
           seq_cand_gen_q[candidate] <= pss_cand_gen[4*candidate+:4];
           seq_cand_root_q[candidate] <= pss_cand_root[2*candidate+:2];
           seq_cand_cfo_q[candidate] <= pss_cand_cfo[16*candidate+:16];
@@ -479,15 +528,26 @@ module snp_seq_search (
               {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*candidate+:SNP_CAND_TIMING_W]};
           seq_cand_adv_q[candidate] <= cfg_window_adv;
         end
+
+        // Hold a take behind the windows of the burst before
+        if (seq_hold[candidate]) begin
+          seq_cand_next[candidate] <= 1'b1;
+          seq_next_gen[candidate] <= pss_cand_gen[4*candidate+:4];
+          seq_next_root[candidate] <= pss_cand_root[2*candidate+:2];
+          seq_next_cfo[candidate] <= pss_cand_cfo[16*candidate+:16];
+          seq_next_time[candidate]  <= seq_take_base +
+              {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*candidate+:SNP_CAND_TIMING_W]};
+          seq_next_first[candidate] <= seq_take_base + seq_tab_off[SNP_SSB_SYMBOLS*candidate];
+          seq_next_adv[candidate] <= cfg_window_adv;
+        end
+
         if (seq_issue && seq_pick_cand == candidate[1:0]) begin
           seq_cand_lock[candidate] <= 1'b1;
         end
-        if (seq_sss_start && seq_sss_cand == candidate[1:0]) begin
-          seq_cand_started[candidate] <= 1'b1;
-        end
-        if (sss_cand_done && sss_cand_done_cand == candidate[1:0] && seq_cand_started[candidate]) begin
-          seq_cand_busy[candidate] <= 1'b0;
-          seq_cand_lock[candidate] <= 1'b0;
+        if (sss_cand_done && sss_cand_done_cand == candidate[1:0] && seq_cand_reading[candidate])
+        begin
+          seq_cand_reading[candidate] <= 1'b0;
+          seq_cand_lock[candidate]    <= 1'b0;
         end
       end
     end
@@ -506,8 +566,8 @@ module snp_seq_search (
       seq_sss_timing <= 32'd0;
       seq_sss_cfo    <= 16'd0;
     end else begin
-      seq_sss_start <= seq_start_valid && !seq_srst && !seq_sss_start;
-      if (seq_start_valid && !seq_sss_start) begin
+      seq_sss_start <= seq_start_fire;
+      if (seq_start_fire) begin
         seq_sss_cand   <= seq_start_cand;
         seq_sss_gen    <= seq_cand_gen_q[seq_start_cand];
         seq_sss_root   <= seq_cand_root_q[seq_start_cand];
@@ -515,13 +575,13 @@ module snp_seq_search (
         seq_sss_bank   <= seq_start_cand[1];
         seq_sss_slot   <= seq_start_cand[0] ? 4'd8 : 4'd2;
         seq_sss_timing <= seq_cand_time_q[seq_start_cand];
-        seq_sss_cfo    <= seq_cand_cfo_q[seq_start_cand];
+        seq_sss_cfo    <= seq_cfo_loaded + {seq_shift_sat[2], seq_shift_sat, 12'd0};
       end
     end
   end
 
-  // End a burst once every candidate taken in it has been read
-  wire seq_busy_now = seq_cand_busy != {CANDS{1'b0}};
+  // End a burst once every candidate taken has been read
+  wire seq_busy_now = (seq_cand_work | seq_cand_next | seq_cand_reading) != {CANDS{1'b0}};
   reg  seq_burst_over;
 
   always @(posedge clk or negedge rst_n) begin
@@ -534,7 +594,7 @@ module snp_seq_search (
     end
   end
 
-  wire seq_final = seq_carried >= seq_bursts_target || sss_lead;
+  wire seq_final = seq_taken >= seq_bursts_target || sss_lead;
   wire seq_sss_any_done = seq_search_state == SEARCH_END && sss_job_done &&
       sss_job_done_ctx == seq_search_ctx;
   reg seq_sss_answered;
@@ -549,11 +609,11 @@ module snp_seq_search (
       seq_search_run        <= 1'b0;
       seq_search_end        <= 1'b0;
       seq_period_now        <= 4'd0;
-      seq_burst_start_q     <= 32'd0;
       seq_burst_next        <= 64'd0;
       seq_burst_count       <= 4'd0;
-      seq_carried           <= 4'd0;
-      seq_burst_counted     <= 1'b0;
+      seq_taken             <= 4'd0;
+      seq_nco_wait          <= 1'b0;
+      seq_nco_active        <= 1'b0;
       seq_cfo_loaded        <= 16'd0;
       seq_nco_load          <= 1'b0;
       seq_nco_load_value    <= 32'd0;
@@ -565,6 +625,8 @@ module snp_seq_search (
       seq_search_state   <= SEARCH_IDLE;
       seq_search_run     <= 1'b0;
       seq_search_end     <= 1'b0;
+      seq_nco_wait       <= 1'b0;
+      seq_nco_active     <= 1'b0;
       seq_nco_load       <= 1'b0;
       seq_search_release <= 1'b0;
       seq_search_done    <= 1'b0;
@@ -576,19 +638,22 @@ module snp_seq_search (
 
       // Burst starts, one period apart from the first
       if (seq_burst_hit) begin
-        seq_period_now    <= seq_burst_count;
-        seq_burst_start_q <= seq_smp_index;
-        seq_burst_next    <= seq_burst_next + seq_period_step;
-        seq_burst_counted <= 1'b0;
+        seq_period_now <= seq_burst_count;
+        seq_burst_next <= seq_burst_next + seq_period_step;
         if (seq_burst_count != BURSTS_MAX) begin
           seq_burst_count <= seq_burst_count + 4'd1;
         end
       end
 
-      // Count the periods that carried transforms
-      if (seq_issue && !seq_burst_counted && seq_carried != BURSTS_MAX) begin
-        seq_carried       <= seq_carried + 4'd1;
-        seq_burst_counted <= 1'b1;
+      // Count the bursts taken
+      if (seq_take_now) begin
+        seq_taken <= seq_taken + 4'd1;
+      end
+
+      // Loaded increment active from the first boundary after the load
+      if (seq_nco_wait && seq_smp_boundary) begin
+        seq_nco_wait   <= 1'b0;
+        seq_nco_active <= 1'b1;
       end
 
       case (seq_search_state)
@@ -600,7 +665,9 @@ module snp_seq_search (
             seq_burst_next   <= seq_search_go_start;
             seq_burst_count  <= 4'd0;
             seq_period_now   <= 4'd0;
-            seq_carried      <= 4'd0;
+            seq_taken        <= 4'd0;
+            seq_nco_wait     <= 1'b0;
+            seq_nco_active   <= 1'b0;
             seq_sss_answered <= 1'b0;
           end
         end
@@ -613,6 +680,7 @@ module snp_seq_search (
             end else begin
               seq_search_state <= SEARCH_RUN;
               seq_cfo_loaded <= pss_cand_cfo[16*pss_best+:16];
+              seq_nco_wait <= 1'b1;
               seq_nco_load <= 1'b1;
               seq_nco_load_value <= {
                 {5{pss_cand_cfo[16*pss_best+15]}},

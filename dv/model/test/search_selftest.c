@@ -308,9 +308,9 @@ static void check_detect(int cell, int ibar)
     check(snp_model_top_push(words) == SNP_MODEL_PUSH_QUEUED, "search push");
 
     /*
-     * Detection period, one SSS period, then an SSB job in a slot with an SSB.
-     * The SSB lies in the second slot of every period, after the NCO load of
-     * the first period has committed at the boundary between the two.
+     * Detection period, the period in which the NCO load commits, one SSS
+     * period, then an SSB job in a slot with an SSB. The SSB lies in the
+     * second slot of every period.
      */
     for (n = 0; n < origin + 3 * period + 2 * SNP_MODEL_SLOT_SAMPLES; n++) {
         long long position = n - origin - SNP_MODEL_SLOT_SAMPLES;
@@ -352,9 +352,9 @@ static void check_detect(int cell, int ibar)
             best = record[0];
             found = 1;
             snprintf(what, sizeof(what), "search timing of cell %d: %u, sent %lld", cell,
-                     (unsigned)record[1], origin + period + SNP_MODEL_SLOT_SAMPLES + 1136);
+                     (unsigned)record[1], origin + 2 * period + SNP_MODEL_SLOT_SAMPLES + 1136);
             check(llabs((long long)(unsigned)record[1] -
-                        (origin + period + SNP_MODEL_SLOT_SAMPLES + 1136)) <= 4,
+                        (origin + 2 * period + SNP_MODEL_SLOT_SAMPLES + 1136)) <= 4,
                   what);
             snprintf(what, sizeof(what), "search CFO of cell %d: %d", cell,
                      (short)(record[2] & 0xFFFF));
