@@ -1,7 +1,7 @@
 // Cell search and SSB job tests
 
-localparam int SEARCH_PERIOD_TEST = 6000;
 localparam int SSB_STEP = 548;
+int search_period = 6000;
 
 // Candidate table of the snp_pss stand-in
 int cand_timing[4];
@@ -71,6 +71,14 @@ logic [1:0] cand_done_cand_q = '0;
 logic [3:0] lock_q = '0;
 bit sss_auto = 1'b1;
 int sss_delay = 200;
+int sss_delay_of[4] = '{-1, -1, -1, -1};
+bit sss_grid_reads = 1'b0;
+bit [3:0] sss_reading = '0;
+int request_burst[4];
+int first_request_burst = -1;
+longint nco_commit_at = -1;
+bit nco_load_seen = 1'b0;
+int grid_gate_misses = 0;
 
 function automatic int expected_shift(int cfo, int loaded);
   int value = (cfo - loaded + 2048) >>> 12;
@@ -83,12 +91,12 @@ always @(posedge clk) begin
   if (checking && search_checks) begin
     if (seq_search_burst) begin
       if (!seq_smp_valid) fail("burst mark without a sample");
-      if (seq_smp_index != model_search_start + longint'(bursts_seen) * SEARCH_PERIOD_TEST)
+      if (seq_smp_index != model_search_start + longint'(bursts_seen) * search_period)
         fail($sformatf(
              "burst %0d at sample %0d, expected %0d",
              bursts_seen,
              seq_smp_index,
-             model_search_start + longint'(bursts_seen) * SEARCH_PERIOD_TEST
+             model_search_start + longint'(bursts_seen) * search_period
              ));
       if (seq_search_burst_num !== 4'(bursts_seen))
         fail($sformatf("burst number %0d, expected %0d", seq_search_burst_num, bursts_seen));
@@ -97,8 +105,14 @@ always @(posedge clk) begin
       $display("  cycle %0d: burst %0d at sample %0d", cycle, bursts_seen, seq_smp_index);
       bursts_seen++;
     end
+    if (seq_smp_boundary && nco_load_seen && nco_commit_at < 0) begin
+      nco_commit_at = seq_smp_index;
+      $display("  cycle %0d: NCO load committed at sample %0d", cycle, seq_smp_index);
+    end
+    if (sss_grid_req && !seq_gate_grid) grid_gate_misses++;
     if (seq_nco_load) begin
       nco_loads++;
+      nco_load_seen = 1'b1;
       if (seq_nco_load_value !== 32'(cand_cfo[cand_best] * 2048))
         fail($sformatf(
              "NCO load %h, expected %h", seq_nco_load_value, 32'(cand_cfo[cand_best] * 2048)));
@@ -132,16 +146,27 @@ task automatic check_search_request();
   int l = seq_fft_req_sym;
   int c = 2 * b + (l >= 8 ? 1 : 0);
   int i = l >= 8 ? l - 8 : l - 2;
-  int k = bursts_seen - 1;
+  int k = -1;
   longint first;
   int shift0 = 15;
   int shift1 = 15;
   int gain = 0;
+
+  // Find the burst whose window this is, the current one or the one before
+  for (int n = bursts_seen - 1; n >= 1 && n >= bursts_seen - 2 && k < 0; n--)
+    if (seq_fft_req_start == 16'(burst_start[n] + cand_timing[c] + SSB_STEP * i - search_adv)) k = n;
   if (i < 0 || i > 3 || k < 1) begin
-    fail($sformatf("search request for bank %0d symbol %0d in burst %0d", b, l, k));
+    fail($sformatf("search request for bank %0d symbol %0d start %h matches no burst", b, l,
+                   seq_fft_req_start));
     return;
   end
   first = burst_start[k] + cand_timing[c] + SSB_STEP * i - search_adv;
+  if (nco_commit_at < 0 || burst_start[k] < nco_commit_at)
+    fail($sformatf("candidate %0d transformed in burst %0d, before the NCO load is active", c, k));
+  if (sss_reading[c])
+    fail($sformatf("candidate %0d requested while snp_sss still reads its last burst", c));
+  if (first_request_burst < 0) first_request_burst = k;
+  request_burst[c] = k;
   foreach (record_log[r]) begin
     if (record_log[r].last >= first && record_log[r].first <= first + 511) begin
       if (record_log[r].shift0 < shift0) shift0 = record_log[r].shift0;
@@ -180,37 +205,57 @@ endtask
 // A snp_sss start must follow the four written symbols of its candidate
 task automatic check_sss_start();
   int c = seq_sss_cand;
-  int k = bursts_seen - 1;
+  int k = request_burst[c];
   int slot = (c % 2 == 1) ? 8 : 2;
+  int delay = sss_delay_of[c] >= 0 ? sss_delay_of[c] : sss_delay;
+  int shift = expected_shift(cand_cfo[c], loaded_cfo);
   sss_starts++;
+  if (sss_reading[c]) fail($sformatf("candidate %0d started again before its read ended", c));
+  sss_reading[c] = 1'b1;
   if (grid_written[14*(c/2)+slot+:4] !== 4'hF) fail("snp_sss started before its symbols are written");
   if (seq_sss_bank !== 1'(c / 2) || seq_sss_slot !== 4'(slot))
     fail($sformatf("snp_sss start of candidate %0d in bank %0d slot %0d", c, seq_sss_bank,
                    seq_sss_slot));
-  if (seq_sss_gen !== 4'(cand_gen[c]) || seq_sss_root !== 2'(cand_root[c]) ||
-      seq_sss_cfo !== 16'(cand_cfo[c]))
+  if (seq_sss_gen !== 4'(cand_gen[c]) || seq_sss_root !== 2'(cand_root[c]))
     fail($sformatf("snp_sss start of candidate %0d carries other table fields", c));
+  if (seq_sss_cfo !== 16'(loaded_cfo + 4096 * shift))
+    fail($sformatf(
+         "snp_sss CFO %0d for candidate %0d, expected the loaded %0d plus %0d spacings",
+         $signed(seq_sss_cfo),
+         c,
+         loaded_cfo,
+         shift
+         ));
   if (seq_sss_timing !== 32'(burst_start[k] + cand_timing[c]))
     fail($sformatf(
          "snp_sss timing %h, expected %h", seq_sss_timing, 32'(burst_start[k] + cand_timing[c])));
-  if ($signed(seq_sss_shift) != expected_shift(cand_cfo[c], loaded_cfo))
-    fail($sformatf(
-         "snp_sss shift %0d, expected %0d",
-         $signed(seq_sss_shift),
-         expected_shift(cand_cfo[c], loaded_cfo)
-         ));
-  $display("  cycle %0d: snp_sss start candidate %0d shift %0d", cycle, c, $signed(seq_sss_shift));
+  if ($signed(seq_sss_shift) != shift)
+    fail($sformatf("snp_sss shift %0d, expected %0d", $signed(seq_sss_shift), shift));
+  $display("  cycle %0d: snp_sss start candidate %0d burst %0d shift %0d", cycle, c, k,
+           $signed(seq_sss_shift));
   if (sss_auto) begin
     fork
-      begin
-        repeat (sss_delay) @(negedge clk);
-        sss_cand_done      <= 1'b1;
-        sss_cand_done_cand <= 2'(c);
-        @(negedge clk);
-        sss_cand_done <= 1'b0;
-      end
+      sss_answer(c, delay);
     join_none
   end
+endtask
+
+// Stand-in read of one candidate: grid reads with gaps, then the done pulse
+task automatic sss_answer(int c, int delay);
+  int spent = 0;
+  while (spent < delay) begin
+    @(negedge clk);
+    spent++;
+    if (sss_grid_reads && spent % 50 == 10) sss_grid_req <= 1'b1;
+    if (sss_grid_reads && spent % 50 == 14) sss_grid_req <= 1'b0;
+  end
+  sss_grid_req <= 1'b0;
+  while (sss_cand_done) @(negedge clk);
+  sss_reading[c]     = 1'b0;
+  sss_cand_done      <= 1'b1;
+  sss_cand_done_cand <= 2'(c);
+  @(negedge clk);
+  sss_cand_done <= 1'b0;
 endtask
 
 task automatic clear_search_log();
@@ -224,17 +269,23 @@ task automatic clear_search_log();
   search_allocs.delete();
   foreach (taken_in_burst[k]) taken_in_burst[k] = 0;
   foreach (requests_of_cand[c]) requests_of_cand[c] = 0;
+  foreach (request_burst[c]) request_burst[c] = 0;
+  sss_reading = '0;
+  first_request_burst = -1;
+  nco_commit_at = -1;
+  nco_load_seen = 1'b0;
+  grid_gate_misses = 0;
 endtask
 
-// Start timing, configure the search and push one SEARCH job
+// Start timing unless it runs, configure the search and push one SEARCH job
 task automatic start_search(int bursts, int adv, int tag, bit irq_flag, output longint t,
-                            output int ctx);
+                            output int ctx, input bit timing = 1'b1);
   logic [191:0] desc;
   clear_search_log();
   search_adv = adv;
   strobe_run = 1;
-  start_timing(40000, 3, 100, 0, adv);
-  wr(SEARCH_PERIOD, SEARCH_PERIOD_TEST);
+  if (timing) start_timing(40000, 3, 100, 0, adv);
+  wr(SEARCH_PERIOD, search_period);
   wr(SEARCH_CFG, 32'h30 | (32'(bursts) << 16));
   wr(IRQ_MASK, 32'hF);
   t = model_s_next + 7680;
@@ -258,7 +309,7 @@ endtask
 // Wait for the end mark, answer it and check the release and the event
 task automatic finish_search(int ctx, int tag, bit irq_flag);
   logic [31:0] data;
-  longint stop = model_count + 8 * SEARCH_PERIOD_TEST;
+  longint stop = model_count + 8 * search_period;
   while (ends_seen == 0 && model_count < stop) @(posedge clk);
   if (ends_seen != 1) begin
     fail("search did not end");
@@ -420,7 +471,7 @@ task automatic test_search();
   int ctx;
   logic [31:0] data;
 
-  $display("search: three candidates, two transformed bursts, table after the second burst start");
+  $display("search: three candidates, two transformed bursts after the NCO commit");
   cand_valid  = 4'b0111;
   cand_timing = '{700, 2500, 1500, 0};
   cand_cfo    = '{-4200, 9000, 300, 0};
@@ -450,17 +501,19 @@ task automatic test_search();
   $display("search: a PDSCH queued behind the search waits and is then late");
   push_expect(make_desc(PDSCH, 12, t + 7680, 0, 14), OUT_QUEUED, "PDSCH behind the search");
 
-  $display("search: candidate 1 is replaced before burst 2");
+  $display("search: candidate 1 is replaced before burst 3");
   while (lock_falls != 3) @(posedge clk);
-  if (bursts_seen != 2) fail("test setup: burst 1 not read before burst 2");
+  if (bursts_seen != 3) fail("test setup: burst 2 not read before burst 3");
+  if (first_request_burst != 2)
+    fail($sformatf("first transforms in burst %0d, expected 2", first_request_burst));
   cand_gen[1] = 2;
   cand_timing[1] = 2600;
   set_table();
-  wait (bursts_seen == 3);
+  wait (bursts_seen == 4);
   finish_search(ctx, 11, 1);
   repeat (20) @(posedge clk);
   if (rejected_late != 1) fail("job behind the search not rejected as late");
-  if (bursts_seen != 3) fail($sformatf("%0d bursts, expected 3", bursts_seen));
+  if (bursts_seen != 4) fail($sformatf("%0d bursts, expected 4", bursts_seen));
   for (int c = 0; c < 3; c++)
     if (requests_of_cand[c] != 8)
       fail($sformatf("candidate %0d had %0d requests, expected 8", c, requests_of_cand[c]));
@@ -478,7 +531,7 @@ task automatic test_search_no_candidate();
   cand_best  = 0;
   start_search(3, 0, 5, 0, t, ctx);
   wait (bursts_seen == 1);
-  repeat (SEARCH_PERIOD_TEST * 10 - 100) @(posedge clk);
+  repeat (search_period * 10 - 100) @(posedge clk);
   set_table();
   @(negedge clk);
   pss_period_done <= 1'b1;
@@ -507,7 +560,7 @@ task automatic test_search_early_end();
 
   // Table before the end of the first period
   wait (bursts_seen == 1);
-  repeat (SEARCH_PERIOD_TEST * 10 - 200) @(posedge clk);
+  repeat (search_period * 10 - 200) @(posedge clk);
   set_table();
   @(negedge clk);
   pss_period_done <= 1'b1;
@@ -516,7 +569,7 @@ task automatic test_search_early_end();
   finish_search(ctx, 9, 0);
   check_rd(NCO_INC, 32'(cand_cfo[0] * 2048), "NCO_INC loaded with the register file gated");
   sss_lead = 1'b0;
-  if (bursts_seen != 2) fail($sformatf("%0d bursts, expected 2", bursts_seen));
+  if (bursts_seen != 3) fail($sformatf("%0d bursts, expected 3", bursts_seen));
   if (sss_starts != 2) fail($sformatf("%0d snp_sss starts, expected 2", sss_starts));
   search_checks = 0;
 endtask
@@ -525,7 +578,7 @@ endtask
 task automatic test_search_soft_reset();
   longint t;
   int ctx;
-  $display("search_soft_reset: soft reset while burst 1 is transformed");
+  $display("search_soft_reset: soft reset while the first burst is transformed");
   cand_valid  = 4'b0011;
   cand_timing = '{900, 1200, 0, 0};
   cand_cfo    = '{0, 4096, 0, 0};
@@ -535,7 +588,7 @@ task automatic test_search_soft_reset();
   sss_auto    = 0;
   start_search(4, 4, 6, 1, t, ctx);
   wait (bursts_seen == 1);
-  repeat (SEARCH_PERIOD_TEST * 10 - 200) @(posedge clk);
+  repeat (search_period * 10 - 200) @(posedge clk);
   set_table();
   @(negedge clk);
   pss_period_done <= 1'b1;
@@ -582,4 +635,144 @@ task automatic test_search_no_bank();
   if (rejected_no_bank != 1 || dispatched != 2)
     fail($sformatf("%0d dispatched, %0d no bank; expected 2, 1", dispatched, rejected_no_bank));
   if (seq_search_run) fail("rejected search is running");
+endtask
+
+// Deliver the first table shortly after burst 1 starts
+task automatic first_table();
+  wait (bursts_seen == 2);
+  repeat (60) @(posedge clk);
+  set_table();
+  @(negedge clk);
+  pss_period_done <= 1'b1;
+  @(negedge clk);
+  pss_period_done <= 1'b0;
+endtask
+
+// Every candidate must have four requests and one snp_sss start per taken burst
+task automatic check_every_burst(int bursts);
+  for (int c = 0; c < 4; c++)
+    if (cand_valid[c] && requests_of_cand[c] != 4 * bursts)
+      fail($sformatf(
+           "candidate %0d had %0d requests, expected %0d", c, requests_of_cand[c], 4 * bursts));
+  if (sss_starts != bursts * $countones(cand_valid))
+    fail($sformatf("%0d snp_sss starts, expected %0d", sss_starts, bursts * $countones(cand_valid)));
+  if (grid_gate_misses != 0)
+    fail($sformatf("grid gate closed in %0d cycles of an snp_sss read", grid_gate_misses));
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_search_sss_cfo();
+  longint t;
+  int ctx;
+  $display("search_sss_cfo: snp_sss CFO is the loaded CFO plus 4096 times the shift");
+  cand_valid  = 4'b1111;
+  cand_timing = '{400, 1300, 2200, 3100};
+  cand_cfo    = '{1000, 1000 + 2 * 4096 + 2047, 1000 - 5 * 4096, 1000 - 2049};
+  cand_root   = '{0, 1, 2, 0};
+  cand_gen    = '{1, 2, 3, 4};
+  cand_best   = 0;
+  start_search(1, 0, 3, 0, t, ctx);
+  first_table();
+  finish_search(ctx, 3, 0);
+  check_every_burst(1);
+  search_checks = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_search_held();
+  longint t;
+  int ctx;
+  $display("search_held: a candidate still read at the next burst and one whose windows cross it");
+  cand_valid      = 4'b0111;
+  cand_timing     = '{300, 5400, 1800, 0};
+  cand_cfo        = '{0, 0, 0, 0};
+  cand_root       = '{0, 1, 2, 0};
+  cand_gen        = '{0, 0, 0, 0};
+  cand_best       = 0;
+  sss_delay_of[0] = search_period * 10 + 3000;
+  start_search(3, 4, 8, 0, t, ctx);
+  first_table();
+  finish_search(ctx, 8, 0);
+  check_every_burst(3);
+  if (bursts_seen != 6) fail($sformatf("%0d bursts, expected 6", bursts_seen));
+  sss_delay_of[0] = -1;
+  search_checks   = 0;
+
+  $display("search_held: BURSTS of 1 takes exactly one burst");
+  sss_delay_of[1] = search_period * 10;
+  start_search(1, 4, 9, 0, t, ctx, 1'b0);
+  first_table();
+  finish_search(ctx, 9, 0);
+  check_every_burst(1);
+  sss_delay_of[1] = -1;
+  search_checks   = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_search_nco_commit();
+  longint t;
+  int ctx;
+  $display("search_nco_commit: bursts before the commit boundary are skipped");
+  cand_valid     = 4'b0011;
+  cand_timing    = '{200, 700, 0, 0};
+  cand_cfo       = '{-5000, 3000, 0, 0};
+  cand_root      = '{2, 1, 0, 0};
+  cand_gen       = '{0, 0, 0, 0};
+  cand_best      = 1;
+  search_period  = 3000;
+  start_search(1, 2, 4, 0, t, ctx);
+  first_table();
+  finish_search(ctx, 4, 0);
+  check_every_burst(1);
+  if (first_request_burst != 3)
+    fail($sformatf("first transforms in burst %0d, expected 3", first_request_burst));
+  search_checks = 0;
+
+  $display("search_nco_commit: a commit in the cycle of the burst counts for that burst");
+  search_period = 7680;
+  start_search(1, 2, 5, 0, t, ctx, 1'b0);
+  first_table();
+  finish_search(ctx, 5, 0);
+  check_every_burst(1);
+  if (first_request_burst != 2 || nco_commit_at != burst_start[2])
+    fail($sformatf(
+         "first transforms in burst %0d, commit at %0d, burst 2 at %0d",
+         first_request_burst,
+         nco_commit_at,
+         burst_start[2]
+         ));
+  search_period = 6000;
+  search_checks = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_search_gating();
+  longint t;
+  int ctx;
+  $display("search_gating: GATE_CFG toggled in mid-search, snp_sss reading the grid");
+  cand_valid     = 4'b1011;
+  cand_timing    = '{600, 2000, 0, 3500};
+  cand_cfo       = '{700, -900, 0, 4000};
+  cand_root      = '{1, 1, 0, 2};
+  cand_gen       = '{0, 5, 0, 7};
+  cand_best      = 0;
+  sss_grid_reads = 1'b1;
+  sss_delay      = 3000;
+  start_search(2, 0, 6, 1, t, ctx);
+  fork
+    begin
+      for (int n = 0; n < 12; n++) begin
+        wait_samples(1700);
+        wr(GATE_CFG, 32'(n % 2 == 0));
+      end
+    end
+    first_table();
+  join
+  wr(GATE_CFG, 32'h1);
+  finish_search(ctx, 6, 1);
+  check_every_burst(2);
+  wr(GATE_CFG, 32'h0);
+  sss_grid_reads = 1'b0;
+  sss_delay      = 200;
+  search_checks  = 0;
 endtask
