@@ -146,6 +146,7 @@ module snp_seq_search (
   integer symbol;
   integer window;
   integer match;
+  integer taking;
   integer complete;
   integer pick;
   integer written;
@@ -293,14 +294,14 @@ module snp_seq_search (
   reg [CANDS-1:0] seq_hold;
 
   always @(*) begin
-    for (match = 0; match < CANDS; match = match + 1) begin
-      seq_take[match] = seq_take_now && seq_tab_valid[match];
-      seq_fire[match] = seq_start_fire && seq_start_cand == match[1:0];
-      seq_load_now[match] = seq_take[match] &&
-          (!seq_cand_work[match] || seq_fire[match] && !seq_cand_next[match]);
-      seq_load_next[match] = seq_fire[match] && seq_cand_next[match];
-      seq_load[match] = seq_load_now[match] || seq_load_next[match];
-      seq_hold[match] = seq_take[match] && !seq_load_now[match];
+    for (taking = 0; taking < CANDS; taking = taking + 1) begin
+      seq_take[taking] = seq_take_now && seq_tab_valid[taking];
+      seq_fire[taking] = seq_start_fire && seq_start_cand == taking[1:0];
+      seq_load_now[taking] = seq_take[taking] &&
+          (!seq_cand_work[taking] || seq_fire[taking] && !seq_cand_next[taking]);
+      seq_load_next[taking] = seq_fire[taking] && seq_cand_next[taking];
+      seq_load[taking] = seq_load_now[taking] || seq_load_next[taking];
+      seq_hold[taking] = seq_take[taking] && !seq_load_now[taking];
     end
   end
 
