@@ -91,9 +91,10 @@ First review
      - medium
      - Generation numbers on candidates, requests and SSS work. A
        replacement waits until the old candidate's burst is read.
-     - ``pss_two_cells``, ``pss_lock``, ``sss_stale``; at the top level
-       ``top_search_two_cells``, a known failure for the search
-       sequencing faults in ``doc/known_issues.rst``
+     - ``pss_two_cells``, ``pss_lock``, ``sss_stale``, ``seq_search_held``
+       (no request of a candidate while snp_sss reads it); at the top level
+       ``top_search_two_cells``, which finds both cells but is a known
+       failure for the NCO fault in ``doc/known_issues.rst``
    * - R10
      - A six-word push broken by ``PSLVERR`` or a soft reset had no framing.
      - medium

@@ -155,8 +155,8 @@ the unit is not idle or a request for it is present in that cycle.
    * - ``seq_gate_buf``
      - ``seq_gate_fft``, ``fe_buf_we``
    * - ``seq_gate_grid``
-     - ``fft_out_valid``, ``chest_grid_req``, ``eq_grid_req``, bank pulses,
-       ``!grid_idle``
+     - ``fft_out_valid``, ``chest_grid_req``, ``eq_grid_req``,
+       ``sss_grid_req``, bank pulses, ``!grid_idle``
    * - ``seq_gate_rs``
      - ``chest_rs_start``, ``eq_rs_start``, ``!rs_idle``
    * - ``seq_gate_chest``
@@ -176,6 +176,11 @@ the unit is not idle or a request for it is present in that cycle.
      - ``seq_smp_boundary`` (with ``seq_slot_count``), ``fft_cp_valid``,
        ``fft_out_valid`` with ``fft_out_inverse``, ``chest_trk_valid``,
        ``csr_trk_clear``, ``!trk_idle``
+
+Every grid read request opens the grid gate in its own cycle. snp_grid
+grants a read combinationally and registers it on its gated clock, so a
+request granted while that clock is stopped is lost and its reader waits
+forever.
 
 ``chest_trk_valid`` stands for the valid of the DMRS measurement records of
 snp_chest, whose names the :doc:`microarch` page leaves to snp_chest. The
@@ -277,14 +282,19 @@ is in flight.
        ``seq_search_burst_num`` counting from 0 and stopping at 15.
    * - End of the first period
      - One cycle after ``pss_period_done``, with no valid candidate the
-       search ends. With
-       candidates, ``seq_nco_load`` writes ``pss_cand_cfo[pss_best] << 11``,
-       sign-extended, into the pending ``NCO_INC``.
-   * - Later periods
-     - At each burst start every valid candidate that is not busy is taken.
-       snp_seq registers the table and the window offsets every cycle, so a
-       candidate is taken as the table stood one cycle earlier. If the first table comes after the second burst
-       has started, the candidates are taken then with that burst's start.
+       search ends. With candidates, ``seq_nco_load`` writes
+       ``pss_cand_cfo[pss_best] << 11``, sign-extended, into the pending
+       ``NCO_INC``, which the next boundary commits.
+   * - Takes
+     - From the first burst start at or after that commit (a commit in the
+       cycle of the burst counts), every valid candidate is taken at each
+       burst start until ``SEARCH_CFG.BURSTS`` bursts (0 counts as 1) have
+       been taken. snp_seq registers the table and the window offsets every
+       cycle, so a candidate is taken as the table stood one cycle earlier.
+   * - Held takes
+     - A candidate whose windows of the burst before are not all transformed,
+       or whose ``seq_sss_start`` has not gone out, keeps the new take in a
+       second register set and loads it in the cycle that start goes out.
    * - Windows
      - SSB symbol ``i`` of candidate ``c`` has its window at
        ``burst start + pss_cand_timing[c] + 548 i - A``, with ``A`` the
@@ -294,23 +304,44 @@ is in flight.
    * - Requests
      - A window is requested once the symbol record that covers its last
        sample has arrived, one request per cycle, lowest candidate and
-       symbol first. ``seq_cand_lock[c]`` rises with the first request of
-       ``c``.
+       symbol first. No request of ``c`` is issued from its
+       ``seq_sss_start`` to its ``sss_cand_done``, so snp_sss always reads
+       one burst in its symbol slots. ``seq_cand_lock[c]`` rises with the
+       first request of ``c`` and falls with its ``sss_cand_done``.
    * - snp_sss start
      - When all four transforms of ``c`` are complete and their written
-       flags are set, ``seq_sss_start`` carries the candidate's table fields
-       and ``seq_sss_shift = rnd(pss_cand_cfo[c] - loaded CFO, 12)``
-       saturated to -3 to 3. ``sss_cand_done`` for ``c`` drops its lock.
+       flags are set, ``seq_sss_start`` carries the candidate's table fields,
+       ``seq_sss_shift = rnd(pss_cand_cfo[c] - loaded CFO, 12)`` saturated to
+       -3 to 3, and ``seq_sss_cfo = loaded CFO + 4096 seq_sss_shift``. The
+       sum stays inside 16 bits, because the loaded CFO is within 2.5
+       subcarrier spacings.
    * - End
-     - When every candidate taken in a burst has been read, the search ends
-       if ``SEARCH_CFG.BURSTS`` periods (0 counts as 1) carried requests or
-       ``sss_lead`` is high. ``seq_search_run`` falls with the
-       ``seq_search_end`` pulse.
+     - When no candidate has windows, a held take or a read outstanding, the
+       search ends if ``BURSTS`` bursts have been taken or ``sss_lead`` is
+       high. ``seq_search_run`` falls with the ``seq_search_end`` pulse.
    * - Release
      - After ``sss_job_done`` with the search's context and with no search
        transform outstanding, bank 0 and then bank 1 are released and the
        search finishes with event code 0, its tag and the ``IRQ`` rule of
        other jobs.
+
+The transforms wait for the NCO load instead of the load being moved
+earlier. snp_fe derotates every sample before the input buffer, so a window
+received before the commit cannot be corrected afterwards, and the increment
+changes only at boundaries. The first table is final only about 100 samples
+after the second burst starts, while a PSS can start anywhere in the period
+up to its last 536 samples. With ``SEARCH_PERIOD`` a multiple of the slot and
+``T`` on a slot start, the first take is therefore at burst 2, and the second
+period only accumulates PSS power. A search with ``BURSTS`` of ``n`` takes
+``n + 2`` periods.
+
+Takes are held rather than skipped so that every candidate is transformed in
+every taken burst. A held take needs the two bursts' windows of one candidate
+to be apart, which holds for any ``SEARCH_PERIOD`` above 2,700 samples. A
+request that waits for a read keeps its samples only while the input buffer
+holds them. snp_sss needs up to about 53,000 samples for four candidates, so
+with ``SEARCH_PERIOD`` above about 56,000 samples no request waits. Both
+limits are listed in :doc:`known_issues`.
 
 A search that finds no candidate ends the same way: ``seq_search_end``
 pulses, snp_seq waits for ``sss_job_done`` with the search's context, and
@@ -641,8 +672,8 @@ snp_seq ports
      - 1
      - Unit idle flags
    * - ``fe_buf_we``, ``fft_out_valid``, ``chest_ifft_valid``,
-       ``chest_grid_req``, ``eq_grid_req``, ``chest_rs_start``,
-       ``eq_rs_start``, ``eq_est_req``, ``eq_sym_done``
+       ``chest_grid_req``, ``eq_grid_req``, ``sss_grid_req``,
+       ``chest_rs_start``, ``eq_rs_start``, ``eq_est_req``, ``eq_sym_done``
      - in
      - 1
      - Requests that open gates
@@ -835,11 +866,24 @@ rejection. The checkers in ``dv/sva`` are bound in every test.
      - SSB jobs alone and with a PDSCH, completions from snp_sss, events,
        SSB and PDSCH completions in one cycle
    * - ``seq_search``
-     - Search with three candidates over two transformed bursts, the first
-       table after the second burst has started, NCO load and ``NCO_INC``,
-       window placement, shifts and gain tags from the symbol records,
-       locks, snp_sss start fields, a candidate replaced between bursts, a
-       job behind the search rejected as late, release and event
+     - Search with three candidates over two transformed bursts, NCO load
+       and ``NCO_INC``, window placement, shifts and gain tags from the
+       symbol records, locks, snp_sss start fields, a candidate replaced
+       between bursts, a job behind the search rejected as late, release
+       and event
+   * - ``seq_search_sss_cfo``
+     - ``seq_sss_cfo`` and ``seq_sss_shift`` for shifts of 0, 2 and -1 and
+       one saturated at -3
+   * - ``seq_search_held``
+     - A read that lasts past the next burst start and windows that cross
+       it, every candidate in each of three bursts; ``BURSTS`` of 1 taking
+       exactly one burst
+   * - ``seq_search_nco_commit``
+     - Bursts before the commit boundary not taken, and a commit in the
+       cycle of a burst start taking that burst
+   * - ``seq_search_gating``
+     - ``GATE_CFG.GATING`` toggled through a search with grid reads by the
+       snp_sss stand-in, the grid gate open on every ``sss_grid_req``
    * - ``seq_search_no_candidate``, ``seq_search_early_end``
      - Empty table; ``sss_lead`` ending after one burst with gating on and a
        saturated SSB shift
