@@ -44,30 +44,22 @@ faults of the block against its specification, not of the model.
 
    * - Fault
      - Case
-   * - CFO sent with a search candidate
-     - snp_seq sends each candidate's own PSS CFO on ``seq_sss_cfo``, while
-       the microarchitecture page defines it as the loaded NCO CFO plus
-       4096 ``seq_sss_shift``. In ``top_search_clean_cfo`` (cell 17, 1,229
-       units sent) candidate 3 reports 1,431 against 1,229.
-   * - Candidates taken in the bursts of a search
-     - The search sequencer takes only candidates that are not busy, so a
-       candidate that snp_sss still works on is skipped for a burst, and
-       with ``BURSTS`` of 1 it takes the candidates again at a second
-       burst. The interface page transforms every candidate in every
-       burst and ends after ``BURSTS`` periods with transforms. In
-       ``top_search_pdsch`` the extra burst ends the search at sample
-       182,089, after the PDSCH job's ``T`` of 154,624, so the job is
-       rejected late and the test stops on its watchdog.
-   * - Search under clock gating
-     - With ``GATE_CFG.GATING`` toggled five times in mid-search
-       (``top_search_gating``) the search never ends: no record, no event,
-       ``CTRL`` reads busy and ``SEARCH_STATUS`` reads ``0x0F41``.
    * - Tracked NCO offset one sample late
      - snp_seq applies a tracked ``F`` one sample after the boundary, so the
        NCO step from ``b`` to ``b + 1`` still uses the old increment, while
        the front-end page makes the increment committed at ``b`` take that
        step. Beats differ by one LSB from slot 2 of ``top_track_cfo_ramp``
-       and ``TRK_FREQ`` from slot 4.
+       and ``TRK_FREQ`` from slot 4. The active ``seq_nco_inc`` is
+       registered after the commit, so the search NCO load is one sample
+       late in the same way. Every later sample then carries a constant
+       phase offset of one increment step against the model, and search
+       records differ by one in the SSS metric (word 3 bits 31:16) or the
+       SINR (word 3 bits 15:0) with identity, timing, CFO and RSRP equal
+       (``top_search_clean_cfo``: record 0 metric 2,035 against 2,036).
+       PDSCH beats after a search differ by one LSB
+       (``top_search_pdsch``). With ``seq_nco_inc`` taken from the committed
+       value in the boundary cycle, ``top_search_clean_cfo`` matches the
+       model.
    * - Delay profile alias of the comb DMRS
      - snp_chest streams the LS values of one port, four or six
        subcarriers apart, so the profile repeats every 128 samples, while
@@ -153,10 +145,33 @@ Design limits
      - A search request takes the smaller shift of the symbol records its
        window overlaps and the later record's gain tag, so the part of the
        window before an AGC step is scaled by the wrong gain.
-   * - First search table in the second burst's start cycle
-     - If ``pss_period_done`` comes in the cycle that marks the second burst,
-       the candidates are taken only at the third burst. Not covered by a
-       test.
+   * - Period of a search spent on the NCO load
+     - The first candidates are taken at the first burst after the NCO load
+       commits, so a search with ``BURSTS`` of ``n`` takes ``n + 2``
+       periods (120 ms at the reset values). SSBs received before the commit
+       cannot be corrected, because snp_fe derotates before the input
+       buffer.
+   * - Search period against the snp_sss time
+     - A request of a candidate waits while snp_sss reads its last burst. With
+       ``SEARCH_PERIOD`` below about 56,000 samples and four candidates, it
+       can wait longer than the input buffer holds the window. Not covered by
+       a top-level test.
+   * - Held takes of a short search period
+     - A take held behind open windows assumes that the candidate's windows of
+       two bursts do not overlap, which needs ``SEARCH_PERIOD`` above 2,700
+       samples. The hardware does not check it. The bound checker asserts it
+       (``a_held_windows_ahead``).
+   * - NCO load time in the model
+     - The model writes the NCO load at the burst that ends the first period,
+       the block when the table is final, up to 1,000 cycles later. A
+       boundary between the two, which needs a ``SEARCH_PERIOD`` that is not
+       a multiple of the slot, commits the load one slot earlier in the model,
+       and the first take can differ by a burst.
+   * - Early end against the model
+     - With ``MARGIN`` non-zero the block tests the lead when snp_sss has read
+       the last candidate, the model when its last window is in. A read that
+       ends after the next burst start lets the block take that burst, so its
+       search ends one burst after the model's. No test sets ``MARGIN``.
    * - Measurement FIFO in flops
      - The 32 x 128 FIFO costs 4,096 flops, because a macro needs a record
        split over four writes and an input buffer whose depth the record
@@ -196,10 +211,6 @@ bit-exact model (``make targets``).
        the true identity falls to zero at a residual of 0.117 subcarrier
        spacings and turns negative beyond, while the fine CFO could correct
        up to 0.23.
-   * - NCO commit in the first slot of the second period
-     - The best CFO of the first period commits at the next slot boundary,
-       so SSBs in the first slot of the second period are transformed with
-       the old increment (``top_search_nco_commit``).
    * - Identity found bit
      - The bit is ``M1 > 0``, which the largest of 1,008 noisy metrics
        almost always meets, so wrong identities carry it too.
@@ -220,19 +231,13 @@ Failing tests
    * - ``top_timing_dmrs``
      - Wiener sets against a timing offset (above).
    * - ``top_search_burst``, ``top_search_two_cells``,
-       ``top_search_trial_1``, ``top_search_trial_2``,
-       ``top_search_clean_cfo``
-     - CFO sent with a search candidate, and candidates taken in the bursts
-       of a search (above). Some records also differ by one in the
-       accumulated SSS metric with cell, timing and RSRP equal, which the
-       pages do not settle.
-   * - ``top_search_pdsch``
-     - Candidates taken in the bursts of a search (above).
-   * - ``top_search_gating``
-     - Search under clock gating (above).
-   * - ``top_search_nco_commit``
-     - NCO commit in the first slot of the second period, and the CFO sent
-       with a search candidate (above).
+       ``top_search_pdsch``, ``top_search_gating``,
+       ``top_search_clean_cfo``, ``top_search_nco_commit``,
+       ``top_search_soft_reset_burst``
+     - Tracked NCO offset one sample late (above), through the search NCO
+       load. Every SSB of these tests is found and the search ends, but some
+       records differ from the model by one in the SSS metric or the SINR,
+       and the PDSCH beats after a search by one LSB.
    * - ``top_track_cfo_ramp``, ``top_track_cfo_ramp_random``
      - Tracked NCO offset one sample late (above).
    * - ``top_track_sco``, ``top_track_sco_long``,

@@ -247,13 +247,13 @@ the expected record and the record seen. The hardware reset is followed by
 a ``SEARCH_CFG`` read in its first cycle.
 
 The tests use a ``SEARCH_PERIOD`` of 8 ms (61,440 samples) with the cell's
-burst period set to match, to keep simulated time short. The bursts sit in
-slots 2 and 3 of each period, after the slot boundary at which the NCO load
-of the first period commits. The SSS work of four candidates (about 6.8 ms)
-then starts about 2 ms into the period, so the last candidates are still
-served when the next burst comes. The model serves every candidate at once,
-so it takes every candidate at every burst as the interface page does, and
-a shorter period would only make the block skip more of them.
+burst period set to match, to keep simulated time short. The first
+candidates are taken at burst 2, after the NCO load of the first period has
+committed, so a search with ``BURSTS`` of ``n`` runs ``n + 2`` periods. The
+SSS work of four candidates (about 6.8 ms) fits inside one period. The model
+serves every candidate at once and holds a take behind windows that are
+still open, as the block does, so both transform every candidate in every
+taken burst.
 
 .. list-table::
    :header-rows: 1
@@ -279,13 +279,18 @@ a shorter period would only make the block skip more of them.
        because the NCO keeps the PSS estimate of the search, about 0.03
        subcarrier spacings off.
    * - ``top_search_soft_reset``
-     - A soft reset during the second burst of that schedule. The block
-       must be idle (``CTRL`` 1, no search running, queue empty, no record),
-       an access in the first cycle after the soft reset behaves normally,
-       and the PDSCH pushed again is bit-exact.
+     - A soft reset in the period in which the NCO load commits, with the
+       PDSCH in slot 20 (``search_soft_reset.json``). The block must be idle
+       (``CTRL`` 1, no search running, queue empty, no record), an access in
+       the first cycle after the soft reset behaves normally, and the PDSCH
+       pushed again is bit-exact.
+   * - ``top_search_soft_reset_burst``
+     - The same checks with the soft reset during the first transformed
+       burst of the ``top_search_pdsch`` schedule.
    * - ``top_search_gating``
-     - ``GATE_CFG.GATING`` set and cleared five times during a search, with
-       records bit-exact and all four SSBs found.
+     - ``GATE_CFG.GATING`` set and cleared nine times during a search, once
+       while SSB symbols are transformed, with records bit-exact and all
+       four SSBs found.
    * - ``top_search_trial_1``, ``top_search_trial_2``
      - The first two trials of the cell-search target at -6 dB, shortened
        to 8 ms periods and two SSS bursts, bit-exact against the model.
@@ -294,11 +299,14 @@ a shorter period would only make the block skip more of them.
        within 2 % of a subcarrier spacing.
    * - ``top_search_nco_commit``
      - The same cell with its bursts in the slot that starts each period,
-       before the NCO load commits. Known failure, see :doc:`known_issues`.
+       where the SSBs of the second period's first slot come before the NCO
+       load commits. All
+       four SSBs are found with the CFO within 5 % of a subcarrier spacing.
 
-``top_ssb_job`` and ``top_search_soft_reset`` are must-pass. The other
-search tests are registered as known failures, with the block faults that
-they show listed in :doc:`known_issues`.
+``top_ssb_job``, ``top_search_soft_reset``, ``top_search_trial_1`` and
+``top_search_trial_2`` are must-pass. The other search tests find every SSB
+but are registered as known failures, because the search NCO load reaches
+snp_fe one sample late (see :doc:`known_issues`).
 
 Cell-search target
 ~~~~~~~~~~~~~~~~~~
@@ -311,8 +319,9 @@ trial draws from its seed (1 to 200) a cell identity, a CFO uniform in
 ±2.5 subcarrier spacings, a start of the burst set within the first period
 and one of the three profiles (static, no Doppler), at -6 dB SNR per
 antenna, with the upconversion phase at 2,140 MHz. The search runs with the
-reset values of ``THRESHOLD`` and ``MARGIN`` for one detection period and
-three SSS periods, which is four bursts. The record with the largest
+reset values of ``THRESHOLD`` and ``MARGIN`` for one detection period, the
+period in which the NCO load commits and two SSS periods, which is four
+bursts. The record with the largest
 accumulated SSS metric is the search's answer. A trial is correct when that
 record has its found bit set and names the identity, SSB index and
 half-frame of an SSB transmitted within 16 samples of its word 1, and its
