@@ -57,9 +57,9 @@ faults of the block against its specification, not of the model.
        SINR (word 3 bits 15:0) with identity, timing, CFO and RSRP equal
        (``top_search_clean_cfo``: record 0 metric 2,035 against 2,036).
        PDSCH beats after a search differ by one LSB
-       (``top_search_pdsch``). With ``seq_nco_inc`` taken from the committed
-       value in the boundary cycle, ``top_search_clean_cfo`` matches the
-       model.
+       (``top_search_pdsch``). A trial build that took ``seq_nco_inc`` from
+       the committed value in the boundary cycle matched the model in
+       ``top_search_clean_cfo`` and ``top_search_soft_reset_burst``.
    * - Delay profile alias of the comb DMRS
      - snp_chest streams the LS values of one port, four or six
        subcarriers apart, so the profile repeats every 128 samples, while
