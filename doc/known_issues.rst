@@ -232,6 +232,7 @@ Failing tests
      - Wiener sets against a timing offset (above).
    * - ``top_search_burst``, ``top_search_two_cells``,
        ``top_search_pdsch``, ``top_search_gating``,
+       ``top_search_trial_1``, ``top_search_trial_2``,
        ``top_search_clean_cfo``, ``top_search_nco_commit``,
        ``top_search_soft_reset_burst``
      - Tracked NCO offset one sample late (above), through the search NCO

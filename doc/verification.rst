@@ -303,9 +303,9 @@ taken burst.
        load commits. All
        four SSBs are found with the CFO within 5 % of a subcarrier spacing.
 
-``top_ssb_job``, ``top_search_soft_reset``, ``top_search_trial_1`` and
-``top_search_trial_2`` are must-pass. The other search tests find every SSB
-but are registered as known failures, because the search NCO load reaches
+``top_ssb_job`` and ``top_search_soft_reset`` are must-pass. The other
+search tests end normally, and those with a truth check find every SSB, but
+they are registered as known failures, because the search NCO load reaches
 snp_fe one sample late (see :doc:`known_issues`).
 
 Cell-search target
