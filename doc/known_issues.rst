@@ -204,7 +204,7 @@ bit-exact model (``make targets``).
        weakest entry, whose metric is a ratio of accumulated sums. At -6
        dB the best noise peak of a 20 ms period reaches a ratio of about 15,
        above a true SSB's accumulated ratio of about 12, so true candidates
-       are replaced every period. In 102 of the 105 missed trials of
+       are replaced every period. In 102 of the 106 missed trials of
        ``make targets`` no record lies on a transmitted SSB.
    * - SSS metric against residual CFO
      - The metric is the real part of the coherent sum, so the metric of
@@ -268,11 +268,13 @@ Checks not met or not run
    * - Check
      - State
    * - Cell-search target
-     - Missed after one attempt at the algorithm: 47.5 % of 200 trials with
-       the correct identity and SSB index within four bursts and 45.0 %
+     - Missed after one attempt at the algorithm: 47.0 % of 200 trials with
+       the correct identity and SSB index within four bursts and 44.5 %
        with a residual CFO under 2 % of a subcarrier spacing, against 90 %
        for each (``make targets``, on the bit-exact model, because 200
-       trials of four 20 ms bursts are far too slow on the RTL).
+       trials of four 20 ms bursts are far too slow on the RTL). The four
+       bursts are the detection period, the period in which the NCO load
+       commits and two SSS periods.
    * - Power
      - 121.4 mW for the full-allocation slot against 20 mW (``make power``).
        The combinational part includes 42.6 mW in the synthesis buffers

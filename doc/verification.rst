@@ -339,16 +339,17 @@ every trial is kept in ``build/targets/search.json``.
      - Measured
    * - Correct identity and SSB index
      - at least 90 %
-     - 47.5 %
+     - 47.0 %
    * - Residual CFO under 2 % of a subcarrier spacing
      - at least 90 %
-     - 45.0 %
+     - 44.5 %
 
-The run took 1,366 s with two jobs on a loaded machine. The target is missed, and the model
+The run took 1,181 s with two jobs on a loaded machine. The target is missed, and the model
 follows the snp_pss and snp_sss pages, so the misses are the algorithm's.
-Of the 105 missed trials, 102 have no record on a transmitted SSB (within
+Of the 106 missed trials, 102 have no record on a transmitted SSB (within
 16 samples), because noise peaks displaced the true PSS candidates. The
-other 3 have a record on a transmitted SSB that names a wrong identity.
+other 4 have a record on a transmitted SSB that names a wrong identity or
+SSB index.
 The weaknesses found are listed in :doc:`known_issues`.
 ``scripts/targets.py --snr`` repeats the trials at another SNR to
 characterize the search. Such a run never passes, because it is not the
