@@ -57,20 +57,6 @@ faults of the block against its specification, not of the model.
 
    * - Fault
      - Case
-   * - CFO sent with a search candidate
-     - snp_seq sends each candidate's own PSS CFO on ``seq_sss_cfo``, while
-       the microarchitecture page defines it as the loaded NCO CFO plus
-       4096 ``seq_sss_shift``. In ``top_search_clean_cfo`` (cell 17, 1,229
-       units sent) candidate 3 reports 1,431 against 1,229.
-   * - Candidates taken in the bursts of a search
-     - The search sequencer takes only candidates that are not busy, so a
-       candidate that snp_sss still works on is skipped for a burst, and
-       with ``BURSTS`` of 1 it takes the candidates again at a second
-       burst. The interface page transforms every candidate in every
-       burst and ends after ``BURSTS`` periods with transforms. In
-       ``top_search_pdsch`` the extra burst ends the search at sample
-       182,089, after the PDSCH job's ``T`` of 154,624, so the job is
-       rejected late and the test stops on its watchdog.
    * - SSB jobs under clock gating
      - With ``GATE_CFG.GATING`` set and DRX off, an SSB job never writes
        its record or its event and ``CTRL`` stays busy
@@ -87,10 +73,6 @@ faults of the block against its specification, not of the model.
        rule that every gate is open from the cycle before ``seq_srst`` rises
        to the cycle after it falls (``top_soft_reset_gating``). It also
        stops ``top_drx_soft_reset``.
-   * - Search under clock gating
-     - With ``GATE_CFG.GATING`` toggled five times in mid-search
-       (``top_search_gating``) the search never ends: no record, no event,
-       ``CTRL`` reads busy and ``SEARCH_STATUS`` reads ``0x0F41``.
    * - ``NCO_INC`` committed by software one sample late
      - snp_seq sees only the active copy of ``NCO_INC``, which changes in the
        cycle after the commit, so for a software write the NCO step from
@@ -171,10 +153,33 @@ Design limits
      - A search request takes the smaller shift of the symbol records its
        window overlaps and the later record's gain tag, so the part of the
        window before an AGC step is scaled by the wrong gain.
-   * - First search table in the second burst's start cycle
-     - If ``pss_period_done`` comes in the cycle that marks the second burst,
-       the candidates are taken only at the third burst. Not covered by a
-       test.
+   * - Period of a search spent on the NCO load
+     - The first candidates are taken at the first burst after the NCO load
+       commits, so a search with ``BURSTS`` of ``n`` takes ``n + 2``
+       periods (120 ms at the reset values). SSBs received before the commit
+       cannot be corrected, because snp_fe derotates before the input
+       buffer.
+   * - Search period against the snp_sss time
+     - A request of a candidate waits while snp_sss reads its last burst. With
+       ``SEARCH_PERIOD`` below about 56,000 samples and four candidates, it
+       can wait longer than the input buffer holds the window. Not covered by
+       a top-level test.
+   * - Held takes of a short search period
+     - A take held behind open windows assumes that the candidate's windows of
+       two bursts do not overlap, which needs ``SEARCH_PERIOD`` above 2,700
+       samples. The hardware does not check it. The bound checker asserts it
+       (``a_held_windows_ahead``).
+   * - NCO load time in the model
+     - The model writes the NCO load at the burst that ends the first period,
+       the block when the table is final, up to 1,000 cycles later. A
+       boundary between the two, which needs a ``SEARCH_PERIOD`` that is not
+       a multiple of the slot, commits the load one slot earlier in the model,
+       and the first take can differ by a burst.
+   * - Early end against the model
+     - With ``MARGIN`` non-zero the block tests the lead when snp_sss has read
+       the last candidate, the model when its last window is in. A read that
+       ends after the next burst start lets the block take that burst, so its
+       search ends one burst after the model's. No test sets ``MARGIN``.
    * - Measurement FIFO in flops
      - The 32 x 128 FIFO costs 4,096 flops, because a macro needs a record
        split over four writes and an input buffer whose depth the record
@@ -254,10 +259,6 @@ bit-exact model (``make targets``).
        -6,558 against -6,144, outside the test's 410 units. The hypothesis
        is therefore chosen on the plain power, which reads -6,186, and the
        bias itself is not removed.
-   * - NCO commit in the first slot of the second period
-     - The best CFO of the first period commits at the next slot boundary,
-       so SSBs in the first slot of the second period are transformed with
-       the old increment (``top_search_nco_commit``).
    * - Found-bit factors
      - The factors ``K(B)`` of the found bit come from the statistics of
        1,008 noise metrics per candidate, not from trials. A true cell whose
@@ -278,19 +279,14 @@ Failing tests
        symbol and miss the latency check (see above). Every beat is
        bit-exact.
    * - ``top_search_burst``, ``top_search_two_cells``,
+       ``top_search_pdsch``, ``top_search_gating``,
        ``top_search_trial_1``, ``top_search_trial_2``,
-       ``top_search_clean_cfo``
-     - CFO sent with a search candidate, and candidates taken in the bursts
-       of a search (above). Some records also differ by one in the
-       accumulated SSS metric with cell, timing and RSRP equal, which the
-       pages do not settle.
-   * - ``top_search_pdsch``
-     - Candidates taken in the bursts of a search (above).
-   * - ``top_search_gating``
-     - Search under clock gating (above).
-   * - ``top_search_nco_commit``
-     - NCO commit in the first slot of the second period, and the CFO sent
-       with a search candidate (above).
+       ``top_search_clean_cfo``, ``top_search_nco_commit``,
+       ``top_search_soft_reset_burst``
+     - Tracked NCO offset one sample late (above), through the search NCO
+       load. Every SSB of these tests is found and the search ends, but some
+       records differ from the model by one in the SSS metric or the SINR,
+       and the PDSCH beats after a search by one LSB.
    * - ``top_track_cfo_ramp``, ``top_track_cfo_ramp_random``
      - Every beat matches the model and ``NCO_INC + F`` ends 23.5 Hz from
        the CFO, but 25,279 of 230,400 LLR signs are wrong (11.0 % against
@@ -336,7 +332,8 @@ Checks not met or not run
        65.5 % with a residual CFO under 2 % of a subcarrier spacing, against
        90 % for each (``make targets`` at commit 8dcc78a, on the bit-exact
        model, because 200 trials of four 20 ms bursts are far too slow on
-       the RTL). The first attempt measured 47.5 % and 45.0 %. Of the 53
+       the RTL), measured before the search sequencing took its first SSS
+       burst only after the NCO load commits. The first attempt measured 47.5 % and 45.0 %. Of the 53
        wrong answers, 43 have no record on a transmitted SSB (PSS detection
        in one period, above). :doc:`verification` breaks the misses down.
    * - Power
