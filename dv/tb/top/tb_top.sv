@@ -21,6 +21,7 @@ module tb_top;
   string stim_path;
   bit in_reset = 1'b1;
   longint reset_edge = 0;
+  bit setup_applied = 1'b0;
 
   // 76.8 MHz
   always #6.510 clk = ~clk;
@@ -93,15 +94,80 @@ module tb_top;
     end
   end
 
+  // Register writes and reads of a power schedule, as address=value items in hex
+  task automatic power_writes(string list);
+    string        item;
+    bit    [11:0] address;
+    bit    [31:0] value;
+    bit           error;
+    item = "";
+    for (int index = 0; index <= list.len(); index++) begin
+      if (index < list.len() && list[index] != ",") begin
+        item = {item, list.substr(index, index)};
+        continue;
+      end
+      if ($sscanf(item, "%h=%h", address, value) != 2) begin
+        fail($sformatf("power: bad +power_writes item '%s'", item));
+        $display("TEST FAILED: %s, power schedule", test);
+        $finish;
+      end
+      item = "";
+      apb.write(address, value, error);
+      // Stop at once, because the schedule means nothing without this register
+      if (error) begin
+        fail($sformatf("power: write %03h = %08h returned pslverr", address, value));
+        $display("TEST FAILED: %s, power schedule", test);
+        $finish;
+      end
+      note($sformatf("power: write %03h = %08h", address, value));
+    end
+  endtask
+
+  task automatic power_reads(string list, string when);
+    string        item;
+    bit    [11:0] address;
+    bit    [31:0] value;
+    bit           error;
+    item = "";
+    for (int index = 0; index <= list.len(); index++) begin
+      if (index < list.len() && list[index] != ",") begin
+        item = {item, list.substr(index, index)};
+        continue;
+      end
+      void'($sscanf(item, "%h", address));
+      item = "";
+      apb.read(address, value, error);
+      if (error) begin
+        fail($sformatf("power: read %03h returned pslverr", address));
+        $display("TEST FAILED: %s, power schedule", test);
+        $finish;
+      end
+      note($sformatf("power: read %03h = %0d %s the window", address, value, when));
+    end
+  endtask
+
   // Activity dump window for power analysis
   initial begin : power_window
     string   dump_path;
+    string   writes;
+    string   reads;
     longint  dump_start;
     longint  dump_cycles;
     realtime dump_begin;
     if ($value$plusargs("power_dump=%s", dump_path)) begin
       if (!$value$plusargs("power_start=%d", dump_start)) dump_start = 0;
       if (!$value$plusargs("power_cycles=%d", dump_cycles)) dump_cycles = 76800;
+      if (!$value$plusargs("power_reads=%s", reads)) reads = "";
+      if ($value$plusargs("power_writes=%s", writes)) begin
+        wait (setup_applied);
+        power_writes(writes);
+      end
+
+      // Read the counters well ahead of the window, so that the access has settled
+      if (reads != "") begin
+        do @(posedge clk); while (trx == null || trx.captured < dump_start - 200);
+        power_reads(reads, "before");
+      end
       do @(posedge clk); while (trx == null || trx.captured < dump_start);
       dump_begin = $realtime;
       $dumpfile(dump_path);
@@ -113,7 +179,6 @@ module tb_top;
            sink.accepted
            ));
       repeat (dump_cycles) @(posedge clk);
-      // End the run with the window, because the SAIF writer closes its file only at the end
       note($sformatf(
            "power: window closes after %0d cycles, %0.3f ns to %0.3f ns, sample %0d, %0d beats accepted, %0d errors",
            dump_cycles,
@@ -123,6 +188,12 @@ module tb_top;
            sink.accepted,
            errors
            ));
+
+      // Read the counters and end the run, because the SAIF writer closes its file only at the end
+      if (reads != "") begin
+        power_reads(reads, "after");
+        note($sformatf("power: run ends at %0.3f ns", $realtime));
+      end
       $finish;
     end
   end
@@ -331,6 +402,7 @@ module tb_top;
     $fclose(handle);
     note($sformatf("setup: %0d jobs from %s, %0d to be rejected", job_words.size(), path, rejections
          ));
+    setup_applied = 1'b1;
   endtask
 
   // Read event records until the FIFO is empty and compare them with the model
