@@ -84,10 +84,12 @@ pnr:
 	@echo "pnr: $(DESIGN) into $(SYN_HOME)/pnr_$(SYN_UNIT)"
 	$(FLOW) WORK_HOME=$(SYN_HOME)/pnr_$(SYN_UNIT) finish
 
-# Power at the typical corner, with activity from the top-level testbench
+# Power at the typical corner, with activity from the top-level testbench.
+# NETLIST measures a netlist outside SYN_WORK, and NETLIST_COMMIT names its RTL.
 SCHEDULE ?= full
 
 .PHONY: power
 power:
 	$(FLOW_CHECK)
-	DESIGN=$(DESIGN) SYN_WORK=$(SYN_HOME) bash syn/power.sh $(SCHEDULE)
+	DESIGN=$(DESIGN) SYN_WORK=$(SYN_HOME) $(if $(NETLIST),NETLIST=$(abspath $(NETLIST))) \
+	  $(if $(NETLIST_COMMIT),NETLIST_COMMIT=$(NETLIST_COMMIT)) bash syn/power.sh $(SCHEDULE)

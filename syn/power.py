@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Power flow steps: traced build, activity mapping and summary"""
 import argparse
+import collections
+import math
 import os
 import re
 import shutil
@@ -78,10 +80,21 @@ def window_of(log_path):
     if not start:
         raise SystemExit(f"power: cannot parse '{opened}'")
     cycles, begin, end, end_sample, beats, errors = match.groups()
-    return {"cycles": int(cycles), "begin_ps": round(float(begin) * 1000),
-            "end_ps": round(float(end) * 1000), "start_sample": int(start.group(1)),
-            "end_sample": int(end_sample), "beats": int(beats) - int(start.group(2)),
-            "errors": int(errors)}
+    window = {"cycles": int(cycles), "begin_ps": round(float(begin) * 1000),
+              "end_ps": round(float(end) * 1000), "start_sample": int(start.group(1)),
+              "end_sample": int(end_sample), "beats": int(beats) - int(start.group(2)),
+              "errors": int(errors), "run_end_ps": None, "reads": {}}
+
+    # Registers read around the window, and the end of the run after the reads
+    with open(log_path, errors="replace") as handle:
+        for line in handle:
+            found = re.search(r"power: read (\w+) = (\d+) (before|after) the window", line)
+            if found:
+                window["reads"].setdefault(found.group(1), {})[found.group(3)] = int(found.group(2))
+            found = re.search(r"power: run ends at ([\d.]+) ns", line)
+            if found:
+                window["run_end_ps"] = round(float(found.group(1)) * 1000)
+    return window
 
 
 # SAIF reading
@@ -302,8 +315,11 @@ def activity(arguments):
     if scale != "1ps":
         raise SystemExit(f"power: SAIF timescale {scale}, expected 1ps")
     # This Verilator counts DURATION from time zero, a later one may count from the dump start
-    if abs(int(header["DURATION"]) - window["end_ps"]) > 1000 and \
-            abs(int(header["DURATION"]) - duration) > 1000:
+    # The reads after the window, if any, lengthen the dump by a few cycles
+    ends = [window["end_ps"], duration]
+    if window["run_end_ps"] is not None:
+        ends += [window["run_end_ps"], window["run_end_ps"] - window["begin_ps"]]
+    if min(abs(int(header["DURATION"]) - end) for end in ends) > 1000:
         raise SystemExit(f"power: SAIF duration {header['DURATION']} matches neither the window "
                          f"end nor its length")
     print(f"power: {len(records)} signal bits in {arguments.saif}, window {duration} ps "
@@ -402,6 +418,8 @@ def activity(arguments):
         handle.write(f"window_samples {window['start_sample']} {window['end_sample']}\n")
         handle.write(f"window_beats {window['beats']}\n")
         handle.write(f"window_errors {window['errors']}\n")
+        for address, values in sorted(window["reads"].items()):
+            handle.write(f"read_{address} {values.get('before', -1)} {values.get('after', -1)}\n")
         handle.write(f"saif_bits {len(bits)}\n")
         handle.write(f"netlist_driven_nets {len(drivers)}\n")
         handle.write(f"mapped_pins {len(mapped)}\n")
@@ -413,6 +431,316 @@ def activity(arguments):
         print("power: no register output matched the simulation names")
         return 1
     return 0
+
+
+# Liberty facts for the breakdown: area, pin capacitance, and the internal
+# power, input capacitance and leakage of one buffer
+def read_liberty_cells(paths, buffer_name):
+    areas = {}
+    capacitance = {}
+    clock_pins = set()
+    buffer = {"tables": [], "capacitance": None, "leakage": None}
+    for path in paths:
+        cell = pin = None
+        table = None
+        with open(path, errors="replace") as handle:
+            for line in handle:
+                match = re.match(r"\s*cell\s*\(\s*\"?([\w$]+)\"?\s*\)", line)
+                if match:
+                    cell, pin = match.group(1), None
+                    continue
+                if cell is None:
+                    continue
+                match = re.match(r"\s*area\s*:\s*([\d.eE+-]+)", line)
+                if match and pin is None:
+                    areas[cell] = float(match.group(1))
+                    continue
+                match = re.match(r"\s*(?:pin|bus)\s*\(\s*\"?([\w$]+)", line)
+                if match:
+                    pin = match.group(1)
+                    continue
+                match = re.match(r"\s*capacitance\s*:\s*([\d.eE+-]+)", line)
+                if match and pin:
+                    capacitance[(cell, pin)] = float(match.group(1))
+                    if cell == buffer_name and pin == "A":
+                        buffer["capacitance"] = float(match.group(1))
+                    continue
+                if pin and re.match(r"\s*clock\s*:\s*\"?true", line):
+                    clock_pins.add((cell, pin))
+                    continue
+                if cell != buffer_name:
+                    continue
+                match = re.match(r"\s*cell_leakage_power\s*:\s*([\d.eE+-]+)", line)
+                if match:
+                    buffer["leakage"] = float(match.group(1))
+                    continue
+                match = re.match(r"\s*(rise_power|fall_power)\s*\(", line)
+                if match:
+                    table = {"index_1": None, "index_2": None, "values": [], "open": False}
+                    buffer["tables"].append(table)
+                    continue
+                if table is not None:
+                    match = re.match(r"\s*(index_1|index_2)\s*\(\s*\"([^\"]+)\"", line)
+                    if match:
+                        table[match.group(1)] = [float(value) for value in match.group(2).split(",")]
+                        continue
+                    if re.match(r"\s*values\s*\(", line):
+                        table["open"] = True
+                    if table["open"]:
+                        for row in re.findall(r"\"([^\"]+)\"", line):
+                            table["values"].append([float(value) for value in row.split(",")])
+                        if ");" in line:
+                            table = None
+    return areas, capacitance, clock_pins, buffer
+
+
+def interpolate(axis, value):
+    """Lower index and weight of value on a table axis, clamped to its ends."""
+    if value <= axis[0]:
+        return 0, 0.0
+    for index in range(len(axis) - 1):
+        if value <= axis[index + 1]:
+            return index, (value - axis[index]) / (axis[index + 1] - axis[index])
+    return len(axis) - 2, 1.0
+
+
+def table_value(table, slew, load):
+    row, row_weight = interpolate(table["index_1"], slew)
+    column, column_weight = interpolate(table["index_2"], load)
+    values = table["values"]
+    top = values[row][column] * (1 - column_weight) + values[row][column + 1] * column_weight
+    bottom = values[row + 1][column] * (1 - column_weight) + values[row + 1][column + 1] * column_weight
+    return top * (1 - row_weight) + bottom * row_weight
+
+
+def read_connections(path, outputs):
+    """Cell, input bits and output bits of every instance in the netlist."""
+    widths = {}
+    instances = {}
+    aliases = []
+    cell = instance = None
+    inputs = outs = None
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            if instance is None:
+                match = DECLARATION.match(line)
+                if match:
+                    if match.group(2) is not None:
+                        widths[verilog_name(match.group(4))] = (int(match.group(2)),
+                                                                int(match.group(3)))
+                    continue
+                match = ASSIGN.match(line)
+                if match:
+                    aliases.append((match.group(1), match.group(2)))
+                    continue
+                match = CELL_START.match(line)
+                if match and match.group(1) not in ("module", "assign"):
+                    cell, instance = match.group(1), verilog_name(match.group(2))
+                    inputs, outs = [], []
+                continue
+            if line.strip().startswith(");"):
+                instances[instance] = (cell, inputs, outs)
+                cell = instance = None
+                continue
+            match = PIN.match(line)
+            if match:
+                target = outs if match.group(1) in outputs.get(cell, ()) else inputs
+                target.append(match.group(2))
+    # Expand the references once the widths are known
+    for name, (cell, inputs, outs) in instances.items():
+        instances[name] = (cell, [bit for reference in inputs for bit in expand(reference, widths) if bit],
+                           [bit for reference in outs for bit in expand(reference, widths) if bit])
+    alias_bits = []
+    for target, source in aliases:
+        targets = expand(target, widths)
+        sources = expand(source, widths)
+        if len(targets) == len(sources):
+            alias_bits += [(a, b) for a, b in zip(targets, sources) if a and b]
+    return instances, alias_bits
+
+
+def top_units(top_file):
+    """Instance name of every unit in the top level, mapped to its module."""
+    units = {}
+    with open(top_file) as handle:
+        for line in handle:
+            match = re.match(r"\s*(snp_\w+)\s+(u_\w+)\s*\(", line)
+            if match:
+                units[match.group(2)] = match.group(1)
+    return units
+
+
+def unit_of(instance, units):
+    head = instance.split(".")[0]
+    if head == instance:
+        return "top level"
+    if head.startswith("u_gate_"):
+        return "clock gates"
+    return units.get(head, head)
+
+
+SEQUENTIAL = re.compile(r"^(sg13g2_df|sg13g2_sdf|sg13g2_dl|RM_)")
+
+
+def signal_of(instance):
+    """RTL signal of a register instance, without bit and word indices."""
+    name = instance.split("$_")[0]
+    return re.sub(r"(\[\d+\])+$", "", name)
+
+
+def breakdown(arguments):
+    """Power by unit and register group, and the clock-tree estimate."""
+    failures = []
+    areas, capacitance, clock_pins, buffer = read_liberty_cells(arguments.liberty,
+                                                                arguments.clock_buffer)
+    if not buffer["tables"] or buffer["capacitance"] is None or buffer["leakage"] is None:
+        raise SystemExit(f"power: no power tables for {arguments.clock_buffer} in the libraries")
+    outputs = read_liberty_outputs(arguments.liberty)
+    units = top_units(arguments.top)
+    print(f"power: reading the connections of {arguments.netlist}", flush=True)
+    connections, aliases = read_connections(arguments.netlist, outputs)
+
+    # Power of the cells left after buffer removal
+    power = {}
+    register_activity = {}
+    with open(os.path.join(arguments.dir, "instances.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) not in (6, 8):
+                raise SystemExit(f"power: cannot parse '{line.strip()}' in instances.txt")
+            power[fields[0]] = (fields[1], float(fields[5]))
+            if len(fields) == 8:
+                register_activity[fields[0]] = (float(fields[6]), float(fields[7]))
+    missing = [name for name in power if name not in connections]
+    if missing:
+        failures.append(f"{len(missing)} instances of the power report are not in the netlist, "
+                        f"for example {missing[0]}")
+
+    # Drivers of every net bit, through the assigns
+    drivers = {}
+    for name, (cell, inputs, outs) in connections.items():
+        for bit in outs:
+            drivers[bit] = name
+    for target, source in aliases:
+        if source in drivers and target not in drivers:
+            drivers[target] = drivers[source]
+
+    # Clock nets and the drivers of gated clocks
+    clock_nets = []
+    with open(os.path.join(arguments.dir, "clock_nets.txt")) as handle:
+        for line in handle:
+            fields = line.split()
+            if fields and fields[0] == "net" and len(fields) == 6:
+                clock_nets.append({"net": fields[1], "driver": fields[2], "kind": fields[3],
+                                   "density": float(fields[4]), "duty": float(fields[5]),
+                                   "sinks": {}})
+            elif fields and fields[0] == "sink" and len(fields) == 4 and clock_nets:
+                clock_nets[-1]["sinks"][(fields[1], fields[2])] = int(fields[3])
+            elif fields:
+                raise SystemExit(f"power: cannot parse '{line.strip()}' in clock_nets.txt")
+    if not clock_nets:
+        failures.append("no clock net in clock_nets.txt")
+    clock_drivers = {entry["driver"].rpartition("/")[0] for entry in clock_nets
+                     if entry["kind"] != "port"}
+
+    # Charge every combinational cell to the unit of the nearest register or
+    # macro that it feeds, searching backwards from all of them at once
+    label = {}
+    queue = collections.deque()
+    for name, (cell, _, _) in connections.items():
+        if SEQUENTIAL.match(cell):
+            label[name] = unit_of(name, units)
+            queue.append(name)
+    while queue:
+        name = queue.popleft()
+        for bit in connections[name][1]:
+            source = drivers.get(bit)
+            if source is None or source in label:
+                continue
+            label[source] = label[name]
+            queue.append(source)
+
+    table = {}
+    total = 0.0
+    for name, (cell, value) in power.items():
+        unit = label.get(name, "ports only")
+        if SEQUENTIAL.match(cell):
+            kind = "macro" if cell.startswith("RM_") else "sequential"
+        elif name in clock_drivers:
+            kind = "clock"
+        else:
+            kind = "combinational"
+        entry = table.setdefault(unit, {})
+        count, sum_power = entry.get(kind, (0, 0.0))
+        entry[kind] = (count + 1, sum_power + value)
+        total += value
+
+    # Register groups by RTL signal
+    groups = {}
+    for name, (cell, value) in power.items():
+        if not SEQUENTIAL.match(cell) or cell.startswith("RM_") or "$_" not in name:
+            continue
+        group = groups.setdefault(signal_of(name), [0, 0.0, 0.0, 0.0])
+        clock, output = register_activity.get(name, (0.0, 0.0))
+        group[0] += 1
+        group[1] += value
+        group[2] += clock
+        group[3] += output
+
+    # Clock tree: a buffer per fanout sinks at every level, each switching at
+    # the rate of its clock, with wire for every sink and buffer input
+    cell_area = sum(areas.get(cell, 0.0) for cell, _ in power.values())
+    all_sinks = sum(sum(entry["sinks"].values()) for entry in clock_nets)
+    core_area = cell_area / (arguments.utilization / 100.0)
+    wire_per_pin = math.sqrt(core_area / max(all_sinks, 1))
+    voltage = arguments.voltage
+    fanout = arguments.fanout
+    estimate = []
+    for entry in clock_nets:
+        sinks = sum(entry["sinks"].values())
+        sink_load = sum(count * capacitance.get(key, 0.0) for key, count in entry["sinks"].items())
+        levels = []
+        count = sinks
+        while True:
+            count = -(-count // fanout)
+            levels.append(count)
+            if count <= 1:
+                break
+        buffers = sum(levels)
+        leaf_load = sink_load / max(sinks, 1) * fanout + fanout * wire_per_pin * arguments.wire_cap
+        energy = sum(table_value(item, arguments.slew, leaf_load) for item in buffer["tables"]) \
+            / len(buffer["tables"])
+        added_load = buffers * buffer["capacitance"] + (sinks + buffers) * wire_per_pin * arguments.wire_cap
+        # A port drives the root net, so no cell in the report carries its sink load
+        if entry["kind"] == "port":
+            added_load += sink_load
+        rate = entry["density"]
+        internal = buffers * energy * 1e-12 * rate
+        switching = 0.5 * added_load * 1e-12 * voltage * voltage * rate
+        leakage = buffers * buffer["leakage"] * 1e-12
+        estimate.append((entry["net"], entry["driver"], sinks, buffers, rate,
+                         internal, switching, leakage, unit_of(entry["net"], units)))
+
+    with open(os.path.join(arguments.dir, "breakdown.txt"), "w") as handle:
+        handle.write(f"attributed {len(power)} {total:.6e}\n")
+        for unit in sorted(table):
+            for kind, (count, value) in sorted(table[unit].items()):
+                handle.write(f"unit {unit.replace(' ', '_')} {kind} {count} {value:.6e}\n")
+        ranked = sorted(groups.items(), key=lambda item: -item[1][1])
+        for signal, (bits, value, clock, output) in ranked[:arguments.top_groups]:
+            handle.write(f"register_group {signal} {unit_of(signal, units).replace(' ', '_')} {bits} "
+                         f"{value:.6e} {clock / bits:.6e} {output / bits:.6e}\n")
+        handle.write(f"clock_method {arguments.clock_buffer} {fanout} {arguments.slew} "
+                     f"{wire_per_pin:.3f} {arguments.wire_cap:.6e} {core_area:.1f} {all_sinks}\n")
+        for net, driver, sinks, buffers, rate, internal, switching, leakage, unit in estimate:
+            handle.write(f"clock_net {net} {driver} {sinks} {buffers} {rate:.6e} {internal:.6e} "
+                         f"{switching:.6e} {leakage:.6e}\n")
+        for failure in failures:
+            handle.write(f"failure {failure}\n")
+    print(f"power: {len(power)} instances charged to {len(table)} units, "
+          f"{sum(item[3] for item in estimate)} clock buffers estimated on {len(estimate)} clock nets",
+          flush=True)
+    return 1 if failures else 0
 
 
 def read_pairs(path):
@@ -462,6 +790,57 @@ def unannotated_kinds(path, macros):
     return kinds
 
 
+def unit_label(text):
+    """Row name of a unit as written by the breakdown step, with its spaces back."""
+    return text.replace("_", " ") if text in ("top_level", "clock_gates", "ports_only") else text
+
+
+def read_breakdown(path, failures):
+    """Units, register groups and clock-tree estimate from the breakdown step."""
+    result = {"units": {}, "groups": [], "clock": [], "method": None, "attributed": None}
+    if not os.path.isfile(path):
+        failures.append(f"no breakdown at {path}")
+        return result
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "attributed" and len(fields) == 3:
+                result["attributed"] = (int(fields[1]), float(fields[2]))
+            elif fields[0] == "unit" and len(fields) == 5:
+                result["units"].setdefault(unit_label(fields[1]), {})[fields[2]] = \
+                    (int(fields[3]), float(fields[4]))
+            elif fields[0] == "register_group" and len(fields) == 7:
+                result["groups"].append((fields[1], unit_label(fields[2]), int(fields[3]),
+                                         float(fields[4]), float(fields[5]), float(fields[6])))
+            elif fields[0] == "clock_method" and len(fields) == 8:
+                result["method"] = fields[1:]
+            elif fields[0] == "clock_net" and len(fields) == 9:
+                result["clock"].append((fields[1], fields[2], int(fields[3]), int(fields[4]),
+                                        float(fields[5]), float(fields[6]), float(fields[7]),
+                                        float(fields[8])))
+            elif fields[0] == "failure":
+                failures.append(" ".join(fields[1:]))
+            else:
+                failures.append(f"unparsed breakdown line '{line.strip()}'")
+    if result["attributed"] is None or not result["units"] or result["method"] is None:
+        failures.append("the breakdown is incomplete")
+    return result
+
+
+def reference_total(path):
+    """Total with the clock-tree estimate from the summary of another schedule."""
+    if not os.path.isfile(path):
+        return None
+    with open(path) as handle:
+        for line in handle:
+            match = re.match(r"total with the clock-tree estimate\s+([\d.]+) mW", line)
+            if match:
+                return float(match.group(1))
+    return None
+
+
 def summary(arguments):
     folder = arguments.dir
     failures = []
@@ -470,39 +849,43 @@ def summary(arguments):
         print(f"power: no report at {report}")
         return 1
 
-    # Report lines from OpenSTA
-    groups = {}
-    units = []
-    mapped_set = mapped_missing = registers = buffers = None
+    # Report lines from OpenROAD
+    groups = {"synth": {}, "final": {}}
+    mapped_set = mapped_missing = registers = buffers = removal = None
+    clock_nets = None
     done = False
     with open(report) as handle:
         for line in handle:
             fields = line.split()
             if not fields:
                 continue
-            if fields[0] == "group" and len(fields) == 6:
-                groups[fields[1]] = [float(value) for value in fields[2:]]
-            elif fields[0] == "unit" and len(fields) == 5:
-                units.append((fields[1], fields[2], int(fields[3]), float(fields[4])))
+            if fields[0] == "group" and len(fields) == 7 and fields[1] in groups:
+                groups[fields[1]][fields[2]] = [float(value) for value in fields[3:]]
+            elif fields[0] == "synth_mapped_pins" and len(fields) == 3:
+                pass
             elif fields[0] == "mapped_pins_set" and len(fields) == 2:
                 mapped_set = int(fields[1])
             elif fields[0] == "mapped_pins_missing" and len(fields) == 2:
                 mapped_missing = int(fields[1])
-            elif fields[0] == "buffers" and len(fields) == 3:
+            elif fields[0] == "synth_buffers" and len(fields) == 3:
                 buffers = (int(fields[1]), float(fields[2]))
+            elif fields[0] == "removed" and len(fields) == 7:
+                removal = [int(value) for value in fields[1:]]
+            elif fields[0] == "clock_nets" and len(fields) == 2:
+                clock_nets = int(fields[1])
             elif fields[0] == "registers" and len(fields) == 2:
                 registers = int(fields[1])
             elif fields == ["done"]:
                 done = True
             else:
                 failures.append(f"unparsed report line '{line.strip()}'")
-    for group in ("total", "sequential", "combinational", "clock", "macro"):
-        if group not in groups:
-            failures.append(f"no {group} group in the power report")
-    if not done or mapped_set is None or registers is None or buffers is None:
+    for stage in groups:
+        for group in ("total", "sequential", "combinational", "clock", "macro"):
+            if group not in groups[stage]:
+                failures.append(f"no {group} group in the {stage} power report")
+    if not done or mapped_set is None or registers is None or buffers is None or removal is None \
+            or clock_nets is None:
         failures.append("the power report is incomplete")
-    if not units:
-        failures.append("no unit lines in the power report")
 
     stats = read_pairs(os.path.join(folder, "activity_stats.txt"))
     annotated = annotation_counts(os.path.join(folder, "annotation.txt"))
@@ -514,6 +897,7 @@ def summary(arguments):
     annotated_pins = pins - annotated["unannotated"]
     if annotated_pins == 0 or not mapped_set:
         failures.append("no pin is annotated from simulation")
+    parts = read_breakdown(os.path.join(folder, "breakdown.txt"), failures)
 
     milli = 1000.0
     lines = []
@@ -524,20 +908,71 @@ def summary(arguments):
     lines.append(f"window {stats['window_cycles'][0]} cycles, {begin / 1000:.3f} ns to "
                  f"{end / 1000:.3f} ns, samples {samples[0]} to {samples[1]}, "
                  f"{stats['window_beats'][0]} beats accepted in the window")
-    lines.append(f"netlist {os.path.relpath(arguments.netlist, ROOT)}")
+    lines.append(f"netlist {os.path.relpath(arguments.netlist, ROOT)}, RTL commit {arguments.commit}")
+
+    # Sleep inside the window, from the DRX_SLEPT reads around it
+    if arguments.schedule == "ssb":
+        slept = stats.get("read_0cc")
+        window_samples = int(samples[1]) - int(samples[0])
+        if not slept or int(slept[0]) < 0 or int(slept[1]) < 0:
+            failures.append("no DRX_SLEPT reads around the window")
+        else:
+            asleep = int(slept[1]) - int(slept[0])
+            lines.append(f"asleep {asleep} of {window_samples} samples in the window "
+                         f"({100.0 * asleep / max(window_samples, 1):.1f} %), from DRX_SLEPT")
+            if asleep <= 0:
+                failures.append("the block never slept in the window")
+        records = stats.get("read_0a4")
+        if not records or int(records[0]) < 0 or int(records[1]) < 0:
+            failures.append("no MEAS_STATUS reads around the window")
+        else:
+            written = (int(records[1]) & 0x3F) - (int(records[0]) & 0x3F)
+            lines.append(f"{written} SSB records written in the window, from MEAS_STATUS")
+            if written != 1:
+                failures.append(f"{written} SSB records written in the window, expected 1")
+
+    def group_lines(stage):
+        lines.append(f"{'group':<16}{'internal':>11}{'switching':>11}{'leakage':>11}{'total':>11}  mW")
+        for group in ("sequential", "combinational", "clock", "macro", "pad", "total"):
+            if group in groups[stage]:
+                internal, switching, leakage, total = (value * milli for value in groups[stage][group])
+                lines.append(f"{group:<16}{internal:11.3f}{switching:11.3f}{leakage:11.3f}"
+                             f"{total:11.3f}")
+
     lines.append("")
-    lines.append(f"{'group':<16}{'internal':>11}{'switching':>11}{'leakage':>11}{'total':>11}  mW")
-    for group in ("sequential", "combinational", "clock", "macro", "pad", "total"):
-        if group in groups:
-            internal, switching, leakage, total = (value * milli for value in groups[group])
-            lines.append(f"{group:<16}{internal:11.3f}{switching:11.3f}{leakage:11.3f}"
-                         f"{total:11.3f}")
+    lines.append("as synthesized")
+    group_lines("synth")
     if buffers:
         lines.append(f"of which {buffers[0]} synthesis buffers (sg13g2_buf_*) take "
                      f"{buffers[1] * milli:.3f} mW")
     lines.append("")
+    if removal:
+        removed, cells_before, cells_after, nets_before, nets_after, kept = removal
+        lines.append(f"after remove_buffers: {removed} buffers removed, {kept} kept, cells "
+                     f"{cells_before} to {cells_after}, nets {nets_before} to {nets_after}")
+        lines.append("each removed buffer's loads moved onto the net that drove its input")
+    group_lines("final")
+
+    # Clock tree
+    clock_total = sum(item[5] + item[6] + item[7] for item in parts["clock"])
+    if parts["method"]:
+        buffer, fanout, slew, wire, wire_cap, core_area, sinks = parts["method"]
+        lines.append("")
+        lines.append(f"clock-tree estimate (not measured): one {buffer} per {fanout} sinks at "
+                     f"every level, {slew} ns slew, {float(wire):.1f} um of wire per pin at "
+                     f"{float(wire_cap) * 1e3:.4f} fF/um, {sinks} sinks on {len(parts['clock'])} "
+                     f"clock nets, core {float(core_area) / 1e6:.2f} mm2")
+        lines.append(f"{'clock net':<52}{'sinks':>8}{'buffers':>8}{'MHz':>8}{'mW':>9}")
+        for net, _, sinks, count, rate, internal, switching, leakage in \
+                sorted(parts["clock"], key=lambda item: -(item[5] + item[6] + item[7]))[:15]:
+            lines.append(f"{net[:51]:<52}{sinks:>8}{count:>8}{rate / 2e6:>8.2f}"
+                         f"{(internal + switching + leakage) * milli:>9.3f}")
+        lines.append(f"clock-tree estimate total          {clock_total * milli:.3f} mW, "
+                     f"{sum(item[3] for item in parts['clock'])} buffers")
+
+    lines.append("")
     lines.append("annotation")
-    lines.append(f"  pins in the netlist                 {pins}")
+    lines.append(f"  pins in the netlist after removal   {pins}")
     lines.append(f"  annotated from simulation           {annotated_pins} "
                  f"({100.0 * annotated_pins / max(pins, 1):.2f} %)")
     lines.append(f"    ports, by read_saif               {direct.get('saif', 0)}")
@@ -547,24 +982,67 @@ def summary(arguments):
                  f"({100.0 * int(stats['mapped_pins'][0]) / max(int(stats['netlist_driven_nets'][0]), 1):.2f} %)")
     lines.append(f"  register outputs matched            {stats['register_outputs_mapped'][0]} of "
                  f"{stats['register_outputs'][0]}")
-    lines.append(f"  mapped pins not found by OpenSTA    {mapped_missing}")
+    lines.append(f"  mapped pins gone with the buffers   {mapped_missing}")
     for kind, count in sorted(kinds.items()):
         lines.append(f"  unannotated {kind:<24}{count}")
+
+    # Units, after buffer removal
     lines.append("")
-    lines.append(f"{'unit':<12}{'registers':>10}{'reg mW':>10}{'macros':>8}{'macro mW':>10}")
-    table = {}
-    for kind, unit, count, total in units:
-        table.setdefault(unit, {})[kind] = (count, total * milli)
-    for unit in sorted(table):
-        sequential = table[unit].get("sequential", (0, 0.0))
-        macro = table[unit].get("macro", (0, 0.0))
-        lines.append(f"{unit:<12}{sequential[0]:>10}{sequential[1]:>10.3f}{macro[0]:>8}"
-                     f"{macro[1]:>10.3f}")
-    if "total" in groups:
-        total = groups["total"][3] * milli
+    lines.append("by unit after buffer removal, combinational cells charged to the unit of the "
+                 "nearest register or macro they feed")
+    lines.append(f"{'unit':<14}{'registers':>10}{'reg mW':>9}{'comb cells':>11}{'comb mW':>9}"
+                 f"{'clock mW':>9}{'macros':>7}{'macro mW':>9}{'total mW':>10}")
+    rows = []
+    for unit, kinds_of_unit in parts["units"].items():
+        sequential = kinds_of_unit.get("sequential", (0, 0.0))
+        combinational = kinds_of_unit.get("combinational", (0, 0.0))
+        clock = kinds_of_unit.get("clock", (0, 0.0))
+        macro = kinds_of_unit.get("macro", (0, 0.0))
+        total = sequential[1] + combinational[1] + clock[1] + macro[1]
+        rows.append((total, unit, sequential, combinational, clock, macro))
+    for total, unit, sequential, combinational, clock, macro in sorted(rows, reverse=True):
+        lines.append(f"{unit:<14}{sequential[0]:>10}{sequential[1] * milli:>9.3f}"
+                     f"{combinational[0]:>11}{combinational[1] * milli:>9.3f}"
+                     f"{clock[1] * milli:>9.3f}{macro[0]:>7}{macro[1] * milli:>9.3f}"
+                     f"{total * milli:>10.3f}")
+    if parts["attributed"] and "total" in groups["final"]:
+        attributed = parts["attributed"][1]
+        reported = groups["final"]["total"][3]
+        lines.append(f"{'sum':<14}{'':>67}{attributed * milli:>10.3f}")
+        if abs(attributed - reported) > 0.005 * reported:
+            failures.append(f"the units add up to {attributed * milli:.3f} mW, the report to "
+                            f"{reported * milli:.3f} mW")
+
+    lines.append("")
+    lines.append("largest register groups after buffer removal (clocked: share of cycles with a "
+                 "clock edge, toggles: output toggles per bit per cycle)")
+    lines.append(f"{'signal':<48}{'unit':<11}{'bits':>6}{'mW':>8}{'clocked':>9}{'toggles':>9}")
+    cycle_rate = 76.8e6
+    for signal, unit, bits, value, clock, output in parts["groups"]:
+        lines.append(f"{signal[:47]:<48}{unit[:10]:<11}{bits:>6}{value * milli:>8.3f}"
+                     f"{clock / (2 * cycle_rate):>9.3f}{output / cycle_rate:>9.4f}")
+
+    # Targets
+    if "total" in groups["final"]:
+        measured = groups["final"]["total"][3] * milli
+        total = measured + clock_total * milli
         lines.append("")
-        lines.append(f"total {total:.3f} mW against the 20 mW target: "
-                     f"{'under' if total < 20.0 else f'over by {total - 20.0:.3f} mW'}")
+        lines.append(f"total after buffer removal          {measured:.3f} mW")
+        lines.append(f"total with the clock-tree estimate  {total:.3f} mW")
+        if arguments.schedule == "full":
+            lines.append(f"target under 20 mW: "
+                         f"{'met' if total < 20.0 else f'missed by {total - 20.0:.3f} mW'}")
+        else:
+            reference = reference_total(arguments.reference)
+            if reference is None:
+                lines.append(f"target under 10 % of the full-allocation figure: no full-allocation "
+                             f"summary at {arguments.reference}")
+            else:
+                limit = 0.1 * reference
+                lines.append(f"target under 10 % of the full-allocation figure ({limit:.3f} mW): "
+                             f"{'met' if total < limit else f'missed by {total - limit:.3f} mW'}")
+            lines.append(f"against 10 % of the 20 mW full-allocation target (2 mW): "
+                         f"{'met' if total < 2.0 else f'missed by {total - 2.0:.3f} mW'}")
     for failure in failures:
         lines.append(f"FAIL: {failure}")
     print("\n".join(lines))
@@ -586,16 +1064,33 @@ def main():
     step.add_argument("--stats", required=True)
     step.add_argument("--ports-saif", required=True)
     step.add_argument("--scope", default="tb_top/u_dut", help="instance of the design in the dump")
+    step = commands.add_parser("breakdown")
+    step.add_argument("--dir", required=True)
+    step.add_argument("--netlist", required=True)
+    step.add_argument("--liberty", nargs="+", required=True)
+    step.add_argument("--top", default=os.path.join(ROOT, "rtl", "snp_top.v"))
+    step.add_argument("--top-groups", type=int, default=10)
+    step.add_argument("--clock-buffer", default="sg13g2_buf_16")
+    step.add_argument("--fanout", type=int, default=20, help="clock sinks per tree buffer")
+    step.add_argument("--slew", type=float, default=0.1, help="clock slew in ns")
+    step.add_argument("--wire-cap", type=float, default=1.44812e-4,
+                      help="clock wire capacitance in pF per um")
+    step.add_argument("--utilization", type=float, default=35.0, help="core utilization in percent")
+    step.add_argument("--voltage", type=float, default=1.2)
     step = commands.add_parser("summary")
     step.add_argument("--dir", required=True)
     step.add_argument("--schedule", required=True)
     step.add_argument("--case", required=True)
     step.add_argument("--netlist", required=True)
+    step.add_argument("--commit", required=True, help="RTL commit of the netlist")
+    step.add_argument("--reference", help="summary of the full-allocation schedule")
     arguments = parser.parse_args()
     if arguments.command == "build":
         return build(arguments)
     if arguments.command == "summary":
         return summary(arguments)
+    if arguments.command == "breakdown":
+        return breakdown(arguments)
     return activity(arguments)
 
 
