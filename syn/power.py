@@ -853,6 +853,7 @@ def summary(arguments):
     groups = {"synth": {}, "final": {}}
     mapped_set = mapped_missing = registers = buffers = removal = None
     clock_nets = None
+    capped = {}
     done = False
     with open(report) as handle:
         for line in handle:
@@ -863,6 +864,8 @@ def summary(arguments):
                 groups[fields[1]][fields[2]] = [float(value) for value in fields[3:]]
             elif fields[0] == "synth_mapped_pins" and len(fields) == 3:
                 pass
+            elif fields[0] == "slew_capped" and len(fields) == 3 and fields[1] in groups:
+                capped[fields[1]] = int(fields[2])
             elif fields[0] == "mapped_pins_set" and len(fields) == 2:
                 mapped_set = int(fields[1])
             elif fields[0] == "mapped_pins_missing" and len(fields) == 2:
@@ -884,7 +887,7 @@ def summary(arguments):
             if group not in groups[stage]:
                 failures.append(f"no {group} group in the {stage} power report")
     if not done or mapped_set is None or registers is None or buffers is None or removal is None \
-            or clock_nets is None:
+            or clock_nets is None or len(capped) != 2:
         failures.append("the power report is incomplete")
 
     stats = read_pairs(os.path.join(folder, "activity_stats.txt"))
@@ -939,6 +942,8 @@ def summary(arguments):
                 lines.append(f"{group:<16}{internal:11.3f}{switching:11.3f}{leakage:11.3f}"
                              f"{total:11.3f}")
 
+    lines.append(f"slew cap {arguments.slew_cap} ns, given to {capped.get('synth', 0)} driver pins "
+                 f"as synthesized and {capped.get('final', 0)} after buffer removal")
     lines.append("")
     lines.append("as synthesized")
     group_lines("synth")
@@ -1084,6 +1089,7 @@ def main():
     step.add_argument("--netlist", required=True)
     step.add_argument("--commit", required=True, help="RTL commit of the netlist")
     step.add_argument("--reference", help="summary of the full-allocation schedule")
+    step.add_argument("--slew-cap", required=True, help="slew cap of the report in ns")
     arguments = parser.parse_args()
     if arguments.command == "build":
         return build(arguments)

@@ -107,7 +107,7 @@ python3 syn/power.py activity --saif "$work/activity.saif" --log "$work/sim.log"
 echo "power: reading $netlist at the typical corner"
 export TYP_LIB_FILES TECH_LEF SC_LEF ADDITIONAL_LEFS DESIGN=$design NETLIST=$netlist SDC_FILE=$PWD/syn/constraint.sdc
 export POWER_DIR=$work POWER_REPORT=$work/power_report.txt ACTIVITY_TCL=$work/activity.tcl
-export SAIF=$work/ports.saif SAIF_SCOPE=tb_top/u_dut
+export SAIF=$work/ports.saif SAIF_SCOPE=tb_top/u_dut POWER_SLEW_CAP=${POWER_SLEW_CAP:-0.5}
 openroad -no_init -exit syn/power.tcl > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; echo "power: OpenROAD failed"; exit 1; }
 grep "^power:" "$work/sta.log" || true
 
@@ -117,7 +117,7 @@ python3 syn/power.py breakdown --dir "$work" --netlist "$netlist" --liberty $TYP
 
 status=0
 python3 syn/power.py summary --dir "$work" --schedule "$schedule" --case "$case_file" \
-  --netlist "$netlist" --commit "$netlist_commit" --reference build/power/full/summary.txt \
+  --netlist "$netlist" --commit "$netlist_commit" --reference build/power/full/summary.txt --slew-cap "$POWER_SLEW_CAP" \
   > "$work/summary.txt" || status=$?
 cp "$work/summary.txt" build/power/summary.txt
 cat build/power/summary.txt

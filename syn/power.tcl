@@ -23,6 +23,7 @@ proc note {line} {
 source $::env(ACTIVITY_TCL)
 set time_unit [sta::time_ui_sta 1.0]
 set scene [sta::cmd_scene]
+set slew_cap $::env(POWER_SLEW_CAP)
 
 # Annotate the ports from the SAIF file and the driver pins that the mapping
 # step matched to RTL signals. Only ports can be matched by read_saif, because
@@ -56,11 +57,30 @@ proc note_groups {label} {
   }
 }
 
+# Give every driver pin whose slew exceeds the cap the cap as its slew.
+# OpenSTA limits the toggle rate of a net by its transition time, so an
+# unbuffered net with thousands of loads, whose slew runs to tens of
+# nanoseconds, would otherwise lose most of its activity, a gated clock
+# included, and its loads would take internal power far outside the tables.
+proc cap_slews {} {
+  set capped {}
+  foreach pin [get_pins -quiet -filter "direction == output" *] {
+    if {[get_property $pin slew_max] > $::slew_cap} {
+      lappend capped $pin
+    }
+  }
+  if {[llength $capped] > 0} {
+    set_assigned_transition $::slew_cap $capped
+  }
+  return [llength $capped]
+}
+
 proc buffer_cells {} {
   return [get_cells -quiet -filter "ref_name =~ sg13g2_buf_*" *]
 }
 
 # Measure the netlist as synthesized
+note "slew_capped synth [cap_slews]"
 lassign [annotate] mapped missing
 report_activity_annotation > $out_dir/annotation_saif.txt
 note "synth_mapped_pins $mapped $missing"
@@ -87,6 +107,7 @@ note "removed [expr {$cells_before - $cells_after}] $cells_before $cells_after $
 puts "power: removed [expr {$cells_before - $cells_after}] buffers, $kept kept, nets $nets_before to $nets_after"
 
 # Measure again with the activity set on the surviving pins
+note "slew_capped final [cap_slews]"
 lassign [annotate] mapped missing
 report_activity_annotation > $out_dir/annotation.txt
 report_activity_annotation -report_unannotated > $out_dir/unannotated.txt
