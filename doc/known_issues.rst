@@ -268,11 +268,20 @@ Checks not met or not run
        for each (``make targets``, on the bit-exact model, because 200
        trials of four 20 ms bursts are far too slow on the RTL).
    * - Power
-     - 121.4 mW for the full-allocation slot against 20 mW (``make power``).
-       The combinational part includes 42.6 mW in the synthesis buffers
-       that the flow removes at floorplan, and no clock tree is counted. The
-       SSB-measurement-only schedule is not measured, because it needs DRX
-       sleep.
+     - Missed. The full-allocation slot takes 273.4 mW after the synthesis
+       buffers are removed, and 332.6 mW with an estimated 59.1 mW of clock
+       tree, against 20 mW (``make power``, RTL commit 47d7c66). The
+       register clock pins take most of it, because the clock gates of
+       snp_fe, snp_chest, snp_eq and snp_trk stay open through the whole
+       slot, and snp_seq and the measurement FIFO of snp_csr run on the
+       ungated clock. The SSB-measurement-only schedule is not measured,
+       because ``make power SCHEDULE=ssb`` stops at its first DRX register
+       write.
+   * - Power method
+     - The combinational activity is propagated with independent inputs,
+       which also overstates the gated clock of snp_pss by about half. Slews
+       of unbuffered nets are capped at 0.5 ns, and the clock tree is an
+       estimate without placement (see ``syn/README.rst``).
    * - Timing at 76.8 MHz
      - Placed with ``make place``: snp_fe, snp_fft, snp_grid, snp_rs and
        snp_pss meet setup and hold at both corners (see ``syn/README.rst``).
