@@ -482,7 +482,8 @@ def read_liberty_cells(paths, buffer_name):
                 if table is not None:
                     match = re.match(r"\s*(index_1|index_2)\s*\(\s*\"([^\"]+)\"", line)
                     if match:
-                        table[match.group(1)] = [float(value) for value in match.group(2).split(",")]
+                        values = match.group(2).split(",")
+                        table[match.group(1)] = [float(value) for value in values]
                         continue
                     if re.match(r"\s*values\s*\(", line):
                         table["open"] = True
@@ -509,7 +510,8 @@ def table_value(table, slew, load):
     column, column_weight = interpolate(table["index_2"], load)
     values = table["values"]
     top = values[row][column] * (1 - column_weight) + values[row][column + 1] * column_weight
-    bottom = values[row + 1][column] * (1 - column_weight) + values[row + 1][column + 1] * column_weight
+    bottom = values[row + 1][column] * (1 - column_weight) \
+        + values[row + 1][column + 1] * column_weight
     return top * (1 - row_weight) + bottom * row_weight
 
 
@@ -548,8 +550,9 @@ def read_connections(path, outputs):
                 target.append(match.group(2))
     # Expand the references once the widths are known
     for name, (cell, inputs, outs) in instances.items():
-        instances[name] = (cell, [bit for reference in inputs for bit in expand(reference, widths) if bit],
-                           [bit for reference in outs for bit in expand(reference, widths) if bit])
+        instances[name] = (
+            cell, [bit for reference in inputs for bit in expand(reference, widths) if bit],
+            [bit for reference in outs for bit in expand(reference, widths) if bit])
     alias_bits = []
     for target, source in aliases:
         targets = expand(target, widths)
@@ -710,7 +713,8 @@ def breakdown(arguments):
         leaf_load = sink_load / max(sinks, 1) * fanout + fanout * wire_per_pin * arguments.wire_cap
         energy = sum(table_value(item, arguments.slew, leaf_load) for item in buffer["tables"]) \
             / len(buffer["tables"])
-        added_load = buffers * buffer["capacitance"] + (sinks + buffers) * wire_per_pin * arguments.wire_cap
+        added_load = buffers * buffer["capacitance"] \
+            + (sinks + buffers) * wire_per_pin * arguments.wire_cap
         # A port drives the root net, so no cell in the report carries its sink load
         if entry["kind"] == "port":
             added_load += sink_load
@@ -728,7 +732,8 @@ def breakdown(arguments):
                 handle.write(f"unit {unit.replace(' ', '_')} {kind} {count} {value:.6e}\n")
         ranked = sorted(groups.items(), key=lambda item: -item[1][1])
         for signal, (bits, value, clock, output) in ranked[:arguments.top_groups]:
-            handle.write(f"register_group {signal} {unit_of(signal, units).replace(' ', '_')} {bits} "
+            unit = unit_of(signal, units).replace(" ", "_")
+            handle.write(f"register_group {signal} {unit} {bits} "
                          f"{value:.6e} {clock / bits:.6e} {output / bits:.6e}\n")
         handle.write(f"clock_method {arguments.clock_buffer} {fanout} {arguments.slew} "
                      f"{wire_per_pin:.3f} {arguments.wire_cap:.6e} {core_area:.1f} {all_sinks}\n")
@@ -738,7 +743,8 @@ def breakdown(arguments):
         for failure in failures:
             handle.write(f"failure {failure}\n")
     print(f"power: {len(power)} instances charged to {len(table)} units, "
-          f"{sum(item[3] for item in estimate)} clock buffers estimated on {len(estimate)} clock nets",
+          f"{sum(item[3] for item in estimate)} clock buffers estimated on {len(estimate)} "
+          f"clock nets",
           flush=True)
     return 1 if failures else 0
 
@@ -911,7 +917,8 @@ def summary(arguments):
     lines.append(f"window {stats['window_cycles'][0]} cycles, {begin / 1000:.3f} ns to "
                  f"{end / 1000:.3f} ns, samples {samples[0]} to {samples[1]}, "
                  f"{stats['window_beats'][0]} beats accepted in the window")
-    lines.append(f"netlist {os.path.relpath(arguments.netlist, ROOT)}, RTL commit {arguments.commit}")
+    lines.append(f"netlist {os.path.relpath(arguments.netlist, ROOT)}, "
+                 f"RTL commit {arguments.commit}")
 
     # Sleep inside the window, from the DRX_SLEPT reads around it
     if arguments.schedule == "ssb":
@@ -935,10 +942,12 @@ def summary(arguments):
                 failures.append(f"{written} SSB records written in the window, expected 1")
 
     def group_lines(stage):
-        lines.append(f"{'group':<16}{'internal':>11}{'switching':>11}{'leakage':>11}{'total':>11}  mW")
+        lines.append(f"{'group':<16}{'internal':>11}{'switching':>11}{'leakage':>11}"
+                     f"{'total':>11}  mW")
         for group in ("sequential", "combinational", "clock", "macro", "pad", "total"):
             if group in groups[stage]:
-                internal, switching, leakage, total = (value * milli for value in groups[stage][group])
+                internal, switching, leakage, total = (value * milli
+                                                       for value in groups[stage][group])
                 lines.append(f"{group:<16}{internal:11.3f}{switching:11.3f}{leakage:11.3f}"
                              f"{total:11.3f}")
 
