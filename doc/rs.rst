@@ -188,16 +188,19 @@ left, and also for a symbol outside ``START_SYM`` to ``START_SYM + NUM_SYM -
 SSB jobs
 --------
 
-SSB jobs are not accepted by ``PUSH`` yet, but both channels already handle
-them. The block occupies the 20 resource blocks from ``RB_START`` (that is,
-``k_SSB = 0``) and the symbols ``START_SYM`` to ``START_SYM + 3``, with
-SSB symbol ``s = sym - START_SYM``. PBCH DMRS uses ``v = cfg_cell_id mod 4``.
-In SSB symbols 1 and 3 every resource block carries PBCH. In SSB symbol 2
-only SSB resource blocks 0 to 3 and 16 to 19 do, because the SSS sits in
-between. The sequence index continues across the symbols, so the first RE of
-symbols 1, 2 and 3 has ``m`` = 0, 60 and 84. The data channel lists the PBCH
-data REs and is empty in SSB symbol 0 and outside the block. The DMRS channel
-gives no RE at all for SSB symbol 0, so snp_chest must not ask for it.
+The block occupies 20 SSB resource blocks from carrier subcarrier
+``12 RB_START + K_SSB`` and the symbols ``START_SYM`` to ``START_SYM + 3``,
+with SSB symbol ``s = sym - START_SYM``. The walker counts SSB resource
+blocks and adds ``K_SSB`` to every subcarrier, so with ``K_SSB`` above zero
+the SSB resource blocks straddle two carrier resource blocks, and ``j`` in the
+tables above is the subcarrier in the SSB resource block. PBCH DMRS uses
+``v = cfg_cell_id mod 4``. In SSB symbols 1 and 3 every SSB resource block
+carries PBCH. In SSB symbol 2 only SSB resource blocks 0 to 3 and 16 to 19
+do, because the SSS sits in between. The sequence index continues across the
+symbols, so the first RE of symbols 1, 2 and 3 has ``m`` = 0, 60 and 84, and
+``K_SSB`` does not enter ``m``. The data channel lists the PBCH data REs and
+is empty in SSB symbol 0 and outside the block. The DMRS channel gives no RE
+at all for SSB symbol 0, so snp_chest must not ask for it.
 
 Gold generator
 --------------
@@ -271,7 +274,8 @@ every run.
    * - ``rs_pdcch``
      - Random PDCCH jobs.
    * - ``rs_pbch``
-     - SSB jobs with random cell identities, SSB indices and half frames.
+     - SSB jobs with random cell identities, SSB indices, half frames and
+       ``K_SSB`` (0 to 11, with ``12 RB_START + K_SSB`` up to 60).
    * - ``rs_mixed``, ``rs_mixed_full_ready``
      - All job types mixed, with 70 % and with 100 % ready.
    * - ``rs_gold``

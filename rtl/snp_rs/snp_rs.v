@@ -35,6 +35,7 @@ module snp_rs (
   wire        rs_dmrs_gap;
   wire        rs_dmrs_none;
   wire [ 1:0] rs_dmrs_ssb_symbol;
+  wire [ 3:0] rs_dmrs_sc_offset;
 
   snp_rs_pattern u_dmrs_pattern (
       .rs_pat_dmrs       (1'b1),
@@ -47,7 +48,8 @@ module snp_rs (
       .rs_pat_rb_span    (rs_dmrs_rb_span),
       .rs_pat_gap        (rs_dmrs_gap),
       .rs_pat_none       (rs_dmrs_none),
-      .rs_pat_ssb_symbol (rs_dmrs_ssb_symbol)
+      .rs_pat_ssb_symbol (rs_dmrs_ssb_symbol),
+      .rs_pat_sc_offset  (rs_dmrs_sc_offset)
   );
 
   // DMRS sequence
@@ -85,6 +87,7 @@ module snp_rs (
       .rs_scan_kprime_in  (rs_dmrs_kprime_mask),
       .rs_scan_rb_first_in(rs_dmrs_rb_first),
       .rs_scan_rb_span_in (rs_dmrs_rb_span),
+      .rs_scan_offset_in  (rs_dmrs_sc_offset),
       .rs_scan_gap_in     (rs_dmrs_gap),
       .rs_scan_none_in    (rs_dmrs_none),
       .rs_scan_ready      (chest_rs_ready),
@@ -105,6 +108,7 @@ module snp_rs (
   wire        rs_data_gap;
   wire        rs_data_none;
   wire [ 1:0] rs_data_ssb_symbol;
+  wire [ 3:0] rs_data_sc_offset;
 
   snp_rs_pattern u_data_pattern (
       .rs_pat_dmrs       (1'b0),
@@ -117,7 +121,8 @@ module snp_rs (
       .rs_pat_rb_span    (rs_data_rb_span),
       .rs_pat_gap        (rs_data_gap),
       .rs_pat_none       (rs_data_none),
-      .rs_pat_ssb_symbol (rs_data_ssb_symbol)
+      .rs_pat_ssb_symbol (rs_data_ssb_symbol),
+      .rs_pat_sc_offset  (rs_data_sc_offset)
   );
 
   // Data RE stream, one cycle after the start
@@ -146,6 +151,7 @@ module snp_rs (
       .rs_scan_kprime_in  (rs_data_kprime_mask),
       .rs_scan_rb_first_in(rs_data_rb_first),
       .rs_scan_rb_span_in (rs_data_rb_span),
+      .rs_scan_offset_in  (rs_data_sc_offset),
       .rs_scan_gap_in     (rs_data_gap),
       .rs_scan_none_in    (rs_data_none),
       .rs_scan_ready      (eq_rs_ready),

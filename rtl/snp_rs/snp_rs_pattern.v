@@ -11,13 +11,15 @@ module snp_rs_pattern (
     output reg  [  4:0] rs_pat_rb_span,
     output wire         rs_pat_gap,
     output reg          rs_pat_none,
-    output wire [  1:0] rs_pat_ssb_symbol
+    output wire [  1:0] rs_pat_ssb_symbol,
+    output wire [  3:0] rs_pat_sc_offset
 );
 
   `include "snp_defs.vh"
 
   localparam integer WORD3 = 96;
   localparam integer WORD4 = 128;
+  localparam integer WORD5 = 160;
 
   // Per-RB masks, bit j for subcarrier j of the RB
   localparam [11:0] MASK_ALL = 12'hFFF;
@@ -46,6 +48,10 @@ module snp_rs_pattern (
   wire [13:0] rs_pat_dmrs_pos = rs_pat_desc[WORD4+SNP_D4_DMRS_POS_LSB+:SNP_SYMBOLS];
 
   assign rs_pat_rb_first = rs_pat_desc[WORD3+SNP_D3_RB_START_LSB+:SNP_RB_W];
+
+  // The SSB sits K_SSB subcarriers above its first RB
+  assign rs_pat_sc_offset = rs_pat_job == SNP_JOB_SSB ?
+      rs_pat_desc[WORD5+SNP_D5_K_SSB_LSB+:SNP_D5_K_SSB_W] : 4'd0;
 
   // Symbol position in the job
   wire [4:0] rs_pat_job_end = {1'b0, rs_pat_start_sym} + {1'b0, rs_pat_num_sym};

@@ -10,6 +10,7 @@ module snp_rs_scan (
     input  wire [11:0] rs_scan_kprime_in,
     input  wire [ 4:0] rs_scan_rb_first_in,
     input  wire [ 4:0] rs_scan_rb_span_in,
+    input  wire [ 3:0] rs_scan_offset_in,
     input  wire        rs_scan_gap_in,
     input  wire        rs_scan_none_in,
     input  wire        rs_scan_ready,
@@ -50,14 +51,19 @@ module snp_rs_scan (
   end
 
   // Capture the pattern
-  reg [11:0] rs_scan_mask;
-  reg [11:0] rs_scan_kprime_mask;
-  reg [ 4:0] rs_scan_span;
-  reg        rs_scan_gap;
-  reg        rs_scan_none;
-  reg [ 3:0] rs_scan_first;
-  reg [ 3:0] rs_scan_last_pos;
-  reg [ 8:0] rs_scan_base_first;
+  reg  [11:0] rs_scan_mask;
+  reg  [11:0] rs_scan_kprime_mask;
+  reg  [ 4:0] rs_scan_span;
+  reg         rs_scan_gap;
+  reg         rs_scan_none;
+  reg  [ 3:0] rs_scan_first;
+  reg  [ 3:0] rs_scan_last_pos;
+  reg  [ 8:0] rs_scan_base_first;
+  wire [ 8:0] rs_scan_base_in;
+
+  // First subcarrier, 12 RB plus the SSB offset
+  assign rs_scan_base_in = {1'b0, rs_scan_rb_first_in, 3'd0} + {2'd0, rs_scan_rb_first_in, 2'd0} +
+      {5'd0, rs_scan_offset_in};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,7 +83,7 @@ module snp_rs_scan (
       rs_scan_none        <= rs_scan_none_in || rs_scan_mask_in == 12'd0;
       rs_scan_first       <= rs_scan_first_in;
       rs_scan_last_pos    <= rs_scan_last_in;
-      rs_scan_base_first  <= {1'b0, rs_scan_rb_first_in, 3'd0} + {2'd0, rs_scan_rb_first_in, 2'd0};
+      rs_scan_base_first  <= rs_scan_base_in;
     end
   end
 

@@ -35,7 +35,8 @@ def pack(fields):
                 fields.get("double", 0) << 25 | fields.get("nodata", 1) << 26 |
                 fields.get("port", 0) << 28)
     words[4] = fields.get("nid", 0) | fields.get("nscid", 0) << 16 | fields.get("pos", 0) << 17
-    words[5] = fields.get("ssb_index", 0) << 14 | fields.get("half_frame", 0) << 17
+    words[5] = (fields.get("ssb_index", 0) << 14 | fields.get("half_frame", 0) << 17 |
+                fields.get("k_ssb", 0) << 18)
     return words
 
 
@@ -90,9 +91,16 @@ def random_pdcch(rng):
 
 
 def random_ssb(rng):
-    return dict(type=JOB_SSB, start=int(rng.integers(0, 11)), num=4,
-                rb_start=int(rng.integers(0, 6)), rb_num=SSB_RBS,
-                ssb_index=int(rng.integers(0, 8)), half_frame=int(rng.integers(0, 2)))
+    fields = dict(type=JOB_SSB, start=int(rng.integers(0, 11)), num=4,
+                  rb_start=int(rng.integers(0, 6)), rb_num=SSB_RBS,
+                  ssb_index=int(rng.integers(0, 8)), half_frame=int(rng.integers(0, 2)))
+    # Keep 12 RB_START + K_SSB within 60, as PUSH requires
+    fields["k_ssb"] = int(rng.integers(0, 12)) if fields["rb_start"] < 5 else 0
+    return fields
+
+
+def ssb_first(fields):
+    return 12 * fields["rb_start"] + fields.get("k_ssb", 0)
 
 
 def dmrs_symbols(fields):
@@ -137,7 +145,7 @@ def pbch_dmrs(fields, sym, cell):
     values = np.asarray(py3gpp.nrPBCHDMRS(cell, ibar(fields)))
     k, l = py3gpp.nrPBCHDMRSIndices(cell, style="python")
     bits = bits_from_qpsk(values)
-    first = 12 * fields["rb_start"]
+    first = ssb_first(fields)
     return [(first + int(k[m]), int(bits[m]), 0) for m in range(len(k)) if l[m] == relative]
 
 
@@ -157,7 +165,7 @@ def expected_data(fields, sym, cell):
             return []
         indices = np.asarray(py3gpp.nrPBCHIndices(cell))
         chosen = indices[indices // SSB_SUBCARRIERS == relative] % SSB_SUBCARRIERS
-        return sorted((12 * fields["rb_start"] + chosen).tolist())
+        return sorted((ssb_first(fields) + chosen).tolist())
     if not fields["start"] <= sym < fields["start"] + fields["num"]:
         return []
     rbs = range(fields["rb_start"], fields["rb_start"] + fields["rb_num"])
