@@ -16,6 +16,7 @@ PATTERNS = [
     ("type 1", 0, 4, {1: range(-4, 8, 2), 0: range(0, 8, 2)}),
     ("type 2", 1, 6, {1: range(-9, 12, 2), 0: range(1, 12, 2)}),
     ("PDCCH", 2, 4, {1: range(-2, 8, 2), 0: range(0, 8, 2)}),
+    ("PBCH", 3, 4, {1: range(-6, 8, 2), 0: range(0, 8, 2)}),
 ]
 POS_OFFSET = 12
 ONE = 16384
@@ -114,7 +115,7 @@ def write_header(sets):
     rows = []
     for ds_class in range(4):
         for snr_class in range(4):
-            for code in range(3):
+            for code in range(len(PATTERNS)):
                 for edge in range(4):
                     for pos in range(24):
                         taps = table.get((ds_class, snr_class, code, edge, pos))

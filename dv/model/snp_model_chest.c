@@ -19,7 +19,7 @@ static int float_mode;
 static int filter_ds_class;
 static int filter_snr_class;
 static int filter_linear;
-static short filter_rom[4][4][3][4][24][4];
+static short filter_rom[4][4][4][4][24][4];
 static int filter_rom_ready;
 
 /* Dense coefficient ROM from the generated rows */
@@ -52,6 +52,8 @@ int snp_model_chest_classes(void)
 
 static int filter_pattern(const struct snp_desc *desc)
 {
+    if (desc->type == 1)
+        return 3;
     if (desc->type == 2)
         return 2;
     return desc->dmrs_type == 2 ? 1 : 0;
@@ -198,7 +200,7 @@ static void rotation(int p, long long *c, long long *s)
 
 static int ls_spacing(const struct snp_desc *desc)
 {
-    return (desc->type != 2 && desc->dmrs_type == 2) ? 6 : 4;
+    return (desc->type == 3 && desc->dmrs_type == 2) ? 6 : 4;
 }
 
 /* Twice the LS position x_i in subcarriers from the job's first subcarrier */
@@ -221,6 +223,35 @@ static int ls_count(const struct snp_desc *desc)
     if (desc->type != 2 && desc->dmrs_type == 2)
         return 2 * desc->rb_num;
     return 3 * desc->rb_num;
+}
+
+/* One run of LS positions x_i = x_0 + s i and the subcarriers filtered from it */
+struct ls_span {
+    int first;
+    int width;
+    int offset;
+    int count;
+    int base2;
+};
+
+/* Spans of an estimate symbol: one, or two in SSB symbol 2 around the SSS */
+static int ls_spans(const struct snp_desc *desc, int cell, int sym, struct ls_span *span)
+{
+    if (desc->type == 1) {
+        int first = 12 * desc->rb_start + desc->k_ssb;
+        int base2 = 2 * (SNP_FIELD(cell, 0, 10) % 4);
+
+        if (sym - desc->start_sym == 2) {
+            span[0] = (struct ls_span){first, 48, 0, 12, base2};
+            span[1] = (struct ls_span){first + 192, 48, 12, 12, base2};
+            return 2;
+        }
+        span[0] = (struct ls_span){first, 240, 0, 60, base2};
+        return 1;
+    }
+    span[0] = (struct ls_span){12 * desc->rb_start, 12 * desc->rb_num, 0, ls_count(desc),
+                               ls_position2(desc, 0)};
+    return 1;
 }
 
 static int boost_constant(int groups)
@@ -280,8 +311,8 @@ static void measure_fixed(const struct snp_desc *desc, int cell, int adv, int fi
                 z[antenna][1] = snp_model_rnd(v_re * s + v_im * c, 14);
             }
 
-            /* PDCCH: every RE is one LS value of layer 0 */
-            if (desc->type == 2) {
+            /* PDCCH and PBCH: every RE is one LS value of layer 0 */
+            if (desc->type <= 2) {
                 for (antenna = 0; antenna < 2; antenna++) {
                     ls[k][antenna][0] = snp_model_sat(snp_model_rnd(z[antenna][0] * 23170, 15), 16);
                     ls[k][antenna][1] = snp_model_sat(snp_model_rnd(z[antenna][1] * 23170, 15), 16);
@@ -333,31 +364,38 @@ static void measure_fixed(const struct snp_desc *desc, int cell, int adv, int fi
 }
 
 /* Noise variance of one estimate symbol from the LS residuals */
-static long long noise_fixed(const struct snp_desc *desc, int pair,
-                             long long ls[MAX_LS][STREAMS][2])
+static long long noise_fixed(const struct snp_desc *desc, int pair, const struct ls_span *span,
+                             int spans, long long ls[MAX_LS][STREAMS][2])
 {
-    int count = ls_count(desc);
     int streams = 2 * desc->layers;
-    int interior = count - 2;
-    int n = desc->type == 2 ? 1 : (pair ? 4 : 2);
-    int g = desc->type == 2 ? 1 : desc->cdm_nodata;
+    int interior = 0;
+    int n = desc->type <= 2 ? 1 : (pair ? 4 : 2);
+    int g = desc->type <= 2 ? 1 : desc->cdm_nodata;
     long long sum = 0;
     long long reciprocal;
     long long gain;
     long long p;
     long long noise;
+    int run;
     int i;
     int stream;
     int part;
 
-    for (i = 1; i < count - 1; i++)
-        for (stream = 0; stream < streams; stream++)
-            for (part = 0; part < 2; part++) {
-                long long r = ls[i][stream][part] -
-                              snp_model_rnd(ls[i - 1][stream][part] + ls[i + 1][stream][part], 1);
+    for (run = 0; run < spans; run++) {
+        int last = span[run].offset + span[run].count - 1;
 
-                sum += r * r;
-            }
+        if (span[run].count > 2)
+            interior += span[run].count - 2;
+        for (i = span[run].offset + 1; i < last; i++)
+            for (stream = 0; stream < streams; stream++)
+                for (part = 0; part < 2; part++) {
+                    long long r = ls[i][stream][part] -
+                                  snp_model_rnd(ls[i - 1][stream][part] + ls[i + 1][stream][part],
+                                                1);
+
+                    sum += r * r;
+                }
+    }
     reciprocal = interior > 0 ? snp_round_ratio(1LL << 24, interior) : 0;
     gain = snp_round_ratio((1LL << 14) * 2 * n * g, 3LL * streams);
     p = snp_model_rnd(sum * reciprocal, 24);
@@ -400,68 +438,75 @@ static int snr_measure(int cell, int sym, int e_ref, long long noise)
 }
 
 /* Interpolate the LS values over the job's subcarriers */
-static void filter_fixed(const struct snp_desc *desc, int adv, long long ls[MAX_LS][STREAMS][2],
+static void filter_fixed(const struct snp_desc *desc, int adv, const struct ls_span *span,
+                         int spans, long long ls[MAX_LS][STREAMS][2],
                          int est[SNP_MODEL_SC][STREAMS][2])
 {
-    int count = ls_count(desc);
     int spacing = ls_spacing(desc);
-    int width = 12 * desc->rb_num;
-    int first = 12 * desc->rb_start;
-    int j;
+    int run;
 
-    for (j = 0; j < width; j++) {
-        int i0 = 0;
-        int edge;
-        long long unit;
-        long long coefficient[4];
-        long long c;
-        long long s;
-        int stream;
-        int i;
+    for (run = 0; run < spans; run++) {
+        int count = span[run].count;
+        int first = span[run].first;
+        long long(*values)[STREAMS][2] = ls + span[run].offset;
+        int j;
 
-        for (i = 0; i < count; i++)
-            if (ls_position2(desc, i) <= 2 * j)
-                i0 = i;
-        if (i0 == 0)
-            edge = 1;
-        else if (i0 == count - 1)
-            edge = 3;
-        else if (i0 == count - 2)
-            edge = 2;
-        else
-            edge = 0;
-        unit = snp_round_ratio(16384LL * (2 * j - ls_position2(desc, i0)), 2LL * spacing);
-        filter_taps(desc, edge, 2 * j - ls_position2(desc, i0) + 12, unit, coefficient,
-                    filter_linear & 1);
+        for (j = 0; j < span[run].width; j++) {
+            int i0 = 0;
+            int edge;
+            int delta2;
+            long long unit;
+            long long coefficient[4];
+            long long c;
+            long long s;
+            int stream;
+            int i;
 
-        rotation(((first + j) * adv) & 511, &c, &s);
-        for (stream = 0; stream < STREAMS; stream++) {
-            long long f[2];
-            int part;
-            int t;
+            for (i = 0; i < count; i++)
+                if (span[run].base2 + 2 * spacing * i <= 2 * j)
+                    i0 = i;
+            if (i0 == 0)
+                edge = 1;
+            else if (i0 == count - 1)
+                edge = 3;
+            else if (i0 == count - 2)
+                edge = 2;
+            else
+                edge = 0;
+            delta2 = 2 * j - span[run].base2 - 2 * spacing * i0;
+            unit = snp_round_ratio(16384LL * delta2, 2LL * spacing);
+            filter_taps(desc, edge, delta2 + 12, unit, coefficient, filter_linear & 1);
 
-            for (part = 0; part < 2; part++) {
-                long long sum = 0;
+            rotation(((first + j) * adv) & 511, &c, &s);
+            for (stream = 0; stream < STREAMS; stream++) {
+                long long f[2];
+                int part;
+                int t;
 
-                for (t = 0; t < 4; t++) {
-                    int position = i0 - 1 + t;
+                for (part = 0; part < 2; part++) {
+                    long long sum = 0;
 
-                    if (position >= 0 && position < count)
-                        sum += coefficient[t] * ls[position][stream][part];
+                    for (t = 0; t < 4; t++) {
+                        int position = i0 - 1 + t;
+
+                        if (position >= 0 && position < count)
+                            sum += coefficient[t] * values[position][stream][part];
+                    }
+                    f[part] = snp_model_rnd(sum, 14);
                 }
-                f[part] = snp_model_rnd(sum, 14);
+                est[first + j][stream][0] =
+                    (int)snp_model_sat(snp_model_rnd(f[0] * c + f[1] * s, 14), 16);
+                est[first + j][stream][1] =
+                    (int)snp_model_sat(snp_model_rnd(f[1] * c - f[0] * s, 14), 16);
             }
-            est[first + j][stream][0] =
-                (int)snp_model_sat(snp_model_rnd(f[0] * c + f[1] * s, 14), 16);
-            est[first + j][stream][1] =
-                (int)snp_model_sat(snp_model_rnd(f[1] * c - f[0] * s, 14), 16);
         }
     }
 }
 
 /* Double-precision LS, noise and interpolation of one estimate symbol */
 static void estimate_float(const struct snp_desc *desc, int cell, int adv, int first_sym,
-                           int pair, double est[SNP_MODEL_SC][STREAMS][2], double *noise)
+                           int pair, const struct ls_span *span, int spans,
+                           double est[SNP_MODEL_SC][STREAMS][2], double *noise)
 {
     const double pi = 3.14159265358979323846;
     double ls[MAX_LS][STREAMS][2];
@@ -476,12 +521,11 @@ static void estimate_float(const struct snp_desc *desc, int cell, int adv, int f
     int antenna;
     int groups = desc->cdm_nodata;
     int weight = time_weight(desc);
-    int total = ls_count(desc);
     int streams = 2 * desc->layers;
     int spacing = ls_spacing(desc);
-    int first = 12 * desc->rb_start;
+    int interior = 0;
     double sum = 0.0;
-    int j;
+    int run;
 
     memset(ls, 0, sizeof(ls));
     memcpy(words, snp_chest_store.desc_words, sizeof(words));
@@ -507,7 +551,7 @@ static void estimate_float(const struct snp_desc *desc, int cell, int adv, int f
                 z[antenna][0] = v_re * cos(angle) - v_im * sin(angle);
                 z[antenna][1] = v_re * sin(angle) + v_im * cos(angle);
             }
-            if (desc->type == 2) {
+            if (desc->type <= 2) {
                 for (antenna = 0; antenna < 2; antenna++) {
                     ls[k][antenna][0] = z[antenna][0] / sqrt(2.0);
                     ls[k][antenna][1] = z[antenna][1] / sqrt(2.0);
@@ -542,63 +586,80 @@ static void estimate_float(const struct snp_desc *desc, int cell, int adv, int f
     }
 
     /* Noise from the same residuals */
-    for (k = 1; k < total - 1; k++) {
-        int stream;
-        int part;
+    for (run = 0; run < spans; run++) {
+        int last = span[run].offset + span[run].count - 1;
 
-        for (stream = 0; stream < streams; stream++)
-            for (part = 0; part < 2; part++) {
-                double r = ls[k][stream][part] -
-                           0.5 * (ls[k - 1][stream][part] + ls[k + 1][stream][part]);
+        if (span[run].count > 2)
+            interior += span[run].count - 2;
+        for (k = span[run].offset + 1; k < last; k++) {
+            int stream;
+            int part;
 
-                sum += r * r;
-            }
+            for (stream = 0; stream < streams; stream++)
+                for (part = 0; part < 2; part++) {
+                    double r = ls[k][stream][part] -
+                               0.5 * (ls[k - 1][stream][part] + ls[k + 1][stream][part]);
+
+                    sum += r * r;
+                }
+        }
     }
     {
-        int n = desc->type == 2 ? 1 : (pair ? 4 : 2);
-        int g = desc->type == 2 ? 1 : groups;
+        int n = desc->type <= 2 ? 1 : (pair ? 4 : 2);
+        int g = desc->type <= 2 ? 1 : groups;
 
-        *noise = total > 2 ? sum / (total - 2) * 2.0 * n * g / (3.0 * streams) : 0.0;
+        *noise = interior > 0 ? sum / interior * 2.0 * n * g / (3.0 * streams) : 0.0;
     }
 
     /* Linear interpolation and extrapolation, or the class set */
-    for (j = 0; j < 12 * desc->rb_num; j++) {
-        int i0 = 0;
-        int i;
-        int stream;
-        double u;
-        double angle = 2.0 * pi * (((first + j) * adv) & 511) / 512.0;
-        int edge;
-        long long taps[4];
+    for (run = 0; run < spans; run++) {
+        int total = span[run].count;
+        int first = span[run].first;
+        double(*values)[STREAMS][2] = ls + span[run].offset;
+        int j;
 
-        for (i = 0; i < total; i++)
-            if (ls_position2(desc, i) <= 2 * j)
-                i0 = i;
-        u = (2.0 * j - ls_position2(desc, i0)) / (2.0 * spacing);
-        edge = i0 == 0 ? 1 : i0 == total - 1 ? 3 : i0 == total - 2 ? 2 : 0;
-        if (!(filter_linear & 2))
-            filter_taps(desc, edge, 2 * j - ls_position2(desc, i0) + 12, 0, taps, 0);
-        for (stream = 0; stream < STREAMS; stream++) {
-            double f[2];
-            int part;
+        for (j = 0; j < span[run].width; j++) {
+            int i0 = 0;
+            int i;
+            int stream;
+            int delta2;
+            double u;
+            double angle = 2.0 * pi * (((first + j) * adv) & 511) / 512.0;
+            int edge;
+            long long taps[4];
 
-            for (part = 0; part < 2; part++) {
-                if (!(filter_linear & 2)) {
-                    int t;
+            for (i = 0; i < total; i++)
+                if (span[run].base2 + 2 * spacing * i <= 2 * j)
+                    i0 = i;
+            delta2 = 2 * j - span[run].base2 - 2 * spacing * i0;
+            u = delta2 / (2.0 * spacing);
+            edge = i0 == 0 ? 1 : i0 == total - 1 ? 3 : i0 == total - 2 ? 2 : 0;
+            if (!(filter_linear & 2))
+                filter_taps(desc, edge, delta2 + 12, 0, taps, 0);
+            for (stream = 0; stream < STREAMS; stream++) {
+                double f[2];
+                int part;
 
-                    f[part] = 0.0;
-                    for (t = 0; t < 4; t++)
-                        if (i0 - 1 + t >= 0 && i0 - 1 + t < total)
-                            f[part] += taps[t] / 16384.0 * ls[i0 - 1 + t][stream][part];
-                } else if (i0 == total - 1 && total > 1)
-                    f[part] = -u * ls[i0 - 1][stream][part] + (1.0 + u) * ls[i0][stream][part];
-                else if (total > 1)
-                    f[part] = (1.0 - u) * ls[i0][stream][part] + u * ls[i0 + 1][stream][part];
-                else
-                    f[part] = ls[i0][stream][part];
+                for (part = 0; part < 2; part++) {
+                    if (!(filter_linear & 2)) {
+                        int t;
+
+                        f[part] = 0.0;
+                        for (t = 0; t < 4; t++)
+                            if (i0 - 1 + t >= 0 && i0 - 1 + t < total)
+                                f[part] += taps[t] / 16384.0 * values[i0 - 1 + t][stream][part];
+                    } else if (i0 == total - 1 && total > 1)
+                        f[part] = -u * values[i0 - 1][stream][part] +
+                                  (1.0 + u) * values[i0][stream][part];
+                    else if (total > 1)
+                        f[part] = (1.0 - u) * values[i0][stream][part] +
+                                  u * values[i0 + 1][stream][part];
+                    else
+                        f[part] = values[i0][stream][part];
+                }
+                est[first + j][stream][0] = f[0] * cos(angle) + f[1] * sin(angle);
+                est[first + j][stream][1] = f[1] * cos(angle) - f[0] * sin(angle);
             }
-            est[first + j][stream][0] = f[0] * cos(angle) + f[1] * sin(angle);
-            est[first + j][stream][1] = f[1] * cos(angle) - f[0] * sin(angle);
         }
     }
 }
@@ -614,14 +675,15 @@ int snp_model_chest_run(const int *desc_words, int cell, int chest_cfg, int adv)
     memcpy(store->desc_words, desc_words, sizeof(store->desc_words));
     snp_desc_unpack(desc_words, &desc);
     store->desc = desc;
-    if (desc.type != 2 && desc.type != 3)
+    if (desc.type == 0)
         return SNP_MODEL_E_ARG;
     if (adv < 0 || adv > 36)
         return SNP_MODEL_E_ARG;
 
     /* Estimate symbols of the job */
     for (sym = desc.start_sym; sym < desc.start_sym + desc.num_sym && sym < 14; sym++) {
-        int marked = desc.type == 2 || ((desc.dmrs_pos >> sym) & 1);
+        int marked = desc.type == 3 ? (desc.dmrs_pos >> sym) & 1
+                                    : (snp_desc_dmrs_mask(&desc) >> sym) & 1;
 
         if (marked && store->estimates < SNP_MODEL_SYMBOLS)
             store->estimate_sym[store->estimates++] = sym;
@@ -638,10 +700,12 @@ int snp_model_chest_run(const int *desc_words, int cell, int chest_cfg, int adv)
         int sc;
         int stream;
         int part;
+        struct ls_span span[2];
+        int spans = ls_spans(&desc, cell, store->estimate_sym[sym], span);
 
         memset(ls, 0, sizeof(ls));
         measure_fixed(&desc, cell, adv, store->estimate_sym[sym], store->pair, store->e_ref, ls);
-        store->noise[sym] = noise_fixed(&desc, store->pair, ls);
+        store->noise[sym] = noise_fixed(&desc, store->pair, span, spans, ls);
 
         /* Classes: descriptor override, else the configuration or the first estimate */
         if (sym == 0) {
@@ -654,12 +718,12 @@ int snp_model_chest_run(const int *desc_words, int cell, int chest_cfg, int adv)
             else
                 filter_snr_class = (chest_cfg >> 4) & 3;
         }
-        filter_fixed(&desc, adv, ls, store->estimate[sym]);
-        estimate_float(&desc, cell, adv, store->estimate_sym[sym], store->pair,
+        filter_fixed(&desc, adv, span, spans, ls, store->estimate[sym]);
+        estimate_float(&desc, cell, adv, store->estimate_sym[sym], store->pair, span, spans,
                        store->estimate_float[sym], &store->noise_float[sym]);
 
-        /* Running mean of class AVERAGE */
-        if (m == 1) {
+        /* Running mean of class AVERAGE, and none for the SSB */
+        if (m == 1 || desc.type == 1) {
             memcpy(store->mean[sym], store->estimate[sym], sizeof(store->mean[sym]));
             memcpy(store->mean_float[sym], store->estimate_float[sym],
                    sizeof(store->mean_float[sym]));
@@ -713,9 +777,11 @@ int snp_chest_read(int sym, int sc, int *est, long long *noise, double *est_floa
     double float_new = 1.0;
     double float_old = 0.0;
     int both = 0;
+    int first = 12 * desc->rb_start + (desc->type == 1 ? desc->k_ssb : 0);
+    int width = desc->type == 1 ? 240 : 12 * desc->rb_num;
 
     if (!store->valid || sym < desc->start_sym || sym >= desc->start_sym + desc->num_sym ||
-        sc < 12 * desc->rb_start || sc >= 12 * (desc->rb_start + desc->rb_num))
+        sc < first || sc >= first + width)
         return SNP_MODEL_E_ARG;
 
     while (m < store->estimates && store->estimate_sym[m] <= sym)
@@ -725,7 +791,8 @@ int snp_chest_read(int sym, int sc, int *est, long long *noise, double *est_floa
     newest = m - 1;
     oldest = m - 2;
 
-    if (desc->doppler == 0) {
+    /* A PBCH symbol reads its own estimate */
+    if (desc->doppler == 0 || desc->type == 1) {
         for (stream = 0; stream < STREAMS; stream++)
             for (part = 0; part < 2; part++) {
                 est[2 * stream + part] = store->mean[newest][sc][stream][part];

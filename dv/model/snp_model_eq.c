@@ -331,6 +331,12 @@ int snp_eq_symbol(const int *desc_words, int cell, int eq_cfg, int sym,
     if (!snp_chest_store.valid ||
         memcmp(desc_words, snp_chest_store.desc_words, sizeof(snp_chest_store.desc_words)))
         return SNP_MODEL_E_STATE;
+
+    /* PBCH is one layer of QPSK whatever MOD says */
+    if (desc.type == 1) {
+        desc.modulation = 0;
+        desc.layers = 1;
+    }
     snp_model_rs_data(desc_words, cell, sym, sc_list, &count);
     if (count * desc.layers > capacity)
         return SNP_MODEL_E_ARG;

@@ -43,6 +43,7 @@ struct snp_desc {
     int capture;
     int ssb_index;
     int half_frame;
+    int k_ssb;
 };
 
 void snp_desc_unpack(const int *words, struct snp_desc *desc);

@@ -51,6 +51,7 @@ void snp_desc_unpack(const int *words, struct snp_desc *desc)
     desc->capture = SNP_FIELD(w5, 0, 14);
     desc->ssb_index = SNP_FIELD(w5, 14, 3);
     desc->half_frame = SNP_FIELD(w5, 17, 1);
+    desc->k_ssb = SNP_FIELD(w5, 18, 4);
 }
 
 static int job_symbols(const struct snp_desc *desc)
@@ -70,6 +71,8 @@ int snp_desc_dmrs_mask(const struct snp_desc *desc)
 
     if (desc->type == 2)
         return job_symbols(desc);
+    if (desc->type == 1)
+        return (0xE << desc->start_sym) & 0x3FFF;
     mask = desc->dmrs_pos;
     if (desc->dmrs_double)
         mask |= mask << 1;
@@ -214,6 +217,35 @@ static int dmrs_positions(const struct snp_desc *desc, int crb_offset, int *sc,
     return count;
 }
 
+/* PBCH DMRS of SSB symbol s: subcarriers from the SSB's first one and sequence index */
+static int pbch_dmrs_positions(int ssb_sym, int v, int *k, int *index)
+{
+    int count = 0;
+    int first = ssb_sym == 3 ? 84 : ssb_sym == 2 ? 60 : 0;
+    int i;
+
+    for (i = 0; i < 60; i++) {
+        int offset = 4 * i + v;
+
+        if (ssb_sym < 1 || ssb_sym > 3)
+            break;
+        if (ssb_sym == 2 && offset >= 48 && offset < 192)
+            continue;
+        k[count] = offset;
+        index[count] = first + count;
+        count++;
+    }
+    return count;
+}
+
+static unsigned pbch_cinit(const struct snp_desc *desc, int cell_id)
+{
+    unsigned ibar = (unsigned)((desc->ssb_index & 3) + 4 * desc->half_frame);
+
+    return (1u << 11) * (ibar + 1) * ((unsigned)cell_id / 4 + 1) + (1u << 6) * (ibar + 1) +
+           (unsigned)cell_id % 4;
+}
+
 int snp_model_rs_is_dmrs_symbol(const int *desc_words, int sym)
 {
     struct snp_desc desc;
@@ -240,8 +272,20 @@ int snp_model_rs_dmrs(const int *desc_words, int cell, int sym, int second, int 
     if (sym < 0 || sym >= 14 || !((snp_desc_dmrs_mask(&desc) >> sym) & 1))
         return SNP_MODEL_OK;
 
-    total = dmrs_positions(&desc, crb_offset, sc, index, kprime);
-    gold_bits(dmrs_cinit(&desc, sym), 2 * (index[total - 1] + 1), bits);
+    if (desc.type == 1) {
+        int cell_id = SNP_FIELD(cell, 0, 10);
+        int first = 12 * desc.rb_start + desc.k_ssb;
+
+        total = pbch_dmrs_positions(sym - desc.start_sym, cell_id % 4, sc, index);
+        for (k = 0; k < total; k++) {
+            sc[k] += first;
+            kprime[k] = 0;
+        }
+        gold_bits(pbch_cinit(&desc, cell_id), 2 * (index[total - 1] + 1), bits);
+    } else {
+        total = dmrs_positions(&desc, crb_offset, sc, index, kprime);
+        gold_bits(dmrs_cinit(&desc, sym), 2 * (index[total - 1] + 1), bits);
+    }
     for (k = 0; k < total; k++)
         ref_bits[k] = bits[2 * index[k]] | (bits[2 * index[k] + 1] << 1);
     *count = total;
@@ -290,12 +334,28 @@ int snp_model_rs_data(const int *desc_words, int cell, int sym, int *sc, int *co
     int dmrs;
     int rb;
 
-    (void)cell;
     snp_desc_unpack(desc_words, &desc);
     *count = 0;
     if (sym < desc.start_sym || sym >= desc.start_sym + desc.num_sym || sym >= 14)
         return SNP_MODEL_OK;
     dmrs = (snp_desc_dmrs_mask(&desc) >> sym) & 1;
+
+    /* PBCH data REs: the SSB symbol's PBCH REs off the DMRS comb */
+    if (desc.type == 1) {
+        int ssb_sym = sym - desc.start_sym;
+        int v = SNP_FIELD(cell, 0, 10) % 4;
+        int k;
+
+        if (ssb_sym < 1 || ssb_sym > 3)
+            return SNP_MODEL_OK;
+        for (k = 0; k < 240; k++) {
+            if (ssb_sym == 2 && k >= 48 && k < 192)
+                continue;
+            if (k % 4 != v)
+                sc[(*count)++] = 12 * desc.rb_start + desc.k_ssb + k;
+        }
+        return SNP_MODEL_OK;
+    }
 
     for (rb = desc.rb_start; rb < desc.rb_start + desc.rb_num; rb++) {
         int j;
