@@ -155,8 +155,8 @@ the unit is not idle or a request for it is present in that cycle.
    * - ``seq_gate_buf``
      - ``seq_gate_fft``, ``fe_buf_we``
    * - ``seq_gate_grid``
-     - ``fft_out_valid``, ``chest_grid_req``, ``eq_grid_req``, bank pulses,
-       ``!grid_idle``
+     - ``fft_out_valid``, ``chest_grid_req``, ``eq_grid_req``,
+       ``sss_grid_req``, bank pulses, ``!grid_idle``
    * - ``seq_gate_rs``
      - ``chest_rs_start``, ``eq_rs_start``, ``!rs_idle``
    * - ``seq_gate_chest``
@@ -641,7 +641,7 @@ snp_seq ports
      - 1
      - Unit idle flags
    * - ``fe_buf_we``, ``fft_out_valid``, ``chest_ifft_valid``,
-       ``chest_grid_req``, ``eq_grid_req``, ``chest_rs_start``,
+       ``chest_grid_req``, ``eq_grid_req``, ``sss_grid_req``, ``chest_rs_start``,
        ``eq_rs_start``, ``eq_est_req``, ``eq_sym_done``
      - in
      - 1

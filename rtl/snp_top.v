@@ -549,6 +549,7 @@ module snp_top (
       .grid_idle(grid_idle),
       .chest_grid_req(chest_grid_req),
       .eq_grid_req(eq_grid_req),
+      .sss_grid_req(sss_grid_req),
       .rs_idle(rs_idle),
       .chest_rs_start(chest_rs_start),
       .eq_rs_start(eq_rs_start),

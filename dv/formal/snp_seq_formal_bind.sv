@@ -22,6 +22,7 @@ bind snp_seq snp_seq_gate_sva u_snp_seq_gate_sva (
     .grid_idle        (grid_idle),
     .chest_grid_req   (chest_grid_req),
     .eq_grid_req      (eq_grid_req),
+    .sss_grid_req     (sss_grid_req),
     .rs_idle          (rs_idle),
     .chest_rs_start   (chest_rs_start),
     .eq_rs_start      (eq_rs_start),

@@ -22,6 +22,7 @@ module snp_seq_gate_sva (
     input logic grid_idle,
     input logic chest_grid_req,
     input logic eq_grid_req,
+    input logic sss_grid_req,
     input logic rs_idle,
     input logic chest_rs_start,
     input logic eq_rs_start,
@@ -82,7 +83,7 @@ module snp_seq_gate_sva (
   wire fe_work = !fe_idle || seq_smp_valid;
   wire fft_work = !fft_idle || seq_fft_req_valid || chest_ifft_valid;
   wire buf_work = fft_work || fe_buf_we;
-  wire grid_work = !grid_idle || fft_out_valid || chest_grid_req || eq_grid_req ||
+  wire grid_work = !grid_idle || fft_out_valid || chest_grid_req || eq_grid_req || sss_grid_req ||
       seq_bank_alloc || seq_bank_release;
   wire rs_work = !rs_idle || chest_rs_start || eq_rs_start;
   wire chest_work = !chest_idle || seq_job_valid || eq_est_req || eq_sym_done || eq_job_done;

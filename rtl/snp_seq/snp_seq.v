@@ -143,6 +143,7 @@ module snp_seq (
     input  wire         grid_idle,
     input  wire         chest_grid_req,
     input  wire         eq_grid_req,
+    input  wire         sss_grid_req,
     input  wire         rs_idle,
     input  wire         chest_rs_start,
     input  wire         eq_rs_start,
@@ -573,7 +574,7 @@ module snp_seq (
   assign seq_gate_fft = seq_open_all || seq_fft_req_valid || chest_ifft_valid || !fft_idle;
   assign seq_gate_buf = seq_gate_fft || fe_buf_we;
   assign seq_gate_grid = seq_open_all || !grid_idle || fft_out_valid || chest_grid_req ||
-      eq_grid_req || seq_bank_alloc || seq_bank_release;
+      eq_grid_req || sss_grid_req || seq_bank_alloc || seq_bank_release;
   assign seq_gate_rs = seq_open_all || !rs_idle || chest_rs_start || eq_rs_start;
   assign seq_gate_chest = seq_open_all || !chest_idle || seq_job_valid || eq_est_req ||
       eq_sym_done || eq_job_done;

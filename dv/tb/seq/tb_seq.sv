@@ -415,6 +415,7 @@ module tb_seq;
       .chest_ifft_valid    (1'b0),
       .grid_idle           (1'b1),
       .chest_grid_req      (1'b0),
+      .sss_grid_req        (1'b0),
       .eq_grid_req         (1'b0),
       .rs_idle             (1'b1),
       .chest_rs_start      (1'b0),
