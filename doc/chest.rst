@@ -3,7 +3,8 @@ Channel estimator (snp_chest)
 
 snp_chest turns the DMRS REs of each PDSCH and PDCCH job into a channel
 estimate for every subcarrier, layer and antenna of the job, together with a
-noise variance, and serves them to snp_eq through the time rule. It has two
+noise variance, and serves them to snp_eq through the time rule. It does the
+same for the PBCH symbols of SSB jobs, from the PBCH DMRS. It has two
 stages joined by the LS buffer.
 
 The measurement stage starts on a DMRS symbol as soon as its written flag is
@@ -47,8 +48,8 @@ Ports
        ``seq_job_late``, ``seq_job_desc``
      - in
      - 1, 3, 1, 1, 192
-     - Job dispatch. snp_chest keeps PDSCH and PDCCH jobs and ignores the
-       other types.
+     - Job dispatch. snp_chest keeps PDSCH, PDCCH and SSB jobs and ignores
+       SEARCH jobs.
    * - ``seq_slot_adv``
      - in
      - 12
@@ -107,6 +108,11 @@ Ports
      - in
      - 2 each
      - Default delay-spread and SNR classes (``CHEST_CFG``).
+   * - ``cfg_cell_id``
+     - in
+     - 10
+     - Physical cell identity. Only ``cfg_cell_id mod 4``, the PBCH DMRS
+       offset, is used.
    * - ``cfg_trk_ds_enable``, ``trk_ds_class``
      - in
      - 1, 2
@@ -514,6 +520,78 @@ A read of a symbol whose ready bit is low returns undefined data.
 ``chest_ctx_exp`` holds ``E_ref`` of each context from the first read of its
 first DMRS symbol until the context is reused.
 
+PBCH estimates
+--------------
+
+An SSB job gives one estimate for each of its PBCH symbols, SSB symbols 1 to
+3 (``START_SYM + 1`` to ``START_SYM + 3``), with one layer on both antennas.
+Each PBCH symbol uses only its own estimate and noise variance, so there is no
+time rule and no running mean, and the ``DOPPLER`` bit is ignored. ``E_ref``
+of the job is the larger of the two exponents of SSB symbol 1. The classes are
+chosen as for a PDCCH job.
+
+The LS values are formed exactly as for PDCCH: the LS value of the PBCH DMRS
+RE, the delay rotation with ``p = (k A) mod 512`` for carrier subcarrier
+``k``, and ``ls = sat(rnd(z 23170, 15), 16)`` per component. PBCH DMRS has
+the power of the PBCH data REs, so no boost enters.
+
+With ``f = 12 RB_START + K_SSB`` the first subcarrier of the SSB and
+``v = cfg_cell_id mod 4``, the LS values of a symbol form one or two spans.
+Within a span, LS position ``i`` lies at ``x_i = 4 i + v`` subcarriers from
+the span's first subcarrier, and the span's outputs are ``j = 0`` to
+``width - 1`` from that subcarrier.
+
+.. list-table::
+   :header-rows: 1
+
+   * - SSB symbol
+     - Span first subcarrier
+     - LS count ``N``
+     - Outputs
+   * - 1 and 3
+     - ``f``
+     - 60
+     - 240
+   * - 2
+     - ``f`` and ``f + 192``
+     - 12 each
+     - 48 each
+
+Each span is filtered like a job of its own with the formula of the frequency
+filter: ``i0``, the window, the edge code and ``pos = 2 (j - x_i0) + 12`` are
+taken within the span, and LS positions of the other span read as zero. The
+coefficients come from pattern 3 of the coefficient ROM. Pattern 3 is the
+Wiener design of pattern 2 (spacing 4), with ``2 (j - x_0)`` reaching down to
+-6 at edge code 1, because ``v`` can be 3. ``pos`` therefore runs from 6 to
+18. The rotation is restored with the ``p`` of each output subcarrier.
+
+The noise variance of a PBCH symbol is that of a PDCCH symbol, with the
+residuals taken on the interior positions of each span alone. ``M`` is 58 for
+SSB symbols 1 and 3 and 20 for SSB symbol 2, so ``R(M)`` is 289,262 and
+838,861, and ``G`` is 5,461 (``n = 1``, ``g = 1``, ``T = 2``).
+
+Estimates are written into the PBCH estimate buffer of 240 words of 64 bits,
+word ``j`` for SSB subcarrier ``j``, with layer 0 antenna 0 in bits 31:0 and
+antenna 1 in bits 63:32. It sits behind the RAM wrapper with its own sleep
+input, and an SSB job never takes a data estimate buffer. The buffer holds one
+PBCH symbol, so the estimate of a PBCH symbol is written only after
+``eq_sym_done`` for the one before it. A read of the estimate port for an SSB
+context returns the buffer word with the layer 1 fields zero, and the noise
+variance of the symbol.
+
+PBCH symbols go through the measurement and estimate stages between the
+symbols of the other jobs, in the same order, so no multiplier is added. The
+additions are the PBCH RAM, its state (context, last reader, noise and the
+SSB's first subcarrier) and the span control. snp_chest_ctl opens an SSB
+context with pattern 3, one layer and no running mean. snp_chest_meas forms
+single-RE LS values as for PDCCH and leaves out the two residuals across the
+SSS. snp_chest_filt runs SSB symbol 2 as two spans and writes PBCH pages to
+the PBCH buffer at SSB subcarrier addresses. snp_chest_buf subtracts the
+SSB's first subcarrier from ``eq_est_sc`` for a PBCH read. An SSB command
+reaches snp_chest_trk as a PDCCH command, so it gives no tracking record and
+no SNR measurement. The ready flag of SSB symbol 0, which has no data RE, is
+set together with that of SSB symbol 1.
+
 Buffers and deadlock freedom
 ----------------------------
 
@@ -552,7 +630,7 @@ stalled, so that case never makes the measurement stage wait.
 Buffer sleep
 ------------
 
-The LS buffer and the three data estimate buffers sleep while no job context
+The LS buffer, the three data estimate buffers and the PBCH buffer sleep while no job context
 is open, that is, after ``eq_job_done`` or the soft reset has closed the last
 one. They lose their contents, which does no harm because a new job writes
 every LS word and every estimate word before it is read. A job that is
@@ -821,6 +899,15 @@ inverse FFT stand-in holds ``fft_ifft_ready`` low one cycle in four.
      - One RB of type 1 double-symbol DMRS at full scale, so that antenna 0
        REs of (-32768, -32768) meet ``q = (-1, -1)`` and the LS value reaches
        65536. There is no AWGN, so the noise variance is zero.
+   * - ``pbch``
+     - An SSB job with ``K_SSB`` 6 on cell 737 (PBCH DMRS offset 1), window
+       advance 18 and a 1-sample delay. Only PBCH REs are read, so SSB symbol
+       2 skips the SSS subcarriers. No tracking record and no LS stream may
+       come.
+   * - ``pbch_pdsch``
+     - An SSB job with ``K_SSB`` 11 at the top of the carrier on cell 1003
+       (offset 3) beside a 4-RB PDSCH with DMRS in symbols 2 and 9, AWGN and
+       snp_eq stalling up to 1,000 cycles per symbol.
 
 Limits
 ------

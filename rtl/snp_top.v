@@ -879,6 +879,7 @@ module snp_top (
       .eq_job_done_ctx(eq_job_done_ctx),
       .cfg_ds_class(cfg_ds_class),
       .cfg_snr_class(cfg_snr_class),
+      .cfg_cell_id(cfg_cell_id),
       .cfg_trk_ds_enable(cfg_trk_ds_class),
       .trk_ds_class(seq_ds_class),
       .chest_ifft_valid(chest_ifft_valid),

@@ -13,7 +13,7 @@ bind snp_chest snp_chest_sva u_snp_chest_sva (
     .chest_rs_ready(chest_rs_ready),
     .chest_est_wr_en(chest_est_wr_en),
     .chest_est_wr_buf(chest_est_wr_buf),
-    .chest_buf_valid(u_buf.buf_valid),
+    .chest_buf_valid({u_buf.pbch_valid, u_buf.buf_valid}),
     .chest_page_used(u_ctl.page_used),
     .chest_meas_read(u_meas.read_valid_s3),
     .grid_written(grid_written),

@@ -13,7 +13,7 @@ module snp_chest_sva (
     input logic        chest_rs_ready,
     input logic        chest_est_wr_en,
     input logic [ 1:0] chest_est_wr_buf,
-    input logic [ 2:0] chest_buf_valid,
+    input logic [ 3:0] chest_buf_valid,
     input logic [ 3:0] chest_page_used,
     input logic        chest_meas_read,
     input logic [27:0] grid_written,

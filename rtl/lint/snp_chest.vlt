@@ -4,6 +4,12 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest.v" -match "*'seq_job_late'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest.v" -match "*'grid_chest_rflag'*"
 
+// PBCH DMRS needs only the cell identity modulo 4
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest.v" -match "*'cfg_cell_id'*"
+
+// A PBCH read lies within the 240 SSB subcarriers, so the offset has 8 bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_buf.v" -match "*'pbch_offset'*"
+
 // Only the sign of the wrapped dispatch-order difference is compared
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_ctl.v" -match "*'job_difference'*"
 

@@ -47,6 +47,7 @@ module snp_chest (
     input  wire [  2:0] eq_job_done_ctx,
     input  wire [  1:0] cfg_ds_class,
     input  wire [  1:0] cfg_snr_class,
+    input  wire [  9:0] cfg_cell_id,
     input  wire         cfg_trk_ds_enable,
     input  wire [  1:0] trk_ds_class,
     output wire         chest_ifft_valid,
@@ -67,6 +68,8 @@ module snp_chest (
     output wire [ 23:0] chest_trk_noise,
     output wire         chest_idle
 );
+
+  `include "snp_defs.vh"
 
   localparam integer LS_DEPTH = 600;
   localparam integer LS_ADDR_W = 10;
@@ -122,6 +125,8 @@ module snp_chest (
   wire [ 83:0] chest_ctx_est_mask;
   wire [ 83:0] chest_ctx_job_mask;
   wire [ 23:0] chest_ctx_last;
+  wire [  5:0] chest_ctx_ssb;
+  wire [ 23:0] chest_ctx_sc_offset;
   wire         chest_ready_set;
   wire [  2:0] chest_ready_ctx;
   wire         chest_ready_gen;
@@ -139,7 +144,8 @@ module snp_chest (
   wire [127:0] chest_ls_rd_data;
 
   // Estimate buffers
-  wire [  2:0] chest_buf_free;
+  wire [  3:0] chest_buf_free;
+  wire [  8:0] chest_est_base;
   wire [ 71:0] chest_buf_noise;
   wire         chest_avg_rd_en;
   wire [  1:0] chest_avg_rd_buf;
@@ -219,6 +225,8 @@ module snp_chest (
       .chest_ctx_est_mask  (chest_ctx_est_mask),
       .chest_ctx_job_mask  (chest_ctx_job_mask),
       .chest_ctx_last      (chest_ctx_last),
+      .chest_ctx_ssb       (chest_ctx_ssb),
+      .chest_ctx_sc_offset (chest_ctx_sc_offset),
       .chest_ready_set     (chest_ready_set),
       .chest_ready_ctx     (chest_ready_ctx),
       .chest_ready_gen     (chest_ready_gen),
@@ -278,6 +286,12 @@ module snp_chest (
       .chest_ls_rd_data      (chest_ls_rd_data)
   );
 
+  // Tracking takes no PBCH symbol, so an SSB command reaches it as a PDCCH one
+  wire cmd_ssb = chest_cmd_desc[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] == SNP_JOB_SSB;
+  wire [191:0] chest_trk_desc = {
+    chest_cmd_desc[191:SNP_D0_TYPE_W], cmd_ssb ? SNP_JOB_PDCCH : chest_cmd_desc[SNP_D0_TYPE_W-1:0]
+  };
+
   snp_chest_trk u_trk (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -288,7 +302,7 @@ module snp_chest (
       .chest_cmd_second      (chest_cmd_second),
       .chest_cmd_first       (chest_cmd_first),
       .chest_cmd_bank        (chest_cmd_bank),
-      .chest_cmd_desc        (chest_cmd_desc),
+      .chest_cmd_desc        (chest_trk_desc),
       .ls_valid_s1           (chest_ls_valid_s1),
       .ls_values_s1          (chest_ls_values_s1),
       .chest_meas_ref_exp    (chest_meas_ref_exp),
@@ -374,6 +388,9 @@ module snp_chest (
       .chest_ctx_est_mask   (chest_ctx_est_mask),
       .chest_ctx_job_mask   (chest_ctx_job_mask),
       .chest_ctx_last       (chest_ctx_last),
+      .chest_ctx_ssb        (chest_ctx_ssb),
+      .chest_ctx_sc_offset  (chest_ctx_sc_offset),
+      .cfg_pbch_offset      (cfg_cell_id[1:0]),
       .chest_filt_ls_rd_en  (chest_filt_ls_rd_en),
       .chest_filt_ls_rd_addr(chest_filt_ls_rd_addr),
       .chest_meas_ls_rd_en  (chest_meas_ls_rd_en),
@@ -400,6 +417,7 @@ module snp_chest (
       .chest_est_prev       (chest_est_prev),
       .chest_est_last_user  (chest_est_last_user),
       .chest_new_noise      (chest_est_noise_new),
+      .chest_est_base       (chest_est_base),
       .chest_est_hold       (chest_est_hold),
       .chest_est_release    (chest_est_release),
       .chest_ready_set      (chest_ready_set),
@@ -450,6 +468,7 @@ module snp_chest (
       .chest_est_prev     (chest_est_prev),
       .chest_est_last_user(chest_est_last_user),
       .chest_new_noise    (chest_est_noise_new),
+      .chest_est_base     (chest_est_base),
       .chest_est_hold     (chest_est_hold),
       .chest_est_release  (chest_est_release),
       .chest_buf_idle     (chest_buf_idle)

@@ -21,7 +21,7 @@ module snp_chest_buf (
     input  wire [  5:0] chest_ctx_layers,
     input  wire         chest_ram_sleep,
     // Estimate stage
-    output wire [  2:0] chest_buf_free,
+    output wire [  3:0] chest_buf_free,
     output wire [ 71:0] chest_buf_noise,
     input  wire         chest_est_alloc,
     input  wire [  1:0] chest_est_alloc_buf,
@@ -43,6 +43,7 @@ module snp_chest_buf (
     input  wire [  1:0] chest_est_prev,
     input  wire [  3:0] chest_est_last_user,
     input  wire [ 23:0] chest_new_noise,
+    input  wire [  8:0] chest_est_base,
     input  wire         chest_est_hold,
     input  wire         chest_est_release,
     output wire         chest_buf_idle
@@ -54,22 +55,36 @@ module snp_chest_buf (
   localparam signed [19:0] WEIGHT_ONE = 20'sd16384;
   localparam integer CTX_CODES = 8;
   localparam integer SYM_CODES = 16;
+  localparam [1:0] PBCH_BUFFER = 2'd3;
+  localparam integer PBCH_WORDS = 240;
+  localparam integer PBCH_ADDR_W = 8;
+  localparam integer PBCH_WORD_W = 64;
 
   // Buffer state
-  reg  [BUFFERS-1:0] buf_valid;
-  reg  [BUFFERS-1:0] buf_writing;
-  reg  [BUFFERS-1:0] buf_first;
-  reg  [BUFFERS-1:0] buf_hold;
-  reg  [BUFFERS-1:0] buf_read_done;
-  reg  [        2:0] buf_ctx                            [0:BUFFERS-1];
-  reg  [        3:0] buf_sym                            [0:BUFFERS-1];
-  reg  [        1:0] buf_prev                           [0:BUFFERS-1];
-  reg  [        3:0] buf_last_user                      [0:BUFFERS-1];
-  reg  [       23:0] buf_noise                          [0:BUFFERS-1];
-  reg  [        1:0] write_buf;
+  reg  [  BUFFERS-1:0] buf_valid;
+  reg  [  BUFFERS-1:0] buf_writing;
+  reg  [  BUFFERS-1:0] buf_first;
+  reg  [  BUFFERS-1:0] buf_hold;
+  reg  [  BUFFERS-1:0] buf_read_done;
+  reg  [          2:0] buf_ctx                            [0:BUFFERS-1];
+  reg  [          3:0] buf_sym                            [0:BUFFERS-1];
+  reg  [          1:0] buf_prev                           [0:BUFFERS-1];
+  reg  [          3:0] buf_last_user                      [0:BUFFERS-1];
+  reg  [         23:0] buf_noise                          [0:BUFFERS-1];
+  reg  [          1:0] write_buf;
 
-  wire [BUFFERS-1:0] buf_busy = buf_valid | buf_writing;
-  assign chest_buf_free = ~buf_busy;
+  // PBCH buffer state, one PBCH symbol of one SSB job at a time
+  reg                  pbch_valid;
+  reg                  pbch_writing;
+  reg                  pbch_read_done;
+  reg  [          2:0] pbch_ctx;
+  reg  [          3:0] pbch_last_user;
+  reg  [         23:0] pbch_noise;
+  reg  [          8:0] pbch_base;
+  reg  [CTX_CODES-1:0] pbch_ctx_hot;
+
+  wire [  BUFFERS-1:0] buf_busy = buf_valid | buf_writing;
+  assign chest_buf_free = {!(pbch_valid || pbch_writing), ~buf_busy};
 
   // Symbol and context decodes of each buffer, kept beside its fields
   reg [BUFFERS-1:0] buf_ctx_hot [0:CTX_CODES-1];
@@ -127,6 +142,27 @@ module snp_chest_buf (
 
   assign chest_avg_gnt = !eq_read[chest_avg_rd_buf];
 
+  // Read the PBCH buffer for an SSB context
+  wire pbch_hit = pbch_valid && pbch_ctx_hot[eq_est_ctx];
+  wire [8:0] pbch_offset = eq_est_sc - pbch_base;
+  wire [PBCH_WORD_W-1:0] pbch_data;
+
+  snp_ram_2p #(
+      .DEPTH     (PBCH_WORDS),
+      .WIDTH     (PBCH_WORD_W),
+      .ADDR_WIDTH(PBCH_ADDR_W)
+  ) u_pbch_ram (
+      .clk    (clk),
+      .sleep  (chest_ram_sleep),
+      .wr_en  (chest_est_wr_en && chest_est_wr_buf == PBCH_BUFFER),
+      .wr_addr(chest_est_wr_addr[PBCH_ADDR_W-1:0]),
+      .wr_mask(chest_est_wr_mask[PBCH_WORD_W-1:0]),
+      .wr_data(chest_est_wr_data[PBCH_WORD_W-1:0]),
+      .rd_en  (eq_est_req && pbch_hit),
+      .rd_addr(pbch_offset[PBCH_ADDR_W-1:0]),
+      .rd_data(pbch_data)
+  );
+
   wire [127:0] read_data[0:BUFFERS-1];
   genvar ram;
   generate
@@ -164,6 +200,7 @@ module snp_chest_buf (
   reg [        3:0] new_sym_s1;
   reg [        3:0] old_sym_s1;
   reg               layers_s1;
+  reg               pbch_select_s1;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_s1 <= 1'b0;
@@ -175,14 +212,15 @@ module snp_chest_buf (
   always @(posedge clk) begin : register_selection
     integer buffer;
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
-      new_select_s1[buffer] <= new_buf == buffer[1:0];
-      old_select_s1[buffer] <= old_hot[buffer];
+      new_select_s1[buffer] <= new_buf == buffer[1:0] && !pbch_hit;
+      old_select_s1[buffer] <= old_hot[buffer] && !pbch_hit;
     end
-    use_two_s1  <= use_two;
+    pbch_select_s1 <= pbch_hit;
+    use_two_s1 <= use_two && !pbch_hit;
     read_sym_s1 <= eq_est_sym;
-    new_sym_s1  <= new_sym;
-    old_sym_s1  <= old_sym;
-    layers_s1   <= chest_ctx_layers[eq_est_ctx];
+    new_sym_s1 <= new_sym;
+    old_sym_s1 <= old_sym;
+    layers_s1 <= chest_ctx_layers[eq_est_ctx];
   end
 
   // Time weights
@@ -203,9 +241,9 @@ module snp_chest_buf (
   reg         [ 23:0] noise_old;
   always @(*) begin : select_words
     integer buffer;
-    selected_new = 128'd0;
+    selected_new = {64'd0, pbch_data & {PBCH_WORD_W{pbch_select_s1}}};
     selected_old = 128'd0;
-    noise_new = 24'd0;
+    noise_new = pbch_noise & {24{pbch_select_s1}};
     noise_old = 24'd0;
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
       selected_new = selected_new | (read_data[buffer] & {128{new_select_s1[buffer]}});
@@ -385,12 +423,12 @@ module snp_chest_buf (
       buf_read_done <= {BUFFERS{1'b0}};
     end else begin
       if (chest_est_alloc) begin
-        buf_writing[chest_est_alloc_buf] <= 1'b1;
+        if (chest_est_alloc_buf != PBCH_BUFFER) buf_writing[chest_est_alloc_buf] <= 1'b1;
         write_buf <= chest_est_alloc_buf;
       end
 
       // Record a finished estimate
-      if (chest_est_done) begin
+      if (chest_est_done && write_buf != PBCH_BUFFER) begin
         buf_writing[write_buf] <= 1'b0;
         buf_valid[write_buf] <= !chest_est_discard;
         buf_ctx[write_buf] <= chest_est_ctx;
@@ -430,6 +468,45 @@ module snp_chest_buf (
     end
   end
 
+  // Allocate, fill and free the PBCH buffer
+  always @(posedge clk or negedge rst_n) begin : track_pbch
+    integer code;
+    if (!rst_n) begin
+      pbch_valid <= 1'b0;
+      pbch_writing <= 1'b0;
+      pbch_read_done <= 1'b0;
+      pbch_ctx <= 3'd0;
+      pbch_last_user <= 4'd0;
+      pbch_noise <= 24'd0;
+      pbch_base <= 9'd0;
+      pbch_ctx_hot <= {CTX_CODES{1'b0}};
+    end else if (seq_srst) begin
+      pbch_valid <= 1'b0;
+      pbch_writing <= 1'b0;
+      pbch_read_done <= 1'b0;
+    end else begin
+      if (chest_est_alloc && chest_est_alloc_buf == PBCH_BUFFER) pbch_writing <= 1'b1;
+      if (chest_est_done && write_buf == PBCH_BUFFER) begin
+        pbch_writing <= 1'b0;
+        pbch_valid <= !chest_est_discard;
+        pbch_read_done <= 1'b0;
+        pbch_ctx <= chest_est_ctx;
+        pbch_last_user <= chest_est_last_user;
+        pbch_noise <= chest_new_noise;
+        pbch_base <= chest_est_base;
+        for (code = 0; code < CTX_CODES; code = code + 1) begin
+          pbch_ctx_hot[code] <= chest_est_ctx == code[2:0];
+        end
+      end
+      if (pbch_valid && eq_sym_done && eq_sym_done_ctx == pbch_ctx &&
+          eq_sym_done_sym >= pbch_last_user) begin
+        pbch_read_done <= 1'b1;
+      end
+      if (pbch_valid && pbch_read_done) pbch_valid <= 1'b0;
+      if (pbch_valid && eq_job_done && eq_job_done_ctx == pbch_ctx) pbch_valid <= 1'b0;
+    end
+  end
+
   genvar noise_out;
   generate
     for (noise_out = 0; noise_out < BUFFERS; noise_out = noise_out + 1) begin : g_noise
@@ -437,6 +514,6 @@ module snp_chest_buf (
     end
   endgenerate
 
-  assign chest_buf_idle = buf_busy == {BUFFERS{1'b0}};
+  assign chest_buf_idle = buf_busy == {BUFFERS{1'b0}} && !pbch_valid && !pbch_writing;
 
 endmodule

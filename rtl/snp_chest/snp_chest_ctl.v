@@ -56,6 +56,8 @@ module snp_chest_ctl (
     output reg  [ 83:0] chest_ctx_est_mask,
     output reg  [ 83:0] chest_ctx_job_mask,
     output reg  [ 23:0] chest_ctx_last,
+    output reg  [  5:0] chest_ctx_ssb,
+    output reg  [ 23:0] chest_ctx_sc_offset,
     // Ready flags from the estimate stage
     input  wire         chest_ready_set,
     input  wire [  2:0] chest_ready_ctx,
@@ -72,6 +74,8 @@ module snp_chest_ctl (
   localparam [1:0] PATTERN_TYPE1 = 2'd0;
   localparam [1:0] PATTERN_TYPE2 = 2'd1;
   localparam [1:0] PATTERN_PDCCH = 2'd2;
+  localparam [1:0] PATTERN_PBCH = 2'd3;
+  localparam [4:0] SSB_RBS = 5'd20;
   localparam [2:0] SCAN_DECIDE = SNP_JOB_CTX[2:0];
 
   // Descriptor fields of the dispatched job
@@ -90,8 +94,10 @@ module snp_chest_ctl (
   wire           desc_double = seq_job_desc[96+SNP_D3_DOUBLE_BIT];
   wire    [ 2:0] desc_port_pair = seq_job_desc[96+SNP_D3_PORT_LSB+1+:SNP_D3_PORT_W-1];
   wire    [13:0] desc_dmrs_pos = seq_job_desc[128+SNP_D4_DMRS_POS_LSB+:SNP_SYMBOLS];
+  wire    [ 3:0] desc_k_ssb = seq_job_desc[160+SNP_D5_K_SSB_LSB+:SNP_D5_K_SSB_W];
   wire           desc_pdcch = desc_type == SNP_JOB_PDCCH;
-  wire           desc_kept = desc_pdcch || desc_type == SNP_JOB_PDSCH;
+  wire           desc_ssb = desc_type == SNP_JOB_SSB;
+  wire           desc_kept = desc_pdcch || desc_ssb || desc_type == SNP_JOB_PDSCH;
   wire    [ 3:0] desc_last = desc_start + desc_num - 4'd1;
 
   // Build the job's symbol masks
@@ -103,10 +109,14 @@ module snp_chest_ctl (
     end
   end
 
-  wire [13:0] dispatch_est_mask = desc_pdcch ? dispatch_job_mask : desc_dmrs_pos & dispatch_job_mask;
-  wire [13:0] dispatch_pend_mask = desc_pdcch ? dispatch_job_mask :
+  // PBCH symbols are SSB symbols 1 to 3
+  wire [13:0] dispatch_pbch_mask = dispatch_job_mask & ~(14'd1 << desc_start);
+  wire [13:0] dispatch_est_mask = desc_pdcch ? dispatch_job_mask : desc_ssb ? dispatch_pbch_mask :
+      desc_dmrs_pos & dispatch_job_mask;
+  wire [13:0] dispatch_pend_mask = desc_pdcch || desc_ssb ? dispatch_est_mask :
       (dispatch_est_mask | (desc_double ? {dispatch_est_mask[12:0], 1'b0} : 14'd0)) & dispatch_job_mask;
-  wire [ 1:0] dispatch_pattern = desc_pdcch ? PATTERN_PDCCH : desc_dmrs_type ? PATTERN_TYPE2 : PATTERN_TYPE1;
+  wire [ 1:0] dispatch_pattern = desc_pdcch ? PATTERN_PDCCH : desc_ssb ? PATTERN_PBCH :
+      desc_dmrs_type ? PATTERN_TYPE2 : PATTERN_TYPE1;
 
   // Map the port pair to its CDM group
   reg [1:0] type2_group;
@@ -118,7 +128,8 @@ module snp_chest_ctl (
     endcase
   end
 
-  wire [ 1:0] dispatch_group = desc_pdcch ? 2'd0 : desc_dmrs_type ? type2_group : {1'b0, desc_port_pair[0]};
+  wire [ 1:0] dispatch_group = desc_pdcch || desc_ssb ? 2'd0 : desc_dmrs_type ? type2_group :
+      {1'b0, desc_port_pair[0]};
 
   // Per-context state
   reg [13:0] ctx_pend[0:SNP_JOB_CTX-1];
@@ -199,7 +210,7 @@ module snp_chest_ctl (
       !chest_meas_busy && !chest_cmd_valid && (best_second || page_free) &&
       ctx_pend[best_ctx][best_sym];
   wire best_final = best_second || !ctx_desc[best_ctx][96+SNP_D3_DOUBLE_BIT] ||
-      ctx_desc[best_ctx][SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] == SNP_JOB_PDCCH;
+      ctx_desc[best_ctx][SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] != SNP_JOB_PDSCH;
 
   integer ctx_index;
   always @(posedge clk or negedge rst_n) begin
@@ -290,6 +301,8 @@ module snp_chest_ctl (
       chest_ctx_est_mask <= 84'd0;
       chest_ctx_job_mask <= 84'd0;
       chest_ctx_last <= 24'd0;
+      chest_ctx_ssb <= 6'd0;
+      chest_ctx_sc_offset <= 24'd0;
       ctx_snr_measured <= 6'd0;
       for (ctx_index = 0; ctx_index < SNP_JOB_CTX; ctx_index = ctx_index + 1) begin
         ctx_desc[ctx_index] <= 192'd0;
@@ -300,11 +313,14 @@ module snp_chest_ctl (
         chest_ctx_pattern[seq_job_ctx*2+:2] <= dispatch_pattern;
         chest_ctx_group[seq_job_ctx*2+:2] <= dispatch_group;
         chest_ctx_rb_start[seq_job_ctx*5+:5] <= desc_rb_start;
-        chest_ctx_rb_num[seq_job_ctx*5+:5] <= desc_rb_num;
-        chest_ctx_layers[seq_job_ctx] <= desc_layers && !desc_pdcch;
-        chest_ctx_doppler[seq_job_ctx] <= desc_doppler;
+        chest_ctx_rb_num[seq_job_ctx*5+:5] <= desc_ssb ? SSB_RBS : desc_rb_num;
+        chest_ctx_layers[seq_job_ctx] <= desc_layers && !desc_pdcch && !desc_ssb;
+        // Run PBCH as INTERPOLATE, which has no running mean to mix the symbols
+        chest_ctx_doppler[seq_job_ctx] <= desc_doppler || desc_ssb;
         chest_ctx_class[seq_job_ctx*4+:4] <= {dispatch_ds, dispatch_snr};
-        ctx_snr_measured[seq_job_ctx] <= !desc_snr_ovr && !desc_pdcch;
+        chest_ctx_ssb[seq_job_ctx] <= desc_ssb;
+        chest_ctx_sc_offset[seq_job_ctx*4+:4] <= desc_ssb ? desc_k_ssb : 4'd0;
+        ctx_snr_measured[seq_job_ctx] <= !desc_snr_ovr && !desc_pdcch && !desc_ssb;
         chest_ctx_est_mask[seq_job_ctx*SNP_SYMBOLS+:SNP_SYMBOLS] <= dispatch_est_mask;
         chest_ctx_job_mask[seq_job_ctx*SNP_SYMBOLS+:SNP_SYMBOLS] <= dispatch_job_mask;
         chest_ctx_last[seq_job_ctx*4+:4] <= desc_last;

@@ -27,13 +27,16 @@ module snp_chest_filt (
     input  wire [ 83:0] chest_ctx_est_mask,
     input  wire [ 83:0] chest_ctx_job_mask,
     input  wire [ 23:0] chest_ctx_last,
+    input  wire [  5:0] chest_ctx_ssb,
+    input  wire [ 23:0] chest_ctx_sc_offset,
+    input  wire [  1:0] cfg_pbch_offset,
     // LS buffer read
     output wire         chest_filt_ls_rd_en,
     output wire [  9:0] chest_filt_ls_rd_addr,
     input  wire         chest_meas_ls_rd_en,
     input  wire [127:0] chest_ls_rd_data,
     // Estimate buffers
-    input  wire [  2:0] chest_buf_free,
+    input  wire [  3:0] chest_buf_free,
     input  wire [ 71:0] chest_buf_noise,
     output wire         chest_avg_rd_en,
     output reg  [  1:0] chest_avg_rd_buf,
@@ -55,6 +58,7 @@ module snp_chest_filt (
     output reg  [  1:0] chest_est_prev,
     output reg  [  3:0] chest_est_last_user,
     output reg  [ 23:0] chest_new_noise,
+    output reg  [  8:0] chest_est_base,
     output reg          chest_est_hold,
     output reg          chest_est_release,
     // Ready flags
@@ -75,6 +79,12 @@ module snp_chest_filt (
   localparam [2:0] STATE_DONE = 3'd5;
   localparam [1:0] PATTERN_TYPE2 = 2'd1;
   localparam [1:0] PATTERN_PDCCH = 2'd2;
+  localparam [1:0] PBCH_BUFFER = 2'd3;
+  localparam [6:0] PBCH_LS = 7'd60;
+  localparam [6:0] PBCH_SPAN_LS = 7'd12;
+  localparam [8:0] PBCH_OUTPUTS = 9'd240;
+  localparam [8:0] PBCH_SPAN_OUTPUTS = 9'd48;
+  localparam [8:0] PBCH_SPAN_SC = 9'd192;
   localparam [3:0] PREP_CYCLES = 4'd5;
   localparam [3:0] DRAIN_CYCLES = 4'd14;
   localparam [4:0] POS_OFFSET = 5'd12;
@@ -102,28 +112,42 @@ module snp_chest_filt (
   reg [ 9:0] filt_page_base;
   reg [ 1:0] filt_buf;
   reg [ 1:0] filt_prev;
+  reg        filt_ssb;
+  reg [ 3:0] filt_k_ssb;
+  reg        filt_span;
   reg [ 1:0] ctx_last_buf   [0:SNP_JOB_CTX-1];
 
   assign chest_est_alloc_buf = filt_buf;
 
   wire page_stale = !chest_ctx_active[chest_page_ctx] ||
       chest_ctx_gen[chest_page_ctx] != chest_page_gen;
-  wire [1:0] free_buf = chest_buf_free[0] ? 2'd0 : chest_buf_free[1] ? 2'd1 : 2'd2;
+  // A PBCH page takes the PBCH buffer, any other page a data buffer
+  wire page_ssb = chest_ctx_ssb[chest_page_ctx];
+  wire page_buffer_free = page_ssb ? chest_buf_free[PBCH_BUFFER] : chest_buf_free[2:0] != 3'd0;
+  wire [1:0] free_buf = page_ssb ? PBCH_BUFFER : chest_buf_free[0] ? 2'd0 :
+      chest_buf_free[1] ? 2'd1 : 2'd2;
   wire start = filt_state == STATE_IDLE && chest_page_ready && !chest_page_pop && !page_stale &&
-      chest_buf_free != 3'd0 && !seq_srst;
+      page_buffer_free && !seq_srst;
   wire drop = filt_state == STATE_IDLE && chest_page_ready && !chest_page_pop && page_stale &&
       !seq_srst;
   wire [9:0] page_base = {1'b0, chest_page_index, 6'd0} + {4'd0, chest_page_index, 3'd0} +
       {6'd0, chest_page_index, 1'b0} + {7'd0, chest_page_index};
 
-  // Derived sizes
+  // Derived sizes, with SSB symbol 2 filtered as two spans on either side of the SSS
   wire filt_type2 = filt_pattern == PATTERN_TYPE2;
-  wire [6:0] ls_count = filt_type2 ? {1'b0, filt_rb_num, 1'b0} :
+  wire filt_sss_sym = filt_ssb && filt_sym == filt_last - 4'd1;
+  wire [6:0] job_ls_count = filt_type2 ? {1'b0, filt_rb_num, 1'b0} :
       {1'b0, filt_rb_num, 1'b0} + {2'd0, filt_rb_num};
-  wire [8:0] output_count = {filt_rb_num, 3'd0} + {1'b0, filt_rb_num, 2'd0};
-  wire [8:0] first_sc = {filt_rb_start, 3'd0} + {1'b0, filt_rb_start, 2'd0};
-  wire [6:0] first_pos2 = filt_pattern == PATTERN_PDCCH ? 7'd2 :
+  wire [6:0] ls_count = !filt_ssb ? job_ls_count : filt_sss_sym ? PBCH_SPAN_LS : PBCH_LS;
+  wire [8:0] output_count = !filt_ssb ? {filt_rb_num, 3'd0} + {1'b0, filt_rb_num, 2'd0} :
+      filt_sss_sym ? PBCH_SPAN_OUTPUTS : PBCH_OUTPUTS;
+  wire [8:0] job_first_sc = {filt_rb_start, 3'd0} + {1'b0, filt_rb_start, 2'd0} + {5'd0, filt_k_ssb};
+  wire [8:0] span_sc = filt_span ? PBCH_SPAN_SC : 9'd0;
+  wire [8:0] first_sc = job_first_sc + span_sc;
+  wire [6:0] first_pos2 = filt_ssb ? {4'd0, cfg_pbch_offset, 1'b0} :
+      filt_pattern == PATTERN_PDCCH ? 7'd2 :
       filt_type2 ? 7'd1 + {3'd0, filt_group, 2'd0} : 7'd2 + {4'd0, filt_group, 1'b0};
+  wire rerun = filt_sss_sym && !filt_span;
   wire [6:0] spacing2 = filt_type2 ? 7'd12 : 7'd8;
   wire [1:0] last_stream = filt_layers ? 2'd3 : 2'd1;
   wire use_old = filt_average && filt_count != 4'd1;
@@ -248,7 +272,7 @@ module snp_chest_filt (
       STATE_PREP:  if (filt_wait == PREP_CYCLES) state_next = STATE_FILL;
       STATE_FILL:  if (fill_shift && fill_count == 2'd2) state_next = STATE_RUN;
       STATE_RUN:   if (issue && last_output) state_next = STATE_DRAIN;
-      STATE_DRAIN: if (filt_wait == DRAIN_CYCLES) state_next = STATE_DONE;
+      STATE_DRAIN: if (filt_wait == DRAIN_CYCLES) state_next = rerun ? STATE_PREP : STATE_DONE;
       default:     state_next = STATE_IDLE;
     endcase
     if (seq_srst) state_next = STATE_IDLE;
@@ -282,7 +306,8 @@ module snp_chest_filt (
   wire fetch_beyond = fetch_index >= ls_count;
   assign chest_filt_ls_rd_en = fetch_active && !next_valid && !fetch_pending && !fetch_beyond &&
       !chest_meas_ls_rd_en;
-  assign chest_filt_ls_rd_addr = filt_page_base + {3'd0, fetch_index};
+  assign chest_filt_ls_rd_addr = filt_page_base + {3'd0, fetch_index} +
+      (filt_span ? {3'd0, PBCH_SPAN_LS} : 10'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,6 +363,10 @@ module snp_chest_filt (
       filt_page_base <= 10'd0;
       filt_buf <= 2'd0;
       filt_prev <= 2'd0;
+      filt_ssb <= 1'b0;
+      filt_k_ssb <= 4'd0;
+      filt_span <= 1'b0;
+      chest_est_base <= 9'd0;
       chest_page_pop <= 1'b0;
       chest_est_alloc <= 1'b0;
       chest_est_done <= 1'b0;
@@ -401,6 +430,9 @@ module snp_chest_filt (
             filt_page_base <= page_base;
             filt_buf <= free_buf;
             filt_prev <= ctx_last_buf[chest_page_ctx];
+            filt_ssb <= page_ssb;
+            filt_k_ssb <= chest_ctx_sc_offset[chest_page_ctx*4+:4];
+            filt_span <= 1'b0;
             chest_est_alloc <= 1'b1;
           end
         end
@@ -447,6 +479,10 @@ module snp_chest_filt (
 
         STATE_DRAIN: begin
           filt_wait <= filt_wait + 4'd1;
+          if (filt_wait == DRAIN_CYCLES && rerun) begin
+            filt_wait <= 4'd0;
+            filt_span <= 1'b1;
+          end
         end
 
         default: begin
@@ -458,13 +494,14 @@ module snp_chest_filt (
           chest_est_first <= filt_count == 4'd1;
           chest_est_prev <= filt_prev;
           chest_est_last_user <= last_user;
+          chest_est_base <= job_first_sc;
           chest_est_hold <= filt_average && has_next1;
           chest_est_release <= use_old;
           chest_ready_set <= 1'b1;
           chest_ready_ctx <= filt_ctx;
           chest_ready_gen <= filt_gen;
           chest_ready_mask <= ready_mask;
-          ctx_last_buf[filt_ctx] <= filt_buf;
+          if (!filt_ssb) ctx_last_buf[filt_ctx] <= filt_buf;
         end
       endcase
     end
@@ -528,7 +565,7 @@ module snp_chest_filt (
       out_taps_s1[lane*32+:32] <= window[lane][sweep_stream*32+:32];
     end
     out_stream_s1 <= sweep_stream;
-    out_address_s1 <= first_sc + sweep_j;
+    out_address_s1 <= (filt_ssb ? span_sc : first_sc) + sweep_j;
     out_rom_s1 <= {filt_class, filt_pattern, edge_code, position};
     out_phase_s1 <= sweep_phase;
     out_use_old_s1 <= use_old;

@@ -67,8 +67,11 @@ module snp_chest_meas (
   localparam [3:0] NOISE_WAIT = 4'd8;
   localparam [3:0] NOISE_LAST = 4'd15;
 
-  // Decode the job constants of the command
-  wire cmd_pdcch = chest_cmd_desc[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] == SNP_JOB_PDCCH;
+  // Decode the job constants of the command, PBCH as PDCCH with one LS value per RE
+  wire [1:0] cmd_type = chest_cmd_desc[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W];
+  wire cmd_pdcch = cmd_type == SNP_JOB_PDCCH || cmd_type == SNP_JOB_SSB;
+  wire [3:0] cmd_start = chest_cmd_desc[SNP_D0_START_SYM_LSB+:SNP_SYM_W];
+  wire cmd_sss_gap = cmd_type == SNP_JOB_SSB && chest_cmd_sym == cmd_start + 4'd2;
   wire cmd_layers = chest_cmd_desc[SNP_D0_LAYERS_BIT] && !cmd_pdcch;
   wire [3:0] cmd_port = chest_cmd_desc[96+SNP_D3_PORT_LSB+:SNP_D3_PORT_W];
   wire cmd_type2 = chest_cmd_desc[96+SNP_D3_DMRS_TYPE_BIT];
@@ -118,6 +121,7 @@ module snp_chest_meas (
   reg meas_time_negative;
   reg [15:0] meas_scale;
   reg [16:0] noise_gain;
+  reg meas_sss_gap;
 
   // The command descriptor holds still until the measurement is done
   assign chest_rs_desc   = chest_cmd_desc;
@@ -146,6 +150,7 @@ module snp_chest_meas (
       meas_time_negative <= 1'b0;
       meas_scale <= 16'd0;
       noise_gain <= 17'd0;
+      meas_sss_gap <= 1'b0;
       chest_meas_busy <= 1'b0;
       chest_rs_start <= 1'b0;
       meas_accepting <= 1'b0;
@@ -169,6 +174,7 @@ module snp_chest_meas (
         meas_time_negative <= cmd_time_negative;
         meas_scale <= cmd_scale;
         noise_gain <= cmd_noise_gain;
+        meas_sss_gap <= cmd_sss_gap;
         chest_meas_busy <= 1'b1;
         meas_accepting <= 1'b1;
       end else if (chest_meas_done) begin
@@ -438,6 +444,12 @@ module snp_chest_meas (
     end
   end
 
+  // Skip the two residuals across the SSS in SSB symbol 2, centred on LS positions 11 and 12
+  localparam [6:0] SSS_GAP_FIRST = 7'd12;
+  localparam [6:0] SSS_GAP_LAST = 7'd13;
+  localparam [6:0] SSS_GAP_SKIPPED = 7'd2;
+  wire residual_skip = meas_sss_gap && (final_count == SSS_GAP_FIRST || final_count == SSS_GAP_LAST);
+
   // Form the residuals
   genvar lane;
   reg residual_valid_s10;
@@ -446,7 +458,7 @@ module snp_chest_meas (
     if (!rst_n) begin
       residual_valid_s10 <= 1'b0;
     end else begin
-      residual_valid_s10 <= final_word && final_count >= 7'd2 && !seq_srst;
+      residual_valid_s10 <= final_word && final_count >= 7'd2 && !residual_skip && !seq_srst;
     end
   end
 
@@ -542,7 +554,8 @@ module snp_chest_meas (
   end
 
   // Scale the residual power to the noise variance
-  wire [ 6:0] interior_count = final_count >= 7'd2 ? final_count - 7'd2 : 7'd0;
+  wire [ 6:0] interior_kept = final_count >= 7'd2 ? final_count - 7'd2 : 7'd0;
+  wire [ 6:0] interior_count = meas_sss_gap ? interior_kept - SSS_GAP_SKIPPED : interior_kept;
   wire [24:0] reciprocal;
   snp_chest_recip u_recip (
       .index(interior_count),

@@ -6,6 +6,7 @@ import os
 import sys
 
 import numpy as np
+import py3gpp
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 from stim import nr  # noqa: E402
@@ -29,10 +30,14 @@ NOISE_SIGMAS = 5.0
 
 
 def descriptor(kind, start, count, rb_start, rb_num, layers, doppler, dmrs_type=0,
-               double=0, groups=2, port=0, positions=(), tag=1, ds_ovr=None, snr_ovr=None):
+               double=0, groups=2, port=0, positions=(), tag=1, ds_ovr=None, snr_ovr=None,
+               ssb=None):
     word = [0] * 6
-    word[0] = ((3 if kind == "pdsch" else 2) | (tag << 4) | (layers - 1) << 10 | doppler << 11
+    code = {"pdsch": 3, "pdcch": 2, "ssb": 1}[kind]
+    word[0] = (code | (tag << 4) | (layers - 1) << 10 | doppler << 11
                | start << 18 | count << 22)
+    if ssb is not None:
+        word[5] = ssb["index"] << 14 | ssb["half"] << 17 | ssb["k_ssb"] << 18
     if ds_ovr is not None:
         word[0] |= 1 << 12 | ds_ovr << 13
     if snr_ovr is not None:
@@ -110,7 +115,7 @@ def layer_sums(z, layers, port):
 def ls_page(job, grid_ints, streams, sym, adv):
     """LS values [position][stream] as (re, im), streams in estimate word order"""
     z = rotated_values(grid_ints, sym, streams[sym], adv)
-    if job["kind"] == "pdcch":
+    if job["kind"] in ("pdcch", "ssb"):
         return [[(sat(rnd(re * PDCCH_SCALE, 15), 16), sat(rnd(im * PDCCH_SCALE, 15), 16))
                  for re, im in per_ant] + [(0, 0), (0, 0)] for per_ant in z]
     scale = BOOST_SCALE[job["groups"]]
@@ -137,20 +142,23 @@ def ls_page(job, grid_ints, streams, sym, adv):
     return result
 
 
-def symbol_noise(job, page):
-    """Noise variance of one estimate symbol by the residual definition"""
-    count = len(page)
-    streams = 2 * (1 if job["kind"] == "pdcch" else job["layers"])
+def symbol_noise(job, page, spans=None):
+    """Noise variance of one estimate symbol by the residual definition, span by span"""
+    single = job["kind"] in ("pdcch", "ssb")
+    streams = 2 * (1 if single else job["layers"])
     total = 0
-    for i in range(1, count - 1):
-        for stream in range(streams):
-            for c in range(2):
-                residual = page[i][stream][c] - rnd(page[i - 1][stream][c] + page[i + 1][stream][c], 1)
-                total += residual * residual
-    interior = count - 2
+    interior = 0
+    for first, count in spans or [(0, len(page))]:
+        interior += max(count - 2, 0)
+        for i in range(first + 1, first + count - 1):
+            for stream in range(streams):
+                for c in range(2):
+                    residual = (page[i][stream][c]
+                                - rnd(page[i - 1][stream][c] + page[i + 1][stream][c], 1))
+                    total += residual * residual
     reciprocal = int(np.floor(2 ** 24 / interior + 0.5)) if interior > 0 else 0
     power = rnd(total * reciprocal, 24)
-    if job["kind"] == "pdcch":
+    if single:
         res_per_ls, groups = 1, 1
     else:
         res_per_ls, groups = (4 if job["double"] else 2), job["groups"]
@@ -290,6 +298,7 @@ def main():
     again = False
     ifft_hold = False
     awgn_check = True
+    ssb = None
     if case == "flat":
         jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 0, 2, 0, (2,)))
         limit = -40.0
@@ -393,6 +402,24 @@ def main():
         overrides = {0: (int(case[6]), int(case[7]))}
         jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 0, 2, 0, (2,)))
         limit = -20.0
+    elif case == "pbch":
+        # SSB off the RB grid (K_SSB 6), PBCH DMRS offset 1, window advance 18
+        adv = 18
+        delay = 1.0
+        ssb = {"cell": 737, "k_ssb": 6, "index": 3, "half": 1}
+        jobs.append(("ssb", 0, 2, 4, 2, 20, 1, 0, 0, 0, 1, 0, ()))
+        limit = -30.0
+    elif case == "pbch_pdsch":
+        # PBCH DMRS offset 3 at the top of the carrier beside a PDSCH of the same slot, with AWGN
+        noise = 0.02
+        awgn_check = False
+        delay = 2.0
+        ssb = {"cell": 1003, "k_ssb": 11, "index": 1, "half": 0}
+        jobs.append(("pdsch", 1, 0, 14, 0, 4, 1, 0, 0, 0, 2, 0, (2, 9)))
+        jobs.append(("ssb", 0, 8, 4, 4, 20, 1, 0, 0, 0, 1, 0, ()))
+        rule = "avg"
+        limit = -25.0
+        stall = 1000
     else:
         raise SystemExit(f"unknown case {case}")
 
@@ -401,6 +428,8 @@ def main():
     grid = np.zeros((14, 300, 2), complex)
     lines = [f"adv 0 {adv}", f"limit {limit}", f"stall {stall}",
              f"cfg {cfg_ds} {cfg_snr} {trk_enable} {trk_ds}"]
+    if ssb is not None:
+        lines.append(f"cell {ssb['cell']}")
     if again:
         lines.append("again")
     if ifft_hold:
@@ -410,12 +439,18 @@ def main():
     for (kind, ctx, start, count, rb_start, rb_num, layers, doppler, dmrs_type, double,
          groups, port, positions) in jobs:
         ds_ovr, snr_ovr = overrides.get(ctx, (None, None))
+        ssb_job = kind == "ssb"
         word = descriptor(kind, start, count, rb_start, rb_num, layers, doppler, dmrs_type,
-                          double, groups, port, positions, ds_ovr=ds_ovr, snr_ovr=snr_ovr)
+                          double, groups, port, positions, ds_ovr=ds_ovr, snr_ovr=snr_ovr,
+                          ssb=ssb if ssb_job else None)
         lines.append(f"job {ctx} 0 " + " ".join(f"{w:08x}" for w in word))
         symbols = list(range(start, start + count))
         k_job = np.arange(12 * rb_start, 12 * (rb_start + rb_num))
-        if kind == "pdcch":
+        first = 12 * rb_start + (ssb["k_ssb"] if ssb_job else 0)
+        if ssb_job:
+            k_job = first + np.arange(240)
+            est_syms = symbols[1:]
+        elif kind == "pdcch":
             est_syms = symbols
         else:
             est_syms = [p for p in positions if p in symbols]
@@ -426,7 +461,15 @@ def main():
 
         # DMRS REs and the stream of raw reference bits
         for sym in sorted(dmrs_syms):
-            if kind == "pdcch":
+            if ssb_job:
+                k_all, l_all = py3gpp.nrPBCHDMRSIndices(ssb["cell"], style="python")
+                values = np.asarray(py3gpp.nrPBCHDMRS(ssb["cell"], ssb["index"] % 4 + 4 * ssb["half"]))
+                chosen = [m for m in range(len(k_all)) if l_all[m] == sym - start]
+                sc = first + np.array([int(k_all[m]) for m in chosen])
+                ref = values[chosen]
+                kprime = np.zeros(sc.size, int)
+                tx = [ref]
+            elif kind == "pdcch":
                 sc, ref = nr.pdcch_dmrs_res(SLOT, sym, rb_start, rb_num, CRB_OFFSET, NID)
                 kprime = np.zeros(sc.size, int)
                 tx = [ref]
@@ -446,7 +489,8 @@ def main():
             ref = ref * np.sqrt(2)
             bits0 = (ref.real < 0).astype(int)
             bits1 = (ref.imag < 0).astype(int)
-            lines.append(f"rs {2 if kind == 'pdcch' else 3} {sym} {sc.size}")
+            code = {"pdsch": 3, "pdcch": 2, "ssb": 1}[kind]
+            lines.append(f"rs {code} {sym} {sc.size}")
             streams[sym] = []
             for index in range(sc.size):
                 bits = bits0[index] | bits1[index] << 1
@@ -461,7 +505,11 @@ def main():
         # Expected estimates of the data symbols through the time rule
         for sym in symbols:
             before = [d for d in est_syms if d <= sym] or [est_syms[0]]
-            if rule == "avg":
+            if ssb_job and sym == start:
+                continue
+            if ssb_job:
+                target = h[sym]
+            elif rule == "avg":
                 target = np.mean([h[d] for d in before], axis=0)
             elif rule == "int" and len(before) >= 2 and sym > before[-1]:
                 new, old = before[-1], before[-2]
@@ -473,13 +521,16 @@ def main():
                 target = h[before[-1]]
             target = target * advance_phase[:, None, None] * scale * 2.0 ** -reference
             for k in k_job:
+                if ssb_job and sym - start == 2 and 48 <= k - first < 192:
+                    continue
                 values = []
                 for layer in range(2):
                     for ant in range(2):
                         value = target[k, layer, ant] if layer < layers else 0
                         values += [int(round(value.real)), int(round(value.imag))]
                 expected.append(f"exp {ctx} {sym} {k} " + " ".join(map(str, values)))
-        kept.append(({"kind": kind, "ctx": ctx, "layers": layers, "doppler": doppler,
+        kept.append(({"kind": kind, "ctx": ctx, "layers": layers,
+                      "doppler": 1 if ssb_job else doppler, "start": start,
                       "double": double, "groups": groups, "port": port, "type": dmrs_type,
                       "reference": reference, "rb_start": rb_start, "ds_ovr": ds_ovr,
                       "snr_ovr": snr_ovr},
@@ -518,8 +569,10 @@ def main():
                 sym_exp = exponents.get(sym, (0, 0))[ant]
                 aligned[sym, :, ant] = np.vectorize(align)(grid_ints[sym, :, ant], sym_exp,
                                                            job["reference"])
-        per_symbol = {d: symbol_noise(job, ls_page(job, aligned, streams, d, adv))
-                      for d in est_syms}
+        per_symbol = {}
+        for d in est_syms:
+            spans = [(0, 12), (12, 12)] if job["kind"] == "ssb" and d - job["start"] == 2 else None
+            per_symbol[d] = symbol_noise(job, ls_page(job, aligned, streams, d, adv), spans)
 
         # Tracking records, SNR class and the inverse FFT stream of a PDSCH job
         snr_class = cfg_snr

@@ -54,6 +54,7 @@ module tb_chest;
   logic         chest_idle;
   logic [  1:0] cfg_ds_class = '0;
   logic [  1:0] cfg_snr_class = '0;
+  logic [  9:0] cfg_cell_id = '0;
   logic         cfg_trk_ds_enable = 1'b0;
   logic [  1:0] trk_ds_class = '0;
   logic         chest_ifft_valid;
@@ -125,6 +126,7 @@ module tb_chest;
       .eq_job_done_ctx     (eq_job_done_ctx),
       .cfg_ds_class        (cfg_ds_class),
       .cfg_snr_class       (cfg_snr_class),
+      .cfg_cell_id         (cfg_cell_id),
       .cfg_trk_ds_enable   (cfg_trk_ds_enable),
       .trk_ds_class        (trk_ds_class),
       .chest_ifft_valid    (chest_ifft_valid),
@@ -244,6 +246,10 @@ module tb_chest;
           foreach (jobs[index]) if (jobs[index].ctx == ctx) jobs[index].late_after = sym;
         end
         "srst": soft_reset_case = 1'b1;
+        "cell": begin
+          code = $fscanf(fd, "%d", values[0]);
+          cfg_cell_id = values[0][9:0];
+        end
         "again": again_case = 1'b1;
         "ifft_hold": ifft_hold_case = 1'b1;
         "cfg": begin
@@ -436,7 +442,7 @@ module tb_chest;
       end
 
       for (int part = 0; part < 6; part++) words[part] = jobs[index].desc[part*32+:32];
-      status = snp_model_chest_run(words, 0, 0, adv);
+      status = snp_model_chest_run(words, int'(cfg_cell_id), 0, adv);
       if (status != SNP_MODEL_OK) begin
         $display("tb_chest: model refused job %0d, status %0d", jobs[index].ctx, status);
         errors++;
@@ -447,8 +453,8 @@ module tb_chest;
       // Read back every estimate of the job through the time rule
       start = jobs[index].desc[21:18];
       count = jobs[index].desc[25:22];
-      first_sc = 12 * jobs[index].desc[96+18-:5];
-      width = 12 * jobs[index].desc[96+23-:5];
+      first_sc = job_first_sc(jobs[index].desc);
+      width = job_width(jobs[index].desc);
       for (int sym = start; sym < start + count; sym++) begin
         for (int k = first_sc; k < first_sc + width; k++) begin
           string name;
@@ -717,6 +723,7 @@ module tb_chest;
     bit type2, double, dmrs;
     int groups;
     logic [13:0] positions;
+    if (desc[1:0] == 2'd1) return sym == desc[21:18];
     if (desc[1:0] != 2'd3) return 1'b0;
     type2 = desc[96+24];
     double = desc[96+25];
@@ -726,14 +733,33 @@ module tb_chest;
     return dmrs && (type2 ? groups == 3 : groups >= 2);
   endfunction
 
+  // Subcarriers of a job, the SSB ones for an SSB job
+  function automatic int job_first_sc(logic [191:0] desc);
+    return 12 * desc[96+18-:5] + (desc[1:0] == 2'd1 ? int'(desc[160+18+:4]) : 0);
+  endfunction
+
+  function automatic int job_width(logic [191:0] desc);
+    return desc[1:0] == 2'd1 ? 240 : 12 * desc[96+23-:5];
+  endfunction
+
+  // SSB symbol 0 has no PBCH, and SSB symbol 2 none between the two PBCH spans
+  function automatic bit pbch_skip(logic [191:0] desc, int sym, int sc);
+    int relative = sym - desc[21:18];
+    int k = sc - job_first_sc(desc);
+    if (desc[1:0] != 2'd1) return 1'b0;
+    return relative == 0 || (relative == 2 && k >= 48 && k < 192);
+  endfunction
+
   // Read one job symbol the way snp_eq does, with no read for a symbol without data
-  task automatic read_symbol(int ctx, int sym, int first_sc, int count, bit empty);
+  task automatic read_symbol(int ctx, int sym, int first_sc, int count, bit empty,
+                             logic [191:0] desc);
     int stall;
     while (!chest_est_ready[ctx*14+sym] && !abort) @(posedge clk);
     if (abort) return;
     stall = stall_max > 0 ? $urandom_range(0, stall_max) : 0;
     repeat (stall) @(posedge clk);
     for (int k = first_sc; k < first_sc + count && !empty; k++) begin
+      if (pbch_skip(desc, sym, k)) continue;
       @(negedge clk);
       while ($urandom_range(
           0, 3
@@ -829,15 +855,13 @@ module tb_chest;
       begin
         for (int sym = 0; sym < 14 && !abort; sym++) begin
           foreach (jobs[index]) begin
-            int start, count, rb_start, rb_num;
+            int start, count;
             start = jobs[index].desc[21:18];
             count = jobs[index].desc[25:22];
-            rb_start = jobs[index].desc[96+18-:5];
-            rb_num = jobs[index].desc[96+23-:5];
             if (sym >= start && sym < start + count && !abort) begin
               while (!dispatched[index] && !abort) @(negedge clk);
-              read_symbol(jobs[index].ctx, sym, 12 * rb_start, 12 * rb_num, empty_symbol(
-                          jobs[index].desc, sym));
+              read_symbol(jobs[index].ctx, sym, job_first_sc(jobs[index].desc), job_width(
+                          jobs[index].desc), empty_symbol(jobs[index].desc, sym), jobs[index].desc);
               if (!abort)
                 $display(
                     "tb_chest: cycle %0d, job %0d symbol %0d %s",
