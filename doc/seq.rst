@@ -248,11 +248,16 @@ SSB jobs
 
 An SSB job is checked, queued and dispatched like a PDCCH or PDSCH job. It
 takes a job context, joins or allocates the bank of its slot, and its four
-symbols join the union that is transformed. snp_sss answers with
-``sss_job_done`` and the context, which frees the context and writes event
-code 0 as ``eq_job_done`` does. An SSB job never has flagged REs. When
-``eq_job_done`` and ``sss_job_done`` come in one cycle, the snp_eq job is
-taken first and the SSB completion is held one cycle in ``seq_sss_done_q``.
+symbols join the union that is transformed. It has two completions, its
+record (``sss_job_done`` with the context) and its last PBCH beat
+(``eq_job_done``), which can come in either order, and it finishes with the
+later of the two. snp_seq keeps a flag per context for the first completion
+of an SSB job (``seq_ctx_half``) and the flag of ``eq_job_done`` when that
+came first (``seq_ctx_flagged``). The second completion frees the context
+and writes the event, code 1 when ``eq_job_done_flagged`` was set and code 0
+otherwise. Completions are taken one per cycle: when ``eq_job_done`` and
+``sss_job_done`` come in one cycle, the snp_eq one is taken first and the
+snp_sss one is held one cycle in ``seq_sss_done_q``.
 
 Cell search
 -----------

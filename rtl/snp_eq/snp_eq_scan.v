@@ -293,14 +293,19 @@ module snp_eq_scan (
   // Latch the fields of the picked (job, symbol)
   wire [31:0] pick_word0 = scan_desc[pick_ctx][31:0];
 
+  // PBCH is one layer of QPSK whatever MOD and LAYERS say
+  wire pick_ssb = pick_word0[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] == SNP_JOB_SSB;
+  wire [1:0] pick_mod = pick_ssb ? 2'd0 : pick_word0[SNP_D0_MOD_LSB+:SNP_D0_MOD_W];
+  wire pick_two = !pick_ssb && pick_word0[SNP_D0_LAYERS_BIT];
+
   always @(posedge clk) begin
     if (scan_state == STATE_IDLE && pick_valid) begin
       eq_rs_desc            <= scan_desc[pick_ctx];
       eq_rs_sym             <= scan_sym[pick_ctx];
       eq_grid_bank          <= scan_bank[pick_ctx];
       eq_grid_sym           <= scan_sym[pick_ctx];
-      scan_current_mod      <= pick_word0[SNP_D0_MOD_LSB+:SNP_D0_MOD_W];
-      scan_current_two      <= pick_word0[SNP_D0_LAYERS_BIT];
+      scan_current_mod      <= pick_mod;
+      scan_current_two      <= pick_two;
       scan_current_format   <= pick_word0[SNP_D0_FORMAT_BIT];
       scan_current_tag      <= pick_word0[SNP_D0_TAG_LSB+:SNP_D0_TAG_W];
       scan_current_last_sym <= scan_sym[pick_ctx] == scan_last_data_sym[pick_ctx];

@@ -124,6 +124,9 @@ module snp_seq_slot (
   reg [5:0] seq_ctx_irq;
   reg [3:0] seq_ctx_tag[0:SNP_JOB_CTX-1];
   reg [5:0] seq_ctx_search;
+  reg [5:0] seq_ctx_ssb;
+  reg [5:0] seq_ctx_half;
+  reg [5:0] seq_ctx_flagged;
 
   // Finished SSB jobs and searches waiting behind a finished snp_eq job
   reg seq_sss_done_q;
@@ -228,7 +231,7 @@ module snp_seq_slot (
   wire seq_done_busy = eq_job_done || seq_sss_done_q || seq_srch_done_q;
   wire [2:0] seq_done_ctx = seq_done_eq ? eq_job_done_ctx :
       seq_done_sss ? seq_sss_done_ctx_q : seq_srch_done_ctx_q;
-  wire seq_done_flagged = seq_done_eq && eq_job_done_flagged;
+  wire seq_done_flagged = (seq_done_eq && eq_job_done_flagged) || seq_ctx_flagged[seq_done_ctx];
   wire seq_is_late = seq_head_before_s1 || (seq_head_match_s1 && seq_count_past_s1);
   wire seq_is_due = seq_head_match_s1 && seq_count_equal_s1;
   wire seq_joins = seq_head_slot_s1 != 2'd0 && !seq_head_search;
@@ -326,7 +329,10 @@ module snp_seq_slot (
 
   // Track job contexts
   wire seq_take_ctx = seq_dispatch || seq_late_go;
-  wire seq_done = seq_done_busy && seq_ctx_valid[seq_done_ctx];
+  // An SSB job ends with the later of its record and its last beat
+  wire seq_done_first_half = seq_done_busy && seq_ctx_valid[seq_done_ctx] &&
+      seq_ctx_ssb[seq_done_ctx] && !seq_ctx_half[seq_done_ctx];
+  wire seq_done = seq_done_busy && seq_ctx_valid[seq_done_ctx] && !seq_done_first_half;
   wire seq_done_bank = seq_ctx_bank[seq_done_ctx];
   wire seq_done_in_slot = seq_done && !seq_ctx_search[seq_done_ctx];
   wire [5:0] seq_ctx_next = (seq_ctx_valid & ~({5'd0, seq_done} << seq_done_ctx)) |
@@ -348,21 +354,35 @@ module snp_seq_slot (
       seq_ctx_irq <= 6'd0;
       seq_ctx_used <= 3'd0;
       seq_ctx_search <= 6'd0;
+      seq_ctx_ssb <= 6'd0;
+      seq_ctx_half <= 6'd0;
+      seq_ctx_flagged <= 6'd0;
       for (index = 0; index < SNP_JOB_CTX; index = index + 1) begin
         seq_ctx_tag[index] <= 4'd0;
       end
     end else if (seq_srst) begin
       seq_ctx_valid <= 6'd0;
       seq_ctx_used  <= 3'd0;
+      seq_ctx_half  <= 6'd0;
     end else begin
       seq_ctx_valid <= seq_ctx_next;
       seq_ctx_used  <= seq_ctx_count;
+      if (seq_done_first_half) begin
+        seq_ctx_half[seq_done_ctx] <= 1'b1;
+        seq_ctx_flagged[seq_done_ctx] <= seq_done_eq && eq_job_done_flagged;
+      end
+      if (seq_take_ctx) begin
+        seq_ctx_half[seq_free_ctx] <= 1'b0;
+        seq_ctx_flagged[seq_free_ctx] <= 1'b0;
+      end
       if (seq_dispatch) begin
+        seq_ctx_ssb[seq_free_ctx] <= seq_head_type == SNP_JOB_SSB;
         seq_ctx_search[seq_free_ctx] <= seq_search_go;
         seq_ctx_bank[seq_free_ctx] <= seq_dispatch_bank;
         seq_ctx_irq[seq_free_ctx] <= seq_head_desc[SNP_D0_IRQ_BIT];
         seq_ctx_tag[seq_free_ctx] <= seq_head_tag;
       end else if (seq_late_go) begin
+        seq_ctx_ssb[seq_free_ctx] <= 1'b0;
         seq_ctx_search[seq_free_ctx] <= 1'b0;
         seq_ctx_bank[seq_free_ctx] <= seq_late_pending_bank;
         seq_ctx_irq[seq_free_ctx] <= seq_late_pending_desc[SNP_D0_IRQ_BIT];

@@ -10,7 +10,8 @@ module tb_eq;
   localparam int SYMBOLS = 14;
   localparam int SC = 300;
   localparam int TAGS = 16;
-  localparam int CELL = 0;
+  // CELL register word: identity in bits 9:0, carrier offset 0
+  int cell_word = 0;
   localparam real AMPLITUDE = 7000.0;
   localparam real PI = 3.14159265358979;
 
@@ -239,6 +240,20 @@ module tb_eq;
     return (word >> lsb) & ((1 << width) - 1);
   endfunction
 
+  // SSB subcarriers of an SSB job
+  function automatic int ssb_first(desc_t desc);
+    return 12 * field(desc[3], 14, 5) + field(desc[5], 18, 4);
+  endfunction
+
+  // PBCH data REs: SSB symbols 1 to 3 off the DMRS comb, around the SSS in symbol 2
+  function automatic bit is_pbch_re(desc_t desc, int sym, int sc);
+    int ssb_sym = sym - field(desc[0], 18, 4);
+    int k = sc - ssb_first(desc);
+    if (ssb_sym < 1 || ssb_sym > 3 || k < 0 || k >= 240) return 1'b0;
+    if (ssb_sym == 2 && k >= 48 && k < 192) return 1'b0;
+    return k % 4 != cell_word % 4;
+  endfunction
+
   // Data-RE rule of the interface page
   function automatic bit is_data_re(desc_t desc, int sym, int sc);
     int kind = field(desc[0], 0, 2);
@@ -253,6 +268,7 @@ module tb_eq;
     int dmrs_symbols;
     int group;
     if (sym < start || sym >= start + count) return 1'b0;
+    if (kind == 1) return is_pbch_re(desc, sym, sc);
     if (sc < 12 * rb_start || sc >= 12 * (rb_start + rb_num)) return 1'b0;
     if (kind == 2) return (sc % 4) != 1;
     dmrs_symbols = positions | (double_sym ? (positions << 1) : 0);
@@ -281,6 +297,18 @@ module tb_eq;
                                        bit format);
     return make_desc(2, tag, 0, 1'b0, format, start, count, rb_start, rb_num, 1'b0, 1'b0, 0, 0, 0,
                      1'b0);
+  endfunction
+
+  function automatic desc_t make_ssb(int tag, int start, int rb_start, int k_ssb, int ssb_index,
+                                     bit format, int modulation);
+    desc_t desc;
+    desc[0] = 1 | (int'(format) << 3) | (tag << 4) | (modulation << 8) | (start << 18) | (4 << 22);
+    desc[1] = 1000;
+    desc[2] = 0;
+    desc[3] = 5 | (rb_start << 14) | (20 << 19);
+    desc[4] = 0;
+    desc[5] = (ssb_index << 14) | ((ssb_index >> 2) << 17) | (k_ssb << 18);
+    return desc;
   endfunction
 
   // Channel of one slot
@@ -369,8 +397,12 @@ module tb_eq;
       int  nodata = field(descs[index][3], 26, 2);
       int  port = field(descs[index][3], 28, 4);
       int  type2 = field(descs[index][3], 24, 1);
+      int  span_first = kind == 1 ? ssb_first(descs[index]) : 0;
+      int  span_end = kind == 1 ? span_first + 240 : SC;
       real boost;
-      if (kind == 2) boost = 1.0;
+      // PBCH data carries QPSK whatever MOD says
+      if (kind == 1) modulation = 0;
+      if (kind <= 2) boost = 1.0;
       else boost = $sqrt(real'(type2 != 0 ? nodata : (nodata > 2 ? 2 : nodata)));
       for (int sym = start; sym < start + sym_count; sym++) begin
         for (int sc = 0; sc < SC; sc++) begin
@@ -394,15 +426,24 @@ module tb_eq;
               ) != 0)
             second = 1;
           for (int sc = 0; sc < SC; sc++) begin
-            if (!is_data_re(descs[index], sym, sc)) begin
+            if (!is_data_re(descs[index], sym, sc) && sc >= span_first && sc < span_end) begin
               symbol[sym][sc][0] = '{0.0, 0.0};
               symbol[sym][sc][1] = '{0.0, 0.0};
               pilot[sym][sc] = 1'b1;
             end
           end
           for (int layer = 0; layer < layers; layer++) begin
-            status = snp_model_rs_dmrs_port(descs[index], CELL, sym, second, port + layer, sc_list,
-                                            pilot_re, pilot_im, count);
+            status = snp_model_rs_dmrs_port(
+                descs[index],
+                cell_word,
+                sym,
+                second,
+                port + layer,
+                sc_list,
+                pilot_re,
+                pilot_im,
+                count
+            );
             if (status != SNP_MODEL_OK) fail($sformatf("rs_dmrs_port returned %0d", status));
             for (int entry = 0; entry < count; entry++) begin
               symbol[sym][sc_list[entry]][layer] = '{
@@ -455,6 +496,8 @@ module tb_eq;
       int   sym_count = field(descs[index][0], 22, 4);
       int   rb_start = field(descs[index][3], 14, 5);
       int   rb_num = field(descs[index][3], 19, 5);
+      int   sc_first;
+      int   sc_end;
       int   beat_count;
       job.desc = descs[index];
       job.ctx  = -1;
@@ -471,11 +514,18 @@ module tb_eq;
       job.done = 1'b0;
       job.flagged = 1'b0;
       job.tag = field(descs[index][0], 4, 4);
-      status = snp_model_chest_run(descs[index], CELL, 0, 0);
+      status = snp_model_chest_run(descs[index], cell_word, 0, 0);
       if (status != SNP_MODEL_OK) fail($sformatf("chest_run returned %0d", status));
       chest_ctx_exp[6*job.ctx+:6] = 6'(snp_model_chest_exponent());
+      if (field(descs[index][0], 0, 2) == 1) begin
+        sc_first = ssb_first(descs[index]);
+        sc_end   = sc_first + 240;
+      end else begin
+        sc_first = 12 * rb_start;
+        sc_end   = 12 * (rb_start + rb_num);
+      end
       for (int sym = start; sym < start + sym_count; sym++) begin
-        for (int sc = 12 * rb_start; sc < 12 * (rb_start + rb_num); sc++) begin
+        for (int sc = sc_first; sc < sc_end; sc++) begin
           status = snp_model_chest_estimate(sym, sc, est);
           if (status != SNP_MODEL_OK) fail($sformatf("chest_estimate returned %0d", status));
           est_mem[job.ctx][sym][sc] = {
@@ -492,7 +542,7 @@ module tb_eq;
           noise_mem[job.ctx][sym] = est[8];
         end
       end
-      status = snp_model_eq_run(descs[index], CELL, int'(cfg_llr_scale));
+      status = snp_model_eq_run(descs[index], cell_word, int'(cfg_llr_scale));
       if (status != SNP_MODEL_OK) fail($sformatf("eq_run returned %0d", status));
       beat_count = snp_model_eq_beat_count();
       job.beats  = beat_count;
@@ -1084,6 +1134,37 @@ module tb_eq;
     wait_done("pdsch");
   endtask
 
+  // SSB jobs: K_SSB, every PBCH DMRS offset, MOD ignored, both formats, beside PDSCH jobs
+  task automatic test_pbch();
+    desc_t descs[$];
+    cell_word = 0;
+    descs.push_back(make_ssb(1, 2, 0, 0, 0, 1'b0, 0));
+    run_slot(descs);
+    wait_done("pbch");
+    cell_word = 737;
+    descs.delete();
+    descs.push_back(make_ssb(2, 8, 2, 6, 3, 1'b0, 2));
+    descs.push_back(make_desc(
+                    3, 3, 1, 1'b0, 1'b0, 0, 14, 23, 2, 1'b0, 1'b0, 2, 0, 14'b00000000000100, 1'b0));
+    run_slot(descs);
+    descs.delete();
+    descs.push_back(make_ssb(4, 2, 1, 11, 5, 1'b1, 3));
+    run_slot(descs);
+    wait_done("pbch");
+    cell_word = 1003;
+    descs.delete();
+    descs.push_back(make_desc(
+                    3, 6, 2, 1'b1, 1'b0, 0, 14, 0, 2, 1'b0, 1'b0, 2, 0, 14'b00000000000010, 1'b1));
+    descs.push_back(make_ssb(7, 2, 4, 11, 1, 1'b0, 1));
+    run_slot(descs);
+    wait_done("pbch");
+    cell_word = 42;
+    descs.delete();
+    descs.push_back(make_ssb(8, 8, 3, 5, 6, 1'b1, 0));
+    run_slot(descs);
+    wait_done("pbch");
+  endtask
+
   task automatic test_pdcch();
     desc_t descs[$];
     descs.push_back(make_pdcch(2, 0, 2, 0, 25, 1'b0));
@@ -1482,6 +1563,7 @@ module tb_eq;
       "pdsch_one": test_pdsch(1'b0);
       "pdsch_two": test_pdsch(1'b1);
       "pdcch": test_pdcch();
+      "pbch": test_pbch();
       "empty": test_empty();
       "llr": test_llr();
       "flat": test_flat();

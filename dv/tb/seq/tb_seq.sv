@@ -1267,16 +1267,43 @@ module tb_seq;
     end
   end
 
+  // An SSB job sends its record and its last beat in a random order, in one cycle or apart
   task automatic finish_job(int c, bit flagged);
     ctx_busy[c] = 0;
     if (ctx_desc[c][1:0] == SSB) begin
       fork
         begin
+          automatic int order = $urandom_range(0, 2);
+          automatic int gap = $urandom_range(1, 4);
+          automatic int bank = ctx_bank[c];
           @(negedge clk);
-          sss_job_done     <= 1'b1;
-          sss_job_done_ctx <= 3'(c);
+          if (order != 1) begin
+            sss_job_done     <= 1'b1;
+            sss_job_done_ctx <= 3'(c);
+          end
+          if (order != 0) begin
+            eq_job_done         <= 1'b1;
+            eq_job_done_ctx     <= 3'(c);
+            eq_job_done_flagged <= 1'b0;
+          end
           @(negedge clk);
           sss_job_done <= 1'b0;
+          eq_job_done  <= 1'b0;
+          if (order != 2) begin
+            repeat (gap - 1) @(negedge clk);
+            if (order == 0) begin
+              eq_job_done         <= 1'b1;
+              eq_job_done_ctx     <= 3'(c);
+              eq_job_done_flagged <= 1'b0;
+            end else begin
+              sss_job_done     <= 1'b1;
+              sss_job_done_ctx <= 3'(c);
+            end
+            @(negedge clk);
+            sss_job_done <= 1'b0;
+            eq_job_done  <= 1'b0;
+          end
+          if (checking) model_slot[bank].jobs--;
         end
       join_none
       return;
@@ -1293,11 +1320,14 @@ module tb_seq;
     join_none
   endtask
 
+  // Count the events the block writes
+  int events_written = 0;
+  always @(posedge clk) if (seq_event_valid) events_written++;
+
   // Track finished jobs and released banks
   always @(posedge clk) begin
-    if (checking && eq_job_done) model_slot[ctx_bank[eq_job_done_ctx]].jobs--;
-    if (checking && sss_job_done && ctx_desc[sss_job_done_ctx][1:0] == SSB)
-      model_slot[ctx_bank[sss_job_done_ctx]].jobs--;
+    if (checking && eq_job_done && ctx_desc[eq_job_done_ctx][1:0] != SSB)
+      model_slot[ctx_bank[eq_job_done_ctx]].jobs--;
     if (checking && seq_event_valid && seq_event_code == 0 && model_search_active &&
         seq_event_tag == 4'(model_search_tag))
       model_search_active = 0;

@@ -388,6 +388,7 @@ task automatic test_ssb_job();
   begin
     int ssb_ctx = -1;
     int pdsch_ctx = -1;
+    int events_before;
     for (int c = 0; c < 6; c++) begin
       if (ctx_busy[c] && ctx_desc[c][1:0] == SSB) ssb_ctx = c;
       if (ctx_busy[c] && ctx_desc[c][1:0] == PDSCH) pdsch_ctx = c;
@@ -396,6 +397,7 @@ task automatic test_ssb_job();
     ctx_busy[ssb_ctx] = 0;
     ctx_busy[pdsch_ctx] = 0;
     @(negedge clk);
+    events_before = events_written;
     sss_job_done     <= 1'b1;
     sss_job_done_ctx <= 3'(ssb_ctx);
     eq_job_done      <= 1'b1;
@@ -403,6 +405,17 @@ task automatic test_ssb_job();
     @(negedge clk);
     sss_job_done <= 1'b0;
     eq_job_done  <= 1'b0;
+
+    // The SSB job ends only with its last beat, some cycles after its record
+    repeat (20) @(negedge clk);
+    if (events_written != events_before + 1)
+      fail($sformatf("%0d events after the record and the PDSCH end, expected 1",
+                     events_written - events_before));
+    eq_job_done     <= 1'b1;
+    eq_job_done_ctx <= 3'(ssb_ctx);
+    @(negedge clk);
+    eq_job_done <= 1'b0;
+    model_slot[ctx_bank[ssb_ctx]].jobs--;
   end
   auto_done = 1;
   drain(4 * 7680);
