@@ -27,7 +27,9 @@ First review
      - high
      - Causal time rule with a running mean, three data estimate buffers and
        a PBCH buffer, buffers allocated in read-out order.
-     - ``chest_dead_avg``, ``chest_dead_int``, ``top_latency_dmrs3_average``, ``top_pdcch_pdsch_hold``
+     - ``chest_dead_avg``, ``chest_dead_int``, ``top_latency_dmrs3_average``, ``top_pdcch_pdsch_hold``,
+       and ``chest_pbch_pdsch`` and ``top_ssb_pdsch`` for an SSB job, whose
+       PBCH estimates take only the PBCH buffer
    * - R2
      - A PDSCH with K0 = 0 is pushed after its PDCCH is decoded, which is
        after ``T``. It was rejected as late and its symbols were never
@@ -69,9 +71,11 @@ First review
      - high
      - The input buffer stays awake while the front end runs or any FFT
        request needs it.
-     - gating rule in ``make formal`` (``a_gate_buf``). The SSB-only
-       schedule with gating (``top_ssb_job`` runs SSB jobs without it) is
-       not built, because it needs DRX sleep
+     - gating rule in ``make formal`` (``a_gate_buf``), and
+       ``top_ssb_pbch_gating``, an SSB-only schedule with
+       ``GATE_CFG.GATING`` set, bit-exact. It found that snp_sss grid reads
+       did not open the grid gate, so ``sss_grid_req`` now does. The schedule
+       with DRX sleep is not built
    * - R7
      - A soft reset while the decoder held ``axis_tready`` low dropped or
        changed the presented beat.
@@ -105,8 +109,9 @@ First review
      - high
      - Slots are read out symbol by symbol and job by job, with the job tag
        in ``axis_tid`` and ``axis_tlast`` per job.
-     - ``eq_pdcch``, ``top_pdcch_pdsch_hold`` for PDCCH and PDSCH jobs. SSB
-       jobs carry no PBCH beats yet, so they do not take part
+     - ``eq_pdcch``, ``top_pdcch_pdsch_hold`` for PDCCH and PDSCH jobs,
+       ``eq_pbch`` and ``top_ssb_pdsch`` (latency checked with the decoder
+       stalling one cycle in four) for an SSB job ahead of a PDSCH job
    * - R12
      - DMRS in symbols 2, 7 and 11 with INTERPOLATE: symbol 3 waited for the
        later DMRS and finished about 26,000 cycles after its last sample.

@@ -24,10 +24,6 @@ Features not yet built
        delay-profile RAM outside a profile pass, but snp_seq drives no sleep
        request for them (``seq_ram_sleep_trk`` is tied low in snp_top),
        because the DRX sleep that would use it is not built.
-   * - PBCH LLRs of SSB jobs
-     - An SSB job writes its measurement record but sends no PBCH LLRs.
-       snp_rs, snp_chest and snp_eq ignore SSB and SEARCH dispatches, and
-       the PBCH estimate buffer is not built.
    * - CORESET 0 reference point, ``dmrs-Downlink-r16`` scrambling
      - Not supported. PDCCH and PDSCH DMRS are always counted from common
        resource block 0.
@@ -60,8 +56,12 @@ faults of the block against its specification, not of the model.
        rejected late and the test stops on its watchdog.
    * - Search under clock gating
      - With ``GATE_CFG.GATING`` toggled five times in mid-search
-       (``top_search_gating``) the search never ends: no record, no event,
-       ``CTRL`` reads busy and ``SEARCH_STATUS`` reads ``0x0F41``.
+       (``top_search_gating``) the search ends and writes its records, but
+       the CFO of records 1 and 2 differs from the model by 36 and 64 units
+       and record 3 comes from another burst. This looks like the
+       ``seq_sss_cfo`` and skipped-candidate faults above and was not
+       analysed further. Before snp_sss grid reads opened the grid gate
+       (``sss_grid_req``), the search never ended.
    * - Tracked NCO offset one sample late
      - snp_seq applies a tracked ``F`` one sample after the boundary, so the
        NCO step from ``b`` to ``b + 1`` still uses the old increment, while

@@ -85,11 +85,12 @@ Unit tests
      - Estimates against the true channel, leakage between two ports of one
        CDM group at window advances of 18 and 36, the time rule in both
        classes, noise variance against the AWGN power, deadlock-free buffer
-       use, soft reset, late PDSCH. ``chest_model_*`` compare every estimate
+       use, soft reset, late PDSCH, PBCH estimates of SSB jobs with ``K_SSB``
+       beside a PDSCH job. ``chest_model_*`` compare every estimate
        word and noise value with the model.
    * - ``eq_*``
      - Reciprocal against exact division, post-SINR against the closed-form
-       MMSE value on flat channels, every beat of PDSCH and PDCCH jobs
+       MMSE value on flat channels, every beat of PDSCH, PDCCH and SSB jobs
        bit-exact against the model, the LLR tables of all four modulations,
        back-pressure with long holds and one stall in four, closing beats on
        a soft reset with two tags open.
@@ -269,9 +270,22 @@ a shorter period would only make the block skip more of them.
      - Cells 100 and 301 on PSS root 1, 300 samples apart and 3 dB apart,
        each sending SSBs 0 and 1, both cells found. A record that names the
        other cell at a shared timing is reported, not failed.
-   * - ``top_ssb_job``
+   * - ``top_ssb_job``, ``top_ssb_pbch``
      - Two SSB jobs on the serving cell (SSB 0 and 3 of the second
-       half-frame), with a residual CFO of 150 Hz.
+       half-frame, ``K_SSB`` 6), with a residual CFO of 150 Hz. The records
+       and the PBCH beats are bit-exact against the model, and
+       ``top_ssb_pbch`` also requires every LLR sign to equal the PBCH bit
+       that the stimulus sent.
+   * - ``top_ssb_pbch_kssb``
+     - The same with the SSB at carrier subcarrier 59 (``RB_START`` 4,
+       ``K_SSB`` 11), under random back-pressure.
+   * - ``top_ssb_pdsch``
+     - An SSB job queued ahead of a 2-RB PDSCH job of the same slot, whose
+       beats interleave symbol by symbol, with the decoder stalling one
+       cycle in four and the latency of every symbol of both jobs checked.
+   * - ``top_ssb_pbch_gating``
+     - The SSB-only schedule of ``top_ssb_job`` with ``GATE_CFG.GATING``
+       set, bit-exact.
    * - ``top_search_pdsch``
      - A search and a PDSCH job in one schedule (cell 17 at 25 dB, CFO of
        0.3 subcarrier spacings). The PDSCH slot comes after the search ends.
@@ -296,7 +310,7 @@ a shorter period would only make the block skip more of them.
      - The same cell with its bursts in the slot that starts each period,
        before the NCO load commits. Known failure, see :doc:`known_issues`.
 
-``top_ssb_job`` and ``top_search_soft_reset`` are must-pass. The other
+The ``top_ssb_*`` tests and ``top_search_soft_reset`` are must-pass. The other
 search tests are registered as known failures, with the block faults that
 they show listed in :doc:`known_issues`.
 

@@ -125,6 +125,8 @@ struct top_job {
     long long item_seq[SNP_MODEL_SYMBOLS];
     int item_count[SNP_MODEL_SYMBOLS];
     int flagged;
+    int record_done;
+    int beats_done;
 };
 
 struct top_slot {
@@ -646,6 +648,10 @@ static void finish_job(int index)
 
     if (!job->live)
         return;
+
+    /* An SSB job ends with the later of its record and its last beat */
+    if (job->desc.type == JOB_SSB && (!job->record_done || !job->beats_done))
+        return;
     add_event(job->flagged ? EVENT_DONE_FLAGGED : EVENT_DONE, job->desc.tag);
     if (job->desc.irq || job->flagged)
         top.irq_status |= IRQ_JOB_DONE;
@@ -684,8 +690,6 @@ static int new_job(const int *words, int bank, int late)
         int count = 0;
 
         job->item_seq[sym] = -1;
-        if (job->desc.type == JOB_SSB)
-            continue;
         if ((job->symbols >> sym) & 1) {
             snp_model_rs_data(words, job->cell, sym, sc, &count);
             if (count > 0)
@@ -802,6 +806,10 @@ static void load_job(int index)
 static int item_needs(const struct top_job *job, int sym)
 {
     const struct snp_desc *desc = &job->desc;
+
+    /* A PBCH symbol needs itself and SSB symbol 1, which sets E_ref */
+    if (desc->type == JOB_SSB)
+        return ((1 << sym) | (sym > desc->start_sym ? 2 << desc->start_sym : 0)) & 0x3FFF;
     int estimates = desc->type == 2 ? job->symbols : (desc->dmrs_pos & job->symbols);
     int first = estimates & -estimates;
     int reach = (2 << sym) - 1;
@@ -850,8 +858,10 @@ static void produce_item(int index, int sym)
     job->produced |= 1 << sym;
 
     /* A job without data REs finishes after its last symbol */
-    if (job->last_beat_sym < 0 && job->produced == job->symbols)
+    if (job->last_beat_sym < 0 && job->produced == job->symbols) {
+        job->beats_done = 1;
         finish_job(index);
+    }
 }
 
 static int slot_order(int *order)
@@ -887,7 +897,7 @@ static void produce(void)
                 int index = slot->jobs[slot->next_job];
                 struct top_job *job = slot_job(slot, slot->next_job);
 
-                if (job && !job->late && job->desc.type != JOB_SSB &&
+                if (job && !job->late &&
                     ((job->symbols >> slot->next_sym) & 1) &&
                     !((job->produced >> slot->next_sym) & 1)) {
                     if (!item_ready(job, slot->next_sym)) {
@@ -1091,7 +1101,8 @@ static void ssb_jobs_check(int bank)
         int cell;
         int k_ssb;
 
-        if (!job || job->desc.type != JOB_SSB || (slot->written & job->symbols) != job->symbols)
+        if (!job || job->desc.type != JOB_SSB || job->record_done ||
+            (slot->written & job->symbols) != job->symbols)
             continue;
         cell = top.active[SH_CELL] & 0x3FF;
         k_ssb = SNP_FIELD(job->words[5], 18, 4);
@@ -1109,6 +1120,7 @@ static void ssb_jobs_check(int bank)
                             job->desc.t, result.fine_cfo, result.rsrp, result.sinr,
                             result.dmrs_field, record);
         add_meas(record);
+        job->record_done = 1;
         finish_job(slot->jobs[k]);
     }
 }
@@ -2118,8 +2130,10 @@ static int take_beat(long long seq, int *beat)
     if (job == -2 && top.closing > 0)
         top.closing--;
     advance_first_open();
-    if (last && job >= 0)
+    if (last && job >= 0) {
+        top.jobs[job].beats_done = 1;
         finish_job(job);
+    }
     beat_compact();
     return SNP_MODEL_OK;
 }

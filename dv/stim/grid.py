@@ -42,7 +42,7 @@ def ssb_in_slot(ssb, absolute_slot):
     return found
 
 
-def place_ssb(grid, kinds, cell_id, ssb, index, first_symbol, rng):
+def place_ssb(grid, kinds, cell_id, ssb, index, first_symbol, rng, bits_out=None):
     """PSS, SSS, PBCH and PBCH DMRS of one SSB on port 0 (3GPP TS 38.211, 7.4.3.1)."""
     base = ssb.get("first_subcarrier", SSB_SEARCH_FIRST)
     half_frame = ssb.get("half_frame", 0)
@@ -71,8 +71,11 @@ def place_ssb(grid, kinds, cell_id, ssb, index, first_symbol, rng):
         grid[0, symbol, base + pilots] = power * dmrs[used:used + pilots.size]
         kinds[symbol, base + pilots] = RE_PBCH_DMRS
         used += pilots.size
-        grid[0, symbol, base + data] = power * nr.random_qam(rng, data.size, "QPSK")[1]
+        bits, values = nr.random_qam(rng, data.size, "QPSK")
+        grid[0, symbol, base + data] = power * values
         kinds[symbol, base + data] = RE_PBCH
+        if bits_out is not None:
+            bits_out.append((0, symbol, base + data, bits))
 
 
 def dmrs_amplitude(dmrs):
@@ -168,7 +171,7 @@ def build_slot(cell, carrier, index, rng):
     # SSB first, so that shared channels map around it
     if "ssb" in cell:
         for ssb_index, first_symbol in ssb_in_slot(cell["ssb"], absolute):
-            place_ssb(grid, kinds, cell["cell_id"], cell["ssb"], ssb_index, first_symbol, rng)
+            place_ssb(grid, kinds, cell["cell_id"], cell["ssb"], ssb_index, first_symbol, rng, bits)
             ssbs.append({"index": ssb_index, "first_symbol": first_symbol})
 
     # Control and shared channels named for this slot

@@ -4,6 +4,7 @@ import numpy as np
 
 from . import grid, nr, ofdm, search
 
+JOB_SSB = search.JOB_SSB
 JOB_PDCCH = 2
 JOB_PDSCH = 3
 MODULATION_CODE = {"QPSK": 0, "16QAM": 1, "64QAM": 2, "256QAM": 3}
@@ -167,7 +168,7 @@ def expected_beats(jobs, records, timing):
     """Beats of every job in output order, with the bits and symbols that were sent."""
     slots = {}
     for job in jobs:
-        if job["expect"] == "done" and job["kind"] in (JOB_PDCCH, JOB_PDSCH):
+        if job["expect"] == "done" and job["kind"] in (JOB_PDCCH, JOB_PDSCH, JOB_SSB):
             slots.setdefault(job["T"], []).append(job)
     beats = []
     for start in sorted(slots):
@@ -178,9 +179,14 @@ def expected_beats(jobs, records, timing):
         for job in members:
             fields = job["fields"]
             symbols = range(fields["START_SYM"], fields["START_SYM"] + fields["NUM_SYM"])
-            plans[id(job)] = {symbol: data_subcarriers(fields, symbol) for symbol in symbols}
+            if job["kind"] == JOB_SSB:
+                kinds_of = records[job["slot_index"]]["kinds"]
+                plans[id(job)] = {symbol: pbch_subcarriers(fields, kinds_of[symbol])
+                                  for symbol in symbols}
+            else:
+                plans[id(job)] = {symbol: data_subcarriers(fields, symbol) for symbol in symbols}
             totals[id(job)] = sum(len(subcarriers) for subcarriers in plans[id(job)].values()) * (
-                fields["LAYERS"] + 1)
+                fields.get("LAYERS", 0) + 1)
         for symbol in range(nr.SYMBOLS_PER_SLOT):
             for job in members:
                 if symbol not in plans[id(job)]:
@@ -195,7 +201,7 @@ def expected_beats(jobs, records, timing):
                 if job["push_at"] is not None:
                     last_sample = max(last_sample, job["push_at"])
                 for subcarrier in plans[id(job)][symbol]:
-                    for layer in range(fields["LAYERS"] + 1):
+                    for layer in range(fields.get("LAYERS", 0) + 1):
                         counts[id(job)] += 1
                         tuser = ((layer << 1) | (symbol << 2) | ((subcarrier // 12) << 6)
                                  | ((subcarrier % 12) << 11))
@@ -204,7 +210,7 @@ def expected_beats(jobs, records, timing):
                         beats.append({
                             "tid": fields["TAG"],
                             "tuser": tuser,
-                            "tkeep": 0x3F if fields["FORMAT"] else (1 << order) - 1,
+                            "tkeep": 0x3F if fields.get("FORMAT", 0) else (1 << order) - 1,
                             "tlast": int(counts[id(job)] == totals[id(job)]),
                             "known": known,
                             "bits": bits,
@@ -215,9 +221,16 @@ def expected_beats(jobs, records, timing):
     return beats
 
 
+def pbch_subcarriers(fields, kinds):
+    """PBCH data subcarriers of one symbol inside the job's SSB, as the grid was built."""
+    first = 12 * fields["RB_START"] + fields.get("K_SSB", 0)
+    span = np.arange(first, first + grid.SSB_SUBCARRIERS)
+    return span[kinds[span] == grid.RE_PBCH]
+
+
 def _sent_lookup(record, job):
     """Map (layer, symbol, subcarrier) to the bits the grid holds for the job's kind."""
-    wanted = grid.RE_DATA if job["kind"] == JOB_PDSCH else grid.RE_PDCCH
+    wanted = {JOB_PDSCH: grid.RE_DATA, JOB_PDCCH: grid.RE_PDCCH, JOB_SSB: grid.RE_PBCH}[job["kind"]]
     table = {}
     for layer, symbol, subcarriers, bits in record["bits"]:
         order = bits.size // max(subcarriers.size, 1)
