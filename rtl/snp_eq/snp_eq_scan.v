@@ -68,6 +68,7 @@ module snp_eq_scan (
   wire [3:0] desc_count = desc_word0[SNP_D0_NUM_SYM_LSB+:4];
   wire [3:0] desc_end = desc_start + desc_count - 4'd1;
   wire desc_pdsch = desc_word0[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] == SNP_JOB_PDSCH;
+  wire desc_search = desc_word0[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] == SNP_JOB_SEARCH;
   wire [13:0] desc_dmrs_pos = desc_word4[SNP_D4_DMRS_POS_LSB+:14];
   wire desc_double = desc_word3[SNP_D3_DOUBLE_BIT];
   wire desc_type2 = desc_word3[SNP_D3_DMRS_TYPE_BIT];
@@ -211,8 +212,8 @@ module snp_eq_scan (
       scan_pace        <= scan_grant && scan_current_two;
       scan_outstanding <= scan_outstanding_next;
 
-      // Take a dispatched job
-      if (seq_job_valid) begin
+      // Take a dispatched job, but no search, which has no beats
+      if (seq_job_valid && !desc_search) begin
         scan_active[seq_job_ctx] <= 1'b1;
       end
 
