@@ -590,7 +590,8 @@ the PBCH buffer at SSB subcarrier addresses. snp_chest_buf subtracts the
 SSB's first subcarrier from ``eq_est_sc`` for a PBCH read. An SSB command
 reaches snp_chest_trk as a PDCCH command, so it gives no tracking record and
 no SNR measurement. The ready flag of SSB symbol 0, which has no data RE, is
-set together with that of SSB symbol 1.
+set at dispatch, so snp_eq passes that symbol, and the jobs behind the SSB
+job in it, without waiting for a PBCH estimate.
 
 Buffers and deadlock freedom
 ----------------------------

@@ -283,6 +283,8 @@ a shorter period would only make the block skip more of them.
      - An SSB job queued ahead of a 2-RB PDSCH job of the same slot, whose
        beats interleave symbol by symbol, with the decoder stalling one
        cycle in four and the latency of every symbol of both jobs checked.
+       The PDSCH has data REs in its DMRS symbol, which is the PSS symbol,
+       so it must not wait for the first PBCH estimate.
    * - ``top_ssb_pbch_gating``
      - The SSB-only schedule of ``top_ssb_job`` with ``GATE_CFG.GATING``
        set, bit-exact.

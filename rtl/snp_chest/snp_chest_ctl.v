@@ -251,7 +251,8 @@ module snp_chest_ctl (
         ctx_exp_valid[seq_job_ctx] <= 1'b0;
         ctx_bank[seq_job_ctx] <= seq_job_bank;
         ctx_pend[seq_job_ctx] <= dispatch_pend_mask;
-        ctx_ready[seq_job_ctx] <= 14'd0;
+        // SSB symbol 0 has no data RE, so snp_eq can pass it without waiting for an estimate
+        ctx_ready[seq_job_ctx] <= desc_ssb ? 14'd1 << desc_start : 14'd0;
         ctx_slot_seq[seq_job_ctx] <= shared_slot_seq;
         ctx_job_seq[seq_job_ctx] <= dispatch_seq;
         ctx_count[seq_job_ctx] <= 4'd0;
