@@ -837,8 +837,10 @@ rejection. The checkers in ``dv/sva`` are bound in every test.
      - SEARCH with ignored fields, same ``T``, order; SSB symbol count,
        layers, capture, ``12 RB_START + K_SSB`` limit, second SSB of a slot
    * - ``seq_ssb_job``
-     - SSB jobs alone and with a PDSCH, completions from snp_sss, events,
-       SSB and PDSCH completions in one cycle
+     - SSB jobs alone and with a PDSCH, the record and the last beat of an
+       SSB job in either order or in one cycle, events, an SSB record and a
+       PDSCH end in one cycle with the SSB's flagged last beat later, and a
+       flagged last beat ahead of the record
    * - ``seq_search``
      - Search with three candidates over two transformed bursts, the first
        table after the second burst has started, NCO load and ``NCO_INC``,

@@ -411,20 +411,62 @@ task automatic test_ssb_job();
     if (events_written != events_before + 1)
       fail($sformatf("%0d events after the record and the PDSCH end, expected 1",
                      events_written - events_before));
-    eq_job_done     <= 1'b1;
-    eq_job_done_ctx <= 3'(ssb_ctx);
+    eq_job_done         <= 1'b1;
+    eq_job_done_ctx     <= 3'(ssb_ctx);
+    eq_job_done_flagged <= 1'b1;
     @(negedge clk);
-    eq_job_done <= 1'b0;
+    eq_job_done         <= 1'b0;
+    eq_job_done_flagged <= 1'b0;
     model_slot[ctx_bank[ssb_ctx]].jobs--;
   end
   auto_done = 1;
   drain(4 * 7680);
-  done_events = 0;
+  check_ssb_events(5, 4);
+
+  $display("ssb_job: flagged last beat ahead of the record");
+  auto_done = 0;
+  push_expect(make_desc(SSB, 6, model_s_next + 7680, 8, 4), OUT_QUEUED, "SSB");
+  while (dispatched != 6) @(posedge clk);
+  repeat (4) @(posedge clk);
+  begin
+    int ssb_ctx = -1;
+    for (int c = 0; c < 6; c++) if (ctx_busy[c] && ctx_desc[c][1:0] == SSB) ssb_ctx = c;
+    wait (grid_written[14*ctx_bank[ssb_ctx]+8+:4] == 4'hF);
+    ctx_busy[ssb_ctx] = 0;
+    @(negedge clk);
+    eq_job_done         <= 1'b1;
+    eq_job_done_ctx     <= 3'(ssb_ctx);
+    eq_job_done_flagged <= 1'b1;
+    @(negedge clk);
+    eq_job_done         <= 1'b0;
+    eq_job_done_flagged <= 1'b0;
+    repeat (5) @(negedge clk);
+    sss_job_done     <= 1'b1;
+    sss_job_done_ctx <= 3'(ssb_ctx);
+    @(negedge clk);
+    sss_job_done <= 1'b0;
+    model_slot[ctx_bank[ssb_ctx]].jobs--;
+  end
+  auto_done = 1;
+  drain(4 * 7680);
+  check_ssb_events(-1, 6);
+endtask
+
+// Read the event FIFO: one done record of tag done_tag, unless negative, and one flagged of flag_tag
+task automatic check_ssb_events(int done_tag, int flag_tag);
+  logic [31:0] data;
+  int done_events = 0;
+  int flagged_events = 0;
   for (int n = 0; n < 8; n++) begin
     rd(EVENT, data);
-    if (data[31] && data[27:24] == 0) done_events++;
+    if (data[31] && data[27:24] == 0 && int'(data[3:0]) == done_tag) done_events++;
+    else if (data[31] && data[27:24] == 1 && int'(data[3:0]) == flag_tag) flagged_events++;
+    else if (data[31]) fail($sformatf("unexpected event %08h", data));
   end
-  if (done_events != 2) fail($sformatf("%0d done events, expected 2", done_events));
+  if (done_events != (done_tag < 0 ? 0 : 1))
+    fail($sformatf("%0d done events of tag %0d", done_events, done_tag));
+  if (flagged_events != 1)
+    fail($sformatf("%0d flagged events of SSB tag %0d, expected 1", flagged_events, flag_tag));
 endtask
 
 // ---------------------------------------------------------------------------
