@@ -623,6 +623,12 @@ The third buffer lets the estimate stage run one estimate ahead of snp_eq.
 The unit test covers DMRS in symbols 2, 7 and 11 in both classes and a
 PDCCH job ahead of a PDSCH job in one slot.
 
+The PBCH buffer is freed once snp_eq has reported ``eq_sym_done`` for its
+PBCH symbol, or ``eq_job_done``. A PBCH page that finds it busy waits at the
+head of the page queue. This cannot deadlock, because every page that snp_eq
+needs before it finishes the previous PBCH symbol belongs to an older slot or
+to a lower symbol, and the measurement stage has queued it earlier.
+
 The measurement stage waits for a free LS page only when eight pages await
 the estimate stage. Two slots of a PDSCH with three estimate symbols and a
 PDCCH with two symbols leave at most seven pages waiting when snp_eq is
