@@ -776,7 +776,12 @@ guide to placed timing (see the synthesis notes in ``syn``). With the
 estimate port registered, the estimate-port paths and the boost-factor fanout
 no longer fail, and on ``41b8b9d`` setup is met at both corners at
 synthesis. Hold fails only at SRAM data and address pins,
-which the flow repairs after placement.
+which the flow repairs after placement. The run on ``7a3ceb2`` (with
+``NUM_CORES=2``) also carries the other changes to snp_chest since
+``41b8b9d``. Against that run it has two more macros, which hold the PBCH
+RAM as two 256 x 32 macros, and 113 more registers. Its worst setup path at
+the slow corner is the input-to-output path ``seq_srst`` to
+``chest_rs_ready``, which the PBCH work does not touch.
 
 .. list-table::
    :header-rows: 1
@@ -830,6 +835,16 @@ which the flow repairs after placement.
      - 0.551
      - 0
      - 3.234
+     - 0
+   * - PBCH estimates and buffer (``7a3ceb2``)
+     - 408,381
+     - 210,232
+     - 15,982
+     - 22
+     - 7.746
+     - 0.128
+     - 0
+     - 3.045
      - 0
 
 Unit tests

@@ -278,9 +278,9 @@ Checks not met or not run
        snp_pss meet setup and hold at both corners (see ``syn/README.rst``).
        snp_chest, snp_eq, snp_seq, snp_sss and snp_trk have synthesis
        figures only after their changes, snp_csr has none, and the full top
-       level was not synthesized again. snp_chest was not synthesized with
-       the PBCH buffer, whose read subtracts the SSB's first subcarrier from
-       ``eq_est_sc`` on the late request path ahead of the RAM address.
+       level was not synthesized again. With the PBCH buffer snp_chest meets
+       setup at synthesis by 0.128 ns at the slow corner (see :doc:`chest`),
+       but it has not been placed.
    * - Full-size synthesis
      - The last ``make synth`` of the whole ``snp_top`` predates the search
        and tracking units: 880,603 cells and 16.3 mm2, with -14.58 ns at the
