@@ -27,7 +27,9 @@ First review
      - high
      - Causal time rule with a running mean, three data estimate buffers and
        a PBCH buffer, buffers allocated in read-out order.
-     - ``chest_dead_avg``, ``chest_dead_int``, ``top_latency_dmrs3_average``, ``top_pdcch_pdsch_hold``
+     - ``chest_dead_avg``, ``chest_dead_int``, ``top_latency_dmrs3_average``, ``top_pdcch_pdsch_hold``,
+       and ``chest_pbch_pdsch`` and ``top_ssb_pdsch`` for an SSB job, whose
+       PBCH estimates take only the PBCH buffer
    * - R2
      - A PDSCH with K0 = 0 is pushed after its PDCCH is decoded, which is
        after ``T``. It was rejected as late and its symbols were never
@@ -77,9 +79,10 @@ First review
      - The input buffer stays awake while the front end runs or any FFT
        request needs it.
      - gating rule in ``make formal`` (``a_gate_buf``), RAM sleep rules
-       (``a_gate_ram_sleep``, ``a_gate_ctx_ram_sleep``), ``seq_drx_ram_sleep``.
-       The SSB-only schedule with gating and DRX (``top_ssb_job`` runs SSB
-       jobs without it) is not written at the top level
+       (``a_gate_ram_sleep``, ``a_gate_ctx_ram_sleep``), ``seq_drx_ram_sleep``,
+       ``top_ssb_pbch_gating`` (an SSB-only schedule with ``GATE_CFG.GATING``
+       set, bit-exact, which found that snp_sss grid reads did not open the
+       grid gate) and ``top_drx_ssb_only`` (the same with DRX sleep)
    * - R7
      - A soft reset while the decoder held ``axis_tready`` low dropped or
        changed the presented beat.
@@ -116,8 +119,9 @@ First review
      - high
      - Slots are read out symbol by symbol and job by job, with the job tag
        in ``axis_tid`` and ``axis_tlast`` per job.
-     - ``eq_pdcch``, ``top_pdcch_pdsch_hold`` for PDCCH and PDSCH jobs. SSB
-       jobs carry no PBCH beats yet, so they do not take part
+     - ``eq_pdcch``, ``top_pdcch_pdsch_hold`` for PDCCH and PDSCH jobs,
+       ``eq_pbch`` and ``top_ssb_pdsch`` (latency checked with the decoder
+       stalling one cycle in four) for an SSB job ahead of a PDSCH job
    * - R12
      - DMRS in symbols 2, 7 and 11 with INTERPOLATE: symbol 3 waited for the
        later DMRS and finished about 26,000 cycles after its last sample.

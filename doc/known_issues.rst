@@ -24,11 +24,6 @@ Features not yet built
        correlator table (381 x 32) have their sleep tied low. During DRX
        sleep their unit gates are closed, so their macro clocks stop, but
        their enables are not forced low and they keep their contents.
-   * - Top-level DRX tests
-     - DRX sleep is tested in ``dv/tb/seq`` with stand-ins for the units.
-       No top-level test enables ``DRX_CFG.ENABLE`` yet, so the return of
-       the real units to work after a sleep, R3 across a sleep and the
-       SSB-only schedule with DRX are not run at the top level.
    * - snp_csr size
      - ``rtl/snp_csr/snp_csr.v`` is about 760 lines with the DRX registers,
        past the 600 lines after which a file is split. The read multiplexer
@@ -37,10 +32,6 @@ Features not yet built
      - ``snp_seq_drx_sva`` and its bind (``dv/formal``) are in the seq
        bench and the formal harness, but ``dv/tb/top/tb_top.f`` does not
        list them, so they are not bound in top-level tests.
-   * - PBCH LLRs of SSB jobs
-     - An SSB job writes its measurement record but sends no PBCH LLRs.
-       snp_rs, snp_chest and snp_eq ignore SSB and SEARCH dispatches, and
-       the PBCH estimate buffer is not built.
    * - CORESET 0 reference point, ``dmrs-Downlink-r16`` scrambling
      - Not supported. PDCCH and PDSCH DMRS are always counted from common
        resource block 0.
@@ -57,14 +48,6 @@ faults of the block against its specification, not of the model.
 
    * - Fault
      - Case
-   * - SSB jobs under clock gating
-     - With ``GATE_CFG.GATING`` set and DRX off, an SSB job never writes
-       its record or its event and ``CTRL`` stays busy
-       (``top_ssb_job_gating``: ``ssb_job.json`` with ``GATE_CFG`` 1, both
-       jobs transformed, no record 43,000 samples after the stimulus, model
-       record ``951022e1 00000400 0229002a 24d70088`` of job 5). Later jobs
-       are then rejected with no bank, so ``top_drx_schedule`` and
-       ``top_drx_ssb_only`` fail on it too.
    * - Soft reset under clock gating
      - With ``GATE_CFG.GATING`` set, DRX off and the block idle between two
        PDSCH slots, a soft reset (``CTRL`` written 3 at sample 23,024 of
@@ -356,7 +339,9 @@ Checks not met or not run
        snp_pss meet setup and hold at both corners (see ``syn/README.rst``).
        snp_chest, snp_eq, snp_seq, snp_sss and snp_trk have synthesis
        figures only after their changes, snp_csr has none, and the full top
-       level was not synthesized again.
+       level was not synthesized again. With the PBCH buffer snp_chest meets
+       setup at synthesis by 0.128 ns at the slow corner (see :doc:`chest`),
+       but it has not been placed.
    * - Full-size synthesis
      - ``make synth`` of the whole ``snp_top`` at commit 47d7c66, before
        DRX sleep and the later fixes: 1,453,725 cells (756,071 of them
