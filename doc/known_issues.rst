@@ -48,14 +48,6 @@ faults of the block against its specification, not of the model.
 
    * - Fault
      - Case
-   * - Soft reset under clock gating
-     - With ``GATE_CFG.GATING`` set, DRX off and the block idle between two
-       PDSCH slots, a soft reset (``CTRL`` written 3 at sample 23,024 of
-       ``drx_pdsch_bursts.json``) stops the run on ``a_srst_gates`` of the
-       snp_seq checker, a gate closed around the soft reset, against the
-       rule that every gate is open from the cycle before ``seq_srst`` rises
-       to the cycle after it falls (``top_soft_reset_gating``). It also
-       stops ``top_drx_soft_reset``.
    * - ``NCO_INC`` committed by software one sample late
      - snp_seq sees only the active copy of ``NCO_INC``, which changes in the
        cycle after the commit, so for a software write the NCO step from
@@ -288,10 +280,6 @@ Failing tests
        the test's limit of 1e-3). Every error lies in symbols 8, 9 and 10
        (64, 373 and 776 errors) and in resource blocks 0 to 4 and 21 to 24,
        spread evenly over the job slots before and after the gap.
-   * - ``top_ssb_job_gating``
-     - SSB jobs under clock gating (above).
-   * - ``top_soft_reset_gating``
-     - Soft reset under clock gating (above).
    * - ``top_drx_schedule``, ``top_drx_ssb_only``, ``top_drx_sleep_lead``,
        ``top_drx_apb``, ``top_drx_soft_reset``, ``top_drx_hardware_reset``,
        ``top_drx_drift``, ``top_drx_gate_switch``, ``top_drx_push_wake``
