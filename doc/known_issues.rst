@@ -323,11 +323,12 @@ Checks not met or not run
        of unbuffered nets are capped at 0.5 ns, and the clock tree is an
        estimate without placement (see ``syn/README.rst``).
    * - Timing at 76.8 MHz
-     - Placed with ``make place``: snp_fe, snp_fft, snp_grid, snp_rs and
-       snp_pss meet setup and hold at both corners (see ``syn/README.rst``).
-       snp_chest, snp_eq, snp_seq, snp_sss and snp_trk have synthesis
-       figures only after their changes, snp_csr has none, and the full top
-       level was not synthesized again. With the PBCH buffer snp_chest meets
+     - Placed with ``make place``: snp_fe, snp_fft, snp_grid, snp_rs,
+       snp_pss and snp_csr meet setup and hold at both corners (see
+       ``syn/README.rst``). snp_chest, snp_eq, snp_seq, snp_sss and snp_trk
+       have synthesis figures only after their changes, and none of the
+       units was placed again after the DRX, PBCH, tracking and search
+       changes. With the PBCH buffer snp_chest meets
        setup at synthesis by 0.128 ns at the slow corner (see :doc:`chest`),
        but it has not been placed.
    * - Full-size synthesis
