@@ -36,6 +36,7 @@ module snp_eq_out_formal (
       .clk                 (clk),
       .rst_n               (rst_n),
       .seq_srst            (seq_srst),
+      .seq_ram_sleep_eq    (1'b0),
       .seq_job_valid       (seq_job_valid),
       .seq_job_ctx         (seq_job_ctx),
       .out_push            (out_push),

@@ -4,6 +4,7 @@ module snp_chest (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         seq_srst,
+    input  wire         seq_ram_sleep_chest,
     input  wire         seq_job_valid,
     input  wire [  2:0] seq_job_ctx,
     input  wire         seq_job_bank,
@@ -312,25 +313,26 @@ module snp_chest (
   );
 
   snp_chest_ifft u_ifft (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .seq_srst        (seq_srst),
-      .chest_cmd_valid (chest_cmd_valid),
-      .chest_cmd_first (chest_cmd_first),
-      .chest_cmd_final (chest_cmd_final),
-      .chest_cmd_desc  (chest_cmd_desc),
-      .chest_meas_done (chest_meas_done),
-      .chest_ls_wr_en  (chest_ls_wr_en),
-      .chest_ls_wr_data(chest_ls_wr_data[63:0]),
-      .chest_ifft_valid(chest_ifft_valid),
-      .fft_ifft_ready  (fft_ifft_ready),
-      .chest_ifft_data (chest_ifft_data),
-      .chest_ifft_last (chest_ifft_last),
-      .chest_ifft_busy (chest_ifft_busy)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .seq_srst           (seq_srst),
+      .seq_ram_sleep_chest(seq_ram_sleep_chest),
+      .chest_cmd_valid    (chest_cmd_valid),
+      .chest_cmd_first    (chest_cmd_first),
+      .chest_cmd_final    (chest_cmd_final),
+      .chest_cmd_desc     (chest_cmd_desc),
+      .chest_meas_done    (chest_meas_done),
+      .chest_ls_wr_en     (chest_ls_wr_en),
+      .chest_ls_wr_data   (chest_ls_wr_data[63:0]),
+      .chest_ifft_valid   (chest_ifft_valid),
+      .fft_ifft_ready     (fft_ifft_ready),
+      .chest_ifft_data    (chest_ifft_data),
+      .chest_ifft_last    (chest_ifft_last),
+      .chest_ifft_busy    (chest_ifft_busy)
   );
 
   // Let the buffers sleep while no job context is open, because nothing in them is read again
-  assign chest_ram_sleep = chest_ctx_active == 6'd0;
+  assign chest_ram_sleep = chest_ctx_active == 6'd0 || seq_ram_sleep_chest;
 
   // LS buffer, the measurement read first
   snp_ram_2p #(

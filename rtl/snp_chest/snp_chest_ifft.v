@@ -4,6 +4,7 @@ module snp_chest_ifft (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         seq_srst,
+    input  wire         seq_ram_sleep_chest,
     // Symbol command
     input  wire         chest_cmd_valid,
     input  wire         chest_cmd_first,
@@ -166,7 +167,7 @@ module snp_chest_ifft (
       .ADDR_WIDTH(WORD_ADDR_W)
   ) u_stream_ram (
       .clk    (clk),
-      .sleep  (ifft_state == STATE_IDLE),
+      .sleep  (ifft_state == STATE_IDLE || seq_ram_sleep_chest),
       .wr_en  (capture),
       .wr_addr(write_index),
       .wr_mask({64{1'b1}}),

@@ -4,6 +4,7 @@ module snp_eq_out (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        seq_srst,
+    input  wire        seq_ram_sleep_eq,
     input  wire        seq_job_valid,
     input  wire [ 2:0] seq_job_ctx,
     input  wire        out_push,
@@ -83,7 +84,7 @@ module snp_eq_out (
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_ram (
       .clk    (clk),
-      .sleep  (1'b0),
+      .sleep  (seq_ram_sleep_eq),
       .wr_en  (out_push),
       .wr_addr(out_write_pointer),
       .wr_mask({ENTRY_WIDTH{1'b1}}),

@@ -6,6 +6,7 @@ module snp_grid (
     input  wire        seq_srst,
     input  wire [31:0] cfg_carrier_inc,
     input  wire        seq_gating,
+    input  wire        seq_ram_sleep_grid,
     input  wire        fft_out_valid,
     input  wire [ 8:0] fft_out_bin,
     input  wire        fft_out_ant,
@@ -262,7 +263,8 @@ module snp_grid (
       localparam integer BANK = macro / SNP_GRID_MACROS;
       localparam integer MACRO_IN_BANK = macro % SNP_GRID_MACROS;
       wire grid_write_here = grid_wr_valid && grid_wr_bank == BANK[0] && {29'd0, grid_wr_macro} == MACRO_IN_BANK;
-      wire grid_awake = !grid_sleep[BANK];
+      wire grid_bank_sleep = grid_sleep[BANK] || seq_ram_sleep_grid;
+      wire grid_awake = !grid_bank_sleep;
       wire [SNP_GRID_MACRO_ADDR_W-1:0] grid_addr = grid_write_here ? grid_wr_row :
           grid_rd_addr[macro*SNP_GRID_MACRO_ADDR_W+:SNP_GRID_MACRO_ADDR_W];
 
@@ -272,7 +274,7 @@ module snp_grid (
           .ADDR_WIDTH(SNP_GRID_MACRO_ADDR_W)
       ) u_ram (
           .clk  (clk),
-          .sleep(grid_sleep[BANK]),
+          .sleep(grid_bank_sleep),
           .en   (grid_awake && (grid_write_here || grid_rd_en[macro])),
           .we   (grid_write_here),
           .addr (grid_addr),

@@ -4,6 +4,7 @@ module snp_sss (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         seq_srst,
+    input  wire         seq_ram_sleep_sss,
     input  wire         seq_job_valid,
     input  wire [  2:0] seq_job_ctx,
     input  wire         seq_job_bank,
@@ -251,27 +252,28 @@ module snp_sss (
   );
 
   snp_sss_corr u_corr (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .seq_srst       (seq_srst),
-      .sss_store_sleep(sss_store_sleep),
-      .sss_buf_we     (sss_buf_we),
-      .sss_buf_waddr  (sss_buf_waddr),
-      .sss_buf_wdata  (sss_buf_wdata),
-      .sss_corr_start (sss_corr_start),
-      .sss_corr_search(sss_item_search),
-      .sss_corr_nid2  (sss_item_nid2),
-      .sss_corr_nid1  (sss_item_nid1),
-      .sss_corr_cand  (sss_item_cand),
-      .sss_corr_fresh (sss_item_fresh),
-      .sss_corr_done  (sss_corr_done),
-      .sss_corr_m1    (sss_corr_m1),
-      .sss_corr_m2    (sss_corr_m2),
-      .sss_corr_id1   (sss_corr_id1),
-      .sss_corr_shift1(sss_corr_shift1),
-      .sss_corr_c_re  (sss_corr_c_re),
-      .sss_corr_c_im  (sss_corr_c_im),
-      .sss_corr_busy  (sss_corr_busy)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_srst         (seq_srst),
+      .seq_ram_sleep_sss(seq_ram_sleep_sss),
+      .sss_store_sleep  (sss_store_sleep),
+      .sss_buf_we       (sss_buf_we),
+      .sss_buf_waddr    (sss_buf_waddr),
+      .sss_buf_wdata    (sss_buf_wdata),
+      .sss_corr_start   (sss_corr_start),
+      .sss_corr_search  (sss_item_search),
+      .sss_corr_nid2    (sss_item_nid2),
+      .sss_corr_nid1    (sss_item_nid1),
+      .sss_corr_cand    (sss_item_cand),
+      .sss_corr_fresh   (sss_item_fresh),
+      .sss_corr_done    (sss_corr_done),
+      .sss_corr_m1      (sss_corr_m1),
+      .sss_corr_m2      (sss_corr_m2),
+      .sss_corr_id1     (sss_corr_id1),
+      .sss_corr_shift1  (sss_corr_shift1),
+      .sss_corr_c_re    (sss_corr_c_re),
+      .sss_corr_c_im    (sss_corr_c_im),
+      .sss_corr_busy    (sss_corr_busy)
   );
 
   snp_sss_meas u_meas (
@@ -297,7 +299,7 @@ module snp_sss (
   );
 
   // Keep the metric store awake until the last candidate work of a search is done
-  assign sss_store_sleep = !seq_search_run && !sss_search_work;
+  assign sss_store_sleep = !seq_search_run && !sss_search_work || seq_ram_sleep_sss;
 
   assign sss_idle = sss_ctl_idle && !sss_read_busy && !sss_corr_busy;
 

@@ -4,6 +4,7 @@ module snp_sss_corr (
     input  wire              clk,
     input  wire              rst_n,
     input  wire              seq_srst,
+    input  wire              seq_ram_sleep_sss,
     input  wire              sss_store_sleep,
     input  wire              sss_buf_we,
     input  wire       [ 8:0] sss_buf_waddr,
@@ -209,7 +210,7 @@ module snp_sss_corr (
       .ADDR_WIDTH(9)
   ) u_buf (
       .clk  (clk),
-      .sleep(1'b0),
+      .sleep(seq_ram_sleep_sss),
       .en   (sss_buf_we || sss_corr_running),
       .we   (sss_buf_we),
       .addr (sss_buf_we ? sss_buf_waddr : sss_buf_raddr),

@@ -106,6 +106,7 @@ module tb_eq;
       .clk                (clk),
       .rst_n              (rst_n),
       .seq_srst           (seq_srst),
+      .seq_ram_sleep_eq   (1'b0),
       .seq_job_valid      (seq_job_valid),
       .seq_job_ctx        (seq_job_ctx),
       .seq_job_bank       (seq_job_bank),

@@ -82,6 +82,7 @@ module tb_grid;
       .clk                (clk),
       .rst_n              (rst_n),
       .seq_srst           (seq_srst),
+      .seq_ram_sleep_grid (1'b0),
       .cfg_carrier_inc    (cfg_carrier_inc),
       .seq_gating         (seq_gating),
       .fft_out_valid      (fft_out_valid),
