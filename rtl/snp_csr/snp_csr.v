@@ -96,14 +96,10 @@ module snp_csr (
   `include "snp_defs.vh"
   `include "snp_regs.vh"
 
-  localparam [1:0] CSR_PUSH_QUEUED = 2'd0;
   localparam [31:0] CSR_WINDOW_WORD = SNP_ADV_MAX;
   localparam [31:0] CSR_DEPTH_WORD = SNP_QUEUE_DEPTH;
-  localparam [31:0] CSR_EVENT_WORD = SNP_EVENT_DEPTH;
   localparam [5:0] CSR_WINDOW_MAX = CSR_WINDOW_WORD[5:0];
   localparam [3:0] CSR_QUEUE_FULL = CSR_DEPTH_WORD[3:0];
-  localparam [3:0] CSR_EVENT_ENTRIES = CSR_EVENT_WORD[3:0];
-  localparam integer CSR_EVENT_W = 2 * SNP_EV_CODE_W;
 
   // Field masks and reset values of the shadow registers
   localparam [31:0] CSR_TIMING_MASK = 32'h0000_FFFF;
@@ -115,19 +111,12 @@ module snp_csr (
   localparam [31:0] CSR_AGC_LIMITS_RESET = SNP_GAIN_MAX << SNP_AGC_MAX_LSB;
   localparam [31:0] CSR_CHEST_CFG_MASK = 32'h0000_0033;
   localparam [31:0] CSR_EQ_CFG_MASK = 32'h0000_00FF;
-  localparam [31:0] CSR_LEAD_MASK = 32'h0000_0FFF;
-  localparam [31:0] CSR_DEADLINE_MASK = 32'h0000_3FFF;
-  localparam [31:0] CSR_SEARCH_CFG_MASK = 32'h000F_FFFF;
-  localparam [31:0] CSR_SEARCH_PERIOD_MASK = 32'h001F_FFFF;
-  localparam [31:0] CSR_SEARCH_PERIOD_RESET = {11'd0, SNP_SEARCH_PERIOD_RESET};
-  localparam [31:0] CSR_TRK_CFG_MASK = 32'hFFFF_FF1F;
-  localparam [31:0] CSR_DRX_SLEEP_MASK = 32'h00FF_FFFF;
 
-  // Access phase
-  reg csr_started;
-  reg csr_ready_q;
-  reg csr_error_q;
-  reg csr_push_wait;
+  // Access strobes
+  wire csr_first;
+  wire csr_push_first;
+  wire csr_write;
+  wire csr_read_first;
 
   // Always-clocked state
   reg [9:0] csr_status;
@@ -136,22 +125,21 @@ module snp_csr (
   reg csr_srst_pending;
 
   // Gated registers
-  reg csr_enable_q;
-  reg [3:0] csr_irq_mask;
-  reg [31:0] csr_desc[0:SNP_DESC_WORDS-1];
-  reg [31:0] csr_origin_lo;
-  reg [31:0] csr_origin_hi;
-  reg [31:0] csr_carrier_inc;
-  reg [31:0] csr_wake_lead;
-  reg [31:0] csr_deadline;
-  reg csr_gating;
-  reg [31:0] csr_search_cfg;
-  reg [31:0] csr_search_period;
-  reg [31:0] csr_trk_cfg;
-  reg csr_drx_enable;
-  reg [31:0] csr_drx_sleep;
-  reg [31:0] csr_drx_lead0;
-  reg [31:0] csr_drx_lead1;
+  wire csr_enable_q;
+  wire [3:0] csr_irq_mask;
+  wire [31:0] csr_origin_lo;
+  wire [31:0] csr_origin_hi;
+  wire [31:0] csr_carrier_inc;
+  wire [31:0] csr_wake_lead;
+  wire [31:0] csr_deadline;
+  wire csr_gating;
+  wire [31:0] csr_search_cfg;
+  wire [31:0] csr_search_period;
+  wire [31:0] csr_trk_cfg;
+  wire csr_drx_enable;
+  wire [31:0] csr_drx_sleep;
+  wire [31:0] csr_drx_lead0;
+  wire [31:0] csr_drx_lead1;
 
   wire [31:0] csr_timing_pending;
   wire [31:0] csr_timing_active;
@@ -174,10 +162,10 @@ module snp_csr (
   wire csr_event_empty;
   wire [7:0] csr_event_word;
   wire [3:0] csr_event_count;
-  wire csr_event_full;
+  wire csr_event_push;
+  wire csr_event_drop;
   reg [31:0] csr_read_data;
   reg csr_mapped;
-  integer word;
 
   // Measurement FIFO
   wire [5:0] csr_meas_count;
@@ -192,79 +180,45 @@ module snp_csr (
   wire csr_hit_ctrl = csr_word_addr == SNP_REG_CTRL[11:2];
   wire csr_hit_status = csr_word_addr == SNP_REG_STATUS[11:2];
   wire csr_hit_irq_status = csr_word_addr == SNP_REG_IRQ_STATUS[11:2];
-  wire csr_hit_irq_mask = csr_word_addr == SNP_REG_IRQ_MASK[11:2];
   wire csr_hit_event = csr_word_addr == SNP_REG_EVENT[11:2];
   wire csr_hit_push = csr_word_addr == SNP_REG_PUSH[11:2];
   wire csr_hit_count_lo = csr_word_addr == SNP_REG_COUNT_LO[11:2];
-  wire csr_hit_origin_lo = csr_word_addr == SNP_REG_ORIGIN_LO[11:2];
-  wire csr_hit_origin_hi = csr_word_addr == SNP_REG_ORIGIN_HI[11:2];
   wire csr_hit_timing = csr_word_addr == SNP_REG_TIMING[11:2];
   wire csr_hit_window = csr_word_addr == SNP_REG_WINDOW[11:2];
   wire csr_hit_nco_inc = csr_word_addr == SNP_REG_NCO_INC[11:2];
-  wire csr_hit_carrier_inc = csr_word_addr == SNP_REG_CARRIER_INC[11:2];
   wire csr_hit_cell = csr_word_addr == SNP_REG_CELL[11:2];
   wire csr_hit_fe_cfg = csr_word_addr == SNP_REG_FE_CFG[11:2];
   wire csr_hit_agc_cfg = csr_word_addr == SNP_REG_AGC_CFG[11:2];
   wire csr_hit_agc_limits = csr_word_addr == SNP_REG_AGC_LIMITS[11:2];
-  wire csr_hit_wake_lead = csr_word_addr == SNP_REG_WAKE_LEAD[11:2];
-  wire csr_hit_deadline = csr_word_addr == SNP_REG_DEADLINE[11:2];
   wire csr_hit_chest_cfg = csr_word_addr == SNP_REG_CHEST_CFG[11:2];
   wire csr_hit_eq_cfg = csr_word_addr == SNP_REG_EQ_CFG[11:2];
-  wire csr_hit_gate_cfg = csr_word_addr == SNP_REG_GATE_CFG[11:2];
-  wire csr_hit_search_cfg = csr_word_addr == SNP_REG_SEARCH_CFG[11:2];
-  wire csr_hit_search_period = csr_word_addr == SNP_REG_SEARCH_PERIOD[11:2];
   wire csr_hit_trk_cfg = csr_word_addr == SNP_REG_TRK_CFG[11:2];
   wire csr_hit_meas3 = csr_word_addr == SNP_REG_MEAS3[11:2];
-  wire csr_hit_drx_cfg = csr_word_addr == SNP_REG_DRX_CFG[11:2];
-  wire csr_hit_drx_sleep = csr_word_addr == SNP_REG_DRX_SLEEP[11:2];
-  wire csr_hit_drx_lead0 = csr_word_addr == SNP_REG_DRX_LEAD0[11:2];
-  wire csr_hit_drx_lead1 = csr_word_addr == SNP_REG_DRX_LEAD1[11:2];
-  wire csr_hit_desc = csr_word_addr >= SNP_REG_DESC0[11:2] && csr_word_addr <= SNP_REG_DESC5[11:2];
-  wire [2:0] csr_desc_index = csr_word_addr[2:0];
 
-  // Access phase timing
+  // Access phase
   wire csr_srst_busy = csr_srst_pending || seq_srst || eq_closing;
-  // Hold the access until the register file and the sequencer core are clocked
-  wire csr_first = apb_psel && apb_penable && !csr_started && seq_gate_csr && seq_gate_core;
-  wire csr_push_first = csr_first && apb_pwrite && csr_hit_push;
-  wire csr_complete = apb_pready;
-  wire csr_write = csr_complete && apb_pwrite;
-  wire csr_read_first = csr_first && !apb_pwrite;
-  wire [31:0] csr_byte_mask = {
-    {8{apb_pstrb[3]}}, {8{apb_pstrb[2]}}, {8{apb_pstrb[1]}}, {8{apb_pstrb[0]}}
-  };
 
-  // Ask for the push in the first access cycle so that the answer meets the wait state
-  assign csr_push_req = csr_push_first && !csr_srst_busy;
-
-  assign apb_pready = csr_ready_q || (csr_push_wait && seq_push_ack);
-  assign apb_pslverr = csr_ready_q ? csr_error_q :
-      csr_push_wait && seq_push_ack && seq_push_status != CSR_PUSH_QUEUED;
-
-  // Run the access phase with one wait state
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_started   <= 1'b0;
-      csr_ready_q   <= 1'b0;
-      csr_error_q   <= 1'b0;
-      csr_push_wait <= 1'b0;
-    end else begin
-      if (csr_complete) begin
-        csr_started   <= 1'b0;
-        csr_ready_q   <= 1'b0;
-        csr_error_q   <= 1'b0;
-        csr_push_wait <= 1'b0;
-      end else if (csr_first) begin
-        csr_started <= 1'b1;
-        if (csr_push_req) begin
-          csr_push_wait <= 1'b1;
-        end else begin
-          csr_ready_q <= 1'b1;
-          csr_error_q <= !csr_mapped || csr_push_first;
-        end
-      end
-    end
-  end
+  snp_csr_apb u_apb (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .apb_psel       (apb_psel),
+      .apb_penable    (apb_penable),
+      .apb_pwrite     (apb_pwrite),
+      .apb_pready     (apb_pready),
+      .apb_pslverr    (apb_pslverr),
+      .seq_gate_csr   (seq_gate_csr),
+      .seq_gate_core  (seq_gate_core),
+      .seq_push_ack   (seq_push_ack),
+      .seq_push_status(seq_push_status),
+      .csr_hit_push   (csr_hit_push),
+      .csr_mapped     (csr_mapped),
+      .csr_srst_busy  (csr_srst_busy),
+      .csr_first      (csr_first),
+      .csr_push_first (csr_push_first),
+      .csr_push_req   (csr_push_req),
+      .csr_write      (csr_write),
+      .csr_read_first (csr_read_first)
+  );
 
   // Read data, captured in the first cycle of the access
   always @(*) begin
@@ -293,12 +247,12 @@ module snp_csr (
         csr_read_data[SNP_EV_CODE_LSB+:SNP_EV_CODE_W] = csr_event_empty ? 4'd0 : csr_event_word[7:4];
         csr_read_data[SNP_EV_TAG_LSB+:SNP_D0_TAG_W] = csr_event_empty ? 4'd0 : csr_event_word[3:0];
       end
-      SNP_REG_DESC0[11:2]:         csr_read_data = csr_desc[0];
-      SNP_REG_DESC1[11:2]:         csr_read_data = csr_desc[1];
-      SNP_REG_DESC2[11:2]:         csr_read_data = csr_desc[2];
-      SNP_REG_DESC3[11:2]:         csr_read_data = csr_desc[3];
-      SNP_REG_DESC4[11:2]:         csr_read_data = csr_desc[4];
-      SNP_REG_DESC5[11:2]:         csr_read_data = csr_desc[5];
+      SNP_REG_DESC0[11:2]:         csr_read_data = csr_push_desc[0+:32];
+      SNP_REG_DESC1[11:2]:         csr_read_data = csr_push_desc[32+:32];
+      SNP_REG_DESC2[11:2]:         csr_read_data = csr_push_desc[64+:32];
+      SNP_REG_DESC3[11:2]:         csr_read_data = csr_push_desc[96+:32];
+      SNP_REG_DESC4[11:2]:         csr_read_data = csr_push_desc[128+:32];
+      SNP_REG_DESC5[11:2]:         csr_read_data = csr_push_desc[160+:32];
       SNP_REG_PUSH[11:2]:          csr_read_data = 32'd0;
       SNP_REG_COUNT_LO[11:2]:      csr_read_data = seq_count[31:0];
       SNP_REG_COUNT_HI[11:2]:      csr_read_data = csr_count_hi;
@@ -364,29 +318,18 @@ module snp_csr (
   end
 
   // Event FIFO
-  wire csr_event_pop = csr_read_first && csr_hit_event && !csr_event_empty;
-
-  // One spare entry lets a record arrive in the cycle a read frees a place,
-  // so only a record meeting eight stored ones and no read is dropped.
-  wire csr_event_room = csr_event_count < CSR_EVENT_ENTRIES || csr_event_pop;
-  wire csr_event_push = seq_event_valid && csr_event_room;
-  wire csr_event_drop = seq_event_valid && !csr_event_room;
-
-  snp_fifo #(
-      .WIDTH      (CSR_EVENT_W),
-      .DEPTH      (SNP_EVENT_DEPTH + 1),
-      .COUNT_WIDTH(4)
-  ) u_event_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (1'b0),
-      .push     (csr_event_push),
-      .push_data({seq_event_code, seq_event_tag}),
-      .full     (csr_event_full),
-      .pop      (csr_event_pop),
-      .pop_data (csr_event_word),
-      .empty    (csr_event_empty),
-      .count    (csr_event_count)
+  snp_csr_event u_event (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_event_valid(seq_event_valid),
+      .seq_event_code (seq_event_code),
+      .seq_event_tag  (seq_event_tag),
+      .csr_event_read (csr_read_first && csr_hit_event),
+      .csr_event_empty(csr_event_empty),
+      .csr_event_word (csr_event_word),
+      .csr_event_count(csr_event_count),
+      .csr_event_push (csr_event_push),
+      .csr_event_drop (csr_event_drop)
   );
 
   // Status and interrupt bits, a set wins over a clear in the same cycle
@@ -435,76 +378,32 @@ module snp_csr (
     end
   end
 
-  // Plain read-write registers
-  wire [31:0] csr_wdata_masked = apb_pwdata & csr_byte_mask;
-
-  always @(posedge csr_gclk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_enable_q      <= 1'b0;
-      csr_irq_mask      <= 4'd0;
-      csr_origin_lo     <= 32'd0;
-      csr_origin_hi     <= 32'd0;
-      csr_carrier_inc   <= 32'd0;
-      csr_wake_lead     <= 32'd0;
-      csr_deadline      <= 32'd0;
-      csr_gating        <= 1'b0;
-      csr_search_cfg    <= SNP_SEARCH_CFG_RESET;
-      csr_search_period <= CSR_SEARCH_PERIOD_RESET;
-      csr_trk_cfg       <= 32'd0;
-      csr_drx_enable    <= 1'b0;
-      csr_drx_sleep     <= 32'd0;
-      csr_drx_lead0     <= 32'd0;
-      csr_drx_lead1     <= 32'd0;
-    end else if (csr_write) begin
-      if (csr_hit_ctrl && apb_pstrb[0]) begin
-        csr_enable_q <= apb_pwdata[SNP_CTRL_ENABLE_BIT];
-      end
-      if (csr_hit_irq_mask && apb_pstrb[0]) begin
-        csr_irq_mask <= apb_pwdata[SNP_IRQ_W-1:0];
-      end
-      if (csr_hit_origin_lo && !csr_enable_q) begin
-        csr_origin_lo <= (csr_origin_lo & ~csr_byte_mask) | csr_wdata_masked;
-      end
-      if (csr_hit_origin_hi && !csr_enable_q) begin
-        csr_origin_hi <= (csr_origin_hi & ~csr_byte_mask) | csr_wdata_masked;
-      end
-      if (csr_hit_carrier_inc) begin
-        csr_carrier_inc <= (csr_carrier_inc & ~csr_byte_mask) | csr_wdata_masked;
-      end
-      if (csr_hit_wake_lead) begin
-        csr_wake_lead <= ((csr_wake_lead & ~csr_byte_mask) | csr_wdata_masked) & CSR_LEAD_MASK;
-      end
-      if (csr_hit_deadline) begin
-        csr_deadline <= ((csr_deadline & ~csr_byte_mask) | csr_wdata_masked) & CSR_DEADLINE_MASK;
-      end
-      if (csr_hit_gate_cfg && apb_pstrb[0]) begin
-        csr_gating <= apb_pwdata[SNP_GATE_ENABLE_BIT];
-      end
-      if (csr_hit_search_cfg) begin
-        csr_search_cfg <= ((csr_search_cfg & ~csr_byte_mask) | csr_wdata_masked) &
-            CSR_SEARCH_CFG_MASK;
-      end
-      if (csr_hit_search_period) begin
-        csr_search_period <= ((csr_search_period & ~csr_byte_mask) | csr_wdata_masked) &
-            CSR_SEARCH_PERIOD_MASK;
-      end
-      if (csr_hit_trk_cfg) begin
-        csr_trk_cfg <= ((csr_trk_cfg & ~csr_byte_mask) | csr_wdata_masked) & CSR_TRK_CFG_MASK;
-      end
-      if (csr_hit_drx_cfg && apb_pstrb[0]) begin
-        csr_drx_enable <= apb_pwdata[SNP_DRX_ENABLE_BIT];
-      end
-      if (csr_hit_drx_sleep) begin
-        csr_drx_sleep <= ((csr_drx_sleep & ~csr_byte_mask) | csr_wdata_masked) & CSR_DRX_SLEEP_MASK;
-      end
-      if (csr_hit_drx_lead0) begin
-        csr_drx_lead0 <= (csr_drx_lead0 & ~csr_byte_mask) | csr_wdata_masked;
-      end
-      if (csr_hit_drx_lead1) begin
-        csr_drx_lead1 <= (csr_drx_lead1 & ~csr_byte_mask) | csr_wdata_masked;
-      end
-    end
-  end
+  // Plain registers and descriptor staging
+  snp_csr_regs u_regs (
+      .csr_gclk         (csr_gclk),
+      .rst_n            (rst_n),
+      .seq_srst         (seq_srst),
+      .csr_write        (csr_write),
+      .csr_word_addr    (csr_word_addr),
+      .apb_pwdata       (apb_pwdata),
+      .apb_pstrb        (apb_pstrb),
+      .csr_enable_q     (csr_enable_q),
+      .csr_irq_mask     (csr_irq_mask),
+      .csr_origin_lo    (csr_origin_lo),
+      .csr_origin_hi    (csr_origin_hi),
+      .csr_carrier_inc  (csr_carrier_inc),
+      .csr_wake_lead    (csr_wake_lead),
+      .csr_deadline     (csr_deadline),
+      .csr_gating       (csr_gating),
+      .csr_search_cfg   (csr_search_cfg),
+      .csr_search_period(csr_search_period),
+      .csr_trk_cfg      (csr_trk_cfg),
+      .csr_drx_enable   (csr_drx_enable),
+      .csr_drx_sleep    (csr_drx_sleep),
+      .csr_drx_lead0    (csr_drx_lead0),
+      .csr_drx_lead1    (csr_drx_lead1),
+      .csr_push_desc    (csr_push_desc)
+  );
 
   // Pulse the loop clear on a write of TRK_CFG.CLEAR
   always @(posedge clk or negedge rst_n) begin
@@ -541,25 +440,6 @@ module snp_csr (
       .csr_meas_write  (csr_meas_write),
       .csr_meas_drop   (csr_meas_drop)
   );
-
-  // Descriptor staging, cleared by the soft reset
-  always @(posedge csr_gclk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (word = 0; word < SNP_DESC_WORDS; word = word + 1) begin
-        csr_desc[word] <= 32'd0;
-      end
-    end else if (seq_srst) begin
-      for (word = 0; word < SNP_DESC_WORDS; word = word + 1) begin
-        csr_desc[word] <= 32'd0;
-      end
-    end else if (csr_write && csr_hit_desc) begin
-      csr_desc[csr_desc_index] <= (csr_desc[csr_desc_index] & ~csr_byte_mask) | csr_wdata_masked;
-    end
-  end
-
-  assign csr_push_desc = {
-    csr_desc[5], csr_desc[4], csr_desc[3], csr_desc[2], csr_desc[1], csr_desc[0]
-  };
 
   // Shadow registers
   wire csr_direct = !csr_enable_q;
