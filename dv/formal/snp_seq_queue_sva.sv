@@ -15,7 +15,9 @@ module snp_seq_queue_sva (
     input logic [  3:0] seq_queue_count,
     input logic [  2:0] seq_queue_head,
     input logic [  2:0] seq_queue_tail,
-    input logic [191:0] seq_queue_entry[0:7]
+    input logic         seq_enqueue,
+    input logic         seq_queue_gate_en,
+    input logic [191:0] seq_queue_entry  [0:7]
 );
 
   localparam [1:0] PUSH_QUEUED = 2'd0;
@@ -87,6 +89,9 @@ module snp_seq_queue_sva (
   end
 
 `ifdef FORMAL
+  a_queue_gate_open :
+  assert property (@(posedge clk) !rst_n || !seq_enqueue || seq_queue_gate_en);
+
   a_queue_answer :
   assert property (@(posedge clk) !rst_n || seq_push_ack == push_q);
 
@@ -124,6 +129,10 @@ module snp_seq_queue_sva (
   assert property (@(posedge clk) !rst_n || seq_queue_count == 4'd0 ||
       seq_head_desc == seq_queue_entry[seq_queue_head]);
 `else
+  a_queue_gate_open :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_enqueue |-> seq_queue_gate_en)
+  else $error("snp_seq_queue: entry gate closed on a push");
+
   a_queue_answer :
   assert property (@(posedge clk) disable iff (!rst_n) seq_push_ack == push_q)
   else $error("snp_seq_queue: push answered %0b, pushed %0b", seq_push_ack, push_q);

@@ -23,12 +23,13 @@ bind snp_ram_2p snp_ram_2p_sva #(
     .WIDTH     (WIDTH),
     .ADDR_WIDTH(ADDR_WIDTH)
 ) u_snp_ram_2p_sva (
-    .clk    (clk),
-    .sleep  (sleep),
-    .wr_en  (wr_en),
-    .wr_addr(wr_addr),
-    .rd_en  (rd_en),
-    .rd_addr(rd_addr)
+    .clk           (clk),
+    .sleep         (sleep),
+    .wr_en         (wr_en),
+    .wr_addr       (wr_addr),
+    .rd_en         (rd_en),
+    .rd_addr       (rd_addr),
+    .memory_gate_en(memory_gate_en)
 );
 
 bind snp_fifo snp_fifo_sva #(

@@ -55,7 +55,8 @@ module snp_ram_2p_sva #(
     input logic                  wr_en,
     input logic [ADDR_WIDTH-1:0] wr_addr,
     input logic                  rd_en,
-    input logic [ADDR_WIDTH-1:0] rd_addr
+    input logic [ADDR_WIDTH-1:0] rd_addr,
+    input logic                  memory_gate_en
 );
 
   // Check the address width
@@ -71,6 +72,10 @@ module snp_ram_2p_sva #(
   a_no_read_asleep :
   assert property (@(posedge clk) sleep |-> !rd_en)
   else $error("snp_ram_2p: read while asleep");
+
+  a_write_gate_open :
+  assert property (@(posedge clk) wr_en && !sleep |-> memory_gate_en)
+  else $error("snp_ram_2p: array gate closed on a write");
 
   a_known_write_address :
   assert property (@(posedge clk) wr_en |-> !$isunknown(wr_addr))

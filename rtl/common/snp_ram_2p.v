@@ -44,6 +44,8 @@ module snp_ram_2p #(
 
   localparam USE_MACRO = MACROS_PRESENT && DEPTH * WIDTH > FLOP_BITS_MAX;
 
+  wire memory_gate_en;
+
   // A read and a write of one address in the same cycle return the old data
   // from the flops and the simulation model. The macros have no collision
   // handling, so on silicon that read returns undefined data.
@@ -74,10 +76,12 @@ module snp_ram_2p #(
       wire [                 ADDR_WIDTH-1:0] rd_row;
       reg  [                  ROW_WIDTH-1:0] rd_row_s1;
 
+      assign memory_gate_en = ~sleep;
+
       // Stop the macro clock while asleep, because the macros have no power-down pin
       snp_clk_gate u_clk_gate (
           .clk    (clk),
-          .en     (~sleep),
+          .en     (memory_gate_en),
           .test_en(1'b0),
           .gclk   (gclk)
       );
@@ -129,31 +133,51 @@ module snp_ram_2p #(
 
       assign rd_data = row_rd_data[rd_row_s1][WIDTH-1:0];
     end else begin : g_array
-      reg [WIDTH-1:0] memory[0:DEPTH-1];
-      reg [WIDTH-1:0] array_rd_data;
+      reg  [WIDTH-1:0] memory        [0:DEPTH-1];
+      reg  [WIDTH-1:0] array_rd_data;
+      wire             memory_gclk;
 
 `ifndef SYNTHESIS
       reg     sleep_q;
       integer word;
-`endif
 
       always @(posedge clk) begin
+        sleep_q <= sleep;
+      end
+
+      // Open the gate on entry to sleep as well, for the loss of contents below
+      assign memory_gate_en = wr_en && !sleep || sleep && !sleep_q;
+`else
+      assign memory_gate_en = wr_en && !sleep;
+`endif
+
+      // Clock the array only on a write
+      snp_clk_gate u_memory_gate (
+          .clk    (clk),
+          .en     (memory_gate_en),
+          .test_en(1'b0),
+          .gclk   (memory_gclk)
+      );
+
+      always @(posedge memory_gclk) begin
         if (wr_en && !sleep) begin
           memory[wr_addr] <= (memory[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
-        end
-        if (rd_en && !sleep) begin
-          array_rd_data <= memory[rd_addr];
         end
 
 `ifndef SYNTHESIS
         // Lose the contents on entry to sleep so that no reader can rely on them
-        sleep_q <= sleep;
         if (sleep && !sleep_q) begin
           for (word = 0; word < DEPTH; word = word + 1) begin
             memory[word] <= {WIDTH{1'bx}};
           end
         end
 `endif
+      end
+
+      always @(posedge clk) begin
+        if (rd_en && !sleep) begin
+          array_rd_data <= memory[rd_addr];
+        end
       end
 
       assign rd_data = array_rd_data;

@@ -268,8 +268,19 @@ module snp_seq_queue (
     end
   end
 
+  // Clock the entries only on a push
+  wire seq_queue_gate_en = seq_enqueue;
+  wire seq_queue_gclk;
+
+  snp_clk_gate u_entry_gate (
+      .clk    (clk),
+      .en     (seq_queue_gate_en),
+      .test_en(1'b0),
+      .gclk   (seq_queue_gclk)
+  );
+
   // Store the descriptor
-  always @(posedge clk) begin
+  always @(posedge seq_queue_gclk) begin
     if (seq_enqueue) begin
       seq_queue_entry[seq_queue_tail] <= csr_push_desc;
     end

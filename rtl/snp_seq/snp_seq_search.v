@@ -169,8 +169,19 @@ module snp_seq_search (
     end
   end
 
+  // Clock the symbol table only on a symbol start
+  wire seq_sym_gate_en = seq_smp_sym_start;
+  wire seq_sym_gclk;
+
+  snp_clk_gate u_sym_gate (
+      .clk    (clk),
+      .en     (seq_sym_gate_en),
+      .test_en(1'b0),
+      .gclk   (seq_sym_gclk)
+  );
+
   // Record the start and length of every symbol
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge seq_sym_gclk or negedge rst_n) begin
     if (!rst_n) begin
       for (symbol = 0; symbol < SNP_SYMBOLS; symbol = symbol + 1) begin
         seq_sym_start_at[symbol] <= 32'd0;
@@ -388,8 +399,6 @@ module snp_seq_search (
       seq_req_issued <= {REQS{1'b0}};
       seq_req_done   <= {REQS{1'b0}};
       for (entry = 0; entry < REQS; entry = entry + 1) begin
-        seq_req_first[entry]  <= 32'd0;
-        seq_req_last[entry]   <= 32'd0;
         seq_req_shift0[entry] <= 4'd0;
         seq_req_shift1[entry] <= 4'd0;
         seq_req_gain[entry]   <= 5'd0;
@@ -402,8 +411,6 @@ module snp_seq_search (
     end else begin
       for (entry = 0; entry < REQS; entry = entry + 1) begin
         if (seq_take[entry/SNP_SSB_SYMBOLS]) begin
-          seq_req_first[entry]  <= seq_new_first[entry];
-          seq_req_last[entry]   <= seq_new_last[entry];
           seq_req_wait[entry]   <= !seq_new_complete[entry];
           seq_req_ready[entry]  <= seq_new_complete[entry];
           seq_req_issued[entry] <= 1'b0;
@@ -450,19 +457,59 @@ module snp_seq_search (
     end
   end
 
+  // Clock the window and candidate tables only when a burst takes candidates
+  wire seq_take_gate_en = |seq_take;
+  wire seq_take_gclk;
+  wire seq_take_held = seq_srst || seq_search_state == SEARCH_IDLE;
+  integer take_entry;
+  integer take_candidate;
+
+  snp_clk_gate u_take_gate (
+      .clk    (clk),
+      .en     (seq_take_gate_en),
+      .test_en(1'b0),
+      .gclk   (seq_take_gclk)
+  );
+
+  always @(posedge seq_take_gclk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (take_entry = 0; take_entry < REQS; take_entry = take_entry + 1) begin
+        seq_req_first[take_entry] <= 32'd0;
+        seq_req_last[take_entry]  <= 32'd0;
+      end
+      for (take_candidate = 0; take_candidate < CANDS; take_candidate = take_candidate + 1) begin
+        seq_cand_gen_q[take_candidate]  <= 4'd0;
+        seq_cand_root_q[take_candidate] <= 2'd0;
+        seq_cand_cfo_q[take_candidate]  <= 16'd0;
+        seq_cand_time_q[take_candidate] <= 32'd0;
+        seq_cand_adv_q[take_candidate]  <= 6'd0;
+      end
+    end else if (!seq_take_held) begin
+      for (take_entry = 0; take_entry < REQS; take_entry = take_entry + 1) begin
+        if (seq_take[take_entry/SNP_SSB_SYMBOLS]) begin
+          seq_req_first[take_entry] <= seq_new_first[take_entry];
+          seq_req_last[take_entry]  <= seq_new_last[take_entry];
+        end
+      end
+      for (take_candidate = 0; take_candidate < CANDS; take_candidate = take_candidate + 1) begin
+        if (seq_take[take_candidate]) begin
+          seq_cand_gen_q[take_candidate] <= pss_cand_gen[4*take_candidate+:4];
+          seq_cand_root_q[take_candidate] <= pss_cand_root[2*take_candidate+:2];
+          seq_cand_cfo_q[take_candidate] <= pss_cand_cfo[16*take_candidate+:16];
+          seq_cand_time_q[take_candidate] <= seq_take_base +
+              {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*take_candidate+:SNP_CAND_TIMING_W]};
+          seq_cand_adv_q[take_candidate] <= cfg_window_adv;
+        end
+      end
+    end
+  end
+
   // Candidates of the burst: taken, locked on their first request, started, read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_cand_busy    <= {CANDS{1'b0}};
       seq_cand_started <= {CANDS{1'b0}};
       seq_cand_lock    <= {CANDS{1'b0}};
-      for (candidate = 0; candidate < CANDS; candidate = candidate + 1) begin
-        seq_cand_gen_q[candidate]  <= 4'd0;
-        seq_cand_root_q[candidate] <= 2'd0;
-        seq_cand_cfo_q[candidate]  <= 16'd0;
-        seq_cand_time_q[candidate] <= 32'd0;
-        seq_cand_adv_q[candidate]  <= 6'd0;
-      end
     end else if (seq_srst || seq_search_state == SEARCH_IDLE) begin
       seq_cand_busy    <= {CANDS{1'b0}};
       seq_cand_started <= {CANDS{1'b0}};
@@ -472,12 +519,6 @@ module snp_seq_search (
         if (seq_take[candidate]) begin
           seq_cand_busy[candidate] <= 1'b1;
           seq_cand_started[candidate] <= 1'b0;
-          seq_cand_gen_q[candidate] <= pss_cand_gen[4*candidate+:4];
-          seq_cand_root_q[candidate] <= pss_cand_root[2*candidate+:2];
-          seq_cand_cfo_q[candidate] <= pss_cand_cfo[16*candidate+:16];
-          seq_cand_time_q[candidate]  <= seq_take_base +
-              {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*candidate+:SNP_CAND_TIMING_W]};
-          seq_cand_adv_q[candidate] <= cfg_window_adv;
         end
         if (seq_issue && seq_pick_cand == candidate[1:0]) begin
           seq_cand_lock[candidate] <= 1'b1;

@@ -17,4 +17,6 @@
 ../../formal/snp_seq_formal_bind.sv
 ../../formal/snp_seq_drx_sva.sv
 ../../formal/snp_seq_drx_formal_bind.sv
+../../formal/snp_seq_search_gate_sva.sv
+../../formal/snp_seq_search_gate_bind.sv
 tb_seq.sv

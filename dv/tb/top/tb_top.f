@@ -35,6 +35,8 @@
 ../../formal/snp_seq_formal_bind.sv
 ../../formal/snp_seq_drx_sva.sv
 ../../formal/snp_seq_drx_formal_bind.sv
+../../formal/snp_seq_search_gate_sva.sv
+../../formal/snp_seq_search_gate_bind.sv
 ../../formal/snp_eq_out_sva.sv
 ../../formal/snp_eq_out_formal_bind.sv
 tb_top_if.sv
