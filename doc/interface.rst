@@ -691,11 +691,28 @@ During sleep only the strobe capture, the sample counter, the boundary
 generator, the drift accumulator, the wake comparator, the gate control and
 the APB front end are clocked, and every SRAM sleeps. Slot boundaries,
 shadow commits and loop updates continue, because they run in the
-always-clocked group. A sleeping SRAM keeps no contents. Because the block
-sleeps only with no job in flight, this loses the input buffer, the grid
-banks and the unit RAMs, which hold nothing that is read again. The job
-queue, every register, the event FIFO and the measurement FIFO keep their
-contents.
+always-clocked group. A sleeping SRAM keeps no contents, and every SRAM
+sleeps. Because the block sleeps only with no job in flight, what is lost
+is never read again.
+
+.. list-table:: Contents through DRX sleep
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Lost
+     - Kept
+   * - Input buffer and FFT delay lines
+     - Job queue and staged descriptor
+   * - Grid banks
+     - Every register of the register map, with both shadow copies
+   * - snp_chest LS, estimate and tracking buffers and inverse FFT stream
+     - Loop offsets ``F`` and ``G``, drift rate and drift accumulator
+   * - snp_eq output FIFO (empty at sleep)
+     - Event FIFO and measurement FIFO
+   * - snp_sss product buffer and metric store
+     - AXI4-Stream output register and open-packet state
+   * - snp_trk delay profile
+     - snp_pss candidates
 
 The block wakes at the earliest of these events:
 

@@ -14,28 +14,13 @@ Features not yet built
 
    * - Feature
      - Reason
-   * - RAM sleep requests to snp_grid, snp_chest, snp_eq, snp_pss and
-       snp_sss
-     - snp_seq drives ``seq_ram_sleep`` bits 1 to 5, but these units have no
-       input for them yet, so snp_top leaves them open. snp_grid, snp_chest,
-       snp_sss (metric store) and snp_fft (delay lines) sleep their macros
-       from their own state. The snp_eq output FIFO RAM and the snp_sss
-       correlator table (381 x 32) have their sleep tied low. During DRX
-       sleep their unit gates are closed, so their macro clocks stop, but
-       their enables are not forced low and they keep their contents.
    * - Top-level DRX tests
      - DRX sleep is tested in ``dv/tb/seq`` with stand-ins for the units.
        No top-level test enables ``DRX_CFG.ENABLE`` yet, so the return of
-       the real units to work after a sleep, R3 across a sleep and the
-       SSB-only schedule with DRX are not run at the top level.
-   * - snp_csr size
-     - ``rtl/snp_csr/snp_csr.v`` is about 760 lines with the DRX registers,
-       past the 600 lines after which a file is split. The read multiplexer
-       and the plain registers could move to a module of their own.
-   * - DRX checkers in the top-level bench
-     - ``snp_seq_drx_sva`` and its bind (``dv/formal``) are in the seq
-       bench and the formal harness, but ``dv/tb/top/tb_top.f`` does not
-       list them, so they are not bound in top-level tests.
+       the real units to work after a sleep, the RAM group bits in sleep,
+       R3 across a sleep and the SSB-only schedule with DRX are not run at
+       the top level. The DRX checkers are bound in the top-level bench,
+       so far only on awake runs.
    * - PBCH LLRs of SSB jobs
      - An SSB job writes its measurement record but sends no PBCH LLRs.
        snp_rs, snp_chest and snp_eq ignore SSB and SEARCH dispatches, and
@@ -305,6 +290,13 @@ Checks not met or not run
      - Not run to completion on the integrated block. The cover points of
        the tracking reports with each presence bit, the measurement FIFO
        overflow and the FFT overrun are not reached by a top-level test.
+   * - Power of the gated register arrays
+     - ``make power`` was not run after the queue entries, the search
+       tables and the flop arrays of ``snp_ram_2p`` were put behind their
+       own gates, so no saving is claimed for them.
+   * - RAM group bit of snp_pss
+     - snp_pss has no RAM, so ``seq_ram_sleep`` bit 4 has no load and is
+       waived in ``rtl/lint/snp_top.vlt``.
    * - ``make pnr``, gate-level reset check
      - Not run to completion, so no routed timing and no netlist simulation
        from X is claimed.

@@ -472,9 +472,13 @@ DRX (snp_seq)
   ``seq_asleep`` is high during DRX sleep. ``seq_ram_sleep`` (7 bits, one per
   RAM group: bit 0 input buffer, 1 grid banks, 2 chest, 3 eq, 4 pss, 5 sss,
   6 trk) holds each group's SRAMs asleep, registered, with the rules of the
-  :doc:`seq` page. Bit 0 is also ``seq_buf_sleep`` and bit 6 drives
-  ``seq_ram_sleep_trk``. The measurement FIFO of snp_csr is built in flops
-  and keeps its records through sleep, so it has no bit.
+  :doc:`seq` page. Bit 0 is also ``seq_buf_sleep``, and bits 1, 2, 3, 5
+  and 6 reach their units as ``seq_ram_sleep_grid``,
+  ``seq_ram_sleep_chest``, ``seq_ram_sleep_eq``, ``seq_ram_sleep_sss`` and
+  ``seq_ram_sleep_trk``. Each unit ORs its bit into the sleep pin of every
+  RAM it owns. snp_pss has no RAM, so bit 4 has no load. The measurement
+  FIFO of snp_csr is built in flops and keeps its records through sleep, so
+  it has no bit.
 
 RAM ownership
 -------------

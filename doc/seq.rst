@@ -251,12 +251,99 @@ bit is low while gating is off or around the soft reset.
 A group wakes from the cycle after its slot, context or search appears,
 which is the cycle after the dispatch, and a unit's first RAM write comes
 thousands of cycles later, after the first symbol record. Bit 0 reaches
-snp_fft as ``seq_buf_sleep`` and bit 6 reaches snp_trk as
-``seq_ram_sleep_trk``. snp_grid sleeps released banks from ``seq_gating``
-itself, and snp_chest, snp_pss and snp_sss sleep their RAMs from their own
-state. Bits 1 to 5 have no input in those units yet (see
-:doc:`known_issues`). The measurement FIFO is built in flops, keeps its
-records through DRX sleep and sleeps itself while empty, so it has no bit.
+snp_fft as ``seq_buf_sleep``. The other bits reach their units as
+``seq_ram_sleep_grid``, ``seq_ram_sleep_chest``, ``seq_ram_sleep_eq``,
+``seq_ram_sleep_sss`` and ``seq_ram_sleep_trk``. Each unit ORs its bit into
+the sleep pin of every RAM wrapper it owns, next to its own rule, so a RAM
+sleeps when either asks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - RAM
+     - Own rule
+   * - snp_grid
+     - Each bank
+     - Released with ``seq_gating`` set
+   * - snp_chest
+     - LS, estimate and tracking buffers
+     - No job context open
+   * - snp_chest
+     - Inverse FFT stream
+     - Stream idle
+   * - snp_eq
+     - Output FIFO
+     - None
+   * - snp_sss
+     - Product buffer (381 x 32)
+     - None
+   * - snp_sss
+     - Metric store
+     - No search and no candidate work left
+   * - snp_trk
+     - Delay profile
+     - No profile being written or read
+
+The own rules are combinational or registered on the unit state and wake a
+RAM before its first write. The group bit is registered and falls
+one cycle after the dispatch or search start, and no unit reads or writes
+one of these RAMs within hundreds of cycles of that, so no access meets a
+RAM in the cycle it wakes. The wrapper checkers (``a_no_access_asleep``,
+``a_no_write_asleep`` and ``a_no_read_asleep``) fire on any access to a
+sleeping RAM. snp_pss keeps its sample FIFOs, tables and candidates in
+flops, so bit 4 has no load. The measurement FIFO is built in flops, keeps
+its records through DRX sleep and sleeps itself while empty, so it has no
+bit.
+
+Gated register arrays
+---------------------
+
+The core gate closes only with nothing in flight, so during a slot the
+large register arrays of snp_seq would be clocked every cycle although they
+load only on a write strobe. Each of these arrays sits behind its own
+``snp_clk_gate``, opened by the array's write enable in the cycle of the
+write. The load conditions are kept inside the gated process as well, so
+the arrays change exactly as before, cycle for cycle, and the formal
+harnesses, which run on one clock, replace the gate with a wire
+(``dv/formal/snp_clk_gate_formal.sv``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 30 20
+
+   * - Array
+     - Module
+     - Gate enable
+     - Bits
+   * - Queue entries (8 x 192)
+     - snp_seq_queue
+     - ``seq_enqueue``
+     - 1,536
+   * - Symbol starts and lengths (14 x 42)
+     - snp_seq_search
+     - ``seq_smp_sym_start``
+     - 588
+   * - Candidate table (4 x 60) and window bounds (16 x 64)
+     - snp_seq_search
+     - any ``seq_take`` bit
+     - 1,264
+   * - Measurement FIFO storage (32 x 128)
+     - ``snp_ram_2p`` in snp_csr_meas
+     - ``wr_en`` while awake
+     - 4,096
+
+The bit counts are those of the RTL. The gate in ``snp_ram_2p`` applies to
+every two-port array that the wrapper keeps in flops (4,096 bits or less),
+and its read register stays on the ungated clock. In simulation the gate
+also opens on the first cycle of sleep, so that the model can clear the
+array. The slot tables, the head and late descriptors and the window
+offsets of the search are not gated, because they load on most cycles of
+a slot or a search. The bound checkers assert that each gate is open in
+every cycle in which its array is written (``a_queue_gate_open``,
+``a_search_sym_gate``, ``a_search_take_gate`` and ``a_write_gate_open``),
+and the ``seq`` and ``queue`` harnesses prove the first three.
 
 DRX sleep
 ---------
@@ -303,6 +390,29 @@ gate only for an access and the commit at each boundary.
 ``DRX_SLEPT`` counts the samples accepted while ``seq_asleep`` is high and
 stops at 2^32 - 1. Only hardware reset clears it.
 
+Every RAM group bit is high through a sleep, because the block falls asleep
+only with no slot, search or job context and every unit idle. A sleeping
+RAM keeps no contents, so a sleep loses the following, none of which is
+read again:
+
+- the input buffer and the FFT delay lines,
+- both grid banks,
+- the snp_chest LS, estimate and tracking buffers and its inverse FFT
+  stream,
+- the snp_eq output FIFO, which is empty because ``eq_idle`` is high,
+- the snp_sss product buffer and metric store,
+- the snp_trk delay profile.
+
+Everything in flops keeps its value, because a closed gate stops the clock
+without a reset. That covers the job queue and the staged descriptor, every
+register of the :doc:`interface` page, the active and pending shadow
+copies, the loop state (``F``, ``G``, the drift rate and the drift
+accumulator), the event FIFO, the measurement FIFO, the AXI4-Stream output
+register with its open-packet state and the snp_pss candidates. Note that
+the RAM simulation model clears an array to X only on a clock edge with
+sleep high, so a unit whose gate closes before its group bit rises keeps
+its array in simulation until its clock runs again.
+
 Because ``apb_psel`` opens ``seq_gate_csr`` and ``seq_gate_core`` in the
 setup cycle, both clocks run in the first access cycle, and an access in
 sleep keeps its one wait state. snp_csr starts an access only in a cycle
@@ -344,6 +454,33 @@ entry whenever the queue is not empty (``h_queue_head_copy``).
 
 Register file
 -------------
+
+.. list-table:: snp_csr modules
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Module
+     - Clock
+     - Contents
+   * - snp_csr_apb
+     - ``clk``
+     - Access phase, wait state, ``apb_pready``, ``apb_pslverr`` and the push request
+   * - snp_csr_regs
+     - ``csr_gclk``
+     - Plain read-write registers and descriptor staging
+   * - snp_csr_shadow
+     - ``csr_gclk``
+     - One shadowed register, pending and active copy
+   * - snp_csr_event
+     - ``clk``
+     - Event FIFO and its drop decision
+   * - snp_csr_meas
+     - ``clk``
+     - Measurement FIFO
+   * - snp_csr
+     - both
+     - Address decode, read multiplexer, ``STATUS``, ``IRQ_STATUS``, ``irq``,
+       ``COUNT_HI`` snapshot and the soft reset request
 
 Every access completes in its second access cycle. Read data and read side
 effects (the ``EVENT`` pop, the ``COUNT_HI`` snapshot) are taken in the first
