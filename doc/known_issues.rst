@@ -294,6 +294,13 @@ Checks not met or not run
      - ``make power`` was not run after the queue entries, the search
        tables and the flop arrays of ``snp_ram_2p`` were put behind their
        own gates, so no saving is claimed for them.
+   * - Proof time of ``a_queue_order``
+     - The k-induction proof took 205.7 s and 215.6 s of its 300 s limit in
+       two runs after the queue entries were gated (``python3
+       dv/formal/run_formal.py -j 1 queue``), against 17.4 s in the table
+       of ``dv/formal/README.rst``. Whether the pass-through gate or the
+       host load causes this was not isolated, and a slower host can time
+       the proof out.
    * - RAM group bit of snp_pss
      - snp_pss has no RAM, so ``seq_ram_sleep`` bit 4 has no load and is
        waived in ``rtl/lint/snp_top.vlt``.
