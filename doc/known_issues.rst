@@ -302,8 +302,8 @@ Checks not met or not run
        host load causes this was not isolated, and a slower host can time
        the proof out.
    * - RAM group bit of snp_pss
-     - snp_pss has no RAM, so ``seq_ram_sleep`` bit 4 has no load and is
-       waived in ``rtl/lint/snp_top.vlt``.
+     - snp_pss has no RAM, so ``seq_ram_sleep`` bit 4 is left open in
+       snp_top. Verilator and slang do not report the open bit.
    * - ``make pnr``, gate-level reset check
      - Not run to completion, so no routed timing and no netlist simulation
        from X is claimed.

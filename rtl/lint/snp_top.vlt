@@ -5,6 +5,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_top.v" -match "*'pss_cand_metric'*"
 
 // Overrun flags reach the readers with each grid read, the summary has no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_top.v" -match "*'grid_overrun'*"
-
-// snp_pss keeps its sample FIFOs and tables in flops, so its RAM group bit has no load
-lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_top.v" -match "*'seq_ram_sleep'[4]*"
