@@ -15,23 +15,6 @@ Features not yet built
 
    * - Feature
      - Reason
-   * - RAM sleep requests to snp_grid, snp_chest, snp_eq, snp_pss and
-       snp_sss
-     - snp_seq drives ``seq_ram_sleep`` bits 1 to 5, but these units have no
-       input for them yet, so snp_top leaves them open. snp_grid, snp_chest,
-       snp_sss (metric store) and snp_fft (delay lines) sleep their macros
-       from their own state. The snp_eq output FIFO RAM and the snp_sss
-       correlator table (381 x 32) have their sleep tied low. During DRX
-       sleep their unit gates are closed, so their macro clocks stop, but
-       their enables are not forced low and they keep their contents.
-   * - snp_csr size
-     - ``rtl/snp_csr/snp_csr.v`` is about 760 lines with the DRX registers,
-       past the 600 lines after which a file is split. The read multiplexer
-       and the plain registers could move to a module of their own.
-   * - DRX checkers in the top-level bench
-     - ``snp_seq_drx_sva`` and its bind (``dv/formal``) are in the seq
-       bench and the formal harness, but ``dv/tb/top/tb_top.f`` does not
-       list them, so they are not bound in top-level tests.
    * - CORESET 0 reference point, ``dmrs-Downlink-r16`` scrambling
      - Not supported. PDCCH and PDSCH DMRS are always counted from common
        resource block 0.
@@ -388,6 +371,20 @@ Checks not met or not run
      - Not timed again after ``top_track_sco_long`` moved to the long tier
        and the runner began to start the longest tests first, because the
        whole suite was run only once, for coverage.
+   * - Power of the gated register arrays
+     - ``make power`` was not run after the queue entries, the search
+       table and the flop arrays of ``snp_ram_2p`` were put behind their
+       own gates, so no saving is claimed for them.
+   * - Proof time of ``a_queue_order``
+     - The k-induction proof took 205.7 s and 215.6 s of its 300 s limit in
+       two runs after the queue entries were gated (``python3
+       dv/formal/run_formal.py -j 1 queue``), against 17.4 s in the table
+       of ``dv/formal/README.rst``. Whether the pass-through gate or the
+       host load causes this was not isolated, and a slower host can time
+       the proof out.
+   * - RAM group bit of snp_pss
+     - snp_pss has no RAM, so ``seq_ram_sleep`` bit 4 is left open in
+       snp_top. Verilator and slang do not report the open bit.
    * - ``make pnr``, gate-level reset check
      - Not run to completion, so no routed timing and no netlist simulation
        from X is claimed.

@@ -177,8 +177,19 @@ module snp_seq_search (
     end
   end
 
+  // Clock the symbol table only on a symbol start
+  wire seq_sym_gate_en = seq_smp_sym_start;
+  wire seq_sym_gclk;
+
+  snp_clk_gate u_sym_gate (
+      .clk    (clk),
+      .en     (seq_sym_gate_en),
+      .test_en(1'b0),
+      .gclk   (seq_sym_gclk)
+  );
+
   // Record the start and length of every symbol
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge seq_sym_gclk or negedge rst_n) begin
     if (!rst_n) begin
       for (symbol = 0; symbol < SNP_SYMBOLS; symbol = symbol + 1) begin
         seq_sym_start_at[symbol] <= 32'd0;
@@ -417,8 +428,6 @@ module snp_seq_search (
       seq_req_issued <= {REQS{1'b0}};
       seq_req_done   <= {REQS{1'b0}};
       for (entry = 0; entry < REQS; entry = entry + 1) begin
-        seq_req_first[entry]  <= 32'd0;
-        seq_req_last[entry]   <= 32'd0;
         seq_req_shift0[entry] <= 4'd0;
         seq_req_shift1[entry] <= 4'd0;
         seq_req_gain[entry]   <= 5'd0;
