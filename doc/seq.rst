@@ -667,12 +667,13 @@ default otherwise. ``seq_nco_inc`` and ``seq_timing_d`` are registers.
 ``seq_nco_inc`` is loaded in the boundary cycle with the ``F`` that the
 boundary commits, because snp_fe makes the NCO step out of the boundary sample
 in the next cycle (see :doc:`fe`), so a tracked ``F`` committed at boundary
-``b`` already makes the step from ``b`` to ``b + 1``. ``cfg_nco_inc`` and
-``cfg_timing_d`` reach the sums one cycle after their commit. For ``D`` the
-extra cycle is never seen, because the first sample after a boundary is at
-least eight cycles later. For an ``NCO_INC`` committed by software at a
-boundary, the step from ``b`` to ``b + 1`` still uses the old register value
-(see :doc:`known_issues`).
+``b`` already makes the step from ``b`` to ``b + 1``. For the same reason
+snp_csr drives ``cfg_nco_inc`` from the pending copy of ``NCO_INC`` in the
+commit cycle, so an ``NCO_INC`` committed at ``b``, by software or by the
+search NCO load, also takes the step from ``b`` to ``b + 1``.
+``cfg_timing_d`` reaches its sum one cycle after its commit, which is never
+seen, because the first sample after a boundary is at least eight cycles
+later.
 
 The drift accumulator (48 bits, 32 fractional) adds the active rate in
 2^-32 samples per sample on every accepted sample while ``CTRL.ENABLE`` is
@@ -972,7 +973,8 @@ snp_seq ports
    * - ``cfg_nco_inc``, ``cfg_ds_class``
      - in
      - 32, 2
-     - Active ``NCO_INC`` and the ``CHEST_CFG`` delay-spread class
+     - ``NCO_INC`` in force after the current edge, and the ``CHEST_CFG``
+       delay-spread class
    * - ``cfg_trk_freq``, ``cfg_trk_sco``, ``cfg_trk_timing``,
        ``cfg_trk_ds_class``, ``csr_trk_clear``
      - in

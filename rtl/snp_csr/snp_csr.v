@@ -588,11 +588,16 @@ module snp_csr (
       .csr_active      (csr_eq_active)
   );
 
+  // The NCO sum in snp_seq registers its increment in the commit cycle, so
+  // it takes the pending copy there to change in step with the active one.
+  // A direct write, made only while the block is disabled, arrives a cycle
+  // after the active copy.
+  assign cfg_nco_inc          = seq_commit ? csr_nco_pending : csr_nco_active;
+
   // Configuration nets
   assign csr_enable           = csr_enable_q;
   assign cfg_timing_d         = csr_timing_active[15:0];
   assign cfg_window_adv       = csr_window_active[SNP_ADV_W-1:0];
-  assign cfg_nco_inc          = csr_nco_active;
   assign cfg_carrier_inc      = csr_carrier_inc;
   assign cfg_cell_id          = csr_cell_active[SNP_CELL_ID_LSB+:SNP_CELL_ID_W];
   assign cfg_crb_offset       = csr_cell_active[SNP_CELL_CRB_LSB+:SNP_CELL_CRB_W];

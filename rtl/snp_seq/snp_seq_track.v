@@ -199,7 +199,7 @@ module snp_seq_track (
 
   // Active values. The NCO sum takes the offset committed in the boundary
   // cycle, because snp_fe makes the step out of the boundary sample in the
-  // next cycle. CSR values show one cycle after their commit.
+  // next cycle. snp_csr presents NCO_INC as it stands after this edge.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_nco_inc  <= 32'd0;
