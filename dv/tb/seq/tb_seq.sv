@@ -453,7 +453,6 @@ module tb_seq;
       .chest_ifft_valid    (1'b0),
       .grid_idle           (grid_idle),
       .chest_grid_req      (1'b0),
-      .sss_grid_req        (1'b0),
       .eq_grid_req         (1'b0),
       .sss_grid_req        (sss_grid_req),
       .rs_idle             (rs_idle),
