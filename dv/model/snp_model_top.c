@@ -72,6 +72,9 @@
 
 #define SEARCH_CFG_RESET 0x00040030
 #define SEARCH_PERIOD_RESET 153600
+
+/* First window sample of a take in the commit period, after the commit sample */
+#define SEARCH_COMMIT_MARGIN 1
 #define MEAS_DEPTH 32
 #define JOB_SEARCH 0
 #define JOB_SSB 1
@@ -214,6 +217,7 @@ struct search_state {
     int bursts;
     int margin;
     int burst;
+    long long burst_start;
     long long next_burst;
     int periods_done;
     int nco_cfo;
@@ -1903,13 +1907,43 @@ static void search_load(struct search_candidate *cand, const struct search_take 
     cand->written = 0;
 }
 
-/* Loaded increment active from the first boundary after the load */
-static void search_boundary(void)
+/*
+ * Loaded increment active from the first boundary after the load. In the
+ * period of the commit, the candidates whose first window starts after the
+ * commit sample are taken at once from that period's burst. A commit on a
+ * burst sample leaves the take to the burst.
+ */
+static void search_boundary(long long index)
 {
-    if (search.live && search.nco_wait) {
-        search.nco_wait = 0;
-        search.nco_active = 1;
+    int taken = 0;
+    int c;
+
+    if (!search.live || !search.nco_wait)
+        return;
+    search.nco_wait = 0;
+    search.nco_active = 1;
+    if (index == search.next_burst || search.taken >= search.bursts)
+        return;
+
+    for (c = 0; c < CANDIDATES; c++) {
+        struct search_take take;
+        int fields[8];
+
+        snp_model_pss_candidate(c, fields);
+        if (!fields[0])
+            continue;
+        take.gen = fields[5];
+        take.root = fields[2];
+        take.cfo = fields[3];
+        take.pss_first = search.burst_start + fields[1];
+        take.adv = top.active[SH_WINDOW];
+        if (take.pss_first - take.adv < index + SEARCH_COMMIT_MARGIN)
+            continue;
+        search_load(&search.cand[c], &take);
+        taken = 1;
     }
+    if (taken)
+        search.taken++;
 }
 
 /* snp_sss on one candidate whose four symbols are written */
@@ -2051,6 +2085,7 @@ static void search_sample(long long index, const int *out)
             }
         }
         search.burst++;
+        search.burst_start = index;
         search.next_burst = index + search.period;
     }
     tap[0] = out[SNP_MODEL_FE_PSS_A0_I];
@@ -2139,7 +2174,7 @@ int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
         boundary = 1;
         track_boundary(index);
         commit_shadows();
-        search_boundary();
+        search_boundary(index);
         fe_push_config(0);
         top.slot_start = index;
         top.slot_adv = top.active[SH_WINDOW];

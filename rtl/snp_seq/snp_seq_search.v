@@ -89,6 +89,7 @@ module snp_seq_search (
   localparam [3:0] SHIFT_NONE = 4'd15;
   localparam [3:0] BURSTS_MAX = 4'd15;
   localparam signed [16:0] SHIFT_ROUND = 17'sd2048;
+  localparam [31:0] COMMIT_MARGIN = 32'd1;
 
   reg [2:0] seq_search_state;
 
@@ -100,6 +101,10 @@ module snp_seq_search (
   reg [3:0] seq_taken;
   reg seq_nco_wait;
   reg seq_nco_active;
+  reg [31:0] seq_burst_base;
+  reg [31:0] seq_commit_sample;
+  reg seq_commit_due_s0;
+  reg seq_commit_due_s1;
 
   // Symbol starts and lengths of the current slot
   reg [31:0] seq_sym_start_at[0:SNP_SYMBOLS-1];
@@ -248,6 +253,12 @@ module snp_seq_search (
       seq_taken < seq_bursts_target;
   reg seq_period_done_q;
 
+  // Take the candidates of the commit period whose windows start after the
+  // commit. The take waits two cycles so that the window offsets hold the
+  // advance that the boundary commits, and still comes before the next sample.
+  wire seq_commit_take = seq_search_state == SEARCH_RUN && seq_commit_due_s1 &&
+      seq_taken < seq_bursts_target;
+
   // Act on the final table one cycle after it, when the registered copy holds it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,7 +267,27 @@ module snp_seq_search (
       seq_period_done_q <= pss_period_done;
     end
   end
-  wire [31:0] seq_take_base = seq_smp_index;
+  wire [31:0] seq_take_base = seq_commit_take ? seq_burst_base : seq_smp_index;
+
+  // Note the burst start and the commit sample
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_burst_base    <= 32'd0;
+      seq_commit_sample <= 32'd0;
+      seq_commit_due_s0 <= 1'b0;
+      seq_commit_due_s1 <= 1'b0;
+    end else begin
+      if (seq_burst_hit) begin
+        seq_burst_base <= seq_smp_index;
+      end
+      if (seq_nco_wait && seq_smp_boundary) begin
+        seq_commit_sample <= seq_smp_index;
+      end
+      seq_commit_due_s0 <= seq_search_state == SEARCH_RUN && seq_nco_wait && seq_smp_boundary &&
+          !seq_burst_hit && !seq_srst;
+      seq_commit_due_s1 <= seq_commit_due_s0 && !seq_srst;
+    end
+  end
 
   // Window offsets from the burst start, registered from the table and the
   // advance every cycle, so that the take compares start from flops
@@ -287,6 +318,7 @@ module snp_seq_search (
   // or an snp_sss start of an earlier burst, and is then held until that
   // start leaves
   reg [CANDS-1:0] seq_take;
+  reg [CANDS-1:0] seq_after;
   reg [CANDS-1:0] seq_fire;
   reg [CANDS-1:0] seq_load_now;
   reg [CANDS-1:0] seq_load_next;
@@ -295,7 +327,10 @@ module snp_seq_search (
 
   always @(*) begin
     for (taking = 0; taking < CANDS; taking = taking + 1) begin
-      seq_take[taking] = seq_take_now && seq_tab_valid[taking];
+      seq_after[taking] = $signed(seq_burst_base + seq_tab_off[SNP_SSB_SYMBOLS*taking] -
+                                  seq_commit_sample - COMMIT_MARGIN) >= 0;
+      seq_take[taking] = seq_tab_valid[taking] &&
+          (seq_take_now || seq_commit_take && seq_after[taking]);
       seq_fire[taking] = seq_start_fire && seq_start_cand == taking[1:0];
       seq_load_now[taking] = seq_take[taking] &&
           (!seq_cand_work[taking] || seq_fire[taking] && !seq_cand_next[taking]);
@@ -646,8 +681,8 @@ module snp_seq_search (
         end
       end
 
-      // Count the bursts taken
-      if (seq_take_now) begin
+      // Count the bursts taken, the commit period only with a candidate
+      if (seq_take_now || seq_commit_take && seq_take != {CANDS{1'b0}}) begin
         seq_taken <= seq_taken + 4'd1;
       end
 

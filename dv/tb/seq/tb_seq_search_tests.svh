@@ -161,7 +161,8 @@ task automatic check_search_request();
     return;
   end
   first = burst_start[k] + cand_timing[c] + SSB_STEP * i - search_adv;
-  if (nco_commit_at < 0 || burst_start[k] < nco_commit_at)
+  if (nco_commit_at < 0 || burst_start[k] < nco_commit_at &&
+      burst_start[k] + cand_timing[c] - search_adv <= nco_commit_at)
     fail($sformatf("candidate %0d transformed in burst %0d, before the NCO load is active", c, k));
   if (sss_reading[c])
     fail($sformatf("candidate %0d requested while snp_sss still reads its last burst", c));
@@ -473,7 +474,7 @@ task automatic test_search();
 
   $display("search: three candidates, two transformed bursts after the NCO commit");
   cand_valid  = 4'b0111;
-  cand_timing = '{700, 2500, 1500, 0};
+  cand_timing = '{700, 1600, 1500, 0};
   cand_cfo    = '{-4200, 9000, 300, 0};
   cand_root   = '{1, 2, 0, 0};
   cand_gen    = '{3, 1, 7, 0};
@@ -549,7 +550,7 @@ task automatic test_search_early_end();
   int ctx;
   $display("search_early_end: margin reached after the first transformed burst, gating on");
   cand_valid  = 4'b1001;
-  cand_timing = '{300, 0, 0, 3000};
+  cand_timing = '{300, 0, 0, 1500};
   cand_cfo    = '{100, 0, 0, -30000};
   cand_root   = '{0, 0, 0, 2};
   cand_gen    = '{0, 0, 0, 9};
@@ -648,14 +649,43 @@ task automatic first_table();
   pss_period_done <= 1'b0;
 endtask
 
+// Burst of the period in which the NCO load commits
+function automatic int commit_burst();
+  int k = 0;
+  for (int n = 0; n < bursts_seen; n++) if (burst_start[n] <= nco_commit_at) k = n;
+  return k;
+endfunction
+
+// Whether a candidate's first window starts after the commit in its period
+function automatic bit after_commit(int c);
+  int k = commit_burst();
+  return cand_valid[c] && burst_start[k] != nco_commit_at &&
+      burst_start[k] + cand_timing[c] - search_adv > nco_commit_at;
+endfunction
+
+// Bursts taken of a candidate: the commit period counts once a candidate is taken in it
+function automatic int expected_takes(int c, int bursts);
+  bit any = 0;
+  for (int d = 0; d < 4; d++) any |= after_commit(d);
+  if (!any || after_commit(c)) return bursts;
+  return bursts - 1;
+endfunction
+
 // Every candidate must have four requests and one snp_sss start per taken burst
 task automatic check_every_burst(int bursts);
-  for (int c = 0; c < 4; c++)
-    if (cand_valid[c] && requests_of_cand[c] != 4 * bursts)
+  int starts = 0;
+  for (int c = 0; c < 4; c++) begin
+    if (!cand_valid[c]) continue;
+    starts += expected_takes(c, bursts);
+    if (requests_of_cand[c] != 4 * expected_takes(c, bursts))
       fail($sformatf(
-           "candidate %0d had %0d requests, expected %0d", c, requests_of_cand[c], 4 * bursts));
-  if (sss_starts != bursts * $countones(cand_valid))
-    fail($sformatf("%0d snp_sss starts, expected %0d", sss_starts, bursts * $countones(cand_valid)));
+           "candidate %0d had %0d requests, expected %0d",
+           c,
+           requests_of_cand[c],
+           4 * expected_takes(c, bursts)
+           ));
+  end
+  if (sss_starts != starts) fail($sformatf("%0d snp_sss starts, expected %0d", sss_starts, starts));
   if (grid_gate_misses != 0)
     fail($sformatf("grid gate closed in %0d cycles of an snp_sss read", grid_gate_misses));
 endtask
@@ -666,7 +696,7 @@ task automatic test_search_sss_cfo();
   int ctx;
   $display("search_sss_cfo: snp_sss CFO is the loaded CFO plus 4096 times the shift");
   cand_valid  = 4'b1111;
-  cand_timing = '{400, 1300, 2200, 3100};
+  cand_timing = '{300, 700, 1100, 1500};
   cand_cfo    = '{1000, 1000 + 2 * 4096 + 2047, 1000 - 5 * 4096, 1000 - 2049};
   cand_root   = '{0, 1, 2, 0};
   cand_gen    = '{1, 2, 3, 4};
@@ -694,7 +724,7 @@ task automatic test_search_held();
   first_table();
   finish_search(ctx, 8, 0);
   check_every_burst(3);
-  if (bursts_seen != 6) fail($sformatf("%0d bursts, expected 6", bursts_seen));
+  if (bursts_seen != 5) fail($sformatf("%0d bursts, expected 5", bursts_seen));
   sss_delay_of[0] = -1;
   search_checks   = 0;
 
@@ -742,6 +772,62 @@ task automatic test_search_nco_commit();
          burst_start[2]
          ));
   search_period = 6000;
+  search_checks = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_search_commit_period();
+  longint t;
+  int ctx;
+  longint commit_offset;
+  $display("search_commit_period: windows after the commit are taken in the commit period");
+  cand_valid    = 4'b1111;
+  cand_timing   = '{1000, 2400, 1684, 1685};
+  cand_cfo      = '{600, -2000, 0, 5000};
+  cand_root     = '{0, 1, 2, 1};
+  cand_gen      = '{2, 0, 1, 3};
+  cand_best     = 1;
+  search_period = 6000;
+  start_search(2, 4, 10, 0, t, ctx);
+  first_table();
+  finish_search(ctx, 10, 0);
+
+  // Commit one slot after burst 0, 1,680 samples into the period of burst 1
+  commit_offset = nco_commit_at - burst_start[1];
+  if (commit_burst() != 1 || commit_offset != 7680 - search_period)
+    fail($sformatf("test setup: commit %0d samples into period %0d", commit_offset, commit_burst()));
+
+  // Candidates 1 and 3 start after the commit, 2 exactly on it
+  if (taken_in_burst[1] != 4'b1010)
+    fail($sformatf("burst 1 took candidates %b, expected 1010", taken_in_burst[1]));
+  if (taken_in_burst[2] != 4'b1111)
+    fail($sformatf("burst 2 took candidates %b, expected 1111", taken_in_burst[2]));
+  if (first_request_burst != 1)
+    fail($sformatf("first transforms in burst %0d, expected 1", first_request_burst));
+  if (bursts_seen != 3) fail($sformatf("%0d bursts, expected 3", bursts_seen));
+  check_every_burst(2);
+  search_checks = 0;
+
+  $display("search_commit_period: with BURSTS of 1 the commit period is the only one");
+  start_search(1, 4, 11, 0, t, ctx, 1'b0);
+  first_table();
+  finish_search(ctx, 11, 0);
+  if (taken_in_burst[1] != 4'b1010 || taken_in_burst[2] != 4'b0000)
+    fail($sformatf("bursts 1 and 2 took candidates %b and %b, expected 1010 and 0000",
+                   taken_in_burst[1], taken_in_burst[2]));
+  if (bursts_seen != 2) fail($sformatf("%0d bursts, expected 2", bursts_seen));
+  check_every_burst(1);
+  search_checks = 0;
+
+  $display("search_commit_period: no window after the commit leaves the period untaken");
+  cand_timing = '{1000, 300, 1684, 1200};
+  start_search(1, 4, 12, 0, t, ctx, 1'b0);
+  first_table();
+  finish_search(ctx, 12, 0);
+  if (taken_in_burst[1] != 4'b0000 || taken_in_burst[2] != 4'b1111)
+    fail($sformatf("bursts 1 and 2 took candidates %b and %b, expected 0000 and 1111",
+                   taken_in_burst[1], taken_in_burst[2]));
+  check_every_burst(1);
   search_checks = 0;
 endtask
 

@@ -762,6 +762,7 @@ task automatic run_test(string name);
     "search_sss_cfo": test_search_sss_cfo();
     "search_held": test_search_held();
     "search_nco_commit": test_search_nco_commit();
+    "search_commit_period": test_search_commit_period();
     "search_gating": test_search_gating();
     "search_no_bank": test_search_no_bank();
     "track_apply": test_track_apply();
