@@ -20,6 +20,7 @@ DRIVER = os.path.join(WORK, "search_trial")
 # Requirement figures
 SHARE_LIMIT = 0.90
 TARGET_TRIALS = 200
+BURST_LIMIT = 4
 CFO_LIMIT = 0.02 * (1 << search.CFO_FRACTION_BITS)
 TIMING_TOLERANCE = 16
 FINE_WRAP = 1914
@@ -52,6 +53,8 @@ def run_trial(seed, snr_db=None):
     files.write_samples_binary(prefix + ".bin", result["adc"])
     truth = search.truth(result, origin)
     tail = search.period_samples(config["search"])
+    start = (origin + config["search"].get("slot_index", 0) * ofdm.SLOT_SAMPLES +
+             config["search"].get("t_offset", 0))
     run = subprocess.run([DRIVER, prefix + ".setup", prefix + ".bin", str(tail)],
                          capture_output=True, text=True)
     os.remove(prefix + ".bin")
@@ -65,15 +68,23 @@ def run_trial(seed, snr_db=None):
     for line in run.stdout.splitlines():
         if line.startswith("R "):
             outcome["records"].append([int(word, 16) for word in line.split()[1:5]])
-    judge(outcome, truth)
+    judge(outcome, truth, start + BURST_LIMIT * tail)
     return outcome
 
 
-def judge(outcome, truth):
+def judge(outcome, truth, limit):
     """The record with the largest accumulated SSS metric is the search's answer."""
     records = [r for r in outcome["records"] if (r[0] >> 28) & 3 == 0 and r[0] >> 31]
     if not records:
         outcome["message"] = "no search record"
+        return
+
+    # Fail a search that took a burst after the first four
+    late = [r for r in records if r[1] >= limit]
+    if late:
+        outcome["late"] = True
+        outcome["message"] = (f"{len(late)} of {len(records)} records from a burst after "
+                              f"the first {BURST_LIMIT}")
         return
     best = max(records, key=lambda r: ((r[3] >> 16) & 0xFFFF, -((r[0] >> 14) & 3)))
     cell = best[0] & 0x3FF
@@ -104,8 +115,10 @@ def breakdown(outcomes):
     wrong = [item for item in outcomes if not item["identity"]]
     right = [item for item in outcomes if item["identity"] and not item["cfo"]]
     lines = [f"{len(wrong)} wrong answers"]
-    lines.append(f"  {sum(1 for item in wrong if item.get('true_records', 0) == 0)} "
-                 "with no record on a transmitted SSB")
+    lines.append(f"  {sum(1 for item in wrong if item.get('late'))} "
+                 f"with records from a burst after the first {BURST_LIMIT}")
+    unplaced = [item for item in wrong if item.get("true_records", 0) == 0 and not item.get("late")]
+    lines.append(f"  {len(unplaced)} with no record on a transmitted SSB")
     named = [item for item in wrong if item.get("cell") == item["drawn"]["cell_id"]]
     lines.append(f"  {len(named)} naming the right cell, "
                  f"{sum(1 for item in named if not item.get('found'))} of them without the found bit")
@@ -138,8 +151,10 @@ def main():
     print(f"targets: {base['receiver']['snr_db']} dB SNR per antenna, CFO uniform in "
           f"+-{base['trial']['cfo_range']} subcarrier spacings, profiles "
           f"{', '.join(base['trial'].get('profiles', trials.PROFILES))}, "
-          f"one detection period and {base['search']['bursts']} SSS bursts of "
-          f"{base['search']['period_slots']} ms", flush=True)
+          f"one detection period, then {base['search']['bursts']} periods of "
+          f"{base['search']['period_slots']} ms with SSS transforms (SEARCH_CFG.BURSTS), in "
+          "which the period of the NCO commit counts once it takes a candidate. A search "
+          f"whose records come from a burst after the first {BURST_LIMIT} misses.", flush=True)
     build_driver()
 
     started = time.time()
