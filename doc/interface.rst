@@ -482,7 +482,10 @@ Later periods
   transforms the four SSB symbols of the burst into grid symbol slots
   reserved for it (candidates 0 and 1 in bank 0, candidates 2 and 3 in
   bank 1, the even candidate in symbol slots 2 to 5 and the odd one in 8 to
-  11), with the carrier-phase rotation of the symbol slot. These slots keep
+  11), with the carrier-phase rotation of the symbol slot. In the period in
+  which the loaded ``NCO_INC`` becomes active, only the candidates whose
+  first SSB window starts after that boundary are transformed, and the
+  others are transformed from the next period on. These slots keep
   548 samples between the rotation points of consecutive SSB symbols, as
   the SSB itself has, so the rotation leaves no phase step between them. snp_sss reads them, drops work whose generation is stale,
   estimates the channel from the PSS, correlates the SSS over 336 identities

@@ -407,12 +407,20 @@ is in flight.
        search ends. With candidates, ``seq_nco_load`` writes
        ``pss_cand_cfo[pss_best] << 11``, sign-extended, into the pending
        ``NCO_INC``, which the next boundary commits.
+   * - Commit period
+     - Two cycles after the boundary sample ``b`` that commits the load,
+       every valid candidate whose first window starts at ``b + 1`` or later
+       is taken from the burst of the current period. The others are skipped
+       in this period. A commit on a burst sample leaves the take to that
+       burst.
    * - Takes
-     - From the first burst start at or after that commit (a commit in the
+     - From the first burst start at or after the commit (a commit in the
        cycle of the burst counts), every valid candidate is taken at each
        burst start until ``SEARCH_CFG.BURSTS`` bursts (0 counts as 1) have
-       been taken. snp_seq registers the table and the window offsets every
-       cycle, so a candidate is taken as the table stood one cycle earlier.
+       been taken. The commit period counts as a taken burst when it took at
+       least one candidate. snp_seq registers the table and the window
+       offsets every cycle, so a candidate is taken as the table stood one
+       cycle earlier.
    * - Held takes
      - A candidate whose windows of the burst before are not all transformed,
        or whose ``seq_sss_start`` has not gone out, keeps the new take in a
@@ -451,11 +459,17 @@ The transforms wait for the NCO load instead of the load being moved
 earlier. snp_fe derotates every sample before the input buffer, so a window
 received before the commit cannot be corrected afterwards, and the increment
 changes only at boundaries. The first table is final only about 100 samples
-after the second burst starts, while a PSS can start anywhere in the period
-up to its last 536 samples. With ``SEARCH_PERIOD`` a multiple of the slot and
-``T`` on a slot start, the first take is therefore at burst 2, and the second
-period only accumulates PSS power. A search with ``BURSTS`` of ``n`` takes
-``n + 2`` periods.
+after the second burst starts. With ``SEARCH_PERIOD`` a multiple of the slot
+and ``T`` on a slot start, the load therefore commits one slot after burst 1,
+and only the candidates whose windows start after that boundary are
+transformed in period 1. The boundary sample itself already steps with the
+new increment, so a window starting at ``b + 1`` is derotated with it
+throughout. The take waits two cycles after the boundary so that the window
+offsets hold the advance that the same boundary commits, which is still
+ahead of the next sample (strobes are at least 8 cycles apart). A search
+with ``BURSTS`` of ``n`` takes ``n + 1`` periods when period 1 took a
+candidate and ``n + 2`` periods otherwise. With ``BURSTS`` of 1 and a take
+in period 1, the candidates skipped there are never transformed.
 
 Takes are held rather than skipped so that every candidate is transformed in
 every taken burst. A held take needs the two bursts' windows of one candidate
