@@ -153,12 +153,15 @@ Design limits
      - A search request takes the smaller shift of the symbol records its
        window overlaps and the later record's gain tag, so the part of the
        window before an AGC step is scaled by the wrong gain.
-   * - Period of a search spent on the NCO load
-     - The first candidates are taken at the first burst after the NCO load
-       commits, so a search with ``BURSTS`` of ``n`` takes ``n + 2``
-       periods (120 ms at the reset values). SSBs received before the commit
+   * - SSBs of the period in which the NCO load commits
+     - In that period only the candidates whose first window starts after
+       the commit sample are transformed. SSBs received before the commit
        cannot be corrected, because snp_fe derotates before the input
-       buffer.
+       buffer, so those candidates wait for the next burst. A search with
+       ``BURSTS`` of ``n`` takes ``n + 1`` periods, or ``n + 2`` when no
+       candidate lies after the commit. With ``BURSTS`` of 1 and a take in
+       the commit period, the candidates before the commit are never
+       transformed.
    * - Search period against the snp_sss time
      - A request of a candidate waits while snp_sss reads its last burst. With
        ``SEARCH_PERIOD`` below about 56,000 samples and four candidates, it
@@ -174,7 +177,8 @@ Design limits
        the block when the table is final, up to 1,000 cycles later. A
        boundary between the two, which needs a ``SEARCH_PERIOD`` that is not
        a multiple of the slot, commits the load one slot earlier in the model,
-       and the first take can differ by a burst.
+       and the takes of the commit period and the first full burst can
+       differ.
    * - Early end against the model
      - With ``MARGIN`` non-zero the block tests the lead when snp_sss has read
        the last candidate, the model when its last window is in. A read that
@@ -281,12 +285,21 @@ Failing tests
    * - ``top_search_burst``, ``top_search_two_cells``,
        ``top_search_pdsch``, ``top_search_gating``,
        ``top_search_trial_1``, ``top_search_trial_2``,
-       ``top_search_clean_cfo``, ``top_search_nco_commit``,
-       ``top_search_soft_reset_burst``
+       ``top_search_clean_cfo``
      - Tracked NCO offset one sample late (above), through the search NCO
        load. Every SSB of these tests is found and the search ends, but some
-       records differ from the model by one in the SSS metric or the SINR,
-       and the PDSCH beats after a search by one LSB.
+       records differ from the model by one in the SSS metric, the SINR or
+       the CFO, and the PDSCH beats after a search by one LSB.
+   * - ``top_search_nco_commit``
+     - The search has ``BURSTS`` of 1, so the period in which the NCO load
+       commits is the only one taken, and SSBs 0 and 1 lie before the
+       commit. Two records are written against the four the test expects.
+       Both also differ from the model by one (NCO offset above).
+   * - ``top_search_soft_reset_burst``
+     - The soft reset was placed in the first transformed burst of a search
+       with ``BURSTS`` of 1. That search now takes all four candidates in
+       the commit period and has ended before the soft reset, so both jobs
+       finish. The PDSCH beats also differ by one LSB (NCO offset above).
    * - ``top_track_cfo_ramp``, ``top_track_cfo_ramp_random``
      - Every beat matches the model and ``NCO_INC + F`` ends 23.5 Hz from
        the CFO, but 25,279 of 230,400 LLR signs are wrong (11.0 % against
@@ -327,15 +340,18 @@ Checks not met or not run
    * - Check
      - State
    * - Cell-search target
-     - Missed after the second attempt at the algorithm: 73.5 % of 200
-       trials with the correct identity and SSB index within four bursts and
-       65.5 % with a residual CFO under 2 % of a subcarrier spacing, against
-       90 % for each (``make targets`` at commit 8dcc78a, on the bit-exact
-       model, because 200 trials of four 20 ms bursts are far too slow on
-       the RTL), measured before the search sequencing took its first SSS
-       burst only after the NCO load commits. The first attempt measured 47.5 % and 45.0 %. Of the 53
-       wrong answers, 43 have no record on a transmitted SSB (PSS detection
-       in one period, above). :doc:`verification` breaks the misses down.
+     - Missed after the second attempt at the algorithm, and this is that
+       attempt's final figure: 74.0 % of 200 trials with the correct
+       identity and SSB index within four bursts and 66.5 % with a residual
+       CFO under 2 % of a subcarrier spacing, against 90 % for each
+       (``make targets`` at commit 765302a, on the bit-exact model, because
+       200 trials of four 20 ms bursts are far too slow on the RTL). The
+       four bursts are the detection period, the period in which the NCO
+       load commits, whose candidates after the commit are transformed,
+       and two SSS periods. The first attempt measured 47.5 % and 45.0 %.
+       Of the 52 wrong answers, 43 have no record on a transmitted SSB (PSS
+       detection in one period, above). :doc:`verification` breaks the
+       misses down.
    * - Power
      - 121.4 mW for the full-allocation slot against 20 mW (``make power``).
        The combinational part includes 42.6 mW in the synthesis buffers

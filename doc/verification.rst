@@ -307,9 +307,13 @@ taken burst.
        four SSBs are found with the CFO within 5 % of a subcarrier spacing.
 
 ``top_ssb_job`` and ``top_search_soft_reset`` are must-pass. The other
-search tests end normally, and those with a truth check find every SSB, but
-they are registered as known failures, because the search NCO load reaches
-snp_fe one sample late (see :doc:`known_issues`).
+search tests are registered as known failures, because the search NCO load
+reaches snp_fe one sample late (see :doc:`known_issues`). Apart from
+``top_search_nco_commit`` and ``top_search_soft_reset_burst``, they end
+normally, and those with a truth check find every SSB. Since the period in
+which the NCO load commits takes candidates, the ``BURSTS`` of 1 of
+``top_search_nco_commit`` leaves SSBs 0 and 1 untransformed, and the search
+of ``top_search_soft_reset_burst`` ends before its soft reset.
 
 Cell-search target
 ~~~~~~~~~~~~~~~~~~
@@ -322,10 +326,12 @@ trial draws from its seed (1 to 200) a cell identity, a CFO uniform in
 ±2.5 subcarrier spacings, a start of the burst set within the first period
 and one of the three profiles (static, no Doppler), at -6 dB SNR per
 antenna, with the upconversion phase at 2,140 MHz. The search runs with the
-reset values of ``THRESHOLD`` and ``MARGIN`` for one detection period, the
-period in which the NCO load commits and two SSS periods, which is four
-bursts. The record with the largest
-accumulated SSS metric is the search's answer. A trial is correct when that
+reset values of ``THRESHOLD`` and ``MARGIN`` and with ``BURSTS`` of 3. The
+four bursts are the detection period, the period in which the NCO load
+commits, whose candidates after the commit are transformed, and two SSS
+periods. A search that takes no candidate in the commit period needs a
+fifth burst, and its trial counts as a miss on both shares. The record with
+the largest accumulated SSS metric is the search's answer. A trial is correct when that
 record has its found bit set and names the identity, SSB index and
 half-frame of an SSB transmitted within 16 samples of its word 1, and its
 CFO is within the bound when it differs from the transmitted CFO by less
@@ -333,8 +339,8 @@ than 2 % of a subcarrier spacing. The target fails if either share is below
 90 %. ``make targets TRIALS=20 JOBS=2`` runs fewer trials, and such a run,
 or one with other seeds, is a characterization that never passes. The
 outcome of every trial is kept in ``build/targets/search.json``, and the run
-ends with a count of the ways the trials missed (no record on a transmitted
-SSB, the right cell without the found bit, the fine CFO wrap).
+ends with a count of the ways the trials missed (a fifth burst, no record on
+a transmitted SSB, the right cell without the found bit, the fine CFO wrap).
 
 .. list-table::
    :header-rows: 1
@@ -346,26 +352,31 @@ SSB, the right cell without the found bit, the fine CFO wrap).
      - First attempt
    * - Correct identity and SSB index
      - at least 90 %
-     - 73.5 %
+     - 74.0 %
      - 47.5 %
    * - Residual CFO under 2 % of a subcarrier spacing
      - at least 90 %
-     - 65.5 %
+     - 66.5 %
      - 45.0 %
 
-The measured column is the run at commit 8dcc78a, before the search
-sequencing took its first SSS burst only after the NCO load commits, which
-took 1,368 s with two jobs on a loaded machine. The first attempt's column is the run before
-the replacement margin, the half-spacing power, the magnitude SSS metric
-and the found-bit factors. The target is still missed, and the model follows
-the snp_pss and snp_sss pages, so the misses are the algorithm's. Of the 53
-trials with a wrong answer, 43 have no record on a transmitted SSB (within
-16 samples), because no SSB of the cell reached the candidate table in
-time. Eight name the right cell, five of them without the found bit, and two
-have a record on a transmitted SSB that names a wrong identity. Of the 17
-trials with the right identity and a CFO outside the bound, 6 are off by
-about 1,914 units, the wrap of the fine CFO, and 4 by 82 to 105 units. The
-weaknesses are listed in :doc:`known_issues`. The replacement margin was
+The measured column is the second attempt's final figure, the run at
+commit 765302a, in which the period of the NCO commit takes the candidates
+whose windows start after the commit. It took 1,539 s with three jobs on a
+loaded machine. The first attempt's column is the run before the
+replacement margin, the half-spacing power, the magnitude SSS metric and
+the found-bit factors. The target is still missed, and the model follows
+the snp_pss and snp_sss pages, so the misses are the algorithm's. No search
+needed a fifth burst. Of the 52 trials with a wrong answer, 43 have no
+record on a transmitted SSB (within 16 samples), because no SSB of the cell
+reached the candidate table in time. Seven name the right cell, four of
+them without the found bit, and two have a record on a transmitted SSB that
+names a wrong identity. Of the 16 trials with the right identity and a CFO
+outside the bound, 6 are off by about 1,914 units, the wrap of the fine
+CFO, 3 by 82 to 105 units and 7 by 308 to 1,371 units. On seeds 1 to 50,
+``make targets TRIALS=50 JOBS=3`` with the sequencing before this change
+(commit f4454ab, two SSS periods after the commit period) gave the same
+verdict in every trial, so the third SSS burst changed no verdict there.
+The weaknesses are listed in :doc:`known_issues`. The replacement margin was
 chosen on trials with seeds 1,001 to 1,020 and 2,001 to 2,030, and the
 half-spacing power was compared on seeds 3,001 to 3,040, none of them seeds
 of the 200 trials.
