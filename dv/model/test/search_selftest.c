@@ -308,9 +308,10 @@ static void check_detect(int cell, int ibar)
     check(snp_model_top_push(words) == SNP_MODEL_PUSH_QUEUED, "search push");
 
     /*
-     * Detection period, the period in which the NCO load commits, one SSS
-     * period, then an SSB job in a slot with an SSB. The SSB lies in the
-     * second slot of every period.
+     * Detection period, then the period in which the NCO load commits, at
+     * the start of its second slot. The SSB lies in the second slot of every
+     * period, after the commit, so that period is the one SSS period. An SSB
+     * job follows in a slot with an SSB.
      */
     for (n = 0; n < origin + 3 * period + 2 * SNP_MODEL_SLOT_SAMPLES; n++) {
         long long position = n - origin - SNP_MODEL_SLOT_SAMPLES;
@@ -352,9 +353,9 @@ static void check_detect(int cell, int ibar)
             best = record[0];
             found = 1;
             snprintf(what, sizeof(what), "search timing of cell %d: %u, sent %lld", cell,
-                     (unsigned)record[1], origin + 2 * period + SNP_MODEL_SLOT_SAMPLES + 1136);
+                     (unsigned)record[1], origin + period + SNP_MODEL_SLOT_SAMPLES + 1136);
             check(llabs((long long)(unsigned)record[1] -
-                        (origin + 2 * period + SNP_MODEL_SLOT_SAMPLES + 1136)) <= 4,
+                        (origin + period + SNP_MODEL_SLOT_SAMPLES + 1136)) <= 4,
                   what);
             snprintf(what, sizeof(what), "search CFO of cell %d: %d", cell,
                      (short)(record[2] & 0xFFFF));
