@@ -5,8 +5,12 @@
 lint:
 	bash scripts/lint.sh
 
+# COVERAGE=1 collects line, branch and cover-point data for make coverage
+COVERAGE ?= 0
+TEST_FLAGS = $(if $(filter-out 0,$(COVERAGE)),--coverage) $(if $(JOBS),--jobs $(JOBS) --cores $(JOBS))
+
 test:
-	python3 scripts/run_tests.py $(TESTS)
+	python3 scripts/run_tests.py $(TEST_FLAGS) $(TESTS)
 
 # Tests registered as long, outside CI
 test-long:
@@ -15,20 +19,14 @@ test-long:
 elab:
 	bash scripts/elab.sh
 
-# Coverage of the must-pass tests outside the long tier, whole or in two parts
-.PHONY: coverage coverage-units coverage-top
+# Merge and check the data of the last make test COVERAGE=1
+.PHONY: coverage
 coverage:
-	python3 scripts/coverage.py --jobs $(or $(JOBS),2)
-
-coverage-units:
-	python3 scripts/coverage.py --part units --jobs $(or $(JOBS),2)
-
-coverage-top:
-	python3 scripts/coverage.py --part top --jobs $(or $(JOBS),2)
+	python3 scripts/coverage.py
 
 .PHONY: formal
 formal:
-	python3 dv/formal/run_formal.py
+	python3 dv/formal/run_formal.py $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS))
 
 mutants:
 	python3 scripts/mutants.py run $(ROWS)

@@ -1,8 +1,6 @@
 #!/usr/bin/env python3
 """Line, branch and cover-point coverage of the registered tests"""
 import argparse
-import concurrent.futures
-import fnmatch
 import glob
 import os
 import re
@@ -16,11 +14,10 @@ import run_tests
 
 ROOT = run_tests.ROOT
 OUT = os.path.join(ROOT, "build", "coverage")
-COVER_POINTS = os.path.join(ROOT, "dv", "coverage", "snp_cover.sv")
+COVER_POINTS = sorted(run_tests.COVER_POINTS)
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclusions")
-TOP_SOURCE = os.path.join(ROOT, "rtl", "snp_top.v")
+KNOWN_MISSES = os.path.join(ROOT, "dv", "coverage", "known_misses")
 TARGET = 90.0
-PARTS = ("units", "top")
 SEPARATOR = re.compile("\x01([^\x02]*)\x02([^\x01']*)")
 SUMMARY = re.compile(r"^\s*(line|branch)\s*:\s*([\d.]+)%\s*\(\s*(\d+)\s*/\s*(\d+)\s*\)")
 
@@ -69,17 +66,25 @@ def lines_of(fields):
 
 def load_exclusions():
     exclusions = []
+    above = []
     with open(EXCLUSIONS) as handle:
         for number, line in enumerate(handle, 1):
-            if not line.strip() or line.startswith("#"):
+            # Comment lines right above a range give its reason
+            if not line.strip():
+                above = []
                 continue
-            match = re.match(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$", line.rstrip())
-            if not match:
-                raise SystemExit(f"{EXCLUSIONS}:{number}: expected 'file:first[-last] reason'")
+            if line.startswith("#"):
+                above.append(line[1:].strip())
+                continue
+            match = re.match(r"^(\S+):(\d+)(?:-(\d+))?(?:\s+(\S.*))?$", line.rstrip())
+            reason = match and (match.group(4) or " ".join(above))
+            if not reason:
+                raise SystemExit(f"{EXCLUSIONS}:{number}: expected 'file:first[-last] reason' "
+                                 "or a reason in the comment lines above")
             first = int(match.group(2))
             exclusions.append({"path": match.group(1), "first": first,
                                "last": int(match.group(3) or first),
-                               "reason": match.group(4), "points": 0})
+                               "reason": reason, "points": 0})
     return exclusions
 
 
@@ -112,113 +117,64 @@ def ranges(numbers):
     return ", ".join(str(a) if a == b else f"{a}-{b}" for a, b in spans)
 
 
-def prepare(tests, jobs):
-    """Move every Verilator test into build/coverage and add the coverage flags"""
-    run_tests.VERILATOR_FLAGS += ["--coverage-line", "--coverage-user"]
-    run_tests.RUN_FLAGS += ["+verilator+coverage+file+coverage.dat"]
-    for test in tests:
-        variant = os.path.basename(test.build_dir)
-        test.build_dir = os.path.join(OUT, test.bench, variant)
-        test.run_dir = os.path.join(OUT, test.bench, test.name)
-        arguments = run_tests.build_arguments(test)
-        if TOP_SOURCE in arguments:
-            test.sources.append(os.path.relpath(COVER_POINTS, ROOT))
-
-    # Build up to two testbenches at a time, sharing the jobs between them
-    groups = {}
-    for test in tests:
-        groups.setdefault(test.build_dir, []).append(test)
-    workers = min(2, len(groups))
-    build_jobs = max(1, jobs // workers)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        built = dict(zip(groups, pool.map(lambda g: run_tests.build(g[0], build_jobs),
-                                          groups.values())))
-    for build_dir, group in groups.items():
-        for test in group:
-            if not built[build_dir]:
-                test.result = "BUILD-ERROR"
-    return [t for t in tests if t.result is None]
+def load_known_misses(labels):
+    """Cover points that no passing test is expected to reach, each with its reason"""
+    misses = {}
+    with open(KNOWN_MISSES) as handle:
+        for number, line in enumerate(handle, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            match = re.match(r"^(\w+)\s+(\S.*)$", line.rstrip())
+            if not match or match.group(1) not in labels:
+                raise SystemExit(f"{KNOWN_MISSES}:{number}: expected a cover point label "
+                                 "of the cover files and its reason")
+            misses[match.group(1)] = match.group(2)
+    return misses
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("patterns", nargs="*",
-                        help="run only these tests again and keep the data of the others")
-    parser.add_argument("--jobs", type=int, default=2)
-    parser.add_argument("--part", choices=PARTS,
-                        help="run the unit or the top-level tests again and keep the data of the rest")
-    parser.add_argument("--all", action="store_true",
-                        help="run the known failures and the long tests as well")
-    parser.add_argument("--report-only", action="store_true",
-                        help="report on the data of the last run")
-    options = parser.parse_args()
-    for tool in ("verilator", "verilator_coverage"):
+    parser.parse_args()
+    for tool in ("verilator_coverage",):
         if shutil.which(tool) is None:
             raise SystemExit(f"coverage: {tool} not found")
     start = time.time()
     failures = []
 
-    # Take every must-pass test with a Verilator top that is not long
-    tests = [t for t in run_tests.load_tests() if not t.command]
-    left = [] if options.all else [t for t in tests if t.status != "must-pass" or t.long]
-    tests = [t for t in tests if t not in left]
-    print(f"coverage: {len(tests)} Verilator tests, {len(left)} known failures and long tests "
-          f"left out", flush=True)
-    os.makedirs(OUT, exist_ok=True)
+    # Take the results of the last make test COVERAGE=1
     results = os.path.join(OUT, "results.tsv")
+    if not os.path.isfile(results):
+        raise SystemExit(f"coverage: FAILED, no {os.path.relpath(results, ROOT)}, "
+                         "run make test COVERAGE=1 first")
     last = {}
-    if os.path.isfile(results):
-        with open(results) as handle:
-            for line in handle:
-                fields = line.rstrip("\n").split("\t")
-                if len(fields) == 3:
-                    last[fields[0]] = (fields[1], float(fields[2]))
-    for test in tests:
-        test.run_dir = os.path.join(OUT, test.bench, test.name)
-    if options.report_only:
-        chosen = []
-    elif options.patterns or options.part:
-        chosen = [t for t in tests if (not options.patterns
-                                       or any(fnmatch.fnmatch(t.name, p) for p in options.patterns))
-                  and (not options.part or (t.bench == "top") == (options.part == "top"))]
-        if not chosen:
-            raise SystemExit("coverage: no test matches")
-    else:
-        chosen = tests
-    for test in tests:
-        if test not in chosen:
-            test.result, test.seconds = last.get(test.name, ("NOT-RUN", 0.0))
-    if chosen:
-        print(f"coverage: running {len(chosen)} tests", flush=True)
-        runnable = prepare(chosen, options.jobs)
+    with open(results) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != 3:
+                raise SystemExit(f"{results}:{number}: unparsed line {line.strip()!r}")
+            last[fields[0]] = (fields[1], float(fields[2]))
 
-        # Start the longest runs first
-        run_tests.estimate_times(runnable, run_tests.read_times(
-            [os.path.join(ROOT, "build", name) for name in ("test_results.tsv", "test_times.tsv")]))
-        runnable.sort(key=lambda t: t.estimate, reverse=True)
-
-        # Write the results after every run, so an interrupted run keeps what it measured
-        for test in runnable:
-            test.result, test.seconds = "NOT-RUN", 0.0
-        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-            futures = [pool.submit(run_tests.run, test, 1800) for test in runnable]
-            for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
-                test = future.result()
-                print(f"[{done}/{len(runnable)}] {test.result:7} {test.name} "
-                      f"({test.seconds:.1f} s)", flush=True)
-                with open(results, "w") as handle:
-                    for entry in tests:
-                        handle.write(f"{entry.name}\t{entry.result}\t{entry.seconds:.1f}\n")
+    # Every Verilator test outside the long tier, known failures included
+    tests = [t for t in run_tests.load_tests() if not t.command and not t.long]
+    run_tests.enable_coverage(tests)
+    known = [t for t in tests if t.status != "must-pass"]
+    print(f"coverage: {len(tests)} Verilator tests outside the long tier, {len(known)} of them "
+          "known failures whose data is not merged", flush=True)
+    for test in tests:
+        test.result, test.seconds = last.get(test.name, ("NOT-RUN", 0.0))
 
     # Keep passing runs and drop the hierarchy, so every testbench adds to one point
     print("\nTests")
     inputs = []
     for test in tests:
         data = os.path.join(test.run_dir, "coverage.dat")
+        if test.status != "must-pass":
+            label = "XPASS" if test.result == "PASS" else "XFAIL"
+            print(f"  {test.name}: {label} ({test.result}, known failure), data left out")
+            continue
         if test.result != "PASS":
-            print(f"  {test.name}: {test.result} ({test.status}), data left out")
-            if test.status == "must-pass":
-                failures.append(f"test {test.name} {test.result}")
+            print(f"  {test.name}: {test.result}, data left out")
+            failures.append(f"test {test.name} {test.result}")
             continue
         if not os.path.isfile(data):
             failures.append(f"test {test.name} wrote no coverage data")
@@ -230,11 +186,11 @@ def main():
         write(flat, records)
         inputs.append(flat)
     print(f"  {len(inputs)} of {len(tests)} runs merged")
-    if any(t.result == "NOT-RUN" for t in tests):
-        print("  run make coverage-units and make coverage-top to measure every test")
+    if any(t.result == "NOT-RUN" and t.status == "must-pass" for t in tests):
+        print("  run make test COVERAGE=1 to measure every test")
 
     # Data older than the RTL or the cover points does not describe them
-    sources = [COVER_POINTS] + glob.glob(os.path.join(ROOT, "rtl", "**", "*.v*"), recursive=True)
+    sources = COVER_POINTS + glob.glob(os.path.join(ROOT, "rtl", "**", "*.v*"), recursive=True)
     newest = max(os.path.getmtime(path) for path in sources)
     stale = [path for path in inputs
              if os.path.getmtime(os.path.join(os.path.dirname(path), "coverage.dat")) < newest]
@@ -249,11 +205,13 @@ def main():
     # Apply exclusions to RTL records
     exclusions = load_exclusions()
     units = {}
+    everything = []
     for fields, count in records:
         path = source_path(fields)
         unit = unit_of(path)
         if unit is None or fields.get("t") not in ("line", "branch"):
             continue
+        everything.append((fields, count))
         numbers = lines_of(fields)
         rule = next((e for e in exclusions if e["path"] == path
                      and any(e["first"] <= n <= e["last"] for n in numbers)), None)
@@ -289,34 +247,54 @@ def main():
     print("\nLine and branch coverage")
     print(f"  {'Unit':12} {'Lines':>18} {'Branches':>18}")
     table = []
-    for unit in sorted(units) + ["RTL"]:
-        chosen = [r for u in units for r in units[u]] if unit == "RTL" else units[unit]
-        path = os.path.join(OUT, f"{unit}.dat")
+    for unit in sorted(units) + ["RTL", "RTL, all"]:
+        if unit == "RTL, all":
+            chosen = everything
+        elif unit == "RTL":
+            chosen = [r for u in units for r in units[u]]
+        else:
+            chosen = units[unit]
+        path = os.path.join(OUT, f"{unit.replace(', ', '_')}.dat")
         write(path, chosen)
         figures = summary(path)
         table.append((unit, figures))
         cells = [f"{percent(*figures[k]):5.1f} % ({figures[k][0]}/{figures[k][1]})"
                  for k in ("line", "branch")]
         print(f"  {unit:12} {cells[0]:>18} {cells[1]:>18}")
+    print("  (RTL is the figure with the exclusions applied, RTL, all the figure without them)")
     for kind in ("line", "branch"):
-        if percent(*table[-1][1][kind]) < TARGET:
+        if percent(*table[-2][1][kind]) < TARGET:
             failures.append(f"RTL {kind} coverage below {TARGET:.0f} %")
 
-    # Check every labelled cover point of the checker
-    with open(COVER_POINTS) as handle:
-        labels = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", handle.read(), re.M)
+    # Check every labelled cover point of the cover files
+    labels = []
+    for points in COVER_POINTS:
+        with open(points) as handle:
+            found = re.findall(r"^\s*(\w+)\s*:\s*cover\s+property", handle.read(), re.M)
+        if not found:
+            failures.append("no cover points in " + os.path.relpath(points, ROOT))
+        labels += found
+    misses = load_known_misses(labels)
+    names = {os.path.relpath(points, ROOT) for points in COVER_POINTS}
     counts = {}
     for fields, count in records:
-        if fields.get("t") == "user" and source_path(fields) == os.path.relpath(COVER_POINTS, ROOT):
+        if fields.get("t") == "user" and source_path(fields) in names:
             counts[fields["o"]] = counts.get(fields["o"], 0) + count
     print("\nCover points")
-    if not labels:
-        failures.append("no cover points in " + os.path.relpath(COVER_POINTS, ROOT))
     for label in labels:
         hits = counts.get(label, 0)
-        print(f"  {label:32} {hits:>10}")
-        if hits == 0:
+        note = ""
+        if label in misses:
+            note = "  known miss" if hits == 0 else "  known miss now reached, drop it from the list"
+        print(f"  {label:32} {hits:>10}{note}")
+        if hits == 0 and label not in misses:
             failures.append(f"cover point {label} never hit")
+    print(f"  {sum(1 for l in labels if counts.get(l, 0))} of {len(labels)} reached")
+    print("\nKnown misses")
+    for label, reason in misses.items():
+        print(f"  {label}: {reason}")
+    if not misses:
+        print("  none")
 
     # List uncovered points by file
     print("\nUncovered lines")

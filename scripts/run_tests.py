@@ -25,6 +25,16 @@ STATUSES = ("must-pass", "known-fail")
 TIERS = ("long",)
 CPUS = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 2
 C_SOURCES = (".c", ".cc", ".cpp")
+COVERAGE_DIR = os.path.join(ROOT, "build", "coverage")
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_FILE = "coverage.dat"
+
+# Cover point files and the RTL file whose builds compile each
+COVER_POINTS = {
+    os.path.join(ROOT, "dv", "coverage", "snp_cover.sv"): os.path.join(ROOT, "rtl", "snp_top.v"),
+    os.path.join(ROOT, "dv", "coverage", "snp_cover_sss.sv"):
+        os.path.join(ROOT, "rtl", "snp_sss", "snp_sss_ctl.v"),
+}
 
 
 class Test:
@@ -92,6 +102,25 @@ def build_arguments(test):
                         token = os.path.join(ROOT, token)
                     arguments.append(token)
     return arguments
+
+
+def enable_coverage(tests):
+    """Build and run every Verilator test with line, branch and cover-point coverage
+
+    The builds and runs go to build/coverage, so a plain make test keeps its own builds.
+    """
+    VERILATOR_FLAGS.extend(COVERAGE_FLAGS)
+    RUN_FLAGS.append(f"+verilator+coverage+file+{COVERAGE_FILE}")
+    for test in tests:
+        if test.command:
+            continue
+        variant = os.path.basename(test.build_dir)
+        test.build_dir = os.path.join(COVERAGE_DIR, test.bench, variant)
+        test.run_dir = os.path.join(COVERAGE_DIR, test.bench, test.name)
+        arguments = build_arguments(test)
+        for points, rtl in COVER_POINTS.items():
+            if rtl in arguments:
+                test.sources.append(os.path.relpath(points, ROOT))
 
 
 def build(test, build_jobs):
@@ -224,6 +253,24 @@ def write_times(path, tests):
             handle.write(f"{name}\t-\t{times[name]:.1f}\n")
 
 
+def write_coverage_results(tests):
+    """Merge this run's results into the coverage results, which make coverage reads"""
+    path = os.path.join(COVERAGE_DIR, "results.tsv")
+    results = {}
+    if os.path.isfile(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) == 3:
+                    results[fields[0]] = fields
+    for test in tests:
+        results[test.name] = [test.name, test.result, f"{test.seconds:.1f}"]
+    os.makedirs(COVERAGE_DIR, exist_ok=True)
+    with open(path, "w") as handle:
+        for name in sorted(results):
+            handle.write("\t".join(results[name]) + "\n")
+
+
 def select(tests, patterns, tier):
     """Tests matching the patterns in the tier asked for, and the long tests left out
 
@@ -243,6 +290,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("patterns", nargs="*", help="test names or glob patterns")
     parser.add_argument("--jobs", type=int, default=CPUS)
+    parser.add_argument("--cores", type=int, default=CPUS,
+                        help="cores that the builds may share, all of the machine's by default")
     parser.add_argument("--build-jobs", type=int, default=0,
                         help="compile jobs of each build, 0 to share the cores between builds")
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("SNP_TEST_TIMEOUT", 900)))
@@ -254,6 +303,9 @@ def main():
                         default=int(os.environ.get("SNP_LONG_TEST_TIMEOUT", 3600)),
                         help="time-out of each long test in seconds")
     parser.add_argument("--results", default=os.path.join(ROOT, "build", "test_results.tsv"))
+    parser.add_argument("--coverage", action="store_true",
+                        default=os.environ.get("COVERAGE", "") not in ("", "0"),
+                        help="collect coverage into build/coverage for make coverage")
     options = parser.parse_args()
 
     if shutil.which("verilator") is None:
@@ -267,6 +319,9 @@ def main():
         print("0 passed, 0 failed")
         return 1
     print(f"{len(tests)} tests from {len({t.bench for t in tests})} testbench folders", flush=True)
+    if options.coverage:
+        enable_coverage(tests)
+        print(f"coverage: on, builds and data in {os.path.relpath(COVERAGE_DIR, ROOT)}", flush=True)
 
     # Order the runs longest first from the times of earlier runs
     times_path = os.path.join(ROOT, "build", "test_times.tsv")
@@ -289,9 +344,9 @@ def main():
         if len({(t.top, tuple(t.sources)) for t in group}) > 1:
             raise SystemExit(f"tests {', '.join(t.name for t in group)} share {build_dir} "
                              "but differ in top or sources")
-    workers, compile_jobs = build_plan(builds, CPUS, options.build_jobs)
+    workers, compile_jobs = build_plan(builds, options.cores, options.build_jobs)
     print(f"building {len(builds)} testbenches, {workers} at a time with {compile_jobs} "
-          f"compile jobs each, on {CPUS} cores", flush=True)
+          f"compile jobs each, on {options.cores} cores", flush=True)
 
     # Start the build of the longest test first
     groups = sorted(builds.values(), key=lambda g: (max(t.estimate for t in g),
@@ -382,6 +437,8 @@ def main():
             else:
                 failed += 1
                 print(f"failed: {test.name} ({test.result})")
+    if options.coverage:
+        write_coverage_results(tests)
     for test in known:
         label = "XPASS" if test.result == "PASS" else "XFAIL"
         print(f"{label}: {test.name} (registered as a known failure, {test.result})")

@@ -22,7 +22,6 @@ module snp_cover (
     input logic [  3:0] csr_event_count,
     input logic         seq_search_burst,
     input logic         pss_replace,
-    input logic         sss_stale_start,
     input logic         sss_meas_valid,
     input logic [127:0] sss_meas_data,
     input logic         trk_meas_valid,
@@ -192,8 +191,6 @@ module snp_cover (
   cover property (@(posedge clk) disable iff (!rst_n) seq_search_burst);
   c_pss_replace :
   cover property (@(posedge clk) disable iff (!rst_n) pss_replace);
-  c_sss_stale_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) sss_stale_start);
   c_ssb_record :
   cover property (@(posedge clk) disable iff (!rst_n)
       sss_meas_valid && sss_meas_data[SNP_MEAS_TYPE_LSB+:SNP_MEAS_TYPE_W] == SNP_MEAS_SSB);
@@ -230,8 +227,6 @@ bind snp_top snp_cover u_snp_cover (
     .csr_event_count (u_csr.csr_event_count),
     .seq_search_burst(seq_search_burst),
     .pss_replace     (u_pss.u_table.insert && !u_pss.u_table.have_free),
-    .sss_stale_start (u_sss.u_ctl.sss_item_start && u_sss.u_ctl.sss_item_search &&
-                       u_sss.u_ctl.sss_item_fresh && u_sss.u_ctl.sss_served[u_sss.u_ctl.sss_item_cand]),
     .sss_meas_valid  (sss_meas_valid),
     .sss_meas_data   (sss_meas_data),
     .trk_meas_valid  (trk_meas_valid),

@@ -26,6 +26,7 @@ ENGINES = {
 CORES = {"pdr": 1, "bmc": 1, "induction": 2}
 SLOTS = threading.Condition()
 FREE = [3]
+CPUS = len(os.sched_getaffinity(0)) if hasattr(os, "sched_getaffinity") else os.cpu_count() or 2
 
 
 class Check:
@@ -153,6 +154,13 @@ def run(check, harness):
     return check
 
 
+def verdict(check):
+    """Proved, bounded or undecided, from the result and the engine"""
+    if check.result != "PASS":
+        return "failed" if check.result == "FAIL" else "undecided"
+    return "bounded" if check.engine == "bmc" else "proved"
+
+
 def reach(check):
     if check.engine == "pdr":
         return "unbounded"
@@ -164,7 +172,9 @@ def reach(check):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("patterns", nargs="*", help="harness or harness.label prefixes")
-    parser.add_argument("-j", "--jobs", type=int, default=3)
+    parser.add_argument("-j", "--jobs", type=int,
+                        default=int(os.environ.get("SNP_FORMAL_JOBS", 0)) or max(2, CPUS // 4),
+                        help="solver processes at a time, a quarter of the cores by default")
     arguments = parser.parse_args()
 
     # Check the tools first
@@ -200,9 +210,15 @@ def main():
             handle.write(f"{check.unit}\t{check.harness}\t{check.label}\t{check.engine}\t"
                          f"{reach(check)}\t{check.result}\t{check.seconds:.1f}\n")
 
-    failed = [check for check in checks if check.result != "PASS"]
-    print(f"formal: {len(checks) - len(failed)} of {len(checks)} passed "
+    # Count the verdicts, with the depth of every bounded proof
+    counts = {key: [c for c in checks if verdict(c) == key]
+              for key in ("proved", "bounded", "failed", "undecided")}
+    depths = sorted({c.depth for c in counts["bounded"]})
+    print(f"formal: {len(counts['proved'])} proved, {len(counts['bounded'])} bounded"
+          + (f" (depth {', '.join(map(str, depths))})" if depths else "")
+          + f", {len(counts['failed'])} failed, {len(counts['undecided'])} undecided "
           f"in {time.time() - start:.0f} s", flush=True)
+    failed = counts["failed"] + counts["undecided"]
     for check in failed:
         print(f"formal: {check.name} {check.result}, see "
               f"{os.path.relpath(os.path.join(BUILD, check.harness, check.name + '.log'), ROOT)}",
