@@ -245,23 +245,23 @@ def main():
 
     # Report each unit and the whole RTL through verilator_coverage
     print("\nLine and branch coverage")
-    print(f"  {'Unit':12} {'Lines':>18} {'Branches':>18}")
+    print(f"  {'Unit':16} {'Lines':>18} {'Branches':>18}")
     table = []
-    for unit in sorted(units) + ["RTL", "RTL, all"]:
-        if unit == "RTL, all":
+    for unit in sorted(units) + ["RTL", "RTL unexcluded"]:
+        if unit == "RTL unexcluded":
             chosen = everything
         elif unit == "RTL":
             chosen = [r for u in units for r in units[u]]
         else:
             chosen = units[unit]
-        path = os.path.join(OUT, f"{unit.replace(', ', '_')}.dat")
+        path = os.path.join(OUT, f"{unit.replace(' ', '_')}.dat")
         write(path, chosen)
         figures = summary(path)
         table.append((unit, figures))
         cells = [f"{percent(*figures[k]):5.1f} % ({figures[k][0]}/{figures[k][1]})"
                  for k in ("line", "branch")]
-        print(f"  {unit:12} {cells[0]:>18} {cells[1]:>18}")
-    print("  (RTL is the figure with the exclusions applied, RTL, all the figure without them)")
+        print(f"  {unit:16} {cells[0]:>18} {cells[1]:>18}")
+    print("  RTL has the exclusions applied, RTL unexcluded counts every point")
     for kind in ("line", "branch"):
         if percent(*table[-2][1][kind]) < TARGET:
             failures.append(f"RTL {kind} coverage below {TARGET:.0f} %")
