@@ -854,6 +854,7 @@ module tb_top;
     end
     if ($value$plusargs("expect_event_code=%d", expect_code) && !event_codes_seen[expect_code])
       fail($sformatf("event: no record with code %0d", expect_code));
+    if ($test$plusargs("meas_overflow")) check_meas_overflow();
 
     // A forced overrun must reach the output as error-flagged beats
     if ($test$plusargs("fft_stall_sym=")) begin
@@ -1686,6 +1687,66 @@ module tb_top;
     apb.read_ok(SNP_REG_MEAS_STATUS, status);
     if (status[SNP_MS_COUNT_LSB+:SNP_MS_COUNT_W] != 0)
       fail($sformatf("MEAS_STATUS %08h after draining the FIFO", status));
+  endtask
+
+  // Measurement FIFO left unread until it overflows, then drained against the model
+  task automatic check_meas_overflow();
+    bit [31:0] record  [4];
+    int        expected[4];
+    bit [31:0] word;
+    int        model_word;
+    int        dropped;
+    int        last_slot;
+    int        slot;
+
+    // Full FIFO, dropped count and flags
+    apb.read_ok(SNP_REG_MEAS_STATUS, word);
+    void'(snp_model_top_reg_read(int'(SNP_REG_MEAS_STATUS), model_word));
+    dropped = int'(word[SNP_MS_DROPPED_LSB+:SNP_MS_DROPPED_W]);
+    note($sformatf("meas: MEAS_STATUS %08h, model %08h, %0d dropped", word, model_word, dropped));
+    if (word != 32'(model_word)) fail($sformatf("meas: MEAS_STATUS %08h, model %08h", word, model_word));
+    if (word[SNP_MS_COUNT_LSB+:SNP_MS_COUNT_W] != SNP_MS_COUNT_W'(SNP_MEAS_DEPTH))
+      fail($sformatf("meas: %0d records held, expected a full FIFO of %0d",
+                     word[SNP_MS_COUNT_LSB+:SNP_MS_COUNT_W], SNP_MEAS_DEPTH));
+    if (dropped == 0) fail("meas: no record dropped");
+    apb.read_ok(SNP_REG_STATUS, word);
+    if (!word[SNP_ST_MEAS_OVERFLOW_BIT]) fail($sformatf("meas: STATUS %08h without MEAS_OVERFLOW", word));
+    apb.read_ok(SNP_REG_IRQ_STATUS, word);
+    if (!word[SNP_IRQ_MEAS_BIT]) fail($sformatf("meas: IRQ_STATUS %08h without MEAS", word));
+    if (irq !== 1'b1) fail("meas: irq pin low with IRQ_STATUS.MEAS set and unmasked");
+
+    // Kept records in slot order, each equal to the model's
+    last_slot = -1;
+    for (int number = 0; number < SNP_MEAS_DEPTH; number++) begin
+      read_meas(record);
+      if (!record[0][SNP_MEAS_VALID_BIT]) begin
+        fail($sformatf("meas: MEAS0 empty after %0d records", number));
+        break;
+      end
+      if (record[0][SNP_MEAS_TYPE_LSB+:SNP_MEAS_TYPE_W] != SNP_MEAS_TRACK)
+        fail($sformatf("meas: record %0d %s is not a tracking record", number, record_text(record)));
+      slot = int'(record[0][13:0]);
+      if (slot <= last_slot)
+        fail($sformatf("meas: record %0d of slot %0d after slot %0d", number, slot, last_slot));
+      last_slot = slot;
+      if (snp_model_top_next_meas(expected) != SNP_MODEL_OK)
+        fail($sformatf("meas: record %0d %s, model has no record", number, record_text(record)));
+      else if (record[0] != 32'(expected[0]) || record[1] != 32'(expected[1])
+               || record[2] != 32'(expected[2]) || record[3] != 32'(expected[3]))
+        fail($sformatf(
+             "meas: record %0d expected %s, seen %s",
+             number,
+             record_text('{32'(expected[0]), 32'(expected[1]), 32'(expected[2]), 32'(expected[3])}),
+             record_text(record)
+             ));
+    end
+    note($sformatf("meas: %0d records drained, last of slot %0d", SNP_MEAS_DEPTH, last_slot));
+
+    // Nothing left on either side
+    read_meas(record);
+    if (record[0][SNP_MEAS_VALID_BIT]) fail("meas: a record beyond the FIFO depth");
+    if (snp_model_top_next_meas(expected) == SNP_MODEL_OK)
+      fail("meas: the model holds a record beyond the FIFO depth");
   endtask
 
   // Soft reset in mid-search, then the jobs still ahead pushed again
