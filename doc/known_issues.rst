@@ -57,44 +57,31 @@ faults of the block against its specification, not of the model.
 
    * - Fault
      - Case
-   * - CFO sent with a search candidate
-     - snp_seq sends each candidate's own PSS CFO on ``seq_sss_cfo``, while
-       the microarchitecture page defines it as the loaded NCO CFO plus
-       4096 ``seq_sss_shift``. In ``top_search_clean_cfo`` (cell 17, 1,229
-       units sent) candidate 3 reports 1,431 against 1,229.
-   * - Candidates taken in the bursts of a search
-     - The search sequencer takes only candidates that are not busy, so a
-       candidate that snp_sss still works on is skipped for a burst, and
-       with ``BURSTS`` of 1 it takes the candidates again at a second
-       burst. The interface page transforms every candidate in every
-       burst and ends after ``BURSTS`` periods with transforms. In
-       ``top_search_pdsch`` the extra burst ends the search at sample
-       182,089, after the PDSCH job's ``T`` of 154,624, so the job is
-       rejected late and the test stops on its watchdog.
-   * - Search under clock gating
-     - With ``GATE_CFG.GATING`` toggled five times in mid-search
-       (``top_search_gating``) the search never ends: no record, no event,
-       ``CTRL`` reads busy and ``SEARCH_STATUS`` reads ``0x0F41``.
-   * - Tracked NCO offset one sample late
-     - snp_seq applies a tracked ``F`` one sample after the boundary, so the
-       NCO step from ``b`` to ``b + 1`` still uses the old increment, while
-       the front-end page makes the increment committed at ``b`` take that
-       step. Beats differ by one LSB from slot 2 of ``top_track_cfo_ramp``
-       and ``TRK_FREQ`` from slot 4.
-   * - Delay profile alias of the comb DMRS
-     - snp_chest streams the LS values of one port, four or six
-       subcarriers apart, so the profile repeats every 128 samples, while
-       snp_trk folds only bins 256 apart. The first-path search from -128
-       then takes the alias, and the timing loop steps ``D`` by -128 every
-       other slot (``top_track_sco``, ``top_track_timing_dmrs``). Block and
-       model agree.
-   * - Wiener sets against a timing offset
-     - snp_chest rotates the LS values by ``A`` alone, so a timing offset
-       puts the channel off center, and the narrow class 0 set, which is
-       also the reset class of ``CHEST_CFG``, then loses the edge
-       subcarriers. With ``TIMING`` at -6, ``top_timing_dmrs`` matches the
-       model beat for beat but has a BER of 4.4e-3 against its limit of
-       1e-3.
+   * - SSB jobs under clock gating
+     - With ``GATE_CFG.GATING`` set and DRX off, an SSB job never writes
+       its record or its event and ``CTRL`` stays busy
+       (``top_ssb_job_gating``: ``ssb_job.json`` with ``GATE_CFG`` 1, both
+       jobs transformed, no record 43,000 samples after the stimulus, model
+       record ``951022e1 00000400 0229002a 24d70088`` of job 5). Later jobs
+       are then rejected with no bank, so ``top_drx_schedule`` and
+       ``top_drx_ssb_only`` fail on it too.
+   * - Soft reset under clock gating
+     - With ``GATE_CFG.GATING`` set, DRX off and the block idle between two
+       PDSCH slots, a soft reset (``CTRL`` written 3 at sample 23,024 of
+       ``drx_pdsch_bursts.json``) stops the run on ``a_srst_gates`` of the
+       snp_seq checker, a gate closed around the soft reset, against the
+       rule that every gate is open from the cycle before ``seq_srst`` rises
+       to the cycle after it falls (``top_soft_reset_gating``). It also
+       stops ``top_drx_soft_reset``.
+   * - ``NCO_INC`` committed by software one sample late
+     - snp_seq sees only the active copy of ``NCO_INC``, which changes in the
+       cycle after the commit, so for a software write the NCO step from
+       ``b`` to ``b + 1`` still uses the old increment. The front-end page
+       and the model make the new one take that step. A probe of
+       ``top_nco_step`` shows the old increment at snp_fe in the cycle after
+       each of its three commits, and the test still passes, so no test
+       catches it. A tracked ``F`` is not affected. A fix needs the pending
+       copy from snp_csr in snp_seq.
 
 Design limits
 -------------
@@ -166,10 +153,33 @@ Design limits
      - A search request takes the smaller shift of the symbol records its
        window overlaps and the later record's gain tag, so the part of the
        window before an AGC step is scaled by the wrong gain.
-   * - First search table in the second burst's start cycle
-     - If ``pss_period_done`` comes in the cycle that marks the second burst,
-       the candidates are taken only at the third burst. Not covered by a
-       test.
+   * - Period of a search spent on the NCO load
+     - The first candidates are taken at the first burst after the NCO load
+       commits, so a search with ``BURSTS`` of ``n`` takes ``n + 2``
+       periods (120 ms at the reset values). SSBs received before the commit
+       cannot be corrected, because snp_fe derotates before the input
+       buffer.
+   * - Search period against the snp_sss time
+     - A request of a candidate waits while snp_sss reads its last burst. With
+       ``SEARCH_PERIOD`` below about 56,000 samples and four candidates, it
+       can wait longer than the input buffer holds the window. Not covered by
+       a top-level test.
+   * - Held takes of a short search period
+     - A take held behind open windows assumes that the candidate's windows of
+       two bursts do not overlap, which needs ``SEARCH_PERIOD`` above 2,700
+       samples. The hardware does not check it. The bound checker asserts it
+       (``a_held_windows_ahead``).
+   * - NCO load time in the model
+     - The model writes the NCO load at the burst that ends the first period,
+       the block when the table is final, up to 1,000 cycles later. A
+       boundary between the two, which needs a ``SEARCH_PERIOD`` that is not
+       a multiple of the slot, commits the load one slot earlier in the model,
+       and the first take can differ by a burst.
+   * - Early end against the model
+     - With ``MARGIN`` non-zero the block tests the lead when snp_sss has read
+       the last candidate, the model when its last window is in. A read that
+       ends after the next burst start lets the block take that burst, so its
+       search ends one burst after the model's. No test sets ``MARGIN``.
    * - Measurement FIFO in flops
      - The 32 x 128 FIFO costs 4,096 flops, because a macro needs a record
        split over four writes and an input buffer whose depth the record
@@ -184,6 +194,30 @@ Design limits
    * - Limits of a ``D`` change between slots
      - The change must stay within -547 to +475 samples per boundary. The
        hardware does not check it.
+   * - Sample-clock drift inside a slot
+     - ``D`` moves by whole samples at boundaries, and the time rule takes
+       a data symbol's estimate from the DMRS symbols at or before it, so
+       nothing corrects the delay that a sample-clock offset adds between a
+       DMRS symbol and a later data symbol. At 50 ppm the delay moves 0.027
+       samples per symbol. With DMRS in symbols 2 and 11, symbol 10 uses the
+       estimate of symbol 2 alone and is 0.22 samples off, a phase error of
+       0.40 rad on the outermost subcarriers. A fix needs a per-symbol phase
+       slope from the drift rate in the estimate path of snp_chest or in
+       snp_eq.
+   * - Delay range of the timing loop
+     - The profile of an LS comb repeats every 128 samples for type 1 and
+       85.3 samples for type 2, so snp_trk searches the first path from -64
+       to 63 and from -42 to 42 samples. A path outside that range, or a
+       channel longer than one period, is taken at its copy.
+   * - Timing margin of the Wiener sets
+     - Every set is designed for its delay spread plus 8 samples on either
+       side of the rotation point. On a channel exactly at the rotation
+       point this costs up to 1.9 dB of estimation error at 24 dB SNR
+       against the sets without the margin, by the mean squared error of the
+       design model over 25 RB in double precision. ``top_accuracy`` now
+       gives an EVM of -28.94 dB and ``top_accuracy_window`` -28.90 dB
+       (``make test``), against the -29.22 dB and -29.19 dB measured before
+       the margin.
 
 Search algorithm
 ----------------
@@ -225,10 +259,6 @@ bit-exact model (``make targets``).
        -6,558 against -6,144, outside the test's 410 units. The hypothesis
        is therefore chosen on the plain power, which reads -6,186, and the
        bias itself is not removed.
-   * - NCO commit in the first slot of the second period
-     - The best CFO of the first period commits at the next slot boundary,
-       so SSBs in the first slot of the second period are transformed with
-       the old increment (``top_search_nco_commit``).
    * - Found-bit factors
      - The factors ``K(B)`` of the found bit come from the statistics of
        1,008 noise metrics per candidate, not from trials. A true cell whose
@@ -248,34 +278,44 @@ Failing tests
      - Symbols 0 and 1 of the job are data symbols before its first DMRS
        symbol and miss the latency check (see above). Every beat is
        bit-exact.
-   * - ``top_timing_dmrs``
-     - Wiener sets against a timing offset (above).
    * - ``top_search_burst``, ``top_search_two_cells``,
+       ``top_search_pdsch``, ``top_search_gating``,
        ``top_search_trial_1``, ``top_search_trial_2``,
-       ``top_search_clean_cfo``
-     - CFO sent with a search candidate, and candidates taken in the bursts
-       of a search (above). Some records also differ by one in the
-       accumulated SSS metric with cell, timing and RSRP equal, which the
-       pages do not settle.
-   * - ``top_search_pdsch``
-     - Candidates taken in the bursts of a search (above).
-   * - ``top_search_gating``
-     - Search under clock gating (above).
-   * - ``top_search_nco_commit``
-     - NCO commit in the first slot of the second period, and the CFO sent
-       with a search candidate (above).
+       ``top_search_clean_cfo``, ``top_search_nco_commit``,
+       ``top_search_soft_reset_burst``
+     - Tracked NCO offset one sample late (above), through the search NCO
+       load. Every SSB of these tests is found and the search ends, but some
+       records differ from the model by one in the SSS metric or the SINR,
+       and the PDSCH beats after a search by one LSB.
    * - ``top_track_cfo_ramp``, ``top_track_cfo_ramp_random``
-     - Tracked NCO offset one sample late (above).
-   * - ``top_track_sco``, ``top_track_sco_long``,
-       ``top_track_timing_dmrs``, ``top_track_timing_dmrs_random``
-     - Delay profile alias of the comb DMRS (above). ``top_track_sco_long``
-       runs 200 slots in the long tier, outside CI.
+     - Every beat matches the model and ``NCO_INC + F`` ends 23.5 Hz from
+       the CFO, but 25,279 of 230,400 LLR signs are wrong (11.0 % against
+       the test's limit of 10 %). The errors fall in slots 0 to 6 (6,289,
+       6,295, 5,941, 4,082, 1,827, 837 and 8), while the loop pulls in the
+       1,500 Hz start with ``FREQ_KP`` 1 and its reports take effect two
+       slots late, and none fall after slot 6. The Wiener sets without the
+       timing margin give 25,317 errors on the same scene, so the limit is
+       missed by the acquisition of the scene, not by a fault found so far.
    * - ``top_track_drift_gap``
-     - R3 with the drift accumulator alone (the test does not enable DRX
-       sleep, so the block stays awake through the gap): 50 ppm over 28 idle slots, every
-       beat matches the model and ``G`` reaches -17 as expected, but the BER
-       is 5.2e-3 against the test's limit of 1e-3. Where the errors fall
-       has not been found.
+     - Sample-clock drift inside a slot (above). R3 with the drift
+       accumulator alone (the test leaves DRX sleep off, so the block stays awake
+       through the gap): 50 ppm over 28 idle slots. Every beat matches the
+       model, ``G`` ends at -17 and the drift rate at -214,547 against
+       -214,737, but 1,213 of 259,200 LLR signs are wrong (4.7e-3 against
+       the test's limit of 1e-3). Every error lies in symbols 8, 9 and 10
+       (64, 373 and 776 errors) and in resource blocks 0 to 4 and 21 to 24,
+       spread evenly over the job slots before and after the gap.
+   * - ``top_ssb_job_gating``
+     - SSB jobs under clock gating (above).
+   * - ``top_soft_reset_gating``
+     - Soft reset under clock gating (above).
+   * - ``top_drx_schedule``, ``top_drx_ssb_only``, ``top_drx_sleep_lead``,
+       ``top_drx_apb``, ``top_drx_soft_reset``, ``top_drx_hardware_reset``,
+       ``top_drx_drift``, ``top_drx_gate_switch``, ``top_drx_push_wake``
+     - DRX sleep is not built, so each fails at its first DRX register
+       write. ``top_drx_schedule`` and ``top_drx_ssb_only`` also need SSB
+       jobs to finish under clock gating, and ``top_drx_soft_reset`` a soft
+       reset under clock gating (above).
 
 Checks not met or not run
 -------------------------
@@ -292,7 +332,8 @@ Checks not met or not run
        65.5 % with a residual CFO under 2 % of a subcarrier spacing, against
        90 % for each (``make targets`` at commit 8dcc78a, on the bit-exact
        model, because 200 trials of four 20 ms bursts are far too slow on
-       the RTL). The first attempt measured 47.5 % and 45.0 %. Of the 53
+       the RTL), measured before the search sequencing took its first SSS
+       burst only after the NCO load commits. The first attempt measured 47.5 % and 45.0 %. Of the 53
        wrong answers, 43 have no record on a transmitted SSB (PSS detection
        in one period, above). :doc:`verification` breaks the misses down.
    * - Power
@@ -308,15 +349,49 @@ Checks not met or not run
        figures only after their changes, snp_csr has none, and the full top
        level was not synthesized again.
    * - Full-size synthesis
-     - The last ``make synth`` of the whole ``snp_top`` predates the search
-       and tracking units: 880,603 cells and 16.3 mm2, with -14.58 ns at the
-       slow corner before fanout buffering.
+     - ``make synth`` of the whole ``snp_top`` at commit 47d7c66, before
+       DRX sleep and the later fixes: 1,453,725 cells (756,071 of them
+       synthesis buffers), 78,664 registers and 23.6 mm2, with -19.83 ns
+       at the slow corner and -2.95 ns at the fast corner before fanout
+       buffering. The top level cannot be placed by the flow, so no placed
+       figure of the whole block exists. The fast-corner failure is the
+       unbuffered ``apb_paddr`` fanout into the measurement FIFO read mux
+       of snp_csr (see ``syn/README.rst``).
    * - Area
      - snp_chest grew to 7.56 mm2 at synthesis with the tracking record and
        its register copies, and snp_eq shrank by 7 of 54 multipliers (see
        :doc:`microarch`). Multipliers used once per DMRS symbol or page in
        snp_chest and the energy and product multipliers of snp_sss are idle
        most of the time and are not shared yet.
+   * - Front end across DRX sleep
+     - The pages do not say what the DC, IQ and AGC loops and the NCO phase
+       of snp_fe do while its clock is gated in sleep. The DRX scenes keep
+       the front end without state, so no test covers it, and the model
+       runs the front end on every sample.
+   * - Fall into DRX sleep
+     - The interface page asks that the measurement loops have nothing
+       pending. The model reads this as no tracking report held or still due
+       for a job slot, which puts the fall on the first sample after the
+       boundary that starts slot ``n + 2`` of the last job slot ``n``, and
+       the tests allow the block 4 samples more. A block that reads it
+       otherwise fails every DRX test at the first fall.
+   * - Wake causes
+     - A clear of ``GATE_CFG.GATING`` in sleep is not among the wake causes
+       of the interface page. The model wakes on it, and no test clears it
+       in sleep. The DRX sleep section says that ``DRX_STATUS`` counts the
+       samples asleep, while the register map gives that count to
+       ``DRX_SLEPT`` and ``ASLEEP`` to ``DRX_STATUS``. The tests follow the
+       register map.
+   * - ``apb_pready`` in DRX sleep
+     - The gated clocks are not visible from the ports, so the tests check
+       that every access in and around a sleep completes with the right
+       data and no ``PSLVERR``, and report the cycles beyond one wait
+       state, but cannot show that ``apb_pready`` rose only once the clocks
+       ran.
+   * - PBCH beats of SSB jobs in DRX scenes
+     - Neither the block nor the model sends them yet, so
+       ``top_drx_schedule`` and ``top_drx_ssb_only`` compare the SSB records
+       only.
    * - ``make coverage``
      - Run to completion on the 258 must-pass tests outside the long tier,
        and failed. The RTL line figure is 78.6 % against 90 %, because

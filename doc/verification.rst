@@ -250,13 +250,13 @@ the expected record and the record seen. The hardware reset is followed by
 a ``SEARCH_CFG`` read in its first cycle.
 
 The tests use a ``SEARCH_PERIOD`` of 8 ms (61,440 samples) with the cell's
-burst period set to match, to keep simulated time short. The bursts sit in
-slots 2 and 3 of each period, after the slot boundary at which the NCO load
-of the first period commits. The SSS work of four candidates (about 6.8 ms)
-then starts about 2 ms into the period, so the last candidates are still
-served when the next burst comes. The model serves every candidate at once,
-so it takes every candidate at every burst as the interface page does, and
-a shorter period would only make the block skip more of them.
+burst period set to match, to keep simulated time short. The first
+candidates are taken at burst 2, after the NCO load of the first period has
+committed, so a search with ``BURSTS`` of ``n`` runs ``n + 2`` periods. The
+SSS work of four candidates (about 6.8 ms) fits inside one period. The model
+serves every candidate at once and holds a take behind windows that are
+still open, as the block does, so both transform every candidate in every
+taken burst.
 
 .. list-table::
    :header-rows: 1
@@ -282,13 +282,18 @@ a shorter period would only make the block skip more of them.
        because the NCO keeps the PSS estimate of the search, about 0.03
        subcarrier spacings off.
    * - ``top_search_soft_reset``
-     - A soft reset during the second burst of that schedule. The block
-       must be idle (``CTRL`` 1, no search running, queue empty, no record),
-       an access in the first cycle after the soft reset behaves normally,
-       and the PDSCH pushed again is bit-exact.
+     - A soft reset in the period in which the NCO load commits, with the
+       PDSCH in slot 20 (``search_soft_reset.json``). The block must be idle
+       (``CTRL`` 1, no search running, queue empty, no record), an access in
+       the first cycle after the soft reset behaves normally, and the PDSCH
+       pushed again is bit-exact.
+   * - ``top_search_soft_reset_burst``
+     - The same checks with the soft reset during the first transformed
+       burst of the ``top_search_pdsch`` schedule.
    * - ``top_search_gating``
-     - ``GATE_CFG.GATING`` set and cleared five times during a search, with
-       records bit-exact and all four SSBs found.
+     - ``GATE_CFG.GATING`` set and cleared nine times during a search, once
+       while SSB symbols are transformed, with records bit-exact and all
+       four SSBs found.
    * - ``top_search_trial_1``, ``top_search_trial_2``
      - The first two trials of the cell-search target at -6 dB, shortened
        to 8 ms periods and two SSS bursts, bit-exact against the model.
@@ -297,11 +302,14 @@ a shorter period would only make the block skip more of them.
        within 2 % of a subcarrier spacing.
    * - ``top_search_nco_commit``
      - The same cell with its bursts in the slot that starts each period,
-       before the NCO load commits. Known failure, see :doc:`known_issues`.
+       where the SSBs of the second period's first slot come before the NCO
+       load commits. All
+       four SSBs are found with the CFO within 5 % of a subcarrier spacing.
 
 ``top_ssb_job`` and ``top_search_soft_reset`` are must-pass. The other
-search tests are registered as known failures, with the block faults that
-they show listed in :doc:`known_issues`.
+search tests end normally, and those with a truth check find every SSB, but
+they are registered as known failures, because the search NCO load reaches
+snp_fe one sample late (see :doc:`known_issues`).
 
 Cell-search target
 ~~~~~~~~~~~~~~~~~~
@@ -314,8 +322,9 @@ trial draws from its seed (1 to 200) a cell identity, a CFO uniform in
 ±2.5 subcarrier spacings, a start of the burst set within the first period
 and one of the three profiles (static, no Doppler), at -6 dB SNR per
 antenna, with the upconversion phase at 2,140 MHz. The search runs with the
-reset values of ``THRESHOLD`` and ``MARGIN`` for one detection period and
-three SSS periods, which is four bursts. The record with the largest
+reset values of ``THRESHOLD`` and ``MARGIN`` for one detection period, the
+period in which the NCO load commits and two SSS periods, which is four
+bursts. The record with the largest
 accumulated SSS metric is the search's answer. A trial is correct when that
 record has its found bit set and names the identity, SSB index and
 half-frame of an SSB transmitted within 16 samples of its word 1, and its
@@ -344,8 +353,9 @@ SSB, the right cell without the found bit, the fine CFO wrap).
      - 65.5 %
      - 45.0 %
 
-The measured column is the run at commit 8dcc78a, which took 1,368 s with
-two jobs on a loaded machine. The first attempt's column is the run before
+The measured column is the run at commit 8dcc78a, before the search
+sequencing took its first SSS burst only after the NCO load commits, which
+took 1,368 s with two jobs on a loaded machine. The first attempt's column is the run before
 the replacement margin, the half-spacing power, the magnitude SSS metric
 and the found-bit factors. The target is still missed, and the model follows
 the snp_pss and snp_sss pages, so the misses are the algorithm's. Of the 53
@@ -401,6 +411,154 @@ and elab together. It holds one test:
 The other targets that are run by hand and not by CI are ``make coverage``,
 ``make formal``, ``make sweep``, ``make targets`` and the synthesis and
 power targets.
+DRX sleep tests
+~~~~~~~~~~~~~~~
+
+The DRX tests run ``+test=drx`` on scenes in ``dv/tests/cases/drx_*.json``.
+The job-level model follows the sleep and wake rules of the interface page
+sample by sample (see ``dv/model/README.rst``), and the testbench follows
+every sleep of the model on the block through the registers alone. From the
+model's fall it reads ``DRX_STATUS`` back to back until the block reads
+asleep, and ``DRX_SLEPT`` then gives the sample at which the block fell
+asleep. That sample must lie from one sample before to 4 samples after the
+model's, because the block decides per cycle once its units are idle. The
+wake must come within one sample of the model's, which is the head job's
+``T + D - LEAD`` less the largest of the four unit leads, or the sample of a
+push. ``DRX_SLEPT`` read after the wake must equal the samples from the
+block's fall to the model's wake within one sample, plus one for each wake
+that fell asleep again at the same count (a push of a distant job, a soft
+reset). Every 2,048 samples inside a sleep both registers are read again,
+and ``G`` of ``TRK_TIMING`` is compared with the model at each fall and
+wake. After a wake by the head job, the snp_fe and snp_fft gates, seen by
+the gate monitor bound into snp_seq, must have stayed closed from the fall
+and first opened within a sample of their own lead (``DRX_LEAD0``) before
+the dispatch. The snp_pss and snp_trk leads are not checked, because the gate
+monitor sees only the eight gates it already watched. Beats, records
+and events are compared with the model as in the other tests, and a test
+fails if fewer sleeps than it names were checked.
+
+Every scene sets ``GATE_CFG.GATING``, ``DRX_SLEEP.LEAD`` 2,048, unit leads
+of 1,100 (snp_fe), 600 (snp_fft), 0 (snp_pss) and 300 (snp_trk) samples and
+``WAKE_LEAD`` 256, and sets ``DRX_CFG.ENABLE`` 900 samples before the origin,
+after the setup pushes. The front end is kept without state (DC removal, IQ
+correction, AGC, the frequency loop and ``NCO_INC`` at zero), because the
+pages do not say what its loops and the NCO phase do while snp_fe is gated
+in sleep. A sleep then leaves no trace in the samples, and the model can run
+the front end on every sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Test
+     - What it checks
+   * - ``top_drx_schedule``
+     - SSB jobs of cell 737 in slots 0, 5 and 10, with the SSB period
+       shortened from 20 to 5 slots, and a sleep between the bursts. Every
+       SSB record bit-exact. The model and the block send no PBCH beats yet,
+       so none are compared.
+   * - ``top_drx_ssb_only``
+     - R6. SSB jobs in slots 0, 1, 5 and 6. The block stays awake from slot
+       0 to 1, where the next job is within ``DRX_SLEEP.LEAD``, and sleeps
+       from 1 to 5. The gate monitor fails the run if the input buffer
+       sleeps while a request is inside the FFT, and the buffer must have
+       slept once.
+   * - ``top_drx_sleep_lead``
+     - PDSCH jobs in slots 0, 4 and 8 with ``DRX_SLEEP.LEAD`` 20,000, more
+       than either gap, so the block must never sleep and ``DRX_SLEPT``
+       stays zero.
+   * - ``top_drx_apb``
+     - The same jobs with ``LEAD`` 2,048, and accesses back to back for 40
+       samples across the first fall and the first wake: a write of
+       ``IRQ_MASK``, its read back and a read of ``DRX_STATUS``. Because
+       they leave no idle cycle, one of them is in its access phase in the
+       cycle the block falls asleep, in the first cycle of sleep and while
+       it wakes. Each must complete with the data written and no
+       ``PSLVERR``, and the train must see the fall and the wake. Cycles
+       beyond one wait state are reported.
+   * - ``top_drx_soft_reset``
+     - A soft reset in the first sleep, accesses in the first cycle after
+       it, ``DRX_CFG`` kept and the queue empty. The later jobs are pushed
+       again, each push wakes the block, which falls asleep again, and they
+       run bit-exact.
+   * - ``top_drx_hardware_reset``
+     - A hardware reset in the first sleep, a write and read of
+       ``DRX_SLEEP`` in the first cycle after it, the DRX registers at
+       their reset values, then the whole scene again from the new counter
+       origin.
+   * - ``top_drx_drift``
+     - R3. A sample-clock offset of -810 ppm, PDSCH jobs in slots 0 to 5
+       (``SCO`` loop, ``SCO_K`` 1) and 23 and 24 in class INTERPOLATE, and a
+       sleep of about 121,500 samples between. The drift of 98 samples that
+       5 ppm gives over 2.56 s is reached here by a larger offset over a
+       shorter sleep, because no register presets the drift accumulator.
+       ``G`` must equal the model's at the fall and the wake and move
+       across the sleep within 5 samples of the offset's drift over the
+       boundaries it spans (the loop learns 783 of the 810 ppm).
+       ``TRK_FREQ``, ``TRK_SCO`` and ``TRK_TIMING`` must equal the model's
+       in every slot, and the first job after the wake must dispatch on
+       time and match the model beat for beat. At this offset subcarrier
+       150 is shifted by 0.12 subcarrier spacings and the windows trail the
+       cell by the loop's learning lag, so most LLRs are wrong and the BER
+       is not checked.
+   * - ``top_drx_gate_switch``
+     - ``GATING`` cleared and set again with a request inside the FFT (set
+       at the edge a window completes and 40 and 100 cycles later) in slot
+       0, and again in slot 4 after a sleep, with every beat bit-exact.
+   * - ``top_drx_push_wake``
+     - A PDSCH job pushed 700 samples before its ``T`` into a sleep with an
+       empty queue, so the push wakes the block and the job dispatches at
+       ``T - 256`` and runs bit-exact. A second job pushed 10,000 samples
+       before its ``T`` wakes the next sleep briefly, and the block sleeps
+       on to that job's wake.
+   * - ``top_ssb_job_gating``
+     - ``top_ssb_job`` with ``GATING`` set and DRX off. Known failure, see
+       :doc:`known_issues`.
+   * - ``top_soft_reset_gating``
+     - The soft reset of ``top_drx_soft_reset`` with ``GATING`` set and DRX
+       off. Known failure, see :doc:`known_issues`.
+
+``+drx_off=1`` runs a DRX test with the DRX registers left out of the setup
+and the sleep checks off, which checks the rest of the scene on a block
+without DRX sleep. ``+drx_loopback=1`` also keeps the DRX registers away
+from the block, but the testbench then reads ``DRX_STATUS`` and
+``DRX_SLEPT`` from the model, so the sleep checks run against the model's
+own sleeps and show that the checks hold for a block that follows the rules
+exactly (the gate leads are not checked then). The table gives the results
+on the RTL before DRX sleep was built, where every DRX register answers
+``PSLVERR``. The ``+drx_off=1`` and ``+drx_loopback=1`` runs were made by
+hand and are not registered. With ``+drx_loopback=1``, ``top_drx_sleep_lead``,
+``top_drx_apb``, ``top_drx_hardware_reset``, ``top_drx_gate_switch``,
+``top_drx_drift`` and ``top_drx_push_wake`` pass, and the others fail as in
+the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 30 42
+
+   * - Test
+     - As registered
+     - With ``+drx_off=1``
+   * - ``top_drx_schedule``
+     - Fails at the first DRX write
+     - Fails, SSB jobs under clock gating. With ``GATE_CFG`` 0 as well,
+       passes with all three records bit-exact.
+   * - ``top_drx_ssb_only``
+     - Fails at the first DRX write
+     - Fails, SSB jobs under clock gating. With ``GATE_CFG`` 0 as well,
+       passes with all four records bit-exact.
+   * - ``top_drx_sleep_lead``, ``top_drx_apb``, ``top_drx_hardware_reset``,
+       ``top_drx_gate_switch``, ``top_drx_push_wake``
+     - Fail at the first DRX write
+     - Pass, every beat bit-exact.
+   * - ``top_drx_drift``
+     - Fails at the first DRX write
+     - Passes, 28,800 beats bit-exact and the loop registers equal to the
+       model's in all 25 slots. No sleep, so the drift across it is not
+       measured.
+   * - ``top_drx_soft_reset``
+     - Fails at the first DRX write
+     - Stops on ``a_srst_gates``, soft reset under clock gating.
 
 Formal checks and mutants
 -------------------------
