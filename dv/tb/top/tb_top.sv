@@ -1691,8 +1691,8 @@ module tb_top;
 
   // Measurement FIFO left unread until it overflows, then drained against the model
   task automatic check_meas_overflow();
-    bit [31:0] record  [4];
-    int        expected[4];
+    bit [31:0] record     [4];
+    int        expected   [4];
     bit [31:0] word;
     int        model_word;
     int        dropped;
@@ -1704,13 +1704,18 @@ module tb_top;
     void'(snp_model_top_reg_read(int'(SNP_REG_MEAS_STATUS), model_word));
     dropped = int'(word[SNP_MS_DROPPED_LSB+:SNP_MS_DROPPED_W]);
     note($sformatf("meas: MEAS_STATUS %08h, model %08h, %0d dropped", word, model_word, dropped));
-    if (word != 32'(model_word)) fail($sformatf("meas: MEAS_STATUS %08h, model %08h", word, model_word));
+    if (word != 32'(model_word))
+      fail($sformatf("meas: MEAS_STATUS %08h, model %08h", word, model_word));
     if (word[SNP_MS_COUNT_LSB+:SNP_MS_COUNT_W] != SNP_MS_COUNT_W'(SNP_MEAS_DEPTH))
-      fail($sformatf("meas: %0d records held, expected a full FIFO of %0d",
-                     word[SNP_MS_COUNT_LSB+:SNP_MS_COUNT_W], SNP_MEAS_DEPTH));
+      fail($sformatf(
+           "meas: %0d records held, expected a full FIFO of %0d",
+           word[SNP_MS_COUNT_LSB+:SNP_MS_COUNT_W],
+           SNP_MEAS_DEPTH
+           ));
     if (dropped == 0) fail("meas: no record dropped");
     apb.read_ok(SNP_REG_STATUS, word);
-    if (!word[SNP_ST_MEAS_OVERFLOW_BIT]) fail($sformatf("meas: STATUS %08h without MEAS_OVERFLOW", word));
+    if (!word[SNP_ST_MEAS_OVERFLOW_BIT])
+      fail($sformatf("meas: STATUS %08h without MEAS_OVERFLOW", word));
     apb.read_ok(SNP_REG_IRQ_STATUS, word);
     if (!word[SNP_IRQ_MEAS_BIT]) fail($sformatf("meas: IRQ_STATUS %08h without MEAS", word));
     if (irq !== 1'b1) fail("meas: irq pin low with IRQ_STATUS.MEAS set and unmasked");
@@ -1724,7 +1729,8 @@ module tb_top;
         break;
       end
       if (record[0][SNP_MEAS_TYPE_LSB+:SNP_MEAS_TYPE_W] != SNP_MEAS_TRACK)
-        fail($sformatf("meas: record %0d %s is not a tracking record", number, record_text(record)));
+        fail($sformatf("meas: record %0d %s is not a tracking record", number, record_text(record)
+             ));
       slot = int'(record[0][13:0]);
       if (slot <= last_slot)
         fail($sformatf("meas: record %0d of slot %0d after slot %0d", number, slot, last_slot));
@@ -1736,8 +1742,12 @@ module tb_top;
         fail($sformatf(
              "meas: record %0d expected %s, seen %s",
              number,
-             record_text('{32'(expected[0]), 32'(expected[1]), 32'(expected[2]), 32'(expected[3])}),
-             record_text(record)
+             record_text(
+                 '{32'(expected[0]), 32'(expected[1]), 32'(expected[2]), 32'(expected[3])}
+             ),
+             record_text(
+                 record
+             )
              ));
     end
     note($sformatf("meas: %0d records drained, last of slot %0d", SNP_MEAS_DEPTH, last_slot));
