@@ -393,18 +393,28 @@ Checks not met or not run
        ``top_drx_schedule`` and ``top_drx_ssb_only`` compare the SSB records
        only.
    * - ``make coverage``
-     - Run to completion on the 258 must-pass tests outside the long tier,
-       and failed. The RTL line figure is 78.6 % against 90 %, because
-       most entries of the generated tables ``snp_chest_coef.v``,
-       ``snp_chest_interp.v`` and ``snp_chest_mean.v`` are never indexed by
-       a test. The cover points ``c_pss_replace``,
-       ``c_sss_stale_dropped``, ``c_trk_report_freq``,
-       ``c_trk_report_timing`` and ``c_meas_overflow`` are never reached
-       by a passing test (reasons in :doc:`verification`).
-   * - Test stage time
-     - Not timed again after ``top_track_sco_long`` moved to the long tier
-       and the runner began to start the longest tests first, because the
-       whole suite was run only once, for coverage.
+     - Failed in the one measured run only because the eight ``top_drx_*``
+       must-pass tests failed: 98.5 % of lines and 98.6 % of branches with
+       the exclusions, 79.2 % of lines with the generated snp_chest tables
+       counted.
+   * - Cover points ``c_pss_replace`` and ``c_trk_report_freq``
+     - Reached only by the known failures ``top_search_trial_1`` and
+       ``top_track_cfo_ramp``, whose coverage data is not merged. Both are
+       listed in ``dv/coverage/known_misses``, which ``make coverage``
+       prints.
+   * - CI time
+     - The half-hour aim was not met in the one ``.ci/run`` measured on the
+       loaded host. The test stage alone took 51 minutes, and the run
+       stopped there on the DRX tests below, so the mutants were not run
+       (see :doc:`verification`, CI time).
+   * - ``top_drx_*`` registered as must-pass
+     - ``top_drx_schedule``, ``top_drx_ssb_only``, ``top_drx_apb``,
+       ``top_drx_soft_reset``, ``top_drx_hardware_reset``,
+       ``top_drx_drift``, ``top_drx_gate_switch`` and ``top_drx_push_wake``
+       are must-pass in ``dv/tb/top/tests.tsv`` but failed in the CI run,
+       because the block never reports ``DRX_STATUS.ASLEEP``. DRX sleep is
+       not built (see above), so ``make test`` and CI fail until it is or
+       until the tests are registered as known failures.
    * - ``make pnr``, gate-level reset check
      - Not run to completion, so no routed timing and no netlist simulation
        from X is claimed.

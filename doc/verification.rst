@@ -24,6 +24,8 @@ state (``--x-assign unique --x-initial unique`` and
 fails the test. ``make test`` runs every registered test outside the long
 tier (see `Long tests`_) and closes with ``N passed, N failed``. A test
 registered as a known failure is still run and is listed as ``XFAIL``.
+``make test COVERAGE=1`` runs the same tests with coverage collection on
+(see `Coverage`_).
 
 Channel profiles
 ----------------
@@ -393,8 +395,8 @@ long test has its own time-out of 3,600 s (``--long-timeout`` or
 ``python3 scripts/run_tests.py top_track_sco_long``, runs with the long
 time-out too, and ``--all`` runs both tiers.
 
-The long tier is outside CI, because CI aims at ten minutes for lint, test
-and elab together. It holds one test:
+The long tier is outside CI, because the whole CI run aims at half an hour.
+It holds one test:
 
 .. list-table::
    :header-rows: 1
@@ -405,12 +407,13 @@ and elab together. It holds one test:
      - Reason
    * - ``top_track_sco_long``
      - about 30 minutes
-     - 200 slots of drift, three times the ten-minute aim on its own.
+     - 200 slots of drift, as long as the whole CI run on its own.
        ``top_track_sco`` runs the same scene for 40 slots in CI.
 
-The other targets that are run by hand and not by CI are ``make coverage``,
-``make formal``, ``make sweep``, ``make targets`` and the synthesis and
-power targets.
+The other targets that are run by hand and not by CI are ``make sweep``,
+``make targets``, ``make mutants-equiv`` and the synthesis and power
+targets.
+
 DRX sleep tests
 ~~~~~~~~~~~~~~~
 
@@ -564,9 +567,13 @@ Formal checks and mutants
 -------------------------
 
 ``make formal`` runs the SymbiYosys properties of ``dv/formal``, listed with
-their results in ``dv/formal/README.rst``. All 53 properties on the gate
-control (the snp_pss, snp_sss and snp_trk gates included), the job queue,
-the output packets and the common FIFO pass without a depth bound.
+their results in ``dv/formal/README.rst``, on a quarter of the cores by
+default (``FORMAL_JOBS=<n>`` to change it). It ends with one line that
+counts the properties proved without a bound, proved to a depth (with the
+depths), failed and undecided, and it fails on any failed or undecided
+property, a time-out included. Every property of the gate control (the
+snp_pss, snp_sss and snp_trk gates included), the job queue, the output
+packets and the common FIFO is proved without a depth bound.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the tests named in that row. ``make mutants ROWS="M034
@@ -594,94 +601,98 @@ by the bit-exact ``sss_*_model`` tests.
 Coverage
 --------
 
-``make coverage`` rebuilds the must-pass tests outside the long tier with
-line and branch coverage, merges the data of the passing runs and checks the
-cover points of ``dv/coverage/snp_cover.sv``. Known failures are left out
-because their data would not be merged, and the long tier because it alone
-would take the run far past an hour and a half at two jobs.
-``make coverage-units`` and ``make coverage-top`` run the same in two parts
-that keep each other's data. Its figures, exclusions, uncovered lines and
-the tests that reach each cover point are in ``dv/coverage/README.rst``.
-Coverage is not part of CI.
+``make test COVERAGE=1`` builds and runs the suite once with line, branch
+and cover-point coverage, and ``make coverage`` then merges the data of the
+passing must-pass runs and checks it against 90 % of the RTL's lines and
+branches, the exclusions and the cover points, without running any test.
+Known failures run and report ``XFAIL`` as usual, and their data is not
+merged. The rules of the check, the exclusions with their reasons, the cost
+of collecting coverage and the full figures are in
+``dv/coverage/README.rst``.
 
-The last run took 65 minutes at two jobs on the integrated tree, with all
-258 tests passing. It fails on two counts. The whole-RTL line figure is
-78.6 % against 90 %, because 755 of the 792 uncovered line points are
-entries of three generated tables of snp_chest that the tested layouts and
-classes never index. Branches reach 98.3 %. Five cover points are never
-reached:
+``make coverage`` on the data of the CI test stage of 2026-12-20 (see `CI
+time`_) merged 284 passing must-pass runs. With the exclusions applied, the
+RTL reaches 98.5 % of its line points (2,502 of 2,541) and 98.6 % of its
+branches (2,140 of 2,170). Without any exclusion the line figure is 79.2 %
+(2,985 of 3,770), because 1,207 line points are entries of the generated
+tables ``snp_chest_coef.v``, ``snp_chest_interp.v`` and
+``snp_chest_mean.v``. The check failed only because the eight ``top_drx_*``
+must-pass tests failed. 40 of the 42 cover points were reached.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Cover point
-     - Reason
-   * - ``c_pss_replace``
-     - No must-pass test reaches it. The known failure
-       ``top_search_trial_1`` reaches it 4 times when run with coverage,
-       but its data is not merged.
-   * - ``c_sss_stale_dropped``
-     - No must-pass test reaches it, nor do ``top_search_burst`` and
-       ``top_search_trial_1``, the two search known failures that were
-       run with coverage.
-   * - ``c_trk_report_freq``
-     - Reached only by the known failure ``top_track_cfo_ramp`` (15
-       times). No must-pass test turns the frequency loop on.
-   * - ``c_trk_report_timing``
-     - Reached only by the known failure ``top_track_timing_dmrs`` (7
-       times). No must-pass test turns the timing loop on.
-   * - ``c_meas_overflow``
-     - No must-pass test fills the 32-record measurement FIFO.
-
-The other 37 cover points are reached, among them ``c_fft_overrun`` by
-``top_fft_overrun_forced``, ``c_search_burst`` by
-``top_search_soft_reset``, ``c_ssb_record`` by ``top_ssb_job`` and
-``c_trk_report_sco`` by ``top_track_sco_only`` and
-``top_track_sco_only_random``.
+Two cover points that no passing test reached are now reached.
+``c_sss_stale_dropped`` moved into ``snp_cover_sss.sv``, which is bound to
+snp_sss_ctl, so the unit tests count: ``sss_stale`` reaches it once and
+``sss_pbch`` four times. ``top_meas_overflow`` (new) lets 39 tracking
+records of ``track_sco_only.json`` with ``TRK_CFG.RECORD`` set fill the
+32-record measurement FIFO unread. It then checks ``MEAS_STATUS`` (32 held, 7
+dropped) against the model, ``STATUS.MEAS_OVERFLOW``, ``IRQ_STATUS.MEAS``
+and the ``irq`` pin, and drains the 32 kept records in slot order, each equal
+to the model's. It passed with coverage on, reaching ``c_meas_overflow``
+7 times. ``c_trk_report_timing`` was reached 60 times by four must-pass
+tests, ``top_track_sco`` and ``top_track_timing_dmrs`` among them. ``c_pss_replace`` and ``c_trk_report_freq`` are
+reached only by the known failures ``top_search_trial_1`` and
+``top_track_cfo_ramp`` and are listed in ``dv/coverage/known_misses``.
 
 CI time
 -------
 
-``.ci/run`` installs the packages, checks the tools and then runs ``make
-lint``, ``make test``, ``make elab`` and ``make mutants`` in that order. It
-stops at the first stage that fails and prints the elapsed time at the start
-of each stage. The aim for lint, test and elab together is ten minutes.
+``.ci/run`` installs the packages, checks the tools and then runs the
+stages below, cheapest first, so a lint or elaboration error stops the run
+within two minutes. The proofs start in the background as the test stage
+starts, on two solver processes, and the test stage takes the other six
+cores (``JOBS=6``, three builds of two compile jobs at a time and up to six
+runs). The run waits for the proofs after the test stage, then checks the
+coverage and runs the mutants. It stops at the first stage that fails,
+ends the proofs if they still run, and prints the time of every stage that
+ran. The aim for the whole run is half an hour.
 
-The stage times below come from one ``.ci/run`` in a fresh clone with an
-empty ``HOME``, on the eight-core host while a layout run shared it.
-The runner printed the split of the test stage.
+The figures below come from one ``.ci/run`` started at 22:01 UTC on
+2026-12-20 in the working tree just after a merge of the main line, with an
+empty ``HOME`` and with the build folder, the object cache and the stimulus
+cache emptied first. Other test, synthesis and layout runs loaded the
+eight-core host to a load average of 22 to 25 throughout, so every figure is
+far above what the same run takes on an idle host.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 16 70
+   :widths: 22 14 64
 
    * - Stage
      - Wall time
      - Result
-   * - lint
-     - 31 s
-     - pass, 21 tops
-   * - test
-     - 1,419 s
-     - 262 passed, 0 failed, 18 known failures. Builds took 447 s wall
-       (1,340 s summed, longest ``tb_eq`` at 413 s) and the runs 4,947 s
-       summed. ``top_track_sco_long``, a known failure that needs about 30
-       minutes, ends at the 900 s time-out and alone keeps the stage past
-       ten minutes.
-   * - elab
-     - 28 s
+   * - ``make lint``
+     - 46 s
      - pass
-   * - mutants
-     - 830 s
-     - 28 killed, 6 equivalent, 2 survived (both waived), with the baseline
-       taken from the test stage
+   * - ``make elab``
+     - 42 s
+     - pass
+   * - ``make test COVERAGE=1 JOBS=6``
+     - 3,084 s
+     - 290 passed, 8 failed (the ``top_drx_*`` tests, see
+       :doc:`known_issues`), 11 ``XFAIL``, 4 ``XPASS``, the long tier left
+       out. Builds took 3,062 s wall and 8,288 s summed, the longest
+       ``tb_eq`` at 2,324 s, ``tb_seq`` at 1,825 s and ``tb_top`` at
+       1,106 s, and the runs 8,017 s summed.
+   * - ``make formal FORMAL_JOBS=2``, beside the test stage
+     - 1,119 s
+     - 64 proved without a bound, 0 bounded, 0 failed, 0 undecided
+   * - ``make coverage``
+     - 30 s
+     - Run by hand after the stopped run, on its data. Failed on the eight
+       failing must-pass tests alone: 98.5 % of lines and 98.6 % of
+       branches, 40 of 42 cover points reached and the other two listed as
+       known misses.
+   * - ``make mutants``
+     - not run
+     - The run stopped at the failed test stage. Its last figure, 830 s
+       before the coverage stage existed, is not measured again.
 
-``top_track_sco_long`` has since moved to the long tier,
-``top_fft_overrun_forced`` passes, and the runner starts the longest tests
-first. ``make test`` now runs 279 tests, 263 of them must-pass and 16 known
-failures. The stage has not been timed again since these changes, so no
-figure after them is given here.
+The run misses the half-hour aim on this host by far. The test stage alone
+took 51 minutes, and the Verilator builds set its length. The coverage
+builds of ``tb_grid`` and ``tb_sss`` took 165 s and 136 s at a load of
+about 20, and the same builds took 298 s and 426 s in this run, so the
+shared host, not the coverage flags, is the main cost. Formal fits beside
+the test stage with time to spare.
 
 A mutant row spends most of its time building the testbench again in its
 copy of the tree. Measured row by row on two cores of the loaded host, a row
