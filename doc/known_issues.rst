@@ -19,28 +19,6 @@ Features not yet built
      - Not supported. PDCCH and PDSCH DMRS are always counted from common
        resource block 0.
 
-Design faults found by the top-level tests
-------------------------------------------
-
-Each of these makes a registered test fail (see `Failing tests`_). They are
-faults of the block against its specification, not of the model.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Fault
-     - Case
-   * - ``NCO_INC`` committed by software one sample late
-     - snp_seq sees only the active copy of ``NCO_INC``, which changes in the
-       cycle after the commit, so for a software write the NCO step from
-       ``b`` to ``b + 1`` still uses the old increment. The front-end page
-       and the model make the new one take that step. A probe of
-       ``top_nco_step`` shows the old increment at snp_fe in the cycle after
-       each of its three commits, and the test still passes, so no test
-       catches it. A tracked ``F`` is not affected. A fix needs the pending
-       copy from snp_csr in snp_seq.
-
 Design limits
 -------------
 
@@ -240,24 +218,6 @@ Failing tests
      - Symbols 0 and 1 of the job are data symbols before its first DMRS
        symbol and miss the latency check (see above). Every beat is
        bit-exact.
-   * - ``top_search_burst``, ``top_search_two_cells``,
-       ``top_search_pdsch``, ``top_search_gating``,
-       ``top_search_trial_1``, ``top_search_trial_2``,
-       ``top_search_clean_cfo``
-     - Tracked NCO offset one sample late (above), through the search NCO
-       load. Every SSB of these tests is found and the search ends, but some
-       records differ from the model by one in the SSS metric, the SINR or
-       the CFO, and the PDSCH beats after a search by one LSB.
-   * - ``top_search_nco_commit``
-     - The search has ``BURSTS`` of 1, so the period in which the NCO load
-       commits is the only one taken, and SSBs 0 and 1 lie before the
-       commit. Two records are written against the four the test expects.
-       Both also differ from the model by one (NCO offset above).
-   * - ``top_search_soft_reset_burst``
-     - The soft reset was placed in the first transformed burst of a search
-       with ``BURSTS`` of 1. That search now takes all four candidates in
-       the commit period and has ended before the soft reset, so both jobs
-       finish. The PDSCH beats also differ by one LSB (NCO offset above).
    * - ``top_track_cfo_ramp``, ``top_track_cfo_ramp_random``
      - Every beat matches the model and ``NCO_INC + F`` ends 23.5 Hz from
        the CFO, but 25,279 of 230,400 LLR signs are wrong (11.0 % against

@@ -306,8 +306,9 @@ taken burst.
        the first cycle after the soft reset behaves normally, and the PDSCH
        pushed again is bit-exact.
    * - ``top_search_soft_reset_burst``
-     - The same checks with the soft reset during the first transformed
-       burst of the ``top_search_pdsch`` schedule.
+     - The same checks with the soft reset at sample 71,000, during the
+       first transformed burst of the ``top_search_pdsch`` schedule, in the
+       period in which the NCO load commits.
    * - ``top_search_gating``
      - ``GATE_CFG.GATING`` set and cleared nine times during a search, once
        while SSB symbols are transformed, with records bit-exact and all
@@ -321,17 +322,13 @@ taken burst.
    * - ``top_search_nco_commit``
      - The same cell with its bursts in the slot that starts each period,
        where the SSBs of the second period's first slot come before the NCO
-       load commits. All
-       four SSBs are found with the CFO within 5 % of a subcarrier spacing.
+       load commits. Those are transformed in the next burst (``BURSTS`` of
+       2), and all four SSBs are found with the CFO within 5 % of a
+       subcarrier spacing.
 
-The ``top_ssb_*`` tests and ``top_search_soft_reset`` are must-pass. The other
-search tests are registered as known failures, because the search NCO load
-reaches snp_fe one sample late (see :doc:`known_issues`). Apart from
-``top_search_nco_commit`` and ``top_search_soft_reset_burst``, they end
-normally, and those with a truth check find every SSB. Since the period in
-which the NCO load commits takes candidates, the ``BURSTS`` of 1 of
-``top_search_nco_commit`` leaves SSBs 0 and 1 untransformed, and the search
-of ``top_search_soft_reset_burst`` ends before its soft reset.
+Every search and SSB test is must-pass. The search tests end normally,
+their records are bit-exact against the model, and those with a truth check
+find every SSB.
 
 Cell-search target
 ~~~~~~~~~~~~~~~~~~
