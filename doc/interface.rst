@@ -679,14 +679,38 @@ DRX sleep
 
 With ``DRX_CFG.ENABLE`` and ``GATE_CFG.GATING`` set, the block falls asleep
 when every unit is idle, no job is in flight (no slot, search, job context
-or late join), the measurement loops have nothing pending (snp_trk is idle)
-and the queue's head job, if any, has its ``H = T + D - LEAD`` more than
+or late join), the measurement loops have nothing pending and the queue's
+head job, if any, has its ``H = T + D - LEAD`` more than
 ``DRX_SLEEP.LEAD`` samples away, that is, ``H`` is above the counter plus
 ``DRX_SLEEP.LEAD``, and the wake time ``W`` below has not been reached.
 ``D`` is the active value, drift included, and an empty queue counts as far
 away. The block does not fall asleep while a push is being answered or in
-the five cycles after a push or a dispatch.
-``DRX_STATUS.ASLEEP`` reads 1 from the cycle after the decision.
+the five cycles after a push or a dispatch. The loops have something
+pending while snp_trk is busy, while a tracking report waits for the
+boundary that applies it and while a job slot ``n`` still expects its loop
+update, that is, up to the boundary that starts slot ``n + 2``. After the
+last job slot ``n`` the block therefore falls asleep no earlier than the
+sample after that boundary.
+
+The entry takes two steps, because snp_fe, snp_pss and snp_trk work on the
+sample stream and are never idle while it flows. Once every other condition
+holds, the block stops passing samples to snp_fe and search taps to
+snp_pss, and waits for the three units to empty. It falls asleep in the
+first cycle in which they are idle and every other condition still holds,
+and it returns to normal operation if a condition fails in the meantime. A
+sample that carries a slot boundary is always passed on, and the wait starts
+again after it, so snp_fe and snp_trk see every boundary while the block is
+awake. With the 13-stage front end this wait is at most two samples, and
+the samples it drops are never part of a job, because the head job is more
+than ``DRX_SLEEP.LEAD`` samples away. ``DRX_STATUS.ASLEEP`` reads 1 from the
+cycle after the decision, so the block can fall asleep a few samples after
+the first count at which the conditions hold.
+
+snp_fe keeps its DC, IQ and AGC loop state through a sleep, and the loops
+resume from it on the first sample after the wake. The NCO phase advances by
+the increment in force for every sample, taken or not, so the phase after a
+wake equals that of a front end that never stopped, and the tracked carrier
+stays continuous across the sleep.
 
 During sleep only the strobe capture, the sample counter, the boundary
 generator, the drift accumulator, the wake comparator, the gate control and

@@ -65,6 +65,15 @@ faults of the block against its specification, not of the model.
        each of its three commits, and the test still passes, so no test
        catches it. A tracked ``F`` is not affected. A fix needs the pending
        copy from snp_csr in snp_seq.
+   * - NCO phase across a DRX sleep
+     - The interface page has the NCO phase advance by the increment in
+       force for every sample, taken or not. snp_fe steps its phase only on
+       the samples it takes, so after a sleep (and the drain before it) its
+       phase lags that rule by the dropped samples times ``NCO_INC``. The
+       top-level DRX tests run with ``NCO_INC`` zero, so none of them
+       catches it. A fix needs an always-clocked sum of the skipped
+       increments in snp_seq and a port to snp_fe through snp_top, which
+       snp_fe adds to its phase with the first sample it takes.
 
 Design limits
 -------------

@@ -266,9 +266,9 @@ records through DRX sleep and sleeps itself while empty, so it has no bit.
 DRX sleep
 ---------
 
-snp_seq_drx decides when the block sleeps. Its states are awake, asleep and
-waking, and ``seq_asleep`` (``DRX_STATUS.ASLEEP``) is high in the asleep
-state only.
+snp_seq_drx decides when the block sleeps. Its states are awake, draining,
+asleep and waking, and ``seq_asleep`` (``DRX_STATUS.ASLEEP``) is high in the
+asleep state only.
 
 A three-stage pipeline follows the head job. It registers the head time
 ``H = T + D - LEAD`` (``D`` the active value with ``G``, a negative result
@@ -280,12 +280,26 @@ is due once the counter reaches its open time and its lead is not zero, and
 the head is far when ``H`` is above the counter plus ``DRX_SLEEP.LEAD``. An
 empty queue counts as far and never due.
 
-The block falls asleep from the awake state when ``DRX_CFG.ENABLE`` and
-``GATE_CFG.GATING`` are set, no soft reset runs, no push is requested, no
-push or pop has happened in the last five cycles, every unit's idle is
-high, no job context is in use, no late join waits, no slot is in flight,
-no FFT request is pending, no search runs, the head is far and its wake is
-not due. ``seq_asleep`` rises in the next cycle.
+Sleep is ready when ``DRX_CFG.ENABLE`` and ``GATE_CFG.GATING`` are set, no
+soft reset runs, no push is requested, no push or pop has happened in the
+last five cycles, snp_fft, snp_grid, snp_rs, snp_chest, snp_eq and snp_sss
+are idle (``seq_job_units_idle``), no tracking report is held for its
+boundary, neither of the last two slots started at a boundary carried a
+job, no job context is in use, no late join waits, no slot is in flight, no FFT request is pending, no search runs, the
+head is far and its wake is not due. snp_fe, snp_pss and snp_trk are left
+out of this test, because a sample reaches snp_fe every 10 cycles and its
+pipeline is 13 stages deep, so ``fe_idle`` is never high while samples flow.
+
+From the awake state a ready sleep moves the block to asleep if snp_fe,
+snp_pss and snp_trk are idle as well, and to draining otherwise. While
+draining, ``seq_smp_valid`` is held low towards the units (the slot, search
+and DRX logic inside snp_seq still see every sample) and the three DRX holds
+are high, so ``fe_pss_valid`` and boundaries are no request either. The
+block moves to asleep in the first cycle in which every unit is idle, and back
+to awake as soon as sleep is no longer ready. A boundary also ends the drain,
+and its sample goes to the units with it, so that snp_fe and snp_trk never
+miss a boundary while the block is awake. The drain then starts again in the
+next cycle. ``seq_asleep`` rises in the cycle after the decision.
 
 From the asleep state a push, a clear of ``DRX_CFG.ENABLE`` or of
 ``GATE_CFG.GATING`` and a soft reset return the block to awake, and a due
@@ -295,9 +309,9 @@ The block stays waking until the head is dispatched or rejected, the
 counter passes ``H``, the queue empties or one of the events above comes,
 and then it is awake.
 
-While asleep, and while waking until a unit's own lead has come, samples
-are no request for snp_fe, search taps no request for snp_pss and
-boundaries no request for snp_trk. snp_fe therefore takes its first sample
+While draining or asleep, and while waking until a unit's own lead has
+come, samples are no request for snp_fe, search taps no request for snp_pss
+and boundaries no request for snp_trk. snp_fe therefore takes its first sample
 with index ``H - lead``, and snp_pss and snp_trk follow from their open
 times. snp_fft has no such request, so its gate is held open from its open
 time. A unit with a zero lead is held until the block is awake, which is

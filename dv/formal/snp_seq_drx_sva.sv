@@ -8,10 +8,12 @@ module snp_seq_drx_sva (
     input logic        csr_push_req,
     input logic        seq_srst_busy,
     input logic        seq_units_idle,
+    input logic        seq_job_units_idle,
     input logic        seq_core_idle,
     input logic        seq_smp_valid,
     input logic [ 1:0] drx_state,
     input logic        seq_asleep,
+    input logic        seq_drx_drain,
     input logic        seq_drx_hold_fe,
     input logic        seq_drx_hold_pss,
     input logic        seq_drx_hold_trk,
@@ -20,10 +22,13 @@ module snp_seq_drx_sva (
 );
 
   localparam logic [1:0] AWAKE = 2'd0;
+  localparam logic [1:0] DRAIN = 2'd3;
 
   logic        asleep_q;
   logic        allowed_q;
   logic        entry_q;
+  logic        drain_entry_q;
+  logic        awake_q;
   logic        push_q;
   logic        sample_q;
   logic [31:0] slept_q;
@@ -34,6 +39,8 @@ module snp_seq_drx_sva (
       asleep_q  <= 1'b0;
       allowed_q <= 1'b0;
       entry_q   <= 1'b0;
+      drain_entry_q <= 1'b0;
+      awake_q   <= 1'b1;
       push_q    <= 1'b0;
       sample_q  <= 1'b0;
       slept_q   <= 32'd0;
@@ -41,6 +48,8 @@ module snp_seq_drx_sva (
       asleep_q  <= seq_asleep;
       allowed_q <= cfg_drx_enable && cfg_gating && !seq_srst_busy;
       entry_q   <= seq_units_idle && seq_core_idle && !csr_push_req;
+      drain_entry_q <= seq_job_units_idle && seq_core_idle && !csr_push_req;
+      awake_q   <= drx_state == AWAKE;
       push_q    <= csr_push_req;
       sample_q  <= seq_smp_valid;
       slept_q   <= seq_drx_slept;
@@ -51,6 +60,8 @@ module snp_seq_drx_sva (
   wire entered = seq_asleep && !asleep_q;
   wire slept_moved = seq_drx_slept != slept_q;
   wire slept_step = seq_drx_slept == slept_q + 32'd1;
+  wire drain_started = drx_state == DRAIN && awake_q;
+  wire drain_held = seq_drx_hold_fe && seq_drx_hold_pss && seq_drx_hold_trk;
 
 `ifdef FORMAL
   a_drx_allowed :
@@ -61,6 +72,15 @@ module snp_seq_drx_sva (
 
   a_drx_push_wakes :
   assert property (@(posedge clk) !rst_n || !push_q || !seq_asleep);
+
+  a_drx_drain_entry :
+  assert property (@(posedge clk) !rst_n || !drain_started || drain_entry_q && allowed_q);
+
+  a_drx_drain_hold :
+  assert property (@(posedge clk) !rst_n || !seq_drx_drain || drain_held && drx_state == DRAIN);
+
+  a_drx_drain_push :
+  assert property (@(posedge clk) !rst_n || !push_q || drx_state != DRAIN);
 
   a_drx_hold_state :
   assert property (@(posedge clk) !rst_n || !held || drx_state != AWAKE);
@@ -82,6 +102,19 @@ module snp_seq_drx_sva (
   a_drx_push_wakes :
   assert property (@(posedge clk) disable iff (!rst_n) push_q |-> !seq_asleep)
   else $error("snp_seq_drx: still asleep after a push");
+
+  a_drx_drain_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_started |-> drain_entry_q && allowed_q)
+  else $error("snp_seq_drx: started the drain with a unit busy, work in flight or a push");
+
+  a_drx_drain_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_drx_drain |->
+      drain_held && drx_state == DRAIN)
+  else $error("snp_seq_drx: a fed unit not held during the drain");
+
+  a_drx_drain_push :
+  assert property (@(posedge clk) disable iff (!rst_n) push_q |-> drx_state != DRAIN)
+  else $error("snp_seq_drx: still draining after a push");
 
   a_drx_hold_state :
   assert property (@(posedge clk) disable iff (!rst_n) held |-> drx_state != AWAKE)

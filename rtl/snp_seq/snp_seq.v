@@ -303,6 +303,8 @@ module snp_seq (
   assign seq_srst_sss   = seq_srst_copy[SEQ_COPY_SSS];
   assign seq_srst_trk   = seq_srst_copy[SEQ_COPY_TRK];
 
+  wire seq_smp_accept;
+
   snp_seq_time u_time (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -315,7 +317,7 @@ module snp_seq (
       .cfg_origin       (cfg_origin),
       .cfg_timing_d     (seq_timing_d),
       .cfg_wake_lead    (cfg_wake_lead),
-      .seq_smp_valid    (seq_smp_valid),
+      .seq_smp_valid    (seq_smp_accept),
       .seq_smp_data     (seq_smp_data),
       .seq_smp_index    (seq_smp_index),
       .seq_smp_sym_start(seq_smp_sym_start),
@@ -367,7 +369,7 @@ module snp_seq (
       .seq_boundary_next      (seq_boundary_next),
       .seq_dispatch_time      (seq_dispatch_time),
       .seq_time_settled       (seq_time_settled),
-      .seq_smp_valid          (seq_smp_valid),
+      .seq_smp_valid          (seq_smp_accept),
       .seq_smp_boundary       (seq_smp_boundary),
       .seq_smp_sym_start      (seq_smp_sym_start),
       .seq_smp_sym            (seq_smp_sym),
@@ -452,7 +454,7 @@ module snp_seq (
       .clk                  (clk_core),
       .rst_n                (rst_n),
       .seq_srst             (seq_srst_copy[SEQ_COPY_SEARCH]),
-      .seq_smp_valid        (seq_smp_valid),
+      .seq_smp_valid        (seq_smp_accept),
       .seq_count            (seq_count),
       .seq_smp_index        (seq_smp_index[31:0]),
       .seq_smp_sym_start    (seq_smp_sym_start),
@@ -524,7 +526,7 @@ module snp_seq (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .csr_enable             (csr_enable),
-      .seq_smp_valid          (seq_smp_valid),
+      .seq_smp_valid          (seq_smp_accept),
       .seq_smp_boundary       (seq_smp_boundary),
       .seq_slot_starting      (seq_slot_starting),
       .seq_slot_starting_pdsch(seq_slot_starting_pdsch),
@@ -584,9 +586,10 @@ module snp_seq (
   wire seq_drx_hold_pss;
   wire seq_drx_hold_trk;
   wire seq_drx_open_fft;
+  wire seq_drx_drain;
 
-  wire seq_units_idle = fe_idle && fft_idle && grid_idle && rs_idle && chest_idle && eq_idle &&
-      pss_idle && sss_idle && trk_idle;
+  wire seq_job_units_idle = fft_idle && grid_idle && rs_idle && chest_idle && eq_idle && sss_idle;
+  wire seq_units_idle = seq_job_units_idle && fe_idle && pss_idle && trk_idle;
   wire seq_core_idle = !seq_jobs_active && !seq_requests_pending && !seq_search_run;
 
   snp_seq_drx u_drx (
@@ -602,21 +605,30 @@ module snp_seq (
       .cfg_wake_lead     (cfg_wake_lead),
       .seq_timing_d      (seq_timing_d),
       .seq_count         (seq_count),
-      .seq_smp_valid     (seq_smp_valid),
+      .seq_smp_valid     (seq_smp_accept),
+      .seq_smp_boundary  (seq_smp_boundary),
+      .csr_enable        (csr_enable),
+      .seq_slot_starting (seq_slot_starting),
+      .trk_meas_valid    (trk_meas_valid),
       .seq_head_valid    (seq_head_valid),
       .seq_head_t        (seq_head_desc[32+:64]),
       .seq_queue_pop     (seq_queue_pop),
       .csr_push_req      (csr_push_req),
       .seq_srst_busy     (seq_srst_busy),
       .seq_units_idle    (seq_units_idle),
+      .seq_job_units_idle(seq_job_units_idle),
       .seq_core_idle     (seq_core_idle),
       .seq_asleep        (seq_asleep),
+      .seq_drx_drain     (seq_drx_drain),
       .seq_drx_hold_fe   (seq_drx_hold_fe),
       .seq_drx_hold_pss  (seq_drx_hold_pss),
       .seq_drx_hold_trk  (seq_drx_hold_trk),
       .seq_drx_open_fft  (seq_drx_open_fft),
       .seq_drx_slept     (seq_drx_slept)
   );
+
+  // Keep new samples out of snp_fe while its pipeline empties for sleep
+  assign seq_smp_valid = seq_smp_accept && !seq_drx_drain;
 
   // Open every gate while gating is off or around the soft reset
   wire seq_open_all = !cfg_gating || seq_srst_busy;

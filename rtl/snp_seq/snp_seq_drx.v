@@ -14,14 +14,20 @@ module snp_seq_drx (
     input  wire [15:0] seq_timing_d,
     input  wire [63:0] seq_count,
     input  wire        seq_smp_valid,
+    input  wire        seq_smp_boundary,
+    input  wire        csr_enable,
+    input  wire        seq_slot_starting,
+    input  wire        trk_meas_valid,
     input  wire        seq_head_valid,
     input  wire [63:0] seq_head_t,
     input  wire        seq_queue_pop,
     input  wire        csr_push_req,
     input  wire        seq_srst_busy,
     input  wire        seq_units_idle,
+    input  wire        seq_job_units_idle,
     input  wire        seq_core_idle,
     output wire        seq_asleep,
+    output wire        seq_drx_drain,
     output wire        seq_drx_hold_fe,
     output wire        seq_drx_hold_pss,
     output wire        seq_drx_hold_trk,
@@ -34,11 +40,14 @@ module snp_seq_drx (
   localparam [1:0] DRX_AWAKE = 2'd0;
   localparam [1:0] DRX_ASLEEP = 2'd1;
   localparam [1:0] DRX_WAKING = 2'd2;
+  localparam [1:0] DRX_DRAIN = 2'd3;
 
   localparam [SNP_DRX_SETTLE_W-1:0] DRX_SETTLE_CYCLES = 5;
   localparam [SNP_DRX_SLEPT_W-1:0] DRX_SLEPT_MAX = {SNP_DRX_SLEPT_W{1'b1}};
 
   reg [1:0] drx_state;
+  reg drx_report_held;
+  reg [1:0] drx_job_slots;
   reg [SNP_DRX_SETTLE_W-1:0] drx_settle;
 
   // Head time pipeline
@@ -157,12 +166,35 @@ module snp_seq_drx (
     end
   end
 
+  // Follow the loop updates still ahead: a report waits for its boundary, and
+  // job slot n expects its update up to the boundary that starts slot n + 2
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drx_report_held <= 1'b0;
+      drx_job_slots   <= 2'd0;
+    end else begin
+      if (trk_meas_valid) begin
+        drx_report_held <= 1'b1;
+      end else if (seq_smp_boundary) begin
+        drx_report_held <= 1'b0;
+      end
+      if (!csr_enable) begin
+        drx_job_slots <= 2'd0;
+      end else if (seq_smp_boundary) begin
+        drx_job_slots <= {drx_job_slots[0], seq_slot_starting};
+      end
+    end
+  end
+
+  wire drx_loops_idle = !drx_report_held && drx_job_slots == 2'd0;
+
   wire drx_allowed = cfg_drx_enable && cfg_gating && !seq_srst_busy;
-  wire drx_enter = drx_allowed && !csr_push_req && drx_settle == {SNP_DRX_SETTLE_W{1'b0}} &&
-      seq_units_idle && seq_core_idle && drx_far && !drx_wake_due;
+  wire drx_ready = drx_allowed && !csr_push_req && drx_settle == {SNP_DRX_SETTLE_W{1'b0}} &&
+      seq_job_units_idle && seq_core_idle && drx_loops_idle && drx_far && !drx_wake_due;
+  wire drx_enter = drx_ready && seq_units_idle;
   wire drx_abort = !drx_allowed || csr_push_req;
 
-  // Sleep, wake on the timer, then follow the head job to its dispatch
+  // Stop the sample feed, let snp_fe, snp_pss and snp_trk empty, then sleep
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drx_state <= DRX_AWAKE;
@@ -170,6 +202,15 @@ module snp_seq_drx (
       case (drx_state)
         DRX_AWAKE: begin
           if (drx_enter) begin
+            drx_state <= DRX_ASLEEP;
+          end else if (drx_ready) begin
+            drx_state <= DRX_DRAIN;
+          end
+        end
+        DRX_DRAIN: begin
+          if (!drx_ready || seq_smp_boundary) begin
+            drx_state <= DRX_AWAKE;
+          end else if (seq_units_idle) begin
             drx_state <= DRX_ASLEEP;
           end
         end
@@ -192,11 +233,13 @@ module snp_seq_drx (
   wire drx_waking = drx_state == DRX_WAKING;
 
   assign seq_asleep = drx_state == DRX_ASLEEP;
+  // Let a boundary through with its sample, so snp_fe and snp_trk never miss one while awake
+  assign seq_drx_drain = drx_state == DRX_DRAIN && !seq_smp_boundary;
 
   // A unit follows its own lead while the block wakes
-  assign seq_drx_hold_fe = seq_asleep || drx_waking && !drx_due_fe;
-  assign seq_drx_hold_pss = seq_asleep || drx_waking && !drx_due_pss;
-  assign seq_drx_hold_trk = seq_asleep || drx_waking && !drx_due_trk;
+  assign seq_drx_hold_fe = seq_asleep || seq_drx_drain || drx_waking && !drx_due_fe;
+  assign seq_drx_hold_pss = seq_asleep || seq_drx_drain || drx_waking && !drx_due_pss;
+  assign seq_drx_hold_trk = seq_asleep || seq_drx_drain || drx_waking && !drx_due_trk;
   assign seq_drx_open_fft = drx_waking && drx_due_fft;
 
   // Count samples spent asleep
