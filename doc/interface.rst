@@ -731,6 +731,13 @@ The block wakes at the earliest of these events:
   again if the new head is far enough away.
 - A clear of ``DRX_CFG.ENABLE`` or of ``GATE_CFG.GATING``, or a soft reset.
 
+After a push the block keeps the sample feed stopped until the new head has
+been compared, five cycles later, so it can fall asleep again without
+snp_fe taking a sample. A soft reset runs every unit clock while it lasts,
+so the snp_fe and snp_fft gates open for it. The block falls asleep again
+after it when the conditions hold, and the unit leads below count from that
+fall.
+
 Each unit's gate opens its own lead ahead of ``H`` (``DRX_LEAD0`` and
 ``DRX_LEAD1``): snp_fft from the counter value ``H - lead``, snp_fe from
 the sample with index ``H - lead``, snp_pss and snp_trk from ``H - lead``

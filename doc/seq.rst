@@ -301,9 +301,11 @@ and its sample goes to the units with it, so that snp_fe and snp_trk never
 miss a boundary while the block is awake. The drain then starts again in the
 next cycle. ``seq_asleep`` rises in the cycle after the decision.
 
-From the asleep state a push, a clear of ``DRX_CFG.ENABLE`` or of
-``GATE_CFG.GATING`` and a soft reset return the block to awake, and a due
-wake moves it to waking. ``seq_asleep`` falls two cycles after the counter
+From the asleep state a clear of ``DRX_CFG.ENABLE`` or of
+``GATE_CFG.GATING`` and a soft reset return the block to awake, a push moves
+it to draining, and a due wake moves it to waking. Draining after a push
+keeps the feed stopped while the new head passes the pipeline, and it ends in
+asleep if the head is far or in awake if not. ``seq_asleep`` falls two cycles after the counter
 reaches ``W``, within the sample period in which the counter reads ``W``.
 The block stays waking until the head is dispatched or rejected, the
 counter passes ``H``, the queue empties or one of the events above comes,
@@ -328,7 +330,8 @@ sleep keeps its one wait state. snp_csr starts an access only in a cycle
 in which both enables are high, so ``apb_pready`` cannot rise before the
 clocks run. An access does not wake the block. A push is answered by the
 core while it is clocked for the access, and it wakes the block, which can
-fall asleep again five cycles later if the new head is far.
+fall asleep again five cycles later if the new head is far. snp_fe, snp_pss
+and snp_trk stay held over those cycles.
 
 Soft reset
 ----------

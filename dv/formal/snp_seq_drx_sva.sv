@@ -79,9 +79,6 @@ module snp_seq_drx_sva (
   a_drx_drain_hold :
   assert property (@(posedge clk) !rst_n || !seq_drx_drain || drain_held && drx_state == DRAIN);
 
-  a_drx_drain_push :
-  assert property (@(posedge clk) !rst_n || !push_q || drx_state != DRAIN);
-
   a_drx_hold_state :
   assert property (@(posedge clk) !rst_n || !held || drx_state != AWAKE);
 
@@ -111,10 +108,6 @@ module snp_seq_drx_sva (
   assert property (@(posedge clk) disable iff (!rst_n) seq_drx_drain |->
       drain_held && drx_state == DRAIN)
   else $error("snp_seq_drx: a fed unit not held during the drain");
-
-  a_drx_drain_push :
-  assert property (@(posedge clk) disable iff (!rst_n) push_q |-> drx_state != DRAIN)
-  else $error("snp_seq_drx: still draining after a push");
 
   a_drx_hold_state :
   assert property (@(posedge clk) disable iff (!rst_n) held |-> drx_state != AWAKE)

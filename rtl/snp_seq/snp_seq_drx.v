@@ -189,8 +189,9 @@ module snp_seq_drx (
   wire drx_loops_idle = !drx_report_held && drx_job_slots == 2'd0;
 
   wire drx_allowed = cfg_drx_enable && cfg_gating && !seq_srst_busy;
-  wire drx_ready = drx_allowed && !csr_push_req && drx_settle == {SNP_DRX_SETTLE_W{1'b0}} &&
-      seq_job_units_idle && seq_core_idle && drx_loops_idle && drx_far && !drx_wake_due;
+  wire drx_keep = drx_allowed && seq_job_units_idle && seq_core_idle && drx_loops_idle &&
+      drx_far && !drx_wake_due;
+  wire drx_ready = drx_keep && !csr_push_req && drx_settle == {SNP_DRX_SETTLE_W{1'b0}};
   wire drx_enter = drx_ready && seq_units_idle;
   wire drx_abort = !drx_allowed || csr_push_req;
 
@@ -208,15 +209,19 @@ module snp_seq_drx (
           end
         end
         DRX_DRAIN: begin
-          if (!drx_ready || seq_smp_boundary) begin
+          if (!drx_keep || seq_smp_boundary) begin
             drx_state <= DRX_AWAKE;
-          end else if (seq_units_idle) begin
+          end else if (drx_enter) begin
             drx_state <= DRX_ASLEEP;
           end
         end
         DRX_ASLEEP: begin
-          if (drx_abort) begin
+          // Keep the feed stopped while a push settles, so that the block
+          // can fall asleep again without the front end taking a sample
+          if (!drx_allowed) begin
             drx_state <= DRX_AWAKE;
+          end else if (csr_push_req) begin
+            drx_state <= DRX_DRAIN;
           end else if (drx_wake_due) begin
             drx_state <= DRX_WAKING;
           end

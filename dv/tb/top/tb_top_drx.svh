@@ -556,6 +556,14 @@
         fail($sformatf("drx: push of job %0d after the soft reset failed", later[index][0][7:4]));
     end
     note($sformatf("drx: %0d jobs pushed again after the soft reset", later.size()));
+
+    // Count gate openings from the fall that follows, because a soft reset runs every unit clock
+    if (!drx_off) begin
+      do drx_read(SNP_REG_DRX_STATUS, data, "after the soft reset");
+      while (!data[SNP_DRX_ASLEEP_BIT] && drx_now() < at + 100);
+      if (!data[SNP_DRX_ASLEEP_BIT]) fail("drx: block still awake 100 samples after the soft reset");
+      drx_gate_first = '{-1, -1};
+    end
   endtask
 
   // Hardware reset while asleep, then the whole scene again from the new counter origin
