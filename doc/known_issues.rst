@@ -54,8 +54,8 @@ faults of the block against its specification, not of the model.
        ``drx_pdsch_bursts.json``) stops the run on ``a_srst_gates`` of the
        snp_seq checker, a gate closed around the soft reset, against the
        rule that every gate is open from the cycle before ``seq_srst`` rises
-       to the cycle after it falls (``top_soft_reset_gating``). It also
-       stops ``top_drx_soft_reset``.
+       to the cycle after it falls (``top_soft_reset_gating``). The same
+       soft reset in DRX sleep passes (``top_drx_soft_reset``).
    * - ``NCO_INC`` committed by software one sample late
      - snp_seq sees only the active copy of ``NCO_INC``, which changes in the
        cycle after the commit, so for a software write the NCO step from
@@ -84,6 +84,16 @@ Design limits
 
    * - Limit
      - Reason
+   * - Samples dropped around a DRX sleep
+     - snp_fe misses up to two samples while the block drains for sleep,
+       and after a push into sleep it takes samples again only once the new
+       head has been compared, up to eight cycles later. A drain that ends
+       without a sleep (a push, a clear of ``DRX_CFG.ENABLE``) has dropped
+       those samples too. A drain starts only with the head more than
+       ``DRX_SLEEP.LEAD`` samples away, so no queued job reads its samples.
+       The sample missed after a push can lie closer to the new head, and no
+       test places a push that near. The DC, IQ and AGC loops of snp_fe skip
+       every dropped sample.
    * - Data symbols before a job's first DMRS symbol
      - They wait for that symbol by the causal time rule, so their latency
        exceeds one symbol period (about 15,000 cycles for symbols 0 and 1 of
