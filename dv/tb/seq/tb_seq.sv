@@ -453,7 +453,6 @@ module tb_seq;
       .chest_ifft_valid    (1'b0),
       .grid_idle           (grid_idle),
       .chest_grid_req      (1'b0),
-      .sss_grid_req        (1'b0),
       .eq_grid_req         (1'b0),
       .sss_grid_req        (sss_grid_req),
       .rs_idle             (rs_idle),
@@ -981,8 +980,11 @@ module tb_seq;
 
     // Compare the sample outputs registered at the last edge
     if (checking) begin
-      if (seq_smp_valid !== expect_valid)
-        fail($sformatf("seq_smp_valid %b, expected %b", seq_smp_valid, expect_valid));
+      if (u_seq.seq_smp_accept !== expect_valid)
+        fail($sformatf("sample accepted %b, expected %b", u_seq.seq_smp_accept, expect_valid));
+      if (seq_smp_valid !== (expect_valid && !u_seq.seq_drx_drain))
+        fail($sformatf("seq_smp_valid %b while draining %b, expected a sample %b", seq_smp_valid,
+                       u_seq.seq_drx_drain, expect_valid));
       if (expect_valid && (seq_smp_index !== expect_index || seq_smp_data !== expect_data))
         fail($sformatf(
              "sample index %0d data %h, expected %0d %h",

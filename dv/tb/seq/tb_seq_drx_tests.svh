@@ -19,6 +19,28 @@ longint last_access_cycle = -100;
 // Stand-in for the snp_fe search tap: one tap per sample that snp_fe is clocked for
 always @(negedge clk) fe_pss_valid <= seq_smp_valid && seq_gate_fe;
 
+// Stand-in for the snp_fe pipeline: busy for 14 cycles after each sample it is clocked for
+bit fe_pipeline_on = 1'b0;
+bit fe_pipeline_stuck = 1'b0;
+int fe_pipeline_left = 0;
+int drx_drain_feeds = 0;
+longint drx_drain_cycle = -1;
+
+always @(negedge clk) begin
+  if (fe_pipeline_on) begin
+    if (seq_smp_valid && seq_gate_fe) fe_pipeline_left = 14;
+    else if (fe_pipeline_left > 0) fe_pipeline_left--;
+    fe_idle = fe_pipeline_left == 0 && !fe_pipeline_stuck;
+  end
+end
+
+always @(posedge clk) begin
+  if (checking && u_seq.seq_drx_drain) begin
+    if (drx_drain_cycle < 0) drx_drain_cycle = cycle;
+    if (seq_smp_valid) drx_drain_feeds++;
+  end
+end
+
 // Follow the sleep edges, the first gate openings and the samples asleep
 always @(posedge clk) begin
   if (checking) begin
@@ -191,7 +213,8 @@ task automatic drx_timer_case(int lead_fe, int lead_fft, int lead_pss, int lead_
   push_expect(make_desc(PDSCH, tag, t, 0, 14), OUT_QUEUED, "PDSCH three slots ahead");
   head_time = longint'(t) + model_d_total() - model_lead;
   wake = head_time - max_lead;
-  drx_wait(1, 400, "after the push");
+  // The last job slot keeps the block awake up to the boundary two slots on
+  drx_wait(1, 2 * SLOT * 10, "after the push");
   fft_open_count = -1;
   fe_first_index = -1;
   pss_open_count = -1;
@@ -482,7 +505,7 @@ task automatic test_drx_ram_sleep();
 
   $display("drx_ram_sleep: every group asleep during DRX sleep");
   drx_setup(1000, 0, 0, 0, 0);
-  drx_wait(1, 200, "DRX sleep");
+  drx_wait(1, 2 * SLOT * 10, "DRX sleep");
   repeat (100) begin
     @(posedge clk);
     if (seq_ram_sleep !== 7'h7F) fail($sformatf("RAM sleep %b in DRX sleep", seq_ram_sleep));
@@ -521,4 +544,57 @@ task automatic test_drx_drift();
                    longint'(t) + model_d_total() - 300 - 500));
   drain(3 * SLOT);
   if (missing_pulses != 0) fail("MEAS_MISSING through the sleep");
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_drx_drain();
+  longint unsigned origin = 20000;
+  longint drained;
+
+  $display("drx_drain: a front end that is never idle while samples flow");
+  strobe_run = 1;
+  start_timing(origin, 0, 300, 2000);
+  fe_pipeline_on = 1'b1;
+  repeat (100) @(negedge clk);
+  if (fe_idle && fe_pipeline_left == 0) fail("stand-in front end idle while samples flow");
+  drx_setup(1000, 0, 0, 0, 0);
+  drx_wait(1, 200, "front end drained");
+  if (drx_drain_cycle < 0) fail("fell asleep without draining the front end");
+  drained = cycle - drx_drain_cycle;
+  $display("  drained in %0d cycles", drained);
+  if (drained > 20) fail($sformatf("drain took %0d cycles, at most 20 expected", drained));
+  if (drx_drain_feeds != 0) fail($sformatf("%0d samples reached snp_fe while draining", drx_drain_feeds));
+
+  $display("drx_drain: a clear of DRX_CFG.ENABLE ends the drain");
+  wr(DRX_CFG, 32'h0);
+  drx_wait(0, 4, "ENABLE clear");
+  repeat (100) @(negedge clk);
+  @(negedge clk);
+  fe_pipeline_stuck = 1'b1;
+  drx_drain_cycle = -1;
+  wr(DRX_CFG, 32'h1);
+  while (!u_seq.seq_drx_drain) @(negedge clk);
+  repeat (50) @(negedge clk);
+  if (seq_asleep) fail("asleep with the front end busy");
+  wr(DRX_CFG, 32'h0);
+  repeat (3) @(negedge clk);
+  if (u_seq.seq_drx_drain) fail("still draining after the ENABLE clear");
+  drx_stays_awake(100, "ENABLE clear while draining");
+  if (fe_pipeline_left == 0) fail("samples did not reach snp_fe after the drain ended");
+
+  $display("drx_drain: a push of a far job keeps the feed stopped");
+  wr(DRX_CFG, 32'h1);
+  while (!u_seq.seq_drx_drain) @(negedge clk);
+  push_expect(make_desc(PDSCH, 1, model_s_next + 4 * SLOT, 0, 14), OUT_QUEUED, "PDSCH while draining");
+  repeat (20) @(negedge clk);
+  if (seq_asleep) fail("asleep with the front end busy after the push");
+  if (!u_seq.seq_drx_drain) fail("the push ended the drain for a far head");
+  @(negedge clk);
+  fe_pipeline_stuck = 1'b0;
+  drx_wait(1, 200, "front end released");
+  if (drx_drain_feeds != 0) fail($sformatf("%0d samples reached snp_fe while draining", drx_drain_feeds));
+  drain(10 * SLOT);
+  if (drx_gate_faults != 0) fail("unit gates opened in sleep");
+  fe_pipeline_on = 1'b0;
+  fe_idle = 1'b1;
 endtask

@@ -774,6 +774,7 @@ task automatic run_test(string name);
     "drx_slept": test_drx_slept();
     "drx_ram_sleep": test_drx_ram_sleep();
     "drx_drift": test_drx_drift();
+    "drx_drain": test_drx_drain();
 default: begin
       $display("TEST FAILED: unknown test %s", name);
       $fatal(1, "unknown test");
