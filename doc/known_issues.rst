@@ -19,6 +19,28 @@ Features not yet built
      - Not supported. PDCCH and PDSCH DMRS are always counted from common
        resource block 0.
 
+Design faults found by the top-level tests
+------------------------------------------
+
+These are faults of the block against its specification, not of the model,
+that no registered test catches yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Fault
+     - Case
+   * - NCO phase across a DRX sleep
+     - The interface page has the NCO phase advance by the increment in
+       force for every sample, taken or not. snp_fe steps its phase only on
+       the samples it takes, so after a sleep (and the drain before it) its
+       phase lags that rule by the dropped samples times ``NCO_INC``. The
+       top-level DRX tests run with ``NCO_INC`` zero, so none of them
+       catches it. A fix needs an always-clocked sum of the skipped
+       increments in snp_seq and a port to snp_fe through snp_top, which
+       snp_fe adds to its phase with the first sample it takes.
+
 Design limits
 -------------
 
@@ -28,6 +50,16 @@ Design limits
 
    * - Limit
      - Reason
+   * - Samples dropped around a DRX sleep
+     - snp_fe misses up to two samples while the block drains for sleep,
+       and after a push into sleep it takes samples again only once the new
+       head has been compared, up to eight cycles later. A drain that ends
+       without a sleep (a push, a clear of ``DRX_CFG.ENABLE``) has dropped
+       those samples too. A drain starts only with the head more than
+       ``DRX_SLEEP.LEAD`` samples away, so no queued job reads its samples.
+       The sample missed after a push can lie closer to the new head, and no
+       test places a push that near. The DC, IQ and AGC loops of snp_fe skip
+       every dropped sample.
    * - Data symbols before a job's first DMRS symbol
      - They wait for that symbol by the causal time rule, so their latency
        exceeds one symbol period (about 15,000 cycles for symbols 0 and 1 of
