@@ -719,8 +719,7 @@ During sleep only the strobe capture, the sample counter, the boundary
 generator, the drift accumulator, the wake comparator, the gate control and
 the APB front end are clocked, and every SRAM sleeps. Slot boundaries,
 shadow commits and loop updates continue, because they run in the
-always-clocked group. A sleeping SRAM keeps no contents, and every SRAM
-sleeps. Because the block sleeps only with no job in flight, what is lost
+always-clocked group. A sleeping SRAM keeps no contents. Because the block sleeps only with no job in flight, what is lost
 is never read again.
 
 .. list-table:: Contents through DRX sleep

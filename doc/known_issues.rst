@@ -19,8 +19,8 @@ Features not yet built
      - Not supported. PDCCH and PDSCH DMRS are always counted from common
        resource block 0.
 
-Design faults found by the top-level tests
-------------------------------------------
+Design faults
+-------------
 
 These are faults of the block against its specification, not of the model,
 that no registered test catches yet.
@@ -268,13 +268,6 @@ Failing tests
        the test's limit of 1e-3). Every error lies in symbols 8, 9 and 10
        (64, 373 and 776 errors) and in resource blocks 0 to 4 and 21 to 24,
        spread evenly over the job slots before and after the gap.
-   * - ``top_drx_schedule``, ``top_drx_ssb_only``, ``top_drx_sleep_lead``,
-       ``top_drx_apb``, ``top_drx_soft_reset``, ``top_drx_hardware_reset``,
-       ``top_drx_drift``, ``top_drx_gate_switch``, ``top_drx_push_wake``
-     - DRX sleep is not built, so each fails at its first DRX register
-       write. ``top_drx_schedule`` and ``top_drx_ssb_only`` also need SSB
-       jobs to finish under clock gating, and ``top_drx_soft_reset`` a soft
-       reset under clock gating (above).
 
 Checks not met or not run
 -------------------------
@@ -338,34 +331,16 @@ Checks not met or not run
        snp_chest and the energy and product multipliers of snp_sss are idle
        most of the time and are not shared yet.
    * - Front end across DRX sleep
-     - The pages do not say what the DC, IQ and AGC loops and the NCO phase
-       of snp_fe do while its clock is gated in sleep. The DRX scenes keep
-       the front end without state, so no test covers it, and the model
-       runs the front end on every sample.
-   * - Fall into DRX sleep
-     - The interface page asks that the measurement loops have nothing
-       pending. The model reads this as no tracking report held or still due
-       for a job slot, which puts the fall on the first sample after the
-       boundary that starts slot ``n + 2`` of the last job slot ``n``, and
-       the tests allow the block 4 samples more. A block that reads it
-       otherwise fails every DRX test at the first fall.
-   * - Wake causes
-     - A clear of ``GATE_CFG.GATING`` in sleep is not among the wake causes
-       of the interface page. The model wakes on it, and no test clears it
-       in sleep. The DRX sleep section says that ``DRX_STATUS`` counts the
-       samples asleep, while the register map gives that count to
-       ``DRX_SLEPT`` and ``ASLEEP`` to ``DRX_STATUS``. The tests follow the
-       register map.
+     - The interface page has snp_fe keep its loop state and its NCO phase
+       advance through a sleep. The DRX scenes keep the front end without
+       state and ``NCO_INC`` at zero, so no test covers either (see `Design
+       faults`_ for the NCO phase).
    * - ``apb_pready`` in DRX sleep
      - The gated clocks are not visible from the ports, so the tests check
        that every access in and around a sleep completes with the right
        data and no ``PSLVERR``, and report the cycles beyond one wait
        state, but cannot show that ``apb_pready`` rose only once the clocks
        ran.
-   * - PBCH beats of SSB jobs in DRX scenes
-     - Neither the block nor the model sends them yet, so
-       ``top_drx_schedule`` and ``top_drx_ssb_only`` compare the SSB records
-       only.
    * - ``make coverage``
      - Failed in the one measured run only because the eight ``top_drx_*``
        must-pass tests failed: 98.5 % of lines and 98.6 % of branches with
@@ -381,14 +356,6 @@ Checks not met or not run
        loaded host. The test stage alone took 51 minutes, and the run
        stopped there on the DRX tests below, so the mutants were not run
        (see :doc:`verification`, CI time).
-   * - ``top_drx_*`` registered as must-pass
-     - ``top_drx_schedule``, ``top_drx_ssb_only``, ``top_drx_apb``,
-       ``top_drx_soft_reset``, ``top_drx_hardware_reset``,
-       ``top_drx_drift``, ``top_drx_gate_switch`` and ``top_drx_push_wake``
-       are must-pass in ``dv/tb/top/tests.tsv`` but failed in the CI run,
-       because the block never reports ``DRX_STATUS.ASLEEP``. DRX sleep is
-       not built (see above), so ``make test`` and CI fail until it is or
-       until the tests are registered as known failures.
    * - Power of the gated register arrays
      - ``make power`` was not run after the queue entries, the search
        table and the flop arrays of ``snp_ram_2p`` were put behind their
