@@ -342,15 +342,16 @@ Checks not met or not run
        state, but cannot show that ``apb_pready`` rose only once the clocks
        ran.
    * - ``make coverage``
-     - Failed in the one measured run only because the eight ``top_drx_*``
-       must-pass tests failed: 98.5 % of lines and 98.6 % of branches with
-       the exclusions, 79.2 % of lines with the generated snp_chest tables
-       counted.
-   * - Cover points ``c_pss_replace`` and ``c_trk_report_freq``
-     - Reached only by the known failures ``top_search_trial_1`` and
-       ``top_track_cfo_ramp``, whose coverage data is not merged. Both are
-       listed in ``dv/coverage/known_misses``, which ``make coverage``
-       prints.
+     - Passes on the suite run at commit b54c37b with the later
+       exclusion ranges: 98.5 % of lines and 98.6 % of branches with the
+       exclusions, 73.8 % of lines with the generated snp_chest tables
+       counted. The eight DRX tests failed in that run, before the two-step
+       DRX entry, and their data was left out.
+   * - Cover point ``c_trk_report_freq``
+     - Reached only by the known failure ``top_track_cfo_ramp``, whose
+       coverage data is not merged, because no must-pass test turns the
+       frequency loop on. It is listed in ``dv/coverage/known_misses``,
+       which ``make coverage`` prints.
    * - CI time
      - The half-hour aim was not met in the one ``.ci/run`` measured on the
        loaded host. The test stage alone took 51 minutes, and the run
