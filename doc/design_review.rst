@@ -96,8 +96,10 @@ First review
      - The APB front end is always clocked. ``apb_psel`` opens the register
        file and sequencer gates, and ``apb_pready`` waits for their clocks.
      - ``seq_drx_apb`` (accesses in sleep, around the entry cycle and
-       while waking), ``a_ready_clocked``, ``a_gate_core``. Not yet run at
-       the top level
+       while waking), ``a_ready_clocked``, ``a_gate_core``, and at the top
+       level ``top_drx_apb`` (accesses across the fall and the wake) and
+       ``top_drx_soft_reset`` and ``top_drx_hardware_reset`` (an access in
+       the first cycle after each reset in sleep)
    * - R9
      - Two cells on one PSS root 300 samples apart: a candidate was replaced
        while its grid slots were still being written.
@@ -105,9 +107,8 @@ First review
      - Generation numbers on candidates, requests and SSS work. A
        replacement waits until the old candidate's burst is read.
      - ``pss_two_cells``, ``pss_lock``, ``sss_stale``, ``seq_search_held``
-       (no request of a candidate while snp_sss reads it); at the top level
-       ``top_search_two_cells``, which finds both cells but is a known
-       failure for the NCO fault in ``doc/known_issues.rst``
+       (no request of a candidate while snp_sss reads it), and at the top
+       level ``top_search_two_cells``, which finds both cells bit-exact
    * - R10
      - A six-word push broken by ``PSLVERR`` or a soft reset had no framing.
      - medium
