@@ -299,8 +299,9 @@ Checks not met or not run
        snp_fe, snp_chest, snp_eq and snp_trk stay open through the whole
        slot, and snp_seq and the measurement FIFO of snp_csr run on the
        ungated clock. The SSB-measurement-only schedule is not measured,
-       because ``make power SCHEDULE=ssb`` stops at its first DRX register
-       write.
+       because the only synthesized netlist of the whole block (RTL commit
+       47d7c66) predates DRX sleep, and ``make power`` refuses a netlist of
+       other RTL. This is the second attempt at the power figures.
    * - Power method
      - The combinational activity is propagated with independent inputs,
        which also overstates the gated clock of snp_pss by about half. Slews
