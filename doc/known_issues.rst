@@ -354,10 +354,10 @@ Checks not met or not run
        frequency loop on. It is listed in ``dv/coverage/known_misses``,
        which ``make coverage`` prints.
    * - CI time
-     - The half-hour aim was not met in the one ``.ci/run`` measured on the
-       loaded host. The test stage alone took 51 minutes, and the run
-       stopped there on the DRX tests below, so the mutants were not run
-       (see :doc:`verification`, CI time).
+     - The half-hour aim is missed. The one full ``.ci/run`` took
+       3,134 s (52 minutes) on a host shared with a layout run. The coverage build of
+       ``tb_eq`` alone takes 27 minutes and sets the length of the test
+       stage (see :doc:`verification`, CI time).
    * - Power of the gated register arrays
      - ``make power`` was not run after the queue entries, the search
        table and the flop arrays of ``snp_ram_2p`` were put behind their

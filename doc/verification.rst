@@ -670,12 +670,10 @@ coverage and runs the mutants. It stops at the first stage that fails,
 ends the proofs if they still run, and prints the time of every stage that
 ran. The aim for the whole run is half an hour.
 
-The figures below come from one ``.ci/run`` started at 22:01 UTC on
-2026-12-20 in the working tree just after a merge of the main line, with an
-empty ``HOME`` and with the build folder, the object cache and the stimulus
-cache emptied first. Other test, synthesis and layout runs loaded the
-eight-core host to a load average of 22 to 25 throughout, so every figure is
-far above what the same run takes on an idle host.
+The figures below come from one ``.ci/run`` started at 23:40 UTC on
+2026-12-20 in a fresh clone of the main line at commit f5089dc, with an
+empty ``HOME``. A layout run on two cores shared the eight-core host, which
+stood at a load average of 10 to 17.
 
 .. list-table::
    :header-rows: 1
@@ -685,38 +683,31 @@ far above what the same run takes on an idle host.
      - Wall time
      - Result
    * - ``make lint``
-     - 46 s
-     - pass
+     - 28 s
+     - pass, 21 tops
    * - ``make elab``
-     - 42 s
+     - 22 s
      - pass
    * - ``make test COVERAGE=1 JOBS=6``
-     - 3,084 s
-     - 290 passed, 8 failed (the ``top_drx_*`` tests, see
-       :doc:`known_issues`), 11 ``XFAIL``, 4 ``XPASS``, the long tier left
-       out. Builds took 3,062 s wall and 8,288 s summed, the longest
-       ``tb_eq`` at 2,324 s, ``tb_seq`` at 1,825 s and ``tb_top`` at
-       1,106 s, and the runs 8,017 s summed.
+     - 1,760 s
+     - 321 passed, 0 failed, 4 known failures (``XFAIL``), the long tier
+       left out. Builds took 1,750 s wall and 4,949 s summed, the longest
+       ``tb_eq`` at 1,606 s, and the runs 6,390 s summed.
    * - ``make formal FORMAL_JOBS=2``, beside the test stage
-     - 1,119 s
-     - 64 proved without a bound, 0 bounded, 0 failed, 0 undecided
+     - 1,109 s
+     - 68 proved without a bound, 0 bounded, 0 failed, 0 undecided
    * - ``make coverage``
-     - 30 s
-     - Run by hand after the stopped run, on its data. Failed on the eight
-       failing must-pass tests alone: 98.5 % of lines and 98.6 % of
-       branches, 40 of 42 cover points reached and the other two listed as
-       known misses.
+     - 25 s
+     - pass: 98.5 % of lines and 98.6 % of branches with the exclusions
+       (73.9 % of lines without them), 41 of 42 cover points reached and
+       ``c_trk_report_freq`` listed as a known miss
    * - ``make mutants``
-     - not run
-     - The run stopped at the failed test stage. Its last figure, 830 s
-       before the coverage stage existed, is not measured again.
+     - 1,293 s
+     - 28 killed, 6 equivalent, 2 survived (M009 and M020, both waived)
 
-The run misses the half-hour aim on this host by far. The test stage alone
-took 51 minutes, and the Verilator builds set its length. The coverage
-builds of ``tb_grid`` and ``tb_sss`` took 165 s and 136 s at a load of
-about 20, and the same builds took 298 s and 426 s in this run, so the
-shared host, not the coverage flags, is the main cost. Formal fits beside
-the test stage with time to spare.
+The whole run took 3,134 s and passed. It misses the half-hour aim. The
+coverage build of ``tb_eq`` alone takes 27 minutes and sets the length of
+the test stage, and the mutant rows of snp_eq build that bench again.
 
 A mutant row spends most of its time building the testbench again in its
 copy of the tree. Measured row by row on two cores of the loaded host, a row
