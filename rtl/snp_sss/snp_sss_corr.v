@@ -48,25 +48,25 @@ module snp_sss_corr (
   localparam [1:0] ST_RUN = 2'd2;
   localparam [1:0] ST_DRAIN = 2'd3;
 
-  // Sequence rotations, bit k of a register is x(k + offset)
-  function [SEQ_W-1:0] rot1;
-    input [SEQ_W-1:0] x;
-    begin
-      rot1 = {x[0], x[SEQ_W-1:1]};
-    end
-  endfunction
+  // Hypothesis tag carried down the pipeline
+  localparam integer HYP_W = 10;
+  localparam integer ID1_W = 9;
+  localparam integer SHIFT_W = 2;
+  localparam integer TAG_W = HYP_W + ID1_W + SHIFT_W;
 
-  function [SEQ_W-1:0] rot5;
-    input [SEQ_W-1:0] x;
-    begin
-      rot5 = {x[4:0], x[SEQ_W-1:5]};
-    end
-  endfunction
+  // Flags of one RE, then the tag
+  localparam integer FLAG_W = 4;
+  localparam integer SIGN_BIT = TAG_W + 3;
+  localparam integer FIRST_BIT = TAG_W + 2;
+  localparam integer LAST_BIT = TAG_W + 1;
+  localparam integer FINAL_BIT = TAG_W;
 
-  function [SEQ_W-1:0] rot15;
+  // Rotate a sequence register by a constant, bit k becomes x(k + amount)
+  function [SEQ_W-1:0] rotate;
     input [SEQ_W-1:0] x;
+    input integer amount;
     begin
-      rot15 = {x[14:0], x[SEQ_W-1:15]};
+      rotate = (x >> amount) | (x << (SEQ_W - amount));
     end
   endfunction
 
@@ -88,16 +88,17 @@ module snp_sss_corr (
 
   // Base sequences of the next identity
   wire sss_corr_wrap = sss_corr_wrap_s0 == ID1_WRAP;
-  wire [SEQ_W-1:0] sss_corr_next_base0 = sss_corr_wrap ? rot15(sss_corr_base0) : sss_corr_base0;
-  wire [SEQ_W-1:0] sss_corr_next_base1 = sss_corr_wrap ? SSS_SEQ_X1 : rot1(sss_corr_base1);
+  wire [SEQ_W-1:0] sss_corr_wrap_base0 = rotate(sss_corr_base0, 15);
+  wire [SEQ_W-1:0] sss_corr_next_base0 = sss_corr_wrap ? sss_corr_wrap_base0 : sss_corr_base0;
+  wire [SEQ_W-1:0] sss_corr_next_base1 = sss_corr_wrap ? SSS_SEQ_X1 : rotate(sss_corr_base1, 1);
 
   // Initial bases for root N_ID2
   reg [SEQ_W-1:0] sss_corr_init0;
 
   always @(*) begin
     case (sss_corr_nid2)
-      2'd1: sss_corr_init0 = rot5(SSS_SEQ_X0);
-      2'd2: sss_corr_init0 = rot5(rot5(SSS_SEQ_X0));
+      2'd1: sss_corr_init0 = rotate(SSS_SEQ_X0, 5);
+      2'd2: sss_corr_init0 = rotate(SSS_SEQ_X0, 10);
       default: sss_corr_init0 = SSS_SEQ_X0;
     endcase
   end
@@ -164,8 +165,8 @@ module snp_sss_corr (
         ST_RUN: begin
           sss_corr_re_s0 <= sss_corr_re_last ? 7'd0 : sss_corr_re_s0 + 7'd1;
           if (!sss_corr_re_last) begin
-            sss_corr_work0 <= rot1(sss_corr_work0);
-            sss_corr_work1 <= rot1(sss_corr_work1);
+            sss_corr_work0 <= rotate(sss_corr_work0, 1);
+            sss_corr_work1 <= rotate(sss_corr_work1, 1);
           end else if (sss_corr_all_last) begin
             sss_corr_state <= ST_DRAIN;
           end else if (sss_corr_id_last) begin
@@ -224,76 +225,53 @@ module snp_sss_corr (
   );
 
   // Accumulate one hypothesis
+  wire [TAG_W-1:0] sss_corr_tag_s0 = {sss_corr_hyp_s0, sss_corr_id1_s0, sss_corr_shift_s0};
   reg sss_corr_valid_s1;
-  reg sss_corr_sign_s1;
-  reg sss_corr_first_s1;
-  reg sss_corr_last_s1;
-  reg sss_corr_final_s1;
-  reg [9:0] sss_corr_hyp_s1;
-  reg [8:0] sss_corr_id1_s1;
-  reg [1:0] sss_corr_shift_s1;
+  reg [FLAG_W+TAG_W-1:0] sss_corr_item_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sss_corr_valid_s1 <= 1'b0;
-      sss_corr_sign_s1  <= 1'b0;
-      sss_corr_first_s1 <= 1'b0;
-      sss_corr_last_s1  <= 1'b0;
-      sss_corr_final_s1 <= 1'b0;
-      sss_corr_hyp_s1   <= 10'd0;
-      sss_corr_id1_s1   <= 9'd0;
-      sss_corr_shift_s1 <= 2'd0;
+      sss_corr_item_s1  <= {(FLAG_W + TAG_W) {1'b0}};
     end else begin
       sss_corr_valid_s1 <= sss_corr_running && !seq_srst;
-      sss_corr_sign_s1  <= sss_corr_sign_s0;
-      sss_corr_first_s1 <= sss_corr_re_s0 == 7'd0;
-      sss_corr_last_s1  <= sss_corr_re_last;
-      sss_corr_final_s1 <= sss_corr_all_last;
-      sss_corr_hyp_s1   <= sss_corr_hyp_s0;
-      sss_corr_id1_s1   <= sss_corr_id1_s0;
-      sss_corr_shift_s1 <= sss_corr_shift_s0;
+      sss_corr_item_s1 <= {
+        sss_corr_sign_s0,
+        sss_corr_re_s0 == 7'd0,
+        sss_corr_re_last,
+        sss_corr_all_last,
+        sss_corr_tag_s0
+      };
     end
   end
 
   // Register the buffer data, the macro read leaves no room for the add
   reg sss_corr_valid_r;
-  reg sss_corr_sign_r;
-  reg sss_corr_first_r;
-  reg sss_corr_last_r;
-  reg sss_corr_final_r;
-  reg [9:0] sss_corr_hyp_r;
-  reg [8:0] sss_corr_id1_r;
-  reg [1:0] sss_corr_shift_r;
+  reg [FLAG_W+TAG_W-1:0] sss_corr_item_r;
   reg signed [15:0] sss_corr_z_re;
   reg signed [15:0] sss_corr_z_im;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sss_corr_valid_r <= 1'b0;
-      sss_corr_sign_r  <= 1'b0;
-      sss_corr_first_r <= 1'b0;
-      sss_corr_last_r  <= 1'b0;
-      sss_corr_final_r <= 1'b0;
-      sss_corr_hyp_r   <= 10'd0;
-      sss_corr_id1_r   <= 9'd0;
-      sss_corr_shift_r <= 2'd0;
+      sss_corr_item_r  <= {(FLAG_W + TAG_W) {1'b0}};
       sss_corr_z_re    <= 16'sd0;
       sss_corr_z_im    <= 16'sd0;
     end else begin
       sss_corr_valid_r <= sss_corr_valid_s1 && !seq_srst;
-      sss_corr_sign_r  <= sss_corr_sign_s1;
-      sss_corr_first_r <= sss_corr_first_s1;
-      sss_corr_last_r  <= sss_corr_last_s1;
-      sss_corr_final_r <= sss_corr_final_s1;
-      sss_corr_hyp_r   <= sss_corr_hyp_s1;
-      sss_corr_id1_r   <= sss_corr_id1_s1;
-      sss_corr_shift_r <= sss_corr_shift_s1;
+      sss_corr_item_r  <= sss_corr_item_s1;
       if (sss_corr_valid_s1) begin
         sss_corr_z_re <= sss_buf_rdata[15:0];
         sss_corr_z_im <= sss_buf_rdata[31:16];
       end
     end
   end
+
+  wire sss_corr_sign_r = sss_corr_item_r[SIGN_BIT];
+  wire sss_corr_first_r = sss_corr_item_r[FIRST_BIT];
+  wire sss_corr_last_r = sss_corr_item_r[LAST_BIT];
+  wire sss_corr_final_r = sss_corr_item_r[FINAL_BIT];
+  wire [TAG_W-1:0] sss_corr_tag_r = sss_corr_item_r[TAG_W-1:0];
 
   reg signed [ACC_W-1:0] sss_corr_acc_re;
   reg signed [ACC_W-1:0] sss_corr_acc_im;
@@ -302,9 +280,7 @@ module snp_sss_corr (
 
   reg sss_corr_valid_s2;
   reg sss_corr_final_s2;
-  reg [9:0] sss_corr_hyp_s2;
-  reg [8:0] sss_corr_id1_s2;
-  reg [1:0] sss_corr_shift_s2;
+  reg [TAG_W-1:0] sss_corr_tag_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,15 +288,11 @@ module snp_sss_corr (
       sss_corr_acc_im   <= {ACC_W{1'b0}};
       sss_corr_valid_s2 <= 1'b0;
       sss_corr_final_s2 <= 1'b0;
-      sss_corr_hyp_s2   <= 10'd0;
-      sss_corr_id1_s2   <= 9'd0;
-      sss_corr_shift_s2 <= 2'd0;
+      sss_corr_tag_s2   <= {TAG_W{1'b0}};
     end else begin
       sss_corr_valid_s2 <= sss_corr_valid_r && sss_corr_last_r && !seq_srst;
       sss_corr_final_s2 <= sss_corr_final_r;
-      sss_corr_hyp_s2   <= sss_corr_hyp_r;
-      sss_corr_id1_s2   <= sss_corr_id1_r;
-      sss_corr_shift_s2 <= sss_corr_shift_r;
+      sss_corr_tag_s2   <= sss_corr_tag_r;
       if (sss_corr_valid_r) begin
         if (sss_corr_sign_r) begin
           sss_corr_acc_re <= sss_corr_base_re - {{(ACC_W - 16) {sss_corr_z_re[15]}}, sss_corr_z_re};
@@ -352,14 +324,21 @@ module snp_sss_corr (
   wire [15:0] sss_corr_u = sss_corr_mag_round > 25'd32767 ? METRIC_MAX : sss_corr_mag_round[15:0];
 
   // Register the burst metric, then accumulate it over the bursts
+  localparam integer RESULT_W = TAG_W + 2 * ACC_W;
+
   reg sss_corr_valid_s3;
   reg sss_corr_final_s3;
-  reg [9:0] sss_corr_hyp_s3;
-  reg [8:0] sss_corr_id1_s3;
-  reg [1:0] sss_corr_shift_s3;
+  reg [RESULT_W-1:0] sss_corr_result_s3;
   reg signed [15:0] sss_corr_u_s3;
-  reg signed [ACC_W-1:0] sss_corr_a_re_s3;
-  reg signed [ACC_W-1:0] sss_corr_a_im_s3;
+  reg sss_corr_valid_s4;
+  reg sss_corr_final_s4;
+  reg [RESULT_W-1:0] sss_corr_result_s4;
+  reg signed [15:0] sss_corr_metric_s4;
+
+  wire signed [16:0] sss_corr_sum = {sss_corr_u_s3[15], sss_corr_u_s3} +
+      (sss_corr_fresh_q ? 17'sd0 : {sss_corr_old[15], sss_corr_old});
+  wire signed [15:0] sss_corr_metric = (sss_corr_sum > 17'sd32767) ? METRIC_MAX :
+      (sss_corr_sum < -17'sd32768) ? METRIC_MIN : sss_corr_sum[15:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -367,67 +346,43 @@ module snp_sss_corr (
       sss_corr_old          <= 16'sd0;
       sss_corr_valid_s3     <= 1'b0;
       sss_corr_final_s3     <= 1'b0;
-      sss_corr_hyp_s3       <= 10'd0;
-      sss_corr_id1_s3       <= 9'd0;
-      sss_corr_shift_s3     <= 2'd0;
+      sss_corr_result_s3    <= {RESULT_W{1'b0}};
       sss_corr_u_s3         <= 16'sd0;
-      sss_corr_a_re_s3      <= {ACC_W{1'b0}};
-      sss_corr_a_im_s3      <= {ACC_W{1'b0}};
+      sss_corr_valid_s4     <= 1'b0;
+      sss_corr_final_s4     <= 1'b0;
+      sss_corr_result_s4    <= {RESULT_W{1'b0}};
+      sss_corr_metric_s4    <= 16'sd0;
     end else begin
       sss_corr_store_read_q <= sss_corr_store_read;
       if (sss_corr_store_read_q) begin
         sss_corr_old <= sss_corr_store_rdata;
       end
+
       sss_corr_valid_s3 <= sss_corr_valid_s2 && !seq_srst;
       sss_corr_final_s3 <= sss_corr_final_s2;
       if (sss_corr_valid_s2) begin
-        sss_corr_hyp_s3   <= sss_corr_hyp_s2;
-        sss_corr_id1_s3   <= sss_corr_id1_s2;
-        sss_corr_shift_s3 <= sss_corr_shift_s2;
-        sss_corr_u_s3     <= sss_corr_u;
-        sss_corr_a_re_s3  <= sss_corr_acc_re;
-        sss_corr_a_im_s3  <= sss_corr_acc_im;
+        sss_corr_result_s3 <= {sss_corr_tag_s2, sss_corr_acc_re, sss_corr_acc_im};
+        sss_corr_u_s3      <= sss_corr_u;
       end
-    end
-  end
 
-  wire signed [16:0] sss_corr_sum = {sss_corr_u_s3[15], sss_corr_u_s3} +
-      (sss_corr_fresh_q ? 17'sd0 : {sss_corr_old[15], sss_corr_old});
-  wire signed [15:0] sss_corr_metric = (sss_corr_sum > 17'sd32767) ? METRIC_MAX :
-      (sss_corr_sum < -17'sd32768) ? METRIC_MIN : sss_corr_sum[15:0];
-
-  reg sss_corr_valid_s4;
-  reg sss_corr_final_s4;
-  reg [9:0] sss_corr_hyp_s4;
-  reg [8:0] sss_corr_id1_s4;
-  reg [1:0] sss_corr_shift_s4;
-  reg signed [15:0] sss_corr_metric_s4;
-  reg signed [ACC_W-1:0] sss_corr_a_re_s4;
-  reg signed [ACC_W-1:0] sss_corr_a_im_s4;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sss_corr_valid_s4  <= 1'b0;
-      sss_corr_final_s4  <= 1'b0;
-      sss_corr_hyp_s4    <= 10'd0;
-      sss_corr_id1_s4    <= 9'd0;
-      sss_corr_shift_s4  <= 2'd0;
-      sss_corr_metric_s4 <= 16'sd0;
-      sss_corr_a_re_s4   <= {ACC_W{1'b0}};
-      sss_corr_a_im_s4   <= {ACC_W{1'b0}};
-    end else begin
       sss_corr_valid_s4 <= sss_corr_valid_s3 && !seq_srst;
       sss_corr_final_s4 <= sss_corr_final_s3;
       if (sss_corr_valid_s3) begin
-        sss_corr_hyp_s4    <= sss_corr_hyp_s3;
-        sss_corr_id1_s4    <= sss_corr_id1_s3;
-        sss_corr_shift_s4  <= sss_corr_shift_s3;
+        sss_corr_result_s4 <= sss_corr_result_s3;
         sss_corr_metric_s4 <= sss_corr_metric;
-        sss_corr_a_re_s4   <= sss_corr_a_re_s3;
-        sss_corr_a_im_s4   <= sss_corr_a_im_s3;
       end
     end
   end
+
+  // Unpack the hypothesis that ends
+  wire [HYP_W-1:0] sss_corr_hyp_s4;
+  wire [ID1_W-1:0] sss_corr_id1_s4;
+  wire [SHIFT_W-1:0] sss_corr_shift_s4;
+  wire signed [ACC_W-1:0] sss_corr_a_re_s4;
+  wire signed [ACC_W-1:0] sss_corr_a_im_s4;
+
+  assign {sss_corr_hyp_s4, sss_corr_id1_s4, sss_corr_shift_s4, sss_corr_a_re_s4, sss_corr_a_im_s4} =
+      sss_corr_result_s4;
 
   // Metric store, 1024 words per candidate
   wire sss_corr_store_write = sss_corr_valid_s4 && sss_corr_mode_search;
