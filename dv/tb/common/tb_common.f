@@ -1,3 +1,4 @@
++incdir+.
 -F ../../../rtl/common/common.f
 tb_common_pkg.sv
 tb_common_macro_probe.sv

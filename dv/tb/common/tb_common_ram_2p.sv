@@ -11,26 +11,17 @@ module tb_common_ram_2p #(
     input logic clk
 );
 
-  localparam bit ON_MACROS = tb_common_pkg::MACRO_VIEW && MACROS > 0;
-  localparam bit CONTENTS_LOST = !ON_MACROS;
+  localparam string KIND = "ram_2p";
 
-  logic                   sleep = 1'b0;
-  logic                   wr_en = 1'b0;
-  logic  [ADDR_WIDTH-1:0] wr_addr = '0;
-  logic  [     WIDTH-1:0] wr_mask = '0;
-  logic  [     WIDTH-1:0] wr_data = '0;
-  logic                   rd_en = 1'b0;
-  logic  [ADDR_WIDTH-1:0] rd_addr = '0;
-  logic  [     WIDTH-1:0] rd_data;
-  logic  [     WIDTH-1:0] model               [DEPTH];
-  logic  [     WIDTH-1:0] known               [DEPTH];
-  logic  [     WIDTH-1:0] expected_rdata = '0;
-  logic  [     WIDTH-1:0] expected_known = '0;
-  string                  prefix;
-  int                     errors = 0;
-  int                     reads = 0;
-  int                     writes = 0;
-  int                     collisions = 0;
+  logic                  sleep = 1'b0;
+  logic                  wr_en = 1'b0;
+  logic [ADDR_WIDTH-1:0] wr_addr = '0;
+  logic [     WIDTH-1:0] wr_mask = '0;
+  logic [     WIDTH-1:0] wr_data = '0;
+  logic                  rd_en = 1'b0;
+  logic [ADDR_WIDTH-1:0] rd_addr = '0;
+  logic [     WIDTH-1:0] rd_data;
+  int                    collisions = 0;
 
   snp_ram_2p #(
       .DEPTH(DEPTH),
@@ -48,18 +39,7 @@ module tb_common_ram_2p #(
       .rd_data(rd_data)
   );
 
-  // Check that the wrapper uses the macros where expected
-  initial begin
-    prefix = $sformatf("%m.u_dut.");
-    if (tb_common_pkg::wrong_macro_use(
-            $sformatf("ram_2p %0dx%0d", DEPTH, WIDTH), u_dut.USE_MACRO, ON_MACROS
-        ))
-      errors++;
-  end
-
-  function automatic logic [WIDTH-1:0] random_word();
-    return WIDTH'(tb_common_pkg::random_bits(WIDTH));
-  endfunction
+  `include "tb_common_ram_checks.svh"
 
   // Drive one cycle and check rd_data, which holds unless a read happened
   task automatic drive(bit do_write, int write_address, logic [WIDTH-1:0] mask,
@@ -86,13 +66,20 @@ module tb_common_ram_2p #(
       known[write_address] |= mask;
       writes++;
     end
-    if (((rd_data ^ expected_rdata) & expected_known) != '0) begin
-      errors++;
-      if (errors <= 10) begin
-        $display("ERROR [ram_2p %0dx%0d] read address %0d: rd_data %h, expected %h (known bits %h)",
-                 DEPTH, WIDTH, read_address, rd_data, expected_rdata, expected_known);
-      end
-    end
+    check_read("rd_data", read_address, rd_data);
+  endtask
+
+  task automatic drive_idle();
+    drive(1'b0, 0, '0, '0, 1'b0, 0);
+  endtask
+
+  task automatic drive_write(int address, logic [WIDTH-1:0] mask, logic [WIDTH-1:0] data);
+    drive(1'b1, address, mask, data, 1'b0, 0);
+  endtask
+
+  task automatic drive_read(int address, output logic [WIDTH-1:0] data);
+    drive(1'b0, 0, '0, '0, 1'b1, address);
+    data = rd_data;
   endtask
 
   task automatic random_traffic(int cycles);
@@ -106,80 +93,42 @@ module tb_common_ram_2p #(
       drive($urandom_range(0, 2) != 0, write_address, mask, random_word(), $urandom_range(0, 2
             ) != 0, read_address);
       if (cycle > 0 && cycle % 10000 == 0) begin
-        $display("[ram_2p %0dx%0d] %0d cycles, %0d reads, %0d writes, %0d same-address", DEPTH,
-                 WIDTH, cycle, reads, writes, collisions);
+        $display("[%s] %0d cycles, %0d reads, %0d writes, %0d same-address", label, cycle, reads,
+                 writes, collisions);
       end
     end
   endtask
 
   task automatic run(int cycles);
-    logic [WIDTH-1:0] saved[DEPTH];
     logic [WIDTH-1:0] first;
-    int kept;
-    longint edges;
 
-    // Count the macro models under this wrapper
-    if (tb_common_pkg::wrong_macro_count(
-            $sformatf("ram_2p %0dx%0d", DEPTH, WIDTH), prefix, ON_MACROS ? MACROS : 0
-        ))
-      errors++;
-
-    $display("[ram_2p %0dx%0d] fill, %0d random cycles, sleep", DEPTH, WIDTH, cycles);
-    for (int address = 0; address < DEPTH; address++) known[address] = '0;
-
-    // Fill every word
-    for (int address = 0; address < DEPTH; address++) begin
-      drive(1'b1, address, '1, random_word(), 1'b0, 0);
-    end
+    check_macro_count();
+    $display("[%s] fill, %0d random cycles, sleep", label, cycles);
+    fill();
 
     // Write and read one address in the same cycle, then read it again
     first = model[DEPTH-1];
     drive(1'b1, DEPTH - 1, '1, ~first, 1'b1, DEPTH - 1);
     if (rd_data !== first) begin
       errors++;
-      $display("ERROR [ram_2p %0dx%0d] same-address read returned %h, old data %h", DEPTH, WIDTH,
-               rd_data, first);
+      $display("ERROR [%s] same-address read returned %h, old data %h", label, rd_data, first);
     end
     drive(1'b0, 0, '0, '0, 1'b1, DEPTH - 1);
     if (rd_data !== ~first) begin
       errors++;
-      $display("ERROR [ram_2p %0dx%0d] read after write returned %h, expected %h", DEPTH, WIDTH,
-               rd_data, ~first);
+      $display("ERROR [%s] read after write returned %h, expected %h", label, rd_data, ~first);
     end
 
     random_traffic(cycles);
-
-    // Sleep, checking that rd_data holds, then read every word back
-    saved = model;
-    sleep = 1'b1;
-    @(negedge clk);
-    edges = tb_common_pkg::edges_under(prefix);
-    repeat (5) drive(1'b0, 0, '0, '0, 1'b0, 0);
-    if (tb_common_pkg::edges_under(prefix) != edges) begin
-      errors++;
-      $display("ERROR [ram_2p %0dx%0d] macro clock ran while asleep", DEPTH, WIDTH);
-    end
-    sleep = 1'b0;
-    for (int address = 0; address < DEPTH; address++) known[address] = '0;
-    expected_known = '0;
-    kept = 0;
-    for (int address = 0; address < DEPTH; address++) begin
-      drive(1'b0, 0, '0, '0, 1'b1, address);
-      if (rd_data === saved[address]) kept++;
-    end
-    $display("[ram_2p %0dx%0d] %0d of %0d words unchanged after sleep", DEPTH, WIDTH, kept, DEPTH);
-    if (CONTENTS_LOST && kept > DEPTH / 8) begin
-      errors++;
-      $display("ERROR [ram_2p %0dx%0d] contents survived sleep", DEPTH, WIDTH);
-    end
+    sleep_and_read_back();
 
     random_traffic(cycles / 4);
     if (collisions == 0) begin
       errors++;
-      $display("ERROR [ram_2p %0dx%0d] no same-address cycle was run", DEPTH, WIDTH);
+      $display("ERROR [%s] no same-address cycle was run", label);
     end
-    $display("[ram_2p %0dx%0d] done, %0d reads, %0d writes, %0d same-address, %0d errors", DEPTH,
-             WIDTH, reads, writes, collisions, errors);
+    $display("[%s] done, %0d reads, %0d writes, %0d same-address, %0d errors", label, reads,
+             writes, collisions, errors);
   endtask
 
 endmodule
