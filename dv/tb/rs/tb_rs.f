@@ -1,3 +1,4 @@
++incdir+../common
 -F ../../../rtl/snp_rs/snp_rs.f
 ../../sva/snp_common_sva.sv
 ../../sva/snp_common_bind.sv

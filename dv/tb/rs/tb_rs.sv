@@ -83,28 +83,12 @@ module tb_rs;
 
   rs_batch batches            [$];
 
-  longint  cycle = 0;
-  longint  max_cycles = 0;
-  int      errors = 0;
   int      seed = 1;
   int      ready_percent = 70;
   string   test = "mixed";
   string   root = ".";
 
-  // Cycle count and watchdog
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (max_cycles > 0 && cycle >= max_cycles) begin
-      $display("[%0d] tb_rs: watchdog, %0d cycles without finishing", cycle, cycle);
-      $display("TEST FAILED: %s, watchdog", test);
-      $finish;
-    end
-  end
-
-  task automatic fail(string message);
-    errors++;
-    if (errors <= 20) $display("[%0d] tb_rs: ERROR %s", cycle, message);
-  endtask
+  `include "tb_watchdog.svh"
 
   // Read the case file
   task automatic load_cases(string path);
@@ -175,6 +159,21 @@ module tb_rs;
   // Count the resets, so that a channel can drop its request
   int reset_epoch = 0;
 
+  // Check the delay from the start to the first RE of a stream
+  function automatic void check_first(string what, bit valid, bit seen, longint start_cycle,
+                                      int latency);
+    if (valid && !seen && cycle - start_cycle != latency) begin
+      fail($sformatf("%s after %0d cycles, expected %0d", what, cycle - start_cycle, latency));
+    end
+  endfunction
+
+  // Count the cycles without an accepted RE and report a stream that stops
+  function automatic bit stream_stopped(string what, int index, int count, ref int waited);
+    if (++waited <= STREAM_TIMEOUT) return 1'b0;
+    fail($sformatf("%s stream stopped after %0d of %0d REs", what, index, count));
+    return 1'b1;
+  endfunction
+
   // Stream one DMRS request and check every RE
   task automatic run_dmrs(rs_request request, string label, bit immediate = 1'b0);
     int     epoch;
@@ -193,14 +192,7 @@ module tb_rs;
     chest_rs_start <= 1'b0;
     while (index < request.count) begin
       if (epoch != reset_epoch) return;
-      if (rs_dmrs_valid && !seen && cycle - start_cycle != DMRS_LATENCY) begin
-        fail($sformatf(
-             "%s: first DMRS RE after %0d cycles, expected %0d",
-             label,
-             cycle - start_cycle,
-             DMRS_LATENCY
-             ));
-      end
+      check_first({label, ": first DMRS RE"}, rs_dmrs_valid, seen, start_cycle, DMRS_LATENCY);
       seen = seen || rs_dmrs_valid;
       if (rs_dmrs_valid && chest_rs_ready) begin
         bit last_expected = index == request.count - 1;
@@ -223,11 +215,7 @@ module tb_rs;
         index++;
         waited = 0;
       end
-      if (++waited > STREAM_TIMEOUT) begin
-        fail($sformatf("%s: DMRS stream stopped after %0d of %0d REs", label, index, request.count
-             ));
-        return;
-      end
+      if (stream_stopped({label, ": DMRS"}, index, request.count, waited)) return;
       next_cycle();
     end
     if (rs_dmrs_valid) fail($sformatf("%s: DMRS valid after the last RE", label));
@@ -273,14 +261,7 @@ module tb_rs;
     while (index < request.count) begin
       if (epoch != reset_epoch) return;
       if (rs_data_empty) fail($sformatf("%s: empty pulse on a symbol with data", label));
-      if (rs_data_valid && !seen && cycle - start_cycle != DATA_LATENCY) begin
-        fail($sformatf(
-             "%s: first data RE after %0d cycles, expected %0d",
-             label,
-             cycle - start_cycle,
-             DATA_LATENCY
-             ));
-      end
+      check_first({label, ": first data RE"}, rs_data_valid, seen, start_cycle, DATA_LATENCY);
       seen = seen || rs_data_valid;
       if (rs_data_valid && eq_rs_ready) begin
         bit last_expected = index == request.count - 1;
@@ -298,11 +279,7 @@ module tb_rs;
         index++;
         waited = 0;
       end
-      if (++waited > STREAM_TIMEOUT) begin
-        fail($sformatf("%s: data stream stopped after %0d of %0d REs", label, index, request.count
-             ));
-        return;
-      end
+      if (stream_stopped({label, ": data"}, index, request.count, waited)) return;
       next_cycle();
     end
     if (rs_data_valid) fail($sformatf("%s: data valid after the last RE", label));
