@@ -91,9 +91,6 @@ module tb_pss;
   string test;
   string case_name;
   string root;
-  longint max_cycles = 0;
-  longint cycle = 0;
-  int errors = 0;
   int samples;
   int lead;
   int period;
@@ -110,15 +107,7 @@ module tb_pss;
   int expect_high[$];
   int expect_kept[$];
 
-  // Cycle count and watchdog
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (max_cycles > 0 && cycle >= max_cycles) begin
-      $display("[%0d] tb_pss: watchdog, %0d cycles without finishing", cycle, cycle);
-      $display("TEST FAILED: %s, watchdog", test);
-      $finish;
-    end
-  end
+  `include "tb_watchdog.svh"
 
   // Field access
   function automatic int cand_timing(int entry);
@@ -177,11 +166,6 @@ module tb_pss;
             )
         );
     end
-  endtask
-
-  task automatic fail(string message);
-    $display("[%0d] tb_pss: ERROR %s", cycle, message);
-    errors++;
   endtask
 
   // Load the case made by pss_cases.py

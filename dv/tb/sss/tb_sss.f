@@ -1,3 +1,4 @@
++incdir+../common
 -F ../../../rtl/snp_sss/snp_sss.f
 ../../sva/snp_common_sva.sv
 ../../sva/snp_common_bind.sv

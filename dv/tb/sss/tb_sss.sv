@@ -185,27 +185,11 @@ module tb_sss;
   int                     search_ctx;
   bit                     immediate = 1'b0;
 
-  longint                 cycle = 0;
-  longint                 max_cycles = 0;
-  int                     errors = 0;
   int                     seed = 1;
   string                  test = "ident";
   string                  root = ".";
 
-  // Cycle count and watchdog
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (max_cycles > 0 && cycle >= max_cycles) begin
-      $display("[%0d] tb_sss: watchdog, %0d cycles without finishing", cycle, cycle);
-      $display("TEST FAILED: %s, watchdog", test);
-      $finish;
-    end
-  end
-
-  task automatic fail(string message);
-    errors++;
-    if (errors <= 20) $display("[%0d] tb_sss: ERROR %s", cycle, message);
-  endtask
+  `include "tb_watchdog.svh"
 
   // Collect the outputs
   always @(posedge clk) begin
