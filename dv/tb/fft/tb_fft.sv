@@ -6,6 +6,8 @@ module tb_fft;
 
   `include "snp_model_dpi.svh"
 
+  import tb_slot_pkg::*;
+
   import "DPI-C" function void tb_fft_dft(
     input  int  inverse,
     input  real in_re  [512],
@@ -66,14 +68,13 @@ module tb_fft;
   // Clock, reset and run control
   logic clk = 1'b0;
   logic rst_n = 1'b1;
-  longint cycles = 0;
-  longint max_cycles = 0;
   int seed = 1;
-  int errors = 0;
   bit bit_exact = 1'b0;
   string test = "forward";
 
   always #5 clk = ~clk;
+
+  `include "tb_watchdog.svh"
 
   // DUT ports
   logic seq_srst = 1'b0;
@@ -164,20 +165,6 @@ module tb_fft;
       .fft_cp_im         (fft_cp_im),
       .fft_idle          (fft_idle)
   );
-
-  // Stop a hung test
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (max_cycles > 0 && cycles >= max_cycles) begin
-      $display("TEST FAILED: watchdog, %0d cycles without finishing", cycles);
-      $fatal(1, "watchdog");
-    end
-  end
-
-  function automatic void fail(string message);
-    errors++;
-    if (errors <= 20) $display("ERROR at cycle %0d: %s", cycles, message);
-  endfunction
 
   // Sample content, two settings
   real           tone_amp                               [      2] [2];
@@ -306,12 +293,8 @@ module tb_fft;
   int        request_id = 0;
   plan_t     presented;
 
-  function automatic int symbol_cp(int sym);
-    return (sym == 0 || sym == 7) ? 40 : 36;
-  endfunction
-
   function automatic int early_count(int sym, int adv);
-    return adv < symbol_cp(sym) ? symbol_cp(sym) - adv : 0;
+    return adv < cp_length(sym) ? cp_length(sym) - adv : 0;
   endfunction
 
   function automatic int fe_shift(longint start, int ant);
@@ -360,7 +343,7 @@ module tb_fft;
       if (seq_fft_req_valid && fft_req_ready && rst_n && !seq_srst) begin
         accepted_t entry;
         entry.plan = presented;
-        entry.accept_cycle = cycles;
+        entry.accept_cycle = cycle;
         entry.id = request_id;
         request_id++;
         forward.push_back(entry);
@@ -486,14 +469,6 @@ module tb_fft;
   longint    done_interval_max = 0;
   longint    reads_seen = 0;
   longint    reads_expected = 0;
-
-  function automatic int bit_reverse9(int value);
-    int result = 0;
-    for (int bit_index = 0; bit_index < 9; bit_index++) begin
-      if (value[bit_index]) result |= 1 << (8 - bit_index);
-    end
-    return result;
-  endfunction
 
   // Check one antenna
   function automatic void check_antenna(string name, int inverse, int shift, int raw_re[POINTS],
@@ -755,12 +730,12 @@ module tb_fft;
           reads_expected += POINTS + early_count(done_frame.plan.sym, done_frame.plan.adv);
         end
         if (last_done_cycle >= 0) begin
-          if (cycles - last_done_cycle < done_interval_min)
-            done_interval_min = cycles - last_done_cycle;
-          if (cycles - last_done_cycle > done_interval_max)
-            done_interval_max = cycles - last_done_cycle;
+          if (cycle - last_done_cycle < done_interval_min)
+            done_interval_min = cycle - last_done_cycle;
+          if (cycle - last_done_cycle > done_interval_max)
+            done_interval_max = cycle - last_done_cycle;
         end
-        last_done_cycle = cycles;
+        last_done_cycle = cycle;
         done_due = 1'b0;
       end else if (fft_done_valid || fft_cp_valid) begin
         fail("completion or CP pulse without a finished request");
@@ -772,7 +747,7 @@ module tb_fft;
           in_frame = 1'b1;
           frame_index = 0;
           frame_inverse = fft_out_inverse;
-          frame_first_cycle = cycles;
+          frame_first_cycle = cycle;
           if (fft_out_inverse) begin
             if (inverse_expected.size() == 0) begin
               fail("inverse output without an inverse stream");
@@ -828,7 +803,7 @@ module tb_fft;
             longint first;
             longint last;
             first = frame_first_cycle - frame.accept_cycle;
-            last  = cycles - frame.accept_cycle;
+            last  = cycle - frame.accept_cycle;
             if (!fft_out_overrun) begin
               if (first < latency_first_min) latency_first_min = first;
               if (first > latency_first_max) latency_first_max = first;
@@ -837,13 +812,13 @@ module tb_fft;
             end
             $display(
                 "[%0d] request %0d done: sym %0d start %0d shifts %0d/%0d%s, first output %0d, last %0d cycles after acceptance",
-                cycles, frame.id, frame.plan.sym, frame.plan.start, frame.plan.shift0,
+                cycle, frame.id, frame.plan.sym, frame.plan.start, frame.plan.shift0,
                 frame.plan.shift1, fft_out_overrun ? " overrun" : "", first, last);
             done_due = 1'b1;
             done_frame = frame;
             done_overrun = fft_out_overrun;
           end else begin
-            $display("[%0d] inverse %0d done", cycles, frame_inverse_id);
+            $display("[%0d] inverse %0d done", cycle, frame_inverse_id);
           end
         end
       end
@@ -897,7 +872,7 @@ module tb_fft;
       item = new_plan(start, sym, adv, start + POINTS - $urandom_range(36, 0));
       item.shift_mode = shift_mode;
       plan.push_back(item);
-      start += 512 + symbol_cp((index + 1) % 14) + $urandom_range(40, 0);
+      start += 512 + cp_length((index + 1) % 14) + $urandom_range(40, 0);
     end
     return start;
   endfunction
@@ -915,23 +890,6 @@ module tb_fft;
 
   // Full slots of 14 symbol windows, and one inverse stream per slot that
   // starts one sample before a window completes
-  localparam int SLOT_SAMPLES = 7680;
-  int symbol_offset[14] = '{
-      0,
-      552,
-      1100,
-      1648,
-      2196,
-      2744,
-      3292,
-      3840,
-      4392,
-      4940,
-      5488,
-      6036,
-      6584,
-      7132
-  };
 
   function automatic void add_slots(int count, longint first, int inverse_symbol);
     for (int slot = 0; slot < count; slot++) begin
@@ -939,7 +897,7 @@ module tb_fft;
         longint start;
         int adv;
         adv   = $urandom_range(36, 0);
-        start = first + slot * SLOT_SAMPLES + symbol_offset[sym] + symbol_cp(sym) - adv;
+        start = first + slot * SLOT_SAMPLES + useful_start(sym) - adv;
         plan.push_back(new_plan(start, sym, adv, start + POINTS - $urandom_range(36, 0)));
         if (sym == (inverse_symbol + 5 * slot) % 14) inverse_plan.push_back(start + POINTS - 1);
       end
@@ -952,6 +910,16 @@ module tb_fft;
     tone_bin[setting][ant] = bin;
     tone_phase[setting][ant] = real'($urandom_range(6283, 0)) / 1000.0;
     noise_amp[setting][ant] = noise;
+  endfunction
+
+  // Ten windows, five on each side of the content switch at sample 6000
+  function automatic void add_switch_windows();
+    longint start = 600;
+    switch_index = 6000;
+    for (int index = 0; index < 10; index++) begin
+      plan.push_back(new_plan(start, index, $urandom_range(36, 0), start + POINTS + 20));
+      start += index == 4 ? 6000 - start + 40 : 1000;
+    end
   endfunction
 
   function automatic void configure();
@@ -994,12 +962,7 @@ module tb_fft;
         set_table(0, 1, $urandom_range(126, 0) - 150, 24, 32767.0);
         set_table(1, 0, $urandom_range(126, 0), 24, 32767.0);
         set_table(1, 1, $urandom_range(138, 0), 12, 32767.0);
-        switch_index = 6000;
-        start = 600;
-        for (int index = 0; index < 10; index++) begin
-          plan.push_back(new_plan(start, index, $urandom_range(36, 0), start + POINTS + 20));
-          start += index == 4 ? 6000 - start + 40 : 1000;
-        end
+        add_switch_windows();
       end
       "tone": begin
         // A full-scale tone on antenna 0 and then on antenna 1, the other quiet
@@ -1008,12 +971,7 @@ module tb_fft;
         set_content(1, 0, 0.0, 0, 100);
         set_content(1, 1, 32767.0, $urandom_range(511, 0), 0);
         tone_phase[0][0] = 3.14159265358979 / 4.0;
-        switch_index = 6000;
-        start = 600;
-        for (int index = 0; index < 10; index++) begin
-          plan.push_back(new_plan(start, index, $urandom_range(36, 0), start + POINTS + 20));
-          start += index == 4 ? 6000 - start + 40 : 1000;
-        end
+        add_switch_windows();
       end
       "sqnr": begin
         // Full allocation at a high and a low level
@@ -1022,13 +980,8 @@ module tb_fft;
         set_table(1, 0, -150, 300, 2500.0);
         set_table(1, 1, -150, 300, 28000.0);
         measure_sqnr = 1'b1;
-        sqnr_floor = 63.8;
-        switch_index = 6000;
-        start = 600;
-        for (int index = 0; index < 10; index++) begin
-          plan.push_back(new_plan(start, index, $urandom_range(36, 0), start + POINTS + 20));
-          start += index == 4 ? 6000 - start + 40 : 1000;
-        end
+        sqnr_floor   = 63.8;
+        add_switch_windows();
       end
       "inverse": begin
         start = add_symbols(8, 600, SHIFT_PEAK);
@@ -1128,8 +1081,8 @@ module tb_fft;
     while (!(forward.size() > 0 && in_frame)) @(posedge clk);
     repeat ($urandom_range(300, 20)) @(posedge clk);
     if (hardware)
-      $display("[%0d] hardware reset with %0d requests outstanding", cycles, forward.size());
-    else $display("[%0d] soft reset with %0d requests outstanding", cycles, forward.size());
+      $display("[%0d] hardware reset with %0d requests outstanding", cycle, forward.size());
+    else $display("[%0d] soft reset with %0d requests outstanding", cycle, forward.size());
 
     // Present a request with a complete window during the reset
     if (hardware) begin
@@ -1153,7 +1106,7 @@ module tb_fft;
     if (request_id == accepted) begin
       fail("request not accepted right after the reset");
     end else begin
-      $display("[%0d] request accepted right after the reset", cycles);
+      $display("[%0d] request accepted right after the reset", cycle);
     end
   endtask
 
@@ -1222,7 +1175,7 @@ module tb_fft;
     if (frames_forward + frames_overrun + frames_inverse == 0) fail("no transform checked");
 
     if (errors == 0) begin
-      $display("TEST PASSED: %s after %0d cycles", test, cycles);
+      $display("TEST PASSED: %s after %0d cycles", test, cycle);
       $finish;
     end else begin
       $display("TEST FAILED: %s, %0d errors", test, errors);

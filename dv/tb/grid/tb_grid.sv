@@ -6,6 +6,8 @@ module tb_grid;
 
   `include "snp_model_dpi.svh"
 
+  import tb_slot_pkg::*;
+
   localparam int READERS = 3;
   localparam int CHEST = 0;
   localparam int SSS = 1;
@@ -13,22 +15,6 @@ module tb_grid;
   localparam int LATENCY = 3;
   localparam int GRANT_LIMIT = 64;
   localparam real PI = 3.14159265358979;
-  localparam int OFFSET[14] = '{
-      0,
-      552,
-      1100,
-      1648,
-      2196,
-      2744,
-      3292,
-      3840,
-      4392,
-      4940,
-      5488,
-      6036,
-      6584,
-      7132
-  };
   localparam int MANTISSA[4] = '{16384, 13777, 11585, 9742};
 
   logic clk = 1'b0;
@@ -137,25 +123,10 @@ module tb_grid;
   );
 
   // Progress, errors and the cycle watchdog
-  int     errors = 0;
-  longint cycles = 0;
-  longint max_cycles = 2000000;
-  string  test_name = "random";
-  int     seed = 1;
+  string test_name = "random";
+  int    seed = 1;
 
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles >= max_cycles) begin
-      $display("tb_grid: watchdog expired after %0d cycles", cycles);
-      $display("TEST FAILED");
-      $finish;
-    end
-  end
-
-  function automatic void fail(string text);
-    errors++;
-    if (errors <= 20) $display("tb_grid: ERROR at cycle %0d: %s", cycles, text);
-  endfunction
+  `include "tb_watchdog.svh"
 
   // Independent arithmetic from the specification text
   function automatic int table_value(real value);
@@ -175,7 +146,7 @@ module tb_grid;
 
   function automatic void factor(int gain, logic [31:0] inc, int sym_index, output int cr,
                                  output int ci);
-    longint k = OFFSET[sym_index] + ((sym_index == 0 || sym_index == 7) ? 40 : 36);
+    longint k = useful_start(sym_index);
     longint theta = (longint'(inc) * k) & 64'hFFFF_FFFF;
     int p = int'(((theta + (1 << 21)) >> 22) & 1023);
     int c = table_value($cos(2.0 * PI * p / 1024.0));
@@ -187,12 +158,6 @@ module tb_grid;
   function automatic void compensate(int xr, int xi, int cr, int ci, output int yr, output int yi);
     yr = sat16(asr(longint'(xr) * cr - longint'(xi) * ci + (1 << 13), 14));
     yi = sat16(asr(longint'(xr) * ci + longint'(xi) * cr + (1 << 13), 14));
-  endfunction
-
-  function automatic int bitrev9(int value);
-    int result = 0;
-    for (int b = 0; b < 9; b++) if (value[b]) result[8-b] = 1'b1;
-    return result;
   endfunction
 
   // Expected grid contents
@@ -223,7 +188,7 @@ module tb_grid;
       fail($sformatf("factor %0d %0d, the model gives %0d %0d", cr, ci, model_cr, model_ci));
     end
     for (int position = 0; position < 512; position++) begin
-      int bin = bitrev9(position);
+      int bin = bit_reverse9(position);
       int k = snp_model_grid_bin_to_sc(bin);
       logic [31:0] pair = '0;
       for (int ant = 0; ant < 2; ant++) begin
@@ -301,9 +266,9 @@ module tb_grid;
           end else begin
             read_t read;
             read = in_flight[r].pop_front();
-            if (read.due != cycles) begin
+            if (read.due != cycle) begin
               fail($sformatf(
-                   "reader %0d data %0d cycles after its grant", r, cycles - read.due + LATENCY));
+                   "reader %0d data %0d cycles after its grant", r, cycle - read.due + LATENCY));
             end
             if (rdata[r] !== expect_word[read.bank_id][read.sym_index][read.sc_index] ||
                 rexp0[r] !== expect_exp0[read.bank_id][read.sym_index] ||
@@ -364,7 +329,7 @@ module tb_grid;
           read.bank_id = bank[r];
           read.sym_index = sym[r];
           read.sc_index = sc[r];
-          read.due = cycles + LATENCY;
+          read.due = cycle + LATENCY;
           in_flight[r].push_back(read);
         end
       end

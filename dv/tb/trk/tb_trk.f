@@ -1,6 +1,8 @@
++incdir+../common
 -F ../../../rtl/snp_trk/snp_trk.f
 ../../sva/snp_common_sva.sv
 ../../sva/snp_common_bind.sv
 ../../sva/snp_trk_sva.sv
 ../../sva/snp_trk_bind.sv
+../common/tb_slot_pkg.sv
 tb_trk.sv

@@ -6,29 +6,13 @@ module tb_trk;
 
   `include "snp_model_dpi.svh"
 
-  localparam int SLOT_SAMPLES = 7680;
+  import tb_slot_pkg::*;
+
   localparam int CYCLES_PER_SAMPLE = 10;
   localparam real TWO_PI = 6.283185307179586;
   localparam real TURN = 4294967296.0;
   localparam real SAMPLE_RATE = 7.68e6;
 
-  // Useful-part start of each symbol
-  localparam int USEFUL[14] = '{
-      40,
-      588,
-      1136,
-      1684,
-      2232,
-      2780,
-      3328,
-      3880,
-      4428,
-      4976,
-      5524,
-      6072,
-      6620,
-      7168
-  };
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
@@ -144,9 +128,6 @@ module tb_trk;
   // Test settings
   string  test = "freq_lock";
   int     seed = 1;
-  longint max_cycles = 0;
-  longint cycle = 0;
-  int     errors = 0;
   int     slots = 30;
   int     settle = 10;
   int     quiet_first = -1;
@@ -247,20 +228,7 @@ module tb_trk;
   int             stream_re1      [512];
   int             stream_im1      [512];
 
-  // Cycle count and watchdog
-  always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (max_cycles > 0 && cycle >= max_cycles) begin
-      $display("[%0d] tb_trk: watchdog, %0d cycles without finishing", cycle, cycle);
-      $display("TEST FAILED: %s, watchdog", test);
-      $finish;
-    end
-  end
-
-  task automatic fail(string message);
-    errors++;
-    if (errors <= 20) $display("[%0d] tb_trk: ERROR %s", cycle, message);
-  endtask
+  `include "tb_watchdog.svh"
 
   function automatic real gauss();
     real u1;
@@ -268,12 +236,6 @@ module tb_trk;
     u1 = ($urandom % 1000000 + 1) / 1000001.0;
     u2 = ($urandom % 1000000) / 1000000.0;
     return $sqrt(-2.0 * $ln(u1)) * $cos(TWO_PI * u2);
-  endfunction
-
-  function automatic int bitrev9(int value);
-    int result = 0;
-    for (int i = 0; i < 9; i++) if (value[i]) result |= 1 << (8 - i);
-    return result;
   endfunction
 
   // Round half away from zero, in 64 bits
@@ -350,7 +312,7 @@ module tb_trk;
       for (int l = 0; l < 14; l++) begin
         cp_event_t event_cp;
         angle = -TWO_PI * 512.0 * f_res;
-        event_cp.at = boundary + USEFUL[l] + 512 + 180;
+        event_cp.at = boundary + useful_start(l) + 512 + 180;
         event_cp.sym = l;
         event_cp.bank = m[0];
         event_cp.re = round_real(cp_amp * ($cos(angle) + noise * gauss()));
@@ -363,14 +325,14 @@ module tb_trk;
         chest_event_t event_chest;
         int           l = dmrs_sym[i];
         angle = -TWO_PI * real'(comb_delta) * tau_rel / 512.0;
-        event_chest.at = boundary + USEFUL[l] + 512 + 400;
+        event_chest.at = boundary + useful_start(l) + 512 + 400;
         event_chest.sym = l;
         event_chest.bank = m[0];
         event_chest.freq_re = round_real(chest_amp * ($cos(angle) + noise * gauss()));
         event_chest.freq_im = round_real(chest_amp * ($sin(angle) + noise * gauss()));
         event_chest.time_valid = previous >= 0;
         event_chest.distance = previous >= 0 ? l - previous : 0;
-        angle = previous >= 0 ? TWO_PI * f_res * (USEFUL[l] - USEFUL[previous]) : 0.0;
+        angle = previous >= 0 ? TWO_PI * f_res * (useful_start(l) - useful_start(previous)) : 0.0;
         event_chest.time_re = round_real(chest_amp * ($cos(angle) + noise * gauss()));
         event_chest.time_im = round_real(chest_amp * ($sin(angle) + noise * gauss()));
         chest_queue.push_back(event_chest);
@@ -517,7 +479,7 @@ module tb_trk;
     end
     if (stream_pos >= 0) begin
       int bin;
-      bin = bitrev9(stream_pos >> 1);
+      bin = bit_reverse9(stream_pos >> 1);
       fft_out_valid <= 1'b1;
       fft_out_inverse <= 1'b1;
       fft_out_bin <= 9'(bin);

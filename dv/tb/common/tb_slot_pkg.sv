@@ -1,0 +1,45 @@
+// Slot timing for the unit benches
+
+package tb_slot_pkg;
+
+  localparam int SLOT_SAMPLES = 7680;
+  localparam int SLOT_SYMBOLS = 14;
+
+  // First sample of each symbol, cyclic prefix included
+  localparam int SYMBOL_START[SLOT_SYMBOLS] = '{
+      0,
+      552,
+      1100,
+      1648,
+      2196,
+      2744,
+      3292,
+      3840,
+      4392,
+      4940,
+      5488,
+      6036,
+      6584,
+      7132
+  };
+
+  // Cyclic prefix of each symbol, longer on symbols 0 and 7
+  function automatic int cp_length(int sym);
+    return (sym == 0 || sym == 7) ? 40 : 36;
+  endfunction
+
+  // First sample after the cyclic prefix
+  function automatic int useful_start(int sym);
+    return SYMBOL_START[sym] + cp_length(sym);
+  endfunction
+
+  // Bin of a 512-point FFT output in bit-reversed order
+  function automatic int bit_reverse9(int value);
+    int result = 0;
+    for (int bit_index = 0; bit_index < 9; bit_index++) begin
+      if (value[bit_index]) result |= 1 << (8 - bit_index);
+    end
+    return result;
+  endfunction
+
+endpackage
