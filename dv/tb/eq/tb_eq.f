@@ -5,4 +5,5 @@
 ../../formal/snp_fifo_formal_bind.sv
 ../../formal/snp_eq_out_sva.sv
 ../../formal/snp_eq_out_formal_bind.sv
+../common/tb_complex_pkg.sv
 tb_eq.sv

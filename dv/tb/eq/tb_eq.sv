@@ -6,6 +6,8 @@ module tb_eq;
 
   `include "snp_model_dpi.svh"
 
+  import tb_complex_pkg::*;
+
   localparam int CTX = 6;
   localparam int SYMBOLS = 14;
   localparam int SC = 300;
@@ -294,6 +296,27 @@ module tb_eq;
     return desc;
   endfunction
 
+  // PDSCH over the whole slot and carrier, DMRS on symbol 2
+  function automatic desc_t full_pdsch(int tag, int modulation, bit two_layers);
+    return make_desc(
+        3,
+        tag,
+        modulation,
+        two_layers,
+        1'b0,
+        0,
+        14,
+        0,
+        25,
+        1'b0,
+        1'b0,
+        2,
+        0,
+        14'b00000000000100,
+        1'b0
+    );
+  endfunction
+
   function automatic desc_t make_pdcch(int tag, int start, int count, int rb_start, int rb_num,
                                        bit format);
     return make_desc(2, tag, 0, 1'b0, format, start, count, rb_start, rb_num, 1'b0, 1'b0, 0, 0, 0,
@@ -313,11 +336,6 @@ module tb_eq;
   endfunction
 
   // Channel of one slot
-  typedef struct {
-    real re;
-    real im;
-  } complex_t;
-
   complex_t channel_base [2][2];
   complex_t channel_slope[2][2];
 
@@ -812,18 +830,6 @@ module tb_eq;
     return int'((longint'(value) + (longint'(1) <<< (difference - 1))) >>> difference);
   endfunction
 
-  function automatic complex_t cmul(complex_t a, complex_t b);
-    return '{a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re};
-  endfunction
-
-  function automatic complex_t cconj(complex_t a);
-    return '{a.re, -a.im};
-  endfunction
-
-  function automatic complex_t cadd(complex_t a, complex_t b);
-    return '{a.re + b.re, a.im + b.im};
-  endfunction
-
   task automatic check_closed_form(beat_t beat, int id);
     int ctx = jobs[id].ctx;
     int bank = jobs[id].bank;
@@ -1226,23 +1232,7 @@ module tb_eq;
       noise_sigma = index % 2 == 0 ? 0.01 : 0.1;
       for (int modulation = 0; modulation < 4; modulation++) begin
         desc_t descs[$];
-        descs.push_back(make_desc(
-                        3,
-                        tag,
-                        modulation,
-                        modulation[0],
-                        1'b0,
-                        0,
-                        14,
-                        0,
-                        25,
-                        1'b0,
-                        1'b0,
-                        2,
-                        0,
-                        14'b00000000000100,
-                        1'b0
-                        ));
+        descs.push_back(full_pdsch(tag, modulation, modulation[0]));
         run_slot(descs);
         tag = tag % 15 + 1;
       end
@@ -1431,23 +1421,7 @@ module tb_eq;
     for (int delay = 1; delay <= 5; delay++) begin
       descs.delete();
       modulation = $urandom_range(0, 3);
-      descs.push_back(make_desc(
-                      3,
-                      delay,
-                      modulation,
-                      delay[0],
-                      1'b0,
-                      0,
-                      14,
-                      0,
-                      25,
-                      1'b0,
-                      1'b0,
-                      2,
-                      0,
-                      14'b00000000000100,
-                      1'b0
-                      ));
+      descs.push_back(full_pdsch(delay, modulation, delay[0]));
       run_slot(descs);
 
       // Arm the soft reset once beats are flowing

@@ -4,27 +4,18 @@
 
 module tb_eq_arith;
 
+  import tb_complex_pkg::*;
+
   localparam int EXP_WIDTH = 10;
   localparam int RECIP_LATENCY = 8;
   localparam int SOLVE_LATENCY = 29;
 
-  logic clk = 1'b0;
-  longint cycles = 0;
-  longint max_cycles = 2000000;
-  int errors = 0;
+  logic  clk = 1'b0;
   string test = "recip";
 
   always #5 clk = ~clk;
 
-  // Stop a hung run
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (max_cycles > 0 && cycles > max_cycles) begin
-      $display("ERROR watchdog expired after %0d cycles", cycles);
-      $display("TEST FAILED");
-      $finish;
-    end
-  end
+  `include "tb_watchdog.svh"
 
   // Reciprocal under test
   logic        [         15:0] recip_in_m;
@@ -104,11 +95,8 @@ module tb_eq_arith;
         product = real'(expected_m.pop_front()) * real'(recip_out_m) * power2(exponent_sum);
         if (magnitude(product - 1.0) > worst) worst = magnitude(product - 1.0);
         if (magnitude(product - 1.0) > power2(-13)) begin
-          errors++;
-          if (errors < 10)
-            $display(
-                "ERROR [recip] mantissa %0d product %f", index - RECIP_LATENCY + 32768, product
-            );
+          fail($sformatf("[recip] mantissa %0d product %f", index - RECIP_LATENCY + 32768, product
+               ));
         end
       end
       if (index < 32768) begin
@@ -123,18 +111,6 @@ module tb_eq_arith;
   endtask
 
   // Closed-form MMSE on a flat channel
-  typedef struct {
-    real re;
-    real im;
-  } complex_t;
-
-  function automatic complex_t cmul(complex_t a, complex_t b);
-    return '{a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re};
-  endfunction
-
-  function automatic complex_t cconj(complex_t a);
-    return '{a.re, -a.im};
-  endfunction
 
   // One pass of the solve: layer k against the other layer o
   typedef struct {
@@ -226,8 +202,7 @@ module tb_eq_arith;
         relative = magnitude(got - want) / want;
         if (relative > worst) worst = relative;
         if (relative > power2(-10)) begin
-          errors++;
-          if (errors < 10) $display("ERROR [flat] SINR %f, closed form %f", got, want);
+          fail($sformatf("[flat] SINR %f, closed form %f", got, want));
         end
         checked++;
       end
