@@ -3,34 +3,23 @@
 package tb_slot_pkg;
 
   localparam int SLOT_SAMPLES = 7680;
-  localparam int SLOT_SYMBOLS = 14;
-
-  // First sample of each symbol, cyclic prefix included
-  localparam int SYMBOL_START[SLOT_SYMBOLS] = '{
-      0,
-      552,
-      1100,
-      1648,
-      2196,
-      2744,
-      3292,
-      3840,
-      4392,
-      4940,
-      5488,
-      6036,
-      6584,
-      7132
-  };
+  localparam int FFT_SIZE = 512;
 
   // Cyclic prefix of each symbol, longer on symbols 0 and 7
   function automatic int cp_length(int sym);
     return (sym == 0 || sym == 7) ? 40 : 36;
   endfunction
 
+  // First sample of a symbol, cyclic prefix included
+  function automatic int symbol_start(int sym);
+    int start = 0;
+    for (int earlier = 0; earlier < sym; earlier++) start += FFT_SIZE + cp_length(earlier);
+    return start;
+  endfunction
+
   // First sample after the cyclic prefix
   function automatic int useful_start(int sym);
-    return SYMBOL_START[sym] + cp_length(sym);
+    return symbol_start(sym) + cp_length(sym);
   endfunction
 
   // Bin of a 512-point FFT output in bit-reversed order
