@@ -13,7 +13,6 @@ module tb_trk;
   localparam real TURN = 4294967296.0;
   localparam real SAMPLE_RATE = 7.68e6;
 
-
   logic         clk = 1'b0;
   logic         rst_n = 1'b0;
   logic         seq_srst = 1'b0;
