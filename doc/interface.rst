@@ -710,10 +710,9 @@ cycle after the decision, so the block can fall asleep a few samples after
 the first count at which the conditions hold.
 
 snp_fe keeps its DC, IQ and AGC loop state through a sleep, and the loops
-resume from it on the first sample after the wake. The NCO phase advances by
-the increment in force for every sample, taken or not, so the phase after a
-wake equals that of a front end that never stopped, and the tracked carrier
-stays continuous across the sleep.
+resume from it on the first sample it takes after the wake. The NCO phase
+advances for every accepted sample, taken or not, so the carrier stays
+continuous across the sleep (see `Front end across a sleep`_).
 
 During sleep only the strobe capture, the sample counter, the boundary
 generator, the drift accumulator, the wake comparator, the gate control and
@@ -772,6 +771,73 @@ stays low until their clocks run. Because they run from the first access
 cycle, an access during sleep, one that starts in the cycle the block falls
 asleep and one during the wake all keep the single wait state.
 ``DRX_SLEPT`` counts the samples accepted while ``ASLEEP`` is 1.
+
+Front end across a sleep
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block accepts every strobe that `Sample interface`_ allows, and snp_seq
+passes each accepted sample on to snp_fe unless, in the cycle after its
+strobe, the block is draining, asleep, or waking before the snp_fe lead has
+come. snp_fe takes the samples passed on, and the others are untaken. A
+boundary sample is always taken while the block drains, but a boundary that
+comes while the block is asleep or before the snp_fe lead is untaken. In
+snp_top, ``seq_smp_valid`` is high for one cycle with ``seq_smp_index`` for
+every taken sample and for no other.
+
+The NCO phase counts every accepted sample. For each accepted sample ``n``,
+taken or not, ``phi(n + 1) = phi(n) + I(n)`` modulo 2^32, where ``I(n)`` is
+the active increment ``NCO_INC + F`` in force after sample ``n``, the one
+committed at ``n`` when ``n`` is a boundary. A taken sample is derotated with
+``phi`` of its own index, which equals the phase of a front end that took
+every sample. A drain never spans a boundary, so ``I`` is constant across
+it. A sleep can span boundaries, and an increment committed at one of them
+(a new ``NCO_INC`` written during the sleep, or ``F`` cleared or updated)
+counts from that boundary sample on.
+
+The rest of snp_fe does the following on an untaken sample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - State
+     - Untaken sample
+   * - DC accumulators and IQ coefficients
+     - Held. The next taken sample updates them as if it followed the last
+       taken one, so "sample ``n + 2``" in the IQ rule means the second
+       taken sample after ``n``.
+   * - Configuration
+     - Fields committed at an untaken boundary apply from the next taken
+       sample on.
+   * - Input buffer and search tap
+     - No buffer write and no tap word. The buffer word at the sample's
+       address keeps its old contents, or none after a sleep.
+   * - Symbol timing
+     - A symbol opened by a taken start ``s`` of length ``len`` covers
+       samples ``s`` to ``s + len - 1`` whether or not they are taken. A
+       start that is untaken opens no symbol, so snp_fe is outside every
+       symbol until the next taken start.
+   * - Symbol measurement
+     - A symbol is measured only if every sample from its start to its last
+       sample is taken. Any other symbol gives no record (``fe_sym_valid``),
+       no level and no AGC decision.
+   * - Gain change, drive
+     - A decided change is driven in a taken sample that lies ``L + 1``
+       samples before a symbol start ``c`` and inside a symbol opened by a
+       taken start, and it then targets ``c``. When that sample of the
+       intended start is untaken, the change stays pending and is driven at
+       the first later start whose drive sample meets the rule.
+   * - Gain change, landing
+     - A driven change reaches the ADC on sample ``c`` whether or not ``c``
+       is taken. snp_fe lands it on the first taken sample at or after
+       ``c``, which has the new gain and gives it as the gain tag of a
+       symbol starting there. The change is pending until then.
+
+``L`` is ``AGC_LIMITS.LATENCY``. The soft reset does not change these rules
+and keeps the phase, so increments of samples that were untaken before a
+soft reset still count. The hardware reset sets ``phi`` to zero and drops
+what was counted for untaken samples, as it clears every other front-end
+loop.
 
 Registers
 ---------
