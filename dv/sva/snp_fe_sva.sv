@@ -15,6 +15,7 @@ module snp_fe_sva (
     input logic [ 4:0] fe_gain,
     input logic        fe_idle,
     input logic [31:0] cfg_nco_inc,
+    input logic [31:0] seq_smp_skip_phase,
     input logic [31:0] fe_phase
 );
 
@@ -76,9 +77,25 @@ module snp_fe_sva (
         )
     );
 
+  // The increments of the samples not taken join the phase with the sample
+  a_nco_skip :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_smp_valid |=> fe_phase == $past(
+      fe_phase
+  ) + $past(
+      seq_smp_skip_phase
+  ))
+  else $error("snp_fe: phase did not take the increments of the samples not taken");
+
   a_nco_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !fe_issue_s1 |=> $stable(fe_phase))
+  assert property (@(posedge clk) disable iff (!rst_n) !fe_issue_s1 && !seq_smp_valid |=> $stable(
+      fe_phase
+  ))
   else $error("snp_fe: phase moved without a sample");
+
+  // The phase adder serves the sample and the step after it in turn
+  a_nco_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fe_issue_s1 && seq_smp_valid))
+  else $error("snp_fe: a sample met the phase step of the one before");
 
   a_known_outputs :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

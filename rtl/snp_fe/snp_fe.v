@@ -11,6 +11,8 @@ module snp_fe (
     input  wire [ 3:0] seq_smp_sym,
     input  wire [ 9:0] seq_smp_sym_len,
     input  wire        seq_smp_boundary,
+    input  wire [ 9:0] seq_smp_skip,
+    input  wire [31:0] seq_smp_skip_phase,
     input  wire [ 3:0] cfg_dc_shift,
     input  wire [ 4:0] cfg_iq_step,
     input  wire        cfg_iq_enable,
@@ -51,12 +53,17 @@ module snp_fe (
   reg fe_start_s1;
   reg [SNP_SYM_W-1:0] fe_sym_s1;
   reg [LEN_W-1:0] fe_len_s1;
+  reg [LEN_W-1:0] fe_skip_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_issue_s1 <= 1'b0;
+      fe_skip_s1  <= {LEN_W{1'b0}};
     end else begin
       fe_issue_s1 <= seq_smp_valid;
+      if (seq_smp_valid) begin
+        fe_skip_s1 <= seq_smp_skip;
+      end
     end
   end
 
@@ -111,12 +118,15 @@ module snp_fe (
     end
   end
 
-  // Symbol timing
+  // Symbol timing, which also counts the samples snp_fe did not take
   reg fe_in_sym;
   reg [LEN_W-1:0] fe_left;
+  wire fe_skipped = fe_skip_s1 != {LEN_W{1'b0}};
   wire fe_start = fe_start_s1 && fe_len_s1 != {LEN_W{1'b0}};
-  wire fe_in_sym_now = fe_start || fe_in_sym;
-  wire [LEN_W-1:0] fe_left_after = fe_start ? fe_len_s1 - 1'b1 : (fe_in_sym ? fe_left - 1'b1 : {LEN_W{1'b0}});
+  wire fe_in_sym_kept = fe_in_sym && fe_left > fe_skip_s1;
+  wire fe_in_sym_now = fe_start || fe_in_sym_kept;
+  wire [LEN_W-1:0] fe_left_kept = fe_left - fe_skip_s1 - 1'b1;
+  wire [LEN_W-1:0] fe_left_after = fe_start ? fe_len_s1 - 1'b1 : (fe_in_sym_kept ? fe_left_kept : {LEN_W{1'b0}});
   wire fe_drive_point = fe_in_sym_now && fe_left_after == {2'b00, fe_agc_latency_s1};
 
   // Gain change state
@@ -127,14 +137,14 @@ module snp_fe (
   reg [SNP_GAIN_W-1:0] fe_adc_gain;
   wire fe_decide_change;
   wire [SNP_GAIN_W-1:0] fe_decide_gain;
-  wire fe_land = fe_flight && fe_land_count == 8'd0;
+  wire fe_land = fe_flight && {2'b00, fe_land_count} <= fe_skip_s1;
   wire fe_waiting = fe_armed || (fe_flight && !fe_land);
   wire fe_drive = fe_issue_s1 && fe_armed && fe_drive_point;
   wire [SNP_GAIN_W-1:0] fe_gain_now = fe_land ? fe_gain : fe_adc_gain;
 
-  // Measurement window
+  // Measurement window, closed by a sample not taken
   reg fe_measure_open;
-  wire fe_measure_now = !seq_srst && (fe_start || (fe_measure_open && fe_in_sym));
+  wire fe_measure_now = !seq_srst && (fe_start || (fe_measure_open && fe_in_sym && !fe_skipped));
   wire fe_last_now = fe_measure_now && fe_left_after == {LEN_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -155,7 +165,8 @@ module snp_fe (
     end
   end
 
-  // Land, drive and arm gain changes
+  // Land, drive and arm gain changes. A change lands on the first sample
+  // taken at or after its landing sample.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_gain       <= {SNP_GAIN_W{1'b0}};
@@ -169,7 +180,7 @@ module snp_fe (
         fe_adc_gain <= fe_gain;
         fe_flight   <= 1'b0;
       end else if (fe_issue_s1 && fe_flight) begin
-        fe_land_count <= fe_land_count - 1'b1;
+        fe_land_count <= fe_land_count - fe_skip_s1[7:0] - 1'b1;
       end
       if (fe_drive) begin
         fe_gain       <= fe_armed_gain;
@@ -228,17 +239,25 @@ module snp_fe (
     end
   end
 
-  // Phase for this sample, then step by the increment in force after it
+  // Add the increments of the samples not taken with the sample, then take
+  // the phase for the sample and step by the increment in force after it
   reg  [SNP_PHASE_W-1:0] fe_phase;
   reg  [            9:0] fe_nco_index_s2;
   wire [SNP_PHASE_W-1:0] fe_phase_round = fe_phase + PHASE_HALF_STEP;
+  wire [SNP_PHASE_W-1:0] fe_phase_step = fe_issue_s1 ? cfg_nco_inc : seq_smp_skip_phase;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_phase        <= {SNP_PHASE_W{1'b0}};
+      fe_phase <= {SNP_PHASE_W{1'b0}};
+    end else if (fe_issue_s1 || seq_smp_valid) begin
+      fe_phase <= fe_phase + fe_phase_step;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       fe_nco_index_s2 <= 10'd0;
     end else if (fe_issue_s1) begin
-      fe_phase        <= fe_phase + cfg_nco_inc;
       fe_nco_index_s2 <= fe_phase_round[31:22];
     end
   end

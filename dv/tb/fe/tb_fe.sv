@@ -24,6 +24,8 @@ module tb_fe;
   logic [ 3:0] seq_smp_sym = '0;
   logic [ 9:0] seq_smp_sym_len = '0;
   logic        seq_smp_boundary = 1'b0;
+  logic [ 9:0] seq_smp_skip = '0;
+  logic [31:0] seq_smp_skip_phase = '0;
   logic [ 3:0] cfg_dc_shift = '0;
   logic [ 4:0] cfg_iq_step = '0;
   logic        cfg_iq_enable = 1'b0;
@@ -51,41 +53,43 @@ module tb_fe;
   logic        fe_idle;
 
   snp_fe dut (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .seq_srst         (seq_srst),
-      .seq_smp_valid    (seq_smp_valid),
-      .seq_smp_data     (seq_smp_data),
-      .seq_smp_index    (seq_smp_index),
-      .seq_smp_sym_start(seq_smp_sym_start),
-      .seq_smp_sym      (seq_smp_sym),
-      .seq_smp_sym_len  (seq_smp_sym_len),
-      .seq_smp_boundary (seq_smp_boundary),
-      .cfg_dc_shift     (cfg_dc_shift),
-      .cfg_iq_step      (cfg_iq_step),
-      .cfg_iq_enable    (cfg_iq_enable),
-      .cfg_iq_freeze    (cfg_iq_freeze),
-      .cfg_agc_enable   (cfg_agc_enable),
-      .cfg_agc_manual   (cfg_agc_manual),
-      .cfg_agc_target   (cfg_agc_target),
-      .cfg_agc_hyst     (cfg_agc_hyst),
-      .cfg_agc_min      (cfg_agc_min),
-      .cfg_agc_max      (cfg_agc_max),
-      .cfg_agc_latency  (cfg_agc_latency),
-      .cfg_nco_inc      (cfg_nco_inc),
-      .fe_buf_we        (fe_buf_we),
-      .fe_buf_addr      (fe_buf_addr),
-      .fe_buf_wdata     (fe_buf_wdata),
-      .fe_pss_valid     (fe_pss_valid),
-      .fe_pss_data      (fe_pss_data),
-      .fe_sym_valid     (fe_sym_valid),
-      .fe_sym_index     (fe_sym_index),
-      .fe_sym_gain      (fe_sym_gain),
-      .fe_sym_shift0    (fe_sym_shift0),
-      .fe_sym_shift1    (fe_sym_shift1),
-      .fe_gain          (fe_gain),
-      .fe_agc_level     (fe_agc_level),
-      .fe_idle          (fe_idle)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_srst          (seq_srst),
+      .seq_smp_valid     (seq_smp_valid),
+      .seq_smp_data      (seq_smp_data),
+      .seq_smp_index     (seq_smp_index),
+      .seq_smp_sym_start (seq_smp_sym_start),
+      .seq_smp_sym       (seq_smp_sym),
+      .seq_smp_sym_len   (seq_smp_sym_len),
+      .seq_smp_boundary  (seq_smp_boundary),
+      .seq_smp_skip      (seq_smp_skip),
+      .seq_smp_skip_phase(seq_smp_skip_phase),
+      .cfg_dc_shift      (cfg_dc_shift),
+      .cfg_iq_step       (cfg_iq_step),
+      .cfg_iq_enable     (cfg_iq_enable),
+      .cfg_iq_freeze     (cfg_iq_freeze),
+      .cfg_agc_enable    (cfg_agc_enable),
+      .cfg_agc_manual    (cfg_agc_manual),
+      .cfg_agc_target    (cfg_agc_target),
+      .cfg_agc_hyst      (cfg_agc_hyst),
+      .cfg_agc_min       (cfg_agc_min),
+      .cfg_agc_max       (cfg_agc_max),
+      .cfg_agc_latency   (cfg_agc_latency),
+      .cfg_nco_inc       (cfg_nco_inc),
+      .fe_buf_we         (fe_buf_we),
+      .fe_buf_addr       (fe_buf_addr),
+      .fe_buf_wdata      (fe_buf_wdata),
+      .fe_pss_valid      (fe_pss_valid),
+      .fe_pss_data       (fe_pss_data),
+      .fe_sym_valid      (fe_sym_valid),
+      .fe_sym_index      (fe_sym_index),
+      .fe_sym_gain       (fe_sym_gain),
+      .fe_sym_shift0     (fe_sym_shift0),
+      .fe_sym_shift1     (fe_sym_shift1),
+      .fe_gain           (fe_gain),
+      .fe_agc_level      (fe_agc_level),
+      .fe_idle           (fe_idle)
   );
 
   // Configuration words as the model takes them
@@ -190,6 +194,7 @@ module tb_fe;
   } record_t;
 
   sample_word_t buf_queue       [$];
+  record_t      bench_queue     [$];
   sample_word_t pss_queue       [$];
   record_t      record_queue    [$];
   int           buf_seen = 0;
@@ -236,9 +241,34 @@ module tb_fe;
     end
   end
 
+  // Check the symbol number and gain tag of records against the bench alone
+  bit model_records = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && fe_sym_valid && !model_records) begin
+      if (bench_queue.size() == 0) begin
+        fail($sformatf("symbol record %0d with none expected", fe_sym_index));
+      end else begin
+        record_t expect_record;
+        expect_record = bench_queue.pop_front();
+        record_seen++;
+        if (fe_sym_index != expect_record.index[3:0] || fe_sym_gain != expect_record.gain[4:0]) begin
+          fail($sformatf(
+               "record of the symbol starting at sample %0d: sym %0d gain %0d, expected %0d %0d",
+               expect_record.sample,
+               fe_sym_index,
+               fe_sym_gain,
+               expect_record.index,
+               expect_record.gain
+               ));
+        end
+      end
+    end
+  end
+
   // Check symbol records and their deadline
   always @(posedge clk) begin
-    if (rst_n && fe_sym_valid) begin
+    if (rst_n && fe_sym_valid && model_records) begin
       if (record_queue.size() == 0) begin
         fail($sformatf("symbol record %0d with none expected", fe_sym_index));
       end else begin
@@ -382,6 +412,21 @@ module tb_fe;
   int gap_min = 8;
   int gap_max = 12;
 
+  // Samples not taken: the bench sums their increments itself, as the
+  // specification gives them, and drives the sum with the next taken sample
+  bit sample_taken = 1'b1;
+  bit model_gain_check = 1'b1;
+  bit symbol_all_taken = 1'b0;
+  int symbol_gain = 0;
+  longint symbol_start_index = 0;
+  int skip_count = 0;
+  logic [31:0] skip_sum = '0;
+  longint untaken_total = 0;
+  bit phase_known = 1'b0;
+  logic [31:0] phase_expected = '0;
+  int adc_gain_expected = 0;
+  longint phase_checks = 0;
+
   // Send one sample through the unit and the model
   task automatic send_sample(real sig[4], bit allow_clip = 1'b1);
     int adc[4];
@@ -410,6 +455,29 @@ module tb_fe;
     #1;
     word_history[sample_index] = fe_gain;
 
+    // The phase after the last taken sample, from the model, and the gain
+    // snp_fe counts landed at it, from the transceiver model
+    if (phase_known) begin
+      if (dut.fe_phase !== phase_expected) begin
+        fail($sformatf(
+             "phase %08h before sample %0d, expected %08h",
+             dut.fe_phase,
+             sample_index,
+             phase_expected
+             ));
+      end
+      if (dut.fe_adc_gain !== adc_gain_expected[4:0]) begin
+        fail($sformatf(
+             "gain %0d counted landed before sample %0d, the ADC had %0d",
+             dut.fe_adc_gain,
+             sample_index,
+             adc_gain_expected
+             ));
+      end
+      phase_checks++;
+      phase_known = 1'b0;
+    end
+
     // Form the ADC words with the gain in effect
     gain = adc_gain(sample_index);
     if (gain != last_adc_gain) begin
@@ -433,7 +501,21 @@ module tb_fe;
       active_cfg = pending_cfg;
     end
     void'(snp_model_fe_sample(adc, int'(start), sym, len, int'(boundary), out));
-    if (fe_gain != out[SNP_MODEL_FE_GAIN][4:0]) begin
+    if (sample_taken) begin
+      phase_expected = snp_model_fe_phase();
+      adc_gain_expected = gain;
+      phase_known = 1'b1;
+    end
+
+    // Follow which symbols are taken whole, with the gain at their start
+    if (start) begin
+      symbol_all_taken = sample_taken;
+      symbol_gain = gain;
+      symbol_start_index = sample_index;
+    end else if (!sample_taken) begin
+      symbol_all_taken = 1'b0;
+    end
+    if (model_gain_check && fe_gain != out[SNP_MODEL_FE_GAIN][4:0]) begin
       fail($sformatf(
            "gain word %0d at the strobe of sample %0d, model %0d",
            fe_gain,
@@ -441,26 +523,60 @@ module tb_fe;
            out[SNP_MODEL_FE_GAIN]
            ));
     end
-    expect_buf.index = sample_index;
-    expect_buf.word  = {out[3][15:0], out[2][15:0], out[1][15:0], out[0][15:0]};
-    buf_queue.push_back(expect_buf);
-    expect_tap.index = sample_index;
-    expect_tap.word  = {out[7][15:0], out[6][15:0], out[5][15:0], out[4][15:0]};
-    pss_queue.push_back(expect_tap);
+    if (sample_taken) begin
+      expect_buf.index = sample_index;
+      expect_buf.word  = {out[3][15:0], out[2][15:0], out[1][15:0], out[0][15:0]};
+      buf_queue.push_back(expect_buf);
+      expect_tap.index = sample_index;
+      expect_tap.word  = {out[7][15:0], out[6][15:0], out[5][15:0], out[4][15:0]};
+      pss_queue.push_back(expect_tap);
+    end
+
+    // Leave an untaken sample out, counting it and its increment
+    if (!sample_taken) begin
+      @(posedge clk);
+      #1;
+      if (skip_count < 1023) skip_count++;
+      skip_sum = skip_sum + active_cfg.nco_inc;
+      untaken_total++;
+      @(posedge clk);
+      #1;
+      if (boundary && pending_commit) begin
+        drive_cfg(pending_cfg);
+        pending_commit = 1'b0;
+      end
+      if (ticks_on) begin
+        sym_left--;
+        if (sym_left == 0) slot_sym = (slot_sym + 1) % SYMBOLS;
+        slot_pos = (slot_pos + 1) % SLOT;
+      end
+      sample_index++;
+      return;
+    end
 
     // Drive the sample
     @(posedge clk);
     #1;
-    seq_smp_valid     = 1'b1;
-    seq_smp_data      = {adc[3][11:0], adc[2][11:0], adc[1][11:0], adc[0][11:0]};
-    seq_smp_index     = sample_index;
-    seq_smp_sym_start = start;
-    seq_smp_sym       = sym[3:0];
-    seq_smp_sym_len   = len[9:0];
-    seq_smp_boundary  = boundary;
+    seq_smp_skip       = skip_count[9:0];
+    seq_smp_skip_phase = skip_sum;
+    skip_count         = 0;
+    skip_sum           = '0;
+    seq_smp_valid      = 1'b1;
+    seq_smp_data       = {adc[3][11:0], adc[2][11:0], adc[1][11:0], adc[0][11:0]};
+    seq_smp_index      = sample_index;
+    seq_smp_sym_start  = start;
+    seq_smp_sym        = sym[3:0];
+    seq_smp_sym_len    = len[9:0];
+    seq_smp_boundary   = boundary;
     if (start) symbol_first.push_back(sample_index);
     if (ticks_on && sym_left == 1) symbol_last.push_back(sample_index);
-    if (out[SNP_MODEL_FE_SYM_VALID] != 0) begin
+    if (ticks_on && sym_left == 1 && symbol_all_taken && !model_records) begin
+      expect_record.index  = slot_sym;
+      expect_record.gain   = symbol_gain;
+      expect_record.sample = symbol_start_index;
+      bench_queue.push_back(expect_record);
+    end
+    if (out[SNP_MODEL_FE_SYM_VALID] != 0 && symbol_all_taken && model_records) begin
       expect_record.index = out[SNP_MODEL_FE_SYM_INDEX];
       expect_record.gain = out[SNP_MODEL_FE_SYM_GAIN];
       expect_record.shift0 = out[SNP_MODEL_FE_SYM_SHIFT0];
@@ -543,6 +659,7 @@ module tb_fe;
     symbol_last.delete();
     peak_open = 1'b0;
     last_adc_gain = 0;
+    phase_known = 1'b0;
   endtask
 
   // Random data, every stage on, configuration changes at boundaries
@@ -881,12 +998,124 @@ module tb_fe;
     symbol_last.delete();
     peak_open = 1'b0;
     last_adc_gain = 0;
+    phase_known = 1'b0;
     slot_sym = 0;
     sym_left = 0;
     slot_pos = 0;
     sample_index = 0;
     gap_min = 1;
     gap_max = 1;
+  endtask
+
+  // NCO phase across samples not taken: drains of one and two samples, a
+  // sleep over two boundaries whose increments commit while it lasts, a soft
+  // reset inside it and a drain just ahead of a boundary
+  function automatic bit untaken_in_phase_test(int n);
+    if (n == 600 || n == 601 || n == 2500) return 1'b1;
+    if (n >= 14000 && n < 23500) return 1'b1;
+    if (n == SLOT * 4 - 2 || n == SLOT * 4 - 1) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic test_skip_phase();
+    fe_config_t c = default_cfg();
+    real sig[4] = '{1500.0, 0.0, 0.0, 1500.0};
+    c.agc_latency = 9;
+    c.nco_inc = 32'sh0290_0000;
+    set_cfg_now(c);
+    peak_check = 1'b0;
+    for (int n = 0; n < 5 * SLOT; n++) begin
+      if (n == 100) begin
+        c.nco_inc = -32'sh06f0_0123;
+        set_cfg_pending(c);
+      end
+      if (n == 10000) begin
+        c.nco_inc = 32'sh1234_5678;
+        set_cfg_pending(c);
+      end
+      if (n == 16000) begin
+        c.nco_inc = 32'sh0000_7001;
+        set_cfg_pending(c);
+      end
+      if (n == 20000) begin
+        @(posedge clk);
+        #1;
+        seq_srst = 1'b1;
+        repeat (2) @(posedge clk);
+        #1;
+        seq_srst = 1'b0;
+        $display("tb_fe: soft reset with %0d samples not taken so far in the run", skip_count);
+      end
+      if (n == 24000) begin
+        c.nco_inc = -32'sh0000_0101;
+        set_cfg_pending(c);
+      end
+      sample_taken = !untaken_in_phase_test(n);
+      if (n % SLOT == 0)
+        $display("tb_fe: skip phase slot %0d, %0d samples not taken", n / SLOT, untaken_total);
+      send_sample(sig);
+    end
+    sample_taken = 1'b1;
+    $display("tb_fe: %0d samples not taken, %0d phase checks", untaken_total, phase_checks);
+    if (untaken_total != 9505)
+      fail($sformatf("%0d samples not taken, expected 9505", untaken_total));
+  endtask
+
+  // Gain changes across samples not taken, at latency 20: a landing sample
+  // not taken, a drive sample not taken, a landing inside a sleep over a
+  // boundary, and a drain between the drive and the landing
+  function automatic bit untaken_in_agc_test(int n);
+    if (n >= 1090 && n <= 1110) return 1'b1;
+    if (n >= 2715 && n <= 2730) return 1'b1;
+    if (n >= 4930 && n <= 9000) return 1'b1;
+    if (n == 2 * SLOT + 2730 || n == 2 * SLOT + 2731) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic check_word_change(longint index, int gain);
+    if (!word_history.exists(index) || !word_history.exists(index - 1)) begin
+      fail($sformatf("no gain word seen around sample %0d", index));
+    end else if (word_history[index] != gain || word_history[index-1] == gain) begin
+      fail($sformatf(
+           "gain word %0d then %0d at the strobes of samples %0d and %0d, expected a change to %0d",
+           word_history[index-1],
+           word_history[index],
+           index - 1,
+           index,
+           gain
+           ));
+    end
+  endtask
+
+  task automatic test_skip_agc();
+    fe_config_t c = default_cfg();
+    real sig[4];
+    c.agc_latency = 20;
+    set_cfg_now(c);
+    peak_check = 1'b0;
+    model_records = 1'b0;
+    model_gain_check = 1'b0;
+    for (int n = 0; n < 4 * SLOT; n++) begin
+      if (n == 100 || n == 2000 || n == 4000 || n == 2 * SLOT + 2000) begin
+        c.agc_manual = n == 100 ? 10 : (n == 2000 ? 4 : (n == 4000 ? 16 : 20));
+        set_cfg_now(c);
+      end
+      sample_taken = !untaken_in_agc_test(n);
+      if (n % SLOT == 0)
+        $display("tb_fe: skip agc slot %0d, %0d gain changes", n / SLOT, gain_changes);
+      noise(sig, 20.0);
+      send_sample(sig);
+    end
+    sample_taken = 1'b1;
+
+    // Drive samples, from the symbol starts and the latency
+    check_word_change(1080, 10);
+    check_word_change(3272, 4);
+    check_word_change(4920, 16);
+    check_word_change(2 * SLOT + 2724, 20);
+    if (gain_changes != 4) fail($sformatf("%0d gain changes landed, expected 4", gain_changes));
+    $display("tb_fe: %0d gain changes landed on symbol starts, %0d samples not taken",
+             gain_changes, untaken_total);
   endtask
 
   // Run the selected test
@@ -913,6 +1142,8 @@ module tb_fe;
       "dc": test_dc();
       "srst": test_srst();
       "reset": test_reset();
+      "skip_phase": test_skip_phase();
+      "skip_agc": test_skip_agc();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_drain();
@@ -920,6 +1151,8 @@ module tb_fe;
     if (pss_queue.size() != 0) fail($sformatf("%0d tap words never sent", pss_queue.size()));
     if (record_queue.size() != 0)
       fail($sformatf("%0d symbol records never sent", record_queue.size()));
+    if (bench_queue.size() != 0)
+      fail($sformatf("%0d symbol records never sent", bench_queue.size()));
     $display("tb_fe: %0d samples, %0d records, %0d shift checks, %0d gain changes, %0d errors",
              buf_seen, record_seen, shift_checks, gain_changes, errors);
     if (errors == 0 && buf_seen > 0) $display("TEST PASSED");
