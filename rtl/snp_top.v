@@ -55,6 +55,8 @@ module snp_top (
   wire [  3:0] seq_smp_sym;
   wire [  9:0] seq_smp_sym_len;
   wire         seq_smp_boundary;
+  wire [  9:0] seq_smp_skip;
+  wire [ 31:0] seq_smp_skip_phase;
   wire         seq_commit;
   wire [ 63:0] seq_count;
   wire         seq_push_ack;
@@ -462,6 +464,8 @@ module snp_top (
       .seq_smp_sym(seq_smp_sym),
       .seq_smp_sym_len(seq_smp_sym_len),
       .seq_smp_boundary(seq_smp_boundary),
+      .seq_smp_skip(seq_smp_skip),
+      .seq_smp_skip_phase(seq_smp_skip_phase),
       .seq_commit(seq_commit),
       .seq_count(seq_count),
       .seq_push_ack(seq_push_ack),
@@ -714,6 +718,8 @@ module snp_top (
       .seq_smp_sym(seq_smp_sym),
       .seq_smp_sym_len(seq_smp_sym_len),
       .seq_smp_boundary(seq_smp_boundary),
+      .seq_smp_skip(seq_smp_skip),
+      .seq_smp_skip_phase(seq_smp_skip_phase),
       .cfg_dc_shift(cfg_dc_shift),
       .cfg_iq_step(cfg_iq_step),
       .cfg_iq_enable(cfg_iq_enable),

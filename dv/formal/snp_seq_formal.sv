@@ -102,6 +102,8 @@ module snp_seq_formal (
   logic [3:0] seq_smp_sym;
   logic [9:0] seq_smp_sym_len;
   logic seq_smp_boundary;
+  logic [9:0] seq_smp_skip;
+  logic [31:0] seq_smp_skip_phase;
   logic seq_commit;
   logic [63:0] seq_count;
   logic seq_push_ack;
@@ -241,6 +243,8 @@ module snp_seq_formal (
       .seq_smp_sym(seq_smp_sym),
       .seq_smp_sym_len(seq_smp_sym_len),
       .seq_smp_boundary(seq_smp_boundary),
+      .seq_smp_skip(seq_smp_skip),
+      .seq_smp_skip_phase(seq_smp_skip_phase),
       .seq_commit(seq_commit),
       .seq_count(seq_count),
       .seq_push_ack(seq_push_ack),

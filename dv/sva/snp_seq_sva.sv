@@ -59,6 +59,9 @@ module snp_seq_sva (
     input logic [  1:0] seq_sss_cand,
     input logic         seq_nco_load,
     input logic         seq_drx_hold_fe,
+    input logic         seq_smp_accept,
+    input logic [  9:0] seq_smp_skip,
+    input logic [ 31:0] seq_smp_skip_phase,
     input logic         seq_drx_hold_trk
 );
 
@@ -76,8 +79,28 @@ module snp_seq_sva (
 
   a_boundary_is_symbol_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_smp_boundary |-> seq_smp_valid && seq_smp_sym_start && seq_smp_sym == 4'd0)
+      seq_smp_boundary |-> seq_smp_accept && seq_smp_sym_start && seq_smp_sym == 4'd0)
   else $error("snp_seq: boundary not on the start of symbol 0");
+
+  // Samples passed to snp_fe and the count of those it did not take
+  a_sample_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_smp_valid == (seq_smp_accept && !seq_drx_hold_fe))
+  else $error("snp_seq: sample passed to snp_fe against the DRX hold");
+
+  a_skip_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_smp_valid |=> seq_smp_skip == 10'd0 && seq_smp_skip_phase == 32'd0)
+  else $error("snp_seq: untaken count not restarted by a taken sample");
+
+  a_skip_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_smp_accept && !seq_smp_valid |=> seq_smp_skip == ($past(
+      seq_smp_skip
+  ) == 10'h3FF ? 10'h3FF : $past(
+      seq_smp_skip
+  ) + 10'd1))
+  else $error("snp_seq: untaken sample not counted");
 
   a_symbol_range :
   assert property (@(posedge clk) disable iff (!rst_n) seq_smp_sym_start |-> seq_smp_sym < 4'd14)

@@ -8,3 +8,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq_slot.v" -match "*seq_req
 
 // The SSB shift is the rounded CFO difference in whole subcarriers, bits 16:12
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq_search.v" -match "*'seq_cfo_left'*"
+
+// The DRX hold of snp_fe covers the drain, so the drain flag is carried for the checkers and tests
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq.v" -match "*'seq_drx_drain'*"

@@ -42,6 +42,8 @@ module snp_seq (
     output wire [  3:0] seq_smp_sym,
     output wire [  9:0] seq_smp_sym_len,
     output wire         seq_smp_boundary,
+    output wire [  9:0] seq_smp_skip,
+    output wire [ 31:0] seq_smp_skip_phase,
     output wire         seq_commit,
     output wire [ 63:0] seq_count,
     output wire         seq_push_ack,
@@ -627,8 +629,44 @@ module snp_seq (
       .seq_drx_slept     (seq_drx_slept)
   );
 
-  // Keep new samples out of snp_fe while its pipeline empties for sleep
-  assign seq_smp_valid = seq_smp_accept && !seq_drx_drain;
+  // Pass a sample to snp_fe only while DRX does not hold it
+  assign seq_smp_valid = seq_smp_accept && !seq_drx_hold_fe;
+
+  // Count the samples snp_fe does not take and sum their NCO increments, so
+  // that it can add them to its phase with the next sample it takes. The
+  // increment is taken in the cycle after the sample, as snp_fe does.
+  localparam integer SEQ_SKIP_W = 10;
+  localparam [SEQ_SKIP_W-1:0] SEQ_SKIP_MAX = {SEQ_SKIP_W{1'b1}};
+
+  reg                    seq_skip_s1;
+  reg  [ SEQ_SKIP_W-1:0] seq_skip_count;
+  reg  [SNP_PHASE_W-1:0] seq_skip_sum;
+
+  wire                   seq_smp_untaken = seq_smp_accept && seq_drx_hold_fe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_skip_s1    <= 1'b0;
+      seq_skip_count <= {SEQ_SKIP_W{1'b0}};
+      seq_skip_sum   <= {SNP_PHASE_W{1'b0}};
+    end else begin
+      seq_skip_s1 <= seq_smp_untaken;
+      if (seq_smp_valid) begin
+        seq_skip_count <= {SEQ_SKIP_W{1'b0}};
+        seq_skip_sum   <= {SNP_PHASE_W{1'b0}};
+      end else begin
+        if (seq_smp_untaken && seq_skip_count != SEQ_SKIP_MAX) begin
+          seq_skip_count <= seq_skip_count + 1'b1;
+        end
+        if (seq_skip_s1) begin
+          seq_skip_sum <= seq_skip_sum + seq_nco_inc;
+        end
+      end
+    end
+  end
+
+  assign seq_smp_skip       = seq_skip_count;
+  assign seq_smp_skip_phase = seq_skip_sum;
 
   // Open every gate while gating is off or around the soft reset
   wire seq_open_all = !cfg_gating || seq_srst_busy;
@@ -636,7 +674,7 @@ module snp_seq (
   // Open each gate for work in the unit or a request headed for it. Samples,
   // search taps and boundaries are not requests while the block sleeps or
   // while the unit waits for its lead.
-  assign seq_gate_fe = seq_open_all || seq_smp_valid && !seq_drx_hold_fe || !fe_idle;
+  assign seq_gate_fe = seq_open_all || seq_smp_valid || !fe_idle;
   assign seq_gate_fft = seq_open_all || seq_fft_req_valid || chest_ifft_valid || !fft_idle ||
       seq_drx_open_fft;
   assign seq_gate_buf = seq_gate_fft || fe_buf_we;

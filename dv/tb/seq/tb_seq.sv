@@ -153,6 +153,8 @@ module tb_seq;
   logic [  3:0] seq_smp_sym;
   logic [  9:0] seq_smp_sym_len;
   logic         seq_smp_boundary;
+  logic [  9:0] seq_smp_skip;
+  logic [ 31:0] seq_smp_skip_phase;
   logic         seq_commit;
   logic [ 63:0] seq_count;
   logic         seq_push_ack;
@@ -355,6 +357,8 @@ module tb_seq;
       .seq_smp_sym         (seq_smp_sym),
       .seq_smp_sym_len     (seq_smp_sym_len),
       .seq_smp_boundary    (seq_smp_boundary),
+      .seq_smp_skip        (seq_smp_skip),
+      .seq_smp_skip_phase  (seq_smp_skip_phase),
       .seq_commit          (seq_commit),
       .seq_count           (seq_count),
       .seq_push_ack        (seq_push_ack),
@@ -982,9 +986,13 @@ module tb_seq;
     if (checking) begin
       if (u_seq.seq_smp_accept !== expect_valid)
         fail($sformatf("sample accepted %b, expected %b", u_seq.seq_smp_accept, expect_valid));
-      if (seq_smp_valid !== (expect_valid && !u_seq.seq_drx_drain))
-        fail($sformatf("seq_smp_valid %b while draining %b, expected a sample %b", seq_smp_valid,
-                       u_seq.seq_drx_drain, expect_valid));
+      if (seq_smp_valid !== (expect_valid && !u_seq.seq_drx_hold_fe))
+        fail($sformatf(
+             "seq_smp_valid %b with snp_fe held %b, expected a sample %b",
+             seq_smp_valid,
+             u_seq.seq_drx_hold_fe,
+             expect_valid
+             ));
       if (expect_valid && (seq_smp_index !== expect_index || seq_smp_data !== expect_data))
         fail($sformatf(
              "sample index %0d data %h, expected %0d %h",

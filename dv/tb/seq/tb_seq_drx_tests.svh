@@ -50,7 +50,7 @@ always @(posedge clk) begin
       drx_fall_count = seq_count;
     end
     if (apb_psel && !psel_q) psel_rise_cycle = cycle;
-    if (seq_asleep && seq_smp_valid) drx_samples_asleep++;
+    if (seq_asleep && u_seq.seq_smp_accept) drx_samples_asleep++;
     if (seq_asleep && cfg_gating && !u_seq.seq_srst_busy && (seq_gate_fe || seq_gate_fft || seq_gate_buf || seq_gate_grid ||
                        seq_gate_rs || seq_gate_chest || seq_gate_eq || seq_gate_pss ||
                        seq_gate_sss || seq_gate_trk)) begin
@@ -597,4 +597,120 @@ task automatic test_drx_drain();
   if (drx_gate_faults != 0) fail("unit gates opened in sleep");
   fe_pipeline_on = 1'b0;
   fe_idle = 1'b1;
+endtask
+
+// ---------------------------------------------------------------------------
+// The count and increment sum of the samples snp_fe does not take, followed
+// from NCO_INC writes and the commits at the model's boundaries. Tracking is
+// off, so the active increment is NCO_INC.
+bit          nco_watch = 1'b0;
+logic [31:0] nco_pending = '0;
+logic [31:0] nco_active = '0;
+int          nco_untaken = 0;
+logic [31:0] nco_sum = '0;
+int          nco_deliveries = 0;
+int          nco_largest = 0;
+int          nco_saturated = 0;
+longint      nco_untaken_total = 0;
+
+always @(negedge clk) begin
+  if (checking && nco_watch) begin
+    if (expect_valid) begin
+      if (expect_boundary) nco_active = nco_pending;
+      if (seq_smp_valid) begin
+        if (seq_smp_skip !== 10'(nco_untaken > 1023 ? 1023 : nco_untaken) ||
+            seq_smp_skip_phase !== nco_sum)
+          fail($sformatf(
+               "sample %0d passed with %0d untaken and sum %08h, expected %0d and %08h",
+               seq_smp_index,
+               seq_smp_skip,
+               seq_smp_skip_phase,
+               nco_untaken,
+               nco_sum
+               ));
+        if (nco_untaken != 0) begin
+          nco_deliveries++;
+          if (nco_untaken > nco_largest) nco_largest = nco_untaken;
+          if (nco_untaken > 1023) nco_saturated++;
+          $display("  cycle %0d: sample %0d takes %0d untaken samples, sum %08h", cycle,
+                   seq_smp_index, nco_untaken, nco_sum);
+        end
+        nco_untaken = 0;
+        nco_sum = '0;
+      end else begin
+        nco_untaken++;
+        nco_untaken_total++;
+        nco_sum = nco_sum + nco_active;
+      end
+    end
+    if (apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr && apb_paddr == NCO_INC)
+      for (int b = 0; b < 4; b++) if (apb_pstrb[b]) nco_pending[8*b+:8] = apb_pwdata[8*b+:8];
+  end
+end
+
+// Write NCO_INC in the middle of the slot after the next boundary
+task automatic nco_write_mid_slot(logic [31:0] value);
+  wait_count(longint'(model_s_next) + model_d_total() + SLOT / 2);
+  wr(NCO_INC, value);
+  $display("  cycle %0d: NCO_INC %08h written at count %0d", cycle, value, seq_count);
+endtask
+
+task automatic test_drx_nco();
+  longint unsigned origin = 20000;
+  longint unsigned t;
+  longint sleep_drain;
+
+  $display("drx_nco: increments of the samples snp_fe does not take");
+  strobe_run = 1;
+  start_timing(origin, 0, 300, 2000);
+  nco_watch = 1'b1;
+  fe_pipeline_on = 1'b1;
+  nco_write_mid_slot(32'h0290_0000);
+  nco_write_mid_slot(32'hF910_FEDD);
+
+  $display("drx_nco: a drain, then a sleep over two boundaries with new increments");
+  drx_setup(1000, 150, 150, 0, 0);
+  drx_wait(1, 200, "front end drained");
+  sleep_drain = nco_untaken;
+  if (sleep_drain == 0) fail("fell asleep without a sample left out");
+  nco_write_mid_slot(32'h1234_5678);
+  nco_write_mid_slot(32'h0000_7001);
+  if (!seq_asleep) fail("awake before the push");
+
+  $display("drx_nco: a push wakes the block, which sleeps again without taking a sample");
+  t = model_s_next + 6 * SLOT;
+  stage(make_desc(PDSCH, 1, t, 0, 14));
+  push_staged(make_desc(PDSCH, 1, t, 0, 14), "PDSCH while asleep");
+  drx_wait(1, 100, "after the push");
+  if (nco_deliveries != 0) fail("snp_fe took a sample around the push");
+
+  $display("drx_nco: a soft reset in the middle of the sleep");
+  wr(CTRL, 32'h3);
+  model_srst_busy = 1;
+  repeat (4) @(negedge clk);
+  while (seq_srst) @(posedge clk);
+  model_srst_busy = 0;
+  model_last_valid = 0;
+  model_queue.delete();
+  repeat (40) @(negedge clk);
+  if (nco_deliveries != 1 || nco_saturated != 1)
+    fail($sformatf("%0d deliveries, %0d of a saturated count, after the soft reset, expected 1",
+                   nco_deliveries, nco_saturated));
+  drx_wait(1, 200, "after the soft reset");
+  nco_write_mid_slot(32'hFFFF_FEFF);
+
+  $display("drx_nco: a wake at the snp_fe lead");
+  t = model_s_next + 3 * SLOT;
+  push_expect(make_desc(PDSCH, 2, t, 0, 14), OUT_QUEUED, "PDSCH three slots ahead");
+  drx_wait(1, 100, "after the push");
+  while (seq_asleep) @(posedge clk);
+  while (nco_saturated < 2) @(posedge clk);
+  drain(4 * SLOT);
+  $display("drx_nco: %0d deliveries, %0d samples not taken, largest run %0d, %0d saturated",
+           nco_deliveries, nco_untaken_total, nco_largest, nco_saturated);
+  if (nco_saturated < 2) fail("no sleep long enough to saturate the count twice");
+  if (drx_gate_faults != 0) fail("unit gates opened in sleep");
+  fe_pipeline_on = 1'b0;
+  fe_idle = 1'b1;
+  nco_watch = 1'b0;
 endtask

@@ -776,7 +776,8 @@ task automatic run_test(string name);
     "drx_ram_sleep": test_drx_ram_sleep();
     "drx_drift": test_drx_drift();
     "drx_drain": test_drx_drain();
-default: begin
+    "drx_nco": test_drx_nco();
+    default: begin
       $display("TEST FAILED: unknown test %s", name);
       $fatal(1, "unknown test");
     end
