@@ -23,9 +23,15 @@ module snp_csr_sva (
 
   // Access answered only once the register file and sequencer clocks ran
   a_ready_clocked :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |->
-      $past(seq_gate_csr && seq_gate_core))
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> $past(
+      seq_gate_csr && seq_gate_core
+  ))
   else $error("snp_csr: access answered before its clocks ran");
+
+  // A write lands at the end of the ready cycle, so both clocks must run in it too
+  a_ready_clocks_run :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> seq_gate_csr && seq_gate_core)
+  else $error("snp_csr: access answered in a cycle with a stopped clock");
 
   // APB4 completion with one wait state
   a_ready_in_access :
