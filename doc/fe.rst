@@ -91,6 +91,11 @@ Ports
      - 1
      - Slot boundary. The unit does not use it, because the commit is seen
        through the ``cfg_`` inputs.
+   * - ``seq_smp_skip``, ``seq_smp_skip_phase``
+     - in
+     - 10, 32
+     - Accepted samples not passed on since the last sample passed
+       (stopping at 1,023), and the sum of their NCO increments.
    * - ``cfg_dc_shift``, ``cfg_iq_step``, ``cfg_iq_enable``, ``cfg_iq_freeze``
      - in
      - 4, 5, 1, 1
@@ -145,6 +150,15 @@ increment committed at boundary ``b`` first makes the step from ``b`` to
 A tracking loop that writes ``cfg_nco_inc`` through snp_seq at boundaries
 needs nothing else from the unit.
 
+snp_seq does not pass on the samples of a DRX drain, a sleep and the wake
+before the snp_fe lead, and it sums their increments (see :doc:`seq`). In
+the cycle of ``seq_smp_valid`` the unit adds ``seq_smp_skip_phase`` to the
+phase, and in the next cycle it reads the phase for the sample and steps by
+``cfg_nco_inc``. One adder serves both, because samples are at least 8
+cycles apart. The phase of every sample taken is therefore that of a front
+end that took every accepted sample, as the rules for the front end across a
+sleep in :doc:`interface` require.
+
 IQ coefficient
 --------------
 
@@ -168,6 +182,13 @@ sample. A symbol start that comes before the count has run out abandons the
 open symbol without a record and without an AGC decision. A start with a
 length of zero is ignored.
 
+The count of samples left in the symbol also steps by ``seq_smp_skip``, so
+it follows the sample index across samples that were not taken, and the
+symbol ends on its true last sample. A sample with a non-zero
+``seq_smp_skip`` closes the measurement of the open symbol, which then gives
+no record and no decision. The timing itself runs on, so a drive point
+inside the symbol is still found.
+
 AGC
 ---
 
@@ -184,6 +205,13 @@ strobe of sample ``c - L``. A change lands on the start of symbol ``l + 2``
 only if ``L`` is below the length of symbol ``l + 1`` minus 3, because the
 decision takes up to three samples to arrive. With longer latencies it lands
 one symbol later.
+
+A change in flight counts down ``L`` samples from its drive. A taken sample
+subtracts ``seq_smp_skip + 1``, and the change lands on the first taken
+sample whose skipped samples reach the count, which is the first taken
+sample at or after the landing sample. A change whose drive point falls on
+a sample that is not taken stays armed and is driven at the next drive
+point that is taken, so it lands on a later symbol start.
 
 The new gain of an automatic decision is ``clamp(g + e, MIN, MAX)`` with
 ``MIN`` applied first. When ``MIN`` is above ``MAX`` a sum below ``MIN`` gives
@@ -247,10 +275,15 @@ through DPI. It also checks, independently of the model, that every gain
 change lands on a symbol start, that the record shifts match the peaks of the
 buffer words, that the NCO phase steps follow the increments across a
 boundary, that the image ratio falls by at least 15 dB and that the DC is
-removed. The checker in ``dv/sva/snp_fe_sva.sv`` asserts that the phase
-steps by exactly the ``cfg_nco_inc`` in force at every accepted sample,
-including the sample where it changes (``a_nco_step``), and holds between
-samples (``a_nco_hold``).
+removed. Before every sample it compares the phase register with the
+model's phase and the gain that the unit counts landed with the gain that
+its transceiver model applied to the last sample taken. The checker in
+``dv/sva/snp_fe_sva.sv`` asserts that the phase steps by exactly the
+``cfg_nco_inc`` in force at every accepted sample, including the sample
+where it changes (``a_nco_step``), that it takes ``seq_smp_skip_phase`` in
+the cycle of ``seq_smp_valid`` (``a_nco_skip``), that a sample never meets
+the step of the one before (``a_nco_apart``) and that the phase holds
+otherwise (``a_nco_hold``).
 
 .. list-table::
    :header-rows: 1
@@ -276,8 +309,18 @@ samples (``a_nco_hold``).
    * - ``fe_srst``, ``fe_reset``
      - Soft reset in mid-symbol, hardware reset in mid-traffic with a sample
        in the first cycle after it.
-
-``fe_agc_latency0`` is registered as a known failure. With ``LATENCY`` 0 the
-reference model lands the change before it reaches its drive sample and never
-changes its gain word, while the unit drives the word during the sample
-before the target start.
+   * - ``fe_skip_phase``
+     - Samples not taken, with the testbench's own count and sum on
+       ``seq_smp_skip`` and ``seq_smp_skip_phase``: drains of one and two
+       samples, a run of 9,500 samples over two boundaries whose
+       increments commit inside it, a soft reset inside that run, two
+       samples just before a boundary. The model runs every accepted sample
+       with the DC and IQ loops off, and every buffer word, tap word and
+       record of a symbol taken whole is compared with it.
+   * - ``fe_skip_agc``
+     - Manual gain changes at latency 20 with samples not taken over a
+       landing sample, over a drive sample, over a landing and a boundary,
+       and between a drive and its landing. The drive samples, the landing
+       on symbol starts and the gain tags of the records are checked
+       against the testbench's transceiver model, and the buffer words
+       against the model.

@@ -154,7 +154,7 @@ the unit is not idle or a request for it is present in that cycle.
    * - Enable
      - Opened by
    * - ``seq_gate_fe``
-     - ``seq_smp_valid`` unless DRX holds snp_fe, ``!fe_idle``
+     - ``seq_smp_valid``, ``!fe_idle``
    * - ``seq_gate_fft``
      - ``seq_fft_req_valid``, ``chest_ifft_valid``, ``!fft_idle``, its DRX
        wake lead
@@ -377,9 +377,9 @@ pipeline is 13 stages deep, so ``fe_idle`` is never high while samples flow.
 
 From the awake state a ready sleep moves the block to asleep if snp_fe,
 snp_pss and snp_trk are idle as well, and to draining otherwise. While
-draining, ``seq_smp_valid`` is held low towards the units (the slot, search
-and DRX logic inside snp_seq still see every sample) and the three DRX holds
-are high, so ``fe_pss_valid`` and boundaries are no request either. The
+draining, the three DRX holds are high, so ``seq_smp_valid`` is held low
+towards the units (the slot, search and DRX logic inside snp_seq still see
+every sample), and ``fe_pss_valid`` and boundaries are no request either. The
 block moves to asleep in the first cycle in which every unit is idle, and back
 to awake as soon as sleep is no longer ready. A boundary also ends the drain,
 and its sample goes to the units with it, so that snp_fe and snp_trk never
@@ -397,9 +397,10 @@ counter passes ``H``, the queue empties or one of the events above comes,
 and then it is awake.
 
 While draining or asleep, and while waking until a unit's own lead has
-come, samples are no request for snp_fe, search taps no request for snp_pss
-and boundaries no request for snp_trk. snp_fe therefore takes its first sample
-with index ``H - lead``, and snp_pss and snp_trk follow from their open
+come, the unit is held: samples are not passed to snp_fe (``seq_smp_valid``
+is the accepted sample gated by the snp_fe hold), search taps are no request
+for snp_pss and boundaries no request for snp_trk. snp_fe therefore takes its
+first sample with index ``H - lead``, and snp_pss and snp_trk follow from their open
 times. snp_fft has no such request, so its gate is held open from its open
 time. A unit with a zero lead is held until the block is awake, which is
 the dispatch, and opens on its first request. While asleep the core gate
@@ -408,6 +409,18 @@ gate only for an access and the commit at each boundary.
 
 ``DRX_SLEPT`` counts the samples accepted while ``seq_asleep`` is high and
 stops at 2^32 - 1. Only hardware reset clears it.
+
+Every accepted sample that snp_fe does not take is counted in
+``seq_smp_skip``, which stops at 1,023, and its increment is added to
+``seq_smp_skip_phase``. The increment is ``seq_nco_inc`` in the cycle after
+the sample, the value snp_fe would have stepped by, so an increment
+committed at a boundary during sleep counts from that boundary sample on.
+Both go to snp_fe with the next sample passed on and restart from zero in
+the same cycle. Only hardware reset clears them, so the soft reset keeps the
+sum of a sleep it ends, as it keeps the phase. They run on ``clk`` with the
+counter. The sum is one 32-bit adder into a register, and snp_fe adds it to
+its phase in the cycle of ``seq_smp_valid``, one cycle before the step of
+the sample (see :doc:`fe`).
 
 Every RAM group bit is high through a sleep, because the block falls asleep
 only with no slot, search or job context and every unit idle. A sleeping
@@ -833,7 +846,12 @@ snp_seq ports
        ``seq_commit``
      - out
      - 1
-     - Sample, symbol start, boundary and commit marks
+     - Sample passed to snp_fe, symbol start, boundary and commit marks
+   * - ``seq_smp_skip``, ``seq_smp_skip_phase``
+     - out
+     - 10, 32
+     - Samples not passed to snp_fe since the last one passed, and the sum
+       of their NCO increments
    * - ``seq_smp_data``
      - out
      - 48
@@ -1277,6 +1295,14 @@ rejection. The checkers in ``dv/sva`` are bound in every test.
      - A drift rate of 1/1,000 moving ``D`` through a sleep of about seven
        slots, the wake at ``W`` with the drifted ``D``, the loops against
        the model at every boundary, the dispatch after the wake
+   * - ``seq_drx_nco``
+     - ``seq_smp_skip`` and ``seq_smp_skip_phase`` with every sample passed
+       on, against the testbench's own count and sum of the ``NCO_INC``
+       values committed at its model's boundaries: a drain into sleep,
+       ``NCO_INC`` commits during the sleep, a push that wakes the block
+       and lets it sleep again without a sample, a soft reset in the middle
+       of the sleep, and the wake at the snp_fe lead, both runs past the
+       1,023 count
 
 Every DRX test also checks that no unit gate opens while the block sleeps
 and that the core gate opens then only around an access. The unit idles
