@@ -23,23 +23,7 @@ Design faults
 -------------
 
 These are faults of the block against its specification, not of the model,
-that no registered test catches yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Fault
-     - Case
-   * - NCO phase across a DRX sleep
-     - The interface page has the NCO phase advance by the increment in
-       force for every sample, taken or not. snp_fe steps its phase only on
-       the samples it takes, so after a sleep (and the drain before it) its
-       phase lags that rule by the dropped samples times ``NCO_INC``. The
-       top-level DRX tests run with ``NCO_INC`` zero, so none of them
-       catches it. A fix needs an always-clocked sum of the skipped
-       increments in snp_seq and a port to snp_fe through snp_top, which
-       snp_fe adds to its phase with the first sample it takes.
+that no registered test catches yet. None is known at present.
 
 Design limits
 -------------
@@ -58,8 +42,10 @@ Design limits
        those samples too. A drain starts only with the head more than
        ``DRX_SLEEP.LEAD`` samples away, so no queued job reads its samples.
        The sample missed after a push can lie closer to the new head, and no
-       test places a push that near. The DC, IQ and AGC loops of snp_fe skip
-       every dropped sample.
+       test places a push that near. The DC and IQ loops and the symbol
+       measurement of snp_fe skip every dropped sample, while the NCO phase,
+       the symbol timing and a gain change in flight count it (see the
+       front end across a sleep in :doc:`interface`).
    * - Data symbols before a job's first DMRS symbol
      - They wait for that symbol by the causal time rule, so their latency
        exceeds one symbol period (about 15,000 cycles for symbols 0 and 1 of
@@ -332,16 +318,18 @@ Checks not met or not run
        snp_chest and the energy and product multipliers of snp_sss are idle
        most of the time and are not shared yet.
    * - Front end across DRX sleep
-     - The interface page has snp_fe keep its loop state and its NCO phase
-       advance through a sleep. The DRX scenes keep the front end without
-       state and ``NCO_INC`` at zero, so no test covers either (see `Design
-       faults`_ for the NCO phase).
+     - The unit tests ``fe_skip_phase``, ``fe_skip_agc`` and ``seq_drx_nco``
+       check the NCO phase, the gain changes and the count and increment sum
+       of the samples snp_fe does not take. No top-level test runs a sleep
+       with ``NCO_INC`` non-zero and the DC, IQ and AGC loops on, so the
+       whole block across a sleep is not checked.
    * - ``apb_pready`` in DRX sleep
-     - The gated clocks are not visible from the ports, so the tests check
-       that every access in and around a sleep completes with the right
-       data and no ``PSLVERR``, and report the cycles beyond one wait
-       state, but cannot show that ``apb_pready`` rose only once the clocks
-       ran.
+     - The gated clocks are not visible from the ports. The snp_csr checker
+       asserts that the snp_csr and snp_seq gate enables are high in the
+       cycle of ``apb_pready`` (``a_ready_clocks_run``) and in the cycle
+       before (``a_ready_clocked``) in every test that binds it, the
+       sequencer and top-level benches among them. That a clock gate turns
+       its enable into a clock edge is not checked there.
    * - ``make coverage``
      - Passes on the suite run at commit b54c37b with the later
        exclusion ranges: 98.5 % of lines and 98.6 % of branches with the
