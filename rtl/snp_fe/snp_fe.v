@@ -58,12 +58,16 @@ module snp_fe (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_issue_s1 <= 1'b0;
-      fe_skip_s1  <= {LEN_W{1'b0}};
     end else begin
       fe_issue_s1 <= seq_smp_valid;
-      if (seq_smp_valid) begin
-        fe_skip_s1 <= seq_smp_skip;
-      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_skip_s1 <= {LEN_W{1'b0}};
+    end else if (seq_smp_valid) begin
+      fe_skip_s1 <= seq_smp_skip;
     end
   end
 
@@ -248,17 +252,15 @@ module snp_fe (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_phase <= {SNP_PHASE_W{1'b0}};
-    end else if (fe_issue_s1 || seq_smp_valid) begin
-      fe_phase <= fe_phase + fe_phase_step;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+      fe_phase        <= {SNP_PHASE_W{1'b0}};
       fe_nco_index_s2 <= 10'd0;
-    end else if (fe_issue_s1) begin
-      fe_nco_index_s2 <= fe_phase_round[31:22];
+    end else begin
+      if (fe_issue_s1 || seq_smp_valid) begin
+        fe_phase <= fe_phase + fe_phase_step;
+      end
+      if (fe_issue_s1) begin
+        fe_nco_index_s2 <= fe_phase_round[31:22];
+      end
     end
   end
 
