@@ -157,6 +157,7 @@ module snp_seq_search (
   integer written;
   integer start;
   integer entry;
+  integer loaded;
   integer candidate;
 
   wire seq_srch_running = seq_search_state == SEARCH_FIRST || seq_search_state == SEARCH_RUN;
@@ -455,6 +456,19 @@ module snp_seq_search (
   wire [2:0] seq_shift_sat = seq_shift_round > 5'sd3 ? 3'd3 :
       seq_shift_round < -5'sd3 ? 3'b101 : seq_shift_round[2:0];
 
+  // Per-entry windows, kept out of the reset block so that the reset does
+  // not reach their load enables
+  always @(posedge clk) begin
+    if (!seq_srst && seq_search_state != SEARCH_IDLE) begin
+      for (loaded = 0; loaded < REQS; loaded = loaded + 1) begin
+        if (seq_load[loaded/SNP_SSB_SYMBOLS]) begin
+          seq_req_first[loaded] <= seq_new_first[loaded];
+          seq_req_last[loaded]  <= seq_new_last[loaded];
+        end
+      end
+    end
+  end
+
   // Per-entry state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -475,8 +489,6 @@ module snp_seq_search (
     end else begin
       for (entry = 0; entry < REQS; entry = entry + 1) begin
         if (seq_load[entry/SNP_SSB_SYMBOLS]) begin
-          seq_req_first[entry]  <= seq_new_first[entry];
-          seq_req_last[entry]   <= seq_new_last[entry];
           seq_req_wait[entry]   <= !seq_new_complete[entry];
           seq_req_ready[entry]  <= seq_new_complete[entry];
           seq_req_issued[entry] <= 1'b0;
