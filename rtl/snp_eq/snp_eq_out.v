@@ -221,6 +221,7 @@ module snp_eq_out (
   assign axis_tkeep = out_entry[KEEP_LSB+:8];
   assign axis_tid = out_tid;
   assign axis_tuser = out_entry[USER_LSB+:16];
-  assign axis_tlast = out_last;
+  // Hold TLAST low without a beat, because the entry register has no reset
+  assign axis_tlast = out_valid && out_last;
 
 endmodule
