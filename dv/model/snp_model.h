@@ -93,9 +93,11 @@ int snp_model_fe_config(int immediate, int fe_cfg, int agc_cfg, int agc_limits,
                         int nco_inc);
 int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
                         int boundary, int *out);
+int snp_model_fe_skip(int sym_start, int sym_len, int boundary, int *out);
 long long snp_model_fe_phase(void);
 int snp_model_fe_shift(int peak);
 int snp_model_fe_gain_next(void);
+int snp_model_fe_change_pending(void);
 
 /* Grid */
 int snp_model_grid_bin_to_sc(int bin);
@@ -166,6 +168,11 @@ int snp_model_top_push(const int *desc);
 int snp_model_top_push_at(long long count, const int *desc);
 int snp_model_top_sample(int a0_i, int a0_q, int a1_i, int a1_q);
 int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q);
+int snp_model_top_sample_taken(int a0_i, int a0_q, int a1_i, int a1_q, int taken);
+int snp_model_top_sample_boundary(void);
+long long snp_model_top_untaken(void);
+long long snp_model_top_untaken_reads(void);
+long long snp_model_top_drx_fe_open(void);
 long long snp_model_top_count(void);
 int snp_model_top_gain(void);
 int snp_model_top_gain_next(void);

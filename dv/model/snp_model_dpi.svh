@@ -88,9 +88,12 @@ import "DPI-C" function int snp_model_fe_config(input int immediate, input int f
 import "DPI-C" function int snp_model_fe_sample(input int adc[4], input int sym_start,
                                                 input int sym, input int sym_len,
                                                 input int boundary, output int out[16]);
+import "DPI-C" function int snp_model_fe_skip(input int sym_start, input int sym_len,
+                                             input int boundary, output int out[16]);
 import "DPI-C" function longint snp_model_fe_phase();
 import "DPI-C" function int snp_model_fe_shift(input int peak);
 import "DPI-C" function int snp_model_fe_gain_next();
+import "DPI-C" function int snp_model_fe_change_pending();
 
 // Grid
 import "DPI-C" function int snp_model_grid_bin_to_sc(input int bin);
@@ -178,6 +181,12 @@ import "DPI-C" function int snp_model_top_sample(input int a0_i, input int a0_q,
                                                  input int a1_i, input int a1_q);
 import "DPI-C" function int snp_model_top_sample_gain(input int a0_i, input int a0_q,
                                                       input int a1_i, input int a1_q);
+import "DPI-C" function int snp_model_top_sample_taken(input int a0_i, input int a0_q,
+                                                       input int a1_i, input int a1_q,
+                                                       input int taken);
+import "DPI-C" function int snp_model_top_sample_boundary();
+import "DPI-C" function longint snp_model_top_untaken();
+import "DPI-C" function longint snp_model_top_untaken_reads();
 import "DPI-C" function longint snp_model_top_count();
 import "DPI-C" function int snp_model_top_gain();
 import "DPI-C" function int snp_model_top_gain_next();
@@ -205,6 +214,7 @@ import "DPI-C" function int snp_model_top_drx_sleeps();
 import "DPI-C" function int snp_model_top_drx_interval(input int index, output longint fall,
                                                         output longint wake, output int cause);
 import "DPI-C" function longint snp_model_top_drx_wake_due();
+import "DPI-C" function longint snp_model_top_drx_fe_open();
 import "DPI-C" function int snp_model_chest_linear(input int on);
 import "DPI-C" function int snp_model_chest_classes();
 

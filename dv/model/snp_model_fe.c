@@ -25,6 +25,7 @@ struct fe_state {
     long long phase;
 
     int in_symbol;
+    int sym_complete;
     int sym_index;
     long long sym_last;
     int peak[2];
@@ -249,6 +250,7 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
         sym_start = 0;
     if (sym_start) {
         fe.in_symbol = 1;
+        fe.sym_complete = 1;
         fe.sym_index = sym & 15;
         fe.sym_last = fe.sample + sym_len - 1;
         fe.peak[0] = 0;
@@ -267,8 +269,8 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
     if (fe.change_pending && !fe.change_wait_tick && fe.sample == fe.change_drive)
         fe.gain_drive = fe.change_value;
 
-    /* Land a gain change at the ADC */
-    if (fe.change_pending && !fe.change_wait_tick && fe.sample == fe.change_land) {
+    /* Land a gain change on the first taken sample at or after its target */
+    if (fe.change_pending && !fe.change_wait_tick && fe.sample >= fe.change_land) {
         fe.gain_adc = fe.change_value;
         fe.change_pending = 0;
     }
@@ -313,7 +315,9 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
         }
     }
 
-    /* Close the symbol */
+    /* Close the symbol, measured only when every one of its samples was taken */
+    if (fe.in_symbol && fe.sample == fe.sym_last && !fe.sym_complete)
+        fe.in_symbol = 0;
     if (fe.in_symbol && fe.sample == fe.sym_last) {
         fe.level = agc_level(fe.power);
         out[SNP_MODEL_FE_SYM_VALID] = 1;
@@ -329,6 +333,61 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
     out[SNP_MODEL_FE_AGC_LEVEL] = fe.level;
     fe.sample++;
     return SNP_MODEL_OK;
+}
+
+/*
+ * Sample that snp_fe did not take. The phase steps by the increment in force
+ * and the sample still counts in the symbol timing and the gain change times,
+ * but the loops, the measurement and the outputs stand still.
+ */
+int snp_model_fe_skip(int sym_start, int sym_len, int boundary, int *out)
+{
+    int k;
+
+    for (k = 0; k < SNP_MODEL_FE_OUT_WORDS; k++)
+        out[k] = 0;
+
+    /* Fields committed at a boundary apply from the next taken sample */
+    if (fe.staged_valid) {
+        fe.active.fe_cfg = fe.staged.fe_cfg;
+        fe.active.agc_cfg = fe.staged.agc_cfg;
+        fe.active.agc_limits = fe.staged.agc_limits;
+        fe.staged_valid = 0;
+    }
+    if (boundary) {
+        fe.active.nco_inc = fe.pending.nco_inc;
+        fe.staged = fe.pending;
+        fe.staged_valid = 1;
+    }
+
+    /* An untaken start opens no symbol, and an open symbol loses its measurement */
+    if (sym_start && sym_len > 0) {
+        fe.in_symbol = 0;
+    } else if (fe.in_symbol) {
+        fe.sym_complete = 0;
+        if (fe.sample == fe.sym_last)
+            fe.in_symbol = 0;
+    }
+
+    /* An untaken drive sample sends the change to a later start */
+    if (fe.change_pending && !fe.change_wait_tick) {
+        if (fe.sample == fe.change_drive - 1)
+            fe.change_wait_tick = 1;
+        else if (fe.sample == fe.change_drive)
+            fe.gain_drive = fe.change_value;
+    }
+
+    fe.phase = (fe.phase + fe.active.nco_inc) & 0xFFFFFFFFLL;
+    out[SNP_MODEL_FE_GAIN] = fe.gain_drive;
+    out[SNP_MODEL_FE_AGC_LEVEL] = fe.level;
+    fe.sample++;
+    return SNP_MODEL_OK;
+}
+
+/* A decided gain change that has not landed */
+int snp_model_fe_change_pending(void)
+{
+    return fe.change_pending;
 }
 
 /* Word at the strobe of the next sample */

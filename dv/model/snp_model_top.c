@@ -320,6 +320,12 @@ struct top_state {
     int record_count;
     int nco_history[HISTORY];
 
+    /* Samples that snp_fe did not take, and reads of them by a window or a search */
+    unsigned char untaken[HISTORY];
+    long long untaken_count;
+    long long untaken_reads;
+    int last_boundary;
+
     /* Search registers, measurement FIFO and the missing search engine */
     int search_cfg;
     int search_period;
@@ -1015,6 +1021,16 @@ static void track_boundary(long long index)
 }
 
 /* Drift, slot close and the live D of every sample */
+/* Count the samples of [first, end) that snp_fe did not take */
+static void count_untaken_reads(long long first, long long end)
+{
+    long long n;
+
+    for (n = first < 0 ? 0 : first; n < end; n++)
+        if (top.untaken[n & HISTORY_MASK])
+            top.untaken_reads++;
+}
+
 static void track_sample(long long index)
 {
     int record[4];
@@ -1083,6 +1099,7 @@ static void transform_symbol(int bank, int sym, int gain, int shift0, int shift1
 
     shifts[0] = shift0;
     shifts[1] = shift1;
+    count_untaken_reads(slot->start + snp_model_sym_offset(sym), first + SNP_MODEL_FFT_N);
     for (n = 0; n < SNP_MODEL_FFT_N; n++) {
         const int *word = top.history[(first + n) & HISTORY_MASK];
         int zero = (slot->overrun >> sym) & 1;
@@ -2013,6 +2030,7 @@ static void search_transform(int c, int symbol, int gain, const int *shifts)
     int n;
     int k;
 
+    count_untaken_reads(first, first + SNP_MODEL_FFT_N);
     for (antenna = 0; antenna < 2; antenna++) {
         int shift = shifts[antenna];
         int out_shift;
@@ -2158,8 +2176,8 @@ static void search_sample(long long index, const int *out)
     }
 }
 
-/* One accepted sample pair */
-int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
+/* One accepted sample pair, taken by snp_fe or not, giving the gain word */
+static int top_sample(int a0_i, int a0_q, int a1_i, int a1_q, int taken)
 {
     int adc[4];
     int out[SNP_MODEL_FE_OUT_WORDS];
@@ -2223,12 +2241,22 @@ int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
     if (sym_start)
         top.tick_start = index;
     track_sample(index);
+    top.last_boundary = boundary;
+    top.untaken[index & HISTORY_MASK] = !taken;
 
-    snp_model_fe_sample(adc, sym_start, sym, sym_len, boundary, out);
-    top.history[index & HISTORY_MASK][0] = out[SNP_MODEL_FE_BUF_A0_I];
-    top.history[index & HISTORY_MASK][1] = out[SNP_MODEL_FE_BUF_A0_Q];
-    top.history[index & HISTORY_MASK][2] = out[SNP_MODEL_FE_BUF_A1_I];
-    top.history[index & HISTORY_MASK][3] = out[SNP_MODEL_FE_BUF_A1_Q];
+    /* An untaken sample leaves the buffer word as it was */
+    if (taken) {
+        snp_model_fe_sample(adc, sym_start, sym, sym_len, boundary, out);
+        top.history[index & HISTORY_MASK][0] = out[SNP_MODEL_FE_BUF_A0_I];
+        top.history[index & HISTORY_MASK][1] = out[SNP_MODEL_FE_BUF_A0_Q];
+        top.history[index & HISTORY_MASK][2] = out[SNP_MODEL_FE_BUF_A1_I];
+        top.history[index & HISTORY_MASK][3] = out[SNP_MODEL_FE_BUF_A1_Q];
+    } else {
+        snp_model_fe_skip(sym_start, sym_len, boundary, out);
+        top.untaken_count++;
+        if (search.live)
+            top.untaken_reads++;
+    }
     top.gain = out[SNP_MODEL_FE_GAIN];
     top.level = out[SNP_MODEL_FE_AGC_LEVEL];
     top.nco_history[index & HISTORY_MASK] = top.active[SH_NCO_INC];
@@ -2243,6 +2271,33 @@ int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
                       out[SNP_MODEL_FE_SYM_SHIFT0], out[SNP_MODEL_FE_SYM_SHIFT1]);
     process_time();
     return top.gain;
+}
+
+int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
+{
+    return top_sample(a0_i, a0_q, a1_i, a1_q, 1);
+}
+
+int snp_model_top_sample_taken(int a0_i, int a0_q, int a1_i, int a1_q, int taken)
+{
+    top_sample(a0_i, a0_q, a1_i, a1_q, taken);
+    return SNP_MODEL_OK;
+}
+
+/* Whether the last sample carried a slot boundary */
+int snp_model_top_sample_boundary(void)
+{
+    return top.last_boundary;
+}
+
+long long snp_model_top_untaken(void)
+{
+    return top.untaken_count;
+}
+
+long long snp_model_top_untaken_reads(void)
+{
+    return top.untaken_reads;
 }
 
 int snp_model_top_sample(int a0_i, int a0_q, int a1_i, int a1_q)
@@ -2561,4 +2616,14 @@ long long snp_model_top_drx_wake_due(void)
     model_init();
     due = head_due();
     return due < 0 ? -1 : due - drx_max_lead();
+}
+
+/* First sample of the head that snp_fe takes after a wake, the dispatch with a zero lead */
+long long snp_model_top_drx_fe_open(void)
+{
+    long long due;
+
+    model_init();
+    due = head_due();
+    return due < 0 ? -1 : due - (top.drx_lead0 & 0xFFFF);
 }

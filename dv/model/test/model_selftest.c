@@ -349,6 +349,113 @@ static void test_fe_nco(void)
     check(worst_step < 2.0 * (pi / 1024.0 + 1.0 / 1500.0), "derotated phase stays continuous");
 }
 
+/* Records and gain words of a symbol stream with a span of untaken samples */
+static void fe_skip_run(long long skip_first, long long skip_end, int *record_gain, int *gain_seen)
+{
+    int adc[4] = {400, -300, 250, 120};
+    int out[SNP_MODEL_FE_OUT_WORDS];
+    long long n;
+
+    snp_model_fe_reset();
+    snp_model_fe_config(1, 0, 5 << 8, (31 << 8) | (10 << 16), 0);
+    for (n = 0; n < 8; n++)
+        record_gain[n] = -1;
+    for (n = 0; n < 4416; n++) {
+        int start = n % 552 == 0;
+
+        gain_seen[n] = snp_model_fe_gain_next();
+        if (n >= skip_first && n < skip_end)
+            snp_model_fe_skip(start, 552, 0, out);
+        else
+            snp_model_fe_sample(adc, start, (int)(n / 552), 552, 0, out);
+        if (out[SNP_MODEL_FE_SYM_VALID])
+            record_gain[n / 552] = out[SNP_MODEL_FE_SYM_GAIN];
+    }
+}
+
+/* Untaken samples: the NCO phase moves, the loops and the measurement stand still */
+static void test_fe_skip(void)
+{
+    static int reference[3000][SNP_MODEL_FE_OUT_WORDS];
+    static int gain_seen[4416];
+    int record_gain[8];
+    int fe_cfg = 10 | (12 << 4) | (1 << 9);
+    int adc[4];
+    int out[SNP_MODEL_FE_OUT_WORDS];
+    long long expected_phase = 0;
+    int same = 1;
+    int pass;
+    int n;
+    int k;
+
+    printf("fe: untaken samples\n");
+
+    /* DC and IQ loops hold over untaken samples */
+    for (pass = 0; pass < 2; pass++) {
+        int taken = 0;
+
+        snp_model_fe_reset();
+        snp_model_fe_config(1, fe_cfg, 0, 31 << 8, 0);
+        for (n = 0; n < 3000; n++) {
+            if (n >= 1000 && n < 1600) {
+                if (pass == 1)
+                    snp_model_fe_skip(0, 0, 0, out);
+                continue;
+            }
+            adc[0] = 300 + (int)lround(700.0 * cos(0.01 * n));
+            adc[1] = -200 + (int)lround(500.0 * sin(0.01 * n + 0.2));
+            adc[2] = adc[1] + 40;
+            adc[3] = adc[0] - 25;
+            snp_model_fe_sample(adc, 0, 0, 0, 0, out);
+            for (k = 0; k < SNP_MODEL_FE_OUT_WORDS; k++) {
+                if (pass == 0)
+                    reference[taken][k] = out[k];
+                else if (reference[taken][k] != out[k])
+                    same = 0;
+            }
+            taken++;
+        }
+    }
+    check(same, "DC and IQ loops hold over untaken samples");
+
+    /* Phase over a skipped span with an increment commit inside it */
+    snp_model_fe_reset();
+    snp_model_fe_config(1, 0, 0, 31 << 8, 0x01000000);
+    snp_model_fe_config(0, 0, 0, 31 << 8, -0x02800000);
+    for (n = 0; n < 2000; n++) {
+        int boundary = n == 1200;
+
+        if (n >= 1000 && n < 1500) {
+            snp_model_fe_skip(0, 0, boundary, out);
+        } else {
+            adc[0] = adc[1] = adc[2] = adc[3] = 100;
+            snp_model_fe_sample(adc, 0, 0, 0, boundary, out);
+        }
+        expected_phase = (expected_phase + (n >= 1200 ? (long long)(unsigned)-0x02800000
+                                                        : 0x01000000)) & 0xFFFFFFFFLL;
+    }
+    check(snp_model_fe_phase() == expected_phase,
+          "phase advances by the increment in force over untaken samples");
+
+    /* Manual gain 5, latency 10: decided at 551, driven at sample 1093 for the start at 1104 */
+    fe_skip_run(-1, -1, record_gain, gain_seen);
+    check(gain_seen[1093] == 0 && gain_seen[1094] == 5, "gain word at the strobe of c - L");
+    check(record_gain[1] == 0 && record_gain[2] == 5, "change lands on the start at 1104");
+
+    /* Drive sample untaken: symbol 1 gives no record and the change moves to the start at 1656 */
+    fe_skip_run(1093, 1094, record_gain, gain_seen);
+    check(record_gain[1] == -1, "a symbol with an untaken sample gives no record");
+    check(gain_seen[1094] == 0 && gain_seen[1645] == 0 && gain_seen[1646] == 5,
+          "untaken drive sample moves the change to the next start");
+    check(record_gain[2] == 0 && record_gain[3] == 5, "change lands on the start at 1656");
+
+    /* Target start untaken: landing on the next taken sample, the untaken start opens no symbol */
+    fe_skip_run(1100, 1111, record_gain, gain_seen);
+    check(gain_seen[1094] == 5, "change driven before its untaken target");
+    check(record_gain[1] == -1 && record_gain[2] == -1, "no record for symbols with untaken samples");
+    check(record_gain[3] == 5, "next symbol has the landed gain");
+}
+
 static void test_fe_shift(void)
 {
     printf("fe: FFT input shift from the symbol peak\n");
@@ -1431,6 +1538,7 @@ int main(void)
     test_fft_random();
     test_fft_round_trip();
     test_fe_nco();
+    test_fe_skip();
     test_fe_shift();
     test_gold();
     test_rs_lists();
