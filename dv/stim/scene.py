@@ -21,6 +21,7 @@ DEFAULTS = {
         "dc_lsb": [0.0, 0.0],
         "backoff_db": 12.0,
         "scale": None,
+        "level_steps": [],
     },
 }
 
@@ -120,6 +121,11 @@ def build(config):
         rms = np.sqrt(np.mean(np.abs(received) ** 2))
         scale = FULL_SCALE * 10.0 ** (-receiver["backoff_db"] / 20.0) / max(rms, 1e-30)
     analog = received * scale
+
+    # Level steps ahead of the ADC, each in dB from its sample after the first slot start on
+    for step in receiver["level_steps"]:
+        first = max(0, config["lead_samples"] + int(step["at"]))
+        analog[:, first:] *= 10.0 ** (step["db"] / 20.0)
     dc = np.asarray(receiver["dc_lsb"], dtype=float)
     if dc.size == 2:
         analog = analog + (dc[0] + 1j * dc[1])

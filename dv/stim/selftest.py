@@ -214,6 +214,17 @@ def test_stream():
     check("CFO and SCO stream recovered", value < -40.0, f"{value:.1f} dB")
     check("slot start follows delay", abs(record["start_sample"] - 643.3) < 1e-9)
 
+    # Level steps scale the stream from their sample on and leave the DC offset
+    plain = scene.build(pdsch_scene(dc_lsb=[5.0, -3.0]))
+    stepped = scene.build(pdsch_scene(dc_lsb=[5.0, -3.0], level_steps=[{"at": 100, "db": -6.0}]))
+    first = 640 + 100
+    dc = 5.0 - 3.0j
+    same = np.allclose(plain["analog"][:, :first], stepped["analog"][:, :first])
+    ratio = (stepped["analog"][:, first:] - dc) / np.where(plain["analog"][:, first:] == dc, 1.0,
+                                                             plain["analog"][:, first:] - dc)
+    moved = np.allclose(ratio[plain["analog"][:, first:] != dc], 10.0 ** (-6.0 / 20.0))
+    check("level step from its sample on", same and moved)
+
 
 def test_channels():
     rng = np.random.default_rng(9)
