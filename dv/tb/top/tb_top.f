@@ -44,5 +44,6 @@ tb_top_if.sv
 tb_top_pkg.sv
 tb_top_bind.sv
 tb_top_gate.sv
+tb_top_take.sv
 tb_top_force.sv
 tb_top.sv

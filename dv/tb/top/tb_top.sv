@@ -633,6 +633,7 @@ module tb_top;
   task automatic finish_case(int expect_status);
     int        done;
     int        rejected;
+    int        wanted;
     bit [31:0] status;
     board.report();
     if (board.expected_left() != 0)
@@ -659,6 +660,30 @@ module tb_top;
              tag
              ));
     end
+    // Samples that snp_fe did not take, none of them read by a window or a search
+    if (fe_untaken > 0)
+      note($sformatf(
+           "fe: %0d samples not taken (%0d in drains, longest run %0d, %0d asleep, %0d waking), %0d of them offered with seq_smp_valid and the snp_fe gate closed",
+           fe_untaken,
+           fe_untaken_drain,
+           fe_drain_run_max,
+           fe_untaken_asleep,
+           fe_untaken_waking,
+           fe_valid_gated
+           ));
+    if (fe_pending_drains > 0)
+      note($sformatf("fe: %0d drains began with a gain change pending", fe_pending_drains));
+    if ($value$plusargs("fe_pending_drains=%d", wanted) && fe_pending_drains < wanted)
+      fail($sformatf(
+           "fe: %0d drains began with a gain change pending, the scene must give at least %0d",
+           fe_pending_drains,
+           wanted
+           ));
+    if (trx.use_model && snp_model_top_untaken_reads() != 0)
+      fail($sformatf(
+           "fe: windows and search taps read %0d samples that snp_fe did not take",
+           snp_model_top_untaken_reads()
+           ));
     drain_events(done, rejected);
     done += early_done;
     rejected += early_rejected;
@@ -1623,23 +1648,27 @@ module tb_top;
                                       int cfo_tolerance, int timing_tolerance, bit strict);
     int     cell_seen;
     int     cfo;
+    int     nco;
+    int     residual;
     longint sample;
     longint distance;
     bit     seen;
     cell_seen = int'(record[0][9:0]);
     cfo = int'($signed(record[2][15:0]));
 
-    // SSB records: the serving cell at the job's T with the residual CFO
+    // SSB records: the serving cell at the job's T with the CFO left after the NCO
     if (record[0][29:28] == SNP_MEAS_SSB) begin
+      void'(snp_model_top_reg_read(int'(SNP_REG_NCO_INC), nco));
+      residual = search_truth[0].cfo_units - int'($floor($itor(nco) / 2048.0 + 0.5));
       if (cell_seen != search_truth[0].cell_id || !record[0][SNP_MR_FOUND_BIT]
-          || cfo > search_truth[0].cfo_units + cfo_tolerance
-          || cfo < search_truth[0].cfo_units - cfo_tolerance)
+          || cfo > residual + cfo_tolerance
+          || cfo < residual - cfo_tolerance)
         fail($sformatf(
-             "SSB record %0d: stimulus %s sent cell %0d with CFO %0d, expected that cell, found set and CFO within %0d, seen %s",
+             "SSB record %0d: stimulus %s sent cell %0d with CFO %0d after the NCO, expected that cell, found set and CFO within %0d, seen %s",
              number,
              case_path,
              search_truth[0].cell_id,
-             search_truth[0].cfo_units,
+             residual,
              cfo_tolerance,
              record_text(
                  record

@@ -26,6 +26,23 @@ package tb_top_pkg;
   longint gating_rises_busy = 0;
   bit [7:0] gate_state = '1;
 
+  // Samples that snp_fe took, by index, and the DRX state of the cycle that offered each
+  localparam int TakeRing = 4096;
+  localparam logic [1:0] DrxAwake = 2'd0;
+  localparam logic [1:0] DrxDrain = 2'd3;
+  localparam int DrainUntakenMax = 2;
+  longint fe_taken_index[TakeRing];
+  logic [1:0] drx_state_seen = DrxAwake;
+  logic drx_asleep_seen = 1'b0;
+  longint fe_untaken = 0;
+  longint fe_valid_gated = 0;
+  longint fe_untaken_drain = 0;
+  longint fe_untaken_asleep = 0;
+  longint fe_untaken_waking = 0;
+  int fe_drain_run = 0;
+  int fe_pending_drains = 0;
+  int fe_drain_run_max = 0;
+
   function automatic void fail(string message);
     errors++;
     if (errors <= error_limit) $display("[%0d] ERROR: %s", cycle, message);
@@ -325,10 +342,50 @@ package tb_top_pkg;
       if (drove_extra) extra_strobes++;
     endfunction
 
+    // A sample that snp_fe did not take, against the bounds of the DRX states
+    function void check_untaken(longint index);
+      longint open;
+      int     leads;
+      fe_untaken++;
+      if (drx_state_seen == DrxDrain) begin
+        fe_untaken_drain++;
+        fe_drain_run++;
+        if (fe_drain_run == 1 && snp_model_fe_change_pending() != 0) fe_pending_drains++;
+        if (fe_drain_run > fe_drain_run_max) fe_drain_run_max = fe_drain_run;
+        if (fe_drain_run == DrainUntakenMax + 1)
+          fail($sformatf(
+               "fe: sample %0d is the %0d-th in a row that snp_fe did not take in a drain, at most %0d",
+               index,
+               fe_drain_run,
+               DrainUntakenMax
+               ));
+      end else begin
+        fe_drain_run = 0;
+        if (drx_asleep_seen) begin
+          fe_untaken_asleep++;
+        end else if (drx_state_seen == DrxAwake) begin
+          fail($sformatf("fe: sample %0d not taken by snp_fe while the block is awake", index));
+        end else begin
+          fe_untaken_waking++;
+          open = snp_model_top_drx_fe_open();
+          void'(snp_model_top_reg_read(int'(SNP_REG_DRX_LEAD0), leads));
+          if (open >= 0 && index >= open && leads[15:0] != 0)
+            fail($sformatf(
+                 "fe: sample %0d not taken while waking, snp_fe opens at sample %0d", index, open));
+        end
+      end
+      if (snp_model_top_sample_boundary() != 0 && (drx_state_seen == DrxDrain ||
+                                                    drx_state_seen == DrxAwake && !drx_asleep_seen))
+        fail($sformatf(
+             "fe: sample %0d carries a slot boundary and snp_fe did not take it in a drain", index
+             ));
+    endfunction
+
     // Feed samples of earlier edges to the model, checking the gain word first
     function void feed();
       int expected;
       int code;
+      bit taken;
       while (fed < captured && capture_time[fed] < $realtime) begin
         if (use_model) begin
           expected = snp_model_top_gain_next();
@@ -342,9 +399,17 @@ package tb_top_pkg;
                  expected
                  ));
           end
-          code = snp_model_top_sample(sampled_adc[fed][0], sampled_adc[fed][1], sampled_adc[fed][2],
-                                      sampled_adc[fed][3]);
-          model_ok(code, "top_sample");
+          taken = fe_taken_index[fed%TakeRing] == fed;
+          code = snp_model_top_sample_taken(
+              sampled_adc[fed][0],
+              sampled_adc[fed][1],
+              sampled_adc[fed][2],
+              sampled_adc[fed][3],
+              int'(taken)
+          );
+          model_ok(code, "top_sample_taken");
+          if (taken) fe_drain_run = 0;
+          else check_untaken(fed);
         end
         fed++;
       end
