@@ -467,11 +467,54 @@ fails if fewer sleeps than it names were checked.
 Every scene sets ``GATE_CFG.GATING``, ``DRX_SLEEP.LEAD`` 2,048, unit leads
 of 1,100 (snp_fe), 600 (snp_fft), 0 (snp_pss) and 300 (snp_trk) samples and
 ``WAKE_LEAD`` 256, and sets ``DRX_CFG.ENABLE`` 900 samples before the origin,
-after the setup pushes. The front end is kept without state (DC removal, IQ
-correction, AGC, the frequency loop and ``NCO_INC`` at zero), because the
-pages do not say what its loops and the NCO phase do while snp_fe is gated
-in sleep. A sleep then leaves no trace in the samples, and the model can run
-the front end on every sample.
+after the setup pushes.
+
+Which samples snp_fe takes around a sleep is left to the design within the
+bounds of the interface page, so the testbench reads it from the block. A
+monitor bound into snp_seq records the index of every sample offered with
+``seq_smp_valid`` while ``seq_gate_fe`` is high, which are the samples
+snp_fe takes, and a second one, bound into snp_seq_drx, the DRX state of
+every cycle. Each sample is then fed to the
+model as taken or untaken (``snp_model_top_sample_taken``), and the model
+applies the rules for untaken samples: the NCO phase steps by the increment
+in force, the sample counts in the symbol timing and the gain change times,
+and the loops and the measurement stand still. The testbench fails a run on
+an untaken sample while the block is awake, on more than two untaken samples
+in a row in a drain, on an untaken sample in the waking state at or after the
+snp_fe lead, and on an untaken boundary sample outside a sleep or a wake. The
+model counts every read of an untaken sample by an FFT window (from the
+symbol start, so the cyclic prefix counts), a search window or the search
+taps, and the run fails if there is one. With DRX off every sample must be
+taken, so these checks run in every top-level test. The counts of untaken
+samples are reported at the end of each run, together with the number that
+came with ``seq_smp_valid`` high and the snp_fe gate closed. The interface
+page has ``seq_smp_valid`` high only for taken samples, but snp_seq keeps it
+high in sleep (see :doc:`known_issues`), so those samples are reported
+rather than failed.
+
+The other DRX scenes keep the front end without state (DC removal, IQ
+correction, AGC, the frequency loop and ``NCO_INC`` at zero), so a sleep
+leaves no trace in their samples. The ``top_drx_fe_*`` tests run every
+front-end loop through the sleeps on the scene ``drx_fe_loops.json``. Its
+cell 737 sends SSBs every 5 slots and has a CFO of 1,200 Hz, matched by
+``NCO_INC`` 671,089. SSB jobs are placed in slots 0 and 11 and QPSK PDSCH
+jobs over the full band in slots 3, 7 and 14, which gives four sleeps. Every
+other slot carries PDSCH without a job (around the SSBs in the SSB slots),
+so the AGC never sees a slot of noise alone. The receiver adds a DC offset
+of 12 and -9 LSB, an IQ imbalance of 0.5 dB and 2 degrees, and level steps
+of -6 dB at sample 31,920 and +4.5 dB at sample 62,640 from the origin, in
+the awake slots 4 and 8 after a job. ``FE_CFG`` sets ``DC_SHIFT`` 13,
+``IQ_STEP`` 12 and ``IQ_ENABLE``, and the AGC runs with target 32 (the level
+of a full-band symbol at the 24 dB backoff of the scene), hysteresis 1,
+``MAX`` 20 and ``LATENCY`` 12. The 4-RB symbols of the SSB slots lie 5 levels
+below the target, so the AGC also changes the gain in every SSB slot, the
+slot before a drain included. The SSB records are checked bit-exact and
+against the stimulus with the CFO that ``NCO_INC`` leaves, which is what the
+interface page gives for an SSB record. With ``+drx_off=1`` the scene runs
+bit-exact on this branch with 7 bit errors in 23,328 LLR signs, which is
+not explained yet. 16QAM jobs gave about 1,000 ppm with DRX off, with or
+without the IQ imbalance and at 25 or 30 dB SNR, which is why the jobs are
+QPSK.
 
 .. list-table::
    :header-rows: 1
@@ -538,6 +581,35 @@ the front end on every sample.
        ``T - 256`` and runs bit-exact. A second job pushed 10,000 samples
        before its ``T`` wakes the next sleep briefly, and the block sleeps
        on to that job's wake.
+   * - ``top_drx_fe_loops``
+     - The front-end scene above. Four sleeps followed as in the tests
+       above, every beat and SSB record bit-exact and the BER within 1,000
+       ppm, so the loop state and the NCO phase after each wake must equal
+       the model's. Known failure on this branch, see :doc:`known_issues`.
+   * - ``top_drx_fe_push_wake``
+     - The same scene with the slot 14 job pushed 1,500 samples before its
+       ``T`` into the last sleep, with the queue empty. The push wakes the
+       block, which stays awake for the job, and snp_fe takes samples again
+       after the push drain. Known failure as ``top_drx_fe_loops``.
+   * - ``top_drx_fe_soft_reset``
+     - The same scene with a soft reset at sample 45,000, inside the
+       second sleep, and the later jobs pushed again. The soft reset keeps
+       the NCO phase and the loops. Known failure as ``top_drx_fe_loops``.
+   * - ``top_drx_fe_agc_pending``
+     - The same scene with the first level step moved to sample 37,872,
+       twenty samples into symbol 13 of slot 4, the last symbol before the
+       drain. The AGC decides at the end of
+       that symbol, and the change it decides targets symbol 1 of slot 5,
+       whose drive sample lies after the drain. The change is therefore
+       pending through the drain and the sleep, and the model applies the
+       rule for an untaken drive sample. Known failure as
+       ``top_drx_fe_loops``. The run fails unless at least one
+       drain begins with a change pending in the model
+       (``+fe_pending_drains=1``).
+   * - ``top_drx_fe_loops_nco_off``, ``top_drx_fe_agc_pending_nco_off``
+     - ``top_drx_fe_loops`` and ``top_drx_fe_agc_pending`` with the CFO and
+       ``NCO_INC`` at zero, so they check the DC, IQ and AGC state through
+       the sleeps without the NCO phase.
    * - ``top_ssb_job_gating``
      - ``top_ssb_job`` with ``GATING`` set and DRX off. Known failure, see
        :doc:`known_issues`.
