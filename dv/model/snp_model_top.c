@@ -1020,7 +1020,6 @@ static void track_boundary(long long index)
         top.status |= ST_MEAS_MISSING;
 }
 
-/* Drift, slot close and the live D of every sample */
 /* Count the samples of [first, end) that snp_fe did not take */
 static void count_untaken_reads(long long first, long long end)
 {
@@ -1031,6 +1030,7 @@ static void count_untaken_reads(long long first, long long end)
             top.untaken_reads++;
 }
 
+/* Drift, slot close and the live D of every sample */
 static void track_sample(long long index)
 {
     int record[4];
