@@ -34,9 +34,10 @@ that no registered test catches yet.
    * - ``seq_smp_valid`` in DRX sleep
      - The interface page (front end across a sleep) has ``seq_smp_valid``
        high only for the samples that snp_fe takes. snp_seq keeps it high
-       for every sample accepted in sleep, and only the closed snp_fe gate
-       keeps snp_fe from taking them (40,648 such samples in
-       ``top_drx_fe_loops``). The top-level testbench therefore counts a
+       for every sample accepted in sleep and in a wake before the snp_fe
+       lead, and only the closed snp_fe gate keeps snp_fe from taking them
+       (40,648 such samples in ``top_drx_fe_loops`` and 43,848 in
+       ``top_drx_fe_short_lead_nco_off``). The top-level testbench therefore counts a
        sample as taken only with ``seq_gate_fe`` high, and reports these
        samples rather than failing on them.
 
@@ -253,7 +254,8 @@ Failing tests
    * - Test
      - Reason
    * - ``top_drx_fe_loops``, ``top_drx_fe_push_wake``,
-       ``top_drx_fe_soft_reset``, ``top_drx_fe_agc_pending``
+       ``top_drx_fe_soft_reset``, ``top_drx_fe_agc_pending``,
+       ``top_drx_fe_short_lead``
      - NCO phase across a DRX sleep. The interface page has the phase
        advance by the increment in force for every accepted sample, taken
        or not. snp_fe steps its phase only on the samples it takes, so after
@@ -262,8 +264,9 @@ Failing tests
        wake then differs from the model in the low bits of its LLRs (job 0,
        symbol 1, RB 12, and later jobs likewise), and so does the SSB
        record after a wake (metric). The same scenes with ``NCO_INC`` and
-       the CFO at zero pass (``top_drx_fe_loops_nco_off`` and
-       ``top_drx_fe_agc_pending_nco_off``). A fix needs an always-clocked
+       the CFO at zero pass (``top_drx_fe_loops_nco_off``,
+       ``top_drx_fe_agc_pending_nco_off`` and
+       ``top_drx_fe_short_lead_nco_off``). A fix needs an always-clocked
        sum of the skipped increments in snp_seq and a port to snp_fe
        through snp_top, which snp_fe adds to its phase with the first
        sample it takes.

@@ -610,6 +610,16 @@ QPSK.
      - ``top_drx_fe_loops`` and ``top_drx_fe_agc_pending`` with the CFO and
        ``NCO_INC`` at zero, so they check the DC, IQ and AGC state through
        the sleeps without the NCO phase.
+   * - ``top_drx_fe_short_lead_nco_off``
+     - ``top_drx_fe_loops_nco_off`` with a snp_fe lead of 300 samples and a
+       snp_trk lead of 1,100, so each head wake comes 800 samples before
+       snp_fe takes a sample. Those samples must be untaken and every later
+       one taken, and the run fails unless some were seen
+       (``+fe_waking_samples=1``).
+   * - ``top_drx_fe_short_lead``
+     - The same leads with the CFO and ``NCO_INC`` of ``top_drx_fe_loops``,
+       so the NCO phase must also count the samples of the wake before the
+       snp_fe lead. Known failure as ``top_drx_fe_loops``.
    * - ``top_ssb_job_gating``
      - ``top_ssb_job`` with ``GATING`` set and DRX off. Known failure, see
        :doc:`known_issues`.

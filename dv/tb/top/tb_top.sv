@@ -679,6 +679,12 @@ module tb_top;
            fe_pending_drains,
            wanted
            ));
+    if ($value$plusargs("fe_waking_samples=%d", wanted) && fe_untaken_waking < wanted)
+      fail($sformatf(
+           "fe: %0d samples untaken while waking, the scene must give at least %0d",
+           fe_untaken_waking,
+           wanted
+           ));
     if (trx.use_model && snp_model_top_untaken_reads() != 0)
       fail($sformatf(
            "fe: windows and search taps read %0d samples that snp_fe did not take",
