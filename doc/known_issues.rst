@@ -64,9 +64,9 @@ Design limits
      - ``drx_fe_loops.json`` gives 6 to 9 wrong LLR signs of 23,328 on its
        QPSK jobs, with every beat bit-exact against the model, also with
        DRX off (``+drx_off=1``) and with the CFO and ``NCO_INC`` at zero.
-       The errors were not located. With 16QAM jobs the scene gave about
-       1,000 ppm with DRX off, at 25 and at 30 dB SNR and with or without
-       the IQ imbalance, so the jobs were made QPSK.
+       The errors were not located. With 16QAM jobs the scene gave 30 to 48
+       wrong signs of 44,928 with DRX off, at 25 and at 30 dB SNR and with
+       or without the IQ imbalance, so the jobs were made QPSK.
    * - Data symbols before a job's first DMRS symbol
      - They wait for that symbol by the causal time rule, so their latency
        exceeds one symbol period (about 15,000 cycles for symbols 0 and 1 of

@@ -467,7 +467,7 @@ fails if fewer sleeps than it names were checked.
 Every scene sets ``GATE_CFG.GATING``, ``DRX_SLEEP.LEAD`` 2,048, unit leads
 of 1,100 (snp_fe), 600 (snp_fft), 0 (snp_pss) and 300 (snp_trk) samples and
 ``WAKE_LEAD`` 256, and sets ``DRX_CFG.ENABLE`` 900 samples before the origin,
-after the setup pushes.
+after the setup pushes. Only the two short-lead tests below change the leads.
 
 Which samples snp_fe takes around a sleep is left to the design within the
 bounds of the interface page, so the testbench reads it from the block. A
@@ -481,7 +481,7 @@ in force, the sample counts in the symbol timing and the gain change times,
 and the loops and the measurement stand still. The testbench fails a run on
 an untaken sample while the block is awake, on more than two untaken samples
 in a row in a drain, on an untaken sample in the waking state at or after the
-snp_fe lead, and on an untaken boundary sample outside a sleep or a wake. The
+snp_fe lead, and on an untaken boundary sample in a drain or while awake. The
 model counts every read of an untaken sample by an FFT window (from the
 symbol start, so the cyclic prefix counts), a search window or the search
 taps, and the run fails if there is one. With DRX off every sample must be
@@ -489,8 +489,8 @@ taken, so these checks run in every top-level test. The counts of untaken
 samples are reported at the end of each run, together with the number that
 came with ``seq_smp_valid`` high and the snp_fe gate closed. The interface
 page has ``seq_smp_valid`` high only for taken samples, but snp_seq keeps it
-high in sleep (see :doc:`known_issues`), so those samples are reported
-rather than failed.
+high in sleep and in a wake before the snp_fe lead (see :doc:`known_issues`),
+so those samples are reported rather than failed.
 
 The other DRX scenes keep the front end without state (DC removal, IQ
 correction, AGC, the frequency loop and ``NCO_INC`` at zero), so a sleep
@@ -512,9 +512,9 @@ slot before a drain included. The SSB records are checked bit-exact and
 against the stimulus with the CFO that ``NCO_INC`` leaves, which is what the
 interface page gives for an SSB record. With ``+drx_off=1`` the scene runs
 bit-exact on this branch with 7 bit errors in 23,328 LLR signs, which is
-not explained yet. 16QAM jobs gave about 1,000 ppm with DRX off, with or
-without the IQ imbalance and at 25 or 30 dB SNR, which is why the jobs are
-QPSK.
+not explained yet. 16QAM jobs gave 30 to 48 wrong signs of 44,928 (670 to
+1,070 ppm) with DRX off, at 25 and 30 dB SNR and with or without the IQ
+imbalance, which is why the jobs are QPSK.
 
 .. list-table::
    :header-rows: 1
