@@ -6,6 +6,7 @@ import fnmatch
 import glob
 import heapq
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -17,7 +18,7 @@ import flist
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SEED = 12345
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wno-fatal", "-O2",
+    "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-O2",
     "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
 ]
 RUN_FLAGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
@@ -28,6 +29,11 @@ C_SOURCES = (".c", ".cc", ".cpp")
 COVERAGE_DIR = os.path.join(ROOT, "build", "coverage")
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"
+
+# A testbench coroutine longer than this is compiled without optimization, because gcc
+# takes tens of minutes to optimize one of 150,000 lines and the code runs once per test
+COROUTINE = re.compile(r"^VlCoroutine \w+\(.*\) \{$")
+COROUTINE_LINES = 50000
 
 # Cover point files and the RTL file whose builds compile each
 COVER_POINTS = {
@@ -123,24 +129,86 @@ def enable_coverage(tests):
                 test.sources.append(os.path.relpath(points, ROOT))
 
 
+def relative(arguments):
+    """Verilog sources, include folders and control files named from the tree
+
+    The generated C++ names the sources in its assertion messages, so relative names keep
+    it the same in every copy of the tree, and ccache serves the copies of make mutants.
+    """
+    prefix = ROOT + os.sep
+    out = []
+    for argument in arguments:
+        if argument.startswith("+incdir+" + prefix):
+            argument = "+incdir+" + os.path.relpath(argument[len("+incdir+"):], ROOT)
+        elif argument.startswith(prefix) and not argument.endswith(C_SOURCES):
+            argument = os.path.relpath(argument, ROOT)
+        out.append(argument)
+    return out
+
+
+def coroutine_files(build_dir):
+    """Generated fast-path files that hold a long testbench coroutine"""
+    found = []
+    for path in sorted(glob.glob(os.path.join(build_dir, "V*.cpp"))):
+        if path.endswith("__Slow.cpp"):
+            continue
+        start = None
+        longest = 0
+        with open(path, errors="replace") as handle:
+            for number, line in enumerate(handle):
+                if start is None:
+                    if COROUTINE.match(line):
+                        start = number
+                elif line.startswith("}"):
+                    longest = max(longest, number - start)
+                    start = None
+        if longest > COROUTINE_LINES:
+            found.append(os.path.basename(path))
+    return found
+
+
 def build(test, build_jobs):
     os.makedirs(test.build_dir, exist_ok=True)
     log = os.path.join(test.build_dir, "build.log")
-    command = ["verilator"] + VERILATOR_FLAGS + ["-j", str(build_jobs), "--top-module", test.top,
-                                                 "-Mdir", test.build_dir, "-o", "sim"]
-    command += build_arguments(test) + sorted(glob.glob(os.path.join(ROOT, "rtl", "lint", "*.vlt")))
-    # Share compiled objects between builds and tree copies when ccache is present
+    arguments = build_arguments(test) + sorted(glob.glob(os.path.join(ROOT, "rtl", "lint", "*.vlt")))
+    # Coverage builds keep absolute names, which their coverage files carry for make coverage
+    if not test.build_dir.startswith(COVERAGE_DIR + os.sep):
+        arguments = relative(arguments)
+    verilate = ["verilator"] + VERILATOR_FLAGS + ["-j", str(build_jobs), "--top-module", test.top,
+                                                  "-Mdir", test.build_dir, "-o", "sim"] + arguments
+    compile_jobs = build_jobs if build_jobs > 0 else CPUS
+    make = ["make", "-C", test.build_dir, "-f", f"V{test.top}.mk", "-j", str(compile_jobs)]
+
+    # Share compiled objects between builds and tree copies when ccache is present. The
+    # sloppiness lets ccache take the precompiled header of the generated code.
     environment = dict(os.environ)
     if shutil.which("ccache"):
         environment["OBJCACHE"] = "ccache"
         environment["CCACHE_BASEDIR"] = ROOT
         environment.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
+        environment.setdefault("CCACHE_SLOPPINESS",
+                               "pch_defines,time_macros,include_file_mtime,include_file_ctime")
     start = time.time()
     with open(log, "w") as handle:
-        handle.write(" ".join(command) + "\n")
+        handle.write(" ".join(verilate) + "\n")
         handle.flush()
-        code = subprocess.call(command, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT,
+        code = subprocess.call(verilate, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT,
                                stdin=subprocess.DEVNULL, env=environment)
+        if code == 0:
+            # Compile the long testbench coroutines at -O0, from the header itself since the
+            # precompiled one is built at the optimization of the other files
+            coroutines = coroutine_files(test.build_dir)
+            if coroutines:
+                with open(os.path.join(test.build_dir, "coroutines.mk"), "w") as rules:
+                    for name in coroutines:
+                        target = name[:-len(".cpp")] + ".o"
+                        rules.write(f"{target}: CPPFLAGS += -O0\n{target}: VK_PCH_I_FAST =\n")
+                make += ["-f", "coroutines.mk"]
+                handle.write(f"compiled at -O0: {' '.join(coroutines)}\n")
+            handle.write(" ".join(make) + "\n")
+            handle.flush()
+            code = subprocess.call(make, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT,
+                                   stdin=subprocess.DEVNULL, env=environment)
     print(f"build {os.path.relpath(test.build_dir, ROOT)}: "
           f"{'ok' if code == 0 else 'FAILED'} ({time.time() - start:.0f} s)", flush=True)
     if code != 0:
@@ -303,6 +371,8 @@ def main():
                         default=int(os.environ.get("SNP_LONG_TEST_TIMEOUT", 3600)),
                         help="time-out of each long test in seconds")
     parser.add_argument("--results", default=os.path.join(ROOT, "build", "test_results.tsv"))
+    parser.add_argument("--stop-on-failure", action="store_true",
+                        help="start no further test once one fails, as make mutants wants")
     parser.add_argument("--coverage", action="store_true",
                         default=os.environ.get("COVERAGE", "") not in ("", "0"),
                         help="collect coverage into build/coverage for make coverage")
@@ -384,14 +454,21 @@ def main():
             print(tail(log), flush=True)
 
     build_wall = 0.0
+    stopped = False
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as build_pool:
         pending = {build_pool.submit(build_group, group) for group in groups}
         running = set()
         while pending or running or ready:
             # Fill the free run slots with the longest ready tests
-            while ready and len(running) < max(1, options.jobs):
+            while ready and not stopped and len(running) < max(1, options.jobs):
                 test = heapq.heappop(ready)[2]
                 running.add(run_pool.submit(run, test, timeout(test)))
+            # Drop what has not started once a test has failed
+            if stopped:
+                ready.clear()
+                pending = {future for future in pending if not future.cancel()}
+                if not pending and not running:
+                    break
             finished, _ = concurrent.futures.wait(pending | running,
                                                   return_when=concurrent.futures.FIRST_COMPLETED)
             for future in finished:
@@ -408,8 +485,15 @@ def main():
                         build_wall = time.time() - start
                 else:
                     running.discard(future)
-                    report(future.result())
+                    test = future.result()
+                    report(test)
+                    stopped = stopped or (options.stop_on_failure and test.result == "FAIL")
     run_pool.shutdown()
+    not_run = [test for test in tests if test.result is None]
+    for test in not_run:
+        test.result = "NOT-RUN"
+    if not_run:
+        print(f"stopped at the first failure, {len(not_run)} tests not run", flush=True)
     total_wall = time.time() - start
 
     # Report where the time went
