@@ -28,8 +28,9 @@ coverage:
 formal:
 	python3 dv/formal/run_formal.py $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS))
 
+# MUTANT_CORES=<n> leaves the other cores to a run beside the mutants
 mutants:
-	python3 scripts/mutants.py run $(ROWS)
+	python3 scripts/mutants.py run $(if $(MUTANT_CORES),--cores $(MUTANT_CORES)) $(ROWS)
 
 # Cell-search target on the bit-exact model, 200 fixed-seed trials
 targets:

@@ -11,6 +11,7 @@ import sys
 import tempfile
 
 import flist
+import run_tests as runner
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -172,9 +173,12 @@ def command_apply(options):
     return 0
 
 
-def run_tests(tree, tests, results, jobs, build_jobs):
+def run_tests(tree, tests, results, jobs, build_jobs, row=False):
     command = [sys.executable, os.path.join(tree, "scripts", "run_tests.py"), "--jobs", str(jobs),
-               "--build-jobs", str(build_jobs), "--results", results] + tests
+               "--cores", str(jobs), "--build-jobs", str(build_jobs), "--results", results] + tests
+    # A row is killed by its first failing test, so the rest need not run
+    if row:
+        command.append("--stop-on-failure")
     with open(results + ".log", "w") as handle:
         subprocess.call(command, stdout=handle, stderr=subprocess.STDOUT, cwd=tree,
                         stdin=subprocess.DEVNULL)
@@ -210,12 +214,12 @@ def recent_results(tests):
     return outcome if all(test in outcome for test in tests) else None
 
 
-def run_row(row, build_jobs):
+def run_row(row, jobs):
     tree = os.path.join(WORK, row["id"])
     if not mutate_copy(row, tree):
         return "line-gone"
     tests = row["test"].split(",")
-    outcome = run_tests(tree, tests, os.path.join(tree, "results.tsv"), 1, build_jobs)
+    outcome = run_tests(tree, tests, os.path.join(tree, "results.tsv"), jobs, jobs, row=True)
     statuses = [outcome.get(test, "MISSING") for test in tests]
     if "FAIL" in statuses:
         return "killed"
@@ -224,6 +228,28 @@ def run_row(row, build_jobs):
     if "TIMEOUT" in statuses:
         return "timeout"
     return "survived" if all(status == "PASS" for status in statuses) else "no-result"
+
+
+def order(rows):
+    """Rows in waves of one row per testbench, longest first within a wave
+
+    The later rows of a testbench then find most of its objects in ccache, because a
+    fault changes only the few generated files that hold its line.
+    """
+    tests = {test.name: test for test in runner.load_tests()}
+    times = runner.read_times([os.path.join(ROOT, "build", "test_times.tsv"), TEST_RESULTS])
+    estimate = {}
+    bench = {}
+    for row in rows:
+        names = row["test"].split(",")
+        estimate[row["id"]] = sum(times.get(name, 0.0) for name in names)
+        bench[row["id"]] = tuple(sorted({tests[name].build_dir for name in names if name in tests}))
+    rank = {}
+    for build_dirs in set(bench.values()):
+        same = sorted((row for row in rows if bench[row["id"]] == build_dirs),
+                      key=lambda row: -estimate[row["id"]])
+        rank.update({row["id"]: index for index, row in enumerate(same)})
+    return sorted(rows, key=lambda row: (rank[row["id"]], -estimate[row["id"]]))
 
 
 def command_run(options):
@@ -253,7 +279,7 @@ def command_run(options):
         print(f"mutants: {len(chosen)} rows, baseline run of {len(tests)} tests", flush=True)
         # Name the file after the process, so runs of other rows can go on at the same time
         results = os.path.join(WORK, f"baseline-{os.getpid()}.tsv")
-        baseline = run_tests(ROOT, tests, results, CPUS, 0)
+        baseline = run_tests(ROOT, tests, results, options.cores, 0)
     else:
         print(f"mutants: {len(chosen)} rows, baseline of {len(tests)} tests taken from "
               f"{os.path.relpath(TEST_RESULTS, ROOT)}, newer than every source", flush=True)
@@ -280,12 +306,15 @@ def command_run(options):
         else:
             active.append(row)
 
-    # Mutate and run, a few rows at a time, sharing the object and stimulus caches of the baseline
+    # Mutate and run, a few rows at a time on two cores each, sharing the object and stimulus
+    # caches of the baseline
     os.environ.setdefault("CCACHE_DIR", os.path.join(ROOT, "build", "ccache"))
     os.environ.setdefault("SNP_STIM_CACHE", os.path.join(ROOT, "build", "stim_cache"))
-    workers = max(1, CPUS // 2)
+    workers = max(1, options.cores // 2)
+    print(f"mutants: {len(active)} rows to run, {workers} at a time on {options.cores} cores",
+          flush=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {pool.submit(run_row, row, 2): row for row in active}
+        futures = {pool.submit(run_row, row, 2): row for row in order(active)}
         for count, future in enumerate(concurrent.futures.as_completed(futures), 1):
             row = futures[future]
             row["result"] = future.result()
@@ -471,6 +500,7 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     run = commands.add_parser("run")
     run.add_argument("rows", nargs="*", help="row ids to run, every row when none is given")
+    run.add_argument("--cores", type=int, default=CPUS, help="cores that the rows may share")
     apply = commands.add_parser("apply")
     apply.add_argument("--row", required=True)
     apply.add_argument("--tree", required=True)
