@@ -31,7 +31,8 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_FILE = "coverage.dat"
 
 # A testbench coroutine longer than this is compiled without optimization, because gcc
-# takes tens of minutes to optimize one of 150,000 lines and the code runs once per test
+# needs about 15 minutes of CPU time to optimize one of 150,000 lines, which saves the
+# tests of that testbench only seconds
 COROUTINE = re.compile(r"^VlCoroutine \w+\(.*\) \{$")
 COROUTINE_LINES = 50000
 
@@ -196,13 +197,15 @@ def build(test, build_jobs):
                                stdin=subprocess.DEVNULL, env=environment)
         if code == 0:
             # Compile the long testbench coroutines at -O0, from the header itself since the
-            # precompiled one is built at the optimization of the other files
+            # precompiled one is built at the optimization of the other files. The rules are
+            # private, so the precompiled header never inherits them as a prerequisite.
             coroutines = coroutine_files(test.build_dir)
             if coroutines:
                 with open(os.path.join(test.build_dir, "coroutines.mk"), "w") as rules:
                     for name in coroutines:
                         target = name[:-len(".cpp")] + ".o"
-                        rules.write(f"{target}: CPPFLAGS += -O0\n{target}: VK_PCH_I_FAST =\n")
+                        rules.write(f"{target}: private CPPFLAGS += -O0\n"
+                                    f"{target}: private VK_PCH_I_FAST =\n")
                 make += ["-f", "coroutines.mk"]
                 handle.write(f"compiled at -O0: {' '.join(coroutines)}\n")
             handle.write(" ".join(make) + "\n")
