@@ -354,10 +354,19 @@ Checks not met or not run
        frequency loop on. It is listed in ``dv/coverage/known_misses``,
        which ``make coverage`` prints.
    * - CI time
-     - The half-hour aim is missed. The one full ``.ci/run`` took
-       3,134 s (52 minutes) on a host shared with a layout run. The coverage build of
-       ``tb_eq`` alone takes 27 minutes and sets the length of the test
-       stage (see :doc:`verification`, CI time).
+     - The one full ``.ci/run`` took 3,134 s (52 minutes) on a host shared
+       with a layout run and missed the half-hour aim. The coverage builds
+       of ``tb_eq`` and ``tb_seq`` have since dropped to about a fifth of
+       their CPU time, the mutant rows stop at their first failing test and
+       share objects through ccache, and the mutants run beside the proofs.
+       No full run has been made since, so whether the aim is now met is
+       not known (see :doc:`verification`, CI time).
+   * - Testbench coroutines at ``-O0``
+     - The initial blocks of ``tb_eq`` and ``tb_seq`` are compiled without
+       optimization to keep their builds short. The 13 ``tb_eq`` tests take
+       11.1 s of CPU time instead of 5.0 s, and the 35 ``tb_seq`` tests
+       224.1 s instead of 214.9 s. A testbench whose initial block grows
+       past 50,000 generated lines is compiled the same way.
    * - Power of the gated register arrays
      - ``make power`` was not run after the queue entries, the search
        table and the flop arrays of ``snp_ram_2p`` were put behind their

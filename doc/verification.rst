@@ -665,15 +665,18 @@ stages below, cheapest first, so a lint or elaboration error stops the run
 within two minutes. The proofs start in the background as the test stage
 starts, on two solver processes, and the test stage takes the other six
 cores (``JOBS=6``, three builds of two compile jobs at a time and up to six
-runs). The run waits for the proofs after the test stage, then checks the
-coverage and runs the mutants. It stops at the first stage that fails,
-ends the proofs if they still run, and prints the time of every stage that
-ran. The aim for the whole run is half an hour.
+runs). ``make coverage`` checks the data of the test stage as soon as it
+ends. The mutants then run on the six cores that the proofs leave, or on
+all eight when the proofs are already done (``MUTANT_CORES``), and the run
+collects the proofs last. It stops at the first stage that fails, ends the
+proofs if they still run, and prints the time of every stage that ran. The
+aim for the whole run is half an hour.
 
 The figures below come from one ``.ci/run`` started at 23:40 UTC on
 2026-12-20 in a fresh clone of the main line at commit f5089dc, with an
-empty ``HOME``. A layout run on two cores shared the eight-core host, which
-stood at a load average of 10 to 17.
+empty ``HOME``, before the build and mutant changes described after the
+table. A layout run on two cores shared the eight-core host, which stood at
+a load average of 10 to 17.
 
 .. list-table::
    :header-rows: 1
@@ -705,17 +708,115 @@ stood at a load average of 10 to 17.
      - 1,293 s
      - 28 killed, 6 equivalent, 2 survived (M009 and M020, both waived)
 
-The whole run took 3,134 s and passed. It misses the half-hour aim. The
-coverage build of ``tb_eq`` alone takes 27 minutes and sets the length of
-the test stage, and the mutant rows of snp_eq build that bench again.
+The whole run took 3,134 s and passed. It missed the half-hour aim,
+because the coverage build of ``tb_eq`` alone took 27 minutes and set the
+length of the test stage, and the mutant rows of snp_eq built that bench
+again. Neither a full ``.ci/run`` nor a whole test or mutant stage has been
+run since the changes below, so their new lengths are not measured. Only the
+builds and rows named below were timed.
 
-A mutant row spends most of its time building the testbench again in its
-copy of the tree. Measured row by row on two cores of the loaded host, a row
-on snp_eq took 343 to 613 s, of which 339 to 463 s was the build of ``tb_eq``, while its
-tests ran for 4 to 150 s. Rows on snp_pss, snp_sss and snp_trk took 61 to
-185 s. ``.ci/run`` installs ccache, which ``scripts/run_tests.py`` uses with
-the tree as base folder, so the copies share compiled objects there. The
-row-by-row figures were taken before ccache was installed on this host.
+Testbench builds
+~~~~~~~~~~~~~~~~
+
+Verilator inlines every task into the initial block that calls it, and
+with ``--timing`` each initial block becomes one C++ coroutine. The initial
+block of ``tb_eq`` becomes a coroutine of 146,790 lines (167,789 with
+coverage, of which about 17,000 count coverage points of the testbench),
+and that of ``tb_seq`` one of 178,127 lines. The next largest, in
+``tb_grid`` and ``tb_top``, have about 23,000 lines. gcc spends nearly the
+whole build of these two benches optimizing that one function, at ``-O2``
+in ``tb_eq``, whose ``build.args`` pass ``-CFLAGS -O2``, and at Verilator's
+``-Os`` in ``tb_seq``. Alone, the ``tb_eq`` coverage file that holds it
+compiled in 38 s of CPU time at ``-O0``, while at ``-O1`` it had not
+finished after 6.4 minutes of CPU time, when it was stopped.
+``--output-split-cfuncs 2000`` leaves a coroutine whole. Verilator refuses
+``no_inline`` for tasks in a control file, and a task that uses module
+variables cannot be kept out of line (``IMPURE``), so the coroutine cannot
+be broken up without changing the testbench.
+
+``scripts/run_tests.py`` therefore verilates and compiles in two steps. A
+generated fast-path file that holds a coroutine of more than 50,000 lines
+is compiled at ``-O0``, and from the plain header, because the precompiled
+header is built at the level of the other files. The build log names these
+files (``compiled at -O0``). Only the ``tb_eq`` and ``tb_seq`` builds have
+one. The RTL, the checkers and the model keep their level. Toggle coverage
+was never collected (``--coverage-line --coverage-user``), so there was no
+unreported coverage type to drop.
+
+The builds were timed with ``CCACHE_DISABLE=1 /usr/bin/time -v python3
+scripts/run_tests.py --coverage --jobs 1 --cores <n> --build-jobs <n>
+<test>`` on the shared host at a load average of 8 to 11. The two
+``tb_seq`` builds ran side by side, and the two ``tb_eq`` builds one after
+the other. The runs were timed by starting each test's binary with the
+runner's arguments under ``/usr/bin/time``, the old and the new binary side
+by side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Figure
+     - Before
+     - After
+   * - Coverage build of ``tb_eq`` on 2 compile jobs, wall
+     - 890 s
+     - 185 s
+   * - Coverage build of ``tb_eq`` on 2 compile jobs, CPU
+     - 917 s
+     - 214 s
+   * - Coverage build of ``tb_seq`` on 1 compile job, wall
+     - 729 s
+     - 185 s
+   * - Coverage build of ``tb_seq`` on 1 compile job, CPU
+     - 625 s
+     - 128 s
+   * - 13 ``tb_eq`` tests, CPU summed
+     - 5.0 s
+     - 11.1 s
+   * - 35 ``tb_seq`` tests, CPU summed
+     - 214.9 s
+     - 224.1 s
+
+Every test passed on both binaries, and the coverage file of every test
+came out byte for byte the same from the old and the new build (for
+``tb_seq`` once the folder of the copy that held the old build was
+replaced in the file names). Line, branch and cover-point figures therefore
+do not change.
+
+The generated code of a plain build (not a coverage build) names its
+Verilog sources relative to the tree, so it is the same in every copy of
+the tree. ccache is run with the sloppiness ``pch_defines,time_macros``
+(and the two include-file time checks), without which it refuses every
+compile that uses Verilator's precompiled header and caches only the model
+and the Verilator library. Coverage builds keep absolute names, which their
+coverage files carry to ``make coverage``.
+
+Mutant rows
+~~~~~~~~~~~
+
+``make mutants`` starts one row per testbench before the second row of any
+testbench, longest first by the recorded run times of the row's tests, so
+the later rows of a testbench find all but the generated files that hold
+the fault in ccache. A row runs its tests two at a time on the two cores of
+its build, and it starts no further test once one has failed
+(``run_tests.py --stop-on-failure``), since that test kills it. A row that
+survives still runs every test. ``MUTANT_CORES`` limits the cores that the
+rows share.
+
+M030 and M032 (snp_eq) were run with ``CCACHE_DIR`` set to an empty folder
+and ``/usr/bin/time -v python3 scripts/mutants.py run --cores 2 M030
+M032``. M030 built ``tb_eq`` in 83 s, and M032 in 35 s with 28 of its 29
+compiles served by ccache. M030 stopped after 6 of its 10 tests and M032
+after 2, and both were killed, as recorded in the table. The two rows took
+207 s wall and 317 s of CPU time together. Before these changes, M030 alone
+took 736 s wall and 660 s of CPU time, 732 s of it in the build of
+``tb_eq``, and ran all ten tests. That figure was taken the same way on the
+same host, with the scripts of the earlier commit in a copy of the tree
+(``python3 scripts/mutants.py run M030``) and a baseline file that listed
+the ten tests as passed, as they had in the run above.
+
+Test runs
+~~~~~~~~~
 
 Two costs stand out among the tests. The ``rs_*`` tests spend most of their
 time in the case generator, in the Gold generator of py3gpp
@@ -740,10 +841,10 @@ without changing a test:
   when run again. The rest of ``rs_pbch`` and ``rs_gold`` is py3gpp work
   that the store does not cover (``nrPBCHDMRS`` and the direct ``nrPRBS``
   check of ``rs_gold``).
-* ``scripts/run_tests.py`` builds the testbenches side by side and starts
-  each test as soon as its testbench is built, printing each result as it
-  finishes, so the long top-level tests start while the short benches still
-  build.
+* ``scripts/run_tests.py`` builds each testbench once for all of its
+  tests, builds the testbenches side by side and starts each test as soon
+  as its testbench is built, printing each result as it finishes, so the
+  long top-level tests start while the short benches still build.
 * The runner orders the builds and the runs longest first. Every run's time
   is kept in ``build/test_times.tsv``, and the times of the last run are
   also read from ``build/test_results.tsv``. Whenever a run slot is free,
