@@ -797,7 +797,8 @@ Mutant rows
 ``make mutants`` starts one row per testbench before the second row of any
 testbench, longest first by the recorded run times of the row's tests, so
 the later rows of a testbench find all but the generated files that hold
-the fault in ccache. A row runs its tests two at a time on the two cores of
+the fault in ccache. A row recorded as a survivor leads the rows of its
+testbench, because it runs every test. A row runs its tests two at a time on the two cores of
 its build, and it starts no further test once one has failed
 (``run_tests.py --stop-on-failure``), since that test kills it. A row that
 survives still runs every test. ``MUTANT_CORES`` limits the cores that the

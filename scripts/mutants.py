@@ -234,7 +234,8 @@ def order(rows):
     """Rows in waves of one row per testbench, longest first within a wave
 
     The later rows of a testbench then find most of its objects in ccache, because a
-    fault changes only the few generated files that hold its line.
+    fault changes only the few generated files that hold its line. A row that survived
+    before runs every test, so it leads the rows of its testbench.
     """
     tests = {test.name: test for test in runner.load_tests()}
     times = runner.read_times([os.path.join(ROOT, "build", "test_times.tsv"), TEST_RESULTS])
@@ -247,7 +248,7 @@ def order(rows):
     rank = {}
     for build_dirs in set(bench.values()):
         same = sorted((row for row in rows if bench[row["id"]] == build_dirs),
-                      key=lambda row: -estimate[row["id"]])
+                      key=lambda row: (row["result"] != "survived", -estimate[row["id"]]))
         rank.update({row["id"]: index for index, row in enumerate(same)})
     return sorted(rows, key=lambda row: (rank[row["id"]], -estimate[row["id"]]))
 
