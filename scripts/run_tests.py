@@ -165,7 +165,17 @@ def coroutine_files(build_dir):
                     start = None
         if longest > COROUTINE_LINES:
             found.append(os.path.basename(path))
-    return found
+
+    # Name the group file where Verilator concatenated such a file with others
+    groups = {}
+    for path in glob.glob(os.path.join(build_dir, "V*_vm_classes_*.cpp")):
+        if "_Slow_" not in os.path.basename(path):
+            with open(path, errors="replace") as handle:
+                for line in handle:
+                    match = re.match(r'#include "(\S+\.cpp)"', line)
+                    if match:
+                        groups[match.group(1)] = os.path.basename(path)
+    return sorted({groups.get(name, name) for name in found})
 
 
 def build(test, build_jobs):
