@@ -791,6 +791,14 @@ compile that uses Verilator's precompiled header and caches only the model
 and the Verilator library. Coverage builds keep absolute names, which their
 coverage files carry to ``make coverage``.
 
+Building ``tb_top`` at ``-O2`` instead of Verilator's ``-Os`` was tried and
+left out. With ``-CFLAGS -O2`` added to its ``build.args``, on one compile
+job, ``top_search_burst`` took 131 s instead of 178 s and ``top_track_sco``
+187.5 s instead of 194.6 s, but the plain build took 395 s instead of
+231 s, and the coverage build had not finished after 1,300 s, against 485 s
+at ``-Os``. Every top-level test waits for that build, so the longer build
+would cost more than the faster runs save.
+
 Mutant rows
 ~~~~~~~~~~~
 
