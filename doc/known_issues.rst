@@ -373,9 +373,3 @@ Checks not met or not run
    * - ``make pnr``, gate-level reset check
      - Not run to completion, so no routed timing and no netlist simulation
        from X is claimed.
-   * - ``run_tests.py --results``
-     - A results file named without a folder (``--results results.tsv``)
-       stops the runner with a traceback after every test has run, and the
-       file is not written, because the runner creates the folder of the
-       name. Give the file with a folder, for example
-       ``--results build/results.tsv``.

@@ -522,7 +522,7 @@ def main():
     passed = failed = 0
     known = []
     for path in (options.results, times_path):
-        os.makedirs(os.path.dirname(path), exist_ok=True)
+        os.makedirs(os.path.dirname(os.path.abspath(path)), exist_ok=True)
     write_times(times_path, tests)
     with open(options.results, "w") as handle:
         for test in tests:
