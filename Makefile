@@ -102,3 +102,11 @@ power:
 	$(FLOW_CHECK)
 	DESIGN=$(DESIGN) SYN_WORK=$(SYN_HOME) $(if $(NETLIST),NETLIST=$(abspath $(NETLIST))) \
 	  $(if $(NETLIST_COMMIT),NETLIST_COMMIT=$(NETLIST_COMMIT)) bash syn/power.sh $(SCHEDULE)
+
+# Gate-level reset check from X in Icarus. NETLIST checks a netlist outside
+# SYN_WORK, and GL_CYCLES sets the cycles simulated after reset starts.
+.PHONY: gl-reset
+gl-reset:
+	DESIGN=$(DESIGN) SYN_WORK=$(SYN_HOME) $(if $(NETLIST),NETLIST=$(abspath $(NETLIST))) \
+	  $(if $(NETLIST_COMMIT),NETLIST_COMMIT=$(NETLIST_COMMIT)) \
+	  $(if $(GL_CYCLES),GL_CYCLES=$(GL_CYCLES)) bash syn/gl_reset.sh

@@ -1,0 +1,229 @@
+// Gate-level reset check of snp_top
+
+`timescale 1ns / 1ps
+
+module tb_gl_top;
+
+  localparam real HALF_PERIOD = 6.510;
+  localparam real SAMPLE_BEFORE_EDGE = 0.5;
+  localparam integer STROBE_PERIOD = 10;
+  localparam integer APB_TIMEOUT = 64;
+  localparam integer PROGRESS_EVERY = 250;
+  localparam [11:0] REG_ID = 12'h000;
+  localparam [11:0] REG_VERSION = 12'h004;
+  localparam [11:0] REG_CTRL = 12'h008;
+  localparam [11:0] REG_STATUS = 12'h00C;
+  localparam [11:0] REG_IRQ_STATUS = 12'h010;
+  localparam [11:0] REG_QUEUE_STATUS = 12'h018;
+  localparam [31:0] ID_VALUE = 32'h534E_5052;
+  localparam [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // Inputs other than clock and reset start at X
+  reg         clk = 1'b0;
+  reg         rst_n = 1'b0;
+  reg         test_en;
+  reg         trx_strobe;
+  reg  [11:0] trx_a0_i;
+  reg  [11:0] trx_a0_q;
+  reg  [11:0] trx_a1_i;
+  reg  [11:0] trx_a1_q;
+  wire [ 4:0] trx_gain;
+  reg         apb_psel;
+  reg         apb_penable;
+  reg         apb_pwrite;
+  reg  [11:0] apb_paddr;
+  reg  [31:0] apb_pwdata;
+  reg  [ 3:0] apb_pstrb;
+  reg  [ 2:0] apb_pprot;
+  wire [31:0] apb_prdata;
+  wire        apb_pready;
+  wire        apb_pslverr;
+  wire        axis_tvalid;
+  reg         axis_tready;
+  wire [63:0] axis_tdata;
+  wire [ 7:0] axis_tkeep;
+  wire [ 3:0] axis_tid;
+  wire [15:0] axis_tuser;
+  wire        axis_tlast;
+  wire        irq;
+
+  integer     cycles;
+  integer     reset_cycles;
+  reg         strobes_on = 1'b0;
+  integer     strobe_count = 0;
+  reg  [31:0] read_data;
+  reg         read_error;
+
+  `include "tb_gl_check.vh"
+
+  always #HALF_PERIOD clk = ~clk;
+
+  snp_top u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .test_en    (test_en),
+      .trx_strobe (trx_strobe),
+      .trx_a0_i   (trx_a0_i),
+      .trx_a0_q   (trx_a0_q),
+      .trx_a1_i   (trx_a1_i),
+      .trx_a1_q   (trx_a1_q),
+      .trx_gain   (trx_gain),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_pprot  (apb_pprot),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .axis_tvalid(axis_tvalid),
+      .axis_tready(axis_tready),
+      .axis_tdata (axis_tdata),
+      .axis_tkeep (axis_tkeep),
+      .axis_tid   (axis_tid),
+      .axis_tuser (axis_tuser),
+      .axis_tlast (axis_tlast),
+      .irq        (irq)
+  );
+
+  // Count cycles
+  always @(posedge clk) begin
+    gl_cycle = gl_cycle + 1;
+    if (gl_cycle % PROGRESS_EVERY == 0) begin
+      $display("gl reset: cycle %0d, %0d failed checks", gl_cycle, gl_errors);
+    end
+  end
+
+  // Check the control outputs just before each rising edge
+  always @(negedge clk) begin
+    #(HALF_PERIOD - SAMPLE_BEFORE_EDGE);
+    check_known("trx_gain", trx_gain, 5);
+    check_known("apb_pready", apb_pready, 1);
+    check_known("apb_pslverr", apb_pslverr, 1);
+    check_known("axis_tvalid", axis_tvalid, 1);
+    check_known("axis_tlast", axis_tlast, 1);
+    check_known("irq", irq, 1);
+
+    // Beat fields are valid with axis_tvalid only
+    if (axis_tvalid === 1'b1) begin
+      check_known("axis_tdata", axis_tdata, 64);
+      check_known("axis_tkeep", axis_tkeep, 8);
+      check_known("axis_tid", axis_tid, 4);
+      check_known("axis_tuser", axis_tuser, 16);
+    end
+
+    // Hold the reset values while rst_n is low
+    if (rst_n === 1'b0) begin
+      check_value("axis_tvalid in reset", axis_tvalid, 0, 1);
+      check_value("apb_pready in reset", apb_pready, 0, 1);
+      check_value("apb_pslverr in reset", apb_pslverr, 0, 1);
+      check_value("irq in reset", irq, 0, 1);
+      check_value("trx_gain in reset", trx_gain, 0, 5);
+    end
+  end
+
+  // Strobe zero samples every tenth cycle
+  always @(negedge clk) begin
+    if (strobes_on) begin
+      strobe_count = (strobe_count + 1) % STROBE_PERIOD;
+      trx_strobe <= (strobe_count == 0);
+    end
+  end
+
+  // Read one register with one APB transfer
+  task apb_read;
+    input [11:0] address;
+    output [31:0] data;
+    output error;
+    integer waited;
+    begin
+      @(negedge clk);
+      apb_psel <= 1'b1;
+      apb_penable <= 1'b0;
+      apb_pwrite <= 1'b0;
+      apb_paddr <= address;
+      @(negedge clk);
+      apb_penable <= 1'b1;
+      waited = 0;
+      #(HALF_PERIOD - SAMPLE_BEFORE_EDGE);
+      while (apb_pready !== 1'b1 && waited < APB_TIMEOUT) begin
+        @(negedge clk);
+        #(HALF_PERIOD - SAMPLE_BEFORE_EDGE);
+        waited = waited + 1;
+      end
+      data  = apb_prdata;
+      error = apb_pslverr;
+      if (apb_pready !== 1'b1) begin
+        $display("FAIL cycle %0d: no apb_pready within %0d cycles at 0x%03h", gl_cycle,
+                 APB_TIMEOUT, address);
+        gl_errors = gl_errors + 1;
+        finish_check;
+      end
+      check_known("apb_prdata", data, 32);
+      check_value("apb_pslverr on read", error, 0, 1);
+      $display("gl reset: cycle %0d, read 0x%03h = 0x%08h after %0d wait states", gl_cycle,
+               address, data, waited);
+      @(negedge clk);
+      apb_psel <= 1'b0;
+      apb_penable <= 1'b0;
+      apb_paddr <= 12'h000;
+    end
+  endtask
+
+  // Read the identity and the status registers
+  task read_registers;
+    begin
+      apb_read(REG_ID, read_data, read_error);
+      check_value("ID", read_data, ID_VALUE, 32);
+      apb_read(REG_VERSION, read_data, read_error);
+      check_value("VERSION", read_data, VERSION_VALUE, 32);
+      apb_read(REG_CTRL, read_data, read_error);
+      apb_read(REG_STATUS, read_data, read_error);
+      apb_read(REG_IRQ_STATUS, read_data, read_error);
+      apb_read(REG_QUEUE_STATUS, read_data, read_error);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 1000;
+    if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 8;
+    $display("gl reset: snp_top, %0d reset cycles with X inputs, %0d cycles in all",
+             reset_cycles, cycles);
+
+    // Hold reset with every input at X
+    repeat (reset_cycles) @(negedge clk);
+
+    // Release reset and drive the idle bus values
+    test_en     <= 1'b0;
+    trx_strobe  <= 1'b0;
+    trx_a0_i    <= 12'd0;
+    trx_a0_q    <= 12'd0;
+    trx_a1_i    <= 12'd0;
+    trx_a1_q    <= 12'd0;
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= 1'b0;
+    apb_paddr   <= 12'h000;
+    apb_pwdata  <= 32'd0;
+    apb_pstrb   <= 4'd0;
+    apb_pprot   <= 3'd0;
+    axis_tready <= 1'b1;
+    rst_n       <= 1'b1;
+    $display("gl reset: rst_n released at cycle %0d", gl_cycle);
+
+    // Start the sample strobes
+    repeat (20) @(negedge clk);
+    strobes_on = 1'b1;
+    $display("gl reset: strobes started at cycle %0d", gl_cycle);
+
+    // Read registers early and at the end
+    repeat (20) @(negedge clk);
+    read_registers;
+    while (gl_cycle < cycles) @(negedge clk);
+    read_registers;
+    finish_check;
+  end
+
+endmodule
