@@ -103,10 +103,19 @@ power:
 	DESIGN=$(DESIGN) SYN_WORK=$(SYN_HOME) $(if $(NETLIST),NETLIST=$(abspath $(NETLIST))) \
 	  $(if $(NETLIST_COMMIT),NETLIST_COMMIT=$(NETLIST_COMMIT)) bash syn/power.sh $(SCHEDULE)
 
-# Gate-level reset check from X in Icarus. NETLIST checks a netlist outside
-# SYN_WORK, and GL_CYCLES sets the cycles simulated after reset starts.
-.PHONY: gl-reset
+# Gate-level simulation of a synthesized netlist in Icarus. NETLIST takes a
+# netlist outside SYN_WORK, and GL_CYCLES limits the cycles simulated.
+GL_TEST ?= top_registers
+GL_PORTS = build/gl/record/$(GL_TEST).ports
+GL_ENV = SYN_WORK=$(SYN_HOME) $(if $(NETLIST),NETLIST=$(abspath $(NETLIST))) \
+	$(if $(NETLIST_COMMIT),NETLIST_COMMIT=$(NETLIST_COMMIT))
+
+.PHONY: gl-reset gl-replay
 gl-reset:
-	DESIGN=$(DESIGN) SYN_WORK=$(SYN_HOME) $(if $(NETLIST),NETLIST=$(abspath $(NETLIST))) \
-	  $(if $(NETLIST_COMMIT),NETLIST_COMMIT=$(NETLIST_COMMIT)) \
-	  $(if $(GL_CYCLES),GL_CYCLES=$(GL_CYCLES)) bash syn/gl_reset.sh
+	$(GL_ENV) DESIGN=$(DESIGN) GL_CYCLES=$(or $(GL_CYCLES),1000) bash syn/gl_sim.sh
+
+# Replay of one top-level RTL test on the netlist, cycle by cycle
+gl-replay:
+	python3 syn/gl_record.py $(GL_TEST) $(GL_PORTS)
+	$(GL_ENV) DESIGN=snp_top GL_BENCH=tb_gl_replay GL_WORK=$(abspath build/gl/replay_$(GL_TEST)) \
+	  GL_CYCLES=$(or $(GL_CYCLES),0) GL_PLUSARGS=+ports=$(abspath $(GL_PORTS)) bash syn/gl_sim.sh

@@ -35,6 +35,9 @@ module tb_gl_rs;
   wire         rs_idle;
 
   integer      cycles;
+  reg          trace;
+  reg          random_inputs;
+  integer      seed = 1;
   integer      reset_cycles;
 
   `include "tb_gl_check.vh"
@@ -79,33 +82,36 @@ module tb_gl_rs;
   // Check the control outputs just before each rising edge
   always @(negedge clk) begin
     #(HALF_PERIOD - SAMPLE_BEFORE_EDGE);
-    check_known("rs_dmrs_valid", rs_dmrs_valid, 1);
-    check_known("rs_data_valid", rs_data_valid, 1);
-    check_known("rs_data_empty", rs_data_empty, 1);
-    check_known("rs_idle", rs_idle, 1);
+    if (trace) $display("trace %0d: %b %b %h %b %b %b %b %h %b %b %b", gl_cycle, rs_dmrs_valid, rs_dmrs_last, rs_dmrs_sc, rs_dmrs_ref, rs_dmrs_kprime, rs_data_valid, rs_data_last, rs_data_sc, rs_data_empty, rs_idle, rst_n);
+    check_known(0, "rs_dmrs_valid", rs_dmrs_valid, 1);
+    check_known(1, "rs_data_valid", rs_data_valid, 1);
+    check_known(2, "rs_data_empty", rs_data_empty, 1);
+    check_known(3, "rs_idle", rs_idle, 1);
 
     // Stream fields are valid with their valid only
     if (rs_dmrs_valid === 1'b1) begin
-      check_known("rs_dmrs_last", rs_dmrs_last, 1);
-      check_known("rs_dmrs_sc", rs_dmrs_sc, 9);
-      check_known("rs_dmrs_ref", rs_dmrs_ref, 2);
-      check_known("rs_dmrs_kprime", rs_dmrs_kprime, 1);
+      check_known(4, "rs_dmrs_last", rs_dmrs_last, 1);
+      check_known(5, "rs_dmrs_sc", rs_dmrs_sc, 9);
+      check_known(6, "rs_dmrs_ref", rs_dmrs_ref, 2);
+      check_known(7, "rs_dmrs_kprime", rs_dmrs_kprime, 1);
     end
     if (rs_data_valid === 1'b1) begin
-      check_known("rs_data_last", rs_data_last, 1);
-      check_known("rs_data_sc", rs_data_sc, 9);
+      check_known(8, "rs_data_last", rs_data_last, 1);
+      check_known(9, "rs_data_sc", rs_data_sc, 9);
     end
 
     // Hold the stream outputs low while rst_n is low
     if (rst_n === 1'b0) begin
-      check_value("rs_dmrs_valid in reset", rs_dmrs_valid, 0, 1);
-      check_value("rs_data_valid in reset", rs_data_valid, 0, 1);
+      check_value(10, "rs_dmrs_valid in reset", rs_dmrs_valid, 0, 1);
+      check_value(11, "rs_data_valid in reset", rs_data_valid, 0, 1);
     end
   end
 
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 1000;
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 8;
+    trace = $test$plusargs("trace");
+    random_inputs = $test$plusargs("random_inputs");
     $display("gl reset: snp_rs, %0d reset cycles with X inputs, %0d cycles in all", reset_cycles,
              cycles);
 
@@ -128,7 +134,23 @@ module tb_gl_rs;
     rst_n           <= 1'b1;
     $display("gl reset: rst_n released at cycle %0d", gl_cycle);
 
-    while (gl_cycle < cycles) @(negedge clk);
+    // Drive random requests if asked, to compare two netlist forms
+    while (gl_cycle < cycles) begin
+      @(negedge clk);
+      if (random_inputs) begin
+        cfg_cell_id     <= $random(seed);
+        cfg_crb_offset  <= $random(seed);
+        chest_rs_start  <= ($random(seed) % 64) == 0;
+        chest_rs_desc   <= {6{$random(seed)}};
+        chest_rs_sym    <= $random(seed);
+        chest_rs_second <= $random(seed);
+        chest_rs_ready  <= $random(seed);
+        eq_rs_start     <= ($random(seed) % 64) == 0;
+        eq_rs_desc      <= {6{$random(seed)}};
+        eq_rs_sym       <= $random(seed);
+        eq_rs_ready     <= $random(seed);
+      end
+    end
     finish_check;
   end
 

@@ -48,6 +48,7 @@ module tb_gl_top;
   wire        irq;
 
   integer     cycles;
+  reg         trace;
   integer     reset_cycles;
   reg         strobes_on = 1'b0;
   integer     strobe_count = 0;
@@ -99,28 +100,29 @@ module tb_gl_top;
   // Check the control outputs just before each rising edge
   always @(negedge clk) begin
     #(HALF_PERIOD - SAMPLE_BEFORE_EDGE);
-    check_known("trx_gain", trx_gain, 5);
-    check_known("apb_pready", apb_pready, 1);
-    check_known("apb_pslverr", apb_pslverr, 1);
-    check_known("axis_tvalid", axis_tvalid, 1);
-    check_known("axis_tlast", axis_tlast, 1);
-    check_known("irq", irq, 1);
+    if (trace) $display("trace %0d: %h %b %b %h %b %h %h %h %h %b %b", gl_cycle, trx_gain, apb_pready, apb_pslverr, apb_prdata, axis_tvalid, axis_tdata, axis_tkeep, axis_tid, axis_tuser, axis_tlast, irq);
+    check_known(0, "trx_gain", trx_gain, 5);
+    check_known(1, "apb_pready", apb_pready, 1);
+    check_known(2, "apb_pslverr", apb_pslverr, 1);
+    check_known(3, "axis_tvalid", axis_tvalid, 1);
+    check_known(4, "axis_tlast", axis_tlast, 1);
+    check_known(5, "irq", irq, 1);
 
     // Beat fields are valid with axis_tvalid only
     if (axis_tvalid === 1'b1) begin
-      check_known("axis_tdata", axis_tdata, 64);
-      check_known("axis_tkeep", axis_tkeep, 8);
-      check_known("axis_tid", axis_tid, 4);
-      check_known("axis_tuser", axis_tuser, 16);
+      check_known(6, "axis_tdata", axis_tdata, 64);
+      check_known(7, "axis_tkeep", axis_tkeep, 8);
+      check_known(8, "axis_tid", axis_tid, 4);
+      check_known(9, "axis_tuser", axis_tuser, 16);
     end
 
     // Hold the reset values while rst_n is low
     if (rst_n === 1'b0) begin
-      check_value("axis_tvalid in reset", axis_tvalid, 0, 1);
-      check_value("apb_pready in reset", apb_pready, 0, 1);
-      check_value("apb_pslverr in reset", apb_pslverr, 0, 1);
-      check_value("irq in reset", irq, 0, 1);
-      check_value("trx_gain in reset", trx_gain, 0, 5);
+      check_value(10, "axis_tvalid in reset", axis_tvalid, 0, 1);
+      check_value(11, "apb_pready in reset", apb_pready, 0, 1);
+      check_value(12, "apb_pslverr in reset", apb_pslverr, 0, 1);
+      check_value(13, "irq in reset", irq, 0, 1);
+      check_value(14, "trx_gain in reset", trx_gain, 0, 5);
     end
   end
 
@@ -161,8 +163,8 @@ module tb_gl_top;
         gl_errors = gl_errors + 1;
         finish_check;
       end
-      check_known("apb_prdata", data, 32);
-      check_value("apb_pslverr on read", error, 0, 1);
+      check_known(15, "apb_prdata", data, 32);
+      check_value(16, "apb_pslverr on read", error, 0, 1);
       $display("gl reset: cycle %0d, read 0x%03h = 0x%08h after %0d wait states", gl_cycle,
                address, data, waited);
       @(negedge clk);
@@ -176,9 +178,9 @@ module tb_gl_top;
   task read_registers;
     begin
       apb_read(REG_ID, read_data, read_error);
-      check_value("ID", read_data, ID_VALUE, 32);
+      check_value(17, "ID", read_data, ID_VALUE, 32);
       apb_read(REG_VERSION, read_data, read_error);
-      check_value("VERSION", read_data, VERSION_VALUE, 32);
+      check_value(18, "VERSION", read_data, VERSION_VALUE, 32);
       apb_read(REG_CTRL, read_data, read_error);
       apb_read(REG_STATUS, read_data, read_error);
       apb_read(REG_IRQ_STATUS, read_data, read_error);
@@ -189,6 +191,7 @@ module tb_gl_top;
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 1000;
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 8;
+    trace = $test$plusargs("trace");
     $display("gl reset: snp_top, %0d reset cycles with X inputs, %0d cycles in all",
              reset_cycles, cycles);
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Gate-level reset check in Icarus
+# Gate-level simulation in Icarus
 set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -13,19 +13,24 @@ cycles=${GL_CYCLES:-1000}
 compile_limit=${GL_COMPILE_LIMIT:-5400}
 run_limit=${GL_RUN_LIMIT:-5400}
 memory_limit_mb=${GL_MEMORY_LIMIT_MB:-8000}
-bench=dv/tb/gl/tb_gl_$unit.v
+buffers=${GL_BUFFERS:-keep}
+cells_mode=${GL_CELLS:-inline}
+top=${GL_BENCH:-tb_gl_$unit}
+bench=dv/tb/gl/$top.v
 
 fail() {
-  echo "gl reset: FAIL, $*"
+  echo "gl: FAIL, $*"
   exit 1
 }
 
 # Check the tools, the bench, the netlist and the PDK models
-for tool in iverilog vvp timeout /usr/bin/time; do
+for tool in iverilog vvp python3 timeout /usr/bin/time; do
   command -v "$tool" >/dev/null || fail "$tool not found"
 done
 [[ -f $bench ]] || fail "no gate-level bench $bench for $design"
 [[ -f $netlist ]] || fail "no netlist at $netlist (run make synth DESIGN=$design or set NETLIST)"
+[[ $buffers == remove || $buffers == keep ]] || fail "GL_BUFFERS must be remove or keep"
+[[ $cells_mode == inline || $cells_mode == module ]] || fail "GL_CELLS must be inline or module"
 [[ -n ${PDK_ROOT:-} ]] || fail "PDK_ROOT is not set"
 cells=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 srams=$PDK_ROOT/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
@@ -41,11 +46,23 @@ for model in "${models[@]}"; do
   [[ -f $model ]] || fail "no cell or macro model $model"
 done
 mkdir -p "$work"
-rm -f "$work"/*.log "$work"/*.time "$work"/sim.vvp "$work"/summary.txt
+rm -f "$work"/*.log "$work"/*.time "$work"/netlist_inlined.v "$work"/sim.vvp "$work"/summary.txt
 
 netlist_commit=${NETLIST_COMMIT:-$(git -C "$(dirname "$netlist")" rev-parse --short HEAD 2>/dev/null || echo unknown)}
-echo "gl reset: $design, netlist $netlist (RTL commit $netlist_commit)"
-echo "gl reset: $(grep -c 'sg13g2_' "$netlist") cell instances, $(wc -w <<<"$macros") macro types"
+echo "gl: $design, netlist $netlist (RTL commit $netlist_commit)"
+echo "gl: $(grep -c 'sg13g2_' "$netlist") cell instances, $(wc -w <<<"$macros") macro types"
+
+# Inline the cell functions as primitives. With one module instance per cell
+# the full top level needs more than 8 GB in the Icarus compiler.
+simulated=$netlist
+if [[ $cells_mode == inline ]]; then
+  simulated=$work/netlist_inlined.v
+  convert=(python3 syn/gl_netlist.py --cells "$cells/sg13g2_stdcell.v" "$netlist" "$simulated")
+  [[ $buffers == remove ]] && convert+=(--remove-buffers)
+  "${convert[@]}" || fail "cannot inline the cells of $netlist"
+elif [[ $buffers == remove ]]; then
+  fail "GL_BUFFERS=remove needs GL_CELLS=inline"
+fi
 
 # List a process and its descendants
 tree_pids() {
@@ -61,50 +78,53 @@ run_limited() {
   local step=$1 limit=$2
   shift 2
   /usr/bin/time -v -o "$work/$step.time" timeout "$limit" "$@" >"$work/$step.log" 2>&1 &
-  local time_pid=$! shown=0 lines rss pids
+  local time_pid=$! shown=0 lines rss pids watched=0
   while kill -0 "$time_pid" 2>/dev/null; do
     sleep 2
     pids=$(tree_pids "$time_pid" | tr '\n' ',' | sed 's/,$//')
     rss=$(ps -o rss= -p "$pids" 2>/dev/null | awk '{sum += $1} END {print sum + 0}')
+    ((rss > watched)) && watched=$rss
     if ((rss > memory_limit_mb * 1024)); then
-      echo "gl reset: $step passed $memory_limit_mb MB, stopping it"
+      echo "gl: $step passed $memory_limit_mb MB, stopping it"
       for pid in ${pids//,/ }; do
         [[ $pid == "$time_pid" ]] || kill "$pid" 2>/dev/null || true
       done
     fi
     lines=$(wc -l <"$work/$step.log")
     if ((lines > shown)); then
-      sed -n "$((shown + 1)),${lines}p" "$work/$step.log" | grep -E '^(gl reset|FAIL)' || true
+      sed -n "$((shown + 1)),${lines}p" "$work/$step.log" | grep -E '^(gl [a-z]+:|FAIL)' || true
       shown=$lines
     fi
   done
   local code=0
   wait "$time_pid" || code=$?
-  sed -n "$((shown + 1)),\$p" "$work/$step.log" | grep -E '^(gl reset|FAIL)' || true
+  sed -n "$((shown + 1)),\$p" "$work/$step.log" | grep -E '^(gl [a-z]+:|FAIL)' || true
   local seconds peak
   seconds=$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' "$work/$step.time")
   peak=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$work/$step.time")
-  echo "gl reset: $step took $seconds, peak $((${peak:-0} / 1024)) MB, exit $code" | tee -a "$work/summary.txt"
+  # A stopped step leaves its peak to the watchdog alone
+  ((${peak:-0} > watched)) && watched=$peak
+  echo "gl: $step took $seconds, peak $((watched / 1024)) MB, exit $code" | tee -a "$work/summary.txt"
   return "$code"
 }
 
 # Compile the bench, the netlist and the models
-compile=(iverilog -g2005 -DFUNCTIONAL -I dv/tb/gl -s "tb_gl_$unit" -o "$work/sim.vvp"
-  "$bench" "$netlist" "${models[@]}")
-echo "gl reset: compiling"
+compile=(iverilog -g2005 -DFUNCTIONAL -I dv/tb/gl -s "$top" -o "$work/sim.vvp"
+  "$bench" "$simulated" "${models[@]}")
+echo "gl: compiling"
 code=0
 run_limited compile "$compile_limit" "${compile[@]}" || code=$?
 # The cell models give one warning per conditional path without a condition
 ignored=$(grep -c 'ifnone with an edge-sensitive path is not supported' "$work/compile.log" || true)
 grep -v 'ifnone with an edge-sensitive path is not supported' "$work/compile.log" | head -40 || true
-echo "gl reset: $ignored ifnone path warnings of the cell models ignored"
+echo "gl: $ignored ifnone path warnings of the cell models ignored"
 ((code == 0)) && [[ -f $work/sim.vvp ]] || fail "compile exited with $code (log $work/compile.log)"
 
 # Run from X
-echo "gl reset: running $cycles cycles"
+echo "gl: running $cycles cycles"
 code=0
-run_limited run "$run_limit" vvp -n "$work/sim.vvp" "+cycles=$cycles" || code=$?
+run_limited run "$run_limit" vvp -n "$work/sim.vvp" "+cycles=$cycles" ${GL_PLUSARGS:-} || code=$?
 ((code == 0)) || fail "simulation exited with $code (log $work/run.log)"
 grep -q '^FAIL' "$work/run.log" && fail "see $work/run.log"
-grep -q '^gl reset: PASS' "$work/run.log" || fail "no verdict in $work/run.log"
-echo "gl reset: PASS for $design" | tee -a "$work/summary.txt"
+grep -Eq '^gl [a-z]+: PASS' "$work/run.log" || fail "no verdict in $work/run.log"
+echo "gl: PASS, $top on $design" | tee -a "$work/summary.txt"
