@@ -104,7 +104,8 @@ power:
 	  $(if $(NETLIST_COMMIT),NETLIST_COMMIT=$(NETLIST_COMMIT)) bash syn/power.sh $(SCHEDULE)
 
 # Gate-level simulation of a synthesized netlist in Icarus. NETLIST takes a
-# netlist outside SYN_WORK, and GL_CYCLES limits the cycles simulated.
+# netlist outside SYN_WORK, GL_CYCLES limits the cycles simulated, and
+# GL_SOURCE=rtl runs the same bench on the RTL.
 GL_TEST ?= top_registers
 GL_PORTS = build/gl/record/$(GL_TEST).ports
 GL_ENV = SYN_WORK=$(SYN_HOME) $(if $(NETLIST),NETLIST=$(abspath $(NETLIST))) \
@@ -117,5 +118,5 @@ gl-reset:
 # Replay of one top-level RTL test on the netlist, cycle by cycle
 gl-replay:
 	python3 syn/gl_record.py $(GL_TEST) $(GL_PORTS)
-	$(GL_ENV) DESIGN=snp_top GL_BENCH=tb_gl_replay GL_WORK=$(abspath build/gl/replay_$(GL_TEST)) \
-	  GL_CYCLES=$(or $(GL_CYCLES),0) GL_PLUSARGS=+ports=$(abspath $(GL_PORTS)) bash syn/gl_sim.sh
+	$(GL_ENV) DESIGN=snp_top GL_STEP=replay GL_CYCLES=$(or $(GL_CYCLES),0) \
+	  GL_PLUSARGS=+ports=$(abspath $(GL_PORTS)) bash syn/gl_sim.sh

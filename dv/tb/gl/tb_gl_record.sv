@@ -46,7 +46,8 @@ module tb_gl_record (
   // Write inputs and outputs between the edges, where both are settled
   always @(negedge clk) begin
     if (handle != 0 && (limit == 0 || written < limit)) begin
-      $fwrite(handle, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h  %h %h %h %h %h %h %h %h %h %h %h\n",
+      $fwrite(handle,
+              "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h  %h %h %h %h %h %h %h %h %h %h %h\n",
               rst_n, test_en, trx_strobe, trx_a0_i, trx_a0_q, trx_a1_i, trx_a1_q, apb_psel,
               apb_penable, apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb, apb_pprot, axis_tready,
               trx_gain, apb_prdata, apb_pready, apb_pslverr, axis_tvalid, axis_tdata, axis_tkeep,

@@ -9,36 +9,36 @@ module tb_gl_rs;
   localparam integer PROGRESS_EVERY = 250;
 
   // Inputs other than clock and reset start at X
-  reg          clk = 1'b0;
-  reg          rst_n = 1'b0;
-  reg          seq_srst;
-  reg  [  9:0] cfg_cell_id;
-  reg  [  8:0] cfg_crb_offset;
-  reg          chest_rs_start;
-  reg  [191:0] chest_rs_desc;
-  reg  [  3:0] chest_rs_sym;
-  reg          chest_rs_second;
-  wire         rs_dmrs_valid;
-  reg          chest_rs_ready;
-  wire [  8:0] rs_dmrs_sc;
-  wire [  1:0] rs_dmrs_ref;
-  wire         rs_dmrs_kprime;
-  wire         rs_dmrs_last;
-  reg          eq_rs_start;
-  reg  [191:0] eq_rs_desc;
-  reg  [  3:0] eq_rs_sym;
-  wire         rs_data_valid;
-  reg          eq_rs_ready;
-  wire [  8:0] rs_data_sc;
-  wire         rs_data_last;
-  wire         rs_data_empty;
-  wire         rs_idle;
+  reg             clk = 1'b0;
+  reg             rst_n = 1'b0;
+  reg             seq_srst;
+  reg     [  9:0] cfg_cell_id;
+  reg     [  8:0] cfg_crb_offset;
+  reg             chest_rs_start;
+  reg     [191:0] chest_rs_desc;
+  reg     [  3:0] chest_rs_sym;
+  reg             chest_rs_second;
+  wire            rs_dmrs_valid;
+  reg             chest_rs_ready;
+  wire    [  8:0] rs_dmrs_sc;
+  wire    [  1:0] rs_dmrs_ref;
+  wire            rs_dmrs_kprime;
+  wire            rs_dmrs_last;
+  reg             eq_rs_start;
+  reg     [191:0] eq_rs_desc;
+  reg     [  3:0] eq_rs_sym;
+  wire            rs_data_valid;
+  reg             eq_rs_ready;
+  wire    [  8:0] rs_data_sc;
+  wire            rs_data_last;
+  wire            rs_data_empty;
+  wire            rs_idle;
 
-  integer      cycles;
-  reg          trace;
-  reg          random_inputs;
-  integer      seed = 1;
-  integer      reset_cycles;
+  integer         cycles;
+  reg             trace;
+  reg             random_inputs;
+  integer         seed = 1;
+  integer         reset_cycles;
 
   `include "tb_gl_check.vh"
 
@@ -82,7 +82,22 @@ module tb_gl_rs;
   // Check the control outputs just before each rising edge
   always @(negedge clk) begin
     #(HALF_PERIOD - SAMPLE_BEFORE_EDGE);
-    if (trace) $display("trace %0d: %b %b %h %b %b %b %b %h %b %b %b", gl_cycle, rs_dmrs_valid, rs_dmrs_last, rs_dmrs_sc, rs_dmrs_ref, rs_dmrs_kprime, rs_data_valid, rs_data_last, rs_data_sc, rs_data_empty, rs_idle, rst_n);
+    if (trace)
+      $display(
+          "trace %0d: %b %b %h %b %b %b %b %h %b %b %b",
+          gl_cycle,
+          rs_dmrs_valid,
+          rs_dmrs_last,
+          rs_dmrs_sc,
+          rs_dmrs_ref,
+          rs_dmrs_kprime,
+          rs_data_valid,
+          rs_data_last,
+          rs_data_sc,
+          rs_data_empty,
+          rs_idle,
+          rst_n
+      );
     check_known(0, "rs_dmrs_valid", rs_dmrs_valid, 1);
     check_known(1, "rs_data_valid", rs_data_valid, 1);
     check_known(2, "rs_data_empty", rs_data_empty, 1);
