@@ -39,7 +39,7 @@ run_limited() {
   local name=$1 limit=$2
   shift 2
   /usr/bin/time -v -o "$work/$name.time" timeout "$limit" "$@" >"$work/$name.log" 2>&1 &
-  local time_pid=$! shown=0 lines rss pids watched=0
+  local time_pid=$! shown=0 lines rss pids watched=0 stopped=0
   while kill -0 "$time_pid" 2>/dev/null; do
     sleep 2
     pids=$(tree_pids "$time_pid" | tr '\n' ',' | sed 's/,$//')
@@ -47,6 +47,7 @@ run_limited() {
     ((rss > watched)) && watched=$rss
     if ((rss > memory_limit_mb * 1024)); then
       echo "gl: $name passed $memory_limit_mb MB, stopping it"
+      stopped=1
       for pid in ${pids//,/ }; do
         [[ $pid == "$time_pid" ]] || kill "$pid" 2>/dev/null || true
       done
@@ -59,6 +60,7 @@ run_limited() {
   done
   local code=0
   wait "$time_pid" || code=$?
+  ((stopped == 0 || code != 0)) || code=137
   sed -n "$((shown + 1)),\$p" "$work/$name.log" | grep -E '^(gl [a-z]+:|FAIL)' || true
   local seconds peak
   seconds=$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' "$work/$name.time")
