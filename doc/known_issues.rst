@@ -373,5 +373,20 @@ Checks not met or not run
      - snp_pss has no RAM, so ``seq_ram_sleep`` bit 4 is left open in
        snp_top. Verilator and slang do not report the open bit.
    * - ``make pnr``, gate-level reset check
-     - Not run to completion, so no routed timing and no netlist simulation
-       from X is claimed.
+     - ``make pnr`` was not run to completion, so no routed timing is
+       claimed. The gate-level reset check fails on the full netlist of RTL
+       commit 537501f (``make gl-reset``, see ``syn/README.rst``), on
+       ``axis_tlast`` alone. It stays X from reset until the first beat is
+       loaded, because it is a bit of the output register of snp_eq
+       (``out_entry`` in ``snp_eq_out.v``), which has no reset. The bench on
+       the RTL shows the same (``GL_SOURCE=rtl``). AXI4-Stream ignores
+       ``TLAST`` while ``TVALID`` is low, but the requirement asks for every
+       control output to be known. Every other control output is known in
+       all 1,024 cycles and holds its reset value in reset. Resetting the
+       ``LAST`` bit of ``out_entry``, or gating ``axis_tlast`` with
+       ``out_valid``, would fix it. The top-level test ``top_registers``
+       (149 cycles) passes on the same netlist, replayed cycle by cycle
+       against its RTL run (``make gl-replay``), and so does
+       ``top_reset_idle``. No test with output beats was run on the netlist,
+       because ``top_pdsch_qpsk`` alone would take about 2.4 hours in
+       Icarus.
