@@ -386,7 +386,7 @@ Checks not met or not run
        ``LAST`` bit of ``out_entry``, or gating ``axis_tlast`` with
        ``out_valid``, would fix it. The top-level test ``top_registers``
        (149 cycles) passes on the same netlist, replayed cycle by cycle
-       against its RTL run (``make gl-replay``), and so does
-       ``top_reset_idle``. No test with output beats was run on the netlist,
+       against its RTL run (``make gl-replay``), and so do
+       ``top_reset_idle``, ``top_push_errors`` and ``top_late_job``. No test with output beats was run on the netlist,
        because ``top_pdsch_qpsk`` alone would take about 2.4 hours in
        Icarus.
