@@ -103,3 +103,21 @@ power:
 	$(FLOW_CHECK)
 	DESIGN=$(DESIGN) SYN_WORK=$(SYN_HOME) $(if $(NETLIST),NETLIST=$(abspath $(NETLIST))) \
 	  $(if $(NETLIST_COMMIT),NETLIST_COMMIT=$(NETLIST_COMMIT)) bash syn/power.sh $(SCHEDULE)
+
+# Gate-level simulation of a synthesized netlist in Icarus. NETLIST takes a
+# netlist outside SYN_WORK, GL_CYCLES limits the cycles simulated, and
+# GL_SOURCE=rtl runs the same bench on the RTL.
+GL_TEST ?= top_registers
+GL_PORTS = build/gl/record/$(GL_TEST).ports
+GL_ENV = SYN_WORK=$(SYN_HOME) $(if $(NETLIST),NETLIST=$(abspath $(NETLIST))) \
+	$(if $(NETLIST_COMMIT),NETLIST_COMMIT=$(NETLIST_COMMIT))
+
+.PHONY: gl-reset gl-replay
+gl-reset:
+	$(GL_ENV) DESIGN=$(DESIGN) GL_CYCLES=$(or $(GL_CYCLES),1000) bash syn/gl_sim.sh
+
+# Replay of one top-level RTL test on the netlist, cycle by cycle
+gl-replay:
+	python3 syn/gl_record.py $(GL_TEST) $(GL_PORTS)
+	$(GL_ENV) DESIGN=snp_top GL_STEP=replay GL_CYCLES=$(or $(GL_CYCLES),0) \
+	  GL_PLUSARGS=+ports=$(abspath $(GL_PORTS)) bash syn/gl_sim.sh
