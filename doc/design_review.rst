@@ -96,7 +96,8 @@ First review
      - The APB front end is always clocked. ``apb_psel`` opens the register
        file and sequencer gates, and ``apb_pready`` waits for their clocks.
      - ``seq_drx_apb`` (accesses in sleep, around the entry cycle and
-       while waking), ``a_ready_clocked``, ``a_gate_core``, and at the top
+       while waking), ``a_ready_clocked``, ``a_ready_clocks_run``,
+       ``a_gate_core``, and at the top
        level ``top_drx_apb`` (accesses across the fall and the wake) and
        ``top_drx_soft_reset`` and ``top_drx_hardware_reset`` (an access in
        the first cycle after each reset in sleep)

@@ -585,16 +585,16 @@ imbalance, which is why the jobs are QPSK.
      - The front-end scene above. Four sleeps followed as in the tests
        above, every beat and SSB record bit-exact and the BER within 1,000
        ppm, so the loop state and the NCO phase after each wake must equal
-       the model's. Known failure on this branch, see :doc:`known_issues`.
+       the model's.
    * - ``top_drx_fe_push_wake``
      - The same scene with the slot 14 job pushed 1,500 samples before its
        ``T`` into the last sleep, with the queue empty. The push wakes the
        block, which stays awake for the job, and snp_fe takes samples again
-       after the push drain. Known failure as ``top_drx_fe_loops``.
+       after the push drain.
    * - ``top_drx_fe_soft_reset``
      - The same scene with a soft reset at sample 45,000, inside the
        second sleep, and the later jobs pushed again. The soft reset keeps
-       the NCO phase and the loops. Known failure as ``top_drx_fe_loops``.
+       the NCO phase and the loops.
    * - ``top_drx_fe_agc_pending``
      - The same scene with the first level step moved to sample 37,872,
        twenty samples into symbol 13 of slot 4, the last symbol before the
@@ -602,8 +602,7 @@ imbalance, which is why the jobs are QPSK.
        that symbol, and the change it decides targets symbol 1 of slot 5,
        whose drive sample lies after the drain. The change is therefore
        pending through the drain and the sleep, and the model applies the
-       rule for an untaken drive sample. Known failure as
-       ``top_drx_fe_loops``. The run fails unless at least one
+       rule for an untaken drive sample. The run fails unless at least one
        drain begins with a change pending in the model
        (``+fe_pending_drains=1``).
    * - ``top_drx_fe_loops_nco_off``, ``top_drx_fe_agc_pending_nco_off``
@@ -619,13 +618,12 @@ imbalance, which is why the jobs are QPSK.
    * - ``top_drx_fe_short_lead``
      - The same leads with the CFO and ``NCO_INC`` of ``top_drx_fe_loops``,
        so the NCO phase must also count the samples of the wake before the
-       snp_fe lead. Known failure as ``top_drx_fe_loops``.
+       snp_fe lead.
    * - ``top_ssb_job_gating``
-     - ``top_ssb_job`` with ``GATING`` set and DRX off. Known failure, see
-       :doc:`known_issues`.
+     - ``top_ssb_job`` with ``GATING`` set and DRX off.
    * - ``top_soft_reset_gating``
      - The soft reset of ``top_drx_soft_reset`` with ``GATING`` set and DRX
-       off. Known failure, see :doc:`known_issues`.
+       off.
 
 ``+drx_off=1`` runs a DRX test with the DRX registers left out of the setup
 and the sleep checks off, which checks the rest of the scene on a block
