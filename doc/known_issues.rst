@@ -285,21 +285,26 @@ Checks not met or not run
        detection in one period, above). :doc:`verification` breaks the
        misses down.
    * - Power
-     - Missed. The full-allocation slot takes 273.4 mW after the synthesis
-       buffers are removed, and 332.6 mW with an estimated 59.1 mW of clock
-       tree, against 20 mW (``make power``, RTL commit 47d7c66). The
-       register clock pins take most of it, because the clock gates of
-       snp_fe, snp_chest, snp_eq and snp_trk stay open through the whole
-       slot, and snp_seq and the measurement FIFO of snp_csr run on the
-       ungated clock. The SSB-measurement-only schedule is not measured,
-       because the only synthesized netlist of the whole block (RTL commit
-       47d7c66) predates DRX sleep, and ``make power`` refuses a netlist of
-       other RTL. This is the second attempt at the power figures.
+     - Missed after the second attempt at the design. The full-allocation
+       slot takes 257.2 mW after the synthesis buffers are removed, and
+       308.2 mW with an estimated 51.0 mW of clock tree, against 20 mW. The
+       SSB-measurement-only schedule, asleep for 88.8 % of its 20 ms window,
+       takes 33.8 mW (38.2 mW with the estimate), which is 13.1 % of the
+       full-slot figure against 10 % (``make power`` with ``SCHEDULE=full``
+       and ``SCHEDULE=ssb``, RTL commit 537501f). The register clock pins
+       take most of the full slot, because the clock gates of snp_fe,
+       snp_chest, snp_eq and snp_trk follow the job rather than the work
+       and stay open through the slot. The earlier figure was 273.4 mW at
+       RTL commit 47d7c66.
    * - Power method
      - The combinational activity is propagated with independent inputs,
        which also overstates the gated clock of snp_pss by about half. Slews
        of unbuffered nets are capped at 0.5 ns, and the clock tree is an
-       estimate without placement (see ``syn/README.rst``).
+       estimate without placement (see ``syn/README.rst``). The SRAM macro
+       pins take propagated activity, and the macro figure of the SSB
+       schedule (12.4 mW, against 20.2 mW in the full slot) is not credible
+       for a block whose macros sleep for most of the window. Without the
+       macros the SSB schedule takes 21.3 mW.
    * - Timing at 76.8 MHz
      - Placed with ``make place``: snp_fe, snp_fft, snp_grid, snp_rs,
        snp_pss and snp_csr meet setup and hold at both corners (see
@@ -357,9 +362,12 @@ Checks not met or not run
        224.1 s instead of 214.9 s. A testbench whose initial block grows
        past 50,000 generated lines is compiled the same way.
    * - Power of the gated register arrays
-     - ``make power`` was not run after the queue entries, the search
-       table and the flop arrays of ``snp_ram_2p`` were put behind their
-       own gates, so no saving is claimed for them.
+     - Measured at RTL commit 537501f: with the measurement FIFO array
+       behind its own gate, snp_csr as a whole takes 1.85 mW of the full
+       slot, against 16.96 mW before. The
+       two search window tables of snp_seq (``seq_req_first`` and
+       ``seq_req_last``, 984 bits) are still clocked on every cycle and take
+       3.9 mW of the full slot with no search running.
    * - Proof time of ``a_queue_order``
      - The k-induction proof took 205.7 s and 215.6 s of its 300 s limit in
        two runs after the queue entries were gated (``python3
