@@ -308,14 +308,18 @@ Checks not met or not run
        of unbuffered nets are capped at 0.5 ns, and the clock tree is an
        estimate without placement (see ``syn/README.rst``).
    * - Timing at 76.8 MHz
-     - Placed with ``make place``: snp_fe, snp_fft, snp_grid, snp_rs,
-       snp_pss and snp_csr meet setup and hold at both corners (see
-       ``syn/README.rst``). snp_chest, snp_eq, snp_seq, snp_sss and snp_trk
-       have synthesis figures only after their changes, and none of the
-       units was placed again after the DRX, PBCH, tracking and search
-       changes. With the PBCH buffer snp_chest meets
-       setup at synthesis by 0.128 ns at the slow corner (see :doc:`chest`),
-       but it has not been placed.
+     - At RTL commit 537501f, snp_eq and snp_sss are placed with ``make
+       place`` and meet setup and hold at both corners, snp_sss by
+       +0.680 ns and +0.002 ns at the slow corner. Placement of snp_chest
+       and snp_trk at that commit did not finish in the time available,
+       and snp_pss and snp_csr were not run. snp_fe meets at both corners
+       as placed at c0110ac, and its RTL is unchanged since. snp_pss,
+       snp_csr, snp_fft, snp_grid and snp_rs met at both corners when
+       placed, but their RTL has changed since. snp_chest, snp_trk and
+       snp_seq have synthesis figures only, and with the PBCH buffer
+       snp_chest meets setup at synthesis by 0.128 ns at the slow corner
+       (see :doc:`chest`). ``syn/README.rst`` lists the commit of every
+       figure.
    * - Full-size synthesis
      - ``make synth`` of the whole ``snp_top`` at commit 47d7c66, before
        DRX sleep and the later fixes: 1,453,725 cells (756,071 of them
