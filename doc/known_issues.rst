@@ -354,13 +354,11 @@ Checks not met or not run
        frequency loop on. It is listed in ``dv/coverage/known_misses``,
        which ``make coverage`` prints.
    * - CI time
-     - The one full ``.ci/run`` took 3,134 s (52 minutes) on a host shared
-       with a layout run and missed the half-hour aim. The coverage builds
-       of ``tb_eq`` and ``tb_seq`` have since dropped to about a fifth of
-       their CPU time, the mutant rows stop at their first failing test and
-       share objects through ccache, and the mutants run beside the proofs.
-       No full run has been made since, so whether the aim is now met is
-       not known (see :doc:`verification`, CI time).
+     - The half-hour aim is missed by about five minutes. The last full
+       ``.ci/run`` took 2,123 s (35 minutes) in a fresh clone at commit
+       d75f13b, on a host shared with a synthesis run. The coverage build
+       of ``tb_chest`` (1,391 s) sets the length of the test stage (see
+       :doc:`verification`, CI time).
    * - Testbench coroutines at ``-O0``
      - The initial blocks of ``tb_eq`` and ``tb_seq`` are compiled without
        optimization to keep their builds short. The 13 ``tb_eq`` tests take

@@ -752,11 +752,10 @@ collects the proofs last. It stops at the first stage that fails, ends the
 proofs if they still run, and prints the time of every stage that ran. The
 aim for the whole run is half an hour.
 
-The figures below come from one ``.ci/run`` started at 23:40 UTC on
-2026-12-20 in a fresh clone of the main line at commit f5089dc, with an
-empty ``HOME``, before the build and mutant changes described after the
-table. A layout run on two cores shared the eight-core host, which stood at
-a load average of 10 to 17.
+The figures below come from one ``.ci/run`` started at 04:14 UTC on
+2026-12-21 in a fresh clone of the main line at commit d75f13b, with an
+empty ``HOME``. A synthesis of the whole block shared the eight-core host,
+which stood at a load average of 10 to 18.
 
 .. list-table::
    :header-rows: 1
@@ -766,34 +765,35 @@ a load average of 10 to 17.
      - Wall time
      - Result
    * - ``make lint``
-     - 28 s
+     - 35 s
      - pass, 21 tops
    * - ``make elab``
-     - 22 s
+     - 32 s
      - pass
    * - ``make test COVERAGE=1 JOBS=6``
-     - 1,760 s
-     - 321 passed, 0 failed, 4 known failures (``XFAIL``), the long tier
-       left out. Builds took 1,750 s wall and 4,949 s summed, the longest
-       ``tb_eq`` at 1,606 s, and the runs 6,390 s summed.
-   * - ``make formal FORMAL_JOBS=2``, beside the test stage
-     - 1,109 s
-     - 68 proved without a bound, 0 bounded, 0 failed, 0 undecided
+     - 1,709 s
+     - 332 passed, 0 failed, 4 known failures (``XFAIL``), the long tier
+       left out. Builds took 1,699 s wall and 3,714 s summed, the longest
+       ``tb_chest`` at 1,391 s, and the runs 7,565 s summed.
    * - ``make coverage``
-     - 25 s
+     - 38 s
      - pass: 98.5 % of lines and 98.6 % of branches with the exclusions
        (73.9 % of lines without them), 41 of 42 cover points reached and
        ``c_trk_report_freq`` listed as a known miss
-   * - ``make mutants``
-     - 1,293 s
+   * - ``make mutants``, beside the proofs
+     - 299 s
      - 28 killed, 6 equivalent, 2 survived (M009 and M020, both waived)
+   * - ``make formal FORMAL_JOBS=2``, beside the test stage and the mutants
+     - 2,046 s
+     - 68 proved without a bound, 0 bounded, 0 failed, 0 undecided (1,175 s
+       of proof time)
 
-The whole run took 3,134 s and passed. It missed the half-hour aim,
-because the coverage build of ``tb_eq`` alone took 27 minutes and set the
-length of the test stage, and the mutant rows of snp_eq built that bench
-again. Neither a full ``.ci/run`` nor a whole test or mutant stage has been
-run since the changes below, so their new lengths are not measured. Only the
-builds and rows named below were timed.
+The whole run took 2,123 s (35 minutes) and passed. It misses the
+half-hour aim by about five minutes on this loaded host. The coverage build
+of ``tb_chest`` now sets the length of the test stage, and the proofs end
+last. The run before the build and mutant changes below, at commit f5089dc
+on a host shared with a layout run, took 3,134 s, with 1,760 s in the test
+stage (``tb_eq`` build 1,606 s) and 1,293 s in the mutants.
 
 Testbench builds
 ~~~~~~~~~~~~~~~~
