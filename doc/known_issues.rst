@@ -321,14 +321,14 @@ Checks not met or not run
        (see :doc:`chest`). ``syn/README.rst`` lists the commit of every
        figure.
    * - Full-size synthesis
-     - ``make synth`` of the whole ``snp_top`` at commit 47d7c66, before
-       DRX sleep and the later fixes: 1,453,725 cells (756,071 of them
-       synthesis buffers), 78,664 registers and 23.6 mm2, with -19.83 ns
-       at the slow corner and -2.95 ns at the fast corner before fanout
-       buffering. The top level cannot be placed by the flow, so no placed
-       figure of the whole block exists. The fast-corner failure is the
-       unbuffered ``apb_paddr`` fanout into the measurement FIFO read mux
-       of snp_csr (see ``syn/README.rst``).
+     - ``make synth`` of the whole ``snp_top`` at commit cce6ffa: 1,483,267
+       cells (771,533 of them synthesis buffers), 80,003 registers and
+       24.1 mm2, with -34.54 ns at the slow corner and -7.13 ns at the fast
+       corner before fanout buffering. The failing paths start at the
+       registered soft-reset copies of snp_seq, each with up to 1,024
+       loads, and at ``apb_paddr`` into the measurement FIFO read of
+       snp_csr (see ``syn/README.rst``). The top level cannot be placed by
+       the flow, so no placed figure of the whole block exists.
    * - Area
      - snp_chest grew to 7.56 mm2 at synthesis with the tracking record and
        its register copies, and snp_eq shrank by 7 of 54 multipliers (see
