@@ -382,21 +382,14 @@ Checks not met or not run
    * - RAM group bit of snp_pss
      - snp_pss has no RAM, so ``seq_ram_sleep`` bit 4 is left open in
        snp_top. Verilator and slang do not report the open bit.
-   * - ``make pnr``, gate-level reset check
+   * - ``make pnr``, gate-level test
      - ``make pnr`` was not run to completion, so no routed timing is
-       claimed. The gate-level reset check fails on the full netlist of RTL
-       commit 537501f (``make gl-reset``, see ``syn/README.rst``), on
-       ``axis_tlast`` alone. It stays X from reset until the first beat is
-       loaded, because it is a bit of the output register of snp_eq
-       (``out_entry`` in ``snp_eq_out.v``), which has no reset. The bench on
-       the RTL shows the same (``GL_SOURCE=rtl``). AXI4-Stream ignores
-       ``TLAST`` while ``TVALID`` is low, but the requirement asks for every
-       control output to be known. Every other control output is known in
-       all 1,024 cycles and holds its reset value in reset. Resetting the
-       ``LAST`` bit of ``out_entry``, or gating ``axis_tlast`` with
-       ``out_valid``, would fix it. The top-level test ``top_registers``
-       (149 cycles) passes on the same netlist, replayed cycle by cycle
-       against its RTL run (``make gl-replay``), and so do
-       ``top_reset_idle``, ``top_push_errors`` and ``top_late_job``. No test with output beats was run on the netlist,
+       claimed. The full netlist of RTL commit cce6ffa passes the reset
+       check from X (``make gl-reset``, 1,024 cycles, zero delay, see
+       ``syn/README.rst``). The replays of ``top_registers``,
+       ``top_reset_idle``, ``top_push_errors`` and ``top_late_job`` match
+       their RTL runs cycle by cycle on the netlist of 537501f (``make
+       gl-replay``), but no test with output beats was run on a netlist,
        because ``top_pdsch_qpsk`` alone would take about 2.4 hours in
-       Icarus.
+       Icarus. The reset check does not reach the slot-boundary and DRX
+       timers, and no reset in mid-traffic was run at gate level.
