@@ -310,12 +310,11 @@ Checks not met or not run
        place`` and meet setup and hold at both corners, snp_sss by
        +0.680 ns and +0.002 ns at the slow corner. Placement of snp_chest
        and snp_trk at that commit did not finish in the time available,
-       and snp_pss and snp_csr were not run. snp_fe, snp_pss, snp_csr,
-       snp_fft, snp_grid and snp_rs met at both corners when placed, but
-       their RTL has changed since (snp_fe after 537501f, with the phase
-       step of the samples it does not take in front of its phase
-       adder). snp_eq changed after 537501f in its ``axis_tlast`` output
-       gate alone. snp_chest, snp_trk and
+       and snp_pss and snp_csr were not run. snp_fe meets at both corners
+       as placed at the current RTL (commit cce6ffa, setup +3.128 ns).
+       snp_pss, snp_csr, snp_fft, snp_grid and snp_rs met at both corners
+       when placed, but their RTL has changed since. snp_eq changed after
+       537501f in its ``axis_tlast`` output gate alone. snp_chest, snp_trk and
        snp_seq have synthesis figures only, and with the PBCH buffer
        snp_chest meets setup at synthesis by 0.128 ns at the slow corner
        (see :doc:`chest`). ``syn/README.rst`` lists the commit of every
