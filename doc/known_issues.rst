@@ -314,8 +314,11 @@ Checks not met or not run
        as placed at the current RTL (commit cce6ffa, setup +3.128 ns).
        snp_pss, snp_csr, snp_fft, snp_grid and snp_rs met at both corners
        when placed, but their RTL has changed since. snp_eq changed after
-       537501f in its ``axis_tlast`` output gate alone. snp_chest, snp_trk and
-       snp_seq have synthesis figures only, and with the PBCH buffer
+       537501f in its ``axis_tlast`` output gate alone. ``make place`` of
+       snp_seq at cce6ffa was stopped in ``repair_timing`` for lack of time,
+       at -4.434 ns before repair (796 endpoints, the worst in the search
+       request table). snp_chest, snp_trk and snp_seq have synthesis
+       figures only, and with the PBCH buffer
        snp_chest meets setup at synthesis by 0.128 ns at the slow corner
        (see :doc:`chest`). ``syn/README.rst`` lists the commit of every
        figure.
