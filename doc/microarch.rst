@@ -24,22 +24,149 @@ Clocks, resets and gating
 
 Every unit has a ``clk`` port, which is its gated clock from
 ``snp_clk_gate``, an ``rst_n`` port from the one reset synchronizer in the
-top, and a ``seq_srst`` input. ``seq_srst`` is the soft reset: it is high for
-two cycles, every gate is forced open from the cycle before it rises until
-the cycle after it falls, and every unit clears its job state while it is
-high. Each unit drives ``<unit>_idle`` high when it holds no valid data and has no
-pending request. A request holds the gate open while it is presented, so
-idle must be low from the cycle after the unit accepts a request until the
-work it started is done, with no gap in between. ``GATE_CFG.GATING`` can
-change at any time. snp_seq closes a unit's gate only while its idle is
-high and opens it when a request reaches it.
+top, and a ``seq_srst`` input. The block's energy is set by the register
+bits that are clocked and the macro accesses that are made, so the rules
+below apply to every unit. A flip-flop costs about 31 fJ per clock edge
+whether or not its value changes (about 2.4 uW at 76.8 MHz), and an SRAM
+macro access costs 10 to 155 pJ by size and nothing while its enable is low.
 
-The always-clocked group is the strobe capture, the sample counter, the
-boundary generator, the drift accumulator, the wake comparator and the gate
-control in snp_seq, and the APB front end in snp_csr. The rest of snp_seq
-(queue, dispatch, slots and search sequencing) has its own gate,
-``seq_gate_core``, opened by its work, by ``apb_psel`` and by the wake (see
-:doc:`seq`).
+Unit gates
+~~~~~~~~~~
+
+A unit's gate follows its work, not its job. snp_seq opens the gate in the
+cycle in which an item reaches the unit (a request, a symbol-written event,
+a valid input, a push or an APB access) and closes it once the unit drives
+``<unit>_idle`` high. A unit drives ``<unit>_idle`` high when no item is in
+flight in its pipeline and no request to it is pending. Contents held in a
+RAM, a register array or a configuration register do not count as items, so
+a unit that waits for the next symbol of an open job is idle and has its
+clock off. Idle must be low from the cycle after the unit accepts an item
+until the work it started is done, with no gap in between.
+
+Two events that are not items also open gates. The soft reset opens every
+gate until it has completed, and a boundary commit opens, in its cycle, the
+gates of the units and groups that it loads, also during DRX sleep.
+``GATE_CFG.GATING`` can change at any time, and while it is clear every
+unit gate is open.
+
+The gating invariant is read with this meaning of valid data: no unit gate
+closes while an item is in flight in that unit or a request to it is
+pending. The proofs in ``dv/formal`` state it this way.
+
+Register groups
+~~~~~~~~~~~~~~~
+
+Inside a unit, every register group wider than about 16 bits loads through
+its own ``snp_clk_gate``, and is clocked only in the cycles in which it
+loads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Group
+     - Gate enable
+   * - Pipeline stage
+     - The valid of the stage that writes it.
+   * - Configuration, shadow and staging registers
+     - The write decode or the commit.
+   * - Job context, item metadata, tables
+     - The item load or the table write.
+   * - Loop state wider than 16 bits
+     - The update strobe of the loop.
+
+The enable comes from registered signals or a short decode of them, so the
+latch of the gate sees a stable enable early in the cycle. The registers of
+a gated group are written without a load condition of their own
+(``always @(posedge group_clk) q <= d``), because the gate is the load
+enable. A group narrower than about 16 bits stays on the unit clock with a
+load enable. The instance is ``u_gate_<group>``, its enable
+``<prefix>_<group>_load`` and its clock ``<prefix>_<group>_clk``, where
+``<prefix>`` is the unit prefix (``eq``, ``chest``).
+
+Register arrays
+~~~~~~~~~~~~~~~
+
+A register array (a FIFO, a table, a flop RAM behind ``snp_ram_1p`` or
+``snp_ram_2p``, a short delay line) clocks only the word that is written,
+through one gate per word, or per row where a row is written as a whole.
+One gate for the whole array is not used. A value carried unchanged through
+more than eight registers, such as a delay line or an SDF feedback line, is
+an array of gated words with read and write pointers, not a shift register.
+The stages of an arithmetic pipeline are not delay lines.
+
+Macros
+~~~~~~
+
+A store that is read or written on most cycles of a busy period is a gated
+register array, not a macro: the SDF delay lines of snp_fft and the output
+FIFO of snp_eq. Macros hold the large stores that are touched once per item:
+the FFT input buffer, the grid banks, the estimate and PBCH buffers, and the
+metric and profile stores. A store made of several macros enables only the
+macro it accesses. A macro's enable is high only in its access cycles, its
+mask pins change only on masked writes, and no macro is read speculatively.
+The RAM wrappers stop a macro's clock in every cycle without an access. A
+sleeping macro keeps no contents, because the IHP SG13G2 macros have no
+power-down pin and sleep holds the enable low with the clock stopped.
+
+Resets
+~~~~~~
+
+Registers fall into two kinds, and each always block holds only one kind.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Kind
+     - Examples
+     - Reset
+   * - Feedback path
+     - Valid bits, counters, pointers, state machines, packet state,
+       handshake flags, loop state (DC estimate, IQ and AGC estimators and
+       gain, loop integrators, accumulators, running maxima)
+     - Hardware reset (``rst_n``), and the soft reset where the
+       specification lists it
+   * - Feed-forward
+     - Pipeline data stages, item metadata, storage words that every item
+       writes before it reads them
+     - None
+
+A feed-forward register is written ``always @(posedge clk)`` with no reset
+branch. Nothing may read a feed-forward register before an item has written
+it, so the block leaves reset with every control output known although its
+data registers start from X. The tests start every register from a random
+value, and the gate-level reset check starts the netlist from X.
+
+Soft reset
+~~~~~~~~~~
+
+``seq_srst`` is the soft reset: snp_seq drives one registered copy to each
+unit, high for two cycles, and forces every gate open from the cycle before
+it rises until the cycle after it falls. The soft reset reaches only the
+feedback registers that the specification lists as cleared. A unit in which
+it would still reach more than about 300 flops registers a copy of its own
+per submodule, which then clears one cycle later. The open window covers
+that cycle, because the gate enable of a cycle lets through the edge that
+ends it.
+
+Always-clocked group
+~~~~~~~~~~~~~~~~~~~~
+
+Only the strobe capture, the gate enables and the ``apb_psel`` detection
+run on the free clock. The sample counter, the boundary generator, the drift
+accumulator, the wake comparator and the DRX control form the
+strobe-clocked group in snp_seq, whose gate opens in the cycle after each
+accepted strobe and for a boundary commit. The rest of snp_seq (queue,
+dispatch, slots and search sequencing) has its own gate, ``seq_gate_core``,
+opened by its work, by ``apb_psel`` and by the wake (see :doc:`seq`).
+
+Arithmetic
+~~~~~~~~~~
+
+A multiplier or wide adder that is idle for at least half of its unit's
+busy period is shared with another use of it, and the operand registers of
+an idle multiplier hold their value rather than toggle.
 
 Data formats
 ------------
