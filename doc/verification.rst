@@ -823,6 +823,13 @@ one. The RTL, the checkers and the model keep their level. Toggle coverage
 was never collected (``--coverage-line --coverage-user``), so there was no
 unreported coverage type to drop.
 
+Every build also passes ``--output-split-cfuncs 2000``, which cuts the
+ordinary evaluation functions (not the coroutines) into pieces of about
+2,000 lines. Without it the sequential block of ``tb_chest`` was one
+function of 23,584 lines, and its coverage build took 472 s on two compile
+jobs, against 192 s with the split (``chest_flat``, ccache off, at commit
+27cb84c on a host at a load average of 10 to 18).
+
 The builds were timed with ``CCACHE_DISABLE=1 /usr/bin/time -v python3
 scripts/run_tests.py --coverage --jobs 1 --cores <n> --build-jobs <n>
 <test>`` on the shared host at a load average of 8 to 11. The two

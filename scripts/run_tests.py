@@ -19,6 +19,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SEED = 12345
 VERILATOR_FLAGS = [
     "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-O2",
+    "--output-split-cfuncs", "2000",
     "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
 ]
 RUN_FLAGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
