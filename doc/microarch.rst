@@ -211,7 +211,15 @@ DC removal
   With ``k = DC_SHIFT``: ``y(n) = sat(x(n) - rnd(acc(n), 12), 16)`` and
   ``acc(n+1) = acc(n) + ((x(n) * 4096 - acc(n)) >> k)``, with ``acc`` a
   32-bit signed value per component and antenna, reset to zero. ``k = 0``
-  bypasses the stage and holds ``acc`` at zero.
+  bypasses the stage and holds ``acc`` at zero. When a gain change of
+  ``d = 4q + r`` steps (``0 <= r <= 3``) lands on sample ``n``, every ``acc``
+  is scaled after the update of sample ``n`` as
+  ``acc(n+1) = sat(rnd(acc' * F(r), 14 - q), 32)``, where ``acc'`` is the
+  updated value and ``F`` is 16384, 19484, 23170, 27554 (that is
+  ``round(16384 * 2^(r/4))``). The DC offset of the transceiver enters ahead
+  of its gain, so the estimate follows the gain step at once instead of
+  settling over about ``2^k`` samples. Sample ``n`` itself is corrected with
+  the estimate from before the step.
 
 IQ correction
   ``z = y + w * conj(y)`` with ``w16 = (wr >> 15, wi >> 15)``:

@@ -132,6 +132,31 @@ static void dc_removal(int antenna, int component, long long x, long long *y)
     *acc = snp_wrap32(*acc + snp_asr(x * 4096 - *acc, shift));
 }
 
+/*
+ * DC estimates after a gain step of 4q + r steps, multiplied by
+ * round(2^14 2^(r/4)) and shifted right by 14 - q with rounding
+ */
+static void dc_scale(int step)
+{
+    static const long long factor[4] = {16384, 19484, 23170, 27554};
+    int shift = 14 - snp_asr(step, 2);
+    long long limit = 1LL << 31;
+    int antenna;
+    int component;
+
+    for (antenna = 0; antenna < 2; antenna++)
+        for (component = 0; component < 2; component++) {
+            long long *acc = &fe.dc_acc[antenna][component];
+            long long scaled = snp_model_rnd(*acc * factor[step & 3], shift);
+
+            if (scaled > limit - 1)
+                scaled = limit - 1;
+            if (scaled < -limit)
+                scaled = -limit;
+            *acc = scaled;
+        }
+}
+
 /* IQ correction, one coefficient per antenna */
 static void iq_correction(int antenna, long long y[2], long long z[2])
 {
@@ -225,6 +250,7 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
     int antenna;
     int component;
     int k;
+    int step = 0;
 
     for (k = 0; k < SNP_MODEL_FE_OUT_WORDS; k++)
         out[k] = 0;
@@ -271,6 +297,7 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
 
     /* Land a gain change on the first taken sample at or after its target */
     if (fe.change_pending && !fe.change_wait_tick && fe.sample >= fe.change_land) {
+        step = fe.change_value - fe.gain_adc;
         fe.gain_adc = fe.change_value;
         fe.change_pending = 0;
     }
@@ -283,6 +310,8 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
             dc_removal(antenna, component,
                        (long long)snp_sext(adc[2 * antenna + component], 12) * 16,
                        &y[antenna][component]);
+    if (step != 0)
+        dc_scale(step);
 
     for (antenna = 0; antenna < 2; antenna++)
         iq_correction(antenna, y[antenna], z[antenna]);

@@ -271,6 +271,8 @@ module snp_fe (
   reg                      fe_iq_freeze_s2;
   reg [               2:0] fe_tag_s2;
   reg [SNP_BUF_ADDR_W-1:0] fe_addr_s2;
+  reg                      fe_land_s2;
+  reg [      SNP_GAIN_W:0] fe_land_step_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,6 +282,8 @@ module snp_fe (
       fe_iq_freeze_s2 <= 1'b0;
       fe_tag_s2       <= TAG_NONE;
       fe_addr_s2      <= {SNP_BUF_ADDR_W{1'b0}};
+      fe_land_s2      <= 1'b0;
+      fe_land_step_s2 <= {(SNP_GAIN_W + 1) {1'b0}};
     end else if (fe_issue_s1) begin
       fe_dc_shift_s2  <= fe_dc_shift_s1;
       fe_iq_step_s2   <= fe_iq_step_s1;
@@ -287,6 +291,8 @@ module snp_fe (
       fe_iq_freeze_s2 <= fe_iq_freeze_s1;
       fe_tag_s2       <= {fe_last_now, fe_measure_now, fe_start && fe_measure_now};
       fe_addr_s2      <= fe_addr_s1;
+      fe_land_s2      <= fe_land;
+      fe_land_step_s2 <= {1'b0, fe_gain} - {1'b0, fe_adc_gain};
     end
   end
 
@@ -320,6 +326,8 @@ module snp_fe (
       .fe_iq_enable_s2  (fe_iq_enable_s2),
       .fe_iq_freeze_s2  (fe_iq_freeze_s2),
       .fe_tag_s2        (fe_tag_s2),
+      .fe_land_s2       (fe_land_s2),
+      .fe_land_step_s2  (fe_land_step_s2),
       .fe_cos           (fe_cos),
       .fe_sin           (fe_sin),
       .fe_pss_valid     (fe_pss_valid),

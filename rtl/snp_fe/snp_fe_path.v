@@ -11,6 +11,8 @@ module snp_fe_path (
     input  wire        fe_iq_enable_s2,
     input  wire        fe_iq_freeze_s2,
     input  wire [ 2:0] fe_tag_s2,
+    input  wire        fe_land_s2,
+    input  wire [ 5:0] fe_land_step_s2,
     input  wire [15:0] fe_cos,
     input  wire [15:0] fe_sin,
     output reg         fe_pss_valid,
@@ -43,6 +45,18 @@ module snp_fe_path (
   localparam signed [UPDATE_W-1:0] IQ_HIGH = 34'sd536870912;
   localparam signed [UPDATE_W-1:0] IQ_LOW = -34'sd536870912;
   localparam [14:0] MAGNITUDE_MAX = 15'd32767;
+  localparam integer STEP_W = SNP_GAIN_W + 1;
+  localparam integer FACTOR_W = 16;
+  localparam integer SCALED_W = ACC_W + FACTOR_W;
+  localparam integer SHIFT_W = 5;
+  localparam [SHIFT_W-1:0] FACTOR_SHIFT = 5'd14;
+  localparam [2:0] SCALE_IDLE = 3'd0;
+  localparam [2:0] SCALE_A0_I = 3'd1;
+  localparam [2:0] SCALE_A0_Q = 3'd2;
+  localparam [2:0] SCALE_A1_I = 3'd3;
+  localparam [2:0] SCALE_A1_Q = 3'd4;
+  localparam signed [SCALED_W:0] ACC_HIGH = 49'sd2147483647;
+  localparam signed [SCALED_W:0] ACC_LOW = -49'sd2147483648;
 
   // Call these functions from continuous assignments only. The Yosys slang frontend turns the
   // inputs of a function called from more than one clocked block into conflicting registers.
@@ -209,6 +223,82 @@ module snp_fe_path (
   wire signed [ACC_W-1:0] fe_acc_next_i = fe_acc_i_s3 + fe_step_i_s3[ACC_W-1:0];
   wire signed [ACC_W-1:0] fe_acc_next_q = fe_acc_q_s3 + fe_step_q_s3[ACC_W-1:0];
 
+  // Scale the four DC estimates by a gain step that landed on the sample.
+  // The DC offset enters ahead of the transceiver gain, so it steps with the
+  // gain. The landing sample itself still uses the old estimate, because the
+  // landing is known only when the sample arrives. The four products go
+  // through one multiplier in the cycles after the sample's own updates and
+  // are all written before the next sample reads them, 8 cycles later.
+  reg [2:0] fe_scale_issue;
+  reg [2:0] fe_scale_wait;
+  reg [2:0] fe_scale_done;
+  reg signed [STEP_W-1:0] fe_scale_step;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_scale_issue <= SCALE_IDLE;
+      fe_scale_wait  <= SCALE_IDLE;
+      fe_scale_done  <= SCALE_IDLE;
+    end else begin
+      if (fe_valid_s2 && fe_ant_s2 && fe_land_s2) begin
+        fe_scale_issue <= SCALE_A0_I;
+      end else if (fe_scale_issue == SCALE_A1_Q) begin
+        fe_scale_issue <= SCALE_IDLE;
+      end else if (fe_scale_issue != SCALE_IDLE) begin
+        fe_scale_issue <= fe_scale_issue + 1'b1;
+      end
+      fe_scale_wait <= fe_scale_issue;
+      fe_scale_done <= fe_scale_wait;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fe_valid_s2 && fe_ant_s2 && fe_land_s2) begin
+      fe_scale_step <= fe_land_step_s2;
+    end
+  end
+
+  // Factor round(2^14 2^(r/4)) for the step 4q + r, and shift 14 - q
+  reg signed [ACC_W-1:0] fe_scale_operand;
+  reg signed [FACTOR_W-1:0] fe_scale_factor;
+
+  always @(*) begin
+    case (fe_scale_issue)
+      SCALE_A0_Q: fe_scale_operand = fe_dc_acc_q[0];
+      SCALE_A1_I: fe_scale_operand = fe_dc_acc_i[1];
+      SCALE_A1_Q: fe_scale_operand = fe_dc_acc_q[1];
+      default: fe_scale_operand = fe_dc_acc_i[0];
+    endcase
+    case (fe_scale_step[1:0])
+      2'd1: fe_scale_factor = 16'sd19484;
+      2'd2: fe_scale_factor = 16'sd23170;
+      2'd3: fe_scale_factor = 16'sd27554;
+      default: fe_scale_factor = 16'sd16384;
+    endcase
+  end
+
+  wire signed [SCALED_W-1:0] fe_scale_product;
+
+  snp_mul #(
+      .A_WIDTH(ACC_W),
+      .B_WIDTH(FACTOR_W)
+  ) u_mul_dc_scale (
+      .clk(clk),
+      .a  (fe_scale_operand),
+      .b  (fe_scale_factor),
+      .p  (fe_scale_product)
+  );
+
+  // Round, shift and saturate the product
+  wire [SHIFT_W-1:0] fe_scale_shift = FACTOR_SHIFT - {{(SHIFT_W - STEP_W + 2) {fe_scale_step[STEP_W-1]}}, fe_scale_step[STEP_W-1:2]};
+  wire signed [SCALED_W:0] fe_scale_half = $signed(
+      {{SCALED_W{1'b0}}, 1'b1} << (fe_scale_shift - 1'b1)
+  );
+  wire signed [SCALED_W:0] fe_scale_sum = {fe_scale_product[SCALED_W-1], fe_scale_product} + fe_scale_half;
+  wire signed [SCALED_W:0] fe_scale_shifted = fe_scale_sum >>> fe_scale_shift;
+  wire signed [ACC_W-1:0] fe_scaled = fe_scale_shifted > ACC_HIGH ? ACC_HIGH[ACC_W-1:0] :
+      (fe_scale_shifted < ACC_LOW ? ACC_LOW[ACC_W-1:0] : fe_scale_shifted[ACC_W-1:0]);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_dc_acc_i[0] <= {ACC_W{1'b0}};
@@ -218,6 +308,14 @@ module snp_fe_path (
     end else if (fe_valid_s3) begin
       fe_dc_acc_i[fe_ant_s3] <= dc_bypass_s3 ? {ACC_W{1'b0}} : fe_acc_next_i;
       fe_dc_acc_q[fe_ant_s3] <= dc_bypass_s3 ? {ACC_W{1'b0}} : fe_acc_next_q;
+    end else begin
+      case (fe_scale_done)
+        SCALE_A0_I: fe_dc_acc_i[0] <= fe_scaled;
+        SCALE_A0_Q: fe_dc_acc_q[0] <= fe_scaled;
+        SCALE_A1_I: fe_dc_acc_i[1] <= fe_scaled;
+        SCALE_A1_Q: fe_dc_acc_q[1] <= fe_scaled;
+        default: ;
+      endcase
     end
   end
 
@@ -804,8 +902,14 @@ module snp_fe_path (
     end
   end
 
-  assign fe_path_busy = fe_slot_pending | fe_valid_s2 | fe_valid_s3 | fe_valid_s4 | fe_valid_s5 |
+  wire fe_scale_busy = (fe_scale_issue != SCALE_IDLE) | (fe_scale_wait != SCALE_IDLE) |
+      (fe_scale_done != SCALE_IDLE);
+  wire fe_pipe_busy;
+
+  assign fe_pipe_busy = fe_slot_pending | fe_valid_s2 | fe_valid_s3 | fe_valid_s4 | fe_valid_s5 |
       fe_valid_s6 | fe_valid_s7 | fe_valid_s8 | fe_valid_s9 | fe_valid_s10 | fe_valid_s11 |
       fe_valid_s12 | fe_meas_valid_s13;
+
+  assign fe_path_busy = fe_pipe_busy | fe_scale_busy;
 
 endmodule

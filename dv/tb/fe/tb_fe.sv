@@ -369,9 +369,19 @@ module tb_fe;
   longint tap_tail = 0;
   real tap_stat[2][8];
 
+  // Tap sums over a window of sample indices, for the DC across a gain step
+  longint dc_window_from = -1;
+  longint dc_window_to = -1;
+  real dc_window_sum[4];
+  int dc_window_count = 0;
+
   task automatic tap_word_seen(longint index, logic [63:0] word);
     longint offset = index - tap_first_index;
     int window = (offset >= 0 && offset < tap_head) ? 0 : ((offset >= tap_total - tap_tail && offset < tap_total) ? 1 : -1);
+    if (index >= dc_window_from && index < dc_window_to) begin
+      for (int k = 0; k < 4; k++) dc_window_sum[k] += $itor($signed(word[16*k+:16]));
+      dc_window_count++;
+    end
     if (window < 0) return;
     for (int a = 0; a < 2; a++) begin
       real zr = $itor($signed(word[32*a+:16]));
@@ -391,6 +401,7 @@ module tb_fe;
   int     word_history            [longint];
   longint sample_index = 0;
   int     gain_changes = 0;
+  longint landing_index = -1;
   int     last_adc_gain = 0;
   bit     boundary_pending = 1'b0;
 
@@ -482,6 +493,7 @@ module tb_fe;
     gain = adc_gain(sample_index);
     if (gain != last_adc_gain) begin
       gain_changes++;
+      landing_index = sample_index;
       if (!start)
         fail($sformatf("gain changed to %0d at sample %0d, not a symbol start", gain, sample_index
              ));
@@ -928,6 +940,65 @@ module tb_fe;
       fail("the offset was not seen ratio_start convergence");
   endtask
 
+  // DC offset ahead of the gain, with manual gain steps and a slow DC loop.
+  // The mean of the tap over the samples after each landing must stay near
+  // zero, because the estimate is scaled with the gain step.
+  task automatic test_dc_gain_step();
+    fe_config_t c = default_cfg();
+    real sig[4];
+    real offset[4] = '{60.0, -25.0, 0.0, 15.0};
+    int gains[5] = '{9, 2, 11, 6, 7};
+    int changes_seen;
+    int old_gain;
+    c.dc_shift = 6;
+    c.agc_manual = 4;
+    c.agc_latency = 12;
+    set_cfg_now(c);
+    for (int n = 0; n < 3000; n++) begin
+      noise(sig, 8.0);
+      for (int k = 0; k < 4; k++) sig[k] += offset[k];
+      send_sample(sig);
+    end
+    c.dc_shift = 13;
+    set_cfg_now(c);
+    old_gain = 4;
+    foreach (gains[step]) begin
+      c.agc_manual = gains[step];
+      set_cfg_now(c);
+      changes_seen = gain_changes;
+      while (gain_changes == changes_seen) begin
+        noise(sig, 8.0);
+        for (int k = 0; k < 4; k++) sig[k] += offset[k];
+        send_sample(sig);
+      end
+
+      // Sum the tap over 1,024 samples after the landing sample
+      dc_window_from = landing_index + 1;
+      dc_window_to = landing_index + 1025;
+      foreach (dc_window_sum[k]) dc_window_sum[k] = 0.0;
+      dc_window_count = 0;
+      for (int n = 0; n < 1100; n++) begin
+        noise(sig, 8.0);
+        for (int k = 0; k < 4; k++) sig[k] += offset[k];
+        send_sample(sig);
+      end
+      wait_drain();
+      for (int k = 0; k < 4; k++) begin
+        real jump = 16.0 * offset[k] * (2.0 ** (gains[step] / 4.0) - 2.0 ** (old_gain / 4.0));
+        real mean = dc_window_sum[k] / dc_window_count;
+        real limit = 0.05 * (jump < 0 ? -jump : jump) + 64.0;
+        $display("tb_fe: gain %0d to %0d at sample %0d, component %0d DC step %0.0f, mean after %0.1f",
+                 old_gain, gains[step], landing_index, k, jump, mean);
+        if (dc_window_count != 1024 || mean > limit || mean < -limit)
+          fail($sformatf("component %0d keeps a DC of %0.1f over %0d samples after a gain step of %0.0f",
+                         k, mean, dc_window_count, jump));
+      end
+      old_gain = gains[step];
+    end
+    dc_window_from = -1;
+    dc_window_to = -1;
+  endtask
+
   // Soft reset in mid-symbol: the open symbol has no record, the loops keep going
   task automatic test_srst();
     fe_config_t c = default_cfg();
@@ -1140,6 +1211,7 @@ module tb_fe;
       "manual": test_manual();
       "iq": test_iq();
       "dc": test_dc();
+      "dc_gain_step": test_dc_gain_step();
       "srst": test_srst();
       "reset": test_reset();
       "skip_phase": test_skip_phase();
