@@ -19,8 +19,9 @@ antennas of a sample in consecutive cycles through the same datapath, so one
 set of multipliers serves both antennas. ``snp_fe_sym`` accumulates the
 symbol peak and power, reports the symbol record and makes the AGC decision.
 
-The path uses 13 ``snp_mul`` instances: four for the IQ correction, four for
-the derotation, three for the IQ error and two 8-bit squarers for the power.
+The path uses 14 ``snp_mul`` instances: four for the IQ correction, four for
+the derotation, three for the IQ error, two 8-bit squarers for the power and
+one 32 x 16 multiplier that scales the DC estimates when a gain step lands.
 Every stage holds at most one adder of 34 bits or a compare and a mux.
 
 Timing
@@ -213,6 +214,22 @@ sample at or after the landing sample. A change whose drive point falls on
 a sample that is not taken stays armed and is driven at the next drive
 point that is taken, so it lands on a later symbol start.
 
+When a change lands, the four DC estimates are scaled by the gain step as
+:doc:`microarch` gives. One shared ``snp_mul`` forms the four products in the
+cycles after the landing sample has updated the estimates, and the last one
+is written before the next sample reads them, at the 8-cycle minimum
+spacing. Without the scaling, a step of ``d`` gain steps leaves a DC error
+of ``(2^(d/4) - 1)`` times the DC offset, which decays over about ``2^k``
+samples and falls on subcarrier 0 of the grid, a data subcarrier in NR.
+
+DC removal also takes part of the signal's own subcarrier 0, which it treats
+as DC. With ``DC_SHIFT = k`` the estimate averages that subcarrier over about
+``2^k`` samples, so subcarrier 0 keeps a signal-to-interference ratio of
+about ``2^(k+1) / 552``, or 14.7 dB at ``k = 13`` and 20.7 dB at ``k = 15``.
+A larger ``k`` raises it, but the estimate then needs about ``3 * 2^k``
+samples to settle after reset, and you can shorten that by starting with a
+small ``k`` and committing the larger one at a later boundary.
+
 The new gain of an automatic decision is ``clamp(g + e, MIN, MAX)`` with
 ``MIN`` applied first. When ``MIN`` is above ``MAX`` a sum below ``MIN`` gives
 ``MIN`` and any other sum gives ``MAX``.
@@ -306,6 +323,11 @@ otherwise (``a_nco_hold``).
      - Manual gain changes at random times.
    * - ``fe_iq``, ``fe_dc``
      - Convergence.
+   * - ``fe_dc_gain_step``
+     - DC offsets ahead of the gain with ``DC_SHIFT`` 13 and five manual
+       gain steps of -7 to +9 steps. Over the 1,024 samples after each
+       landing the mean of every tap component stays within 5 % of the
+       step of the DC at the ADC plus 64 (4 ADC LSB).
    * - ``fe_srst``, ``fe_reset``
      - Soft reset in mid-symbol, hardware reset in mid-traffic with a sample
        in the first cycle after it.
@@ -324,3 +346,51 @@ otherwise (``a_nco_hold``).
        on symbol starts and the gain tags of the records are checked
        against the testbench's transceiver model, and the buffer words
        against the model.
+
+Error counts at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scene ``drx_fe_loops.json`` runs every front-end loop through DRX sleeps
+(see :doc:`verification`). ``top_drx_fe_loops_16qam`` and
+``top_drx_fe_loops_64qam`` run it with 16QAM jobs at 25 dB and 64QAM jobs at
+30 dB, and their limits come from the expected number of wrong LLR signs.
+
+The scene has one layer over two antennas on an identity channel, so the
+SNR after combining is twice the SNR per antenna. A max-log LLR has the sign
+of the nearest constellation point, and the bit error rate of Gray-mapped
+square QAM at that SNR in Gaussian noise is below ``1e-22`` for both cases.
+Subcarrier 0 adds the interference that DC removal leaves there (about
+``552 / 2^14``, or -14.7 dB at ``DC_SHIFT`` 13), and 1/300 of the data bits
+fall on it. The SSB job of slot 0 is received within one DC time constant of
+reset, and its 4 PBCH bits on subcarrier 0 are counted as lost half the
+time. The limit is the 99.9 % point of a Poisson count with that mean.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Bits
+     - Subcarrier 0 SINR
+     - Expected errors
+     - Limit
+     - Seen
+   * - ``top_drx_fe_loops_16qam``
+     - 44,928
+     - 14.5 dB
+     - 3.0
+     - 10 (223 ppm)
+     - 5
+   * - ``top_drx_fe_loops_64qam``
+     - 66,528
+     - 14.7 dB
+     - 17.4
+     - 32 (482 ppm)
+     - 17
+
+The AGC step of ``agc_step_data.json`` (64QAM at 30 dB, the gain lowered by
+4 steps on symbol 2 of a job with DMRS in symbol 0) is checked against the
+same slot without the step, which is the same case without its ``AGC_CFG``
+write. Both give no wrong LLR sign in 23,400 (``top_agc_step_64qam`` and
+``top_agc_step_64qam_flat``), and with equalized symbols both must stay
+below -32.4 dB EVM (``top_agc_step_64qam_evm`` and
+``top_agc_step_64qam_evm_flat``), where they measure -32.66 and -32.67 dB.
