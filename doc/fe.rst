@@ -16,13 +16,82 @@ The unit has three parts. ``snp_fe`` captures the sample, runs the per-sample
 control (symbol timing, NCO phase, gain changes) and latches the
 configuration for the sample. ``snp_fe_path`` is a pipeline that takes the two
 antennas of a sample in consecutive cycles through the same datapath, so one
-set of multipliers serves both antennas. ``snp_fe_sym`` accumulates the
-symbol peak and power, reports the symbol record and makes the AGC decision.
+set of multipliers serves both antennas. It holds the search tap, the
+derotation, the power and the buffer write, and contains ``snp_fe_dc`` (DC
+removal and the scaling of the estimates at a gain step, stages 2 to 4) and
+``snp_fe_iq`` (IQ correction, the IQ error and the coefficient loop, stages 4
+to 12). ``snp_fe_sym`` accumulates the symbol peak and power, reports the
+symbol record and makes the AGC decision.
 
 The path uses 14 ``snp_mul`` instances: four for the IQ correction, four for
 the derotation, three for the IQ error, two 8-bit squarers for the power and
 one 32 x 16 multiplier that scales the DC estimates when a gain step lands.
 Every stage holds at most one adder of 34 bits or a compare and a mux.
+
+Clocks and resets
+-----------------
+
+snp_seq opens the unit clock for a sample, and ``fe_idle`` goes high once
+the last sample has left the path and no record, AGC decision or DC scaling
+is on its way. Samples come every 10 cycles and the path is about 16
+cycles long, so the unit clock runs through a burst of samples and stops in
+the gaps. Inside the unit, each stage group of the path loads through its
+own ``snp_clk_gate``, opened by the valid of the stage that writes it, and
+each group of multipliers is clocked by a gate that covers both of its
+stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Group
+     - Contents
+     - Gate enable
+   * - ``capture``, ``s2`` (``snp_fe``)
+     - Sample, its configuration and tags
+     - ``seq_smp_valid``, sample issue
+   * - ``phase``
+     - NCO phase and table index
+     - ``seq_smp_valid`` or sample issue
+   * - ``close``
+     - Gain tag and AGC fields of a closing symbol
+     - Last sample of a measured symbol
+   * - ``power``, ``record`` (``snp_fe_sym``)
+     - Power sum of the symbol, closing peaks and power
+     - Measured sample, symbol close
+   * - ``s2`` to ``s4`` (``snp_fe_dc``)
+     - Sample, DC estimate read, error, corrected sample
+     - Sample issue, ``fe_valid_s2``, ``fe_valid_s3``
+   * - ``acc_i0``, ``acc_q0``, ``acc_i1``, ``acc_q1``
+     - DC estimates, one per component and antenna
+     - Update of that antenna, scaled write of that estimate
+   * - ``scale_mul``
+     - Scaling multiplier
+     - Scaling in issue or in its second stage
+   * - ``s4`` to ``s8``, ``s11``, ``s12`` (``snp_fe_iq``)
+     - Coefficient read, corrected sample, IQ error, new coefficient
+     - Valid of the stage before
+   * - ``corr_mul``, ``err_mul``
+     - Correction and IQ error multipliers
+     - ``fe_valid_s4`` or ``fe_valid_s5``, ``fe_valid_s8`` or ``fe_valid_s9``
+   * - ``w0``, ``w1``, ``n0``, ``n1``
+     - IQ coefficients in use and next, per antenna
+     - Read of that antenna's sample, update or clear of that antenna
+   * - ``pss_hold``, ``pss_data``, ``buf_hold``, ``buf_data``
+     - Search tap and buffer word, per antenna half
+     - Stage valid and antenna
+   * - ``rot_mul``, ``s11``, ``s12``, ``meas``
+     - Derotation and power products, derotated sample, measurement
+     - ``fe_valid_s8`` or ``fe_valid_s9``, valid of the stage before
+
+The loop state (DC estimates, IQ coefficients, NCO phase, gain word, pending
+changes and the symbol accumulators) and every valid bit are reset. Stage
+data, antenna and tag bits, the per-sample configuration, the tap and buffer
+words and the measurement words are written before they are read and have
+no reset. The gates of the DC estimates, the IQ coefficients, the NCO phase
+and the power sum also open while ``rst_n`` is low, so that their
+asynchronous reset is applied even when the reset has no falling edge in
+simulation.
 
 Timing
 ------

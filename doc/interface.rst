@@ -947,7 +947,8 @@ zero.
      - ``FE_CFG``
      - RW, shadow
      - 3:0 ``DC_SHIFT`` (0 disables DC removal), 8:4 ``IQ_STEP``, 9
-       ``IQ_ENABLE``, 10 ``IQ_FREEZE``.
+       ``IQ_ENABLE``, 10 ``IQ_FREEZE``. The DC estimate follows every gain
+       step that lands (see :doc:`microarch`).
    * - 0x068
      - ``AGC_CFG``
      - RW, shadow

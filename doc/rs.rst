@@ -240,6 +240,17 @@ cycle ``t`` and each step registered at the end of its cycle.
    * - ``t + 17``
      - First RE into the output register
 
+Clocks
+------
+
+snp_seq opens the unit clock for a start from snp_chest or snp_eq and keeps
+it open while ``rs_idle`` is low, so the unit runs for one symbol of work at
+a time. Inside each channel the scan pattern (mask, span, first and last
+positions, base) loads through its own ``snp_clk_gate`` at the start, and
+the next-RE table, which is derived from the mask, through another in the
+cycle after. Both are written before they are read and have no reset. The
+Gold generator's registers load on the unit clock with load enables.
+
 Resets
 ------
 

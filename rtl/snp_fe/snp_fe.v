@@ -44,7 +44,6 @@ module snp_fe (
 
   localparam integer LEN_W = 10;
   localparam [31:0] PHASE_HALF_STEP = 32'h0020_0000;
-  localparam [2:0] TAG_NONE = 3'd0;
 
   // Capture the sample
   reg fe_issue_s1;
@@ -71,14 +70,50 @@ module snp_fe (
     end
   end
 
-  always @(posedge clk) begin
-    if (seq_smp_valid) begin
-      fe_adc_s1   <= seq_smp_data;
-      fe_addr_s1  <= seq_smp_index[SNP_BUF_ADDR_W-1:0];
-      fe_start_s1 <= seq_smp_sym_start;
-      fe_sym_s1   <= seq_smp_sym;
-      fe_len_s1   <= seq_smp_sym_len;
-    end
+  // Group clocks: the sample and its configuration, the stage-2 copy, the
+  // NCO phase and the closing tags of a symbol
+  wire fe_phase_load = fe_issue_s1 || seq_smp_valid || !rst_n;
+  wire fe_close_load;
+  wire fe_capture_clk;
+  wire fe_s2_clk;
+  wire fe_phase_clk;
+  wire fe_close_clk;
+
+  snp_clk_gate u_gate_capture (
+      .clk    (clk),
+      .en     (seq_smp_valid),
+      .test_en(1'b0),
+      .gclk   (fe_capture_clk)
+  );
+
+  snp_clk_gate u_gate_s2 (
+      .clk    (clk),
+      .en     (fe_issue_s1),
+      .test_en(1'b0),
+      .gclk   (fe_s2_clk)
+  );
+
+  // The phase gate also opens in reset, so that its reset needs no edge of its own
+  snp_clk_gate u_gate_phase (
+      .clk    (clk),
+      .en     (fe_phase_load),
+      .test_en(1'b0),
+      .gclk   (fe_phase_clk)
+  );
+
+  snp_clk_gate u_gate_close (
+      .clk    (clk),
+      .en     (fe_close_load),
+      .test_en(1'b0),
+      .gclk   (fe_close_clk)
+  );
+
+  always @(posedge fe_capture_clk) begin
+    fe_adc_s1   <= seq_smp_data;
+    fe_addr_s1  <= seq_smp_index[SNP_BUF_ADDR_W-1:0];
+    fe_start_s1 <= seq_smp_sym_start;
+    fe_sym_s1   <= seq_smp_sym;
+    fe_len_s1   <= seq_smp_sym_len;
   end
 
   // Take the configuration before a commit in this cycle, which applies from the next sample on
@@ -94,32 +129,18 @@ module snp_fe (
   reg [SNP_GAIN_W-1:0] fe_agc_max_s1;
   reg [7:0] fe_agc_latency_s1;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fe_dc_shift_s1    <= 4'd0;
-      fe_iq_step_s1     <= 5'd0;
-      fe_iq_enable_s1   <= 1'b0;
-      fe_iq_freeze_s1   <= 1'b0;
-      fe_agc_enable_s1  <= 1'b0;
-      fe_agc_manual_s1  <= {SNP_GAIN_W{1'b0}};
-      fe_agc_target_s1  <= 6'd0;
-      fe_agc_hyst_s1    <= 4'd0;
-      fe_agc_min_s1     <= {SNP_GAIN_W{1'b0}};
-      fe_agc_max_s1     <= {SNP_GAIN_W{1'b0}};
-      fe_agc_latency_s1 <= 8'd0;
-    end else if (seq_smp_valid) begin
-      fe_dc_shift_s1    <= cfg_dc_shift;
-      fe_iq_step_s1     <= cfg_iq_step;
-      fe_iq_enable_s1   <= cfg_iq_enable;
-      fe_iq_freeze_s1   <= cfg_iq_freeze;
-      fe_agc_enable_s1  <= cfg_agc_enable;
-      fe_agc_manual_s1  <= cfg_agc_manual;
-      fe_agc_target_s1  <= cfg_agc_target;
-      fe_agc_hyst_s1    <= cfg_agc_hyst;
-      fe_agc_min_s1     <= cfg_agc_min;
-      fe_agc_max_s1     <= cfg_agc_max;
-      fe_agc_latency_s1 <= cfg_agc_latency;
-    end
+  always @(posedge fe_capture_clk) begin
+    fe_dc_shift_s1    <= cfg_dc_shift;
+    fe_iq_step_s1     <= cfg_iq_step;
+    fe_iq_enable_s1   <= cfg_iq_enable;
+    fe_iq_freeze_s1   <= cfg_iq_freeze;
+    fe_agc_enable_s1  <= cfg_agc_enable;
+    fe_agc_manual_s1  <= cfg_agc_manual;
+    fe_agc_target_s1  <= cfg_agc_target;
+    fe_agc_hyst_s1    <= cfg_agc_hyst;
+    fe_agc_min_s1     <= cfg_agc_min;
+    fe_agc_max_s1     <= cfg_agc_max;
+    fe_agc_latency_s1 <= cfg_agc_latency;
   end
 
   // Symbol timing, which also counts the samples snp_fe did not take
@@ -211,36 +232,25 @@ module snp_fe (
   reg [SNP_GAIN_W-1:0] fe_close_agc_min;
   reg [SNP_GAIN_W-1:0] fe_close_agc_max;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fe_open_sym         <= {SNP_SYM_W{1'b0}};
-      fe_open_gain        <= {SNP_GAIN_W{1'b0}};
-      fe_close_sym        <= {SNP_SYM_W{1'b0}};
-      fe_close_gain       <= {SNP_GAIN_W{1'b0}};
-      fe_close_taint      <= 1'b0;
-      fe_close_agc_enable <= 1'b0;
-      fe_close_agc_manual <= {SNP_GAIN_W{1'b0}};
-      fe_close_agc_target <= 6'd0;
-      fe_close_agc_hyst   <= 4'd0;
-      fe_close_agc_min    <= {SNP_GAIN_W{1'b0}};
-      fe_close_agc_max    <= {SNP_GAIN_W{1'b0}};
-    end else if (fe_issue_s1) begin
-      if (fe_start) begin
-        fe_open_sym  <= fe_sym_s1;
-        fe_open_gain <= fe_gain_now;
-      end
-      if (fe_last_now) begin
-        fe_close_sym        <= fe_start ? fe_sym_s1 : fe_open_sym;
-        fe_close_gain       <= fe_start ? fe_gain_now : fe_open_gain;
-        fe_close_taint      <= fe_waiting;
-        fe_close_agc_enable <= fe_agc_enable_s1;
-        fe_close_agc_manual <= fe_agc_manual_s1;
-        fe_close_agc_target <= fe_agc_target_s1;
-        fe_close_agc_hyst   <= fe_agc_hyst_s1;
-        fe_close_agc_min    <= fe_agc_min_s1;
-        fe_close_agc_max    <= fe_agc_max_s1;
-      end
+  always @(posedge clk) begin
+    if (fe_issue_s1 && fe_start) begin
+      fe_open_sym  <= fe_sym_s1;
+      fe_open_gain <= fe_gain_now;
     end
+  end
+
+  assign fe_close_load = fe_issue_s1 && fe_last_now;
+
+  always @(posedge fe_close_clk) begin
+    fe_close_sym        <= fe_start ? fe_sym_s1 : fe_open_sym;
+    fe_close_gain       <= fe_start ? fe_gain_now : fe_open_gain;
+    fe_close_taint      <= fe_waiting;
+    fe_close_agc_enable <= fe_agc_enable_s1;
+    fe_close_agc_manual <= fe_agc_manual_s1;
+    fe_close_agc_target <= fe_agc_target_s1;
+    fe_close_agc_hyst   <= fe_agc_hyst_s1;
+    fe_close_agc_min    <= fe_agc_min_s1;
+    fe_close_agc_max    <= fe_agc_max_s1;
   end
 
   // Add the increments of the samples not taken with the sample, then take
@@ -250,14 +260,12 @@ module snp_fe (
   wire [SNP_PHASE_W-1:0] fe_phase_round = fe_phase + PHASE_HALF_STEP;
   wire [SNP_PHASE_W-1:0] fe_phase_step = fe_issue_s1 ? cfg_nco_inc : seq_smp_skip_phase;
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge fe_phase_clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_phase        <= {SNP_PHASE_W{1'b0}};
       fe_nco_index_s2 <= 10'd0;
     end else begin
-      if (fe_issue_s1 || seq_smp_valid) begin
-        fe_phase <= fe_phase + fe_phase_step;
-      end
+      fe_phase <= fe_phase + fe_phase_step;
       if (fe_issue_s1) begin
         fe_nco_index_s2 <= fe_phase_round[31:22];
       end
@@ -274,26 +282,15 @@ module snp_fe (
   reg                      fe_land_s2;
   reg [      SNP_GAIN_W:0] fe_land_step_s2;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fe_dc_shift_s2  <= 4'd0;
-      fe_iq_step_s2   <= 5'd0;
-      fe_iq_enable_s2 <= 1'b0;
-      fe_iq_freeze_s2 <= 1'b0;
-      fe_tag_s2       <= TAG_NONE;
-      fe_addr_s2      <= {SNP_BUF_ADDR_W{1'b0}};
-      fe_land_s2      <= 1'b0;
-      fe_land_step_s2 <= {(SNP_GAIN_W + 1) {1'b0}};
-    end else if (fe_issue_s1) begin
-      fe_dc_shift_s2  <= fe_dc_shift_s1;
-      fe_iq_step_s2   <= fe_iq_step_s1;
-      fe_iq_enable_s2 <= fe_iq_enable_s1;
-      fe_iq_freeze_s2 <= fe_iq_freeze_s1;
-      fe_tag_s2       <= {fe_last_now, fe_measure_now, fe_start && fe_measure_now};
-      fe_addr_s2      <= fe_addr_s1;
-      fe_land_s2      <= fe_land;
-      fe_land_step_s2 <= {1'b0, fe_gain} - {1'b0, fe_adc_gain};
-    end
+  always @(posedge fe_s2_clk) begin
+    fe_dc_shift_s2  <= fe_dc_shift_s1;
+    fe_iq_step_s2   <= fe_iq_step_s1;
+    fe_iq_enable_s2 <= fe_iq_enable_s1;
+    fe_iq_freeze_s2 <= fe_iq_freeze_s1;
+    fe_tag_s2       <= {fe_last_now, fe_measure_now, fe_start && fe_measure_now};
+    fe_addr_s2      <= fe_addr_s1;
+    fe_land_s2      <= fe_land;
+    fe_land_step_s2 <= {1'b0, fe_gain} - {1'b0, fe_adc_gain};
   end
 
   // Oscillator table

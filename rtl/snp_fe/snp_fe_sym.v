@@ -98,16 +98,42 @@ module snp_fe_sym (
   wire fe_close = fe_measure && fe_meas_ant_s13 && fe_meas_tag_s13[TAG_LAST] &&
       (fe_open || fe_meas_tag_s13[TAG_FIRST]);
 
+  // Load the power sum and the record through their own gates. The sum's
+  // gate also opens in reset, so that its reset needs no edge of its own.
+  wire fe_power_load = fe_measure || !rst_n;
+  wire fe_power_clk;
+  wire fe_record_clk;
+
+  snp_clk_gate u_gate_power (
+      .clk    (clk),
+      .en     (fe_power_load),
+      .test_en(1'b0),
+      .gclk   (fe_power_clk)
+  );
+
+  snp_clk_gate u_gate_record (
+      .clk    (clk),
+      .en     (fe_close),
+      .test_en(1'b0),
+      .gclk   (fe_record_clk)
+  );
+
+  always @(posedge fe_power_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_power <= {POWER_W{1'b0}};
+    end else begin
+      fe_power <= fe_power_sum;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_open  <= 1'b0;
       fe_peak0 <= {PEAK_W{1'b0}};
       fe_peak1 <= {PEAK_W{1'b0}};
-      fe_power <= {POWER_W{1'b0}};
     end else if (seq_srst) begin
       fe_open <= 1'b0;
     end else if (fe_measure) begin
-      fe_power <= fe_power_sum;
       if (fe_meas_ant_s13) begin
         fe_peak1 <= fe_peak_new;
       end else begin
@@ -130,17 +156,15 @@ module snp_fe_sym (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_close_c1 <= 1'b0;
-      fe_peak0_c1 <= {PEAK_W{1'b0}};
-      fe_peak1_c1 <= {PEAK_W{1'b0}};
-      fe_power_c1 <= {POWER_W{1'b0}};
     end else begin
       fe_close_c1 <= fe_close;
-      if (fe_close) begin
-        fe_peak0_c1 <= fe_peak0;
-        fe_peak1_c1 <= fe_peak_new;
-        fe_power_c1 <= fe_power_sum;
-      end
     end
+  end
+
+  always @(posedge fe_record_clk) begin
+    fe_peak0_c1 <= fe_peak0;
+    fe_peak1_c1 <= fe_peak_new;
+    fe_power_c1 <= fe_power_sum;
   end
 
   // Report the symbol record and level

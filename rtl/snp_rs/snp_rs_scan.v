@@ -65,26 +65,43 @@ module snp_rs_scan (
   assign rs_scan_base_in = {1'b0, rs_scan_rb_first_in, 3'd0} + {2'd0, rs_scan_rb_first_in, 2'd0} +
       {5'd0, rs_scan_offset_in};
 
+  // Load the pattern at the start and its next-RE table in the cycle after,
+  // each through its own gate
+  reg  rs_scan_table_load;
+  wire rs_scan_pattern_clk;
+  wire rs_scan_table_clk;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rs_scan_mask        <= 12'd0;
-      rs_scan_kprime_mask <= 12'd0;
-      rs_scan_span        <= 5'd0;
-      rs_scan_gap         <= 1'b0;
-      rs_scan_none        <= 1'b1;
-      rs_scan_first       <= 4'd0;
-      rs_scan_last_pos    <= 4'd0;
-      rs_scan_base_first  <= 9'd0;
-    end else if (rs_scan_start) begin
-      rs_scan_mask        <= rs_scan_mask_in;
-      rs_scan_kprime_mask <= rs_scan_kprime_in;
-      rs_scan_span        <= rs_scan_rb_span_in;
-      rs_scan_gap         <= rs_scan_gap_in;
-      rs_scan_none        <= rs_scan_none_in || rs_scan_mask_in == 12'd0;
-      rs_scan_first       <= rs_scan_first_in;
-      rs_scan_last_pos    <= rs_scan_last_in;
-      rs_scan_base_first  <= rs_scan_base_in;
+      rs_scan_table_load <= 1'b0;
+    end else begin
+      rs_scan_table_load <= rs_scan_start;
     end
+  end
+
+  snp_clk_gate u_gate_pattern (
+      .clk    (clk),
+      .en     (rs_scan_start),
+      .test_en(1'b0),
+      .gclk   (rs_scan_pattern_clk)
+  );
+
+  snp_clk_gate u_gate_table (
+      .clk    (clk),
+      .en     (rs_scan_table_load),
+      .test_en(1'b0),
+      .gclk   (rs_scan_table_clk)
+  );
+
+  always @(posedge rs_scan_pattern_clk) begin
+    rs_scan_mask        <= rs_scan_mask_in;
+    rs_scan_kprime_mask <= rs_scan_kprime_in;
+    rs_scan_span        <= rs_scan_rb_span_in;
+    rs_scan_gap         <= rs_scan_gap_in;
+    rs_scan_none        <= rs_scan_none_in || rs_scan_mask_in == 12'd0;
+    rs_scan_first       <= rs_scan_first_in;
+    rs_scan_last_pos    <= rs_scan_last_in;
+    rs_scan_base_first  <= rs_scan_base_in;
   end
 
   // Next RE in the same RB, from each position
@@ -93,21 +110,14 @@ module snp_rs_scan (
   integer                 from;
   integer                 above;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rs_scan_next_has <= {POSITIONS{1'b0}};
-      for (from = 0; from < POSITIONS; from = from + 1) begin
-        rs_scan_next_pos[from] <= 4'd0;
-      end
-    end else begin
-      for (from = 0; from < POSITIONS; from = from + 1) begin
-        rs_scan_next_has[from] <= 1'b0;
-        rs_scan_next_pos[from] <= 4'd0;
-        for (above = POSITIONS - 1; above > from; above = above - 1) begin
-          if (rs_scan_mask[above]) begin
-            rs_scan_next_has[from] <= 1'b1;
-            rs_scan_next_pos[from] <= above[3:0];
-          end
+  always @(posedge rs_scan_table_clk) begin
+    for (from = 0; from < POSITIONS; from = from + 1) begin
+      rs_scan_next_has[from] <= 1'b0;
+      rs_scan_next_pos[from] <= 4'd0;
+      for (above = POSITIONS - 1; above > from; above = above - 1) begin
+        if (rs_scan_mask[above]) begin
+          rs_scan_next_has[from] <= 1'b1;
+          rs_scan_next_pos[from] <= above[3:0];
         end
       end
     end
