@@ -16,12 +16,82 @@ The unit has three parts. ``snp_fe`` captures the sample, runs the per-sample
 control (symbol timing, NCO phase, gain changes) and latches the
 configuration for the sample. ``snp_fe_path`` is a pipeline that takes the two
 antennas of a sample in consecutive cycles through the same datapath, so one
-set of multipliers serves both antennas. ``snp_fe_sym`` accumulates the
-symbol peak and power, reports the symbol record and makes the AGC decision.
+set of multipliers serves both antennas. It holds the search tap, the
+derotation, the power and the buffer write, and contains ``snp_fe_dc`` (DC
+removal and the scaling of the estimates at a gain step, stages 2 to 4) and
+``snp_fe_iq`` (IQ correction, the IQ error and the coefficient loop, stages 4
+to 12). ``snp_fe_sym`` accumulates the symbol peak and power, reports the
+symbol record and makes the AGC decision.
 
-The path uses 13 ``snp_mul`` instances: four for the IQ correction, four for
-the derotation, three for the IQ error and two 8-bit squarers for the power.
+The path uses 14 ``snp_mul`` instances: four for the IQ correction, four for
+the derotation, three for the IQ error, two 8-bit squarers for the power and
+one 32 x 16 multiplier that scales the DC estimates when a gain step lands.
 Every stage holds at most one adder of 34 bits or a compare and a mux.
+
+Clocks and resets
+-----------------
+
+snp_seq opens the unit clock for a sample, and ``fe_idle`` goes high once
+the last sample has left the path and no record, AGC decision or DC scaling
+is on its way. Samples come every 10 cycles and the path is about 16
+cycles long, so the unit clock runs through a burst of samples and stops in
+the gaps. Inside the unit, each stage group of the path loads through its
+own ``snp_clk_gate``, opened by the valid of the stage that writes it, and
+each group of multipliers is clocked by a gate that covers both of its
+stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Group
+     - Contents
+     - Gate enable
+   * - ``capture``, ``s2`` (``snp_fe``)
+     - Sample, its configuration and tags
+     - ``seq_smp_valid``, sample issue
+   * - ``phase``
+     - NCO phase and table index
+     - ``seq_smp_valid`` or sample issue
+   * - ``close``
+     - Gain tag and AGC fields of a closing symbol
+     - Last sample of a measured symbol
+   * - ``power``, ``record`` (``snp_fe_sym``)
+     - Power sum of the symbol, closing peaks and power
+     - Measured sample, symbol close
+   * - ``s2`` to ``s4`` (``snp_fe_dc``)
+     - Sample, DC estimate read, error, corrected sample
+     - Sample issue, ``fe_valid_s2``, ``fe_valid_s3``
+   * - ``acc_i0``, ``acc_q0``, ``acc_i1``, ``acc_q1``
+     - DC estimates, one per component and antenna
+     - Update of that antenna, scaled write of that estimate
+   * - ``scale_mul``
+     - Scaling multiplier
+     - Scaling in issue or in its second stage
+   * - ``s4`` to ``s8``, ``s11``, ``s12`` (``snp_fe_iq``)
+     - Coefficient read, corrected sample, IQ error, new coefficient
+     - Valid of the stage before
+   * - ``corr_mul``, ``err_mul``
+     - Correction and IQ error multipliers
+     - ``fe_valid_s4`` or ``fe_valid_s5``, ``fe_valid_s8`` or ``fe_valid_s9``
+   * - ``w0``, ``w1``, ``n0``, ``n1``
+     - IQ coefficients in use and next, per antenna
+     - Read of that antenna's sample, update or clear of that antenna
+   * - ``pss_hold``, ``pss_data``, ``buf_hold``, ``buf_data``
+     - Search tap and buffer word, per antenna half
+     - Stage valid and antenna
+   * - ``rot_mul``, ``s11``, ``s12``, ``meas``
+     - Derotation and power products, derotated sample, measurement
+     - ``fe_valid_s8`` or ``fe_valid_s9``, valid of the stage before
+
+The loop state (DC estimates, IQ coefficients, NCO phase, gain word, pending
+changes and the symbol accumulators) and every valid bit are reset. Stage
+data, antenna and tag bits, the per-sample configuration, the tap and buffer
+words and the measurement words are written before they are read and have
+no reset. The gates of the DC estimates, the IQ coefficients, the NCO phase
+and the power sum also open while ``rst_n`` is low, so that their
+asynchronous reset is applied even when the reset has no falling edge in
+simulation.
 
 Timing
 ------
@@ -213,6 +283,22 @@ sample at or after the landing sample. A change whose drive point falls on
 a sample that is not taken stays armed and is driven at the next drive
 point that is taken, so it lands on a later symbol start.
 
+When a change lands, the four DC estimates are scaled by the gain step as
+:doc:`microarch` gives. One shared ``snp_mul`` forms the four products in the
+cycles after the landing sample has updated the estimates, and the last one
+is written before the next sample reads them, at the 8-cycle minimum
+spacing. Without the scaling, a step of ``d`` gain steps leaves a DC error
+of ``(2^(d/4) - 1)`` times the DC offset, which decays over about ``2^k``
+samples and falls on subcarrier 0 of the grid, a data subcarrier in NR.
+
+DC removal also takes part of the signal's own subcarrier 0, which it treats
+as DC. With ``DC_SHIFT = k`` the estimate averages that subcarrier over about
+``2^k`` samples, so subcarrier 0 keeps a signal-to-interference ratio of
+about ``2^(k+1) / 552``, or 14.7 dB at ``k = 13`` and 20.7 dB at ``k = 15``.
+A larger ``k`` raises it, but the estimate then needs about ``3 * 2^k``
+samples to settle after reset, and you can shorten that by starting with a
+small ``k`` and committing the larger one at a later boundary.
+
 The new gain of an automatic decision is ``clamp(g + e, MIN, MAX)`` with
 ``MIN`` applied first. When ``MIN`` is above ``MAX`` a sum below ``MIN`` gives
 ``MIN`` and any other sum gives ``MAX``.
@@ -306,6 +392,11 @@ otherwise (``a_nco_hold``).
      - Manual gain changes at random times.
    * - ``fe_iq``, ``fe_dc``
      - Convergence.
+   * - ``fe_dc_gain_step``
+     - DC offsets ahead of the gain with ``DC_SHIFT`` 13 and five manual
+       gain steps of -7 to +9 steps. Over the 1,024 samples after each
+       landing the mean of every tap component stays within 5 % of the
+       step of the DC at the ADC plus 64 (4 ADC LSB).
    * - ``fe_srst``, ``fe_reset``
      - Soft reset in mid-symbol, hardware reset in mid-traffic with a sample
        in the first cycle after it.
@@ -324,3 +415,51 @@ otherwise (``a_nco_hold``).
        on symbol starts and the gain tags of the records are checked
        against the testbench's transceiver model, and the buffer words
        against the model.
+
+Error counts at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scene ``drx_fe_loops.json`` runs every front-end loop through DRX sleeps
+(see :doc:`verification`). ``top_drx_fe_loops_16qam`` and
+``top_drx_fe_loops_64qam`` run it with 16QAM jobs at 25 dB and 64QAM jobs at
+30 dB, and their limits come from the expected number of wrong LLR signs.
+
+The scene has one layer over two antennas on an identity channel, so the
+SNR after combining is twice the SNR per antenna. A max-log LLR has the sign
+of the nearest constellation point, and the bit error rate of Gray-mapped
+square QAM at that SNR in Gaussian noise is below ``1e-22`` for both cases.
+Subcarrier 0 adds the interference that DC removal leaves there (about
+``552 / 2^14``, or -14.7 dB at ``DC_SHIFT`` 13), and 1/300 of the data bits
+fall on it. The SSB job of slot 0 is received within one DC time constant of
+reset, and its 4 PBCH bits on subcarrier 0 are counted as lost half the
+time. The limit is the 99.9 % point of a Poisson count with that mean.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Bits
+     - Subcarrier 0 SINR
+     - Expected errors
+     - Limit
+     - Seen
+   * - ``top_drx_fe_loops_16qam``
+     - 44,928
+     - 14.5 dB
+     - 3.0
+     - 10 (223 ppm)
+     - 5
+   * - ``top_drx_fe_loops_64qam``
+     - 66,528
+     - 14.7 dB
+     - 17.4
+     - 32 (482 ppm)
+     - 17
+
+The AGC step of ``agc_step_data.json`` (64QAM at 30 dB, the gain lowered by
+4 steps on symbol 2 of a job with DMRS in symbol 0) is checked against the
+same slot without the step, which is the same case without its ``AGC_CFG``
+write. Both give no wrong LLR sign in 23,400 (``top_agc_step_64qam`` and
+``top_agc_step_64qam_flat``), and with equalized symbols both must stay
+below -32.4 dB EVM (``top_agc_step_64qam_evm`` and
+``top_agc_step_64qam_evm_flat``), where they measure -32.66 and -32.67 dB.
