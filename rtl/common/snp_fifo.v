@@ -25,7 +25,8 @@ module snp_fifo #(
   localparam [COUNT_WIDTH-1:0] COUNT_FULL = FULL_COUNT[COUNT_WIDTH-1:0];
   localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
 
-  reg  [        WIDTH-1:0] storage                     [0:DEPTH-1];
+  wire [        WIDTH-1:0] storage                     [0:DEPTH-1];
+  wire [        DEPTH-1:0] word_gate_en;
   reg  [POINTER_WIDTH-1:0] write_pointer;
   reg  [POINTER_WIDTH-1:0] read_pointer;
   reg  [  COUNT_WIDTH-1:0] count_q;
@@ -59,12 +60,32 @@ module snp_fifo #(
     end
   end
 
-  // Store the pushed word
-  always @(posedge clk) begin
-    if (push_accept) begin
-      storage[write_pointer] <= push_data;
+  // Store the pushed word, clocking only the word written
+  genvar word;
+  generate
+    for (word = 0; word < DEPTH; word = word + 1) begin : g_word
+      wire             word_clk;
+      reg  [WIDTH-1:0] word_data;
+
+      assign word_gate_en[word] = push_accept && write_pointer == word;
+
+      snp_clk_gate u_gate_word (
+          .clk    (clk),
+          .en     (word_gate_en[word]),
+          .test_en(1'b0),
+          .gclk   (word_clk)
+      );
+
+      // Keep the write enable, because the proofs pass the clock through the gate
+      always @(posedge word_clk) begin
+        if (word_gate_en[word]) begin
+          word_data <= push_data;
+        end
+      end
+
+      assign storage[word] = word_data;
     end
-  end
+  endgenerate
 
   assign full = count_q == COUNT_FULL;
   assign empty = count_q == {COUNT_WIDTH{1'b0}};

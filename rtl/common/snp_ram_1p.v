@@ -47,6 +47,11 @@ module snp_ram_1p #(
   `include "snp_ram_tiling.vh"
 
   localparam USE_MACRO = MACROS_PRESENT && DEPTH * WIDTH > FLOP_BITS_MAX;
+  localparam USE_WORDS = DEPTH * WIDTH <= FLOP_BITS_MAX;
+
+  // Gate enable of the written word, or of the accessed macro row
+  wire memory_gate_en;
+  wire [DEPTH-1:0] word_gate_en;
 
   // Tile with the shape that best_macro picks, for example two 512x64 macros
   // side by side for 300 x 128 and two 2048x64 macros stacked for 3000 x 40
@@ -62,7 +67,6 @@ module snp_ram_1p #(
       localparam integer PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
       localparam integer PAD_WIDTH = PADDED_WIDTH - WIDTH;
 
-      wire                                   gclk;
       wire [               PADDED_WIDTH-1:0] padded_wmask;
       wire [               PADDED_WIDTH-1:0] padded_wdata;
       wire [               PADDED_WIDTH-1:0] row_rdata    [0:ROWS-1];
@@ -71,13 +75,8 @@ module snp_ram_1p #(
       wire [                 ADDR_WIDTH-1:0] row;
       reg  [                  ROW_WIDTH-1:0] row_s1;
 
-      // Stop the macro clock while asleep, because the macros have no power-down pin
-      snp_clk_gate u_clk_gate (
-          .clk    (clk),
-          .en     (~sleep),
-          .test_en(1'b0),
-          .gclk   (gclk)
-      );
+      assign memory_gate_en = en && !sleep;
+      assign word_gate_en   = {DEPTH{memory_gate_en}};
 
       // Pad to whole macros, padding bits never written
       if (PAD_WIDTH > 0) begin : g_pad
@@ -103,13 +102,24 @@ module snp_ram_1p #(
       genvar row_index;
       genvar column;
       for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_row
+        wire row_access = en && !sleep && row == row_index;
+        wire row_clk;
+
+        // Clock a row of macros only in its access cycles
+        snp_clk_gate u_gate_row (
+            .clk    (clk),
+            .en     (row_access),
+            .test_en(1'b0),
+            .gclk   (row_clk)
+        );
+
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
           snp_ram_1p_macro #(
               .DEPTH(MACRO_DEPTH),
               .WIDTH(MACRO_WIDTH),
               .ADDR_WIDTH(MACRO_ADDR_WIDTH)
           ) u_macro (
-              .clk  (gclk),
+              .clk  (row_clk),
               .en   (en && !sleep && row == row_index),
               .we   (we),
               .addr (macro_addr),
@@ -121,9 +131,79 @@ module snp_ram_1p #(
       end
 
       assign rdata = row_rdata[row_s1][WIDTH-1:0];
+    end else if (USE_WORDS) begin : g_words
+      wire             read_clk;
+      wire             word_open_all;
+      wire [WIDTH-1:0] memory        [0:DEPTH-1];
+      reg  [WIDTH-1:0] array_rdata;
+
+`ifndef SYNTHESIS
+      reg sleep_q;
+
+      always @(posedge clk) begin
+        sleep_q <= sleep;
+      end
+
+      // Open every word on entry to sleep, for the loss of contents below
+      assign word_open_all = sleep && !sleep_q;
+`else
+      assign word_open_all = 1'b0;
+`endif
+
+      assign memory_gate_en = word_gate_en[addr];
+
+      // Clock only the word that is written
+      genvar word;
+      for (word = 0; word < DEPTH; word = word + 1) begin : g_word
+        wire             word_write = en && we && !sleep && addr == word;
+        wire             word_clk;
+        reg  [WIDTH-1:0] word_data;
+
+        assign word_gate_en[word] = word_write || word_open_all;
+
+        snp_clk_gate u_gate_word (
+            .clk    (clk),
+            .en     (word_gate_en[word]),
+            .test_en(1'b0),
+            .gclk   (word_clk)
+        );
+
+        always @(posedge word_clk) begin
+`ifndef SYNTHESIS
+          // Lose the contents on entry to sleep so that no reader can rely on them
+          if (word_open_all) begin
+            word_data <= {WIDTH{1'bx}};
+          end else begin
+            word_data <= (word_data & ~wmask) | (wdata & wmask);
+          end
+`else
+          word_data <= (word_data & ~wmask) | (wdata & wmask);
+`endif
+        end
+
+        assign memory[word] = word_data;
+      end
+
+      // Clock the read data only on a read
+      snp_clk_gate u_gate_read (
+          .clk    (clk),
+          .en     (en && !we && !sleep),
+          .test_en(1'b0),
+          .gclk   (read_clk)
+      );
+
+      always @(posedge read_clk) begin
+        array_rdata <= memory[addr];
+      end
+
+      assign rdata = array_rdata;
     end else begin : g_array
+      // Stand in for the macros in a simulation without their models
       reg [WIDTH-1:0] memory[0:DEPTH-1];
       reg [WIDTH-1:0] array_rdata;
+
+      assign memory_gate_en = !sleep;
+      assign word_gate_en   = {DEPTH{memory_gate_en}};
 
 `ifndef SYNTHESIS
       reg     sleep_q;

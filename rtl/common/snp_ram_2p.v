@@ -43,8 +43,11 @@ module snp_ram_2p #(
   `include "snp_ram_tiling.vh"
 
   localparam USE_MACRO = MACROS_PRESENT && DEPTH * WIDTH > FLOP_BITS_MAX;
+  localparam USE_WORDS = DEPTH * WIDTH <= FLOP_BITS_MAX;
 
+  // Gate enable of the written word, or of the array or macro clock
   wire memory_gate_en;
+  wire [DEPTH-1:0] word_gate_en;
 
   // A read and a write of one address in the same cycle return the old data
   // from the flops and the simulation model. The macros have no collision
@@ -64,7 +67,6 @@ module snp_ram_2p #(
       localparam integer PADDED_WIDTH = COLUMNS * MACRO_WIDTH;
       localparam integer PAD_WIDTH = PADDED_WIDTH - WIDTH;
 
-      wire                                   gclk;
       wire [               PADDED_WIDTH-1:0] padded_mask;
       wire [               PADDED_WIDTH-1:0] padded_data;
       wire [               PADDED_WIDTH-1:0] row_rd_data   [0:ROWS-1];
@@ -76,15 +78,8 @@ module snp_ram_2p #(
       wire [                 ADDR_WIDTH-1:0] rd_row;
       reg  [                  ROW_WIDTH-1:0] rd_row_s1;
 
-      assign memory_gate_en = ~sleep;
-
-      // Stop the macro clock while asleep, because the macros have no power-down pin
-      snp_clk_gate u_clk_gate (
-          .clk    (clk),
-          .en     (memory_gate_en),
-          .test_en(1'b0),
-          .gclk   (gclk)
-      );
+      assign memory_gate_en = (wr_en || rd_en) && !sleep;
+      assign word_gate_en   = {DEPTH{memory_gate_en}};
 
       // Pad to whole macros, padding bits never written
       if (PAD_WIDTH > 0) begin : g_pad
@@ -113,18 +108,30 @@ module snp_ram_2p #(
       genvar row_index;
       genvar column;
       for (row_index = 0; row_index < ROWS; row_index = row_index + 1) begin : g_row
+        wire row_write = wr_en && !sleep && wr_row == row_index;
+        wire row_read = rd_en && !sleep && rd_row == row_index;
+        wire row_clk;
+
+        // Clock a row of macros only in its access cycles
+        snp_clk_gate u_gate_row (
+            .clk    (clk),
+            .en     (row_write || row_read),
+            .test_en(1'b0),
+            .gclk   (row_clk)
+        );
+
         for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
           snp_ram_2p_macro #(
               .DEPTH(MACRO_DEPTH),
               .WIDTH(MACRO_WIDTH),
               .ADDR_WIDTH(MACRO_ADDR_WIDTH)
           ) u_macro (
-              .clk    (gclk),
-              .wr_en  (wr_en && !sleep && wr_row == row_index),
+              .clk    (row_clk),
+              .wr_en  (row_write),
               .wr_addr(macro_wr_addr),
               .wr_mask(padded_mask[column*MACRO_WIDTH+:MACRO_WIDTH]),
               .wr_data(padded_data[column*MACRO_WIDTH+:MACRO_WIDTH]),
-              .rd_en  (rd_en && !sleep && rd_row == row_index),
+              .rd_en  (row_read),
               .rd_addr(macro_rd_addr),
               .rd_data(row_rd_data[row_index][column*MACRO_WIDTH+:MACRO_WIDTH])
           );
@@ -132,52 +139,102 @@ module snp_ram_2p #(
       end
 
       assign rd_data = row_rd_data[rd_row_s1][WIDTH-1:0];
-    end else begin : g_array
-      reg  [WIDTH-1:0] memory        [0:DEPTH-1];
+    end else if (USE_WORDS) begin : g_words
+      wire             read_clk;
+      wire             word_open_all;
+      wire [WIDTH-1:0] memory        [0:DEPTH-1];
       reg  [WIDTH-1:0] array_rd_data;
-      wire             memory_gclk;
 
 `ifndef SYNTHESIS
-      reg     sleep_q;
-      integer word;
+      reg sleep_q;
 
       always @(posedge clk) begin
         sleep_q <= sleep;
       end
 
-      // Open the gate on entry to sleep as well, for the loss of contents below
-      assign memory_gate_en = wr_en && !sleep || sleep && !sleep_q;
+      // Open every word on entry to sleep, for the loss of contents below
+      assign word_open_all = sleep && !sleep_q;
 `else
-      assign memory_gate_en = wr_en && !sleep;
+      assign word_open_all = 1'b0;
 `endif
 
-      // Clock the array only on a write
-      snp_clk_gate u_memory_gate (
+      assign memory_gate_en = word_gate_en[wr_addr];
+
+      // Clock only the word that is written
+      genvar word;
+      for (word = 0; word < DEPTH; word = word + 1) begin : g_word
+        wire             word_write = wr_en && !sleep && wr_addr == word;
+        wire             word_clk;
+        reg  [WIDTH-1:0] word_data;
+
+        assign word_gate_en[word] = word_write || word_open_all;
+
+        snp_clk_gate u_gate_word (
+            .clk    (clk),
+            .en     (word_gate_en[word]),
+            .test_en(1'b0),
+            .gclk   (word_clk)
+        );
+
+        always @(posedge word_clk) begin
+`ifndef SYNTHESIS
+          // Lose the contents on entry to sleep so that no reader can rely on them
+          if (word_open_all) begin
+            word_data <= {WIDTH{1'bx}};
+          end else begin
+            word_data <= (word_data & ~wr_mask) | (wr_data & wr_mask);
+          end
+`else
+          word_data <= (word_data & ~wr_mask) | (wr_data & wr_mask);
+`endif
+        end
+
+        assign memory[word] = word_data;
+      end
+
+      // Clock the read data only on a read
+      snp_clk_gate u_gate_read (
           .clk    (clk),
-          .en     (memory_gate_en),
+          .en     (rd_en && !sleep),
           .test_en(1'b0),
-          .gclk   (memory_gclk)
+          .gclk   (read_clk)
       );
 
-      always @(posedge memory_gclk) begin
+      always @(posedge read_clk) begin
+        array_rd_data <= memory[rd_addr];
+      end
+
+      assign rd_data = array_rd_data;
+    end else begin : g_array
+      // Stand in for the macros in a simulation without their models
+      reg [WIDTH-1:0] memory        [0:DEPTH-1];
+      reg [WIDTH-1:0] array_rd_data;
+
+`ifndef SYNTHESIS
+      reg     sleep_q;
+      integer word;
+`endif
+
+      assign memory_gate_en = !sleep;
+      assign word_gate_en   = {DEPTH{memory_gate_en}};
+
+      always @(posedge clk) begin
         if (wr_en && !sleep) begin
           memory[wr_addr] <= (memory[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
+        end
+        if (rd_en && !sleep) begin
+          array_rd_data <= memory[rd_addr];
         end
 
 `ifndef SYNTHESIS
         // Lose the contents on entry to sleep so that no reader can rely on them
+        sleep_q <= sleep;
         if (sleep && !sleep_q) begin
           for (word = 0; word < DEPTH; word = word + 1) begin
             memory[word] <= {WIDTH{1'bx}};
           end
         end
 `endif
-      end
-
-      always @(posedge clk) begin
-        if (rd_en && !sleep) begin
-          array_rd_data <= memory[rd_addr];
-        end
       end
 
       assign rd_data = array_rd_data;
