@@ -84,7 +84,6 @@ module snp_fft (
   wire [20:0] fft_im            [0:13];
   wire [13:0] fft_inverse;
   wire [ 3:0] fft_rotate_busy;
-  reg         fft_sleep;
 
   snp_fft_sched u_sched (
       .clk         (clk),
@@ -153,7 +152,6 @@ module snp_fft (
       .DELAY           (512),
       .DELAY_ADDR_WIDTH(9),
       .STORE_WIDTH     (16),
-      .USE_RAM         (1),
       .PHASE_BIT       (9),
       .SCALE           (1),
       .ROTATE          (0),
@@ -162,7 +160,6 @@ module snp_fft (
       .clk        (clk),
       .rst_n      (rst_n),
       .srst       (seq_srst),
-      .sleep      (fft_sleep),
       .in_valid   (fft_valid[0]),
       .in_re      (fft_re[0]),
       .in_im      (fft_im[0]),
@@ -177,7 +174,6 @@ module snp_fft (
       .DELAY           (256),
       .DELAY_ADDR_WIDTH(8),
       .STORE_WIDTH     (21),
-      .USE_RAM         (1),
       .PHASE_BIT       (8),
       .SCALE           (0),
       .ROTATE          (1),
@@ -186,7 +182,6 @@ module snp_fft (
       .clk        (clk),
       .rst_n      (rst_n),
       .srst       (seq_srst),
-      .sleep      (fft_sleep),
       .in_valid   (fft_valid[1]),
       .in_re      (fft_re[1]),
       .in_im      (fft_im[1]),
@@ -220,7 +215,6 @@ module snp_fft (
       .DELAY           (128),
       .DELAY_ADDR_WIDTH(7),
       .STORE_WIDTH     (21),
-      .USE_RAM         (1),
       .PHASE_BIT       (7),
       .SCALE           (1),
       .ROTATE          (0),
@@ -229,7 +223,6 @@ module snp_fft (
       .clk        (clk),
       .rst_n      (rst_n),
       .srst       (seq_srst),
-      .sleep      (fft_sleep),
       .in_valid   (fft_valid[3]),
       .in_re      (fft_re[3]),
       .in_im      (fft_im[3]),
@@ -244,7 +237,6 @@ module snp_fft (
       .DELAY           (64),
       .DELAY_ADDR_WIDTH(6),
       .STORE_WIDTH     (21),
-      .USE_RAM         (0),
       .PHASE_BIT       (6),
       .SCALE           (0),
       .ROTATE          (1),
@@ -253,7 +245,6 @@ module snp_fft (
       .clk        (clk),
       .rst_n      (rst_n),
       .srst       (seq_srst),
-      .sleep      (fft_sleep),
       .in_valid   (fft_valid[4]),
       .in_re      (fft_re[4]),
       .in_im      (fft_im[4]),
@@ -287,7 +278,6 @@ module snp_fft (
       .DELAY           (32),
       .DELAY_ADDR_WIDTH(5),
       .STORE_WIDTH     (21),
-      .USE_RAM         (0),
       .PHASE_BIT       (5),
       .SCALE           (1),
       .ROTATE          (0),
@@ -296,7 +286,6 @@ module snp_fft (
       .clk        (clk),
       .rst_n      (rst_n),
       .srst       (seq_srst),
-      .sleep      (fft_sleep),
       .in_valid   (fft_valid[6]),
       .in_re      (fft_re[6]),
       .in_im      (fft_im[6]),
@@ -311,7 +300,6 @@ module snp_fft (
       .DELAY           (16),
       .DELAY_ADDR_WIDTH(4),
       .STORE_WIDTH     (21),
-      .USE_RAM         (0),
       .PHASE_BIT       (4),
       .SCALE           (0),
       .ROTATE          (1),
@@ -320,7 +308,6 @@ module snp_fft (
       .clk        (clk),
       .rst_n      (rst_n),
       .srst       (seq_srst),
-      .sleep      (fft_sleep),
       .in_valid   (fft_valid[7]),
       .in_re      (fft_re[7]),
       .in_im      (fft_im[7]),
@@ -354,7 +341,6 @@ module snp_fft (
       .DELAY           (8),
       .DELAY_ADDR_WIDTH(3),
       .STORE_WIDTH     (21),
-      .USE_RAM         (0),
       .PHASE_BIT       (3),
       .SCALE           (1),
       .ROTATE          (0),
@@ -363,7 +349,6 @@ module snp_fft (
       .clk        (clk),
       .rst_n      (rst_n),
       .srst       (seq_srst),
-      .sleep      (fft_sleep),
       .in_valid   (fft_valid[9]),
       .in_re      (fft_re[9]),
       .in_im      (fft_im[9]),
@@ -378,7 +363,6 @@ module snp_fft (
       .DELAY           (4),
       .DELAY_ADDR_WIDTH(2),
       .STORE_WIDTH     (21),
-      .USE_RAM         (0),
       .PHASE_BIT       (2),
       .SCALE           (0),
       .ROTATE          (1),
@@ -387,7 +371,6 @@ module snp_fft (
       .clk        (clk),
       .rst_n      (rst_n),
       .srst       (seq_srst),
-      .sleep      (fft_sleep),
       .in_valid   (fft_valid[10]),
       .in_re      (fft_re[10]),
       .in_im      (fft_im[10]),
@@ -421,7 +404,6 @@ module snp_fft (
       .DELAY           (2),
       .DELAY_ADDR_WIDTH(1),
       .STORE_WIDTH     (21),
-      .USE_RAM         (0),
       .PHASE_BIT       (1),
       .SCALE           (1),
       .ROTATE          (0),
@@ -430,7 +412,6 @@ module snp_fft (
       .clk        (clk),
       .rst_n      (rst_n),
       .srst       (seq_srst),
-      .sleep      (fft_sleep),
       .in_valid   (fft_valid[12]),
       .in_re      (fft_re[12]),
       .in_im      (fft_im[12]),
@@ -480,16 +461,14 @@ module snp_fft (
       .busy        (fft_out_busy)
   );
 
-  // Sleep the delay lines while no token is on its way
+  // Idle once no token is on its way and no request waits
   wire fft_pipe_busy = fft_feed_busy || fft_frame_valid || (|fft_valid) || (|fft_rotate_busy);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fft_sleep <= 1'b1;
-      fft_idle  <= 1'b1;
+      fft_idle <= 1'b1;
     end else begin
-      fft_sleep <= !fft_pipe_busy;
-      fft_idle  <= !(fft_pipe_busy || fft_sched_busy || fft_out_busy || seq_srst);
+      fft_idle <= !(fft_pipe_busy || fft_sched_busy || fft_out_busy || seq_srst);
     end
   end
 

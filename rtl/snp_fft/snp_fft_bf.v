@@ -4,7 +4,6 @@ module snp_fft_bf #(
     parameter DELAY = 512,
     parameter DELAY_ADDR_WIDTH = 9,
     parameter STORE_WIDTH = 21,
-    parameter USE_RAM = 1,
     parameter PHASE_BIT = 9,
     parameter SCALE = 1,
     parameter ROTATE = 0,
@@ -13,7 +12,6 @@ module snp_fft_bf #(
     input  wire        clk,
     input  wire        rst_n,
     input  wire        srst,
-    input  wire        sleep,
     input  wire        in_valid,
     input  wire [20:0] in_re,
     input  wire [20:0] in_im,
@@ -97,12 +95,10 @@ module snp_fft_bf #(
   snp_fft_delay #(
       .DEPTH     (DELAY),
       .ADDR_WIDTH(DELAY_ADDR_WIDTH),
-      .WIDTH     (2 * STORE_WIDTH),
-      .USE_RAM   (USE_RAM)
+      .WIDTH     (2 * STORE_WIDTH)
   ) u_delay (
       .clk  (clk),
       .rst_n(rst_n),
-      .sleep(sleep),
       .shift(in_valid),
       .wdata(fft_store_word),
       .head (fft_head_word)
