@@ -36,6 +36,7 @@ module snp_fft_sched (
 );
 
   `include "snp_defs.vh"
+  `include "snp_fft_defs.vh"
 
   localparam integer REQ_WIDTH = 40;
   localparam integer REQ_COUNT_WIDTH = 3;
@@ -299,22 +300,51 @@ module snp_fft_sched (
   wire fft_buf_en = !buf_sleep && (fe_buf_we || fft_read_grant);
   wire [10:0] fft_buf_addr = fe_buf_we ? fe_buf_addr : fft_want_early ? fft_early_addr :
       fft_read_addr;
-  wire [63:0] fft_buf_rdata;
+  wire fft_buf_bank = fft_buf_addr[SNP_FFT_BUF_BANK_ADDR_W];
+  wire [SNP_FFT_BUF_BANK_ADDR_W-1:0] fft_buf_word = fft_buf_addr[SNP_FFT_BUF_BANK_ADDR_W-1:0];
+  wire [63:0] fft_buf_rdata_low;
+  wire [63:0] fft_buf_rdata_high;
+  reg fft_buf_bank_s1;
 
+  // Enable only the bank that is accessed
   snp_ram_1p #(
-      .DEPTH     (SNP_BUF_DEPTH),
+      .DEPTH     (SNP_FFT_BUF_BANK_DEPTH),
       .WIDTH     (SNP_PAIR_W),
-      .ADDR_WIDTH(SNP_BUF_ADDR_W)
-  ) u_buffer (
+      .ADDR_WIDTH(SNP_FFT_BUF_BANK_ADDR_W)
+  ) u_buffer_low (
       .clk  (clk_buf),
       .sleep(buf_sleep),
-      .en   (fft_buf_en),
+      .en   (fft_buf_en && !fft_buf_bank),
       .we   (fe_buf_we),
-      .addr (fft_buf_addr),
+      .addr (fft_buf_word),
       .wmask({SNP_PAIR_W{1'b1}}),
       .wdata(fe_buf_wdata),
-      .rdata(fft_buf_rdata)
+      .rdata(fft_buf_rdata_low)
   );
+
+  snp_ram_1p #(
+      .DEPTH     (SNP_FFT_BUF_BANK_DEPTH),
+      .WIDTH     (SNP_PAIR_W),
+      .ADDR_WIDTH(SNP_FFT_BUF_BANK_ADDR_W)
+  ) u_buffer_high (
+      .clk  (clk_buf),
+      .sleep(buf_sleep),
+      .en   (fft_buf_en && fft_buf_bank),
+      .we   (fe_buf_we),
+      .addr (fft_buf_word),
+      .wmask({SNP_PAIR_W{1'b1}}),
+      .wdata(fe_buf_wdata),
+      .rdata(fft_buf_rdata_high)
+  );
+
+  // Select the bank of the last read
+  always @(posedge clk) begin
+    if (fft_read_grant) begin
+      fft_buf_bank_s1 <= fft_buf_bank;
+    end
+  end
+
+  wire [63:0] fft_buf_rdata = fft_buf_bank_s1 ? fft_buf_rdata_high : fft_buf_rdata_low;
 
   // Words for the pipeline, from the buffer or from snp_chest
   assign ifft_ready = fft_read_state == READ_INVERSE && !srst && !fft_window_s1 && !fft_word_full;
