@@ -12,11 +12,15 @@ module snp_fft_delay #(
     output wire [WIDTH-1:0] head
 );
 
+  `include "snp_fft_defs.vh"
+
   localparam [ADDR_WIDTH-1:0] POINTER_ONE = 1;
+  localparam integer ROW_WORDS = DEPTH > SNP_FFT_DELAY_ROW ? SNP_FFT_DELAY_ROW : DEPTH;
+  localparam integer ROWS = DEPTH / ROW_WORDS;
+  localparam integer WORD_BITS = $clog2(ROW_WORDS);
 
   reg  [ADDR_WIDTH-1:0] fft_pointer;
-  wire [     WIDTH-1:0] fft_word      [0:DEPTH-1];
-  wire [     DEPTH-1:0] fft_word_load;
+  wire [     WIDTH-1:0] fft_word    [0:DEPTH-1];
 
   // Advance the write pointer on every shift
   always @(posedge clk or negedge rst_n) begin
@@ -27,27 +31,46 @@ module snp_fft_delay #(
     end
   end
 
-  // Clock only the word under the pointer
+  // Gate each row, and each word under its row. The word gates then see a
+  // clock only while their row is written, rather than on every cycle.
+  genvar row;
   genvar entry;
   generate
-    for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
-      wire             entry_clk;
-      reg  [WIDTH-1:0] entry_word;
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+      wire row_load;
+      wire row_clk;
 
-      assign fft_word_load[entry] = shift && fft_pointer == entry;
-
-      snp_clk_gate u_gate_entry (
-          .clk    (clk),
-          .en     (fft_word_load[entry]),
-          .test_en(1'b0),
-          .gclk   (entry_clk)
-      );
-
-      always @(posedge entry_clk) begin
-        entry_word <= wdata;
+      if (ROWS > 1) begin : g_select
+        assign row_load = shift && fft_pointer[ADDR_WIDTH-1:WORD_BITS] == row;
+      end else begin : g_single
+        assign row_load = shift;
       end
 
-      assign fft_word[entry] = entry_word;
+      snp_clk_gate u_gate_row (
+          .clk    (clk),
+          .en     (row_load),
+          .test_en(1'b0),
+          .gclk   (row_clk)
+      );
+
+      for (entry = 0; entry < ROW_WORDS; entry = entry + 1) begin : g_entry
+        wire             entry_load = row_load && fft_pointer[WORD_BITS-1:0] == entry;
+        wire             entry_clk;
+        reg  [WIDTH-1:0] entry_word;
+
+        snp_clk_gate u_gate_entry (
+            .clk    (row_clk),
+            .en     (entry_load),
+            .test_en(1'b0),
+            .gclk   (entry_clk)
+        );
+
+        always @(posedge entry_clk) begin
+          entry_word <= wdata;
+        end
+
+        assign fft_word[row*ROW_WORDS+entry] = entry_word;
+      end
     end
   endgenerate
 
