@@ -161,12 +161,20 @@ module snp_fft_bf #(
   end
 
   // Output data of the previous frame carries that frame's direction
-  always @(posedge clk) begin
-    if (in_valid) begin
-      out_re <= fft_phase ? fft_top_re : fft_a_re;
-      out_im <= fft_phase ? fft_top_im : fft_a_im;
-      out_inverse <= {1'b0, fft_count} < DELAY_TOKENS ? fft_previous_inverse : in_inverse;
-    end
+  wire fft_out_load = in_valid;
+  wire fft_out_clk;
+
+  snp_clk_gate u_gate_out (
+      .clk    (clk),
+      .en     (fft_out_load),
+      .test_en(1'b0),
+      .gclk   (fft_out_clk)
+  );
+
+  always @(posedge fft_out_clk) begin
+    out_re <= fft_phase ? fft_top_re : fft_a_re;
+    out_im <= fft_phase ? fft_top_im : fft_a_im;
+    out_inverse <= {1'b0, fft_count} < DELAY_TOKENS ? fft_previous_inverse : in_inverse;
   end
 
 endmodule

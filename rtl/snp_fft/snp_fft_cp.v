@@ -29,46 +29,109 @@ module snp_fft_cp (
   localparam [COUNT_WIDTH-1:0] DEPTH_COUNT = DEPTH_WORD[COUNT_WIDTH-1:0];
   localparam [COUNT_WIDTH-1:0] COUNT_ONE = 1;
 
-  reg         [   SNP_PAIR_W-1:0] cp_early_hold;
-  reg         [ SAMPLE_WIDTH-1:0] cp_early_a1_re;
-  reg         [ SAMPLE_WIDTH-1:0] cp_early_a1_im;
-  reg         [ SAMPLE_WIDTH-1:0] cp_late_a1_re;
-  reg         [ SAMPLE_WIDTH-1:0] cp_late_a1_im;
-  reg                             cp_last_s1;
-  reg                             cp_issue_a0;
-  reg                             cp_issue_a1;
-  reg         [              1:0] cp_product_valid;
-  reg         [              1:0] cp_product_last;
-  reg                             cp_term_valid;
-  reg                             cp_term_last;
-  reg signed  [   TERM_WIDTH-1:0] cp_term_re;
-  reg signed  [   TERM_WIDTH-1:0] cp_term_im;
-  reg signed  [    SUM_WIDTH-1:0] cp_sum_re;
-  reg signed  [    SUM_WIDTH-1:0] cp_sum_im;
-  reg                             cp_push;
-  reg signed  [    SUM_WIDTH-1:0] cp_push_re;
-  reg signed  [    SUM_WIDTH-1:0] cp_push_im;
-  wire        [   SNP_PAIR_W-1:0] cp_early_word;
-  reg signed  [ SAMPLE_WIDTH-1:0] cp_early_re;
-  reg signed  [ SAMPLE_WIDTH-1:0] cp_early_im;
-  reg signed  [ SAMPLE_WIDTH-1:0] cp_late_re;
-  reg signed  [ SAMPLE_WIDTH-1:0] cp_late_im;
+  reg [SNP_PAIR_W-1:0] cp_early_hold;
+  reg [SAMPLE_WIDTH-1:0] cp_early_a1_re;
+  reg [SAMPLE_WIDTH-1:0] cp_early_a1_im;
+  reg [SAMPLE_WIDTH-1:0] cp_late_a1_re;
+  reg [SAMPLE_WIDTH-1:0] cp_late_a1_im;
+  reg cp_last_s1;
+  reg cp_issue_a0;
+  reg cp_issue_a1;
+  reg [1:0] cp_product_valid;
+  reg [1:0] cp_product_last;
+  reg cp_term_valid;
+  reg cp_term_last;
+  reg signed [TERM_WIDTH-1:0] cp_term_re;
+  reg signed [TERM_WIDTH-1:0] cp_term_im;
+  reg signed [SUM_WIDTH-1:0] cp_sum_re;
+  reg signed [SUM_WIDTH-1:0] cp_sum_im;
+  reg cp_push;
+  reg signed [SUM_WIDTH-1:0] cp_push_re;
+  reg signed [SUM_WIDTH-1:0] cp_push_im;
+  wire [SNP_PAIR_W-1:0] cp_early_word;
+  reg signed [SAMPLE_WIDTH-1:0] cp_early_re;
+  reg signed [SAMPLE_WIDTH-1:0] cp_early_im;
+  reg signed [SAMPLE_WIDTH-1:0] cp_late_re;
+  reg signed [SAMPLE_WIDTH-1:0] cp_late_im;
   wire signed [PRODUCT_WIDTH-1:0] cp_product_rr;
   wire signed [PRODUCT_WIDTH-1:0] cp_product_ii;
   wire signed [PRODUCT_WIDTH-1:0] cp_product_ir;
   wire signed [PRODUCT_WIDTH-1:0] cp_product_ri;
-  wire signed [    SUM_WIDTH-1:0] cp_sum_next_re;
-  wire signed [    SUM_WIDTH-1:0] cp_sum_next_im;
-  wire        [  COUNT_WIDTH-1:0] cp_count;
-  wire                            cp_full;
-  wire                            cp_empty;
-  wire        [  2*SUM_WIDTH-1:0] cp_result;
+  wire signed [SUM_WIDTH-1:0] cp_sum_next_re;
+  wire signed [SUM_WIDTH-1:0] cp_sum_next_im;
+  wire [COUNT_WIDTH-1:0] cp_count;
+  wire cp_full;
+  wire cp_empty;
+  wire [2*SUM_WIDTH-1:0] cp_result;
+
+  // Group gates
+  wire cp_hold_load = early_valid;
+  wire cp_late_load = late_valid;
+  wire cp_operand_load = late_valid || cp_issue_a0;
+  wire cp_product_load = cp_issue_a0 || cp_issue_a1 || cp_product_valid[0];
+  wire cp_term_load = cp_product_valid[1];
+  wire cp_sum_load = cp_term_valid || srst;
+  wire cp_result_load = cp_term_valid && cp_term_last;
+  wire cp_hold_clk;
+  wire cp_late_clk;
+  wire cp_operand_clk;
+  wire cp_product_clk;
+  wire cp_term_clk;
+  wire cp_sum_clk;
+  wire cp_result_clk;
+
+  snp_clk_gate u_gate_hold (
+      .clk    (clk),
+      .en     (cp_hold_load),
+      .test_en(1'b0),
+      .gclk   (cp_hold_clk)
+  );
+
+  snp_clk_gate u_gate_late (
+      .clk    (clk),
+      .en     (cp_late_load),
+      .test_en(1'b0),
+      .gclk   (cp_late_clk)
+  );
+
+  snp_clk_gate u_gate_operand (
+      .clk    (clk),
+      .en     (cp_operand_load),
+      .test_en(1'b0),
+      .gclk   (cp_operand_clk)
+  );
+
+  snp_clk_gate u_gate_product (
+      .clk    (clk),
+      .en     (cp_product_load),
+      .test_en(1'b0),
+      .gclk   (cp_product_clk)
+  );
+
+  snp_clk_gate u_gate_term (
+      .clk    (clk),
+      .en     (cp_term_load),
+      .test_en(1'b0),
+      .gclk   (cp_term_clk)
+  );
+
+  snp_clk_gate u_gate_sum (
+      .clk    (clk),
+      .en     (cp_sum_load),
+      .test_en(1'b0),
+      .gclk   (cp_sum_clk)
+  );
+
+  snp_clk_gate u_gate_result (
+      .clk    (clk),
+      .en     (cp_result_load),
+      .test_en(1'b0),
+      .gclk   (cp_result_clk)
+  );
 
   // Hold the early sample until its late partner arrives
-  always @(posedge clk) begin
-    if (early_valid) begin
-      cp_early_hold <= data;
-    end
+  always @(posedge cp_hold_clk) begin
+    cp_early_hold <= data;
   end
 
   assign cp_early_word = late_mask ? {SNP_PAIR_W{1'b0}} : cp_early_hold;
@@ -76,18 +139,21 @@ module snp_fft_cp (
   // Load the multiplier operands with antenna 0 and keep antenna 1 for the
   // next cycle. The antenna select sits in front of these registers, because
   // the multipliers take their inputs straight from flops.
-  always @(posedge clk) begin
+  always @(posedge cp_late_clk) begin
+    cp_early_a1_re <= cp_early_word[SNP_PAIR_A1_I_LSB+:SAMPLE_WIDTH];
+    cp_early_a1_im <= cp_early_word[SNP_PAIR_A1_Q_LSB+:SAMPLE_WIDTH];
+    cp_late_a1_re <= data[SNP_PAIR_A1_I_LSB+:SAMPLE_WIDTH];
+    cp_late_a1_im <= data[SNP_PAIR_A1_Q_LSB+:SAMPLE_WIDTH];
+    cp_last_s1 <= late_last;
+  end
+
+  always @(posedge cp_operand_clk) begin
     if (late_valid) begin
       cp_early_re <= cp_early_word[SNP_PAIR_A0_I_LSB+:SAMPLE_WIDTH];
       cp_early_im <= cp_early_word[SNP_PAIR_A0_Q_LSB+:SAMPLE_WIDTH];
-      cp_late_re <= data[SNP_PAIR_A0_I_LSB+:SAMPLE_WIDTH];
-      cp_late_im <= data[SNP_PAIR_A0_Q_LSB+:SAMPLE_WIDTH];
-      cp_early_a1_re <= cp_early_word[SNP_PAIR_A1_I_LSB+:SAMPLE_WIDTH];
-      cp_early_a1_im <= cp_early_word[SNP_PAIR_A1_Q_LSB+:SAMPLE_WIDTH];
-      cp_late_a1_re <= data[SNP_PAIR_A1_I_LSB+:SAMPLE_WIDTH];
-      cp_late_a1_im <= data[SNP_PAIR_A1_Q_LSB+:SAMPLE_WIDTH];
-      cp_last_s1 <= late_last;
-    end else if (cp_issue_a0) begin
+      cp_late_re  <= data[SNP_PAIR_A0_I_LSB+:SAMPLE_WIDTH];
+      cp_late_im  <= data[SNP_PAIR_A0_Q_LSB+:SAMPLE_WIDTH];
+    end else begin
       cp_early_re <= cp_early_a1_re;
       cp_early_im <= cp_early_a1_im;
       cp_late_re  <= cp_late_a1_re;
@@ -126,7 +192,7 @@ module snp_fft_cp (
       .A_WIDTH(SAMPLE_WIDTH),
       .B_WIDTH(SAMPLE_WIDTH)
   ) u_mul_rr (
-      .clk(clk),
+      .clk(cp_product_clk),
       .a  (cp_early_re),
       .b  (cp_late_re),
       .p  (cp_product_rr)
@@ -136,7 +202,7 @@ module snp_fft_cp (
       .A_WIDTH(SAMPLE_WIDTH),
       .B_WIDTH(SAMPLE_WIDTH)
   ) u_mul_ii (
-      .clk(clk),
+      .clk(cp_product_clk),
       .a  (cp_early_im),
       .b  (cp_late_im),
       .p  (cp_product_ii)
@@ -146,7 +212,7 @@ module snp_fft_cp (
       .A_WIDTH(SAMPLE_WIDTH),
       .B_WIDTH(SAMPLE_WIDTH)
   ) u_mul_ir (
-      .clk(clk),
+      .clk(cp_product_clk),
       .a  (cp_early_im),
       .b  (cp_late_re),
       .p  (cp_product_ir)
@@ -156,20 +222,18 @@ module snp_fft_cp (
       .A_WIDTH(SAMPLE_WIDTH),
       .B_WIDTH(SAMPLE_WIDTH)
   ) u_mul_ri (
-      .clk(clk),
+      .clk(cp_product_clk),
       .a  (cp_early_re),
       .b  (cp_late_im),
       .p  (cp_product_ri)
   );
 
   // Form the terms
-  always @(posedge clk) begin
-    if (cp_product_valid[1]) begin
-      cp_term_re <= {cp_product_rr[PRODUCT_WIDTH-1], cp_product_rr} +
-          {cp_product_ii[PRODUCT_WIDTH-1], cp_product_ii};
-      cp_term_im <= {cp_product_ir[PRODUCT_WIDTH-1], cp_product_ir} -
-          {cp_product_ri[PRODUCT_WIDTH-1], cp_product_ri};
-    end
+  always @(posedge cp_term_clk) begin
+    cp_term_re <= {cp_product_rr[PRODUCT_WIDTH-1], cp_product_rr} +
+        {cp_product_ii[PRODUCT_WIDTH-1], cp_product_ii};
+    cp_term_im <= {cp_product_ir[PRODUCT_WIDTH-1], cp_product_ir} -
+        {cp_product_ri[PRODUCT_WIDTH-1], cp_product_ri};
   end
 
   // Accumulate, clearing the sums with each result. The sums are cleared
@@ -182,30 +246,30 @@ module snp_fft_cp (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cp_push   <= 1'b0;
-      cp_sum_re <= {SUM_WIDTH{1'b0}};
-      cp_sum_im <= {SUM_WIDTH{1'b0}};
+      cp_push <= 1'b0;
     end else if (srst) begin
-      cp_push   <= 1'b0;
-      cp_sum_re <= {SUM_WIDTH{1'b0}};
-      cp_sum_im <= {SUM_WIDTH{1'b0}};
+      cp_push <= 1'b0;
     end else begin
       cp_push <= cp_term_valid && cp_term_last;
-      if (cp_term_valid && cp_term_last) begin
-        cp_sum_re <= {SUM_WIDTH{1'b0}};
-        cp_sum_im <= {SUM_WIDTH{1'b0}};
-      end else if (cp_term_valid) begin
-        cp_sum_re <= cp_sum_next_re;
-        cp_sum_im <= cp_sum_next_im;
-      end
     end
   end
 
-  always @(posedge clk) begin
-    if (cp_term_valid && cp_term_last) begin
-      cp_push_re <= cp_sum_next_re;
-      cp_push_im <= cp_sum_next_im;
+  always @(posedge cp_sum_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cp_sum_re <= {SUM_WIDTH{1'b0}};
+      cp_sum_im <= {SUM_WIDTH{1'b0}};
+    end else if (srst || cp_term_last) begin
+      cp_sum_re <= {SUM_WIDTH{1'b0}};
+      cp_sum_im <= {SUM_WIDTH{1'b0}};
+    end else begin
+      cp_sum_re <= cp_sum_next_re;
+      cp_sum_im <= cp_sum_next_im;
     end
+  end
+
+  always @(posedge cp_result_clk) begin
+    cp_push_re <= cp_sum_next_re;
+    cp_push_im <= cp_sum_next_im;
   end
 
   // Results wait here for the end of their transform

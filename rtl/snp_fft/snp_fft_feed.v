@@ -70,19 +70,55 @@ module snp_fft_feed (
   wire fft_load = fft_free && frame_valid;
   wire fft_load_dummy = fft_free && !frame_valid && fft_frame_end && fft_flush_due;
 
+  // Group gates
+  wire fft_frame_load = fft_load || fft_load_dummy;
+  wire fft_token_load = fft_emit;
+  wire fft_bound_load = token_valid;
+  wire fft_sum_load = bound_valid_s2 || srst;
+  wire fft_frame_clk;
+  wire fft_token_clk;
+  wire fft_bound_clk;
+  wire fft_sum_clk;
+
+  snp_clk_gate u_gate_frame (
+      .clk    (clk),
+      .en     (fft_frame_load),
+      .test_en(1'b0),
+      .gclk   (fft_frame_clk)
+  );
+
+  snp_clk_gate u_gate_token (
+      .clk    (clk),
+      .en     (fft_token_load),
+      .test_en(1'b0),
+      .gclk   (fft_token_clk)
+  );
+
+  snp_clk_gate u_gate_bound (
+      .clk    (clk),
+      .en     (fft_bound_load),
+      .test_en(1'b0),
+      .gclk   (fft_bound_clk)
+  );
+
+  snp_clk_gate u_gate_sum (
+      .clk    (clk),
+      .en     (fft_sum_load),
+      .test_en(1'b0),
+      .gclk   (fft_sum_clk)
+  );
+
   // Sequence frames, flushing after a real frame when no frame follows
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fft_active <= 1'b0;
       fft_dummy <= 1'b0;
       fft_flush_due <= 1'b0;
-      fft_frame <= {FRAME_WIDTH{1'b0}};
       fft_count <= 10'd0;
     end else if (srst) begin
       fft_active <= 1'b0;
       fft_dummy <= 1'b0;
       fft_flush_due <= 1'b0;
-      fft_frame <= {FRAME_WIDTH{1'b0}};
       fft_count <= 10'd0;
     end else begin
       if (fft_emit) begin
@@ -92,17 +128,20 @@ module snp_fft_feed (
         fft_active <= 1'b1;
         fft_dummy <= 1'b0;
         fft_flush_due <= 1'b1;
-        fft_frame <= frame_data;
       end else if (fft_load_dummy) begin
         fft_active <= 1'b1;
         fft_dummy <= 1'b1;
         fft_flush_due <= 1'b0;
-        fft_frame <= {FRAME_WIDTH{1'b0}};
       end else if (fft_frame_end) begin
         fft_active <= 1'b0;
         fft_dummy  <= 1'b0;
       end
     end
+  end
+
+  // Frame description, read only while a frame is active
+  always @(posedge fft_frame_clk) begin
+    fft_frame <= fft_load ? frame_data : {FRAME_WIDTH{1'b0}};
   end
 
   assign frame_pop = fft_load;
@@ -152,14 +191,12 @@ module snp_fft_feed (
     end
   end
 
-  always @(posedge clk) begin
-    if (fft_emit) begin
-      token_re <= fft_zero ? {SAMPLE_WIDTH{1'b0}} : saturate(fft_shifted_re);
-      token_im <= fft_zero ? {SAMPLE_WIDTH{1'b0}} : saturate(fft_shifted_im);
-      token_inverse <= fft_frame[FRAME_INVERSE_BIT];
-      token_antenna <= fft_antenna;
-      token_end <= fft_frame_end;
-    end
+  always @(posedge fft_token_clk) begin
+    token_re <= fft_zero ? {SAMPLE_WIDTH{1'b0}} : saturate(fft_shifted_re);
+    token_im <= fft_zero ? {SAMPLE_WIDTH{1'b0}} : saturate(fft_shifted_im);
+    token_inverse <= fft_frame[FRAME_INVERSE_BIT];
+    token_antenna <= fft_antenna;
+    token_end <= fft_frame_end;
   end
 
   // Bound each token's magnitude by max + min / 2, doubled
@@ -181,12 +218,10 @@ module snp_fft_feed (
     end
   end
 
-  always @(posedge clk) begin
-    if (token_valid) begin
-      bound_metric_s2 <= {1'b0, bound_larger, 1'b0} + {2'b00, bound_smaller};
-      bound_antenna_s2 <= token_antenna;
-      bound_end_s2 <= token_end;
-    end
+  always @(posedge fft_bound_clk) begin
+    bound_metric_s2 <= {1'b0, bound_larger, 1'b0} + {2'b00, bound_smaller};
+    bound_antenna_s2 <= token_antenna;
+    bound_end_s2 <= token_end;
   end
 
   // Sum the bound per antenna and hand it over at the end of every frame
@@ -200,28 +235,33 @@ module snp_fft_feed (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      bound_ready <= 1'b0;
+    end else if (srst) begin
+      bound_ready <= 1'b0;
+    end else begin
+      bound_ready <= bound_valid_s2 && bound_end_s2;
+    end
+  end
+
+  always @(posedge fft_sum_clk or negedge rst_n) begin
+    if (!rst_n) begin
       bound_sum0   <= {BOUND_WIDTH{1'b0}};
       bound_sum1   <= {BOUND_WIDTH{1'b0}};
       bound_total0 <= {BOUND_WIDTH{1'b0}};
       bound_total1 <= {BOUND_WIDTH{1'b0}};
-      bound_ready  <= 1'b0;
     end else if (srst) begin
       bound_sum0   <= {BOUND_WIDTH{1'b0}};
       bound_sum1   <= {BOUND_WIDTH{1'b0}};
       bound_total0 <= {BOUND_WIDTH{1'b0}};
       bound_total1 <= {BOUND_WIDTH{1'b0}};
-      bound_ready  <= 1'b0;
+    end else if (bound_end_s2) begin
+      bound_sum0   <= {BOUND_WIDTH{1'b0}};
+      bound_sum1   <= {BOUND_WIDTH{1'b0}};
+      bound_total0 <= bound_next0;
+      bound_total1 <= bound_next1;
     end else begin
-      bound_ready <= bound_valid_s2 && bound_end_s2;
-      if (bound_valid_s2 && bound_end_s2) begin
-        bound_sum0   <= {BOUND_WIDTH{1'b0}};
-        bound_sum1   <= {BOUND_WIDTH{1'b0}};
-        bound_total0 <= bound_next0;
-        bound_total1 <= bound_next1;
-      end else if (bound_valid_s2) begin
-        bound_sum0 <= bound_next0;
-        bound_sum1 <= bound_next1;
-      end
+      bound_sum0 <= bound_next0;
+      bound_sum1 <= bound_next1;
     end
   end
 

@@ -201,34 +201,50 @@ module snp_fft_out (
     end
   end
 
+  // Group gates
+  wire fft_word_load = out_emit;
+  wire fft_done_load = out_done;
+  wire fft_word_clk;
+  wire fft_done_clk;
+
+  snp_clk_gate u_gate_word (
+      .clk    (clk),
+      .en     (fft_word_load),
+      .test_en(1'b0),
+      .gclk   (fft_word_clk)
+  );
+
+  snp_clk_gate u_gate_done (
+      .clk    (clk),
+      .en     (fft_done_load),
+      .test_en(1'b0),
+      .gclk   (fft_done_clk)
+  );
+
   // Output word
-  always @(posedge clk) begin
-    if (out_emit) begin
-      out_bin <= bit_reverse(out_position[9:1]);
-      out_ant <= out_position[0];
-      out_re <= saturate(round_even(in_re, out_scale));
-      out_im <= saturate(round_even(in_im, out_scale));
-      out_exp <= EXPONENT_BASE - {2'b00, out_shift} + {3'b000, out_scale};
-      out_bank <= out_meta[META_BANK_BIT];
-      out_sym <= out_meta[META_SYM_LSB+:4];
-      out_gain <= out_meta[META_GAIN_LSB+:5];
-      out_overrun <= out_meta[META_OVERRUN_BIT];
-      out_inverse <= out_meta[META_INVERSE_BIT];
-      out_last <= out_frame_last;
-    end
+  always @(posedge fft_word_clk) begin
+    out_bin <= bit_reverse(out_position[9:1]);
+    out_ant <= out_position[0];
+    out_re <= saturate(round_even(in_re, out_scale));
+    out_im <= saturate(round_even(in_im, out_scale));
+    out_exp <= EXPONENT_BASE - {2'b00, out_shift} + {3'b000, out_scale};
+    out_bank <= out_meta[META_BANK_BIT];
+    out_sym <= out_meta[META_SYM_LSB+:4];
+    out_gain <= out_meta[META_GAIN_LSB+:5];
+    out_overrun <= out_meta[META_OVERRUN_BIT];
+    out_inverse <= out_meta[META_INVERSE_BIT];
+    out_last <= out_frame_last;
   end
 
   // Completion of a forward request
-  always @(posedge clk) begin
-    if (out_done) begin
-      done_bank <= out_bank;
-      done_sym <= out_sym;
-      done_overrun <= out_overrun;
-      cp_out_bank <= out_bank;
-      cp_out_sym <= out_sym;
-      cp_out_re <= cp_re;
-      cp_out_im <= cp_im;
-    end
+  always @(posedge fft_done_clk) begin
+    done_bank <= out_bank;
+    done_sym <= out_sym;
+    done_overrun <= out_overrun;
+    cp_out_bank <= out_bank;
+    cp_out_sym <= out_sym;
+    cp_out_re <= cp_re;
+    cp_out_im <= cp_im;
   end
 
   assign busy = out_valid || done_valid || cp_out_valid;

@@ -119,13 +119,95 @@ module snp_fft_rotate #(
     fft_trivial <= {fft_trivial[STAGES-2:0], fft_angle == ANGLE_ZERO};
   end
 
+  // Stage gates. Data that bypasses the multipliers loads only for a
+  // trivial twiddle, and the multiplier path only for a real rotation.
+  wire fft_s1_load = in_valid;
+  wire fft_bypass_s2_load = fft_valid[0] && fft_trivial[0];
+  wire fft_bypass_s3_load = fft_valid[1] && fft_trivial[1];
+  wire fft_bypass_s4_load = fft_valid[2] && fft_trivial[2];
+  wire fft_bypass_s5_load = fft_valid[3] && fft_trivial[3];
+  wire fft_operand_load = fft_valid[0] && !fft_trivial[0];
+  wire fft_product_load = fft_valid[1] && !fft_trivial[1] || fft_valid[2] && !fft_trivial[2];
+  wire fft_sum_load = fft_valid[3] && !fft_trivial[3];
+  wire fft_s6_load = fft_valid[4];
+  wire fft_s1_clk;
+  wire fft_bypass_s2_clk;
+  wire fft_bypass_s3_clk;
+  wire fft_bypass_s4_clk;
+  wire fft_bypass_s5_clk;
+  wire fft_operand_clk;
+  wire fft_product_clk;
+  wire fft_sum_clk;
+  wire fft_s6_clk;
+
+  snp_clk_gate u_gate_s1 (
+      .clk    (clk),
+      .en     (fft_s1_load),
+      .test_en(1'b0),
+      .gclk   (fft_s1_clk)
+  );
+
+  snp_clk_gate u_gate_bypass_s2 (
+      .clk    (clk),
+      .en     (fft_bypass_s2_load),
+      .test_en(1'b0),
+      .gclk   (fft_bypass_s2_clk)
+  );
+
+  snp_clk_gate u_gate_bypass_s3 (
+      .clk    (clk),
+      .en     (fft_bypass_s3_load),
+      .test_en(1'b0),
+      .gclk   (fft_bypass_s3_clk)
+  );
+
+  snp_clk_gate u_gate_bypass_s4 (
+      .clk    (clk),
+      .en     (fft_bypass_s4_load),
+      .test_en(1'b0),
+      .gclk   (fft_bypass_s4_clk)
+  );
+
+  snp_clk_gate u_gate_bypass_s5 (
+      .clk    (clk),
+      .en     (fft_bypass_s5_load),
+      .test_en(1'b0),
+      .gclk   (fft_bypass_s5_clk)
+  );
+
+  snp_clk_gate u_gate_operand (
+      .clk    (clk),
+      .en     (fft_operand_load),
+      .test_en(1'b0),
+      .gclk   (fft_operand_clk)
+  );
+
+  snp_clk_gate u_gate_product (
+      .clk    (clk),
+      .en     (fft_product_load),
+      .test_en(1'b0),
+      .gclk   (fft_product_clk)
+  );
+
+  snp_clk_gate u_gate_sum (
+      .clk    (clk),
+      .en     (fft_sum_load),
+      .test_en(1'b0),
+      .gclk   (fft_sum_clk)
+  );
+
+  snp_clk_gate u_gate_s6 (
+      .clk    (clk),
+      .en     (fft_s6_load),
+      .test_en(1'b0),
+      .gclk   (fft_s6_clk)
+  );
+
   // Register the angle
-  always @(posedge clk) begin
-    if (in_valid) begin
-      fft_re_s1 <= in_re;
-      fft_im_s1 <= in_im;
-      fft_angle_s1 <= fft_angle;
-    end
+  always @(posedge fft_s1_clk) begin
+    fft_re_s1 <= in_re;
+    fft_im_s1 <= in_im;
+    fft_angle_s1 <= fft_angle;
   end
 
   // Unfold the quarter-wave table
@@ -163,16 +245,15 @@ module snp_fft_rotate #(
 
   assign fft_w_im = fft_inverse[0] ? fft_sine : -fft_sine;
 
-  // Load the multiplier operands only for a real rotation, to save power
-  always @(posedge clk) begin
-    if (fft_valid[0]) begin
-      fft_re_s2 <= fft_re_s1;
-      fft_im_s2 <= fft_im_s1;
-    end
-    if (fft_valid[0] && !fft_trivial[0]) begin
-      fft_mul_re_s2 <= fft_re_s1;
-      fft_mul_im_s2 <= fft_im_s1;
-    end
+  // Load the multiplier operands only for a real rotation
+  always @(posedge fft_bypass_s2_clk) begin
+    fft_re_s2 <= fft_re_s1;
+    fft_im_s2 <= fft_im_s1;
+  end
+
+  always @(posedge fft_operand_clk) begin
+    fft_mul_re_s2 <= fft_re_s1;
+    fft_mul_im_s2 <= fft_im_s1;
   end
 
   // Keep every twiddle bit in a flop of its own. Block 8 has only four
@@ -182,11 +263,9 @@ module snp_fft_rotate #(
   generate
     for (bit_index = 0; bit_index < TWIDDLE_WIDTH; bit_index = bit_index + 1) begin : g_twiddle
       (* keep *)
-      always @(posedge clk) begin
-        if (fft_valid[0] && !fft_trivial[0]) begin
-          fft_w_re_s2[bit_index] <= fft_cosine[bit_index];
-          fft_w_im_s2[bit_index] <= fft_w_im[bit_index];
-        end
+      always @(posedge fft_operand_clk) begin
+        fft_w_re_s2[bit_index] <= fft_cosine[bit_index];
+        fft_w_im_s2[bit_index] <= fft_w_im[bit_index];
       end
     end
   endgenerate
@@ -196,7 +275,7 @@ module snp_fft_rotate #(
       .A_WIDTH(DATA_WIDTH),
       .B_WIDTH(TWIDDLE_WIDTH)
   ) u_mul_rr (
-      .clk(clk),
+      .clk(fft_product_clk),
       .a  (fft_mul_re_s2),
       .b  (fft_w_re_s2),
       .p  (fft_product_rr)
@@ -206,7 +285,7 @@ module snp_fft_rotate #(
       .A_WIDTH(DATA_WIDTH),
       .B_WIDTH(TWIDDLE_WIDTH)
   ) u_mul_ii (
-      .clk(clk),
+      .clk(fft_product_clk),
       .a  (fft_mul_im_s2),
       .b  (fft_w_im_s2),
       .p  (fft_product_ii)
@@ -216,7 +295,7 @@ module snp_fft_rotate #(
       .A_WIDTH(DATA_WIDTH),
       .B_WIDTH(TWIDDLE_WIDTH)
   ) u_mul_ri (
-      .clk(clk),
+      .clk(fft_product_clk),
       .a  (fft_mul_re_s2),
       .b  (fft_w_im_s2),
       .p  (fft_product_ri)
@@ -226,47 +305,46 @@ module snp_fft_rotate #(
       .A_WIDTH(DATA_WIDTH),
       .B_WIDTH(TWIDDLE_WIDTH)
   ) u_mul_ir (
-      .clk(clk),
+      .clk(fft_product_clk),
       .a  (fft_mul_im_s2),
       .b  (fft_w_re_s2),
       .p  (fft_product_ir)
   );
 
-  always @(posedge clk) begin
-    if (fft_valid[1]) begin
-      fft_re_s3 <= fft_re_s2;
-      fft_im_s3 <= fft_im_s2;
-    end
-    if (fft_valid[2]) begin
-      fft_re_s4 <= fft_re_s3;
-      fft_im_s4 <= fft_im_s3;
-    end
+  // Carry the bypass data beside the multipliers
+  always @(posedge fft_bypass_s3_clk) begin
+    fft_re_s3 <= fft_re_s2;
+    fft_im_s3 <= fft_im_s2;
+  end
+
+  always @(posedge fft_bypass_s4_clk) begin
+    fft_re_s4 <= fft_re_s3;
+    fft_im_s4 <= fft_im_s3;
+  end
+
+  always @(posedge fft_bypass_s5_clk) begin
+    fft_re_s5 <= fft_re_s4;
+    fft_im_s5 <= fft_im_s4;
   end
 
   // Add the products
-  always @(posedge clk) begin
-    if (fft_valid[3]) begin
-      fft_re_s5 <= fft_re_s4;
-      fft_im_s5 <= fft_im_s4;
-      fft_sum_re_s5 <= {fft_product_rr[PRODUCT_WIDTH-1], fft_product_rr} -
-          {fft_product_ii[PRODUCT_WIDTH-1], fft_product_ii};
-      fft_sum_im_s5 <= {fft_product_ri[PRODUCT_WIDTH-1], fft_product_ri} +
-          {fft_product_ir[PRODUCT_WIDTH-1], fft_product_ir};
-    end
+  always @(posedge fft_sum_clk) begin
+    fft_sum_re_s5 <= {fft_product_rr[PRODUCT_WIDTH-1], fft_product_rr} -
+        {fft_product_ii[PRODUCT_WIDTH-1], fft_product_ii};
+    fft_sum_im_s5 <= {fft_product_ri[PRODUCT_WIDTH-1], fft_product_ri} +
+        {fft_product_ir[PRODUCT_WIDTH-1], fft_product_ir};
   end
 
   // Round to the internal width, or bypass a twiddle of one
-  always @(posedge clk) begin
-    if (fft_valid[4]) begin
-      if (fft_trivial[4]) begin
-        fft_re_s6 <= fft_re_s5;
-        fft_im_s6 <= fft_im_s5;
-      end else begin
-        fft_re_s6 <= fft_sum_re_s5[FRACTION+DATA_WIDTH-1:FRACTION] +
-            (fft_sum_re_s5[FRACTION-1] ? ROUND_ONE : {DATA_WIDTH{1'b0}});
-        fft_im_s6 <= fft_sum_im_s5[FRACTION+DATA_WIDTH-1:FRACTION] +
-            (fft_sum_im_s5[FRACTION-1] ? ROUND_ONE : {DATA_WIDTH{1'b0}});
-      end
+  always @(posedge fft_s6_clk) begin
+    if (fft_trivial[4]) begin
+      fft_re_s6 <= fft_re_s5;
+      fft_im_s6 <= fft_im_s5;
+    end else begin
+      fft_re_s6 <= fft_sum_re_s5[FRACTION+DATA_WIDTH-1:FRACTION] +
+          (fft_sum_re_s5[FRACTION-1] ? ROUND_ONE : {DATA_WIDTH{1'b0}});
+      fft_im_s6 <= fft_sum_im_s5[FRACTION+DATA_WIDTH-1:FRACTION] +
+          (fft_sum_im_s5[FRACTION-1] ? ROUND_ONE : {DATA_WIDTH{1'b0}});
     end
   end
 
