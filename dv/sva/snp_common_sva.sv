@@ -16,13 +16,16 @@ endmodule
 module snp_ram_1p_sva #(
     parameter DEPTH = 1024,
     parameter WIDTH = 64,
-    parameter ADDR_WIDTH = 10
+    parameter ADDR_WIDTH = 10,
+    parameter WORDS = 0
 ) (
     input logic                  clk,
     input logic                  sleep,
     input logic                  en,
     input logic                  we,
-    input logic [ADDR_WIDTH-1:0] addr
+    input logic [ADDR_WIDTH-1:0] addr,
+    input logic                  memory_gate_en,
+    input logic [     DEPTH-1:0] word_gate_en
 );
 
   // Check the address width
@@ -43,12 +46,24 @@ module snp_ram_1p_sva #(
   assert property (@(posedge clk) en |-> int'(addr) < DEPTH)
   else $error("snp_ram_1p: address %0d beyond depth %0d", addr, DEPTH);
 
+  a_write_gate_open :
+  assert property (@(posedge clk) en && we && !sleep |-> memory_gate_en)
+  else $error("snp_ram_1p: gate of the written word closed");
+
+  // Open at most one word gate, except on entry to sleep
+  if (WORDS) begin : g_words
+    a_one_word_gate :
+    assert property (@(posedge clk) !sleep |-> $onehot0(word_gate_en))
+    else $error("snp_ram_1p: more than one word gate open");
+  end
+
 endmodule
 
 module snp_ram_2p_sva #(
     parameter DEPTH = 512,
     parameter WIDTH = 32,
-    parameter ADDR_WIDTH = 9
+    parameter ADDR_WIDTH = 9,
+    parameter WORDS = 0
 ) (
     input logic                  clk,
     input logic                  sleep,
@@ -56,7 +71,8 @@ module snp_ram_2p_sva #(
     input logic [ADDR_WIDTH-1:0] wr_addr,
     input logic                  rd_en,
     input logic [ADDR_WIDTH-1:0] rd_addr,
-    input logic                  memory_gate_en
+    input logic                  memory_gate_en,
+    input logic [     DEPTH-1:0] word_gate_en
 );
 
   // Check the address width
@@ -75,7 +91,14 @@ module snp_ram_2p_sva #(
 
   a_write_gate_open :
   assert property (@(posedge clk) wr_en && !sleep |-> memory_gate_en)
-  else $error("snp_ram_2p: array gate closed on a write");
+  else $error("snp_ram_2p: gate of the written word closed");
+
+  // Open at most one word gate, except on entry to sleep
+  if (WORDS) begin : g_words
+    a_one_word_gate :
+    assert property (@(posedge clk) !sleep |-> $onehot0(word_gate_en))
+    else $error("snp_ram_2p: more than one word gate open");
+  end
 
   a_known_write_address :
   assert property (@(posedge clk) wr_en |-> !$isunknown(wr_addr))
@@ -98,16 +121,19 @@ endmodule
 module snp_fifo_sva #(
     parameter WIDTH = 32,
     parameter DEPTH = 4,
-    parameter COUNT_WIDTH = 3
+    parameter COUNT_WIDTH = 3,
+    parameter POINTER_WIDTH = 2
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   clr,
-    input logic                   push,
-    input logic                   full,
-    input logic                   pop,
-    input logic                   empty,
-    input logic [COUNT_WIDTH-1:0] count
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     clr,
+    input logic                     push,
+    input logic                     full,
+    input logic                     pop,
+    input logic                     empty,
+    input logic [  COUNT_WIDTH-1:0] count,
+    input logic [POINTER_WIDTH-1:0] write_pointer,
+    input logic [        DEPTH-1:0] word_gate_en
 );
 
   // Check the count width
@@ -146,5 +172,13 @@ module snp_fifo_sva #(
   a_clear :
   assert property (@(posedge clk) disable iff (!rst_n) clr |=> count == 0)
   else $error("snp_fifo: count not zero after clear");
+
+  a_write_gate_open :
+  assert property (@(posedge clk) disable iff (!rst_n) push && !full |-> word_gate_en[write_pointer])
+  else $error("snp_fifo: gate of the written word closed");
+
+  a_one_word_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(word_gate_en))
+  else $error("snp_fifo: more than one word gate open");
 
 endmodule

@@ -38,3 +38,49 @@ bind snp_fft snp_fft_sva u_snp_fft_sva (
     .scale_empty       (u_out.out_scales_empty),
     .scale_need        (u_out.out_emit || u_out.out_meta_pop)
 );
+
+bind snp_fft_delay snp_fft_delay_sva #(
+    .DEPTH     (DEPTH),
+    .ADDR_WIDTH(ADDR_WIDTH),
+    .ROWS      (ROWS),
+    .ROW_WORDS (ROW_WORDS)
+) u_snp_fft_delay_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .shift    (shift),
+    .pointer  (fft_pointer),
+    .row_load (fft_row_load),
+    .word_load(fft_word_load)
+);
+
+bind snp_fft_rotate snp_fft_rotate_sva u_snp_fft_rotate_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .srst        (srst),
+    .valid       (fft_valid),
+    .trivial     (fft_trivial),
+    .operand_load(fft_operand_load),
+    .product_load(fft_product_load),
+    .bypass_load (fft_bypass_s5_load),
+    .sum_load    (fft_sum_load),
+    .operands    ({fft_mul_im_s2, fft_mul_re_s2}),
+    .twiddles    ({fft_w_im_s2, fft_w_re_s2})
+);
+
+bind snp_fft_cp snp_fft_cp_sva u_snp_fft_cp_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .srst        (srst),
+    .late_valid  (late_valid),
+    .product_load(cp_product_load),
+    .sum_load    (cp_sum_load),
+    .term_valid  (cp_term_valid)
+);
+
+bind snp_fft_feed snp_fft_feed_sva u_snp_fft_feed_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .srst       (srst),
+    .bound_valid(bound_valid_s2),
+    .sum_load   (fft_sum_load)
+);

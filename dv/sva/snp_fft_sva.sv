@@ -256,3 +256,112 @@ module snp_fft_sva (
   else $error("snp_fft: activity while idle");
 
 endmodule
+
+module snp_fft_delay_sva #(
+    parameter DEPTH = 512,
+    parameter ADDR_WIDTH = 9,
+    parameter ROWS = 32,
+    parameter ROW_WORDS = 16
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  shift,
+    input logic [ADDR_WIDTH-1:0] pointer,
+    input logic [      ROWS-1:0] row_load,
+    input logic [     DEPTH-1:0] word_load
+);
+
+  a_word_gate_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shift |-> word_load[pointer] && row_load[int'(pointer)/ROW_WORDS])
+  else $error("snp_fft_delay: gate of the written word closed");
+
+  a_one_word_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(word_load) && $onehot0(row_load))
+  else $error("snp_fft_delay: more than one word or row gate open");
+
+  // Open a word gate only under the open gate of its row
+  for (genvar word = 0; word < DEPTH; word++) begin : g_word
+    a_word_under_row :
+    assert property (@(posedge clk) disable iff (!rst_n) word_load[word] |-> row_load[word/ROW_WORDS])
+    else $error("snp_fft_delay: word %0d gate open under a closed row", word);
+  end
+
+endmodule
+
+module snp_fft_rotate_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        srst,
+    input logic [ 5:0] valid,
+    input logic [ 5:0] trivial,
+    input logic        operand_load,
+    input logic        product_load,
+    input logic        bypass_load,
+    input logic        sum_load,
+    input logic [41:0] operands,
+    input logic [31:0] twiddles
+);
+
+  // Keep the multiplier clock open for both stages of a real rotation
+  a_product_gate :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      operand_load |=> product_load ##1 product_load)
+  else $error("snp_fft_rotate: multiplier gate closed on a real rotation");
+
+  // The last stage takes data that its gate loaded in the cycle before
+  a_sum_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) valid[4] && !trivial[4] |-> $past(
+      sum_load
+  ))
+  else $error("snp_fft_rotate: product sum not loaded for a real rotation");
+
+  a_bypass_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) valid[4] && trivial[4] |-> $past(
+      bypass_load
+  ))
+  else $error("snp_fft_rotate: bypass data not loaded for a trivial twiddle");
+
+  // Hold the operands of an idle multiplier
+  a_operands_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !operand_load |=> $stable(
+      {operands, twiddles}
+  ))
+  else $error("snp_fft_rotate: multiplier operands moved without a rotation");
+
+endmodule
+
+module snp_fft_cp_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic srst,
+    input logic late_valid,
+    input logic product_load,
+    input logic sum_load,
+    input logic term_valid
+);
+
+  // Keep the multiplier clock open for both antennas and both stages
+  a_product_gate :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) late_valid |=> product_load [* 3])
+  else $error("snp_fft_cp: multiplier gate closed on a correlation");
+
+  a_sum_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) term_valid || srst |-> sum_load)
+  else $error("snp_fft_cp: sum gate closed on a term or a soft reset");
+
+endmodule
+
+module snp_fft_feed_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic srst,
+    input logic bound_valid,
+    input logic sum_load
+);
+
+  a_sum_gate :
+  assert property (@(posedge clk) disable iff (!rst_n) bound_valid || srst |-> sum_load)
+  else $error("snp_fft_feed: bound gate closed on a token or a soft reset");
+
+endmodule

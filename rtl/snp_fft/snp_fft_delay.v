@@ -20,7 +20,9 @@ module snp_fft_delay #(
   localparam integer WORD_BITS = $clog2(ROW_WORDS);
 
   reg  [ADDR_WIDTH-1:0] fft_pointer;
-  wire [     WIDTH-1:0] fft_word    [0:DEPTH-1];
+  wire [     WIDTH-1:0] fft_word      [0:DEPTH-1];
+  wire [      ROWS-1:0] fft_row_load;
+  wire [     DEPTH-1:0] fft_word_load;
 
   // Advance the write pointer on every shift
   always @(posedge clk or negedge rst_n) begin
@@ -37,30 +39,31 @@ module snp_fft_delay #(
   genvar entry;
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
-      wire row_load;
       wire row_clk;
 
       if (ROWS > 1) begin : g_select
-        assign row_load = shift && fft_pointer[ADDR_WIDTH-1:WORD_BITS] == row;
+        assign fft_row_load[row] = shift && fft_pointer[ADDR_WIDTH-1:WORD_BITS] == row;
       end else begin : g_single
-        assign row_load = shift;
+        assign fft_row_load[row] = shift;
       end
 
       snp_clk_gate u_gate_row (
           .clk    (clk),
-          .en     (row_load),
+          .en     (fft_row_load[row]),
           .test_en(1'b0),
           .gclk   (row_clk)
       );
 
       for (entry = 0; entry < ROW_WORDS; entry = entry + 1) begin : g_entry
-        wire             entry_load = row_load && fft_pointer[WORD_BITS-1:0] == entry;
         wire             entry_clk;
         reg  [WIDTH-1:0] entry_word;
 
+        assign fft_word_load[row*ROW_WORDS+entry] = fft_row_load[row] &&
+            fft_pointer[WORD_BITS-1:0] == entry;
+
         snp_clk_gate u_gate_entry (
             .clk    (row_clk),
-            .en     (entry_load),
+            .en     (fft_word_load[row*ROW_WORDS+entry]),
             .test_en(1'b0),
             .gclk   (entry_clk)
         );
