@@ -21,6 +21,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_bf.v" -match "*'fft_diff
 // Small blocks use only the low sample bits, and the last bypass flag leaves with the data
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_rotate.v" -match "*'fft_sample'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_rotate.v" -match "*'fft_trivial'*"
-// Flop delay lines have no RAM to put to sleep, and shift lines hold no control state
-lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_delay.v" -match "*'sleep'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_delay.v" -match "*'rst_n'*"
