@@ -17,8 +17,9 @@ Structure
    * - Module
      - Contents
    * - ``snp_fft_sched``
-     - Input buffer (2048 x 64 on ``snp_ram_1p``), request queue of four,
-       start decision, buffer reader, word queue of four, frame queue of two.
+     - Input buffer (two banks of 1024 x 64 on ``snp_ram_1p``), request
+       queue of four, start decision, buffer reader, word queue of four,
+       frame queue of two.
    * - ``snp_fft_cp``
      - Cyclic-prefix correlator with four ``snp_mul`` and a result queue of
        four.
@@ -49,39 +50,30 @@ clock, so a missing token is a bubble that changes nothing but timing.
    * - Stage
      - Operation
      - Delay line (tokens)
-     - Storage
    * - ``u_bf_512a``
      - Halving butterfly, block 512
-     - 512
-     - ``snp_ram_2p`` 512 x 32
+     - 512 x 32 bits
    * - ``u_bf_512b``
      - Butterfly with -j, block 512
-     - 256
-     - ``snp_ram_2p`` 256 x 42
+     - 256 x 42 bits
    * - ``u_rotate_512``
      - Twiddles of block 512
-     - none
-     - 6 register stages
+     - none, 6 register stages
    * - ``u_bf_128a``
      - Halving butterfly, block 128
-     - 128
-     - ``snp_ram_2p`` 128 x 42
+     - 128 x 42 bits
    * - ``u_bf_128b``, ``u_rotate_128``
      - Block 128
-     - 64
-     - token-addressed flops
+     - 64 x 42 bits
    * - ``u_bf_32a``, ``u_bf_32b``, ``u_rotate_32``
      - Block 32
-     - 32 and 16
-     - token-addressed flops
+     - 32 and 16 x 42 bits
    * - ``u_bf_8a``, ``u_bf_8b``, ``u_rotate_8``
      - Block 8
-     - 8 and 4
-     - shift register
+     - 8 and 4 x 42 bits
    * - ``u_bf_2``
      - Last halving butterfly
-     - 2
-     - shift register
+     - 2 x 42 bits
 
 The first delay line stores 16 bits per component, because the input and the
 halved sum and difference of two inputs fit in 16 bits (the input clamp is
@@ -95,56 +87,165 @@ delay stage keeps the direction of the previous frame for the tokens it still
 sends out of it. The output of frame position ``p`` leaves 1,022 tokens after
 its input, and the output stage counts positions from there.
 
-The delay lines sleep while no token is in the pipeline and no frame is
-queued. They keep no data that matters across a sleep, because the pipeline
-is always flushed before it stops.
+The delay lines keep no data that matters between transforms, because the
+pipeline is always flushed before it stops.
 
 Delay lines
 ~~~~~~~~~~~
 
-Every delay line presents its head (the word written one line length of
-shifts earlier) from a register, so the butterfly never starts behind a
-RAM output or a read select. No delay line decodes an address into its
-entries. Three structures are used, chosen by length.
+Every delay line is an array of flop words with a write pointer, in
+``snp_fft_delay``. On a shift the word under the pointer is written and the
+pointer advances. The butterfly reads the word under the pointer through a
+select before it is overwritten, which is the word written one line length
+of shifts earlier. A transform reads and writes every line on every token,
+so the lines stay out of the macros. A macro access costs 10 pJ or more,
+against about 1.5 pJ to load one 42-bit word of gated flops.
+
+Each word loads through its own ``snp_clk_gate``, so a shift clocks one word
+per line. The word gates sit in rows of 16 (``SNP_FFT_DELAY_ROW``) behind a
+row gate, which the shift opens for the row under the pointer. A clock gate
+whose clock input toggles costs about two thirds of a flop per cycle even
+while it is closed, so without the rows the 512 word gates of the first
+line alone would cost more than every word written in the pipeline. With
+them, 176 gates see the clock in a cycle for all nine lines.
+
+The pointer has the hardware reset only. A circular line gives the same
+delay from any start, and the pointer moves only on a shift, so the soft
+reset leaves it alone.
+
+Antenna order
+~~~~~~~~~~~~~
+
+The two antennas stay interleaved sample by sample. Sending one antenna
+after the other would halve the delay storage, because every line would
+hold the samples of one antenna only, and it was rejected on energy. The
+figures are per transform of both antennas, for the delay lines as built
+here.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 60
+   :widths: 40 30 30
 
-   * - Length (tokens)
-     - Structure
-     - Reason
-   * - 512, 256, 128
-     - ``snp_ram_2p``
-     - The lines hold 5 to 16 kbit, where a macro is smaller and uses less
-       power than flops.
-   * - 64, 32, 16
-     - Token-addressed flops
-     - The lines hold 672 to 2,688 bits, below the 4,096 bits at which
-       ``snp_ram_2p`` places a macro, and the smallest two-port macro that
-       it offers has 256 words. Only one entry is clocked per shift.
-   * - 8, 4, 2
-     - Shift register
-     - The read select and head register of a token line would cost more
-       than the line itself, and few flops are clocked per shift.
+   * - Figure
+     - Interleaved
+     - One antenna after the other
+   * - Delay line flops
+     - 37,804
+     - 18,902
+   * - Delay line bits clocked per token
+     - 368
+     - 368
+   * - Delay line clock gates clocked per token
+     - 176
+     - 130
+   * - Input buffer reads per transform
+     - 512 + K
+     - 1,024 + 2 K
+   * - Energy of the extra buffer reads per slot
+     - none
+     - about 0.7 uJ
+   * - Energy of the extra gates per slot
+     - about 28 nJ
+     - none
 
-A RAM line writes the word at its pointer and reads the word two shifts
-ahead of it. Two registers hold the head and the word after it, and a read
-that returns in the cycle of the next shift goes straight to the head. The
-macro output therefore drives registers only, and a read never meets the
-write address, which the macros leave undefined.
+A token is one sample of one antenna in both orders, so the lines load the
+same bits per transform. The order one antenna after the other must read
+every buffer word twice, once per antenna, or keep the other antenna in a
+512 x 32 store that gives back the flops it saves. The 15 transforms of a
+full slot then add about 7,700 reads of 92 pJ, about 0.7 mW, against the
+2.0 mW budget of the input buffer. Interleaving also keeps both antennas of
+a bin next to each other, so snp_grid writes a whole RE word per bin and
+the interface in :doc:`interface` is unchanged. Its cost is area: about
+18,900 flops and their read selects, about 1.2 mm² at 49 um² per flop and
+a share of the select. The flop counts come from the RTL (each line holds
+its length in words), the buffer energy from the typical Liberty of the
+1024 x 64 macro, and the gate count from the row scheme above.
 
-A token line holds a one-hot write token that rotates on every shift. Each
-entry has its own clock gate, enabled by its token bit and the shift. On
-every shift the head register loads the entry after the token through an
-AND-OR select, which is the oldest word once the write is done.
+Clock gating
+~~~~~~~~~~~~
 
-A shift register line moves every word on each shift, and its head is the
-last word.
+Every register group wider than about 16 bits loads through its own
+``snp_clk_gate``, with the enables below. The counters, valid bits, state
+and the pointers stay on the unit clock with load enables.
 
-The flop lines are clocked through ``snp_clk_gate`` instead of using flop
-enables. This removes a multiplexer in front of every flop, and the shift
-signal drives clock gates rather than every bit of the line.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Module
+     - Group
+     - Gate enable
+   * - ``snp_fft_feed``
+     - Frame description, token, bound stage, bound sums
+     - Frame load, token emit, token valid, bound valid or soft reset
+   * - ``snp_fft_bf``
+     - Output stage
+     - Input valid
+   * - ``snp_fft_rotate``
+     - Stage 1, stage 6
+     - Stage valid
+   * - ``snp_fft_rotate``
+     - Bypass stages 2 to 5
+     - Stage valid and a twiddle of one
+   * - ``snp_fft_rotate``
+     - Multiplier operands and twiddles, product sums
+     - Stage valid and a real twiddle
+   * - ``snp_fft_rotate``
+     - Clock of the four ``snp_mul``
+     - A real twiddle in either multiplier stage
+   * - ``snp_fft_cp``
+     - Early word, antenna 1 samples, operands, terms, sums, result
+     - Early read, late read, late read or antenna 1 issue, product valid,
+       term valid or soft reset, last term
+   * - ``snp_fft_cp``
+     - Clock of the four ``snp_mul``
+     - Any of the three cycles after a late read
+   * - ``snp_fft_out``
+     - Output word, completion and correlation report
+     - Output emit, completion
+   * - ``snp_fft_sched``
+     - Request, frame and word queues
+     - One gate per word in ``snp_fifo``
+
+``snp_mul`` has no enable of its own, so a unit that wants its multipliers
+to hold feeds them a gated clock, open in the two cycles after an operand
+load. The rotators and the correlator do that, and they hold the operand
+registers between real multiplies.
+
+The input buffer is two 1024 x 64 macros on ``snp_ram_1p``, selected by
+address bit 10. An access enables only the macro that it addresses, the
+wrapper clocks that macro only in the access cycle, the masks are tied high,
+and the reader reads only words that it needs.
+
+``fft_idle`` is high whenever no request is queued and no frame is in the
+unit, so the unit gate closes between transforms.
+
+While a transform streams one token per cycle, about 3,300 register bits
+and 320 clock gate inputs are clocked per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Part
+     - Bits per token
+   * - Delay line words
+     - 368
+   * - Butterfly outputs
+     - 385
+   * - Rotators, of which multiplier stages about 960
+     - 1,880
+   * - Feeder, output word and queues
+     - 250
+   * - Unit clock (counters, valids, pointers, state)
+     - 391
+
+The rotator figure assumes the share of twiddles of one of each block size
+(a quarter for block 512, five eighths for block 8). Before this structure
+the 6,138 registers on the unit clock were clocked in every cycle of an open
+gate, the lines of 8, 4 and 2 tokens moved 588 bits per token, the token
+lines clocked their one-hot tokens, and the three long lines made one read
+and one write of a two-port macro per token.
 
 Internal width
 ~~~~~~~~~~~~~~
@@ -459,4 +560,9 @@ reads.
 The checkers in ``dv/sva/snp_fft_sva.sv`` cover the handshakes, the buffer
 port, the antenna pairs, the frame length, the overrun and inverse outputs,
 the output margin, the output shift queue, the pauses of an inverse stream,
-the completion and correlation pulses, and idle.
+the completion and correlation pulses, and idle. Checkers bound into
+``snp_fft_delay``, ``snp_fft_rotate``, ``snp_fft_cp`` and ``snp_fft_feed``
+check that the written word of a delay line has its word and row gates
+open and no other, that the multiplier gates stay open for both multiplier
+stages, that idle multiplier operands hold, and that the accumulator gates
+open for every term and for the soft reset.

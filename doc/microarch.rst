@@ -265,8 +265,9 @@ FFT (snp_fft)
 
 Input buffer and scheduler
   snp_fe writes sample ``n`` at address ``n mod 2048`` of the 2048 x 64
-  input buffer (1P). A write takes the buffer port whenever it comes, and the
-  FFT reads use the other cycles. The scheduler holds four requests and
+  input buffer, two 1024 x 64 macros (1P) selected by address bit 10. A
+  write takes the buffer port whenever it comes, and the FFT reads use the
+  other cycles. The scheduler holds four requests and
   serves them in arrival order. A request is served once its window is
   complete. A request whose first sample is more than 1,536 samples older
   than the counter when its read would start is an overrun: no buffer read
@@ -616,10 +617,10 @@ RAM ownership
    * - RAM
      - Owner
      - Writers and readers
-   * - Input buffer, 2048 x 64, 1P
+   * - Input buffer, 2 x 1024 x 64, 1P
      - snp_fft
      - written by snp_fe, read by the scheduler
-   * - SDF delay lines
+   * - SDF delay lines, gated flop arrays
      - snp_fft
      - the pipeline only
    * - Grid banks, 2 x 5 x 1024 x 64, 1P
