@@ -94,10 +94,14 @@ Delay lines
 ~~~~~~~~~~~
 
 Every delay line is an array of flop words with a write pointer, in
-``snp_fft_delay``. On a shift the word under the pointer is written and the
-pointer advances. The butterfly reads the word under the pointer through a
-select before it is overwritten, which is the word written one line length
-of shifts earlier. A transform reads and writes every line on every token,
+``snp_fft_delay``. On a shift the word under the pointer is written, the
+pointer advances, and a head register loads the word after the pointer
+through a select. That word is the oldest once the write is done, so the
+head always holds the word written one line length of shifts before the
+next one. The butterfly starts from the head register and never behind the
+read select, which keeps the 512-way select and the fanout of the written
+data to every word of the line in separate paths. A transform reads and
+writes every line on every token,
 so the lines stay out of the macros. A macro access costs 10 pJ or more,
 against about 1.5 pJ to load one 42-bit word of gated flops.
 
@@ -107,11 +111,12 @@ row gate, which the shift opens for the row under the pointer. A clock gate
 whose clock input toggles costs about two thirds of a flop per cycle even
 while it is closed, so without the rows the 512 word gates of the first
 line alone would cost more than every word written in the pipeline. With
-them, 176 gates see the clock in a cycle for all nine lines.
+them, 176 word and row gates see the clock in a cycle for all nine lines,
+besides the nine head gates.
 
-The pointer has the hardware reset only. A circular line gives the same
-delay from any start, and the pointer moves only on a shift, so the soft
-reset leaves it alone.
+The pointer and its successor have the hardware reset only. A circular
+line gives the same delay from any start, and the pointers move only on a
+shift, so the soft reset leaves them alone.
 
 Antenna order
 ~~~~~~~~~~~~~
@@ -132,9 +137,9 @@ here.
    * - Delay line flops
      - 37,804
      - 18,902
-   * - Delay line bits clocked per token
-     - 368
-     - 368
+   * - Delay line bits clocked per token, words and heads
+     - 736
+     - 736
    * - Delay line clock gates clocked per token
      - 176
      - 130
@@ -220,8 +225,8 @@ and the reader reads only words that it needs.
 ``fft_idle`` is high whenever no request is queued and no frame is in the
 unit, so the unit gate closes between transforms.
 
-While a transform streams one token per cycle, about 3,300 register bits
-and 320 clock gate inputs are clocked per cycle.
+While a transform streams one token per cycle, about 3,650 register bits
+and 330 clock gate inputs are clocked per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -229,8 +234,8 @@ and 320 clock gate inputs are clocked per cycle.
 
    * - Part
      - Bits per token
-   * - Delay line words
-     - 368
+   * - Delay line words and heads
+     - 736
    * - Butterfly outputs
      - 385
    * - Rotators, of which multiplier stages about 960

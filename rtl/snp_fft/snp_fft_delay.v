@@ -20,16 +20,21 @@ module snp_fft_delay #(
   localparam integer WORD_BITS = $clog2(ROW_WORDS);
 
   reg  [ADDR_WIDTH-1:0] fft_pointer;
+  reg  [ADDR_WIDTH-1:0] fft_next;
+  reg  [     WIDTH-1:0] fft_head;
+  wire                  fft_head_clk;
   wire [     WIDTH-1:0] fft_word      [0:DEPTH-1];
   wire [      ROWS-1:0] fft_row_load;
   wire [     DEPTH-1:0] fft_word_load;
 
-  // Advance the write pointer on every shift
+  // Advance the write pointer and its successor on every shift
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fft_pointer <= {ADDR_WIDTH{1'b0}};
+      fft_next <= POINTER_ONE;
     end else if (shift) begin
-      fft_pointer <= fft_pointer + POINTER_ONE;
+      fft_pointer <= fft_next;
+      fft_next <= fft_next + POINTER_ONE;
     end
   end
 
@@ -77,7 +82,20 @@ module snp_fft_delay #(
     end
   endgenerate
 
-  // The word under the pointer was written DEPTH shifts ago
-  assign head = fft_word[fft_pointer];
+  // Load the word after the pointer as the next head, so that the butterfly
+  // never starts behind the read select. It was written DEPTH - 1 shifts
+  // before this one.
+  snp_clk_gate u_gate_head (
+      .clk    (clk),
+      .en     (shift),
+      .test_en(1'b0),
+      .gclk   (fft_head_clk)
+  );
+
+  always @(posedge fft_head_clk) begin
+    fft_head <= fft_word[fft_next];
+  end
+
+  assign head = fft_head;
 
 endmodule
