@@ -258,14 +258,18 @@ module snp_fft_rotate #(
 
   // Keep every twiddle bit in a flop of its own. Block 8 has only four
   // twiddles, so many bits are equal, and synthesis merged them into one
-  // flop that drove over 300 multiplier inputs.
+  // flop that drove over 300 multiplier inputs. The load condition stays
+  // inside the gated block on purpose, because the hold path through each
+  // flop's own output is what stops the merge.
   genvar bit_index;
   generate
     for (bit_index = 0; bit_index < TWIDDLE_WIDTH; bit_index = bit_index + 1) begin : g_twiddle
       (* keep *)
       always @(posedge fft_operand_clk) begin
-        fft_w_re_s2[bit_index] <= fft_cosine[bit_index];
-        fft_w_im_s2[bit_index] <= fft_w_im[bit_index];
+        if (fft_operand_load) begin
+          fft_w_re_s2[bit_index] <= fft_cosine[bit_index];
+          fft_w_im_s2[bit_index] <= fft_w_im[bit_index];
+        end
       end
     end
   endgenerate
