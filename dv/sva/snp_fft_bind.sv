@@ -72,8 +72,8 @@ bind snp_fft_cp snp_fft_cp_sva u_snp_fft_cp_sva (
     .rst_n       (rst_n),
     .srst        (srst),
     .late_valid  (late_valid),
-    .product_load(cp_product_load),
-    .sum_load    (cp_sum_load),
+    .product_load(fft_product_load),
+    .sum_load    (fft_sum_load),
     .term_valid  (cp_term_valid)
 );
 

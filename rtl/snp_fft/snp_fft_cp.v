@@ -65,72 +65,72 @@ module snp_fft_cp (
   wire [2*SUM_WIDTH-1:0] cp_result;
 
   // Group gates
-  wire cp_hold_load = early_valid;
-  wire cp_late_load = late_valid;
-  wire cp_operand_load = late_valid || cp_issue_a0;
-  wire cp_product_load = cp_issue_a0 || cp_issue_a1 || cp_product_valid[0];
-  wire cp_term_load = cp_product_valid[1];
-  wire cp_sum_load = cp_term_valid || srst;
-  wire cp_result_load = cp_term_valid && cp_term_last;
-  wire cp_hold_clk;
-  wire cp_late_clk;
-  wire cp_operand_clk;
-  wire cp_product_clk;
-  wire cp_term_clk;
-  wire cp_sum_clk;
-  wire cp_result_clk;
+  wire fft_hold_load = early_valid;
+  wire fft_late_load = late_valid;
+  wire fft_operand_load = late_valid || cp_issue_a0;
+  wire fft_product_load = cp_issue_a0 || cp_issue_a1 || cp_product_valid[0];
+  wire fft_term_load = cp_product_valid[1];
+  wire fft_sum_load = cp_term_valid || srst;
+  wire fft_result_load = cp_term_valid && cp_term_last;
+  wire fft_hold_clk;
+  wire fft_late_clk;
+  wire fft_operand_clk;
+  wire fft_product_clk;
+  wire fft_term_clk;
+  wire fft_sum_clk;
+  wire fft_result_clk;
 
   snp_clk_gate u_gate_hold (
       .clk    (clk),
-      .en     (cp_hold_load),
+      .en     (fft_hold_load),
       .test_en(1'b0),
-      .gclk   (cp_hold_clk)
+      .gclk   (fft_hold_clk)
   );
 
   snp_clk_gate u_gate_late (
       .clk    (clk),
-      .en     (cp_late_load),
+      .en     (fft_late_load),
       .test_en(1'b0),
-      .gclk   (cp_late_clk)
+      .gclk   (fft_late_clk)
   );
 
   snp_clk_gate u_gate_operand (
       .clk    (clk),
-      .en     (cp_operand_load),
+      .en     (fft_operand_load),
       .test_en(1'b0),
-      .gclk   (cp_operand_clk)
+      .gclk   (fft_operand_clk)
   );
 
   snp_clk_gate u_gate_product (
       .clk    (clk),
-      .en     (cp_product_load),
+      .en     (fft_product_load),
       .test_en(1'b0),
-      .gclk   (cp_product_clk)
+      .gclk   (fft_product_clk)
   );
 
   snp_clk_gate u_gate_term (
       .clk    (clk),
-      .en     (cp_term_load),
+      .en     (fft_term_load),
       .test_en(1'b0),
-      .gclk   (cp_term_clk)
+      .gclk   (fft_term_clk)
   );
 
   snp_clk_gate u_gate_sum (
       .clk    (clk),
-      .en     (cp_sum_load),
+      .en     (fft_sum_load),
       .test_en(1'b0),
-      .gclk   (cp_sum_clk)
+      .gclk   (fft_sum_clk)
   );
 
   snp_clk_gate u_gate_result (
       .clk    (clk),
-      .en     (cp_result_load),
+      .en     (fft_result_load),
       .test_en(1'b0),
-      .gclk   (cp_result_clk)
+      .gclk   (fft_result_clk)
   );
 
   // Hold the early sample until its late partner arrives
-  always @(posedge cp_hold_clk) begin
+  always @(posedge fft_hold_clk) begin
     cp_early_hold <= data;
   end
 
@@ -139,7 +139,7 @@ module snp_fft_cp (
   // Load the multiplier operands with antenna 0 and keep antenna 1 for the
   // next cycle. The antenna select sits in front of these registers, because
   // the multipliers take their inputs straight from flops.
-  always @(posedge cp_late_clk) begin
+  always @(posedge fft_late_clk) begin
     cp_early_a1_re <= cp_early_word[SNP_PAIR_A1_I_LSB+:SAMPLE_WIDTH];
     cp_early_a1_im <= cp_early_word[SNP_PAIR_A1_Q_LSB+:SAMPLE_WIDTH];
     cp_late_a1_re <= data[SNP_PAIR_A1_I_LSB+:SAMPLE_WIDTH];
@@ -147,7 +147,7 @@ module snp_fft_cp (
     cp_last_s1 <= late_last;
   end
 
-  always @(posedge cp_operand_clk) begin
+  always @(posedge fft_operand_clk) begin
     if (late_valid) begin
       cp_early_re <= cp_early_word[SNP_PAIR_A0_I_LSB+:SAMPLE_WIDTH];
       cp_early_im <= cp_early_word[SNP_PAIR_A0_Q_LSB+:SAMPLE_WIDTH];
@@ -192,7 +192,7 @@ module snp_fft_cp (
       .A_WIDTH(SAMPLE_WIDTH),
       .B_WIDTH(SAMPLE_WIDTH)
   ) u_mul_rr (
-      .clk(cp_product_clk),
+      .clk(fft_product_clk),
       .a  (cp_early_re),
       .b  (cp_late_re),
       .p  (cp_product_rr)
@@ -202,7 +202,7 @@ module snp_fft_cp (
       .A_WIDTH(SAMPLE_WIDTH),
       .B_WIDTH(SAMPLE_WIDTH)
   ) u_mul_ii (
-      .clk(cp_product_clk),
+      .clk(fft_product_clk),
       .a  (cp_early_im),
       .b  (cp_late_im),
       .p  (cp_product_ii)
@@ -212,7 +212,7 @@ module snp_fft_cp (
       .A_WIDTH(SAMPLE_WIDTH),
       .B_WIDTH(SAMPLE_WIDTH)
   ) u_mul_ir (
-      .clk(cp_product_clk),
+      .clk(fft_product_clk),
       .a  (cp_early_im),
       .b  (cp_late_re),
       .p  (cp_product_ir)
@@ -222,14 +222,14 @@ module snp_fft_cp (
       .A_WIDTH(SAMPLE_WIDTH),
       .B_WIDTH(SAMPLE_WIDTH)
   ) u_mul_ri (
-      .clk(cp_product_clk),
+      .clk(fft_product_clk),
       .a  (cp_early_re),
       .b  (cp_late_im),
       .p  (cp_product_ri)
   );
 
   // Form the terms
-  always @(posedge cp_term_clk) begin
+  always @(posedge fft_term_clk) begin
     cp_term_re <= {cp_product_rr[PRODUCT_WIDTH-1], cp_product_rr} +
         {cp_product_ii[PRODUCT_WIDTH-1], cp_product_ii};
     cp_term_im <= {cp_product_ir[PRODUCT_WIDTH-1], cp_product_ir} -
@@ -254,7 +254,7 @@ module snp_fft_cp (
     end
   end
 
-  always @(posedge cp_sum_clk or negedge rst_n) begin
+  always @(posedge fft_sum_clk or negedge rst_n) begin
     if (!rst_n) begin
       cp_sum_re <= {SUM_WIDTH{1'b0}};
       cp_sum_im <= {SUM_WIDTH{1'b0}};
@@ -267,7 +267,7 @@ module snp_fft_cp (
     end
   end
 
-  always @(posedge cp_result_clk) begin
+  always @(posedge fft_result_clk) begin
     cp_push_re <= cp_sum_next_re;
     cp_push_im <= cp_sum_next_im;
   end
