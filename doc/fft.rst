@@ -161,8 +161,9 @@ full slot then add about 7,700 reads of 92 pJ, about 0.7 mW, against the
 2.0 mW budget of the input buffer. Interleaving also keeps both antennas of
 a bin next to each other, so snp_grid writes a whole RE word per bin and
 the interface in :doc:`interface` is unchanged. Its cost is area: about
-18,900 flops and their read selects, about 1.2 mm² at the 61.5 um² per
-register that the flop lines add in the unit synthesis (see Synthesis). The
+18,900 flops and their read selects, about 1.1 mm² at the 60 um² per
+register that the flop lines add in the unit synthesis (see Synthesis), net
+of the macros they replace. The
 flop counts come from the RTL (each line holds its length in words), the
 buffer energy from the typical Liberty of the 1024 x 64 macro, and the gate
 count from the row scheme above.
@@ -457,7 +458,7 @@ Synthesis
 The figures below were measured by ``make synth DESIGN=snp_fft NUM_CORES=2``
 at the 13.021 ns clock, before placement, for the macro delay lines with one
 clock for the whole unit (commit 9794ca2) and for the gated flop lines with
-head registers (commit 9bdd6bc). About half of the cells are buffers that
+head registers (commit 31607e4). About half of the cells are buffers that
 the flow inserts during mapping and removes again at floorplan.
 
 .. list-table::
@@ -468,7 +469,7 @@ the flow inserts during mapping and removes again at floorplan.
      - Gated flop lines
    * - Cells (buffers)
      - 173,009 (89,596)
-     - 254,070 (130,355)
+     - 256,797 (131,731)
    * - Registers
      - 11,605
      - 45,098
@@ -477,22 +478,21 @@ the flow inserts during mapping and removes again at floorplan.
      - 2
    * - Area
      - 2.978 mm²
-     - 5.041 mm²
+     - 4.989 mm²
    * - Worst setup slack, slow and fast corners
      - 0.918 ns and 2.578 ns
      - -187.263 ns and -71.301 ns
    * - Failing setup endpoints, slow corner
      - 0
-     - 305 in 35 groups
+     - 260 in 19 groups
 
-The flop lines add 33,493 registers and 2.06 mm², net of the four macros
+The flop lines add 33,493 registers and 2.01 mm², net of the four macros
 that they replace. The failing paths of the flop lines start at the
 successor pointer of the five longest lines, whose bits select among 512
 words and drive up to 4,099 inputs as one unbuffered net (a single stage of
 165 ns). Buffering that net is left to placement, so these figures do not
-show whether the lines meet timing. The other failing paths run through the
-first stage of the rotator multipliers, at most 1.777 ns short at the slow
-corner. Without head registers the select, the butterfly and the fanout of
+show whether the lines meet timing. One other path, through the first stage
+of a rotator multiplier, is 0.348 ns short at the slow corner. Without head registers the select, the butterfly and the fanout of
 the written data to every word were one path, and 39,393 endpoints failed.
 Hold is not repaired before placement, so hold slack is negative at the
 macro pins here. The unit has not been placed since the change.
