@@ -158,15 +158,14 @@ same bits per transform. The order one antenna after the other must read
 every buffer word twice, once per antenna, or keep the other antenna in a
 512 x 32 store that gives back the flops it saves. The 15 transforms of a
 full slot then add about 7,700 reads of 92 pJ, about 0.7 mW, against the
-2.0 mW budget of the input buffer. Interleaving also keeps both antennas of
-a bin next to each other, so snp_grid writes a whole RE word per bin and
-the interface in :doc:`interface` is unchanged. Its cost is area: about
-18,900 flops and their read selects, about 1.1 mm² at the 60 um² per
-register that the flop lines add in the unit synthesis (see Synthesis), net
-of the macros they replace. The
-flop counts come from the RTL (each line holds its length in words), the
-buffer energy from the typical Liberty of the 1024 x 64 macro, and the gate
-count from the row scheme above.
+2.0 mW budget of the input buffer. Interleaving also keeps both antennas of a
+bin next to each other, so snp_grid writes a whole RE word per bin and the
+interface in :doc:`interface` is unchanged. Its cost is area: about 18,900
+flops and their read selects, about 1.1 mm² at the 60 um² per register that
+the flop lines add in the unit synthesis (see Synthesis), net of the macros
+they replace. The flop counts come from the RTL (each line holds its length
+in words), the buffer energy from the typical Liberty of the 1024 x 64
+macro, and the gate count from the row scheme above.
 
 Clock gating
 ~~~~~~~~~~~~
@@ -492,10 +491,11 @@ successor pointer of the five longest lines, whose bits select among 512
 words and drive up to 4,099 inputs as one unbuffered net (a single stage of
 165 ns). Buffering that net is left to placement, so these figures do not
 show whether the lines meet timing. One other path, through the first stage
-of a rotator multiplier, is 0.348 ns short at the slow corner. Without head registers the select, the butterfly and the fanout of
-the written data to every word were one path, and 39,393 endpoints failed.
-Hold is not repaired before placement, so hold slack is negative at the
-macro pins here. The unit has not been placed since the change.
+of a rotator multiplier, is 0.348 ns short at the slow corner. Without head
+registers the select, the butterfly and the fanout of the written data to
+every word were one path, and 39,393 endpoints failed. Hold is not repaired
+before placement, so hold slack is negative at the macro pins here. The unit
+has not been placed since the change.
 
 Verification
 ------------
