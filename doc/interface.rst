@@ -466,19 +466,24 @@ First period
   snp_pss correlates the decimated samples of both antennas, taken after IQ
   correction and before the NCO, against the three PSS roots and five
   frequency hypotheses (-2 to +2 subcarrier spacings). Peaks whose
-  noise-normalized metric reaches ``SEARCH_CFG.THRESHOLD`` are candidates.
-  At the end of the period the four best candidates by metric are kept, each
-  with its timing, root, integer hypothesis, fractional CFO, metric and a
-  generation number. If there is no candidate, the search ends with no
+  noise-normalized metric reaches ``SEARCH_CFG.THRESHOLD`` enter a track
+  list of 32 entries. At the end of the period the four best entries become
+  the candidates, each with its timing, root, integer hypothesis, fractional
+  CFO, metric and a generation number. If there is no candidate, the search
+  ends with no
   record. Otherwise the block writes the best candidate's total CFO ``f``
   (in subcarrier spacings) into the pending ``NCO_INC`` as
   ``round(f * 2^23)``, which becomes active at the next slot boundary.
 
 Later periods
-  snp_pss adds correlation power at each candidate's timing and can replace
-  the weakest candidate by a stronger new peak. A replacement waits until
-  snp_sss has read the old candidate's symbols of the current burst, and it
-  increments the candidate's generation. For each candidate the block
+  Every entry of the track list adds the largest correlation power of its
+  root within two decimated samples of its timing and moves there, so it
+  follows a sample-clock offset. New peaks away from every entry replace the
+  entries of the lowest mean power. The candidates are the four entries of
+  the highest mean power among those seen in two or more periods, or the best
+  single-period entries while there are fewer than four such. A candidate
+  that changes entry takes a new generation, and the change waits until
+  snp_sss has read the old candidate's symbols of the current burst. For each candidate the block
   transforms the four SSB symbols of the burst into grid symbol slots
   reserved for it (candidates 0 and 1 in bank 0, candidates 2 and 3 in
   bank 1, the even candidate in symbol slots 2 to 5 and the odd one in 8 to

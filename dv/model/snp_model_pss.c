@@ -14,12 +14,16 @@
 #define ROOTS 3
 #define HYPOTHESES 5
 #define CANDIDATES 4
+#define CHALLENGERS 8
+#define TRACKS 32
+#define COUNT_MAX 15
+#define REACH 2
+#define RING 7
 #define BLOCK 64
 #define FIRST_POSITION 132
 #define TIMING_OFFSET 525
 #define P_MAX 0xFFFFFFFFULL
 #define N_MAX 0xFFFFFFULL
-#define REPLACE_MARGIN 128
 
 static const int filter_half[21] = {-99,  -212,  -220,  -102, 162,  336,  259,
                                     -125, -520,  -559,  -42,  713,  1056, 460,
@@ -46,23 +50,32 @@ struct pss_position {
     int valid;
 };
 
-struct pss_entry {
-    int valid;
+/* Track list entry, positions as listed at the start of the period */
+struct pss_track {
     int root;
     int h;
     int position;
+    int offset;
+    int seen;
+    int count;
     unsigned long long p_acc;
     unsigned long long n_acc;
     long long d_re;
     long long d_im;
+    int metric;
+};
+
+/* Candidate slot, linked to one track entry */
+struct pss_entry {
+    int valid;
+    int linked;
+    int track;
+    int root;
+    int h;
+    int position;
     int generation;
     int metric;
     int cfo;
-    int measured;
-    unsigned long long p_meas;
-    unsigned long long n_meas;
-    long long d_re_meas;
-    long long d_im_meas;
 };
 
 struct pss_challenger {
@@ -91,8 +104,12 @@ static struct {
     int block_fill;
     int levels[WINDOW][4];
     long long decimated;
+    struct pss_track track[TRACKS];
+    int fill;
+    int last_valid[ROOTS];
+    int last_position[ROOTS];
     struct pss_entry table[CANDIDATES];
-    struct pss_challenger challengers[CANDIDATES];
+    struct pss_challenger challengers[CHALLENGERS];
     int best;
     int period_done;
 } pss;
@@ -246,8 +263,8 @@ int snp_model_pss_clear(void)
     return SNP_MODEL_OK;
 }
 
-/* Ring of the last five positions, newest last */
-static struct pss_position ring[5];
+/* Ring of the last seven positions, newest last */
+static struct pss_position ring[RING];
 static int ring_fill;
 
 static void add_challenger(const struct pss_challenger *peak)
@@ -255,42 +272,97 @@ static void add_challenger(const struct pss_challenger *peak)
     int slot;
     int weakest = -1;
 
-    for (slot = 0; slot < CANDIDATES; slot++)
+    for (slot = 0; slot < CHALLENGERS; slot++)
         if (!pss.challengers[slot].valid) {
             pss.challengers[slot] = *peak;
             return;
         }
-    for (slot = 0; slot < CANDIDATES; slot++)
+    for (slot = 0; slot < CHALLENGERS; slot++)
         if (weakest < 0 || pss.challengers[slot].metric <= pss.challengers[weakest].metric)
             weakest = slot;
     if (peak->metric > pss.challengers[weakest].metric)
         pss.challengers[weakest] = *peak;
 }
 
-/* Peaks at the middle position of the ring */
-static void find_peaks(long long position)
+/* Ring slot of a position, newest d at RING - 1 */
+static const struct pss_position *ring_at(long long newest, long long position)
 {
-    const struct pss_position *middle = &ring[2];
+    return &ring[RING - 1 - (int)(newest - position)];
+}
+
+/* Entries listed at the centre of the newest window take its largest power */
+static void update_tracks(long long newest)
+{
+    long long center = newest - REACH;
+    int e;
+
+    if (ring_fill < 2 * REACH + 1)
+        return;
+    for (e = 0; e < pss.fill; e++) {
+        struct pss_track *track = &pss.track[e];
+        long long best = -1;
+        const struct pss_position *at = NULL;
+        long long position;
+        long long d_re;
+        long long d_im;
+
+        if (track->position != center)
+            continue;
+        for (position = center - REACH; position <= center + REACH; position++) {
+            const struct pss_position *candidate = ring_at(newest, position);
+
+            if (position < FIRST_POSITION)
+                continue;
+            if (best < 0 || candidate->q[track->root] > ring_at(newest, best)->q[track->root])
+                best = position;
+        }
+        at = ring_at(newest, best);
+
+        /* A neighbouring hypothesis sees the residual half a turn away */
+        d_re = at->d_re[track->root];
+        d_im = at->d_im[track->root];
+        if ((at->h[track->root] - track->h) & 1) {
+            d_re = -d_re;
+            d_im = -d_im;
+        }
+        track->p_acc += at->q[track->root];
+        if (track->p_acc > P_MAX)
+            track->p_acc = P_MAX;
+        track->n_acc += at->n;
+        if (track->n_acc > N_MAX)
+            track->n_acc = N_MAX;
+        track->d_re += d_re;
+        track->d_im += d_im;
+        track->seen = 1;
+        track->offset = (int)(best - center);
+        pss.last_valid[track->root] = 1;
+        pss.last_position[track->root] = track->position;
+    }
+}
+
+/* Peaks at the centre of the oldest five positions of the ring */
+static void find_peaks(long long newest)
+{
+    long long position = newest - 2 * REACH;
+    const struct pss_position *middle = ring_at(newest, position);
     int root;
 
-    if (ring_fill < 5 || position < FIRST_POSITION)
+    if (ring_fill < RING || position < FIRST_POSITION)
         return;
     for (root = 0; root < ROOTS; root++) {
         unsigned long long q = middle->q[root];
         struct pss_challenger peak;
-        int c;
-        int taken = 0;
 
-        if (!(q > ring[1].q[root] && q > ring[0].q[root] && q >= ring[3].q[root] &&
-              q >= ring[4].q[root]))
+        if (!(q > ring_at(newest, position - 1)->q[root] &&
+              q > ring_at(newest, position - 2)->q[root] &&
+              q >= ring_at(newest, position + 1)->q[root] &&
+              q >= ring_at(newest, position + 2)->q[root]))
             continue;
         if (4ULL * q < (unsigned long long)pss.threshold * middle->n)
             continue;
-        for (c = 0; c < CANDIDATES; c++)
-            if (pss.table[c].valid && pss.table[c].root == root &&
-                llabs((long long)pss.table[c].position - position) <= 2)
-                taken = 1;
-        if (taken)
+
+        /* A peak near a listed entry of its root is that entry seen again */
+        if (pss.last_valid[root] && pss.last_position[root] + REACH >= position)
             continue;
         memset(&peak, 0, sizeof(peak));
         peak.valid = 1;
@@ -424,7 +496,6 @@ static void decimated_sample(const int *y)
     struct pss_position position;
     int component;
     long long d = pss.decimated;
-    int c;
 
     /* Quantize with the block shift */
     for (component = 0; component < 4; component++) {
@@ -449,57 +520,49 @@ static void decimated_sample(const int *y)
 
     correlate(&position);
 
-    /* Measurements at the table's own positions */
-    for (c = 0; c < CANDIDATES; c++) {
-        struct pss_entry *entry = &pss.table[c];
-
-        if (entry->valid && entry->position == d) {
-            entry->measured = 1;
-            entry->p_meas = position.p[entry->root][entry->h + 2];
-            entry->n_meas = position.n;
-            entry->d_re_meas = position.dh_re[entry->root][entry->h + 2];
-            entry->d_im_meas = position.dh_im[entry->root][entry->h + 2];
-        }
-    }
-
-    /* Peak test two positions behind */
-    memmove(ring, ring + 1, 4 * sizeof(ring[0]));
-    ring[4] = position;
-    if (ring_fill < 5)
+    /* Entries two positions behind, then peaks four behind */
+    memmove(ring, ring + 1, (RING - 1) * sizeof(ring[0]));
+    ring[RING - 1] = position;
+    if (ring_fill < RING)
         ring_fill++;
-    find_peaks(d - 2);
+    update_tracks(d);
+    find_peaks(d);
 }
 
-static int entry_metric(const struct pss_entry *entry)
+/* Rank of an entry: seen in two periods first, then the metric */
+static int track_key(const struct pss_track *track)
 {
-    return metric_of(entry->p_acc, entry->n_acc);
+    return ((track->count >= 2) << 16) | track->metric;
 }
 
-/* End of a period: accumulate, take the challengers, metrics, CFO and best */
+/* End of a period: fold, take the challengers, choose and publish the candidates */
 static void merge(void)
 {
-    int order[CANDIDATES];
+    int order[CHALLENGERS];
+    int winners[CANDIDATES];
+    int kept[CANDIDATES];
+    int chosen = 0;
     int count = 0;
     int c;
+    int e;
     int k;
 
-    for (c = 0; c < CANDIDATES; c++) {
-        struct pss_entry *entry = &pss.table[c];
+    /* Move every measured entry and count its period */
+    for (e = 0; e < pss.fill; e++) {
+        struct pss_track *track = &pss.track[e];
 
-        if (!entry->valid || !entry->measured)
-            continue;
-        entry->p_acc += entry->p_meas;
-        if (entry->p_acc > P_MAX)
-            entry->p_acc = P_MAX;
-        entry->n_acc += entry->n_meas;
-        if (entry->n_acc > N_MAX)
-            entry->n_acc = N_MAX;
-        entry->d_re += entry->d_re_meas;
-        entry->d_im += entry->d_im_meas;
+        if (track->seen) {
+            track->position += track->offset;
+            if (track->count < COUNT_MAX)
+                track->count++;
+        }
+        track->seen = 0;
+        track->offset = 0;
+        track->metric = metric_of(track->p_acc, track->n_acc);
     }
 
     /* Challengers by decreasing metric, equal metrics in slot order */
-    for (c = 0; c < CANDIDATES; c++)
+    for (c = 0; c < CHALLENGERS; c++)
         if (pss.challengers[c].valid)
             order[count++] = c;
     for (c = 1; c < count; c++)
@@ -512,56 +575,99 @@ static void merge(void)
         }
     for (k = 0; k < count; k++) {
         const struct pss_challenger *peak = &pss.challengers[order[k]];
-        int target = -1;
-        int generation;
+        struct pss_track *track;
+        int target;
 
-        for (c = 0; c < CANDIDATES && target < 0; c++)
-            if (!pss.table[c].valid)
-                target = c;
-        if (target >= 0) {
-            generation = pss.table[target].generation;
+        if (pss.fill < TRACKS) {
+            target = pss.fill++;
         } else {
             int weakest = 0;
 
-            for (c = 1; c < CANDIDATES; c++)
-                if (entry_metric(&pss.table[c]) <= entry_metric(&pss.table[weakest]))
-                    weakest = c;
-            /* The challenger is the largest peak of a whole period, so it must clear a margin */
-            if (peak->metric <= entry_metric(&pss.table[weakest]) + REPLACE_MARGIN)
+            for (e = 1; e < TRACKS; e++)
+                if (pss.track[e].metric <= pss.track[weakest].metric)
+                    weakest = e;
+            if (peak->metric <= pss.track[weakest].metric)
                 continue;
             target = weakest;
-            generation = (pss.table[target].generation + 1) & 15;
+            for (c = 0; c < CANDIDATES; c++)
+                if (pss.table[c].track == target)
+                    pss.table[c].linked = 0;
         }
-        memset(&pss.table[target], 0, sizeof(pss.table[target]));
-        pss.table[target].valid = 1;
-        pss.table[target].root = peak->root;
-        pss.table[target].h = peak->h;
-        pss.table[target].position = peak->position;
-        pss.table[target].p_acc = peak->q;
-        pss.table[target].n_acc = peak->n;
-        pss.table[target].d_re = peak->d_re;
-        pss.table[target].d_im = peak->d_im;
-        pss.table[target].generation = generation;
+        track = &pss.track[target];
+        memset(track, 0, sizeof(*track));
+        track->root = peak->root;
+        track->h = peak->h;
+        track->position = peak->position;
+        track->count = 1;
+        track->p_acc = peak->q;
+        track->n_acc = peak->n;
+        track->d_re = peak->d_re;
+        track->d_im = peak->d_im;
+        track->metric = peak->metric;
     }
 
+    /* Four best entries, the lowest entry of equal keys first */
+    for (k = 0; k < CANDIDATES; k++) {
+        int best = -1;
+
+        for (e = 0; e < pss.fill; e++) {
+            int taken = 0;
+            int j;
+
+            for (j = 0; j < chosen; j++)
+                taken |= winners[j] == e;
+            if (!taken && (best < 0 || track_key(&pss.track[e]) > track_key(&pss.track[best])))
+                best = e;
+        }
+        if (best >= 0)
+            winners[chosen++] = best;
+    }
+
+    /* Slots keep their entry while it stays among the four, the others take the rest */
+    for (c = 0; c < CANDIDATES; c++) {
+        kept[c] = 0;
+        if (pss.table[c].valid && pss.table[c].linked)
+            for (k = 0; k < chosen; k++)
+                kept[c] |= pss.table[c].track == winners[k];
+    }
     pss.best = 0;
+    for (k = 0; k < chosen; k++) {
+        int slot = -1;
+
+        for (c = 0; c < CANDIDATES; c++)
+            if (kept[c] && pss.table[c].track == winners[k])
+                slot = c;
+        if (slot < 0) {
+            for (c = CANDIDATES - 1; c >= 0; c--)
+                if (!kept[c])
+                    slot = c;
+            if (pss.table[slot].valid)
+                pss.table[slot].generation = (pss.table[slot].generation + 1) & 15;
+            pss.table[slot].valid = 1;
+            pss.table[slot].linked = 1;
+            pss.table[slot].track = winners[k];
+            kept[slot] = 1;
+        }
+        if (k == 0)
+            pss.best = slot;
+    }
+
+    /* Candidate fields and CFO from the linked entries */
     for (c = 0; c < CANDIDATES; c++) {
         struct pss_entry *entry = &pss.table[c];
+        const struct pss_track *track = &pss.track[entry->track];
 
-        entry->measured = 0;
-        if (!entry->valid)
+        if (!entry->valid || !entry->linked)
             continue;
-        entry->metric = entry_metric(entry);
-        entry->cfo = snp_model_pss_cfo(entry->d_re, entry->d_im, entry->root, entry->h);
+        entry->root = track->root;
+        entry->h = track->h;
+        entry->position = track->position;
+        entry->metric = track->metric;
+        entry->cfo = snp_model_pss_cfo(track->d_re, track->d_im, track->root, track->h);
     }
-    for (c = CANDIDATES - 1; c >= 0; c--)
-        if (pss.table[c].valid && (!pss.table[pss.best].valid ||
-                                   pss.table[c].metric >= pss.table[pss.best].metric))
-            pss.best = c;
     memset(pss.challengers, 0, sizeof(pss.challengers));
     pss.period_done = 1;
 }
-
 /* Burst marker on the next tap: the period in progress ends and a new one starts */
 int snp_model_pss_burst(void)
 {
@@ -578,6 +684,7 @@ int snp_model_pss_burst(void)
     pss.block_sum = 0;
     pss.block_fill = 0;
     ring_fill = 0;
+    memset(pss.last_valid, 0, sizeof(pss.last_valid));
     memset(pss.challengers, 0, sizeof(pss.challengers));
     return SNP_MODEL_OK;
 }

@@ -25,6 +25,9 @@ module snp_pss_sva (
     input logic        merge_best,
     input logic [ 3:0] work_valid,
     input logic [ 1:0] best_entry,
+    input logic        track_event,
+    input logic        track_walking,
+    input logic [18:0] track_newest,
     input logic [ 3:0] pss_cand_valid,
     input logic [83:0] pss_cand_timing,
     input logic [ 7:0] pss_cand_root,
@@ -97,6 +100,15 @@ module snp_pss_sva (
       else $error("snp_pss: generation of entry %0d moved without a replacement", entry);
     end
   endgenerate
+
+  // The walk of a position ends before the next, and no merge is running when it finds entries
+  a_walk_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) track_event |-> !track_walking)
+  else $error("snp_pss: track walk still running at the next position");
+
+  a_merge_before_walk :
+  assert property (@(posedge clk) disable iff (!rst_n) track_walking && track_newest >= 19'd134 |-> !merging)
+  else $error("snp_pss: merge still running when the track list is walked");
 
   a_best_valid :
   assert property (@(posedge clk) disable iff (!rst_n) merge_best && work_valid != 4'd0 |-> work_valid[best_entry])

@@ -155,19 +155,25 @@ module snp_pss (
 
   // Peaks and challengers
   wire         period_end;
-  wire [  3:0] chal_valid;
-  wire [  7:0] chal_root;
-  wire [ 11:0] chal_hyp;
-  wire [ 75:0] chal_pos;
-  wire [107:0] chal_power;
-  wire [ 59:0] chal_energy;
-  wire [191:0] chal_prod;
-  wire [ 63:0] chal_metric;
+  wire         hist_event;
+  wire [ 18:0] newest;
+  wire [404:0] window_power;
+  wire [ 44:0] window_hyp;
+  wire [719:0] window_prod;
+  wire [ 74:0] window_energy;
+  wire         walk_done;
+  wire [  2:0] last_valid;
+  wire [ 56:0] last_pos;
+  wire [  7:0] chal_valid;
+  wire [ 15:0] chal_root;
+  wire [ 23:0] chal_hyp;
+  wire [151:0] chal_pos;
+  wire [215:0] chal_power;
+  wire [119:0] chal_energy;
+  wire [383:0] chal_prod;
+  wire [127:0] chal_metric;
   wire         chal_clear;
   wire         merging;
-  wire [  3:0] table_valid;
-  wire [  7:0] table_root;
-  wire [ 75:0] table_pos;
   wire         peak_idle;
 
   snp_pss_peak u_peak (
@@ -185,11 +191,17 @@ module snp_pss (
       .pss_pos_first       (pos_first),
       .pss_pos_energy      (pos_energy),
       .cfg_search_threshold(cfg_search_threshold),
-      .pss_table_valid     (table_valid),
-      .pss_table_root      (table_root),
-      .pss_table_pos       (table_pos),
+      .pss_walk_done       (walk_done),
+      .pss_last_valid      (last_valid),
+      .pss_last_pos        (last_pos),
       .pss_chal_clear      (chal_clear),
       .pss_merging         (merging),
+      .pss_event           (hist_event),
+      .pss_newest          (newest),
+      .pss_window_power    (window_power),
+      .pss_window_hyp      (window_hyp),
+      .pss_window_prod     (window_prod),
+      .pss_window_energy   (window_energy),
       .pss_period_end      (period_end),
       .pss_chal_valid      (chal_valid),
       .pss_chal_root       (chal_root),
@@ -202,45 +214,44 @@ module snp_pss (
       .pss_peak_idle       (peak_idle)
   );
 
-  // Candidate table
+  // Track list and candidate table
   wire table_idle;
 
   snp_pss_table u_table (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .pss_clear      (pss_clear),
-      .pss_table_clear(pss_table_clear),
-      .pss_power_valid(power_valid),
-      .pss_power_root (power_root),
-      .pss_power_hyp  (power_hyp),
-      .pss_power_value(power_value),
-      .pss_power_prod (power_prod),
-      .pss_pos_index  (pos_index),
-      .pss_pos_energy (pos_energy),
-      .pss_period_end (period_end),
-      .pss_chal_valid (chal_valid),
-      .pss_chal_root  (chal_root),
-      .pss_chal_hyp   (chal_hyp),
-      .pss_chal_pos   (chal_pos),
-      .pss_chal_power (chal_power),
-      .pss_chal_energy(chal_energy),
-      .pss_chal_prod  (chal_prod),
-      .pss_chal_metric(chal_metric),
-      .seq_cand_lock  (seq_cand_lock),
-      .pss_chal_clear (chal_clear),
-      .pss_merging    (merging),
-      .pss_table_valid(table_valid),
-      .pss_table_root (table_root),
-      .pss_table_pos  (table_pos),
-      .pss_cand_valid (pss_cand_valid),
-      .pss_cand_timing(pss_cand_timing),
-      .pss_cand_root  (pss_cand_root),
-      .pss_cand_cfo   (pss_cand_cfo),
-      .pss_cand_metric(pss_cand_metric),
-      .pss_cand_gen   (pss_cand_gen),
-      .pss_best       (pss_best),
-      .pss_period_done(pss_period_done),
-      .pss_table_idle (table_idle)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pss_clear        (pss_clear),
+      .pss_table_clear  (pss_table_clear),
+      .pss_event        (hist_event),
+      .pss_newest       (newest),
+      .pss_window_power (window_power),
+      .pss_window_hyp   (window_hyp),
+      .pss_window_prod  (window_prod),
+      .pss_window_energy(window_energy),
+      .pss_period_end   (period_end),
+      .pss_chal_valid   (chal_valid),
+      .pss_chal_root    (chal_root),
+      .pss_chal_hyp     (chal_hyp),
+      .pss_chal_pos     (chal_pos),
+      .pss_chal_power   (chal_power),
+      .pss_chal_energy  (chal_energy),
+      .pss_chal_prod    (chal_prod),
+      .pss_chal_metric  (chal_metric),
+      .seq_cand_lock    (seq_cand_lock),
+      .pss_walk_done    (walk_done),
+      .pss_last_valid   (last_valid),
+      .pss_last_pos     (last_pos),
+      .pss_chal_clear   (chal_clear),
+      .pss_merging      (merging),
+      .pss_cand_valid   (pss_cand_valid),
+      .pss_cand_timing  (pss_cand_timing),
+      .pss_cand_root    (pss_cand_root),
+      .pss_cand_cfo     (pss_cand_cfo),
+      .pss_cand_metric  (pss_cand_metric),
+      .pss_cand_gen     (pss_cand_gen),
+      .pss_best         (pss_best),
+      .pss_period_done  (pss_period_done),
+      .pss_table_idle   (table_idle)
   );
 
   // Idle once the search is over and every stage is empty

@@ -15,35 +15,42 @@ module snp_pss_peak (
     input  wire         pss_pos_first,
     input  wire [ 14:0] pss_pos_energy,
     input  wire [  7:0] cfg_search_threshold,
-    input  wire [  3:0] pss_table_valid,
-    input  wire [  7:0] pss_table_root,
-    input  wire [ 75:0] pss_table_pos,
+    input  wire         pss_walk_done,
+    input  wire [  2:0] pss_last_valid,
+    input  wire [ 56:0] pss_last_pos,
     input  wire         pss_chal_clear,
     input  wire         pss_merging,
+    output reg          pss_event,
+    output reg  [ 18:0] pss_newest,
+    output wire [404:0] pss_window_power,
+    output wire [ 44:0] pss_window_hyp,
+    output wire [719:0] pss_window_prod,
+    output wire [ 74:0] pss_window_energy,
     output reg          pss_period_end,
-    output reg  [  3:0] pss_chal_valid,
-    output reg  [  7:0] pss_chal_root,
-    output reg  [ 11:0] pss_chal_hyp,
-    output reg  [ 75:0] pss_chal_pos,
-    output reg  [107:0] pss_chal_power,
-    output reg  [ 59:0] pss_chal_energy,
-    output reg  [191:0] pss_chal_prod,
-    output reg  [ 63:0] pss_chal_metric,
+    output reg  [  7:0] pss_chal_valid,
+    output reg  [ 15:0] pss_chal_root,
+    output reg  [ 23:0] pss_chal_hyp,
+    output reg  [151:0] pss_chal_pos,
+    output reg  [215:0] pss_chal_power,
+    output reg  [119:0] pss_chal_energy,
+    output reg  [383:0] pss_chal_prod,
+    output reg  [127:0] pss_chal_metric,
     output wire         pss_peak_idle
 );
 
   localparam integer ROOTS = 3;
-  localparam integer DEPTH = 5;
-  localparam integer CENTER = 2;
+  localparam integer DEPTH = 7;
+  localparam integer WINDOW = 5;
+  localparam integer CENTER = 4;
   localparam integer POWER_W = 27;
   localparam integer ENERGY_W = 15;
   localparam integer PROD_W = 48;
   localparam integer INDEX_W = 19;
   localparam integer METRIC_W = 16;
-  localparam integer CHALLENGERS = 4;
-  localparam [INDEX_W-1:0] FIRST_TESTED = 19'd134;
-  localparam [INDEX_W-1:0] CENTER_BACK = 19'd2;
-  localparam [INDEX_W-1:0] SUPPRESS = 19'd2;
+  localparam integer CHALLENGERS = 8;
+  localparam [INDEX_W-1:0] FIRST_TESTED = 19'd136;
+  localparam [INDEX_W-1:0] CENTER_BACK = 19'd4;
+  localparam [INDEX_W-1:0] REACH = 19'd2;
 
   // Best hypothesis of each root over the stream, chosen on the plain power
   reg [POWER_W-1:0] pss_best_power[0:ROOTS-1];
@@ -63,7 +70,6 @@ module snp_pss_peak (
   end
 
   // Position event one cycle after the last pair
-  reg pss_event;
   reg pss_active;
 
   always @(posedge clk or negedge rst_n) begin
@@ -96,7 +102,6 @@ module snp_pss_peak (
   reg [PROD_W-1:0] pss_hist_prod[0:ROOTS-1][0:DEPTH-1];
   reg [ENERGY_W-1:0] pss_hist_energy[0:DEPTH-1];
   reg [ENERGY_W+8:0] pss_hist_bound[0:DEPTH-1];
-  reg [INDEX_W-1:0] pss_newest;
 
   integer root;
   integer slot;
@@ -134,8 +139,30 @@ module snp_pss_peak (
       .p  (bound_s3)
   );
 
-  // Test the three roots one after the other
+  // Expose the newest five positions to the track list
+  genvar window_root;
+  genvar window_slot;
+  generate
+    for (window_root = 0; window_root < ROOTS; window_root = window_root + 1) begin : g_window_root
+      for (
+          window_slot = 0; window_slot < WINDOW; window_slot = window_slot + 1
+      ) begin : g_window_slot
+        assign pss_window_power[(window_root*WINDOW+window_slot)*POWER_W+:POWER_W] = pss_hist_power[window_root][window_slot];
+        assign pss_window_hyp[(window_root*WINDOW+window_slot)*3+:3] = pss_hist_hyp[window_root][window_slot];
+        assign pss_window_prod[(window_root*WINDOW+window_slot)*PROD_W+:PROD_W] = pss_hist_prod[window_root][window_slot];
+      end
+    end
+    for (
+        window_slot = 0; window_slot < WINDOW; window_slot = window_slot + 1
+    ) begin : g_window_energy
+      assign pss_window_energy[window_slot*ENERGY_W+:ENERGY_W] = pss_hist_energy[window_slot];
+    end
+  endgenerate
+
+  // Test the three roots one after the other, once the track list has
+  // taken the position, so that a peak sees every entry up to two past it
   reg pss_test;
+  reg pss_wait_walk;
   reg [1:0] pss_test_root;
 
   always @(posedge clk or negedge rst_n) begin
@@ -144,19 +171,26 @@ module snp_pss_peak (
       pss_bound_valid_s2 <= 1'b0;
       pss_bound_valid_s3 <= 1'b0;
       pss_test           <= 1'b0;
+      pss_wait_walk      <= 1'b0;
       pss_test_root      <= 2'd0;
     end else if (pss_clear) begin
       pss_bound_valid_s1 <= 1'b0;
       pss_bound_valid_s2 <= 1'b0;
       pss_bound_valid_s3 <= 1'b0;
       pss_test           <= 1'b0;
+      pss_wait_walk      <= 1'b0;
       pss_test_root      <= 2'd0;
     end else begin
       pss_bound_valid_s1 <= pss_event;
       pss_bound_valid_s2 <= pss_bound_valid_s1;
       pss_bound_valid_s3 <= pss_bound_valid_s2;
       if (pss_event) begin
-        pss_test      <= pss_pos_index >= FIRST_TESTED;
+        pss_wait_walk <= 1'b1;
+      end else if (pss_walk_done) begin
+        pss_wait_walk <= 1'b0;
+      end
+      if (pss_wait_walk && pss_walk_done) begin
+        pss_test      <= pss_newest >= FIRST_TESTED;
         pss_test_root <= 2'd0;
       end else if (pss_test) begin
         pss_test      <= pss_test_root != 2'd2;
@@ -167,27 +201,15 @@ module snp_pss_peak (
 
   wire [POWER_W-1:0] center_power = pss_hist_power[pss_test_root][CENTER];
   wire [INDEX_W-1:0] center_index = pss_newest - CENTER_BACK;
-  wire local_max = center_power > pss_hist_power[pss_test_root][3] &&
-      center_power > pss_hist_power[pss_test_root][4] &&
-      center_power >= pss_hist_power[pss_test_root][1] &&
-      center_power >= pss_hist_power[pss_test_root][0];
+  wire local_max = center_power > pss_hist_power[pss_test_root][CENTER+1] &&
+      center_power > pss_hist_power[pss_test_root][CENTER+2] &&
+      center_power >= pss_hist_power[pss_test_root][CENTER-1] &&
+      center_power >= pss_hist_power[pss_test_root][CENTER-2];
   wire above = {center_power, 2'b00} >= {5'd0, pss_hist_bound[CENTER]};
 
-  // Drop a peak that sits on a candidate of the same root
-  reg near_candidate;
-  reg [INDEX_W-1:0] candidate_pos;
-  integer candidate;
-  always @(*) begin
-    near_candidate = 1'b0;
-    candidate_pos  = {INDEX_W{1'b0}};
-    for (candidate = 0; candidate < CHALLENGERS; candidate = candidate + 1) begin
-      candidate_pos = pss_table_pos[candidate*INDEX_W+:INDEX_W];
-      if (pss_table_valid[candidate] && pss_table_root[candidate*2+:2] == pss_test_root &&
-          candidate_pos + SUPPRESS >= center_index && center_index + SUPPRESS >= candidate_pos) begin
-        near_candidate = 1'b1;
-      end
-    end
-  end
+  // Drop a peak near a listed entry of its root, which takes that power itself
+  wire [INDEX_W-1:0] last_pos = pss_last_pos[pss_test_root*INDEX_W+:INDEX_W];
+  wire near_candidate = pss_last_valid[pss_test_root] && last_pos + REACH >= center_index;
 
   // Register the peak
   reg pss_peak;
@@ -263,37 +285,37 @@ module snp_pss_peak (
 
   // Lowest free slot, or the weakest slot (highest slot of equal metrics)
   reg have_free;
-  reg [1:0] free_slot;
-  reg [1:0] weak_slot;
+  reg [2:0] free_slot;
+  reg [2:0] weak_slot;
   reg [METRIC_W-1:0] weak_metric;
   integer entry;
   always @(*) begin
     have_free   = 1'b0;
-    free_slot   = 2'd0;
-    weak_slot   = 2'd0;
+    free_slot   = 3'd0;
+    weak_slot   = 3'd0;
     weak_metric = pss_chal_metric[METRIC_W-1:0];
     for (entry = CHALLENGERS - 1; entry >= 0; entry = entry - 1) begin
       if (!pss_chal_valid[entry]) begin
         have_free = 1'b1;
-        free_slot = entry[1:0];
+        free_slot = entry[2:0];
       end
     end
     for (entry = 1; entry < CHALLENGERS; entry = entry + 1) begin
       if (pss_chal_metric[entry*METRIC_W+:METRIC_W] <= weak_metric) begin
-        weak_slot   = entry[1:0];
+        weak_slot   = entry[2:0];
         weak_metric = pss_chal_metric[entry*METRIC_W+:METRIC_W];
       end
     end
   end
 
   wire insert = pss_found && (have_free || pss_found_metric > weak_metric);
-  wire [1:0] insert_slot = have_free ? free_slot : weak_slot;
+  wire [2:0] insert_slot = have_free ? free_slot : weak_slot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pss_chal_valid <= 4'd0;
+      pss_chal_valid <= {CHALLENGERS{1'b0}};
     end else if ((pss_clear && !pss_merging) || pss_chal_clear) begin
-      pss_chal_valid <= 4'd0;
+      pss_chal_valid <= {CHALLENGERS{1'b0}};
     end else if (insert) begin
       pss_chal_valid[insert_slot] <= 1'b1;
     end
@@ -311,6 +333,6 @@ module snp_pss_peak (
     end
   end
 
-  assign pss_peak_idle = !pss_event && !pss_test && !pss_peak && !pss_found && !pss_bound_valid_s1 && !pss_bound_valid_s2 && !pss_bound_valid_s3 && !pss_period_end;
+  assign pss_peak_idle = !pss_event && !pss_wait_walk && !pss_test && !pss_peak && !pss_found && !pss_bound_valid_s1 && !pss_bound_valid_s2 && !pss_bound_valid_s3 && !pss_period_end;
 
 endmodule

@@ -27,9 +27,13 @@ CASES = {
     "boundary": dict(cells=[(2, 2200, 0.5, 0.0), (0, 5200, -1.5, 0.0)], periods=3),
     "two_cells": dict(cells=[(1, 1800, 0.3, 3.0), (1, 2100, -0.4, 0.0)], periods=3),
     "lock": dict(cells=[(0, 1400, 0.0, 6.0), (1, 2500, 0.4, 6.0), (2, 5000, -0.3, 6.0)],
-                 gone=[(0, 6200, 1.1, -3.0)], late=[(1, 3900, -1.2, 9.0)], periods=4, lock=True),
-    "margin": dict(cells=[(0, 1400, 0.0, 3.0), (1, 2600, 0.0, 3.0), (2, 3800, 0.0, 3.0),
-                          (0, 5000, 0.0, 3.0)], held=[(1, 6200, 0.0, 4.0)], periods=4),
+                 gone=[(0, 6200, 1.1, -3.0)], late=[(1, 3900, -1.2, 9.0)], periods=5, lock=True),
+    "rank": dict(cells=[(0, 1400, 0.0, 3.0), (1, 2600, 0.0, 3.0), (2, 3800, 0.0, 3.0)],
+                 gone=[(0, 5000, 0.0, 0.0)], late=[(1, 6200, 0.0, 4.0)], periods=4),
+    "buried": dict(cells=[(2, 3000, 0.3, 0.0)],
+                   first=[(0, 1000, 0.0, 3.0), (1, 2000, 0.0, 3.0), (0, 4500, 0.0, 3.0),
+                          (1, 6000, 0.0, 3.0)], periods=4),
+    "full": dict(cells=[(1, 3300, -0.8, 0.0)], periods=7, threshold=24),
     "half": dict(cells=[(2, 3000, 2.45, -3.0), (0, 5200, -0.5, -3.0)], periods=3),
     "noise": dict(cells=[], periods=3, threshold=112),
     "full_load": dict(cells=[(2, 2900, -0.7, 0.0)], periods=3, gap=8),
@@ -60,12 +64,13 @@ def build(name, seed):
     total = lead + PERIOD * periods + 64
     signal = np.zeros((2, total), dtype=complex)
     cells = []
-    for kind in ("cells", "late", "gone", "held"):
+    for kind in ("cells", "late", "gone", "first"):
         for cell in case.get(kind, []):
             root, start, cfo, snr = cell
-            first = 1 if kind in ("late", "held") else 0
+            first = 1 if kind == "late" else 0
+            last = 1 if kind == "first" else periods
             amplitude = 10 ** (snr / 20)
-            for period in range(first, periods):
+            for period in range(first, last):
                 begin = lead + PERIOD * period + start
                 gains = (rng.normal(size=2) + 1j * rng.normal(size=2)) / np.sqrt(2)
                 gains /= np.abs(gains)
@@ -99,16 +104,20 @@ def write(case, folder):
         handle.write(f"{taps.shape[1]} {case['lead']} {case['period']} {case['periods']} "
                      f"{case['threshold']} {case['gap']} {int(case['lock'])} {int(case['restart'])}\n")
     # Expected cells: root, timing, CFO in 2^-12 subcarriers, lowest and highest
-    # hypothesis, and whether the cell must be in the final table
+    # hypothesis, and whether the cell must be in the final table (0 no, 1 yes,
+    # 2 yes but not after the first merge, 3 either)
     with open(os.path.join(folder, "expect.txt"), "w") as handle:
         handle.write(f"{len(case['cells'])}\n")
         for cell in case["cells"]:
+            kept = {"gone": 0, "first": 3}.get(cell["kind"], 1)
+            if kept == 1 and any(other["kind"] == "first" for other in case["cells"]):
+                kept = 2
             cfo = cell["cfo"]
             low = high = int(np.floor(cfo + 0.5))
             if cfo * 2 == np.floor(cfo * 2) and cfo != np.floor(cfo):
                 low, high = int(np.floor(cfo)), int(np.floor(cfo)) + 1
             handle.write(f"{cell['root']} {cell['timing']} {int(round(cfo * 4096))} {low} {high} "
-                         f"{int(cell['kind'] not in ('gone', 'held'))}\n")
+                         f"{kept}\n")
     meta = {key: value for key, value in case.items() if key != "taps"}
     with open(os.path.join(folder, "case.json"), "w") as handle:
         json.dump(meta, handle, indent=1)

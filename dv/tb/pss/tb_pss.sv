@@ -4,7 +4,10 @@ module tb_pss;
 
   localparam int FE_LATENCY = 10;
   localparam int RUN_AHEAD = 32;
-  localparam int DONE_LIMIT = 1000;
+  localparam int DONE_LIMIT = 2000;
+  localparam int LOCK_BURST = 3;
+  localparam int TRACK_W = 168;
+  localparam int COUNT_AT = 28;
   localparam int TIMING_TOLERANCE = 4;
   localparam int CFO_TOLERANCE = 410;
   localparam int LOCK_BEFORE = 300;
@@ -128,6 +131,13 @@ module tb_pss;
 
   function automatic int cand_gen(int entry);
     return int'(pss_cand_gen[entry*4+:4]);
+  endfunction
+
+  // Rank of a candidate: seen in two periods first, then the metric
+  function automatic int cand_key(int entry);
+    int track = int'(dut.u_table.pss_track[entry]);
+    int count = int'(dut.u_table.u_list.track_words[track*TRACK_W+COUNT_AT+:4]);
+    return (count >= 2 ? 65536 : 0) + cand_metric(entry);
   endfunction
 
   // Integer hypothesis of an entry, from inside the table
@@ -267,8 +277,8 @@ module tb_pss;
       end
       for (int part = 0; part < 4; part++) x[part] = int'($signed(taps[index][16*part+:16]));
       if (index >= lead - RUN_AHEAD) void'(snp_model_pss_tap(x));
-      if (with_lock != 0 && index == lead + 2 * period - LOCK_BEFORE) lock_on();
-      if (with_lock != 0 && index == lead + 2 * period + LOCK_AFTER) lock_off();
+      if (with_lock != 0 && index == lead + LOCK_BURST * period - LOCK_BEFORE) lock_on();
+      if (with_lock != 0 && index == lead + LOCK_BURST * period + LOCK_AFTER) lock_off();
       @(posedge clk);
       seq_smp_valid <= 1'b0;
       seq_search_burst <= 1'b0;
@@ -361,6 +371,17 @@ module tb_pss;
       if (seq_cand_lock == 4'd0) compare_model($sformatf("period %0d", done_count));
       show_table($sformatf(
                  "table after period %0d (%0d cycles after the burst)", done_count, latency));
+      if (done_count == 0) check_first_merge();
+      if (full_before) begin
+        full_merges <= full_merges + 1;
+        if (merge_replacements > 0) replaced_merges <= replaced_merges + 1;
+      end
+      full_before <= dut.u_table.pss_fill == 6'd32;
+      $display("tb_pss: %0d entries listed, %0d replaced in this merge", dut.u_table.pss_fill,
+               merge_replacements);
+      merge_replacements <= 0;
+    end else if (dut.u_table.pss_insert_valid && dut.u_table.list_full) begin
+      merge_replacements <= merge_replacements + 1;
     end
     if (dut.u_corr.pss_run) corr_cycles <= corr_cycles + 1;
     if (dut.u_corr.pss_dec_pop) corr_samples <= corr_samples + 1;
@@ -370,7 +391,26 @@ module tb_pss;
     if (dut.tap_drop || dut.dec_drop) fail("tap queue or decimated-sample FIFO overflow");
   end
 
-  // Hold every lock across the end of the second period and check nothing moves
+  // Merges that find the track list full, and those of them with a replacement
+  int full_merges = 0;
+  int replaced_merges = 0;
+  int merge_replacements = 0;
+  bit full_before = 1'b0;
+  bit check_full = 1'b0;
+
+  // A cell marked 2 must stay out of the first table
+  task automatic check_first_merge();
+    for (int item = 0; item < expect_root.size(); item++) begin
+      if (expect_kept[item] != 2) continue;
+      for (int entry = 0; entry < 4; entry++)
+        if (pss_cand_valid[entry] && cand_root(entry) == expect_root[item] &&
+            cand_timing(entry) >= expect_timing[item] - TIMING_TOLERANCE &&
+            cand_timing(entry) <= expect_timing[item] + TIMING_TOLERANCE)
+          fail($sformatf("cell %0d already a candidate after the first period", item));
+    end
+  endtask
+
+  // Hold every lock across the end of a period and check nothing moves
   logic [83:0] locked_timing;
   logic [63:0] locked_cfo;
   logic [15:0] locked_gen;
@@ -393,7 +433,7 @@ module tb_pss;
     if (pss_cand_timing !== locked_timing || pss_cand_cfo !== locked_cfo ||
         pss_cand_gen !== locked_gen || pss_cand_valid !== locked_valid)
       fail("table changed under the locks");
-    if (done_count < 2) fail("second merge has not happened while locked");
+    if (done_count < LOCK_BURST) fail("merge has not happened while locked");
     locked = 1'b0;
     seq_cand_lock <= 4'h0;
     fork
@@ -434,15 +474,7 @@ module tb_pss;
       if (!pss_cand_valid[entry]) continue;
       if (cand_timing(entry) % 4 != 3)
         fail($sformatf("entry %0d timing off the 4-sample grid", entry));
-      if (cand_metric(
-              entry
-          ) > cand_metric(
-              pss_best
-          ) || (cand_metric(
-              entry
-          ) == cand_metric(
-              pss_best
-          ) && entry < pss_best) || !pss_cand_valid[pss_best])
+      if (cand_key(entry) > cand_key(pss_best) || !pss_cand_valid[pss_best])
         fail($sformatf("best entry %0d, but entry %0d is stronger", pss_best, entry));
     end
     for (int item = 0; item < expect_root.size(); item++) begin
@@ -457,6 +489,7 @@ module tb_pss;
             ) <= expect_timing[item] + TIMING_TOLERANCE)
           found = entry;
       end
+      if (expect_kept[item] == 3) continue;
       if (expect_kept[item] == 0) begin
         if (found >= 0) fail($sformatf("cell %0d should have been replaced", item));
         continue;
@@ -510,6 +543,7 @@ module tb_pss;
     if (!$value$plusargs("root=%s", root)) root = "../../..";
     void'($value$plusargs("max_cycles=%d", max_cycles));
     check_all = $test$plusargs("model_all");
+    check_full = $test$plusargs("full");
     folder = $sformatf("case_%s", case_name);
     load_case(folder);
     cfg_search_threshold = 8'(threshold);
@@ -527,6 +561,12 @@ module tb_pss;
     if (done_count != periods - 1 - with_restart)
       fail($sformatf("%0d merges, expected %0d", done_count, periods - 1 - with_restart));
     if (done_latency_max > DONE_LIMIT) fail("period done later than its limit");
+    if (check_full) begin
+      $display("tb_pss: track list full in %0d merges, with replacements in %0d", full_merges,
+               replaced_merges);
+      if (full_merges < 2 || replaced_merges != full_merges)
+        fail("track list not full with a replacement in every merge");
+    end
 
     seq_search_end <= 1'b1;
     @(posedge clk);
