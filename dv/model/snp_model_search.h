@@ -51,6 +51,11 @@ struct snp_sss_result {
     int ibar;
     long long dmrs[8];
     int dmrs_field;
+    long long dmrs_re;
+    long long dmrs_im;
+    int dmrs_phase;
+    int coarse_cfo;
+    int wrap;
     double float_cfo;
     double float_rsrp;
     double float_sinr;

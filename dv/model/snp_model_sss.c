@@ -454,5 +454,59 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
             out->ibar = ibar;
     }
     out->dmrs_field = out->dmrs[out->ibar] >> 6 > 65535 ? 65535 : (int)(out->dmrs[out->ibar] >> 6);
+
+    /* Resolve the wrap of the fine CFO with the phase between PBCH symbols 548 samples apart */
+    {
+        static const int later[4] = {60, 72, 84, 132};
+        static const int earlier[4] = {0, 48, 60, 72};
+        int bits[288];
+        int pair;
+        int i;
+
+        snp_model_pbch_dmrs_bits(cell, out->ibar, bits);
+        out->dmrs_re = 0;
+        out->dmrs_im = 0;
+        for (pair = 0; pair < 4; pair++)
+            for (i = 0; i < 12; i++)
+                for (antenna = 0; antenna < 2; antenna++) {
+                    long long t_re[2];
+                    long long t_im[2];
+                    int side;
+
+                    for (side = 0; side < 2; side++) {
+                        int m = (side ? earlier[pair] : later[pair]) + i;
+                        int s0 = 1 - 2 * bits[2 * m];
+                        int s1 = 1 - 2 * bits[2 * m + 1];
+                        int k;
+                        int yr;
+                        int yi;
+
+                        if (m < 60) {
+                            sym = p + 1;
+                            k = 4 * m + v;
+                        } else if (m < 72) {
+                            sym = p + 2;
+                            k = 4 * (m - 60) + v;
+                        } else if (m < 84) {
+                            sym = p + 2;
+                            k = 192 + 4 * (m - 72) + v;
+                        } else {
+                            sym = p + 3;
+                            k = 4 * (m - 84) + v;
+                        }
+                        aligned(grid, sym, o + out->shift + k, antenna, exponent, &yr, &yi);
+                        t_re[side] = s0 * yr + s1 * yi;
+                        t_im[side] = s0 * yi - s1 * yr;
+                    }
+                    out->dmrs_re += t_re[0] * t_re[1] + t_im[0] * t_im[1];
+                    out->dmrs_im += t_im[0] * t_re[1] - t_re[0] * t_im[1];
+                }
+        cordic(out->dmrs_re, out->dmrs_im, &z, &x);
+        out->dmrs_phase = snp_sext(z, 16);
+        out->coarse_cfo = (int)snp_model_rnd((long long)out->dmrs_phase * 3827, 16);
+        out->wrap = out->coarse_cfo - out->fine_cfo > 957 ? 1 : out->coarse_cfo - out->fine_cfo < -957 ? -1 : 0;
+        out->fine_cfo += 1914 * out->wrap;
+        out->float_cfo += 1914.0 * out->wrap;
+    }
     return SNP_MODEL_OK;
 }

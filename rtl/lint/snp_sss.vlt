@@ -13,3 +13,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_ctl.v" -match "*sss_cell
 
 // The rounded products fit the bits that are kept
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_meas.v" -match "*_wide'*"
+
+// The item waits for the wrap decision, which follows the DMRS end, and the record takes its CFO
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss.v" -match "*'sss_dmrs_done'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss.v" -match "*'sss_meas_cfo'*"
+// The coarse CFO keeps the rounded integer part of the scaled phase
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_wrap.v" -match "*'coarse_round'*"

@@ -80,6 +80,14 @@ module snp_sss (
   wire        [31:0] sss_buf_wdata;
   wire        [ 2:0] sss_dmrs_best;
   wire        [26:0] sss_dmrs_metric;
+  wire               sss_pair_done;
+  wire        [41:0] sss_pair_re;
+  wire        [41:0] sss_pair_im;
+  wire               sss_wrap_done;
+  wire signed [15:0] sss_wrap_cfo;
+  wire               sss_wrap_busy;
+  wire signed [15:0] sss_meas_fine;
+  wire signed [17:0] sss_meas_total;
   wire        [63:0] sss_aligned;
 
   // Read return, registered in snp_sss_read
@@ -147,7 +155,7 @@ module snp_sss (
       .sss_corr_id1      (sss_corr_id1),
       .sss_dmrs_best     (sss_dmrs_best),
       .sss_dmrs_metric   (sss_dmrs_metric),
-      .sss_meas_cfo      (sss_meas_cfo),
+      .sss_meas_cfo      (sss_wrap_cfo),
       .sss_meas_rsrp     (sss_meas_rsrp),
       .sss_meas_sinr     (sss_meas_sinr),
       .sss_cand_done     (sss_cand_done),
@@ -197,7 +205,7 @@ module snp_sss (
       .sss_rd_window_zero (sss_rd_window_zero),
       .sss_energy_done    (sss_energy_done),
       .sss_product_done   (sss_product_done),
-      .sss_dmrs_done      (sss_dmrs_done),
+      .sss_dmrs_done      (sss_wrap_done),
       .sss_corr_start     (sss_corr_start),
       .sss_corr_done      (sss_corr_done),
       .sss_corr_id1       (sss_corr_id1),
@@ -250,7 +258,10 @@ module snp_sss (
       .sss_aligned       (sss_aligned),
       .sss_dmrs_done     (sss_dmrs_done),
       .sss_dmrs_best     (sss_dmrs_best),
-      .sss_dmrs_metric   (sss_dmrs_metric)
+      .sss_dmrs_metric   (sss_dmrs_metric),
+      .sss_pair_done     (sss_pair_done),
+      .sss_pair_re       (sss_pair_re),
+      .sss_pair_im       (sss_pair_im)
   );
 
   snp_sss_corr u_corr (
@@ -298,12 +309,30 @@ module snp_sss (
       .sss_meas_done  (sss_meas_done),
       .sss_meas_cfo   (sss_meas_cfo),
       .sss_meas_rsrp  (sss_meas_rsrp),
-      .sss_meas_sinr  (sss_meas_sinr)
+      .sss_meas_sinr  (sss_meas_sinr),
+      .sss_meas_fine  (sss_meas_fine),
+      .sss_meas_total (sss_meas_total)
+  );
+
+  snp_sss_wrap u_wrap (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .seq_srst      (seq_srst),
+      .sss_item_start(sss_item_start),
+      .sss_meas_done (sss_meas_done),
+      .sss_meas_fine (sss_meas_fine),
+      .sss_meas_total(sss_meas_total),
+      .sss_pair_done (sss_pair_done),
+      .sss_pair_re   (sss_pair_re),
+      .sss_pair_im   (sss_pair_im),
+      .sss_wrap_done (sss_wrap_done),
+      .sss_wrap_cfo  (sss_wrap_cfo),
+      .sss_wrap_busy (sss_wrap_busy)
   );
 
   // Keep the metric store awake until the last candidate work of a search is done
   assign sss_store_sleep = !seq_search_run && !sss_search_work || seq_ram_sleep_sss;
 
-  assign sss_idle = sss_ctl_idle && !sss_read_busy && !sss_corr_busy;
+  assign sss_idle = sss_ctl_idle && !sss_read_busy && !sss_corr_busy && !sss_wrap_busy;
 
 endmodule

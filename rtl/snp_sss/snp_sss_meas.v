@@ -19,7 +19,9 @@ module snp_sss_meas (
     output reg                sss_meas_done,
     output reg signed  [15:0] sss_meas_cfo,
     output reg signed  [15:0] sss_meas_rsrp,
-    output reg signed  [15:0] sss_meas_sinr
+    output reg signed  [15:0] sss_meas_sinr,
+    output wire signed [15:0] sss_meas_fine,
+    output wire signed [17:0] sss_meas_total
 );
 
   `include "snp_sss_tables.vh"
@@ -181,6 +183,9 @@ module snp_sss_meas (
   ) : $signed(
       {{2{sss_fine[15]}}, sss_fine}
   );
+
+  assign sss_meas_fine  = sss_fine;
+  assign sss_meas_total = sss_cfo_wide;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -220,6 +220,18 @@ def build(test, rng):
                                expect=burst == 1)
             case.emit("wait_all")
         case.emit("end")
+    elif test == "wrap":
+        # Residual CFOs past the 0.23-spacing wrap of the PSS-to-SSS phase
+        search_job(case, 6, 15, 0)
+        ids = [int(cell) for cell in cells[:4]]
+        ibars = [int(rng.integers(0, 8)) for _ in range(4)]
+        cfos = [0.3, -0.3, 0.45, -0.45]
+        for burst in range(2):
+            for cand in range(4):
+                case.candidate(cand, 4, ids[cand], ibars[cand], 3.0, 0, cfo=cfos[cand],
+                               expect=burst == 1)
+            case.emit("wait_all")
+        case.emit("end")
     elif test == "found":
         # Two cells at 0 dB and two candidates of noise alone, over three bursts
         search_job(case, 3, 14, 0)
