@@ -310,6 +310,7 @@ module snp_top (
   wire [ 63:0] pss_cand_cfo;
   wire [ 63:0] pss_cand_metric;
   wire [ 15:0] pss_cand_gen;
+  wire [  3:0] pss_cand_fresh;
   wire [  1:0] pss_best;
   wire         pss_period_done;
   wire         pss_idle;
@@ -512,6 +513,7 @@ module snp_top (
       .pss_cand_root(pss_cand_root),
       .pss_cand_cfo(pss_cand_cfo),
       .pss_cand_gen(pss_cand_gen),
+      .pss_cand_fresh(pss_cand_fresh),
       .pss_best(pss_best),
       .seq_cand_lock(seq_cand_lock),
       .seq_sss_start(seq_sss_start),
@@ -1024,6 +1026,7 @@ module snp_top (
       .pss_cand_cfo(pss_cand_cfo),
       .pss_cand_metric(pss_cand_metric),
       .pss_cand_gen(pss_cand_gen),
+      .pss_cand_fresh(pss_cand_fresh),
       .pss_best(pss_best),
       .pss_period_done(pss_period_done),
       .pss_idle(pss_idle)

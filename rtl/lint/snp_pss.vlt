@@ -18,3 +18,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_cordic.v" -match "*'cfo_
 // A half sum is at most 1,267 in magnitude, so a square of two fits 23 bits and a cross product 22
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_power.v" -match "*'square_s3'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_power.v" -match "*'cross_s3'*"
+// Port A of the track list serves position, root, hypothesis, count and metric only
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_table.v" -match "*'port_a'*"
+// The candidate hypothesis is read by the testbench
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_table.v" -match "*'pss_hyp'*"

@@ -11,3 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq_search.v" -match "*'seq_
 
 // The DRX hold of snp_fe covers the drain, so the drain flag is carried for the checkers and tests
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq.v" -match "*'seq_drx_drain'*"
+
+// The overlap of a new window is read by the bound checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq_search.v" -match "*'seq_new_overlap'*"

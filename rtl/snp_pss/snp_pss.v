@@ -19,6 +19,7 @@ module snp_pss (
     output wire [63:0] pss_cand_cfo,
     output wire [63:0] pss_cand_metric,
     output wire [15:0] pss_cand_gen,
+    output wire [ 3:0] pss_cand_fresh,
     output wire [ 1:0] pss_best,
     output wire        pss_period_done,
     output reg         pss_idle
@@ -249,6 +250,7 @@ module snp_pss (
       .pss_cand_cfo     (pss_cand_cfo),
       .pss_cand_metric  (pss_cand_metric),
       .pss_cand_gen     (pss_cand_gen),
+      .pss_cand_fresh   (pss_cand_fresh),
       .pss_best         (pss_best),
       .pss_period_done  (pss_period_done),
       .pss_table_idle   (table_idle)

@@ -11,14 +11,13 @@ module snp_pss_measure (
     input  wire [159:0] pss_order_words,
     input  wire [ 18:0] pss_entry_pos,
     input  wire [  1:0] pss_entry_root,
-    input  wire [  2:0] pss_entry_hyp,
+    input  wire         pss_entry_odd,
     input  wire [ 18:0] pss_newest,
     input  wire [404:0] pss_window_power,
     input  wire [ 44:0] pss_window_hyp,
     input  wire [719:0] pss_window_prod,
     input  wire [ 74:0] pss_window_energy,
     output reg          pss_walking,
-    output wire         pss_walk_take,
     output wire [  4:0] pss_walk_slot,
     output reg          pss_walk_done,
     output reg  [  2:0] pss_last_valid,
@@ -50,7 +49,6 @@ module snp_pss_measure (
   wire walk_take = walk_listed && pss_entry_pos == center;
   wire walk_skip = walk_listed && pss_entry_pos < center;
 
-  assign pss_walk_take = walk_take;
   assign pss_walk_slot = pss_order_words[pss_ptr[TRACK_IW-1:0]*TRACK_IW+:TRACK_IW];
 
   always @(posedge clk or negedge rst_n) begin
@@ -98,7 +96,7 @@ module snp_pss_measure (
   // Update stage 1: the entry to measure
   reg [TRACK_IW-1:0] pss_u1_slot;
   reg [1:0] pss_u1_root;
-  reg [2:0] pss_u1_hyp;
+  reg pss_u1_odd;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,7 +110,7 @@ module snp_pss_measure (
     if (walk_take) begin
       pss_u1_slot <= pss_walk_slot;
       pss_u1_root <= pss_entry_root;
-      pss_u1_hyp  <= pss_entry_hyp;
+      pss_u1_odd  <= pss_entry_odd;
     end
   end
 
@@ -135,12 +133,13 @@ module snp_pss_measure (
     end
   end
 
-  wire [2:0] window_hyp = pss_window_hyp[(pss_u1_root*WINDOW+window_slot)*3+:3];
-  wire [PROD_W-1:0] window_prod = pss_window_prod[(pss_u1_root*WINDOW+window_slot)*PROD_W+:PROD_W];
+  wire [3:0] window_index = {2'd0, pss_u1_root} * 4'd5 + {1'd0, window_slot};
+  wire window_odd = pss_window_hyp[window_index*3];
+  wire [PROD_W-1:0] window_prod = pss_window_prod[window_index*PROD_W+:PROD_W];
   wire [ENERGY_W-1:0] window_energy = pss_window_energy[window_slot*ENERGY_W+:ENERGY_W];
 
   // A neighbouring hypothesis sees the residual half a turn away
-  wire flip = window_hyp[0] ^ pss_u1_hyp[0];
+  wire flip = window_odd ^ pss_u1_odd;
   wire [PART_W-1:0] window_re = flip ? -window_prod[PART_W-1:0] : window_prod[PART_W-1:0];
   wire [PART_W-1:0] window_im = flip ? -window_prod[PROD_W-1:PART_W] : window_prod[PROD_W-1:PART_W];
 

@@ -21,6 +21,7 @@ module snp_pss_publish (
     output reg  [63:0] pss_cand_cfo,
     output reg  [63:0] pss_cand_metric,
     output reg  [15:0] pss_cand_gen,
+    output reg  [ 3:0] pss_cand_fresh,
     output reg  [ 1:0] pss_best,
     output reg         pss_period_done,
     output wire        pss_publish_idle
@@ -50,11 +51,13 @@ module snp_pss_publish (
       pss_cand_gen    <= {(ENTRIES * GEN_W) {1'b0}};
       pss_best        <= 2'd0;
       pss_stale       <= {ENTRIES{1'b0}};
+      pss_cand_fresh  <= {ENTRIES{1'b0}};
       pss_period_done <= 1'b0;
     end else if (pss_clear && pss_table_clear) begin
       pss_cand_valid  <= {ENTRIES{1'b0}};
       pss_best        <= 2'd0;
       pss_stale       <= {ENTRIES{1'b0}};
+      pss_cand_fresh  <= {ENTRIES{1'b0}};
       pss_period_done <= 1'b0;
     end else begin
       pss_period_done <= pss_merge_done;
@@ -64,6 +67,8 @@ module snp_pss_publish (
         end else if (!seq_cand_lock[pub]) begin
           pss_stale[pub] <= 1'b0;
         end
+        // Mark the cycle after a load that can change the fields
+        pss_cand_fresh[pub] <= !seq_cand_lock[pub] && (pss_merge_done || pss_stale[pub] && !merging);
         if (!seq_cand_lock[pub] && (!merging || pss_merge_done)) begin
           pss_cand_valid[pub] <= pss_valid[pub];
           pss_cand_timing[pub*TIMING_W+:TIMING_W] <= {pss_pos[pub*INDEX_W+:INDEX_W], 2'b00} - TIMING_BACK;
@@ -78,7 +83,6 @@ module snp_pss_publish (
       end
     end
   end
-
 
   assign pss_publish_idle = pss_stale == {ENTRIES{1'b0}} && !pss_period_done;
 

@@ -32,6 +32,7 @@ module snp_pss_table (
     output wire [ 63:0] pss_cand_cfo,
     output wire [ 63:0] pss_cand_metric,
     output wire [ 15:0] pss_cand_gen,
+    output wire [  3:0] pss_cand_fresh,
     output wire [  1:0] pss_best,
     output wire         pss_period_done,
     output wire         pss_table_idle
@@ -53,7 +54,6 @@ module snp_pss_table (
   localparam integer CFO_W = 16;
   localparam integer GEN_W = 4;
   localparam integer COUNT_W = 4;
-  localparam [INDEX_W-1:0] REACH = 19'd2;
 
   // Track word fields, low to high
   localparam integer F_ROOT = 0;
@@ -116,7 +116,6 @@ module snp_pss_table (
 
   // Walk the list with the positions and measure each entry over its window
   wire pss_walking;
-  wire walk_take;
   wire [TRACK_IW-1:0] walk_slot;
   wire pss_u1_valid;
   wire pss_u2_valid;
@@ -138,14 +137,13 @@ module snp_pss_table (
       .pss_order_words  (order_words),
       .pss_entry_pos    (a_pos),
       .pss_entry_root   (port_a[F_ROOT+:2]),
-      .pss_entry_hyp    (port_a[F_HYP+:3]),
+      .pss_entry_odd    (port_a[F_HYP]),
       .pss_newest       (pss_newest),
       .pss_window_power (pss_window_power),
       .pss_window_hyp   (pss_window_hyp),
       .pss_window_prod  (pss_window_prod),
       .pss_window_energy(pss_window_energy),
       .pss_walking      (pss_walking),
-      .pss_walk_take    (walk_take),
       .pss_walk_slot    (walk_slot),
       .pss_walk_done    (pss_walk_done),
       .pss_last_valid   (pss_last_valid),
@@ -218,9 +216,7 @@ module snp_pss_table (
   end
 
   wire list_full = pss_fill[TRACK_IW];
-  wire scan_last = pss_item == TRACKS - 1;
-  wire pick_free = pss_state == MERGE_PICK && have_challenger && !list_full;
-  wire pick_full = pss_state == MERGE_PICK && have_challenger && list_full;
+  wire scan_last = pss_item == 6'd31;
   wire replace = pss_state == MERGE_SCAN && scan_last &&
       {1'b0, pss_chal_metric[pss_pick*METRIC_W+:METRIC_W]} > {1'b0, (a_metric <= pss_min_metric || pss_item == 0) ? a_metric : pss_min_metric};
   wire [TRACK_IW-1:0] replace_slot = a_metric <= pss_min_metric ? pss_item[TRACK_IW-1:0] : pss_min_slot;
@@ -412,7 +408,7 @@ module snp_pss_table (
             if (pss_round_found || select_take) begin
               pss_won[pss_round] <= 1'b1;
             end
-            if (pss_round == ENTRIES - 1) begin
+            if (pss_round == 2'd3) begin
               pss_state <= MERGE_BEST;
             end
           end else begin
@@ -432,7 +428,7 @@ module snp_pss_table (
             pss_hold[place_slot] <= 1'b1;
           end
           pss_place <= pss_place + 2'd1;
-          if (pss_place == ENTRIES - 1) begin
+          if (pss_place == 2'd3) begin
             pss_state    <= MERGE_CFO;
             pss_cfo_item <= 2'd0;
           end
@@ -440,7 +436,7 @@ module snp_pss_table (
         MERGE_CFO: begin
           if (cordic_start) begin
             pss_state <= MERGE_WAIT;
-          end else if (pss_cfo_item == ENTRIES - 1) begin
+          end else if (pss_cfo_item == 2'd3) begin
             pss_state <= MERGE_DONE;
           end else begin
             pss_cfo_item <= pss_cfo_item + 2'd1;
@@ -448,7 +444,7 @@ module snp_pss_table (
         end
         MERGE_WAIT: begin
           if (cordic_done) begin
-            if (pss_cfo_item == ENTRIES - 1) begin
+            if (pss_cfo_item == 2'd3) begin
               pss_state <= MERGE_DONE;
             end else begin
               pss_state    <= MERGE_CFO;
@@ -661,6 +657,7 @@ module snp_pss_table (
       .pss_cand_cfo    (pss_cand_cfo),
       .pss_cand_metric (pss_cand_metric),
       .pss_cand_gen    (pss_cand_gen),
+      .pss_cand_fresh  (pss_cand_fresh),
       .pss_best        (pss_best),
       .pss_period_done (pss_period_done),
       .pss_publish_idle(publish_idle)

@@ -28,6 +28,7 @@ module snp_seq_search (
     input  wire [ 7:0] pss_cand_root,
     input  wire [63:0] pss_cand_cfo,
     input  wire [15:0] pss_cand_gen,
+    input  wire [ 3:0] pss_cand_fresh,
     input  wire [ 1:0] pss_best,
     input  wire        sss_cand_done,
     input  wire [ 1:0] sss_cand_done_cand,
@@ -84,9 +85,6 @@ module snp_seq_search (
 
   localparam integer CANDS = SNP_CANDIDATES;
   localparam integer REQS = SNP_CANDIDATES * SNP_SSB_SYMBOLS;
-  localparam [31:0] SSB_SPACING = 32'd548;
-  localparam [31:0] WINDOW_LAST = SNP_FFT_N - 1;
-  localparam [3:0] SHIFT_NONE = 4'd15;
   localparam [3:0] BURSTS_MAX = 4'd15;
   localparam signed [16:0] SHIFT_ROUND = 17'sd2048;
   localparam [31:0] COMMIT_MARGIN = 32'd1;
@@ -107,8 +105,8 @@ module snp_seq_search (
   reg seq_commit_due_s1;
 
   // Symbol starts and lengths of the current slot
-  reg [31:0] seq_sym_start_at[0:SNP_SYMBOLS-1];
-  reg [9:0] seq_sym_len_at[0:SNP_SYMBOLS-1];
+  wire [31:0] seq_sym_start_at[0:SNP_SYMBOLS-1];
+  wire [9:0] seq_sym_len_at[0:SNP_SYMBOLS-1];
 
   // Last symbol record with its sample range
   reg seq_rec_seen;
@@ -124,40 +122,17 @@ module snp_seq_search (
   reg [CANDS-1:0] seq_cand_next;
   reg [CANDS-1:0] seq_cand_reading;
   reg [15:0] seq_cfo_loaded;
-  reg [3:0] seq_cand_gen_q[0:CANDS-1];
-  reg [1:0] seq_cand_root_q[0:CANDS-1];
-  reg [15:0] seq_cand_cfo_q[0:CANDS-1];
-  reg [31:0] seq_cand_time_q[0:CANDS-1];
-  reg [5:0] seq_cand_adv_q[0:CANDS-1];
-  reg [3:0] seq_next_gen[0:CANDS-1];
-  reg [1:0] seq_next_root[0:CANDS-1];
-  reg [15:0] seq_next_cfo[0:CANDS-1];
-  reg [31:0] seq_next_time[0:CANDS-1];
-  reg [5:0] seq_next_adv[0:CANDS-1];
+  wire [3:0] seq_cand_gen_q[0:CANDS-1];
+  wire [1:0] seq_cand_root_q[0:CANDS-1];
+  wire [15:0] seq_cand_cfo_q[0:CANDS-1];
+  wire [31:0] seq_cand_time_q[0:CANDS-1];
+  wire [5:0] seq_cand_adv_q[0:CANDS-1];
+  wire [31:0] seq_next_first[0:CANDS-1];
 
-  // Four window requests per candidate
-  reg [REQS-1:0] seq_req_wait;
-  reg [REQS-1:0] seq_req_ready;
-  reg [REQS-1:0] seq_req_issued;
-  reg [REQS-1:0] seq_req_done;
-  reg [31:0] seq_req_first[0:REQS-1];
-  reg [31:0] seq_req_last[0:REQS-1];
-  reg [3:0] seq_req_shift0[0:REQS-1];
-  reg [3:0] seq_req_shift1[0:REQS-1];
-  reg [4:0] seq_req_gain[0:REQS-1];
-  reg [4:0] seq_outstanding;
   reg seq_busy_was;
 
-  integer symbol;
-  integer window;
-  integer match;
   integer taking;
-  integer complete;
-  integer pick;
-  integer written;
   integer start;
-  integer entry;
-  integer loaded;
   integer candidate;
 
   wire seq_srch_running = seq_search_state == SEARCH_FIRST || seq_search_state == SEARCH_RUN;
@@ -165,14 +140,6 @@ module snp_seq_search (
   wire seq_burst_hit = seq_srch_running && seq_smp_valid && seq_burst_due;
   wire [63:0] seq_period_step = {43'd0, cfg_search_period};
   wire [3:0] seq_bursts_target = cfg_search_bursts == 4'd0 ? 4'd1 : cfg_search_bursts;
-
-  // Grid symbol slot of a request
-  function [3:0] req_slot;
-    input [2:0] request;
-    begin
-      req_slot = (request[2] ? 4'd8 : 4'd2) + {2'd0, request[1:0]};
-    end
-  endfunction
 
   // Mark the sample that starts the next burst, one cycle before it arrives
   always @(posedge clk or negedge rst_n) begin
@@ -183,29 +150,36 @@ module snp_seq_search (
     end
   end
 
-  // Clock the symbol table only on a symbol start
-  wire seq_sym_gate_en = seq_smp_sym_start;
-  wire seq_sym_gclk;
+  // Record the start and length of every symbol, one gated word per symbol
+  genvar symbol;
+  generate
+    for (symbol = 0; symbol < SNP_SYMBOLS; symbol = symbol + 1) begin : g_symbol
+      wire seq_sym_load = seq_smp_sym_start && seq_smp_sym == symbol;
+      wire seq_sym_clk;
+      reg [31:0] seq_sym_start_word;
+      reg [9:0] seq_sym_len_word;
 
-  snp_clk_gate u_sym_gate (
-      .clk    (clk),
-      .en     (seq_sym_gate_en),
-      .test_en(1'b0),
-      .gclk   (seq_sym_gclk)
-  );
+      snp_clk_gate u_gate_symbol (
+          .clk    (clk),
+          .en     (seq_sym_load),
+          .test_en(1'b0),
+          .gclk   (seq_sym_clk)
+      );
 
-  // Record the start and length of every symbol
-  always @(posedge seq_sym_gclk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (symbol = 0; symbol < SNP_SYMBOLS; symbol = symbol + 1) begin
-        seq_sym_start_at[symbol] <= 32'd0;
-        seq_sym_len_at[symbol]   <= 10'd0;
+      always @(posedge seq_sym_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          seq_sym_start_word <= 32'd0;
+          seq_sym_len_word   <= 10'd0;
+        end else begin
+          seq_sym_start_word <= seq_smp_index;
+          seq_sym_len_word   <= seq_smp_sym_len;
+        end
       end
-    end else if (seq_smp_sym_start) begin
-      seq_sym_start_at[seq_smp_sym] <= seq_smp_index;
-      seq_sym_len_at[seq_smp_sym]   <= seq_smp_sym_len;
+
+      assign seq_sym_start_at[symbol] = seq_sym_start_word;
+      assign seq_sym_len_at[symbol]   = seq_sym_len_word;
     end
-  end
+  endgenerate
 
   // Register each symbol record, then look up the samples it covers
   reg seq_rec_valid_s0;
@@ -301,25 +275,8 @@ module snp_seq_search (
     end
   end
 
-  // Window offsets from the burst start, registered from the table and the
-  // advance every cycle, so that the take compares start from flops
-  reg [31:0] seq_tab_off[0:REQS-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_tab_valid <= {CANDS{1'b0}};
-      for (window = 0; window < REQS; window = window + 1) begin
-        seq_tab_off[window] <= 32'd0;
-      end
-    end else begin
-      seq_tab_valid <= pss_cand_valid;
-      for (window = 0; window < REQS; window = window + 1) begin
-        seq_tab_off[window] <=
-            {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*(window/SNP_SSB_SYMBOLS)+:SNP_CAND_TIMING_W]} +
-            SSB_SPACING * (window % SNP_SSB_SYMBOLS) - {26'd0, cfg_window_adv};
-      end
-    end
-  end
+  // Window offsets of each candidate's first symbol, from snp_seq_window
+  wire [127:0] seq_tab_first;
 
   // Start of snp_sss work, needed by the take below
   reg [1:0] seq_start_cand;
@@ -339,8 +296,8 @@ module snp_seq_search (
 
   always @(*) begin
     for (taking = 0; taking < CANDS; taking = taking + 1) begin
-      seq_after[taking] = $signed(seq_burst_base + seq_tab_off[SNP_SSB_SYMBOLS*taking] -
-                                  seq_commit_sample - COMMIT_MARGIN) >= 0;
+      seq_after[taking] = $signed(
+          seq_burst_base + seq_tab_first[32*taking+:32] - seq_commit_sample - COMMIT_MARGIN) >= 0;
       seq_take[taking] = seq_tab_valid[taking] &&
           (seq_take_now || seq_commit_take && seq_after[taking]);
       seq_fire[taking] = seq_start_fire && seq_start_cand == taking[1:0];
@@ -352,83 +309,70 @@ module snp_seq_search (
     end
   end
 
-  // Windows of a load, against the last record
-  reg [31:0] seq_new_first[0:REQS-1];
-  reg [31:0] seq_new_last[0:REQS-1];
-  reg [REQS-1:0] seq_new_overlap;
-  reg [REQS-1:0] seq_new_complete;
-  reg [31:0] seq_next_first[0:CANDS-1];
+  // Windows and their FFT requests
+  wire [REQS-1:0] seq_new_overlap;
+  wire seq_issue;
+  wire [1:0] seq_pick_cand;
+  wire [CANDS-1:0] seq_cand_written;
+  wire [4:0] seq_outstanding;
+  wire [127:0] seq_next_first_flat;
+  wire [23:0] seq_cand_adv_flat;
 
-  always @(*) begin
-    for (match = 0; match < REQS; match = match + 1) begin
-      if (seq_load_next[match/SNP_SSB_SYMBOLS]) begin
-        seq_new_first[match] = seq_next_first[match/SNP_SSB_SYMBOLS] +
-            SSB_SPACING * (match % SNP_SSB_SYMBOLS);
-      end else begin
-        seq_new_first[match] = seq_take_base + seq_tab_off[match];
-      end
-      seq_new_last[match] = seq_new_first[match] + WINDOW_LAST;
-      seq_new_overlap[match] = seq_rec_seen && $signed(seq_rec_last_s1 - seq_new_first[match]) >=
-          0 && $signed(seq_new_last[match] - seq_rec_first_s1) >= 0;
-      seq_new_complete[match] = seq_new_overlap[match] &&
-          $signed(seq_rec_last_s1 - seq_new_last[match]) >= 0;
+  genvar flat;
+  generate
+    for (flat = 0; flat < CANDS; flat = flat + 1) begin : g_flat
+      assign seq_next_first_flat[32*flat+:32] = seq_next_first[flat];
+      assign seq_cand_adv_flat[6*flat+:6] = seq_cand_adv_q[flat];
     end
-  end
+  endgenerate
 
-  // Records against the waiting windows
-  reg [REQS-1:0] seq_rec_overlap;
-  reg [REQS-1:0] seq_rec_complete;
+  snp_seq_window u_window (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seq_srst             (seq_srst),
+      .seq_srch_idle        (seq_search_state == SEARCH_IDLE),
+      .cfg_window_adv       (cfg_window_adv),
+      .pss_cand_timing      (pss_cand_timing),
+      .pss_cand_fresh       (pss_cand_fresh),
+      .seq_load             (seq_load),
+      .seq_load_next        (seq_load_next),
+      .seq_next_first       (seq_next_first_flat),
+      .seq_take_base        (seq_take_base),
+      .seq_rec_seen         (seq_rec_seen),
+      .seq_rec_valid_s1     (seq_rec_valid_s1),
+      .seq_rec_first_s1     (seq_rec_first_s1),
+      .seq_rec_last_s1      (seq_rec_last_s1),
+      .seq_rec_shift0_s1    (seq_rec_shift0_s1),
+      .seq_rec_shift1_s1    (seq_rec_shift1_s1),
+      .seq_rec_gain_s1      (seq_rec_gain_s1),
+      .seq_cand_reading     (seq_cand_reading),
+      .seq_cand_adv         (seq_cand_adv_flat),
+      .seq_req_room         (seq_req_room),
+      .fft_done_valid       (fft_done_valid),
+      .fft_done_bank        (fft_done_bank),
+      .fft_done_sym         (fft_done_sym),
+      .grid_written         (grid_written),
+      .seq_tab_first        (seq_tab_first),
+      .seq_new_overlap      (seq_new_overlap),
+      .seq_issue            (seq_issue),
+      .seq_pick_cand        (seq_pick_cand),
+      .seq_cand_written     (seq_cand_written),
+      .seq_outstanding      (seq_outstanding),
+      .seq_search_req_push  (seq_search_req_push),
+      .seq_search_req_start (seq_search_req_start),
+      .seq_search_req_bank  (seq_search_req_bank),
+      .seq_search_req_sym   (seq_search_req_sym),
+      .seq_search_req_gain  (seq_search_req_gain),
+      .seq_search_req_shift0(seq_search_req_shift0),
+      .seq_search_req_shift1(seq_search_req_shift1),
+      .seq_search_req_adv   (seq_search_req_adv)
+  );
 
-  always @(*) begin
-    for (complete = 0; complete < REQS; complete = complete + 1) begin
-      seq_rec_overlap[complete] = seq_rec_valid_s1 && seq_req_wait[complete] &&
-          $signed(seq_rec_last_s1 - seq_req_first[complete]) >= 0 &&
-          $signed(seq_req_last[complete] - seq_rec_first_s1) >= 0;
-      seq_rec_complete[complete] = seq_rec_overlap[complete] &&
-          $signed(seq_rec_last_s1 - seq_req_last[complete]) >= 0;
-    end
-  end
-
-  // Pick the lowest ready request of a candidate that snp_sss is not
-  // reading, so that a new burst never overwrites the symbols of the last
-  reg [3:0] seq_pick;
-  reg seq_pick_valid;
-
-  always @(*) begin
-    seq_pick = 4'd0;
-    seq_pick_valid = 1'b0;
-    for (pick = REQS - 1; pick >= 0; pick = pick - 1) begin
-      if (seq_req_ready[pick] && !seq_cand_reading[pick/SNP_SSB_SYMBOLS]) begin
-        seq_pick = pick[3:0];
-        seq_pick_valid = 1'b1;
-      end
-    end
-  end
-
-  wire seq_issue = seq_pick_valid && seq_req_room && !seq_srst;
-  wire [1:0] seq_pick_cand = seq_pick[3:2];
-
-  assign seq_search_req_push   = seq_issue;
-  assign seq_search_req_start  = seq_req_first[seq_pick][15:0];
-  assign seq_search_req_bank   = seq_pick_cand[1];
-  assign seq_search_req_sym    = (seq_pick_cand[0] ? 4'd8 : 4'd2) + {2'd0, seq_pick[1:0]};
-  assign seq_search_req_gain   = seq_req_gain[seq_pick];
-  assign seq_search_req_shift0 = seq_req_shift0[seq_pick];
-  assign seq_search_req_shift1 = seq_req_shift1[seq_pick];
-  assign seq_search_req_adv    = seq_cand_adv_q[seq_pick_cand];
-
-  // Completions from the FFT and the grid
-  reg [ REQS-1:0] seq_done_hit;
-  reg [CANDS-1:0] seq_cand_written;
-
-  always @(*) begin
-    for (written = 0; written < REQS; written = written + 1) begin
-      seq_done_hit[written] = fft_done_valid && seq_req_issued[written] && !seq_req_done[written] &&
-          fft_done_bank == written[3] && fft_done_sym == req_slot(written[2:0]);
-    end
-    for (written = 0; written < CANDS; written = written + 1) begin
-      seq_cand_written[written] = seq_req_done[4*written+:4] == 4'hF &&
-          grid_written[14*(written/2)+(written%2 == 1 ? 8 : 2)+:4] == 4'hF;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_tab_valid <= {CANDS{1'b0}};
+    end else begin
+      seq_tab_valid <= pss_cand_valid;
     end
   end
 
@@ -456,84 +400,76 @@ module snp_seq_search (
   wire [2:0] seq_shift_sat = seq_shift_round > 5'sd3 ? 3'd3 :
       seq_shift_round < -5'sd3 ? 3'b101 : seq_shift_round[2:0];
 
-  // Per-entry windows, kept out of the reset block so that the reset does
-  // not reach their load enables
-  always @(posedge clk) begin
-    if (!seq_srst && seq_search_state != SEARCH_IDLE) begin
-      for (loaded = 0; loaded < REQS; loaded = loaded + 1) begin
-        if (seq_load[loaded/SNP_SSB_SYMBOLS]) begin
-          seq_req_first[loaded] <= seq_new_first[loaded];
-          seq_req_last[loaded]  <= seq_new_last[loaded];
-        end
-      end
-    end
-  end
+  // Take and held words of each candidate, each behind its own gate
+  genvar word;
+  generate
+    for (word = 0; word < CANDS; word = word + 1) begin : g_cand
+      wire seq_cand_load = !seq_srst && seq_search_state != SEARCH_IDLE &&
+          (seq_load_next[word] || seq_load_now[word]);
+      wire seq_next_load = !seq_srst && seq_search_state != SEARCH_IDLE && seq_hold[word];
+      wire seq_cand_clk;
+      wire seq_next_clk;
+      reg [3:0] seq_gen_word;
+      reg [1:0] seq_root_word;
+      reg [15:0] seq_cfo_word;
+      reg [31:0] seq_time_word;
+      reg [5:0] seq_adv_word;
+      reg [3:0] seq_next_gen_word;
+      reg [1:0] seq_next_root_word;
+      reg [15:0] seq_next_cfo_word;
+      reg [31:0] seq_next_time_word;
+      reg [31:0] seq_next_first_word;
+      reg [5:0] seq_next_adv_word;
 
-  // Per-entry state
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_req_wait   <= {REQS{1'b0}};
-      seq_req_ready  <= {REQS{1'b0}};
-      seq_req_issued <= {REQS{1'b0}};
-      seq_req_done   <= {REQS{1'b0}};
-      for (entry = 0; entry < REQS; entry = entry + 1) begin
-        seq_req_shift0[entry] <= 4'd0;
-        seq_req_shift1[entry] <= 4'd0;
-        seq_req_gain[entry]   <= 5'd0;
-      end
-    end else if (seq_srst || seq_search_state == SEARCH_IDLE) begin
-      seq_req_wait   <= {REQS{1'b0}};
-      seq_req_ready  <= {REQS{1'b0}};
-      seq_req_issued <= {REQS{1'b0}};
-      seq_req_done   <= {REQS{1'b0}};
-    end else begin
-      for (entry = 0; entry < REQS; entry = entry + 1) begin
-        if (seq_load[entry/SNP_SSB_SYMBOLS]) begin
-          seq_req_wait[entry]   <= !seq_new_complete[entry];
-          seq_req_ready[entry]  <= seq_new_complete[entry];
-          seq_req_issued[entry] <= 1'b0;
-          seq_req_done[entry]   <= 1'b0;
-          seq_req_shift0[entry] <= seq_new_overlap[entry] ? seq_rec_shift0_s1 : SHIFT_NONE;
-          seq_req_shift1[entry] <= seq_new_overlap[entry] ? seq_rec_shift1_s1 : SHIFT_NONE;
-          seq_req_gain[entry]   <= seq_new_overlap[entry] ? seq_rec_gain_s1 : 5'd0;
+      snp_clk_gate u_gate_cand (
+          .clk    (clk),
+          .en     (seq_cand_load),
+          .test_en(1'b0),
+          .gclk   (seq_cand_clk)
+      );
+
+      always @(posedge seq_cand_clk) begin
+        if (seq_load_next[word]) begin
+          seq_gen_word  <= seq_next_gen_word;
+          seq_root_word <= seq_next_root_word;
+          seq_cfo_word  <= seq_next_cfo_word;
+          seq_time_word <= seq_next_time_word;
+          seq_adv_word  <= seq_next_adv_word;
         end else begin
-          if (seq_rec_overlap[entry]) begin
-            if (seq_rec_shift0_s1 < seq_req_shift0[entry]) begin
-              seq_req_shift0[entry] <= seq_rec_shift0_s1;
-            end
-            if (seq_rec_shift1_s1 < seq_req_shift1[entry]) begin
-              seq_req_shift1[entry] <= seq_rec_shift1_s1;
-            end
-            seq_req_gain[entry] <= seq_rec_gain_s1;
-          end
-          if (seq_rec_complete[entry]) begin
-            seq_req_wait[entry]  <= 1'b0;
-            seq_req_ready[entry] <= 1'b1;
-          end
-          if (seq_issue && seq_pick == entry[3:0]) begin
-            seq_req_ready[entry]  <= 1'b0;
-            seq_req_issued[entry] <= 1'b1;
-          end
-          if (seq_done_hit[entry]) begin
-            seq_req_done[entry] <= 1'b1;
-          end
+          seq_gen_word <= pss_cand_gen[4*word+:4];
+          seq_root_word <= pss_cand_root[2*word+:2];
+          seq_cfo_word <= pss_cand_cfo[16*word+:16];
+          seq_time_word <= seq_take_base +
+              {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*word+:SNP_CAND_TIMING_W]};
+          seq_adv_word <= cfg_window_adv;
         end
       end
-    end
-  end
 
-  // Requests inside snp_fft
-  wire seq_done_any = seq_done_hit != {REQS{1'b0}};
+      snp_clk_gate u_gate_next (
+          .clk    (clk),
+          .en     (seq_next_load),
+          .test_en(1'b0),
+          .gclk   (seq_next_clk)
+      );
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_outstanding <= 5'd0;
-    end else if (seq_srst || seq_search_state == SEARCH_IDLE) begin
-      seq_outstanding <= 5'd0;
-    end else begin
-      seq_outstanding <= seq_outstanding + {4'd0, seq_issue} - {4'd0, seq_done_any};
+      always @(posedge seq_next_clk) begin
+        seq_next_gen_word <= pss_cand_gen[4*word+:4];
+        seq_next_root_word <= pss_cand_root[2*word+:2];
+        seq_next_cfo_word <= pss_cand_cfo[16*word+:16];
+        seq_next_time_word  <= seq_take_base +
+            {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*word+:SNP_CAND_TIMING_W]};
+        seq_next_first_word <= seq_take_base + seq_tab_first[32*word+:32];
+        seq_next_adv_word <= cfg_window_adv;
+      end
+
+      assign seq_cand_gen_q[word]  = seq_gen_word;
+      assign seq_cand_root_q[word] = seq_root_word;
+      assign seq_cand_cfo_q[word]  = seq_cfo_word;
+      assign seq_cand_time_q[word] = seq_time_word;
+      assign seq_cand_adv_q[word]  = seq_adv_word;
+      assign seq_next_first[word]  = seq_next_first_word;
     end
-  end
+  endgenerate
 
   // Candidates: taken, locked on their first request, started, read
   always @(posedge clk or negedge rst_n) begin
@@ -542,19 +478,6 @@ module snp_seq_search (
       seq_cand_next    <= {CANDS{1'b0}};
       seq_cand_reading <= {CANDS{1'b0}};
       seq_cand_lock    <= {CANDS{1'b0}};
-      for (candidate = 0; candidate < CANDS; candidate = candidate + 1) begin
-        seq_cand_gen_q[candidate]  <= 4'd0;
-        seq_cand_root_q[candidate] <= 2'd0;
-        seq_cand_cfo_q[candidate]  <= 16'd0;
-        seq_cand_time_q[candidate] <= 32'd0;
-        seq_cand_adv_q[candidate]  <= 6'd0;
-        seq_next_gen[candidate]    <= 4'd0;
-        seq_next_root[candidate]   <= 2'd0;
-        seq_next_cfo[candidate]    <= 16'd0;
-        seq_next_time[candidate]   <= 32'd0;
-        seq_next_first[candidate]  <= 32'd0;
-        seq_next_adv[candidate]    <= 6'd0;
-      end
     end else if (seq_srst || seq_search_state == SEARCH_IDLE) begin
       seq_cand_work    <= {CANDS{1'b0}};
       seq_cand_next    <= {CANDS{1'b0}};
@@ -569,33 +492,15 @@ module snp_seq_search (
 
         // Load a take from the table or from its held copy
         if (seq_load_next[candidate]) begin
-          seq_cand_work[candidate]   <= 1'b1;
-          seq_cand_next[candidate]   <= 1'b0;
-          seq_cand_gen_q[candidate]  <= seq_next_gen[candidate];
-          seq_cand_root_q[candidate] <= seq_next_root[candidate];
-          seq_cand_cfo_q[candidate]  <= seq_next_cfo[candidate];
-          seq_cand_time_q[candidate] <= seq_next_time[candidate];
-          seq_cand_adv_q[candidate]  <= seq_next_adv[candidate];
+          seq_cand_work[candidate] <= 1'b1;
+          seq_cand_next[candidate] <= 1'b0;
         end else if (seq_load_now[candidate]) begin
           seq_cand_work[candidate] <= 1'b1;
-          seq_cand_gen_q[candidate] <= pss_cand_gen[4*candidate+:4];
-          seq_cand_root_q[candidate] <= pss_cand_root[2*candidate+:2];
-          seq_cand_cfo_q[candidate] <= pss_cand_cfo[16*candidate+:16];
-          seq_cand_time_q[candidate]  <= seq_take_base +
-              {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*candidate+:SNP_CAND_TIMING_W]};
-          seq_cand_adv_q[candidate] <= cfg_window_adv;
         end
 
         // Hold a take behind the windows of the burst before
         if (seq_hold[candidate]) begin
           seq_cand_next[candidate] <= 1'b1;
-          seq_next_gen[candidate] <= pss_cand_gen[4*candidate+:4];
-          seq_next_root[candidate] <= pss_cand_root[2*candidate+:2];
-          seq_next_cfo[candidate] <= pss_cand_cfo[16*candidate+:16];
-          seq_next_time[candidate]  <= seq_take_base +
-              {11'd0, pss_cand_timing[SNP_CAND_TIMING_W*candidate+:SNP_CAND_TIMING_W]};
-          seq_next_first[candidate] <= seq_take_base + seq_tab_off[SNP_SSB_SYMBOLS*candidate];
-          seq_next_adv[candidate] <= cfg_window_adv;
         end
 
         if (seq_issue && seq_pick_cand == candidate[1:0]) begin
