@@ -33,6 +33,7 @@ CASES = {
     "buried": dict(cells=[(2, 3000, 0.3, 0.0)],
                    first=[(0, 1000, 0.0, 3.0), (1, 2000, 0.0, 3.0), (0, 4500, 0.0, 3.0),
                           (1, 6000, 0.0, 3.0)], periods=4),
+    "drift": dict(cells=[], drift=[(1, 2500, 0.3, -3.0, 3)], periods=6),
     "full": dict(cells=[(1, 3300, -0.8, 0.0)], periods=7, threshold=24),
     "half": dict(cells=[(2, 3000, 2.45, -3.0), (0, 5200, -0.5, -3.0)], periods=3),
     "noise": dict(cells=[], periods=3, threshold=112),
@@ -64,21 +65,24 @@ def build(name, seed):
     total = lead + PERIOD * periods + 64
     signal = np.zeros((2, total), dtype=complex)
     cells = []
-    for kind in ("cells", "late", "gone", "first"):
+    for kind in ("cells", "late", "gone", "first", "drift"):
         for cell in case.get(kind, []):
-            root, start, cfo, snr = cell
+            root, start, cfo, snr = cell[:4]
+            step = cell[4] if kind == "drift" else 0
             first = 1 if kind == "late" else 0
             last = 1 if kind == "first" else periods
             amplitude = 10 ** (snr / 20)
             for period in range(first, last):
-                begin = lead + PERIOD * period + start
+                begin = lead + PERIOD * period + start + step * period
                 gains = (rng.normal(size=2) + 1j * rng.normal(size=2)) / np.sqrt(2)
                 gains /= np.abs(gains)
                 for antenna in range(2):
                     phase = 2 * np.pi * cfo * (begin - lead) / FFT_SIZE
                     piece = pss_symbol(root, cfo, phase) * gains[antenna] * amplitude
                     signal[antenna, begin - CP:begin + FFT_SIZE] += piece
-            cells.append(dict(root=root, timing=start, cfo=cfo, snr=snr, kind=kind))
+            # A drifting cell is checked where the last merged period saw it
+            cells.append(dict(root=root, timing=start + step * (periods - 2), cfo=cfo, snr=snr,
+                              kind=kind))
     # Noise at unit power per sample, which is the PSS power inside its band
     noise = (rng.normal(size=(2, total)) + 1j * rng.normal(size=(2, total))) / np.sqrt(2)
     received = signal + noise * np.sqrt(FFT_SIZE / 127)
