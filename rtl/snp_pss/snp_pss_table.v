@@ -265,6 +265,7 @@ module snp_pss_table (
   reg keep_found;
   reg [1:0] free_slot;
   integer probe;
+  integer clear_slot;
   always @(*) begin
     keep_slot  = 2'd0;
     keep_found = 1'b0;
@@ -559,21 +560,21 @@ module snp_pss_table (
       pss_valid      <= {ENTRIES{1'b0}};
       pss_linked     <= {ENTRIES{1'b0}};
       pss_best_entry <= 2'd0;
-      for (probe = 0; probe < ENTRIES; probe = probe + 1) begin
-        pss_gen[probe] <= {GEN_W{1'b0}};
+      for (clear_slot = 0; clear_slot < ENTRIES; clear_slot = clear_slot + 1) begin
+        pss_gen[clear_slot] <= {GEN_W{1'b0}};
       end
     end else if (pss_table_clear) begin
       pss_valid      <= {ENTRIES{1'b0}};
       pss_linked     <= {ENTRIES{1'b0}};
       pss_best_entry <= 2'd0;
-      for (probe = 0; probe < ENTRIES; probe = probe + 1) begin
-        pss_gen[probe] <= {GEN_W{1'b0}};
+      for (clear_slot = 0; clear_slot < ENTRIES; clear_slot = clear_slot + 1) begin
+        pss_gen[clear_slot] <= {GEN_W{1'b0}};
       end
     end else begin
       if (pss_insert_valid && list_full) begin
-        for (probe = 0; probe < ENTRIES; probe = probe + 1) begin
-          if (pss_track[probe] == pss_insert_slot) begin
-            pss_linked[probe] <= 1'b0;
+        for (clear_slot = 0; clear_slot < ENTRIES; clear_slot = clear_slot + 1) begin
+          if (pss_track[clear_slot] == pss_insert_slot) begin
+            pss_linked[clear_slot] <= 1'b0;
           end
         end
       end
