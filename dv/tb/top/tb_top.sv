@@ -154,14 +154,15 @@ module tb_top;
     longint  dump_start;
     longint  dump_cycles;
     realtime dump_begin;
+    // Apply the writes of the schedule also without a dump, for its test
+    if ($value$plusargs("power_writes=%s", writes)) begin
+      wait (setup_applied);
+      power_writes(writes);
+    end
     if ($value$plusargs("power_dump=%s", dump_path)) begin
       if (!$value$plusargs("power_start=%d", dump_start)) dump_start = 0;
       if (!$value$plusargs("power_cycles=%d", dump_cycles)) dump_cycles = 76800;
       if (!$value$plusargs("power_reads=%s", reads)) reads = "";
-      if ($value$plusargs("power_writes=%s", writes)) begin
-        wait (setup_applied);
-        power_writes(writes);
-      end
 
       // Read the counters well ahead of the window, so that the access has settled
       if (reads != "") begin
