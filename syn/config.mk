@@ -25,6 +25,12 @@ export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,%,$(filter +incdir+%,$(FILE_L
 export VERILOG_DEFINES = -D SYNTHESIS $(patsubst +define+%,-D %,$(filter +define+%,$(FILE_LIST)))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
+# Keep every unit of the top level as its own module, for power per unit
+KEEP_UNITS ?= 1
+ifeq ($(KEEP_UNITS),1)
+  export SYNTH_CANONICALIZE_TCL = $(SYN_DIR)/keep.tcl
+endif
+
 # Synthesize with slang
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc

@@ -76,12 +76,16 @@ proc group_name {pin} {
 }
 
 # Report the design size
-set cells [get_cells *]
+set cells {}
 set area 0.0
 set buffers 0
 set macros 0
-foreach cell $cells {
-  set lib_cell [get_lib_cells -of_objects $cell]
+foreach cell [get_cells -hierarchical *] {
+  set lib_cell [get_lib_cells -quiet -of_objects $cell]
+  if {$lib_cell eq ""} {
+    continue
+  }
+  lappend cells $cell
   set area [expr {$area + [get_property $lib_cell area]}]
   if {[get_property $lib_cell is_buffer]} {
     incr buffers
