@@ -96,6 +96,7 @@ pnr:
 
 # Power at the typical corner, with activity from the top-level testbench.
 # NETLIST measures a netlist outside SYN_WORK, and NETLIST_COMMIT names its RTL.
+# DESIGN=<unit> measures a unit netlist with the activity of its instance.
 SCHEDULE ?= full
 
 .PHONY: power

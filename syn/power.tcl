@@ -1,6 +1,5 @@
 # Netlist power at the typical corner
 
-set design $::env(DESIGN)
 set out_dir $::env(POWER_DIR)
 
 # Load the netlist
@@ -11,171 +10,176 @@ foreach lib $::env(TYP_LIB_FILES) {
   read_liberty $lib
 }
 read_verilog $::env(NETLIST)
-link_design $design
+link_design $::env(DESIGN)
 read_sdc $::env(SDC_FILE)
 
-set report [open $::env(POWER_REPORT) w]
-proc note {line} {
-  puts $::report $line
-  flush $::report
+# Make the clock of a unit netlist virtual. Its clock port is a gated clock in
+# the top level, and OpenSTA would give a clock source the full clock rate
+# rather than the simulated one.
+if {$::env(DESIGN) ne "snp_top"} {
+  set period [get_property [get_clocks clk] period]
+  delete_clock [get_clocks clk]
+  create_clock -name clk -period $period
 }
-
-source $::env(ACTIVITY_TCL)
-set time_unit [sta::time_ui_sta 1.0]
 set scene [sta::cmd_scene]
-set slew_cap $::env(POWER_SLEW_CAP)
+set summary [open $out_dir/power.txt w]
 
-# Annotate the ports from the SAIF file and the driver pins that the mapping
-# step matched to RTL signals. Only ports can be matched by read_saif, because
-# the internal names of the dump are RTL signals and the netlist is flat.
-proc annotate {} {
-  read_saif -scope $::env(SAIF_SCOPE) $::env(SAIF)
-  set mapped 0
-  set missing 0
-  foreach {name density duty} $::power_activity_pins {
-    set pin [sta::find_pin $name]
-    if {$pin eq "NULL"} {
-      set pin [sta::find_pin [string map {[ \\[ ] \\]} $name]]
-    }
-    if {$pin eq "NULL"} {
-      incr missing
-      continue
-    }
-    sta::set_power_pin_activity $pin [expr {$density / $::time_unit}] $duty
-    incr mapped
-  }
-  return [list $mapped $missing]
-}
-
-proc note_groups {label} {
-  set result [sta::design_power $::scene]
-  set index 0
-  foreach group {total sequential combinational clock macro pad} {
-    lassign [lrange $result $index [expr {$index + 3}]] internal switching leakage total
-    note [format "group %s %s %.6e %.6e %.6e %.6e" $label $group $internal $switching $leakage $total]
-    incr index 4
-  }
-}
-
-# Give every driver pin whose slew exceeds the cap the cap as its slew.
-# OpenSTA limits the toggle rate of a net by its transition time, so an
-# unbuffered net with thousands of loads, whose slew runs to tens of
-# nanoseconds, would otherwise lose most of its activity, a gated clock
-# included, and its loads would take internal power far outside the tables.
-proc cap_slews {} {
-  set capped {}
-  foreach pin [get_pins -quiet -filter "direction == output" *] {
-    if {[get_property $pin slew_max] > $::slew_cap} {
-      lappend capped $pin
-    }
-  }
-  if {[llength $capped] > 0} {
-    set_assigned_transition $::slew_cap $capped
-  }
-  return [llength $capped]
-}
-
-proc buffer_cells {} {
-  return [get_cells -quiet -filter "ref_name =~ sg13g2_buf_*" *]
-}
-
-# Measure the netlist as synthesized
-note "slew_capped synth [cap_slews]"
-lassign [annotate] mapped missing
-report_activity_annotation > $out_dir/annotation_saif.txt
-note "synth_mapped_pins $mapped $missing"
-note_groups synth
-set buffer_power 0.0
-set buffer_count 0
-foreach cell [buffer_cells] {
-  set buffer_power [expr {$buffer_power + [lindex [sta::instance_power $cell $scene] 3]}]
-  incr buffer_count
-}
-note [format "synth_buffers %d %.6e" $buffer_count $buffer_power]
-puts "power: $buffer_count synthesis buffers take [format %.3f [expr {$buffer_power * 1e3}]] mW"
-
-# Remove the synthesis buffers as the flow does at floorplan. Each buffer's
-# output net is merged into its input net, so the driver of the input net
-# drives every load of the buffer tree.
+# Remove the synthesis buffers, as the layout flow does at floorplan
 set cells_before [llength [get_cells *]]
-set nets_before [llength [get_nets *]]
 remove_buffers
 set cells_after [llength [get_cells *]]
-set nets_after [llength [get_nets *]]
-set kept [llength [buffer_cells]]
-note "removed [expr {$cells_before - $cells_after}] $cells_before $cells_after $nets_before $nets_after $kept"
-puts "power: removed [expr {$cells_before - $cells_after}] buffers, $kept kept, nets $nets_before to $nets_after"
+puts $summary "buffers_removed [expr {$cells_before - $cells_after}] $cells_before $cells_after"
+puts "power: removed [expr {$cells_before - $cells_after}] buffers, $cells_after cells left"
 
-# Measure again with the activity set on the surviving pins
-note "slew_capped final [cap_slews]"
-lassign [annotate] mapped missing
+# Cap the slew of unbuffered nets. OpenSTA limits the toggle rate of a net by
+# its transition time, so a net with thousands of loads and a slew of tens of
+# nanoseconds would lose its activity, a gated clock included.
+set capped {}
+foreach pin [get_pins -quiet -filter "direction == output" *] {
+  if {[get_property $pin slew_max] > $::env(POWER_SLEW_CAP)} {
+    lappend capped $pin
+  }
+}
+if {[llength $capped] > 0} {
+  set_assigned_transition $::env(POWER_SLEW_CAP) $capped
+}
+puts $summary "slew_capped [llength $capped]"
+
+# Annotate the ports
+read_saif -scope $::env(SAIF_SCOPE) $::env(PORTS_SAIF)
+
+# Read the simulated activity of the RTL signals, by dotted name
+puts "power: reading [file tail $::env(ACTIVITY)]"
+set handle [open $::env(ACTIVITY)]
+while {[gets $handle line] >= 0} {
+  set activity([lindex $line 0]) [lrange $line 1 2]
+}
+close $handle
+set time_unit [sta::time_ui_sta 1.0]
+proc key_of {name} {
+  return [string map {/ . \\ {}} $name]
+}
+proc annotate {pin density duty} {
+  sta::set_power_pin_activity $pin [expr {$density / $::time_unit}] $duty
+}
+
+# Give each net that carries an RTL name the simulated activity on its driver
+set nets_matched 0
+set nets_total 0
+foreach net [get_nets *] {
+  incr nets_total
+  set key [key_of [get_full_name $net]]
+  if {![info exists activity($key)]} {
+    continue
+  }
+  foreach pin [get_pins -quiet -of_objects $net -filter "direction == output"] {
+    annotate $pin {*}$activity($key)
+  }
+  incr nets_matched
+}
+puts $summary "nets $nets_matched $nets_total"
+puts "power: $nets_matched of $nets_total nets matched to RTL signals"
+
+# Annotate the macro pins from the ports of the macro model that the
+# simulation ran in the same place. A_REN is the inverse of the write enable.
+array set macro_port {
+  A_CLK clk A_MEN en A_WEN we A_REN we A_ADDR addr A_DIN wdata A_BM wmask A_DOUT rdata
+}
+array set macro_2p_port {
+  A_CLK clk A_MEN wr_en A_ADDR wr_addr A_DIN wr_data A_BM wr_mask
+  B_CLK clk B_MEN rd_en B_ADDR rd_addr B_DOUT rd_data
+}
+set macro_pins 0
+set macro_missing 0
+foreach cell [get_cells -quiet -filter "ref_name =~ RM_IHPSG13_*" *] {
+  set scope [join [lrange [split [key_of [get_full_name $cell]] .] 0 end-2] .]
+  set two_port [string match RM_IHPSG13_2P_* [get_property $cell ref_name]]
+  foreach pin [get_pins -of_objects $cell] {
+    regexp {^([A-Z_]+)(\[\d+\])?$} [get_property $pin lib_pin_name] -> base bit
+    if {$two_port && [info exists macro_2p_port($base)]} {
+      set port $macro_2p_port($base)
+    } elseif {!$two_port && [info exists macro_port($base)]} {
+      set port $macro_port($base)
+    } else {
+      continue
+    }
+    set key $scope.$port$bit
+    if {![info exists activity($key)]} {
+      incr macro_missing
+      continue
+    }
+    lassign $activity($key) density duty
+    if {$base eq "A_REN"} {
+      set duty [expr {1.0 - $duty}]
+    }
+    annotate $pin $density $duty
+    incr macro_pins
+  }
+}
+puts $summary "macro_pins $macro_pins $macro_missing"
+puts "power: $macro_pins macro pins annotated, $macro_missing without a simulated port"
+array unset activity
+
+# Report the design
+report_power -digits 4 > $out_dir/report_power.txt
 report_activity_annotation > $out_dir/annotation.txt
-report_activity_annotation -report_unannotated > $out_dir/unannotated.txt
-note "mapped_pins_set $mapped"
-note "mapped_pins_missing $missing"
-note_groups final
-report_power -digits 4 > $out_dir/power.rpt
+set result [sta::design_power $scene]
+puts $summary "design [lrange $result 0 3]"
 
-# Clock nets with their sinks, for the clock-tree estimate
-set clock_nets {}
+# Sum the power, registers and clocked register bits of every part of the
+# hierarchy. A cell's part is its name up to the last divider.
+set period [expr {[get_property [get_clocks clk] period] * $time_unit}]
+set area 0.0
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  set part [string range $name 0 [expr {[string last / $name] - 1}]]
+  set ref [get_property $cell ref_name]
+  if {![info exists cell_area($ref)]} {
+    set cell_area($ref) [get_property [get_lib_cells $ref] area]
+  }
+  set area [expr {$area + $cell_area($ref)}]
+  if {![info exists part_power($part)]} {
+    set part_power($part) {0 0 0 0 0 0 0 0}
+  }
+  lassign $part_power($part) cells registers bits macros internal switching leakage total
+  lassign [sta::instance_power $cell $scene] cell_internal cell_switching cell_leakage cell_total
+  incr cells
+  if {[string match sg13g2_*df* $ref]} {
+    incr registers
+    set clock [get_pins -of_objects $cell -filter "lib_pin_name == CLK"]
+    set bits [expr {$bits + [lindex [get_property $clock activity] 0] * $period / 2.0}]
+  } elseif {[string match RM_* $ref]} {
+    incr macros
+  }
+  set part_power($part) [list $cells $registers $bits $macros \
+    [expr {$internal + $cell_internal}] [expr {$switching + $cell_switching}] \
+    [expr {$leakage + $cell_leakage}] [expr {$total + $cell_total}]]
+}
+foreach part [lsort [array names part_power]] {
+  puts $summary "part [expr {$part eq {} ? {.} : $part}] $part_power($part)"
+}
+
+# List the clock nets with their sinks and open share, for the clock-tree estimate
 foreach pin [all_registers -clock_pins] {
   set net [get_nets -quiet -of_objects $pin]
   if {$net eq ""} {
     continue
   }
   set name [get_full_name $net]
-  set key "[get_property [get_cells -of_objects $pin] ref_name] [get_property $pin lib_pin_name]"
-  if {![dict exists $clock_nets $name]} {
-    set clock_net($name) $net
+  set lib_pin [get_property [get_cells -of_objects $pin] ref_name]/[get_property $pin lib_pin_name]
+  if {![info exists pin_capacitance($lib_pin)]} {
+    set pin_capacitance($lib_pin) [get_property [get_lib_pins $lib_pin] capacitance]
   }
-  dict update clock_nets $name sinks {
-    dict incr sinks $key
+  set capacitance $pin_capacitance($lib_pin)
+  if {![info exists clock_net($name)]} {
+    set clock_net($name) [list 0 0.0 [expr {[lindex [get_property $pin activity] 0] * $period / 2.0}]]
   }
+  lassign $clock_net($name) sinks load edges
+  set clock_net($name) [list [incr sinks] [expr {$load + $capacitance}] $edges]
 }
-set clock_file [open $out_dir/clock_nets.txt w]
-dict for {name sinks} $clock_nets {
-  set net $clock_net($name)
-  set driver "none none"
-  set activity "0 0"
-  foreach pin [get_pins -quiet -of_objects $net -filter "direction == output"] {
-    set driver "[get_full_name $pin] [get_property [get_cells -of_objects $pin] ref_name]"
-    set activity [get_property $pin activity]
-  }
-  foreach port [get_ports -quiet -of_objects $net] {
-    set driver "[get_full_name $port] port"
-    set activity [get_property $port activity]
-  }
-  puts $clock_file "net $name $driver [lrange $activity 0 1]"
-  dict for {key count} $sinks {
-    puts $clock_file "sink $key $count"
-  }
+foreach name [lsort [array names clock_net]] {
+  puts $summary "clock_net $name $clock_net($name)"
 }
-close $clock_file
-note "clock_nets [dict size $clock_nets]"
-
-# Power of every instance, with the clock and output activity of registers
-set instance_file [open $out_dir/instances.txt w]
-set registers 0
-foreach cell [get_cells *] {
-  set ref [get_property $cell ref_name]
-  lassign [sta::instance_power $cell $scene] internal switching leakage total
-  set line [format "%s %s %.4e %.4e %.4e %.4e" [get_full_name $cell] $ref $internal $switching \
-    $leakage $total]
-  if {[string match {sg13g2_df*} $ref] || [string match {sg13g2_sdf*} $ref]} {
-    incr registers
-    set clock 0.0
-    set output 0.0
-    foreach pin [get_pins -of_objects $cell] {
-      switch [get_property $pin lib_pin_name] {
-        CLK {set clock [lindex [get_property $pin activity] 0]}
-        Q {set output [lindex [get_property $pin activity] 0]}
-      }
-    }
-    append line [format " %.4e %.4e" $clock $output]
-  }
-  puts $instance_file $line
-}
-close $instance_file
-note "registers $registers"
-note "done"
-close $report
+puts $summary "area $area"
+puts $summary "done"
+close $summary
