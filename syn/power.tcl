@@ -22,6 +22,7 @@ if {$::env(DESIGN) ne "snp_top"} {
   create_clock -name clk -period $period
 }
 set scene [sta::cmd_scene]
+
 set summary [open $out_dir/power.txt w]
 
 # Remove the synthesis buffers, as the layout flow does at floorplan
@@ -45,8 +46,15 @@ if {[llength $capped] > 0} {
 }
 puts $summary "slew_capped [llength $capped]"
 
-# Annotate the ports
+# Annotate the ports, and hold the tie cells at their values. OpenSTA would
+# give a tie cell output the default activity, which every macro BIST pin
+# would then charge.
 read_saif -scope $::env(SAIF_SCOPE) $::env(PORTS_SAIF)
+foreach {cell value} {sg13g2_tielo 0 sg13g2_tiehi 1} {
+  foreach pin [get_pins -quiet -of_objects [get_cells -quiet -filter "ref_name == $cell" *]] {
+    sta::set_power_pin_activity $pin 0.0 $value
+  }
+}
 
 # Read the simulated activity of the RTL signals, by dotted name
 puts "power: reading [file tail $::env(ACTIVITY)]"
