@@ -82,7 +82,7 @@ set buffers 0
 set macros 0
 foreach cell [get_cells -hierarchical *] {
   set lib_cell [get_lib_cells -quiet -of_objects $cell]
-  if {$lib_cell eq ""} {
+  if {$lib_cell eq "NULL"} {
     continue
   }
   lappend cells $cell
