@@ -256,13 +256,16 @@ def report(arguments):
     rows = [[0, 0, 0.0, 0, 0.0, 0.0] for _ in range(len(BUDGET) + 1)]
     units = {}
     for part, cells, registers, bits, macros, _, _, _, total in values["part"]:
-        if prefix:
+        # Read a kept module inside a flattened one (u_fft/u_sched.u_buffer) as a path
+        part = part.replace(".", "/") if part != "." else part
+        if prefix and part != "@clock":
             part = prefix if part == "." else f"{prefix}/{part}"
-        row = row_of(part)
+        row = 1 if part == "@clock" else row_of(part)
         for index, value in enumerate((int(cells), int(registers), float(bits), int(macros),
                                        float(total))):
             rows[len(BUDGET) if row is None else row][index] += value
-        unit = units.setdefault("top level" if part == "." else part.split("/")[0], [0, 0.0, 0.0])
+        name = {".": "top level", "@clock": "clock drivers"}.get(part, part.split("/")[0])
+        unit = units.setdefault(name, [0, 0.0, 0.0])
         unit[0] += int(registers)
         unit[1] += float(bits)
         unit[2] += float(total)
@@ -270,9 +273,9 @@ def report(arguments):
             for name, sinks, load, edges in values["clock_net"]]
     estimates, wire = clock_tree(nets, float(values["area"][0]), arguments)
     tree = sum(watts for *_, watts in estimates)
-    rows[1][5] = tree
+    rows[1][4] += tree
     measured = float(values["design"][3])
-    parts_sum = sum(row[4] for row in rows)
+    parts_sum = sum(row[4] for row in rows) - tree
     if abs(parts_sum - measured) > 0.001 * max(measured, 1e-9):
         failures.append(f"the parts add up to {parts_sum * 1e3:.3f} mW, the design to "
                         f"{measured * 1e3:.3f} mW")
@@ -312,9 +315,8 @@ def report(arguments):
     # Rows of the budget
     lines.append(f"{'budget row':<58}{'budget':>7}{'mW':>9}{'registers':>10}{'clocked':>9}"
                  f"{'macros':>7}")
-    for (name, budget, _), (_, registers, bits, macros, total, estimate) in zip(BUDGET, rows):
-        value = estimate if name.startswith("clock tree") else total
-        lines.append(f"{name:<58}{budget:>7.1f}{value * 1e3:>9.3f}{registers:>10}{bits:>9.1f}"
+    for (name, budget, _), (_, registers, bits, macros, total, _) in zip(BUDGET, rows):
+        lines.append(f"{name:<58}{budget:>7.1f}{total * 1e3:>9.3f}{registers:>10}{bits:>9.1f}"
                      f"{macros:>7}")
     cells, registers, bits, macros, unlisted, _ = rows[-1]
     if cells:
@@ -323,7 +325,10 @@ def report(arguments):
     total = measured + tree
     lines.append(f"{'total':<58}{TOTAL_BUDGET:>7.1f}{total * 1e3:>9.3f}")
     lines.append(f"measured {measured * 1e3:.3f} mW plus the clock-tree estimate "
-                 f"{tree * 1e3:.3f} mW")
+                 f"{tree * 1e3:.3f} mW, {sum(row[1] for row in rows)} flip-flops with "
+                 f"{sum(row[2] for row in rows):.1f} clocked per cycle")
+    lines.append(f"the clock-tree row holds the estimate and the {rows[1][4] * 1e3 - tree * 1e3:.3f}"
+                 f" mW of the cells that drive clock nets")
     lines.append("")
 
     # Units, with their registers and the register bits clocked per cycle
@@ -350,6 +355,9 @@ def report(arguments):
             share = 100.0 * total * 1e3 / float(match.group(1))
             lines.append(f"{share:.1f} % of the full-allocation figure, target under 10 %: "
                          f"{'met' if share < 10.0 else 'missed'}")
+        limit = TOTAL_BUDGET / 10.0
+        lines.append(f"against 10 % of the {TOTAL_BUDGET:.0f} mW budget ({limit:.0f} mW): "
+                     f"{'met' if total * 1e3 < limit else 'missed'}")
     for failure in failures:
         lines.append(f"FAIL: {failure}")
     open(os.path.join(folder, "summary.txt"), "w").write("\n".join(lines) + "\n")

@@ -63,7 +63,7 @@ ADDITIONAL_LEFS=$(flow_variable ADDITIONAL_LEFS)
 [[ -f $netlist ]] || { echo "power: no netlist at $netlist (run make synth DESIGN=$design or set NETLIST)"; exit 1; }
 
 # Check that the netlist comes from the RTL simulated here
-netlist_commit=${NETLIST_COMMIT:-$(git -C "$(dirname "$netlist")" rev-parse --short HEAD 2>/dev/null || true)}
+netlist_commit=${NETLIST_COMMIT:-$(git -C "$(dirname "$netlist")" log -1 --format=%h -- :/rtl 2>/dev/null || true)}
 [[ -n $netlist_commit ]] || { echo "power: cannot tell the RTL commit of $netlist (set NETLIST_COMMIT)"; exit 1; }
 git diff --quiet "$netlist_commit" -- rtl || { echo "power: the RTL here differs from commit $netlist_commit of the netlist"; exit 1; }
 echo "power: netlist $netlist from RTL commit $netlist_commit"

@@ -134,13 +134,44 @@ report_activity_annotation > $out_dir/annotation.txt
 set result [sta::design_power $scene]
 puts $summary "design [lrange $result 0 3]"
 
-# Sum the power, registers and clocked register bits of every part of the
-# hierarchy. A cell's part is its name up to the last divider.
 set period [expr {[get_property [get_clocks clk] period] * $time_unit}]
+
+# List the clock nets with their sinks and open share, for the clock-tree estimate
+foreach pin [all_registers -clock_pins] {
+  set net [get_nets -quiet -of_objects $pin]
+  if {$net eq ""} {
+    continue
+  }
+  set name [get_full_name $net]
+  set lib_pin [get_property [get_cells -of_objects $pin] ref_name]/[get_property $pin lib_pin_name]
+  if {![info exists pin_capacitance($lib_pin)]} {
+    set pin_capacitance($lib_pin) [get_property [get_lib_pins $lib_pin] capacitance]
+  }
+  set capacitance $pin_capacitance($lib_pin)
+  if {![info exists clock_net($name)]} {
+    set clock_net($name) [list 0 0.0 [expr {[lindex [get_property $pin activity] 0] * $period / 2.0}]]
+    set clock_net_object($name) $net
+  }
+  lassign $clock_net($name) sinks load edges
+  set clock_net($name) [list [incr sinks] [expr {$load + $capacitance}] $edges]
+}
+foreach name [lsort [array names clock_net]] {
+  puts $summary "clock_net $name $clock_net($name)"
+  foreach pin [get_pins -quiet -of_objects $clock_net_object($name) -filter "direction == output"] {
+    set clock_driver([get_full_name [get_cells -of_objects $pin]]) 1
+  }
+}
+
+# Sum the power, registers and clocked register bits of every part of the
+# hierarchy. A cell's part is its name up to the last divider, and the cells
+# that drive clock nets form a part of their own.
 set area 0.0
 foreach cell [get_cells *] {
   set name [get_full_name $cell]
   set part [string range $name 0 [expr {[string last / $name] - 1}]]
+  if {[info exists clock_driver($name)]} {
+    set part @clock
+  }
   set ref [get_property $cell ref_name]
   if {![info exists cell_area($ref)]} {
     set cell_area($ref) [get_property [get_lib_cells $ref] area]
@@ -167,27 +198,6 @@ foreach part [lsort [array names part_power]] {
   puts $summary "part [expr {$part eq {} ? {.} : $part}] $part_power($part)"
 }
 
-# List the clock nets with their sinks and open share, for the clock-tree estimate
-foreach pin [all_registers -clock_pins] {
-  set net [get_nets -quiet -of_objects $pin]
-  if {$net eq ""} {
-    continue
-  }
-  set name [get_full_name $net]
-  set lib_pin [get_property [get_cells -of_objects $pin] ref_name]/[get_property $pin lib_pin_name]
-  if {![info exists pin_capacitance($lib_pin)]} {
-    set pin_capacitance($lib_pin) [get_property [get_lib_pins $lib_pin] capacitance]
-  }
-  set capacitance $pin_capacitance($lib_pin)
-  if {![info exists clock_net($name)]} {
-    set clock_net($name) [list 0 0.0 [expr {[lindex [get_property $pin activity] 0] * $period / 2.0}]]
-  }
-  lassign $clock_net($name) sinks load edges
-  set clock_net($name) [list [incr sinks] [expr {$load + $capacitance}] $edges]
-}
-foreach name [lsort [array names clock_net]] {
-  puts $summary "clock_net $name $clock_net($name)"
-}
 puts $summary "area $area"
 puts $summary "done"
 close $summary
