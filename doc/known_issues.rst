@@ -46,13 +46,21 @@ Design limits
        measurement of snp_fe skip every dropped sample, while the NCO phase,
        the symbol timing and a gain change in flight count it (see the
        front end across a sleep in :doc:`interface`).
-   * - Bit errors of the front-end DRX scene
-     - ``drx_fe_loops.json`` gives 6 to 9 wrong LLR signs of 23,328 on its
-       QPSK jobs, with every beat bit-exact against the model, also with
-       DRX off (``+drx_off=1``) and with the CFO and ``NCO_INC`` at zero.
-       The errors were not located. With 16QAM jobs the scene gave 30 to 48
-       wrong signs of 44,928 with DRX off, at 25 and at 30 dB SNR and with
-       or without the IQ imbalance, so the jobs were made QPSK.
+   * - Subcarrier 0 after DC removal
+     - DC removal also averages the signal's own subcarrier 0, which
+       leaves that subcarrier a signal-to-interference ratio of about
+       2^(DC_SHIFT+1)/552 (14.7 dB at a ``DC_SHIFT`` of 13, 20.7 dB at
+       15). 64QAM jobs therefore lose a few bits there, about 15 of
+       66,528 by that ratio in ``drx_fe_loops.json`` at 30 dB, and
+       ``top_drx_fe_loops_64qam`` sees 17. The error budget of the 16QAM
+       and 64QAM variants of that scene counts these bits (see
+       :doc:`fe`).
+   * - DC estimate after reset
+     - A job within about three times 2^DC_SHIFT samples of reset sees
+       the DC not yet removed on subcarrier 0. The PBCH of slot 0 in
+       ``drx_fe_loops.json`` loses 2 bits this way. Start with a small
+       ``DC_SHIFT`` and commit the larger value at a later boundary to
+       avoid it.
    * - Data symbols before a job's first DMRS symbol
      - They wait for that symbol by the causal time rule, so their latency
        exceeds one symbol period (about 15,000 cycles for symbols 0 and 1 of
@@ -196,34 +204,37 @@ bit-exact model (``make targets``).
 
    * - Weakness
      - Case and measurement
-   * - PSS detection in one period
-     - At -6 dB per antenna a true SSB reaches about the metric of the
-       largest noise peak of a 20 ms period (near 1,000), so it enters the
-       challenger list, which keeps the four best peaks of the period, in
-       only some periods. The replacement margin of 128 keeps a true
-       candidate once it is in the table, but a cell whose four SSBs never
-       make the list is not found. Most missed trials of ``make targets``
-       have no record on a transmitted SSB (see `Checks not met or not
-       run`_).
-   * - Fine CFO range
-     - The PSS-to-SSS phase gives the residual CFO only within about 0.23
-       subcarrier spacings. When the NCO was loaded from another
-       candidate, the residual of a true cell against its grid can be up to
-       half a spacing, and the CFO field is then off by 1,914 units (0.47
-       spacings). A second phase over 548 samples, from the PBCH DMRS of
-       consecutive symbols, would resolve it but is not built.
+   * - NCO loaded once
+     - The NCO takes the CFO of the first period's best track-list entry
+       and is never reloaded, and each burst's windows use the
+       candidates as they stood before that burst's merge. A true SSB
+       that enters the track list after the first period becomes a
+       candidate late, and when the first best entry is a noise peak a
+       far candidate is read at the clamped shift. 41 of the 55 wrong
+       answers of ``make targets`` have no record on a transmitted SSB.
+       The reload at a boundary outside every SSB span, with an NCO
+       epoch on each request, is not built.
+   * - Wrap decision of the fine CFO
+     - The phase between the PBCH DMRS of consecutive PBCH symbols picks
+       the turn of the PSS-to-SSS phase. In 3 of the 200 trials of
+       ``make targets`` it picked the wrong turn, and the CFO field was
+       off by about 1,914 units (0.47 spacings).
    * - Integer shift of a far candidate
      - A candidate more than 3.5 spacings from the NCO CFO is transformed
        at the clamped shift of 3, so its SSS and PBCH DMRS are read half a
        spacing or more off. This happens when the first table's best entry
        is a noise peak.
    * - PSS CFO near half a spacing
-     - The PSS CFO estimate is biased at a fraction of half a spacing. With
-       the hypothesis chosen on the power with the half-spacing term, the
-       ``pss_boundary`` cell at -1.5 spacings took hypothesis -2 and read
-       -6,558 against -6,144, outside the test's 410 units. The hypothesis
-       is therefore chosen on the plain power, which reads -6,186, and the
-       bias itself is not removed.
+     - The PSS CFO estimate is biased at a fraction of half a spacing.
+       With the hypothesis chosen on the power with the half-spacing
+       term, the ``pss_boundary`` cell at -1.5 spacings took hypothesis
+       -2 and read -6,558 against -6,144, outside the test's 410 units.
+       The hypothesis is therefore chosen on the plain power, which
+       reads -6,186, and the bias itself is not removed. In ``make
+       targets`` the 42 trials within 0.1 spacings of a half spacing
+       reach 28 correct identities and 25 CFOs within the bound, against
+       117 and 109 of the other 158, so the bias is not shown to be
+       harmless.
    * - Found-bit factors
      - The factors ``K(B)`` of the found bit come from the statistics of
        1,008 noise metrics per candidate, not from trials. A true cell whose
@@ -272,18 +283,25 @@ Checks not met or not run
    * - Check
      - State
    * - Cell-search target
-     - Missed after the second attempt at the algorithm, and this is that
-       attempt's final figure: 74.0 % of 200 trials with the correct
-       identity and SSB index within four bursts and 66.5 % with a residual
-       CFO under 2 % of a subcarrier spacing, against 90 % for each
-       (``make targets`` at commit 765302a, on the bit-exact model, because
-       200 trials of four 20 ms bursts are far too slow on the RTL). The
-       four bursts are the detection period, the period in which the NCO
-       load commits, whose candidates after the commit are transformed,
-       and two SSS periods. The first attempt measured 47.5 % and 45.0 %.
-       Of the 52 wrong answers, 43 have no record on a transmitted SSB (PSS
-       detection in one period, above). :doc:`verification` breaks the
-       misses down.
+     - Missed. 72.5 % of 200 trials give the correct identity and SSB
+       index within four bursts and 67.0 % a residual CFO under 2 % of a
+       subcarrier spacing, against 90 % for each (``make targets`` at
+       commit 616f534, on the bit-exact model, because 200 trials of
+       four 20 ms bursts are far too slow on the RTL). This is the first
+       attempt at the second design, with the track list of 32 peaks and
+       the wrap decision from the PBCH DMRS phase. The NCO reload with
+       its deferral and epochs, the transform of a far candidate at its
+       own shift, and the removal of the PSS CFO bias are not built. The
+       two attempts at the first design measured 47.5 % and 45.0 %, and
+       74.0 % and 66.5 % (commit 765302a). Of the 55 wrong answers, 41
+       have no record on a transmitted SSB, 14 have one but answer with
+       another, and 6 name the right cell, 2 of them without the found
+       bit. 13 right answers have the CFO outside the bound, 3 of them
+       by a wrong turn. By delay profile the correct identities are 46
+       of 60 short, 58 of 70 medium and 41 of 70 long. Eight of the
+       trials run on the RTL in the long tier (``top_search_target_*``,
+       ``make test-long``), and ``top_search_target_4`` passed bit-exact
+       against the model.
    * - Power
      - Missed after the second attempt at the design. The full-allocation
        slot takes 257.2 mW after the synthesis buffers are removed, and
