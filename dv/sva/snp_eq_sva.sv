@@ -49,9 +49,10 @@ module snp_eq_sva (
   assert property (eq_grid_req && grid_eq_gnt && !seq_srst |-> ##3 grid_eq_rvalid)
   else $error("snp_eq: grid data missing three cycles after the grant");
 
-  // Estimates return five cycles after each request
+  // Estimates return five cycles after each request. The unit can sleep
+  // through the answer to a read that the soft reset cancelled.
   a_est_latency :
-  assert property (eq_est_req |-> ##5 chest_est_rvalid)
+  assert property (disable iff (!rst_n || seq_srst) eq_est_req |-> ##5 chest_est_rvalid)
   else $error("snp_eq: estimate missing five cycles after the request");
 
   // Keep reservations within the output FIFO

@@ -182,7 +182,9 @@ module snp_eq_scan (
   assign scan_modulation = scan_current_mod;
   assign scan_format = scan_current_format;
   assign scan_tag = scan_current_tag;
-  assign scan_idle = !(|scan_active) && scan_state == STATE_IDLE && scan_outstanding == 4'd0;
+  // Sleep between symbols. A ready (job, symbol) is a pending request, so it
+  // drops scan_idle and opens the unit gate from the flags alone.
+  assign scan_idle = scan_state == STATE_IDLE && !pick_valid && scan_outstanding == 4'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -105,11 +105,25 @@ module tb_eq;
   logic         axis_tlast;
   logic         eq_idle;
 
+  // Gate the unit clock on its own idle, as snp_seq does. The gate is open in
+  // hardware reset, because GATE_CFG.GATING resets to zero.
+  logic eq_clk;
+  logic srst_open = 1'b0;
+  wire  eq_gate = !eq_idle || seq_job_valid || seq_srst || srst_open || !rst_n;
+
+  always @(posedge clk) srst_open <= seq_srst;
+
+  snp_clk_gate u_gate_eq (
+      .clk    (clk),
+      .en     (eq_gate),
+      .test_en(1'b0),
+      .gclk   (eq_clk)
+  );
+
   snp_eq u_eq (
-      .clk                (clk),
+      .clk                (eq_clk),
       .rst_n              (rst_n),
       .seq_srst           (seq_srst),
-      .seq_ram_sleep_eq   (1'b0),
       .seq_job_valid      (seq_job_valid),
       .seq_job_ctx        (seq_job_ctx),
       .seq_job_bank       (seq_job_bank),
