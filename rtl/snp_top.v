@@ -953,7 +953,6 @@ module snp_top (
       .clk(top_clk_eq),
       .rst_n(top_rst_n),
       .seq_srst(seq_srst_eq),
-      .seq_ram_sleep_eq(seq_ram_sleep[SNP_RAM_EQ]),
       .seq_job_valid(seq_job_valid),
       .seq_job_ctx(seq_job_ctx),
       .seq_job_bank(seq_job_bank),

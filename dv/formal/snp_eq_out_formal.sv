@@ -32,11 +32,14 @@ module snp_eq_out_formal (
     if (!started) assume (!rst_n);
   end
 
-  snp_eq_out u_out (
+  // Four words are enough to reach every state of the output register
+  snp_eq_out #(
+      .DEPTH     (4),
+      .ADDR_WIDTH(2)
+  ) u_out (
       .clk                 (clk),
       .rst_n               (rst_n),
       .seq_srst            (seq_srst),
-      .seq_ram_sleep_eq    (1'b0),
       .seq_job_valid       (seq_job_valid),
       .seq_job_ctx         (seq_job_ctx),
       .out_push            (out_push),

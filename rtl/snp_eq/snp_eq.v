@@ -4,7 +4,6 @@ module snp_eq (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         seq_srst,
-    input  wire         seq_ram_sleep_eq,
     input  wire         seq_job_valid,
     input  wire [  2:0] seq_job_ctx,
     input  wire         seq_job_bank,
@@ -65,6 +64,7 @@ module snp_eq (
   localparam integer BEAT_LATENCY = SOLVE_LATENCY + LLR_LATENCY;
   localparam integer CREDIT_ROOM = SNP_OUT_FIFO_DEPTH - 2;
   localparam [6:0] CREDIT_LIMIT = CREDIT_ROOM[6:0];
+  localparam integer OUT_ADDR_WIDTH = 6;
 
   // Scanner
   wire       eq_issue;
@@ -429,11 +429,13 @@ module snp_eq (
   wire [2:0] eq_out_done_ctx;
   wire eq_out_done_flagged;
 
-  snp_eq_out u_out (
+  snp_eq_out #(
+      .DEPTH     (SNP_OUT_FIFO_DEPTH),
+      .ADDR_WIDTH(OUT_ADDR_WIDTH)
+  ) u_out (
       .clk(clk),
       .rst_n(rst_n),
       .seq_srst(seq_srst),
-      .seq_ram_sleep_eq(seq_ram_sleep_eq),
       .seq_job_valid(seq_job_valid),
       .seq_job_ctx(seq_job_ctx),
       .out_push(eq_beat_valid[BEAT_LATENCY-1] && !seq_srst),

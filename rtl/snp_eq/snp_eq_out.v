@@ -1,10 +1,12 @@
 // Output FIFO and AXI4-Stream register
 
-module snp_eq_out (
+module snp_eq_out #(
+    parameter DEPTH      = 64,
+    parameter ADDR_WIDTH = 6
+) (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        seq_srst,
-    input  wire        seq_ram_sleep_eq,
     input  wire        seq_job_valid,
     input  wire [ 2:0] seq_job_ctx,
     input  wire        out_push,
@@ -27,10 +29,8 @@ module snp_eq_out (
   `include "snp_defs.vh"
 
   localparam integer ENTRY_WIDTH = 96;
-  localparam integer ADDR_WIDTH = 6;
-  localparam integer SKID_DEPTH = 4;
-  localparam [2:0] SKID_LIMIT = 3'd2;
   localparam integer TAGS = 16;
+  localparam [ADDR_WIDTH-1:0] LAST_ADDR = DEPTH - 1;
 
   // Entry fields
   localparam integer DATA_LSB = 0;
@@ -40,87 +40,71 @@ module snp_eq_out (
   localparam integer LAST_BIT = 92;
   localparam integer CTX_LSB = 93;
 
-  // RAM pointers
-  reg  [ ADDR_WIDTH-1:0] out_write_pointer;
-  reg  [ ADDR_WIDTH-1:0] out_read_pointer;
-  reg  [   ADDR_WIDTH:0] out_count;
-  reg                    out_read_pending;
-  wire [ENTRY_WIDTH-1:0] out_read_data;
-  wire                   out_skid_full;
-  wire                   out_skid_empty;
-  wire [            2:0] out_skid_count;
-  wire [ENTRY_WIDTH-1:0] out_skid_data;
-  wire                   out_skid_pop;
-  wire [            2:0] out_skid_used = out_skid_count + {2'd0, out_read_pending};
+  // FIFO pointers
+  reg  [ADDR_WIDTH-1:0] out_write_pointer;
+  reg  [ADDR_WIDTH-1:0] out_read_pointer;
+  reg  [  ADDR_WIDTH:0] out_count;
+  wire                  out_free;
+  reg                   out_closing;
 
-  assign out_pop = out_count != {(ADDR_WIDTH + 1) {1'b0}} && out_skid_used <= SKID_LIMIT && !seq_srst;
+  assign out_pop = out_count != {(ADDR_WIDTH + 1) {1'b0}} && out_free && !out_closing && !seq_srst;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_write_pointer <= {ADDR_WIDTH{1'b0}};
       out_read_pointer  <= {ADDR_WIDTH{1'b0}};
       out_count         <= {(ADDR_WIDTH + 1) {1'b0}};
-      out_read_pending  <= 1'b0;
     end else if (seq_srst) begin
       out_write_pointer <= {ADDR_WIDTH{1'b0}};
       out_read_pointer  <= {ADDR_WIDTH{1'b0}};
       out_count         <= {(ADDR_WIDTH + 1) {1'b0}};
-      out_read_pending  <= 1'b0;
     end else begin
       if (out_push) begin
-        out_write_pointer <= out_write_pointer + 1'b1;
+        out_write_pointer <= out_write_pointer == LAST_ADDR ? {ADDR_WIDTH{1'b0}} :
+            out_write_pointer + 1'b1;
       end
       if (out_pop) begin
-        out_read_pointer <= out_read_pointer + 1'b1;
+        out_read_pointer <= out_read_pointer == LAST_ADDR ? {ADDR_WIDTH{1'b0}} :
+            out_read_pointer + 1'b1;
       end
       out_count <= out_count + {{ADDR_WIDTH{1'b0}}, out_push} - {{ADDR_WIDTH{1'b0}}, out_pop};
-      out_read_pending <= out_pop;
     end
   end
 
-  snp_ram_2p #(
-      .DEPTH     (SNP_OUT_FIFO_DEPTH),
-      .WIDTH     (ENTRY_WIDTH),
-      .ADDR_WIDTH(ADDR_WIDTH)
-  ) u_ram (
-      .clk    (clk),
-      .sleep  (seq_ram_sleep_eq),
-      .wr_en  (out_push),
-      .wr_addr(out_write_pointer),
-      .wr_mask({ENTRY_WIDTH{1'b1}}),
-      .wr_data(out_push_entry),
-      .rd_en  (out_pop),
-      .rd_addr(out_read_pointer),
-      .rd_data(out_read_data)
-  );
+  // Beat words, each clocked only when it is written
+  wire [DEPTH*ENTRY_WIDTH-1:0] out_words;
 
-  // Prefetch ahead of the output register
-  snp_fifo #(
-      .WIDTH      (ENTRY_WIDTH),
-      .DEPTH      (SKID_DEPTH),
-      .COUNT_WIDTH(3)
-  ) u_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (seq_srst),
-      .push     (out_read_pending && !seq_srst),
-      .push_data(out_read_data),
-      .full     (out_skid_full),
-      .pop      (out_skid_pop),
-      .pop_data (out_skid_data),
-      .empty    (out_skid_empty),
-      .count    (out_skid_count)
-  );
+  genvar word;
+  generate
+    for (word = 0; word < DEPTH; word = word + 1) begin : g_word
+      wire                   out_word_load = out_push && out_write_pointer == word;
+      wire                   out_word_clk;
+      reg  [ENTRY_WIDTH-1:0] out_word;
+
+      snp_clk_gate u_gate_word (
+          .clk    (clk),
+          .en     (out_word_load),
+          .test_en(1'b0),
+          .gclk   (out_word_clk)
+      );
+
+      always @(posedge out_word_clk) begin
+        out_word <= out_push_entry;
+      end
+
+      assign out_words[word*ENTRY_WIDTH+:ENTRY_WIDTH] = out_word;
+    end
+  endgenerate
+
+  wire [ENTRY_WIDTH-1:0] out_read_data = out_words[out_read_pointer*ENTRY_WIDTH+:ENTRY_WIDTH];
 
   // Output register and open packets, kept through the soft reset
   reg                       out_valid;
   reg     [ENTRY_WIDTH-1:0] out_entry;
   reg     [       TAGS-1:0] out_open;
-  reg                       out_closing;
   reg     [SNP_JOB_CTX-1:0] out_flagged;
 
   wire                      out_accept = out_valid && axis_tready;
-  wire                      out_free = !out_valid || axis_tready;
   wire    [            3:0] out_tid = out_entry[TID_LSB+:4];
   wire                      out_last = out_entry[LAST_BIT];
   wire    [            2:0] out_ctx = out_entry[CTX_LSB+:3];
@@ -129,7 +113,7 @@ module snp_eq_out (
   reg     [            3:0] out_close_tag;
   integer                   tag;
 
-  assign out_skid_pop = out_free && !out_skid_empty && !out_closing && !seq_srst;
+  assign out_free = !out_valid || axis_tready;
 
   // Mark the accepted beat's tag and find the lowest open tag
   always @(*) begin
@@ -165,20 +149,31 @@ module snp_eq_out (
           out_closing <= 1'b0;
         end
       end else if (out_free) begin
-        out_valid <= out_skid_pop;
+        out_valid <= out_pop;
       end
     end
   end
 
   // Load the next beat, or a closing beat for the lowest open tag
-  always @(posedge clk) begin
-    if (out_closing && !seq_srst && out_free) begin
+  wire out_close_load = out_closing && !seq_srst && out_free;
+  wire out_entry_load = out_close_load || out_pop;
+  wire out_entry_clk;
+
+  snp_clk_gate u_gate_entry (
+      .clk    (clk),
+      .en     (out_entry_load),
+      .test_en(1'b0),
+      .gclk   (out_entry_clk)
+  );
+
+  always @(posedge out_entry_clk) begin
+    if (out_close_load) begin
       out_entry <= {ENTRY_WIDTH{1'b0}};
       out_entry[TID_LSB+:4] <= out_close_tag;
       out_entry[LAST_BIT] <= 1'b1;
       out_entry[USER_LSB+SNP_TUSER_ERROR_BIT] <= 1'b1;
-    end else if (out_skid_pop) begin
-      out_entry <= out_skid_data;
+    end else begin
+      out_entry <= out_read_data;
     end
   end
 
@@ -213,8 +208,8 @@ module snp_eq_out (
   // Drop eq_closing once nothing is held or open, not one cycle later
   assign eq_closing = seq_srst || (out_closing && (out_valid || |out_open));
   // Stay busy in the cycle after an accept, which covers out_job_done
-  assign out_idle = out_count == {(ADDR_WIDTH + 1) {1'b0}} && out_skid_empty && !out_read_pending &&
-      !out_valid && !out_closing && !eq_closing && !out_accepted;
+  assign out_idle = out_count == {(ADDR_WIDTH + 1) {1'b0}} && !out_valid && !out_closing &&
+      !eq_closing && !out_accepted;
 
   assign axis_tvalid = out_valid;
   assign axis_tdata = out_entry[DATA_LSB+:64];
