@@ -12,3 +12,5 @@ snp_eq_solve.v
 snp_eq_llr.v
 snp_eq_out.v
 snp_eq_scan.v
+snp_eq_line.v
+snp_eq_clocks.v

@@ -83,7 +83,7 @@ module snp_eq (
   // Estimate reads in flight, cleared by the soft reset
   localparam integer ISSUE_WIDTH = 3 + 4 + 4 + 5 + 4 + 1 + 1 + 2 + 1;
   reg [EST_LATENCY-1:0] eq_issue_valid;
-  reg [ISSUE_WIDTH-1:0] eq_issue_meta  [0:EST_LATENCY-1];
+  wire [EST_LATENCY*ISSUE_WIDTH-1:0] eq_issue_meta;
 
   snp_eq_scan u_scan (
       .clk             (clk),
@@ -148,9 +148,11 @@ module snp_eq (
   end
 
   always @(posedge clk) begin
-    eq_est_ctx <= eq_issue_ctx;
-    eq_est_sym <= eq_grid_sym;
-    eq_est_sc  <= eq_grid_sc;
+    if (eq_issue) begin
+      eq_est_ctx <= eq_issue_ctx;
+      eq_est_sym <= eq_grid_sym;
+      eq_est_sc  <= eq_grid_sc;
+    end
   end
 
   // RE position: resource block by multiplying by 683 / 8192
@@ -172,23 +174,46 @@ module snp_eq (
     end
   end
 
-  always @(posedge clk) begin : shift_issue
-    integer stage;
-    eq_issue_meta[0] <= {
-      eq_issue_ctx,
-      eq_issue_tag,
-      eq_grid_sym,
-      eq_rb,
-      eq_sc_in_rb[3:0],
-      eq_issue_last,
-      eq_issue_two,
-      eq_issue_mod,
-      eq_issue_format
-    };
-    for (stage = 1; stage < EST_LATENCY; stage = stage + 1) begin
-      eq_issue_meta[stage] <= eq_issue_meta[stage-1];
+  // Open each issue stage for the edge that moves an RE into it
+  wire [EST_LATENCY-1:0] eq_issue_load = {eq_issue_valid[EST_LATENCY-2:0], eq_issue};
+  wire [EST_LATENCY-1:0] eq_issue_clk;
+  wire [ISSUE_WIDTH-1:0] eq_issue_entry = {
+    eq_issue_ctx,
+    eq_issue_tag,
+    eq_grid_sym,
+    eq_rb,
+    eq_sc_in_rb[3:0],
+    eq_issue_last,
+    eq_issue_two,
+    eq_issue_mod,
+    eq_issue_format
+  };
+
+  genvar stage;
+  generate
+    for (stage = 0; stage < EST_LATENCY; stage = stage + 1) begin : g_issue
+      snp_clk_gate u_gate_issue (
+          .clk    (clk),
+          .en     (eq_issue_load[stage]),
+          .test_en(1'b0),
+          .gclk   (eq_issue_clk[stage])
+      );
+
+      reg [ISSUE_WIDTH-1:0] eq_issue_stage;
+
+      if (stage == 0) begin : g_first
+        always @(posedge eq_issue_clk[stage]) begin
+          eq_issue_stage <= eq_issue_entry;
+        end
+      end else begin : g_next
+        always @(posedge eq_issue_clk[stage]) begin
+          eq_issue_stage <= eq_issue_meta[(stage-1)*ISSUE_WIDTH+:ISSUE_WIDTH];
+        end
+      end
+
+      assign eq_issue_meta[stage*ISSUE_WIDTH+:ISSUE_WIDTH] = eq_issue_stage;
     end
-  end
+  endgenerate
 
   // Hold the grid word until the estimate arrives
   reg [63:0] eq_grid_data_s4;
@@ -204,15 +229,23 @@ module snp_eq (
   reg        eq_grid_flag_s5;
   reg        eq_grid_flag_s6;
 
-  always @(posedge clk) begin
+  // The grid word arrives with the third issue stage, and its gate opens on
+  // that stage rather than on grid_eq_rvalid, which the soft reset does not stop.
+  always @(posedge eq_issue_clk[3]) begin
     eq_grid_data_s4 <= grid_eq_rdata;
     eq_grid_exp0_s4 <= grid_eq_rexp0;
     eq_grid_exp1_s4 <= grid_eq_rexp1;
     eq_grid_flag_s4 <= grid_eq_rflag;
+  end
+
+  always @(posedge eq_issue_clk[4]) begin
     eq_grid_data_s5 <= eq_grid_data_s4;
     eq_grid_exp0_s5 <= eq_grid_exp0_s4;
     eq_grid_exp1_s5 <= eq_grid_exp1_s4;
     eq_grid_flag_s5 <= eq_grid_flag_s4;
+  end
+
+  always @(posedge eq_issue_clk[5]) begin
     eq_grid_data_s6 <= eq_grid_data_s5;
     eq_grid_exp0_s6 <= eq_grid_exp0_s5;
     eq_grid_exp1_s6 <= eq_grid_exp1_s5;
@@ -250,15 +283,15 @@ module snp_eq (
   endfunction
 
   // Select the reference exponent a stage early to start the align path at a flop
-  wire [ISSUE_WIDTH-1:0] eq_meta_s5 = eq_issue_meta[EST_LATENCY-2];
+  wire [ISSUE_WIDTH-1:0] eq_meta_s5 = eq_issue_meta[(EST_LATENCY-2)*ISSUE_WIDTH+:ISSUE_WIDTH];
   wire [            2:0] eq_ctx_s5 = eq_meta_s5[ISSUE_WIDTH-1-:3];
   reg  [            5:0] eq_reference;
 
-  always @(posedge clk) begin
+  always @(posedge eq_issue_clk[5]) begin
     eq_reference <= chest_ctx_exp[eq_ctx_s5*SNP_EXP_W+:SNP_EXP_W];
   end
 
-  wire [ISSUE_WIDTH-1:0] eq_meta_s6 = eq_issue_meta[EST_LATENCY-1];
+  wire [ISSUE_WIDTH-1:0] eq_meta_s6 = eq_issue_meta[(EST_LATENCY-1)*ISSUE_WIDTH+:ISSUE_WIDTH];
   wire                   eq_two_s6 = eq_meta_s6[3];
   wire [           15:0] eq_y0_re = align(eq_grid_data_s6[15:0], eq_grid_exp0_s6, eq_reference);
   wire [           15:0] eq_y0_im = align(eq_grid_data_s6[31:16], eq_grid_exp0_s6, eq_reference);
@@ -269,14 +302,18 @@ module snp_eq (
   wire [           23:0] eq_noise = chest_est_noise == 24'd0 ? 24'd1 : chest_est_noise;
 
   // Layer passes: layer 0 now, layer 1 in the next cycle
-  localparam integer PASS_WIDTH = 64 + 64 + 64 + 24;
+  localparam integer PASS_WIDTH = 64 + 64;
+  localparam integer PASS_Y_WIDTH = 64 + 24;
   localparam integer BEAT_META = ISSUE_WIDTH + 1 + 1 + 8;
-  localparam integer SELECT_COPIES = 4;
+  localparam integer SELECT_COPIES = 3;
+  localparam integer META_ADDR_WIDTH = 6;
+  localparam integer SOLVE_MULS = 7;
+  localparam integer MUL_CLOCKS = SOLVE_MULS + 3;
   reg eq_pass_valid;
   reg eq_pass_first;
   reg eq_pass_second;
   reg [PASS_WIDTH-1:0] eq_pass;
-  reg [BEAT_META-1:0] eq_pass_meta;
+  reg [PASS_Y_WIDTH-1:0] eq_pass_y;
   reg eq_second_valid;
   reg [SELECT_COPIES-1:0] eq_second_select;
   reg [BEAT_META-1:0] eq_second_meta;
@@ -310,8 +347,20 @@ module snp_eq (
     end
   end
 
-  // Swap the layers for the second pass of an RE and keep its grid word
-  always @(posedge clk) begin
+  // Swap the layers for the second pass of an RE
+  wire eq_pass_next = eq_issue_valid[EST_LATENCY-1] || eq_second_valid;
+  wire eq_pass_clk;
+  wire eq_pass_y_clk;
+  wire eq_second_clk;
+
+  snp_clk_gate u_gate_pass (
+      .clk    (clk),
+      .en     (eq_pass_next),
+      .test_en(1'b0),
+      .gclk   (eq_pass_clk)
+  );
+
+  always @(posedge eq_pass_clk) begin
     if (eq_second_select[0]) begin
       eq_pass[PASS_WIDTH-1-:64] <= eq_pass[PASS_WIDTH-65-:64];
     end else begin
@@ -322,25 +371,85 @@ module snp_eq (
     end else begin
       eq_pass[PASS_WIDTH-65-:64] <= eq_layer1;
     end
-    if (!eq_second_select[2]) begin
-      eq_pass[87:0] <= {eq_y1_im, eq_y1_re, eq_y0_im, eq_y0_re, eq_noise};
-    end
-    if (eq_second_select[3]) begin
-      eq_pass_meta   <= eq_second_meta;
-      eq_pass_first  <= 1'b0;
-      eq_pass_second <= 1'b1;
-    end else begin
-      eq_pass_meta   <= {eq_meta_first, 1'b0, eq_grid_flag_s6, cfg_llr_scale};
-      eq_pass_first  <= eq_two_s6;
-      eq_pass_second <= 1'b0;
-    end
+    eq_pass_first  <= !eq_second_select[2] && eq_two_s6;
+    eq_pass_second <= eq_second_select[2];
+  end
+
+  // Keep the grid word of an RE for both passes
+  snp_clk_gate u_gate_pass_y (
+      .clk    (clk),
+      .en     (eq_issue_valid[EST_LATENCY-1]),
+      .test_en(1'b0),
+      .gclk   (eq_pass_y_clk)
+  );
+
+  always @(posedge eq_pass_y_clk) begin
+    eq_pass_y <= {eq_y1_im, eq_y1_re, eq_y0_im, eq_y0_re, eq_noise};
+  end
+
+  // Metadata of the layer 1 beat, one cycle behind layer 0
+  snp_clk_gate u_gate_second (
+      .clk    (clk),
+      .en     (eq_second_next),
+      .test_en(1'b0),
+      .gclk   (eq_second_clk)
+  );
+
+  always @(posedge eq_second_clk) begin
     eq_second_meta <= {eq_meta_s6, 1'b1, eq_grid_flag_s6, cfg_llr_scale};
   end
+
+  // Stage valids and clocks of the solve and the LLRs
+  reg  [BEAT_LATENCY-1:0] eq_beat_valid;
+  wire [  BEAT_LATENCY:0] eq_stage_valid = {eq_beat_valid, eq_pass_valid};
+  wire [  BEAT_LATENCY:1] eq_stage_clk;
+  wire [   MUL_CLOCKS-1:0] eq_mul_clk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_beat_valid <= {BEAT_LATENCY{1'b0}};
+    end else if (seq_srst) begin
+      eq_beat_valid <= {BEAT_LATENCY{1'b0}};
+    end else begin
+      eq_beat_valid <= {eq_beat_valid[BEAT_LATENCY-2:0], eq_pass_valid};
+    end
+  end
+
+  snp_eq_clocks #(
+      .STAGES(BEAT_LATENCY),
+      .MULS  (MUL_CLOCKS)
+  ) u_clocks (
+      .clk        (clk),
+      .stage_valid(eq_stage_valid),
+      .stage_clk  (eq_stage_clk),
+      .mul_clk    (eq_mul_clk)
+  );
+
+  // Beat metadata from the pass register to the LLRs and the output
+  wire [BEAT_META-1:0] eq_pass_meta = eq_second_select[2] ? eq_second_meta :
+      {eq_meta_first, 1'b0, eq_grid_flag_s6, cfg_llr_scale};
+  wire [BEAT_META-1:0] eq_meta_llr;
+  wire [BEAT_META-1:0] eq_meta_out;
+
+  snp_eq_line #(
+      .WIDTH     (BEAT_META),
+      .DEPTH     (BEAT_LATENCY + 1),
+      .ADDR_WIDTH(META_ADDR_WIDTH),
+      .TAPS      (2)
+  ) u_meta_line (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_srst       (seq_srst),
+      .line_write     (eq_pass_next),
+      .line_write_data(eq_pass_meta),
+      .line_read      ({eq_stage_valid[BEAT_LATENCY], eq_stage_valid[SOLVE_LATENCY]}),
+      .line_read_data ({eq_meta_out, eq_meta_llr})
+  );
 
   // Solve
   wire [63:0] eq_hk = eq_pass[PASS_WIDTH-1-:64];
   wire [63:0] eq_ho = eq_pass[PASS_WIDTH-65-:64];
-  wire [63:0] eq_y = eq_pass[87:24];
+  wire [63:0] eq_y = eq_pass_y[87:24];
   wire signed [15:0] eq_x_re;
   wire signed [15:0] eq_x_im;
   wire [15:0] eq_sinr_mantissa;
@@ -350,6 +459,15 @@ module snp_eq (
       .EXP_WIDTH(EXP_WIDTH)
   ) u_solve (
       .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_srst         (seq_srst),
+      .stage_clk        (eq_stage_clk[SOLVE_LATENCY:1]),
+      .mul_clk          (eq_mul_clk[SOLVE_MULS-1:0]),
+      .valid_s10        (eq_stage_valid[10]),
+      .valid_s11        (eq_stage_valid[11]),
+      .valid_s13        (eq_stage_valid[13]),
+      .valid_s22        (eq_stage_valid[22]),
+      .valid_s25        (eq_stage_valid[25]),
       .pair_first       (eq_pass_first),
       .pair_second      (eq_pass_second),
       .hk0_re           (eq_hk[15:0]),
@@ -364,44 +482,29 @@ module snp_eq (
       .y0_im            (eq_y[31:16]),
       .y1_re            (eq_y[47:32]),
       .y1_im            (eq_y[63:48]),
-      .noise            (eq_pass[23:0]),
+      .noise            (eq_pass_y[23:0]),
       .x_re_s29         (eq_x_re),
       .x_im_s29         (eq_x_im),
       .sinr_mantissa_s29(eq_sinr_mantissa),
       .sinr_exponent_s29(eq_sinr_exponent)
   );
 
-  // Beat metadata alongside the solve and the LLRs
-  reg [BEAT_LATENCY-1:0] eq_beat_valid;
-  reg [   BEAT_META-1:0] eq_beat_meta [0:BEAT_LATENCY-1];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_beat_valid <= {BEAT_LATENCY{1'b0}};
-    end else if (seq_srst) begin
-      eq_beat_valid <= {BEAT_LATENCY{1'b0}};
-    end else begin
-      eq_beat_valid <= {eq_beat_valid[BEAT_LATENCY-2:0], eq_pass_valid};
-    end
-  end
-
-  always @(posedge clk) begin : shift_beat
-    integer stage;
-    eq_beat_meta[0] <= eq_pass_meta;
-    for (stage = 1; stage < BEAT_LATENCY; stage = stage + 1) begin
-      eq_beat_meta[stage] <= eq_beat_meta[stage-1];
-    end
-  end
-
   // LLRs
-  wire [BEAT_META-1:0] eq_meta_llr = eq_beat_meta[SOLVE_LATENCY-1];
-  wire [         63:0] eq_payload;
-  wire [          7:0] eq_keep;
+  wire [63:0] eq_payload;
+  wire [ 7:0] eq_keep;
 
   snp_eq_llr #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_llr (
       .clk          (clk),
+      .rst_n        (rst_n),
+      .seq_srst     (seq_srst),
+      .stage_clk    (eq_stage_clk[BEAT_LATENCY:SOLVE_LATENCY+1]),
+      .scale_clk    (eq_mul_clk[SOLVE_MULS]),
+      .weight_clk   (eq_mul_clk[SOLVE_MULS+1]),
+      .product_clk  (eq_mul_clk[SOLVE_MULS+2]),
+      .valid_s0     (eq_stage_valid[SOLVE_LATENCY]),
+      .valid_s9     (eq_stage_valid[BEAT_LATENCY-1]),
       .x_re         (eq_x_re),
       .x_im         (eq_x_im),
       .sinr_mantissa(eq_sinr_mantissa),
@@ -414,7 +517,6 @@ module snp_eq (
   );
 
   // Output beat
-  wire [BEAT_META-1:0] eq_meta_out = eq_beat_meta[BEAT_LATENCY-1];
   wire [2:0] eq_out_ctx = eq_meta_out[BEAT_META-1-:3];
   wire [3:0] eq_out_tag = eq_meta_out[BEAT_META-4-:4];
   wire [3:0] eq_out_sym = eq_meta_out[BEAT_META-8-:4];

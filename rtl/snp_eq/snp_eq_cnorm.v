@@ -5,7 +5,8 @@ module snp_eq_cnorm #(
     parameter EXP_WIDTH = 10,
     parameter COPIES    = 1
 ) (
-    input  wire                        clk,
+    input  wire                        clk_s1,
+    input  wire                        clk_s2,
     input  wire signed [ IN_WIDTH-1:0] value_re,
     input  wire signed [ IN_WIDTH-1:0] value_im,
     input  wire signed [EXP_WIDTH-1:0] exponent,
@@ -43,7 +44,7 @@ module snp_eq_cnorm #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk_s1) begin
     re_s1       <= value_re;
     im_s1       <= value_im;
     exponent_s1 <= exponent;
@@ -61,12 +62,12 @@ module snp_eq_cnorm #(
 
   // Keep every copy, so that each multiplier has its own driver
   (* keep *)
-  always @(posedge clk) begin
+  always @(posedge clk_s2) begin
     re_s2 <= zero_s1 ? {COPIES * 16{1'b0}} : {COPIES{shifted_re[31:16]}};
     im_s2 <= zero_s1 ? {COPIES * 16{1'b0}} : {COPIES{shifted_im[31:16]}};
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk_s2) begin
     exponent_s2 <= zero_s1 ? {EXP_WIDTH{1'b0}} : exponent_s1 + lead_exponent - MANTISSA_TOP;
     zero_s2     <= zero_s1;
   end

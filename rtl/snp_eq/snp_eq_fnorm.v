@@ -5,7 +5,8 @@ module snp_eq_fnorm #(
     parameter EXP_WIDTH = 10,
     parameter COPIES    = 1
 ) (
-    input  wire                        clk,
+    input  wire                        clk_s1,
+    input  wire                        clk_s2,
     input  wire        [ IN_WIDTH-1:0] value,
     input  wire signed [EXP_WIDTH-1:0] exponent,
     output reg         [COPIES*16-1:0] mantissa_s2,
@@ -36,7 +37,7 @@ module snp_eq_fnorm #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk_s1) begin
     value_s1    <= value;
     exponent_s1 <= exponent;
     lead_s1     <= lead;
@@ -53,11 +54,11 @@ module snp_eq_fnorm #(
 
   // Keep every copy of the mantissa, so that each multiplier has its own driver
   (* keep *)
-  always @(posedge clk) begin
+  always @(posedge clk_s2) begin
     mantissa_s2 <= zero_s1 ? {COPIES * 16{1'b0}} : {COPIES{shifted[31:16]}};
   end
 
-  always @(posedge clk) begin
+  always @(posedge clk_s2) begin
     exponent_s2 <= zero_s1 ? {EXP_WIDTH{1'b0}} : exponent_s1 + lead_exponent - MANTISSA_TOP;
     zero_s2     <= zero_s1;
   end

@@ -4,6 +4,14 @@ module snp_eq_llr #(
     parameter EXP_WIDTH = 10
 ) (
     input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        seq_srst,
+    input  wire        [         10:1] stage_clk,
+    input  wire                        scale_clk,
+    input  wire                        weight_clk,
+    input  wire                        product_clk,
+    input  wire                        valid_s0,
+    input  wire                        valid_s9,
     input  wire signed [         15:0] x_re,
     input  wire signed [         15:0] x_im,
     input  wire        [         15:0] sinr_mantissa,
@@ -65,8 +73,11 @@ module snp_eq_llr #(
   reg [14:0] weight_s1;
   reg [14:0] weight_s2;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[1]) begin
     weight_s1 <= weight;
+  end
+
+  always @(posedge stage_clk[2]) begin
     weight_s2 <= weight_s1;
   end
 
@@ -125,7 +136,7 @@ module snp_eq_llr #(
     end
   endfunction
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[1]) begin
     component_s1[0] <= {{2{x_re[15]}}, x_re};
     component_s1[1] <= {{2{x_im[15]}}, x_im};
     folded_s1[0]    <= magnitude({{2{x_re[15]}}, x_re});
@@ -149,16 +160,28 @@ module snp_eq_llr #(
         level6_s1 <= {6'd0, level, 1'b0};
       end
     endcase
+  end
+
+  always @(posedge stage_clk[2]) begin
     level4_s2 <= level4_s1;
     level6_s2 <= level6_s1;
-    level6_s3 <= level6_s2;
-
     for (part = 0; part < 2; part = part + 1) begin
       component_s2[part] <= component_s1[part];
       bit2_s2[part]      <= $signed(level2_s1) - folded_s1[part];
+    end
+  end
+
+  always @(posedge stage_clk[3]) begin
+    level6_s3 <= level6_s2;
+    for (part = 0; part < 2; part = part + 1) begin
       component_s3[part] <= component_s2[part];
       bit2_s3[part]      <= bit2_s2[part];
       bit4_s3[part]      <= $signed(level4_s2) - magnitude(bit2_s2[part]);
+    end
+  end
+
+  always @(posedge stage_clk[4]) begin
+    for (part = 0; part < 2; part = part + 1) begin
       component_s4[part] <= component_s3[part];
       bit2_s4[part]      <= bit2_s3[part];
       bit4_s4[part]      <= bit4_s3[part];
@@ -166,11 +189,9 @@ module snp_eq_llr #(
     end
   end
 
-  // Delay the controls and the symbol payload
-  reg [1:0] modulation_delay[0:DELAY-1];
-  reg format_delay[0:DELAY-1];
-  reg [47:0] symbol_delay[0:DELAY-1];
-  integer delay_index;
+  // Controls and symbol payload, kept until the beat is assembled
+  localparam integer LINE_WIDTH = 2 + 1 + 48;
+  wire [LINE_WIDTH-1:0] line_s9;
 
   // Convert SINR to 6 fractional bits
   wire signed [EXP_WIDTH-1:0] sinr_point = sinr_exponent + EXP_SINR_POINT;
@@ -190,38 +211,52 @@ module snp_eq_llr #(
     end
   end
 
-  always @(posedge clk) begin
-    modulation_delay[0] <= modulation;
-    format_delay[0]     <= symbol_format;
-    symbol_delay[0]     <= {sinr_field, x_im, x_re};
-    for (delay_index = 1; delay_index < DELAY; delay_index = delay_index + 1) begin
-      modulation_delay[delay_index] <= modulation_delay[delay_index-1];
-      format_delay[delay_index]     <= format_delay[delay_index-1];
-      symbol_delay[delay_index]     <= symbol_delay[delay_index-1];
-    end
-  end
+  snp_eq_line #(
+      .WIDTH     (LINE_WIDTH),
+      .DEPTH     (DELAY - 1),
+      .ADDR_WIDTH(4)
+  ) u_line (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_srst       (seq_srst),
+      .line_write     (valid_s0),
+      .line_write_data({modulation, symbol_format, sinr_field, x_im, x_re}),
+      .line_read      (valid_s9),
+      .line_read_data (line_s9)
+  );
 
   // Weight g = SINR times scale times K, with the scale applied first
-  reg signed  [EXP_WIDTH-1:0] sinr_exponent_delay[0:3];
+  reg signed  [EXP_WIDTH-1:0] sinr_exponent_s1;
+  reg signed  [EXP_WIDTH-1:0] sinr_exponent_s2;
+  reg signed  [EXP_WIDTH-1:0] sinr_exponent_s3;
+  reg signed  [EXP_WIDTH-1:0] sinr_exponent_s4;
   wire signed [         25:0] scaled_sinr_s2;
   wire signed [         40:0] weight_product_s4;
   wire        [  BITS*16-1:0] g_mantissa_s6;
   wire signed [EXP_WIDTH-1:0] g_exponent_s6;
   wire                        g_zero_s6;
 
-  always @(posedge clk) begin : delay_exponent
-    integer stage;
-    sinr_exponent_delay[0] <= sinr_exponent;
-    for (stage = 1; stage < 4; stage = stage + 1) begin
-      sinr_exponent_delay[stage] <= sinr_exponent_delay[stage-1];
-    end
+  always @(posedge stage_clk[1]) begin
+    sinr_exponent_s1 <= sinr_exponent;
+  end
+
+  always @(posedge stage_clk[2]) begin
+    sinr_exponent_s2 <= sinr_exponent_s1;
+  end
+
+  always @(posedge stage_clk[3]) begin
+    sinr_exponent_s3 <= sinr_exponent_s2;
+  end
+
+  always @(posedge stage_clk[4]) begin
+    sinr_exponent_s4 <= sinr_exponent_s3;
   end
 
   snp_mul #(
       .A_WIDTH(17),
       .B_WIDTH(9)
   ) u_mul_scale (
-      .clk(clk),
+      .clk(scale_clk),
       .a  ({1'b0, sinr_mantissa}),
       .b  ({1'b0, llr_scale}),
       .p  (scaled_sinr_s2)
@@ -231,7 +266,7 @@ module snp_eq_llr #(
       .A_WIDTH(25),
       .B_WIDTH(16)
   ) u_mul_g (
-      .clk(clk),
+      .clk(weight_clk),
       .a  (scaled_sinr_s2[24:0]),
       .b  ({1'b0, weight_s2}),
       .p  (weight_product_s4)
@@ -242,9 +277,10 @@ module snp_eq_llr #(
       .EXP_WIDTH(EXP_WIDTH),
       .COPIES   (BITS)
   ) u_norm_g (
-      .clk        (clk),
+      .clk_s1     (stage_clk[5]),
+      .clk_s2     (stage_clk[6]),
       .value      (weight_product_s4[39:0]),
-      .exponent   (sinr_exponent_delay[3]),
+      .exponent   (sinr_exponent_s4),
       .mantissa_s2(g_mantissa_s6),
       .exponent_s2(g_exponent_s6),
       .zero_s2    (g_zero_s6)
@@ -255,8 +291,7 @@ module snp_eq_llr #(
   reg signed [15:0] distance_s5[0:BITS-1];
   reg signed [15:0] distance_s6[0:BITS-1];
 
-  always @(posedge clk) begin : delay_distances
-    integer bit_index;
+  always @(posedge stage_clk[5]) begin
     distance_s5[0] <= component_s4[0][15:0];
     distance_s5[1] <= component_s4[1][15:0];
     distance_s5[2] <= bit2_s4[0][15:0];
@@ -265,6 +300,10 @@ module snp_eq_llr #(
     distance_s5[5] <= bit4_s4[1][15:0];
     distance_s5[6] <= bit6_s4[0][15:0];
     distance_s5[7] <= bit6_s4[1][15:0];
+  end
+
+  always @(posedge stage_clk[6]) begin : delay_distances
+    integer bit_index;
     for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin
       distance_s6[bit_index] <= distance_s5[bit_index];
     end
@@ -279,7 +318,7 @@ module snp_eq_llr #(
           .A_WIDTH(16),
           .B_WIDTH(17)
       ) u_mul (
-          .clk(clk),
+          .clk(product_clk),
           .a  (distance_s6[product_index]),
           .b  ({1'b0, g_mantissa_s6[product_index*16+:16]}),
           .p  (llr_product_s8[product_index*33+:33])
@@ -292,10 +331,13 @@ module snp_eq_llr #(
   reg                        g_zero_s7;
   reg                        g_zero_s8;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[7]) begin
     llr_right_s7 <= EXP_LLR_POINT - g_exponent_s6;
-    llr_right_s8 <= llr_right_s7;
     g_zero_s7    <= g_zero_s6;
+  end
+
+  always @(posedge stage_clk[8]) begin
+    llr_right_s8 <= llr_right_s7;
     g_zero_s8    <= g_zero_s7;
   end
 
@@ -319,7 +361,7 @@ module snp_eq_llr #(
     end
   endgenerate
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[9]) begin
     llr_clipped_s9 <= llr_clipped;
     g_zero_s9      <= g_zero_s8;
   end
@@ -331,7 +373,7 @@ module snp_eq_llr #(
       reg round_s9;
 
       (* keep *)
-      always @(posedge clk) begin
+      always @(posedge stage_clk[9]) begin
         round_s9 <= llr_round;
       end
 
@@ -353,9 +395,9 @@ module snp_eq_llr #(
   endgenerate
 
   // Assemble the beat
-  wire [ 1:0] modulation_s9 = modulation_delay[DELAY-2];
-  wire        format_s9 = format_delay[DELAY-2];
-  wire [47:0] symbol_s9 = symbol_delay[DELAY-2];
+  wire [ 1:0] modulation_s9 = line_s9[LINE_WIDTH-1-:2];
+  wire        format_s9 = line_s9[LINE_WIDTH-3];
+  wire [47:0] symbol_s9 = line_s9[47:0];
   reg  [63:0] llr_payload;
   reg  [ 7:0] llr_keep;
 
@@ -372,7 +414,7 @@ module snp_eq_llr #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[10]) begin
     payload_s10 <= format_s9 ? {16'd0, symbol_s9} : llr_payload;
     keep_s10    <= format_s9 ? 8'h3F : llr_keep;
   end

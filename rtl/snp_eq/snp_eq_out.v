@@ -1,8 +1,8 @@
 // Output FIFO and AXI4-Stream register
 
 module snp_eq_out #(
-    parameter DEPTH      = 64,
-    parameter ADDR_WIDTH = 6
+    parameter ADDR_WIDTH = 6,
+    parameter DEPTH      = 1 << ADDR_WIDTH
 ) (
     input  wire        clk,
     input  wire        rst_n,
@@ -30,7 +30,6 @@ module snp_eq_out #(
 
   localparam integer ENTRY_WIDTH = 96;
   localparam integer TAGS = 16;
-  localparam [ADDR_WIDTH-1:0] LAST_ADDR = DEPTH - 1;
 
   // Entry fields
   localparam integer DATA_LSB = 0;
@@ -60,12 +59,10 @@ module snp_eq_out #(
       out_count         <= {(ADDR_WIDTH + 1) {1'b0}};
     end else begin
       if (out_push) begin
-        out_write_pointer <= out_write_pointer == LAST_ADDR ? {ADDR_WIDTH{1'b0}} :
-            out_write_pointer + 1'b1;
+        out_write_pointer <= out_write_pointer + 1'b1;
       end
       if (out_pop) begin
-        out_read_pointer <= out_read_pointer == LAST_ADDR ? {ADDR_WIDTH{1'b0}} :
-            out_read_pointer + 1'b1;
+        out_read_pointer <= out_read_pointer + 1'b1;
       end
       out_count <= out_count + {{ADDR_WIDTH{1'b0}}, out_push} - {{ADDR_WIDTH{1'b0}}, out_pop};
     end
@@ -88,8 +85,11 @@ module snp_eq_out #(
           .gclk   (out_word_clk)
       );
 
+      // Keep the write enable as well, for proofs that pass the gate through
       always @(posedge out_word_clk) begin
-        out_word <= out_push_entry;
+        if (out_word_load) begin
+          out_word <= out_push_entry;
+        end
       end
 
       assign out_words[word*ENTRY_WIDTH+:ENTRY_WIDTH] = out_word;
@@ -172,7 +172,7 @@ module snp_eq_out #(
       out_entry[TID_LSB+:4] <= out_close_tag;
       out_entry[LAST_BIT] <= 1'b1;
       out_entry[USER_LSB+SNP_TUSER_ERROR_BIT] <= 1'b1;
-    end else begin
+    end else if (out_pop) begin
       out_entry <= out_read_data;
     end
   end

@@ -3,7 +3,8 @@
 module snp_eq_ratio #(
     parameter EXP_WIDTH = 10
 ) (
-    input  wire                        clk,
+    input  wire        [         13:6] stage_clk,
+    input  wire                        mul_clk,
     input  wire        [         32:0] power_k_s5,
     input  wire        [         33:0] power_w_s5,
     input  wire signed [         33:0] det_re_s5,
@@ -57,7 +58,8 @@ module snp_eq_ratio #(
       .EXP_WIDTH(EXP_WIDTH),
       .COPIES   (4)
   ) u_norm_noise (
-      .clk        (clk),
+      .clk_s1     (stage_clk[6]),
+      .clk_s2     (stage_clk[7]),
       .value      (noise_s5),
       .exponent   (EXP_ZERO),
       .mantissa_s2(fv_m_s7),
@@ -69,7 +71,8 @@ module snp_eq_ratio #(
       .IN_WIDTH (33),
       .EXP_WIDTH(EXP_WIDTH)
   ) u_norm_power (
-      .clk        (clk),
+      .clk_s1     (stage_clk[6]),
+      .clk_s2     (stage_clk[7]),
       .value      (power_k_s5),
       .exponent   (EXP_ZERO),
       .mantissa_s2(fp_m_s7),
@@ -81,7 +84,8 @@ module snp_eq_ratio #(
       .IN_WIDTH (34),
       .EXP_WIDTH(EXP_WIDTH)
   ) u_norm_other (
-      .clk        (clk),
+      .clk_s1     (stage_clk[6]),
+      .clk_s2     (stage_clk[7]),
       .value      (power_w_s5),
       .exponent   (EXP_ZERO),
       .mantissa_s2(fw_m_s7),
@@ -94,7 +98,8 @@ module snp_eq_ratio #(
       .EXP_WIDTH(EXP_WIDTH),
       .COPIES   (4)
   ) u_norm_det (
-      .clk        (clk),
+      .clk_s1     (stage_clk[6]),
+      .clk_s2     (stage_clk[7]),
       .value_re   (det_re_s5),
       .value_im   (det_im_s5),
       .exponent   (EXP_ZERO),
@@ -109,7 +114,8 @@ module snp_eq_ratio #(
       .EXP_WIDTH(EXP_WIDTH),
       .COPIES   (2)
   ) u_norm_u (
-      .clk        (clk),
+      .clk_s1     (stage_clk[6]),
+      .clk_s2     (stage_clk[7]),
       .value_re   (u_re_s5),
       .value_im   (u_im_s5),
       .exponent   (EXP_ZERO),
@@ -123,7 +129,8 @@ module snp_eq_ratio #(
       .IN_WIDTH (34),
       .EXP_WIDTH(EXP_WIDTH)
   ) u_norm_z (
-      .clk        (clk),
+      .clk_s1     (stage_clk[6]),
+      .clk_s2     (stage_clk[7]),
       .value_re   (z_re_s5),
       .value_im   (z_im_s5),
       .exponent   (EXP_ZERO),
@@ -141,7 +148,7 @@ module snp_eq_ratio #(
       .A_WIDTH(16),
       .B_WIDTH(16)
   ) u_mul_g_re (
-      .clk(clk),
+      .clk(mul_clk),
       .a  (cd_re_s7[15:0]),
       .b  (cd_re_s7[31:16]),
       .p  (g_re_product_s9)
@@ -151,7 +158,7 @@ module snp_eq_ratio #(
       .A_WIDTH(16),
       .B_WIDTH(16)
   ) u_mul_g_im (
-      .clk(clk),
+      .clk(mul_clk),
       .a  (cd_im_s7[15:0]),
       .b  (cd_im_s7[31:16]),
       .p  (g_im_product_s9)
@@ -165,7 +172,7 @@ module snp_eq_ratio #(
       .A_WIDTH(17),
       .B_WIDTH(17)
   ) u_mul_vp (
-      .clk(clk),
+      .clk(mul_clk),
       .a  ({1'b0, fv_m_s7[15:0]}),
       .b  ({1'b0, fp_m_s7}),
       .p  (vp_product_s9)
@@ -175,7 +182,7 @@ module snp_eq_ratio #(
       .A_WIDTH(17),
       .B_WIDTH(17)
   ) u_mul_s (
-      .clk(clk),
+      .clk(mul_clk),
       .a  ({1'b0, fv_m_s7[31:16]}),
       .b  ({1'b0, fw_m_s7}),
       .p  (s_product_s9)
@@ -191,7 +198,7 @@ module snp_eq_ratio #(
       .A_WIDTH(16),
       .B_WIDTH(16)
   ) u_mul_a1_re_re (
-      .clk(clk),
+      .clk(mul_clk),
       .a  (cd_re_s7[47:32]),
       .b  (cu_re_s7[15:0]),
       .p  (a1_re_re_s9)
@@ -201,7 +208,7 @@ module snp_eq_ratio #(
       .A_WIDTH(16),
       .B_WIDTH(16)
   ) u_mul_a1_im_im (
-      .clk(clk),
+      .clk(mul_clk),
       .a  (cd_im_s7[47:32]),
       .b  (cu_im_s7[15:0]),
       .p  (a1_im_im_s9)
@@ -211,7 +218,7 @@ module snp_eq_ratio #(
       .A_WIDTH(16),
       .B_WIDTH(16)
   ) u_mul_a1_re_im (
-      .clk(clk),
+      .clk(mul_clk),
       .a  (cd_re_s7[63:48]),
       .b  (cu_im_s7[31:16]),
       .p  (a1_re_im_s9)
@@ -221,7 +228,7 @@ module snp_eq_ratio #(
       .A_WIDTH(16),
       .B_WIDTH(16)
   ) u_mul_a1_im_re (
-      .clk(clk),
+      .clk(mul_clk),
       .a  (cd_im_s7[63:48]),
       .b  (cu_re_s7[31:16]),
       .p  (a1_im_re_s9)
@@ -235,7 +242,7 @@ module snp_eq_ratio #(
       .A_WIDTH(17),
       .B_WIDTH(16)
   ) u_mul_a2_re (
-      .clk(clk),
+      .clk(mul_clk),
       .a  ({1'b0, fv_m_s7[47:32]}),
       .b  (cz_re_s7),
       .p  (a2_re_product_s9)
@@ -245,7 +252,7 @@ module snp_eq_ratio #(
       .A_WIDTH(17),
       .B_WIDTH(16)
   ) u_mul_a2_im (
-      .clk(clk),
+      .clk(mul_clk),
       .a  ({1'b0, fv_m_s7[63:48]}),
       .b  (cz_im_s7),
       .p  (a2_im_product_s9)
@@ -271,7 +278,7 @@ module snp_eq_ratio #(
   reg                        a1_zero_s9;
   reg                        a2_zero_s9;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[8]) begin
     g_e_s8     <= cd_e_s7 + cd_e_s7;
     vp_e_s8    <= fv_e_s7 + fp_e_s7;
     s_e_s8     <= fv_e_s7 + fw_e_s7;
@@ -281,6 +288,9 @@ module snp_eq_ratio #(
     vp_zero_s8 <= fp_zero_s7;
     a1_zero_s8 <= cd_zero_s7 | cu_zero_s7;
     a2_zero_s8 <= cz_zero_s7;
+  end
+
+  always @(posedge stage_clk[9]) begin
     g_e_s9     <= g_e_s8;
     vp_e_s9    <= vp_e_s8;
     s_e_s9     <= s_e_s8;
@@ -344,7 +354,7 @@ module snp_eq_ratio #(
   wire signed [33:0] a2_im_wide = {a2_im_product_s9[32], a2_im_product_s9};
   wire [5:0] a_amount = a_shift > {1'b0, EXP_ALIGN_CAP} ? 6'd40 : a_shift[5:0];
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[10]) begin
     if (g_sum[31]) begin
       g_m_s10 <= g_sum[31:16];
       g_e_s10 <= g_e_s9 + EXP_SIXTEEN;
@@ -367,7 +377,7 @@ module snp_eq_ratio #(
   end
 
   // Order the two parts of A by exponent, a zero part becomes the smaller one
-  always @(posedge clk) begin
+  always @(posedge stage_clk[10]) begin
     if (a1_zero_s9) begin
       a_big_re_s10   <= a2_re_wide;
       a_big_im_s10   <= a2_im_wide;
@@ -391,7 +401,7 @@ module snp_eq_ratio #(
 
   // Keep one copy of the shift for each part
   (* keep *)
-  always @(posedge clk) begin
+  always @(posedge stage_clk[10]) begin
     a_amount_s10 <= {a_amount, a_amount};
   end
 
@@ -419,7 +429,7 @@ module snp_eq_ratio #(
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[11]) begin
     if (g_zero_s10 && vp_zero_s10) begin
       d_mantissa_s11 <= 16'd0;
       d_exponent_s11 <= EXP_ZERO;
@@ -437,7 +447,7 @@ module snp_eq_ratio #(
   reg signed [33:0] a_im_s11;
   reg signed [EXP_WIDTH-1:0] a_e_s11;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[11]) begin
     a_re_s11 <= a_big_re_s10 + (a_small_re_s10 >>> a_amount_s10[5:0]);
     a_im_s11 <= a_big_im_s10 + (a_small_im_s10 >>> a_amount_s10[11:6]);
     a_e_s11  <= a_e_s10;
@@ -448,7 +458,8 @@ module snp_eq_ratio #(
       .IN_WIDTH (34),
       .EXP_WIDTH(EXP_WIDTH)
   ) u_norm_a (
-      .clk        (clk),
+      .clk_s1     (stage_clk[12]),
+      .clk_s2     (stage_clk[13]),
       .value_re   (a_re_s11),
       .value_im   (a_im_s11),
       .exponent   (a_e_s11),

@@ -4,7 +4,9 @@ module snp_eq_recip #(
     parameter EXP_WIDTH = 10,
     parameter COPIES    = 1
 ) (
-    input  wire                        clk,
+    input  wire        [          8:1] stage_clk,
+    input  wire                        error_clk,
+    input  wire                        refine_clk,
     input  wire        [         15:0] mantissa,
     input  wire signed [EXP_WIDTH-1:0] exponent,
     output wire        [COPIES*16-1:0] recip_mantissa_s8,
@@ -37,7 +39,7 @@ module snp_eq_recip #(
       .seed (seed)
   );
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[1]) begin
     mantissa_s1 <= mantissa;
     seed_s1     <= seed;
     exponent_s1 <= exponent;
@@ -48,23 +50,26 @@ module snp_eq_recip #(
       .A_WIDTH(17),
       .B_WIDTH(18)
   ) u_mul_error (
-      .clk(clk),
+      .clk(error_clk),
       .a  ({1'b0, mantissa_s1}),
       .b  ({1'b0, seed_s1}),
       .p  (product_s3)
   );
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[2]) begin
     seed_s2     <= seed_s1;
-    seed_s3     <= seed_s2;
     exponent_s2 <= exponent_s1;
+  end
+
+  always @(posedge stage_clk[3]) begin
+    seed_s3     <= seed_s2;
     exponent_s3 <= exponent_s2;
   end
 
   // Take two minus the product
   assign error_term = TWO - product_s3;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[4]) begin
     correction_s4 <= error_term[33:16];
     seed_s4       <= seed_s3;
     exponent_s4   <= exponent_s3;
@@ -75,14 +80,17 @@ module snp_eq_recip #(
       .A_WIDTH(18),
       .B_WIDTH(19)
   ) u_mul_refine (
-      .clk(clk),
+      .clk(refine_clk),
       .a  ({1'b0, seed_s4}),
       .b  ({1'b0, correction_s4}),
       .p  (refined_s6)
   );
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[5]) begin
     exponent_s5 <= -exponent_s4 - RECIP_OFFSET;
+  end
+
+  always @(posedge stage_clk[6]) begin
     exponent_s6 <= exponent_s5;
   end
 
@@ -92,7 +100,8 @@ module snp_eq_recip #(
       .EXP_WIDTH(EXP_WIDTH),
       .COPIES   (COPIES)
   ) u_norm (
-      .clk        (clk),
+      .clk_s1     (stage_clk[7]),
+      .clk_s2     (stage_clk[8]),
       .value      (refined_s6[34:16]),
       .exponent   (exponent_s6),
       .mantissa_s2(recip_mantissa_s8),

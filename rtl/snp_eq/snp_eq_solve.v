@@ -4,6 +4,15 @@ module snp_eq_solve #(
     parameter EXP_WIDTH = 10
 ) (
     input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        seq_srst,
+    input  wire        [         29:1] stage_clk,
+    input  wire        [          6:0] mul_clk,
+    input  wire                        valid_s10,
+    input  wire                        valid_s11,
+    input  wire                        valid_s13,
+    input  wire                        valid_s22,
+    input  wire                        valid_s25,
     input  wire                        pair_first,
     input  wire                        pair_second,
     input  wire signed [         15:0] hk0_re,
@@ -28,6 +37,7 @@ module snp_eq_solve #(
   localparam integer S_DELAY = 12;
   localparam integer D_DELAY = 14;
   localparam integer A_DELAY = 12;
+  localparam integer DELAY_ADDR_WIDTH = 4;
   localparam integer FLOAT_WIDTH = 16 + EXP_WIDTH;
   localparam integer COMPLEX_WIDTH = 32 + EXP_WIDTH;
   localparam signed [EXP_WIDTH-1:0] EXP_ZERO = 0;
@@ -77,7 +87,8 @@ module snp_eq_solve #(
   wire        [23:0] noise_s5;
 
   snp_eq_terms u_terms (
-      .clk        (clk),
+      .stage_clk  (stage_clk[5:1]),
+      .mul_clk    (mul_clk[0]),
       .pair_first (pair_first),
       .pair_second(pair_second),
       .hk0_re     (hk0_re),
@@ -116,7 +127,8 @@ module snp_eq_solve #(
   snp_eq_ratio #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_ratio (
-      .clk           (clk),
+      .stage_clk     (stage_clk[13:6]),
+      .mul_clk       (mul_clk[1]),
       .power_k_s5    (power_k_s5),
       .power_w_s5    (power_w_s5),
       .det_re_s5     (det_re_s5),
@@ -135,33 +147,60 @@ module snp_eq_solve #(
       .a_exponent_s13(a_e_s13)
   );
 
-  // Delay S, D and A to their later uses
-  reg [  FLOAT_WIDTH-1:0] s_delay[0:S_DELAY-1];
-  reg [  FLOAT_WIDTH-1:0] d_delay[0:D_DELAY-1];
-  reg [COMPLEX_WIDTH-1:0] a_delay[0:A_DELAY-1];
+  // Keep S, D and A for their later uses: S at s11 and s22, D at s22 and
+  // s25, A at s25
+  reg  [  FLOAT_WIDTH-1:0] s_s11;
+  wire [  FLOAT_WIDTH-1:0] s_s22;
+  wire [  FLOAT_WIDTH-1:0] d_s22;
+  wire [  FLOAT_WIDTH-1:0] d_s25;
+  wire [COMPLEX_WIDTH-1:0] a_s25;
 
-  always @(posedge clk) begin : delay_terms
-    integer stage;
-    s_delay[0] <= {s_m_s10, s_e_s10};
-    d_delay[0] <= {d_m_s11, d_e_s11};
-    a_delay[0] <= {a_re_s13, a_im_s13, a_e_s13};
-    for (stage = 1; stage < S_DELAY; stage = stage + 1) begin
-      s_delay[stage] <= s_delay[stage-1];
-    end
-    for (stage = 1; stage < D_DELAY; stage = stage + 1) begin
-      d_delay[stage] <= d_delay[stage-1];
-    end
-    for (stage = 1; stage < A_DELAY; stage = stage + 1) begin
-      a_delay[stage] <= a_delay[stage-1];
-    end
+  always @(posedge stage_clk[11]) begin
+    s_s11 <= {s_m_s10, s_e_s10};
   end
 
-  // S at s11 and s22, D at s22 and s25, A at s25
-  wire        [  FLOAT_WIDTH-1:0] s_s11 = s_delay[0];
-  wire        [  FLOAT_WIDTH-1:0] s_s22 = s_delay[11];
-  wire        [  FLOAT_WIDTH-1:0] d_s22 = d_delay[10];
-  wire        [  FLOAT_WIDTH-1:0] d_s25 = d_delay[13];
-  wire        [COMPLEX_WIDTH-1:0] a_s25 = a_delay[11];
+  snp_eq_line #(
+      .WIDTH     (FLOAT_WIDTH),
+      .DEPTH     (S_DELAY),
+      .ADDR_WIDTH(DELAY_ADDR_WIDTH)
+  ) u_s_line (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_srst       (seq_srst),
+      .line_write     (valid_s10),
+      .line_write_data({s_m_s10, s_e_s10}),
+      .line_read      (valid_s22),
+      .line_read_data (s_s22)
+  );
+
+  snp_eq_line #(
+      .WIDTH     (FLOAT_WIDTH),
+      .DEPTH     (D_DELAY),
+      .ADDR_WIDTH(DELAY_ADDR_WIDTH),
+      .TAPS      (2)
+  ) u_d_line (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_srst       (seq_srst),
+      .line_write     (valid_s11),
+      .line_write_data({d_m_s11, d_e_s11}),
+      .line_read      ({valid_s25, valid_s22}),
+      .line_read_data ({d_s25, d_s22})
+  );
+
+  snp_eq_line #(
+      .WIDTH     (COMPLEX_WIDTH),
+      .DEPTH     (A_DELAY),
+      .ADDR_WIDTH(DELAY_ADDR_WIDTH)
+  ) u_a_line (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_srst       (seq_srst),
+      .line_write     (valid_s13),
+      .line_write_data({a_re_s13, a_im_s13, a_e_s13}),
+      .line_read      (valid_s25),
+      .line_read_data (a_s25)
+  );
 
   // Q = D S
   wire        [             33:0] q_product_s13;
@@ -176,7 +215,7 @@ module snp_eq_solve #(
       .A_WIDTH(17),
       .B_WIDTH(17)
   ) u_mul_q (
-      .clk(clk),
+      .clk(mul_clk[2]),
       .a  ({1'b0, d_m_s11}),
       .b  ({1'b0, s_s11[EXP_WIDTH+:16]}),
       .p  (q_product_s13)
@@ -192,9 +231,15 @@ module snp_eq_solve #(
       .zero           ()
   );
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[12]) begin
     q_e_s12 <= d_e_s11 + s_s11[EXP_WIDTH-1:0];
+  end
+
+  always @(posedge stage_clk[13]) begin
     q_e_s13 <= q_e_s12;
+  end
+
+  always @(posedge stage_clk[14]) begin
     q_m_s14 <= q_m_norm;
     q_e_s14 <= q_e_norm;
   end
@@ -207,7 +252,9 @@ module snp_eq_solve #(
       .EXP_WIDTH(EXP_WIDTH),
       .COPIES   (2)
   ) u_recip (
-      .clk              (clk),
+      .stage_clk        (stage_clk[22:15]),
+      .error_clk        (mul_clk[3]),
+      .refine_clk       (mul_clk[4]),
       .mantissa         (q_m_s14),
       .exponent         (q_e_s14),
       .recip_mantissa_s8(r_m_s22),
@@ -234,7 +281,7 @@ module snp_eq_solve #(
       .A_WIDTH(17),
       .B_WIDTH(17)
   ) u_mul_t (
-      .clk(clk),
+      .clk(mul_clk[5]),
       .a  ({1'b0, s_s22[EXP_WIDTH+:16]}),
       .b  ({1'b0, r_m_s22[15:0]}),
       .p  (t_product_s24)
@@ -244,7 +291,7 @@ module snp_eq_solve #(
       .A_WIDTH(17),
       .B_WIDTH(17)
   ) u_mul_b (
-      .clk(clk),
+      .clk(mul_clk[5]),
       .a  ({1'b0, d_s22[EXP_WIDTH+:16]}),
       .b  ({1'b0, r_m_s22[31:16]}),
       .p  (b_product_s24)
@@ -270,11 +317,17 @@ module snp_eq_solve #(
       .zero           ()
   );
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[23]) begin
     t_e_s23 <= s_s22[EXP_WIDTH-1:0] + r_e_s22;
     b_e_s23 <= d_s22[EXP_WIDTH-1:0] + r_e_s22;
+  end
+
+  always @(posedge stage_clk[24]) begin
     t_e_s24 <= t_e_s23;
     b_e_s24 <= b_e_s23;
+  end
+
+  always @(posedge stage_clk[25]) begin
     t_e_s25 <= t_e_norm;
     b_m_s25 <= b_m_norm;
     b_e_s25 <= b_e_norm;
@@ -282,7 +335,7 @@ module snp_eq_solve #(
 
   // Keep one copy of T for each multiplier
   (* keep *)
-  always @(posedge clk) begin
+  always @(posedge stage_clk[25]) begin
     t_m_s25 <= {t_m_norm, t_m_norm};
   end
 
@@ -302,7 +355,7 @@ module snp_eq_solve #(
       .A_WIDTH(17),
       .B_WIDTH(17)
   ) u_mul_sinr (
-      .clk(clk),
+      .clk(mul_clk[6]),
       .a  ({1'b0, b_m_s25}),
       .b  ({1'b0, d_s25[EXP_WIDTH+:16]}),
       .p  (sinr_product_s27)
@@ -312,7 +365,7 @@ module snp_eq_solve #(
       .A_WIDTH(16),
       .B_WIDTH(17)
   ) u_mul_x_re (
-      .clk(clk),
+      .clk(mul_clk[6]),
       .a  (a_re_s25),
       .b  ({1'b0, t_m_s25[15:0]}),
       .p  (x_re_product_s27[32:0])
@@ -322,7 +375,7 @@ module snp_eq_solve #(
       .A_WIDTH(16),
       .B_WIDTH(17)
   ) u_mul_x_im (
-      .clk(clk),
+      .clk(mul_clk[6]),
       .a  (a_im_s25),
       .b  ({1'b0, t_m_s25[31:16]}),
       .p  (x_im_product_s27[32:0])
@@ -331,10 +384,13 @@ module snp_eq_solve #(
   assign x_re_product_s27[33] = x_re_product_s27[32];
   assign x_im_product_s27[33] = x_im_product_s27[32];
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[26]) begin
     sinr_e_s26 <= b_e_s25 + d_s25[EXP_WIDTH-1:0];
-    sinr_e_s27 <= sinr_e_s26;
     x_e_s26    <= a_e_s25 + t_e_s25;
+  end
+
+  always @(posedge stage_clk[27]) begin
+    sinr_e_s27 <= sinr_e_s26;
     x_e_s27    <= x_e_s26;
   end
 
@@ -371,7 +427,7 @@ module snp_eq_solve #(
       .zero           ()
   );
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[28]) begin
     x_re_shift_s28 <= x_re_clipped;
     x_im_shift_s28 <= x_im_clipped;
     x_round_s28    <= x_round;
@@ -389,7 +445,7 @@ module snp_eq_solve #(
   wire signed [15:0] x_re_saturated = saturate16(x_re_rounded);
   wire signed [15:0] x_im_saturated = saturate16(x_im_rounded);
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[29]) begin
     x_re_s29          <= x_re_saturated;
     x_im_s29          <= x_im_saturated;
     sinr_mantissa_s29 <= sinr_m_s28;

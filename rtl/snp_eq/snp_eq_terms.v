@@ -1,7 +1,8 @@
 // Exact channel and signal terms
 
 module snp_eq_terms (
-    input  wire               clk,
+    input  wire [        5:1] stage_clk,
+    input  wire               mul_clk,
     input  wire               pair_first,
     input  wire               pair_second,
     input  wire signed [15:0] hk0_re,
@@ -53,7 +54,7 @@ module snp_eq_terms (
   // Register the squares. Every multiplier input has its own flop, kept so that
   // synthesis does not merge copies of the same channel component again.
   (* keep *)
-  always @(posedge clk) begin
+  always @(posedge stage_clk[1]) begin
     square_s1 <= square_in;
   end
 
@@ -64,7 +65,7 @@ module snp_eq_terms (
           .A_WIDTH(16),
           .B_WIDTH(16)
       ) u_mul (
-          .clk(clk),
+          .clk(mul_clk),
           .a  (square_s1[index*16+:16]),
           .b  (square_s1[index*16+:16]),
           .p  (square_s3[index*32+:32])
@@ -93,7 +94,7 @@ module snp_eq_terms (
       wire signed [33:0] k3_s3;
 
       (* keep *)
-      always @(posedge clk) begin
+      always @(posedge stage_clk[1]) begin
         k1_left_s1  <= c;
         k1_right_s1 <= left_sum;
         k2_left_s1  <= a;
@@ -106,7 +107,7 @@ module snp_eq_terms (
           .A_WIDTH(17),
           .B_WIDTH(17)
       ) u_mul_k1 (
-          .clk(clk),
+          .clk(mul_clk),
           .a  (k1_left_s1),
           .b  (k1_right_s1),
           .p  (k1_s3)
@@ -116,7 +117,7 @@ module snp_eq_terms (
           .A_WIDTH(17),
           .B_WIDTH(17)
       ) u_mul_k2 (
-          .clk(clk),
+          .clk(mul_clk),
           .a  (k2_left_s1),
           .b  (k2_right_s1),
           .p  (k2_s3)
@@ -126,7 +127,7 @@ module snp_eq_terms (
           .A_WIDTH(17),
           .B_WIDTH(17)
       ) u_mul_k3 (
-          .clk(clk),
+          .clk(mul_clk),
           .a  (k3_left_s1),
           .b  (k3_right_s1),
           .p  (k3_s3)
@@ -149,18 +150,30 @@ module snp_eq_terms (
   reg        second_s2;
   reg        second_s3;
 
-  always @(posedge clk) begin
+  always @(posedge stage_clk[1]) begin
     noise_s1  <= noise;
-    noise_s2  <= noise_s1;
-    noise_s3  <= noise_s2;
-    noise_s4  <= noise_s3;
-    noise_s5  <= noise_s4;
     first_s1  <= pair_first;
-    first_s2  <= first_s1;
-    first_s3  <= first_s2;
     second_s1 <= pair_second;
+  end
+
+  always @(posedge stage_clk[2]) begin
+    noise_s2  <= noise_s1;
+    first_s2  <= first_s1;
     second_s2 <= second_s1;
+  end
+
+  always @(posedge stage_clk[3]) begin
+    noise_s3  <= noise_s2;
+    first_s3  <= first_s2;
     second_s3 <= second_s2;
+  end
+
+  always @(posedge stage_clk[4]) begin
+    noise_s4 <= noise_s3;
+  end
+
+  always @(posedge stage_clk[5]) begin
+    noise_s5 <= noise_s4;
   end
 
   // Keep one copy of each pair flag per group of partner selects. Each copy is
@@ -174,7 +187,7 @@ module snp_eq_terms (
       reg second_copy_s4;
 
       (* keep *)
-      always @(posedge clk) begin
+      always @(posedge stage_clk[4]) begin
         first_copy_s4  <= first_s3;
         second_copy_s4 <= second_s3;
       end
@@ -213,14 +226,17 @@ module snp_eq_terms (
   reg signed [33:0] z_re_s4;
   reg signed [33:0] z_im_s4;
 
-  always @(posedge clk) begin
-    power_s4       <= power_sum_s3;
-    power_noise_s4 <= power_noise_s3;
+  always @(posedge stage_clk[5]) begin
     power_noise_s5 <= power_noise_s4;
-    cross_re_s4    <= product_re[0];
-    cross_im_s4    <= product_im[0];
     cross_re_s5    <= cross_re_s4;
     cross_im_s5    <= cross_im_s4;
+  end
+
+  always @(posedge stage_clk[4]) begin
+    power_s4       <= power_sum_s3;
+    power_noise_s4 <= power_noise_s3;
+    cross_re_s4    <= product_re[0];
+    cross_im_s4    <= product_im[0];
     u_re_s4        <= product_re[1] - product_re[2];
     u_im_s4        <= product_im[1] - product_im[2];
     z_re_s4        <= product_re[3] + product_re[4];
@@ -258,7 +274,7 @@ module snp_eq_terms (
   end
 
   // Form the terms of the layer
-  always @(posedge clk) begin
+  always @(posedge stage_clk[5]) begin
     power_k_s5 <= power_s4[32:0];
     power_w_s5 <= partner_power_noise;
     det_re_s5  <= cross_re_s4 - partner_cross_re;

@@ -9,8 +9,10 @@ module tb_eq_arith;
   localparam int EXP_WIDTH = 10;
   localparam int RECIP_LATENCY = 8;
   localparam int SOLVE_LATENCY = 29;
+  localparam int SOLVE_MULS = 7;
 
   logic  clk = 1'b0;
+  logic  rst_n = 1'b0;
   string test = "recip";
 
   always #5 clk = ~clk;
@@ -23,10 +25,13 @@ module tb_eq_arith;
   logic        [         15:0] recip_out_m;
   logic signed [EXP_WIDTH-1:0] recip_out_e;
 
+  // Every stage of the reciprocal holds an item in every cycle
   snp_eq_recip #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_recip (
-      .clk              (clk),
+      .stage_clk        ({RECIP_LATENCY{clk}}),
+      .error_clk        (clk),
+      .refine_clk       (clk),
       .mantissa         (recip_in_m),
       .exponent         (recip_in_e),
       .recip_mantissa_s8(recip_out_m),
@@ -43,11 +48,38 @@ module tb_eq_arith;
   logic signed [15:0] x_im;
   logic [15:0] sinr_m;
   logic signed [EXP_WIDTH-1:0] sinr_e;
+  logic pass_valid;
+  logic [SOLVE_LATENCY-1:0] stage_valid_q = '0;
+  wire [SOLVE_LATENCY:0] stage_valid = {stage_valid_q, pass_valid};
+  wire [SOLVE_LATENCY:1] stage_clk;
+  wire [SOLVE_MULS-1:0] mul_clk;
+
+  // Clock each stage of the solve only for its items, as snp_eq does
+  always @(posedge clk) stage_valid_q <= stage_valid[SOLVE_LATENCY-1:0];
+
+  snp_eq_clocks #(
+      .STAGES(SOLVE_LATENCY),
+      .MULS  (SOLVE_MULS)
+  ) u_clocks (
+      .clk        (clk),
+      .stage_valid(stage_valid),
+      .stage_clk  (stage_clk),
+      .mul_clk    (mul_clk)
+  );
 
   snp_eq_solve #(
       .EXP_WIDTH(EXP_WIDTH)
   ) u_solve (
       .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_srst         (1'b0),
+      .stage_clk        (stage_clk),
+      .mul_clk          (mul_clk),
+      .valid_s10        (stage_valid[10]),
+      .valid_s11        (stage_valid[11]),
+      .valid_s13        (stage_valid[13]),
+      .valid_s22        (stage_valid[22]),
+      .valid_s25        (stage_valid[25]),
       .pair_first       (pair_first),
       .pair_second      (pair_second),
       .hk0_re           (h[0][0]),
@@ -213,10 +245,12 @@ module tb_eq_arith;
         noise       = pass.noise;
         pair_first  = pass.first;
         pair_second = pass.second;
+        pass_valid  = 1'b1;
         want_sinr.push_back(pass.want);
       end else begin
         pair_first  = 1'b0;
         pair_second = 1'b0;
+        pass_valid  = 1'b0;
       end
       cycle++;
     end
@@ -234,7 +268,10 @@ module tb_eq_arith;
     noise = 24'd1;
     pair_first = 1'b0;
     pair_second = 1'b0;
+    pass_valid = 1'b0;
     repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
     case (test)
       "recip": run_recip();
       "mrc":   run_flat(1'b0, 1'b0, 2000);
