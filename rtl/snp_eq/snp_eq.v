@@ -563,25 +563,28 @@ module snp_eq (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eq_job_done           <= 1'b0;
-      eq_job_done_ctx       <= 3'd0;
-      eq_job_done_flagged   <= 1'b0;
-      eq_nodata_pending     <= 1'b0;
-      eq_nodata_pending_ctx <= 3'd0;
+      eq_job_done         <= 1'b0;
+      eq_job_done_flagged <= 1'b0;
+      eq_nodata_pending   <= 1'b0;
     end else if (seq_srst) begin
       eq_job_done       <= 1'b0;
       eq_nodata_pending <= 1'b0;
     end else begin
       eq_job_done <= eq_out_done || eq_nodata_pending || eq_nodata_done;
-      eq_job_done_ctx     <= eq_out_done ? eq_out_done_ctx :
-          (eq_nodata_pending ? eq_nodata_pending_ctx : eq_nodata_ctx);
       eq_job_done_flagged <= eq_out_done && eq_out_done_flagged;
       if (eq_out_done || eq_nodata_pending) begin
-        eq_nodata_pending     <= eq_nodata_done || (eq_out_done && eq_nodata_pending);
-        eq_nodata_pending_ctx <= eq_nodata_done ? eq_nodata_ctx : eq_nodata_pending_ctx;
+        eq_nodata_pending <= eq_nodata_done || (eq_out_done && eq_nodata_pending);
       end else begin
         eq_nodata_pending <= 1'b0;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    eq_job_done_ctx <= eq_out_done ? eq_out_done_ctx :
+        (eq_nodata_pending ? eq_nodata_pending_ctx : eq_nodata_ctx);
+    if ((eq_out_done || eq_nodata_pending) && eq_nodata_done) begin
+      eq_nodata_pending_ctx <= eq_nodata_ctx;
     end
   end
 

@@ -182,16 +182,12 @@ module snp_eq_out #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_accepted         <= 1'b0;
-      out_job_done         <= 1'b0;
-      out_job_done_ctx     <= 3'd0;
-      out_job_done_flagged <= 1'b0;
-      out_flagged          <= {SNP_JOB_CTX{1'b0}};
+      out_accepted <= 1'b0;
+      out_job_done <= 1'b0;
+      out_flagged  <= {SNP_JOB_CTX{1'b0}};
     end else begin
-      out_accepted         <= out_accept;
-      out_job_done         <= out_accept && out_last && !out_closing && !seq_srst;
-      out_job_done_ctx     <= out_ctx;
-      out_job_done_flagged <= out_flagged[out_ctx] | out_error;
+      out_accepted <= out_accept;
+      out_job_done <= out_accept && out_last && !out_closing && !seq_srst;
       if (seq_srst) begin
         out_flagged <= {SNP_JOB_CTX{1'b0}};
       end else begin
@@ -203,6 +199,11 @@ module snp_eq_out #(
         end
       end
     end
+  end
+
+  always @(posedge clk) begin
+    out_job_done_ctx     <= out_ctx;
+    out_job_done_flagged <= out_flagged[out_ctx] | out_error;
   end
 
   // Drop eq_closing once nothing is held or open, not one cycle later

@@ -58,7 +58,7 @@ module snp_eq_scan (
   reg [3:0] scan_sym[0:CTX-1];
   reg [3:0] scan_end_sym[0:CTX-1];
   reg [3:0] scan_last_data_sym[0:CTX-1];
-  reg [191:0] scan_desc[0:CTX-1];
+  wire [CTX*SNP_DESC_W-1:0] scan_desc;
 
   // Data symbols of the dispatched job
   wire [31:0] desc_word0 = seq_job_desc[31:0];
@@ -191,13 +191,9 @@ module snp_eq_scan (
       scan_state       <= STATE_IDLE;
       scan_pace        <= 1'b0;
       scan_outstanding <= 4'd0;
-      scan_ctx         <= 3'd0;
       eq_rs_start      <= 1'b0;
       eq_sym_done      <= 1'b0;
-      eq_sym_done_ctx  <= 3'd0;
-      eq_sym_done_sym  <= 4'd0;
       scan_nodata_done <= 1'b0;
-      scan_nodata_ctx  <= 3'd0;
       scan_active      <= {CTX{1'b0}};
     end else if (seq_srst) begin
       scan_state       <= STATE_IDLE;
@@ -222,7 +218,6 @@ module snp_eq_scan (
       case (scan_state)
         STATE_IDLE: begin
           if (pick_valid) begin
-            scan_ctx    <= pick_ctx;
             eq_rs_start <= 1'b1;
             scan_state  <= STATE_START;
           end
@@ -240,16 +235,25 @@ module snp_eq_scan (
 
       // Close the symbol and step the job
       if (scan_sym_end) begin
-        scan_state      <= STATE_IDLE;
-        eq_sym_done     <= 1'b1;
-        eq_sym_done_ctx <= scan_ctx;
-        eq_sym_done_sym <= scan_sym[scan_ctx];
+        scan_state  <= STATE_IDLE;
+        eq_sym_done <= 1'b1;
         if (scan_sym[scan_ctx] == scan_end_sym[scan_ctx]) begin
           scan_active[scan_ctx] <= 1'b0;
           scan_nodata_done      <= !scan_has_data[scan_ctx];
-          scan_nodata_ctx       <= scan_ctx;
         end
       end
+    end
+  end
+
+  // Context and symbol of the symbol and of its completions
+  always @(posedge clk) begin
+    if (scan_state == STATE_IDLE && pick_valid) begin
+      scan_ctx <= pick_ctx;
+    end
+    if (scan_sym_end) begin
+      eq_sym_done_ctx <= scan_ctx;
+      eq_sym_done_sym <= scan_sym[scan_ctx];
+      scan_nodata_ctx <= scan_ctx;
     end
   end
 
@@ -258,27 +262,15 @@ module snp_eq_scan (
     integer job;
     if (!rst_n) begin
       for (job = 0; job < CTX; job = job + 1) begin
-        scan_sym[job]           <= 4'd0;
-        scan_end_sym[job]       <= 4'd0;
-        scan_last_data_sym[job] <= 4'd0;
-        scan_older[job]         <= {CTX{1'b0}};
+        scan_sym[job]   <= 4'd0;
+        scan_older[job] <= {CTX{1'b0}};
       end
-      scan_late     <= {CTX{1'b0}};
-      scan_bank     <= {CTX{1'b0}};
-      scan_has_data <= {CTX{1'b0}};
     end else begin
       if (scan_sym_end && !seq_srst) begin
         scan_sym[scan_ctx] <= scan_sym[scan_ctx] + 4'd1;
       end
       if (seq_job_valid) begin
-        scan_sym[seq_job_ctx]           <= desc_start;
-        // Stop a job with data at its last data symbol, because eq_job_done on its last beat
-        // closes the context in snp_chest and a later empty symbol would never become ready.
-        scan_end_sym[seq_job_ctx]       <= |desc_data_mask ? desc_last_data : desc_end;
-        scan_last_data_sym[seq_job_ctx] <= desc_last_data;
-        scan_late[seq_job_ctx]          <= seq_job_late;
-        scan_bank[seq_job_ctx]          <= seq_job_bank;
-        scan_has_data[seq_job_ctx]      <= |desc_data_mask;
+        scan_sym[seq_job_ctx] <= desc_start;
         for (job = 0; job < CTX; job = job + 1) begin
           scan_older[job][seq_job_ctx] <= scan_active[job] && job[2:0] != seq_job_ctx;
           scan_older[seq_job_ctx][job] <= 1'b0;
@@ -287,32 +279,70 @@ module snp_eq_scan (
     end
   end
 
+  // Stop a job with data at its last data symbol, because eq_job_done on its
+  // last beat closes the context in snp_chest and a later empty symbol would
+  // never become ready.
   always @(posedge clk) begin
     if (seq_job_valid) begin
-      scan_desc[seq_job_ctx] <= seq_job_desc;
+      scan_end_sym[seq_job_ctx]       <= |desc_data_mask ? desc_last_data : desc_end;
+      scan_last_data_sym[seq_job_ctx] <= desc_last_data;
+      scan_late[seq_job_ctx]          <= seq_job_late;
+      scan_bank[seq_job_ctx]          <= seq_job_bank;
+      scan_has_data[seq_job_ctx]      <= |desc_data_mask;
     end
   end
 
+  // Descriptors, one gated word per context
+  genvar context_index;
+  generate
+    for (context_index = 0; context_index < CTX; context_index = context_index + 1) begin : g_desc
+      wire                  scan_desc_load = seq_job_valid && seq_job_ctx == context_index;
+      wire                  scan_desc_clk;
+      reg  [SNP_DESC_W-1:0] scan_desc_word;
+
+      snp_clk_gate u_gate_desc (
+          .clk    (clk),
+          .en     (scan_desc_load),
+          .test_en(1'b0),
+          .gclk   (scan_desc_clk)
+      );
+
+      always @(posedge scan_desc_clk) begin
+        scan_desc_word <= seq_job_desc;
+      end
+
+      assign scan_desc[context_index*SNP_DESC_W+:SNP_DESC_W] = scan_desc_word;
+    end
+  endgenerate
+
   // Latch the fields of the picked (job, symbol)
-  wire [31:0] pick_word0 = scan_desc[pick_ctx][31:0];
+  wire [SNP_DESC_W-1:0] pick_desc = scan_desc[pick_ctx*SNP_DESC_W+:SNP_DESC_W];
+  wire [31:0] pick_word0 = pick_desc[31:0];
+  wire scan_pick_load = scan_state == STATE_IDLE && pick_valid;
+  wire scan_pick_clk;
 
   // PBCH is one layer of QPSK whatever MOD and LAYERS say
   wire pick_ssb = pick_word0[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] == SNP_JOB_SSB;
   wire [1:0] pick_mod = pick_ssb ? 2'd0 : pick_word0[SNP_D0_MOD_LSB+:SNP_D0_MOD_W];
   wire pick_two = !pick_ssb && pick_word0[SNP_D0_LAYERS_BIT];
 
-  always @(posedge clk) begin
-    if (scan_state == STATE_IDLE && pick_valid) begin
-      eq_rs_desc            <= scan_desc[pick_ctx];
-      eq_rs_sym             <= scan_sym[pick_ctx];
-      eq_grid_bank          <= scan_bank[pick_ctx];
-      eq_grid_sym           <= scan_sym[pick_ctx];
-      scan_current_mod      <= pick_mod;
-      scan_current_two      <= pick_two;
-      scan_current_format   <= pick_word0[SNP_D0_FORMAT_BIT];
-      scan_current_tag      <= pick_word0[SNP_D0_TAG_LSB+:SNP_D0_TAG_W];
-      scan_current_last_sym <= scan_sym[pick_ctx] == scan_last_data_sym[pick_ctx];
-    end
+  snp_clk_gate u_gate_pick (
+      .clk    (clk),
+      .en     (scan_pick_load),
+      .test_en(1'b0),
+      .gclk   (scan_pick_clk)
+  );
+
+  always @(posedge scan_pick_clk) begin
+    eq_rs_desc            <= pick_desc;
+    eq_rs_sym             <= scan_sym[pick_ctx];
+    eq_grid_bank          <= scan_bank[pick_ctx];
+    eq_grid_sym           <= scan_sym[pick_ctx];
+    scan_current_mod      <= pick_mod;
+    scan_current_two      <= pick_two;
+    scan_current_format   <= pick_word0[SNP_D0_FORMAT_BIT];
+    scan_current_tag      <= pick_word0[SNP_D0_TAG_LSB+:SNP_D0_TAG_W];
+    scan_current_last_sym <= scan_sym[pick_ctx] == scan_last_data_sym[pick_ctx];
   end
 
 endmodule
