@@ -16,6 +16,10 @@ module snp_eq_sva (
     input logic        grid_eq_rvalid,
     input logic        eq_est_req,
     input logic        chest_est_rvalid,
+    input logic [ 5:0] eq_issue_valid,
+    input logic        eq_pass_valid,
+    input logic        eq_second_valid,
+    input logic [38:0] eq_beat_valid,
     input logic [ 6:0] eq_reserved,
     input logic        out_push,
     input logic [ 6:0] out_count,
@@ -54,6 +58,22 @@ module snp_eq_sva (
   a_est_latency :
   assert property (disable iff (!rst_n || seq_srst) eq_est_req |-> ##5 chest_est_rvalid)
   else $error("snp_eq: estimate missing five cycles after the request");
+
+  // The grid word stage opens on the issue pipeline, not on grid_eq_rvalid
+  a_grid_stage_data :
+  assert property (eq_issue_valid[2] |-> grid_eq_rvalid)
+  else $error("snp_eq: grid word stage opened without grid data");
+
+  // The pass register opens on the issue pipeline, not on chest_est_rvalid
+  a_pass_stage_data :
+  assert property (eq_issue_valid[5] |-> chest_est_rvalid)
+  else $error("snp_eq: pass register opened without an estimate");
+
+  // Never idle with an RE or a beat inside the unit
+  a_idle_in_flight :
+  assert property (|eq_issue_valid || eq_pass_valid || eq_second_valid || |eq_beat_valid ||
+      out_count != 7'd0 || axis_tvalid |-> !eq_idle)
+  else $error("snp_eq: idle with an RE in flight");
 
   // Keep reservations within the output FIFO
   a_credit_bound :
@@ -120,6 +140,10 @@ bind snp_eq snp_eq_sva u_snp_eq_sva (
     .grid_eq_rvalid  (grid_eq_rvalid),
     .eq_est_req      (eq_est_req),
     .chest_est_rvalid(chest_est_rvalid),
+    .eq_issue_valid  (eq_issue_valid),
+    .eq_pass_valid   (eq_pass_valid),
+    .eq_second_valid (eq_second_valid),
+    .eq_beat_valid   (eq_beat_valid),
     .eq_reserved     (eq_reserved),
     .out_push        (u_out.out_push),
     .out_count       (u_out.out_count),
@@ -128,4 +152,55 @@ bind snp_eq snp_eq_sva u_snp_eq_sva (
     .eq_sym_done     (eq_sym_done),
     .scan_outstanding(u_scan.scan_outstanding),
     .eq_idle         (eq_idle)
+);
+
+// Checkers for the gated delay lines
+module snp_eq_line_sva #(
+    parameter integer DEPTH = 12,
+    parameter integer TAPS  = 1
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic            seq_srst,
+    input logic            line_write,
+    input logic [TAPS-1:0] line_read
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Count the words each tap has still to read
+  integer held[TAPS];
+
+  always @(posedge clk or negedge rst_n) begin
+    for (int tap = 0; tap < TAPS; tap++) begin
+      if (!rst_n || seq_srst) held[tap] <= 0;
+      else held[tap] <= held[tap] + int'(line_write) - int'(line_read[tap]);
+    end
+  end
+
+  // Read only written words, and never overwrite a word a tap has not read
+  for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
+    a_line_read_written :
+    assert property (line_read[tap] |-> held[tap] > 0)
+    else $error("snp_eq: delay line tap %0d reads a word not yet written", tap);
+
+    a_line_no_overwrite :
+    assert property (line_write |-> held[tap] - int'(line_read[tap]) < DEPTH)
+    else $error("snp_eq: delay line overwrites a word that tap %0d has not read", tap);
+  end
+
+endmodule
+
+bind snp_eq_line snp_eq_line_sva #(
+    .DEPTH(DEPTH),
+    .TAPS (TAPS)
+) u_snp_eq_line_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .seq_srst  (seq_srst),
+    .line_write(line_write),
+    .line_read (line_read)
 );
