@@ -136,7 +136,14 @@ module snp_eq_llr #(
     end
   endfunction
 
+  // Carry the format and modulation to the distance stage
+  reg [2:0] control_s1;
+  reg [2:0] control_s2;
+  reg [2:0] control_s3;
+  reg [2:0] control_s4;
+
   always @(posedge stage_clk[1]) begin
+    control_s1      <= {symbol_format, modulation};
     component_s1[0] <= {{2{x_re[15]}}, x_re};
     component_s1[1] <= {{2{x_im[15]}}, x_im};
     folded_s1[0]    <= magnitude({{2{x_re[15]}}, x_re});
@@ -163,8 +170,9 @@ module snp_eq_llr #(
   end
 
   always @(posedge stage_clk[2]) begin
-    level4_s2 <= level4_s1;
-    level6_s2 <= level6_s1;
+    control_s2 <= control_s1;
+    level4_s2  <= level4_s1;
+    level6_s2  <= level6_s1;
     for (part = 0; part < 2; part = part + 1) begin
       component_s2[part] <= component_s1[part];
       bit2_s2[part]      <= $signed(level2_s1) - folded_s1[part];
@@ -172,7 +180,8 @@ module snp_eq_llr #(
   end
 
   always @(posedge stage_clk[3]) begin
-    level6_s3 <= level6_s2;
+    control_s3 <= control_s2;
+    level6_s3  <= level6_s2;
     for (part = 0; part < 2; part = part + 1) begin
       component_s3[part] <= component_s2[part];
       bit2_s3[part]      <= bit2_s2[part];
@@ -181,6 +190,7 @@ module snp_eq_llr #(
   end
 
   always @(posedge stage_clk[4]) begin
+    control_s4 <= control_s3;
     for (part = 0; part < 2; part = part + 1) begin
       component_s4[part] <= component_s3[part];
       bit2_s4[part]      <= bit2_s3[part];
@@ -291,15 +301,30 @@ module snp_eq_llr #(
   reg signed [15:0] distance_s5[0:BITS-1];
   reg signed [15:0] distance_s6[0:BITS-1];
 
+  // Hold the multipliers of the bytes that the beat does not carry at zero
+  reg [BITS-1:0] lane_used;
+
+  always @(*) begin
+    case (control_s4[1:0])
+      SNP_MOD_QPSK: lane_used = 8'h03;
+      SNP_MOD_16QAM: lane_used = 8'h0F;
+      SNP_MOD_64QAM: lane_used = 8'h3F;
+      default: lane_used = 8'hFF;
+    endcase
+    if (control_s4[2]) begin
+      lane_used = 8'h00;
+    end
+  end
+
   always @(posedge stage_clk[5]) begin
-    distance_s5[0] <= component_s4[0][15:0];
-    distance_s5[1] <= component_s4[1][15:0];
-    distance_s5[2] <= bit2_s4[0][15:0];
-    distance_s5[3] <= bit2_s4[1][15:0];
-    distance_s5[4] <= bit4_s4[0][15:0];
-    distance_s5[5] <= bit4_s4[1][15:0];
-    distance_s5[6] <= bit6_s4[0][15:0];
-    distance_s5[7] <= bit6_s4[1][15:0];
+    distance_s5[0] <= lane_used[0] ? component_s4[0][15:0] : 16'sd0;
+    distance_s5[1] <= lane_used[1] ? component_s4[1][15:0] : 16'sd0;
+    distance_s5[2] <= lane_used[2] ? bit2_s4[0][15:0] : 16'sd0;
+    distance_s5[3] <= lane_used[3] ? bit2_s4[1][15:0] : 16'sd0;
+    distance_s5[4] <= lane_used[4] ? bit4_s4[0][15:0] : 16'sd0;
+    distance_s5[5] <= lane_used[5] ? bit4_s4[1][15:0] : 16'sd0;
+    distance_s5[6] <= lane_used[6] ? bit6_s4[0][15:0] : 16'sd0;
+    distance_s5[7] <= lane_used[7] ? bit6_s4[1][15:0] : 16'sd0;
   end
 
   always @(posedge stage_clk[6]) begin : delay_distances
