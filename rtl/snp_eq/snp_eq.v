@@ -1,61 +1,119 @@
 // Equalizer and LLR unit
 
 module snp_eq (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         seq_srst,
-    input  wire         seq_job_valid,
-    input  wire [  2:0] seq_job_ctx,
-    input  wire         seq_job_bank,
-    input  wire         seq_job_late,
-    input  wire [191:0] seq_job_desc,
-    input  wire [ 27:0] grid_written,
-    output wire         eq_grid_req,
-    output wire         eq_grid_bank,
-    output wire [  3:0] eq_grid_sym,
-    output wire [  8:0] eq_grid_sc,
-    input  wire         grid_eq_gnt,
-    input  wire         grid_eq_rvalid,
-    input  wire [ 63:0] grid_eq_rdata,
-    input  wire [  5:0] grid_eq_rexp0,
-    input  wire [  5:0] grid_eq_rexp1,
-    input  wire         grid_eq_rflag,
-    output wire         eq_rs_start,
-    output wire [191:0] eq_rs_desc,
-    output wire [  3:0] eq_rs_sym,
-    input  wire         rs_data_valid,
-    output wire         eq_rs_ready,
-    input  wire [  8:0] rs_data_sc,
-    input  wire         rs_data_last,
-    input  wire         rs_data_empty,
-    input  wire [ 83:0] chest_est_ready,
-    input  wire [ 35:0] chest_ctx_exp,
-    output reg          eq_est_req,
-    output reg  [  2:0] eq_est_ctx,
-    output reg  [  3:0] eq_est_sym,
-    output reg  [  8:0] eq_est_sc,
-    input  wire         chest_est_rvalid,
-    input  wire [127:0] chest_est_rdata,
-    input  wire [ 23:0] chest_est_noise,
-    output wire         eq_sym_done,
-    output wire [  2:0] eq_sym_done_ctx,
-    output wire [  3:0] eq_sym_done_sym,
-    output reg          eq_job_done,
-    output reg  [  2:0] eq_job_done_ctx,
-    output reg          eq_job_done_flagged,
-    output wire         eq_closing,
-    input  wire [  7:0] cfg_llr_scale,
-    output wire         axis_tvalid,
-    input  wire         axis_tready,
-    output wire [ 63:0] axis_tdata,
-    output wire [  7:0] axis_tkeep,
-    output wire [  3:0] axis_tid,
-    output wire [ 15:0] axis_tuser,
-    output wire         axis_tlast,
-    output wire         eq_idle
+    clk,
+    rst_n,
+    seq_srst,
+    seq_job_valid,
+    seq_job_ctx,
+    seq_job_bank,
+    seq_job_late,
+    seq_job_desc,
+    grid_written,
+    eq_grid_req,
+    eq_grid_bank,
+    eq_grid_sym,
+    eq_grid_sc,
+    grid_eq_gnt,
+    grid_eq_rvalid,
+    grid_eq_rdata,
+    grid_eq_rexp0,
+    grid_eq_rexp1,
+    grid_eq_rflag,
+    eq_rs_start,
+    eq_rs_desc,
+    eq_rs_sym,
+    rs_data_valid,
+    eq_rs_ready,
+    rs_data_sc,
+    rs_data_last,
+    rs_data_empty,
+    chest_est_ready,
+    chest_ctx_exp,
+    eq_est_req,
+    eq_est_ctx,
+    eq_est_sym,
+    eq_est_sc,
+    chest_est_rvalid,
+    chest_est_rdata,
+    chest_est_noise,
+    eq_sym_done,
+    eq_sym_done_ctx,
+    eq_sym_done_sym,
+    eq_job_done,
+    eq_job_done_ctx,
+    eq_job_done_flagged,
+    eq_closing,
+    cfg_llr_scale,
+    axis_tvalid,
+    axis_tready,
+    axis_tdata,
+    axis_tkeep,
+    axis_tid,
+    axis_tuser,
+    axis_tlast,
+    eq_idle
 );
 
   `include "snp_defs.vh"
+  `include "snp_regs.vh"
+
+  localparam integer WRITTEN_FLAGS = SNP_BANKS * SNP_SYMBOLS;
+  localparam integer READY_FLAGS = SNP_JOB_CTX * SNP_SYMBOLS;
+  localparam integer CTX_EXP_WIDTH = SNP_JOB_CTX * SNP_EXP_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_srst;
+  input wire seq_job_valid;
+  input wire [SNP_JOB_CTX_W-1:0] seq_job_ctx;
+  input wire seq_job_bank;
+  input wire seq_job_late;
+  input wire [SNP_DESC_W-1:0] seq_job_desc;
+  input wire [WRITTEN_FLAGS-1:0] grid_written;
+  output wire eq_grid_req;
+  output wire eq_grid_bank;
+  output wire [SNP_SYM_W-1:0] eq_grid_sym;
+  output wire [SNP_SC_W-1:0] eq_grid_sc;
+  input wire grid_eq_gnt;
+  input wire grid_eq_rvalid;
+  input wire [SNP_RE_PAIR_W-1:0] grid_eq_rdata;
+  input wire [SNP_EXP_W-1:0] grid_eq_rexp0;
+  input wire [SNP_EXP_W-1:0] grid_eq_rexp1;
+  input wire grid_eq_rflag;
+  output wire eq_rs_start;
+  output wire [SNP_DESC_W-1:0] eq_rs_desc;
+  output wire [SNP_SYM_W-1:0] eq_rs_sym;
+  input wire rs_data_valid;
+  output wire eq_rs_ready;
+  input wire [SNP_SC_W-1:0] rs_data_sc;
+  input wire rs_data_last;
+  input wire rs_data_empty;
+  input wire [READY_FLAGS-1:0] chest_est_ready;
+  input wire [CTX_EXP_WIDTH-1:0] chest_ctx_exp;
+  output reg eq_est_req;
+  output reg [SNP_JOB_CTX_W-1:0] eq_est_ctx;
+  output reg [SNP_SYM_W-1:0] eq_est_sym;
+  output reg [SNP_SC_W-1:0] eq_est_sc;
+  input wire chest_est_rvalid;
+  input wire [SNP_EST_WORD_W-1:0] chest_est_rdata;
+  input wire [SNP_NOISE_W-1:0] chest_est_noise;
+  output wire eq_sym_done;
+  output wire [SNP_JOB_CTX_W-1:0] eq_sym_done_ctx;
+  output wire [SNP_SYM_W-1:0] eq_sym_done_sym;
+  output reg eq_job_done;
+  output reg [SNP_JOB_CTX_W-1:0] eq_job_done_ctx;
+  output reg eq_job_done_flagged;
+  output wire eq_closing;
+  input wire [SNP_EQ_LLR_SCALE_W-1:0] cfg_llr_scale;
+  output wire axis_tvalid;
+  input wire axis_tready;
+  output wire [SNP_TDATA_W-1:0] axis_tdata;
+  output wire [SNP_TKEEP_W-1:0] axis_tkeep;
+  output wire [SNP_TID_W-1:0] axis_tid;
+  output wire [SNP_TUSER_W-1:0] axis_tuser;
+  output wire axis_tlast;
+  output wire eq_idle;
 
   localparam integer EXP_WIDTH = 10;
   localparam integer EST_LATENCY = 6;
@@ -403,7 +461,7 @@ module snp_eq (
   reg  [BEAT_LATENCY-1:0] eq_beat_valid;
   wire [  BEAT_LATENCY:0] eq_stage_valid = {eq_beat_valid, eq_pass_valid};
   wire [  BEAT_LATENCY:1] eq_stage_clk;
-  wire [   MUL_CLOCKS-1:0] eq_mul_clk;
+  wire [  MUL_CLOCKS-1:0] eq_mul_clk;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

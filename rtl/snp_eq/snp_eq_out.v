@@ -4,31 +4,53 @@ module snp_eq_out #(
     parameter ADDR_WIDTH = 6,
     parameter DEPTH      = 1 << ADDR_WIDTH
 ) (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        seq_srst,
-    input  wire        seq_job_valid,
-    input  wire [ 2:0] seq_job_ctx,
-    input  wire        out_push,
-    input  wire [95:0] out_push_entry,
-    output wire        out_pop,
-    output wire        out_idle,
-    output reg         out_job_done,
-    output reg  [ 2:0] out_job_done_ctx,
-    output reg         out_job_done_flagged,
-    output wire        eq_closing,
-    output wire        axis_tvalid,
-    input  wire        axis_tready,
-    output wire [63:0] axis_tdata,
-    output wire [ 7:0] axis_tkeep,
-    output wire [ 3:0] axis_tid,
-    output wire [15:0] axis_tuser,
-    output wire        axis_tlast
+    clk,
+    rst_n,
+    seq_srst,
+    seq_job_valid,
+    seq_job_ctx,
+    out_push,
+    out_push_entry,
+    out_pop,
+    out_idle,
+    out_job_done,
+    out_job_done_ctx,
+    out_job_done_flagged,
+    eq_closing,
+    axis_tvalid,
+    axis_tready,
+    axis_tdata,
+    axis_tkeep,
+    axis_tid,
+    axis_tuser,
+    axis_tlast
 );
 
   `include "snp_defs.vh"
 
   localparam integer ENTRY_WIDTH = 96;
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_srst;
+  input wire seq_job_valid;
+  input wire [SNP_JOB_CTX_W-1:0] seq_job_ctx;
+  input wire out_push;
+  input wire [ENTRY_WIDTH-1:0] out_push_entry;
+  output wire out_pop;
+  output wire out_idle;
+  output reg out_job_done;
+  output reg [SNP_JOB_CTX_W-1:0] out_job_done_ctx;
+  output reg out_job_done_flagged;
+  output wire eq_closing;
+  output wire axis_tvalid;
+  input wire axis_tready;
+  output wire [SNP_TDATA_W-1:0] axis_tdata;
+  output wire [SNP_TKEEP_W-1:0] axis_tkeep;
+  output wire [SNP_TID_W-1:0] axis_tid;
+  output wire [SNP_TUSER_W-1:0] axis_tuser;
+  output wire axis_tlast;
+
   localparam integer TAGS = 16;
 
   // Entry fields
@@ -96,7 +118,7 @@ module snp_eq_out #(
     end
   endgenerate
 
-  wire [ENTRY_WIDTH-1:0] out_read_data = out_words[out_read_pointer*ENTRY_WIDTH+:ENTRY_WIDTH];
+  wire    [ENTRY_WIDTH-1:0] out_read_data = out_words[out_read_pointer*ENTRY_WIDTH+:ENTRY_WIDTH];
 
   // Output register and open packets, kept through the soft reset
   reg                       out_valid;

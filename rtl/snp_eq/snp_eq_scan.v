@@ -1,47 +1,89 @@
 // Data-RE scanner
 
 module snp_eq_scan (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         seq_srst,
-    input  wire         seq_job_valid,
-    input  wire [  2:0] seq_job_ctx,
-    input  wire         seq_job_bank,
-    input  wire         seq_job_late,
-    input  wire [191:0] seq_job_desc,
-    input  wire [ 27:0] grid_written,
-    input  wire [ 83:0] chest_est_ready,
-    input  wire         scan_est_return,
-    output wire         eq_grid_req,
-    output reg          eq_grid_bank,
-    output reg  [  3:0] eq_grid_sym,
-    output wire [  8:0] eq_grid_sc,
-    input  wire         grid_eq_gnt,
-    output reg          eq_rs_start,
-    output reg  [191:0] eq_rs_desc,
-    output reg  [  3:0] eq_rs_sym,
-    input  wire         rs_data_valid,
-    output wire         eq_rs_ready,
-    input  wire [  8:0] rs_data_sc,
-    input  wire         rs_data_last,
-    input  wire         rs_data_empty,
-    output reg          eq_sym_done,
-    output reg  [  2:0] eq_sym_done_ctx,
-    output reg  [  3:0] eq_sym_done_sym,
-    input  wire         scan_credit_ok,
-    output wire         scan_issue,
-    output reg  [  2:0] scan_ctx,
-    output wire         scan_issue_last,
-    output wire         scan_two_layers,
-    output wire [  1:0] scan_modulation,
-    output wire         scan_format,
-    output wire [  3:0] scan_tag,
-    output reg          scan_nodata_done,
-    output reg  [  2:0] scan_nodata_ctx,
-    output wire         scan_idle
+    clk,
+    rst_n,
+    seq_srst,
+    seq_job_valid,
+    seq_job_ctx,
+    seq_job_bank,
+    seq_job_late,
+    seq_job_desc,
+    grid_written,
+    chest_est_ready,
+    scan_est_return,
+    eq_grid_req,
+    eq_grid_bank,
+    eq_grid_sym,
+    eq_grid_sc,
+    grid_eq_gnt,
+    eq_rs_start,
+    eq_rs_desc,
+    eq_rs_sym,
+    rs_data_valid,
+    eq_rs_ready,
+    rs_data_sc,
+    rs_data_last,
+    rs_data_empty,
+    eq_sym_done,
+    eq_sym_done_ctx,
+    eq_sym_done_sym,
+    scan_credit_ok,
+    scan_issue,
+    scan_ctx,
+    scan_issue_last,
+    scan_two_layers,
+    scan_modulation,
+    scan_format,
+    scan_tag,
+    scan_nodata_done,
+    scan_nodata_ctx,
+    scan_idle
 );
 
   `include "snp_defs.vh"
+
+  localparam integer WRITTEN_FLAGS = SNP_BANKS * SNP_SYMBOLS;
+  localparam integer READY_FLAGS = SNP_JOB_CTX * SNP_SYMBOLS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_srst;
+  input wire seq_job_valid;
+  input wire [SNP_JOB_CTX_W-1:0] seq_job_ctx;
+  input wire seq_job_bank;
+  input wire seq_job_late;
+  input wire [SNP_DESC_W-1:0] seq_job_desc;
+  input wire [WRITTEN_FLAGS-1:0] grid_written;
+  input wire [READY_FLAGS-1:0] chest_est_ready;
+  input wire scan_est_return;
+  output wire eq_grid_req;
+  output reg eq_grid_bank;
+  output reg [SNP_SYM_W-1:0] eq_grid_sym;
+  output wire [SNP_SC_W-1:0] eq_grid_sc;
+  input wire grid_eq_gnt;
+  output reg eq_rs_start;
+  output reg [SNP_DESC_W-1:0] eq_rs_desc;
+  output reg [SNP_SYM_W-1:0] eq_rs_sym;
+  input wire rs_data_valid;
+  output wire eq_rs_ready;
+  input wire [SNP_SC_W-1:0] rs_data_sc;
+  input wire rs_data_last;
+  input wire rs_data_empty;
+  output reg eq_sym_done;
+  output reg [SNP_JOB_CTX_W-1:0] eq_sym_done_ctx;
+  output reg [SNP_SYM_W-1:0] eq_sym_done_sym;
+  input wire scan_credit_ok;
+  output wire scan_issue;
+  output reg [SNP_JOB_CTX_W-1:0] scan_ctx;
+  output wire scan_issue_last;
+  output wire scan_two_layers;
+  output wire [SNP_D0_MOD_W-1:0] scan_modulation;
+  output wire scan_format;
+  output wire [SNP_D0_TAG_W-1:0] scan_tag;
+  output reg scan_nodata_done;
+  output reg [SNP_JOB_CTX_W-1:0] scan_nodata_ctx;
+  output wire scan_idle;
 
   localparam integer CTX = SNP_JOB_CTX;
   localparam [1:0] STATE_IDLE = 2'd0;
