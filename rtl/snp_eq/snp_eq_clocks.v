@@ -5,8 +5,8 @@ module snp_eq_clocks #(
     parameter MULS   = 10
 ) (
     input  wire            clk,
-    input  wire [  STAGES:0] stage_valid,
-    output wire [  STAGES:1] stage_clk,
+    input  wire [STAGES:0] stage_valid,
+    output wire [STAGES:1] stage_clk,
     output wire [MULS-1:0] mul_clk
 );
 

@@ -203,13 +203,13 @@ module snp_eq_solve #(
   );
 
   // Q = D S
-  wire        [             33:0] q_product_s13;
-  reg signed  [    EXP_WIDTH-1:0] q_e_s12;
-  reg signed  [    EXP_WIDTH-1:0] q_e_s13;
-  wire        [             15:0] q_m_norm;
-  wire signed [    EXP_WIDTH-1:0] q_e_norm;
-  reg         [             15:0] q_m_s14;
-  reg signed  [    EXP_WIDTH-1:0] q_e_s14;
+  wire        [         33:0] q_product_s13;
+  reg signed  [EXP_WIDTH-1:0] q_e_s12;
+  reg signed  [EXP_WIDTH-1:0] q_e_s13;
+  wire        [         15:0] q_m_norm;
+  wire signed [EXP_WIDTH-1:0] q_e_norm;
+  reg         [         15:0] q_m_s14;
+  reg signed  [EXP_WIDTH-1:0] q_e_s14;
 
   snp_mul #(
       .A_WIDTH(17),

@@ -1,7 +1,7 @@
 // Exact channel and signal terms
 
 module snp_eq_terms (
-    input  wire [        5:1] stage_clk,
+    input  wire        [ 5:1] stage_clk,
     input  wire               mul_clk,
     input  wire               pair_first,
     input  wire               pair_second,

@@ -107,9 +107,9 @@ module tb_eq;
 
   // Gate the unit clock on its own idle, as snp_seq does. The gate is open in
   // hardware reset, because GATE_CFG.GATING resets to zero.
-  logic eq_clk;
-  logic srst_open = 1'b0;
-  wire  eq_gate = !eq_idle || seq_job_valid || seq_srst || srst_open || !rst_n;
+  logic         eq_clk;
+  logic         srst_open = 1'b0;
+  wire          eq_gate = !eq_idle || seq_job_valid || seq_srst || srst_open || !rst_n;
 
   always @(posedge clk) srst_open <= seq_srst;
 
