@@ -118,7 +118,18 @@ module snp_eq_out #(
     end
   endgenerate
 
-  wire    [ENTRY_WIDTH-1:0] out_read_data = out_words[out_read_pointer*ENTRY_WIDTH+:ENTRY_WIDTH];
+  // Select the head word
+  reg     [ENTRY_WIDTH-1:0] out_read_data;
+  integer                   read_index;
+
+  always @(*) begin
+    out_read_data = {ENTRY_WIDTH{1'b0}};
+    for (read_index = 0; read_index < DEPTH; read_index = read_index + 1) begin
+      if (out_read_pointer == read_index[ADDR_WIDTH-1:0]) begin
+        out_read_data = out_words[read_index*ENTRY_WIDTH+:ENTRY_WIDTH];
+      end
+    end
+  end
 
   // Output register and open packets, kept through the soft reset
   reg                       out_valid;
