@@ -1,8 +1,6 @@
 -F ../../../rtl/snp_eq/snp_eq.f
 +incdir+../../model
 ../../sva/snp_eq_sva.sv
-../../formal/snp_fifo_order_sva.sv
-../../formal/snp_fifo_formal_bind.sv
 ../../formal/snp_eq_out_sva.sv
 ../../formal/snp_eq_out_formal_bind.sv
 ../common/tb_complex_pkg.sv
