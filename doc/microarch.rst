@@ -648,20 +648,73 @@ RAM ownership
      - written by snp_sss and snp_trk, read over APB
 
 Equalizer area (snp_eq)
------------------------
+------------------------
 
 snp_eq is mostly multipliers. The two layers of an RE share the per-layer
 solve, the reciprocal and the LLR stage, one layer per cycle, and the
 two passes of an RE also share the exact-term stage (see :doc:`eq`). These
-stages run every cycle at one beat per cycle, so none of their multipliers is
-idle half the time, and no further time sharing is possible without missing
-the budget of one beat per cycle.
+stages run every cycle at one beat per cycle, and at one decoder stall in
+four every multiplier is busy in three cycles of four of a busy period, so
+none of the 47 ``snp_mul`` is idle half the time and none is shared further.
+An idle multiplier holds its operands, because its operand registers and
+its own two stages are clocked only while an item is in them.
+
+Registers
+~~~~~~~~~
+
+The table counts the flop bits of the RTL (Yosys ``proc`` and ``flatten``,
+before synthesis trims constant bits) by the gate that clocks them. The
+clocked bits are the mean per cycle over the full-allocation slot (25 RB, two
+layers, 64QAM, DMRS in symbols 2 and 11, 3,900 REs and 7,800 beats in 76,800
+cycles), estimated from the width of each group and its number of loads, with
+1.5 clock edges per beat for a multiplier and about 11,000 cycles of open
+unit gate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Bits
+     - Clocked bits per cycle
+   * - Multipliers (47 ``snp_mul``)
+     - 3,973
+     - 605
+   * - Solve and LLR stages
+     - 4,489
+     - 456
+   * - Unit clock (valids, counters, pointers, state)
+     - 293
+     - 42
+   * - Issue stages and pass register
+     - 640
+     - 39
+   * - Delay lines (metadata, ``S``, ``D``, ``A``, LLR payload)
+     - 3,039
+     - 18
+   * - Output FIFO words and output register
+     - 6,240
+     - 20
+   * - Scanner descriptors and current symbol
+     - 1,362
+     - 0
+   * - Total
+     - 20,036
+     - 1,180
+
+The same count gives 12,718 bits for the design with the FIFO in an SRAM
+macro and every register on the unit clock. Its unit gate stayed open for
+the whole job, which covers the slot, so all of them were clocked in every
+cycle, about 30 mW at 31 fJ per edge, besides about 15,600 accesses of the
+FIFO macro. The gated design clocks about 1,180 bits per cycle, about
+2.8 mW. The FIFO words add 6,144 flops of area, and each is clocked once per
+beat written to it.
 
 The figures below are synthesis figures from ``make synth DESIGN=snp_eq
-NUM_CORES=2`` (IHP SG13G2, 13.021 ns clock, before placement). Before is the
-tree with the four-cycle estimate port and a term stage per pass, after is
-the tree with the five-cycle port, the shared term stage and the register
-copies that split high-fanout selects. A multiplier's cells are the
+NUM_CORES=2`` (IHP SG13G2, 13.021 ns clock, before placement) of the design
+with the FIFO macro and without the group gates. Before is the tree with the
+four-cycle estimate port and a term stage per pass, after is the tree with
+the five-cycle port, the shared term stage and the register copies that
+split high-fanout selects. A multiplier's cells are the
 registers of its ``snp_mul`` instance and the logic in their fan-in back to
 its operand registers. The mapping buffers are counted apart, because the flow
 removes them at floorplan.
