@@ -127,9 +127,8 @@ module snp_eq_llr #(
   reg        [17:0] level6_s1;
   reg        [17:0] level6_s2;
   reg        [17:0] level6_s3;
-  integer           part;
 
-  function signed [17:0] magnitude;
+  function automatic signed [17:0] magnitude;
     input signed [17:0] value;
     begin
       magnitude = value[17] ? -value : value;
@@ -169,7 +168,8 @@ module snp_eq_llr #(
     endcase
   end
 
-  always @(posedge stage_clk[2]) begin
+  always @(posedge stage_clk[2]) begin : fold_s2
+    integer part;
     control_s2 <= control_s1;
     level4_s2  <= level4_s1;
     level6_s2  <= level6_s1;
@@ -179,7 +179,8 @@ module snp_eq_llr #(
     end
   end
 
-  always @(posedge stage_clk[3]) begin
+  always @(posedge stage_clk[3]) begin : fold_s3
+    integer part;
     control_s3 <= control_s2;
     level6_s3  <= level6_s2;
     for (part = 0; part < 2; part = part + 1) begin
@@ -189,7 +190,8 @@ module snp_eq_llr #(
     end
   end
 
-  always @(posedge stage_clk[4]) begin
+  always @(posedge stage_clk[4]) begin : fold_s4
+    integer part;
     control_s4 <= control_s3;
     for (part = 0; part < 2; part = part + 1) begin
       component_s4[part] <= component_s3[part];
