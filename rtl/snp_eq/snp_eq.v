@@ -184,7 +184,7 @@ module snp_eq (
       .scan_idle       (eq_scan_idle)
   );
 
-  // Reserve output FIFO space at issue, free it as beats leave the RAM
+  // Reserve output FIFO space at issue, free it as beats leave the FIFO
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eq_reserved <= 7'd0;
