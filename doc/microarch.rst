@@ -679,9 +679,9 @@ unit gate.
    * - Multipliers (47 ``snp_mul``)
      - 3,973
      - 605
-   * - Solve and LLR stages
-     - 4,489
-     - 456
+   * - Solve and LLR stages, delay-line taps
+     - 4,742
+     - 482
    * - Unit clock (valids, counters, pointers, state)
      - 293
      - 42
@@ -689,7 +689,7 @@ unit gate.
      - 640
      - 39
    * - Delay lines (metadata, ``S``, ``D``, ``A``, LLR payload)
-     - 3,039
+     - 2,859
      - 18
    * - Output FIFO words and output register
      - 6,240
@@ -698,15 +698,15 @@ unit gate.
      - 1,362
      - 0
    * - Total
-     - 20,036
-     - 1,180
+     - 20,109
+     - 1,206
 
 The same count gives 12,718 bits for the design with the FIFO in an SRAM
 macro and every register on the unit clock. Its unit gate stayed open for
 the whole job, which covers the slot, so all of them were clocked in every
 cycle, about 30 mW at 31 fJ per edge, besides about 15,600 accesses of the
-FIFO macro. The gated design clocks about 1,180 bits per cycle, about
-2.8 mW. The FIFO words add 6,144 flops of area, and each is clocked once per
+FIFO macro. The gated design clocks about 1,210 bits per cycle, about
+2.9 mW. The FIFO words add 6,144 flops of area, and each is clocked once per
 beat written to it.
 
 The figures below are synthesis figures from ``make synth DESIGN=snp_eq

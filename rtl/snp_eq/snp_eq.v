@@ -491,7 +491,7 @@ module snp_eq (
 
   snp_eq_line #(
       .WIDTH     (BEAT_META),
-      .DEPTH     (BEAT_LATENCY + 1),
+      .DEPTH     (BEAT_LATENCY),
       .ADDR_WIDTH(META_ADDR_WIDTH),
       .TAPS      (2)
   ) u_meta_line (
@@ -500,7 +500,8 @@ module snp_eq (
       .seq_srst       (seq_srst),
       .line_write     (eq_pass_next),
       .line_write_data(eq_pass_meta),
-      .line_read      ({eq_stage_valid[BEAT_LATENCY], eq_stage_valid[SOLVE_LATENCY]}),
+      .line_read      ({eq_stage_valid[BEAT_LATENCY-1], eq_stage_valid[SOLVE_LATENCY-1]}),
+      .line_tap_clk   ({eq_stage_clk[BEAT_LATENCY], eq_stage_clk[SOLVE_LATENCY]}),
       .line_read_data ({eq_meta_out, eq_meta_llr})
   );
 
@@ -524,8 +525,8 @@ module snp_eq (
       .valid_s10        (eq_stage_valid[10]),
       .valid_s11        (eq_stage_valid[11]),
       .valid_s13        (eq_stage_valid[13]),
-      .valid_s22        (eq_stage_valid[22]),
-      .valid_s25        (eq_stage_valid[25]),
+      .valid_s21        (eq_stage_valid[21]),
+      .valid_s24        (eq_stage_valid[24]),
       .pair_first       (eq_pass_first),
       .pair_second      (eq_pass_second),
       .hk0_re           (eq_hk[15:0]),
@@ -562,7 +563,7 @@ module snp_eq (
       .weight_clk   (eq_mul_clk[SOLVE_MULS+1]),
       .product_clk  (eq_mul_clk[SOLVE_MULS+2]),
       .valid_s0     (eq_stage_valid[SOLVE_LATENCY]),
-      .valid_s9     (eq_stage_valid[BEAT_LATENCY-1]),
+      .valid_s8     (eq_stage_valid[BEAT_LATENCY-2]),
       .x_re         (eq_x_re),
       .x_im         (eq_x_im),
       .sinr_mantissa(eq_sinr_mantissa),

@@ -12,6 +12,7 @@ module snp_eq_line #(
     input  wire                  line_write,
     input  wire [     WIDTH-1:0] line_write_data,
     input  wire [      TAPS-1:0] line_read,
+    input  wire [      TAPS-1:0] line_tap_clk,
     output wire [TAPS*WIDTH-1:0] line_read_data
 );
 
@@ -69,10 +70,28 @@ module snp_eq_line #(
       assign line_words[word*WIDTH+:WIDTH] = line_word;
     end
 
-    // Read each tap at its own pointer
+    // Register each tap from its own pointer, one stage ahead of its use, so
+    // that the word select does not sit in front of a multiplier
     for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
-      wire [ADDR_WIDTH-1:0] line_tap_pointer = line_read_pointer[tap*ADDR_WIDTH+:ADDR_WIDTH];
-      assign line_read_data[tap*WIDTH+:WIDTH] = line_words[line_tap_pointer*WIDTH+:WIDTH];
+      wire    [ADDR_WIDTH-1:0] line_tap_pointer = line_read_pointer[tap*ADDR_WIDTH+:ADDR_WIDTH];
+      reg     [     WIDTH-1:0] line_tap_word;
+      reg     [     WIDTH-1:0] line_tap_data;
+      integer                  read_index;
+
+      always @(*) begin
+        line_tap_word = {WIDTH{1'b0}};
+        for (read_index = 0; read_index < DEPTH; read_index = read_index + 1) begin
+          if (line_tap_pointer == read_index[ADDR_WIDTH-1:0]) begin
+            line_tap_word = line_words[read_index*WIDTH+:WIDTH];
+          end
+        end
+      end
+
+      always @(posedge line_tap_clk[tap]) begin
+        line_tap_data <= line_tap_word;
+      end
+
+      assign line_read_data[tap*WIDTH+:WIDTH] = line_tap_data;
     end
   endgenerate
 

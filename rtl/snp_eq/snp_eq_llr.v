@@ -11,7 +11,7 @@ module snp_eq_llr #(
     input  wire                        weight_clk,
     input  wire                        product_clk,
     input  wire                        valid_s0,
-    input  wire                        valid_s9,
+    input  wire                        valid_s8,
     input  wire signed [         15:0] x_re,
     input  wire signed [         15:0] x_im,
     input  wire        [         15:0] sinr_mantissa,
@@ -225,7 +225,7 @@ module snp_eq_llr #(
 
   snp_eq_line #(
       .WIDTH     (LINE_WIDTH),
-      .DEPTH     (DELAY - 1),
+      .DEPTH     (DELAY - 2),
       .ADDR_WIDTH(4)
   ) u_line (
       .clk            (clk),
@@ -233,7 +233,8 @@ module snp_eq_llr #(
       .seq_srst       (seq_srst),
       .line_write     (valid_s0),
       .line_write_data({modulation, symbol_format, sinr_field, x_im, x_re}),
-      .line_read      (valid_s9),
+      .line_read      (valid_s8),
+      .line_tap_clk   (stage_clk[9]),
       .line_read_data (line_s9)
   );
 

@@ -11,8 +11,8 @@ module snp_eq_solve #(
     input  wire                        valid_s10,
     input  wire                        valid_s11,
     input  wire                        valid_s13,
-    input  wire                        valid_s22,
-    input  wire                        valid_s25,
+    input  wire                        valid_s21,
+    input  wire                        valid_s24,
     input  wire                        pair_first,
     input  wire                        pair_second,
     input  wire signed [         15:0] hk0_re,
@@ -34,9 +34,9 @@ module snp_eq_solve #(
     output reg signed  [EXP_WIDTH-1:0] sinr_exponent_s29
 );
 
-  localparam integer S_DELAY = 12;
-  localparam integer D_DELAY = 14;
-  localparam integer A_DELAY = 12;
+  localparam integer S_DELAY = 11;
+  localparam integer D_DELAY = 13;
+  localparam integer A_DELAY = 11;
   localparam integer DELAY_ADDR_WIDTH = 4;
   localparam integer FLOAT_WIDTH = 16 + EXP_WIDTH;
   localparam integer COMPLEX_WIDTH = 32 + EXP_WIDTH;
@@ -169,7 +169,8 @@ module snp_eq_solve #(
       .seq_srst       (seq_srst),
       .line_write     (valid_s10),
       .line_write_data({s_m_s10, s_e_s10}),
-      .line_read      (valid_s22),
+      .line_read      (valid_s21),
+      .line_tap_clk   (stage_clk[22]),
       .line_read_data (s_s22)
   );
 
@@ -184,7 +185,8 @@ module snp_eq_solve #(
       .seq_srst       (seq_srst),
       .line_write     (valid_s11),
       .line_write_data({d_m_s11, d_e_s11}),
-      .line_read      ({valid_s25, valid_s22}),
+      .line_read      ({valid_s24, valid_s21}),
+      .line_tap_clk   ({stage_clk[25], stage_clk[22]}),
       .line_read_data ({d_s25, d_s22})
   );
 
@@ -198,7 +200,8 @@ module snp_eq_solve #(
       .seq_srst       (seq_srst),
       .line_write     (valid_s13),
       .line_write_data({a_re_s13, a_im_s13, a_e_s13}),
-      .line_read      (valid_s25),
+      .line_read      (valid_s24),
+      .line_tap_clk   (stage_clk[25]),
       .line_read_data (a_s25)
   );
 
