@@ -709,6 +709,15 @@ FIFO macro. The gated design clocks about 1,210 bits per cycle, about
 2.9 mW. The FIFO words add 6,144 flops of area, and each is clocked once per
 beat written to it.
 
+Synthesis of the gated design (``make synth DESIGN=snp_eq NUM_CORES=2``)
+gives 301,218 cells, of which 156,327 are mapping buffers, with 19,186
+flip-flops, 212 gate latches and no macro, 3.446 mm² in all. Every
+register-to-register path meets the clock at the slow corner. The only
+endpoints at zero slack are the enable latches of the FIFO word gates and of
+the first issue stage, which borrow time in the low phase of the clock from
+the soft reset input. A first version that read the delay lines straight
+into the multipliers missed the clock by 4.58 ns, so each tap is registered.
+
 The figures below are synthesis figures from ``make synth DESIGN=snp_eq
 NUM_CORES=2`` (IHP SG13G2, 13.021 ns clock, before placement) of the design
 with the FIFO macro and without the group gates. Before is the tree with the
