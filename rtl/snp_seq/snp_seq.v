@@ -305,7 +305,24 @@ module snp_seq (
   assign seq_srst_sss   = seq_srst_copy[SEQ_COPY_SSS];
   assign seq_srst_trk   = seq_srst_copy[SEQ_COPY_TRK];
 
-  wire seq_smp_accept;
+  wire       seq_smp_accept;
+
+  // Register writes land at the end of an access, and the strobe-clocked
+  // group recomputes from them over the next two cycles
+  reg  [1:0] seq_access_tail;
+  reg        seq_smp_accept_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_access_tail  <= 2'd0;
+      seq_smp_accept_q <= 1'b0;
+    end else begin
+      seq_access_tail  <= {seq_access_tail[0], apb_psel};
+      seq_smp_accept_q <= seq_smp_accept;
+    end
+  end
+
+  wire seq_config_open = apb_psel || seq_access_tail != 2'd0;
 
   snp_seq_time u_time (
       .clk              (clk),
@@ -319,6 +336,7 @@ module snp_seq (
       .cfg_origin       (cfg_origin),
       .cfg_timing_d     (seq_timing_d),
       .cfg_wake_lead    (cfg_wake_lead),
+      .seq_time_open    (seq_config_open),
       .seq_smp_valid    (seq_smp_accept),
       .seq_smp_data     (seq_smp_data),
       .seq_smp_index    (seq_smp_index),
@@ -524,8 +542,21 @@ module snp_seq (
       .seq_search_ctx       (seq_search_ctx)
   );
 
+  // Clock the loops on the sample, the cycle after it, a measurement or a
+  // clear, and in every cycle while the block is disabled
+  wire seq_track_load = seq_smp_accept || seq_smp_accept_q || trk_meas_valid || csr_trk_clear ||
+      !csr_enable;
+  wire seq_track_clk;
+
+  snp_clk_gate u_gate_track (
+      .clk    (clk),
+      .en     (seq_track_load),
+      .test_en(1'b0),
+      .gclk   (seq_track_clk)
+  );
+
   snp_seq_track u_track (
-      .clk                    (clk),
+      .clk                    (seq_track_clk),
       .rst_n                  (rst_n),
       .csr_enable             (csr_enable),
       .seq_smp_valid          (seq_smp_accept),
@@ -620,6 +651,8 @@ module snp_seq (
       .seq_units_idle    (seq_units_idle),
       .seq_job_units_idle(seq_job_units_idle),
       .seq_core_idle     (seq_core_idle),
+      .seq_time_settled  (seq_time_settled),
+      .seq_config_open   (seq_config_open),
       .seq_asleep        (seq_asleep),
       .seq_drx_drain     (seq_drx_drain),
       .seq_drx_hold_fe   (seq_drx_hold_fe),
@@ -643,8 +676,17 @@ module snp_seq (
   reg  [SNP_PHASE_W-1:0] seq_skip_sum;
 
   wire                   seq_smp_untaken = seq_smp_accept && seq_drx_hold_fe;
+  wire                   seq_skip_load = seq_smp_accept || seq_skip_s1;
+  wire                   seq_skip_clk;
 
-  always @(posedge clk or negedge rst_n) begin
+  snp_clk_gate u_gate_skip (
+      .clk    (clk),
+      .en     (seq_skip_load),
+      .test_en(1'b0),
+      .gclk   (seq_skip_clk)
+  );
+
+  always @(posedge seq_skip_clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_skip_s1    <= 1'b0;
       seq_skip_count <= {SEQ_SKIP_W{1'b0}};

@@ -26,6 +26,8 @@ module snp_seq_drx (
     input  wire        seq_units_idle,
     input  wire        seq_job_units_idle,
     input  wire        seq_core_idle,
+    input  wire        seq_time_settled,
+    input  wire        seq_config_open,
     output wire        seq_asleep,
     output wire        seq_drx_drain,
     output wire        seq_drx_hold_fe,
@@ -93,19 +95,54 @@ module snp_seq_drx (
     end
   endfunction
 
+  // Clock the head times only while the head, D or a lead can have changed:
+  // after a push, pop or soft reset (the settle count), around a boundary
+  // and after a register write. The sleep horizon follows the counter.
+  wire drx_head_load = csr_push_req || seq_queue_pop || seq_srst_busy ||
+      drx_settle != {SNP_DRX_SETTLE_W{1'b0}} || !seq_time_settled || seq_config_open;
+  wire drx_far_load = seq_smp_valid || seq_config_open;
+  wire drx_slept_load = seq_asleep && seq_smp_valid && seq_drx_slept != DRX_SLEPT_MAX;
+  wire drx_head_clk;
+  wire drx_far_clk;
+  wire drx_slept_clk;
+
+  snp_clk_gate u_gate_head (
+      .clk    (clk),
+      .en     (drx_head_load),
+      .test_en(1'b0),
+      .gclk   (drx_head_clk)
+  );
+
+  snp_clk_gate u_gate_far (
+      .clk    (clk),
+      .en     (drx_far_load),
+      .test_en(1'b0),
+      .gclk   (drx_far_clk)
+  );
+
+  snp_clk_gate u_gate_slept (
+      .clk    (clk),
+      .en     (drx_slept_load),
+      .test_en(1'b0),
+      .gclk   (drx_slept_clk)
+  );
+
   // Stage 1: head T + D - LEAD, the largest lead and the sleep horizon
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drx_head_ok_s1   <= 1'b0;
-      drx_head_time_s1 <= 65'd0;
-      drx_max_lead_s1  <= 16'd0;
-      drx_far_count_s1 <= 64'd0;
+      drx_head_ok_s1 <= 1'b0;
     end else begin
-      drx_head_ok_s1   <= seq_head_valid;
-      drx_head_time_s1 <= drx_head_sum;
-      drx_max_lead_s1  <= drx_max_front > drx_max_back ? drx_max_front : drx_max_back;
-      drx_far_count_s1 <= seq_count + {40'd0, cfg_drx_sleep_lead};
+      drx_head_ok_s1 <= seq_head_valid;
     end
+  end
+
+  always @(posedge drx_head_clk) begin
+    drx_head_time_s1 <= drx_head_sum;
+    drx_max_lead_s1  <= drx_max_front > drx_max_back ? drx_max_front : drx_max_back;
+  end
+
+  always @(posedge drx_far_clk) begin
+    drx_far_count_s1 <= seq_count + {40'd0, cfg_drx_sleep_lead};
   end
 
   // A head time below zero is already due
@@ -114,24 +151,21 @@ module snp_seq_drx (
   // Stage 2: wake times of the block and of each unit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drx_head_ok_s2   <= 1'b0;
-      drx_head_time_s2 <= 64'd0;
-      drx_wake_time_s2 <= 64'd0;
-      drx_open_fe_s2   <= 64'd0;
-      drx_open_fft_s2  <= 64'd0;
-      drx_open_pss_s2  <= 64'd0;
-      drx_open_trk_s2  <= 64'd0;
-      drx_far_s2       <= 1'b0;
+      drx_head_ok_s2 <= 1'b0;
+      drx_far_s2     <= 1'b0;
     end else begin
-      drx_head_ok_s2   <= drx_head_ok_s1;
-      drx_head_time_s2 <= drx_head_time_s1_clamped;
-      drx_wake_time_s2 <= drx_before(drx_head_time_s1_clamped, drx_max_lead_s1);
-      drx_open_fe_s2   <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_fe);
-      drx_open_fft_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_fft);
-      drx_open_pss_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_pss);
-      drx_open_trk_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_trk);
-      drx_far_s2       <= drx_head_time_s1_clamped > drx_far_count_s1;
+      drx_head_ok_s2 <= drx_head_ok_s1;
+      drx_far_s2     <= drx_head_time_s1_clamped > drx_far_count_s1;
     end
+  end
+
+  always @(posedge drx_head_clk) begin
+    drx_head_time_s2 <= drx_head_time_s1_clamped;
+    drx_wake_time_s2 <= drx_before(drx_head_time_s1_clamped, drx_max_lead_s1);
+    drx_open_fe_s2   <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_fe);
+    drx_open_fft_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_fft);
+    drx_open_pss_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_pss);
+    drx_open_trk_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_trk);
   end
 
   // Stage 3: compare with the counter
@@ -248,10 +282,10 @@ module snp_seq_drx (
   assign seq_drx_open_fft = drx_waking && drx_due_fft;
 
   // Count samples spent asleep
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge drx_slept_clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_drx_slept <= {SNP_DRX_SLEPT_W{1'b0}};
-    end else if (seq_asleep && seq_smp_valid && seq_drx_slept != DRX_SLEPT_MAX) begin
+    end else begin
       seq_drx_slept <= seq_drx_slept + 1'b1;
     end
   end

@@ -12,6 +12,7 @@ module snp_seq_time (
     input  wire [63:0] cfg_origin,
     input  wire [15:0] cfg_timing_d,
     input  wire [11:0] cfg_wake_lead,
+    input  wire        seq_time_open,
     output reg         seq_smp_valid,
     output reg  [47:0] seq_smp_data,
     output reg  [63:0] seq_smp_index,
@@ -85,31 +86,62 @@ module snp_seq_time (
     endcase
   end
 
-  // Capture accepted strobes and count them
+  // Strobe-clocked groups. The counter loads on an accepted strobe only. The
+  // boundary generator and symbol marks also run while the boundary settles,
+  // while the generator is not running and around register writes.
+  wire seq_count_load = seq_accept;
+  wire seq_time_load = seq_accept || !seq_run || seq_settle != 3'd0 || seq_time_open;
+  wire seq_count_clk;
+  wire seq_time_clk;
+
+  snp_clk_gate u_gate_count (
+      .clk    (clk),
+      .en     (seq_count_load),
+      .test_en(1'b0),
+      .gclk   (seq_count_clk)
+  );
+
+  snp_clk_gate u_gate_time (
+      .clk    (clk),
+      .en     (seq_time_load),
+      .test_en(1'b0),
+      .gclk   (seq_time_clk)
+  );
+
+  // Capture strobes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_strobe_age <= SEQ_GAP_FULL;
       seq_strobe_gap <= 1'b0;
       seq_smp_valid  <= 1'b0;
-      seq_smp_data   <= 48'd0;
-      seq_smp_index  <= 64'd0;
-      seq_count      <= 64'd0;
     end else begin
       seq_smp_valid  <= seq_accept;
       seq_strobe_gap <= trx_strobe && !seq_accept;
       if (seq_accept) begin
         seq_strobe_age <= 4'd1;
-        seq_smp_data   <= {trx_a1_q, trx_a1_i, trx_a0_q, trx_a0_i};
-        seq_smp_index  <= seq_count;
-        seq_count      <= seq_count_inc;
       end else if (seq_strobe_age != SEQ_GAP_FULL) begin
         seq_strobe_age <= seq_strobe_age + 4'd1;
       end
     end
   end
 
+  // Count accepted strobes
+  always @(posedge seq_count_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_smp_index <= 64'd0;
+      seq_count     <= 64'd0;
+    end else begin
+      seq_smp_index <= seq_count;
+      seq_count     <= seq_count_inc;
+    end
+  end
+
+  always @(posedge seq_count_clk) begin
+    seq_smp_data <= {trx_a1_q, trx_a1_i, trx_a0_q, trx_a0_i};
+  end
+
   // Place boundaries, catching up one slot per cycle after enable
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge seq_time_clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_time_state    <= SEQ_TIME_OFF;
       seq_nominal_next  <= 64'd0;
@@ -149,7 +181,7 @@ module snp_seq_time (
   end
 
   // Hold dispatch decisions off while the boundary and lead settle
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge seq_time_clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_settle <= SEQ_SETTLE_CYCLES;
     end else if (!seq_run || seq_boundary_hit) begin
@@ -164,16 +196,23 @@ module snp_seq_time (
   // Mark boundaries and symbol starts on the sample
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_in_slot       <= 1'b0;
-      seq_slot_pos      <= 13'd0;
-      seq_sym_cur       <= 4'd0;
       seq_smp_boundary  <= 1'b0;
       seq_smp_sym_start <= 1'b0;
-      seq_smp_sym       <= 4'd0;
-      seq_smp_sym_len   <= 10'd0;
     end else begin
       seq_smp_boundary  <= seq_boundary_hit;
       seq_smp_sym_start <= seq_boundary_hit || seq_sym_hit;
+    end
+  end
+
+  // Follow the symbols of the slot
+  always @(posedge seq_time_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_in_slot     <= 1'b0;
+      seq_slot_pos    <= 13'd0;
+      seq_sym_cur     <= 4'd0;
+      seq_smp_sym     <= 4'd0;
+      seq_smp_sym_len <= 10'd0;
+    end else begin
       if (!seq_run) begin
         seq_in_slot <= 1'b0;
       end else if (seq_boundary_hit) begin
