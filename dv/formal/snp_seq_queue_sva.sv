@@ -16,7 +16,7 @@ module snp_seq_queue_sva (
     input logic [  2:0] seq_queue_head,
     input logic [  2:0] seq_queue_tail,
     input logic         seq_enqueue,
-    input logic         seq_queue_gate_en,
+    input logic [  7:0] seq_queue_gate_en,
     input logic [191:0] seq_queue_entry  [0:7]
 );
 
@@ -90,7 +90,8 @@ module snp_seq_queue_sva (
 
 `ifdef FORMAL
   a_queue_gate_open :
-  assert property (@(posedge clk) !rst_n || !seq_enqueue || seq_queue_gate_en);
+  assert property (@(posedge clk) !rst_n ||
+      seq_queue_gate_en == (seq_enqueue ? 8'd1 << seq_queue_tail : 8'd0));
 
   a_queue_answer :
   assert property (@(posedge clk) !rst_n || seq_push_ack == push_q);
@@ -130,8 +131,9 @@ module snp_seq_queue_sva (
       seq_head_desc == seq_queue_entry[seq_queue_head]);
 `else
   a_queue_gate_open :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_enqueue |-> seq_queue_gate_en)
-  else $error("snp_seq_queue: entry gate closed on a push");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_queue_gate_en == (seq_enqueue ? 8'd1 << seq_queue_tail : 8'd0))
+  else $error("snp_seq_queue: entry gate other than the tail's on a push");
 
   a_queue_answer :
   assert property (@(posedge clk) disable iff (!rst_n) seq_push_ack == push_q)

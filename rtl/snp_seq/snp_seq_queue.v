@@ -39,7 +39,7 @@ module snp_seq_queue (
   localparam [5:0] SEQ_RB = SEQ_RB_WORD[5:0];
   localparam [3:0] SEQ_SLOTS_PER_FRAME = 4'd10;
 
-  reg [191:0] seq_queue_entry[0:SNP_QUEUE_DEPTH-1];
+  wire [191:0] seq_queue_entry[0:SNP_QUEUE_DEPTH-1];
   reg [2:0] seq_queue_head;
   reg [2:0] seq_queue_tail;
 
@@ -200,7 +200,6 @@ module snp_seq_queue (
       seq_push_order     <= 1'b0;
       seq_late_valid     <= 1'b0;
       seq_late_bank      <= 1'b0;
-      seq_late_desc      <= 192'd0;
     end else begin
       seq_push_ack <= csr_push_req;
       seq_push_status <= seq_outcome;
@@ -210,16 +209,29 @@ module snp_seq_queue (
       seq_late_valid <= csr_push_req && !seq_clear && seq_join && seq_outcome == SEQ_PUSH_QUEUED;
       if (csr_push_req && seq_join) begin
         seq_late_bank <= seq_join_bank;
-        seq_late_desc <= csr_push_desc;
       end
     end
+  end
+
+  // Keep the descriptor of a late join
+  wire seq_late_load = csr_push_req && seq_join;
+  wire seq_late_clk;
+
+  snp_clk_gate u_gate_late (
+      .clk    (clk),
+      .en     (seq_late_load),
+      .test_en(1'b0),
+      .gclk   (seq_late_clk)
+  );
+
+  always @(posedge seq_late_clk) begin
+    seq_late_desc <= csr_push_desc;
   end
 
   // Keep the order reference and the same-T group
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_last_valid       <= 1'b0;
-      seq_last_t           <= 64'd0;
       seq_group_types      <= 4'd0;
       seq_group_pdcch_syms <= 14'd0;
       seq_group_pdsch_syms <= 14'd0;
@@ -230,7 +242,6 @@ module snp_seq_queue (
       seq_group_pdsch_syms <= 14'd0;
     end else if (seq_enqueue) begin
       seq_last_valid <= 1'b1;
-      seq_last_t     <= seq_t;
       if (seq_same_t) begin
         seq_group_types      <= seq_group_types | seq_type_onehot;
         seq_group_pdcch_syms <= seq_group_pdcch_syms | (seq_is_pdcch ? seq_desc_syms_s1 : 14'd0);
@@ -241,6 +252,20 @@ module snp_seq_queue (
         seq_group_pdsch_syms <= seq_is_pdsch ? seq_desc_syms_s1 : 14'd0;
       end
     end
+  end
+
+  // Keep T of the last queued job, read only while seq_last_valid is set
+  wire seq_last_clk;
+
+  snp_clk_gate u_gate_last (
+      .clk    (clk),
+      .en     (seq_enqueue),
+      .test_en(1'b0),
+      .gclk   (seq_last_clk)
+  );
+
+  always @(posedge seq_last_clk) begin
+    seq_last_t <= seq_t;
   end
 
   // Move the queue pointers
@@ -268,23 +293,32 @@ module snp_seq_queue (
     end
   end
 
-  // Clock the entries only on a push
-  wire seq_queue_gate_en = seq_enqueue;
-  wire seq_queue_gclk;
+  // Store the descriptor, each entry behind its own gate
+  wire [SNP_QUEUE_DEPTH-1:0] seq_queue_gate_en;
+  genvar entry;
+  generate
+    for (entry = 0; entry < SNP_QUEUE_DEPTH; entry = entry + 1) begin : g_entry
+      localparam [2:0] ENTRY = entry;
+      wire seq_entry_clk;
 
-  snp_clk_gate u_entry_gate (
-      .clk    (clk),
-      .en     (seq_queue_gate_en),
-      .test_en(1'b0),
-      .gclk   (seq_queue_gclk)
-  );
+      assign seq_queue_gate_en[entry] = seq_enqueue && seq_queue_tail == ENTRY;
 
-  // Store the descriptor
-  always @(posedge seq_queue_gclk) begin
-    if (seq_enqueue) begin
-      seq_queue_entry[seq_queue_tail] <= csr_push_desc;
+      snp_clk_gate u_gate_entry (
+          .clk    (clk),
+          .en     (seq_queue_gate_en[entry]),
+          .test_en(1'b0),
+          .gclk   (seq_entry_clk)
+      );
+
+      reg [191:0] seq_entry_q;
+
+      always @(posedge seq_entry_clk) begin
+        seq_entry_q <= csr_push_desc;
+      end
+
+      assign seq_queue_entry[entry] = seq_entry_q;
     end
-  end
+  endgenerate
 
   assign seq_head_valid = seq_queue_count != 4'd0;
 
@@ -293,15 +327,18 @@ module snp_seq_queue (
   // that the same cycle leaves empty goes straight to the head.
   wire [2:0] seq_head_after = seq_queue_head + 3'd1;
   wire seq_head_bypass = seq_enqueue && seq_queue_count == {3'd0, seq_queue_pop};
+  wire seq_head_load = seq_head_bypass || seq_queue_pop;
+  wire seq_head_clk;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_head_desc <= 192'd0;
-    end else if (seq_head_bypass) begin
-      seq_head_desc <= csr_push_desc;
-    end else if (seq_queue_pop) begin
-      seq_head_desc <= seq_queue_entry[seq_head_after];
-    end
+  snp_clk_gate u_gate_head (
+      .clk    (clk),
+      .en     (seq_head_load),
+      .test_en(1'b0),
+      .gclk   (seq_head_clk)
+  );
+
+  always @(posedge seq_head_clk) begin
+    seq_head_desc <= seq_head_bypass ? csr_push_desc : seq_queue_entry[seq_head_after];
   end
 
 endmodule

@@ -105,9 +105,9 @@ module snp_seq_slot (
   reg [1:0] seq_slot_valid;
   reg [1:0] seq_slot_started;
   reg [1:0] seq_slot_adv_load;
-  reg [63:0] seq_slot_time[0:SNP_BANKS-1];
-  reg [15:0] seq_slot_base[0:SNP_BANKS-1];
-  reg [63:0] seq_slot_deadline[0:SNP_BANKS-1];
+  wire [63:0] seq_slot_time[0:SNP_BANKS-1];
+  wire [15:0] seq_slot_base[0:SNP_BANKS-1];
+  wire [63:0] seq_slot_deadline[0:SNP_BANKS-1];
   reg [13:0] seq_slot_syms[0:SNP_BANKS-1];
   reg [13:0] seq_slot_issued[0:SNP_BANKS-1];
   reg [13:0] seq_slot_cap[0:SNP_BANKS-1];
@@ -262,33 +262,56 @@ module snp_seq_slot (
       !seq_done_busy;
 
   // Record slots rejected for no bank
+  wire seq_no_bank_load = seq_no_bank_reject && !seq_joins && !seq_bank_free;
+  wire seq_no_bank_clk;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_no_bank_valid <= 1'b0;
-      seq_no_bank_t     <= 64'd0;
     end else if (seq_srst) begin
       seq_no_bank_valid <= 1'b0;
-    end else if (seq_no_bank_reject && !seq_joins && !seq_bank_free) begin
+    end else if (seq_no_bank_load) begin
       seq_no_bank_valid <= 1'b1;
-      seq_no_bank_t     <= seq_head_t;
     end
   end
 
+  snp_clk_gate u_gate_no_bank (
+      .clk    (clk),
+      .en     (seq_no_bank_load),
+      .test_en(1'b0),
+      .gclk   (seq_no_bank_clk)
+  );
+
+  always @(posedge seq_no_bank_clk) begin
+    seq_no_bank_t <= seq_head_t;
+  end
+
   // Hold a late PDSCH until a context is free
+  wire seq_late_clk;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_late_pending      <= 1'b0;
       seq_late_pending_bank <= 1'b0;
-      seq_late_pending_desc <= 192'd0;
     end else if (seq_srst) begin
       seq_late_pending <= 1'b0;
     end else if (seq_late_valid) begin
       seq_late_pending      <= 1'b1;
       seq_late_pending_bank <= seq_late_bank;
-      seq_late_pending_desc <= seq_late_desc;
     end else if (seq_late_go || seq_late_drop) begin
       seq_late_pending <= 1'b0;
     end
+  end
+
+  snp_clk_gate u_gate_late (
+      .clk    (clk),
+      .en     (seq_late_valid && !seq_srst),
+      .test_en(1'b0),
+      .gclk   (seq_late_clk)
+  );
+
+  always @(posedge seq_late_clk) begin
+    seq_late_pending_desc <= seq_late_desc;
   end
 
   // Drive the dispatch bus
@@ -298,7 +321,6 @@ module snp_seq_slot (
       seq_job_ctx       <= 3'd0;
       seq_job_bank      <= 1'b0;
       seq_job_late      <= 1'b0;
-      seq_job_desc      <= 192'd0;
       seq_bank_alloc    <= 1'b0;
       seq_bank_alloc_id <= 1'b0;
       seq_search_alloc1 <= 1'b0;
@@ -317,14 +339,27 @@ module snp_seq_slot (
         seq_job_ctx  <= seq_free_ctx;
         seq_job_bank <= seq_dispatch_bank;
         seq_job_late <= 1'b0;
-        seq_job_desc <= seq_head_desc;
       end else if (seq_late_go) begin
         seq_job_ctx  <= seq_free_ctx;
         seq_job_bank <= seq_late_pending_bank;
         seq_job_late <= 1'b1;
-        seq_job_desc <= seq_late_pending_desc;
       end
     end
+  end
+
+  // Load the dispatched descriptor
+  wire seq_job_load = seq_dispatch || seq_late_go;
+  wire seq_job_clk;
+
+  snp_clk_gate u_gate_job (
+      .clk    (clk),
+      .en     (seq_job_load),
+      .test_en(1'b0),
+      .gclk   (seq_job_clk)
+  );
+
+  always @(posedge seq_job_clk) begin
+    seq_job_desc <= seq_dispatch ? seq_head_desc : seq_late_pending_desc;
   end
 
   // Track job contexts
@@ -626,9 +661,6 @@ module snp_seq_slot (
           seq_slot_valid[bank]       <= 1'b0;
           seq_slot_started[bank]     <= 1'b0;
           seq_slot_adv_load[bank]    <= 1'b0;
-          seq_slot_time[bank]        <= 64'd0;
-          seq_slot_base[bank]        <= 16'd0;
-          seq_slot_deadline[bank]    <= 64'd0;
           seq_slot_syms[bank]        <= 14'd0;
           seq_slot_issued[bank]      <= 14'd0;
           seq_slot_cap[bank]         <= 14'd0;
@@ -650,10 +682,7 @@ module snp_seq_slot (
           seq_slot_outstanding[bank] <= 4'd0;
         end else begin
           if (seq_here_alloc) begin
-            seq_slot_valid[bank]    <= 1'b1;
-            seq_slot_time[bank]     <= seq_head_t;
-            seq_slot_base[bank]     <= seq_boundary_next[15:0];
-            seq_slot_deadline[bank] <= seq_boundary_next + {50'd0, cfg_deadline};
+            seq_slot_valid[bank] <= 1'b1;
           end
           if (seq_here_dispatch) begin
             seq_slot_syms[bank] <= seq_slot_syms[bank] | seq_head_syms | seq_head_capture;
@@ -690,6 +719,30 @@ module snp_seq_slot (
           seq_slot_outstanding[bank] <= seq_slot_outstanding[bank] + seq_req_up - seq_req_down;
         end
       end
+
+      // Load the slot context on its allocation
+      wire seq_context_clk;
+
+      snp_clk_gate u_gate_context (
+          .clk    (clk),
+          .en     (seq_here_alloc && !seq_srst),
+          .test_en(1'b0),
+          .gclk   (seq_context_clk)
+      );
+
+      reg [63:0] seq_time_q;
+      reg [15:0] seq_base_q;
+      reg [63:0] seq_deadline_q;
+
+      always @(posedge seq_context_clk) begin
+        seq_time_q     <= seq_head_t;
+        seq_base_q     <= seq_boundary_next[15:0];
+        seq_deadline_q <= seq_boundary_next + {50'd0, cfg_deadline};
+      end
+
+      assign seq_slot_time[bank]     = seq_time_q;
+      assign seq_slot_base[bank]     = seq_base_q;
+      assign seq_slot_deadline[bank] = seq_deadline_q;
     end
   endgenerate
 
