@@ -175,8 +175,18 @@ module snp_csr (
   wire csr_meas_drop;
   reg [15:0] csr_trk_error;
 
+  // Register the word address in the setup phase, because apb_paddr fans out
+  // to the whole read multiplexer. Every access has a setup cycle, and
+  // apb_psel opens csr_gclk in it.
+  reg [9:0] csr_word_addr;
+
+  always @(posedge csr_gclk) begin
+    if (apb_psel && !apb_penable) begin
+      csr_word_addr <= apb_paddr[11:2];
+    end
+  end
+
   // Address decode
-  wire [9:0] csr_word_addr = apb_paddr[11:2];
   wire csr_hit_ctrl = csr_word_addr == SNP_REG_CTRL[11:2];
   wire csr_hit_status = csr_word_addr == SNP_REG_STATUS[11:2];
   wire csr_hit_irq_status = csr_word_addr == SNP_REG_IRQ_STATUS[11:2];
@@ -300,19 +310,38 @@ module snp_csr (
     endcase
   end
 
-  always @(posedge clk or negedge rst_n) begin
+  wire csr_read_clk;
+
+  snp_clk_gate u_gate_read (
+      .clk    (clk),
+      .en     (csr_first),
+      .test_en(1'b0),
+      .gclk   (csr_read_clk)
+  );
+
+  always @(posedge csr_read_clk or negedge rst_n) begin
     if (!rst_n) begin
       apb_prdata <= 32'd0;
-    end else if (csr_first) begin
+    end else begin
       apb_prdata <= apb_pwrite ? 32'd0 : csr_read_data;
     end
   end
 
   // Snapshot the upper count on a COUNT_LO read
-  always @(posedge clk or negedge rst_n) begin
+  wire csr_count_hi_load = csr_read_first && csr_hit_count_lo;
+  wire csr_count_hi_clk;
+
+  snp_clk_gate u_gate_count_hi (
+      .clk    (clk),
+      .en     (csr_count_hi_load),
+      .test_en(1'b0),
+      .gclk   (csr_count_hi_clk)
+  );
+
+  always @(posedge csr_count_hi_clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_count_hi <= 32'd0;
-    end else if (csr_read_first && csr_hit_count_lo) begin
+    end else begin
       csr_count_hi <= seq_count[63:32];
     end
   end
@@ -348,7 +377,20 @@ module snp_csr (
   wire [9:0] csr_status_clear = csr_write && csr_hit_status ? apb_pwdata[9:0] : 10'd0;
   wire [3:0] csr_irq_clear = csr_write && csr_hit_irq_status ? apb_pwdata[3:0] : 4'd0;
 
-  always @(posedge clk or negedge rst_n) begin
+  // Clock the status bits only when one is set or cleared, or irq follows
+  wire csr_irq_next = (csr_irq_status & csr_irq_mask) != 4'd0;
+  wire csr_status_load = csr_status_set != 10'd0 || csr_irq_set != 4'd0 || csr_write ||
+      irq != csr_irq_next;
+  wire csr_status_clk;
+
+  snp_clk_gate u_gate_status (
+      .clk    (clk),
+      .en     (csr_status_load),
+      .test_en(1'b0),
+      .gclk   (csr_status_clk)
+  );
+
+  always @(posedge csr_status_clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_status     <= 10'd0;
       csr_irq_status <= 4'd0;
@@ -356,7 +398,7 @@ module snp_csr (
     end else begin
       csr_status     <= (csr_status & ~csr_status_clear) | csr_status_set;
       csr_irq_status <= (csr_irq_status & ~csr_irq_clear) | csr_irq_set;
-      irq            <= (csr_irq_status & csr_irq_mask) != 4'd0;
+      irq            <= csr_irq_next;
     end
   end
 
@@ -416,10 +458,19 @@ module snp_csr (
   end
 
   // Keep the timing error of the last tracking record
-  always @(posedge clk or negedge rst_n) begin
+  wire csr_trk_error_clk;
+
+  snp_clk_gate u_gate_trk_error (
+      .clk    (clk),
+      .en     (trk_rec_valid),
+      .test_en(1'b0),
+      .gclk   (csr_trk_error_clk)
+  );
+
+  always @(posedge csr_trk_error_clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_trk_error <= 16'd0;
-    end else if (trk_rec_valid) begin
+    end else begin
       csr_trk_error <= trk_rec_data[96+:16];
     end
   end
@@ -427,7 +478,6 @@ module snp_csr (
   snp_csr_meas u_meas (
       .clk             (clk),
       .rst_n           (rst_n),
-      .cfg_gating      (csr_gating),
       .sss_meas_valid  (sss_meas_valid),
       .sss_meas_data   (sss_meas_data),
       .trk_rec_valid   (trk_rec_valid),

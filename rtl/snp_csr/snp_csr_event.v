@@ -30,12 +30,23 @@ module snp_csr_event (
   assign csr_event_push = seq_event_valid && csr_event_room;
   assign csr_event_drop = seq_event_valid && !csr_event_room;
 
+  // Clock the FIFO only on a record or a read
+  wire csr_event_load = seq_event_valid || csr_event_read;
+  wire csr_event_clk;
+
+  snp_clk_gate u_gate_fifo (
+      .clk    (clk),
+      .en     (csr_event_load),
+      .test_en(1'b0),
+      .gclk   (csr_event_clk)
+  );
+
   snp_fifo #(
       .WIDTH      (CSR_EVENT_W),
       .DEPTH      (SNP_EVENT_DEPTH + 1),
       .COUNT_WIDTH(4)
   ) u_fifo (
-      .clk      (clk),
+      .clk      (csr_event_clk),
       .rst_n    (rst_n),
       .clr      (1'b0),
       .push     (csr_event_push),

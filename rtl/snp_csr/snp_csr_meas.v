@@ -3,7 +3,6 @@
 module snp_csr_meas (
     input  wire         clk,
     input  wire         rst_n,
-    input  wire         cfg_gating,
     input  wire         sss_meas_valid,
     input  wire [127:0] sss_meas_data,
     input  wire         trk_rec_valid,
@@ -30,7 +29,7 @@ module snp_csr_meas (
   reg csr_meas_head_ok;
   reg csr_trk_held;
   reg [127:0] csr_trk_hold;
-  wire [127:0] csr_meas_rdata;
+  wire [SNP_MEAS_W-1:0] csr_meas_word[0:SNP_MEAS_DEPTH-1];
 
   // Pick the record to write, snp_sss first and a held tracking record next
   wire csr_meas_offer = sss_meas_valid || csr_trk_held || trk_rec_valid;
@@ -48,15 +47,26 @@ module snp_csr_meas (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_trk_held <= 1'b0;
-      csr_trk_hold <= 128'd0;
     end else begin
       if (csr_trk_wait) begin
         csr_trk_held <= 1'b1;
-        csr_trk_hold <= trk_rec_data;
       end else if (!sss_meas_valid) begin
         csr_trk_held <= 1'b0;
       end
     end
+  end
+
+  wire csr_hold_clk;
+
+  snp_clk_gate u_gate_hold (
+      .clk    (clk),
+      .en     (csr_trk_wait),
+      .test_en(1'b0),
+      .gclk   (csr_hold_clk)
+  );
+
+  always @(posedge csr_hold_clk) begin
+    csr_trk_hold <= trk_rec_data;
   end
 
   // Pointers and fill level
@@ -93,26 +103,31 @@ module snp_csr_meas (
     end
   end
 
-  // Sleep while empty with gating on
-  wire csr_meas_sleep = cfg_gating && csr_meas_fill == 6'd0 && !csr_meas_offer;
+  // Store each record behind the gate of its word
+  genvar word;
+  generate
+    for (word = 0; word < SNP_MEAS_DEPTH; word = word + 1) begin : g_word
+      localparam [ADDR_W-1:0] WORD = word;
+      wire                  csr_word_clk;
+      reg  [SNP_MEAS_W-1:0] csr_word_q;
 
-  snp_ram_2p #(
-      .DEPTH     (SNP_MEAS_DEPTH),
-      .WIDTH     (SNP_MEAS_W),
-      .ADDR_WIDTH(ADDR_W)
-  ) u_ram (
-      .clk    (clk),
-      .sleep  (csr_meas_sleep),
-      .wr_en  (csr_meas_write),
-      .wr_addr(csr_meas_wr_ptr),
-      .wr_mask({SNP_MEAS_W{1'b1}}),
-      .wr_data(csr_meas_wdata),
-      .rd_en  (!csr_meas_sleep),
-      .rd_addr(csr_rd_ptr_next),
-      .rd_data(csr_meas_rdata)
-  );
+      snp_clk_gate u_gate_word (
+          .clk    (clk),
+          .en     (csr_meas_write && csr_meas_wr_ptr == WORD),
+          .test_en(1'b0),
+          .gclk   (csr_word_clk)
+      );
 
-  assign csr_meas_head  = csr_meas_head_ok ? csr_meas_rdata : 128'd0;
+      always @(posedge csr_word_clk) begin
+        csr_word_q <= csr_meas_wdata;
+      end
+
+      assign csr_meas_word[word] = csr_word_q;
+    end
+  endgenerate
+
+  // A record shows from the cycle after its write, as csr_meas_head_ok says
+  assign csr_meas_head  = csr_meas_head_ok ? csr_meas_word[csr_meas_rd_ptr] : 128'd0;
   assign csr_meas_count = csr_meas_fill;
 
 endmodule

@@ -24,21 +24,43 @@ module snp_csr_shadow #(
   wire [31:0] csr_merged = ((csr_pending & ~csr_byte_mask) | (csr_write_data & csr_byte_mask)) &
       FIELD_MASK;
 
-  // A write in a commit cycle lands in the pending copy only, so the commit
-  // takes the value from before the write.
-  always @(posedge clk or negedge rst_n) begin
+  // Load the pending copy on a write, the active copy on a direct write or a commit
+  wire csr_pending_load = csr_write;
+  wire csr_active_load = csr_write && csr_direct || csr_commit;
+  wire csr_pending_clk;
+  wire csr_active_clk;
+
+  snp_clk_gate u_gate_pending (
+      .clk    (clk),
+      .en     (csr_pending_load),
+      .test_en(1'b0),
+      .gclk   (csr_pending_clk)
+  );
+
+  snp_clk_gate u_gate_active (
+      .clk    (clk),
+      .en     (csr_active_load),
+      .test_en(1'b0),
+      .gclk   (csr_active_clk)
+  );
+
+  always @(posedge csr_pending_clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_pending <= RESET_VALUE;
-      csr_active  <= RESET_VALUE;
     end else begin
-      if (csr_write) begin
-        csr_pending <= csr_merged;
-      end
-      if (csr_write && csr_direct) begin
-        csr_active <= csr_merged;
-      end else if (csr_commit) begin
-        csr_active <= csr_pending;
-      end
+      csr_pending <= csr_merged;
+    end
+  end
+
+  // A write in a commit cycle lands in the pending copy only, so the commit
+  // takes the value from before the write.
+  always @(posedge csr_active_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_active <= RESET_VALUE;
+    end else if (csr_write && csr_direct) begin
+      csr_active <= csr_merged;
+    end else begin
+      csr_active <= csr_pending;
     end
   end
 
