@@ -108,6 +108,12 @@ localparam SNP_DOPPLER_INTERPOLATE = 1'b1;
 // Descriptor: six 32-bit words
 localparam integer SNP_DESC_WORDS = 6;
 localparam integer SNP_DESC_W = 192;
+localparam integer SNP_DESC_WORD_W = 32;
+localparam integer SNP_DESC_T_LSB = 32;
+localparam integer SNP_DESC_T_W = 64;
+localparam integer SNP_DESC_D3_LSB = 96;
+localparam integer SNP_DESC_D4_LSB = 128;
+localparam integer SNP_DESC_D5_LSB = 160;
 
 // Descriptor word 0
 localparam integer SNP_D0_TYPE_LSB = 0;

@@ -4,7 +4,7 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq.v" -match "*fft_done_sym*"
 
 // The request FIFO is sized so that it cannot fill, so its count is not needed
-lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq_slot.v" -match "*seq_req_count*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq_request.v" -match "*seq_req_count*"
 
 // The SSB shift is the rounded CFO difference in whole subcarriers, bits 16:12
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq_search.v" -match "*'seq_cfo_left'*"

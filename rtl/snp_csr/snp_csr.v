@@ -235,16 +235,16 @@ module snp_csr (
     csr_mapped    = 1'b1;
     csr_read_data = 32'd0;
     case (csr_word_addr)
-      SNP_REG_ID[11:2]:            csr_read_data = SNP_ID_VALUE;
-      SNP_REG_VERSION[11:2]:       csr_read_data = SNP_VERSION_VALUE;
+      SNP_REG_ID[11:2]: csr_read_data = SNP_ID_VALUE;
+      SNP_REG_VERSION[11:2]: csr_read_data = SNP_VERSION_VALUE;
       SNP_REG_CTRL[11:2]: begin
         csr_read_data[SNP_CTRL_ENABLE_BIT]     = csr_enable_q;
         csr_read_data[SNP_CTRL_SOFT_RESET_BIT] = csr_srst_busy;
         csr_read_data[SNP_CTRL_BUSY_BIT]       = seq_busy || eq_closing;
       end
-      SNP_REG_STATUS[11:2]:        csr_read_data[SNP_STATUS_W-1:0] = csr_status;
-      SNP_REG_IRQ_STATUS[11:2]:    csr_read_data[SNP_IRQ_W-1:0] = csr_irq_status;
-      SNP_REG_IRQ_MASK[11:2]:      csr_read_data[SNP_IRQ_W-1:0] = csr_irq_mask;
+      SNP_REG_STATUS[11:2]: csr_read_data[SNP_STATUS_W-1:0] = csr_status;
+      SNP_REG_IRQ_STATUS[11:2]: csr_read_data[SNP_IRQ_W-1:0] = csr_irq_status;
+      SNP_REG_IRQ_MASK[11:2]: csr_read_data[SNP_IRQ_W-1:0] = csr_irq_mask;
       SNP_REG_QUEUE_STATUS[11:2]: begin
         csr_read_data[SNP_QS_COUNT_LSB+:4] = seq_queue_count;
         csr_read_data[SNP_QS_FULL_BIT]     = seq_queue_count == CSR_QUEUE_FULL;
@@ -257,56 +257,56 @@ module snp_csr (
         csr_read_data[SNP_EV_CODE_LSB+:SNP_EV_CODE_W] = csr_event_empty ? 4'd0 : csr_event_word[7:4];
         csr_read_data[SNP_EV_TAG_LSB+:SNP_D0_TAG_W] = csr_event_empty ? 4'd0 : csr_event_word[3:0];
       end
-      SNP_REG_DESC0[11:2]:         csr_read_data = csr_push_desc[0+:32];
-      SNP_REG_DESC1[11:2]:         csr_read_data = csr_push_desc[32+:32];
-      SNP_REG_DESC2[11:2]:         csr_read_data = csr_push_desc[64+:32];
-      SNP_REG_DESC3[11:2]:         csr_read_data = csr_push_desc[96+:32];
-      SNP_REG_DESC4[11:2]:         csr_read_data = csr_push_desc[128+:32];
-      SNP_REG_DESC5[11:2]:         csr_read_data = csr_push_desc[160+:32];
-      SNP_REG_PUSH[11:2]:          csr_read_data = 32'd0;
-      SNP_REG_COUNT_LO[11:2]:      csr_read_data = seq_count[31:0];
-      SNP_REG_COUNT_HI[11:2]:      csr_read_data = csr_count_hi;
-      SNP_REG_ORIGIN_LO[11:2]:     csr_read_data = csr_origin_lo;
-      SNP_REG_ORIGIN_HI[11:2]:     csr_read_data = csr_origin_hi;
-      SNP_REG_TIMING[11:2]:        csr_read_data = csr_timing_pending;
-      SNP_REG_WINDOW[11:2]:        csr_read_data = csr_window_pending;
-      SNP_REG_NCO_INC[11:2]:       csr_read_data = csr_nco_pending;
-      SNP_REG_CARRIER_INC[11:2]:   csr_read_data = csr_carrier_inc;
-      SNP_REG_CELL[11:2]:          csr_read_data = csr_cell_pending;
-      SNP_REG_FE_CFG[11:2]:        csr_read_data = csr_fe_pending;
-      SNP_REG_AGC_CFG[11:2]:       csr_read_data = csr_agc_pending;
-      SNP_REG_AGC_LIMITS[11:2]:    csr_read_data = csr_limits_pending;
+      SNP_REG_DESC0[11:2]: csr_read_data = csr_push_desc[0+:SNP_DESC_WORD_W];
+      SNP_REG_DESC1[11:2]: csr_read_data = csr_push_desc[SNP_DESC_WORD_W+:SNP_DESC_WORD_W];
+      SNP_REG_DESC2[11:2]: csr_read_data = csr_push_desc[2*SNP_DESC_WORD_W+:SNP_DESC_WORD_W];
+      SNP_REG_DESC3[11:2]: csr_read_data = csr_push_desc[SNP_DESC_D3_LSB+:SNP_DESC_WORD_W];
+      SNP_REG_DESC4[11:2]: csr_read_data = csr_push_desc[SNP_DESC_D4_LSB+:SNP_DESC_WORD_W];
+      SNP_REG_DESC5[11:2]: csr_read_data = csr_push_desc[SNP_DESC_D5_LSB+:SNP_DESC_WORD_W];
+      SNP_REG_PUSH[11:2]: csr_read_data = 32'd0;
+      SNP_REG_COUNT_LO[11:2]: csr_read_data = seq_count[31:0];
+      SNP_REG_COUNT_HI[11:2]: csr_read_data = csr_count_hi;
+      SNP_REG_ORIGIN_LO[11:2]: csr_read_data = csr_origin_lo;
+      SNP_REG_ORIGIN_HI[11:2]: csr_read_data = csr_origin_hi;
+      SNP_REG_TIMING[11:2]: csr_read_data = csr_timing_pending;
+      SNP_REG_WINDOW[11:2]: csr_read_data = csr_window_pending;
+      SNP_REG_NCO_INC[11:2]: csr_read_data = csr_nco_pending;
+      SNP_REG_CARRIER_INC[11:2]: csr_read_data = csr_carrier_inc;
+      SNP_REG_CELL[11:2]: csr_read_data = csr_cell_pending;
+      SNP_REG_FE_CFG[11:2]: csr_read_data = csr_fe_pending;
+      SNP_REG_AGC_CFG[11:2]: csr_read_data = csr_agc_pending;
+      SNP_REG_AGC_LIMITS[11:2]: csr_read_data = csr_limits_pending;
       SNP_REG_AGC_STATUS[11:2]: begin
         csr_read_data[SNP_AGC_GAIN_LSB+:SNP_GAIN_W]       = fe_gain;
         csr_read_data[SNP_AGC_LEVEL_LSB+:SNP_AGC_LEVEL_W] = fe_agc_level;
       end
-      SNP_REG_WAKE_LEAD[11:2]:     csr_read_data = csr_wake_lead;
-      SNP_REG_DEADLINE[11:2]:      csr_read_data = csr_deadline;
-      SNP_REG_CHEST_CFG[11:2]:     csr_read_data = csr_chest_pending;
-      SNP_REG_EQ_CFG[11:2]:        csr_read_data = csr_eq_pending;
-      SNP_REG_GATE_CFG[11:2]:      csr_read_data[SNP_GATE_ENABLE_BIT] = csr_gating;
-      SNP_REG_SEARCH_CFG[11:2]:    csr_read_data = csr_search_cfg;
+      SNP_REG_WAKE_LEAD[11:2]: csr_read_data = csr_wake_lead;
+      SNP_REG_DEADLINE[11:2]: csr_read_data = csr_deadline;
+      SNP_REG_CHEST_CFG[11:2]: csr_read_data = csr_chest_pending;
+      SNP_REG_EQ_CFG[11:2]: csr_read_data = csr_eq_pending;
+      SNP_REG_GATE_CFG[11:2]: csr_read_data[SNP_GATE_ENABLE_BIT] = csr_gating;
+      SNP_REG_SEARCH_CFG[11:2]: csr_read_data = csr_search_cfg;
       SNP_REG_SEARCH_PERIOD[11:2]: csr_read_data = csr_search_period;
       SNP_REG_SEARCH_STATUS[11:2]: csr_read_data[13:0] = seq_search_status;
-      SNP_REG_TRK_CFG[11:2]:       csr_read_data = csr_trk_cfg;
-      SNP_REG_TRK_FREQ[11:2]:      csr_read_data = seq_trk_freq;
-      SNP_REG_TRK_SCO[11:2]:       csr_read_data = seq_trk_sco;
-      SNP_REG_TRK_TIMING[11:2]:    csr_read_data = {csr_trk_error, seq_trk_g};
+      SNP_REG_TRK_CFG[11:2]: csr_read_data = csr_trk_cfg;
+      SNP_REG_TRK_FREQ[11:2]: csr_read_data = seq_trk_freq;
+      SNP_REG_TRK_SCO[11:2]: csr_read_data = seq_trk_sco;
+      SNP_REG_TRK_TIMING[11:2]: csr_read_data = {csr_trk_error, seq_trk_g};
       SNP_REG_MEAS_STATUS[11:2]: begin
         csr_read_data[SNP_MS_COUNT_LSB+:SNP_MS_COUNT_W]     = csr_meas_count;
         csr_read_data[SNP_MS_DROPPED_LSB+:SNP_MS_DROPPED_W] = csr_meas_dropped;
       end
-      SNP_REG_MEAS0[11:2]:         csr_read_data = csr_meas_head[31:0];
-      SNP_REG_MEAS1[11:2]:         csr_read_data = csr_meas_head[63:32];
-      SNP_REG_MEAS2[11:2]:         csr_read_data = csr_meas_head[95:64];
-      SNP_REG_MEAS3[11:2]:         csr_read_data = csr_meas_head[127:96];
-      SNP_REG_DRX_CFG[11:2]:       csr_read_data[SNP_DRX_ENABLE_BIT] = csr_drx_enable;
-      SNP_REG_DRX_SLEEP[11:2]:     csr_read_data = csr_drx_sleep;
-      SNP_REG_DRX_LEAD0[11:2]:     csr_read_data = csr_drx_lead0;
-      SNP_REG_DRX_LEAD1[11:2]:     csr_read_data = csr_drx_lead1;
-      SNP_REG_DRX_STATUS[11:2]:    csr_read_data[SNP_DRX_ASLEEP_BIT] = seq_asleep;
-      SNP_REG_DRX_SLEPT[11:2]:     csr_read_data = seq_drx_slept;
-      default:                     csr_mapped = 1'b0;
+      SNP_REG_MEAS0[11:2]: csr_read_data = csr_meas_head[31:0];
+      SNP_REG_MEAS1[11:2]: csr_read_data = csr_meas_head[63:32];
+      SNP_REG_MEAS2[11:2]: csr_read_data = csr_meas_head[95:64];
+      SNP_REG_MEAS3[11:2]: csr_read_data = csr_meas_head[127:96];
+      SNP_REG_DRX_CFG[11:2]: csr_read_data[SNP_DRX_ENABLE_BIT] = csr_drx_enable;
+      SNP_REG_DRX_SLEEP[11:2]: csr_read_data = csr_drx_sleep;
+      SNP_REG_DRX_LEAD0[11:2]: csr_read_data = csr_drx_lead0;
+      SNP_REG_DRX_LEAD1[11:2]: csr_read_data = csr_drx_lead1;
+      SNP_REG_DRX_STATUS[11:2]: csr_read_data[SNP_DRX_ASLEEP_BIT] = seq_asleep;
+      SNP_REG_DRX_SLEPT[11:2]: csr_read_data = seq_drx_slept;
+      default: csr_mapped = 1'b0;
     endcase
   end
 

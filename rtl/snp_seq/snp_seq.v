@@ -189,85 +189,56 @@ module snp_seq (
   `include "snp_defs.vh"
   `include "snp_regs.vh"
 
-  localparam [2:0] SEQ_SRST_IDLE = 3'd0;
-  localparam [2:0] SEQ_SRST_OPEN = 3'd1;
-  localparam [2:0] SEQ_SRST_FIRST = 3'd2;
-  localparam [2:0] SEQ_SRST_SECOND = 3'd3;
-  localparam [2:0] SEQ_SRST_CLOSE = 3'd4;
 
-  reg  [  2:0] seq_srst_state;
-  reg          seq_buf_sleep_q;
+  reg                   seq_buf_sleep_q;
 
-  wire [ 63:0] seq_nominal_next;
-  wire [ 63:0] seq_boundary_next;
-  wire [ 63:0] seq_dispatch_time;
-  wire         seq_time_settled;
-  wire         seq_strobe_gap;
-  wire         seq_queue_pop;
-  wire         seq_head_valid;
-  wire [191:0] seq_head_desc;
-  wire         seq_late_valid;
-  wire         seq_late_bank;
-  wire [191:0] seq_late_desc;
-  wire [  1:0] seq_slot_open;
-  wire [127:0] seq_slot_t;
-  wire [ 27:0] seq_slot_capture;
-  wire [ 27:0] seq_slot_pdcch_syms;
-  wire [  1:0] seq_slot_pdsch;
-  wire         seq_push_full;
-  wire         seq_push_malformed;
-  wire         seq_push_order;
-  wire         seq_job_late_set;
-  wire         seq_job_no_bank_set;
-  wire         seq_jobs_active;
-  wire         seq_requests_pending;
-  reg          seq_overrun_set;
-  wire         seq_search_active;
-  wire         seq_search_sss_take;
-  wire         seq_search_release;
-  wire         seq_search_release_id;
-  wire         seq_search_done;
-  wire [  2:0] seq_search_ctx;
-  wire         seq_search_go;
-  wire [  2:0] seq_search_go_ctx;
-  wire [ 63:0] seq_search_go_start;
-  wire         seq_req_room;
-  wire         seq_slot_starting;
-  wire         seq_slot_starting_pdsch;
-  wire         seq_meas_missing;
-  wire         seq_search_req_push;
-  wire [ 15:0] seq_search_req_start;
-  wire         seq_search_req_bank;
-  wire [  3:0] seq_search_req_sym;
-  wire [  4:0] seq_search_req_gain;
-  wire [  3:0] seq_search_req_shift0;
-  wire [  3:0] seq_search_req_shift1;
-  wire [  5:0] seq_search_req_adv;
+  wire [          63:0] seq_nominal_next;
+  wire [          63:0] seq_boundary_next;
+  wire [          63:0] seq_dispatch_time;
+  wire                  seq_time_settled;
+  wire                  seq_strobe_gap;
+  wire                  seq_queue_pop;
+  wire                  seq_head_valid;
+  wire [SNP_DESC_W-1:0] seq_head_desc;
+  wire                  seq_late_valid;
+  wire                  seq_late_bank;
+  wire [SNP_DESC_W-1:0] seq_late_desc;
+  wire [           1:0] seq_slot_open;
+  wire [         127:0] seq_slot_t;
+  wire [          27:0] seq_slot_capture;
+  wire [          27:0] seq_slot_pdcch_syms;
+  wire [           1:0] seq_slot_pdsch;
+  wire                  seq_push_full;
+  wire                  seq_push_malformed;
+  wire                  seq_push_order;
+  wire                  seq_job_late_set;
+  wire                  seq_job_no_bank_set;
+  wire                  seq_jobs_active;
+  wire                  seq_requests_pending;
+  reg                   seq_overrun_set;
+  wire                  seq_search_active;
+  wire                  seq_search_sss_take;
+  wire                  seq_search_release;
+  wire                  seq_search_release_id;
+  wire                  seq_search_done;
+  wire [           2:0] seq_search_ctx;
+  wire                  seq_search_go;
+  wire [           2:0] seq_search_go_ctx;
+  wire [          63:0] seq_search_go_start;
+  wire                  seq_req_room;
+  wire                  seq_slot_starting;
+  wire                  seq_slot_starting_pdsch;
+  wire                  seq_meas_missing;
+  wire                  seq_search_req_push;
+  wire [          15:0] seq_search_req_start;
+  wire                  seq_search_req_bank;
+  wire [           3:0] seq_search_req_sym;
+  wire [           4:0] seq_search_req_gain;
+  wire [           3:0] seq_search_req_shift0;
+  wire [           3:0] seq_search_req_shift1;
+  wire [           5:0] seq_search_req_adv;
 
-  // Soft reset sequence with the gates held open around it
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_srst_state <= SEQ_SRST_IDLE;
-    end else begin
-      case (seq_srst_state)
-        SEQ_SRST_IDLE: begin
-          if (csr_srst_req) begin
-            seq_srst_state <= SEQ_SRST_OPEN;
-          end
-        end
-        SEQ_SRST_OPEN: seq_srst_state <= SEQ_SRST_FIRST;
-        SEQ_SRST_FIRST: seq_srst_state <= SEQ_SRST_SECOND;
-        SEQ_SRST_SECOND: seq_srst_state <= SEQ_SRST_CLOSE;
-        default: seq_srst_state <= SEQ_SRST_IDLE;
-      endcase
-    end
-  end
-
-  wire seq_srst_first = seq_srst_state == SEQ_SRST_FIRST;
-
-  // The soft reset reaches every unit, so each unit and each part of snp_seq
-  // gets its own flop, set for the FIRST and SECOND states. The keep
-  // attribute stops synthesis from merging the copies back into one.
+  // Soft reset sequence and one registered copy per unit
   localparam integer SEQ_SRST_COPIES = 13;
   localparam integer SEQ_COPY_CSR = 0;
   localparam integer SEQ_COPY_FE = 1;
@@ -283,16 +254,20 @@ module snp_seq (
   localparam integer SEQ_COPY_SLOT = 11;
   localparam integer SEQ_COPY_SEARCH = 12;
 
-  wire seq_srst_next = seq_srst_state == SEQ_SRST_OPEN || seq_srst_state == SEQ_SRST_FIRST;
-  (* keep = 1 *) reg [SEQ_SRST_COPIES-1:0] seq_srst_copy;
+  wire [SEQ_SRST_COPIES-1:0] seq_srst_copy;
+  wire                       seq_srst_first;
+  wire                       seq_srst_busy;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_srst_copy <= {SEQ_SRST_COPIES{1'b0}};
-    end else begin
-      seq_srst_copy <= {SEQ_SRST_COPIES{seq_srst_next}};
-    end
-  end
+  snp_seq_srst #(
+      .COPIES(SEQ_SRST_COPIES)
+  ) u_srst (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .csr_srst_req  (csr_srst_req),
+      .seq_srst_copy (seq_srst_copy),
+      .seq_srst_first(seq_srst_first),
+      .seq_srst_busy (seq_srst_busy)
+  );
 
   assign seq_srst       = seq_srst_copy[SEQ_COPY_CSR];
   assign seq_srst_fe    = seq_srst_copy[SEQ_COPY_FE];
@@ -614,7 +589,6 @@ module snp_seq (
   assign seq_busy                                  = seq_queue_count != 4'd0 || seq_jobs_active;
 
   // DRX sleep and the per-unit wake leads
-  wire seq_srst_busy = seq_srst_state != SEQ_SRST_IDLE;
   wire seq_drx_hold_fe;
   wire seq_drx_hold_pss;
   wire seq_drx_hold_trk;
@@ -644,7 +618,7 @@ module snp_seq (
       .seq_slot_starting (seq_slot_starting),
       .trk_meas_valid    (trk_meas_valid),
       .seq_head_valid    (seq_head_valid),
-      .seq_head_t        (seq_head_desc[32+:64]),
+      .seq_head_t        (seq_head_desc[SNP_DESC_T_LSB+:SNP_DESC_T_W]),
       .seq_queue_pop     (seq_queue_pop),
       .csr_push_req      (csr_push_req),
       .seq_srst_busy     (seq_srst_busy),
@@ -659,56 +633,15 @@ module snp_seq (
       .seq_drx_hold_pss  (seq_drx_hold_pss),
       .seq_drx_hold_trk  (seq_drx_hold_trk),
       .seq_drx_open_fft  (seq_drx_open_fft),
-      .seq_drx_slept     (seq_drx_slept)
+      .seq_drx_slept     (seq_drx_slept),
+      .seq_nco_inc       (seq_nco_inc),
+      .seq_smp_skip      (seq_smp_skip),
+      .seq_smp_skip_phase(seq_smp_skip_phase)
   );
 
   // Pass a sample to snp_fe only while DRX does not hold it
   assign seq_smp_valid = seq_smp_accept && !seq_drx_hold_fe;
 
-  // Count the samples snp_fe does not take and sum their NCO increments, so
-  // that it can add them to its phase with the next sample it takes. The
-  // increment is taken in the cycle after the sample, as snp_fe does.
-  localparam integer SEQ_SKIP_W = 10;
-  localparam [SEQ_SKIP_W-1:0] SEQ_SKIP_MAX = {SEQ_SKIP_W{1'b1}};
-
-  reg                    seq_skip_s1;
-  reg  [ SEQ_SKIP_W-1:0] seq_skip_count;
-  reg  [SNP_PHASE_W-1:0] seq_skip_sum;
-
-  wire                   seq_smp_untaken = seq_smp_accept && seq_drx_hold_fe;
-  wire                   seq_skip_load = seq_smp_accept || seq_skip_s1;
-  wire                   seq_skip_clk;
-
-  snp_clk_gate u_gate_skip (
-      .clk    (clk),
-      .en     (seq_skip_load),
-      .test_en(1'b0),
-      .gclk   (seq_skip_clk)
-  );
-
-  always @(posedge seq_skip_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_skip_s1    <= 1'b0;
-      seq_skip_count <= {SEQ_SKIP_W{1'b0}};
-      seq_skip_sum   <= {SNP_PHASE_W{1'b0}};
-    end else begin
-      seq_skip_s1 <= seq_smp_untaken;
-      if (seq_smp_valid) begin
-        seq_skip_count <= {SEQ_SKIP_W{1'b0}};
-        seq_skip_sum   <= {SNP_PHASE_W{1'b0}};
-      end else begin
-        if (seq_smp_untaken && seq_skip_count != SEQ_SKIP_MAX) begin
-          seq_skip_count <= seq_skip_count + 1'b1;
-        end
-        if (seq_skip_s1) begin
-          seq_skip_sum <= seq_skip_sum + seq_nco_inc;
-        end
-      end
-    end
-  end
-
-  assign seq_smp_skip       = seq_skip_count;
-  assign seq_smp_skip_phase = seq_skip_sum;
 
   // Open every gate while gating is off or around the soft reset
   wire seq_open_all = !cfg_gating || seq_srst_busy;

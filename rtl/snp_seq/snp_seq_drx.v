@@ -34,7 +34,10 @@ module snp_seq_drx (
     output wire        seq_drx_hold_pss,
     output wire        seq_drx_hold_trk,
     output wire        seq_drx_open_fft,
-    output reg  [31:0] seq_drx_slept
+    output reg  [31:0] seq_drx_slept,
+    input  wire [31:0] seq_nco_inc,
+    output wire [ 9:0] seq_smp_skip,
+    output wire [31:0] seq_smp_skip_phase
 );
 
   `include "snp_defs.vh"
@@ -289,5 +292,51 @@ module snp_seq_drx (
       seq_drx_slept <= seq_drx_slept + 1'b1;
     end
   end
+
+  // Count the samples snp_fe does not take and sum their NCO increments, so
+  // that it can add them to its phase with the next sample it takes. The
+  // increment is taken in the cycle after the sample, as snp_fe does.
+  localparam integer SEQ_SKIP_W = 10;
+  localparam [SEQ_SKIP_W-1:0] SEQ_SKIP_MAX = {SEQ_SKIP_W{1'b1}};
+
+  reg                    seq_skip_s1;
+  reg  [ SEQ_SKIP_W-1:0] seq_skip_count;
+  reg  [SNP_PHASE_W-1:0] seq_skip_sum;
+
+  wire                   seq_smp_untaken = seq_smp_valid && seq_drx_hold_fe;
+  wire                   seq_smp_passed = seq_smp_valid && !seq_drx_hold_fe;
+  wire                   seq_skip_load = seq_smp_valid || seq_skip_s1;
+  wire                   seq_skip_clk;
+
+  snp_clk_gate u_gate_skip (
+      .clk    (clk),
+      .en     (seq_skip_load),
+      .test_en(1'b0),
+      .gclk   (seq_skip_clk)
+  );
+
+  always @(posedge seq_skip_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_skip_s1    <= 1'b0;
+      seq_skip_count <= {SEQ_SKIP_W{1'b0}};
+      seq_skip_sum   <= {SNP_PHASE_W{1'b0}};
+    end else begin
+      seq_skip_s1 <= seq_smp_untaken;
+      if (seq_smp_passed) begin
+        seq_skip_count <= {SEQ_SKIP_W{1'b0}};
+        seq_skip_sum   <= {SNP_PHASE_W{1'b0}};
+      end else begin
+        if (seq_smp_untaken && seq_skip_count != SEQ_SKIP_MAX) begin
+          seq_skip_count <= seq_skip_count + 1'b1;
+        end
+        if (seq_skip_s1) begin
+          seq_skip_sum <= seq_skip_sum + seq_nco_inc;
+        end
+      end
+    end
+  end
+
+  assign seq_smp_skip       = seq_skip_count;
+  assign seq_smp_skip_phase = seq_skip_sum;
 
 endmodule

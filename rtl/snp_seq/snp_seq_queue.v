@@ -39,7 +39,7 @@ module snp_seq_queue (
   localparam [5:0] SEQ_RB = SEQ_RB_WORD[5:0];
   localparam [3:0] SEQ_SLOTS_PER_FRAME = 4'd10;
 
-  wire [191:0] seq_queue_entry[0:SNP_QUEUE_DEPTH-1];
+  wire [SNP_DESC_W-1:0] seq_queue_entry[0:SNP_QUEUE_DEPTH-1];
   reg [2:0] seq_queue_head;
   reg [2:0] seq_queue_tail;
 
@@ -65,21 +65,21 @@ module snp_seq_queue (
   wire seq_layers = csr_push_desc[SNP_D0_LAYERS_BIT];
   wire [3:0] seq_start_sym = csr_push_desc[SNP_D0_START_SYM_LSB+:SNP_SYM_W];
   wire [3:0] seq_num_sym = csr_push_desc[SNP_D0_NUM_SYM_LSB+:SNP_SYM_W];
-  wire [63:0] seq_t = csr_push_desc[32+:64];
-  wire [3:0] seq_slot = csr_push_desc[96+SNP_D3_SLOT_LSB+:SNP_D3_SLOT_W];
-  wire [4:0] seq_rb_start = csr_push_desc[96+SNP_D3_RB_START_LSB+:SNP_RB_W];
-  wire [4:0] seq_rb_num = csr_push_desc[96+SNP_D3_RB_NUM_LSB+:SNP_RB_W];
-  wire seq_dmrs_type = csr_push_desc[96+SNP_D3_DMRS_TYPE_BIT];
-  wire seq_double = csr_push_desc[96+SNP_D3_DOUBLE_BIT];
-  wire [1:0] seq_cdm_nodata = csr_push_desc[96+SNP_D3_CDM_NODATA_LSB+:SNP_D3_CDM_NODATA_W];
-  wire [3:0] seq_port = csr_push_desc[96+SNP_D3_PORT_LSB+:SNP_D3_PORT_W];
-  wire [13:0] seq_dmrs_pos = csr_push_desc[128+SNP_D4_DMRS_POS_LSB+:SNP_SYMBOLS];
-  wire [13:0] seq_capture = csr_push_desc[160+SNP_D5_CAPTURE_LSB+:SNP_SYMBOLS];
+  wire [63:0] seq_t = csr_push_desc[SNP_DESC_T_LSB+:SNP_DESC_T_W];
+  wire [3:0] seq_slot = csr_push_desc[SNP_DESC_D3_LSB+SNP_D3_SLOT_LSB+:SNP_D3_SLOT_W];
+  wire [4:0] seq_rb_start = csr_push_desc[SNP_DESC_D3_LSB+SNP_D3_RB_START_LSB+:SNP_RB_W];
+  wire [4:0] seq_rb_num = csr_push_desc[SNP_DESC_D3_LSB+SNP_D3_RB_NUM_LSB+:SNP_RB_W];
+  wire seq_dmrs_type = csr_push_desc[SNP_DESC_D3_LSB+SNP_D3_DMRS_TYPE_BIT];
+  wire seq_double = csr_push_desc[SNP_DESC_D3_LSB+SNP_D3_DOUBLE_BIT];
+  wire [1:0] seq_cdm_nodata = csr_push_desc[SNP_DESC_D3_LSB+SNP_D3_CDM_NODATA_LSB+:SNP_D3_CDM_NODATA_W];
+  wire [3:0] seq_port = csr_push_desc[SNP_DESC_D3_LSB+SNP_D3_PORT_LSB+:SNP_D3_PORT_W];
+  wire [13:0] seq_dmrs_pos = csr_push_desc[SNP_DESC_D4_LSB+SNP_D4_DMRS_POS_LSB+:SNP_SYMBOLS];
+  wire [13:0] seq_capture = csr_push_desc[SNP_DESC_D5_LSB+SNP_D5_CAPTURE_LSB+:SNP_SYMBOLS];
   wire seq_is_pdcch = seq_type == SNP_JOB_PDCCH;
   wire seq_is_pdsch = seq_type == SNP_JOB_PDSCH;
   wire seq_is_ssb = seq_type == SNP_JOB_SSB;
   wire seq_is_search = seq_type == SNP_JOB_SEARCH;
-  wire [3:0] seq_k_ssb = csr_push_desc[160+SNP_D5_K_SSB_LSB+:SNP_D5_K_SSB_W];
+  wire [3:0] seq_k_ssb = csr_push_desc[SNP_DESC_D5_LSB+SNP_D5_K_SSB_LSB+:SNP_D5_K_SSB_W];
   wire [8:0] seq_ssb_first_sc = {4'd0, seq_rb_start} * 9'd12 + {5'd0, seq_k_ssb};
   wire [3:0] seq_type_onehot = 4'd1 << seq_type;
 
@@ -310,7 +310,7 @@ module snp_seq_queue (
           .gclk   (seq_entry_clk)
       );
 
-      reg [191:0] seq_entry_q;
+      reg [SNP_DESC_W-1:0] seq_entry_q;
 
       always @(posedge seq_entry_clk) begin
         seq_entry_q <= csr_push_desc;

@@ -94,12 +94,6 @@ module snp_seq_slot (
   `include "snp_defs.vh"
   `include "snp_regs.vh"
 
-  localparam integer SEQ_REQ_W = 16 + 1 + SNP_SYM_W + SNP_GAIN_W + 2 * SNP_SHIFT_W + SNP_ADV_W;
-  localparam integer SEQ_REQ_DEPTH = 4;
-  localparam [31:0] SEQ_CP_LONG_WORD = SNP_CP_LONG;
-  localparam [31:0] SEQ_CP_SHORT_WORD = SNP_CP_SHORT;
-  localparam [15:0] SEQ_CP_LONG = SEQ_CP_LONG_WORD[15:0];
-  localparam [15:0] SEQ_CP_SHORT = SEQ_CP_SHORT_WORD[15:0];
 
   // Slot state, one slot per bank
   reg [1:0] seq_slot_valid;
@@ -153,22 +147,17 @@ module snp_seq_slot (
   // Late PDSCH waiting for a context
   reg seq_late_pending;
   reg seq_late_pending_bank;
-  reg [191:0] seq_late_pending_desc;
+  reg [SNP_DESC_W-1:0] seq_late_pending_desc;
 
-  // Slot of the current symbols
-  reg seq_cur_valid;
-  reg seq_cur_bank;
-  reg seq_last_sym_valid;
-  reg seq_last_sym_bank;
 
   reg [2:0] seq_free_ctx;
   reg seq_ctx_available;
 
   // Head fields
-  wire [63:0] seq_head_t = seq_head_desc[32+:64];
+  wire [63:0] seq_head_t = seq_head_desc[SNP_DESC_T_LSB+:SNP_DESC_T_W];
   wire [1:0] seq_head_type = seq_head_desc[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W];
   wire [3:0] seq_head_tag = seq_head_desc[SNP_D0_TAG_LSB+:SNP_D0_TAG_W];
-  wire [13:0] seq_head_capture = seq_head_desc[160+SNP_D5_CAPTURE_LSB+:SNP_SYMBOLS];
+  wire [13:0] seq_head_capture = seq_head_desc[SNP_DESC_D5_LSB+SNP_D5_CAPTURE_LSB+:SNP_SYMBOLS];
   wire [3:0] seq_late_tag = seq_late_pending_desc[SNP_D0_TAG_LSB+:SNP_D0_TAG_W];
   reg [13:0] seq_head_syms;
   always @(*) begin : mark_head_syms
@@ -485,108 +474,60 @@ module snp_seq_slot (
     end
   end
 
-  // Requests waiting for the FFT
-  wire seq_req_full;
-  wire seq_req_empty;
-  wire [SEQ_REQ_W-1:0] seq_req_word;
-  wire [2:0] seq_req_count;
-  wire seq_record_bank = fe_sym_index == 4'd13 ? seq_last_sym_bank : seq_cur_bank;
-  wire seq_record_slot = fe_sym_index == 4'd13 ? seq_last_sym_valid : seq_cur_valid;
-  wire seq_record_hit = fe_sym_valid && seq_record_slot && !seq_srst &&
-      seq_slot_valid[seq_record_bank] && seq_slot_started[seq_record_bank] &&
-      seq_slot_syms[seq_record_bank][fe_sym_index] && !seq_slot_issued[seq_record_bank][fe_sym_index];
-  wire seq_req_push = seq_record_hit && !seq_req_full;
-  wire seq_req_pop = seq_fft_req_valid && fft_req_ready;
-  wire seq_fifo_push = seq_req_push || seq_search_req_push;
-  assign seq_req_room = !seq_req_full && !seq_req_push;
-  reg [15:0] seq_useful_start;
-  wire [5:0] seq_record_adv = seq_slot_window[seq_record_bank];
-  wire [15:0] seq_window_start = seq_slot_base[seq_record_bank] + seq_useful_start -
-      {10'd0, seq_record_adv};
+  // FFT requests from the symbol records and the search
+  wire        seq_req_push;
+  wire        seq_record_bank;
+  wire        seq_req_empty;
+  wire [27:0] seq_slot_syms_flat;
+  wire [27:0] seq_slot_issued_flat;
+  wire [31:0] seq_slot_base_flat;
 
-  // Start of the useful part of each symbol
-  always @(*) begin
-    case (fe_sym_index)
-      4'd0: seq_useful_start = {2'd0, SNP_SYM_OFFSET_0} + SEQ_CP_LONG;
-      4'd1: seq_useful_start = {2'd0, SNP_SYM_OFFSET_1} + SEQ_CP_SHORT;
-      4'd2: seq_useful_start = {2'd0, SNP_SYM_OFFSET_2} + SEQ_CP_SHORT;
-      4'd3: seq_useful_start = {2'd0, SNP_SYM_OFFSET_3} + SEQ_CP_SHORT;
-      4'd4: seq_useful_start = {2'd0, SNP_SYM_OFFSET_4} + SEQ_CP_SHORT;
-      4'd5: seq_useful_start = {2'd0, SNP_SYM_OFFSET_5} + SEQ_CP_SHORT;
-      4'd6: seq_useful_start = {2'd0, SNP_SYM_OFFSET_6} + SEQ_CP_SHORT;
-      4'd7: seq_useful_start = {2'd0, SNP_SYM_OFFSET_7} + SEQ_CP_LONG;
-      4'd8: seq_useful_start = {2'd0, SNP_SYM_OFFSET_8} + SEQ_CP_SHORT;
-      4'd9: seq_useful_start = {2'd0, SNP_SYM_OFFSET_9} + SEQ_CP_SHORT;
-      4'd10: seq_useful_start = {2'd0, SNP_SYM_OFFSET_10} + SEQ_CP_SHORT;
-      4'd11: seq_useful_start = {2'd0, SNP_SYM_OFFSET_11} + SEQ_CP_SHORT;
-      4'd12: seq_useful_start = {2'd0, SNP_SYM_OFFSET_12} + SEQ_CP_SHORT;
-      default: seq_useful_start = {2'd0, SNP_SYM_OFFSET_13} + SEQ_CP_SHORT;
-    endcase
-  end
+  assign seq_slot_syms_flat   = {seq_slot_syms[1], seq_slot_syms[0]};
+  assign seq_slot_issued_flat = {seq_slot_issued[1], seq_slot_issued[0]};
+  assign seq_slot_base_flat   = {seq_slot_base[1], seq_slot_base[0]};
 
-  snp_fifo #(
-      .WIDTH      (SEQ_REQ_W),
-      .DEPTH      (SEQ_REQ_DEPTH),
-      .COUNT_WIDTH(3)
-  ) u_req_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clr(seq_srst),
-      .push(seq_fifo_push),
-      .push_data(seq_req_push ? {
-        seq_window_start,
-        seq_record_bank,
-        fe_sym_index,
-        fe_sym_gain,
-        fe_sym_shift0,
-        fe_sym_shift1,
-        seq_record_adv
-      } : {
-        seq_search_req_start,
-        seq_search_req_bank,
-        seq_search_req_sym,
-        seq_search_req_gain,
-        seq_search_req_shift0,
-        seq_search_req_shift1,
-        seq_search_req_adv
-      }),
-      .full(seq_req_full),
-      .pop(seq_req_pop),
-      .pop_data(seq_req_word),
-      .empty(seq_req_empty),
-      .count(seq_req_count)
+  snp_seq_request u_request (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seq_srst             (seq_srst),
+      .seq_smp_boundary     (seq_smp_boundary),
+      .seq_smp_sym_start    (seq_smp_sym_start),
+      .seq_smp_sym          (seq_smp_sym),
+      .seq_slot_valid       (seq_slot_valid),
+      .seq_slot_started     (seq_slot_started),
+      .seq_slot_syms        (seq_slot_syms_flat),
+      .seq_slot_issued      (seq_slot_issued_flat),
+      .seq_slot_base        (seq_slot_base_flat),
+      .seq_slot_window      (seq_slot_adv),
+      .seq_bank_release     (seq_bank_release),
+      .seq_bank_release_id  (seq_bank_release_id),
+      .fe_sym_valid         (fe_sym_valid),
+      .fe_sym_index         (fe_sym_index),
+      .fe_sym_gain          (fe_sym_gain),
+      .fe_sym_shift0        (fe_sym_shift0),
+      .fe_sym_shift1        (fe_sym_shift1),
+      .seq_search_req_push  (seq_search_req_push),
+      .seq_search_req_start (seq_search_req_start),
+      .seq_search_req_bank  (seq_search_req_bank),
+      .seq_search_req_sym   (seq_search_req_sym),
+      .seq_search_req_gain  (seq_search_req_gain),
+      .seq_search_req_shift0(seq_search_req_shift0),
+      .seq_search_req_shift1(seq_search_req_shift1),
+      .seq_search_req_adv   (seq_search_req_adv),
+      .seq_req_push         (seq_req_push),
+      .seq_record_bank      (seq_record_bank),
+      .seq_req_room         (seq_req_room),
+      .seq_req_empty        (seq_req_empty),
+      .seq_fft_req_valid    (seq_fft_req_valid),
+      .fft_req_ready        (fft_req_ready),
+      .seq_fft_req_start    (seq_fft_req_start),
+      .seq_fft_req_bank     (seq_fft_req_bank),
+      .seq_fft_req_sym      (seq_fft_req_sym),
+      .seq_fft_req_gain     (seq_fft_req_gain),
+      .seq_fft_req_shift0   (seq_fft_req_shift0),
+      .seq_fft_req_shift1   (seq_fft_req_shift1),
+      .seq_fft_req_adv      (seq_fft_req_adv)
   );
-
-  assign seq_fft_req_valid = !seq_req_empty;
-  assign {seq_fft_req_start, seq_fft_req_bank, seq_fft_req_sym, seq_fft_req_gain,
-          seq_fft_req_shift0, seq_fft_req_shift1, seq_fft_req_adv} = seq_req_word;
-
-  // Follow which slot owns the symbols now being received
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_cur_valid      <= 1'b0;
-      seq_cur_bank       <= 1'b0;
-      seq_last_sym_valid <= 1'b0;
-      seq_last_sym_bank  <= 1'b0;
-    end else if (seq_srst) begin
-      seq_cur_valid      <= 1'b0;
-      seq_last_sym_valid <= 1'b0;
-    end else begin
-      if (seq_smp_boundary) begin
-        seq_cur_valid <= seq_slot_valid[0] && !seq_slot_started[0] ||
-            seq_slot_valid[1] && !seq_slot_started[1];
-        seq_cur_bank <= !(seq_slot_valid[0] && !seq_slot_started[0]);
-      end else if (seq_bank_release && seq_bank_release_id == seq_cur_bank) begin
-        seq_cur_valid <= 1'b0;
-      end
-      if (seq_smp_sym_start && seq_smp_sym == 4'd13) begin
-        seq_last_sym_valid <= seq_cur_valid;
-        seq_last_sym_bank  <= seq_cur_bank;
-      end else if (seq_bank_release && seq_bank_release_id == seq_last_sym_bank) begin
-        seq_last_sym_valid <= 1'b0;
-      end
-    end
-  end
 
   // Deadlines and the release condition of each slot
   wire [1:0] seq_deadline_past;
