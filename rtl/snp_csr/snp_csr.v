@@ -350,6 +350,7 @@ module snp_csr (
   snp_csr_event u_event (
       .clk            (clk),
       .rst_n          (rst_n),
+      .cfg_gating     (csr_gating),
       .seq_event_valid(seq_event_valid),
       .seq_event_code (seq_event_code),
       .seq_event_tag  (seq_event_tag),

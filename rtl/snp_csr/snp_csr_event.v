@@ -3,6 +3,7 @@
 module snp_csr_event (
     input  wire       clk,
     input  wire       rst_n,
+    input  wire       cfg_gating,
     input  wire       seq_event_valid,
     input  wire [3:0] seq_event_code,
     input  wire [3:0] seq_event_tag,
@@ -30,8 +31,9 @@ module snp_csr_event (
   assign csr_event_push = seq_event_valid && csr_event_room;
   assign csr_event_drop = seq_event_valid && !csr_event_room;
 
-  // Clock the FIFO only on a record or a read
-  wire csr_event_load = seq_event_valid || csr_event_read;
+  // Clock the FIFO on a record or a read, and in every cycle while gating is
+  // off, which includes the hardware reset
+  wire csr_event_load = seq_event_valid || csr_event_read || !cfg_gating;
   wire csr_event_clk;
 
   snp_clk_gate u_gate_fifo (

@@ -288,7 +288,7 @@ module snp_seq_drx (
   always @(posedge drx_slept_clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_drx_slept <= {SNP_DRX_SLEPT_W{1'b0}};
-    end else begin
+    end else if (drx_slept_load) begin
       seq_drx_slept <= seq_drx_slept + 1'b1;
     end
   end

@@ -225,7 +225,9 @@ module snp_seq_queue (
   );
 
   always @(posedge seq_late_clk) begin
-    seq_late_desc <= csr_push_desc;
+    if (seq_late_load) begin
+      seq_late_desc <= csr_push_desc;
+    end
   end
 
   // Keep the order reference and the same-T group
@@ -265,7 +267,9 @@ module snp_seq_queue (
   );
 
   always @(posedge seq_last_clk) begin
-    seq_last_t <= seq_t;
+    if (seq_enqueue) begin
+      seq_last_t <= seq_t;
+    end
   end
 
   // Move the queue pointers
@@ -293,7 +297,8 @@ module snp_seq_queue (
     end
   end
 
-  // Store the descriptor, each entry behind its own gate
+  // Store the descriptor, each entry behind its own gate. Every gated process
+  // keeps its load condition, because the proofs replace the gate with a wire.
   wire [SNP_QUEUE_DEPTH-1:0] seq_queue_gate_en;
   genvar entry;
   generate
@@ -313,7 +318,9 @@ module snp_seq_queue (
       reg [SNP_DESC_W-1:0] seq_entry_q;
 
       always @(posedge seq_entry_clk) begin
-        seq_entry_q <= csr_push_desc;
+        if (seq_queue_gate_en[entry]) begin
+          seq_entry_q <= csr_push_desc;
+        end
       end
 
       assign seq_queue_entry[entry] = seq_entry_q;
@@ -338,7 +345,11 @@ module snp_seq_queue (
   );
 
   always @(posedge seq_head_clk) begin
-    seq_head_desc <= seq_head_bypass ? csr_push_desc : seq_queue_entry[seq_head_after];
+    if (seq_head_bypass) begin
+      seq_head_desc <= csr_push_desc;
+    end else if (seq_queue_pop) begin
+      seq_head_desc <= seq_queue_entry[seq_head_after];
+    end
   end
 
 endmodule

@@ -272,7 +272,9 @@ module snp_seq_slot (
   );
 
   always @(posedge seq_no_bank_clk) begin
-    seq_no_bank_t <= seq_head_t;
+    if (seq_no_bank_load) begin
+      seq_no_bank_t <= seq_head_t;
+    end
   end
 
   // Hold a late PDSCH until a context is free
@@ -300,7 +302,9 @@ module snp_seq_slot (
   );
 
   always @(posedge seq_late_clk) begin
-    seq_late_pending_desc <= seq_late_desc;
+    if (seq_late_valid && !seq_srst) begin
+      seq_late_pending_desc <= seq_late_desc;
+    end
   end
 
   // Drive the dispatch bus
@@ -348,7 +352,11 @@ module snp_seq_slot (
   );
 
   always @(posedge seq_job_clk) begin
-    seq_job_desc <= seq_dispatch ? seq_head_desc : seq_late_pending_desc;
+    if (seq_dispatch) begin
+      seq_job_desc <= seq_head_desc;
+    end else if (seq_late_go) begin
+      seq_job_desc <= seq_late_pending_desc;
+    end
   end
 
   // Track job contexts
@@ -676,9 +684,11 @@ module snp_seq_slot (
       reg [63:0] seq_deadline_q;
 
       always @(posedge seq_context_clk) begin
-        seq_time_q     <= seq_head_t;
-        seq_base_q     <= seq_boundary_next[15:0];
-        seq_deadline_q <= seq_boundary_next + {50'd0, cfg_deadline};
+        if (seq_here_alloc && !seq_srst) begin
+          seq_time_q     <= seq_head_t;
+          seq_base_q     <= seq_boundary_next[15:0];
+          seq_deadline_q <= seq_boundary_next + {50'd0, cfg_deadline};
+        end
       end
 
       assign seq_slot_time[bank]     = seq_time_q;

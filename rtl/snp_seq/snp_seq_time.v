@@ -88,7 +88,9 @@ module snp_seq_time (
 
   // Strobe-clocked groups. The counter loads on an accepted strobe only. The
   // boundary generator and symbol marks also run while the boundary settles,
-  // while the generator is not running and around register writes.
+  // while the generator is not running and around register writes. Gated
+  // processes keep their load condition, because the proofs replace the gate
+  // with a wire.
   wire seq_count_load = seq_accept;
   wire seq_time_load = seq_accept || !seq_run || seq_settle != 3'd0 || seq_time_open;
   wire seq_count_clk;
@@ -130,14 +132,16 @@ module snp_seq_time (
     if (!rst_n) begin
       seq_smp_index <= 64'd0;
       seq_count     <= 64'd0;
-    end else begin
+    end else if (seq_count_load) begin
       seq_smp_index <= seq_count;
       seq_count     <= seq_count_inc;
     end
   end
 
   always @(posedge seq_count_clk) begin
-    seq_smp_data <= {trx_a1_q, trx_a1_i, trx_a0_q, trx_a0_i};
+    if (seq_count_load) begin
+      seq_smp_data <= {trx_a1_q, trx_a1_i, trx_a0_q, trx_a0_i};
+    end
   end
 
   // Place boundaries, catching up one slot per cycle after enable
