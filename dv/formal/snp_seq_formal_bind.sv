@@ -67,7 +67,8 @@ bind snp_seq snp_seq_gate_sva u_snp_seq_gate_sva (
     .seq_gate_core    (seq_gate_core),
     .seq_slots        (seq_slots),
     .seq_ctx_used     (seq_ctx_used),
-    .seq_ram_sleep    (seq_ram_sleep)
+    .seq_ram_sleep    (seq_ram_sleep),
+    .seq_track_load   (seq_track_load)
 );
 
 bind snp_seq snp_seq_job_sva u_snp_seq_job_sva (

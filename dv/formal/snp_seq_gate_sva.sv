@@ -67,7 +67,8 @@ module snp_seq_gate_sva (
     input logic seq_gate_core,
     input logic [1:0] seq_slots,
     input logic [2:0] seq_ctx_used,
-    input logic [6:0] seq_ram_sleep
+    input logic [6:0] seq_ram_sleep,
+    input logic seq_track_load
 );
 
   logic all_open;
@@ -187,6 +188,9 @@ module snp_seq_gate_sva (
 
   a_gate_ctx_ram_sleep :
   assert property (@(posedge clk) !rst_n || !ctx_sleep_any || ctx_sleep_allowed_q);
+
+  a_gate_commit_loops :
+  assert property (@(posedge clk) !rst_n || !seq_commit || seq_track_load && seq_gate_csr);
 `else
   a_gate_fe :
   assert property (@(posedge clk) disable iff (!rst_n) fe_work |-> seq_gate_fe)
@@ -271,6 +275,10 @@ module snp_seq_gate_sva (
   a_gate_ctx_ram_sleep :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_sleep_any |-> ctx_sleep_allowed_q)
   else $error("snp_seq: chest, eq or sss RAM asleep with a job context in use");
+
+  a_gate_commit_loops :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_commit |-> seq_track_load && seq_gate_csr)
+  else $error("snp_seq: loop or shadow registers gated in a boundary commit");
 `endif
 
 endmodule

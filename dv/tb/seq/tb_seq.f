@@ -19,4 +19,6 @@
 ../../formal/snp_seq_drx_formal_bind.sv
 ../../formal/snp_seq_search_gate_sva.sv
 ../../formal/snp_seq_search_gate_bind.sv
+../../formal/snp_seq_srst_sva.sv
+../../formal/snp_seq_srst_bind.sv
 tb_seq.sv

@@ -1,0 +1,30 @@
+// Soft reset delivery checker bind
+
+bind snp_seq snp_seq_srst_sva u_snp_seq_srst_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .csr_srst_req  (csr_srst_req),
+    .seq_srst_copy (seq_srst_copy),
+    .seq_srst      (seq_srst),
+    .seq_srst_fe   (seq_srst_fe),
+    .seq_srst_fft  (seq_srst_fft),
+    .seq_srst_grid (seq_srst_grid),
+    .seq_srst_rs   (seq_srst_rs),
+    .seq_srst_chest(seq_srst_chest),
+    .seq_srst_eq   (seq_srst_eq),
+    .seq_srst_pss  (seq_srst_pss),
+    .seq_srst_sss  (seq_srst_sss),
+    .seq_srst_trk  (seq_srst_trk),
+    .seq_gate_fe   (seq_gate_fe),
+    .seq_gate_fft  (seq_gate_fft),
+    .seq_gate_buf  (seq_gate_buf),
+    .seq_gate_grid (seq_gate_grid),
+    .seq_gate_rs   (seq_gate_rs),
+    .seq_gate_chest(seq_gate_chest),
+    .seq_gate_eq   (seq_gate_eq),
+    .seq_gate_csr  (seq_gate_csr),
+    .seq_gate_pss  (seq_gate_pss),
+    .seq_gate_sss  (seq_gate_sss),
+    .seq_gate_trk  (seq_gate_trk),
+    .seq_gate_core (seq_gate_core)
+);
