@@ -543,7 +543,7 @@ Frequency
 
 Sample clock
   The phase slope across DMRS subcarriers, followed from slot to slot,
-  gives the sample-clock offset. The drift accumulator in the always-clocked
+  gives the sample-clock offset. The drift accumulator in the strobe-clocked
   group adds the offset every sample and moves ``D`` by whole samples at
   slot boundaries, also during DRX sleep.
 
@@ -714,12 +714,14 @@ resume from it on the first sample it takes after the wake. The NCO phase
 advances for every accepted sample, taken or not, so the carrier stays
 continuous across the sleep (see `Front end across a sleep`_).
 
-During sleep only the strobe capture, the sample counter, the boundary
-generator, the drift accumulator, the wake comparator, the gate control and
-the APB front end are clocked, and every SRAM sleeps. Slot boundaries,
-shadow commits and loop updates continue, because they run in the
-always-clocked group. A sleeping SRAM keeps no contents. Because the block sleeps only with no job in flight, what is lost
-is never read again.
+During sleep only the strobe capture, the gate control and the APB front
+end run on the free clock. The sample counter, the boundary generator, the
+drift accumulator, the loop outputs and the wake comparator are clocked on
+the accepted strobes, and a boundary commit opens the gates of the loop
+outputs and the shadow registers in its cycle. Slot boundaries, shadow
+commits and loop updates therefore continue through a sleep, and every unit
+and every SRAM sleeps. A sleeping SRAM keeps no contents. Because the block
+sleeps only with no job in flight, what is lost is never read again.
 
 .. list-table:: Contents through DRX sleep
    :header-rows: 1

@@ -10,13 +10,14 @@ silent. Internal nets keep the names of the :doc:`microarch` page.
 snp_seq has two clocks. The strobe capture, the sample counter, the
 boundary generator, the loop outputs with the drift accumulator
 (snp_seq_track), the DRX wake timer (snp_seq_drx), the soft reset sequence
-and the gate control run on ``clk``. The queue, dispatch, the slot banks and
-the search sequencing (snp_seq_queue, snp_seq_slot and snp_seq_search) run
-on ``clk_core``, which the top gates with ``seq_gate_core``. snp_csr has two
-clocks as well: the APB front end, ``STATUS``, ``IRQ_STATUS``, ``irq``, the
-event and measurement FIFOs and the ``COUNT_HI`` snapshot run on ``clk``,
-and the configuration and staging registers run on the gated clock
-``csr_gclk``. Together these ``clk`` parts are the always-clocked group.
+and the gate control take ``clk``, and the strobe-clocked parts of them load
+through gates of their own (see `Register groups`_). The queue, dispatch,
+the slot banks and the search sequencing (snp_seq_queue, snp_seq_slot and
+snp_seq_search) run on ``clk_core``, which the top gates with
+``seq_gate_core``. snp_csr has two clocks as well. The APB front end,
+``STATUS``, ``IRQ_STATUS``, ``irq``, the event and measurement FIFOs and the
+``COUNT_HI`` snapshot take ``clk``, and the configuration and staging
+registers take the gated clock ``csr_gclk``.
 
 Timing reference
 ----------------
@@ -198,7 +199,16 @@ forever.
 snp_chest, whose names the :doc:`microarch` page leaves to snp_chest. The
 formal harness ``seq`` proves every gate rule of this table, and the soft
 reset and gating-off rules over all twelve gates (``dv/formal``,
-``python3 dv/formal/run_formal.py seq``).
+``python3 dv/formal/run_formal.py seq``). A unit is gated only with no item
+in flight and no request pending. Contents held in its RAMs, arrays and
+registers do not count, so the proofs take the unit's idle flag and its
+request inputs as the whole of its work.
+
+A boundary commit opens, in its cycle, the gates of everything that it
+loads, also during DRX sleep: ``seq_gate_csr`` for the shadow registers and
+the gate of snp_seq_track for the loop outputs (``a_gate_commit_loops``).
+A loop update due at a boundary in sleep therefore takes effect at that
+boundary.
 
 The core gate closes only with the queue empty and nothing in flight, or
 with the block asleep. A core with nothing in flight misses boundaries,
@@ -207,9 +217,9 @@ are cleared with the last bank release. After a wake the registered dispatch
 compares restart from the values of the last clocked cycle, which were
 "wait", because the head was then more than its lead away. The three-cycle
 tail lets the registered event, status and push answers of the last work
-reach the always-clocked group. ``csr_push_req`` is not a term of the
-enable, because it comes only inside an access and snp_csr raises it only
-once the enable is high, which would close a combinational loop.
+reach the status and event logic of snp_csr. ``csr_push_req`` is not a term
+of the enable, because it comes only inside an access and snp_csr raises it
+only once the enable is high, which would close a combinational loop.
 
 The wake lead is the dispatch time itself: a dispatch opens snp_chest and
 snp_eq, and the first FFT request opens snp_fft. ``seq_buf_sleep`` is high
@@ -298,55 +308,135 @@ one of these RAMs within hundreds of cycles of that, so no access meets a
 RAM in the cycle it wakes. The wrapper checkers (``a_no_access_asleep``,
 ``a_no_write_asleep`` and ``a_no_read_asleep``) fire on any access to a
 sleeping RAM. snp_pss keeps its sample FIFOs, tables and candidates in
-flops, so bit 4 has no load. The measurement FIFO is built in flops, keeps
-its records through DRX sleep and sleeps itself while empty, so it has no
-bit.
+flops, so bit 4 has no load. The measurement FIFO is built in flops with a
+gate per record and keeps its records through DRX sleep, so it has no bit.
 
-Gated register arrays
----------------------
+Register groups
+---------------
 
-The core gate closes only with nothing in flight, so during a slot the
-large register arrays of snp_seq would be clocked every cycle although they
-load only on a write strobe. Each of these arrays sits behind its own
-``snp_clk_gate``, opened by the array's write enable in the cycle of the
-write. The load conditions are kept inside the gated process as well, so
-the arrays change exactly as before, cycle for cycle, and the formal
-harnesses, which run on one clock, replace the gate with a wire
-(``dv/formal/snp_clk_gate_formal.sv``).
+Every register group of snp_seq and snp_csr that is wider than about 16 bits
+loads through its own ``snp_clk_gate``, opened only in the cycles in which
+the group can change. The formal harnesses run on one clock and replace the
+gate with a wire (``dv/formal/snp_clk_gate_formal.sv``), so every gated
+process of snp_seq also keeps its load condition, and its registers change
+exactly as they did on the free clock. snp_csr has no harness, and its
+gated registers load through the gate alone.
+
+The strobe-clocked group follows the samples. Its enables are decoded from
+the accepted strobe (``trx_strobe`` with the strobe age at 8), which is the
+cycle in which the counter has always counted, so the counter, the sample
+index and the boundaries keep their timing. Groups that settle after a
+boundary or after a register write stay open for those cycles as well. Note
+that the enable of the counter gate therefore starts at the ``trx_strobe``
+port, so the input delay of ``trx_strobe`` must leave the latch of the gate
+its setup time before the rising edge.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 22 30 20
+   :widths: 30 22 48
 
-   * - Array
+   * - Group
      - Module
      - Gate enable
-     - Bits
-   * - Queue entries (8 x 192)
+   * - Counter, sample index, sample data
+     - snp_seq_time
+     - Accepted strobe
+   * - Boundary generator, dispatch time, settle count, symbol position
+     - snp_seq_time
+     - Accepted strobe, generator not running, settle count not zero, an
+       access or the two cycles after it
+   * - Loop state, held measurement, ``seq_nco_inc``, ``seq_timing_d``
+     - snp_seq_track
+     - ``seq_smp_valid`` and the cycle after it, ``trk_meas_valid``,
+       ``csr_trk_clear``, ``CTRL.ENABLE`` clear
+   * - Head times and unit open times
+     - snp_seq_drx
+     - A push, pop or soft reset and the five settle cycles after it, the
+       boundary settle window, an access or the two cycles after it
+   * - Sleep horizon (counter plus ``DRX_SLEEP.LEAD``)
+     - snp_seq_drx
+     - ``seq_smp_valid``, an access or the two cycles after it
+   * - ``DRX_SLEPT``
+     - snp_seq_drx
+     - A sample counted asleep
+   * - Skipped samples and their NCO sum
+     - snp_seq_drx
+     - ``seq_smp_valid`` and the cycle after an untaken sample
+
+Only the strobe age, ``seq_smp_valid``, the strobe-gap flag, the boundary and
+symbol pulses, the DRX state with its settle count and compare flags, the soft
+reset sequence and its copies, the core tail, the sleep requests and the
+access tail stay on the free clock, 55 flops in all.
+
+The core groups load on their item.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Group
+     - Module
+     - Gate enable
+   * - Queue entry (one gate each, 8 x 192 bits)
+     - snp_seq_queue
+     - ``seq_enqueue`` with the tail at that entry
+   * - Head descriptor
+     - snp_seq_queue
+     - A pop, or a push into a queue that the same cycle leaves empty
+   * - Late join descriptor
+     - snp_seq_queue
+     - A PDSCH push that meets an open capture
+   * - ``T`` of the last queued job
      - snp_seq_queue
      - ``seq_enqueue``
-     - 1,536
+   * - Slot context (``T``, boundary, deadline, one gate per bank)
+     - snp_seq_slot
+     - Bank allocation
+   * - Waiting late join, no-bank ``T``
+     - snp_seq_slot
+     - ``seq_late_valid``, a no-bank rejection
+   * - Dispatch descriptor ``seq_job_desc``
+     - snp_seq_slot
+     - A dispatch or a late join going out
    * - Symbol starts and lengths (14 x 42)
      - snp_seq_search
      - ``seq_smp_sym_start``
-     - 588
-   * - Measurement FIFO storage (32 x 128)
-     - ``snp_ram_2p`` in snp_csr_meas
-     - ``wr_en`` while awake
-     - 4,096
 
-The bit counts are those of the RTL. The gate in ``snp_ram_2p`` applies to
-every two-port array that the wrapper keeps in flops (4,096 bits or less),
-and its read register stays on the ungated clock. In simulation the gate
-also opens on the first cycle of sleep, so that the model can clear the
-array. The slot tables, the head and late descriptors and the window
-offsets of the search are not gated, because they load on most cycles of
-a slot or a search. The candidate table and window bounds of the search and
-their held copies (about 2,000 bits) are not gated either. The bound
-checkers assert that each gate is open in every cycle in which its array is
-written (``a_queue_gate_open``, ``a_search_sym_gate`` and
-``a_write_gate_open``), and the ``seq`` and ``queue`` harnesses prove the
-first two.
+The descriptor registers, the slot context and ``T`` of the last job have no
+reset, because nothing reads them before their valid bit is set. The slot
+tables of symbols, requests and jobs, the window offsets of the search and
+the candidate table of the search (about 2,000 bits) load on most cycles of
+a slot or a search and stay on the core clock.
+
+In snp_csr every 32-bit register (``ORIGIN_LO`` to ``DRX_LEAD1``), every
+staging word, and the pending and active copy of every shadow register loads
+through its own gate, opened by its write decode, by the commit (active
+copy) or by the soft reset (staging). The registers of one to four bits stay
+on ``csr_gclk`` with a load enable. The measurement FIFO stores each record
+behind the gate of its word, the held tracking record behind its own gate,
+and the event FIFO runs on a gate opened by a record, an ``EVENT`` read and
+every cycle while ``GATE_CFG.GATING`` is clear, which covers the hardware
+reset. ``apb_prdata`` loads on the first access cycle, the ``COUNT_HI``
+snapshot on a ``COUNT_LO`` read, the tracking error on a tracking record,
+and ``STATUS``, ``IRQ_STATUS`` and ``irq`` in a cycle with a set pulse, a
+write or a change of ``irq``. The bound checkers assert that each queue
+entry's gate opens exactly on a push to it (``a_queue_gate_open``) and the
+symbol gate of the search (``a_search_sym_gate``), and the ``seq`` and
+``queue`` harnesses prove both.
+
+.. list-table:: Flops of snp_seq and snp_csr (Yosys, after ``proc`` and ``memory_map``)
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - Flops
+     - On the free clock
+   * - snp_seq
+     - 7,972
+     - 55
+   * - snp_csr
+     - 5,415
+     - 33
 
 DRX sleep
 ---------
@@ -369,11 +459,12 @@ Sleep is ready when ``DRX_CFG.ENABLE`` and ``GATE_CFG.GATING`` are set, no
 soft reset runs, no push is requested, no push or pop has happened in the
 last five cycles, snp_fft, snp_grid, snp_rs, snp_chest, snp_eq and snp_sss
 are idle (``seq_job_units_idle``), no tracking report is held for its
-boundary, neither of the last two slots started at a boundary carried a
-job, no job context is in use, no late join waits, no slot is in flight, no FFT request is pending, no search runs, the
-head is far and its wake is not due. snp_fe, snp_pss and snp_trk are left
-out of this test, because a sample reaches snp_fe every 10 cycles and its
-pipeline is 13 stages deep, so ``fe_idle`` is never high while samples flow.
+boundary, neither of the last two slots started at a boundary carried a job,
+no job context is in use, no late join waits, no slot is in flight, no FFT
+request is pending, no search runs, the head is far and its wake is not due.
+snp_fe, snp_pss and snp_trk are left out of this test, because a sample
+reaches snp_fe every 10 cycles and its pipeline is 13 stages deep, so
+``fe_idle`` is never high while samples flow.
 
 From the awake state a ready sleep moves the block to asleep if snp_fe,
 snp_pss and snp_trk are idle as well, and to draining otherwise. While
@@ -476,7 +567,25 @@ copy is high in the same two cycles, so the units see exactly the
 ``seq_srst`` of the :doc:`microarch` page, and each copy drives one unit
 instead of the whole block. The copies carry the ``keep`` attribute so that
 synthesis does not merge them. Connect each unit's ``seq_srst`` port to its
-own copy.
+own copy. The sequence and the copies sit in snp_seq_srst.
+
+Inside snp_seq the soft reset reaches only the registers that the
+:doc:`interface` page lists as cleared: the queue pointers, the order
+reference and its same-``T`` group, the job contexts, the waiting late join,
+the request FIFO pointers and the slot state. The queue entries, the
+descriptor registers and the slot context keep their contents, because
+nothing reads them before a valid bit is set again. In snp_csr it clears the
+six staging words, each behind its own gate, which the soft reset opens.
+
+Delivery is proved for a request ``csr_srst_req`` in cycle ``R``. Every one
+of the thirteen copies is high in cycles ``R + 2`` and ``R + 3`` with every
+unit gate and the core gate open, every gate is also open in ``R + 1`` and
+``R + 4``, and no copy is high in any other cycle. The bound is therefore
+three cycles from the request to the last cycle of each copy
+(``a_srst_delivered``, ``a_srst_only_in_window`` and
+``a_srst_gates_around`` in ``dv/formal/snp_seq_srst_sva.sv``). A unit that
+registers a copy of its own per submodule clears one cycle later, in
+``R + 4``, which the open gates still cover.
 
 The queue keeps its head descriptor in a register beside the eight entries.
 A pop loads the next entry, and a push into a queue that is empty after that
@@ -516,12 +625,16 @@ Register file
        ``COUNT_HI`` snapshot and the soft reset request
 
 Every access completes in its second access cycle. Read data and read side
-effects (the ``EVENT`` pop, the ``COUNT_HI`` snapshot) are taken in the first
-access cycle, and writes take effect at the end of the second. A status set
-meets a read when it lands in the read's first access cycle, and an event
-record meets an ``EVENT`` read in that cycle too. The event FIFO is built
-with nine entries and counted as full at eight, so a record that arrives in
-the cycle a read frees a place is kept.
+effects (the ``EVENT`` pop, the ``COUNT_HI`` snapshot) are taken in the
+first access cycle, and writes take effect at the end of the second. The
+word address is registered at the end of the setup cycle, in which
+``apb_psel`` already opens ``csr_gclk``, so the address decode and the read
+multiplexer start from a register. The wait state that every access takes
+leaves the timing at the ports unchanged. A status set meets a read when it
+lands in the read's first access cycle, and an event record meets an
+``EVENT`` read in that cycle too. The event FIFO is built with nine entries
+and counted as full at eight, so a record that arrives in the cycle a read
+frees a place is kept.
 
 ``apb_pstrb`` selects the bytes of every read-write register. ``CTRL``,
 ``IRQ_MASK`` and ``GATE_CFG`` change only with byte 0 strobed, and so does
@@ -746,15 +859,13 @@ sample.
 Measurement FIFO
 ----------------
 
-The measurement FIFO in snp_csr holds 32 records of 128 bits in the
-``snp_ram_2p`` wrapper, with a read pointer, a write pointer and a fill
+The measurement FIFO in snp_csr holds 32 records of 128 bits in flops, each
+record behind its own gate, with a read pointer, a write pointer and a fill
 count. It runs on ``clk``, so records are taken while the register file is
-gated. The wrapper keeps arrays of up to 4,096 bits in flops, so these 4,096
-bits are flops. A macro would need four 256 x 32 tiles for one record per
-cycle, or a writer that splits each record over four cycles and a buffer
-for records that arrive back to back, whose rate the interface does not
-bound. The wrapper sleeps the array while ``GATE_CFG.GATING`` is set, the
-FIFO is empty and no record is offered.
+gated, and it keeps its records through DRX sleep. A macro would need four
+256 x 32 tiles for one record per cycle, or a writer that splits each record
+over four cycles and a buffer for records that arrive back to back, whose
+rate the interface does not bound.
 
 A record from snp_sss is written in the cycle it arrives. A tracking record
 that meets a snp_sss record, or a tracking record already held, waits in a
@@ -762,12 +873,13 @@ holding register and is written in the next cycle without a snp_sss record,
 so nothing is lost and the order of each source is kept. A record that
 finds 32 stored and no pop in the same cycle is dropped.
 
-The RAM answers one cycle after the read, so ``MEAS0`` to ``MEAS3`` show a
-record from the cycle after it is written. ``MEAS_STATUS`` counts it from
-the cycle it is written. A ``MEAS3`` read pops the record only if the record
-was shown in the read's first access cycle, so a read that meets the first
-record into an empty FIFO returns zero and leaves the record in place. A pop
-frees its entry in its own cycle, so a record arriving then is kept.
+``MEAS0`` to ``MEAS3`` show a record from the cycle after it is written,
+because the head is shown only once the fill count of the cycle before
+includes it. ``MEAS_STATUS`` counts it from the cycle it is written. A
+``MEAS3`` read pops the record only if the record was shown in the read's
+first access cycle, so a read that meets the first record into an empty FIFO
+returns zero and leaves the record in place. A pop frees its entry in its
+own cycle, so a record arriving then is kept.
 
 ``DROPPED`` counts dropped records up to 255. A write of 1 to
 ``STATUS.MEAS_OVERFLOW`` clears it, and a drop in the same cycle leaves it
