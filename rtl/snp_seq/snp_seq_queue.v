@@ -259,15 +259,17 @@ module snp_seq_queue (
   // Keep T of the last queued job, read only while seq_last_valid is set
   wire seq_last_clk;
 
+  wire seq_last_load = seq_enqueue;
+
   snp_clk_gate u_gate_last (
       .clk    (clk),
-      .en     (seq_enqueue),
+      .en     (seq_last_load),
       .test_en(1'b0),
       .gclk   (seq_last_clk)
   );
 
   always @(posedge seq_last_clk) begin
-    if (seq_enqueue) begin
+    if (seq_last_load) begin
       seq_last_t <= seq_t;
     end
   end
