@@ -26,13 +26,18 @@ module snp_seq_drx (
     input  wire        seq_units_idle,
     input  wire        seq_job_units_idle,
     input  wire        seq_core_idle,
+    input  wire        seq_time_settled,
+    input  wire        seq_config_open,
     output wire        seq_asleep,
     output wire        seq_drx_drain,
     output wire        seq_drx_hold_fe,
     output wire        seq_drx_hold_pss,
     output wire        seq_drx_hold_trk,
     output wire        seq_drx_open_fft,
-    output reg  [31:0] seq_drx_slept
+    output reg  [31:0] seq_drx_slept,
+    input  wire [31:0] seq_nco_inc,
+    output wire [ 9:0] seq_smp_skip,
+    output wire [31:0] seq_smp_skip_phase
 );
 
   `include "snp_defs.vh"
@@ -93,19 +98,54 @@ module snp_seq_drx (
     end
   endfunction
 
+  // Clock the head times only while the head, D or a lead can have changed:
+  // after a push, pop or soft reset (the settle count), around a boundary
+  // and after a register write. The sleep horizon follows the counter.
+  wire drx_head_load = csr_push_req || seq_queue_pop || seq_srst_busy ||
+      drx_settle != {SNP_DRX_SETTLE_W{1'b0}} || !seq_time_settled || seq_config_open;
+  wire drx_far_load = seq_smp_valid || seq_config_open;
+  wire drx_slept_load = seq_asleep && seq_smp_valid && seq_drx_slept != DRX_SLEPT_MAX;
+  wire drx_head_clk;
+  wire drx_far_clk;
+  wire drx_slept_clk;
+
+  snp_clk_gate u_gate_head (
+      .clk    (clk),
+      .en     (drx_head_load),
+      .test_en(1'b0),
+      .gclk   (drx_head_clk)
+  );
+
+  snp_clk_gate u_gate_far (
+      .clk    (clk),
+      .en     (drx_far_load),
+      .test_en(1'b0),
+      .gclk   (drx_far_clk)
+  );
+
+  snp_clk_gate u_gate_slept (
+      .clk    (clk),
+      .en     (drx_slept_load),
+      .test_en(1'b0),
+      .gclk   (drx_slept_clk)
+  );
+
   // Stage 1: head T + D - LEAD, the largest lead and the sleep horizon
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drx_head_ok_s1   <= 1'b0;
-      drx_head_time_s1 <= 65'd0;
-      drx_max_lead_s1  <= 16'd0;
-      drx_far_count_s1 <= 64'd0;
+      drx_head_ok_s1 <= 1'b0;
     end else begin
-      drx_head_ok_s1   <= seq_head_valid;
-      drx_head_time_s1 <= drx_head_sum;
-      drx_max_lead_s1  <= drx_max_front > drx_max_back ? drx_max_front : drx_max_back;
-      drx_far_count_s1 <= seq_count + {40'd0, cfg_drx_sleep_lead};
+      drx_head_ok_s1 <= seq_head_valid;
     end
+  end
+
+  always @(posedge drx_head_clk) begin
+    drx_head_time_s1 <= drx_head_sum;
+    drx_max_lead_s1  <= drx_max_front > drx_max_back ? drx_max_front : drx_max_back;
+  end
+
+  always @(posedge drx_far_clk) begin
+    drx_far_count_s1 <= seq_count + {40'd0, cfg_drx_sleep_lead};
   end
 
   // A head time below zero is already due
@@ -114,24 +154,21 @@ module snp_seq_drx (
   // Stage 2: wake times of the block and of each unit
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drx_head_ok_s2   <= 1'b0;
-      drx_head_time_s2 <= 64'd0;
-      drx_wake_time_s2 <= 64'd0;
-      drx_open_fe_s2   <= 64'd0;
-      drx_open_fft_s2  <= 64'd0;
-      drx_open_pss_s2  <= 64'd0;
-      drx_open_trk_s2  <= 64'd0;
-      drx_far_s2       <= 1'b0;
+      drx_head_ok_s2 <= 1'b0;
+      drx_far_s2     <= 1'b0;
     end else begin
-      drx_head_ok_s2   <= drx_head_ok_s1;
-      drx_head_time_s2 <= drx_head_time_s1_clamped;
-      drx_wake_time_s2 <= drx_before(drx_head_time_s1_clamped, drx_max_lead_s1);
-      drx_open_fe_s2   <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_fe);
-      drx_open_fft_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_fft);
-      drx_open_pss_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_pss);
-      drx_open_trk_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_trk);
-      drx_far_s2       <= drx_head_time_s1_clamped > drx_far_count_s1;
+      drx_head_ok_s2 <= drx_head_ok_s1;
+      drx_far_s2     <= drx_head_time_s1_clamped > drx_far_count_s1;
     end
+  end
+
+  always @(posedge drx_head_clk) begin
+    drx_head_time_s2 <= drx_head_time_s1_clamped;
+    drx_wake_time_s2 <= drx_before(drx_head_time_s1_clamped, drx_max_lead_s1);
+    drx_open_fe_s2   <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_fe);
+    drx_open_fft_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_fft);
+    drx_open_pss_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_pss);
+    drx_open_trk_s2  <= drx_before(drx_head_time_s1_clamped, cfg_drx_lead_trk);
   end
 
   // Stage 3: compare with the counter
@@ -248,12 +285,58 @@ module snp_seq_drx (
   assign seq_drx_open_fft = drx_waking && drx_due_fft;
 
   // Count samples spent asleep
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge drx_slept_clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_drx_slept <= {SNP_DRX_SLEPT_W{1'b0}};
-    end else if (seq_asleep && seq_smp_valid && seq_drx_slept != DRX_SLEPT_MAX) begin
+    end else if (drx_slept_load) begin
       seq_drx_slept <= seq_drx_slept + 1'b1;
     end
   end
+
+  // Count the samples snp_fe does not take and sum their NCO increments, so
+  // that it can add them to its phase with the next sample it takes. The
+  // increment is taken in the cycle after the sample, as snp_fe does.
+  localparam integer SEQ_SKIP_W = 10;
+  localparam [SEQ_SKIP_W-1:0] SEQ_SKIP_MAX = {SEQ_SKIP_W{1'b1}};
+
+  reg                    seq_skip_s1;
+  reg  [ SEQ_SKIP_W-1:0] seq_skip_count;
+  reg  [SNP_PHASE_W-1:0] seq_skip_sum;
+
+  wire                   seq_smp_untaken = seq_smp_valid && seq_drx_hold_fe;
+  wire                   seq_smp_passed = seq_smp_valid && !seq_drx_hold_fe;
+  wire                   seq_skip_load = seq_smp_valid || seq_skip_s1;
+  wire                   seq_skip_clk;
+
+  snp_clk_gate u_gate_skip (
+      .clk    (clk),
+      .en     (seq_skip_load),
+      .test_en(1'b0),
+      .gclk   (seq_skip_clk)
+  );
+
+  always @(posedge seq_skip_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_skip_s1    <= 1'b0;
+      seq_skip_count <= {SEQ_SKIP_W{1'b0}};
+      seq_skip_sum   <= {SNP_PHASE_W{1'b0}};
+    end else begin
+      seq_skip_s1 <= seq_smp_untaken;
+      if (seq_smp_passed) begin
+        seq_skip_count <= {SEQ_SKIP_W{1'b0}};
+        seq_skip_sum   <= {SNP_PHASE_W{1'b0}};
+      end else begin
+        if (seq_smp_untaken && seq_skip_count != SEQ_SKIP_MAX) begin
+          seq_skip_count <= seq_skip_count + 1'b1;
+        end
+        if (seq_skip_s1) begin
+          seq_skip_sum <= seq_skip_sum + seq_nco_inc;
+        end
+      end
+    end
+  end
+
+  assign seq_smp_skip       = seq_skip_count;
+  assign seq_smp_skip_phase = seq_skip_sum;
 
 endmodule

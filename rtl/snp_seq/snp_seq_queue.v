@@ -39,7 +39,7 @@ module snp_seq_queue (
   localparam [5:0] SEQ_RB = SEQ_RB_WORD[5:0];
   localparam [3:0] SEQ_SLOTS_PER_FRAME = 4'd10;
 
-  reg [191:0] seq_queue_entry[0:SNP_QUEUE_DEPTH-1];
+  wire [SNP_DESC_W-1:0] seq_queue_entry[0:SNP_QUEUE_DEPTH-1];
   reg [2:0] seq_queue_head;
   reg [2:0] seq_queue_tail;
 
@@ -65,21 +65,21 @@ module snp_seq_queue (
   wire seq_layers = csr_push_desc[SNP_D0_LAYERS_BIT];
   wire [3:0] seq_start_sym = csr_push_desc[SNP_D0_START_SYM_LSB+:SNP_SYM_W];
   wire [3:0] seq_num_sym = csr_push_desc[SNP_D0_NUM_SYM_LSB+:SNP_SYM_W];
-  wire [63:0] seq_t = csr_push_desc[32+:64];
-  wire [3:0] seq_slot = csr_push_desc[96+SNP_D3_SLOT_LSB+:SNP_D3_SLOT_W];
-  wire [4:0] seq_rb_start = csr_push_desc[96+SNP_D3_RB_START_LSB+:SNP_RB_W];
-  wire [4:0] seq_rb_num = csr_push_desc[96+SNP_D3_RB_NUM_LSB+:SNP_RB_W];
-  wire seq_dmrs_type = csr_push_desc[96+SNP_D3_DMRS_TYPE_BIT];
-  wire seq_double = csr_push_desc[96+SNP_D3_DOUBLE_BIT];
-  wire [1:0] seq_cdm_nodata = csr_push_desc[96+SNP_D3_CDM_NODATA_LSB+:SNP_D3_CDM_NODATA_W];
-  wire [3:0] seq_port = csr_push_desc[96+SNP_D3_PORT_LSB+:SNP_D3_PORT_W];
-  wire [13:0] seq_dmrs_pos = csr_push_desc[128+SNP_D4_DMRS_POS_LSB+:SNP_SYMBOLS];
-  wire [13:0] seq_capture = csr_push_desc[160+SNP_D5_CAPTURE_LSB+:SNP_SYMBOLS];
+  wire [63:0] seq_t = csr_push_desc[SNP_DESC_T_LSB+:SNP_DESC_T_W];
+  wire [3:0] seq_slot = csr_push_desc[SNP_DESC_D3_LSB+SNP_D3_SLOT_LSB+:SNP_D3_SLOT_W];
+  wire [4:0] seq_rb_start = csr_push_desc[SNP_DESC_D3_LSB+SNP_D3_RB_START_LSB+:SNP_RB_W];
+  wire [4:0] seq_rb_num = csr_push_desc[SNP_DESC_D3_LSB+SNP_D3_RB_NUM_LSB+:SNP_RB_W];
+  wire seq_dmrs_type = csr_push_desc[SNP_DESC_D3_LSB+SNP_D3_DMRS_TYPE_BIT];
+  wire seq_double = csr_push_desc[SNP_DESC_D3_LSB+SNP_D3_DOUBLE_BIT];
+  wire [1:0] seq_cdm_nodata = csr_push_desc[SNP_DESC_D3_LSB+SNP_D3_CDM_NODATA_LSB+:SNP_D3_CDM_NODATA_W];
+  wire [3:0] seq_port = csr_push_desc[SNP_DESC_D3_LSB+SNP_D3_PORT_LSB+:SNP_D3_PORT_W];
+  wire [13:0] seq_dmrs_pos = csr_push_desc[SNP_DESC_D4_LSB+SNP_D4_DMRS_POS_LSB+:SNP_SYMBOLS];
+  wire [13:0] seq_capture = csr_push_desc[SNP_DESC_D5_LSB+SNP_D5_CAPTURE_LSB+:SNP_SYMBOLS];
   wire seq_is_pdcch = seq_type == SNP_JOB_PDCCH;
   wire seq_is_pdsch = seq_type == SNP_JOB_PDSCH;
   wire seq_is_ssb = seq_type == SNP_JOB_SSB;
   wire seq_is_search = seq_type == SNP_JOB_SEARCH;
-  wire [3:0] seq_k_ssb = csr_push_desc[160+SNP_D5_K_SSB_LSB+:SNP_D5_K_SSB_W];
+  wire [3:0] seq_k_ssb = csr_push_desc[SNP_DESC_D5_LSB+SNP_D5_K_SSB_LSB+:SNP_D5_K_SSB_W];
   wire [8:0] seq_ssb_first_sc = {4'd0, seq_rb_start} * 9'd12 + {5'd0, seq_k_ssb};
   wire [3:0] seq_type_onehot = 4'd1 << seq_type;
 
@@ -200,7 +200,6 @@ module snp_seq_queue (
       seq_push_order     <= 1'b0;
       seq_late_valid     <= 1'b0;
       seq_late_bank      <= 1'b0;
-      seq_late_desc      <= 192'd0;
     end else begin
       seq_push_ack <= csr_push_req;
       seq_push_status <= seq_outcome;
@@ -210,8 +209,24 @@ module snp_seq_queue (
       seq_late_valid <= csr_push_req && !seq_clear && seq_join && seq_outcome == SEQ_PUSH_QUEUED;
       if (csr_push_req && seq_join) begin
         seq_late_bank <= seq_join_bank;
-        seq_late_desc <= csr_push_desc;
       end
+    end
+  end
+
+  // Keep the descriptor of a late join
+  wire seq_late_load = csr_push_req && seq_join;
+  wire seq_late_clk;
+
+  snp_clk_gate u_gate_late (
+      .clk    (clk),
+      .en     (seq_late_load),
+      .test_en(1'b0),
+      .gclk   (seq_late_clk)
+  );
+
+  always @(posedge seq_late_clk) begin
+    if (seq_late_load) begin
+      seq_late_desc <= csr_push_desc;
     end
   end
 
@@ -219,7 +234,6 @@ module snp_seq_queue (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_last_valid       <= 1'b0;
-      seq_last_t           <= 64'd0;
       seq_group_types      <= 4'd0;
       seq_group_pdcch_syms <= 14'd0;
       seq_group_pdsch_syms <= 14'd0;
@@ -230,7 +244,6 @@ module snp_seq_queue (
       seq_group_pdsch_syms <= 14'd0;
     end else if (seq_enqueue) begin
       seq_last_valid <= 1'b1;
-      seq_last_t     <= seq_t;
       if (seq_same_t) begin
         seq_group_types      <= seq_group_types | seq_type_onehot;
         seq_group_pdcch_syms <= seq_group_pdcch_syms | (seq_is_pdcch ? seq_desc_syms_s1 : 14'd0);
@@ -240,6 +253,24 @@ module snp_seq_queue (
         seq_group_pdcch_syms <= seq_is_pdcch ? seq_desc_syms_s1 : 14'd0;
         seq_group_pdsch_syms <= seq_is_pdsch ? seq_desc_syms_s1 : 14'd0;
       end
+    end
+  end
+
+  // Keep T of the last queued job, read only while seq_last_valid is set
+  wire seq_last_clk;
+
+  wire seq_last_load = seq_enqueue;
+
+  snp_clk_gate u_gate_last (
+      .clk    (clk),
+      .en     (seq_last_load),
+      .test_en(1'b0),
+      .gclk   (seq_last_clk)
+  );
+
+  always @(posedge seq_last_clk) begin
+    if (seq_last_load) begin
+      seq_last_t <= seq_t;
     end
   end
 
@@ -268,23 +299,35 @@ module snp_seq_queue (
     end
   end
 
-  // Clock the entries only on a push
-  wire seq_queue_gate_en = seq_enqueue;
-  wire seq_queue_gclk;
+  // Store the descriptor, each entry behind its own gate. Every gated process
+  // keeps its load condition, because the proofs replace the gate with a wire.
+  wire [SNP_QUEUE_DEPTH-1:0] seq_queue_gate_en;
+  genvar entry;
+  generate
+    for (entry = 0; entry < SNP_QUEUE_DEPTH; entry = entry + 1) begin : g_entry
+      localparam [2:0] ENTRY = entry;
+      wire seq_entry_clk;
 
-  snp_clk_gate u_entry_gate (
-      .clk    (clk),
-      .en     (seq_queue_gate_en),
-      .test_en(1'b0),
-      .gclk   (seq_queue_gclk)
-  );
+      assign seq_queue_gate_en[entry] = seq_enqueue && seq_queue_tail == ENTRY;
 
-  // Store the descriptor
-  always @(posedge seq_queue_gclk) begin
-    if (seq_enqueue) begin
-      seq_queue_entry[seq_queue_tail] <= csr_push_desc;
+      snp_clk_gate u_gate_entry (
+          .clk    (clk),
+          .en     (seq_queue_gate_en[entry]),
+          .test_en(1'b0),
+          .gclk   (seq_entry_clk)
+      );
+
+      reg [SNP_DESC_W-1:0] seq_entry_q;
+
+      always @(posedge seq_entry_clk) begin
+        if (seq_queue_gate_en[entry]) begin
+          seq_entry_q <= csr_push_desc;
+        end
+      end
+
+      assign seq_queue_entry[entry] = seq_entry_q;
     end
-  end
+  endgenerate
 
   assign seq_head_valid = seq_queue_count != 4'd0;
 
@@ -293,11 +336,18 @@ module snp_seq_queue (
   // that the same cycle leaves empty goes straight to the head.
   wire [2:0] seq_head_after = seq_queue_head + 3'd1;
   wire seq_head_bypass = seq_enqueue && seq_queue_count == {3'd0, seq_queue_pop};
+  wire seq_head_load = seq_head_bypass || seq_queue_pop;
+  wire seq_head_clk;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_head_desc <= 192'd0;
-    end else if (seq_head_bypass) begin
+  snp_clk_gate u_gate_head (
+      .clk    (clk),
+      .en     (seq_head_load),
+      .test_en(1'b0),
+      .gclk   (seq_head_clk)
+  );
+
+  always @(posedge seq_head_clk) begin
+    if (seq_head_bypass) begin
       seq_head_desc <= csr_push_desc;
     end else if (seq_queue_pop) begin
       seq_head_desc <= seq_queue_entry[seq_head_after];

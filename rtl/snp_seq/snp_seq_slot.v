@@ -94,20 +94,14 @@ module snp_seq_slot (
   `include "snp_defs.vh"
   `include "snp_regs.vh"
 
-  localparam integer SEQ_REQ_W = 16 + 1 + SNP_SYM_W + SNP_GAIN_W + 2 * SNP_SHIFT_W + SNP_ADV_W;
-  localparam integer SEQ_REQ_DEPTH = 4;
-  localparam [31:0] SEQ_CP_LONG_WORD = SNP_CP_LONG;
-  localparam [31:0] SEQ_CP_SHORT_WORD = SNP_CP_SHORT;
-  localparam [15:0] SEQ_CP_LONG = SEQ_CP_LONG_WORD[15:0];
-  localparam [15:0] SEQ_CP_SHORT = SEQ_CP_SHORT_WORD[15:0];
 
   // Slot state, one slot per bank
   reg [1:0] seq_slot_valid;
   reg [1:0] seq_slot_started;
   reg [1:0] seq_slot_adv_load;
-  reg [63:0] seq_slot_time[0:SNP_BANKS-1];
-  reg [15:0] seq_slot_base[0:SNP_BANKS-1];
-  reg [63:0] seq_slot_deadline[0:SNP_BANKS-1];
+  wire [63:0] seq_slot_time[0:SNP_BANKS-1];
+  wire [15:0] seq_slot_base[0:SNP_BANKS-1];
+  wire [63:0] seq_slot_deadline[0:SNP_BANKS-1];
   reg [13:0] seq_slot_syms[0:SNP_BANKS-1];
   reg [13:0] seq_slot_issued[0:SNP_BANKS-1];
   reg [13:0] seq_slot_cap[0:SNP_BANKS-1];
@@ -153,22 +147,17 @@ module snp_seq_slot (
   // Late PDSCH waiting for a context
   reg seq_late_pending;
   reg seq_late_pending_bank;
-  reg [191:0] seq_late_pending_desc;
+  reg [SNP_DESC_W-1:0] seq_late_pending_desc;
 
-  // Slot of the current symbols
-  reg seq_cur_valid;
-  reg seq_cur_bank;
-  reg seq_last_sym_valid;
-  reg seq_last_sym_bank;
 
   reg [2:0] seq_free_ctx;
   reg seq_ctx_available;
 
   // Head fields
-  wire [63:0] seq_head_t = seq_head_desc[32+:64];
+  wire [63:0] seq_head_t = seq_head_desc[SNP_DESC_T_LSB+:SNP_DESC_T_W];
   wire [1:0] seq_head_type = seq_head_desc[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W];
   wire [3:0] seq_head_tag = seq_head_desc[SNP_D0_TAG_LSB+:SNP_D0_TAG_W];
-  wire [13:0] seq_head_capture = seq_head_desc[160+SNP_D5_CAPTURE_LSB+:SNP_SYMBOLS];
+  wire [13:0] seq_head_capture = seq_head_desc[SNP_DESC_D5_LSB+SNP_D5_CAPTURE_LSB+:SNP_SYMBOLS];
   wire [3:0] seq_late_tag = seq_late_pending_desc[SNP_D0_TAG_LSB+:SNP_D0_TAG_W];
   reg [13:0] seq_head_syms;
   always @(*) begin : mark_head_syms
@@ -262,32 +251,59 @@ module snp_seq_slot (
       !seq_done_busy;
 
   // Record slots rejected for no bank
+  wire seq_no_bank_load = seq_no_bank_reject && !seq_joins && !seq_bank_free;
+  wire seq_no_bank_clk;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_no_bank_valid <= 1'b0;
-      seq_no_bank_t     <= 64'd0;
     end else if (seq_srst) begin
       seq_no_bank_valid <= 1'b0;
-    end else if (seq_no_bank_reject && !seq_joins && !seq_bank_free) begin
+    end else if (seq_no_bank_load) begin
       seq_no_bank_valid <= 1'b1;
-      seq_no_bank_t     <= seq_head_t;
+    end
+  end
+
+  snp_clk_gate u_gate_no_bank (
+      .clk    (clk),
+      .en     (seq_no_bank_load),
+      .test_en(1'b0),
+      .gclk   (seq_no_bank_clk)
+  );
+
+  always @(posedge seq_no_bank_clk) begin
+    if (seq_no_bank_load) begin
+      seq_no_bank_t <= seq_head_t;
     end
   end
 
   // Hold a late PDSCH until a context is free
+  wire seq_late_clk;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_late_pending      <= 1'b0;
       seq_late_pending_bank <= 1'b0;
-      seq_late_pending_desc <= 192'd0;
     end else if (seq_srst) begin
       seq_late_pending <= 1'b0;
     end else if (seq_late_valid) begin
       seq_late_pending      <= 1'b1;
       seq_late_pending_bank <= seq_late_bank;
-      seq_late_pending_desc <= seq_late_desc;
     end else if (seq_late_go || seq_late_drop) begin
       seq_late_pending <= 1'b0;
+    end
+  end
+
+  snp_clk_gate u_gate_late (
+      .clk    (clk),
+      .en     (seq_late_valid && !seq_srst),
+      .test_en(1'b0),
+      .gclk   (seq_late_clk)
+  );
+
+  always @(posedge seq_late_clk) begin
+    if (seq_late_valid && !seq_srst) begin
+      seq_late_pending_desc <= seq_late_desc;
     end
   end
 
@@ -298,7 +314,6 @@ module snp_seq_slot (
       seq_job_ctx       <= 3'd0;
       seq_job_bank      <= 1'b0;
       seq_job_late      <= 1'b0;
-      seq_job_desc      <= 192'd0;
       seq_bank_alloc    <= 1'b0;
       seq_bank_alloc_id <= 1'b0;
       seq_search_alloc1 <= 1'b0;
@@ -317,13 +332,30 @@ module snp_seq_slot (
         seq_job_ctx  <= seq_free_ctx;
         seq_job_bank <= seq_dispatch_bank;
         seq_job_late <= 1'b0;
-        seq_job_desc <= seq_head_desc;
       end else if (seq_late_go) begin
         seq_job_ctx  <= seq_free_ctx;
         seq_job_bank <= seq_late_pending_bank;
         seq_job_late <= 1'b1;
-        seq_job_desc <= seq_late_pending_desc;
       end
+    end
+  end
+
+  // Load the dispatched descriptor
+  wire seq_job_load = seq_dispatch || seq_late_go;
+  wire seq_job_clk;
+
+  snp_clk_gate u_gate_job (
+      .clk    (clk),
+      .en     (seq_job_load),
+      .test_en(1'b0),
+      .gclk   (seq_job_clk)
+  );
+
+  always @(posedge seq_job_clk) begin
+    if (seq_dispatch) begin
+      seq_job_desc <= seq_head_desc;
+    end else if (seq_late_go) begin
+      seq_job_desc <= seq_late_pending_desc;
     end
   end
 
@@ -450,108 +482,60 @@ module snp_seq_slot (
     end
   end
 
-  // Requests waiting for the FFT
-  wire seq_req_full;
-  wire seq_req_empty;
-  wire [SEQ_REQ_W-1:0] seq_req_word;
-  wire [2:0] seq_req_count;
-  wire seq_record_bank = fe_sym_index == 4'd13 ? seq_last_sym_bank : seq_cur_bank;
-  wire seq_record_slot = fe_sym_index == 4'd13 ? seq_last_sym_valid : seq_cur_valid;
-  wire seq_record_hit = fe_sym_valid && seq_record_slot && !seq_srst &&
-      seq_slot_valid[seq_record_bank] && seq_slot_started[seq_record_bank] &&
-      seq_slot_syms[seq_record_bank][fe_sym_index] && !seq_slot_issued[seq_record_bank][fe_sym_index];
-  wire seq_req_push = seq_record_hit && !seq_req_full;
-  wire seq_req_pop = seq_fft_req_valid && fft_req_ready;
-  wire seq_fifo_push = seq_req_push || seq_search_req_push;
-  assign seq_req_room = !seq_req_full && !seq_req_push;
-  reg [15:0] seq_useful_start;
-  wire [5:0] seq_record_adv = seq_slot_window[seq_record_bank];
-  wire [15:0] seq_window_start = seq_slot_base[seq_record_bank] + seq_useful_start -
-      {10'd0, seq_record_adv};
+  // FFT requests from the symbol records and the search
+  wire        seq_req_push;
+  wire        seq_record_bank;
+  wire        seq_req_empty;
+  wire [27:0] seq_slot_syms_flat;
+  wire [27:0] seq_slot_issued_flat;
+  wire [31:0] seq_slot_base_flat;
 
-  // Start of the useful part of each symbol
-  always @(*) begin
-    case (fe_sym_index)
-      4'd0: seq_useful_start = {2'd0, SNP_SYM_OFFSET_0} + SEQ_CP_LONG;
-      4'd1: seq_useful_start = {2'd0, SNP_SYM_OFFSET_1} + SEQ_CP_SHORT;
-      4'd2: seq_useful_start = {2'd0, SNP_SYM_OFFSET_2} + SEQ_CP_SHORT;
-      4'd3: seq_useful_start = {2'd0, SNP_SYM_OFFSET_3} + SEQ_CP_SHORT;
-      4'd4: seq_useful_start = {2'd0, SNP_SYM_OFFSET_4} + SEQ_CP_SHORT;
-      4'd5: seq_useful_start = {2'd0, SNP_SYM_OFFSET_5} + SEQ_CP_SHORT;
-      4'd6: seq_useful_start = {2'd0, SNP_SYM_OFFSET_6} + SEQ_CP_SHORT;
-      4'd7: seq_useful_start = {2'd0, SNP_SYM_OFFSET_7} + SEQ_CP_LONG;
-      4'd8: seq_useful_start = {2'd0, SNP_SYM_OFFSET_8} + SEQ_CP_SHORT;
-      4'd9: seq_useful_start = {2'd0, SNP_SYM_OFFSET_9} + SEQ_CP_SHORT;
-      4'd10: seq_useful_start = {2'd0, SNP_SYM_OFFSET_10} + SEQ_CP_SHORT;
-      4'd11: seq_useful_start = {2'd0, SNP_SYM_OFFSET_11} + SEQ_CP_SHORT;
-      4'd12: seq_useful_start = {2'd0, SNP_SYM_OFFSET_12} + SEQ_CP_SHORT;
-      default: seq_useful_start = {2'd0, SNP_SYM_OFFSET_13} + SEQ_CP_SHORT;
-    endcase
-  end
+  assign seq_slot_syms_flat   = {seq_slot_syms[1], seq_slot_syms[0]};
+  assign seq_slot_issued_flat = {seq_slot_issued[1], seq_slot_issued[0]};
+  assign seq_slot_base_flat   = {seq_slot_base[1], seq_slot_base[0]};
 
-  snp_fifo #(
-      .WIDTH      (SEQ_REQ_W),
-      .DEPTH      (SEQ_REQ_DEPTH),
-      .COUNT_WIDTH(3)
-  ) u_req_fifo (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clr(seq_srst),
-      .push(seq_fifo_push),
-      .push_data(seq_req_push ? {
-        seq_window_start,
-        seq_record_bank,
-        fe_sym_index,
-        fe_sym_gain,
-        fe_sym_shift0,
-        fe_sym_shift1,
-        seq_record_adv
-      } : {
-        seq_search_req_start,
-        seq_search_req_bank,
-        seq_search_req_sym,
-        seq_search_req_gain,
-        seq_search_req_shift0,
-        seq_search_req_shift1,
-        seq_search_req_adv
-      }),
-      .full(seq_req_full),
-      .pop(seq_req_pop),
-      .pop_data(seq_req_word),
-      .empty(seq_req_empty),
-      .count(seq_req_count)
+  snp_seq_request u_request (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .seq_srst             (seq_srst),
+      .seq_smp_boundary     (seq_smp_boundary),
+      .seq_smp_sym_start    (seq_smp_sym_start),
+      .seq_smp_sym          (seq_smp_sym),
+      .seq_slot_valid       (seq_slot_valid),
+      .seq_slot_started     (seq_slot_started),
+      .seq_slot_syms        (seq_slot_syms_flat),
+      .seq_slot_issued      (seq_slot_issued_flat),
+      .seq_slot_base        (seq_slot_base_flat),
+      .seq_slot_window      (seq_slot_adv),
+      .seq_bank_release     (seq_bank_release),
+      .seq_bank_release_id  (seq_bank_release_id),
+      .fe_sym_valid         (fe_sym_valid),
+      .fe_sym_index         (fe_sym_index),
+      .fe_sym_gain          (fe_sym_gain),
+      .fe_sym_shift0        (fe_sym_shift0),
+      .fe_sym_shift1        (fe_sym_shift1),
+      .seq_search_req_push  (seq_search_req_push),
+      .seq_search_req_start (seq_search_req_start),
+      .seq_search_req_bank  (seq_search_req_bank),
+      .seq_search_req_sym   (seq_search_req_sym),
+      .seq_search_req_gain  (seq_search_req_gain),
+      .seq_search_req_shift0(seq_search_req_shift0),
+      .seq_search_req_shift1(seq_search_req_shift1),
+      .seq_search_req_adv   (seq_search_req_adv),
+      .seq_req_push         (seq_req_push),
+      .seq_record_bank      (seq_record_bank),
+      .seq_req_room         (seq_req_room),
+      .seq_req_empty        (seq_req_empty),
+      .seq_fft_req_valid    (seq_fft_req_valid),
+      .fft_req_ready        (fft_req_ready),
+      .seq_fft_req_start    (seq_fft_req_start),
+      .seq_fft_req_bank     (seq_fft_req_bank),
+      .seq_fft_req_sym      (seq_fft_req_sym),
+      .seq_fft_req_gain     (seq_fft_req_gain),
+      .seq_fft_req_shift0   (seq_fft_req_shift0),
+      .seq_fft_req_shift1   (seq_fft_req_shift1),
+      .seq_fft_req_adv      (seq_fft_req_adv)
   );
-
-  assign seq_fft_req_valid = !seq_req_empty;
-  assign {seq_fft_req_start, seq_fft_req_bank, seq_fft_req_sym, seq_fft_req_gain,
-          seq_fft_req_shift0, seq_fft_req_shift1, seq_fft_req_adv} = seq_req_word;
-
-  // Follow which slot owns the symbols now being received
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_cur_valid      <= 1'b0;
-      seq_cur_bank       <= 1'b0;
-      seq_last_sym_valid <= 1'b0;
-      seq_last_sym_bank  <= 1'b0;
-    end else if (seq_srst) begin
-      seq_cur_valid      <= 1'b0;
-      seq_last_sym_valid <= 1'b0;
-    end else begin
-      if (seq_smp_boundary) begin
-        seq_cur_valid <= seq_slot_valid[0] && !seq_slot_started[0] ||
-            seq_slot_valid[1] && !seq_slot_started[1];
-        seq_cur_bank <= !(seq_slot_valid[0] && !seq_slot_started[0]);
-      end else if (seq_bank_release && seq_bank_release_id == seq_cur_bank) begin
-        seq_cur_valid <= 1'b0;
-      end
-      if (seq_smp_sym_start && seq_smp_sym == 4'd13) begin
-        seq_last_sym_valid <= seq_cur_valid;
-        seq_last_sym_bank  <= seq_cur_bank;
-      end else if (seq_bank_release && seq_bank_release_id == seq_last_sym_bank) begin
-        seq_last_sym_valid <= 1'b0;
-      end
-    end
-  end
 
   // Deadlines and the release condition of each slot
   wire [1:0] seq_deadline_past;
@@ -626,9 +610,6 @@ module snp_seq_slot (
           seq_slot_valid[bank]       <= 1'b0;
           seq_slot_started[bank]     <= 1'b0;
           seq_slot_adv_load[bank]    <= 1'b0;
-          seq_slot_time[bank]        <= 64'd0;
-          seq_slot_base[bank]        <= 16'd0;
-          seq_slot_deadline[bank]    <= 64'd0;
           seq_slot_syms[bank]        <= 14'd0;
           seq_slot_issued[bank]      <= 14'd0;
           seq_slot_cap[bank]         <= 14'd0;
@@ -650,10 +631,7 @@ module snp_seq_slot (
           seq_slot_outstanding[bank] <= 4'd0;
         end else begin
           if (seq_here_alloc) begin
-            seq_slot_valid[bank]    <= 1'b1;
-            seq_slot_time[bank]     <= seq_head_t;
-            seq_slot_base[bank]     <= seq_boundary_next[15:0];
-            seq_slot_deadline[bank] <= seq_boundary_next + {50'd0, cfg_deadline};
+            seq_slot_valid[bank] <= 1'b1;
           end
           if (seq_here_dispatch) begin
             seq_slot_syms[bank] <= seq_slot_syms[bank] | seq_head_syms | seq_head_capture;
@@ -690,6 +668,32 @@ module snp_seq_slot (
           seq_slot_outstanding[bank] <= seq_slot_outstanding[bank] + seq_req_up - seq_req_down;
         end
       end
+
+      // Load the slot context on its allocation
+      wire seq_context_clk;
+
+      snp_clk_gate u_gate_context (
+          .clk    (clk),
+          .en     (seq_here_alloc && !seq_srst),
+          .test_en(1'b0),
+          .gclk   (seq_context_clk)
+      );
+
+      reg [63:0] seq_time_q;
+      reg [15:0] seq_base_q;
+      reg [63:0] seq_deadline_q;
+
+      always @(posedge seq_context_clk) begin
+        if (seq_here_alloc && !seq_srst) begin
+          seq_time_q     <= seq_head_t;
+          seq_base_q     <= seq_boundary_next[15:0];
+          seq_deadline_q <= seq_boundary_next + {50'd0, cfg_deadline};
+        end
+      end
+
+      assign seq_slot_time[bank]     = seq_time_q;
+      assign seq_slot_base[bank]     = seq_base_q;
+      assign seq_slot_deadline[bank] = seq_deadline_q;
     end
   endgenerate
 
