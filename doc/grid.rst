@@ -2,8 +2,8 @@ Resource grid (snp_grid)
 ========================
 
 snp_grid keeps the 300 active subcarriers of every transformed symbol in one
-of two banks, compensates the AGC gain and the carrier phase on the way in,
-and serves three readers. The arithmetic and the bank layout are the ones in
+of two banks, compensates the AGC gain, the carrier phase and the drift of
+the sample clock within the slot on the way in, and serves three readers. The arithmetic and the bank layout are the ones in
 the grid section of :doc:`microarch`.
 
 Structure
@@ -16,12 +16,33 @@ arbitrates the readers and returns their data. ``snp_grid`` holds the ten
 ``snp_ram_1p`` macros, the bank sleep control, the written and overrun flags
 and the exponents.
 
-The factor is computed once per symbol, from the first forward output after
-a ``fft_out_last``. Every bin is delayed by the seven cycles that the factor
-takes (carrier phase product, table, gain mantissa product), so the factor is
-loaded exactly when the symbol's first bin reaches the multipliers and no bin
-can be missed. Inverse outputs are not written, but their ``fft_out_last``
+The factor is computed for every bin. Every bin is delayed by the seven
+cycles that the factor takes (carrier phase and ramp products, table, gain
+mantissa product), so each factor is loaded exactly when its bin reaches the
+multipliers. Inverse outputs are not written, but their ``fft_out_last``
 still marks the next output as a first one.
+
+``snp_grid_ramp`` holds the delay ramp ``tau`` of every bank and symbol, one
+word of 22 bits each, written by snp_seq when it queues the symbol's FFT
+request and read by the write pipeline and by snp_trk.
+
+Compensation
+------------
+
+The factor of bin ``f`` (-150 to 149) of symbol ``l`` is the one given in
+:doc:`microarch` with the carrier phase replaced by
+
+.. code-block:: text
+
+   theta = (CARRIER_INC * (offset(l) + CP(l)) + f * tau * 2^7) mod 2^32
+
+where ``tau`` is the symbol's ramp in 2^-16 samples (see the timing reference
+in :doc:`interface`). The second term is ``f tau / 512`` of a turn, which
+undoes the phase slope of a delay of ``tau`` samples, so a symbol received
+``tau`` samples late on a flat channel is stored with the same phase on every
+subcarrier. The phase still goes through ``p = rnd(theta, 22) mod 1024``
+and the one table, and a ramp of zero gives the factor of the carrier phase
+alone.
 
 Timing
 ------
@@ -82,6 +103,16 @@ Ports
      - in
      - 1 each
      - Bank allocation and release pulses.
+   * - ``seq_grid_ramp_valid``, ``seq_grid_ramp_bank``,
+       ``seq_grid_ramp_sym``, ``seq_grid_ramp_delay``
+     - in
+     - 1, 1, 4, 22
+     - Ramp write of one bank and symbol. It must come at least one cycle
+       before the symbol's first bin on ``fft_out_valid``.
+   * - ``chest_trk_bank``, ``chest_trk_sym``, ``grid_trk_ramp``
+     - in, in, out
+     - 1, 4, 22
+     - Ramp read for snp_trk, combinational.
    * - ``grid_written``, ``grid_overrun``
      - out
      - 28 each
@@ -131,7 +162,8 @@ bank that is asleep are not written.
 Resets
 ------
 
-The soft reset clears the allocations, so the banks sleep when gating is on,
+The ramp words have no reset, because every transform's ramp is written
+before its first bin. The soft reset clears the allocations, so the banks sleep when gating is on,
 and clears the written and overrun flags, the write pipeline, the held
 antenna 0 and every read in flight. No grant is given while ``seq_srst`` is
 high. Hardware reset does the same and also clears the exponents.
@@ -168,3 +200,11 @@ that a released bank with gating off keeps them.
      - A symbol transformed a second time, and two transforms of one symbol
        back to back: no write of the new data while the flag is set, flag
        set again after the last write, inverse transform between them.
+   * - ``grid_ramp``
+     - Flat channels delayed by 0.37, 1.02, -0.38, 1.49 and -1.49 samples
+       with the matching ramp, and the pair 0.9 and -0.1 of a window before
+       and after a ``D`` step of one sample. Every stored RE must lie within
+       0.01 rad of zero phase. A delay of 1.02 with the wrapped ramp 0.02
+       must leave more than 1.5 rad at the band edge. Then random bins
+       with random ramps, the extremes among them, written ahead in
+       another order, and the snp_trk read port.

@@ -215,6 +215,34 @@ Boundaries start when ``CTRL.ENABLE`` is set. The first boundary is at
 slot per cycle until ``S + D`` lies in the future, and no boundary is emitted
 while it steps. ``ORIGIN`` can be written only while ``ENABLE`` is low.
 
+Within a slot the timing keeps drifting by the sample-clock offset, while
+``D`` moves only at boundaries, so snp_grid rotates every transformed symbol
+of a slot by a delay ramp across its subcarriers. Every symbol of the slot is
+then aligned to the integer ``D`` that placed the slot. The ramp comes from
+the drift accumulator ``q`` (48 bits, 32 fractional, signed), which adds the
+active drift rate on every accepted sample while ``CTRL.ENABLE`` is set. On
+the boundary sample ``q`` first adds the rate in force before the boundary,
+then moves its integer part (rounded down) into ``G`` and keeps the fraction.
+The rate committed at the boundary applies from the next sample. The move
+``m(n)`` made at ``b(n)`` places only boundary ``n + 1``, so the windows of
+slot ``n`` still lie on the ``D`` before it.
+
+The ramp delay of symbol ``l`` of slot ``n`` is
+
+.. code-block:: text
+
+   tau(l) = sat(rnd(q_w + m(n) * 2^32, 16), 22)
+
+in 2^-16 samples, where ``q_w`` is ``q`` after the first sample of the
+symbol's FFT window, ``b(n) + offset(l) + CP(l) - A``. It is not wrapped, so
+it lies between about -0.8 and +1.8 samples at 50 ppm, and saturates at
+32 samples, which an offset of about 2,000 ppm reaches. ``TRK_CFG.CLEAR``
+sets ``m`` to zero with ``q``. A symbol whose window starts at or after the
+next boundary gets ``tau = 0``, as do the windows of a search. snp_grid
+multiplies subcarrier ``k`` (bin ``f = k - 150``) by
+``exp(j 2 pi f tau / (512 * 2^16))`` together with the carrier phase, as
+given on the :doc:`grid` page.
+
 At each boundary the shadow registers commit together (see `Shadow
 registers`_). ``A``, ``D``, the NCO increment and every other shadow register
 change only there. Loop measurements made in slot ``n`` take effect at the
@@ -545,7 +573,11 @@ Sample clock
   The phase slope across DMRS subcarriers, followed from slot to slot,
   gives the sample-clock offset. The drift accumulator in the always-clocked
   group adds the offset every sample and moves ``D`` by whole samples at
-  slot boundaries, also during DRX sleep.
+  slot boundaries, also during DRX sleep. Because the grid has already
+  removed the ramp of each symbol, the slope is a residual, and snp_trk adds
+  the ramp at the middle of the slot's DMRS symbols back before it follows
+  the delay, so a correct rate is kept and an error adds its residual slope
+  to the rate.
 
 Timing
   Once per slot the LS values of the first DMRS symbol of a PDSCH job go

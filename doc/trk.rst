@@ -91,6 +91,11 @@ Ports
      - in
      - 6, 24
      - Not used. Every sum of one slot shares the job's reference exponent.
+   * - ``grid_trk_ramp``
+     - in
+     - 22
+     - Delay ramp that snp_grid applied to the record's bank and symbol,
+       signed, 2^-16 samples, valid with ``chest_trk_valid``.
    * - ``cfg_trk_freq``, ``cfg_trk_sco``, ``cfg_trk_timing``,
        ``cfg_trk_ds_class``, ``cfg_trk_record``, ``cfg_trk_clear``
      - in
@@ -227,7 +232,8 @@ Per slot the set holds:
 * ``C = (Cre, Cim)``, the sum of every correlation result of the slot (44
   bits each), and a flag that one arrived.
 * ``P = (Pre, Pim)``, the sum of ``chest_trk_freq`` over the slot's DMRS
-  records (36 bits each), the ``delta`` of the first record, and a flag.
+  records (36 bits each), the ``delta`` and the ramp ``rho1`` of the first
+  record, the ramp ``rhoL`` of the last record, and a flag.
 * The time sum, symbol and distance of one DMRS record with
   ``chest_trk_time_valid``: the one with the largest distance, the first one
   on a tie.
@@ -329,13 +335,26 @@ so the angle ``a_p`` of ``P`` gives the delay of slot ``n`` in 2^-16 samples:
 .. code-block:: text
 
    tau  = -rnd(a_p * Q(delta), 10)
-   tabs = tau + 65536 * D(n)
+   rho  = rnd(rho1 + rhoL, 1)
+   tabs = tau + rho + 65536 * D(n)
 
 with ``Q(delta) = round(2^15 / delta)``: 32768, 16384, 10923, 8192, 6554,
 5461 for ``delta`` = 1 to 6. A slot whose ``delta`` is 0 or above 6, or that
-has no DMRS record, has no delay measurement. ``tabs`` is 34 bits and places the
-delay against the nominal slot start, so whole-sample moves of ``D`` by the
-timing loop or the drift accumulator do not appear as drift.
+has no DMRS record, has no delay measurement. snp_grid has already removed
+the ramp of each symbol, so ``tau`` is the residual delay against the drift
+applied so far, and adding the ramp back makes ``tabs`` the delay against
+the nominal slot start. ``P`` averages the residuals of all DMRS symbols of
+the slot, which differ while the applied rate is wrong, so the ramp added
+back is the one at the middle of the DMRS symbols, ``rho``. The ramp is
+linear in time within a slot, so ``rho`` is the mean ramp of the records
+when the DMRS symbols are evenly spaced (2 and 11, or 2, 5, 8 and 11). The
+ramp of the first record alone would bias every rate measured while the
+applied rate is still moving. The rate below therefore integrates the
+residual: a rate that matches the drift leaves ``tau`` constant and is kept,
+and an error adds its residual slope to the rate already applied. Reporting
+the residual slope itself as the rate would make the applied rate alternate
+between the drift and zero. ``tabs`` is 34 bits, so whole-sample moves of
+``D`` by the timing loop or the drift accumulator do not appear as drift.
 
 The reference is the ``tabs`` and slot count ``nr`` of the latest slot with a
 delay measurement. With ``gap = (n - nr) mod 2^14`` from 1 to 4:
@@ -438,13 +457,17 @@ Timing loop
 
   .. code-block:: text
 
-     e = d_f - (D(n + 2) - D(n))          (16-bit, saturated)
+     e = d_f + rnd(rho1, 16) - (D(n + 2) - D(n))     (16-bit, saturated)
      step = 0                              if |e| <= h
      step = sat(rnd(e, kt), 8)             otherwise
 
   The target position is zero. snp_chest rotates the LS values by ``A``
   before the stream, so a first path at the start of the useful part gives
-  ``d_f = 0``.
+  ``d_f = 0``. The LS values come from the grid after the ramp ``rho1`` of
+  the slot's first DMRS symbol, so ``d_f`` is counted from
+  ``D(n) + rho1``, and the error adds ``rho1`` back in whole samples (zero
+  when the slot has no DMRS record). Without it, every drift move already in ``D(n + 2)``
+  would count as an error of one sample.
 
 The timing presence bit is high when the slot has a profile and ``TIMING`` or
 ``DS_CLASS`` is set. ``trk_timing_step`` is ``step`` with ``TIMING`` set and
@@ -532,6 +555,13 @@ record must match the model bit for bit.
        distance.
    * - ``sco_lock``
      - 5 ppm drift. The drift rate must come within 0.5 ppm.
+   * - ``sco_ramp``
+     - 50 ppm drift from a fraction of 0.8 at the first boundary, with the
+       grid ramp applied to every DMRS record and passed on
+       ``grid_trk_ramp``. The drift rate must come within 0.5 ppm, and the
+       residual delay of the first DMRS symbol must move by at most 0.01
+       samples from one slot to the next after slot 20, so the rate does
+       not alternate.
    * - ``timing_lock``, ``timing_alias``
      - A first path 17 samples late with a second path, and 9 samples early
        with copies 256 samples away. The residual delay must stay within the

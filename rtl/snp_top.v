@@ -75,6 +75,11 @@ module snp_top (
   wire [  3:0] seq_fft_req_shift0;
   wire [  3:0] seq_fft_req_shift1;
   wire [  5:0] seq_fft_req_adv;
+  wire         seq_grid_ramp_valid;
+  wire         seq_grid_ramp_bank;
+  wire [  3:0] seq_grid_ramp_sym;
+  wire [ 21:0] seq_grid_ramp_delay;
+  wire [ 21:0] grid_trk_ramp;
   wire         seq_bank_alloc;
   wire         seq_bank_alloc_id;
   wire         seq_bank_release;
@@ -485,6 +490,10 @@ module snp_top (
       .seq_fft_req_shift0(seq_fft_req_shift0),
       .seq_fft_req_shift1(seq_fft_req_shift1),
       .seq_fft_req_adv(seq_fft_req_adv),
+      .seq_grid_ramp_valid(seq_grid_ramp_valid),
+      .seq_grid_ramp_bank(seq_grid_ramp_bank),
+      .seq_grid_ramp_sym(seq_grid_ramp_sym),
+      .seq_grid_ramp_delay(seq_grid_ramp_delay),
       .fft_done_valid(fft_done_valid),
       .fft_done_bank(fft_done_bank),
       .fft_done_sym(fft_done_sym),
@@ -817,6 +826,13 @@ module snp_top (
       .seq_bank_alloc_id(seq_bank_alloc_id),
       .seq_bank_release(seq_bank_release),
       .seq_bank_release_id(seq_bank_release_id),
+      .seq_grid_ramp_valid(seq_grid_ramp_valid),
+      .seq_grid_ramp_bank(seq_grid_ramp_bank),
+      .seq_grid_ramp_sym(seq_grid_ramp_sym),
+      .seq_grid_ramp_delay(seq_grid_ramp_delay),
+      .chest_trk_bank(chest_trk_bank),
+      .chest_trk_sym(chest_trk_sym),
+      .grid_trk_ramp(grid_trk_ramp),
       .grid_written(grid_written),
       .grid_overrun(grid_overrun),
       .grid_idle(grid_idle),
@@ -1106,6 +1122,7 @@ module snp_top (
       .chest_trk_time_valid(chest_trk_time_valid),
       .chest_trk_time_dist(chest_trk_time_dist),
       .chest_trk_noise(chest_trk_noise),
+      .grid_trk_ramp(grid_trk_ramp),
       .cfg_trk_freq(cfg_trk_freq),
       .cfg_trk_sco(cfg_trk_sco),
       .cfg_trk_timing(cfg_trk_timing),

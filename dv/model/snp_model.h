@@ -17,6 +17,8 @@ extern "C" {
 #define SNP_MODEL_FFT_N 512
 #define SNP_MODEL_SC 300
 #define SNP_MODEL_SYMBOLS 14
+#define SNP_MODEL_RAMP_W 22
+#define SNP_MODEL_RAMP_FRAC 16
 #define SNP_MODEL_SLOT_SAMPLES 7680
 
 /* PUSH outcomes */
@@ -102,12 +104,17 @@ int snp_model_fe_change_pending(void);
 /* Grid */
 int snp_model_grid_bin_to_sc(int bin);
 int snp_model_grid_factor(int gain, int carrier_inc, int sym, int *cr, int *ci);
+int snp_model_grid_factor_ramp(int gain, int carrier_inc, int sym, int ramp, int f, int *cr,
+                               int *ci);
 int snp_model_grid_re(int xr, int xi, int cr, int ci, int *yr, int *yi);
 int snp_model_grid_exponent(int fft_exponent, int gain);
 int snp_model_grid_align(int value, int exponent, int exponent_ref);
 int snp_model_grid_symbol(int carrier_inc, int sym, int gain, int fft_exponent,
                           const int *bin_re, const int *bin_im, int *sc_re,
                           int *sc_im, int *exponent);
+int snp_model_grid_symbol_ramp(int carrier_inc, int sym, int gain, int fft_exponent, int ramp,
+                               const int *bin_re, const int *bin_im, int *sc_re, int *sc_im,
+                               int *exponent);
 
 /* Reference signals */
 int snp_model_rs_gold_word(int c_init, int n);
@@ -220,7 +227,8 @@ void snp_model_trk_clear(void);
 void snp_model_trk_boundary(long long count, int slot, int d);
 void snp_model_trk_cp(long long count, int bank, int sym, long long re, long long im);
 void snp_model_trk_dmrs(long long count, int bank, int sym, int freq_re, int freq_im,
-                        int delta, int time_valid, int time_re, int time_im, int dist);
+                        int delta, int time_valid, int time_re, int time_im, int dist,
+                        int ramp);
 void snp_model_trk_profile(long long count, const int *re0, const int *im0, const int *re1,
                            const int *im1);
 void snp_model_trk_set_d(int d);

@@ -99,6 +99,9 @@ import "DPI-C" function int snp_model_fe_change_pending();
 import "DPI-C" function int snp_model_grid_bin_to_sc(input int bin);
 import "DPI-C" function int snp_model_grid_factor(input int gain, input int carrier_inc,
                                                   input int sym, output int cr, output int ci);
+import "DPI-C" function int snp_model_grid_factor_ramp(input int gain, input int carrier_inc,
+                                                       input int sym, input int ramp, input int f,
+                                                       output int cr, output int ci);
 import "DPI-C" function int snp_model_grid_re(input int xr, input int xi, input int cr,
                                               input int ci, output int yr, output int yi);
 import "DPI-C" function int snp_model_grid_exponent(input int fft_exponent, input int gain);
@@ -233,7 +236,8 @@ import "DPI-C" function void snp_model_trk_dmrs(input longint count, input int b
                                                 input int sym, input int freq_re,
                                                 input int freq_im, input int delta,
                                                 input int time_valid, input int time_re,
-                                                input int time_im, input int distance);
+                                                input int time_im, input int distance,
+                                                input int ramp);
 import "DPI-C" function void snp_model_trk_profile(input longint count, input int re0[512],
                                                    input int im0[512], input int re1[512],
                                                    input int im1[512]);

@@ -16,24 +16,32 @@ int snp_model_grid_bin_to_sc(int bin)
     return f + 150;
 }
 
-int snp_model_grid_factor(int gain, int carrier_inc, int sym, int *cr, int *ci)
+int snp_model_grid_factor_ramp(int gain, int carrier_inc, int sym, int ramp, int f, int *cr,
+                               int *ci)
 {
     long long theta;
     int mantissa;
     int p;
 
-    if (gain < 0 || gain > 31 || sym < 0 || sym >= SNP_MODEL_SYMBOLS)
+    if (gain < 0 || gain > 31 || sym < 0 || sym >= SNP_MODEL_SYMBOLS || f < -256 || f > 255 ||
+        ramp < -(1 << (SNP_MODEL_RAMP_W - 1)) || ramp >= (1 << (SNP_MODEL_RAMP_W - 1)))
         return SNP_MODEL_E_ARG;
 
-    /* Carrier phase at the useful part of the symbol */
+    /* Carrier phase at the useful part of the symbol, plus f ramp / 512 turns of delay */
     theta = ((long long)(unsigned)carrier_inc *
              (snp_model_sym_offset(sym) + snp_model_sym_cp(sym))) & 0xFFFFFFFFLL;
+    theta += ((long long)f * ramp * (1LL << (32 - SNP_MODEL_RAMP_FRAC - 9))) & 0xFFFFFFFFLL;
     p = snp_phase_index(theta);
 
     mantissa = gain_mantissa[gain & 3];
     *cr = (int)snp_model_rnd((long long)mantissa * snp_model_cos(p), 15);
     *ci = (int)snp_model_rnd((long long)mantissa * snp_model_sin(p), 15);
     return SNP_MODEL_OK;
+}
+
+int snp_model_grid_factor(int gain, int carrier_inc, int sym, int *cr, int *ci)
+{
+    return snp_model_grid_factor_ramp(gain, carrier_inc, sym, 0, 0, cr, ci);
 }
 
 int snp_model_grid_re(int xr, int xi, int cr, int ci, int *yr, int *yi)
@@ -62,24 +70,33 @@ int snp_model_grid_align(int value, int exponent, int exponent_ref)
     return (int)snp_model_rnd(value, -up);
 }
 
-int snp_model_grid_symbol(int carrier_inc, int sym, int gain, int fft_exponent,
-                          const int *bin_re, const int *bin_im, int *sc_re,
-                          int *sc_im, int *exponent)
+int snp_model_grid_symbol_ramp(int carrier_inc, int sym, int gain, int fft_exponent, int ramp,
+                               const int *bin_re, const int *bin_im, int *sc_re, int *sc_im,
+                               int *exponent)
 {
     int cr;
     int ci;
     int bin;
     int status;
 
-    status = snp_model_grid_factor(gain, carrier_inc, sym, &cr, &ci);
-    if (status != SNP_MODEL_OK)
-        return status;
     for (bin = 0; bin < SNP_MODEL_FFT_N; bin++) {
         int k = snp_model_grid_bin_to_sc(bin);
 
-        if (k >= 0)
-            snp_model_grid_re(bin_re[bin], bin_im[bin], cr, ci, &sc_re[k], &sc_im[k]);
+        if (k < 0)
+            continue;
+        status = snp_model_grid_factor_ramp(gain, carrier_inc, sym, ramp, k - 150, &cr, &ci);
+        if (status != SNP_MODEL_OK)
+            return status;
+        snp_model_grid_re(bin_re[bin], bin_im[bin], cr, ci, &sc_re[k], &sc_im[k]);
     }
     *exponent = snp_model_grid_exponent(fft_exponent, gain);
     return SNP_MODEL_OK;
+}
+
+int snp_model_grid_symbol(int carrier_inc, int sym, int gain, int fft_exponent,
+                          const int *bin_re, const int *bin_im, int *sc_re,
+                          int *sc_im, int *exponent)
+{
+    return snp_model_grid_symbol_ramp(carrier_inc, sym, gain, fft_exponent, 0, bin_re, bin_im,
+                                      sc_re, sc_im, exponent);
 }

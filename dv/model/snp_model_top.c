@@ -147,6 +147,7 @@ struct top_slot {
     long long deadline;
     int started;
     int adv;
+    int ramp[SNP_MODEL_SYMBOLS];
     int need;
     int written;
     int overrun;
@@ -988,7 +989,7 @@ static void track_symbol(int bank, int sym, long long first)
 
         if (job && job->desc.type == 3)
             track_top_dmrs(top.count, bank, job->uid, job->words, job->cell, &top.banks[bank],
-                           sym, slot->adv);
+                           sym, slot->adv, slot->ramp[sym]);
     }
 }
 
@@ -1040,13 +1041,32 @@ static void track_sample(long long index)
     track_top_live_d((int)timing_offset());
 }
 
+/* Drift at the first sample of each FFT window of the current slot */
+static void capture_ramp(long long index)
+{
+    long long offset = index - top.slot_start;
+    int bank;
+    int l;
+
+    for (l = 0; l < SNP_MODEL_SYMBOLS; l++) {
+        if (offset != snp_model_sym_offset(l) + snp_model_sym_cp(l) - top.slot_adv)
+            continue;
+        for (bank = 0; bank < BANKS; bank++) {
+            struct top_slot *slot = &top.slots[bank];
+
+            if (slot->live && slot->started && slot->start == top.slot_start)
+                slot->ramp[l] = track_top_ramp();
+        }
+    }
+}
+
 /*
  * Double-precision grid of one antenna: the DFT of the same front-end words,
  * compensated by the exact gain and the table phase. The double-precision
  * estimation and equalization read it, so the accuracy bound also covers the
  * FFT and the grid.
  */
-static void transform_float(struct snp_model_grid_store *grid, int sym, int gain,
+static void transform_float(struct snp_model_grid_store *grid, int sym, int gain, int ramp,
                             const int *word_re, const int *word_im, int antenna)
 {
     const double pi = 3.14159265358979323846;
@@ -1073,9 +1093,11 @@ static void transform_float(struct snp_model_grid_store *grid, int sym, int gain
         int bin = (k - SNP_MODEL_SC / 2 + SNP_MODEL_FFT_N) % SNP_MODEL_FFT_N;
         double re = scale * out_re[bin];
         double im = scale * out_im[bin];
+        double turn = angle + 2.0 * pi * (k - SNP_MODEL_SC / 2) * ramp /
+                                  (65536.0 * SNP_MODEL_FFT_N);
 
-        grid->float_re[sym][k][antenna] = re * cos(angle) - im * sin(angle);
-        grid->float_im[sym][k][antenna] = re * sin(angle) + im * cos(angle);
+        grid->float_re[sym][k][antenna] = re * cos(turn) - im * sin(turn);
+        grid->float_im[sym][k][antenna] = re * sin(turn) + im * cos(turn);
     }
     grid->float_written = 1;
 }
@@ -1113,12 +1135,13 @@ static void transform_symbol(int bank, int sym, int gain, int shift0, int shift1
         int exponent;
         int out_shift;
 
-        transform_float(grid, sym, gain, in_re[antenna], in_im[antenna], antenna);
+        transform_float(grid, sym, gain, slot->ramp[sym], in_re[antenna], in_im[antenna],
+                        antenna);
         out_shift = snp_model_fft(0, shifts[antenna], in_re[antenna], in_im[antenna], bin_re,
                                   bin_im);
-        snp_model_grid_symbol(top.carrier_inc, sym, gain,
-                              snp_model_fft_exponent(shifts[antenna], out_shift), bin_re, bin_im,
-                              sc_re, sc_im, &exponent);
+        snp_model_grid_symbol_ramp(top.carrier_inc, sym, gain,
+                                   snp_model_fft_exponent(shifts[antenna], out_shift),
+                                   slot->ramp[sym], bin_re, bin_im, sc_re, sc_im, &exponent);
         for (k = 0; k < SNP_MODEL_SC; k++) {
             grid->re[sym][k][antenna] = sc_re[k];
             grid->im[sym][k][antenna] = sc_im[k];
@@ -2221,6 +2244,7 @@ static int top_sample(int a0_i, int a0_q, int a1_i, int a1_q, int taken)
             if (top.slots[bank].live && top.slots[bank].start == index) {
                 top.slots[bank].started = 1;
                 top.slots[bank].adv = top.slot_adv;
+                memset(top.slots[bank].ramp, 0, sizeof(top.slots[bank].ramp));
             }
     }
 
@@ -2241,6 +2265,8 @@ static int top_sample(int a0_i, int a0_q, int a1_i, int a1_q, int taken)
     if (sym_start)
         top.tick_start = index;
     track_sample(index);
+    if (top.in_slot)
+        capture_ramp(index);
     top.last_boundary = boundary;
     top.untaken[index & HISTORY_MASK] = !taken;
 

@@ -30,6 +30,8 @@ struct track_top_state {
     long long g;
     long long rate;
     long long accumulator;
+    int boundary_added;
+    long long move_last;
     int ds_class;
     int ds_valid;
     int last_error;
@@ -132,6 +134,7 @@ void track_top_write(int addr, int data, int enable)
         track.g = 0;
         track.rate = 0;
         track.accumulator = 0;
+        track.move_last = 0;
     }
 }
 
@@ -185,8 +188,9 @@ static int take_reports(int *record)
 int track_top_sample_record(long long count, int enable, int *record)
 {
     snp_model_trk_advance(count);
-    if (enable)
+    if (enable && !track.boundary_added)
         track.accumulator += track.rate;
+    track.boundary_added = 0;
     return take_reports(record);
 }
 
@@ -211,6 +215,10 @@ int track_top_boundary(long long count, int slot, int d_placed, int has_job, int
 
     snp_model_trk_boundary(count, slot & SLOT_MASK, d_placed);
     take_reports(record);
+
+    /* The boundary sample adds the rate in force before the commit */
+    track.accumulator += track.rate;
+    track.boundary_added = 1;
 
     /* Record of slot m - 2, else dropped */
     if (track.hold_valid && track.hold.slot == m2)
@@ -243,6 +251,7 @@ int track_top_boundary(long long count, int slot, int d_placed, int has_job, int
     whole = track.accumulator >> 32;
     track.g += whole;
     track.accumulator -= whole * (1LL << 32);
+    track.move_last = (long long)(short)(whole & 0xFFFF);
     track.g = (long long)(short)(track.g & 0xFFFF);
 
     if (track.clear_pending) {
@@ -250,6 +259,7 @@ int track_top_boundary(long long count, int slot, int d_placed, int has_job, int
         track.g = 0;
         track.rate = 0;
         track.accumulator = 0;
+        track.move_last = 0;
         track.clear_pending = 0;
     }
 
@@ -274,6 +284,20 @@ int track_top_pending(void)
             ((track.last_slot - track.expect_slot[k]) & SLOT_MASK) < 2)
             return 1;
     return 0;
+}
+
+/* Drift after the current sample as a delay ramp, 2^-16 samples, saturated */
+int track_top_ramp(void)
+{
+    long long limit = (1LL << (SNP_MODEL_RAMP_W - 1)) - 1;
+    long long ramp =
+        snp_model_rnd(track.accumulator + track.move_last * (1LL << 32), 32 - SNP_MODEL_RAMP_FRAC);
+
+    if (ramp > limit)
+        return (int)limit;
+    if (ramp < -limit - 1)
+        return (int)(-limit - 1);
+    return (int)ramp;
 }
 
 void track_top_live_d(int d)
@@ -413,7 +437,7 @@ static void stream_profile(long long count, const struct snp_desc *desc,
 
 /* Tracking record of one DMRS symbol of a PDSCH job, and the LS stream of its first */
 void track_top_dmrs(long long count, int bank, long long job_uid, const int *words, int cell,
-                    const struct snp_model_grid_store *grid, int sym, int adv)
+                    const struct snp_model_grid_store *grid, int sym, int adv, int ramp)
 {
     static long long t[MAX_DMRS][2][2];
     struct track_bank *state = &track.bank[bank & 1];
@@ -494,7 +518,7 @@ void track_top_dmrs(long long count, int bank, long long job_uid, const int *wor
                        (int)snp_model_sat(snp_model_rnd(f_im, 8), 32), desc.dmrs_type == 2 ? 6 : 4,
                        time_valid, time_valid ? (int)snp_model_sat(snp_model_rnd(x_re, 8), 32) : 0,
                        time_valid ? (int)snp_model_sat(snp_model_rnd(x_im, 8), 32) : 0,
-                       time_valid ? sym - state->prev_sym : 0);
+                       time_valid ? sym - state->prev_sym : 0, ramp);
     memcpy(state->prev, t, sizeof(state->prev));
     state->prev_count = dmrs;
     state->prev_sym = sym;

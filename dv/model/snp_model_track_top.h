@@ -22,9 +22,10 @@ int track_top_ds_class(int fallback);
 int track_top_boundary(long long count, int slot, int d_placed, int has_job, int has_pdsch);
 int track_top_pending(void);
 void track_top_live_d(int d);
+int track_top_ramp(void);
 void track_top_cp(long long count, int bank, int sym, int adv, const int (*history)[4],
                   int history_mask, long long first);
 void track_top_dmrs(long long count, int bank, long long job_uid, const int *words, int cell,
-                    const struct snp_model_grid_store *grid, int sym, int adv);
+                    const struct snp_model_grid_store *grid, int sym, int adv, int ramp);
 
 #endif

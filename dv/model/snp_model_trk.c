@@ -36,6 +36,8 @@ struct trk_set {
     long long cp_im;
     int slope_seen;
     int slope_delta;
+    int slope_ramp;
+    int slope_ramp_last;
     long long slope_re;
     long long slope_im;
     int time_seen;
@@ -265,7 +267,8 @@ static void close_slot(struct trk_set *set)
     if (set->slope_seen && set->slope_delta >= 1 && set->slope_delta <= 6) {
         long long a_p = snp_model_trk_cordic(set->slope_re, set->slope_im);
         long long tau = -snp_model_rnd(a_p * delay_ratio[set->slope_delta], 10);
-        long long tabs = tau + 65536LL * trk.d_prev;
+        long long ramp = snp_model_rnd((long long)set->slope_ramp + set->slope_ramp_last, 1);
+        long long tabs = tau + ramp + 65536LL * trk.d_prev;
         int gap = (n - trk.ref_slot) & TRK_SLOT_MASK;
 
         if (trk.ref_valid && gap >= 1 && gap <= 4 && trk.en_sco) {
@@ -282,7 +285,9 @@ static void close_slot(struct trk_set *set)
 
     /* Timing and delay-spread class */
     if (set->profile_seen && (trk.en_timing || trk.en_ds)) {
-        long long error = sat_bits(set->profile_first - (long long)(trk.d_live - trk.d_prev), 16);
+        long long error = sat_bits(set->profile_first + snp_model_rnd(set->slope_ramp, 16) -
+                                       (long long)(trk.d_live - trk.d_prev),
+                                   16);
 
         present_timing = 1;
         if (error > hyst || error < -hyst)
@@ -402,7 +407,8 @@ void snp_model_trk_cp(long long count, int bank, int sym, long long re, long lon
 }
 
 void snp_model_trk_dmrs(long long count, int bank, int sym, int freq_re, int freq_im,
-                        int delta, int time_valid, int time_re, int time_im, int dist)
+                        int delta, int time_valid, int time_re, int time_im, int dist,
+                        int ramp)
 {
     struct trk_set *set;
     int slot;
@@ -417,9 +423,12 @@ void snp_model_trk_dmrs(long long count, int bank, int sym, int freq_re, int fre
     set = accept(count, slot);
     if (!set)
         return;
-    if (!set->slope_seen)
+    if (!set->slope_seen) {
         set->slope_delta = delta;
+        set->slope_ramp = ramp;
+    }
     set->slope_seen = 1;
+    set->slope_ramp_last = ramp;
     set->slope_re = wrap_bits(set->slope_re + freq_re, 36);
     set->slope_im = wrap_bits(set->slope_im + freq_im, 36);
     if (time_valid && (!set->time_seen || dist > set->time_dist)) {

@@ -24,7 +24,13 @@ module snp_grid_sva (
     input logic        grid_sss_rvalid,
     input logic        grid_eq_rvalid,
     input logic [27:0] grid_written,
-    input logic        grid_idle
+    input logic        grid_idle,
+    input logic        fft_out_last,
+    input logic        fft_out_bank,
+    input logic [ 3:0] fft_out_sym,
+    input logic        seq_grid_ramp_valid,
+    input logic        seq_grid_ramp_bank,
+    input logic [ 3:0] seq_grid_ramp_sym
 );
 
   function automatic int macro_of(logic bank, logic [3:0] sym);
@@ -123,6 +129,37 @@ module snp_grid_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       grid_chest_rvalid || grid_sss_rvalid || grid_eq_rvalid |-> !grid_idle)
   else $error("snp_grid: idle while read data is presented");
+
+  // Ramp table: a bin reads the word of its symbol in the cycle after it
+  // arrives, so the word must not be written from the cycle after the
+  // first bin of a transform to its last bin
+  logic       ramp_busy;
+  logic       ramp_bank;
+  logic [3:0] ramp_sym;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ramp_busy <= 1'b0;
+    end else if (fft_out_valid && !fft_out_inverse) begin
+      ramp_busy <= !fft_out_last;
+      ramp_bank <= fft_out_bank;
+      ramp_sym  <= fft_out_sym;
+    end
+  end
+
+  a_ramp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      seq_grid_ramp_valid && ramp_busy |-> {seq_grid_ramp_bank, seq_grid_ramp_sym} != {ramp_bank, ramp_sym})
+  else
+    $error(
+        "snp_grid: ramp of bank %0d symbol %0d written while its bins pass", ramp_bank, ramp_sym
+    );
+
+  a_ramp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_grid_ramp_valid |-> !$isunknown(
+      {seq_grid_ramp_bank, seq_grid_ramp_sym}
+  ))
+  else $error("snp_grid: ramp write with an unknown bank or symbol");
 
   a_known_grants :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

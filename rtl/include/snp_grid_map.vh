@@ -1,5 +1,9 @@
 // Grid bank placement of a symbol
 
+// Delay ramp of a symbol, signed, 2^-16 samples
+localparam integer SNP_GRID_RAMP_W = 22;
+localparam integer SNP_GRID_RAMP_FRAC = 16;
+
 // Macro of a symbol, symbol l on macro l mod 5
 function [2:0] sym_macro;
   input [3:0] sym;

@@ -6,3 +6,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_grid/snp_grid_write.v" -match "*'gri
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_grid/snp_grid_write.v" -match "*'grid_theta_round'*"
 // The factor is the rounded product shifted right by 15, which fits 16 bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_grid/snp_grid_write.v" -match "*'grid_f*_round'*"
+// The ramp phase is the product modulo 2^32 after its shift
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_grid/snp_grid_write.v" -match "*'grid_ramp_s3'*"

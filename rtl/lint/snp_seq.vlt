@@ -11,3 +11,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq_search.v" -match "*'seq_
 
 // The DRX hold of snp_fe covers the drain, so the drain flag is carried for the checkers and tests
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq.v" -match "*'seq_drx_drain'*"
+// The window ramp keeps the accumulator rounded to 16 fractional bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq_track.v" -match "*'seq_acc_half'*"

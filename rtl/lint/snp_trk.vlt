@@ -19,3 +19,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_trk/snp_trk_profile.v" -match "*'pro
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_trk/snp_trk_cordic.v" -match "*'cordic_scaled_*'*"
 // X stays below 2^44, so the shift by 8 drops only sign bits of the cross difference
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_trk/snp_trk_profile.v" -match "*'cross_diff'*"
+// The timing error takes the ramp rounded to whole samples
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_trk/snp_trk_close.v" -match "*'ramp_half'*"
+// The mean of the first and last ramp drops the rounding bit
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_trk/snp_trk_close.v" -match "*'ramp_sum'*"

@@ -23,6 +23,13 @@ module snp_grid (
     input  wire        seq_bank_alloc_id,
     input  wire        seq_bank_release,
     input  wire        seq_bank_release_id,
+    input  wire        seq_grid_ramp_valid,
+    input  wire        seq_grid_ramp_bank,
+    input  wire [ 3:0] seq_grid_ramp_sym,
+    input  wire [21:0] seq_grid_ramp_delay,
+    input  wire        chest_trk_bank,
+    input  wire [ 3:0] chest_trk_sym,
+    output wire [21:0] grid_trk_ramp,
     output reg  [27:0] grid_written,
     output reg  [27:0] grid_overrun,
     output wire        grid_idle,
@@ -83,6 +90,23 @@ module snp_grid (
   wire [ 5:0] grid_wr_done_exp1;
   wire        grid_wr_done_overrun;
   wire        grid_write_busy;
+  wire        grid_ramp_bank;
+  wire [ 3:0] grid_ramp_sym;
+  wire [21:0] grid_ramp_delay;
+
+  snp_grid_ramp u_ramp (
+      .clk                (clk),
+      .seq_grid_ramp_valid(seq_grid_ramp_valid),
+      .seq_grid_ramp_bank (seq_grid_ramp_bank),
+      .seq_grid_ramp_sym  (seq_grid_ramp_sym),
+      .seq_grid_ramp_delay(seq_grid_ramp_delay),
+      .grid_ramp_bank     (grid_ramp_bank),
+      .grid_ramp_sym      (grid_ramp_sym),
+      .grid_ramp_delay    (grid_ramp_delay),
+      .chest_trk_bank     (chest_trk_bank),
+      .chest_trk_sym      (chest_trk_sym),
+      .grid_trk_ramp      (grid_trk_ramp)
+  );
 
   snp_grid_write u_write (
       .clk                 (clk),
@@ -101,6 +125,9 @@ module snp_grid (
       .fft_out_overrun     (fft_out_overrun),
       .fft_out_inverse     (fft_out_inverse),
       .fft_out_last        (fft_out_last),
+      .grid_ramp_delay     (grid_ramp_delay),
+      .grid_ramp_bank      (grid_ramp_bank),
+      .grid_ramp_sym       (grid_ramp_sym),
       .grid_wnext_valid    (grid_wnext_valid),
       .grid_wnext_bank     (grid_wnext_bank),
       .grid_wnext_macro    (grid_wnext_macro),

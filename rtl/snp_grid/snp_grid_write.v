@@ -17,6 +17,9 @@ module snp_grid_write (
     input  wire        fft_out_overrun,
     input  wire        fft_out_inverse,
     input  wire        fft_out_last,
+    input  wire [21:0] grid_ramp_delay,
+    output wire        grid_ramp_bank,
+    output wire [ 3:0] grid_ramp_sym,
     output wire        grid_wnext_valid,
     output wire        grid_wnext_bank,
     output wire [ 2:0] grid_wnext_macro,
@@ -38,12 +41,17 @@ module snp_grid_write (
 );
 
   `include "snp_defs.vh"
+  `include "snp_grid_map.vh"
 
   localparam integer STAGES = 12;
   localparam integer FACTOR_W = 16;
   localparam integer PRODUCT_W = 32;
   localparam integer SUM_W = 34;
   localparam integer THETA_B_W = 15;
+  localparam integer FREQ_W = 9;
+  localparam integer RAMP_W = SNP_GRID_RAMP_W;
+  localparam integer RAMP_P_W = RAMP_W + FREQ_W;
+  localparam integer RAMP_TURN_SHIFT = 32 - SNP_GRID_RAMP_FRAC - SNP_FFT_LOG2N;
   localparam [8:0] BIN_POS_END = 9'd150;
   localparam [8:0] BIN_NEG_START = 9'd362;
   localparam [8:0] NEG_TO_SC = 9'd362;
@@ -215,13 +223,29 @@ module snp_grid_write (
       .p  (grid_theta_s3)
   );
 
-  wire [31:0] grid_theta_round = grid_theta_s3[31:0] + PHASE_HALF_STEP;
+  // Delay ramp of the bin, f times the symbol's delay over 512, in turns
+  assign grid_ramp_bank = grid_bank_s[1];
+  assign grid_ramp_sym  = grid_sym_s[1];
+  wire signed [  FREQ_W-1:0] grid_freq_s1 = grid_sc_s[1] - POS_TO_SC;
+  wire signed [  RAMP_W-1:0] grid_ramp_a = grid_ramp_delay;
+  wire signed [RAMP_P_W-1:0] grid_ramp_s3;
+
+  snp_mul #(
+      .A_WIDTH(RAMP_W),
+      .B_WIDTH(FREQ_W)
+  ) u_mul_ramp (
+      .clk(clk),
+      .a  (grid_ramp_a),
+      .b  (grid_freq_s1),
+      .p  (grid_ramp_s3)
+  );
+
+  wire [31:0] grid_ramp_turn = {grid_ramp_s3[31-RAMP_TURN_SHIFT:0], {RAMP_TURN_SHIFT{1'b0}}};
+  wire [31:0] grid_theta_round = grid_theta_s3[31:0] + grid_ramp_turn + PHASE_HALF_STEP;
   reg  [ 9:0] grid_index_s4;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grid_index_s4 <= 10'd0;
-    end else if (grid_first_s[3]) begin
+  always @(posedge clk) begin
+    if (grid_valid_s[3]) begin
       grid_index_s4 <= grid_theta_round[31:22];
     end
   end
@@ -266,12 +290,9 @@ module snp_grid_write (
   reg signed  [ FACTOR_W-1:0] grid_factor_re;
   reg signed  [ FACTOR_W-1:0] grid_factor_im;
 
-  // Load the symbol's factor as its first bin reaches the multipliers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grid_factor_re <= {FACTOR_W{1'b0}};
-      grid_factor_im <= {FACTOR_W{1'b0}};
-    end else if (grid_first_s[7]) begin
+  // Load each bin's factor as the bin reaches the multipliers
+  always @(posedge clk) begin
+    if (grid_valid_s[7]) begin
       grid_factor_re <= grid_fc_round[30:15];
       grid_factor_im <= grid_fs_round[30:15];
     end
@@ -344,8 +365,6 @@ module snp_grid_write (
       grid_yi_s12 <= sat16(grid_sum_im_s11 >>> 14);
     end
   end
-
-  `include "snp_grid_map.vh"
 
   // Announce the write one cycle ahead for the readers' arbitration
   wire grid_pair_s12 = grid_valid_s[12] && grid_ant_s[12];

@@ -63,6 +63,10 @@ module snp_seq (
     output wire [  3:0] seq_fft_req_shift0,
     output wire [  3:0] seq_fft_req_shift1,
     output wire [  5:0] seq_fft_req_adv,
+    output wire         seq_grid_ramp_valid,
+    output wire         seq_grid_ramp_bank,
+    output wire [  3:0] seq_grid_ramp_sym,
+    output wire [ 21:0] seq_grid_ramp_delay,
     input  wire         fft_done_valid,
     input  wire         fft_done_bank,
     input  wire [  3:0] fft_done_sym,
@@ -306,6 +310,11 @@ module snp_seq (
   assign seq_srst_trk   = seq_srst_copy[SEQ_COPY_TRK];
 
   wire seq_smp_accept;
+  wire seq_smp_window;
+  wire [3:0] seq_window_sym;
+  wire seq_req_push_slot;
+  wire seq_req_push_bank;
+  wire [21:0] seq_slot_ramp;
 
   snp_seq_time u_time (
       .clk              (clk),
@@ -319,6 +328,7 @@ module snp_seq (
       .cfg_origin       (cfg_origin),
       .cfg_timing_d     (seq_timing_d),
       .cfg_wake_lead    (cfg_wake_lead),
+      .cfg_window_adv   (cfg_window_adv),
       .seq_smp_valid    (seq_smp_accept),
       .seq_smp_data     (seq_smp_data),
       .seq_smp_index    (seq_smp_index),
@@ -326,6 +336,8 @@ module snp_seq (
       .seq_smp_sym      (seq_smp_sym),
       .seq_smp_sym_len  (seq_smp_sym_len),
       .seq_smp_boundary (seq_smp_boundary),
+      .seq_smp_window   (seq_smp_window),
+      .seq_window_sym   (seq_window_sym),
       .seq_count        (seq_count),
       .seq_strobe_gap   (seq_strobe_gap),
       .seq_nominal_next (seq_nominal_next),
@@ -438,6 +450,8 @@ module snp_seq (
       .seq_search_go_ctx      (seq_search_go_ctx),
       .seq_search_go_start    (seq_search_go_start),
       .seq_req_room           (seq_req_room),
+      .seq_req_push_slot      (seq_req_push_slot),
+      .seq_req_push_bank      (seq_req_push_bank),
       .seq_slot_starting      (seq_slot_starting),
       .seq_slot_starting_pdsch(seq_slot_starting_pdsch),
       .seq_event_valid        (seq_event_valid),
@@ -530,6 +544,9 @@ module snp_seq (
       .csr_enable             (csr_enable),
       .seq_smp_valid          (seq_smp_accept),
       .seq_smp_boundary       (seq_smp_boundary),
+      .seq_smp_window         (seq_smp_window),
+      .seq_window_sym         (seq_window_sym),
+      .seq_ramp_sym           (fe_sym_index),
       .seq_slot_starting      (seq_slot_starting),
       .seq_slot_starting_pdsch(seq_slot_starting_pdsch),
       .cfg_nco_inc            (cfg_nco_inc),
@@ -556,8 +573,15 @@ module snp_seq (
       .seq_trk_freq           (seq_trk_freq),
       .seq_trk_sco            (seq_trk_sco),
       .seq_trk_g              (seq_trk_g),
-      .seq_meas_missing       (seq_meas_missing)
+      .seq_meas_missing       (seq_meas_missing),
+      .seq_ramp_delay         (seq_slot_ramp)
   );
+
+  // Delay ramp of every pushed FFT request, zero for search windows
+  assign seq_grid_ramp_valid = seq_req_push_slot || seq_search_req_push;
+  assign seq_grid_ramp_bank  = seq_req_push_slot ? seq_req_push_bank : seq_search_req_bank;
+  assign seq_grid_ramp_sym   = seq_req_push_slot ? fe_sym_index : seq_search_req_sym;
+  assign seq_grid_ramp_delay = seq_req_push_slot ? seq_slot_ramp : 22'd0;
 
   // Register the FFT overrun flag with the other status pulses
   always @(posedge clk or negedge rst_n) begin
@@ -679,7 +703,7 @@ module snp_seq (
       seq_drx_open_fft;
   assign seq_gate_buf = seq_gate_fft || fe_buf_we;
   assign seq_gate_grid = seq_open_all || !grid_idle || fft_out_valid || chest_grid_req ||
-      eq_grid_req || sss_grid_req || seq_bank_alloc || seq_bank_release;
+      eq_grid_req || sss_grid_req || seq_bank_alloc || seq_bank_release || seq_grid_ramp_valid;
   assign seq_gate_rs = seq_open_all || !rs_idle || chest_rs_start || eq_rs_start;
   assign seq_gate_chest = seq_open_all || !chest_idle || seq_job_valid || eq_est_req ||
       eq_sym_done || eq_job_done;

@@ -77,6 +77,8 @@ module snp_seq_slot (
     output wire [  2:0] seq_search_go_ctx,
     output wire [ 63:0] seq_search_go_start,
     output wire         seq_req_room,
+    output wire         seq_req_push_slot,
+    output wire         seq_req_push_bank,
     output wire         seq_slot_starting,
     output wire         seq_slot_starting_pdsch,
     output reg          seq_event_valid,
@@ -464,6 +466,8 @@ module snp_seq_slot (
   wire seq_req_pop = seq_fft_req_valid && fft_req_ready;
   wire seq_fifo_push = seq_req_push || seq_search_req_push;
   assign seq_req_room = !seq_req_full && !seq_req_push;
+  assign seq_req_push_slot = seq_req_push;
+  assign seq_req_push_bank = seq_record_bank;
   reg [15:0] seq_useful_start;
   wire [5:0] seq_record_adv = seq_slot_window[seq_record_bank];
   wire [15:0] seq_window_start = seq_slot_base[seq_record_bank] + seq_useful_start -

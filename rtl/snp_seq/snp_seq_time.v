@@ -12,6 +12,7 @@ module snp_seq_time (
     input  wire [63:0] cfg_origin,
     input  wire [15:0] cfg_timing_d,
     input  wire [11:0] cfg_wake_lead,
+    input  wire [ 5:0] cfg_window_adv,
     output reg         seq_smp_valid,
     output reg  [47:0] seq_smp_data,
     output reg  [63:0] seq_smp_index,
@@ -19,6 +20,8 @@ module snp_seq_time (
     output reg  [ 3:0] seq_smp_sym,
     output reg  [ 9:0] seq_smp_sym_len,
     output reg         seq_smp_boundary,
+    output reg         seq_smp_window,
+    output reg  [ 3:0] seq_window_sym,
     output reg  [63:0] seq_count,
     output reg         seq_strobe_gap,
     output reg  [63:0] seq_nominal_next,
@@ -53,6 +56,7 @@ module snp_seq_time (
   reg [3:0] seq_sym_cur;
   reg [2:0] seq_settle;
   reg [12:0] seq_sym_next_pos;
+  reg [12:0] seq_useful_pos;
 
   wire seq_accept = trx_strobe && seq_strobe_age >= SEQ_GAP_FULL;
   wire [63:0] seq_count_inc = seq_count + 64'd1;
@@ -65,6 +69,10 @@ module snp_seq_time (
       seq_sym_cur != SEQ_LAST_SYM && seq_slot_pos == seq_sym_next_pos;
   wire [3:0] seq_sym_following = seq_sym_cur + 4'd1;
   wire [9:0] seq_last_len = seq_boundary_next[9:0] - seq_count[9:0];
+  wire [3:0] seq_sym_here = seq_sym_hit ? seq_sym_following : seq_sym_cur;
+  wire [12:0] seq_window_pos = seq_useful_pos - {7'd0, cfg_window_adv};
+  wire        seq_window_hit = seq_accept && seq_in_slot && !seq_boundary_hit &&
+      seq_slot_pos == seq_window_pos;
 
   // Start of the symbol after the current one, within the slot
   always @(*) begin
@@ -82,6 +90,26 @@ module snp_seq_time (
       4'd10: seq_sym_next_pos = SNP_SYM_OFFSET_11[12:0];
       4'd11: seq_sym_next_pos = SNP_SYM_OFFSET_12[12:0];
       default: seq_sym_next_pos = SNP_SYM_OFFSET_13[12:0];
+    endcase
+  end
+
+  // Start of the useful part of the symbol of this sample
+  always @(*) begin
+    case (seq_sym_here)
+      4'd0: seq_useful_pos = SNP_SYM_OFFSET_0[12:0] + SNP_CP_LONG[12:0];
+      4'd1: seq_useful_pos = SNP_SYM_OFFSET_1[12:0] + SNP_CP_SHORT[12:0];
+      4'd2: seq_useful_pos = SNP_SYM_OFFSET_2[12:0] + SNP_CP_SHORT[12:0];
+      4'd3: seq_useful_pos = SNP_SYM_OFFSET_3[12:0] + SNP_CP_SHORT[12:0];
+      4'd4: seq_useful_pos = SNP_SYM_OFFSET_4[12:0] + SNP_CP_SHORT[12:0];
+      4'd5: seq_useful_pos = SNP_SYM_OFFSET_5[12:0] + SNP_CP_SHORT[12:0];
+      4'd6: seq_useful_pos = SNP_SYM_OFFSET_6[12:0] + SNP_CP_SHORT[12:0];
+      4'd7: seq_useful_pos = SNP_SYM_OFFSET_7[12:0] + SNP_CP_LONG[12:0];
+      4'd8: seq_useful_pos = SNP_SYM_OFFSET_8[12:0] + SNP_CP_SHORT[12:0];
+      4'd9: seq_useful_pos = SNP_SYM_OFFSET_9[12:0] + SNP_CP_SHORT[12:0];
+      4'd10: seq_useful_pos = SNP_SYM_OFFSET_10[12:0] + SNP_CP_SHORT[12:0];
+      4'd11: seq_useful_pos = SNP_SYM_OFFSET_11[12:0] + SNP_CP_SHORT[12:0];
+      4'd12: seq_useful_pos = SNP_SYM_OFFSET_12[12:0] + SNP_CP_SHORT[12:0];
+      default: seq_useful_pos = SNP_SYM_OFFSET_13[12:0] + SNP_CP_SHORT[12:0];
     endcase
   end
 
@@ -168,12 +196,18 @@ module snp_seq_time (
       seq_slot_pos      <= 13'd0;
       seq_sym_cur       <= 4'd0;
       seq_smp_boundary  <= 1'b0;
+      seq_smp_window    <= 1'b0;
+      seq_window_sym    <= 4'd0;
       seq_smp_sym_start <= 1'b0;
       seq_smp_sym       <= 4'd0;
       seq_smp_sym_len   <= 10'd0;
     end else begin
       seq_smp_boundary  <= seq_boundary_hit;
+      seq_smp_window    <= seq_window_hit;
       seq_smp_sym_start <= seq_boundary_hit || seq_sym_hit;
+      if (seq_window_hit) begin
+        seq_window_sym <= seq_sym_here;
+      end
       if (!seq_run) begin
         seq_in_slot <= 1'b0;
       end else if (seq_boundary_hit) begin

@@ -6,6 +6,9 @@ module snp_seq_track (
     input  wire        csr_enable,
     input  wire        seq_smp_valid,
     input  wire        seq_smp_boundary,
+    input  wire        seq_smp_window,
+    input  wire [ 3:0] seq_window_sym,
+    input  wire [ 3:0] seq_ramp_sym,
     input  wire        seq_slot_starting,
     input  wire        seq_slot_starting_pdsch,
     input  wire [31:0] cfg_nco_inc,
@@ -32,10 +35,12 @@ module snp_seq_track (
     output wire [31:0] seq_trk_freq,
     output wire [31:0] seq_trk_sco,
     output wire [15:0] seq_trk_g,
-    output reg         seq_meas_missing
+    output reg         seq_meas_missing,
+    output wire [21:0] seq_ramp_delay
 );
 
   `include "snp_defs.vh"
+  `include "snp_grid_map.vh"
 
   localparam integer FRAC_W = 32;
   localparam integer ACC_W = 48;
@@ -210,9 +215,65 @@ module snp_seq_track (
     end
   end
 
+  // Drift at the first sample of each FFT window, for the grid's delay ramp.
+  // The last two are kept, because the next window can open before the
+  // symbol record that requests the previous one.
+  localparam integer RAMP_W = SNP_GRID_RAMP_W;
+  localparam integer RAMP_SHIFT = FRAC_W - SNP_GRID_RAMP_FRAC;
+  localparam integer ROUND_W = ACC_W - RAMP_SHIFT;
+  localparam [ACC_W-1:0] RAMP_HALF = {{(ACC_W - 1) {1'b0}}, 1'b1} << (RAMP_SHIFT - 1);
+  localparam [3:0] RAMP_NONE = 4'd15;
+
+  // The move of the last boundary places only the next slot, so the ramp of
+  // this slot's windows adds it back and is not wrapped
+  reg [15:0] seq_move_last;
+  wire [ACC_W-1:0] seq_acc_unmoved = seq_acc_sum + {seq_move_last, {FRAC_W{1'b0}}};
+  wire [ACC_W-1:0] seq_acc_half = seq_acc_unmoved + RAMP_HALF;
+  wire signed [ROUND_W-1:0] seq_acc_round = seq_acc_half[ACC_W-1:RAMP_SHIFT];
+  wire signed [ROUND_W-1:0] seq_ramp_max = {{(ROUND_W - RAMP_W + 1) {1'b0}}, {(RAMP_W - 1) {1'b1}}};
+  wire signed [ROUND_W-1:0] seq_ramp_min = -seq_ramp_max - {{(ROUND_W - 1) {1'b0}}, 1'b1};
+  wire [RAMP_W-1:0] seq_ramp_sat = seq_acc_round > seq_ramp_max ? seq_ramp_max[RAMP_W-1:0] :
+      seq_acc_round < seq_ramp_min ? seq_ramp_min[RAMP_W-1:0] : seq_acc_round[RAMP_W-1:0];
+
+  reg [RAMP_W-1:0] seq_ramp_new;
+  reg [RAMP_W-1:0] seq_ramp_old;
+  reg [3:0] seq_ramp_new_sym;
+  reg [3:0] seq_ramp_old_sym;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_move_last <= 16'd0;
+    end else if (seq_clear_now) begin
+      seq_move_last <= 16'd0;
+    end else if (seq_smp_boundary) begin
+      seq_move_last <= seq_drift_move;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_ramp_new_sym <= RAMP_NONE;
+      seq_ramp_old_sym <= RAMP_NONE;
+    end else if (seq_smp_window) begin
+      seq_ramp_new_sym <= seq_window_sym;
+      seq_ramp_old_sym <= seq_ramp_new_sym;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (seq_smp_window) begin
+      seq_ramp_new <= seq_ramp_sat;
+      seq_ramp_old <= seq_ramp_new;
+    end
+  end
+
+  // Ramp of a requested symbol, zero for a window that was not reached
+  assign seq_ramp_delay = seq_ramp_sym == seq_ramp_new_sym ? seq_ramp_new :
+      seq_ramp_sym == seq_ramp_old_sym ? seq_ramp_old : {RAMP_W{1'b0}};
+
   assign seq_ds_class = cfg_trk_ds_class && seq_ds_valid ? seq_ds_q : cfg_ds_class;
   assign seq_trk_freq = seq_freq_q;
-  assign seq_trk_sco  = seq_rate_q;
-  assign seq_trk_g    = seq_g_q;
+  assign seq_trk_sco = seq_rate_q;
+  assign seq_trk_g = seq_g_q;
 
 endmodule

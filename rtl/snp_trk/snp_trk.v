@@ -34,6 +34,7 @@ module snp_trk (
     input  wire         chest_trk_time_valid,
     input  wire [  3:0] chest_trk_time_dist,
     input  wire [ 23:0] chest_trk_noise,
+    input  wire [ 21:0] grid_trk_ramp,
     input  wire         cfg_trk_freq,
     input  wire         cfg_trk_sco,
     input  wire         cfg_trk_timing,
@@ -120,6 +121,7 @@ module snp_trk (
   reg     [CHEST_W-1:0] chest_time_im_s1;
   reg                   chest_time_valid_s1;
   reg     [        3:0] chest_dist_s1;
+  reg     [       21:0] chest_ramp_s1;
 
   // Bank marks and the slot of the latest DMRS record
   reg     [        1:0] bank_known;
@@ -144,6 +146,8 @@ module snp_trk (
   reg     [SLOPE_W-1:0] set_slope_re        [0:1];
   reg     [SLOPE_W-1:0] set_slope_im        [0:1];
   reg     [        3:0] set_delta           [0:1];
+  reg     [       21:0] set_ramp            [0:1];
+  reg     [       21:0] set_ramp_last       [0:1];
   reg     [        1:0] set_phase;
   reg     [CHEST_W-1:0] set_phase_re        [0:1];
   reg     [CHEST_W-1:0] set_phase_im        [0:1];
@@ -234,6 +238,7 @@ module snp_trk (
       chest_time_im_s1 <= chest_trk_time_im;
       chest_time_valid_s1 <= chest_trk_time_valid;
       chest_dist_s1 <= chest_trk_time_dist;
+      chest_ramp_s1 <= grid_trk_ramp;
     end
   end
 
@@ -429,12 +434,14 @@ module snp_trk (
             {(SLOPE_W - CHEST_W) {chest_freq_im_s1[CHEST_W-1]}}, chest_freq_im_s1
           };
           set_delta[data_index] <= chest_delta_s1;
+          set_ramp[data_index] <= chest_ramp_s1;
         end else begin
           set_slope_re[data_index] <= set_slope_re[data_index] +
               {{(SLOPE_W - CHEST_W) {chest_freq_re_s1[CHEST_W-1]}}, chest_freq_re_s1};
           set_slope_im[data_index] <= set_slope_im[data_index] +
               {{(SLOPE_W - CHEST_W) {chest_freq_im_s1[CHEST_W-1]}}, chest_freq_im_s1};
         end
+        set_ramp_last[data_index] <= chest_ramp_s1;
 
         // Keep the phase record with the largest distance, the first on a tie
         if (chest_time_valid_s1 && (set_opening[data_index] || !set_phase[data_index] ||
@@ -502,6 +509,8 @@ module snp_trk (
       .slope_re       (set_slope_re[close_set]),
       .slope_im       (set_slope_im[close_set]),
       .slope_delta    (set_delta[close_set]),
+      .slope_ramp     (set_ramp[close_set]),
+      .slope_ramp_last(set_ramp_last[close_set]),
       .phase_present  (set_phase[close_set]),
       .phase_re       (set_phase_re[close_set]),
       .phase_im       (set_phase_im[close_set]),

@@ -21,6 +21,8 @@ module snp_trk_close (
     input  wire [ 35:0] slope_re,
     input  wire [ 35:0] slope_im,
     input  wire [  3:0] slope_delta,
+    input  wire [ 21:0] slope_ramp,
+    input  wire [ 21:0] slope_ramp_last,
     input  wire         phase_present,
     input  wire [ 31:0] phase_re,
     input  wire [ 31:0] phase_im,
@@ -247,6 +249,8 @@ module snp_trk_close (
   wire signed [ WIDE_W-1:0] wide_f;
   wire signed [ WIDE_W-1:0] wide_rate;
   wire signed [ WIDE_W-1:0] wide_sco;
+  wire signed [       22:0] ramp_half;
+  wire signed [       22:0] ramp_sum;
   wire signed [ TIME_W-1:0] time_error_wide;
   wire signed [       15:0] time_error;
   wire        [       15:0] time_error_mag;
@@ -326,7 +330,9 @@ module snp_trk_close (
 
   // Delay and drift arithmetic
   assign mul_p_tau = ($signed({mul_p[MUL_P_W-1], mul_p}) + 46'sd512) >>> 10;
-  assign tau_abs = -mul_p_tau[TAU_W-1:0] + {d_slot[15], d_slot[15], d_slot, 16'd0};
+  assign ramp_sum = {slope_ramp[21], slope_ramp} + {slope_ramp_last[21], slope_ramp_last} + 23'sd1;
+  assign tau_abs = -mul_p_tau[TAU_W-1:0] + {{(TAU_W - 22) {ramp_sum[22]}}, ramp_sum[22:1]} +
+      {d_slot[15], d_slot[15], d_slot, 16'd0};
   assign tau_diff = {close_tau[TAU_W-1], close_tau} - {loop_tau_ref[TAU_W-1], loop_tau_ref};
   assign tau_step = (tau_diff > 35'sd8388607) ? 24'sd8388607 :
       (tau_diff < -35'sd8388608) ? -24'sd8388608 : tau_diff[DT_W-1:0];
@@ -335,7 +341,9 @@ module snp_trk_close (
   assign wide_sco = {{2{loop_sco[LOOP_W-1]}}, loop_sco} + close_term;
 
   // Timing error after the steps already decided
-  assign time_error_wide = {{(TIME_W - 8) {prof_first[7]}}, prof_first} -
+  assign ramp_half = slope_present ? {slope_ramp[21], slope_ramp} + 23'sd32768 : 23'sd0;
+  assign time_error_wide = {{(TIME_W - 8) {prof_first[7]}}, prof_first} +
+      {{(TIME_W - 7) {ramp_half[22]}}, ramp_half[22:16]} -
       ({{2{d_next[15]}}, d_next} - {{2{d_slot[15]}}, d_slot});
   assign time_error = (time_error_wide > 18'sd32767) ? 16'sd32767 :
       (time_error_wide < -18'sd32768) ? -16'sd32768 : time_error_wide[15:0];

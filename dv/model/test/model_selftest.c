@@ -1420,7 +1420,7 @@ static void test_trk(void)
         snp_model_trk_boundary(base, slot, 0);
         snp_model_trk_cp(base + 3000, 1, 3, 1000, 0);
         snp_model_trk_dmrs(base + 3500, 1, 2, (int)(100000000 * cos(angle)),
-                           (int)(100000000 * sin(angle)), 2, 0, 0, 0, 0);
+                           (int)(100000000 * sin(angle)), 2, 0, 0, 0, 0, 0);
     }
     snp_model_trk_boundary(100 + 7680LL * 4, 4, 0);
     snp_model_trk_advance(100 + 7680LL * 4 + 4096);
@@ -1444,7 +1444,7 @@ static void test_trk(void)
     }
     snp_model_trk_boundary(100, 0, 0);
     snp_model_trk_cp(100 + 3000, 0, 3, 1000, 0);
-    snp_model_trk_dmrs(100 + 3500, 0, 2, 1000, 0, 2, 0, 0, 0, 0);
+    snp_model_trk_dmrs(100 + 3500, 0, 2, 1000, 0, 2, 0, 0, 0, 0, 0);
     snp_model_trk_profile(100 + 4000, re0, im0, re1, im1);
     snp_model_trk_boundary(100 + 7680, 1, 0);
     snp_model_trk_advance(100 + 7680 + 4096);

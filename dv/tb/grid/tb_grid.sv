@@ -41,6 +41,13 @@ module tb_grid;
   logic        seq_bank_alloc_id = 1'b0;
   logic        seq_bank_release = 1'b0;
   logic        seq_bank_release_id = 1'b0;
+  logic        seq_grid_ramp_valid = 1'b0;
+  logic        seq_grid_ramp_bank = 1'b0;
+  logic [ 3:0] seq_grid_ramp_sym = '0;
+  logic [21:0] seq_grid_ramp_delay = '0;
+  logic        chest_trk_bank = 1'b0;
+  logic [ 3:0] chest_trk_sym = '0;
+  logic [21:0] grid_trk_ramp;
   logic [27:0] grid_written;
   logic [27:0] grid_overrun;
   logic        grid_idle;
@@ -87,6 +94,13 @@ module tb_grid;
       .seq_bank_alloc_id  (seq_bank_alloc_id),
       .seq_bank_release   (seq_bank_release),
       .seq_bank_release_id(seq_bank_release_id),
+      .seq_grid_ramp_valid(seq_grid_ramp_valid),
+      .seq_grid_ramp_bank (seq_grid_ramp_bank),
+      .seq_grid_ramp_sym  (seq_grid_ramp_sym),
+      .seq_grid_ramp_delay(seq_grid_ramp_delay),
+      .chest_trk_bank     (chest_trk_bank),
+      .chest_trk_sym      (chest_trk_sym),
+      .grid_trk_ramp      (grid_trk_ramp),
       .grid_written       (grid_written),
       .grid_overrun       (grid_overrun),
       .grid_idle          (grid_idle),
@@ -145,9 +159,12 @@ module tb_grid;
   endfunction
 
   function automatic void factor(int gain, logic [31:0] inc, int sym_index, output int cr,
-                                 output int ci);
+                                 output int ci, input int ramp = 0, input int f = 0);
     longint k = useful_start(sym_index);
-    longint theta = (longint'(inc) * k) & 64'hFFFF_FFFF;
+    longint carrier = (longint'(inc) * k) & 64'hFFFF_FFFF;
+
+    // Delay ramp, f ramp / 512 turns with the ramp in 2^-16 samples
+    longint theta = (carrier + ((longint'(f) * ramp * 128) & 64'hFFFF_FFFF)) & 64'hFFFF_FFFF;
     int p = int'(((theta + (1 << 21)) >> 22) & 1023);
     int c = table_value($cos(2.0 * PI * p / 1024.0));
     int s = table_value($sin(2.0 * PI * p / 1024.0));
@@ -173,8 +190,15 @@ module tb_grid;
   // Send one forward transform of random bins, or an inverse one
   int          gap_percent = 30;
 
+  // Ramp table as written, and a flat channel delayed by flat_delay samples
+  int          ramp_table          [2][14];
+  bit          flat_on = 1'b0;
+  real         flat_delay = 0.0;
+  int          flat_amplitude = 8000;
+
   task automatic send_transform(bit bank_id, int sym_index, int gain, int shift0, int shift1,
-                                bit overrun, bit inverse = 1'b0, bit zero_gaps = 1'b0);
+                                bit overrun, bit inverse = 1'b0, bit zero_gaps = 1'b0,
+                                int ramp = 0, bit write_ramp = 1'b1);
     int cr;
     int ci;
     int model_cr;
@@ -182,6 +206,8 @@ module tb_grid;
     logic [5:0] fft_exp[2];
     fft_exp[0] = 6'(6 - shift0);
     fft_exp[1] = 6'(6 - shift1);
+    if (write_ramp) ramp_table[bank_id][sym_index] = ramp;
+    else ramp = ramp_table[bank_id][sym_index];
     factor(gain, cfg_carrier_inc, sym_index, cr, ci);
     void'(snp_model_grid_factor(gain, cfg_carrier_inc, sym_index, model_cr, model_ci));
     if (model_cr != cr || model_ci != ci) begin
@@ -190,7 +216,26 @@ module tb_grid;
     for (int position = 0; position < 512; position++) begin
       int bin = bit_reverse9(position);
       int k = snp_model_grid_bin_to_sc(bin);
+      int f = bin < 256 ? bin : bin - 512;
       logic [31:0] pair = '0;
+
+      // Factor of the bin with its delay ramp
+      if (!inverse && k >= 0 && ramp != 0) begin
+        factor(gain, cfg_carrier_inc, sym_index, cr, ci, ramp, f);
+        void'(snp_model_grid_factor_ramp(gain, cfg_carrier_inc, sym_index, ramp, f, model_cr,
+                                         model_ci));
+        if (model_cr != cr || model_ci != ci) begin
+          fail($sformatf(
+               "factor of bin %0d with ramp %0d is %0d %0d, the model gives %0d %0d",
+               f,
+               ramp,
+               cr,
+               ci,
+               model_cr,
+               model_ci
+               ));
+        end
+      end
       for (int ant = 0; ant < 2; ant++) begin
         int xr = $signed(16'($urandom));
         int xi = $signed(16'($urandom));
@@ -200,6 +245,11 @@ module tb_grid;
         int model_yi;
         if ($urandom % 8 == 0) xr = ($urandom % 2) ? 32767 : -32768;
         if ($urandom % 8 == 0) xi = ($urandom % 2) ? 32767 : -32768;
+        if (flat_on) begin
+          real angle = -2.0 * PI * f * flat_delay / 512.0;
+          xr = $rtoi($floor(flat_amplitude * $cos(angle) + 0.5));
+          xi = $rtoi($floor(flat_amplitude * $sin(angle) + 0.5));
+        end
         compensate(xr, xi, cr, ci, yr, yi);
         void'(snp_model_grid_re(xr, xi, cr, ci, model_yr, model_yi));
         if (model_yr != yr || model_yi != yi) fail("compensated bin differs from the model");
@@ -225,7 +275,14 @@ module tb_grid;
         fft_out_overrun = overrun;
         fft_out_inverse = inverse;
         fft_out_last    = position == 511 && ant == 1;
+
+        // Write the symbol's ramp with its first bin, ahead of the bin's table read
+        seq_grid_ramp_valid = write_ramp && !inverse && position == 0 && ant == 0;
+        seq_grid_ramp_bank = bank_id;
+        seq_grid_ramp_sym = sym_index[3:0];
+        seq_grid_ramp_delay = ramp[21:0];
         @(posedge clk) #1;
+        seq_grid_ramp_valid = 1'b0;
       end
       if (abort_stream) break;
     end
@@ -672,6 +729,97 @@ module tb_grid;
     read_all(1);
   endtask
 
+  // Largest phase error of a flat symbol after its ramp, in radians
+  function automatic real flat_error(bit bank_id, int sym_index);
+    real worst = 0.0;
+    for (int k = 0; k < 300; k++) begin
+      for (int ant = 0; ant < 2; ant++) begin
+        logic [31:0] y = expect_word[bank_id][sym_index][k][32*ant+:32];
+        real angle = $atan2($itor($signed(y[31:16])), $itor($signed(y[15:0])));
+        if (angle < 0) angle = -angle;
+        if (angle > worst) worst = angle;
+      end
+    end
+    return worst;
+  endfunction
+
+  // Delay ramp: a flat channel delayed by a fraction of a sample comes out flat
+  task automatic test_ramp();
+    real delays[8] = '{0.37, 1.02, -0.38, 1.49, -1.49, 0.9, -0.1, 0.02};
+    real limit = 0.01;
+    real error;
+    real band_edge;
+    cfg_carrier_inc = 32'd0;
+    allocate(0);
+    allocate(1);
+    readers_on = 1'b1;
+
+    // Flat channels, the symbol at D + 1 after one at D with 0.9 samples of drift
+    flat_on = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      int ramp = $rtoi($floor(delays[i] * 65536.0 + 0.5));
+      flat_delay = delays[i];
+      send_transform(0, i, i % 4, 1, 1, 0, 1'b0, 1'b0, ramp);
+      error = flat_error(0, i);
+      $display("tb_grid: delay %0.2f samples, ramp %0d, largest phase error %0.4f rad", delays[i],
+               ramp, error);
+      if (error > limit) fail($sformatf("phase error %0.4f rad above %0.2f", error, limit));
+    end
+
+    // The wrapped fraction leaves a phase of 2 pi 150 / 512 at the band edge
+    flat_delay = 1.02;
+    send_transform(0, 8, 0, 1, 1, 0, 1'b0, 1'b0, $rtoi($floor(0.02 * 65536.0 + 0.5)));
+    band_edge = flat_error(0, 8);
+    $display("tb_grid: delay 1.02 samples with the wrapped ramp 0.02, phase error %0.2f rad", band_edge);
+    if (band_edge < 1.5) fail("the wrapped ramp left no phase error");
+    flat_on = 1'b0;
+
+    // Random bins with ramps over the whole range, the table written ahead in another order
+    for (int b = 0; b < 2; b++) begin
+      for (int l = 0; l < 14; l++) begin
+        int ramp = $signed(22'($urandom));
+        if (l == 12) ramp = 2097151;
+        if (l == 13) ramp = -2097152;
+        ramp_table[b][l] = ramp;
+        seq_grid_ramp_valid = 1'b1;
+        seq_grid_ramp_bank = b[0];
+        seq_grid_ramp_sym = l[3:0];
+        seq_grid_ramp_delay = ramp[21:0];
+        @(posedge clk) #1;
+      end
+    end
+    seq_grid_ramp_valid = 1'b0;
+
+    // Read port of snp_trk
+    for (int b = 0; b < 2; b++) begin
+      for (int l = 0; l < 14; l++) begin
+        chest_trk_bank = b[0];
+        chest_trk_sym  = l[3:0];
+        #1;
+        if ($signed(grid_trk_ramp) != ramp_table[b][l]) begin
+          fail($sformatf(
+               "ramp read of bank %0d sym %0d is %0d, written %0d",
+               b,
+               l,
+               $signed(grid_trk_ramp),
+               ramp_table[b][l]
+               ));
+        end
+      end
+    end
+    for (int l = 13; l >= 0; l--) begin
+      send_transform(1, l, $urandom % 32, $urandom % 15, $urandom % 15, 0, 1'b0, l % 3 == 0, 0,
+                     1'b0);
+    end
+    readers_on = 1'b0;
+    repeat (GRANT_LIMIT + 8) @(posedge clk);
+    wait_idle();
+    check_flags();
+    $display("tb_grid: reading every RE of both banks");
+    read_all(0);
+    read_all(1);
+  endtask
+
   // Run the selected test
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -693,6 +841,7 @@ module tb_grid;
       "sleep": test_sleep();
       "resets": test_resets();
       "rearm": test_rearm();
+      "ramp": test_ramp();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (8) @(posedge clk);

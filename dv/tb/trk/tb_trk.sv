@@ -46,6 +46,7 @@ module tb_trk;
   logic         chest_trk_time_valid = 1'b0;
   logic [  3:0] chest_trk_time_dist = '0;
   logic [ 23:0] chest_trk_noise = '0;
+  logic [ 21:0] grid_trk_ramp = '0;
   logic         cfg_trk_freq = 1'b0;
   logic         cfg_trk_sco = 1'b0;
   logic         cfg_trk_timing = 1'b0;
@@ -103,6 +104,7 @@ module tb_trk;
       .chest_trk_time_valid(chest_trk_time_valid),
       .chest_trk_time_dist (chest_trk_time_dist),
       .chest_trk_noise     (chest_trk_noise),
+      .grid_trk_ramp       (grid_trk_ramp),
       .cfg_trk_freq        (cfg_trk_freq),
       .cfg_trk_sco         (cfg_trk_sco),
       .cfg_trk_timing      (cfg_trk_timing),
@@ -157,6 +159,8 @@ module tb_trk;
   real    freq_tol_hz = 5.0;
   real    sco_tol_ppm = 0.5;
   int     timing_tol = 1;
+  bit     ramp_mode = 1'b0;
+  real    ramp_tol = 0.0;
 
   // Sequencer model
   longint sample = 0;
@@ -169,6 +173,7 @@ module tb_trk;
   longint f_active = 0;
   longint sco_active = 0;
   longint sco_acc = 0;
+  longint slot_acc = 0;
   bit     started = 1'b0;
 
   // Reports and the expected state of each slot
@@ -209,6 +214,7 @@ module tb_trk;
     int     distance;
     longint time_re;
     longint time_im;
+    int     ramp;
   } chest_event_t;
 
   typedef struct {
@@ -334,12 +340,28 @@ module tb_trk;
         angle = previous >= 0 ? TWO_PI * f_res * (useful_start(l) - useful_start(previous)) : 0.0;
         event_chest.time_re = round_real(chest_amp * ($cos(angle) + noise * gauss()));
         event_chest.time_im = round_real(chest_amp * ($sin(angle) + noise * gauss()));
+        event_chest.ramp = 0;
+
+        // The grid's ramp at the symbol, and the residual delay it leaves
+        if (ramp_mode) begin
+          real tau_sym;
+          longint ramp_wide = slot_acc + sco_active * useful_start(l);
+          event_chest.ramp = int'(round_real(ramp_wide / 65536.0));
+          if (event_chest.ramp > 2097151) event_chest.ramp = 2097151;
+          if (event_chest.ramp < -2097152) event_chest.ramp = -2097152;
+          tau_sym = tau_start + drift * (boundary + useful_start(l)) - d_active_placing -
+              event_chest.ramp / 65536.0;
+          angle = -TWO_PI * real'(comb_delta) * tau_sym / 512.0;
+          event_chest.freq_re = round_real(chest_amp * ($cos(angle) + noise * gauss()));
+          event_chest.freq_im = round_real(chest_amp * ($sin(angle) + noise * gauss()));
+          if (first_dmrs) slot_tau_rel[m] = tau_sym;
+        end
         chest_queue.push_back(event_chest);
         if (first_dmrs && tap_delay.size() > 0) begin
           inverse_event_t event_inverse;
           event_inverse.at   = event_chest.at + 100;
           event_inverse.slot = m;
-          event_inverse.tau  = tau_rel;
+          event_inverse.tau  = ramp_mode ? slot_tau_rel[m] : tau_rel;
           inverse_queue.push_back(event_inverse);
         end
         first_dmrs = 1'b0;
@@ -370,14 +392,28 @@ module tb_trk;
             if (rep_sco[slot-2]) sco_active = rep_s[slot-2];
             if (rep_timing[slot-2]) d_active += rep_step[slot-2];
           end
-          sco_acc += sco_active * SLOT_SAMPLES;
-          while (sco_acc >= 64'sd4294967296) begin
-            sco_acc -= 64'sd4294967296;
-            d_active += 1;
-          end
-          while (sco_acc < 0) begin
-            sco_acc += 64'sd4294967296;
-            d_active -= 1;
+          // With the grid ramp the moves of a boundary place the next slot, as in snp_seq
+          if (ramp_mode) begin
+            slot_acc = sco_acc;
+            while (sco_acc >= 64'sd4294967296) begin
+              sco_acc -= 64'sd4294967296;
+              d_active += 1;
+            end
+            while (sco_acc < 0) begin
+              sco_acc += 64'sd4294967296;
+              d_active -= 1;
+            end
+            sco_acc += sco_active * SLOT_SAMPLES;
+          end else begin
+            sco_acc += sco_active * SLOT_SAMPLES;
+            while (sco_acc >= 64'sd4294967296) begin
+              sco_acc -= 64'sd4294967296;
+              d_active += 1;
+            end
+            while (sco_acc < 0) begin
+              sco_acc += 64'sd4294967296;
+              d_active -= 1;
+            end
           end
 
           schedule_slot(slot, sample + 1);
@@ -469,6 +505,7 @@ module tb_trk;
       chest_trk_time_dist <= 4'(event_chest.distance);
       chest_trk_time_re <= 32'(event_chest.time_re);
       chest_trk_time_im <= 32'(event_chest.time_im);
+      grid_trk_ramp <= 22'(event_chest.ramp);
     end
     if (stream_pos < 0 && inverse_queue.size() > 0 && inverse_queue[0].at <= sample) begin
       inverse_event_t event_inverse;
@@ -570,7 +607,7 @@ module tb_trk;
                            int'($signed(chest_trk_freq_re)), int'($signed(chest_trk_freq_im)),
                            int'(chest_trk_freq_delta), int'(chest_trk_time_valid), int'($signed(
                            chest_trk_time_re)), int'($signed(chest_trk_time_im)),
-                           int'(chest_trk_time_dist));
+                           int'(chest_trk_time_dist), int'($signed(grid_trk_ramp)));
       if (fft_out_valid && fft_out_inverse) begin
         if (!profile_open) begin
           profile_re0 = stream_re0;
@@ -704,6 +741,17 @@ module tb_trk;
         tau_start = 0.3;
         noise = 0.00001;
         cfg_trk_sco = 1'b1;
+        slots = 40;
+        settle = 20;
+      end
+      "sco_ramp": begin
+        drift = 50.0e-6;
+        tau_start = 0.8;
+        sco_acc = 64'd3435973837;
+        noise = 0.00001;
+        cfg_trk_sco = 1'b1;
+        ramp_mode = 1'b1;
+        ramp_tol = 0.01;
         slots = 40;
         settle = 20;
       end
@@ -867,6 +915,14 @@ module tb_trk;
         if (ppm - drift * 1.0e6 > sco_tol_ppm || drift * 1.0e6 - ppm > sco_tol_ppm)
           fail($sformatf("slot %0d: SCO %.3f ppm against %.3f", m, ppm, drift * 1.0e6));
       end
+      if (ramp_mode && slot_tau_rel.exists(m - 1) && (slot_tau_rel[m] - slot_tau_rel[m-1] > ramp_tol
+          || slot_tau_rel[m-1] - slot_tau_rel[m] > ramp_tol))
+        fail($sformatf(
+             "slot %0d: residual delay moved from %.4f to %.4f samples",
+             m,
+             slot_tau_rel[m-1],
+             slot_tau_rel[m]
+             ));
       if (cfg_trk_timing && (slot_tau_rel[m] > timing_tol + 0.5 ||
                              slot_tau_rel[m] < -timing_tol - 0.5))
         fail($sformatf("slot %0d: residual delay %.2f samples", m, slot_tau_rel[m]));
