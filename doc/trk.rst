@@ -326,6 +326,12 @@ Update
   With ``kp = 0`` and the integral off, the loop corrects the whole error in
   one report.
 
+Accuracy
+  With a PDSCH job in every slot, DMRS in two symbols, ``FREQ_KP`` 1 and
+  30 dB SNR, the loop brings a residual offset of 2 % of a subcarrier
+  spacing (300 Hz, what the search may leave) to within 5 Hz in eight slots,
+  from the slot in which the offset appears, and holds it there.
+
 Sample-clock offset
 -------------------
 

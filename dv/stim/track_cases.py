@@ -33,6 +33,10 @@ def pdsch(slot, tag, dmrs=(2, 11), modulation="16QAM", layers=1, rb_start=0, rb_
             "job": job}
 
 
+def nco_inc(hz):
+    return int(round(hz / 7.68e6 * 2 ** 32))
+
+
 def scene(seed, slots, channel, jobs, registers, ports=1, snr_db=30.0, backoff_db=12.0, setup=None):
     extra = dict(setup or {})
     extra["registers"] = registers
@@ -85,6 +89,26 @@ def cases():
         [pdsch(slot, slot, dmrs=(0, 7), dmrs_type=2) for slot in range(8)],
         {"TRK_CFG": TIMING | gains(time_k=0, time_hyst=0)},
         setup={"window": 18, "origin": 1024})
+
+    # A residual CFO of 2 % of a spacing left by the search, pulled in by the frequency
+    # loop. The first eight slots send equalized symbols, so the LLRs count after pull-in.
+    # Slots 16 to 19 take the tags of LLR slots, because the testbench keeps one output
+    # format per tag from the setup on.
+    yield "track_freq_pull", scene(
+        77, 20,
+        {"profile": "identity", "cfo_hz": 1500.0, "cfo_phase": 1.1},
+        [pdsch(slot, slot if slot < 16 else slot - 8, fmt=int(slot < 8)) for slot in range(20)],
+        {"TRK_CFG": FREQ | gains(freq_kp=1), "NCO_INC": nco_inc(1200.0)})
+
+    # The frequency loop locked, then a step of 2 % of a spacing at the boundary of slot 8,
+    # where software moves NCO_INC. Slots 8 to 13 send equalized symbols.
+    yield "track_freq_step", scene(
+        78, 20,
+        {"profile": "identity", "cfo_hz": 1500.0, "cfo_phase": 0.4},
+        [pdsch(slot, slot, fmt=int(8 <= slot < 14)) for slot in range(20)],
+        {"TRK_CFG": FREQ | gains(freq_kp=1), "NCO_INC": nco_inc(1500.0)},
+        setup={"timed": [{"at": 8 * 7680 - 3000, "register": "NCO_INC",
+                          "value": nco_inc(1200.0)}]})
 
     # Drift across a long idle gap between two groups of jobs
     # At 50 ppm the delay moves 0.38 samples within a slot, so the jobs interpolate in time
