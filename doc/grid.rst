@@ -26,6 +26,11 @@ still marks the next output as a first one.
 word of 22 bits each, written by snp_seq when it queues the symbol's FFT
 request and read by the write pipeline and by snp_trk.
 
+Each stage of the write pipeline loads its 61-bit payload through its own
+clock gate, opened by the valid of the stage before it, so a stage is
+clocked only when a bin moves into it. Each ramp word has its own gate,
+opened by its write.
+
 Compensation
 ------------
 

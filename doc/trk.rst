@@ -249,6 +249,13 @@ request. ``trk_idle`` is registered and is low while a measurement set is
 open, the profile pass or the close engine runs, or a report is pending, so
 the gate stays open from the first input of a slot until its report.
 
+Inside the unit the registered correlation and DMRS inputs load through
+gates of their own, opened by ``fft_cp_valid`` and ``chest_trk_valid``.
+Each measurement set has six gated groups, each clocked only in the cycles
+that write it: slot and ``D``, the correlation sums, the slope sums with the
+last ramp, the ``delta`` and ramp of the first record, the phase record and
+the profile results.
+
 The soft reset empties both measurement sets, the bank marks and the profile
 pass, and cancels a close. It keeps the loop state, the drift reference, the
 slot count and the sampled ``D`` values. The loop state is cleared only by

@@ -138,19 +138,22 @@ module snp_grid_write (
   wire [SNP_SC_W-1:0] grid_sc_in = grid_bin_pos ? fft_out_bin + POS_TO_SC : fft_out_bin - NEG_TO_SC;
 
   // Stage registers, index 1 to STAGES
+  localparam integer PAY_W = 5 + SNP_SYM_W + SNP_GAIN_W + SNP_EXP_W + SNP_SC_W + 32;
+
   reg grid_valid_s[1:STAGES];
   reg grid_first_s[1:STAGES];
-  reg grid_kept_s[1:STAGES];
-  reg grid_ant_s[1:STAGES];
-  reg grid_last_s[1:STAGES];
-  reg grid_bank_s[1:STAGES];
-  reg grid_over_s[1:STAGES];
-  reg [SNP_SYM_W-1:0] grid_sym_s[1:STAGES];
-  reg [SNP_GAIN_W-1:0] grid_gain_s[1:STAGES];
-  reg [SNP_EXP_W-1:0] grid_exp_s[1:STAGES];
-  reg [SNP_SC_W-1:0] grid_sc_s[1:STAGES];
-  reg [15:0] grid_re_s[1:STAGES];
-  reg [15:0] grid_im_s[1:STAGES];
+  wire grid_kept_s[1:STAGES];
+  wire grid_ant_s[1:STAGES];
+  wire grid_last_s[1:STAGES];
+  wire grid_bank_s[1:STAGES];
+  wire grid_over_s[1:STAGES];
+  wire [SNP_SYM_W-1:0] grid_sym_s[1:STAGES];
+  wire [SNP_GAIN_W-1:0] grid_gain_s[1:STAGES];
+  wire [SNP_EXP_W-1:0] grid_exp_s[1:STAGES];
+  wire [SNP_SC_W-1:0] grid_sc_s[1:STAGES];
+  wire [15:0] grid_re_s[1:STAGES];
+  wire [15:0] grid_im_s[1:STAGES];
+  wire [PAY_W-1:0] grid_pay_s[0:STAGES];
 
   // Advance the control tags
   always @(posedge clk or negedge rst_n) begin : shift_tags
@@ -175,38 +178,61 @@ module snp_grid_write (
     end
   end
 
-  // Advance the payload
-  always @(posedge clk) begin : shift_payload
-    integer stage;
-    if (grid_take) begin
-      grid_kept_s[1] <= grid_bin_pos || grid_bin_neg;
-      grid_ant_s[1]  <= fft_out_ant;
-      grid_last_s[1] <= fft_out_last;
-      grid_bank_s[1] <= fft_out_bank;
-      grid_over_s[1] <= fft_out_overrun;
-      grid_sym_s[1]  <= fft_out_sym;
-      grid_gain_s[1] <= fft_out_gain;
-      grid_exp_s[1]  <= fft_out_exp - {3'b000, fft_out_gain[4:2]};
-      grid_sc_s[1]   <= grid_sc_in;
-      grid_re_s[1]   <= fft_out_re;
-      grid_im_s[1]   <= fft_out_im;
-    end
-    for (stage = 2; stage <= STAGES; stage = stage + 1) begin
-      if (grid_valid_s[stage-1]) begin
-        grid_kept_s[stage] <= grid_kept_s[stage-1];
-        grid_ant_s[stage]  <= grid_ant_s[stage-1];
-        grid_last_s[stage] <= grid_last_s[stage-1];
-        grid_bank_s[stage] <= grid_bank_s[stage-1];
-        grid_over_s[stage] <= grid_over_s[stage-1];
-        grid_sym_s[stage]  <= grid_sym_s[stage-1];
-        grid_gain_s[stage] <= grid_gain_s[stage-1];
-        grid_exp_s[stage]  <= grid_exp_s[stage-1];
-        grid_sc_s[stage]   <= grid_sc_s[stage-1];
-        grid_re_s[stage]   <= grid_re_s[stage-1];
-        grid_im_s[stage]   <= grid_im_s[stage-1];
+  // Advance the payload, each stage on its own gate
+  wire [SNP_EXP_W-1:0] grid_exp_in = fft_out_exp - {3'b000, fft_out_gain[4:2]};
+
+  assign grid_pay_s[0] = {
+    grid_bin_pos || grid_bin_neg,
+    fft_out_ant,
+    fft_out_last,
+    fft_out_bank,
+    fft_out_overrun,
+    fft_out_sym,
+    fft_out_gain,
+    grid_exp_in,
+    grid_sc_in,
+    fft_out_re,
+    fft_out_im
+  };
+
+  genvar stage_index;
+  generate
+    for (stage_index = 1; stage_index <= STAGES; stage_index = stage_index + 1) begin : g_stage
+      wire grid_stage_load;
+      wire grid_stage_clk;
+      reg [PAY_W-1:0] grid_pay;
+
+      if (stage_index == 1) begin : g_first
+        assign grid_stage_load = grid_take;
+      end else begin : g_later
+        assign grid_stage_load = grid_valid_s[stage_index-1];
       end
+
+      snp_clk_gate u_gate_stage (
+          .clk    (clk),
+          .en     (grid_stage_load),
+          .test_en(1'b0),
+          .gclk   (grid_stage_clk)
+      );
+
+      always @(posedge grid_stage_clk) grid_pay <= grid_pay_s[stage_index-1];
+
+      assign grid_pay_s[stage_index] = grid_pay;
+      assign {
+        grid_kept_s[stage_index],
+        grid_ant_s[stage_index],
+        grid_last_s[stage_index],
+        grid_bank_s[stage_index],
+        grid_over_s[stage_index],
+        grid_sym_s[stage_index],
+        grid_gain_s[stage_index],
+        grid_exp_s[stage_index],
+        grid_sc_s[stage_index],
+        grid_re_s[stage_index],
+        grid_im_s[stage_index]
+      } = grid_pay;
     end
-  end
+  endgenerate
 
   // Carrier phase at the useful part of the symbol
   wire signed [            31:0] grid_theta_a = cfg_carrier_inc;

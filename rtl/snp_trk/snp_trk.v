@@ -137,26 +137,26 @@ module snp_trk (
   // Measurement sets, indexed by slot parity
   reg     [        1:0] set_open;
   reg     [        1:0] set_done;
-  reg     [ SLOT_W-1:0] set_slot            [0:1];
-  reg     [    D_W-1:0] set_d               [0:1];
+  wire    [ SLOT_W-1:0] set_slot            [0:1];
+  wire    [    D_W-1:0] set_d               [0:1];
   reg     [        1:0] set_cp;
-  reg     [   CP_W-1:0] set_cp_re           [0:1];
-  reg     [   CP_W-1:0] set_cp_im           [0:1];
+  wire    [   CP_W-1:0] set_cp_re           [0:1];
+  wire    [   CP_W-1:0] set_cp_im           [0:1];
   reg     [        1:0] set_slope;
-  reg     [SLOPE_W-1:0] set_slope_re        [0:1];
-  reg     [SLOPE_W-1:0] set_slope_im        [0:1];
-  reg     [        3:0] set_delta           [0:1];
-  reg     [       21:0] set_ramp            [0:1];
-  reg     [       21:0] set_ramp_last       [0:1];
+  wire    [SLOPE_W-1:0] set_slope_re        [0:1];
+  wire    [SLOPE_W-1:0] set_slope_im        [0:1];
+  wire    [        3:0] set_delta           [0:1];
+  wire    [       21:0] set_ramp            [0:1];
+  wire    [       21:0] set_ramp_last       [0:1];
   reg     [        1:0] set_phase;
-  reg     [CHEST_W-1:0] set_phase_re        [0:1];
-  reg     [CHEST_W-1:0] set_phase_im        [0:1];
-  reg     [        3:0] set_phase_sym       [0:1];
-  reg     [        3:0] set_phase_dist      [0:1];
+  wire    [CHEST_W-1:0] set_phase_re        [0:1];
+  wire    [CHEST_W-1:0] set_phase_im        [0:1];
+  wire    [        3:0] set_phase_sym       [0:1];
+  wire    [        3:0] set_phase_dist      [0:1];
   reg     [        1:0] set_prof;
-  reg     [        7:0] set_prof_first      [0:1];
-  reg     [        8:0] set_prof_spread     [0:1];
-  reg     [        1:0] set_prof_class      [0:1];
+  wire    [        7:0] set_prof_first      [0:1];
+  wire    [        8:0] set_prof_spread     [0:1];
+  wire    [        1:0] set_prof_class      [0:1];
 
   // Close control
   reg                   close_start;
@@ -187,7 +187,6 @@ module snp_trk (
   integer               open_index;
   integer               flag_index;
   integer               state_index;
-  integer               data_index;
 
   // Set accepts slot s when s is the current or previous slot and not closed
   function accept;
@@ -221,25 +220,44 @@ module snp_trk (
     end
   end
 
-  always @(posedge clk) begin
-    if (fft_cp_valid) begin
-      cp_slot <= cp_slot_next;
-      cp_bank_s1 <= fft_cp_bank;
-      cp_re_s1 <= fft_cp_re;
-      cp_im_s1 <= fft_cp_im;
-    end
-    if (chest_trk_valid) begin
-      chest_bank_s1 <= chest_trk_bank;
-      chest_sym_s1 <= chest_trk_sym;
-      chest_freq_re_s1 <= chest_trk_freq_re;
-      chest_freq_im_s1 <= chest_trk_freq_im;
-      chest_delta_s1 <= chest_trk_freq_delta;
-      chest_time_re_s1 <= chest_trk_time_re;
-      chest_time_im_s1 <= chest_trk_time_im;
-      chest_time_valid_s1 <= chest_trk_time_valid;
-      chest_dist_s1 <= chest_trk_time_dist;
-      chest_ramp_s1 <= grid_trk_ramp;
-    end
+  // Clock each input register group only with its input
+  wire trk_cp_load = fft_cp_valid;
+  wire trk_cp_clk;
+  wire trk_chest_load = chest_trk_valid;
+  wire trk_chest_clk;
+
+  snp_clk_gate u_gate_cp (
+      .clk    (clk),
+      .en     (trk_cp_load),
+      .test_en(1'b0),
+      .gclk   (trk_cp_clk)
+  );
+
+  snp_clk_gate u_gate_chest (
+      .clk    (clk),
+      .en     (trk_chest_load),
+      .test_en(1'b0),
+      .gclk   (trk_chest_clk)
+  );
+
+  always @(posedge trk_cp_clk) begin
+    cp_slot <= cp_slot_next;
+    cp_bank_s1 <= fft_cp_bank;
+    cp_re_s1 <= fft_cp_re;
+    cp_im_s1 <= fft_cp_im;
+  end
+
+  always @(posedge trk_chest_clk) begin
+    chest_bank_s1 <= chest_trk_bank;
+    chest_sym_s1 <= chest_trk_sym;
+    chest_freq_re_s1 <= chest_trk_freq_re;
+    chest_freq_im_s1 <= chest_trk_freq_im;
+    chest_delta_s1 <= chest_trk_freq_delta;
+    chest_time_re_s1 <= chest_trk_time_re;
+    chest_time_im_s1 <= chest_trk_time_im;
+    chest_time_valid_s1 <= chest_trk_time_valid;
+    chest_dist_s1 <= chest_trk_time_dist;
+    chest_ramp_s1 <= grid_trk_ramp;
   end
 
   // Attribute each input to a slot and a set
@@ -403,64 +421,156 @@ module snp_trk (
     end
   end
 
-  always @(posedge clk) begin
-    for (data_index = 0; data_index < 2; data_index = data_index + 1) begin
-      if (set_opening[data_index]) begin
-        set_slot[data_index] <= (cp_take && cp_set == data_index[0]) ? cp_slot :
-            (chest_take && chest_set == data_index[0]) ? chest_in_slot : prof_slot;
-        set_d[data_index] <= (((cp_take && cp_set == data_index[0]) ? cp_slot :
-            (chest_take && chest_set == data_index[0]) ? chest_in_slot : prof_slot) == trk_slot) ?
-            trk_d_cur : trk_d_prev;
+  // Set contents, each group of each set on its own gate
+  genvar set_index;
+  generate
+    for (set_index = 0; set_index < 2; set_index = set_index + 1) begin : g_set
+      wire set_cp_hit = cp_take && cp_set == set_index;
+      wire set_chest_hit = chest_take && chest_set == set_index;
+      wire set_first_slope = set_opening[set_index] || !set_slope[set_index];
+      wire trk_head_load = set_opening[set_index];
+      wire trk_sum_cp_load = set_cp_hit;
+      wire trk_sum_slope_load = set_chest_hit;
+      wire trk_slope_first_load = set_chest_hit && set_first_slope;
+      wire trk_phase_load = set_chest_hit && chest_time_valid_s1 && (set_opening[set_index] ||
+          !set_phase[set_index] || chest_dist_s1 > set_phase_dist[set_index]);
+      wire trk_prof_load = prof_take && prof_set == set_index;
+      wire trk_head_clk;
+      wire trk_sum_cp_clk;
+      wire trk_sum_slope_clk;
+      wire trk_slope_first_clk;
+      wire trk_phase_clk;
+      wire trk_prof_clk;
+      wire [SLOT_W-1:0] head_slot = set_cp_hit ? cp_slot : set_chest_hit ? chest_in_slot : prof_slot;
+      reg [SLOT_W-1:0] slot_q;
+      reg [D_W-1:0] d_q;
+      reg [CP_W-1:0] cp_re_q;
+      reg [CP_W-1:0] cp_im_q;
+      reg [SLOPE_W-1:0] slope_re_q;
+      reg [SLOPE_W-1:0] slope_im_q;
+      reg [21:0] ramp_last_q;
+      reg [3:0] delta_q;
+      reg [21:0] ramp_q;
+      reg [CHEST_W-1:0] phase_re_q;
+      reg [CHEST_W-1:0] phase_im_q;
+      reg [3:0] phase_sym_q;
+      reg [3:0] phase_dist_q;
+      reg [7:0] prof_first_q;
+      reg [8:0] prof_spread_q;
+      reg [1:0] prof_class_q;
+
+      snp_clk_gate u_gate_head (
+          .clk    (clk),
+          .en     (trk_head_load),
+          .test_en(1'b0),
+          .gclk   (trk_head_clk)
+      );
+
+      snp_clk_gate u_gate_sum_cp (
+          .clk    (clk),
+          .en     (trk_sum_cp_load),
+          .test_en(1'b0),
+          .gclk   (trk_sum_cp_clk)
+      );
+
+      snp_clk_gate u_gate_sum_slope (
+          .clk    (clk),
+          .en     (trk_sum_slope_load),
+          .test_en(1'b0),
+          .gclk   (trk_sum_slope_clk)
+      );
+
+      snp_clk_gate u_gate_slope_first (
+          .clk    (clk),
+          .en     (trk_slope_first_load),
+          .test_en(1'b0),
+          .gclk   (trk_slope_first_clk)
+      );
+
+      snp_clk_gate u_gate_phase (
+          .clk    (clk),
+          .en     (trk_phase_load),
+          .test_en(1'b0),
+          .gclk   (trk_phase_clk)
+      );
+
+      snp_clk_gate u_gate_prof (
+          .clk    (clk),
+          .en     (trk_prof_load),
+          .test_en(1'b0),
+          .gclk   (trk_prof_clk)
+      );
+
+      // Slot and D of the set
+      always @(posedge trk_head_clk) begin
+        slot_q <= head_slot;
+        d_q <= head_slot == trk_slot ? trk_d_cur : trk_d_prev;
       end
 
       // Cyclic-prefix sums
-      if (cp_take && cp_set == data_index[0]) begin
-        if (set_opening[data_index] || !set_cp[data_index]) begin
-          set_cp_re[data_index] <= {{(CP_W - 40) {cp_re_s1[39]}}, cp_re_s1};
-          set_cp_im[data_index] <= {{(CP_W - 40) {cp_im_s1[39]}}, cp_im_s1};
+      always @(posedge trk_sum_cp_clk) begin
+        if (set_opening[set_index] || !set_cp[set_index]) begin
+          cp_re_q <= {{(CP_W - 40) {cp_re_s1[39]}}, cp_re_s1};
+          cp_im_q <= {{(CP_W - 40) {cp_im_s1[39]}}, cp_im_s1};
         end else begin
-          set_cp_re[data_index] <= set_cp_re[data_index] + {{(CP_W - 40) {cp_re_s1[39]}}, cp_re_s1};
-          set_cp_im[data_index] <= set_cp_im[data_index] + {{(CP_W - 40) {cp_im_s1[39]}}, cp_im_s1};
+          cp_re_q <= cp_re_q + {{(CP_W - 40) {cp_re_s1[39]}}, cp_re_s1};
+          cp_im_q <= cp_im_q + {{(CP_W - 40) {cp_im_s1[39]}}, cp_im_s1};
         end
       end
 
-      // Phase slope sums, with the delta of the first record
-      if (chest_take && chest_set == data_index[0]) begin
-        if (set_opening[data_index] || !set_slope[data_index]) begin
-          set_slope_re[data_index] <= {
-            {(SLOPE_W - CHEST_W) {chest_freq_re_s1[CHEST_W-1]}}, chest_freq_re_s1
-          };
-          set_slope_im[data_index] <= {
-            {(SLOPE_W - CHEST_W) {chest_freq_im_s1[CHEST_W-1]}}, chest_freq_im_s1
-          };
-          set_delta[data_index] <= chest_delta_s1;
-          set_ramp[data_index] <= chest_ramp_s1;
+      // Phase slope sums and the ramp of the last record
+      always @(posedge trk_sum_slope_clk) begin
+        if (set_first_slope) begin
+          slope_re_q <= {{(SLOPE_W - CHEST_W) {chest_freq_re_s1[CHEST_W-1]}}, chest_freq_re_s1};
+          slope_im_q <= {{(SLOPE_W - CHEST_W) {chest_freq_im_s1[CHEST_W-1]}}, chest_freq_im_s1};
         end else begin
-          set_slope_re[data_index] <= set_slope_re[data_index] +
+          slope_re_q <= slope_re_q +
               {{(SLOPE_W - CHEST_W) {chest_freq_re_s1[CHEST_W-1]}}, chest_freq_re_s1};
-          set_slope_im[data_index] <= set_slope_im[data_index] +
+          slope_im_q <= slope_im_q +
               {{(SLOPE_W - CHEST_W) {chest_freq_im_s1[CHEST_W-1]}}, chest_freq_im_s1};
         end
-        set_ramp_last[data_index] <= chest_ramp_s1;
+        ramp_last_q <= chest_ramp_s1;
+      end
 
-        // Keep the phase record with the largest distance, the first on a tie
-        if (chest_time_valid_s1 && (set_opening[data_index] || !set_phase[data_index] ||
-                                    chest_dist_s1 > set_phase_dist[data_index])) begin
-          set_phase_re[data_index]   <= chest_time_re_s1;
-          set_phase_im[data_index]   <= chest_time_im_s1;
-          set_phase_sym[data_index]  <= chest_sym_s1;
-          set_phase_dist[data_index] <= chest_dist_s1;
-        end
+      // Delta and ramp of the first record
+      always @(posedge trk_slope_first_clk) begin
+        delta_q <= chest_delta_s1;
+        ramp_q  <= chest_ramp_s1;
+      end
+
+      // Phase record with the largest distance, the first on a tie
+      always @(posedge trk_phase_clk) begin
+        phase_re_q   <= chest_time_re_s1;
+        phase_im_q   <= chest_time_im_s1;
+        phase_sym_q  <= chest_sym_s1;
+        phase_dist_q <= chest_dist_s1;
       end
 
       // Delay profile, the last one of the slot
-      if (prof_take && prof_set == data_index[0]) begin
-        set_prof_first[data_index]  <= prof_result_first;
-        set_prof_spread[data_index] <= prof_result_spread;
-        set_prof_class[data_index]  <= prof_result_class;
+      always @(posedge trk_prof_clk) begin
+        prof_first_q  <= prof_result_first;
+        prof_spread_q <= prof_result_spread;
+        prof_class_q  <= prof_result_class;
       end
+
+      assign set_slot[set_index] = slot_q;
+      assign set_d[set_index] = d_q;
+      assign set_cp_re[set_index] = cp_re_q;
+      assign set_cp_im[set_index] = cp_im_q;
+      assign set_slope_re[set_index] = slope_re_q;
+      assign set_slope_im[set_index] = slope_im_q;
+      assign set_ramp_last[set_index] = ramp_last_q;
+      assign set_delta[set_index] = delta_q;
+      assign set_ramp[set_index] = ramp_q;
+      assign set_phase_re[set_index] = phase_re_q;
+      assign set_phase_im[set_index] = phase_im_q;
+      assign set_phase_sym[set_index] = phase_sym_q;
+      assign set_phase_dist[set_index] = phase_dist_q;
+      assign set_prof_first[set_index] = prof_first_q;
+      assign set_prof_spread[set_index] = prof_spread_q;
+      assign set_prof_class[set_index] = prof_class_q;
     end
-  end
+  endgenerate
 
   // Delay profile
   assign inverse_valid = fft_out_valid && fft_out_inverse;
