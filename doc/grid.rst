@@ -28,8 +28,9 @@ request and read by the write pipeline and by snp_trk.
 
 Each stage of the write pipeline loads its 61-bit payload through its own
 clock gate, opened by the valid of the stage before it, so a stage is
-clocked only when a bin moves into it. Each ramp word has its own gate,
-opened by its write.
+clocked only when a bin moves into it. The factor, the product sums and the
+rounded results load the same way. Each ramp word has its own gate, opened
+by its write.
 
 Compensation
 ------------

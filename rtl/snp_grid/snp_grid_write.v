@@ -313,15 +313,23 @@ module snp_grid_write (
 
   wire signed [PRODUCT_W-1:0] grid_fc_round = grid_fc_s7 + ROUND_15;
   wire signed [PRODUCT_W-1:0] grid_fs_round = grid_fs_s7 + ROUND_15;
-  reg signed  [ FACTOR_W-1:0] grid_factor_re;
-  reg signed  [ FACTOR_W-1:0] grid_factor_im;
+  reg signed [FACTOR_W-1:0] grid_factor_re;
+  reg signed [FACTOR_W-1:0] grid_factor_im;
 
   // Load each bin's factor as the bin reaches the multipliers
-  always @(posedge clk) begin
-    if (grid_valid_s[7]) begin
-      grid_factor_re <= grid_fc_round[30:15];
-      grid_factor_im <= grid_fs_round[30:15];
-    end
+  wire grid_factor_load = grid_valid_s[7];
+  wire grid_factor_clk;
+
+  snp_clk_gate u_gate_factor (
+      .clk    (clk),
+      .en     (grid_factor_load),
+      .test_en(1'b0),
+      .gclk   (grid_factor_clk)
+  );
+
+  always @(posedge grid_factor_clk) begin
+    grid_factor_re <= grid_fc_round[30:15];
+    grid_factor_im <= grid_fs_round[30:15];
   end
 
   // Compensate each bin
@@ -375,21 +383,37 @@ module snp_grid_write (
   reg signed [SUM_W-1:0] grid_sum_re_s11;
   reg signed [SUM_W-1:0] grid_sum_im_s11;
 
-  always @(posedge clk) begin
-    if (grid_valid_s[10]) begin
-      grid_sum_re_s11 <= widen(grid_xr_cr_s10) - widen(grid_xi_ci_s10) + ROUND_14;
-      grid_sum_im_s11 <= widen(grid_xr_ci_s10) + widen(grid_xi_cr_s10) + ROUND_14;
-    end
+  wire grid_sum_load = grid_valid_s[10];
+  wire grid_sum_clk;
+
+  snp_clk_gate u_gate_sum (
+      .clk    (clk),
+      .en     (grid_sum_load),
+      .test_en(1'b0),
+      .gclk   (grid_sum_clk)
+  );
+
+  always @(posedge grid_sum_clk) begin
+    grid_sum_re_s11 <= widen(grid_xr_cr_s10) - widen(grid_xi_ci_s10) + ROUND_14;
+    grid_sum_im_s11 <= widen(grid_xr_ci_s10) + widen(grid_xi_cr_s10) + ROUND_14;
   end
 
   reg signed [15:0] grid_yr_s12;
   reg signed [15:0] grid_yi_s12;
 
-  always @(posedge clk) begin
-    if (grid_valid_s[11]) begin
-      grid_yr_s12 <= sat16(grid_sum_re_s11 >>> 14);
-      grid_yi_s12 <= sat16(grid_sum_im_s11 >>> 14);
-    end
+  wire grid_result_load = grid_valid_s[11];
+  wire grid_result_clk;
+
+  snp_clk_gate u_gate_result (
+      .clk    (clk),
+      .en     (grid_result_load),
+      .test_en(1'b0),
+      .gclk   (grid_result_clk)
+  );
+
+  always @(posedge grid_result_clk) begin
+    grid_yr_s12 <= sat16(grid_sum_re_s11 >>> 14);
+    grid_yi_s12 <= sat16(grid_sum_im_s11 >>> 14);
   end
 
   // Announce the write one cycle ahead for the readers' arbitration
