@@ -14,3 +14,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq.v" -match "*'seq_drx_dra
 
 // The overlap of a new window is read by the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq_search.v" -match "*'seq_new_overlap'*"
+// The window ramp keeps the accumulator rounded to 16 fractional bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_seq/snp_seq_track.v" -match "*'seq_acc_half'*"

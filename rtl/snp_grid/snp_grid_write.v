@@ -17,6 +17,9 @@ module snp_grid_write (
     input  wire        fft_out_overrun,
     input  wire        fft_out_inverse,
     input  wire        fft_out_last,
+    input  wire [21:0] grid_ramp_delay,
+    output wire        grid_ramp_bank,
+    output wire [ 3:0] grid_ramp_sym,
     output wire        grid_wnext_valid,
     output wire        grid_wnext_bank,
     output wire [ 2:0] grid_wnext_macro,
@@ -38,12 +41,17 @@ module snp_grid_write (
 );
 
   `include "snp_defs.vh"
+  `include "snp_grid_map.vh"
 
   localparam integer STAGES = 12;
   localparam integer FACTOR_W = 16;
   localparam integer PRODUCT_W = 32;
   localparam integer SUM_W = 34;
   localparam integer THETA_B_W = 15;
+  localparam integer FREQ_W = 9;
+  localparam integer RAMP_W = SNP_GRID_RAMP_W;
+  localparam integer RAMP_P_W = RAMP_W + FREQ_W;
+  localparam integer RAMP_TURN_SHIFT = 32 - SNP_GRID_RAMP_FRAC - SNP_FFT_LOG2N;
   localparam [8:0] BIN_POS_END = 9'd150;
   localparam [8:0] BIN_NEG_START = 9'd362;
   localparam [8:0] NEG_TO_SC = 9'd362;
@@ -130,19 +138,22 @@ module snp_grid_write (
   wire [SNP_SC_W-1:0] grid_sc_in = grid_bin_pos ? fft_out_bin + POS_TO_SC : fft_out_bin - NEG_TO_SC;
 
   // Stage registers, index 1 to STAGES
+  localparam integer PAY_W = 5 + SNP_SYM_W + SNP_GAIN_W + SNP_EXP_W + SNP_SC_W + 32;
+
   reg grid_valid_s[1:STAGES];
   reg grid_first_s[1:STAGES];
-  reg grid_kept_s[1:STAGES];
-  reg grid_ant_s[1:STAGES];
-  reg grid_last_s[1:STAGES];
-  reg grid_bank_s[1:STAGES];
-  reg grid_over_s[1:STAGES];
-  reg [SNP_SYM_W-1:0] grid_sym_s[1:STAGES];
-  reg [SNP_GAIN_W-1:0] grid_gain_s[1:STAGES];
-  reg [SNP_EXP_W-1:0] grid_exp_s[1:STAGES];
-  reg [SNP_SC_W-1:0] grid_sc_s[1:STAGES];
-  reg [15:0] grid_re_s[1:STAGES];
-  reg [15:0] grid_im_s[1:STAGES];
+  wire grid_kept_s[1:STAGES];
+  wire grid_ant_s[1:STAGES];
+  wire grid_last_s[1:STAGES];
+  wire grid_bank_s[1:STAGES];
+  wire grid_over_s[1:STAGES];
+  wire [SNP_SYM_W-1:0] grid_sym_s[1:STAGES];
+  wire [SNP_GAIN_W-1:0] grid_gain_s[1:STAGES];
+  wire [SNP_EXP_W-1:0] grid_exp_s[1:STAGES];
+  wire [SNP_SC_W-1:0] grid_sc_s[1:STAGES];
+  wire [15:0] grid_re_s[1:STAGES];
+  wire [15:0] grid_im_s[1:STAGES];
+  wire [PAY_W-1:0] grid_pay_s[0:STAGES];
 
   // Advance the control tags
   always @(posedge clk or negedge rst_n) begin : shift_tags
@@ -167,38 +178,61 @@ module snp_grid_write (
     end
   end
 
-  // Advance the payload
-  always @(posedge clk) begin : shift_payload
-    integer stage;
-    if (grid_take) begin
-      grid_kept_s[1] <= grid_bin_pos || grid_bin_neg;
-      grid_ant_s[1]  <= fft_out_ant;
-      grid_last_s[1] <= fft_out_last;
-      grid_bank_s[1] <= fft_out_bank;
-      grid_over_s[1] <= fft_out_overrun;
-      grid_sym_s[1]  <= fft_out_sym;
-      grid_gain_s[1] <= fft_out_gain;
-      grid_exp_s[1]  <= fft_out_exp - {3'b000, fft_out_gain[4:2]};
-      grid_sc_s[1]   <= grid_sc_in;
-      grid_re_s[1]   <= fft_out_re;
-      grid_im_s[1]   <= fft_out_im;
-    end
-    for (stage = 2; stage <= STAGES; stage = stage + 1) begin
-      if (grid_valid_s[stage-1]) begin
-        grid_kept_s[stage] <= grid_kept_s[stage-1];
-        grid_ant_s[stage]  <= grid_ant_s[stage-1];
-        grid_last_s[stage] <= grid_last_s[stage-1];
-        grid_bank_s[stage] <= grid_bank_s[stage-1];
-        grid_over_s[stage] <= grid_over_s[stage-1];
-        grid_sym_s[stage]  <= grid_sym_s[stage-1];
-        grid_gain_s[stage] <= grid_gain_s[stage-1];
-        grid_exp_s[stage]  <= grid_exp_s[stage-1];
-        grid_sc_s[stage]   <= grid_sc_s[stage-1];
-        grid_re_s[stage]   <= grid_re_s[stage-1];
-        grid_im_s[stage]   <= grid_im_s[stage-1];
+  // Advance the payload, each stage on its own gate
+  wire [SNP_EXP_W-1:0] grid_exp_in = fft_out_exp - {3'b000, fft_out_gain[4:2]};
+
+  assign grid_pay_s[0] = {
+    grid_bin_pos || grid_bin_neg,
+    fft_out_ant,
+    fft_out_last,
+    fft_out_bank,
+    fft_out_overrun,
+    fft_out_sym,
+    fft_out_gain,
+    grid_exp_in,
+    grid_sc_in,
+    fft_out_re,
+    fft_out_im
+  };
+
+  genvar stage_index;
+  generate
+    for (stage_index = 1; stage_index <= STAGES; stage_index = stage_index + 1) begin : g_stage
+      wire grid_stage_load;
+      wire grid_stage_clk;
+      reg [PAY_W-1:0] grid_pay;
+
+      if (stage_index == 1) begin : g_first
+        assign grid_stage_load = grid_take;
+      end else begin : g_later
+        assign grid_stage_load = grid_valid_s[stage_index-1];
       end
+
+      snp_clk_gate u_gate_stage (
+          .clk    (clk),
+          .en     (grid_stage_load),
+          .test_en(1'b0),
+          .gclk   (grid_stage_clk)
+      );
+
+      always @(posedge grid_stage_clk) grid_pay <= grid_pay_s[stage_index-1];
+
+      assign grid_pay_s[stage_index] = grid_pay;
+      assign {
+        grid_kept_s[stage_index],
+        grid_ant_s[stage_index],
+        grid_last_s[stage_index],
+        grid_bank_s[stage_index],
+        grid_over_s[stage_index],
+        grid_sym_s[stage_index],
+        grid_gain_s[stage_index],
+        grid_exp_s[stage_index],
+        grid_sc_s[stage_index],
+        grid_re_s[stage_index],
+        grid_im_s[stage_index]
+      } = grid_pay;
     end
-  end
+  endgenerate
 
   // Carrier phase at the useful part of the symbol
   wire signed [            31:0] grid_theta_a = cfg_carrier_inc;
@@ -215,13 +249,29 @@ module snp_grid_write (
       .p  (grid_theta_s3)
   );
 
-  wire [31:0] grid_theta_round = grid_theta_s3[31:0] + PHASE_HALF_STEP;
+  // Delay ramp of the bin, f times the symbol's delay over 512, in turns
+  assign grid_ramp_bank = grid_bank_s[1];
+  assign grid_ramp_sym  = grid_sym_s[1];
+  wire signed [  FREQ_W-1:0] grid_freq_s1 = grid_sc_s[1] - POS_TO_SC;
+  wire signed [  RAMP_W-1:0] grid_ramp_a = grid_ramp_delay;
+  wire signed [RAMP_P_W-1:0] grid_ramp_s3;
+
+  snp_mul #(
+      .A_WIDTH(RAMP_W),
+      .B_WIDTH(FREQ_W)
+  ) u_mul_ramp (
+      .clk(clk),
+      .a  (grid_ramp_a),
+      .b  (grid_freq_s1),
+      .p  (grid_ramp_s3)
+  );
+
+  wire [31:0] grid_ramp_turn = {grid_ramp_s3[31-RAMP_TURN_SHIFT:0], {RAMP_TURN_SHIFT{1'b0}}};
+  wire [31:0] grid_theta_round = grid_theta_s3[31:0] + grid_ramp_turn + PHASE_HALF_STEP;
   reg  [ 9:0] grid_index_s4;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grid_index_s4 <= 10'd0;
-    end else if (grid_first_s[3]) begin
+  always @(posedge clk) begin
+    if (grid_valid_s[3]) begin
       grid_index_s4 <= grid_theta_round[31:22];
     end
   end
@@ -263,18 +313,23 @@ module snp_grid_write (
 
   wire signed [PRODUCT_W-1:0] grid_fc_round = grid_fc_s7 + ROUND_15;
   wire signed [PRODUCT_W-1:0] grid_fs_round = grid_fs_s7 + ROUND_15;
-  reg signed  [ FACTOR_W-1:0] grid_factor_re;
-  reg signed  [ FACTOR_W-1:0] grid_factor_im;
+  reg signed [FACTOR_W-1:0] grid_factor_re;
+  reg signed [FACTOR_W-1:0] grid_factor_im;
 
-  // Load the symbol's factor as its first bin reaches the multipliers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grid_factor_re <= {FACTOR_W{1'b0}};
-      grid_factor_im <= {FACTOR_W{1'b0}};
-    end else if (grid_first_s[7]) begin
-      grid_factor_re <= grid_fc_round[30:15];
-      grid_factor_im <= grid_fs_round[30:15];
-    end
+  // Load each bin's factor as the bin reaches the multipliers
+  wire grid_factor_load = grid_valid_s[7];
+  wire grid_factor_clk;
+
+  snp_clk_gate u_gate_factor (
+      .clk    (clk),
+      .en     (grid_factor_load),
+      .test_en(1'b0),
+      .gclk   (grid_factor_clk)
+  );
+
+  always @(posedge grid_factor_clk) begin
+    grid_factor_re <= grid_fc_round[30:15];
+    grid_factor_im <= grid_fs_round[30:15];
   end
 
   // Compensate each bin
@@ -328,24 +383,38 @@ module snp_grid_write (
   reg signed [SUM_W-1:0] grid_sum_re_s11;
   reg signed [SUM_W-1:0] grid_sum_im_s11;
 
-  always @(posedge clk) begin
-    if (grid_valid_s[10]) begin
-      grid_sum_re_s11 <= widen(grid_xr_cr_s10) - widen(grid_xi_ci_s10) + ROUND_14;
-      grid_sum_im_s11 <= widen(grid_xr_ci_s10) + widen(grid_xi_cr_s10) + ROUND_14;
-    end
+  wire grid_sum_load = grid_valid_s[10];
+  wire grid_sum_clk;
+
+  snp_clk_gate u_gate_sum (
+      .clk    (clk),
+      .en     (grid_sum_load),
+      .test_en(1'b0),
+      .gclk   (grid_sum_clk)
+  );
+
+  always @(posedge grid_sum_clk) begin
+    grid_sum_re_s11 <= widen(grid_xr_cr_s10) - widen(grid_xi_ci_s10) + ROUND_14;
+    grid_sum_im_s11 <= widen(grid_xr_ci_s10) + widen(grid_xi_cr_s10) + ROUND_14;
   end
 
   reg signed [15:0] grid_yr_s12;
   reg signed [15:0] grid_yi_s12;
 
-  always @(posedge clk) begin
-    if (grid_valid_s[11]) begin
-      grid_yr_s12 <= sat16(grid_sum_re_s11 >>> 14);
-      grid_yi_s12 <= sat16(grid_sum_im_s11 >>> 14);
-    end
-  end
+  wire grid_result_load = grid_valid_s[11];
+  wire grid_result_clk;
 
-  `include "snp_grid_map.vh"
+  snp_clk_gate u_gate_result (
+      .clk    (clk),
+      .en     (grid_result_load),
+      .test_en(1'b0),
+      .gclk   (grid_result_clk)
+  );
+
+  always @(posedge grid_result_clk) begin
+    grid_yr_s12 <= sat16(grid_sum_re_s11 >>> 14);
+    grid_yi_s12 <= sat16(grid_sum_im_s11 >>> 14);
+  end
 
   // Announce the write one cycle ahead for the readers' arbitration
   wire grid_pair_s12 = grid_valid_s[12] && grid_ant_s[12];

@@ -77,6 +77,8 @@ module snp_seq_slot (
     output wire [  2:0] seq_search_go_ctx,
     output wire [ 63:0] seq_search_go_start,
     output wire         seq_req_room,
+    output wire         seq_req_push_slot,
+    output wire         seq_req_push_bank,
     output wire         seq_slot_starting,
     output wire         seq_slot_starting_pdsch,
     output reg          seq_event_valid,
@@ -489,6 +491,10 @@ module snp_seq_slot (
   wire [27:0] seq_slot_syms_flat;
   wire [27:0] seq_slot_issued_flat;
   wire [31:0] seq_slot_base_flat;
+
+  // Record bank of a queued request, for the ramp table
+  assign seq_req_push_slot = seq_req_push;
+  assign seq_req_push_bank = seq_record_bank;
 
   assign seq_slot_syms_flat   = {seq_slot_syms[1], seq_slot_syms[0]};
   assign seq_slot_issued_flat = {seq_slot_issued[1], seq_slot_issued[0]};
