@@ -595,12 +595,13 @@ module tb_top;
          gate_wakes[unit]
          ));
     note($sformatf(
-         "gate: buffer slept %0d times, FFT held a request %0d cycles, %0d of them alone and %0d with fft_idle high, gating set %0d times with a request in the FFT",
+         "gate: buffer slept %0d times, FFT held a request %0d cycles, %0d of them alone and %0d with fft_idle high, gating set %0d times with a request in the FFT, cleared %0d times with one",
          buf_sleeps,
          fft_held_cycles,
          fft_alone_cycles,
          fft_idle_held_cycles,
-         gating_rises_busy
+         gating_rises_busy,
+         gating_falls_busy
          ));
     note($sformatf("gate: snp_rs idle with a stream open for %0d cycles", rs_idle_open_cycles));
 
@@ -625,6 +626,12 @@ module tb_top;
       fail($sformatf(
            "gating set %0d times with a request in the FFT, expected at least %0d",
            gating_rises_busy,
+           rises
+           ));
+    if ($value$plusargs("gate_fall_busy=%d", rises) && gating_falls_busy < longint'(rises))
+      fail($sformatf(
+           "gating cleared %0d times with a request in the FFT, expected at least %0d",
+           gating_falls_busy,
            rises
            ));
   endfunction
@@ -1400,12 +1407,14 @@ module tb_top;
   // Generate the case, load it and set it up after a hardware reset
   task automatic start_case(output bit started);
     string case_path;
+    string extra;
     started = 1'b0;
     if (!$value$plusargs("case=%s", case_path)) begin
       fail("no +case= given");
       return;
     end
-    if (!generate_case(case_path, "")) return;
+    if (!$value$plusargs("stim_set=%s", extra)) extra = "";
+    if (!generate_case(case_path, extra)) return;
     if (!trx.load({stim_path, ".pre"})) return;
     if (!board.load({stim_path, ".beats"})) return;
     hardware_reset(8);
@@ -1460,6 +1469,13 @@ module tb_top;
     int           rejected;
     bit           pushed;
     bit           started;
+    int           hold_beats;
+    int           hold_cycles;
+    longint       hold_at;
+    bit           at_sample;
+    int           first;
+    bit     [7:0] gates_before;
+    longint       reset_at;
 
     start_case(started);
     if (!started) return;
@@ -1467,13 +1483,23 @@ module tb_top;
       fail("soft reset case needs two jobs");
       return;
     end
+    if (!$value$plusargs("srst_beats=%d", hold_beats)) hold_beats = 500;
+    if (!$value$plusargs("srst_hold=%d", hold_cycles)) hold_cycles = 4000;
+    at_sample = $value$plusargs("srst_at=%d", hold_at);
 
-    // Stall the sink once some beats have passed and the output is full
-    while (sink.accepted < 500) @(posedge clk);
+    // Stall the sink once some beats have passed, or from a sample after the origin
+    if (at_sample) begin
+      while (trx.captured < origin + hold_at) @(posedge clk);
+      note($sformatf("sink: TREADY held low from sample %0d after the origin", hold_at));
+    end else begin
+      while (sink.accepted < hold_beats) @(posedge clk);
+    end
     sink.mode = axis_sink::HOLD;
-    repeat (4000) @(posedge clk);
+    repeat (hold_cycles) @(posedge clk);
     presented = axis_bus.tvalid === 1'b1;
-    if (!presented) fail("no beat presented under a long hold");
+
+    // A reset timed by sample may meet a unit that waits for a symbol, with no beat presented
+    if (!presented && !at_sample) fail("no beat presented under a long hold");
     held = new();
     held.tdata = axis_bus.tdata;
     held.tkeep = axis_bus.tkeep;
@@ -1495,23 +1521,45 @@ module tb_top;
     board.paused = 1;
     note($sformatf(
          "soft reset with %0d beats accepted and job %0d presented", sink.accepted, held.tid));
+    gates_before = gate_state;
+    reset_at = longint'(trx.captured) - origin;
     apb.write_ok(SNP_REG_CTRL, 32'd3);
     if (trx.use_model)
       model_ok(snp_model_top_soft_reset_held(presented ? int'(held.tid) : -1),
                "top_soft_reset_held");
-    repeat (100) @(posedge clk);
-    apb.read_ok(SNP_REG_CTRL, data);
-    if (!data[SNP_CTRL_SOFT_RESET_BIT] || !data[SNP_CTRL_BUSY_BIT])
-      fail($sformatf("CTRL %08h while a beat is held", data));
-    apb.push(job_words[1], error);
-    if (!error) fail("PUSH accepted during a soft reset");
-
-    // Release the held and closing beats one by one
     closing = 0;
     for (int tag = 0; tag < 16; tag++) if (open_before[tag]) closing++;
+    first = presented ? 0 : 1;
+    note($sformatf(
+         "soft reset at sample %0d after the origin, %0d packets open, beat presented %0d, gates %08b (csr eq chest rs grid buf fft fe)",
+         reset_at,
+         closing,
+         presented,
+         gates_before
+         ));
+
+    // Skip the busy checks when no beat is left to pass, because the soft reset then ends at once
+    if (first <= closing) begin
+      repeat (100) @(posedge clk);
+      apb.read_ok(SNP_REG_CTRL, data);
+      if (!data[SNP_CTRL_SOFT_RESET_BIT] || !data[SNP_CTRL_BUSY_BIT])
+        fail($sformatf("CTRL %08h while a beat is held", data));
+      apb.push(job_words[1], error);
+      if (!error) fail("PUSH accepted during a soft reset");
+    end
+
+    // Release the held and closing beats one by one
     sink.mode = axis_sink::MANUAL;
     axis_bus.tready <= 1'b0;
-    for (int index = 0; index <= closing; index++) begin
+
+    // Wait for the end of a soft reset that has no beat to pass
+    if (first > closing) begin
+      trx.paused = 1;
+      do apb.read(SNP_REG_CTRL, data, error, 1'b1);
+      while (data[SNP_CTRL_SOFT_RESET_BIT] && !error);
+      trx.force_at = $realtime + clock_period;
+    end
+    for (int index = first; index <= closing; index++) begin
       do @(posedge clk); while (axis_bus.tvalid !== 1'b1);
       if (index == closing) begin
         trx.paused = 1;
@@ -1529,9 +1577,10 @@ module tb_top;
     if (data != 32'd1) fail($sformatf("CTRL %08h after the soft reset, expected 1", data));
 
     // Check the held beat, then the closing beats
-    for (int index = 0; index <= closing; index++) begin
+    for (int index = first; index <= closing; index++) begin
       if (board.beats.try_get(beat) == 0) begin
-        fail($sformatf("%0d beats after the soft reset, expected %0d", index, closing + 1));
+        fail($sformatf("%0d beats after the soft reset, expected %0d", index - first,
+                       closing + 1 - first));
         break;
       end
       if (trx.use_model && !board.match_model(beat))

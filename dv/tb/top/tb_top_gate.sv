@@ -68,6 +68,7 @@ module tb_top_gate_monitor (
         if (held > 0 && seq_buf_sleep) fail("gate: input buffer asleep with a request in the FFT");
         if (held > 0 && !seq_gate_rs && !seq_gate_chest && !seq_gate_eq) fft_alone_cycles++;
         if (held > 0 && cfg_gating && !gating_q) gating_rises_busy++;
+        if (held > 0 && !cfg_gating && gating_q) gating_falls_busy++;
       end
 
       if (seq_srst) held <= 0;

@@ -24,6 +24,7 @@ package tb_top_pkg;
   longint fft_idle_held_cycles = 0;
   longint rs_idle_open_cycles = 0;
   longint gating_rises_busy = 0;
+  longint gating_falls_busy = 0;
   bit [7:0] gate_state = '1;
 
   // Samples that snp_fe took, by index, and the DRX state of the cycle that offered each
