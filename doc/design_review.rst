@@ -218,3 +218,126 @@ Second review
      - A PDSCH that matches an open capture bypasses the queue, the order
        check and the lateness check, and joins that slot directly.
      - ``seq_late_pdsch``, ``top_late_pdsch``
+
+Review of the second design
+---------------------------
+
+The power, cell-search and timing-reference parts of the plan were designed
+a second time after the first build measured 257 mW against 20 mW and 74 %
+against the 90 % search target. One reviewer worked cases through the
+revised plan. The rows after P8 are faults that the tests of the second
+build found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 8 27 15
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P1
+     - A sample-clock offset of 15 ppm moves an SSB by 0.58 decimated
+       samples per 20 ms period. Power summed at a fixed listed timing falls
+       by about 5 dB in the second period and to the noise by the third, and
+       the SSB comes back as a new single-period peak that never qualifies.
+     - high
+     - Each entry of the 32-entry track list takes the largest power of its
+       root within two samples of its timing and moves there, and a new peak
+       within two samples merges into the entry.
+     - ``pss_drift``, ``top_search_sco_15``, ``top_search_sco_50``
+   * - P2
+     - An NCO reload at a boundary inside a candidate's SSB span derotates
+       its PSS and SSS at different frequencies. A step of one spacing biases
+       the fine CFO by about 490 Hz, and snp_sss accumulates the split burst.
+     - high
+     - A reload takes effect only at a boundary outside every SSB span, each
+       request carries the NCO epoch of its window, and a burst with mixed
+       epochs is dropped.
+     - Not built. The NCO is loaded once per search (see
+       :doc:`known_issues`).
+   * - P3
+     - A soft reset while snp_chest waits for a symbol never reaches its
+       copy, so buffer ownership survives while snp_eq clears, and the next
+       job hangs. A loop update due at a boundary in DRX sleep is lost.
+     - high
+     - Every gate is open from one to four cycles after the request, and
+       each unit's copy is high two and three cycles after it. A boundary
+       commit opens the register file and loop gates in its cycle, also in
+       sleep.
+     - Proofs ``a_srst_delivered``, ``a_srst_only_in_window``,
+       ``a_srst_gates_around`` (three cycles) and ``a_gate_commit_loops``,
+       ``top_soft_reset_gated_*``, ``top_soft_reset_gated_dmrs3``,
+       ``top_drx_soft_reset_dmrs3``, ``top_drx_ssb_loop``
+   * - P4
+     - Loop state without reset (DC estimate, IQ and AGC estimators,
+       integrators, running maxima) starts from X, so every LLR is X and the
+       gain word is unknown after reset.
+     - medium
+     - Feedback-path registers are reset, and only feed-forward pipeline and
+       storage registers go without reset (:doc:`microarch`, Resets).
+     - Every RTL test starts from random register values, ``make gl-reset``
+   * - P5
+     - The grid ramp from the wrapped accumulator fraction: 0.80 at the
+       boundary plus 0.22 samples of drift to symbol 8 wraps to 0.02 and
+       leaves 105 degrees at the band edge. The DMRS slope measured after
+       the ramp is a residual, so reporting it as the rate makes the applied
+       rate alternate.
+     - medium
+     - The ramp is the accumulator after the window's first sample plus the
+       move at the slot's own boundary, unwrapped in 22 bits of 2^-16
+       samples, and snp_trk adds back the ramp at the middle of the DMRS
+       symbols, so the rate integrates the residual.
+     - ``grid_ramp``, ``trk_sco_ramp``, ``top_track_drift_gap``
+   * - P6
+     - One 2048 x 64 input buffer costs about 2.1 mW per slot, over its row
+       of 2.0 mW.
+     - low
+     - Two 1024 x 64 macros, only the addressed one enabled.
+     - ``fft_macro``, ``make power`` row of the input buffer
+   * - P7
+     - The SDF feedback lines as shift registers clock about 38,800 flops on
+       every cycle of a transform.
+     - low
+     - Every line is an array of gated words with pointers.
+     - ``fft_*``, ``make power`` row of snp_fft
+   * - P8
+     - Read literally, the gating invariant fails on a stalled stage or a
+       FIFO word behind a closed gate, so a proof written from it fails on
+       correct RTL.
+     - low
+     - Valid data means items in flight and pending requests, not contents
+       held in a buffer.
+     - The seq harness gate proofs ``a_gate_fe`` to ``a_gate_trk`` and
+       ``a_gate_core``
+   * - T1
+     - The DC offset of the transceiver enters ahead of its gain. A gain
+       step of ``d`` steps left (2^(d/4) - 1) times the offset on subcarrier
+       0 for about 2^DC_SHIFT samples, which gave 7 wrong signs of 23,328
+       with QPSK and 41 of 44,928 with 16QAM in the front-end DRX scene.
+     - medium
+     - snp_fe scales its DC estimates by the gain step at its landing.
+     - ``fe_dc_gain_step``, ``top_drx_fe_loops_16qam``,
+       ``top_drx_fe_loops_64qam``
+   * - T2
+     - An AGC step in mid-slot with 64QAM at 30 dB.
+     - none found
+     - None needed. The step gives no wrong sign and -32.66 dB EVM, against
+       none and -32.67 dB for the same slot without it.
+     - ``top_agc_step_64qam``, ``top_agc_step_64qam_flat`` and their
+       ``_evm`` forms
+   * - T3
+     - Sample-clock drift inside a slot: at 50 ppm symbols 8 to 10 were 0.22
+       samples off the estimate of symbol 2, and 1,213 of 259,200 LLR signs
+       were wrong.
+     - high
+     - The per-symbol delay ramp of P5.
+     - ``top_track_drift_gap`` (212 wrong signs, limit 1e-3), ``grid_ramp``,
+       ``top_drx_drift``
+   * - T4
+     - No must-pass test ran the frequency loop.
+     - medium
+     - Pull-in and mid-run step scenes with the LLR error rate checked after
+       pull-in.
+     - ``top_track_freq_pull``, ``top_track_freq_step``
