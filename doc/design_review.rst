@@ -47,9 +47,7 @@ First review
        applies the SCO estimate every sample, also in sleep.
      - ``top_drx_drift`` (``D`` moved across a DRX sleep at a large
        offset, bit-exact), ``seq_drx_drift`` (unit level), and
-       ``top_track_drift_gap`` (drift accumulator alone, block awake), a
-       known failure on its BER from the drift inside a slot (see
-       :doc:`known_issues`)
+       ``top_track_drift_gap`` (drift accumulator alone, block awake)
    * - R4
      - Loop updates landed at times set by decoder back-pressure, so later
        front-end and FFT output depended on ``axis_tready``.
