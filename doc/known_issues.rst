@@ -167,16 +167,6 @@ Design limits
    * - Limits of a ``D`` change between slots
      - The change must stay within -547 to +475 samples per boundary. The
        hardware does not check it.
-   * - Sample-clock drift inside a slot
-     - ``D`` moves by whole samples at boundaries, and the time rule takes
-       a data symbol's estimate from the DMRS symbols at or before it, so
-       nothing corrects the delay that a sample-clock offset adds between a
-       DMRS symbol and a later data symbol. At 50 ppm the delay moves 0.027
-       samples per symbol. With DMRS in symbols 2 and 11, symbol 10 uses the
-       estimate of symbol 2 alone and is 0.22 samples off, a phase error of
-       0.40 rad on the outermost subcarriers. A fix needs a per-symbol phase
-       slope from the drift rate in the estimate path of snp_chest or in
-       snp_eq.
    * - Delay range of the timing loop
      - The profile of an LS comb repeats every 128 samples for type 1 and
        85.3 samples for type 2, so snp_trk searches the first path from -64
@@ -191,6 +181,49 @@ Design limits
        gives an EVM of -28.94 dB and ``top_accuracy_window`` -28.90 dB
        (``make test``), against the -29.22 dB and -29.19 dB measured before
        the margin.
+   * - Ramp at the middle of the DMRS symbols
+     - snp_trk adds back the mean of the ramps of the first and last
+       DMRS record of a slot, which equals the mean ramp for evenly
+       spaced DMRS symbols. With DMRS in symbols 2, 7 and 11 it is 86
+       samples of position off that mean, a small bias while the applied
+       rate is still moving.
+   * - Ramp range
+     - The grid ramp saturates at 32 samples either way, which a sample-
+       clock offset of about 2,000 ppm reaches within a slot.
+   * - Awake time of an SSB occasion
+     - An SSB-only DRX schedule keeps the block awake for 2.18 ms per
+       SSB occasion (16,719 samples in ``top_drx_schedule``: a
+       1,356-sample wake lead, the slot of the SSB, the next slot and
+       three samples of drain), against at most 1 ms. The block waits
+       for the boundary that starts slot n + 2, which applies the loop
+       update of slot n, and snp_trk closes a slot 4,096 samples into
+       the next. Starting the drain when the last record is written
+       needs the model to follow the units' idle flags, and is not
+       built.
+   * - Event FIFO of snp_csr
+     - Its nine words are clocked through one gate, because its storage
+       sits in the common snp_fifo and its gate also opens while gating
+       is off, which covers the hardware reset.
+   * - Strobe into the counter gate
+     - The gate enable of the sample counter starts at the
+       ``trx_strobe`` port, so the port's input delay must leave the
+       gate latch its setup time (see :doc:`seq`).
+   * - Idle of snp_eq into its gate
+     - ``eq_idle`` is decoded without a register from ``grid_written``
+       and ``chest_est_ready`` through the scanner's pick logic into the
+       top-level gate enable. The unit synthesis does not time that
+       path, and no top-level timing of it exists.
+   * - Gold generators of snp_rs
+     - The Gold generators, their operand stage and multiplier are
+       clocked with the unit, and the Gold descriptor fields keep their
+       reset, because the equivalence proof of one mutant row builds
+       snp_rs_gold without a clock gate.
+   * - Delay built up before the first drift rate
+     - The drift loop matches the rate, but the delay that built up
+       before its first report is corrected only by steps of the timing
+       loop. ``top_track_drift_gap`` passes with 212 wrong signs of
+       259,200 (limit 1e-3), which are thought to fall in the first job
+       slots. They were not counted per slot.
 
 Search algorithm
 ----------------
@@ -263,15 +296,6 @@ Failing tests
        slots late, and none fall after slot 6. The Wiener sets without the
        timing margin give 25,317 errors on the same scene, so the limit is
        missed by the acquisition of the scene, not by a fault found so far.
-   * - ``top_track_drift_gap``
-     - Sample-clock drift inside a slot (above). R3 with the drift
-       accumulator alone (the test leaves DRX sleep off, so the block stays awake
-       through the gap): 50 ppm over 28 idle slots. Every beat matches the
-       model, ``G`` ends at -17 and the drift rate at -214,547 against
-       -214,737, but 1,213 of 259,200 LLR signs are wrong (4.7e-3 against
-       the test's limit of 1e-3). Every error lies in symbols 8, 9 and 10
-       (64, 373 and 776 errors) and in resource blocks 0 to 4 and 21 to 24,
-       spread evenly over the job slots before and after the gap.
 
 Checks not met or not run
 -------------------------
