@@ -249,6 +249,29 @@ module tb_seq;
   logic [ 15:0] pss_cand_gen = '0;
   logic [  1:0] pss_best = '0;
   logic [  3:0] seq_cand_lock;
+  logic [  3:0] pss_cand_fresh;
+  logic [ 43:0] pss_cand_last        [4];
+  logic [  3:0] pss_cand_changed;
+  logic [  3:0] pss_cand_changed_q = '0;
+
+  // Mark a candidate fresh while its fields change and in the cycle after,
+  // as snp_pss does after a load that can change them
+  always_comb begin
+    for (int c = 0; c < 4; c++) begin
+      pss_cand_changed[c] = {pss_cand_valid[c], pss_cand_timing[21*c+:21], pss_cand_root[2*c+:2],
+                             pss_cand_cfo[16*c+:16], pss_cand_gen[4*c+:4]} != pss_cand_last[c];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < 4; c++) begin
+      pss_cand_last[c] <= {pss_cand_valid[c], pss_cand_timing[21*c+:21], pss_cand_root[2*c+:2],
+                           pss_cand_cfo[16*c+:16], pss_cand_gen[4*c+:4]};
+    end
+    pss_cand_changed_q <= pss_cand_changed;
+  end
+
+  assign pss_cand_fresh = pss_cand_changed | pss_cand_changed_q;
   logic         seq_sss_start;
   logic [  1:0] seq_sss_cand;
   logic [  3:0] seq_sss_gen;
@@ -405,6 +428,7 @@ module tb_seq;
       .pss_cand_root       (pss_cand_root),
       .pss_cand_cfo        (pss_cand_cfo),
       .pss_cand_gen        (pss_cand_gen),
+      .pss_cand_fresh      (pss_cand_fresh),
       .pss_best            (pss_best),
       .seq_cand_lock       (seq_cand_lock),
       .seq_sss_start       (seq_sss_start),
