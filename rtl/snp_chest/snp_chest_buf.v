@@ -514,6 +514,10 @@ module snp_chest_buf (
     end
   endgenerate
 
-  assign chest_buf_idle = buf_busy == {BUFFERS{1'b0}} && !pbch_valid && !pbch_writing;
+  // Held estimates are not work, reads in flight and due releases are
+  wire release_due = (buf_valid & buf_read_done & ~buf_hold) != {BUFFERS{1'b0}} ||
+      pbch_valid && pbch_read_done;
+  wire reads_in_flight = read_valid_s1 || read_valid_s2 || read_valid_s3 || rvalid_s4 || rvalid_s5;
+  assign chest_buf_idle = !reads_in_flight && !release_due;
 
 endmodule

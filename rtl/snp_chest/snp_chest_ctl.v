@@ -481,6 +481,22 @@ module snp_chest_ctl (
     end
   endgenerate
 
-  assign chest_ctl_idle = chest_ctx_active == 6'd0 && page_used == 4'd0 && !chest_cmd_valid;
+  // Find a pending symbol that the grid has written
+  reg written_pending;
+  always @(*) begin : find_written
+    integer ctx;
+    written_pending = 1'b0;
+    for (ctx = 0; ctx < SNP_JOB_CTX; ctx = ctx + 1) begin
+      if (chest_ctx_active[ctx] && (ctx_pend[ctx] & (ctx_bank[ctx] ?
+          grid_written[2*SNP_SYMBOLS-1:SNP_SYMBOLS] : grid_written[SNP_SYMBOLS-1:0])) != 14'd0) begin
+        written_pending = 1'b1;
+      end
+    end
+  end
+
+  // Sleep with the scan parked at its start, so a woken scan sees every context
+  wire scan_parked = scan_index == 3'd0 && !best_valid;
+  wire head_loading = page_complete != 4'd0 && !head_ready;
+  assign chest_ctl_idle = !written_pending && scan_parked && !head_loading && !chest_cmd_valid;
 
 endmodule

@@ -597,6 +597,10 @@ module snp_chest_filt (
       .chest_est_wr_data(chest_est_wr_data)
   );
 
-  assign chest_filt_idle = filt_state == STATE_IDLE && !chest_page_ready;
+  // A page waiting for an estimate buffer is not work, a page that can start or drop is
+  wire page_takeable = chest_page_ready && !chest_page_pop && (page_stale || page_buffer_free);
+  wire filt_pulses = chest_page_pop || chest_est_alloc || chest_est_done || chest_ready_set;
+  assign chest_filt_idle = filt_state == STATE_IDLE && !page_takeable && !filt_pulses &&
+      !chest_est_wr_en;
 
 endmodule

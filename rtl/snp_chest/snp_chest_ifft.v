@@ -213,6 +213,6 @@ module snp_chest_ifft (
   assign chest_ifft_valid = !fifo_empty;
   assign chest_ifft_data  = fifo_head[63:0];
   assign chest_ifft_last  = fifo_head[64];
-  assign chest_ifft_busy  = ifft_state != STATE_IDLE;
+  assign chest_ifft_busy  = ifft_state == STATE_STREAM || ifft_state == STATE_DRAIN;
 
 endmodule

@@ -415,6 +415,7 @@ module snp_chest_trk (
     end
   end
 
-  assign chest_trk_busy = take_s2 || take_s3 || take_s4 || take_s5 || take_s6 || class_step != 3'd0;
+  assign chest_trk_busy = take_s2 || take_s3 || take_s4 || take_s5 || take_s6 ||
+      class_step != 3'd0 || chest_trk_valid;
 
 endmodule

@@ -79,8 +79,34 @@ module tb_chest;
   // Give the asynchronous reset an edge before the first clock
   initial #1 rst_n = 1'b0;
 
+  // Gate the unit clock as snp_seq does, open around the soft reset
+  logic   chest_clk;
+  logic   srst_q = 1'b0;
+  logic   chest_gate_en;
+  longint clock_on_cycles = 0;
+  longint run_cycles = 0;
+
+  always @(posedge clk) srst_q <= seq_srst;
+
+  assign chest_gate_en = !chest_idle || seq_job_valid || eq_est_req || eq_sym_done ||
+      eq_job_done || seq_srst || srst_q;
+
+  snp_clk_gate u_gate (
+      .clk    (clk),
+      .en     (chest_gate_en),
+      .test_en(1'b0),
+      .gclk   (chest_clk)
+  );
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      run_cycles++;
+      if (chest_gate_en) clock_on_cycles++;
+    end
+  end
+
   snp_chest dut (
-      .clk                 (clk),
+      .clk                 (chest_clk),
       .rst_n               (rst_n),
       .seq_srst            (seq_srst),
       .seq_ram_sleep_chest (1'b0),
@@ -1012,6 +1038,7 @@ module tb_chest;
     $display("tb_chest: %0d class checks, %0d errors", class_checks, class_errors);
     if (class_checks == 0) class_errors++;
     errors += trk_errors + ifft_errors + class_errors;
+    $display("tb_chest: unit clock on %0d of %0d cycles", clock_on_cycles, run_cycles);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
