@@ -32,5 +32,40 @@ bind snp_chest snp_chest_sva u_snp_chest_sva (
     .chest_scale_upper(u_meas.u_rotate.scale_upper_s9),
     .chest_scale_next(u_meas.u_rotate.scale_valid_s8),
     .chest_square_upper(u_meas.upper_pending),
-    .chest_square_next(u_meas.residual_valid_s10)
+    .chest_square_next(u_meas.residual_valid_s10),
+    .chest_idle(chest_idle),
+    .chest_in_flight(chest_cmd_valid || chest_meas_busy || u_filt.filt_state != 3'd0 ||
+                     u_filt.out_valid_s1 || u_filt.u_taps.valid_pipe[2] ||
+                     u_filt.u_taps.valid_pipe[3] || u_filt.u_taps.valid_pipe[4] ||
+                     u_filt.u_taps.valid_pipe[5] || u_filt.u_taps.valid_pipe[6] ||
+                     u_filt.u_taps.valid_pipe[7] || u_filt.u_taps.valid_pipe[8] ||
+                     u_filt.u_taps.valid_pipe[9] || u_filt.u_taps.valid_pipe[10] ||
+                     u_filt.u_taps.valid_pipe[11] || chest_est_wr_en ||
+                     u_buf.read_valid_s1 || u_buf.read_valid_s2 || u_buf.read_valid_s3 ||
+                     u_buf.rvalid_s4 || u_buf.rvalid_s5 || u_trk.take_s2 || u_trk.take_s3 ||
+                     u_trk.take_s4 || u_trk.take_s5 || u_trk.take_s6 || chest_trk_valid ||
+                     chest_ifft_valid || u_ifft.read_pending),
+    .chest_head_ready(u_ctl.head_ready),
+    .chest_head_fields({
+      u_ctl.head_index,
+      u_ctl.head_ctx,
+      u_ctl.head_gen,
+      u_ctl.head_sym,
+      u_ctl.head_count,
+      u_ctl.head_adv,
+      u_ctl.head_noise
+    }),
+    .chest_page_fields({
+      u_ctl.page_read,
+      u_ctl.page_ctx[u_ctl.page_read],
+      u_ctl.page_gen[u_ctl.page_read],
+      u_ctl.page_sym[u_ctl.page_read],
+      u_ctl.page_count[u_ctl.page_read],
+      u_ctl.page_adv[u_ctl.page_read],
+      u_ctl.page_noise[u_ctl.page_read]
+    }),
+    .chest_class_step(u_trk.class_step),
+    .chest_meas_noise(chest_meas_noise),
+    .chest_power_count(u_trk.power_count),
+    .chest_noise_total(u_trk.noise_total)
 );

@@ -31,7 +31,16 @@ module snp_chest_sva (
     input logic        chest_scale_upper,
     input logic        chest_scale_next,
     input logic        chest_square_upper,
-    input logic        chest_square_next
+    input logic        chest_square_next,
+    input logic        chest_idle,
+    input logic        chest_in_flight,
+    input logic        chest_head_ready,
+    input logic [44:0] chest_head_fields,
+    input logic [44:0] chest_page_fields,
+    input logic [ 2:0] chest_class_step,
+    input logic [23:0] chest_meas_noise,
+    input logic [ 7:0] chest_power_count,
+    input logic [34:0] chest_noise_total
 );
 
   default clocking @(posedge clk);
@@ -101,6 +110,22 @@ module snp_chest_sva (
   a_square_shared :
   assert property (chest_square_upper |-> !chest_square_next)
   else $error("snp_chest: residual on the square multipliers during a layer 1 pass");
+
+  // Keep the unit clock running while an item is in its pipelines
+  a_idle_in_flight :
+  assert property (chest_in_flight |-> !chest_idle)
+  else $error("snp_chest: idle with an item in flight");
+
+  // The head fields load once per page, so they must still match the page they show
+  a_head_fields :
+  assert property (chest_head_ready |-> chest_head_fields == chest_page_fields)
+  else $error("snp_chest: page head differs from its page");
+
+  // The class multiplier runs only around the noise update, so check its product there
+  a_class_product :
+  assert property (chest_class_step[1] |->
+      chest_noise_total == 35'(chest_meas_noise) * 35'(chest_power_count))
+  else $error("snp_chest: SNR class compared against a stale noise product");
 
   c_ifft_wait :
   cover property (chest_ifft_valid && !fft_ifft_ready);

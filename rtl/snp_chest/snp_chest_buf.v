@@ -209,7 +209,49 @@ module snp_chest_buf (
     end
   end
 
-  always @(posedge clk) begin : register_selection
+  // Stage clocks of the read
+  wire chest_select_clk;
+  wire chest_words_clk;
+  wire chest_weight_mul_clk;
+  wire chest_combine_clk;
+  wire chest_answer_clk;
+
+  snp_clk_gate u_gate_select (
+      .clk    (clk),
+      .en     (eq_est_req),
+      .test_en(1'b0),
+      .gclk   (chest_select_clk)
+  );
+
+  snp_clk_gate u_gate_words (
+      .clk    (clk),
+      .en     (read_valid_s1),
+      .test_en(1'b0),
+      .gclk   (chest_words_clk)
+  );
+
+  snp_clk_gate u_gate_weight_mul (
+      .clk    (clk),
+      .en     (read_valid_s2 || read_valid_s3),
+      .test_en(1'b0),
+      .gclk   (chest_weight_mul_clk)
+  );
+
+  snp_clk_gate u_gate_combine (
+      .clk    (clk),
+      .en     (read_valid_s2 || read_valid_s3),
+      .test_en(1'b0),
+      .gclk   (chest_combine_clk)
+  );
+
+  snp_clk_gate u_gate_answer (
+      .clk    (clk),
+      .en     (rvalid_s4),
+      .test_en(1'b0),
+      .gclk   (chest_answer_clk)
+  );
+
+  always @(posedge chest_select_clk) begin : register_selection
     integer buffer;
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
       new_select_s1[buffer] <= new_buf == buffer[1:0] && !pbch_hit;
@@ -272,12 +314,12 @@ module snp_chest_buf (
 
   // Keep one copy of the weights for each lane
   (* keep *)
-  always @(posedge clk) begin
+  always @(posedge chest_words_clk) begin
     weight_new_s2 <= {8{WEIGHT_ONE + offset}};
     weight_old_s2 <= {8{-offset}};
   end
 
-  always @(posedge clk) begin
+  always @(posedge chest_words_clk) begin
     word_new_s2  <= selected_new;
     word_old_s2  <= selected_old;
     noise_new_s2 <= noise_new;
@@ -295,7 +337,7 @@ module snp_chest_buf (
           .A_WIDTH(16),
           .B_WIDTH(20)
       ) u_new (
-          .clk(clk),
+          .clk(chest_weight_mul_clk),
           .a  (word_new_s2[lane*16+:16]),
           .b  (weight_new_s2[lane*20+:20]),
           .p  (product_new[lane])
@@ -305,7 +347,7 @@ module snp_chest_buf (
           .A_WIDTH(16),
           .B_WIDTH(20)
       ) u_old (
-          .clk(clk),
+          .clk(chest_weight_mul_clk),
           .a  (word_old_s2[lane*16+:16]),
           .b  (weight_old_s2[lane*20+:20]),
           .p  (product_old[lane])
@@ -326,7 +368,7 @@ module snp_chest_buf (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge chest_combine_clk) begin
     noise_s3  <= use_two_s2 ? noise_sum[24:1] : noise_new_s2;
     layers_s3 <= layers_s2;
   end
@@ -360,13 +402,14 @@ module snp_chest_buf (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rvalid_s4 <= 1'b0;
-      noise_s4  <= 24'd0;
-      layers_s4 <= 1'b0;
     end else begin
       rvalid_s4 <= read_valid_s3 && !seq_srst;
-      noise_s4  <= noise_s3;
-      layers_s4 <= layers_s3;
     end
+  end
+
+  always @(posedge chest_combine_clk) begin
+    noise_s4  <= noise_s3;
+    layers_s4 <= layers_s3;
   end
 
   reg         rvalid_s5;
@@ -375,14 +418,13 @@ module snp_chest_buf (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rvalid_s5 <= 1'b0;
-      noise_s5  <= 24'd0;
     end else begin
       rvalid_s5 <= rvalid_s4 && !seq_srst;
-      noise_s5  <= noise_s4;
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge chest_answer_clk) begin
+    noise_s5 <= noise_s4;
     rdata_s5 <= layers_s4 ? combined : {64'd0, combined[63:0]};
   end
 

@@ -46,18 +46,18 @@ module snp_chest_ctl (
     // Context fields
     output reg  [  5:0] chest_ctx_active,
     output reg  [  5:0] chest_ctx_gen,
-    output reg  [ 11:0] chest_ctx_pattern,
-    output reg  [ 11:0] chest_ctx_group,
-    output reg  [ 29:0] chest_ctx_rb_start,
-    output reg  [ 29:0] chest_ctx_rb_num,
-    output reg  [  5:0] chest_ctx_layers,
-    output reg  [  5:0] chest_ctx_doppler,
+    output wire [ 11:0] chest_ctx_pattern,
+    output wire [ 11:0] chest_ctx_group,
+    output wire [ 29:0] chest_ctx_rb_start,
+    output wire [ 29:0] chest_ctx_rb_num,
+    output wire [  5:0] chest_ctx_layers,
+    output wire [  5:0] chest_ctx_doppler,
     output reg  [ 23:0] chest_ctx_class,
-    output reg  [ 83:0] chest_ctx_est_mask,
-    output reg  [ 83:0] chest_ctx_job_mask,
-    output reg  [ 23:0] chest_ctx_last,
-    output reg  [  5:0] chest_ctx_ssb,
-    output reg  [ 23:0] chest_ctx_sc_offset,
+    output wire [ 83:0] chest_ctx_est_mask,
+    output wire [ 83:0] chest_ctx_job_mask,
+    output wire [ 23:0] chest_ctx_last,
+    output wire [  5:0] chest_ctx_ssb,
+    output wire [ 23:0] chest_ctx_sc_offset,
     // Ready flags from the estimate stage
     input  wire         chest_ready_set,
     input  wire [  2:0] chest_ready_ctx,
@@ -141,7 +141,7 @@ module snp_chest_ctl (
   reg [5:0] ctx_bank;
   reg [3:0] ctx_count[0:SNP_JOB_CTX-1];
   reg [2:0] ctx_page[0:SNP_JOB_CTX-1];
-  reg [191:0] ctx_desc[0:SNP_JOB_CTX-1];
+  wire [191:0] ctx_desc[0:SNP_JOB_CTX-1];
   reg [7:0] dispatch_seq;
   reg [2:0] chest_cmd_ctx;
 
@@ -191,12 +191,12 @@ module snp_chest_ctl (
   reg [2:0] page_read;
   reg [3:0] page_used;
   reg [3:0] page_complete;
-  reg [2:0] page_ctx[0:PAGES-1];
-  reg page_gen[0:PAGES-1];
-  reg [3:0] page_sym[0:PAGES-1];
-  reg [3:0] page_count[0:PAGES-1];
-  reg [5:0] page_adv[0:PAGES-1];
-  reg [23:0] page_noise[0:PAGES-1];
+  wire [2:0] page_ctx[0:PAGES-1];
+  wire page_gen[0:PAGES-1];
+  wire [3:0] page_sym[0:PAGES-1];
+  wire [3:0] page_count[0:PAGES-1];
+  wire [5:0] page_adv[0:PAGES-1];
+  wire [23:0] page_noise[0:PAGES-1];
   reg [2:0] meas_page;
 
   // Decide on the best candidate once the scan ends
@@ -285,50 +285,81 @@ module snp_chest_ctl (
   // Pick the classes, the SNR class measured on PDSCH unless overridden
   wire [1:0] dispatch_ds = desc_ds_ovr ? desc_ds : cfg_trk_ds_enable ? trk_ds_class : cfg_ds_class;
   wire [1:0] dispatch_snr = desc_snr_ovr ? desc_snr : cfg_snr_class;
+  wire dispatch_kept = seq_job_valid && desc_kept;
   reg [5:0] ctx_snr_measured;
   wire snr_update = chest_meas_done && chest_cmd_final && page_count[meas_page] == 4'd1 &&
       ctx_snr_measured[chest_cmd_ctx];
 
-  // Latch the descriptor fields at dispatch
+  // Keep the SNR class, measured on PDSCH unless overridden
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chest_ctx_pattern <= 12'd0;
-      chest_ctx_group <= 12'd0;
-      chest_ctx_rb_start <= 30'd0;
-      chest_ctx_rb_num <= 30'd0;
-      chest_ctx_layers <= 6'd0;
-      chest_ctx_doppler <= 6'd0;
-      chest_ctx_class <= 24'd0;
-      chest_ctx_est_mask <= 84'd0;
-      chest_ctx_job_mask <= 84'd0;
-      chest_ctx_last <= 24'd0;
-      chest_ctx_ssb <= 6'd0;
-      chest_ctx_sc_offset <= 24'd0;
+      chest_ctx_class  <= 24'd0;
       ctx_snr_measured <= 6'd0;
-      for (ctx_index = 0; ctx_index < SNP_JOB_CTX; ctx_index = ctx_index + 1) begin
-        ctx_desc[ctx_index] <= 192'd0;
-      end
     end else begin
       if (snr_update) chest_ctx_class[chest_cmd_ctx*4+:2] <= chest_trk_snr_class;
-      if (seq_job_valid && desc_kept) begin
-        chest_ctx_pattern[seq_job_ctx*2+:2] <= dispatch_pattern;
-        chest_ctx_group[seq_job_ctx*2+:2] <= dispatch_group;
-        chest_ctx_rb_start[seq_job_ctx*5+:5] <= desc_rb_start;
-        chest_ctx_rb_num[seq_job_ctx*5+:5] <= desc_ssb ? SSB_RBS : desc_rb_num;
-        chest_ctx_layers[seq_job_ctx] <= desc_layers && !desc_pdcch && !desc_ssb;
-        // Run PBCH as INTERPOLATE, which has no running mean to mix the symbols
-        chest_ctx_doppler[seq_job_ctx] <= desc_doppler || desc_ssb;
+      if (dispatch_kept) begin
         chest_ctx_class[seq_job_ctx*4+:4] <= {dispatch_ds, dispatch_snr};
-        chest_ctx_ssb[seq_job_ctx] <= desc_ssb;
-        chest_ctx_sc_offset[seq_job_ctx*4+:4] <= desc_ssb ? desc_k_ssb : 4'd0;
         ctx_snr_measured[seq_job_ctx] <= !desc_snr_ovr && !desc_pdcch && !desc_ssb;
-        chest_ctx_est_mask[seq_job_ctx*SNP_SYMBOLS+:SNP_SYMBOLS] <= dispatch_est_mask;
-        chest_ctx_job_mask[seq_job_ctx*SNP_SYMBOLS+:SNP_SYMBOLS] <= dispatch_job_mask;
-        chest_ctx_last[seq_job_ctx*4+:4] <= desc_last;
-        ctx_desc[seq_job_ctx] <= seq_job_desc;
       end
     end
   end
+
+  // Latch the descriptor fields at dispatch, each context on its own gate
+  genvar ctx_slot;
+  generate
+    for (ctx_slot = 0; ctx_slot < SNP_JOB_CTX; ctx_slot = ctx_slot + 1) begin : g_ctx
+      wire chest_ctx_load = dispatch_kept && seq_job_ctx == ctx_slot;
+      wire chest_ctx_clk;
+      reg [1:0] pattern;
+      reg [1:0] group;
+      reg [SNP_RB_W-1:0] rb_start;
+      reg [SNP_RB_W-1:0] rb_num;
+      reg layers;
+      reg doppler;
+      reg ssb;
+      reg [3:0] sc_offset;
+      reg [SNP_SYMBOLS-1:0] est_mask;
+      reg [SNP_SYMBOLS-1:0] job_mask;
+      reg [SNP_SYM_W-1:0] last;
+      reg [SNP_DESC_W-1:0] desc;
+
+      snp_clk_gate u_gate_ctx (
+          .clk    (clk),
+          .en     (chest_ctx_load),
+          .test_en(1'b0),
+          .gclk   (chest_ctx_clk)
+      );
+
+      always @(posedge chest_ctx_clk) begin
+        pattern <= dispatch_pattern;
+        group <= dispatch_group;
+        rb_start <= desc_rb_start;
+        rb_num <= desc_ssb ? SSB_RBS : desc_rb_num;
+        layers <= desc_layers && !desc_pdcch && !desc_ssb;
+        // Run PBCH as INTERPOLATE, which has no running mean to mix the symbols
+        doppler <= desc_doppler || desc_ssb;
+        ssb <= desc_ssb;
+        sc_offset <= desc_ssb ? desc_k_ssb : 4'd0;
+        est_mask <= dispatch_est_mask;
+        job_mask <= dispatch_job_mask;
+        last <= desc_last;
+        desc <= seq_job_desc;
+      end
+
+      assign chest_ctx_pattern[ctx_slot*2+:2] = pattern;
+      assign chest_ctx_group[ctx_slot*2+:2] = group;
+      assign chest_ctx_rb_start[ctx_slot*SNP_RB_W+:SNP_RB_W] = rb_start;
+      assign chest_ctx_rb_num[ctx_slot*SNP_RB_W+:SNP_RB_W] = rb_num;
+      assign chest_ctx_layers[ctx_slot] = layers;
+      assign chest_ctx_doppler[ctx_slot] = doppler;
+      assign chest_ctx_ssb[ctx_slot] = ssb;
+      assign chest_ctx_sc_offset[ctx_slot*4+:4] = sc_offset;
+      assign chest_ctx_est_mask[ctx_slot*SNP_SYMBOLS+:SNP_SYMBOLS] = est_mask;
+      assign chest_ctx_job_mask[ctx_slot*SNP_SYMBOLS+:SNP_SYMBOLS] = job_mask;
+      assign chest_ctx_last[ctx_slot*SNP_SYM_W+:SNP_SYM_W] = last;
+      assign ctx_desc[ctx_slot] = desc;
+    end
+  endgenerate
 
   // Scan the contexts one per cycle
   always @(posedge clk or negedge rst_n) begin
@@ -358,36 +389,84 @@ module snp_chest_ctl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chest_cmd_valid <= 1'b0;
-      chest_cmd_ctx <= 3'd0;
-      chest_cmd_sym <= 4'd0;
-      chest_cmd_second <= 1'b0;
-      chest_cmd_final <= 1'b0;
-      chest_cmd_first <= 1'b0;
-      chest_cmd_page <= 3'd0;
-      chest_cmd_bank <= 1'b0;
-      chest_cmd_adv <= 6'd0;
-      chest_cmd_exp <= 6'd0;
-      chest_cmd_desc <= 192'd0;
     end else begin
       chest_cmd_valid <= best_launch && !seq_srst;
-      if (best_launch) begin
-        chest_cmd_ctx <= best_ctx;
-        chest_cmd_sym <= best_sym;
-        chest_cmd_second <= best_second;
-        chest_cmd_final <= best_final;
-        chest_cmd_first <= !ctx_exp_valid[best_ctx] && !best_second;
-        chest_cmd_page <= best_second ? ctx_page[best_ctx] : page_write;
-        chest_cmd_bank <= ctx_bank[best_ctx];
-        chest_cmd_adv <= seq_slot_adv[ctx_bank[best_ctx]*SNP_ADV_W+:SNP_ADV_W];
-        chest_cmd_exp <= ctx_exp[best_ctx];
-        chest_cmd_desc <= ctx_desc[best_ctx];
-      end
     end
+  end
+
+  wire chest_cmd_clk;
+  snp_clk_gate u_gate_cmd (
+      .clk    (clk),
+      .en     (best_launch),
+      .test_en(1'b0),
+      .gclk   (chest_cmd_clk)
+  );
+
+  always @(posedge chest_cmd_clk) begin
+    chest_cmd_ctx <= best_ctx;
+    chest_cmd_sym <= best_sym;
+    chest_cmd_second <= best_second;
+    chest_cmd_final <= best_final;
+    chest_cmd_first <= !ctx_exp_valid[best_ctx] && !best_second;
+    chest_cmd_page <= best_second ? ctx_page[best_ctx] : page_write;
+    chest_cmd_bank <= ctx_bank[best_ctx];
+    chest_cmd_adv <= seq_slot_adv[ctx_bank[best_ctx]*SNP_ADV_W+:SNP_ADV_W];
+    chest_cmd_exp <= ctx_exp[best_ctx];
+    chest_cmd_desc <= ctx_desc[best_ctx];
   end
 
   // Keep the page FIFO
   wire page_push = best_launch && !best_second;
-  integer page_index;
+  // Page words, the entry and the noise each on their own gate
+  genvar page_slot;
+  generate
+    for (page_slot = 0; page_slot < PAGES; page_slot = page_slot + 1) begin : g_page
+      wire chest_page_load = page_push && page_write == page_slot;
+      wire chest_noise_load = chest_meas_done && meas_page == page_slot;
+      wire chest_page_clk;
+      wire chest_noise_clk;
+      reg [2:0] entry_ctx;
+      reg entry_gen;
+      reg [3:0] entry_sym;
+      reg [3:0] entry_count;
+      reg [5:0] entry_adv;
+      reg [23:0] entry_noise;
+
+      snp_clk_gate u_gate_page (
+          .clk    (clk),
+          .en     (chest_page_load),
+          .test_en(1'b0),
+          .gclk   (chest_page_clk)
+      );
+
+      snp_clk_gate u_gate_noise (
+          .clk    (clk),
+          .en     (chest_noise_load),
+          .test_en(1'b0),
+          .gclk   (chest_noise_clk)
+      );
+
+      always @(posedge chest_page_clk) begin
+        entry_ctx   <= best_ctx;
+        entry_gen   <= chest_ctx_gen[best_ctx];
+        entry_sym   <= best_sym;
+        entry_count <= ctx_count[best_ctx] + 4'd1;
+        entry_adv   <= seq_slot_adv[ctx_bank[best_ctx]*SNP_ADV_W+:SNP_ADV_W];
+      end
+
+      always @(posedge chest_noise_clk) begin
+        entry_noise <= chest_meas_noise;
+      end
+
+      assign page_ctx[page_slot]   = entry_ctx;
+      assign page_gen[page_slot]   = entry_gen;
+      assign page_sym[page_slot]   = entry_sym;
+      assign page_count[page_slot] = entry_count;
+      assign page_adv[page_slot]   = entry_adv;
+      assign page_noise[page_slot] = entry_noise;
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       page_write <= 3'd0;
@@ -395,14 +474,6 @@ module snp_chest_ctl (
       page_used <= 4'd0;
       page_complete <= 4'd0;
       meas_page <= 3'd0;
-      for (page_index = 0; page_index < PAGES; page_index = page_index + 1) begin
-        page_ctx[page_index]   <= 3'd0;
-        page_gen[page_index]   <= 1'b0;
-        page_sym[page_index]   <= 4'd0;
-        page_count[page_index] <= 4'd0;
-        page_adv[page_index]   <= 6'd0;
-        page_noise[page_index] <= 24'd0;
-      end
     end else if (seq_srst) begin
       page_write <= 3'd0;
       page_read <= 3'd0;
@@ -411,17 +482,9 @@ module snp_chest_ctl (
     end else begin
       if (page_push) begin
         page_write <= page_write + 3'd1;
-        page_ctx[page_write] <= best_ctx;
-        page_gen[page_write] <= chest_ctx_gen[best_ctx];
-        page_sym[page_write] <= best_sym;
-        page_count[page_write] <= ctx_count[best_ctx] + 4'd1;
-        page_adv[page_write] <= seq_slot_adv[ctx_bank[best_ctx]*SNP_ADV_W+:SNP_ADV_W];
       end
       if (best_launch) begin
         meas_page <= best_second ? ctx_page[best_ctx] : page_write;
-      end
-      if (chest_meas_done) begin
-        page_noise[meas_page] <= chest_meas_noise;
       end
       if (chest_page_pop) begin
         page_read <= page_read + 3'd1;
@@ -444,23 +507,29 @@ module snp_chest_ctl (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_ready <= 1'b0;
-      head_index <= 3'd0;
-      head_ctx   <= 3'd0;
-      head_gen   <= 1'b0;
-      head_sym   <= 4'd0;
-      head_count <= 4'd0;
-      head_adv   <= 6'd0;
-      head_noise <= 24'd0;
     end else begin
       head_ready <= page_complete != 4'd0 && !chest_page_pop && !seq_srst;
-      head_index <= page_read;
-      head_ctx   <= page_ctx[page_read];
-      head_gen   <= page_gen[page_read];
-      head_sym   <= page_sym[page_read];
-      head_count <= page_count[page_read];
-      head_adv   <= page_adv[page_read];
-      head_noise <= page_noise[page_read];
     end
+  end
+
+  // Load the head fields once per page, as the head turns ready
+  wire chest_head_load = page_complete != 4'd0 && !chest_page_pop && !head_ready;
+  wire chest_head_clk;
+  snp_clk_gate u_gate_head (
+      .clk    (clk),
+      .en     (chest_head_load),
+      .test_en(1'b0),
+      .gclk   (chest_head_clk)
+  );
+
+  always @(posedge chest_head_clk) begin
+    head_index <= page_read;
+    head_ctx   <= page_ctx[page_read];
+    head_gen   <= page_gen[page_read];
+    head_sym   <= page_sym[page_read];
+    head_count <= page_count[page_read];
+    head_adv   <= page_adv[page_read];
+    head_noise <= page_noise[page_read];
   end
 
   assign chest_page_ready = head_ready;

@@ -197,13 +197,49 @@ module snp_chest_filt (
     end
   end
 
+  // Clock the page set-up only while it runs
+  wire chest_prep_clk;
+  wire chest_new_noise_clk;
+  wire chest_page_clk;
+  wire chest_done_clk;
+  wire new_noise_load = filt_state == STATE_PREP && filt_wait == PREP_CYCLES;
+  wire done_load = filt_state >= STATE_DONE;
+
+  snp_clk_gate u_gate_prep (
+      .clk    (clk),
+      .en     (filt_state == STATE_PREP),
+      .test_en(1'b0),
+      .gclk   (chest_prep_clk)
+  );
+
+  snp_clk_gate u_gate_new_noise (
+      .clk    (clk),
+      .en     (new_noise_load),
+      .test_en(1'b0),
+      .gclk   (chest_new_noise_clk)
+  );
+
+  snp_clk_gate u_gate_page (
+      .clk    (clk),
+      .en     (start),
+      .test_en(1'b0),
+      .gclk   (chest_page_clk)
+  );
+
+  snp_clk_gate u_gate_done (
+      .clk    (clk),
+      .en     (done_load),
+      .test_en(1'b0),
+      .gclk   (chest_done_clk)
+  );
+
   // Phase of the first subcarrier
   wire signed [16:0] start_phase;
   snp_mul #(
       .A_WIDTH(10),
       .B_WIDTH(7)
   ) u_start_phase (
-      .clk(clk),
+      .clk(chest_prep_clk),
       .a  ({1'b0, first_sc}),
       .b  ({1'b0, filt_adv}),
       .p  (start_phase)
@@ -220,7 +256,7 @@ module snp_chest_filt (
   reg [15:0] weight_new;
   reg [23:0] prev_noise;
   reg signed [24:0] noise_step;
-  always @(posedge clk) begin
+  always @(posedge chest_prep_clk) begin
     weight_new <= use_old ? {1'b0, newest_weight} : 16'd16384;
     prev_noise <= chest_buf_noise[filt_prev*24+:24];
     noise_step <= $signed({1'b0, filt_noise}) - $signed({1'b0, prev_noise});
@@ -232,7 +268,7 @@ module snp_chest_filt (
       .A_WIDTH(25),
       .B_WIDTH(16)
   ) u_noise_step (
-      .clk(clk),
+      .clk(chest_prep_clk),
       .a  (noise_step),
       .b  (weight_new),
       .p  (noise_step_product)
@@ -246,7 +282,7 @@ module snp_chest_filt (
   reg  [  6:0] sweep_i0;
   reg  [  6:0] sweep_d2;
   reg  [  8:0] sweep_phase;
-  reg  [127:0] window                                                                         [0:3];
+  wire [127:0] window                                                                         [0:3];
   reg  [  1:0] fill_count;
   reg  [127:0] next_word;
   reg          next_valid;
@@ -309,9 +345,24 @@ module snp_chest_filt (
   assign chest_filt_ls_rd_addr = filt_page_base + {3'd0, fetch_index} +
       (filt_span ? {3'd0, PBCH_SPAN_LS} : 10'd0);
 
+  // Load the next word from the LS buffer, or zero past the last LS value
+  wire fetch_zero = fetch_active && !next_valid && fetch_beyond;
+  wire chest_next_load = fetch_pending || fetch_zero;
+  wire chest_next_clk;
+
+  snp_clk_gate u_gate_next (
+      .clk    (clk),
+      .en     (chest_next_load),
+      .test_en(1'b0),
+      .gclk   (chest_next_clk)
+  );
+
+  always @(posedge chest_next_clk) begin
+    next_word <= fetch_pending ? chest_ls_rd_data : 128'd0;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_word <= 128'd0;
       next_valid <= 1'b0;
       fetch_pending <= 1'b0;
       fetch_index <= 7'd0;
@@ -321,13 +372,11 @@ module snp_chest_filt (
       fetch_index <= 7'd0;
     end else begin
       if (fetch_pending) begin
-        next_word <= chest_ls_rd_data;
         next_valid <= 1'b1;
         fetch_pending <= 1'b0;
       end else if (shift_now) begin
         next_valid <= 1'b0;
-      end else if (fetch_active && !next_valid && fetch_beyond) begin
-        next_word   <= 128'd0;
+      end else if (fetch_zero) begin
         next_valid  <= 1'b1;
         fetch_index <= fetch_index + 7'd1;
       end
@@ -338,52 +387,63 @@ module snp_chest_filt (
     end
   end
 
+  // Latch the job fields of the page
+  always @(posedge chest_page_clk) begin
+    filt_ctx <= chest_page_ctx;
+    filt_gen <= chest_page_gen;
+    filt_sym <= chest_page_sym;
+    filt_count <= chest_page_count;
+    filt_adv <= chest_page_adv;
+    filt_noise <= chest_page_noise;
+    filt_pattern <= chest_ctx_pattern[chest_page_ctx*2+:2];
+    filt_group <= chest_ctx_group[chest_page_ctx*2+:2];
+    filt_rb_start <= chest_ctx_rb_start[chest_page_ctx*5+:5];
+    filt_rb_num <= chest_ctx_rb_num[chest_page_ctx*5+:5];
+    filt_layers <= chest_ctx_layers[chest_page_ctx];
+    filt_average <= !chest_ctx_doppler[chest_page_ctx];
+    filt_class <= chest_ctx_class[chest_page_ctx*4+:4];
+    filt_est_mask <= chest_ctx_est_mask[chest_page_ctx*SNP_SYMBOLS+:SNP_SYMBOLS];
+    filt_job_mask <= chest_ctx_job_mask[chest_page_ctx*SNP_SYMBOLS+:SNP_SYMBOLS];
+    filt_last <= chest_ctx_last[chest_page_ctx*4+:4];
+    filt_page_base <= page_base;
+    filt_buf <= free_buf;
+    filt_prev <= ctx_last_buf[chest_page_ctx];
+    filt_ssb <= page_ssb;
+    filt_k_ssb <= chest_ctx_sc_offset[chest_page_ctx*4+:4];
+  end
+
+  always @(posedge chest_new_noise_clk) begin
+    chest_new_noise <= noise_mean[40:14] > 27'hFFFFFF ? 24'hFFFFFF : noise_mean[37:14];
+  end
+
+  // Describe the finished estimate
+  always @(posedge chest_done_clk) begin
+    chest_est_discard <= !chest_ctx_active[filt_ctx] || chest_ctx_gen[filt_ctx] != filt_gen;
+    chest_est_ctx <= filt_ctx;
+    chest_est_sym <= filt_sym;
+    chest_est_first <= filt_count == 4'd1;
+    chest_est_prev <= filt_prev;
+    chest_est_last_user <= last_user;
+    chest_est_base <= job_first_sc;
+    chest_est_hold <= filt_average && has_next1;
+    chest_est_release <= use_old;
+    chest_ready_ctx <= filt_ctx;
+    chest_ready_gen <= filt_gen;
+    chest_ready_mask <= ready_mask;
+  end
+
   // Control sequence
   integer ctx_index;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       filt_state <= STATE_IDLE;
       filt_wait <= 4'd0;
-      filt_ctx <= 3'd0;
-      filt_gen <= 1'b0;
-      filt_sym <= 4'd0;
-      filt_count <= 4'd0;
-      filt_adv <= 6'd0;
-      filt_noise <= 24'd0;
-      filt_pattern <= 2'd0;
-      filt_group <= 2'd0;
-      filt_rb_start <= 5'd0;
-      filt_rb_num <= 5'd0;
-      filt_layers <= 1'b0;
-      filt_average <= 1'b0;
-      filt_class <= 4'd0;
-      filt_est_mask <= 14'd0;
-      filt_job_mask <= 14'd0;
-      filt_last <= 4'd0;
-      filt_page_base <= 10'd0;
-      filt_buf <= 2'd0;
-      filt_prev <= 2'd0;
-      filt_ssb <= 1'b0;
-      filt_k_ssb <= 4'd0;
       filt_span <= 1'b0;
-      chest_est_base <= 9'd0;
       chest_page_pop <= 1'b0;
       chest_est_alloc <= 1'b0;
       chest_est_done <= 1'b0;
-      chest_est_discard <= 1'b0;
-      chest_est_ctx <= 3'd0;
-      chest_est_sym <= 4'd0;
-      chest_est_first <= 1'b0;
-      chest_est_prev <= 2'd0;
-      chest_est_last_user <= 4'd0;
-      chest_new_noise <= 24'd0;
-      chest_est_hold <= 1'b0;
-      chest_est_release <= 1'b0;
       chest_avg_rd_buf <= 2'd0;
       chest_ready_set <= 1'b0;
-      chest_ready_ctx <= 3'd0;
-      chest_ready_gen <= 1'b0;
-      chest_ready_mask <= 14'd0;
       sweep_j <= 9'd0;
       sweep_stream <= 2'd0;
       sweep_i0 <= 7'd0;
@@ -411,27 +471,6 @@ module snp_chest_filt (
             chest_page_pop <= 1'b1;
           end else if (start) begin
             filt_wait <= 4'd0;
-            filt_ctx <= chest_page_ctx;
-            filt_gen <= chest_page_gen;
-            filt_sym <= chest_page_sym;
-            filt_count <= chest_page_count;
-            filt_adv <= chest_page_adv;
-            filt_noise <= chest_page_noise;
-            filt_pattern <= chest_ctx_pattern[chest_page_ctx*2+:2];
-            filt_group <= chest_ctx_group[chest_page_ctx*2+:2];
-            filt_rb_start <= chest_ctx_rb_start[chest_page_ctx*5+:5];
-            filt_rb_num <= chest_ctx_rb_num[chest_page_ctx*5+:5];
-            filt_layers <= chest_ctx_layers[chest_page_ctx];
-            filt_average <= !chest_ctx_doppler[chest_page_ctx];
-            filt_class <= chest_ctx_class[chest_page_ctx*4+:4];
-            filt_est_mask <= chest_ctx_est_mask[chest_page_ctx*SNP_SYMBOLS+:SNP_SYMBOLS];
-            filt_job_mask <= chest_ctx_job_mask[chest_page_ctx*SNP_SYMBOLS+:SNP_SYMBOLS];
-            filt_last <= chest_ctx_last[chest_page_ctx*4+:4];
-            filt_page_base <= page_base;
-            filt_buf <= free_buf;
-            filt_prev <= ctx_last_buf[chest_page_ctx];
-            filt_ssb <= page_ssb;
-            filt_k_ssb <= chest_ctx_sc_offset[chest_page_ctx*4+:4];
             filt_span <= 1'b0;
             chest_est_alloc <= 1'b1;
           end
@@ -448,7 +487,6 @@ module snp_chest_filt (
           chest_avg_rd_buf <= filt_prev;
           if (filt_wait == PREP_CYCLES) begin
             sweep_phase <= start_phase[8:0];
-            chest_new_noise <= noise_mean[40:14] > 27'hFFFFFF ? 24'hFFFFFF : noise_mean[37:14];
           end
         end
 
@@ -486,21 +524,9 @@ module snp_chest_filt (
         end
 
         default: begin
-          chest_page_pop <= 1'b1;
-          chest_est_done <= 1'b1;
-          chest_est_discard <= !chest_ctx_active[filt_ctx] || chest_ctx_gen[filt_ctx] != filt_gen;
-          chest_est_ctx <= filt_ctx;
-          chest_est_sym <= filt_sym;
-          chest_est_first <= filt_count == 4'd1;
-          chest_est_prev <= filt_prev;
-          chest_est_last_user <= last_user;
-          chest_est_base <= job_first_sc;
-          chest_est_hold <= filt_average && has_next1;
-          chest_est_release <= use_old;
+          chest_page_pop  <= 1'b1;
+          chest_est_done  <= 1'b1;
           chest_ready_set <= 1'b1;
-          chest_ready_ctx <= filt_ctx;
-          chest_ready_gen <= filt_gen;
-          chest_ready_mask <= ready_mask;
           if (!filt_ssb) ctx_last_buf[filt_ctx] <= filt_buf;
         end
       endcase
@@ -510,33 +536,60 @@ module snp_chest_filt (
   // Shift the LS window
   // Only the last word is cleared for a page, because the three fill shifts
   // move it to the first tap and overwrite the other three.
-  integer tap;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (tap = 0; tap < 4; tap = tap + 1) window[tap] <= 128'd0;
-    end else begin
-      for (tap = 0; tap < 3; tap = tap + 1) begin
-        if (window_shift[tap]) window[tap] <= window[tap+1];
+  wire window_clear = window_state[3] == STATE_PREP;
+  genvar tap;
+  generate
+    for (tap = 0; tap < 4; tap = tap + 1) begin : g_window
+      wire chest_window_load = window_shift[tap] || tap == 3 && window_clear;
+      wire chest_window_clk;
+      reg [127:0] window_word;
+
+      snp_clk_gate u_gate_window (
+          .clk    (clk),
+          .en     (chest_window_load),
+          .test_en(1'b0),
+          .gclk   (chest_window_clk)
+      );
+
+      if (tap < 3) begin : g_shift
+        always @(posedge chest_window_clk) begin
+          window_word <= window[tap+1];
+        end
+      end else begin : g_last
+        always @(posedge chest_window_clk) begin
+          window_word <= window_clear ? 128'd0 : next_word;
+        end
       end
-      if (window_state[3] == STATE_PREP) window[3] <= 128'd0;
-      else if (window_shift[3]) window[3] <= next_word;
+
+      assign window[tap] = window_word;
     end
-  end
+  endgenerate
 
   // Read the previous running mean
   assign chest_avg_rd_en   = issue && use_old && sweep_stream == 2'd0;
   assign chest_avg_rd_addr = first_sc + sweep_j;
 
-  reg [127:0] old_word;
-  reg         old_fresh_s1;
+  reg  [127:0] old_word;
+  reg          old_fresh_s1;
+  wire         chest_old_clk;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       old_fresh_s1 <= 1'b0;
-      old_word <= 128'd0;
     end else begin
       old_fresh_s1 <= chest_avg_rd_en;
-      if (old_fresh_s1) old_word <= chest_avg_rd_data;
     end
+  end
+
+  // Keep the previous mean word for the other streams of the output
+  snp_clk_gate u_gate_old (
+      .clk    (clk),
+      .en     (old_fresh_s1),
+      .test_en(1'b0),
+      .gclk   (chest_old_clk)
+  );
+
+  always @(posedge chest_old_clk) begin
+    old_word <= chest_avg_rd_data;
   end
 
   // Issue one output
@@ -560,7 +613,15 @@ module snp_chest_filt (
     end
   end
 
-  always @(posedge clk) begin
+  wire chest_out_clk;
+  snp_clk_gate u_gate_out (
+      .clk    (clk),
+      .en     (issue),
+      .test_en(1'b0),
+      .gclk   (chest_out_clk)
+  );
+
+  always @(posedge chest_out_clk) begin
     for (lane = 0; lane < 4; lane = lane + 1) begin
       out_taps_s1[lane*32+:32] <= window[lane][sweep_stream*32+:32];
     end

@@ -135,25 +135,36 @@ module snp_chest_meas (
   reg noise_start;
   reg [3:0] noise_step;
   reg noise_running;
+  wire chest_fields_clk;
+  snp_clk_gate u_gate_fields (
+      .clk    (clk),
+      .en     (chest_cmd_valid),
+      .test_en(1'b0),
+      .gclk   (chest_fields_clk)
+  );
+
+  always @(posedge chest_fields_clk) begin
+    meas_sym <= chest_cmd_sym;
+    meas_second <= chest_cmd_second;
+    meas_final <= chest_cmd_final;
+    meas_bank <= chest_cmd_bank;
+    meas_adv <= chest_cmd_adv;
+    meas_page_base <= cmd_page_base;
+    meas_pdcch <= cmd_pdcch;
+    meas_layers <= cmd_layers;
+    meas_double <= cmd_double;
+    meas_port_odd <= cmd_port[0];
+    meas_time_negative <= cmd_time_negative;
+    meas_scale <= cmd_scale;
+    noise_gain <= cmd_noise_gain;
+    meas_sss_gap <= cmd_sss_gap;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meas_sym <= 4'd0;
-      meas_second <= 1'b0;
-      meas_final <= 1'b0;
-      meas_bank <= 1'b0;
-      meas_adv <= 6'd0;
-      meas_page_base <= 10'd0;
-      meas_pdcch <= 1'b0;
-      meas_layers <= 1'b0;
-      meas_double <= 1'b0;
-      meas_port_odd <= 1'b0;
-      meas_time_negative <= 1'b0;
-      meas_scale <= 16'd0;
-      noise_gain <= 17'd0;
-      meas_sss_gap <= 1'b0;
       chest_meas_busy <= 1'b0;
-      chest_rs_start <= 1'b0;
-      meas_accepting <= 1'b0;
+      chest_rs_start  <= 1'b0;
+      meas_accepting  <= 1'b0;
     end else if (seq_srst) begin
       chest_meas_busy <= 1'b0;
       chest_rs_start  <= 1'b0;
@@ -161,22 +172,8 @@ module snp_chest_meas (
     end else begin
       chest_rs_start <= chest_cmd_valid;
       if (chest_cmd_valid) begin
-        meas_sym <= chest_cmd_sym;
-        meas_second <= chest_cmd_second;
-        meas_final <= chest_cmd_final;
-        meas_bank <= chest_cmd_bank;
-        meas_adv <= chest_cmd_adv;
-        meas_page_base <= cmd_page_base;
-        meas_pdcch <= cmd_pdcch;
-        meas_layers <= cmd_layers;
-        meas_double <= cmd_double;
-        meas_port_odd <= cmd_port[0];
-        meas_time_negative <= cmd_time_negative;
-        meas_scale <= cmd_scale;
-        noise_gain <= cmd_noise_gain;
-        meas_sss_gap <= cmd_sss_gap;
         chest_meas_busy <= 1'b1;
-        meas_accepting <= 1'b1;
+        meas_accepting  <= 1'b1;
       end else if (chest_meas_done) begin
         chest_meas_busy <= 1'b0;
       end
@@ -301,6 +298,7 @@ module snp_chest_meas (
 
   // Register the read data and the exponent differences
   reg                      align_valid;
+  reg                      aligned_valid;
   reg        [ENTRY_W-1:0] align_entry;
   reg        [       63:0] align_data;
   reg signed [        6:0] align_difference0;
@@ -313,7 +311,33 @@ module snp_chest_meas (
     end
   end
 
-  always @(posedge clk) begin
+  wire align_load = grid_chest_rvalid && read_valid_s3;
+  wire chest_align_clk;
+  wire chest_aligned_clk;
+  wire chest_ls_clk;
+
+  snp_clk_gate u_gate_align (
+      .clk    (clk),
+      .en     (align_load),
+      .test_en(1'b0),
+      .gclk   (chest_align_clk)
+  );
+
+  snp_clk_gate u_gate_aligned (
+      .clk    (clk),
+      .en     (align_valid),
+      .test_en(1'b0),
+      .gclk   (chest_aligned_clk)
+  );
+
+  snp_clk_gate u_gate_ls (
+      .clk    (clk),
+      .en     (aligned_valid),
+      .test_en(1'b0),
+      .gclk   (chest_ls_clk)
+  );
+
+  always @(posedge chest_align_clk) begin
     align_entry <= read_entry_s3;
     align_data <= grid_chest_rdata;
     align_difference0 <= difference0;
@@ -326,7 +350,6 @@ module snp_chest_meas (
   wire signed [15:0] aligned1_re = align(align_data[SNP_PAIR_A1_I_LSB+:16], align_difference1);
   wire signed [15:0] aligned1_im = align(align_data[SNP_PAIR_A1_Q_LSB+:16], align_difference1);
 
-  reg aligned_valid;
   reg [ENTRY_W-1:0] aligned_entry;
   reg signed [15:0] aligned0_re_q;
   reg signed [15:0] aligned0_im_q;
@@ -340,7 +363,7 @@ module snp_chest_meas (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge chest_aligned_clk) begin
     aligned_entry <= align_entry;
     aligned0_re_q <= aligned0_re;
     aligned0_im_q <= aligned0_im;
@@ -390,7 +413,7 @@ module snp_chest_meas (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge chest_ls_clk) begin
     ls_flags_s1  <= aligned_entry[ENTRY_W-1-:2];
     ls_sc_s1     <= aligned_entry[8:0];
     ls_values_s1 <= {ls1_im, ls1_re, ls0_im, ls0_re};
@@ -430,18 +453,28 @@ module snp_chest_meas (
   reg  [127:0] previous2;
   reg  [  6:0] final_count;
   wire         final_word = chest_ls_wr_en && meas_final;
+  wire         previous_load = final_word && !chest_cmd_valid && !seq_srst;
+  wire         chest_previous_clk;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      previous1   <= 128'd0;
-      previous2   <= 128'd0;
       final_count <= 7'd0;
     end else if (chest_cmd_valid || seq_srst) begin
       final_count <= 7'd0;
     end else if (final_word) begin
-      previous1   <= chest_ls_wr_data;
-      previous2   <= previous1;
       final_count <= final_count + 7'd1;
     end
+  end
+
+  snp_clk_gate u_gate_previous (
+      .clk    (clk),
+      .en     (previous_load),
+      .test_en(1'b0),
+      .gclk   (chest_previous_clk)
+  );
+
+  always @(posedge chest_previous_clk) begin
+    previous1 <= chest_ls_wr_data;
+    previous2 <= previous1;
   end
 
   // Skip the two residuals across the SSS in SSB symbol 2, centred on LS positions 11 and 12
@@ -452,6 +485,14 @@ module snp_chest_meas (
 
   // Form the residuals
   genvar lane;
+  wire chest_residual_clk;
+  snp_clk_gate u_gate_residual (
+      .clk    (clk),
+      .en     (final_word),
+      .test_en(1'b0),
+      .gclk   (chest_residual_clk)
+  );
+
   reg residual_valid_s10;
   reg signed [RESIDUAL_W-1:0] residual_s10[0:7];
   always @(posedge clk or negedge rst_n) begin
@@ -468,7 +509,7 @@ module snp_chest_meas (
           {{2{previous2[lane*16+15]}}, previous2[lane*16+:16]} +
           {{2{chest_ls_wr_data[lane*16+15]}}, chest_ls_wr_data[lane*16+:16]} + 18'sd1;
 
-      always @(posedge clk) begin
+      always @(posedge chest_residual_clk) begin
         residual_s10[lane] <= {previous1[lane*16+15], previous1[lane*16+:16]} -
             neighbour_sum[RESIDUAL_W:1];
       end
@@ -492,15 +533,35 @@ module snp_chest_meas (
     end
   end
 
-  always @(posedge clk) begin : pick_lanes
+  wire chest_square_in_clk;
+  wire chest_upper_clk;
+  wire chest_square_clk;
+
+  snp_clk_gate u_gate_square_in (
+      .clk    (clk),
+      .en     (residual_valid_s10 || upper_pending),
+      .test_en(1'b0),
+      .gclk   (chest_square_in_clk)
+  );
+
+  snp_clk_gate u_gate_upper (
+      .clk    (clk),
+      .en     (residual_valid_s10),
+      .test_en(1'b0),
+      .gclk   (chest_upper_clk)
+  );
+
+  always @(posedge chest_square_in_clk) begin : pick_lanes
     integer quarter;
     for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
-      if (residual_valid_s10) begin
-        square_in_s11[quarter] <= residual_s10[quarter];
-        upper_hold[quarter] <= residual_s10[quarter+4];
-      end else begin
-        square_in_s11[quarter] <= upper_hold[quarter];
-      end
+      square_in_s11[quarter] <= residual_valid_s10 ? residual_s10[quarter] : upper_hold[quarter];
+    end
+  end
+
+  always @(posedge chest_upper_clk) begin : hold_upper
+    integer quarter;
+    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
+      upper_hold[quarter] <= residual_s10[quarter+4];
     end
   end
 
@@ -511,7 +572,7 @@ module snp_chest_meas (
           .A_WIDTH(RESIDUAL_W),
           .B_WIDTH(RESIDUAL_W)
       ) u_square (
-          .clk(clk),
+          .clk(chest_square_clk),
           .a  (square_in_s11[lane]),
           .b  (square_in_s11[lane]),
           .p  (square[lane])
@@ -521,6 +582,8 @@ module snp_chest_meas (
 
   reg residual_valid_s12;
   reg residual_valid_s13;
+  wire chest_square_sum_clk;
+  wire chest_residual_total_clk;
   reg residual_valid_s14;
   reg [2*RESIDUAL_W+1:0] square_sum_s14;
   always @(posedge clk or negedge rst_n) begin
@@ -535,15 +598,36 @@ module snp_chest_meas (
     end
   end
 
+  snp_clk_gate u_gate_square (
+      .clk    (clk),
+      .en     (square_valid_s11 || residual_valid_s12),
+      .test_en(1'b0),
+      .gclk   (chest_square_clk)
+  );
+
+  snp_clk_gate u_gate_square_sum (
+      .clk    (clk),
+      .en     (residual_valid_s13),
+      .test_en(1'b0),
+      .gclk   (chest_square_sum_clk)
+  );
+
   // Add the four squares
-  always @(posedge clk) begin
+  always @(posedge chest_square_sum_clk) begin
     square_sum_s14 <= {2'b00, square[0]} + {2'b00, square[1]} + {2'b00, square[2]} +
         {2'b00, square[3]};
   end
 
   // Accumulate over the symbol
   reg [ACC_W-1:0] residual_total;
-  always @(posedge clk or negedge rst_n) begin
+  snp_clk_gate u_gate_residual_total (
+      .clk    (clk),
+      .en     (chest_cmd_valid || seq_srst || residual_valid_s14),
+      .test_en(1'b0),
+      .gclk   (chest_residual_total_clk)
+  );
+
+  always @(posedge chest_residual_total_clk or negedge rst_n) begin
     if (!rst_n) begin
       residual_total <= {ACC_W{1'b0}};
     end else if (chest_cmd_valid || seq_srst) begin
@@ -562,8 +646,36 @@ module snp_chest_meas (
       .value(reciprocal)
   );
 
+  // Clock the noise scaling only while it runs
+  wire chest_scaling_clk;
+  wire chest_mean_power_clk;
+  wire chest_noise_clk;
+  wire mean_power_load = !noise_start && noise_running && noise_step == NOISE_WAIT;
+  wire noise_load = !noise_start && noise_running && noise_step == NOISE_WAIT + 4'd3;
+
+  snp_clk_gate u_gate_scaling (
+      .clk    (clk),
+      .en     (noise_start || noise_running),
+      .test_en(1'b0),
+      .gclk   (chest_scaling_clk)
+  );
+
+  snp_clk_gate u_gate_mean_power (
+      .clk    (clk),
+      .en     (mean_power_load),
+      .test_en(1'b0),
+      .gclk   (chest_mean_power_clk)
+  );
+
+  snp_clk_gate u_gate_noise (
+      .clk    (clk),
+      .en     (noise_load),
+      .test_en(1'b0),
+      .gclk   (chest_noise_clk)
+  );
+
   reg [24:0] reciprocal_q;
-  always @(posedge clk) begin
+  always @(posedge chest_scaling_clk) begin
     reciprocal_q <= reciprocal;
   end
 
@@ -572,7 +684,7 @@ module snp_chest_meas (
       .A_WIDTH(ACC_W + 1),
       .B_WIDTH(26)
   ) u_mean_mul (
-      .clk(clk),
+      .clk(chest_scaling_clk),
       .a  ({1'b0, residual_total}),
       .b  ({1'b0, reciprocal_q}),
       .p  (mean_product)
@@ -583,7 +695,7 @@ module snp_chest_meas (
   reg [36:0] mean_power;
   reg [33:0] gain_copy;
   (* keep *)
-  always @(posedge clk) begin
+  always @(posedge chest_scaling_clk) begin
     gain_copy <= {2{noise_gain}};
   end
 
@@ -593,7 +705,7 @@ module snp_chest_meas (
       .A_WIDTH(20),
       .B_WIDTH(18)
   ) u_noise_low (
-      .clk(clk),
+      .clk(chest_scaling_clk),
       .a  ({1'b0, mean_power[18:0]}),
       .b  ({1'b0, gain_copy[16:0]}),
       .p  (noise_low_product)
@@ -603,13 +715,23 @@ module snp_chest_meas (
       .A_WIDTH(19),
       .B_WIDTH(18)
   ) u_noise_high (
-      .clk(clk),
+      .clk(chest_scaling_clk),
       .a  ({1'b0, mean_power[36:19]}),
       .b  ({1'b0, gain_copy[33:17]}),
       .p  (noise_high_product)
   );
 
   wire [55:0] noise_product = {noise_high_product, 19'd0} + {18'd0, noise_low_product};
+
+  always @(posedge chest_mean_power_clk) begin
+    mean_power <= mean_rounded[60:24];
+  end
+
+  always @(posedge chest_noise_clk) begin
+    if (!meas_final) chest_meas_noise <= 24'd0;
+    else if (noise_rounded[55:14] > 42'hFFFFFF) chest_meas_noise <= 24'hFFFFFF;
+    else chest_meas_noise <= noise_rounded[37:14];
+  end
 
   // Step through the noise scaling after the last word
   wire [ACC_W+26:0] mean_rounded = mean_product + 71'd8388608;
@@ -619,9 +741,7 @@ module snp_chest_meas (
       noise_running <= 1'b0;
       noise_start <= 1'b0;
       noise_step <= 4'd0;
-      mean_power <= 37'd0;
       chest_meas_done <= 1'b0;
-      chest_meas_noise <= 24'd0;
       chest_meas_noise_valid <= 1'b0;
     end else if (seq_srst) begin
       noise_running <= 1'b0;
@@ -637,14 +757,8 @@ module snp_chest_meas (
         noise_step <= 4'd0;
       end else if (noise_running) begin
         noise_step <= noise_step + 4'd1;
-        if (noise_step == NOISE_WAIT) begin
-          mean_power <= mean_rounded[60:24];
-        end
         if (noise_step == NOISE_WAIT + 4'd3) begin
           chest_meas_noise_valid <= 1'b1;
-          if (!meas_final) chest_meas_noise <= 24'd0;
-          else if (noise_rounded[55:14] > 42'hFFFFFF) chest_meas_noise <= 24'hFFFFFF;
-          else chest_meas_noise <= noise_rounded[37:14];
         end
 
         // Leave the SNR class of the tracking stage time to settle

@@ -35,22 +35,165 @@ module snp_chest_rotate (
   localparam integer SUM_W = 19;
   localparam integer DELAY = 4;
 
+  // Stage clocks
+  reg ls_valid[2:DELAY];
+  reg rotate_valid_s5;
+  reg rotate_valid_s6;
+  reg rot_valid_s7;
+  reg scale_valid_s8;
+  reg scale_valid_s9;
+  reg scale_valid_s10;
+  reg scale_valid_s11;
+  wire rot_kprime;
+  wire word_make;
+  wire chest_phase_mul_clk;
+  wire chest_phase_clk;
+  wire chest_delay2_clk;
+  wire chest_delay3_clk;
+  wire chest_delay4_clk;
+  wire chest_rotate_mul_clk;
+  wire chest_rot_clk;
+  wire chest_first_clk;
+  wire chest_scale_in_clk;
+  wire chest_upper_clk;
+  wire chest_scale_mul_clk;
+  wire chest_stored9_clk;
+  wire chest_stored10_clk;
+  wire chest_stored11_clk;
+  wire chest_lower_clk;
+  wire chest_write_clk;
+
+  snp_clk_gate u_gate_phase_mul (
+      .clk    (clk),
+      .en     (ls_valid_s1 || ls_valid[2]),
+      .test_en(1'b0),
+      .gclk   (chest_phase_mul_clk)
+  );
+
+  snp_clk_gate u_gate_phase (
+      .clk    (clk),
+      .en     (ls_valid[3]),
+      .test_en(1'b0),
+      .gclk   (chest_phase_clk)
+  );
+
+  snp_clk_gate u_gate_delay2 (
+      .clk    (clk),
+      .en     (ls_valid_s1),
+      .test_en(1'b0),
+      .gclk   (chest_delay2_clk)
+  );
+
+  snp_clk_gate u_gate_delay3 (
+      .clk    (clk),
+      .en     (ls_valid[2]),
+      .test_en(1'b0),
+      .gclk   (chest_delay3_clk)
+  );
+
+  snp_clk_gate u_gate_delay4 (
+      .clk    (clk),
+      .en     (ls_valid[3]),
+      .test_en(1'b0),
+      .gclk   (chest_delay4_clk)
+  );
+
+  snp_clk_gate u_gate_rotate_mul (
+      .clk    (clk),
+      .en     (ls_valid[DELAY] || rotate_valid_s5),
+      .test_en(1'b0),
+      .gclk   (chest_rotate_mul_clk)
+  );
+
+  snp_clk_gate u_gate_rot (
+      .clk    (clk),
+      .en     (rotate_valid_s6),
+      .test_en(1'b0),
+      .gclk   (chest_rot_clk)
+  );
+
+  snp_clk_gate u_gate_first (
+      .clk    (clk),
+      .en     (rot_valid_s7 && !rot_kprime),
+      .test_en(1'b0),
+      .gclk   (chest_first_clk)
+  );
+
+  snp_clk_gate u_gate_scale_in (
+      .clk    (clk),
+      .en     (word_make || scale_valid_s8),
+      .test_en(1'b0),
+      .gclk   (chest_scale_in_clk)
+  );
+
+  snp_clk_gate u_gate_upper (
+      .clk    (clk),
+      .en     (word_make),
+      .test_en(1'b0),
+      .gclk   (chest_upper_clk)
+  );
+
+  snp_clk_gate u_gate_scale_mul (
+      .clk    (clk),
+      .en     (scale_valid_s8 || scale_valid_s9 || scale_valid_s10),
+      .test_en(1'b0),
+      .gclk   (chest_scale_mul_clk)
+  );
+
+  snp_clk_gate u_gate_stored9 (
+      .clk    (clk),
+      .en     (scale_valid_s8 && meas_second),
+      .test_en(1'b0),
+      .gclk   (chest_stored9_clk)
+  );
+
+  snp_clk_gate u_gate_stored10 (
+      .clk    (clk),
+      .en     (scale_valid_s9 && meas_second),
+      .test_en(1'b0),
+      .gclk   (chest_stored10_clk)
+  );
+
+  snp_clk_gate u_gate_stored11 (
+      .clk    (clk),
+      .en     (scale_valid_s10 && meas_second),
+      .test_en(1'b0),
+      .gclk   (chest_stored11_clk)
+  );
+
+  snp_clk_gate u_gate_lower (
+      .clk    (clk),
+      .en     (scale_valid_s10),
+      .test_en(1'b0),
+      .gclk   (chest_lower_clk)
+  );
+
+  snp_clk_gate u_gate_write (
+      .clk    (clk),
+      .en     (scale_valid_s11),
+      .test_en(1'b0),
+      .gclk   (chest_write_clk)
+  );
+
   // Form the rotation phase k A
   wire signed [16:0] phase_product;
   snp_mul #(
       .A_WIDTH(10),
       .B_WIDTH(7)
   ) u_phase_mul (
-      .clk(clk),
+      .clk(chest_phase_mul_clk),
       .a  ({1'b0, ls_sc_s1}),
       .b  ({1'b0, meas_adv}),
       .p  (phase_product)
   );
 
   // Delay the LS values to the table output
-  reg              ls_valid [2:DELAY];
-  reg [       1:0] ls_flags [2:DELAY];
-  reg [4*LS_W-1:0] ls_values[2:DELAY];
+  reg [       1:0] ls_flags_s2;
+  reg [       1:0] ls_flags_s3;
+  reg [       1:0] ls_flags_s4;
+  reg [4*LS_W-1:0] ls_values_s2;
+  reg [4*LS_W-1:0] ls_values_s3;
+  reg [4*LS_W-1:0] ls_values_s4;
   always @(posedge clk or negedge rst_n) begin : delay_valid
     integer stage;
     if (!rst_n) begin
@@ -65,14 +208,19 @@ module snp_chest_rotate (
     end
   end
 
-  always @(posedge clk) begin : delay_values
-    integer stage;
-    ls_flags[2]  <= ls_flags_s1;
-    ls_values[2] <= ls_values_s1;
-    for (stage = 3; stage <= DELAY; stage = stage + 1) begin
-      ls_flags[stage]  <= ls_flags[stage-1];
-      ls_values[stage] <= ls_values[stage-1];
-    end
+  always @(posedge chest_delay2_clk) begin
+    ls_flags_s2  <= ls_flags_s1;
+    ls_values_s2 <= ls_values_s1;
+  end
+
+  always @(posedge chest_delay3_clk) begin
+    ls_flags_s3  <= ls_flags_s2;
+    ls_values_s3 <= ls_values_s2;
+  end
+
+  always @(posedge chest_delay4_clk) begin
+    ls_flags_s4  <= ls_flags_s3;
+    ls_values_s4 <= ls_values_s3;
   end
 
   // Look up the rotation
@@ -81,7 +229,7 @@ module snp_chest_rotate (
   snp_chest_phase #(
       .COPIES(4)
   ) u_phase (
-      .clk   (clk),
+      .clk   (chest_phase_clk),
       .phase (phase_product[8:0]),
       .cos_s1(rotate_cos_s4),
       .sin_s1(rotate_sin_s4)
@@ -92,14 +240,14 @@ module snp_chest_rotate (
   genvar antenna;
   generate
     for (antenna = 0; antenna < 2; antenna = antenna + 1) begin : g_rotate
-      wire signed [LS_W-1:0] value_re = ls_values[DELAY][antenna*2*LS_W+:LS_W];
-      wire signed [LS_W-1:0] value_im = ls_values[DELAY][antenna*2*LS_W+LS_W+:LS_W];
+      wire signed [LS_W-1:0] value_re = ls_values_s4[antenna*2*LS_W+:LS_W];
+      wire signed [LS_W-1:0] value_im = ls_values_s4[antenna*2*LS_W+LS_W+:LS_W];
 
       snp_mul #(
           .A_WIDTH(LS_W),
           .B_WIDTH(16)
       ) u_re_cos (
-          .clk(clk),
+          .clk(chest_rotate_mul_clk),
           .a  (value_re),
           .b  (rotate_cos_s4[antenna*32+:16]),
           .p  (rotate_products[antenna*4])
@@ -109,7 +257,7 @@ module snp_chest_rotate (
           .A_WIDTH(LS_W),
           .B_WIDTH(16)
       ) u_im_sin (
-          .clk(clk),
+          .clk(chest_rotate_mul_clk),
           .a  (value_im),
           .b  (rotate_sin_s4[antenna*32+:16]),
           .p  (rotate_products[antenna*4+1])
@@ -119,7 +267,7 @@ module snp_chest_rotate (
           .A_WIDTH(LS_W),
           .B_WIDTH(16)
       ) u_re_sin (
-          .clk(clk),
+          .clk(chest_rotate_mul_clk),
           .a  (value_re),
           .b  (rotate_sin_s4[antenna*32+16+:16]),
           .p  (rotate_products[antenna*4+2])
@@ -129,7 +277,7 @@ module snp_chest_rotate (
           .A_WIDTH(LS_W),
           .B_WIDTH(16)
       ) u_im_cos (
-          .clk(clk),
+          .clk(chest_rotate_mul_clk),
           .a  (value_im),
           .b  (rotate_cos_s4[antenna*32+16+:16]),
           .p  (rotate_products[antenna*4+3])
@@ -137,8 +285,6 @@ module snp_chest_rotate (
     end
   endgenerate
 
-  reg       rotate_valid_s5;
-  reg       rotate_valid_s6;
   reg [1:0] rotate_flags_s5;
   reg [1:0] rotate_flags_s6;
   always @(posedge clk or negedge rst_n) begin
@@ -152,7 +298,7 @@ module snp_chest_rotate (
   end
 
   always @(posedge clk) begin
-    rotate_flags_s5 <= ls_flags[DELAY];
+    rotate_flags_s5 <= ls_flags_s4;
     rotate_flags_s6 <= rotate_flags_s5;
   end
 
@@ -183,7 +329,6 @@ module snp_chest_rotate (
       {rotate_products[7][LS_W+15], rotate_products[7]}
   );
 
-  reg rot_valid_s7;
   reg [1:0] rot_flags_s7;
   reg signed [ROT_W-1:0] rot0_re_s7;
   reg signed [ROT_W-1:0] rot0_im_s7;
@@ -197,7 +342,7 @@ module snp_chest_rotate (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge chest_rot_clk) begin
     rot_flags_s7 <= rotate_flags_s6;
     rot0_re_s7   <= rot0_re;
     rot0_im_s7   <= rot0_im;
@@ -206,22 +351,20 @@ module snp_chest_rotate (
   end
 
   // Despread the k' pair
-  wire                   rot_kprime = rot_flags_s7[0];
+  assign rot_kprime = rot_flags_s7[0];
   wire                   rot_last = rot_flags_s7[1];
   reg signed [ROT_W-1:0] first0_re;
   reg signed [ROT_W-1:0] first0_im;
   reg signed [ROT_W-1:0] first1_re;
   reg signed [ROT_W-1:0] first1_im;
-  always @(posedge clk) begin
-    if (rot_valid_s7 && !rot_kprime) begin
-      first0_re <= rot0_re_s7;
-      first0_im <= rot0_im_s7;
-      first1_re <= rot1_re_s7;
-      first1_im <= rot1_im_s7;
-    end
+  always @(posedge chest_first_clk) begin
+    first0_re <= rot0_re_s7;
+    first0_im <= rot0_im_s7;
+    first1_re <= rot1_re_s7;
+    first1_im <= rot1_im_s7;
   end
 
-  wire word_make = rot_valid_s7 && (meas_pdcch || rot_kprime);
+  assign word_make = rot_valid_s7 && (meas_pdcch || rot_kprime);
 
   function signed [SUM_W-1:0] pair_sum;
     input signed [ROT_W-1:0] first;
@@ -272,24 +415,25 @@ module snp_chest_rotate (
   // the cycle after layer 0. A PDCCH word or a one-layer word has no layer 1.
   reg [4*SUM_W-1:0] scale_in_s8;
   reg [4*SUM_W-1:0] upper_sum;
-  always @(posedge clk) begin : register_sums
+  always @(posedge chest_scale_in_clk) begin : register_sums
     integer quarter;
     for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
-      if (word_make) begin
-        scale_in_s8[quarter*SUM_W+:SUM_W] <= layer_sum[quarter];
-        upper_sum[quarter*SUM_W+:SUM_W]   <= layer_sum[quarter+4];
-      end else begin
-        scale_in_s8[quarter*SUM_W+:SUM_W] <= upper_sum[quarter*SUM_W+:SUM_W];
-      end
+      scale_in_s8[quarter*SUM_W+:SUM_W] <= word_make ? layer_sum[quarter] :
+          upper_sum[quarter*SUM_W+:SUM_W];
     end
   end
 
-  // Copy the boost factor for each lane
-  // The factor is fixed for a whole symbol and the first word follows the
-  // command by far more than one cycle, so the copies may lag it by one.
+  always @(posedge chest_upper_clk) begin : hold_upper
+    integer quarter;
+    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
+      upper_sum[quarter*SUM_W+:SUM_W] <= layer_sum[quarter+4];
+    end
+  end
+
+  // Copy the boost factor for each lane with each word
   reg [4*16-1:0] lane_scale;
   (* keep *)
-  always @(posedge clk) begin
+  always @(posedge chest_upper_clk) begin
     lane_scale <= {4{meas_scale}};
   end
 
@@ -302,7 +446,7 @@ module snp_chest_rotate (
           .A_WIDTH(SUM_W),
           .B_WIDTH(16)
       ) u_scale (
-          .clk(clk),
+          .clk(chest_scale_mul_clk),
           .a  (scale_in_s8[lane*SUM_W+:SUM_W]),
           .b  (lane_scale[lane*16+:16]),
           .p  (scale_products[lane])
@@ -310,10 +454,6 @@ module snp_chest_rotate (
     end
   endgenerate
 
-  reg         scale_valid_s8;
-  reg         scale_valid_s9;
-  reg         scale_valid_s10;
-  reg         scale_valid_s11;
   reg         scale_upper_s9;
   reg         scale_upper_s10;
   reg         scale_upper_s11;
@@ -357,8 +497,18 @@ module snp_chest_rotate (
     scale_address_s9 <= scale_address_s8;
     scale_address_s10 <= scale_address_s9;
     scale_address_s11 <= scale_address_s10;
+  end
+
+  // Keep the first symbol of a pair beside its word
+  always @(posedge chest_stored9_clk) begin
     stored_s9 <= chest_ls_rd_data;
+  end
+
+  always @(posedge chest_stored10_clk) begin
     stored_s10 <= stored_s9;
+  end
+
+  always @(posedge chest_stored11_clk) begin
     stored_s11 <= stored_s10;
   end
 
@@ -431,7 +581,7 @@ module snp_chest_rotate (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge chest_lower_clk) begin
     lower_word_s11 <= lower_word;
   end
 
@@ -441,15 +591,16 @@ module snp_chest_rotate (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chest_ls_wr_en   <= 1'b0;
-      chest_ls_wr_addr <= 10'd0;
-      chest_ls_wr_data <= 128'd0;
       chest_ls_wr_last <= 1'b0;
     end else begin
       chest_ls_wr_en   <= scale_valid_s11 && !seq_srst;
-      chest_ls_wr_addr <= scale_address_s11;
-      chest_ls_wr_data <= word_value;
       chest_ls_wr_last <= scale_valid_s11 && scale_last_s11 && !seq_srst;
     end
+  end
+
+  always @(posedge chest_write_clk) begin
+    chest_ls_wr_addr <= scale_address_s11;
+    chest_ls_wr_data <= word_value;
   end
 
 endmodule

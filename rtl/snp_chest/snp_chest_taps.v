@@ -24,31 +24,18 @@ module snp_chest_taps (
 );
 
   localparam integer FILT_W = 20;
-
-  // Coefficients and restore phase, both registered
-  wire [63:0] coef_s2;
-  snp_chest_coef u_coef (
-      .clk (clk),
-      .addr(out_rom_s1),
-      .coef(coef_s2)
-  );
-
-  wire [31:0] restore_cos_s2;
-  wire [31:0] restore_sin_s2;
-  snp_chest_phase #(
-      .COPIES(2)
-  ) u_restore_phase (
-      .clk   (clk),
-      .phase (out_phase_s1),
-      .cos_s1(restore_cos_s2),
-      .sin_s1(restore_sin_s2)
-  );
-
-  // Carry the side fields down the pipeline
-  localparam integer SIDE_W = 2 + 9 + 32;
   localparam integer PIPE = 11;
-  reg [SIDE_W-1:0] side[2:PIPE];
-  reg [63:0] rotation[3:6];
+
+  // Side fields of an output: restore phase, stream, address, previous mean
+  localparam integer SIDE_W = 9 + 2 + 9 + 32;
+  localparam integer SIDE_WORDS = 10;
+  localparam integer SIDE_PTR_W = 4;
+  localparam integer PHASE_LSB = 43;
+  localparam integer STREAM_LSB = 41;
+  localparam integer ADDRESS_LSB = 32;
+  localparam integer SIDE_LAST = SIDE_WORDS - 1;
+
+  // Stage valids
   reg valid_pipe[2:PIPE];
   always @(posedge clk or negedge rst_n) begin : shift_valid
     integer stage;
@@ -62,18 +49,167 @@ module snp_chest_taps (
     end
   end
 
-  always @(posedge clk) begin : shift_side
-    integer stage;
-    side[2] <= {out_stream_s1, out_address_s1, out_old_s1};
-    for (stage = 3; stage <= PIPE; stage = stage + 1) side[stage] <= side[stage-1];
-    rotation[3] <= {restore_sin_s2, restore_cos_s2};
-    for (stage = 4; stage <= 6; stage = stage + 1) rotation[stage] <= rotation[stage-1];
+  // Stage clocks
+  wire chest_operands_load = out_valid_s1;
+  wire chest_tap_mul_load = valid_pipe[2] || valid_pipe[3];
+  wire chest_pair_load = valid_pipe[4];
+  wire chest_filtered_load = valid_pipe[5];
+  wire chest_restore_mul_load = valid_pipe[6] || valid_pipe[7];
+  wire chest_step_load = valid_pipe[8];
+  wire chest_mean_mul_load = valid_pipe[9] || valid_pipe[10];
+  wire chest_write_load = valid_pipe[11];
+  wire chest_operands_clk;
+  wire chest_tap_mul_clk;
+  wire chest_pair_clk;
+  wire chest_filtered_clk;
+  wire chest_restore_mul_clk;
+  wire chest_step_clk;
+  wire chest_mean_mul_clk;
+  wire chest_write_clk;
+
+  snp_clk_gate u_gate_operands (
+      .clk    (clk),
+      .en     (chest_operands_load),
+      .test_en(1'b0),
+      .gclk   (chest_operands_clk)
+  );
+
+  snp_clk_gate u_gate_tap_mul (
+      .clk    (clk),
+      .en     (chest_tap_mul_load),
+      .test_en(1'b0),
+      .gclk   (chest_tap_mul_clk)
+  );
+
+  snp_clk_gate u_gate_pair (
+      .clk    (clk),
+      .en     (chest_pair_load),
+      .test_en(1'b0),
+      .gclk   (chest_pair_clk)
+  );
+
+  snp_clk_gate u_gate_filtered (
+      .clk    (clk),
+      .en     (chest_filtered_load),
+      .test_en(1'b0),
+      .gclk   (chest_filtered_clk)
+  );
+
+  snp_clk_gate u_gate_restore_mul (
+      .clk    (clk),
+      .en     (chest_restore_mul_load),
+      .test_en(1'b0),
+      .gclk   (chest_restore_mul_clk)
+  );
+
+  snp_clk_gate u_gate_step (
+      .clk    (clk),
+      .en     (chest_step_load),
+      .test_en(1'b0),
+      .gclk   (chest_step_clk)
+  );
+
+  snp_clk_gate u_gate_mean_mul (
+      .clk    (clk),
+      .en     (chest_mean_mul_load),
+      .test_en(1'b0),
+      .gclk   (chest_mean_mul_clk)
+  );
+
+  snp_clk_gate u_gate_write (
+      .clk    (clk),
+      .en     (chest_write_load),
+      .test_en(1'b0),
+      .gclk   (chest_write_clk)
+  );
+
+  // Side pointers: written at stage 1, read at stages 5, 8 and 11
+  reg [SIDE_PTR_W-1:0] side_write;
+  reg [SIDE_PTR_W-1:0] side_read5;
+  reg [SIDE_PTR_W-1:0] side_read8;
+  reg [SIDE_PTR_W-1:0] side_read11;
+  wire side_push = out_valid_s1 && !seq_srst;
+
+  function [SIDE_PTR_W-1:0] side_next;
+    input [SIDE_PTR_W-1:0] pointer;
+    begin
+      side_next = pointer == SIDE_LAST[SIDE_PTR_W-1:0] ? {SIDE_PTR_W{1'b0}} : pointer + 1'b1;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_write  <= {SIDE_PTR_W{1'b0}};
+      side_read5  <= {SIDE_PTR_W{1'b0}};
+      side_read8  <= {SIDE_PTR_W{1'b0}};
+      side_read11 <= {SIDE_PTR_W{1'b0}};
+    end else if (seq_srst) begin
+      side_write  <= {SIDE_PTR_W{1'b0}};
+      side_read5  <= {SIDE_PTR_W{1'b0}};
+      side_read8  <= {SIDE_PTR_W{1'b0}};
+      side_read11 <= {SIDE_PTR_W{1'b0}};
+    end else begin
+      if (side_push) side_write <= side_next(side_write);
+      if (valid_pipe[5]) side_read5 <= side_next(side_read5);
+      if (valid_pipe[8]) side_read8 <= side_next(side_read8);
+      if (valid_pipe[11]) side_read11 <= side_next(side_read11);
+    end
   end
 
+  // Side words, each on its own gate
+  // Up to ten outputs are between stage 1 and stage 11, so ten words hold them.
+  wire [SIDE_W-1:0] side_in = {out_phase_s1, out_stream_s1, out_address_s1, out_old_s1};
+  wire [SIDE_W-1:0] side[0:SIDE_WORDS-1];
+  genvar word;
+  generate
+    for (word = 0; word < SIDE_WORDS; word = word + 1) begin : g_side
+      wire chest_side_load = side_push && side_write == word;
+      wire chest_side_clk;
+      reg [SIDE_W-1:0] side_word;
+
+      snp_clk_gate u_gate_side (
+          .clk    (clk),
+          .en     (chest_side_load),
+          .test_en(1'b0),
+          .gclk   (chest_side_clk)
+      );
+
+      always @(posedge chest_side_clk) begin
+        side_word <= side_in;
+      end
+
+      assign side[word] = side_word;
+    end
+  endgenerate
+
+  wire [ 8:0] phase_s5 = side[side_read5][PHASE_LSB+:9];
+  wire [31:0] old_s8 = side[side_read8][31:0];
+  wire [42:0] side_s11 = side[side_read11][42:0];
+
+  // Coefficients, both registered
+  wire [63:0] coef_s2;
+  snp_chest_coef u_coef (
+      .clk (chest_operands_clk),
+      .addr(out_rom_s1),
+      .coef(coef_s2)
+  );
+
   reg [127:0] taps_s2;
-  always @(posedge clk) begin
+  always @(posedge chest_operands_clk) begin
     taps_s2 <= out_taps_s1;
   end
+
+  // Restore phase, looked up in the stage before its multipliers
+  wire [31:0] restore_cos_s6;
+  wire [31:0] restore_sin_s6;
+  snp_chest_phase #(
+      .COPIES(2)
+  ) u_restore_phase (
+      .clk   (chest_filtered_clk),
+      .phase (phase_s5),
+      .cos_s1(restore_cos_s6),
+      .sin_s1(restore_sin_s6)
+  );
 
   // Multiply the taps
   wire signed [31:0] tap_product[0:7];
@@ -84,7 +220,7 @@ module snp_chest_taps (
           .A_WIDTH(16),
           .B_WIDTH(16)
       ) u_tap (
-          .clk(clk),
+          .clk(chest_tap_mul_clk),
           .a  (taps_s2[(tap_index>>1)*32+(tap_index&1)*16+:16]),
           .b  (coef_s2[(tap_index>>1)*16+:16]),
           .p  (tap_product[tap_index])
@@ -98,7 +234,7 @@ module snp_chest_taps (
   reg signed [FILT_W-1:0] filtered_im_s6;
   reg signed [33:0] tap_total_re;
   reg signed [33:0] tap_total_im;
-  always @(posedge clk) begin
+  always @(posedge chest_pair_clk) begin
     tap_pair_s5[0] <= tap_product[0] + tap_product[2];
     tap_pair_s5[1] <= tap_product[4] + tap_product[6];
     tap_pair_s5[2] <= tap_product[1] + tap_product[3];
@@ -112,23 +248,23 @@ module snp_chest_taps (
         34'sd8192;
   end
 
-  always @(posedge clk) begin
+  always @(posedge chest_filtered_clk) begin
     filtered_re_s6 <= tap_total_re[14+:FILT_W];
     filtered_im_s6 <= tap_total_im[14+:FILT_W];
   end
 
   // Restore the rotation with exp(-j 2 pi p / 512)
-  wire signed [15:0] cos_s6 = rotation[6][15:0];
-  wire signed [15:0] cos_copy_s6 = rotation[6][31:16];
-  wire signed [15:0] sin_s6 = rotation[6][47:32];
-  wire signed [15:0] sin_copy_s6 = rotation[6][63:48];
+  wire signed [15:0] cos_s6 = restore_cos_s6[15:0];
+  wire signed [15:0] cos_copy_s6 = restore_cos_s6[31:16];
+  wire signed [15:0] sin_s6 = restore_sin_s6[15:0];
+  wire signed [15:0] sin_copy_s6 = restore_sin_s6[31:16];
   wire signed [FILT_W+15:0] restore_product[0:3];
 
   snp_mul #(
       .A_WIDTH(FILT_W),
       .B_WIDTH(16)
   ) u_re_cos (
-      .clk(clk),
+      .clk(chest_restore_mul_clk),
       .a  (filtered_re_s6),
       .b  (cos_s6),
       .p  (restore_product[0])
@@ -138,7 +274,7 @@ module snp_chest_taps (
       .A_WIDTH(FILT_W),
       .B_WIDTH(16)
   ) u_im_sin (
-      .clk(clk),
+      .clk(chest_restore_mul_clk),
       .a  (filtered_im_s6),
       .b  (sin_s6),
       .p  (restore_product[1])
@@ -148,7 +284,7 @@ module snp_chest_taps (
       .A_WIDTH(FILT_W),
       .B_WIDTH(16)
   ) u_im_cos (
-      .clk(clk),
+      .clk(chest_restore_mul_clk),
       .a  (filtered_im_s6),
       .b  (cos_copy_s6),
       .p  (restore_product[2])
@@ -158,7 +294,7 @@ module snp_chest_taps (
       .A_WIDTH(FILT_W),
       .B_WIDTH(16)
   ) u_re_sin (
-      .clk(clk),
+      .clk(chest_restore_mul_clk),
       .a  (filtered_re_s6),
       .b  (sin_copy_s6),
       .p  (restore_product[3])
@@ -176,8 +312,8 @@ module snp_chest_taps (
   endfunction
 
   // Form V_n e + V_p a as 16384 a + V_n (e - a), since V_p = 16384 - V_n
-  wire signed [15:0] old_re_s8 = side[8][15:0];
-  wire signed [15:0] old_im_s8 = side[8][31:16];
+  wire signed [15:0] old_re_s8 = old_s8[15:0];
+  wire signed [15:0] old_im_s8 = old_s8[31:16];
   wire signed [15:0] estimate_re = round_saturate(
       {restore_product[0][FILT_W+15], restore_product[0]} +
       {restore_product[1][FILT_W+15], restore_product[1]}
@@ -189,7 +325,7 @@ module snp_chest_taps (
 
   reg signed [16:0] step_re_s9;
   reg signed [16:0] step_im_s9;
-  always @(posedge clk) begin
+  always @(posedge chest_step_clk) begin
     step_re_s9 <= {estimate_re[15], estimate_re} - {old_re_s8[15], old_re_s8};
     step_im_s9 <= {estimate_im[15], estimate_im} - {old_im_s8[15], old_im_s8};
   end
@@ -197,7 +333,7 @@ module snp_chest_taps (
   // Keep one copy of the page weight for each multiplier
   reg [31:0] step_weight;
   (* keep *)
-  always @(posedge clk) begin
+  always @(posedge chest_step_clk) begin
     step_weight <= {2{weight_new}};
   end
   wire signed [32:0] mean_product[0:1];
@@ -206,7 +342,7 @@ module snp_chest_taps (
       .A_WIDTH(17),
       .B_WIDTH(16)
   ) u_step_re (
-      .clk(clk),
+      .clk(chest_mean_mul_clk),
       .a  (step_re_s9),
       .b  (step_weight[15:0]),
       .p  (mean_product[0])
@@ -216,17 +352,17 @@ module snp_chest_taps (
       .A_WIDTH(17),
       .B_WIDTH(16)
   ) u_step_im (
-      .clk(clk),
+      .clk(chest_mean_mul_clk),
       .a  (step_im_s9),
       .b  (step_weight[31:16]),
       .p  (mean_product[1])
   );
 
   // Write the estimate
-  wire [1:0] stream_s11 = side[11][SIDE_W-1-:2];
-  wire [8:0] address_s11 = side[11][40:32];
-  wire signed [15:0] old_re_s11 = side[11][15:0];
-  wire signed [15:0] old_im_s11 = side[11][31:16];
+  wire [1:0] stream_s11 = side_s11[STREAM_LSB+:2];
+  wire [8:0] address_s11 = side_s11[ADDRESS_LSB+:9];
+  wire signed [15:0] old_re_s11 = side_s11[15:0];
+  wire signed [15:0] old_im_s11 = side_s11[31:16];
   wire signed [FILT_W+16:0] mean_re = {{7{old_re_s11[15]}}, old_re_s11, 14'd0} +
       {{4{mean_product[0][32]}}, mean_product[0]};
   wire signed [FILT_W+16:0] mean_im = {{7{old_im_s11[15]}}, old_im_s11, 14'd0} +
@@ -235,18 +371,17 @@ module snp_chest_taps (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chest_est_wr_en   <= 1'b0;
-      chest_est_wr_buf  <= 2'd0;
-      chest_est_wr_addr <= 9'd0;
-      chest_est_wr_mask <= 128'd0;
-      chest_est_wr_data <= 128'd0;
+      chest_est_wr_en <= 1'b0;
     end else begin
-      chest_est_wr_en   <= valid_pipe[11] && !seq_srst;
-      chest_est_wr_buf  <= filt_buf;
-      chest_est_wr_addr <= address_s11;
-      chest_est_wr_mask <= {96'd0, 32'hFFFFFFFF} << (stream_s11 * 32);
-      chest_est_wr_data <= {4{mean_word}};
+      chest_est_wr_en <= valid_pipe[11] && !seq_srst;
     end
+  end
+
+  always @(posedge chest_write_clk) begin
+    chest_est_wr_buf  <= filt_buf;
+    chest_est_wr_addr <= address_s11;
+    chest_est_wr_mask <= {96'd0, 32'hFFFFFFFF} << (stream_s11 * 32);
+    chest_est_wr_data <= {4{mean_word}};
   end
 
 endmodule

@@ -131,6 +131,8 @@ module snp_chest_trk (
     end
   end
 
+  reg [2:0] class_step;
+
   // Read the previous symbol of the job
   wire take_s1 = ls_valid_s1 && trk_active;
   wire [PREV_ADDR_W-1:0] prev_address = (trk_bank ? RE_MAX[PREV_ADDR_W-1:0] : {PREV_ADDR_W{1'b0}}) +
@@ -149,7 +151,53 @@ module snp_chest_trk (
     end
   end
 
-  always @(posedge clk) begin : scale_values
+  // Stage clocks
+  wire chest_value_clk;
+  wire chest_history_clk;
+  wire chest_operand_clk;
+  wire chest_product_clk;
+  wire chest_term_clk;
+  wire chest_class_mul_clk;
+
+  snp_clk_gate u_gate_value (
+      .clk    (clk),
+      .en     (take_s1),
+      .test_en(1'b0),
+      .gclk   (chest_value_clk)
+  );
+
+  snp_clk_gate u_gate_history (
+      .clk    (clk),
+      .en     (take_s2),
+      .test_en(1'b0),
+      .gclk   (chest_history_clk)
+  );
+
+  // The operands load with the history, from the values before its shift
+  assign chest_operand_clk = chest_history_clk;
+
+  snp_clk_gate u_gate_product (
+      .clk    (clk),
+      .en     (take_s3 || take_s4),
+      .test_en(1'b0),
+      .gclk   (chest_product_clk)
+  );
+
+  snp_clk_gate u_gate_term (
+      .clk    (clk),
+      .en     (take_s5),
+      .test_en(1'b0),
+      .gclk   (chest_term_clk)
+  );
+
+  snp_clk_gate u_gate_class_mul (
+      .clk    (clk),
+      .en     (chest_meas_noise_valid || class_step[0]),
+      .test_en(1'b0),
+      .gclk   (chest_class_mul_clk)
+  );
+
+  always @(posedge chest_value_clk) begin : scale_values
     integer part;
     address_s2 <= prev_address;
     index_s2   <= re_index;
@@ -190,11 +238,9 @@ module snp_chest_trk (
     end
   end
 
-  always @(posedge clk) begin
-    if (take_s2) begin
-      history1 <= value_s2;
-      history2 <= history1;
-    end
+  always @(posedge chest_history_clk) begin
+    history1 <= value_s2;
+    history2 <= history1;
   end
 
   // Form conj(a) b for both antennas
@@ -214,7 +260,7 @@ module snp_chest_trk (
 
       // Register the operands of each multiplier on their own
       (* keep *)
-      always @(posedge clk) begin
+      always @(posedge chest_operand_clk) begin
         if (KIND == 0) a_value <= history2[A_LSB+:VALUE_W];
         else a_value <= trk_has_prev ? prev_data[A_LSB+:VALUE_W] : value_s2[A_LSB+:VALUE_W];
         b_value <= value_s2[B_LSB+:VALUE_W];
@@ -224,7 +270,7 @@ module snp_chest_trk (
           .A_WIDTH(VALUE_W),
           .B_WIDTH(VALUE_W)
       ) u_mul (
-          .clk(clk),
+          .clk(chest_product_clk),
           .a  (a_value),
           .b  (b_value),
           .p  (product[term])
@@ -289,7 +335,7 @@ module snp_chest_trk (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge chest_term_clk) begin
     freq_re_s6 <= term_sum(product[0], product[3], product[4], product[7], 1'b0);
     freq_im_s6 <= term_sum(product[1], product[2], product[5], product[6], 1'b1);
     time_re_s6 <= term_sum(product[8], product[11], product[12], product[15], 1'b0);
@@ -303,7 +349,16 @@ module snp_chest_trk (
   reg signed [  ACC_W-1:0] time_im_total;
   reg        [  ACC_W-1:0] power_total;
   reg        [COUNT_W-1:0] power_count;
-  always @(posedge clk or negedge rst_n) begin
+  wire                     chest_total_clk;
+
+  snp_clk_gate u_gate_total (
+      .clk    (clk),
+      .en     (seq_srst || chest_cmd_valid || take_s6),
+      .test_en(1'b0),
+      .gclk   (chest_total_clk)
+  );
+
+  always @(posedge chest_total_clk or negedge rst_n) begin
     if (!rst_n) begin
       freq_re_total <= {ACC_W{1'b0}};
       freq_im_total <= {ACC_W{1'b0}};
@@ -347,13 +402,12 @@ module snp_chest_trk (
       .A_WIDTH(25),
       .B_WIDTH(10)
   ) u_noise_mul (
-      .clk(clk),
+      .clk(chest_class_mul_clk),
       .a  ({1'b0, chest_meas_noise}),
       .b  ({2'b00, power_count}),
       .p  (noise_total)
   );
 
-  reg [2:0] class_step;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       class_step <= 3'd0;
@@ -383,36 +437,35 @@ module snp_chest_trk (
   endfunction
 
   // Send the record
+  wire record_load = chest_meas_done && trk_active;
+  wire chest_record_clk;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chest_trk_valid <= 1'b0;
-      chest_trk_bank <= 1'b0;
-      chest_trk_sym <= 4'd0;
-      chest_trk_exp <= 6'd0;
-      chest_trk_freq_re <= 32'd0;
-      chest_trk_freq_im <= 32'd0;
-      chest_trk_freq_delta <= 4'd0;
-      chest_trk_time_re <= 32'd0;
-      chest_trk_time_im <= 32'd0;
-      chest_trk_time_valid <= 1'b0;
-      chest_trk_time_dist <= 4'd0;
-      chest_trk_noise <= 24'd0;
     end else begin
-      chest_trk_valid <= chest_meas_done && trk_active && !seq_srst;
-      if (chest_meas_done && trk_active) begin
-        chest_trk_bank <= trk_bank;
-        chest_trk_sym <= trk_sym;
-        chest_trk_exp <= chest_meas_ref_exp;
-        chest_trk_freq_re <= round_saturate(freq_re_total);
-        chest_trk_freq_im <= round_saturate(freq_im_total);
-        chest_trk_freq_delta <= trk_type2 ? 4'd6 : 4'd4;
-        chest_trk_time_re <= trk_has_prev ? round_saturate(time_re_total) : 32'd0;
-        chest_trk_time_im <= trk_has_prev ? round_saturate(time_im_total) : 32'd0;
-        chest_trk_time_valid <= trk_has_prev;
-        chest_trk_time_dist <= trk_has_prev ? trk_sym - trk_prev_sym : 4'd0;
-        chest_trk_noise <= chest_meas_noise;
-      end
+      chest_trk_valid <= record_load && !seq_srst;
     end
+  end
+
+  snp_clk_gate u_gate_record (
+      .clk    (clk),
+      .en     (record_load),
+      .test_en(1'b0),
+      .gclk   (chest_record_clk)
+  );
+
+  always @(posedge chest_record_clk) begin
+    chest_trk_bank <= trk_bank;
+    chest_trk_sym <= trk_sym;
+    chest_trk_exp <= chest_meas_ref_exp;
+    chest_trk_freq_re <= round_saturate(freq_re_total);
+    chest_trk_freq_im <= round_saturate(freq_im_total);
+    chest_trk_freq_delta <= trk_type2 ? 4'd6 : 4'd4;
+    chest_trk_time_re <= trk_has_prev ? round_saturate(time_re_total) : 32'd0;
+    chest_trk_time_im <= trk_has_prev ? round_saturate(time_im_total) : 32'd0;
+    chest_trk_time_valid <= trk_has_prev;
+    chest_trk_time_dist <= trk_has_prev ? trk_sym - trk_prev_sym : 4'd0;
+    chest_trk_noise <= chest_meas_noise;
   end
 
   assign chest_trk_busy = take_s2 || take_s3 || take_s4 || take_s5 || take_s6 ||
