@@ -233,18 +233,6 @@ module snp_chest_filt (
       .gclk   (chest_done_clk)
   );
 
-  // Phase of the first subcarrier
-  wire signed [16:0] start_phase;
-  snp_mul #(
-      .A_WIDTH(10),
-      .B_WIDTH(7)
-  ) u_start_phase (
-      .clk(chest_prep_clk),
-      .a  ({1'b0, first_sc}),
-      .b  ({1'b0, filt_adv}),
-      .p  (start_phase)
-  );
-
   // Running mean weights and noise
   wire [14:0] newest_weight;
   snp_chest_mean u_mean (
@@ -262,19 +250,25 @@ module snp_chest_filt (
     noise_step <= $signed({1'b0, filt_noise}) - $signed({1'b0, prev_noise});
   end
 
-  // Form V_n n + V_p b as 16384 b + V_n (n - b), since V_p = 16384 - V_n
-  wire signed [40:0] noise_step_product;
+  // Share one multiplier in the set-up: the phase of the first subcarrier
+  // from the operands of set-up cycle 1, then the noise step from cycle 3
+  localparam [3:0] PHASE_READY = 4'd3;
+  wire               prep_phase = filt_wait < 4'd2;
+  wire signed [24:0] prep_a = prep_phase ? {16'd0, first_sc} : noise_step;
+  wire signed [15:0] prep_b = prep_phase ? {10'd0, filt_adv} : weight_new;
+  wire signed [40:0] prep_product;
   snp_mul #(
       .A_WIDTH(25),
       .B_WIDTH(16)
-  ) u_noise_step (
+  ) u_prep_mul (
       .clk(chest_prep_clk),
-      .a  (noise_step),
-      .b  (weight_new),
-      .p  (noise_step_product)
+      .a  (prep_a),
+      .b  (prep_b),
+      .p  (prep_product)
   );
 
-  wire [ 40:0] noise_mean = {3'd0, prev_noise, 14'd0} + noise_step_product + 41'd8192;
+  // Form V_n n + V_p b as 16384 b + V_n (n - b), since V_p = 16384 - V_n
+  wire [ 40:0] noise_mean = {3'd0, prev_noise, 14'd0} + prep_product + 41'd8192;
 
   // Sweep registers
   reg  [  8:0] sweep_j;
@@ -485,8 +479,8 @@ module snp_chest_filt (
           sweep_d2 <= 7'd0 - first_pos2;
           fill_count <= 2'd0;
           chest_avg_rd_buf <= filt_prev;
-          if (filt_wait == PREP_CYCLES) begin
-            sweep_phase <= start_phase[8:0];
+          if (filt_wait == PHASE_READY) begin
+            sweep_phase <= prep_product[8:0];
           end
         end
 

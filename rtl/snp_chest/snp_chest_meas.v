@@ -679,49 +679,25 @@ module snp_chest_meas (
     reciprocal_q <= reciprocal;
   end
 
-  wire signed [ACC_W+26:0] mean_product;
+  // Run the mean and then the gain on one multiplier: the mean from the
+  // operands of step 6, the gain from the mean power in step 9
+  reg         [      36:0] mean_power;
+  wire                     gain_pass = noise_running && noise_step > NOISE_WAIT;
+  wire        [   ACC_W:0] scale_a = gain_pass ? {8'd0, mean_power} : {1'b0, residual_total};
+  wire        [      25:0] scale_b = gain_pass ? {9'd0, noise_gain} : {1'b0, reciprocal_q};
+  wire signed [ACC_W+26:0] scale_product;
   snp_mul #(
       .A_WIDTH(ACC_W + 1),
       .B_WIDTH(26)
-  ) u_mean_mul (
+  ) u_scale_mul (
       .clk(chest_scaling_clk),
-      .a  ({1'b0, residual_total}),
-      .b  ({1'b0, reciprocal_q}),
-      .p  (mean_product)
+      .a  (scale_a),
+      .b  (scale_b),
+      .p  (scale_product)
   );
 
-  // Scale the mean power in two halves, each with its own copy of the gain
-  // One gain register would drive every partial product of a 38 x 18 multiply.
-  reg [36:0] mean_power;
-  reg [33:0] gain_copy;
-  (* keep *)
-  always @(posedge chest_scaling_clk) begin
-    gain_copy <= {2{noise_gain}};
-  end
-
-  wire signed [37:0] noise_low_product;
-  wire signed [36:0] noise_high_product;
-  snp_mul #(
-      .A_WIDTH(20),
-      .B_WIDTH(18)
-  ) u_noise_low (
-      .clk(chest_scaling_clk),
-      .a  ({1'b0, mean_power[18:0]}),
-      .b  ({1'b0, gain_copy[16:0]}),
-      .p  (noise_low_product)
-  );
-
-  snp_mul #(
-      .A_WIDTH(19),
-      .B_WIDTH(18)
-  ) u_noise_high (
-      .clk(chest_scaling_clk),
-      .a  ({1'b0, mean_power[36:19]}),
-      .b  ({1'b0, gain_copy[33:17]}),
-      .p  (noise_high_product)
-  );
-
-  wire [55:0] noise_product = {noise_high_product, 19'd0} + {18'd0, noise_low_product};
+  wire [ACC_W+26:0] mean_product = scale_product;
+  wire [      55:0] noise_product = scale_product[55:0];
 
   always @(posedge chest_mean_power_clk) begin
     mean_power <= mean_rounded[60:24];
