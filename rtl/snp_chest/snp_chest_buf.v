@@ -210,6 +210,9 @@ module snp_chest_buf (
   end
 
   // Stage clocks of the read
+  reg  read_valid_s2;
+  reg  read_valid_s3;
+  reg  rvalid_s4;
   wire chest_select_clk;
   wire chest_words_clk;
   wire chest_weight_mul_clk;
@@ -295,7 +298,6 @@ module snp_chest_buf (
     end
   end
 
-  reg         read_valid_s2;
   reg [127:0] word_new_s2;
   reg [127:0] word_old_s2;
   reg [159:0] weight_new_s2;
@@ -357,7 +359,6 @@ module snp_chest_buf (
 
   // Noise of the read
   wire [24:0] noise_sum = {1'b0, noise_new_s2} + {1'b0, noise_old_s2} + 25'd1;
-  reg         read_valid_s3;
   reg  [23:0] noise_s3;
   reg         layers_s3;
   always @(posedge clk or negedge rst_n) begin
@@ -396,7 +397,6 @@ module snp_chest_buf (
   endgenerate
 
   // Register the answer, so that no path leaves the unit from the multipliers
-  reg        rvalid_s4;
   reg [23:0] noise_s4;
   reg        layers_s4;
   always @(posedge clk or negedge rst_n) begin

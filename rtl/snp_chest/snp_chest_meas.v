@@ -699,6 +699,10 @@ module snp_chest_meas (
   wire [ACC_W+26:0] mean_product = scale_product;
   wire [      55:0] noise_product = scale_product[55:0];
 
+  // Round the mean power and the noise
+  wire [ACC_W+26:0] mean_rounded = mean_product + 71'd8388608;
+  wire [      55:0] noise_rounded = noise_product + 56'd8192;
+
   always @(posedge chest_mean_power_clk) begin
     mean_power <= mean_rounded[60:24];
   end
@@ -710,8 +714,6 @@ module snp_chest_meas (
   end
 
   // Step through the noise scaling after the last word
-  wire [ACC_W+26:0] mean_rounded = mean_product + 71'd8388608;
-  wire [55:0] noise_rounded = noise_product + 56'd8192;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       noise_running <= 1'b0;

@@ -140,6 +140,9 @@ module snp_chest_trk (
   wire [4*VALUE_W-1:0] prev_data;
 
   reg take_s2;
+  reg take_s3;
+  reg take_s4;
+  reg take_s5;
   reg [PREV_ADDR_W-1:0] address_s2;
   reg [COUNT_W-1:0] index_s2;
   reg [4*VALUE_W-1:0] value_s2;
@@ -226,7 +229,6 @@ module snp_chest_trk (
   // Keep the partner two REs back for the frequency term
   reg [4*VALUE_W-1:0] history1;
   reg [4*VALUE_W-1:0] history2;
-  reg take_s3;
   reg freq_s3;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,8 +280,6 @@ module snp_chest_trk (
     end
   endgenerate
 
-  reg take_s4;
-  reg take_s5;
   reg freq_s4;
   reg freq_s5;
   always @(posedge clk or negedge rst_n) begin
