@@ -31,8 +31,8 @@ bind snp_chest snp_chest_sva u_snp_chest_sva (
     .chest_trk_class_step(u_trk.class_step),
     .chest_scale_upper(u_meas.u_rotate.scale_upper_s9),
     .chest_scale_next(u_meas.u_rotate.scale_valid_s8),
-    .chest_square_upper(u_meas.upper_pending),
-    .chest_square_next(u_meas.residual_valid_s10),
+    .chest_square_upper(u_meas.u_noise.upper_pending),
+    .chest_square_next(u_meas.u_noise.residual_valid_s10),
     .chest_idle(chest_idle),
     .chest_in_flight(chest_cmd_valid || chest_meas_busy || u_filt.filt_state != 3'd0 ||
                      u_filt.out_valid_s1 || u_filt.u_taps.valid_pipe[2] ||

@@ -18,13 +18,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_meas.v" -match "*'en
 
 // Rotation phases are taken modulo 512
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_rotate.v" -match "*'phase_product'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_filt.v" -match "*'start_phase'*"
 
 // Rounding drops the low bits, and the upper bits are zero or sign copies by range
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_rotate.v" -match "*'rounded'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_meas.v" -match "*'neighbour_sum'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_meas.v" -match "*'mean_rounded'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_meas.v" -match "*'noise_rounded'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_noise.v" -match "*'neighbour_sum'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_noise.v" -match "*'mean_rounded'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_noise.v" -match "*'noise_rounded'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_filt.v" -match "*'noise_mean'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_taps.v" -match "*'tap_total_re'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest_taps.v" -match "*'tap_total_im'*"

@@ -8,6 +8,7 @@ snp_chest_mean.v
 snp_chest_phase.v
 snp_chest_ctl.v
 snp_chest_rotate.v
+snp_chest_noise.v
 snp_chest_meas.v
 snp_chest_trk.v
 snp_chest_ifft.v

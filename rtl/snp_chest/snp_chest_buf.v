@@ -552,7 +552,7 @@ module snp_chest_buf (
   genvar noise_out;
   generate
     for (noise_out = 0; noise_out < BUFFERS; noise_out = noise_out + 1) begin : g_noise
-      assign chest_buf_noise[noise_out*24+:24] = buf_noise[noise_out];
+      assign chest_buf_noise[noise_out*SNP_NOISE_W+:SNP_NOISE_W] = buf_noise[noise_out];
     end
   endgenerate
 

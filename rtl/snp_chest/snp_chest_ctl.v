@@ -70,6 +70,11 @@ module snp_chest_ctl (
 
   `include "snp_defs.vh"
 
+  // Per-context fields of the context ports
+  localparam integer PATTERN_W = 2;
+  localparam integer GROUP_W = 2;
+  localparam integer CLASS_PAIR_W = 2 * SNP_D0_CLASS_W;
+
   localparam integer PAGES = 8;
   localparam [1:0] PATTERN_TYPE1 = 2'd0;
   localparam [1:0] PATTERN_TYPE2 = 2'd1;
@@ -296,9 +301,10 @@ module snp_chest_ctl (
       chest_ctx_class  <= 24'd0;
       ctx_snr_measured <= 6'd0;
     end else begin
-      if (snr_update) chest_ctx_class[chest_cmd_ctx*4+:2] <= chest_trk_snr_class;
+      if (snr_update)
+        chest_ctx_class[chest_cmd_ctx*CLASS_PAIR_W+:SNP_D0_CLASS_W] <= chest_trk_snr_class;
       if (dispatch_kept) begin
-        chest_ctx_class[seq_job_ctx*4+:4] <= {dispatch_ds, dispatch_snr};
+        chest_ctx_class[seq_job_ctx*CLASS_PAIR_W+:CLASS_PAIR_W] <= {dispatch_ds, dispatch_snr};
         ctx_snr_measured[seq_job_ctx] <= !desc_snr_ovr && !desc_pdcch && !desc_ssb;
       end
     end
@@ -310,14 +316,14 @@ module snp_chest_ctl (
     for (ctx_slot = 0; ctx_slot < SNP_JOB_CTX; ctx_slot = ctx_slot + 1) begin : g_ctx
       wire chest_ctx_load = dispatch_kept && seq_job_ctx == ctx_slot;
       wire chest_ctx_clk;
-      reg [1:0] pattern;
-      reg [1:0] group;
+      reg [PATTERN_W-1:0] pattern;
+      reg [GROUP_W-1:0] group;
       reg [SNP_RB_W-1:0] rb_start;
       reg [SNP_RB_W-1:0] rb_num;
       reg layers;
       reg doppler;
       reg ssb;
-      reg [3:0] sc_offset;
+      reg [SNP_D5_K_SSB_W-1:0] sc_offset;
       reg [SNP_SYMBOLS-1:0] est_mask;
       reg [SNP_SYMBOLS-1:0] job_mask;
       reg [SNP_SYM_W-1:0] last;
@@ -346,14 +352,14 @@ module snp_chest_ctl (
         desc <= seq_job_desc;
       end
 
-      assign chest_ctx_pattern[ctx_slot*2+:2] = pattern;
-      assign chest_ctx_group[ctx_slot*2+:2] = group;
+      assign chest_ctx_pattern[ctx_slot*PATTERN_W+:PATTERN_W] = pattern;
+      assign chest_ctx_group[ctx_slot*GROUP_W+:GROUP_W] = group;
       assign chest_ctx_rb_start[ctx_slot*SNP_RB_W+:SNP_RB_W] = rb_start;
       assign chest_ctx_rb_num[ctx_slot*SNP_RB_W+:SNP_RB_W] = rb_num;
       assign chest_ctx_layers[ctx_slot] = layers;
       assign chest_ctx_doppler[ctx_slot] = doppler;
       assign chest_ctx_ssb[ctx_slot] = ssb;
-      assign chest_ctx_sc_offset[ctx_slot*4+:4] = sc_offset;
+      assign chest_ctx_sc_offset[ctx_slot*SNP_D5_K_SSB_W+:SNP_D5_K_SSB_W] = sc_offset;
       assign chest_ctx_est_mask[ctx_slot*SNP_SYMBOLS+:SNP_SYMBOLS] = est_mask;
       assign chest_ctx_job_mask[ctx_slot*SNP_SYMBOLS+:SNP_SYMBOLS] = job_mask;
       assign chest_ctx_last[ctx_slot*SNP_SYM_W+:SNP_SYM_W] = last;

@@ -71,6 +71,11 @@ module snp_chest_filt (
 
   `include "snp_defs.vh"
 
+  // Per-context fields of the context ports
+  localparam integer PATTERN_W = 2;
+  localparam integer GROUP_W = 2;
+  localparam integer CLASS_PAIR_W = 2 * SNP_D0_CLASS_W;
+
   localparam [2:0] STATE_IDLE = 3'd0;
   localparam [2:0] STATE_PREP = 3'd1;
   localparam [2:0] STATE_FILL = 3'd2;
@@ -246,7 +251,7 @@ module snp_chest_filt (
   reg signed [24:0] noise_step;
   always @(posedge chest_prep_clk) begin
     weight_new <= use_old ? {1'b0, newest_weight} : 16'd16384;
-    prev_noise <= chest_buf_noise[filt_prev*24+:24];
+    prev_noise <= chest_buf_noise[filt_prev*SNP_NOISE_W+:SNP_NOISE_W];
     noise_step <= $signed({1'b0, filt_noise}) - $signed({1'b0, prev_noise});
   end
 
@@ -389,21 +394,21 @@ module snp_chest_filt (
     filt_count <= chest_page_count;
     filt_adv <= chest_page_adv;
     filt_noise <= chest_page_noise;
-    filt_pattern <= chest_ctx_pattern[chest_page_ctx*2+:2];
-    filt_group <= chest_ctx_group[chest_page_ctx*2+:2];
-    filt_rb_start <= chest_ctx_rb_start[chest_page_ctx*5+:5];
-    filt_rb_num <= chest_ctx_rb_num[chest_page_ctx*5+:5];
+    filt_pattern <= chest_ctx_pattern[chest_page_ctx*PATTERN_W+:PATTERN_W];
+    filt_group <= chest_ctx_group[chest_page_ctx*GROUP_W+:GROUP_W];
+    filt_rb_start <= chest_ctx_rb_start[chest_page_ctx*SNP_RB_W+:SNP_RB_W];
+    filt_rb_num <= chest_ctx_rb_num[chest_page_ctx*SNP_RB_W+:SNP_RB_W];
     filt_layers <= chest_ctx_layers[chest_page_ctx];
     filt_average <= !chest_ctx_doppler[chest_page_ctx];
-    filt_class <= chest_ctx_class[chest_page_ctx*4+:4];
+    filt_class <= chest_ctx_class[chest_page_ctx*CLASS_PAIR_W+:CLASS_PAIR_W];
     filt_est_mask <= chest_ctx_est_mask[chest_page_ctx*SNP_SYMBOLS+:SNP_SYMBOLS];
     filt_job_mask <= chest_ctx_job_mask[chest_page_ctx*SNP_SYMBOLS+:SNP_SYMBOLS];
-    filt_last <= chest_ctx_last[chest_page_ctx*4+:4];
+    filt_last <= chest_ctx_last[chest_page_ctx*SNP_SYM_W+:SNP_SYM_W];
     filt_page_base <= page_base;
     filt_buf <= free_buf;
     filt_prev <= ctx_last_buf[chest_page_ctx];
     filt_ssb <= page_ssb;
-    filt_k_ssb <= chest_ctx_sc_offset[chest_page_ctx*4+:4];
+    filt_k_ssb <= chest_ctx_sc_offset[chest_page_ctx*SNP_D5_K_SSB_W+:SNP_D5_K_SSB_W];
   end
 
   always @(posedge chest_new_noise_clk) begin
