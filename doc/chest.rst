@@ -144,7 +144,7 @@ Ports
    * - ``chest_idle``
      - out
      - 1
-     - No job context open and every pipeline empty.
+     - No item in flight and no request pending (see Clock gating).
 
 Jobs and DMRS symbols
 ---------------------
@@ -651,6 +651,83 @@ one. They lose their contents, which does no harm because a new job writes
 every LS word and every estimate word before it is read. A job that is
 dispatched opens its context in the next cycle, long before its first write.
 
+Clock gating
+------------
+
+snp_chest is clocked only while it works. ``chest_idle`` is high whenever no
+item is in flight and no request is pending, also while a job is open and
+waits for its next DMRS symbol. The unit gate in snp_seq then opens only for
+a job dispatch, an estimate read, an ``eq_sym_done`` or ``eq_job_done``
+pulse, the soft reset, or ``chest_idle`` falling. Contents held in the LS
+page queue, the LS buffer and the estimate buffers are not items.
+
+``chest_idle`` is low in any of these cases:
+
+* An open job has a pending DMRS symbol whose written flag is set. The flags
+  come straight from snp_grid, so the symbol-written event wakes the unit in
+  the cycle in which the flag rises.
+* The symbol scanner is not parked at its first context with no candidate.
+  A woken scan therefore always covers every context.
+* A measurement command is issued, the measurement stage is busy, or a
+  finished page has not yet reached the page head.
+* The estimate stage runs a page, sends one of its done pulses or writes an
+  estimate, or the head page can start or must be dropped. A head page that
+  waits for a free estimate buffer is not work, because only
+  ``eq_sym_done`` or ``eq_job_done`` can free one.
+* An estimate read is in its five cycles, or a buffer whose readers are done
+  has not yet been released.
+* A tracking product, the class step or the tracking record is in flight.
+* The LS stream to the inverse FFT runs or drains. An armed stream that
+  waits for the second symbol of a pair is not work.
+
+Inside the unit, every register group wider than about 16 bits loads through
+its own ``snp_clk_gate``. The table lists the groups and their enables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Group
+     - Gate enable
+   * - Job context, one gate per context (``u_ctl.g_ctx``)
+     - Dispatch of a kept job to that context
+   * - Measurement command (``u_ctl.u_gate_cmd``)
+     - Launch of a symbol by the scanner
+   * - LS page entry and page noise, one gate each per page
+     - Page push, and the end of the page's measurement
+   * - Page head (``u_ctl.u_gate_head``)
+     - The cycle before the head turns ready, so once per page
+   * - Command fields of the measurement stage
+     - ``chest_cmd_valid``
+   * - Measurement and rotation pipeline stages
+     - The valid of the stage that writes them
+   * - Residual sum and noise scaling
+     - Residual valid, and the steps of the noise scaling
+   * - Filter page fields, set-up, window words and output stage
+     - Page start, the set-up state, the shift of each window word, and each
+       issued output
+   * - Filter side fields, ten words (``u_filt.u_taps.g_side``)
+     - The write of that word
+   * - Filter taps, restore and running-mean stages
+     - The valid of the stage that writes them
+   * - Estimate port stages
+     - The read valid of the stage that writes them
+   * - Tracking values, history, operands, sums and record
+     - The take valid of the stage, the class step, and the end of the
+       measurement of a PDSCH symbol
+
+The clock of each multiplier is gated with its operand stage, so that its
+operands and partial products hold while it is idle. The side fields of a
+filter output (restore phase, stream, address and previous mean) travel as
+one word of a ten-word array with a write pointer and three read pointers,
+at stages 5, 8 and 11, instead of through ten shift registers. Ten words are
+enough, because an output leaves stage 11 ten cycles after it was issued.
+
+Feed-forward registers have no reset. Valid bits, counters, pointers, state
+machines, the buffer ownership bits, the running sums and the SNR class keep
+the hardware reset. The side pointers return to zero under the soft reset
+together with the stage valids.
+
 Soft reset
 ----------
 
@@ -684,7 +761,8 @@ Implementation
 --------------
 
 The unit is split into the modules below. Every multiply sits on
-``snp_mul`` with both operands taken straight from registers.
+``snp_mul``, with its operands taken from registers or from a short decode
+of them.
 
 .. list-table::
    :header-rows: 1
@@ -696,8 +774,9 @@ The unit is split into the modules below. Every multiply sits on
        page queue, whose oldest page is registered before the estimate
        stage sees it
    * - ``snp_chest_meas``
-     - DMRS RE queue, grid reads, exponent alignment, LS values and the
-       noise variance
+     - DMRS RE queue, grid reads, exponent alignment and LS values
+   * - ``snp_chest_noise``
+     - Residuals, their squares and sum, and the noise variance
    * - ``snp_chest_rotate``
      - Delay rotation, despreading, boost scaling and the LS write
    * - ``snp_chest_filt``
@@ -717,27 +796,31 @@ differences, aligns in the next cycle and forms the LS value in the one
 after. The boost factor ``K``, the noise gain ``G`` and the mode bits are
 decoded once per command, when ``chest_cmd_valid`` is high, and the
 reciprocal ``R(M)`` is registered before its multiplier. The estimate stage
-registers the running-mean weight and the previous noise once per page.
+registers the running-mean weight and the previous noise in the set-up of each
+page.
 
 Registers that feed many multipliers are kept in one copy per multiplier or
 per lane, marked ``keep`` so that synthesis does not merge them: the boost
 factor and the mode bits of the LS word (four copies), the rotation phase
 (one per multiplier), the weight of the running mean (one per multiplier),
 the time weights of the estimate port (one per lane) and the operands of the
-tracking products (one pair per multiplier). The noise scaling multiplies
-the mean power in two halves, each with its own copy of the gain ``G``. The copies of per-symbol and
-per-page constants are loaded one cycle after the original, which is always
-early enough, because the first word of a symbol or page follows its command
-by many cycles. The filter window of the estimate stage shifts under four
-copies of the sweep state, one per window word, so that no single net
-reaches all 512 window flops.
+tracking products (one pair per multiplier). The boost factor copies load
+with each LS word, and the weight copies with each output at stage 8. The
+filter window of the estimate stage has one gate per word, and each gate
+takes its enable from its own copy of the sweep state, so that no single net
+reaches all four gates and the 512 window flops behind them.
 
 Multipliers are shared where the throughput leaves them idle. A two-layer
 PDSCH word needs two DMRS REs, so LS words of two layers are at least two
 cycles apart. The boost scaling and the residual squares therefore run
 layer 0 in the cycle of the word and layer 1 in the next one, on four
 multipliers each instead of eight. PDCCH and one-layer words have no layer 1
-and use one cycle. The running means of the estimates and of the noise use
+and use one cycle. Multipliers used once per DMRS symbol or page run their
+products one after the other on one multiplier. The noise scaling forms the
+mean power in step 6 and multiplies it by the gain ``G`` in step 9 on the
+same multiplier, and the page set-up of the estimate stage forms the phase
+of the first subcarrier from the operands of its cycle 1 and the noise step
+from those of cycle 3. The running means of the estimates and of the noise use
 one multiply per lane, from the identity
 ``V_n a + V_p b = 16384 b + V_n (a - b)``, because their weights sum to
 16384. The results are the same integers as the formulas above. The time
@@ -863,6 +946,14 @@ Its grid port refuses one grant in five, its DMRS stream pauses at random,
 and it reads each job symbol the way snp_eq does, with no estimate read but
 an ``eq_sym_done`` pulse for a symbol without data REs. Every case is made
 by ``chest_cases.py`` from a channel and py3gpp DMRS sequences.
+
+The testbench clocks snp_chest through a ``snp_clk_gate`` with the enable that
+snp_seq uses (``chest_idle`` low, a dispatch, an estimate read, an
+``eq_sym_done`` or ``eq_job_done`` pulse, and the soft reset with the cycle
+after it), so every case runs with the unit gated, and it prints the number
+of cycles in which the clock ran. A unit that fell asleep with work in hand
+would leave estimates or records missing, and the bound checker asserts that
+``chest_idle`` is low while any pipeline of the unit holds an item.
 
 Every estimate word is compared with the channel of the case through the
 time rule, and the error power relative to the channel must stay below the

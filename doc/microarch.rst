@@ -755,3 +755,13 @@ during placement, so the placed area is smaller than the total here.
    * - Total
      - 409,543
      - 7.561
+
+The table predates the clock gating of the unit, and it will change at the
+next synthesis run. The gating work removed three multipliers, so 66
+``snp_mul`` remain. It also replaced the ten-stage side-field shift of the
+filter with a ten-word array and removed the duplicated gain copies of the
+noise scaling. Elaborated with Yosys and the slang front end, with the RAM
+wrappers as black boxes, the unit now holds 16,222 register bits
+(flip-flops and register arrays) against 16,642 before, plus 95
+clock-gate latches. About 1,540 of those bits remain on the unit clock, and
+the rest load through the 95 group and word gates listed in :doc:`chest`.
