@@ -256,11 +256,16 @@ module snp_chest_filt (
   end
 
   // Share one multiplier in the set-up: the phase of the first subcarrier
-  // from the operands of set-up cycle 1, then the noise step from cycle 3
+  // from the operands picked in set-up cycle 0, then the noise step from
+  // those picked in cycle 2
   localparam [3:0] PHASE_READY = 4'd3;
-  wire               prep_phase = filt_wait < 4'd2;
-  wire signed [24:0] prep_a = prep_phase ? {16'd0, first_sc} : noise_step;
-  wire signed [15:0] prep_b = prep_phase ? {10'd0, filt_adv} : weight_new;
+  wire              prep_phase = filt_wait < 4'd2;
+  reg signed [24:0] prep_a;
+  reg signed [15:0] prep_b;
+  always @(posedge chest_prep_clk) begin
+    prep_a <= prep_phase ? {16'd0, first_sc} : noise_step;
+    prep_b <= prep_phase ? {10'd0, filt_adv} : weight_new;
+  end
   wire signed [40:0] prep_product;
   snp_mul #(
       .A_WIDTH(25),

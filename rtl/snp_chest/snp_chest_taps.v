@@ -127,7 +127,7 @@ module snp_chest_taps (
   reg [SIDE_PTR_W-1:0] side_write;
   reg [SIDE_PTR_W-1:0] side_read5;
   reg [SIDE_PTR_W-1:0] side_read8;
-  reg [SIDE_PTR_W-1:0] side_read11;
+  reg [SIDE_PTR_W-1:0] side_read10;
   wire side_push = out_valid_s1 && !seq_srst;
 
   function [SIDE_PTR_W-1:0] side_next;
@@ -142,17 +142,17 @@ module snp_chest_taps (
       side_write  <= {SIDE_PTR_W{1'b0}};
       side_read5  <= {SIDE_PTR_W{1'b0}};
       side_read8  <= {SIDE_PTR_W{1'b0}};
-      side_read11 <= {SIDE_PTR_W{1'b0}};
+      side_read10 <= {SIDE_PTR_W{1'b0}};
     end else if (seq_srst) begin
       side_write  <= {SIDE_PTR_W{1'b0}};
       side_read5  <= {SIDE_PTR_W{1'b0}};
       side_read8  <= {SIDE_PTR_W{1'b0}};
-      side_read11 <= {SIDE_PTR_W{1'b0}};
+      side_read10 <= {SIDE_PTR_W{1'b0}};
     end else begin
       if (side_push) side_write <= side_next(side_write);
       if (valid_pipe[5]) side_read5 <= side_next(side_read5);
       if (valid_pipe[8]) side_read8 <= side_next(side_read8);
-      if (valid_pipe[11]) side_read11 <= side_next(side_read11);
+      if (valid_pipe[10]) side_read10 <= side_next(side_read10);
     end
   end
 
@@ -182,9 +182,21 @@ module snp_chest_taps (
     end
   endgenerate
 
-  wire [ 8:0] phase_s5 = side[side_read5][PHASE_LSB+:9];
+  wire [8:0] phase_s5 = side[side_read5][PHASE_LSB+:9];
   wire [31:0] old_s8 = side[side_read8][31:0];
-  wire [42:0] side_s11 = side[side_read11][42:0];
+  // Register the stage 11 fields, so that no array select precedes the mean
+  wire chest_side_out_clk;
+  reg [42:0] side_s11;
+  snp_clk_gate u_gate_side_out (
+      .clk    (clk),
+      .en     (valid_pipe[10]),
+      .test_en(1'b0),
+      .gclk   (chest_side_out_clk)
+  );
+
+  always @(posedge chest_side_out_clk) begin
+    side_s11 <= side[side_read10][42:0];
+  end
 
   // Coefficients, both registered
   wire [63:0] coef_s2;
