@@ -214,19 +214,8 @@ module snp_chest_ctl (
   wire best_launch = scan_end && best_valid && chest_ctx_active[best_ctx] && best_written &&
       !chest_meas_busy && !chest_cmd_valid && (best_second || page_free) &&
       ctx_pend[best_ctx][best_sym];
-  // Select the descriptor of the best context one context at a time
-  // An indexed read of the net array maps to a wide shifter on best_ctx.
-  reg [SNP_DESC_W-1:0] best_desc;
-  always @(*) begin : pick_desc
-    integer ctx;
-    best_desc = {SNP_DESC_W{1'b0}};
-    for (ctx = 0; ctx < SNP_JOB_CTX; ctx = ctx + 1) begin
-      if (best_ctx == ctx[2:0]) best_desc = ctx_desc[ctx];
-    end
-  end
-
-  wire best_final = best_second || !best_desc[96+SNP_D3_DOUBLE_BIT] ||
-      best_desc[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] != SNP_JOB_PDSCH;
+  wire best_final = best_second || !ctx_desc[best_ctx][96+SNP_D3_DOUBLE_BIT] ||
+      ctx_desc[best_ctx][SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] != SNP_JOB_PDSCH;
 
   integer ctx_index;
   always @(posedge clk or negedge rst_n) begin
@@ -429,7 +418,7 @@ module snp_chest_ctl (
     chest_cmd_bank <= ctx_bank[best_ctx];
     chest_cmd_adv <= seq_slot_adv[ctx_bank[best_ctx]*SNP_ADV_W+:SNP_ADV_W];
     chest_cmd_exp <= ctx_exp[best_ctx];
-    chest_cmd_desc <= best_desc;
+    chest_cmd_desc <= ctx_desc[best_ctx];
   end
 
   // Keep the page FIFO
