@@ -720,8 +720,10 @@ The clock of each multiplier is gated with its operand stage, so that its
 operands and partial products hold while it is idle. The side fields of a
 filter output (restore phase, stream, address and previous mean) travel as
 one word of a ten-word array with a write pointer and three read pointers,
-at stages 5, 8 and 11, instead of through ten shift registers. Ten words are
-enough, because an output leaves stage 11 ten cycles after it was issued.
+at stages 5, 8 and 10, instead of through ten shift registers. The fields of
+stage 11 are registered from the array at stage 10, so that no array select
+sits in front of the running-mean adders. Ten words are enough, because an
+output leaves the array at stage 10, nine cycles after it was issued.
 
 Feed-forward registers have no reset. Valid bits, counters, pointers, state
 machines, the buffer ownership bits, the running sums and the SNR class keep
@@ -874,6 +876,14 @@ RAM as two 256 x 32 macros, and 113 more registers. Its worst setup path at
 the slow corner is the input-to-output path ``seq_srst`` to
 ``chest_rs_ready``, which the PBCH work does not touch.
 
+The gated run on ``e081051`` has 349 fewer registers than ``7a3ceb2``
+(15,494 flip-flops and 95 clock-gate latches). It fails setup at the slow
+corner, at synthesis, in the launch decode of the symbol scanner, from
+``best_ctx`` (238 loads) through the page and context bookkeeping to the
+command and page gates. Its other failing paths, the array select before
+the running mean and the operand select of the set-up multiplier, were
+registered afterwards. That tree has not been synthesized again.
+
 .. list-table::
    :header-rows: 1
 
@@ -936,6 +946,16 @@ the slow corner is the input-to-output path ``seq_srst`` to
      - 0.128
      - 0
      - 3.045
+     - 0
+   * - Clock gating, three multipliers shared (``e081051``)
+     - 393,231
+     - 201,255
+     - 15,633
+     - 22
+     - 7.592
+     - -3.056
+     - -488.0
+     - 0.000
      - 0
 
 Unit tests
@@ -1037,6 +1057,10 @@ Limits
   zero.
 * A late PDSCH is measured as a backlog in dispatch order. Its buffer use is
   outside the argument above.
+* While all eight LS pages are taken and a written DMRS symbol waits for one,
+  ``chest_idle`` stays low, so the unit stays clocked until the estimate
+  stage frees a page, also when that stage itself waits for an estimate
+  buffer.
 * The delay rotation uses ``A`` alone, with the timing target at zero. The
   timing margin of the Wiener sets covers a channel up to 8 samples off the
   rotation point. A channel further off, or wider than its class, loses

@@ -760,8 +760,8 @@ The table predates the clock gating of the unit, and it will change at the
 next synthesis run. The gating work removed three multipliers, so 66
 ``snp_mul`` remain. It also replaced the ten-stage side-field shift of the
 filter with a ten-word array and removed the duplicated gain copies of the
-noise scaling. Elaborated with Yosys and the slang front end, with the RAM
-wrappers as black boxes, the unit now holds 16,222 register bits
-(flip-flops and register arrays) against 16,642 before, plus 95
-clock-gate latches. About 1,540 of those bits remain on the unit clock, and
-the rest load through the 95 group and word gates listed in :doc:`chest`.
+noise scaling. ``make synth DESIGN=snp_chest`` of the gated unit
+(commit ``e081051``) gives 393,231 cells and 7.592 mm², with 15,494
+flip-flops and 95 clock-gate latches. About 1,540 register bits remain on
+the unit clock, and the rest load through the 95 group and word gates
+listed in :doc:`chest`.
