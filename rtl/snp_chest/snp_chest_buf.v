@@ -209,7 +209,52 @@ module snp_chest_buf (
     end
   end
 
-  always @(posedge clk) begin : register_selection
+  // Stage clocks of the read
+  reg  read_valid_s2;
+  reg  read_valid_s3;
+  reg  rvalid_s4;
+  wire chest_select_clk;
+  wire chest_words_clk;
+  wire chest_weight_mul_clk;
+  wire chest_combine_clk;
+  wire chest_answer_clk;
+
+  snp_clk_gate u_gate_select (
+      .clk    (clk),
+      .en     (eq_est_req),
+      .test_en(1'b0),
+      .gclk   (chest_select_clk)
+  );
+
+  snp_clk_gate u_gate_words (
+      .clk    (clk),
+      .en     (read_valid_s1),
+      .test_en(1'b0),
+      .gclk   (chest_words_clk)
+  );
+
+  snp_clk_gate u_gate_weight_mul (
+      .clk    (clk),
+      .en     (read_valid_s2 || read_valid_s3),
+      .test_en(1'b0),
+      .gclk   (chest_weight_mul_clk)
+  );
+
+  snp_clk_gate u_gate_combine (
+      .clk    (clk),
+      .en     (read_valid_s2 || read_valid_s3),
+      .test_en(1'b0),
+      .gclk   (chest_combine_clk)
+  );
+
+  snp_clk_gate u_gate_answer (
+      .clk    (clk),
+      .en     (rvalid_s4),
+      .test_en(1'b0),
+      .gclk   (chest_answer_clk)
+  );
+
+  always @(posedge chest_select_clk) begin : register_selection
     integer buffer;
     for (buffer = 0; buffer < BUFFERS; buffer = buffer + 1) begin
       new_select_s1[buffer] <= new_buf == buffer[1:0] && !pbch_hit;
@@ -253,7 +298,6 @@ module snp_chest_buf (
     end
   end
 
-  reg         read_valid_s2;
   reg [127:0] word_new_s2;
   reg [127:0] word_old_s2;
   reg [159:0] weight_new_s2;
@@ -272,12 +316,12 @@ module snp_chest_buf (
 
   // Keep one copy of the weights for each lane
   (* keep *)
-  always @(posedge clk) begin
+  always @(posedge chest_words_clk) begin
     weight_new_s2 <= {8{WEIGHT_ONE + offset}};
     weight_old_s2 <= {8{-offset}};
   end
 
-  always @(posedge clk) begin
+  always @(posedge chest_words_clk) begin
     word_new_s2  <= selected_new;
     word_old_s2  <= selected_old;
     noise_new_s2 <= noise_new;
@@ -295,7 +339,7 @@ module snp_chest_buf (
           .A_WIDTH(16),
           .B_WIDTH(20)
       ) u_new (
-          .clk(clk),
+          .clk(chest_weight_mul_clk),
           .a  (word_new_s2[lane*16+:16]),
           .b  (weight_new_s2[lane*20+:20]),
           .p  (product_new[lane])
@@ -305,7 +349,7 @@ module snp_chest_buf (
           .A_WIDTH(16),
           .B_WIDTH(20)
       ) u_old (
-          .clk(clk),
+          .clk(chest_weight_mul_clk),
           .a  (word_old_s2[lane*16+:16]),
           .b  (weight_old_s2[lane*20+:20]),
           .p  (product_old[lane])
@@ -315,7 +359,6 @@ module snp_chest_buf (
 
   // Noise of the read
   wire [24:0] noise_sum = {1'b0, noise_new_s2} + {1'b0, noise_old_s2} + 25'd1;
-  reg         read_valid_s3;
   reg  [23:0] noise_s3;
   reg         layers_s3;
   always @(posedge clk or negedge rst_n) begin
@@ -326,7 +369,7 @@ module snp_chest_buf (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge chest_combine_clk) begin
     noise_s3  <= use_two_s2 ? noise_sum[24:1] : noise_new_s2;
     layers_s3 <= layers_s2;
   end
@@ -354,19 +397,19 @@ module snp_chest_buf (
   endgenerate
 
   // Register the answer, so that no path leaves the unit from the multipliers
-  reg        rvalid_s4;
   reg [23:0] noise_s4;
   reg        layers_s4;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rvalid_s4 <= 1'b0;
-      noise_s4  <= 24'd0;
-      layers_s4 <= 1'b0;
     end else begin
       rvalid_s4 <= read_valid_s3 && !seq_srst;
-      noise_s4  <= noise_s3;
-      layers_s4 <= layers_s3;
     end
+  end
+
+  always @(posedge chest_combine_clk) begin
+    noise_s4  <= noise_s3;
+    layers_s4 <= layers_s3;
   end
 
   reg         rvalid_s5;
@@ -375,14 +418,13 @@ module snp_chest_buf (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rvalid_s5 <= 1'b0;
-      noise_s5  <= 24'd0;
     end else begin
       rvalid_s5 <= rvalid_s4 && !seq_srst;
-      noise_s5  <= noise_s4;
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge chest_answer_clk) begin
+    noise_s5 <= noise_s4;
     rdata_s5 <= layers_s4 ? combined : {64'd0, combined[63:0]};
   end
 
@@ -510,10 +552,14 @@ module snp_chest_buf (
   genvar noise_out;
   generate
     for (noise_out = 0; noise_out < BUFFERS; noise_out = noise_out + 1) begin : g_noise
-      assign chest_buf_noise[noise_out*24+:24] = buf_noise[noise_out];
+      assign chest_buf_noise[noise_out*SNP_NOISE_W+:SNP_NOISE_W] = buf_noise[noise_out];
     end
   endgenerate
 
-  assign chest_buf_idle = buf_busy == {BUFFERS{1'b0}} && !pbch_valid && !pbch_writing;
+  // Held estimates are not work, reads in flight and due releases are
+  wire release_due = (buf_valid & buf_read_done & ~buf_hold) != {BUFFERS{1'b0}} ||
+      pbch_valid && pbch_read_done;
+  wire reads_in_flight = read_valid_s1 || read_valid_s2 || read_valid_s3 || rvalid_s4 || rvalid_s5;
+  assign chest_buf_idle = !reads_in_flight && !release_due;
 
 endmodule

@@ -18,9 +18,9 @@ module snp_chest_meas (
     output reg          chest_meas_busy,
     output reg          chest_meas_exp_valid,
     output reg  [  5:0] chest_meas_exp,
-    output reg          chest_meas_done,
-    output reg  [ 23:0] chest_meas_noise,
-    output reg          chest_meas_noise_valid,
+    output wire         chest_meas_done,
+    output wire [ 23:0] chest_meas_noise,
+    output wire         chest_meas_noise_valid,
     output wire [  5:0] chest_meas_ref_exp,
     // LS values before the rotation
     output reg          ls_valid_s1,
@@ -59,13 +59,9 @@ module snp_chest_meas (
 
   localparam integer ENTRY_W = 13;
   localparam integer LS_W = 18;
-  localparam integer RESIDUAL_W = 17;
-  localparam integer ACC_W = 44;
   localparam [15:0] SCALE_G1 = 16'd23170;
   localparam [15:0] SCALE_G2 = 16'd16384;
   localparam [15:0] SCALE_G3 = 16'd13377;
-  localparam [3:0] NOISE_WAIT = 4'd8;
-  localparam [3:0] NOISE_LAST = 4'd15;
 
   // Decode the job constants of the command, PBCH as PDCCH with one LS value per RE
   wire [1:0] cmd_type = chest_cmd_desc[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W];
@@ -132,28 +128,36 @@ module snp_chest_meas (
   // Accept the command
   wire [9:0] cmd_page_base = {1'b0, chest_cmd_page, 6'd0} + {4'd0, chest_cmd_page, 3'd0} +
       {6'd0, chest_cmd_page, 1'b0} + {7'd0, chest_cmd_page};
-  reg noise_start;
-  reg [3:0] noise_step;
-  reg noise_running;
+  wire chest_fields_clk;
+  snp_clk_gate u_gate_fields (
+      .clk    (clk),
+      .en     (chest_cmd_valid),
+      .test_en(1'b0),
+      .gclk   (chest_fields_clk)
+  );
+
+  always @(posedge chest_fields_clk) begin
+    meas_sym <= chest_cmd_sym;
+    meas_second <= chest_cmd_second;
+    meas_final <= chest_cmd_final;
+    meas_bank <= chest_cmd_bank;
+    meas_adv <= chest_cmd_adv;
+    meas_page_base <= cmd_page_base;
+    meas_pdcch <= cmd_pdcch;
+    meas_layers <= cmd_layers;
+    meas_double <= cmd_double;
+    meas_port_odd <= cmd_port[0];
+    meas_time_negative <= cmd_time_negative;
+    meas_scale <= cmd_scale;
+    noise_gain <= cmd_noise_gain;
+    meas_sss_gap <= cmd_sss_gap;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meas_sym <= 4'd0;
-      meas_second <= 1'b0;
-      meas_final <= 1'b0;
-      meas_bank <= 1'b0;
-      meas_adv <= 6'd0;
-      meas_page_base <= 10'd0;
-      meas_pdcch <= 1'b0;
-      meas_layers <= 1'b0;
-      meas_double <= 1'b0;
-      meas_port_odd <= 1'b0;
-      meas_time_negative <= 1'b0;
-      meas_scale <= 16'd0;
-      noise_gain <= 17'd0;
-      meas_sss_gap <= 1'b0;
       chest_meas_busy <= 1'b0;
-      chest_rs_start <= 1'b0;
-      meas_accepting <= 1'b0;
+      chest_rs_start  <= 1'b0;
+      meas_accepting  <= 1'b0;
     end else if (seq_srst) begin
       chest_meas_busy <= 1'b0;
       chest_rs_start  <= 1'b0;
@@ -161,22 +165,8 @@ module snp_chest_meas (
     end else begin
       chest_rs_start <= chest_cmd_valid;
       if (chest_cmd_valid) begin
-        meas_sym <= chest_cmd_sym;
-        meas_second <= chest_cmd_second;
-        meas_final <= chest_cmd_final;
-        meas_bank <= chest_cmd_bank;
-        meas_adv <= chest_cmd_adv;
-        meas_page_base <= cmd_page_base;
-        meas_pdcch <= cmd_pdcch;
-        meas_layers <= cmd_layers;
-        meas_double <= cmd_double;
-        meas_port_odd <= cmd_port[0];
-        meas_time_negative <= cmd_time_negative;
-        meas_scale <= cmd_scale;
-        noise_gain <= cmd_noise_gain;
-        meas_sss_gap <= cmd_sss_gap;
         chest_meas_busy <= 1'b1;
-        meas_accepting <= 1'b1;
+        meas_accepting  <= 1'b1;
       end else if (chest_meas_done) begin
         chest_meas_busy <= 1'b0;
       end
@@ -301,6 +291,7 @@ module snp_chest_meas (
 
   // Register the read data and the exponent differences
   reg                      align_valid;
+  reg                      aligned_valid;
   reg        [ENTRY_W-1:0] align_entry;
   reg        [       63:0] align_data;
   reg signed [        6:0] align_difference0;
@@ -313,7 +304,33 @@ module snp_chest_meas (
     end
   end
 
-  always @(posedge clk) begin
+  wire align_load = grid_chest_rvalid && read_valid_s3;
+  wire chest_align_clk;
+  wire chest_aligned_clk;
+  wire chest_ls_clk;
+
+  snp_clk_gate u_gate_align (
+      .clk    (clk),
+      .en     (align_load),
+      .test_en(1'b0),
+      .gclk   (chest_align_clk)
+  );
+
+  snp_clk_gate u_gate_aligned (
+      .clk    (clk),
+      .en     (align_valid),
+      .test_en(1'b0),
+      .gclk   (chest_aligned_clk)
+  );
+
+  snp_clk_gate u_gate_ls (
+      .clk    (clk),
+      .en     (aligned_valid),
+      .test_en(1'b0),
+      .gclk   (chest_ls_clk)
+  );
+
+  always @(posedge chest_align_clk) begin
     align_entry <= read_entry_s3;
     align_data <= grid_chest_rdata;
     align_difference0 <= difference0;
@@ -326,7 +343,6 @@ module snp_chest_meas (
   wire signed [15:0] aligned1_re = align(align_data[SNP_PAIR_A1_I_LSB+:16], align_difference1);
   wire signed [15:0] aligned1_im = align(align_data[SNP_PAIR_A1_Q_LSB+:16], align_difference1);
 
-  reg aligned_valid;
   reg [ENTRY_W-1:0] aligned_entry;
   reg signed [15:0] aligned0_re_q;
   reg signed [15:0] aligned0_im_q;
@@ -340,7 +356,7 @@ module snp_chest_meas (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge chest_aligned_clk) begin
     aligned_entry <= align_entry;
     aligned0_re_q <= aligned0_re;
     aligned0_im_q <= aligned0_im;
@@ -390,7 +406,7 @@ module snp_chest_meas (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge chest_ls_clk) begin
     ls_flags_s1  <= aligned_entry[ENTRY_W-1-:2];
     ls_sc_s1     <= aligned_entry[8:0];
     ls_values_s1 <= {ls1_im, ls1_re, ls0_im, ls0_re};
@@ -425,235 +441,22 @@ module snp_chest_meas (
       .chest_ls_wr_last  (word_last)
   );
 
-  // Keep the two previous final words for the residual
-  reg  [127:0] previous1;
-  reg  [127:0] previous2;
-  reg  [  6:0] final_count;
-  wire         final_word = chest_ls_wr_en && meas_final;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      previous1   <= 128'd0;
-      previous2   <= 128'd0;
-      final_count <= 7'd0;
-    end else if (chest_cmd_valid || seq_srst) begin
-      final_count <= 7'd0;
-    end else if (final_word) begin
-      previous1   <= chest_ls_wr_data;
-      previous2   <= previous1;
-      final_count <= final_count + 7'd1;
-    end
-  end
-
-  // Skip the two residuals across the SSS in SSB symbol 2, centred on LS positions 11 and 12
-  localparam [6:0] SSS_GAP_FIRST = 7'd12;
-  localparam [6:0] SSS_GAP_LAST = 7'd13;
-  localparam [6:0] SSS_GAP_SKIPPED = 7'd2;
-  wire residual_skip = meas_sss_gap && (final_count == SSS_GAP_FIRST || final_count == SSS_GAP_LAST);
-
-  // Form the residuals
-  genvar lane;
-  reg residual_valid_s10;
-  reg signed [RESIDUAL_W-1:0] residual_s10[0:7];
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      residual_valid_s10 <= 1'b0;
-    end else begin
-      residual_valid_s10 <= final_word && final_count >= 7'd2 && !residual_skip && !seq_srst;
-    end
-  end
-
-  generate
-    for (lane = 0; lane < 8; lane = lane + 1) begin : g_residual
-      wire signed [RESIDUAL_W:0] neighbour_sum =
-          {{2{previous2[lane*16+15]}}, previous2[lane*16+:16]} +
-          {{2{chest_ls_wr_data[lane*16+15]}}, chest_ls_wr_data[lane*16+:16]} + 18'sd1;
-
-      always @(posedge clk) begin
-        residual_s10[lane] <= {previous1[lane*16+15], previous1[lane*16+:16]} -
-            neighbour_sum[RESIDUAL_W:1];
-      end
-    end
-  endgenerate
-
-  // Square layer 0 and then layer 1 on one set of multipliers
-  // A two-layer word takes two REs, so words are at least two cycles apart,
-  // and a word without layer 1 has zero residuals there and needs one pass.
-  reg                         upper_pending;
-  reg                         square_valid_s11;
-  reg signed [RESIDUAL_W-1:0] square_in_s11    [0:3];
-  reg signed [RESIDUAL_W-1:0] upper_hold       [0:3];
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      upper_pending <= 1'b0;
-      square_valid_s11 <= 1'b0;
-    end else begin
-      upper_pending <= residual_valid_s10 && meas_layers && !seq_srst;
-      square_valid_s11 <= (residual_valid_s10 || upper_pending) && !seq_srst;
-    end
-  end
-
-  always @(posedge clk) begin : pick_lanes
-    integer quarter;
-    for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
-      if (residual_valid_s10) begin
-        square_in_s11[quarter] <= residual_s10[quarter];
-        upper_hold[quarter] <= residual_s10[quarter+4];
-      end else begin
-        square_in_s11[quarter] <= upper_hold[quarter];
-      end
-    end
-  end
-
-  wire signed [2*RESIDUAL_W-1:0] square[0:3];
-  generate
-    for (lane = 0; lane < 4; lane = lane + 1) begin : g_square
-      snp_mul #(
-          .A_WIDTH(RESIDUAL_W),
-          .B_WIDTH(RESIDUAL_W)
-      ) u_square (
-          .clk(clk),
-          .a  (square_in_s11[lane]),
-          .b  (square_in_s11[lane]),
-          .p  (square[lane])
-      );
-    end
-  endgenerate
-
-  reg residual_valid_s12;
-  reg residual_valid_s13;
-  reg residual_valid_s14;
-  reg [2*RESIDUAL_W+1:0] square_sum_s14;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      residual_valid_s12 <= 1'b0;
-      residual_valid_s13 <= 1'b0;
-      residual_valid_s14 <= 1'b0;
-    end else begin
-      residual_valid_s12 <= square_valid_s11 && !seq_srst;
-      residual_valid_s13 <= residual_valid_s12 && !seq_srst;
-      residual_valid_s14 <= residual_valid_s13 && !seq_srst;
-    end
-  end
-
-  // Add the four squares
-  always @(posedge clk) begin
-    square_sum_s14 <= {2'b00, square[0]} + {2'b00, square[1]} + {2'b00, square[2]} +
-        {2'b00, square[3]};
-  end
-
-  // Accumulate over the symbol
-  reg [ACC_W-1:0] residual_total;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      residual_total <= {ACC_W{1'b0}};
-    end else if (chest_cmd_valid || seq_srst) begin
-      residual_total <= {ACC_W{1'b0}};
-    end else if (residual_valid_s14) begin
-      residual_total <= residual_total + {{(ACC_W - 2 * RESIDUAL_W - 2) {1'b0}}, square_sum_s14};
-    end
-  end
-
-  // Scale the residual power to the noise variance
-  wire [ 6:0] interior_kept = final_count >= 7'd2 ? final_count - 7'd2 : 7'd0;
-  wire [ 6:0] interior_count = meas_sss_gap ? interior_kept - SSS_GAP_SKIPPED : interior_kept;
-  wire [24:0] reciprocal;
-  snp_chest_recip u_recip (
-      .index(interior_count),
-      .value(reciprocal)
+  // Sum the residuals and scale them to the noise variance
+  snp_chest_noise u_noise (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_srst              (seq_srst),
+      .chest_cmd_valid       (chest_cmd_valid),
+      .meas_final            (meas_final),
+      .meas_layers           (meas_layers),
+      .meas_sss_gap          (meas_sss_gap),
+      .noise_gain            (noise_gain),
+      .chest_ls_wr_en        (chest_ls_wr_en),
+      .chest_ls_wr_data      (chest_ls_wr_data),
+      .word_last             (word_last),
+      .chest_meas_done       (chest_meas_done),
+      .chest_meas_noise      (chest_meas_noise),
+      .chest_meas_noise_valid(chest_meas_noise_valid)
   );
-
-  reg [24:0] reciprocal_q;
-  always @(posedge clk) begin
-    reciprocal_q <= reciprocal;
-  end
-
-  wire signed [ACC_W+26:0] mean_product;
-  snp_mul #(
-      .A_WIDTH(ACC_W + 1),
-      .B_WIDTH(26)
-  ) u_mean_mul (
-      .clk(clk),
-      .a  ({1'b0, residual_total}),
-      .b  ({1'b0, reciprocal_q}),
-      .p  (mean_product)
-  );
-
-  // Scale the mean power in two halves, each with its own copy of the gain
-  // One gain register would drive every partial product of a 38 x 18 multiply.
-  reg [36:0] mean_power;
-  reg [33:0] gain_copy;
-  (* keep *)
-  always @(posedge clk) begin
-    gain_copy <= {2{noise_gain}};
-  end
-
-  wire signed [37:0] noise_low_product;
-  wire signed [36:0] noise_high_product;
-  snp_mul #(
-      .A_WIDTH(20),
-      .B_WIDTH(18)
-  ) u_noise_low (
-      .clk(clk),
-      .a  ({1'b0, mean_power[18:0]}),
-      .b  ({1'b0, gain_copy[16:0]}),
-      .p  (noise_low_product)
-  );
-
-  snp_mul #(
-      .A_WIDTH(19),
-      .B_WIDTH(18)
-  ) u_noise_high (
-      .clk(clk),
-      .a  ({1'b0, mean_power[36:19]}),
-      .b  ({1'b0, gain_copy[33:17]}),
-      .p  (noise_high_product)
-  );
-
-  wire [55:0] noise_product = {noise_high_product, 19'd0} + {18'd0, noise_low_product};
-
-  // Step through the noise scaling after the last word
-  wire [ACC_W+26:0] mean_rounded = mean_product + 71'd8388608;
-  wire [55:0] noise_rounded = noise_product + 56'd8192;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      noise_running <= 1'b0;
-      noise_start <= 1'b0;
-      noise_step <= 4'd0;
-      mean_power <= 37'd0;
-      chest_meas_done <= 1'b0;
-      chest_meas_noise <= 24'd0;
-      chest_meas_noise_valid <= 1'b0;
-    end else if (seq_srst) begin
-      noise_running <= 1'b0;
-      noise_start <= 1'b0;
-      chest_meas_done <= 1'b0;
-      chest_meas_noise_valid <= 1'b0;
-    end else begin
-      noise_start <= word_last;
-      chest_meas_done <= 1'b0;
-      chest_meas_noise_valid <= 1'b0;
-      if (noise_start) begin
-        noise_running <= 1'b1;
-        noise_step <= 4'd0;
-      end else if (noise_running) begin
-        noise_step <= noise_step + 4'd1;
-        if (noise_step == NOISE_WAIT) begin
-          mean_power <= mean_rounded[60:24];
-        end
-        if (noise_step == NOISE_WAIT + 4'd3) begin
-          chest_meas_noise_valid <= 1'b1;
-          if (!meas_final) chest_meas_noise <= 24'd0;
-          else if (noise_rounded[55:14] > 42'hFFFFFF) chest_meas_noise <= 24'hFFFFFF;
-          else chest_meas_noise <= noise_rounded[37:14];
-        end
-
-        // Leave the SNR class of the tracking stage time to settle
-        if (noise_step == NOISE_LAST) begin
-          noise_running   <= 1'b0;
-          chest_meas_done <= 1'b1;
-        end
-      end
-    end
-  end
 
 endmodule
