@@ -42,15 +42,19 @@ bind snp_fft snp_fft_sva u_snp_fft_sva (
 bind snp_fft_delay snp_fft_delay_sva #(
     .DEPTH     (DEPTH),
     .ADDR_WIDTH(ADDR_WIDTH),
+    .BY_ROW    (BY_ROW),
     .ROWS      (ROWS),
-    .ROW_WORDS (ROW_WORDS)
+    .ROW_WORDS (ROW_WORDS),
+    .LOADS     (LOADS)
 ) u_snp_fft_delay_sva (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .shift    (shift),
-    .pointer  (fft_pointer),
-    .row_load (fft_row_load),
-    .word_load(fft_word_load)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .shift      (shift),
+    .pointer    (fft_pointer),
+    .row_load   (fft_row_load),
+    .word_load  (fft_word_load),
+    .commit     (fft_commit),
+    .output_load(fft_output_load)
 );
 
 bind snp_fft_rotate snp_fft_rotate_sva u_snp_fft_rotate_sva (

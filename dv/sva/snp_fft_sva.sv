@@ -260,31 +260,70 @@ endmodule
 module snp_fft_delay_sva #(
     parameter DEPTH = 512,
     parameter ADDR_WIDTH = 9,
+    parameter BY_ROW = 1,
     parameter ROWS = 32,
-    parameter ROW_WORDS = 16
+    parameter ROW_WORDS = 16,
+    parameter LOADS = 15
 ) (
     input logic                  clk,
     input logic                  rst_n,
     input logic                  shift,
     input logic [ADDR_WIDTH-1:0] pointer,
     input logic [      ROWS-1:0] row_load,
-    input logic [     DEPTH-1:0] word_load
+    input logic [     LOADS-1:0] word_load,
+    input logic                  commit,
+    input logic                  output_load
 );
 
-  a_word_gate_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      shift |-> word_load[pointer] && row_load[int'(pointer)/ROW_WORDS])
-  else $error("snp_fft_delay: gate of the written word closed");
+  int column;
+  int row;
 
-  a_one_word_gate :
+  assign column = int'(pointer) % ROW_WORDS;
+  assign row = int'(pointer) / ROW_WORDS;
+
+  a_one_gate :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(word_load) && $onehot0(row_load))
   else $error("snp_fft_delay: more than one word or row gate open");
 
-  // Open a word gate only under the open gate of its row
-  for (genvar word = 0; word < DEPTH; word++) begin : g_word
-    a_word_under_row :
-    assert property (@(posedge clk) disable iff (!rst_n) word_load[word] |-> row_load[word/ROW_WORDS])
-    else $error("snp_fft_delay: word %0d gate open under a closed row", word);
+  if (BY_ROW) begin : g_by_row
+    // Stage every word but the last of a row
+    a_stage_gate_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shift && column != ROW_WORDS - 1 |-> word_load[column] && !commit && row_load == '0)
+    else $error("snp_fft_delay: gate of the staged word %0d closed", column);
+
+    // Write the row with its last word, and only then
+    a_row_gate_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shift && column == ROW_WORDS - 1 |-> commit && row_load[row] && word_load == '0)
+    else $error("snp_fft_delay: gate of the written row %0d closed", row);
+
+    a_row_at_row_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_load != '0 |-> shift && column == ROW_WORDS - 1)
+    else $error("snp_fft_delay: row written before its last word");
+
+    // Load the output row one shift before the read enters it
+    a_output_at_boundary :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        output_load == (shift && column == ROW_WORDS - 2))
+    else $error("snp_fft_delay: output row load away from a row boundary");
+
+    a_output_before_write :
+    assert property (@(posedge clk) disable iff (!rst_n) !(output_load && commit))
+    else $error("snp_fft_delay: output row loaded in a row write");
+  end else begin : g_by_word
+    a_word_gate_open :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        shift |-> word_load[pointer] && row_load[row])
+    else $error("snp_fft_delay: gate of the written word closed");
+
+    // Open a word gate only under the open gate of its row
+    for (genvar word = 0; word < DEPTH; word++) begin : g_word
+      a_word_under_row :
+      assert property (@(posedge clk) disable iff (!rst_n) word_load[word] |-> row_load[word/ROW_WORDS])
+      else $error("snp_fft_delay: word %0d gate open under a closed row", word);
+    end
   end
 
 endmodule

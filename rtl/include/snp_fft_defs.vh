@@ -4,7 +4,7 @@
 localparam integer SNP_FFT_INTERNAL_W = 21;
 localparam integer SNP_FFT_INPUT_MAX = 32767;
 
-// Words under one row gate of a delay line
+// Words in one row of a delay line
 localparam integer SNP_FFT_DELAY_ROW = 16;
 
 // Output shift from the input bound, the smallest s with B < 511 * 2^(12 + s)

@@ -21,3 +21,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_bf.v" -match "*'fft_diff
 // Small blocks use only the low sample bits, and the last bypass flag leaves with the data
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_rotate.v" -match "*'fft_sample'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_rotate.v" -match "*'fft_trivial'*"
+// Lines that keep a gate per word have no row write, and the checker reads the flags
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_delay.v" -match "*'fft_commit'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_delay.v" -match "*'fft_output_load'*"
