@@ -93,30 +93,112 @@ pipeline is always flushed before it stops.
 Delay lines
 ~~~~~~~~~~~
 
-Every delay line is an array of flop words with a write pointer, in
-``snp_fft_delay``. On a shift the word under the pointer is written, the
-pointer advances, and a head register loads the word after the pointer
-through a select. That word is the oldest once the write is done, so the
-head always holds the word written one line length of shifts before the
-next one. The butterfly starts from the head register and never behind the
-read select, which keeps the 512-way select and the fanout of the written
-data to every word of the line in separate paths. A transform reads and
-writes every line on every token,
-so the lines stay out of the macros. A macro access costs 10 pJ or more,
-against about 1.5 pJ to load one 42-bit word of gated flops.
+Every delay line is ``snp_fft_delay``, a circular array of flop words with a
+write pointer and a head register. The butterfly always starts from the head
+register and never behind a read select. The head holds the word written
+one line length of shifts before the shift that uses it. A transform
+reads and writes every line on every token, so the lines stay out of the
+macros. A macro access costs 10 pJ or more, against about 1.5 pJ to load one
+42-bit word of gated flops.
 
-Each word loads through its own ``snp_clk_gate``, so a shift clocks one word
-per line. The word gates sit in rows of 16 (``SNP_FFT_DELAY_ROW``) behind a
-row gate, which the shift opens for the row under the pointer. A clock gate
-whose clock input toggles costs about two thirds of a flop per cycle even
-while it is closed, so without the rows the 512 word gates of the first
-line alone would cost more than every word written in the pipeline. With
-them, 176 word and row gates see the clock in a cycle for all nine lines,
-besides the nine head gates.
+The five lines of 32 tokens and more are written and read in whole rows of
+16 words (``SNP_FFT_DELAY_ROW``).
 
-The pointer and its successor have the hardware reset only. A circular
-line gives the same delay from any start, and the pointers move only on a
-shift, so the soft reset leaves them alone.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Register
+     - Size
+     - Loads
+   * - Staging words
+     - 15 words
+     - The word under the pointer, through its own gate, on a shift that is
+       not the last of a row
+   * - Row array
+     - Line length in rows of 16 words
+     - The row under the pointer, through its own gate, on the last shift
+       of the row. The 15 staging words and the input word are written
+       together.
+   * - Output row
+     - 16 words
+     - The next row to be read, through one gate, on the shift in which the
+       read takes the last word of the present row
+   * - Head
+     - 1 word
+     - The word after the pointer, selected from the output row, on every
+       shift
+   * - Read select
+     - One bit per row
+     - Rotates with every output row load
+
+The row gates sit behind one write gate, which opens only on the last shift
+of a row, so a row gate sees the clock once per 16 shifts. The read select is
+one-hot so that each bit drives the AND gates of one row only, and the rows
+are combined in a balanced OR tree.
+
+A row is loaded into the output row ``L - 17`` shifts after it was written,
+for a line of ``L`` tokens, and 17 shifts before it is written again. Every
+line of two rows or more therefore reads each row between its writes, and
+the shortest row line (32 tokens) has 15 shifts to spare.
+
+The lines of 16, 8, 4 and 2 tokens keep one gate per word, behind a single
+row gate that the shift opens, and the head loads from a select of every
+word. A shift register would clock every word of such a line on every token.
+
+The bound checker asserts on every shift that the gate of the written
+staging word or of the written row is open and no other is, that at most one
+row is written in a cycle and only with the last word of a row, and that the
+output row loads exactly when the write pointer is two words before the end
+of a row and never in a row write.
+
+The row size was chosen by the figures below, for all nine lines of a
+transform of both antennas while tokens stream at one per cycle. A gate
+counts as clocked when its clock input toggles. The select levels are those
+of the row select into the output row and of the word select into the head,
+for the line of 512 tokens.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Figure
+     - Rows of 16
+     - Rows of 32
+     - A gate per word
+   * - Clock gates
+     - 190
+     - 238
+     - 1,097
+   * - Clock gates clocked per token
+     - 132
+     - 209
+     - 185
+   * - Bits clocked per token, words and heads
+     - 1,124
+     - 1,047
+     - 736
+   * - Flops in words, without heads
+     - 44,004
+     - 47,758
+     - 37,804
+   * - Select levels, row and word
+     - 5 and 4
+     - 4 and 5
+     - 9
+
+Rows of 16 need the fewest gates and flops. Their clock load is within 3%
+of rows of 32, counting a clock gate at two thirds of a flop. A word of a
+row line is clocked into a staging word, into its row and into the output
+row before the head takes it (the last word of a row goes straight into its
+row), so all nine lines clock about half again as many bits as with a gate
+per word. In exchange the gates fall from 1,097 to 190, and the write
+pointer drives only the enables of 15 staging gates and one row gate per
+row.
+
+The pointer, its successor and the read select have the hardware reset
+only. They move together and only on a shift, so the soft reset leaves them
+alone.
 
 Antenna order
 ~~~~~~~~~~~~~
@@ -134,38 +216,39 @@ here.
    * - Figure
      - Interleaved
      - One antenna after the other
-   * - Delay line flops
-     - 37,804
-     - 18,902
+   * - Delay line flops in words, without heads
+     - 44,004
+     - 23,800
    * - Delay line bits clocked per token, words and heads
-     - 736
-     - 736
-   * - Delay line clock gates clocked per token
-     - 176
-     - 130
+     - 1,124
+     - 1,042
+   * - Delay line clock gates clocked per token, with heads
+     - 132
+     - 115
    * - Input buffer reads per transform
      - 512 + K
      - 1,024 + 2 K
    * - Energy of the extra buffer reads per slot
      - none
      - about 0.7 uJ
-   * - Energy of the extra gates per slot
-     - about 28 nJ
+   * - Energy of the extra gates and bits per slot
+     - about 55 nJ
      - none
 
-A token is one sample of one antenna in both orders, so the lines load the
-same bits per transform. The order one antenna after the other must read
-every buffer word twice, once per antenna, or keep the other antenna in a
-512 x 32 store that gives back the flops it saves. The 15 transforms of a
-full slot then add about 7,700 reads of 92 pJ, about 0.7 mW, against the
-2.0 mW budget of the input buffer. Interleaving also keeps both antennas of a
-bin next to each other, so snp_grid writes a whole RE word per bin and the
-interface in :doc:`interface` is unchanged. Its cost is area: about 18,900
-flops and their read selects, about 1.1 mm² at the 60 um² per register that
-the flop lines add in the unit synthesis (see Synthesis), net of the macros
-they replace. The flop counts come from the RTL (each line holds its length
-in words), the buffer energy from the typical Liberty of the 1024 x 64
-macro, and the gate count from the row scheme above.
+A token is one sample of one antenna in both orders. The orders differ by
+one line, which has rows when interleaved and a gate per word otherwise. The
+order one antenna after the other must read every buffer word twice, once
+per antenna, or keep the other antenna in a 512 x 32 store that gives back
+the flops it saves. The 15 transforms of a full slot then add about 7,700
+reads of 92 pJ, about 0.7 mW, against the 2.0 mW budget of the input buffer.
+Interleaving also keeps both antennas of a bin next to each other, so
+snp_grid writes a whole RE word per bin and the interface in
+:doc:`interface` is unchanged. Its cost is area: about 20,200 flops and
+their read selects, about 1.2 mm² at the 60 um² per register that the flop
+lines add in the unit synthesis (see Synthesis), net of the macros they
+replace. The flop counts come from the RTL (each line holds its length in
+rows and words), the buffer energy from the typical Liberty of the 1024 x 64
+macro, and the gate and bit counts from the row scheme above.
 
 Clock gating
 ~~~~~~~~~~~~
@@ -226,8 +309,8 @@ and the reader reads only words that it needs.
 ``fft_idle`` is high whenever no request is queued and no frame is in the
 unit, so the unit gate closes between transforms.
 
-While a transform streams one token per cycle, about 3,650 register bits
-and 330 clock gate inputs are clocked per cycle.
+While a transform streams one token per cycle, about 4,090 register bits
+and 280 clock gate inputs are clocked per cycle.
 
 .. list-table::
    :header-rows: 1
@@ -235,8 +318,8 @@ and 330 clock gate inputs are clocked per cycle.
 
    * - Part
      - Bits per token
-   * - Delay line words and heads
-     - 736
+   * - Delay line words, rows and heads
+     - 1,124
    * - Butterfly outputs
      - 385
    * - Rotators, of which multiplier stages about 960
@@ -244,7 +327,7 @@ and 330 clock gate inputs are clocked per cycle.
    * - Feeder, output word and queues
      - 250
    * - Unit clock (counters, valids, pointers, state)
-     - 391
+     - 453
 
 The rotator figure assumes the share of twiddles of one of each block size
 (a quarter for block 512, five eighths for block 8). Before this structure
