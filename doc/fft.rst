@@ -539,8 +539,9 @@ Synthesis
 
 The figures below were measured by ``make synth DESIGN=snp_fft NUM_CORES=2``
 at the 13.021 ns clock, before placement, for the macro delay lines with one
-clock for the whole unit (commit 9794ca2) and for the gated flop lines with
-head registers (commit 31607e4). About half of the cells are buffers that
+clock for the whole unit (commit 9794ca2), for the gated flop lines with a
+gate per word (commit 31607e4) and for the lines written in rows (commit
+91af7e6). About half of the cells are buffers that
 the flow inserts during mapping and removes again at floorplan.
 
 .. list-table::
@@ -549,24 +550,31 @@ the flow inserts during mapping and removes again at floorplan.
    * - Figure
      - Macro lines
      - Gated flop lines
+     - Row lines
    * - Cells (buffers)
      - 173,009 (89,596)
      - 256,797 (131,731)
+     - 287,924 (146,676)
    * - Registers
      - 11,605
      - 45,098
+     - 50,453
    * - SRAM macros
      - 6
+     - 2
      - 2
    * - Area
      - 2.978 mm²
      - 4.989 mm²
+     - 5.302 mm²
    * - Worst setup slack, slow and fast corners
      - 0.918 ns and 2.578 ns
      - -187.263 ns and -71.301 ns
+     - -1.491 ns and 0.000 ns
    * - Failing setup endpoints, slow corner
      - 0
      - 260 in 19 groups
+     - 37 in 17 groups
 
 The flop lines add 33,493 registers and 2.01 mm², net of the four macros
 that they replace. The failing paths of the flop lines start at the
@@ -577,8 +585,15 @@ show whether the lines meet timing. One other path, through the first stage
 of a rotator multiplier, is 0.348 ns short at the slow corner. Without head
 registers the select, the butterfly and the fanout of the written data to
 every word were one path, and 39,393 endpoints failed. Hold is not repaired
-before placement, so hold slack is negative at the macro pins here. The unit
-has not been placed since the change.
+before placement, so hold slack is negative at the macro pins here.
+
+The row lines add 5,355 registers and 0.31 mm² to the gated flop lines, for
+the staging and output rows. The negative slack is in the first stage of
+the rotator multipliers. In the lines only clock gate latches are listed,
+at zero slack, among them the output row gate of each row line. Its enable
+comes from the low bits of the successor pointer, which also select the
+head word from the output row and make the longest stage in the lines
+(7.1 ns, unbuffered). The unit has not been placed since the change.
 
 Verification
 ------------
