@@ -213,6 +213,9 @@ Design limits
        and ``chest_est_ready`` through the scanner's pick logic into the
        top-level gate enable. The unit synthesis does not time that
        path, and no top-level timing of it exists.
+   * - snp_chest clocked while its pages are full
+     - While all eight LS pages are taken and a written DMRS symbol
+       waits, snp_chest stays clocked until a page frees.
    * - Gold generators of snp_rs
      - The Gold generators, their operand stage and multiplier are
        clocked with the unit, and the Gold descriptor fields keep their
@@ -348,22 +351,23 @@ Checks not met or not run
        for a block whose macros sleep for most of the window. Without the
        macros the SSB schedule takes 21.3 mW.
    * - Timing at 76.8 MHz
-     - At RTL commit 537501f, snp_eq and snp_sss are placed with ``make
-       place`` and meet setup and hold at both corners, snp_sss by
-       +0.680 ns and +0.002 ns at the slow corner. Placement of snp_chest
-       and snp_trk at that commit did not finish in the time available,
-       and snp_pss and snp_csr were not run. snp_fe meets at both corners
-       as placed at the current RTL (commit cce6ffa, setup +3.128 ns).
-       snp_pss, snp_csr, snp_fft, snp_grid and snp_rs met at both corners
-       when placed, but their RTL has changed since. snp_eq changed after
-       537501f in its ``axis_tlast`` output gate alone. ``make place`` of
-       snp_seq at cce6ffa was stopped in ``repair_timing`` for lack of time,
-       at -4.434 ns before repair (796 endpoints, the worst in the search
-       request table). snp_chest, snp_trk and snp_seq have synthesis
-       figures only, and with the PBCH buffer
-       snp_chest meets setup at synthesis by 0.128 ns at the slow corner
-       (see :doc:`chest`). ``syn/README.rst`` lists the commit of every
-       figure.
+     - No unit has been placed since the clock gating changed every
+       unit, so no placed figure stands for the current RTL. At unit
+       synthesis (``make synth DESIGN=<unit>``, before placement and
+       fanout buffering): snp_eq meets setup at the slow corner with
+       zero worst slack and +1.19 ns at the fast corner (commit
+       ddc50ea). snp_fft misses by 1.491 ns at the slow corner in the
+       first stage of the rotator multipliers, and its row-written delay
+       lines show no negative path (commit 91af7e6). snp_chest misses by
+       3.056 ns at the slow corner in the launch decode of the symbol
+       scanner, from ``best_ctx`` (238 loads) to the page and context
+       bookkeeping and the page gates (commit e081051), and a registered
+       one-hot of the best context is the fix proposed, not built. The
+       last placed figures (snp_eq and snp_sss at 537501f, snp_fe at
+       cce6ffa) met setup and hold at both corners, and
+       ``syn/README.rst`` lists them with their commits. Gate enables
+       that come straight from a port or from unregistered decodes
+       (``trx_strobe``, ``eq_idle``) are not timed at the top level.
    * - Full-size synthesis
      - ``make synth`` of the whole ``snp_top`` at commit cce6ffa: 1,483,267
        cells (771,533 of them synthesis buffers), 80,003 registers and
@@ -374,11 +378,16 @@ Checks not met or not run
        snp_csr (see ``syn/README.rst``). The top level cannot be placed by
        the flow, so no placed figure of the whole block exists.
    * - Area
-     - snp_chest grew to 7.56 mm2 at synthesis with the tracking record and
-       its register copies, and snp_eq shrank by 7 of 54 multipliers (see
-       :doc:`microarch`). Multipliers used once per DMRS symbol or page in
-       snp_chest and the energy and product multipliers of snp_sss are idle
-       most of the time and are not shared yet.
+     - The SDF delay lines moved from two-port macros to row-written
+       flop arrays, and snp_fft grew from 2.978 mm2 (commit 9794ca2) to
+       5.302 mm2 at synthesis with 50,453 registers (commit 91af7e6).
+       One antenna after the other would halve the delay storage, about
+       1.1 mm2, but add about 7,700 input-buffer reads per slot (about
+       0.7 mW), so the antennas stay interleaved (see :doc:`fft`).
+       snp_chest takes 7.592 mm2 with 66 multipliers, after sharing the
+       ones used once per DMRS symbol or page. snp_eq takes 3.446 mm2,
+       with its output FIFO in flops. The energy and product multipliers
+       of snp_sss are idle most of the time and are not shared yet.
    * - ``apb_pready`` in DRX sleep
      - The gated clocks are not visible from the ports. The snp_csr checker
        asserts that the snp_csr and snp_seq gate enables are high in the
