@@ -76,10 +76,12 @@ loads.
      - The update strobe of the loop.
 
 The enable comes from registered signals or a short decode of them, so the
-latch of the gate sees a stable enable early in the cycle. The registers of
-a gated group are written without a load condition of their own
-(``always @(posedge group_clk) q <= d``), because the gate is the load
-enable. A group narrower than about 16 bits stays on the unit clock with a
+latch of the gate sees a stable enable early in the cycle. The gate is the
+load enable of its group, so a group may be written without a load condition
+of its own (``always @(posedge group_clk) q <= d``). A group that a proof in
+``dv/formal`` covers also keeps its load condition inside its process,
+because the single-clock proofs replace the gate with a wire. A group
+narrower than about 16 bits stays on the unit clock with a
 load enable. The instance is ``u_gate_<group>``, its enable
 ``<prefix>_<group>_load`` and its clock ``<prefix>_<group>_clk``, where
 ``<prefix>`` is the unit prefix (``eq``, ``chest``).

@@ -170,7 +170,7 @@ module snp_seq_search (
         if (!rst_n) begin
           seq_sym_start_word <= 32'd0;
           seq_sym_len_word   <= 10'd0;
-        end else begin
+        end else if (seq_sym_load) begin
           seq_sym_start_word <= seq_smp_index;
           seq_sym_len_word   <= seq_smp_sym_len;
         end
