@@ -205,10 +205,23 @@ with no advance puts the next cyclic prefix into the window.
        model history.
    * - ``top_track_drift_gap``
      - 50 ppm offset, ``SCO`` alone (``SCO_K`` 1), jobs in slots 0 to 11
-       and 40 to 45 in class INTERPOLATE and idle slots between. ``G`` must end within 3 samples
-       of the drift of the cell (-17 samples). The block stays awake through the gap, because
-       DRX sleep is not built. After the gap every job must dispatch and
-       decode on the model's ``T + D`` with BER below 10^-3.
+       and 40 to 45 in class INTERPOLATE and idle slots between. ``G`` must
+       end within 3 samples of the drift of the cell (-17 samples). The
+       block stays awake through the gap. After the gap every job must
+       dispatch and decode on the model's ``T + D`` with BER below 10^-3.
+       With the grid's delay ramp 212 of 259,200 signs are wrong.
+   * - ``top_track_freq_pull``
+     - A 300 Hz residual after search (``NCO_INC`` at 1,200 Hz against a
+       1,500 Hz CFO) with ``FREQ`` on and ``FREQ_KP`` 1. Slots 0 to 7 send
+       equalized symbols, and the LLR signs of slots 8 to 19 are counted.
+       ``NCO_INC + F`` must come within 5 Hz of the CFO eight slots after
+       the error appears and stay there.
+   * - ``top_track_freq_step``
+     - The loop locked, then software moves ``NCO_INC`` by 300 Hz at slot 8.
+       Slots 8 to 13 send equalized symbols, and the same checks apply.
+   * - ``top_track_cfo_ramp_gating``
+     - ``top_track_cfo_ramp`` with ``GATE_CFG.GATING`` set. Every beat and
+       the per-slot ``TRK_FREQ`` must match the model.
    * - ``top_wiener_ds<d>_snr<s>``
      - One QPSK layer, equalized symbols, classes forced by the descriptor:
        class 0 on the short profile at 24 dB, 1 and 2 on the medium profile
