@@ -338,6 +338,18 @@ taken burst.
        load commits. Those are transformed in the next burst (``BURSTS`` of
        2), and all four SSBs are found with the CFO within 5 % of a
        subcarrier spacing.
+   * - ``top_search_sco_15``, ``top_search_sco_50``
+     - Searches with a sample-clock offset of 15 and 50 ppm over four
+       bursts, so every SSB moves between periods, bit-exact against the
+       model.
+   * - ``top_search_noise_best``
+     - A trial whose best first-period entry is a noise peak, bit-exact
+       against the model. It still names the wrong cell, because the NCO is
+       not reloaded.
+   * - ``top_search_target_<seed>`` (long tier)
+     - Eight trials of the cell-search target spread over the CFO range,
+       bit-exact against the model, so that the model figure of ``make
+       targets`` stands for the RTL.
 
 Every search and SSB test is must-pass. The search tests end normally,
 their records are bit-exact against the model, and those with a truth check
@@ -637,6 +649,22 @@ imbalance, which is why the jobs are QPSK.
    * - ``top_soft_reset_gating``
      - The soft reset of ``top_drx_soft_reset`` with ``GATING`` set and DRX
        off.
+   * - ``top_soft_reset_gated_dmrs3``
+     - A soft reset between bursts with every unit gated and random
+       backpressure, then a PDSCH with DMRS in symbols 2, 7 and 11.
+   * - ``top_drx_fe_loops_16qam``, ``top_drx_fe_loops_64qam``
+     - ``top_drx_fe_loops`` with 16QAM jobs at 25 dB and 64QAM jobs at
+       30 dB. The limit of wrong signs is the 99.9 % Poisson bound of the
+       count expected from the SNR, the residual of DC removal on
+       subcarrier 0 and the two PBCH bits of slot 0 (see :doc:`fe`).
+   * - ``top_drx_soft_reset_dmrs3``
+     - A soft reset in DRX sleep under long holds, then two jobs with DMRS
+       in symbols 2, 7 and 11, bit-exact.
+   * - ``top_drx_ssb_loop``, ``top_drx_pdsch_loop``, ``top_ssb_freq_loop``,
+       ``top_drx_ssb_bursts_loop``
+     - DRX scenes with the frequency loop on, its update due at the
+       boundary before a sleep and an ``NCO_INC`` commit inside the sleep.
+       ``TRK_FREQ`` is compared with the model in every slot.
 
 ``+drx_off=1`` runs a DRX test with the DRX registers left out of the setup
 and the sleep checks off, which checks the rest of the scene on a block
