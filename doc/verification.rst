@@ -144,6 +144,23 @@ also compare every beat with the model.
    * - ``top_gating_late_pdsch``
      - A PDCCH capture with gating on, so the FFT is the only busy unit until
        the late PDSCH reads the captured symbols.
+   * - ``top_gating_clear``
+     - ``GATING`` set as the base and cleared at the edge a window
+       completes and 40, 100, 200 and 400 cycles later, set again 60 samples
+       after each. At least four clears must meet a request inside the FFT.
+   * - ``top_soft_reset_gated_dmrs``, ``_symbols``, ``_tail``, ``_first``,
+       ``_gap``, ``_last``
+     - A soft reset with ``GATING`` set, from a chosen sample of a job with
+       DMRS in symbols 2, 7 and 11, with ``axis_tready`` held for 4,000 or
+       30 cycles. The open packets must close as specified, the first access
+       after the soft reset must behave normally, and a second job with the
+       same DMRS must then be bit-exact. The log gives the unit gates that
+       the soft reset met.
+   * - ``top_hardware_reset_gating``
+     - ``top_hardware_reset`` with ``GATING`` set.
+   * - ``top_power_full``, ``top_power_ssb``
+     - The two schedules of ``make power`` (a full-allocation slot, and SSB
+       jobs with DRX sleep) without the trace, bit-exact.
    * - ``top_timing_dmrs``
      - ``TIMING`` and ``WINDOW`` moves committed at boundaries followed by a
        DMRS symbol, one write in the cycle before a commit and one in the
@@ -152,6 +169,11 @@ also compare every beat with the model.
    * - ``top_agc_step_data``, ``top_agc_step_interpolate``
      - An automatic AGC step landing on symbol 2 of a job whose DMRS is in
        symbol 0 (and 9), so that the grid compensates the gain inside a job.
+   * - ``top_agc_step_64qam``, ``top_agc_step_64qam_flat``, and their
+       ``_evm`` forms
+     - The AGC step of ``top_agc_step_data`` with 64QAM at 30 dB, against
+       the same slot without the step. Both give no wrong sign, and the EVM
+       is -32.66 dB with the step and -32.67 dB without it.
    * - ``top_nco_step``
      - ``NCO_INC`` changed in four slots of traffic, with writes one cycle
        before and in the commit cycle.
