@@ -249,6 +249,14 @@ request. ``trk_idle`` is registered and is low while a measurement set is
 open, the profile pass or the close engine runs, or a report is pending, so
 the gate stays open from the first input of a slot until its report.
 
+The gate is normally closed between a boundary and the first input of a
+slot, so the time ``t`` is formed from ``seq_count`` in every cycle rather
+than kept in a register, which would still hold the value of its last
+clocked cycle when that input arrives. For the same reason an input for slot
+``m - 1`` is dropped whenever ``t`` is 4,096 or more, also when the gate was
+closed as ``t`` reached 4,096 and the close of that slot has not yet been
+recorded.
+
 Inside the unit the registered correlation and DMRS inputs load through
 gates of their own, opened by ``fft_cp_valid`` and ``chest_trk_valid``.
 Each measurement set has six gated groups, each clocked only in the cycles

@@ -102,8 +102,8 @@ module snp_trk (
   reg     [ TIME_W-1:0] trk_boundary_count;
   reg     [    D_W-1:0] trk_d_cur;
   reg     [    D_W-1:0] trk_d_prev;
-  reg     [ TIME_W-1:0] trk_time;
-  wire    [ TIME_W-1:0] trk_time_next;
+  wire    [ TIME_W-1:0] trk_time;
+  wire                  trk_late;
   wire    [ SLOT_W-1:0] trk_slot_prev;
 
   // Registered inputs
@@ -188,22 +188,28 @@ module snp_trk (
   integer               flag_index;
   integer               state_index;
 
-  // Set accepts slot s when s is the current or previous slot and not closed
+  // Set accepts slot s when s is the current or previous slot and not closed.
+  // The previous slot also counts as closed from its close time on, because
+  // its done flag is not set while the unit's gate is closed.
   function accept;
     input known;
     input [SLOT_W-1:0] s;
     input [SLOT_W-1:0] current;
+    input late;
     input open;
     input done;
     input [SLOT_W-1:0] held;
     begin
-      accept = known && (s == current || s == current - SLOT_ONE) && !done && (!open || held == s);
+      accept = known && (s == current || s == current - SLOT_ONE && !late) && !done &&
+          (!open || held == s);
     end
   endfunction
 
-  // Keep the time into the slot in a register, zero in the cycle after a
-  // boundary, so that it always agrees with the registered slot count
-  assign trk_time_next = seq_count[15:0] - trk_boundary_count;
+  // Take the time into the slot from the live sample count. A registered copy
+  // would go stale while the unit's gate is closed, and the first input after
+  // a gap would then be attributed with an old time.
+  assign trk_time = seq_count[15:0] - trk_boundary_count;
+  assign trk_late = trk_time >= CLOSE_TIME;
   assign trk_slot_prev = trk_slot - SLOT_ONE;
 
   // Register the measurement inputs
@@ -264,7 +270,13 @@ module snp_trk (
   assign cp_slot_next = (trk_time >= late_time(fft_cp_sym)) ? trk_slot : trk_slot_prev;
   assign cp_set = cp_slot[0];
   assign cp_take = cp_valid_s1 && accept(
-      trk_slot_known, cp_slot, trk_slot, set_open[cp_set], set_done[cp_set], set_slot[cp_set]
+      trk_slot_known,
+      cp_slot,
+      trk_slot,
+      trk_late,
+      set_open[cp_set],
+      set_done[cp_set],
+      set_slot[cp_set]
   );
 
   assign chest_in_known = bank_known[chest_bank_s1];
@@ -274,6 +286,7 @@ module snp_trk (
       trk_slot_known,
       chest_in_slot,
       trk_slot,
+      trk_late,
       set_open[chest_set],
       set_done[chest_set],
       set_slot[chest_set]
@@ -284,6 +297,7 @@ module snp_trk (
       trk_slot_known,
       prof_slot,
       trk_slot,
+      trk_late,
       set_open[prof_set],
       set_done[prof_set],
       set_slot[prof_set]
@@ -295,7 +309,6 @@ module snp_trk (
       trk_slot_known <= 1'b0;
       trk_slot <= {SLOT_W{1'b0}};
       trk_boundary_count <= {TIME_W{1'b0}};
-      trk_time <= {TIME_W{1'b0}};
       trk_d_cur <= {D_W{1'b0}};
       trk_d_prev <= {D_W{1'b0}};
       bank_known <= 2'b00;
@@ -308,7 +321,6 @@ module snp_trk (
       chest_comb6 <= 1'b0;
       prof_comb6 <= 1'b0;
     end else begin
-      trk_time <= seq_smp_boundary ? {TIME_W{1'b0}} : trk_time_next;
       if (seq_smp_boundary) begin
         trk_slot_known <= 1'b1;
         trk_slot <= seq_slot_count;
@@ -351,7 +363,7 @@ module snp_trk (
   end
 
   // Close the previous slot 4,096 samples into the current one
-  assign close_due = trk_slot_known && !set_done[trk_slot_prev[0]] && trk_time >= CLOSE_TIME;
+  assign close_due = trk_slot_known && !set_done[trk_slot_prev[0]] && trk_late;
 
   // Set flags
   always @(posedge clk or negedge rst_n) begin
