@@ -227,6 +227,13 @@ Design limits
        loop. ``top_track_drift_gap`` passes with 212 wrong signs of
        259,200 (limit 1e-3), which are thought to fall in the first job
        slots. They were not counted per slot.
+   * - Loop state of snp_trk in DRX sleep
+     - While DRX sleep holds snp_trk, it is not clocked at boundaries,
+       so the boundary samples of its frequency estimates and the
+       sampled ``D`` do not advance there, while the model advances them
+       at every boundary. The DRX tests with the frequency loop on pass,
+       but no schedule has a report that changes ``F`` just before a
+       sleep.
 
 Search algorithm
 ----------------
@@ -290,13 +297,14 @@ Failing tests
      - Symbols 0 and 1 of the job are data symbols before its first DMRS
        symbol and miss the latency check (see above). Every beat is
        bit-exact.
-   * - ``top_track_cfo_ramp``, ``top_track_cfo_ramp_random``
+   * - ``top_track_cfo_ramp``, ``top_track_cfo_ramp_random``,
+       ``top_track_cfo_ramp_gating``
      - Every beat matches the model and ``NCO_INC + F`` ends 23.5 Hz from
        the CFO, but 25,279 of 230,400 LLR signs are wrong (11.0 % against
        the test's limit of 10 %). The errors fall in slots 0 to 6 (6,289,
        6,295, 5,941, 4,082, 1,827, 837 and 8), while the loop pulls in the
        1,500 Hz start with ``FREQ_KP`` 1 and its reports take effect two
-       slots late, and none fall after slot 6. The Wiener sets without the
+       slots late, and none fall after slot 6. The run with ``GATE_CFG.GATING`` set gives the same beats and errors. The Wiener sets without the
        timing margin give 25,317 errors on the same scene, so the limit is
        missed by the acquisition of the scene, not by a fault found so far.
 
