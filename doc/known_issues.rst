@@ -253,10 +253,11 @@ bit-exact model (``make targets``).
        candidates as they stood before that burst's merge. A true SSB
        that enters the track list after the first period becomes a
        candidate late, and when the first best entry is a noise peak a
-       far candidate is read at the clamped shift. 41 of the 55 wrong
-       answers of ``make targets`` have no record on a transmitted SSB.
-       The reload at a boundary outside every SSB span, with an NCO
-       epoch on each request, is not built.
+       far candidate is read at the clamped shift. A model of the reload
+       with its deferral and epochs and of reads at the candidate's own
+       shift raised the target figures by 1.5 and 0.5 points only (see
+       `Checks not met or not run`_), so the reload and the epochs of
+       the plan are not built, and design-review case P2 has no test.
    * - Wrap decision of the fine CFO
      - The phase between the PBCH DMRS of consecutive PBCH symbols picks
        the turn of the PSS-to-SSS phase. In 3 of the 200 trials of
@@ -318,25 +319,35 @@ Checks not met or not run
    * - Check
      - State
    * - Cell-search target
-     - Missed. 72.5 % of 200 trials give the correct identity and SSB
-       index within four bursts and 67.0 % a residual CFO under 2 % of a
-       subcarrier spacing, against 90 % for each (``make targets`` at
-       commit 616f534, on the bit-exact model, because 200 trials of
-       four 20 ms bursts are far too slow on the RTL). This is the first
-       attempt at the second design, with the track list of 32 peaks and
-       the wrap decision from the PBCH DMRS phase. The NCO reload with
-       its deferral and epochs, the transform of a far candidate at its
-       own shift, and the removal of the PSS CFO bias are not built. The
-       two attempts at the first design measured 47.5 % and 45.0 %, and
-       74.0 % and 66.5 % (commit 765302a). Of the 55 wrong answers, 41
-       have no record on a transmitted SSB, 14 have one but answer with
-       another, and 6 name the right cell, 2 of them without the found
-       bit. 13 right answers have the CFO outside the bound, 3 of them
-       by a wrong turn. By delay profile the correct identities are 46
-       of 60 short, 58 of 70 medium and 41 of 70 long. Eight of the
-       trials run on the RTL in the long tier (``top_search_target_*``,
-       ``make test-long``), and ``top_search_target_4`` passed bit-exact
-       against the model.
+     - Missed after two attempts at the second design, and listed with
+       its best figures. The block as built gives 72.5 % of 200 trials
+       with the correct identity and SSB index within four bursts and
+       67.0 % with a residual CFO under 2 % of a subcarrier spacing,
+       against 90 % for each (``make targets`` at commit 616f534, on the
+       bit-exact model, because 200 trials of four 20 ms bursts are far
+       too slow on the RTL). The first attempt built the track list of
+       32 peaks and the wrap decision from the PBCH DMRS phase. The
+       second attempt modelled the NCO reload at the first boundary
+       outside every candidate's window span, an epoch per commit with
+       mixed bursts dropped, and candidates read at their own integer
+       shift up to 7, and measured 74.0 % and 67.5 % on the same 200
+       trials. That gain is within the spread of the trials, so the
+       second attempt was not built in the RTL and its model was not
+       kept, and the removal of the PSS CFO bias is not built either.
+       The two attempts at the first design measured 47.5 % and 45.0 %,
+       and 74.0 % and 66.5 % (commit 765302a). Of the 55 wrong answers
+       of the block as built, 41 have no record on a transmitted SSB, 14
+       have one but answer with another, and 6 name the right cell, 2 of
+       them without the found bit. 13 right answers have the CFO outside
+       the bound, 3 of them by a wrong turn. By delay profile the
+       correct identities are 46 of 60 short, 58 of 70 medium and 41 of
+       70 long, and by CFO 61 of 75 under one spacing, 68 of 96 from one
+       to two and 16 of 29 from two spacings up. With the reload the
+       misses with no record on a transmitted SSB fell only from 41 to
+       39, so the selection of candidates from the track list, not the
+       NCO, limits the figure. Eight of the trials run on the RTL in the
+       long tier (``top_search_target_*``, ``make test-long``), and
+       ``top_search_target_4`` passed bit-exact against the model.
    * - Power
      - Missed after the second attempt at the design. The full-allocation
        slot takes 257.2 mW after the synthesis buffers are removed, and
