@@ -420,11 +420,6 @@ Checks not met or not run
        exclusions, 73.8 % of lines with the generated snp_chest tables
        counted. The eight DRX tests failed in that run, before the two-step
        DRX entry, and their data was left out.
-   * - Cover point ``c_trk_report_freq``
-     - Reached only by the known failure ``top_track_cfo_ramp``, whose
-       coverage data is not merged, because no must-pass test turns the
-       frequency loop on. It is listed in ``dv/coverage/known_misses``,
-       which ``make coverage`` prints.
    * - CI time
      - The half-hour aim is missed by about five minutes. The last full
        ``.ci/run`` took 2,123 s (35 minutes) in a fresh clone at commit
