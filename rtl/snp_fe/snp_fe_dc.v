@@ -46,22 +46,7 @@ module snp_fe_dc (
   localparam signed [SCALED_W:0] ACC_HIGH = 49'sd2147483647;
   localparam signed [SCALED_W:0] ACC_LOW = -49'sd2147483648;
 
-  // Call this function from continuous assignments only. The Yosys slang frontend turns the
-  // inputs of a function called from more than one clocked block into conflicting registers.
-
-  // Saturate to 16 bits
-  function signed [15:0] sat16;
-    input signed [SUM_W-1:0] value;
-    begin
-      if (value > 34'sd32767) begin
-        sat16 = 16'sh7fff;
-      end else if (value < -34'sd32768) begin
-        sat16 = -16'sh8000;
-      end else begin
-        sat16 = value[15:0];
-      end
-    end
-  endfunction
+  `include "snp_fe_math.vh"
 
   // Antenna slots, antenna 0 then antenna 1
   reg fe_slot_pending;
