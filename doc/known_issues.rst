@@ -388,14 +388,22 @@ Checks not met or not run
        that come straight from a port or from unregistered decodes
        (``trx_strobe``, ``eq_idle``) are not timed at the top level.
    * - Full-size synthesis
-     - ``make synth`` of the whole ``snp_top`` at commit cce6ffa: 1,483,267
-       cells (771,533 of them synthesis buffers), 80,003 registers and
-       24.1 mm2, with -34.54 ns at the slow corner and -7.13 ns at the fast
-       corner before fanout buffering. The failing paths start at the
-       registered soft-reset copies of snp_seq, each with up to 1,024
-       loads, and at ``apb_paddr`` into the measurement FIFO read of
-       snp_csr (see ``syn/README.rst``). The top level cannot be placed by
-       the flow, so no placed figure of the whole block exists.
+     - ``make synth`` of the whole ``snp_top`` with the units kept as
+       modules, on the RTL of main at commit 94469e5 with the snp_eq,
+       snp_chest and snp_seq work merged at commits ddc50ea, 3629f73 and
+       d3408cd: 1,676,488 cells (851,653 of them synthesis buffers),
+       131,230 registers and 28.06 mm2. The registers grew from 82,756,
+       mostly in the flop delay lines of snp_fft and the output FIFO of
+       snp_eq that left the macros. Before fanout buffering the worst
+       setup slack is -298.3 ns at the slow corner and -129.1 ns at the
+       fast corner, on the hardware reset from the reset synchronizer
+       into the enables of the snp_fe gates that also open in reset, one
+       unbuffered net. Worst hold is -0.717 ns at the slow corner, at
+       SRAM data pins. The row-written delay lines, the grid ramp, the
+       last snp_chest timing change and the snp_trk slot time landed
+       after this netlist and were not synthesized at full size. The top
+       level cannot be placed by the flow, so no placed figure of the
+       whole block exists.
    * - Area
      - The SDF delay lines moved from two-port macros to row-written
        flop arrays, and snp_fft grew from 2.978 mm2 (commit 9794ca2) to
