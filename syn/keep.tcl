@@ -4,7 +4,8 @@
 # Slang names each module after its instance (snp_fe$snp_top.u_fe), so the
 # modules are found by instance path and survive a change of module name.
 if { $::env(DESIGN_NAME) == "snp_top" } {
-  set parts {u_fft.u_sched.u_buffer u_seq.u_time u_seq.u_drx u_csr.u_apb}
+  set parts {u_fft.u_sched.u_buffer_low u_fft.u_sched.u_buffer_high u_seq.u_time u_seq.u_drx
+    u_csr.u_apb}
   set listing $::env(RESULTS_DIR)/modules.txt
   tee -q -o $listing select -list-mod *
   set handle [open $listing]

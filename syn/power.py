@@ -19,7 +19,8 @@ BUDGET = [
      [".", "u_seq/u_time", "u_seq/u_drx", "u_csr/u_apb"]),
     ("clock tree from the root to the sinks of every open gate", 2.0, []),
     ("snp_fe, both antennas", 1.5, ["u_fe"]),
-    ("snp_fft input buffer", 2.0, ["u_fft/u_sched/u_buffer"]),
+    ("snp_fft input buffer", 2.0,
+     ["u_fft/u_sched/u_buffer_low", "u_fft/u_sched/u_buffer_high"]),
     ("snp_fft, SDF and twiddles", 4.0, ["u_fft"]),
     ("snp_grid", 1.5, ["u_grid"]),
     ("snp_rs", 0.2, ["u_rs"]),
@@ -256,7 +257,7 @@ def report(arguments):
     rows = [[0, 0, 0.0, 0, 0.0, 0.0] for _ in range(len(BUDGET) + 1)]
     units = {}
     for part, cells, registers, bits, macros, _, _, _, total in values["part"]:
-        # Read a kept module inside a flattened one (u_fft/u_sched.u_buffer) as a path
+        # Read a kept module inside a flattened one (u_fft/u_sched.u_buffer_low) as a path
         part = part.replace(".", "/") if part != "." else part
         if prefix and part != "@clock":
             part = prefix if part == "." else f"{prefix}/{part}"
