@@ -349,26 +349,47 @@ Checks not met or not run
        long tier (``top_search_target_*``, ``make test-long``), and
        ``top_search_target_4`` passed bit-exact against the model.
    * - Power
-     - Missed after the second attempt at the design. The full-allocation
-       slot takes 257.2 mW after the synthesis buffers are removed, and
-       308.2 mW with an estimated 51.0 mW of clock tree, against 20 mW. The
-       SSB-measurement-only schedule, asleep for 88.8 % of its 20 ms window,
-       takes 33.8 mW (38.2 mW with the estimate), which is 13.1 % of the
-       full-slot figure against 10 % (``make power`` with ``SCHEDULE=full``
-       and ``SCHEDULE=ssb``, RTL commit 537501f). The register clock pins
-       take most of the full slot, because the clock gates of snp_fe,
-       snp_chest, snp_eq and snp_trk follow the job rather than the work
-       and stay open through the slot. The earlier figure was 273.4 mW at
-       RTL commit 47d7c66.
+     - Missed for the full-allocation slot, with the second design built
+       in most units. The full slot takes 85.7 mW after the synthesis
+       buffers are removed and 95.5 mW with the clock-tree estimate,
+       against 20 mW. The SSB-only schedule with DRX sleep, asleep for
+       88.8 % of its 20 ms window, takes 5.7 mW and 6.8 mW with the
+       estimate, which is 7.1 % of the full-slot figure (under 10 %,
+       met) but above the 2 mW that 10 % of the 20 mW budget gives
+       (``make power`` and ``make power SCHEDULE=ssb``). The netlist is
+       the full-size synthesis above, of main at 94469e5 with the
+       snp_eq, snp_chest and snp_seq work at ddc50ea, 3629f73 and
+       d3408cd. The same flow gave 268.6 mW and 321.6 mW (full) and 17.6
+       mW and 22.2 mW (SSB) on the first design at 2bf6b3c. By row, the
+       full slot is over its budget in the clock tree (12.7 mW against
+       2.0), snp_fe (7.7 against 1.5), the snp_fft SDF and twiddles
+       (26.5 against 4.0, with the input buffer banks, see the next
+       row), snp_grid (3.6 against 1.5), snp_eq (16.4 against 3.5),
+       snp_seq, snp_csr and snp_trk (19.5 against 1.3, of which snp_trk
+       14.5, because its clock stays open for the whole slot) and
+       snp_pss and snp_sss (6.3 against the margin of 1.0). snp_chest
+       (2.2 against 2.5), snp_rs (0.17 against 0.2) and the strobe-
+       clocked group (0.47 against 0.5) are within their rows. Of
+       129,394 flip-flops, 8,620 are clocked per cycle on average,
+       against 46,464 before, so most of what remains in snp_fft and
+       snp_eq is in the clock gates and the logic of the flop arrays,
+       not in register clock pins. Not built yet: snp_trk opening per
+       measurement, the grid readers sleeping between symbols, the
+       gating of the Gold generators of snp_rs, the sharing of the
+       snp_sss multipliers and the SSB-only awake time of 1 ms.
+       ``syn/README.rst`` gives the table by unit.
    * - Power method
-     - The combinational activity is propagated with independent inputs,
-       which also overstates the gated clock of snp_pss by about half. Slews
-       of unbuffered nets are capped at 0.5 ns, and the clock tree is an
-       estimate without placement (see ``syn/README.rst``). The SRAM macro
-       pins take propagated activity, and the macro figure of the SSB
-       schedule (12.4 mW, against 20.2 mW in the full slot) is not credible
-       for a block whose macros sleep for most of the window. Without the
-       macros the SSB schedule takes 21.3 mW.
+     - The combinational activity is propagated with independent inputs.
+       Slews of unbuffered nets are capped at 0.5 ns, and the clock tree
+       is an estimate without placement (see ``syn/README.rst``). The
+       SRAM read-data outputs take no activity in OpenSTA although they
+       are annotated, so the switching of the read-data nets is left
+       out. The netlist with the units kept has a few percent more flip-
+       flops than a flat one. The input-buffer row of the measured
+       netlist reads zero, because its two banks were not kept as parts
+       of their own, so their macros count in the row of the SDF and
+       twiddles. ``syn/keep.tcl`` now names both banks, and the figures
+       above were not measured again with it.
    * - Timing at 76.8 MHz
      - No unit has been placed since the clock gating changed every
        unit, so no placed figure stands for the current RTL. At unit
@@ -440,13 +461,6 @@ Checks not met or not run
        11.1 s of CPU time instead of 5.0 s, and the 35 ``tb_seq`` tests
        224.1 s instead of 214.9 s. A testbench whose initial block grows
        past 50,000 generated lines is compiled the same way.
-   * - Power of the gated register arrays
-     - Measured at RTL commit 537501f: with the measurement FIFO array
-       behind its own gate, snp_csr as a whole takes 1.85 mW of the full
-       slot, against 16.96 mW before. The
-       two search window tables of snp_seq (``seq_req_first`` and
-       ``seq_req_last``, 984 bits) are still clocked on every cycle and take
-       3.9 mW of the full slot with no search running.
    * - Proof time of ``a_queue_order``
      - The k-induction proof took 205.7 s and 215.6 s of its 300 s limit in
        two runs after the queue entries were gated (``python3
