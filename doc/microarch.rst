@@ -170,6 +170,17 @@ A multiplier or wide adder that is idle for at least half of its unit's
 busy period is shared with another use of it, and the operand registers of
 an idle multiplier hold their value rather than toggle.
 
+Measured power
+~~~~~~~~~~~~~~
+
+With these rules the full-allocation slot clocks 8,620 register bits per
+cycle on average, against 46,464 before, and takes 95.5 mW with the
+clock-tree estimate against the 20 mW budget (``make power``). snp_chest,
+snp_rs and the strobe-clocked group are within their rows of the budget.
+snp_trk, whose clock still follows the slot rather than each measurement,
+and the flop arrays of snp_fft and snp_eq take most of the rest.
+``syn/README.rst`` gives every row with the commit of its netlist.
+
 Data formats
 ------------
 

@@ -6,7 +6,7 @@ abc scorr -F 2; pdr
 
 [script]
 # Build the unmodified copy
-read_verilog -I gold/include gold/common/snp_fifo.v gold/snp_csr/snp_csr*.v gold/snp_seq/snp_seq_queue.v m027_pair.v
+read_verilog -sv -I gold/include snp_clk_gate_formal.sv gold/common/snp_fifo.v gold/snp_csr/snp_csr*.v gold/snp_seq/snp_seq_queue.v m027_pair.v
 hierarchy -check -top m027_pair
 proc
 flatten
@@ -21,7 +21,7 @@ rename m027_pair gold
 design -stash gold
 
 # Build the faulty copy
-read_verilog -I gate/include gate/common/snp_fifo.v gate/snp_csr/snp_csr*.v gate/snp_seq/snp_seq_queue.v m027_pair.v
+read_verilog -sv -I gate/include snp_clk_gate_formal.sv gate/common/snp_fifo.v gate/snp_csr/snp_csr*.v gate/snp_seq/snp_seq_queue.v m027_pair.v
 hierarchy -check -top m027_pair
 proc
 flatten
@@ -48,5 +48,6 @@ setundef -zero
 [files]
 gold
 gate
+snp_clk_gate_formal.sv
 m027.sv
 m027_pair.v

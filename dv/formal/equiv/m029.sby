@@ -6,7 +6,7 @@ abc scorr -F 2; pdr
 
 [script]
 # Build the unmodified copy
-read_verilog -I gold/include gold/common/snp_fifo.v gold/snp_csr/snp_csr*.v
+read_verilog -sv -I gold/include snp_clk_gate_formal.sv gold/common/snp_fifo.v gold/snp_csr/snp_csr*.v
 hierarchy -check -top snp_csr
 proc
 flatten
@@ -20,7 +20,7 @@ rename snp_csr gold
 design -stash gold
 
 # Build the faulty copy
-read_verilog -I gate/include gate/common/snp_fifo.v gate/snp_csr/snp_csr*.v
+read_verilog -sv -I gate/include snp_clk_gate_formal.sv gate/common/snp_fifo.v gate/snp_csr/snp_csr*.v
 hierarchy -check -top snp_csr
 proc
 flatten
@@ -46,4 +46,5 @@ setundef -zero
 [files]
 gold
 gate
+snp_clk_gate_formal.sv
 m029.sv

@@ -25,6 +25,7 @@ for row in $rows; do
   cp -r "$root/rtl" "$dir/gold"
   cp -r "$root/rtl" "$dir/gate"
   cp "$here/$row"[._]* "$dir/"
+  cp "$root/dv/formal/snp_clk_gate_formal.sv" "$dir/"
 
   # Apply the row's fault to the gate copy
   if ! python3 "$root/scripts/mutants.py" apply --row "$id" --tree "$dir/gate" --prefix rtl/; then
