@@ -449,6 +449,12 @@ Checks not met or not run
        exclusions, 73.8 % of lines with the generated snp_chest tables
        counted. The eight DRX tests failed in that run, before the two-step
        DRX entry, and their data was left out.
+   * - Cover point ``c_pss_replace``
+     - No top-level search fills the 32-entry track list, which takes
+       five or more search periods, so the replacement of an entry is
+       never reached at the top level. ``pss_full`` covers it in the
+       snp_pss testbench, and the point is listed in
+       ``dv/coverage/known_misses``.
    * - CI time
      - The half-hour aim is missed by about five minutes. The last full
        ``.ci/run`` took 2,123 s (35 minutes) in a fresh clone at commit
