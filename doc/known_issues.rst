@@ -444,11 +444,12 @@ Checks not met or not run
        sequencer and top-level benches among them. That a clock gate turns
        its enable into a clock edge is not checked there.
    * - ``make coverage``
-     - Passes on the suite run at commit b54c37b with the later
-       exclusion ranges: 98.5 % of lines and 98.6 % of branches with the
-       exclusions, 73.8 % of lines with the generated snp_chest tables
-       counted. The eight DRX tests failed in that run, before the two-step
-       DRX entry, and their data was left out.
+     - On the suite of commit 1cddfcf, 98.5 % of lines and 97.6 % of
+       branches with the exclusions, and 74.4 % of lines with the
+       generated snp_chest tables counted. 41 of the 42 cover points are
+       reached, and ``c_pss_replace`` (below) is listed as a known miss.
+       The data of the four known failures is left out. The lowest
+       figure of a unit is 94.4 % of the branches of snp_seq.
    * - Cover point ``c_pss_replace``
      - No top-level search fills the 32-entry track list, which takes
        five or more search periods, so the replacement of an entry is
