@@ -456,6 +456,15 @@ Checks not met or not run
        never reached at the top level. ``pss_full`` covers it in the
        snp_pss testbench, and the point is listed in
        ``dv/coverage/known_misses``.
+   * - Mutant rows after the gating
+     - Rows M010, M020 and M021 left the table because the gating
+       removed their lines. M002 and M013 now survive and carry the two
+       waivers allowed, with their reasons in the table. M013 would be
+       killed by a grid testbench that drives ``fft_out_last`` low
+       between transforms, which is not written. The equivalence proof
+       of M031 did not finish within 900 s on the gated ``snp_eq_out``,
+       so that row keeps the result of its proof on the earlier macro
+       FIFO.
    * - CI time
      - The half-hour aim is missed by about five minutes. The last full
        ``.ci/run`` took 2,123 s (35 minutes) in a fresh clone at commit
