@@ -466,11 +466,14 @@ Checks not met or not run
        so that row keeps the result of its proof on the earlier macro
        FIFO.
    * - CI time
-     - The half-hour aim is missed by about five minutes. The last full
-       ``.ci/run`` took 2,123 s (35 minutes) in a fresh clone at commit
-       d75f13b, on a host shared with a synthesis run. The coverage build
-       of ``tb_chest`` (1,391 s) sets the length of the test stage (see
-       :doc:`verification`, CI time).
+     - The half-hour aim is missed. The last ``.ci/run`` took about
+       2,900 s (48 minutes) in a fresh clone at commit 1cddfcf, on a
+       host shared with a full-size synthesis and two power runs, with
+       2,566 s in the test stage. The test runs take about twice their
+       earlier time, because Verilator evaluates every one of the 918
+       gated clocks of the top-level testbench on every clock edge (see
+       :doc:`verification`, CI time). No test was dropped, shortened or
+       eased.
    * - Testbench coroutines at ``-O0``
      - The initial blocks of ``tb_eq`` and ``tb_seq`` are compiled without
        optimization to keep their builds short. The 13 ``tb_eq`` tests take

@@ -752,11 +752,12 @@ lines with ``shuf`` from a fixed random source, half of them in control
 logic, and picks each fault from the fixed operator list of
 ``scripts/mutants.py``.
 
-The table holds 26 rows on the first eight units, six on the common modules
-and four on the search and tracking units (two on snp_pss, one each on
-snp_sss and snp_trk). Two rows carry a waiver with its reason in the table,
-which is the most allowed. The results of the rows are listed in the table
-itself: 28 killed, 6 proved equivalent and 2 survived, both waived.
+The table holds 33 rows: 23 on the first eight units, six on the common
+modules and four on the search and tracking units. M010, M020 and M021 left
+it when the clock gating removed their lines. Two rows carry a waiver with
+its reason in the table, which is the most allowed. The results of the rows
+are listed in the table itself: 26 killed, 5 proved equivalent and 2
+survived, both waived.
 The new rows and the four rows that had no result yet were run with ``make
 mutants ROWS=...`` on two cores, and the others keep the result of their
 earlier run. M035, a changed word of the PSS reference table, survived the
@@ -815,10 +816,10 @@ collects the proofs last. It stops at the first stage that fails, ends the
 proofs if they still run, and prints the time of every stage that ran. The
 aim for the whole run is half an hour.
 
-The figures below come from one ``.ci/run`` started at 04:14 UTC on
-2026-12-21 in a fresh clone of the main line at commit d75f13b, with an
-empty ``HOME``. A synthesis of the whole block shared the eight-core host,
-which stood at a load average of 10 to 18.
+The figures below come from one ``.ci/run`` started at 10:37 UTC on
+2026-12-21 in a fresh clone of the main line at commit 1cddfcf, with an
+empty ``HOME``, on an eight-core host that also ran a full-size synthesis,
+two power runs and mutant proofs, at a load average of 7 to 16.
 
 .. list-table::
    :header-rows: 1
@@ -828,35 +829,38 @@ which stood at a load average of 10 to 18.
      - Wall time
      - Result
    * - ``make lint``
-     - 35 s
+     - 26 s
      - pass, 21 tops
    * - ``make elab``
      - 32 s
      - pass
    * - ``make test COVERAGE=1 JOBS=6``
-     - 1,709 s
-     - 332 passed, 0 failed, 4 known failures (``XFAIL``), the long tier
-       left out. Builds took 1,699 s wall and 3,714 s summed, the longest
-       ``tb_chest`` at 1,391 s, and the runs 7,565 s summed.
+     - 2,566 s
+     - 368 passed, 0 failed, 4 known failures (``XFAIL``), the long tier
+       left out. Builds took 854 s wall and 2,551 s summed, the longest
+       ``tb_chest`` at 528 s, and the runs 14,547 s summed.
    * - ``make coverage``
-     - 38 s
-     - pass: 98.5 % of lines and 98.6 % of branches with the exclusions
-       (73.9 % of lines without them), 41 of 42 cover points reached and
-       ``c_trk_report_freq`` listed as a known miss
-   * - ``make mutants``, beside the proofs
-     - 299 s
-     - 28 killed, 6 equivalent, 2 survived (M009 and M020, both waived)
-   * - ``make formal FORMAL_JOBS=2``, beside the test stage and the mutants
-     - 2,046 s
-     - 68 proved without a bound, 0 bounded, 0 failed, 0 undecided (1,175 s
-       of proof time)
+     - 40 s
+     - failed on ``c_pss_replace``, which no top-level test reaches. With
+       that point in ``dv/coverage/known_misses`` it passed in 57 s: 98.5 %
+       of lines and 97.6 % of branches with the exclusions (74.4 % of lines
+       without them), 41 of 42 cover points reached.
+   * - ``make mutants``, run after the coverage fix
+     - about 190 s
+     - 26 killed, 5 equivalent, 2 survived (M002 and M013, both waived)
+   * - ``make formal FORMAL_JOBS=2``, beside the test stage
+     - 696 s
+     - 72 proved without a bound, 0 bounded, 0 failed, 0 undecided
 
-The whole run took 2,123 s (35 minutes) and passed. It misses the
-half-hour aim by about five minutes on this loaded host. The coverage build
-of ``tb_chest`` now sets the length of the test stage, and the proofs end
-last. The run before the build and mutant changes below, at commit f5089dc
-on a host shared with a layout run, took 3,134 s, with 1,760 s in the test
-stage (``tb_eq`` build 1,606 s) and 1,293 s in the mutants.
+The run took about 2,900 s (48 minutes) with the coverage and mutant stages
+added, and misses the half-hour aim. The test runs take about twice their
+earlier time, 14,547 s summed against 7,565 s, because Verilator evaluates
+every gated clock of the block on every clock edge whether or not it fires.
+The testbench has 918 gated clocks, and a test of 1,024 gated words ran
+about ten times slower than the same words as enable flops. Writing the FFT
+delay lines in rows cut the gated clocks from 1,495 to 918. The split of
+long evaluation functions below cut the coverage build of ``tb_chest`` from
+about 1,391 s to 528 s on this loaded host.
 
 Testbench builds
 ~~~~~~~~~~~~~~~~
