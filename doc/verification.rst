@@ -862,6 +862,12 @@ delay lines in rows cut the gated clocks from 1,495 to 918. The split of
 long evaluation functions below cut the coverage build of ``tb_chest`` from
 about 1,391 s to 528 s on this loaded host.
 
+The generated model is compiled at ``-O2`` instead of the ``-Os`` that
+Verilator picks (``OPT_FAST`` and ``OPT_GLOBAL`` in ``scripts/run_tests.py``).
+With both builds run side by side on a loaded host, ``top_drx_drift`` took
+104 s against 135 s and ``top_pdsch_qpsk`` 10.4 s against 13.8 s, while the
+build of ``tb_top`` took 729 s against 694 s.
+
 Testbench builds
 ~~~~~~~~~~~~~~~~
 
