@@ -55,7 +55,26 @@ module snp_rs_gold (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rs_gold_valid_s1      <= 1'b0;
+      rs_gold_valid_s1 <= 1'b0;
+    end else if (rs_gold_clr) begin
+      rs_gold_valid_s1 <= 1'b0;
+    end else begin
+      rs_gold_valid_s1 <= rs_gold_start;
+    end
+  end
+
+  wire rs_gold_desc_load = rs_gold_start && !rs_gold_clr;
+  wire rs_gold_desc_clk;
+
+  snp_clk_gate u_gate_desc (
+      .clk    (clk),
+      .en     (rs_gold_desc_load),
+      .test_en(1'b0),
+      .gclk   (rs_gold_desc_clk)
+  );
+
+  always @(posedge rs_gold_desc_clk or negedge rst_n) begin
+    if (!rst_n) begin
       rs_gold_pbch_s1       <= 1'b0;
       rs_gold_pdcch_s1      <= 1'b0;
       rs_gold_type2_s1      <= 1'b0;
@@ -67,10 +86,7 @@ module snp_rs_gold (
       rs_gold_crb_s1        <= 10'd0;
       rs_gold_cell_s1       <= 10'd0;
       rs_gold_ibar1_s1      <= 4'd0;
-    end else if (rs_gold_clr) begin
-      rs_gold_valid_s1 <= 1'b0;
-    end else begin
-      rs_gold_valid_s1 <= rs_gold_start;
+    end else if (!rs_gold_clr) begin
       if (rs_gold_start) begin
         rs_gold_pbch_s1       <= rs_gold_job == SNP_JOB_SSB;
         rs_gold_pdcch_s1      <= rs_gold_job == SNP_JOB_PDCCH;
@@ -107,15 +123,31 @@ module snp_rs_gold (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rs_gold_valid_s2 <= 1'b0;
+    end else if (rs_gold_clr || rs_gold_start) begin
+      rs_gold_valid_s2 <= 1'b0;
+    end else begin
+      rs_gold_valid_s2 <= rs_gold_valid_s1;
+    end
+  end
+
+  wire rs_gold_operand_load = rs_gold_valid_s1 && !rs_gold_clr && !rs_gold_start;
+  wire rs_gold_operand_clk;
+
+  snp_clk_gate u_gate_operand (
+      .clk    (clk),
+      .en     (rs_gold_operand_load),
+      .test_en(1'b0),
+      .gclk   (rs_gold_operand_clk)
+  );
+
+  always @(posedge rs_gold_operand_clk or negedge rst_n) begin
+    if (!rst_n) begin
       rs_gold_pbch_s2  <= 1'b0;
       rs_gold_mul_a_s2 <= 8'd0;
       rs_gold_mul_b_s2 <= 14'd0;
       rs_gold_low_s2   <= 17'd0;
       rs_gold_m_s2     <= 12'd0;
-    end else if (rs_gold_clr || rs_gold_start) begin
-      rs_gold_valid_s2 <= 1'b0;
-    end else begin
-      rs_gold_valid_s2 <= rs_gold_valid_s1;
+    end else if (!rs_gold_clr && !rs_gold_start) begin
       if (rs_gold_valid_s1) begin
         rs_gold_pbch_s2 <= rs_gold_pbch_s1;
         if (rs_gold_pbch_s1) begin
@@ -141,19 +173,28 @@ module snp_rs_gold (
 
   // Product of the symbol and identity terms
   wire signed [23:0] rs_gold_product;
+  reg                rs_gold_valid_s3;
+  wire               rs_gold_mul_load = rs_gold_valid_s2 || rs_gold_valid_s3;
+  wire               rs_gold_mul_clk;
+
+  snp_clk_gate u_gate_mul (
+      .clk    (clk),
+      .en     (rs_gold_mul_load),
+      .test_en(1'b0),
+      .gclk   (rs_gold_mul_clk)
+  );
 
   snp_mul #(
       .A_WIDTH(9),
       .B_WIDTH(15)
   ) u_mul (
-      .clk(clk),
+      .clk(rs_gold_mul_clk),
       .a  ({1'b0, rs_gold_mul_a_s2}),
       .b  ({1'b0, rs_gold_mul_b_s2}),
       .p  (rs_gold_product)
   );
 
   // Jump length and multiplier latency
-  reg        rs_gold_valid_s3;
   reg        rs_gold_valid_s4;
   reg [12:0] rs_gold_offset_s3;
 
@@ -218,27 +259,48 @@ module snp_rs_gold (
       rs_gold_step    <= 4'd0;
       rs_gold_jumping <= 1'b0;
       rs_gold_ready   <= 1'b0;
-      rs_gold_x1      <= X1_INIT;
-      rs_gold_x2      <= {STATE_W{1'b0}};
     end else if (rs_gold_clr || rs_gold_start) begin
       rs_gold_jumping <= 1'b0;
       rs_gold_ready   <= 1'b0;
     end else begin
       rs_gold_ready <= 1'b0;
       if (rs_gold_valid_s4) begin
-        rs_gold_x1      <= X1_INIT;
-        rs_gold_x2      <= rs_gold_init;
         rs_gold_step    <= STEP_FIRST;
         rs_gold_jumping <= 1'b1;
       end else if (rs_gold_jumping) begin
-        if (rs_gold_offset_s3[rs_gold_step]) begin
-          rs_gold_x1 <= rs_gold_x1_jumped;
-          rs_gold_x2 <= rs_gold_x2_jumped;
-        end
         rs_gold_step <= rs_gold_step + 4'd1;
         if (rs_gold_step == STEP_LAST) begin
           rs_gold_jumping <= 1'b0;
           rs_gold_ready   <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Clock the generators only to seed, jump or step them
+  wire rs_gold_sequence_load = !rs_gold_clr && !rs_gold_start &&
+      (rs_gold_valid_s4 || rs_gold_jumping || rs_gold_advance);
+  wire rs_gold_sequence_clk;
+
+  snp_clk_gate u_gate_sequence (
+      .clk    (clk),
+      .en     (rs_gold_sequence_load),
+      .test_en(1'b0),
+      .gclk   (rs_gold_sequence_clk)
+  );
+
+  always @(posedge rs_gold_sequence_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_gold_x1 <= X1_INIT;
+      rs_gold_x2 <= {STATE_W{1'b0}};
+    end else if (!rs_gold_clr && !rs_gold_start) begin
+      if (rs_gold_valid_s4) begin
+        rs_gold_x1 <= X1_INIT;
+        rs_gold_x2 <= rs_gold_init;
+      end else if (rs_gold_jumping) begin
+        if (rs_gold_offset_s3[rs_gold_step]) begin
+          rs_gold_x1 <= rs_gold_x1_jumped;
+          rs_gold_x2 <= rs_gold_x2_jumped;
         end
       end else if (rs_gold_advance) begin
         rs_gold_x1 <= rs_gold_x1_stepped;

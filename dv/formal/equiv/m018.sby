@@ -6,7 +6,7 @@ abc scorr -F 2; pdr
 
 [script]
 # Build the unmodified copy
-read_verilog -I gold/include gold/common/snp_mul.v gold/snp_rs/snp_rs_gold*.v
+read_verilog -sv -I gold/include snp_clk_gate_formal.sv gold/common/snp_mul.v gold/snp_rs/snp_rs_gold*.v
 hierarchy -check -top snp_rs_gold
 proc
 flatten
@@ -20,7 +20,7 @@ rename snp_rs_gold gold
 design -stash gold
 
 # Build the faulty copy
-read_verilog -I gate/include gate/common/snp_mul.v gate/snp_rs/snp_rs_gold*.v
+read_verilog -sv -I gate/include snp_clk_gate_formal.sv gate/common/snp_mul.v gate/snp_rs/snp_rs_gold*.v
 hierarchy -check -top snp_rs_gold
 proc
 flatten
@@ -47,3 +47,4 @@ setundef -zero
 gold
 gate
 m018.sv
+snp_clk_gate_formal.sv
