@@ -108,8 +108,19 @@ module snp_grid (
       .grid_trk_ramp      (grid_trk_ramp)
   );
 
+  // Clock the write side while a bin is inside
+  wire grid_write_load = fft_out_valid || grid_write_busy || seq_srst;
+  wire grid_write_clk;
+
+  snp_clk_gate u_gate_write (
+      .clk    (clk),
+      .en     (grid_write_load),
+      .test_en(1'b0),
+      .gclk   (grid_write_clk)
+  );
+
   snp_grid_write u_write (
-      .clk                 (clk),
+      .clk                 (grid_write_clk),
       .rst_n               (rst_n),
       .seq_srst            (seq_srst),
       .cfg_carrier_inc     (cfg_carrier_inc),
@@ -180,12 +191,21 @@ module snp_grid (
   end
 
   // Written and overrun flags and exponents beside the banks
-  reg [EXP_PAIR_W-1:0] grid_exp_store[0:SYM_SLOTS-1];
   wire [          4:0] grid_done_slot = grid_wr_done_bank ? {1'b0, grid_wr_done_sym} + 5'd14 : {1'b0, grid_wr_done_sym};
   wire [          4:0] grid_first_slot = grid_wfirst_bank ? {1'b0, grid_wfirst_sym} + 5'd14 : {1'b0, grid_wfirst_sym};
   integer slot;
 
-  always @(posedge clk or negedge rst_n) begin
+  wire grid_flags_load = seq_bank_alloc || grid_wr_done || grid_wfirst_valid || seq_srst;
+  wire grid_flags_clk;
+
+  snp_clk_gate u_gate_flags (
+      .clk    (clk),
+      .en     (grid_flags_load),
+      .test_en(1'b0),
+      .gclk   (grid_flags_clk)
+  );
+
+  always @(posedge grid_flags_clk or negedge rst_n) begin
     if (!rst_n) begin
       grid_written <= {SYM_SLOTS{1'b0}};
       grid_overrun <= {SYM_SLOTS{1'b0}};
@@ -212,22 +232,32 @@ module snp_grid (
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (slot = 0; slot < SYM_SLOTS; slot = slot + 1) begin
-        grid_exp_store[slot] <= {EXP_PAIR_W{1'b0}};
-      end
-    end else if (grid_wr_done && !seq_srst) begin
-      grid_exp_store[grid_done_slot] <= {grid_wr_done_exp1, grid_wr_done_exp0};
-    end
-  end
-
   wire [SYM_SLOTS*EXP_PAIR_W-1:0] grid_exp_flat;
   genvar flat_slot;
 
+  // Clock only the exponent word that a transform completes
   generate
     for (flat_slot = 0; flat_slot < SYM_SLOTS; flat_slot = flat_slot + 1) begin : g_exp
-      assign grid_exp_flat[flat_slot*EXP_PAIR_W+:EXP_PAIR_W] = grid_exp_store[flat_slot];
+      wire grid_exp_load = grid_wr_done && !seq_srst && {27'd0, grid_done_slot} == flat_slot;
+      wire grid_exp_clk;
+      reg [EXP_PAIR_W-1:0] grid_exp_word;
+
+      snp_clk_gate u_gate_exp (
+          .clk    (clk),
+          .en     (grid_exp_load),
+          .test_en(1'b0),
+          .gclk   (grid_exp_clk)
+      );
+
+      always @(posedge grid_exp_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          grid_exp_word <= {EXP_PAIR_W{1'b0}};
+        end else if (grid_exp_load) begin
+          grid_exp_word <= {grid_wr_done_exp1, grid_wr_done_exp0};
+        end
+      end
+
+      assign grid_exp_flat[flat_slot*EXP_PAIR_W+:EXP_PAIR_W] = grid_exp_word;
     end
   endgenerate
 
@@ -236,9 +266,19 @@ module snp_grid (
   wire [MACROS*SNP_GRID_MACRO_ADDR_W-1:0] grid_rd_addr;
   wire [        MACROS*SNP_RE_PAIR_W-1:0] grid_ram_rdata;
   wire                                    grid_read_busy;
+  wire                                    grid_read_load;
+  wire                                    grid_read_clk;
+
+  // Sleep the read side between symbols
+  snp_clk_gate u_gate_read (
+      .clk    (clk),
+      .en     (grid_read_load),
+      .test_en(1'b0),
+      .gclk   (grid_read_clk)
+  );
 
   snp_grid_read u_read (
-      .clk               (clk),
+      .clk               (grid_read_clk),
       .rst_n             (rst_n),
       .seq_srst          (seq_srst),
       .chest_grid_req    (chest_grid_req),
@@ -279,7 +319,8 @@ module snp_grid (
       .grid_eq_rexp0     (grid_eq_rexp0),
       .grid_eq_rexp1     (grid_eq_rexp1),
       .grid_eq_rflag     (grid_eq_rflag),
-      .grid_read_busy    (grid_read_busy)
+      .grid_read_busy    (grid_read_busy),
+      .grid_read_load    (grid_read_load)
   );
 
   // Banks, five macros each, symbol l on macro l mod 5

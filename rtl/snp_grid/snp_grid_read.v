@@ -42,7 +42,8 @@ module snp_grid_read (
     output reg  [  5:0] grid_eq_rexp0,
     output reg  [  5:0] grid_eq_rexp1,
     output reg          grid_eq_rflag,
-    output wire         grid_read_busy
+    output wire         grid_read_busy,
+    output wire         grid_read_load
 );
 
   `include "snp_defs.vh"
@@ -121,11 +122,11 @@ module snp_grid_read (
   assign grid_eq_gnt = grid_gnt[EQ];
 
   // Register the granted reads
-  reg                     grid_valid_r1 [0:READERS-1];
-  reg [MACRO_INDEX_W-1:0] grid_target_r1[0:READERS-1];
-  reg [             11:0] grid_exp_r1   [0:READERS-1];
-  reg                     grid_flag_r1  [0:READERS-1];
-  reg [              9:0] grid_row_r1   [0:READERS-1];
+  reg                      grid_valid_r1 [0:READERS-1];
+  wire [MACRO_INDEX_W-1:0] grid_target_r1[0:READERS-1];
+  wire [             11:0] grid_exp_r1   [0:READERS-1];
+  wire                     grid_flag_r1  [0:READERS-1];
+  wire [              9:0] grid_row_r1   [0:READERS-1];
 
   always @(posedge clk or negedge rst_n) begin : flag_grants
     integer index;
@@ -140,17 +141,37 @@ module snp_grid_read (
     end
   end
 
-  always @(posedge clk) begin : capture_requests
-    integer index;
-    for (index = 0; index < READERS; index = index + 1) begin
-      if (grid_gnt[index]) begin
-        grid_target_r1[index] <= grid_target[index];
-        grid_row_r1[index] <= sym_row_base(grid_sym[index]) + {1'b0, grid_sc[index]};
-        grid_exp_r1[index] <= grid_exp_flat[12*slot_index(grid_bank[index], grid_sym[index])+:12];
-        grid_flag_r1[index] <= grid_overrun_flags[slot_index(grid_bank[index], grid_sym[index])];
+  // Capture each request on its own gate
+  generate
+    for (reader = 0; reader < READERS; reader = reader + 1) begin : g_request
+      wire                     grid_request_clk;
+      reg  [MACRO_INDEX_W-1:0] grid_target_q;
+      reg  [             11:0] grid_exp_q;
+      reg                      grid_flag_q;
+      reg  [              9:0] grid_row_q;
+
+      snp_clk_gate u_gate_request (
+          .clk    (clk),
+          .en     (grid_gnt[reader]),
+          .test_en(1'b0),
+          .gclk   (grid_request_clk)
+      );
+
+      always @(posedge grid_request_clk) begin
+        if (grid_gnt[reader]) begin
+          grid_target_q <= grid_target[reader];
+          grid_row_q    <= sym_row_base(grid_sym[reader]) + {1'b0, grid_sc[reader]};
+          grid_exp_q    <= grid_exp_flat[12*slot_index(grid_bank[reader], grid_sym[reader])+:12];
+          grid_flag_q   <= grid_overrun_flags[slot_index(grid_bank[reader], grid_sym[reader])];
+        end
       end
+
+      assign grid_target_r1[reader] = grid_target_q;
+      assign grid_row_r1[reader]    = grid_row_q;
+      assign grid_exp_r1[reader]    = grid_exp_q;
+      assign grid_flag_r1[reader]   = grid_flag_q;
     end
-  end
+  endgenerate
 
   // Drive each macro from its granted reader
   always @(*) begin : drive_macros
@@ -169,10 +190,10 @@ module snp_grid_read (
   end
 
   // Wait for the macro output
-  reg                     grid_valid_r2 [0:READERS-1];
-  reg [MACRO_INDEX_W-1:0] grid_target_r2[0:READERS-1];
-  reg [             11:0] grid_exp_r2   [0:READERS-1];
-  reg                     grid_flag_r2  [0:READERS-1];
+  reg                      grid_valid_r2 [0:READERS-1];
+  wire [MACRO_INDEX_W-1:0] grid_target_r2[0:READERS-1];
+  wire [             11:0] grid_exp_r2   [0:READERS-1];
+  wire                     grid_flag_r2  [0:READERS-1];
 
   always @(posedge clk or negedge rst_n) begin : delay_valid
     integer index;
@@ -187,16 +208,33 @@ module snp_grid_read (
     end
   end
 
-  always @(posedge clk) begin : delay_fields
-    integer index;
-    for (index = 0; index < READERS; index = index + 1) begin
-      if (grid_valid_r1[index]) begin
-        grid_target_r2[index] <= grid_target_r1[index];
-        grid_exp_r2[index]    <= grid_exp_r1[index];
-        grid_flag_r2[index]   <= grid_flag_r1[index];
+  generate
+    for (reader = 0; reader < READERS; reader = reader + 1) begin : g_delay
+      wire                     grid_delay_clk;
+      reg  [MACRO_INDEX_W-1:0] grid_target_q;
+      reg  [             11:0] grid_exp_q;
+      reg                      grid_flag_q;
+
+      snp_clk_gate u_gate_delay (
+          .clk    (clk),
+          .en     (grid_valid_r1[reader]),
+          .test_en(1'b0),
+          .gclk   (grid_delay_clk)
+      );
+
+      always @(posedge grid_delay_clk) begin
+        if (grid_valid_r1[reader]) begin
+          grid_target_q <= grid_target_r1[reader];
+          grid_exp_q    <= grid_exp_r1[reader];
+          grid_flag_q   <= grid_flag_r1[reader];
+        end
       end
+
+      assign grid_target_r2[reader] = grid_target_q;
+      assign grid_exp_r2[reader]    = grid_exp_q;
+      assign grid_flag_r2[reader]   = grid_flag_q;
     end
-  end
+  endgenerate
 
   // Select the macro word and return it
   wire [SNP_RE_PAIR_W-1:0] grid_word_r2[0:READERS-1];
@@ -211,47 +249,77 @@ module snp_grid_read (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grid_chest_rvalid <= 1'b0;
-      grid_chest_rdata  <= {SNP_RE_PAIR_W{1'b0}};
-      grid_chest_rexp0  <= {SNP_EXP_W{1'b0}};
-      grid_chest_rexp1  <= {SNP_EXP_W{1'b0}};
-      grid_chest_rflag  <= 1'b0;
       grid_sss_rvalid   <= 1'b0;
-      grid_sss_rdata    <= {SNP_RE_PAIR_W{1'b0}};
-      grid_sss_rexp0    <= {SNP_EXP_W{1'b0}};
-      grid_sss_rexp1    <= {SNP_EXP_W{1'b0}};
-      grid_sss_rflag    <= 1'b0;
       grid_eq_rvalid    <= 1'b0;
-      grid_eq_rdata     <= {SNP_RE_PAIR_W{1'b0}};
-      grid_eq_rexp0     <= {SNP_EXP_W{1'b0}};
-      grid_eq_rexp1     <= {SNP_EXP_W{1'b0}};
-      grid_eq_rflag     <= 1'b0;
     end else begin
       grid_chest_rvalid <= grid_valid_r2[CHEST] && !seq_srst;
       grid_sss_rvalid   <= grid_valid_r2[SSS] && !seq_srst;
       grid_eq_rvalid    <= grid_valid_r2[EQ] && !seq_srst;
-      if (grid_valid_r2[CHEST]) begin
-        grid_chest_rdata <= grid_word_r2[CHEST];
-        grid_chest_rexp0 <= grid_exp_r2[CHEST][5:0];
-        grid_chest_rexp1 <= grid_exp_r2[CHEST][11:6];
-        grid_chest_rflag <= grid_flag_r2[CHEST];
-      end
-      if (grid_valid_r2[SSS]) begin
-        grid_sss_rdata <= grid_word_r2[SSS];
-        grid_sss_rexp0 <= grid_exp_r2[SSS][5:0];
-        grid_sss_rexp1 <= grid_exp_r2[SSS][11:6];
-        grid_sss_rflag <= grid_flag_r2[SSS];
-      end
-      if (grid_valid_r2[EQ]) begin
-        grid_eq_rdata <= grid_word_r2[EQ];
-        grid_eq_rexp0 <= grid_exp_r2[EQ][5:0];
-        grid_eq_rexp1 <= grid_exp_r2[EQ][11:6];
-        grid_eq_rflag <= grid_flag_r2[EQ];
-      end
+    end
+  end
+
+  // Return the chest word
+  wire grid_chest_return_clk;
+
+  snp_clk_gate u_gate_chest_return (
+      .clk    (clk),
+      .en     (grid_valid_r2[CHEST]),
+      .test_en(1'b0),
+      .gclk   (grid_chest_return_clk)
+  );
+
+  always @(posedge grid_chest_return_clk) begin
+    if (grid_valid_r2[CHEST]) begin
+      grid_chest_rdata <= grid_word_r2[CHEST];
+      grid_chest_rexp0 <= grid_exp_r2[CHEST][5:0];
+      grid_chest_rexp1 <= grid_exp_r2[CHEST][11:6];
+      grid_chest_rflag <= grid_flag_r2[CHEST];
+    end
+  end
+
+  // Return the sss word
+  wire grid_sss_return_clk;
+
+  snp_clk_gate u_gate_sss_return (
+      .clk    (clk),
+      .en     (grid_valid_r2[SSS]),
+      .test_en(1'b0),
+      .gclk   (grid_sss_return_clk)
+  );
+
+  always @(posedge grid_sss_return_clk) begin
+    if (grid_valid_r2[SSS]) begin
+      grid_sss_rdata <= grid_word_r2[SSS];
+      grid_sss_rexp0 <= grid_exp_r2[SSS][5:0];
+      grid_sss_rexp1 <= grid_exp_r2[SSS][11:6];
+      grid_sss_rflag <= grid_flag_r2[SSS];
+    end
+  end
+
+  // Return the eq word
+  wire grid_eq_return_clk;
+
+  snp_clk_gate u_gate_eq_return (
+      .clk    (clk),
+      .en     (grid_valid_r2[EQ]),
+      .test_en(1'b0),
+      .gclk   (grid_eq_return_clk)
+  );
+
+  always @(posedge grid_eq_return_clk) begin
+    if (grid_valid_r2[EQ]) begin
+      grid_eq_rdata <= grid_word_r2[EQ];
+      grid_eq_rexp0 <= grid_exp_r2[EQ][5:0];
+      grid_eq_rexp1 <= grid_exp_r2[EQ][11:6];
+      grid_eq_rflag <= grid_flag_r2[EQ];
     end
   end
 
   assign grid_read_busy = grid_valid_r1[CHEST] | grid_valid_r1[SSS] | grid_valid_r1[EQ] |
       grid_valid_r2[CHEST] | grid_valid_r2[SSS] | grid_valid_r2[EQ] |
       grid_chest_rvalid | grid_sss_rvalid | grid_eq_rvalid;
+
+  // Wake the read side for a request, a read inside or the soft reset
+  assign grid_read_load = chest_grid_req | sss_grid_req | eq_grid_req | grid_read_busy | seq_srst;
 
 endmodule

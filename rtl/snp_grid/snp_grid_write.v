@@ -434,20 +434,9 @@ module snp_grid_write (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grid_ant0_hold       <= 32'd0;
-      grid_ant0_held       <= 1'b0;
-      grid_exp0_hold       <= 6'd0;
-      grid_wr_valid        <= 1'b0;
-      grid_wr_bank         <= 1'b0;
-      grid_wr_macro        <= 3'd0;
-      grid_wr_row          <= 10'd0;
-      grid_wr_data         <= {SNP_RE_PAIR_W{1'b0}};
-      grid_wr_done         <= 1'b0;
-      grid_wr_done_bank    <= 1'b0;
-      grid_wr_done_sym     <= 4'd0;
-      grid_wr_done_exp0    <= 6'd0;
-      grid_wr_done_exp1    <= 6'd0;
-      grid_wr_done_overrun <= 1'b0;
+      grid_ant0_held <= 1'b0;
+      grid_wr_valid  <= 1'b0;
+      grid_wr_done   <= 1'b0;
     end else if (seq_srst) begin
       grid_ant0_held <= 1'b0;
       grid_wr_valid  <= 1'b0;
@@ -456,23 +445,53 @@ module snp_grid_write (
       grid_wr_valid <= grid_wnext_valid;
       grid_wr_done  <= grid_pair_s12 && grid_last_s[12];
       if (grid_valid_s[12] && !grid_ant_s[12]) begin
-        grid_ant0_hold <= {grid_yi_s12, grid_yr_s12};
         grid_ant0_held <= 1'b1;
-        grid_exp0_hold <= grid_exp_s[12];
       end else if (grid_pair_s12) begin
         grid_ant0_held <= 1'b0;
       end
-      if (grid_pair_s12) begin
-        grid_wr_bank         <= grid_bank_s[12];
-        grid_wr_macro        <= grid_wnext_macro;
-        grid_wr_row          <= sym_row_base(grid_sym_s[12]) + {1'b0, grid_sc_s[12]};
-        grid_wr_data         <= {grid_yi_s12, grid_yr_s12, grid_ant0_hold};
-        grid_wr_done_bank    <= grid_bank_s[12];
-        grid_wr_done_sym     <= grid_sym_s[12];
-        grid_wr_done_exp0    <= grid_exp0_hold;
-        grid_wr_done_exp1    <= grid_exp_s[12];
-        grid_wr_done_overrun <= grid_over_s[12];
-      end
+    end
+  end
+
+  // Hold antenna 0 of a bin
+  wire grid_hold_load = grid_valid_s[12] && !grid_ant_s[12] && !seq_srst;
+  wire grid_hold_clk;
+
+  snp_clk_gate u_gate_hold (
+      .clk    (clk),
+      .en     (grid_hold_load),
+      .test_en(1'b0),
+      .gclk   (grid_hold_clk)
+  );
+
+  always @(posedge grid_hold_clk) begin
+    if (grid_hold_load) begin
+      grid_ant0_hold <= {grid_yi_s12, grid_yr_s12};
+      grid_exp0_hold <= grid_exp_s[12];
+    end
+  end
+
+  // Load the word and its symbol on the pair
+  wire grid_word_load = grid_pair_s12 && !seq_srst;
+  wire grid_word_clk;
+
+  snp_clk_gate u_gate_word (
+      .clk    (clk),
+      .en     (grid_word_load),
+      .test_en(1'b0),
+      .gclk   (grid_word_clk)
+  );
+
+  always @(posedge grid_word_clk) begin
+    if (grid_word_load) begin
+      grid_wr_bank         <= grid_bank_s[12];
+      grid_wr_macro        <= grid_wnext_macro;
+      grid_wr_row          <= sym_row_base(grid_sym_s[12]) + {1'b0, grid_sc_s[12]};
+      grid_wr_data         <= {grid_yi_s12, grid_yr_s12, grid_ant0_hold};
+      grid_wr_done_bank    <= grid_bank_s[12];
+      grid_wr_done_sym     <= grid_sym_s[12];
+      grid_wr_done_exp0    <= grid_exp0_hold;
+      grid_wr_done_exp1    <= grid_exp_s[12];
+      grid_wr_done_overrun <= grid_over_s[12];
     end
   end
 
