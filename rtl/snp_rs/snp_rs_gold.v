@@ -73,20 +73,8 @@ module snp_rs_gold (
       .gclk   (rs_gold_desc_clk)
   );
 
-  always @(posedge rs_gold_desc_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rs_gold_pbch_s1       <= 1'b0;
-      rs_gold_pdcch_s1      <= 1'b0;
-      rs_gold_type2_s1      <= 1'b0;
-      rs_gold_slot14_s1     <= 8'd0;
-      rs_gold_sym1_s1       <= 8'd0;
-      rs_gold_ssb_symbol_s1 <= 2'd0;
-      rs_gold_nid_s1        <= 16'd0;
-      rs_gold_nscid_s1      <= 1'b0;
-      rs_gold_crb_s1        <= 10'd0;
-      rs_gold_cell_s1       <= 10'd0;
-      rs_gold_ibar1_s1      <= 4'd0;
-    end else if (!rs_gold_clr) begin
+  always @(posedge rs_gold_desc_clk) begin
+    if (!rs_gold_clr) begin
       if (rs_gold_start) begin
         rs_gold_pbch_s1       <= rs_gold_job == SNP_JOB_SSB;
         rs_gold_pdcch_s1      <= rs_gold_job == SNP_JOB_PDCCH;
@@ -140,14 +128,8 @@ module snp_rs_gold (
       .gclk   (rs_gold_operand_clk)
   );
 
-  always @(posedge rs_gold_operand_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rs_gold_pbch_s2  <= 1'b0;
-      rs_gold_mul_a_s2 <= 8'd0;
-      rs_gold_mul_b_s2 <= 14'd0;
-      rs_gold_low_s2   <= 17'd0;
-      rs_gold_m_s2     <= 12'd0;
-    end else if (!rs_gold_clr && !rs_gold_start) begin
+  always @(posedge rs_gold_operand_clk) begin
+    if (!rs_gold_clr && !rs_gold_start) begin
       if (rs_gold_valid_s1) begin
         rs_gold_pbch_s2 <= rs_gold_pbch_s1;
         if (rs_gold_pbch_s1) begin
@@ -200,18 +182,20 @@ module snp_rs_gold (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rs_gold_valid_s3  <= 1'b0;
-      rs_gold_valid_s4  <= 1'b0;
-      rs_gold_offset_s3 <= 13'd0;
+      rs_gold_valid_s3 <= 1'b0;
+      rs_gold_valid_s4 <= 1'b0;
     end else if (rs_gold_clr || rs_gold_start) begin
       rs_gold_valid_s3 <= 1'b0;
       rs_gold_valid_s4 <= 1'b0;
     end else begin
       rs_gold_valid_s3 <= rs_gold_valid_s2;
       rs_gold_valid_s4 <= rs_gold_valid_s3;
-      if (rs_gold_valid_s2) begin
-        rs_gold_offset_s3 <= GOLD_NC + {rs_gold_m_s2, 1'b0};
-      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rs_gold_valid_s2 && !rs_gold_clr && !rs_gold_start) begin
+      rs_gold_offset_s3 <= GOLD_NC + {rs_gold_m_s2, 1'b0};
     end
   end
 
