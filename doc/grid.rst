@@ -26,11 +26,92 @@ still marks the next output as a first one.
 word of 22 bits each, written by snp_seq when it queues the symbol's FFT
 request and read by the write pipeline and by snp_trk.
 
-Each stage of the write pipeline loads its 61-bit payload through its own
-clock gate, opened by the valid of the stage before it, so a stage is
-clocked only when a bin moves into it. The factor, the product sums and the
-rounded results load the same way. Each ramp word has its own gate, opened
-by its write.
+Clocks
+------
+
+snp_seq opens the unit clock for FFT output, a reader's request, an
+allocation, a release or a ramp write, and keeps it open while
+``grid_idle`` is low. Inside the unit the write side and the read side run
+on clocks of their own, so the read side sleeps while a symbol is written
+and between symbols, and the write side sleeps while the readers work.
+Every register group wider than about 16 bits loads through its own
+``snp_clk_gate``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Gate
+     - Registers
+     - Enable
+   * - ``u_gate_write``
+     - The write pipeline (``snp_grid_write``) and its multipliers
+     - ``fft_out_valid``, a bin or a held antenna 0 inside, ``seq_srst``
+   * - ``u_gate_stage`` (one per stage)
+     - The 61-bit payload of the stage
+     - Valid of the stage before it
+   * - ``u_gate_factor``, ``u_gate_sum``, ``u_gate_result``
+     - Factor, product sums, rounded results
+     - Valid of stages 7, 10 and 11
+   * - ``u_gate_hold``
+     - Antenna 0 of a bin and its exponent
+     - Antenna 0 leaves stage 12
+   * - ``u_gate_store``
+     - The RAM word, row and completion fields
+     - Antenna 1 leaves stage 12
+   * - ``u_gate_read``
+     - The read side (``snp_grid_read``)
+     - ``grid_read_load``: a request, a read inside, ``seq_srst``
+   * - ``u_gate_request`` (one per reader)
+     - Captured macro, row, exponents and overrun flag
+     - Grant of the reader
+   * - ``u_gate_delay`` (one per reader)
+     - The same fields one cycle later
+     - Valid of the first read stage
+   * - ``u_gate_chest_return``, ``u_gate_sss_return``, ``u_gate_eq_return``
+     - Returned word, exponents and flag
+     - Valid of the second read stage
+   * - ``u_gate_flags``
+     - Written and overrun flags
+     - Allocation, completion, re-arm, ``seq_srst``
+   * - ``u_gate_exp`` (one per symbol slot)
+     - The exponent pair of the slot
+     - Completion of that slot
+   * - ``u_gate_word`` in ``snp_grid_ramp`` (one per word)
+     - The ramp of a bank and symbol
+     - Its write
+
+The bank allocation and sleep bits stay on the unit clock. In the
+full-allocation power schedule (``top_power_full``) the gates are open for
+these fractions of the 76,800 cycles of the slot:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Gate
+     - Open
+   * - Unit clock of snp_grid
+     - 31.6 %
+   * - ``u_gate_write``
+     - 20.2 %
+   * - ``u_gate_hold``, ``u_gate_store``
+     - 9.3 %
+   * - ``u_gate_read``
+     - 12.4 %
+   * - Request, delay and return gates of snp_eq
+     - 4.7 %
+   * - Request, delay and return gates of snp_chest
+     - 0.4 %
+   * - Request, delay and return gates of snp_sss
+     - 0 %
+   * - ``u_gate_flags``
+     - 0.04 %
+   * - ``u_gate_exp``, all slots together
+     - 0.02 %
+
+Before these gates, every register of the unit was clocked with the unit
+clock.
 
 Compensation
 ------------
@@ -169,7 +250,9 @@ Resets
 ------
 
 The ramp words have no reset, because every transform's ramp is written
-before its first bin. The soft reset clears the allocations, so the banks sleep when gating is on,
+before its first bin. The write word, the held antenna 0, the captured read
+fields and the returned words have no reset either, because each is loaded
+by the item that reads it and is used only with that item's valid. The soft reset clears the allocations, so the banks sleep when gating is on,
 and clears the written and overrun flags, the write pipeline, the held
 antenna 0 and every read in flight. No grant is given while ``seq_srst`` is
 high. Hardware reset does the same and also clears the exponents.
@@ -183,7 +266,11 @@ reference model through DPI, and compares every read with them. It checks the
 grant rules each cycle, using the write announcement inside the unit to tell
 a write from a free macro, and the three-cycle latency of every read. It looks
 into the RAM wrapper's array to see that a sleeping bank loses its words and
-that a released bank with gating off keeps them.
+that a released bank with gating off keeps them. The read-gate checker
+``dv/formal/snp_grid_read_gate_sva.sv`` is bound in every run, and the
+formal harness ``grid_read`` proves its properties on ``snp_grid_read``
+alone: the read gate is open for every request and every read inside, and
+no read register changes in a cycle in which its gate is closed.
 
 .. list-table::
    :header-rows: 1

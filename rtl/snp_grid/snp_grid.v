@@ -195,6 +195,7 @@ module snp_grid (
   wire [          4:0] grid_first_slot = grid_wfirst_bank ? {1'b0, grid_wfirst_sym} + 5'd14 : {1'b0, grid_wfirst_sym};
   integer slot;
 
+  // Clock the flags only when one changes
   wire grid_flags_load = seq_bank_alloc || grid_wr_done || grid_wfirst_valid || seq_srst;
   wire grid_flags_clk;
 

@@ -471,18 +471,18 @@ module snp_grid_write (
   end
 
   // Load the word and its symbol on the pair
-  wire grid_word_load = grid_pair_s12 && !seq_srst;
-  wire grid_word_clk;
+  wire grid_store_load = grid_pair_s12 && !seq_srst;
+  wire grid_store_clk;
 
-  snp_clk_gate u_gate_word (
+  snp_clk_gate u_gate_store (
       .clk    (clk),
-      .en     (grid_word_load),
+      .en     (grid_store_load),
       .test_en(1'b0),
-      .gclk   (grid_word_clk)
+      .gclk   (grid_store_clk)
   );
 
-  always @(posedge grid_word_clk) begin
-    if (grid_word_load) begin
+  always @(posedge grid_store_clk) begin
+    if (grid_store_load) begin
       grid_wr_bank         <= grid_bank_s[12];
       grid_wr_macro        <= grid_wnext_macro;
       grid_wr_row          <= sym_row_base(grid_sym_s[12]) + {1'b0, grid_sc_s[12]};
