@@ -248,8 +248,51 @@ it open while ``rs_idle`` is low, so the unit runs for one symbol of work at
 a time. Inside each channel the scan pattern (mask, span, first and last
 positions, base) loads through its own ``snp_clk_gate`` at the start, and
 the next-RE table, which is derived from the mask, through another in the
-cycle after. Both are written before they are read and have no reset. The
-Gold generator's registers load on the unit clock with load enables.
+cycle after. Both are written before they are read and have no reset.
+
+The Gold generator is clocked only while a sequence is seeded, jumped or
+stepped, through four gates of its own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 40 35
+
+   * - Gate
+     - Registers
+     - Enable
+   * - ``u_gate_desc``
+     - Descriptor fields (job type, slot, symbol, identities, CRB, SSB index)
+     - A start outside ``seq_srst``
+   * - ``u_gate_operand``
+     - Multiplier operands, low bits of ``c_init``, first index ``m``
+     - Valid of the descriptor stage
+   * - ``u_gate_mul``
+     - Both stages of the ``c_init`` multiplier
+     - Valid of the operand stage or of the product stage
+   * - ``u_gate_sequence``
+     - ``x1`` and ``x2``
+     - The seed, each jump cycle and each accepted DMRS RE
+
+The descriptor fields, the operands and the jump length are loaded by the
+start that uses them and have no reset. ``x1`` and ``x2`` keep their reset,
+because each value is computed from the one before. In the full-allocation
+power schedule (``top_power_full``) the gates are open for these fractions
+of the 76,800 cycles of the slot:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Gate
+     - Open
+   * - Unit clock of snp_rs
+     - 12.4 %
+   * - ``u_gate_sequence``
+     - 0.42 %
+   * - ``u_gate_mul``
+     - 0.005 %
+   * - ``u_gate_desc``, ``u_gate_operand``
+     - 0.003 %
 
 Resets
 ------
@@ -269,8 +312,11 @@ reference bits come from py3gpp (``nrPRBS``, ``nrPBCHDMRS`` and
 mapping rules of TS 38.211, 7.4.1 and 7.4.3.1. Both channels run at once with
 random back-pressure and random gaps between starts, and every RE is compared
 (subcarrier, reference bits, ``k'``, order and ``last``), as are the empty
-pulses and both latencies. The checker ``dv/sva/snp_rs_sva.sv`` is bound in
-every run.
+pulses and both latencies. The checker ``dv/sva/snp_rs_sva.sv`` and the
+gate checker ``dv/formal/snp_rs_gold_gate_sva.sv`` are bound in every run.
+The formal harness ``rs_gold`` proves on ``snp_rs_gold`` alone that no gated
+group changes in a cycle in which its gate is closed, and that the
+multiplier gate is open while a product is in flight.
 
 .. list-table::
    :header-rows: 1
