@@ -149,6 +149,8 @@ module snp_grid_read (
       reg  [             11:0] grid_exp_q;
       reg                      grid_flag_q;
       reg  [              9:0] grid_row_q;
+      wire [              9:0] grid_row = sym_row_base(grid_sym[reader]) + {1'b0, grid_sc[reader]};
+      wire [              4:0] grid_slot = slot_index(grid_bank[reader], grid_sym[reader]);
 
       snp_clk_gate u_gate_request (
           .clk    (clk),
@@ -160,9 +162,9 @@ module snp_grid_read (
       always @(posedge grid_request_clk) begin
         if (grid_gnt[reader]) begin
           grid_target_q <= grid_target[reader];
-          grid_row_q    <= sym_row_base(grid_sym[reader]) + {1'b0, grid_sc[reader]};
-          grid_exp_q    <= grid_exp_flat[12*slot_index(grid_bank[reader], grid_sym[reader])+:12];
-          grid_flag_q   <= grid_overrun_flags[slot_index(grid_bank[reader], grid_sym[reader])];
+          grid_row_q    <= grid_row;
+          grid_exp_q    <= grid_exp_flat[12*grid_slot+:12];
+          grid_flag_q   <= grid_overrun_flags[grid_slot];
         end
       end
 
