@@ -458,7 +458,8 @@ Checks not met or not run
        ``dv/coverage/known_misses``.
    * - Mutant rows after the gating
      - Rows M010, M020 and M021 left the table because the gating
-       removed their lines. M002 and M013 now survive and carry the two
+       removed their lines, and row M018 left with the reset of the Gold
+       descriptor fields of snp_rs. M002 and M013 now survive and carry the two
        waivers allowed, with their reasons in the table. M013 would be
        killed by a grid testbench that drives ``fft_out_last`` low
        between transforms, which is not written. The equivalence proof

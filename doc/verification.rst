@@ -752,11 +752,12 @@ lines with ``shuf`` from a fixed random source, half of them in control
 logic, and picks each fault from the fixed operator list of
 ``scripts/mutants.py``.
 
-The table holds 33 rows: 23 on the first eight units, six on the common
+The table holds 32 rows: 22 on the first eight units, six on the common
 modules and four on the search and tracking units. M010, M020 and M021 left
-it when the clock gating removed their lines. Two rows carry a waiver with
+it when the clock gating removed their lines, and M018 when the Gold
+descriptor fields of snp_rs lost their reset. Two rows carry a waiver with
 its reason in the table, which is the most allowed. The results of the rows
-are listed in the table itself: 26 killed, 5 proved equivalent and 2
+are listed in the table itself: 26 killed, 4 proved equivalent and 2
 survived, both waived.
 The new rows and the four rows that had no result yet were run with ``make
 mutants ROWS=...`` on two cores, and the others keep the result of their

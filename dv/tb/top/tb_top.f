@@ -40,6 +40,10 @@
 ../../formal/snp_seq_search_gate_bind.sv
 ../../formal/snp_eq_out_sva.sv
 ../../formal/snp_eq_out_formal_bind.sv
+../../formal/snp_grid_read_gate_sva.sv
+../../formal/snp_grid_read_gate_bind.sv
+../../formal/snp_rs_gold_gate_sva.sv
+../../formal/snp_rs_gold_gate_bind.sv
 tb_top_if.sv
 tb_top_pkg.sv
 tb_top_bind.sv
