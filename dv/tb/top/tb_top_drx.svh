@@ -10,6 +10,9 @@
   int     drx_sleep_extra_max = 0;
   bit     drx_refused             [int];
   longint drx_longest = 0;
+  longint drx_falls               [$];
+  longint drx_wakes               [$];
+  int     drx_wake_causes         [$];
   int     drx_longest_g_rtl = 0;
   int     drx_longest_g_model = 0;
   int     drx_longest_slots = 0;
@@ -209,6 +212,7 @@
            fall - 1,
            fall + drx_fall_slack
            ));
+    drx_falls.push_back(rtl_fall);
     drx_gate_first = '{-1, -1};
     drx_gate_armed = 1;
     drx_read_g(g_rtl_fall);
@@ -342,6 +346,8 @@
       drx_longest_slots = drx_boundaries(first_fall, wake);
     end
     drx_slept_seen = longint'(slept);
+    drx_wakes.push_back(rtl_wake);
+    drx_wake_causes.push_back(cause);
     drx_sleeps_checked++;
     seen++;
     if (cause == 1 && !drx_loopback) drx_check_leads(seen - 1, wake + longint'(drx_max_lead()));
@@ -648,6 +654,47 @@
            ));
   endtask
 
+  // Awake time of each occasion, from a wake by the head job to the next fall
+  task automatic drx_check_awake();
+    int     limit;
+    int     wanted;
+    int     measured;
+    longint awake;
+    longint longest;
+    if (!$value$plusargs("drx_awake_max=%d", limit)) return;
+    if (!$value$plusargs("drx_awake_occasions=%d", wanted)) wanted = 1;
+    measured = 0;
+    longest  = 0;
+    for (int index = 0; index < drx_wakes.size() && index + 1 < drx_falls.size(); index++) begin
+      if (drx_wake_causes[index] != 1) continue;
+      awake = drx_falls[index+1] - drx_wakes[index];
+      measured++;
+      if (awake > longest) longest = awake;
+      note($sformatf(
+           "drx: occasion %0d awake from sample %0d to %0d, %0d samples (%0.3f ms), limit %0d",
+           measured,
+           drx_wakes[index],
+           drx_falls[index+1],
+           awake,
+           real'(awake) / real'(SNP_SLOT_SAMPLES),
+           limit
+           ));
+      if (awake > longint'(limit))
+        fail($sformatf(
+             "drx: occasion %0d: awake for %0d samples from the wake at %0d to the fall at %0d, limit %0d",
+             measured,
+             awake,
+             drx_wakes[index],
+             drx_falls[index+1],
+             limit
+             ));
+    end
+    note($sformatf("drx: %0d occasions measured, longest awake %0d samples", measured, longest));
+    if (measured < wanted)
+      fail($sformatf(
+           "drx: %0d occasions measured from a wake to a fall, expected %0d", measured, wanted));
+  endtask
+
   // DRX scene: the data case or SSB checks, with every sleep followed against the model
   task automatic test_drx();
     string         case_path;
@@ -774,5 +821,6 @@
       if (min_sleeps == 0 && data != 0)
         fail($sformatf("drx: DRX_SLEPT %0d where DRX_SLEEP.LEAD allows no sleep", data));
       drx_check_drift();
+      drx_check_awake();
     end
   endtask
