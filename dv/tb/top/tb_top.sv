@@ -2040,6 +2040,7 @@ module tb_top;
   endtask
 
   `include "tb_top_drx.svh"
+  `include "tb_top_equiv.svh"
 
   initial begin
     // Assert the reset after time zero, so that every asynchronous reset sees an edge
@@ -2059,6 +2060,7 @@ module tb_top;
     apb.idle();
     trx_bus.strobe  = 1'b0;
     axis_bus.tready = 1'b0;
+    equiv_start();
 
     case (test)
       "case": test_case();
@@ -2074,6 +2076,7 @@ module tb_top;
     endcase
 
     repeat (20) @(posedge clk);
+    equiv_finish();
     if (errors == 0) $display("TEST PASSED: %s after %0d cycles", test, cycle);
     else $display("TEST FAILED: %s, %0d errors", test, errors);
     $finish;

@@ -88,7 +88,11 @@
     if (write) kind = "write";
     apb.lock.get(1);
     started = cycle;
+
+    // Keep the sleep polls out of the port trace, because a block without gating never sleeps
+    trace_quiet = 1;
     apb.access(write, address, wdata, 4'hF, rdata, error, 1'b1);
+    trace_quiet = 0;
     extra = int'(cycle - started) - 3;
     if (write) begin
       rdata = wdata;
