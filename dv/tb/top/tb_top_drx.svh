@@ -116,6 +116,15 @@
     end
     if (extra > 64)
       fail($sformatf("drx: access to %03h %s took %0d cycles", address, where, extra + 3));
+    if (extra > 0 && $test$plusargs("drx_single_wait"))
+      fail($sformatf(
+           "drx: %s %03h %s at sample %0d took %0d cycles beyond the single wait state",
+           kind,
+           address,
+           where,
+           drx_now(),
+           extra
+           ));
   endtask
 
   task automatic drx_read(bit [11:0] address, output bit [31:0] data, input string where);
