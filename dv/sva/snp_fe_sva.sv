@@ -16,7 +16,14 @@ module snp_fe_sva (
     input logic        fe_idle,
     input logic [31:0] cfg_nco_inc,
     input logic [31:0] seq_smp_skip_phase,
-    input logic [31:0] fe_phase
+    input logic [31:0] fe_phase,
+    input logic        fe_reset_open,
+    input logic        fe_control_load,
+    input logic        fe_decide_change,
+    input logic [ 9:0] fe_nco_index_s2,
+    input logic [15:0] fe_cos,
+    input logic [15:0] fe_sin,
+    input logic        fe_rot_mul_load
 );
 
   // Count cycles since the last buffer write
@@ -106,5 +113,55 @@ module snp_fe_sva (
   a_known_word :
   assert property (@(posedge clk) disable iff (!rst_n) fe_buf_we |-> !$isunknown(fe_buf_wdata))
   else $error("snp_fe: unknown buffer word");
+
+  // Loop gates open in reset from the registered flag, which falls one cycle after rst_n
+  a_reset_open_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_reset_open == !$past(rst_n))
+  else $error("snp_fe: reset flag out of step with rst_n");
+
+  // The control gate opens for every cycle in which its group may load
+  a_control_gate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_smp_valid || fe_issue_s1 || seq_srst || fe_decide_change |-> fe_control_load)
+  else $error("snp_fe: control gate closed on a load");
+
+  // Check the gated oscillator table against an ungated copy wherever the derotation reads it
+  logic [15:0] reference_cos;
+  logic [15:0] reference_sin;
+
+  snp_sincos u_reference (
+      .clk  (clk),
+      .phase(fe_nco_index_s2),
+      .cos  (reference_cos),
+      .sin  (reference_sin)
+  );
+
+  a_sincos_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fe_rot_mul_load |-> fe_cos == reference_cos && fe_sin == reference_sin)
+  else $error("snp_fe: derotation read a stale oscillator value");
+
+endmodule
+
+// Reset copy of a front-end part
+module snp_fe_reset_copy_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic part_open,
+    input logic part_rst_n
+);
+
+  // The copy rises one cycle after rst_n, and the flag holds the gates open until it does
+  a_copy_follows_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) part_rst_n == $past(rst_n))
+  else $error("snp_fe: reset copy out of step with rst_n");
+
+  a_open_while_copy_low :
+  assert property (@(posedge clk) disable iff (!rst_n) !part_rst_n |-> part_open)
+  else $error("snp_fe: loop gates closed while their reset copy is low");
+
+  a_open_once :
+  assert property (@(posedge clk) disable iff (!rst_n) part_open |-> !part_rst_n)
+  else $error("snp_fe: loop gates held open after the reset copy rose");
 
 endmodule

@@ -47,6 +47,7 @@ module snp_fe (
 
   // Capture the sample
   reg fe_issue_s1;
+  reg fe_issue_s2;
   reg [47:0] fe_adc_s1;
   reg [SNP_BUF_ADDR_W-1:0] fe_addr_s1;
   reg fe_start_s1;
@@ -57,27 +58,36 @@ module snp_fe (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_issue_s1 <= 1'b0;
+      fe_issue_s2 <= 1'b0;
     end else begin
       fe_issue_s1 <= seq_smp_valid;
+      fe_issue_s2 <= fe_issue_s1;
     end
   end
 
+  // Hold the loop gates open in reset from a registered flag, so that no net
+  // of the top reset synchronizer reaches a gate enable. The flag stays high
+  // for one cycle after rst_n rises, so every group on these gates keeps its
+  // load condition inside its process.
+  (* keep = 1 *) reg fe_reset_open;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_skip_s1 <= {LEN_W{1'b0}};
-    end else if (seq_smp_valid) begin
-      fe_skip_s1 <= seq_smp_skip;
+      fe_reset_open <= 1'b1;
+    end else begin
+      fe_reset_open <= 1'b0;
     end
   end
 
   // Group clocks: the sample and its configuration, the stage-2 copy, the
-  // NCO phase and the closing tags of a symbol
-  wire fe_phase_load = fe_issue_s1 || seq_smp_valid || !rst_n;
+  // NCO phase, the closing tags of a symbol and the per-sample control
+  wire fe_phase_load = fe_issue_s1 || seq_smp_valid || fe_reset_open;
   wire fe_close_load;
   wire fe_capture_clk;
   wire fe_s2_clk;
   wire fe_phase_clk;
   wire fe_close_clk;
+  wire fe_control_clk;
 
   snp_clk_gate u_gate_capture (
       .clk    (clk),
@@ -172,7 +182,25 @@ module snp_fe (
   wire fe_measure_now = !seq_srst && (fe_start || (fe_measure_open && fe_in_sym && !fe_skipped));
   wire fe_last_now = fe_measure_now && fe_left_after == {LEN_W{1'b0}};
 
-  always @(posedge clk or negedge rst_n) begin
+  // Load the per-sample control on samples, the soft reset and gain decisions
+  wire fe_control_load = seq_smp_valid || fe_issue_s1 || seq_srst || fe_decide_change || fe_reset_open;
+
+  snp_clk_gate u_gate_control (
+      .clk    (clk),
+      .en     (fe_control_load),
+      .test_en(1'b0),
+      .gclk   (fe_control_clk)
+  );
+
+  always @(posedge fe_control_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_skip_s1 <= {LEN_W{1'b0}};
+    end else if (seq_smp_valid) begin
+      fe_skip_s1 <= seq_smp_skip;
+    end
+  end
+
+  always @(posedge fe_control_clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_in_sym       <= 1'b0;
       fe_left         <= {LEN_W{1'b0}};
@@ -192,7 +220,7 @@ module snp_fe (
 
   // Land, drive and arm gain changes. A change lands on the first sample
   // taken at or after its landing sample.
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge fe_control_clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_gain       <= {SNP_GAIN_W{1'b0}};
       fe_adc_gain   <= {SNP_GAIN_W{1'b0}};
@@ -232,7 +260,7 @@ module snp_fe (
   reg [SNP_GAIN_W-1:0] fe_close_agc_min;
   reg [SNP_GAIN_W-1:0] fe_close_agc_max;
 
-  always @(posedge clk) begin
+  always @(posedge fe_s2_clk) begin
     if (fe_issue_s1 && fe_start) begin
       fe_open_sym  <= fe_sym_s1;
       fe_open_gain <= fe_gain_now;
@@ -265,7 +293,9 @@ module snp_fe (
       fe_phase        <= {SNP_PHASE_W{1'b0}};
       fe_nco_index_s2 <= 10'd0;
     end else begin
-      fe_phase <= fe_phase + fe_phase_step;
+      if (fe_issue_s1 || seq_smp_valid) begin
+        fe_phase <= fe_phase + fe_phase_step;
+      end
       if (fe_issue_s1) begin
         fe_nco_index_s2 <= fe_phase_round[31:22];
       end
@@ -293,12 +323,20 @@ module snp_fe (
     fe_land_step_s2 <= {1'b0, fe_gain} - {1'b0, fe_adc_gain};
   end
 
-  // Oscillator table
+  // Oscillator table, clocked once after each new index
   wire [15:0] fe_cos;
   wire [15:0] fe_sin;
+  wire fe_sincos_clk;
+
+  snp_clk_gate u_gate_sincos (
+      .clk    (clk),
+      .en     (fe_issue_s2),
+      .test_en(1'b0),
+      .gclk   (fe_sincos_clk)
+  );
 
   snp_sincos u_sincos (
-      .clk  (clk),
+      .clk  (fe_sincos_clk),
       .phase(fe_nco_index_s2),
       .cos  (fe_cos),
       .sin  (fe_sin)

@@ -208,7 +208,7 @@ module snp_fe_dc (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge fe_s3_clk) begin
     if (fe_valid_s2 && fe_ant_s2 && fe_land_s2) begin
       fe_scale_step <= fe_land_step_s2;
     end
@@ -268,11 +268,26 @@ module snp_fe_dc (
   // Write each estimate through its own gate, from the update or the scaling
   wire signed [ACC_W-1:0] fe_acc_write_i = fe_valid_s3 ? (dc_bypass_s3 ? {ACC_W{1'b0}} : fe_acc_next_i) : fe_scaled;
   wire signed [ACC_W-1:0] fe_acc_write_q = fe_valid_s3 ? (dc_bypass_s3 ? {ACC_W{1'b0}} : fe_acc_next_q) : fe_scaled;
-  // The gates also open in reset, so that the reset needs no edge of its own
-  wire fe_acc_i0_load = fe_valid_s3 && !fe_ant_s3 || fe_scale_done == SCALE_A0_I || !rst_n;
-  wire fe_acc_q0_load = fe_valid_s3 && !fe_ant_s3 || fe_scale_done == SCALE_A0_Q || !rst_n;
-  wire fe_acc_i1_load = fe_valid_s3 && fe_ant_s3 || fe_scale_done == SCALE_A1_I || !rst_n;
-  wire fe_acc_q1_load = fe_valid_s3 && fe_ant_s3 || fe_scale_done == SCALE_A1_Q || !rst_n;
+  // Copy the reset for the estimates. The gates open on the registered flag
+  // rather than on rst_n, and the copy holds the estimates in reset through
+  // the one cycle in which the flag keeps the gates open after rst_n rises.
+  (* keep = 1 *) reg fe_dc_open;
+  (* keep = 1 *) reg fe_dc_rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_dc_open  <= 1'b1;
+      fe_dc_rst_n <= 1'b0;
+    end else begin
+      fe_dc_open  <= 1'b0;
+      fe_dc_rst_n <= 1'b1;
+    end
+  end
+
+  wire fe_acc_i0_load = fe_valid_s3 && !fe_ant_s3 || fe_scale_done == SCALE_A0_I || fe_dc_open;
+  wire fe_acc_q0_load = fe_valid_s3 && !fe_ant_s3 || fe_scale_done == SCALE_A0_Q || fe_dc_open;
+  wire fe_acc_i1_load = fe_valid_s3 && fe_ant_s3 || fe_scale_done == SCALE_A1_I || fe_dc_open;
+  wire fe_acc_q1_load = fe_valid_s3 && fe_ant_s3 || fe_scale_done == SCALE_A1_Q || fe_dc_open;
   wire fe_acc_i0_clk;
   wire fe_acc_q0_clk;
   wire fe_acc_i1_clk;
@@ -306,32 +321,32 @@ module snp_fe_dc (
       .gclk   (fe_acc_q1_clk)
   );
 
-  always @(posedge fe_acc_i0_clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge fe_acc_i0_clk or negedge fe_dc_rst_n) begin
+    if (!fe_dc_rst_n) begin
       fe_dc_acc_i0 <= {ACC_W{1'b0}};
     end else begin
       fe_dc_acc_i0 <= fe_acc_write_i;
     end
   end
 
-  always @(posedge fe_acc_q0_clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge fe_acc_q0_clk or negedge fe_dc_rst_n) begin
+    if (!fe_dc_rst_n) begin
       fe_dc_acc_q0 <= {ACC_W{1'b0}};
     end else begin
       fe_dc_acc_q0 <= fe_acc_write_q;
     end
   end
 
-  always @(posedge fe_acc_i1_clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge fe_acc_i1_clk or negedge fe_dc_rst_n) begin
+    if (!fe_dc_rst_n) begin
       fe_dc_acc_i1 <= {ACC_W{1'b0}};
     end else begin
       fe_dc_acc_i1 <= fe_acc_write_i;
     end
   end
 
-  always @(posedge fe_acc_q1_clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge fe_acc_q1_clk or negedge fe_dc_rst_n) begin
+    if (!fe_dc_rst_n) begin
       fe_dc_acc_q1 <= {ACC_W{1'b0}};
     end else begin
       fe_dc_acc_q1 <= fe_acc_write_q;

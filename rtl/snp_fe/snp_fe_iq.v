@@ -349,7 +349,7 @@ module snp_fe_iq (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge fe_err_mul_clk) begin
     if (fe_valid_s8) begin
       fe_ant_s9       <= fe_ant_s8;
       fe_iq_enable_s9 <= fe_iq_enable_s8;
@@ -437,12 +437,28 @@ module snp_fe_iq (
   // stage, so the new value is forwarded into the coefficient in use.
   wire fe_forward_s4 = fe_valid_s4 && fe_update_s12 && fe_ant_s12 == fe_ant_s4;
 
+  // Copy the reset for the coefficients. The gates open on the registered
+  // flag rather than on rst_n, and the copy holds the coefficients in reset
+  // through the one cycle in which the flag keeps the gates open after rst_n
+  // rises.
+  (* keep = 1 *) reg fe_iq_open;
+  (* keep = 1 *) reg fe_iq_rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_iq_open  <= 1'b1;
+      fe_iq_rst_n <= 1'b0;
+    end else begin
+      fe_iq_open  <= 1'b0;
+      fe_iq_rst_n <= 1'b1;
+    end
+  end
+
   // Write each antenna's coefficients through their own gates
-  // The gates also open in reset, so that the reset needs no edge of its own
-  wire fe_w0_load = fe_valid_s4 && !fe_ant_s4 || !rst_n;
-  wire fe_w1_load = fe_valid_s4 && fe_ant_s4 || !rst_n;
-  wire fe_n0_load = (fe_update_s12 || fe_clear_s12) && !fe_ant_s12 || !rst_n;
-  wire fe_n1_load = (fe_update_s12 || fe_clear_s12) && fe_ant_s12 || !rst_n;
+  wire fe_w0_load = fe_valid_s4 && !fe_ant_s4 || fe_iq_open;
+  wire fe_w1_load = fe_valid_s4 && fe_ant_s4 || fe_iq_open;
+  wire fe_n0_load = (fe_update_s12 || fe_clear_s12) && !fe_ant_s12 || fe_iq_open;
+  wire fe_n1_load = (fe_update_s12 || fe_clear_s12) && fe_ant_s12 || fe_iq_open;
   wire fe_w0_clk;
   wire fe_w1_clk;
   wire fe_n0_clk;
@@ -476,8 +492,8 @@ module snp_fe_iq (
       .gclk   (fe_n1_clk)
   );
 
-  always @(posedge fe_w0_clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge fe_w0_clk or negedge fe_iq_rst_n) begin
+    if (!fe_iq_rst_n) begin
       fe_iq_w_re0 <= {IQ_W{1'b0}};
       fe_iq_w_im0 <= {IQ_W{1'b0}};
     end else if (!fe_iq_enable_s4) begin
@@ -492,8 +508,8 @@ module snp_fe_iq (
     end
   end
 
-  always @(posedge fe_n0_clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge fe_n0_clk or negedge fe_iq_rst_n) begin
+    if (!fe_iq_rst_n) begin
       fe_iq_n_re0 <= {IQ_W{1'b0}};
       fe_iq_n_im0 <= {IQ_W{1'b0}};
     end else if (fe_iq_enable_s12) begin
@@ -505,8 +521,8 @@ module snp_fe_iq (
     end
   end
 
-  always @(posedge fe_w1_clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge fe_w1_clk or negedge fe_iq_rst_n) begin
+    if (!fe_iq_rst_n) begin
       fe_iq_w_re1 <= {IQ_W{1'b0}};
       fe_iq_w_im1 <= {IQ_W{1'b0}};
     end else if (!fe_iq_enable_s4) begin
@@ -521,8 +537,8 @@ module snp_fe_iq (
     end
   end
 
-  always @(posedge fe_n1_clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge fe_n1_clk or negedge fe_iq_rst_n) begin
+    if (!fe_iq_rst_n) begin
       fe_iq_n_re1 <= {IQ_W{1'b0}};
       fe_iq_n_im1 <= {IQ_W{1'b0}};
     end else if (fe_iq_enable_s12) begin

@@ -298,7 +298,7 @@ module snp_fe_path (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge fe_rot_mul_clk) begin
     if (fe_valid_s8) begin
       fe_ant_s9 <= fe_ant_s8;
       fe_tag_s9 <= fe_tag_s8;
@@ -370,10 +370,8 @@ module snp_fe_path (
     end
   end
 
-  always @(posedge clk) begin
-    if (fe_valid_s8 && !fe_ant_s8) begin
-      fe_addr_s9 <= fe_addr_s2;
-    end
+  always @(posedge fe_pss_hold_clk) begin
+    fe_addr_s9 <= fe_addr_s2;
   end
 
   always @(posedge fe_buf_hold_clk) begin

@@ -98,9 +98,25 @@ module snp_fe_sym (
   wire fe_close = fe_measure && fe_meas_ant_s13 && fe_meas_tag_s13[TAG_LAST] &&
       (fe_open || fe_meas_tag_s13[TAG_FIRST]);
 
-  // Load the power sum and the record through their own gates. The sum's
-  // gate also opens in reset, so that its reset needs no edge of its own.
-  wire fe_power_load = fe_measure || !rst_n;
+  // Copy the reset for the gated loop state. The open flag holds the loop
+  // gates open while the copy is low, so no net of the top reset synchronizer
+  // reaches a gate enable. The copy is released one cycle after rst_n, before
+  // any measurement can load.
+  (* keep = 1 *) reg fe_sym_open;
+  (* keep = 1 *) reg fe_sym_rst_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_sym_open  <= 1'b1;
+      fe_sym_rst_n <= 1'b0;
+    end else begin
+      fe_sym_open  <= 1'b0;
+      fe_sym_rst_n <= 1'b1;
+    end
+  end
+
+  // Measurement and record gates
+  wire fe_power_load = fe_measure || fe_sym_open;
   wire fe_power_clk;
   wire fe_record_clk;
 
@@ -118,27 +134,33 @@ module snp_fe_sym (
       .gclk   (fe_record_clk)
   );
 
-  always @(posedge fe_power_clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge fe_power_clk or negedge fe_sym_rst_n) begin
+    if (!fe_sym_rst_n) begin
       fe_power <= {POWER_W{1'b0}};
     end else begin
       fe_power <= fe_power_sum;
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fe_open  <= 1'b0;
+  always @(posedge fe_power_clk or negedge fe_sym_rst_n) begin
+    if (!fe_sym_rst_n) begin
       fe_peak0 <= {PEAK_W{1'b0}};
       fe_peak1 <= {PEAK_W{1'b0}};
-    end else if (seq_srst) begin
-      fe_open <= 1'b0;
     end else if (fe_measure) begin
       if (fe_meas_ant_s13) begin
         fe_peak1 <= fe_peak_new;
       end else begin
         fe_peak0 <= fe_peak_new;
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_open <= 1'b0;
+    end else if (seq_srst) begin
+      fe_open <= 1'b0;
+    end else if (fe_measure) begin
       if (fe_meas_tag_s13[TAG_FIRST]) begin
         fe_open <= 1'b1;
       end else if (fe_close) begin
@@ -170,28 +192,46 @@ module snp_fe_sym (
   // Report the symbol record and level
   reg fe_decide_c2;
   reg [5:0] fe_level_c2;
+  reg fe_decide_c3;
+  reg fe_outside_c3;
+  reg signed [ERROR_W-1:0] fe_target_c3;
+
+  // Load the record and the decision through one gate, open from the close to the decision
+  wire fe_report_load = fe_close_c1 || fe_decide_c2 || fe_decide_c3 || fe_sym_open;
+  wire fe_report_clk;
+
+  snp_clk_gate u_gate_report (
+      .clk    (clk),
+      .en     (fe_report_load),
+      .test_en(1'b0),
+      .gclk   (fe_report_clk)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_sym_valid  <= 1'b0;
+      fe_sym_valid <= 1'b0;
+      fe_decide_c2 <= 1'b0;
+    end else begin
+      fe_sym_valid <= fe_close_c1 && !seq_srst;
+      fe_decide_c2 <= fe_close_c1 && !seq_srst;
+    end
+  end
+
+  always @(posedge fe_report_clk or negedge fe_sym_rst_n) begin
+    if (!fe_sym_rst_n) begin
       fe_sym_index  <= 4'd0;
       fe_sym_gain   <= 5'd0;
       fe_sym_shift0 <= 4'd0;
       fe_sym_shift1 <= 4'd0;
       fe_agc_level  <= 6'd0;
-      fe_decide_c2  <= 1'b0;
       fe_level_c2   <= 6'd0;
-    end else begin
-      fe_sym_valid <= fe_close_c1 && !seq_srst;
-      fe_decide_c2 <= fe_close_c1 && !seq_srst;
-      if (fe_close_c1) begin
-        fe_sym_index  <= fe_close_sym;
-        fe_sym_gain   <= fe_close_gain;
-        fe_sym_shift0 <= peak_shift(fe_peak0_c1);
-        fe_sym_shift1 <= peak_shift(fe_peak1_c1);
-        fe_agc_level  <= power_level(fe_power_c1);
-        fe_level_c2   <= power_level(fe_power_c1);
-      end
+    end else if (fe_close_c1) begin
+      fe_sym_index  <= fe_close_sym;
+      fe_sym_gain   <= fe_close_gain;
+      fe_sym_shift0 <= peak_shift(fe_peak0_c1);
+      fe_sym_shift1 <= peak_shift(fe_peak1_c1);
+      fe_agc_level  <= power_level(fe_power_c1);
+      fe_level_c2   <= power_level(fe_power_c1);
     end
   end
 
@@ -203,21 +243,21 @@ module snp_fe_sym (
   );
   wire [ERROR_W-1:0] fe_error_abs_c2 = fe_error_c2[ERROR_W-1] ? -fe_error_c2 : fe_error_c2;
 
-  reg fe_decide_c3;
-  reg fe_outside_c3;
-  reg signed [ERROR_W-1:0] fe_target_c3;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_decide_c3  <= 1'b0;
-      fe_outside_c3 <= 1'b0;
-      fe_target_c3  <= {ERROR_W{1'b0}};
+      fe_decide_c3 <= 1'b0;
     end else begin
       fe_decide_c3 <= fe_decide_c2 && !seq_srst;
-      if (fe_decide_c2) begin
-        fe_outside_c3 <= fe_error_abs_c2 > {4'd0, fe_close_agc_hyst};
-        fe_target_c3  <= $signed({3'b000, fe_gain}) + fe_error_c2;
-      end
+    end
+  end
+
+  always @(posedge fe_report_clk or negedge fe_sym_rst_n) begin
+    if (!fe_sym_rst_n) begin
+      fe_outside_c3 <= 1'b0;
+      fe_target_c3  <= {ERROR_W{1'b0}};
+    end else if (fe_decide_c2) begin
+      fe_outside_c3 <= fe_error_abs_c2 > {4'd0, fe_close_agc_hyst};
+      fe_target_c3  <= $signed({3'b000, fe_gain}) + fe_error_c2;
     end
   end
 
@@ -231,12 +271,16 @@ module snp_fe_sym (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_decide_change <= 1'b0;
-      fe_decide_gain   <= 5'd0;
     end else begin
       fe_decide_change <= fe_decide_c3 && !seq_srst && fe_change_c3;
-      if (fe_decide_c3) begin
-        fe_decide_gain <= fe_new_gain_c3;
-      end
+    end
+  end
+
+  always @(posedge fe_report_clk or negedge fe_sym_rst_n) begin
+    if (!fe_sym_rst_n) begin
+      fe_decide_gain <= 5'd0;
+    end else if (fe_decide_c3) begin
+      fe_decide_gain <= fe_new_gain_c3;
     end
   end
 
