@@ -38,7 +38,10 @@ cycles long, so the unit clock runs through a burst of samples and stops in
 the gaps. Inside the unit, each stage group of the path loads through its
 own ``snp_clk_gate``, opened by the valid of the stage that writes it, and
 each group of multipliers is clocked by a gate that covers both of its
-stages.
+stages. Because the path is longer than the sample period, the unit clock
+runs in every cycle of a burst, so only the valid bits, the issue flags, the
+few narrow registers of the symbol close and the gate latches stay on it.
+Every other group is clocked only in the cycles in which it loads.
 
 .. list-table::
    :header-rows: 1
@@ -53,12 +56,21 @@ stages.
    * - ``phase``
      - NCO phase and table index
      - ``seq_smp_valid`` or sample issue
+   * - ``sincos``
+     - Oscillator table output
+     - The cycle after sample issue (``fe_issue_s2``)
+   * - ``control``
+     - Symbol timing, skipped-sample count, gain word and pending changes
+     - ``seq_smp_valid``, sample issue, ``seq_srst``, ``fe_decide_change``
    * - ``close``
      - Gain tag and AGC fields of a closing symbol
      - Last sample of a measured symbol
    * - ``power``, ``record`` (``snp_fe_sym``)
-     - Power sum of the symbol, closing peaks and power
+     - Power sum and peaks of the symbol, closing peaks and power
      - Measured sample, symbol close
+   * - ``report``
+     - Symbol record, level, AGC error and new gain
+     - ``fe_close_c1``, ``fe_decide_c2``, ``fe_decide_c3``
    * - ``s2`` to ``s4`` (``snp_fe_dc``)
      - Sample, DC estimate read, error, corrected sample
      - Sample issue, ``fe_valid_s2``, ``fe_valid_s3``
@@ -88,10 +100,42 @@ The loop state (DC estimates, IQ coefficients, NCO phase, gain word, pending
 changes and the symbol accumulators) and every valid bit are reset. Stage
 data, antenna and tag bits, the per-sample configuration, the tap and buffer
 words and the measurement words are written before they are read and have
-no reset. The gates of the DC estimates, the IQ coefficients, the NCO phase
-and the power sum also open while ``rst_n`` is low, so that their
-asynchronous reset is applied even when the reset has no falling edge in
-simulation.
+no reset.
+
+The gates of the reset groups also open during reset, so that the
+asynchronous reset is applied even when ``rst_n`` has no falling edge in
+simulation. These gates take a registered flag, never ``rst_n`` itself, to
+keep the large reset net of the top out of every gate enable. The flag is
+set by ``rst_n`` and cleared on the first clock edge after reset, so it is
+still high for one edge after ``rst_n`` rises. You must keep that edge from
+loading a group, and the unit does so in two ways:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Part
+     - Flag
+     - Groups and reset
+   * - ``snp_fe``
+     - ``fe_reset_open``
+     - ``phase`` and ``control`` keep their load condition in the process
+       and are reset by ``rst_n``, because a sample can arrive in the first
+       cycle after reset in the unit testbench.
+   * - ``snp_fe_dc``
+     - ``fe_dc_open``
+     - The DC estimates are reset by the copy ``fe_dc_rst_n``.
+   * - ``snp_fe_iq``
+     - ``fe_iq_open``
+     - The IQ coefficients are reset by the copy ``fe_iq_rst_n``.
+   * - ``snp_fe_sym``
+     - ``fe_sym_open``
+     - ``power`` and ``report`` are reset by the copy ``fe_sym_rst_n``.
+
+A reset copy rises one cycle after ``rst_n``, together with the fall of its
+flag, and no group that it resets can load in that cycle. Each flag and copy
+carries a keep attribute so that synthesis does not merge them, and the flag
+has only the gate enables of its part as loads.
 
 Timing
 ------
