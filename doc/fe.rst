@@ -359,42 +359,83 @@ flight, and a symbol that starts while ``seq_srst`` is high is not measured.
 Synthesis
 ---------
 
-``make synth DESIGN=snp_fe NUM_CORES=2`` on commit b7c8587 gives the figures
-below at the 13.021 ns clock, before placement, next to those that
-``syn/README.rst`` records for commit 050c468, before the antenna state was
-read early.
+``make synth DESIGN=snp_fe NUM_CORES=2`` gives the figures below at the
+13.021 ns clock, before placement. Commit 6db6451 still has ``rst_n`` in the
+gate enables, and commit 00449eb has the reset flags and the load-only
+groups.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Before
-     - Now
+     - 6db6451
+     - 00449eb
    * - Cells (mapping buffers)
-     - 70,576
-     - 47,194 (12,976)
+     - 47,489 (13,220)
+     - 71,532 (36,625)
    * - Registers
-     - not recorded
-     - 2,993
+     - 3,181
+     - 3,186
    * - Area
-     - 0.833 mm²
-     - 0.587 mm²
+     - 0.604 mm²
+     - 0.872 mm²
    * - Worst setup slack, slow and fast corners
-     - 1.353 ns and 5.949 ns
-     - 2.910 ns and 6.523 ns
+     - 0.000 ns and 0.000 ns
+     - 0.308 ns and 2.100 ns
    * - Worst hold slack, slow and fast corners
      - 0.166 ns and 0.014 ns
      - 0.166 ns and 0.014 ns
 
-Most of the difference in cells and area is mapping buffers, whose number
-varies between runs: a run on commit 53957e9, whose logic differs only in
-which copy of a valid flag enables 68 registers, gave 71,683 cells with
-37,288 buffers, and about 34,300 other cells in both runs. The DC error
-register ``fe_err_q_s3`` had 5.96 ns of setup slack at the slow corner in
-that run, and ``fe_ant_s2`` drives only the next stage's antenna flag. The
-worst setup path is now the ``cfg_nco_inc`` input into the phase
-accumulator, under the 30 % input budget of the unit constraints. No
-register output in the unit drives more than 193 loads.
+The number of mapping buffers varies between runs on the same logic, and the
+other cells grow from 34,269 to 34,907. At 6db6451 the worst setup paths run
+from ``rst_n`` into the enable latches of the DC estimate gates, where the
+latch takes the whole slack. At 00449eb no path from ``rst_n`` reaches a
+gate enable, and the worst setup path is the ``cfg_nco_inc`` input into the
+phase accumulator, under the 30 % input budget of the unit constraints.
+
+Power
+-----
+
+``make power DESIGN=snp_fe`` measures the unit netlist with the activity of
+its instance in the full-allocation slot (samples 8,704 to 16,384, one
+sample in ten cycles). Both netlists come from the runs in the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - 6db6451
+     - 00449eb
+   * - Power reported by ``make power``
+     - 6.913 mW
+     - 6.996 mW
+   * - Clocked bits per cycle reported by ``make power``
+     - 788.0
+     - 767.6
+   * - Clocked bits per cycle from the simulated gate enables
+     - 787.9
+     - 624.3
+   * - Flip-flops on the unit clock
+     - 255
+     - 66
+
+The two reported figures for 00449eb are too high. In that netlist
+synthesis placed a buffer between each clock gate and its named clock net,
+so after the flow removes the buffers the gated clock nets have no RTL name.
+Their activity is then propagated from the enable latch instead of read from
+the simulation, which gives every such gate an open rate 0.05 too high. The
+third row counts each flip-flop at the simulated open rate of the gate that
+drives it, and it agrees with the reported figure where the names survive
+(6db6451). At about 2.4 uW per clocked bit the 164 bits saved are about
+0.4 mW.
+
+Of the 624 bits, 296 are the 987 flip-flops on the multiplier gates (the
+derotation, power, IQ correction and IQ error products, and the antenna and
+tag bits beside them), clocked three cycles per sample. Each multiplier gate covers both stages of ``snp_mul``, which has
+one clock, and the two antennas pass in consecutive cycles, so the gate
+stays open for the second stage of antenna 1. The other stage groups are
+open two cycles per sample, one per antenna, and the configuration and
+sample capture one.
 
 Verification
 ------------
@@ -414,6 +455,17 @@ where it changes (``a_nco_step``), that it takes ``seq_smp_skip_phase`` in
 the cycle of ``seq_smp_valid`` (``a_nco_skip``), that a sample never meets
 the step of the one before (``a_nco_apart``) and that the phase holds
 otherwise (``a_nco_hold``).
+
+The same file checks the gating of the unit. The reset flag of ``snp_fe``
+must fall exactly one cycle after ``rst_n`` rises (``a_reset_open_once``),
+and the control gate must be open in every cycle in which its group can
+load (``a_control_gate``). The derotation must read the same oscillator
+value as an ungated copy of the table indexed by ``fe_nco_index_s2``
+(``a_sincos_current``), which fails if the table gate misses a new index.
+In ``snp_fe_dc``, ``snp_fe_iq`` and ``snp_fe_sym`` the checker
+``snp_fe_reset_copy_sva`` asserts that the reset copy rises one cycle after
+``rst_n`` (``a_copy_follows_reset``) and that the flag is high exactly
+while the copy is low (``a_open_while_copy_low``, ``a_open_once``).
 
 .. list-table::
    :header-rows: 1
