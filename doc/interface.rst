@@ -719,23 +719,24 @@ DRX sleep
 
 With ``DRX_CFG.ENABLE`` and ``GATE_CFG.GATING`` set, the block falls asleep
 when every unit is idle, no job is in flight (no slot, search, job context
-or late join), the measurement loops have nothing pending and the queue's
-head job, if any, has its ``H = T + D - LEAD`` more than
+or late join) and the queue's head job, if any, has its ``H = T + D - LEAD``
+more than
 ``DRX_SLEEP.LEAD`` samples away, that is, ``H`` is above the counter plus
 ``DRX_SLEEP.LEAD``, and the wake time ``W`` below has not been reached.
 ``D`` is the active value, drift included, and an empty queue counts as far
 away. The block does not fall asleep while a push is being answered or in
-the five cycles after a push or a dispatch. The loops have something
-pending while snp_trk is busy, while a tracking report waits for the
-boundary that applies it and while a job slot ``n`` still expects its loop
-update, that is, up to the boundary that starts slot ``n + 2``. After the
-last job slot ``n`` the block therefore falls asleep no earlier than the
-sample after that boundary.
+the five cycles after a push or a dispatch. snp_trk is busy from the first
+measurement of a slot until it has sent the loop report of that slot. A
+report does not keep the block awake after that. It waits in the sequencer
+for the boundary that starts slot ``n + 2`` and is applied there, also
+during sleep. After the last job slot ``n`` the block therefore starts the
+drain as soon as the last record of its jobs is written and snp_trk has
+reported slot ``n``.
 
-The entry takes two steps, because snp_fe, snp_pss and snp_trk work on the
-sample stream and are never idle while it flows. Once every other condition
-holds, the block stops passing samples to snp_fe and search taps to
-snp_pss, and waits for the three units to empty. It falls asleep in the
+The entry takes two steps, because snp_fe and snp_pss work on the sample
+stream and are never idle while it flows. Once every other condition holds,
+the block stops passing samples to snp_fe and search taps to snp_pss, and
+waits for snp_fe, snp_pss and snp_trk to empty. It falls asleep in the
 first cycle in which they are idle and every other condition still holds,
 and it returns to normal operation if a condition fails in the meantime. A
 sample that carries a slot boundary is always passed on, and the wait starts

@@ -177,6 +177,7 @@ int snp_model_top_sample(int a0_i, int a0_q, int a1_i, int a1_q);
 int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q);
 int snp_model_top_sample_taken(int a0_i, int a0_q, int a1_i, int a1_q, int taken);
 int snp_model_top_sample_boundary(void);
+int snp_model_top_work_idle(int idle);
 long long snp_model_top_untaken(void);
 long long snp_model_top_untaken_reads(void);
 long long snp_model_top_drx_fe_open(void);

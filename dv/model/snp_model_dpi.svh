@@ -188,6 +188,7 @@ import "DPI-C" function int snp_model_top_sample_taken(input int a0_i, input int
                                                        input int a1_i, input int a1_q,
                                                        input int taken);
 import "DPI-C" function int snp_model_top_sample_boundary();
+import "DPI-C" function int snp_model_top_work_idle(input int idle);
 import "DPI-C" function longint snp_model_top_untaken();
 import "DPI-C" function longint snp_model_top_untaken_reads();
 import "DPI-C" function longint snp_model_top_count();

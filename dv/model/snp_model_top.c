@@ -346,6 +346,7 @@ struct top_state {
     long long sleep_wake[DRX_LOG];
     int sleep_cause[DRX_LOG];
     int sleeps;
+    int work_idle;
 
     /* Chest store contents */
     int loaded_bank;
@@ -1323,8 +1324,11 @@ static void drx_wake(int cause)
 
 /*
  * Sleep and wake at the current counter. Sample n counts as asleep when the
- * block is asleep once the counter reads n. The RTL decides per cycle, so
- * its fall can come a few samples after this one while units finish.
+ * block is asleep once the counter reads n. The drain starts as soon as the
+ * last job has left and the units are idle. The model has no cycle timing of
+ * its own, so it takes the idle state of the units from the caller with each
+ * sample. The RTL decides per cycle, so its fall can come a few samples after
+ * this one while snp_fe and snp_pss empty.
  */
 static void drx_update(void)
 {
@@ -1338,7 +1342,7 @@ static void drx_update(void)
     }
     if (!top.drx_enable || !top.gate_cfg)
         return;
-    if (slots_in_flight() > 0 || jobs_in_use() > 0 || closing_pending() || track_top_pending())
+    if (slots_in_flight() > 0 || jobs_in_use() > 0 || closing_pending() || !top.work_idle)
         return;
     if (due >= 0 && due - top.count <= top.drx_sleep_lead)
         return;
@@ -2302,6 +2306,14 @@ static int top_sample(int a0_i, int a0_q, int a1_i, int a1_q, int taken)
 int snp_model_top_sample_gain(int a0_i, int a0_q, int a1_i, int a1_q)
 {
     return top_sample(a0_i, a0_q, a1_i, a1_q, 1);
+}
+
+/* Idle state of the units after the next sample, for the DRX drain */
+int snp_model_top_work_idle(int idle)
+{
+    model_init();
+    top.work_idle = idle != 0;
+    return SNP_MODEL_OK;
 }
 
 int snp_model_top_sample_taken(int a0_i, int a0_q, int a1_i, int a1_q, int taken)

@@ -272,20 +272,6 @@ int track_top_boundary(long long count, int slot, int d_placed, int has_job, int
     return missing;
 }
 
-/* A report held for its boundary, or a job slot whose loop update is still ahead */
-int track_top_pending(void)
-{
-    int k;
-
-    if (track.hold_valid)
-        return 1;
-    for (k = 0; k < EXPECT_SLOTS; k++)
-        if (track.expect_valid[k] && track.expect_job[k] &&
-            ((track.last_slot - track.expect_slot[k]) & SLOT_MASK) < 2)
-            return 1;
-    return 0;
-}
-
 /* Drift after the current sample as a delay ramp, 2^-16 samples, saturated */
 int track_top_ramp(void)
 {

@@ -621,8 +621,9 @@ module snp_seq (
   wire seq_drx_open_fft;
   wire seq_drx_drain;
 
-  wire seq_job_units_idle = fft_idle && grid_idle && rs_idle && chest_idle && eq_idle && sss_idle;
-  wire seq_units_idle = seq_job_units_idle && fe_idle && pss_idle && trk_idle;
+  wire seq_job_units_idle = fft_idle && grid_idle && rs_idle && chest_idle && eq_idle && sss_idle &&
+      trk_idle;
+  wire seq_units_idle = seq_job_units_idle && fe_idle && pss_idle;
   wire seq_core_idle = !seq_jobs_active && !seq_requests_pending && !seq_search_run;
 
   snp_seq_drx u_drx (
@@ -640,9 +641,6 @@ module snp_seq (
       .seq_count         (seq_count),
       .seq_smp_valid     (seq_smp_accept),
       .seq_smp_boundary  (seq_smp_boundary),
-      .csr_enable        (csr_enable),
-      .seq_slot_starting (seq_slot_starting),
-      .trk_meas_valid    (trk_meas_valid),
       .seq_head_valid    (seq_head_valid),
       .seq_head_t        (seq_head_desc[SNP_DESC_T_LSB+:SNP_DESC_T_W]),
       .seq_queue_pop     (seq_queue_pop),

@@ -15,9 +15,6 @@ module snp_seq_drx (
     input  wire [63:0] seq_count,
     input  wire        seq_smp_valid,
     input  wire        seq_smp_boundary,
-    input  wire        csr_enable,
-    input  wire        seq_slot_starting,
-    input  wire        trk_meas_valid,
     input  wire        seq_head_valid,
     input  wire [63:0] seq_head_t,
     input  wire        seq_queue_pop,
@@ -51,8 +48,6 @@ module snp_seq_drx (
   localparam [SNP_DRX_SLEPT_W-1:0] DRX_SLEPT_MAX = {SNP_DRX_SLEPT_W{1'b1}};
 
   reg [1:0] drx_state;
-  reg drx_report_held;
-  reg [1:0] drx_job_slots;
   reg [SNP_DRX_SETTLE_W-1:0] drx_settle;
 
   // Head time pipeline
@@ -203,31 +198,11 @@ module snp_seq_drx (
     end
   end
 
-  // Follow the loop updates still ahead: a report waits for its boundary, and
-  // job slot n expects its update up to the boundary that starts slot n + 2
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drx_report_held <= 1'b0;
-      drx_job_slots   <= 2'd0;
-    end else begin
-      if (trk_meas_valid) begin
-        drx_report_held <= 1'b1;
-      end else if (seq_smp_boundary) begin
-        drx_report_held <= 1'b0;
-      end
-      if (!csr_enable) begin
-        drx_job_slots <= 2'd0;
-      end else if (seq_smp_boundary) begin
-        drx_job_slots <= {drx_job_slots[0], seq_slot_starting};
-      end
-    end
-  end
-
-  wire drx_loops_idle = !drx_report_held && drx_job_slots == 2'd0;
-
   wire drx_allowed = cfg_drx_enable && cfg_gating && !seq_srst_busy;
-  wire drx_keep = drx_allowed && seq_job_units_idle && seq_core_idle && drx_loops_idle &&
-      drx_far && !drx_wake_due;
+  // Drain once the last job has left and the job units and snp_trk are idle.
+  // A loop update still due waits in snp_seq_track for its boundary commit,
+  // which also runs in sleep.
+  wire drx_keep = drx_allowed && seq_job_units_idle && seq_core_idle && drx_far && !drx_wake_due;
   wire drx_ready = drx_keep && !csr_push_req && drx_settle == {SNP_DRX_SETTLE_W{1'b0}};
   wire drx_enter = drx_ready && seq_units_idle;
   wire drx_abort = !drx_allowed || csr_push_req;

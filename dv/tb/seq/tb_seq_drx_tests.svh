@@ -547,6 +547,53 @@ task automatic test_drx_drift();
 endtask
 
 // ---------------------------------------------------------------------------
+task automatic test_drx_loop_held();
+  longint unsigned origin = 20000;
+  longint unsigned t;
+  int first;
+  int slept_in;
+
+  $display("drx_loop_held: the drain starts after the report, before the boundary that applies it");
+  strobe_run = 1;
+  start_timing(origin, 0, 300, 2000);
+  wr(TRK_CFG, 32'h1);
+  track_checks = 1;
+  t = model_s_next + SLOT;
+  push_expect(make_desc(PDSCH, 1, t, 0, 14), OUT_QUEUED, "PDSCH");
+
+  // Stand in for snp_trk, busy from the slot until its report
+  @(negedge clk);
+  trk_idle = 1'b0;
+  drx_setup(2000, 0, 0, 0, 0);
+  next_slot();
+  while (!model_slot[0].started && !model_slot[1].started) next_slot();
+  first = cur_slot;
+  next_slot(4096);
+  if (seq_asleep) fail("asleep with snp_trk busy");
+  drive_meas(first, 1, 0, 0, 32'sh0000_4000, 0, 0, 0);
+  @(negedge clk);
+  trk_idle = 1'b1;
+
+  // Sleep within the slot of the report
+  drx_wait(1, 400, "report written");
+  slept_in = cur_slot;
+  $display("  cycle %0d: asleep in slot %0d, measured slot %0d", cycle, slept_in, first);
+  if (slept_in != first + 1) fail($sformatf("asleep in slot %0d, expected %0d", slept_in, first + 1));
+  if (seq_trk_freq !== 32'd0) fail("frequency applied before its boundary");
+
+  // Apply the held update at the boundary in sleep
+  next_slot(100);
+  if (!seq_asleep) fail("woke at the boundary that applies the update");
+  if (cur_slot != first + 2) fail($sformatf("in slot %0d, expected %0d", cur_slot, first + 2));
+  check_rd(TRK_FREQ, 32'h0000_4000, "TRK_FREQ applied in sleep at slot n + 2");
+  if (seq_nco_inc !== cfg_nco_inc + 32'h0000_4000) fail("seq_nco_inc not updated in sleep");
+  if (!seq_asleep) fail("the read woke the block");
+  next_slot(100);
+  if (missing_pulses != 0) fail("MEAS_MISSING through the sleep");
+  if (drx_gate_faults != 0) fail("unit gates opened in sleep");
+endtask
+
+// ---------------------------------------------------------------------------
 task automatic test_drx_drain();
   longint unsigned origin = 20000;
   longint drained;

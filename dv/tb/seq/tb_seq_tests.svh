@@ -775,6 +775,7 @@ task automatic run_test(string name);
     "drx_slept": test_drx_slept();
     "drx_ram_sleep": test_drx_ram_sleep();
     "drx_drift": test_drx_drift();
+    "drx_loop_held": test_drx_loop_held();
     "drx_drain": test_drx_drain();
     "drx_nco": test_drx_nco();
     default: begin

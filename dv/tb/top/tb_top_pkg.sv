@@ -33,6 +33,8 @@ package tb_top_pkg;
   localparam logic [1:0] DrxDrain = 2'd3;
   localparam int DrainUntakenMax = 2;
   longint fe_taken_index[TakeRing];
+  longint work_idle_index[TakeRing];
+  bit work_idle_flag[TakeRing];
   logic [1:0] drx_state_seen = DrxAwake;
   logic drx_asleep_seen = 1'b0;
   longint fe_untaken = 0;
@@ -401,6 +403,9 @@ package tb_top_pkg;
                  ));
           end
           taken = fe_taken_index[fed%TakeRing] == fed;
+          model_ok(snp_model_top_work_idle(
+                   int'(work_idle_index[fed%TakeRing] == fed && work_idle_flag[fed%TakeRing])),
+                   "top_work_idle");
           code = snp_model_top_sample_taken(
               sampled_adc[fed][0],
               sampled_adc[fed][1],
