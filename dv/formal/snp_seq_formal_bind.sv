@@ -68,7 +68,8 @@ bind snp_seq snp_seq_gate_sva u_snp_seq_gate_sva (
     .seq_slots        (seq_slots),
     .seq_ctx_used     (seq_ctx_used),
     .seq_ram_sleep    (seq_ram_sleep),
-    .seq_track_load   (seq_track_load)
+    .seq_track_load   (seq_track_load),
+    .trk_meas_valid   (trk_meas_valid)
 );
 
 bind snp_seq snp_seq_job_sva u_snp_seq_job_sva (

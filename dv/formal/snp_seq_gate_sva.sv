@@ -68,7 +68,8 @@ module snp_seq_gate_sva (
     input logic [1:0] seq_slots,
     input logic [2:0] seq_ctx_used,
     input logic [6:0] seq_ram_sleep,
-    input logic seq_track_load
+    input logic seq_track_load,
+    input logic trk_meas_valid
 );
 
   logic all_open;
@@ -191,6 +192,9 @@ module snp_seq_gate_sva (
 
   a_gate_commit_loops :
   assert property (@(posedge clk) !rst_n || !seq_commit || seq_track_load && seq_gate_csr);
+
+  a_gate_report_loops :
+  assert property (@(posedge clk) !rst_n || !trk_meas_valid || seq_track_load);
 `else
   a_gate_fe :
   assert property (@(posedge clk) disable iff (!rst_n) fe_work |-> seq_gate_fe)
@@ -279,6 +283,10 @@ module snp_seq_gate_sva (
   a_gate_commit_loops :
   assert property (@(posedge clk) disable iff (!rst_n) seq_commit |-> seq_track_load && seq_gate_csr)
   else $error("snp_seq: loop or shadow registers gated in a boundary commit");
+
+  a_gate_report_loops :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_meas_valid |-> seq_track_load)
+  else $error("snp_seq: loop report of snp_trk met a closed snp_seq_track gate");
 `endif
 
 endmodule
