@@ -207,8 +207,10 @@ request inputs as the whole of its work.
 A boundary commit opens, in its cycle, the gates of everything that it
 loads, also during DRX sleep: ``seq_gate_csr`` for the shadow registers and
 the gate of snp_seq_track for the loop outputs (``a_gate_commit_loops``).
-A loop update due at a boundary in sleep therefore takes effect at that
-boundary.
+A loop report from snp_trk opens the same gate in its cycle
+(``a_gate_report_loops``), so a report that arrives while the block drains
+or sleeps is held. A loop update due at a boundary in sleep therefore takes
+effect at that boundary.
 
 The core gate closes only with the queue empty and nothing in flight, or
 with the block asleep. A core with nothing in flight misses boundaries,
@@ -457,17 +459,27 @@ empty queue counts as far and never due.
 
 Sleep is ready when ``DRX_CFG.ENABLE`` and ``GATE_CFG.GATING`` are set, no
 soft reset runs, no push is requested, no push or pop has happened in the
-last five cycles, snp_fft, snp_grid, snp_rs, snp_chest, snp_eq and snp_sss
-are idle (``seq_job_units_idle``), no tracking report is held for its
-boundary, neither of the last two slots started at a boundary carried a job,
-no job context is in use, no late join waits, no slot is in flight, no FFT
-request is pending, no search runs, the head is far and its wake is not due.
-snp_fe, snp_pss and snp_trk are left out of this test, because a sample
-reaches snp_fe every 10 cycles and its pipeline is 13 stages deep, so
-``fe_idle`` is never high while samples flow.
+last five cycles, snp_fft, snp_grid, snp_rs, snp_chest, snp_eq, snp_sss and
+snp_trk are idle (``seq_job_units_idle``), no job context is in use, no late
+join waits, no slot is in flight, no FFT request is pending, no search runs,
+the head is far and its wake is not due. The drain therefore starts as soon
+as the last job of a slot has written its record and the units are idle.
+snp_fe and snp_pss are left out of this test, because a sample reaches
+snp_fe every 10 cycles and its pipeline is 13 stages deep, so ``fe_idle`` is
+never high while samples flow.
 
-From the awake state a ready sleep moves the block to asleep if snp_fe,
-snp_pss and snp_trk are idle as well, and to draining otherwise. While
+The loop update of a slot ``n`` with jobs is applied at the boundary that
+starts slot ``n + 2``, which can fall in sleep. The report waits in
+snp_seq_track, and the boundary commit opens the gate of its loop outputs
+also in sleep, so you get the same ``F``, drift rate and ``G`` as with the
+block awake. ``trk_idle`` must stay low from the first input of a slot until
+its report leaves, because the drain does not wait for a report in any other
+way. The present snp_trk does so, which also means that the block sleeps
+only after the report of the last job slot, 4,101 samples into the next slot
+(see `Awake time`_).
+
+From the awake state a ready sleep moves the block to asleep if snp_fe and
+snp_pss are idle as well, and to draining otherwise. While
 draining, the three DRX holds are high, so ``seq_smp_valid`` is held low
 towards the units (the slot, search and DRX logic inside snp_seq still see
 every sample), and ``fe_pss_valid`` and boundaries are no request either. The
@@ -544,6 +556,46 @@ clocks run. An access does not wake the block. A push is answered by the
 core while it is clocked for the access, and it wakes the block, which can
 fall asleep again five cycles later if the new head is far. snp_fe, snp_pss
 and snp_trk stay held over those cycles.
+
+Awake time
+----------
+
+In an SSB-only schedule the block is awake for each SSB occasion from its
+wake at ``W`` to the end of the drain. The testbench of the top level prints
+this span with every sleep (``drx: asleep from sample ...``). The two
+SSB-only tests give the figures below, with one SSB job per occasion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Test
+     - SSB symbols
+     - Wake lead
+     - Awake per occasion
+   * - ``top_drx_schedule``
+     - 8 to 11
+     - 1,356 samples
+     - 13,137 samples (1.71 ms)
+   * - ``top_power_ssb``
+     - 2 to 5
+     - 1,900 samples
+     - 13,681 samples (1.78 ms)
+
+Each span is the wake lead, the slot of the SSB and 4,101 samples of the
+next slot, against at most 1 ms (7,680 samples) in the specification.
+
+The wake lead is ``WAKE_LEAD`` plus the largest unit lead of ``DRX_LEAD0``
+and ``DRX_LEAD1``, so you set it with the registers. It is counted from the
+slot start ``T``, not from the first SSB symbol.
+
+snp_trk sets the end of the span. It closes slot ``n`` 4,096 samples into
+slot ``n + 1`` and holds ``trk_idle`` low until its report. The block could
+sleep right after the SSB record only if snp_trk raised ``trk_idle`` while a
+measurement set merely waits for its close, and had its gate opened for that
+close and for every boundary during sleep. Even then an SSB in symbols 8 to
+11 ends 6,584 samples after ``T``, so with a wake lead of 1,356 samples it
+cannot keep within 1 ms.
 
 Soft reset
 ----------
@@ -1407,6 +1459,11 @@ rejection. The checkers in ``dv/sva`` are bound in every test.
      - A drift rate of 1/1,000 moving ``D`` through a sleep of about seven
        slots, the wake at ``W`` with the drifted ``D``, the loops against
        the model at every boundary, the dispatch after the wake
+   * - ``seq_drx_loop_held``
+     - A PDSCH slot ``n`` with the snp_trk stand-in busy until its report in
+       slot ``n + 1``, the sleep within 400 cycles of the report, ``TRK_FREQ``
+       and ``seq_nco_inc`` updated at the boundary of slot ``n + 2`` in sleep
+       without a wake
    * - ``seq_drx_nco``
      - ``seq_smp_skip`` and ``seq_smp_skip_phase`` with every sample passed
        on, against the testbench's own count and sum of the ``NCO_INC``
