@@ -120,27 +120,24 @@ The five lines of 32 tokens and more are written and read in whole rows of
      - The row under the pointer, through its own gate, on the last shift
        of the row. The 15 staging words and the input word are written
        together.
-   * - Output row
-     - 16 words
-     - The next row to be read, through one gate, on the shift in which the
-       read takes the last word of the present row
    * - Head
      - 1 word
-     - The word after the pointer, selected from the output row, on every
-       shift
+     - The word after the pointer, selected in place from the row under the
+       read select, on every shift
    * - Read select
      - One bit per row
-     - Rotates with every output row load
+     - Rotates on the shift in which the head takes the last word of a row
 
 The row gates sit behind one write gate, which opens only on the last shift
 of a row, so a row gate sees the clock once per 16 shifts. The read select is
 one-hot so that each bit drives the AND gates of one row only, and the rows
 are combined in a balanced OR tree.
 
-A row is loaded into the output row ``L - 17`` shifts after it was written,
-for a line of ``L`` tokens, and 17 shifts before it is written again. Every
-line of two rows or more therefore reads each row between its writes, and
-the shortest row line (32 tokens) has 15 shifts to spare.
+For a line of ``L`` tokens, a row is read from ``L - 16`` to ``L - 1``
+shifts after it was written, and the read select leaves it one shift before
+it is written again. The row under the read select therefore never changes,
+so the select tree switches once per row, and a line needs at least two rows
+for this.
 
 The lines of 16, 8, 4 and 2 tokens keep one gate per word, behind a single
 row gate that the shift opens, and the head loads from a select of every
@@ -149,14 +146,14 @@ word. A shift register would clock every word of such a line on every token.
 The bound checker asserts on every shift that the gate of the written
 staging word or of the written row is open and no other is, that at most one
 row is written in a cycle and only with the last word of a row, and that the
-output row loads exactly when the write pointer is two words before the end
-of a row and never in a row write.
+read select advances exactly when the write pointer is two words before the
+end of a row and never in a row write.
 
 The row size was chosen by the figures below, for all nine lines of a
 transform of both antennas while tokens stream at one per cycle. A gate
 counts as clocked when its clock input toggles. The select levels are those
-of the row select into the output row and of the word select into the head,
-for the line of 512 tokens.
+of the row select and of the word select into the head, for the line of 512
+tokens.
 
 .. list-table::
    :header-rows: 1
@@ -167,34 +164,33 @@ for the line of 512 tokens.
      - Rows of 32
      - A gate per word
    * - Clock gates
-     - 190
-     - 238
+     - 185
+     - 234
      - 1,097
    * - Clock gates clocked per token
-     - 132
-     - 209
+     - 127
+     - 205
      - 185
    * - Bits clocked per token, words and heads
-     - 1,124
-     - 1,047
+     - 924
+     - 889
      - 736
    * - Flops in words, without heads
-     - 44,004
-     - 47,758
+     - 40,804
+     - 42,702
      - 37,804
    * - Select levels, row and word
      - 5 and 4
      - 4 and 5
      - 9
 
-Rows of 16 need the fewest gates and flops. Their clock load is within 3%
-of rows of 32, counting a clock gate at two thirds of a flop. A word of a
-row line is clocked into a staging word, into its row and into the output
-row before the head takes it (the last word of a row goes straight into its
-row), so all nine lines clock about half again as many bits as with a gate
-per word. In exchange the gates fall from 1,097 to 190, and the write
-pointer drives only the enables of 15 staging gates and one row gate per
-row.
+Rows of 16 need the fewest gates and flops, and their clock load is 2 %
+below that of rows of 32, counting a clock gate at two thirds of a flop. A
+word of a row line is clocked into a staging word and into its row before
+the head takes it (the last word of a row goes straight into its row), so
+all nine lines clock about a quarter more bits than with a gate per word.
+In exchange the gates fall from 1,097 to 185, and the write pointer drives
+only the enables of 15 staging gates and one row gate per row.
 
 The pointer, its successor and the read select have the hardware reset
 only. They move together and only on a shift, so the soft reset leaves them
@@ -217,14 +213,14 @@ here.
      - Interleaved
      - One antenna after the other
    * - Delay line flops in words, without heads
-     - 44,004
-     - 23,800
+     - 40,804
+     - 21,272
    * - Delay line bits clocked per token, words and heads
-     - 1,124
-     - 1,042
+     - 924
+     - 884
    * - Delay line clock gates clocked per token, with heads
-     - 132
-     - 115
+     - 127
+     - 111
    * - Input buffer reads per transform
      - 512 + K
      - 1,024 + 2 K
@@ -232,7 +228,7 @@ here.
      - none
      - about 0.7 uJ
    * - Energy of the extra gates and bits per slot
-     - about 55 nJ
+     - about 30 nJ
      - none
 
 A token is one sample of one antenna in both orders. The orders differ by
@@ -243,7 +239,7 @@ the flops it saves. The 15 transforms of a full slot then add about 7,700
 reads of 92 pJ, about 0.7 mW, against the 2.0 mW budget of the input buffer.
 Interleaving also keeps both antennas of a bin next to each other, so
 snp_grid writes a whole RE word per bin and the interface in
-:doc:`interface` is unchanged. Its cost is area: about 20,200 flops and
+:doc:`interface` is unchanged. Its cost is area: about 19,500 flops and
 their read selects, about 1.2 mm² at the 60 um² per register that the flop
 lines add in the unit synthesis (see Synthesis), net of the macros they
 replace. The flop counts come from the RTL (each line holds its length in

@@ -54,7 +54,7 @@ bind snp_fft_delay snp_fft_delay_sva #(
     .row_load   (fft_row_load),
     .word_load  (fft_word_load),
     .commit     (fft_commit),
-    .output_load(fft_output_load)
+    .read_advance(fft_read_advance)
 );
 
 bind snp_fft_rotate snp_fft_rotate_sva u_snp_fft_rotate_sva (

@@ -272,7 +272,7 @@ module snp_fft_delay_sva #(
     input logic [      ROWS-1:0] row_load,
     input logic [     LOADS-1:0] word_load,
     input logic                  commit,
-    input logic                  output_load
+    input logic                  read_advance
 );
 
   int column;
@@ -303,15 +303,15 @@ module snp_fft_delay_sva #(
         row_load != '0 |-> shift && column == ROW_WORDS - 1)
     else $error("snp_fft_delay: row written before its last word");
 
-    // Load the output row one shift before the read enters it
-    a_output_at_boundary :
+    // Move the read select to the next row as the read enters it
+    a_read_at_boundary :
     assert property (@(posedge clk) disable iff (!rst_n)
-        output_load == (shift && column == ROW_WORDS - 2))
-    else $error("snp_fft_delay: output row load away from a row boundary");
+        read_advance == (shift && column == ROW_WORDS - 2))
+    else $error("snp_fft_delay: read row advanced away from a row boundary");
 
-    a_output_before_write :
-    assert property (@(posedge clk) disable iff (!rst_n) !(output_load && commit))
-    else $error("snp_fft_delay: output row loaded in a row write");
+    a_read_away_from_write :
+    assert property (@(posedge clk) disable iff (!rst_n) !(read_advance && commit))
+    else $error("snp_fft_delay: read row advanced in a row write");
   end else begin : g_by_word
     a_word_gate_open :
     assert property (@(posedge clk) disable iff (!rst_n)

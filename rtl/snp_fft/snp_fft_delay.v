@@ -29,7 +29,7 @@ module snp_fft_delay #(
   wire [      ROWS-1:0] fft_row_load;
   wire [     LOADS-1:0] fft_word_load;
   wire                  fft_commit;
-  wire                  fft_output_load;
+  wire                  fft_read_advance;
 
   // Advance the write pointer and its successor on every shift
   always @(posedge clk or negedge rst_n) begin
@@ -49,7 +49,7 @@ module snp_fft_delay #(
       localparam integer ROW_WIDTH = ROW_WORDS * WIDTH;
       localparam integer ROW_BITS = ADDR_WIDTH - WORD_BITS;
       localparam [WORD_BITS-1:0] LAST_WORD = {WORD_BITS{1'b1}};
-      localparam [ROWS-1:0] SELECT_FIRST = 2;
+      localparam [ROWS-1:0] SELECT_FIRST = 1;
 
       wire [WORD_BITS-1:0] fft_column = fft_pointer[WORD_BITS-1:0];
       wire [ ROW_BITS-1:0] fft_row = fft_pointer[ADDR_WIDTH-1:WORD_BITS];
@@ -58,9 +58,7 @@ module snp_fft_delay #(
       wire [ROW_WIDTH-1:0] fft_read_tree                                 [   1:2*ROWS-1];
       wire [ROW_WIDTH-1:0] fft_row_in;
       wire                 fft_commit_clk;
-      wire                 fft_output_clk;
-      reg  [ROW_WIDTH-1:0] fft_output;
-      wire [    WIDTH-1:0] fft_output_word                               [0:ROW_WORDS-1];
+      wire [    WIDTH-1:0] fft_read_row_word                             [0:ROW_WORDS-1];
 
       // Stage the words of the row under the pointer
       for (entry = 0; entry < ROW_WORDS - 1; entry = entry + 1) begin : g_stage
@@ -114,18 +112,17 @@ module snp_fft_delay #(
         assign fft_read_tree[ROWS+row] = row_word & {ROW_WIDTH{fft_read_select[row]}};
       end
 
-      // Load the row that the read enters next, one shift early, while the
-      // head takes the last word of the present output row. That row is
-      // rewritten only after the read has left it, because the line holds at
-      // least two rows.
-      assign fft_output_load = shift && fft_read_word == LAST_WORD;
+      // Read the row under the read pointer in place. It is written again
+      // only after the read has left it, because the line holds at least two
+      // rows, so the select tree switches once per row.
+      assign fft_read_advance = shift && fft_read_word == LAST_WORD;
 
       // Select the read row one-hot, so that each select bit drives one row
       // only
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fft_read_select <= SELECT_FIRST;
-        end else if (fft_output_load) begin
+        end else if (fft_read_advance) begin
           fft_read_select <= {fft_read_select[ROWS-2:0], fft_read_select[ROWS-1]};
         end
       end
@@ -134,27 +131,16 @@ module snp_fft_delay #(
         assign fft_read_tree[row] = fft_read_tree[2*row] | fft_read_tree[2*row+1];
       end
 
-      snp_clk_gate u_gate_output (
-          .clk    (clk),
-          .en     (fft_output_load),
-          .test_en(1'b0),
-          .gclk   (fft_output_clk)
-      );
-
-      always @(posedge fft_output_clk) begin
-        fft_output <= fft_read_tree[1];
+      for (entry = 0; entry < ROW_WORDS; entry = entry + 1) begin : g_read_word
+        assign fft_read_row_word[entry] = fft_read_tree[1][entry*WIDTH+:WIDTH];
       end
 
-      for (entry = 0; entry < ROW_WORDS; entry = entry + 1) begin : g_output
-        assign fft_output_word[entry] = fft_output[entry*WIDTH+:WIDTH];
-      end
-
-      assign fft_head_next = fft_output_word[fft_read_word];
+      assign fft_head_next = fft_read_row_word[fft_read_word];
     end else begin : g_by_word
       wire [WIDTH-1:0] fft_word[0:DEPTH-1];
 
       assign fft_commit = 1'b0;
-      assign fft_output_load = 1'b0;
+      assign fft_read_advance = 1'b0;
 
       // Gate each word under its row
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
