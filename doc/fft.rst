@@ -536,8 +536,8 @@ Synthesis
 The figures below were measured by ``make synth DESIGN=snp_fft NUM_CORES=2``
 at the 13.021 ns clock, before placement, for the macro delay lines with one
 clock for the whole unit (commit 9794ca2), for the gated flop lines with a
-gate per word (commit 31607e4) and for the lines written in rows (commit
-91af7e6). About half of the cells are buffers that
+gate per word (commit 31607e4), for the lines written in rows (commit
+91af7e6) and for the row lines read in place (commit 5b5a9b1). About half of the cells are buffers that
 the flow inserts during mapping and removes again at floorplan.
 
 .. list-table::
@@ -547,30 +547,37 @@ the flow inserts during mapping and removes again at floorplan.
      - Macro lines
      - Gated flop lines
      - Row lines
+     - Rows read in place
    * - Cells (buffers)
      - 173,009 (89,596)
      - 256,797 (131,731)
      - 287,924 (146,676)
+     - 281,567 (141,735)
    * - Registers
      - 11,605
      - 45,098
      - 50,453
+     - 47,248
    * - SRAM macros
      - 6
+     - 2
      - 2
      - 2
    * - Area
      - 2.978 mm²
      - 4.989 mm²
      - 5.302 mm²
+     - 5.078 mm²
    * - Worst setup slack, slow and fast corners
      - 0.918 ns and 2.578 ns
      - -187.263 ns and -71.301 ns
      - -1.491 ns and 0.000 ns
+     - -0.955 ns and 0.000 ns
    * - Failing setup endpoints, slow corner
      - 0
      - 260 in 19 groups
      - 37 in 17 groups
+     - 36 in 15 groups
 
 The flop lines add 33,493 registers and 2.01 mm², net of the four macros
 that they replace. The failing paths of the flop lines start at the
@@ -589,7 +596,12 @@ the rotator multipliers. In the lines only clock gate latches are listed,
 at zero slack, among them the output row gate of each row line. Its enable
 comes from the low bits of the successor pointer, which also select the
 head word from the output row and make the longest stage in the lines
-(7.1 ns, unbuffered). The unit has not been placed since the change.
+(7.1 ns, unbuffered).
+
+Reading the rows in place removes the five output rows, 3,205 registers and
+0.22 mm². The output row gates leave the list of latches at zero slack, and
+every failing path starts in a rotator. The unit has not been placed since
+the row lines.
 
 Verification
 ------------
