@@ -603,6 +603,35 @@ Reading the rows in place removes the five output rows, 3,205 registers and
 every failing path starts in a rotator. The unit has not been placed since
 the row lines.
 
+Power
+~~~~~
+
+The unit netlist was measured by ``make power DESIGN=snp_fft`` on the
+full-allocation slot, with the activity of ``u_fft`` in the top-level
+testbench, before and after the rows were read in place. The figures are
+at the typical corner, without the clock-tree estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Row lines (6db6451)
+     - Rows read in place (5b5a9b1)
+   * - Power
+     - 18.30 mW
+     - 17.80 mW
+   * - Flip-flops
+     - 50,193
+     - 46,993
+   * - Register bits clocked per cycle
+     - 802.7
+     - 753.7
+
+At 6db6451 the anonymous logic of the unit (butterfly adders, rotator
+multipliers and all selects) takes 10.5 mW and the registers 7.6 mW, of
+which 3.7 mW are in the rotators and twiddles and 2.7 mW in the delay lines.
+The 258 clock gates take 0.25 mW and the two input buffer macros 0.20 mW.
+
 Verification
 ------------
 
