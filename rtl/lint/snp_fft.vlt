@@ -23,4 +23,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_rotate.v" -match "*'fft_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_rotate.v" -match "*'fft_trivial'*"
 // Lines that keep a gate per word have no row write, and the checker reads the flags
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_delay.v" -match "*'fft_commit'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_delay.v" -match "*'fft_output_load'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_delay.v" -match "*'fft_read_advance'*"
