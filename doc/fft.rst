@@ -120,27 +120,24 @@ The five lines of 32 tokens and more are written and read in whole rows of
      - The row under the pointer, through its own gate, on the last shift
        of the row. The 15 staging words and the input word are written
        together.
-   * - Output row
-     - 16 words
-     - The next row to be read, through one gate, on the shift in which the
-       read takes the last word of the present row
    * - Head
      - 1 word
-     - The word after the pointer, selected from the output row, on every
-       shift
+     - The word after the pointer, selected in place from the row under the
+       read select, on every shift
    * - Read select
      - One bit per row
-     - Rotates with every output row load
+     - Rotates on the shift in which the head takes the last word of a row
 
 The row gates sit behind one write gate, which opens only on the last shift
 of a row, so a row gate sees the clock once per 16 shifts. The read select is
 one-hot so that each bit drives the AND gates of one row only, and the rows
 are combined in a balanced OR tree.
 
-A row is loaded into the output row ``L - 17`` shifts after it was written,
-for a line of ``L`` tokens, and 17 shifts before it is written again. Every
-line of two rows or more therefore reads each row between its writes, and
-the shortest row line (32 tokens) has 15 shifts to spare.
+For a line of ``L`` tokens, a row is read from ``L - 16`` to ``L - 1``
+shifts after it was written, and the read select leaves it one shift before
+it is written again. The row under the read select therefore never changes,
+so the select tree switches once per row, and a line needs at least two rows
+for this.
 
 The lines of 16, 8, 4 and 2 tokens keep one gate per word, behind a single
 row gate that the shift opens, and the head loads from a select of every
@@ -149,14 +146,14 @@ word. A shift register would clock every word of such a line on every token.
 The bound checker asserts on every shift that the gate of the written
 staging word or of the written row is open and no other is, that at most one
 row is written in a cycle and only with the last word of a row, and that the
-output row loads exactly when the write pointer is two words before the end
-of a row and never in a row write.
+read select advances exactly when the write pointer is two words before the
+end of a row and never in a row write.
 
 The row size was chosen by the figures below, for all nine lines of a
 transform of both antennas while tokens stream at one per cycle. A gate
 counts as clocked when its clock input toggles. The select levels are those
-of the row select into the output row and of the word select into the head,
-for the line of 512 tokens.
+of the row select and of the word select into the head, for the line of 512
+tokens.
 
 .. list-table::
    :header-rows: 1
@@ -167,34 +164,33 @@ for the line of 512 tokens.
      - Rows of 32
      - A gate per word
    * - Clock gates
-     - 190
-     - 238
+     - 185
+     - 234
      - 1,097
    * - Clock gates clocked per token
-     - 132
-     - 209
+     - 127
+     - 205
      - 185
    * - Bits clocked per token, words and heads
-     - 1,124
-     - 1,047
+     - 924
+     - 889
      - 736
    * - Flops in words, without heads
-     - 44,004
-     - 47,758
+     - 40,804
+     - 42,702
      - 37,804
    * - Select levels, row and word
      - 5 and 4
      - 4 and 5
      - 9
 
-Rows of 16 need the fewest gates and flops. Their clock load is within 3%
-of rows of 32, counting a clock gate at two thirds of a flop. A word of a
-row line is clocked into a staging word, into its row and into the output
-row before the head takes it (the last word of a row goes straight into its
-row), so all nine lines clock about half again as many bits as with a gate
-per word. In exchange the gates fall from 1,097 to 190, and the write
-pointer drives only the enables of 15 staging gates and one row gate per
-row.
+Rows of 16 need the fewest gates and flops, and their clock load is 2 %
+below that of rows of 32, counting a clock gate at two thirds of a flop. A
+word of a row line is clocked into a staging word and into its row before
+the head takes it (the last word of a row goes straight into its row), so
+all nine lines clock about a quarter more bits than with a gate per word.
+In exchange the gates fall from 1,097 to 185, and the write pointer drives
+only the enables of 15 staging gates and one row gate per row.
 
 The pointer, its successor and the read select have the hardware reset
 only. They move together and only on a shift, so the soft reset leaves them
@@ -217,14 +213,14 @@ here.
      - Interleaved
      - One antenna after the other
    * - Delay line flops in words, without heads
-     - 44,004
-     - 23,800
+     - 40,804
+     - 21,272
    * - Delay line bits clocked per token, words and heads
-     - 1,124
-     - 1,042
+     - 924
+     - 884
    * - Delay line clock gates clocked per token, with heads
-     - 132
-     - 115
+     - 127
+     - 111
    * - Input buffer reads per transform
      - 512 + K
      - 1,024 + 2 K
@@ -232,7 +228,7 @@ here.
      - none
      - about 0.7 uJ
    * - Energy of the extra gates and bits per slot
-     - about 55 nJ
+     - about 30 nJ
      - none
 
 A token is one sample of one antenna in both orders. The orders differ by
@@ -243,7 +239,7 @@ the flops it saves. The 15 transforms of a full slot then add about 7,700
 reads of 92 pJ, about 0.7 mW, against the 2.0 mW budget of the input buffer.
 Interleaving also keeps both antennas of a bin next to each other, so
 snp_grid writes a whole RE word per bin and the interface in
-:doc:`interface` is unchanged. Its cost is area: about 20,200 flops and
+:doc:`interface` is unchanged. Its cost is area: about 19,500 flops and
 their read selects, about 1.2 mm² at the 60 um² per register that the flop
 lines add in the unit synthesis (see Synthesis), net of the macros they
 replace. The flop counts come from the RTL (each line holds its length in
@@ -540,8 +536,8 @@ Synthesis
 The figures below were measured by ``make synth DESIGN=snp_fft NUM_CORES=2``
 at the 13.021 ns clock, before placement, for the macro delay lines with one
 clock for the whole unit (commit 9794ca2), for the gated flop lines with a
-gate per word (commit 31607e4) and for the lines written in rows (commit
-91af7e6). About half of the cells are buffers that
+gate per word (commit 31607e4), for the lines written in rows (commit
+91af7e6) and for the row lines read in place (commit 5b5a9b1). About half of the cells are buffers that
 the flow inserts during mapping and removes again at floorplan.
 
 .. list-table::
@@ -551,30 +547,37 @@ the flow inserts during mapping and removes again at floorplan.
      - Macro lines
      - Gated flop lines
      - Row lines
+     - Rows read in place
    * - Cells (buffers)
      - 173,009 (89,596)
      - 256,797 (131,731)
      - 287,924 (146,676)
+     - 281,567 (141,735)
    * - Registers
      - 11,605
      - 45,098
      - 50,453
+     - 47,248
    * - SRAM macros
      - 6
+     - 2
      - 2
      - 2
    * - Area
      - 2.978 mm²
      - 4.989 mm²
      - 5.302 mm²
+     - 5.078 mm²
    * - Worst setup slack, slow and fast corners
      - 0.918 ns and 2.578 ns
      - -187.263 ns and -71.301 ns
      - -1.491 ns and 0.000 ns
+     - -0.955 ns and 0.000 ns
    * - Failing setup endpoints, slow corner
      - 0
      - 260 in 19 groups
      - 37 in 17 groups
+     - 36 in 15 groups
 
 The flop lines add 33,493 registers and 2.01 mm², net of the four macros
 that they replace. The failing paths of the flop lines start at the
@@ -593,7 +596,41 @@ the rotator multipliers. In the lines only clock gate latches are listed,
 at zero slack, among them the output row gate of each row line. Its enable
 comes from the low bits of the successor pointer, which also select the
 head word from the output row and make the longest stage in the lines
-(7.1 ns, unbuffered). The unit has not been placed since the change.
+(7.1 ns, unbuffered).
+
+Reading the rows in place removes the five output rows, 3,205 registers and
+0.22 mm². The output row gates leave the list of latches at zero slack, and
+every failing path starts in a rotator. The unit has not been placed since
+the row lines.
+
+Power
+~~~~~
+
+The unit netlist was measured by ``make power DESIGN=snp_fft`` on the
+full-allocation slot, with the activity of ``u_fft`` in the top-level
+testbench, before and after the rows were read in place. The figures are
+at the typical corner, without the clock-tree estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Row lines (6db6451)
+     - Rows read in place (5b5a9b1)
+   * - Power
+     - 18.30 mW
+     - 17.80 mW
+   * - Flip-flops
+     - 50,193
+     - 46,993
+   * - Register bits clocked per cycle
+     - 802.7
+     - 753.7
+
+At 6db6451 the anonymous logic of the unit (butterfly adders, rotator
+multipliers and all selects) takes 10.5 mW and the registers 7.6 mW, of
+which 3.7 mW are in the rotators and twiddles and 2.7 mW in the delay lines.
+The 258 clock gates take 0.25 mW and the two input buffer macros 0.20 mW.
 
 Verification
 ------------
