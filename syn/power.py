@@ -294,6 +294,8 @@ def report(arguments):
              f"{values['buffers_removed'][0]} synthesis buffers removed, "
              f"{values['slew_capped'][0]} driver slews capped at {arguments.slew_cap} ns",
              f"{matched} of {total_nets} nets and {macro_pins} macro pins annotated from simulation",
+             f"{values['buffered_drivers'][0]} drivers behind removed buffers annotated from "
+             f"their named nets",
              ""]
     if arguments.schedule == "ssb":
         slept, records = window["reads"].get("0cc", {}), window["reads"].get("0a4", {})

@@ -25,12 +25,72 @@ set scene [sta::cmd_scene]
 
 set summary [open $out_dir/power.txt w]
 
+# Read the simulated activity of the RTL signals, by dotted name
+puts "power: reading [file tail $::env(ACTIVITY)]"
+set handle [open $::env(ACTIVITY)]
+while {[gets $handle line] >= 0} {
+  set activity([lindex $line 0]) [lrange $line 1 2]
+}
+close $handle
+set time_unit [sta::time_ui_sta 1.0]
+proc key_of {name} {
+  return [string map {/ . \\ {}} $name]
+}
+proc annotate {pin density duty} {
+  sta::set_power_pin_activity $pin [expr {$density / $::time_unit}] $duty
+}
+
+# Find the driver behind the synthesis buffers of every named net. Removing a
+# buffer keeps the net on its input, so a named net driven through buffers
+# (the output of a clock gate, say) would lose its name and its activity.
+proc is_buffer {cell} {
+  return [string match sg13g2_buf_* [get_property $cell ref_name]]
+}
+set buffered {}
+foreach net [get_nets *] {
+  set key [key_of [get_full_name $net]]
+  if {![info exists activity($key)]} {
+    continue
+  }
+  foreach pin [get_pins -quiet -of_objects $net -filter "direction == output"] {
+    set cell [get_cells -of_objects $pin]
+    if {![is_buffer $cell]} {
+      continue
+    }
+    # Walk back through the chain of buffers to the first other driver
+    while {[is_buffer $cell]} {
+      set input [get_pins -of_objects $cell -filter "direction == input"]
+      set driver [get_pins -quiet -of_objects [get_nets -of_objects $input] -filter "direction == output"]
+      if {[llength $driver] != 1} {
+        set cell {}
+        break
+      }
+      set cell [get_cells -of_objects $driver]
+    }
+    if {$cell ne ""} {
+      lappend buffered [get_full_name $driver] $key
+    }
+  }
+}
+
 # Remove the synthesis buffers, as the layout flow does at floorplan
 set cells_before [llength [get_cells *]]
 remove_buffers
 set cells_after [llength [get_cells *]]
 puts $summary "buffers_removed [expr {$cells_before - $cells_after}] $cells_before $cells_after"
 puts "power: removed [expr {$cells_before - $cells_after}] buffers, $cells_after cells left"
+
+# Give each driver found behind removed buffers the activity of its named net
+set drivers_matched 0
+foreach {driver key} $buffered {
+  set pin [get_pins -quiet $driver]
+  if {$pin ne ""} {
+    annotate $pin {*}$activity($key)
+    incr drivers_matched
+  }
+}
+puts $summary "buffered_drivers $drivers_matched [expr {[llength $buffered] / 2}]"
+puts "power: $drivers_matched drivers behind removed buffers take the activity of their named nets"
 
 # Cap the slew of unbuffered nets. OpenSTA limits the toggle rate of a net by
 # its transition time, so a net with thousands of loads and a slew of tens of
@@ -56,20 +116,6 @@ foreach {cell value} {sg13g2_tielo 0 sg13g2_tiehi 1} {
   }
 }
 
-# Read the simulated activity of the RTL signals, by dotted name
-puts "power: reading [file tail $::env(ACTIVITY)]"
-set handle [open $::env(ACTIVITY)]
-while {[gets $handle line] >= 0} {
-  set activity([lindex $line 0]) [lrange $line 1 2]
-}
-close $handle
-set time_unit [sta::time_ui_sta 1.0]
-proc key_of {name} {
-  return [string map {/ . \\ {}} $name]
-}
-proc annotate {pin density duty} {
-  sta::set_power_pin_activity $pin [expr {$density / $::time_unit}] $duty
-}
 
 # Give each net that carries an RTL name the simulated activity on its driver
 set nets_matched 0
