@@ -342,7 +342,9 @@ module snp_top (
   wire [  1:0] trk_ds_class;
   wire         trk_rec_valid;
   wire [127:0] trk_rec_data;
+  wire         trk_close_due;
   wire         trk_idle;
+  wire         top_gate_trk;
 
   snp_rst_sync u_rst_sync (
       .clk        (clk),
@@ -420,9 +422,13 @@ module snp_top (
       .gclk   (top_clk_sss)
   );
 
+  // Open snp_trk for every boundary, also in DRX sleep, because its slot
+  // reference, D samples and frequency edges advance at each one
+  assign top_gate_trk = seq_gate_trk || seq_smp_boundary || trk_close_due;
+
   snp_clk_gate u_gate_trk (
       .clk    (clk),
-      .en     (seq_gate_trk),
+      .en     (top_gate_trk),
       .test_en(test_en),
       .gclk   (top_clk_trk)
   );
@@ -1143,6 +1149,7 @@ module snp_top (
       .trk_ds_class(trk_ds_class),
       .trk_rec_valid(trk_rec_valid),
       .trk_rec_data(trk_rec_data),
+      .trk_close_due(trk_close_due),
       .trk_idle(trk_idle)
   );
 

@@ -53,6 +53,7 @@ module snp_trk (
     output wire [  1:0] trk_ds_class,
     output wire         trk_rec_valid,
     output wire [127:0] trk_rec_data,
+    output wire         trk_close_due,
     output reg          trk_idle
 );
 
@@ -365,6 +366,10 @@ module snp_trk (
   // Close the previous slot 4,096 samples into the current one
   assign close_due = trk_slot_known && !set_done[trk_slot_prev[0]] && trk_late;
 
+  // Open the unit gate at the close time. An open set is not work in flight,
+  // so the unit is idle while it waits for its close.
+  assign trk_close_due = close_due;
+
   // Set flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -658,13 +663,13 @@ module snp_trk (
       .trk_rec_data   (trk_rec_data)
   );
 
-  // Idle once nothing is open, running or arriving
+  // Idle once nothing is arriving, starting or running
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_idle <= 1'b1;
     end else begin
       trk_idle <= !(fft_cp_valid || chest_trk_valid || inverse_valid || cfg_trk_clear ||
-                    cp_valid_s1 || chest_valid_s1 || (|set_open) || close_start ||
+                    cp_valid_s1 || chest_valid_s1 || trk_close_due || close_start ||
                     close_busy || prof_busy);
     end
   end

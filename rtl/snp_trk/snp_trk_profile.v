@@ -201,11 +201,20 @@ module snp_trk_profile (
       prof_im_s0  <= in_im;
       prof_bin_s0 <= in_bin;
     end
-    prof_bin_s1 <= prof_bin_s0;
-    prof_bin_s2 <= prof_bin_s1;
-    prof_bin_s3 <= prof_bin_s2;
+    prof_bin_s1   <= prof_bin_s0;
+    prof_bin_s2   <= prof_bin_s1;
+    prof_bin_s3   <= prof_bin_s2;
     prof_ant_pipe <= {prof_ant_pipe[1:0], in_ant};
-    prof_last_pipe <= {prof_last_pipe[5:0], in_valid && in_last};
+  end
+
+  // Reset the last-beat markers, because they count as work in busy and a
+  // marker left over from power-up would hold the unit gate open
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prof_last_pipe <= 7'd0;
+    end else begin
+      prof_last_pipe <= {prof_last_pipe[5:0], in_valid && in_last};
+    end
   end
 
   // Squares of both components

@@ -65,13 +65,35 @@ module tb_trk;
   logic [  1:0] trk_ds_class;
   logic         trk_rec_valid;
   logic [127:0] trk_rec_data;
+  logic         trk_close_due;
   logic         trk_idle;
+  logic         srst_q = 1'b0;
+  logic         gating = 1'b0;
+  logic         unit_gate;
+  logic         unit_clk;
 
   // 76.8 MHz
   always #6.510 clk = ~clk;
 
+  // Gate the unit clock as snp_seq and snp_top do. Gating is off in reset and
+  // in the cycle after it, as GATE_CFG is after a hardware reset.
+  always @(posedge clk) begin
+    srst_q <= seq_srst;
+    gating <= rst_n;
+  end
+
+  assign unit_gate = !gating || seq_srst || srst_q || !trk_idle || seq_smp_boundary || fft_cp_valid ||
+      fft_out_valid && fft_out_inverse || chest_trk_valid || cfg_trk_clear || trk_close_due;
+
+  snp_clk_gate u_unit_gate (
+      .clk    (clk),
+      .en     (unit_gate),
+      .test_en(1'b0),
+      .gclk   (unit_clk)
+  );
+
   snp_trk u_dut (
-      .clk                 (clk),
+      .clk                 (unit_clk),
       .rst_n               (rst_n),
       .seq_srst            (seq_srst),
       .seq_smp_boundary    (seq_smp_boundary),
@@ -123,6 +145,7 @@ module tb_trk;
       .trk_ds_class        (trk_ds_class),
       .trk_rec_valid       (trk_rec_valid),
       .trk_rec_data        (trk_rec_data),
+      .trk_close_due       (trk_close_due),
       .trk_idle            (trk_idle)
   );
 
@@ -915,8 +938,10 @@ module tb_trk;
         if (ppm - drift * 1.0e6 > sco_tol_ppm || drift * 1.0e6 - ppm > sco_tol_ppm)
           fail($sformatf("slot %0d: SCO %.3f ppm against %.3f", m, ppm, drift * 1.0e6));
       end
-      if (ramp_mode && slot_tau_rel.exists(m - 1) && (slot_tau_rel[m] - slot_tau_rel[m-1] > ramp_tol
-          || slot_tau_rel[m-1] - slot_tau_rel[m] > ramp_tol))
+      if (ramp_mode && slot_tau_rel.exists(
+              m - 1
+          ) && (slot_tau_rel[m] - slot_tau_rel[m-1] > ramp_tol ||
+                slot_tau_rel[m-1] - slot_tau_rel[m] > ramp_tol))
         fail($sformatf(
              "slot %0d: residual delay moved from %.4f to %.4f samples",
              m,
