@@ -269,9 +269,21 @@ module snp_trk_close (
   wire signed [ LOOP_W-1:0] sat_v;
   wire signed [ LOOP_W-1:0] sat_f;
   wire signed [ LOOP_W-1:0] sat_sco;
+  wire                      trk_close_load;
+  wire                      trk_close_clk;
+
+  // Clock the engine only while it runs or loads its loop state
+  assign trk_close_load = srst || start || boundary || clear || close_clear_pending || busy;
+
+  snp_clk_gate u_gate_close (
+      .clk    (clk),
+      .en     (trk_close_load),
+      .test_en(1'b0),
+      .gclk   (trk_close_clk)
+  );
 
   snp_trk_cordic u_cordic (
-      .clk  (clk),
+      .clk  (trk_close_clk),
       .rst_n(rst_n),
       .srst (srst),
       .start(cordic_start),
@@ -286,7 +298,7 @@ module snp_trk_close (
       .A_WIDTH(MUL_A_W),
       .B_WIDTH(MUL_B_W)
   ) u_mul (
-      .clk(clk),
+      .clk(trk_close_clk),
       .a  (mul_a),
       .b  (mul_b),
       .p  (mul_p)
@@ -354,7 +366,7 @@ module snp_trk_close (
   ) >>> close_kt;
 
   // Sequence
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge trk_close_clk or negedge rst_n) begin
     if (!rst_n) begin
       close_state  <= ST_IDLE;
       close_wait   <= 2'd0;
@@ -436,7 +448,7 @@ module snp_trk_close (
   end
 
   // Configuration of this close
-  always @(posedge clk) begin
+  always @(posedge trk_close_clk) begin
     if (close_state == ST_IDLE && start) begin
       close_slot <= slot;
       close_freq_on <= cfg_freq;
@@ -453,7 +465,7 @@ module snp_trk_close (
   end
 
   // CORDIC operands
-  always @(posedge clk) begin
+  always @(posedge trk_close_clk) begin
     case (close_state)
       ST_CP: begin
         cordic_x <= cp_re;
@@ -475,7 +487,7 @@ module snp_trk_close (
   end
 
   // Multiplier operands: e_cp * span, wrap * R(k), angle * Q(delta), dt * M(gap)
-  always @(posedge clk) begin
+  always @(posedge trk_close_clk) begin
     if (close_state == ST_PHASE_WAIT && cordic_done) begin
       mul_a <= close_e_cp;
       mul_b <= {8'd0, phase_span};
@@ -492,7 +504,7 @@ module snp_trk_close (
   end
 
   // Angles and loop arithmetic
-  always @(posedge clk) begin
+  always @(posedge trk_close_clk) begin
     case (close_state)
       ST_IDLE: begin
         close_e_cp <= 24'sd0;
@@ -553,7 +565,7 @@ module snp_trk_close (
   end
 
   // Timing step with hysteresis
-  always @(posedge clk) begin
+  always @(posedge trk_close_clk) begin
     if (close_state == ST_STEP) begin
       if (time_error_mag <= {13'd0, close_hyst}) begin
         close_step <= 8'sd0;
@@ -568,7 +580,7 @@ module snp_trk_close (
   end
 
   // Commit on report, and clear the loop state on CLEAR
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge trk_close_clk or negedge rst_n) begin
     if (!rst_n) begin
       loop_f <= {LOOP_W{1'b0}};
       loop_v <= {LOOP_W{1'b0}};
