@@ -29,3 +29,25 @@ bind snp_trk snp_trk_sva u_snp_trk_sva (
     .profile_first  (u_profile.result_first),
     .profile_comb6  (u_profile.pass_lo != 8'd64)
 );
+
+bind snp_trk snp_trk_activity u_snp_trk_activity (
+    .clk(clk),
+    .close_clk(u_close.trk_close_clk),
+    .cp_clk(trk_cp_clk),
+    .chest_clk(trk_chest_clk),
+    .set_clk({
+      g_set[1].trk_prof_clk,
+      g_set[1].trk_phase_clk,
+      g_set[1].trk_slope_first_clk,
+      g_set[1].trk_sum_slope_clk,
+      g_set[1].trk_sum_cp_clk,
+      g_set[1].trk_head_clk,
+      g_set[0].trk_prof_clk,
+      g_set[0].trk_phase_clk,
+      g_set[0].trk_slope_first_clk,
+      g_set[0].trk_sum_slope_clk,
+      g_set[0].trk_sum_cp_clk,
+      g_set[0].trk_head_clk
+    }),
+    .seq_count(seq_count)
+);

@@ -132,3 +132,65 @@ module snp_trk_sva (
   else $error("snp_trk: close due while the previous one runs");
 
 endmodule
+
+// Clock activity of snp_trk over a window of samples
+module snp_trk_activity (
+    input logic        clk,
+    input logic        close_clk,
+    input logic        cp_clk,
+    input logic        chest_clk,
+    input logic [11:0] set_clk,
+    input logic [63:0] seq_count
+);
+
+  localparam int CYCLES_PER_SAMPLE = 10;
+
+  longint start = -1;
+  longint samples = 7680;
+  longint unit_edges = 0;
+  longint close_edges = 0;
+  longint cp_edges = 0;
+  longint chest_edges = 0;
+  longint set_edges[12];
+
+  // Take the window from +trk_activity=<first sample> and +trk_activity_samples=<n>
+  initial begin
+    void'($value$plusargs("trk_activity=%d", start));
+    void'($value$plusargs("trk_activity_samples=%d", samples));
+    foreach (set_edges[index]) set_edges[index] = 0;
+  end
+
+  function automatic bit in_window();
+    return start >= 0 && longint'(seq_count) >= start && longint'(seq_count) < start + samples;
+  endfunction
+
+  // Count the edges of each clock inside the window
+  always @(posedge clk) if (in_window()) unit_edges++;
+  always @(posedge close_clk) if (in_window()) close_edges++;
+  always @(posedge cp_clk) if (in_window()) cp_edges++;
+  always @(posedge chest_clk) if (in_window()) chest_edges++;
+
+  for (genvar group = 0; group < 12; group++) begin : g_group
+    always @(posedge set_clk[group]) if (in_window()) set_edges[group]++;
+  end
+
+  // Report at the end of the run
+  final begin
+    longint cycles;
+    longint set_total;
+    if (start >= 0) begin
+      cycles = samples * CYCLES_PER_SAMPLE;
+      set_total = 0;
+      foreach (set_edges[index]) set_total += set_edges[index];
+      $display("trk activity: %0d cycles from sample %0d, unit %0d edges (duty %0.4f)", cycles,
+               start, unit_edges, real'(unit_edges) / real'(cycles));
+      $display("trk activity: close %0d, cp %0d, chest %0d, set groups %0d edges", close_edges,
+               cp_edges, chest_edges, set_total);
+      foreach (set_edges[index])
+      $display(
+          "trk activity: set %0d group %0d, %0d edges", index / 6, index % 6, set_edges[index]
+      );
+    end
+  end
+
+endmodule
