@@ -126,10 +126,16 @@ Ports
      - 1, 128
      - Tracking record, in the cycle of ``trk_meas_valid`` when
        ``RECORD`` is set.
+   * - ``trk_close_due``
+     - out
+     - 1
+     - Close time of the previous slot reached and not yet recorded. It
+       opens the unit gate in snp_top.
    * - ``trk_idle``
      - out
      - 1
-     - No slot open, no profile pass and no close in progress.
+     - No input in the registers, no profile pass and no close due or in
+       progress.
 
 Every output keeps its value between reports. ``trk_freq`` and ``trk_sco``
 change only in the cycle of ``trk_meas_valid`` and on ``CLEAR``.
@@ -242,27 +248,73 @@ Per slot the set holds:
 Clock and idle
 --------------
 
-snp_trk must be clocked in every cycle that carries ``seq_smp_boundary``,
-``fft_cp_valid``, an inverse ``fft_out_valid``, ``chest_trk_valid`` or
-``cfg_trk_clear``. snp_seq opens the snp_trk gate for these as for any other
-request. ``trk_idle`` is registered and is low while a measurement set is
-open, the profile pass or the close engine runs, or a report is pending, so
-the gate stays open from the first input of a slot until its report.
+The snp_trk gate opens per measurement. Its enable in snp_top is the
+``seq_gate_trk`` request of snp_seq, every ``seq_smp_boundary`` and
+``trk_close_due``. snp_seq opens the gate for ``fft_cp_valid``, an inverse
+``fft_out_valid``, ``chest_trk_valid``, ``cfg_trk_clear``, the soft reset
+and while ``trk_idle`` is low.
 
-The gate is normally closed between a boundary and the first input of a
-slot, so the time ``t`` is formed from ``seq_count`` in every cycle rather
-than kept in a register, which would still hold the value of its last
-clocked cycle when that input arrives. For the same reason an input for slot
-``m - 1`` is dropped whenever ``t`` is 4,096 or more, also when the gate was
-closed as ``t`` reached 4,096 and the close of that slot has not yet been
-recorded.
+``trk_idle`` is registered. It is low from the cycle after an input until
+the input has been written into its measurement set, while the profile
+pipeline, its read pass or the close engine runs, and while a report is
+pending. An open measurement set holds no work in flight, so the gate is
+closed between the inputs of a slot and between the last input and the
+close. The close time is decoded from the live ``seq_count``, and
+``trk_close_due`` opens the gate in the cycle in which ``t`` first reaches
+4,096, which is the cycle in which an always-open unit would start the
+close. The report therefore comes in the same cycle as with gating off.
+
+Every boundary is clocked, also while snp_seq holds snp_trk for DRX sleep or
+for its wake lead, because the slot count, ``c_b``, the sampled ``D`` values
+and the boundary samples of ``F`` advance at each one. The wake lead of
+snp_trk in ``DRX_LEAD1`` therefore has no effect on its gate.
+
+The time ``t`` is formed from ``seq_count`` in every cycle rather than kept
+in a register, which would still hold the value of its last clocked cycle
+when the next input arrives. For the same reason an input for slot ``m - 1``
+is dropped whenever ``t`` is 4,096 or more, also before the close of that
+slot has been recorded.
 
 Inside the unit the registered correlation and DMRS inputs load through
 gates of their own, opened by ``fft_cp_valid`` and ``chest_trk_valid``.
 Each measurement set has six gated groups, each clocked only in the cycles
 that write it: slot and ``D``, the correlation sums, the slope sums with the
 last ramp, the ``delta`` and ramp of the first record, the phase record and
-the profile results.
+the profile results. The close engine, with the CORDIC, its multiplier and
+the loop state, runs on its own gate (``u_gate_close``), which is open while
+a close starts or runs, for a report, a boundary, ``CLEAR`` and the soft
+reset.
+
+The proofs of ``dv/formal`` (harness ``trk``) show that ``trk_idle`` is low
+whenever an input, a profile pass or a close is in flight, and that no
+control or loop register changes in a cycle in which the unit gate or the
+close gate is closed.
+
+In the full-allocation slot of ``top_power_full`` (76,800 cycles from
+sample 8,704) the unit gate is open in 1,753 cycles (2.3 %), the close gate
+in 92, and snp_trk clocks 34 register bits per cycle on average, of which
+the registers on the unit clock take 33. You can
+count the edges of every snp_trk gate in any top-level test by adding
+``+trk_activity=<first sample>`` and optionally
+``+trk_activity_samples=<n>`` (7,680 by default). The counts are printed at
+the end of the run. Multiply them by the register bits of each clock, which
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25
+
+   * - Clock
+     - Register bits
+   * - Unit clock (boundary tracking, set flags, profile)
+     - 1,439
+   * - Close engine gate (``u_gate_close``)
+     - 1,152
+   * - ``u_gate_chest``, ``u_gate_cp``
+     - 164, 95
+   * - Per set: slope sums, correlation sums, phase record, head, first
+       record, profile results
+     - 94, 88, 72, 30, 26, 19
 
 The soft reset empties both measurement sets, the bank marks and the profile
 pass, and cancels a close. It keeps the loop state, the drift reference, the
