@@ -27,7 +27,11 @@ module snp_trk_sva (
     input logic         profile_done,
     input logic         profile_present,
     input logic [  7:0] profile_first,
-    input logic         profile_comb6
+    input logic         profile_comb6,
+    input logic         seq_smp_boundary,
+    input logic [ 13:0] seq_slot_count,
+    input logic         slot_known,
+    input logic [ 13:0] slot
 );
 
   logic        reported;
@@ -125,6 +129,17 @@ module snp_trk_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       profile_done && profile_present |-> first_delay >= first_low && first_delay <= first_high)
   else $error("snp_trk: first path %0d outside the comb period", first_delay);
+
+  // Check with +trk_every_boundary that no boundary is missed, as a closed
+  // gate in DRX sleep would. A slot count that jumps is legal elsewhere.
+  bit every_boundary;
+
+  initial every_boundary = $test$plusargs("trk_every_boundary");
+
+  a_every_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      every_boundary && seq_smp_boundary && slot_known |-> seq_slot_count == slot + 14'd1)
+  else $error("snp_trk: boundary of slot %0d after slot %0d", seq_slot_count, slot);
 
   // A close never finds the engine busy
   a_close_free :
