@@ -798,8 +798,9 @@ fall.
 
 Each unit's gate opens its own lead ahead of ``H`` (``DRX_LEAD0`` and
 ``DRX_LEAD1``): snp_fft from the counter value ``H - lead``, snp_fe from
-the sample with index ``H - lead``, snp_pss and snp_trk from ``H - lead``
-for their search taps and slot boundaries. A unit with a zero lead opens on
+the sample with index ``H - lead`` and snp_pss from ``H - lead`` for its
+search taps. snp_trk is clocked at every slot boundary, also in sleep, so
+its field of ``DRX_LEAD1`` has no effect. A unit with a zero lead opens on
 its first request after the dispatch. The front end must be running for its
 AGC and DC loops to settle, so its lead is normally several symbols. After
 the head job is dispatched or rejected the block is awake and every gate

@@ -216,24 +216,30 @@ Design limits
    * - snp_chest clocked while its pages are full
      - While all eight LS pages are taken and a written DMRS symbol
        waits, snp_chest stays clocked until a page frees.
-   * - Gold generators of snp_rs
-     - The Gold generators, their operand stage and multiplier are
-       clocked with the unit, and the Gold descriptor fields keep their
-       reset, because the equivalence proof of one mutant row builds
-       snp_rs_gold without a clock gate.
+   * - Output timing under clock gating
+     - With ``GATE_CFG.GATING`` set, beats can leave up to 6 cycles later
+       than with gating off, with the same contents and order, because a
+       unit that sleeps between symbols takes a cycle or more to wake. In
+       ``top_gate_equiv_soft_reset`` the first beat comes 6 cycles later and
+       900 of 9,002 beats move, and in ``top_gate_equiv_drx`` the first beat
+       comes 5 cycles later and 1,584 of 1,728 beats move. Both are
+       registered as known failures, and their ``_order`` variants, which
+       compare contents and order only, pass. :doc:`interface` does not
+       promise output timing that is independent of ``GATING``.
+   * - DRX fall in the model
+     - The model has no cycle timing, so the top-level testbench passes it
+       the idle state of the job units, snp_trk and the sequencer core with
+       every sample, and the model starts its drain from that state. The
+       time of a fall is therefore not checked independently of the
+       design's idle flags. The model still checks its own queue, slot,
+       job and wake-lead rules, and ``top_ssb_awake_time`` bounds the
+       awake time from the ports.
    * - Delay built up before the first drift rate
      - The drift loop matches the rate, but the delay that built up
        before its first report is corrected only by steps of the timing
        loop. ``top_track_drift_gap`` passes with 212 wrong signs of
        259,200 (limit 1e-3), which are thought to fall in the first job
        slots. They were not counted per slot.
-   * - Loop state of snp_trk in DRX sleep
-     - While DRX sleep holds snp_trk, it is not clocked at boundaries,
-       so the boundary samples of its frequency estimates and the
-       sampled ``D`` do not advance there, while the model advances them
-       at every boundary. The DRX tests with the frequency loop on pass,
-       but no schedule has a report that changes ``F`` just before a
-       sleep.
 
 Search algorithm
 ----------------

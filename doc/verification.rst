@@ -161,6 +161,14 @@ also compare every beat with the model.
    * - ``top_power_full``, ``top_power_ssb``
      - The two schedules of ``make power`` (a full-allocation slot, and SSB
        jobs with DRX sleep) without the trace, bit-exact.
+   * - ``top_gate_equiv_dmrs3``, ``_search``, ``_soft_reset``, ``_drx``
+     - Gating equivalence on a PDSCH with DMRS in symbols 2, 7 and 11, a
+       cell search cut to 17 slots, a soft reset in mid-job and DRX sleep.
+       Each scene also runs with ``GATE_CFG`` 0 as a reference, and the
+       gated run must match it cycle for cycle (see below).
+   * - ``top_gate_equiv_soft_reset_order``, ``top_gate_equiv_drx_order``
+     - The two scenes above with every kind of item compared in order only,
+       so a change of contents still fails.
    * - ``top_timing_dmrs``
      - ``TIMING`` and ``WINDOW`` moves committed at boundaries followed by a
        DMRS symbol, one write in the cycle before a commit and one in the
@@ -485,6 +493,16 @@ The other targets that are run by hand and not by CI are ``make sweep``,
 ``make targets``, ``make mutants-equiv`` and the synthesis and power
 targets.
 
+With ``+gate_equiv`` the testbench first runs the same scene with
+``GATE_CFG`` 0 as a second process with the same arguments, in a folder of
+its own. Both runs write a trace of every accepted beat, every edge of
+``irq`` and of the gain word, and every completed APB access, each with its
+cycle, and ``dv/tb/top/gate_equiv.py`` compares them. In DRX scenes the
+sleep polls are left out, and register accesses and IRQ falls are compared
+in order only (``+equiv_apb_order``). ``+equiv_untimed`` compares each kind
+of item in order only. Random backpressure is not used, because with it the
+two runs of an otherwise equal scene differed in beat times.
+
 DRX sleep tests
 ~~~~~~~~~~~~~~~
 
@@ -538,6 +556,38 @@ came with ``seq_smp_valid`` high and the snp_fe gate closed. The interface
 page has ``seq_smp_valid`` high only for taken samples, but snp_seq keeps it
 high in sleep and in a wake before the snp_fe lead (see :doc:`known_issues`),
 so those samples are reported rather than failed.
+
+The model has no cycle timing, so it cannot tell when the block's last
+record is written. The testbench therefore passes it the idle state of the
+job units, snp_trk and the sequencer core with every sample
+(``seq_job_units_idle`` and ``seq_core_idle`` in the cycle the sample is
+offered), and the model starts its drain from it. The testbench prints the
+samples spent awake before every sleep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``top_ssb_awake_time``
+     - Three SSB occasions 20 ms apart. Each must be awake for at most
+       7,680 samples (1 ms) from the wake by the head job to the next fall.
+   * - ``top_drx_loop_step_sleep``
+     - ``drx_pdsch_loop`` with the cell 5 samples late and the frequency
+       and timing loops on. ``F`` and ``D`` step at the boundary before the
+       first sleep, and ``TRK_FREQ``, ``G`` and every beat match the model
+       after each wake.
+   * - ``top_drx_loop_drift_sleep``
+     - The same with the drift loop at -810 ppm and a snp_trk lead of 0.
+   * - ``top_drx_trk_sleep``
+     - A PDSCH scene whose slot-0 report changes ``F`` just before a sleep,
+       with a zero snp_trk lead. The loop outputs are compared with the
+       model in every slot, and ``+trk_every_boundary`` requires that
+       snp_trk is clocked at every slot boundary, also in sleep.
+   * - ``top_drx_apb_single_wait``
+     - The access trains of ``top_drx_apb`` with every access and sleep
+       poll held to the single wait state, across falls and wakes.
 
 The other DRX scenes keep the front end without state (DC removal, IQ
 correction, AGC, the frequency loop and ``NCO_INC`` at zero), so a sleep
@@ -857,9 +907,10 @@ The run took about 2,900 s (48 minutes) with the coverage and mutant stages
 added, and misses the half-hour aim. The test runs take about twice their
 earlier time, 14,547 s summed against 7,565 s, because Verilator evaluates
 every gated clock of the block on every clock edge whether or not it fires.
-The testbench has 918 gated clocks, and a test of 1,024 gated words ran
+The testbench had 918 gated clocks at that run, and a test of 1,024 gated words ran
 about ten times slower than the same words as enable flops. Writing the FFT
-delay lines in rows cut the gated clocks from 1,495 to 918. The split of
+delay lines in rows cut the gated clocks from 1,495 to 918, and reading the
+rows in place cut them to 913. The split of
 long evaluation functions below cut the coverage build of ``tb_chest`` from
 about 1,391 s to 528 s on this loaded host.
 
