@@ -90,8 +90,31 @@ module snp_pss_corr (
   wire [ENERGY_W-1:0] energy_in = {7'd0, sample_energy(new_codes)};
   wire [ENERGY_W-1:0] energy_out = {7'd0, sample_energy(pss_window[0])};
 
+  // Window gate. A cleared window stays clear, so the clear loads it only once
+  // after it has taken a sample.
+  reg pss_window_dirty;
+  wire pss_window_load = pss_dec_pop || pss_clear && pss_window_dirty;
+  wire pss_window_clk;
+
+  snp_clk_gate u_gate_window (
+      .clk    (clk),
+      .en     (pss_window_load),
+      .test_en(1'b0),
+      .gclk   (pss_window_clk)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pss_window_dirty <= 1'b1;
+    end else if (pss_dec_pop) begin
+      pss_window_dirty <= 1'b1;
+    end else if (pss_clear) begin
+      pss_window_dirty <= 1'b0;
+    end
+  end
+
   integer slot;
-  always @(posedge clk) begin
+  always @(posedge pss_window_clk) begin
     if (pss_clear) begin
       for (slot = 0; slot < WINDOW; slot = slot + 1) begin
         pss_window[slot] <= {CODES_W{1'b0}};
@@ -179,13 +202,24 @@ module snp_pss_corr (
     end
   end
 
+  // Rotation gate, open from the first step to the last product
+  wire pss_rotate_load = pss_run || pss_valid_s != 3'd0;
+  wire pss_rotate_clk;
+
+  snp_clk_gate u_gate_rotate (
+      .clk    (clk),
+      .en     (pss_rotate_load),
+      .test_en(1'b0),
+      .gclk   (pss_rotate_clk)
+  );
+
   // Rotation factors of the segment, registered beside its sums
   reg signed [COEF_W-1:0] cos_one;
   reg signed [COEF_W-1:0] sin_one;
   reg signed [COEF_W-1:0] cos_two;
   reg signed [COEF_W-1:0] sin_two;
 
-  always @(posedge clk) begin
+  always @(posedge pss_rotate_clk) begin
     cos_one <= cos16(step_segment);
     sin_one <= cos16(step_segment - 4'd4);
     cos_two <= cos16({step_segment[2:0], 1'b0});
@@ -197,6 +231,26 @@ module snp_pss_corr (
   reg signed [ACC_W-1:0] pss_acc_im[0:ROOTS-1][0:HYPS-1];
   reg [CPAIR_W-1:0] pss_first_half[0:ROOTS-1][0:HYPS-1];
   wire [CPAIR_W-1:0] rounded[0:ROOTS-1][0:HYPS-1];
+
+  // Segment sum and half sum gates
+  wire pss_acc_load = pss_valid_s[3];
+  wire pss_half_load = pss_valid_s[3] && pss_segment_s3 == SEG_HALF_LAST;
+  wire pss_acc_clk;
+  wire pss_half_clk;
+
+  snp_clk_gate u_gate_acc (
+      .clk    (clk),
+      .en     (pss_acc_load),
+      .test_en(1'b0),
+      .gclk   (pss_acc_clk)
+  );
+
+  snp_clk_gate u_gate_half (
+      .clk    (clk),
+      .en     (pss_half_load),
+      .test_en(1'b0),
+      .gclk   (pss_half_clk)
+  );
 
   genvar root;
   genvar hyp;
@@ -264,7 +318,7 @@ module snp_pss_corr (
         sum_im = tree_im[14];
       end
 
-      always @(posedge clk) begin
+      always @(posedge pss_rotate_clk) begin
         seg_re_s1 <= sum_re;
         seg_im_s1 <= sum_im;
         seg_re_s2 <= seg_re_s1;
@@ -278,7 +332,7 @@ module snp_pss_corr (
           .A_WIDTH(SEG_W),
           .B_WIDTH(COEF_W)
       ) u_one_a (
-          .clk(clk),
+          .clk(pss_rotate_clk),
           .a  (seg_re_s1),
           .b  (cos_one),
           .p  (one_a_s3)
@@ -288,7 +342,7 @@ module snp_pss_corr (
           .A_WIDTH(SEG_W),
           .B_WIDTH(COEF_W)
       ) u_one_b (
-          .clk(clk),
+          .clk(pss_rotate_clk),
           .a  (seg_im_s1),
           .b  (sin_one),
           .p  (one_b_s3)
@@ -298,7 +352,7 @@ module snp_pss_corr (
           .A_WIDTH(SEG_W),
           .B_WIDTH(COEF_W)
       ) u_one_c (
-          .clk(clk),
+          .clk(pss_rotate_clk),
           .a  (seg_im_s1),
           .b  (cos_one),
           .p  (one_c_s3)
@@ -308,7 +362,7 @@ module snp_pss_corr (
           .A_WIDTH(SEG_W),
           .B_WIDTH(COEF_W)
       ) u_one_d (
-          .clk(clk),
+          .clk(pss_rotate_clk),
           .a  (seg_re_s1),
           .b  (sin_one),
           .p  (one_d_s3)
@@ -318,7 +372,7 @@ module snp_pss_corr (
           .A_WIDTH(SEG_W),
           .B_WIDTH(COEF_W)
       ) u_two_a (
-          .clk(clk),
+          .clk(pss_rotate_clk),
           .a  (seg_re_s1),
           .b  (cos_two),
           .p  (two_a_s3)
@@ -328,7 +382,7 @@ module snp_pss_corr (
           .A_WIDTH(SEG_W),
           .B_WIDTH(COEF_W)
       ) u_two_b (
-          .clk(clk),
+          .clk(pss_rotate_clk),
           .a  (seg_im_s1),
           .b  (sin_two),
           .p  (two_b_s3)
@@ -338,7 +392,7 @@ module snp_pss_corr (
           .A_WIDTH(SEG_W),
           .B_WIDTH(COEF_W)
       ) u_two_c (
-          .clk(clk),
+          .clk(pss_rotate_clk),
           .a  (seg_im_s1),
           .b  (cos_two),
           .p  (two_c_s3)
@@ -348,7 +402,7 @@ module snp_pss_corr (
           .A_WIDTH(SEG_W),
           .B_WIDTH(COEF_W)
       ) u_two_d (
-          .clk(clk),
+          .clk(pss_rotate_clk),
           .a  (seg_re_s1),
           .b  (sin_two),
           .p  (two_d_s3)
@@ -377,11 +431,14 @@ module snp_pss_corr (
         assign round_im = (total_im[hyp] + 22'sd128) >>> 8;
         assign rounded[root][hyp] = {round_im[C_W-1:0], round_re[C_W-1:0]};
 
-        always @(posedge clk) begin
+        always @(posedge pss_acc_clk) begin
           if (pss_valid_s[3]) begin
             pss_acc_re[root][hyp] <= total_re[hyp];
             pss_acc_im[root][hyp] <= total_im[hyp];
           end
+        end
+
+        always @(posedge pss_half_clk) begin
           if (pss_valid_s[3] && pss_segment_s3 == SEG_HALF_LAST) begin
             pss_first_half[root][hyp] <= rounded[root][hyp];
           end
@@ -397,7 +454,36 @@ module snp_pss_corr (
   reg pss_out_first;
   reg [ENERGY_W-1:0] pss_out_energy;
 
-  always @(posedge clk) begin
+  // Position, hold and output gates
+  wire pss_out_load = pss_run && pss_step == STEP_LAST;
+  wire pss_hold0_load = antenna_done && !pss_antenna_s[3];
+  wire pss_hold1_load = antenna_done && pss_antenna_s[3];
+  wire pss_out_clk;
+  wire pss_hold0_clk;
+  wire pss_hold1_clk;
+
+  snp_clk_gate u_gate_out (
+      .clk    (clk),
+      .en     (pss_out_load),
+      .test_en(1'b0),
+      .gclk   (pss_out_clk)
+  );
+
+  snp_clk_gate u_gate_hold0 (
+      .clk    (clk),
+      .en     (pss_hold0_load),
+      .test_en(1'b0),
+      .gclk   (pss_hold0_clk)
+  );
+
+  snp_clk_gate u_gate_hold1 (
+      .clk    (clk),
+      .en     (pss_hold1_load),
+      .test_en(1'b0),
+      .gclk   (pss_hold1_clk)
+  );
+
+  always @(posedge pss_out_clk) begin
     if (pss_run && pss_step == STEP_LAST) begin
       pss_out_index  <= pss_index;
       pss_out_first  <= pss_first;
@@ -407,22 +493,26 @@ module snp_pss_corr (
 
   integer r;
   integer h;
-  always @(posedge clk) begin
-    if (antenna_done) begin
+  always @(posedge pss_hold0_clk) begin
+    if (pss_hold0_load) begin
       for (r = 0; r < ROOTS; r = r + 1) begin
         for (h = 0; h < HYPS; h = h + 1) begin
-          if (pss_antenna_s[3]) begin
-            pss_hold1[(r*HYPS+h)*HALVES_W+:HALVES_W] <= {rounded[r][h], pss_first_half[r][h]};
-          end else begin
-            pss_hold0[(r*HYPS+h)*HALVES_W+:HALVES_W] <= {rounded[r][h], pss_first_half[r][h]};
-          end
+          pss_hold0[(r*HYPS+h)*HALVES_W+:HALVES_W] <= {rounded[r][h], pss_first_half[r][h]};
         end
       end
-      if (pss_antenna_s[3]) begin
-        pss_pos_index  <= pss_out_index;
-        pss_pos_first  <= pss_out_first;
-        pss_pos_energy <= pss_out_energy;
+    end
+  end
+
+  always @(posedge pss_hold1_clk) begin
+    if (pss_hold1_load) begin
+      for (r = 0; r < ROOTS; r = r + 1) begin
+        for (h = 0; h < HYPS; h = h + 1) begin
+          pss_hold1[(r*HYPS+h)*HALVES_W+:HALVES_W] <= {rounded[r][h], pss_first_half[r][h]};
+        end
       end
+      pss_pos_index  <= pss_out_index;
+      pss_pos_first  <= pss_out_first;
+      pss_pos_energy <= pss_out_energy;
     end
   end
 

@@ -74,8 +74,19 @@ module snp_pss_decim (
 
   assign line_shift = !queue_empty && !pss_mac_busy && !pss_clear;
 
+  // Filter line gate
+  wire pss_line_load = line_shift;
+  wire pss_line_clk;
+
+  snp_clk_gate u_gate_line (
+      .clk    (clk),
+      .en     (pss_line_load),
+      .test_en(1'b0),
+      .gclk   (pss_line_clk)
+  );
+
   integer index;
-  always @(posedge clk) begin
+  always @(posedge pss_line_clk) begin
     if (line_shift) begin
       pss_line[0] <= queue_data[SNP_PAIR_W-1:0];
       for (index = 1; index < LINE; index = index + 1) begin
@@ -151,12 +162,23 @@ module snp_pss_decim (
       .tap  (tap_value)
   );
 
+  // Pre-add and multiplier gate, open from the issue to the product
+  wire pss_mac_load;
+  wire pss_mac_clk;
+
+  snp_clk_gate u_gate_mac (
+      .clk    (clk),
+      .en     (pss_mac_load),
+      .test_en(1'b0),
+      .gclk   (pss_mac_clk)
+  );
+
   genvar component;
   generate
     for (component = 0; component < COMPONENTS; component = component + 1) begin : g_pre
       wire signed [SNP_SAMPLE_W-1:0] near_value = near_word[component*SNP_SAMPLE_W+:SNP_SAMPLE_W];
       wire signed [SNP_SAMPLE_W-1:0] far_used = far_word[component*SNP_SAMPLE_W+:SNP_SAMPLE_W];
-      always @(posedge clk) begin
+      always @(posedge pss_mac_clk) begin
         if (pss_mac_busy) begin
           pss_sum_s1[component] <= {near_value[SNP_SAMPLE_W-1], near_value} + {far_used[SNP_SAMPLE_W-1], far_used};
         end
@@ -178,7 +200,7 @@ module snp_pss_decim (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge pss_mac_clk) begin
     if (pss_mac_busy) begin
       pss_tap_s1 <= tap_value;
     end
@@ -197,7 +219,7 @@ module snp_pss_decim (
           .A_WIDTH(SUM_W),
           .B_WIDTH(TAP_W)
       ) u_mul (
-          .clk(clk),
+          .clk(pss_mac_clk),
           .a  (pss_sum_s1[component]),
           .b  (pss_tap_s1),
           .p  (product_s3[component])
@@ -224,16 +246,29 @@ module snp_pss_decim (
     end
   end
 
-  reg signed [ACC_W-1:0] pss_acc       [0:COMPONENTS-1];
+  assign pss_mac_load = pss_mac_busy || pss_issue_s1 || pss_issue_s[1];
+
+  reg signed [ACC_W-1:0] pss_acc                       [0:COMPONENTS-1];
   reg                    pss_out_valid;
   reg                    pss_out_new;
+
+  // Accumulator gate
+  wire                   pss_fir_load = pss_issue_s[2];
+  wire                   pss_fir_clk;
+
+  snp_clk_gate u_gate_fir (
+      .clk    (clk),
+      .en     (pss_fir_load),
+      .test_en(1'b0),
+      .gclk   (pss_fir_clk)
+  );
 
   generate
     for (component = 0; component < COMPONENTS; component = component + 1) begin : g_acc
       wire signed [ACC_W-1:0] product_wide = {
         {(ACC_W - PRODUCT_W) {product_s3[component][PRODUCT_W-1]}}, product_s3[component]
       };
-      always @(posedge clk) begin
+      always @(posedge pss_fir_clk) begin
         if (pss_issue_s[2]) begin
           pss_acc[component] <= pss_first_s[2] ? product_wide : pss_acc[component] + product_wide;
         end
@@ -300,16 +335,27 @@ module snp_pss_decim (
     end
   endfunction
 
-  wire signed [SNP_SAMPLE_W-1:0] y_value          [0:COMPONENTS-1];
-  wire        [     BLOCK_W-1:0] y_abs            [0:COMPONENTS-1];
-  wire        [      CODE_W-1:0] y_code           [0:COMPONENTS-1];
+  wire signed [SNP_SAMPLE_W-1:0] y_value                         [0:COMPONENTS-1];
+  wire        [     BLOCK_W-1:0] y_abs                           [0:COMPONENTS-1];
+  wire        [      CODE_W-1:0] y_code                          [0:COMPONENTS-1];
 
-  reg signed  [SNP_SAMPLE_W-1:0] pss_y_s5         [0:COMPONENTS-1];
+  reg signed  [SNP_SAMPLE_W-1:0] pss_y_s5                        [0:COMPONENTS-1];
   reg                            pss_y_valid_s5;
   reg                            pss_y_new_s5;
   reg         [     BLOCK_W-1:0] pss_abs_s6;
   reg                            pss_abs_valid_s6;
   reg                            pss_abs_new_s6;
+
+  // Decimated sample gate
+  wire                           pss_sample_load = pss_out_valid;
+  wire                           pss_sample_clk;
+
+  snp_clk_gate u_gate_sample (
+      .clk    (clk),
+      .en     (pss_sample_load),
+      .test_en(1'b0),
+      .gclk   (pss_sample_clk)
+  );
 
   // Register the decimated sample, then its magnitude sum
   generate
@@ -318,7 +364,7 @@ module snp_pss_decim (
       assign y_abs[component]   = magnitude(pss_y_s5[component]);
       assign y_code[component]  = quantize(pss_y_s5[component], pss_shift);
 
-      always @(posedge clk) begin
+      always @(posedge pss_sample_clk) begin
         if (pss_out_valid) begin
           pss_y_s5[component] <= y_value[component];
         end
