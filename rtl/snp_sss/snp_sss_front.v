@@ -30,7 +30,7 @@ module snp_sss_front (
 
   localparam [1:0] KIND_ENERGY = 2'd0;
   localparam [1:0] KIND_PRODUCT = 2'd1;
-  localparam integer MULS = 8;
+  localparam integer MULS = 4;
   localparam integer E_W = 40;
   localparam integer P_W = 42;
   localparam integer Q_W = 38;
@@ -194,57 +194,106 @@ module snp_sss_front (
   reg [15:0] sss_op_b_s1[0:MULS-1];
   reg sss_energy_s1;
   reg sss_product_s1;
+  reg sss_cross_s1;
   reg sss_second_s1;
   reg sss_last_s1;
-  integer op;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (op = 0; op < MULS; op = op + 1) begin
-        sss_op_a_s1[op] <= {OP_W{1'b0}};
-        sss_op_b_s1[op] <= 16'd0;
-      end
       sss_energy_s1  <= 1'b0;
       sss_product_s1 <= 1'b0;
+      sss_cross_s1   <= 1'b0;
       sss_second_s1  <= 1'b0;
       sss_last_s1    <= 1'b0;
     end else begin
       sss_energy_s1  <= sss_rd_energy && !seq_srst;
       sss_product_s1 <= sss_rd_product && sss_rd_second && !seq_srst;
+      sss_cross_s1   <= sss_product_s1 && !seq_srst;
       sss_second_s1  <= sss_rd_second;
       sss_last_s1    <= sss_rd_last;
-      if (sss_rd_energy) begin
-        sss_op_a_s1[0] <= extend_value(sss_ret_data[15:0]);
-        sss_op_b_s1[0] <= sss_ret_data[15:0];
-        sss_op_a_s1[1] <= extend_value(sss_ret_data[31:16]);
-        sss_op_b_s1[1] <= sss_ret_data[31:16];
-        sss_op_a_s1[2] <= extend_value(sss_ret_data[47:32]);
-        sss_op_b_s1[2] <= sss_ret_data[47:32];
-        sss_op_a_s1[3] <= extend_value(sss_ret_data[63:48]);
-        sss_op_b_s1[3] <= sss_ret_data[63:48];
-      end else if (sss_rd_product && sss_rd_second) begin
-        sss_op_a_s1[0] <= sss_h_re0;
-        sss_op_b_s1[0] <= sss_new_re0;
-        sss_op_a_s1[1] <= sss_h_im0;
-        sss_op_b_s1[1] <= sss_new_im0;
-        sss_op_a_s1[2] <= sss_h_re1;
-        sss_op_b_s1[2] <= sss_new_re1;
-        sss_op_a_s1[3] <= sss_h_im1;
-        sss_op_b_s1[3] <= sss_new_im1;
-        sss_op_a_s1[4] <= sss_h_re0;
-        sss_op_b_s1[4] <= sss_new_im0;
-        sss_op_a_s1[5] <= sss_h_im0;
-        sss_op_b_s1[5] <= sss_new_re0;
-        sss_op_a_s1[6] <= sss_h_re1;
-        sss_op_b_s1[6] <= sss_new_im1;
-        sss_op_a_s1[7] <= sss_h_im1;
-        sss_op_b_s1[7] <= sss_new_re1;
-      end
+    end
+  end
+
+  // Operand gates. The cross products of an SSS subcarrier take the cycle
+  // after its direct products, which is never a product read because the
+  // PSS and SSS reads alternate. The channel operands are held for them, and
+  // the data operands swap within each antenna.
+  wire sss_op_a_load = sss_rd_energy || sss_rd_product && sss_rd_second;
+  wire sss_op_b_load = sss_op_a_load || sss_product_s1;
+  wire sss_op_a_clk;
+  wire sss_op_b_clk;
+
+  snp_clk_gate u_gate_op_a (
+      .clk    (clk),
+      .en     (sss_op_a_load),
+      .test_en(1'b0),
+      .gclk   (sss_op_a_clk)
+  );
+
+  snp_clk_gate u_gate_op_b (
+      .clk    (clk),
+      .en     (sss_op_b_load),
+      .test_en(1'b0),
+      .gclk   (sss_op_b_clk)
+  );
+
+  always @(posedge sss_op_a_clk) begin
+    if (sss_rd_energy) begin
+      sss_op_a_s1[0] <= extend_value(sss_ret_data[15:0]);
+      sss_op_a_s1[1] <= extend_value(sss_ret_data[31:16]);
+      sss_op_a_s1[2] <= extend_value(sss_ret_data[47:32]);
+      sss_op_a_s1[3] <= extend_value(sss_ret_data[63:48]);
+    end else if (sss_rd_product && sss_rd_second) begin
+      sss_op_a_s1[0] <= sss_h_re0;
+      sss_op_a_s1[1] <= sss_h_im0;
+      sss_op_a_s1[2] <= sss_h_re1;
+      sss_op_a_s1[3] <= sss_h_im1;
+    end
+  end
+
+  always @(posedge sss_op_b_clk) begin
+    if (sss_rd_energy) begin
+      sss_op_b_s1[0] <= sss_ret_data[15:0];
+      sss_op_b_s1[1] <= sss_ret_data[31:16];
+      sss_op_b_s1[2] <= sss_ret_data[47:32];
+      sss_op_b_s1[3] <= sss_ret_data[63:48];
+    end else if (sss_rd_product && sss_rd_second) begin
+      sss_op_b_s1[0] <= sss_new_re0;
+      sss_op_b_s1[1] <= sss_new_im0;
+      sss_op_b_s1[2] <= sss_new_re1;
+      sss_op_b_s1[3] <= sss_new_im1;
+    end else if (sss_product_s1) begin
+      sss_op_b_s1[0] <= sss_op_b_s1[1];
+      sss_op_b_s1[1] <= sss_op_b_s1[0];
+      sss_op_b_s1[2] <= sss_op_b_s1[3];
+      sss_op_b_s1[3] <= sss_op_b_s1[2];
     end
   end
 
   // Products
   wire signed [OP_W+15:0] sss_product[0:MULS-1];
+  reg sss_energy_s2;
+  reg sss_energy_s3;
+  reg sss_product_s2;
+  reg sss_product_s3;
+  reg sss_cross_s2;
+  reg sss_cross_s3;
+  reg sss_second_s2;
+  reg sss_second_s3;
+  reg sss_last_s2;
+  reg sss_last_s3;
+
+  // Multiplier gate, open from the operands to the product
+  wire sss_mul_load = sss_energy_s1 || sss_product_s1 || sss_cross_s1 || sss_energy_s2 ||
+      sss_product_s2 || sss_cross_s2;
+  wire sss_mul_clk;
+
+  snp_clk_gate u_gate_mul (
+      .clk    (clk),
+      .en     (sss_mul_load),
+      .test_en(1'b0),
+      .gclk   (sss_mul_clk)
+  );
 
   genvar mul_index;
   generate
@@ -253,7 +302,7 @@ module snp_sss_front (
           .A_WIDTH(OP_W),
           .B_WIDTH(16)
       ) u_mul (
-          .clk(clk),
+          .clk(sss_mul_clk),
           .a  (sss_op_a_s1[mul_index]),
           .b  (sss_op_b_s1[mul_index]),
           .p  (sss_product[mul_index])
@@ -261,21 +310,14 @@ module snp_sss_front (
     end
   endgenerate
 
-  reg sss_energy_s2;
-  reg sss_energy_s3;
-  reg sss_product_s2;
-  reg sss_product_s3;
-  reg sss_second_s2;
-  reg sss_second_s3;
-  reg sss_last_s2;
-  reg sss_last_s3;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sss_energy_s2  <= 1'b0;
       sss_energy_s3  <= 1'b0;
       sss_product_s2 <= 1'b0;
       sss_product_s3 <= 1'b0;
+      sss_cross_s2   <= 1'b0;
+      sss_cross_s3   <= 1'b0;
       sss_second_s2  <= 1'b0;
       sss_second_s3  <= 1'b0;
       sss_last_s2    <= 1'b0;
@@ -285,6 +327,8 @@ module snp_sss_front (
       sss_energy_s3  <= sss_energy_s2 && !seq_srst;
       sss_product_s2 <= sss_product_s1 && !seq_srst;
       sss_product_s3 <= sss_product_s2 && !seq_srst;
+      sss_cross_s2   <= sss_cross_s1 && !seq_srst;
+      sss_cross_s3   <= sss_cross_s2 && !seq_srst;
       sss_second_s2  <= sss_second_s1;
       sss_second_s3  <= sss_second_s2;
       sss_last_s2    <= sss_last_s1;
@@ -437,13 +481,11 @@ module snp_sss_front (
 
   wire signed [Q_W-1:0] sss_qa_re = extend_product(sss_product[0]) + extend_product(sss_product[1]);
   wire signed [Q_W-1:0] sss_qb_re = extend_product(sss_product[2]) + extend_product(sss_product[3]);
-  wire signed [Q_W-1:0] sss_qa_im = extend_product(sss_product[4]) - extend_product(sss_product[5]);
-  wire signed [Q_W-1:0] sss_qb_im = extend_product(sss_product[6]) - extend_product(sss_product[7]);
+  wire signed [Q_W-1:0] sss_qa_im = extend_product(sss_product[0]) - extend_product(sss_product[1]);
+  wire signed [Q_W-1:0] sss_qb_im = extend_product(sss_product[2]) - extend_product(sss_product[3]);
 
   reg signed [Q_W-1:0] sss_qa_re_s4;
   reg signed [Q_W-1:0] sss_qb_re_s4;
-  reg signed [Q_W-1:0] sss_qa_im_s4;
-  reg signed [Q_W-1:0] sss_qb_im_s4;
   reg signed [Q_W-1:0] sss_q_re_s5;
   reg signed [Q_W-1:0] sss_q_im_s5;
   reg sss_product_s5;
@@ -473,8 +515,6 @@ module snp_sss_front (
     if (!rst_n) begin
       sss_qa_re_s4        <= {Q_W{1'b0}};
       sss_qb_re_s4        <= {Q_W{1'b0}};
-      sss_qa_im_s4        <= {Q_W{1'b0}};
-      sss_qb_im_s4        <= {Q_W{1'b0}};
       sss_q_re_s5         <= {Q_W{1'b0}};
       sss_q_im_s5         <= {Q_W{1'b0}};
       sss_product_s4      <= 1'b0;
@@ -499,12 +539,12 @@ module snp_sss_front (
       if (sss_product_s3) begin
         sss_qa_re_s4 <= sss_qa_re;
         sss_qb_re_s4 <= sss_qb_re;
-        sss_qa_im_s4 <= sss_qa_im;
-        sss_qb_im_s4 <= sss_qb_im;
       end
+
+      // Add the cross products as they leave the multipliers
       if (sss_product_s4) begin
         sss_q_re_s5 <= sss_qa_re_s4 + sss_qb_re_s4;
-        sss_q_im_s5 <= sss_qa_im_s4 + sss_qb_im_s4;
+        sss_q_im_s5 <= sss_qa_im + sss_qb_im;
       end
       sss_buf_we <= sss_product_s5;
       if (sss_buf_we) begin
