@@ -28,13 +28,13 @@ module snp_pss_peak (
     output wire [ 74:0] pss_window_energy,
     output reg          pss_period_end,
     output reg  [  7:0] pss_chal_valid,
-    output reg  [ 15:0] pss_chal_root,
-    output reg  [ 23:0] pss_chal_hyp,
-    output reg  [151:0] pss_chal_pos,
-    output reg  [215:0] pss_chal_power,
-    output reg  [119:0] pss_chal_energy,
-    output reg  [383:0] pss_chal_prod,
-    output reg  [127:0] pss_chal_metric,
+    output wire [ 15:0] pss_chal_root,
+    output wire [ 23:0] pss_chal_hyp,
+    output wire [151:0] pss_chal_pos,
+    output wire [215:0] pss_chal_power,
+    output wire [119:0] pss_chal_energy,
+    output wire [383:0] pss_chal_prod,
+    output wire [127:0] pss_chal_metric,
     output wire         pss_peak_idle
 );
 
@@ -58,7 +58,18 @@ module snp_pss_peak (
   reg [2:0] pss_best_hyp[0:ROOTS-1];
   reg [PROD_W-1:0] pss_best_prod[0:ROOTS-1];
 
-  always @(posedge clk) begin
+  // Best hypothesis gate
+  wire pss_best_load = pss_power_valid;
+  wire pss_best_clk;
+
+  snp_clk_gate u_gate_best (
+      .clk    (clk),
+      .en     (pss_best_load),
+      .test_en(1'b0),
+      .gclk   (pss_best_clk)
+  );
+
+  always @(posedge pss_best_clk) begin
     if (pss_power_valid) begin
       if (pss_power_hyp == 3'd0 || pss_power_plain > pss_best_plain[pss_power_root]) begin
         pss_best_power[pss_power_root] <= pss_power_value;
@@ -103,9 +114,29 @@ module snp_pss_peak (
   reg [ENERGY_W-1:0] pss_hist_energy[0:DEPTH-1];
   reg [ENERGY_W+8:0] pss_hist_bound[0:DEPTH-1];
 
+  // History and threshold gates
+  wire pss_hist_load = pss_event || pss_bound_valid_s3;
+  wire pss_bound_load = pss_bound_valid_s1 || pss_bound_valid_s2;
+  wire pss_hist_clk;
+  wire pss_bound_clk;
+
+  snp_clk_gate u_gate_hist (
+      .clk    (clk),
+      .en     (pss_hist_load),
+      .test_en(1'b0),
+      .gclk   (pss_hist_clk)
+  );
+
+  snp_clk_gate u_gate_bound (
+      .clk    (clk),
+      .en     (pss_bound_load),
+      .test_en(1'b0),
+      .gclk   (pss_bound_clk)
+  );
+
   integer root;
   integer slot;
-  always @(posedge clk) begin
+  always @(posedge pss_hist_clk) begin
     if (pss_event) begin
       for (root = 0; root < ROOTS; root = root + 1) begin
         pss_hist_power[root][0] <= pss_best_power[root];
@@ -133,7 +164,7 @@ module snp_pss_peak (
       .A_WIDTH(ENERGY_W + 1),
       .B_WIDTH(9)
   ) u_bound (
-      .clk(clk),
+      .clk(pss_bound_clk),
       .a  ({1'b0, pss_hist_energy[0]}),
       .b  ({1'b0, cfg_search_threshold}),
       .p  (bound_s3)
@@ -228,7 +259,27 @@ module snp_pss_peak (
     end
   end
 
-  always @(posedge clk) begin
+  // Peak and found gates
+  wire pss_test_load = pss_test;
+  wire pss_found_load = pss_peak;
+  wire pss_test_clk;
+  wire pss_found_clk;
+
+  snp_clk_gate u_gate_test (
+      .clk    (clk),
+      .en     (pss_test_load),
+      .test_en(1'b0),
+      .gclk   (pss_test_clk)
+  );
+
+  snp_clk_gate u_gate_found (
+      .clk    (clk),
+      .en     (pss_found_load),
+      .test_en(1'b0),
+      .gclk   (pss_found_clk)
+  );
+
+  always @(posedge pss_test_clk) begin
     if (pss_test) begin
       pss_peak_root   <= pss_test_root;
       pss_peak_hyp    <= pss_hist_hyp[pss_test_root][CENTER];
@@ -271,7 +322,7 @@ module snp_pss_peak (
     end
   end
 
-  always @(posedge clk) begin
+  always @(posedge pss_found_clk) begin
     if (pss_peak) begin
       pss_found_root   <= pss_peak_root;
       pss_found_hyp    <= pss_peak_hyp;
@@ -321,17 +372,48 @@ module snp_pss_peak (
     end
   end
 
-  always @(posedge clk) begin
-    if (insert) begin
-      pss_chal_root[insert_slot*2+:2]                 <= pss_found_root;
-      pss_chal_hyp[insert_slot*3+:3]                  <= pss_found_hyp;
-      pss_chal_pos[insert_slot*INDEX_W+:INDEX_W]      <= pss_found_pos;
-      pss_chal_power[insert_slot*POWER_W+:POWER_W]    <= pss_found_power;
-      pss_chal_energy[insert_slot*ENERGY_W+:ENERGY_W] <= pss_found_energy;
-      pss_chal_prod[insert_slot*PROD_W+:PROD_W]       <= pss_found_prod;
-      pss_chal_metric[insert_slot*METRIC_W+:METRIC_W] <= pss_found_metric;
+  // Challenger words, one gate each
+  genvar word;
+  generate
+    for (word = 0; word < CHALLENGERS; word = word + 1) begin : g_chal
+      wire pss_chal_load = insert && insert_slot == word;
+      wire pss_chal_clk;
+      reg [1:0] chal_root;
+      reg [2:0] chal_hyp;
+      reg [INDEX_W-1:0] chal_pos;
+      reg [POWER_W-1:0] chal_power;
+      reg [ENERGY_W-1:0] chal_energy;
+      reg [PROD_W-1:0] chal_prod;
+      reg [METRIC_W-1:0] chal_metric;
+
+      snp_clk_gate u_gate_chal (
+          .clk    (clk),
+          .en     (pss_chal_load),
+          .test_en(1'b0),
+          .gclk   (pss_chal_clk)
+      );
+
+      always @(posedge pss_chal_clk) begin
+        if (pss_chal_load) begin
+          chal_root   <= pss_found_root;
+          chal_hyp    <= pss_found_hyp;
+          chal_pos    <= pss_found_pos;
+          chal_power  <= pss_found_power;
+          chal_energy <= pss_found_energy;
+          chal_prod   <= pss_found_prod;
+          chal_metric <= pss_found_metric;
+        end
+      end
+
+      assign pss_chal_root[word*2+:2]                 = chal_root;
+      assign pss_chal_hyp[word*3+:3]                  = chal_hyp;
+      assign pss_chal_pos[word*INDEX_W+:INDEX_W]      = chal_pos;
+      assign pss_chal_power[word*POWER_W+:POWER_W]    = chal_power;
+      assign pss_chal_energy[word*ENERGY_W+:ENERGY_W] = chal_energy;
+      assign pss_chal_prod[word*PROD_W+:PROD_W]       = chal_prod;
+      assign pss_chal_metric[word*METRIC_W+:METRIC_W] = chal_metric;
     end
-  end
+  endgenerate
 
   assign pss_peak_idle = !pss_event && !pss_wait_walk && !pss_test && !pss_peak && !pss_found && !pss_bound_valid_s1 && !pss_bound_valid_s2 && !pss_bound_valid_s3 && !pss_period_end;
 

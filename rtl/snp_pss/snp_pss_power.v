@@ -119,8 +119,19 @@ module snp_pss_power (
   assign half_in[6] = halves1[3*C_W-1:2*C_W];
   assign half_in[7] = halves1[4*C_W-1:3*C_W];
 
+  // Walk gate, open from the pick to the last product
+  wire pss_walk_load = pss_walk || pss_valid_s != 2'd0;
+  wire pss_walk_clk;
+
+  snp_clk_gate u_gate_walk (
+      .clk    (clk),
+      .en     (pss_walk_load),
+      .test_en(1'b0),
+      .gclk   (pss_walk_clk)
+  );
+
   integer part;
-  always @(posedge clk) begin
+  always @(posedge pss_walk_clk) begin
     if (pss_walk) begin
       for (part = 0; part < 8; part = part + 1) begin
         pss_half_s1[part] <= half_in[part];
@@ -130,6 +141,9 @@ module snp_pss_power (
       pss_sum_s1[2] <= {half_in[4][C_W-1], half_in[4]} + {half_in[6][C_W-1], half_in[6]};
       pss_sum_s1[3] <= {half_in[5][C_W-1], half_in[5]} + {half_in[7][C_W-1], half_in[7]};
     end
+  end
+
+  always @(posedge clk) begin
     pss_root_s1 <= pss_root;
     pss_root_s2 <= pss_root_s1;
     pss_root_s3 <= pss_root_s2;
@@ -165,7 +179,7 @@ module snp_pss_power (
           .A_WIDTH(SUM_W),
           .B_WIDTH(SUM_W)
       ) u_square (
-          .clk(clk),
+          .clk(pss_walk_clk),
           .a  (pss_sum_s1[index]),
           .b  (pss_sum_s1[index]),
           .p  (square_s3[index])
@@ -179,7 +193,7 @@ module snp_pss_power (
           .A_WIDTH(C_W),
           .B_WIDTH(C_W)
       ) u_re_re (
-          .clk(clk),
+          .clk(pss_walk_clk),
           .a  (pss_half_s1[4*index+2]),
           .b  (pss_half_s1[4*index]),
           .p  (cross_s3[4*index])
@@ -189,7 +203,7 @@ module snp_pss_power (
           .A_WIDTH(C_W),
           .B_WIDTH(C_W)
       ) u_im_im (
-          .clk(clk),
+          .clk(pss_walk_clk),
           .a  (pss_half_s1[4*index+3]),
           .b  (pss_half_s1[4*index+1]),
           .p  (cross_s3[4*index+1])
@@ -199,7 +213,7 @@ module snp_pss_power (
           .A_WIDTH(C_W),
           .B_WIDTH(C_W)
       ) u_im_re (
-          .clk(clk),
+          .clk(pss_walk_clk),
           .a  (pss_half_s1[4*index+3]),
           .b  (pss_half_s1[4*index]),
           .p  (cross_s3[4*index+2])
@@ -209,7 +223,7 @@ module snp_pss_power (
           .A_WIDTH(C_W),
           .B_WIDTH(C_W)
       ) u_re_im (
-          .clk(clk),
+          .clk(pss_walk_clk),
           .a  (pss_half_s1[4*index+2]),
           .b  (pss_half_s1[4*index+1]),
           .p  (cross_s3[4*index+3])
