@@ -260,6 +260,16 @@ module snp_sss_dmrs (
 
   // Later RE times the conjugate of the earlier one, both antennas
   wire [P_W-1:0] product[0:7];
+  reg sss_pair_s3;
+  wire sss_pair_mul_load = sss_dmrs_s2 && edge_pair || sss_pair_s3;
+  wire sss_pair_mul_clk;
+
+  snp_clk_gate u_gate_pair_mul (
+      .clk    (clk),
+      .en     (sss_pair_mul_load),
+      .test_en(1'b0),
+      .gclk   (sss_pair_mul_clk)
+  );
   genvar lane_pair;
   generate
     for (lane_pair = 0; lane_pair < 2; lane_pair = lane_pair + 1) begin : g_pair
@@ -267,7 +277,7 @@ module snp_sss_dmrs (
           .A_WIDTH(T_W),
           .B_WIDTH(T_W)
       ) u_re_re (
-          .clk(clk),
+          .clk(sss_pair_mul_clk),
           .a  (sss_t_s2[2*lane_pair]),
           .b  (edge_early[2*lane_pair*T_W+:T_W]),
           .p  (product[4*lane_pair])
@@ -277,7 +287,7 @@ module snp_sss_dmrs (
           .A_WIDTH(T_W),
           .B_WIDTH(T_W)
       ) u_im_im (
-          .clk(clk),
+          .clk(sss_pair_mul_clk),
           .a  (sss_t_s2[2*lane_pair+1]),
           .b  (edge_early[(2*lane_pair+1)*T_W+:T_W]),
           .p  (product[4*lane_pair+1])
@@ -287,7 +297,7 @@ module snp_sss_dmrs (
           .A_WIDTH(T_W),
           .B_WIDTH(T_W)
       ) u_im_re (
-          .clk(clk),
+          .clk(sss_pair_mul_clk),
           .a  (sss_t_s2[2*lane_pair+1]),
           .b  (edge_early[2*lane_pair*T_W+:T_W]),
           .p  (product[4*lane_pair+2])
@@ -297,7 +307,7 @@ module snp_sss_dmrs (
           .A_WIDTH(T_W),
           .B_WIDTH(T_W)
       ) u_re_im (
-          .clk(clk),
+          .clk(sss_pair_mul_clk),
           .a  (sss_t_s2[2*lane_pair]),
           .b  (edge_early[(2*lane_pair+1)*T_W+:T_W]),
           .p  (product[4*lane_pair+3])
@@ -306,7 +316,6 @@ module snp_sss_dmrs (
   endgenerate
 
   // Sum the products of a hypothesis
-  reg sss_pair_s3;
   reg sss_pair_s4;
   reg sss_pair_first_s3;
   reg sss_pair_first_s4;

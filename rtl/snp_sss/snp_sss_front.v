@@ -127,15 +127,19 @@ module snp_sss_front (
   reg [P_TERM_W-1:0] sss_win_im1[0:WINDOW-1];
   integer tap;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (tap = 0; tap < WINDOW; tap = tap + 1) begin
-        sss_win_re0[tap] <= {P_TERM_W{1'b0}};
-        sss_win_im0[tap] <= {P_TERM_W{1'b0}};
-        sss_win_re1[tap] <= {P_TERM_W{1'b0}};
-        sss_win_im1[tap] <= {P_TERM_W{1'b0}};
-      end
-    end else if (sss_rd_product && (!sss_rd_second || sss_rd_window_zero)) begin
+  // Window gate
+  wire sss_window_load = sss_rd_product && (!sss_rd_second || sss_rd_window_zero);
+  wire sss_window_clk;
+
+  snp_clk_gate u_gate_window (
+      .clk    (clk),
+      .en     (sss_window_load),
+      .test_en(1'b0),
+      .gclk   (sss_window_clk)
+  );
+
+  always @(posedge sss_window_clk) begin
+    if (sss_rd_product && (!sss_rd_second || sss_rd_window_zero)) begin
       for (tap = 1; tap < WINDOW; tap = tap + 1) begin
         sss_win_re0[tap] <= sss_rd_window_clear ? {P_TERM_W{1'b0}} : sss_win_re0[tap-1];
         sss_win_im0[tap] <= sss_rd_window_clear ? {P_TERM_W{1'b0}} : sss_win_im0[tap-1];

@@ -110,16 +110,25 @@ module snp_sss_meas (
     end
   endfunction
 
-  // Record products
+  // Record products, clocked only while the state machine waits for them
   wire signed [27:0] sss_cfo_product;
   wire signed [XY_W+16:0] sss_gain_product;
   wire signed [51:0] sss_mean_product;
+  wire sss_product_load = sss_meas_state == ST_PRODUCT;
+  wire sss_product_clk;
+
+  snp_clk_gate u_gate_product (
+      .clk    (clk),
+      .en     (sss_product_load),
+      .test_en(1'b0),
+      .gclk   (sss_product_clk)
+  );
 
   snp_mul #(
       .A_WIDTH(16),
       .B_WIDTH(12)
   ) u_mul_cfo (
-      .clk(clk),
+      .clk(sss_product_clk),
       .a  (sss_phase),
       .b  (CFO_SCALE),
       .p  (sss_cfo_product)
@@ -129,7 +138,7 @@ module snp_sss_meas (
       .A_WIDTH(XY_W),
       .B_WIDTH(17)
   ) u_mul_gain (
-      .clk(clk),
+      .clk(sss_product_clk),
       .a  (sss_x),
       .b  (GAIN_SCALE),
       .p  (sss_gain_product)
@@ -139,7 +148,7 @@ module snp_sss_meas (
       .A_WIDTH(43),
       .B_WIDTH(9)
   ) u_mul_mean (
-      .clk(clk),
+      .clk(sss_product_clk),
       .a  ({1'b0, sss_energy}),
       .b  (MEAN_SCALE),
       .p  (sss_mean_product)
