@@ -281,7 +281,6 @@ module snp_sss_front (
   reg sss_product_s2;
   reg sss_product_s3;
   reg sss_cross_s2;
-  reg sss_cross_s3;
   reg sss_second_s2;
   reg sss_second_s3;
   reg sss_last_s2;
@@ -321,7 +320,6 @@ module snp_sss_front (
       sss_product_s2 <= 1'b0;
       sss_product_s3 <= 1'b0;
       sss_cross_s2   <= 1'b0;
-      sss_cross_s3   <= 1'b0;
       sss_second_s2  <= 1'b0;
       sss_second_s3  <= 1'b0;
       sss_last_s2    <= 1'b0;
@@ -332,7 +330,6 @@ module snp_sss_front (
       sss_product_s2 <= sss_product_s1 && !seq_srst;
       sss_product_s3 <= sss_product_s2 && !seq_srst;
       sss_cross_s2   <= sss_cross_s1 && !seq_srst;
-      sss_cross_s3   <= sss_cross_s2 && !seq_srst;
       sss_second_s2  <= sss_second_s1;
       sss_second_s3  <= sss_second_s2;
       sss_last_s2    <= sss_last_s1;
