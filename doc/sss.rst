@@ -440,13 +440,66 @@ A candidate therefore holds its grid slots for about 132,000 cycles
 took 526,500 cycles (6.9 ms) in the ``sss_ident`` test (``make test``),
 with 70 % of the grid requests granted, within the 20 ms burst period.
 
+Multipliers and clock gating
+----------------------------
+
+An item keeps the unit busy for about 132,000 cycles, almost all of them in
+the correlation, and the multipliers work only in the short read phases
+before and after it. The energy and product stage of ``snp_sss_front``
+therefore has four ``snp_mul`` rather than eight. An energy read squares the
+four components of its RE pair. An SSS product read gives the direct
+products ``hr sr`` and ``hi si`` of both antennas in the first cycle after
+the return and the cross products ``hr si`` and ``hi sr`` in the second,
+with the channel operands held and the data operands swapped within each
+antenna. The PSS and SSS reads of a pass alternate, so the cycle after an
+SSS return never brings another product read. ``q_re`` is summed from the
+direct products, and ``q_im`` is added as the cross products leave the
+multipliers, so each value reaches the product buffer in the same cycle as
+before.
+
+Every multiplier of the unit except the two of ``snp_sss_ctl`` and the one
+of ``snp_sss_wrap`` is clocked only from its operand cycle to its product,
+and its operands hold their value while it is idle. The groups below have
+gates of their own, named after the group (``sss_<group>_load``,
+``sss_<group>_clk``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Group
+     - Gate
+     - Opened when
+   * - Channel operands (4 x 20 bits)
+     - ``u_front.u_gate_op_a``
+     - An energy read or an SSS product read returns.
+   * - Data operands (4 x 16 bits)
+     - ``u_front.u_gate_op_b``
+     - As above, and in the cycle after an SSS product read, for the swap.
+   * - Energy and product multipliers
+     - ``u_front.u_gate_mul``
+     - Stage 1 or 2 holds an energy, direct or cross product.
+   * - PSS window (7 taps x 4 x 17 bits)
+     - ``u_front.u_gate_window``
+     - A PSS product read returns, or an SSS read that retires a tap.
+   * - DMRS pair multipliers (8)
+     - ``u_dmrs.u_gate_pair_mul``
+     - A DMRS RE of the pair range is in stage 2, or its product is in
+       stage 3.
+   * - Record multipliers (3)
+     - ``u_meas.u_gate_product``
+     - The record state machine waits for its products.
+
+The PSS window has no reset, because the first product read of every pass
+clears it before any product uses it.
+
 Structure
 ---------
 
 ``snp_sss_ctl`` holds the requests, the candidate state and the records.
 ``snp_sss_read`` runs the steps of an item, issues the grid reads and keeps
 the PBCH DMRS generator (an ``snp_rs_gold``). ``snp_sss_front`` computes
-the energies, the reference exponent and the products, ``snp_sss_dmrs``
+the energies, the reference exponent and the products (four ``snp_mul``), ``snp_sss_dmrs``
 the DMRS metrics and the pair sum ``Q`` (eight ``snp_mul`` and a buffer of
 24 gated words), ``snp_sss_corr`` the sequences, the correlation and the
 metric store, ``snp_sss_meas`` the CORDIC and the record fields, and
