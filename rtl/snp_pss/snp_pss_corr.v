@@ -503,11 +503,15 @@ module snp_pss_corr (
     end
   end
 
+  integer hold_root;
+  integer hold_hyp;
   always @(posedge pss_hold1_clk) begin
     if (pss_hold1_load) begin
-      for (r = 0; r < ROOTS; r = r + 1) begin
-        for (h = 0; h < HYPS; h = h + 1) begin
-          pss_hold1[(r*HYPS+h)*HALVES_W+:HALVES_W] <= {rounded[r][h], pss_first_half[r][h]};
+      for (hold_root = 0; hold_root < ROOTS; hold_root = hold_root + 1) begin
+        for (hold_hyp = 0; hold_hyp < HYPS; hold_hyp = hold_hyp + 1) begin
+          pss_hold1[(hold_root*HYPS+hold_hyp)*HALVES_W+:HALVES_W] <= {
+            rounded[hold_root][hold_hyp], pss_first_half[hold_root][hold_hyp]
+          };
         end
       end
       pss_pos_index  <= pss_out_index;
