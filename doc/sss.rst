@@ -493,6 +493,32 @@ gates of their own, named after the group (``sss_<group>_load``,
 The PSS window has no reset, because the first product read of every pass
 clears it before any product uses it.
 
+With these changes the unit has 18 ``snp_mul`` instead of 22. Unit
+synthesis (``make synth DESIGN=snp_sss``, before placement) gives the
+figures below. The worst setup paths at both corners stay in the DMRS pair
+multipliers and are not changed by the sharing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Eight front multipliers
+     - Four front multipliers
+   * - ``snp_mul`` instances
+     - 22
+     - 18
+   * - Registers
+     - 8,813
+     - 8,229
+   * - Area (mm2)
+     - 2.314
+     - 2.094
+
+In the SSB-only power schedule (``top_power_ssb``) the unit clock is open
+in 4.33 % of the cycles, and the new gates in 0.0003 % (record
+multipliers) to 0.055 % (front multipliers and data operands).
+
 Structure
 ---------
 
