@@ -139,24 +139,22 @@ module snp_sss_front (
   );
 
   always @(posedge sss_window_clk) begin
-    if (sss_rd_product && (!sss_rd_second || sss_rd_window_zero)) begin
-      for (tap = 1; tap < WINDOW; tap = tap + 1) begin
-        sss_win_re0[tap] <= sss_rd_window_clear ? {P_TERM_W{1'b0}} : sss_win_re0[tap-1];
-        sss_win_im0[tap] <= sss_rd_window_clear ? {P_TERM_W{1'b0}} : sss_win_im0[tap-1];
-        sss_win_re1[tap] <= sss_rd_window_clear ? {P_TERM_W{1'b0}} : sss_win_re1[tap-1];
-        sss_win_im1[tap] <= sss_rd_window_clear ? {P_TERM_W{1'b0}} : sss_win_im1[tap-1];
-      end
-      if (sss_rd_second) begin
-        sss_win_re0[0] <= {P_TERM_W{1'b0}};
-        sss_win_im0[0] <= {P_TERM_W{1'b0}};
-        sss_win_re1[0] <= {P_TERM_W{1'b0}};
-        sss_win_im1[0] <= {P_TERM_W{1'b0}};
-      end else begin
-        sss_win_re0[0] <= pss_term(sss_new_re0, sss_rd_pss_sign);
-        sss_win_im0[0] <= pss_term(sss_new_im0, sss_rd_pss_sign);
-        sss_win_re1[0] <= pss_term(sss_new_re1, sss_rd_pss_sign);
-        sss_win_im1[0] <= pss_term(sss_new_im1, sss_rd_pss_sign);
-      end
+    for (tap = 1; tap < WINDOW; tap = tap + 1) begin
+      sss_win_re0[tap] <= sss_rd_window_clear ? {P_TERM_W{1'b0}} : sss_win_re0[tap-1];
+      sss_win_im0[tap] <= sss_rd_window_clear ? {P_TERM_W{1'b0}} : sss_win_im0[tap-1];
+      sss_win_re1[tap] <= sss_rd_window_clear ? {P_TERM_W{1'b0}} : sss_win_re1[tap-1];
+      sss_win_im1[tap] <= sss_rd_window_clear ? {P_TERM_W{1'b0}} : sss_win_im1[tap-1];
+    end
+    if (sss_rd_second) begin
+      sss_win_re0[0] <= {P_TERM_W{1'b0}};
+      sss_win_im0[0] <= {P_TERM_W{1'b0}};
+      sss_win_re1[0] <= {P_TERM_W{1'b0}};
+      sss_win_im1[0] <= {P_TERM_W{1'b0}};
+    end else begin
+      sss_win_re0[0] <= pss_term(sss_new_re0, sss_rd_pss_sign);
+      sss_win_im0[0] <= pss_term(sss_new_im0, sss_rd_pss_sign);
+      sss_win_re1[0] <= pss_term(sss_new_re1, sss_rd_pss_sign);
+      sss_win_im1[0] <= pss_term(sss_new_im1, sss_rd_pss_sign);
     end
   end
 
