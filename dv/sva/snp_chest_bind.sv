@@ -45,6 +45,8 @@ bind snp_chest snp_chest_sva u_snp_chest_sva (
                      u_buf.rvalid_s4 || u_buf.rvalid_s5 || u_trk.take_s2 || u_trk.take_s3 ||
                      u_trk.take_s4 || u_trk.take_s5 || u_trk.take_s6 || chest_trk_valid ||
                      chest_ifft_valid || u_ifft.read_pending),
+    .chest_best_index({u_ctl.best_sym, u_ctl.best_ctx}),
+    .chest_best_hot({u_ctl.best_sym_hot, u_ctl.best_ctx_hot}),
     .chest_head_ready(u_ctl.head_ready),
     .chest_head_fields({
       u_ctl.head_index,

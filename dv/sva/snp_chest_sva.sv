@@ -34,6 +34,8 @@ module snp_chest_sva (
     input logic        chest_square_next,
     input logic        chest_idle,
     input logic        chest_in_flight,
+    input logic [ 6:0] chest_best_index,
+    input logic [19:0] chest_best_hot,
     input logic        chest_head_ready,
     input logic [44:0] chest_head_fields,
     input logic [44:0] chest_page_fields,
@@ -74,6 +76,11 @@ module snp_chest_sva (
   a_write_free_buffer :
   assert property (chest_est_wr_en |-> !chest_buf_valid[chest_est_wr_buf])
   else $error("snp_chest: write into a readable estimate buffer");
+
+  // Keep the one-hot launch copies equal to the scanner's choice
+  a_best_hot :
+  assert property (chest_best_hot == {14'd1 << chest_best_index[6:3], 6'd1 << chest_best_index[2:0]})
+  else $error("snp_chest: one-hot copy of the best candidate differs from its index");
 
   a_page_bound :
   assert property (chest_page_used <= 4'd8)

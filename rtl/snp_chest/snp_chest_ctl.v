@@ -170,6 +170,8 @@ module snp_chest_ctl (
   reg            best_valid;
   reg     [ 2:0] best_ctx;
   reg     [ 3:0] best_sym;
+  reg     [ 5:0] best_ctx_hot;
+  reg     [13:0] best_sym_hot;
   reg     [ 7:0] best_slot;
   reg     [ 7:0] best_job;
 
@@ -204,16 +206,28 @@ module snp_chest_ctl (
   wire [23:0] page_noise[0:PAGES-1];
   reg [2:0] meas_page;
 
-  // Decide on the best candidate once the scan ends
-  wire [13:0] best_est_mask = chest_ctx_est_mask[best_ctx*SNP_SYMBOLS+:SNP_SYMBOLS];
-  wire [13:0] best_bank_written = ctx_bank[best_ctx] ? grid_written[2*SNP_SYMBOLS-1:SNP_SYMBOLS] :
-      grid_written[SNP_SYMBOLS-1:0];
-  wire best_second = !best_est_mask[best_sym];
-  wire best_written = best_bank_written[best_sym];
+  // Select the candidate's flags with the one-hot copies
+  reg [5:0] best_est_hits;
+  reg [5:0] best_pend_hits;
+  integer hit_ctx;
+  always @(*) begin
+    for (hit_ctx = 0; hit_ctx < SNP_JOB_CTX; hit_ctx = hit_ctx + 1) begin
+      best_est_hits[hit_ctx] = |(chest_ctx_est_mask[hit_ctx*SNP_SYMBOLS+:SNP_SYMBOLS] & best_sym_hot);
+      best_pend_hits[hit_ctx] = |(ctx_pend[hit_ctx] & best_sym_hot);
+    end
+  end
+
+  // Decide on the best candidate once the scan ends. The launch fans out to
+  // every context and page gate, so its decode reads the one-hot copies of
+  // best_ctx and best_sym rather than indexing by them.
+  wire best_bank = |(ctx_bank & best_ctx_hot);
+  wire best_written = |((best_bank ? grid_written[2*SNP_SYMBOLS-1:SNP_SYMBOLS] :
+      grid_written[SNP_SYMBOLS-1:0]) & best_sym_hot);
+  wire best_second = ~|(best_est_hits & best_ctx_hot);
   wire page_free = page_used != PAGES[3:0];
-  wire best_launch = scan_end && best_valid && chest_ctx_active[best_ctx] && best_written &&
+  wire best_launch = scan_end && best_valid && |(chest_ctx_active & best_ctx_hot) && best_written &&
       !chest_meas_busy && !chest_cmd_valid && (best_second || page_free) &&
-      ctx_pend[best_ctx][best_sym];
+      |(best_pend_hits & best_ctx_hot);
   wire best_final = best_second || !ctx_desc[best_ctx][96+SNP_D3_DOUBLE_BIT] ||
       ctx_desc[best_ctx][SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] != SNP_JOB_PDSCH;
 
@@ -265,11 +279,13 @@ module snp_chest_ctl (
       end
 
       // Take a symbol for measurement
-      if (best_launch) begin
-        ctx_pend[best_ctx][best_sym] <= 1'b0;
-        if (!best_second) begin
-          ctx_count[best_ctx] <= ctx_count[best_ctx] + 4'd1;
-          ctx_page[best_ctx]  <= page_write;
+      for (ctx_index = 0; ctx_index < SNP_JOB_CTX; ctx_index = ctx_index + 1) begin
+        if (best_launch && best_ctx_hot[ctx_index]) begin
+          ctx_pend[ctx_index][best_sym] <= 1'b0;
+          if (!best_second) begin
+            ctx_count[ctx_index] <= ctx_count[ctx_index] + 4'd1;
+            ctx_page[ctx_index]  <= page_write;
+          end
         end
       end
 
@@ -372,10 +388,12 @@ module snp_chest_ctl (
     if (!rst_n) begin
       scan_index <= 3'd0;
       best_valid <= 1'b0;
-      best_ctx   <= 3'd0;
-      best_sym   <= 4'd0;
-      best_slot  <= 8'd0;
-      best_job   <= 8'd0;
+      best_ctx <= 3'd0;
+      best_sym <= 4'd0;
+      best_ctx_hot <= 6'd1;
+      best_sym_hot <= 14'd1;
+      best_slot <= 8'd0;
+      best_job <= 8'd0;
     end else if (seq_srst || scan_end) begin
       scan_index <= 3'd0;
       best_valid <= 1'b0;
@@ -383,10 +401,12 @@ module snp_chest_ctl (
       scan_index <= scan_index + 3'd1;
       if (scan_candidate && scan_older) begin
         best_valid <= 1'b1;
-        best_ctx   <= scan_ctx;
-        best_sym   <= scan_sym;
-        best_slot  <= ctx_slot_seq[scan_ctx];
-        best_job   <= ctx_job_seq[scan_ctx];
+        best_ctx <= scan_ctx;
+        best_sym <= scan_sym;
+        best_ctx_hot <= 6'd1 << scan_ctx;
+        best_sym_hot <= 14'd1 << scan_sym;
+        best_slot <= ctx_slot_seq[scan_ctx];
+        best_job <= ctx_job_seq[scan_ctx];
       end
     end
   end
