@@ -68,7 +68,7 @@ bind snp_fft_rotate snp_fft_rotate_sva u_snp_fft_rotate_sva (
     .bypass_load (fft_bypass_s5_load),
     .sum_load    (fft_sum_load),
     .operands    ({fft_mul_im_s2, fft_mul_re_s2}),
-    .twiddles    ({fft_w_im_s2, fft_w_re_s2})
+    .twiddles    ({fft_w_im_copy_s2, fft_w_re_copy_s2, fft_w_im_s2, fft_w_re_s2})
 );
 
 bind snp_fft_cp snp_fft_cp_sva u_snp_fft_cp_sva (

@@ -339,7 +339,7 @@ module snp_fft_rotate_sva (
     input logic        bypass_load,
     input logic        sum_load,
     input logic [41:0] operands,
-    input logic [31:0] twiddles
+    input logic [63:0] twiddles
 );
 
   // Keep the multiplier clock open for both stages of a real rotation
@@ -367,6 +367,13 @@ module snp_fft_rotate_sva (
       {operands, twiddles}
   ))
   else $error("snp_fft_rotate: multiplier operands moved without a rotation");
+
+  // Load the twiddle copies of the cross products with the twiddles
+  a_twiddle_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      operand_load
+  ) |-> twiddles[63:32] == twiddles[31:0])
+  else $error("snp_fft_rotate: twiddle copy differs from its twiddle");
 
 endmodule
 

@@ -25,6 +25,13 @@ module snp_fft_rotate #(
   localparam integer TWIDDLE_WIDTH = SNP_FFT_TWIDDLE_W;
   localparam integer FRACTION = SNP_FFT_TWIDDLE_FRAC;
   localparam integer PRODUCT_WIDTH = DATA_WIDTH + TWIDDLE_WIDTH;
+  localparam integer LOW_WIDTH = TWIDDLE_WIDTH / 2;
+  localparam integer HIGH_WIDTH = TWIDDLE_WIDTH - LOW_WIDTH;
+  localparam integer LOW_PRODUCT_WIDTH = DATA_WIDTH + LOW_WIDTH + 1;
+  localparam integer HIGH_PRODUCT_WIDTH = DATA_WIDTH + HIGH_WIDTH;
+  localparam integer HIGH_MSB = HIGH_PRODUCT_WIDTH - 1;
+  localparam integer LOW_MSB = LOW_PRODUCT_WIDTH - 1;
+  localparam integer LOW_EXTEND = PRODUCT_WIDTH - LOW_PRODUCT_WIDTH;
   localparam integer INDEX_WIDTH = LOG2_BLOCK - 2;
   localparam integer SPREAD = SNP_FFT_LOG2N - LOG2_BLOCK;
   localparam integer STAGES = 6;
@@ -35,48 +42,62 @@ module snp_fft_rotate #(
   localparam [8:0] ANGLE_ZERO = 9'd0;
   localparam [DATA_WIDTH-1:0] ROUND_ONE = 1;
 
-  reg         [              9:0] fft_count;
-  wire        [              8:0] fft_sample = fft_count[9:1];
-  wire        [              1:0] fft_quarter = fft_sample[LOG2_BLOCK-1:LOG2_BLOCK-2];
-  wire        [  INDEX_WIDTH-1:0] fft_index = fft_sample[INDEX_WIDTH-1:0];
-  wire        [    INDEX_WIDTH:0] fft_index_double = {fft_index, 1'b0};
-  wire        [  INDEX_WIDTH+1:0] fft_power;
-  wire        [              8:0] fft_angle;
+  reg [9:0] fft_count;
+  wire [8:0] fft_sample = fft_count[9:1];
+  wire [1:0] fft_quarter = fft_sample[LOG2_BLOCK-1:LOG2_BLOCK-2];
+  wire [INDEX_WIDTH-1:0] fft_index = fft_sample[INDEX_WIDTH-1:0];
+  wire [INDEX_WIDTH:0] fft_index_double = {fft_index, 1'b0};
+  wire [INDEX_WIDTH+1:0] fft_power;
+  wire [8:0] fft_angle;
 
   // Stage registers
-  reg         [       STAGES-1:0] fft_valid;
-  reg         [       STAGES-1:0] fft_inverse;
-  reg         [       STAGES-1:0] fft_trivial;
-  reg         [   DATA_WIDTH-1:0] fft_re_s1;
-  reg         [   DATA_WIDTH-1:0] fft_im_s1;
-  reg         [   DATA_WIDTH-1:0] fft_re_s2;
-  reg         [   DATA_WIDTH-1:0] fft_im_s2;
-  reg         [   DATA_WIDTH-1:0] fft_re_s3;
-  reg         [   DATA_WIDTH-1:0] fft_im_s3;
-  reg         [   DATA_WIDTH-1:0] fft_re_s4;
-  reg         [   DATA_WIDTH-1:0] fft_im_s4;
-  reg         [   DATA_WIDTH-1:0] fft_re_s5;
-  reg         [   DATA_WIDTH-1:0] fft_im_s5;
-  reg         [   DATA_WIDTH-1:0] fft_re_s6;
-  reg         [   DATA_WIDTH-1:0] fft_im_s6;
-  reg         [              8:0] fft_angle_s1;
-  reg         [              6:0] fft_table_index;
-  reg         [              1:0] fft_table_quarter;
+  reg [STAGES-1:0] fft_valid;
+  reg [STAGES-1:0] fft_inverse;
+  reg [STAGES-1:0] fft_trivial;
+  reg [DATA_WIDTH-1:0] fft_re_s1;
+  reg [DATA_WIDTH-1:0] fft_im_s1;
+  reg [DATA_WIDTH-1:0] fft_re_s2;
+  reg [DATA_WIDTH-1:0] fft_im_s2;
+  reg [DATA_WIDTH-1:0] fft_re_s3;
+  reg [DATA_WIDTH-1:0] fft_im_s3;
+  reg [DATA_WIDTH-1:0] fft_re_s4;
+  reg [DATA_WIDTH-1:0] fft_im_s4;
+  reg [DATA_WIDTH-1:0] fft_re_s5;
+  reg [DATA_WIDTH-1:0] fft_im_s5;
+  reg [DATA_WIDTH-1:0] fft_re_s6;
+  reg [DATA_WIDTH-1:0] fft_im_s6;
+  reg [8:0] fft_angle_s1;
+  reg [6:0] fft_table_index;
+  reg [1:0] fft_table_quarter;
   wire signed [TWIDDLE_WIDTH-1:0] fft_table_cosine;
   wire signed [TWIDDLE_WIDTH-1:0] fft_table_sine;
-  reg signed  [TWIDDLE_WIDTH-1:0] fft_cosine;
-  reg signed  [TWIDDLE_WIDTH-1:0] fft_sine;
-  reg signed  [TWIDDLE_WIDTH-1:0] fft_w_re_s2;
-  reg signed  [TWIDDLE_WIDTH-1:0] fft_w_im_s2;
+  reg signed [TWIDDLE_WIDTH-1:0] fft_cosine;
+  reg signed [TWIDDLE_WIDTH-1:0] fft_sine;
+  reg signed [TWIDDLE_WIDTH-1:0] fft_w_re_s2;
+  reg signed [TWIDDLE_WIDTH-1:0] fft_w_im_s2;
+  reg signed [TWIDDLE_WIDTH-1:0] fft_w_re_copy_s2;
+  reg signed [TWIDDLE_WIDTH-1:0] fft_w_im_copy_s2;
   wire signed [TWIDDLE_WIDTH-1:0] fft_w_im;
-  reg signed  [   DATA_WIDTH-1:0] fft_mul_re_s2;
-  reg signed  [   DATA_WIDTH-1:0] fft_mul_im_s2;
-  wire signed [PRODUCT_WIDTH-1:0] fft_product_rr;
-  wire signed [PRODUCT_WIDTH-1:0] fft_product_ii;
-  wire signed [PRODUCT_WIDTH-1:0] fft_product_ri;
-  wire signed [PRODUCT_WIDTH-1:0] fft_product_ir;
-  reg signed  [  PRODUCT_WIDTH:0] fft_sum_re_s5;
-  reg signed  [  PRODUCT_WIDTH:0] fft_sum_im_s5;
+  reg signed [DATA_WIDTH-1:0] fft_mul_re_s2;
+  reg signed [DATA_WIDTH-1:0] fft_mul_im_s2;
+  wire signed [LOW_WIDTH:0] fft_w_re_low = {1'b0, fft_w_re_s2[LOW_WIDTH-1:0]};
+  wire signed [LOW_WIDTH:0] fft_w_im_low = {1'b0, fft_w_im_s2[LOW_WIDTH-1:0]};
+  wire signed [HIGH_WIDTH-1:0] fft_w_re_high = fft_w_re_s2[TWIDDLE_WIDTH-1:LOW_WIDTH];
+  wire signed [HIGH_WIDTH-1:0] fft_w_im_high = fft_w_im_s2[TWIDDLE_WIDTH-1:LOW_WIDTH];
+  wire signed [LOW_WIDTH:0] fft_w_re_copy_low = {1'b0, fft_w_re_copy_s2[LOW_WIDTH-1:0]};
+  wire signed [LOW_WIDTH:0] fft_w_im_copy_low = {1'b0, fft_w_im_copy_s2[LOW_WIDTH-1:0]};
+  wire signed [HIGH_WIDTH-1:0] fft_w_re_copy_high = fft_w_re_copy_s2[TWIDDLE_WIDTH-1:LOW_WIDTH];
+  wire signed [HIGH_WIDTH-1:0] fft_w_im_copy_high = fft_w_im_copy_s2[TWIDDLE_WIDTH-1:LOW_WIDTH];
+  wire signed [LOW_PRODUCT_WIDTH-1:0] fft_low_rr;
+  wire signed [LOW_PRODUCT_WIDTH-1:0] fft_low_ii;
+  wire signed [LOW_PRODUCT_WIDTH-1:0] fft_low_ri;
+  wire signed [LOW_PRODUCT_WIDTH-1:0] fft_low_ir;
+  wire signed [HIGH_PRODUCT_WIDTH-1:0] fft_high_rr;
+  wire signed [HIGH_PRODUCT_WIDTH-1:0] fft_high_ii;
+  wire signed [HIGH_PRODUCT_WIDTH-1:0] fft_high_ri;
+  wire signed [HIGH_PRODUCT_WIDTH-1:0] fft_high_ir;
+  reg signed [PRODUCT_WIDTH:0] fft_sum_re_s5;
+  reg signed [PRODUCT_WIDTH:0] fft_sum_im_s5;
 
   // Count frame positions of the incoming data
   always @(posedge clk or negedge rst_n) begin
@@ -260,7 +281,8 @@ module snp_fft_rotate #(
   // twiddles, so many bits are equal, and synthesis merged them into one
   // flop that drove over 300 multiplier inputs. The load condition stays
   // inside the gated block on purpose, because the hold path through each
-  // flop's own output is what stops the merge.
+  // flop's own output is what stops the merge. The copies give the cross
+  // products twiddle flops of their own, which halves the fanout of each bit.
   genvar bit_index;
   generate
     for (bit_index = 0; bit_index < TWIDDLE_WIDTH; bit_index = bit_index + 1) begin : g_twiddle
@@ -269,50 +291,94 @@ module snp_fft_rotate #(
         if (fft_operand_load) begin
           fft_w_re_s2[bit_index] <= fft_cosine[bit_index];
           fft_w_im_s2[bit_index] <= fft_w_im[bit_index];
+          fft_w_re_copy_s2[bit_index] <= fft_cosine[bit_index];
+          fft_w_im_copy_s2[bit_index] <= fft_w_im[bit_index];
         end
       end
     end
   endgenerate
 
-  // Form the products
+  // Form the products in halves of the twiddle. A full 16-bit twiddle left
+  // the first multiplier stage 1.5 ns over the period at the slow corner, and
+  // the halves put at most five partial products in each first stage.
   snp_mul #(
       .A_WIDTH(DATA_WIDTH),
-      .B_WIDTH(TWIDDLE_WIDTH)
-  ) u_mul_rr (
+      .B_WIDTH(LOW_WIDTH + 1)
+  ) u_mul_low_rr (
       .clk(fft_product_clk),
       .a  (fft_mul_re_s2),
-      .b  (fft_w_re_s2),
-      .p  (fft_product_rr)
+      .b  (fft_w_re_low),
+      .p  (fft_low_rr)
   );
 
   snp_mul #(
       .A_WIDTH(DATA_WIDTH),
-      .B_WIDTH(TWIDDLE_WIDTH)
-  ) u_mul_ii (
+      .B_WIDTH(LOW_WIDTH + 1)
+  ) u_mul_low_ii (
       .clk(fft_product_clk),
       .a  (fft_mul_im_s2),
-      .b  (fft_w_im_s2),
-      .p  (fft_product_ii)
+      .b  (fft_w_im_low),
+      .p  (fft_low_ii)
   );
 
   snp_mul #(
       .A_WIDTH(DATA_WIDTH),
-      .B_WIDTH(TWIDDLE_WIDTH)
-  ) u_mul_ri (
+      .B_WIDTH(LOW_WIDTH + 1)
+  ) u_mul_low_ri (
       .clk(fft_product_clk),
       .a  (fft_mul_re_s2),
-      .b  (fft_w_im_s2),
-      .p  (fft_product_ri)
+      .b  (fft_w_im_copy_low),
+      .p  (fft_low_ri)
   );
 
   snp_mul #(
       .A_WIDTH(DATA_WIDTH),
-      .B_WIDTH(TWIDDLE_WIDTH)
-  ) u_mul_ir (
+      .B_WIDTH(LOW_WIDTH + 1)
+  ) u_mul_low_ir (
       .clk(fft_product_clk),
       .a  (fft_mul_im_s2),
-      .b  (fft_w_re_s2),
-      .p  (fft_product_ir)
+      .b  (fft_w_re_copy_low),
+      .p  (fft_low_ir)
+  );
+
+  snp_mul #(
+      .A_WIDTH(DATA_WIDTH),
+      .B_WIDTH(HIGH_WIDTH)
+  ) u_mul_high_rr (
+      .clk(fft_product_clk),
+      .a  (fft_mul_re_s2),
+      .b  (fft_w_re_high),
+      .p  (fft_high_rr)
+  );
+
+  snp_mul #(
+      .A_WIDTH(DATA_WIDTH),
+      .B_WIDTH(HIGH_WIDTH)
+  ) u_mul_high_ii (
+      .clk(fft_product_clk),
+      .a  (fft_mul_im_s2),
+      .b  (fft_w_im_high),
+      .p  (fft_high_ii)
+  );
+
+  snp_mul #(
+      .A_WIDTH(DATA_WIDTH),
+      .B_WIDTH(HIGH_WIDTH)
+  ) u_mul_high_ri (
+      .clk(fft_product_clk),
+      .a  (fft_mul_re_s2),
+      .b  (fft_w_im_copy_high),
+      .p  (fft_high_ri)
+  );
+
+  snp_mul #(
+      .A_WIDTH(DATA_WIDTH),
+      .B_WIDTH(HIGH_WIDTH)
+  ) u_mul_high_ir (
+      .clk(fft_product_clk),
+      .a  (fft_mul_im_s2),
+      .b  (fft_w_re_copy_high),
+      .p  (fft_high_ir)
   );
 
   // Carry the bypass data beside the multipliers
@@ -331,12 +397,21 @@ module snp_fft_rotate #(
     fft_im_s5 <= fft_im_s4;
   end
 
-  // Add the products
+  // Add the products, the high halves weighted by the low half width
+  wire [HIGH_PRODUCT_WIDTH:0] fft_high_re = {fft_high_rr[HIGH_MSB], fft_high_rr} -
+      {fft_high_ii[HIGH_MSB], fft_high_ii};
+  wire [HIGH_PRODUCT_WIDTH:0] fft_high_im = {fft_high_ri[HIGH_MSB], fft_high_ri} +
+      {fft_high_ir[HIGH_MSB], fft_high_ir};
+  wire [LOW_PRODUCT_WIDTH:0] fft_low_re = {fft_low_rr[LOW_MSB], fft_low_rr} -
+      {fft_low_ii[LOW_MSB], fft_low_ii};
+  wire [LOW_PRODUCT_WIDTH:0] fft_low_im = {fft_low_ri[LOW_MSB], fft_low_ri} +
+      {fft_low_ir[LOW_MSB], fft_low_ir};
+
   always @(posedge fft_sum_clk) begin
-    fft_sum_re_s5 <= {fft_product_rr[PRODUCT_WIDTH-1], fft_product_rr} -
-        {fft_product_ii[PRODUCT_WIDTH-1], fft_product_ii};
-    fft_sum_im_s5 <= {fft_product_ri[PRODUCT_WIDTH-1], fft_product_ri} +
-        {fft_product_ir[PRODUCT_WIDTH-1], fft_product_ir};
+    fft_sum_re_s5 <= {fft_high_re, {LOW_WIDTH{1'b0}}} +
+        {{LOW_EXTEND{fft_low_re[LOW_PRODUCT_WIDTH]}}, fft_low_re};
+    fft_sum_im_s5 <= {fft_high_im, {LOW_WIDTH{1'b0}}} +
+        {{LOW_EXTEND{fft_low_im[LOW_PRODUCT_WIDTH]}}, fft_low_im};
   end
 
   // Round to the internal width, or bypass a twiddle of one
