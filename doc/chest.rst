@@ -179,6 +179,12 @@ symbol of a pair reuses the page of the first). Among the pending DMRS
 symbols of all jobs it picks the oldest slot, then the lowest symbol, then
 the job dispatched first, which is the order in which snp_eq reads the slot.
 
+The scanner visits one context per cycle and launches its choice in the
+cycle after the last context. It registers the chosen context and symbol
+both as indices and as one-hot copies. The launch condition and the context
+and page updates that follow it select through the one-hot copies, and only
+the wide command fields are read through the indices.
+
 snp_rs streams the REs of the job's CDM group in the job's RBs in increasing
 subcarrier order. ``rs_dmrs_ref`` holds the Gold bits ``c0 = c(2m)`` in bit 0
 and ``c1 = c(2m+1)`` in bit 1, without the OCC weights, and the two REs of one ``k'`` pair
@@ -882,7 +888,19 @@ corner, at synthesis, in the launch decode of the symbol scanner, from
 ``best_ctx`` (238 loads) through the page and context bookkeeping to the
 command and page gates. Its other failing paths, the array select before
 the running mean and the operand select of the set-up multiplier, were
-registered afterwards. That tree has not been synthesized again.
+registered afterwards.
+
+The run on ``bf92608`` carries those registered paths and the one-hot launch
+decode. No path from the launch decode to the page and context gates is
+listed any more. The worst setup paths now start at ``best_ctx`` itself,
+whose bit 0 drives 622 inputs as one unbuffered net (a single stage of
+15.9 ns) into the command fields and the page entry fields. These are plain
+register-to-register selects of four to ten levels, so the figure shows that
+the net is left unbuffered at synthesis rather than a deep path. The
+noise-variance scale multiplier (``noise_step`` to the first stage of
+``u_scale_mul``, -2.151 ns) and the input-to-output path ``seq_srst`` to
+``chest_rs_ready`` (-0.251 ns) also fail at the slow corner. Hold fails only
+at SRAM data and address pins.
 
 .. list-table::
    :header-rows: 1
@@ -955,6 +973,16 @@ registered afterwards. That tree has not been synthesized again.
      - 7.592
      - -3.056
      - -488.0
+     - 0.000
+     - 0
+   * - One-hot launch decode (``bf92608``)
+     - 393,354
+     - 201,373
+     - 15,750
+     - 22
+     - 7.602
+     - -7.642
+     - -2,295.7
      - 0.000
      - 0
 

@@ -29,7 +29,7 @@ Structure
    * - ``snp_fft_bf``, ``snp_fft_delay``
      - Butterfly stage and its feedback delay line.
    * - ``snp_fft_rotate``, ``snp_fft_twiddle``
-     - Twiddle multiply (four ``snp_mul``) and the quarter-wave table that
+     - Twiddle multiply (eight ``snp_mul``) and the quarter-wave table that
        ``scripts/gen_twiddle.py`` generates.
    * - ``snp_fft_out``
      - Output position, bin order, output shift queue, rounding, exponent,
@@ -78,6 +78,15 @@ clock, so a missing token is a bubble that changes nothing but timing.
 The first delay line stores 16 bits per component, because the input and the
 halved sum and difference of two inputs fit in 16 bits (the input clamp is
 symmetric, at plus and minus 32,767). Every other value is 21 bits.
+
+A rotator multiplies each component by a 16-bit twiddle with 14 fraction
+bits. Every product is formed by two ``snp_mul``, one for the signed high
+byte of the twiddle and one for the unsigned low byte, and the sum stage adds
+the high products, shifted left by eight bits, to the low products. The sum
+is exact, so the split changes no result. It keeps the first stage of each
+multiplier down to five partial products, to meet the clock at the slow
+corner. The cross products read copies of the twiddle registers, which
+halves the load on each twiddle bit.
 
 Each stage counts the frame position of the data at its input. The counter
 starts at minus the delay of the stages in front of it, modulo 1,024, so every
@@ -280,7 +289,7 @@ and the pointers stay on the unit clock with load enables.
      - Multiplier operands and twiddles, product sums
      - Stage valid and a real twiddle
    * - ``snp_fft_rotate``
-     - Clock of the four ``snp_mul``
+     - Clock of the eight ``snp_mul``
      - A real twiddle in either multiplier stage
    * - ``snp_fft_cp``
      - Early word, antenna 1 samples, operands, terms, sums, result
@@ -309,7 +318,7 @@ and the reader reads only words that it needs.
 ``fft_idle`` is high whenever no request is queued and no frame is in the
 unit, so the unit gate closes between transforms.
 
-While a transform streams one token per cycle, about 4,090 register bits
+While a transform streams one token per cycle, about 4,830 register bits
 and 280 clock gate inputs are clocked per cycle.
 
 .. list-table::
@@ -322,8 +331,8 @@ and 280 clock gate inputs are clocked per cycle.
      - 1,124
    * - Butterfly outputs
      - 385
-   * - Rotators, of which multiplier stages about 960
-     - 1,880
+   * - Rotators, of which multiplier stages about 1,620
+     - 2,620
    * - Feeder, output word and queues
      - 250
    * - Unit clock (counters, valids, pointers, state)
@@ -540,8 +549,9 @@ Synthesis
 The figures below were measured by ``make synth DESIGN=snp_fft NUM_CORES=2``
 at the 13.021 ns clock, before placement, for the macro delay lines with one
 clock for the whole unit (commit 9794ca2), for the gated flop lines with a
-gate per word (commit 31607e4) and for the lines written in rows (commit
-91af7e6). About half of the cells are buffers that
+gate per word (commit 31607e4), for the lines written in rows (commit
+91af7e6) and for the rotator products split over the twiddle halves (commit
+816824f). About half of the cells are buffers that
 the flow inserts during mapping and removes again at floorplan.
 
 .. list-table::
@@ -551,30 +561,37 @@ the flow inserts during mapping and removes again at floorplan.
      - Macro lines
      - Gated flop lines
      - Row lines
+     - Split products
    * - Cells (buffers)
      - 173,009 (89,596)
      - 256,797 (131,731)
      - 287,924 (146,676)
+     - 297,701 (152,252)
    * - Registers
      - 11,605
      - 45,098
      - 50,453
+     - 51,637
    * - SRAM macros
      - 6
+     - 2
      - 2
      - 2
    * - Area
      - 2.978 mm²
      - 4.989 mm²
      - 5.302 mm²
+     - 5.512 mm²
    * - Worst setup slack, slow and fast corners
      - 0.918 ns and 2.578 ns
      - -187.263 ns and -71.301 ns
      - -1.491 ns and 0.000 ns
+     - -0.154 ns and 0.000 ns
    * - Failing setup endpoints, slow corner
      - 0
      - 260 in 19 groups
      - 37 in 17 groups
+     - 16 in 9 groups
 
 The flop lines add 33,493 registers and 2.01 mm², net of the four macros
 that they replace. The failing paths of the flop lines start at the
@@ -593,7 +610,15 @@ the rotator multipliers. In the lines only clock gate latches are listed,
 at zero slack, among them the output row gate of each row line. Its enable
 comes from the low bits of the successor pointer, which also select the
 head word from the output row and make the longest stage in the lines
-(7.1 ns, unbuffered). The unit has not been placed since the change.
+(7.1 ns, unbuffered).
+
+Splitting the rotator products adds 1,184 registers and 0.21 mm². Every
+rotator path now meets the slow corner, the worst with 0.13 ns of slack, so
+the margin is thin. The one negative path left (-0.154 ns) ends in the first
+stage of a multiplier of the cyclic-prefix correlator in ``snp_fft_cp``,
+which starts from ``cp_early_im``. The other listed endpoints are clock gate
+latches at zero slack, as before. Hold slack is negative only at the macro
+pins. The unit has not been placed since the row lines.
 
 Verification
 ------------
