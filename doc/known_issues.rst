@@ -400,19 +400,31 @@ Checks not met or not run
      - No unit has been placed since the clock gating changed every
        unit, so no placed figure stands for the current RTL. At unit
        synthesis (``make synth DESIGN=<unit>``, before placement and
-       fanout buffering): snp_eq meets setup at the slow corner with
-       zero worst slack and +1.19 ns at the fast corner (commit
-       ddc50ea). snp_fft misses by 1.491 ns at the slow corner in the
-       first stage of the rotator multipliers, and its row-written delay
-       lines show no negative path (commit 91af7e6). snp_chest misses by
-       3.056 ns at the slow corner in the launch decode of the symbol
-       scanner, from ``best_ctx`` (238 loads) to the page and context
-       bookkeeping and the page gates (commit e081051), and a registered
-       one-hot of the best context is the fix proposed, not built. The
-       last placed figures (snp_eq and snp_sss at 537501f, snp_fe at
-       cce6ffa) met setup and hold at both corners, and
-       ``syn/README.rst`` lists them with their commits. Gate enables
-       that come straight from a port or from unregistered decodes
+       fanout buffering), at the slow corner:
+
+       * snp_eq meets setup with zero worst slack (commit ddc50ea).
+       * snp_fe meets with +0.308 ns, from ``cfg_nco_inc`` into the NCO
+         phase (commit 00449eb).
+       * snp_fft misses by 0.154 ns in the first stage of a multiplier of
+         the cyclic-prefix correlator, and every rotator path meets with
+         at least +0.13 ns after the rotator products were split over the
+         twiddle halves (commit 816824f, against -1.491 ns before).
+       * snp_chest misses by 7.642 ns, because bit 0 of ``best_ctx``
+         drives 622 command and page-field inputs as one unbuffered net (a
+         single stage of 15.9 ns). The launch decode now selects through
+         registered one-hot copies and no longer fails. The noise scale
+         multiplier (-2.151 ns) and ``seq_srst`` into ``chest_rs_ready``
+         (-0.251 ns) also fail (commit bf92608).
+       * snp_sss misses by 19.87 ns, from ``sss_m_s2`` into the DMRS pair
+         multipliers, as it did before the multipliers were shared
+         (-19.65 ns at 6db6451).
+
+       The chest and sss figures come from unbuffered nets of hundreds of
+       loads, which placement buffers, so they do not show whether the
+       units meet timing. The last placed figures (snp_eq and snp_sss at
+       537501f, snp_fe at cce6ffa) met setup and hold at both corners, and
+       ``syn/README.rst`` lists them with their commits. Gate enables that
+       come straight from a port or from unregistered decodes
        (``trx_strobe``, ``eq_idle``) are not timed at the top level.
    * - Full-size synthesis
      - ``make synth`` of the whole ``snp_top`` with the units kept as
@@ -440,8 +452,9 @@ Checks not met or not run
        0.7 mW), so the antennas stay interleaved (see :doc:`fft`).
        snp_chest takes 7.592 mm2 with 66 multipliers, after sharing the
        ones used once per DMRS symbol or page. snp_eq takes 3.446 mm2,
-       with its output FIFO in flops. The energy and product multipliers
-       of snp_sss are idle most of the time and are not shared yet.
+       with its output FIFO in flops. snp_sss shares four multipliers
+       between its direct and cross products and synthesizes to 2.094 mm2
+       with 18 multipliers, against 2.314 mm2 with 22 before.
    * - ``apb_pready`` in DRX sleep
      - The gated clocks are not visible from the ports. The snp_csr checker
        asserts that the snp_csr and snp_seq gate enables are high in the
