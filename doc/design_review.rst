@@ -267,7 +267,9 @@ build found.
      - Proofs ``a_srst_delivered``, ``a_srst_only_in_window``,
        ``a_srst_gates_around`` (three cycles) and ``a_gate_commit_loops``,
        ``top_soft_reset_gated_*``, ``top_soft_reset_gated_dmrs3``,
-       ``top_drx_soft_reset_dmrs3``, ``top_drx_ssb_loop``
+       ``top_drx_soft_reset_dmrs3``, ``top_drx_ssb_loop``,
+       ``a_gate_report_loops``, ``seq_drx_loop_held``,
+       ``top_drx_loop_step_sleep``, ``top_drx_trk_sleep``
    * - P4
      - Loop state without reset (DC estimate, IQ and AGC estimators,
        integrators, running maxima) starts from X, so every LLR is X and the
@@ -308,7 +310,8 @@ build found.
      - Valid data means items in flight and pending requests, not contents
        held in a buffer.
      - The seq harness gate proofs ``a_gate_fe`` to ``a_gate_trk`` and
-       ``a_gate_core``
+       ``a_gate_core``, the ``grid_read``, ``rs_gold`` and ``trk``
+       harnesses
    * - T1
      - The DC offset of the transceiver enters ahead of its gain. A gain
        step of ``d`` steps left (2^(d/4) - 1) times the offset on subcarrier
@@ -339,3 +342,38 @@ build found.
      - Pull-in and mid-run step scenes with the LLR error rate checked after
        pull-in.
      - ``top_track_freq_pull``, ``top_track_freq_step``
+   * - T5
+     - The hardware reset from the synchronizer reached the enables of the
+       snp_fe gates that open in reset, one unbuffered net with about a
+       thousand loads (-298 ns at full-size synthesis).
+     - medium
+     - Each part of snp_fe opens its reset-time gates from a registered
+       flag of its own and resets its loop state from a registered copy of
+       the reset.
+     - ``fe_reset``, ``top_hardware_reset_gating``, ``a_reset_open_once``,
+       ``a_copy_follows_reset``, ``make synth``
+   * - T6
+     - snp_trk was clocked for the whole job slot, 14.5 mW of the full
+       slot, and a boundary in DRX sleep did not clock it, so its boundary
+       samples of the frequency estimates stood still while the model
+       advanced them.
+     - medium
+     - The snp_trk gate opens per measurement, at its slot close and at
+       every boundary, also in sleep. The close engine has its own gate.
+     - ``trk`` harness (``a_trk_idle_work``, ``a_trk_gate_unit``,
+       ``a_trk_gate_close``), ``top_drx_trk_sleep``, ``top_power_full``
+   * - T7
+     - snp_pss was clocked on every sample by the front end's PSS stream,
+       also outside a search, 6.3 mW of the full slot.
+     - medium
+     - Its filter line, correlation window and working registers load
+       through gates of their own, which stay closed outside a search.
+     - ``pss_*``, ``top_search_*``, ``top_power_full``
+   * - T8
+     - An SSB-only schedule stayed awake until the boundary of slot n + 2
+       to apply the loop update of slot n, 2.18 ms per 20 ms against 1 ms.
+     - medium
+     - The drain starts once the last job has left and the units are
+       idle, and the loop update waits in snp_seq for its boundary, which
+       runs in sleep.
+     - ``top_ssb_awake_time``, ``seq_drx_loop_held``
