@@ -631,7 +631,7 @@ imbalance, which is why the jobs are QPSK.
        sleeps while a request is inside the FFT, and the buffer must have
        slept once.
    * - ``top_drx_sleep_lead``
-     - PDSCH jobs in slots 0, 4 and 8 with ``DRX_SLEEP.LEAD`` 20,000, more
+     - PDSCH jobs in slots 0, 4 and 8 with ``DRX_SLEEP.LEAD`` 24,000, more
        than either gap, so the block must never sleep and ``DRX_SLEPT``
        stays zero.
    * - ``top_drx_apb``
@@ -918,7 +918,9 @@ The generated model is compiled at ``-O2`` instead of the ``-Os`` that
 Verilator picks (``OPT_FAST`` and ``OPT_GLOBAL`` in ``scripts/run_tests.py``).
 With both builds run side by side on a loaded host, ``top_drx_drift`` took
 104 s against 135 s and ``top_pdsch_qpsk`` 10.4 s against 13.8 s, while the
-build of ``tb_top`` took 729 s against 694 s.
+plain build of ``tb_top`` took 729 s against 694 s. The coverage build of
+``tb_top`` took 365 s against 241 s, and with coverage the two tests took
+152 s against 193 s of runs.
 
 Testbench builds
 ~~~~~~~~~~~~~~~~
@@ -1003,13 +1005,12 @@ compile that uses Verilator's precompiled header and caches only the model
 and the Verilator library. Coverage builds keep absolute names, which their
 coverage files carry to ``make coverage``.
 
-Building ``tb_top`` at ``-O2`` instead of Verilator's ``-Os`` was tried and
-left out. With ``-CFLAGS -O2`` added to its ``build.args``, on one compile
-job, ``top_search_burst`` took 131 s instead of 178 s and ``top_track_sco``
-187.5 s instead of 194.6 s, but the plain build took 395 s instead of
-231 s, and the coverage build had not finished after 1,300 s, against 485 s
-at ``-Os``. Every top-level test waits for that build, so the longer build
-would cost more than the faster runs save.
+Building ``tb_top`` at ``-O2`` was first tried before the long evaluation
+functions were split, with ``-CFLAGS -O2`` in its ``build.args``. On one
+compile job ``top_search_burst`` took 131 s instead of 178 s, but the plain
+build took 395 s instead of 231 s, and the coverage build had not finished
+after 1,300 s, against 485 s at ``-Os``. With the split the longer build is
+the smaller cost (see CI time), so every model is now compiled at ``-O2``.
 
 Mutant rows
 ~~~~~~~~~~~
