@@ -190,16 +190,14 @@ Design limits
    * - Ramp range
      - The grid ramp saturates at 32 samples either way, which a sample-
        clock offset of about 2,000 ppm reaches within a slot.
-   * - Awake time of an SSB occasion
-     - An SSB-only DRX schedule keeps the block awake for 2.18 ms per
-       SSB occasion (16,719 samples in ``top_drx_schedule``: a
-       1,356-sample wake lead, the slot of the SSB, the next slot and
-       three samples of drain), against at most 1 ms. The block waits
-       for the boundary that starts slot n + 2, which applies the loop
-       update of slot n, and snp_trk closes a slot 4,096 samples into
-       the next. Starting the drain when the last record is written
-       needs the model to follow the units' idle flags, and is not
-       built.
+   * - Wake lead of an SSB occasion
+     - An SSB-only DRX schedule is awake for 5,117 samples (0.67 ms) per
+       occasion in ``top_ssb_awake_time``, within the 1 ms of the plan. The
+       wake lead counts from the slot start, not from the first SSB
+       symbol, so an SSB in symbols 8 to 11, which ends 6,584 samples after
+       the slot start, would not fit in 1 ms with a wake lead above about
+       1,100 samples. A wake counted from the first symbol of the job is
+       not built.
    * - Event FIFO of snp_csr
      - Its nine words are clocked through one gate, because its storage
        sits in the common snp_fifo and its gate also opens while gating
