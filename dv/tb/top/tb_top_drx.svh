@@ -5,6 +5,7 @@
   int     drx_fall_slack = 4;
   longint drx_slept_seen = 0;
   int     drx_sleeps_checked = 0;
+  int     drx_queued_falls = 0;
   int     drx_merged_wakes = 0;
   int     drx_sleep_accesses = 0;
   int     drx_sleep_extra_max = 0;
@@ -239,6 +240,7 @@
          g_model_fall,
          snp_model_top_drx_wake_due()
          ));
+    if (snp_model_top_drx_wake_due() >= 0) drx_queued_falls++;
 
     // Probe the sleep every 2,048 samples, then poll from two samples before the wake
     merged = 0;
@@ -831,8 +833,14 @@
       if (drx_sleeps_checked < min_sleeps)
         fail($sformatf(
              "drx: %0d sleeps checked, expected at least %0d", drx_sleeps_checked, min_sleeps));
-      if (min_sleeps == 0 && data != 0)
-        fail($sformatf("drx: DRX_SLEPT %0d where DRX_SLEEP.LEAD allows no sleep", data));
+      // The lead forbids a sleep before a queued job, and the queue may still
+      // empty and sleep after the last job
+      if (min_sleeps == 0 && drx_queued_falls != 0)
+        fail($sformatf(
+             "drx: %0d falls with a job queued, DRX_SLEPT %0d, where DRX_SLEEP.LEAD allows none",
+             drx_queued_falls,
+             data
+             ));
       drx_check_drift();
       drx_check_awake();
     end
