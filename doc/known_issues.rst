@@ -436,8 +436,8 @@ Checks not met or not run
          multiplier (-2.151 ns) and ``seq_srst`` into ``chest_rs_ready``
          (-0.251 ns) also fail (commit bf92608).
        * snp_sss misses by 19.87 ns, from ``sss_m_s2`` into the DMRS pair
-         multipliers, as it did before the multipliers were shared (commit d013c29,
-         against -19.65 ns at 6db6451).
+         multipliers, as it did before the multipliers were shared
+         (commit d013c29, against -19.65 ns at 6db6451).
 
        The chest and sss figures come from unbuffered nets of hundreds of
        loads, which placement buffers, so they do not show whether the
