@@ -1472,6 +1472,9 @@ static void test_top_drx(void)
     snp_model_top_reg_write(0x0BC, 2048);
     snp_model_top_reg_write(0x0C0, 1100 | (600 << 16));
     snp_model_top_reg_write(0x0C4, 300 << 16);
+
+    /* Stand in for the testbench, which passes the idle state of the block's units */
+    snp_model_top_work_idle(1);
     check(!snp_model_top_drx_asleep(), "awake until DRX_CFG.ENABLE");
     snp_model_top_reg_write(0x0B8, 1);
     check(snp_model_top_drx_asleep() && snp_model_top_drx_sleeps() == 1,
@@ -1503,17 +1506,19 @@ static void test_top_drx(void)
           "second sleep ends at the head's wake time");
     check(snp_model_top_drx_slept() == due - start, "DRX_SLEPT over both sleeps");
 
-    /* The job runs, and the block sleeps after the boundary that applies its loop record */
+    /* The job runs, and the block sleeps once the job has left and the units are idle */
     while (snp_model_top_count() < t + 2 * SNP_MODEL_SLOT_SAMPLES + 1) {
+        snp_model_top_work_idle(snp_model_top_count() >= t + SNP_MODEL_SLOT_SAMPLES + 200);
         snp_model_top_sample(0, 0, 0, 0);
         while (snp_model_top_next_beat(-1, beat) == SNP_MODEL_OK)
             ;
-        if (snp_model_top_count() <= t + 2 * SNP_MODEL_SLOT_SAMPLES && snp_model_top_drx_asleep())
+        if (snp_model_top_drx_asleep())
             break;
     }
     check(snp_model_top_drx_sleeps() == 3 && snp_model_top_drx_interval(2, &fall, &wake, &cause) ==
-                                                  SNP_MODEL_OK && fall == t + 2 * SNP_MODEL_SLOT_SAMPLES + 1,
-          "asleep from the sample after the boundary of slot n + 2");
+                                                  SNP_MODEL_OK && fall == t + SNP_MODEL_SLOT_SAMPLES + 201,
+          "asleep from the sample after the units report idle");
+    snp_model_top_work_idle(1);
     check(snp_model_top_next_event(&value) == SNP_MODEL_OK && value == (int)0x80000004,
           "job after the wake done");
 
