@@ -725,13 +725,13 @@ more than
 ``DRX_SLEEP.LEAD``, and the wake time ``W`` below has not been reached.
 ``D`` is the active value, drift included, and an empty queue counts as far
 away. The block does not fall asleep while a push is being answered or in
-the five cycles after a push or a dispatch. snp_trk is busy from the first
-measurement of a slot until it has sent the loop report of that slot. A
-report does not keep the block awake after that. It waits in the sequencer
-for the boundary that starts slot ``n + 2`` and is applied there, also
-during sleep. After the last job slot ``n`` the block therefore starts the
-drain as soon as the last record of its jobs is written and snp_trk has
-reported slot ``n``.
+the five cycles after a push or a dispatch. snp_trk is busy while a
+measurement is in its pipeline and while it closes a slot, and idle while a
+slot's measurements only wait for their close. It closes slot ``n`` 4,096
+samples into slot ``n + 1``, also during sleep, and its report waits in the
+sequencer for the boundary that starts slot ``n + 2``, where it is applied,
+also during sleep. After the last job slot ``n`` the block therefore starts
+the drain as soon as the last record of its jobs is written.
 
 The entry takes two steps, because snp_fe and snp_pss work on the sample
 stream and are never idle while it flows. Once every other condition holds,

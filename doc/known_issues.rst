@@ -195,9 +195,10 @@ Design limits
        occasion in ``top_ssb_awake_time``, within the 1 ms of the plan. The
        wake lead counts from the slot start, not from the first SSB
        symbol, so an SSB in symbols 8 to 11, which ends 6,584 samples after
-       the slot start, would not fit in 1 ms with a wake lead above about
-       1,100 samples. A wake counted from the first symbol of the job is
-       not built.
+       the slot start, does not fit in 1 ms with a wake lead above about
+       1,100 samples. In ``top_drx_schedule``, with a wake lead of 1,356
+       samples, such an occasion is awake for 8,409 samples (1.10 ms). A
+       wake counted from the first symbol of the job is not built.
    * - Event FIFO of snp_csr
      - Its nine words are clocked through one gate, because its storage
        sits in the common snp_fifo and its gate also opens while gating

@@ -472,11 +472,14 @@ The loop update of a slot ``n`` with jobs is applied at the boundary that
 starts slot ``n + 2``, which can fall in sleep. The report waits in
 snp_seq_track, and the boundary commit opens the gate of its loop outputs
 also in sleep, so you get the same ``F``, drift rate and ``G`` as with the
-block awake. ``trk_idle`` must stay low from the first input of a slot until
-its report leaves, because the drain does not wait for a report in any other
-way. The present snp_trk does so, which also means that the block sleeps
-only after the report of the last job slot, 4,101 samples into the next slot
-(see `Awake time`_).
+block awake. ``trk_idle`` is low while a measurement is in the snp_trk
+pipeline and while it closes a slot, and high while a slot's measurements
+only wait for their close. The close of slot ``n`` runs 4,096 samples into
+slot ``n + 1`` whether the block is awake or asleep, because the top level
+opens the snp_trk gate at the close time (``trk_close_due``) and at every
+boundary, and its report is then held in snp_seq_track as above. The block
+therefore sleeps as soon as the last job has written its record (see
+`Awake time`_).
 
 From the awake state a ready sleep moves the block to asleep if snp_fe and
 snp_pss are idle as well, and to draining otherwise. While
@@ -576,26 +579,30 @@ SSB-only tests give the figures below, with one SSB job per occasion.
    * - ``top_drx_schedule``
      - 8 to 11
      - 1,356 samples
-     - 13,137 samples (1.71 ms)
+     - 8,409 samples (1.10 ms)
+   * - ``top_drx_schedule``
+     - 2 to 5
+     - 1,356 samples
+     - 5,117 samples (0.67 ms)
+   * - ``top_ssb_awake_time``
+     - 2 to 5
+     - 1,356 samples
+     - 5,117 samples (0.67 ms)
    * - ``top_power_ssb``
      - 2 to 5
      - 1,900 samples
-     - 13,681 samples (1.78 ms)
+     - 5,661 samples (0.74 ms)
 
-Each span is the wake lead, the slot of the SSB and 4,101 samples of the
-next slot, against at most 1 ms (7,680 samples) in the specification.
+Each span is the wake lead, the SSB symbols and the time to transform,
+measure and write the record, against at most 1 ms (7,680 samples) in the
+plan. ``top_ssb_awake_time`` fails a run in which an occasion is awake for
+longer.
 
 The wake lead is ``WAKE_LEAD`` plus the largest unit lead of ``DRX_LEAD0``
 and ``DRX_LEAD1``, so you set it with the registers. It is counted from the
-slot start ``T``, not from the first SSB symbol.
-
-snp_trk sets the end of the span. It closes slot ``n`` 4,096 samples into
-slot ``n + 1`` and holds ``trk_idle`` low until its report. The block could
-sleep right after the SSB record only if snp_trk raised ``trk_idle`` while a
-measurement set merely waits for its close, and had its gate opened for that
-close and for every boundary during sleep. Even then an SSB in symbols 8 to
-11 ends 6,584 samples after ``T``, so with a wake lead of 1,356 samples it
-cannot keep within 1 ms.
+slot start ``T``, not from the first SSB symbol, so an SSB in symbols 8 to
+11, which ends 6,584 samples after ``T``, keeps within 1 ms only with a wake
+lead below about 1,100 samples.
 
 Soft reset
 ----------
