@@ -565,7 +565,7 @@ Awake time
 
 In an SSB-only schedule the block is awake for each SSB occasion from its
 wake at ``W`` to the end of the drain. The testbench of the top level prints
-this span with every sleep (``drx: asleep from sample ...``). The two
+this span with every sleep (``drx: asleep from sample ...``). The
 SSB-only tests give the figures below, with one SSB job per occasion.
 
 .. list-table::
