@@ -419,7 +419,9 @@ Checks not met or not run
        above were not measured again with it.
    * - Timing at 76.8 MHz
      - No unit has been placed since the clock gating changed every
-       unit, so no placed figure stands for the current RTL. At unit
+       unit, so no placed figure stands for the current RTL. A ``make
+       place`` of snp_fft at 5be8435 was stopped after 53 minutes in
+       global placement on a loaded host (see ``syn/README.rst``). At unit
        synthesis (``make synth DESIGN=<unit>``, before placement and
        fanout buffering), at the slow corner:
 
