@@ -376,35 +376,37 @@ Checks not met or not run
        long tier (``top_search_target_*``, ``make test-long``), and
        ``top_search_target_4`` passed bit-exact against the model.
    * - Power
-     - Missed for the full-allocation slot, with the second design built
-       in most units. The full slot takes 85.7 mW after the synthesis
-       buffers are removed and 95.5 mW with the clock-tree estimate,
-       against 20 mW. The SSB-only schedule with DRX sleep, asleep for
-       88.8 % of its 20 ms window, takes 5.7 mW and 6.8 mW with the
-       estimate, which is 7.1 % of the full-slot figure (under 10 %,
-       met) but above the 2 mW that 10 % of the 20 mW budget gives
-       (``make power`` and ``make power SCHEDULE=ssb``). The netlist is
-       the full-size synthesis above, of main at 94469e5 with the
-       snp_eq, snp_chest and snp_seq work at ddc50ea, 3629f73 and
-       d3408cd. The same flow gave 268.6 mW and 321.6 mW (full) and 17.6
-       mW and 22.2 mW (SSB) on the first design at 2bf6b3c. By row, the
-       full slot is over its budget in the clock tree (12.7 mW against
-       2.0), snp_fe (7.7 against 1.5), the snp_fft SDF and twiddles
-       (26.5 against 4.0, with the input buffer banks, see the next
-       row), snp_grid (3.6 against 1.5), snp_eq (16.4 against 3.5),
-       snp_seq, snp_csr and snp_trk (19.5 against 1.3, of which snp_trk
-       14.5, because its clock stays open for the whole slot) and
-       snp_pss and snp_sss (6.3 against the margin of 1.0). snp_chest
-       (2.2 against 2.5), snp_rs (0.17 against 0.2) and the strobe-
-       clocked group (0.47 against 0.5) are within their rows. Of
-       129,394 flip-flops, 8,620 are clocked per cycle on average,
-       against 46,464 before, so most of what remains in snp_fft and
-       snp_eq is in the clock gates and the logic of the flop arrays,
-       not in register clock pins. Not built yet: snp_trk opening per
-       measurement, the grid readers sleeping between symbols, the
-       gating of the Gold generators of snp_rs, the sharing of the
-       snp_sss multipliers and the SSB-only awake time of 1 ms.
-       ``syn/README.rst`` gives the table by unit.
+     - Missed for the full-allocation slot after two attempts, with the
+       second design built in every unit. The full slot takes 59.1 mW
+       after the synthesis buffers are removed and 66.1 mW with the
+       clock-tree estimate, against 20 mW. The SSB-only schedule with DRX
+       sleep, asleep for 96.4 % of its 20 ms window, takes 3.1 mW and 3.7
+       mW with the estimate, which is 5.5 % of the full-slot figure (under
+       10 %, met) but above the 2 mW that 10 % of the 20 mW budget gives
+       (``make power`` and ``make power SCHEDULE=ssb`` on the full-size
+       synthesis of main at 5be8435). The first design measured 268.6 mW
+       and 321.6 mW on the same flow, and the first build of the second
+       design 95.5 mW. By row, the full slot is over its budget in the
+       clock tree (8.9 mW against 2.0), snp_fe (6.1 against 1.5), the
+       snp_fft SDF and twiddles (17.9 against 4.0), snp_grid (2.1 against
+       1.5), snp_chest (3.2 against 2.5), snp_eq (21.0 against 3.5) and
+       snp_seq, snp_csr and snp_trk (5.3 against 1.3, of which snp_seq
+       5.1). The input buffer (0.2 against 2.0), snp_rs (0.06 against
+       0.2), snp_pss and snp_sss (0.9 against the margin of 1.0) and the
+       strobe-clocked group (0.48 against 0.5) are within their rows. Of
+       133,949 flip-flops, 5,617 are clocked per cycle on average, against
+       46,464 in the first design, so most of what remains is in the
+       arithmetic. In snp_eq 12.1 mW of its unit netlist is multiplier and
+       term logic, and in snp_fft 10.5 mW is butterfly, rotator and select
+       logic, and meeting 20 mW needs fewer or narrower multipliers and
+       adders there, which the plan does not give. Parts of the plan still
+       not built: the snp_pss correlation window (128 words) and filter
+       line (41 words) are shift registers behind one gate each rather than
+       arrays with pointers, the unit clock of snp_pss opens on every PSS
+       sample also outside a search, the snp_trk profile is one group, the
+       multipliers of snp_sss_ctl and snp_sss_wrap have no gate of their
+       own, and the multiplier gates of snp_fe cover both stages of
+       ``snp_mul``. ``syn/README.rst`` gives the table by unit.
    * - Power method
      - The combinational activity is propagated with independent inputs.
        Slews of unbuffered nets are capped at 0.5 ns, and the clock tree
@@ -412,11 +414,7 @@ Checks not met or not run
        SRAM read-data outputs take no activity in OpenSTA although they
        are annotated, so the switching of the read-data nets is left
        out. The netlist with the units kept has a few percent more flip-
-       flops than a flat one. The input-buffer row of the measured
-       netlist reads zero, because its two banks were not kept as parts
-       of their own, so their macros count in the row of the SDF and
-       twiddles. ``syn/keep.tcl`` now names both banks, and the figures
-       above were not measured again with it.
+       flops than a flat one.
    * - Timing at 76.8 MHz
      - No unit has been placed since the clock gating changed every
        unit, so no placed figure stands for the current RTL. A ``make
@@ -451,21 +449,16 @@ Checks not met or not run
        (``trx_strobe``, ``eq_idle``) are not timed at the top level.
    * - Full-size synthesis
      - ``make synth`` of the whole ``snp_top`` with the units kept as
-       modules, on the RTL of main at commit 94469e5 with the snp_eq,
-       snp_chest and snp_seq work merged at commits ddc50ea, 3629f73 and
-       d3408cd: 1,676,488 cells (851,653 of them synthesis buffers),
-       131,230 registers and 28.06 mm2. The registers grew from 82,756,
-       mostly in the flop delay lines of snp_fft and the output FIFO of
-       snp_eq that left the macros. Before fanout buffering the worst
-       setup slack is -298.3 ns at the slow corner and -129.1 ns at the
-       fast corner, on the hardware reset from the reset synchronizer
-       into the enables of the snp_fe gates that also open in reset, one
-       unbuffered net. Worst hold is -0.717 ns at the slow corner, at
-       SRAM data pins. The row-written delay lines, the grid ramp, the
-       last snp_chest timing change and the snp_trk slot time landed
-       after this netlist and were not synthesized at full size. The top
-       level cannot be placed by the flow, so no placed figure of the
-       whole block exists.
+       modules, on main at commit 5be8435: 1,692,419 cells (856,816 of
+       them synthesis buffers), 135,012 registers and 28.30 mm2. Before
+       fanout buffering the worst setup slack is -24.94 ns at the slow
+       corner and -4.38 ns at the fast corner, from ``pss_event`` of
+       snp_pss (1,647 loads, one unbuffered net with a stage of 31.9 ns)
+       into the period and history registers and the new group gate
+       enables. The hardware reset no longer reaches any gate enable
+       (-298.3 ns on the earlier netlist). Worst hold is -0.717 ns at the
+       slow corner, at SRAM data pins. The top level cannot be placed by
+       the flow, so no placed figure of the whole block exists.
    * - Area
      - The SDF delay lines moved from two-port macros to row-written
        flop arrays, and snp_fft grew from 2.978 mm2 (commit 9794ca2) to
