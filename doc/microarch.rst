@@ -173,13 +173,13 @@ an idle multiplier hold their value rather than toggle.
 Measured power
 ~~~~~~~~~~~~~~
 
-With these rules the full-allocation slot clocks 8,620 register bits per
-cycle on average, against 46,464 before, and takes 95.5 mW with the
-clock-tree estimate against the 20 mW budget (``make power``). snp_chest,
-snp_rs and the strobe-clocked group are within their rows of the budget.
-snp_trk, whose clock still follows the slot rather than each measurement,
-and the flop arrays of snp_fft and snp_eq take most of the rest.
-``syn/README.rst`` gives every row with the commit of its netlist.
+With these rules the full-allocation slot clocks 5,617 register bits per
+cycle on average, against 46,464 in the first design, and takes 66.1 mW
+with the clock-tree estimate against the 20 mW budget (``make power`` at
+5be8435). The input buffer, snp_rs, snp_pss with snp_sss and the
+strobe-clocked group are within their rows of the budget. The arithmetic of
+snp_eq and snp_fft takes most of the rest. ``syn/README.rst`` gives every
+row with the commit of its netlist.
 
 Data formats
 ------------
