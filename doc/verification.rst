@@ -867,10 +867,11 @@ collects the proofs last. It stops at the first stage that fails, ends the
 proofs if they still run, and prints the time of every stage that ran. The
 aim for the whole run is half an hour.
 
-The figures below come from one ``.ci/run`` started at 10:37 UTC on
-2026-12-21 in a fresh clone of the main line at commit 1cddfcf, with an
-empty ``HOME``, on an eight-core host that also ran a full-size synthesis,
-two power runs and mutant proofs, at a load average of 7 to 16.
+The figures below come from one ``.ci/run`` started at 14:16 UTC on
+2026-12-21 in a fresh clone of the main line at commit e94b143, with an
+empty ``HOME``, on an eight-core host that also ran the last part of a
+full-size synthesis, two power runs and, for its first half hour, a
+placement of snp_fft, at a load average of up to 18.
 
 .. list-table::
    :header-rows: 1
@@ -880,39 +881,41 @@ two power runs and mutant proofs, at a load average of 7 to 16.
      - Wall time
      - Result
    * - ``make lint``
-     - 26 s
+     - 25 s
      - pass, 21 tops
    * - ``make elab``
-     - 32 s
-     - pass
+     - 24 s
+     - pass, 1,062 latch cells, all inside ``snp_clk_gate``
    * - ``make test COVERAGE=1 JOBS=6``
-     - 2,566 s
-     - 368 passed, 0 failed, 4 known failures (``XFAIL``), the long tier
-       left out. Builds took 854 s wall and 2,551 s summed, the longest
-       ``tb_chest`` at 528 s, and the runs 14,547 s summed.
+     - 2,498 s
+     - 376 passed, 0 failed, 10 known failures (``XFAIL``), the long tier
+       left out. Builds took 848 s wall and 2,516 s summed, the longest
+       ``tb_chest`` at 494 s, and the runs 13,594 s summed.
    * - ``make coverage``
-     - 40 s
-     - failed on ``c_pss_replace``, which no top-level test reaches. With
-       that point in ``dv/coverage/known_misses`` it passed in 57 s: 98.5 %
-       of lines and 97.6 % of branches with the exclusions (74.4 % of lines
-       without them), 41 of 42 cover points reached.
-   * - ``make mutants``, run after the coverage fix
-     - about 190 s
-     - 26 killed, 5 equivalent, 2 survived (M002 and M013, both waived)
+     - 38 s
+     - pass, 98.6 % of lines and 96.2 % of branches with the exclusions
+       (74.6 % of lines without them), every cover point reached except
+       the known miss ``c_pss_replace``
+   * - ``make mutants``
+     - 276 s
+     - 26 killed, 4 equivalent, 2 survived (M002 and M013, both waived)
    * - ``make formal FORMAL_JOBS=2``, beside the test stage
-     - 696 s
-     - 72 proved without a bound, 0 bounded, 0 failed, 0 undecided
+     - 2,812 s wall, 753 s of proofs
+     - 85 proved without a bound, 0 bounded, 0 failed, 0 undecided
 
-The run took about 2,900 s (48 minutes) with the coverage and mutant stages
-added, and misses the half-hour aim. The test runs take about twice their
-earlier time, 14,547 s summed against 7,565 s, because Verilator evaluates
-every gated clock of the block on every clock edge whether or not it fires.
-The testbench had 918 gated clocks at that run, and a test of 1,024 gated words ran
-about ten times slower than the same words as enable flops. Writing the FFT
-delay lines in rows cut the gated clocks from 1,495 to 918, and reading the
-rows in place cut them to 913. The split of
-long evaluation functions below cut the coverage build of ``tb_chest`` from
-about 1,391 s to 528 s on this loaded host.
+The run took 2,866 s (48 minutes) and misses the half-hour aim. The test
+runs took 13,594 s summed with 14 more tests than the run before at commit
+1cddfcf (14,547 s on a host at a load average of 7 to 16), and 7,565 s
+before the clock gating, because Verilator evaluates every gated clock of
+the block on every clock edge whether or not it fires. ``make elab`` counts
+1,055 clock gates under ``snp_top``, against 975 before snp_trk, the grid
+readers, the Gold generators and the snp_pss and snp_sss groups were gated.
+A test of 1,024 gated words ran about ten times slower than the same words
+as enable flops. Writing the FFT delay lines in rows cut the gates from
+1,495 to 918 in the top-level testbench, and reading the rows in place took
+off five more. The split of long evaluation functions below cut the
+coverage build of ``tb_chest`` from about 1,391 s to 528 s on a loaded
+host.
 
 The generated model is compiled at ``-O2`` instead of the ``-Os`` that
 Verilator picks (``OPT_FAST`` and ``OPT_GLOBAL`` in ``scripts/run_tests.py``).
