@@ -494,7 +494,9 @@ Checks not met or not run
    * - Mutant rows after the gating
      - Rows M010, M020 and M021 left the table because the gating
        removed their lines, and row M018 left with the reset of the Gold
-       descriptor fields of snp_rs. M002 and M013 now survive and carry the two
+       descriptor fields of snp_rs. Row M036 moved from the load condition
+       of the snp_sss product window to the enable of its new gate, which
+       now carries that condition alone, and is killed there. M002 and M013 now survive and carry the two
        waivers allowed, with their reasons in the table. M013 would be
        killed by a grid testbench that drives ``fft_out_last`` low
        between transforms, which is not written. The equivalence proof
@@ -502,13 +504,14 @@ Checks not met or not run
        so that row keeps the result of its proof on the earlier macro
        FIFO.
    * - CI time
-     - The half-hour aim is missed. The last ``.ci/run`` took about
-       2,900 s (48 minutes) in a fresh clone at commit 1cddfcf, on a
-       host shared with a full-size synthesis and two power runs, with
-       2,566 s in the test stage. The test runs take about twice their
-       earlier time, because Verilator evaluates every one of the 918
-       gated clocks of the top-level testbench on every clock edge (see
-       :doc:`verification`, CI time). No test was dropped, shortened or
+     - The half-hour aim is missed. The last ``.ci/run`` took 2,866 s
+       (48 minutes) in a fresh clone at commit e94b143, on a host shared
+       with a full-size synthesis, two power runs and a placement, with
+       2,498 s in the test stage. The test runs take about twice their
+       time before the clock gating, because Verilator evaluates every one
+       of the 1,055 clock gates of the block on every clock edge (see
+       :doc:`verification`, CI time). Compiling the models at ``-O2``
+       saves about a fifth of each run. No test was dropped, shortened or
        eased.
    * - Testbench coroutines at ``-O0``
      - The initial blocks of ``tb_eq`` and ``tb_seq`` are compiled without
