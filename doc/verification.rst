@@ -805,7 +805,9 @@ logic, and picks each fault from the fixed operator list of
 The table holds 32 rows: 22 on the first eight units, six on the common
 modules and four on the search and tracking units. M010, M020 and M021 left
 it when the clock gating removed their lines, and M018 when the Gold
-descriptor fields of snp_rs lost their reset. Two rows carry a waiver with
+descriptor fields of snp_rs lost their reset. M036 moved with its fault to
+the enable of the new gate of the snp_sss product window, which carries the
+load condition that the row mutated. Two rows carry a waiver with
 its reason in the table, which is the most allowed. The results of the rows
 are listed in the table itself: 26 killed, 4 proved equivalent and 2
 survived, both waived.
