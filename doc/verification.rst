@@ -729,6 +729,9 @@ imbalance, which is why the jobs are QPSK.
        30 dB. The limit of wrong signs is the 99.9 % Poisson bound of the
        count expected from the SNR, the residual of DC removal on
        subcarrier 0 and the two PBCH bits of slot 0 (see :doc:`fe`).
+   * - ``top_drx_fe_loops_16qam_lead``, ``top_drx_fe_loops_64qam_lead``
+     - The same scenes with a snp_fe lead of 5,200 and 14,000 samples, so
+       the DC loop settles between jobs that the block sleeps around.
    * - ``top_drx_soft_reset_dmrs3``
      - A soft reset in DRX sleep under long holds, then two jobs with DMRS
        in symbols 2, 7 and 11, bit-exact.
