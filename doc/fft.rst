@@ -578,6 +578,7 @@ the flow inserts during mapping and removes again at floorplan.
      - 2
      - 2
      - 2
+     - 2
    * - Area
      - 2.978 mm²
      - 4.989 mm²
