@@ -225,8 +225,8 @@ Design limits
        registered as known failures, and their ``_order`` variants, which
        compare contents and order only, pass. With random backpressure
        the beat times of the DMRS scene differed between the two runs from
-       the second beat on, with equal contents, and the cause was not
-       looked for, so the equivalence tests use ``+ready=quarter``.
+       the second beat on, with equal contents. The cause was not found,
+       and the equivalence tests use ``+ready=quarter``.
        :doc:`interface` does not promise output timing that is independent
        of ``GATING``.
    * - DRX fall in the model
