@@ -63,7 +63,7 @@ FLOW = $(FLOW_ENV) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 FLOW_CHECK = @test -n "$(FLOW_HOME)" || { echo "flow: FLOW_HOME is not set"; exit 1; }
 
-.PHONY: synth sta place place-sta pnr
+.PHONY: synth sta place place-sta pnr route-sta
 
 synth:
 	$(FLOW_CHECK)
@@ -93,6 +93,11 @@ pnr:
 	@mkdir -p $(SYN_HOME)/pnr_$(SYN_UNIT)
 	@echo "pnr: $(DESIGN) into $(SYN_HOME)/pnr_$(SYN_UNIT)"
 	$(FLOW) WORK_HOME=$(SYN_HOME)/pnr_$(SYN_UNIT) finish
+	SYN_WORK=$(SYN_HOME) NUM_CORES=$(NUM_CORES) bash syn/sta.sh $(DESIGN) route
+
+route-sta:
+	$(FLOW_CHECK)
+	SYN_WORK=$(SYN_HOME) NUM_CORES=$(NUM_CORES) bash syn/sta.sh $(DESIGN) route
 
 # Power at the typical corner, with activity from the top-level testbench.
 # NETLIST measures a netlist outside SYN_WORK, and NETLIST_COMMIT names its RTL.

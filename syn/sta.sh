@@ -9,8 +9,8 @@ stage=${2:-synth}
 syn_work=$(realpath -m "${SYN_WORK:-build/syn}")
 case $stage in
   synth) work=$syn_work/$design ;;
-  place) work=$syn_work/pnr_${design#snp_} ;;
-  *) echo "sta: unknown stage $stage (synth or place)"; exit 1 ;;
+  place | route) work=$syn_work/pnr_${design#snp_} ;;
+  *) echo "sta: unknown stage $stage (synth, place or route)"; exit 1 ;;
 esac
 for tool in sta openroad make python3; do
   command -v "$tool" >/dev/null || { echo "sta: $tool not found"; exit 1; }
@@ -42,10 +42,21 @@ fi
 # Time the placed database in OpenROAD with placement parasitics. The flow's
 # run target ends in tee, so a failure shows up as a missing report.
 if [[ $stage == place ]]; then
-  export PLACED_DB=${PLACED_DB:-3_6_place_repair_timing.odb}
+  export PLACED_DB=${PLACED_DB:-3_6_place_repair_timing.odb} PLACED_SDC=3_place.sdc
   [[ -f $results/$PLACED_DB ]] || { echo "sta: no placed design at $results/$PLACED_DB (run make place DESIGN=$design)"; exit 1; }
   echo "sta: timing $PLACED_DB of $design at the slow and fast corners"
   "${flow[@]}" NUM_CORES="${NUM_CORES:-4}" RUN_SCRIPT="$PWD/syn/sta.tcl" RUN_LOG_NAME_STEM=place_sta run \
+    > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; echo "sta: OpenROAD failed"; exit 1; }
+fi
+
+# Time the routed design with the extracted parasitics of the flow
+if [[ $stage == route ]]; then
+  export PLACED_DB=6_final.odb PLACED_SDC=6_final.sdc SPEF_FILE=$results/6_final.spef
+  for file in "$PLACED_DB" "$PLACED_SDC" 6_final.spef; do
+    [[ -f $results/$file ]] || { echo "sta: no $file in $results (run make pnr DESIGN=$design)"; exit 1; }
+  done
+  echo "sta: timing the routed $design at the slow and fast corners"
+  "${flow[@]}" NUM_CORES="${NUM_CORES:-4}" RUN_SCRIPT="$PWD/syn/sta.tcl" RUN_LOG_NAME_STEM=route_sta run \
     > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; echo "sta: OpenROAD failed"; exit 1; }
 fi
 

@@ -8,8 +8,12 @@ set fail_limit 50000
 # Load the placed database or the synthesized netlist
 if {[info exists ::env(PLACED_DB)]} {
   source $::env(SCRIPTS_DIR)/load.tcl
-  load_design $::env(PLACED_DB) 3_place.sdc
-  estimate_parasitics -placement
+  load_design $::env(PLACED_DB) $::env(PLACED_SDC)
+  if {[info exists ::env(SPEF_FILE)]} {
+    read_spef $::env(SPEF_FILE)
+  } else {
+    estimate_parasitics -placement
+  }
 } else {
   define_corners slow fast
   foreach corner {slow fast} {
