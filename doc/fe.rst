@@ -60,7 +60,8 @@ Every other group is clocked only in the cycles in which it loads.
      - Oscillator table output
      - The cycle after sample issue (``fe_issue_s2``)
    * - ``control``
-     - Symbol timing, skipped-sample count, gain word and pending changes
+     - Symbol timing, skipped-sample count, DC acquisition count, gain word
+       and pending changes
      - ``seq_smp_valid``, sample issue, ``seq_srst``, ``fe_decide_change``
    * - ``close``
      - Gain tag and AGC fields of a closing symbol
@@ -96,8 +97,8 @@ Every other group is clocked only in the cycles in which it loads.
      - Derotation and power products, derotated sample, measurement
      - ``fe_valid_s8`` or ``fe_valid_s9``, valid of the stage before
 
-The loop state (DC estimates, IQ coefficients, NCO phase, gain word, pending
-changes and the symbol accumulators) and every valid bit are reset. Stage
+The loop state (DC estimates and their acquisition count, IQ coefficients,
+NCO phase, gain word, pending changes and the symbol accumulators) and every valid bit are reset. Stage
 data, antenna and tag bits, the per-sample configuration, the tap and buffer
 words and the measurement words are written before they are read and have
 no reset.
@@ -273,6 +274,32 @@ cycles apart. The phase of every sample taken is therefore that of a front
 end that took every accepted sample, as the rules for the front end across a
 sleep in :doc:`interface` require.
 
+DC acquisition
+--------------
+
+Started from zero with a fixed shift of ``DC_SHIFT = k``, the DC estimate
+needs about ``3 * 2^k`` samples to settle, far more than a DRX wake lead
+gives. The unit therefore starts the loop with a short time constant and
+lengthens it as samples come in, as :doc:`microarch` gives. It counts the
+samples taken with ``DC_SHIFT`` above zero. The first 64 samples use a shift
+of 6, and the shift then grows by one each time the count doubles until it
+reaches ``DC_SHIFT``, so the estimate stays close to the mean of all samples
+taken so far instead of creeping up from zero. A loop with ``DC_SHIFT`` 13
+reaches its own shift after 4,096 samples. The count stops at 2^14, which
+allows a shift of 15. Only the shift changes, and the update, the rounding
+and the scaling at a gain step stay as they were.
+
+The count is a loop state and is kept wherever the estimates are kept: across
+a soft reset, a gain step that lands, a DRX sleep and the samples that snp_fe
+does not take, which do not count. A wake before the estimate has settled
+therefore continues the acquisition where the last awake period left it, and a
+wake after it has settled uses ``DC_SHIFT`` from its first sample. Hardware
+reset clears the count, and so does a sample with ``DC_SHIFT`` at zero, which
+also clears the estimates. The acquisition has no register. When the DC
+offset is small against the signal, the early estimate is noisier than that of
+a loop started at ``DC_SHIFT`` would be, and the noise falls on subcarrier 0
+(see the subcarrier 0 ratio under AGC).
+
 IQ coefficient
 --------------
 
@@ -339,9 +366,8 @@ DC removal also takes part of the signal's own subcarrier 0, which it treats
 as DC. With ``DC_SHIFT = k`` the estimate averages that subcarrier over about
 ``2^k`` samples, so subcarrier 0 keeps a signal-to-interference ratio of
 about ``2^(k+1) / 552``, or 14.7 dB at ``k = 13`` and 20.7 dB at ``k = 15``.
-A larger ``k`` raises it, but the estimate then needs about ``3 * 2^k``
-samples to settle after reset, and you can shorten that by starting with a
-small ``k`` and committing the larger one at a later boundary.
+A larger ``k`` raises it, and the acquisition keeps the time to settle after
+reset short (see DC acquisition).
 
 The new gain of an automatic decision is ``clamp(g + e, MIN, MAX)`` with
 ``MIN`` applied first. When ``MIN`` is above ``MAX`` a sum below ``MIN`` gives
@@ -350,8 +376,8 @@ The new gain of an automatic decision is ``clamp(g + e, MIN, MAX)`` with
 Resets
 ------
 
-Hardware reset clears every loop (DC accumulators, IQ coefficients, NCO
-phase, gain word and pending changes) and the path. The soft reset keeps the
+Hardware reset clears every loop (DC accumulators and their count, IQ
+coefficients, NCO phase, gain word and pending changes) and the path. The soft reset keeps the
 loops and keeps processing samples, so the buffer, the tap and the NCO stay
 continuous. It abandons the symbol that is open and any record or decision in
 flight, and a symbol that starts while ``seq_srst`` is high is not measured.

@@ -307,18 +307,6 @@ Failing tests
      - Symbols 0 and 1 of the job are data symbols before its first DMRS
        symbol and miss the latency check (see above). Every beat is
        bit-exact.
-   * - ``top_drx_fe_loops_16qam``, ``top_drx_fe_loops_64qam``
-     - Every beat matches the model, but 23 of 44,928 and 51 of 66,528 LLR
-       signs are wrong, against limits of 10 and 32 (17.4 expected at
-       64QAM). The drain now starts as soon as the last job has left, so
-       between two jobs snp_fe runs only for its wake lead of 1,100
-       samples, while the DC loop of the scene has a time constant of
-       8,192 samples (``DC_SHIFT`` 13). Before, the block stayed awake for
-       about 4,100 samples of the next slot as well. With a snp_fe lead of
-       5,200 samples the 16QAM scene gives 9 wrong signs, and with leads
-       of 5,200, 9,000 and 14,000 samples the 64QAM scene gives 36, 33 and
-       25. ``top_drx_fe_loops_16qam_lead`` and
-       ``top_drx_fe_loops_64qam_lead`` run those leads and pass.
    * - ``top_drx_fe_agc_pending``, ``top_drx_fe_agc_pending_nco_off``
      - The scene must have a drain that begins with an AGC gain change
        pending. The drain now begins in symbol 0 of the slot after the

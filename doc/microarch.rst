@@ -221,7 +221,10 @@ Scaling
   ``x = adc * 16`` (16 bits).
 
 DC removal
-  With ``k = DC_SHIFT``: ``y(n) = sat(x(n) - rnd(acc(n), 12), 16)`` and
+  With ``k = min(DC_SHIFT, max(6, b(m)))``, where ``m`` is the number of
+  samples taken since reset with ``DC_SHIFT`` above zero (cleared by a sample
+  with ``DC_SHIFT`` at zero, stopping at 2^14) and ``b(m)`` its number of
+  bits (``b(0) = 0``): ``y(n) = sat(x(n) - rnd(acc(n), 12), 16)`` and
   ``acc(n+1) = acc(n) + ((x(n) * 4096 - acc(n)) >> k)``, with ``acc`` a
   32-bit signed value per component and antenna, reset to zero. ``k = 0``
   bypasses the stage and holds ``acc`` at zero. When a gain change of

@@ -5,6 +5,8 @@
 #include "snp_model_int.h"
 
 #define IQ_LIMIT (1LL << 29)
+#define DC_GEAR_START 6
+#define DC_COUNT_MAX (1 << 14)
 
 struct fe_config {
     int fe_cfg;
@@ -20,6 +22,7 @@ struct fe_state {
     int staged_valid;
 
     long long dc_acc[2][2];
+    int dc_count;
     long long iq_used[2][2];
     long long iq_next[2][2];
     long long phase;
@@ -118,9 +121,25 @@ static long long clamp_wide(long long x)
     return x;
 }
 
-static void dc_removal(int antenna, int component, long long x, long long *y)
+/*
+ * Shift of the DC loop for the next sample: the bit length of the samples
+ * taken since DC removal was turned on, at least DC_GEAR_START and at most
+ * DC_SHIFT
+ */
+static int dc_shift(void)
 {
     int shift = field(fe.active.fe_cfg, 0, 4);
+    int gear = 0;
+
+    while (gear < 15 && (fe.dc_count >> gear) != 0)
+        gear++;
+    if (gear < DC_GEAR_START)
+        gear = DC_GEAR_START;
+    return shift < gear ? shift : gear;
+}
+
+static void dc_removal(int antenna, int component, int shift, long long x, long long *y)
+{
     long long *acc = &fe.dc_acc[antenna][component];
 
     if (shift == 0) {
@@ -251,6 +270,7 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
     int component;
     int k;
     int step = 0;
+    int shift;
 
     for (k = 0; k < SNP_MODEL_FE_OUT_WORDS; k++)
         out[k] = 0;
@@ -305,11 +325,16 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
         fe.sym_gain = fe.gain_adc;
 
     /* Scale and remove DC */
+    shift = dc_shift();
     for (antenna = 0; antenna < 2; antenna++)
         for (component = 0; component < 2; component++)
-            dc_removal(antenna, component,
+            dc_removal(antenna, component, shift,
                        (long long)snp_sext(adc[2 * antenna + component], 12) * 16,
                        &y[antenna][component]);
+    if (shift == 0)
+        fe.dc_count = 0;
+    else if (fe.dc_count < DC_COUNT_MAX)
+        fe.dc_count++;
     if (step != 0)
         dc_scale(step);
 

@@ -44,6 +44,8 @@ module snp_fe (
 
   localparam integer LEN_W = 10;
   localparam [31:0] PHASE_HALF_STEP = 32'h0020_0000;
+  localparam integer DC_COUNT_W = 15;
+  localparam [SNP_SHIFT_W-1:0] DC_GEAR_START = 4'd6;
 
   // Capture the sample
   reg fe_issue_s1;
@@ -247,6 +249,42 @@ module snp_fe (
     end
   end
 
+  // Count the samples taken with DC removal on, stopping once the gear has
+  // reached the largest DC_SHIFT. A sample with DC removal off clears the count
+  // with the estimates.
+  reg [DC_COUNT_W-1:0] fe_dc_count;
+  wire fe_dc_on_s1 = fe_dc_shift_s1 != {SNP_SHIFT_W{1'b0}};
+
+  always @(posedge fe_control_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_dc_count <= {DC_COUNT_W{1'b0}};
+    end else if (fe_issue_s1) begin
+      if (!fe_dc_on_s1) begin
+        fe_dc_count <= {DC_COUNT_W{1'b0}};
+      end else if (!fe_dc_count[DC_COUNT_W-1]) begin
+        fe_dc_count <= fe_dc_count + 1'b1;
+      end
+    end
+  end
+
+  // Pick the DC shift of the sample: the acquisition gear, at most DC_SHIFT
+  function [SNP_SHIFT_W-1:0] fe_bit_length;
+    input [DC_COUNT_W-1:0] value;
+    integer bit_index;
+    begin
+      fe_bit_length = {SNP_SHIFT_W{1'b0}};
+      for (bit_index = 0; bit_index < DC_COUNT_W; bit_index = bit_index + 1) begin
+        if (value[bit_index]) begin
+          fe_bit_length = bit_index[SNP_SHIFT_W-1:0] + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  wire [SNP_SHIFT_W-1:0] fe_dc_length = fe_bit_length(fe_dc_count);
+  wire [SNP_SHIFT_W-1:0] fe_dc_gear = fe_dc_length > DC_GEAR_START ? fe_dc_length : DC_GEAR_START;
+  wire [SNP_SHIFT_W-1:0] fe_dc_shift_now = fe_dc_shift_s1 > fe_dc_gear ? fe_dc_gear : fe_dc_shift_s1;
+
   // Collect the symbol's tags
   reg [SNP_SYM_W-1:0] fe_open_sym;
   reg [SNP_GAIN_W-1:0] fe_open_gain;
@@ -313,7 +351,7 @@ module snp_fe (
   reg [      SNP_GAIN_W:0] fe_land_step_s2;
 
   always @(posedge fe_s2_clk) begin
-    fe_dc_shift_s2  <= fe_dc_shift_s1;
+    fe_dc_shift_s2  <= fe_dc_shift_now;
     fe_iq_step_s2   <= fe_iq_step_s1;
     fe_iq_enable_s2 <= fe_iq_enable_s1;
     fe_iq_freeze_s2 <= fe_iq_freeze_s1;

@@ -940,6 +940,49 @@ module tb_fe;
       fail("the offset was not seen ratio_start convergence");
   endtask
 
+  // DC acquisition with DC_SHIFT 13 from the first sample, twice: after reset
+  // and after a run with DC removal off, which clears the estimates and the
+  // count. A loop at its own shift from the start would still leave about 85 %
+  // of the offset over samples 1,024 to 2,047.
+  task automatic test_dc_acquire();
+    fe_config_t c = default_cfg();
+    real sig[4];
+    real offset[4] = '{300.0, -120.0, 0.0, 77.0};
+    c.agc_manual = 0;
+    for (int run = 0; run < 2; run++) begin
+      c.dc_shift = 0;
+      set_cfg_now(c);
+      for (int n = 0; n < 200; n++) begin
+        noise(sig, 40.0);
+        for (int k = 0; k < 4; k++) sig[k] += offset[k];
+        send_sample(sig);
+      end
+      c.dc_shift = 13;
+      set_cfg_now(c);
+      dc_window_from = sample_index + 1024;
+      dc_window_to = sample_index + 2048;
+      foreach (dc_window_sum[k]) dc_window_sum[k] = 0.0;
+      dc_window_count = 0;
+      for (int n = 0; n < 2100; n++) begin
+        noise(sig, 40.0);
+        for (int k = 0; k < 4; k++) sig[k] += offset[k];
+        send_sample(sig);
+      end
+      wait_drain();
+      for (int k = 0; k < 4; k++) begin
+        real mean = dc_window_sum[k] / dc_window_count;
+        real limit = 0.1 * 16.0 * (offset[k] < 0 ? -offset[k] : offset[k]) + 96.0;
+        $display("tb_fe: acquisition %0d, component %0d offset %0.0f, mean over samples 1,024 to 2,047 %0.1f",
+                 run, k, 16.0 * offset[k], mean);
+        if (dc_window_count != 1024 || mean > limit || mean < -limit)
+          fail($sformatf("acquisition %0d: component %0d keeps a DC of %0.1f over %0d samples",
+                         run, k, mean, dc_window_count));
+      end
+    end
+    dc_window_from = -1;
+    dc_window_to = -1;
+  endtask
+
   // DC offset ahead of the gain, with manual gain steps and a slow DC loop.
   // The mean of the tap over the samples after each landing must stay near
   // zero, because the estimate is scaled with the gain step.
@@ -1212,6 +1255,7 @@ module tb_fe;
       "iq": test_iq();
       "dc": test_dc();
       "dc_gain_step": test_dc_gain_step();
+      "dc_acquire": test_dc_acquire();
       "srst": test_srst();
       "reset": test_reset();
       "skip_phase": test_skip_phase();
