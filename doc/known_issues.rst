@@ -307,13 +307,6 @@ Failing tests
      - Symbols 0 and 1 of the job are data symbols before its first DMRS
        symbol and miss the latency check (see above). Every beat is
        bit-exact.
-   * - ``top_drx_fe_agc_pending``, ``top_drx_fe_agc_pending_nco_off``
-     - The scene must have a drain that begins with an AGC gain change
-       pending. The drain now begins in symbol 0 of the slot after the
-       job, and with the level step anywhere from sample 30,437 to 31,600
-       or at 62,000 and 62,150 no drain began with a change pending, so
-       that case is not reached at the top level. Every beat matches the
-       model.
    * - ``top_gate_equiv_soft_reset``, ``top_gate_equiv_drx``
      - Beats leave up to 6 cycles later with gating on than with it off,
        with the same contents and order (see Design limits).

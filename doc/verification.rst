@@ -693,14 +693,15 @@ imbalance, which is why the jobs are QPSK.
        second sleep, and the later jobs pushed again. The soft reset keeps
        the NCO phase and the loops.
    * - ``top_drx_fe_agc_pending``
-     - The same scene with the first level step moved to sample 37,872,
-       twenty samples into symbol 13 of slot 4, the last symbol before the
-       drain. The AGC decides at the end of
-       that symbol, and the change it decides targets symbol 1 of slot 5,
-       whose drive sample lies after the drain. The change is therefore
-       pending through the drain and the sleep, and the model applies the
-       rule for an untaken drive sample. The run fails unless at least one
-       drain begins with a change pending in the model
+     - The same scene with the first level step moved to 30,180 samples
+       after the first slot start, eight samples into symbol 13 of slot 3,
+       the last symbol of the job and of the samples taken before the
+       drain. The AGC decides at the end of that symbol, and the change it
+       decides targets symbol 1 of slot 4, while the drain begins in
+       symbol 0 once the job has left. The change is therefore pending
+       through the drain and the sleep, and the model applies the rule for
+       an untaken drive sample. The run fails unless at least one drain
+       begins with a change pending in the model
        (``+fe_pending_drains=1``).
    * - ``top_drx_fe_loops_nco_off``, ``top_drx_fe_agc_pending_nco_off``
      - ``top_drx_fe_loops`` and ``top_drx_fe_agc_pending`` with the CFO and
@@ -731,7 +732,8 @@ imbalance, which is why the jobs are QPSK.
        subcarrier 0 and the two PBCH bits of slot 0 (see :doc:`fe`).
    * - ``top_drx_fe_loops_16qam_lead``, ``top_drx_fe_loops_64qam_lead``
      - The same scenes with a snp_fe lead of 5,200 and 14,000 samples, so
-       the DC loop settles between jobs that the block sleeps around.
+       the DC loop has more samples between jobs that the block sleeps
+       around.
    * - ``top_drx_soft_reset_dmrs3``
      - A soft reset in DRX sleep under long holds, then two jobs with DMRS
        in symbols 2, 7 and 11, bit-exact.
