@@ -570,33 +570,33 @@ time. The limit is the 99.9 % point of a Poisson count with that mean.
      - 14.5 dB
      - 3.0
      - 10 (223 ppm)
-     - 23
+     - 0
    * - ``top_drx_fe_loops_64qam``
      - 66,528
      - 14.7 dB
      - 17.4
      - 32 (482 ppm)
-     - 51
+     - 12
    * - ``top_drx_fe_loops_16qam_lead``
      - 44,928
      - 14.5 dB
      - 3.0
      - 10 (223 ppm)
-     - 9
+     - 1
    * - ``top_drx_fe_loops_64qam_lead``
      - 66,528
      - 14.7 dB
      - 17.4
      - 32 (482 ppm)
-     - 25
+     - 18
 
-The block now drains as soon as the last job has left, so between two jobs
-snp_fe runs only for its wake lead. With the scene's lead of 1,100 samples,
-far below the DC time constant of 8,192 samples, the first two tests exceed
-their limits and are known failures (see :doc:`known_issues`). Before the
-earlier drain they gave 5 and 17. The ``_lead`` variants set a snp_fe lead
-of 5,200 and 14,000 samples. You should give snp_fe a lead of the order of
-its DC time constant when the slots between jobs are asleep.
+The figures were measured by ``make test`` at commit 7b69d92. The block
+drains as soon as the last job has left, so between two jobs snp_fe runs
+only for its wake lead, 1,100 samples in the scene and 5,200 and 14,000
+samples in the ``_lead`` variants. With the loop started at ``DC_SHIFT`` 13
+(commit a54514a) the first two tests gave 23 and 51 wrong signs, because
+the few awake samples left the estimate far from the offset. The DC
+acquisition brings them to the counts above.
 
 The AGC step of ``agc_step_data.json`` (64QAM at 30 dB, the gain lowered by
 4 steps on symbol 2 of a job with DMRS in symbol 0) is checked against the
