@@ -23,9 +23,11 @@ removal and the scaling of the estimates at a gain step, stages 2 to 4) and
 to 12). ``snp_fe_sym`` accumulates the symbol peak and power, reports the
 symbol record and makes the AGC decision.
 
-The path uses 14 ``snp_mul`` instances: four for the IQ correction, four for
-the derotation, three for the IQ error, two 8-bit squarers for the power and
-one 32 x 16 multiplier that scales the DC estimates when a gain step lands.
+The path uses 14 ``snp_fe_mul`` instances: four for the IQ correction, four
+for the derotation, three for the IQ error, two 8-bit squarers for the power
+and one 32 x 16 multiplier that scales the DC estimates when a gain step
+lands. ``snp_fe_mul`` is the two-stage ``snp_mul`` with a clock input per
+stage.
 Every stage holds at most one adder of 34 bits or a compare and a mux.
 
 Clocks and resets
@@ -37,8 +39,9 @@ is on its way. Samples come every 10 cycles and the path is about 16
 cycles long, so the unit clock runs through a burst of samples and stops in
 the gaps. Inside the unit, each stage group of the path loads through its
 own ``snp_clk_gate``, opened by the valid of the stage that writes it, and
-each group of multipliers is clocked by a gate that covers both of its
-stages. Because the path is longer than the sample period, the unit clock
+each stage of a group of multipliers has a gate of its own. The first stage
+therefore holds its partial products while the operands of the idle cycle
+after antenna 1 pass. Because the path is longer than the sample period, the unit clock
 runs in every cycle of a burst, so only the valid bits, the issue flags, the
 few narrow registers of the symbol close and the gate latches stay on it.
 Every other group is clocked only in the cycles in which it loads.
@@ -78,30 +81,31 @@ Every other group is clocked only in the cycles in which it loads.
    * - ``acc_i0``, ``acc_q0``, ``acc_i1``, ``acc_q1``
      - DC estimates, one per component and antenna
      - Update of that antenna, scaled write of that estimate
-   * - ``scale_mul``
-     - Scaling multiplier
-     - Scaling in issue or in its second stage
+   * - ``scale_mul``, ``scale_sum``
+     - Scaling multiplier, first and second stage
+     - Scaling in issue, scaling in its second stage
    * - ``s4`` to ``s8``, ``s11``, ``s12`` (``snp_fe_iq``)
      - Coefficient read, corrected sample, IQ error, new coefficient
      - Valid of the stage before
-   * - ``corr_mul``, ``err_mul``
-     - Correction and IQ error multipliers
-     - ``fe_valid_s4`` or ``fe_valid_s5``, ``fe_valid_s8`` or ``fe_valid_s9``
+   * - ``corr_mul``, ``corr_sum``, ``err_mul``, ``err_sum``
+     - First and second stage of the correction and IQ error multipliers
+     - ``fe_valid_s4``, ``fe_valid_s5``, ``fe_valid_s8``, ``fe_valid_s9``
    * - ``w0``, ``w1``, ``n0``, ``n1``
      - IQ coefficients in use and next, per antenna
      - Read of that antenna's sample, update or clear of that antenna
    * - ``pss_hold``, ``pss_data``, ``buf_hold``, ``buf_data``
      - Search tap and buffer word, per antenna half
      - Stage valid and antenna
-   * - ``rot_mul``, ``s11``, ``s12``, ``meas``
-     - Derotation and power products, derotated sample, measurement
-     - ``fe_valid_s8`` or ``fe_valid_s9``, valid of the stage before
+   * - ``rot_mul``, ``rot_sum``, ``s11``, ``s12``, ``meas``
+     - First and second stage of the derotation and power products,
+       derotated sample, measurement
+     - ``fe_valid_s8``, ``fe_valid_s9``, valid of the stage before
 
 The loop state (DC estimates and their acquisition count, IQ coefficients,
-NCO phase, gain word, pending changes and the symbol accumulators) and every valid bit are reset. Stage
-data, antenna and tag bits, the per-sample configuration, the tap and buffer
-words and the measurement words are written before they are read and have
-no reset.
+NCO phase, gain word, pending changes and the symbol accumulators) and every
+valid bit are reset. Stage data, antenna and tag bits, the per-sample
+configuration, the tap and buffer words and the measurement words are written
+before they are read and have no reset.
 
 The gates of the reset groups also open during reset, so that the
 asynchronous reset is applied even when ``rst_n`` has no falling edge in

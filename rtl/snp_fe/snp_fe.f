@@ -1,5 +1,6 @@
 +incdir+../include
 -f ../common/common.f
+snp_fe_mul.v
 snp_fe_dc.v
 snp_fe_iq.v
 snp_fe_path.v

@@ -235,8 +235,10 @@ module snp_fe_dc (
 
   wire signed [SCALED_W-1:0] fe_scale_product;
 
-  wire fe_scale_mul_load = (fe_scale_issue != SCALE_IDLE) | (fe_scale_wait != SCALE_IDLE);
+  wire fe_scale_mul_load = fe_scale_issue != SCALE_IDLE;
+  wire fe_scale_sum_load = fe_scale_wait != SCALE_IDLE;
   wire fe_scale_mul_clk;
+  wire fe_scale_sum_clk;
 
   snp_clk_gate u_gate_scale_mul (
       .clk    (clk),
@@ -245,14 +247,22 @@ module snp_fe_dc (
       .gclk   (fe_scale_mul_clk)
   );
 
-  snp_mul #(
+  snp_clk_gate u_gate_scale_sum (
+      .clk    (clk),
+      .en     (fe_scale_sum_load),
+      .test_en(1'b0),
+      .gclk   (fe_scale_sum_clk)
+  );
+
+  snp_fe_mul #(
       .A_WIDTH(ACC_W),
       .B_WIDTH(FACTOR_W)
   ) u_mul_dc_scale (
-      .clk(fe_scale_mul_clk),
-      .a  (fe_scale_operand),
-      .b  (fe_scale_factor),
-      .p  (fe_scale_product)
+      .clk_s1(fe_scale_mul_clk),
+      .clk_s2(fe_scale_sum_clk),
+      .a(fe_scale_operand),
+      .b(fe_scale_factor),
+      .p(fe_scale_product)
   );
 
   // Round, shift and saturate the product

@@ -53,17 +53,18 @@ module snp_fe_iq (
   reg fe_valid_s11;
   reg fe_valid_s12;
 
-  // Stage clocks, each open in the cycles its stage loads. A multiplier
-  // clock covers both of its stages.
-  wire fe_corr_mul_load = fe_valid_s4 | fe_valid_s5;
-  wire fe_err_mul_load = fe_valid_s8 | fe_valid_s9;
+  // Stage clocks, each open in the cycles its stage loads. Each multiplier
+  // stage has its own clock, so the first stage holds while the idle
+  // operands pass.
   wire fe_s4_clk;
   wire fe_corr_mul_clk;
+  wire fe_corr_sum_clk;
   wire fe_s5_clk;
   wire fe_s6_clk;
   wire fe_s7_clk;
   wire fe_s8_clk;
   wire fe_err_mul_clk;
+  wire fe_err_sum_clk;
   wire fe_s11_clk;
   wire fe_s12_clk;
 
@@ -76,9 +77,16 @@ module snp_fe_iq (
 
   snp_clk_gate u_gate_corr_mul (
       .clk    (clk),
-      .en     (fe_corr_mul_load),
+      .en     (fe_valid_s4),
       .test_en(1'b0),
       .gclk   (fe_corr_mul_clk)
+  );
+
+  snp_clk_gate u_gate_corr_sum (
+      .clk    (clk),
+      .en     (fe_valid_s5),
+      .test_en(1'b0),
+      .gclk   (fe_corr_sum_clk)
   );
 
   snp_clk_gate u_gate_s5 (
@@ -111,9 +119,16 @@ module snp_fe_iq (
 
   snp_clk_gate u_gate_err_mul (
       .clk    (clk),
-      .en     (fe_err_mul_load),
+      .en     (fe_valid_s8),
       .test_en(1'b0),
       .gclk   (fe_err_mul_clk)
+  );
+
+  snp_clk_gate u_gate_err_sum (
+      .clk    (clk),
+      .en     (fe_valid_s9),
+      .test_en(1'b0),
+      .gclk   (fe_err_sum_clk)
   );
 
   snp_clk_gate u_gate_s11 (
@@ -145,44 +160,48 @@ module snp_fe_iq (
   wire signed [PRODUCT_W-1:0] fe_wi_yi_s6;
   wire signed [PRODUCT_W-1:0] fe_wr_yq_s6;
 
-  snp_mul #(
+  snp_fe_mul #(
       .A_WIDTH(SNP_SAMPLE_W),
       .B_WIDTH(SNP_SAMPLE_W)
   ) u_mul_wr_yi (
-      .clk(fe_corr_mul_clk),
-      .a  (fe_w16_re_s4),
-      .b  (fe_y_i_s4),
-      .p  (fe_wr_yi_s6)
+      .clk_s1(fe_corr_mul_clk),
+      .clk_s2(fe_corr_sum_clk),
+      .a     (fe_w16_re_s4),
+      .b     (fe_y_i_s4),
+      .p     (fe_wr_yi_s6)
   );
 
-  snp_mul #(
+  snp_fe_mul #(
       .A_WIDTH(SNP_SAMPLE_W),
       .B_WIDTH(SNP_SAMPLE_W)
   ) u_mul_wi_yq (
-      .clk(fe_corr_mul_clk),
-      .a  (fe_w16_im_s4),
-      .b  (fe_y_q_s4),
-      .p  (fe_wi_yq_s6)
+      .clk_s1(fe_corr_mul_clk),
+      .clk_s2(fe_corr_sum_clk),
+      .a     (fe_w16_im_s4),
+      .b     (fe_y_q_s4),
+      .p     (fe_wi_yq_s6)
   );
 
-  snp_mul #(
+  snp_fe_mul #(
       .A_WIDTH(SNP_SAMPLE_W),
       .B_WIDTH(SNP_SAMPLE_W)
   ) u_mul_wi_yi (
-      .clk(fe_corr_mul_clk),
-      .a  (fe_w16_im_s4),
-      .b  (fe_y_i_s4),
-      .p  (fe_wi_yi_s6)
+      .clk_s1(fe_corr_mul_clk),
+      .clk_s2(fe_corr_sum_clk),
+      .a     (fe_w16_im_s4),
+      .b     (fe_y_i_s4),
+      .p     (fe_wi_yi_s6)
   );
 
-  snp_mul #(
+  snp_fe_mul #(
       .A_WIDTH(SNP_SAMPLE_W),
       .B_WIDTH(SNP_SAMPLE_W)
   ) u_mul_wr_yq (
-      .clk(fe_corr_mul_clk),
-      .a  (fe_w16_re_s4),
-      .b  (fe_y_q_s4),
-      .p  (fe_wr_yq_s6)
+      .clk_s1(fe_corr_mul_clk),
+      .clk_s2(fe_corr_sum_clk),
+      .a     (fe_w16_re_s4),
+      .b     (fe_y_q_s4),
+      .p     (fe_wr_yq_s6)
   );
 
   reg                           fe_ant_s5;
@@ -299,34 +318,37 @@ module snp_fe_iq (
   wire signed [PRODUCT_W-1:0] fe_zq_zq_s10;
   wire signed [PRODUCT_W-1:0] fe_zi_zq_s10;
 
-  snp_mul #(
+  snp_fe_mul #(
       .A_WIDTH(SNP_SAMPLE_W),
       .B_WIDTH(SNP_SAMPLE_W)
   ) u_mul_zi_zi (
-      .clk(fe_err_mul_clk),
-      .a  (fe_z_i_s8),
-      .b  (fe_z_i_s8),
-      .p  (fe_zi_zi_s10)
+      .clk_s1(fe_err_mul_clk),
+      .clk_s2(fe_err_sum_clk),
+      .a     (fe_z_i_s8),
+      .b     (fe_z_i_s8),
+      .p     (fe_zi_zi_s10)
   );
 
-  snp_mul #(
+  snp_fe_mul #(
       .A_WIDTH(SNP_SAMPLE_W),
       .B_WIDTH(SNP_SAMPLE_W)
   ) u_mul_zq_zq (
-      .clk(fe_err_mul_clk),
-      .a  (fe_z_q_s8),
-      .b  (fe_z_q_s8),
-      .p  (fe_zq_zq_s10)
+      .clk_s1(fe_err_mul_clk),
+      .clk_s2(fe_err_sum_clk),
+      .a     (fe_z_q_s8),
+      .b     (fe_z_q_s8),
+      .p     (fe_zq_zq_s10)
   );
 
-  snp_mul #(
+  snp_fe_mul #(
       .A_WIDTH(SNP_SAMPLE_W),
       .B_WIDTH(SNP_SAMPLE_W)
   ) u_mul_zi_zq (
-      .clk(fe_err_mul_clk),
-      .a  (fe_z_i_s8),
-      .b  (fe_z_q_s8),
-      .p  (fe_zi_zq_s10)
+      .clk_s1(fe_err_mul_clk),
+      .clk_s2(fe_err_sum_clk),
+      .a     (fe_z_i_s8),
+      .b     (fe_z_q_s8),
+      .p     (fe_zi_zq_s10)
   );
 
 
@@ -350,18 +372,17 @@ module snp_fe_iq (
   end
 
   always @(posedge fe_err_mul_clk) begin
-    if (fe_valid_s8) begin
-      fe_ant_s9       <= fe_ant_s8;
-      fe_iq_enable_s9 <= fe_iq_enable_s8;
-      fe_iq_freeze_s9 <= fe_iq_freeze_s8;
-      fe_iq_step_s9   <= fe_iq_step_s8;
-    end
-    if (fe_valid_s9) begin
-      fe_ant_s10       <= fe_ant_s9;
-      fe_iq_enable_s10 <= fe_iq_enable_s9;
-      fe_iq_freeze_s10 <= fe_iq_freeze_s9;
-      fe_iq_step_s10   <= fe_iq_step_s9;
-    end
+    fe_ant_s9       <= fe_ant_s8;
+    fe_iq_enable_s9 <= fe_iq_enable_s8;
+    fe_iq_freeze_s9 <= fe_iq_freeze_s8;
+    fe_iq_step_s9   <= fe_iq_step_s8;
+  end
+
+  always @(posedge fe_err_sum_clk) begin
+    fe_ant_s10       <= fe_ant_s9;
+    fe_iq_enable_s10 <= fe_iq_enable_s9;
+    fe_iq_freeze_s10 <= fe_iq_freeze_s9;
+    fe_iq_step_s10   <= fe_iq_step_s9;
   end
 
   // Form the IQ error

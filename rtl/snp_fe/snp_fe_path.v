@@ -116,8 +116,9 @@ module snp_fe_path (
       .fe_iq_busy     (fe_iq_busy)
   );
 
-  // Output and stage clocks, each open in the cycles its group loads. The
-  // multiplier clock covers both stages of the derotation and power products.
+  // Output and stage clocks, each open in the cycles its group loads. Each
+  // stage of the derotation and power products has its own clock, so the
+  // first stage holds while the idle operands pass.
   reg  fe_valid_s9;
   reg  fe_valid_s10;
   reg  fe_valid_s11;
@@ -125,12 +126,13 @@ module snp_fe_path (
   reg  fe_ant_s12;
   wire fe_pss_hold_load = fe_valid_s8 && !fe_ant_s8;
   wire fe_pss_data_load = fe_valid_s8 && fe_ant_s8;
-  wire fe_rot_mul_load = fe_valid_s8 | fe_valid_s9;
+  wire fe_rot_mul_load = fe_valid_s8;
   wire fe_buf_hold_load = fe_valid_s12 && !fe_ant_s12;
   wire fe_buf_data_load = fe_valid_s12 && fe_ant_s12;
   wire fe_pss_hold_clk;
   wire fe_pss_data_clk;
   wire fe_rot_mul_clk;
+  wire fe_rot_sum_clk;
   wire fe_s11_clk;
   wire fe_s12_clk;
   wire fe_buf_hold_clk;
@@ -156,6 +158,13 @@ module snp_fe_path (
       .en     (fe_rot_mul_load),
       .test_en(1'b0),
       .gclk   (fe_rot_mul_clk)
+  );
+
+  snp_clk_gate u_gate_rot_sum (
+      .clk    (clk),
+      .en     (fe_valid_s9),
+      .test_en(1'b0),
+      .gclk   (fe_rot_sum_clk)
   );
 
   snp_clk_gate u_gate_s11 (
@@ -222,64 +231,70 @@ module snp_fe_path (
   wire signed [ POWER_SQ_W-1:0] fe_pi_sq_s10;
   wire signed [ POWER_SQ_W-1:0] fe_pq_sq_s10;
 
-  snp_mul #(
+  snp_fe_mul #(
       .A_WIDTH(SNP_SAMPLE_W),
       .B_WIDTH(SNP_SAMPLE_W)
   ) u_mul_zi_c (
-      .clk(fe_rot_mul_clk),
-      .a  (fe_z_i_s8),
-      .b  (fe_cos),
-      .p  (fe_zi_c_s10)
+      .clk_s1(fe_rot_mul_clk),
+      .clk_s2(fe_rot_sum_clk),
+      .a     (fe_z_i_s8),
+      .b     (fe_cos),
+      .p     (fe_zi_c_s10)
   );
 
-  snp_mul #(
+  snp_fe_mul #(
       .A_WIDTH(SNP_SAMPLE_W),
       .B_WIDTH(SNP_SAMPLE_W)
   ) u_mul_zq_s (
-      .clk(fe_rot_mul_clk),
-      .a  (fe_z_q_s8),
-      .b  (fe_sin),
-      .p  (fe_zq_s_s10)
+      .clk_s1(fe_rot_mul_clk),
+      .clk_s2(fe_rot_sum_clk),
+      .a     (fe_z_q_s8),
+      .b     (fe_sin),
+      .p     (fe_zq_s_s10)
   );
 
-  snp_mul #(
+  snp_fe_mul #(
       .A_WIDTH(SNP_SAMPLE_W),
       .B_WIDTH(SNP_SAMPLE_W)
   ) u_mul_zq_c (
-      .clk(fe_rot_mul_clk),
-      .a  (fe_z_q_s8),
-      .b  (fe_cos),
-      .p  (fe_zq_c_s10)
+      .clk_s1(fe_rot_mul_clk),
+      .clk_s2(fe_rot_sum_clk),
+      .a     (fe_z_q_s8),
+      .b     (fe_cos),
+      .p     (fe_zq_c_s10)
   );
 
-  snp_mul #(
+  snp_fe_mul #(
       .A_WIDTH(SNP_SAMPLE_W),
       .B_WIDTH(SNP_SAMPLE_W)
   ) u_mul_zi_s (
-      .clk(fe_rot_mul_clk),
-      .a  (fe_z_i_s8),
-      .b  (fe_sin),
-      .p  (fe_zi_s_s10)
+      .clk_s1(fe_rot_mul_clk),
+      .clk_s2(fe_rot_sum_clk),
+      .a     (fe_z_i_s8),
+      .b     (fe_sin),
+      .p     (fe_zi_s_s10)
   );
 
-  snp_mul #(
+  snp_fe_mul #(
       .A_WIDTH(POWER_SRC_W),
       .B_WIDTH(POWER_SRC_W)
   ) u_mul_power_i (
-      .clk(fe_rot_mul_clk),
-      .a  (fe_p_i_s8),
-      .b  (fe_p_i_s8),
-      .p  (fe_pi_sq_s10)
+      .clk_s1(fe_rot_mul_clk),
+      .clk_s2(fe_rot_sum_clk),
+      .a     (fe_p_i_s8),
+      .b     (fe_p_i_s8),
+      .p     (fe_pi_sq_s10)
   );
 
-  snp_mul #(
+  snp_fe_mul #(
       .A_WIDTH(POWER_SRC_W),
       .B_WIDTH(POWER_SRC_W)
   ) u_mul_power_q (
-      .clk(fe_rot_mul_clk),
-      .a  (fe_p_q_s8),
-      .b  (fe_p_q_s8),
-      .p  (fe_pq_sq_s10)
+      .clk_s1(fe_rot_mul_clk),
+      .clk_s2(fe_rot_sum_clk),
+      .a     (fe_p_q_s8),
+      .b     (fe_p_q_s8),
+      .p     (fe_pq_sq_s10)
   );
 
 
@@ -299,14 +314,13 @@ module snp_fe_path (
   end
 
   always @(posedge fe_rot_mul_clk) begin
-    if (fe_valid_s8) begin
-      fe_ant_s9 <= fe_ant_s8;
-      fe_tag_s9 <= fe_tag_s8;
-    end
-    if (fe_valid_s9) begin
-      fe_ant_s10 <= fe_ant_s9;
-      fe_tag_s10 <= fe_tag_s9;
-    end
+    fe_ant_s9 <= fe_ant_s8;
+    fe_tag_s9 <= fe_tag_s8;
+  end
+
+  always @(posedge fe_rot_sum_clk) begin
+    fe_ant_s10 <= fe_ant_s9;
+    fe_tag_s10 <= fe_tag_s9;
   end
 
   // Combine products
