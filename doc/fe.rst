@@ -392,7 +392,8 @@ Synthesis
 ``make synth DESIGN=snp_fe NUM_CORES=2`` gives the figures below at the
 13.021 ns clock, before placement. Commit 6db6451 still has ``rst_n`` in the
 gate enables, and commit 00449eb has the reset flags and the load-only
-groups.
+groups. Commit bb6face adds the DC acquisition count, and commit b6b3b9c
+gives each multiplier stage its own gate.
 
 .. list-table::
    :header-rows: 1
@@ -400,19 +401,31 @@ groups.
    * - Figure
      - 6db6451
      - 00449eb
+     - bb6face
+     - b6b3b9c
    * - Cells (mapping buffers)
      - 47,489 (13,220)
      - 71,532 (36,625)
+     - 71,252 (36,501)
+     - 71,621 (36,663)
    * - Registers
      - 3,181
      - 3,186
+     - 3,201
+     - 3,202
    * - Area
      - 0.604 mm²
      - 0.872 mm²
+     - 0.867 mm²
+     - 0.837 mm²
    * - Worst setup slack, slow and fast corners
      - 0.000 ns and 0.000 ns
      - 0.308 ns and 2.100 ns
+     - 0.213 ns and 2.183 ns
+     - 0.651 ns and 2.129 ns
    * - Worst hold slack, slow and fast corners
+     - 0.166 ns and 0.014 ns
+     - 0.166 ns and 0.014 ns
      - 0.166 ns and 0.014 ns
      - 0.166 ns and 0.014 ns
 
@@ -422,6 +435,14 @@ from ``rst_n`` into the enable latches of the DC estimate gates, where the
 latch takes the whole slack. At 00449eb no path from ``rst_n`` reaches a
 gate enable, and the worst setup path is the ``cfg_nco_inc`` input into the
 phase accumulator, under the 30 % input budget of the unit constraints.
+
+The 15 flip-flops of the acquisition count account for the register count of
+bb6face. The stage gates of b6b3b9c add one enable latch, because synthesis
+merges the latches of gates with the same enable (the second stage of the
+IQ correction products shares the latch of ``s6``, for example), and leave
+3,167 flip-flops. The other cells go from 34,751 to 34,958. At both commits the worst setup path
+runs from ``fe_z_i_s8`` or ``fe_z_q_s8`` into the first stage of a
+derotation multiplier.
 
 Power
 -----
@@ -461,11 +482,21 @@ drives it, and it agrees with the reported figure where the names survive
 
 Of the 624 bits, 296 are the 987 flip-flops on the multiplier gates (the
 derotation, power, IQ correction and IQ error products, and the antenna and
-tag bits beside them), clocked three cycles per sample. Each multiplier gate covers both stages of ``snp_mul``, which has
-one clock, and the two antennas pass in consecutive cycles, so the gate
-stays open for the second stage of antenna 1. The other stage groups are
-open two cycles per sample, one per antenna, and the configuration and
-sample capture one.
+tag bits beside them), clocked three cycles per sample. Each multiplier gate
+of 00449eb covers both stages of ``snp_mul``, which has one clock, and the
+two antennas pass in consecutive cycles, so the gate stays open for the
+second stage of antenna 1. The other stage groups are open two cycles per
+sample, one per antenna, and the configuration and sample capture one.
+
+From b6b3b9c on, each stage has its own gate and is open two cycles per
+sample. In the netlist of ``make synth`` at b6b3b9c the same 987 flip-flops
+sit on the stage gates, 596 on the first stages and 391 on the second, so at
+one sample in ten cycles they are clocked at 197.4 bits per cycle instead of
+296.1, 98.7 fewer. The scaling multiplier is split the same way (80 and 47
+flip-flops) and is clocked only after a gain step lands. These figures count
+flip-flops per gate in the netlist and the gate open cycles of the RTL, and
+``make power`` has not been run on the new netlist. At the 2.4 uW per
+clocked bit above, the saving would be about 0.24 mW.
 
 Verification
 ------------
