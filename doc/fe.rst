@@ -554,6 +554,12 @@ while the copy is low (``a_open_while_copy_low``, ``a_open_once``).
        gain steps of -7 to +9 steps. Over the 1,024 samples after each
        landing the mean of every tap component stays within 5 % of the
        step of the DC at the ADC plus 64 (4 ADC LSB).
+   * - ``fe_dc_acquire``
+     - DC offsets with ``DC_SHIFT`` 13 from the first sample, after reset
+       and again after 200 samples with DC removal off. Over samples 1,024
+       to 2,047 of each run the mean of every tap component stays within
+       10 % of the offset plus 96 (6 ADC LSB), where a loop at its own
+       shift from the start would keep about 83 % of it.
    * - ``fe_srst``, ``fe_reset``
      - Soft reset in mid-symbol, hardware reset in mid-traffic with a sample
        in the first cycle after it.

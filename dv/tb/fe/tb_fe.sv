@@ -942,7 +942,7 @@ module tb_fe;
 
   // DC acquisition with DC_SHIFT 13 from the first sample, twice: after reset
   // and after a run with DC removal off, which clears the estimates and the
-  // count. A loop at its own shift from the start would still leave about 85 %
+  // count. A loop at its own shift from the start would still leave about 83 %
   // of the offset over samples 1,024 to 2,047.
   task automatic test_dc_acquire();
     fe_config_t c = default_cfg();
