@@ -27,24 +27,23 @@ The path uses 14 ``snp_fe_mul`` instances: four for the IQ correction, four
 for the derotation, three for the IQ error, two 8-bit squarers for the power
 and one 32 x 16 multiplier that scales the DC estimates when a gain step
 lands. ``snp_fe_mul`` is the two-stage ``snp_mul`` with a clock input per
-stage.
-Every stage holds at most one adder of 34 bits or a compare and a mux.
+stage. Every stage holds at most one adder of 34 bits or a compare and a mux.
 
 Clocks and resets
 -----------------
 
-snp_seq opens the unit clock for a sample, and ``fe_idle`` goes high once
-the last sample has left the path and no record, AGC decision or DC scaling
-is on its way. Samples come every 10 cycles and the path is about 16
-cycles long, so the unit clock runs through a burst of samples and stops in
-the gaps. Inside the unit, each stage group of the path loads through its
-own ``snp_clk_gate``, opened by the valid of the stage that writes it, and
-each stage of a group of multipliers has a gate of its own. The first stage
-therefore holds its partial products while the operands of the idle cycle
-after antenna 1 pass. Because the path is longer than the sample period, the unit clock
-runs in every cycle of a burst, so only the valid bits, the issue flags, the
-few narrow registers of the symbol close and the gate latches stay on it.
-Every other group is clocked only in the cycles in which it loads.
+snp_seq opens the unit clock for a sample, and ``fe_idle`` goes high once the
+last sample has left the path and no record, AGC decision or DC scaling is on
+its way. Samples come every 10 cycles and the path is about 16 cycles long, so
+the unit clock runs through a burst of samples and stops in the gaps. Inside
+the unit, each stage group of the path loads through its own ``snp_clk_gate``,
+opened by the valid of the stage that writes it, and each stage of a group of
+multipliers has a gate of its own. The first stage therefore holds its partial
+products while the operands of the idle cycle after antenna 1 pass. Because
+the path is longer than the sample period, the unit clock runs in every cycle
+of a burst, so only the valid bits, the issue flags, the few narrow registers
+of the symbol close and the gate latches stay on it. Every other group is
+clocked only in the cycles in which it loads.
 
 .. list-table::
    :header-rows: 1
