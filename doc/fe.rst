@@ -23,25 +23,27 @@ removal and the scaling of the estimates at a gain step, stages 2 to 4) and
 to 12). ``snp_fe_sym`` accumulates the symbol peak and power, reports the
 symbol record and makes the AGC decision.
 
-The path uses 14 ``snp_mul`` instances: four for the IQ correction, four for
-the derotation, three for the IQ error, two 8-bit squarers for the power and
-one 32 x 16 multiplier that scales the DC estimates when a gain step lands.
-Every stage holds at most one adder of 34 bits or a compare and a mux.
+The path uses 14 ``snp_fe_mul`` instances: four for the IQ correction, four
+for the derotation, three for the IQ error, two 8-bit squarers for the power
+and one 32 x 16 multiplier that scales the DC estimates when a gain step
+lands. ``snp_fe_mul`` is the two-stage ``snp_mul`` with a clock input per
+stage. Every stage holds at most one adder of 34 bits or a compare and a mux.
 
 Clocks and resets
 -----------------
 
-snp_seq opens the unit clock for a sample, and ``fe_idle`` goes high once
-the last sample has left the path and no record, AGC decision or DC scaling
-is on its way. Samples come every 10 cycles and the path is about 16
-cycles long, so the unit clock runs through a burst of samples and stops in
-the gaps. Inside the unit, each stage group of the path loads through its
-own ``snp_clk_gate``, opened by the valid of the stage that writes it, and
-each group of multipliers is clocked by a gate that covers both of its
-stages. Because the path is longer than the sample period, the unit clock
-runs in every cycle of a burst, so only the valid bits, the issue flags, the
-few narrow registers of the symbol close and the gate latches stay on it.
-Every other group is clocked only in the cycles in which it loads.
+snp_seq opens the unit clock for a sample, and ``fe_idle`` goes high once the
+last sample has left the path and no record, AGC decision or DC scaling is on
+its way. Samples come every 10 cycles and the path is about 16 cycles long, so
+the unit clock runs through a burst of samples and stops in the gaps. Inside
+the unit, each stage group of the path loads through its own ``snp_clk_gate``,
+opened by the valid of the stage that writes it, and each stage of a group of
+multipliers has a gate of its own. The first stage therefore holds its partial
+products while the operands of the idle cycle after antenna 1 pass. Because
+the path is longer than the sample period, the unit clock runs in every cycle
+of a burst, so only the valid bits, the issue flags, the few narrow registers
+of the symbol close and the gate latches stay on it. Every other group is
+clocked only in the cycles in which it loads.
 
 .. list-table::
    :header-rows: 1
@@ -60,7 +62,8 @@ Every other group is clocked only in the cycles in which it loads.
      - Oscillator table output
      - The cycle after sample issue (``fe_issue_s2``)
    * - ``control``
-     - Symbol timing, skipped-sample count, gain word and pending changes
+     - Symbol timing, skipped-sample count, DC acquisition count, gain word
+       and pending changes
      - ``seq_smp_valid``, sample issue, ``seq_srst``, ``fe_decide_change``
    * - ``close``
      - Gain tag and AGC fields of a closing symbol
@@ -77,30 +80,31 @@ Every other group is clocked only in the cycles in which it loads.
    * - ``acc_i0``, ``acc_q0``, ``acc_i1``, ``acc_q1``
      - DC estimates, one per component and antenna
      - Update of that antenna, scaled write of that estimate
-   * - ``scale_mul``
-     - Scaling multiplier
-     - Scaling in issue or in its second stage
+   * - ``scale_mul``, ``scale_sum``
+     - Scaling multiplier, first and second stage
+     - Scaling in issue, scaling in its second stage
    * - ``s4`` to ``s8``, ``s11``, ``s12`` (``snp_fe_iq``)
      - Coefficient read, corrected sample, IQ error, new coefficient
      - Valid of the stage before
-   * - ``corr_mul``, ``err_mul``
-     - Correction and IQ error multipliers
-     - ``fe_valid_s4`` or ``fe_valid_s5``, ``fe_valid_s8`` or ``fe_valid_s9``
+   * - ``corr_mul``, ``corr_sum``, ``err_mul``, ``err_sum``
+     - First and second stage of the correction and IQ error multipliers
+     - ``fe_valid_s4``, ``fe_valid_s5``, ``fe_valid_s8``, ``fe_valid_s9``
    * - ``w0``, ``w1``, ``n0``, ``n1``
      - IQ coefficients in use and next, per antenna
      - Read of that antenna's sample, update or clear of that antenna
    * - ``pss_hold``, ``pss_data``, ``buf_hold``, ``buf_data``
      - Search tap and buffer word, per antenna half
      - Stage valid and antenna
-   * - ``rot_mul``, ``s11``, ``s12``, ``meas``
-     - Derotation and power products, derotated sample, measurement
-     - ``fe_valid_s8`` or ``fe_valid_s9``, valid of the stage before
+   * - ``rot_mul``, ``rot_sum``, ``s11``, ``s12``, ``meas``
+     - First and second stage of the derotation and power products,
+       derotated sample, measurement
+     - ``fe_valid_s8``, ``fe_valid_s9``, valid of the stage before
 
-The loop state (DC estimates, IQ coefficients, NCO phase, gain word, pending
-changes and the symbol accumulators) and every valid bit are reset. Stage
-data, antenna and tag bits, the per-sample configuration, the tap and buffer
-words and the measurement words are written before they are read and have
-no reset.
+The loop state (DC estimates and their acquisition count, IQ coefficients,
+NCO phase, gain word, pending changes and the symbol accumulators) and every
+valid bit are reset. Stage data, antenna and tag bits, the per-sample
+configuration, the tap and buffer words and the measurement words are written
+before they are read and have no reset.
 
 The gates of the reset groups also open during reset, so that the
 asynchronous reset is applied even when ``rst_n`` has no falling edge in
@@ -273,6 +277,32 @@ cycles apart. The phase of every sample taken is therefore that of a front
 end that took every accepted sample, as the rules for the front end across a
 sleep in :doc:`interface` require.
 
+DC acquisition
+--------------
+
+Started from zero with a fixed shift of ``DC_SHIFT = k``, the DC estimate
+needs about ``3 * 2^k`` samples to settle, far more than a DRX wake lead
+gives. The unit therefore starts the loop with a short time constant and
+lengthens it as samples come in, as :doc:`microarch` gives. It counts the
+samples taken with ``DC_SHIFT`` above zero. The first 64 samples use a shift
+of 6, and the shift then grows by one each time the count doubles until it
+reaches ``DC_SHIFT``, so the estimate stays close to the mean of all samples
+taken so far instead of creeping up from zero. A loop with ``DC_SHIFT`` 13
+reaches its own shift after 4,096 samples. The count stops at 2^14, which
+allows a shift of 15. Only the shift changes, and the update, the rounding
+and the scaling at a gain step stay as they were.
+
+The count is a loop state and is kept wherever the estimates are kept: across
+a soft reset, a gain step that lands, a DRX sleep and the samples that snp_fe
+does not take, which do not count. A wake before the estimate has settled
+therefore continues the acquisition where the last awake period left it, and a
+wake after it has settled uses ``DC_SHIFT`` from its first sample. Hardware
+reset clears the count, and so does a sample with ``DC_SHIFT`` at zero, which
+also clears the estimates. The acquisition has no register. When the DC
+offset is small against the signal, the early estimate is noisier than that of
+a loop started at ``DC_SHIFT`` would be, and the noise falls on subcarrier 0
+(see the subcarrier 0 ratio under AGC).
+
 IQ coefficient
 --------------
 
@@ -339,9 +369,8 @@ DC removal also takes part of the signal's own subcarrier 0, which it treats
 as DC. With ``DC_SHIFT = k`` the estimate averages that subcarrier over about
 ``2^k`` samples, so subcarrier 0 keeps a signal-to-interference ratio of
 about ``2^(k+1) / 552``, or 14.7 dB at ``k = 13`` and 20.7 dB at ``k = 15``.
-A larger ``k`` raises it, but the estimate then needs about ``3 * 2^k``
-samples to settle after reset, and you can shorten that by starting with a
-small ``k`` and committing the larger one at a later boundary.
+A larger ``k`` raises it, and the acquisition keeps the time to settle after
+reset short (see DC acquisition).
 
 The new gain of an automatic decision is ``clamp(g + e, MIN, MAX)`` with
 ``MIN`` applied first. When ``MIN`` is above ``MAX`` a sum below ``MIN`` gives
@@ -350,8 +379,8 @@ The new gain of an automatic decision is ``clamp(g + e, MIN, MAX)`` with
 Resets
 ------
 
-Hardware reset clears every loop (DC accumulators, IQ coefficients, NCO
-phase, gain word and pending changes) and the path. The soft reset keeps the
+Hardware reset clears every loop (DC accumulators and their count, IQ
+coefficients, NCO phase, gain word and pending changes) and the path. The soft reset keeps the
 loops and keeps processing samples, so the buffer, the tap and the NCO stay
 continuous. It abandons the symbol that is open and any record or decision in
 flight, and a symbol that starts while ``seq_srst`` is high is not measured.
@@ -362,7 +391,8 @@ Synthesis
 ``make synth DESIGN=snp_fe NUM_CORES=2`` gives the figures below at the
 13.021 ns clock, before placement. Commit 6db6451 still has ``rst_n`` in the
 gate enables, and commit 00449eb has the reset flags and the load-only
-groups.
+groups. Commit bb6face adds the DC acquisition count, and commit b6b3b9c
+gives each multiplier stage its own gate.
 
 .. list-table::
    :header-rows: 1
@@ -370,19 +400,31 @@ groups.
    * - Figure
      - 6db6451
      - 00449eb
+     - bb6face
+     - b6b3b9c
    * - Cells (mapping buffers)
      - 47,489 (13,220)
      - 71,532 (36,625)
+     - 71,252 (36,501)
+     - 71,621 (36,663)
    * - Registers
      - 3,181
      - 3,186
+     - 3,201
+     - 3,202
    * - Area
      - 0.604 mm²
      - 0.872 mm²
+     - 0.867 mm²
+     - 0.837 mm²
    * - Worst setup slack, slow and fast corners
      - 0.000 ns and 0.000 ns
      - 0.308 ns and 2.100 ns
+     - 0.213 ns and 2.183 ns
+     - 0.651 ns and 2.129 ns
    * - Worst hold slack, slow and fast corners
+     - 0.166 ns and 0.014 ns
+     - 0.166 ns and 0.014 ns
      - 0.166 ns and 0.014 ns
      - 0.166 ns and 0.014 ns
 
@@ -392,6 +434,14 @@ from ``rst_n`` into the enable latches of the DC estimate gates, where the
 latch takes the whole slack. At 00449eb no path from ``rst_n`` reaches a
 gate enable, and the worst setup path is the ``cfg_nco_inc`` input into the
 phase accumulator, under the 30 % input budget of the unit constraints.
+
+The 15 flip-flops of the acquisition count account for the register count of
+bb6face. The stage gates of b6b3b9c add one enable latch, because synthesis
+merges the latches of gates with the same enable (the second stage of the
+IQ correction products shares the latch of ``s6``, for example), and leave
+3,167 flip-flops. The other cells go from 34,751 to 34,958. At both commits the worst setup path
+runs from ``fe_z_i_s8`` or ``fe_z_q_s8`` into the first stage of a
+derotation multiplier.
 
 Power
 -----
@@ -431,11 +481,21 @@ drives it, and it agrees with the reported figure where the names survive
 
 Of the 624 bits, 296 are the 987 flip-flops on the multiplier gates (the
 derotation, power, IQ correction and IQ error products, and the antenna and
-tag bits beside them), clocked three cycles per sample. Each multiplier gate covers both stages of ``snp_mul``, which has
-one clock, and the two antennas pass in consecutive cycles, so the gate
-stays open for the second stage of antenna 1. The other stage groups are
-open two cycles per sample, one per antenna, and the configuration and
-sample capture one.
+tag bits beside them), clocked three cycles per sample. Each multiplier gate
+of 00449eb covers both stages of ``snp_mul``, which has one clock, and the
+two antennas pass in consecutive cycles, so the gate stays open for the
+second stage of antenna 1. The other stage groups are open two cycles per
+sample, one per antenna, and the configuration and sample capture one.
+
+From b6b3b9c on, each stage has its own gate and is open two cycles per
+sample. In the netlist of ``make synth`` at b6b3b9c the same 987 flip-flops
+sit on the stage gates, 596 on the first stages and 391 on the second, so at
+one sample in ten cycles they are clocked at 197.4 bits per cycle instead of
+296.1, 98.7 fewer. The scaling multiplier is split the same way (80 and 47
+flip-flops) and is clocked only after a gain step lands. These figures count
+flip-flops per gate in the netlist and the gate open cycles of the RTL, and
+``make power`` has not been run on the new netlist. At the 2.4 uW per
+clocked bit above, the saving would be about 0.24 mW.
 
 Verification
 ------------
@@ -493,6 +553,12 @@ while the copy is low (``a_open_while_copy_low``, ``a_open_once``).
        gain steps of -7 to +9 steps. Over the 1,024 samples after each
        landing the mean of every tap component stays within 5 % of the
        step of the DC at the ADC plus 64 (4 ADC LSB).
+   * - ``fe_dc_acquire``
+     - DC offsets with ``DC_SHIFT`` 13 from the first sample, after reset
+       and again after 200 samples with DC removal off. Over samples 1,024
+       to 2,047 of each run the mean of every tap component stays within
+       10 % of the offset plus 96 (6 ADC LSB), where a loop at its own
+       shift from the start would keep about 83 % of it.
    * - ``fe_srst``, ``fe_reset``
      - Soft reset in mid-symbol, hardware reset in mid-traffic with a sample
        in the first cycle after it.
@@ -544,33 +610,33 @@ time. The limit is the 99.9 % point of a Poisson count with that mean.
      - 14.5 dB
      - 3.0
      - 10 (223 ppm)
-     - 23
+     - 0
    * - ``top_drx_fe_loops_64qam``
      - 66,528
      - 14.7 dB
      - 17.4
      - 32 (482 ppm)
-     - 51
+     - 12
    * - ``top_drx_fe_loops_16qam_lead``
      - 44,928
      - 14.5 dB
      - 3.0
      - 10 (223 ppm)
-     - 9
+     - 1
    * - ``top_drx_fe_loops_64qam_lead``
      - 66,528
      - 14.7 dB
      - 17.4
      - 32 (482 ppm)
-     - 25
+     - 18
 
-The block now drains as soon as the last job has left, so between two jobs
-snp_fe runs only for its wake lead. With the scene's lead of 1,100 samples,
-far below the DC time constant of 8,192 samples, the first two tests exceed
-their limits and are known failures (see :doc:`known_issues`). Before the
-earlier drain they gave 5 and 17. The ``_lead`` variants set a snp_fe lead
-of 5,200 and 14,000 samples. You should give snp_fe a lead of the order of
-its DC time constant when the slots between jobs are asleep.
+The figures were measured by ``make test`` at commit 7b69d92. The block
+drains as soon as the last job has left, so between two jobs snp_fe runs
+only for its wake lead, 1,100 samples in the scene and 5,200 and 14,000
+samples in the ``_lead`` variants. With the loop started at ``DC_SHIFT`` 13
+(commit a54514a) the first two tests gave 23 and 51 wrong signs, because
+the few awake samples left the estimate far from the offset. The DC
+acquisition brings them to the counts above.
 
 The AGC step of ``agc_step_data.json`` (64QAM at 30 dB, the gain lowered by
 4 steps on symbol 2 of a job with DMRS in symbol 0) is checked against the
