@@ -1,19 +1,18 @@
 Tracking loops (snp_trk)
 ========================
 
-snp_trk closes three loops around the receiver: a frequency-locked loop that
-corrects the NCO, a sample-clock-offset estimate that feeds the drift
-accumulator in snp_seq, and a timing loop that steps ``D`` and picks the
-delay-spread class for snp_chest. Every input is a measurement of one slot.
-snp_trk collects the measurements of slot ``n``, closes the slot at a fixed
-time in slot ``n + 1``, runs the loop updates and reports the new outputs with
-one ``trk_meas_valid`` pulse. snp_seq applies them at the boundary that starts
-slot ``n + 2``.
+snp_trk closes three loops around the receiver. A frequency-locked loop
+corrects the NCO, a sample-clock-offset estimate feeds the drift accumulator
+in snp_seq, and a timing loop steps ``D`` and picks the delay-spread class
+for snp_chest. snp_trk collects the measurements of slot ``n``, closes the
+slot at a fixed time in slot ``n + 1``, runs the loop updates and reports the
+new outputs with one ``trk_meas_valid`` pulse. snp_seq applies them at the
+boundary that starts slot ``n + 2``.
 
-All angles come from one time-shared CORDIC, and all multiplies from two
-``snp_mul`` groups, one in the close engine and one in the delay-profile pass.
-Notation follows the :doc:`microarch` page: ``rnd(x, k)`` rounds half up,
-``sat(x, w)`` clamps to ``w`` signed bits and ``>>`` is an arithmetic shift.
+Every angle comes from one time-shared CORDIC, and every multiply from two
+``snp_mul`` groups, one in the close engine and one in the delay-profile
+pass. The notation follows :doc:`microarch`. ``rnd(x, k)`` rounds half up,
+``sat(x, w)`` clamps to ``w`` signed bits, ``>>`` is an arithmetic shift and
 ``wrap(x, w)`` keeps the low ``w`` bits of ``x`` as a signed value.
 
 Ports
@@ -65,9 +64,9 @@ Ports
      - in
      - 9, 1
      - Natural bin index and antenna.
-   * - ``fft_out_re``, ``fft_out_im``
+   * - ``fft_out_re``, ``fft_out_im``, ``fft_out_exp``
      - in
-     - 16 each
+     - 16, 16, 6
      - Output value. The exponent of an inverse transform is always 5 and
        is not used.
    * - ``chest_trk_valid``, ``chest_trk_bank``, ``chest_trk_sym``
@@ -177,156 +176,82 @@ shift, so a field of zero is the largest gain.
      - none
      - Not used.
 
-The enables and gains are sampled when a slot closes, and ``PATH_THR`` when
-a profile pass starts, so a change applies from the next close or pass on.
+The enables and gains are sampled when a slot closes, and ``PATH_THR`` when a
+profile pass starts, so a change applies from the next close or pass.
 ``TRK_CFG`` is not a shadow register.
 
 Slots and attribution
 ---------------------
 
-snp_trk keeps the slot count ``m`` and the sample count ``c_b =
-seq_count[15:0]`` of the most recent boundary, and ``D`` of the current and
-the previous slot (``D(m)`` and ``D(m - 1)``). Before the first boundary after
-reset every input is dropped. The time into the current slot is
-``t = (seq_count[15:0] - c_b) mod 2^16``.
-
-Each input is assigned to a slot as follows.
-
-Cyclic-prefix correlation
-  Symbol ``l`` belongs to slot ``m`` when ``t >= U(l) + 476`` and to slot
-  ``m - 1`` otherwise, where ``U(l) = offset(l) + CP(l)`` is the start of the
-  useful part. A window of slot ``m`` cannot complete before ``U(l) + 476``
-  (``A`` is at most 36). A result of slot ``m - 1`` arrives at most 1,776
-  samples after its window start (the overrun limit of 1,536 samples plus
-  the pipeline), which is more than 5,000 samples before that point. The
-  result also marks its bank as holding that slot.
-
-DMRS record
-  The record belongs to the slot that its bank was last marked with by a
-  correlation result. A record for a bank that no correlation result has
-  marked since the soft reset is dropped.
-
-Inverse transform
-  The transform belongs to the slot of the most recent DMRS record before its
-  first output, not counting dropped records for unmarked banks. snp_chest
-  streams the LS values of a symbol only after it has measured the symbol,
-  and the inverse FFT takes at least 1,024 cycles, so the record always comes
-  first. The profile is used only if its slot is still open when the read
-  pass ends, about 600 cycles after the last output.
-
-An input is used only when its slot is ``m`` or ``m - 1`` and its slot has
-not closed. The slot of parity ``s mod 2`` owns one of two measurement sets.
-Slot ``n`` closes when ``t`` first reaches 4,096 while ``m = n + 1``. An input
-for slot ``n`` after that is dropped. In every schedule that snp_seq admits,
-the last correlation result of slot ``n`` arrives at most 1,536 + 240
-samples after the window start of symbol 13, that is, before
-``b(n + 1) + 1,400``. The DMRS records and the inverse transform follow
-within the measurement time of snp_chest, estimated at under 1,500 samples
-more when the DMRS lies in symbols 12 and 13, so the 4,096 samples leave a
-margin. A late PDSCH (``K0 = 0``) that is measured as a backlog after the
-close contributes nothing.
-
-A slot that receives no input is never opened and gets no report, which
-snp_seq treats like a report with every presence bit low. The report of slot
-``n`` leaves at most 200 cycles after the close, so at ``b(n + 1) + 4,116``
-samples at the latest, and the boundary that starts slot ``n + 2`` is at
-least 7,552 samples after ``b(n + 1)`` (a ``D`` step of at most -127 and one
-drift step).
-
-Per slot the set holds:
-
-* ``C = (Cre, Cim)``, the sum of every correlation result of the slot (44
-  bits each), and a flag that one arrived.
-* ``P = (Pre, Pim)``, the sum of ``chest_trk_freq`` over the slot's DMRS
-  records (36 bits each), the ``delta`` and the ramp ``rho1`` of the first
-  record, the ramp ``rhoL`` of the last record, and a flag.
-* The time sum, symbol and distance of one DMRS record with
-  ``chest_trk_time_valid``: the one with the largest distance, the first one
-  on a tie.
-* The delay-profile results of the last inverse transform of the slot.
-
-Clock and idle
---------------
-
-The snp_trk gate opens per measurement. Its enable in snp_top is the
-``seq_gate_trk`` request of snp_seq, every ``seq_smp_boundary`` and
-``trk_close_due``. snp_seq opens the gate for ``fft_cp_valid``, an inverse
-``fft_out_valid``, ``chest_trk_valid``, ``cfg_trk_clear``, the soft reset
-and while ``trk_idle`` is low.
-
-``trk_idle`` is registered. It is low from the cycle after an input until
-the input has been written into its measurement set, while the profile
-pipeline, its read pass or the close engine runs, and while a report is
-pending. An open measurement set holds no work in flight, so the gate is
-closed between the inputs of a slot and between the last input and the
-close. The close time is decoded from the live ``seq_count``, and
-``trk_close_due`` opens the gate in the cycle in which ``t`` first reaches
-4,096, which is the cycle in which an always-open unit would start the
-close. The report therefore comes in the same cycle as with gating off.
-
-Every boundary is clocked, also while snp_seq holds snp_trk for DRX sleep or
-for its wake lead, because the slot count, ``c_b``, the sampled ``D`` values
-and the boundary samples of ``F`` advance at each one. The wake lead of
-snp_trk in ``DRX_LEAD1`` therefore has no effect on its gate.
-
-The time ``t`` is formed from ``seq_count`` in every cycle rather than kept
-in a register, which would still hold the value of its last clocked cycle
-when the next input arrives. For the same reason an input for slot ``m - 1``
-is dropped whenever ``t`` is 4,096 or more, also before the close of that
-slot has been recorded.
-
-Inside the unit the registered correlation and DMRS inputs load through
-gates of their own, opened by ``fft_cp_valid`` and ``chest_trk_valid``.
-Each measurement set has six gated groups, each clocked only in the cycles
-that write it: slot and ``D``, the correlation sums, the slope sums with the
-last ramp, the ``delta`` and ramp of the first record, the phase record and
-the profile results. The close engine, with the CORDIC, its multiplier and
-the loop state, runs on its own gate (``u_gate_close``), which is open while
-a close starts or runs, for a report, a boundary, ``CLEAR`` and the soft
-reset.
-
-The proofs of ``dv/formal`` (harness ``trk``) show that ``trk_idle`` is low
-whenever an input, a profile pass or a close is in flight, and that no
-control or loop register changes in a cycle in which the unit gate or the
-close gate is closed.
-
-In the full-allocation slot of ``top_power_full`` (76,800 cycles from
-sample 8,704) the unit gate is open in 1,753 cycles (2.3 %), the close gate
-in 92, and snp_trk clocks 34 register bits per cycle on average, of which
-the registers on the unit clock take 33. You can
-count the edges of every snp_trk gate in any top-level test by adding
-``+trk_activity=<first sample>`` and optionally
-``+trk_activity_samples=<n>`` (7,680 by default). The counts are printed at
-the end of the run. Multiply them by the register bits of each clock, which
-are listed below.
+snp_trk keeps the slot count ``m`` and the sample count
+``c_b = seq_count[15:0]`` of the latest boundary, and ``D(m)`` and
+``D(m - 1)``. Every input before the first boundary after reset is dropped.
+The time into the current slot is ``t = (seq_count[15:0] - c_b) mod 2^16``,
+formed from the live ``seq_count`` in every cycle. Each input is assigned to
+a slot as follows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25
+   :widths: 22 78
 
-   * - Clock
-     - Register bits
-   * - Unit clock (boundary tracking, set flags, profile)
-     - 1,439
-   * - Close engine gate (``u_gate_close``)
-     - 1,152
-   * - ``u_gate_chest``, ``u_gate_cp``
-     - 164, 95
-   * - Per set: slope sums, correlation sums, phase record, head, first
-       record, profile results
-     - 94, 88, 72, 30, 26, 19
+   * - Input
+     - Slot
+   * - Cyclic-prefix correlation
+     - Slot ``m`` when ``t >= U(l) + 476`` and slot ``m - 1`` otherwise,
+       where ``U(l) = offset(l) + CP(l)`` is the start of the useful part of
+       symbol ``l``. The result also marks its bank with that slot.
+   * - DMRS record
+     - The slot with which a correlation result last marked its bank. A
+       record for a bank not marked since the soft reset is dropped.
+   * - Inverse transform
+     - The slot of the latest DMRS record before its first output, not
+       counting dropped records. The profile is used only if its slot is
+       still open when the read pass ends.
 
-The soft reset empties both measurement sets, the bank marks and the profile
-pass, and cancels a close. It keeps the loop state, the drift reference, the
-slot count and the sampled ``D`` values. The loop state is cleared only by
-``CLEAR`` and by the hardware reset.
+An input is used only when its slot is ``m`` or ``m - 1`` and has not
+closed, and each slot parity owns one of two measurement sets. Slot ``n``
+closes when ``t`` first reaches 4,096 while ``m = n + 1``, and a later input
+for slot ``n`` is dropped. An input for slot ``m - 1`` is also dropped
+whenever ``t`` is 4,096 or more. In every schedule that snp_seq admits the
+last correlation result of slot ``n`` arrives before ``b(n + 1) + 1,400``,
+and the DMRS records and inverse transform follow within under 1,500 samples
+more. A late PDSCH (``K0 = 0``) measured as a backlog after the close
+contributes nothing.
+
+A slot that receives no input is never opened and gets no report, which
+snp_seq treats like a report with every presence bit low. The report of slot
+``n`` leaves at most 200 cycles after the close (``b(n + 1) + 4,116`` samples
+at the latest), and the boundary that starts slot ``n + 2`` is at least
+7,552 samples after ``b(n + 1)``.
+
+Each measurement set holds the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Content
+     - Value
+   * - ``C = (Cre, Cim)``
+     - Sum of every correlation result of the slot (44 bits each), and a
+       flag that one arrived.
+   * - ``P = (Pre, Pim)``
+     - Sum of ``chest_trk_freq`` over the slot's DMRS records (36 bits
+       each), the ``delta`` and ramp ``rho1`` of the first record, the ramp
+       ``rhoL`` of the last record, and a flag.
+   * - Phase record
+     - Time sum, symbol and distance of the record with
+       ``chest_trk_time_valid`` and the largest distance, the first one on a
+       tie.
+   * - Profile
+     - Delay-profile results of the slot's last inverse transform.
 
 CORDIC
 ------
 
 The CORDIC takes a complex value ``(x, y)`` of 44 signed bits and returns its
 angle ``a`` as a 20-bit signed value in units of 2^-20 turn (``-2^19`` is
-minus a half turn).
+minus a half turn). One angle takes 22 cycles.
 
 1. Let ``g = max(|x|, |y|)``. If ``g = 0`` the angle is 0. Otherwise let ``b``
    be the position of the leading one of ``g``. For ``b >= 22``,
@@ -341,69 +266,54 @@ minus a half turn).
 
 The table is ``a(i) = round(2^20 atan(2^-i) / (2 pi))``: 131072, 77376,
 40884, 20753, 10417, 5213, 2607, 1304, 652, 326, 163, 81, 41, 20, 10, 5, 3, 1.
-The magnitude is not used, so the CORDIC gain needs no correction. One angle
-takes 22 cycles.
+
+The magnitude is not used, so the CORDIC gain needs no correction.
 
 Frequency loop
 --------------
 
-The loop state is ``F`` and the integral ``V``, 32-bit signed, and two
-copies of ``F`` taken at boundaries: at each boundary ``Fe1`` takes the value
-of ``Fe0`` and ``Fe0`` takes ``F``. When slot ``n`` closes, ``Fe1`` is the
-``F`` of the latest report for a slot at or before ``n - 2``, which is the
-correction that snp_fe applied during slot ``n``.
+The loop state is ``F`` and the integral ``V`` (32-bit signed), and two
+copies of ``F`` taken at boundaries. At each boundary ``Fe1`` takes ``Fe0``
+and ``Fe0`` takes ``F``, so when slot ``n`` closes, ``Fe1`` is the correction
+that snp_fe applied during slot ``n``.
 
-Cyclic prefix
-  With a residual offset ``f`` in turns per sample, the correlation has the
-  angle ``-512 f``. With ``a_cp`` the angle of ``C``, the error in NCO units
-  is ``e_cp = -8 a_cp``. It is zero when the slot has no correlation result.
+The error from the cyclic prefix is ``e_cp = -8 a_cp`` in NCO units, with
+``a_cp`` the angle of ``C``, and zero when the slot has no correlation
+result. The phase record of symbol ``l`` at distance ``k`` is used only when
+``1 <= k <= l``. With ``a_t`` its angle and ``Delta = U(l) - U(l - k)``, it
+refines the error within its own unambiguous range:
 
-DMRS phase
-  The time sum of symbol ``l`` at distance ``k`` has the angle ``f Delta``,
-  with ``Delta = U(l) - U(l - k)`` in samples. The record is used only when
-  ``1 <= k <= l``. With ``a_t`` its angle:
+.. code-block:: text
 
-  .. code-block:: text
+   pred = rnd(e_cp * Delta, 12)
+   w    = wrap(a_t - pred, 20)
+   e_dm = e_cp + rnd(w * R(k), 16)
 
-     pred = rnd(e_cp * Delta, 12)
-     w    = wrap(a_t - pred, 20)
-     e_dm = e_cp + rnd(w * R(k), 16)
+with ``R(k) = round(2^28 * 14 / (7680 k))``: 489335, 244668, 163112, 122334,
+97867, 81556, 69905, 61167, 54371, 48934, 44485, 40778, 37641 for ``k`` = 1
+to 13. ``R`` uses the mean symbol length, which leaves a gain error below
+0.8 %.
 
-  where ``R(k) = round(2^28 * 14 / (7680 k))``: 489335, 244668, 163112,
-  122334, 97867, 81556, 69905, 61167, 54371, 48934, 44485, 40778, 37641
-  for ``k`` = 1 to 13. The cyclic prefix resolves the offset within half a
-  subcarrier, and the DMRS phase refines it within its own unambiguous
-  range around that value. ``R`` uses the mean symbol length, so the
-  refinement has a gain error below 0.8 %, which the loop absorbs.
+The slot's error is ``e = e_dm`` when a phase record is used, or else
+``e_cp`` when a correlation result arrived. Otherwise, or with ``FREQ`` low,
+the frequency presence bit is low and ``F`` and ``V`` hold.
 
-Update
-  The slot's error is ``e = e_dm`` when a DMRS record is used, else
-  ``e_cp`` when a correlation result arrived. Otherwise, or with
-  ``FREQ`` low, the frequency presence bit is low and ``F`` and ``V`` hold.
+.. code-block:: text
 
-  .. code-block:: text
+   ec = sat(e - (F - Fe1), 32)
+   V  = sat(V + rnd(ec, ki), 32)      only when FREQ_KI is not 0
+   F  = sat(F + rnd(ec, kp) + V, 32)
 
-     ec = sat(e - (F - Fe1), 32)
-     V  = sat(V + rnd(ec, ki), 32)      only when FREQ_KI is not 0
-     F  = sat(F + rnd(ec, kp) + V, 32)
-
-  The sum in the last line is formed in 34 bits before the clamp. The
-  term ``F - Fe1`` removes the correction already decided but not yet
-  applied, because a report takes effect two slots after its measurement.
-  With ``kp = 0`` and the integral off, the loop corrects the whole error in
-  one report.
-
-Accuracy
-  With a PDSCH job in every slot, DMRS in two symbols, ``FREQ_KP`` 1 and
-  30 dB SNR, the loop brings a residual offset of 2 % of a subcarrier
-  spacing (300 Hz, what the search may leave) to within 5 Hz in eight slots,
-  from the slot in which the offset appears, and holds it there.
+The last sum is formed in 34 bits before the clamp. ``F - Fe1`` removes the
+correction already decided but not yet applied. With ``kp = 0`` and the
+integral off, one report corrects the whole error.
 
 Sample-clock offset
 -------------------
 
-A delay of ``tau`` samples rotates subcarrier ``k`` by ``-2 pi k tau / 512``,
-so the angle ``a_p`` of ``P`` gives the delay of slot ``n`` in 2^-16 samples:
+The angle ``a_p`` of ``P`` gives the residual delay ``tau`` of slot ``n``
+in 2^-16 samples, and adding back the ramp at the middle of the DMRS symbols
+gives the delay ``tabs`` (34 bits) against the nominal slot start:
 
 .. code-block:: text
 
@@ -413,24 +323,12 @@ so the angle ``a_p`` of ``P`` gives the delay of slot ``n`` in 2^-16 samples:
 
 with ``Q(delta) = round(2^15 / delta)``: 32768, 16384, 10923, 8192, 6554,
 5461 for ``delta`` = 1 to 6. A slot whose ``delta`` is 0 or above 6, or that
-has no DMRS record, has no delay measurement. snp_grid has already removed
-the ramp of each symbol, so ``tau`` is the residual delay against the drift
-applied so far, and adding the ramp back makes ``tabs`` the delay against
-the nominal slot start. ``P`` averages the residuals of all DMRS symbols of
-the slot, which differ while the applied rate is wrong, so the ramp added
-back is the one at the middle of the DMRS symbols, ``rho``. The ramp is
-linear in time within a slot, so ``rho`` is the mean ramp of the records
-when the DMRS symbols are evenly spaced (2 and 11, or 2, 5, 8 and 11). The
-ramp of the first record alone would bias every rate measured while the
-applied rate is still moving. The rate below therefore integrates the
-residual: a rate that matches the drift leaves ``tau`` constant and is kept,
-and an error adds its residual slope to the rate already applied. Reporting
-the residual slope itself as the rate would make the applied rate alternate
-between the drift and zero. ``tabs`` is 34 bits, so whole-sample moves of
-``D`` by the timing loop or the drift accumulator do not appear as drift.
+has no DMRS record, has no delay measurement. ``rho`` is the mean ramp of
+the records when the DMRS symbols are evenly spaced (2 and 11, or 2, 5, 8
+and 11).
 
-The reference is the ``tabs`` and slot count ``nr`` of the latest slot with a
-delay measurement. With ``gap = (n - nr) mod 2^14`` from 1 to 4:
+The reference is ``tabs`` and the slot count ``nr`` of the latest slot with
+a delay measurement. With ``gap = (n - nr) mod 2^14`` from 1 to 4:
 
 .. code-block:: text
 
@@ -439,127 +337,108 @@ delay measurement. With ``gap = (n - nr) mod 2^14`` from 1 to 4:
    sco = sat(sco + rnd(r - sco, ks), 32)
 
 with ``M(gap) = round(2^32 / (7680 gap))``: 559241, 279620, 186414, 139810.
-The sample-clock presence bit is then high if ``SCO`` is set, and ``sco``
+The sample-clock presence bit is high when ``SCO`` is set, and ``sco``
 updates only then. A delay measurement always becomes the new reference,
 also when ``SCO`` is low or the gap is out of range.
 
 Delay profile
 -------------
 
-Power
-  Each inverse output ``(re, im)`` of antenna ``a`` gives ``re^2 + im^2``.
-  Antenna 1 of a bin follows antenna 0, and the bin's power ``p`` is the sum
-  over both (33 bits). It is stored at address ``fft_out_bin`` of the 512 x
-  16 RAM as ``pack(p)``: for ``p < 2048`` the word is ``p``; otherwise, with
-  ``j`` the position of the leading one of ``p``, the word is ``(j - 10) *
-  2048 + (p >> (j - 10))``. The value of a word ``w`` is ``val(w) =
-  (w mod 2048) << (w >> 11)``. Packing keeps the order of the powers, so
-  a larger word never has a smaller value. The RAM is awake from the first
-  inverse output to the end of the read pass, and asleep otherwise or while
-  ``seq_ram_sleep_trk`` is high.
+Each inverse output ``(re, im)`` gives ``re^2 + im^2``, and the bin's power
+``p`` (33 bits) is the sum over both antennas, antenna 1 following antenna
+0. It is stored at address ``fft_out_bin`` of the 512 x 16 RAM as
+``pack(p)``. For ``p < 2048`` the word is ``p``, and otherwise, with ``j``
+the leading-one position of ``p``, it is
+``(j - 10) * 2048 + (p >> (j - 10))``. A word ``w`` has the value
+``val(w) = (w mod 2048) << (w >> 11)``, and packing keeps the order of the
+powers. The RAM is awake from the first inverse output to the end of the
+read pass, and asleep otherwise or while ``seq_ram_sleep_trk`` is high.
 
-Folding
-  Bins ``j`` and ``j + 256`` (``0 <= j < 256``) are added:
-  ``q(j) = val(w(j)) + val(w(j + 256))``. Index ``j`` is the delay ``d = j``
-  for ``j < 128`` and ``d = j - 256`` otherwise. The peak ``pk`` is the
-  largest ``q(j)``. Because bins ``j`` and ``j + 256`` leave the FFT one
-  after the other, ``pk`` is found as the words are written.
+Bins ``j`` and ``j + 256`` (``0 <= j < 256``) are folded into
+``q(j) = val(w(j)) + val(w(j + 256))``, with delay ``d = j`` for ``j < 128``
+and ``d = j - 256`` otherwise. The peak ``pk`` is the largest ``q(j)``,
+found as the words are written. The profile repeats every ``512 / delta``
+samples (see :doc:`chest`), so a channel longer than one period (16.7 us for
+type 1 and 11.1 us for type 2) cannot be told from its copies. The search
+covers one period, chosen by the
+``delta`` of the latest DMRS record before the transform's first output.
 
-Delay range
-  snp_chest streams one LS value every ``delta`` subcarriers (see
-  :doc:`chest`), so the profile repeats every ``512 / delta`` samples, and a
-  path at ``d`` also appears at ``d`` minus that period. The first path and
-  the spread are therefore searched only in the delays that one period
-  covers, from ``d_lo`` to ``d_hi``. The ``delta`` is that of the latest DMRS
-  record before the transform's first output.
+.. list-table::
+   :header-rows: 1
 
-  .. list-table::
-     :header-rows: 1
+   * - ``delta``
+     - Pattern
+     - Period
+     - ``d_lo``
+     - ``d_hi``
+   * - 6
+     - Type 2
+     - 85.3 samples
+     - -42
+     - 42
+   * - any other
+     - Type 1
+     - 128 samples
+     - -64
+     - 63
 
-     * - ``delta``
-       - Pattern
-       - Period
-       - ``d_lo``
-       - ``d_hi``
-     * - 6
-       - Type 2
-       - 85.3 samples
-       - -42
-       - 42
-     * - any other
-       - Type 1
-       - 128 samples
-       - -64
-       - 63
+With ``pk = 0`` the slot has no profile. Otherwise the threshold is
+``thr = pk >> kthr``, and the first path ``d_f`` is the smallest delay from
+``d_lo`` to ``d_hi`` with ``q >= thr``. When no delay in the range reaches
+``thr`` the slot has no profile either. The read pass reads the RAM once in
+delay order from -128 to 127 (512 reads, two per delay), ignores the delays
+outside the range, and ends about 600 cycles after the last inverse output.
 
-  A channel whose paths span more than one period cannot be told from its
-  copies. At 7.68 Msps this is 16.7 us for type 1 and 11.1 us for type 2,
-  far longer than the cyclic prefix.
+With ``s = max(0, jp - 11)``, where ``jp`` is the leading-one position of
+``pk``, each delay ``d`` from ``d_f`` to ``min(d_f + 31, d_hi)`` with
+``q >= thr`` contributes ``v = q >> s`` (at most 4095) with ``r = d - d_f``:
 
-First path
-  With ``pk = 0`` the slot has no profile. Otherwise the threshold is
-  ``thr = pk >> kthr``, and the first path ``d_f`` is the smallest delay
-  ``d`` from ``d_lo`` to ``d_hi`` with ``q >= thr``. When no delay in the
-  range reaches ``thr`` the slot has no profile either. The read pass reads
-  the RAM once in delay order from -128 to 127, 512 reads, two per delay,
-  and ignores the delays outside the range.
+.. code-block:: text
 
-Delay spread
-  With ``s = max(0, jp - 11)``, where ``jp`` is the leading-one position of
-  ``pk``, each delay ``d`` from ``d_f`` to ``min(d_f + 31, d_hi)`` with
-  ``q >= thr`` contributes ``v = q >> s`` (at most 4095) with ``r = d - d_f``:
+   S0 = sum v,   S1 = sum v r,   S2 = sum v r^2
+   X  = S0 S2 - S1^2
 
-  .. code-block:: text
+The RMS delay spread ``sd`` in 1/16 sample is the largest integer from 0 to
+511 with ``(sd S0)^2 <= 256 X``, found bit by bit from bit 8 down. The
+delay-spread class is 0 for ``sd < 16`` (1 sample, 130 ns at 7.68 Msps), 1
+for ``sd < 32``, 2 for ``sd < 64`` and 3 otherwise.
 
-     S0 = sum v,   S1 = sum v r,   S2 = sum v r^2
-     X  = S0 S2 - S1^2
-
-  The RMS delay spread in 1/16 sample, ``sd``, is the largest integer from 0
-  to 511 with ``(sd S0)^2 <= 256 X``, found bit by bit from bit 8 down.
-
-Classes
-  The delay-spread class is 0 for ``sd < 16`` (below 1 sample, 130 ns at
-  7.68 Msps), 1 for ``sd < 32`` (2 samples), 2 for ``sd < 64`` (4 samples)
-  and 3 otherwise.
+A second inverse transform of one slot replaces the profile of the first. An
+inverse transform whose first output comes before the read pass has ended
+cancels the pass, and the earlier profile is lost.
 
 Timing loop
-  The profile of slot ``n`` was taken with ``D(n)``, sampled at the boundary
-  that started slot ``n``. When slot ``n`` closes, ``seq_timing_d`` holds
-  ``D(n + 2)``, which already contains every step reported up to slot
-  ``n - 1`` and every drift step up to that boundary, so the error left is
+-----------
 
-  .. code-block:: text
+The profile of slot ``n`` was taken with ``D(n)``. When slot ``n`` closes,
+``seq_timing_d`` holds ``D(n + 2)``, which contains every step reported up
+to slot ``n - 1`` and every drift step up to that boundary. ``d_f`` is
+counted from ``D(n) + rho1``, so the error adds ``rho1`` back in whole
+samples (zero when the slot has no DMRS record):
 
-     e = d_f + rnd(rho1, 16) - (D(n + 2) - D(n))     (16-bit, saturated)
-     step = 0                              if |e| <= h
-     step = sat(rnd(e, kt), 8)             otherwise
+.. code-block:: text
 
-  The target position is zero. snp_chest rotates the LS values by ``A``
-  before the stream, so a first path at the start of the useful part gives
-  ``d_f = 0``. The LS values come from the grid after the ramp ``rho1`` of
-  the slot's first DMRS symbol, so ``d_f`` is counted from
-  ``D(n) + rho1``, and the error adds ``rho1`` back in whole samples (zero
-  when the slot has no DMRS record). Without it, every drift move already in ``D(n + 2)``
-  would count as an error of one sample.
+   e = d_f + rnd(rho1, 16) - (D(n + 2) - D(n))     (16-bit, saturated)
+   step = 0                              if |e| <= h
+   step = sat(rnd(e, kt), 8)             otherwise
 
-The timing presence bit is high when the slot has a profile and ``TIMING`` or
-``DS_CLASS`` is set. ``trk_timing_step`` is ``step`` with ``TIMING`` set and
-zero otherwise. With the timing presence bit low it keeps its last value,
-which snp_seq must not apply. ``trk_ds_class`` takes the slot's class only with
-``DS_CLASS`` set and holds otherwise. A second inverse transform of one slot
-replaces the profile of the first. The read pass takes about 600 cycles
-after the last inverse output. An inverse transform whose first output comes
-before the pass has ended cancels it, and the earlier profile is lost.
+The target position is zero. snp_chest rotates the LS values by ``A``, so a
+first path at the start of the useful part gives ``d_f = 0``.
+
+The timing presence bit is high when the slot has a profile and ``TIMING``
+or ``DS_CLASS`` is set. ``trk_timing_step`` is ``step`` with ``TIMING`` set
+and zero otherwise, and it keeps its last value while the presence bit is
+low, so snp_seq must not apply it then. ``trk_ds_class`` takes the slot's
+class only with ``DS_CLASS`` set.
 
 Report and record
 -----------------
 
-When slot ``n`` closes, the close engine computes the angles of ``C``, the
-time sum and ``P`` (when present), runs the three updates above in the order
-frequency, sample clock, timing, and then pulses ``trk_meas_valid`` for one
-cycle with the new outputs. ``trk_meas_freq`` and ``trk_meas_sco`` are the
-presence bits above. With ``RECORD`` set, ``trk_rec_valid`` pulses in the
-same cycle with this record:
+When slot ``n`` closes, the close engine takes the angles of ``C``, the
+phase record and ``P`` (when present), runs the updates in the order
+frequency, sample clock, timing, and pulses ``trk_meas_valid`` for one cycle
+with the new outputs. With ``RECORD`` set, ``trk_rec_valid`` pulses in the
+same cycle with the record below.
 
 .. list-table::
    :header-rows: 1
@@ -594,22 +473,80 @@ same cycle with this record:
      - ``sd`` when the slot has a profile, else zero.
 
 ``CLEAR`` sets ``F``, ``V``, ``Fe0``, ``Fe1`` and ``sco`` to zero and forgets
-the delay reference in the cycle after the pulse. A ``CLEAR`` that comes while
-a close runs is held and applied in the cycle after that close's report, so
-the report still carries the updated values.
+the delay reference in the cycle after the pulse. A ``CLEAR`` during a close
+is applied in the cycle after that close's report, so the report still
+carries the updated values.
+
+Soft reset
+----------
+
+The soft reset empties both measurement sets, the bank marks and the profile
+pass, and cancels a close. It keeps the loop state, the drift reference, the
+slot count and the sampled ``D`` values. The loop state is cleared only by
+``CLEAR`` and by the hardware reset.
+
+Clock gating
+------------
+
+The unit gate in snp_top opens on the ``seq_gate_trk`` request of snp_seq,
+every ``seq_smp_boundary`` and ``trk_close_due``. snp_seq requests it for
+``fft_cp_valid``, an inverse ``fft_out_valid``, ``chest_trk_valid``,
+``cfg_trk_clear``, the soft reset and while ``trk_idle`` is low. Every
+boundary is clocked, also during DRX sleep and its wake lead, because the
+slot count, ``c_b``, ``D`` and the copies of ``F`` advance there, so the wake
+lead in ``DRX_LEAD1`` has no effect on snp_trk.
+
+``trk_idle`` is registered. It is low from the cycle after an input until
+the input is in its measurement set, while the profile pipeline, its read
+pass or the close engine runs, and while a report is pending. An open
+measurement set is not work, so the gate is closed between the inputs of a
+slot. ``trk_close_due`` opens the gate in the cycle in which ``t`` first
+reaches 4,096, so the report comes in the same cycle as with gating off.
+
+The registered inputs load through ``u_gate_cp`` and ``u_gate_chest``, each
+measurement set has six gated groups clocked only when written, and the close
+engine with the CORDIC and the loop state runs on ``u_gate_close``. That gate
+is open while a close starts or runs and for a report, a boundary, ``CLEAR``
+and the soft reset. The proofs of ``dv/formal`` (harness ``trk``) show that
+``trk_idle`` is low whenever an input, a profile pass or a close is in
+flight, and that no control or loop register changes while the unit gate or
+the close gate is closed.
+
+In ``make test TESTS=top_power_full`` (76,800 cycles from sample 8,704) the
+unit gate is open in 1,753 cycles (2.3 %) and the close gate in 92, and
+snp_trk clocks 34 register bits per cycle on average, 33 of them on the unit
+clock. To count the gate edges in any top-level test, add
+``+trk_activity=<first sample>`` and ``+trk_activity_samples=<n>`` (7,680 by
+default). The register bits behind each clock are given below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25
+
+   * - Clock
+     - Register bits
+   * - Unit clock (boundary tracking, set flags, profile)
+     - 1,439
+   * - Close engine gate (``u_gate_close``)
+     - 1,152
+   * - ``u_gate_chest``, ``u_gate_cp``
+     - 164, 95
+   * - Per set: slope sums, correlation sums, phase record, head, first
+       record, profile results
+     - 94, 88, 72, 30, 26, 19
 
 Unit tests
 ----------
 
 The testbench (``dv/tb/trk``) stands in for snp_seq, snp_fft and snp_chest.
-It keeps the channel (carrier offset, delay, drift and a tapped delay
-profile), synthesizes the correlation sums, DMRS records and inverse outputs
-of every slot from the offset and delay left after the corrections that
-snp_seq would apply two slots after each report, and runs the drift
-accumulator on ``trk_sco``. The loops are checked against the injected
-values after a settling time. With ``+bitexact`` every input is also
+It synthesizes the inputs of every slot from a channel (carrier offset,
+delay, drift and a tapped delay profile) with the corrections that snp_seq
+would apply, and runs the drift accumulator on ``trk_sco``. The loops are checked against the
+injected values after a settling time. With ``+bitexact`` every input is also
 replayed into the C model in the order snp_trk sees it, and every report and
-record must match the model bit for bit.
+record must match it bit for bit. The tests that exercise the integral shift
+or a timing step also run with ``+bitexact``, and the two comb tests run
+with it only.
 
 .. list-table::
    :header-rows: 1
@@ -658,15 +595,12 @@ record must match the model bit for bit.
      - Soft and hardware reset in mid-slot, each followed by an input in its
        first cycle, and ``CLEAR``.
 
-The tests that exercise the integral shift or a timing step also run a
-second time with ``+bitexact``, and the two comb tests run with it only.
-
 Synthesis
 ---------
 
 ``make synth DESIGN=snp_trk`` gives the figures below, before placement and
-with the flow's mapping buffers still in the netlist. Hold is not repaired
-at this stage, and the failing hold paths end at the profile RAM inputs.
+with the mapping buffers still in the netlist. Hold is not repaired at this
+stage, and the failing hold paths end at the profile RAM inputs.
 
 .. list-table::
    :header-rows: 1
@@ -682,25 +616,5 @@ at this stage, and the failing hold paths end at the profile RAM inputs.
      - +0.398 ns
      - +2.481 ns
 
-The worst setup path at the slow corner runs from ``seq_timing_d``, with
-the input delay of the constraints, to the registered timing error.
-
-Structure
----------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Module
-     - Contents
-   * - ``snp_trk``
-     - Boundary tracking, attribution, the two measurement sets, idle.
-   * - ``snp_trk_profile``
-     - Power, packing, the delay-profile RAM on ``snp_ram_1p``, peak, read
-       pass, moments and the bit-serial spread.
-   * - ``snp_trk_close``
-     - Close engine: angle sequence, the three loop updates, report and
-       record.
-   * - ``snp_trk_cordic``
-     - The vectoring CORDIC.
+The worst setup path at the slow corner runs from ``seq_timing_d``, with the
+input delay of the constraints, to the registered timing error.
