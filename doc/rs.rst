@@ -2,12 +2,13 @@ Reference-signal unit (snp_rs)
 ==============================
 
 snp_rs tells the two grid scanners which REs of a symbol to read. The DMRS
-channel serves snp_chest: for one symbol of one job it lists the DMRS REs that
-the estimator needs, each with the two Gold-sequence bits of its reference.
-The data channel serves snp_eq: for one symbol of one job it lists the data
-REs, or answers that there are none. The two channels are independent and can
-be busy at the same time. Each has its own pattern decoder and RE walker, and
-the DMRS channel also has the Gold-sequence generator. The unit holds no RAM.
+channel serves snp_chest. For one symbol of one job it lists the DMRS REs
+that the estimator needs, each with the two Gold-sequence bits of its
+reference. The data channel serves snp_eq. For one symbol of one job it lists
+the data REs, or answers that there are none. The two channels are
+independent and can be busy at the same time. Each has its own pattern
+decoder and RE walker, the DMRS channel also has the Gold-sequence generator,
+and the unit holds no RAM.
 
 Ports
 -----
@@ -69,32 +70,32 @@ Ports
 Streams
 -------
 
-A start is a one-cycle pulse with the descriptor and the symbol. snp_rs takes
-the descriptor, the symbol, ``cfg_cell_id`` and ``cfg_crb_offset`` in the start
-cycle only, so you can change them afterwards. The REs then follow with the
-usual valid and ready rules: an RE is transferred in a cycle where both are
-high, and the RE held while ready is low does not change. REs come in
-increasing subcarrier order, at most one per cycle, with no gap while ready
-stays high. ``last`` is set on the final RE, and valid falls after it.
+A start is a one-cycle pulse with the descriptor and the symbol. snp_rs
+samples the descriptor, the symbol, ``cfg_cell_id`` and ``cfg_crb_offset``
+in the start cycle only, so you can change them afterwards. The REs then
+follow with the usual valid and ready rules, and an RE held while ready is
+low does not change. REs come in increasing subcarrier order, at most one per
+cycle and with no gap while ready stays high. ``last`` is set on the final
+RE, and valid falls after it.
 
-You must only start a channel when it has no stream open, that is, after the
-last RE was transferred or the empty pulse was seen. A start while a stream
-is open abandons that stream. ``chest_rs_second`` does not change the stream,
-because ``chest_rs_sym`` already names the second symbol of a pair.
-
-.. list-table:: Latency
+.. list-table::
    :header-rows: 1
 
    * - Channel
-     - First ``valid`` (or ``rs_data_empty``) with the start in cycle ``t``
+     - First ``valid`` or ``rs_data_empty`` for a start in cycle ``t``
    * - DMRS
-     - cycle ``t + 18``
+     - Cycle ``t + 18``
    * - Data
-     - cycle ``t + 2``
+     - Cycle ``t + 2``
 
-Subcarriers are carrier subcarriers, 0 to 299, and ``12 RB_START`` is the
-first subcarrier of the job. Within a resource block, ``j`` is the
-subcarrier index 0 to 11.
+You must start a channel only when it has no stream open, that is, after the
+last RE was transferred or the empty pulse was seen. A start while a stream
+is open abandons that stream. ``chest_rs_second`` does not change the
+stream, because ``chest_rs_sym`` already names the second symbol of a pair.
+
+Subcarriers are carrier subcarriers (0 to 299), and ``12 RB_START`` is the
+first subcarrier of the job. Within a resource block ``j`` is the subcarrier
+index 0 to 11.
 
 DMRS REs
 --------
@@ -129,19 +130,16 @@ symbols.
      - 0
      - 3
 
-The CDM group ``d`` is that of ``PORT``: ``(PORT >> 1) mod 2`` for type 1 and
+The CDM group ``d`` of ``PORT`` is ``(PORT >> 1) mod 2`` for type 1 and
 ``(PORT mod 6) >> 1`` for type 2. A two-layer job uses ``PORT`` and
 ``PORT + 1``, which share the group, so one stream serves both layers. The
 two REs of one ``k'`` pair always follow each other.
 
-Reference bits
-~~~~~~~~~~~~~~
-
 ``rs_dmrs_ref`` holds ``c(2m)`` in bit 0 and ``c(2m + 1)`` in bit 1, where
 ``c`` is the Gold sequence of TS 38.211, 5.2.1, and ``m`` is the index of the
 RE's sequence element. No OCC weight is applied. For PDSCH and PDCCH, ``m``
-counts from common resource block 0: the ``i``-th RE (from 0) of the stream
-has ``m = P (cfg_crb_offset + RB_START) + i``.
+counts from common resource block 0, so the ``i``-th RE (from 0) of the
+stream has ``m = P (cfg_crb_offset + RB_START) + i``.
 
 .. list-table:: ``c_init``
    :header-rows: 1
@@ -166,8 +164,7 @@ Data REs
 
 The data channel lists every RE of the job's resource blocks in the symbol
 except those in the table. It answers with ``rs_data_empty`` when no RE is
-left, and also for a symbol outside ``START_SYM`` to ``START_SYM + NUM_SYM -
-1``.
+left, and for a symbol outside ``START_SYM`` to ``START_SYM + NUM_SYM - 1``.
 
 .. list-table::
    :header-rows: 1
@@ -189,73 +186,47 @@ SSB jobs
 --------
 
 The block occupies 20 SSB resource blocks from carrier subcarrier
-``12 RB_START + K_SSB`` and the symbols ``START_SYM`` to ``START_SYM + 3``,
-with SSB symbol ``s = sym - START_SYM``. The walker counts SSB resource
-blocks and adds ``K_SSB`` to every subcarrier, so with ``K_SSB`` above zero
-the SSB resource blocks straddle two carrier resource blocks, and ``j`` in the
-tables above is the subcarrier in the SSB resource block. PBCH DMRS uses
-``v = cfg_cell_id mod 4``. In SSB symbols 1 and 3 every SSB resource block
-carries PBCH. In SSB symbol 2 only SSB resource blocks 0 to 3 and 16 to 19
-do, because the SSS sits in between. The sequence index continues across the
-symbols, so the first RE of symbols 1, 2 and 3 has ``m`` = 0, 60 and 84, and
-``K_SSB`` does not enter ``m``. The data channel lists the PBCH data REs and
-is empty in SSB symbol 0 and outside the block. The DMRS channel gives no RE
-at all for SSB symbol 0, so snp_chest must not ask for it.
+``12 RB_START + K_SSB`` in the symbols ``START_SYM`` to ``START_SYM + 3``,
+with SSB symbol ``s = sym - START_SYM``. The walker adds ``K_SSB`` to every
+subcarrier, so ``j`` in the tables above is the subcarrier within the SSB
+resource block, and PBCH DMRS uses ``v = cfg_cell_id mod 4``. Every SSB
+resource block carries PBCH in SSB symbols 1 and 3, and only blocks 0 to 3
+and 16 to 19 in SSB symbol 2, around the SSS. The sequence index continues
+across the symbols, so the first RE of symbols 1, 2 and 3 has ``m`` = 0, 60
+and 84, and ``K_SSB`` does not enter ``m``. The data channel lists the PBCH
+data REs and is empty in SSB symbol 0 and outside the block. The DMRS channel
+gives no RE for SSB symbol 0, so snp_chest must not ask for it.
 
 Gold generator
 --------------
 
-The generator holds the two 31-bit registers ``x1`` and ``x2`` of the Gold
-sequence with bit ``k`` equal to ``x(n + k)``, so ``rs_dmrs_ref`` is the XOR
-of their two low bits. Each transferred RE steps both registers by two
-positions.
+The generator holds the two 31-bit registers ``x1`` and ``x2`` with bit ``k``
+equal to ``x(n + k)``, so ``rs_dmrs_ref`` is the XOR of their two low bits.
+Each transferred RE steps both registers by two positions.
 
-A stream starts ``1600 + 2 m`` positions into the sequence, which is up to
-8,020 positions for ``cfg_crb_offset`` 511. snp_rs reaches that point with
-jump matrices rather than by stepping. A step of ``2^k`` positions is the
-GF(2) matrix power ``A^(2^k)`` of the register's one-step matrix, and the
-table ``rtl/snp_rs/snp_rs_gold_table.v`` holds these powers for ``k`` from 1
-to 12, for ``x1`` and ``x2``. It is generated by ``scripts/gen_gold_jump.py``,
-which checks every matrix against plain stepping. Bit 0 of the offset is
-always zero, so it needs no matrix.
+A stream starts ``1600 + 2 m`` positions into the sequence, up to 8,020 for
+``cfg_crb_offset`` 511. snp_rs reaches that point with jump matrices, the
+GF(2) powers ``A^(2^k)`` of the one-step matrix for ``k`` from 1 to 12 (bit 0
+of the offset is always zero). The table ``rtl/snp_rs/snp_rs_gold_table.v``
+is generated by ``scripts/gen_gold_jump.py``, which checks every matrix
+against plain stepping. Of the 18 cycles of DMRS latency, four go to the
+descriptor, ``m`` and the two-stage ``c_init`` multiply, one to the seed
+``x1 = 1``, ``x2 = c_init``, twelve to one jump per offset bit, and one to
+the output register.
 
-The DMRS latency of 18 cycles is made up as follows, with the start in
-cycle ``t`` and each step registered at the end of its cycle.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cycle
-     - Step
-   * - ``t``
-     - Descriptor fields, carrier resource block of the job
-   * - ``t + 1``
-     - Multiplier operands and ``m``
-   * - ``t + 2``, ``t + 3``
-     - Two-stage multiply (``snp_mul``), jump length ``1600 + 2 m``
-   * - ``t + 4``
-     - ``x1 = 1``, ``x2 = c_init``
-   * - ``t + 5`` to ``t + 16``
-     - One jump per offset bit 1 to 12, applied when the bit is set
-   * - ``t + 17``
-     - First RE into the output register
-
-Clocks
-------
+Clocks and resets
+-----------------
 
 snp_seq opens the unit clock for a start from snp_chest or snp_eq and keeps
-it open while ``rs_idle`` is low, so the unit runs for one symbol of work at
-a time. Inside each channel the scan pattern (mask, span, first and last
-positions, base) loads through its own ``snp_clk_gate`` at the start, and
-the next-RE table, which is derived from the mask, through another in the
-cycle after. Both are written before they are read and have no reset.
-
-The Gold generator is clocked only while a sequence is seeded, jumped or
-stepped, through four gates of its own.
+it open while ``rs_idle`` is low. Inside each channel the scan pattern loads
+through its own ``snp_clk_gate`` at the start, and the next-RE table derived
+from it through another in the cycle after. The Gold generator has four
+gates of its own. Registers loaded by the start that uses them have no reset,
+and ``x1`` and ``x2`` keep theirs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 40 35
+   :widths: 22 46 32
 
    * - Gate
      - Registers
@@ -268,55 +239,46 @@ stepped, through four gates of its own.
      - Valid of the descriptor stage
    * - ``u_gate_mul``
      - Both stages of the ``c_init`` multiplier
-     - Valid of the operand stage or of the product stage
+     - Valid of the operand or product stage
    * - ``u_gate_sequence``
      - ``x1`` and ``x2``
-     - The seed, each jump cycle and each accepted DMRS RE
+     - The seed, each jump and each accepted DMRS RE
 
-The descriptor fields, the operands and the jump length are loaded by the
-start that uses them and have no reset. ``x1`` and ``x2`` keep their reset,
-because each value is computed from the one before. In the full-allocation
-power schedule (``top_power_full``) the gates are open for these fractions
-of the 76,800 cycles of the slot:
+In the full-allocation slot of ``make test TESTS=top_power_full`` the gates
+are open for these fractions of its 76,800 cycles.
 
 .. list-table::
    :header-rows: 1
-   :widths: 60 40
 
-   * - Gate
-     - Open
-   * - Unit clock of snp_rs
-     - 12.4 %
-   * - ``u_gate_sequence``
+   * - Unit clock
+     - ``u_gate_sequence``
+     - ``u_gate_mul``
+     - ``u_gate_desc``, ``u_gate_operand``
+   * - 12.4 %
      - 0.42 %
-   * - ``u_gate_mul``
      - 0.005 %
-   * - ``u_gate_desc``, ``u_gate_operand``
      - 0.003 %
 
-Resets
-------
-
-``rst_n`` and ``seq_srst`` both close the two channels at once: valid falls,
+``rst_n`` and ``seq_srst`` both close the two channels at once. Valid falls,
 no empty pulse is sent, and ``rs_idle`` is high in the next cycle. A start
-during ``seq_srst`` is ignored. A start in the first cycle after either reset
-ends is served normally.
+during ``seq_srst`` is ignored, and a start in the first cycle after either
+reset is served normally.
 
 Verification
 ------------
 
-The unit testbench ``dv/tb/rs`` runs ``dv/tb/rs/rs_cases.py`` at test time,
-which writes the expected streams into the run folder under ``build/rs``. The
-reference bits come from py3gpp (``nrPRBS``, ``nrPBCHDMRS`` and
-``nrPBCHIndices``, partly through ``dv/stim/nr.py``), and the RE sets from the
-mapping rules of TS 38.211, 7.4.1 and 7.4.3.1. Both channels run at once with
-random back-pressure and random gaps between starts, and every RE is compared
-(subcarrier, reference bits, ``k'``, order and ``last``), as are the empty
-pulses and both latencies. The checker ``dv/sva/snp_rs_sva.sv`` and the
-gate checker ``dv/formal/snp_rs_gold_gate_sva.sv`` are bound in every run.
-The formal harness ``rs_gold`` proves on ``snp_rs_gold`` alone that no gated
-group changes in a cycle in which its gate is closed, and that the
-multiplier gate is open while a product is in flight.
+The testbench ``dv/tb/rs`` runs ``dv/tb/rs/rs_cases.py`` at test time, which
+writes the expected streams under ``build/rs``. The reference bits come from
+py3gpp (``nrPRBS``, ``nrPBCHDMRS`` and ``nrPBCHIndices``, partly through
+``dv/stim/nr.py``), and the RE sets from TS 38.211, 7.4.1 and 7.4.3.1. Both
+channels run at once with random back-pressure and random gaps between
+starts. Every RE (subcarrier, reference bits, ``k'``, order and ``last``),
+every empty pulse and both latencies are compared. The checker
+``dv/sva/snp_rs_sva.sv`` and the gate checker
+``dv/formal/snp_rs_gold_gate_sva.sv`` are bound in every run. The formal
+harness ``rs_gold`` proves on ``snp_rs_gold`` that no gated group changes
+while its gate is closed and that the multiplier gate is open while a
+product is in flight.
 
 .. list-table::
    :header-rows: 1
@@ -342,4 +304,5 @@ multiplier gate is open while a product is in flight.
      - Soft and hardware reset in mid-stream on both channels, then starts in
        the first cycle after the reset.
 
-All eight tests pass. Synthesis and timing of the unit have not been run.
+``make test TESTS='rs_*'`` on ``0916281`` passes all eight tests. Synthesis
+and timing of the unit have not been run.
