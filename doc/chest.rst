@@ -15,9 +15,7 @@ LS values to the inverse FFT. The estimate stage takes LS pages in the order
 they were written, filters them across frequency and writes one of three data
 estimate buffers, which snp_eq reads through the time rule.
 
-The notation follows :doc:`microarch`. ``rnd(x, k)`` rounds half up,
-``sat(x, w)`` clamps to ``w`` signed bits, and ``>>`` is an arithmetic shift.
-Complex products are written out per component.
+The notation (``rnd``, ``sat``, ``>>``) is that of :doc:`microarch`.
 
 Ports
 -----
@@ -185,12 +183,10 @@ the job dispatched first, which is the order in which snp_eq reads the slot.
 The scanner visits one context per cycle and launches its choice in the cycle
 after the last context.
 
-snp_rs streams the REs of the job's CDM group in the job's RBs in increasing
-subcarrier order. ``rs_dmrs_ref`` holds the Gold bits ``c0 = c(2m)`` in bit 0
-and ``c1 = c(2m+1)`` in bit 1, without the OCC weights, and the two REs of
-one ``k'`` pair follow each other. Each RE is read from the grid in the cycle
-it is granted. Nothing behind the read port stalls, so reads are issued back
-to back and a refused grant only repeats the request.
+snp_rs streams the REs of the job's CDM group in increasing subcarrier order
+(see :doc:`rs`), with the Gold bits ``c0`` and ``c1`` in bits 0 and 1 of
+``rs_dmrs_ref``. Grid reads are issued back to back, because nothing behind
+the read port stalls, and a refused grant only repeats the request.
 
 LS value and delay rotation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -202,7 +198,7 @@ times the conjugate of the unit-power reference):
 ``v_re = q_re y_re + q_im y_im`` and ``v_im = q_re y_im - q_im y_re``.
 
 ``v`` has 18 bits, because a full-scale RE times ``(-1, -1)`` reaches 65536.
-Each LS value is then rotated by ``exp(+2 pi j p / 512)`` with the phase
+It is then rotated by ``exp(+2 pi j p / 512)`` with the phase
 index ``p = (k A) mod 512``, where ``A`` is the window advance of the job's
 bank and ``k`` the RE's subcarrier (0 to 299):
 
@@ -232,9 +228,8 @@ are taken as below.
      - ``T(128 - r)``
      - ``-T(r)``
 
-The timing loop aims the first path at the start of the useful part (its
-target position of zero, see :doc:`trk`), so the rotation by ``A`` moves
-that path to zero delay.
+The timing loop aims the first path at the start of the useful part (see
+:doc:`trk`), so the rotation moves that path to zero delay.
 
 Despreading and scaling
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -246,23 +241,8 @@ and ``u1 = z0 - z1`` (layer 1, port ``PORT + 1``, two layers only).
 
 The constant ``K = round(2^15 / sqrt(2 g))`` undoes the ``sqrt(2)`` of the LS
 value and the DMRS power boost of TS 38.214 Table 4.1-1, which depends only
-on the number ``g`` of CDM groups without data (``CDM_NODATA``).
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``g``
-     - Boost
-     - ``K``
-   * - 1
-     - 0 dB
-     - 23170
-   * - 2
-     - 3 dB
-     - 16384
-   * - 3
-     - 4.77 dB
-     - 13377
+on the number ``g`` of CDM groups without data (``CDM_NODATA``). ``K`` is
+23170, 16384 and 13377 for ``g`` = 1, 2 and 3 (0, 3 and 4.77 dB).
 
 The stored LS value per component is given below. ``w_t`` is -1 for
 ``PORT`` 4 to 7 of type 1 and 6 to 11 of type 2, and +1 otherwise, and both
@@ -287,13 +267,11 @@ layers share it.
 LS page
 ~~~~~~~
 
-The LS buffer holds eight pages of 75 words of 128 bits, in the estimate
-word layout. Word ``i`` of a page holds LS position ``i`` of all four
-streams, and the fields of a missing layer are zero. The page also keeps the
-job's context, the estimate symbol, the symbol's noise variance and the
-filter parameters. Positions ``x_i`` are counted in subcarriers from the
-job's first subcarrier. The CDM group ``d`` is ``(PORT >> 1) mod 2`` for
-type 1 and ``(PORT mod 6) >> 1`` for type 2.
+The LS buffer holds eight pages of 75 words of 128 bits in the estimate word
+layout. Word ``i`` holds LS position ``i`` of all four streams, with the
+fields of a missing layer zero. Positions ``x_i`` are counted in subcarriers
+from the job's first subcarrier. The CDM group ``d`` is ``(PORT >> 1) mod 2``
+for type 1 and ``(PORT mod 6) >> 1`` for type 2.
 
 .. list-table::
    :header-rows: 1
@@ -419,11 +397,11 @@ generator doubles ``sigma^2`` for that entry until every tap fits.
 Time rule
 ---------
 
-Every estimate symbol gives one estimate ``e_m`` and one noise variance
-``n_m``. For a data symbol ``l``, ``m(l)`` is the number of estimate symbols
-at or before ``l``, and 1 when there are none (the symbol waits for the first
-estimate). ``chest_est_ready`` is set for ``l`` once estimate ``m(l)`` is in
-its buffer. A double-symbol pair counts as one estimate at its first symbol.
+Estimate symbol ``m`` gives the estimate ``e_m`` and noise ``n_m``. For a data
+symbol ``l``, ``m(l)`` is the number of estimate symbols at or before ``l``,
+and 1 when there are none (the symbol waits for the first estimate).
+``chest_est_ready`` is set for ``l`` once estimate ``m(l)`` is in its buffer.
+A double-symbol pair counts as one estimate at its first symbol.
 
 In class AVERAGE buffer ``m`` holds a running mean, and a read of symbol
 ``l`` returns ``a_m(l)`` with noise ``b_m(l)``:
@@ -434,12 +412,12 @@ In class AVERAGE buffer ``m`` holds a running mean, and a read of symbol
 
 with ``V_n = round(16384 / m)`` and ``V_p = 16384 - V_n``.
 
-In class INTERPOLATE each ``e_m`` is kept. A read of symbol ``l`` uses the
-newest estimate ``e_new = e_m(l)`` at ``D_new`` and, when ``m(l) >= 2`` and
-``l > D_new``, the one before it, ``e_old`` at ``D_old``. With
-``H = round(16384 (l - D_new) / (D_new - D_old))`` the weights are
-``W_new = 16384 + H`` and ``W_old = -H``, and otherwise 16384 and 0. The
-second symbol of a pair therefore extrapolates with ``l - D_new = 1``.
+In class INTERPOLATE each ``e_m`` is kept as it is. A read of symbol ``l``
+uses the newest estimate ``e_new = e_m(l)`` at ``D_new`` and, when ``m(l) >=
+2`` and ``l > D_new``, the one before it, ``e_old`` at ``D_old``. With ``H =
+round(16384 (l - D_new) / (D_new - D_old))`` the weights are ``W_new = 16384 +
+H`` and ``W_old = -H``, and otherwise 16384 and 0. The second symbol of a pair
+therefore extrapolates with ``l - D_new = 1``.
 
 Both classes are read through the same formula per component, so an AVERAGE
 read returns the buffer word itself:
@@ -528,13 +506,12 @@ appears at sample 0.
 PBCH estimates
 --------------
 
-An SSB job gives one estimate for each PBCH symbol, SSB symbols 1 to 3
-with one layer on both antennas.
-Each PBCH symbol uses only its own estimate and noise, and ``DOPPLER`` is
-ignored. ``E_ref`` is the larger
-of the two exponents of SSB symbol 1, and the classes are chosen as for a
-PDCCH job. The LS values are formed as for PDCCH with no boost, because PBCH
-DMRS has the power of the PBCH data REs.
+An SSB job gives one estimate for each PBCH symbol, SSB symbols 1 to 3 with
+one layer on both antennas. Each PBCH symbol uses only its own estimate and
+noise, and ``DOPPLER`` is ignored. ``E_ref`` is the larger of the two
+exponents of SSB symbol 1, and the classes are chosen as for a PDCCH job. The
+LS values are formed as for PDCCH with no boost, because PBCH DMRS has the
+power of the PBCH data REs.
 
 With ``f = 12 RB_START + K_SSB`` the first subcarrier of the SSB and
 ``v = cfg_cell_id mod 4``, the LS values of a symbol form one or two spans.
@@ -622,10 +599,11 @@ while no job context is open or ``seq_ram_sleep_chest`` is high. They lose
 their contents, which is harmless because a job writes every word before it
 reads it.
 
-The unit gate in snp_seq opens for a job dispatch, an estimate read, an ``eq_sym_done`` or ``eq_job_done``
-pulse, the soft reset with the cycle after it, or ``chest_idle`` low.
-``chest_idle`` is high, also while a job waits for its next DMRS symbol,
-unless one of the following holds (stored pages and estimates do not count):
+The unit gate in snp_seq opens for a job dispatch, an estimate read, an
+``eq_sym_done`` or ``eq_job_done`` pulse, the soft reset with the cycle after
+it, or ``chest_idle`` low. ``chest_idle`` is high, also while a job waits for
+its next DMRS symbol, unless one of the following holds (stored pages and
+estimates do not count):
 
 * An open job has a pending DMRS symbol whose written flag is set, so the
   unit wakes in the cycle the flag rises.
@@ -645,9 +623,9 @@ Every register group wider than about 16 bits loads through its own
 ``snp_clk_gate``, enabled by the valid or event that writes it. Job contexts,
 LS page entries and the ten words of the filter side array
 (``u_filt.u_taps.g_side``) have one gate each, and each multiplier clock is
-gated with its operand stage. Feed-forward registers have no reset. Valid bits, counters, pointers, state
-machines, buffer ownership bits, the running sums and the SNR class are
-reset.
+gated with its operand stage. Feed-forward registers have no reset. Valid
+bits, counters, pointers, state machines, buffer ownership bits, the running
+sums and the SNR class are reset.
 
 Soft reset
 ----------

@@ -360,9 +360,9 @@ No output is combinational from a multiplier or a macro, as traced on the
 netlist of ``make synth DESIGN=snp_eq``. The AXI4-Stream outputs come from the
 output register, and the estimate read, the data-RE request and every
 completion are registered. ``eq_grid_req``, ``eq_rs_ready``, ``eq_grid_sc``,
-``eq_closing`` and ``eq_idle`` are combinational from inputs (``rs_data_valid``,
-``grid_eq_gnt``, ``rs_data_sc``, ``seq_srst``, ``grid_written``,
-``chest_est_ready``) and control registers.
+``eq_closing`` and ``eq_idle`` are combinational from inputs
+(``rs_data_valid``, ``grid_eq_gnt``, ``rs_data_sc``, ``seq_srst``,
+``grid_written``, ``chest_est_ready``) and control registers.
 
 Soft reset
 ----------
@@ -403,7 +403,8 @@ Power
 -----
 
 ``make power DESIGN=snp_eq`` on the full-allocation slot gives 16.60 mW on
-``6db6451`` at the typical corner, without the clock-tree estimate, against the 3.5 mW that the power plan gives the unit.
+``6db6451`` at the typical corner, without the clock-tree estimate, against
+the 3.5 mW that the power plan gives the unit.
 
 .. list-table::
    :header-rows: 1

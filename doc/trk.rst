@@ -538,15 +538,15 @@ default). The register bits behind each clock are given below.
 Unit tests
 ----------
 
-The testbench (``dv/tb/trk``) stands in for snp_seq, snp_fft and snp_chest.
-It synthesizes the inputs of every slot from a channel (carrier offset,
-delay, drift and a tapped delay profile) with the corrections that snp_seq
-would apply, and runs the drift accumulator on ``trk_sco``. The loops are checked against the
-injected values after a settling time. With ``+bitexact`` every input is also
-replayed into the C model in the order snp_trk sees it, and every report and
-record must match it bit for bit. The tests that exercise the integral shift
-or a timing step also run with ``+bitexact``, and the two comb tests run
-with it only.
+The testbench (``dv/tb/trk``) stands in for snp_seq, snp_fft and snp_chest. It
+synthesizes the inputs of every slot from a channel (carrier offset, delay,
+drift and a tapped delay profile) with the corrections that snp_seq would
+apply, and runs the drift accumulator on ``trk_sco``. The loops are checked
+against the injected values after a settling time. With ``+bitexact`` every
+input is also replayed into the C model in the order snp_trk sees it, and
+every report and record must match it bit for bit. The tests that exercise the
+integral shift or a timing step also run with ``+bitexact``, and the two comb
+tests run with it only.
 
 .. list-table::
    :header-rows: 1
