@@ -433,9 +433,9 @@ Estimate port
 ``chest_est_rvalid`` is high exactly five cycles after ``eq_est_req``, with
 the estimate word and the noise of ``(eq_est_ctx, eq_est_sym, eq_est_sc)``,
 where ``eq_est_sc`` is the carrier subcarrier. Fields of a missing layer are
-zero. A read of a symbol whose ready bit is low returns undefined data.
-``chest_ctx_exp`` holds ``E_ref`` of each context from the first read of its
-first DMRS symbol until the context is reused.
+zero. A read of a symbol whose ready bit is low returns undefined data, so you
+must wait for the bit. ``chest_ctx_exp`` holds ``E_ref`` of each context from
+the first read of its first DMRS symbol until the context is reused.
 
 Tracking record
 ---------------
@@ -582,7 +582,8 @@ which snp_eq reads them. While snp_eq waits for estimate ``m(l)`` of job
 ``J``, only ``J``'s estimate ``m(l) - 1`` can still be held and needed, and
 the third buffer lets the estimate stage run one estimate ahead.
 
-The PBCH buffer is freed by ``eq_sym_done`` for its PBCH symbol or by
+The argument covers only slots of that form. The PBCH
+buffer is freed by ``eq_sym_done`` for its PBCH symbol or by
 ``eq_job_done``. A PBCH page that finds it busy waits at the head of the page
 queue, which cannot deadlock because every page that snp_eq needs first was
 queued earlier.

@@ -208,15 +208,16 @@ a slot as follows.
        counting dropped records. The profile is used only if its slot is
        still open when the read pass ends.
 
-An input is used only when its slot is ``m`` or ``m - 1`` and has not
-closed, and each slot parity owns one of two measurement sets. Slot ``n``
-closes when ``t`` first reaches 4,096 while ``m = n + 1``, and a later input
-for slot ``n`` is dropped. An input for slot ``m - 1`` is also dropped
-whenever ``t`` is 4,096 or more. In every schedule that snp_seq admits the
-last correlation result of slot ``n`` arrives before ``b(n + 1) + 1,400``,
-and the DMRS records and inverse transform follow within under 1,500 samples
-more. A late PDSCH (``K0 = 0``) measured as a backlog after the close
-contributes nothing.
+An input is used only when its slot is ``m`` or ``m - 1`` and has not closed,
+and each slot parity owns one of two measurement sets. Slot ``n`` closes when
+``t`` first reaches 4,096 while ``m = n + 1``, and a later input for slot
+``n`` is dropped. An input for slot ``m - 1`` is also dropped whenever ``t``
+is 4,096 or more. In every schedule that snp_seq admits the last correlation
+result of slot ``n`` arrives before ``b(n + 1) + 1,400``, and the DMRS records
+and inverse transform follow within the measurement time of snp_chest,
+estimated at under 1,500 samples more when the DMRS lies in symbols 12 and 13.
+A late PDSCH (``K0 = 0``) measured as a backlog after the close contributes
+nothing.
 
 A slot that receives no input is never opened and gets no report, which
 snp_seq treats like a report with every presence bit low. The report of slot
@@ -515,7 +516,7 @@ the close gate is closed.
 In ``make test TESTS=top_power_full`` (76,800 cycles from sample 8,704) the
 unit gate is open in 1,753 cycles (2.3 %) and the close gate in 92, and
 snp_trk clocks 34 register bits per cycle on average, 33 of them on the unit
-clock. To count the gate edges in any top-level test, add
+clock. You can count the gate edges in any top-level test by adding
 ``+trk_activity=<first sample>`` and ``+trk_activity_samples=<n>`` (7,680 by
 default). The register bits behind each clock are given below.
 
