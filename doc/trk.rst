@@ -545,9 +545,10 @@ drift and a tapped delay profile) with the corrections that snp_seq would
 apply, and runs the drift accumulator on ``trk_sco``. The loops are checked
 against the injected values after a settling time. With ``+bitexact`` every
 input is also replayed into the C model in the order snp_trk sees it, and
-every report and record must match it bit for bit. The tests that exercise the
-integral shift or a timing step also run with ``+bitexact``, and the two comb
-tests run with it only.
+every report and record must match it bit for bit. Each case below runs as the
+test ``trk_<case>`` and always with ``+bitexact``, for ``freq_integral``,
+``timing_lock``, ``timing_alias``, ``hold``, ``hold_dmrs`` and ``record`` in a
+second test ``trk_<case>_bitexact``.
 
 .. list-table::
    :header-rows: 1
