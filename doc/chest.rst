@@ -150,7 +150,8 @@ The estimate symbols ``D_1 < D_2 < ...`` of a PDSCH job are the bits of
 the first symbol of a pair, and the pair gives one estimate. Every symbol of
 a PDCCH job is an estimate symbol, with one layer and no OCC.
 
-The classes are sampled at dispatch and chosen as follows.
+The filter classes of a job are chosen as below. Every source except the
+PDSCH measurement is sampled at dispatch.
 
 .. list-table::
    :header-rows: 1
@@ -736,9 +737,9 @@ model, bit for bit.
      - Soft reset while the estimate stage runs and estimates are read, then
        the same job dispatched in the first cycle after it.
    * - ``late``
-     - A PDSCH dispatched with ``seq_job_late`` after its slot's PDCCH job
-       has finished and symbol 8 is written, so two DMRS symbols are a
-       backlog.
+          - A PDSCH dispatched with ``seq_job_late`` after its slot's PDCCH job
+       has finished and symbol 8 is written, leaving a backlog of two DMRS
+       symbols.
    * - ``class_trk``, ``class_ovr``
      - A PDCCH and a PDSCH job with ``trk_ds_class`` enabled, without and
        with descriptor overrides of both classes.
@@ -746,9 +747,9 @@ model, bit for bit.
      - AWGN that gives measured SNR classes 0, 1 and 2, the middle one with
        double-symbol DMRS.
    * - ``ifft_twice``, ``ifft_hold``
-     - Type 2 on 24 RB from RB 1, the slot run twice. In ``ifft_hold``
+          - Type 2 on 24 RB from RB 1, the slot run twice. In ``ifft_hold``
        ``fft_ifft_ready`` stays low until the second run has measured its
-       first DMRS symbol, so the second stream is skipped.
+       first DMRS symbol, so its stream is skipped.
    * - ``pdcch_only``
      - One PDCCH job and no PDSCH job, so there is no tracking record and no
        LS stream, and the classes come from ``CHEST_CFG``.
@@ -763,9 +764,9 @@ model, bit for bit.
        of (-32768, -32768) meet ``q = (-1, -1)`` and the LS value reaches
        65536. There is no AWGN, so the noise variance is zero.
    * - ``pbch``
-     - An SSB job with ``K_SSB`` 6 on cell 737 (PBCH DMRS offset 1), window
-       advance 18 and a 1-sample delay. No tracking record and no LS stream
-       may come.
+          - An SSB job with ``K_SSB`` 6 on cell 737 (PBCH DMRS offset 1), window
+       advance 18 and a 1-sample delay, with no tracking record and no LS
+       stream allowed.
    * - ``pbch_pdsch``
      - An SSB job with ``K_SSB`` 11 at the top of the carrier on cell 1003
        (offset 3) beside a 4-RB PDSCH with DMRS in symbols 2 and 9, AWGN and
