@@ -737,7 +737,7 @@ model, bit for bit.
      - Soft reset while the estimate stage runs and estimates are read, then
        the same job dispatched in the first cycle after it.
    * - ``late``
-          - A PDSCH dispatched with ``seq_job_late`` after its slot's PDCCH job
+     - A PDSCH dispatched with ``seq_job_late`` after its slot's PDCCH job
        has finished and symbol 8 is written, leaving a backlog of two DMRS
        symbols.
    * - ``class_trk``, ``class_ovr``
@@ -747,7 +747,7 @@ model, bit for bit.
      - AWGN that gives measured SNR classes 0, 1 and 2, the middle one with
        double-symbol DMRS.
    * - ``ifft_twice``, ``ifft_hold``
-          - Type 2 on 24 RB from RB 1, the slot run twice. In ``ifft_hold``
+     - Type 2 on 24 RB from RB 1, the slot run twice. In ``ifft_hold``
        ``fft_ifft_ready`` stays low until the second run has measured its
        first DMRS symbol, so its stream is skipped.
    * - ``pdcch_only``
@@ -764,7 +764,7 @@ model, bit for bit.
        of (-32768, -32768) meet ``q = (-1, -1)`` and the LS value reaches
        65536. There is no AWGN, so the noise variance is zero.
    * - ``pbch``
-          - An SSB job with ``K_SSB`` 6 on cell 737 (PBCH DMRS offset 1), window
+     - An SSB job with ``K_SSB`` 6 on cell 737 (PBCH DMRS offset 1), window
        advance 18 and a 1-sample delay, with no tracking record and no LS
        stream allowed.
    * - ``pbch_pdsch``
