@@ -403,7 +403,9 @@ Power
 
 ``make power DESIGN=snp_eq`` on the full-allocation slot gives 16.60 mW on
 ``6db6451`` at the typical corner, without the clock-tree estimate, against
-the 3.5 mW that the power plan gives the unit.
+the 3.5 mW that the power plan gives the unit. The flop arrays with their taps
+and 146 gates take 0.20 mW, and all mux and AND-OR cells of the unit together
+take 0.7 mW.
 
 .. list-table::
    :header-rows: 1

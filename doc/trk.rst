@@ -208,16 +208,23 @@ a slot as follows.
        counting dropped records. The profile is used only if its slot is
        still open when the read pass ends.
 
+The margin of 476 samples holds because ``A`` is at most 36, so a window of
+slot ``m`` cannot complete earlier, and a result of slot ``m - 1`` arrives at
+most 1,776 samples after its window start (the overrun limit of 1,536 samples
+plus the pipeline). A DMRS record always comes before the inverse transform
+of its symbol, because snp_chest streams the LS values only after it has
+measured the symbol and the inverse FFT takes at least 1,024 cycles.
+
 An input is used only when its slot is ``m`` or ``m - 1`` and has not closed,
 and each slot parity owns one of two measurement sets. Slot ``n`` closes when
 ``t`` first reaches 4,096 while ``m = n + 1``, and a later input for slot
 ``n`` is dropped. An input for slot ``m - 1`` is also dropped whenever ``t``
 is 4,096 or more. In every schedule that snp_seq admits the last correlation
-result of slot ``n`` arrives before ``b(n + 1) + 1,400``, and the DMRS records
-and inverse transform follow within the measurement time of snp_chest,
-estimated at under 1,500 samples more when the DMRS lies in symbols 12 and 13.
-A late PDSCH (``K0 = 0``) measured as a backlog after the close contributes
-nothing.
+result of slot ``n`` arrives at most 1,536 + 240 samples after the window
+start of symbol 13, before ``b(n + 1) + 1,400``, and the DMRS records and
+inverse transform follow within the measurement time of snp_chest, estimated
+at under 1,500 samples more when the DMRS lies in symbols 12 and 13. A late
+PDSCH (``K0 = 0``) measured as a backlog after the close contributes nothing.
 
 A slot that receives no input is never opened and gets no report, which
 snp_seq treats like a report with every presence bit low. The report of slot
@@ -275,8 +282,9 @@ Frequency loop
 
 The loop state is ``F`` and the integral ``V`` (32-bit signed), and two
 copies of ``F`` taken at boundaries. At each boundary ``Fe1`` takes ``Fe0``
-and ``Fe0`` takes ``F``, so when slot ``n`` closes, ``Fe1`` is the correction
-that snp_fe applied during slot ``n``.
+and ``Fe0`` takes ``F``, so when slot ``n`` closes, ``Fe1`` is the ``F`` of the
+latest report for a slot at or before ``n - 2``, which is the correction that
+snp_fe applied during slot ``n``.
 
 The error from the cyclic prefix is ``e_cp = -8 a_cp`` in NCO units, with
 ``a_cp`` the angle of ``C``, and zero when the slot has no correlation
