@@ -415,11 +415,11 @@ In class AVERAGE buffer ``m`` holds a running mean, and a read of symbol
 with ``V_n = round(16384 / m)`` and ``V_p = 16384 - V_n``.
 
 In class INTERPOLATE each ``e_m`` is kept as it is. A read of symbol ``l``
-uses the newest estimate ``e_new = e_m(l)`` at ``D_new`` and, when ``m(l) >=
-2`` and ``l > D_new``, the one before it, ``e_old`` at ``D_old``. With ``H =
-round(16384 (l - D_new) / (D_new - D_old))`` the weights are ``W_new = 16384 +
-H`` and ``W_old = -H``, and otherwise 16384 and 0. The second symbol of a pair
-therefore extrapolates with ``l - D_new = 1``.
+uses the newest estimate ``e_new = e_m(l)`` at ``D_new`` and, when
+``m(l) >= 2`` and ``l > D_new``, the one before it, ``e_old`` at ``D_old``.
+With ``H = round(16384 (l - D_new) / (D_new - D_old))`` the weights are
+``W_new = 16384 + H`` and ``W_old = -H``, and otherwise 16384 and 0. The
+second symbol of a pair therefore extrapolates with ``l - D_new = 1``.
 
 Both classes are read through the same formula per component, so an AVERAGE
 read returns the buffer word itself:

@@ -309,12 +309,13 @@ bits):
      -
      - ``2L - |4L - |8L - |c|||``
 
-With ``SC = EQ_CFG.LLR_SCALE`` the weight is ``g = N(SINR.m * SC * K,
-SINR.e)``. Each distance term ``d`` gives the byte ``clamp(w, -127, 127)``,
-where ``w = 0`` if ``g.m = 0`` and otherwise, with ``k = 28 - g.e``, ``w =
-rnd(d * g.m, min(k, 48))`` for ``k >= 1`` and ``w = d * g.m * 2^(-k)`` for ``k
-<= 0``. The byte is ``SC / 16`` times the LLR in nats. Note that ``LLR_SCALE``
-resets to zero, so every LLR is zero until you set it.
+With ``SC = EQ_CFG.LLR_SCALE`` the weight is
+``g = N(SINR.m * SC * K, SINR.e)``. Each distance term ``d`` gives the byte
+``clamp(w, -127, 127)``, where ``w = 0`` if ``g.m = 0`` and otherwise, with
+``k = 28 - g.e``, ``w = rnd(d * g.m, min(k, 48))`` for ``k >= 1`` and
+``w = d * g.m * 2^(-k)`` for ``k <= 0``. The byte is ``SC / 16`` times the LLR
+in nats. Note that ``LLR_SCALE`` resets to zero, so every LLR is zero until
+you set it.
 
 Equalized symbols
 ~~~~~~~~~~~~~~~~~

@@ -156,8 +156,9 @@ stream has ``m = P (cfg_crb_offset + RB_START) + i``.
 
 Here ``l`` is ``chest_rs_sym`` and ``N`` is ``cfg_cell_id``. The PDSCH form is
 that of TS 38.211, 7.4.1.1.1 without ``dmrs-Downlink-r16``, so the CDM group
-does not enter ``c_init``. For the SSB, ``i = (SSB_INDEX mod 4) + 4
-HALF_FRAME``, which is the ``L = 4`` case of 7.4.1.4.1.
+does not enter ``c_init``. For the SSB,
+``i = (SSB_INDEX mod 4) + 4 HALF_FRAME``, which is the ``L = 4`` case of
+7.4.1.4.1.
 
 Data REs
 --------
