@@ -623,10 +623,40 @@ estimates do not count):
   a pair).
 
 Every register group wider than about 16 bits loads through its own
-``snp_clk_gate``, enabled by the valid or event that writes it. Job contexts,
-LS page entries and the ten words of the filter side array
-(``u_filt.u_taps.g_side``) have one gate each, and each multiplier clock is
-gated with its operand stage. Feed-forward registers have no reset. Valid
+``snp_clk_gate`` with the enable below, and each multiplier clock is gated
+with its operand stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Group
+     - Gate enable
+   * - Job context, one gate per context (``u_ctl.g_ctx``)
+     - Dispatch of a kept job to that context
+   * - Measurement command (``u_ctl.u_gate_cmd``)
+     - Launch of a symbol by the scanner
+   * - LS page entry and page noise, one gate each per page
+     - Page push, and the end of the page's measurement
+   * - Page head (``u_ctl.u_gate_head``)
+     - The cycle before the head turns ready
+   * - Command fields of the measurement stage
+     - ``chest_cmd_valid``
+   * - Measurement, rotation, taps, restore, running-mean and estimate port
+       stages
+     - The valid of the stage that writes them
+   * - Residual sum and noise scaling
+     - Residual valid, and the steps of the noise scaling
+   * - Filter page fields, set-up, window words and output stage
+     - Page start, the set-up state, the shift of each window word, and each
+       issued output
+   * - Filter side fields, ten words (``u_filt.u_taps.g_side``)
+     - The write of that word
+   * - Tracking values, history, operands, sums and record
+     - The take valid of the stage, the class step, and the end of the
+       measurement of a PDSCH symbol
+
+ Feed-forward registers have no reset. Valid
 bits, counters, pointers, state machines, buffer ownership bits, the running
 sums and the SNR class are reset.
 

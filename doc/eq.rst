@@ -353,6 +353,14 @@ ahead of the output register.
    * - FIFO to output register
      - 1 at the earliest
 
+The two passes of a two-layer RE share the exact terms. Each pass forms the
+products of its own layer (the four squares of ``Pk``, ``hk0 * ho1``, ``U``
+and ``Z``, 19 multipliers) and takes ``Po`` and the second product of ``Dt``
+from the other pass, because ``ho0 * hk1`` of one layer is ``hk0 * ho1`` of
+the other. The layer 0 pass therefore waits one cycle for the layer 1 pass. A
+one-layer RE has no other pass (``Po`` and ``Dt`` are zero), so it keeps the
+rate of one RE per cycle.
+
 At one beat per cycle a 25-RB data symbol with two layers (600 beats) takes
 about 800 cycles with the decoder stalling one cycle in four.
 
