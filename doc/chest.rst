@@ -656,9 +656,8 @@ with its operand stage.
      - The take valid of the stage, the class step, and the end of the
        measurement of a PDSCH symbol
 
-Feed-forward registers have no reset. Valid
-bits, counters, pointers, state machines, buffer ownership bits, the running
-sums and the SNR class are reset.
+Feed-forward registers have no reset. Valid bits, counters, pointers, state
+machines, buffer ownership bits, the running sums and the SNR class are reset.
 
 Soft reset
 ----------
