@@ -12,9 +12,9 @@ TEST_FLAGS = $(if $(filter-out 0,$(COVERAGE)),--coverage) $(if $(JOBS),--jobs $(
 test:
 	python3 scripts/run_tests.py $(TEST_FLAGS) $(TESTS)
 
-# Tests registered as long, outside CI
+# Tests registered as long, outside CI, run before a change of the RTL lands
 test-long:
-	python3 scripts/run_tests.py --long $(TESTS)
+	python3 scripts/run_tests.py --long $(if $(JOBS),--jobs $(JOBS) --cores $(JOBS)) $(TESTS)
 
 elab:
 	bash scripts/elab.sh

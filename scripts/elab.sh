@@ -85,4 +85,6 @@ sed 's/^/elab:   /' "$out/latch_nets.txt"
 echo "elab: no register with an initial value"
 grep -q "Found and reported 0 problems" "$out/check.txt" || { echo "elab: FAIL, check found problems"; exit 1; }
 echo "elab: no combinational loop, undriven or multiply driven net"
+awk -v ticks="$(getconf CLK_TCK)" -v wall=$SECONDS \
+  '{ printf "elab: time %d s, %d s CPU\n", wall, ($16 + $17) / ticks }' "/proc/$$/stat"
 echo "elab: pass"

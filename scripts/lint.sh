@@ -74,4 +74,6 @@ else
 fi
 
 echo "lint: $checked tops checked, $failed failures"
+awk -v ticks="$(getconf CLK_TCK)" -v wall=$SECONDS \
+  '{ printf "lint: time %d s, %d s CPU\n", wall, ($16 + $17) / ticks }' "/proc/$$/stat"
 [[ $checked -gt 0 && $failed -eq 0 ]]

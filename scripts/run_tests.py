@@ -7,10 +7,12 @@ import glob
 import heapq
 import os
 import re
+import resource
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 import flist
@@ -65,6 +67,7 @@ class Test:
         self.run_dir = os.path.join(ROOT, "build", bench, self.name)
         self.result = None
         self.seconds = 0.0
+        self.cpu = 0.0
         self.estimate = 0.0
 
 
@@ -179,6 +182,36 @@ def coroutine_files(build_dir):
     return sorted({groups.get(name, name) for name in found})
 
 
+def wait_usage(process, timeout=None):
+    """Exit code and CPU seconds of a process with its waited children, None on a time-out
+
+    A time-out kills the process group, so the process must lead a session of its own.
+    """
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, expire) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    if timer:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), cpu
+
+
+def call(command, **arguments):
+    """Exit code and CPU seconds of a command"""
+    return wait_usage(subprocess.Popen(command, **arguments))
+
+
 def build(test, build_jobs):
     os.makedirs(test.build_dir, exist_ok=True)
     log = os.path.join(test.build_dir, "build.log")
@@ -207,8 +240,8 @@ def build(test, build_jobs):
     with open(log, "w") as handle:
         handle.write(" ".join(verilate) + "\n")
         handle.flush()
-        code = subprocess.call(verilate, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT,
-                               stdin=subprocess.DEVNULL, env=environment)
+        code, cpu = call(verilate, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT,
+                         stdin=subprocess.DEVNULL, env=environment)
         if code == 0:
             # Compile the long testbench coroutines at -O0, from the header itself since the
             # precompiled one is built at the optimization of the other files. The rules are
@@ -224,13 +257,15 @@ def build(test, build_jobs):
                 handle.write(f"compiled at -O0: {' '.join(coroutines)}\n")
             handle.write(" ".join(make) + "\n")
             handle.flush()
-            code = subprocess.call(make, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT,
-                                   stdin=subprocess.DEVNULL, env=environment)
+            code, compile_cpu = call(make, stdout=handle, stderr=subprocess.STDOUT, cwd=ROOT,
+                                     stdin=subprocess.DEVNULL, env=environment)
+            cpu += compile_cpu
     print(f"build {os.path.relpath(test.build_dir, ROOT)}: "
-          f"{'ok' if code == 0 else 'FAILED'} ({time.time() - start:.0f} s)", flush=True)
+          f"{'ok' if code == 0 else 'FAILED'} ({time.time() - start:.0f} s, {cpu:.0f} s CPU)",
+          flush=True)
     if code != 0:
         print(tail(log), flush=True)
-    return code == 0
+    return code == 0, cpu
 
 
 def tail(path, lines=30):
@@ -258,12 +293,7 @@ def run(test, timeout):
         process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, cwd=where,
                                    stdin=subprocess.DEVNULL, shell=bool(test.command),
                                    start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+        code, test.cpu = wait_usage(process, timeout)
     test.seconds = time.time() - start
     with open(log, errors="replace") as handle:
         text = handle.read()
@@ -287,7 +317,11 @@ def build_plan(builds, cpus, build_jobs):
 
 
 def read_times(paths):
-    """Run time of each test from earlier result files, the later file winning"""
+    """Run time of each test from earlier result files, the later file winning
+
+    The CPU seconds of the fourth column are taken where a file has them, because the wall
+    time of a run on a shared host says more about the host than about the test.
+    """
     times = {}
     for path in paths:
         if not os.path.isfile(path):
@@ -297,7 +331,7 @@ def read_times(paths):
                 fields = line.rstrip("\n").split("\t")
                 if len(fields) >= 3 and fields[1] in ("PASS", "FAIL", "TIMEOUT", "-"):
                     try:
-                        times[fields[0]] = float(fields[2])
+                        times[fields[0]] = float(fields[3] if len(fields) > 3 else fields[2])
                     except ValueError:
                         continue
     return times
@@ -326,16 +360,23 @@ def estimate_times(tests, times):
 
 def write_times(path, tests):
     """Merge this run's times into the times of earlier runs"""
-    times = read_times([path])
+    times = {}
+    if os.path.isfile(path):
+        with open(path) as handle:
+            for line in handle:
+                fields = line.rstrip("\n").split("\t")
+                if len(fields) >= 3:
+                    times[fields[0]] = fields[2:4] + [fields[2]] * (4 - len(fields))
     for test in tests:
         if test.result in ("PASS", "FAIL"):
-            times[test.name] = test.seconds
+            times[test.name] = [f"{test.seconds:.1f}", f"{test.cpu:.1f}"]
         elif test.result == "TIMEOUT":
             # A time-out gives only a lower bound of the run time
-            times[test.name] = max(test.seconds, times.get(test.name, 0.0))
+            earlier = float(times.get(test.name, ["0"])[0])
+            times[test.name] = [f"{max(test.seconds, earlier):.1f}"] * 2
     with open(path, "w") as handle:
         for name in sorted(times):
-            handle.write(f"{name}\t-\t{times[name]:.1f}\n")
+            handle.write(f"{name}\t-\t" + "\t".join(times[name]) + "\n")
 
 
 def write_coverage_results(tests):
@@ -443,6 +484,7 @@ def main():
     start = time.time()
     done = 0
     build_seconds = {}
+    build_cpu = {}
     ready = []
     run_pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, options.jobs))
 
@@ -455,17 +497,19 @@ def main():
     def build_group(group):
         began = time.time()
         try:
-            built = build(group[0], compile_jobs)
+            built, cpu = build(group[0], compile_jobs)
         except SystemExit as error:
             print(f"build {os.path.relpath(group[0].build_dir, ROOT)}: FAILED ({error})", flush=True)
-            built = False
+            built, cpu = False, 0.0
         build_seconds[group[0].build_dir] = time.time() - began
+        build_cpu[group[0].build_dir] = cpu
         return group, built
 
     def report(test):
         nonlocal done
         done += 1
-        print(f"[{done}/{len(tests)}] {test.result:7} {test.name} ({test.seconds:.1f} s)", flush=True)
+        print(f"[{done}/{len(tests)}] {test.result:7} {test.name} ({test.seconds:.1f} s, "
+              f"{test.cpu:.1f} s CPU)", flush=True)
         log = os.path.join(test.run_dir, "sim.log")
         if test.result != "PASS" and os.path.isfile(log):
             print(tail(log), flush=True)
@@ -516,11 +560,12 @@ def main():
     # Report where the time went
     longest = max(build_seconds.items(), key=lambda item: item[1], default=(None, 0.0))
     print(f"time: builds {build_wall:.0f} s wall, {sum(build_seconds.values()):.0f} s summed, "
-          f"longest {os.path.relpath(longest[0], ROOT) if longest[0] else '-'} {longest[1]:.0f} s; "
-          f"runs {sum(t.seconds for t in tests):.0f} s summed; total {total_wall:.0f} s wall",
-          flush=True)
-    slowest = sorted(tests, key=lambda t: t.seconds, reverse=True)[:5]
-    print("time: slowest runs " + ", ".join(f"{t.name} {t.seconds:.0f} s" for t in slowest), flush=True)
+          f"{sum(build_cpu.values()):.0f} s CPU, longest "
+          f"{os.path.relpath(longest[0], ROOT) if longest[0] else '-'} {longest[1]:.0f} s; "
+          f"runs {sum(t.seconds for t in tests):.0f} s summed, {sum(t.cpu for t in tests):.0f} s CPU; "
+          f"total {total_wall:.0f} s wall", flush=True)
+    slowest = sorted(tests, key=lambda t: t.cpu, reverse=True)[:5]
+    print("time: most CPU " + ", ".join(f"{t.name} {t.cpu:.0f} s" for t in slowest), flush=True)
 
     # Summarize
     passed = failed = 0
@@ -530,7 +575,7 @@ def main():
     write_times(times_path, tests)
     with open(options.results, "w") as handle:
         for test in tests:
-            handle.write(f"{test.name}\t{test.result}\t{test.seconds:.1f}\n")
+            handle.write(f"{test.name}\t{test.result}\t{test.seconds:.1f}\t{test.cpu:.1f}\n")
             if test.status == "known-fail":
                 known.append(test)
             elif test.result == "PASS":
@@ -545,6 +590,9 @@ def main():
         print(f"{label}: {test.name} (registered as a known failure, {test.result})")
     if skipped:
         print(f"not run: {len(skipped)} long (make test-long)")
+    usage = [resource.getrusage(who) for who in (resource.RUSAGE_SELF, resource.RUSAGE_CHILDREN)]
+    cpu = sum(u.ru_utime + u.ru_stime for u in usage)
+    print(f"test: time {time.time() - start:.0f} s, {cpu:.0f} s CPU")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 and passed + len(known) > 0 else 1
 
