@@ -45,7 +45,8 @@ def write(path, records):
 
 
 def source_path(fields):
-    return os.path.relpath(os.path.realpath(fields["f"]), ROOT)
+    """Source of a point from the tree's root, since the builds name their sources from it"""
+    return os.path.relpath(os.path.realpath(os.path.join(ROOT, fields["f"])), ROOT)
 
 
 def unit_of(path):
@@ -232,7 +233,7 @@ def main():
     compiled = set()
     for listing in glob.glob(os.path.join(OUT, "*", "*", "*__ver.d")):
         with open(listing) as handle:
-            compiled.update(os.path.realpath(p) for p in handle.read().split())
+            compiled.update(os.path.realpath(os.path.join(ROOT, p)) for p in handle.read().split())
     with_points = {source_path(f) for f, _ in records}
     print("\nFiles without coverage points")
     for path in flist.expand(os.path.join(ROOT, "rtl", "snp_top.f")):
@@ -309,7 +310,7 @@ def main():
             print(line)
             handle.write(line.strip() + "\n")
     subprocess.run(["verilator_coverage", "--annotate", os.path.join(OUT, "annotated"), merged],
-                   stdout=subprocess.DEVNULL, check=True)
+                   stdout=subprocess.DEVNULL, check=True, cwd=ROOT)
 
     print(f"\ncoverage: {time.time() - start:.0f} s, details in {os.path.relpath(OUT, ROOT)}")
     for failure in failures:

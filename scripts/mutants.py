@@ -174,8 +174,10 @@ def command_apply(options):
 
 
 def run_tests(tree, tests, results, jobs, build_jobs, row=False):
+    # Build as the coverage test stage does, so ccache serves each copy with its objects
     command = [sys.executable, os.path.join(tree, "scripts", "run_tests.py"), "--jobs", str(jobs),
-               "--cores", str(jobs), "--build-jobs", str(build_jobs), "--results", results] + tests
+               "--cores", str(jobs), "--build-jobs", str(build_jobs), "--results", results,
+               "--coverage"] + tests
     # A row is killed by its first failing test, so the rest need not run
     if row:
         command.append("--stop-on-failure")

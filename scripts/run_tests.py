@@ -137,8 +137,9 @@ def enable_coverage(tests):
 def relative(arguments):
     """Verilog sources, include folders and control files named from the tree
 
-    The generated C++ names the sources in its assertion messages, so relative names keep
-    it the same in every copy of the tree, and ccache serves the copies of make mutants.
+    The generated C++ names the sources in its assertion messages and coverage points, so
+    relative names keep it the same in every copy of the tree, and ccache serves the copies
+    of make mutants with the objects of the test stage.
     """
     prefix = ROOT + os.sep
     out = []
@@ -216,9 +217,7 @@ def build(test, build_jobs):
     os.makedirs(test.build_dir, exist_ok=True)
     log = os.path.join(test.build_dir, "build.log")
     arguments = build_arguments(test) + sorted(glob.glob(os.path.join(ROOT, "rtl", "lint", "*.vlt")))
-    # Coverage builds keep absolute names, which their coverage files carry for make coverage
-    if not test.build_dir.startswith(COVERAGE_DIR + os.sep):
-        arguments = relative(arguments)
+    arguments = relative(arguments)
     verilate = ["verilator"] + VERILATOR_FLAGS + ["-j", str(build_jobs), "--top-module", test.top,
                                                   "-Mdir", test.build_dir, "-o", "sim"] + arguments
     compile_jobs = build_jobs if build_jobs > 0 else CPUS
