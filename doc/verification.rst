@@ -22,7 +22,7 @@ Every test runs under Verilator with assertions on, with randomized initial
 state (``--x-assign unique --x-initial unique`` and
 ``+verilator+rand+reset+2``), on a fixed seed, and with a cycle watchdog that
 fails the test. ``make test`` runs every registered test outside the long
-tier (see `Long tests`_) and closes with ``N passed, N failed``. A test
+tier (see `Test tiers`_) and closes with ``N passed, N failed``. A test
 registered as a known failure is still run and is listed as ``XFAIL``.
 ``make test COVERAGE=1`` runs the same tests with coverage collection on
 (see `Coverage`_).
@@ -219,8 +219,8 @@ with no advance puts the next cyclic prefix into the window.
    * - ``top_track_sco``, ``top_track_sco_long``
      - 20 ppm sample-clock offset over 40 and 200 slots with ``SCO`` and
        ``TIMING`` on, no symbol lost (every beat bit-exact, BER below
-       10^-3). The drift rate must come within 0.5 ppm of the offset. The
-       200-slot run takes about 30 minutes and is in the long tier.
+       10^-3). The drift rate must come within 0.5 ppm of the offset. Both
+       are in the long tier, and the 200-slot run takes about 30 minutes.
    * - ``top_track_sco_only``, ``top_track_sco_only_random``
      - The same offset over 40 slots with ``SCO`` alone, without and with
        random backpressure. Both runs must give the model's per-slot ``F``,
@@ -461,33 +461,108 @@ case over a seed range outside CI (``make sweep SEEDS=100-199 JOBS=4``, the
 default), prints the result of each seed and a summary line, and fails if
 any seed fails. The runs are kept in ``build/sweep``.
 
-Long tests
+Test tiers
 ----------
 
-A test whose status in ``tests.tsv`` carries ``,long`` (for example
-``known-fail,long``) is in the long tier. ``make test`` leaves the long tier
-out and prints how many tests it left out and their names, at the start and
-again above the summary line. ``make test-long`` runs the long tier alone. A
-long test has its own time-out of 3,600 s (``--long-timeout`` or
-``SNP_LONG_TEST_TIMEOUT``), where the others have 900 s (``--timeout`` or
-``SNP_TEST_TIMEOUT``). A long test named exactly on the command line, as in
-``python3 scripts/run_tests.py top_track_sco_long``, runs with the long
-time-out too, and ``--all`` runs both tiers.
+Every registered test is in one of two tiers. The CI tier is what ``make
+test`` runs and what ``.ci/run`` runs with coverage. It holds every unit test
+and the top-level tests that exercise each unit and feature of the block,
+with backpressure, errors and a reset under traffic. The long tier holds the
+scenes that repeat a feature over many slots, the further seeds and
+variants, and the characterization runs. ``make test-long`` runs it, and
+it must pass before a change of the RTL lands. A test keeps its cycle limit,
+plusargs and checks in either tier. Every known failure is in the CI tier,
+where it runs and is reported as ``XFAIL`` (or ``XPASS``).
 
-The long tier is outside CI, because the whole CI run aims at half an hour.
-It holds one test:
+A row is put in the long tier by ``,long`` after its status in
+``tests.tsv`` (``must-pass,long`` or ``known-fail,long``). A row without it
+is in the CI tier, so a new test runs in CI until it is moved. A new
+top-level test that simulates more than about ten slots should go to the
+long tier, unless it is the only test that reaches a feature, a cover point
+or a mutant.
+
+``make test`` prints how many long tests it left out, with their names, at
+the start and again above the summary line. A long test has a time-out of
+3,600 s (``--long-timeout`` or ``SNP_LONG_TEST_TIMEOUT``), where the others
+have 900 s (``--timeout`` or ``SNP_TEST_TIMEOUT``). A long test named exactly
+on the command line, as in ``python3 scripts/run_tests.py
+top_track_sco_long``, runs with the long time-out too, and ``--all`` runs
+both tiers. ``make test-long JOBS=<n>`` takes the same ``JOBS`` as ``make
+test``.
+
+Every unit test, and so every test that a row of the mutant table names, is
+in the CI tier, with 92 of the 148 top-level tests. The long tier holds the
+other 56:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 16 56
+   :widths: 40 60
 
-   * - Test
-     - Run time
-     - Reason
-   * - ``top_track_sco_long``
-     - about 30 minutes
-     - 200 slots of drift, as long as the whole CI run on its own.
-       ``top_track_sco`` runs the same scene for 40 slots in CI.
+   * - Long tier
+     - CI tier tests of the same feature
+   * - Searches: ``top_search_burst``, ``_two_cells``, ``_trial_1``,
+       ``_trial_2``, ``_noise_best``, ``_gating``, ``_nco_commit``,
+       ``_sco_15``, ``_sco_50``, ``_pdsch``, ``_soft_reset``,
+       ``_soft_reset_burst``, ``top_gate_equiv_search`` and the eight
+       ``top_search_target_<seed>``, 17 to 80 slots each
+     - ``top_search_clean_cfo`` (a whole search, all four SSBs found), the
+       SSB jobs ``top_ssb_job``, ``_pbch``, ``_pbch_kssb`` (random
+       backpressure), ``_pdsch``, ``_pbch_gating`` and ``_job_gating``
+   * - Tracking over 20 to 200 slots: ``top_track_sco``, ``_sco_only``,
+       ``_sco_only_random``, ``_drift_gap``, ``_freq_pull``, ``_freq_step``,
+       ``_sco_long`` and ``_timing_type2``
+     - ``top_meas_overflow`` (40 slots of SCO tracking, the only test that
+       fills the measurement FIFO), ``top_track_timing_dmrs`` and its
+       ``_random`` form, ``top_ssb_freq_loop``, ``top_drx_trk_sleep``,
+       ``top_drx_loop_drift_sleep``, and the known failures
+       ``top_track_cfo_ramp``, ``_random`` and ``_gating``
+   * - DRX: ``top_drx_drift``, ``top_ssb_awake_time``, ``top_power_ssb``,
+       ``top_drx_ssb_bursts_loop``, ``_sleep_lead``, ``_pdsch_loop``,
+       ``_loop_step_sleep``, ``_apb_single_wait``, ``_soft_reset_dmrs3``,
+       ``_ssb_loop``, ``top_gate_equiv_drx_order`` and the must-pass
+       ``top_drx_fe_*`` tests but ``top_drx_fe_loops``
+     - ``top_drx_schedule``, ``_soft_reset``, ``_hardware_reset``,
+       ``_push_wake``, ``_apb``, ``_trk_sleep``, ``_ssb_only``,
+       ``_gate_switch``, ``_loop_drift_sleep`` and ``top_drx_fe_loops``,
+       and the known failures ``top_gate_equiv_drx``, ``top_drx_fe_loops_16qam``,
+       ``_64qam``, ``top_drx_fe_agc_pending`` and its ``_nco_off`` form
+   * - Soft reset with gating: ``top_soft_reset_gating``,
+       ``top_soft_reset_gated_dmrs3``, ``_symbols``, ``_tail`` and ``_gap``
+     - ``top_soft_reset``, ``top_soft_reset_gated_dmrs``, ``_first`` and
+       ``_last``, ``top_gate_equiv_soft_reset_order`` and the known failure
+       ``top_gate_equiv_soft_reset``
+   * - Random slots with seeds 32, 34, 55 and 62
+     - ``top_random_31``, ``top_random_127`` and ``top_random_33``, which
+       reaches the two-layer QPSK and full event FIFO cover points
+
+The requirement figures that these tests measure (the BER of
+``top_track_drift_gap``, the awake time of ``top_ssb_awake_time`` and the
+DRX front-end BER of ``top_drx_fe_loops_64qam_lead``) are therefore measured
+by ``make test-long``. The known failure ``top_drx_fe_loops_64qam`` measures
+the same BER in CI.
+
+Record each run of ``make test-long`` here, with the commit it ran on. Every
+test that is now in the long tier and was in the CI tier before passed in
+the CI runs at commits e94b143 (see `CI time`_) and a54514a. The latter is
+the last commit before the tiers and has the same RTL.
+``top_track_sco_long`` and the ``top_search_target_<seed>`` tests were
+already long and were not run there. No ``make test-long`` has been run
+since.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 64
+
+   * - Commit
+     - Target
+     - Result
+   * - e94b143
+     - ``.ci/run`` (CI tier of the time)
+     - Every test of today's long tier but ``top_track_sco_long`` and the
+       eight ``top_search_target_<seed>`` passed.
+   * - a54514a
+     - ``.ci/run`` (CI tier of the time)
+     - The same tests passed.
 
 The other targets that are run by hand and not by CI are ``make sweep``,
 ``make targets``, ``make mutants-equiv`` and the synthesis and power
@@ -834,8 +909,14 @@ merged. The rules of the check, the exclusions with their reasons, the cost
 of collecting coverage and the full figures are in
 ``dv/coverage/README.rst``.
 
-``make coverage`` on the data of the CI test stage of 2026-12-20 (see `CI
-time`_) merged 284 passing must-pass runs. With the exclusions applied, the
+With the tiers (see `Test tiers`_), ``make coverage`` at commit 0ba7fca on
+the data of the CI tier merged 322 passing must-pass runs of 332 and gave
+98.4 % of the line points (2,760 of 2,804) and 96.2 % of the branches
+(2,302 of 2,392) with the exclusions, with every cover point reached but the
+known miss ``c_pss_replace`` (see `CI time`_). The figures before follow.
+
+``make coverage`` on the data of the CI test stage of 2026-12-20 merged 284
+passing must-pass runs. With the exclusions applied, the
 RTL reaches 98.5 % of its line points (2,502 of 2,541) and 98.6 % of its
 branches (2,140 of 2,170). Without any exclusion the line figure is 79.2 %
 (2,985 of 3,770), because 1,207 line points are entries of the generated
@@ -860,19 +941,128 @@ reached only by the known failures ``top_search_trial_1`` and
 CI time
 -------
 
-``.ci/run`` installs the packages, checks the tools and then runs the
-stages below, cheapest first, so a lint or elaboration error stops the run
-within two minutes. The proofs start in the background as the test stage
-starts, on two solver processes, and the test stage takes the other six
-cores (``JOBS=6``, three builds of two compile jobs at a time and up to six
-runs). ``make coverage`` checks the data of the test stage as soon as it
-ends. The mutants then run on the six cores that the proofs leave, or on
-all eight when the proofs are already done (``MUTANT_CORES``), and the run
-collects the proofs last. It stops at the first stage that fails, ends the
-proofs if they still run, and prints the time of every stage that ran. The
-aim for the whole run is half an hour.
+``.ci/run`` installs the packages, checks the tools and starts ``make
+formal`` in the background, in a session of its own. It then runs the test
+command of the README, ``make lint test elab``, with ``COVERAGE=1`` so that
+the test stage also collects the coverage data, then ``make coverage`` on
+that data and ``make mutants``, and it collects the proofs last. It stops at
+the first stage that fails, ends the proofs if they still run, and prints
+the wall time and the CPU time of every stage, of ``make lint``, ``make
+test`` and ``make elab`` within the first stage, of the proofs and of the
+whole run. The CPU time counts the processes of a stage and every process
+they waited for, so it does not depend on what else runs on the host.
 
-The figures below come from one ``.ci/run`` started at 14:16 UTC on
+The run reads the cores it may use with ``nproc``, which follows the CPU
+affinity (``taskset``), and shares them as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Cores
+     - ``FORMAL_JOBS``
+     - ``JOBS`` of the tests
+     - ``MUTANT_CORES``
+   * - 2
+     - 1
+     - 2
+     - 2
+   * - 4
+     - 1
+     - 3
+     - 3 while the proofs run, else 4
+   * - 8
+     - 2
+     - 6
+     - 6 while the proofs run, else 8
+
+``JOBS=<n>`` builds ``n / 2`` testbenches at a time with two compile jobs
+each and runs up to ``n`` tests at a time. The aim is a whole run of about
+half an hour on eight cores and within 90 minutes on two, below the
+two-hour limit of a CI run.
+
+The tiers were measured in a fresh clone of the branch at commit 3ade14b,
+with an empty ``HOME``, run as ``CI=true taskset -c 0,1 bash .ci/run`` from
+17:39 UTC on 2026-12-21. Two cores were used, on an eight-core host shared
+with other builds and two layout runs at a load average of 15 to 25, so the
+wall times are longer than on a CI machine of two cores. The stage times
+added up to about 5,400 s of wall time. The CPU times depend far less on
+the load. The coverage check of that run failed, because no
+test of the CI tier then reached ``c_beat_qpsk_2`` and
+``c_event_fifo_full``. ``top_random_33`` reaches both and was kept in the
+CI tier (commit 1586564), and the eight known failures were moved back to
+the CI tier (commit 0ba7fca). These tests were then run with ``python3
+scripts/run_tests.py --coverage`` in the same clone, beside the data of that
+run and on two cores, and ``make coverage`` and ``make mutants
+MUTANT_CORES=2`` were run there at commit 0ba7fca under ``taskset -c 0,1``.
+With them the CI tier gives 329 passed, 0 failed and 10 known failures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - Stage
+     - Wall time
+     - CPU time
+     - Result
+   * - Packages and tools
+     - 8 s
+     - 6 s
+     - pass
+   * - ``make lint``
+     - 35 s
+     - 24 s
+     - pass, 21 tops
+   * - ``make test COVERAGE=1 JOBS=2``
+     - 3,600 s
+     - 4,724 s
+     - 328 passed, 0 failed, 2 known failures, 65 long tests left out.
+       16 builds took 1,407 s of CPU time (``tb_top`` 336 s), and the runs
+       3,316 s, 2,574 s of it in 83 top-level tests.
+   * - ``top_random_33`` and the eight known failures, added
+     - 666 s
+     - 922 s
+     - ``top_random_33`` passed, the known failures ``XFAIL``
+   * - ``make elab``
+     - 40 s
+     - 30 s
+     - pass
+   * - ``make coverage``
+     - 29 s
+     - 28 s
+     - pass at 0ba7fca, 322 of 332 runs merged, 98.4 % of lines and
+       96.2 % of branches with the exclusions (73.6 % of lines without
+       them), every cover point reached but the known miss
+       ``c_pss_replace``
+   * - ``make mutants MUTANT_CORES=2``
+     - 1,027 s
+     - 1,103 s
+     - 26 killed, 4 equivalent, 2 survived (M002 and M013, both waived).
+       The builds of the rows took 5 to 79 s of CPU time each, with the
+       objects of the test stage in ccache.
+   * - ``make formal FORMAL_JOBS=1``, beside the others
+     - 2,386 s
+     - 1,245 s
+     - 85 proved without a bound, 0 bounded, 0 failed, 0 undecided
+
+The whole run of the CI tier therefore takes about 8,100 s of CPU time.
+On two cores of its own, the stages keep both cores busy, apart from the
+Verilator step of each build, so the run is projected at about 70 to 75
+minutes, within the 90-minute aim. This is a projection from the CPU
+times, not a measured run. On eight cores the test stage is bound by the
+build of ``tb_top`` (336 s of CPU time on two compile jobs) followed by
+``top_meas_overflow``, the longest test of the CI tier (377 s), and by its
+own CPU time over six cores (about 940 s), so the run is projected at about
+21 minutes. The most CPU time in the test stage went to
+``top_meas_overflow`` (377 s), ``top_search_clean_cfo`` (228 s),
+``top_track_cfo_ramp`` (179 s), ``top_track_cfo_ramp_random`` (161 s) and
+``top_gate_equiv_drx`` (108 s).
+
+``.ci/run`` at commit a54514a, before the tiers, took 3,078 s on eight
+cores, 2,661 s of it in the test stage, and about 19,000 s of CPU time,
+which projects to about 9,600 s on two cores.
+
+Before the tiers, one ``.ci/run`` was started at 14:16 UTC on
 2026-12-21 in a fresh clone of the main line at commit e94b143, with an
 empty ``HOME``, on an eight-core host that also ran the last part of a
 full-size synthesis, two power runs and, for its first half hour, a
@@ -921,6 +1111,38 @@ as enable flops. Writing the FFT delay lines in rows cut the gates from
 off five more. The split of long evaluation functions below cut the
 coverage build of ``tb_chest`` from about 1,391 s to 528 s on a loaded
 host.
+
+Simulation cost
+~~~~~~~~~~~~~~~
+
+The top-level tests take most of the CPU time, and their cost grows with the
+slots they simulate, at about 76,800 cycles a slot. With coverage on, on a
+host at a load average of about 17, ``top_search_burst`` (33 slots, 2.5
+million cycles) took 338 s of CPU time, about 7,500 cycles per CPU second,
+and ``top_track_sco`` had simulated 1.4 million cycles in 329 s of CPU time,
+about 4,300 cycles per CPU second, when it was stopped. These two were run
+with ``python3 scripts/run_tests.py --coverage --jobs 2 --cores 2`` on the
+RTL and testbench of commit a54514a.
+
+Most of that time goes to the 1,055 clock gates. A bench of 1,024 words of
+16 bits, each behind its own ``snp_clk_gate``, with one word written every
+other cycle, ran 400,000 cycles in 10.8 s of CPU time, and in 0.87 s with
+the same words as enable flops on the ungated clock (Verilator 5.052,
+``--timing -O2``, compiled at ``-O2``). Verilator evaluates the latch and
+the gated clock of every gate in its active region on every clock edge, and
+tests the trigger of every gated clock in each pass, whether or not it
+fires. A gate model with a flop on the falling edge in place of the latch
+took 12.0 s and is no cheaper. The saving
+would need the gated word arrays of the RAM wrappers simulated as enable
+flops, which changes the RTL under test, so it is not done. The same bench
+built with ``--threads 2`` took 68 s of CPU time, so the models stay single
+threaded. ``--x-assign unique`` acts only on the explicit X of the RAM
+wrappers' sleep entry. Compiling the models at ``-O2`` is described below.
+
+The test stage builds each testbench once, with coverage, for the tests and
+for ``make coverage``, which runs no simulation. The mutant copies build
+with coverage too, so they take their objects from the test stage (see
+`Mutant rows`_).
 
 The generated model is compiled at ``-O2`` instead of the ``-Os`` that
 Verilator picks (``OPT_FAST`` and ``OPT_GLOBAL`` in ``scripts/run_tests.py``).
@@ -1005,13 +1227,13 @@ came out byte for byte the same from the old and the new build (for
 replaced in the file names). Line, branch and cover-point figures therefore
 do not change.
 
-The generated code of a plain build (not a coverage build) names its
-Verilog sources relative to the tree, so it is the same in every copy of
-the tree. ccache is run with the sloppiness ``pch_defines,time_macros``
-(and the two include-file time checks), without which it refuses every
-compile that uses Verilator's precompiled header and caches only the model
-and the Verilator library. Coverage builds keep absolute names, which their
-coverage files carry to ``make coverage``.
+The generated code of every build names its Verilog sources relative to
+the tree, so it is the same in every copy of the tree. ccache is run with
+the sloppiness ``pch_defines,time_macros`` (and the two include-file time
+checks), without which it refuses every compile that uses Verilator's
+precompiled header and caches only the model and the Verilator library. The
+coverage files therefore name the sources from the tree too, and ``make
+coverage`` reads them from the root of the tree.
 
 Building ``tb_top`` at ``-O2`` was first tried before the long evaluation
 functions were split, with ``-CFLAGS -O2`` in its ``build.args``. On one
@@ -1032,6 +1254,18 @@ its build, and it starts no further test once one has failed
 (``run_tests.py --stop-on-failure``), since that test kills it. A row that
 survives still runs every test. ``MUTANT_CORES`` limits the cores that the
 rows share.
+
+The rows build with coverage on, as the CI test stage does, so that ccache
+serves a copy with the objects of the test stage and compiles only the
+generated files that the fault changes. M006 (``common_mul``), run with
+``python3 scripts/mutants.py run --cores 2 M006`` after ``make test
+COVERAGE=1 TESTS='common_*'`` at commit 587b8c9, found 17 of its 18
+compiles in ccache and built ``tb_common`` in 31 s of CPU time. The test
+stage had built ``tb_common`` and ``tb_common_macro`` with coverage in 172 s
+of CPU time together, on a host at a load average of about 20.
+Before this change the first row of each testbench compiled a plain build
+with no object in ccache, because the test stage builds only with
+coverage.
 
 M030 and M032 (snp_eq) were run with ``CCACHE_DIR`` set to an empty folder
 and ``/usr/bin/time -v python3 scripts/mutants.py run --cores 2 M030
