@@ -1309,9 +1309,12 @@ without changing a test:
   tests, builds the testbenches side by side and starts each test as soon
   as its testbench is built, printing each result as it finishes, so the
   long top-level tests start while the short benches still build.
-* The runner orders the builds and the runs longest first. Every run's time
-  is kept in ``build/test_times.tsv``, and the times of the last run are
-  also read from ``build/test_results.tsv``. Whenever a run slot is free,
+* The runner orders the builds and the runs longest first. Every run's wall
+  time and CPU time are kept in ``build/test_times.tsv``, and those of the
+  last run are also in ``build/test_results.tsv``. The order follows the CPU
+  time, which depends less on the load of the host. The runner takes it
+  from ``wait4`` for the test process and every process it waited for, and
+  prints it with each result and in the closing ``test: time`` line. Whenever a run slot is free,
   the longest test whose testbench is built is started, and the testbench
   of the longest test is built first. The stage then ends close to the
   build of that testbench plus its longest test, as long as the other runs
