@@ -224,7 +224,9 @@ The power, cell-search and timing-reference parts of the plan were designed
 a second time after the first build measured 257 mW against 20 mW and 74 %
 against the 90 % search target. One reviewer worked cases through the
 revised plan. The rows after P8 are faults that the tests of the second
-build found.
+build found. Case P2, an NCO reload inside a candidate's SSB span, has left
+the table, because a search of the third design never loads the NCO (case
+Q7).
 
 .. list-table::
    :header-rows: 1
@@ -245,16 +247,6 @@ build found.
        root within two samples of its timing and moves there, and a new peak
        within two samples merges into the entry.
      - ``pss_drift``, ``top_search_sco_15``, ``top_search_sco_50``
-   * - P2
-     - An NCO reload at a boundary inside a candidate's SSB span derotates
-       its PSS and SSS at different frequencies. A step of one spacing biases
-       the fine CFO by about 490 Hz, and snp_sss accumulates the split burst.
-     - high
-     - A reload takes effect only at a boundary outside every SSB span, each
-       request carries the NCO epoch of its window, and a burst with mixed
-       epochs is dropped.
-     - Not built. The NCO is loaded once per search (see
-       :doc:`known_issues`).
    * - P3
      - A soft reset while snp_chest waits for a symbol never reaches its
        copy, so buffer ownership survives while snp_eq clears, and the next
@@ -377,3 +369,103 @@ build found.
        idle, and the loop update waits in snp_seq for its boundary, which
        runs in sleep.
      - ``top_ssb_awake_time``, ``seq_drx_loop_held``
+   * - T9
+     - Under DRX the snp_fe DC loop ran only for the 1,100-sample wake leads
+       between jobs, against its time constant of 8,192 samples, which gave
+       23 and 51 wrong signs in the 16QAM and 64QAM front-end DRX scenes.
+     - medium
+     - The DC loop starts with a shift of 6 that grows by one each time the
+       count of samples taken doubles, up to ``DC_SHIFT``, and the count is
+       kept across sleeps (:doc:`fe`).
+     - ``fe_dc_acquire``, ``top_drx_fe_loops_16qam``,
+       ``top_drx_fe_loops_64qam``
+
+Review of the third design
+--------------------------
+
+The cell search and the power plan were designed a third time after the
+second build measured 72.5 % against the 90 % search target and 66 mW
+against 20 mW. One reviewer worked cases through the revised plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 8 27 15
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Q1
+     - Burst 2 of a candidate ranks a wrong identity first, and the PBCH
+       DMRS hypotheses and both CFO phases are formed under it. The true
+       identity leads in bursts 3 and 4 with no PBCH sums and no phase kept
+       from burst 2.
+     - high
+     - Complex PSS-compensated SSS sums per identity and shift, summed
+       coherently over the candidate's bursts. PBCH hypotheses are tested
+       for the four leading identities of each burst and kept by identity.
+       The early end needs a PBCH lead too.
+     - ``sss_q1``, ``sss_lead_pbch``, ``model_search_sequences``,
+       ``top_search_first_burst``
+   * - Q2
+     - An SSB whose PSS starts 700 samples before a period end takes the
+       next period's phase origin for its last windows, or writes slots
+       that a new candidate owns.
+     - high
+     - A candidate's generation, timing, frozen CFO and phase origin are
+       latched for all four windows of a burst. Replacement waits for that
+       burst, and each reserved slot keeps its generation.
+     - ``top_search_straddle_kept``, ``top_search_straddle_replaced``
+   * - Q3
+     - A CFO of 1.5 spacings is derotated one spacing apart in two bursts
+       after a merge, so the true cell falls in different SSS shift rows
+       and the sums split.
+     - high
+     - A candidate's CFO is frozen at selection, and merges never change
+       it.
+     - ``pss_model_all``, ``pss_shared_root``, ``top_search_cfo_0_5``,
+       ``top_search_cfo_1_5``, ``top_search_cfo_2_5``
+   * - Q4
+     - Two cells on one root 3 decimated samples apart and 6 dB apart. The
+       weaker entry's window covers the stronger cell's skirt, and two
+       candidates duplicate the stronger cell.
+     - medium
+     - Entry windows stay three positions clear of same-root neighbours,
+       entries within two positions join, and eviction takes single-period
+       entries first.
+     - ``pss_shared_root``, ``top_search_shared_root``, and
+       ``top_search_shared_root_ids`` (known failure, :doc:`known_issues`)
+   * - Q5
+     - Only the data path had a fixed-point share, so nothing bounded the
+       search datapaths, snp_grid or the NCO, and FFT saturation was never
+       counted on an SSB-only symbol or across an AGC step.
+     - medium
+     - Shares for every unit, a search point from a fixed subset of
+       trials, and saturation counted on those symbols.
+     - Not built. The fixed-point study of the model does not exist yet
+       (:doc:`known_issues`).
+   * - Q6
+     - Search windows served in arrival order ahead of a DMRS symbol delay
+       it by up to 4,600 cycles.
+     - medium
+     - snp_fft keeps data and search requests in separate queues and starts
+       data first.
+     - ``fft_search8``, ``fft_search10``, ``top_latency_*``
+   * - Q7
+     - Reserved search slots in both banks reject every slot job, and an
+       NCO_INC commit inside a burst leaves a phase step in it.
+     - medium
+     - The 16 search slots are packed into one bank. An NCO_INC commit
+       waits while a search burst is in flight, and a search never loads
+       the NCO.
+     - ``grid_search``, ``top_search_ssb_bank``, ``top_search_nco_hold``,
+       and the NCO check of every ``top_search_*`` test
+   * - Q8
+     - Rule 11 read literally lets the FFT or snp_chest slow down, and a
+       DMRS symbol at half rate takes about 6,300 cycles.
+     - medium
+     - The FFT stays at one sample per cycle, snp_chest at no less than
+       one estimate per 2 cycles and snp_eq at no less than one RE per 4
+       cycles on data symbols.
+     - ``top_latency_*`` with the decoder stalling one cycle in four
