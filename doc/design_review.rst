@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed twice before and during the RTL work, from the
+The architecture was reviewed three times before and during the RTL work, from the
 requirements and the plan alone. Each reviewer worked concrete cases through
 the plan and reported only faults that could be shown with a failing case.
 Every case below held against the plan it was found in, and the plan or this
