@@ -9,6 +9,40 @@ DECLARATION = re.compile(r"^\s*(input|output|wire|reg)\s+([^;]*);")
 GATE = re.compile(r"^\s*(\w+)\s*(\w+\s*)?\((.*)\)\s*;\s*$")
 INSTANCE = re.compile(r"^\s*(\w+)\s+(\\\S+\s|\S+)\s*\(\s*$")
 PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?\s*$")
+ESCAPED = re.compile(r"\\(\S+)\s")
+MACRO = re.compile(r"^RM_IHPSG13_(1P|2P)_(\d+)x(\d+)_")
+
+
+class Renamer:
+    """Simple names for escaped identifiers, which Verilator mangles in its traces"""
+
+    def __init__(self):
+        self.names = {}
+
+    def __call__(self, line):
+        return ESCAPED.sub(self.replace, line)
+
+    def replace(self, match):
+        original = match.group(1)
+        if original not in self.names:
+            self.names[original] = f"gl_net_{len(self.names)}"
+        return self.names[original] + " "
+
+    def write(self, path):
+        with open(path, "w") as handle:
+            for original, name in self.names.items():
+                handle.write(f"{name} {original}\n")
+
+
+class RenamedOutput:
+    """File writer that renames escaped identifiers on the way"""
+
+    def __init__(self, handle, renamer):
+        self.handle = handle
+        self.renamer = renamer
+
+    def write(self, text):
+        self.handle.write(self.renamer(text))
 
 
 class Cell:
@@ -64,10 +98,13 @@ def read_cells(path):
     return cells
 
 
-def inline(cell, instance, pins, output):
+def inline(cell, instance, pins, output, hidden):
     """Write one cell instance as its primitives"""
     base = instance.strip().lstrip("\\")
     nets = {}
+    # Keep the nets inside a cell out of a Verilator trace
+    if hidden and (cell.internal or set(cell.outputs) - set(pins)):
+        output.write("  /*verilator tracing_off*/\n")
     for name in cell.internal:
         nets[name] = f"\\{base}.{name} "
         output.write(f"  wire {nets[name]};\n")
@@ -81,17 +118,24 @@ def inline(cell, instance, pins, output):
             net = f"\\{base}.{name}"
             output.write(f"  wire {net} ;\n")
         nets[name] = net + " "
+    if hidden and (cell.internal or set(cell.outputs) - set(pins)):
+        output.write("  /*verilator tracing_on*/\n")
     # Without timing checks the notifier never changes from X
     nets["notifier"] = "1'bx"
-    for gate, arguments in cell.gates:
+    for index, (gate, arguments) in enumerate(cell.gates):
         connected = ", ".join(nets.get(argument, argument) for argument in arguments)
-        output.write(f"  {gate} ({connected});\n")
+        # Name the primitives for Verilator, which runs them as modules
+        name = f" \\{base}.gate{index} " if hidden else " "
+        output.write(f"  {gate}{name}({connected});\n")
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--cells", required=True, help="PDK standard-cell Verilog")
     parser.add_argument("--remove-buffers", action="store_true")
+    parser.add_argument("--rename", help="give escaped names simple ones and list them here")
+    parser.add_argument("--generic-macros", action="store_true",
+                        help="instantiate the SRAM macros as the generic models of dv/tb/gl")
     parser.add_argument("netlist")
     parser.add_argument("output")
     arguments = parser.parse_args()
@@ -102,13 +146,23 @@ def main():
     inlined = 0
     removed = 0
     kept = {}
-    with open(arguments.netlist) as source, open(arguments.output, "w") as output:
+    renamer = Renamer() if arguments.rename else None
+    with open(arguments.netlist) as source, open(arguments.output, "w") as target:
+        output = target
+        if renamer:
+            output = RenamedOutput(target, renamer)
         lines = iter(source)
         for line in lines:
             match = INSTANCE.match(line)
             if not match or match.group(1) not in cells:
                 if match:
                     kept[match.group(1)] = kept.get(match.group(1), 0) + 1
+                    macro = MACRO.match(match.group(1))
+                    if macro and arguments.generic_macros:
+                        # Keep the instance name and give the model its shape
+                        ports, depth, width = macro.groups()
+                        line = line.replace(match.group(1), f"tb_gl_sram_{ports.lower()} #(.DEPTH({depth}), "
+                                            f".WIDTH({width}))", 1)
                 output.write(line)
                 continue
 
@@ -130,9 +184,11 @@ def main():
                 output.write(f"  assign {pins['X']} = {pins['A']};\n")
                 removed += 1
             else:
-                inline(cell, match.group(2), pins, output)
+                inline(cell, match.group(2), pins, output, renamer is not None)
                 inlined += 1
-    print(f"gl reset: {inlined} cells inlined, {removed} buffers removed, "
+    if renamer:
+        renamer.write(arguments.rename)
+    print(f"gl netlist: {inlined} cells inlined, {removed} buffers removed, "
           f"{sum(kept.values())} instances kept ({', '.join(sorted(kept)) or 'none'})", flush=True)
 
 

@@ -37,6 +37,11 @@ def build(arguments):
     bench = run_tests.Test("top", ["power", "tb_top", "dv/tb/top/tb_top.f", "-", "0", "must-pass"],
                            "power")
     bench.build_dir = arguments.build_dir
+    recorder = os.path.join(os.path.dirname(os.path.normpath(arguments.build_dir)),
+                            "tb_gl_unit_record.sv")
+    if os.system(f"python3 {ROOT}/syn/gl_unit.py recorder --out {recorder}") != 0:
+        return 1
+    bench.sources.append(os.path.abspath(recorder))
     run_tests.VERILATOR_FLAGS.extend([
         "--trace-saif", "--trace-underscore", "--trace-max-array", "4096", "--trace-max-width",
         "4096", "+define+SNP_RAM_MACRO_MODEL"])
@@ -118,6 +123,15 @@ def activity(arguments):
                          f"than 1ps")
     print(f"power: {len(bits)} signal bits of the design in the dump, window of "
           f"{window['cycles']} cycles", flush=True)
+
+    # Give the nets of a netlist simulation their netlist names again
+    if arguments.names:
+        names = dict(line.split() for line in open(arguments.names))
+        renamed = {}
+        for key, value in bits.items():
+            match = re.match(r"^(gl_net_\d+)$", key)
+            renamed[names[key] if match else key] = value
+        bits = renamed
 
     # Add the flat names that synthesis gives to unpacked arrays, whose left
     # element lands in the most significant word: x[e][b] is x[(H - e) * W + b]
@@ -235,12 +249,11 @@ def row_of(part):
     return best
 
 
-def report(arguments):
-    folder = arguments.dir
-    failures = []
+def read_power(path, arguments, failures):
+    """Parts of one OpenROAD session summed into the budget rows and units"""
     values = {"part": [], "clock_net": []}
     done = False
-    for line in open(os.path.join(folder, "power.txt")):
+    for line in open(path):
         fields = line.split()
         if fields == ["done"]:
             done = True
@@ -249,8 +262,8 @@ def report(arguments):
         else:
             values[fields[0]] = fields[1:]
     if not done:
-        failures.append("the OpenROAD session did not finish")
-    window = eval(open(os.path.join(folder, "window.txt")).read(), {})
+        failures.append(f"the OpenROAD session of {os.path.basename(path)} did not finish")
+        return None
     prefix = arguments.part_prefix
 
     # Sum the parts into the rows of the budget
@@ -279,24 +292,70 @@ def report(arguments):
     parts_sum = sum(row[4] for row in rows) - tree
     if abs(parts_sum - measured) > 0.001 * max(measured, 1e-9):
         failures.append(f"the parts add up to {parts_sum * 1e3:.3f} mW, the design to "
-                        f"{measured * 1e3:.3f} mW")
-    matched, total_nets = (int(value) for value in values["nets"])
+                        f"{measured * 1e3:.3f} mW in {os.path.basename(path)}")
+    matched, total_nets, missing = (int(value) for value in values["nets"])
     macro_pins, macro_missing = (int(value) for value in values["macro_pins"])
-    if matched == 0:
-        failures.append("no net matched an RTL signal")
-    if macro_missing:
-        failures.append(f"{macro_missing} macro pins have no simulated port")
+    return {"values": values, "rows": rows, "units": units, "estimates": estimates, "wire": wire,
+            "tree": tree, "measured": measured, "total": measured + tree, "matched": matched,
+            "nets": total_nets, "missing": missing, "macro_pins": macro_pins,
+            "macro_missing": macro_missing}
+
+
+def report(arguments):
+    folder = arguments.dir
+    failures = []
+    window = eval(open(os.path.join(folder, "window.txt")).read(), {})
+
+    # The netlist simulation gives the figure of record, and the activity
+    # that OpenSTA propagates from the annotated RTL names the second column
+    primary = read_power(os.path.join(folder, "power.txt"), arguments, failures)
+    second = None
+    if arguments.propagated:
+        second = read_power(arguments.propagated, arguments, failures)
+    if primary is None or (arguments.propagated and second is None):
+        for failure in failures:
+            print(f"FAIL: {failure}")
+        return 1
+    if arguments.propagated:
+        if primary["missing"]:
+            failures.append(f"{primary['missing']} driven nets have no value in the netlist "
+                            f"simulation")
+        if primary["matched"] == 0:
+            failures.append("no net matched the netlist simulation")
+        if second["matched"] == 0:
+            failures.append("no net matched an RTL signal")
+        if second["macro_missing"]:
+            failures.append(f"{second['macro_missing']} macro pins have no simulated port")
+    else:
+        failures.append("no netlist simulation of this design, so the figures are propagated "
+                        "from the annotated RTL names alone")
+        if primary["matched"] == 0:
+            failures.append("no net matched an RTL signal")
+        if primary["macro_missing"]:
+            failures.append(f"{primary['macro_missing']} macro pins have no simulated port")
+    values = primary["values"]
 
     lines = [f"Power of schedule {arguments.schedule} at the typical corner, in mW",
              f"netlist {arguments.netlist}, RTL commit {arguments.commit}",
              f"window of {window['cycles']} cycles, samples {window['samples'][0]} to "
              f"{window['samples'][1]}",
              f"{values['buffers_removed'][0]} synthesis buffers removed, "
-             f"{values['slew_capped'][0]} driver slews capped at {arguments.slew_cap} ns",
-             f"{matched} of {total_nets} nets and {macro_pins} macro pins annotated from simulation",
-             f"{values['buffered_drivers'][0]} drivers behind removed buffers annotated from "
-             f"their named nets",
-             ""]
+             f"{values['slew_capped'][0]} driver slews capped at {arguments.slew_cap} ns"]
+    if second:
+        lines += [f"netlist column: {primary['matched']} of {primary['nets']} nets annotated "
+                  f"from the zero-delay netlist simulation, glitches left out",
+                  f"propagated column: {second['matched']} nets and {second['macro_pins']} macro "
+                  f"pins annotated from the RTL simulation, "
+                  f"{second['values']['buffered_drivers'][0]} drivers behind removed buffers, "
+                  f"the rest propagated by OpenSTA"]
+        if arguments.replay:
+            lines.append(open(arguments.replay).read().strip())
+    else:
+        lines += [f"{primary['matched']} of {primary['nets']} nets and {primary['macro_pins']} "
+                  f"macro pins annotated from the RTL simulation, the rest propagated",
+                  f"{values['buffered_drivers'][0]} drivers behind removed buffers annotated "
+                  f"from their named nets"]
+    lines.append("")
     if arguments.schedule == "ssb":
         slept, records = window["reads"].get("0cc", {}), window["reads"].get("0a4", {})
         if "before" in slept and "after" in slept:
@@ -316,39 +375,56 @@ def report(arguments):
             failures.append("no MEAS_STATUS reads around the window")
 
     # Rows of the budget
-    lines.append(f"{'budget row':<58}{'budget':>7}{'mW':>9}{'registers':>10}{'clocked':>9}"
-                 f"{'macros':>7}")
-    for (name, budget, _), (_, registers, bits, macros, total, _) in zip(BUDGET, rows):
-        lines.append(f"{name:<58}{budget:>7.1f}{total * 1e3:>9.3f}{registers:>10}{bits:>9.1f}"
-                     f"{macros:>7}")
+    rows = primary["rows"]
+    other = second["rows"] if second else None
+    column = "netlist" if second else "mW"
+    lines.append(f"{'budget row':<58}{'budget':>7}{column:>9}{'propagated' if second else '':>11}"
+                 f"{'registers':>10}{'clocked':>9}{'macros':>7}")
+
+    def propagated(index):
+        return f"{other[index][4] * 1e3:>11.3f}" if other else f"{'':>11}"
+
+    for index, ((name, budget, _), (_, registers, bits, macros, total, _)) in \
+            enumerate(zip(BUDGET, rows)):
+        lines.append(f"{name:<58}{budget:>7.1f}{total * 1e3:>9.3f}{propagated(index)}"
+                     f"{registers:>10}{bits:>9.1f}{macros:>7}")
     cells, registers, bits, macros, unlisted, _ = rows[-1]
     if cells:
-        lines.append(f"{'parts without a row':<58}{'':>7}{unlisted * 1e3:>9.3f}{registers:>10}"
-                     f"{bits:>9.1f}{macros:>7}")
-    total = measured + tree
-    lines.append(f"{'total':<58}{TOTAL_BUDGET:>7.1f}{total * 1e3:>9.3f}")
+        lines.append(f"{'parts without a row':<58}{'':>7}{unlisted * 1e3:>9.3f}"
+                     f"{propagated(len(BUDGET))}{registers:>10}{bits:>9.1f}{macros:>7}")
+    total, tree, measured = primary["total"], primary["tree"], primary["measured"]
+    lines.append(f"{'total':<58}{TOTAL_BUDGET:>7.1f}{total * 1e3:>9.3f}"
+                 + (f"{second['total'] * 1e3:>11.3f}" if second else ""))
     lines.append(f"measured {measured * 1e3:.3f} mW plus the clock-tree estimate "
                  f"{tree * 1e3:.3f} mW, {sum(row[1] for row in rows)} flip-flops with "
                  f"{sum(row[2] for row in rows):.1f} clocked per cycle")
+    if second:
+        lines.append(f"propagated: measured {second['measured'] * 1e3:.3f} mW plus the clock-tree "
+                     f"estimate {second['tree'] * 1e3:.3f} mW, "
+                     f"{sum(row[2] for row in second['rows']):.1f} clocked per cycle")
     lines.append(f"the clock-tree row holds the estimate and the {rows[1][4] * 1e3 - tree * 1e3:.3f}"
                  f" mW of the cells that drive clock nets")
     lines.append("")
 
     # Units, with their registers and the register bits clocked per cycle
-    lines.append(f"{'unit':<14}{'registers':>10}{'clocked':>9}{'mW':>9}")
-    for unit, (registers, bits, watts) in sorted(units.items(), key=lambda item: -item[1][2]):
-        lines.append(f"{unit:<14}{registers:>10}{bits:>9.1f}{watts * 1e3:>9.3f}")
+    lines.append(f"{'unit':<14}{'registers':>10}{'clocked':>9}{column:>9}"
+                 f"{'propagated' if second else '':>11}")
+    for unit, (registers, bits, watts) in sorted(primary["units"].items(),
+                                                 key=lambda item: -item[1][2]):
+        extra = f"{second['units'].get(unit, [0, 0.0, 0.0])[2] * 1e3:>11.3f}" if second else ""
+        lines.append(f"{unit:<14}{registers:>10}{bits:>9.1f}{watts * 1e3:>9.3f}{extra}")
     lines.append("")
 
     # Largest clock nets of the estimate
     lines.append(f"clock-tree estimate: one {arguments.clock_buffer} per {arguments.fanout} sinks, "
-                 f"{wire:.1f} um of wire per pin")
+                 f"{primary['wire']:.1f} um of wire per pin")
     lines.append(f"{'clock net':<60}{'sinks':>7}{'buffers':>8}{'open':>7}{'mW':>8}")
-    for name, sinks, buffers, edges, watts in sorted(estimates, key=lambda item: -item[4])[:10]:
+    for name, sinks, buffers, edges, watts in sorted(primary["estimates"],
+                                                     key=lambda item: -item[4])[:10]:
         lines.append(f"{name[:59]:<60}{sinks:>7}{buffers:>8}{edges:>7.3f}{watts * 1e3:>8.3f}")
     lines.append("")
 
-    # Targets
+    # Targets, on the figure of record
     if arguments.schedule == "full":
         lines.append(f"target under {TOTAL_BUDGET:.0f} mW: "
                      f"{'met' if total * 1e3 < TOTAL_BUDGET else 'missed'}")
@@ -381,6 +457,7 @@ def main():
     step.add_argument("--out", required=True)
     step.add_argument("--ports-saif", required=True)
     step.add_argument("--window", required=True)
+    step.add_argument("--names", help="simple names of a netlist simulation and the netlist names")
     step = commands.add_parser("report")
     step.add_argument("--dir", required=True)
     step.add_argument("--schedule", required=True)
@@ -390,6 +467,8 @@ def main():
     step.add_argument("--reference", required=True, help="summary of the full-allocation schedule")
     step.add_argument("--part-prefix", default="", help="instance of a unit netlist in the top")
     step.add_argument("--slew-cap", required=True)
+    step.add_argument("--propagated", help="OpenROAD summary with the propagated activity")
+    step.add_argument("--replay", help="result line of the netlist replay")
     step.add_argument("--clock-buffer", default="sg13g2_buf_16")
     step.add_argument("--fanout", type=int, default=20, help="clock sinks per tree buffer")
     step.add_argument("--slew", type=float, default=0.1, help="clock slew in ns")

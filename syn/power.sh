@@ -41,8 +41,11 @@ case $schedule in
     ;;
   *) echo "power: unknown schedule $schedule (full or ssb)"; exit 1 ;;
 esac
-mkdir -p "$work"
-rm -f "$work"/power.txt "$work"/summary.txt
+# Keep the files of a unit beside the simulation of its schedule
+out=$work
+[[ $design == snp_top ]] || out=$work/$design
+mkdir -p "$out"
+rm -f "$out"/power.txt "$out"/summary.txt "$out"/propagated/power.txt
 
 # Ask the flow for the typical libraries, in a folder of this tree when the netlist is elsewhere
 flow_home=$syn_work/$design
@@ -73,9 +76,13 @@ python3 syn/power.py build --build-dir "$PWD/build/power/tb_top"
 run=(build/power/tb_top/sim +verilator+rand+reset+2 +verilator+seed+12345 +max_cycles=2500000
   +case=$case_file "${plusargs[@]}" +root=$PWD +stim_out=$work/stim
   +power_dump=$work/activity.saif +power_start=$window_start +power_cycles=$window_cycles)
+# Record the ports of a unit in the same run, for its netlist replay
+record=$out/ports.txt
+[[ $design == snp_top ]] || run+=(+gl_unit=${design#snp_} +gl_unit_record=$record)
 if [[ -f $work/activity.saif && $(head -1 "$work/sim.log" 2>/dev/null) == "${run[*]}" &&
   $work/sim.log -nt build/power/tb_top/sim && $work/sim.log -nt $case_file ]] &&
-  grep -q "power: window closes" "$work/sim.log"; then
+  grep -q "power: window closes" "$work/sim.log" &&
+  { [[ $design == snp_top ]] || tail -1 "$record" 2>/dev/null | grep -q "^# end"; }; then
   echo "power: the simulation of $case_file is up to date"
 else
   rm -f "$work/activity.saif"
@@ -92,18 +99,42 @@ grep "power: window" "$work/sim.log"
 
 # Name the activity of every RTL signal bit
 python3 syn/power.py activity --saif "$work/activity.saif" --log "$work/sim.log" --scope $scope \
-  --out "$work/activity.txt" --ports-saif "$work/ports.saif" --window "$work/window.txt"
+  --out "$out/activity.txt" --ports-saif "$out/ports.saif" --window "$out/window.txt"
 
-# Annotate and report in OpenROAD
-echo "power: reading $netlist at the typical corner"
+# Replay a unit netlist with the recorded ports, and name the activity of its nets
+replay_args=()
+if [[ $design != snp_top ]]; then
+  bash syn/gl_replay.sh "$design" "$netlist" "$record" "$work/sim.log" "$out/replay"
+  python3 syn/power.py activity --saif "$out/replay/netlist.saif" --log "$work/sim.log" \
+    --scope tb_gl_unit/u_dut --names "$out/replay/names.txt" --out "$out/netlist_activity.txt" \
+    --ports-saif "$out/netlist_ports.saif" --window "$out/window.txt"
+  replay_args=(--propagated "$out/propagated/power.txt" --replay "$out/replay/result.txt")
+fi
+
+# Annotate and report in OpenROAD, once from each source of activity
 slew_cap=${POWER_SLEW_CAP:-0.5}
 export TYP_LIB_FILES TECH_LEF SC_LEF ADDITIONAL_LEFS DESIGN=$design NETLIST=$netlist
-export SDC_FILE=$PWD/syn/constraint.sdc POWER_DIR=$work ACTIVITY=$work/activity.txt
-export PORTS_SAIF=$work/ports.saif SAIF_SCOPE=$scope POWER_SLEW_CAP=$slew_cap
-openroad -no_init -exit syn/power.tcl > "$work/sta.log" 2>&1 || { tail -20 "$work/sta.log"; echo "power: OpenROAD failed"; exit 1; }
-grep "^power:" "$work/sta.log" || true
+export SDC_FILE=$PWD/syn/constraint.sdc POWER_SLEW_CAP=$slew_cap
+measure() {
+  local mode=$1 folder=$2
+  mkdir -p "$folder"
+  echo "power: reading $netlist at the typical corner, $mode activity"
+  POWER_MODE=$mode POWER_DIR=$folder ACTIVITY=$3 PORTS_SAIF=$4 SAIF_SCOPE=$5 \
+    openroad -no_init -exit syn/power.tcl > "$folder/sta.log" 2>&1 || {
+    tail -20 "$folder/sta.log"
+    echo "power: OpenROAD failed"
+    exit 1
+  }
+  grep "^power:" "$folder/sta.log" || true
+}
+if [[ $design == snp_top ]]; then
+  measure rtl "$out" "$out/activity.txt" "$out/ports.saif" $scope
+else
+  measure rtl "$out/propagated" "$out/activity.txt" "$out/ports.saif" $scope
+  measure netlist "$out" "$out/netlist_activity.txt" "$out/netlist_ports.saif" tb_gl_unit/u_dut
+fi
 
 # Compare with the budget
-python3 syn/power.py report --dir "$work" --schedule "$schedule" --netlist "$netlist" \
-  --commit "$netlist_commit" --liberty $TYP_LIB_FILES --reference build/power/full/summary.txt \
-  --part-prefix "$part_prefix" --slew-cap "$slew_cap"
+python3 syn/power.py report --dir "$out" --schedule "$schedule" --netlist "$netlist" \
+  --commit "$netlist_commit" --liberty $TYP_LIB_FILES --reference "${out/\/ssb/\/full}/summary.txt" \
+  --part-prefix "$part_prefix" --slew-cap "$slew_cap" "${replay_args[@]}"

@@ -22,6 +22,7 @@ if {$::env(DESIGN) ne "snp_top"} {
   create_clock -name clk -period $period
 }
 set scene [sta::cmd_scene]
+set from_netlist [expr {$::env(POWER_MODE) eq "netlist"}]
 
 set summary [open $out_dir/power.txt w]
 
@@ -47,7 +48,7 @@ proc is_buffer {cell} {
   return [string match sg13g2_buf_* [get_property $cell ref_name]]
 }
 set buffered {}
-foreach net [get_nets *] {
+foreach net [expr {$from_netlist ? {} : [get_nets *]}] {
   set key [key_of [get_full_name $net]]
   if {![info exists activity($key)]} {
     continue
@@ -117,22 +118,32 @@ foreach {cell value} {sg13g2_tielo 0 sg13g2_tiehi 1} {
 }
 
 
-# Give each net that carries an RTL name the simulated activity on its driver
+# Give each net that carries an RTL name the simulated activity on its
+# driver. A netlist simulation names every net, so a driven net without a
+# value there is counted as missing.
 set nets_matched 0
 set nets_total 0
+set nets_missing 0
 foreach net [get_nets *] {
   incr nets_total
   set key [key_of [get_full_name $net]]
+  set drivers [get_pins -quiet -of_objects $net -filter "direction == output"]
   if {![info exists activity($key)]} {
+    if {$from_netlist && [llength $drivers] > 0} {
+      if {$nets_missing < 10} {
+        puts "power: no simulated value for net $key"
+      }
+      incr nets_missing
+    }
     continue
   }
-  foreach pin [get_pins -quiet -of_objects $net -filter "direction == output"] {
+  foreach pin $drivers {
     annotate $pin {*}$activity($key)
   }
   incr nets_matched
 }
-puts $summary "nets $nets_matched $nets_total"
-puts "power: $nets_matched of $nets_total nets matched to RTL signals"
+puts $summary "nets $nets_matched $nets_total $nets_missing"
+puts "power: $nets_matched of $nets_total nets matched to simulated signals, $nets_missing driven nets without one"
 
 # Annotate the macro pins from the ports of the macro model that the
 # simulation ran in the same place. A_REN is the inverse of the write enable.
@@ -145,7 +156,7 @@ array set macro_2p_port {
 }
 set macro_pins 0
 set macro_missing 0
-foreach cell [get_cells -quiet -filter "ref_name =~ RM_IHPSG13_*" *] {
+foreach cell [expr {$from_netlist ? {} : [get_cells -quiet -filter "ref_name =~ RM_IHPSG13_*" *]}] {
   set scope [join [lrange [split [key_of [get_full_name $cell]] .] 0 end-2] .]
   set two_port [string match RM_IHPSG13_2P_* [get_property $cell ref_name]]
   foreach pin [get_pins -of_objects $cell] {
