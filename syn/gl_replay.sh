@@ -27,40 +27,44 @@ for file in "$netlist" "$record" "$sim_log" "$cells/sg13g2_stdcell.v"; do
   [[ -f $file ]] || fail "no file $file"
 done
 tail -1 "$record" | grep -q "^# end" || fail "the record $record is incomplete"
-mkdir -p "$work"
+# Share the build between the schedules
+build=$(realpath -m "${GL_REPLAY_BUILD:-build/power/replay/$design}")
+mkdir -p "$work" "$build"
 rm -f "$work/result.txt" "$work/replay.log" "$work/netlist.saif"
+
+# Compile the netlist with its cells written as primitives, the sequential
+# ones as the two-state models of tb_gl_cells.v. The C++ is compiled at -O1,
+# which builds a large netlist several times faster than -O2 for a slower run.
+verilate=(verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique
+  --x-initial unique --timescale 1ns/1ps --trace-saif --trace-underscore --trace-max-width 4096
+  --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 -j "$jobs"
+  --top-module tb_gl_unit -Mdir "$build/obj" -o sim
+  "$build/tb_gl_unit.sv" "$build/netlist.v" dv/tb/gl/tb_gl_cells.v dv/tb/gl/tb_gl_sram.v)
 
 # Build the replay unless the netlist, the record's columns and the scripts are unchanged
 key=$({
   echo "$netlist $(stat -c '%s %Y' "$netlist")"
   head -1 "$record"
-  cat syn/gl_netlist.py syn/gl_unit.py syn/gl_replay.sh dv/tb/gl/tb_gl_sram.v dv/tb/gl/tb_gl_cells.v
+  echo "${verilate[*]}"
+  cat syn/gl_netlist.py syn/gl_unit.py dv/tb/gl/tb_gl_sram.v dv/tb/gl/tb_gl_cells.v
 } | md5sum)
-if [[ -x $work/obj/sim && -f $work/build.key && $(cat "$work/build.key") == "$key" ]]; then
-  echo "gl replay: reusing $work/obj/sim"
+if [[ -x $build/obj/sim && -f $build/build.key && $(cat "$build/build.key") == "$key" ]]; then
+  echo "gl replay: reusing $build/obj/sim"
 else
-  rm -rf "$work/obj" "$work/build.key"
-  python3 syn/gl_netlist.py --cells "$cells/sg13g2_stdcell.v" --rename "$work/names.txt" \
-    --generic-macros --remove-buffers "$netlist" "$work/netlist.v" || fail "cannot convert $netlist"
+  rm -rf "$build/obj" "$build/build.key"
+  python3 syn/gl_netlist.py --cells "$cells/sg13g2_stdcell.v" --rename "$build/names.txt" \
+    --generic-macros --remove-buffers "$netlist" "$build/netlist.v" || fail "cannot convert $netlist"
   python3 syn/gl_unit.py bench --design "$design" --netlist "$netlist" --record "$record" \
-    --out "$work/tb_gl_unit.sv" || fail "cannot write the replay bench"
+    --out "$build/tb_gl_unit.sv" || fail "cannot write the replay bench"
 
-  # Compile the netlist with its cells written as primitives, the sequential
-  # ones as the two-state models of tb_gl_cells.v. The C++ is
-  # compiled at -O1, which builds a large netlist several times faster than
-  # -O2 for a slower run.
   echo "gl replay: building $design in Verilator"
   started=$(date +%s)
-  /usr/bin/time -v -o "$work/build.time" timeout "$compile_limit" \
-    verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-    --timescale 1ns/1ps --trace-saif --trace-underscore --trace-max-width 4096 \
-    --output-split 20000 --output-split-cfuncs 2000 -CFLAGS -O1 -j "$jobs" \
-    --top-module tb_gl_unit -Mdir "$work/obj" -o sim \
-    "$work/tb_gl_unit.sv" "$work/netlist.v" dv/tb/gl/tb_gl_cells.v dv/tb/gl/tb_gl_sram.v \
-    > "$work/build.log" 2>&1 || { tail -20 "$work/build.log"; fail "the Verilator build failed (log $work/build.log)"; }
-  echo "gl replay: built in $(($(date +%s) - started)) s, peak $(($(sed -n 's/.*Maximum resident set size (kbytes): //p' "$work/build.time") / 1024)) MB"
-  echo "$key" > "$work/build.key"
+  /usr/bin/time -v -o "$build/build.time" timeout "$compile_limit" "${verilate[@]}" \
+    > "$build/build.log" 2>&1 || { tail -20 "$build/build.log"; fail "the Verilator build failed (log $build/build.log)"; }
+  echo "gl replay: built in $(($(date +%s) - started)) s, peak $(($(sed -n 's/.*Maximum resident set size (kbytes): //p' "$build/build.time") / 1024)) MB"
+  echo "$key" > "$build/build.key"
 fi
+cp "$build/names.txt" "$work/names.txt"
 
 # Replay up to the end of the power window, dumping the window
 read -r window_begin window_end < <(python3 -c "
@@ -72,7 +76,7 @@ print(window['begin'], window['end'])")
 echo "gl replay: replaying $record on $netlist"
 started=$(date +%s)
 code=0
-/usr/bin/time -v -o "$work/run.time" timeout "$run_limit" "$work/obj/sim" +verilator+rand+reset+2 \
+/usr/bin/time -v -o "$work/run.time" timeout "$run_limit" "$build/obj/sim" +verilator+rand+reset+2 \
   +verilator+seed+12345 +record="$record" +window_begin="$window_begin" +window_end="$window_end" \
   +dump="$work/netlist.saif" > "$work/replay.log" 2>&1 || code=$?
 seconds=$(($(date +%s) - started))
