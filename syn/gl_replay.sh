@@ -5,10 +5,10 @@ cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 
 design=$1
-netlist=$2
-record=$3
-sim_log=$4
-work=$5
+netlist=$(realpath -m "$2")
+record=$(realpath -m "$3")
+sim_log=$(realpath -m "$4")
+work=$(realpath -m "$5")
 jobs=${POWER_JOBS:-2}
 compile_limit=${GL_COMPILE_LIMIT:-5400}
 run_limit=${GL_RUN_LIMIT:-10800}
@@ -66,7 +66,9 @@ else
 fi
 cp "$build/names.txt" "$work/names.txt"
 
-# Replay up to the end of the power window, dumping the window
+# Replay up to the end of the power window, dumping the window. Every
+# variable starts at one, so that rst_n falls at the first edge and the
+# asynchronous resets of the netlist take effect.
 read -r window_begin window_end < <(python3 -c "
 import sys
 sys.path.insert(0, 'syn')
@@ -76,8 +78,8 @@ print(window['begin'], window['end'])")
 echo "gl replay: replaying $record on $netlist"
 started=$(date +%s)
 code=0
-/usr/bin/time -v -o "$work/run.time" timeout "$run_limit" "$build/obj/sim" +verilator+rand+reset+2 \
-  +verilator+seed+12345 +record="$record" +window_begin="$window_begin" +window_end="$window_end" \
+/usr/bin/time -v -o "$work/run.time" timeout "$run_limit" "$build/obj/sim" +verilator+rand+reset+1 \
+  +record="$record" +window_begin="$window_begin" +window_end="$window_end" \
   +dump="$work/netlist.saif" > "$work/replay.log" 2>&1 || code=$?
 seconds=$(($(date +%s) - started))
 grep -E '^(gl replay: (window|PASS|FAIL)|FAIL)' "$work/replay.log" | head -30 || true

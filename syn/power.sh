@@ -41,9 +41,12 @@ case $schedule in
     ;;
   *) echo "power: unknown schedule $schedule (full or ssb)"; exit 1 ;;
 esac
-# Keep the files of a unit beside the simulation of its schedule
+# Run the schedule of a unit in a folder of its own, because its record differs
 out=$work
-[[ $design == snp_top ]] || out=$work/$design
+if [[ $design != snp_top ]]; then
+  out=$work/$design
+  work=$out
+fi
 mkdir -p "$out"
 rm -f "$out"/power.txt "$out"/summary.txt "$out"/propagated/power.txt
 
