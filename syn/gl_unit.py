@@ -40,7 +40,7 @@ def recorder(arguments):
     """Write the recorder, bound into tb_top, that writes the ports of one
     unit at every falling clock edge"""
     units = instances()
-    lines = [f"// Unit port recorder, written by syn/gl_unit.py from rtl/snp_top.v", "",
+    lines = ["// Unit port recorder, written by syn/gl_unit.py from rtl/snp_top.v", "",
              "module tb_gl_unit_record;", "",
              "  string  unit = \"\";", "  string  path;", "  integer handle = 0;",
              "  longint cycle = 0;", "  bit     have_previous = 1'b0;",
