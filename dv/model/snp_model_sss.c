@@ -121,7 +121,11 @@ int snp_model_meas_pack(int type, int tag, int cell, int ssb_index, int half_fra
 
 /* snp_sss work item: energies, products, correlation, measurement, PBCH DMRS */
 
-static const int found_factor[8] = {33, 33, 26, 23, 21, 20, 20, 20};
+#define FOUND_FACTOR 33
+#define METRIC_MAX 32767
+#define PBCH_SUM_MAX ((1LL << 20) - 1)
+#define SEARCH_SC_FIRST 30
+#define SEARCH_SC_LAST 269
 
 static const int cordic_step[14] = {8192, 4836, 2555, 1297, 651, 326, 163,
                                     81,   41,   20,   10,   5,   3,   1};
@@ -184,9 +188,159 @@ static int log_unsigned(unsigned long long x)
     return 16 * m + (int)(m >= 4 ? (x >> (m - 4)) & 15 : (x << (4 - m)) & 15);
 }
 
+/* Larger part plus 3/8 of the smaller, capped to the 16-bit field */
+static int metric_of(long long re, long long im)
+{
+    long long mag_re = re < 0 ? -re : re;
+    long long mag_im = im < 0 ? -im : im;
+    long long larger = mag_re > mag_im ? mag_re : mag_im;
+    long long smaller = mag_re > mag_im ? mag_im : mag_re;
+    long long metric = larger + ((3 * smaller) >> 3);
+
+    return metric > METRIC_MAX ? METRIC_MAX : (int)metric;
+}
+
+/* SSB subcarrier of PBCH DMRS RE m and its symbol after the PSS */
+static void dmrs_position(int m, int v, int *symbol, int *k)
+{
+    if (m < 60) {
+        *symbol = 1;
+        *k = 4 * m + v;
+    } else if (m < 72) {
+        *symbol = 2;
+        *k = 4 * (m - 60) + v;
+    } else if (m < 84) {
+        *symbol = 2;
+        *k = 192 + 4 * (m - 72) + v;
+    } else {
+        *symbol = 3;
+        *k = 4 * (m - 84) + v;
+    }
+}
+
+/*
+ * Metric D and pair sum Q of one PBCH DMRS hypothesis. A search slot holds
+ * grid subcarriers 30 to 269 only, so a shifted read past its edge is zero.
+ */
+static void dmrs_hypothesis(const struct snp_model_grid_store *grid, int p, int o, int shift,
+                            int cell, int ibar, int exponent, int search, long long *metric,
+                            long long *pair_re, long long *pair_im)
+{
+    static const int later[4] = {60, 72, 84, 132};
+    static const int earlier[4] = {0, 48, 60, 72};
+    int bits[288];
+    long long t_re[144][2];
+    long long t_im[144][2];
+    long long block_re[12][2];
+    long long block_im[12][2];
+    int v = cell % 4;
+    int antenna;
+    int pair;
+    int m;
+    int i;
+
+    memset(block_re, 0, sizeof(block_re));
+    memset(block_im, 0, sizeof(block_im));
+    snp_model_pbch_dmrs_bits(cell, ibar, bits);
+    for (m = 0; m < 144; m++) {
+        int s0 = 1 - 2 * bits[2 * m];
+        int s1 = 1 - 2 * bits[2 * m + 1];
+        int symbol;
+        int k;
+        int sc;
+
+        dmrs_position(m, v, &symbol, &k);
+        sc = o + shift + k;
+        for (antenna = 0; antenna < 2; antenna++) {
+            int yr = 0;
+            int yi = 0;
+
+            if (!search || (sc >= SEARCH_SC_FIRST && sc <= SEARCH_SC_LAST))
+                aligned(grid, p + symbol, sc, antenna, exponent, &yr, &yi);
+            t_re[m][antenna] = s0 * yr + s1 * yi;
+            t_im[m][antenna] = s0 * yi - s1 * yr;
+            block_re[m / 12][antenna] += t_re[m][antenna];
+            block_im[m / 12][antenna] += t_im[m][antenna];
+        }
+    }
+    *metric = 0;
+    for (m = 0; m < 12; m++)
+        for (antenna = 0; antenna < 2; antenna++)
+            *metric += (block_re[m][antenna] < 0 ? -block_re[m][antenna] : block_re[m][antenna]) +
+                       (block_im[m][antenna] < 0 ? -block_im[m][antenna] : block_im[m][antenna]);
+
+    /* Later RE times the conjugate of the same subcarrier one symbol earlier */
+    *pair_re = 0;
+    *pair_im = 0;
+    for (pair = 0; pair < 4; pair++)
+        for (i = 0; i < 12; i++)
+            for (antenna = 0; antenna < 2; antenna++) {
+                int late = later[pair] + i;
+                int early = earlier[pair] + i;
+
+                *pair_re += t_re[late][antenna] * t_re[early][antenna] +
+                            t_im[late][antenna] * t_im[early][antenna];
+                *pair_im += t_im[late][antenna] * t_re[early][antenna] -
+                            t_re[late][antenna] * t_im[early][antenna];
+            }
+}
+
+/*
+ * Table entries of the four leaders: an entry of the same hypothesis keeps
+ * its sums, and a new leader takes an empty entry, else the entry that led
+ * longest ago and not in this burst, the lowest on a tie.
+ */
+static void pbch_entries(struct snp_sss_phase *state, const int *leaders, int bursts,
+                         int *slot, int *fresh)
+{
+    int entry;
+    int j;
+
+    for (entry = 0; entry < SNP_SSS_PBCH_ENTRIES; entry++)
+        state->pbch[entry].used = 0;
+    for (j = 0; j < SNP_SSS_LEADERS; j++) {
+        slot[j] = -1;
+        fresh[j] = 0;
+        for (entry = 0; entry < SNP_SSS_PBCH_ENTRIES; entry++) {
+            struct snp_sss_pbch_entry *kept = &state->pbch[entry];
+
+            if (kept->valid && kept->hyp == leaders[j]) {
+                slot[j] = entry;
+                kept->used = 1;
+                kept->stamp = bursts;
+            }
+        }
+    }
+    for (j = 0; j < SNP_SSS_LEADERS; j++) {
+        int victim = -1;
+
+        if (slot[j] >= 0)
+            continue;
+        for (entry = 0; entry < SNP_SSS_PBCH_ENTRIES && victim < 0; entry++)
+            if (!state->pbch[entry].valid)
+                victim = entry;
+        for (entry = 0; entry < SNP_SSS_PBCH_ENTRIES && victim < 0; entry++)
+            if (!state->pbch[entry].used)
+                victim = entry;
+        for (entry = victim + 1; entry < SNP_SSS_PBCH_ENTRIES && state->pbch[victim].valid; entry++)
+            if (!state->pbch[entry].used && state->pbch[entry].stamp < state->pbch[victim].stamp)
+                victim = entry;
+        state->pbch[victim].valid = 1;
+        state->pbch[victim].hyp = leaders[j];
+        state->pbch[victim].used = 1;
+        state->pbch[victim].stamp = bursts;
+        slot[j] = victim;
+        fresh[j] = 1;
+    }
+}
+
 int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
 {
+    static struct snp_sss_phase scratch;
     const struct snp_model_grid_store *grid = item->grid;
+    int search = item->nid1 < 0;
+    int first_burst = item->first_burst || !item->phase;
+    struct snp_sss_phase *state = item->phase ? item->phase : &scratch;
     int p = item->pss_sym;
     int o = item->first_sc;
     int x_p[127];
@@ -197,6 +351,8 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
     unsigned long long energy[2][2];
     static int z_re[3][127];
     static int z_im[3][127];
+    long long leader_metric[SNP_SSS_LEADERS] = {0};
+    int leader_count = 0;
     int exponent;
     int norm;
     int lp;
@@ -215,11 +371,11 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
     unsigned long long noise;
     int ibar;
     int cell;
-    int v;
-    int bursts;
 
     memset(out, 0, sizeof(*out));
     if (o < 0 || o + 239 > SNP_MODEL_SC - 1 || p < 0 || p + 3 >= SNP_MODEL_SYMBOLS)
+        return SNP_MODEL_E_ARG;
+    if (search && (o - 1 < 0 || o + 240 > SNP_MODEL_SC - 1))
         return SNP_MODEL_E_ARG;
 
     /* Energy and reference exponent */
@@ -291,10 +447,17 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
         }
     }
 
-    /* Correlation over the identities and shifts */
-    out->m1 = -32768;
+    /* Burst number of a search candidate, which stamps its PBCH entries */
+    if (search) {
+        state->bursts = first_burst ? 1
+                        : state->bursts < SNP_SSS_BURSTS_MAX ? state->bursts + 1
+                                                             : SNP_SSS_BURSTS_MAX;
+        if (first_burst)
+            memset(state->pbch, 0, sizeof(state->pbch));
+    }
+
+    /* Correlation over the identities and shifts, summed into the metric store */
     out->m2 = -32768;
-    out->h1 = 0;
     for (nid1 = nid1_first; nid1 <= nid1_last; nid1++) {
         int m0 = 15 * (nid1 / 112) + 5 * item->nid2;
         int m1 = nid1 % 112;
@@ -303,8 +466,12 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
         for (shift = shift_first; shift <= shift_last; shift++) {
             long long a_re = 0;
             long long a_im = 0;
+            long long sum_re;
+            long long sum_im;
             int h = 3 * nid1 + shift + 1;
             int metric;
+            int place;
+            int k;
 
             for (n = 0; n < 127; n++) {
                 int b = x_0[(n + m0) % 127] ^ x_1[(n + m1) % 127];
@@ -312,68 +479,63 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
                 a_re += b ? -z_re[shift + 1][n] : z_re[shift + 1][n];
                 a_im += b ? -z_im[shift + 1][n] : z_im[shift + 1][n];
             }
-            if (item->metrics) {
-                long long mag_re = a_re < 0 ? -a_re : a_re;
-                long long mag_im = a_im < 0 ? -a_im : a_im;
-                long long larger = mag_re > mag_im ? mag_re : mag_im;
-                long long smaller = mag_re > mag_im ? mag_im : mag_re;
-                int u = (int)snp_model_sat(
-                    snp_model_rnd(larger + ((3 * smaller) >> 3), 4), 16);
-                int old = item->first_burst ? 0 : item->metrics[h];
-
-                metric = (int)snp_model_sat((long long)old + u, 16);
-                item->metrics[h] = (short)metric;
-                out->metric_sum += metric;
-            } else {
-                metric = 0;
+            sum_re = snp_model_rnd(a_re, 4);
+            sum_im = snp_model_rnd(a_im, 4);
+            if (search && !first_burst) {
+                sum_re += state->sum_re[h];
+                sum_im += state->sum_im[h];
             }
-            if (!item->metrics || h == 0 || metric > out->m1) {
-                out->m2 = out->m1;
-                out->m1 = metric;
-                out->h1 = h;
+            sum_re = snp_model_sat(sum_re, 16);
+            sum_im = snp_model_sat(sum_im, 16);
+            if (search) {
+                state->sum_re[h] = (short)sum_re;
+                state->sum_im[h] = (short)sum_im;
+            }
+            metric = metric_of(sum_re, sum_im);
+            if (item->metrics)
+                item->metrics[h] = (short)metric;
+            out->metric_sum += metric;
+
+            /* Leaders in falling metric, the lower hypothesis first on a tie */
+            place = 0;
+            while (place < leader_count && leader_metric[place] >= metric)
+                place++;
+            if (place < SNP_SSS_LEADERS) {
+                for (k = leader_count < SNP_SSS_LEADERS ? leader_count : SNP_SSS_LEADERS - 1;
+                     k > place; k--) {
+                    leader_metric[k] = leader_metric[k - 1];
+                    out->leaders[k] = out->leaders[k - 1];
+                }
+                leader_metric[place] = metric;
+                out->leaders[place] = h;
+                if (leader_count < SNP_SSS_LEADERS)
+                    leader_count++;
+            }
+            if (place == 0) {
                 out->c_re = a_re;
                 out->c_im = a_im;
-            } else if (metric > out->m2) {
-                out->m2 = metric;
+                out->acc_re = sum_re;
+                out->acc_im = sum_im;
             }
         }
     }
-    /* Found bit: the threshold factor in eighths falls as the bursts average the noise */
-    bursts = 1;
-    if (item->phase) {
-        bursts = item->first_burst ? 1 : item->phase->bursts + 1;
-        if (bursts > 7)
-            bursts = 7;
-        item->phase->bursts = bursts;
-    }
-    out->found = out->m1 > 0 &&
-                 8064LL * out->m1 >= (long long)found_factor[bursts] * out->metric_sum;
+    out->m1 = (int)leader_metric[0];
+    if (leader_count > 1)
+        out->m2 = (int)leader_metric[1];
+    out->h1 = out->leaders[0];
+    out->found = out->m1 > 0 && 8064LL * out->m1 >= (long long)FOUND_FACTOR * out->metric_sum;
     out->nid1 = out->h1 / 3;
     out->shift = out->h1 % 3 - 1;
-    if (item->nid1 >= 0) {
+    if (!search) {
         out->nid1 = item->nid1;
         out->shift = 0;
+        out->acc_re = out->c_re;
+        out->acc_im = out->c_im;
     }
     cell = 3 * out->nid1 + item->nid2;
     out->cell = cell;
 
-    /* Sum the phase pair over the bursts that kept the best hypothesis */
-    out->acc_re = out->c_re;
-    out->acc_im = out->c_im;
-    if (item->phase) {
-        struct snp_sss_phase *kept = item->phase;
-
-        if (!item->first_burst && kept->nid1 == out->nid1 && kept->shift == out->shift) {
-            out->acc_re += kept->re;
-            out->acc_im += kept->im;
-        }
-        kept->re = out->acc_re;
-        kept->im = out->acc_im;
-        kept->nid1 = out->nid1;
-        kept->shift = out->shift;
-    }
-
-    /* Phase of the sum and magnitude of this burst */
+    /* Phase of the summed pair and magnitude of this burst */
     cordic(out->acc_re, out->acc_im, &z, &x);
     out->phase = snp_sext(z, 16);
     cordic(out->c_re, out->c_im, &z, &x);
@@ -406,107 +568,123 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
                               : 0.0;
     }
 
-    /* PBCH DMRS hypotheses of the best identity */
-    v = cell % 4;
-    out->ibar = 0;
-    for (ibar = 0; ibar < 8; ibar++) {
-        int bits[288];
-        long long block_re[12][2];
-        long long block_im[12][2];
-        long long metric = 0;
-        int m;
+    if (!search) {
+        /* PBCH DMRS hypotheses of the known identity, this burst alone */
+        long long best_re = 0;
+        long long best_im = 0;
 
-        memset(block_re, 0, sizeof(block_re));
-        memset(block_im, 0, sizeof(block_im));
-        snp_model_pbch_dmrs_bits(cell, ibar, bits);
-        for (m = 0; m < 144; m++) {
-            int k;
-            int yr;
-            int yi;
-            int s0 = 1 - 2 * bits[2 * m];
-            int s1 = 1 - 2 * bits[2 * m + 1];
+        out->ibar = 0;
+        for (ibar = 0; ibar < 8; ibar++) {
+            long long pair_re;
+            long long pair_im;
 
-            if (m < 60) {
-                sym = p + 1;
-                k = 4 * m + v;
-            } else if (m < 72) {
-                sym = p + 2;
-                k = 4 * (m - 60) + v;
-            } else if (m < 84) {
-                sym = p + 2;
-                k = 192 + 4 * (m - 72) + v;
-            } else {
-                sym = p + 3;
-                k = 4 * (m - 84) + v;
-            }
-            for (antenna = 0; antenna < 2; antenna++) {
-                aligned(grid, sym, o + out->shift + k, antenna, exponent, &yr, &yi);
-                block_re[m / 12][antenna] += s0 * yr + s1 * yi;
-                block_im[m / 12][antenna] += s0 * yi - s1 * yr;
+            dmrs_hypothesis(grid, p, o, 0, cell, ibar, exponent, 0, &out->dmrs[ibar], &pair_re,
+                            &pair_im);
+            if (ibar == 0 || out->dmrs[ibar] > out->dmrs[out->ibar]) {
+                out->ibar = ibar;
+                best_re = pair_re;
+                best_im = pair_im;
             }
         }
-        for (m = 0; m < 12; m++)
-            for (antenna = 0; antenna < 2; antenna++)
-                metric += (block_re[m][antenna] < 0 ? -block_re[m][antenna] : block_re[m][antenna]) +
-                          (block_im[m][antenna] < 0 ? -block_im[m][antenna] : block_im[m][antenna]);
-        out->dmrs[ibar] = metric;
-        if (metric > out->dmrs[out->ibar])
-            out->ibar = ibar;
+        out->dmrs_re = best_re;
+        out->dmrs_im = best_im;
+    } else {
+        /* PBCH DMRS hypotheses of the four leaders, summed by identity */
+        int slot[SNP_SSS_LEADERS];
+        int fresh[SNP_SSS_LEADERS];
+
+        pbch_entries(state, out->leaders, state->bursts, slot, fresh);
+        for (j = 0; j < SNP_SSS_LEADERS; j++) {
+            struct snp_sss_pbch_entry *kept = &state->pbch[slot[j]];
+            int h = out->leaders[j];
+            int leader_cell = 3 * (h / 3) + item->nid2;
+
+            for (ibar = 0; ibar < 8; ibar++) {
+                long long metric;
+                long long pair_re;
+                long long pair_im;
+                long long scaled;
+
+                dmrs_hypothesis(grid, p, o, h % 3 - 1, leader_cell, ibar, exponent, 1, &metric,
+                                &pair_re, &pair_im);
+                scaled = snp_model_rnd(metric, (norm >> 1) + 1);
+                scaled = scaled > 65535 ? 65535 : scaled;
+                if (fresh[j]) {
+                    kept->d[ibar] = 0;
+                    kept->q_re[ibar] = 0;
+                    kept->q_im[ibar] = 0;
+                }
+                kept->d[ibar] += scaled;
+                if (kept->d[ibar] > PBCH_SUM_MAX)
+                    kept->d[ibar] = PBCH_SUM_MAX;
+                kept->q_re[ibar] = snp_model_sat(
+                    kept->q_re[ibar] + snp_model_sat(snp_model_rnd(pair_re, norm + 2), 16), 20);
+                kept->q_im[ibar] = snp_model_sat(
+                    kept->q_im[ibar] + snp_model_sat(snp_model_rnd(pair_im, norm + 2), 16), 20);
+            }
+        }
+
+        /* Best and second sums of the leading identity */
+        {
+            const struct snp_sss_pbch_entry *kept = &state->pbch[slot[0]];
+
+            out->ibar = 0;
+            out->pbch_first = kept->d[0];
+            out->pbch_second = 0;
+            for (ibar = 0; ibar < 8; ibar++)
+                out->dmrs[ibar] = kept->d[ibar];
+            for (ibar = 1; ibar < 8; ibar++) {
+                if (kept->d[ibar] > out->pbch_first) {
+                    out->pbch_second = out->pbch_first;
+                    out->pbch_first = kept->d[ibar];
+                    out->ibar = ibar;
+                } else if (kept->d[ibar] > out->pbch_second) {
+                    out->pbch_second = kept->d[ibar];
+                }
+            }
+            out->dmrs_re = kept->q_re[out->ibar];
+            out->dmrs_im = kept->q_im[out->ibar];
+        }
     }
     out->dmrs_field = out->dmrs[out->ibar] >> 6 > 65535 ? 65535 : (int)(out->dmrs[out->ibar] >> 6);
 
     /* Resolve the wrap of the fine CFO with the phase between PBCH symbols 548 samples apart */
-    {
-        static const int later[4] = {60, 72, 84, 132};
-        static const int earlier[4] = {0, 48, 60, 72};
-        int bits[288];
-        int pair;
-        int i;
-
-        snp_model_pbch_dmrs_bits(cell, out->ibar, bits);
-        out->dmrs_re = 0;
-        out->dmrs_im = 0;
-        for (pair = 0; pair < 4; pair++)
-            for (i = 0; i < 12; i++)
-                for (antenna = 0; antenna < 2; antenna++) {
-                    long long t_re[2];
-                    long long t_im[2];
-                    int side;
-
-                    for (side = 0; side < 2; side++) {
-                        int m = (side ? earlier[pair] : later[pair]) + i;
-                        int s0 = 1 - 2 * bits[2 * m];
-                        int s1 = 1 - 2 * bits[2 * m + 1];
-                        int k;
-                        int yr;
-                        int yi;
-
-                        if (m < 60) {
-                            sym = p + 1;
-                            k = 4 * m + v;
-                        } else if (m < 72) {
-                            sym = p + 2;
-                            k = 4 * (m - 60) + v;
-                        } else if (m < 84) {
-                            sym = p + 2;
-                            k = 192 + 4 * (m - 72) + v;
-                        } else {
-                            sym = p + 3;
-                            k = 4 * (m - 84) + v;
-                        }
-                        aligned(grid, sym, o + out->shift + k, antenna, exponent, &yr, &yi);
-                        t_re[side] = s0 * yr + s1 * yi;
-                        t_im[side] = s0 * yi - s1 * yr;
-                    }
-                    out->dmrs_re += t_re[0] * t_re[1] + t_im[0] * t_im[1];
-                    out->dmrs_im += t_im[0] * t_re[1] - t_re[0] * t_im[1];
-                }
-        cordic(out->dmrs_re, out->dmrs_im, &z, &x);
-        out->dmrs_phase = snp_sext(z, 16);
-        out->coarse_cfo = (int)snp_model_rnd((long long)out->dmrs_phase * 3827, 16);
-        out->wrap = out->coarse_cfo - out->fine_cfo > 957 ? 1 : out->coarse_cfo - out->fine_cfo < -957 ? -1 : 0;
-        out->fine_cfo += 1914 * out->wrap;
-        out->float_cfo += 1914.0 * out->wrap;
-    }
+    cordic(out->dmrs_re, out->dmrs_im, &z, &x);
+    out->dmrs_phase = snp_sext(z, 16);
+    out->coarse_cfo = (int)snp_model_rnd((long long)out->dmrs_phase * 3827, 16);
+    out->wrap = out->coarse_cfo - out->fine_cfo > 957    ? 1
+                : out->coarse_cfo - out->fine_cfo < -957 ? -1
+                                                         : 0;
+    out->fine_cfo += 1914 * out->wrap;
+    out->float_cfo += 1914.0 * out->wrap;
     return SNP_MODEL_OK;
+}
+
+/*
+ * sss_lead: the best identity over the served candidates leads the second by
+ * the margin, and the PBCH hypothesis of its candidate leads its second too.
+ */
+int snp_sss_lead(int margin, const struct snp_sss_lead_input *cands, int count)
+{
+    long long m1 = -32768;
+    long long m2 = -32768;
+    int best = -1;
+    int c;
+
+    for (c = 0; c < count; c++) {
+        if (!cands[c].served)
+            continue;
+        if (best < 0 || cands[c].m1 > m1) {
+            m1 = cands[c].m1;
+            best = c;
+        }
+    }
+    if (best < 0 || margin == 0 || m1 <= 0)
+        return 0;
+    m2 = cands[best].m2;
+    for (c = 0; c < count; c++)
+        if (cands[c].served && c != best && cands[c].m1 > m2)
+            m2 = cands[c].m1;
+    return 16 * m1 >= (16LL + margin) * m2 &&
+           16 * cands[best].pbch_first >= (16LL + margin) * cands[best].pbch_second;
 }
