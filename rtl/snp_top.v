@@ -75,6 +75,9 @@ module snp_top (
   wire [  3:0] seq_fft_req_shift0;
   wire [  3:0] seq_fft_req_shift1;
   wire [  5:0] seq_fft_req_adv;
+  wire         seq_fft_req_search;
+  wire [ 31:0] seq_fft_req_rot_inc;
+  wire [ 11:0] seq_fft_req_rot_offset;
   wire         seq_grid_ramp_valid;
   wire         seq_grid_ramp_bank;
   wire [  3:0] seq_grid_ramp_sym;
@@ -178,6 +181,8 @@ module snp_top (
   wire         fft_out_inverse;
   wire         fft_out_last;
   wire         fft_done_valid;
+  wire         fft_done_search;
+  wire         fft_out_search;
   wire         fft_done_bank;
   wire [  3:0] fft_done_sym;
   wire         fft_done_overrun;
@@ -188,6 +193,7 @@ module snp_top (
   wire [ 39:0] fft_cp_im;
   wire         fft_idle;
   wire [ 27:0] grid_written;
+  wire [ 31:0] grid_search_written;
   wire [ 27:0] grid_overrun;
   wire         grid_idle;
   wire         grid_chest_gnt;
@@ -280,13 +286,10 @@ module snp_top (
   wire [  1:0] seq_sss_cand;
   wire [  3:0] seq_sss_gen;
   wire [  1:0] seq_sss_root;
-  wire [  2:0] seq_sss_shift;
   wire         seq_sss_bank;
   wire [  3:0] seq_sss_slot;
   wire [ 31:0] seq_sss_timing;
   wire [ 15:0] seq_sss_cfo;
-  wire         seq_nco_load;
-  wire [ 31:0] seq_nco_load_value;
   wire [ 13:0] seq_search_status;
   wire [ 13:0] seq_slot_count;
   wire [ 31:0] seq_nco_inc;
@@ -320,6 +323,7 @@ module snp_top (
   wire         pss_period_done;
   wire         pss_idle;
   wire         sss_grid_req;
+  wire         sss_grid_search;
   wire         sss_grid_bank;
   wire [  3:0] sss_grid_sym;
   wire [  8:0] sss_grid_sc;
@@ -497,11 +501,15 @@ module snp_top (
       .seq_fft_req_shift0(seq_fft_req_shift0),
       .seq_fft_req_shift1(seq_fft_req_shift1),
       .seq_fft_req_adv(seq_fft_req_adv),
+      .seq_fft_req_search(seq_fft_req_search),
+      .seq_fft_req_rot_inc(seq_fft_req_rot_inc),
+      .seq_fft_req_rot_offset(seq_fft_req_rot_offset),
       .seq_grid_ramp_valid(seq_grid_ramp_valid),
       .seq_grid_ramp_bank(seq_grid_ramp_bank),
       .seq_grid_ramp_sym(seq_grid_ramp_sym),
       .seq_grid_ramp_delay(seq_grid_ramp_delay),
       .fft_done_valid(fft_done_valid),
+      .fft_done_search(fft_done_search),
       .fft_done_bank(fft_done_bank),
       .fft_done_sym(fft_done_sym),
       .fft_done_overrun(fft_done_overrun),
@@ -510,6 +518,7 @@ module snp_top (
       .seq_bank_release(seq_bank_release),
       .seq_bank_release_id(seq_bank_release_id),
       .grid_written(grid_written),
+      .grid_search_written(grid_search_written),
       .fe_sym_valid(fe_sym_valid),
       .fe_sym_index(fe_sym_index),
       .fe_sym_gain(fe_sym_gain),
@@ -528,14 +537,12 @@ module snp_top (
       .pss_cand_root(pss_cand_root),
       .pss_cand_cfo(pss_cand_cfo),
       .pss_cand_gen(pss_cand_gen),
-      .pss_cand_fresh(pss_cand_fresh),
       .pss_best(pss_best),
       .seq_cand_lock(seq_cand_lock),
       .seq_sss_start(seq_sss_start),
       .seq_sss_cand(seq_sss_cand),
       .seq_sss_gen(seq_sss_gen),
       .seq_sss_root(seq_sss_root),
-      .seq_sss_shift(seq_sss_shift),
       .seq_sss_bank(seq_sss_bank),
       .seq_sss_slot(seq_sss_slot),
       .seq_sss_timing(seq_sss_timing),
@@ -545,8 +552,6 @@ module snp_top (
       .sss_lead(sss_lead),
       .sss_job_done(sss_job_done),
       .sss_job_done_ctx(sss_job_done_ctx),
-      .seq_nco_load(seq_nco_load),
-      .seq_nco_load_value(seq_nco_load_value),
       .seq_search_status(seq_search_status),
       .seq_slot_count(seq_slot_count),
       .trk_meas_valid(trk_meas_valid),
@@ -665,8 +670,6 @@ module snp_top (
       .eq_closing(eq_closing),
       .fe_gain(fe_gain),
       .fe_agc_level(fe_agc_level),
-      .seq_nco_load(seq_nco_load),
-      .seq_nco_load_value(seq_nco_load_value),
       .seq_search_status(seq_search_status),
       .seq_trk_freq(seq_trk_freq),
       .seq_trk_sco(seq_trk_sco),
@@ -783,6 +786,9 @@ module snp_top (
       .seq_fft_req_shift0(seq_fft_req_shift0),
       .seq_fft_req_shift1(seq_fft_req_shift1),
       .seq_fft_req_adv(seq_fft_req_adv),
+      .seq_fft_req_search(seq_fft_req_search),
+      .seq_fft_req_rot_inc(seq_fft_req_rot_inc),
+      .seq_fft_req_rot_offset(seq_fft_req_rot_offset),
       .chest_ifft_valid(chest_ifft_valid),
       .fft_ifft_ready(fft_ifft_ready),
       .chest_ifft_data(chest_ifft_data),
@@ -799,7 +805,9 @@ module snp_top (
       .fft_out_overrun(fft_out_overrun),
       .fft_out_inverse(fft_out_inverse),
       .fft_out_last(fft_out_last),
+      .fft_out_search(fft_out_search),
       .fft_done_valid(fft_done_valid),
+      .fft_done_search(fft_done_search),
       .fft_done_bank(fft_done_bank),
       .fft_done_sym(fft_done_sym),
       .fft_done_overrun(fft_done_overrun),
@@ -830,6 +838,7 @@ module snp_top (
       .fft_out_overrun(fft_out_overrun),
       .fft_out_inverse(fft_out_inverse),
       .fft_out_last(fft_out_last),
+      .fft_out_search(fft_out_search),
       .seq_bank_alloc(seq_bank_alloc),
       .seq_bank_alloc_id(seq_bank_alloc_id),
       .seq_bank_release(seq_bank_release),
@@ -842,6 +851,7 @@ module snp_top (
       .chest_trk_sym(chest_trk_sym),
       .grid_trk_ramp(grid_trk_ramp),
       .grid_written(grid_written),
+      .grid_search_written(grid_search_written),
       .grid_overrun(grid_overrun),
       .grid_idle(grid_idle),
       .chest_grid_req(chest_grid_req),
@@ -855,6 +865,7 @@ module snp_top (
       .grid_chest_rexp1(grid_chest_rexp1),
       .grid_chest_rflag(grid_chest_rflag),
       .sss_grid_req(sss_grid_req),
+      .sss_grid_search(sss_grid_search),
       .sss_grid_bank(sss_grid_bank),
       .sss_grid_sym(sss_grid_sym),
       .sss_grid_sc(sss_grid_sc),
@@ -1068,7 +1079,6 @@ module snp_top (
       .seq_sss_cand(seq_sss_cand),
       .seq_sss_gen(seq_sss_gen),
       .seq_sss_root(seq_sss_root),
-      .seq_sss_shift(seq_sss_shift),
       .seq_sss_bank(seq_sss_bank),
       .seq_sss_slot(seq_sss_slot),
       .seq_sss_timing(seq_sss_timing),
@@ -1077,6 +1087,7 @@ module snp_top (
       .cfg_search_margin(cfg_search_margin),
       .grid_written(grid_written),
       .sss_grid_req(sss_grid_req),
+      .sss_grid_search(sss_grid_search),
       .sss_grid_bank(sss_grid_bank),
       .sss_grid_sym(sss_grid_sym),
       .sss_grid_sc(sss_grid_sc),

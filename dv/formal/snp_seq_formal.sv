@@ -21,10 +21,12 @@ module snp_seq_formal (
     input logic cfg_gating,
     input logic fft_req_ready,
     input logic fft_done_valid,
+    input logic fft_done_search,
     input logic fft_done_bank,
     input logic [3:0] fft_done_sym,
     input logic fft_done_overrun,
     input logic [27:0] grid_written,
+    input logic [31:0] grid_search_written,
     input logic fe_sym_valid,
     input logic [3:0] fe_sym_index,
     input logic [4:0] fe_sym_gain,
@@ -122,6 +124,9 @@ module snp_seq_formal (
   logic [3:0] seq_fft_req_shift0;
   logic [3:0] seq_fft_req_shift1;
   logic [5:0] seq_fft_req_adv;
+  logic seq_fft_req_search;
+  logic [31:0] seq_fft_req_rot_inc;
+  logic [11:0] seq_fft_req_rot_offset;
   logic seq_bank_alloc;
   logic seq_bank_alloc_id;
   logic seq_bank_release;
@@ -159,13 +164,10 @@ module snp_seq_formal (
   logic [1:0] seq_sss_cand;
   logic [3:0] seq_sss_gen;
   logic [1:0] seq_sss_root;
-  logic [2:0] seq_sss_shift;
   logic seq_sss_bank;
   logic [3:0] seq_sss_slot;
   logic [31:0] seq_sss_timing;
   logic [15:0] seq_sss_cfo;
-  logic seq_nco_load;
-  logic [31:0] seq_nco_load_value;
   logic [13:0] seq_search_status;
   logic [13:0] seq_slot_count;
   logic [31:0] seq_nco_inc;
@@ -208,10 +210,12 @@ module snp_seq_formal (
       .cfg_gating(cfg_gating),
       .fft_req_ready(fft_req_ready),
       .fft_done_valid(fft_done_valid),
+      .fft_done_search(fft_done_search),
       .fft_done_bank(fft_done_bank),
       .fft_done_sym(fft_done_sym),
       .fft_done_overrun(fft_done_overrun),
       .grid_written(grid_written),
+      .grid_search_written(grid_search_written),
       .fe_sym_valid(fe_sym_valid),
       .fe_sym_index(fe_sym_index),
       .fe_sym_gain(fe_sym_gain),
@@ -263,6 +267,9 @@ module snp_seq_formal (
       .seq_fft_req_shift0(seq_fft_req_shift0),
       .seq_fft_req_shift1(seq_fft_req_shift1),
       .seq_fft_req_adv(seq_fft_req_adv),
+      .seq_fft_req_search(seq_fft_req_search),
+      .seq_fft_req_rot_inc(seq_fft_req_rot_inc),
+      .seq_fft_req_rot_offset(seq_fft_req_rot_offset),
       .seq_bank_alloc(seq_bank_alloc),
       .seq_bank_alloc_id(seq_bank_alloc_id),
       .seq_bank_release(seq_bank_release),
@@ -343,13 +350,10 @@ module snp_seq_formal (
       .seq_sss_cand(seq_sss_cand),
       .seq_sss_gen(seq_sss_gen),
       .seq_sss_root(seq_sss_root),
-      .seq_sss_shift(seq_sss_shift),
       .seq_sss_bank(seq_sss_bank),
       .seq_sss_slot(seq_sss_slot),
       .seq_sss_timing(seq_sss_timing),
       .seq_sss_cfo(seq_sss_cfo),
-      .seq_nco_load(seq_nco_load),
-      .seq_nco_load_value(seq_nco_load_value),
       .seq_search_status(seq_search_status),
       .seq_slot_count(seq_slot_count),
       .seq_nco_inc(seq_nco_inc),

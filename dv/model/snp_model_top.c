@@ -74,7 +74,13 @@
 #define SEARCH_PERIOD_RESET 153600
 
 /* First window sample of a take in the commit period, after the commit sample */
-#define SEARCH_COMMIT_MARGIN 1
+#define SEARCH_HOLD_LEAD 64
+#define SEARCH_BURST_SPAN (548 * 3 + 511)
+#define SEARCH_BURST_GAP 2048
+#define SEARCH_SYMBOL_SPACING 548
+#define SEARCH_PSS_SYM 2
+#define SNP_SSB_SYMBOLS_MODEL 4
+#define SNP_MODEL_NCO_CFO_SHIFT 11
 #define MEAS_DEPTH 32
 #define JOB_SEARCH 0
 #define JOB_SSB 1
@@ -189,17 +195,15 @@ struct search_take {
     int cfo;
     long long pss_first;
     int adv;
+    int nco;
 };
 
 struct search_candidate {
+    int had;
     int pending;
     int held;
     struct search_take next;
-    int gen;
-    int root;
-    int cfo;
-    long long pss_first;
-    int adv;
+    struct search_take burst;
     int written;
     int served;
     int served_gen;
@@ -207,26 +211,22 @@ struct search_candidate {
     short metrics[SNP_SSS_HYPOTHESES];
     struct snp_sss_phase phase;
     int record[4];
-    int m1;
-    int m2;
+    struct snp_sss_lead_input lead;
 };
 
 struct search_state {
     int live;
     int tag;
     int irq;
+    int bank;
     long long start;
     long long period;
-    int bursts;
+    int last;
     int margin;
     int burst;
-    long long burst_start;
     long long next_burst;
+    long long hold_until;
     int periods_done;
-    int nco_cfo;
-    int nco_wait;
-    int nco_active;
-    int taken;
     struct search_candidate cand[CANDIDATES];
 };
 
@@ -320,6 +320,8 @@ struct top_state {
     int record_shift[SYMBOL_LOG][2];
     int record_count;
     int nco_history[HISTORY];
+    int nco_applied;
+    int nco_frozen;
 
     /* Samples that snp_fe did not take, and reads of them by a window or a search */
     unsigned char untaken[HISTORY];
@@ -362,6 +364,7 @@ static int top_ready;
 static int grid_saturated;
 
 static void process_time(void);
+static int search_nco_hold(long long index);
 static void produce(void);
 static int take_beat(long long seq, int *beat);
 
@@ -499,13 +502,19 @@ static int shadow_mask(int index)
     return masks[index];
 }
 
-static void fe_push_config(int immediate)
+/* Front-end configuration, the increment held while a search burst needs it */
+static int fe_push_config(int immediate)
 {
     int nco = (int)(unsigned)(((long long)top.pending[SH_NCO_INC] + track_top_freq()) &
                               0xFFFFFFFFLL);
 
+    if (top.nco_frozen)
+        nco = top.nco_applied;
     snp_model_fe_config(immediate, top.pending[SH_FE_CFG], top.pending[SH_AGC_CFG],
                         top.pending[SH_AGC_LIMITS], nco);
+    if (immediate)
+        top.nco_applied = nco;
+    return nco;
 }
 
 static void commit_shadows(void)
@@ -740,7 +749,18 @@ static int new_job(const int *words, int bank, int late)
     return index;
 }
 
-static void search_start(const struct snp_desc *desc);
+static void search_start(const struct snp_desc *desc, int bank);
+
+/* Lowest bank held by neither a slot nor the search */
+static int free_bank(void)
+{
+    int k;
+
+    for (k = 0; k < BANKS; k++)
+        if (!top.slots[k].live && !(search.live && search.bank == k))
+            return k;
+    return -1;
+}
 
 /* Dispatch from the queue head at the current counter */
 static void dispatch(void)
@@ -751,15 +771,14 @@ static void dispatch(void)
         int bank = -1;
         int k;
 
-        if (search.live)
-            return;
         if (top.count < due)
             return;
         if (top.count == due && head->desc.type == JOB_SEARCH) {
-            if (slots_in_flight() > 0)
+            bank = free_bank();
+            if (search.live || bank < 0)
                 reject_job(&head->desc, EVENT_NO_BANK);
             else
-                search_start(&head->desc);
+                search_start(&head->desc, bank);
             memmove(top.queue, top.queue + 1, (size_t)(top.queued - 1) * sizeof(top.queue[0]));
             top.queued--;
             continue;
@@ -780,11 +799,7 @@ static void dispatch(void)
 
             /* First job of the slot takes the lowest free bank */
             if (bank < 0) {
-                for (k = 0; k < BANKS; k++)
-                    if (!top.slots[k].live) {
-                        bank = k;
-                        break;
-                    }
+                bank = free_bank();
                 if (bank >= 0) {
                     struct top_slot *slot = &top.slots[bank];
 
@@ -1892,7 +1907,7 @@ static int search_status(void)
            ((search.periods_done & 15) << 4) | (valid << 8) | (snp_model_pss_best() << 12);
 }
 
-static void search_start(const struct snp_desc *desc)
+static void search_start(const struct snp_desc *desc, int bank)
 {
     int bursts = SNP_FIELD(top.search_cfg, 16, 4);
 
@@ -1900,11 +1915,13 @@ static void search_start(const struct snp_desc *desc)
     search.live = 1;
     search.tag = desc->tag;
     search.irq = desc->irq;
+    search.bank = bank;
     search.start = desc->t + timing_offset();
     search.period = top.search_period;
-    search.bursts = bursts ? bursts : 1;
+    search.last = bursts > 2 ? bursts - 1 : 1;
     search.margin = SNP_FIELD(top.search_cfg, 8, 8);
     search.next_burst = search.start;
+    search.hold_until = -1;
     snp_model_pss_start(SNP_FIELD(top.search_cfg, 0, 8));
 }
 
@@ -1926,80 +1943,42 @@ static void search_end(void)
 /* sss_lead over the candidates served in this search */
 static int search_lead(void)
 {
-    long long m1 = -32768;
-    long long m2 = -32768;
+    struct snp_sss_lead_input cands[CANDIDATES];
     int c;
 
-    for (c = 0; c < CANDIDATES; c++) {
-        const struct search_candidate *cand = &search.cand[c];
-        int values[2];
-        int k;
+    for (c = 0; c < CANDIDATES; c++)
+        cands[c] = search.cand[c].lead;
+    return snp_sss_lead(search.margin, cands, CANDIDATES);
+}
 
-        if (!cand->served)
-            continue;
-        values[0] = cand->m1;
-        values[1] = cand->m2;
-        for (k = 0; k < 2; k++) {
-            if (values[k] > m1) {
-                m2 = m1;
-                m1 = values[k];
-            } else if (values[k] > m2) {
-                m2 = values[k];
-            }
-        }
-    }
-    return search.margin != 0 && m1 > 0 && 16 * m1 >= (16 + search.margin) * m2;
+/* First sample of window s of a burst */
+static long long search_window_first(const struct search_take *burst, int symbol)
+{
+    return burst->pss_first + SEARCH_SYMBOL_SPACING * symbol - burst->adv;
 }
 
 /* Windows of one burst of a candidate */
 static void search_load(struct search_candidate *cand, const struct search_take *take)
 {
+    cand->had = 1;
     cand->pending = 1;
-    cand->gen = take->gen;
-    cand->root = take->root;
-    cand->cfo = take->cfo;
-    cand->pss_first = take->pss_first;
-    cand->adv = take->adv;
+    cand->burst = *take;
     cand->written = 0;
 }
 
 /*
- * Loaded increment active from the first boundary after the load. In the
- * period of the commit, the candidates whose first window starts after the
- * commit sample are taken at once from that period's burst. A commit on a
- * burst sample leaves the take to the burst.
+ * NCO increment changes wait from shortly before each burst marker until the
+ * last window of every burst taken there has been written, so that the four
+ * windows of a burst share one increment.
  */
-static void search_boundary(long long index)
+static int search_nco_hold(long long index)
 {
-    int taken = 0;
-    int c;
-
-    if (!search.live || !search.nco_wait)
-        return;
-    search.nco_wait = 0;
-    search.nco_active = 1;
-    if (index == search.next_burst || search.taken >= search.bursts)
-        return;
-
-    for (c = 0; c < CANDIDATES; c++) {
-        struct search_take take;
-        int fields[8];
-
-        snp_model_pss_candidate(c, fields);
-        if (!fields[0])
-            continue;
-        take.gen = fields[5];
-        take.root = fields[2];
-        take.cfo = fields[3];
-        take.pss_first = search.burst_start + fields[1];
-        take.adv = top.active[SH_WINDOW];
-        if (take.pss_first - take.adv < index + SEARCH_COMMIT_MARGIN)
-            continue;
-        search_load(&search.cand[c], &take);
-        taken = 1;
-    }
-    if (taken)
-        search.taken++;
+    if (!search.live)
+        return 0;
+    if (search.burst >= 1 && search.burst <= search.last &&
+        index + SEARCH_HOLD_LEAD >= search.next_burst)
+        return 1;
+    return index <= search.hold_until;
 }
 
 /* snp_sss on one candidate whose four symbols are written */
@@ -2008,37 +1987,42 @@ static void search_serve(int c)
     struct search_candidate *cand = &search.cand[c];
     struct snp_sss_item item;
     struct snp_sss_result result;
-    int shift = (int)snp_model_rnd(cand->cfo - search.nco_cfo, 12);
-    int base_cfo;
     int cfo;
 
-    if (shift < -3)
-        shift = -3;
-    if (shift > 3)
-        shift = 3;
-    base_cfo = search.nco_cfo + 4096 * shift;
     item.grid = &cand->grid;
-    item.pss_sym = c % 2 ? 8 : 2;
-    item.first_sc = 30 + shift;
-    item.nid2 = cand->root;
+    item.pss_sym = SEARCH_PSS_SYM;
+    item.first_sc = 30;
+    item.nid2 = cand->burst.root;
     item.nid1 = -1;
     item.metrics = cand->metrics;
     item.phase = &cand->phase;
-    item.first_burst = !cand->served || cand->served_gen != cand->gen;
+    item.first_burst = !cand->served || cand->served_gen != cand->burst.gen;
     snp_sss_run(&item, &result);
-    cfo = (int)snp_model_sat((long long)base_cfo + 4096LL * result.shift + result.fine_cfo, 16);
-    snp_model_meas_pack(0, search.tag, result.cell, result.ibar % 4, result.ibar / 4, c, cand->gen,
-                        result.found, cand->pss_first, cfo, result.rsrp, result.sinr,
-                        result.m1 & 0xFFFF, cand->record);
-    cand->m1 = result.m1;
-    cand->m2 = result.m2;
+    cfo = (int)snp_model_sat((long long)cand->burst.cfo + 4096LL * result.shift + result.fine_cfo,
+                             16);
+    snp_model_meas_pack(0, search.tag, result.cell, result.ibar % 4, result.ibar / 4, c,
+                        cand->burst.gen, result.found, cand->burst.pss_first, cfo, result.rsrp,
+                        result.sinr, result.m1 & 0xFFFF, cand->record);
+    cand->lead.served = 1;
+    cand->lead.m1 = result.m1;
+    cand->lead.m2 = result.m2;
+    cand->lead.pbch_first = result.pbch_first;
+    cand->lead.pbch_second = result.pbch_second;
     cand->served = 1;
-    cand->served_gen = cand->gen;
+    cand->served_gen = cand->burst.gen;
     cand->pending = 0;
     if (cand->held) {
         search_load(cand, &cand->next);
         cand->held = 0;
     }
+}
+
+/* Derotate one antenna of a search window at the burst's phase origin */
+static void search_derotate(const struct search_take *burst, int symbol, int *re, int *im)
+{
+    unsigned rot_inc = ((unsigned)burst->cfo << SNP_MODEL_NCO_CFO_SHIFT) - (unsigned)burst->nco;
+
+    snp_model_fft_derotate(rot_inc, SEARCH_SYMBOL_SPACING * symbol, SNP_MODEL_FFT_N, re, im);
 }
 
 /* Transform one window of a candidate into its grid symbol slot */
@@ -2051,8 +2035,8 @@ static void search_transform(int c, int symbol, int gain, const int *shifts)
     static int sc_re[SNP_MODEL_SC];
     static int sc_im[SNP_MODEL_SC];
     struct search_candidate *cand = &search.cand[c];
-    int slot = (c % 2 ? 8 : 2) + symbol;
-    long long first = cand->pss_first + 548LL * symbol - cand->adv;
+    int slot = SEARCH_PSS_SYM + symbol;
+    long long first = search_window_first(&cand->burst, symbol);
     int antenna;
     int n;
     int k;
@@ -2067,6 +2051,7 @@ static void search_transform(int c, int symbol, int gain, const int *shifts)
             in_re[n] = top.history[(first + n) & HISTORY_MASK][2 * antenna];
             in_im[n] = top.history[(first + n) & HISTORY_MASK][2 * antenna + 1];
         }
+        search_derotate(&cand->burst, symbol, in_re, in_im);
         out_shift = snp_model_fft(0, shift, in_re, in_im, bin_re, bin_im);
         snp_model_grid_symbol(top.carrier_inc, slot, gain, snp_model_fft_exponent(shift, out_shift),
                               bin_re, bin_im, sc_re, sc_im, &exponent);
@@ -2079,6 +2064,59 @@ static void search_transform(int c, int symbol, int gain, const int *shifts)
     cand->written |= 1 << symbol;
 }
 
+/*
+ * Take every candidate of the table just published. The generation, timing,
+ * frozen CFO, advance and increment are fixed here for all four windows. A
+ * candidate whose burst before is not yet read keeps the take until it is.
+ */
+static void search_take_table(long long index)
+{
+    int c;
+
+    for (c = 0; c < CANDIDATES; c++) {
+        struct search_candidate *cand = &search.cand[c];
+        struct search_take take;
+        long long last;
+        int fields[8];
+
+        snp_model_pss_candidate(c, fields);
+        if (!fields[0])
+            continue;
+        take.gen = fields[5];
+        take.root = fields[2];
+        take.cfo = fields[3];
+        take.pss_first = index + fields[1];
+        take.adv = top.active[SH_WINDOW];
+        take.nco = top.nco_applied;
+        last = search_window_first(&take, SNP_SSB_SYMBOLS_MODEL - 1) + SNP_MODEL_FFT_N - 1;
+        if (last > search.hold_until)
+            search.hold_until = last;
+
+        /* Drop a take that would start within the gap after the burst before */
+        if (cand->had &&
+            search_window_first(&take, 0) - cand->burst.pss_first - SEARCH_BURST_SPAN <
+                SEARCH_BURST_GAP)
+            continue;
+        if (cand->pending) {
+            cand->next = take;
+            cand->held = 1;
+        } else {
+            search_load(cand, &take);
+        }
+    }
+}
+
+/* A burst of some candidate is still to be written or read */
+static int search_busy(void)
+{
+    int c;
+
+    for (c = 0; c < CANDIDATES; c++)
+        if (search.cand[c].pending || search.cand[c].held)
+            return 1;
+    return 0;
+}
+
 /* Burst marker, search tap, candidate windows and the end of the search */
 static void search_sample(long long index, const int *out)
 {
@@ -2087,16 +2125,11 @@ static void search_sample(long long index, const int *out)
     int c;
 
     if (index == search.next_burst) {
-        int before[CANDIDATES][8];
-
-        /* Keep the table one cycle before the burst, which later bursts take */
-        for (c = 0; c < CANDIDATES; c++)
-            snp_model_pss_candidate(c, before[c]);
         snp_model_pss_burst();
         if (search.burst >= 1)
             search.periods_done++;
 
-        /* First table: load the NCO with the best candidate, or end with no record */
+        /* End with no record when the first period found nothing */
         if (search.burst == 1) {
             int fields[8];
             int any = 0;
@@ -2109,41 +2142,15 @@ static void search_sample(long long index, const int *out)
                 search_end();
                 return;
             }
-            snp_model_pss_candidate(snp_model_pss_best(), fields);
-            search.nco_cfo = fields[3];
-            search.nco_wait = 1;
-            apply_write(REG_NCO_INC, (int)((unsigned)fields[3] << 11));
         }
-
-        /*
-         * Take every valid candidate once the loaded increment is active, as
-         * the table stood before this burst's merge. A candidate whose windows
-         * of the burst before are still open keeps the take until it is served.
-         */
-        if (search.nco_active && search.taken < search.bursts) {
-            search.taken++;
-            for (c = 0; c < CANDIDATES; c++) {
-                struct search_candidate *cand = &search.cand[c];
-                struct search_take take;
-
-                if (!before[c][0])
-                    continue;
-                take.gen = before[c][5];
-                take.root = before[c][2];
-                take.cfo = before[c][3];
-                take.pss_first = index + before[c][1];
-                take.adv = top.active[SH_WINDOW];
-                if (cand->pending) {
-                    cand->next = take;
-                    cand->held = 1;
-                } else {
-                    search_load(cand, &take);
-                }
-            }
-        }
+        if (search.burst >= 1 && search.burst <= search.last)
+            search_take_table(index);
         search.burst++;
-        search.burst_start = index;
         search.next_burst = index + search.period;
+        if (search.burst > search.last && !search_busy()) {
+            search_end();
+            return;
+        }
     }
     tap[0] = out[SNP_MODEL_FE_PSS_A0_I];
     tap[1] = out[SNP_MODEL_FE_PSS_A0_Q];
@@ -2159,8 +2166,8 @@ static void search_sample(long long index, const int *out)
 
         if (!cand->pending)
             continue;
-        for (symbol = 0; symbol < 4; symbol++) {
-            long long first = cand->pss_first + 548LL * symbol - cand->adv;
+        for (symbol = 0; symbol < SNP_SSB_SYMBOLS_MODEL; symbol++) {
+            long long first = search_window_first(&cand->burst, symbol);
             long long last = first + SNP_MODEL_FFT_N - 1;
             int shifts[2];
             int record;
@@ -2193,16 +2200,12 @@ static void search_sample(long long index, const int *out)
         }
     }
 
-    /* End once every take is served, after the last burst or with a lead */
+    /* End once the bursts of the last taking marker are read, or with a lead */
     if (served) {
-        for (c = 0; c < CANDIDATES; c++)
-            if (search.cand[c].pending || search.cand[c].held)
-                return;
-        if (search.taken >= search.bursts || search_lead())
+        if (!search_busy() && (search.burst > search.last || search_lead()))
             search_end();
     }
 }
-
 /* One accepted sample pair, taken by snp_fe or not, giving the gain word */
 static int top_sample(int a0_i, int a0_q, int a1_i, int a1_q, int taken)
 {
@@ -2231,8 +2234,8 @@ static int top_sample(int a0_i, int a0_q, int a1_i, int a1_q, int taken)
         boundary = 1;
         track_boundary(index);
         commit_shadows();
-        search_boundary(index);
-        fe_push_config(0);
+        top.nco_frozen = search_nco_hold(index);
+        top.nco_applied = fe_push_config(0);
         top.slot_start = index;
         top.slot_adv = top.active[SH_WINDOW];
         top.in_slot = 1;

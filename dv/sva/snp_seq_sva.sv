@@ -57,7 +57,10 @@ module snp_seq_sva (
     input logic         seq_search_end,
     input logic [  3:0] seq_cand_lock,
     input logic [  1:0] seq_sss_cand,
-    input logic         seq_nco_load,
+    input logic         seq_fft_req_search,
+    input logic         fft_done_search,
+    input logic [ 31:0] seq_fft_req_rot_inc,
+    input logic [ 11:0] seq_fft_req_rot_offset,
     input logic         seq_drx_hold_fe,
     input logic         seq_smp_accept,
     input logic [  9:0] seq_smp_skip,
@@ -123,14 +126,18 @@ module snp_seq_sva (
   ))
   else $error("snp_seq: bad dispatch context %0d", seq_job_ctx);
 
-  // A search takes bank 0 with its dispatch and bank 1 in the next cycle
+  // A slot or a search takes its bank with its dispatch
   a_alloc_with_dispatch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_bank_alloc |-> seq_job_valid && seq_job_bank == seq_bank_alloc_id ||
-      seq_bank_alloc_id && $past(
-      seq_bank_alloc && seq_job_valid && seq_job_desc[1:0] == 2'd0
-  ))
+      seq_bank_alloc |-> seq_job_valid && seq_job_bank == seq_bank_alloc_id)
   else $error("snp_seq: bank allocated without a dispatch to it");
+
+  // Slot requests pass the derotator unrotated
+  a_slot_request_unrotated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_fft_req_valid && !seq_fft_req_search |-> seq_fft_req_rot_inc == 32'd0 &&
+      seq_fft_req_rot_offset == 12'd0)
+  else $error("snp_seq: slot request with a derotation");
 
   a_alloc_release_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(seq_bank_alloc && seq_bank_release))
@@ -149,12 +156,13 @@ module snp_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
       seq_fft_req_valid && !fft_req_ready |=>
       seq_fft_req_valid && $stable(
-      {seq_fft_req_start, seq_fft_req_bank, seq_fft_req_sym}
+      {seq_fft_req_start, seq_fft_req_bank, seq_fft_req_sym, seq_fft_req_search}
   ))
   else $error("snp_seq: FFT request changed while waiting");
 
   a_done_symbol :
-  assert property (@(posedge clk) disable iff (!rst_n) fft_done_valid |-> fft_done_sym < 4'd14)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_done_valid |-> fft_done_sym < 4'd14 || fft_done_search)
   else $error("snp_seq: FFT completion for symbol %0d", fft_done_sym);
 
   // Soft reset lasts two cycles, with every gate open around it
@@ -240,10 +248,6 @@ module snp_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n) seq_sss_start |-> seq_cand_lock[seq_sss_cand])
   else $error("snp_seq: snp_sss started on an unlocked candidate");
 
-  a_nco_load_in_search :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_nco_load |-> seq_search_run && seq_gate_csr)
-  else $error("snp_seq: NCO load outside a search or with the register file gated");
-
   c_boundary :
   cover property (@(posedge clk) seq_smp_boundary);
   c_dispatch :
@@ -300,60 +304,89 @@ module snp_seq_slot_sva (
 
 endmodule
 
-// Search candidates, held takes and the NCO load
+// Search windows, held takes and the NCO hold
 module snp_seq_search_sva (
     input logic        clk,
     input logic        rst_n,
     input logic        seq_srst,
     input logic        seq_issue,
-    input logic [ 1:0] seq_pick_cand,
-    input logic        seq_nco_active,
+    input logic [ 3:0] seq_pick,
     input logic [ 3:0] seq_cand_reading,
-    input logic [ 3:0] seq_cand_next,
-    input logic [ 3:0] seq_hold,
-    input logic [ 3:0] seq_load_next,
+    input logic [ 3:0] seq_load,
     input logic [15:0] seq_new_overlap,
-    input logic        seq_sss_start,
-    input logic [ 1:0] seq_sss_cand
+    input logic [ 4:0] seq_outstanding
 );
-
-  logic [15:0] held_windows;
-  logic [ 3:0] reading_q;
-
-  always_comb
-    for (int window = 0; window < 16; window++) held_windows[window] = seq_load_next[window/4];
-
-  always_ff @(posedge clk or negedge rst_n)
-    if (!rst_n) reading_q <= 4'd0;
-    else reading_q <= seq_cand_reading;
-
-  a_request_after_nco :
-  assert property (@(posedge clk) disable iff (!rst_n || seq_srst) seq_issue |-> seq_nco_active)
-  else $error("snp_seq: search transform before the loaded NCO increment is active");
 
   a_request_not_while_read :
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
-      seq_issue |-> !seq_cand_reading[seq_pick_cand])
-  else $error("snp_seq: candidate %0d transformed while snp_sss reads it", seq_pick_cand);
+      seq_issue |-> !seq_cand_reading[seq_pick[3:2]])
+  else $error("snp_seq: candidate %0d transformed while snp_sss reads it", seq_pick[3:2]);
+
+  a_search_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      seq_issue |-> seq_outstanding < 5'd8)
+  else $error("snp_seq: search window issued with the FFT search queue full");
+
+  c_request_waits_for_read :
+  cover property (@(posedge clk) seq_cand_reading != 4'd0 && seq_issue);
+  c_load_behind_record :
+  cover property (@(posedge clk) seq_load != 4'd0 && seq_new_overlap != 16'd0);
+
+endmodule
+
+// Candidate takes
+module snp_seq_search_cand_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       seq_srst,
+    input logic [3:0] seq_cand_next,
+    input logic [3:0] seq_hold,
+    input logic [3:0] seq_load_next,
+    input logic       seq_start_fire,
+    input logic [1:0] seq_start_cand,
+    input logic [3:0] seq_cand_reading,
+    input logic [3:0] seq_too_close
+);
 
   a_one_held_take :
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
       (seq_hold & seq_cand_next & ~seq_load_next) == 4'd0)
   else $error("snp_seq: second take held for a candidate, one burst lost");
 
-  a_held_windows_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
-      (seq_new_overlap & held_windows) == 16'd0)
-  else $error("snp_seq: held take loaded after its windows began");
-
   a_start_once_per_read :
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
-      seq_sss_start |-> !reading_q[seq_sss_cand])
-  else $error("snp_seq: snp_sss started on candidate %0d before its last read ended", seq_sss_cand);
+      seq_start_fire |-> !seq_cand_reading[seq_start_cand])
+  else
+    $error("snp_seq: snp_sss started on candidate %0d before its last read ended", seq_start_cand);
 
   c_held_take :
   cover property (@(posedge clk) seq_load_next != 4'd0);
-  c_request_waits_for_read :
-  cover property (@(posedge clk) seq_cand_reading != 4'd0 && seq_issue);
+  c_take_dropped :
+  cover property (@(posedge clk) seq_too_close != 4'd0 && seq_hold == 4'd0);
+
+endmodule
+
+// NCO increment kept through a search burst
+module snp_seq_track_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        seq_smp_boundary,
+    input logic        seq_nco_keep,
+    input logic        seq_nco_frozen,
+    input logic [31:0] seq_nco_inc
+);
+
+  a_nco_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_nco_keep |=> $stable(seq_nco_inc))
+  else $error("snp_seq: NCO increment changed while a search burst holds it");
+
+  a_frozen_at_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n) !seq_smp_boundary |=> $stable(
+      seq_nco_frozen
+  ))
+  else $error("snp_seq: NCO hold changed between boundaries");
+
+  c_nco_kept_at_boundary :
+  cover property (@(posedge clk) seq_smp_boundary && seq_nco_keep);
 
 endmodule

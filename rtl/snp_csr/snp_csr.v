@@ -34,8 +34,6 @@ module snp_csr (
     input  wire         eq_closing,
     input  wire [  4:0] fe_gain,
     input  wire [  5:0] fe_agc_level,
-    input  wire         seq_nco_load,
-    input  wire [ 31:0] seq_nco_load_value,
     input  wire [ 13:0] seq_search_status,
     input  wire [ 31:0] seq_trk_freq,
     input  wire [ 31:0] seq_trk_sco,
@@ -495,10 +493,6 @@ module snp_csr (
   // Shadow registers
   wire csr_direct = !csr_enable_q;
 
-  // The search NCO load wins over a software write in the same cycle
-  wire [31:0] csr_nco_wdata = seq_nco_load ? seq_nco_load_value : apb_pwdata;
-  wire [3:0] csr_nco_strobe = seq_nco_load ? 4'hF : apb_pstrb;
-
   // Clamp the window advance before it is stored
   wire [31:0] csr_window_wdata = {
     apb_pwdata[31:6], apb_pwdata[5:0] > CSR_WINDOW_MAX ? CSR_WINDOW_MAX : apb_pwdata[5:0]
@@ -540,9 +534,9 @@ module snp_csr (
   ) u_nco (
       .clk             (csr_gclk),
       .rst_n           (rst_n),
-      .csr_write       (csr_write && csr_hit_nco_inc || seq_nco_load),
-      .csr_write_data  (csr_nco_wdata),
-      .csr_write_strobe(csr_nco_strobe),
+      .csr_write       (csr_write && csr_hit_nco_inc),
+      .csr_write_data  (apb_pwdata),
+      .csr_write_strobe(apb_pstrb),
       .csr_direct      (csr_direct),
       .csr_commit      (seq_commit),
       .csr_pending     (csr_nco_pending),

@@ -6,6 +6,7 @@ snp_seq_queue.v
 snp_seq_request.v
 snp_seq_slot.v
 snp_seq_window.v
+snp_seq_search_cand.v
 snp_seq_search.v
 snp_seq_track.v
 snp_seq_drx.v

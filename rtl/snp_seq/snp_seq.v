@@ -63,11 +63,15 @@ module snp_seq (
     output wire [  3:0] seq_fft_req_shift0,
     output wire [  3:0] seq_fft_req_shift1,
     output wire [  5:0] seq_fft_req_adv,
+    output wire         seq_fft_req_search,
+    output wire [ 31:0] seq_fft_req_rot_inc,
+    output wire [ 11:0] seq_fft_req_rot_offset,
     output wire         seq_grid_ramp_valid,
     output wire         seq_grid_ramp_bank,
     output wire [  3:0] seq_grid_ramp_sym,
     output wire [ 21:0] seq_grid_ramp_delay,
     input  wire         fft_done_valid,
+    input  wire         fft_done_search,
     input  wire         fft_done_bank,
     input  wire [  3:0] fft_done_sym,
     input  wire         fft_done_overrun,
@@ -76,6 +80,7 @@ module snp_seq (
     output wire         seq_bank_release,
     output wire         seq_bank_release_id,
     input  wire [ 27:0] grid_written,
+    input  wire [ 31:0] grid_search_written,
     input  wire         fe_sym_valid,
     input  wire [  3:0] fe_sym_index,
     input  wire [  4:0] fe_sym_gain,
@@ -94,14 +99,12 @@ module snp_seq (
     input  wire [  7:0] pss_cand_root,
     input  wire [ 63:0] pss_cand_cfo,
     input  wire [ 15:0] pss_cand_gen,
-    input  wire [  3:0] pss_cand_fresh,
     input  wire [  1:0] pss_best,
     output wire [  3:0] seq_cand_lock,
     output wire         seq_sss_start,
     output wire [  1:0] seq_sss_cand,
     output wire [  3:0] seq_sss_gen,
     output wire [  1:0] seq_sss_root,
-    output wire [  2:0] seq_sss_shift,
     output wire         seq_sss_bank,
     output wire [  3:0] seq_sss_slot,
     output wire [ 31:0] seq_sss_timing,
@@ -111,8 +114,6 @@ module snp_seq (
     input  wire         sss_lead,
     input  wire         sss_job_done,
     input  wire [  2:0] sss_job_done_ctx,
-    output wire         seq_nco_load,
-    output wire [ 31:0] seq_nco_load_value,
     output wire [ 13:0] seq_search_status,
     output wire [ 13:0] seq_slot_count,
     input  wire         trk_meas_valid,
@@ -224,24 +225,25 @@ module snp_seq (
   wire                  seq_search_active;
   wire                  seq_search_sss_take;
   wire                  seq_search_release;
-  wire                  seq_search_release_id;
+  wire                  seq_search_bank;
+  wire                  seq_nco_hold;
+  wire [         127:0] seq_search_rot_inc;
   wire                  seq_search_done;
   wire [           2:0] seq_search_ctx;
   wire                  seq_search_go;
   wire [           2:0] seq_search_go_ctx;
   wire [          63:0] seq_search_go_start;
+  wire                  seq_search_go_bank;
   wire                  seq_req_room;
   wire                  seq_slot_starting;
   wire                  seq_slot_starting_pdsch;
   wire                  seq_meas_missing;
   wire                  seq_search_req_push;
   wire [          15:0] seq_search_req_start;
-  wire                  seq_search_req_bank;
   wire [           3:0] seq_search_req_sym;
   wire [           4:0] seq_search_req_gain;
   wire [           3:0] seq_search_req_shift0;
   wire [           3:0] seq_search_req_shift1;
-  wire [           5:0] seq_search_req_adv;
 
   // Soft reset sequence and one registered copy per unit
   localparam integer SEQ_SRST_COPIES = 13;
@@ -419,7 +421,11 @@ module snp_seq (
       .seq_fft_req_shift0     (seq_fft_req_shift0),
       .seq_fft_req_shift1     (seq_fft_req_shift1),
       .seq_fft_req_adv        (seq_fft_req_adv),
+      .seq_fft_req_search     (seq_fft_req_search),
+      .seq_fft_req_rot_inc    (seq_fft_req_rot_inc),
+      .seq_fft_req_rot_offset (seq_fft_req_rot_offset),
       .fft_done_valid         (fft_done_valid),
+      .fft_done_search        (fft_done_search),
       .fft_done_bank          (fft_done_bank),
       .eq_job_done            (eq_job_done),
       .eq_job_done_ctx        (eq_job_done_ctx),
@@ -427,22 +433,22 @@ module snp_seq (
       .sss_job_done           (sss_job_done),
       .sss_job_done_ctx       (sss_job_done_ctx),
       .seq_search_active      (seq_search_active),
+      .seq_search_bank        (seq_search_bank),
       .seq_search_sss_take    (seq_search_sss_take),
       .seq_search_release     (seq_search_release),
-      .seq_search_release_id  (seq_search_release_id),
       .seq_search_done        (seq_search_done),
       .seq_search_ctx         (seq_search_ctx),
       .seq_search_req_push    (seq_search_req_push),
       .seq_search_req_start   (seq_search_req_start),
-      .seq_search_req_bank    (seq_search_req_bank),
       .seq_search_req_sym     (seq_search_req_sym),
       .seq_search_req_gain    (seq_search_req_gain),
       .seq_search_req_shift0  (seq_search_req_shift0),
       .seq_search_req_shift1  (seq_search_req_shift1),
-      .seq_search_req_adv     (seq_search_req_adv),
+      .seq_search_rot_inc     (seq_search_rot_inc),
       .seq_search_go          (seq_search_go),
       .seq_search_go_ctx      (seq_search_go_ctx),
       .seq_search_go_start    (seq_search_go_start),
+      .seq_search_go_bank     (seq_search_go_bank),
       .seq_req_room           (seq_req_room),
       .seq_req_push_slot      (seq_req_push_slot),
       .seq_req_push_bank      (seq_req_push_bank),
@@ -468,15 +474,16 @@ module snp_seq (
       .seq_count            (seq_count),
       .seq_smp_index        (seq_smp_index[31:0]),
       .seq_smp_sym_start    (seq_smp_sym_start),
-      .seq_smp_boundary     (seq_smp_boundary),
       .seq_smp_sym          (seq_smp_sym),
       .seq_smp_sym_len      (seq_smp_sym_len),
       .cfg_window_adv       (cfg_window_adv),
       .cfg_search_bursts    (cfg_search_bursts),
       .cfg_search_period    (cfg_search_period),
+      .seq_nco_inc          (seq_nco_inc),
       .seq_search_go        (seq_search_go),
       .seq_search_go_ctx    (seq_search_go_ctx),
       .seq_search_go_start  (seq_search_go_start),
+      .seq_search_go_bank   (seq_search_go_bank),
       .fe_sym_valid         (fe_sym_valid),
       .fe_sym_index         (fe_sym_index),
       .fe_sym_gain          (fe_sym_gain),
@@ -488,7 +495,6 @@ module snp_seq (
       .pss_cand_root        (pss_cand_root),
       .pss_cand_cfo         (pss_cand_cfo),
       .pss_cand_gen         (pss_cand_gen),
-      .pss_cand_fresh       (pss_cand_fresh),
       .pss_best             (pss_best),
       .sss_cand_done        (sss_cand_done),
       .sss_cand_done_cand   (sss_cand_done_cand),
@@ -496,11 +502,13 @@ module snp_seq (
       .sss_job_done         (sss_job_done),
       .sss_job_done_ctx     (sss_job_done_ctx),
       .fft_done_valid       (fft_done_valid),
+      .fft_done_search      (fft_done_search),
       .fft_done_bank        (fft_done_bank),
       .fft_done_sym         (fft_done_sym),
-      .grid_written         (grid_written),
+      .grid_search_written  (grid_search_written),
       .seq_req_room         (seq_req_room),
       .seq_search_active    (seq_search_active),
+      .seq_search_bank      (seq_search_bank),
       .seq_search_sss_take  (seq_search_sss_take),
       .seq_search_run       (seq_search_run),
       .seq_search_burst     (seq_search_burst),
@@ -511,27 +519,24 @@ module snp_seq (
       .seq_sss_cand         (seq_sss_cand),
       .seq_sss_gen          (seq_sss_gen),
       .seq_sss_root         (seq_sss_root),
-      .seq_sss_shift        (seq_sss_shift),
       .seq_sss_bank         (seq_sss_bank),
       .seq_sss_slot         (seq_sss_slot),
       .seq_sss_timing       (seq_sss_timing),
       .seq_sss_cfo          (seq_sss_cfo),
-      .seq_nco_load         (seq_nco_load),
-      .seq_nco_load_value   (seq_nco_load_value),
+      .seq_nco_hold         (seq_nco_hold),
       .seq_search_status    (seq_search_status),
       .seq_search_req_push  (seq_search_req_push),
       .seq_search_req_start (seq_search_req_start),
-      .seq_search_req_bank  (seq_search_req_bank),
       .seq_search_req_sym   (seq_search_req_sym),
       .seq_search_req_gain  (seq_search_req_gain),
       .seq_search_req_shift0(seq_search_req_shift0),
       .seq_search_req_shift1(seq_search_req_shift1),
-      .seq_search_req_adv   (seq_search_req_adv),
+      .seq_search_rot_inc   (seq_search_rot_inc),
       .seq_search_release   (seq_search_release),
-      .seq_search_release_id(seq_search_release_id),
       .seq_search_done      (seq_search_done),
       .seq_search_ctx       (seq_search_ctx)
   );
+
 
   // Clock the loops on the sample, the cycle after it, a measurement or a
   // clear, and in every cycle while the block is disabled
@@ -558,6 +563,7 @@ module snp_seq (
       .seq_slot_starting      (seq_slot_starting),
       .seq_slot_starting_pdsch(seq_slot_starting_pdsch),
       .cfg_nco_inc            (cfg_nco_inc),
+      .seq_nco_hold           (seq_nco_hold),
       .cfg_timing_d           (cfg_timing_d),
       .cfg_ds_class           (cfg_ds_class),
       .cfg_trk_freq           (cfg_trk_freq),
@@ -585,11 +591,11 @@ module snp_seq (
       .seq_ramp_delay         (seq_slot_ramp)
   );
 
-  // Delay ramp of every pushed FFT request, zero for search windows
-  assign seq_grid_ramp_valid = seq_req_push_slot || seq_search_req_push;
-  assign seq_grid_ramp_bank  = seq_req_push_slot ? seq_req_push_bank : seq_search_req_bank;
-  assign seq_grid_ramp_sym   = seq_req_push_slot ? fe_sym_index : seq_search_req_sym;
-  assign seq_grid_ramp_delay = seq_req_push_slot ? seq_slot_ramp : 22'd0;
+  // Delay ramp of every pushed slot request; search windows take none
+  assign seq_grid_ramp_valid = seq_req_push_slot;
+  assign seq_grid_ramp_bank  = seq_req_push_bank;
+  assign seq_grid_ramp_sym   = fe_sym_index;
+  assign seq_grid_ramp_delay = seq_slot_ramp;
 
   // Register the FFT overrun flag with the other status pulses
   always @(posedge clk or negedge rst_n) begin
@@ -683,7 +689,7 @@ module snp_seq (
   assign seq_gate_chest = seq_open_all || !chest_idle || seq_job_valid || eq_est_req ||
       eq_sym_done || eq_job_done;
   assign seq_gate_eq = seq_open_all || !eq_idle || seq_job_valid;
-  assign seq_gate_csr = seq_open_all || apb_psel || seq_commit || seq_nco_load;
+  assign seq_gate_csr = seq_open_all || apb_psel || seq_commit;
 
   // snp_pss runs every cycle of a search, from its decimated-sample FIFO
   assign seq_gate_pss = seq_open_all || !pss_idle || seq_search_run || seq_search_end ||

@@ -1,51 +1,55 @@
 // Sequencer FFT requests
 
 module snp_seq_request (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        seq_srst,
-    input  wire        seq_smp_boundary,
-    input  wire        seq_smp_sym_start,
-    input  wire [ 3:0] seq_smp_sym,
-    input  wire [ 1:0] seq_slot_valid,
-    input  wire [ 1:0] seq_slot_started,
-    input  wire [27:0] seq_slot_syms,
-    input  wire [27:0] seq_slot_issued,
-    input  wire [31:0] seq_slot_base,
-    input  wire [11:0] seq_slot_window,
-    input  wire        seq_bank_release,
-    input  wire        seq_bank_release_id,
-    input  wire        fe_sym_valid,
-    input  wire [ 3:0] fe_sym_index,
-    input  wire [ 4:0] fe_sym_gain,
-    input  wire [ 3:0] fe_sym_shift0,
-    input  wire [ 3:0] fe_sym_shift1,
-    input  wire        seq_search_req_push,
-    input  wire [15:0] seq_search_req_start,
-    input  wire        seq_search_req_bank,
-    input  wire [ 3:0] seq_search_req_sym,
-    input  wire [ 4:0] seq_search_req_gain,
-    input  wire [ 3:0] seq_search_req_shift0,
-    input  wire [ 3:0] seq_search_req_shift1,
-    input  wire [ 5:0] seq_search_req_adv,
-    output wire        seq_req_push,
-    output wire        seq_record_bank,
-    output wire        seq_req_room,
-    output wire        seq_req_empty,
-    output wire        seq_fft_req_valid,
-    input  wire        fft_req_ready,
-    output wire [15:0] seq_fft_req_start,
-    output wire        seq_fft_req_bank,
-    output wire [ 3:0] seq_fft_req_sym,
-    output wire [ 4:0] seq_fft_req_gain,
-    output wire [ 3:0] seq_fft_req_shift0,
-    output wire [ 3:0] seq_fft_req_shift1,
-    output wire [ 5:0] seq_fft_req_adv
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         seq_srst,
+    input  wire         seq_smp_boundary,
+    input  wire         seq_smp_sym_start,
+    input  wire [  3:0] seq_smp_sym,
+    input  wire [  1:0] seq_slot_valid,
+    input  wire [  1:0] seq_slot_started,
+    input  wire [ 27:0] seq_slot_syms,
+    input  wire [ 27:0] seq_slot_issued,
+    input  wire [ 31:0] seq_slot_base,
+    input  wire [ 11:0] seq_slot_window,
+    input  wire         seq_bank_release,
+    input  wire         seq_bank_release_id,
+    input  wire         fe_sym_valid,
+    input  wire [  3:0] fe_sym_index,
+    input  wire [  4:0] fe_sym_gain,
+    input  wire [  3:0] fe_sym_shift0,
+    input  wire [  3:0] fe_sym_shift1,
+    input  wire         seq_search_req_push,
+    input  wire [ 15:0] seq_search_req_start,
+    input  wire         seq_search_req_bank,
+    input  wire [  3:0] seq_search_req_sym,
+    input  wire [  4:0] seq_search_req_gain,
+    input  wire [  3:0] seq_search_req_shift0,
+    input  wire [  3:0] seq_search_req_shift1,
+    input  wire [127:0] seq_search_rot_inc,
+    output wire         seq_req_push,
+    output wire         seq_record_bank,
+    output wire         seq_req_room,
+    output wire         seq_req_empty,
+    output wire         seq_fft_req_valid,
+    input  wire         fft_req_ready,
+    output wire [ 15:0] seq_fft_req_start,
+    output wire         seq_fft_req_bank,
+    output wire [  3:0] seq_fft_req_sym,
+    output wire [  4:0] seq_fft_req_gain,
+    output wire [  3:0] seq_fft_req_shift0,
+    output wire [  3:0] seq_fft_req_shift1,
+    output wire [  5:0] seq_fft_req_adv,
+    output wire         seq_fft_req_search,
+    output wire [ 31:0] seq_fft_req_rot_inc,
+    output wire [ 11:0] seq_fft_req_rot_offset
 );
 
   `include "snp_defs.vh"
+  `include "snp_seq_defs.vh"
 
-  localparam integer SEQ_REQ_W = 16 + 1 + SNP_SYM_W + SNP_GAIN_W + 2 * SNP_SHIFT_W + SNP_ADV_W;
+  localparam integer SEQ_REQ_W = 1 + 16 + 1 + SNP_SYM_W + SNP_GAIN_W + 2 * SNP_SHIFT_W + SNP_ADV_W;
   localparam integer SEQ_REQ_DEPTH = 4;
   localparam [31:0] SEQ_CP_LONG_WORD = SNP_CP_LONG;
   localparam [31:0] SEQ_CP_SHORT_WORD = SNP_CP_SHORT;
@@ -107,6 +111,7 @@ module snp_seq_request (
       .clr(seq_srst),
       .push(seq_fifo_push),
       .push_data(seq_req_push ? {
+        1'b0,
         seq_window_start,
         seq_record_bank,
         fe_sym_index,
@@ -115,13 +120,14 @@ module snp_seq_request (
         fe_sym_shift1,
         seq_record_adv
       } : {
+        1'b1,
         seq_search_req_start,
         seq_search_req_bank,
         seq_search_req_sym,
         seq_search_req_gain,
         seq_search_req_shift0,
         seq_search_req_shift1,
-        seq_search_req_adv
+        {SNP_ADV_W{1'b0}}
       }),
       .full(seq_req_full),
       .pop(seq_req_pop),
@@ -131,8 +137,33 @@ module snp_seq_request (
   );
 
   assign seq_fft_req_valid = !seq_req_empty;
-  assign {seq_fft_req_start, seq_fft_req_bank, seq_fft_req_sym, seq_fft_req_gain,
-          seq_fft_req_shift0, seq_fft_req_shift1, seq_fft_req_adv} = seq_req_word;
+  assign {seq_fft_req_search, seq_fft_req_start, seq_fft_req_bank, seq_fft_req_sym,
+          seq_fft_req_gain, seq_fft_req_shift0, seq_fft_req_shift1, seq_fft_req_adv} = seq_req_word;
+
+  // Derotation of a search window from its candidate's burst, which stays
+  // fixed until every window of that burst is written
+  wire [SNP_CAND_W-1:0] seq_req_cand = seq_fft_req_sym[SNP_SEARCH_SLOT_W-1-:SNP_CAND_W];
+  wire [1:0] seq_req_symbol = seq_fft_req_sym[1:0];
+  localparam [31:0] SEQ_OFFSET_1_WORD = SNP_SSB_SPACING;
+  localparam [31:0] SEQ_OFFSET_2_WORD = 2 * SNP_SSB_SPACING;
+  localparam [31:0] SEQ_OFFSET_3_WORD = 3 * SNP_SSB_SPACING;
+  localparam [SNP_ROT_OFFSET_W-1:0] SEQ_OFFSET_1 = SEQ_OFFSET_1_WORD[SNP_ROT_OFFSET_W-1:0];
+  localparam [SNP_ROT_OFFSET_W-1:0] SEQ_OFFSET_2 = SEQ_OFFSET_2_WORD[SNP_ROT_OFFSET_W-1:0];
+  localparam [SNP_ROT_OFFSET_W-1:0] SEQ_OFFSET_3 = SEQ_OFFSET_3_WORD[SNP_ROT_OFFSET_W-1:0];
+  reg [SNP_ROT_OFFSET_W-1:0] seq_req_offset;
+
+  always @(*) begin
+    case (seq_req_symbol)
+      2'd0: seq_req_offset = {SNP_ROT_OFFSET_W{1'b0}};
+      2'd1: seq_req_offset = SEQ_OFFSET_1;
+      2'd2: seq_req_offset = SEQ_OFFSET_2;
+      default: seq_req_offset = SEQ_OFFSET_3;
+    endcase
+  end
+
+  assign seq_fft_req_rot_inc = seq_fft_req_search ?
+      seq_search_rot_inc[SNP_PHASE_W*seq_req_cand+:SNP_PHASE_W] : {SNP_PHASE_W{1'b0}};
+  assign seq_fft_req_rot_offset = seq_fft_req_search ? seq_req_offset : {SNP_ROT_OFFSET_W{1'b0}};
 
   // Follow which slot owns the symbols now being received
   always @(posedge clk or negedge rst_n) begin

@@ -53,6 +53,7 @@ module snp_seq_slot (
     output wire [  3:0] seq_fft_req_shift1,
     output wire [  5:0] seq_fft_req_adv,
     input  wire         fft_done_valid,
+    input  wire         fft_done_search,
     input  wire         fft_done_bank,
     input  wire         eq_job_done,
     input  wire [  2:0] eq_job_done_ctx,
@@ -60,22 +61,25 @@ module snp_seq_slot (
     input  wire         sss_job_done,
     input  wire [  2:0] sss_job_done_ctx,
     input  wire         seq_search_active,
+    input  wire         seq_search_bank,
     input  wire         seq_search_sss_take,
     input  wire         seq_search_release,
-    input  wire         seq_search_release_id,
     input  wire         seq_search_done,
     input  wire [  2:0] seq_search_ctx,
     input  wire         seq_search_req_push,
     input  wire [ 15:0] seq_search_req_start,
-    input  wire         seq_search_req_bank,
     input  wire [  3:0] seq_search_req_sym,
     input  wire [  4:0] seq_search_req_gain,
     input  wire [  3:0] seq_search_req_shift0,
     input  wire [  3:0] seq_search_req_shift1,
-    input  wire [  5:0] seq_search_req_adv,
+    input  wire [127:0] seq_search_rot_inc,
+    output wire         seq_fft_req_search,
+    output wire [ 31:0] seq_fft_req_rot_inc,
+    output wire [ 11:0] seq_fft_req_rot_offset,
     output wire         seq_search_go,
     output wire [  2:0] seq_search_go_ctx,
     output wire [ 63:0] seq_search_go_start,
+    output wire         seq_search_go_bank,
     output wire         seq_req_room,
     output wire         seq_req_push_slot,
     output wire         seq_req_push_bank,
@@ -129,7 +133,6 @@ module snp_seq_slot (
   reg [2:0] seq_sss_done_ctx_q;
   reg seq_srch_done_q;
   reg [2:0] seq_srch_done_ctx_q;
-  reg seq_search_alloc1;
 
   // Head flags, registered from the queue head
   reg seq_head_ok_s1;
@@ -212,7 +215,7 @@ module snp_seq_slot (
 
   // Decide on the head
   wire seq_decide = seq_head_ok_s1 && seq_head_valid && seq_time_settled && !seq_head_moved &&
-      !seq_count_moved && !seq_srst && !seq_search_active;
+      !seq_count_moved && !seq_srst;
   wire seq_head_search = seq_head_type == SNP_JOB_SEARCH;
 
   // One finished job per cycle: snp_eq, then a held SSB job, then a held search
@@ -227,23 +230,29 @@ module snp_seq_slot (
   wire seq_is_due = seq_head_match_s1 && seq_count_equal_s1;
   wire seq_joins = seq_head_slot_s1 != 2'd0 && !seq_head_search;
   wire seq_join_bank = !seq_head_slot_s1[0];
-  wire seq_bank_free = seq_slot_valid != 2'b11;
-  wire seq_free_bank = seq_slot_valid[0];
+  // The search holds one bank, and the other stays free for a slot
+  wire [1:0] seq_search_held = {
+    seq_search_active && seq_search_bank, seq_search_active && !seq_search_bank
+  };
+  wire [1:0] seq_bank_used = seq_slot_valid | seq_search_held;
+  wire seq_bank_free = seq_bank_used != 2'b11;
+  wire seq_free_bank = seq_bank_used[0];
   wire seq_late_reject = seq_decide && seq_is_late && !seq_done_busy;
   wire seq_join_go = seq_decide && !seq_is_late && seq_is_due && seq_joins && seq_ctx_available;
   wire seq_alloc_go = seq_decide && !seq_is_late && seq_is_due && !seq_joins &&
       !seq_head_search && !seq_head_no_bank_s1 && seq_bank_free && seq_ctx_available;
 
-  // A search takes both banks and needs both free
+  // A search takes one free bank, and only one search runs at a time
   assign seq_search_go = seq_decide && !seq_is_late && seq_is_due && seq_head_search &&
-      seq_slot_valid == 2'b00 && seq_ctx_available;
+      !seq_search_active && seq_bank_free && seq_ctx_available;
   assign seq_search_go_ctx = seq_free_ctx;
   assign seq_search_go_start = seq_boundary_next;
+  assign seq_search_go_bank = seq_free_bank;
 
   wire seq_no_bank_reject = seq_decide && !seq_is_late && seq_is_due && !seq_done_busy &&
       !seq_join_go && !seq_alloc_go && !seq_search_go;
   wire seq_dispatch = seq_join_go || seq_alloc_go || seq_search_go;
-  wire seq_dispatch_bank = seq_joins ? seq_join_bank : seq_head_search ? 1'b0 : seq_free_bank;
+  wire seq_dispatch_bank = seq_joins ? seq_join_bank : seq_free_bank;
 
   assign seq_queue_pop = seq_dispatch || seq_late_reject || seq_no_bank_reject;
 
@@ -253,7 +262,7 @@ module snp_seq_slot (
       !seq_done_busy;
 
   // Record slots rejected for no bank
-  wire seq_no_bank_load = seq_no_bank_reject && !seq_joins && !seq_bank_free;
+  wire seq_no_bank_load = seq_no_bank_reject && !seq_joins && !seq_head_search && !seq_bank_free;
   wire seq_no_bank_clk;
 
   always @(posedge clk or negedge rst_n) begin
@@ -318,17 +327,11 @@ module snp_seq_slot (
       seq_job_late      <= 1'b0;
       seq_bank_alloc    <= 1'b0;
       seq_bank_alloc_id <= 1'b0;
-      seq_search_alloc1 <= 1'b0;
     end else begin
-      seq_job_valid     <= seq_dispatch || seq_late_go;
-      seq_bank_alloc    <= seq_alloc_go || seq_search_go || seq_search_alloc1;
-      seq_search_alloc1 <= seq_search_go;
-      if (seq_alloc_go) begin
+      seq_job_valid  <= seq_dispatch || seq_late_go;
+      seq_bank_alloc <= seq_alloc_go || seq_search_go;
+      if (seq_alloc_go || seq_search_go) begin
         seq_bank_alloc_id <= seq_free_bank;
-      end else if (seq_search_go) begin
-        seq_bank_alloc_id <= 1'b0;
-      end else if (seq_search_alloc1) begin
-        seq_bank_alloc_id <= 1'b1;
       end
       if (seq_dispatch) begin
         seq_job_ctx  <= seq_free_ctx;
@@ -496,51 +499,54 @@ module snp_seq_slot (
   assign seq_req_push_slot = seq_req_push;
   assign seq_req_push_bank = seq_record_bank;
 
-  assign seq_slot_syms_flat   = {seq_slot_syms[1], seq_slot_syms[0]};
+  assign seq_slot_syms_flat = {seq_slot_syms[1], seq_slot_syms[0]};
   assign seq_slot_issued_flat = {seq_slot_issued[1], seq_slot_issued[0]};
-  assign seq_slot_base_flat   = {seq_slot_base[1], seq_slot_base[0]};
+  assign seq_slot_base_flat = {seq_slot_base[1], seq_slot_base[0]};
 
   snp_seq_request u_request (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .seq_srst             (seq_srst),
-      .seq_smp_boundary     (seq_smp_boundary),
-      .seq_smp_sym_start    (seq_smp_sym_start),
-      .seq_smp_sym          (seq_smp_sym),
-      .seq_slot_valid       (seq_slot_valid),
-      .seq_slot_started     (seq_slot_started),
-      .seq_slot_syms        (seq_slot_syms_flat),
-      .seq_slot_issued      (seq_slot_issued_flat),
-      .seq_slot_base        (seq_slot_base_flat),
-      .seq_slot_window      (seq_slot_adv),
-      .seq_bank_release     (seq_bank_release),
-      .seq_bank_release_id  (seq_bank_release_id),
-      .fe_sym_valid         (fe_sym_valid),
-      .fe_sym_index         (fe_sym_index),
-      .fe_sym_gain          (fe_sym_gain),
-      .fe_sym_shift0        (fe_sym_shift0),
-      .fe_sym_shift1        (fe_sym_shift1),
-      .seq_search_req_push  (seq_search_req_push),
-      .seq_search_req_start (seq_search_req_start),
-      .seq_search_req_bank  (seq_search_req_bank),
-      .seq_search_req_sym   (seq_search_req_sym),
-      .seq_search_req_gain  (seq_search_req_gain),
-      .seq_search_req_shift0(seq_search_req_shift0),
-      .seq_search_req_shift1(seq_search_req_shift1),
-      .seq_search_req_adv   (seq_search_req_adv),
-      .seq_req_push         (seq_req_push),
-      .seq_record_bank      (seq_record_bank),
-      .seq_req_room         (seq_req_room),
-      .seq_req_empty        (seq_req_empty),
-      .seq_fft_req_valid    (seq_fft_req_valid),
-      .fft_req_ready        (fft_req_ready),
-      .seq_fft_req_start    (seq_fft_req_start),
-      .seq_fft_req_bank     (seq_fft_req_bank),
-      .seq_fft_req_sym      (seq_fft_req_sym),
-      .seq_fft_req_gain     (seq_fft_req_gain),
-      .seq_fft_req_shift0   (seq_fft_req_shift0),
-      .seq_fft_req_shift1   (seq_fft_req_shift1),
-      .seq_fft_req_adv      (seq_fft_req_adv)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_srst              (seq_srst),
+      .seq_smp_boundary      (seq_smp_boundary),
+      .seq_smp_sym_start     (seq_smp_sym_start),
+      .seq_smp_sym           (seq_smp_sym),
+      .seq_slot_valid        (seq_slot_valid),
+      .seq_slot_started      (seq_slot_started),
+      .seq_slot_syms         (seq_slot_syms_flat),
+      .seq_slot_issued       (seq_slot_issued_flat),
+      .seq_slot_base         (seq_slot_base_flat),
+      .seq_slot_window       (seq_slot_adv),
+      .seq_bank_release      (seq_bank_release),
+      .seq_bank_release_id   (seq_bank_release_id),
+      .fe_sym_valid          (fe_sym_valid),
+      .fe_sym_index          (fe_sym_index),
+      .fe_sym_gain           (fe_sym_gain),
+      .fe_sym_shift0         (fe_sym_shift0),
+      .fe_sym_shift1         (fe_sym_shift1),
+      .seq_search_req_push   (seq_search_req_push),
+      .seq_search_req_start  (seq_search_req_start),
+      .seq_search_req_bank   (seq_search_bank),
+      .seq_search_req_sym    (seq_search_req_sym),
+      .seq_search_req_gain   (seq_search_req_gain),
+      .seq_search_req_shift0 (seq_search_req_shift0),
+      .seq_search_req_shift1 (seq_search_req_shift1),
+      .seq_search_rot_inc    (seq_search_rot_inc),
+      .seq_req_push          (seq_req_push),
+      .seq_record_bank       (seq_record_bank),
+      .seq_req_room          (seq_req_room),
+      .seq_req_empty         (seq_req_empty),
+      .seq_fft_req_valid     (seq_fft_req_valid),
+      .fft_req_ready         (fft_req_ready),
+      .seq_fft_req_start     (seq_fft_req_start),
+      .seq_fft_req_bank      (seq_fft_req_bank),
+      .seq_fft_req_sym       (seq_fft_req_sym),
+      .seq_fft_req_gain      (seq_fft_req_gain),
+      .seq_fft_req_shift0    (seq_fft_req_shift0),
+      .seq_fft_req_shift1    (seq_fft_req_shift1),
+      .seq_fft_req_adv       (seq_fft_req_adv),
+      .seq_fft_req_search    (seq_fft_req_search),
+      .seq_fft_req_rot_inc   (seq_fft_req_rot_inc),
+      .seq_fft_req_rot_offset(seq_fft_req_rot_offset)
   );
 
   // Deadlines and the release condition of each slot
@@ -590,7 +596,7 @@ module snp_seq_slot (
       if (seq_release_go) begin
         seq_bank_release_id <= seq_release_bank;
       end else if (seq_search_release) begin
-        seq_bank_release_id <= seq_search_release_id;
+        seq_bank_release_id <= seq_search_bank;
       end
     end
   end
@@ -604,7 +610,7 @@ module snp_seq_slot (
       wire seq_here_late_drop = seq_late_drop && seq_late_pending_bank == bank;
       wire seq_here_done = seq_done_in_slot && seq_done_bank == bank;
       wire seq_here_push = seq_req_push && seq_record_bank == bank;
-      wire seq_here_fft_done = fft_done_valid && fft_done_bank == bank;
+      wire seq_here_fft_done = fft_done_valid && !fft_done_search && fft_done_bank == bank;
       wire seq_here_release = seq_release_go && seq_release_bank == bank;
       wire [2:0] seq_jobs_up = {2'd0, seq_here_dispatch || seq_here_late};
       wire [2:0] seq_jobs_down = {2'd0, seq_here_done || seq_here_late_drop};

@@ -12,6 +12,7 @@ module snp_seq_track (
     input  wire        seq_slot_starting,
     input  wire        seq_slot_starting_pdsch,
     input  wire [31:0] cfg_nco_inc,
+    input  wire        seq_nco_hold,
     input  wire [15:0] cfg_timing_d,
     input  wire [ 1:0] cfg_ds_class,
     input  wire        cfg_trk_freq,
@@ -202,6 +203,19 @@ module snp_seq_track (
   // Offset after this cycle's update
   wire [31:0] seq_freq_next = seq_clear_now ? 32'd0 : seq_apply_freq ? seq_have_freq : seq_freq_q;
 
+  // Keep the increment through the boundaries that a search burst spans,
+  // deciding only at boundaries so that it never changes inside a slot
+  reg seq_nco_frozen;
+  wire seq_nco_keep = seq_smp_boundary ? seq_nco_hold : seq_nco_frozen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_nco_frozen <= 1'b0;
+    end else if (seq_smp_boundary) begin
+      seq_nco_frozen <= seq_nco_hold;
+    end
+  end
+
   // Active values. The NCO sum takes the offset committed in the boundary
   // cycle, because snp_fe makes the step out of the boundary sample in the
   // next cycle. snp_csr presents NCO_INC as it stands after this edge.
@@ -210,7 +224,9 @@ module snp_seq_track (
       seq_nco_inc  <= 32'd0;
       seq_timing_d <= 16'd0;
     end else begin
-      seq_nco_inc  <= cfg_nco_inc + seq_freq_next;
+      if (!seq_nco_keep) begin
+        seq_nco_inc <= cfg_nco_inc + seq_freq_next;
+      end
       seq_timing_d <= cfg_timing_d + seq_g_q;
     end
   end

@@ -174,7 +174,11 @@ module tb_seq;
   logic [  3:0] seq_fft_req_shift0;
   logic [  3:0] seq_fft_req_shift1;
   logic [  5:0] seq_fft_req_adv;
+  logic         seq_fft_req_search;
+  logic [ 31:0] seq_fft_req_rot_inc;
+  logic [ 11:0] seq_fft_req_rot_offset;
   logic         fft_done_valid = 1'b0;
+  logic         fft_done_search = 1'b0;
   logic         fft_done_bank = 1'b0;
   logic [  3:0] fft_done_sym = '0;
   logic         fft_done_overrun = 1'b0;
@@ -183,6 +187,7 @@ module tb_seq;
   logic         seq_bank_release;
   logic         seq_bank_release_id;
   logic [ 27:0] grid_written = '0;
+  logic [ 31:0] grid_search_written = '0;
   logic         fe_sym_valid = 1'b0;
   logic [  3:0] fe_sym_index = '0;
   logic [  4:0] fe_sym_gain = '0;
@@ -219,8 +224,6 @@ module tb_seq;
   logic [127:0] sss_meas_data = '0;
   logic         trk_rec_valid = 1'b0;
   logic [127:0] trk_rec_data = '0;
-  logic         seq_nco_load;
-  logic [ 31:0] seq_nco_load_value;
   logic [ 13:0] seq_search_status;
   logic [ 31:0] seq_trk_freq;
   logic [ 31:0] seq_trk_sco;
@@ -249,34 +252,10 @@ module tb_seq;
   logic [ 15:0] pss_cand_gen = '0;
   logic [  1:0] pss_best = '0;
   logic [  3:0] seq_cand_lock;
-  logic [  3:0] pss_cand_fresh;
-  logic [ 43:0] pss_cand_last        [4];
-  logic [  3:0] pss_cand_changed;
-  logic [  3:0] pss_cand_changed_q = '0;
-
-  // Mark a candidate fresh while its fields change and in the cycle after,
-  // as snp_pss does after a load that can change them
-  always_comb begin
-    for (int c = 0; c < 4; c++) begin
-      pss_cand_changed[c] = {pss_cand_valid[c], pss_cand_timing[21*c+:21], pss_cand_root[2*c+:2],
-                             pss_cand_cfo[16*c+:16], pss_cand_gen[4*c+:4]} != pss_cand_last[c];
-    end
-  end
-
-  always @(posedge clk) begin
-    for (int c = 0; c < 4; c++) begin
-      pss_cand_last[c] <= {pss_cand_valid[c], pss_cand_timing[21*c+:21], pss_cand_root[2*c+:2],
-                           pss_cand_cfo[16*c+:16], pss_cand_gen[4*c+:4]};
-    end
-    pss_cand_changed_q <= pss_cand_changed;
-  end
-
-  assign pss_cand_fresh = pss_cand_changed | pss_cand_changed_q;
   logic         seq_sss_start;
   logic [  1:0] seq_sss_cand;
   logic [  3:0] seq_sss_gen;
   logic [  1:0] seq_sss_root;
-  logic [  2:0] seq_sss_shift;
   logic         seq_sss_bank;
   logic [  3:0] seq_sss_slot;
   logic [ 31:0] seq_sss_timing;
@@ -401,7 +380,11 @@ module tb_seq;
       .seq_fft_req_shift0  (seq_fft_req_shift0),
       .seq_fft_req_shift1  (seq_fft_req_shift1),
       .seq_fft_req_adv     (seq_fft_req_adv),
+      .seq_fft_req_search  (seq_fft_req_search),
+      .seq_fft_req_rot_inc (seq_fft_req_rot_inc),
+      .seq_fft_req_rot_offset(seq_fft_req_rot_offset),
       .fft_done_valid      (fft_done_valid),
+      .fft_done_search     (fft_done_search),
       .fft_done_bank       (fft_done_bank),
       .fft_done_sym        (fft_done_sym),
       .fft_done_overrun    (fft_done_overrun),
@@ -410,6 +393,7 @@ module tb_seq;
       .seq_bank_release    (seq_bank_release),
       .seq_bank_release_id (seq_bank_release_id),
       .grid_written        (grid_written),
+      .grid_search_written (grid_search_written),
       .fe_sym_valid        (fe_sym_valid),
       .fe_sym_index        (fe_sym_index),
       .fe_sym_gain         (fe_sym_gain),
@@ -428,14 +412,12 @@ module tb_seq;
       .pss_cand_root       (pss_cand_root),
       .pss_cand_cfo        (pss_cand_cfo),
       .pss_cand_gen        (pss_cand_gen),
-      .pss_cand_fresh      (pss_cand_fresh),
       .pss_best            (pss_best),
       .seq_cand_lock       (seq_cand_lock),
       .seq_sss_start       (seq_sss_start),
       .seq_sss_cand        (seq_sss_cand),
       .seq_sss_gen         (seq_sss_gen),
       .seq_sss_root        (seq_sss_root),
-      .seq_sss_shift       (seq_sss_shift),
       .seq_sss_bank        (seq_sss_bank),
       .seq_sss_slot        (seq_sss_slot),
       .seq_sss_timing      (seq_sss_timing),
@@ -445,8 +427,6 @@ module tb_seq;
       .sss_lead            (sss_lead),
       .sss_job_done        (sss_job_done),
       .sss_job_done_ctx    (sss_job_done_ctx),
-      .seq_nco_load        (seq_nco_load),
-      .seq_nco_load_value  (seq_nco_load_value),
       .seq_search_status   (seq_search_status),
       .seq_slot_count      (seq_slot_count),
       .trk_meas_valid      (trk_meas_valid),
@@ -556,8 +536,6 @@ module tb_seq;
       .eq_closing          (eq_closing),
       .fe_gain             (5'd0),
       .fe_agc_level        (6'd0),
-      .seq_nco_load        (seq_nco_load),
-      .seq_nco_load_value  (seq_nco_load_value),
       .seq_search_status   (seq_search_status),
       .seq_trk_freq        (seq_trk_freq),
       .seq_trk_sco         (seq_trk_sco),
@@ -815,6 +793,7 @@ module tb_seq;
   } action_t;
   action_t expected_actions[$];
   bit model_search_active = 0;
+  int model_search_bank = 0;
   int model_search_tag = 0;
   longint unsigned model_search_start = 0;
   int dispatched = 0;
@@ -947,7 +926,7 @@ module tb_seq;
     longint unsigned due;
     action_t action;
     int bank;
-    if (model_queue.size() == 0 || !model_running || model_search_active) return;
+    if (model_queue.size() == 0 || !model_running) return;
     head = model_queue[0];
     t = desc_t(head);
     due = model_b_next - model_lead;
@@ -957,12 +936,16 @@ module tb_seq;
     if (t < model_s_next || (t == model_s_next && model_count > due)) begin
       action.kind = 1;
     end else if (t == model_s_next && model_count == due && head[1:0] == SEARCH) begin
-      if (model_slot[0].valid || model_slot[1].valid) begin
+      bank = -1;
+      for (int b = 1; b >= 0; b--)
+        if (!model_slot[b].valid && !(model_search_active && model_search_bank == b)) bank = b;
+      if (model_search_active || bank < 0) begin
         action.kind = 2;
       end else begin
         action.kind = 0;
-        action.bank = 0;
+        action.bank = bank;
         model_search_active = 1;
+        model_search_bank = bank;
         model_search_tag = head[7:4];
         model_search_start = model_b_next;
       end
@@ -970,7 +953,8 @@ module tb_seq;
       bank = -1;
       for (int b = 0; b < 2; b++) if (model_slot[b].valid && model_slot[b].t == t) bank = b;
       if (bank < 0 && !(model_no_bank_valid && model_no_bank_t == t)) begin
-        for (int b = 1; b >= 0; b--) if (!model_slot[b].valid) bank = b;
+        for (int b = 1; b >= 0; b--)
+          if (!model_slot[b].valid && !(model_search_active && model_search_bank == b)) bank = b;
         if (bank >= 0) begin
           model_slot[bank] = '{default: 0};
           model_slot[bank].valid = 1;
@@ -1238,17 +1222,18 @@ module tb_seq;
         end
       end
     end
-    if (checking && seq_bank_alloc && (!seq_job_valid || seq_bank_alloc_id !== seq_job_bank) &&
-        !(model_search_active && seq_bank_alloc_id))
+    if (checking && seq_bank_alloc && (!seq_job_valid || seq_bank_alloc_id !== seq_job_bank))
       fail("bank allocation without a dispatch to that bank");
   end
 
   // Check every FFT request against the slot it names
   always @(posedge clk) begin
-    if (checking && seq_fft_req_valid && fft_req_ready && !model_search_active) begin
+    if (checking && seq_fft_req_valid && fft_req_ready && !seq_fft_req_search) begin
       int b;
       int l;
       longint unsigned start;
+      if (seq_fft_req_rot_inc !== 32'd0 || seq_fft_req_rot_offset !== 12'd0)
+        fail("slot request with a derotation");
       b = seq_fft_req_bank;
       l = seq_fft_req_sym;
       start = model_slot[b].start + OFFSET[l] + ((l == 0 || l == 7) ? 40 : 36) - model_slot[b].adv;
@@ -1314,6 +1299,7 @@ module tb_seq;
   // FFT completion and grid written flags, one completion per cycle in request order
   typedef struct {
     longint due;
+    bit search;
     int bank;
     int sym;
   } fft_pending_t;
@@ -1322,13 +1308,18 @@ module tb_seq;
   always @(posedge clk) begin
     if (checking && seq_fft_req_valid && fft_req_ready) begin
       fft_pending_t pending;
-      pending.due  = cycle + fft_delay;
-      pending.bank = seq_fft_req_bank;
-      pending.sym  = seq_fft_req_sym;
+      pending.due    = cycle + fft_delay;
+      pending.search = seq_fft_req_search;
+      pending.bank   = seq_fft_req_bank;
+      pending.sym    = seq_fft_req_sym;
       fft_pending.push_back(pending);
-      grid_written[14*pending.bank+pending.sym] <= 1'b0;
+      if (pending.search) grid_search_written[16*pending.bank+pending.sym] <= 1'b0;
+      else grid_written[14*pending.bank+pending.sym] <= 1'b0;
     end
-    if (checking && seq_bank_alloc) grid_written[14*seq_bank_alloc_id+:14] <= '0;
+    if (checking && seq_bank_alloc) begin
+      grid_written[14*seq_bank_alloc_id+:14] <= '0;
+      grid_search_written[16*seq_bank_alloc_id+:16] <= '0;
+    end
   end
 
   always @(negedge clk) begin
@@ -1337,9 +1328,11 @@ module tb_seq;
       fft_pending_t pending;
       pending = fft_pending.pop_front();
       fft_done_valid <= 1'b1;
+      fft_done_search <= pending.search;
       fft_done_bank <= 1'(pending.bank);
       fft_done_sym <= 4'(pending.sym);
-      grid_written[14*pending.bank+pending.sym] <= 1'b1;
+      if (pending.search) grid_search_written[16*pending.bank+pending.sym] <= 1'b1;
+      else grid_written[14*pending.bank+pending.sym] <= 1'b1;
     end
   end
 
@@ -1423,7 +1416,8 @@ module tb_seq;
     if (checking && seq_event_valid && seq_event_code == 0 && model_search_active &&
         seq_event_tag == 4'(model_search_tag))
       model_search_active = 0;
-    if (checking && seq_bank_release && !seq_srst && !model_srst_busy && !model_search_active) begin
+    if (checking && seq_bank_release && !seq_srst && !model_srst_busy &&
+        !(model_search_active && seq_bank_release_id == 1'(model_search_bank))) begin
       int b;
       b = seq_bank_release_id;
       if (!model_slot[b].valid) fail($sformatf("release of free bank %0d", b));

@@ -51,24 +51,19 @@ always @(posedge clk) begin
   end
 end
 
-// Search monitor: bursts, NCO load, requests, locks, snp_sss starts and releases
+// Search monitor: markers, takes, requests, snp_sss starts and releases
 longint burst_start[16];
 int bursts_seen = 0;
 int search_requests = 0;
 int sss_starts = 0;
-int nco_loads = 0;
 int search_releases[$];
 int search_allocs[$];
 int ends_seen = 0;
 int search_adv = 0;
-int loaded_cfo = 0;
+int search_bank = 0;
 bit [3:0] taken_in_burst[16];
 int requests_of_cand[4];
-int lock_falls = 0;
 bit search_checks = 1'b0;
-bit cand_done_q = 1'b0;
-logic [1:0] cand_done_cand_q = '0;
-logic [3:0] lock_q = '0;
 bit sss_auto = 1'b1;
 int sss_delay = 200;
 int sss_delay_of[4] = '{-1, -1, -1, -1};
@@ -76,16 +71,22 @@ bit sss_grid_reads = 1'b0;
 bit [3:0] sss_reading = '0;
 int request_burst[4];
 int first_request_burst = -1;
-longint nco_commit_at = -1;
-bit nco_load_seen = 1'b0;
 int grid_gate_misses = 0;
 
-function automatic int expected_shift(int cfo, int loaded);
-  int value = (cfo - loaded + 2048) >>> 12;
-  if (value > 3) value = 3;
-  if (value < -3) value = -3;
-  return value;
-endfunction
+// Table of the snp_pss stand-in at each marker, and the increment at its take
+bit auto_table = 1'b1;
+int table_delay = 60;
+int last_marker = 1;
+bit [3:0] take_valid[16];
+int take_timing[16][4];
+int take_cfo[16][4];
+int take_root[16][4];
+int take_gen[16][4];
+logic [31:0] take_nco[16];
+int takes_seen = 0;
+
+// Increment changes seen at boundaries
+longint nco_change_at[$];
 
 always @(posedge clk) begin
   if (checking && search_checks) begin
@@ -102,68 +103,77 @@ always @(posedge clk) begin
         fail($sformatf("burst number %0d, expected %0d", seq_search_burst_num, bursts_seen));
       if (!seq_search_run) fail("burst mark while the search is not running");
       burst_start[bursts_seen] = seq_smp_index;
-      $display("  cycle %0d: burst %0d at sample %0d", cycle, bursts_seen, seq_smp_index);
+      $display("  cycle %0d: marker %0d at sample %0d", cycle, bursts_seen, seq_smp_index);
+      if (auto_table && bursts_seen >= 1) begin
+        automatic int marker = bursts_seen;
+        fork
+          deliver_table(marker);
+        join_none
+      end
       bursts_seen++;
     end
-    if (seq_smp_boundary && nco_load_seen && nco_commit_at < 0) begin
-      nco_commit_at = seq_smp_index;
-      $display("  cycle %0d: NCO load committed at sample %0d", cycle, seq_smp_index);
-    end
     if (sss_grid_req && !seq_gate_grid) grid_gate_misses++;
-    if (seq_nco_load) begin
-      nco_loads++;
-      nco_load_seen = 1'b1;
-      if (seq_nco_load_value !== 32'(cand_cfo[cand_best] * 2048))
-        fail($sformatf(
-             "NCO load %h, expected %h", seq_nco_load_value, 32'(cand_cfo[cand_best] * 2048)));
-      loaded_cfo = cand_cfo[cand_best];
-    end
     if (seq_bank_alloc) search_allocs.push_back(seq_bank_alloc_id);
     if (seq_bank_release) search_releases.push_back(seq_bank_release_id);
     if (seq_search_end) begin
       ends_seen++;
       if (seq_search_run) fail("search still running at its end mark");
     end
-    if (seq_fft_req_valid && fft_req_ready) check_search_request();
+    if (seq_fft_req_valid && fft_req_ready && seq_fft_req_search) check_search_request();
     if (seq_sss_start) check_sss_start();
-    for (int c = 0; c < 4; c++) begin
-      if (cand_done_q && cand_done_cand_q == 2'(c)) begin
-        if (seq_cand_lock[c]) fail($sformatf("candidate %0d still locked after its read", c));
-        lock_falls++;
-      end else if (lock_q[c] && !seq_cand_lock[c] && !seq_srst) begin
-        fail($sformatf("candidate %0d unlocked without a read", c));
-      end
-    end
   end
-  cand_done_q      = sss_cand_done;
-  cand_done_cand_q = sss_cand_done_cand;
-  lock_q           = seq_cand_lock;
 end
+
+// Table after a marker, remembered for the requests when the marker takes
+task automatic deliver_table(int k);
+  repeat (table_delay) @(posedge clk);
+  set_table();
+  if (k >= 1 && k <= last_marker && cand_valid != 0) begin
+    take_valid[k] = cand_valid;
+    for (int c = 0; c < 4; c++) begin
+      take_timing[k][c] = cand_timing[c];
+      take_cfo[k][c] = cand_cfo[c];
+      take_root[k][c] = cand_root[c];
+      take_gen[k][c] = cand_gen[c];
+    end
+    take_nco[k] = seq_nco_inc;
+    takes_seen++;
+  end
+  @(negedge clk);
+  pss_period_done <= 1'b1;
+  @(negedge clk);
+  pss_period_done <= 1'b0;
+endtask
+
+// Derotation increment of a candidate taken at marker k
+function automatic logic [31:0] expected_rot(int k, int c);
+  return 32'(take_cfo[k][c] * 2048) - take_nco[k];
+endfunction
 
 // A search request must name the window of one candidate's SSB symbol
 task automatic check_search_request();
-  int b = seq_fft_req_bank;
-  int l = seq_fft_req_sym;
-  int c = 2 * b + (l >= 8 ? 1 : 0);
-  int i = l >= 8 ? l - 8 : l - 2;
+  int c = seq_fft_req_sym / 4;
+  int i = seq_fft_req_sym % 4;
   int k = -1;
   longint first;
   int shift0 = 15;
   int shift1 = 15;
   int gain = 0;
 
-  // Find the burst whose window this is, the current one or the one before
-  for (int n = bursts_seen - 1; n >= 1 && n >= bursts_seen - 2 && k < 0; n--)
-    if (seq_fft_req_start == 16'(burst_start[n] + cand_timing[c] + SSB_STEP * i - search_adv)) k = n;
-  if (i < 0 || i > 3 || k < 1) begin
-    fail($sformatf("search request for bank %0d symbol %0d start %h matches no burst", b, l,
+  // Find the take whose window this is, the last one or the one before
+  for (int n = bursts_seen - 1; n >= 1 && n >= bursts_seen - 3 && k < 0; n--)
+    if (take_valid[n][c] &&
+        seq_fft_req_start == 16'(burst_start[n] + take_timing[n][c] + SSB_STEP * i - search_adv))
+      k = n;
+  if (k < 1) begin
+    fail($sformatf("search request for slot %0d start %h matches no take", seq_fft_req_sym,
                    seq_fft_req_start));
     return;
   end
-  first = burst_start[k] + cand_timing[c] + SSB_STEP * i - search_adv;
-  if (nco_commit_at < 0 || burst_start[k] < nco_commit_at &&
-      burst_start[k] + cand_timing[c] - search_adv <= nco_commit_at)
-    fail($sformatf("candidate %0d transformed in burst %0d, before the NCO load is active", c, k));
+  first = burst_start[k] + take_timing[k][c] + SSB_STEP * i - search_adv;
+  if (seq_fft_req_bank !== 1'(search_bank))
+    fail($sformatf("search request to bank %0d, the search holds %0d", seq_fft_req_bank,
+                   search_bank));
   if (sss_reading[c])
     fail($sformatf("candidate %0d requested while snp_sss still reads its last burst", c));
   if (first_request_burst < 0) first_request_burst = k;
@@ -176,9 +186,6 @@ task automatic check_search_request();
     end
   end
   if (model_count <= first + 511) fail("search request before its window is complete");
-  if (seq_fft_req_start !== 16'(first))
-    fail($sformatf(
-         "candidate %0d symbol %0d window %h, expected %h", c, i, seq_fft_req_start, 16'(first)));
   if (seq_fft_req_shift0 !== 4'(shift0) || seq_fft_req_shift1 !== 4'(shift1) ||
       seq_fft_req_gain !== 5'(gain))
     fail($sformatf(
@@ -192,9 +199,13 @@ task automatic check_search_request();
          shift1,
          gain
          ));
-  if (seq_fft_req_adv !== 6'(search_adv)) fail("search request advance differs");
+  if (seq_fft_req_rot_inc !== expected_rot(k, c))
+    fail($sformatf("candidate %0d symbol %0d derotation %h, expected %h", c, i,
+                   seq_fft_req_rot_inc, expected_rot(k, c)));
+  if (seq_fft_req_rot_offset !== 12'(SSB_STEP * i))
+    fail($sformatf("candidate %0d symbol %0d phase offset %0d, expected %0d", c, i,
+                   seq_fft_req_rot_offset, SSB_STEP * i));
   if (!seq_cand_lock[c]) fail($sformatf("candidate %0d not locked at its request", c));
-  if (!cand_valid[c]) fail($sformatf("request for invalid candidate %0d", c));
   if (verbose)
     $display("  cycle %0d: search request candidate %0d symbol %0d start %h", cycle, c, i,
              seq_fft_req_start);
@@ -203,37 +214,29 @@ task automatic check_search_request();
   search_requests++;
 endtask
 
-// A snp_sss start must follow the four written symbols of its candidate
+// A snp_sss start must follow the four written slots of its candidate
 task automatic check_sss_start();
   int c = seq_sss_cand;
   int k = request_burst[c];
-  int slot = (c % 2 == 1) ? 8 : 2;
   int delay = sss_delay_of[c] >= 0 ? sss_delay_of[c] : sss_delay;
-  int shift = expected_shift(cand_cfo[c], loaded_cfo);
   sss_starts++;
   if (sss_reading[c]) fail($sformatf("candidate %0d started again before its read ended", c));
   sss_reading[c] = 1'b1;
-  if (grid_written[14*(c/2)+slot+:4] !== 4'hF) fail("snp_sss started before its symbols are written");
-  if (seq_sss_bank !== 1'(c / 2) || seq_sss_slot !== 4'(slot))
+  if (grid_search_written[16*search_bank+4*c+:4] !== 4'hF)
+    fail("snp_sss started before its slots are written");
+  if (seq_sss_bank !== 1'(search_bank) || seq_sss_slot !== 4'(4 * c))
     fail($sformatf("snp_sss start of candidate %0d in bank %0d slot %0d", c, seq_sss_bank,
                    seq_sss_slot));
-  if (seq_sss_gen !== 4'(cand_gen[c]) || seq_sss_root !== 2'(cand_root[c]))
+  if (seq_sss_gen !== 4'(take_gen[k][c]) || seq_sss_root !== 2'(take_root[k][c]))
     fail($sformatf("snp_sss start of candidate %0d carries other table fields", c));
-  if (seq_sss_cfo !== 16'(loaded_cfo + 4096 * shift))
-    fail($sformatf(
-         "snp_sss CFO %0d for candidate %0d, expected the loaded %0d plus %0d spacings",
-         $signed(seq_sss_cfo),
-         c,
-         loaded_cfo,
-         shift
-         ));
-  if (seq_sss_timing !== 32'(burst_start[k] + cand_timing[c]))
-    fail($sformatf(
-         "snp_sss timing %h, expected %h", seq_sss_timing, 32'(burst_start[k] + cand_timing[c])));
-  if ($signed(seq_sss_shift) != shift)
-    fail($sformatf("snp_sss shift %0d, expected %0d", $signed(seq_sss_shift), shift));
-  $display("  cycle %0d: snp_sss start candidate %0d burst %0d shift %0d", cycle, c, k,
-           $signed(seq_sss_shift));
+  if (seq_sss_cfo !== 16'(take_cfo[k][c]))
+    fail($sformatf("snp_sss CFO %0d for candidate %0d, expected its frozen %0d",
+                   $signed(seq_sss_cfo), c, take_cfo[k][c]));
+  if (seq_sss_timing !== 32'(burst_start[k] + take_timing[k][c]))
+    fail($sformatf("snp_sss timing %h, expected %h", seq_sss_timing,
+                   32'(burst_start[k] + take_timing[k][c])));
+  if (!seq_cand_lock[c]) fail($sformatf("candidate %0d not locked at its snp_sss start", c));
+  $display("  cycle %0d: snp_sss start candidate %0d of marker %0d", cycle, c, k);
   if (sss_auto) begin
     fork
       sss_answer(c, delay);
@@ -259,31 +262,43 @@ task automatic sss_answer(int c, int delay);
   sss_cand_done <= 1'b0;
 endtask
 
+// Increment steps seen by snp_fe
+logic [31:0] nco_seen = '0;
+always @(posedge clk) begin
+  if (checking && seq_nco_inc !== nco_seen) begin
+    nco_change_at.push_back(model_count);
+    if (verbose) $display("  cycle %0d: NCO increment %h at count %0d", cycle, seq_nco_inc,
+                          model_count);
+  end
+  nco_seen = seq_nco_inc;
+end
+
 task automatic clear_search_log();
   bursts_seen = 0;
   search_requests = 0;
   sss_starts = 0;
-  nco_loads = 0;
   ends_seen = 0;
-  lock_falls = 0;
+  takes_seen = 0;
   search_releases.delete();
   search_allocs.delete();
+  nco_change_at.delete();
   foreach (taken_in_burst[k]) taken_in_burst[k] = 0;
+  foreach (take_valid[k]) take_valid[k] = 0;
   foreach (requests_of_cand[c]) requests_of_cand[c] = 0;
   foreach (request_burst[c]) request_burst[c] = 0;
   sss_reading = '0;
   first_request_burst = -1;
-  nco_commit_at = -1;
-  nco_load_seen = 1'b0;
   grid_gate_misses = 0;
 endtask
 
 // Start timing unless it runs, configure the search and push one SEARCH job
 task automatic start_search(int bursts, int adv, int tag, bit irq_flag, output longint t,
-                            output int ctx, input bit timing = 1'b1);
+                            output int ctx, input bit timing = 1'b1, input int bank = 0);
   logic [191:0] desc;
   clear_search_log();
   search_adv = adv;
+  search_bank = bank;
+  last_marker = bursts > 2 ? bursts - 1 : 1;
   strobe_run = 1;
   if (timing) start_timing(40000, 3, 100, 0, adv);
   wr(SEARCH_PERIOD, search_period);
@@ -297,19 +312,19 @@ task automatic start_search(int bursts, int adv, int tag, bit irq_flag, output l
   desc[95:32] = t;
   search_checks = 1;
   push_expect(desc, OUT_QUEUED, "SEARCH");
-  wait (seq_job_valid);
+  while (!(seq_job_valid && seq_job_desc[1:0] == SEARCH)) @(posedge clk);
   ctx = seq_job_ctx;
-  @(posedge clk);
-  if (seq_job_desc[1:0] !== SEARCH || seq_job_bank !== 1'b0) fail("search not dispatched on bank 0");
+  if (seq_job_bank !== 1'(bank)) fail($sformatf("search dispatched on bank %0d", seq_job_bank));
   repeat (3) @(posedge clk);
-  if (search_allocs.size() != 2 || search_allocs[0] != 0 || search_allocs[1] != 1)
-    fail($sformatf("search allocated %0d banks", search_allocs.size()));
+  if (search_allocs.size() == 0 || search_allocs[search_allocs.size()-1] != bank)
+    fail("search took no bank or another bank");
   if (!seq_search_run) fail("search not running after its dispatch");
 endtask
 
 // Wait for the end mark, answer it and check the release and the event
 task automatic finish_search(int ctx, int tag, bit irq_flag);
   logic [31:0] data;
+  int releases;
   longint stop = model_count + 8 * search_period;
   while (ends_seen == 0 && model_count < stop) @(posedge clk);
   if (ends_seen != 1) begin
@@ -321,20 +336,22 @@ task automatic finish_search(int ctx, int tag, bit irq_flag);
   rd(SEARCH_STATUS, data);
   if (!data[0]) fail("SEARCH_STATUS.RUNNING low before the search finished");
   repeat (40) @(posedge clk);
-  if (search_releases.size() != 0) fail("banks released before snp_sss finished");
+  releases = 0;
+  foreach (search_releases[r]) if (search_releases[r] == search_bank) releases++;
+  if (releases != 0) fail("search bank released before snp_sss finished");
+  search_releases.delete();
   @(negedge clk);
   sss_job_done     <= 1'b1;
   sss_job_done_ctx <= 3'(ctx);
   @(negedge clk);
   sss_job_done <= 1'b0;
   repeat (10) @(posedge clk);
-  if (search_releases.size() != 2 || search_releases[0] != 0 || search_releases[1] != 1)
+  if (search_releases.size() != 1 || search_releases[0] != search_bank)
     fail($sformatf("search released %0d banks", search_releases.size()));
   ctx_busy[ctx] = 0;
   if (model_search_active) fail("no done event for the search");
   rd(SEARCH_STATUS, data);
   if (data[0]) fail("SEARCH_STATUS.RUNNING still set");
-  check_rd(QUEUE_STATUS, 32'h200, "QUEUE_STATUS after the search");
   rd(IRQ_STATUS, data);
   if (data[0] !== irq_flag) fail("JOB_DONE interrupt does not follow the search's IRQ bit");
   wr(IRQ_STATUS, 32'hF);
@@ -346,6 +363,22 @@ task automatic finish_search(int ctx, int tag, bit irq_flag);
       break;
     end
   end
+endtask
+
+// Every candidate taken must have four requests and one snp_sss start per take
+task automatic check_every_take();
+  int starts = 0;
+  for (int c = 0; c < 4; c++) begin
+    int takes = 0;
+    for (int k = 1; k < 16; k++) takes += take_valid[k][c];
+    starts += takes;
+    if (requests_of_cand[c] != 4 * takes)
+      fail($sformatf("candidate %0d had %0d requests, expected %0d", c, requests_of_cand[c],
+                     4 * takes));
+  end
+  if (sss_starts != starts) fail($sformatf("%0d snp_sss starts, expected %0d", sss_starts, starts));
+  if (grid_gate_misses != 0)
+    fail($sformatf("grid gate closed in %0d cycles of an snp_sss read", grid_gate_misses));
 endtask
 
 // ---------------------------------------------------------------------------
@@ -527,55 +560,45 @@ task automatic test_search();
   int ctx;
   logic [31:0] data;
 
-  $display("search: three candidates, two transformed bursts after the NCO commit");
+  $display("search: three candidates, takes at markers 1 and 2, no NCO load");
   cand_valid  = 4'b0111;
   cand_timing = '{700, 1600, 1500, 0};
   cand_cfo    = '{-4200, 9000, 300, 0};
   cand_root   = '{1, 2, 0, 0};
   cand_gen    = '{3, 1, 7, 0};
   cand_best   = 2;
-  start_search(2, 8, 11, 1, t, ctx);
+  start_search(3, 8, 11, 1, t, ctx);
   if (model_search_start != t + 3) fail("test setup: search start differs");
 
-  // First period: no table yet, then the final table shortly after burst 1 starts
+  // First period: no table yet
   wait (bursts_seen == 2);
   rd(SEARCH_STATUS, data);
   if (data[1:0] != 2'b11) fail($sformatf("SEARCH_STATUS %h in the first period", data));
-  repeat (60) @(posedge clk);
-  set_table();
-  @(negedge clk);
-  pss_period_done <= 1'b1;
-  @(negedge clk);
-  pss_period_done <= 1'b0;
-  repeat (4) @(posedge clk);
-  if (nco_loads != 1) fail("NCO not loaded after the first period");
-  check_rd(NCO_INC, 32'(cand_cfo[2] * 2048), "NCO_INC after the search load");
+  wait (takes_seen == 1);
+  repeat (8) @(posedge clk);
+  check_rd(NCO_INC, 0, "NCO_INC left alone by the search");
   rd(SEARCH_STATUS, data);
   if (data[1] || data[11:8] != 4'b0111 || data[13:12] != 2 || data[7:4] != 1)
     fail($sformatf("SEARCH_STATUS %h after the first period", data));
 
-  $display("search: a PDSCH queued behind the search waits and is then late");
-  push_expect(make_desc(PDSCH, 12, t + 7680, 0, 14), OUT_QUEUED, "PDSCH behind the search");
+  $display("search: a PDSCH pushed during the search runs in the other bank");
+  push_expect(make_desc(PDSCH, 12, model_s_next + 7680, 0, 14), OUT_QUEUED, "PDSCH in bank 1");
 
-  $display("search: candidate 1 is replaced before burst 3");
-  while (lock_falls != 3) @(posedge clk);
-  if (bursts_seen != 3) fail("test setup: burst 2 not read before burst 3");
-  if (first_request_burst != 2)
-    fail($sformatf("first transforms in burst %0d, expected 2", first_request_burst));
+  $display("search: candidate 1 is replaced at marker 2");
+  wait (bursts_seen == 3);
   cand_gen[1] = 2;
   cand_timing[1] = 2600;
-  set_table();
-  wait (bursts_seen == 4);
   finish_search(ctx, 11, 1);
   repeat (20) @(posedge clk);
-  if (rejected_late != 1) fail("job behind the search not rejected as late");
-  if (bursts_seen != 4) fail($sformatf("%0d bursts, expected 4", bursts_seen));
+  if (rejected_late != 0 || rejected_no_bank != 0) fail("job beside the search rejected");
+  if (bursts_seen != 3) fail($sformatf("%0d markers, expected 3", bursts_seen));
+  if (takes_seen != 2) fail($sformatf("%0d takes, expected 2", takes_seen));
   for (int c = 0; c < 3; c++)
     if (requests_of_cand[c] != 8)
       fail($sformatf("candidate %0d had %0d requests, expected 8", c, requests_of_cand[c]));
-  if (sss_starts != 6) fail($sformatf("%0d snp_sss starts, expected 6", sss_starts));
-  if (lock_falls != 6) fail($sformatf("%0d lock releases, expected 6", lock_falls));
+  check_every_take();
   search_checks = 0;
+  drain(4 * 7680);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -586,16 +609,10 @@ task automatic test_search_no_candidate();
   cand_valid = 4'b0000;
   cand_best  = 0;
   start_search(3, 0, 5, 0, t, ctx);
-  wait (bursts_seen == 1);
-  repeat (search_period * 10 - 100) @(posedge clk);
-  set_table();
-  @(negedge clk);
-  pss_period_done <= 1'b1;
-  @(negedge clk);
-  pss_period_done <= 1'b0;
   finish_search(ctx, 5, 0);
-  if (nco_loads != 0 || search_requests != 0 || sss_starts != 0)
-    fail("empty search loaded the NCO, requested transforms or started snp_sss");
+  if (search_requests != 0 || sss_starts != 0)
+    fail("empty search requested transforms or started snp_sss");
+  if (nco_change_at.size() != 0) fail("empty search changed the NCO increment");
   search_checks = 0;
 endtask
 
@@ -603,7 +620,7 @@ endtask
 task automatic test_search_early_end();
   longint t;
   int ctx;
-  $display("search_early_end: margin reached after the first transformed burst, gating on");
+  $display("search_early_end: margin reached after the first burst, gating on");
   cand_valid  = 4'b1001;
   cand_timing = '{300, 0, 0, 1500};
   cand_cfo    = '{100, 0, 0, -30000};
@@ -613,20 +630,13 @@ task automatic test_search_early_end();
   start_search(8, 36, 9, 0, t, ctx);
   wr(GATE_CFG, 32'h1);
   sss_lead = 1'b1;
-
-  // Table before the end of the first period
-  wait (bursts_seen == 1);
-  repeat (search_period * 10 - 200) @(posedge clk);
-  set_table();
-  @(negedge clk);
-  pss_period_done <= 1'b1;
-  @(negedge clk);
-  pss_period_done <= 1'b0;
   finish_search(ctx, 9, 0);
-  check_rd(NCO_INC, 32'(cand_cfo[0] * 2048), "NCO_INC loaded with the register file gated");
+  check_rd(NCO_INC, 0, "NCO_INC left alone with the register file gated");
   sss_lead = 1'b0;
-  if (bursts_seen != 3) fail($sformatf("%0d bursts, expected 3", bursts_seen));
+  if (bursts_seen != 2) fail($sformatf("%0d markers, expected 2", bursts_seen));
   if (sss_starts != 2) fail($sformatf("%0d snp_sss starts, expected 2", sss_starts));
+  check_every_take();
+  wr(GATE_CFG, 32'h0);
   search_checks = 0;
 endtask
 
@@ -634,7 +644,7 @@ endtask
 task automatic test_search_soft_reset();
   longint t;
   int ctx;
-  $display("search_soft_reset: soft reset while the first burst is transformed");
+  $display("search_soft_reset: soft reset while the first burst is read");
   cand_valid  = 4'b0011;
   cand_timing = '{900, 1200, 0, 0};
   cand_cfo    = '{0, 4096, 0, 0};
@@ -643,13 +653,6 @@ task automatic test_search_soft_reset();
   cand_best   = 0;
   sss_auto    = 0;
   start_search(4, 4, 6, 1, t, ctx);
-  wait (bursts_seen == 1);
-  repeat (search_period * 10 - 200) @(posedge clk);
-  set_table();
-  @(negedge clk);
-  pss_period_done <= 1'b1;
-  @(negedge clk);
-  pss_period_done <= 1'b0;
   wait (sss_starts == 1);
   wr(CTRL, 32'h3);
   model_srst_busy = 1;
@@ -676,90 +679,58 @@ endtask
 // ---------------------------------------------------------------------------
 task automatic test_search_no_bank();
   logic [191:0] desc;
-  logic [31:0] data;
-  $display("search_no_bank: a SEARCH due while a slot is in flight");
+  longint t;
+  int ctx;
+  $display("search_no_bank: a SEARCH due while both banks hold slots");
   strobe_run = 1;
-  start_timing(20000, 0, 300, 9000, 0);
-  push_expect(make_desc(PDCCH, 1, 20000 + 7680, 0, 2, 0, 14'h3FFC), OUT_QUEUED, "PDCCH with capture");
+  start_timing(20000, 0, 300, 16000, 0);
+  push_expect(make_desc(PDCCH, 1, 20000 + 7680, 0, 2, 0, 14'h3FFC), OUT_QUEUED, "PDCCH bank 0");
+  push_expect(make_desc(PDCCH, 2, 20000 + 2 * 7680, 0, 2, 0, 14'h3FFC), OUT_QUEUED, "PDCCH bank 1");
   desc = '0;
   desc[1:0] = 2'(SEARCH);
-  desc[7:4] = 4'd2;
-  desc[95:32] = 20000 + 2 * 7680;
+  desc[7:4] = 4'd3;
+  desc[95:32] = 20000 + 3 * 7680;
   push_expect(desc, OUT_QUEUED, "SEARCH one slot later");
-  push_expect(make_desc(PDSCH, 3, 20000 + 3 * 7680, 0, 14), OUT_QUEUED, "PDSCH after the SEARCH");
   drain(12 * 7680);
   if (rejected_no_bank != 1 || dispatched != 2)
     fail($sformatf("%0d dispatched, %0d no bank; expected 2, 1", dispatched, rejected_no_bank));
   if (seq_search_run) fail("rejected search is running");
-endtask
 
-// Deliver the first table shortly after burst 1 starts
-task automatic first_table();
-  wait (bursts_seen == 2);
-  repeat (60) @(posedge clk);
-  set_table();
-  @(negedge clk);
-  pss_period_done <= 1'b1;
-  @(negedge clk);
-  pss_period_done <= 1'b0;
-endtask
-
-// Burst of the period in which the NCO load commits
-function automatic int commit_burst();
-  int k = 0;
-  for (int n = 0; n < bursts_seen; n++) if (burst_start[n] <= nco_commit_at) k = n;
-  return k;
-endfunction
-
-// Whether a candidate's first window starts after the commit in its period
-function automatic bit after_commit(int c);
-  int k = commit_burst();
-  return cand_valid[c] && burst_start[k] != nco_commit_at &&
-      burst_start[k] + cand_timing[c] - search_adv > nco_commit_at;
-endfunction
-
-// Bursts taken of a candidate: the commit period counts once a candidate is taken in it
-function automatic int expected_takes(int c, int bursts);
-  bit any = 0;
-  for (int d = 0; d < 4; d++) any |= after_commit(d);
-  if (!any || after_commit(c)) return bursts;
-  return bursts - 1;
-endfunction
-
-// Every candidate must have four requests and one snp_sss start per taken burst
-task automatic check_every_burst(int bursts);
-  int starts = 0;
-  for (int c = 0; c < 4; c++) begin
-    if (!cand_valid[c]) continue;
-    starts += expected_takes(c, bursts);
-    if (requests_of_cand[c] != 4 * expected_takes(c, bursts))
-      fail($sformatf(
-           "candidate %0d had %0d requests, expected %0d",
-           c,
-           requests_of_cand[c],
-           4 * expected_takes(c, bursts)
-           ));
-  end
-  if (sss_starts != starts) fail($sformatf("%0d snp_sss starts, expected %0d", sss_starts, starts));
-  if (grid_gate_misses != 0)
-    fail($sformatf("grid gate closed in %0d cycles of an snp_sss read", grid_gate_misses));
+  $display("search_no_bank: a SEARCH beside one slot takes the other bank");
+  push_expect(make_desc(PDCCH, 4, model_s_next + 7680, 0, 2, 0, 14'h3FFC), OUT_QUEUED, "PDCCH");
+  wait_samples(7680);
+  cand_valid  = 4'b0001;
+  cand_timing = '{1000, 0, 0, 0};
+  cand_cfo    = '{-700, 0, 0, 0};
+  cand_root   = '{2, 0, 0, 0};
+  cand_gen    = '{5, 0, 0, 0};
+  cand_best   = 0;
+  start_search(2, 0, 5, 0, t, ctx, 1'b0, 1);
+  finish_search(ctx, 5, 0);
+  check_every_take();
+  search_checks = 0;
+  drain(4 * 7680);
 endtask
 
 // ---------------------------------------------------------------------------
 task automatic test_search_sss_cfo();
   longint t;
   int ctx;
-  $display("search_sss_cfo: snp_sss CFO is the loaded CFO plus 4096 times the shift");
+  $display("search_sss_cfo: frozen CFO to snp_sss, derotation against the NCO increment");
   cand_valid  = 4'b1111;
   cand_timing = '{300, 700, 1100, 1500};
-  cand_cfo    = '{1000, 1000 + 2 * 4096 + 2047, 1000 - 5 * 4096, 1000 - 2049};
+  cand_cfo    = '{1000, 1000 + 2 * 4096 + 2047, 1000 - 5 * 4096, -32768};
   cand_root   = '{0, 1, 2, 0};
   cand_gen    = '{1, 2, 3, 4};
   cand_best   = 0;
-  start_search(1, 0, 3, 0, t, ctx);
-  first_table();
+  strobe_run  = 1;
+  start_timing(40000, 3, 100, 0, 0);
+  wr(NCO_INC, 32'h8765_4321);
+  start_search(1, 0, 3, 0, t, ctx, 1'b0);
   finish_search(ctx, 3, 0);
-  check_every_burst(1);
+  if (takes_seen != 1 || take_nco[1] !== 32'h8765_4321)
+    fail($sformatf("%0d takes with increment %h", takes_seen, take_nco[1]));
+  check_every_take();
   search_checks = 0;
 endtask
 
@@ -767,7 +738,7 @@ endtask
 task automatic test_search_held();
   longint t;
   int ctx;
-  $display("search_held: a candidate still read at the next burst and one whose windows cross it");
+  $display("search_held: a candidate still read at the next marker and one whose windows cross it");
   cand_valid      = 4'b0111;
   cand_timing     = '{300, 5400, 1800, 0};
   cand_cfo        = '{0, 0, 0, 0};
@@ -776,56 +747,87 @@ task automatic test_search_held();
   cand_best       = 0;
   sss_delay_of[0] = search_period * 10 + 3000;
   start_search(3, 4, 8, 0, t, ctx);
-  first_table();
   finish_search(ctx, 8, 0);
-  check_every_burst(3);
-  if (bursts_seen != 5) fail($sformatf("%0d bursts, expected 5", bursts_seen));
+  check_every_take();
+  if (bursts_seen != 4) fail($sformatf("%0d markers, expected 4", bursts_seen));
   sss_delay_of[0] = -1;
   search_checks   = 0;
 
+  $display("search_held: a replaced candidate kept behind its crossing burst, one dropped");
+  cand_valid  = 4'b0011;
+  cand_timing = '{5400, 5500, 0, 0};
+  cand_gen    = '{1, 1, 0, 0};
+  start_search(3, 4, 10, 0, t, ctx, 1'b0);
+  wait (bursts_seen == 2);
+  repeat (table_delay + 10) @(posedge clk);
+  cand_gen    = '{2, 2, 0, 0};
+  cand_timing = '{5700, 200, 0, 0};
+  finish_search(ctx, 10, 0);
+  if (requests_of_cand[0] != 8 || requests_of_cand[1] != 4)
+    fail($sformatf("candidates 0 and 1 had %0d and %0d requests, expected 8 and 4",
+                   requests_of_cand[0], requests_of_cand[1]));
+  if (sss_starts != 3) fail($sformatf("%0d snp_sss starts, expected 3", sss_starts));
+  search_checks = 0;
+
   $display("search_held: BURSTS of 1 takes exactly one burst");
+  cand_valid      = 4'b0111;
+  cand_timing     = '{300, 5400, 1800, 0};
+  cand_gen        = '{0, 0, 0, 0};
   sss_delay_of[1] = search_period * 10;
   start_search(1, 4, 9, 0, t, ctx, 1'b0);
-  first_table();
   finish_search(ctx, 9, 0);
-  check_every_burst(1);
+  check_every_take();
   sss_delay_of[1] = -1;
   search_checks   = 0;
 endtask
+
+// First increment step at or after a sample
+function automatic longint nco_step_after(longint sample);
+  foreach (nco_change_at[n]) if (nco_change_at[n] >= sample) return nco_change_at[n];
+  return -1;
+endfunction
 
 // ---------------------------------------------------------------------------
 task automatic test_search_nco_commit();
   longint t;
   int ctx;
-  $display("search_nco_commit: bursts before the commit boundary are skipped");
-  cand_valid     = 4'b0011;
-  cand_timing    = '{200, 700, 0, 0};
-  cand_cfo       = '{-5000, 3000, 0, 0};
-  cand_root      = '{2, 1, 0, 0};
-  cand_gen       = '{0, 0, 0, 0};
-  cand_best      = 1;
-  search_period  = 3000;
-  start_search(1, 2, 4, 0, t, ctx);
-  first_table();
+  longint burst_end;
+  longint step;
+  $display("search_nco_commit: an NCO_INC commit inside a burst waits for its last window");
+  cand_valid    = 4'b0001;
+  cand_timing   = '{1000, 0, 0, 0};
+  cand_cfo      = '{-5000, 0, 0, 0};
+  cand_root     = '{2, 0, 0, 0};
+  cand_gen      = '{1, 0, 0, 0};
+  cand_best     = 0;
+  search_period = 6000;
+  start_search(2, 2, 4, 0, t, ctx);
+  wait (takes_seen == 1);
+  wr(NCO_INC, 32'h0012_3400);
   finish_search(ctx, 4, 0);
-  check_every_burst(1);
-  if (first_request_burst != 3)
-    fail($sformatf("first transforms in burst %0d, expected 3", first_request_burst));
+  check_every_take();
+  wait_samples(8000);
+  burst_end = burst_start[1] + 1000 + 3 * SSB_STEP + 511 - 2;
+  step = nco_step_after(burst_start[1]);
+  if (step < 0 || step <= burst_end)
+    fail($sformatf("increment stepped at %0d, inside the burst ending at %0d", step, burst_end));
+  if (step > burst_end + 7680)
+    fail($sformatf("increment stepped at %0d, a slot after the burst end %0d", step, burst_end));
+  if (seq_nco_inc !== 32'h0012_3400) fail("NCO_INC commit never applied");
   search_checks = 0;
 
-  $display("search_nco_commit: a commit in the cycle of the burst counts for that burst");
-  search_period = 7680;
-  start_search(1, 2, 5, 0, t, ctx, 1'b0);
-  first_table();
+  $display("search_nco_commit: a commit 20 samples before a taking marker waits as well");
+  search_period = 7700;
+  start_search(2, 2, 5, 0, t, ctx, 1'b0);
+  wait (bursts_seen == 1);
+  wr(NCO_INC, 32'h0000_0000);
   finish_search(ctx, 5, 0);
-  check_every_burst(1);
-  if (first_request_burst != 2 || nco_commit_at != burst_start[2])
-    fail($sformatf(
-         "first transforms in burst %0d, commit at %0d, burst 2 at %0d",
-         first_request_burst,
-         nco_commit_at,
-         burst_start[2]
-         ));
+  check_every_take();
+  wait_samples(8000);
+  if (take_nco[1] !== 32'h0012_3400) fail("increment changed at the boundary before the marker");
+  step = nco_step_after(burst_start[1] - 64);
+  burst_end = burst_start[1] + 1000 + 3 * SSB_STEP + 511 - 2;
+  if (step <= burst_end) fail($sformatf("increment stepped at %0d inside the burst", step));
   search_period = 6000;
   search_checks = 0;
 endtask
@@ -834,55 +836,30 @@ endtask
 task automatic test_search_commit_period();
   longint t;
   int ctx;
-  longint commit_offset;
-  $display("search_commit_period: windows after the commit are taken in the commit period");
-  cand_valid    = 4'b1111;
-  cand_timing   = '{1000, 2400, 1684, 1685};
-  cand_cfo      = '{600, -2000, 0, 5000};
-  cand_root     = '{0, 1, 2, 1};
-  cand_gen      = '{2, 0, 1, 3};
+  longint step;
+  $display("search_commit_period: commits between the bursts of a search apply at once");
+  cand_valid    = 4'b0011;
+  cand_timing   = '{200, 900, 0, 0};
+  cand_cfo      = '{600, -2000, 0, 0};
+  cand_root     = '{0, 1, 0, 0};
+  cand_gen      = '{2, 0, 0, 0};
   cand_best     = 1;
-  search_period = 6000;
-  start_search(2, 4, 10, 0, t, ctx);
-  first_table();
+  search_period = 30720;
+  start_search(4, 4, 10, 0, t, ctx);
+  wait (takes_seen == 1);
+  wait (sss_starts == 2);
+  wr(NCO_INC, 32'h0000_4000);
+  wait (takes_seen == 2);
   finish_search(ctx, 10, 0);
-
-  // Commit one slot after burst 0, 1,680 samples into the period of burst 1
-  commit_offset = nco_commit_at - burst_start[1];
-  if (commit_burst() != 1 || commit_offset != 7680 - search_period)
-    fail($sformatf("test setup: commit %0d samples into period %0d", commit_offset, commit_burst()));
-
-  // Candidates 1 and 3 start after the commit, 2 exactly on it
-  if (taken_in_burst[1] != 4'b1010)
-    fail($sformatf("burst 1 took candidates %b, expected 1010", taken_in_burst[1]));
-  if (taken_in_burst[2] != 4'b1111)
-    fail($sformatf("burst 2 took candidates %b, expected 1111", taken_in_burst[2]));
-  if (first_request_burst != 1)
-    fail($sformatf("first transforms in burst %0d, expected 1", first_request_burst));
-  if (bursts_seen != 3) fail($sformatf("%0d bursts, expected 3", bursts_seen));
-  check_every_burst(2);
-  search_checks = 0;
-
-  $display("search_commit_period: with BURSTS of 1 the commit period is the only one");
-  start_search(1, 4, 11, 0, t, ctx, 1'b0);
-  first_table();
-  finish_search(ctx, 11, 0);
-  if (taken_in_burst[1] != 4'b1010 || taken_in_burst[2] != 4'b0000)
-    fail($sformatf("bursts 1 and 2 took candidates %b and %b, expected 1010 and 0000",
-                   taken_in_burst[1], taken_in_burst[2]));
-  if (bursts_seen != 2) fail($sformatf("%0d bursts, expected 2", bursts_seen));
-  check_every_burst(1);
-  search_checks = 0;
-
-  $display("search_commit_period: no window after the commit leaves the period untaken");
-  cand_timing = '{1000, 300, 1684, 1200};
-  start_search(1, 4, 12, 0, t, ctx, 1'b0);
-  first_table();
-  finish_search(ctx, 12, 0);
-  if (taken_in_burst[1] != 4'b0000 || taken_in_burst[2] != 4'b1111)
-    fail($sformatf("bursts 1 and 2 took candidates %b and %b, expected 0000 and 1111",
-                   taken_in_burst[1], taken_in_burst[2]));
-  check_every_burst(1);
+  step = nco_step_after(burst_start[1]);
+  if (step < 0 || step > burst_start[2] - 64)
+    fail($sformatf("commit between the bursts applied at %0d, marker 2 at %0d", step,
+                   burst_start[2]));
+  if (take_nco[2] !== 32'h0000_4000 || take_nco[1] !== 32'h0)
+    fail($sformatf("takes with increments %h and %h", take_nco[1], take_nco[2]));
+  if (takes_seen != 3) fail($sformatf("%0d takes, expected 3", takes_seen));
+  check_every_take();
+  search_period = 6000;
   search_checks = 0;
 endtask
 
@@ -899,7 +876,7 @@ task automatic test_search_gating();
   cand_best      = 0;
   sss_grid_reads = 1'b1;
   sss_delay      = 3000;
-  start_search(2, 0, 6, 1, t, ctx);
+  start_search(3, 0, 6, 1, t, ctx);
   fork
     begin
       for (int n = 0; n < 12; n++) begin
@@ -907,11 +884,10 @@ task automatic test_search_gating();
         wr(GATE_CFG, 32'(n % 2 == 0));
       end
     end
-    first_table();
   join
   wr(GATE_CFG, 32'h1);
   finish_search(ctx, 6, 1);
-  check_every_burst(2);
+  check_every_take();
   wr(GATE_CFG, 32'h0);
   sss_grid_reads = 1'b0;
   sss_delay      = 200;
