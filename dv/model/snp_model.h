@@ -17,6 +17,10 @@ extern "C" {
 #define SNP_MODEL_FFT_N 512
 #define SNP_MODEL_SC 300
 #define SNP_MODEL_SYMBOLS 14
+/* Packed search slots of one grid bank: 240 SSB subcarriers each, symbol 2 + slot mod 4 */
+#define SNP_MODEL_SEARCH_SLOTS 16
+#define SNP_MODEL_SEARCH_SC 240
+#define SNP_MODEL_SEARCH_SYM0 2
 #define SNP_MODEL_RAMP_W 22
 #define SNP_MODEL_RAMP_FRAC 16
 #define SNP_MODEL_SLOT_SAMPLES 7680
@@ -86,6 +90,7 @@ int snp_model_fft_exponent(int shift, int out_shift);
 int snp_model_fft_out_shift(long long bound);
 long long snp_model_rne(long long x, int k);
 int snp_model_fft_overrun(long long start, long long count);
+int snp_model_fft_derotate(unsigned int rot_inc, int rot_offset, int count, int *re, int *im);
 int snp_model_dft(int inverse, const double *in_re, const double *in_im,
                   double *out_re, double *out_im);
 
@@ -115,6 +120,9 @@ int snp_model_grid_symbol(int carrier_inc, int sym, int gain, int fft_exponent,
 int snp_model_grid_symbol_ramp(int carrier_inc, int sym, int gain, int fft_exponent, int ramp,
                                const int *bin_re, const int *bin_im, int *sc_re, int *sc_im,
                                int *exponent);
+int snp_model_grid_search_symbol(int carrier_inc, int slot, int gain, int fft_exponent,
+                                 const int *bin_re, const int *bin_im, int *k_re, int *k_im,
+                                 int *exponent);
 
 /* Reference signals */
 int snp_model_rs_gold_word(int c_init, int n);

@@ -76,6 +76,9 @@ import "DPI-C" function int snp_model_fft_exponent(input int shift, input int ou
 import "DPI-C" function int snp_model_fft_out_shift(input longint bound);
 import "DPI-C" function longint snp_model_rne(input longint x, input int k);
 import "DPI-C" function int snp_model_fft_overrun(input longint start, input longint count);
+import "DPI-C" function int snp_model_fft_derotate(input int unsigned rot_inc, input int rot_offset,
+                                                   input int count, inout int re[512],
+                                                   inout int im[512]);
 import "DPI-C" function int snp_model_dft(input int inverse,
                                           input real in_re[512], input real in_im[512],
                                           output real out_re[512], output real out_im[512]);
@@ -112,6 +115,13 @@ import "DPI-C" function int snp_model_grid_symbol(input int carrier_inc, input i
                                                   input int bin_re[512], input int bin_im[512],
                                                   output int sc_re[300], output int sc_im[300],
                                                   output int exponent);
+import "DPI-C" function int snp_model_grid_search_symbol(input int carrier_inc, input int slot,
+                                                         input int gain, input int fft_exponent,
+                                                         input int bin_re[512],
+                                                         input int bin_im[512],
+                                                         output int k_re[240],
+                                                         output int k_im[240],
+                                                         output int exponent);
 
 // Reference signals
 import "DPI-C" function int snp_model_rs_gold_word(input int c_init, input int n);

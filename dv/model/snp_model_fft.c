@@ -254,3 +254,31 @@ int snp_model_dft(int inverse, const double *in_re, const double *in_im,
     }
     return SNP_MODEL_OK;
 }
+
+/*
+ * Search window derotation on the input-buffer read. Sample n of the window
+ * (n from the request's start) is turned by -2 pi theta / 2^32 with
+ * theta = rot_inc * (rot_offset + n) mod 2^32, through the sine table of the
+ * front-end NCO.
+ */
+int snp_model_fft_derotate(unsigned int rot_inc, int rot_offset, int count, int *re, int *im)
+{
+    unsigned int theta;
+    int n;
+
+    if (rot_offset < 0 || rot_offset > 4095 || count < 0 || count > FFT_N)
+        return SNP_MODEL_E_ARG;
+    theta = rot_inc * (unsigned int)rot_offset;
+    for (n = 0; n < count; n++) {
+        int p = snp_phase_index(theta);
+        long long c = snp_model_cos(p);
+        long long s = snp_model_sin(p);
+        long long xr = re[n];
+        long long xi = im[n];
+
+        re[n] = (int)snp_model_sat(snp_model_rnd(xr * c + xi * s, 15), 16);
+        im[n] = (int)snp_model_sat(snp_model_rnd(xi * c - xr * s, 15), 16);
+        theta += rot_inc;
+    }
+    return SNP_MODEL_OK;
+}

@@ -100,3 +100,28 @@ int snp_model_grid_symbol(int carrier_inc, int sym, int gain, int fft_exponent,
     return snp_model_grid_symbol_ramp(carrier_inc, sym, gain, fft_exponent, 0, bin_re, bin_im,
                                       sc_re, sc_im, exponent);
 }
+
+/* Search slot s: SSB subcarriers 0 to 239, carrier phase of symbol 2 + s mod 4, no ramp */
+int snp_model_grid_search_symbol(int carrier_inc, int slot, int gain, int fft_exponent,
+                                 const int *bin_re, const int *bin_im, int *k_re, int *k_im,
+                                 int *exponent)
+{
+    int cr;
+    int ci;
+    int k;
+    int status;
+
+    if (slot < 0 || slot >= SNP_MODEL_SEARCH_SLOTS)
+        return SNP_MODEL_E_ARG;
+    status = snp_model_grid_factor(gain, carrier_inc, SNP_MODEL_SEARCH_SYM0 + (slot & 3), &cr, &ci);
+    if (status != SNP_MODEL_OK)
+        return status;
+    for (k = 0; k < SNP_MODEL_SEARCH_SC; k++) {
+        int f = k - SNP_MODEL_SEARCH_SC / 2;
+        int bin = f < 0 ? f + SNP_MODEL_FFT_N : f;
+
+        snp_model_grid_re(bin_re[bin], bin_im[bin], cr, ci, &k_re[k], &k_im[k]);
+    }
+    *exponent = snp_model_grid_exponent(fft_exponent, gain);
+    return SNP_MODEL_OK;
+}

@@ -15,6 +15,9 @@ bind snp_fft snp_fft_sva u_snp_fft_sva (
     .seq_fft_req_shift0(seq_fft_req_shift0),
     .seq_fft_req_shift1(seq_fft_req_shift1),
     .seq_fft_req_adv   (seq_fft_req_adv),
+    .seq_fft_req_search(seq_fft_req_search),
+    .seq_fft_req_rot_inc(seq_fft_req_rot_inc),
+    .seq_fft_req_rot_offset(seq_fft_req_rot_offset),
     .chest_ifft_valid  (chest_ifft_valid),
     .fft_ifft_ready    (fft_ifft_ready),
     .chest_ifft_data   (chest_ifft_data),
@@ -30,6 +33,7 @@ bind snp_fft snp_fft_sva u_snp_fft_sva (
     .fft_out_last      (fft_out_last),
     .fft_done_valid    (fft_done_valid),
     .fft_done_overrun  (fft_done_overrun),
+    .fft_done_search   (fft_done_search),
     .fft_cp_valid      (fft_cp_valid),
     .fft_idle          (fft_idle),
     .buffer_read       (u_sched.fft_read_grant),
@@ -87,4 +91,39 @@ bind snp_fft_feed snp_fft_feed_sva u_snp_fft_feed_sva (
     .srst       (srst),
     .bound_valid(bound_valid_s2),
     .sum_load   (fft_sum_load)
+);
+
+bind snp_fft_sched snp_fft_sched_sva u_snp_fft_sched_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .srst           (srst),
+    .head_complete  (fft_head_complete),
+    .search_complete(fft_search_complete),
+    .forward_go     (fft_forward_go),
+    .search_go      (fft_search_go),
+    .inverse_go     (fft_inverse_go),
+    .read_search    (fft_read_search),
+    .window_grant   (fft_window_grant),
+    .window_s1      (fft_window_s1),
+    .search_s1      (fft_search_s1),
+    .cp_feed        (fft_early_s1 || fft_late_s1 || fft_last_s1 || fft_mask_s1),
+    .rot_valid      (fft_rot_valid),
+    .inverse_take   (fft_inverse_take),
+    .word_push      (u_words.push),
+    .word_data      (u_words.push_data),
+    .buffer_data    (fft_buf_rdata)
+);
+
+bind snp_fft_derotate snp_fft_derotate_sva u_snp_fft_derotate_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .srst        (srst),
+    .head_take   (head_take),
+    .phase_ready (phase_ready),
+    .pop         (rot_pop),
+    .operand_load(rot_operand_load),
+    .mul_load    (rot_mul_load),
+    .ant0_load   (rot_s3),
+    .active      (busy),
+    .operands    ({rot_x_re, rot_x_im, rot_cos, rot_sin})
 );

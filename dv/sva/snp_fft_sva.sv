@@ -15,6 +15,9 @@ module snp_fft_sva (
     input logic [ 3:0] seq_fft_req_shift0,
     input logic [ 3:0] seq_fft_req_shift1,
     input logic [ 5:0] seq_fft_req_adv,
+    input logic        seq_fft_req_search,
+    input logic [31:0] seq_fft_req_rot_inc,
+    input logic [11:0] seq_fft_req_rot_offset,
     input logic        chest_ifft_valid,
     input logic        fft_ifft_ready,
     input logic [63:0] chest_ifft_data,
@@ -30,6 +33,7 @@ module snp_fft_sva (
     input logic        fft_out_last,
     input logic        fft_done_valid,
     input logic        fft_done_overrun,
+    input logic        fft_done_search,
     input logic        fft_cp_valid,
     input logic        fft_idle,
     input logic        buffer_read,
@@ -43,7 +47,7 @@ module snp_fft_sva (
   logic [8:0] first_bin;
   logic [9:0] outputs_in_frame;
   logic [8:0] inverse_words;
-  logic [3:0] forward_open;
+  logic [4:0] forward_open;
   logic [1:0] inverse_open;
   logic       forward_take;
   logic       inverse_first;
@@ -56,13 +60,13 @@ module snp_fft_sva (
   // Count requests between their accept and their last output
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      forward_open <= 4'd0;
+      forward_open <= 5'd0;
       inverse_open <= 2'd0;
     end else if (seq_srst) begin
-      forward_open <= 4'd0;
+      forward_open <= 5'd0;
       inverse_open <= 2'd0;
     end else begin
-      forward_open <= forward_open + 4'(forward_take) - 4'(fft_done_valid);
+      forward_open <= forward_open + 5'(forward_take) - 5'(fft_done_valid);
       inverse_open <= inverse_open + 2'(inverse_first) - 2'(inverse_end);
     end
   end
@@ -113,7 +117,8 @@ module snp_fft_sva (
       seq_fft_req_valid && !fft_req_ready |=> seq_fft_req_valid
       && $stable(
       {seq_fft_req_start, seq_fft_req_bank, seq_fft_req_sym, seq_fft_req_gain,
-                  seq_fft_req_shift0, seq_fft_req_shift1, seq_fft_req_adv}
+                  seq_fft_req_shift0, seq_fft_req_shift1, seq_fft_req_adv, seq_fft_req_search,
+                  seq_fft_req_rot_inc, seq_fft_req_rot_offset}
   ))
   else $error("snp_fft: request withdrawn or changed while waiting");
 
@@ -224,12 +229,12 @@ module snp_fft_sva (
 
   a_cp_with_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fft_cp_valid |-> fft_done_valid && !fft_done_overrun)
-  else $error("snp_fft: CP result outside a completion without overrun");
+      fft_cp_valid |-> fft_done_valid && !fft_done_overrun && !fft_done_search)
+  else $error("snp_fft: CP result outside a data completion without overrun");
 
   a_cp_on_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fft_done_valid && !fft_done_overrun |-> fft_cp_valid)
+      fft_done_valid && !fft_done_overrun && !fft_done_search |-> fft_cp_valid)
   else $error("snp_fft: completion without its CP result");
 
   // Idle
@@ -244,7 +249,7 @@ module snp_fft_sva (
 
   a_idle_until_done :
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
-      forward_open != 4'd0 || inverse_open != 2'd0 |-> !fft_idle)
+      forward_open != 5'd0 || inverse_open != 2'd0 |-> !fft_idle)
   else
     $error(
         "snp_fft: idle with %0d forward and %0d inverse requests inside", forward_open, inverse_open
@@ -409,5 +414,91 @@ module snp_fft_feed_sva (
   a_sum_gate :
   assert property (@(posedge clk) disable iff (!rst_n) bound_valid || srst |-> sum_load)
   else $error("snp_fft_feed: bound gate closed on a token or a soft reset");
+
+endmodule
+
+module snp_fft_sched_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        srst,
+    input logic        head_complete,
+    input logic        search_complete,
+    input logic        forward_go,
+    input logic        search_go,
+    input logic        inverse_go,
+    input logic        read_search,
+    input logic        window_grant,
+    input logic        window_s1,
+    input logic        search_s1,
+    input logic        cp_feed,
+    input logic        rot_valid,
+    input logic        inverse_take,
+    input logic        word_push,
+    input logic [63:0] word_data,
+    input logic [63:0] buffer_data
+);
+
+  // Data and SSB windows first, then search windows, then inverse streams
+  a_priority :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      (search_go |-> !head_complete) and (inverse_go |-> !head_complete && !search_complete))
+  else $error("snp_fft_sched: a start passed over a waiting request of higher priority");
+
+  a_one_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({forward_go, search_go, inverse_go}))
+  else $error("snp_fft_sched: two starts in one cycle");
+
+  // Words of other requests reach the queue exactly as read
+  a_plain_unrotated :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      window_s1 |-> word_push && word_data == buffer_data && !rot_valid && !search_s1)
+  else $error("snp_fft_sched: word of a non-search window changed on its way to the queue");
+
+  // Search words reach the queue through the derotator only, and feed no correlation
+  a_search_through_rotator :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      (window_grant && read_search |=> search_s1 && !window_s1) and (search_s1 |-> !cp_feed))
+  else $error("snp_fft_sched: search word on the plain path or into the correlator");
+
+  a_rotator_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) rot_valid |-> !inverse_take)
+  else $error("snp_fft_sched: derotated word and inverse word in one cycle");
+
+endmodule
+
+module snp_fft_derotate_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        srst,
+    input logic        head_take,
+    input logic        phase_ready,
+    input logic        pop,
+    input logic        operand_load,
+    input logic        mul_load,
+    input logic        ant0_load,
+    input logic        active,
+    input logic [63:0] operands
+);
+
+  // The start phase is formed before the request starts, once
+  a_phase_before_take :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) head_take |-> phase_ready)
+  else $error("snp_fft_derotate: request started before its start phase was formed");
+
+  // Both multiplier stages of both antennas
+  a_mul_gate :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) pop |=> mul_load [* 3])
+  else $error("snp_fft_derotate: multiplier gate closed on a word");
+
+  // Clock only while a search word is inside
+  a_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !active |-> !pop && !operand_load && !mul_load && !ant0_load)
+  else $error("snp_fft_derotate: gate open with no search word inside");
+
+  // Hold the operands and the table output of an idle multiplier
+  a_operands_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !operand_load && !pop |=> $stable(operands))
+  else $error("snp_fft_derotate: multiplier operands moved without a word");
 
 endmodule

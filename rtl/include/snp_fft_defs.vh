@@ -18,3 +18,8 @@ localparam integer SNP_FFT_EXP_BASE = 5;
 // Input buffer, two banks of one macro each
 localparam integer SNP_FFT_BUF_BANK_DEPTH = 1024;
 localparam integer SNP_FFT_BUF_BANK_ADDR_W = 10;
+
+// Search windows, queue and derotation
+localparam integer SNP_FFT_SEARCH_DEPTH = 8;
+localparam integer SNP_FFT_ROT_OFFSET_W = 12;
+localparam integer SNP_FFT_ROT_INDEX_W = 10;

@@ -24,3 +24,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_rotate.v" -match "*'fft_
 // Lines that keep a gate per word have no row write, and the checker reads the flags
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_delay.v" -match "*'fft_commit'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_delay.v" -match "*'fft_read_advance'*"
+// The derotator input queue is throttled by in_room, and the table index is the top ten phase bits
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_derotate.v" -match "*'rot_in_full'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_derotate.v" -match "*'rot_phase_round'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_derotate.v" -match "*'rot_sum_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_derotate.v" -match "*'rot_offset_bits'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_fft/snp_fft_sched.v" -match "*'fft_search_count'*"

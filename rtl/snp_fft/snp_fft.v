@@ -19,6 +19,9 @@ module snp_fft (
     input  wire [ 3:0] seq_fft_req_shift0,
     input  wire [ 3:0] seq_fft_req_shift1,
     input  wire [ 5:0] seq_fft_req_adv,
+    input  wire        seq_fft_req_search,
+    input  wire [31:0] seq_fft_req_rot_inc,
+    input  wire [11:0] seq_fft_req_rot_offset,
     input  wire        chest_ifft_valid,
     output wire        fft_ifft_ready,
     input  wire [63:0] chest_ifft_data,
@@ -34,11 +37,13 @@ module snp_fft (
     output wire [ 4:0] fft_out_gain,
     output wire        fft_out_overrun,
     output wire        fft_out_inverse,
+    output wire        fft_out_search,
     output wire        fft_out_last,
     output wire        fft_done_valid,
     output wire        fft_done_bank,
     output wire [ 3:0] fft_done_sym,
     output wire        fft_done_overrun,
+    output wire        fft_done_search,
     output wire        fft_cp_valid,
     output wire [ 3:0] fft_cp_sym,
     output wire        fft_cp_bank,
@@ -58,7 +63,7 @@ module snp_fft (
   wire [63:0] fft_word_data;
   wire        fft_word_pop;
   wire        fft_frame_valid;
-  wire [20:0] fft_frame_data;
+  wire [21:0] fft_frame_data;
   wire        fft_frame_pop;
   wire        fft_cp_ready;
   wire [39:0] fft_cp_sum_re;
@@ -72,10 +77,11 @@ module snp_fft (
   wire [15:0] fft_token_im;
   wire        fft_token_inverse;
   wire        fft_meta_push;
-  wire [21:0] fft_meta_data;
+  wire [22:0] fft_meta_data;
   wire        fft_shift_push;
   wire [ 5:0] fft_shift_data;
   wire        fft_feed_busy;
+  wire        fft_feed_flushing;
   wire        fft_out_busy;
 
   // Pipeline taps, one per stage boundary
@@ -86,38 +92,42 @@ module snp_fft (
   wire [ 3:0] fft_rotate_busy;
 
   snp_fft_sched u_sched (
-      .clk         (clk),
-      .clk_buf     (clk_buf),
-      .rst_n       (rst_n),
-      .srst        (seq_srst),
-      .count       (seq_count[15:0]),
-      .buf_sleep   (seq_buf_sleep),
-      .fe_buf_we   (fe_buf_we),
-      .fe_buf_addr (fe_buf_addr),
-      .fe_buf_wdata(fe_buf_wdata),
-      .req_valid   (seq_fft_req_valid),
-      .req_ready   (fft_req_ready),
-      .req_start   (seq_fft_req_start),
-      .req_bank    (seq_fft_req_bank),
-      .req_sym     (seq_fft_req_sym),
-      .req_gain    (seq_fft_req_gain),
-      .req_shift0  (seq_fft_req_shift0),
-      .req_shift1  (seq_fft_req_shift1),
-      .req_adv     (seq_fft_req_adv),
-      .ifft_valid  (chest_ifft_valid),
-      .ifft_ready  (fft_ifft_ready),
-      .ifft_data   (chest_ifft_data),
-      .word_valid  (fft_word_valid),
-      .word_data   (fft_word_data),
-      .word_pop    (fft_word_pop),
-      .frame_valid (fft_frame_valid),
-      .frame_data  (fft_frame_data),
-      .frame_pop   (fft_frame_pop),
-      .cp_valid    (fft_cp_ready),
-      .cp_re       (fft_cp_sum_re),
-      .cp_im       (fft_cp_sum_im),
-      .cp_pop      (fft_cp_pop),
-      .busy        (fft_sched_busy)
+      .clk           (clk),
+      .clk_buf       (clk_buf),
+      .rst_n         (rst_n),
+      .srst          (seq_srst),
+      .count         (seq_count[15:0]),
+      .buf_sleep     (seq_buf_sleep),
+      .fe_buf_we     (fe_buf_we),
+      .fe_buf_addr   (fe_buf_addr),
+      .fe_buf_wdata  (fe_buf_wdata),
+      .req_valid     (seq_fft_req_valid),
+      .req_ready     (fft_req_ready),
+      .req_start     (seq_fft_req_start),
+      .req_bank      (seq_fft_req_bank),
+      .req_sym       (seq_fft_req_sym),
+      .req_gain      (seq_fft_req_gain),
+      .req_shift0    (seq_fft_req_shift0),
+      .req_shift1    (seq_fft_req_shift1),
+      .req_adv       (seq_fft_req_adv),
+      .req_search    (seq_fft_req_search),
+      .req_rot_inc   (seq_fft_req_rot_inc),
+      .req_rot_offset(seq_fft_req_rot_offset),
+      .ifft_valid    (chest_ifft_valid),
+      .ifft_ready    (fft_ifft_ready),
+      .ifft_data     (chest_ifft_data),
+      .word_valid    (fft_word_valid),
+      .word_data     (fft_word_data),
+      .word_pop      (fft_word_pop),
+      .frame_valid   (fft_frame_valid),
+      .frame_data    (fft_frame_data),
+      .frame_pop     (fft_frame_pop),
+      .feed_flushing (fft_feed_flushing),
+      .cp_valid      (fft_cp_ready),
+      .cp_re         (fft_cp_sum_re),
+      .cp_im         (fft_cp_sum_im),
+      .cp_pop        (fft_cp_pop),
+      .busy          (fft_sched_busy)
   );
 
   snp_fft_feed u_feed (
@@ -138,6 +148,7 @@ module snp_fft (
       .meta_data    (fft_meta_data),
       .shift_push   (fft_shift_push),
       .shift_data   (fft_shift_data),
+      .flushing     (fft_feed_flushing),
       .busy         (fft_feed_busy)
   );
 
@@ -448,11 +459,13 @@ module snp_fft (
       .out_gain    (fft_out_gain),
       .out_overrun (fft_out_overrun),
       .out_inverse (fft_out_inverse),
+      .out_search  (fft_out_search),
       .out_last    (fft_out_last),
       .done_valid  (fft_done_valid),
       .done_bank   (fft_done_bank),
       .done_sym    (fft_done_sym),
       .done_overrun(fft_done_overrun),
+      .done_search (fft_done_search),
       .cp_out_valid(fft_cp_valid),
       .cp_out_sym  (fft_cp_sym),
       .cp_out_bank (fft_cp_bank),

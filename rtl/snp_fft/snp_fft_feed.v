@@ -5,7 +5,7 @@ module snp_fft_feed (
     input  wire        rst_n,
     input  wire        srst,
     input  wire        frame_valid,
-    input  wire [20:0] frame_data,
+    input  wire [21:0] frame_data,
     output wire        frame_pop,
     input  wire        word_valid,
     input  wire [63:0] word_data,
@@ -15,9 +15,10 @@ module snp_fft_feed (
     output reg  [15:0] token_im,
     output reg         token_inverse,
     output wire        meta_push,
-    output wire [21:0] meta_data,
+    output wire [22:0] meta_data,
     output reg         shift_push,
     output reg  [ 5:0] shift_data,
+    output wire        flushing,
     output wire        busy
 );
 
@@ -26,7 +27,7 @@ module snp_fft_feed (
 
   localparam integer SAMPLE_WIDTH = SNP_SAMPLE_W;
   localparam integer WIDE_WIDTH = 2 * SAMPLE_WIDTH - 1;
-  localparam integer FRAME_WIDTH = 21;
+  localparam integer FRAME_WIDTH = 22;
 
   // Frame word fields
   localparam integer FRAME_SHIFT0_LSB = 0;
@@ -295,6 +296,7 @@ module snp_fft_feed (
     end
   end
 
+  assign flushing = fft_active && fft_dummy;
   assign busy = fft_active || token_valid || bound_valid_s2 || bound_ready || shift_push;
 
 endmodule

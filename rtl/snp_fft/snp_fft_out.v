@@ -8,7 +8,7 @@ module snp_fft_out (
     input  wire [20:0] in_re,
     input  wire [20:0] in_im,
     input  wire        meta_push,
-    input  wire [21:0] meta_data,
+    input  wire [22:0] meta_data,
     input  wire        shift_push,
     input  wire [ 5:0] shift_data,
     input  wire        cp_valid,
@@ -26,11 +26,13 @@ module snp_fft_out (
     output reg  [ 4:0] out_gain,
     output reg         out_overrun,
     output reg         out_inverse,
+    output reg         out_search,
     output reg         out_last,
     output reg         done_valid,
     output reg         done_bank,
     output reg  [ 3:0] done_sym,
     output reg         done_overrun,
+    output reg         done_search,
     output reg         cp_out_valid,
     output reg  [ 3:0] cp_out_sym,
     output reg         cp_out_bank,
@@ -44,7 +46,7 @@ module snp_fft_out (
 
   localparam integer DATA_WIDTH = SNP_FFT_INTERNAL_W;
   localparam integer OUT_WIDTH = SNP_RE_W;
-  localparam integer META_WIDTH = 22;
+  localparam integer META_WIDTH = 23;
   localparam integer META_DEPTH = 4;
   localparam integer META_COUNT_WIDTH = 3;
 
@@ -56,7 +58,8 @@ module snp_fft_out (
   localparam integer META_BANK_BIT = 17;
   localparam integer META_OVERRUN_BIT = 18;
   localparam integer META_INVERSE_BIT = 19;
-  localparam integer META_DUMMY_BIT = 21;
+  localparam integer META_SEARCH_BIT = 21;
+  localparam integer META_DUMMY_BIT = 22;
 
   // The first output of frame 0 leaves after 1,022 tokens of delay line
   localparam [9:0] POSITION_INIT = 10'd2;
@@ -183,7 +186,8 @@ module snp_fft_out (
   // Output valid, completion and correlation pulses
   wire out_done = out_valid && out_last && !out_inverse;
 
-  assign cp_pop = out_done && !out_overrun;
+  // Search windows have no correlation result
+  assign cp_pop = out_done && !out_overrun && !out_search;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -233,6 +237,7 @@ module snp_fft_out (
     out_gain <= out_meta[META_GAIN_LSB+:5];
     out_overrun <= out_meta[META_OVERRUN_BIT];
     out_inverse <= out_meta[META_INVERSE_BIT];
+    out_search <= out_meta[META_SEARCH_BIT];
     out_last <= out_frame_last;
   end
 
@@ -241,6 +246,7 @@ module snp_fft_out (
     done_bank <= out_bank;
     done_sym <= out_sym;
     done_overrun <= out_overrun;
+    done_search <= out_search;
     cp_out_bank <= out_bank;
     cp_out_sym <= out_sym;
     cp_out_re <= cp_re;

@@ -19,6 +19,9 @@ module snp_fft_sched (
     input  wire [ 3:0] req_shift0,
     input  wire [ 3:0] req_shift1,
     input  wire [ 5:0] req_adv,
+    input  wire        req_search,
+    input  wire [31:0] req_rot_inc,
+    input  wire [11:0] req_rot_offset,
     input  wire        ifft_valid,
     output wire        ifft_ready,
     input  wire [63:0] ifft_data,
@@ -26,8 +29,9 @@ module snp_fft_sched (
     output wire [63:0] word_data,
     input  wire        word_pop,
     output wire        frame_valid,
-    output wire [20:0] frame_data,
+    output wire [21:0] frame_data,
     input  wire        frame_pop,
+    input  wire        feed_flushing,
     output wire        cp_valid,
     output wire [39:0] cp_re,
     output wire [39:0] cp_im,
@@ -44,7 +48,10 @@ module snp_fft_sched (
   localparam integer WORD_COUNT_WIDTH = 3;
   localparam integer FRAME_DEPTH = 2;
   localparam integer FRAME_COUNT_WIDTH = 2;
-  localparam integer FRAME_WIDTH = 21;
+  localparam integer FRAME_WIDTH = 22;
+  localparam integer SEARCH_WIDTH = 16 + 1 + SNP_SYM_W + SNP_GAIN_W + 2 * SNP_SHIFT_W +
+      SNP_PHASE_W + SNP_FFT_ROT_OFFSET_W;
+  localparam integer SEARCH_COUNT_WIDTH = 4;
 
   // Frame word fields
   localparam integer FRAME_SHIFT0_LSB = 0;
@@ -58,6 +65,7 @@ module snp_fft_sched (
   localparam integer FRAME_OVERRUN_BIT = 18;
   localparam integer FRAME_INVERSE_BIT = 19;
   localparam integer FRAME_ZERO_BIT = 20;
+  localparam integer FRAME_SEARCH_BIT = 21;
 
   // Reader states
   localparam [1:0] READ_IDLE = 2'd0;
@@ -107,9 +115,18 @@ module snp_fft_sched (
     end
   end
 
-  assign req_ready = fft_run && !fft_req_full && !srst;
+  // Data and SSB windows, and search windows, wait in queues of their own
+  wire fft_search_full;
+  wire fft_search_empty;
+  wire [SEARCH_WIDTH-1:0] fft_search_head;
+  wire [SEARCH_COUNT_WIDTH-1:0] fft_search_count;
+  wire fft_search_pop;
+
+  assign req_ready = fft_run && !srst && (req_search ? !fft_search_full : !fft_req_full);
 
   wire fft_req_take = req_valid && req_ready;
+  wire fft_data_take = fft_req_take && !req_search;
+  wire fft_search_take = fft_req_take && req_search;
 
   snp_fifo #(
       .WIDTH      (REQ_WIDTH),
@@ -119,7 +136,7 @@ module snp_fft_sched (
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (srst),
-      .push     (fft_req_take),
+      .push     (fft_data_take),
       .push_data({req_adv, req_shift1, req_shift0, req_gain, req_sym, req_bank, req_start}),
       .full     (fft_req_full),
       .pop      (fft_req_pop),
@@ -128,10 +145,42 @@ module snp_fft_sched (
       .count    (fft_req_count)
   );
 
-  // Window age of the head request
+  snp_fifo #(
+      .WIDTH      (SEARCH_WIDTH),
+      .DEPTH      (SNP_FFT_SEARCH_DEPTH),
+      .COUNT_WIDTH(SEARCH_COUNT_WIDTH)
+  ) u_searches (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clr(srst),
+      .push(fft_search_take),
+      .push_data({
+        req_rot_offset, req_rot_inc, req_shift1, req_shift0, req_gain, req_sym, req_bank, req_start
+      }),
+      .full(fft_search_full),
+      .pop(fft_search_pop),
+      .pop_data(fft_search_head),
+      .empty(fft_search_empty),
+      .count(fft_search_count)
+  );
+
+  wire [15:0] fft_search_start = fft_search_head[15:0];
+  wire fft_search_bank = fft_search_head[16];
+  wire [3:0] fft_search_sym = fft_search_head[20:17];
+  wire [4:0] fft_search_gain = fft_search_head[25:21];
+  wire [3:0] fft_search_shift0 = fft_search_head[29:26];
+  wire [3:0] fft_search_shift1 = fft_search_head[33:30];
+  wire [31:0] fft_search_inc = fft_search_head[65:34];
+  wire [11:0] fft_search_offset = fft_search_head[77:66];
+
+  // Window age of the head requests
   wire [15:0] fft_age = count - fft_head_start;
   wire fft_head_complete = !fft_req_empty && !fft_age[15] && fft_age >= WINDOW_SAMPLES;
   wire fft_head_overrun = fft_age > SERVE_LIMIT;
+  wire [15:0] fft_search_age = count - fft_search_start;
+  wire        fft_search_complete = !fft_search_empty && !fft_search_age[15] &&
+      fft_search_age >= WINDOW_SAMPLES;
+  wire fft_search_overrun = fft_search_age > SERVE_LIMIT;
 
   // Early samples of the cyclic prefix before the window
   wire [ 5:0] fft_head_cp = fft_head_sym == SYM_LONG_FIRST || fft_head_sym == SYM_LONG_SECOND ?
@@ -145,6 +194,7 @@ module snp_fft_sched (
   reg [5:0] fft_read_early;
   reg fft_read_early_done;
   reg [8:0] fft_inverse_left;
+  reg fft_read_search;
 
   // Queues to the feeder and from the correlator
   wire fft_frame_full;
@@ -156,18 +206,62 @@ module snp_fft_sched (
   wire fft_cp_room;
   wire fft_cp_busy;
 
-  // Start decision, forward requests first
+  // Derotator of the search reads
+  reg fft_search_s1;
+  wire fft_rot_ready;
+  wire fft_rot_room;
+  wire fft_rot_valid;
+  wire [63:0] fft_rot_data;
+  wire fft_rot_busy;
+
+  // Start decision: data and SSB windows, then search windows, then inverse streams. A search
+  // window also waits out a flush, so that a data window completing behind it never waits
+  // for both.
   wire fft_idle_reader = fft_read_state == READ_IDLE && !srst;
   wire        fft_forward_go = fft_idle_reader && fft_head_complete && !fft_frame_full &&
       (fft_head_overrun || fft_cp_room);
-  wire fft_inverse_go = fft_idle_reader && !fft_head_complete && ifft_valid && !fft_frame_full;
+  wire fft_search_go = fft_idle_reader && !fft_head_complete && fft_search_complete &&
+      fft_rot_ready && !fft_frame_full && !feed_flushing;
+  wire fft_inverse_go = fft_idle_reader && !fft_head_complete && !fft_search_complete &&
+      ifft_valid && !fft_frame_full;
   reg [FRAME_WIDTH-1:0] fft_frame_push_data;
 
+  // The frame is queued at the start, so that the feeder does not flush, but the reads
+  // wait until the derotator has drained the previous request. A search request then
+  // loads its phase and leaves its queue.
+  reg fft_read_wait;
+  wire fft_read_go = fft_forward_go && !fft_head_overrun || fft_search_go && !fft_search_overrun;
+  wire fft_rot_late = fft_read_state == READ_FORWARD && fft_read_wait && fft_read_search &&
+      !fft_rot_busy;
+  wire fft_rot_take = fft_search_go && !fft_search_overrun && !fft_rot_busy || fft_rot_late;
+
   assign fft_req_pop = fft_forward_go;
+  assign fft_search_pop = fft_search_go && (fft_search_overrun || !fft_rot_busy) || fft_rot_late;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_read_wait <= 1'b0;
+    end else if (srst) begin
+      fft_read_wait <= 1'b0;
+    end else if (fft_read_go) begin
+      fft_read_wait <= fft_rot_busy;
+    end else if (!fft_rot_busy) begin
+      fft_read_wait <= 1'b0;
+    end
+  end
 
   always @(*) begin
     fft_frame_push_data = {FRAME_WIDTH{1'b0}};
-    if (fft_inverse_go) begin
+    if (fft_search_go) begin
+      fft_frame_push_data[FRAME_SEARCH_BIT] = 1'b1;
+      fft_frame_push_data[FRAME_ZERO_BIT] = fft_search_overrun;
+      fft_frame_push_data[FRAME_OVERRUN_BIT] = fft_search_overrun;
+      fft_frame_push_data[FRAME_BANK_BIT] = fft_search_bank;
+      fft_frame_push_data[FRAME_SYM_LSB+:4] = fft_search_sym;
+      fft_frame_push_data[FRAME_GAIN_LSB+:5] = fft_search_gain;
+      fft_frame_push_data[FRAME_SHIFT1_LSB+:4] = fft_search_shift1;
+      fft_frame_push_data[FRAME_SHIFT0_LSB+:4] = fft_search_shift0;
+    end else if (fft_inverse_go) begin
       fft_frame_push_data[FRAME_INVERSE_BIT]   = 1'b1;
       fft_frame_push_data[FRAME_SHIFT1_LSB+:4] = INVERSE_SHIFT;
       fft_frame_push_data[FRAME_SHIFT0_LSB+:4] = INVERSE_SHIFT;
@@ -190,7 +284,7 @@ module snp_fft_sched (
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (srst),
-      .push     (fft_forward_go || fft_inverse_go),
+      .push     (fft_forward_go || fft_search_go || fft_inverse_go),
       .push_data(fft_frame_push_data),
       .full     (fft_frame_full),
       .pop      (frame_pop),
@@ -209,9 +303,10 @@ module snp_fft_sched (
   reg         fft_mask_s1;
   wire        fft_forward = fft_read_state == READ_FORWARD;
   wire        fft_tail = {3'b000, fft_read_early} > fft_read_left;
-  wire        fft_want_early = fft_forward && fft_tail && !fft_read_early_done;
+  wire        fft_want_early = fft_forward && !fft_read_wait && fft_tail && !fft_read_early_done;
   wire        fft_word_room = fft_word_count + (fft_window_s1 ? 3'd1 : 3'd0) < WORD_FULL;
-  wire        fft_want_window = fft_forward && !fft_want_early && fft_word_room;
+  wire        fft_read_room = fft_read_search ? fft_rot_room : fft_word_room;
+  wire        fft_want_window = fft_forward && !fft_read_wait && !fft_want_early && fft_read_room;
   wire        fft_read_grant = (fft_want_early || fft_want_window) && !fe_buf_we && !buf_sleep;
   wire        fft_window_grant = fft_read_grant && !fft_want_early;
   wire        fft_early_grant = fft_read_grant && fft_want_early;
@@ -227,6 +322,7 @@ module snp_fft_sched (
       fft_read_early <= 6'd0;
       fft_read_early_done <= 1'b0;
       fft_inverse_left <= 9'd0;
+      fft_read_search <= 1'b0;
     end else if (srst) begin
       fft_read_state <= READ_IDLE;
       fft_read_addr <= 11'd0;
@@ -234,6 +330,7 @@ module snp_fft_sched (
       fft_read_early <= 6'd0;
       fft_read_early_done <= 1'b0;
       fft_inverse_left <= 9'd0;
+      fft_read_search <= 1'b0;
     end else begin
       case (fft_read_state)
         READ_FORWARD: begin
@@ -264,6 +361,14 @@ module snp_fft_sched (
             fft_read_left <= LAST_INDEX;
             fft_read_early <= fft_head_early;
             fft_read_early_done <= 1'b0;
+            fft_read_search <= 1'b0;
+          end else if (fft_search_go && !fft_search_overrun) begin
+            fft_read_state <= READ_FORWARD;
+            fft_read_addr <= fft_search_start[10:0];
+            fft_read_left <= LAST_INDEX;
+            fft_read_early <= 6'd0;
+            fft_read_early_done <= 1'b0;
+            fft_read_search <= 1'b1;
           end else if (fft_inverse_go) begin
             fft_read_state   <= READ_INVERSE;
             fft_inverse_left <= LAST_INDEX;
@@ -281,18 +386,21 @@ module snp_fft_sched (
       fft_late_s1   <= 1'b0;
       fft_last_s1   <= 1'b0;
       fft_mask_s1   <= 1'b0;
+      fft_search_s1 <= 1'b0;
     end else if (srst) begin
       fft_window_s1 <= 1'b0;
       fft_early_s1  <= 1'b0;
       fft_late_s1   <= 1'b0;
       fft_last_s1   <= 1'b0;
       fft_mask_s1   <= 1'b0;
+      fft_search_s1 <= 1'b0;
     end else begin
-      fft_window_s1 <= fft_window_grant;
+      fft_window_s1 <= fft_window_grant && !fft_read_search;
       fft_early_s1  <= fft_early_grant;
       fft_late_s1   <= fft_window_grant && fft_tail;
-      fft_last_s1   <= fft_window_grant && fft_read_last;
-      fft_mask_s1   <= fft_window_grant && !fft_tail;
+      fft_last_s1   <= fft_window_grant && fft_read_last && !fft_read_search;
+      fft_mask_s1   <= fft_window_grant && !fft_tail && !fft_read_search;
+      fft_search_s1 <= fft_window_grant && fft_read_search;
     end
   end
 
@@ -346,8 +454,32 @@ module snp_fft_sched (
 
   wire [63:0] fft_buf_rdata = fft_buf_bank_s1 ? fft_buf_rdata_high : fft_buf_rdata_low;
 
-  // Words for the pipeline, from the buffer or from snp_chest
-  assign ifft_ready = fft_read_state == READ_INVERSE && !srst && !fft_window_s1 && !fft_word_full;
+  // Derotate search words on their way to the queue
+  snp_fft_derotate #(
+      .WORD_DEPTH      (WORD_DEPTH),
+      .WORD_COUNT_WIDTH(WORD_COUNT_WIDTH)
+  ) u_derotate (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .srst       (srst),
+      .head_valid (!fft_search_empty),
+      .head_inc   (fft_search_inc),
+      .head_offset(fft_search_offset),
+      .head_take  (fft_rot_take),
+      .head_pop   (fft_search_pop),
+      .phase_ready(fft_rot_ready),
+      .in_valid   (fft_search_s1),
+      .in_data    (fft_buf_rdata),
+      .in_room    (fft_rot_room),
+      .word_count (fft_word_count),
+      .out_valid  (fft_rot_valid),
+      .out_data   (fft_rot_data),
+      .busy       (fft_rot_busy)
+  );
+
+  // Words for the pipeline, from the buffer, the derotator or snp_chest
+  assign ifft_ready = fft_read_state == READ_INVERSE && !srst && !fft_window_s1 && !fft_word_full &&
+      !fft_rot_busy;
 
   snp_fifo #(
       .WIDTH      (SNP_PAIR_W),
@@ -357,8 +489,8 @@ module snp_fft_sched (
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (srst),
-      .push     (fft_window_s1 || fft_inverse_take),
-      .push_data(fft_window_s1 ? fft_buf_rdata : ifft_data),
+      .push     (fft_window_s1 || fft_rot_valid || fft_inverse_take),
+      .push_data(fft_rot_valid ? fft_rot_data : fft_window_s1 ? fft_buf_rdata : ifft_data),
       .full     (fft_word_full),
       .pop      (word_pop),
       .pop_data (word_data),
@@ -388,8 +520,8 @@ module snp_fft_sched (
 
   // Count a request as work in the cycle it is taken. fft_idle is registered,
   // so it would otherwise rise for one cycle after every accept.
-  assign busy = fft_req_take || fft_inverse_go || !fft_req_empty ||
+  assign busy = fft_req_take || fft_inverse_go || !fft_req_empty || !fft_search_empty ||
       fft_read_state != READ_IDLE || !fft_frame_empty || !fft_word_empty || fft_window_s1 ||
-      fft_cp_busy;
+      fft_rot_busy || fft_cp_busy;
 
 endmodule

@@ -49,6 +49,9 @@ module tb_fft;
     int shift1;
     longint issue_at;
     int overrun;
+    bit search;
+    int unsigned rot_inc;
+    int rot_offset;
   } plan_t;
 
   typedef struct {
@@ -92,6 +95,9 @@ module tb_fft;
   logic [3:0] seq_fft_req_shift0 = 4'd0;
   logic [3:0] seq_fft_req_shift1 = 4'd0;
   logic [5:0] seq_fft_req_adv = 6'd0;
+  logic seq_fft_req_search = 1'b0;
+  logic [31:0] seq_fft_req_rot_inc = 32'd0;
+  logic [11:0] seq_fft_req_rot_offset = 12'd0;
   logic chest_ifft_valid = 1'b0;
   logic fft_ifft_ready;
   logic [63:0] chest_ifft_data = 64'd0;
@@ -107,11 +113,13 @@ module tb_fft;
   logic [4:0] fft_out_gain;
   logic fft_out_overrun;
   logic fft_out_inverse;
+  logic fft_out_search;
   logic fft_out_last;
   logic fft_done_valid;
   logic fft_done_bank;
   logic [3:0] fft_done_sym;
   logic fft_done_overrun;
+  logic fft_done_search;
   logic fft_cp_valid;
   logic [3:0] fft_cp_sym;
   logic fft_cp_bank;
@@ -138,6 +146,9 @@ module tb_fft;
       .seq_fft_req_shift0(seq_fft_req_shift0),
       .seq_fft_req_shift1(seq_fft_req_shift1),
       .seq_fft_req_adv   (seq_fft_req_adv),
+      .seq_fft_req_search(seq_fft_req_search),
+      .seq_fft_req_rot_inc(seq_fft_req_rot_inc),
+      .seq_fft_req_rot_offset(seq_fft_req_rot_offset),
       .chest_ifft_valid  (chest_ifft_valid),
       .fft_ifft_ready    (fft_ifft_ready),
       .chest_ifft_data   (chest_ifft_data),
@@ -153,11 +164,13 @@ module tb_fft;
       .fft_out_gain      (fft_out_gain),
       .fft_out_overrun   (fft_out_overrun),
       .fft_out_inverse   (fft_out_inverse),
+      .fft_out_search    (fft_out_search),
       .fft_out_last      (fft_out_last),
       .fft_done_valid    (fft_done_valid),
       .fft_done_bank     (fft_done_bank),
       .fft_done_sym      (fft_done_sym),
       .fft_done_overrun  (fft_done_overrun),
+      .fft_done_search   (fft_done_search),
       .fft_cp_valid      (fft_cp_valid),
       .fft_cp_sym        (fft_cp_sym),
       .fft_cp_bank       (fft_cp_bank),
@@ -173,6 +186,7 @@ module tb_fft;
   int            noise_amp                              [      2] [2];
   longint        switch_index = 64'h7fff_ffff_ffff_ffff;
   logic   [63:0] history                                [HISTORY];
+  longint        write_cycle                            [HISTORY];
 
   function automatic int sat16(longint value);
     if (value > 32767) return 32767;
@@ -275,6 +289,7 @@ module tb_fft;
         generated++;
       end
       word = history[next_index%HISTORY];
+      write_cycle[next_index%HISTORY] = cycle;
       fe_buf_we <= 1'b1;
       fe_buf_addr <= 11'(next_index % 2048);
       fe_buf_wdata <= word;
@@ -290,6 +305,7 @@ module tb_fft;
   // Forward requests
   plan_t     plan           [$];
   accepted_t forward        [$];
+  accepted_t searches       [$];
   int        request_id = 0;
   plan_t     presented;
 
@@ -346,7 +362,8 @@ module tb_fft;
         entry.accept_cycle = cycle;
         entry.id = request_id;
         request_id++;
-        forward.push_back(entry);
+        if (presented.search) searches.push_back(entry);
+        else forward.push_back(entry);
         free = 1'b1;
       end
       if (free && plan.size() > 0 && seq_count >= 64'(plan[0].issue_at)) begin
@@ -359,6 +376,9 @@ module tb_fft;
         seq_fft_req_shift0 <= 4'(presented.shift0);
         seq_fft_req_shift1 <= 4'(presented.shift1);
         seq_fft_req_adv <= 6'(presented.adv);
+        seq_fft_req_search <= presented.search;
+        seq_fft_req_rot_inc <= presented.rot_inc;
+        seq_fft_req_rot_offset <= 12'(presented.rot_offset);
       end else if (free) begin
         seq_fft_req_valid <= 1'b0;
       end
@@ -445,6 +465,11 @@ module tb_fft;
   int        frames_forward = 0;
   int        frames_overrun = 0;
   int        frames_inverse = 0;
+  int        frames_search = 0;
+  real       worst_derotation = 0.0;
+  longint    data_latency_max = 0;
+  longint    search_latency_max = 0;
+  longint    data_latency_limit = 0;
   int        frames_exact = 0;
   int        cp_checked = 0;
   real       worst_error = 0.0;
@@ -616,6 +641,48 @@ module tb_fft;
     end
   endfunction
 
+  // Derotate the window of a search request through the model, and hold the model to
+  // the exact rotation within the phase step of its table
+  function automatic void derotate_window(accepted_t item, int ant, output int raw_re[POINTS],
+                                          output int raw_im[POINTS]);
+    int x_re[POINTS];
+    int x_im[POINTS];
+    int status;
+    for (int n = 0; n < POINTS; n++) begin
+      x_re[n] = sample_part(item.plan.start + n, ant, 0);
+      x_im[n] = sample_part(item.plan.start + n, ant, 1);
+      raw_re[n] = x_re[n];
+      raw_im[n] = x_im[n];
+    end
+    status = snp_model_fft_derotate(item.plan.rot_inc, item.plan.rot_offset, POINTS, raw_re, raw_im);
+    if (status != SNP_MODEL_OK) fail($sformatf("request %0d: derotation model returned %0d", item.id,
+                                               status));
+    for (int n = 0; n < POINTS; n++) begin
+      int unsigned theta;
+      real angle;
+      real exact_re;
+      real exact_im;
+      real bound;
+      real error;
+      theta = item.plan.rot_inc * 32'(item.plan.rot_offset + n);
+      angle = 2.0 * 3.14159265358979 * real'(theta) / 4294967296.0;
+      exact_re = real'(x_re[n]) * $cos(angle) + real'(x_im[n]) * $sin(angle);
+      exact_im = real'(x_im[n]) * $cos(angle) - real'(x_re[n]) * $sin(angle);
+      exact_re = exact_re > 32767.0 ? 32767.0 : exact_re < -32768.0 ? -32768.0 : exact_re;
+      exact_im = exact_im > 32767.0 ? 32767.0 : exact_im < -32768.0 ? -32768.0 : exact_im;
+      bound = $sqrt(real'(x_re[n]) ** 2 + real'(x_im[n]) ** 2) * (3.14159265358979 / 1024.0 +
+                                                                     2.0 / 32768.0) + 0.6;
+      error = magnitude_of(real'(raw_re[n]) - exact_re);
+      if (magnitude_of(real'(raw_im[n]) - exact_im) > error)
+        error = magnitude_of(real'(raw_im[n]) - exact_im);
+      if (error / bound > worst_derotation) worst_derotation = error / bound;
+      if (error > bound) begin
+        fail($sformatf("request %0d sample %0d: derotation error %.2f above %.2f", item.id, n, error,
+                       bound));
+      end
+    end
+  endfunction
+
   function automatic void check_frame();
     int raw_re[POINTS];
     int raw_im[POINTS];
@@ -641,6 +708,14 @@ module tb_fft;
         end
       end
       frames_overrun++;
+    end else if (frame.plan.search) begin
+      name = $sformatf("search request %0d", frame.id);
+      for (int ant = 0; ant < 2; ant++) begin
+        derotate_window(frame, ant, raw_re, raw_im);
+        check_antenna(name, 0, ant == 0 ? frame.plan.shift0 : frame.plan.shift1, raw_re, raw_im,
+                      ant);
+      end
+      frames_search++;
     end else begin
       name = $sformatf("request %0d", frame.id);
       for (int ant = 0; ant < 2; ant++) begin
@@ -696,6 +771,7 @@ module tb_fft;
   // Drop expectations on a reset
   function automatic void clear_expectations();
     forward.delete();
+    searches.delete();
     inverse_expected.delete();
     in_frame = 1'b0;
     done_due = 1'b0;
@@ -716,17 +792,20 @@ module tb_fft;
         if (!fft_done_valid) begin
           fail($sformatf("request %0d: no completion after the last output", done_frame.id));
         end else if (fft_done_bank != 1'(done_frame.plan.bank) || fft_done_sym != 4'(done_frame.plan.sym)
-                     || fft_done_overrun != done_overrun) begin
+                     || fft_done_overrun != done_overrun || fft_done_search != done_frame.plan.search) begin
           fail($sformatf("request %0d: completion tags wrong", done_frame.id));
         end
-        if (done_overrun && fft_cp_valid) begin
+        if (done_frame.plan.search) begin
+          if (fft_cp_valid) fail($sformatf("search request %0d: CP result", done_frame.id));
+          if (!done_overrun) reads_expected += POINTS;
+        end else if (done_overrun && fft_cp_valid) begin
           fail($sformatf("request %0d: CP result after an overrun", done_frame.id));
         end else if (!done_overrun && !fft_cp_valid) begin
           fail($sformatf("request %0d: no CP result", done_frame.id));
         end else if (!done_overrun) begin
           check_cp(done_frame);
         end
-        if (!done_overrun) begin
+        if (!done_overrun && !done_frame.plan.search) begin
           reads_expected += POINTS + early_count(done_frame.plan.sym, done_frame.plan.adv);
         end
         if (last_done_cycle >= 0) begin
@@ -754,10 +833,12 @@ module tb_fft;
             end else begin
               frame_inverse_id = inverse_expected.pop_front();
             end
-          end else if (forward.size() == 0) begin
+          end else if (fft_out_search && searches.size() == 0) begin
+            fail("search output without a search request");
+          end else if (!fft_out_search && forward.size() == 0) begin
             fail("forward output without a request");
           end else begin
-            frame = forward.pop_front();
+            frame = fft_out_search ? searches.pop_front() : forward.pop_front();
             if (frame.plan.overrun == OVERRUN_NO && fft_out_overrun) begin
               fail($sformatf("request %0d: unexpected overrun", frame.id));
             end
@@ -769,6 +850,9 @@ module tb_fft;
 
         // Check order and tags
         if (fft_out_inverse != frame_inverse) fail("inverse flag changed inside a frame");
+        if (fft_out_search != (!frame_inverse && frame.plan.search)) begin
+          fail("search flag does not match the frame");
+        end
         if (fft_out_bin != 9'(bit_reverse9(frame_index / 2)) || fft_out_ant != frame_index[0]) begin
           fail($sformatf(
                "output %0d: bin %0d antenna %0d out of order", frame_index, fft_out_bin, fft_out_ant
@@ -805,15 +889,33 @@ module tb_fft;
             first = frame_first_cycle - frame.accept_cycle;
             last  = cycle - frame.accept_cycle;
             if (!fft_out_overrun) begin
+              longint complete;
+              complete = cycle - write_cycle[(frame.plan.start+POINTS-1)%HISTORY];
+              if (frame.plan.search) begin
+                if (complete > search_latency_max) search_latency_max = complete;
+              end else begin
+                if (complete > data_latency_max) data_latency_max = complete;
+                if (data_latency_limit > 0 && complete > data_latency_limit) begin
+                  fail($sformatf(
+                       "request %0d: last output %0d cycles after its window, limit %0d",
+                       frame.id,
+                       complete,
+                       data_latency_limit
+                       ));
+                end
+              end
+            end
+            if (!fft_out_overrun) begin
               if (first < latency_first_min) latency_first_min = first;
               if (first > latency_first_max) latency_first_max = first;
               if (last < latency_last_min) latency_last_min = last;
               if (last > latency_last_max) latency_last_max = last;
             end
             $display(
-                "[%0d] request %0d done: sym %0d start %0d shifts %0d/%0d%s, first output %0d, last %0d cycles after acceptance",
-                cycle, frame.id, frame.plan.sym, frame.plan.start, frame.plan.shift0,
-                frame.plan.shift1, fft_out_overrun ? " overrun" : "", first, last);
+                "[%0d] %srequest %0d done: sym %0d start %0d shifts %0d/%0d%s, first output %0d, last %0d cycles after acceptance",
+                cycle, frame.plan.search ? "search " : "", frame.id, frame.plan.sym,
+                frame.plan.start, frame.plan.shift0, frame.plan.shift1,
+                fft_out_overrun ? " overrun" : "", first, last);
             done_due = 1'b1;
             done_frame = frame;
             done_overrun = fft_out_overrun;
@@ -827,16 +929,37 @@ module tb_fft;
 
   // Largest window age at which a forward request starts without overrun
   int largest_age = 0;
+  int largest_search_age = 0;
+  bit show_starts = 1'b0;
+  initial show_starts = $test$plusargs("starts");
+  int search_gaps = 0;
   always @(posedge clk) begin
     if (rst_n && u_dut.u_sched.fft_forward_go && !u_dut.u_sched.fft_head_overrun) begin
       if (int'(u_dut.u_sched.fft_age) > largest_age) largest_age = int'(u_dut.u_sched.fft_age);
+    end
+    if (rst_n && u_dut.u_sched.fft_search_go && !u_dut.u_sched.fft_search_overrun) begin
+      if (int'(u_dut.u_sched.fft_search_age) > largest_search_age)
+        largest_search_age = int'(u_dut.u_sched.fft_search_age);
+    end
+
+    if (rst_n && show_starts && u_dut.u_sched.fft_forward_go)
+      $display("[%0d] start data, age %0d", cycle, u_dut.u_sched.fft_age);
+    if (rst_n && show_starts && u_dut.u_sched.fft_search_go)
+      $display("[%0d] start search, age %0d", cycle, u_dut.u_sched.fft_search_age);
+    if (rst_n && show_starts && u_dut.u_feed.fft_load_dummy) $display("[%0d] flush", cycle);
+
+    // Count the cycles in which a search frame waits for a word after its first token
+    if (rst_n && u_dut.u_feed.fft_active && !u_dut.u_feed.fft_dummy && u_dut.u_feed.fft_frame[21]
+        && !u_dut.u_feed.fft_frame[20] && u_dut.u_feed.fft_count != 10'd0
+        && !u_dut.u_feed.fft_emit) begin
+      search_gaps++;
     end
   end
 
   // Idle must fall while work is outstanding
   int busy_cycles = 0;
   always @(posedge clk) begin
-    if (rst_n && !seq_srst && (forward.size() > 0 || in_frame || done_due)) begin
+    if (rst_n && !seq_srst && (forward.size() > 0 || searches.size() > 0 || in_frame || done_due)) begin
       busy_cycles <= busy_cycles + 1;
       if (busy_cycles > 2 && fft_idle) fail("idle while work is outstanding");
     end else begin
@@ -857,7 +980,74 @@ module tb_fft;
     item.shift1 = 0;
     item.issue_at = issue_at;
     item.overrun = OVERRUN_NO;
+    item.search = 1'b0;
+    item.rot_inc = 0;
+    item.rot_offset = 0;
     return item;
+  endfunction
+
+  // Derotation increment of a candidate, (cfo << 11) minus the NCO increment
+  function automatic int unsigned candidate_inc(int kind);
+    int cfo;
+    int nco;
+    if (kind == 0) return $urandom();
+    cfo = $urandom_range(20480, 0) - 10240;
+    nco = $urandom_range(16384, 0) - 8192;
+    return 32'(cfo <<< 11) - 32'(nco <<< 11);
+  endfunction
+
+  // Four windows of each candidate, candidate c at pss_first[c], slot 4 c + s
+  function automatic void add_search_burst(longint pss_first[4], int bank, int overrun_every);
+    int unsigned inc[4];
+    int adv;
+    adv = $urandom_range(36, 0);
+    for (int c = 0; c < 4; c++) inc[c] = candidate_inc(c);
+    for (int symbol = 0; symbol < 4; symbol++) begin
+      for (int c = 0; c < 4; c++) begin
+        plan_t item;
+        longint start;
+        start = pss_first[c] + 548 * symbol - adv;
+        item = new_plan(start, 4 * c + symbol, adv, start + POINTS - $urandom_range(36, 0));
+        item.bank = bank;
+        item.search = 1'b1;
+        item.rot_inc = inc[c];
+        item.rot_offset = 548 * symbol;
+        if (overrun_every > 0 && (4 * c + symbol) % overrun_every == 1) begin
+          item.issue_at = start + SERVE_LIMIT + 1 + $urandom_range(200, 0);
+          item.overrun  = OVERRUN_YES;
+        end
+        plan.push_back(item);
+      end
+    end
+  endfunction
+
+  // Full slots of data windows without inverse streams
+  function automatic void add_data_slots(int count, longint first);
+    for (int slot = 0; slot < count; slot++) begin
+      for (int sym = 0; sym < 14; sym++) begin
+        longint start;
+        int adv;
+        adv   = $urandom_range(36, 0);
+        start = first + slot * SLOT_SAMPLES + useful_start(sym) - adv;
+        plan.push_back(new_plan(start, sym, adv, start + POINTS - $urandom_range(36, 0)));
+      end
+    end
+  endfunction
+
+  // Search bursts beside three slots of data: four candidates at one timing on symbols 2 to
+  // 5, four spread candidates, and four at one timing on symbols 8 to 11
+  function automatic void add_search_load(longint first, int overrun_every);
+    longint pss_first[4];
+    for (int c = 0; c < 4; c++) pss_first[c] = first + useful_start(2);
+    add_search_burst(pss_first, 0, overrun_every);
+    pss_first[0] = first + SLOT_SAMPLES + 300;
+    pss_first[1] = first + SLOT_SAMPLES + 420;
+    pss_first[2] = first + SLOT_SAMPLES + 1900;
+    pss_first[3] = first + SLOT_SAMPLES + 2700;
+    add_search_burst(pss_first, 1, overrun_every);
+    for (int c = 0; c < 4; c++) pss_first[c] = first + 2 * SLOT_SAMPLES + useful_start(8);
+    add_search_burst(pss_first, 0, overrun_every);
+    plan.sort() with (item.issue_at);
   endfunction
 
   // Windows one symbol apart, issued up to 36 samples before they complete
@@ -1020,6 +1210,25 @@ module tb_fft;
         gap_min = test == "interleave8" ? 8 : 10;
         gap_max = gap_min;
       end
+      "search8", "search10": begin
+        add_data_slots(3, 600);
+        if (test == "search10") begin
+          for (int slot = 0; slot < 3; slot++) begin
+            inverse_plan.push_back(600 + slot * SLOT_SAMPLES + useful_start((4 + 5 * slot) % 14) + 511);
+          end
+        end else begin
+          // At most one search frame or one flush ahead of a data window, and reader drain
+          data_latency_limit = 3200;
+        end
+        add_search_load(600, 0);
+        inverse_stall = 0;
+        gap_min = test == "search8" ? 8 : 10;
+        gap_max = gap_min;
+      end
+      "search_overrun": begin
+        add_data_slots(3, 600);
+        add_search_load(600, 3);
+      end
       "cp": begin
         start = 600;
         for (int index = 0; index < 28; index++) begin
@@ -1134,7 +1343,8 @@ module tb_fft;
 
     // Wait for every planned transform to leave
     while (!(plan.size() == 0 && inverse_plan.size() == 0 && !inverse_active && !chest_ifft_valid
-             && forward.size() == 0 && inverse_expected.size() == 0 && !in_frame && !done_due
+             && forward.size() == 0 && searches.size() == 0 && inverse_expected.size() == 0
+             && !in_frame && !done_due
              && !seq_fft_req_valid)) begin
       @(posedge clk);
     end
@@ -1146,6 +1356,14 @@ module tb_fft;
 
     $display("tb_fft: %0d forward, %0d overrun and %0d inverse transforms checked, %0d CP sums",
              frames_forward, frames_overrun, frames_inverse, cp_checked);
+    if (frames_search > 0) begin
+      $display("tb_fft: %0d search transforms checked, worst derotation error %.3f of its bound",
+               frames_search, worst_derotation);
+      $display("tb_fft: largest search window age at a start %0d samples, %0d token gaps",
+               largest_search_age, search_gaps);
+      $display("tb_fft: last output after the window, data %0d and search %0d cycles at most",
+               data_latency_max, search_latency_max);
+    end
     $display("tb_fft: worst error %.2f LSB (bound %.2f), worst RMS error %.3f LSB", worst_error,
              worst_bound, worst_rms);
     $display(
