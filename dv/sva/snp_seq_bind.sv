@@ -72,17 +72,17 @@ bind snp_seq_slot snp_seq_slot_sva u_snp_seq_slot_sva (
     .clk              (clk),
     .rst_n            (rst_n),
     .seq_srst         (seq_srst),
-    .seq_record_hit   (seq_record_hit),
-    .seq_req_full     (seq_req_full),
+    .seq_record_hit   (u_request.seq_record_hit),
+    .seq_req_full     (u_request.seq_req_full),
     .seq_dispatch     (seq_dispatch),
     .seq_late_go      (seq_late_go),
-    .seq_ctx_valid    (seq_ctx_valid),
+    .seq_ctx_valid    (u_ctx.seq_ctx_valid),
     .seq_slot_valid   (seq_slot_valid),
     .seq_search_active(seq_search_active),
     .sss_job_done     (sss_job_done),
-    .seq_sss_done_q   (seq_sss_done_q),
+    .seq_sss_done_q   (u_ctx.seq_sss_done_q),
     .seq_search_done  (seq_search_done),
-    .seq_srch_done_q  (seq_srch_done_q)
+    .seq_srch_done_q  (u_ctx.seq_srch_done_q)
 );
 
 bind snp_seq_window snp_seq_search_sva u_snp_seq_search_sva (
