@@ -22,6 +22,8 @@
 #define BLOCK 64
 #define FIRST_POSITION 132
 #define TIMING_OFFSET 525
+#define JOIN_REACH 2
+#define CLEARANCE 3
 #define P_MAX 0xFFFFFFFFULL
 #define N_MAX 0xFFFFFFULL
 
@@ -63,6 +65,8 @@ struct pss_track {
     long long d_re;
     long long d_im;
     int metric;
+    int free;
+    int reach;
 };
 
 /* Candidate slot, linked to one track entry */
@@ -108,6 +112,7 @@ static struct {
     int fill;
     int last_valid[ROOTS];
     int last_position[ROOTS];
+    int last_moved[ROOTS];
     struct pss_entry table[CANDIDATES];
     struct pss_challenger challengers[CHALLENGERS];
     int best;
@@ -303,12 +308,22 @@ static void update_tracks(long long newest)
         long long best = -1;
         const struct pss_position *at = NULL;
         long long position;
+        long long low = center - REACH;
+        long long high;
         long long d_re;
         long long d_im;
 
-        if (track->position != center)
+        if (track->free || track->position != center)
             continue;
-        for (position = center - REACH; position <= center + REACH; position++) {
+
+        /* Keep the window clear of the neighbours of the same root */
+        if (pss.last_valid[track->root] && pss.last_moved[track->root] + CLEARANCE > low)
+            low = pss.last_moved[track->root] + CLEARANCE;
+        high = center + track->reach;
+        pss.last_valid[track->root] = 1;
+        pss.last_position[track->root] = track->position;
+        pss.last_moved[track->root] = track->position;
+        for (position = low; position <= high; position++) {
             const struct pss_position *candidate = ring_at(newest, position);
 
             if (position < FIRST_POSITION)
@@ -316,6 +331,9 @@ static void update_tracks(long long newest)
             if (best < 0 || candidate->q[track->root] > ring_at(newest, best)->q[track->root])
                 best = position;
         }
+        if (best < 0)
+            continue;
+        pss.last_moved[track->root] = (int)best;
         at = ring_at(newest, best);
 
         /* A neighbouring hypothesis sees the residual half a turn away */
@@ -335,8 +353,6 @@ static void update_tracks(long long newest)
         track->d_im += d_im;
         track->seen = 1;
         track->offset = (int)(best - center);
-        pss.last_valid[track->root] = 1;
-        pss.last_position[track->root] = track->position;
     }
 }
 
@@ -535,12 +551,115 @@ static int track_key(const struct pss_track *track)
     return ((track->count >= 2) << 16) | track->metric;
 }
 
+/* Drop the link of every candidate slot on an entry */
+static void unlink_track(int target)
+{
+    int c;
+
+    for (c = 0; c < CANDIDATES; c++)
+        if (pss.table[c].track == target)
+            pss.table[c].linked = 0;
+}
+
+/* Entry that a new peak takes: a free one, an unused one, or the weakest below the peak */
+static int insert_target(int metric)
+{
+    int victim = -1;
+    int e;
+
+    for (e = 0; e < pss.fill; e++)
+        if (pss.track[e].free)
+            return e;
+    if (pss.fill < TRACKS)
+        return pss.fill++;
+    for (e = 0; e < TRACKS; e++)
+        if (pss.track[e].metric < metric &&
+            (victim < 0 || track_key(&pss.track[e]) <= track_key(&pss.track[victim])))
+            victim = e;
+    return victim;
+}
+
+/* Used entries in listed position order, the lower entry of equal positions first */
+static int listed_order(int *order)
+{
+    int count = 0;
+    int e;
+    int k;
+
+    for (e = 0; e < pss.fill; e++) {
+        if (pss.track[e].free)
+            continue;
+        for (k = count; k > 0 && pss.track[order[k - 1]].position > pss.track[e].position; k--)
+            order[k] = order[k - 1];
+        order[k] = e;
+        count++;
+    }
+    return count;
+}
+
+/* Join entries of one root within the reach, keep the higher key or the lower entry */
+static void join_tracks(void)
+{
+    int order[TRACKS];
+    int last[ROOTS];
+    int count = listed_order(order);
+    int k;
+
+    for (k = 0; k < ROOTS; k++)
+        last[k] = -1;
+    for (k = 0; k < count; k++) {
+        int e = order[k];
+        struct pss_track *track = &pss.track[e];
+        int previous = last[track->root];
+        int loser;
+
+        if (previous < 0 || track->position - pss.track[previous].position > JOIN_REACH) {
+            last[track->root] = e;
+            continue;
+        }
+        if (track_key(track) > track_key(&pss.track[previous]) ||
+            (track_key(track) == track_key(&pss.track[previous]) && e < previous)) {
+            loser = previous;
+            last[track->root] = e;
+        } else {
+            loser = e;
+        }
+        pss.track[loser].free = 1;
+        unlink_track(loser);
+    }
+}
+
+/* Limit the upper reach of an entry to the clearance of its next entry of the same root */
+static void reach_tracks(void)
+{
+    int order[TRACKS];
+    int last[ROOTS];
+    int count = listed_order(order);
+    int k;
+
+    for (k = 0; k < ROOTS; k++)
+        last[k] = -1;
+    for (k = 0; k < count; k++) {
+        int e = order[k];
+        int previous = last[pss.track[e].root];
+
+        if (previous >= 0) {
+            int gap = pss.track[e].position - pss.track[previous].position - CLEARANCE;
+
+            if (gap < REACH)
+                pss.track[previous].reach = gap < 0 ? 0 : gap;
+        }
+        last[pss.track[e].root] = e;
+    }
+}
+
 /* End of a period: fold, take the challengers, choose and publish the candidates */
 static void merge(void)
 {
     int order[CHALLENGERS];
     int winners[CANDIDATES];
     int kept[CANDIDATES];
+    int fresh[CANDIDATES];
     int chosen = 0;
     int count = 0;
     int c;
@@ -558,6 +677,7 @@ static void merge(void)
         }
         track->seen = 0;
         track->offset = 0;
+        track->reach = REACH;
         track->metric = metric_of(track->p_acc, track->n_acc);
     }
 
@@ -576,23 +696,11 @@ static void merge(void)
     for (k = 0; k < count; k++) {
         const struct pss_challenger *peak = &pss.challengers[order[k]];
         struct pss_track *track;
-        int target;
+        int target = insert_target(peak->metric);
 
-        if (pss.fill < TRACKS) {
-            target = pss.fill++;
-        } else {
-            int weakest = 0;
-
-            for (e = 1; e < TRACKS; e++)
-                if (pss.track[e].metric <= pss.track[weakest].metric)
-                    weakest = e;
-            if (peak->metric <= pss.track[weakest].metric)
-                continue;
-            target = weakest;
-            for (c = 0; c < CANDIDATES; c++)
-                if (pss.table[c].track == target)
-                    pss.table[c].linked = 0;
-        }
+        if (target < 0)
+            continue;
+        unlink_track(target);
         track = &pss.track[target];
         memset(track, 0, sizeof(*track));
         track->root = peak->root;
@@ -604,9 +712,14 @@ static void merge(void)
         track->d_re = peak->d_re;
         track->d_im = peak->d_im;
         track->metric = peak->metric;
+        track->reach = REACH;
     }
 
-    /* Four best entries, the lowest entry of equal keys first */
+    /* Join entries that came within the reach, then limit the reach of close neighbours */
+    join_tracks();
+    reach_tracks();
+
+    /* Four best used entries, the lowest entry of equal keys first */
     for (k = 0; k < CANDIDATES; k++) {
         int best = -1;
 
@@ -614,6 +727,8 @@ static void merge(void)
             int taken = 0;
             int j;
 
+            if (pss.track[e].free)
+                continue;
             for (j = 0; j < chosen; j++)
                 taken |= winners[j] == e;
             if (!taken && (best < 0 || track_key(&pss.track[e]) > track_key(&pss.track[best])))
@@ -626,6 +741,7 @@ static void merge(void)
     /* Slots keep their entry while it stays among the four, the others take the rest */
     for (c = 0; c < CANDIDATES; c++) {
         kept[c] = 0;
+        fresh[c] = 0;
         if (pss.table[c].valid && pss.table[c].linked)
             for (k = 0; k < chosen; k++)
                 kept[c] |= pss.table[c].track == winners[k];
@@ -647,27 +763,31 @@ static void merge(void)
             pss.table[slot].linked = 1;
             pss.table[slot].track = winners[k];
             kept[slot] = 1;
+            fresh[slot] = 1;
         }
         if (k == 0)
             pss.best = slot;
     }
 
-    /* Candidate fields and CFO from the linked entries */
+    /* Candidate fields follow the entry, the CFO is frozen when the slot takes it */
     for (c = 0; c < CANDIDATES; c++) {
         struct pss_entry *entry = &pss.table[c];
         const struct pss_track *track = &pss.track[entry->track];
 
         if (!entry->valid || !entry->linked)
             continue;
-        entry->root = track->root;
-        entry->h = track->h;
         entry->position = track->position;
         entry->metric = track->metric;
+        if (!fresh[c])
+            continue;
+        entry->root = track->root;
+        entry->h = track->h;
         entry->cfo = snp_model_pss_cfo(track->d_re, track->d_im, track->root, track->h);
     }
     memset(pss.challengers, 0, sizeof(pss.challengers));
     pss.period_done = 1;
 }
+
 /* Burst marker on the next tap: the period in progress ends and a new one starts */
 int snp_model_pss_burst(void)
 {

@@ -18,7 +18,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_cordic.v" -match "*'cfo_
 // A half sum is at most 1,267 in magnitude, so a square of two fits 23 bits and a cross product 22
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_power.v" -match "*'square_s3'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_power.v" -match "*'cross_s3'*"
-// Port A of the track list serves position, root, hypothesis, count and metric only
-lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_table.v" -match "*'port_a'*"
-// The candidate hypothesis is read by the testbench
-lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_table.v" -match "*'pss_hyp'*"
+// The merge and the selection read only some fields of the shared track list ports
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_merge.v" -match "*'pss_port_a'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_select.v" -match "*'pss_port_a'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_select.v" -match "*'pss_port_b'*"
+// The candidate hypothesis and the replacement flag are read by the testbench
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_select.v" -match "*'pss_hyp'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_pss/snp_pss_table.v" -match "*'pss_replace'*"

@@ -11,6 +11,8 @@ snp_pss_peak.v
 snp_pss_cordic.v
 snp_pss_list.v
 snp_pss_measure.v
+snp_pss_merge.v
+snp_pss_select.v
 snp_pss_publish.v
 snp_pss_table.v
 snp_pss.v

@@ -1,21 +1,34 @@
 // PSS track list and order list storage
 
 module snp_pss_list (
-    input  wire         clk,
-    input  wire [ 31:0] pss_track_load,
-    input  wire [167:0] pss_track_write,
-    input  wire [ 31:0] pss_order_load,
-    input  wire [159:0] pss_order_write,
-    input  wire [  4:0] pss_port_a_slot,
-    input  wire [  4:0] pss_port_b_slot,
-    output wire [167:0] pss_port_a,
-    output wire [167:0] pss_port_b,
-    output wire [159:0] pss_order_words
+    clk,
+    pss_track_load,
+    pss_track_write,
+    pss_order_load,
+    pss_order_write,
+    pss_port_a_slot,
+    pss_port_b_slot,
+    pss_port_a,
+    pss_port_b,
+    pss_order_words
 );
 
-  localparam integer TRACKS = 32;
-  localparam integer TRACK_IW = 5;
-  localparam integer TRACK_W = 168;
+  `include "snp_pss_defs.vh"
+
+  input wire clk;
+  input wire [SNP_PSS_TRACKS-1:0] pss_track_load;
+  input wire [SNP_PSS_TRACK_W-1:0] pss_track_write;
+  input wire [SNP_PSS_TRACKS-1:0] pss_order_load;
+  input wire [SNP_PSS_ORDER_W-1:0] pss_order_write;
+  input wire [SNP_PSS_TRACK_IW-1:0] pss_port_a_slot;
+  input wire [SNP_PSS_TRACK_IW-1:0] pss_port_b_slot;
+  output wire [SNP_PSS_TRACK_W-1:0] pss_port_a;
+  output wire [SNP_PSS_TRACK_W-1:0] pss_port_b;
+  output wire [SNP_PSS_ORDER_W-1:0] pss_order_words;
+
+  localparam integer TRACKS = SNP_PSS_TRACKS;
+  localparam integer TRACK_IW = SNP_PSS_TRACK_IW;
+  localparam integer TRACK_W = SNP_PSS_TRACK_W;
 
   wire [TRACKS*TRACK_W-1:0] track_words;
 

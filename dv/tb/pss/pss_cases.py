@@ -33,6 +33,7 @@ CASES = {
     "buried": dict(cells=[(2, 3000, 0.3, 0.0)],
                    first=[(0, 1000, 0.0, 3.0), (1, 2000, 0.0, 3.0), (0, 4500, 0.0, 3.0),
                           (1, 6000, 0.0, 3.0)], periods=4),
+    "shared_root": dict(cells=[], drift=[(1, 1999, 0.3, 9.0, 2), (1, 2011, 0.3, 3.0, 2)], periods=4),
     "drift": dict(cells=[], drift=[(1, 2500, 0.3, -3.0, 3)], periods=6),
     "full": dict(cells=[(1, 3300, -0.8, 0.0)], periods=7, threshold=24),
     "half": dict(cells=[(2, 3000, 2.45, -3.0), (0, 5200, -0.5, -3.0)], periods=3),

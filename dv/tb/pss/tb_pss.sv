@@ -6,7 +6,7 @@ module tb_pss;
   localparam int RUN_AHEAD = 32;
   localparam int DONE_LIMIT = 2000;
   localparam int LOCK_BURST = 3;
-  localparam int TRACK_W = 168;
+  localparam int TRACK_W = 170;
   localparam int COUNT_AT = 28;
   localparam int TIMING_TOLERANCE = 4;
   localparam int CFO_TOLERANCE = 410;
@@ -135,7 +135,7 @@ module tb_pss;
 
   // Rank of a candidate: seen in two periods first, then the metric
   function automatic int cand_key(int entry);
-    int track = int'(dut.u_table.pss_track[entry]);
+    int track = int'(dut.u_table.u_select.pss_track[entry]);
     int count = int'(dut.u_table.u_list.track_words[track*TRACK_W+COUNT_AT+:4]);
     return (count >= 2 ? 65536 : 0) + cand_metric(entry);
   endfunction
@@ -144,10 +144,10 @@ module tb_pss;
   function automatic int entry_hyp(int entry);
     logic [2:0] hyp;
     case (entry)
-      0: hyp = dut.u_table.pss_hyp[0];
-      1: hyp = dut.u_table.pss_hyp[1];
-      2: hyp = dut.u_table.pss_hyp[2];
-      default: hyp = dut.u_table.pss_hyp[3];
+      0: hyp = dut.u_table.u_select.pss_hyp[0];
+      1: hyp = dut.u_table.u_select.pss_hyp[1];
+      2: hyp = dut.u_table.u_select.pss_hyp[2];
+      default: hyp = dut.u_table.u_select.pss_hyp[3];
     endcase
     return int'($signed(hyp));
   endfunction
@@ -329,10 +329,10 @@ module tb_pss;
     for (int entry = 0; entry < 4; entry++) begin
       void'(snp_model_pss_candidate(entry, fields));
       case (entry)
-        0: position = dut.u_table.pss_pos[0];
-        1: position = dut.u_table.pss_pos[1];
-        2: position = dut.u_table.pss_pos[2];
-        default: position = dut.u_table.pss_pos[3];
+        0: position = dut.u_table.u_select.pss_pos[0];
+        1: position = dut.u_table.u_select.pss_pos[1];
+        2: position = dut.u_table.u_select.pss_pos[2];
+        default: position = dut.u_table.u_select.pss_pos[3];
       endcase
       got[0] = int'(pss_cand_valid[entry]);
       got[1] = cand_timing(entry);
@@ -380,7 +380,7 @@ module tb_pss;
       $display("tb_pss: %0d entries listed, %0d replaced in this merge", dut.u_table.pss_fill,
                merge_replacements);
       merge_replacements <= 0;
-    end else if (dut.u_table.pss_insert_valid && dut.u_table.list_full) begin
+    end else if (dut.u_table.pss_replace) begin
       merge_replacements <= merge_replacements + 1;
     end
     if (dut.u_corr.pss_run) corr_cycles <= corr_cycles + 1;
@@ -403,10 +403,14 @@ module tb_pss;
     for (int item = 0; item < expect_root.size(); item++) begin
       if (expect_kept[item] != 2) continue;
       for (int entry = 0; entry < 4; entry++)
-        if (pss_cand_valid[entry] && cand_root(entry) == expect_root[item] &&
-            cand_timing(entry) >= expect_timing[item] - TIMING_TOLERANCE &&
-            cand_timing(entry) <= expect_timing[item] + TIMING_TOLERANCE)
-          fail($sformatf("cell %0d already a candidate after the first period", item));
+      if (pss_cand_valid[entry] && cand_root(
+              entry
+          ) == expect_root[item] && cand_timing(
+              entry
+          ) >= expect_timing[item] - TIMING_TOLERANCE && cand_timing(
+              entry
+          ) <= expect_timing[item] + TIMING_TOLERANCE)
+        fail($sformatf("cell %0d already a candidate after the first period", item));
     end
   endtask
 
