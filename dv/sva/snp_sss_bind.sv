@@ -9,6 +9,7 @@ bind snp_sss snp_sss_sva u_snp_sss_sva (
     .seq_sss_cand(seq_sss_cand),
     .grid_written(grid_written),
     .sss_grid_req(sss_grid_req),
+    .sss_grid_search(sss_grid_search),
     .sss_grid_bank(sss_grid_bank),
     .sss_grid_sym(sss_grid_sym),
     .sss_grid_sc(sss_grid_sc),
@@ -19,7 +20,7 @@ bind snp_sss snp_sss_sva u_snp_sss_sva (
     .sss_meas_data(sss_meas_data),
     .sss_job_done(sss_job_done),
     .sss_idle(sss_idle),
-    .sss_store_en(u_corr.u_store.en),
+    .sss_store_en(u_corr.u_store.en || u_pbch.u_store.en),
     .seq_job_valid(seq_job_valid),
     .seq_job_type(seq_job_desc[1:0]),
     .sss_ssb_count(u_ctl.sss_ssb_count),
@@ -29,9 +30,6 @@ bind snp_sss snp_sss_sva u_snp_sss_sva (
     .corr_fresh(u_corr.sss_corr_fresh),
     .corr_cand(u_corr.sss_corr_cand),
     .corr_bursts({
-      u_corr.sss_corr_bursts[3],
-      u_corr.sss_corr_bursts[2],
-      u_corr.sss_corr_bursts[1],
-      u_corr.sss_corr_bursts[0]
+      u_pbch.sss_bursts[3], u_pbch.sss_bursts[2], u_pbch.sss_bursts[1], u_pbch.sss_bursts[0]
     })
 );

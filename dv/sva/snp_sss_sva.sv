@@ -9,6 +9,7 @@ module snp_sss_sva (
     input logic [  1:0] seq_sss_cand,
     input logic [ 27:0] grid_written,
     input logic         sss_grid_req,
+    input logic         sss_grid_search,
     input logic         sss_grid_bank,
     input logic [  3:0] sss_grid_sym,
     input logic [  8:0] sss_grid_sc,
@@ -28,11 +29,12 @@ module snp_sss_sva (
     input logic         corr_search,
     input logic         corr_fresh,
     input logic [  1:0] corr_cand,
-    input logic [ 11:0] corr_bursts
+    input logic [ 15:0] corr_bursts
 );
 
   localparam int SC_LIMIT = 300;
   localparam int BANK_SYMBOLS = 14;
+  localparam int SLOT_LIMIT = 240;
 
   // Starts still waiting for their done pulse
   logic [3:0] outstanding;
@@ -46,10 +48,10 @@ module snp_sss_sva (
     end
   end
 
-  // Reads only of written symbols inside the carrier
+  // Reads only of written symbols inside the carrier, or inside a packed search slot
   a_read_written :
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
-      sss_grid_req |-> grid_written[BANK_SYMBOLS * int'(sss_grid_bank) + int'(sss_grid_sym)])
+      sss_grid_req && !sss_grid_search |-> grid_written[BANK_SYMBOLS * int'(sss_grid_bank) + int'(sss_grid_sym)])
   else
     $error(
         "snp_sss: read of bank %0d symbol %0d before it is written", sss_grid_bank, sss_grid_sym
@@ -57,7 +59,8 @@ module snp_sss_sva (
 
   a_read_carrier :
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
-      sss_grid_req |-> int'(sss_grid_sc) < SC_LIMIT && int'(sss_grid_sym) < BANK_SYMBOLS)
+      sss_grid_req |-> sss_grid_search ? int'(sss_grid_sc) < SLOT_LIMIT :
+      int'(sss_grid_sc) < SC_LIMIT && int'(sss_grid_sym) < BANK_SYMBOLS)
   else
     $error("snp_sss: read outside the grid, symbol %0d subcarrier %0d", sss_grid_sym, sss_grid_sc);
 
@@ -65,7 +68,7 @@ module snp_sss_sva (
   a_read_held :
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
       sss_grid_req && !grid_sss_gnt |=> sss_grid_req && $stable(
-      {sss_grid_bank, sss_grid_sym, sss_grid_sc}
+      {sss_grid_bank, sss_grid_search, sss_grid_sym, sss_grid_sc}
   ))
   else $error("snp_sss: refused read withdrawn or changed");
 
@@ -122,7 +125,7 @@ module snp_sss_sva (
   // A burst that adds to the stored metrics follows one that counted
   a_burst_count :
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
-      corr_start && corr_search && !corr_fresh |-> corr_bursts[3*corr_cand+:3] != 3'd0)
+      corr_start && corr_search && !corr_fresh |-> corr_bursts[4*corr_cand+:4] != 4'd0)
   else $error("snp_sss: metrics summed for a candidate with no counted burst");
 
 endmodule

@@ -8,5 +8,6 @@ snp_sss_front.v
 snp_sss_dmrs.v
 snp_sss_corr.v
 snp_sss_meas.v
+snp_sss_pbch.v
 snp_sss_wrap.v
 snp_sss.v

@@ -15,7 +15,6 @@ module snp_sss (
     input  wire [  1:0] seq_sss_cand,
     input  wire [  3:0] seq_sss_gen,
     input  wire [  1:0] seq_sss_root,
-    input  wire [  2:0] seq_sss_shift,
     input  wire         seq_sss_bank,
     input  wire [  3:0] seq_sss_slot,
     input  wire [ 31:0] seq_sss_timing,
@@ -24,6 +23,7 @@ module snp_sss (
     input  wire [  7:0] cfg_search_margin,
     input  wire [ 27:0] grid_written,
     output wire         sss_grid_req,
+    output wire         sss_grid_search,
     output wire         sss_grid_bank,
     output wire [  3:0] sss_grid_sym,
     output wire [  8:0] sss_grid_sc,
@@ -65,6 +65,8 @@ module snp_sss (
   wire               sss_rd_block_last;
   wire               sss_rd_hyp_last;
   wire        [ 2:0] sss_rd_hyp;
+  wire        [ 1:0] sss_rd_leader;
+  wire               sss_rd_outside;
   wire               sss_rd_window_clear;
   wire               sss_rd_window_zero;
 
@@ -86,6 +88,21 @@ module snp_sss (
   wire               sss_wrap_done;
   wire signed [15:0] sss_wrap_cfo;
   wire               sss_wrap_busy;
+  wire               sss_hyp_valid;
+  wire        [ 2:0] sss_hyp_ibar;
+  wire        [ 1:0] sss_hyp_leader;
+  wire        [26:0] sss_hyp_d;
+  wire        [41:0] sss_hyp_q_re;
+  wire        [41:0] sss_hyp_q_im;
+  wire               sss_pbch_done;
+  wire        [ 2:0] sss_pbch_best;
+  wire signed [19:0] sss_pbch_q_re;
+  wire signed [19:0] sss_pbch_q_im;
+  wire               sss_pbch_lead;
+  wire               sss_pbch_busy;
+  wire               sss_pair_ready;
+  wire        [41:0] sss_pair_pick_re;
+  wire        [41:0] sss_pair_pick_im;
   wire signed [15:0] sss_meas_fine;
   wire signed [17:0] sss_meas_total;
   wire        [63:0] sss_aligned;
@@ -105,6 +122,11 @@ module snp_sss (
   wire        [ 1:0] sss_corr_shift1;
   wire signed [22:0] sss_corr_c_re;
   wire signed [22:0] sss_corr_c_im;
+  wire signed [15:0] sss_corr_s_re;
+  wire signed [15:0] sss_corr_s_im;
+  wire        [43:0] sss_corr_leaders;
+  wire signed [22:0] sss_meas_pair_re;
+  wire signed [22:0] sss_meas_pair_im;
   wire               sss_corr_found;
   wire               sss_corr_busy;
   wire               sss_meas_start;
@@ -130,7 +152,6 @@ module snp_sss (
       .seq_sss_cand      (seq_sss_cand),
       .seq_sss_gen       (seq_sss_gen),
       .seq_sss_root      (seq_sss_root),
-      .seq_sss_shift     (seq_sss_shift),
       .seq_sss_bank      (seq_sss_bank),
       .seq_sss_slot      (seq_sss_slot),
       .seq_sss_timing    (seq_sss_timing),
@@ -154,6 +175,8 @@ module snp_sss (
       .sss_corr_found    (sss_corr_found),
       .sss_corr_id1      (sss_corr_id1),
       .sss_dmrs_best     (sss_dmrs_best),
+      .sss_pbch_best     (sss_pbch_best),
+      .sss_pbch_lead     (sss_pbch_lead),
       .sss_dmrs_metric   (sss_dmrs_metric),
       .sss_meas_cfo      (sss_wrap_cfo),
       .sss_meas_rsrp     (sss_meas_rsrp),
@@ -181,6 +204,7 @@ module snp_sss (
       .sss_item_nid1      (sss_item_nid1),
       .sss_item_search    (sss_item_search),
       .sss_grid_req       (sss_grid_req),
+      .sss_grid_search    (sss_grid_search),
       .sss_grid_bank      (sss_grid_bank),
       .sss_grid_sym       (sss_grid_sym),
       .sss_grid_sc        (sss_grid_sc),
@@ -201,6 +225,8 @@ module snp_sss (
       .sss_rd_block_last  (sss_rd_block_last),
       .sss_rd_hyp_last    (sss_rd_hyp_last),
       .sss_rd_hyp         (sss_rd_hyp),
+      .sss_rd_leader      (sss_rd_leader),
+      .sss_rd_outside     (sss_rd_outside),
       .sss_rd_window_clear(sss_rd_window_clear),
       .sss_rd_window_zero (sss_rd_window_zero),
       .sss_energy_done    (sss_energy_done),
@@ -210,6 +236,7 @@ module snp_sss (
       .sss_corr_done      (sss_corr_done),
       .sss_corr_id1       (sss_corr_id1),
       .sss_corr_shift1    (sss_corr_shift1),
+      .sss_corr_leaders   (sss_corr_leaders),
       .sss_meas_start     (sss_meas_start),
       .sss_meas_done      (sss_meas_done),
       .sss_item_done      (sss_item_done),
@@ -255,13 +282,48 @@ module snp_sss (
       .sss_rd_block_last (sss_rd_block_last),
       .sss_rd_hyp_last   (sss_rd_hyp_last),
       .sss_rd_hyp        (sss_rd_hyp),
+      .sss_rd_leader     (sss_rd_leader),
+      .sss_rd_outside    (sss_rd_outside),
       .sss_aligned       (sss_aligned),
       .sss_dmrs_done     (sss_dmrs_done),
       .sss_dmrs_best     (sss_dmrs_best),
       .sss_dmrs_metric   (sss_dmrs_metric),
       .sss_pair_done     (sss_pair_done),
       .sss_pair_re       (sss_pair_re),
-      .sss_pair_im       (sss_pair_im)
+      .sss_pair_im       (sss_pair_im),
+      .sss_hyp_valid     (sss_hyp_valid),
+      .sss_hyp_ibar      (sss_hyp_ibar),
+      .sss_hyp_leader    (sss_hyp_leader),
+      .sss_hyp_d         (sss_hyp_d),
+      .sss_hyp_q_re      (sss_hyp_q_re),
+      .sss_hyp_q_im      (sss_hyp_q_im)
+  );
+
+  snp_sss_pbch u_pbch (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .seq_srst         (seq_srst),
+      .sss_store_sleep  (sss_store_sleep),
+      .sss_item_start   (sss_item_start),
+      .sss_item_search  (sss_item_search),
+      .sss_item_cand    (sss_item_cand),
+      .sss_item_fresh   (sss_item_fresh),
+      .sss_corr_done    (sss_corr_done),
+      .sss_corr_leaders (sss_corr_leaders),
+      .sss_norm_shift   (sss_norm_shift),
+      .cfg_search_margin(cfg_search_margin),
+      .sss_hyp_valid    (sss_hyp_valid),
+      .sss_hyp_ibar     (sss_hyp_ibar),
+      .sss_hyp_leader   (sss_hyp_leader),
+      .sss_hyp_d        (sss_hyp_d),
+      .sss_hyp_q_re     (sss_hyp_q_re),
+      .sss_hyp_q_im     (sss_hyp_q_im),
+      .sss_pbch_done    (sss_pbch_done),
+      .sss_pbch_best    (sss_pbch_best),
+      .sss_pbch_q_re    (sss_pbch_q_re),
+      .sss_pbch_q_im    (sss_pbch_q_im),
+      .sss_pbch_lead    (sss_pbch_lead),
+      .sss_pbch_busy    (sss_pbch_busy)
   );
 
   snp_sss_corr u_corr (
@@ -286,32 +348,34 @@ module snp_sss (
       .sss_corr_shift1  (sss_corr_shift1),
       .sss_corr_c_re    (sss_corr_c_re),
       .sss_corr_c_im    (sss_corr_c_im),
+      .sss_corr_s_re    (sss_corr_s_re),
+      .sss_corr_s_im    (sss_corr_s_im),
+      .sss_corr_leaders (sss_corr_leaders),
       .sss_corr_found   (sss_corr_found),
       .sss_corr_busy    (sss_corr_busy)
   );
 
   snp_sss_meas u_meas (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .seq_srst       (seq_srst),
-      .sss_meas_start (sss_meas_start),
-      .sss_corr_c_re  (sss_corr_c_re),
-      .sss_corr_c_im  (sss_corr_c_im),
-      .sss_energy     (sss_energy),
-      .sss_exp_ref    (sss_exp_ref),
-      .sss_norm_shift (sss_norm_shift),
-      .sss_meas_search(sss_item_search),
-      .sss_meas_cfo_in(sss_item_cfo),
-      .sss_corr_shift1(sss_corr_shift1),
-      .sss_corr_id1   (sss_corr_id1),
-      .sss_meas_cand  (sss_item_cand),
-      .sss_meas_fresh (sss_item_fresh),
-      .sss_meas_done  (sss_meas_done),
-      .sss_meas_cfo   (sss_meas_cfo),
-      .sss_meas_rsrp  (sss_meas_rsrp),
-      .sss_meas_sinr  (sss_meas_sinr),
-      .sss_meas_fine  (sss_meas_fine),
-      .sss_meas_total (sss_meas_total)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .seq_srst        (seq_srst),
+      .sss_meas_start  (sss_meas_start),
+      .sss_corr_c_re   (sss_corr_c_re),
+      .sss_corr_c_im   (sss_corr_c_im),
+      .sss_meas_pair_re(sss_meas_pair_re),
+      .sss_meas_pair_im(sss_meas_pair_im),
+      .sss_energy      (sss_energy),
+      .sss_exp_ref     (sss_exp_ref),
+      .sss_norm_shift  (sss_norm_shift),
+      .sss_meas_search (sss_item_search),
+      .sss_meas_cfo_in (sss_item_cfo),
+      .sss_corr_shift1 (sss_corr_shift1),
+      .sss_meas_done   (sss_meas_done),
+      .sss_meas_cfo    (sss_meas_cfo),
+      .sss_meas_rsrp   (sss_meas_rsrp),
+      .sss_meas_sinr   (sss_meas_sinr),
+      .sss_meas_fine   (sss_meas_fine),
+      .sss_meas_total  (sss_meas_total)
   );
 
   snp_sss_wrap u_wrap (
@@ -322,17 +386,29 @@ module snp_sss (
       .sss_meas_done (sss_meas_done),
       .sss_meas_fine (sss_meas_fine),
       .sss_meas_total(sss_meas_total),
-      .sss_pair_done (sss_pair_done),
-      .sss_pair_re   (sss_pair_re),
-      .sss_pair_im   (sss_pair_im),
+      .sss_pair_done (sss_pair_ready),
+      .sss_pair_re   (sss_pair_pick_re),
+      .sss_pair_im   (sss_pair_pick_im),
       .sss_wrap_done (sss_wrap_done),
       .sss_wrap_cfo  (sss_wrap_cfo),
       .sss_wrap_busy (sss_wrap_busy)
   );
 
+  // A search takes its phases from the sums over the bursts, an SSB job from its own burst
+  assign sss_meas_pair_re = sss_item_search ? {{7{sss_corr_s_re[15]}}, sss_corr_s_re} :
+      sss_corr_c_re;
+  assign sss_meas_pair_im = sss_item_search ? {{7{sss_corr_s_im[15]}}, sss_corr_s_im} :
+      sss_corr_c_im;
+  assign sss_pair_ready = sss_item_search ? sss_pbch_done : sss_pair_done;
+  assign sss_pair_pick_re = sss_item_search ? {{22{sss_pbch_q_re[19]}}, sss_pbch_q_re} :
+      sss_pair_re;
+  assign sss_pair_pick_im = sss_item_search ? {{22{sss_pbch_q_im[19]}}, sss_pbch_q_im} :
+      sss_pair_im;
+
   // Keep the metric store awake until the last candidate work of a search is done
   assign sss_store_sleep = !seq_search_run && !sss_search_work || seq_ram_sleep_sss;
 
-  assign sss_idle = sss_ctl_idle && !sss_read_busy && !sss_corr_busy && !sss_wrap_busy;
+  assign sss_idle = sss_ctl_idle && !sss_read_busy && !sss_corr_busy && !sss_wrap_busy &&
+      !sss_pbch_busy;
 
 endmodule

@@ -18,10 +18,13 @@ module snp_sss_corr (
     output reg               sss_corr_done,
     output reg signed [15:0] sss_corr_m1,
     output reg signed [15:0] sss_corr_m2,
-    output reg        [ 8:0] sss_corr_id1,
-    output reg        [ 1:0] sss_corr_shift1,
+    output wire       [ 8:0] sss_corr_id1,
+    output wire       [ 1:0] sss_corr_shift1,
     output reg signed [22:0] sss_corr_c_re,
     output reg signed [22:0] sss_corr_c_im,
+    output reg signed [15:0] sss_corr_s_re,
+    output reg signed [15:0] sss_corr_s_im,
+    output wire       [43:0] sss_corr_leaders,
     output reg               sss_corr_found,
     output wire              sss_corr_busy
 );
@@ -39,9 +42,12 @@ module snp_sss_corr (
   localparam [1:0] SHIFT_ZERO = 2'd1;
   localparam signed [15:0] METRIC_MIN = -16'sd32768;
   localparam signed [15:0] METRIC_MAX = 16'sd32767;
-  localparam integer MAG_W = 24;
   localparam integer SUM_W = 25;
   localparam integer FOUND_W = 32;
+  localparam integer TERM_W = ACC_W - 4;
+  localparam integer PAIR_W = 32;
+  localparam integer LEADERS = 4;
+  localparam integer LEADER_W = 9 + 2;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_SEEK = 2'd1;
@@ -305,91 +311,93 @@ module snp_sss_corr (
     end
   end
 
-  // Read the stored metric in mid-hypothesis, write the new one after it
+  // Read the stored sum in mid-hypothesis, write the new one after it
   wire sss_corr_store_read = sss_corr_running && sss_corr_mode_search &&
       sss_corr_re_s0 == STORE_READ_RE;
   reg sss_corr_store_read_q;
-  reg signed [15:0] sss_corr_old;
-  wire [15:0] sss_corr_store_rdata;
+  reg signed [15:0] sss_corr_old_re;
+  reg signed [15:0] sss_corr_old_im;
+  wire [PAIR_W-1:0] sss_corr_store_rdata;
 
-  // Magnitude of the sum, larger part plus 3/8 of the smaller
-  wire [ACC_W-1:0] sss_corr_abs_re = sss_corr_acc_re[ACC_W-1] ? -sss_corr_acc_re : sss_corr_acc_re;
-  wire [ACC_W-1:0] sss_corr_abs_im = sss_corr_acc_im[ACC_W-1] ? -sss_corr_acc_im : sss_corr_acc_im;
-  wire sss_corr_re_larger = sss_corr_abs_re > sss_corr_abs_im;
-  wire [ACC_W-1:0] sss_corr_larger = sss_corr_re_larger ? sss_corr_abs_re : sss_corr_abs_im;
-  wire [ACC_W-1:0] sss_corr_smaller = sss_corr_re_larger ? sss_corr_abs_im : sss_corr_abs_re;
-  wire [MAG_W:0] sss_corr_smaller_3 = {1'b0, sss_corr_smaller, 1'b0} + {2'd0, sss_corr_smaller};
-  wire [MAG_W:0] sss_corr_mag = {2'd0, sss_corr_larger} + (sss_corr_smaller_3 >> 3);
-  wire [MAG_W:0] sss_corr_mag_round = (sss_corr_mag + 25'd8) >> 4;
-  wire [15:0] sss_corr_u = sss_corr_mag_round > 25'd32767 ? METRIC_MAX : sss_corr_mag_round[15:0];
+  // Burst term of the sum, rnd(A, 4)
+  wire signed [ACC_W-1:0] sss_corr_round_re = sss_corr_acc_re + 23'sd8;
+  wire signed [ACC_W-1:0] sss_corr_round_im = sss_corr_acc_im + 23'sd8;
 
-  // Register the burst metric, then accumulate it over the bursts
   localparam integer RESULT_W = TAG_W + 2 * ACC_W;
 
   reg sss_corr_valid_s3;
   reg sss_corr_final_s3;
   reg [RESULT_W-1:0] sss_corr_result_s3;
-  reg signed [15:0] sss_corr_u_s3;
+  reg signed [TERM_W-1:0] sss_corr_term_re_s3;
+  reg signed [TERM_W-1:0] sss_corr_term_im_s3;
   reg sss_corr_valid_s4;
   reg sss_corr_final_s4;
   reg [RESULT_W-1:0] sss_corr_result_s4;
-  reg signed [15:0] sss_corr_metric_s4;
+  reg signed [15:0] sss_corr_sum_re_s4;
+  reg signed [15:0] sss_corr_sum_im_s4;
 
-  wire signed [16:0] sss_corr_sum = {sss_corr_u_s3[15], sss_corr_u_s3} +
-      (sss_corr_fresh_q ? 17'sd0 : {sss_corr_old[15], sss_corr_old});
-  wire signed [15:0] sss_corr_metric = (sss_corr_sum > 17'sd32767) ? METRIC_MAX :
-      (sss_corr_sum < -17'sd32768) ? METRIC_MIN : sss_corr_sum[15:0];
+  // Saturate a sum of the stored value and the burst term to 16 bits
+  function [15:0] saturate_sum;
+    input [15:0] old;
+    input [TERM_W-1:0] term;
+    input fresh;
+    reg signed [TERM_W:0] wide;
+    begin
+      wide = $signed({term[TERM_W-1], term});
+      if (!fresh) wide = wide + $signed({{(TERM_W - 15) {old[15]}}, old});
+      if (wide > 20'sd32767) saturate_sum = 16'h7fff;
+      else if (wide < -20'sd32768) saturate_sum = 16'h8000;
+      else saturate_sum = wide[15:0];
+    end
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sss_corr_store_read_q <= 1'b0;
-      sss_corr_old          <= 16'sd0;
+      sss_corr_old_re       <= 16'sd0;
+      sss_corr_old_im       <= 16'sd0;
       sss_corr_valid_s3     <= 1'b0;
       sss_corr_final_s3     <= 1'b0;
       sss_corr_result_s3    <= {RESULT_W{1'b0}};
-      sss_corr_u_s3         <= 16'sd0;
+      sss_corr_term_re_s3   <= {TERM_W{1'b0}};
+      sss_corr_term_im_s3   <= {TERM_W{1'b0}};
       sss_corr_valid_s4     <= 1'b0;
       sss_corr_final_s4     <= 1'b0;
       sss_corr_result_s4    <= {RESULT_W{1'b0}};
-      sss_corr_metric_s4    <= 16'sd0;
+      sss_corr_sum_re_s4    <= 16'sd0;
+      sss_corr_sum_im_s4    <= 16'sd0;
     end else begin
       sss_corr_store_read_q <= sss_corr_store_read;
       if (sss_corr_store_read_q) begin
-        sss_corr_old <= sss_corr_store_rdata;
+        sss_corr_old_re <= sss_corr_store_rdata[15:0];
+        sss_corr_old_im <= sss_corr_store_rdata[31:16];
       end
 
       sss_corr_valid_s3 <= sss_corr_valid_s2 && !seq_srst;
       sss_corr_final_s3 <= sss_corr_final_s2;
       if (sss_corr_valid_s2) begin
-        sss_corr_result_s3 <= {sss_corr_tag_s2, sss_corr_acc_re, sss_corr_acc_im};
-        sss_corr_u_s3      <= sss_corr_u;
+        sss_corr_result_s3  <= {sss_corr_tag_s2, sss_corr_acc_re, sss_corr_acc_im};
+        sss_corr_term_re_s3 <= sss_corr_round_re[ACC_W-1:4];
+        sss_corr_term_im_s3 <= sss_corr_round_im[ACC_W-1:4];
       end
 
       sss_corr_valid_s4 <= sss_corr_valid_s3 && !seq_srst;
       sss_corr_final_s4 <= sss_corr_final_s3;
       if (sss_corr_valid_s3) begin
         sss_corr_result_s4 <= sss_corr_result_s3;
-        sss_corr_metric_s4 <= sss_corr_metric;
+        sss_corr_sum_re_s4 <= saturate_sum(sss_corr_old_re, sss_corr_term_re_s3, sss_corr_fresh_q);
+        sss_corr_sum_im_s4 <= saturate_sum(sss_corr_old_im, sss_corr_term_im_s3, sss_corr_fresh_q);
       end
     end
   end
 
-  // Unpack the hypothesis that ends
-  wire [HYP_W-1:0] sss_corr_hyp_s4;
-  wire [ID1_W-1:0] sss_corr_id1_s4;
-  wire [SHIFT_W-1:0] sss_corr_shift_s4;
-  wire signed [ACC_W-1:0] sss_corr_a_re_s4;
-  wire signed [ACC_W-1:0] sss_corr_a_im_s4;
-
-  assign {sss_corr_hyp_s4, sss_corr_id1_s4, sss_corr_shift_s4, sss_corr_a_re_s4, sss_corr_a_im_s4} =
-      sss_corr_result_s4;
-
-  // Metric store, 1024 words per candidate
+  // Metric store, 1024 words per candidate, the sum of each identity and shift
+  wire [HYP_W-1:0] sss_corr_hyp_s4 = sss_corr_result_s4[RESULT_W-1-:HYP_W];
   wire sss_corr_store_write = sss_corr_valid_s4 && sss_corr_mode_search;
 
   snp_ram_1p #(
       .DEPTH     (4096),
-      .WIDTH     (16),
+      .WIDTH     (PAIR_W),
       .ADDR_WIDTH(12)
   ) u_store (
       .clk(clk),
@@ -398,37 +406,132 @@ module snp_sss_corr (
       .we(sss_corr_store_write),
       .addr (sss_corr_store_write ? {sss_corr_cand_q, sss_corr_hyp_s4} :
                                     {sss_corr_cand_q, sss_corr_hyp_s0}),
-      .wmask({16{1'b1}}),
-      .wdata(sss_corr_metric_s4),
+      .wmask({PAIR_W{1'b1}}),
+      .wdata({sss_corr_sum_im_s4, sss_corr_sum_re_s4}),
       .rdata(sss_corr_store_rdata)
   );
 
-  // Two largest metrics, the first hypothesis always loads
-  wire sss_corr_first_hyp = sss_corr_hyp_s4 == 10'd0;
-  wire sss_corr_new_best = sss_corr_first_hyp || sss_corr_metric_s4 > sss_corr_m1;
+  // Magnitude of the sum, larger part plus 3/8 of the smaller, capped
+  wire [16:0] sss_corr_abs_re = sss_corr_sum_re_s4[15] ? 17'd0 - {1'b1, sss_corr_sum_re_s4} :
+      {1'b0, sss_corr_sum_re_s4};
+  wire [16:0] sss_corr_abs_im = sss_corr_sum_im_s4[15] ? 17'd0 - {1'b1, sss_corr_sum_im_s4} :
+      {1'b0, sss_corr_sum_im_s4};
+  wire sss_corr_re_larger = sss_corr_abs_re > sss_corr_abs_im;
+  wire [16:0] sss_corr_larger = sss_corr_re_larger ? sss_corr_abs_re : sss_corr_abs_im;
+  wire [16:0] sss_corr_smaller = sss_corr_re_larger ? sss_corr_abs_im : sss_corr_abs_re;
+  wire [18:0] sss_corr_smaller_3 = {1'b0, sss_corr_smaller, 1'b0} + {2'd0, sss_corr_smaller};
+  wire [18:0] sss_corr_mag = {2'd0, sss_corr_larger} + {3'd0, sss_corr_smaller_3[18:3]};
+  wire [15:0] sss_corr_metric = sss_corr_mag > 19'd32767 ? METRIC_MAX : sss_corr_mag[15:0];
+
+  reg sss_corr_valid_s5;
+  reg sss_corr_final_s5;
+  reg [RESULT_W-1:0] sss_corr_result_s5;
+  reg signed [15:0] sss_corr_sum_re_s5;
+  reg signed [15:0] sss_corr_sum_im_s5;
+  reg signed [15:0] sss_corr_metric_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sss_corr_done   <= 1'b0;
-      sss_corr_m1     <= METRIC_MIN;
-      sss_corr_m2     <= METRIC_MIN;
-      sss_corr_id1    <= 9'd0;
-      sss_corr_shift1 <= SHIFT_ZERO;
-      sss_corr_c_re   <= {ACC_W{1'b0}};
-      sss_corr_c_im   <= {ACC_W{1'b0}};
+      sss_corr_valid_s5  <= 1'b0;
+      sss_corr_final_s5  <= 1'b0;
+      sss_corr_result_s5 <= {RESULT_W{1'b0}};
+      sss_corr_sum_re_s5 <= 16'sd0;
+      sss_corr_sum_im_s5 <= 16'sd0;
+      sss_corr_metric_s5 <= 16'sd0;
     end else begin
-      sss_corr_done <= sss_corr_valid_s4 && sss_corr_final_s4 && !seq_srst;
+      sss_corr_valid_s5 <= sss_corr_valid_s4 && !seq_srst;
+      sss_corr_final_s5 <= sss_corr_final_s4;
       if (sss_corr_valid_s4) begin
-        if (sss_corr_new_best) begin
-          sss_corr_m2     <= sss_corr_first_hyp ? METRIC_MIN : sss_corr_m1;
-          sss_corr_m1     <= sss_corr_metric_s4;
-          sss_corr_id1    <= sss_corr_id1_s4;
-          sss_corr_shift1 <= sss_corr_shift_s4;
-          sss_corr_c_re   <= sss_corr_a_re_s4;
-          sss_corr_c_im   <= sss_corr_a_im_s4;
-        end else if (sss_corr_metric_s4 > sss_corr_m2) begin
-          sss_corr_m2 <= sss_corr_metric_s4;
+        sss_corr_result_s5 <= sss_corr_result_s4;
+        sss_corr_sum_re_s5 <= sss_corr_sum_re_s4;
+        sss_corr_sum_im_s5 <= sss_corr_sum_im_s4;
+        sss_corr_metric_s5 <= sss_corr_metric;
+      end
+    end
+  end
+
+  // Unpack the hypothesis that ends
+  wire [HYP_W-1:0] sss_corr_hyp_s5;
+  wire [ID1_W-1:0] sss_corr_id1_s5;
+  wire [SHIFT_W-1:0] sss_corr_shift_s5;
+  wire signed [ACC_W-1:0] sss_corr_a_re_s5;
+  wire signed [ACC_W-1:0] sss_corr_a_im_s5;
+
+  assign {sss_corr_hyp_s5, sss_corr_id1_s5, sss_corr_shift_s5, sss_corr_a_re_s5, sss_corr_a_im_s5} =
+      sss_corr_result_s5;
+
+  // Four leaders in falling metric, a tie keeps the lower hypothesis ahead
+  reg [LEADERS-1:0] sss_lead_valid;
+  reg signed [15:0] sss_lead_metric[0:LEADERS-1];
+  reg [LEADER_W-1:0] sss_lead_hyp[0:LEADERS-1];
+  wire sss_corr_first_hyp = sss_corr_hyp_s5 == 10'd0;
+  wire [LEADERS-1:0] sss_lead_ahead;
+  genvar place;
+  generate
+    for (place = 0; place < LEADERS; place = place + 1) begin : g_ahead
+      assign sss_lead_ahead[place] = sss_lead_valid[place] &&
+          sss_lead_metric[place] >= sss_corr_metric_s5;
+    end
+  endgenerate
+  wire sss_corr_new_best = sss_corr_first_hyp || !sss_lead_ahead[0];
+  integer slot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_lead_valid <= {LEADERS{1'b0}};
+      for (slot = 0; slot < LEADERS; slot = slot + 1) begin
+        sss_lead_metric[slot] <= METRIC_MIN;
+        sss_lead_hyp[slot]    <= {LEADER_W{1'b0}};
+      end
+    end else if (sss_corr_valid_s5) begin
+      if (sss_corr_first_hyp) begin
+        sss_lead_valid     <= {{(LEADERS - 1) {1'b0}}, 1'b1};
+        sss_lead_metric[0] <= sss_corr_metric_s5;
+        sss_lead_hyp[0]    <= {sss_corr_id1_s5, sss_corr_shift_s5};
+      end else begin
+        if (!sss_lead_ahead[0]) begin
+          sss_lead_valid[0]  <= 1'b1;
+          sss_lead_metric[0] <= sss_corr_metric_s5;
+          sss_lead_hyp[0]    <= {sss_corr_id1_s5, sss_corr_shift_s5};
         end
+        for (slot = 1; slot < LEADERS; slot = slot + 1) begin
+          if (!sss_lead_ahead[slot] && sss_lead_ahead[slot-1]) begin
+            sss_lead_valid[slot]  <= 1'b1;
+            sss_lead_metric[slot] <= sss_corr_metric_s5;
+            sss_lead_hyp[slot]    <= {sss_corr_id1_s5, sss_corr_shift_s5};
+          end else if (!sss_lead_ahead[slot]) begin
+            sss_lead_valid[slot]  <= sss_lead_valid[slot-1];
+            sss_lead_metric[slot] <= sss_lead_metric[slot-1];
+            sss_lead_hyp[slot]    <= sss_lead_hyp[slot-1];
+          end
+        end
+      end
+    end
+  end
+
+  assign {sss_corr_id1, sss_corr_shift1} = sss_lead_hyp[0];
+  assign sss_corr_leaders = {sss_lead_hyp[3], sss_lead_hyp[2], sss_lead_hyp[1], sss_lead_hyp[0]};
+
+  always @(*) begin
+    sss_corr_m1 = sss_lead_metric[0];
+    sss_corr_m2 = sss_lead_valid[1] ? sss_lead_metric[1] : METRIC_MIN;
+  end
+
+  // Pairs of the best hypothesis: this burst and the sum
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_corr_done <= 1'b0;
+      sss_corr_c_re <= {ACC_W{1'b0}};
+      sss_corr_c_im <= {ACC_W{1'b0}};
+      sss_corr_s_re <= 16'sd0;
+      sss_corr_s_im <= 16'sd0;
+    end else begin
+      sss_corr_done <= sss_corr_valid_s5 && sss_corr_final_s5 && !seq_srst;
+      if (sss_corr_valid_s5 && sss_corr_new_best) begin
+        sss_corr_c_re <= sss_corr_a_re_s5;
+        sss_corr_c_im <= sss_corr_a_im_s5;
+        sss_corr_s_re <= sss_corr_sum_re_s5;
+        sss_corr_s_im <= sss_corr_sum_im_s5;
       end
     end
   end
@@ -439,73 +542,24 @@ module snp_sss_corr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sss_corr_metric_sum <= {SUM_W{1'b0}};
-    end else if (sss_corr_valid_s4) begin
+    end else if (sss_corr_valid_s5) begin
       sss_corr_metric_sum <= (sss_corr_first_hyp ? {SUM_W{1'b0}} : sss_corr_metric_sum) +
-          {{(SUM_W - 15) {1'b0}}, sss_corr_metric_s4[14:0]};
+          {{(SUM_W - 15) {1'b0}}, sss_corr_metric_s5[14:0]};
     end
   end
 
-  // Bursts summed in the metrics of each candidate, up to 7
-  reg [2:0] sss_corr_bursts[0:3];
-  reg [2:0] sss_corr_count;
-  integer cand;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sss_corr_count <= 3'd0;
-      for (cand = 0; cand < 4; cand = cand + 1) begin
-        sss_corr_bursts[cand] <= 3'd0;
-      end
-    end else if (sss_corr_state == ST_IDLE && sss_corr_start) begin
-      if (!sss_corr_search || sss_corr_fresh) begin
-        sss_corr_count <= 3'd1;
-      end else if (sss_corr_bursts[sss_corr_cand] != 3'd7) begin
-        sss_corr_count <= sss_corr_bursts[sss_corr_cand] + 3'd1;
-      end else begin
-        sss_corr_count <= 3'd7;
-      end
-      if (sss_corr_search) begin
-        sss_corr_bursts[sss_corr_cand] <= sss_corr_fresh ? 3'd1 :
-            (sss_corr_bursts[sss_corr_cand] == 3'd7 ? 3'd7 : sss_corr_bursts[sss_corr_cand] + 3'd1);
-      end
-    end
-  end
-
-  // Threshold factor in eighths, lower as the bursts average the noise
-  reg [5:0] sss_corr_factor;
-
-  always @(*) begin
-    case (sss_corr_count)
-      3'd0, 3'd1: sss_corr_factor = 6'd33;
-      3'd2: sss_corr_factor = 6'd26;
-      3'd3: sss_corr_factor = 6'd23;
-      3'd4: sss_corr_factor = 6'd21;
-      default: sss_corr_factor = 6'd20;
-    endcase
-  end
-
-  // Found when 8064 M1 >= factor S, registered twice
+  // Found when 8064 M1 >= 33 S, registered twice
   wire [FOUND_W-1:0] sss_corr_sum_wide = {{(FOUND_W - SUM_W) {1'b0}}, sss_corr_metric_sum};
   wire [FOUND_W-1:0] sss_corr_m1_wide = {{(FOUND_W - 15) {1'b0}}, sss_corr_m1[14:0]};
   wire [FOUND_W-1:0] sss_corr_m1_scaled = (sss_corr_m1_wide << 13) - (sss_corr_m1_wide << 7);
-  reg [FOUND_W-1:0] sss_corr_bar;
-  reg [FOUND_W-1:0] sss_corr_bar_terms[0:5];
-  integer term;
-
-  always @(*) begin
-    for (term = 0; term < 6; term = term + 1) begin
-      sss_corr_bar_terms[term] = sss_corr_factor[term] ? sss_corr_sum_wide << term : {FOUND_W{1'b0}};
-    end
-  end
+  reg  [FOUND_W-1:0] sss_corr_bar;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sss_corr_bar   <= {FOUND_W{1'b0}};
       sss_corr_found <= 1'b0;
     end else begin
-      sss_corr_bar <= (sss_corr_bar_terms[0] + sss_corr_bar_terms[1]) +
-          (sss_corr_bar_terms[2] + sss_corr_bar_terms[3]) +
-          (sss_corr_bar_terms[4] + sss_corr_bar_terms[5]);
+      sss_corr_bar <= (sss_corr_sum_wide << 5) + sss_corr_sum_wide;
       sss_corr_found <= !sss_corr_m1[15] && sss_corr_m1 != 16'sd0 &&
           sss_corr_m1_scaled >= sss_corr_bar;
     end

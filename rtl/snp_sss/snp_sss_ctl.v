@@ -13,7 +13,6 @@ module snp_sss_ctl (
     input  wire        [  1:0] seq_sss_cand,
     input  wire        [  3:0] seq_sss_gen,
     input  wire        [  1:0] seq_sss_root,
-    input  wire        [  2:0] seq_sss_shift,
     input  wire                seq_sss_bank,
     input  wire        [  3:0] seq_sss_slot,
     input  wire        [ 31:0] seq_sss_timing,
@@ -37,6 +36,8 @@ module snp_sss_ctl (
     input  wire                sss_corr_found,
     input  wire        [  8:0] sss_corr_id1,
     input  wire        [  2:0] sss_dmrs_best,
+    input  wire        [  2:0] sss_pbch_best,
+    input  wire                sss_pbch_lead,
     input  wire        [ 26:0] sss_dmrs_metric,
     input  wire        [ 15:0] sss_meas_cfo,
     input  wire        [ 15:0] sss_meas_rsrp,
@@ -57,7 +58,6 @@ module snp_sss_ctl (
   localparam integer CANDS = SNP_CANDIDATES;
   localparam integer WORD3 = 96;
   localparam integer WORD5 = 160;
-  localparam [8:0] SEARCH_SC0 = SNP_SSB_SEARCH_SC0[8:0];
   localparam [10:0] THIRD_SCALE = 11'd683;
 
   localparam [2:0] ST_IDLE = 3'd0;
@@ -72,7 +72,6 @@ module snp_sss_ctl (
   reg [CANDS-1:0] sss_pend;
   reg [3:0] sss_pend_gen[0:CANDS-1];
   reg [1:0] sss_pend_root[0:CANDS-1];
-  reg [2:0] sss_pend_shift[0:CANDS-1];
   reg sss_pend_bank[0:CANDS-1];
   reg [3:0] sss_pend_slot[0:CANDS-1];
   reg [31:0] sss_pend_timing[0:CANDS-1];
@@ -90,6 +89,7 @@ module snp_sss_ctl (
   reg signed [15:0] sss_rec_m1[0:CANDS-1];
   reg signed [15:0] sss_rec_m2[0:CANDS-1];
   reg [CANDS-1:0] sss_rec_found;
+  reg [CANDS-1:0] sss_rec_pbch_lead;
 
   // SSB jobs, two entries in arrival order
   reg [1:0] sss_ssb_count;
@@ -196,7 +196,7 @@ module snp_sss_ctl (
 
   wire signed [25:0] sss_m1_scaled = {{6{sss_m1_q[15]}}, sss_m1_q, 4'd0};
   wire sss_lead_now = cfg_search_margin != 8'd0 && sss_m1_q > 16'sd0 &&
-      sss_m1_scaled >= sss_margin_product;
+      sss_m1_scaled >= sss_margin_product && sss_rec_pbch_lead[sss_best_q];
 
   // Record of a candidate or of the current SSB job
   wire [1:0] sss_ri = sss_rec_index;
@@ -254,6 +254,7 @@ module snp_sss_ctl (
       sss_pend           <= {CANDS{1'b0}};
       sss_served         <= {CANDS{1'b0}};
       sss_rec_found      <= {CANDS{1'b0}};
+      sss_rec_pbch_lead  <= {CANDS{1'b0}};
       sss_ssb_count      <= 2'd0;
       sss_ssb_wr         <= 1'b0;
       sss_ssb_rd         <= 1'b0;
@@ -287,7 +288,6 @@ module snp_sss_ctl (
       for (entry = 0; entry < CANDS; entry = entry + 1) begin
         sss_pend_gen[entry]    <= 4'd0;
         sss_pend_root[entry]   <= 2'd0;
-        sss_pend_shift[entry]  <= 3'd0;
         sss_pend_bank[entry]   <= 1'b0;
         sss_pend_slot[entry]   <= 4'd0;
         sss_pend_timing[entry] <= 32'd0;
@@ -335,7 +335,6 @@ module snp_sss_ctl (
         sss_pend[seq_sss_cand]        <= 1'b1;
         sss_pend_gen[seq_sss_cand]    <= seq_sss_gen;
         sss_pend_root[seq_sss_cand]   <= seq_sss_root;
-        sss_pend_shift[seq_sss_cand]  <= seq_sss_shift;
         sss_pend_bank[seq_sss_cand]   <= seq_sss_bank;
         sss_pend_slot[seq_sss_cand]   <= seq_sss_slot;
         sss_pend_timing[seq_sss_cand] <= seq_sss_timing;
@@ -376,8 +375,7 @@ module snp_sss_ctl (
             sss_item_cand <= sss_next_cand;
             sss_item_bank <= sss_pend_bank[sss_next_cand];
             sss_item_sym <= sss_pend_slot[sss_next_cand];
-            sss_item_sc     <= SEARCH_SC0 + {{6{sss_pend_shift[sss_next_cand][2]}},
-                                             sss_pend_shift[sss_next_cand]};
+            sss_item_sc <= 9'd0;
             sss_item_nid2 <= sss_pend_root[sss_next_cand];
             sss_item_nid1 <= 9'd0;
             sss_item_fresh  <= !sss_served[sss_next_cand] ||
@@ -421,7 +419,8 @@ module snp_sss_ctl (
             sss_gen[sss_item_cand] <= sss_pend_gen[sss_item_cand];
             sss_rec_cell[sss_item_cand]   <= {sss_corr_id1, 1'b0} + {1'b0, sss_corr_id1} +
                 {8'd0, sss_item_nid2};
-            sss_rec_ibar[sss_item_cand] <= sss_dmrs_best;
+            sss_rec_ibar[sss_item_cand] <= sss_pbch_best;
+            sss_rec_pbch_lead[sss_item_cand] <= sss_pbch_lead;
             sss_rec_timing[sss_item_cand] <= sss_pend_timing[sss_item_cand];
             sss_rec_cfo[sss_item_cand] <= sss_meas_cfo;
             sss_rec_rsrp[sss_item_cand] <= sss_meas_rsrp;

@@ -13,13 +13,21 @@ module snp_sss_dmrs (
     input  wire        sss_rd_block_last,
     input  wire        sss_rd_hyp_last,
     input  wire [ 2:0] sss_rd_hyp,
+    input  wire [ 1:0] sss_rd_leader,
+    input  wire        sss_rd_outside,
     input  wire [63:0] sss_aligned,
     output reg         sss_dmrs_done,
     output reg  [ 2:0] sss_dmrs_best,
     output reg  [26:0] sss_dmrs_metric,
     output reg         sss_pair_done,
     output reg  [41:0] sss_pair_re,
-    output reg  [41:0] sss_pair_im
+    output reg  [41:0] sss_pair_im,
+    output reg         sss_hyp_valid,
+    output reg  [ 2:0] sss_hyp_ibar,
+    output reg  [ 1:0] sss_hyp_leader,
+    output reg  [26:0] sss_hyp_d,
+    output wire [41:0] sss_hyp_q_re,
+    output wire [41:0] sss_hyp_q_im
 );
 
   localparam [1:0] KIND_DMRS = 2'd2;
@@ -41,28 +49,32 @@ module snp_sss_dmrs (
   reg [1:0] sss_bits_s1;
   reg [3:0] sss_flags_s1;
   reg [2:0] sss_hyp_s1;
+  reg [1:0] sss_leader_s1;
   reg [15:0] sss_y_s1[0:3];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sss_dmrs_s1  <= 1'b0;
-      sss_bits_s1  <= 2'd0;
+      sss_dmrs_s1 <= 1'b0;
+      sss_bits_s1 <= 2'd0;
       sss_flags_s1 <= 4'd0;
-      sss_hyp_s1   <= 3'd0;
-      sss_y_s1[0]  <= 16'd0;
-      sss_y_s1[1]  <= 16'd0;
-      sss_y_s1[2]  <= 16'd0;
-      sss_y_s1[3]  <= 16'd0;
+      sss_hyp_s1 <= 3'd0;
+      sss_leader_s1 <= 2'd0;
+      sss_y_s1[0] <= 16'd0;
+      sss_y_s1[1] <= 16'd0;
+      sss_y_s1[2] <= 16'd0;
+      sss_y_s1[3] <= 16'd0;
     end else begin
       sss_dmrs_s1 <= sss_rd_dmrs && !seq_srst;
       if (sss_rd_dmrs) begin
-        sss_bits_s1  <= sss_rd_bits;
+        sss_bits_s1 <= sss_rd_bits;
         sss_flags_s1 <= {sss_rd_block_first, sss_rd_block_last, sss_rd_hyp_last, sss_rd_last};
-        sss_hyp_s1   <= sss_rd_hyp;
-        sss_y_s1[0]  <= sss_new_re0;
-        sss_y_s1[1]  <= sss_new_im0;
-        sss_y_s1[2]  <= sss_new_re1;
-        sss_y_s1[3]  <= sss_new_im1;
+        sss_hyp_s1 <= sss_rd_hyp;
+        sss_leader_s1 <= sss_rd_leader;
+        // A search read past the edge of its packed slot counts as zero
+        sss_y_s1[0] <= sss_rd_outside ? 16'd0 : sss_new_re0;
+        sss_y_s1[1] <= sss_rd_outside ? 16'd0 : sss_new_im0;
+        sss_y_s1[2] <= sss_rd_outside ? 16'd0 : sss_new_re1;
+        sss_y_s1[3] <= sss_rd_outside ? 16'd0 : sss_new_im1;
       end
     end
   end
@@ -79,22 +91,25 @@ module snp_sss_dmrs (
   reg sss_dmrs_s2;
   reg [3:0] sss_flags_s2;
   reg [2:0] sss_hyp_s2;
+  reg [1:0] sss_leader_s2;
   reg [T_W-1:0] sss_t_s2[0:3];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sss_dmrs_s2  <= 1'b0;
+      sss_dmrs_s2 <= 1'b0;
       sss_flags_s2 <= 4'd0;
-      sss_hyp_s2   <= 3'd0;
-      sss_t_s2[0]  <= {T_W{1'b0}};
-      sss_t_s2[1]  <= {T_W{1'b0}};
-      sss_t_s2[2]  <= {T_W{1'b0}};
-      sss_t_s2[3]  <= {T_W{1'b0}};
+      sss_hyp_s2 <= 3'd0;
+      sss_leader_s2 <= 2'd0;
+      sss_t_s2[0] <= {T_W{1'b0}};
+      sss_t_s2[1] <= {T_W{1'b0}};
+      sss_t_s2[2] <= {T_W{1'b0}};
+      sss_t_s2[3] <= {T_W{1'b0}};
     end else begin
       sss_dmrs_s2 <= sss_dmrs_s1 && !seq_srst;
       if (sss_dmrs_s1) begin
         sss_flags_s2 <= sss_flags_s1;
         sss_hyp_s2 <= sss_hyp_s1;
+        sss_leader_s2 <= sss_leader_s1;
         sss_t_s2[0] <= signed_term(
             sss_y_s1[0], sss_bits_s1[0]
         ) + signed_term(
@@ -125,6 +140,7 @@ module snp_sss_dmrs (
   reg sss_hyp_done_s3;
   reg sss_all_done_s3;
   reg [2:0] sss_hyp_s3;
+  reg [1:0] sss_leader_s3;
   integer lane;
 
   always @(posedge clk or negedge rst_n) begin
@@ -136,12 +152,14 @@ module snp_sss_dmrs (
       sss_hyp_done_s3   <= 1'b0;
       sss_all_done_s3   <= 1'b0;
       sss_hyp_s3        <= 3'd0;
+      sss_leader_s3     <= 2'd0;
     end else begin
       sss_block_done_s3 <= sss_dmrs_s2 && sss_flags_s2[2] && !seq_srst;
       sss_hyp_done_s3   <= sss_dmrs_s2 && sss_flags_s2[1] && !seq_srst;
       sss_all_done_s3   <= sss_dmrs_s2 && sss_flags_s2[0] && !seq_srst;
       if (sss_dmrs_s2) begin
         sss_hyp_s3 <= sss_hyp_s2;
+        sss_leader_s3 <= sss_leader_s2;
         for (lane = 0; lane < 4; lane = lane + 1) begin
           sss_block[lane] <= (sss_flags_s2[3] ? {B_W{1'b0}} : sss_block[lane]) +
               {{(B_W - T_W) {sss_t_s2[lane][T_W-1]}}, sss_t_s2[lane]};
@@ -172,10 +190,12 @@ module snp_sss_dmrs (
   reg sss_hyp_done_s4;
   reg sss_all_done_s4;
   reg [2:0] sss_hyp_s4;
+  reg [1:0] sss_leader_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sss_dmrs_sum    <= {D_W{1'b0}};
+      sss_leader_s4   <= 2'd0;
       sss_hyp_done_s4 <= 1'b0;
       sss_all_done_s4 <= 1'b0;
       sss_hyp_s4      <= 3'd0;
@@ -193,6 +213,7 @@ module snp_sss_dmrs (
       sss_hyp_done_s4 <= sss_hyp_done_s3;
       sss_all_done_s4 <= sss_all_done_s3;
       sss_hyp_s4      <= sss_hyp_s3;
+      sss_leader_s4   <= sss_leader_s3;
       sss_dmrs_done   <= sss_all_done_s4;
       sss_best_taken  <= sss_hyp_done_s4 && (sss_hyp_s4 == 3'd0 || sss_dmrs_sum > sss_dmrs_metric);
       if (sss_hyp_done_s4) begin
@@ -388,5 +409,25 @@ module snp_sss_dmrs (
       sss_pair_im <= sss_pair_acc_im;
     end
   end
+
+  // Metric and pair sum of every hypothesis, the pair sum is complete one cycle after the metric
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sss_hyp_valid <= 1'b0;
+    end else begin
+      sss_hyp_valid <= sss_hyp_done_s4 && !sss_item_start && !seq_srst;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sss_hyp_done_s4) begin
+      sss_hyp_ibar   <= sss_hyp_s4;
+      sss_hyp_leader <= sss_leader_s4;
+      sss_hyp_d      <= sss_dmrs_sum;
+    end
+  end
+
+  assign sss_hyp_q_re = sss_pair_acc_re;
+  assign sss_hyp_q_im = sss_pair_acc_im;
 
 endmodule

@@ -7,15 +7,14 @@ module snp_sss_meas (
     input  wire               sss_meas_start,
     input  wire signed [22:0] sss_corr_c_re,
     input  wire signed [22:0] sss_corr_c_im,
+    input  wire signed [22:0] sss_meas_pair_re,
+    input  wire signed [22:0] sss_meas_pair_im,
     input  wire        [41:0] sss_energy,
     input  wire signed [ 5:0] sss_exp_ref,
     input  wire        [ 4:0] sss_norm_shift,
     input  wire               sss_meas_search,
     input  wire signed [15:0] sss_meas_cfo_in,
     input  wire        [ 1:0] sss_corr_shift1,
-    input  wire        [ 8:0] sss_corr_id1,
-    input  wire        [ 1:0] sss_meas_cand,
-    input  wire               sss_meas_fresh,
     output reg                sss_meas_done,
     output reg signed  [15:0] sss_meas_cfo,
     output reg signed  [15:0] sss_meas_rsrp,
@@ -69,6 +68,7 @@ module snp_sss_meas (
   reg signed [XY_W-1:0] sss_y;
   reg [15:0] sss_z;
   reg [2:0] sss_wait;
+  reg sss_acc_pass;
 
   // Shifted values and the angle of a step, registered before the add
   reg signed [XY_W-1:0] sss_x_shift;
@@ -80,17 +80,9 @@ module snp_sss_meas (
   wire signed [ACC_W-1:0] sss_c_re_wide = {{(ACC_W - 23) {sss_corr_c_re[22]}}, sss_corr_c_re};
   wire signed [ACC_W-1:0] sss_c_im_wide = {{(ACC_W - 23) {sss_corr_c_im[22]}}, sss_corr_c_im};
 
-  // Pair of the best hypothesis summed over the bursts that kept that hypothesis
-  reg signed [ACC_W-1:0] sss_acc_re[0:3];
-  reg signed [ACC_W-1:0] sss_acc_im[0:3];
-  reg [10:0] sss_acc_hyp[0:3];
-  reg sss_acc_pass;
-  integer cand;
-
-  wire [10:0] sss_hyp_now = {sss_corr_id1, sss_corr_shift1};
-  wire sss_acc_keep = sss_meas_search && !sss_meas_fresh && sss_acc_hyp[sss_meas_cand] == sss_hyp_now;
-  wire signed [ACC_W-1:0] sss_sum_re = sss_c_re_wide + (sss_acc_keep ? sss_acc_re[sss_meas_cand] : {ACC_W{1'b0}});
-  wire signed [ACC_W-1:0] sss_sum_im = sss_c_im_wide + (sss_acc_keep ? sss_acc_im[sss_meas_cand] : {ACC_W{1'b0}});
+  // Phase pair: the summed pair of a search, this burst's pair of an SSB job
+  wire signed [ACC_W-1:0] sss_sum_re = {{(ACC_W - 23) {sss_meas_pair_re[22]}}, sss_meas_pair_re};
+  wire signed [ACC_W-1:0] sss_sum_im = {{(ACC_W - 23) {sss_meas_pair_im[22]}}, sss_meas_pair_im};
 
   // CORDIC start from a pair, rotated by a half turn when its real part is negative
   function [XY_W-1:0] start_x;
@@ -211,17 +203,12 @@ module snp_sss_meas (
       sss_phase      <= 16'd0;
       sss_acc_pass   <= 1'b0;
       sss_fine       <= 16'sd0;
-      for (cand = 0; cand < 4; cand = cand + 1) begin
-        sss_acc_re[cand]  <= {ACC_W{1'b0}};
-        sss_acc_im[cand]  <= {ACC_W{1'b0}};
-        sss_acc_hyp[cand] <= 11'd0;
-      end
-      sss_gain      <= 27'd0;
-      sss_mean      <= 36'd0;
-      sss_meas_done <= 1'b0;
-      sss_meas_cfo  <= 16'sd0;
-      sss_meas_rsrp <= 16'sd0;
-      sss_meas_sinr <= 16'sd0;
+      sss_gain       <= 27'd0;
+      sss_mean       <= 36'd0;
+      sss_meas_done  <= 1'b0;
+      sss_meas_cfo   <= 16'sd0;
+      sss_meas_rsrp  <= 16'sd0;
+      sss_meas_sinr  <= 16'sd0;
     end else if (seq_srst) begin
       sss_meas_state <= ST_IDLE;
       sss_meas_done  <= 1'b0;
@@ -230,16 +217,13 @@ module snp_sss_meas (
       case (sss_meas_state)
         ST_IDLE: begin
           if (sss_meas_start) begin
-            sss_step                   <= 4'd0;
-            sss_shifted                <= 1'b0;
-            sss_acc_pass               <= 1'b1;
-            sss_acc_re[sss_meas_cand]  <= sss_sum_re;
-            sss_acc_im[sss_meas_cand]  <= sss_sum_im;
-            sss_acc_hyp[sss_meas_cand] <= sss_hyp_now;
-            sss_x                      <= start_x(sss_sum_re);
-            sss_y                      <= start_y(sss_sum_re, sss_sum_im);
-            sss_z                      <= sss_sum_re[ACC_W-1] ? 16'h8000 : 16'h0000;
-            sss_meas_state             <= ST_ROTATE;
+            sss_step       <= 4'd0;
+            sss_shifted    <= 1'b0;
+            sss_acc_pass   <= 1'b1;
+            sss_x          <= start_x(sss_sum_re);
+            sss_y          <= start_y(sss_sum_re, sss_sum_im);
+            sss_z          <= sss_sum_re[ACC_W-1] ? 16'h8000 : 16'h0000;
+            sss_meas_state <= ST_ROTATE;
           end
         end
 

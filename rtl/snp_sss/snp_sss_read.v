@@ -12,6 +12,7 @@ module snp_sss_read (
     input  wire [ 8:0] sss_item_nid1,
     input  wire        sss_item_search,
     output wire        sss_grid_req,
+    output wire        sss_grid_search,
     output wire        sss_grid_bank,
     output reg  [ 3:0] sss_grid_sym,
     output reg  [ 8:0] sss_grid_sc,
@@ -32,6 +33,8 @@ module snp_sss_read (
     output reg         sss_rd_block_last,
     output reg         sss_rd_hyp_last,
     output reg  [ 2:0] sss_rd_hyp,
+    output reg  [ 1:0] sss_rd_leader,
+    output reg         sss_rd_outside,
     output reg         sss_rd_window_clear,
     output reg         sss_rd_window_zero,
     input  wire        sss_energy_done,
@@ -41,6 +44,7 @@ module snp_sss_read (
     input  wire        sss_corr_done,
     input  wire [ 8:0] sss_corr_id1,
     input  wire [ 1:0] sss_corr_shift1,
+    input  wire [43:0] sss_corr_leaders,
     output reg         sss_meas_start,
     input  wire        sss_meas_done,
     output reg         sss_item_done,
@@ -81,6 +85,9 @@ module snp_sss_read (
   localparam [3:0] BLOCK_LAST = 4'd11;
   localparam [2:0] HYP_LAST = 3'd7;
   localparam [1:0] SEG_LAST = 2'd2;
+  localparam [1:0] LEADER_LAST = 2'd3;
+  localparam [9:0] PACKED_LAST = 10'd239;
+  localparam integer TAG_W = 17;
 
   reg [3:0] sss_phase;
   reg sss_bank_q;
@@ -99,6 +106,7 @@ module snp_sss_read (
   reg [3:0] sss_block;
   reg [9:0] sss_cell;
   reg [1:0] sss_shift_q;
+  reg [1:0] sss_leader;
   reg sss_meas_seen;
   reg sss_dmrs_seen;
   reg sss_gold_start;
@@ -134,8 +142,13 @@ module snp_sss_read (
       .rs_gold_bits      (sss_gold_bits)
   );
 
+  // Identity and shift of the next leader
+  wire [  1:0] sss_leader_next = sss_leader + 2'd1;
+  wire [ 10:0] sss_next_hyp = sss_corr_leaders[11*sss_leader_next+:11];
+  wire [  8:0] sss_next_id1 = sss_next_hyp[10:2];
+
   // PSS sign of root N_ID2, x_p(m + 43 N_ID2) in bit 0
-  reg [126:0] sss_pss_init;
+  reg  [126:0] sss_pss_init;
 
   always @(*) begin
     case (sss_nid2_q)
@@ -155,6 +168,10 @@ module snp_sss_read (
       {1'b0, sss_mm, 2'd0} + DMRS_HIGH_OFFSET + {7'd0, sss_cell[1:0]} :
       {1'b0, sss_mm, 2'd0} + {7'd0, sss_cell[1:0]};
 
+  // Subcarrier of a DMRS read, which can leave the packed slot of a search by one
+  wire [9:0] sss_dmrs_sc = {1'b0, sss_sc_q} + {1'b0, sss_dmrs_k} + {8'd0, sss_shift_q} - 10'd1;
+  wire sss_outside = sss_search_q && sss_reading_dmrs && sss_dmrs_sc > PACKED_LAST;
+
   always @(*) begin
     case (sss_phase)
       PH_ENERGY: begin
@@ -167,20 +184,21 @@ module snp_sss_read (
       end
       default: begin
         sss_grid_sym = sss_sym_q + {2'd0, sss_seg} + 4'd1;
-        sss_grid_sc  = sss_sc_q + sss_dmrs_k + {7'd0, sss_shift_q} - 9'd1;
+        sss_grid_sc  = sss_outside ? 9'd0 : sss_dmrs_sc[8:0];
       end
     endcase
   end
 
-  assign sss_grid_req  = sss_reading;
-  assign sss_grid_bank = sss_bank_q;
+  assign sss_grid_req    = sss_reading;
+  assign sss_grid_search = sss_reading && sss_search_q;
+  assign sss_grid_bank   = sss_bank_q;
 
   wire sss_seg_last_mm = sss_seg == 2'd1 ? sss_mm == DMRS_SHORT_LAST : sss_mm == DMRS_LONG_LAST;
   wire sss_hyp_last = sss_seg == SEG_LAST && sss_seg_last_mm;
   wire sss_pass_last = sss_phase == PH_ENERGY ? sss_half && sss_count == ENERGY_LAST :
       sss_phase == PH_PRODUCT ? sss_half && sss_count == PRODUCT_LAST &&
           (sss_pass == SHIFT_LAST || !sss_search_q) :
-      sss_hyp_last && sss_hyp == HYP_LAST;
+      sss_hyp_last && sss_hyp == HYP_LAST && (sss_leader == LEADER_LAST || !sss_search_q);
 
   // Phases of one item
   always @(posedge clk or negedge rst_n) begin
@@ -202,6 +220,7 @@ module snp_sss_read (
       sss_block      <= 4'd0;
       sss_cell       <= 10'd0;
       sss_shift_q    <= 2'd1;
+      sss_leader     <= 2'd0;
       sss_meas_seen  <= 1'b0;
       sss_dmrs_seen  <= 1'b0;
       sss_gold_start <= 1'b0;
@@ -299,7 +318,8 @@ module snp_sss_read (
             sss_cell <= sss_search_q ?
                 {sss_corr_id1, 1'b0} + {1'b0, sss_corr_id1} + {8'd0, sss_nid2_q} :
                 {sss_nid1_q, 1'b0} + {1'b0, sss_nid1_q} + {8'd0, sss_nid2_q};
-            sss_shift_q <= sss_corr_shift1;
+            sss_shift_q <= sss_search_q ? sss_corr_shift1 : 2'd1;
+            sss_leader <= 2'd0;
             sss_hyp <= 3'd0;
             sss_seg <= 2'd0;
             sss_block <= 4'd0;
@@ -332,6 +352,14 @@ module snp_sss_read (
                 sss_hyp   <= sss_hyp + 3'd1;
                 sss_block <= 4'd0;
                 sss_phase <= PH_GOLD;
+              end else if (sss_search_q && sss_leader != LEADER_LAST) begin
+                sss_seg     <= 2'd0;
+                sss_hyp     <= 3'd0;
+                sss_block   <= 4'd0;
+                sss_leader  <= sss_leader_next;
+                sss_cell    <= {sss_next_id1, 1'b0} + {1'b0, sss_next_id1} + {8'd0, sss_nid2_q};
+                sss_shift_q <= sss_next_hyp[1:0];
+                sss_phase   <= PH_GOLD;
               end else begin
                 sss_phase <= PH_DMRS_WAIT;
               end
@@ -352,13 +380,15 @@ module snp_sss_read (
   end
 
   // Tags that return with the data three cycles after the grant, both registered once more
-  reg [13:0] sss_tag_q1;
-  reg [13:0] sss_tag_q2;
-  reg [13:0] sss_tag_q3;
+  reg [TAG_W-1:0] sss_tag_q1;
+  reg [TAG_W-1:0] sss_tag_q2;
+  reg [TAG_W-1:0] sss_tag_q3;
   wire [1:0] sss_kind = sss_phase == PH_ENERGY ? KIND_ENERGY :
       sss_phase == PH_PRODUCT ? KIND_PRODUCT : KIND_DMRS;
   wire [1:0] sss_bits = sss_phase == PH_PRODUCT ? {1'b0, sss_pss_seq[0]} : sss_gold_bits;
-  wire [13:0] sss_tag = {
+  wire [TAG_W-1:0] sss_tag = {
+    sss_leader,
+    sss_outside,
     sss_kind,
     sss_half,
     sss_pass_last,
@@ -373,9 +403,9 @@ module snp_sss_read (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sss_tag_q1          <= 14'd0;
-      sss_tag_q2          <= 14'd0;
-      sss_tag_q3          <= 14'd0;
+      sss_tag_q1          <= {TAG_W{1'b0}};
+      sss_tag_q2          <= {TAG_W{1'b0}};
+      sss_tag_q3          <= {TAG_W{1'b0}};
       sss_ret_valid       <= 1'b0;
       sss_ret_data        <= 64'd0;
       sss_ret_exp0        <= 6'd0;
@@ -390,11 +420,13 @@ module snp_sss_read (
       sss_rd_block_last   <= 1'b0;
       sss_rd_hyp_last     <= 1'b0;
       sss_rd_hyp          <= 3'd0;
+      sss_rd_leader       <= 2'd0;
+      sss_rd_outside      <= 1'b0;
     end else begin
       sss_tag_q1 <= sss_tag;
       sss_tag_q2 <= sss_tag_q1;
       sss_tag_q3 <= sss_tag_q2;
-      {sss_rd_kind, sss_rd_second, sss_rd_last, sss_rd_bits, sss_rd_block_first,
+      {sss_rd_leader, sss_rd_outside, sss_rd_kind, sss_rd_second, sss_rd_last, sss_rd_bits, sss_rd_block_first,
        sss_rd_block_last, sss_rd_hyp_last, sss_rd_hyp, sss_rd_window_clear,
        sss_rd_window_zero} <= sss_tag_q3;
       sss_ret_valid <= grid_sss_rvalid && !seq_srst;

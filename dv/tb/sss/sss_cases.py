@@ -21,6 +21,7 @@ from dv.stim import nr  # noqa: E402
 SUBCARRIERS = 300
 SSB_SUBCARRIERS = 240
 SEARCH_FIRST = 30
+SEARCH_BANK = 1
 SYMBOL_SAMPLES = 548
 FFT_SIZE = 512
 FULL_SCALE = 2.0 ** 11
@@ -48,12 +49,12 @@ def ssb_block(cell_id, ibar, rng):
     return block
 
 
-def received(cell_id, ibar, first, snr_db, cfo, rng, amplitude=1.0):
+def received(cell_id, ibar, first, snr_db, cfo, rng, amplitude=1.0, noise_on=True):
     """Grid symbols of both antennas, true values in units of the RE power."""
     block = amplitude * ssb_block(cell_id, ibar, rng)
     symbols = np.zeros((2, 4, SUBCARRIERS), dtype=complex)
     k = np.arange(SSB_SUBCARRIERS)
-    noise = 10.0 ** (-snr_db / 20.0)
+    noise = 10.0 ** (-snr_db / 20.0) if noise_on else 0.0
     for antenna in range(2):
         gain = rng.uniform(0.7, 1.3) * np.exp(2j * np.pi * rng.uniform())
         delay = rng.uniform(0.0, 3.0)
@@ -91,25 +92,32 @@ class Case:
         self.lines.append(" ".join(str(token) for token in tokens))
 
     def place(self, bank, first_sym, cell_id, ibar, first_sc, snr_db, cfo, spread=1,
-              amplitude=1.0):
+              amplitude=1.0, packed=False, other=None):
+        """Write four symbols, or the four packed slots of a search candidate."""
         symbols = received(cell_id, ibar, first_sc, snr_db, cfo, self.rng, amplitude)
+        if other is not None:
+            # A second cell at the same position, with its own channel and CFO
+            other_cell, other_ibar, other_amplitude, other_cfo = other
+            symbols += received(other_cell, other_ibar, first_sc, snr_db, other_cfo, self.rng,
+                                other_amplitude, noise_on=False)
         exponents = [[int(self.rng.integers(-spread, spread + 1)) for _ in range(2)]
                      for _ in range(4)]
         for symbol, words in enumerate(grid_words(symbols, exponents)):
-            self.emit("grid", bank, first_sym + symbol, exponents[symbol][0] & 63,
-                      exponents[symbol][1] & 63)
+            self.emit("slot" if packed else "grid", bank, first_sym + symbol,
+                      exponents[symbol][0] & 63, exponents[symbol][1] & 63)
+            if packed:
+                words = words[SEARCH_FIRST:SEARCH_FIRST + SSB_SUBCARRIERS]
             self.emit(" ".join(f"{word:016x}" for word in words))
 
     def candidate(self, cand, gen, cell_id, ibar, snr_db, offset, cfo=0.0, expect=True,
-                  amplitude=1.0):
-        """One candidate burst: SSB at grid subcarrier 30 + shift + offset."""
-        bank, slot = cand // 2, 2 + 6 * (cand % 2)
-        shift = int(self.rng.integers(-1, 2))
+                  amplitude=1.0, other=None):
+        """One candidate burst: SSB at grid subcarrier 30 + offset, in packed slots 4 cand."""
+        bank, slot = SEARCH_BANK, 4 * cand
         cfo_in = int(self.rng.integers(-2000, 2001))
-        self.place(bank, slot, cell_id, ibar, SEARCH_FIRST + shift + offset, snr_db, cfo,
-                   amplitude=amplitude)
+        self.place(bank, slot, cell_id, ibar, SEARCH_FIRST + offset, snr_db, cfo,
+                   amplitude=amplitude, packed=True, other=other)
         timing = int(self.rng.integers(0, 1 << 31))
-        self.emit("start", cand, gen, cell_id % 3, shift & 7, bank, slot, timing, cfo_in & 0xFFFF)
+        self.emit("start", cand, gen, cell_id % 3, bank, slot, timing, cfo_in & 0xFFFF)
         if expect:
             # A candidate of noise alone has a record with any identity
             self.emit("expect_search", cand, cell_id if amplitude else -1, ibar, offset, gen,
@@ -247,6 +255,28 @@ def build(test, rng):
                     case.candidate(cand, 2, ids[cand // 2], ibars[cand // 2], 0.0, 0,
                                    cfo=cfos[cand // 2], expect=burst == 2)
             case.emit("wait_all")
+        case.emit("end")
+    elif test == "q1":
+        # Candidate 0: a stronger cell of the same root ranks first in the first burst,
+        # and the true cell alone follows in the later bursts. Candidate 1 is a plain cell.
+        search_job(case, 4, 10, 0)
+        true_cell = int(cells[0])
+        other_cell = 3 * ((true_cell // 3 + 97) % 336) + true_cell % 3
+        ibars = [int(rng.integers(0, 8)) for _ in range(3)]
+        cfos = [0.06, -0.12, float(rng.uniform(-0.1, 0.1))]
+        for burst in range(3):
+            if burst == 0:
+                case.candidate(0, 5, true_cell, ibars[0], 3.0, 0, cfo=cfos[0], expect=False,
+                               amplitude=0.5, other=(other_cell, ibars[1], 1.0, cfos[1]))
+            else:
+                case.candidate(0, 5, true_cell, ibars[0], 3.0, 0, cfo=cfos[0],
+                               expect=burst == 2)
+            case.candidate(1, 2, int(cells[1]), ibars[2], 0.0, 0, cfo=cfos[2], expect=burst == 2)
+            case.emit("wait_all")
+            if burst == 0:
+                case.emit("expect_leader", 0, other_cell)
+            elif burst == 2:
+                case.emit("expect_leader", 0, true_cell)
         case.emit("end")
     elif test in ("reset", "hard_reset"):
         # Reset in mid-candidate, then a clean candidate

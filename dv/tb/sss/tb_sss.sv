@@ -7,6 +7,10 @@ module tb_sss;
   localparam int SC = 300;
   localparam int SYMBOLS = 14;
   localparam int READ_LATENCY = 3;
+  localparam int SLOTS = 16;
+  localparam int SLOT_SC = 240;
+  // Model stores of the search candidates follow the two banks
+  localparam int MODEL_CAND_STORE = 2;
   localparam int CFO_UNIT = 4096;
   // Two percent of a subcarrier spacing, the cell-search target
   localparam int CFO_LIMIT = 82;
@@ -25,7 +29,6 @@ module tb_sss;
   logic [  1:0] seq_sss_cand = '0;
   logic [  3:0] seq_sss_gen = '0;
   logic [  1:0] seq_sss_root = '0;
-  logic [  2:0] seq_sss_shift = '0;
   logic         seq_sss_bank = 1'b0;
   logic [  3:0] seq_sss_slot = '0;
   logic [ 31:0] seq_sss_timing = '0;
@@ -34,6 +37,7 @@ module tb_sss;
   logic [  7:0] cfg_search_margin = '0;
   logic [ 27:0] grid_written = '0;
   logic         sss_grid_req;
+  logic         sss_grid_search;
   logic         sss_grid_bank;
   logic [  3:0] sss_grid_sym;
   logic [  8:0] sss_grid_sc;
@@ -89,6 +93,7 @@ module tb_sss;
   bit           use_model = 1'b0;
   bit           model_served     [4];
   int           model_gen        [4];
+  int           model_cell       [4];
   logic [127:0] model_search     [4];
   logic [127:0] model_ssb        [$];
   int           ssb_jobs         [$] [4];
@@ -119,9 +124,11 @@ module tb_sss;
     return value > 32767 ? 32767 : value < -32768 ? -32768 : value;
   endfunction
 
-  // Grid model: both banks, exponents, written flags, random grants
-  logic [            63:0] grid_mem           [           2] [SYMBOLS][SC];
-  logic [             5:0] grid_exp           [           2] [SYMBOLS][ 2];
+  // Grid model: both banks, packed search slots, exponents, written flags, random grants
+  logic [            63:0] grid_mem           [           2] [SYMBOLS][     SC];
+  logic [             5:0] grid_exp           [           2] [SYMBOLS][      2];
+  logic [            63:0] slot_mem           [           2] [  SLOTS][SLOT_SC];
+  logic [             5:0] slot_exp           [           2] [  SLOTS][      2];
   int                      grant_percent = 70;
   logic                    gnt_random;
   logic [READ_LATENCY-1:0] return_valid;
@@ -136,10 +143,18 @@ module tb_sss;
       return_valid <= '0;
     end else begin
       return_valid <= {return_valid[READ_LATENCY-2:0], grid_sss_gnt};
-      return_data[0] <= grid_mem[sss_grid_bank][sss_grid_sym][sss_grid_sc];
-      return_exp[0] <= {
-        grid_exp[sss_grid_bank][sss_grid_sym][1], grid_exp[sss_grid_bank][sss_grid_sym][0]
-      };
+      if (sss_grid_search) begin
+        return_data[0] <= sss_grid_sc < SLOT_SC ? slot_mem[sss_grid_bank][sss_grid_sym][sss_grid_sc]
+            : 'x;
+        return_exp[0] <= {
+          slot_exp[sss_grid_bank][sss_grid_sym][1], slot_exp[sss_grid_bank][sss_grid_sym][0]
+        };
+      end else begin
+        return_data[0] <= grid_mem[sss_grid_bank][sss_grid_sym][sss_grid_sc];
+        return_exp[0] <= {
+          grid_exp[sss_grid_bank][sss_grid_sym][1], grid_exp[sss_grid_bank][sss_grid_sym][0]
+        };
+      end
       for (int stage = 1; stage < READ_LATENCY; stage++) begin
         return_data[stage] <= return_data[stage-1];
         return_exp[stage]  <= return_exp[stage-1];
@@ -368,6 +383,55 @@ module tb_sss;
           @(negedge clk);
           grid_written[14*bank+sym] <= 1'b1;
         end
+        "slot": begin
+          int bank, slot, exp0, exp1;
+          logic [63:0] word;
+          void'($fscanf(file, "%d %d %d %d", bank, slot, exp0, exp1));
+          for (int sc = 0; sc < SLOT_SC; sc++) begin
+            void'($fscanf(file, "%h", word));
+            slot_mem[bank][slot][sc] = word;
+            void'(tb_sss_model_word(
+                MODEL_CAND_STORE + slot / 4,
+                slot % 4,
+                30 + sc,
+                signed16(
+                    word[15:0]
+                ),
+                signed16(
+                    word[31:16]
+                ),
+                signed16(
+                    word[47:32]
+                ),
+                signed16(
+                    word[63:48])
+            ));
+          end
+          slot_exp[bank][slot][0] = exp0[5:0];
+          slot_exp[bank][slot][1] = exp1[5:0];
+          void'(tb_sss_model_exponents(
+              MODEL_CAND_STORE + slot / 4,
+              slot % 4,
+              exp0 >= 32 ? exp0 - 64 : exp0,
+              exp1 >= 32 ? exp1 - 64 : exp1
+          ));
+        end
+        "expect_leader": begin
+          int cand, cell_id;
+          void'($fscanf(file, "%d %d", cand, cell_id));
+          if (int'(u_dut.u_ctl.sss_rec_cell[cand]) != cell_id)
+            fail($sformatf(
+                 "cand %0d leads with cell %0d, expected %0d",
+                 cand,
+                 u_dut.u_ctl.sss_rec_cell[cand],
+                 cell_id
+                 ));
+          if (use_model && model_cell[cand] != cell_id)
+            fail($sformatf(
+                 "model cand %0d leads with cell %0d, expected %0d", cand, model_cell[cand], cell_id
+                 ));
+          $display("tb_sss: cand %0d leads with cell %0d", cand, cell_id);
+        end
         "margin": begin
           int margin;
           void'($fscanf(file, "%d", margin));
@@ -391,17 +455,14 @@ module tb_sss;
           pulse_job(ctx, 0, desc);
         end
         "start": begin
-          int cand, gen, root_id, shift, bank, slot, cfo;
+          int cand, gen, root_id, bank, slot, cfo;
           longint timing;
-          void'($fscanf(
-              file, "%d %d %d %d %d %d %d %d", cand, gen, root_id, shift, bank, slot, timing, cfo
-          ));
+          void'($fscanf(file, "%d %d %d %d %d %d %d", cand, gen, root_id, bank, slot, timing, cfo));
           @(negedge clk);
           seq_sss_start  <= 1'b1;
           seq_sss_cand   <= cand[1:0];
           seq_sss_gen    <= gen[3:0];
           seq_sss_root   <= root_id[1:0];
-          seq_sss_shift  <= shift[2:0];
           seq_sss_bank   <= bank[0];
           seq_sss_slot   <= slot[3:0];
           seq_sss_timing <= timing[31:0];
@@ -409,9 +470,11 @@ module tb_sss;
           starts[cand]++;
           if (use_model) begin
             int result[10];
-            int first_sc = 30 + (shift >= 4 ? shift - 8 : shift);
             int first_burst = !model_served[cand] || model_gen[cand] != gen;
-            void'(tb_sss_model_run(bank, slot, first_sc, root_id, -1, cand, first_burst, result));
+            void'(tb_sss_model_run(
+                MODEL_CAND_STORE + cand, 0, 30, root_id, -1, cand, first_burst, result
+            ));
+            model_cell[cand] = result[0];
             model_served[cand] = 1'b1;
             model_gen[cand] = gen;
             model_search[cand] = pack_record(

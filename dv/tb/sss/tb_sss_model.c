@@ -6,20 +6,21 @@
 
 #define BANKS 2
 #define CANDIDATES 4
+#define STORES (BANKS + CANDIDATES)
 
 /* Keep C names when the simulator builds this file as C++ */
 #ifdef __cplusplus
 extern "C" {
 #endif
 
-static struct snp_model_grid_store stores[BANKS];
-static short metrics[CANDIDATES][SNP_SSS_HYPOTHESES];
+/* Stores 0 and 1 are the banks, 2 to 5 hold the four packed symbols of each candidate */
+static struct snp_model_grid_store stores[STORES];
 static struct snp_sss_phase phases[CANDIDATES];
 
 /* Exponents of one grid symbol */
 int tb_sss_model_exponents(int bank, int sym, int exponent0, int exponent1)
 {
-    if (bank < 0 || bank >= BANKS || sym < 0 || sym >= SNP_MODEL_SYMBOLS)
+    if (bank < 0 || bank >= STORES || sym < 0 || sym >= SNP_MODEL_SYMBOLS)
         return SNP_MODEL_E_ARG;
     stores[bank].exponent[sym][0] = exponent0;
     stores[bank].exponent[sym][1] = exponent1;
@@ -29,7 +30,7 @@ int tb_sss_model_exponents(int bank, int sym, int exponent0, int exponent1)
 /* One grid word, both antennas */
 int tb_sss_model_word(int bank, int sym, int sc, int re0, int im0, int re1, int im1)
 {
-    if (bank < 0 || bank >= BANKS || sym < 0 || sym >= SNP_MODEL_SYMBOLS || sc < 0 ||
+    if (bank < 0 || bank >= STORES || sym < 0 || sym >= SNP_MODEL_SYMBOLS || sc < 0 ||
         sc >= SNP_MODEL_SC)
         return SNP_MODEL_E_ARG;
     stores[bank].re[sym][sc][0] = re0;
@@ -50,7 +51,7 @@ int tb_sss_model_run(int bank, int pss_sym, int first_sc, int nid2, int nid1, in
     struct snp_sss_result out;
     int code;
 
-    if (bank < 0 || bank >= BANKS || cand < 0 || cand >= CANDIDATES)
+    if (bank < 0 || bank >= STORES || cand < 0 || cand >= CANDIDATES)
         return SNP_MODEL_E_ARG;
     memset(&item, 0, sizeof(item));
     item.grid = &stores[bank];
@@ -58,7 +59,7 @@ int tb_sss_model_run(int bank, int pss_sym, int first_sc, int nid2, int nid1, in
     item.first_sc = first_sc;
     item.nid2 = nid2;
     item.nid1 = nid1;
-    item.metrics = nid1 < 0 ? metrics[cand] : NULL;
+    item.metrics = NULL;
     item.phase = nid1 < 0 ? &phases[cand] : NULL;
     item.first_burst = first_burst;
     code = snp_sss_run(&item, &out);
