@@ -54,6 +54,7 @@ module snp_sss_pbch (
   reg [1:0] sss_cand_q;
   reg [1:0] sss_alloc;
   reg [2:0] sss_wait;
+  wire sss_update_last;
 
   // Entry table: valid, used in this burst, hypothesis and the burst it last led
   reg [WORDS-1:0] sss_entry_valid;
@@ -296,7 +297,7 @@ module snp_sss_pbch (
   wire [7:0] sss_addr_s1 = {sss_cand_q, sss_slot[sss_leader_s1], sss_ibar_s1};
   wire [SUM_W:0] sss_d_wide = {1'b0, sss_fresh_s2 ? {SUM_W{1'b0}} : sss_word_rdata[59:40]} +
       {{(SUM_W - TERM_W + 1) {1'b0}}, sss_term_d_s2};
-  wire sss_update_last = sss_write_s3 && sss_leader_s3 == LEADER_LAST && sss_ibar_s3 == IBAR_LAST;
+  assign sss_update_last = sss_write_s3 && sss_leader_s3 == LEADER_LAST && sss_ibar_s3 == IBAR_LAST;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
