@@ -135,12 +135,21 @@ module snp_sss_ctl (
 
   // Identity of an SSB job, N_ID1 = floor(683 N_ID / 2048)
   wire signed [21:0] sss_third_product;
+  wire sss_third_clk;
+
+  // Clock the multiplier only while an SSB job waits for its identity
+  snp_clk_gate u_gate_third (
+      .clk    (clk),
+      .en     (sss_state == ST_PREP),
+      .test_en(1'b0),
+      .gclk   (sss_third_clk)
+  );
 
   snp_mul #(
       .A_WIDTH(11),
       .B_WIDTH(11)
   ) u_mul_third (
-      .clk(clk),
+      .clk(sss_third_clk),
       .a  ({1'b0, sss_cell_q}),
       .b  (THIRD_SCALE),
       .p  (sss_third_product)
@@ -180,15 +189,24 @@ module snp_sss_ctl (
     end
   end
 
-  reg signed  [15:0] sss_m1_q;
-  reg signed  [15:0] sss_m2_q;
+  reg signed [15:0] sss_m1_q;
+  reg signed [15:0] sss_m2_q;
   wire signed [25:0] sss_margin_product;
+  wire sss_margin_clk;
+
+  // Clock the multiplier only during the margin test, its operands hold otherwise
+  snp_clk_gate u_gate_margin (
+      .clk    (clk),
+      .en     (sss_state == ST_LEAD),
+      .test_en(1'b0),
+      .gclk   (sss_margin_clk)
+  );
 
   snp_mul #(
       .A_WIDTH(10),
       .B_WIDTH(16)
   ) u_mul_margin (
-      .clk(clk),
+      .clk(sss_margin_clk),
       .a  ({2'd0, cfg_search_margin} + 10'd16),
       .b  (sss_m2_q),
       .p  (sss_margin_product)

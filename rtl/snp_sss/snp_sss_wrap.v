@@ -67,15 +67,26 @@ module snp_sss_wrap (
   wire signed [XY_W-1:0] x_shift = sss_x >>> sss_step;
   wire signed [XY_W-1:0] y_shift = sss_y >>> sss_step;
 
-  // Coarse CFO of the phase, 548 samples between the symbols
+  // Coarse CFO of the phase, 548 samples between the symbols. The final angle is held in
+  // its own register, so the multiplier inputs stay still while the CORDIC turns.
   wire signed [28:0] coarse_product;
+  reg [15:0] sss_scale_angle;
+  wire sss_scale_load = sss_wrap_state == ST_SCALE && sss_wait != 2'd0;
+  wire sss_scale_clk;
+
+  snp_clk_gate u_gate_scale (
+      .clk    (clk),
+      .en     (sss_scale_load),
+      .test_en(1'b0),
+      .gclk   (sss_scale_clk)
+  );
 
   snp_mul #(
       .A_WIDTH(16),
       .B_WIDTH(13)
   ) u_scale (
-      .clk(clk),
-      .a  (sss_z),
+      .clk(sss_scale_clk),
+      .a  (sss_scale_angle),
       .b  (COARSE_SCALE),
       .p  (coarse_product)
   );
@@ -125,7 +136,7 @@ module snp_sss_wrap (
         end
         ST_SCALE: begin
           sss_wait <= sss_wait + 2'd1;
-          if (sss_wait == 2'd1) begin
+          if (sss_wait == 2'd2) begin
             sss_wrap_state <= ST_DECIDE;
           end
         end
@@ -159,6 +170,9 @@ module snp_sss_wrap (
         sss_y <= sss_y + x_shift;
         sss_z <= sss_z - atan_step(sss_step);
       end
+    end
+    if (sss_wrap_state == ST_SCALE && sss_wait == 2'd0) begin
+      sss_scale_angle <= sss_z;
     end
     if (sss_wrap_state == ST_DECIDE) begin
       sss_wrap_cfo <= step_total > 18'sd32767 ? 16'sh7fff :
