@@ -100,6 +100,7 @@ module snp_sss_pbch (
   end
 
   // Victim of a new leader: the lowest empty entry, else the oldest not used in this burst
+  integer candidate_entry;
   reg sss_empty_any;
   reg [2:0] sss_empty_slot;
   reg sss_old_any;
@@ -109,21 +110,25 @@ module snp_sss_pbch (
   always @(*) begin
     sss_empty_any  = 1'b0;
     sss_empty_slot = 3'd0;
-    for (entry = ENTRIES - 1; entry >= 0; entry = entry - 1) begin
-      if (!sss_cand_valid[entry]) begin
+    for (
+        candidate_entry = ENTRIES - 1; candidate_entry >= 0; candidate_entry = candidate_entry - 1
+    ) begin
+      if (!sss_cand_valid[candidate_entry]) begin
         sss_empty_any  = 1'b1;
-        sss_empty_slot = entry[2:0];
+        sss_empty_slot = candidate_entry[2:0];
       end
     end
     sss_old_any   = 1'b0;
     sss_old_slot  = 3'd0;
     sss_old_stamp = STAMP_MAX;
-    for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      if (!sss_cand_used[entry] &&
-          (!sss_old_any || sss_entry_stamp[ENTRIES*sss_cand_q+entry] < sss_old_stamp)) begin
+    for (
+        candidate_entry = 0; candidate_entry < ENTRIES; candidate_entry = candidate_entry + 1
+    ) begin
+      if (!sss_cand_used[candidate_entry] &&
+          (!sss_old_any || sss_entry_stamp[ENTRIES*sss_cand_q+candidate_entry] < sss_old_stamp)) begin
         sss_old_any   = 1'b1;
-        sss_old_slot  = entry[2:0];
-        sss_old_stamp = sss_entry_stamp[ENTRIES*sss_cand_q+entry];
+        sss_old_slot  = candidate_entry[2:0];
+        sss_old_stamp = sss_entry_stamp[ENTRIES*sss_cand_q+candidate_entry];
       end
     end
   end
@@ -135,6 +140,7 @@ module snp_sss_pbch (
   // Table and entry state
   integer word;
   integer cand;
+  integer slot_leader;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -154,8 +160,8 @@ module snp_sss_pbch (
       for (cand = 0; cand < CANDS; cand = cand + 1) begin
         sss_bursts[cand] <= {STAMP_W{1'b0}};
       end
-      for (leader = 0; leader < LEADERS; leader = leader + 1) begin
-        sss_slot[leader] <= 3'd0;
+      for (slot_leader = 0; slot_leader < LEADERS; slot_leader = slot_leader + 1) begin
+        sss_slot[slot_leader] <= 3'd0;
       end
     end else if (seq_srst) begin
       sss_pbch_state  <= ST_IDLE;
@@ -183,11 +189,11 @@ module snp_sss_pbch (
         // Leaders already in the table keep their entries
         ST_HIT: begin
           if (sss_corr_done) begin
-            for (leader = 0; leader < LEADERS; leader = leader + 1) begin
-              sss_slot[leader] <= sss_hit_slot[leader];
-              if (sss_hit[leader]) begin
-                sss_entry_used[{sss_cand_q, sss_hit_slot[leader]}]  <= 1'b1;
-                sss_entry_stamp[{sss_cand_q, sss_hit_slot[leader]}] <= sss_stamp_now;
+            for (slot_leader = 0; slot_leader < LEADERS; slot_leader = slot_leader + 1) begin
+              sss_slot[slot_leader] <= sss_hit_slot[slot_leader];
+              if (sss_hit[slot_leader]) begin
+                sss_entry_used[{sss_cand_q, sss_hit_slot[slot_leader]}]  <= 1'b1;
+                sss_entry_stamp[{sss_cand_q, sss_hit_slot[slot_leader]}] <= sss_stamp_now;
               end
             end
             sss_slot_hit   <= sss_hit;

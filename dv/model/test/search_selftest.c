@@ -208,6 +208,104 @@ static void check_sss_unit(void)
     printf("search_selftest: %s\n", what);
 }
 
+/* Add one SSB to a hand-built grid, each symbol turned by the CFO since the PSS */
+static void add_ssb(struct snp_model_grid_store *grid, int cell, int ibar, double amplitude,
+                    double gain_phase, double cfo)
+{
+    const double pi = 3.14159265358979323846;
+    int pss[127];
+    int sss[127];
+    int bits[288];
+    int v = cell % 4;
+    int used = 0;
+    int sym;
+    int k;
+    int n;
+
+    snp_model_pss_seq(cell % 3, pss);
+    snp_model_sss_seq(cell, sss);
+    snp_model_pbch_dmrs_bits(cell, ibar, bits);
+    for (sym = 0; sym < 4; sym++) {
+        double turn = 2 * pi * cfo / 4096.0 * 548.0 * sym / 512.0 + gain_phase;
+        double c = amplitude * cos(turn);
+        double d = amplitude * sin(turn);
+
+        for (k = 0; k < 240; k++) {
+            double re = 0.0;
+            double im = 0.0;
+
+            if ((sym == 0 || sym == 2) && k >= 56 && k < 183) {
+                re = sym == 0 ? pss[k - 56] : sss[k - 56];
+            } else if (sym != 0 && sym != 2 && k % 4 == v) {
+                re = 1 - 2 * bits[2 * used];
+                im = 1 - 2 * bits[2 * used + 1];
+                used++;
+            } else if (sym == 2 && (k < 48 || k >= 192) && k % 4 == v) {
+                re = 1 - 2 * bits[2 * used];
+                im = 1 - 2 * bits[2 * used + 1];
+                used++;
+            }
+            for (n = 0; n < 2; n++) {
+                grid->re[sym][30 + k][n] += (int)lround(re * c - im * d);
+                grid->im[sym][30 + k][n] += (int)lround(re * d + im * c);
+            }
+        }
+    }
+}
+
+/*
+ * Three bursts of one candidate: a stronger cell of the same root ranks first
+ * in the first burst, and the true cell alone follows. The summed metrics,
+ * the PBCH sums kept by identity and the CFO must give the true cell.
+ */
+static void check_sss_bursts(void)
+{
+    static struct snp_model_grid_store grid;
+    static struct snp_sss_phase state;
+    const int cell = 502;
+    const int other = 3 * ((cell / 3 + 41) % 336) + cell % 3;
+    const double cfo = 410.0;
+    struct snp_sss_item item;
+    struct snp_sss_result result;
+    unsigned seed = 23;
+    char what[160];
+    int burst;
+
+    for (burst = 0; burst < 3; burst++) {
+        int sym;
+        int k;
+        int n;
+
+        memset(&grid, 0, sizeof(grid));
+        add_ssb(&grid, cell, 6, burst ? 700.0 : 350.0, 0.7 * burst, cfo);
+        if (burst == 0)
+            add_ssb(&grid, other, 1, 700.0, 2.1, -300.0);
+        for (sym = 0; sym < 4; sym++)
+            for (k = 0; k < SNP_MODEL_SC; k++)
+                for (n = 0; n < 2; n++) {
+                    grid.re[sym][k][n] += 3 * noise_lsb(&seed);
+                    grid.im[sym][k][n] += 3 * noise_lsb(&seed);
+                }
+        memset(&item, 0, sizeof(item));
+        item.grid = &grid;
+        item.pss_sym = 0;
+        item.first_sc = 30;
+        item.nid2 = cell % 3;
+        item.nid1 = -1;
+        item.phase = &state;
+        item.first_burst = burst == 0;
+        check(snp_sss_run(&item, &result) == SNP_MODEL_OK, "snp_sss burst");
+        snprintf(what, sizeof(what), "burst %d: cell %d ibar %d fine CFO %d, leaders %d %d %d %d",
+                 burst, result.cell, result.ibar, result.fine_cfo, result.leaders[0],
+                 result.leaders[1], result.leaders[2], result.leaders[3]);
+        printf("search_selftest: %s\n", what);
+        if (burst == 0)
+            check(result.cell == other, what);
+    }
+    check(result.cell == cell && result.ibar == 6 && abs(result.fine_cfo - (int)cfo) <= 82, what);
+    check(result.pbch_first > result.pbch_second, "PBCH lead of the true cell");
+}
+
 /* One slot with SSB index 0 of a cell in symbols 2 to 5, SSB subcarrier 120 on DC */
 static void clean_slot(int cell, int ibar, double amplitude, double *slot_re, double *slot_im)
 {
@@ -394,6 +492,8 @@ int main(int argc, char **argv)
     check_pss_tables();
     printf("search_selftest: snp_sss on a hand-built grid\n");
     check_sss_unit();
+    printf("search_selftest: snp_sss over bursts, another cell first\n");
+    check_sss_bursts();
     printf("search_selftest: %d checks, %d failed\n", checks, failures);
     printf("%s\n", failures ? "FAIL" : "PASS");
     return failures ? 1 : 0;
