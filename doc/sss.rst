@@ -17,6 +17,16 @@ A work item is one SSB in the grid, described by a bank, the grid symbol
 symbols 0 to 3 (PSS, PBCH, SSS, PBCH) are grid symbols ``p`` to ``p + 3`` and
 SSB subcarrier ``k`` is grid subcarrier ``o + k``.
 
+A search candidate lies in the packed search layout of the grid: its four
+symbols are the slots ``seq_sss_slot`` to ``seq_sss_slot + 3`` of bank
+``seq_sss_bank`` (``seq_sss_slot`` is ``4 c`` for candidate ``c``), and each
+slot holds the 240 SSB subcarriers only, grid subcarriers 30 to 269. A read
+of a search item raises ``sss_grid_search`` and addresses slot and SSB
+subcarrier, ``sss_grid_sym`` 0 to 15 and ``sss_grid_sc`` 0 to 239. The
+formulas below use grid subcarriers with ``o = 30``. A PBCH DMRS read that
+a shift of -1 or +1 moves to grid subcarrier 29 or 270 lies outside the slot:
+the unit presents SSB subcarrier 0 and uses zero for the value returned.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 40 40
@@ -28,10 +38,10 @@ SSB subcarrier ``k`` is grid subcarrier ``o + k``.
      - ``seq_sss_start``
      - ``seq_job_valid`` with ``TYPE`` SSB
    * - Bank, ``p``
-     - ``seq_sss_bank``, ``seq_sss_slot``
+     - ``seq_sss_bank``, ``seq_sss_slot`` (packed slot)
      - ``seq_job_bank``, ``START_SYM``
    * - ``o``
-     - ``30 + seq_sss_shift``
+     - 30 (SSB subcarrier 0 of the packed slot)
      - ``12 RB_START + K_SSB``
    * - ``N_ID2``
      - ``seq_sss_root``
@@ -128,16 +138,12 @@ and for shift ``s`` the sums over ``n`` = 0 to 126 are::
     A_re = sum of (-1)^b(n) Z_re(s, n)
     A_im = sum of (-1)^b(n) Z_im(s, n)
 
-They are 23 bits and exact. The burst metric is the magnitude of the sum,
-approximated as the larger part plus 3/8 of the smaller::
-
-    a = max(|A_re|, |A_im|),  b = min(|A_re|, |A_im|)
-    u = min(rnd(a + ((3 b) >> 3), 4), 32767)
-
-The approximation lies within 6.8 % of the true magnitude. A residual CFO turns the PSS-to-SSS phase of every hypothesis
-alike, so the metric does not depend on it, and a residual up to the range
-of the fine CFO estimate (about 0.23 subcarrier spacings) costs only the
-small loss of the subcarrier offset itself. Hypotheses run in the order ``N_ID1`` = 0 to 335 and, for each,
+They are 23 bits and exact. The burst term of the hypothesis is
+``T = (rnd(A_re, 4), rnd(A_im, 4))``, 19 bits per part. The PSS estimate
+carries the channel of each burst, so the phase of ``T`` for the right
+hypothesis is the CFO rotation from the PSS to the SSS alone, which the frozen
+CFO of the candidate keeps the same from burst to burst. The terms of
+successive bursts therefore add coherently. Hypotheses run in the order ``N_ID1`` = 0 to 335 and, for each,
 ``s`` = -1, 0, +1, one ``n`` per cycle, 128,016 cycles per candidate. The
 hypothesis number is ``h = 3 N_ID1 + s + 1``.
 
@@ -147,88 +153,77 @@ not touch the metric store.
 Metric store
 ------------
 
-The store is one 4096 x 16 single-port RAM, address ``1024 c + h`` for
-candidate ``c``. Its sleep input is high while ``seq_search_run`` is low and
-no candidate start is pending or served, so its contents are lost between
-searches. A search that ends, with ``seq_search_run`` falling, before its
-last candidates are served keeps the store awake for them. Each hypothesis
-of a candidate is read once and written once per burst::
+The store is one 4096 x 32 single-port RAM (the RAM wrapper tiles it onto
+the PDK's SRAM macros). Word ``1024 c + h`` holds the summed pair of
+hypothesis ``h`` of candidate ``c``, the real part in bits 15:0 and the
+imaginary part in bits 31:16, 4,032 words in all. Its sleep input is high
+while ``seq_search_run`` is low and no candidate start is pending or served,
+so its contents are lost between searches. A search that ends, with
+``seq_search_run`` falling, before its last candidates are served keeps the
+store awake for them. Each hypothesis of a candidate is read once and
+written once per burst::
 
-    M = sat(M_old + u, 16)
+    S = (sat(S_re_old + T_re, 16), sat(S_im_old + T_im, 16))
 
-where ``M_old`` is the stored value, or zero in the candidate's first burst
+where ``S_old`` is the stored pair, or zero in the candidate's first burst
 of its generation. A candidate is in its first burst when it has not been
 served since the SEARCH job was dispatched, or when ``seq_sss_gen`` differs
 from the generation it was last served with. This is how work of a stale
 generation is dropped: the new generation writes every hypothesis fresh,
-with no clearing pass.
+with no clearing pass. An SSB job uses ``S = T`` and leaves the store alone.
 
-While the metrics are written, the two largest values of the candidate are
-kept, ``M1`` with its hypothesis ``h1`` and ``M2``. The first hypothesis
-(``h = 0``) sets ``M1 = M``, ``h1 = 0`` and ``M2 = -32768``. For each later
-``M`` in hypothesis order: if ``M > M1``, then ``M2 = M1`` and ``M1 = M``,
-``h1 = h``; otherwise if ``M > M2``, ``M2 = M``. Whenever ``M1`` is set,
-the pair ``(A_re, A_im)`` of this hypothesis in this burst is kept as
-``C``. Ties therefore go to the lower hypothesis. The best identity of
-the candidate is ``N_ID1 = h1 div 3``, its shift ``s1 = (h1 mod 3) - 1``,
-and its cell identity ``3 N_ID1 + N_ID2``. For an SSB job ``C`` is the pair
-of its one hypothesis.
+The metric of the hypothesis is the magnitude of the sum, approximated as
+the larger part plus 3/8 of the smaller::
+
+    a = max(|S_re|, |S_im|),  b = min(|S_re|, |S_im|)
+    M = min(a + ((3 b) >> 3), 32767)
+
+The approximation lies within 6.8 % of the true magnitude. A residual CFO
+turns the PSS-to-SSS phase of every hypothesis alike, so the metric does not
+depend on it, and a residual up to the range of the fine CFO estimate (about
+0.23 subcarrier spacings) costs only the small loss of the subcarrier offset
+itself. Because the sum is coherent, noise grows as the square root of the
+bursts and the true identity in proportion to them, so an identity that a
+wrong one beat in one burst can lead after the next (the ``sss_q1`` test).
+
+Leaders
+  While the metrics are written, the four hypotheses with the largest ``M``
+  are kept in falling order, a tie keeping the lower hypothesis ahead. These
+  are the leaders ``L0`` to ``L3`` of the burst. ``M1`` and ``h1`` are the
+  metric and hypothesis of ``L0``, ``M2`` the metric of ``L1``. ``C`` is the
+  pair ``(A_re, A_im)`` of ``h1`` in this burst and ``S1`` its summed pair.
+  The best identity of the candidate is ``N_ID1 = h1 div 3``, its shift
+  ``s1 = (h1 mod 3) - 1``, and its cell identity ``3 N_ID1 + N_ID2``. For an
+  SSB job ``C`` is the pair of its one hypothesis and ``S1 = C``.
 
 Found bit
-  The sum ``S`` of the ``M`` written for the candidate in this burst, all
-  1,008 of them, is kept beside ``M1``. Nearly all of them are noise, so
-  ``S / 1008`` is the noise level of the metrics. The candidate also counts
-  the bursts ``B`` summed in its metrics (1 in a first burst, then one more
-  per burst, at most 7). The identity counts as found when ``M1 > 0`` and
-  ``8064 M1 >= K(B) S``, computed exactly, that is when ``M1`` is at least
-  ``K(B) / 8`` times the mean metric.
-
-  .. list-table::
-     :header-rows: 1
-
-     * - ``B``
-       - 1
-       - 2
-       - 3
-       - 4
-       - 5 to 7
-     * - ``K(B)``
-       - 33
-       - 26
-       - 23
-       - 21
-       - 20
-
-  A sum over more bursts spreads less about its mean, so the factor falls
-  with ``B``. The factors were set from the statistics of the metric alone
-  (a simulation of 1,008 noise metrics per candidate) so that with noise
-  alone the largest metric passes in about one candidate in 1,000. ``S``
-  needs 25 bits, and the comparison is registered twice because it is read
-  only when the item is done.
+  The sum ``S_M`` of the 1,008 metrics ``M`` of the candidate is kept beside
+  ``M1``. Nearly all of them are noise, so ``S_M / 1008`` is the noise level
+  of the metrics. The identity counts as found when ``M1 > 0`` and
+  ``8064 M1 >= 33 S_M``, computed exactly, that is when ``M1`` is at least
+  33/8 times the mean metric. A coherent sum of noise has the same spread
+  about its mean after any number of bursts, so the factor does not depend
+  on them. ``S_M`` needs 25 bits, and the comparison is registered twice
+  because it is read only when the item is done.
 
 Early end
   After each candidate, ``m1`` is the largest ``M1`` over the candidates
-  served in this search, and ``m2`` is the second largest value of the set
-  of their ``M1`` and ``M2`` (equal to ``m1`` when two candidates share the
-  largest ``M1``). ``sss_lead`` is high when ``cfg_search_margin`` is not
-  zero, ``m1 > 0`` and ``16 m1 >= (16 + cfg_search_margin) m2``, computed
-  exactly. It takes its new value in the cycle of ``sss_cand_done`` and is
-  low from the dispatch of a SEARCH job until the first candidate is done.
-  Note that ``m2`` is usually the ``M1`` of another candidate, so with two
-  real cells of similar strength the lead stays low.
+  served in this search (the lowest candidate on a tie), and ``m2`` is the
+  largest of that candidate's ``M2`` and the ``M1`` of the others.
+  ``sss_lead`` is high when ``cfg_search_margin`` is not zero, ``m1 > 0``,
+  ``16 m1 >= (16 + cfg_search_margin) m2`` and the PBCH hypothesis of that
+  candidate leads too: ``16 D1 >= (16 + cfg_search_margin) D2``, where
+  ``D1`` and ``D2`` are the largest and second largest PBCH sums of its
+  leading identity (see PBCH DMRS), computed exactly. It takes its new value
+  in the cycle of ``sss_cand_done`` and is low from the dispatch of a SEARCH
+  job until the first candidate is done. Note that ``m2`` is usually the
+  ``M1`` of another candidate, so with two real cells of similar strength
+  the lead stays low.
 
 Measurement
 -----------
 
 Phase and magnitude
-  The phase of ``C`` is the CFO rotation from the PSS to the SSS, whatever
-  the channel, so pairs of several bursts add coherently. Each candidate
-  keeps ``C_acc`` (27 bits per component) and the ``(N_ID1, s1)`` it
-  belongs to. For a search candidate that is not in its first burst and
-  whose best ``(N_ID1, s1)`` is the one kept, ``C_acc = C_acc + C``,
-  otherwise ``C_acc = C``. An SSB job uses ``C_acc = C``. Fifteen bursts
-  at most cannot overflow 27 bits.
-
   A CORDIC in vectoring mode takes ``(x, y)``. If ``x < 0``,
   ``(x, y) = (-x, -y)`` and ``z = -32768``, else ``z = 0``. Then for ``i`` =
   0 to 13: if ``y >= 0``, ``x' = x + (y >> i)``, ``y' = y - (x >> i)``,
@@ -237,8 +232,9 @@ Phase and magnitude
   is taken modulo 2^16 as a signed value, in 2^-16 turns.
   ``T(i) = round(65536 atan(2^-i) / (2 pi))``, that is 8192, 4836, 2555,
   1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1. The phase ``phi`` is the
-  final ``z`` of a run on ``C_acc``. A second run on ``C`` gives the
-  scaled magnitude ``g = rnd(x 11526, 16)`` with its final ``x``. The
+  final ``z`` of a run on ``S1``, the pair of the best identity summed over
+  the candidate's bursts (``C`` for an SSB job). A second run on ``C`` gives
+  the scaled magnitude ``g = rnd(x 11526, 16)`` with its final ``x``. The
   constant removes the CORDIC gain and the estimate's weight: the window
   weights add up to 877 over the 127 SSS REs, and ``P`` counts 254 REs, so
   11526 is ``round(65536 / 1.64676 x 254 / 877)``.
@@ -248,13 +244,15 @@ Fine CFO
   ``f0 = rnd(phi 1914, 16)``, in 2^-12 subcarrier spacings, signed. This
   covers about 0.23 subcarrier spacings either way, and the phase between
   the PBCH DMRS of consecutive symbols (see PBCH DMRS) decides which turn
-  it belongs to: ``f = f0 + 1914 w``.
+  it belongs to: ``f = f0 + 1914 w``. For a search both phases come from
+  sums over the bursts of the final identity, so ``f`` improves with every
+  burst in which that identity led.
 
 CFO field
   Search: ``sat(seq_sss_cfo + 4096 s1 + f, 16)``, where ``seq_sss_cfo`` is
-  the CFO, in 2^-12 subcarrier spacings, at which the candidate's SSB
-  appears centered at grid subcarrier ``o + 120``, that is the NCO's CFO plus
-  4096 ``seq_sss_shift``. SSB: ``sat(f, 16)``.
+  the candidate's frozen CFO, in 2^-12 subcarrier spacings, at which its
+  windows were derotated, so that the SSB appears centered at grid
+  subcarrier ``o + 120``. SSB: ``sat(f, 16)``.
 
 RSRP
   ``P_mean = rnd(P 129, 16)``, about ``P / 508``, the mean energy per RE and
@@ -270,19 +268,21 @@ PBCH DMRS
 ---------
 
 The eight hypotheses ``ibar`` = 0 to 7 (SSB index ``ibar mod 4``,
-half-frame ``ibar div 4``, L = 4) are tested for the best cell identity
-``N_ID`` of the item, with ``v = N_ID mod 4``. For each hypothesis in turn
-the DMRS REs are read in increasing ``m`` (144 reads, 1,152 in all):
-``m`` = 0 to 59 in SSB symbol 1 at SSB subcarrier ``4 m + v``, ``m`` = 60 to
-71 in symbol 2 at ``4 (m - 60) + v``, ``m`` = 72 to 83 in symbol 2 at
-``192 + 4 (m - 72) + v`` and ``m`` = 84 to 143 in symbol 3 at
-``4 (m - 84) + v``, each at the subcarrier shifted by ``s1``
-(``o + s1 + k``). The reference is the sequence of TS 38.211, 7.4.1.4.1,
-with ``c_init = 2^11 (ibar + 1) (N_ID div 4 + 1) + 2^6 (ibar + 1) + v``
-and bits ``c0 = c(2 m)``, ``c1 = c(2 m + 1)``.
+half-frame ``ibar div 4``, L = 4) are tested for each leader of a search
+item, ``L0`` to ``L3`` in turn, and for the known identity of an SSB job.
+For a leader of identity ``N_ID`` and shift ``s`` (``s = 0`` for an SSB job),
+with ``v = N_ID mod 4``, the DMRS REs of each hypothesis are read in
+increasing ``m`` (144 reads, 1,152 per leader): ``m`` = 0 to 59 in SSB
+symbol 1 at SSB subcarrier ``4 m + v``, ``m`` = 60 to 71 in symbol 2 at
+``4 (m - 60) + v``, ``m`` = 72 to 83 in symbol 2 at ``192 + 4 (m - 72) + v``
+and ``m`` = 84 to 143 in symbol 3 at ``4 (m - 84) + v``, each at the
+subcarrier shifted by ``s`` (``o + s + k``). The reference is the sequence
+of TS 38.211, 7.4.1.4.1, with
+``c_init = 2^11 (ibar + 1) (N_ID div 4 + 1) + 2^6 (ibar + 1) + v`` and bits
+``c0 = c(2 m)``, ``c1 = c(2 m + 1)``.
 
-Each RE of antenna ``a`` is aligned to ``E`` as ``(yr, yi)`` and
-despread without the 1/sqrt(2)::
+Each RE of antenna ``a`` is aligned to ``E`` as ``(yr, yi)`` (zero outside a
+packed slot) and despread without the 1/sqrt(2)::
 
     t_re = (1 - 2 c0) yr + (1 - 2 c1) yi
     t_im = (1 - 2 c0) yi - (1 - 2 c1) yr
@@ -292,27 +292,52 @@ The REs form twelve blocks of twelve (``m div 12``). Per block and antenna
 
     D(ibar) = sum over blocks and antennas of |B_re| + |B_im|
 
-27 bits, exact. The best hypothesis has the largest ``D``, the lowest
-``ibar`` on a tie. The DMRS field of the SSB record is
-``min(D >> 6, 65535)``.
+27 bits, exact. Symbols 1 and 2, and 2 and 3, are 548 samples apart, and the
+DMRS of symbol 2 lies on the same subcarriers as that of its neighbours. The
+pair sum of the hypothesis is::
 
-Symbols 1 and 2, and 2 and 3, are 548 samples apart, and the DMRS of
-symbol 2 lies on the same subcarriers as that of its neighbours. The
-despread values of the best hypothesis give the pair sum::
-
-    Q = sum over a, i = 0 to 11 and the four pairs (later, earlier) of
-        t(later + i) conj(t(earlier + i))
+    Q(ibar) = sum over a, i = 0 to 11 and the four pairs (later, earlier) of
+              t(later + i) conj(t(earlier + i))
 
 with the pairs ``(60, 0)``, ``(72, 48)``, ``(84, 60)`` and ``(132, 72)`` in
-``m``. ``Q`` is exact in 42 bits. The unit forms ``Q`` for every hypothesis
-as it reads it, keeping the 24 edge values of symbols 1 and 2 in a buffer,
-and keeps the sum of the best. The CORDIC of Measurement, run on ``Q``,
-gives ``phi_d``, and ``c = rnd(phi_d 3827, 16)`` is a CFO estimate that is
+``m``. ``Q`` is exact in 42 bits. Its phase is the CFO rotation over 548
+samples, whatever the channel, so it adds coherently over bursts.
+
+SSB jobs
+  The best hypothesis has the largest ``D``, the lowest ``ibar`` on a tie,
+  and its ``Q`` gives the wrap. The DMRS field of the SSB record is
+  ``min(D >> 6, 65535)``.
+
+Search items
+  The sums are kept by identity in a table of eight entries per candidate,
+  each tagged with a hypothesis ``h`` and holding, for every ``ibar``, the
+  PBCH sum ``D_sum`` (20 bits, unsigned) and the pair sum ``Q_sum``
+  (20 bits per part, signed). They lie in a 256 x 64 single-port RAM, word
+  ``64 c + 8 e + ibar`` for entry ``e``, ``Q_sum`` real in bits 19:0,
+  imaginary in 39:20 and ``D_sum`` in 59:40, and share the sleep of the
+  metric store. The candidate counts its bursts ``b`` (1 in its first burst,
+  then one more per burst, at most 15). In a first burst every entry is
+  emptied. After the correlation, each leader that an entry already holds
+  keeps that entry, and its stamp becomes ``b``. Then each other leader, in
+  leader order, takes the lowest empty entry, else the entry not taken in
+  this burst with the smallest stamp (the lowest on a tie), which starts
+  from zero. Each hypothesis then updates its word::
+
+      D_sum = min(D_sum + min(rnd(D, (r >> 1) + 1), 65535), 2^20 - 1)
+      Q_sum = sat(Q_sum + sat(rnd(Q, r + 2), 16), 20)   per part
+
+  The shifts normalize by the energy of the burst (``r`` of Energy), so
+  every burst weighs alike whatever its gain. The best hypothesis is the
+  largest ``D_sum`` of the entry of ``L0``, the lowest ``ibar`` on a tie,
+  ``D1`` is its sum and ``D2`` the second largest of the eight (equal to
+  ``D1`` on a tie), and its ``Q_sum`` gives the wrap. The final identity of
+  a candidate therefore has PBCH sums over every burst since it last
+  entered the leaders.
+
+The CORDIC of Measurement, run on the pair that gives the wrap, gives
+``phi_d``, and ``c = rnd(phi_d 3827, 16)`` is a CFO estimate that is
 unambiguous to about 0.47 spacings either way. The wrap is ``w = 1`` if
 ``c - f0 > 957``, ``w = -1`` if ``c - f0 < -957``, and ``w = 0`` otherwise.
-At -6 dB per antenna the error of ``c`` stays well inside the 0.23 spacings
-that the decision allows, so one burst is enough and ``Q`` is not summed
-over bursts.
 
 Records
 -------
@@ -330,17 +355,17 @@ The record layout is the one of :doc:`interface`. For search records:
    * - Cell identity
      - ``3 (h1 div 3) + N_ID2`` of the candidate's last burst
    * - SSB index, half-frame
-     - Best PBCH DMRS hypothesis of the last burst
+     - Best PBCH DMRS hypothesis of the sums of the last burst's ``L0``
    * - Candidate, generation
      - ``c``, generation of the last burst
    * - Identity found
-     - Found bit of the last burst (``8064 M1 >= K(B) S``)
+     - Found bit of the last burst (``8064 M1 >= 33 S_M``)
    * - Word 1
      - ``seq_sss_timing`` of the last burst
    * - CFO, RSRP, SINR
      - Measurement of the last burst
    * - Word 3, bits 31:16
-     - ``M1``, signed
+     - ``M1`` of the last burst
 
 SSB records carry the job's tag, ``cfg_cell_id``, the best hypothesis, the
 match bit (best ``ibar`` equals ``SSB_INDEX + 4 HALF_FRAME`` of the
@@ -380,11 +405,12 @@ Ports
      - Search level and end pulse. The metric store sleeps while
        ``seq_search_run`` is low and no candidate work remains.
    * - ``seq_sss_start``, ``seq_sss_cand``, ``seq_sss_gen``,
-       ``seq_sss_root``, ``seq_sss_shift``, ``seq_sss_bank``,
-       ``seq_sss_slot``, ``seq_sss_timing``, ``seq_sss_cfo``
+       ``seq_sss_root``, ``seq_sss_bank``, ``seq_sss_slot``,
+       ``seq_sss_timing``, ``seq_sss_cfo``
      - in
-     - 1, 2, 4, 2, 3, 1, 4, 32, 16
-     - Candidate start.
+     - 1, 2, 4, 2, 1, 4, 32, 16
+     - Candidate start, with the first packed slot ``4 c`` and the frozen
+       CFO.
    * - ``cfg_cell_id``, ``cfg_search_margin``
      - in
      - 10, 8
@@ -393,11 +419,13 @@ Ports
      - in
      - 28
      - Written flags of the grid.
-   * - ``sss_grid_req``, ``sss_grid_bank``, ``sss_grid_sym``,
-       ``sss_grid_sc``
+   * - ``sss_grid_req``, ``sss_grid_search``, ``sss_grid_bank``,
+       ``sss_grid_sym``, ``sss_grid_sc``
      - out
-     - 1, 1, 4, 9
-     - Grid read request.
+     - 1, 1, 1, 4, 9
+     - Grid read request. With ``sss_grid_search`` high the address is a
+       packed search slot and an SSB subcarrier, otherwise a grid symbol and
+       subcarrier.
    * - ``grid_sss_gnt``, ``grid_sss_rvalid``, ``grid_sss_rdata``,
        ``grid_sss_rexp0``, ``grid_sss_rexp1``, ``grid_sss_rflag``
      - in
@@ -433,17 +461,65 @@ candidate state, so the next burst of every candidate is a first burst.
 Timing
 ------
 
-``sss_cand_done`` pulses about 15 cycles after the read data of the last
-DMRS read returns, once the DMRS metrics and the margin test are complete.
-A candidate therefore holds its grid slots for about 132,000 cycles
-(1.7 ms) plus the time it waits behind other candidates. Four candidates
-took 526,500 cycles (6.9 ms) in the ``sss_ident`` test (``make test``),
-with 70 % of the grid requests granted, within the 20 ms burst period.
+``sss_cand_done`` pulses about 30 cycles after the read data of the last
+DMRS read returns, once the PBCH sums, the wrap and the margin test are
+complete. A search item makes 254 energy reads, 762 product reads and
+4,608 DMRS reads (four leaders), and its correlation takes 128,016 cycles,
+so a candidate holds its grid slots for about 138,000 cycles (1.8 ms) plus
+the time it waits behind other candidates. Four candidates took 551,744
+cycles (7.2 ms) in the ``sss_ident`` test (``make test TESTS=sss_ident``, commit
+424312c), with 70 % of the grid requests granted, within the 20 ms
+burst period.
 
-Multipliers and clock gating
-----------------------------
+Multiplies and clock gating
+---------------------------
 
-An item keeps the unit busy for about 132,000 cycles, almost all of them in
+The correlation and the metric store need no multiplier: the SSS sequence
+is a sign and the metric a sum of shifted parts. The multiplies are listed
+below per item of their rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 20 18 28
+
+   * - Multiply
+     - Operands (bits)
+     - Per
+     - Count
+   * - Energy, ``re^2`` and ``im^2``
+     - 20 x 16
+     - energy read (RE pair)
+     - 4, 254 reads per item
+   * - SSS product, ``h s``
+     - 20 x 16
+     - product read of the SSS
+     - 8, over two cycles, 381 per search item, 127 per SSB job
+   * - DMRS pair, ``t conj(t)``
+     - 17 x 17
+     - DMRS RE of a later symbol
+     - 8, 48 per hypothesis, 32 hypotheses per search item, 8 per SSB job
+   * - CFO, gain, mean energy
+     - 16 x 12, 30 x 17, 43 x 9
+     - item
+     - 1 each
+   * - Coarse CFO
+     - 16 x 13
+     - item
+     - 1
+   * - PBCH lead, ``(16 + MARGIN) D2``
+     - 10 x 21
+     - search item
+     - 1
+   * - Identity margin, ``(16 + MARGIN) m2``
+     - 10 x 16
+     - search item
+     - 1
+   * - ``N_ID1`` of an SSB job, ``683 N_ID``
+     - 11 x 11
+     - SSB job
+     - 1
+
+An item keeps the unit busy for about 138,000 cycles, almost all of them in
 the correlation, and the multipliers work only in the short read phases
 before and after it. The energy and product stage of ``snp_sss_front``
 therefore has four ``snp_mul`` rather than eight. An energy read squares the
@@ -457,11 +533,12 @@ direct products, and ``q_im`` is added as the cross products leave the
 multipliers, so each value reaches the product buffer in the same cycle as
 before.
 
-Every multiplier of the unit except the two of ``snp_sss_ctl`` and the one
-of ``snp_sss_wrap`` is clocked only from its operand cycle to its product,
-and its operands hold their value while it is idle. The groups below have
-gates of their own, named after the group (``sss_<group>_load``,
-``sss_<group>_clk``).
+Every multiplier of the unit is clocked only from its operand cycle to its
+product, and its operands hold their value while it is idle. The coarse-CFO
+multiplier takes the final CORDIC angle from a register of its own, loaded
+once the rotation ends, so its inputs stay still while the CORDIC turns. The
+groups below have gates of their own, named after the group
+(``sss_<group>_load``, ``sss_<group>_clk``).
 
 .. list-table::
    :header-rows: 1
@@ -489,50 +566,41 @@ gates of their own, named after the group (``sss_<group>_load``,
    * - Record multipliers (3)
      - ``u_meas.u_gate_product``
      - The record state machine waits for its products.
+   * - Coarse-CFO multiplier
+     - ``u_wrap.u_gate_scale``
+     - The two cycles after the CORDIC angle is held.
+   * - PBCH lead multiplier
+     - ``u_pbch.u_gate_margin``
+     - The lead state after the last PBCH sum of an item.
+   * - Identity margin multiplier
+     - ``u_ctl.u_gate_margin``
+     - The margin test after a candidate.
+   * - ``N_ID1`` multiplier
+     - ``u_ctl.u_gate_third``
+     - An SSB job waits for its identity.
 
 The PSS window has no reset, because the first product read of every pass
-clears it before any product uses it.
-
-With these changes the unit has 18 ``snp_mul`` instead of 22. Unit
-synthesis (``make synth DESIGN=snp_sss``, before placement) gives the
-figures below. The worst setup paths at both corners stay in the DMRS pair
-multipliers and are not changed by the sharing.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Figure
-     - Eight front multipliers
-     - Four front multipliers
-   * - ``snp_mul`` instances
-     - 22
-     - 18
-   * - Registers
-     - 8,813
-     - 8,229
-   * - Area (mm2)
-     - 2.314
-     - 2.094
-
-In the SSB-only power schedule (``top_power_ssb``) the unit clock is open
-in 4.33 % of the cycles, and the new gates in 0.0003 % (record
-multipliers) to 0.055 % (front multipliers and data operands).
+clears it before any product uses it. The PBCH entry table (32 entries of a
+hypothesis, a stamp and two flags) is control state and is reset. The unit
+has not been synthesized since the metric store and the PBCH sums were added,
+so no area or register count is given here.
 
 Structure
 ---------
 
 ``snp_sss_ctl`` holds the requests, the candidate state and the records.
-``snp_sss_read`` runs the steps of an item, issues the grid reads and keeps
-the PBCH DMRS generator (an ``snp_rs_gold``). ``snp_sss_front`` computes
-the energies, the reference exponent and the products (four ``snp_mul``), ``snp_sss_dmrs``
-the DMRS metrics and the pair sum ``Q`` (eight ``snp_mul`` and a buffer of
-24 gated words), ``snp_sss_corr`` the sequences, the correlation and the
-metric store, ``snp_sss_meas`` the CORDIC and the record fields, and
-``snp_sss_wrap`` the CORDIC of ``Q`` and the wrap of the CFO field. The
-item ends about 20 cycles after the DMRS metrics, once the wrap is known. The
-sequence and CORDIC constants are in ``rtl/include/snp_sss_tables.vh``,
-generated by ``scripts/gen_sss_tables.py``.
+``snp_sss_read`` runs the steps of an item, issues the grid reads, loops
+over the leaders and keeps the PBCH DMRS generator (an ``snp_rs_gold``).
+``snp_sss_front`` computes the energies, the reference exponent and the
+products (four ``snp_mul``), ``snp_sss_dmrs`` the DMRS metrics and the pair
+sums ``Q`` of every hypothesis (eight ``snp_mul`` and a buffer of 24 gated
+words), ``snp_sss_corr`` the sequences, the correlation, the metric store
+and the leaders, ``snp_sss_pbch`` the PBCH entry table, its store and the
+PBCH lead, ``snp_sss_meas`` the CORDIC and the record fields, and
+``snp_sss_wrap`` the CORDIC of the pair that gives the wrap and the wrap of
+the CFO field. The sequence and CORDIC constants are in
+``rtl/include/snp_sss_tables.vh``, generated by
+``scripts/gen_sss_tables.py``.
 
 Verification
 ------------
@@ -540,7 +608,8 @@ Verification
 The unit testbench ``dv/tb/sss`` puts SS/PBCH blocks made by
 ``dv/tb/sss/sss_cases.py`` into a model of the grid read port, which grants
 a random share of the requests and returns data three cycles after the
-grant. The blocks come from py3gpp sequences through ``dv/stim``, with a
+grant. Search candidates are written into the packed slots of bank 1 and SSB
+jobs into the normal layout. The blocks come from py3gpp sequences through ``dv/stim``, with a
 flat channel per antenna, a small delay, a residual CFO and AWGN, and an
 exponent per symbol and antenna between -1 and +1. The tests check the
 records against the truth of the stimulus (cell identity, SSB index,
@@ -596,7 +665,23 @@ compares every record bit for bit.
    * - ``sss_ssb_model``, ``sss_ident_model``, ``sss_accum_model``
      - The cases of ``sss_ssb``, ``sss_ident`` and ``sss_accum``, bit for bit
        against the reference model.
+   * - ``sss_q1``, ``sss_q1_model``
+     - Two candidates over three bursts at 3 dB and 0 dB. In the first burst
+       of candidate 0 a cell of the same root at twice the amplitude lies on
+       the true cell, and the testbench checks that this cell ranks first.
+       The true cell alone follows in the later bursts, and the records must
+       give its identity, SSB index and CFO within 82 units. The second also
+       runs bit for bit against the model.
    * - ``sss_reset``, ``sss_hard_reset``
      - Soft reset (the first with 40 % of the reads granted) or ``rst_n``
        in mid-candidate, then a clean search whose SEARCH job comes in the
        first cycle after the reset.
+
+The model self-test ``model_search_sequences`` (``make test``) runs the same
+case on a hand-built grid over three bursts: the other cell ranks first in
+the first burst, and the true identity, SSB index and a CFO within 82 units
+must follow. With the other cell at twice the amplitude and in the same
+timing, the channel estimate of the first burst is that of both cells, so
+the true identity's term of that burst carries a phase error into the sum:
+the fine CFO is 351 against 410 sent, an error of 59 units (1.4 % of a
+spacing).
