@@ -31,5 +31,9 @@ bind snp_sss snp_sss_sva u_snp_sss_sva (
     .corr_cand(u_corr.sss_corr_cand),
     .corr_bursts({
       u_pbch.sss_bursts[3], u_pbch.sss_bursts[2], u_pbch.sss_bursts[1], u_pbch.sss_bursts[0]
-    })
+    }),
+    .pbch_valid(u_pbch.sss_entry_valid),
+    .pbch_hyp(u_pbch.sss_entry_hyp),
+    .pbch_store_en(u_pbch.u_store.en),
+    .pbch_search(u_pbch.sss_search_q)
 );

@@ -29,7 +29,11 @@ module snp_sss_sva (
     input logic         corr_search,
     input logic         corr_fresh,
     input logic [  1:0] corr_cand,
-    input logic [ 15:0] corr_bursts
+    input logic [ 15:0] corr_bursts,
+    input logic [ 31:0] pbch_valid,
+    input logic [ 10:0] pbch_hyp          [32],
+    input logic         pbch_store_en,
+    input logic         pbch_search
 );
 
   localparam int SC_LIMIT = 300;
@@ -127,5 +131,28 @@ module snp_sss_sva (
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
       corr_start && corr_search && !corr_fresh |-> corr_bursts[4*corr_cand+:4] != 4'd0)
   else $error("snp_sss: metrics summed for a candidate with no counted burst");
+
+  // Two valid PBCH entries of one candidate never hold the same hypothesis
+  logic pbch_duplicate;
+
+  always_comb begin
+    pbch_duplicate = 1'b0;
+    for (int first = 0; first < 32; first++) begin
+      for (int second = first + 1; second < 32; second++) begin
+        if (first / 8 == second / 8 && pbch_valid[first] && pbch_valid[second] &&
+            pbch_hyp[first] == pbch_hyp[second])
+          pbch_duplicate = 1'b1;
+      end
+    end
+  end
+
+  a_pbch_unique :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst) !pbch_duplicate)
+  else $error("snp_sss: two PBCH entries of one candidate hold the same hypothesis");
+
+  // The PBCH sums are touched by search items only
+  a_pbch_search :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst) pbch_store_en |-> pbch_search)
+  else $error("snp_sss: PBCH store access outside a search item");
 
 endmodule
