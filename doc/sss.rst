@@ -634,6 +634,11 @@ compares every record bit for bit.
      - One cell at 3 dB and three candidates of noise alone, margin 8, the
        lead must be high. The search ends, and ``seq_search_run`` falls,
        before the candidates are served.
+   * - ``sss_lead_pbch``, ``sss_lead_pbch_model``
+     - The case of ``sss_lead`` with data in place of the cell's PBCH DMRS:
+       the identity leads by the margin, but no PBCH hypothesis does, so the
+       lead must stay low. The SSB index and CFO of that record are not
+       checked. The second also runs bit for bit against the model.
    * - ``sss_shift``
      - Integer shifts of -1, 0 and +1, margin 0, the lead must stay low.
    * - ``sss_pbch``

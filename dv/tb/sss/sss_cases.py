@@ -30,7 +30,7 @@ JOB_SSB = 1
 
 
 def ssb_block(cell_id, ibar, rng):
-    """Four symbols of 240 subcarriers with unit-power REs."""
+    """Four symbols of 240 subcarriers with unit-power REs, data in place of the DMRS for ibar -1."""
     block = np.zeros((4, SSB_SUBCARRIERS), dtype=complex)
     centre = 56 + np.arange(127)
     block[0, centre] = nr.pss(cell_id)
@@ -38,7 +38,10 @@ def ssb_block(cell_id, ibar, rng):
     shift = cell_id % 4
     full = np.arange(SSB_SUBCARRIERS)
     edges = np.concatenate([np.arange(48), np.arange(192, 240)])
-    dmrs = nr.pbch_dmrs(cell_id, ibar)
+    if ibar < 0:
+        dmrs = nr.random_qam(rng, 144, "QPSK")[1]
+    else:
+        dmrs = nr.pbch_dmrs(cell_id, ibar)
     used = 0
     for symbol, span in ((1, full), (2, edges), (3, full)):
         pilots = span[span % 4 == shift]
@@ -166,6 +169,14 @@ def build(test, rng):
             case.candidate(cand, 1, int(cells[cand]), 0, 0.0, 0, amplitude=0.0)
         case.emit("end_now")
         case.emit("expect_lead", 1)
+    elif test == "lead_pbch":
+        # The identity leads, but a cell without PBCH DMRS gives no PBCH lead
+        search_job(case, 2, 4, 8)
+        case.candidate(0, 1, int(cells[0]), -1, 3.0, 0)
+        for cand in range(1, 4):
+            case.candidate(cand, 1, int(cells[cand]), 0, 0.0, 0, amplitude=0.0)
+        case.emit("end_now")
+        case.emit("expect_lead", 0)
     elif test == "shift":
         # Every integer shift, margin zero so the lead stays low
         search_job(case, 1, 3, 0)

@@ -290,7 +290,7 @@ module tb_sss;
       end
       if (int'(record[9:0]) != want.cell_id)
         fail($sformatf("cand %0d cell %0d, expected %0d", want.cand, record[9:0], want.cell_id));
-      if (int'({record[13], record[11:10]}) != want.ibar)
+      if (want.ibar >= 0 && int'({record[13], record[11:10]}) != want.ibar)
         fail($sformatf(
              "cand %0d SSB hypothesis %0d, expected %0d",
              want.cand,
@@ -303,7 +303,8 @@ module tb_sss;
       if (integer_shift != want.offset)
         fail($sformatf("cand %0d shift %0d, expected %0d", want.cand, integer_shift, want.offset));
       if (!record[20]) fail("identity not found");
-      if (fine - want.cfo > CFO_LIMIT || want.cfo - fine > CFO_LIMIT)
+      // A cell sent without PBCH DMRS has no phase to resolve the wrap of its CFO
+      if (want.ibar >= 0 && (fine - want.cfo > CFO_LIMIT || want.cfo - fine > CFO_LIMIT))
         fail($sformatf("cand %0d residual CFO %0d, stimulus %0d", want.cand, fine, want.cfo));
     end
   endtask
@@ -325,7 +326,7 @@ module tb_sss;
       if (record[29:28] != 2'd1) fail("SSB record type");
       if (int'(record[27:24]) != want.tag) fail("SSB record tag");
       if (int'(record[9:0]) != want.cell_id) fail("SSB record cell");
-      if (int'({record[13], record[11:10]}) != want.ibar)
+      if (want.ibar >= 0 && int'({record[13], record[11:10]}) != want.ibar)
         fail($sformatf("SSB hypothesis %0d, expected %0d", {record[13], record[11:10]}, want.ibar));
       if (int'(record[20]) != want.match) fail("SSB match bit");
       if (record[63:32] != want.time_low[31:0]) fail("SSB record time");
