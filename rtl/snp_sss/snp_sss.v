@@ -43,101 +43,105 @@ module snp_sss (
     output wire         sss_idle
 );
 
+  // Leaders of a burst, identity and shift each
+  localparam integer LEADERS = 4;
+  localparam integer LEADER_W = 11;
+
   // Item handed from the control to the datapath
-  wire               sss_item_start;
-  wire               sss_item_bank;
-  wire        [ 3:0] sss_item_sym;
-  wire        [ 8:0] sss_item_sc;
-  wire        [ 1:0] sss_item_nid2;
-  wire        [ 8:0] sss_item_nid1;
-  wire               sss_item_search;
-  wire        [ 1:0] sss_item_cand;
-  wire               sss_item_fresh;
-  wire        [15:0] sss_item_cfo;
-  wire               sss_item_done;
+  wire                               sss_item_start;
+  wire                               sss_item_bank;
+  wire        [                 3:0] sss_item_sym;
+  wire        [                 8:0] sss_item_sc;
+  wire        [                 1:0] sss_item_nid2;
+  wire        [                 8:0] sss_item_nid1;
+  wire                               sss_item_search;
+  wire        [                 1:0] sss_item_cand;
+  wire                               sss_item_fresh;
+  wire        [                15:0] sss_item_cfo;
+  wire                               sss_item_done;
 
   // Read tags
-  wire        [ 1:0] sss_rd_kind;
-  wire               sss_rd_second;
-  wire               sss_rd_last;
-  wire        [ 1:0] sss_rd_bits;
-  wire               sss_rd_block_first;
-  wire               sss_rd_block_last;
-  wire               sss_rd_hyp_last;
-  wire        [ 2:0] sss_rd_hyp;
-  wire        [ 1:0] sss_rd_leader;
-  wire               sss_rd_outside;
-  wire               sss_rd_window_clear;
-  wire               sss_rd_window_zero;
+  wire        [                 1:0] sss_rd_kind;
+  wire                               sss_rd_second;
+  wire                               sss_rd_last;
+  wire        [                 1:0] sss_rd_bits;
+  wire                               sss_rd_block_first;
+  wire                               sss_rd_block_last;
+  wire                               sss_rd_hyp_last;
+  wire        [                 2:0] sss_rd_hyp;
+  wire        [                 1:0] sss_rd_leader;
+  wire                               sss_rd_outside;
+  wire                               sss_rd_window_clear;
+  wire                               sss_rd_window_zero;
 
   // Front end results
-  wire               sss_energy_done;
-  wire               sss_product_done;
-  wire               sss_dmrs_done;
-  wire signed [ 5:0] sss_exp_ref;
-  wire        [ 4:0] sss_norm_shift;
-  wire        [41:0] sss_energy;
-  wire               sss_buf_we;
-  wire        [ 8:0] sss_buf_waddr;
-  wire        [31:0] sss_buf_wdata;
-  wire        [ 2:0] sss_dmrs_best;
-  wire        [26:0] sss_dmrs_metric;
-  wire               sss_pair_done;
-  wire        [41:0] sss_pair_re;
-  wire        [41:0] sss_pair_im;
-  wire               sss_wrap_done;
-  wire signed [15:0] sss_wrap_cfo;
-  wire               sss_wrap_busy;
-  wire               sss_hyp_valid;
-  wire        [ 2:0] sss_hyp_ibar;
-  wire        [ 1:0] sss_hyp_leader;
-  wire        [26:0] sss_hyp_d;
-  wire        [41:0] sss_hyp_q_re;
-  wire        [41:0] sss_hyp_q_im;
-  wire               sss_pbch_done;
-  wire        [ 2:0] sss_pbch_best;
-  wire signed [19:0] sss_pbch_q_re;
-  wire signed [19:0] sss_pbch_q_im;
-  wire               sss_pbch_lead;
-  wire               sss_pbch_busy;
-  wire               sss_pair_ready;
-  wire        [41:0] sss_pair_pick_re;
-  wire        [41:0] sss_pair_pick_im;
-  wire signed [15:0] sss_meas_fine;
-  wire signed [17:0] sss_meas_total;
-  wire        [63:0] sss_aligned;
+  wire                               sss_energy_done;
+  wire                               sss_product_done;
+  wire                               sss_dmrs_done;
+  wire signed [                 5:0] sss_exp_ref;
+  wire        [                 4:0] sss_norm_shift;
+  wire        [                41:0] sss_energy;
+  wire                               sss_buf_we;
+  wire        [                 8:0] sss_buf_waddr;
+  wire        [                31:0] sss_buf_wdata;
+  wire        [                 2:0] sss_dmrs_best;
+  wire        [                26:0] sss_dmrs_metric;
+  wire                               sss_pair_done;
+  wire        [                41:0] sss_pair_re;
+  wire        [                41:0] sss_pair_im;
+  wire                               sss_wrap_done;
+  wire signed [                15:0] sss_wrap_cfo;
+  wire                               sss_wrap_busy;
+  wire                               sss_hyp_valid;
+  wire        [                 2:0] sss_hyp_ibar;
+  wire        [                 1:0] sss_hyp_leader;
+  wire        [                26:0] sss_hyp_d;
+  wire        [                41:0] sss_hyp_q_re;
+  wire        [                41:0] sss_hyp_q_im;
+  wire                               sss_pbch_done;
+  wire        [                 2:0] sss_pbch_best;
+  wire signed [                19:0] sss_pbch_q_re;
+  wire signed [                19:0] sss_pbch_q_im;
+  wire                               sss_pbch_lead;
+  wire                               sss_pbch_busy;
+  wire                               sss_pair_ready;
+  wire        [                41:0] sss_pair_pick_re;
+  wire        [                41:0] sss_pair_pick_im;
+  wire signed [                15:0] sss_meas_fine;
+  wire signed [                17:0] sss_meas_total;
+  wire        [                63:0] sss_aligned;
 
   // Read return, registered in snp_sss_read
-  wire               sss_ret_valid;
-  wire        [63:0] sss_ret_data;
-  wire        [ 5:0] sss_ret_exp0;
-  wire        [ 5:0] sss_ret_exp1;
+  wire                               sss_ret_valid;
+  wire        [                63:0] sss_ret_data;
+  wire        [                 5:0] sss_ret_exp0;
+  wire        [                 5:0] sss_ret_exp1;
 
   // Correlator and measurement results
-  wire               sss_corr_start;
-  wire               sss_corr_done;
-  wire signed [15:0] sss_corr_m1;
-  wire signed [15:0] sss_corr_m2;
-  wire        [ 8:0] sss_corr_id1;
-  wire        [ 1:0] sss_corr_shift1;
-  wire signed [22:0] sss_corr_c_re;
-  wire signed [22:0] sss_corr_c_im;
-  wire signed [15:0] sss_corr_s_re;
-  wire signed [15:0] sss_corr_s_im;
-  wire        [43:0] sss_corr_leaders;
-  wire signed [22:0] sss_meas_pair_re;
-  wire signed [22:0] sss_meas_pair_im;
-  wire               sss_corr_found;
-  wire               sss_corr_busy;
-  wire               sss_meas_start;
-  wire               sss_meas_done;
-  wire signed [15:0] sss_meas_cfo;
-  wire signed [15:0] sss_meas_rsrp;
-  wire signed [15:0] sss_meas_sinr;
-  wire               sss_read_busy;
-  wire               sss_ctl_idle;
-  wire               sss_search_work;
-  wire               sss_store_sleep;
+  wire                               sss_corr_start;
+  wire                               sss_corr_done;
+  wire signed [                15:0] sss_corr_m1;
+  wire signed [                15:0] sss_corr_m2;
+  wire        [                 8:0] sss_corr_id1;
+  wire        [                 1:0] sss_corr_shift1;
+  wire signed [                22:0] sss_corr_c_re;
+  wire signed [                22:0] sss_corr_c_im;
+  wire signed [                15:0] sss_corr_s_re;
+  wire signed [                15:0] sss_corr_s_im;
+  wire        [LEADERS*LEADER_W-1:0] sss_corr_leaders;
+  wire signed [                22:0] sss_meas_pair_re;
+  wire signed [                22:0] sss_meas_pair_im;
+  wire                               sss_corr_found;
+  wire                               sss_corr_busy;
+  wire                               sss_meas_start;
+  wire                               sss_meas_done;
+  wire signed [                15:0] sss_meas_cfo;
+  wire signed [                15:0] sss_meas_rsrp;
+  wire signed [                15:0] sss_meas_sinr;
+  wire                               sss_read_busy;
+  wire                               sss_ctl_idle;
+  wire                               sss_search_work;
+  wire                               sss_store_sleep;
 
   snp_sss_ctl u_ctl (
       .clk               (clk),
@@ -192,7 +196,10 @@ module snp_sss (
       .sss_idle          (sss_ctl_idle)
   );
 
-  snp_sss_read u_read (
+  snp_sss_read #(
+      .LEADERS (LEADERS),
+      .LEADER_W(LEADER_W)
+  ) u_read (
       .clk                (clk),
       .rst_n              (rst_n),
       .seq_srst           (seq_srst),
@@ -299,7 +306,10 @@ module snp_sss (
       .sss_hyp_q_im      (sss_hyp_q_im)
   );
 
-  snp_sss_pbch u_pbch (
+  snp_sss_pbch #(
+      .LEADERS (LEADERS),
+      .LEADER_W(LEADER_W)
+  ) u_pbch (
       .clk              (clk),
       .rst_n            (rst_n),
       .seq_srst         (seq_srst),
@@ -326,7 +336,10 @@ module snp_sss (
       .sss_pbch_busy    (sss_pbch_busy)
   );
 
-  snp_sss_corr u_corr (
+  snp_sss_corr #(
+      .LEADERS (LEADERS),
+      .LEADER_W(LEADER_W)
+  ) u_corr (
       .clk              (clk),
       .rst_n            (rst_n),
       .seq_srst         (seq_srst),

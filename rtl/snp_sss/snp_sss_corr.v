@@ -1,32 +1,35 @@
 // SSS correlator and metric store
 
-module snp_sss_corr (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              seq_srst,
-    input  wire              seq_ram_sleep_sss,
-    input  wire              sss_store_sleep,
-    input  wire              sss_buf_we,
-    input  wire       [ 8:0] sss_buf_waddr,
-    input  wire       [31:0] sss_buf_wdata,
-    input  wire              sss_corr_start,
-    input  wire              sss_corr_search,
-    input  wire       [ 1:0] sss_corr_nid2,
-    input  wire       [ 8:0] sss_corr_nid1,
-    input  wire       [ 1:0] sss_corr_cand,
-    input  wire              sss_corr_fresh,
-    output reg               sss_corr_done,
-    output reg signed [15:0] sss_corr_m1,
-    output reg signed [15:0] sss_corr_m2,
-    output wire       [ 8:0] sss_corr_id1,
-    output wire       [ 1:0] sss_corr_shift1,
-    output reg signed [22:0] sss_corr_c_re,
-    output reg signed [22:0] sss_corr_c_im,
-    output reg signed [15:0] sss_corr_s_re,
-    output reg signed [15:0] sss_corr_s_im,
-    output wire       [43:0] sss_corr_leaders,
-    output reg               sss_corr_found,
-    output wire              sss_corr_busy
+module snp_sss_corr #(
+    parameter integer LEADERS  = 4,
+    parameter integer LEADER_W = 11
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              seq_srst,
+    input  wire                              seq_ram_sleep_sss,
+    input  wire                              sss_store_sleep,
+    input  wire                              sss_buf_we,
+    input  wire       [                 8:0] sss_buf_waddr,
+    input  wire       [                31:0] sss_buf_wdata,
+    input  wire                              sss_corr_start,
+    input  wire                              sss_corr_search,
+    input  wire       [                 1:0] sss_corr_nid2,
+    input  wire       [                 8:0] sss_corr_nid1,
+    input  wire       [                 1:0] sss_corr_cand,
+    input  wire                              sss_corr_fresh,
+    output reg                               sss_corr_done,
+    output reg signed [                15:0] sss_corr_m1,
+    output reg signed [                15:0] sss_corr_m2,
+    output wire       [                 8:0] sss_corr_id1,
+    output wire       [                 1:0] sss_corr_shift1,
+    output reg signed [                22:0] sss_corr_c_re,
+    output reg signed [                22:0] sss_corr_c_im,
+    output reg signed [                15:0] sss_corr_s_re,
+    output reg signed [                15:0] sss_corr_s_im,
+    output wire       [LEADERS*LEADER_W-1:0] sss_corr_leaders,
+    output reg                               sss_corr_found,
+    output wire                              sss_corr_busy
 );
 
   `include "snp_sss_tables.vh"
@@ -46,8 +49,6 @@ module snp_sss_corr (
   localparam integer FOUND_W = 32;
   localparam integer TERM_W = ACC_W - 4;
   localparam integer PAIR_W = 32;
-  localparam integer LEADERS = 4;
-  localparam integer LEADER_W = 9 + 2;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_SEEK = 2'd1;
@@ -510,7 +511,11 @@ module snp_sss_corr (
   end
 
   assign {sss_corr_id1, sss_corr_shift1} = sss_lead_hyp[0];
-  assign sss_corr_leaders = {sss_lead_hyp[3], sss_lead_hyp[2], sss_lead_hyp[1], sss_lead_hyp[0]};
+  generate
+    for (place = 0; place < LEADERS; place = place + 1) begin : g_leaders
+      assign sss_corr_leaders[LEADER_W*place+:LEADER_W] = sss_lead_hyp[place];
+    end
+  endgenerate
 
   always @(*) begin
     sss_corr_m1 = sss_lead_metric[0];

@@ -1,37 +1,39 @@
 // PBCH DMRS sums kept by identity
 
-module snp_sss_pbch (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              seq_srst,
-    input  wire              sss_store_sleep,
-    input  wire              sss_item_start,
-    input  wire              sss_item_search,
-    input  wire       [ 1:0] sss_item_cand,
-    input  wire              sss_item_fresh,
-    input  wire              sss_corr_done,
-    input  wire       [43:0] sss_corr_leaders,
-    input  wire       [ 4:0] sss_norm_shift,
-    input  wire       [ 7:0] cfg_search_margin,
-    input  wire              sss_hyp_valid,
-    input  wire       [ 2:0] sss_hyp_ibar,
-    input  wire       [ 1:0] sss_hyp_leader,
-    input  wire       [26:0] sss_hyp_d,
-    input  wire       [41:0] sss_hyp_q_re,
-    input  wire       [41:0] sss_hyp_q_im,
-    output reg               sss_pbch_done,
-    output reg        [ 2:0] sss_pbch_best,
-    output reg signed [19:0] sss_pbch_q_re,
-    output reg signed [19:0] sss_pbch_q_im,
-    output reg               sss_pbch_lead,
-    output wire              sss_pbch_busy
+module snp_sss_pbch #(
+    parameter integer LEADERS  = 4,
+    parameter integer LEADER_W = 11
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              seq_srst,
+    input  wire                              sss_store_sleep,
+    input  wire                              sss_item_start,
+    input  wire                              sss_item_search,
+    input  wire       [                 1:0] sss_item_cand,
+    input  wire                              sss_item_fresh,
+    input  wire                              sss_corr_done,
+    input  wire       [LEADERS*LEADER_W-1:0] sss_corr_leaders,
+    input  wire       [                 4:0] sss_norm_shift,
+    input  wire       [                 7:0] cfg_search_margin,
+    input  wire                              sss_hyp_valid,
+    input  wire       [                 2:0] sss_hyp_ibar,
+    input  wire       [                 1:0] sss_hyp_leader,
+    input  wire       [                26:0] sss_hyp_d,
+    input  wire       [                41:0] sss_hyp_q_re,
+    input  wire       [                41:0] sss_hyp_q_im,
+    output reg                               sss_pbch_done,
+    output reg        [                 2:0] sss_pbch_best,
+    output reg signed [                19:0] sss_pbch_q_re,
+    output reg signed [                19:0] sss_pbch_q_im,
+    output reg                               sss_pbch_lead,
+    output wire                              sss_pbch_busy
 );
 
   localparam integer CANDS = 4;
   localparam integer ENTRIES = 8;
   localparam integer WORDS = CANDS * ENTRIES;
-  localparam integer LEADERS = 4;
-  localparam integer HYP_W = 11;
+  localparam integer HYP_W = LEADER_W;
   localparam integer STAMP_W = 4;
   localparam integer D_W = 27;
   localparam integer Q_W = 42;
