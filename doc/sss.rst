@@ -143,9 +143,11 @@ They are 23 bits and exact. The burst term of the hypothesis is
 carries the channel of each burst, so the phase of ``T`` for the right
 hypothesis is the CFO rotation from the PSS to the SSS alone, which the frozen
 CFO of the candidate keeps the same from burst to burst. The terms of
-successive bursts therefore add coherently. Hypotheses run in the order ``N_ID1`` = 0 to 335 and, for each,
-``s`` = -1, 0, +1, one ``n`` per cycle, 128,016 cycles per candidate. The
-hypothesis number is ``h = 3 N_ID1 + s + 1``.
+successive bursts therefore add coherently.
+
+Hypotheses run in the order ``N_ID1`` = 0 to 335 and, for each, ``s`` = -1,
+0, +1, one ``n`` per cycle, 128,016 cycles per candidate. The hypothesis
+number is ``h = 3 N_ID1 + s + 1``.
 
 An SSB job computes ``A_re`` and ``A_im`` for its one hypothesis and does
 not touch the metric store.
@@ -259,10 +261,11 @@ RSRP
   antenna. The field is ``sat(L(P_mean) + 32 E, 16)``, signed.
 
 SINR
-  With ``S = g 2^r``, the signal energy of the PSS and SSS REs, and
-  ``N = P - S`` when ``P > S``, else ``N = 0``, the field is
-  ``sat(L(S) - L(N), 16)``, signed, with ``L(S) = L(g) + 16 r`` for
-  ``g >= 1`` and 0 for ``g = 0``.
+  With ``G = g 2^r``, the signal energy of the PSS and SSS REs, and
+  ``N = P - G`` when ``P > G``, else ``N = 0``, the field is
+  ``sat(L(G) - L(N), 16)``, signed, with ``L(G) = L(g) + 16 r`` for
+  ``g >= 1`` and 0 for ``g = 0``. ``g`` comes from ``C``, so RSRP and SINR
+  are those of the last burst alone.
 
 PBCH DMRS
 ---------
