@@ -12,6 +12,7 @@ module snp_grid_read_formal (
     input logic         sss_grid_bank,
     input logic [  3:0] sss_grid_sym,
     input logic [  8:0] sss_grid_sc,
+    input logic         sss_grid_search,
     input logic         eq_grid_req,
     input logic         eq_grid_bank,
     input logic [  3:0] eq_grid_sym,
@@ -21,6 +22,8 @@ module snp_grid_read_formal (
     input logic [  2:0] grid_wnext_macro,
     input logic [335:0] grid_exp_flat,
     input logic [ 27:0] grid_overrun_flags,
+    input logic [191:0] grid_search_exp_flat,
+    input logic [ 31:0] grid_search_overrun,
     input logic [639:0] grid_ram_rdata
 );
 
@@ -67,6 +70,7 @@ module snp_grid_read_formal (
       .sss_grid_bank     (sss_grid_bank),
       .sss_grid_sym      (sss_grid_sym),
       .sss_grid_sc       (sss_grid_sc),
+      .sss_grid_search   (sss_grid_search),
       .eq_grid_req       (eq_grid_req),
       .eq_grid_bank      (eq_grid_bank),
       .eq_grid_sym       (eq_grid_sym),
@@ -76,6 +80,8 @@ module snp_grid_read_formal (
       .grid_wnext_macro  (grid_wnext_macro),
       .grid_exp_flat     (grid_exp_flat),
       .grid_overrun_flags(grid_overrun_flags),
+      .grid_search_exp_flat(grid_search_exp_flat),
+      .grid_search_overrun(grid_search_overrun),
       .grid_ram_rdata    (grid_ram_rdata),
       .grid_chest_gnt    (grid_chest_gnt),
       .grid_sss_gnt      (grid_sss_gnt),

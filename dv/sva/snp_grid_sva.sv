@@ -14,6 +14,8 @@ module snp_grid_sva (
     input logic        sss_grid_req,
     input logic        sss_grid_bank,
     input logic [ 3:0] sss_grid_sym,
+    input logic        sss_grid_search,
+    input logic [ 8:0] sss_grid_sc,
     input logic        eq_grid_req,
     input logic        eq_grid_bank,
     input logic [ 3:0] eq_grid_sym,
@@ -24,6 +26,8 @@ module snp_grid_sva (
     input logic        grid_sss_rvalid,
     input logic        grid_eq_rvalid,
     input logic [27:0] grid_written,
+    input logic [31:0] grid_search_written,
+    input logic        fft_out_search,
     input logic        grid_idle,
     input logic        fft_out_last,
     input logic        fft_out_bank,
@@ -108,7 +112,8 @@ module snp_grid_sva (
   a_read_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!grid_chest_gnt || grid_written[14*chest_grid_bank+chest_grid_sym]) &&
-      (!grid_sss_gnt || grid_written[14*sss_grid_bank+sss_grid_sym]) &&
+      (!grid_sss_gnt || (sss_grid_search ? grid_search_written[16*sss_grid_bank+sss_grid_sym] :
+                         grid_written[14*sss_grid_bank+sss_grid_sym])) &&
       (!grid_eq_gnt || grid_written[14*eq_grid_bank+eq_grid_sym]))
   else $error("snp_grid: read of a symbol not yet written");
 
@@ -141,7 +146,7 @@ module snp_grid_sva (
     if (!rst_n) begin
       ramp_busy <= 1'b0;
     end else if (fft_out_valid && !fft_out_inverse) begin
-      ramp_busy <= !fft_out_last;
+      ramp_busy <= !fft_out_last && !fft_out_search;
       ramp_bank <= fft_out_bank;
       ramp_sym  <= fft_out_sym;
     end
@@ -160,6 +165,18 @@ module snp_grid_sva (
       {seq_grid_ramp_bank, seq_grid_ramp_sym}
   ))
   else $error("snp_grid: ramp write with an unknown bank or symbol");
+
+  // A search slot holds 240 subcarriers and a search read names one of them
+  a_search_read_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sss_grid_req && sss_grid_search |-> sss_grid_sc < 9'd240)
+  else $error("snp_grid: search read past subcarrier 239");
+
+  a_search_flag_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      fft_out_valid && !fft_out_last |=> !fft_out_valid || fft_out_inverse ||
+      fft_out_search == $past(fft_out_search))
+  else $error("snp_grid: search flag changed inside a transform");
 
   a_known_grants :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

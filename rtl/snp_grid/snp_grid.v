@@ -18,6 +18,7 @@ module snp_grid (
     input  wire [ 4:0] fft_out_gain,
     input  wire        fft_out_overrun,
     input  wire        fft_out_inverse,
+    input  wire        fft_out_search,
     input  wire        fft_out_last,
     input  wire        seq_bank_alloc,
     input  wire        seq_bank_alloc_id,
@@ -32,6 +33,7 @@ module snp_grid (
     output wire [21:0] grid_trk_ramp,
     output reg  [27:0] grid_written,
     output reg  [27:0] grid_overrun,
+    output reg  [31:0] grid_search_written,
     output wire        grid_idle,
     input  wire        chest_grid_req,
     input  wire        chest_grid_bank,
@@ -47,6 +49,7 @@ module snp_grid (
     input  wire        sss_grid_bank,
     input  wire [ 3:0] sss_grid_sym,
     input  wire [ 8:0] sss_grid_sc,
+    input  wire        sss_grid_search,
     output wire        grid_sss_gnt,
     output wire        grid_sss_rvalid,
     output wire [63:0] grid_sss_rdata,
@@ -66,10 +69,12 @@ module snp_grid (
 );
 
   `include "snp_defs.vh"
+  `include "snp_grid_map.vh"
 
   localparam integer MACROS = SNP_BANKS * SNP_GRID_MACROS;
   localparam integer SYM_SLOTS = SNP_BANKS * SNP_SYMBOLS;
   localparam integer EXP_PAIR_W = 2 * SNP_EXP_W;
+  localparam integer SEARCH_FLAGS = SNP_BANKS * SNP_GRID_SEARCH_SLOTS;
 
   // Write pipeline
   wire        grid_wnext_valid;
@@ -78,6 +83,7 @@ module snp_grid (
   wire        grid_wfirst_valid;
   wire        grid_wfirst_bank;
   wire [ 3:0] grid_wfirst_sym;
+  wire        grid_wfirst_search;
   wire        grid_wr_valid;
   wire        grid_wr_bank;
   wire [ 2:0] grid_wr_macro;
@@ -89,6 +95,7 @@ module snp_grid (
   wire [ 5:0] grid_wr_done_exp0;
   wire [ 5:0] grid_wr_done_exp1;
   wire        grid_wr_done_overrun;
+  wire        grid_wr_done_search;
   wire        grid_write_busy;
   wire        grid_ramp_bank;
   wire [ 3:0] grid_ramp_sym;
@@ -135,6 +142,7 @@ module snp_grid (
       .fft_out_gain        (fft_out_gain),
       .fft_out_overrun     (fft_out_overrun),
       .fft_out_inverse     (fft_out_inverse),
+      .fft_out_search      (fft_out_search),
       .fft_out_last        (fft_out_last),
       .grid_ramp_delay     (grid_ramp_delay),
       .grid_ramp_bank      (grid_ramp_bank),
@@ -145,6 +153,7 @@ module snp_grid (
       .grid_wfirst_valid   (grid_wfirst_valid),
       .grid_wfirst_bank    (grid_wfirst_bank),
       .grid_wfirst_sym     (grid_wfirst_sym),
+      .grid_wfirst_search  (grid_wfirst_search),
       .grid_wr_valid       (grid_wr_valid),
       .grid_wr_bank        (grid_wr_bank),
       .grid_wr_macro       (grid_wr_macro),
@@ -156,6 +165,7 @@ module snp_grid (
       .grid_wr_done_exp0   (grid_wr_done_exp0),
       .grid_wr_done_exp1   (grid_wr_done_exp1),
       .grid_wr_done_overrun(grid_wr_done_overrun),
+      .grid_wr_done_search (grid_wr_done_search),
       .grid_write_busy     (grid_write_busy)
   );
 
@@ -196,7 +206,8 @@ module snp_grid (
   integer slot;
 
   // Clock the flags only when one changes
-  wire grid_flags_load = seq_bank_alloc || grid_wr_done || grid_wfirst_valid || seq_srst;
+  wire grid_flags_load = seq_bank_alloc || grid_wr_done && !grid_wr_done_search ||
+      grid_wfirst_valid && !grid_wfirst_search || seq_srst;
   wire grid_flags_clk;
 
   snp_clk_gate u_gate_flags (
@@ -220,15 +231,54 @@ module snp_grid (
           grid_overrun[seq_bank_alloc_id*SNP_SYMBOLS+slot] <= 1'b0;
         end
       end
-      if (grid_wr_done) begin
+      if (grid_wr_done && !grid_wr_done_search) begin
         grid_written[grid_done_slot] <= 1'b1;
         grid_overrun[grid_done_slot] <= grid_wr_done_overrun;
       end
 
       // A new transform of a symbol slot re-arms its flag before its first write.
       // A done of the previous transform in the same cycle loses.
-      if (grid_wfirst_valid) begin
+      if (grid_wfirst_valid && !grid_wfirst_search) begin
         grid_written[grid_first_slot] <= 1'b0;
+      end
+    end
+  end
+
+  // Written and overrun flags of the search slots, bit 16 b + s for slot s of bank b
+  wire [4:0] grid_search_done_slot = {grid_wr_done_bank, grid_wr_done_sym};
+  wire [4:0] grid_search_first_slot = {grid_wfirst_bank, grid_wfirst_sym};
+  reg [SEARCH_FLAGS-1:0] grid_search_overrun;
+  wire grid_search_flags_load = seq_bank_alloc || grid_wr_done && grid_wr_done_search ||
+      grid_wfirst_valid && grid_wfirst_search || seq_srst;
+  wire grid_search_flags_clk;
+
+  snp_clk_gate u_gate_search_flags (
+      .clk    (clk),
+      .en     (grid_search_flags_load),
+      .test_en(1'b0),
+      .gclk   (grid_search_flags_clk)
+  );
+
+  always @(posedge grid_search_flags_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_search_written <= {SEARCH_FLAGS{1'b0}};
+      grid_search_overrun <= {SEARCH_FLAGS{1'b0}};
+    end else if (seq_srst) begin
+      grid_search_written <= {SEARCH_FLAGS{1'b0}};
+      grid_search_overrun <= {SEARCH_FLAGS{1'b0}};
+    end else begin
+      if (seq_bank_alloc) begin
+        for (slot = 0; slot < SNP_GRID_SEARCH_SLOTS; slot = slot + 1) begin
+          grid_search_written[seq_bank_alloc_id*SNP_GRID_SEARCH_SLOTS+slot] <= 1'b0;
+          grid_search_overrun[seq_bank_alloc_id*SNP_GRID_SEARCH_SLOTS+slot] <= 1'b0;
+        end
+      end
+      if (grid_wr_done && grid_wr_done_search) begin
+        grid_search_written[grid_search_done_slot] <= 1'b1;
+        grid_search_overrun[grid_search_done_slot] <= grid_wr_done_overrun;
+      end
+      if (grid_wfirst_valid && grid_wfirst_search) begin
+        grid_search_written[grid_search_first_slot] <= 1'b0;
       end
     end
   end
@@ -239,7 +289,8 @@ module snp_grid (
   // Clock only the exponent word that a transform completes
   generate
     for (flat_slot = 0; flat_slot < SYM_SLOTS; flat_slot = flat_slot + 1) begin : g_exp
-      wire grid_exp_load = grid_wr_done && !seq_srst && {27'd0, grid_done_slot} == flat_slot;
+      wire grid_exp_load = grid_wr_done && !grid_wr_done_search && !seq_srst &&
+          {27'd0, grid_done_slot} == flat_slot;
       wire grid_exp_clk;
       reg [EXP_PAIR_W-1:0] grid_exp_word;
 
@@ -262,6 +313,38 @@ module snp_grid (
     end
   endgenerate
 
+  // Exponents of the search slots, one search bank at a time
+  wire [SNP_GRID_SEARCH_SLOTS*EXP_PAIR_W-1:0] grid_search_exp_flat;
+  genvar search_slot;
+
+  generate
+    for (
+        search_slot = 0; search_slot < SNP_GRID_SEARCH_SLOTS; search_slot = search_slot + 1
+    ) begin : g_search_exp
+      wire grid_exp_load = grid_wr_done && grid_wr_done_search && !seq_srst &&
+          {28'd0, grid_wr_done_sym} == search_slot;
+      wire grid_exp_clk;
+      reg [EXP_PAIR_W-1:0] grid_exp_word;
+
+      snp_clk_gate u_gate_exp (
+          .clk    (clk),
+          .en     (grid_exp_load),
+          .test_en(1'b0),
+          .gclk   (grid_exp_clk)
+      );
+
+      always @(posedge grid_exp_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          grid_exp_word <= {EXP_PAIR_W{1'b0}};
+        end else if (grid_exp_load) begin
+          grid_exp_word <= {grid_wr_done_exp1, grid_wr_done_exp0};
+        end
+      end
+
+      assign grid_search_exp_flat[search_slot*EXP_PAIR_W+:EXP_PAIR_W] = grid_exp_word;
+    end
+  endgenerate
+
   // Readers
   wire [                      MACROS-1:0] grid_rd_en;
   wire [MACROS*SNP_GRID_MACRO_ADDR_W-1:0] grid_rd_addr;
@@ -279,49 +362,52 @@ module snp_grid (
   );
 
   snp_grid_read u_read (
-      .clk               (grid_read_clk),
-      .rst_n             (rst_n),
-      .seq_srst          (seq_srst),
-      .chest_grid_req    (chest_grid_req),
-      .chest_grid_bank   (chest_grid_bank),
-      .chest_grid_sym    (chest_grid_sym),
-      .chest_grid_sc     (chest_grid_sc),
-      .sss_grid_req      (sss_grid_req),
-      .sss_grid_bank     (sss_grid_bank),
-      .sss_grid_sym      (sss_grid_sym),
-      .sss_grid_sc       (sss_grid_sc),
-      .eq_grid_req       (eq_grid_req),
-      .eq_grid_bank      (eq_grid_bank),
-      .eq_grid_sym       (eq_grid_sym),
-      .eq_grid_sc        (eq_grid_sc),
-      .grid_wnext_valid  (grid_wnext_valid),
-      .grid_wnext_bank   (grid_wnext_bank),
-      .grid_wnext_macro  (grid_wnext_macro),
-      .grid_exp_flat     (grid_exp_flat),
-      .grid_overrun_flags(grid_overrun),
-      .grid_ram_rdata    (grid_ram_rdata),
-      .grid_chest_gnt    (grid_chest_gnt),
-      .grid_sss_gnt      (grid_sss_gnt),
-      .grid_eq_gnt       (grid_eq_gnt),
-      .grid_rd_en        (grid_rd_en),
-      .grid_rd_addr      (grid_rd_addr),
-      .grid_chest_rvalid (grid_chest_rvalid),
-      .grid_chest_rdata  (grid_chest_rdata),
-      .grid_chest_rexp0  (grid_chest_rexp0),
-      .grid_chest_rexp1  (grid_chest_rexp1),
-      .grid_chest_rflag  (grid_chest_rflag),
-      .grid_sss_rvalid   (grid_sss_rvalid),
-      .grid_sss_rdata    (grid_sss_rdata),
-      .grid_sss_rexp0    (grid_sss_rexp0),
-      .grid_sss_rexp1    (grid_sss_rexp1),
-      .grid_sss_rflag    (grid_sss_rflag),
-      .grid_eq_rvalid    (grid_eq_rvalid),
-      .grid_eq_rdata     (grid_eq_rdata),
-      .grid_eq_rexp0     (grid_eq_rexp0),
-      .grid_eq_rexp1     (grid_eq_rexp1),
-      .grid_eq_rflag     (grid_eq_rflag),
-      .grid_read_busy    (grid_read_busy),
-      .grid_read_load    (grid_read_load)
+      .clk                 (grid_read_clk),
+      .rst_n               (rst_n),
+      .seq_srst            (seq_srst),
+      .chest_grid_req      (chest_grid_req),
+      .chest_grid_bank     (chest_grid_bank),
+      .chest_grid_sym      (chest_grid_sym),
+      .chest_grid_sc       (chest_grid_sc),
+      .sss_grid_req        (sss_grid_req),
+      .sss_grid_bank       (sss_grid_bank),
+      .sss_grid_sym        (sss_grid_sym),
+      .sss_grid_sc         (sss_grid_sc),
+      .sss_grid_search     (sss_grid_search),
+      .eq_grid_req         (eq_grid_req),
+      .eq_grid_bank        (eq_grid_bank),
+      .eq_grid_sym         (eq_grid_sym),
+      .eq_grid_sc          (eq_grid_sc),
+      .grid_wnext_valid    (grid_wnext_valid),
+      .grid_wnext_bank     (grid_wnext_bank),
+      .grid_wnext_macro    (grid_wnext_macro),
+      .grid_exp_flat       (grid_exp_flat),
+      .grid_overrun_flags  (grid_overrun),
+      .grid_search_exp_flat(grid_search_exp_flat),
+      .grid_search_overrun (grid_search_overrun),
+      .grid_ram_rdata      (grid_ram_rdata),
+      .grid_chest_gnt      (grid_chest_gnt),
+      .grid_sss_gnt        (grid_sss_gnt),
+      .grid_eq_gnt         (grid_eq_gnt),
+      .grid_rd_en          (grid_rd_en),
+      .grid_rd_addr        (grid_rd_addr),
+      .grid_chest_rvalid   (grid_chest_rvalid),
+      .grid_chest_rdata    (grid_chest_rdata),
+      .grid_chest_rexp0    (grid_chest_rexp0),
+      .grid_chest_rexp1    (grid_chest_rexp1),
+      .grid_chest_rflag    (grid_chest_rflag),
+      .grid_sss_rvalid     (grid_sss_rvalid),
+      .grid_sss_rdata      (grid_sss_rdata),
+      .grid_sss_rexp0      (grid_sss_rexp0),
+      .grid_sss_rexp1      (grid_sss_rexp1),
+      .grid_sss_rflag      (grid_sss_rflag),
+      .grid_eq_rvalid      (grid_eq_rvalid),
+      .grid_eq_rdata       (grid_eq_rdata),
+      .grid_eq_rexp0       (grid_eq_rexp0),
+      .grid_eq_rexp1       (grid_eq_rexp1),
+      .grid_eq_rflag       (grid_eq_rflag),
+      .grid_read_busy      (grid_read_busy),
+      .grid_read_load      (grid_read_load)
   );
 
   // Banks, five macros each, symbol l on macro l mod 5

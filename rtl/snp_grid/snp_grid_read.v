@@ -12,6 +12,7 @@ module snp_grid_read (
     input  wire         sss_grid_bank,
     input  wire [  3:0] sss_grid_sym,
     input  wire [  8:0] sss_grid_sc,
+    input  wire         sss_grid_search,
     input  wire         eq_grid_req,
     input  wire         eq_grid_bank,
     input  wire [  3:0] eq_grid_sym,
@@ -21,6 +22,8 @@ module snp_grid_read (
     input  wire [  2:0] grid_wnext_macro,
     input  wire [335:0] grid_exp_flat,
     input  wire [ 27:0] grid_overrun_flags,
+    input  wire [191:0] grid_search_exp_flat,
+    input  wire [ 31:0] grid_search_overrun,
     input  wire [639:0] grid_ram_rdata,
     output wire         grid_chest_gnt,
     output wire         grid_sss_gnt,
@@ -81,21 +84,25 @@ module snp_grid_read (
   wire                     grid_bank  [0:READERS-1];
   wire [    SNP_SYM_W-1:0] grid_sym   [0:READERS-1];
   wire [     SNP_SC_W-1:0] grid_sc    [0:READERS-1];
+  wire                     grid_search[0:READERS-1];
   wire [MACRO_INDEX_W-1:0] grid_target[0:READERS-1];
   wire                     grid_gnt   [0:READERS-1];
 
-  assign grid_req[CHEST]  = chest_grid_req;
-  assign grid_bank[CHEST] = chest_grid_bank;
-  assign grid_sym[CHEST]  = chest_grid_sym;
-  assign grid_sc[CHEST]   = chest_grid_sc;
-  assign grid_req[SSS]    = sss_grid_req;
-  assign grid_bank[SSS]   = sss_grid_bank;
-  assign grid_sym[SSS]    = sss_grid_sym;
-  assign grid_sc[SSS]     = sss_grid_sc;
-  assign grid_req[EQ]     = eq_grid_req;
-  assign grid_bank[EQ]    = eq_grid_bank;
-  assign grid_sym[EQ]     = eq_grid_sym;
-  assign grid_sc[EQ]      = eq_grid_sc;
+  assign grid_req[CHEST]    = chest_grid_req;
+  assign grid_bank[CHEST]   = chest_grid_bank;
+  assign grid_sym[CHEST]    = chest_grid_sym;
+  assign grid_sc[CHEST]     = chest_grid_sc;
+  assign grid_search[CHEST] = 1'b0;
+  assign grid_req[SSS]      = sss_grid_req;
+  assign grid_bank[SSS]     = sss_grid_bank;
+  assign grid_sym[SSS]      = sss_grid_sym;
+  assign grid_sc[SSS]       = sss_grid_sc;
+  assign grid_search[SSS]   = sss_grid_search;
+  assign grid_req[EQ]       = eq_grid_req;
+  assign grid_bank[EQ]      = eq_grid_bank;
+  assign grid_sym[EQ]       = eq_grid_sym;
+  assign grid_sc[EQ]        = eq_grid_sc;
+  assign grid_search[EQ]    = 1'b0;
 
   // Writes win, then readers in fixed order, one grant per macro
   wire [MACRO_INDEX_W-1:0] grid_write_target = macro_index(grid_wnext_bank, grid_wnext_macro);
@@ -103,7 +110,13 @@ module snp_grid_read (
 
   generate
     for (reader = 0; reader < READERS; reader = reader + 1) begin : g_reader
-      assign grid_target[reader] = macro_index(grid_bank[reader], sym_macro(grid_sym[reader]));
+      assign grid_target[reader] = macro_index(
+          grid_bank[reader],
+          grid_search[reader] ? search_macro(
+              grid_sym[reader]
+          ) : sym_macro(
+              grid_sym[reader])
+      );
     end
   endgenerate
 
@@ -144,13 +157,19 @@ module snp_grid_read (
   // Capture each request on its own gate
   generate
     for (reader = 0; reader < READERS; reader = reader + 1) begin : g_request
-      wire                     grid_request_clk;
-      reg  [MACRO_INDEX_W-1:0] grid_target_q;
-      reg  [             11:0] grid_exp_q;
-      reg                      grid_flag_q;
-      reg  [              9:0] grid_row_q;
-      wire [              9:0] grid_row = sym_row_base(grid_sym[reader]) + {1'b0, grid_sc[reader]};
-      wire [              4:0] grid_slot = slot_index(grid_bank[reader], grid_sym[reader]);
+      wire grid_request_clk;
+      reg [MACRO_INDEX_W-1:0] grid_target_q;
+      reg [11:0] grid_exp_q;
+      reg grid_flag_q;
+      reg [9:0] grid_row_q;
+      wire [9:0] grid_row_base = grid_search[reader] ? search_row_base(
+          grid_sym[reader]
+      ) : sym_row_base(
+          grid_sym[reader]
+      );
+      wire [9:0] grid_row = grid_row_base + {1'b0, grid_sc[reader]};
+      wire [4:0] grid_search_slot = {grid_bank[reader], grid_sym[reader]};
+      wire [4:0] grid_slot = slot_index(grid_bank[reader], grid_sym[reader]);
 
       snp_clk_gate u_gate_request (
           .clk    (clk),
@@ -162,9 +181,11 @@ module snp_grid_read (
       always @(posedge grid_request_clk) begin
         if (grid_gnt[reader]) begin
           grid_target_q <= grid_target[reader];
-          grid_row_q    <= grid_row;
-          grid_exp_q    <= grid_exp_flat[12*grid_slot+:12];
-          grid_flag_q   <= grid_overrun_flags[grid_slot];
+          grid_row_q <= grid_row;
+          grid_exp_q    <= grid_search[reader] ? grid_search_exp_flat[12*grid_sym[reader]+:12] :
+              grid_exp_flat[12*grid_slot+:12];
+          grid_flag_q   <= grid_search[reader] ? grid_search_overrun[grid_search_slot] :
+              grid_overrun_flags[grid_slot];
         end
       end
 

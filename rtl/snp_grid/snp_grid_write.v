@@ -16,6 +16,7 @@ module snp_grid_write (
     input  wire [ 4:0] fft_out_gain,
     input  wire        fft_out_overrun,
     input  wire        fft_out_inverse,
+    input  wire        fft_out_search,
     input  wire        fft_out_last,
     input  wire [21:0] grid_ramp_delay,
     output wire        grid_ramp_bank,
@@ -26,6 +27,7 @@ module snp_grid_write (
     output wire        grid_wfirst_valid,
     output wire        grid_wfirst_bank,
     output wire [ 3:0] grid_wfirst_sym,
+    output wire        grid_wfirst_search,
     output reg         grid_wr_valid,
     output reg         grid_wr_bank,
     output reg  [ 2:0] grid_wr_macro,
@@ -37,6 +39,7 @@ module snp_grid_write (
     output reg  [ 5:0] grid_wr_done_exp0,
     output reg  [ 5:0] grid_wr_done_exp1,
     output reg         grid_wr_done_overrun,
+    output reg         grid_wr_done_search,
     output wire        grid_write_busy
 );
 
@@ -56,6 +59,10 @@ module snp_grid_write (
   localparam [8:0] BIN_NEG_START = 9'd362;
   localparam [8:0] NEG_TO_SC = 9'd362;
   localparam [8:0] POS_TO_SC = 9'd150;
+  localparam [8:0] SEARCH_POS_END = 9'd120;
+  localparam [8:0] SEARCH_NEG_START = 9'd392;
+  localparam [8:0] SEARCH_FIRST = SNP_GRID_SEARCH_SC_FIRST[8:0];
+  localparam [1:0] SEARCH_SYM0 = SNP_GRID_SEARCH_SYM0[1:0];
   localparam [31:0] PHASE_HALF_STEP = 32'h0020_0000;
   localparam signed [SUM_W-1:0] ROUND_14 = 34'sd8192;
   localparam signed [PRODUCT_W-1:0] ROUND_15 = 32'sd16384;
@@ -131,14 +138,16 @@ module snp_grid_write (
     end
   end
 
-  // Keep bins -150 to 149
+  // Keep bins -150 to 149, or -120 to 119 of a search window at SSB subcarriers 0 to 239
   wire grid_take = fft_out_valid && !fft_out_inverse && !seq_srst;
-  wire grid_bin_pos = fft_out_bin < BIN_POS_END;
-  wire grid_bin_neg = fft_out_bin >= BIN_NEG_START;
-  wire [SNP_SC_W-1:0] grid_sc_in = grid_bin_pos ? fft_out_bin + POS_TO_SC : fft_out_bin - NEG_TO_SC;
+  wire grid_bin_pos = fft_out_bin < (fft_out_search ? SEARCH_POS_END : BIN_POS_END);
+  wire grid_bin_neg = fft_out_bin >= (fft_out_search ? SEARCH_NEG_START : BIN_NEG_START);
+  wire [SNP_SC_W-1:0] grid_sc_full = grid_bin_pos ? fft_out_bin + POS_TO_SC :
+      fft_out_bin - NEG_TO_SC;
+  wire [SNP_SC_W-1:0] grid_sc_in = fft_out_search ? grid_sc_full - SEARCH_FIRST : grid_sc_full;
 
   // Stage registers, index 1 to STAGES
-  localparam integer PAY_W = 5 + SNP_SYM_W + SNP_GAIN_W + SNP_EXP_W + SNP_SC_W + 32;
+  localparam integer PAY_W = 6 + SNP_SYM_W + SNP_GAIN_W + SNP_EXP_W + SNP_SC_W + 32;
 
   reg grid_valid_s[1:STAGES];
   reg grid_first_s[1:STAGES];
@@ -147,6 +156,7 @@ module snp_grid_write (
   wire grid_last_s[1:STAGES];
   wire grid_bank_s[1:STAGES];
   wire grid_over_s[1:STAGES];
+  wire grid_search_s[1:STAGES];
   wire [SNP_SYM_W-1:0] grid_sym_s[1:STAGES];
   wire [SNP_GAIN_W-1:0] grid_gain_s[1:STAGES];
   wire [SNP_EXP_W-1:0] grid_exp_s[1:STAGES];
@@ -187,6 +197,7 @@ module snp_grid_write (
     fft_out_last,
     fft_out_bank,
     fft_out_overrun,
+    fft_out_search,
     fft_out_sym,
     fft_out_gain,
     grid_exp_in,
@@ -224,6 +235,7 @@ module snp_grid_write (
         grid_last_s[stage_index],
         grid_bank_s[stage_index],
         grid_over_s[stage_index],
+        grid_search_s[stage_index],
         grid_sym_s[stage_index],
         grid_gain_s[stage_index],
         grid_exp_s[stage_index],
@@ -234,9 +246,11 @@ module snp_grid_write (
     end
   endgenerate
 
-  // Carrier phase at the useful part of the symbol
-  wire signed [            31:0] grid_theta_a = cfg_carrier_inc;
-  wire signed [   THETA_B_W-1:0] grid_theta_b = useful_start(grid_sym_s[1]);
+  // Carrier phase at the useful part of the symbol, symbol 2 + s mod 4 for search slot s
+  wire        [             3:0] grid_phase_sym = grid_search_s[1] ?
+      {2'b00, grid_sym_s[1][1:0]} + {2'b00, SEARCH_SYM0} : grid_sym_s[1];
+  wire signed [31:0] grid_theta_a = cfg_carrier_inc;
+  wire signed [THETA_B_W-1:0] grid_theta_b = useful_start(grid_phase_sym);
   wire signed [32+THETA_B_W-1:0] grid_theta_s3;
 
   snp_mul #(
@@ -253,7 +267,7 @@ module snp_grid_write (
   assign grid_ramp_bank = grid_bank_s[1];
   assign grid_ramp_sym  = grid_sym_s[1];
   wire signed [  FREQ_W-1:0] grid_freq_s1 = grid_sc_s[1] - POS_TO_SC;
-  wire signed [  RAMP_W-1:0] grid_ramp_a = grid_ramp_delay;
+  wire signed [  RAMP_W-1:0] grid_ramp_a = grid_search_s[1] ? {RAMP_W{1'b0}} : grid_ramp_delay;
   wire signed [RAMP_P_W-1:0] grid_ramp_s3;
 
   snp_mul #(
@@ -418,14 +432,19 @@ module snp_grid_write (
 
   // Announce the write one cycle ahead for the readers' arbitration
   wire grid_pair_s12 = grid_valid_s[12] && grid_ant_s[12];
-  assign grid_wnext_valid  = grid_pair_s12 && grid_kept_s[12];
-  assign grid_wnext_bank   = grid_bank_s[12];
-  assign grid_wnext_macro  = sym_macro(grid_sym_s[12]);
+  assign grid_wnext_valid = grid_pair_s12 && grid_kept_s[12];
+  assign grid_wnext_bank = grid_bank_s[12];
+  assign grid_wnext_macro = grid_search_s[12] ? search_macro(
+      grid_sym_s[12]
+  ) : sym_macro(
+      grid_sym_s[12]
+  );
 
   // Mark the first bin of each transform one cycle before its first write
   assign grid_wfirst_valid = grid_first_s[12];
-  assign grid_wfirst_bank  = grid_bank_s[12];
-  assign grid_wfirst_sym   = grid_sym_s[12];
+  assign grid_wfirst_bank = grid_bank_s[12];
+  assign grid_wfirst_sym = grid_sym_s[12];
+  assign grid_wfirst_search = grid_search_s[12];
 
   // Pair antenna 0 with antenna 1 and write the word
   reg [31:0] grid_ant0_hold;
@@ -470,6 +489,14 @@ module snp_grid_write (
     end
   end
 
+  // Row of the word, packed for a search slot
+  wire [9:0] grid_row_base_s12 = grid_search_s[12] ? search_row_base(
+      grid_sym_s[12]
+  ) : sym_row_base(
+      grid_sym_s[12]
+  );
+  wire [9:0] grid_row_s12 = grid_row_base_s12 + {1'b0, grid_sc_s[12]};
+
   // Load the word and its symbol on the pair
   wire grid_store_load = grid_pair_s12 && !seq_srst;
   wire grid_store_clk;
@@ -485,13 +512,14 @@ module snp_grid_write (
     if (grid_store_load) begin
       grid_wr_bank         <= grid_bank_s[12];
       grid_wr_macro        <= grid_wnext_macro;
-      grid_wr_row          <= sym_row_base(grid_sym_s[12]) + {1'b0, grid_sc_s[12]};
+      grid_wr_row          <= grid_row_s12;
       grid_wr_data         <= {grid_yi_s12, grid_yr_s12, grid_ant0_hold};
       grid_wr_done_bank    <= grid_bank_s[12];
       grid_wr_done_sym     <= grid_sym_s[12];
       grid_wr_done_exp0    <= grid_exp0_hold;
       grid_wr_done_exp1    <= grid_exp_s[12];
       grid_wr_done_overrun <= grid_over_s[12];
+      grid_wr_done_search  <= grid_search_s[12];
     end
   end
 

@@ -36,6 +36,9 @@ module tb_grid;
   logic [ 4:0] fft_out_gain = '0;
   logic        fft_out_overrun = 1'b0;
   logic        fft_out_inverse = 1'b0;
+  logic        fft_out_search = 1'b0;
+  logic        sss_search = 1'b0;
+  logic [31:0] grid_search_written;
   logic        fft_out_last = 1'b0;
   logic        seq_bank_alloc = 1'b0;
   logic        seq_bank_alloc_id = 1'b0;
@@ -89,6 +92,7 @@ module tb_grid;
       .fft_out_gain       (fft_out_gain),
       .fft_out_overrun    (fft_out_overrun),
       .fft_out_inverse    (fft_out_inverse),
+      .fft_out_search     (fft_out_search),
       .fft_out_last       (fft_out_last),
       .seq_bank_alloc     (seq_bank_alloc),
       .seq_bank_alloc_id  (seq_bank_alloc_id),
@@ -103,6 +107,7 @@ module tb_grid;
       .grid_trk_ramp      (grid_trk_ramp),
       .grid_written       (grid_written),
       .grid_overrun       (grid_overrun),
+      .grid_search_written(grid_search_written),
       .grid_idle          (grid_idle),
       .chest_grid_req     (req[CHEST]),
       .chest_grid_bank    (bank[CHEST]),
@@ -118,6 +123,7 @@ module tb_grid;
       .sss_grid_bank      (bank[SSS]),
       .sss_grid_sym       (sym[SSS]),
       .sss_grid_sc        (sc[SSS]),
+      .sss_grid_search    (sss_search),
       .grid_sss_gnt       (gnt[SSS]),
       .grid_sss_rvalid    (rvalid[SSS]),
       .grid_sss_rdata     (rdata[SSS]),
@@ -184,6 +190,14 @@ module tb_grid;
   logic        expect_flag         [2][14];
   bit          expect_written      [2][14];
   logic [63:0] raw_word            [2][14] [300];
+
+  // Expected search slots, one bank at a time for the exponents
+  logic [63:0] search_word         [2][16] [240];
+  logic [ 5:0] search_exp0         [16];
+  logic [ 5:0] search_exp1         [16];
+  logic        search_flag         [2][16];
+  bit          search_written      [2][16];
+  int          search_model_checks = 0;
   int          model_checks = 0;
   bit          abort_stream = 1'b0;
 
@@ -198,18 +212,29 @@ module tb_grid;
 
   task automatic send_transform(bit bank_id, int sym_index, int gain, int shift0, int shift1,
                                 bit overrun, bit inverse = 1'b0, bit zero_gaps = 1'b0,
-                                int ramp = 0, bit write_ramp = 1'b1);
+                                int ramp = 0, bit write_ramp = 1'b1, bit search = 1'b0);
     int cr;
+    int bins_re[2][512];
+    int bins_im[2][512];
+    int phase_sym;
     int ci;
     int model_cr;
     int model_ci;
     logic [5:0] fft_exp[2];
     fft_exp[0] = 6'(6 - shift0);
     fft_exp[1] = 6'(6 - shift1);
-    if (write_ramp) ramp_table[bank_id][sym_index] = ramp;
-    else ramp = ramp_table[bank_id][sym_index];
-    factor(gain, cfg_carrier_inc, sym_index, cr, ci);
-    void'(snp_model_grid_factor(gain, cfg_carrier_inc, sym_index, model_cr, model_ci));
+    // A search slot takes the carrier phase of symbol 2 + slot mod 4 and no ramp
+    phase_sym = search ? 2 + sym_index % 4 : sym_index;
+    if (search) begin
+      write_ramp = 1'b0;
+      ramp = 0;
+    end else if (write_ramp) begin
+      ramp_table[bank_id][sym_index] = ramp;
+    end else begin
+      ramp = ramp_table[bank_id][sym_index];
+    end
+    factor(gain, cfg_carrier_inc, phase_sym, cr, ci);
+    void'(snp_model_grid_factor(gain, cfg_carrier_inc, phase_sym, model_cr, model_ci));
     if (model_cr != cr || model_ci != ci) begin
       fail($sformatf("factor %0d %0d, the model gives %0d %0d", cr, ci, model_cr, model_ci));
     end
@@ -254,7 +279,11 @@ module tb_grid;
         void'(snp_model_grid_re(xr, xi, cr, ci, model_yr, model_yi));
         if (model_yr != yr || model_yi != yi) fail("compensated bin differs from the model");
         model_checks++;
-        if (!inverse && k >= 0) begin
+        bins_re[ant][bin] = xr;
+        bins_im[ant][bin] = xi;
+        if (!inverse && search && f >= -120 && f < 120) begin
+          search_word[bank_id][sym_index][f+120][32*ant+:32] = {yi[15:0], yr[15:0]};
+        end else if (!inverse && !search && k >= 0) begin
           expect_word[bank_id][sym_index][k][32*ant+:32] = {yi[15:0], yr[15:0]};
           raw_word[bank_id][sym_index][k][32*ant+:32] = {xi[15:0], xr[15:0]};
         end
@@ -274,6 +303,7 @@ module tb_grid;
         fft_out_gain    = gain[4:0];
         fft_out_overrun = overrun;
         fft_out_inverse = inverse;
+        fft_out_search  = search;
         fft_out_last    = position == 511 && ant == 1;
 
         // Write the symbol's ramp with its first bin, ahead of the bin's table read
@@ -292,7 +322,33 @@ module tb_grid;
       return;
     end
     fft_out_last = 1'b0;
-    if (!inverse) begin
+    if (!inverse && search) begin
+      search_exp0[sym_index] = 6'(fft_exp[0] - (gain >> 2));
+      search_exp1[sym_index] = 6'(fft_exp[1] - (gain >> 2));
+      search_flag[bank_id][sym_index] = overrun;
+      search_written[bank_id][sym_index] = 1'b1;
+
+      // The model's search slot, antenna by antenna
+      for (int ant = 0; ant < 2; ant++) begin
+        int k_re[240];
+        int k_im[240];
+        int exponent;
+        void'(snp_model_grid_search_symbol(cfg_carrier_inc, sym_index, gain, 6 - (ant ? shift1 :
+                                                                                   shift0),
+                                           bins_re[ant], bins_im[ant], k_re, k_im, exponent));
+        for (int k = 0; k < 240; k++) begin
+          if (search_word[bank_id][sym_index][k][32*ant+:32] != {k_im[k][15:0], k_re[k][15:0]})
+          begin
+            fail($sformatf("search slot %0d sc %0d antenna %0d differs from the model", sym_index,
+                           k, ant));
+          end
+        end
+        if (6'(exponent) != (ant ? search_exp1[sym_index] : search_exp0[sym_index])) begin
+          fail("search exponent differs from the model");
+        end
+        search_model_checks++;
+      end
+    end else if (!inverse) begin
       expect_exp0[bank_id][sym_index] = 6'(fft_exp[0] - (gain >> 2));
       expect_exp1[bank_id][sym_index] = 6'(fft_exp[1] - (gain >> 2));
       expect_flag[bank_id][sym_index] = overrun;
@@ -305,6 +361,7 @@ module tb_grid;
 
   // Read checks: fixed latency, data, exponents and flag
   typedef struct {
+    bit     search;
     bit     bank_id;
     int     sym_index;
     int     sc_index;
@@ -313,6 +370,7 @@ module tb_grid;
 
   read_t in_flight[READERS][$];
   int    reads_checked = 0;
+  int    search_reads = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -327,7 +385,20 @@ module tb_grid;
               fail($sformatf(
                    "reader %0d data %0d cycles after its grant", r, cycle - read.due + LATENCY));
             end
-            if (rdata[r] !== expect_word[read.bank_id][read.sym_index][read.sc_index] ||
+            if (read.search) begin
+              if (rdata[r] !== search_word[read.bank_id][read.sym_index][read.sc_index] ||
+                  rexp0[r] !== search_exp0[read.sym_index] ||
+                  rexp1[r] !== search_exp1[read.sym_index] ||
+                  rflag[r] !== search_flag[read.bank_id][read.sym_index]) begin
+                fail($sformatf(
+                     "search read bank %0d slot %0d sc %0d: %h %0d %0d %0d, expected %h %0d %0d %0d",
+                     read.bank_id, read.sym_index, read.sc_index, rdata[r], rexp0[r], rexp1[r],
+                     rflag[r], search_word[read.bank_id][read.sym_index][read.sc_index],
+                     search_exp0[read.sym_index], search_exp1[read.sym_index],
+                     search_flag[read.bank_id][read.sym_index]));
+              end
+              search_reads++;
+            end else if (rdata[r] !== expect_word[read.bank_id][read.sym_index][read.sc_index] ||
                 rexp0[r] !== expect_exp0[read.bank_id][read.sym_index] ||
                 rexp1[r] !== expect_exp1[read.bank_id][read.sym_index] ||
                 rflag[r] !== expect_flag[read.bank_id][read.sym_index]) begin
@@ -383,6 +454,7 @@ module tb_grid;
         if (req[r] && !gnt[r] && write_macro == macro_of(bank[r], sym[r])) write_blocked++;
         if (gnt[r]) begin
           read_t read;
+          read.search = r == SSS && sss_search;
           read.bank_id = bank[r];
           read.sym_index = sym[r];
           read.sc_index = sc[r];
@@ -820,6 +892,126 @@ module tb_grid;
     read_all(1);
   endtask
 
+  // Read every word of a search slot through the sss reader
+  task automatic read_search_slot(bit bank_id, int slot);
+    for (int k = 0; k < 240; k++) begin
+      req[SSS]   = 1'b1;
+      sss_search = 1'b1;
+      bank[SSS]  = bank_id;
+      sym[SSS]   = slot[3:0];
+      sc[SSS]    = k[8:0];
+      do @(posedge clk); while (!gnt[SSS]);
+      #1 req[SSS] = 1'b0;
+      sss_search = 1'b0;
+    end
+  endtask
+
+  task automatic check_search_flags();
+    for (int b = 0; b < 2; b++) begin
+      for (int slot = 0; slot < 16; slot++) begin
+        if (grid_search_written[16*b+slot] != search_written[b][slot]) begin
+          fail($sformatf("search written flag of bank %0d slot %0d is %0d", b, slot,
+                         grid_search_written[16*b+slot]));
+        end
+      end
+    end
+  endtask
+
+  // Each search word sits in macro s mod 5 of its bank, row 240 (s div 5) + k
+  task automatic check_search_layout(bit bank_id);
+    int placed = 0;
+    for (int slot = 0; slot < 16; slot++) begin
+      for (int k = 0; k < 240; k++) begin
+        logic [63:0] word;
+        int macro;
+        int row;
+        macro = 5 * bank_id + slot % 5;
+        row = 240 * (slot / 5) + k;
+        case (macro)
+          0: word = dut.g_macro[0].u_ram.g_array.memory[row];
+          1: word = dut.g_macro[1].u_ram.g_array.memory[row];
+          2: word = dut.g_macro[2].u_ram.g_array.memory[row];
+          3: word = dut.g_macro[3].u_ram.g_array.memory[row];
+          4: word = dut.g_macro[4].u_ram.g_array.memory[row];
+          5: word = dut.g_macro[5].u_ram.g_array.memory[row];
+          6: word = dut.g_macro[6].u_ram.g_array.memory[row];
+          7: word = dut.g_macro[7].u_ram.g_array.memory[row];
+          8: word = dut.g_macro[8].u_ram.g_array.memory[row];
+          default: word = dut.g_macro[9].u_ram.g_array.memory[row];
+        endcase
+        if (word === search_word[bank_id][slot][k]) begin
+          placed++;
+        end else if (slot * 240 + k - placed < 3) begin
+          fail($sformatf("search slot %0d sc %0d not at macro %0d row %0d", slot, k, macro, row));
+        end
+      end
+    end
+    $display("tb_grid: %0d of 3840 search words at their packed place in bank %0d", placed,
+             bank_id);
+  endtask
+
+  // Sixteen search slots in one bank beside slot jobs in the other, with the readers on
+  task automatic test_search();
+    bit search_bank;
+    int order[16];
+    cfg_carrier_inc = $urandom;
+    search_bank = $urandom % 2;
+    allocate(search_bank);
+    for (int slot = 0; slot < 16; slot++) search_written[search_bank][slot] = 1'b0;
+    allocate(!search_bank);
+    for (int slot = 0; slot < 16; slot++) order[slot] = slot;
+    order.shuffle();
+    readers_on = 1'b1;
+    for (int i = 0; i < 16; i++) begin
+      int slot = order[i];
+      send_transform(search_bank, slot, $urandom % 32, $urandom % 15, $urandom % 15,
+                     $urandom % 5 == 0, 1'b0, i % 3 == 0, 0, 1'b0, 1'b1);
+      if (i % 2 == 0) begin
+        send_transform(!search_bank, (i / 2) % 14, $urandom % 32, $urandom % 15, $urandom % 15,
+                       1'b0, 1'b0, 1'b0, $urandom_range(2000, 0) - 1000);
+      end
+      if (i % 4 == 3)
+        $display("tb_grid: %0d search slots written, %0d reads checked", i + 1, reads_checked);
+    end
+    readers_on = 1'b0;
+    repeat (GRANT_LIMIT + 8) @(posedge clk);
+    wait_idle();
+    check_flags();
+    check_search_flags();
+    check_search_layout(search_bank);
+
+    // Read every search word while the slot bank is read and rewritten
+    $display("tb_grid: reading every search word");
+    fork
+      for (int slot = 0; slot < 16; slot++) read_search_slot(search_bank, slot);
+      for (int l = 0; l < 8; l += 2) read_symbol(CHEST, !search_bank, l);
+      for (int l = 1; l < 8; l += 2) read_symbol(EQ, !search_bank, l);
+      send_transform(!search_bank, 13, 7, 3, 3, 1'b0, 1'b0, 1'b1);
+    join
+    wait_idle();
+    check_flags();
+    repeat (LATENCY + 2) @(posedge clk);
+    #1;
+
+    // A new transform of a slot re-arms its flag from its first word, and allocating the
+    // other bank leaves the search flags alone
+    fork
+      send_transform(search_bank, 9, 4, 1, 1, 1'b0, 1'b0, 1'b1, 0, 1'b0, 1'b1);
+      begin
+        repeat (40) @(posedge clk);
+        #1;
+        if (grid_search_written[16*search_bank+9]) fail("search flag not re-armed by a rewrite");
+      end
+    join
+    wait_idle();
+    allocate(!search_bank);
+    check_search_flags();
+    allocate(search_bank);
+    for (int slot = 0; slot < 16; slot++) search_written[search_bank][slot] = 1'b0;
+    check_search_flags();
+    check_flags();
+  endtask
+
   // Run the selected test
   initial begin
     void'($value$plusargs("test=%s", test_name));
@@ -842,6 +1034,7 @@ module tb_grid;
       "resets": test_resets();
       "rearm": test_rearm();
       "ramp": test_ramp();
+      "search": test_search();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     repeat (8) @(posedge clk);
@@ -849,6 +1042,10 @@ module tb_grid;
     $display(
         "tb_grid: %0d reads checked, %0d contested, %0d held by writes, %0d model checks, %0d errors",
         reads_checked, contested, write_blocked, model_checks, errors);
+    if (search_reads > 0 || search_model_checks > 0) begin
+      $display("tb_grid: %0d search reads and %0d search slots checked against the model",
+               search_reads, search_model_checks);
+    end
     if (errors == 0 && reads_checked > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
