@@ -281,7 +281,6 @@ module snp_top (
   wire         seq_search_burst;
   wire [  3:0] seq_search_burst_num;
   wire         seq_search_end;
-  wire [  3:0] seq_cand_lock;
   wire         seq_sss_start;
   wire [  1:0] seq_sss_cand;
   wire [  3:0] seq_sss_gen;
@@ -538,7 +537,6 @@ module snp_top (
       .pss_cand_cfo(pss_cand_cfo),
       .pss_cand_gen(pss_cand_gen),
       .pss_best(pss_best),
-      .seq_cand_lock(seq_cand_lock),
       .seq_sss_start(seq_sss_start),
       .seq_sss_cand(seq_sss_cand),
       .seq_sss_gen(seq_sss_gen),
@@ -1050,7 +1048,7 @@ module snp_top (
       .seq_search_burst(seq_search_burst),
       .seq_search_burst_num(seq_search_burst_num),
       .seq_search_end(seq_search_end),
-      .seq_cand_lock(seq_cand_lock),
+      .seq_cand_lock(4'd0),
       .cfg_search_threshold(cfg_search_threshold),
       .pss_cand_valid(pss_cand_valid),
       .pss_cand_timing(pss_cand_timing),

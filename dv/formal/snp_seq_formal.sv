@@ -159,7 +159,6 @@ module snp_seq_formal (
   logic seq_search_burst;
   logic [3:0] seq_search_burst_num;
   logic seq_search_end;
-  logic [3:0] seq_cand_lock;
   logic seq_sss_start;
   logic [1:0] seq_sss_cand;
   logic [3:0] seq_sss_gen;
@@ -345,7 +344,6 @@ module snp_seq_formal (
       .seq_search_burst(seq_search_burst),
       .seq_search_burst_num(seq_search_burst_num),
       .seq_search_end(seq_search_end),
-      .seq_cand_lock(seq_cand_lock),
       .seq_sss_start(seq_sss_start),
       .seq_sss_cand(seq_sss_cand),
       .seq_sss_gen(seq_sss_gen),

@@ -100,7 +100,6 @@ module snp_seq (
     input  wire [ 63:0] pss_cand_cfo,
     input  wire [ 15:0] pss_cand_gen,
     input  wire [  1:0] pss_best,
-    output wire [  3:0] seq_cand_lock,
     output wire         seq_sss_start,
     output wire [  1:0] seq_sss_cand,
     output wire [  3:0] seq_sss_gen,
@@ -233,6 +232,7 @@ module snp_seq (
   wire [           2:0] seq_search_go_ctx;
   wire [          63:0] seq_search_go_start;
   wire                  seq_search_go_bank;
+  wire [           3:0] seq_cand_lock;
   wire                  seq_req_room;
   wire                  seq_slot_starting;
   wire                  seq_slot_starting_pdsch;

@@ -118,6 +118,14 @@ module snp_seq_slot (
   reg [5:0] seq_slot_window[0:SNP_BANKS-1];
   reg seq_release_b1;
 
+  // Context state from snp_seq_ctx
+  wire seq_done_busy;
+  wire seq_done_in_slot;
+  wire seq_done_bank;
+  wire seq_ctx_any;
+  wire [2:0] seq_free_ctx;
+  wire seq_ctx_available;
+
   // Head flags, registered from the queue head
   reg seq_head_ok_s1;
   reg seq_head_before_s1;
@@ -323,12 +331,6 @@ module snp_seq_slot (
   end
 
   // Job contexts and events
-  wire seq_done_busy;
-  wire seq_done_in_slot;
-  wire seq_done_bank;
-  wire seq_ctx_any;
-  wire [2:0] seq_free_ctx;
-  wire seq_ctx_available;
 
   snp_seq_ctx u_ctx (
       .clk(clk),

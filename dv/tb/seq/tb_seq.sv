@@ -251,7 +251,7 @@ module tb_seq;
   logic [ 63:0] pss_cand_cfo = '0;
   logic [ 15:0] pss_cand_gen = '0;
   logic [  1:0] pss_best = '0;
-  logic [  3:0] seq_cand_lock;
+  wire  [  3:0] seq_cand_lock = u_seq.seq_cand_lock;
   logic         seq_sss_start;
   logic [  1:0] seq_sss_cand;
   logic [  3:0] seq_sss_gen;
@@ -413,7 +413,6 @@ module tb_seq;
       .pss_cand_cfo        (pss_cand_cfo),
       .pss_cand_gen        (pss_cand_gen),
       .pss_best            (pss_best),
-      .seq_cand_lock       (seq_cand_lock),
       .seq_sss_start       (seq_sss_start),
       .seq_sss_cand        (seq_sss_cand),
       .seq_sss_gen         (seq_sss_gen),
