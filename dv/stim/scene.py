@@ -69,6 +69,31 @@ def adc_from_pre(pre):
     return np.clip(code, -2048, 2047)
 
 
+def level_at(link, at):
+    """Amplitude of a cell at a sample counted from the origin, from its level steps.
+
+    Each step gives the level in dB against the cell's power_db from its sample
+    on, and a null level silences the cell.
+    """
+    level = 1.0
+    for step in sorted(link.get("power_steps", []), key=lambda item: item["at"]):
+        if step["at"] <= at:
+            level = 0.0 if step["db"] is None else 10.0 ** (step["db"] / 20.0)
+    return level
+
+
+def cell_levels(arrived, link, lead):
+    """One cell's received samples with its level steps applied."""
+    steps = sorted(link.get("power_steps", []), key=lambda item: item["at"])
+    if not steps:
+        return arrived
+    gain = np.ones(arrived.shape[1])
+    for step in steps:
+        first = max(0, lead + int(step["at"]))
+        gain[first:] = level_at(link, step["at"])
+    return arrived * gain[None, :]
+
+
 def build(config):
     """Run one scene and return its streams and records."""
     config = resolve(config)
@@ -86,7 +111,8 @@ def build(config):
         waveform, records = cell_waveform(cell, carrier, slots, rng)
         link = dict(cell.get("channel", {}))
         link["delay_samples"] = config["lead_samples"] + link.get("delay_samples", 0.0)
-        received += channel.apply_channel(waveform, link, count, rng, antennas)
+        arrived = channel.apply_channel(waveform, link, count, rng, antennas)
+        received += cell_levels(arrived, link, config["lead_samples"])
         ratio = 1.0 + link.get("sco_ppm", 0.0) * 1e-6
         for record in records:
             record["start_sample"] = link["delay_samples"] + record["index"] * ofdm.SLOT_SAMPLES / ratio

@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from . import grid, ofdm
+from . import grid, ofdm, scene
 
 JOB_SEARCH = 0
 JOB_SSB = 1
@@ -97,6 +97,11 @@ def truth(result, origin):
                 symbol = ssb["first_symbol"]
                 position = (record["start_sample"] + ofdm.SYMBOL_OFFSETS[symbol]
                             + ofdm.CP_LENGTHS[symbol])
+
+                # Leave out the SSBs of a cell while its level steps silence it
+                lead = result["config"]["lead_samples"]
+                if scene.level_at(link, position - lead) == 0.0:
+                    continue
                 rows.append({
                     "cell": number,
                     "cell_id": config["cell_id"],

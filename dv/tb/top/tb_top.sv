@@ -1806,6 +1806,7 @@ module tb_top;
       if (number == SNP_MEAS_DEPTH) fail("MEAS0 still valid after draining the FIFO depth");
       search_records++;
       note($sformatf("search: record %0d %s", number, record_text(record)));
+      search_note_record(record);
       if (trx.use_model && !snp_model_top_search_missing()) begin
         code = snp_model_top_next_meas(expected);
         if (code != SNP_MODEL_OK)
@@ -1994,6 +1995,7 @@ module tb_top;
     if (data != 32'(SNP_SEARCH_PERIOD_RESET))
       fail($sformatf("SEARCH_PERIOD %0d after reset, expected %0d", data, SNP_SEARCH_PERIOD_RESET));
     start_models();
+    search_watch_start();
     apply_setup({stim_path, ".setup"});
 
     // Mid-search actions
@@ -2037,9 +2039,11 @@ module tb_top;
            expect_cells
            ));
     check_gating();
+    search_checks();
   endtask
 
   `include "tb_top_drx.svh"
+  `include "tb_top_search.svh"
   `include "tb_top_equiv.svh"
 
   initial begin

@@ -761,6 +761,7 @@
       if (drx_off != 0) min_sleeps = 0;
       note("drx: DRX registers left out of the setup");
     end
+    search_watch_start();
     apply_setup(setup_path);
     if (drx_loopback) begin
       drx_model_setup({stim_path, ".setup"});
@@ -844,4 +845,5 @@
       drx_check_drift();
       drx_check_awake();
     end
+    search_checks();
   endtask
