@@ -444,6 +444,20 @@ def test_search_scene():
         check(f"SSB {row['ssb_index']} at sample {start}: PSS, SSS and PBCH DMRS",
               max(pss_error, sss_error, dmrs_error) < 1e-3,
               f"errors {pss_error:.1e} {sss_error:.1e} {dmrs_error:.1e}")
+    # Cell level steps: silent up to sample 7,680, 6 dB down after, and silent SSBs left out
+    stepped = dict(config, cells=[dict(config["cells"][0], channel={
+        "profile": "identity", "power_steps": [{"at": 0, "db": None}, {"at": 7680, "db": -6.0}]})])
+    quiet = scene.build(dict(stepped, receiver={"snr_db": None, "antennas": 1, "scale": 1.0}))
+    loud = scene.build(dict(config, receiver={"snr_db": None, "antennas": 1, "scale": 1.0}))
+    edge = 700 + 7680
+    silent = np.max(np.abs(quiet["analog"][0, :edge])) == 0.0
+    ratio = quiet["analog"][0, edge:] / np.where(loud["analog"][0, edge:] == 0, 1.0,
+                                                  loud["analog"][0, edge:])
+    scaled = np.allclose(ratio[loud["analog"][0, edge:] != 0], 10.0 ** (-6.0 / 20.0))
+    check("cell level steps silence and scale the cell", silent and scaled)
+    kept = search.truth(quiet, 700)
+    check("truth leaves out SSBs of a silent cell", [row["ssb_index"] for row in kept] == [2, 3],
+          f"{len(kept)} rows")
     check("search registers", search.search_registers(config) == {
         "SEARCH_CFG": 0x10030, "SEARCH_PERIOD": 15360})
     check("record CFO unit", search.cfo_units(-22500.0) == -6144)
