@@ -478,66 +478,56 @@ the :doc:`microarch` page, and bits 63:48 zero. ``axis_tkeep`` is ``0x3F``.
 Cell search
 -----------
 
-A SEARCH job finds up to four cells on the carrier. You push it like any
-other job. Only ``TYPE``, ``IRQ``, ``TAG`` and ``T`` are used, and the other
-fields must be zero. The search needs both grid banks, so it is dispatched at
-``T + D - LEAD`` only when no slot is in flight, and it is rejected with no
-bank otherwise. Jobs behind it in the queue wait until it ends, and are
-rejected as late if their time passes meanwhile. While a search runs, a push
-of any job is accepted into the queue as usual.
+A SEARCH job finds up to four cells on the carrier and writes one
+measurement record per candidate, with an absolute CFO from which you load
+``NCO_INC`` for the jobs that follow. You push it like any other job. Only
+``TYPE``, ``IRQ``, ``TAG`` and ``T`` are used, and the other fields must be
+zero. The search is dispatched at ``T + D - LEAD`` when one grid bank is
+free and no other search runs, and it is rejected with no bank otherwise. It
+holds that one bank until it ends, so the other bank serves slot jobs
+(PDSCH, PDCCH, SSB) pushed behind it while it runs. The search never writes
+``NCO_INC``.
 
-The search runs in burst periods of ``SEARCH_CFG.PERIOD`` samples, the
-first starting at ``T + D``. The SSB is assumed to be centered on the NCO
-frequency, with SSB subcarrier 120 at FFT bin 0 (grid subcarrier 150).
+The search runs in periods of ``SEARCH_PERIOD`` samples, the first starting
+at ``T + D``. With ``BURSTS`` = ``b``, snp_pss correlates in periods 1 to
+``b`` and the SSB symbols are transformed and read in periods 2 to ``b``
+(period 2 alone for ``b`` of 1 or 2).
 
-First period
-  snp_pss correlates the decimated samples of both antennas, taken after IQ
-  correction and before the NCO, against the three PSS roots and five
-  frequency hypotheses (-2 to +2 subcarrier spacings). Peaks whose
-  noise-normalized metric reaches ``SEARCH_CFG.THRESHOLD`` enter a track
-  list of 32 entries. At the end of the period the four best entries become
-  the candidates, each with its timing, root, integer hypothesis, fractional
-  CFO, metric and a generation number. If there is no candidate, the search
-  ends with no
-  record. Otherwise the block writes the best candidate's total CFO ``f``
-  (in subcarrier spacings) into the pending ``NCO_INC`` as
-  ``round(f * 2^23)``, which becomes active at the next slot boundary.
+Detection
+  snp_pss correlates the decimated samples of both antennas, taken before the
+  NCO, against the three PSS roots and five frequency hypotheses (-2 to +2
+  subcarrier spacings), and keeps a track list of peaks. At the end of each
+  period it chooses up to four candidates from the power summed over the
+  periods (:doc:`pss`). A candidate keeps its generation and its CFO as long
+  as it stays. If period 1 gives no candidate, the search ends with no
+  record.
 
-Later periods
-  Every entry of the track list adds the largest correlation power of its
-  root within two decimated samples of its timing and moves there, so it
-  follows a sample-clock offset. New peaks away from every entry replace the
-  entries of the lowest mean power. The candidates are the four entries of
-  the highest mean power among those seen in two or more periods, or the best
-  single-period entries while there are fewer than four such. A candidate
-  that changes entry takes a new generation, and the change waits until
-  snp_sss has read the old candidate's symbols of the current burst. For each candidate the block
-  transforms the four SSB symbols of the burst into grid symbol slots
-  reserved for it (candidates 0 and 1 in bank 0, candidates 2 and 3 in
-  bank 1, the even candidate in symbol slots 2 to 5 and the odd one in 8 to
-  11), with the carrier-phase rotation of the symbol slot. In the period in
-  which the loaded ``NCO_INC`` becomes active, only the candidates whose
-  first SSB window starts after that boundary are transformed, and the
-  others are transformed from the next period on. These slots keep
-  548 samples between the rotation points of consecutive SSB symbols, as
-  the SSB itself has, so the rotation leaves no phase step between them. snp_sss reads them, drops work whose generation is stale,
-  estimates the channel from the PSS, correlates the SSS over 336 identities
-  and three integer shifts, accumulates the metrics over bursts, tests the
-  eight PBCH DMRS hypotheses (SSB index 0 to 3 and half-frame) and refines
-  the CFO.
+SSS bursts
+  At the start of periods 2 to ``b`` each candidate's four SSB symbols are
+  transformed into its own four slots of the search bank. The generation,
+  timing, CFO and phase origin of a candidate are fixed for the four windows
+  of the burst, also when the burst crosses into the next period. Each
+  window is derotated by the candidate's CFO less the NCO increment that its
+  samples were written with, so the result does not depend on ``NCO_INC``.
+  snp_sss sums the SSS correlations of each identity coherently over the
+  candidate's bursts, tests the PBCH DMRS hypotheses (SSB index 0 to 3 and
+  half-frame) of the leading identities and refines the CFO (:doc:`sss`).
 
 End
-  The search ends after ``SEARCH_CFG.BURSTS`` periods that carried SSB
-  transforms, or earlier when, after a burst, the best identity's
-  accumulated metric ``m1`` and the second best ``m2`` over all candidates
-  satisfy ``16 m1 >= (16 + MARGIN) m2`` with ``MARGIN`` non-zero. One
-  measurement record per valid candidate is then written (`Measurement
-  records`_), in candidate order, and the job finishes with an event record
-  (code 0) and ``JOB_DONE`` if its ``IRQ`` bit is set. ``SEARCH_STATUS``
-  shows the progress.
+  The search ends once the bursts started in period ``b`` have been read, or
+  earlier once the best identity leads the second by ``MARGIN`` and its PBCH
+  hypothesis leads too (``MARGIN`` non-zero). One record per candidate is
+  written (`Measurement records`_), in candidate order, and the job finishes
+  with an event record (code 0) and ``JOB_DONE`` if its ``IRQ`` bit is set.
+  ``SEARCH_STATUS`` shows the progress.
 
-The arithmetic of the correlator, the detector, the SSS and PBCH DMRS
-detection and the measurements is in the :doc:`pss` and :doc:`sss` pages.
+The CFO of a search record (word 2) is absolute in 2^-12 subcarrier
+spacings. To tune to the cell, write ``NCO_INC = CFO << 11`` (sign-extended,
+2^23 per spacing). An ``NCO_INC`` write during a search is accepted and reads
+back at once, but the increment applied to the samples changes only at the
+first slot boundary outside the SSS bursts of the search (from 64 samples
+before a period start to the end of that period's last burst). A
+frequency-loop step waits the same way.
 
 SSB jobs
 --------
@@ -655,8 +645,8 @@ Word 0 is common to every record.
    * - 0
      - 20
      - Identity found: the SSS metric of the best identity stands above the
-       mean metric of all identities of the candidate by a factor that
-       depends on the bursts summed (search, :doc:`sss`). For SSB records, the best PBCH DMRS hypothesis equals
+       mean metric of all identities of the candidate by 33/8 (search,
+       :doc:`sss`). For SSB records, the best PBCH DMRS hypothesis equals
        ``SSB_INDEX`` and ``HALF_FRAME`` of the descriptor.
    * - 1
      - 31:0
@@ -665,9 +655,10 @@ Word 0 is common to every record.
        the job's ``T``.
    * - 2
      - 15:0
-     - CFO, signed, in 2^-12 subcarrier spacings. Search: the total CFO of
-       the candidate (integer hypothesis, fraction and the SSS refinement).
-       SSB: the residual CFO after the NCO.
+     - CFO, signed, in 2^-12 subcarrier spacings. Search: the absolute CFO of
+       the candidate (its frozen hypothesis and fraction, the integer shift
+       and the fine CFO of the SSS and PBCH DMRS), independent of
+       ``NCO_INC``. SSB: the residual CFO after the NCO.
    * - 2
      - 31:16
      - RSRP as ``L(P)`` of the mean PSS and SSS RE energy, in squared grid
@@ -1027,11 +1018,12 @@ zero.
      - ``SEARCH_CFG``
      - RW
      - 7:0 ``THRESHOLD`` (see :doc:`pss`), 15:8 ``MARGIN``, 19:16
-       ``BURSTS`` (1 to 15, 0 counts as 1). Resets to ``0x0004_0030``.
+       ``BURSTS`` (1 to 15, 0 counts as 1): periods of the search, the SSS
+       bursts in periods 2 to ``BURSTS``. Resets to ``0x0004_0030``.
    * - 0x08C
      - ``SEARCH_PERIOD``
      - RW
-     - 20:0 ``PERIOD``, burst period in samples. Resets to 153,600 (20 ms).
+     - 20:0 ``PERIOD``, search period in samples. Resets to 153,600 (20 ms).
    * - 0x090
      - ``SEARCH_STATUS``
      - RO
@@ -1207,6 +1199,3 @@ Meeting requests
        cycle
      - The read returns zero and removes nothing. The record shows one cycle
        later.
-   * - The search NCO load and a software write of ``NCO_INC`` in the same
-       cycle
-     - The search value is written and the software write is lost.

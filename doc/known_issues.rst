@@ -122,32 +122,27 @@ Design limits
      - A search request takes the smaller shift of the symbol records its
        window overlaps and the later record's gain tag, so the part of the
        window before an AGC step is scaled by the wrong gain.
-   * - SSBs of the period in which the NCO load commits
-     - In that period only the candidates whose first window starts after
-       the commit sample are transformed. SSBs received before the commit
-       cannot be corrected, because snp_fe derotates before the input
-       buffer, so those candidates wait for the next burst. A search with
-       ``BURSTS`` of ``n`` takes ``n + 1`` periods, or ``n + 2`` when no
-       candidate lies after the commit. With ``BURSTS`` of 1 and a take in
-       the commit period, the candidates before the commit are never
-       transformed.
    * - Search period against the snp_sss time
      - A request of a candidate waits while snp_sss reads its last burst. With
-       ``SEARCH_PERIOD`` below about 56,000 samples and four candidates, it
-       can wait longer than the input buffer holds the window. Not covered by
-       a top-level test.
-   * - Held takes of a short search period
-     - A take held behind open windows assumes that the candidate's windows of
-       two bursts do not overlap, which needs ``SEARCH_PERIOD`` above 2,700
-       samples. The hardware does not check it. The bound checker asserts it
-       (``a_held_windows_ahead``).
-   * - NCO load time in the model
-     - The model writes the NCO load at the burst that ends the first period,
-       the block when the table is final, up to 1,000 cycles later. A
-       boundary between the two, which needs a ``SEARCH_PERIOD`` that is not
-       a multiple of the slot, commits the load one slot earlier in the model,
-       and the takes of the commit period and the first full burst can
-       differ.
+       ``SEARCH_PERIOD`` below about 56,000 samples and four candidates, or a
+       held take whose first window begins soon after the 2,048-sample gap
+       behind the candidate's last burst, it can wait longer than the input
+       buffer holds the window. The FFT then flags an overrun and the burst
+       differs from the model, which reads its samples from an unbounded
+       history. Not covered by a top-level test.
+   * - Dropped take of a moved candidate
+     - A take whose first window would begin less than 2,048 samples after
+       the end of the same candidate's last burst is dropped (model and RTL),
+       so a candidate replaced by an entry at the start of the next period
+       misses that period's burst.
+   * - NCO hold around the search bursts
+     - The increment is held from 64 samples before each period that takes
+       bursts to the end of that period's last burst, for all candidates
+       together, so a commit between two candidates' bursts of one period
+       waits too. With a ``SEARCH_PERIOD`` that is not a multiple of the slot
+       and an empty table at a marker, a boundary within the few cycles
+       between the marker and the take is held in the RTL and not in the
+       model. No test places a boundary there.
    * - Early end against the model
      - With ``MARGIN`` non-zero the block tests the lead when snp_sss has read
        the last candidate, the model when its last window is in. A read that
@@ -256,27 +251,11 @@ bit-exact model (``make targets``).
 
    * - Weakness
      - Case and measurement
-   * - NCO loaded once
-     - The NCO takes the CFO of the first period's best track-list entry
-       and is never reloaded, and each burst's windows use the
-       candidates as they stood before that burst's merge. A true SSB
-       that enters the track list after the first period becomes a
-       candidate late, and when the first best entry is a noise peak a
-       far candidate is read at the clamped shift. A model of the reload
-       with its deferral and epochs and of reads at the candidate's own
-       shift raised the target figures by 1.5 and 0.5 points only (see
-       `Checks not met or not run`_), so the reload and the epochs of
-       the plan are not built, and design-review case P2 has no test.
    * - Wrap decision of the fine CFO
      - The phase between the PBCH DMRS of consecutive PBCH symbols picks
        the turn of the PSS-to-SSS phase. In 3 of the 200 trials of
        ``make targets`` it picked the wrong turn, and the CFO field was
        off by about 1,914 units (0.47 spacings).
-   * - Integer shift of a far candidate
-     - A candidate more than 3.5 spacings from the NCO CFO is transformed
-       at the clamped shift of 3, so its SSS and PBCH DMRS are read half a
-       spacing or more off. This happens when the first table's best entry
-       is a noise peak.
    * - PSS CFO near half a spacing
      - The PSS CFO estimate is biased at a fraction of half a spacing.
        With the hypothesis chosen on the power with the half-spacing
@@ -329,6 +308,15 @@ Failing tests
    * - ``top_gate_equiv_soft_reset``, ``top_gate_equiv_drx``
      - Beats leave up to 6 cycles later with gating on than with it off,
        with the same contents and order (see Design limits).
+   * - ``top_search_shared_root_ids``
+     - Two cells on PSS root 1, cell 301 12 samples (3 decimated samples)
+       after cell 100 and 6 dB weaker. A candidate is placed on each cell's
+       PSS timing, but the candidates on the timing of cell 301 name cell
+       100, because 301 lies inside the cyclic prefix of 100 and its windows
+       hold all of 100's SSS with the same delay as 100's PSS, so the
+       PSS-compensated correlation ranks 100 about 6 dB above 301. The plan
+       has no step that separates them. ``top_search_shared_root`` checks
+       the placement and passes.
    * - ``top_track_cfo_ramp``, ``top_track_cfo_ramp_random``,
        ``top_track_cfo_ramp_gating``
      - Every beat matches the model and ``NCO_INC + F`` ends 23.5 Hz from

@@ -172,7 +172,7 @@ the unit is not idle or a request for it is present in that cycle.
    * - ``seq_gate_eq``
      - ``seq_job_valid``, ``!eq_idle``
    * - ``seq_gate_csr``
-     - ``apb_psel``, ``seq_commit``, ``seq_nco_load``
+     - ``apb_psel``, ``seq_commit``
    * - ``seq_gate_pss``
      - ``seq_search_run`` (every cycle of a search), ``seq_search_end``,
        ``fe_pss_valid`` unless DRX holds snp_pss, ``!pss_idle``
@@ -726,117 +726,104 @@ snp_sss one is held one cycle in ``seq_sss_done_q``.
 Cell search
 -----------
 
-snp_seq_search sequences a SEARCH job. The dispatcher starts it at
-``T + D - LEAD`` only when neither bank holds a slot and a context is free,
-and rejects it with no bank otherwise. The dispatch pulse names bank 0 and
-allocates it, and bank 1 is allocated in the next cycle. While a search runs
-the dispatcher stops, so the jobs behind it wait and are checked for
-lateness when it has ended. Late PDSCH joins cannot occur, because no slot
-is in flight.
+snp_seq_search sequences a SEARCH job, snp_seq_search_cand holds the four
+candidates' bursts, and snp_seq_window places their FFT windows. The
+dispatcher starts a search at ``T + D - LEAD`` when one bank is free, no
+other search runs and a context is free, and rejects it with no bank
+otherwise. The search takes the lower free bank with its dispatch pulse and
+keeps it to the end. The other bank stays with the dispatcher, so slot jobs
+behind the search are dispatched, joined and released as usual.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 22 78
 
    * - Phase
      - Action
-   * - First period
+   * - Markers
      - ``seq_search_run`` rises with the dispatch. ``seq_search_burst`` marks
-       the sample ``T + D`` and every ``SEARCH_PERIOD`` samples after it, with
-       ``seq_search_burst_num`` counting from 0 and stopping at 15.
-   * - End of the first period
-     - One cycle after ``pss_period_done``, with no valid candidate the
-       search ends. With candidates, ``seq_nco_load`` writes
-       ``pss_cand_cfo[pss_best] << 11``, sign-extended, into the pending
-       ``NCO_INC``, which the next boundary commits.
-   * - Commit period
-     - Two cycles after the boundary sample ``b`` that commits the load,
-       every valid candidate whose first window starts at ``b + 1`` or later
-       is taken from the burst of the current period. The others are skipped
-       in this period. A commit on a burst sample leaves the take to that
-       burst.
+       the sample ``T + D`` and every ``SEARCH_PERIOD`` samples after it.
+       ``seq_search_burst_num`` counts the markers from 0 and stops at 15.
+       snp_pss publishes its table at every marker after the first and
+       pulses ``pss_period_done``.
    * - Takes
-     - From the first burst start at or after the commit (a commit in the
-       cycle of the burst counts), every valid candidate is taken at each
-       burst start until ``SEARCH_CFG.BURSTS`` bursts (0 counts as 1) have
-       been taken. The commit period counts as a taken burst when it took at
-       least one candidate. snp_seq registers the table and the window
-       offsets every cycle, so a candidate is taken as the table stood one
-       cycle earlier.
+     - Markers 1 to ``L`` take a burst, with ``L = BURSTS - 1`` and at least
+       1. One cycle after ``pss_period_done`` every valid candidate ``c`` is
+       taken: generation, root, frozen CFO, ``pss_first = m + timing`` (``m``
+       the marker sample), the window advance ``A`` and the increment
+       ``seq_nco_inc`` in force are kept for all four windows of the burst.
+       With no valid candidate at marker 1 the search ends with no record.
    * - Held takes
-     - A candidate whose windows of the burst before are not all transformed,
-       or whose ``seq_sss_start`` has not gone out, keeps the new take in a
-       second register set and loads it in the cycle that start goes out.
+     - A candidate whose last burst has not yet started snp_sss keeps the
+       take in a second register set and loads it when that start goes out.
+       A take whose first window would begin less than 2,048 samples after
+       the end of the candidate's last burst is dropped.
    * - Windows
-     - SSB symbol ``i`` of candidate ``c`` has its window at
-       ``burst start + pss_cand_timing[c] + 548 i - A``, with ``A`` the
-       active advance when the candidate is taken. It goes to bank
-       ``c >> 1``, symbol slot ``2 + i`` (even ``c``) or ``8 + i`` (odd
-       ``c``).
-   * - Requests
-     - A window is requested once the symbol record that covers its last
-       sample has arrived, one request per cycle, lowest candidate and
-       symbol first. No request of ``c`` is issued from its
-       ``seq_sss_start`` to its ``sss_cand_done``, so snp_sss always reads
-       one burst in its symbol slots. ``seq_cand_lock[c]`` rises with the
-       first request of ``c`` and falls with its ``sss_cand_done``.
+     - Window ``s`` of the burst starts at ``pss_first + 548 s - A`` and goes
+       to search slot ``4 c + s`` of the search bank. It is requested once
+       the symbol record that covers its last sample has arrived, one request
+       per cycle, lowest slot first, with at most eight search windows in
+       snp_fft. No window of ``c`` is requested from its ``seq_sss_start`` to
+       its ``sss_cand_done``.
+   * - Derotation
+     - A search request carries ``seq_fft_req_search``,
+       ``seq_fft_req_rot_inc = (cfo << 11) - increment`` of the take and
+       ``seq_fft_req_rot_offset = 548 s``. Slot requests carry zeros.
    * - snp_sss start
-     - When all four transforms of ``c`` are complete and their written
-       flags are set, ``seq_sss_start`` carries the candidate's table fields,
-       ``seq_sss_shift = rnd(pss_cand_cfo[c] - loaded CFO, 12)`` saturated to
-       -3 to 3, and ``seq_sss_cfo = loaded CFO + 4096 seq_sss_shift``. The
-       sum stays inside 16 bits, because the loaded CFO is within 2.5
-       subcarrier spacings.
+     - When the four windows of ``c`` are complete and their search written
+       flags are set, ``seq_sss_start`` carries the candidate, generation,
+       root, ``pss_first``, the frozen CFO, the search bank and
+       ``seq_sss_slot = 4 c``.
    * - End
-     - When no candidate has windows, a held take or a read outstanding, the
-       search ends if ``BURSTS`` bursts have been taken or ``sss_lead`` is
-       high. ``seq_search_run`` falls with the ``seq_search_end`` pulse.
+     - When marker ``L`` has been taken (or ``sss_lead`` is high) and no
+       candidate has a burst loaded, held or being read, ``seq_search_end``
+       pulses and ``seq_search_run`` falls.
    * - Release
      - After ``sss_job_done`` with the search's context and with no search
-       transform outstanding, bank 0 and then bank 1 are released and the
-       search finishes with event code 0, its tag and the ``IRQ`` rule of
-       other jobs.
+       window left in snp_fft, the search bank is released and the job
+       finishes with event code 0, its tag and the ``IRQ`` rule of other
+       jobs.
 
-The transforms wait for the NCO load instead of the load being moved
-earlier. snp_fe derotates every sample before the input buffer, so a window
-received before the commit cannot be corrected afterwards, and the increment
-changes only at boundaries. The first table is final only about 100 samples
-after the second burst starts. With ``SEARCH_PERIOD`` a multiple of the slot
-and ``T`` on a slot start, the load therefore commits one slot after burst 1,
-and only the candidates whose windows start after that boundary are
-transformed in period 1. The boundary sample itself already steps with the
-new increment, so a window starting at ``b + 1`` is derotated with it
-throughout. The take waits two cycles after the boundary so that the window
-offsets hold the advance that the same boundary commits, which is still
-ahead of the next sample (strobes are at least 8 cycles apart). A search
-with ``BURSTS`` of ``n`` takes ``n + 1`` periods when period 1 took a
-candidate and ``n + 2`` periods otherwise. With ``BURSTS`` of 1 and a take
-in period 1, the candidates skipped there are never transformed.
+The increment is held while a burst needs it. At a boundary at sample ``b``
+the applied increment ``seq_nco_inc`` keeps its value, so a pending
+``NCO_INC`` commit or a frequency-loop step waits, when any of these holds:
 
-Takes are held rather than skipped so that every candidate is transformed in
-every taken burst. A held take needs the two bursts' windows of one candidate
-to be apart, which holds for any ``SEARCH_PERIOD`` above 2,700 samples. A
-request that waits for a read keeps its samples only while the input buffer
-holds them. snp_sss needs up to about 53,000 samples for four candidates, so
-with ``SEARCH_PERIOD`` above about 56,000 samples no request waits. Both
-limits are listed in :doc:`known_issues`.
+- the next marker ``m`` takes a burst and ``b >= m - 64``,
+- ``b`` is at or before the last sample of the latest burst taken, over all
+  candidates (``m + timing - A + 2,155``),
+- a marker that takes a burst has passed and its table is not yet taken.
 
-A search that finds no candidate ends the same way: ``seq_search_end``
-pulses, snp_seq waits for ``sss_job_done`` with the search's context, and
-the job writes event code 0. snp_sss must therefore answer a search end
-even when it writes no record. A soft reset in mid-search drops
-``seq_search_run`` and every lock without an end pulse, writes no event
-and frees both banks with the rest of the grid.
+The first boundary at which none holds applies the increment. ``NCO_INC``
+reads back the written value at once. The search therefore never changes
+the increment inside the four windows of a burst, and the take knows the
+increment the windows were written with. The hold covers the stretch from
+``m - 64`` to the end of the latest burst of that marker, including the gaps
+between candidates.
+
+A burst is complete once its four windows are written, even when it crosses
+the next marker. The next take of that candidate then waits in the held
+register set, and the search ends only after the bursts of marker ``L`` have
+been read, so a burst that crosses the end of the last period still counts.
+A soft reset in mid-search drops ``seq_search_run`` and the candidates without
+an end pulse and writes no event. The search bank returns with the rest of
+the grid. A search that finds no candidate ends the same way as one with
+records, so snp_sss must answer the end pulse even when it writes no record.
 
 The shifts and gain tag of a search request come from the symbol records of
 snp_fe whose symbols overlap the window: each shift is the smaller of the
 overlapping records' shifts, and the gain tag is the later record's. A gain
-step inside a search window is not compensated, so the part of the window
-before the step is scaled by the wrong gain. snp_seq keeps the start and
-length of every symbol of the current slot to give each record its sample
-range, and the last record, so that a window that starts before the
-candidate is taken still sees the symbol it starts in. The windows are
-compared in the low 32 bits of the sample index.
+step inside a search window is not compensated. snp_seq_window keeps the
+start and length of every symbol of the current slot to give each record its
+sample range, and the last record, so that a window that starts before its
+take still sees the symbol it starts in. The windows are compared in the low
+32 bits of the sample index.
+
+A request that waits for a read keeps its samples only while the input
+buffer holds them, 1,536 samples after the window completes. With the
+default ``SEARCH_PERIOD`` of 153,600 samples a candidate's bursts are a
+period apart and no request waits. A held take whose windows begin before
+snp_sss has finished reading the burst before can wait past that limit, and
+:doc:`known_issues` lists the case.
 
 Tracking loops
 --------------
@@ -885,8 +872,9 @@ boundary commits, because snp_fe makes the NCO step out of the boundary sample
 in the next cycle (see :doc:`fe`), so a tracked ``F`` committed at boundary
 ``b`` already makes the step from ``b`` to ``b + 1``. For the same reason
 snp_csr drives ``cfg_nco_inc`` from the pending copy of ``NCO_INC`` in the
-commit cycle, so an ``NCO_INC`` committed at ``b``, by software or by the
-search NCO load, also takes the step from ``b`` to ``b + 1``.
+commit cycle, so an ``NCO_INC`` committed at ``b`` also takes the step from
+``b`` to ``b + 1``. At a boundary where the search holds the increment
+(`Cell search`_) ``seq_nco_inc`` keeps its value until the next boundary.
 ``cfg_timing_d`` reaches its sum one cycle after its commit, which is never
 seen, because the first sample after a boundary is at least eight cycles
 later.
@@ -944,11 +932,6 @@ own cycle, so a record arriving then is kept.
 ``STATUS.MEAS_OVERFLOW`` clears it, and a drop in the same cycle leaves it
 at 1. ``TRK_TIMING`` bits 31:16 are taken from word 3 of the last tracking
 record, so they change only with ``TRK_CFG.RECORD`` set.
-
-The search NCO load (``seq_nco_load`` with ``seq_nco_load_value``) writes the
-pending ``NCO_INC`` copy like a software write, and the active copy too
-while ``ENABLE`` is low. A software write of ``NCO_INC`` that completes in
-the same cycle is lost.
 
 snp_seq ports
 -------------
@@ -1217,16 +1200,22 @@ snp_seq ports
      - in
      - 1, 4, 84, 8, 64, 16, 2
      - Candidate table of snp_pss
-   * - ``seq_cand_lock``
-     - out
-     - 4
-     - Candidate locks
    * - ``seq_sss_start`` with ``seq_sss_cand``, ``seq_sss_gen``,
-       ``seq_sss_root``, ``seq_sss_shift``, ``seq_sss_bank``,
-       ``seq_sss_slot``, ``seq_sss_timing``, ``seq_sss_cfo``
+       ``seq_sss_root``, ``seq_sss_bank``, ``seq_sss_slot``,
+       ``seq_sss_timing``, ``seq_sss_cfo``
      - out
-     - 1, 2, 4, 2, 3, 1, 4, 32, 16
-     - snp_sss start
+     - 1, 2, 4, 2, 1, 4, 32, 16
+     - snp_sss start, first search slot ``4 c``, frozen CFO
+   * - ``seq_fft_req_search``, ``seq_fft_req_rot_inc``,
+       ``seq_fft_req_rot_offset``
+     - out
+     - 1, 32, 12
+     - Search window flag and its derotation, zero on slot requests
+   * - ``fft_done_search``, ``grid_search_written``
+     - in
+     - 1, 32
+     - Completion of a search window, written flags of the search slots
+       (bit ``16 bank + slot``)
    * - ``sss_cand_done``, ``sss_cand_done_cand``, ``sss_lead``
      - in
      - 1, 2, 1
@@ -1235,10 +1224,6 @@ snp_seq ports
      - in
      - 1, 3
      - SSB job or search finished
-   * - ``seq_nco_load``, ``seq_nco_load_value``
-     - out
-     - 1, 32
-     - Search NCO load to the pending ``NCO_INC``
    * - ``seq_search_status``
      - out
      - 14
@@ -1325,8 +1310,7 @@ snp_seq ports
      - 32
      - ``DRX_SLEPT``
 
-snp_csr adds ``seq_nco_load``, ``seq_nco_load_value``,
-``seq_search_status``, ``seq_trk_freq``, ``seq_trk_sco``, ``seq_trk_g``,
+snp_csr adds ``seq_search_status``, ``seq_trk_freq``, ``seq_trk_sco``, ``seq_trk_g``,
 ``sss_meas_valid``, ``sss_meas_data``, ``trk_rec_valid`` and
 ``trk_rec_data`` as inputs, and drives ``cfg_search_threshold``,
 ``cfg_search_margin``, ``cfg_search_bursts``, ``cfg_search_period``,
@@ -1404,29 +1388,33 @@ rejection. The checkers in ``dv/sva`` are bound in every test.
        PDSCH end in one cycle with the SSB's flagged last beat later, and a
        flagged last beat ahead of the record
    * - ``seq_search``
-     - Search with three candidates over two transformed bursts, NCO load
-       and ``NCO_INC``, window placement, shifts and gain tags from the
-       symbol records, locks, snp_sss start fields, a candidate replaced
-       between bursts, a job behind the search rejected as late, release
-       and event
+     - Search with three candidates taken at markers 1 and 2, ``NCO_INC``
+       left alone, window placement, search slots, derotation fields,
+       shifts and gain tags from the symbol records, snp_sss start fields, a
+       candidate replaced at a marker, a PDSCH pushed during the search
+       dispatched into the other bank, release of the search bank and event
    * - ``seq_search_sss_cfo``
-     - ``seq_sss_cfo`` and ``seq_sss_shift`` for shifts of 0, 2 and -1 and
-       one saturated at -3
+     - Frozen CFO on ``seq_sss_cfo`` and ``seq_fft_req_rot_inc`` against a
+       non-zero ``NCO_INC``, CFO values up to -32,768
    * - ``seq_search_held``
-     - A read that lasts past the next burst start and windows that cross
-       it, every candidate in each of three bursts; ``BURSTS`` of 1 taking
-       exactly one burst
+     - A read that lasts past the next marker and windows that cross it;
+       a replaced candidate held behind its crossing burst and one dropped
+       for the 2,048-sample gap; ``BURSTS`` of 1 taking exactly one burst
    * - ``seq_search_nco_commit``
-     - Bursts before the commit boundary not taken, and a commit in the
-       cycle of a burst start taking that burst
+     - An ``NCO_INC`` commit inside a burst applied at the first boundary
+       after its last window, and a commit 20 samples before a taking
+       marker held the same way
+   * - ``seq_search_commit_period``
+     - A commit between the bursts of two markers applied at once, and the
+       next take carrying the new increment
    * - ``seq_search_gating``
      - ``GATE_CFG.GATING`` toggled through a search with grid reads by the
        snp_sss stand-in, the grid gate open on every ``sss_grid_req``
    * - ``seq_search_no_candidate``, ``seq_search_early_end``
-     - Empty table; ``sss_lead`` ending after one burst with gating on and a
-       saturated SSB shift
+     - Empty table; ``sss_lead`` ending after one burst with gating on
    * - ``seq_search_soft_reset``, ``seq_search_no_bank``
-     - Soft reset in mid-search; a search due while a slot is in flight
+     - Soft reset in mid-search; a search due while both banks hold slots
+       rejected, and one beside a slot in bank 0 taking bank 1
    * - ``seq_track_apply``
      - Every loop applied at slot ``n + 2``, ``seq_nco_inc``,
        ``seq_timing_d``, ``seq_ds_class``, the loop registers, boundaries

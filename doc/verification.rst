@@ -296,13 +296,12 @@ the expected record and the record seen. The hardware reset is followed by
 a ``SEARCH_CFG`` read in its first cycle.
 
 The tests use a ``SEARCH_PERIOD`` of 8 ms (61,440 samples) with the cell's
-burst period set to match, to keep simulated time short. The first
-candidates are taken at burst 2, after the NCO load of the first period has
-committed, so a search with ``BURSTS`` of ``n`` runs ``n + 2`` periods. The
-SSS work of four candidates (about 6.8 ms) fits inside one period. The model
-serves every candidate at once and holds a take behind windows that are
-still open, as the block does, so both transform every candidate in every
-taken burst.
+burst period set to match, to keep simulated time short. The candidates are
+taken at the start of period 2, so a search with ``BURSTS`` of ``n`` reads
+SSS bursts in periods 2 to ``n``. The SSS work of four candidates (about
+6.8 ms) fits inside one period. The model serves every candidate at once
+and holds a take behind windows that are still open, as the block does, so
+both transform every candidate in every taken burst.
 
 .. list-table::
    :header-rows: 1
