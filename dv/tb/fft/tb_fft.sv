@@ -467,6 +467,8 @@ module tb_fft;
   int        frames_inverse = 0;
   int        frames_search = 0;
   real       worst_derotation = 0.0;
+  real       derotation_signal = 0.0;
+  real       derotation_noise = 0.0;
   longint    data_latency_max = 0;
   longint    search_latency_max = 0;
   longint    data_latency_limit = 0;
@@ -676,6 +678,8 @@ module tb_fft;
       if (magnitude_of(real'(raw_im[n]) - exact_im) > error)
         error = magnitude_of(real'(raw_im[n]) - exact_im);
       if (error / bound > worst_derotation) worst_derotation = error / bound;
+      derotation_signal += exact_re ** 2 + exact_im ** 2;
+      derotation_noise += (real'(raw_re[n]) - exact_re) ** 2 + (real'(raw_im[n]) - exact_im) ** 2;
       if (error > bound) begin
         fail($sformatf("request %0d sample %0d: derotation error %.2f above %.2f", item.id, n, error,
                        bound));
@@ -1359,6 +1363,8 @@ module tb_fft;
     if (frames_search > 0) begin
       $display("tb_fft: %0d search transforms checked, worst derotation error %.3f of its bound",
                frames_search, worst_derotation);
+      $display("tb_fft: derotated samples %.1f dB above their error from the exact rotation",
+               10.0 * $log10(derotation_signal / derotation_noise));
       $display("tb_fft: largest search window age at a start %0d samples, %0d token gaps",
                largest_search_age, search_gaps);
       $display("tb_fft: last output after the window, data %0d and search %0d cycles at most",
