@@ -3,7 +3,9 @@ FFT unit (snp_fft)
 
 snp_fft turns windows of the input buffer into 512-bin spectra for both
 antennas, runs inverse transforms for snp_chest, and measures the cyclic-prefix
-correlation of every forward window for snp_trk. The arithmetic is the one in
+correlation of every data and SSB window for snp_trk. Search windows are
+derotated on their way out of the input buffer, each at the frozen CFO of its
+candidate. The arithmetic is the one in
 the FFT section of :doc:`microarch`, and this page describes how the unit
 carries it out and where it had to add rules of its own.
 
@@ -18,8 +20,11 @@ Structure
      - Contents
    * - ``snp_fft_sched``
      - Input buffer (two banks of 1024 x 64 on ``snp_ram_1p``), request
-       queue of four, start decision, buffer reader, word queue of four,
-       frame queue of two.
+       queues of four (data and SSB windows) and eight (search windows),
+       start decision, buffer reader, word queue of four, frame queue of two.
+   * - ``snp_fft_derotate``
+     - Start phase of the head search request, input queue of two words,
+       phase accumulator, sine table and four ``snp_mul``.
    * - ``snp_fft_cp``
      - Cyclic-prefix correlator with four ``snp_mul`` and a result queue of
        four.
@@ -300,6 +305,15 @@ and the pointers stay on the unit clock with load enables.
    * - ``snp_fft_sched``
      - Request, frame and word queues
      - One gate per word in ``snp_fifo``
+   * - ``snp_fft_derotate``
+     - Start phase, phase, increment, sine table output
+     - Start phase step, request load or word pop, request load, word pop
+   * - ``snp_fft_derotate``
+     - Operands, antenna 1 hold, antenna 0 result
+     - Word pop or antenna 1 load, word pop, antenna 0 product
+   * - ``snp_fft_derotate``
+     - Clock of the four ``snp_mul``
+     - A word in either multiplier stage
 
 ``snp_mul`` has no enable of its own, so a unit that wants its multipliers
 to hold feeds them a gated clock, open in the two cycles after an operand
@@ -433,10 +447,18 @@ write, or that meets ``seq_buf_sleep``, is held and retried. The reader has
 twice the bandwidth that the pipeline takes (one word per two tokens), so
 writes at the highest rate (one per 8 cycles) do not slow a transform.
 
-The age of the head request is ``d = (seq_count[15:0] - start) mod 2^16``.
-The scheduler takes the head request in the first cycle in which the reader
-is free, the frame queue has room and ``512 <= d < 32768``. If then
-``d > 1536``, the request is an overrun. An overrun frame goes through the
+A request with ``seq_fft_req_search`` low (a data or SSB window) enters the
+data queue of four, and a search window enters the search queue of eight.
+``fft_req_ready`` is the room of the queue that the presented request names,
+so a full search queue never holds back a data request that is presented
+instead, and the request must stay stable while it waits, as before.
+
+The age of a head request is ``d = (seq_count[15:0] - start) mod 2^16``, and
+the head of a queue is complete when ``512 <= d < 32768``. In the first cycle
+in which the reader is free and the frame queue has room, the scheduler
+starts the head data request if it is complete, else the head search request
+if it is complete, its start phase is formed and no flush is running, else an
+inverse stream. If the started request has ``d > 1536``, it is an overrun. An overrun frame goes through the
 pipeline as 1,024 zero tokens without a buffer read, so its bins are exactly
 zero. A value of ``d`` of 32,768 or more counts as a window that has not
 started yet, and the request waits.
@@ -446,8 +468,8 @@ one, snp_fe must write sample ``n`` within 500 cycles after the counter
 passes ``n``.
 
 An inverse transform starts when ``chest_ifft_valid`` is high, the reader is
-free and the head forward request (if any) is not yet complete. Forward
-requests win when both are ready. The 512 words of the stream go through the
+free and neither head forward request is complete. Forward requests win when
+both are ready. The 512 words of the stream go through the
 same word queue as buffer words, with a shift of 0.
 
 An inverse stream holds the reader until its last word, so it delays the
@@ -473,6 +495,129 @@ position 0 of every stage. A request that becomes ready during a flush
 therefore waits up to 1,024 cycles. When the next frame is queued in time,
 its tokens follow the previous frame without a gap and push it out.
 
+Search windows
+--------------
+
+A request with ``seq_fft_req_search`` high is a search window. Its words go
+through ``snp_fft_derotate`` between the buffer read and the word queue, and
+every other request reaches the word queue exactly as read (the checker
+asserts it as ``a_plain_unrotated``). Input-buffer sample ``n`` of the window
+(``n`` from 0 to 511, counted from ``seq_fft_req_start``) of both antennas is
+turned by the phase
+
+.. code-block:: text
+
+   theta_n = ROT_INC * (ROT_OFFSET + n) mod 2^32
+   p_n     = rnd(theta_n, 22) mod 1024
+   y_re    = sat16(rnd(x_re cos(p_n) + x_im sin(p_n), 15))
+   y_im    = sat16(rnd(x_im cos(p_n) - x_re sin(p_n), 15))
+
+where ``ROT_INC`` is ``seq_fft_req_rot_inc``, ``ROT_OFFSET`` is
+``seq_fft_req_rot_offset``, and ``cos`` and ``sin`` come from the 16-bit
+table of ``snp_sincos``. This is the convention of the snp_fe NCO, so an
+increment of ``cfo << 11`` removes a positive CFO of ``cfo`` in 2^-12
+subcarrier spacings. The offset counts samples from the burst's PSS window,
+so the four windows of a burst continue one phase. The input shift and clamp
+of the feeder follow the derotation.
+
+The start phase ``ROT_INC * ROT_OFFSET`` is formed once per request, by
+shift and add over the 12 offset bits in the 12 cycles after the request
+reaches the head of the search queue, and a search window does not start
+before it is formed. The accumulator then adds ``ROT_INC`` once per word.
+The two antennas of a word share one phase and pass through the four
+multipliers one after the other, so the derotator makes one complex product
+per antenna sample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Width
+     - Reason
+   * - Phase, increment and start phase
+     - 32 bits
+     - A step of 2^-32 cycles per sample is 1.8 mHz. The candidate CFO in
+       NCO units (``cfo << 11``) and the NCO increment are exact in it, so
+       the derotator adds no CFO bias.
+   * - Table index
+     - 10 bits
+     - A phase error of at most pi/1024, zero mean.
+   * - Sine and cosine
+     - 16 bits, 15 fraction bits
+     - The table of the snp_fe NCO.
+   * - Samples and products
+     - 16 x 16 bits, 32-bit products, 34-bit sums
+     - Results rounded and saturated to the 16-bit buffer word.
+
+.. list-table:: Multiplies per antenna sample
+   :header-rows: 1
+
+   * - Product
+     - Operands
+     - Count
+   * - ``x_re cos``, ``x_im sin``, ``x_im cos``, ``x_re sin``
+     - 16 x 16 bits, ``snp_mul``, two pipeline stages
+     - 4
+   * - ``ROT_INC * ROT_OFFSET``
+     - 32 x 12 bits by shift and add
+     - once per request
+
+In ``fft_search8`` and ``fft_search10`` the derotated samples of 48 search
+windows each are 55.0 dB above their difference from an exact rotation of
+the buffer samples (``make test TESTS='fft_search8 fft_search10'``, commit
+6d35c5b), and every sample lies within its bound of ``|x| (pi/1024 + 2^-14)
++ 0.6``. The search runs at -6 dB SNR, so the derotation loss is about
+10^-6 dB. A sample of magnitude above 32,767 can saturate in the rotation, as
+in the snp_fe NCO. A search window with an increment of 0 is multiplied by
+32,767/32,768 and is not the identity.
+
+The derotator reads one word per two cycles, the rate at which the pipeline
+takes words, through an input queue of two words that the reader fills
+between snp_fe writes. A search transform therefore holds the reader for
+about 1,030 cycles and streams into the pipeline without gaps. A search
+window produces no cyclic-prefix reads and no ``fft_cp_valid`` pulse, so
+snp_trk never sees one, and ``seq_fft_req_adv`` is ignored for it.
+
+A start queues the frame at once, so that the feeder does not flush, but the
+reader waits until the derotator has drained the words of the request before
+it. A search request then loads its start phase and increment and leaves the
+search queue. The derotator is clocked only while a search word is inside it.
+
+Data and SSB windows win over search windows at every start, and a search
+window also waits while the feeder flushes. A search transform that has
+started is not interrupted, so a data window that completes behind it waits
+for one frame, as it waits for one flush without the search. The tables
+below come from ``make test TESTS='fft_search8 fft_search10'`` at commit
+6d35c5b: three full slots of data windows, and three search bursts of four
+candidates each (four candidates at one timing on symbols 2 to 5, four at
+spread timings, four at one timing on symbols 8 to 11).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Strobes every 10 cycles, one inverse stream per slot
+     - Strobes every 8 cycles
+   * - Largest search window age at a start, samples (limit 1,536)
+     - 1,008
+     - 1,440
+   * - Largest data window age at a start, samples
+     - 607
+     - 638
+   * - Last output of a data window after its last sample, cycles
+     - 3,045
+     - 3,105
+
+The search windows of four candidates at one timing and a data window take
+five transforms of about 1,030 cycles in each symbol period. That fits a
+symbol period of 5,480 cycles, so at the nominal strobe rate the backlog
+stays near 500 samples past window completion. Sustained strobes every 8
+cycles leave 4,384 cycles per symbol, so the backlog grows for four symbols
+and reaches 928 samples past completion, 96 samples within the limit.
+``fft_search8`` asserts a data latency of at most 3,200 cycles, the one flush
+of 1,024 cycles ahead of a transform of 2,085 plus the drain of the
+derotator.
+
 Outputs and completion
 ----------------------
 
@@ -481,11 +626,15 @@ with ``fft_out_bin`` as the natural bin index and
 ``fft_out_exp = 5 - u_a + s_a``. An inverse frame carries
 ``fft_out_inverse``, exponent ``5 + s_a`` and zero bank, symbol and gain. ``fft_out_last`` marks the last output of every frame.
 
-``fft_done_valid`` pulses exactly one cycle after ``fft_out_last`` of a
-forward request, including an overrun, and never for an inverse transform.
-``fft_cp_valid`` pulses in the same cycle for a forward request without
-overrun, with the same bank and symbol. An overrun request has no correlation
-result.
+``fft_out_search`` is high on every output of a search window, which snp_grid
+writes in the packed search layout, and ``fft_out_sym`` then carries the
+search slot (0 to 15). ``fft_done_valid`` pulses exactly one cycle after
+``fft_out_last`` of a forward request, including an overrun, and never for an
+inverse transform, with ``fft_done_search`` high for a search window.
+``fft_cp_valid`` pulses in the same cycle for a data or SSB window without
+overrun, with the same bank and symbol. An overrun request and a search
+window have no correlation result. Search windows and data windows complete
+in the order of their start, not of their acceptance.
 
 ``fft_req_ready`` is low during hardware reset, in the first cycle after it
 and while ``seq_srst`` is high. ``fft_ifft_ready`` is high only while an
@@ -538,9 +687,16 @@ The figures below come from the unit testbench, in cycles of the 76.8 MHz clock.
      - 1,024
    * - Wait behind a running flush, at most
      - 1,024
+   * - Wait of a data window behind a running search transform, at most
+     - about 1,030
 
 Synthesis
 ---------
+
+The search derotator and the search queue were added after the runs below
+and have not been synthesized. Counted from the RTL, they add about 690
+registers in ``snp_fft_derotate`` (of which 324 inside the four ``snp_mul``)
+and 624 in the eight words of the search queue.
 
 The figures below were measured by ``make synth DESIGN=snp_fft NUM_CORES=2``
 at the 13.021 ns clock, before placement, for the macro delay lines with one
@@ -736,11 +892,35 @@ reads.
    * - ``fft_sqnr_study``
      - The SQNR and saturation study of the output shift rule (see Output
        shift).
+   * - ``fft_search8``, ``fft_search10``
+     - Three full slots of data windows and 48 search windows in three
+       bursts (see Search windows), strobes every 8 or every 10 cycles, one
+       inverse stream per slot at 10, bit-exact. No overrun may occur, and at
+       8 the last output of every data window must come within 3,200 cycles
+       of its last sample.
+   * - ``fft_search_overrun``
+     - The same load with every third search window issued past the limit:
+       zero bins, overrun and search flags, no correlation result.
+
+For a search window the testbench derotates the buffer samples through
+``snp_model_fft_derotate``, holds the result to an exact double-precision
+rotation within the bound given in Search windows, and then checks the
+frame against that input as above, bit-exact against ``snp_model_fft``
+with ``+bitexact``. It matches data frames and search frames to their own
+queues of accepted requests, because the two classes complete in the order
+of their start.
 
 The checkers in ``dv/sva/snp_fft_sva.sv`` cover the handshakes, the buffer
 port, the antenna pairs, the frame length, the overrun and inverse outputs,
 the output margin, the output shift queue, the pauses of an inverse stream,
-the completion and correlation pulses, and idle. Checkers bound into
+the completion and correlation pulses, and idle. The checker bound into
+``snp_fft_sched`` asserts the start priority, one start per cycle, that every
+word of a data or SSB window reaches the word queue unchanged, and that
+search words take the derotator and feed no correlation. The checker bound
+into ``snp_fft_derotate`` asserts that a request starts only with its start
+phase formed, that the multiplier gate stays open for both stages of both
+antennas, that no derotator gate opens without a search word inside, and
+that idle multiplier operands hold. Checkers bound into
 ``snp_fft_delay``, ``snp_fft_rotate``, ``snp_fft_cp`` and ``snp_fft_feed``
 check that the written word of a delay line has its word and row gates
 open and no other, that the multiplier gates stay open for both multiplier

@@ -9,8 +9,9 @@ the grid section of :doc:`microarch`.
 Structure
 ---------
 
-``snp_grid_write`` takes the FFT output, keeps bins -150 to 149 and
-multiplies each by the symbol's compensation factor. It holds antenna 0 of a
+``snp_grid_write`` takes the FFT output, keeps bins -150 to 149 (-120 to
+119 of a search window) and multiplies each by the symbol's compensation
+factor. It holds antenna 0 of a
 bin until antenna 1 arrives and then writes one word. ``snp_grid_read``
 arbitrates the readers and returns their data. ``snp_grid`` holds the ten
 ``snp_ram_1p`` macros, the bank sleep control, the written and overrun flags
@@ -77,6 +78,12 @@ Every register group wider than about 16 bits loads through its own
    * - ``u_gate_exp`` (one per symbol slot)
      - The exponent pair of the slot
      - Completion of that slot
+   * - ``u_gate_search_flags``
+     - Written and overrun flags of the search slots
+     - Allocation, completion or re-arm of a search slot, ``seq_srst``
+   * - ``u_gate_exp`` in ``g_search_exp`` (one per search slot)
+     - The exponent pair of the search slot
+     - Completion of that search slot
    * - ``u_gate_word`` in ``snp_grid_ramp`` (one per word)
      - The ramp of a bank and symbol
      - Its write
@@ -130,6 +137,53 @@ undoes the phase slope of a delay of ``tau`` samples, so a symbol received
 subcarrier. The phase still goes through ``p = rnd(theta, 22) mod 1024``
 and the one table, and a ramp of zero gives the factor of the carrier phase
 alone.
+
+Search slots
+------------
+
+A search uses one bank. Its 16 symbol slots (slot ``s = 4 c + l`` for
+candidate ``c`` and SSB symbol ``l``) each hold the 240 SSB subcarriers
+``k`` = 0 to 239, which are FFT bins ``k - 120`` (grid subcarrier ``30 + k``
+of the normal layout). A transform with ``fft_out_search`` high keeps bins
+-120 to 119 and writes subcarrier ``k`` of slot ``s`` at logical word
+``240 s + k`` of the bank, which is row ``240 (s div 5) + k`` of macro
+``s mod 5``. The slots are spread over the five macros as symbols are, so a
+search slot can be read while another one is written.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Slots
+     - Rows used
+   * - 0
+     - 0, 5, 10, 15
+     - 0 to 959
+   * - 1 to 4
+     - ``m``, ``m + 5``, ``m + 10``
+     - 0 to 719
+
+A search slot is compensated as symbol ``2 + (s mod 4)`` of a slot, with a
+delay ramp of zero whatever the ramp table holds, so snp_seq writes no ramp
+for a search window. The four SSB symbols of a candidate therefore keep the
+carrier phase steps of symbols 2 to 5, which are those of every SSB position
+of a half frame at 15 kHz (all four symbols have the short cyclic prefix).
+The factor and the multiplies per RE are those of the normal layout.
+
+The search slots keep their own flags, ``grid_search_written`` and an
+overrun flag for each, at bit ``16 b + s`` for bank ``b``, under the same
+rules as ``grid_written``: allocation of the bank and the soft reset clear
+them, the first bin of a new transform of the slot re-arms its flag, and the
+transform's last word sets it. The normal flags ``grid_written`` and
+``grid_overrun`` are never set by a search transform. The exponents of the
+16 search slots are kept once, for the bank of the running search, because
+a search writes one bank.
+
+snp_sss reads a search slot with ``sss_grid_search`` high, the slot on
+``sss_grid_sym`` and ``k`` on ``sss_grid_sc``, and gets the word, the slot's
+exponents and its overrun flag three cycles after the grant, as for any
+read. The arbitration is unchanged, with the macro of a search read taken as
+``s mod 5``.
 
 Timing
 ------
@@ -204,6 +258,20 @@ Ports
      - out
      - 28 each
      - Bit ``14 b + l`` for bank ``b`` and symbol ``l``.
+   * - ``fft_out_search``
+     - in
+     - 1
+     - With ``fft_out_valid``: the bin belongs to a search window, and
+       ``fft_out_sym`` is its search slot.
+   * - ``grid_search_written``
+     - out
+     - 32
+     - Bit ``16 b + s``: search slot ``s`` of bank ``b`` is written.
+   * - ``sss_grid_search``
+     - in
+     - 1
+     - With ``sss_grid_req``: read of search slot ``sss_grid_sym``,
+       subcarrier ``sss_grid_sc`` (0 to 239).
    * - ``grid_idle``
      - out
      - 1
@@ -266,7 +334,10 @@ reference model through DPI, and compares every read with them. It checks the
 grant rules each cycle, using the write announcement inside the unit to tell
 a write from a free macro, and the three-cycle latency of every read. It looks
 into the RAM wrapper's array to see that a sleeping bank loses its words and
-that a released bank with gating off keeps them. The read-gate checker
+that a released bank with gating off keeps them. The checker in
+``dv/sva/snp_grid_sva.sv`` also asserts that snp_sss reads only written
+search slots and subcarriers below 240, and that the search flag does not
+change inside a transform. The read-gate checker
 ``dv/formal/snp_grid_read_gate_sva.sv`` is bound in every run, and the
 formal harness ``grid_read`` proves its properties on ``snp_grid_read``
 alone: the read gate is open for every request and every read inside, and
@@ -301,3 +372,11 @@ no read register changes in a cycle in which its gate is closed.
        must leave more than 1.5 rad at the band edge. Then random bins
        with random ramps, the extremes among them, written ahead in
        another order, and the snp_trk read port.
+   * - ``grid_search``
+     - All 16 search slots of one bank, in random order with random gains,
+       shifts and overrun flags, beside slot transforms with random ramps in
+       the other bank and the three readers running. Every search word is
+       checked at its packed macro and row, against the reference model's
+       ``snp_model_grid_search_symbol``, and through the snp_sss reader while
+       the other bank is read and written. Then a rewrite re-arms a search
+       flag, and allocation of the other bank leaves the search flags alone.
