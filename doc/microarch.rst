@@ -431,8 +431,11 @@ FFT requests (snp_seq to snp_fft)
   window advance ``A`` of the slot). snp_seq issues a request only after
   the symbol record, so every window it names is complete or completes within
   the request's 36-sample advance. snp_fft also reads ``seq_count`` (64).
-  Completion: ``fft_done_valid`` pulse with ``fft_done_bank``,
-  ``fft_done_sym`` and ``fft_done_overrun`` after the last output of the
+  A search window has ``seq_fft_req_search`` high, the search slot on
+  ``seq_fft_req_sym``, and its derotation in ``seq_fft_req_rot_inc`` (32) and
+  ``seq_fft_req_rot_offset`` (12), as :doc:`fft` describes. Completion:
+  ``fft_done_valid`` pulse with ``fft_done_bank``, ``fft_done_sym``,
+  ``fft_done_overrun`` and ``fft_done_search`` after the last output of the
   request.
 
 Inverse requests (snp_chest to snp_fft)
@@ -452,8 +455,9 @@ FFT output (snp_fft to snp_grid and snp_trk)
   (9, natural bin index), ``fft_out_ant``, ``fft_out_re`` and ``fft_out_im``
   (16 each), ``fft_out_exp`` (6, ``5 - u + s``), ``fft_out_bank``,
   ``fft_out_sym`` (4), ``fft_out_gain`` (5), ``fft_out_overrun``,
-  ``fft_out_inverse`` and ``fft_out_last`` (the last output of the
-  transform). Antenna 1 of a bin follows antenna 0 of the same bin in the
+  ``fft_out_inverse``, ``fft_out_search`` (a search window, written in the
+  packed search slots of :doc:`grid`) and ``fft_out_last`` (the last output
+  of the transform). Antenna 1 of a bin follows antenna 0 of the same bin in the
   next valid cycle.
 
 Bank control (snp_seq to snp_grid)
@@ -461,7 +465,8 @@ Bank control (snp_seq to snp_grid)
   ``seq_bank_alloc_id`` and ``seq_bank_release_id``, and ``seq_gating``
   (a released bank sleeps only while it is high). snp_grid returns
   ``grid_written`` (28 bits, bit ``14 b + l`` for bank ``b`` and symbol
-  ``l``), ``grid_overrun`` (28, same layout) and ``grid_idle``.
+  ``l``), ``grid_overrun`` (28, same layout), ``grid_search_written`` (32,
+  bit ``16 b + s`` for search slot ``s`` of bank ``b``) and ``grid_idle``.
   ``cfg_carrier_inc`` (32) comes from snp_csr.
 
 Grid reads (readers ``chest``, ``sss`` and ``eq``)
@@ -470,7 +475,9 @@ Grid reads (readers ``chest``, ``sss`` and ``eq``)
   Exactly three cycles after a grant ``grid_<r>_rvalid`` is high with
   ``grid_<r>_rdata`` (64), ``grid_<r>_rexp0`` and ``grid_<r>_rexp1`` (6
   each) and ``grid_<r>_rflag`` (overrun). A reader must only read symbols
-  whose written flag is set.
+  whose written flag is set. snp_sss raises ``sss_grid_search`` to read a
+  search slot, with the slot on ``sss_grid_sym`` and the SSB subcarrier
+  (0 to 239) on ``sss_grid_sc``.
 
 Job dispatch (snp_seq to snp_rs, snp_chest, snp_eq)
   ``seq_job_valid`` pulse with ``seq_job_ctx`` (3, job context 0 to 5),

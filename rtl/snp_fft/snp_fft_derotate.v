@@ -42,7 +42,7 @@ module snp_fft_derotate #(
   // Start phase of the head request, rot_inc * rot_offset by shift and add, top bit first
   reg [SNP_PHASE_W-1:0] rot_start;
   reg [3:0] rot_step;
-  wire rot_iterate = head_valid && !phase_ready && !head_pop && !srst;
+  wire rot_iterate = head_valid && !phase_ready && !srst;
   wire [OFFSET_W-1:0] rot_offset_bits = head_offset >> (STEP_LAST - rot_step);
   wire [SNP_PHASE_W-1:0] rot_partial = rot_step == 4'd0 ? {SNP_PHASE_W{1'b0}} :
       {rot_start[SNP_PHASE_W-2:0], 1'b0};
