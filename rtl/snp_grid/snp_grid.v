@@ -248,6 +248,7 @@ module snp_grid (
   wire [4:0] grid_search_done_slot = {grid_wr_done_bank, grid_wr_done_sym};
   wire [4:0] grid_search_first_slot = {grid_wfirst_bank, grid_wfirst_sym};
   reg [SEARCH_FLAGS-1:0] grid_search_overrun;
+  integer flag;
   wire grid_search_flags_load = seq_bank_alloc || grid_wr_done && grid_wr_done_search ||
       grid_wfirst_valid && grid_wfirst_search || seq_srst;
   wire grid_search_flags_clk;
@@ -268,9 +269,9 @@ module snp_grid (
       grid_search_overrun <= {SEARCH_FLAGS{1'b0}};
     end else begin
       if (seq_bank_alloc) begin
-        for (slot = 0; slot < SNP_GRID_SEARCH_SLOTS; slot = slot + 1) begin
-          grid_search_written[seq_bank_alloc_id*SNP_GRID_SEARCH_SLOTS+slot] <= 1'b0;
-          grid_search_overrun[seq_bank_alloc_id*SNP_GRID_SEARCH_SLOTS+slot] <= 1'b0;
+        for (flag = 0; flag < SNP_GRID_SEARCH_SLOTS; flag = flag + 1) begin
+          grid_search_written[seq_bank_alloc_id*SNP_GRID_SEARCH_SLOTS+flag] <= 1'b0;
+          grid_search_overrun[seq_bank_alloc_id*SNP_GRID_SEARCH_SLOTS+flag] <= 1'b0;
         end
       end
       if (grid_wr_done && grid_wr_done_search) begin
