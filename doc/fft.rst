@@ -901,6 +901,10 @@ reads.
    * - ``fft_search_overrun``
      - The same load with every third search window issued past the limit:
        zero bins, overrun and search flags, no correlation result.
+   * - ``fft_search_srst``, ``fft_search_hwreset``
+     - Two slots of data windows and the search bursts, with a soft or
+       hardware reset while a search window is read and others wait, and a
+       request that must be taken in the first cycle allowed.
 
 For a search window the testbench derotates the buffer samples through
 ``snp_model_fft_derotate``, holds the result to an exact double-precision

@@ -1233,6 +1233,10 @@ module tb_fft;
         add_data_slots(3, 600);
         add_search_load(600, 3);
       end
+      "search_srst", "search_hwreset": begin
+        add_data_slots(2, 600);
+        add_search_load(600, 0);
+      end
       "cp": begin
         start = 600;
         for (int index = 0; index < 28; index++) begin
@@ -1291,11 +1295,14 @@ module tb_fft;
   // Resets in mid-traffic
   task automatic reset_in_traffic(bit hardware);
     int accepted;
-    while (!(forward.size() > 0 && in_frame)) @(posedge clk);
+    while (!((forward.size() > 0 || searches.size() > 0) && in_frame)) @(posedge clk);
     repeat ($urandom_range(300, 20)) @(posedge clk);
     if (hardware)
-      $display("[%0d] hardware reset with %0d requests outstanding", cycle, forward.size());
-    else $display("[%0d] soft reset with %0d requests outstanding", cycle, forward.size());
+      $display("[%0d] hardware reset with %0d data and %0d search requests outstanding", cycle,
+               forward.size(), searches.size());
+    else
+      $display("[%0d] soft reset with %0d data and %0d search requests outstanding", cycle,
+               forward.size(), searches.size());
 
     // Present a request with a complete window during the reset
     if (hardware) begin
@@ -1344,6 +1351,11 @@ module tb_fft;
 
     if (test == "srst") reset_in_traffic(1'b0);
     if (test == "hwreset") reset_in_traffic(1'b1);
+    if (test == "search_srst" || test == "search_hwreset") begin
+      // Reset while search windows are queued behind a data window
+      while (!(searches.size() > 1 && in_frame && u_dut.u_sched.fft_read_search)) @(posedge clk);
+      reset_in_traffic(test == "search_hwreset");
+    end
 
     // Wait for every planned transform to leave
     while (!(plan.size() == 0 && inverse_plan.size() == 0 && !inverse_active && !chest_ifft_valid
