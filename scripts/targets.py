@@ -128,6 +128,27 @@ def breakdown(outcomes):
     return lines
 
 
+def select_seeds(base, options):
+    """Seeds from the first one on, kept when their drawn trial fits the filters."""
+    seeds = []
+    seed = options.first_seed
+    while len(seeds) < options.trials:
+        config = dict(base)
+        config["seed"] = seed
+        drawn = trials.expand(config)["drawn"]
+        offset = abs(drawn["cfo_subcarriers"] - (int(drawn["cfo_subcarriers"] // 1) + 0.5))
+        if ((options.profile is None or drawn["profile"] == options.profile) and
+                (options.boundary is None or offset <= options.boundary)):
+            seeds.append(seed)
+        seed += 1
+    if options.profile is not None or options.boundary is not None:
+        print(f"targets: {len(seeds)} trials kept from seeds {options.first_seed} to {seed - 1} "
+              f"(profile {options.profile or 'any'}, CFO within "
+              f"{options.boundary if options.boundary is not None else 'any'} of a boundary); "
+              "a characterization that cannot pass", flush=True)
+    return seeds
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--trials", type=int, default=TARGET_TRIALS)
@@ -135,6 +156,11 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--snr", type=float,
                         help="another SNR per antenna, to characterize the search only")
+    parser.add_argument("--profile", choices=trials.PROFILES,
+                        help="only trials that draw this delay profile, to characterize only")
+    parser.add_argument("--boundary", type=float,
+                        help="only trials whose CFO lies within this many spacings of a "
+                        "hypothesis boundary (a half-integer), to characterize only")
     options = parser.parse_args()
 
     print("targets: cell search on the bit-exact C reference model, not on the RTL. "
@@ -151,15 +177,14 @@ def main():
     print(f"targets: {base['receiver']['snr_db']} dB SNR per antenna, CFO uniform in "
           f"+-{base['trial']['cfo_range']} subcarrier spacings, profiles "
           f"{', '.join(base['trial'].get('profiles', trials.PROFILES))}, "
-          f"one detection period, then {base['search']['bursts']} periods of "
-          f"{base['search']['period_slots']} ms with SSS transforms (SEARCH_CFG.BURSTS), in "
-          "which the period of the NCO commit counts once it takes a candidate. A search "
+          f"{base['search']['bursts']} periods of {base['search']['period_slots']} ms "
+          "(SEARCH_CFG.BURSTS), PSS in every period and SSS bursts from the second on. A search "
           f"whose records come from a burst after the first {BURST_LIMIT} misses.", flush=True)
     build_driver()
 
     started = time.time()
     outcomes = []
-    seeds = range(options.first_seed, options.first_seed + options.trials)
+    seeds = select_seeds(base, options)
     with concurrent.futures.ProcessPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         futures = {pool.submit(run_trial, seed, options.snr): seed for seed in seeds}
         for future in concurrent.futures.as_completed(futures):
@@ -191,7 +216,8 @@ def main():
           f"(target at least {100 * SHARE_LIMIT:.0f} %)")
     for line in breakdown(outcomes):
         print(f"targets: {line}")
-    target_run = options.snr is None and options.trials == TARGET_TRIALS and options.first_seed == 1
+    target_run = (options.snr is None and options.trials == TARGET_TRIALS and options.first_seed == 1
+                  and options.profile is None and options.boundary is None)
     if not target_run:
         print(f"targets: not the {TARGET_TRIALS} fixed-seed trials at -6 dB, so the run is a "
               "characterization and cannot pass")
