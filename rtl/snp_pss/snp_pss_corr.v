@@ -17,6 +17,9 @@ module snp_pss_corr (
 );
 
   localparam integer WINDOW = 128;
+  localparam integer WINDOW_IW = 7;
+  localparam integer COLUMNS = 8;
+  localparam integer COLUMN_IW = 3;
   localparam integer ROOTS = 3;
   localparam integer HYPS = 5;
   localparam integer CODES_W = 12;
@@ -75,7 +78,7 @@ module snp_pss_corr (
   endfunction
 
   // Window and its energy
-  reg [CODES_W-1:0] pss_window[0:WINDOW-1];
+  wire [WINDOW*CODES_W-1:0] window_words;
   reg [ENERGY_W-1:0] pss_energy;
   reg pss_run;
   reg [4:0] pss_step;
@@ -88,20 +91,24 @@ module snp_pss_corr (
   wire [CODES_W-1:0] new_codes = pss_dec_data[CODES_W-1:0];
   wire new_first = pss_dec_data[CODES_W];
   wire [ENERGY_W-1:0] energy_in = {7'd0, sample_energy(new_codes)};
-  wire [ENERGY_W-1:0] energy_out = {7'd0, sample_energy(pss_window[0])};
 
-  // Window gate. A cleared window stays clear, so the clear loads it only once
+  // Word of the oldest sample, the next to be written
+  reg [WINDOW_IW-1:0] pss_oldest;
+  wire [WINDOW_IW-1:0] oldest_next = pss_oldest + 1'b1;
+  wire [ENERGY_W-1:0] energy_out = {7'd0, sample_energy(window_words[pss_oldest*CODES_W+:CODES_W])};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pss_oldest <= {WINDOW_IW{1'b0}};
+    end else if (pss_dec_pop) begin
+      pss_oldest <= oldest_next;
+    end
+  end
+
+  // One gate per window word. A cleared window stays clear, so the clear loads it only once
   // after it has taken a sample.
-  reg pss_window_dirty;
-  wire pss_window_load = pss_dec_pop || pss_clear && pss_window_dirty;
-  wire pss_window_clk;
-
-  snp_clk_gate u_gate_window (
-      .clk    (clk),
-      .en     (pss_window_load),
-      .test_en(1'b0),
-      .gclk   (pss_window_clk)
-  );
+  reg  pss_window_dirty;
+  wire window_wipe = pss_clear && pss_window_dirty;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,19 +120,28 @@ module snp_pss_corr (
     end
   end
 
-  integer slot;
-  always @(posedge pss_window_clk) begin
-    if (pss_clear) begin
-      for (slot = 0; slot < WINDOW; slot = slot + 1) begin
-        pss_window[slot] <= {CODES_W{1'b0}};
+  genvar word;
+  generate
+    for (word = 0; word < WINDOW; word = word + 1) begin : g_window
+      localparam [WINDOW_IW-1:0] WORD = word;
+      wire pss_window_load = pss_dec_pop && pss_oldest == WORD || window_wipe;
+      wire pss_window_clk;
+      reg [CODES_W-1:0] pss_window_word;
+
+      snp_clk_gate u_gate_window (
+          .clk    (clk),
+          .en     (pss_window_load),
+          .test_en(1'b0),
+          .gclk   (pss_window_clk)
+      );
+
+      always @(posedge pss_window_clk) begin
+        pss_window_word <= pss_clear ? {CODES_W{1'b0}} : new_codes;
       end
-    end else if (pss_dec_pop) begin
-      for (slot = 0; slot < WINDOW - 1; slot = slot + 1) begin
-        pss_window[slot] <= pss_window[slot+1];
-      end
-      pss_window[WINDOW-1] <= new_codes;
+
+      assign window_words[word*CODES_W+:CODES_W] = pss_window_word;
     end
-  end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,7 +162,7 @@ module snp_pss_corr (
       pss_energy <= pss_energy + energy_in - energy_out;
       pss_run    <= 1'b1;
       pss_step   <= 5'd0;
-      pss_pick   <= {{(SEGMENTS - 1) {1'b0}}, 1'b1};
+      pss_pick   <= {{(SEGMENTS - 1) {1'b0}}, 1'b1} << oldest_next[WINDOW_IW-1:COLUMN_IW];
       pss_index  <= new_first ? {INDEX_W{1'b0}} : pss_index + 1'b1;
       pss_first  <= new_first;
     end else if (pss_run) begin
@@ -157,22 +173,38 @@ module snp_pss_corr (
   end
 
   // Pick the segment of this step
-  wire       step_antenna = pss_step[4];
-  wire [3:0] step_segment = pss_step[3:0];
-  wire [5:0] segment_codes                [0:7];
+  wire                 step_antenna = pss_step[4];
+  wire [          3:0] step_segment = pss_step[3:0];
+  wire [          5:0] segment_codes                                                 [        0:7];
 
-  genvar tap;
+  // Select each column with the one-hot segment pick, to keep the select fanout low. Logical
+  // sample 8 s + t lies in column (oldest + t) mod 8, one row further on where that wraps.
+  wire [COLUMN_IW-1:0] column_first = pss_oldest[COLUMN_IW-1:0];
+  wire [ SEGMENTS-1:0] pick_wrapped = {pss_pick[SEGMENTS-2:0], pss_pick[SEGMENTS-1]};
+  wire [  COLUMNS-1:0] column_wraps = ~({COLUMNS{1'b1}} << column_first);
+  wire [  CODES_W-1:0] column_codes                                                  [0:COLUMNS-1];
+
+  genvar column;
   generate
-    for (tap = 0; tap < 8; tap = tap + 1) begin : g_tap
-      // Select the segment with the one-hot pick, to keep the select fanout low
+    for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+      wire [SEGMENTS-1:0] column_pick = column_wraps[column] ? pick_wrapped : pss_pick;
       reg [CODES_W-1:0] codes;
       integer pick;
       always @(*) begin
         codes = {CODES_W{1'b0}};
         for (pick = 0; pick < SEGMENTS; pick = pick + 1) begin
-          codes = codes | (pss_window[8*pick+tap] & {CODES_W{pss_pick[pick]}});
+          codes = codes | (window_words[(COLUMNS*pick+column)*CODES_W+:CODES_W] & {CODES_W{column_pick[pick]}});
         end
       end
+      assign column_codes[column] = codes;
+    end
+  endgenerate
+
+  genvar tap;
+  generate
+    for (tap = 0; tap < COLUMNS; tap = tap + 1) begin : g_tap
+      localparam [COLUMN_IW-1:0] TAP = tap;
+      wire [CODES_W-1:0] codes = column_codes[column_first+TAP];
       assign segment_codes[tap] = step_antenna ? codes[11:6] : codes[5:0];
     end
   endgenerate

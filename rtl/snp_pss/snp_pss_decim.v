@@ -20,7 +20,8 @@ module snp_pss_decim (
   `include "snp_defs.vh"
 
   localparam integer LINE = 41;
-  localparam integer PAIRS = 21;
+  localparam integer LINE_IW = 6;
+  localparam [LINE_IW-1:0] LINE_LAST = 6'd40;
   localparam integer SUM_W = 17;
   localparam integer TAP_W = 16;
   localparam integer PRODUCT_W = SUM_W + TAP_W;
@@ -61,37 +62,69 @@ module snp_pss_decim (
   assign pss_tap_drop = pss_tap_valid && queue_full;
 
   // Filter line and group position
-  reg [SNP_PAIR_W-1:0] pss_line[0:LINE-1];
+  wire [LINE*SNP_PAIR_W-1:0] line_words;
   reg pss_running;
   reg [1:0] pss_group;
   reg pss_group_new;
   reg pss_mac_busy;
   reg [4:0] pss_pair;
-  reg [PAIRS-1:0] pss_pick;
   wire queue_mark = queue_data[SNP_PAIR_W];
   wire queue_first = queue_data[SNP_PAIR_W+1];
   wire mac_start = line_shift && pss_running && !queue_mark && pss_group == GROUP_LAST;
 
   assign line_shift = !queue_empty && !pss_mac_busy && !pss_clear;
 
-  // Filter line gate
-  wire pss_line_load = line_shift;
-  wire pss_line_clk;
+  // Write pointer of the filter line, the word of the oldest sample
+  reg [LINE_IW-1:0] pss_write;
+  wire [LINE_IW-1:0] write_next = pss_write == LINE_LAST ? {LINE_IW{1'b0}} : pss_write + 1'b1;
+  wire line_restart = line_shift && queue_mark && queue_first;
 
-  snp_clk_gate u_gate_line (
-      .clk    (clk),
-      .en     (pss_line_load),
-      .test_en(1'b0),
-      .gclk   (pss_line_clk)
-  );
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pss_write <= {LINE_IW{1'b0}};
+    end else if (line_shift) begin
+      pss_write <= write_next;
+    end
+  end
 
-  integer index;
-  always @(posedge pss_line_clk) begin
-    if (line_shift) begin
-      pss_line[0] <= queue_data[SNP_PAIR_W-1:0];
-      for (index = 1; index < LINE; index = index + 1) begin
-        pss_line[index] <= queue_mark && queue_first ? {SNP_PAIR_W{1'b0}} : pss_line[index-1];
+  // One gate per line word. The first sample of a search clears the other words.
+  genvar word;
+  generate
+    for (word = 0; word < LINE; word = word + 1) begin : g_line
+      localparam [LINE_IW-1:0] WORD = word;
+      wire pss_line_load = line_shift && (pss_write == WORD || line_restart);
+      wire pss_line_clk;
+      reg [SNP_PAIR_W-1:0] pss_line_word;
+
+      snp_clk_gate u_gate_line (
+          .clk    (clk),
+          .en     (pss_line_load),
+          .test_en(1'b0),
+          .gclk   (pss_line_clk)
+      );
+
+      always @(posedge pss_line_clk) begin
+        pss_line_word <= pss_write == WORD ? queue_data[SNP_PAIR_W-1:0] : {SNP_PAIR_W{1'b0}};
       end
+
+      assign line_words[word*SNP_PAIR_W+:SNP_PAIR_W] = pss_line_word;
+    end
+  endgenerate
+
+  // Words of the pair in the MAC, the newest going back and the oldest going forward
+  reg [LINE_IW-1:0] pss_near;
+  reg [LINE_IW-1:0] pss_far;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pss_near <= {LINE_IW{1'b0}};
+      pss_far  <= {LINE_IW{1'b0}};
+    end else if (mac_start) begin
+      pss_near <= pss_write;
+      pss_far  <= write_next;
+    end else if (pss_mac_busy) begin
+      pss_near <= pss_near == {LINE_IW{1'b0}} ? LINE_LAST : pss_near - 1'b1;
+      pss_far  <= pss_far == LINE_LAST ? {LINE_IW{1'b0}} : pss_far + 1'b1;
     end
   end
 
@@ -102,14 +135,12 @@ module snp_pss_decim (
       pss_group_new <= 1'b0;
       pss_mac_busy  <= 1'b0;
       pss_pair      <= 5'd0;
-      pss_pick      <= {PAIRS{1'b0}};
     end else if (pss_clear) begin
       pss_running   <= 1'b0;
       pss_group     <= 2'd0;
       pss_group_new <= 1'b0;
       pss_mac_busy  <= 1'b0;
       pss_pair      <= 5'd0;
-      pss_pick      <= {PAIRS{1'b0}};
     end else begin
       if (line_shift && queue_mark) begin
         pss_running   <= 1'b1;
@@ -121,9 +152,7 @@ module snp_pss_decim (
       if (mac_start) begin
         pss_mac_busy <= 1'b1;
         pss_pair     <= 5'd0;
-        pss_pick     <= {{(PAIRS - 1) {1'b0}}, 1'b1};
       end else if (pss_mac_busy) begin
-        pss_pick <= {pss_pick[PAIRS-2:0], 1'b0};
         if (pss_pair == PAIR_LAST) begin
           pss_mac_busy  <= 1'b0;
           pss_group_new <= 1'b0;
@@ -142,18 +171,17 @@ module snp_pss_decim (
   reg                         pss_issue_last_s1;
   reg                         pss_issue_new_s1;
 
-  // Select the pair with the one-hot pick, to keep the select fanout low
+  // Select the pair through decoded pointers, to keep the select fanout low
   reg        [SNP_PAIR_W-1:0] near_word;
   reg        [SNP_PAIR_W-1:0] far_word;
   integer                     pick;
   always @(*) begin
     near_word = {SNP_PAIR_W{1'b0}};
     far_word  = {SNP_PAIR_W{1'b0}};
-    for (pick = 0; pick < PAIRS; pick = pick + 1) begin
-      near_word = near_word | (pss_line[pick] & {SNP_PAIR_W{pss_pick[pick]}});
-      if (pick < PAIRS - 1) begin
-        far_word = far_word | (pss_line[LINE-1-pick] & {SNP_PAIR_W{pss_pick[pick]}});
-      end
+    for (pick = 0; pick < LINE; pick = pick + 1) begin
+      near_word = near_word | (line_words[pick*SNP_PAIR_W+:SNP_PAIR_W] & {SNP_PAIR_W{pss_near == pick[LINE_IW-1:0]}});
+      far_word = far_word |
+          (line_words[pick*SNP_PAIR_W+:SNP_PAIR_W] & {SNP_PAIR_W{pss_far == pick[LINE_IW-1:0] && pss_pair != PAIR_LAST}});
     end
   end
 
