@@ -32,9 +32,10 @@ formal:
 mutants:
 	python3 scripts/mutants.py run $(if $(MUTANT_CORES),--cores $(MUTANT_CORES)) $(ROWS)
 
-# Cell-search target on the bit-exact model, 200 fixed-seed trials
+# Cell-search target on the bit-exact model, 200 fixed-seed trials. TARGET_FLAGS
+# (--first-seed, --profile, --boundary) selects other trials for a characterization.
 targets:
-	python3 scripts/targets.py --trials $(or $(TRIALS),200) --jobs $(or $(JOBS),2)
+	python3 scripts/targets.py --trials $(or $(TRIALS),200) --jobs $(or $(JOBS),2) $(TARGET_FLAGS)
 
 sweep:
 	python3 dv/tb/top/sweep.py --seeds $(or $(SEEDS),100-199) --jobs $(or $(JOBS),4)
