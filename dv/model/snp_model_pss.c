@@ -120,9 +120,6 @@ static struct {
 } pss;
 
 static int reference[ROOTS][WINDOW][2];
-/* Correlator options under trial, from the environment of the trial driver */
-static int trial_adjacent;
-static int trial_groups;
 static int reference_ready;
 
 /* Sign reference of each root, from the PSS and its 128-point inverse transform */
@@ -255,10 +252,6 @@ int snp_model_pss_start(int threshold)
     pss.ready = 1;
     pss.running = 1;
     pss.threshold = threshold & 0xFF;
-    trial_adjacent = getenv("PSS_TRIAL_ADJACENT") != NULL;
-    trial_groups = getenv("PSS_TRIAL_GROUPS") ? atoi(getenv("PSS_TRIAL_GROUPS")) : 0;
-    if (trial_groups > 1)
-        pss.threshold *= trial_groups;
     return SNP_MODEL_OK;
 }
 
@@ -486,32 +479,6 @@ static void correlate(struct pss_position *out)
             }
             out->p[root][h + 2] = power;
             out->plain[root][h + 2] = power;
-            if (trial_groups > 1) {
-                unsigned long long groups = 0;
-                int size = SEGMENTS / trial_groups;
-                int group;
-
-                for (antenna = 0; antenna < 2; antenna++)
-                    for (group = 0; group < trial_groups; group++) {
-                        long long sum_re = 0;
-                        long long sum_im = 0;
-
-                        for (s = size * group; s < size * group + size; s++) {
-                            int p = (abs(h) * s) & 15;
-                            int w_re = cos16[p];
-                            int w_im = h > 0 ? -cos16[(p + 12) & 15]
-                                             : h < 0 ? cos16[(p + 12) & 15] : 0;
-
-                            sum_re += g_re[root][antenna][s] * w_re - g_im[root][antenna][s] * w_im;
-                            sum_im += g_re[root][antenna][s] * w_im + g_im[root][antenna][s] * w_re;
-                        }
-                        sum_re = snp_model_rnd(sum_re, 8);
-                        sum_im = snp_model_rnd(sum_im, 8);
-                        groups += (unsigned long long)(sum_re * sum_re + sum_im * sum_im);
-                    }
-                out->p[root][h + 2] = groups * trial_groups;
-                continue;
-            }
 
             /* Half a spacing either side: the halves turned by a quarter turn against each other */
             {
@@ -568,23 +535,6 @@ static void decimated_sample(const int *y)
         return;
 
     correlate(&position);
-    if (trial_adjacent) {
-        static struct pss_position previous;
-        struct pss_position single = position;
-        int root;
-
-        if (d >= WINDOW) {
-            for (root = 0; root < ROOTS; root++) {
-                long long sign = ((previous.h[root] - position.h[root]) & 1) ? -1 : 1;
-
-                position.q[root] += previous.q[root];
-                position.d_re[root] += sign * previous.d_re[root];
-                position.d_im[root] += sign * previous.d_im[root];
-            }
-            position.n += previous.n;
-        }
-        previous = single;
-    }
 
     /* Entries two positions behind, then peaks four behind */
     memmove(ring, ring + 1, (RING - 1) * sizeof(ring[0]));
@@ -898,7 +848,7 @@ int snp_model_pss_candidate(int c, int *fields)
         return SNP_MODEL_E_ARG;
     entry = &pss.table[c];
     fields[0] = entry->valid;
-    fields[1] = entry->valid ? 4 * entry->position - TIMING_OFFSET - 2 * trial_adjacent : 0;
+    fields[1] = entry->valid ? 4 * entry->position - TIMING_OFFSET : 0;
     fields[2] = entry->root;
     fields[3] = entry->cfo;
     fields[4] = entry->metric;
