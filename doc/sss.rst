@@ -139,7 +139,11 @@ and for shift ``s`` the sums over ``n`` = 0 to 126 are::
     A_im = sum of (-1)^b(n) Z_im(s, n)
 
 They are 23 bits and exact. The burst term of the hypothesis is
-``T = (rnd(A_re, 4), rnd(A_im, 4))``, 19 bits per part. The PSS estimate
+``T = (rnd(A_re, 5), rnd(A_im, 5))``, 18 bits per part. The window of
+seven subcarriers and the Cauchy-Schwarz inequality bound ``|A|`` by
+``3.5 P 2^-r``, which the energy shift keeps below ``3.5 2^14``, so ``|T|``
+stays below 1,800 and the 14 SSS bursts that ``SEARCH_CFG.BURSTS`` allows
+cannot saturate the 16-bit sums of the metric store. The PSS estimate
 carries the channel of each burst, so the phase of ``T`` for the right
 hypothesis is the CFO rotation from the PSS to the SSS alone, which the frozen
 CFO of the candidate keeps the same from burst to burst. The terms of

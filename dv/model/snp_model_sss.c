@@ -479,8 +479,8 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
                 a_re += b ? -z_re[shift + 1][n] : z_re[shift + 1][n];
                 a_im += b ? -z_im[shift + 1][n] : z_im[shift + 1][n];
             }
-            sum_re = snp_model_rnd(a_re, 4);
-            sum_im = snp_model_rnd(a_im, 4);
+            sum_re = snp_model_rnd(a_re, 5);
+            sum_im = snp_model_rnd(a_im, 5);
             if (search && !first_burst) {
                 sum_re += state->sum_re[h];
                 sum_im += state->sum_im[h];

@@ -20,7 +20,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss.v" -match "*'sss_meas_cf
 // The coarse CFO keeps the rounded integer part of the scaled phase
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_wrap.v" -match "*'coarse_round'*"
 
-// The burst term drops the four bits below the rounding, and 3/8 drops three
+// The burst term drops the five bits below the rounding, and 3/8 drops three
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_corr.v" -match "*'sss_corr_round_*'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_corr.v" -match "*'sss_corr_smaller_3'*"
 // The PBCH store words keep four spare bits

@@ -47,7 +47,9 @@ module snp_sss_corr #(
   localparam signed [15:0] METRIC_MAX = 16'sd32767;
   localparam integer SUM_W = 25;
   localparam integer FOUND_W = 32;
-  localparam integer TERM_W = ACC_W - 4;
+  localparam integer TERM_W = ACC_W - 5;
+  localparam signed [TERM_W:0] SUM_MAX = 32767;
+  localparam signed [TERM_W:0] SUM_MIN = -32768;
   localparam integer PAIR_W = 32;
 
   localparam [1:0] ST_IDLE = 2'd0;
@@ -320,9 +322,9 @@ module snp_sss_corr #(
   reg signed [15:0] sss_corr_old_im;
   wire [PAIR_W-1:0] sss_corr_store_rdata;
 
-  // Burst term of the sum, rnd(A, 4)
-  wire signed [ACC_W-1:0] sss_corr_round_re = sss_corr_acc_re + 23'sd8;
-  wire signed [ACC_W-1:0] sss_corr_round_im = sss_corr_acc_im + 23'sd8;
+  // Burst term of the sum, rnd(A, 5)
+  wire signed [ACC_W-1:0] sss_corr_round_re = sss_corr_acc_re + 23'sd16;
+  wire signed [ACC_W-1:0] sss_corr_round_im = sss_corr_acc_im + 23'sd16;
 
   localparam integer RESULT_W = TAG_W + 2 * ACC_W;
 
@@ -346,8 +348,8 @@ module snp_sss_corr #(
     begin
       wide = $signed({term[TERM_W-1], term});
       if (!fresh) wide = wide + $signed({{(TERM_W - 15) {old[15]}}, old});
-      if (wide > 20'sd32767) saturate_sum = 16'h7fff;
-      else if (wide < -20'sd32768) saturate_sum = 16'h8000;
+      if (wide > SUM_MAX) saturate_sum = 16'h7fff;
+      else if (wide < SUM_MIN) saturate_sum = 16'h8000;
       else saturate_sum = wide[15:0];
     end
   endfunction
@@ -378,8 +380,8 @@ module snp_sss_corr #(
       sss_corr_final_s3 <= sss_corr_final_s2;
       if (sss_corr_valid_s2) begin
         sss_corr_result_s3  <= {sss_corr_tag_s2, sss_corr_acc_re, sss_corr_acc_im};
-        sss_corr_term_re_s3 <= sss_corr_round_re[ACC_W-1:4];
-        sss_corr_term_im_s3 <= sss_corr_round_im[ACC_W-1:4];
+        sss_corr_term_re_s3 <= sss_corr_round_re[ACC_W-1:5];
+        sss_corr_term_im_s3 <= sss_corr_round_im[ACC_W-1:5];
       end
 
       sss_corr_valid_s4 <= sss_corr_valid_s3 && !seq_srst;
