@@ -59,10 +59,10 @@ module snp_sss_pbch #(
   wire sss_update_last;
 
   // Entry table: valid, used in this burst, hypothesis and the burst it last led
-  reg [WORDS-1:0] sss_entry_valid;
-  reg [WORDS-1:0] sss_entry_used;
-  reg [HYP_W-1:0] sss_entry_hyp[0:WORDS-1];
-  reg [STAMP_W-1:0] sss_entry_stamp[0:WORDS-1];
+  wire [WORDS-1:0] sss_entry_valid;
+  wire [WORDS-1:0] sss_entry_used;
+  wire [HYP_W-1:0] sss_entry_hyp[0:WORDS-1];
+  wire [STAMP_W-1:0] sss_entry_stamp[0:WORDS-1];
   reg [STAMP_W-1:0] sss_bursts[0:CANDS-1];
 
   // Slot of each leader and whether its sums start from zero
@@ -139,26 +139,79 @@ module snp_sss_pbch #(
   wire [4:0] sss_victim_word = {sss_cand_q, sss_victim};
   wire [STAMP_W-1:0] sss_stamp_now = sss_bursts[sss_cand_q];
 
-  // Table and entry state
-  integer word;
+  // Writes of the table words
+  wire sss_take_item = sss_pbch_state == ST_IDLE && sss_item_start && sss_item_search;
+  wire sss_take_hits = sss_pbch_state == ST_HIT && sss_corr_done;
+  wire sss_take_new = sss_pbch_state == ST_ALLOC && !sss_slot_hit[sss_alloc];
+  genvar word_index;
+  generate
+    for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin : g_entry
+      localparam [4:0] WORD = word_index;
+      wire [1:0] word_cand = WORD[4:3];
+      wire [2:0] word_slot = WORD[2:0];
+      wire word_item = sss_take_item && sss_item_cand == word_cand;
+      wire word_new = sss_take_new && sss_victim_word == WORD;
+      wire word_hit = sss_take_hits && sss_cand_q == word_cand &&
+          (sss_hit[0] && sss_hit_slot[0] == word_slot || sss_hit[1] && sss_hit_slot[1] == word_slot ||
+           sss_hit[2] && sss_hit_slot[2] == word_slot || sss_hit[3] && sss_hit_slot[3] == word_slot);
+      wire sss_entry_load = seq_srst || word_item || word_hit || word_new;
+      wire sss_entry_clk;
+      reg entry_valid;
+      reg entry_used;
+      reg [HYP_W-1:0] entry_hyp;
+      reg [STAMP_W-1:0] entry_stamp;
+
+      snp_clk_gate u_gate_entry (
+          .clk    (clk),
+          .en     (sss_entry_load),
+          .test_en(1'b0),
+          .gclk   (sss_entry_clk)
+      );
+
+      always @(posedge sss_entry_clk or negedge rst_n) begin
+        if (!rst_n) begin
+          entry_valid <= 1'b0;
+          entry_used  <= 1'b0;
+          entry_hyp   <= {HYP_W{1'b0}};
+          entry_stamp <= {STAMP_W{1'b0}};
+        end else if (seq_srst) begin
+          entry_valid <= 1'b0;
+        end else if (word_item) begin
+          entry_used <= 1'b0;
+          if (sss_item_fresh) begin
+            entry_valid <= 1'b0;
+          end
+        end else if (word_new) begin
+          entry_valid <= 1'b1;
+          entry_used  <= 1'b1;
+          entry_hyp   <= sss_leader_hyp[sss_alloc];
+          entry_stamp <= sss_stamp_now;
+        end else begin
+          entry_used  <= 1'b1;
+          entry_stamp <= sss_stamp_now;
+        end
+      end
+
+      assign sss_entry_valid[word_index] = entry_valid;
+      assign sss_entry_used[word_index]  = entry_used;
+      assign sss_entry_hyp[word_index]   = entry_hyp;
+      assign sss_entry_stamp[word_index] = entry_stamp;
+    end
+  endgenerate
+
+  // Item state
   integer cand;
   integer slot_leader;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sss_pbch_state  <= ST_IDLE;
-      sss_search_q    <= 1'b0;
-      sss_cand_q      <= 2'd0;
-      sss_alloc       <= 2'd0;
-      sss_wait        <= 3'd0;
-      sss_entry_valid <= {WORDS{1'b0}};
-      sss_entry_used  <= {WORDS{1'b0}};
-      sss_slot_fresh  <= {LEADERS{1'b0}};
-      sss_slot_hit    <= {LEADERS{1'b0}};
-      for (word = 0; word < WORDS; word = word + 1) begin
-        sss_entry_hyp[word]   <= {HYP_W{1'b0}};
-        sss_entry_stamp[word] <= {STAMP_W{1'b0}};
-      end
+      sss_pbch_state <= ST_IDLE;
+      sss_search_q   <= 1'b0;
+      sss_cand_q     <= 2'd0;
+      sss_alloc      <= 2'd0;
+      sss_wait       <= 3'd0;
+      sss_slot_fresh <= {LEADERS{1'b0}};
+      sss_slot_hit   <= {LEADERS{1'b0}};
       for (cand = 0; cand < CANDS; cand = cand + 1) begin
         sss_bursts[cand] <= {STAMP_W{1'b0}};
       end
@@ -166,8 +219,7 @@ module snp_sss_pbch #(
         sss_slot[slot_leader] <= 3'd0;
       end
     end else if (seq_srst) begin
-      sss_pbch_state  <= ST_IDLE;
-      sss_entry_valid <= {WORDS{1'b0}};
+      sss_pbch_state <= ST_IDLE;
     end else begin
       case (sss_pbch_state)
         // Count the burst, a new generation empties the table of the candidate
@@ -176,9 +228,7 @@ module snp_sss_pbch #(
             sss_search_q <= sss_item_search;
             sss_cand_q   <= sss_item_cand;
             if (sss_item_search) begin
-              sss_entry_used[ENTRIES*sss_item_cand+:ENTRIES] <= {ENTRIES{1'b0}};
               if (sss_item_fresh) begin
-                sss_entry_valid[ENTRIES*sss_item_cand+:ENTRIES] <= {ENTRIES{1'b0}};
                 sss_bursts[sss_item_cand] <= 4'd1;
               end else if (sss_bursts[sss_item_cand] != STAMP_MAX) begin
                 sss_bursts[sss_item_cand] <= sss_bursts[sss_item_cand] + 4'd1;
@@ -193,10 +243,6 @@ module snp_sss_pbch #(
           if (sss_corr_done) begin
             for (slot_leader = 0; slot_leader < LEADERS; slot_leader = slot_leader + 1) begin
               sss_slot[slot_leader] <= sss_hit_slot[slot_leader];
-              if (sss_hit[slot_leader]) begin
-                sss_entry_used[{sss_cand_q, sss_hit_slot[slot_leader]}]  <= 1'b1;
-                sss_entry_stamp[{sss_cand_q, sss_hit_slot[slot_leader]}] <= sss_stamp_now;
-              end
             end
             sss_slot_hit   <= sss_hit;
             sss_slot_fresh <= ~sss_hit;
@@ -209,10 +255,6 @@ module snp_sss_pbch #(
         ST_ALLOC: begin
           if (!sss_slot_hit[sss_alloc]) begin
             sss_slot[sss_alloc] <= sss_victim;
-            sss_entry_valid[sss_victim_word] <= 1'b1;
-            sss_entry_used[sss_victim_word] <= 1'b1;
-            sss_entry_hyp[sss_victim_word] <= sss_leader_hyp[sss_alloc];
-            sss_entry_stamp[sss_victim_word] <= sss_stamp_now;
           end
           sss_alloc <= sss_alloc + 2'd1;
           if (sss_alloc == LEADER_LAST) begin
@@ -278,34 +320,26 @@ module snp_sss_pbch #(
     end
   endfunction
 
-  // Terms of a hypothesis, then read, add and write its entry word
+  // Terms of a hypothesis, then read, add and write its entry word. The hypotheses of an
+  // item come at least 144 cycles apart, so the terms hold until the write.
   wire sss_update = sss_hyp_valid && sss_search_q && sss_pbch_state == ST_RUN;
   reg sss_read_s1;
   reg sss_add_s2;
   reg sss_write_s3;
-  reg [2:0] sss_ibar_s1;
-  reg [2:0] sss_ibar_s2;
-  reg [2:0] sss_ibar_s3;
-  reg [1:0] sss_leader_s1;
-  reg [1:0] sss_leader_s2;
-  reg [1:0] sss_leader_s3;
-  reg sss_fresh_s2;
-  reg [TERM_W-1:0] sss_term_d_s1;
-  reg [TERM_W-1:0] sss_term_re_s1;
-  reg [TERM_W-1:0] sss_term_im_s1;
-  reg [TERM_W-1:0] sss_term_d_s2;
-  reg [TERM_W-1:0] sss_term_re_s2;
-  reg [TERM_W-1:0] sss_term_im_s2;
+  reg [2:0] sss_ibar_q;
+  reg [1:0] sss_leader_q;
+  reg [TERM_W-1:0] sss_term_d;
+  reg [TERM_W-1:0] sss_term_re;
+  reg [TERM_W-1:0] sss_term_im;
   reg [SUM_W-1:0] sss_sum_d_s3;
   reg [SUM_W-1:0] sss_sum_re_s3;
   reg [SUM_W-1:0] sss_sum_im_s3;
-  reg [7:0] sss_addr_s2;
-  reg [7:0] sss_addr_s3;
   wire [WORD_W-1:0] sss_word_rdata;
-  wire [7:0] sss_addr_s1 = {sss_cand_q, sss_slot[sss_leader_s1], sss_ibar_s1};
-  wire [SUM_W:0] sss_d_wide = {1'b0, sss_fresh_s2 ? {SUM_W{1'b0}} : sss_word_rdata[59:40]} +
-      {{(SUM_W - TERM_W + 1) {1'b0}}, sss_term_d_s2};
-  assign sss_update_last = sss_write_s3 && sss_leader_s3 == LEADER_LAST && sss_ibar_s3 == IBAR_LAST;
+  wire [7:0] sss_addr = {sss_cand_q, sss_slot[sss_leader_q], sss_ibar_q};
+  wire sss_fresh = sss_slot_fresh[sss_leader_q];
+  wire [SUM_W:0] sss_d_wide = {1'b0, sss_fresh ? {SUM_W{1'b0}} : sss_word_rdata[59:40]} +
+      {{(SUM_W - TERM_W + 1) {1'b0}}, sss_term_d};
+  assign sss_update_last = sss_write_s3 && sss_leader_q == LEADER_LAST && sss_ibar_q == IBAR_LAST;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,31 +353,38 @@ module snp_sss_pbch #(
     end
   end
 
-  always @(posedge clk) begin
-    if (sss_update) begin
-      sss_ibar_s1    <= sss_hyp_ibar;
-      sss_leader_s1  <= sss_hyp_leader;
-      sss_term_d_s1  <= scale_metric(sss_hyp_d, {1'b0, sss_norm_shift[4:1]});
-      sss_term_re_s1 <= scale_pair(sss_hyp_q_re, {1'b0, sss_norm_shift} + 6'd2);
-      sss_term_im_s1 <= scale_pair(sss_hyp_q_im, {1'b0, sss_norm_shift} + 6'd2);
-    end
-    if (sss_read_s1) begin
-      sss_ibar_s2    <= sss_ibar_s1;
-      sss_leader_s2  <= sss_leader_s1;
-      sss_addr_s2    <= sss_addr_s1;
-      sss_fresh_s2   <= sss_slot_fresh[sss_leader_s1];
-      sss_term_d_s2  <= sss_term_d_s1;
-      sss_term_re_s2 <= sss_term_re_s1;
-      sss_term_im_s2 <= sss_term_im_s1;
-    end
-    if (sss_add_s2) begin
-      sss_ibar_s3   <= sss_ibar_s2;
-      sss_leader_s3 <= sss_leader_s2;
-      sss_addr_s3   <= sss_addr_s2;
-      sss_sum_d_s3  <= sss_d_wide[SUM_W] ? D_SUM_MAX : sss_d_wide[SUM_W-1:0];
-      sss_sum_re_s3 <= add_pair(sss_word_rdata[19:0], sss_term_re_s2, sss_fresh_s2);
-      sss_sum_im_s3 <= add_pair(sss_word_rdata[39:20], sss_term_im_s2, sss_fresh_s2);
-    end
+  // Term and sum groups, each on its own gate
+  wire sss_term_load = sss_update;
+  wire sss_sum_load = sss_add_s2;
+  wire sss_term_clk;
+  wire sss_sum_clk;
+
+  snp_clk_gate u_gate_term (
+      .clk    (clk),
+      .en     (sss_term_load),
+      .test_en(1'b0),
+      .gclk   (sss_term_clk)
+  );
+
+  snp_clk_gate u_gate_sum (
+      .clk    (clk),
+      .en     (sss_sum_load),
+      .test_en(1'b0),
+      .gclk   (sss_sum_clk)
+  );
+
+  always @(posedge sss_term_clk) begin
+    sss_ibar_q   <= sss_hyp_ibar;
+    sss_leader_q <= sss_hyp_leader;
+    sss_term_d   <= scale_metric(sss_hyp_d, {1'b0, sss_norm_shift[4:1]});
+    sss_term_re  <= scale_pair(sss_hyp_q_re, {1'b0, sss_norm_shift} + 6'd2);
+    sss_term_im  <= scale_pair(sss_hyp_q_im, {1'b0, sss_norm_shift} + 6'd2);
+  end
+
+  always @(posedge sss_sum_clk) begin
+    sss_sum_d_s3  <= sss_d_wide[SUM_W] ? D_SUM_MAX : sss_d_wide[SUM_W-1:0];
+    sss_sum_re_s3 <= add_pair(sss_word_rdata[19:0], sss_term_re, sss_fresh);
+    sss_sum_im_s3 <= add_pair(sss_word_rdata[39:20], sss_term_im, sss_fresh);
   end
 
   // PBCH store, one word per candidate, entry and hypothesis
@@ -356,7 +397,7 @@ module snp_sss_pbch #(
       .sleep(sss_store_sleep),
       .en   (sss_read_s1 || sss_write_s3),
       .we   (sss_write_s3),
-      .addr (sss_write_s3 ? sss_addr_s3 : sss_addr_s1),
+      .addr (sss_addr),
       .wmask({WORD_W{1'b1}}),
       .wdata({4'd0, sss_sum_d_s3, sss_sum_im_s3, sss_sum_re_s3}),
       .rdata(sss_word_rdata)
@@ -365,21 +406,29 @@ module snp_sss_pbch #(
   // Best and second sums of the first leader, the lowest hypothesis on a tie
   reg [SUM_W-1:0] sss_first;
   reg [SUM_W-1:0] sss_second;
-  wire sss_track = sss_write_s3 && sss_leader_s3 == 2'd0;
-  wire sss_above_first = sss_ibar_s3 == 3'd0 || sss_sum_d_s3 > sss_first;
+  wire sss_track = sss_write_s3 && sss_leader_q == 2'd0;
+  wire sss_above_first = sss_ibar_q == 3'd0 || sss_sum_d_s3 > sss_first;
+  wire sss_best_clk;
 
-  always @(posedge clk or negedge rst_n) begin
+  snp_clk_gate u_gate_best (
+      .clk    (clk),
+      .en     (sss_track),
+      .test_en(1'b0),
+      .gclk   (sss_best_clk)
+  );
+
+  always @(posedge sss_best_clk or negedge rst_n) begin
     if (!rst_n) begin
       sss_first     <= {SUM_W{1'b0}};
       sss_second    <= {SUM_W{1'b0}};
       sss_pbch_best <= 3'd0;
       sss_pbch_q_re <= {SUM_W{1'b0}};
       sss_pbch_q_im <= {SUM_W{1'b0}};
-    end else if (sss_track) begin
+    end else begin
       if (sss_above_first) begin
         sss_first     <= sss_sum_d_s3;
-        sss_second    <= sss_ibar_s3 == 3'd0 ? {SUM_W{1'b0}} : sss_first;
-        sss_pbch_best <= sss_ibar_s3;
+        sss_second    <= sss_ibar_q == 3'd0 ? {SUM_W{1'b0}} : sss_first;
+        sss_pbch_best <= sss_ibar_q;
         sss_pbch_q_re <= sss_sum_re_s3;
         sss_pbch_q_im <= sss_sum_im_s3;
       end else if (sss_sum_d_s3 > sss_second) begin
