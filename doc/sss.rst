@@ -579,6 +579,19 @@ groups below have gates of their own, named after the group
    * - PBCH lead multiplier
      - ``u_pbch.u_gate_margin``
      - The lead state after the last PBCH sum of an item.
+   * - PBCH table word (a flag pair, 11-bit hypothesis, 4-bit stamp)
+     - ``u_pbch.g_entry[i].u_gate_entry``
+     - The word is cleared, kept by a leader or taken by a new one, or a
+       soft reset.
+   * - PBCH terms (3 x 16 bits)
+     - ``u_pbch.u_gate_term``
+     - A hypothesis ends.
+   * - PBCH sums (3 x 20 bits)
+     - ``u_pbch.u_gate_sum``
+     - The stored word of a hypothesis returns.
+   * - Best PBCH hypothesis (two sums, a pair sum)
+     - ``u_pbch.u_gate_best``
+     - A sum of the first leader is written.
    * - Identity margin multiplier
      - ``u_ctl.u_gate_margin``
      - The margin test after a candidate.
