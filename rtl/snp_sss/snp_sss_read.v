@@ -146,12 +146,12 @@ module snp_sss_read #(
   );
 
   // Identity and shift of the next leader
-  wire [  1:0] sss_leader_next = sss_leader + 2'd1;
-  wire [ 10:0] sss_next_hyp = sss_corr_leaders[11*sss_leader_next+:11];
-  wire [  8:0] sss_next_id1 = sss_next_hyp[10:2];
+  wire [1:0] sss_leader_next = sss_leader + 2'd1;
+  wire [LEADER_W-1:0] sss_next_hyp = sss_corr_leaders[LEADER_W*sss_leader_next+:LEADER_W];
+  wire [8:0] sss_next_id1 = sss_next_hyp[LEADER_W-1:2];
 
   // PSS sign of root N_ID2, x_p(m + 43 N_ID2) in bit 0
-  reg  [126:0] sss_pss_init;
+  reg [126:0] sss_pss_init;
 
   always @(*) begin
     case (sss_nid2_q)
