@@ -191,6 +191,7 @@ module snp_sss_ctl (
 
   reg signed [15:0] sss_m1_q;
   reg signed [15:0] sss_m2_q;
+  reg [9:0] sss_margin_q;
   wire signed [25:0] sss_margin_product;
   wire sss_margin_clk;
 
@@ -207,7 +208,7 @@ module snp_sss_ctl (
       .B_WIDTH(16)
   ) u_mul_margin (
       .clk(sss_margin_clk),
-      .a  ({2'd0, cfg_search_margin} + 10'd16),
+      .a  (sss_margin_q),
       .b  (sss_m2_q),
       .p  (sss_margin_product)
   );
@@ -285,6 +286,7 @@ module snp_sss_ctl (
       sss_cell_q         <= 10'd0;
       sss_m1_q           <= 16'sd0;
       sss_m2_q           <= 16'sd0;
+      sss_margin_q       <= 10'd16;
       sss_best_q         <= 2'd0;
       sss_item_start     <= 1'b0;
       sss_item_bank      <= 1'b0;
@@ -459,8 +461,9 @@ module snp_sss_ctl (
         ST_LEAD: begin
           sss_prep <= sss_prep + 3'd1;
           if (sss_prep == 3'd0) begin
-            sss_m1_q   <= sss_lead_m1;
+            sss_m1_q <= sss_lead_m1;
             sss_best_q <= sss_lead_best;
+            sss_margin_q <= {2'd0, cfg_search_margin} + 10'd16;
           end
           if (sss_prep == 3'd1) begin
             sss_m2_q <= sss_lead_m2;

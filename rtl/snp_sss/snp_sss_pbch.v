@@ -50,11 +50,15 @@ module snp_sss_pbch #(
   localparam [2:0] ST_ALLOC = 3'd2;
   localparam [2:0] ST_RUN = 3'd3;
   localparam [2:0] ST_LEAD = 3'd4;
+  localparam [2:0] ST_MARK = 3'd5;
 
   reg [2:0] sss_pbch_state;
   reg sss_search_q;
   reg [1:0] sss_cand_q;
   reg [1:0] sss_alloc;
+  reg sss_alloc_write;
+  reg [2:0] sss_victim_q;
+  reg [9:0] sss_margin_op;
   reg [2:0] sss_wait;
   wire sss_update_last;
 
@@ -136,13 +140,13 @@ module snp_sss_pbch #(
   end
 
   wire [2:0] sss_victim = sss_empty_any ? sss_empty_slot : sss_old_slot;
-  wire [4:0] sss_victim_word = {sss_cand_q, sss_victim};
+  wire [4:0] sss_victim_word = {sss_cand_q, sss_victim_q};
   wire [STAMP_W-1:0] sss_stamp_now = sss_bursts[sss_cand_q];
 
   // Writes of the table words
   wire sss_take_item = sss_pbch_state == ST_IDLE && sss_item_start && sss_item_search;
-  wire sss_take_hits = sss_pbch_state == ST_HIT && sss_corr_done;
-  wire sss_take_new = sss_pbch_state == ST_ALLOC && !sss_slot_hit[sss_alloc];
+  wire sss_take_hits = sss_pbch_state == ST_MARK;
+  wire sss_take_new = sss_pbch_state == ST_ALLOC && sss_alloc_write && !sss_slot_hit[sss_alloc];
   genvar word_index;
   generate
     for (word_index = 0; word_index < WORDS; word_index = word_index + 1) begin : g_entry
@@ -152,8 +156,8 @@ module snp_sss_pbch #(
       wire word_item = sss_take_item && sss_item_cand == word_cand;
       wire word_new = sss_take_new && sss_victim_word == WORD;
       wire word_hit = sss_take_hits && sss_cand_q == word_cand &&
-          (sss_hit[0] && sss_hit_slot[0] == word_slot || sss_hit[1] && sss_hit_slot[1] == word_slot ||
-           sss_hit[2] && sss_hit_slot[2] == word_slot || sss_hit[3] && sss_hit_slot[3] == word_slot);
+          (sss_slot_hit[0] && sss_slot[0] == word_slot || sss_slot_hit[1] && sss_slot[1] == word_slot ||
+           sss_slot_hit[2] && sss_slot[2] == word_slot || sss_slot_hit[3] && sss_slot[3] == word_slot);
       wire sss_entry_load = seq_srst || word_item || word_hit || word_new;
       wire sss_entry_clk;
       reg entry_valid;
@@ -225,8 +229,9 @@ module snp_sss_pbch #(
         // Count the burst, a new generation empties the table of the candidate
         ST_IDLE: begin
           if (sss_item_start) begin
-            sss_search_q <= sss_item_search;
-            sss_cand_q   <= sss_item_cand;
+            sss_search_q  <= sss_item_search;
+            sss_cand_q    <= sss_item_cand;
+            sss_margin_op <= {2'd0, cfg_search_margin} + 10'd16;
             if (sss_item_search) begin
               if (sss_item_fresh) begin
                 sss_bursts[sss_item_cand] <= 4'd1;
@@ -246,19 +251,29 @@ module snp_sss_pbch #(
             end
             sss_slot_hit   <= sss_hit;
             sss_slot_fresh <= ~sss_hit;
-            sss_alloc      <= 2'd0;
-            sss_pbch_state <= ST_ALLOC;
+            sss_pbch_state <= ST_MARK;
           end
         end
 
-        // New leaders take entries one at a time
+        ST_MARK: begin
+          sss_alloc       <= 2'd0;
+          sss_alloc_write <= 1'b0;
+          sss_pbch_state  <= ST_ALLOC;
+        end
+
+        // New leaders take entries one at a time, the victim is registered before the write
         ST_ALLOC: begin
-          if (!sss_slot_hit[sss_alloc]) begin
-            sss_slot[sss_alloc] <= sss_victim;
-          end
-          sss_alloc <= sss_alloc + 2'd1;
-          if (sss_alloc == LEADER_LAST) begin
-            sss_pbch_state <= ST_RUN;
+          sss_alloc_write <= !sss_alloc_write;
+          if (!sss_alloc_write) begin
+            sss_victim_q <= sss_victim;
+          end else begin
+            if (!sss_slot_hit[sss_alloc]) begin
+              sss_slot[sss_alloc] <= sss_victim_q;
+            end
+            sss_alloc <= sss_alloc + 2'd1;
+            if (sss_alloc == LEADER_LAST) begin
+              sss_pbch_state <= ST_RUN;
+            end
           end
         end
 
@@ -282,27 +297,24 @@ module snp_sss_pbch #(
     end
   end
 
-  // Normalize the metric and the pair sum of a hypothesis by the energy shift
-  function [TERM_W-1:0] scale_metric;
+  // Rounding in two steps: shift by one less than the amount, then add one and halve
+  function [TERM_W-1:0] round_metric;
     input [D_W-1:0] value;
-    input [4:0] shift;
     reg [D_W:0] wide;
     begin
-      wide = ({1'b0, value} + ({{D_W{1'b0}}, 1'b1} << shift)) >> (shift + 5'd1);
-      scale_metric = wide > 28'd65535 ? 16'hffff : wide[TERM_W-1:0];
+      wide = ({1'b0, value} + {{D_W{1'b0}}, 1'b1}) >> 1;
+      round_metric = wide > 28'd65535 ? 16'hffff : wide[TERM_W-1:0];
     end
   endfunction
 
-  function [TERM_W-1:0] scale_pair;
+  function [TERM_W-1:0] round_pair;
     input [Q_W-1:0] value;
-    input [5:0] shift;
     reg signed [Q_W:0] wide;
     begin
-      wide = ($signed({value[Q_W-1], value}) + $signed({{Q_W{1'b0}}, 1'b1} << (shift - 6'd1))) >>>
-          shift;
-      if (wide > 43'sd32767) scale_pair = 16'h7fff;
-      else if (wide < -43'sd32768) scale_pair = 16'h8000;
-      else scale_pair = wide[TERM_W-1:0];
+      wide = ($signed({value[Q_W-1], value}) + $signed({{Q_W{1'b0}}, 1'b1})) >>> 1;
+      if (wide > 43'sd32767) round_pair = 16'h7fff;
+      else if (wide < -43'sd32768) round_pair = 16'h8000;
+      else round_pair = wide[TERM_W-1:0];
     end
   endfunction
 
@@ -320,71 +332,106 @@ module snp_sss_pbch #(
     end
   endfunction
 
-  // Terms of a hypothesis, then read, add and write its entry word. The hypotheses of an
-  // item come at least 144 cycles apart, so the terms hold until the write.
+  // Shift, round, read, add and write the entry word of a hypothesis. The hypotheses of an
+  // item come at least 144 cycles apart, so each group holds until the write.
   wire sss_update = sss_hyp_valid && sss_search_q && sss_pbch_state == ST_RUN;
-  reg sss_read_s1;
-  reg sss_add_s2;
-  reg sss_write_s3;
+  reg sss_round_s1;
+  reg sss_read_s2;
+  reg sss_hold_s3;
+  reg sss_add_s4;
+  reg sss_write_s5;
   reg [2:0] sss_ibar_q;
   reg [1:0] sss_leader_q;
+  reg [D_W-1:0] sss_shift_d;
+  reg [Q_W-1:0] sss_shift_re;
+  reg [Q_W-1:0] sss_shift_im;
   reg [TERM_W-1:0] sss_term_d;
   reg [TERM_W-1:0] sss_term_re;
   reg [TERM_W-1:0] sss_term_im;
-  reg [SUM_W-1:0] sss_sum_d_s3;
-  reg [SUM_W-1:0] sss_sum_re_s3;
-  reg [SUM_W-1:0] sss_sum_im_s3;
+  reg [3*SUM_W-1:0] sss_word_q;
+  reg [SUM_W-1:0] sss_sum_d;
+  reg [SUM_W-1:0] sss_sum_re;
+  reg [SUM_W-1:0] sss_sum_im;
   wire [WORD_W-1:0] sss_word_rdata;
   wire [7:0] sss_addr = {sss_cand_q, sss_slot[sss_leader_q], sss_ibar_q};
   wire sss_fresh = sss_slot_fresh[sss_leader_q];
-  wire [SUM_W:0] sss_d_wide = {1'b0, sss_fresh ? {SUM_W{1'b0}} : sss_word_rdata[59:40]} +
+  wire [SUM_W:0] sss_d_wide = {1'b0, sss_fresh ? {SUM_W{1'b0}} : sss_word_q[3*SUM_W-1:2*SUM_W]} +
       {{(SUM_W - TERM_W + 1) {1'b0}}, sss_term_d};
-  assign sss_update_last = sss_write_s3 && sss_leader_q == LEADER_LAST && sss_ibar_q == IBAR_LAST;
+  assign sss_update_last = sss_write_s5 && sss_leader_q == LEADER_LAST && sss_ibar_q == IBAR_LAST;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sss_read_s1  <= 1'b0;
-      sss_add_s2   <= 1'b0;
-      sss_write_s3 <= 1'b0;
+      sss_round_s1 <= 1'b0;
+      sss_read_s2  <= 1'b0;
+      sss_hold_s3  <= 1'b0;
+      sss_add_s4   <= 1'b0;
+      sss_write_s5 <= 1'b0;
     end else begin
-      sss_read_s1  <= sss_update && !seq_srst;
-      sss_add_s2   <= sss_read_s1 && !seq_srst;
-      sss_write_s3 <= sss_add_s2 && !seq_srst;
+      sss_round_s1 <= sss_update && !seq_srst;
+      sss_read_s2  <= sss_round_s1 && !seq_srst;
+      sss_hold_s3  <= sss_read_s2 && !seq_srst;
+      sss_add_s4   <= sss_hold_s3 && !seq_srst;
+      sss_write_s5 <= sss_add_s4 && !seq_srst;
     end
   end
 
-  // Term and sum groups, each on its own gate
-  wire sss_term_load = sss_update;
-  wire sss_sum_load = sss_add_s2;
+  // Shifted values, terms, stored word and sums, each group on its own gate
+  wire sss_shift_clk;
   wire sss_term_clk;
+  wire sss_word_clk;
   wire sss_sum_clk;
+
+  snp_clk_gate u_gate_shift (
+      .clk    (clk),
+      .en     (sss_update),
+      .test_en(1'b0),
+      .gclk   (sss_shift_clk)
+  );
 
   snp_clk_gate u_gate_term (
       .clk    (clk),
-      .en     (sss_term_load),
+      .en     (sss_round_s1),
       .test_en(1'b0),
       .gclk   (sss_term_clk)
   );
 
+  snp_clk_gate u_gate_word (
+      .clk    (clk),
+      .en     (sss_hold_s3),
+      .test_en(1'b0),
+      .gclk   (sss_word_clk)
+  );
+
   snp_clk_gate u_gate_sum (
       .clk    (clk),
-      .en     (sss_sum_load),
+      .en     (sss_add_s4),
       .test_en(1'b0),
       .gclk   (sss_sum_clk)
   );
 
-  always @(posedge sss_term_clk) begin
+  // The metric is rounded by (r >> 1) + 1 bits and the pair sum by r + 2
+  always @(posedge sss_shift_clk) begin
     sss_ibar_q   <= sss_hyp_ibar;
     sss_leader_q <= sss_hyp_leader;
-    sss_term_d   <= scale_metric(sss_hyp_d, {1'b0, sss_norm_shift[4:1]});
-    sss_term_re  <= scale_pair(sss_hyp_q_re, {1'b0, sss_norm_shift} + 6'd2);
-    sss_term_im  <= scale_pair(sss_hyp_q_im, {1'b0, sss_norm_shift} + 6'd2);
+    sss_shift_d  <= sss_hyp_d >> sss_norm_shift[4:1];
+    sss_shift_re <= $signed(sss_hyp_q_re) >>> ({1'b0, sss_norm_shift} + 6'd1);
+    sss_shift_im <= $signed(sss_hyp_q_im) >>> ({1'b0, sss_norm_shift} + 6'd1);
+  end
+
+  always @(posedge sss_term_clk) begin
+    sss_term_d  <= round_metric(sss_shift_d);
+    sss_term_re <= round_pair(sss_shift_re);
+    sss_term_im <= round_pair(sss_shift_im);
+  end
+
+  always @(posedge sss_word_clk) begin
+    sss_word_q <= sss_word_rdata[3*SUM_W-1:0];
   end
 
   always @(posedge sss_sum_clk) begin
-    sss_sum_d_s3  <= sss_d_wide[SUM_W] ? D_SUM_MAX : sss_d_wide[SUM_W-1:0];
-    sss_sum_re_s3 <= add_pair(sss_word_rdata[19:0], sss_term_re, sss_fresh);
-    sss_sum_im_s3 <= add_pair(sss_word_rdata[39:20], sss_term_im, sss_fresh);
+    sss_sum_d  <= sss_d_wide[SUM_W] ? D_SUM_MAX : sss_d_wide[SUM_W-1:0];
+    sss_sum_re <= add_pair(sss_word_q[SUM_W-1:0], sss_term_re, sss_fresh);
+    sss_sum_im <= add_pair(sss_word_q[2*SUM_W-1:SUM_W], sss_term_im, sss_fresh);
   end
 
   // PBCH store, one word per candidate, entry and hypothesis
@@ -395,19 +442,19 @@ module snp_sss_pbch #(
   ) u_store (
       .clk  (clk),
       .sleep(sss_store_sleep),
-      .en   (sss_read_s1 || sss_write_s3),
-      .we   (sss_write_s3),
+      .en   (sss_read_s2 || sss_write_s5),
+      .we   (sss_write_s5),
       .addr (sss_addr),
       .wmask({WORD_W{1'b1}}),
-      .wdata({4'd0, sss_sum_d_s3, sss_sum_im_s3, sss_sum_re_s3}),
+      .wdata({4'd0, sss_sum_d, sss_sum_im, sss_sum_re}),
       .rdata(sss_word_rdata)
   );
 
   // Best and second sums of the first leader, the lowest hypothesis on a tie
   reg [SUM_W-1:0] sss_first;
   reg [SUM_W-1:0] sss_second;
-  wire sss_track = sss_write_s3 && sss_leader_q == 2'd0;
-  wire sss_above_first = sss_ibar_q == 3'd0 || sss_sum_d_s3 > sss_first;
+  wire sss_track = sss_write_s5 && sss_leader_q == 2'd0;
+  wire sss_above_first = sss_ibar_q == 3'd0 || sss_sum_d > sss_first;
   wire sss_best_clk;
 
   snp_clk_gate u_gate_best (
@@ -426,13 +473,13 @@ module snp_sss_pbch #(
       sss_pbch_q_im <= {SUM_W{1'b0}};
     end else begin
       if (sss_above_first) begin
-        sss_first     <= sss_sum_d_s3;
+        sss_first     <= sss_sum_d;
         sss_second    <= sss_ibar_q == 3'd0 ? {SUM_W{1'b0}} : sss_first;
         sss_pbch_best <= sss_ibar_q;
-        sss_pbch_q_re <= sss_sum_re_s3;
-        sss_pbch_q_im <= sss_sum_im_s3;
-      end else if (sss_sum_d_s3 > sss_second) begin
-        sss_second <= sss_sum_d_s3;
+        sss_pbch_q_re <= sss_sum_re;
+        sss_pbch_q_im <= sss_sum_im;
+      end else if (sss_sum_d > sss_second) begin
+        sss_second <= sss_sum_d;
       end
     end
   end
@@ -454,7 +501,7 @@ module snp_sss_pbch #(
       .B_WIDTH(21)
   ) u_mul_margin (
       .clk(sss_margin_clk),
-      .a  ({2'd0, cfg_search_margin} + 10'd16),
+      .a  (sss_margin_op),
       .b  ({1'b0, sss_second}),
       .p  (sss_margin_product)
   );
