@@ -334,7 +334,9 @@ Search items
       Q_sum = sat(Q_sum + sat(rnd(Q, r + 2), 16), 20)   per part
 
   The shifts normalize by the energy of the burst (``r`` of Energy), so
-  every burst weighs alike whatever its gain. The best hypothesis is the
+  every burst weighs alike whatever its gain. The unit rounds in two steps,
+  a shift by one bit less and then ``(x + 1) >> 1``, which gives the same
+  value. The best hypothesis is the
   largest ``D_sum`` of the entry of ``L0``, the lowest ``ibar`` on a tie,
   ``D1`` is its sum and ``D2`` the second largest of the eight (equal to
   ``D1`` on a tie), and its ``Q_sum`` gives the wrap. The final identity of
@@ -468,7 +470,7 @@ candidate state, so the next burst of every candidate is a first burst.
 Timing
 ------
 
-``sss_cand_done`` pulses about 30 cycles after the read data of the last
+``sss_cand_done`` pulses about 40 cycles after the read data of the last
 DMRS read returns, once the PBCH sums, the wrap and the margin test are
 complete. A search item makes 254 energy reads, 762 product reads and
 4,608 DMRS reads (four leaders), and its correlation takes 128,016 cycles,
@@ -583,12 +585,18 @@ groups below have gates of their own, named after the group
      - ``u_pbch.g_entry[i].u_gate_entry``
      - The word is cleared, kept by a leader or taken by a new one, or a
        soft reset.
+   * - PBCH shifted values (27 and 2 x 42 bits)
+     - ``u_pbch.u_gate_shift``
+     - A hypothesis ends.
    * - PBCH terms (3 x 16 bits)
      - ``u_pbch.u_gate_term``
-     - A hypothesis ends.
+     - The cycle after the shift.
+   * - PBCH stored word (60 bits)
+     - ``u_pbch.u_gate_word``
+     - The stored word of a hypothesis returns.
    * - PBCH sums (3 x 20 bits)
      - ``u_pbch.u_gate_sum``
-     - The stored word of a hypothesis returns.
+     - The cycle after the stored word.
    * - Best PBCH hypothesis (two sums, a pair sum)
      - ``u_pbch.u_gate_best``
      - A sum of the first leader is written.
