@@ -209,13 +209,16 @@ module snp_sss_pbch #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sss_pbch_state <= ST_IDLE;
-      sss_search_q   <= 1'b0;
-      sss_cand_q     <= 2'd0;
-      sss_alloc      <= 2'd0;
-      sss_wait       <= 3'd0;
-      sss_slot_fresh <= {LEADERS{1'b0}};
-      sss_slot_hit   <= {LEADERS{1'b0}};
+      sss_pbch_state  <= ST_IDLE;
+      sss_search_q    <= 1'b0;
+      sss_cand_q      <= 2'd0;
+      sss_alloc       <= 2'd0;
+      sss_alloc_write <= 1'b0;
+      sss_victim_q    <= 3'd0;
+      sss_margin_op   <= 10'd16;
+      sss_wait        <= 3'd0;
+      sss_slot_fresh  <= {LEADERS{1'b0}};
+      sss_slot_hit    <= {LEADERS{1'b0}};
       for (cand = 0; cand < CANDS; cand = cand + 1) begin
         sss_bursts[cand] <= {STAMP_W{1'b0}};
       end
