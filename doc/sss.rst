@@ -609,9 +609,40 @@ groups below have gates of their own, named after the group
 
 The PSS window has no reset, because the first product read of every pass
 clears it before any product uses it. The PBCH entry table (32 entries of a
-hypothesis, a stamp and two flags) is control state and is reset. The unit
-has not been synthesized since the metric store and the PBCH sums were added,
-so no area or register count is given here.
+hypothesis, a stamp and two flags) is control state and is reset.
+
+Unit synthesis (``make synth DESIGN=snp_sss``, before placement, commit
+9ac42bb) gives the figures below beside those of the second design at
+d013c29. The metric store now takes two 4096 x 16 macros and the PBCH sums a
+256 x 64 macro. The worst setup path at both corners is still the unbuffered
+``sss_m_s2`` net of the DMRS pair multipliers (413 loads, one stage of
+16.7 ns at the slow corner), and the new paths of ``snp_sss_pbch`` fail only
+behind unbuffered nets of the same kind (``sss_cand_q``, ``sss_norm_shift``).
+The worst hold paths end at SRAM data pins. The unit has not been placed in
+this design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Second design (d013c29)
+     - Third design (9ac42bb)
+   * - Cells (buffers)
+     - 164,809 (85,661)
+     - 176,446 (92,023)
+   * - Registers
+     - not recorded
+     - 9,377
+   * - Area (mm2)
+     - 2.094
+     - 2.601
+   * - Setup WNS slow, fast (ns)
+     - -19.865, -0.848
+     - -19.184, -0.587
+   * - Hold WNS slow, fast (ns)
+     - -0.590, -0.221
+     - -0.728, -0.273
 
 Structure
 ---------
