@@ -139,7 +139,11 @@ and for shift ``s`` the sums over ``n`` = 0 to 126 are::
     A_im = sum of (-1)^b(n) Z_im(s, n)
 
 They are 23 bits and exact. The burst term of the hypothesis is
-``T = (rnd(A_re, 4), rnd(A_im, 4))``, 19 bits per part. The PSS estimate
+``T = (rnd(A_re, 5), rnd(A_im, 5))``, 18 bits per part. The window of
+seven subcarriers and the Cauchy-Schwarz inequality bound ``|A|`` by
+``3.5 P 2^-r``, which the energy shift keeps below ``3.5 2^14``, so ``|T|``
+stays below 1,800 and the 14 SSS bursts that ``SEARCH_CFG.BURSTS`` allows
+cannot saturate the 16-bit sums of the metric store. The PSS estimate
 carries the channel of each burst, so the phase of ``T`` for the right
 hypothesis is the CFO rotation from the PSS to the SSS alone, which the frozen
 CFO of the candidate keeps the same from burst to burst. The terms of
@@ -330,7 +334,9 @@ Search items
       Q_sum = sat(Q_sum + sat(rnd(Q, r + 2), 16), 20)   per part
 
   The shifts normalize by the energy of the burst (``r`` of Energy), so
-  every burst weighs alike whatever its gain. The best hypothesis is the
+  every burst weighs alike whatever its gain. The unit rounds in two steps,
+  a shift by one bit less and then ``(x + 1) >> 1``, which gives the same
+  value. The best hypothesis is the
   largest ``D_sum`` of the entry of ``L0``, the lowest ``ibar`` on a tie,
   ``D1`` is its sum and ``D2`` the second largest of the eight (equal to
   ``D1`` on a tie), and its ``Q_sum`` gives the wrap. The final identity of
@@ -464,7 +470,7 @@ candidate state, so the next burst of every candidate is a first burst.
 Timing
 ------
 
-``sss_cand_done`` pulses about 30 cycles after the read data of the last
+``sss_cand_done`` pulses about 40 cycles after the read data of the last
 DMRS read returns, once the PBCH sums, the wrap and the margin test are
 complete. A search item makes 254 energy reads, 762 product reads and
 4,608 DMRS reads (four leaders), and its correlation takes 128,016 cycles,
@@ -575,6 +581,25 @@ groups below have gates of their own, named after the group
    * - PBCH lead multiplier
      - ``u_pbch.u_gate_margin``
      - The lead state after the last PBCH sum of an item.
+   * - PBCH table word (a flag pair, 11-bit hypothesis, 4-bit stamp)
+     - ``u_pbch.g_entry[i].u_gate_entry``
+     - The word is cleared, kept by a leader or taken by a new one, or a
+       soft reset.
+   * - PBCH shifted values (27 and 2 x 42 bits)
+     - ``u_pbch.u_gate_shift``
+     - A hypothesis ends.
+   * - PBCH terms (3 x 16 bits)
+     - ``u_pbch.u_gate_term``
+     - The cycle after the shift.
+   * - PBCH stored word (60 bits)
+     - ``u_pbch.u_gate_word``
+     - The stored word of a hypothesis returns.
+   * - PBCH sums (3 x 20 bits)
+     - ``u_pbch.u_gate_sum``
+     - The cycle after the stored word.
+   * - Best PBCH hypothesis (two sums, a pair sum)
+     - ``u_pbch.u_gate_best``
+     - A sum of the first leader is written.
    * - Identity margin multiplier
      - ``u_ctl.u_gate_margin``
      - The margin test after a candidate.
@@ -584,9 +609,40 @@ groups below have gates of their own, named after the group
 
 The PSS window has no reset, because the first product read of every pass
 clears it before any product uses it. The PBCH entry table (32 entries of a
-hypothesis, a stamp and two flags) is control state and is reset. The unit
-has not been synthesized since the metric store and the PBCH sums were added,
-so no area or register count is given here.
+hypothesis, a stamp and two flags) is control state and is reset.
+
+Unit synthesis (``make synth DESIGN=snp_sss``, before placement, commit
+9ac42bb) gives the figures below beside those of the second design at
+d013c29. The metric store now takes two 4096 x 16 macros and the PBCH sums a
+256 x 64 macro. The worst setup path at both corners is still the unbuffered
+``sss_m_s2`` net of the DMRS pair multipliers (413 loads, one stage of
+16.7 ns at the slow corner), and the new paths of ``snp_sss_pbch`` fail only
+behind unbuffered nets of the same kind (``sss_cand_q``, ``sss_norm_shift``).
+The worst hold paths end at SRAM data pins. The unit has not been placed in
+this design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Second design (d013c29)
+     - Third design (9ac42bb)
+   * - Cells (buffers)
+     - 164,809 (85,661)
+     - 176,446 (92,023)
+   * - Registers
+     - not recorded
+     - 9,377
+   * - Area (mm2)
+     - 2.094
+     - 2.601
+   * - Setup WNS slow, fast (ns)
+     - -19.865, -0.848
+     - -19.184, -0.587
+   * - Hold WNS slow, fast (ns)
+     - -0.590, -0.221
+     - -0.728, -0.273
 
 Structure
 ---------
