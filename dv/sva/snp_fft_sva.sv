@@ -445,7 +445,9 @@ module snp_fft_sched_sva (
   else $error("snp_fft_sched: a start passed over a waiting request of higher priority");
 
   a_one_start :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({forward_go, search_go, inverse_go}))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {forward_go, search_go, inverse_go}
+  ))
   else $error("snp_fft_sched: two starts in one cycle");
 
   // Words of other requests reach the queue exactly as read

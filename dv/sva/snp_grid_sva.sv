@@ -175,7 +175,9 @@ module snp_grid_sva (
   a_search_flag_stable :
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
       fft_out_valid && !fft_out_last |=> !fft_out_valid || fft_out_inverse ||
-      fft_out_search == $past(fft_out_search))
+      fft_out_search == $past(
+      fft_out_search
+  ))
   else $error("snp_grid: search flag changed inside a transform");
 
   a_known_grants :

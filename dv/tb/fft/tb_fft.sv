@@ -128,55 +128,55 @@ module tb_fft;
   logic fft_idle;
 
   snp_fft u_dut (
-      .clk               (clk),
-      .clk_buf           (clk),
-      .rst_n             (rst_n),
-      .seq_srst          (seq_srst),
-      .seq_count         (seq_count),
-      .seq_buf_sleep     (seq_buf_sleep),
-      .fe_buf_we         (fe_buf_we),
-      .fe_buf_addr       (fe_buf_addr),
-      .fe_buf_wdata      (fe_buf_wdata),
-      .seq_fft_req_valid (seq_fft_req_valid),
-      .fft_req_ready     (fft_req_ready),
-      .seq_fft_req_start (seq_fft_req_start),
-      .seq_fft_req_bank  (seq_fft_req_bank),
-      .seq_fft_req_sym   (seq_fft_req_sym),
-      .seq_fft_req_gain  (seq_fft_req_gain),
-      .seq_fft_req_shift0(seq_fft_req_shift0),
-      .seq_fft_req_shift1(seq_fft_req_shift1),
-      .seq_fft_req_adv   (seq_fft_req_adv),
-      .seq_fft_req_search(seq_fft_req_search),
-      .seq_fft_req_rot_inc(seq_fft_req_rot_inc),
+      .clk                   (clk),
+      .clk_buf               (clk),
+      .rst_n                 (rst_n),
+      .seq_srst              (seq_srst),
+      .seq_count             (seq_count),
+      .seq_buf_sleep         (seq_buf_sleep),
+      .fe_buf_we             (fe_buf_we),
+      .fe_buf_addr           (fe_buf_addr),
+      .fe_buf_wdata          (fe_buf_wdata),
+      .seq_fft_req_valid     (seq_fft_req_valid),
+      .fft_req_ready         (fft_req_ready),
+      .seq_fft_req_start     (seq_fft_req_start),
+      .seq_fft_req_bank      (seq_fft_req_bank),
+      .seq_fft_req_sym       (seq_fft_req_sym),
+      .seq_fft_req_gain      (seq_fft_req_gain),
+      .seq_fft_req_shift0    (seq_fft_req_shift0),
+      .seq_fft_req_shift1    (seq_fft_req_shift1),
+      .seq_fft_req_adv       (seq_fft_req_adv),
+      .seq_fft_req_search    (seq_fft_req_search),
+      .seq_fft_req_rot_inc   (seq_fft_req_rot_inc),
       .seq_fft_req_rot_offset(seq_fft_req_rot_offset),
-      .chest_ifft_valid  (chest_ifft_valid),
-      .fft_ifft_ready    (fft_ifft_ready),
-      .chest_ifft_data   (chest_ifft_data),
-      .chest_ifft_last   (chest_ifft_last),
-      .fft_out_valid     (fft_out_valid),
-      .fft_out_bin       (fft_out_bin),
-      .fft_out_ant       (fft_out_ant),
-      .fft_out_re        (fft_out_re),
-      .fft_out_im        (fft_out_im),
-      .fft_out_exp       (fft_out_exp),
-      .fft_out_bank      (fft_out_bank),
-      .fft_out_sym       (fft_out_sym),
-      .fft_out_gain      (fft_out_gain),
-      .fft_out_overrun   (fft_out_overrun),
-      .fft_out_inverse   (fft_out_inverse),
-      .fft_out_search    (fft_out_search),
-      .fft_out_last      (fft_out_last),
-      .fft_done_valid    (fft_done_valid),
-      .fft_done_bank     (fft_done_bank),
-      .fft_done_sym      (fft_done_sym),
-      .fft_done_overrun  (fft_done_overrun),
-      .fft_done_search   (fft_done_search),
-      .fft_cp_valid      (fft_cp_valid),
-      .fft_cp_sym        (fft_cp_sym),
-      .fft_cp_bank       (fft_cp_bank),
-      .fft_cp_re         (fft_cp_re),
-      .fft_cp_im         (fft_cp_im),
-      .fft_idle          (fft_idle)
+      .chest_ifft_valid      (chest_ifft_valid),
+      .fft_ifft_ready        (fft_ifft_ready),
+      .chest_ifft_data       (chest_ifft_data),
+      .chest_ifft_last       (chest_ifft_last),
+      .fft_out_valid         (fft_out_valid),
+      .fft_out_bin           (fft_out_bin),
+      .fft_out_ant           (fft_out_ant),
+      .fft_out_re            (fft_out_re),
+      .fft_out_im            (fft_out_im),
+      .fft_out_exp           (fft_out_exp),
+      .fft_out_bank          (fft_out_bank),
+      .fft_out_sym           (fft_out_sym),
+      .fft_out_gain          (fft_out_gain),
+      .fft_out_overrun       (fft_out_overrun),
+      .fft_out_inverse       (fft_out_inverse),
+      .fft_out_search        (fft_out_search),
+      .fft_out_last          (fft_out_last),
+      .fft_done_valid        (fft_done_valid),
+      .fft_done_bank         (fft_done_bank),
+      .fft_done_sym          (fft_done_sym),
+      .fft_done_overrun      (fft_done_overrun),
+      .fft_done_search       (fft_done_search),
+      .fft_cp_valid          (fft_cp_valid),
+      .fft_cp_sym            (fft_cp_sym),
+      .fft_cp_bank           (fft_cp_bank),
+      .fft_cp_re             (fft_cp_re),
+      .fft_cp_im             (fft_cp_im),
+      .fft_idle              (fft_idle)
   );
 
   // Sample content, two settings
@@ -651,14 +651,15 @@ module tb_fft;
     int x_im[POINTS];
     int status;
     for (int n = 0; n < POINTS; n++) begin
-      x_re[n] = sample_part(item.plan.start + n, ant, 0);
-      x_im[n] = sample_part(item.plan.start + n, ant, 1);
+      x_re[n]   = sample_part(item.plan.start + n, ant, 0);
+      x_im[n]   = sample_part(item.plan.start + n, ant, 1);
       raw_re[n] = x_re[n];
       raw_im[n] = x_im[n];
     end
-    status = snp_model_fft_derotate(item.plan.rot_inc, item.plan.rot_offset, POINTS, raw_re, raw_im);
-    if (status != SNP_MODEL_OK) fail($sformatf("request %0d: derotation model returned %0d", item.id,
-                                               status));
+    status =
+        snp_model_fft_derotate(item.plan.rot_inc, item.plan.rot_offset, POINTS, raw_re, raw_im);
+    if (status != SNP_MODEL_OK)
+      fail($sformatf("request %0d: derotation model returned %0d", item.id, status));
     for (int n = 0; n < POINTS; n++) begin
       int unsigned theta;
       real angle;
@@ -672,8 +673,8 @@ module tb_fft;
       exact_im = real'(x_im[n]) * $cos(angle) - real'(x_re[n]) * $sin(angle);
       exact_re = exact_re > 32767.0 ? 32767.0 : exact_re < -32768.0 ? -32768.0 : exact_re;
       exact_im = exact_im > 32767.0 ? 32767.0 : exact_im < -32768.0 ? -32768.0 : exact_im;
-      bound = $sqrt(real'(x_re[n]) ** 2 + real'(x_im[n]) ** 2) * (3.14159265358979 / 1024.0 +
-                                                                     2.0 / 32768.0) + 0.6;
+      bound = $sqrt(real'(x_re[n]) ** 2 + real'(x_im[n]) ** 2) *
+          (3.14159265358979 / 1024.0 + 2.0 / 32768.0) + 0.6;
       error = magnitude_of(real'(raw_re[n]) - exact_re);
       if (magnitude_of(real'(raw_im[n]) - exact_im) > error)
         error = magnitude_of(real'(raw_im[n]) - exact_im);
@@ -681,8 +682,8 @@ module tb_fft;
       derotation_signal += exact_re ** 2 + exact_im ** 2;
       derotation_noise += (real'(raw_re[n]) - exact_re) ** 2 + (real'(raw_im[n]) - exact_im) ** 2;
       if (error > bound) begin
-        fail($sformatf("request %0d sample %0d: derotation error %.2f above %.2f", item.id, n, error,
-                       bound));
+        fail($sformatf(
+             "request %0d sample %0d: derotation error %.2f above %.2f", item.id, n, error, bound));
       end
     end
   endfunction
@@ -1008,7 +1009,7 @@ module tb_fft;
     for (int c = 0; c < 4; c++) inc[c] = candidate_inc(c);
     for (int symbol = 0; symbol < 4; symbol++) begin
       for (int c = 0; c < 4; c++) begin
-        plan_t item;
+        plan_t  item;
         longint start;
         start = pss_first[c] + 548 * symbol - adv;
         item = new_plan(start, 4 * c + symbol, adv, start + POINTS - $urandom_range(36, 0));
@@ -1218,7 +1219,8 @@ module tb_fft;
         add_data_slots(3, 600);
         if (test == "search10") begin
           for (int slot = 0; slot < 3; slot++) begin
-            inverse_plan.push_back(600 + slot * SLOT_SAMPLES + useful_start((4 + 5 * slot) % 14) + 511);
+            inverse_plan.push_back(600 + slot * SLOT_SAMPLES + useful_start((4 + 5 * slot) % 14
+                                   ) + 511);
           end
         end else begin
           // At most one search frame or one flush ahead of a data window, and reader drain
@@ -1298,11 +1300,19 @@ module tb_fft;
     while (!((forward.size() > 0 || searches.size() > 0) && in_frame)) @(posedge clk);
     repeat ($urandom_range(300, 20)) @(posedge clk);
     if (hardware)
-      $display("[%0d] hardware reset with %0d data and %0d search requests outstanding", cycle,
-               forward.size(), searches.size());
+      $display(
+          "[%0d] hardware reset with %0d data and %0d search requests outstanding",
+          cycle,
+          forward.size(),
+          searches.size()
+      );
     else
-      $display("[%0d] soft reset with %0d data and %0d search requests outstanding", cycle,
-               forward.size(), searches.size());
+      $display(
+          "[%0d] soft reset with %0d data and %0d search requests outstanding",
+          cycle,
+          forward.size(),
+          searches.size()
+      );
 
     // Present a request with a complete window during the reset
     if (hardware) begin
