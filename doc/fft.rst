@@ -565,7 +565,7 @@ per antenna sample.
 In ``fft_search8`` and ``fft_search10`` the derotated samples of 48 search
 windows each are 55.0 dB above their difference from an exact rotation of
 the buffer samples (``make test TESTS='fft_search8 fft_search10'``, commit
-6d35c5b), and every sample lies within its bound of ``|x| (pi/1024 + 2^-14)
+ea6f95e), and every sample lies within its bound of ``|x| (pi/1024 + 2^-14)
 + 0.6``. The search runs at -6 dB SNR, so the derotation loss is about
 10^-6 dB. A sample of magnitude above 32,767 can saturate in the rotation, as
 in the snp_fe NCO. A search window with an increment of 0 is multiplied by
@@ -586,9 +586,9 @@ search queue. The derotator is clocked only while a search word is inside it.
 Data and SSB windows win over search windows at every start, and a search
 window also waits while the feeder flushes. A search transform that has
 started is not interrupted, so a data window that completes behind it waits
-for one frame, as it waits for one flush without the search. The tables
+for one frame, as it waits for one flush without the search. The table
 below come from ``make test TESTS='fft_search8 fft_search10'`` at commit
-6d35c5b: three full slots of data windows, and three search bursts of four
+ea6f95e: three full slots of data windows, and three search bursts of four
 candidates each (four candidates at one timing on symbols 2 to 5, four at
 spread timings, four at one timing on symbols 8 to 11).
 
@@ -602,8 +602,8 @@ spread timings, four at one timing on symbols 8 to 11).
      - 1,008
      - 1,440
    * - Largest data window age at a start, samples
-     - 607
-     - 638
+     - 606
+     - 637
    * - Last output of a data window after its last sample, cycles
      - 3,045
      - 3,105
