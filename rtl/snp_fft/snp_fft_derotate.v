@@ -218,13 +218,28 @@ module snp_fft_derotate #(
     rot_hold <= rot_in_word[SNP_PAIR_A1_I_LSB+:2*SNP_SAMPLE_W];
   end
 
-  // Products, clocked from the first operand to the last result
-  wire                        rot_mul_load = rot_s1 || rot_s2 || rot_s3;
-  wire                        rot_mul_clk;
-  wire signed [PRODUCT_W-1:0] rot_re_cos;
-  wire signed [PRODUCT_W-1:0] rot_im_sin;
-  wire signed [PRODUCT_W-1:0] rot_im_cos;
-  wire signed [PRODUCT_W-1:0] rot_re_sin;
+  // Products, clocked from the first operand to the last result. Each product is formed by
+  // two snp_mul, on the unsigned low byte and the signed high byte of the table value, which
+  // keeps the first multiplier stage within the clock at the slow corner. The sum is exact.
+  localparam integer LOW_WIDTH = SNP_SAMPLE_W / 2;
+  localparam integer HIGH_WIDTH = SNP_SAMPLE_W - LOW_WIDTH;
+  localparam integer LOW_PRODUCT_W = SNP_SAMPLE_W + LOW_WIDTH + 1;
+  localparam integer HIGH_PRODUCT_W = SNP_SAMPLE_W + HIGH_WIDTH;
+
+  wire                             rot_mul_load = rot_s1 || rot_s2 || rot_s3;
+  wire                             rot_mul_clk;
+  wire signed [       LOW_WIDTH:0] rot_cos_low = {1'b0, rot_cos[LOW_WIDTH-1:0]};
+  wire signed [       LOW_WIDTH:0] rot_sin_low = {1'b0, rot_sin[LOW_WIDTH-1:0]};
+  wire signed [    HIGH_WIDTH-1:0] rot_cos_high = rot_cos[SNP_SAMPLE_W-1:LOW_WIDTH];
+  wire signed [    HIGH_WIDTH-1:0] rot_sin_high = rot_sin[SNP_SAMPLE_W-1:LOW_WIDTH];
+  wire signed [ LOW_PRODUCT_W-1:0] rot_re_cos_low;
+  wire signed [ LOW_PRODUCT_W-1:0] rot_im_sin_low;
+  wire signed [ LOW_PRODUCT_W-1:0] rot_im_cos_low;
+  wire signed [ LOW_PRODUCT_W-1:0] rot_re_sin_low;
+  wire signed [HIGH_PRODUCT_W-1:0] rot_re_cos_high;
+  wire signed [HIGH_PRODUCT_W-1:0] rot_im_sin_high;
+  wire signed [HIGH_PRODUCT_W-1:0] rot_im_cos_high;
+  wire signed [HIGH_PRODUCT_W-1:0] rot_re_sin_high;
 
   snp_clk_gate u_gate_mul (
       .clk    (clk),
@@ -235,47 +250,101 @@ module snp_fft_derotate #(
 
   snp_mul #(
       .A_WIDTH(SNP_SAMPLE_W),
-      .B_WIDTH(SNP_SAMPLE_W)
-  ) u_mul_re_cos (
+      .B_WIDTH(LOW_WIDTH + 1)
+  ) u_mul_re_cos_low (
       .clk(rot_mul_clk),
       .a  (rot_x_re),
-      .b  (rot_cos),
-      .p  (rot_re_cos)
+      .b  (rot_cos_low),
+      .p  (rot_re_cos_low)
   );
 
   snp_mul #(
       .A_WIDTH(SNP_SAMPLE_W),
-      .B_WIDTH(SNP_SAMPLE_W)
-  ) u_mul_im_sin (
-      .clk(rot_mul_clk),
-      .a  (rot_x_im),
-      .b  (rot_sin),
-      .p  (rot_im_sin)
-  );
-
-  snp_mul #(
-      .A_WIDTH(SNP_SAMPLE_W),
-      .B_WIDTH(SNP_SAMPLE_W)
-  ) u_mul_im_cos (
-      .clk(rot_mul_clk),
-      .a  (rot_x_im),
-      .b  (rot_cos),
-      .p  (rot_im_cos)
-  );
-
-  snp_mul #(
-      .A_WIDTH(SNP_SAMPLE_W),
-      .B_WIDTH(SNP_SAMPLE_W)
-  ) u_mul_re_sin (
+      .B_WIDTH(HIGH_WIDTH)
+  ) u_mul_re_cos_high (
       .clk(rot_mul_clk),
       .a  (rot_x_re),
-      .b  (rot_sin),
-      .p  (rot_re_sin)
+      .b  (rot_cos_high),
+      .p  (rot_re_cos_high)
   );
+
+  snp_mul #(
+      .A_WIDTH(SNP_SAMPLE_W),
+      .B_WIDTH(LOW_WIDTH + 1)
+  ) u_mul_im_sin_low (
+      .clk(rot_mul_clk),
+      .a  (rot_x_im),
+      .b  (rot_sin_low),
+      .p  (rot_im_sin_low)
+  );
+
+  snp_mul #(
+      .A_WIDTH(SNP_SAMPLE_W),
+      .B_WIDTH(HIGH_WIDTH)
+  ) u_mul_im_sin_high (
+      .clk(rot_mul_clk),
+      .a  (rot_x_im),
+      .b  (rot_sin_high),
+      .p  (rot_im_sin_high)
+  );
+
+  snp_mul #(
+      .A_WIDTH(SNP_SAMPLE_W),
+      .B_WIDTH(LOW_WIDTH + 1)
+  ) u_mul_im_cos_low (
+      .clk(rot_mul_clk),
+      .a  (rot_x_im),
+      .b  (rot_cos_low),
+      .p  (rot_im_cos_low)
+  );
+
+  snp_mul #(
+      .A_WIDTH(SNP_SAMPLE_W),
+      .B_WIDTH(HIGH_WIDTH)
+  ) u_mul_im_cos_high (
+      .clk(rot_mul_clk),
+      .a  (rot_x_im),
+      .b  (rot_cos_high),
+      .p  (rot_im_cos_high)
+  );
+
+  snp_mul #(
+      .A_WIDTH(SNP_SAMPLE_W),
+      .B_WIDTH(LOW_WIDTH + 1)
+  ) u_mul_re_sin_low (
+      .clk(rot_mul_clk),
+      .a  (rot_x_re),
+      .b  (rot_sin_low),
+      .p  (rot_re_sin_low)
+  );
+
+  snp_mul #(
+      .A_WIDTH(SNP_SAMPLE_W),
+      .B_WIDTH(HIGH_WIDTH)
+  ) u_mul_re_sin_high (
+      .clk(rot_mul_clk),
+      .a  (rot_x_re),
+      .b  (rot_sin_high),
+      .p  (rot_re_sin_high)
+  );
+
+  // Join the byte products
+  function signed [SUM_W-1:0] join_bytes;
+    input signed [HIGH_PRODUCT_W-1:0] high;
+    input signed [LOW_PRODUCT_W-1:0] low;
+    begin
+      join_bytes = {{(SUM_W - HIGH_PRODUCT_W - LOW_WIDTH) {high[HIGH_PRODUCT_W-1]}}, high,
+                    {LOW_WIDTH{1'b0}}} + {{(SUM_W - LOW_PRODUCT_W) {low[LOW_PRODUCT_W-1]}}, low};
+    end
+  endfunction
 
   // Multiply by exp(-j phase), round and saturate
-  wire signed [         SUM_W-1:0] rot_sum_re = widen(rot_re_cos) + widen(rot_im_sin) + ROUND_15;
-  wire signed [         SUM_W-1:0] rot_sum_im = widen(rot_im_cos) - widen(rot_re_sin) + ROUND_15;
+  wire signed [         SUM_W-1:0] rot_re_cos = join_bytes(rot_re_cos_high, rot_re_cos_low);
+  wire signed [         SUM_W-1:0] rot_im_sin = join_bytes(rot_im_sin_high, rot_im_sin_low);
+  wire signed [         SUM_W-1:0] rot_im_cos = join_bytes(rot_im_cos_high, rot_im_cos_low);
+  wire signed [         SUM_W-1:0] rot_re_sin = join_bytes(rot_re_sin_high, rot_re_sin_low);
+  wire signed [         SUM_W-1:0] rot_sum_re = rot_re_cos + rot_im_sin + ROUND_15;
+  wire signed [         SUM_W-1:0] rot_sum_im = rot_im_cos - rot_re_sin + ROUND_15;
   wire signed [  SNP_SAMPLE_W-1:0] rot_y_re = sat16(rot_sum_re >>> 15);
   wire signed [  SNP_SAMPLE_W-1:0] rot_y_im = sat16(rot_sum_im >>> 15);
 

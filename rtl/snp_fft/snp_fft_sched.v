@@ -164,21 +164,49 @@ module snp_fft_sched (
       .count(fft_search_count)
   );
 
-  wire [15:0] fft_search_start = fft_search_head[15:0];
-  wire fft_search_bank = fft_search_head[16];
-  wire [3:0] fft_search_sym = fft_search_head[20:17];
-  wire [4:0] fft_search_gain = fft_search_head[25:21];
-  wire [3:0] fft_search_shift0 = fft_search_head[29:26];
-  wire [3:0] fft_search_shift1 = fft_search_head[33:30];
-  wire [31:0] fft_search_inc = fft_search_head[65:34];
-  wire [11:0] fft_search_offset = fft_search_head[77:66];
+  // Copy the head search request into a register after every change of head, so that the
+  // start decision does not run through the read select of the eight words.
+  reg  [SEARCH_WIDTH-1:0] fft_search_copy;
+  reg                     fft_search_held;
+  wire                    fft_search_copy_load = !fft_search_held && !fft_search_empty && !srst;
+  wire                    fft_search_copy_clk;
+
+  snp_clk_gate u_gate_search_copy (
+      .clk    (clk),
+      .en     (fft_search_copy_load),
+      .test_en(1'b0),
+      .gclk   (fft_search_copy_clk)
+  );
+
+  always @(posedge fft_search_copy_clk) begin
+    fft_search_copy <= fft_search_head;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_search_held <= 1'b0;
+    end else if (srst || fft_search_pop) begin
+      fft_search_held <= 1'b0;
+    end else if (fft_search_copy_load) begin
+      fft_search_held <= 1'b1;
+    end
+  end
+
+  wire [15:0] fft_search_start = fft_search_copy[15:0];
+  wire fft_search_bank = fft_search_copy[16];
+  wire [3:0] fft_search_sym = fft_search_copy[20:17];
+  wire [4:0] fft_search_gain = fft_search_copy[25:21];
+  wire [3:0] fft_search_shift0 = fft_search_copy[29:26];
+  wire [3:0] fft_search_shift1 = fft_search_copy[33:30];
+  wire [31:0] fft_search_inc = fft_search_copy[65:34];
+  wire [11:0] fft_search_offset = fft_search_copy[77:66];
 
   // Window age of the head requests
   wire [15:0] fft_age = count - fft_head_start;
   wire fft_head_complete = !fft_req_empty && !fft_age[15] && fft_age >= WINDOW_SAMPLES;
   wire fft_head_overrun = fft_age > SERVE_LIMIT;
   wire [15:0] fft_search_age = count - fft_search_start;
-  wire        fft_search_complete = !fft_search_empty && !fft_search_age[15] &&
+  wire        fft_search_complete = fft_search_held && !fft_search_age[15] &&
       fft_search_age >= WINDOW_SAMPLES;
   wire fft_search_overrun = fft_search_age > SERVE_LIMIT;
 
@@ -462,7 +490,7 @@ module snp_fft_sched (
       .clk        (clk),
       .rst_n      (rst_n),
       .srst       (srst),
-      .head_valid (!fft_search_empty),
+      .head_valid (fft_search_held),
       .head_inc   (fft_search_inc),
       .head_offset(fft_search_offset),
       .head_take  (fft_rot_take),
@@ -521,6 +549,7 @@ module snp_fft_sched (
   // Count a request as work in the cycle it is taken. fft_idle is registered,
   // so it would otherwise rise for one cycle after every accept.
   assign busy = fft_req_take || fft_inverse_go || !fft_req_empty || !fft_search_empty ||
+      fft_search_held ||
       fft_read_state != READ_IDLE || !fft_frame_empty || !fft_word_empty || fft_window_s1 ||
       fft_rot_busy || fft_cp_busy;
 
