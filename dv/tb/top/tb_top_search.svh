@@ -10,6 +10,7 @@
   bit      [31:0] nco_write_value      [$];
   bit      [31:0] nco_software = 0;
   longint         nco_last_taken = -1;
+  int             nco_period = 0;
   realtime        nco_enable_time = -1.0;
 
   // Keep every record that check_meas reads
@@ -52,22 +53,34 @@
     note("nco: watching the increment into snp_fe against NCO_INC and TRK_FREQ");
   endfunction
 
-  // A boundary inside the window span of an SSB that the search transforms
+  // A boundary in the hold of a burst period: from 64 samples before each marker that starts
+  // SSS bursts to the end of the last window of the SSBs sent in that period
   function automatic bit nco_in_burst(longint boundary, int bursts, int advance);
-    longint first;
+    longint start;
+    longint period;
+    longint marker;
     longint last;
-    foreach (search_truth[index]) begin
-      if (search_truth[index].burst < 1 || search_truth[index].burst >= bursts) continue;
-      first = search_truth[index].pss_sample - longint'(advance);
-      last  = first + 3 * 548 + 511;
-      if (boundary >= first - 1 && boundary <= last) return 1'b1;
+    start = -1;
+    foreach (job_words[index])
+    if (job_words[index][0][SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] == 0)
+      start = {job_words[index][2], job_words[index][1]} + longint'(timing);
+    period = longint'(nco_period);
+    if (start < 0 || period <= 0) return 1'b0;
+    for (int burst = 1; burst < (bursts < 2 ? 2 : bursts); burst++) begin
+      marker = start + longint'(burst) * period;
+      last = marker;
+      foreach (search_truth[index])
+      if (search_truth[index].burst == burst
+          && search_truth[index].pss_sample - longint'(advance) + 3 * 548 + 511 > last)
+        last = search_truth[index].pss_sample - longint'(advance) + 3 * 548 + 511;
+      if (boundary >= marker - 64 && boundary <= last) return 1'b1;
     end
     return 1'b0;
   endfunction
 
   // Increment into snp_fe against the active NCO_INC plus TRK_FREQ in every taken sample.
   // Active copies change only at slot boundaries, and with +nco_hold_spans a commit waits
-  // for every boundary inside the windows of a transformed SSB.
+  // for every boundary in the hold of a burst period.
   task automatic nco_check();
     bit     [31:0] data;
     bit     [31:0] active;
@@ -94,6 +107,8 @@
     bursts = data[19:16] == 0 ? 1 : int'(data[19:16]);
     apb.read_ok(SNP_REG_WINDOW, data);
     advance = int'(data[5:0]);
+    apb.read_ok(SNP_REG_SEARCH_PERIOD, data);
+    nco_period = int'(data[20:0]);
     if (nco_enable_time < 0 || nco_seen_index.size() == 0) begin
       fail("nco: no ENABLE write or no taken sample seen");
       return;
