@@ -63,11 +63,15 @@ module snp_seq (
     output wire [  3:0] seq_fft_req_shift0,
     output wire [  3:0] seq_fft_req_shift1,
     output wire [  5:0] seq_fft_req_adv,
+    output wire         seq_fft_req_search,
+    output wire [ 31:0] seq_fft_req_rot_inc,
+    output wire [ 11:0] seq_fft_req_rot_offset,
     output wire         seq_grid_ramp_valid,
     output wire         seq_grid_ramp_bank,
     output wire [  3:0] seq_grid_ramp_sym,
     output wire [ 21:0] seq_grid_ramp_delay,
     input  wire         fft_done_valid,
+    input  wire         fft_done_search,
     input  wire         fft_done_bank,
     input  wire [  3:0] fft_done_sym,
     input  wire         fft_done_overrun,
@@ -76,6 +80,7 @@ module snp_seq (
     output wire         seq_bank_release,
     output wire         seq_bank_release_id,
     input  wire [ 27:0] grid_written,
+    input  wire [ 31:0] grid_search_written,
     input  wire         fe_sym_valid,
     input  wire [  3:0] fe_sym_index,
     input  wire [  4:0] fe_sym_gain,
@@ -94,14 +99,11 @@ module snp_seq (
     input  wire [  7:0] pss_cand_root,
     input  wire [ 63:0] pss_cand_cfo,
     input  wire [ 15:0] pss_cand_gen,
-    input  wire [  3:0] pss_cand_fresh,
     input  wire [  1:0] pss_best,
-    output wire [  3:0] seq_cand_lock,
     output wire         seq_sss_start,
     output wire [  1:0] seq_sss_cand,
     output wire [  3:0] seq_sss_gen,
     output wire [  1:0] seq_sss_root,
-    output wire [  2:0] seq_sss_shift,
     output wire         seq_sss_bank,
     output wire [  3:0] seq_sss_slot,
     output wire [ 31:0] seq_sss_timing,
@@ -111,8 +113,6 @@ module snp_seq (
     input  wire         sss_lead,
     input  wire         sss_job_done,
     input  wire [  2:0] sss_job_done_ctx,
-    output wire         seq_nco_load,
-    output wire [ 31:0] seq_nco_load_value,
     output wire [ 13:0] seq_search_status,
     output wire [ 13:0] seq_slot_count,
     input  wire         trk_meas_valid,
@@ -195,7 +195,6 @@ module snp_seq (
   `include "snp_regs.vh"
 
 
-  reg                   seq_buf_sleep_q;
 
   wire [          63:0] seq_nominal_next;
   wire [          63:0] seq_boundary_next;
@@ -224,24 +223,26 @@ module snp_seq (
   wire                  seq_search_active;
   wire                  seq_search_sss_take;
   wire                  seq_search_release;
-  wire                  seq_search_release_id;
+  wire                  seq_search_bank;
+  wire                  seq_nco_hold;
+  wire [         127:0] seq_search_rot_inc;
   wire                  seq_search_done;
   wire [           2:0] seq_search_ctx;
   wire                  seq_search_go;
   wire [           2:0] seq_search_go_ctx;
   wire [          63:0] seq_search_go_start;
+  wire                  seq_search_go_bank;
+  wire [           3:0] seq_cand_lock;
   wire                  seq_req_room;
   wire                  seq_slot_starting;
   wire                  seq_slot_starting_pdsch;
   wire                  seq_meas_missing;
   wire                  seq_search_req_push;
   wire [          15:0] seq_search_req_start;
-  wire                  seq_search_req_bank;
   wire [           3:0] seq_search_req_sym;
   wire [           4:0] seq_search_req_gain;
   wire [           3:0] seq_search_req_shift0;
   wire [           3:0] seq_search_req_shift1;
-  wire [           5:0] seq_search_req_adv;
 
   // Soft reset sequence and one registered copy per unit
   localparam integer SEQ_SRST_COPIES = 13;
@@ -419,7 +420,11 @@ module snp_seq (
       .seq_fft_req_shift0     (seq_fft_req_shift0),
       .seq_fft_req_shift1     (seq_fft_req_shift1),
       .seq_fft_req_adv        (seq_fft_req_adv),
+      .seq_fft_req_search     (seq_fft_req_search),
+      .seq_fft_req_rot_inc    (seq_fft_req_rot_inc),
+      .seq_fft_req_rot_offset (seq_fft_req_rot_offset),
       .fft_done_valid         (fft_done_valid),
+      .fft_done_search        (fft_done_search),
       .fft_done_bank          (fft_done_bank),
       .eq_job_done            (eq_job_done),
       .eq_job_done_ctx        (eq_job_done_ctx),
@@ -427,22 +432,22 @@ module snp_seq (
       .sss_job_done           (sss_job_done),
       .sss_job_done_ctx       (sss_job_done_ctx),
       .seq_search_active      (seq_search_active),
+      .seq_search_bank        (seq_search_bank),
       .seq_search_sss_take    (seq_search_sss_take),
       .seq_search_release     (seq_search_release),
-      .seq_search_release_id  (seq_search_release_id),
       .seq_search_done        (seq_search_done),
       .seq_search_ctx         (seq_search_ctx),
       .seq_search_req_push    (seq_search_req_push),
       .seq_search_req_start   (seq_search_req_start),
-      .seq_search_req_bank    (seq_search_req_bank),
       .seq_search_req_sym     (seq_search_req_sym),
       .seq_search_req_gain    (seq_search_req_gain),
       .seq_search_req_shift0  (seq_search_req_shift0),
       .seq_search_req_shift1  (seq_search_req_shift1),
-      .seq_search_req_adv     (seq_search_req_adv),
+      .seq_search_rot_inc     (seq_search_rot_inc),
       .seq_search_go          (seq_search_go),
       .seq_search_go_ctx      (seq_search_go_ctx),
       .seq_search_go_start    (seq_search_go_start),
+      .seq_search_go_bank     (seq_search_go_bank),
       .seq_req_room           (seq_req_room),
       .seq_req_push_slot      (seq_req_push_slot),
       .seq_req_push_bank      (seq_req_push_bank),
@@ -468,15 +473,16 @@ module snp_seq (
       .seq_count            (seq_count),
       .seq_smp_index        (seq_smp_index[31:0]),
       .seq_smp_sym_start    (seq_smp_sym_start),
-      .seq_smp_boundary     (seq_smp_boundary),
       .seq_smp_sym          (seq_smp_sym),
       .seq_smp_sym_len      (seq_smp_sym_len),
       .cfg_window_adv       (cfg_window_adv),
       .cfg_search_bursts    (cfg_search_bursts),
       .cfg_search_period    (cfg_search_period),
+      .seq_nco_inc          (seq_nco_inc),
       .seq_search_go        (seq_search_go),
       .seq_search_go_ctx    (seq_search_go_ctx),
       .seq_search_go_start  (seq_search_go_start),
+      .seq_search_go_bank   (seq_search_go_bank),
       .fe_sym_valid         (fe_sym_valid),
       .fe_sym_index         (fe_sym_index),
       .fe_sym_gain          (fe_sym_gain),
@@ -488,7 +494,6 @@ module snp_seq (
       .pss_cand_root        (pss_cand_root),
       .pss_cand_cfo         (pss_cand_cfo),
       .pss_cand_gen         (pss_cand_gen),
-      .pss_cand_fresh       (pss_cand_fresh),
       .pss_best             (pss_best),
       .sss_cand_done        (sss_cand_done),
       .sss_cand_done_cand   (sss_cand_done_cand),
@@ -496,11 +501,13 @@ module snp_seq (
       .sss_job_done         (sss_job_done),
       .sss_job_done_ctx     (sss_job_done_ctx),
       .fft_done_valid       (fft_done_valid),
+      .fft_done_search      (fft_done_search),
       .fft_done_bank        (fft_done_bank),
       .fft_done_sym         (fft_done_sym),
-      .grid_written         (grid_written),
+      .grid_search_written  (grid_search_written),
       .seq_req_room         (seq_req_room),
       .seq_search_active    (seq_search_active),
+      .seq_search_bank      (seq_search_bank),
       .seq_search_sss_take  (seq_search_sss_take),
       .seq_search_run       (seq_search_run),
       .seq_search_burst     (seq_search_burst),
@@ -511,27 +518,24 @@ module snp_seq (
       .seq_sss_cand         (seq_sss_cand),
       .seq_sss_gen          (seq_sss_gen),
       .seq_sss_root         (seq_sss_root),
-      .seq_sss_shift        (seq_sss_shift),
       .seq_sss_bank         (seq_sss_bank),
       .seq_sss_slot         (seq_sss_slot),
       .seq_sss_timing       (seq_sss_timing),
       .seq_sss_cfo          (seq_sss_cfo),
-      .seq_nco_load         (seq_nco_load),
-      .seq_nco_load_value   (seq_nco_load_value),
+      .seq_nco_hold         (seq_nco_hold),
       .seq_search_status    (seq_search_status),
       .seq_search_req_push  (seq_search_req_push),
       .seq_search_req_start (seq_search_req_start),
-      .seq_search_req_bank  (seq_search_req_bank),
       .seq_search_req_sym   (seq_search_req_sym),
       .seq_search_req_gain  (seq_search_req_gain),
       .seq_search_req_shift0(seq_search_req_shift0),
       .seq_search_req_shift1(seq_search_req_shift1),
-      .seq_search_req_adv   (seq_search_req_adv),
+      .seq_search_rot_inc   (seq_search_rot_inc),
       .seq_search_release   (seq_search_release),
-      .seq_search_release_id(seq_search_release_id),
       .seq_search_done      (seq_search_done),
       .seq_search_ctx       (seq_search_ctx)
   );
+
 
   // Clock the loops on the sample, the cycle after it, a measurement or a
   // clear, and in every cycle while the block is disabled
@@ -558,6 +562,7 @@ module snp_seq (
       .seq_slot_starting      (seq_slot_starting),
       .seq_slot_starting_pdsch(seq_slot_starting_pdsch),
       .cfg_nco_inc            (cfg_nco_inc),
+      .seq_nco_hold           (seq_nco_hold),
       .cfg_timing_d           (cfg_timing_d),
       .cfg_ds_class           (cfg_ds_class),
       .cfg_trk_freq           (cfg_trk_freq),
@@ -585,11 +590,11 @@ module snp_seq (
       .seq_ramp_delay         (seq_slot_ramp)
   );
 
-  // Delay ramp of every pushed FFT request, zero for search windows
-  assign seq_grid_ramp_valid = seq_req_push_slot || seq_search_req_push;
-  assign seq_grid_ramp_bank  = seq_req_push_slot ? seq_req_push_bank : seq_search_req_bank;
-  assign seq_grid_ramp_sym   = seq_req_push_slot ? fe_sym_index : seq_search_req_sym;
-  assign seq_grid_ramp_delay = seq_req_push_slot ? seq_slot_ramp : 22'd0;
+  // Delay ramp of every pushed slot request; search windows take none
+  assign seq_grid_ramp_valid = seq_req_push_slot;
+  assign seq_grid_ramp_bank  = seq_req_push_bank;
+  assign seq_grid_ramp_sym   = fe_sym_index;
+  assign seq_grid_ramp_delay = seq_slot_ramp;
 
   // Register the FFT overrun flag with the other status pulses
   always @(posedge clk or negedge rst_n) begin
@@ -667,85 +672,77 @@ module snp_seq (
   assign seq_smp_valid = seq_smp_accept && !seq_drx_hold_fe;
 
 
-  // Open every gate while gating is off or around the soft reset
-  wire seq_open_all = !cfg_gating || seq_srst_busy;
+  // Clock gates and RAM sleep
+  snp_seq_gate u_gate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_gating(cfg_gating),
+      .seq_srst_busy(seq_srst_busy),
+      .apb_psel(apb_psel),
+      .csr_push_req(csr_push_req),
+      .seq_commit(seq_commit),
+      .seq_smp_valid(seq_smp_valid),
+      .seq_smp_boundary(seq_smp_boundary),
+      .seq_fft_req_valid(seq_fft_req_valid),
+      .seq_job_valid(seq_job_valid),
+      .seq_bank_alloc(seq_bank_alloc),
+      .seq_bank_release(seq_bank_release),
+      .seq_grid_ramp_valid(seq_grid_ramp_valid),
+      .seq_drx_open_fft(seq_drx_open_fft),
+      .seq_drx_hold_pss(seq_drx_hold_pss),
+      .seq_drx_hold_trk(seq_drx_hold_trk),
+      .seq_search_run(seq_search_run),
+      .seq_search_end(seq_search_end),
+      .seq_search_active(seq_search_active),
+      .seq_sss_start(seq_sss_start),
+      .seq_core_idle(seq_core_idle),
+      .seq_asleep(seq_asleep),
+      .seq_queue_count(seq_queue_count),
+      .seq_requests_pending(seq_requests_pending),
+      .seq_slots(seq_slots),
+      .seq_ctx_used(seq_ctx_used),
+      .fe_idle(fe_idle),
+      .fe_buf_we(fe_buf_we),
+      .fe_pss_valid(fe_pss_valid),
+      .fft_idle(fft_idle),
+      .fft_out_valid(fft_out_valid),
+      .fft_out_inverse(fft_out_inverse),
+      .fft_cp_valid(fft_cp_valid),
+      .chest_ifft_valid(chest_ifft_valid),
+      .grid_idle(grid_idle),
+      .chest_grid_req(chest_grid_req),
+      .eq_grid_req(eq_grid_req),
+      .sss_grid_req(sss_grid_req),
+      .rs_idle(rs_idle),
+      .chest_rs_start(chest_rs_start),
+      .eq_rs_start(eq_rs_start),
+      .chest_idle(chest_idle),
+      .eq_est_req(eq_est_req),
+      .eq_sym_done(eq_sym_done),
+      .eq_job_done(eq_job_done),
+      .eq_idle(eq_idle),
+      .pss_idle(pss_idle),
+      .sss_idle(sss_idle),
+      .sss_job_done(sss_job_done),
+      .trk_idle(trk_idle),
+      .chest_trk_valid(chest_trk_valid),
+      .csr_trk_clear(csr_trk_clear),
+      .seq_gate_fe(seq_gate_fe),
+      .seq_gate_fft(seq_gate_fft),
+      .seq_gate_buf(seq_gate_buf),
+      .seq_gate_grid(seq_gate_grid),
+      .seq_gate_rs(seq_gate_rs),
+      .seq_gate_chest(seq_gate_chest),
+      .seq_gate_eq(seq_gate_eq),
+      .seq_gate_csr(seq_gate_csr),
+      .seq_gate_pss(seq_gate_pss),
+      .seq_gate_sss(seq_gate_sss),
+      .seq_gate_trk(seq_gate_trk),
+      .seq_gate_core(seq_gate_core),
+      .seq_buf_sleep(seq_buf_sleep),
+      .seq_ram_sleep(seq_ram_sleep)
+  );
 
-  // Open each gate for work in the unit or a request headed for it. Samples,
-  // search taps and boundaries are not requests while the block sleeps or
-  // while the unit waits for its lead.
-  assign seq_gate_fe = seq_open_all || seq_smp_valid || !fe_idle;
-  assign seq_gate_fft = seq_open_all || seq_fft_req_valid || chest_ifft_valid || !fft_idle ||
-      seq_drx_open_fft;
-  assign seq_gate_buf = seq_gate_fft || fe_buf_we;
-  assign seq_gate_grid = seq_open_all || !grid_idle || fft_out_valid || chest_grid_req ||
-      eq_grid_req || sss_grid_req || seq_bank_alloc || seq_bank_release || seq_grid_ramp_valid;
-  assign seq_gate_rs = seq_open_all || !rs_idle || chest_rs_start || eq_rs_start;
-  assign seq_gate_chest = seq_open_all || !chest_idle || seq_job_valid || eq_est_req ||
-      eq_sym_done || eq_job_done;
-  assign seq_gate_eq = seq_open_all || !eq_idle || seq_job_valid;
-  assign seq_gate_csr = seq_open_all || apb_psel || seq_commit || seq_nco_load;
-
-  // snp_pss runs every cycle of a search, from its decimated-sample FIFO
-  assign seq_gate_pss = seq_open_all || !pss_idle || seq_search_run || seq_search_end ||
-      fe_pss_valid && !seq_drx_hold_pss;
-  assign seq_gate_sss = seq_open_all || !sss_idle || seq_job_valid || seq_sss_start ||
-      seq_search_end;
-  assign seq_gate_trk = seq_open_all || !trk_idle || seq_smp_boundary && !seq_drx_hold_trk ||
-      fft_cp_valid || fft_out_valid && fft_out_inverse || chest_trk_valid || csr_trk_clear;
-
-  // Keep the queue, dispatch, slots and search running for a few cycles
-  // after their last work, so that the event, status and push answers they
-  // register on the way out still get their clock edge.
-  localparam [1:0] SEQ_CORE_TAIL = 2'd3;
-  reg  [1:0] seq_core_tail;
-  wire       seq_core_work = !seq_core_idle || seq_queue_count != 4'd0 && !seq_asleep;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_core_tail <= SEQ_CORE_TAIL;
-    end else if (seq_open_all || apb_psel || csr_push_req || seq_core_work || eq_job_done ||
-                 sss_job_done) begin
-      seq_core_tail <= SEQ_CORE_TAIL;
-    end else if (seq_core_tail != 2'd0) begin
-      seq_core_tail <= seq_core_tail - 2'd1;
-    end
-  end
-
-  // A push request always comes inside an access, so apb_psel covers it,
-  // and snp_csr waits for this enable before it requests one.
-  assign seq_gate_core = seq_open_all || apb_psel || seq_core_work || eq_job_done ||
-      sss_job_done || seq_core_tail != 2'd0;
-
-  // Sleep the input buffer while no slot can need its samples
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_buf_sleep_q <= 1'b0;
-    end else begin
-      seq_buf_sleep_q <= !seq_open_all && !seq_requests_pending && fft_idle;
-    end
-  end
-
-  // Sleep every other RAM group while its unit has no job that can use it
-  reg [SNP_RAM_GROUPS-1:1] seq_ram_sleep_q;
-  wire seq_no_slot = seq_slots == 2'd0 && !seq_search_active;
-  wire seq_no_ctx = seq_ctx_used == 3'd0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_ram_sleep_q <= {(SNP_RAM_GROUPS - 1) {1'b0}};
-    end else begin
-      seq_ram_sleep_q[SNP_RAM_GRID] <= !seq_open_all && seq_no_slot && grid_idle;
-      seq_ram_sleep_q[SNP_RAM_CHEST] <= !seq_open_all && seq_no_slot && seq_no_ctx && chest_idle;
-      seq_ram_sleep_q[SNP_RAM_EQ] <= !seq_open_all && seq_no_slot && seq_no_ctx && eq_idle;
-      seq_ram_sleep_q[SNP_RAM_PSS]   <= !seq_open_all && !seq_search_active && !seq_search_run &&
-          pss_idle;
-      seq_ram_sleep_q[SNP_RAM_SSS] <= !seq_open_all && seq_no_slot && seq_no_ctx && sss_idle;
-      seq_ram_sleep_q[SNP_RAM_TRK] <= !seq_open_all && seq_no_slot && trk_idle;
-    end
-  end
-
-  assign seq_buf_sleep = seq_buf_sleep_q;
-  assign seq_ram_sleep = {seq_ram_sleep_q, seq_buf_sleep_q};
   assign seq_gating = cfg_gating;
 
 endmodule
