@@ -1,13 +1,13 @@
 // Cell-search checks from the stimulus
 
-  bit      [31:0] search_seen          [$][4];
+  bit      [31:0] search_seen            [$] [4];
   bit             nco_watch = 0;
   bit             nco_seen_any = 0;
   bit      [31:0] nco_seen_last = 0;
-  longint         nco_seen_index       [$];
-  bit      [31:0] nco_seen_value       [$];
-  realtime        nco_write_time       [$];
-  bit      [31:0] nco_write_value      [$];
+  longint         nco_seen_index         [$];
+  bit      [31:0] nco_seen_value         [$];
+  realtime        nco_write_time         [$];
+  bit      [31:0] nco_write_value        [$];
   bit      [31:0] nco_software = 0;
   longint         nco_last_taken = -1;
   int             nco_period = 0;
@@ -68,7 +68,7 @@
     if (start < 0 || period <= 0) return 1'b0;
     for (int burst = 1; burst < (bursts < 2 ? 2 : bursts); burst++) begin
       marker = start + longint'(burst) * period;
-      last = marker;
+      last   = marker;
       foreach (search_truth[index])
       if (search_truth[index].burst == burst
           && search_truth[index].pss_sample - longint'(advance) + 3 * 548 + 511 > last)
@@ -92,8 +92,8 @@
     longint        boundary;
     longint        enable_at;
     longint        last_index;
-    longint        change_index [$];
-    bit     [31:0] change_value [$];
+    longint        change_index[$];
+    bit     [31:0] change_value[$];
     int            write;
     int            bursts;
     int            advance;
@@ -116,7 +116,7 @@
 
     // Writes before ENABLE reach the active copy at once
     active = 32'd0;
-    write = 0;
+    write  = 0;
     while (write < nco_write_time.size() && nco_write_time[write] < nco_enable_time) begin
       active = nco_write_value[write];
       write++;
@@ -132,8 +132,9 @@
     boundary = origin + longint'(timing);
     while (boundary < enable_at) boundary += 7680;
     for (; boundary <= last_index; boundary += 7680) begin
-      while (write < nco_write_time.size() && trx.count_before(nco_write_time[write]) <= boundary)
-      begin
+      while (write < nco_write_time.size() && trx.count_before(
+          nco_write_time[write]
+      ) <= boundary) begin
         pending = nco_write_value[write];
         waiting = 1'b1;
         write++;
@@ -141,8 +142,11 @@
       if (!waiting) continue;
       if (hold && nco_in_burst(boundary, bursts, advance)) begin
         held++;
-        note($sformatf("nco: commit of %08h held at the boundary of sample %0d inside a burst",
-                       pending, boundary));
+        note($sformatf(
+             "nco: commit of %08h held at the boundary of sample %0d inside a burst",
+             pending,
+             boundary
+             ));
         continue;
       end
       waiting = 1'b0;
@@ -161,12 +165,19 @@
       seen++;
     end
     if (nco_seen_value[0] != data)
-      fail($sformatf("nco: increment %08h at sample %0d, registers give %08h", nco_seen_value[0],
-                     nco_seen_index[0], data));
+      fail($sformatf(
+           "nco: increment %08h at sample %0d, registers give %08h",
+           nco_seen_value[0],
+           nco_seen_index[0],
+           data
+           ));
     for (int index = 1; index < nco_seen_index.size(); index++) begin
       if (seen >= change_index.size()) begin
-        fail($sformatf("nco: increment moves to %08h at sample %0d, no NCO_INC commit is due",
-                       nco_seen_value[index], nco_seen_index[index]));
+        fail($sformatf(
+             "nco: increment moves to %08h at sample %0d, no NCO_INC commit is due",
+             nco_seen_value[index],
+             nco_seen_index[index]
+             ));
         continue;
       end
       if (nco_seen_value[index] != change_value[seen]
@@ -182,14 +193,17 @@
       seen++;
     end
     if (seen < change_index.size())
-      fail($sformatf("nco: %0d NCO_INC commits due and %0d seen on the increment into snp_fe",
-                     change_index.size(), seen));
+      fail($sformatf(
+           "nco: %0d NCO_INC commits due and %0d seen on the increment into snp_fe",
+           change_index.size(),
+           seen
+           ));
 
     // The pending copy keeps the software value
     apb.read_ok(SNP_REG_NCO_INC, data);
     if (data != nco_software)
-      fail($sformatf("nco: NCO_INC reads %08h after the search, software wrote %08h", data,
-                     nco_software));
+      fail($sformatf(
+           "nco: NCO_INC reads %08h after the search, software wrote %08h", data, nco_software));
     note($sformatf(
          "nco: %0d changes of the increment seen, %0d due, %0d commits held, NCO_INC %08h, TRK_FREQ %08h",
          nco_seen_index.size() - 1,
@@ -243,8 +257,14 @@
       search_numbers(text, wanted);
       foreach (search_seen[number])
       if (search_seen[number][0][29:28] == 2'd0 && int'(search_seen[number][0][9:0]) inside {wanted})
-        fail($sformatf("search: record %0d names cell %0d, %s", number,
-                       search_seen[number][0][9:0], record_text(search_seen[number])));
+        fail($sformatf(
+             "search: record %0d names cell %0d, %s",
+             number,
+             search_seen[number][0][9:0],
+             record_text(
+                 search_seen[number]
+             )
+             ));
     end
 
     // Every stimulus cell has a candidate at its own PSS timing, and no two candidates share one
@@ -262,8 +282,9 @@
           end
         end
         if (!found)
-          fail($sformatf("search: no candidate within %0d samples of a PSS of cell %0d", window,
-                         cells[item]));
+          fail($sformatf(
+               "search: no candidate within %0d samples of a PSS of cell %0d", window, cells[item]
+               ));
         else note($sformatf("search: a candidate sits on the PSS timing of cell %0d", cells[item]));
       end
       foreach (search_seen[number]) begin
@@ -273,15 +294,23 @@
           first  = longint'(search_seen[number][1]);
           second = longint'(search_seen[other][1]);
           if (first - second <= 2 * longint'(window) && second - first <= 2 * longint'(window))
-            fail($sformatf("search: records %0d and %0d share the timing of sample %0d and %0d",
-                           number, other, first, second));
+            fail($sformatf(
+                 "search: records %0d and %0d share the timing of sample %0d and %0d",
+                 number,
+                 other,
+                 first,
+                 second
+                 ));
         end
       end
     end
 
     // Least number of records that agree with the stimulus, for tests other than +test=search
     if ($value$plusargs("search_correct=%d", value) && search_correct < value)
-      fail($sformatf("search: %0d records agree with the stimulus, expected at least %0d",
-                     search_correct, value));
+      fail($sformatf(
+           "search: %0d records agree with the stimulus, expected at least %0d",
+           search_correct,
+           value
+           ));
     nco_check();
   endtask
