@@ -467,6 +467,8 @@ module tb_fft;
   int        frames_inverse = 0;
   int        frames_search = 0;
   real       worst_derotation = 0.0;
+  real       derotation_signal = 0.0;
+  real       derotation_noise = 0.0;
   longint    data_latency_max = 0;
   longint    search_latency_max = 0;
   longint    data_latency_limit = 0;
@@ -676,6 +678,8 @@ module tb_fft;
       if (magnitude_of(real'(raw_im[n]) - exact_im) > error)
         error = magnitude_of(real'(raw_im[n]) - exact_im);
       if (error / bound > worst_derotation) worst_derotation = error / bound;
+      derotation_signal += exact_re ** 2 + exact_im ** 2;
+      derotation_noise += (real'(raw_re[n]) - exact_re) ** 2 + (real'(raw_im[n]) - exact_im) ** 2;
       if (error > bound) begin
         fail($sformatf("request %0d sample %0d: derotation error %.2f above %.2f", item.id, n, error,
                        bound));
@@ -1229,6 +1233,10 @@ module tb_fft;
         add_data_slots(3, 600);
         add_search_load(600, 3);
       end
+      "search_srst", "search_hwreset": begin
+        add_data_slots(2, 600);
+        add_search_load(600, 0);
+      end
       "cp": begin
         start = 600;
         for (int index = 0; index < 28; index++) begin
@@ -1287,11 +1295,14 @@ module tb_fft;
   // Resets in mid-traffic
   task automatic reset_in_traffic(bit hardware);
     int accepted;
-    while (!(forward.size() > 0 && in_frame)) @(posedge clk);
+    while (!((forward.size() > 0 || searches.size() > 0) && in_frame)) @(posedge clk);
     repeat ($urandom_range(300, 20)) @(posedge clk);
     if (hardware)
-      $display("[%0d] hardware reset with %0d requests outstanding", cycle, forward.size());
-    else $display("[%0d] soft reset with %0d requests outstanding", cycle, forward.size());
+      $display("[%0d] hardware reset with %0d data and %0d search requests outstanding", cycle,
+               forward.size(), searches.size());
+    else
+      $display("[%0d] soft reset with %0d data and %0d search requests outstanding", cycle,
+               forward.size(), searches.size());
 
     // Present a request with a complete window during the reset
     if (hardware) begin
@@ -1340,6 +1351,11 @@ module tb_fft;
 
     if (test == "srst") reset_in_traffic(1'b0);
     if (test == "hwreset") reset_in_traffic(1'b1);
+    if (test == "search_srst" || test == "search_hwreset") begin
+      // Reset while search windows are queued behind a data window
+      while (!(searches.size() > 1 && in_frame && u_dut.u_sched.fft_read_search)) @(posedge clk);
+      reset_in_traffic(test == "search_hwreset");
+    end
 
     // Wait for every planned transform to leave
     while (!(plan.size() == 0 && inverse_plan.size() == 0 && !inverse_active && !chest_ifft_valid
@@ -1359,6 +1375,8 @@ module tb_fft;
     if (frames_search > 0) begin
       $display("tb_fft: %0d search transforms checked, worst derotation error %.3f of its bound",
                frames_search, worst_derotation);
+      $display("tb_fft: derotated samples %.1f dB above their error from the exact rotation",
+               10.0 * $log10(derotation_signal / derotation_noise));
       $display("tb_fft: largest search window age at a start %0d samples, %0d token gaps",
                largest_search_age, search_gaps);
       $display("tb_fft: last output after the window, data %0d and search %0d cycles at most",
