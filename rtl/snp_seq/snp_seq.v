@@ -1,198 +1,388 @@
 // Sequencer
 
 module snp_seq (
-    input  wire         clk,
-    input  wire         clk_core,
-    input  wire         rst_n,
-    input  wire         trx_strobe,
-    input  wire [ 11:0] trx_a0_i,
-    input  wire [ 11:0] trx_a0_q,
-    input  wire [ 11:0] trx_a1_i,
-    input  wire [ 11:0] trx_a1_q,
-    input  wire         apb_psel,
-    input  wire         csr_enable,
-    input  wire         csr_srst_req,
-    input  wire         csr_push_req,
-    input  wire [191:0] csr_push_desc,
-    input  wire [ 63:0] cfg_origin,
-    input  wire [ 15:0] cfg_timing_d,
-    input  wire [  5:0] cfg_window_adv,
-    input  wire [ 11:0] cfg_wake_lead,
-    input  wire [ 13:0] cfg_deadline,
-    input  wire         cfg_gating,
-    input  wire [ 31:0] cfg_nco_inc,
-    input  wire [  1:0] cfg_ds_class,
-    input  wire         cfg_trk_freq,
-    input  wire         cfg_trk_sco,
-    input  wire         cfg_trk_timing,
-    input  wire         cfg_trk_ds_class,
-    input  wire         csr_trk_clear,
-    input  wire [  3:0] cfg_search_bursts,
-    input  wire [ 20:0] cfg_search_period,
-    input  wire         cfg_drx_enable,
-    input  wire [ 23:0] cfg_drx_sleep_lead,
-    input  wire [ 15:0] cfg_drx_lead_fe,
-    input  wire [ 15:0] cfg_drx_lead_fft,
-    input  wire [ 15:0] cfg_drx_lead_pss,
-    input  wire [ 15:0] cfg_drx_lead_trk,
-    output wire         seq_smp_valid,
-    output wire [ 47:0] seq_smp_data,
-    output wire [ 63:0] seq_smp_index,
-    output wire         seq_smp_sym_start,
-    output wire [  3:0] seq_smp_sym,
-    output wire [  9:0] seq_smp_sym_len,
-    output wire         seq_smp_boundary,
-    output wire [  9:0] seq_smp_skip,
-    output wire [ 31:0] seq_smp_skip_phase,
-    output wire         seq_commit,
-    output wire [ 63:0] seq_count,
-    output wire         seq_push_ack,
-    output wire [  1:0] seq_push_status,
-    output wire         seq_job_valid,
-    output wire [  2:0] seq_job_ctx,
-    output wire         seq_job_bank,
-    output wire         seq_job_late,
-    output wire [191:0] seq_job_desc,
-    output wire [ 11:0] seq_slot_adv,
-    output wire         seq_fft_req_valid,
-    input  wire         fft_req_ready,
-    output wire [ 15:0] seq_fft_req_start,
-    output wire         seq_fft_req_bank,
-    output wire [  3:0] seq_fft_req_sym,
-    output wire [  4:0] seq_fft_req_gain,
-    output wire [  3:0] seq_fft_req_shift0,
-    output wire [  3:0] seq_fft_req_shift1,
-    output wire [  5:0] seq_fft_req_adv,
-    output wire         seq_fft_req_search,
-    output wire [ 31:0] seq_fft_req_rot_inc,
-    output wire [ 11:0] seq_fft_req_rot_offset,
-    output wire         seq_grid_ramp_valid,
-    output wire         seq_grid_ramp_bank,
-    output wire [  3:0] seq_grid_ramp_sym,
-    output wire [ 21:0] seq_grid_ramp_delay,
-    input  wire         fft_done_valid,
-    input  wire         fft_done_search,
-    input  wire         fft_done_bank,
-    input  wire [  3:0] fft_done_sym,
-    input  wire         fft_done_overrun,
-    output wire         seq_bank_alloc,
-    output wire         seq_bank_alloc_id,
-    output wire         seq_bank_release,
-    output wire         seq_bank_release_id,
-    input  wire [ 27:0] grid_written,
-    input  wire [ 31:0] grid_search_written,
-    input  wire         fe_sym_valid,
-    input  wire [  3:0] fe_sym_index,
-    input  wire [  4:0] fe_sym_gain,
-    input  wire [  3:0] fe_sym_shift0,
-    input  wire [  3:0] fe_sym_shift1,
-    input  wire         eq_job_done,
-    input  wire [  2:0] eq_job_done_ctx,
-    input  wire         eq_job_done_flagged,
-    output wire         seq_search_run,
-    output wire         seq_search_burst,
-    output wire [  3:0] seq_search_burst_num,
-    output wire         seq_search_end,
-    input  wire         pss_period_done,
-    input  wire [  3:0] pss_cand_valid,
-    input  wire [ 83:0] pss_cand_timing,
-    input  wire [  7:0] pss_cand_root,
-    input  wire [ 63:0] pss_cand_cfo,
-    input  wire [ 15:0] pss_cand_gen,
-    input  wire [  1:0] pss_best,
-    output wire         seq_sss_start,
-    output wire [  1:0] seq_sss_cand,
-    output wire [  3:0] seq_sss_gen,
-    output wire [  1:0] seq_sss_root,
-    output wire         seq_sss_bank,
-    output wire [  3:0] seq_sss_slot,
-    output wire [ 31:0] seq_sss_timing,
-    output wire [ 15:0] seq_sss_cfo,
-    input  wire         sss_cand_done,
-    input  wire [  1:0] sss_cand_done_cand,
-    input  wire         sss_lead,
-    input  wire         sss_job_done,
-    input  wire [  2:0] sss_job_done_ctx,
-    output wire [ 13:0] seq_search_status,
-    output wire [ 13:0] seq_slot_count,
-    input  wire         trk_meas_valid,
-    input  wire [ 13:0] trk_meas_slot,
-    input  wire         trk_meas_freq,
-    input  wire         trk_meas_sco,
-    input  wire         trk_meas_timing,
-    input  wire [ 31:0] trk_freq,
-    input  wire [ 31:0] trk_sco,
-    input  wire [  7:0] trk_timing_step,
-    input  wire [  1:0] trk_ds_class,
-    output wire [ 31:0] seq_nco_inc,
-    output wire [ 15:0] seq_timing_d,
-    output wire [  1:0] seq_ds_class,
-    output wire [ 31:0] seq_trk_freq,
-    output wire [ 31:0] seq_trk_sco,
-    output wire [ 15:0] seq_trk_g,
-    output wire         seq_srst,
-    output wire         seq_srst_fe,
-    output wire         seq_srst_fft,
-    output wire         seq_srst_grid,
-    output wire         seq_srst_rs,
-    output wire         seq_srst_chest,
-    output wire         seq_srst_eq,
-    output wire         seq_srst_pss,
-    output wire         seq_srst_sss,
-    output wire         seq_srst_trk,
-    output wire         seq_busy,
-    output wire [  3:0] seq_queue_count,
-    output wire [  2:0] seq_ctx_used,
-    output wire [  1:0] seq_slots,
-    output wire         seq_event_valid,
-    output wire [  3:0] seq_event_code,
-    output wire [  3:0] seq_event_tag,
-    output wire         seq_event_irq,
-    output wire [  9:0] seq_status_set,
-    input  wire         fe_idle,
-    input  wire         fe_buf_we,
-    input  wire         fft_idle,
-    input  wire         fft_out_valid,
-    input  wire         chest_ifft_valid,
-    input  wire         grid_idle,
-    input  wire         chest_grid_req,
-    input  wire         eq_grid_req,
-    input  wire         sss_grid_req,
-    input  wire         rs_idle,
-    input  wire         chest_rs_start,
-    input  wire         eq_rs_start,
-    input  wire         chest_idle,
-    input  wire         eq_est_req,
-    input  wire         eq_sym_done,
-    input  wire         eq_idle,
-    input  wire         pss_idle,
-    input  wire         fe_pss_valid,
-    input  wire         sss_idle,
-    input  wire         trk_idle,
-    input  wire         fft_cp_valid,
-    input  wire         fft_out_inverse,
-    input  wire         chest_trk_valid,
-    output wire         seq_gate_fe,
-    output wire         seq_gate_fft,
-    output wire         seq_gate_buf,
-    output wire         seq_gate_grid,
-    output wire         seq_gate_rs,
-    output wire         seq_gate_chest,
-    output wire         seq_gate_eq,
-    output wire         seq_gate_csr,
-    output wire         seq_gate_pss,
-    output wire         seq_gate_sss,
-    output wire         seq_gate_trk,
-    output wire         seq_gate_core,
-    output wire         seq_buf_sleep,
-    output wire [  6:0] seq_ram_sleep,
-    output wire         seq_gating,
-    output wire         seq_asleep,
-    output wire [ 31:0] seq_drx_slept
+    clk,
+    clk_core,
+    rst_n,
+    trx_strobe,
+    trx_a0_i,
+    trx_a0_q,
+    trx_a1_i,
+    trx_a1_q,
+    apb_psel,
+    csr_enable,
+    csr_srst_req,
+    csr_push_req,
+    csr_push_desc,
+    cfg_origin,
+    cfg_timing_d,
+    cfg_window_adv,
+    cfg_wake_lead,
+    cfg_deadline,
+    cfg_gating,
+    cfg_nco_inc,
+    cfg_ds_class,
+    cfg_trk_freq,
+    cfg_trk_sco,
+    cfg_trk_timing,
+    cfg_trk_ds_class,
+    csr_trk_clear,
+    cfg_search_bursts,
+    cfg_search_period,
+    cfg_drx_enable,
+    cfg_drx_sleep_lead,
+    cfg_drx_lead_fe,
+    cfg_drx_lead_fft,
+    cfg_drx_lead_pss,
+    cfg_drx_lead_trk,
+    seq_smp_valid,
+    seq_smp_data,
+    seq_smp_index,
+    seq_smp_sym_start,
+    seq_smp_sym,
+    seq_smp_sym_len,
+    seq_smp_boundary,
+    seq_smp_skip,
+    seq_smp_skip_phase,
+    seq_commit,
+    seq_count,
+    seq_push_ack,
+    seq_push_status,
+    seq_job_valid,
+    seq_job_ctx,
+    seq_job_bank,
+    seq_job_late,
+    seq_job_desc,
+    seq_slot_adv,
+    seq_fft_req_valid,
+    fft_req_ready,
+    seq_fft_req_start,
+    seq_fft_req_bank,
+    seq_fft_req_sym,
+    seq_fft_req_gain,
+    seq_fft_req_shift0,
+    seq_fft_req_shift1,
+    seq_fft_req_adv,
+    seq_fft_req_search,
+    seq_fft_req_rot_inc,
+    seq_fft_req_rot_offset,
+    seq_grid_ramp_valid,
+    seq_grid_ramp_bank,
+    seq_grid_ramp_sym,
+    seq_grid_ramp_delay,
+    fft_done_valid,
+    fft_done_search,
+    fft_done_bank,
+    fft_done_sym,
+    fft_done_overrun,
+    seq_bank_alloc,
+    seq_bank_alloc_id,
+    seq_bank_release,
+    seq_bank_release_id,
+    grid_written,
+    grid_search_written,
+    fe_sym_valid,
+    fe_sym_index,
+    fe_sym_gain,
+    fe_sym_shift0,
+    fe_sym_shift1,
+    eq_job_done,
+    eq_job_done_ctx,
+    eq_job_done_flagged,
+    seq_search_run,
+    seq_search_burst,
+    seq_search_burst_num,
+    seq_search_end,
+    pss_period_done,
+    pss_cand_valid,
+    pss_cand_timing,
+    pss_cand_root,
+    pss_cand_cfo,
+    pss_cand_gen,
+    pss_best,
+    seq_sss_start,
+    seq_sss_cand,
+    seq_sss_gen,
+    seq_sss_root,
+    seq_sss_bank,
+    seq_sss_slot,
+    seq_sss_timing,
+    seq_sss_cfo,
+    sss_cand_done,
+    sss_cand_done_cand,
+    sss_lead,
+    sss_job_done,
+    sss_job_done_ctx,
+    seq_search_status,
+    seq_slot_count,
+    trk_meas_valid,
+    trk_meas_slot,
+    trk_meas_freq,
+    trk_meas_sco,
+    trk_meas_timing,
+    trk_freq,
+    trk_sco,
+    trk_timing_step,
+    trk_ds_class,
+    seq_nco_inc,
+    seq_timing_d,
+    seq_ds_class,
+    seq_trk_freq,
+    seq_trk_sco,
+    seq_trk_g,
+    seq_srst,
+    seq_srst_fe,
+    seq_srst_fft,
+    seq_srst_grid,
+    seq_srst_rs,
+    seq_srst_chest,
+    seq_srst_eq,
+    seq_srst_pss,
+    seq_srst_sss,
+    seq_srst_trk,
+    seq_busy,
+    seq_queue_count,
+    seq_ctx_used,
+    seq_slots,
+    seq_event_valid,
+    seq_event_code,
+    seq_event_tag,
+    seq_event_irq,
+    seq_status_set,
+    fe_idle,
+    fe_buf_we,
+    fft_idle,
+    fft_out_valid,
+    chest_ifft_valid,
+    grid_idle,
+    chest_grid_req,
+    eq_grid_req,
+    sss_grid_req,
+    rs_idle,
+    chest_rs_start,
+    eq_rs_start,
+    chest_idle,
+    eq_est_req,
+    eq_sym_done,
+    eq_idle,
+    pss_idle,
+    fe_pss_valid,
+    sss_idle,
+    trk_idle,
+    fft_cp_valid,
+    fft_out_inverse,
+    chest_trk_valid,
+    seq_gate_fe,
+    seq_gate_fft,
+    seq_gate_buf,
+    seq_gate_grid,
+    seq_gate_rs,
+    seq_gate_chest,
+    seq_gate_eq,
+    seq_gate_csr,
+    seq_gate_pss,
+    seq_gate_sss,
+    seq_gate_trk,
+    seq_gate_core,
+    seq_buf_sleep,
+    seq_ram_sleep,
+    seq_gating,
+    seq_asleep,
+    seq_drx_slept
 );
 
   `include "snp_defs.vh"
   `include "snp_regs.vh"
+  `include "snp_seq_defs.vh"
+
+  input wire clk;
+  input wire clk_core;
+  input wire rst_n;
+  input wire trx_strobe;
+  input wire [11:0] trx_a0_i;
+  input wire [11:0] trx_a0_q;
+  input wire [11:0] trx_a1_i;
+  input wire [11:0] trx_a1_q;
+  input wire apb_psel;
+  input wire csr_enable;
+  input wire csr_srst_req;
+  input wire csr_push_req;
+  input wire [SNP_DESC_W-1:0] csr_push_desc;
+  input wire [SNP_COUNT_W-1:0] cfg_origin;
+  input wire [15:0] cfg_timing_d;
+  input wire [SNP_ADV_W-1:0] cfg_window_adv;
+  input wire [11:0] cfg_wake_lead;
+  input wire [13:0] cfg_deadline;
+  input wire cfg_gating;
+  input wire [SNP_PHASE_W-1:0] cfg_nco_inc;
+  input wire [1:0] cfg_ds_class;
+  input wire cfg_trk_freq;
+  input wire cfg_trk_sco;
+  input wire cfg_trk_timing;
+  input wire cfg_trk_ds_class;
+  input wire csr_trk_clear;
+  input wire [3:0] cfg_search_bursts;
+  input wire [20:0] cfg_search_period;
+  input wire cfg_drx_enable;
+  input wire [23:0] cfg_drx_sleep_lead;
+  input wire [15:0] cfg_drx_lead_fe;
+  input wire [15:0] cfg_drx_lead_fft;
+  input wire [15:0] cfg_drx_lead_pss;
+  input wire [15:0] cfg_drx_lead_trk;
+  output wire seq_smp_valid;
+  output wire [47:0] seq_smp_data;
+  output wire [SNP_COUNT_W-1:0] seq_smp_index;
+  output wire seq_smp_sym_start;
+  output wire [SNP_SYM_W-1:0] seq_smp_sym;
+  output wire [9:0] seq_smp_sym_len;
+  output wire seq_smp_boundary;
+  output wire [9:0] seq_smp_skip;
+  output wire [31:0] seq_smp_skip_phase;
+  output wire seq_commit;
+  output wire [SNP_COUNT_W-1:0] seq_count;
+  output wire seq_push_ack;
+  output wire [1:0] seq_push_status;
+  output wire seq_job_valid;
+  output wire [SNP_JOB_CTX_W-1:0] seq_job_ctx;
+  output wire seq_job_bank;
+  output wire seq_job_late;
+  output wire [SNP_DESC_W-1:0] seq_job_desc;
+  output wire [SNP_BANKS*SNP_ADV_W-1:0] seq_slot_adv;
+  output wire seq_fft_req_valid;
+  input wire fft_req_ready;
+  output wire [15:0] seq_fft_req_start;
+  output wire seq_fft_req_bank;
+  output wire [SNP_SYM_W-1:0] seq_fft_req_sym;
+  output wire [SNP_GAIN_W-1:0] seq_fft_req_gain;
+  output wire [SNP_SHIFT_W-1:0] seq_fft_req_shift0;
+  output wire [SNP_SHIFT_W-1:0] seq_fft_req_shift1;
+  output wire [SNP_ADV_W-1:0] seq_fft_req_adv;
+  output wire seq_fft_req_search;
+  output wire [SNP_PHASE_W-1:0] seq_fft_req_rot_inc;
+  output wire [SNP_ROT_OFFSET_W-1:0] seq_fft_req_rot_offset;
+  output wire seq_grid_ramp_valid;
+  output wire seq_grid_ramp_bank;
+  output wire [3:0] seq_grid_ramp_sym;
+  output wire [21:0] seq_grid_ramp_delay;
+  input wire fft_done_valid;
+  input wire fft_done_search;
+  input wire fft_done_bank;
+  input wire [SNP_SYM_W-1:0] fft_done_sym;
+  input wire fft_done_overrun;
+  output wire seq_bank_alloc;
+  output wire seq_bank_alloc_id;
+  output wire seq_bank_release;
+  output wire seq_bank_release_id;
+  input wire [SNP_BANKS*SNP_SYMBOLS-1:0] grid_written;
+  input wire [SNP_SEARCH_WRITTEN_W-1:0] grid_search_written;
+  input wire fe_sym_valid;
+  input wire [SNP_SYM_W-1:0] fe_sym_index;
+  input wire [SNP_GAIN_W-1:0] fe_sym_gain;
+  input wire [SNP_SHIFT_W-1:0] fe_sym_shift0;
+  input wire [SNP_SHIFT_W-1:0] fe_sym_shift1;
+  input wire eq_job_done;
+  input wire [SNP_JOB_CTX_W-1:0] eq_job_done_ctx;
+  input wire eq_job_done_flagged;
+  output wire seq_search_run;
+  output wire seq_search_burst;
+  output wire [3:0] seq_search_burst_num;
+  output wire seq_search_end;
+  input wire pss_period_done;
+  input wire [SNP_CAND_VALID_BUS_W-1:0] pss_cand_valid;
+  input wire [SNP_CAND_TIMING_BUS_W-1:0] pss_cand_timing;
+  input wire [SNP_CAND_ROOT_BUS_W-1:0] pss_cand_root;
+  input wire [SNP_COUNT_W-1:0] pss_cand_cfo;
+  input wire [SNP_CAND_GEN_BUS_W-1:0] pss_cand_gen;
+  input wire [SNP_CAND_W-1:0] pss_best;
+  output wire seq_sss_start;
+  output wire [SNP_CAND_W-1:0] seq_sss_cand;
+  output wire [SNP_GEN_W-1:0] seq_sss_gen;
+  output wire [1:0] seq_sss_root;
+  output wire seq_sss_bank;
+  output wire [SNP_SEARCH_SLOT_W-1:0] seq_sss_slot;
+  output wire [31:0] seq_sss_timing;
+  output wire [SNP_CFO_W-1:0] seq_sss_cfo;
+  input wire sss_cand_done;
+  input wire [SNP_CAND_W-1:0] sss_cand_done_cand;
+  input wire sss_lead;
+  input wire sss_job_done;
+  input wire [SNP_JOB_CTX_W-1:0] sss_job_done_ctx;
+  output wire [SNP_SEARCH_STATUS_W-1:0] seq_search_status;
+  output wire [SNP_SLOT_COUNT_W-1:0] seq_slot_count;
+  input wire trk_meas_valid;
+  input wire [13:0] trk_meas_slot;
+  input wire trk_meas_freq;
+  input wire trk_meas_sco;
+  input wire trk_meas_timing;
+  input wire [31:0] trk_freq;
+  input wire [31:0] trk_sco;
+  input wire [7:0] trk_timing_step;
+  input wire [1:0] trk_ds_class;
+  output wire [SNP_PHASE_W-1:0] seq_nco_inc;
+  output wire [15:0] seq_timing_d;
+  output wire [1:0] seq_ds_class;
+  output wire [31:0] seq_trk_freq;
+  output wire [31:0] seq_trk_sco;
+  output wire [15:0] seq_trk_g;
+  output wire seq_srst;
+  output wire seq_srst_fe;
+  output wire seq_srst_fft;
+  output wire seq_srst_grid;
+  output wire seq_srst_rs;
+  output wire seq_srst_chest;
+  output wire seq_srst_eq;
+  output wire seq_srst_pss;
+  output wire seq_srst_sss;
+  output wire seq_srst_trk;
+  output wire seq_busy;
+  output wire [SNP_QUEUE_W-1:0] seq_queue_count;
+  output wire [2:0] seq_ctx_used;
+  output wire [1:0] seq_slots;
+  output wire seq_event_valid;
+  output wire [3:0] seq_event_code;
+  output wire [3:0] seq_event_tag;
+  output wire seq_event_irq;
+  output wire [9:0] seq_status_set;
+  input wire fe_idle;
+  input wire fe_buf_we;
+  input wire fft_idle;
+  input wire fft_out_valid;
+  input wire chest_ifft_valid;
+  input wire grid_idle;
+  input wire chest_grid_req;
+  input wire eq_grid_req;
+  input wire sss_grid_req;
+  input wire rs_idle;
+  input wire chest_rs_start;
+  input wire eq_rs_start;
+  input wire chest_idle;
+  input wire eq_est_req;
+  input wire eq_sym_done;
+  input wire eq_idle;
+  input wire pss_idle;
+  input wire fe_pss_valid;
+  input wire sss_idle;
+  input wire trk_idle;
+  input wire fft_cp_valid;
+  input wire fft_out_inverse;
+  input wire chest_trk_valid;
+  output wire seq_gate_fe;
+  output wire seq_gate_fft;
+  output wire seq_gate_buf;
+  output wire seq_gate_grid;
+  output wire seq_gate_rs;
+  output wire seq_gate_chest;
+  output wire seq_gate_eq;
+  output wire seq_gate_csr;
+  output wire seq_gate_pss;
+  output wire seq_gate_sss;
+  output wire seq_gate_trk;
+  output wire seq_gate_core;
+  output wire seq_buf_sleep;
+  output wire [SNP_RAM_GROUPS-1:0] seq_ram_sleep;
+  output wire seq_gating;
+  output wire seq_asleep;
+  output wire [31:0] seq_drx_slept;
 
 
 

@@ -1,31 +1,55 @@
 // Sequencer job queue and push checks
 
 module snp_seq_queue (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         seq_clear,
-    input  wire         csr_push_req,
-    input  wire [191:0] csr_push_desc,
-    input  wire [  1:0] seq_slot_open,
-    input  wire [127:0] seq_slot_t,
-    input  wire [ 27:0] seq_slot_capture,
-    input  wire [ 27:0] seq_slot_pdcch_syms,
-    input  wire [  1:0] seq_slot_pdsch,
-    input  wire         seq_queue_pop,
-    output reg          seq_push_ack,
-    output reg  [  1:0] seq_push_status,
-    output reg          seq_late_valid,
-    output reg          seq_late_bank,
-    output reg  [191:0] seq_late_desc,
-    output wire         seq_head_valid,
-    output reg  [191:0] seq_head_desc,
-    output reg  [  3:0] seq_queue_count,
-    output reg          seq_push_full,
-    output reg          seq_push_malformed,
-    output reg          seq_push_order
+    clk,
+    rst_n,
+    seq_clear,
+    csr_push_req,
+    csr_push_desc,
+    seq_slot_open,
+    seq_slot_t,
+    seq_slot_capture,
+    seq_slot_pdcch_syms,
+    seq_slot_pdsch,
+    seq_queue_pop,
+    seq_push_ack,
+    seq_push_status,
+    seq_late_valid,
+    seq_late_bank,
+    seq_late_desc,
+    seq_head_valid,
+    seq_head_desc,
+    seq_queue_count,
+    seq_push_full,
+    seq_push_malformed,
+    seq_push_order
 );
 
   `include "snp_defs.vh"
+  `include "snp_seq_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_clear;
+  input wire csr_push_req;
+  input wire [SNP_DESC_W-1:0] csr_push_desc;
+  input wire [SNP_BANKS-1:0] seq_slot_open;
+  input wire [SNP_BANKS*SNP_COUNT_W-1:0] seq_slot_t;
+  input wire [SNP_BANKS*SNP_SYMBOLS-1:0] seq_slot_capture;
+  input wire [SNP_BANKS*SNP_SYMBOLS-1:0] seq_slot_pdcch_syms;
+  input wire [SNP_BANKS-1:0] seq_slot_pdsch;
+  input wire seq_queue_pop;
+  output reg seq_push_ack;
+  output reg [1:0] seq_push_status;
+  output reg seq_late_valid;
+  output reg seq_late_bank;
+  output reg [SNP_DESC_W-1:0] seq_late_desc;
+  output wire seq_head_valid;
+  output reg [SNP_DESC_W-1:0] seq_head_desc;
+  output reg [SNP_QUEUE_W-1:0] seq_queue_count;
+  output reg seq_push_full;
+  output reg seq_push_malformed;
+  output reg seq_push_order;
 
   localparam [1:0] SEQ_PUSH_QUEUED = 2'd0;
   localparam [1:0] SEQ_PUSH_FULL = 2'd1;

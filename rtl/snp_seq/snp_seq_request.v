@@ -1,53 +1,97 @@
 // Sequencer FFT requests
 
 module snp_seq_request (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         seq_srst,
-    input  wire         seq_smp_boundary,
-    input  wire         seq_smp_sym_start,
-    input  wire [  3:0] seq_smp_sym,
-    input  wire [  1:0] seq_slot_valid,
-    input  wire [  1:0] seq_slot_started,
-    input  wire [ 27:0] seq_slot_syms,
-    input  wire [ 27:0] seq_slot_issued,
-    input  wire [ 31:0] seq_slot_base,
-    input  wire [ 11:0] seq_slot_window,
-    input  wire         seq_bank_release,
-    input  wire         seq_bank_release_id,
-    input  wire         fe_sym_valid,
-    input  wire [  3:0] fe_sym_index,
-    input  wire [  4:0] fe_sym_gain,
-    input  wire [  3:0] fe_sym_shift0,
-    input  wire [  3:0] fe_sym_shift1,
-    input  wire         seq_search_req_push,
-    input  wire [ 15:0] seq_search_req_start,
-    input  wire         seq_search_req_bank,
-    input  wire [  3:0] seq_search_req_sym,
-    input  wire [  4:0] seq_search_req_gain,
-    input  wire [  3:0] seq_search_req_shift0,
-    input  wire [  3:0] seq_search_req_shift1,
-    input  wire [127:0] seq_search_rot_inc,
-    output wire         seq_req_push,
-    output wire         seq_record_bank,
-    output wire         seq_req_room,
-    output wire         seq_req_empty,
-    output wire         seq_fft_req_valid,
-    input  wire         fft_req_ready,
-    output wire [ 15:0] seq_fft_req_start,
-    output wire         seq_fft_req_bank,
-    output wire [  3:0] seq_fft_req_sym,
-    output wire [  4:0] seq_fft_req_gain,
-    output wire [  3:0] seq_fft_req_shift0,
-    output wire [  3:0] seq_fft_req_shift1,
-    output wire [  5:0] seq_fft_req_adv,
-    output wire         seq_fft_req_search,
-    output wire [ 31:0] seq_fft_req_rot_inc,
-    output wire [ 11:0] seq_fft_req_rot_offset
+    clk,
+    rst_n,
+    seq_srst,
+    seq_smp_boundary,
+    seq_smp_sym_start,
+    seq_smp_sym,
+    seq_slot_valid,
+    seq_slot_started,
+    seq_slot_syms,
+    seq_slot_issued,
+    seq_slot_base,
+    seq_slot_window,
+    seq_bank_release,
+    seq_bank_release_id,
+    fe_sym_valid,
+    fe_sym_index,
+    fe_sym_gain,
+    fe_sym_shift0,
+    fe_sym_shift1,
+    seq_search_req_push,
+    seq_search_req_start,
+    seq_search_req_bank,
+    seq_search_req_sym,
+    seq_search_req_gain,
+    seq_search_req_shift0,
+    seq_search_req_shift1,
+    seq_search_rot_inc,
+    seq_req_push,
+    seq_record_bank,
+    seq_req_room,
+    seq_req_empty,
+    seq_fft_req_valid,
+    fft_req_ready,
+    seq_fft_req_start,
+    seq_fft_req_bank,
+    seq_fft_req_sym,
+    seq_fft_req_gain,
+    seq_fft_req_shift0,
+    seq_fft_req_shift1,
+    seq_fft_req_adv,
+    seq_fft_req_search,
+    seq_fft_req_rot_inc,
+    seq_fft_req_rot_offset
 );
 
   `include "snp_defs.vh"
   `include "snp_seq_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_srst;
+  input wire seq_smp_boundary;
+  input wire seq_smp_sym_start;
+  input wire [SNP_SYM_W-1:0] seq_smp_sym;
+  input wire [SNP_BANKS-1:0] seq_slot_valid;
+  input wire [SNP_BANKS-1:0] seq_slot_started;
+  input wire [SNP_BANKS*SNP_SYMBOLS-1:0] seq_slot_syms;
+  input wire [SNP_BANKS*SNP_SYMBOLS-1:0] seq_slot_issued;
+  input wire [31:0] seq_slot_base;
+  input wire [SNP_BANKS*SNP_ADV_W-1:0] seq_slot_window;
+  input wire seq_bank_release;
+  input wire seq_bank_release_id;
+  input wire fe_sym_valid;
+  input wire [SNP_SYM_W-1:0] fe_sym_index;
+  input wire [SNP_GAIN_W-1:0] fe_sym_gain;
+  input wire [SNP_SHIFT_W-1:0] fe_sym_shift0;
+  input wire [SNP_SHIFT_W-1:0] fe_sym_shift1;
+  input wire seq_search_req_push;
+  input wire [15:0] seq_search_req_start;
+  input wire seq_search_req_bank;
+  input wire [SNP_SEARCH_SLOT_W-1:0] seq_search_req_sym;
+  input wire [SNP_GAIN_W-1:0] seq_search_req_gain;
+  input wire [SNP_SHIFT_W-1:0] seq_search_req_shift0;
+  input wire [SNP_SHIFT_W-1:0] seq_search_req_shift1;
+  input wire [SNP_CAND_ROT_BUS_W-1:0] seq_search_rot_inc;
+  output wire seq_req_push;
+  output wire seq_record_bank;
+  output wire seq_req_room;
+  output wire seq_req_empty;
+  output wire seq_fft_req_valid;
+  input wire fft_req_ready;
+  output wire [15:0] seq_fft_req_start;
+  output wire seq_fft_req_bank;
+  output wire [SNP_SYM_W-1:0] seq_fft_req_sym;
+  output wire [SNP_GAIN_W-1:0] seq_fft_req_gain;
+  output wire [SNP_SHIFT_W-1:0] seq_fft_req_shift0;
+  output wire [SNP_SHIFT_W-1:0] seq_fft_req_shift1;
+  output wire [SNP_ADV_W-1:0] seq_fft_req_adv;
+  output wire seq_fft_req_search;
+  output wire [SNP_PHASE_W-1:0] seq_fft_req_rot_inc;
+  output wire [SNP_ROT_OFFSET_W-1:0] seq_fft_req_rot_offset;
 
   localparam integer SEQ_REQ_W = 1 + 16 + 1 + SNP_SYM_W + SNP_GAIN_W + 2 * SNP_SHIFT_W + SNP_ADV_W;
   localparam integer SEQ_REQ_DEPTH = 4;

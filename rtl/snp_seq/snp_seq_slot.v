@@ -1,104 +1,200 @@
 // Sequencer dispatch, slots and job contexts
 
 module snp_seq_slot (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         seq_srst,
-    input  wire         seq_srst_first,
-    input  wire [ 63:0] seq_count,
-    input  wire [ 63:0] seq_nominal_next,
-    input  wire [ 63:0] seq_boundary_next,
-    input  wire [ 63:0] seq_dispatch_time,
-    input  wire         seq_time_settled,
-    input  wire         seq_smp_valid,
-    input  wire         seq_smp_boundary,
-    input  wire         seq_smp_sym_start,
-    input  wire [  3:0] seq_smp_sym,
-    input  wire [  5:0] cfg_window_adv,
-    input  wire [ 13:0] cfg_deadline,
-    input  wire         seq_head_valid,
-    input  wire [191:0] seq_head_desc,
-    output wire         seq_queue_pop,
-    input  wire         seq_late_valid,
-    input  wire         seq_late_bank,
-    input  wire [191:0] seq_late_desc,
-    output wire [  1:0] seq_slot_open,
-    output wire [127:0] seq_slot_t,
-    output wire [ 27:0] seq_slot_capture,
-    output wire [ 27:0] seq_slot_pdcch_syms,
-    output wire [  1:0] seq_slot_pdsch,
-    output reg          seq_job_valid,
-    output reg  [  2:0] seq_job_ctx,
-    output reg          seq_job_bank,
-    output reg          seq_job_late,
-    output reg  [191:0] seq_job_desc,
-    output wire [ 11:0] seq_slot_adv,
-    output reg          seq_bank_alloc,
-    output reg          seq_bank_alloc_id,
-    output reg          seq_bank_release,
-    output reg          seq_bank_release_id,
-    input  wire [ 27:0] grid_written,
-    input  wire         fe_sym_valid,
-    input  wire [  3:0] fe_sym_index,
-    input  wire [  4:0] fe_sym_gain,
-    input  wire [  3:0] fe_sym_shift0,
-    input  wire [  3:0] fe_sym_shift1,
-    output wire         seq_fft_req_valid,
-    input  wire         fft_req_ready,
-    output wire [ 15:0] seq_fft_req_start,
-    output wire         seq_fft_req_bank,
-    output wire [  3:0] seq_fft_req_sym,
-    output wire [  4:0] seq_fft_req_gain,
-    output wire [  3:0] seq_fft_req_shift0,
-    output wire [  3:0] seq_fft_req_shift1,
-    output wire [  5:0] seq_fft_req_adv,
-    input  wire         fft_done_valid,
-    input  wire         fft_done_search,
-    input  wire         fft_done_bank,
-    input  wire         eq_job_done,
-    input  wire [  2:0] eq_job_done_ctx,
-    input  wire         eq_job_done_flagged,
-    input  wire         sss_job_done,
-    input  wire [  2:0] sss_job_done_ctx,
-    input  wire         seq_search_active,
-    input  wire         seq_search_bank,
-    input  wire         seq_search_sss_take,
-    input  wire         seq_search_release,
-    input  wire         seq_search_done,
-    input  wire [  2:0] seq_search_ctx,
-    input  wire         seq_search_req_push,
-    input  wire [ 15:0] seq_search_req_start,
-    input  wire [  3:0] seq_search_req_sym,
-    input  wire [  4:0] seq_search_req_gain,
-    input  wire [  3:0] seq_search_req_shift0,
-    input  wire [  3:0] seq_search_req_shift1,
-    input  wire [127:0] seq_search_rot_inc,
-    output wire         seq_fft_req_search,
-    output wire [ 31:0] seq_fft_req_rot_inc,
-    output wire [ 11:0] seq_fft_req_rot_offset,
-    output wire         seq_search_go,
-    output wire [  2:0] seq_search_go_ctx,
-    output wire [ 63:0] seq_search_go_start,
-    output wire         seq_search_go_bank,
-    output wire         seq_req_room,
-    output wire         seq_req_push_slot,
-    output wire         seq_req_push_bank,
-    output wire         seq_slot_starting,
-    output wire         seq_slot_starting_pdsch,
-    output wire         seq_event_valid,
-    output wire [  3:0] seq_event_code,
-    output wire [  3:0] seq_event_tag,
-    output wire         seq_event_irq,
-    output wire         seq_job_late_set,
-    output wire         seq_job_no_bank_set,
-    output wire [  2:0] seq_ctx_used,
-    output wire [  1:0] seq_slots,
-    output wire         seq_jobs_active,
-    output wire         seq_requests_pending
+    clk,
+    rst_n,
+    seq_srst,
+    seq_srst_first,
+    seq_count,
+    seq_nominal_next,
+    seq_boundary_next,
+    seq_dispatch_time,
+    seq_time_settled,
+    seq_smp_valid,
+    seq_smp_boundary,
+    seq_smp_sym_start,
+    seq_smp_sym,
+    cfg_window_adv,
+    cfg_deadline,
+    seq_head_valid,
+    seq_head_desc,
+    seq_queue_pop,
+    seq_late_valid,
+    seq_late_bank,
+    seq_late_desc,
+    seq_slot_open,
+    seq_slot_t,
+    seq_slot_capture,
+    seq_slot_pdcch_syms,
+    seq_slot_pdsch,
+    seq_job_valid,
+    seq_job_ctx,
+    seq_job_bank,
+    seq_job_late,
+    seq_job_desc,
+    seq_slot_adv,
+    seq_bank_alloc,
+    seq_bank_alloc_id,
+    seq_bank_release,
+    seq_bank_release_id,
+    grid_written,
+    fe_sym_valid,
+    fe_sym_index,
+    fe_sym_gain,
+    fe_sym_shift0,
+    fe_sym_shift1,
+    seq_fft_req_valid,
+    fft_req_ready,
+    seq_fft_req_start,
+    seq_fft_req_bank,
+    seq_fft_req_sym,
+    seq_fft_req_gain,
+    seq_fft_req_shift0,
+    seq_fft_req_shift1,
+    seq_fft_req_adv,
+    fft_done_valid,
+    fft_done_search,
+    fft_done_bank,
+    eq_job_done,
+    eq_job_done_ctx,
+    eq_job_done_flagged,
+    sss_job_done,
+    sss_job_done_ctx,
+    seq_search_active,
+    seq_search_bank,
+    seq_search_sss_take,
+    seq_search_release,
+    seq_search_done,
+    seq_search_ctx,
+    seq_search_req_push,
+    seq_search_req_start,
+    seq_search_req_sym,
+    seq_search_req_gain,
+    seq_search_req_shift0,
+    seq_search_req_shift1,
+    seq_search_rot_inc,
+    seq_fft_req_search,
+    seq_fft_req_rot_inc,
+    seq_fft_req_rot_offset,
+    seq_search_go,
+    seq_search_go_ctx,
+    seq_search_go_start,
+    seq_search_go_bank,
+    seq_req_room,
+    seq_req_push_slot,
+    seq_req_push_bank,
+    seq_slot_starting,
+    seq_slot_starting_pdsch,
+    seq_event_valid,
+    seq_event_code,
+    seq_event_tag,
+    seq_event_irq,
+    seq_job_late_set,
+    seq_job_no_bank_set,
+    seq_ctx_used,
+    seq_slots,
+    seq_jobs_active,
+    seq_requests_pending
 );
 
   `include "snp_defs.vh"
   `include "snp_regs.vh"
+  `include "snp_seq_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_srst;
+  input wire seq_srst_first;
+  input wire [SNP_COUNT_W-1:0] seq_count;
+  input wire [SNP_COUNT_W-1:0] seq_nominal_next;
+  input wire [SNP_COUNT_W-1:0] seq_boundary_next;
+  input wire [SNP_COUNT_W-1:0] seq_dispatch_time;
+  input wire seq_time_settled;
+  input wire seq_smp_valid;
+  input wire seq_smp_boundary;
+  input wire seq_smp_sym_start;
+  input wire [SNP_SYM_W-1:0] seq_smp_sym;
+  input wire [SNP_ADV_W-1:0] cfg_window_adv;
+  input wire [13:0] cfg_deadline;
+  input wire seq_head_valid;
+  input wire [SNP_DESC_W-1:0] seq_head_desc;
+  output wire seq_queue_pop;
+  input wire seq_late_valid;
+  input wire seq_late_bank;
+  input wire [SNP_DESC_W-1:0] seq_late_desc;
+  output wire [SNP_BANKS-1:0] seq_slot_open;
+  output wire [SNP_BANKS*SNP_COUNT_W-1:0] seq_slot_t;
+  output wire [SNP_BANKS*SNP_SYMBOLS-1:0] seq_slot_capture;
+  output wire [SNP_BANKS*SNP_SYMBOLS-1:0] seq_slot_pdcch_syms;
+  output wire [SNP_BANKS-1:0] seq_slot_pdsch;
+  output reg seq_job_valid;
+  output reg [SNP_JOB_CTX_W-1:0] seq_job_ctx;
+  output reg seq_job_bank;
+  output reg seq_job_late;
+  output reg [SNP_DESC_W-1:0] seq_job_desc;
+  output wire [SNP_BANKS*SNP_ADV_W-1:0] seq_slot_adv;
+  output reg seq_bank_alloc;
+  output reg seq_bank_alloc_id;
+  output reg seq_bank_release;
+  output reg seq_bank_release_id;
+  input wire [SNP_BANKS*SNP_SYMBOLS-1:0] grid_written;
+  input wire fe_sym_valid;
+  input wire [SNP_SYM_W-1:0] fe_sym_index;
+  input wire [SNP_GAIN_W-1:0] fe_sym_gain;
+  input wire [SNP_SHIFT_W-1:0] fe_sym_shift0;
+  input wire [SNP_SHIFT_W-1:0] fe_sym_shift1;
+  output wire seq_fft_req_valid;
+  input wire fft_req_ready;
+  output wire [15:0] seq_fft_req_start;
+  output wire seq_fft_req_bank;
+  output wire [SNP_SYM_W-1:0] seq_fft_req_sym;
+  output wire [SNP_GAIN_W-1:0] seq_fft_req_gain;
+  output wire [SNP_SHIFT_W-1:0] seq_fft_req_shift0;
+  output wire [SNP_SHIFT_W-1:0] seq_fft_req_shift1;
+  output wire [SNP_ADV_W-1:0] seq_fft_req_adv;
+  input wire fft_done_valid;
+  input wire fft_done_search;
+  input wire fft_done_bank;
+  input wire eq_job_done;
+  input wire [SNP_JOB_CTX_W-1:0] eq_job_done_ctx;
+  input wire eq_job_done_flagged;
+  input wire sss_job_done;
+  input wire [SNP_JOB_CTX_W-1:0] sss_job_done_ctx;
+  input wire seq_search_active;
+  input wire seq_search_bank;
+  input wire seq_search_sss_take;
+  input wire seq_search_release;
+  input wire seq_search_done;
+  input wire [SNP_JOB_CTX_W-1:0] seq_search_ctx;
+  input wire seq_search_req_push;
+  input wire [15:0] seq_search_req_start;
+  input wire [SNP_SEARCH_SLOT_W-1:0] seq_search_req_sym;
+  input wire [SNP_GAIN_W-1:0] seq_search_req_gain;
+  input wire [SNP_SHIFT_W-1:0] seq_search_req_shift0;
+  input wire [SNP_SHIFT_W-1:0] seq_search_req_shift1;
+  input wire [SNP_CAND_ROT_BUS_W-1:0] seq_search_rot_inc;
+  output wire seq_fft_req_search;
+  output wire [SNP_PHASE_W-1:0] seq_fft_req_rot_inc;
+  output wire [SNP_ROT_OFFSET_W-1:0] seq_fft_req_rot_offset;
+  output wire seq_search_go;
+  output wire [SNP_JOB_CTX_W-1:0] seq_search_go_ctx;
+  output wire [SNP_COUNT_W-1:0] seq_search_go_start;
+  output wire seq_search_go_bank;
+  output wire seq_req_room;
+  output wire seq_req_push_slot;
+  output wire seq_req_push_bank;
+  output wire seq_slot_starting;
+  output wire seq_slot_starting_pdsch;
+  output wire seq_event_valid;
+  output wire [3:0] seq_event_code;
+  output wire [3:0] seq_event_tag;
+  output wire seq_event_irq;
+  output wire seq_job_late_set;
+  output wire seq_job_no_bank_set;
+  output wire [2:0] seq_ctx_used;
+  output wire [1:0] seq_slots;
+  output wire seq_jobs_active;
+  output wire seq_requests_pending;
 
 
   // Slot state, one slot per bank
