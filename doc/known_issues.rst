@@ -327,23 +327,6 @@ Failing tests
        slots late, and none fall after slot 6. The run with ``GATE_CFG.GATING`` set gives the same beats and errors. The Wiener sets without the
        timing margin give 25,317 errors on the same scene, so the limit is
        missed by the acquisition of the scene, not by a fault found so far.
-   * - ``top_search_reset_mid``
-     - A soft reset in the middle of the first SSS period of a search. The
-       block writes no search record and no search event, as the soft
-       reset requires, and the PDSCH after it is bit-exact with no bit
-       error. The model still writes the record of candidate 0 and the
-       event of the search, so the records and events differ from the
-       model.
-   * - ``top_search_shared_root_ids``
-     - Cells 100 and 301 share PSS root 1, and 301 comes 12 samples (3
-       decimated samples) after 100 and 6 dB weaker, inside its cyclic
-       prefix. The search keeps a candidate on each cell's timing, which
-       ``top_search_shared_root`` checks, but the candidates on 301's
-       timing name cell 100 with a wrong SSB index, bit-exact with the
-       model. 301's windows hold all of 100's SSS with the delay of 100's
-       PSS, so the PSS-compensated SSS correlation ranks 100 about 6 dB
-       above 301, and nothing in the cell search separates two cells of one
-       root within the cyclic prefix.
 
 Checks not met or not run
 -------------------------
