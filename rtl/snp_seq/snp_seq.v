@@ -1,201 +1,390 @@
 // Sequencer
 
 module snp_seq (
-    input  wire         clk,
-    input  wire         clk_core,
-    input  wire         rst_n,
-    input  wire         trx_strobe,
-    input  wire [ 11:0] trx_a0_i,
-    input  wire [ 11:0] trx_a0_q,
-    input  wire [ 11:0] trx_a1_i,
-    input  wire [ 11:0] trx_a1_q,
-    input  wire         apb_psel,
-    input  wire         csr_enable,
-    input  wire         csr_srst_req,
-    input  wire         csr_push_req,
-    input  wire [191:0] csr_push_desc,
-    input  wire [ 63:0] cfg_origin,
-    input  wire [ 15:0] cfg_timing_d,
-    input  wire [  5:0] cfg_window_adv,
-    input  wire [ 11:0] cfg_wake_lead,
-    input  wire [ 13:0] cfg_deadline,
-    input  wire         cfg_gating,
-    input  wire [ 31:0] cfg_nco_inc,
-    input  wire [  1:0] cfg_ds_class,
-    input  wire         cfg_trk_freq,
-    input  wire         cfg_trk_sco,
-    input  wire         cfg_trk_timing,
-    input  wire         cfg_trk_ds_class,
-    input  wire         csr_trk_clear,
-    input  wire [  3:0] cfg_search_bursts,
-    input  wire [ 20:0] cfg_search_period,
-    input  wire         cfg_drx_enable,
-    input  wire [ 23:0] cfg_drx_sleep_lead,
-    input  wire [ 15:0] cfg_drx_lead_fe,
-    input  wire [ 15:0] cfg_drx_lead_fft,
-    input  wire [ 15:0] cfg_drx_lead_pss,
-    input  wire [ 15:0] cfg_drx_lead_trk,
-    output wire         seq_smp_valid,
-    output wire [ 47:0] seq_smp_data,
-    output wire [ 63:0] seq_smp_index,
-    output wire         seq_smp_sym_start,
-    output wire [  3:0] seq_smp_sym,
-    output wire [  9:0] seq_smp_sym_len,
-    output wire         seq_smp_boundary,
-    output wire [  9:0] seq_smp_skip,
-    output wire [ 31:0] seq_smp_skip_phase,
-    output wire         seq_commit,
-    output wire [ 63:0] seq_count,
-    output wire         seq_push_ack,
-    output wire [  1:0] seq_push_status,
-    output wire         seq_job_valid,
-    output wire [  2:0] seq_job_ctx,
-    output wire         seq_job_bank,
-    output wire         seq_job_late,
-    output wire [191:0] seq_job_desc,
-    output wire [ 11:0] seq_slot_adv,
-    output wire         seq_fft_req_valid,
-    input  wire         fft_req_ready,
-    output wire [ 15:0] seq_fft_req_start,
-    output wire         seq_fft_req_bank,
-    output wire [  3:0] seq_fft_req_sym,
-    output wire [  4:0] seq_fft_req_gain,
-    output wire [  3:0] seq_fft_req_shift0,
-    output wire [  3:0] seq_fft_req_shift1,
-    output wire [  5:0] seq_fft_req_adv,
-    output wire         seq_grid_ramp_valid,
-    output wire         seq_grid_ramp_bank,
-    output wire [  3:0] seq_grid_ramp_sym,
-    output wire [ 21:0] seq_grid_ramp_delay,
-    input  wire         fft_done_valid,
-    input  wire         fft_done_bank,
-    input  wire [  3:0] fft_done_sym,
-    input  wire         fft_done_overrun,
-    output wire         seq_bank_alloc,
-    output wire         seq_bank_alloc_id,
-    output wire         seq_bank_release,
-    output wire         seq_bank_release_id,
-    input  wire [ 27:0] grid_written,
-    input  wire         fe_sym_valid,
-    input  wire [  3:0] fe_sym_index,
-    input  wire [  4:0] fe_sym_gain,
-    input  wire [  3:0] fe_sym_shift0,
-    input  wire [  3:0] fe_sym_shift1,
-    input  wire         eq_job_done,
-    input  wire [  2:0] eq_job_done_ctx,
-    input  wire         eq_job_done_flagged,
-    output wire         seq_search_run,
-    output wire         seq_search_burst,
-    output wire [  3:0] seq_search_burst_num,
-    output wire         seq_search_end,
-    input  wire         pss_period_done,
-    input  wire [  3:0] pss_cand_valid,
-    input  wire [ 83:0] pss_cand_timing,
-    input  wire [  7:0] pss_cand_root,
-    input  wire [ 63:0] pss_cand_cfo,
-    input  wire [ 15:0] pss_cand_gen,
-    input  wire [  3:0] pss_cand_fresh,
-    input  wire [  1:0] pss_best,
-    output wire [  3:0] seq_cand_lock,
-    output wire         seq_sss_start,
-    output wire [  1:0] seq_sss_cand,
-    output wire [  3:0] seq_sss_gen,
-    output wire [  1:0] seq_sss_root,
-    output wire [  2:0] seq_sss_shift,
-    output wire         seq_sss_bank,
-    output wire [  3:0] seq_sss_slot,
-    output wire [ 31:0] seq_sss_timing,
-    output wire [ 15:0] seq_sss_cfo,
-    input  wire         sss_cand_done,
-    input  wire [  1:0] sss_cand_done_cand,
-    input  wire         sss_lead,
-    input  wire         sss_job_done,
-    input  wire [  2:0] sss_job_done_ctx,
-    output wire         seq_nco_load,
-    output wire [ 31:0] seq_nco_load_value,
-    output wire [ 13:0] seq_search_status,
-    output wire [ 13:0] seq_slot_count,
-    input  wire         trk_meas_valid,
-    input  wire [ 13:0] trk_meas_slot,
-    input  wire         trk_meas_freq,
-    input  wire         trk_meas_sco,
-    input  wire         trk_meas_timing,
-    input  wire [ 31:0] trk_freq,
-    input  wire [ 31:0] trk_sco,
-    input  wire [  7:0] trk_timing_step,
-    input  wire [  1:0] trk_ds_class,
-    output wire [ 31:0] seq_nco_inc,
-    output wire [ 15:0] seq_timing_d,
-    output wire [  1:0] seq_ds_class,
-    output wire [ 31:0] seq_trk_freq,
-    output wire [ 31:0] seq_trk_sco,
-    output wire [ 15:0] seq_trk_g,
-    output wire         seq_srst,
-    output wire         seq_srst_fe,
-    output wire         seq_srst_fft,
-    output wire         seq_srst_grid,
-    output wire         seq_srst_rs,
-    output wire         seq_srst_chest,
-    output wire         seq_srst_eq,
-    output wire         seq_srst_pss,
-    output wire         seq_srst_sss,
-    output wire         seq_srst_trk,
-    output wire         seq_busy,
-    output wire [  3:0] seq_queue_count,
-    output wire [  2:0] seq_ctx_used,
-    output wire [  1:0] seq_slots,
-    output wire         seq_event_valid,
-    output wire [  3:0] seq_event_code,
-    output wire [  3:0] seq_event_tag,
-    output wire         seq_event_irq,
-    output wire [  9:0] seq_status_set,
-    input  wire         fe_idle,
-    input  wire         fe_buf_we,
-    input  wire         fft_idle,
-    input  wire         fft_out_valid,
-    input  wire         chest_ifft_valid,
-    input  wire         grid_idle,
-    input  wire         chest_grid_req,
-    input  wire         eq_grid_req,
-    input  wire         sss_grid_req,
-    input  wire         rs_idle,
-    input  wire         chest_rs_start,
-    input  wire         eq_rs_start,
-    input  wire         chest_idle,
-    input  wire         eq_est_req,
-    input  wire         eq_sym_done,
-    input  wire         eq_idle,
-    input  wire         pss_idle,
-    input  wire         fe_pss_valid,
-    input  wire         sss_idle,
-    input  wire         trk_idle,
-    input  wire         fft_cp_valid,
-    input  wire         fft_out_inverse,
-    input  wire         chest_trk_valid,
-    output wire         seq_gate_fe,
-    output wire         seq_gate_fft,
-    output wire         seq_gate_buf,
-    output wire         seq_gate_grid,
-    output wire         seq_gate_rs,
-    output wire         seq_gate_chest,
-    output wire         seq_gate_eq,
-    output wire         seq_gate_csr,
-    output wire         seq_gate_pss,
-    output wire         seq_gate_sss,
-    output wire         seq_gate_trk,
-    output wire         seq_gate_core,
-    output wire         seq_buf_sleep,
-    output wire [  6:0] seq_ram_sleep,
-    output wire         seq_gating,
-    output wire         seq_asleep,
-    output wire [ 31:0] seq_drx_slept
+    clk,
+    clk_core,
+    rst_n,
+    trx_strobe,
+    trx_a0_i,
+    trx_a0_q,
+    trx_a1_i,
+    trx_a1_q,
+    apb_psel,
+    csr_enable,
+    csr_srst_req,
+    csr_push_req,
+    csr_push_desc,
+    cfg_origin,
+    cfg_timing_d,
+    cfg_window_adv,
+    cfg_wake_lead,
+    cfg_deadline,
+    cfg_gating,
+    cfg_nco_inc,
+    cfg_ds_class,
+    cfg_trk_freq,
+    cfg_trk_sco,
+    cfg_trk_timing,
+    cfg_trk_ds_class,
+    csr_trk_clear,
+    cfg_search_bursts,
+    cfg_search_period,
+    cfg_drx_enable,
+    cfg_drx_sleep_lead,
+    cfg_drx_lead_fe,
+    cfg_drx_lead_fft,
+    cfg_drx_lead_pss,
+    cfg_drx_lead_trk,
+    seq_smp_valid,
+    seq_smp_data,
+    seq_smp_index,
+    seq_smp_sym_start,
+    seq_smp_sym,
+    seq_smp_sym_len,
+    seq_smp_boundary,
+    seq_smp_skip,
+    seq_smp_skip_phase,
+    seq_commit,
+    seq_count,
+    seq_push_ack,
+    seq_push_status,
+    seq_job_valid,
+    seq_job_ctx,
+    seq_job_bank,
+    seq_job_late,
+    seq_job_desc,
+    seq_slot_adv,
+    seq_fft_req_valid,
+    fft_req_ready,
+    seq_fft_req_start,
+    seq_fft_req_bank,
+    seq_fft_req_sym,
+    seq_fft_req_gain,
+    seq_fft_req_shift0,
+    seq_fft_req_shift1,
+    seq_fft_req_adv,
+    seq_fft_req_search,
+    seq_fft_req_rot_inc,
+    seq_fft_req_rot_offset,
+    seq_grid_ramp_valid,
+    seq_grid_ramp_bank,
+    seq_grid_ramp_sym,
+    seq_grid_ramp_delay,
+    fft_done_valid,
+    fft_done_search,
+    fft_done_bank,
+    fft_done_sym,
+    fft_done_overrun,
+    seq_bank_alloc,
+    seq_bank_alloc_id,
+    seq_bank_release,
+    seq_bank_release_id,
+    grid_written,
+    grid_search_written,
+    fe_sym_valid,
+    fe_sym_index,
+    fe_sym_gain,
+    fe_sym_shift0,
+    fe_sym_shift1,
+    eq_job_done,
+    eq_job_done_ctx,
+    eq_job_done_flagged,
+    seq_search_run,
+    seq_search_burst,
+    seq_search_burst_num,
+    seq_search_end,
+    pss_period_done,
+    pss_cand_valid,
+    pss_cand_timing,
+    pss_cand_root,
+    pss_cand_cfo,
+    pss_cand_gen,
+    pss_best,
+    seq_sss_start,
+    seq_sss_cand,
+    seq_sss_gen,
+    seq_sss_root,
+    seq_sss_bank,
+    seq_sss_slot,
+    seq_sss_timing,
+    seq_sss_cfo,
+    sss_cand_done,
+    sss_cand_done_cand,
+    sss_lead,
+    sss_job_done,
+    sss_job_done_ctx,
+    seq_search_status,
+    seq_slot_count,
+    trk_meas_valid,
+    trk_meas_slot,
+    trk_meas_freq,
+    trk_meas_sco,
+    trk_meas_timing,
+    trk_freq,
+    trk_sco,
+    trk_timing_step,
+    trk_ds_class,
+    seq_nco_inc,
+    seq_timing_d,
+    seq_ds_class,
+    seq_trk_freq,
+    seq_trk_sco,
+    seq_trk_g,
+    seq_srst,
+    seq_srst_fe,
+    seq_srst_fft,
+    seq_srst_grid,
+    seq_srst_rs,
+    seq_srst_chest,
+    seq_srst_eq,
+    seq_srst_pss,
+    seq_srst_sss,
+    seq_srst_trk,
+    seq_busy,
+    seq_queue_count,
+    seq_ctx_used,
+    seq_slots,
+    seq_event_valid,
+    seq_event_code,
+    seq_event_tag,
+    seq_event_irq,
+    seq_status_set,
+    fe_idle,
+    fe_buf_we,
+    fft_idle,
+    fft_out_valid,
+    chest_ifft_valid,
+    grid_idle,
+    chest_grid_req,
+    eq_grid_req,
+    sss_grid_req,
+    rs_idle,
+    chest_rs_start,
+    eq_rs_start,
+    chest_idle,
+    eq_est_req,
+    eq_sym_done,
+    eq_idle,
+    pss_idle,
+    fe_pss_valid,
+    sss_idle,
+    trk_idle,
+    fft_cp_valid,
+    fft_out_inverse,
+    chest_trk_valid,
+    seq_gate_fe,
+    seq_gate_fft,
+    seq_gate_buf,
+    seq_gate_grid,
+    seq_gate_rs,
+    seq_gate_chest,
+    seq_gate_eq,
+    seq_gate_csr,
+    seq_gate_pss,
+    seq_gate_sss,
+    seq_gate_trk,
+    seq_gate_core,
+    seq_buf_sleep,
+    seq_ram_sleep,
+    seq_gating,
+    seq_asleep,
+    seq_drx_slept
 );
 
   `include "snp_defs.vh"
   `include "snp_regs.vh"
+  `include "snp_seq_defs.vh"
+
+  input wire clk;
+  input wire clk_core;
+  input wire rst_n;
+  input wire trx_strobe;
+  input wire [11:0] trx_a0_i;
+  input wire [11:0] trx_a0_q;
+  input wire [11:0] trx_a1_i;
+  input wire [11:0] trx_a1_q;
+  input wire apb_psel;
+  input wire csr_enable;
+  input wire csr_srst_req;
+  input wire csr_push_req;
+  input wire [SNP_DESC_W-1:0] csr_push_desc;
+  input wire [SNP_COUNT_W-1:0] cfg_origin;
+  input wire [15:0] cfg_timing_d;
+  input wire [SNP_ADV_W-1:0] cfg_window_adv;
+  input wire [11:0] cfg_wake_lead;
+  input wire [13:0] cfg_deadline;
+  input wire cfg_gating;
+  input wire [SNP_PHASE_W-1:0] cfg_nco_inc;
+  input wire [1:0] cfg_ds_class;
+  input wire cfg_trk_freq;
+  input wire cfg_trk_sco;
+  input wire cfg_trk_timing;
+  input wire cfg_trk_ds_class;
+  input wire csr_trk_clear;
+  input wire [3:0] cfg_search_bursts;
+  input wire [20:0] cfg_search_period;
+  input wire cfg_drx_enable;
+  input wire [23:0] cfg_drx_sleep_lead;
+  input wire [15:0] cfg_drx_lead_fe;
+  input wire [15:0] cfg_drx_lead_fft;
+  input wire [15:0] cfg_drx_lead_pss;
+  input wire [15:0] cfg_drx_lead_trk;
+  output wire seq_smp_valid;
+  output wire [47:0] seq_smp_data;
+  output wire [SNP_COUNT_W-1:0] seq_smp_index;
+  output wire seq_smp_sym_start;
+  output wire [SNP_SYM_W-1:0] seq_smp_sym;
+  output wire [9:0] seq_smp_sym_len;
+  output wire seq_smp_boundary;
+  output wire [9:0] seq_smp_skip;
+  output wire [31:0] seq_smp_skip_phase;
+  output wire seq_commit;
+  output wire [SNP_COUNT_W-1:0] seq_count;
+  output wire seq_push_ack;
+  output wire [1:0] seq_push_status;
+  output wire seq_job_valid;
+  output wire [SNP_JOB_CTX_W-1:0] seq_job_ctx;
+  output wire seq_job_bank;
+  output wire seq_job_late;
+  output wire [SNP_DESC_W-1:0] seq_job_desc;
+  output wire [SNP_BANKS*SNP_ADV_W-1:0] seq_slot_adv;
+  output wire seq_fft_req_valid;
+  input wire fft_req_ready;
+  output wire [15:0] seq_fft_req_start;
+  output wire seq_fft_req_bank;
+  output wire [SNP_SYM_W-1:0] seq_fft_req_sym;
+  output wire [SNP_GAIN_W-1:0] seq_fft_req_gain;
+  output wire [SNP_SHIFT_W-1:0] seq_fft_req_shift0;
+  output wire [SNP_SHIFT_W-1:0] seq_fft_req_shift1;
+  output wire [SNP_ADV_W-1:0] seq_fft_req_adv;
+  output wire seq_fft_req_search;
+  output wire [SNP_PHASE_W-1:0] seq_fft_req_rot_inc;
+  output wire [SNP_ROT_OFFSET_W-1:0] seq_fft_req_rot_offset;
+  output wire seq_grid_ramp_valid;
+  output wire seq_grid_ramp_bank;
+  output wire [3:0] seq_grid_ramp_sym;
+  output wire [21:0] seq_grid_ramp_delay;
+  input wire fft_done_valid;
+  input wire fft_done_search;
+  input wire fft_done_bank;
+  input wire [SNP_SYM_W-1:0] fft_done_sym;
+  input wire fft_done_overrun;
+  output wire seq_bank_alloc;
+  output wire seq_bank_alloc_id;
+  output wire seq_bank_release;
+  output wire seq_bank_release_id;
+  input wire [SNP_BANKS*SNP_SYMBOLS-1:0] grid_written;
+  input wire [SNP_SEARCH_WRITTEN_W-1:0] grid_search_written;
+  input wire fe_sym_valid;
+  input wire [SNP_SYM_W-1:0] fe_sym_index;
+  input wire [SNP_GAIN_W-1:0] fe_sym_gain;
+  input wire [SNP_SHIFT_W-1:0] fe_sym_shift0;
+  input wire [SNP_SHIFT_W-1:0] fe_sym_shift1;
+  input wire eq_job_done;
+  input wire [SNP_JOB_CTX_W-1:0] eq_job_done_ctx;
+  input wire eq_job_done_flagged;
+  output wire seq_search_run;
+  output wire seq_search_burst;
+  output wire [3:0] seq_search_burst_num;
+  output wire seq_search_end;
+  input wire pss_period_done;
+  input wire [SNP_CAND_VALID_BUS_W-1:0] pss_cand_valid;
+  input wire [SNP_CAND_TIMING_BUS_W-1:0] pss_cand_timing;
+  input wire [SNP_CAND_ROOT_BUS_W-1:0] pss_cand_root;
+  input wire [SNP_COUNT_W-1:0] pss_cand_cfo;
+  input wire [SNP_CAND_GEN_BUS_W-1:0] pss_cand_gen;
+  input wire [SNP_CAND_W-1:0] pss_best;
+  output wire seq_sss_start;
+  output wire [SNP_CAND_W-1:0] seq_sss_cand;
+  output wire [SNP_GEN_W-1:0] seq_sss_gen;
+  output wire [1:0] seq_sss_root;
+  output wire seq_sss_bank;
+  output wire [SNP_SEARCH_SLOT_W-1:0] seq_sss_slot;
+  output wire [31:0] seq_sss_timing;
+  output wire [SNP_CFO_W-1:0] seq_sss_cfo;
+  input wire sss_cand_done;
+  input wire [SNP_CAND_W-1:0] sss_cand_done_cand;
+  input wire sss_lead;
+  input wire sss_job_done;
+  input wire [SNP_JOB_CTX_W-1:0] sss_job_done_ctx;
+  output wire [SNP_SEARCH_STATUS_W-1:0] seq_search_status;
+  output wire [SNP_SLOT_COUNT_W-1:0] seq_slot_count;
+  input wire trk_meas_valid;
+  input wire [13:0] trk_meas_slot;
+  input wire trk_meas_freq;
+  input wire trk_meas_sco;
+  input wire trk_meas_timing;
+  input wire [31:0] trk_freq;
+  input wire [31:0] trk_sco;
+  input wire [7:0] trk_timing_step;
+  input wire [1:0] trk_ds_class;
+  output wire [SNP_PHASE_W-1:0] seq_nco_inc;
+  output wire [15:0] seq_timing_d;
+  output wire [1:0] seq_ds_class;
+  output wire [31:0] seq_trk_freq;
+  output wire [31:0] seq_trk_sco;
+  output wire [15:0] seq_trk_g;
+  output wire seq_srst;
+  output wire seq_srst_fe;
+  output wire seq_srst_fft;
+  output wire seq_srst_grid;
+  output wire seq_srst_rs;
+  output wire seq_srst_chest;
+  output wire seq_srst_eq;
+  output wire seq_srst_pss;
+  output wire seq_srst_sss;
+  output wire seq_srst_trk;
+  output wire seq_busy;
+  output wire [SNP_QUEUE_W-1:0] seq_queue_count;
+  output wire [2:0] seq_ctx_used;
+  output wire [1:0] seq_slots;
+  output wire seq_event_valid;
+  output wire [3:0] seq_event_code;
+  output wire [3:0] seq_event_tag;
+  output wire seq_event_irq;
+  output wire [9:0] seq_status_set;
+  input wire fe_idle;
+  input wire fe_buf_we;
+  input wire fft_idle;
+  input wire fft_out_valid;
+  input wire chest_ifft_valid;
+  input wire grid_idle;
+  input wire chest_grid_req;
+  input wire eq_grid_req;
+  input wire sss_grid_req;
+  input wire rs_idle;
+  input wire chest_rs_start;
+  input wire eq_rs_start;
+  input wire chest_idle;
+  input wire eq_est_req;
+  input wire eq_sym_done;
+  input wire eq_idle;
+  input wire pss_idle;
+  input wire fe_pss_valid;
+  input wire sss_idle;
+  input wire trk_idle;
+  input wire fft_cp_valid;
+  input wire fft_out_inverse;
+  input wire chest_trk_valid;
+  output wire seq_gate_fe;
+  output wire seq_gate_fft;
+  output wire seq_gate_buf;
+  output wire seq_gate_grid;
+  output wire seq_gate_rs;
+  output wire seq_gate_chest;
+  output wire seq_gate_eq;
+  output wire seq_gate_csr;
+  output wire seq_gate_pss;
+  output wire seq_gate_sss;
+  output wire seq_gate_trk;
+  output wire seq_gate_core;
+  output wire seq_buf_sleep;
+  output wire [SNP_RAM_GROUPS-1:0] seq_ram_sleep;
+  output wire seq_gating;
+  output wire seq_asleep;
+  output wire [31:0] seq_drx_slept;
 
 
-  reg                   seq_buf_sleep_q;
 
   wire [          63:0] seq_nominal_next;
   wire [          63:0] seq_boundary_next;
@@ -224,24 +413,26 @@ module snp_seq (
   wire                  seq_search_active;
   wire                  seq_search_sss_take;
   wire                  seq_search_release;
-  wire                  seq_search_release_id;
+  wire                  seq_search_bank;
+  wire                  seq_nco_hold;
+  wire [         127:0] seq_search_rot_inc;
   wire                  seq_search_done;
   wire [           2:0] seq_search_ctx;
   wire                  seq_search_go;
   wire [           2:0] seq_search_go_ctx;
   wire [          63:0] seq_search_go_start;
+  wire                  seq_search_go_bank;
+  wire [           3:0] seq_cand_lock;
   wire                  seq_req_room;
   wire                  seq_slot_starting;
   wire                  seq_slot_starting_pdsch;
   wire                  seq_meas_missing;
   wire                  seq_search_req_push;
   wire [          15:0] seq_search_req_start;
-  wire                  seq_search_req_bank;
   wire [           3:0] seq_search_req_sym;
   wire [           4:0] seq_search_req_gain;
   wire [           3:0] seq_search_req_shift0;
   wire [           3:0] seq_search_req_shift1;
-  wire [           5:0] seq_search_req_adv;
 
   // Soft reset sequence and one registered copy per unit
   localparam integer SEQ_SRST_COPIES = 13;
@@ -419,7 +610,11 @@ module snp_seq (
       .seq_fft_req_shift0     (seq_fft_req_shift0),
       .seq_fft_req_shift1     (seq_fft_req_shift1),
       .seq_fft_req_adv        (seq_fft_req_adv),
+      .seq_fft_req_search     (seq_fft_req_search),
+      .seq_fft_req_rot_inc    (seq_fft_req_rot_inc),
+      .seq_fft_req_rot_offset (seq_fft_req_rot_offset),
       .fft_done_valid         (fft_done_valid),
+      .fft_done_search        (fft_done_search),
       .fft_done_bank          (fft_done_bank),
       .eq_job_done            (eq_job_done),
       .eq_job_done_ctx        (eq_job_done_ctx),
@@ -427,22 +622,22 @@ module snp_seq (
       .sss_job_done           (sss_job_done),
       .sss_job_done_ctx       (sss_job_done_ctx),
       .seq_search_active      (seq_search_active),
+      .seq_search_bank        (seq_search_bank),
       .seq_search_sss_take    (seq_search_sss_take),
       .seq_search_release     (seq_search_release),
-      .seq_search_release_id  (seq_search_release_id),
       .seq_search_done        (seq_search_done),
       .seq_search_ctx         (seq_search_ctx),
       .seq_search_req_push    (seq_search_req_push),
       .seq_search_req_start   (seq_search_req_start),
-      .seq_search_req_bank    (seq_search_req_bank),
       .seq_search_req_sym     (seq_search_req_sym),
       .seq_search_req_gain    (seq_search_req_gain),
       .seq_search_req_shift0  (seq_search_req_shift0),
       .seq_search_req_shift1  (seq_search_req_shift1),
-      .seq_search_req_adv     (seq_search_req_adv),
+      .seq_search_rot_inc     (seq_search_rot_inc),
       .seq_search_go          (seq_search_go),
       .seq_search_go_ctx      (seq_search_go_ctx),
       .seq_search_go_start    (seq_search_go_start),
+      .seq_search_go_bank     (seq_search_go_bank),
       .seq_req_room           (seq_req_room),
       .seq_req_push_slot      (seq_req_push_slot),
       .seq_req_push_bank      (seq_req_push_bank),
@@ -468,15 +663,16 @@ module snp_seq (
       .seq_count            (seq_count),
       .seq_smp_index        (seq_smp_index[31:0]),
       .seq_smp_sym_start    (seq_smp_sym_start),
-      .seq_smp_boundary     (seq_smp_boundary),
       .seq_smp_sym          (seq_smp_sym),
       .seq_smp_sym_len      (seq_smp_sym_len),
       .cfg_window_adv       (cfg_window_adv),
       .cfg_search_bursts    (cfg_search_bursts),
       .cfg_search_period    (cfg_search_period),
+      .seq_nco_inc          (seq_nco_inc),
       .seq_search_go        (seq_search_go),
       .seq_search_go_ctx    (seq_search_go_ctx),
       .seq_search_go_start  (seq_search_go_start),
+      .seq_search_go_bank   (seq_search_go_bank),
       .fe_sym_valid         (fe_sym_valid),
       .fe_sym_index         (fe_sym_index),
       .fe_sym_gain          (fe_sym_gain),
@@ -488,7 +684,6 @@ module snp_seq (
       .pss_cand_root        (pss_cand_root),
       .pss_cand_cfo         (pss_cand_cfo),
       .pss_cand_gen         (pss_cand_gen),
-      .pss_cand_fresh       (pss_cand_fresh),
       .pss_best             (pss_best),
       .sss_cand_done        (sss_cand_done),
       .sss_cand_done_cand   (sss_cand_done_cand),
@@ -496,11 +691,13 @@ module snp_seq (
       .sss_job_done         (sss_job_done),
       .sss_job_done_ctx     (sss_job_done_ctx),
       .fft_done_valid       (fft_done_valid),
+      .fft_done_search      (fft_done_search),
       .fft_done_bank        (fft_done_bank),
       .fft_done_sym         (fft_done_sym),
-      .grid_written         (grid_written),
+      .grid_search_written  (grid_search_written),
       .seq_req_room         (seq_req_room),
       .seq_search_active    (seq_search_active),
+      .seq_search_bank      (seq_search_bank),
       .seq_search_sss_take  (seq_search_sss_take),
       .seq_search_run       (seq_search_run),
       .seq_search_burst     (seq_search_burst),
@@ -511,27 +708,24 @@ module snp_seq (
       .seq_sss_cand         (seq_sss_cand),
       .seq_sss_gen          (seq_sss_gen),
       .seq_sss_root         (seq_sss_root),
-      .seq_sss_shift        (seq_sss_shift),
       .seq_sss_bank         (seq_sss_bank),
       .seq_sss_slot         (seq_sss_slot),
       .seq_sss_timing       (seq_sss_timing),
       .seq_sss_cfo          (seq_sss_cfo),
-      .seq_nco_load         (seq_nco_load),
-      .seq_nco_load_value   (seq_nco_load_value),
+      .seq_nco_hold         (seq_nco_hold),
       .seq_search_status    (seq_search_status),
       .seq_search_req_push  (seq_search_req_push),
       .seq_search_req_start (seq_search_req_start),
-      .seq_search_req_bank  (seq_search_req_bank),
       .seq_search_req_sym   (seq_search_req_sym),
       .seq_search_req_gain  (seq_search_req_gain),
       .seq_search_req_shift0(seq_search_req_shift0),
       .seq_search_req_shift1(seq_search_req_shift1),
-      .seq_search_req_adv   (seq_search_req_adv),
+      .seq_search_rot_inc   (seq_search_rot_inc),
       .seq_search_release   (seq_search_release),
-      .seq_search_release_id(seq_search_release_id),
       .seq_search_done      (seq_search_done),
       .seq_search_ctx       (seq_search_ctx)
   );
+
 
   // Clock the loops on the sample, the cycle after it, a measurement or a
   // clear, and in every cycle while the block is disabled
@@ -558,6 +752,7 @@ module snp_seq (
       .seq_slot_starting      (seq_slot_starting),
       .seq_slot_starting_pdsch(seq_slot_starting_pdsch),
       .cfg_nco_inc            (cfg_nco_inc),
+      .seq_nco_hold           (seq_nco_hold),
       .cfg_timing_d           (cfg_timing_d),
       .cfg_ds_class           (cfg_ds_class),
       .cfg_trk_freq           (cfg_trk_freq),
@@ -585,11 +780,11 @@ module snp_seq (
       .seq_ramp_delay         (seq_slot_ramp)
   );
 
-  // Delay ramp of every pushed FFT request, zero for search windows
-  assign seq_grid_ramp_valid = seq_req_push_slot || seq_search_req_push;
-  assign seq_grid_ramp_bank  = seq_req_push_slot ? seq_req_push_bank : seq_search_req_bank;
-  assign seq_grid_ramp_sym   = seq_req_push_slot ? fe_sym_index : seq_search_req_sym;
-  assign seq_grid_ramp_delay = seq_req_push_slot ? seq_slot_ramp : 22'd0;
+  // Delay ramp of every pushed slot request; search windows take none
+  assign seq_grid_ramp_valid = seq_req_push_slot;
+  assign seq_grid_ramp_bank  = seq_req_push_bank;
+  assign seq_grid_ramp_sym   = fe_sym_index;
+  assign seq_grid_ramp_delay = seq_slot_ramp;
 
   // Register the FFT overrun flag with the other status pulses
   always @(posedge clk or negedge rst_n) begin
@@ -667,85 +862,77 @@ module snp_seq (
   assign seq_smp_valid = seq_smp_accept && !seq_drx_hold_fe;
 
 
-  // Open every gate while gating is off or around the soft reset
-  wire seq_open_all = !cfg_gating || seq_srst_busy;
+  // Clock gates and RAM sleep
+  snp_seq_gate u_gate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_gating(cfg_gating),
+      .seq_srst_busy(seq_srst_busy),
+      .apb_psel(apb_psel),
+      .csr_push_req(csr_push_req),
+      .seq_commit(seq_commit),
+      .seq_smp_valid(seq_smp_valid),
+      .seq_smp_boundary(seq_smp_boundary),
+      .seq_fft_req_valid(seq_fft_req_valid),
+      .seq_job_valid(seq_job_valid),
+      .seq_bank_alloc(seq_bank_alloc),
+      .seq_bank_release(seq_bank_release),
+      .seq_grid_ramp_valid(seq_grid_ramp_valid),
+      .seq_drx_open_fft(seq_drx_open_fft),
+      .seq_drx_hold_pss(seq_drx_hold_pss),
+      .seq_drx_hold_trk(seq_drx_hold_trk),
+      .seq_search_run(seq_search_run),
+      .seq_search_end(seq_search_end),
+      .seq_search_active(seq_search_active),
+      .seq_sss_start(seq_sss_start),
+      .seq_core_idle(seq_core_idle),
+      .seq_asleep(seq_asleep),
+      .seq_queue_count(seq_queue_count),
+      .seq_requests_pending(seq_requests_pending),
+      .seq_slots(seq_slots),
+      .seq_ctx_used(seq_ctx_used),
+      .fe_idle(fe_idle),
+      .fe_buf_we(fe_buf_we),
+      .fe_pss_valid(fe_pss_valid),
+      .fft_idle(fft_idle),
+      .fft_out_valid(fft_out_valid),
+      .fft_out_inverse(fft_out_inverse),
+      .fft_cp_valid(fft_cp_valid),
+      .chest_ifft_valid(chest_ifft_valid),
+      .grid_idle(grid_idle),
+      .chest_grid_req(chest_grid_req),
+      .eq_grid_req(eq_grid_req),
+      .sss_grid_req(sss_grid_req),
+      .rs_idle(rs_idle),
+      .chest_rs_start(chest_rs_start),
+      .eq_rs_start(eq_rs_start),
+      .chest_idle(chest_idle),
+      .eq_est_req(eq_est_req),
+      .eq_sym_done(eq_sym_done),
+      .eq_job_done(eq_job_done),
+      .eq_idle(eq_idle),
+      .pss_idle(pss_idle),
+      .sss_idle(sss_idle),
+      .sss_job_done(sss_job_done),
+      .trk_idle(trk_idle),
+      .chest_trk_valid(chest_trk_valid),
+      .csr_trk_clear(csr_trk_clear),
+      .seq_gate_fe(seq_gate_fe),
+      .seq_gate_fft(seq_gate_fft),
+      .seq_gate_buf(seq_gate_buf),
+      .seq_gate_grid(seq_gate_grid),
+      .seq_gate_rs(seq_gate_rs),
+      .seq_gate_chest(seq_gate_chest),
+      .seq_gate_eq(seq_gate_eq),
+      .seq_gate_csr(seq_gate_csr),
+      .seq_gate_pss(seq_gate_pss),
+      .seq_gate_sss(seq_gate_sss),
+      .seq_gate_trk(seq_gate_trk),
+      .seq_gate_core(seq_gate_core),
+      .seq_buf_sleep(seq_buf_sleep),
+      .seq_ram_sleep(seq_ram_sleep)
+  );
 
-  // Open each gate for work in the unit or a request headed for it. Samples,
-  // search taps and boundaries are not requests while the block sleeps or
-  // while the unit waits for its lead.
-  assign seq_gate_fe = seq_open_all || seq_smp_valid || !fe_idle;
-  assign seq_gate_fft = seq_open_all || seq_fft_req_valid || chest_ifft_valid || !fft_idle ||
-      seq_drx_open_fft;
-  assign seq_gate_buf = seq_gate_fft || fe_buf_we;
-  assign seq_gate_grid = seq_open_all || !grid_idle || fft_out_valid || chest_grid_req ||
-      eq_grid_req || sss_grid_req || seq_bank_alloc || seq_bank_release || seq_grid_ramp_valid;
-  assign seq_gate_rs = seq_open_all || !rs_idle || chest_rs_start || eq_rs_start;
-  assign seq_gate_chest = seq_open_all || !chest_idle || seq_job_valid || eq_est_req ||
-      eq_sym_done || eq_job_done;
-  assign seq_gate_eq = seq_open_all || !eq_idle || seq_job_valid;
-  assign seq_gate_csr = seq_open_all || apb_psel || seq_commit || seq_nco_load;
-
-  // snp_pss runs every cycle of a search, from its decimated-sample FIFO
-  assign seq_gate_pss = seq_open_all || !pss_idle || seq_search_run || seq_search_end ||
-      fe_pss_valid && !seq_drx_hold_pss;
-  assign seq_gate_sss = seq_open_all || !sss_idle || seq_job_valid || seq_sss_start ||
-      seq_search_end;
-  assign seq_gate_trk = seq_open_all || !trk_idle || seq_smp_boundary && !seq_drx_hold_trk ||
-      fft_cp_valid || fft_out_valid && fft_out_inverse || chest_trk_valid || csr_trk_clear;
-
-  // Keep the queue, dispatch, slots and search running for a few cycles
-  // after their last work, so that the event, status and push answers they
-  // register on the way out still get their clock edge.
-  localparam [1:0] SEQ_CORE_TAIL = 2'd3;
-  reg  [1:0] seq_core_tail;
-  wire       seq_core_work = !seq_core_idle || seq_queue_count != 4'd0 && !seq_asleep;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_core_tail <= SEQ_CORE_TAIL;
-    end else if (seq_open_all || apb_psel || csr_push_req || seq_core_work || eq_job_done ||
-                 sss_job_done) begin
-      seq_core_tail <= SEQ_CORE_TAIL;
-    end else if (seq_core_tail != 2'd0) begin
-      seq_core_tail <= seq_core_tail - 2'd1;
-    end
-  end
-
-  // A push request always comes inside an access, so apb_psel covers it,
-  // and snp_csr waits for this enable before it requests one.
-  assign seq_gate_core = seq_open_all || apb_psel || seq_core_work || eq_job_done ||
-      sss_job_done || seq_core_tail != 2'd0;
-
-  // Sleep the input buffer while no slot can need its samples
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_buf_sleep_q <= 1'b0;
-    end else begin
-      seq_buf_sleep_q <= !seq_open_all && !seq_requests_pending && fft_idle;
-    end
-  end
-
-  // Sleep every other RAM group while its unit has no job that can use it
-  reg [SNP_RAM_GROUPS-1:1] seq_ram_sleep_q;
-  wire seq_no_slot = seq_slots == 2'd0 && !seq_search_active;
-  wire seq_no_ctx = seq_ctx_used == 3'd0;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_ram_sleep_q <= {(SNP_RAM_GROUPS - 1) {1'b0}};
-    end else begin
-      seq_ram_sleep_q[SNP_RAM_GRID] <= !seq_open_all && seq_no_slot && grid_idle;
-      seq_ram_sleep_q[SNP_RAM_CHEST] <= !seq_open_all && seq_no_slot && seq_no_ctx && chest_idle;
-      seq_ram_sleep_q[SNP_RAM_EQ] <= !seq_open_all && seq_no_slot && seq_no_ctx && eq_idle;
-      seq_ram_sleep_q[SNP_RAM_PSS]   <= !seq_open_all && !seq_search_active && !seq_search_run &&
-          pss_idle;
-      seq_ram_sleep_q[SNP_RAM_SSS] <= !seq_open_all && seq_no_slot && seq_no_ctx && sss_idle;
-      seq_ram_sleep_q[SNP_RAM_TRK] <= !seq_open_all && seq_no_slot && trk_idle;
-    end
-  end
-
-  assign seq_buf_sleep = seq_buf_sleep_q;
-  assign seq_ram_sleep = {seq_ram_sleep_q, seq_buf_sleep_q};
   assign seq_gating = cfg_gating;
 
 endmodule

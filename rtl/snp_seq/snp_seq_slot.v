@@ -1,100 +1,200 @@
 // Sequencer dispatch, slots and job contexts
 
 module snp_seq_slot (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         seq_srst,
-    input  wire         seq_srst_first,
-    input  wire [ 63:0] seq_count,
-    input  wire [ 63:0] seq_nominal_next,
-    input  wire [ 63:0] seq_boundary_next,
-    input  wire [ 63:0] seq_dispatch_time,
-    input  wire         seq_time_settled,
-    input  wire         seq_smp_valid,
-    input  wire         seq_smp_boundary,
-    input  wire         seq_smp_sym_start,
-    input  wire [  3:0] seq_smp_sym,
-    input  wire [  5:0] cfg_window_adv,
-    input  wire [ 13:0] cfg_deadline,
-    input  wire         seq_head_valid,
-    input  wire [191:0] seq_head_desc,
-    output wire         seq_queue_pop,
-    input  wire         seq_late_valid,
-    input  wire         seq_late_bank,
-    input  wire [191:0] seq_late_desc,
-    output wire [  1:0] seq_slot_open,
-    output wire [127:0] seq_slot_t,
-    output wire [ 27:0] seq_slot_capture,
-    output wire [ 27:0] seq_slot_pdcch_syms,
-    output wire [  1:0] seq_slot_pdsch,
-    output reg          seq_job_valid,
-    output reg  [  2:0] seq_job_ctx,
-    output reg          seq_job_bank,
-    output reg          seq_job_late,
-    output reg  [191:0] seq_job_desc,
-    output wire [ 11:0] seq_slot_adv,
-    output reg          seq_bank_alloc,
-    output reg          seq_bank_alloc_id,
-    output reg          seq_bank_release,
-    output reg          seq_bank_release_id,
-    input  wire [ 27:0] grid_written,
-    input  wire         fe_sym_valid,
-    input  wire [  3:0] fe_sym_index,
-    input  wire [  4:0] fe_sym_gain,
-    input  wire [  3:0] fe_sym_shift0,
-    input  wire [  3:0] fe_sym_shift1,
-    output wire         seq_fft_req_valid,
-    input  wire         fft_req_ready,
-    output wire [ 15:0] seq_fft_req_start,
-    output wire         seq_fft_req_bank,
-    output wire [  3:0] seq_fft_req_sym,
-    output wire [  4:0] seq_fft_req_gain,
-    output wire [  3:0] seq_fft_req_shift0,
-    output wire [  3:0] seq_fft_req_shift1,
-    output wire [  5:0] seq_fft_req_adv,
-    input  wire         fft_done_valid,
-    input  wire         fft_done_bank,
-    input  wire         eq_job_done,
-    input  wire [  2:0] eq_job_done_ctx,
-    input  wire         eq_job_done_flagged,
-    input  wire         sss_job_done,
-    input  wire [  2:0] sss_job_done_ctx,
-    input  wire         seq_search_active,
-    input  wire         seq_search_sss_take,
-    input  wire         seq_search_release,
-    input  wire         seq_search_release_id,
-    input  wire         seq_search_done,
-    input  wire [  2:0] seq_search_ctx,
-    input  wire         seq_search_req_push,
-    input  wire [ 15:0] seq_search_req_start,
-    input  wire         seq_search_req_bank,
-    input  wire [  3:0] seq_search_req_sym,
-    input  wire [  4:0] seq_search_req_gain,
-    input  wire [  3:0] seq_search_req_shift0,
-    input  wire [  3:0] seq_search_req_shift1,
-    input  wire [  5:0] seq_search_req_adv,
-    output wire         seq_search_go,
-    output wire [  2:0] seq_search_go_ctx,
-    output wire [ 63:0] seq_search_go_start,
-    output wire         seq_req_room,
-    output wire         seq_req_push_slot,
-    output wire         seq_req_push_bank,
-    output wire         seq_slot_starting,
-    output wire         seq_slot_starting_pdsch,
-    output reg          seq_event_valid,
-    output reg  [  3:0] seq_event_code,
-    output reg  [  3:0] seq_event_tag,
-    output reg          seq_event_irq,
-    output reg          seq_job_late_set,
-    output reg          seq_job_no_bank_set,
-    output reg  [  2:0] seq_ctx_used,
-    output wire [  1:0] seq_slots,
-    output wire         seq_jobs_active,
-    output wire         seq_requests_pending
+    clk,
+    rst_n,
+    seq_srst,
+    seq_srst_first,
+    seq_count,
+    seq_nominal_next,
+    seq_boundary_next,
+    seq_dispatch_time,
+    seq_time_settled,
+    seq_smp_valid,
+    seq_smp_boundary,
+    seq_smp_sym_start,
+    seq_smp_sym,
+    cfg_window_adv,
+    cfg_deadline,
+    seq_head_valid,
+    seq_head_desc,
+    seq_queue_pop,
+    seq_late_valid,
+    seq_late_bank,
+    seq_late_desc,
+    seq_slot_open,
+    seq_slot_t,
+    seq_slot_capture,
+    seq_slot_pdcch_syms,
+    seq_slot_pdsch,
+    seq_job_valid,
+    seq_job_ctx,
+    seq_job_bank,
+    seq_job_late,
+    seq_job_desc,
+    seq_slot_adv,
+    seq_bank_alloc,
+    seq_bank_alloc_id,
+    seq_bank_release,
+    seq_bank_release_id,
+    grid_written,
+    fe_sym_valid,
+    fe_sym_index,
+    fe_sym_gain,
+    fe_sym_shift0,
+    fe_sym_shift1,
+    seq_fft_req_valid,
+    fft_req_ready,
+    seq_fft_req_start,
+    seq_fft_req_bank,
+    seq_fft_req_sym,
+    seq_fft_req_gain,
+    seq_fft_req_shift0,
+    seq_fft_req_shift1,
+    seq_fft_req_adv,
+    fft_done_valid,
+    fft_done_search,
+    fft_done_bank,
+    eq_job_done,
+    eq_job_done_ctx,
+    eq_job_done_flagged,
+    sss_job_done,
+    sss_job_done_ctx,
+    seq_search_active,
+    seq_search_bank,
+    seq_search_sss_take,
+    seq_search_release,
+    seq_search_done,
+    seq_search_ctx,
+    seq_search_req_push,
+    seq_search_req_start,
+    seq_search_req_sym,
+    seq_search_req_gain,
+    seq_search_req_shift0,
+    seq_search_req_shift1,
+    seq_search_rot_inc,
+    seq_fft_req_search,
+    seq_fft_req_rot_inc,
+    seq_fft_req_rot_offset,
+    seq_search_go,
+    seq_search_go_ctx,
+    seq_search_go_start,
+    seq_search_go_bank,
+    seq_req_room,
+    seq_req_push_slot,
+    seq_req_push_bank,
+    seq_slot_starting,
+    seq_slot_starting_pdsch,
+    seq_event_valid,
+    seq_event_code,
+    seq_event_tag,
+    seq_event_irq,
+    seq_job_late_set,
+    seq_job_no_bank_set,
+    seq_ctx_used,
+    seq_slots,
+    seq_jobs_active,
+    seq_requests_pending
 );
 
   `include "snp_defs.vh"
   `include "snp_regs.vh"
+  `include "snp_seq_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire seq_srst;
+  input wire seq_srst_first;
+  input wire [SNP_COUNT_W-1:0] seq_count;
+  input wire [SNP_COUNT_W-1:0] seq_nominal_next;
+  input wire [SNP_COUNT_W-1:0] seq_boundary_next;
+  input wire [SNP_COUNT_W-1:0] seq_dispatch_time;
+  input wire seq_time_settled;
+  input wire seq_smp_valid;
+  input wire seq_smp_boundary;
+  input wire seq_smp_sym_start;
+  input wire [SNP_SYM_W-1:0] seq_smp_sym;
+  input wire [SNP_ADV_W-1:0] cfg_window_adv;
+  input wire [13:0] cfg_deadline;
+  input wire seq_head_valid;
+  input wire [SNP_DESC_W-1:0] seq_head_desc;
+  output wire seq_queue_pop;
+  input wire seq_late_valid;
+  input wire seq_late_bank;
+  input wire [SNP_DESC_W-1:0] seq_late_desc;
+  output wire [SNP_BANKS-1:0] seq_slot_open;
+  output wire [SNP_BANKS*SNP_COUNT_W-1:0] seq_slot_t;
+  output wire [SNP_BANKS*SNP_SYMBOLS-1:0] seq_slot_capture;
+  output wire [SNP_BANKS*SNP_SYMBOLS-1:0] seq_slot_pdcch_syms;
+  output wire [SNP_BANKS-1:0] seq_slot_pdsch;
+  output reg seq_job_valid;
+  output reg [SNP_JOB_CTX_W-1:0] seq_job_ctx;
+  output reg seq_job_bank;
+  output reg seq_job_late;
+  output reg [SNP_DESC_W-1:0] seq_job_desc;
+  output wire [SNP_BANKS*SNP_ADV_W-1:0] seq_slot_adv;
+  output reg seq_bank_alloc;
+  output reg seq_bank_alloc_id;
+  output reg seq_bank_release;
+  output reg seq_bank_release_id;
+  input wire [SNP_BANKS*SNP_SYMBOLS-1:0] grid_written;
+  input wire fe_sym_valid;
+  input wire [SNP_SYM_W-1:0] fe_sym_index;
+  input wire [SNP_GAIN_W-1:0] fe_sym_gain;
+  input wire [SNP_SHIFT_W-1:0] fe_sym_shift0;
+  input wire [SNP_SHIFT_W-1:0] fe_sym_shift1;
+  output wire seq_fft_req_valid;
+  input wire fft_req_ready;
+  output wire [15:0] seq_fft_req_start;
+  output wire seq_fft_req_bank;
+  output wire [SNP_SYM_W-1:0] seq_fft_req_sym;
+  output wire [SNP_GAIN_W-1:0] seq_fft_req_gain;
+  output wire [SNP_SHIFT_W-1:0] seq_fft_req_shift0;
+  output wire [SNP_SHIFT_W-1:0] seq_fft_req_shift1;
+  output wire [SNP_ADV_W-1:0] seq_fft_req_adv;
+  input wire fft_done_valid;
+  input wire fft_done_search;
+  input wire fft_done_bank;
+  input wire eq_job_done;
+  input wire [SNP_JOB_CTX_W-1:0] eq_job_done_ctx;
+  input wire eq_job_done_flagged;
+  input wire sss_job_done;
+  input wire [SNP_JOB_CTX_W-1:0] sss_job_done_ctx;
+  input wire seq_search_active;
+  input wire seq_search_bank;
+  input wire seq_search_sss_take;
+  input wire seq_search_release;
+  input wire seq_search_done;
+  input wire [SNP_JOB_CTX_W-1:0] seq_search_ctx;
+  input wire seq_search_req_push;
+  input wire [15:0] seq_search_req_start;
+  input wire [SNP_SEARCH_SLOT_W-1:0] seq_search_req_sym;
+  input wire [SNP_GAIN_W-1:0] seq_search_req_gain;
+  input wire [SNP_SHIFT_W-1:0] seq_search_req_shift0;
+  input wire [SNP_SHIFT_W-1:0] seq_search_req_shift1;
+  input wire [SNP_CAND_ROT_BUS_W-1:0] seq_search_rot_inc;
+  output wire seq_fft_req_search;
+  output wire [SNP_PHASE_W-1:0] seq_fft_req_rot_inc;
+  output wire [SNP_ROT_OFFSET_W-1:0] seq_fft_req_rot_offset;
+  output wire seq_search_go;
+  output wire [SNP_JOB_CTX_W-1:0] seq_search_go_ctx;
+  output wire [SNP_COUNT_W-1:0] seq_search_go_start;
+  output wire seq_search_go_bank;
+  output wire seq_req_room;
+  output wire seq_req_push_slot;
+  output wire seq_req_push_bank;
+  output wire seq_slot_starting;
+  output wire seq_slot_starting_pdsch;
+  output wire seq_event_valid;
+  output wire [3:0] seq_event_code;
+  output wire [3:0] seq_event_tag;
+  output wire seq_event_irq;
+  output wire seq_job_late_set;
+  output wire seq_job_no_bank_set;
+  output wire [2:0] seq_ctx_used;
+  output wire [1:0] seq_slots;
+  output wire seq_jobs_active;
+  output wire seq_requests_pending;
 
 
   // Slot state, one slot per bank
@@ -114,22 +214,13 @@ module snp_seq_slot (
   reg [5:0] seq_slot_window[0:SNP_BANKS-1];
   reg seq_release_b1;
 
-  // Job contexts
-  reg [5:0] seq_ctx_valid;
-  reg [5:0] seq_ctx_bank;
-  reg [5:0] seq_ctx_irq;
-  reg [3:0] seq_ctx_tag[0:SNP_JOB_CTX-1];
-  reg [5:0] seq_ctx_search;
-  reg [5:0] seq_ctx_ssb;
-  reg [5:0] seq_ctx_half;
-  reg [5:0] seq_ctx_flagged;
-
-  // Finished SSB jobs and searches waiting behind a finished snp_eq job
-  reg seq_sss_done_q;
-  reg [2:0] seq_sss_done_ctx_q;
-  reg seq_srch_done_q;
-  reg [2:0] seq_srch_done_ctx_q;
-  reg seq_search_alloc1;
+  // Context state from snp_seq_ctx
+  wire seq_done_busy;
+  wire seq_done_in_slot;
+  wire seq_done_bank;
+  wire seq_ctx_any;
+  wire [2:0] seq_free_ctx;
+  wire seq_ctx_available;
 
   // Head flags, registered from the queue head
   reg seq_head_ok_s1;
@@ -152,15 +243,10 @@ module snp_seq_slot (
   reg [SNP_DESC_W-1:0] seq_late_pending_desc;
 
 
-  reg [2:0] seq_free_ctx;
-  reg seq_ctx_available;
-
   // Head fields
   wire [63:0] seq_head_t = seq_head_desc[SNP_DESC_T_LSB+:SNP_DESC_T_W];
   wire [1:0] seq_head_type = seq_head_desc[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W];
-  wire [3:0] seq_head_tag = seq_head_desc[SNP_D0_TAG_LSB+:SNP_D0_TAG_W];
   wire [13:0] seq_head_capture = seq_head_desc[SNP_DESC_D5_LSB+SNP_D5_CAPTURE_LSB+:SNP_SYMBOLS];
-  wire [3:0] seq_late_tag = seq_late_pending_desc[SNP_D0_TAG_LSB+:SNP_D0_TAG_W];
   reg [13:0] seq_head_syms;
   always @(*) begin : mark_head_syms
     integer index;
@@ -168,19 +254,6 @@ module snp_seq_slot (
       seq_head_syms[index] = index >= seq_head_desc[SNP_D0_START_SYM_LSB+:SNP_SYM_W] &&
           index < {28'd0, seq_head_desc[SNP_D0_START_SYM_LSB+:SNP_SYM_W]} +
           {28'd0, seq_head_desc[SNP_D0_NUM_SYM_LSB+:SNP_SYM_W]};
-    end
-  end
-
-  // Lowest free context
-  always @(*) begin : find_free_ctx
-    integer index;
-    seq_free_ctx      = 3'd0;
-    seq_ctx_available = 1'b0;
-    for (index = SNP_JOB_CTX - 1; index >= 0; index = index - 1) begin
-      if (!seq_ctx_valid[index]) begin
-        seq_free_ctx      = index[2:0];
-        seq_ctx_available = 1'b1;
-      end
     end
   end
 
@@ -212,38 +285,36 @@ module snp_seq_slot (
 
   // Decide on the head
   wire seq_decide = seq_head_ok_s1 && seq_head_valid && seq_time_settled && !seq_head_moved &&
-      !seq_count_moved && !seq_srst && !seq_search_active;
+      !seq_count_moved && !seq_srst;
   wire seq_head_search = seq_head_type == SNP_JOB_SEARCH;
 
-  // One finished job per cycle: snp_eq, then a held SSB job, then a held search
-  wire seq_done_eq = eq_job_done;
-  wire seq_done_sss = !eq_job_done && seq_sss_done_q;
-  wire seq_done_srch = !eq_job_done && !seq_sss_done_q && seq_srch_done_q;
-  wire seq_done_busy = eq_job_done || seq_sss_done_q || seq_srch_done_q;
-  wire [2:0] seq_done_ctx = seq_done_eq ? eq_job_done_ctx :
-      seq_done_sss ? seq_sss_done_ctx_q : seq_srch_done_ctx_q;
-  wire seq_done_flagged = (seq_done_eq && eq_job_done_flagged) || seq_ctx_flagged[seq_done_ctx];
   wire seq_is_late = seq_head_before_s1 || (seq_head_match_s1 && seq_count_past_s1);
   wire seq_is_due = seq_head_match_s1 && seq_count_equal_s1;
   wire seq_joins = seq_head_slot_s1 != 2'd0 && !seq_head_search;
   wire seq_join_bank = !seq_head_slot_s1[0];
-  wire seq_bank_free = seq_slot_valid != 2'b11;
-  wire seq_free_bank = seq_slot_valid[0];
+  // The search holds one bank, and the other stays free for a slot
+  wire [1:0] seq_search_held = {
+    seq_search_active && seq_search_bank, seq_search_active && !seq_search_bank
+  };
+  wire [1:0] seq_bank_used = seq_slot_valid | seq_search_held;
+  wire seq_bank_free = seq_bank_used != 2'b11;
+  wire seq_free_bank = seq_bank_used[0];
   wire seq_late_reject = seq_decide && seq_is_late && !seq_done_busy;
   wire seq_join_go = seq_decide && !seq_is_late && seq_is_due && seq_joins && seq_ctx_available;
   wire seq_alloc_go = seq_decide && !seq_is_late && seq_is_due && !seq_joins &&
       !seq_head_search && !seq_head_no_bank_s1 && seq_bank_free && seq_ctx_available;
 
-  // A search takes both banks and needs both free
+  // A search takes one free bank, and only one search runs at a time
   assign seq_search_go = seq_decide && !seq_is_late && seq_is_due && seq_head_search &&
-      seq_slot_valid == 2'b00 && seq_ctx_available;
+      !seq_search_active && seq_bank_free && seq_ctx_available;
   assign seq_search_go_ctx = seq_free_ctx;
   assign seq_search_go_start = seq_boundary_next;
+  assign seq_search_go_bank = seq_free_bank;
 
   wire seq_no_bank_reject = seq_decide && !seq_is_late && seq_is_due && !seq_done_busy &&
       !seq_join_go && !seq_alloc_go && !seq_search_go;
   wire seq_dispatch = seq_join_go || seq_alloc_go || seq_search_go;
-  wire seq_dispatch_bank = seq_joins ? seq_join_bank : seq_head_search ? 1'b0 : seq_free_bank;
+  wire seq_dispatch_bank = seq_joins ? seq_join_bank : seq_free_bank;
 
   assign seq_queue_pop = seq_dispatch || seq_late_reject || seq_no_bank_reject;
 
@@ -253,7 +324,7 @@ module snp_seq_slot (
       !seq_done_busy;
 
   // Record slots rejected for no bank
-  wire seq_no_bank_load = seq_no_bank_reject && !seq_joins && !seq_bank_free;
+  wire seq_no_bank_load = seq_no_bank_reject && !seq_joins && !seq_head_search && !seq_bank_free;
   wire seq_no_bank_clk;
 
   always @(posedge clk or negedge rst_n) begin
@@ -318,17 +389,11 @@ module snp_seq_slot (
       seq_job_late      <= 1'b0;
       seq_bank_alloc    <= 1'b0;
       seq_bank_alloc_id <= 1'b0;
-      seq_search_alloc1 <= 1'b0;
     end else begin
-      seq_job_valid     <= seq_dispatch || seq_late_go;
-      seq_bank_alloc    <= seq_alloc_go || seq_search_go || seq_search_alloc1;
-      seq_search_alloc1 <= seq_search_go;
-      if (seq_alloc_go) begin
+      seq_job_valid  <= seq_dispatch || seq_late_go;
+      seq_bank_alloc <= seq_alloc_go || seq_search_go;
+      if (seq_alloc_go || seq_search_go) begin
         seq_bank_alloc_id <= seq_free_bank;
-      end else if (seq_search_go) begin
-        seq_bank_alloc_id <= 1'b0;
-      end else if (seq_search_alloc1) begin
-        seq_bank_alloc_id <= 1'b1;
       end
       if (seq_dispatch) begin
         seq_job_ctx  <= seq_free_ctx;
@@ -361,128 +426,44 @@ module snp_seq_slot (
     end
   end
 
-  // Track job contexts
-  wire seq_take_ctx = seq_dispatch || seq_late_go;
-  // An SSB job ends with the later of its record and its last beat
-  wire seq_done_first_half = seq_done_busy && seq_ctx_valid[seq_done_ctx] &&
-      seq_ctx_ssb[seq_done_ctx] && !seq_ctx_half[seq_done_ctx];
-  wire seq_done = seq_done_busy && seq_ctx_valid[seq_done_ctx] && !seq_done_first_half;
-  wire seq_done_bank = seq_ctx_bank[seq_done_ctx];
-  wire seq_done_in_slot = seq_done && !seq_ctx_search[seq_done_ctx];
-  wire [5:0] seq_ctx_next = (seq_ctx_valid & ~({5'd0, seq_done} << seq_done_ctx)) |
-      ({5'd0, seq_take_ctx} << seq_free_ctx);
-  reg [2:0] seq_ctx_count;
-  always @(*) begin : count_ctx
-    integer index;
-    seq_ctx_count = 3'd0;
-    for (index = 0; index < SNP_JOB_CTX; index = index + 1) begin
-      seq_ctx_count = seq_ctx_count + {2'd0, seq_ctx_next[index]};
-    end
-  end
+  // Job contexts and events
 
-  always @(posedge clk or negedge rst_n) begin : update_ctx
-    integer index;
-    if (!rst_n) begin
-      seq_ctx_valid <= 6'd0;
-      seq_ctx_bank <= 6'd0;
-      seq_ctx_irq <= 6'd0;
-      seq_ctx_used <= 3'd0;
-      seq_ctx_search <= 6'd0;
-      seq_ctx_ssb <= 6'd0;
-      seq_ctx_half <= 6'd0;
-      seq_ctx_flagged <= 6'd0;
-      for (index = 0; index < SNP_JOB_CTX; index = index + 1) begin
-        seq_ctx_tag[index] <= 4'd0;
-      end
-    end else if (seq_srst) begin
-      seq_ctx_valid <= 6'd0;
-      seq_ctx_used  <= 3'd0;
-      seq_ctx_half  <= 6'd0;
-    end else begin
-      seq_ctx_valid <= seq_ctx_next;
-      seq_ctx_used  <= seq_ctx_count;
-      if (seq_done_first_half) begin
-        seq_ctx_half[seq_done_ctx] <= 1'b1;
-        seq_ctx_flagged[seq_done_ctx] <= seq_done_eq && eq_job_done_flagged;
-      end
-      if (seq_take_ctx) begin
-        seq_ctx_half[seq_free_ctx] <= 1'b0;
-        seq_ctx_flagged[seq_free_ctx] <= 1'b0;
-      end
-      if (seq_dispatch) begin
-        seq_ctx_ssb[seq_free_ctx] <= seq_head_type == SNP_JOB_SSB;
-        seq_ctx_search[seq_free_ctx] <= seq_search_go;
-        seq_ctx_bank[seq_free_ctx] <= seq_dispatch_bank;
-        seq_ctx_irq[seq_free_ctx] <= seq_head_desc[SNP_D0_IRQ_BIT];
-        seq_ctx_tag[seq_free_ctx] <= seq_head_tag;
-      end else if (seq_late_go) begin
-        seq_ctx_ssb[seq_free_ctx] <= 1'b0;
-        seq_ctx_search[seq_free_ctx] <= 1'b0;
-        seq_ctx_bank[seq_free_ctx] <= seq_late_pending_bank;
-        seq_ctx_irq[seq_free_ctx] <= seq_late_pending_desc[SNP_D0_IRQ_BIT];
-        seq_ctx_tag[seq_free_ctx] <= seq_late_tag;
-      end
-    end
-  end
-
-  // Hold finished SSB jobs and searches until the event path is free
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_sss_done_q      <= 1'b0;
-      seq_sss_done_ctx_q  <= 3'd0;
-      seq_srch_done_q     <= 1'b0;
-      seq_srch_done_ctx_q <= 3'd0;
-    end else if (seq_srst) begin
-      seq_sss_done_q  <= 1'b0;
-      seq_srch_done_q <= 1'b0;
-    end else begin
-      if (sss_job_done && !seq_search_sss_take) begin
-        seq_sss_done_q     <= 1'b1;
-        seq_sss_done_ctx_q <= sss_job_done_ctx;
-      end else if (seq_done_sss) begin
-        seq_sss_done_q <= 1'b0;
-      end
-      if (seq_search_done) begin
-        seq_srch_done_q     <= 1'b1;
-        seq_srch_done_ctx_q <= seq_search_ctx;
-      end else if (seq_done_srch) begin
-        seq_srch_done_q <= 1'b0;
-      end
-    end
-  end
-
-  // Write events, a finished job ahead of a rejection
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_event_valid     <= 1'b0;
-      seq_event_code      <= SNP_EV_DONE;
-      seq_event_tag       <= 4'd0;
-      seq_event_irq       <= 1'b0;
-      seq_job_late_set    <= 1'b0;
-      seq_job_no_bank_set <= 1'b0;
-    end else begin
-      seq_event_valid     <= seq_done || seq_late_reject || seq_no_bank_reject || seq_late_drop;
-      seq_job_late_set    <= seq_late_reject;
-      seq_job_no_bank_set <= seq_no_bank_reject || seq_late_drop;
-      if (seq_done) begin
-        seq_event_code <= seq_done_flagged ? SNP_EV_DONE_FLAGGED : SNP_EV_DONE;
-        seq_event_tag  <= seq_ctx_tag[seq_done_ctx];
-        seq_event_irq  <= seq_ctx_irq[seq_done_ctx] || seq_done_flagged;
-      end else if (seq_late_reject) begin
-        seq_event_code <= SNP_EV_LATE;
-        seq_event_tag  <= seq_head_tag;
-        seq_event_irq  <= 1'b1;
-      end else if (seq_no_bank_reject) begin
-        seq_event_code <= SNP_EV_NO_BANK;
-        seq_event_tag  <= seq_head_tag;
-        seq_event_irq  <= 1'b1;
-      end else if (seq_late_drop) begin
-        seq_event_code <= SNP_EV_NO_BANK;
-        seq_event_tag  <= seq_late_tag;
-        seq_event_irq  <= 1'b1;
-      end
-    end
-  end
+  snp_seq_ctx u_ctx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_srst(seq_srst),
+      .seq_dispatch(seq_dispatch),
+      .seq_late_go(seq_late_go),
+      .seq_search_go(seq_search_go),
+      .seq_dispatch_bank(seq_dispatch_bank),
+      .seq_head_desc(seq_head_desc),
+      .seq_late_pending_bank(seq_late_pending_bank),
+      .seq_late_pending_desc(seq_late_pending_desc),
+      .seq_late_reject(seq_late_reject),
+      .seq_no_bank_reject(seq_no_bank_reject),
+      .seq_late_drop(seq_late_drop),
+      .eq_job_done(eq_job_done),
+      .eq_job_done_ctx(eq_job_done_ctx),
+      .eq_job_done_flagged(eq_job_done_flagged),
+      .sss_job_done(sss_job_done),
+      .sss_job_done_ctx(sss_job_done_ctx),
+      .seq_search_sss_take(seq_search_sss_take),
+      .seq_search_done(seq_search_done),
+      .seq_search_ctx(seq_search_ctx),
+      .seq_free_ctx(seq_free_ctx),
+      .seq_ctx_available(seq_ctx_available),
+      .seq_done_busy(seq_done_busy),
+      .seq_done_in_slot(seq_done_in_slot),
+      .seq_done_bank(seq_done_bank),
+      .seq_ctx_any(seq_ctx_any),
+      .seq_ctx_used(seq_ctx_used),
+      .seq_event_valid(seq_event_valid),
+      .seq_event_code(seq_event_code),
+      .seq_event_tag(seq_event_tag),
+      .seq_event_irq(seq_event_irq),
+      .seq_job_late_set(seq_job_late_set),
+      .seq_job_no_bank_set(seq_job_no_bank_set)
+  );
 
   // FFT requests from the symbol records and the search
   wire        seq_req_push;
@@ -496,51 +477,54 @@ module snp_seq_slot (
   assign seq_req_push_slot = seq_req_push;
   assign seq_req_push_bank = seq_record_bank;
 
-  assign seq_slot_syms_flat   = {seq_slot_syms[1], seq_slot_syms[0]};
+  assign seq_slot_syms_flat = {seq_slot_syms[1], seq_slot_syms[0]};
   assign seq_slot_issued_flat = {seq_slot_issued[1], seq_slot_issued[0]};
-  assign seq_slot_base_flat   = {seq_slot_base[1], seq_slot_base[0]};
+  assign seq_slot_base_flat = {seq_slot_base[1], seq_slot_base[0]};
 
   snp_seq_request u_request (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .seq_srst             (seq_srst),
-      .seq_smp_boundary     (seq_smp_boundary),
-      .seq_smp_sym_start    (seq_smp_sym_start),
-      .seq_smp_sym          (seq_smp_sym),
-      .seq_slot_valid       (seq_slot_valid),
-      .seq_slot_started     (seq_slot_started),
-      .seq_slot_syms        (seq_slot_syms_flat),
-      .seq_slot_issued      (seq_slot_issued_flat),
-      .seq_slot_base        (seq_slot_base_flat),
-      .seq_slot_window      (seq_slot_adv),
-      .seq_bank_release     (seq_bank_release),
-      .seq_bank_release_id  (seq_bank_release_id),
-      .fe_sym_valid         (fe_sym_valid),
-      .fe_sym_index         (fe_sym_index),
-      .fe_sym_gain          (fe_sym_gain),
-      .fe_sym_shift0        (fe_sym_shift0),
-      .fe_sym_shift1        (fe_sym_shift1),
-      .seq_search_req_push  (seq_search_req_push),
-      .seq_search_req_start (seq_search_req_start),
-      .seq_search_req_bank  (seq_search_req_bank),
-      .seq_search_req_sym   (seq_search_req_sym),
-      .seq_search_req_gain  (seq_search_req_gain),
-      .seq_search_req_shift0(seq_search_req_shift0),
-      .seq_search_req_shift1(seq_search_req_shift1),
-      .seq_search_req_adv   (seq_search_req_adv),
-      .seq_req_push         (seq_req_push),
-      .seq_record_bank      (seq_record_bank),
-      .seq_req_room         (seq_req_room),
-      .seq_req_empty        (seq_req_empty),
-      .seq_fft_req_valid    (seq_fft_req_valid),
-      .fft_req_ready        (fft_req_ready),
-      .seq_fft_req_start    (seq_fft_req_start),
-      .seq_fft_req_bank     (seq_fft_req_bank),
-      .seq_fft_req_sym      (seq_fft_req_sym),
-      .seq_fft_req_gain     (seq_fft_req_gain),
-      .seq_fft_req_shift0   (seq_fft_req_shift0),
-      .seq_fft_req_shift1   (seq_fft_req_shift1),
-      .seq_fft_req_adv      (seq_fft_req_adv)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_srst              (seq_srst),
+      .seq_smp_boundary      (seq_smp_boundary),
+      .seq_smp_sym_start     (seq_smp_sym_start),
+      .seq_smp_sym           (seq_smp_sym),
+      .seq_slot_valid        (seq_slot_valid),
+      .seq_slot_started      (seq_slot_started),
+      .seq_slot_syms         (seq_slot_syms_flat),
+      .seq_slot_issued       (seq_slot_issued_flat),
+      .seq_slot_base         (seq_slot_base_flat),
+      .seq_slot_window       (seq_slot_adv),
+      .seq_bank_release      (seq_bank_release),
+      .seq_bank_release_id   (seq_bank_release_id),
+      .fe_sym_valid          (fe_sym_valid),
+      .fe_sym_index          (fe_sym_index),
+      .fe_sym_gain           (fe_sym_gain),
+      .fe_sym_shift0         (fe_sym_shift0),
+      .fe_sym_shift1         (fe_sym_shift1),
+      .seq_search_req_push   (seq_search_req_push),
+      .seq_search_req_start  (seq_search_req_start),
+      .seq_search_req_bank   (seq_search_bank),
+      .seq_search_req_sym    (seq_search_req_sym),
+      .seq_search_req_gain   (seq_search_req_gain),
+      .seq_search_req_shift0 (seq_search_req_shift0),
+      .seq_search_req_shift1 (seq_search_req_shift1),
+      .seq_search_rot_inc    (seq_search_rot_inc),
+      .seq_req_push          (seq_req_push),
+      .seq_record_bank       (seq_record_bank),
+      .seq_req_room          (seq_req_room),
+      .seq_req_empty         (seq_req_empty),
+      .seq_fft_req_valid     (seq_fft_req_valid),
+      .fft_req_ready         (fft_req_ready),
+      .seq_fft_req_start     (seq_fft_req_start),
+      .seq_fft_req_bank      (seq_fft_req_bank),
+      .seq_fft_req_sym       (seq_fft_req_sym),
+      .seq_fft_req_gain      (seq_fft_req_gain),
+      .seq_fft_req_shift0    (seq_fft_req_shift0),
+      .seq_fft_req_shift1    (seq_fft_req_shift1),
+      .seq_fft_req_adv       (seq_fft_req_adv),
+      .seq_fft_req_search    (seq_fft_req_search),
+      .seq_fft_req_rot_inc   (seq_fft_req_rot_inc),
+      .seq_fft_req_rot_offset(seq_fft_req_rot_offset)
   );
 
   // Deadlines and the release condition of each slot
@@ -590,7 +574,7 @@ module snp_seq_slot (
       if (seq_release_go) begin
         seq_bank_release_id <= seq_release_bank;
       end else if (seq_search_release) begin
-        seq_bank_release_id <= seq_search_release_id;
+        seq_bank_release_id <= seq_search_bank;
       end
     end
   end
@@ -604,7 +588,7 @@ module snp_seq_slot (
       wire seq_here_late_drop = seq_late_drop && seq_late_pending_bank == bank;
       wire seq_here_done = seq_done_in_slot && seq_done_bank == bank;
       wire seq_here_push = seq_req_push && seq_record_bank == bank;
-      wire seq_here_fft_done = fft_done_valid && fft_done_bank == bank;
+      wire seq_here_fft_done = fft_done_valid && !fft_done_search && fft_done_bank == bank;
       wire seq_here_release = seq_release_go && seq_release_bank == bank;
       wire [2:0] seq_jobs_up = {2'd0, seq_here_dispatch || seq_here_late};
       wire [2:0] seq_jobs_down = {2'd0, seq_here_done || seq_here_late_drop};
@@ -710,7 +694,7 @@ module snp_seq_slot (
   assign seq_slot_starting_pdsch = seq_slot_has_pdsch[seq_start_bank];
 
   assign seq_slots = {seq_slot_valid == 2'b11, seq_slot_valid == 2'b01 || seq_slot_valid == 2'b10};
-  assign seq_jobs_active = seq_ctx_valid != 6'd0 || seq_late_pending;
+  assign seq_jobs_active = seq_ctx_any || seq_late_pending;
   assign seq_requests_pending = !seq_req_empty || seq_slot_outstanding[0] != 4'd0 ||
       seq_slot_outstanding[1] != 4'd0 || seq_slot_valid != 2'd0 || seq_search_active;
 
