@@ -24,7 +24,7 @@ Structure
        start decision, buffer reader, word queue of four, frame queue of two.
    * - ``snp_fft_derotate``
      - Start phase of the head search request, input queue of two words,
-       phase accumulator, sine table and four ``snp_mul``.
+       phase accumulator, sine table and eight ``snp_mul``.
    * - ``snp_fft_cp``
      - Cyclic-prefix correlator with four ``snp_mul`` and a result queue of
        four.
@@ -311,8 +311,11 @@ and the pointers stay on the unit clock with load enables.
    * - ``snp_fft_derotate``
      - Operands, antenna 1 hold, antenna 0 result
      - Word pop or antenna 1 load, word pop, antenna 0 product
+   * - ``snp_fft_sched``
+     - Copy of the head search request
+     - Head changed and not yet copied
    * - ``snp_fft_derotate``
-     - Clock of the four ``snp_mul``
+     - Clock of the eight ``snp_mul``
      - A word in either multiplier stage
 
 ``snp_mul`` has no enable of its own, so a unit that wants its multipliers
@@ -524,9 +527,11 @@ The start phase ``ROT_INC * ROT_OFFSET`` is formed once per request, by
 shift and add over the 12 offset bits in the 12 cycles after the request
 reaches the head of the search queue, and a search window does not start
 before it is formed. The accumulator then adds ``ROT_INC`` once per word.
-The two antennas of a word share one phase and pass through the four
-multipliers one after the other, so the derotator makes one complex product
-per antenna sample.
+The two antennas of a word share one phase and pass through the multipliers
+one after the other, so the derotator makes one complex product per antenna
+sample. The start decision reads a registered copy of the head search
+request, loaded in the cycle after the head changes, so that it does not run
+through the read select of the eight queue words.
 
 .. list-table::
    :header-rows: 1
@@ -556,8 +561,9 @@ per antenna sample.
      - Operands
      - Count
    * - ``x_re cos``, ``x_im sin``, ``x_im cos``, ``x_re sin``
-     - 16 x 16 bits, ``snp_mul``, two pipeline stages
-     - 4
+     - 16 x 16 bits, each as 16 x 9 (low byte, unsigned) and 16 x 8 (high
+       byte) in two ``snp_mul`` with two pipeline stages, summed exactly
+     - 4 (8 ``snp_mul``)
    * - ``ROT_INC * ROT_OFFSET``
      - 32 x 12 bits by shift and add
      - once per request
@@ -693,10 +699,20 @@ The figures below come from the unit testbench, in cycles of the 76.8 MHz clock.
 Synthesis
 ---------
 
-The search derotator and the search queue were added after the runs below
-and have not been synthesized. Counted from the RTL, they add about 690
-registers in ``snp_fft_derotate`` (of which 324 inside the four ``snp_mul``)
-and 624 in the eight words of the search queue.
+With the search derotator, the search queue and its head copy (commit
+6e7099e), ``make synth DESIGN=snp_fft NUM_CORES=2`` gives 323,176 cells
+(163,931 buffers), 50,067 registers, two SRAM macros and 5.742 mm² before
+placement. Every path of the derotator and of the search start meets the
+slow corner. The one negative path (-0.359 ns) ends in the first stage of a
+multiplier of ``u_rotate_8``, which met by 0.13 ns in the run of commit
+816824f below, so the rotator margin stays thin. The other listed endpoints
+are clock gate latches at zero slack, among them the phase gate of the
+derotator, whose enable comes from the start decision. The first run of the
+derotator, with 16 x 16 products and the start decision on the read select of
+the search queue, failed by 4.954 ns on that select and by 0.607 ns in the
+first multiplier stage, which the registered head copy and the byte split
+removed. The figures of this run are not in the table below, whose columns
+were measured at older commits.
 
 The figures below were measured by ``make synth DESIGN=snp_fft NUM_CORES=2``
 at the 13.021 ns clock, before placement, for the macro delay lines with one
