@@ -708,10 +708,10 @@ multiplier of ``u_rotate_8``, which met by 0.13 ns in the run of commit
 816824f below, so the rotator margin stays thin. The other listed endpoints
 are clock gate latches at zero slack, among them the phase gate of the
 derotator, whose enable comes from the start decision. The first run of the
-derotator, with 16 x 16 products and the start decision on the read select of
-the search queue, failed by 4.954 ns on that select and by 0.607 ns in the
-first multiplier stage, which the registered head copy and the byte split
-removed. The figures of this run are not in the table below, whose columns
+derotator (commit 7891a99), with 16 x 16 products and the start decision on
+the read select of the search queue, failed by 4.954 ns on that select and by
+0.607 ns in the first multiplier stage, which the registered head copy and
+the byte split removed. The figures of this run are not in the table below, whose columns
 were measured at older commits.
 
 The figures below were measured by ``make synth DESIGN=snp_fft NUM_CORES=2``
