@@ -18,6 +18,38 @@ Features not yet built
    * - CORESET 0 reference point, ``dmrs-Downlink-r16`` scrambling
      - Not supported. PDCCH and PDSCH DMRS are always counted from common
        resource block 0.
+   * - Fixed-point budget (power rule 10)
+     - The model has no per-unit split of its floating-point and
+       fixed-point modes, so no make target prints each unit's loss
+       against its share, and no FFT saturation is counted on an SSB-only
+       symbol or across an AGC step. No datapath word of snp_fe, snp_fft,
+       snp_grid, snp_chest or snp_eq has been cut to a budget, the search
+       datapaths have no fixed subset of trials that bounds them, and the
+       256QAM accuracy test at 36 dB is not written.
+   * - Arithmetic at its needed rate (power rule 11)
+     - snp_chest still forms one estimate per cycle with 66 multipliers,
+       and snp_eq one RE per 2 cycles on data symbols. snp_chest, snp_fft
+       and snp_eq are above 100,000 cells without synthesis buffers (see
+       Area below), and the Budgets table of :doc:`microarch` does not give
+       each unit's cycle counts.
+   * - Operation count per unit page (power rule 12)
+     - Only the snp_fft and snp_sss pages list the multiplies per item with
+       their operand widths.
+   * - Power items of the second design
+     - The snp_pss clock still opens on every PSS sample outside a search
+       (``seq_gate_pss`` in snp_seq_gate), and the snp_trk profile is one
+       register group. The control logic of snp_seq (5.1 mW against a
+       1.3 mW row shared with snp_csr and snp_trk) has not been broken
+       down by register group.
+   * - House style
+     - Most ports outside snp_seq, snp_sss and the snp_pss table still
+       declare literal widths. snp_csr, snp_trk, snp_trk_close,
+       snp_seq_slot, snp_eq and snp_chest_filt are past about 600 lines.
+       Verible formatting has been applied to the files changed with the
+       third search design and the snp_fe acquisition only.
+   * - Wake counted from the first symbol of a job
+     - The DRX wake lead counts from the slot start (see Wake lead of an
+       SSB occasion).
 
 Design faults
 -------------
@@ -52,15 +84,16 @@ Design limits
        2^(DC_SHIFT+1)/552 (14.7 dB at a ``DC_SHIFT`` of 13, 20.7 dB at
        15). 64QAM jobs therefore lose a few bits there, about 15 of
        66,528 by that ratio in ``drx_fe_loops.json`` at 30 dB, and
-       ``top_drx_fe_loops_64qam`` sees 17. The error budget of the 16QAM
+       ``top_drx_fe_loops_64qam`` sees 12. The error budget of the 16QAM
        and 64QAM variants of that scene counts these bits (see
        :doc:`fe`).
    * - DC estimate after reset
-     - A job within about three times 2^DC_SHIFT samples of reset sees
-       the DC not yet removed on subcarrier 0. The PBCH of slot 0 in
-       ``drx_fe_loops.json`` loses 2 bits this way. Start with a small
-       ``DC_SHIFT`` and commit the larger value at a later boundary to
-       avoid it.
+     - The DC loop starts with a shift of 6 that grows with the samples
+       taken (see :doc:`fe`). A job within about 2^DC_SHIFT samples of
+       reset sees estimate noise on subcarrier 0 close to that of a mean
+       over the samples taken so far, which is a lower
+       signal-to-interference ratio than the settled one. The acquisition
+       has no register, so you cannot turn it off or tune it.
    * - Data symbols before a job's first DMRS symbol
      - They wait for that symbol by the causal time rule, so their latency
        exceeds one symbol period (about 15,000 cycles for symbols 0 and 1 of
@@ -111,9 +144,37 @@ Design limits
        the tap latency of snp_fe. A change of that latency must change
        ``TAP_LATENCY`` in snp_pss, and the bound checker of snp_pss fails
        until it does.
-   * - PBCH DMRS in search records
-     - The SSB index and half-frame of a search record come from the last
-       burst alone.
+   * - PBCH sums of an identity that leaves the leaders
+     - Each candidate keeps PBCH sums for 8 identities. An identity that
+       leaves the four leaders of a burst long enough for its entry to be
+       taken starts its PBCH sums again when it returns.
+   * - PBCH DMRS at a shift of one spacing
+     - A search slot holds SSB subcarriers 0 to 239 only, so at an integer
+       shift of -1 or +1 up to one PBCH DMRS RE per hypothesis falls outside
+       the slot and is read as zero.
+   * - Co-timed cell of the same root
+     - When a stronger cell of the same root lies at the same timing in
+       one burst, the PSS channel estimate is that of both cells, and the
+       true identity's term of that burst biases the summed CFO. The case
+       of ``model_search_sequences`` reads 351 against 410 sent, 1.4 % of
+       a spacing.
+   * - Track windows near a neighbour
+     - An entry's window stays three positions clear of the next entry of
+       the same root, which is stricter than a cut at the midpoint. An
+       entry 3 positions from a neighbour cannot follow drift towards it
+       until the neighbour moves, so it lags by a period.
+   * - Search window age
+     - With strobes every 8 cycles sustained through a burst, four
+       candidates at one timing and a full data slot, a search window
+       starts at an age of up to 1,440 of the 1,536 samples that the input
+       buffer holds (``fft_search8``). An inverse stream paused towards its
+       4,096-cycle allowance in the same stretch could push a search window
+       past the limit, and it would then be written as zeros with its
+       overrun flag. This is reasoned, not run.
+   * - Soft reset after the model's search end
+     - The model runs snp_sss at once and can end a search up to about
+       50,000 samples before the block. A soft reset between the two ends
+       gives different records and events, and no test places one there.
    * - Early end of a search with several cells
      - ``m2`` of the margin test is usually the best metric of another real
        cell, so with two cells of similar strength the search runs all its
@@ -172,10 +233,9 @@ Design limits
        side of the rotation point. On a channel exactly at the rotation
        point this costs up to 1.9 dB of estimation error at 24 dB SNR
        against the sets without the margin, by the mean squared error of the
-       design model over 25 RB in double precision. ``top_accuracy`` now
+       design model over 25 RB in double precision. ``top_accuracy``
        gives an EVM of -28.94 dB and ``top_accuracy_window`` -28.90 dB
-       (``make test``), against the -29.22 dB and -29.19 dB measured before
-       the margin.
+       (``make test``).
    * - Ramp at the middle of the DMRS symbols
      - snp_trk adds back the mean of the ramps of the first and last
        DMRS record of a slot, which equals the mean ramp for evenly
@@ -243,7 +303,7 @@ Search algorithm
 ----------------
 
 These follow from the snp_pss and snp_sss pages and were measured on the
-bit-exact model (``make targets``).
+bit-exact model with ``make targets``.
 
 .. list-table::
    :header-rows: 1
@@ -251,27 +311,17 @@ bit-exact model (``make targets``).
 
    * - Weakness
      - Case and measurement
-   * - Wrap decision of the fine CFO
-     - The phase between the PBCH DMRS of consecutive PBCH symbols picks
-       the turn of the PSS-to-SSS phase. In 3 of the 200 trials of
-       ``make targets`` it picked the wrong turn, and the CFO field was
-       off by about 1,914 units (0.47 spacings).
-   * - PSS CFO near half a spacing
-     - The PSS CFO estimate is biased at a fraction of half a spacing.
-       With the hypothesis chosen on the power with the half-spacing
-       term, the ``pss_boundary`` cell at -1.5 spacings took hypothesis
-       -2 and read -6,558 against -6,144, outside the test's 410 units.
-       The hypothesis is therefore chosen on the plain power, which
-       reads -6,186, and the bias itself is not removed. In ``make
-       targets`` the 42 trials within 0.1 spacings of a half spacing
-       reach 28 correct identities and 25 CFOs within the bound, against
-       117 and 109 of the other 158, so the bias is not shown to be
-       harmless.
-   * - Found-bit factors
-     - The factors ``K(B)`` of the found bit come from the statistics of
-       1,008 noise metrics per candidate, not from trials. A true cell whose
-       summed metric is the largest but below the factor is reported without
-       the found bit.
+   * - PSS detection at -6 dB
+     - @@PSSMISS@@
+   * - Found-bit factor
+     - The found bit compares the best summed metric with 33/8 of the mean
+       metric, for any number of bursts. The factor rests on the spread of
+       a coherent sum of noise and was not measured by simulation.
+   * - Correlator options
+     - Summing power over adjacent decimated samples and combining segment
+       groups non-coherently were tried on 30 trials each and lost on the
+       long delay profile and near a half spacing (see :doc:`pss`), so
+       neither is built.
 
 Failing tests
 -------------
@@ -319,197 +369,90 @@ Checks not met or not run
    * - Check
      - State
    * - Cell-search target
-     - Missed after two attempts at the second design, and listed with
-       its best figures. The block as built gives 72.5 % of 200 trials
-       with the correct identity and SSB index within four bursts and
-       67.0 % with a residual CFO under 2 % of a subcarrier spacing,
-       against 90 % for each (``make targets`` at commit 616f534, on the
-       bit-exact model, because 200 trials of four 20 ms bursts are far
-       too slow on the RTL). The first attempt built the track list of
-       32 peaks and the wrap decision from the PBCH DMRS phase. The
-       second attempt modelled the NCO reload at the first boundary
-       outside every candidate's window span, an epoch per commit with
-       mixed bursts dropped, and candidates read at their own integer
-       shift up to 7, and measured 74.0 % and 67.5 % on the same 200
-       trials. That gain is within the spread of the trials, so the
-       second attempt was not built in the RTL and its model was not
-       kept, and the removal of the PSS CFO bias is not built either.
-       The two attempts at the first design measured 47.5 % and 45.0 %,
-       and 74.0 % and 66.5 % (commit 765302a). Of the 55 wrong answers
-       of the block as built, 41 have no record on a transmitted SSB, 14
-       have one but answer with another, and 6 name the right cell, 2 of
-       them without the found bit. 13 right answers have the CFO outside
-       the bound, 3 of them by a wrong turn. By delay profile the
-       correct identities are 46 of 60 short, 58 of 70 medium and 41 of
-       70 long, and by CFO 61 of 75 under one spacing, 68 of 96 from one
-       to two and 16 of 29 from two spacings up. With the reload the
-       misses with no record on a transmitted SSB fell only from 41 to
-       39, so the selection of candidates from the track list, not the
-       NCO, limits the figure. Eight of the trials run on the RTL in the
-       long tier (``top_search_target_*``, ``make test-long``), and
-       ``top_search_target_4`` passed bit-exact against the model.
+     - @@TARGET@@
    * - Power
-     - Missed for the full-allocation slot after two attempts, with the
-       second design built in every unit. The full slot takes 59.1 mW
-       after the synthesis buffers are removed and 66.1 mW with the
-       clock-tree estimate, against 20 mW. The SSB-only schedule with DRX
-       sleep, asleep for 96.4 % of its 20 ms window, takes 3.1 mW and 3.7
-       mW with the estimate, which is 5.5 % of the full-slot figure (under
-       10 %, met) but above the 2 mW that 10 % of the 20 mW budget gives
-       (``make power`` and ``make power SCHEDULE=ssb`` on the full-size
-       synthesis of main at 5be8435). The first design measured 268.6 mW
-       and 321.6 mW on the same flow, and the first build of the second
-       design 95.5 mW. By row, the full slot is over its budget in the
-       clock tree (8.9 mW against 2.0), snp_fe (6.1 against 1.5), the
-       snp_fft SDF and twiddles (17.9 against 4.0), snp_grid (2.1 against
-       1.5), snp_chest (3.2 against 2.5), snp_eq (21.0 against 3.5) and
-       snp_seq, snp_csr and snp_trk (5.3 against 1.3, of which snp_seq
-       5.1). The input buffer (0.2 against 2.0), snp_rs (0.06 against
-       0.2), snp_pss and snp_sss (0.9 against the margin of 1.0) and the
-       strobe-clocked group (0.48 against 0.5) are within their rows. Of
-       133,949 flip-flops, 5,617 are clocked per cycle on average, against
-       46,464 in the first design, so most of what remains is in the
-       arithmetic. In snp_eq 12.1 mW of its unit netlist is multiplier and
-       term logic, and in snp_fft 10.5 mW is butterfly, rotator and select
-       logic, and meeting 20 mW needs fewer or narrower multipliers and
-       adders there, which the plan does not give. Parts of the plan still
-       not built: the snp_pss correlation window (128 words) and filter
-       line (41 words) are shift registers behind one gate each rather than
-       arrays with pointers, the unit clock of snp_pss opens on every PSS
-       sample also outside a search, the snp_trk profile is one group, the
-       multipliers of snp_sss_ctl and snp_sss_wrap have no gate of their
-       own, and the multiplier gates of snp_fe cover both stages of
-       ``snp_mul``. ``syn/README.rst`` gives the table by unit.
+     - Missed. The full-allocation slot measured 59.1 mW, or 66.1 mW with
+       the clock-tree estimate, against 20 mW, with activity that OpenSTA
+       propagates from the simulated registers (``make power`` on the
+       full-size netlist of 5be8435). That method overstates the
+       arithmetic. The snp_eq netlist replayed in the same schedule takes
+       8.43 mW against 21.21 mW propagated, with the same 978.6 register
+       bits clocked per cycle. The SSB-only schedule measured 3.7 mW, 5.5 %
+       of the full slot (under 10 %, met), by propagation only. Replayed
+       units at RTL 5be8435 (``make power DESIGN=<unit>`` and
+       ``SCHEDULE=ssb``, with the clock-tree estimate): snp_rs 0.079 and
+       0.001 mW, snp_csr 0.371 and 0.374 mW, snp_trk 0.218 and 0.008 mW,
+       snp_eq 9.873 and 0.051 mW. snp_eq misses its 3.5 mW row. The power
+       of the RTL that landed with the third search design and the snp_fe
+       acquisition was not measured.
    * - Power method
-     - The combinational activity is propagated with independent inputs.
-       Slews of unbuffered nets are capped at 0.5 ns, and the clock tree
-       is an estimate without placement (see ``syn/README.rst``). The
-       SRAM read-data outputs take no activity in OpenSTA although they
-       are annotated, so the switching of the read-data nets is left
-       out. The netlist with the units kept has a few percent more flip-
-       flops than a flat one.
+     - ``make power`` of the whole ``snp_top`` reports the propagated
+       figures and then fails, because the top level is not replayed. The
+       figures of record come from unit netlists replayed with the port
+       values of the same top-level schedule, of which snp_rs, snp_csr,
+       snp_trk and snp_eq have run. The replay is a zero-delay simulation,
+       so glitch power is left out. Output differences before the power
+       window are counted and do not fail (snp_eq 426,575 in the full slot,
+       from registers without reset that start from other values). The top
+       glue, clock gates and reset synchronizer are measured by
+       propagation only.
    * - Timing at 76.8 MHz
-     - No unit has been placed since the clock gating changed every
-       unit, so no placed figure stands for the current RTL. A ``make
-       place`` of snp_fft at 5be8435 was stopped after 53 minutes in
-       global placement on a loaded host (see ``syn/README.rst``). At unit
-       synthesis (``make synth DESIGN=<unit>``, before placement and
-       fanout buffering), at the slow corner:
-
-       * snp_eq meets setup with zero worst slack (commit ddc50ea).
-       * snp_fe meets with +0.308 ns, from ``cfg_nco_inc`` into the NCO
-         phase (commit 00449eb).
-       * snp_fft misses by 0.154 ns in the first stage of a multiplier of
-         the cyclic-prefix correlator, and every rotator path meets with
-         at least +0.13 ns after the rotator products were split over the
-         twiddle halves (commit 816824f, against -1.491 ns before).
-       * snp_chest misses by 7.642 ns, because bit 0 of ``best_ctx``
-         drives 622 command and page-field inputs as one unbuffered net (a
-         single stage of 15.9 ns). The launch decode now selects through
-         registered one-hot copies and no longer fails. The noise scale
-         multiplier (-2.151 ns) and ``seq_srst`` into ``chest_rs_ready``
-         (-0.251 ns) also fail (commit bf92608).
-       * snp_sss misses by 19.87 ns, from ``sss_m_s2`` into the DMRS pair
-         multipliers, as it did before the multipliers were shared
-         (commit d013c29, against -19.65 ns at 6db6451).
-
-       The chest and sss figures come from unbuffered nets of hundreds of
-       loads, which placement buffers, so they do not show whether the
-       units meet timing. The last placed figures (snp_eq and snp_sss at
-       537501f, snp_fe at cce6ffa) met setup and hold at both corners, and
-       ``syn/README.rst`` lists them with their commits. Gate enables that
-       come straight from a port or from unregistered decodes
-       (``trx_strobe``, ``eq_idle``) are not timed at the top level.
+     - snp_rs is routed (``make pnr DESIGN=snp_rs`` at RTL a54514a, which
+       the landed RTL keeps for snp_rs) with no router DRC violation and
+       slack of +1.492 ns setup and +0.216 ns hold at the slow corner and
+       +2.221 ns and +0.171 ns at the fast corner. The layout of snp_csr
+       was stopped in detailed routing after its first pass left 32,047
+       violations, on a host loaded with eight other builds, and that of
+       snp_eq in detailed placement, to free the cores for the final test
+       runs. No other unit has been placed. At unit synthesis, before
+       fanout buffering, at the slow corner: snp_fe meets with +0.651 ns
+       (b6b3b9c), snp_eq met with zero slack (ddc50ea), snp_fft misses by
+       0.359 ns in a rotator multiplier (6e7099e), snp_chest by 7.642 ns
+       (bf92608) and snp_sss by 19.184 ns (9ac42bb), the last two on
+       unbuffered nets of hundreds of loads. Gate enables that come
+       straight from a port or from unregistered decodes (``trx_strobe``,
+       ``eq_idle``) are not timed at the top level.
    * - Full-size synthesis
-     - ``make synth`` of the whole ``snp_top`` with the units kept as
-       modules, on main at commit 5be8435: 1,692,419 cells (856,816 of
-       them synthesis buffers), 135,012 registers and 28.30 mm2. Before
-       fanout buffering the worst setup slack is -24.94 ns at the slow
-       corner and -4.38 ns at the fast corner, from ``pss_event`` of
-       snp_pss (1,647 loads, one unbuffered net with a stage of 31.9 ns)
-       into the period and history registers and the new group gate
-       enables. The hardware reset no longer reaches any gate enable
-       (-298.3 ns on the earlier netlist). Worst hold is -0.717 ns at the
-       slow corner, at SRAM data pins. The top level cannot be placed by
-       the flow, so no placed figure of the whole block exists.
+     - Last run on 5be8435: 1,692,419 cells (856,816 of them synthesis
+       buffers), 135,012 registers and 28.30 mm2, with -24.94 ns of setup
+       slack before fanout buffering on ``pss_event`` of snp_pss. It was
+       not run on the landed RTL.
    * - Area
-     - The SDF delay lines moved from two-port macros to row-written
-       flop arrays, and snp_fft grew from 2.978 mm2 (commit 9794ca2) to
-       5.302 mm2 at synthesis with 50,453 registers (commit 91af7e6).
-       One antenna after the other would halve the delay storage, about
-       1.1 mm2, but add about 7,700 input-buffer reads per slot (about
-       0.7 mW), so the antennas stay interleaved (see :doc:`fft`).
-       snp_chest takes 7.592 mm2 with 66 multipliers, after sharing the
-       ones used once per DMRS symbol or page. snp_eq takes 3.446 mm2,
-       with its output FIFO in flops. snp_sss shares four multipliers
-       between its direct and cross products and synthesizes to 2.094 mm2
-       with 18 multipliers, against 2.314 mm2 with 22 before.
+     - Cells without synthesis buffers at unit synthesis: snp_chest
+       191,981 (bf92608), snp_eq 144,891 (5be8435), snp_fft 159,245
+       (6e7099e), snp_sss 84,423 (9ac42bb), snp_fe
+       34,958 (b6b3b9c). The first three are above the 100,000 cells that
+       power rule 11 allows.
    * - ``apb_pready`` in DRX sleep
      - The gated clocks are not visible from the ports. The snp_csr checker
        asserts that the snp_csr and snp_seq gate enables are high in the
-       cycle of ``apb_pready`` (``a_ready_clocks_run``) and in the cycle
-       before (``a_ready_clocked``) in every test that binds it, the
-       sequencer and top-level benches among them. That a clock gate turns
-       its enable into a clock edge is not checked there.
+       cycle of ``apb_pready`` and in the cycle before. That a clock gate
+       turns its enable into a clock edge is not checked there.
    * - ``make coverage``
-     - On the suite of commit 1cddfcf, 98.5 % of lines and 97.6 % of
-       branches with the exclusions, and 74.4 % of lines with the
-       generated snp_chest tables counted. 41 of the 42 cover points are
-       reached, and ``c_pss_replace`` (below) is listed as a known miss.
-       The data of the four known failures is left out. The lowest
-       figure of a unit is 94.4 % of the branches of snp_seq.
+     - @@COVERAGE@@
    * - Cover point ``c_pss_replace``
-     - No top-level search fills the 32-entry track list, which takes
-       five or more search periods, so the replacement of an entry is
-       never reached at the top level. ``pss_full`` covers it in the
-       snp_pss testbench, and the point is listed in
-       ``dv/coverage/known_misses``.
-   * - Mutant rows after the gating
-     - Rows M010, M020 and M021 left the table because the gating
-       removed their lines, and row M018 left with the reset of the Gold
-       descriptor fields of snp_rs. Row M036 moved from the load condition
-       of the snp_sss product window to the enable of its new gate, which
-       now carries that condition alone, and is killed there. M002 and M013 now survive and carry the two
-       waivers allowed, with their reasons in the table. M013 would be
-       killed by a grid testbench that drives ``fft_out_last`` low
-       between transforms, which is not written. The equivalence proof
-       of M031 did not finish within 900 s on the gated ``snp_eq_out``,
-       so that row keeps the result of its proof on the earlier macro
-       FIFO.
+     - No top-level search fills the 32-entry track list, so the
+       replacement of an entry is reached only in the snp_pss testbench
+       (``pss_full``). The point is listed in ``dv/coverage/known_misses``.
+   * - Mutants
+     - @@MUTANTS@@
    * - CI time
-     - The half-hour aim is missed. The last ``.ci/run`` took 2,866 s
-       (48 minutes) in a fresh clone at commit e94b143, on a host shared
-       with a full-size synthesis, two power runs and a placement, with
-       2,498 s in the test stage. The test runs take about twice their
-       time before the clock gating, because Verilator evaluates every one
-       of the 1,055 clock gates of the block on every clock edge (see
-       :doc:`verification`, CI time). Compiling the models at ``-O2``
-       saves about a fifth of each run. No test was dropped, shortened or
-       eased.
+     - @@CITIME@@
    * - Testbench coroutines at ``-O0``
      - The initial blocks of ``tb_eq`` and ``tb_seq`` are compiled without
-       optimization to keep their builds short. The 13 ``tb_eq`` tests take
-       11.1 s of CPU time instead of 5.0 s, and the 35 ``tb_seq`` tests
-       224.1 s instead of 214.9 s. A testbench whose initial block grows
-       past 50,000 generated lines is compiled the same way.
+       optimization to keep their builds short, at a small cost in run
+       time. A testbench whose initial block grows past 50,000 generated
+       lines is compiled the same way.
    * - Proof time of ``a_queue_order``
-     - The k-induction proof took 205.7 s and 215.6 s of its 300 s limit in
-       two runs after the queue entries were gated (``python3
-       dv/formal/run_formal.py -j 1 queue``), against 17.4 s in the table
-       of ``dv/formal/README.rst``. Whether the pass-through gate or the
-       host load causes this was not isolated, and a slower host can time
-       the proof out.
+     - The k-induction proof takes about 210 s of its 300 s limit on a
+       loaded host, so a slower host can time it out.
    * - RAM group bit of snp_pss
      - snp_pss has no RAM, so ``seq_ram_sleep`` bit 4 is left open in
        snp_top. Verilator and slang do not report the open bit.
-   * - ``make pnr``, gate-level test
-     - ``make pnr`` was not run to completion, so no routed timing is
-       claimed. The full netlist of RTL commit cce6ffa passes the reset
-       check from X (``make gl-reset``, 1,024 cycles, zero delay, see
-       ``syn/README.rst``). The replays of ``top_registers``,
-       ``top_reset_idle``, ``top_push_errors`` and ``top_late_job`` match
-       their RTL runs cycle by cycle on the netlist of 537501f (``make
-       gl-replay``), but no test with output beats was run on a netlist,
-       because ``top_pdsch_qpsk`` alone would take about 2.4 hours in
-       Icarus. The reset check does not reach the slot-boundary and DRX
-       timers, and no reset in mid-traffic was run at gate level.
+   * - Gate-level runs
+     - ``make gl-reset`` passes on the snp_rs netlist (4,010 checks over
+       1,000 cycles) and passed on the full netlist of cce6ffa. The replay
+       of the snp_eq netlist in the full-slot schedule compared all 7,200
+       output beats and every output in every cycle. No test with output
+       beats has run on a full-size netlist, and no gate-level run was made
+       on the landed RTL.

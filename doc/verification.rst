@@ -490,8 +490,8 @@ both tiers. ``make test-long JOBS=<n>`` takes the same ``JOBS`` as ``make
 test``.
 
 Every unit test, and so every test that a row of the mutant table names, is
-in the CI tier, with 92 of the 148 top-level tests. The long tier holds the
-other 56:
+in the CI tier, with 99 of the 160 top-level tests. The long tier holds the
+other 61:
 
 .. list-table::
    :header-rows: 1
@@ -502,10 +502,13 @@ other 56:
    * - Searches: ``top_search_burst``, ``_two_cells``, ``_trial_1``,
        ``_trial_2``, ``_noise_best``, ``_gating``, ``_nco_commit``,
        ``_sco_15``, ``_sco_50``, ``_pdsch``, ``_soft_reset``,
-       ``_soft_reset_burst``, ``top_gate_equiv_search`` and the eight
+       ``_soft_reset_burst``, ``_straddle_kept``, ``_cfo_0_5``,
+       ``_cfo_2_5``, ``top_gate_equiv_search`` and the eight
        ``top_search_target_<seed>``, 17 to 80 slots each
-     - ``top_search_clean_cfo`` (a whole search, all four SSBs found), the
-       SSB jobs ``top_ssb_job``, ``_pbch``, ``_pbch_kssb`` (random
+     - ``top_search_clean_cfo`` (a whole search, all four SSBs found),
+       ``_first_burst``, ``_straddle_replaced``, ``_cfo_1_5``,
+       ``_shared_root``, ``_ssb_bank``, ``_nco_hold``, ``_reset_mid``,
+       ``_drx`` and the known failure ``_shared_root_ids``, the SSB jobs ``top_ssb_job``, ``_pbch``, ``_pbch_kssb`` (random
        backpressure), ``_pdsch``, ``_pbch_gating`` and ``_job_gating``
    * - Tracking over 20 to 200 slots: ``top_track_sco``, ``_sco_only``,
        ``_sco_only_random``, ``_drift_gap``, ``_freq_pull``, ``_freq_step``,
@@ -518,13 +521,14 @@ other 56:
    * - DRX: ``top_drx_drift``, ``top_ssb_awake_time``, ``top_power_ssb``,
        ``top_drx_ssb_bursts_loop``, ``_sleep_lead``, ``_pdsch_loop``,
        ``_loop_step_sleep``, ``_apb_single_wait``, ``_soft_reset_dmrs3``,
-       ``_ssb_loop``, ``top_gate_equiv_drx_order`` and the must-pass
-       ``top_drx_fe_*`` tests but ``top_drx_fe_loops``
+       ``_ssb_loop``, ``top_gate_equiv_drx_order`` and the ``top_drx_fe_*``
+       tests but ``top_drx_fe_loops``, ``_loops_64qam`` and
+       ``_agc_pending``
      - ``top_drx_schedule``, ``_soft_reset``, ``_hardware_reset``,
        ``_push_wake``, ``_apb``, ``_trk_sleep``, ``_ssb_only``,
-       ``_gate_switch``, ``_loop_drift_sleep`` and ``top_drx_fe_loops``,
-       and the known failures ``top_gate_equiv_drx``, ``top_drx_fe_loops_16qam``,
-       ``_64qam``, ``top_drx_fe_agc_pending`` and its ``_nco_off`` form
+       ``_gate_switch``, ``_loop_drift_sleep``, ``top_drx_fe_loops``,
+       ``_loops_64qam`` and ``_agc_pending``, and the known failure
+       ``top_gate_equiv_drx``
    * - Soft reset with gating: ``top_soft_reset_gating``,
        ``top_soft_reset_gated_dmrs3``, ``_symbols``, ``_tail`` and ``_gap``
      - ``top_soft_reset``, ``top_soft_reset_gated_dmrs``, ``_first`` and
@@ -537,8 +541,8 @@ other 56:
 The requirement figures that these tests measure (the BER of
 ``top_track_drift_gap``, the awake time of ``top_ssb_awake_time`` and the
 DRX front-end BER of ``top_drx_fe_loops_64qam_lead``) are therefore measured
-by ``make test-long``. The known failure ``top_drx_fe_loops_64qam`` measures
-the same BER in CI.
+by ``make test-long``. ``top_drx_fe_loops_64qam`` measures the same BER with
+the scene's own lead in CI.
 
 Record each run of ``make test-long`` here, with the commit it ran on. Every
 test that is now in the long tier and was in the CI tier before passed in
