@@ -5,181 +5,32 @@ snp_fe takes each accepted sample pair from snp_seq, removes DC, corrects IQ
 imbalance, taps the stream for snp_pss, derotates it with the NCO and writes
 it into the snp_fft input buffer. It also measures every symbol for the FFT
 input shifts and the AGC, and drives the gain word to the transceiver. The
-arithmetic is the one in the front-end section of :doc:`microarch`. This page
-describes how the unit carries it out and the choices it makes where that
-text leaves room.
+arithmetic is defined in the front-end section of :doc:`microarch`. This
+page describes how the unit carries it out.
 
 Structure
 ---------
 
-The unit has three parts. ``snp_fe`` captures the sample, runs the per-sample
-control (symbol timing, NCO phase, gain changes) and latches the
-configuration for the sample. ``snp_fe_path`` is a pipeline that takes the two
-antennas of a sample in consecutive cycles through the same datapath, so one
-set of multipliers serves both antennas. It holds the search tap, the
-derotation, the power and the buffer write, and contains ``snp_fe_dc`` (DC
-removal and the scaling of the estimates at a gain step, stages 2 to 4) and
-``snp_fe_iq`` (IQ correction, the IQ error and the coefficient loop, stages 4
-to 12). ``snp_fe_sym`` accumulates the symbol peak and power, reports the
-symbol record and makes the AGC decision.
+``snp_fe`` captures the sample, runs the per-sample control (symbol timing,
+NCO phase, gain changes) and latches the configuration for the sample.
+``snp_fe_path`` takes the two antennas of a sample in consecutive cycles
+through one datapath, so one set of multipliers serves both antennas. It
+holds the search tap, the derotation, the power and the buffer write, and
+contains ``snp_fe_dc`` (DC removal and the scaling of the estimates at a
+gain step, stages 2 to 4) and ``snp_fe_iq`` (IQ correction, IQ error and the
+coefficient loop, stages 4 to 12). ``snp_fe_sym`` accumulates the symbol
+peak and power, reports the symbol record and makes the AGC decision.
 
-The path uses 14 ``snp_fe_mul`` instances: four for the IQ correction, four
-for the derotation, three for the IQ error, two 8-bit squarers for the power
-and one 32 x 16 multiplier that scales the DC estimates when a gain step
-lands. ``snp_fe_mul`` is the two-stage ``snp_mul`` with a clock input per
-stage. Every stage holds at most one adder of 34 bits or a compare and a mux.
-
-Clocks and resets
------------------
-
-snp_seq opens the unit clock for a sample, and ``fe_idle`` goes high once the
-last sample has left the path and no record, AGC decision or DC scaling is on
-its way. Samples come every 10 cycles and the path is about 16 cycles long, so
-the unit clock runs through a burst of samples and stops in the gaps. Inside
-the unit, each stage group of the path loads through its own ``snp_clk_gate``,
-opened by the valid of the stage that writes it, and each stage of a group of
-multipliers has a gate of its own. The first stage therefore holds its partial
-products while the operands of the idle cycle after antenna 1 pass. Because
-the path is longer than the sample period, the unit clock runs in every cycle
-of a burst, so only the valid bits, the issue flags, the few narrow registers
-of the symbol close and the gate latches stay on it. Every other group is
-clocked only in the cycles in which it loads.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 40 30
-
-   * - Group
-     - Contents
-     - Gate enable
-   * - ``capture``, ``s2`` (``snp_fe``)
-     - Sample, its configuration and tags
-     - ``seq_smp_valid``, sample issue
-   * - ``phase``
-     - NCO phase and table index
-     - ``seq_smp_valid`` or sample issue
-   * - ``sincos``
-     - Oscillator table output
-     - The cycle after sample issue (``fe_issue_s2``)
-   * - ``control``
-     - Symbol timing, skipped-sample count, DC acquisition count, gain word
-       and pending changes
-     - ``seq_smp_valid``, sample issue, ``seq_srst``, ``fe_decide_change``
-   * - ``close``
-     - Gain tag and AGC fields of a closing symbol
-     - Last sample of a measured symbol
-   * - ``power``, ``record`` (``snp_fe_sym``)
-     - Power sum and peaks of the symbol, closing peaks and power
-     - Measured sample, symbol close
-   * - ``report``
-     - Symbol record, level, AGC error and new gain
-     - ``fe_close_c1``, ``fe_decide_c2``, ``fe_decide_c3``
-   * - ``s2`` to ``s4`` (``snp_fe_dc``)
-     - Sample, DC estimate read, error, corrected sample
-     - Sample issue, ``fe_valid_s2``, ``fe_valid_s3``
-   * - ``acc_i0``, ``acc_q0``, ``acc_i1``, ``acc_q1``
-     - DC estimates, one per component and antenna
-     - Update of that antenna, scaled write of that estimate
-   * - ``scale_mul``, ``scale_sum``
-     - Scaling multiplier, first and second stage
-     - Scaling in issue, scaling in its second stage
-   * - ``s4`` to ``s8``, ``s11``, ``s12`` (``snp_fe_iq``)
-     - Coefficient read, corrected sample, IQ error, new coefficient
-     - Valid of the stage before
-   * - ``corr_mul``, ``corr_sum``, ``err_mul``, ``err_sum``
-     - First and second stage of the correction and IQ error multipliers
-     - ``fe_valid_s4``, ``fe_valid_s5``, ``fe_valid_s8``, ``fe_valid_s9``
-   * - ``w0``, ``w1``, ``n0``, ``n1``
-     - IQ coefficients in use and next, per antenna
-     - Read of that antenna's sample, update or clear of that antenna
-   * - ``pss_hold``, ``pss_data``, ``buf_hold``, ``buf_data``
-     - Search tap and buffer word, per antenna half
-     - Stage valid and antenna
-   * - ``rot_mul``, ``rot_sum``, ``s11``, ``s12``, ``meas``
-     - First and second stage of the derotation and power products,
-       derotated sample, measurement
-     - ``fe_valid_s8``, ``fe_valid_s9``, valid of the stage before
-
-The loop state (DC estimates and their acquisition count, IQ coefficients,
-NCO phase, gain word, pending changes and the symbol accumulators) and every
-valid bit are reset. Stage data, antenna and tag bits, the per-sample
-configuration, the tap and buffer words and the measurement words are written
-before they are read and have no reset.
-
-The gates of the reset groups also open during reset, so that the
-asynchronous reset is applied even when ``rst_n`` has no falling edge in
-simulation. These gates take a registered flag, never ``rst_n`` itself, to
-keep the large reset net of the top out of every gate enable. The flag is
-set by ``rst_n`` and cleared on the first clock edge after reset, so it is
-still high for one edge after ``rst_n`` rises. You must keep that edge from
-loading a group, and the unit does so in two ways:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 35 40
-
-   * - Part
-     - Flag
-     - Groups and reset
-   * - ``snp_fe``
-     - ``fe_reset_open``
-     - ``phase`` and ``control`` keep their load condition in the process
-       and are reset by ``rst_n``, because a sample can arrive in the first
-       cycle after reset in the unit testbench.
-   * - ``snp_fe_dc``
-     - ``fe_dc_open``
-     - The DC estimates are reset by the copy ``fe_dc_rst_n``.
-   * - ``snp_fe_iq``
-     - ``fe_iq_open``
-     - The IQ coefficients are reset by the copy ``fe_iq_rst_n``.
-   * - ``snp_fe_sym``
-     - ``fe_sym_open``
-     - ``power`` and ``report`` are reset by the copy ``fe_sym_rst_n``.
-
-A reset copy rises one cycle after ``rst_n``, together with the fall of its
-flag, and no group that it resets can load in that cycle. Each flag and copy
-carries a keep attribute so that synthesis does not merge them, and the flag
-has only the gate enables of its part as loads.
-
-Timing
-------
-
-Cycle 0 is the cycle in which ``seq_smp_valid`` is high.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Event
-     - Cycle
-   * - Configuration for the sample is sampled
-     - 0
-   * - ``fe_pss_valid``
-     - 10
-   * - ``fe_buf_we``
-     - 14
-   * - ``fe_sym_valid`` after the symbol's last sample
-     - 16
-   * - ``fe_gain`` changes, when the sample is a drive point
-     - 2
-
-Samples may come every 8 cycles, so up to two samples are in the path at once.
-``fe_idle`` is low from the cycle after ``seq_smp_valid`` until the last
-output of the sample, and while a symbol's AGC decision is still on its way
-(three cycles after the record).
-
-Antenna state
-~~~~~~~~~~~~~
+The path uses 14 ``snp_fe_mul``: four for the IQ correction, four for the
+derotation, three for the IQ error, two 8-bit squarers for the power and one
+32 x 16 multiplier that scales the DC estimates when a gain step lands.
+``snp_fe_mul`` is the two-stage ``snp_mul`` with a clock input per stage.
+Every stage holds at most one adder of 34 bits or a compare and a mux.
 
 The DC estimate and the IQ coefficient of an antenna are read into a
-register one cycle before the stage that computes with them, and the
-antenna's ADC sample is selected in the same cycle. The antenna select
-therefore drives registers only, and the DC error subtraction and the
-correction multipliers start from flops. The early read sees the same value
-as a read in the stage itself, because an antenna's state is written only
-while its own sample passes, at least 8 cycles before the antenna's next
-read. The valid flags of two stages would each enable about 300 registers,
-so each has a second copy that loads half of them. The copies are kept
-through synthesis with the ``keep`` attribute.
+register one cycle before the stage that uses them. This is safe because an
+antenna's state is written only while its own sample passes, at least 8
+cycles before its next read.
 
 Ports
 -----
@@ -248,100 +99,126 @@ Ports
      - 5, 6, 1
      - Gain word (``trx_gain``), last measured level, idle.
 
-Configuration per sample
-------------------------
+Timing
+------
+
+Cycle 0 is the cycle in which ``seq_smp_valid`` is high. Samples may come
+every 8 cycles, so up to two samples are in the path at once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - Configuration for the sample is sampled
+     - 0
+   * - ``fe_gain`` changes, when the sample is a drive point
+     - 2
+   * - ``fe_pss_valid``
+     - 10
+   * - ``fe_buf_we``
+     - 14
+   * - ``fe_sym_valid`` after the last sample of the symbol
+     - 16
+
+``fe_idle`` is low from the cycle after ``seq_smp_valid`` until the last
+output of the sample, and while the AGC decision of a symbol is on its way
+(three cycles after the record).
 
 A sample is processed with the configuration seen in the cycle of its
-``seq_smp_valid``. A commit at a boundary sample shows on the ``cfg_`` inputs
-one cycle later, so the fields committed at boundary ``b`` apply from sample
-``b + 1`` on, as :doc:`microarch` states. The NCO increment is the exception
-and is described below. Values that a later stage needs (IQ step, enable and
-freeze) travel with the sample down the path.
+``seq_smp_valid``. A commit at a boundary sample shows on the ``cfg_``
+inputs one cycle later, so the fields committed at boundary ``b`` apply
+from sample ``b + 1`` on. The NCO increment is the exception (see NCO).
+The IQ step, enable and freeze travel with the sample down the path.
 
 NCO
 ---
 
-The phase used for sample ``n`` is ``phi(n)``. The step to ``n + 1`` adds the
-``cfg_nco_inc`` seen in the cycle after the sample's ``seq_smp_valid``, so the
-increment committed at boundary ``b`` first makes the step from ``b`` to
-``b + 1`` and the phase stays continuous. The phase moves only on a sample.
-A tracking loop that writes ``cfg_nco_inc`` through snp_seq at boundaries
-needs nothing else from the unit.
+The phase used for sample ``n`` is ``phi(n)``. The step to ``n + 1`` adds
+the ``cfg_nco_inc`` seen in the cycle after the sample's ``seq_smp_valid``,
+so the increment committed at boundary ``b`` first makes the step from ``b``
+to ``b + 1`` and the phase stays continuous. The phase moves only on a
+sample.
 
-snp_seq does not pass on the samples of a DRX drain, a sleep and the wake
-before the snp_fe lead, and it sums their increments (see :doc:`seq`). In
-the cycle of ``seq_smp_valid`` the unit adds ``seq_smp_skip_phase`` to the
-phase, and in the next cycle it reads the phase for the sample and steps by
-``cfg_nco_inc``. One adder serves both, because samples are at least 8
-cycles apart. The phase of every sample taken is therefore that of a front
-end that took every accepted sample, as the rules for the front end across a
-sleep in :doc:`interface` require.
+Across a DRX sleep snp_seq withholds samples and sums their increments on
+``seq_smp_skip_phase`` (see :doc:`seq`). The unit adds that sum in the cycle
+of ``seq_smp_valid``, then reads the phase for the sample and steps by
+``cfg_nco_inc`` in the next cycle, so every sample taken has the phase it
+would have had if every accepted sample had been taken, as
+:doc:`interface` requires.
 
-DC acquisition
---------------
+DC removal and acquisition
+--------------------------
 
 Started from zero with a fixed shift of ``DC_SHIFT = k``, the DC estimate
-needs about ``3 * 2^k`` samples to settle, far more than a DRX wake lead
-gives. The unit therefore starts the loop with a short time constant and
-lengthens it as samples come in, as :doc:`microarch` gives. It counts the
-samples taken with ``DC_SHIFT`` above zero. The first 64 samples use a shift
-of 6, and the shift then grows by one each time the count doubles until it
-reaches ``DC_SHIFT``, so the estimate stays close to the mean of all samples
-taken so far instead of creeping up from zero. A loop with ``DC_SHIFT`` 13
-reaches its own shift after 4,096 samples. The count stops at 2^14, which
-allows a shift of 15. Only the shift changes, and the update, the rounding
-and the scaling at a gain step stay as they were.
+would need about ``3 * 2^k`` samples to settle, far more than a DRX wake
+lead gives. The unit therefore counts the samples taken with ``DC_SHIFT``
+above zero and uses the shift ``min(DC_SHIFT, max(6, b))``, where ``b`` is
+the bit length of the count. The first 64 samples use a shift of 6, and the
+shift then grows by one each time the count doubles, so the estimate stays
+close to the mean of all samples taken so far. A loop with ``DC_SHIFT`` 13
+reaches its own shift after 4,096 samples. The 15-bit count stops at 2^14,
+which allows a shift of 15. The update, the rounding and the scaling at a
+gain step do not depend on the count. The acquisition has no register.
 
-The count is a loop state and is kept wherever the estimates are kept: across
-a soft reset, a gain step that lands, a DRX sleep and the samples that snp_fe
-does not take, which do not count. A wake before the estimate has settled
-therefore continues the acquisition where the last awake period left it, and a
-wake after it has settled uses ``DC_SHIFT`` from its first sample. Hardware
-reset clears the count, and so does a sample with ``DC_SHIFT`` at zero, which
-also clears the estimates. The acquisition has no register. When the DC
-offset is small against the signal, the early estimate is noisier than that of
-a loop started at ``DC_SHIFT`` would be, and the noise falls on subcarrier 0
-(see the subcarrier 0 ratio under AGC).
+The count is loop state and is kept wherever the estimates are kept: across
+a soft reset, a gain step that lands, a DRX sleep and the samples that
+snp_fe does not take, which do not count. A wake before the estimate has
+settled continues the acquisition, and a wake after it has settled uses
+``DC_SHIFT`` from its first sample. Hardware reset clears the count, and so
+does a sample with ``DC_SHIFT`` at zero, which also clears the estimates.
+
+DC removal also takes part of the signal on subcarrier 0, which it treats as
+DC. With ``DC_SHIFT = k`` the estimate averages that subcarrier over about
+``2^k`` samples, so subcarrier 0 keeps a signal-to-interference ratio of
+about ``2^(k+1) / 552``, or 14.7 dB at ``k = 13`` and 20.7 dB at ``k = 15``.
+The early estimate of the acquisition is noisier than that of a loop at its
+own shift, and the noise falls on subcarrier 0 as well.
 
 IQ coefficient
 --------------
 
 Each antenna keeps the coefficient in use and the next one. When the path
 reads the coefficient for sample ``n + 1``, the next one becomes the one in
-use, and the product of sample ``n`` updates the next one. When samples are 8
-cycles apart the update of sample ``n`` finishes in the same cycle as the
-read for sample ``n + 1``, and the new value is forwarded.
+use, and the product of sample ``n`` updates the next one. With samples 8
+cycles apart the update of sample ``n`` finishes in the cycle of the read
+for sample ``n + 1``, and the new value is forwarded.
 
 ``IQ_STEP``, ``IQ_FREEZE`` and ``IQ_ENABLE`` of sample ``n`` decide what its
-product does. A frozen sample leaves the next coefficient unchanged. A sample
-with ``IQ_ENABLE`` low passes ``z = y`` and clears both coefficients, so the
-first sample after ``IQ_ENABLE`` is set again starts from zero.
+product does. A frozen sample leaves the next coefficient unchanged. A
+sample with ``IQ_ENABLE`` low passes ``z = y`` and clears both coefficients,
+so the first sample after ``IQ_ENABLE`` is set again starts from zero.
 
 Symbols and records
 -------------------
 
 A symbol starts at a sample with ``seq_smp_sym_start`` and ends after
 ``seq_smp_sym_len`` samples. Its record follows 16 cycles after its last
-sample. A symbol start that comes before the count has run out abandons the
-open symbol without a record and without an AGC decision. A start with a
-length of zero is ignored.
+sample. The count of samples left in the symbol also steps by
+``seq_smp_skip``, so it follows the sample index across samples that were
+not taken, and the symbol ends on its true last sample.
 
-The count of samples left in the symbol also steps by ``seq_smp_skip``, so
-it follows the sample index across samples that were not taken, and the
-symbol ends on its true last sample. A sample with a non-zero
-``seq_smp_skip`` closes the measurement of the open symbol, which then gives
-no record and no decision. The timing itself runs on, so a drive point
-inside the symbol is still found.
+The following symbols give no record and no AGC decision:
+
+* an open symbol abandoned by a symbol start before its count has run out,
+* an open symbol that meets a sample with a non-zero ``seq_smp_skip``
+  (its timing runs on, so a drive point inside it is still found),
+* a symbol open at a soft reset or starting while ``seq_srst`` is high.
+
+A symbol start with a length of zero is ignored.
 
 AGC
 ---
 
 A gain change is pending from the end of the symbol that decided it until it
-takes effect at the ADC. A symbol is used for a decision only if no change is
-pending at its last sample. With ``AGC_CFG.ENABLE`` high the decision follows
-the level and the hysteresis. With it low the decision is the ``MANUAL``
-value. A decision that differs from the gain word is armed when it arrives,
-about 18 cycles after the symbol's last sample.
+takes effect at the ADC. A symbol is used for a decision only if no change
+is pending at its last sample. With ``AGC_CFG.ENABLE`` high the decision
+follows the level and the hysteresis, and the new gain is
+``clamp(g + e, MIN, MAX)`` with ``MIN`` applied first. When ``MIN`` is above
+``MAX`` a sum below ``MIN`` gives ``MIN`` and any other sum gives ``MAX``.
+With ``ENABLE`` low the decision is the ``MANUAL`` value. A decision that
+differs from the gain word is armed when it arrives, about 18 cycles after
+the last sample of the symbol.
 
 The word is changed while the sample that lies ``L + 1`` samples before the
 target symbol start is processed, so the transceiver sees it first at the
@@ -352,180 +229,209 @@ one symbol later.
 
 A change in flight counts down ``L`` samples from its drive. A taken sample
 subtracts ``seq_smp_skip + 1``, and the change lands on the first taken
-sample whose skipped samples reach the count, which is the first taken
 sample at or after the landing sample. A change whose drive point falls on
 a sample that is not taken stays armed and is driven at the next drive
 point that is taken, so it lands on a later symbol start.
 
 When a change lands, the four DC estimates are scaled by the gain step as
-:doc:`microarch` gives. One shared ``snp_mul`` forms the four products in the
-cycles after the landing sample has updated the estimates, and the last one
-is written before the next sample reads them, at the 8-cycle minimum
-spacing. Without the scaling, a step of ``d`` gain steps leaves a DC error
-of ``(2^(d/4) - 1)`` times the DC offset, which decays over about ``2^k``
-samples and falls on subcarrier 0 of the grid, a data subcarrier in NR.
-
-DC removal also takes part of the signal's own subcarrier 0, which it treats
-as DC. With ``DC_SHIFT = k`` the estimate averages that subcarrier over about
-``2^k`` samples, so subcarrier 0 keeps a signal-to-interference ratio of
-about ``2^(k+1) / 552``, or 14.7 dB at ``k = 13`` and 20.7 dB at ``k = 15``.
-A larger ``k`` raises it, and the acquisition keeps the time to settle after
-reset short (see DC acquisition).
-
-The new gain of an automatic decision is ``clamp(g + e, MIN, MAX)`` with
-``MIN`` applied first. When ``MIN`` is above ``MAX`` a sum below ``MIN`` gives
-``MIN`` and any other sum gives ``MAX``.
+:doc:`microarch` gives. One shared ``snp_mul`` forms the four products after
+the landing sample has updated the estimates, and the last one is written
+before the next sample reads them, at the 8-cycle minimum spacing. Without
+the scaling, a step of ``d`` gain steps would leave a DC error of
+``(2^(d/4) - 1)`` times the DC offset on subcarrier 0 for about ``2^k``
+samples.
 
 Resets
 ------
 
-Hardware reset clears every loop (DC accumulators and their count, IQ
-coefficients, NCO phase, gain word and pending changes) and the path. The soft reset keeps the
-loops and keeps processing samples, so the buffer, the tap and the NCO stay
-continuous. It abandons the symbol that is open and any record or decision in
-flight, and a symbol that starts while ``seq_srst`` is high is not measured.
+Hardware reset clears every loop (DC estimates and their count, IQ
+coefficients, NCO phase, gain word and pending changes) and the path. The
+soft reset keeps the loops and keeps processing samples, so the buffer, the
+tap and the NCO stay continuous. It abandons the open symbol and any record
+or decision in flight.
 
-Synthesis
----------
+Every valid bit and the loop state (the above plus the symbol accumulators)
+are reset. Stage data, antenna and tag bits, the per-sample configuration,
+the tap and buffer words and the measurement words are written before they
+are read and have no reset.
 
-``make synth DESIGN=snp_fe NUM_CORES=2`` gives the figures below at the
-13.021 ns clock, before placement. Commit 6db6451 still has ``rst_n`` in the
-gate enables, and commit 00449eb has the reset flags and the load-only
-groups. Commit bb6face adds the DC acquisition count, and commit b6b3b9c
-gives each multiplier stage its own gate.
+Clock gating
+------------
+
+snp_seq opens the unit clock for a sample. The path is about 16 cycles long
+against a sample period of 10 cycles, so the unit clock runs through a burst
+of samples and stops in the gaps. Inside the unit each stage group loads
+through its own ``snp_clk_gate``, opened by the valid of the stage that
+writes it, and each stage of a multiplier has a gate of its own. Only the
+valid bits, the issue flags, a few narrow registers of the symbol close and
+the gate latches stay on the unit clock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Group
+     - Contents
+     - Gate enable
+   * - ``capture``, ``s2`` (``snp_fe``)
+     - Sample, its configuration and tags
+     - ``seq_smp_valid``, sample issue
+   * - ``phase``
+     - NCO phase and table index
+     - ``seq_smp_valid`` or sample issue
+   * - ``sincos``
+     - Oscillator table output
+     - The cycle after sample issue (``fe_issue_s2``)
+   * - ``control``
+     - Symbol timing, skipped-sample count, DC acquisition count, gain word
+       and pending changes
+     - ``seq_smp_valid``, sample issue, ``seq_srst``, ``fe_decide_change``
+   * - ``close``
+     - Gain tag and AGC fields of a closing symbol
+     - Last sample of a measured symbol
+   * - ``power``, ``record`` (``snp_fe_sym``)
+     - Power sum and peaks of the symbol, closing peaks and power
+     - Measured sample, symbol close
+   * - ``report``
+     - Symbol record, level, AGC error and new gain
+     - ``fe_close_c1``, ``fe_decide_c2``, ``fe_decide_c3``
+   * - ``s2`` to ``s4`` (``snp_fe_dc``)
+     - Sample, DC estimate read, error, corrected sample
+     - Sample issue, ``fe_valid_s2``, ``fe_valid_s3``
+   * - ``acc_i0``, ``acc_q0``, ``acc_i1``, ``acc_q1``
+     - DC estimates, one per component and antenna
+     - Update of that antenna, scaled write of that estimate
+   * - ``scale_mul``, ``scale_sum``
+     - Scaling multiplier, first and second stage
+     - Scaling in issue, scaling in its second stage
+   * - ``s4`` to ``s8``, ``s11``, ``s12`` (``snp_fe_iq``)
+     - Coefficient read, corrected sample, IQ error, new coefficient
+     - Valid of the stage before
+   * - ``corr_mul``, ``corr_sum``, ``err_mul``, ``err_sum``
+     - First and second stage of the correction and IQ error multipliers
+     - ``fe_valid_s4``, ``fe_valid_s5``, ``fe_valid_s8``, ``fe_valid_s9``
+   * - ``w0``, ``w1``, ``n0``, ``n1``
+     - IQ coefficients in use and next, per antenna
+     - Read of that antenna's sample, update or clear of that antenna
+   * - ``pss_hold``, ``pss_data``, ``buf_hold``, ``buf_data``
+     - Search tap and buffer word, per antenna half
+     - Stage valid and antenna
+   * - ``rot_mul``, ``rot_sum``, ``s11``, ``s12``, ``meas``
+     - First and second stage of the derotation and power products,
+       derotated sample, measurement
+     - ``fe_valid_s8``, ``fe_valid_s9``, valid of the stage before
+
+The gates of the reset groups also open during reset, so that the
+asynchronous reset is applied even when ``rst_n`` has no falling edge in
+simulation. They take a registered flag and never ``rst_n`` itself, to keep
+the reset net of the top out of every gate enable. The flag is set by
+``rst_n`` and cleared on the first clock edge after reset, so it is still
+high for one edge after ``rst_n`` rises, and that edge must not load a
+group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Part
+     - Flag
+     - Groups and reset
+   * - ``snp_fe``
+     - ``fe_reset_open``
+     - ``phase`` and ``control`` keep their load condition in the process
+       and are reset by ``rst_n``, because a sample can arrive in the first
+       cycle after reset.
+   * - ``snp_fe_dc``
+     - ``fe_dc_open``
+     - The DC estimates are reset by the copy ``fe_dc_rst_n``.
+   * - ``snp_fe_iq``
+     - ``fe_iq_open``
+     - The IQ coefficients are reset by the copy ``fe_iq_rst_n``.
+   * - ``snp_fe_sym``
+     - ``fe_sym_open``
+     - ``power`` and ``report`` are reset by the copy ``fe_sym_rst_n``.
+
+A reset copy rises one cycle after ``rst_n``, together with the fall of its
+flag, and no group that it resets can load in that cycle. Each flag and copy
+carries a keep attribute so that synthesis does not merge them, and a flag
+drives only the gate enables of its part.
+
+Results
+-------
+
+``make synth DESIGN=snp_fe NUM_CORES=2`` at commit b6b3b9c, at the
+13.021 ns clock before placement, gives the figures below. The number of
+mapping buffers varies between runs on the same logic.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - 6db6451
-     - 00449eb
-     - bb6face
-     - b6b3b9c
+     - Value
    * - Cells (mapping buffers)
-     - 47,489 (13,220)
-     - 71,532 (36,625)
-     - 71,252 (36,501)
      - 71,621 (36,663)
-   * - Registers
-     - 3,181
-     - 3,186
-     - 3,201
-     - 3,202
+   * - Registers (flip-flops)
+     - 3,202 (3,167)
    * - Area
-     - 0.604 mm²
-     - 0.872 mm²
-     - 0.867 mm²
      - 0.837 mm²
    * - Worst setup slack, slow and fast corners
-     - 0.000 ns and 0.000 ns
-     - 0.308 ns and 2.100 ns
-     - 0.213 ns and 2.183 ns
      - 0.651 ns and 2.129 ns
    * - Worst hold slack, slow and fast corners
      - 0.166 ns and 0.014 ns
-     - 0.166 ns and 0.014 ns
-     - 0.166 ns and 0.014 ns
-     - 0.166 ns and 0.014 ns
 
-The number of mapping buffers varies between runs on the same logic, and the
-other cells grow from 34,269 to 34,907. At 6db6451 the worst setup paths run
-from ``rst_n`` into the enable latches of the DC estimate gates, where the
-latch takes the whole slack. At 00449eb no path from ``rst_n`` reaches a
-gate enable, and the worst setup path is the ``cfg_nco_inc`` input into the
-phase accumulator, under the 30 % input budget of the unit constraints.
+The worst setup path runs from ``fe_z_i_s8`` or ``fe_z_q_s8`` into the
+first stage of a derotation multiplier. No path from ``rst_n`` reaches a
+gate enable. Synthesis merges the latches of gates with the same enable
+(the second stage of the IQ correction products shares the latch of
+``s6``, for example).
 
-The 15 flip-flops of the acquisition count account for the register count of
-bb6face. The stage gates of b6b3b9c add one enable latch, because synthesis
-merges the latches of gates with the same enable (the second stage of the
-IQ correction products shares the latch of ``s6``, for example), and leave
-3,167 flip-flops. The other cells go from 34,751 to 34,958. At both commits the worst setup path
-runs from ``fe_z_i_s8`` or ``fe_z_q_s8`` into the first stage of a
-derotation multiplier.
-
-Power
------
-
-``make power DESIGN=snp_fe`` measures the unit netlist with the activity of
-its instance in the full-allocation slot (samples 8,704 to 16,384, one
-sample in ten cycles). Both netlists come from the runs in the table above.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - 6db6451
-     - 00449eb
-   * - Power reported by ``make power``
-     - 6.913 mW
-     - 6.996 mW
-   * - Clocked bits per cycle reported by ``make power``
-     - 788.0
-     - 767.6
-   * - Clocked bits per cycle from the simulated gate enables
-     - 787.9
-     - 624.3
-   * - Flip-flops on the unit clock
-     - 255
-     - 66
-
-The two reported figures for 00449eb are too high. In that netlist
-synthesis placed a buffer between each clock gate and its named clock net,
-so after the flow removes the buffers the gated clock nets have no RTL name.
-Their activity is then propagated from the enable latch instead of read from
-the simulation, which gives every such gate an open rate 0.05 too high. The
-third row counts each flip-flop at the simulated open rate of the gate that
-drives it, and it agrees with the reported figure where the names survive
-(6db6451). At about 2.4 uW per clocked bit the 164 bits saved are about
-0.4 mW.
-
-Of the 624 bits, 296 are the 987 flip-flops on the multiplier gates (the
-derotation, power, IQ correction and IQ error products, and the antenna and
-tag bits beside them), clocked three cycles per sample. Each multiplier gate
-of 00449eb covers both stages of ``snp_mul``, which has one clock, and the
-two antennas pass in consecutive cycles, so the gate stays open for the
-second stage of antenna 1. The other stage groups are open two cycles per
-sample, one per antenna, and the configuration and sample capture one.
-
-From b6b3b9c on, each stage has its own gate and is open two cycles per
-sample. In the netlist of ``make synth`` at b6b3b9c the same 987 flip-flops
-sit on the stage gates, 596 on the first stages and 391 on the second, so at
-one sample in ten cycles they are clocked at 197.4 bits per cycle instead of
-296.1, 98.7 fewer. The scaling multiplier is split the same way (80 and 47
-flip-flops) and is clocked only after a gain step lands. These figures count
-flip-flops per gate in the netlist and the gate open cycles of the RTL, and
-``make power`` has not been run on the new netlist. At the 2.4 uW per
-clocked bit above, the saving would be about 0.24 mW.
+``make power DESIGN=snp_fe`` has not been run on this netlist. Its last
+run, at commit 00449eb with one gate per multiplier, gave 6.996 mW on the
+full-allocation slot. That figure is too high, because synthesis placed a
+buffer between each clock gate and its named clock net, and the activity of
+the unnamed gated nets was propagated from the enable latch, about 0.05
+too open.
 
 Verification
 ------------
 
 The testbench in ``dv/tb/fe`` compares every buffer word, tap word, symbol
-record, level and the gain word seen at every strobe with the reference model
-through DPI. It also checks, independently of the model, that every gain
-change lands on a symbol start, that the record shifts match the peaks of the
-buffer words, that the NCO phase steps follow the increments across a
+record, level and the gain word seen at every strobe with the reference
+model through DPI. Independently of the model it checks that every gain
+change lands on a symbol start, that the record shifts match the peaks of
+the buffer words, that the NCO phase steps follow the increments across a
 boundary, that the image ratio falls by at least 15 dB and that the DC is
-removed. Before every sample it compares the phase register with the
-model's phase and the gain that the unit counts landed with the gain that
-its transceiver model applied to the last sample taken. The checker in
-``dv/sva/snp_fe_sva.sv`` asserts that the phase steps by exactly the
-``cfg_nco_inc`` in force at every accepted sample, including the sample
-where it changes (``a_nco_step``), that it takes ``seq_smp_skip_phase`` in
-the cycle of ``seq_smp_valid`` (``a_nco_skip``), that a sample never meets
-the step of the one before (``a_nco_apart``) and that the phase holds
-otherwise (``a_nco_hold``).
+removed. Before every sample it compares the phase register with the phase
+of the model, and the gain that the unit counts landed with the gain that
+its transceiver model applied to the last sample taken.
 
-The same file checks the gating of the unit. The reset flag of ``snp_fe``
-must fall exactly one cycle after ``rst_n`` rises (``a_reset_open_once``),
-and the control gate must be open in every cycle in which its group can
-load (``a_control_gate``). The derotation must read the same oscillator
-value as an ungated copy of the table indexed by ``fe_nco_index_s2``
-(``a_sincos_current``), which fails if the table gate misses a new index.
-In ``snp_fe_dc``, ``snp_fe_iq`` and ``snp_fe_sym`` the checker
-``snp_fe_reset_copy_sva`` asserts that the reset copy rises one cycle after
-``rst_n`` (``a_copy_follows_reset``) and that the flag is high exactly
-while the copy is low (``a_open_while_copy_low``, ``a_open_once``).
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion (``dv/sva/snp_fe_sva.sv``)
+     - Rule
+   * - ``a_nco_step``
+     - The phase steps by exactly the ``cfg_nco_inc`` in force at every
+       accepted sample, including the sample where it changes.
+   * - ``a_nco_skip``
+     - The phase takes ``seq_smp_skip_phase`` in the cycle of
+       ``seq_smp_valid``.
+   * - ``a_nco_apart``, ``a_nco_hold``
+     - A sample never meets the step of the one before, and the phase holds
+       otherwise.
+   * - ``a_reset_open_once``
+     - The reset flag of ``snp_fe`` falls exactly one cycle after ``rst_n``
+       rises.
+   * - ``a_control_gate``
+     - The control gate is open in every cycle in which its group can load.
+   * - ``a_sincos_current``
+     - The derotation reads the same oscillator value as an ungated copy of
+       the table indexed by ``fe_nco_index_s2``.
+   * - ``a_copy_follows_reset``, ``a_open_while_copy_low``, ``a_open_once``
+     - In ``snp_fe_dc``, ``snp_fe_iq`` and ``snp_fe_sym``
+       (``snp_fe_reset_copy_sva``), the reset copy rises one cycle after
+       ``rst_n`` and the flag is high exactly while the copy is low.
 
 .. list-table::
    :header-rows: 1
@@ -564,10 +470,10 @@ while the copy is low (``a_open_while_copy_low``, ``a_open_once``).
        in the first cycle after it.
    * - ``fe_skip_phase``
      - Samples not taken, with the testbench's own count and sum on
-       ``seq_smp_skip`` and ``seq_smp_skip_phase``: drains of one and two
-       samples, a run of 9,500 samples over two boundaries whose
-       increments commit inside it, a soft reset inside that run, two
-       samples just before a boundary. The model runs every accepted sample
+       ``seq_smp_skip`` and ``seq_smp_skip_phase``. The cases are drains
+       of one and two samples, a run of 9,500 samples over two boundaries
+       whose increments commit inside it, a soft reset inside that run, and
+       two samples just before a boundary. The model runs every accepted sample
        with the DC and IQ loops off, and every buffer word, tap word and
        record of a symbol taken whole is compared with it.
    * - ``fe_skip_agc``
@@ -578,23 +484,20 @@ while the copy is low (``a_open_while_copy_low``, ``a_open_once``).
        against the testbench's transceiver model, and the buffer words
        against the model.
 
-Error counts at the top level
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Top-level error counts
+~~~~~~~~~~~~~~~~~~~~~~
 
-The scene ``drx_fe_loops.json`` runs every front-end loop through DRX sleeps
-(see :doc:`verification`). ``top_drx_fe_loops_16qam`` and
-``top_drx_fe_loops_64qam`` run it with 16QAM jobs at 25 dB and 64QAM jobs at
-30 dB, and their limits come from the expected number of wrong LLR signs.
-
-The scene has one layer over two antennas on an identity channel, so the
-SNR after combining is twice the SNR per antenna. A max-log LLR has the sign
-of the nearest constellation point, and the bit error rate of Gray-mapped
-square QAM at that SNR in Gaussian noise is below ``1e-22`` for both cases.
-Subcarrier 0 adds the interference that DC removal leaves there (about
-``552 / 2^14``, or -14.7 dB at ``DC_SHIFT`` 13), and 1/300 of the data bits
-fall on it. The SSB job of slot 0 is received within one DC time constant of
-reset, and its 4 PBCH bits on subcarrier 0 are counted as lost half the
-time. The limit is the 99.9 % point of a Poisson count with that mean.
+The scene ``drx_fe_loops.json`` runs every front-end loop through DRX
+sleeps (see :doc:`verification`), with 16QAM jobs at 25 dB and 64QAM jobs
+at 30 dB, one layer over two antennas on an identity channel. Between two
+jobs snp_fe runs only for its wake lead, 1,100 samples in the scene and
+5,200 and 14,000 samples in the ``_lead`` variants. Away from subcarrier 0
+the bit error rate is below ``1e-22``. The expected errors come from
+subcarrier 0, which carries 1/300 of the data bits and the DC removal
+residue (about -14.7 dB at ``DC_SHIFT`` 13), and from the 4 PBCH bits on
+subcarrier 0 of the SSB job of slot 0, counted as lost half the time. The
+limit is the 99.9 % point of a Poisson count with that mean. ``make test``
+at commit 7b69d92 gives:
 
 .. list-table::
    :header-rows: 1
@@ -630,18 +533,10 @@ time. The limit is the 99.9 % point of a Poisson count with that mean.
      - 32 (482 ppm)
      - 18
 
-The figures were measured by ``make test`` at commit 7b69d92. The block
-drains as soon as the last job has left, so between two jobs snp_fe runs
-only for its wake lead, 1,100 samples in the scene and 5,200 and 14,000
-samples in the ``_lead`` variants. With the loop started at ``DC_SHIFT`` 13
-(commit a54514a) the first two tests gave 23 and 51 wrong signs, because
-the few awake samples left the estimate far from the offset. The DC
-acquisition brings them to the counts above.
-
 The AGC step of ``agc_step_data.json`` (64QAM at 30 dB, the gain lowered by
 4 steps on symbol 2 of a job with DMRS in symbol 0) is checked against the
-same slot without the step, which is the same case without its ``AGC_CFG``
-write. Both give no wrong LLR sign in 23,400 (``top_agc_step_64qam`` and
-``top_agc_step_64qam_flat``), and with equalized symbols both must stay
-below -32.4 dB EVM (``top_agc_step_64qam_evm`` and
-``top_agc_step_64qam_evm_flat``), where they measure -32.66 and -32.67 dB.
+same slot without the step. Both give no wrong LLR sign in 23,400
+(``top_agc_step_64qam`` and ``top_agc_step_64qam_flat``), and with
+equalized symbols both must stay below -32.4 dB EVM
+(``top_agc_step_64qam_evm`` and ``top_agc_step_64qam_evm_flat``), where
+they measure -32.66 and -32.67 dB.
