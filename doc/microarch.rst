@@ -5,60 +5,72 @@ This page fixes what passes between the units, who owns each RAM, and the
 arithmetic of the front end, the FFT and the grid, exactly enough for a
 bit-exact model. The estimation, equalization, reference-signal and
 sequencing units have their own pages (:doc:`rs`, :doc:`chest`, :doc:`eq`,
-:doc:`seq`). The ports and registers are in :doc:`interface`.
+:doc:`seq`), and the block ports and registers are in :doc:`interface`.
 
 Notation
 --------
 
-All values are two's complement integers. ``x >> k`` is an arithmetic shift
-right (floor). ``rnd(x, k)`` is ``(x + 2^(k-1)) >> k`` for ``k >= 1`` and
-``x`` for ``k = 0``, that is, rounding half up. ``rne(x, k)`` rounds
-``x / 2^k`` to the nearest integer with ties to the even one: with
-``q = x >> k`` and ``r = x - q 2^k`` it is ``q + 1`` when ``r > 2^(k-1)`` or
-when ``r = 2^(k-1)`` and ``q`` is odd, and ``q`` otherwise, and ``x`` for
-``k = 0``. ``sat(x, w)`` clamps ``x`` to
-``-2^(w-1)`` and ``2^(w-1) - 1``. Complex values are written ``(re, im)``.
+All values are two's complement integers. Complex values are written
+``(re, im)``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Operator
+     - Meaning
+   * - ``x >> k``
+     - Arithmetic shift right (floor).
+   * - ``rnd(x, k)``
+     - ``(x + 2^(k-1)) >> k`` for ``k >= 1`` and ``x`` for ``k = 0``, which
+       rounds half up.
+   * - ``rne(x, k)``
+     - ``x / 2^k`` rounded to the nearest integer with ties to even. With
+       ``q = x >> k`` and ``r = x - q 2^k`` it is ``q + 1`` when
+       ``r > 2^(k-1)``, or when ``r = 2^(k-1)`` and ``q`` is odd, and ``q``
+       otherwise. It is ``x`` for ``k = 0``.
+   * - ``sat(x, w)``
+     - ``x`` clamped to ``-2^(w-1)`` and ``2^(w-1) - 1``.
 
 Clocks, resets and gating
 -------------------------
 
 Every unit has a ``clk`` port, which is its gated clock from
 ``snp_clk_gate``, an ``rst_n`` port from the one reset synchronizer in the
-top, and a ``seq_srst`` input. The block's energy is set by the register
-bits that are clocked and the macro accesses that are made, so the rules
-below apply to every unit. A flip-flop costs about 31 fJ per clock edge
-whether or not its value changes (about 2.4 uW at 76.8 MHz), and an SRAM
-macro access costs 10 to 155 pJ by size and nothing while its enable is low.
+top, and a ``seq_srst`` input. The energy of the block is set by the
+register bits that are clocked and the macro accesses that are made. A
+flip-flop costs about 31 fJ per clock edge whether or not its value changes
+(about 2.4 uW at 76.8 MHz), and an SRAM macro access costs 10 to 155 pJ by
+size and nothing while its enable is low. The rules below therefore apply
+to every unit.
 
 Unit gates
 ~~~~~~~~~~
 
-A unit's gate follows its work, not its job. snp_seq opens the gate in the
-cycle in which an item reaches the unit (a request, a symbol-written event,
-a valid input, a push or an APB access) and closes it once the unit drives
-``<unit>_idle`` high. A unit drives ``<unit>_idle`` high when no item is in
-flight in its pipeline and no request to it is pending. Contents held in a
-RAM, a register array or a configuration register do not count as items, so
-a unit that waits for the next symbol of an open job is idle and has its
-clock off. Idle must be low from the cycle after the unit accepts an item
-until the work it started is done, with no gap in between.
+The gate of a unit follows its work, not its job. snp_seq opens the gate in
+the cycle in which an item reaches the unit (a request, a symbol-written
+event, a valid input, a push or an APB access) and closes it once the unit
+drives ``<unit>_idle`` high. A unit drives ``<unit>_idle`` high when no item
+is in flight in its pipeline and no request to it is pending. Contents held
+in a RAM, a register array or a configuration register do not count as
+items, so a unit that waits for the next symbol of an open job is idle and
+has its clock off. Idle must be low from the cycle after the unit accepts
+an item until the work it started is done, with no gap in between.
 
 Two events that are not items also open gates. The soft reset opens every
 gate until it has completed, and a boundary commit opens, in its cycle, the
 gates of the units and groups that it loads, also during DRX sleep.
 ``GATE_CFG.GATING`` can change at any time, and while it is clear every
-unit gate is open.
-
-The gating invariant is read with this meaning of valid data: no unit gate
-closes while an item is in flight in that unit or a request to it is
-pending. The proofs in ``dv/formal`` state it this way.
+unit gate is open. The proofs in ``dv/formal`` state the gating invariant
+as follows: no unit gate closes while an item is in flight in that unit or
+a request to it is pending.
 
 Register groups
 ~~~~~~~~~~~~~~~
 
 Inside a unit, every register group wider than about 16 bits loads through
-its own ``snp_clk_gate``, and is clocked only in the cycles in which it
-loads.
+its own ``snp_clk_gate`` and is clocked only in the cycles in which it
+loads. A narrower group stays on the unit clock with a load enable.
 
 .. list-table::
    :header-rows: 1
@@ -76,40 +88,40 @@ loads.
      - The update strobe of the loop.
 
 The enable comes from registered signals or a short decode of them, so the
-latch of the gate sees a stable enable early in the cycle. The gate is the
-load enable of its group, so a group may be written without a load condition
-of its own (``always @(posedge group_clk) q <= d``). A group that a proof in
+gate latch sees a stable enable early in the cycle. The gate is the load
+enable of its group, so a group may be written without a load condition of
+its own (``always @(posedge group_clk) q <= d``). A group that a proof in
 ``dv/formal`` covers also keeps its load condition inside its process,
-because the single-clock proofs replace the gate with a wire. A group
-narrower than about 16 bits stays on the unit clock with a
-load enable. The instance is ``u_gate_<group>``, its enable
-``<prefix>_<group>_load`` and its clock ``<prefix>_<group>_clk``, where
-``<prefix>`` is the unit prefix (``eq``, ``chest``).
-
-Register arrays
-~~~~~~~~~~~~~~~
+because the single-clock proofs replace the gate with a wire. The instance
+is ``u_gate_<group>``, its enable ``<prefix>_<group>_load`` and its clock
+``<prefix>_<group>_clk``, where ``<prefix>`` is the unit prefix (``eq``,
+``chest``).
 
 A register array (a FIFO, a table, a flop RAM behind ``snp_ram_1p`` or
 ``snp_ram_2p``, a short delay line) clocks only the word that is written,
-through one gate per word, or per row where a row is written as a whole.
-One gate for the whole array is not used. A value carried unchanged through
-more than eight registers, such as a delay line or an SDF feedback line, is
-an array of gated words with read and write pointers, not a shift register.
-The stages of an arithmetic pipeline are not delay lines.
+through one gate per word, or per row where a row is written as a whole. A
+value carried unchanged through more than eight registers, such as an SDF
+feedback line, is an array of gated words with read and write pointers, not
+a shift register. The stages of an arithmetic pipeline are not delay lines.
+
+A multiplier or wide adder that is idle for at least half of the busy
+period of its unit is shared with another use, and the operand registers of
+an idle multiplier hold their value.
 
 Macros
 ~~~~~~
 
 A store that is read or written on most cycles of a busy period is a gated
-register array, not a macro: the SDF delay lines of snp_fft and the output
-FIFO of snp_eq. Macros hold the large stores that are touched once per item:
-the FFT input buffer, the grid banks, the estimate and PBCH buffers, and the
-metric and profile stores. A store made of several macros enables only the
-macro it accesses. A macro's enable is high only in its access cycles, its
-mask pins change only on masked writes, and no macro is read speculatively.
-The RAM wrappers stop a macro's clock in every cycle without an access. A
-sleeping macro keeps no contents, because the IHP SG13G2 macros have no
-power-down pin and sleep holds the enable low with the clock stopped.
+register array, not a macro. Examples are the SDF delay lines of snp_fft
+and the output FIFO of snp_eq. Macros hold the large stores that are
+touched once per item, namely the FFT input buffer, the grid banks, the
+estimate and PBCH buffers, and the metric and profile stores. A store made
+of several macros enables only the macro it accesses. The enable of a macro
+is high only in its access cycles, its mask pins change only on masked
+writes, and no macro is read speculatively. The RAM wrappers stop the clock
+of a macro in every cycle without an access. A sleeping macro keeps no
+contents, because the IHP SG13G2 macros have no power-down pin and sleep
+holds the enable low with the clock stopped.
 
 Resets
 ~~~~~~
@@ -135,51 +147,33 @@ Registers fall into two kinds, and each always block holds only one kind.
      - None
 
 A feed-forward register is written ``always @(posedge clk)`` with no reset
-branch. Nothing may read a feed-forward register before an item has written
-it, so the block leaves reset with every control output known although its
-data registers start from X. The tests start every register from a random
-value, and the gate-level reset check starts the netlist from X.
+branch. Nothing may read it before an item has written it, so the block
+leaves reset with every control output known although its data registers
+start from X. The tests start every register from a random value, and the
+gate-level reset check starts the netlist from X.
 
-Soft reset
-~~~~~~~~~~
-
-``seq_srst`` is the soft reset: snp_seq drives one registered copy to each
+``seq_srst`` is the soft reset. snp_seq drives one registered copy to each
 unit, high for two cycles, and forces every gate open from the cycle before
 it rises until the cycle after it falls. The soft reset reaches only the
 feedback registers that the specification lists as cleared. A unit in which
-it would still reach more than about 300 flops registers a copy of its own
-per submodule, which then clears one cycle later. The open window covers
-that cycle, because the gate enable of a cycle lets through the edge that
-ends it.
-
-Always-clocked group
-~~~~~~~~~~~~~~~~~~~~
+it would reach more than about 300 flops registers a copy of its own per
+submodule, which clears one cycle later. The open window covers that cycle,
+because the gate enable of a cycle lets through the edge that ends it.
 
 Only the strobe capture, the gate enables and the ``apb_psel`` detection
-run on the free clock. The sample counter, the boundary generator, the drift
-accumulator, the wake comparator and the DRX control form the
+run on the free clock. The sample counter, the boundary generator, the
+drift accumulator, the wake comparator and the DRX control form the
 strobe-clocked group in snp_seq, whose gate opens in the cycle after each
 accepted strobe and for a boundary commit. The rest of snp_seq (queue,
 dispatch, slots and search sequencing) has its own gate, ``seq_gate_core``,
 opened by its work, by ``apb_psel`` and by the wake (see :doc:`seq`).
 
-Arithmetic
-~~~~~~~~~~
-
-A multiplier or wide adder that is idle for at least half of its unit's
-busy period is shared with another use of it, and the operand registers of
-an idle multiplier hold their value rather than toggle.
-
-Measured power
-~~~~~~~~~~~~~~
-
-With these rules the full-allocation slot clocks 5,617 register bits per
-cycle on average, against 46,464 in the first design, and takes 66.1 mW
-with the clock-tree estimate against the 20 mW budget (``make power`` at
-5be8435). The input buffer, snp_rs, snp_pss with snp_sss and the
-strobe-clocked group are within their rows of the budget. The arithmetic of
-snp_eq and snp_fft takes most of the rest. ``syn/README.rst`` gives every
-row with the commit of its netlist.
+``make power`` at commit 5be8435 measures 5,617 register bits clocked per
+cycle on average over the full-allocation slot, and 66.1 mW with the
+clock-tree estimate, against the budget of 20 mW. The input buffer, snp_rs,
+snp_pss with snp_sss and the strobe-clocked group are within their rows of
+the budget. The arithmetic of snp_eq and snp_fft takes most of the rest.
+``syn/README.rst`` gives every row with the commit of its netlist.
 
 Data formats
 ------------
@@ -221,10 +215,10 @@ Scaling
   ``x = adc * 16`` (16 bits).
 
 DC removal
-  With ``k = min(DC_SHIFT, max(6, b(m)))``, where ``m`` is the number of
-  samples taken since reset with ``DC_SHIFT`` above zero (cleared by a sample
-  with ``DC_SHIFT`` at zero, stopping at 2^14) and ``b(m)`` its number of
-  bits (``b(0) = 0``): ``y(n) = sat(x(n) - rnd(acc(n), 12), 16)`` and
+  The shift is ``k = min(DC_SHIFT, max(6, b(m)))``, where ``m`` is the
+  number of samples taken since reset with ``DC_SHIFT`` above zero (cleared
+  by a sample with ``DC_SHIFT`` at zero, stopping at 2^14) and ``b(m)`` its
+  number of bits (``b(0) = 0``). Then ``y(n) = sat(x(n) - rnd(acc(n), 12), 16)`` and
   ``acc(n+1) = acc(n) + ((x(n) * 4096 - acc(n)) >> k)``, with ``acc`` a
   32-bit signed value per component and antenna, reset to zero. ``k = 0``
   bypasses the stage and holds ``acc`` at zero. When a gain change of
@@ -233,19 +227,17 @@ DC removal
   ``acc(n+1) = sat(rnd(acc' * F(r), 14 - q), 32)``, where ``acc'`` is the
   updated value and ``F`` is 16384, 19484, 23170, 27554 (that is
   ``round(16384 * 2^(r/4))``). The DC offset of the transceiver enters ahead
-  of its gain, so the estimate follows the gain step at once instead of
-  settling over about ``2^k`` samples. Sample ``n`` itself is corrected with
+  of its gain, so the estimate follows the gain step at once. Sample ``n`` itself is corrected with
   the estimate from before the step.
 
 IQ correction
-  ``z = y + w * conj(y)`` with ``w16 = (wr >> 15, wi >> 15)``:
+  ``z = y + w * conj(y)`` with ``w16 = (wr >> 15, wi >> 15)``, that is
   ``z_re = sat(y_re + rnd(w16_re * y_re + w16_im * y_im, 15), 16)`` and
   ``z_im = sat(y_im + rnd(w16_im * y_re - w16_re * y_im, 15), 16)``.
   Each antenna has its own 32-bit accumulators ``wr`` and ``wi`` (Q30),
   which update as ``w = clamp(w - (p >> IQ_STEP), -2^29, 2^29)`` with
   ``p = (z_re^2 - z_im^2, 2 z_re z_im)`` computed in 33 bits. The product of sample ``n``
-  updates the coefficient used from sample ``n + 2`` on, to leave the loop
-  a full sample period. ``IQ_FREEZE`` holds ``w``. ``IQ_ENABLE = 0`` forces
+  updates the coefficient used from sample ``n + 2`` on. ``IQ_FREEZE`` holds ``w``. ``IQ_ENABLE = 0`` forces
   ``w`` to zero, so ``z = y``.
 
 NCO
@@ -273,11 +265,13 @@ AGC
   ``P = sum over both antennas of (z_re >> 8)^2 + (z_im >> 8)^2``. The level
   is ``L = 2m + b``, where ``m`` is the position of the leading one of ``P``
   and ``b`` the bit below it, and ``L = 0`` for ``P < 2``. A symbol is used for a decision only if no gain change is pending at its
-  last sample, that is, decided but not yet landed. For
-  a used symbol ``l``, with ``e = TARGET - L``: if ``|e| > HYST`` the new
-  gain is ``clamp(g + e, MIN, MAX)``, and if it differs from ``g`` it is
-  driven so that it lands on the first sample of symbol ``l + 2``. With ``AGC_CFG.ENABLE`` low, the decision at the end of every symbol with
-  no change pending is the ``MANUAL`` value, which lands the same way. The gain tag of a symbol is the gain in effect at the ADC for it.
+  last sample, that is, decided but not yet landed. For a used symbol
+  ``l`` with ``e = TARGET - L`` and ``|e| > HYST``, the new gain is
+  ``clamp(g + e, MIN, MAX)``. If it differs from ``g`` it is driven so that
+  it lands on the first sample of symbol ``l + 2``. With
+  ``AGC_CFG.ENABLE`` low, the decision at the end of every symbol with no
+  change pending is the ``MANUAL`` value, which lands the same way. The
+  gain tag of a symbol is the gain in effect at the ADC for it.
 
 Symbol record
   After the last sample of every symbol, snp_fe reports the symbol's gain
@@ -291,11 +285,13 @@ Input buffer and scheduler
   snp_fe writes sample ``n`` at address ``n mod 2048`` of the 2048 x 64
   input buffer, two 1024 x 64 macros (1P) selected by address bit 10. A
   write takes the buffer port whenever it comes, and the FFT reads use the
-  other cycles. The scheduler holds four requests and
-  serves them in arrival order. A request is served once its window is
-  complete. A request whose first sample is more than 1,536 samples older
-  than the counter when its read would start is an overrun: no buffer read
-  is made, and the symbol is transformed as all zero and marked overrun.
+  other cycles. Data and SSB windows wait in a queue of four and search
+  windows in a queue of eight, each in arrival order. A request starts once
+  its window is complete, and a complete data or SSB window starts ahead of
+  a search window (see :doc:`fft`). A request whose first sample is more
+  than 1,536 samples older than the counter when its read starts is an
+  overrun. No buffer read is made for it, and the symbol is transformed as
+  all zero and marked overrun.
 
 Input
   Each buffer word gives one sample of both antennas. Antenna ``a`` enters
@@ -361,14 +357,16 @@ Grid (snp_grid)
 Bins and subcarriers
   Bin ``f`` (``f`` for ``f < 256``, ``f - 512`` otherwise) is kept when it
   lies in -150 to 149, and is stored as subcarrier ``k = f + 150``. Other
-  bins are dropped.
+  bins are dropped. A search window keeps bins -120 to 119 in the packed
+  search slots of :doc:`grid`.
 
 Compensation
-  Each symbol ``l`` has a complex factor ``c`` (16 bits, 14 fractional):
-  with gain tag ``g``, ``GM(g mod 4)`` from 16384, 13777, 11585, 9742 (that
+  Each symbol ``l`` has a complex factor ``c`` (16 bits, 14 fractional).
+  With gain tag ``g``, ``GM(g mod 4)`` from 16384, 13777, 11585, 9742 (that
   is ``round(16384 * 2^(-r/4))``), the carrier phase
-  ``theta = CARRIER_INC * (offset(l) + CP(l)) mod 2^32`` and
-  ``p = rnd(theta, 22) mod 1024``, the factor is
+  ``theta = CARRIER_INC * (offset(l) + CP(l)) mod 2^32`` (plus the delay
+  ramp term of :doc:`grid`) and ``p = rnd(theta, 22) mod 1024``, the factor
+  is
   ``c = (rnd(GM COS(p), 15), rnd(GM SIN(p), 15))``. Each bin ``x`` is stored
   as ``(sat(rnd(xr cr - xi ci, 14), 16), sat(rnd(xr ci + xi cr, 14), 16))``,
   and the exponent as ``E_a - (g >> 2)``, with ``E_a`` the FFT exponent. The rotation undoes the per-symbol
@@ -392,95 +390,71 @@ Exponent alignment
   ``E_ref``, the larger of the two antennas' exponents in the job's first
   DMRS symbol. A value ``v`` with exponent ``E`` is aligned as
   ``sat(v << (E - E_ref), 16)`` when ``E > E_ref`` and
-  ``rnd(v, E_ref - E)`` otherwise, with shifts above 15 giving the
-  saturated value or zero.
+  ``rnd(v, E_ref - E)`` otherwise. Shifts above 15 give the saturated
+  value or zero.
 
 Internal interfaces
 -------------------
 
-Every valid and ready pair follows the AXI4-Stream rules: a transfer happens
-in a cycle where both are high, and the payload is stable while valid waits.
-Pulses are one cycle. Net names are the same at both ends.
+Every valid and ready pair follows the AXI4-Stream rules. A transfer
+happens in a cycle where both are high, and the payload is stable while
+valid waits. Pulses are one cycle. Net names are the same at both ends. The
+widths of the ports of snp_fe, snp_fft and snp_grid are in the Ports tables
+of :doc:`fe`, :doc:`fft` and :doc:`grid`, and this section gives only the
+rules between the units.
 
 Samples and symbols (snp_seq to snp_fe)
-  ``seq_smp_valid`` pulses once per accepted strobe, one cycle after it, with
-  ``seq_smp_data`` (48 bits: antenna 0 I in 11:0, antenna 0 Q in 23:12,
-  antenna 1 I in 35:24, antenna 1 Q in 47:36) and ``seq_smp_index`` (64
-  bits). ``seq_smp_sym_start`` marks a sample that is the first sample of a
-  symbol, with ``seq_smp_sym`` (4 bits) and ``seq_smp_sym_len`` (10 bits, the
-  number of samples until the next symbol start, which includes any boundary
-  shift at symbol 13). ``seq_smp_boundary`` marks a slot boundary sample, and
-  the shadow commit happens in that cycle (``seq_commit``).
+  ``seq_smp_valid`` pulses once per accepted strobe, one cycle after it.
+  ``seq_smp_data`` holds antenna 0 I in 11:0, antenna 0 Q in 23:12,
+  antenna 1 I in 35:24 and antenna 1 Q in 47:36. ``seq_smp_sym_start``
+  marks the first sample of a symbol, and ``seq_smp_sym_len`` is the number
+  of samples until the next symbol start, including any boundary shift at
+  symbol 13. ``seq_smp_boundary`` marks a slot boundary sample, and the
+  shadow commit (``seq_commit``) happens in that cycle.
 
 Symbol records (snp_fe to snp_seq)
-  ``fe_sym_valid`` pulse with ``fe_sym_index`` (4), ``fe_sym_gain`` (5),
-  ``fe_sym_shift0`` and ``fe_sym_shift1`` (4 each), within 32 cycles of the
-  symbol's last sample. Also ``fe_gain`` (5, the ``trx_gain`` port),
-  ``fe_agc_level`` (6) and ``fe_idle``.
+  ``fe_sym_valid`` pulses within 32 cycles of the last sample of the
+  symbol. ``fe_gain`` drives the ``trx_gain`` port.
 
-Input buffer writes (snp_fe to snp_fft)
-  ``fe_buf_we``, ``fe_buf_addr`` (11), ``fe_buf_wdata`` (64), at most one
-  write per sample period. The input buffer and its write port run on their
-  own gated clock ``clk_buf`` (``seq_gate_buf``), which runs while snp_fe
-  runs or any FFT request still needs the buffer, and ``seq_buf_sleep``
-  puts the buffer to sleep otherwise. Search tap (snp_fe to snp_pss): ``fe_pss_valid``,
-  ``fe_pss_data`` (64, after IQ correction, before the NCO).
+Input buffer writes and search tap (snp_fe to snp_fft and snp_pss)
+  snp_fe makes at most one buffer write per sample period. The input buffer
+  and its write port run on their own gated clock ``clk_buf``
+  (``seq_gate_buf``), which runs while snp_fe runs or any FFT request still
+  needs the buffer, and ``seq_buf_sleep`` puts the buffer to sleep
+  otherwise. The search tap ``fe_pss_data`` is taken after IQ correction and
+  before the NCO.
 
 FFT requests (snp_seq to snp_fft)
-  ``seq_fft_req_valid`` and ``fft_req_ready``, with ``seq_fft_req_start``
-  (16, the low bits of the window's first sample index), ``seq_fft_req_bank``,
-  ``seq_fft_req_sym`` (4), ``seq_fft_req_gain`` (5), ``seq_fft_req_shift0``
-  and ``seq_fft_req_shift1`` (4 each) and ``seq_fft_req_adv`` (6, the
-  window advance ``A`` of the slot). snp_seq issues a request only after
-  the symbol record, so every window it names is complete or completes within
-  the request's 36-sample advance. snp_fft also reads ``seq_count`` (64).
-  A search window has ``seq_fft_req_search`` high, the search slot on
-  ``seq_fft_req_sym``, and its derotation in ``seq_fft_req_rot_inc`` (32) and
-  ``seq_fft_req_rot_offset`` (12), as :doc:`fft` describes. Completion:
-  ``fft_done_valid`` pulse with ``fft_done_bank``, ``fft_done_sym``,
-  ``fft_done_overrun`` and ``fft_done_search`` after the last output of the
-  request.
+  snp_seq issues a request only after the symbol record, so every window it
+  names is complete or completes within the 36-sample advance of the
+  request. A search window has ``seq_fft_req_search`` high and its search
+  slot on ``seq_fft_req_sym``. ``fft_done_valid`` pulses after the last
+  output of the request.
 
 Inverse requests (snp_chest to snp_fft)
-  ``chest_ifft_valid`` and ``fft_ifft_ready`` with ``chest_ifft_data`` (64,
-  a pair word) and ``chest_ifft_last`` (the 512th input). The first transfer
-  starts an inverse transform, served between forward requests, and the
-  output goes to snp_trk with ``fft_out_inverse`` set. snp_chest sends one
-  stream for the first estimate of each PDSCH job, that is, at most one per
-  slot. The 512 words are bins 0 to 511 in order, with the layer 0 LS value
-  of carrier subcarrier ``k`` in bin ``(k - 150) mod 512`` and zeros
-  elsewhere, in the job's ``E_ref``. The stream waits as long as
-  ``fft_ifft_ready`` is low, and the stream of a later slot that finds it
-  still waiting is skipped. A slot without a PDSCH job has no stream.
+  The first transfer starts an inverse transform, served between forward
+  requests, and the output goes to snp_trk with ``fft_out_inverse`` set.
+  snp_chest sends one stream for the first estimate of each PDSCH job, so at
+  most one per slot, and a slot without a PDSCH job has none. The 512 words
+  are bins 0 to 511 in order, with the layer 0 LS value of carrier
+  subcarrier ``k`` in bin ``(k - 150) mod 512`` and zeros elsewhere, in the
+  ``E_ref`` of the job. The stream waits as long as ``fft_ifft_ready`` is
+  low, and the stream of a later slot that finds it still waiting is
+  skipped.
 
 FFT output (snp_fft to snp_grid and snp_trk)
-  ``fft_out_valid`` (no back-pressure, up to one per cycle), ``fft_out_bin``
-  (9, natural bin index), ``fft_out_ant``, ``fft_out_re`` and ``fft_out_im``
-  (16 each), ``fft_out_exp`` (6, ``5 - u + s``), ``fft_out_bank``,
-  ``fft_out_sym`` (4), ``fft_out_gain`` (5), ``fft_out_overrun``,
-  ``fft_out_inverse``, ``fft_out_search`` (a search window, written in the
-  packed search slots of :doc:`grid`) and ``fft_out_last`` (the last output
-  of the transform). Antenna 1 of a bin follows antenna 0 of the same bin in the
-  next valid cycle.
+  ``fft_out_valid`` has no back-pressure and can be high in every cycle.
+  Antenna 1 of a bin follows antenna 0 of the same bin in the next valid
+  cycle.
 
-Bank control (snp_seq to snp_grid)
-  ``seq_bank_alloc`` and ``seq_bank_release`` pulses with
-  ``seq_bank_alloc_id`` and ``seq_bank_release_id``, and ``seq_gating``
-  (a released bank sleeps only while it is high). snp_grid returns
-  ``grid_written`` (28 bits, bit ``14 b + l`` for bank ``b`` and symbol
-  ``l``), ``grid_overrun`` (28, same layout), ``grid_search_written`` (32,
-  bit ``16 b + s`` for search slot ``s`` of bank ``b``) and ``grid_idle``.
-  ``cfg_carrier_inc`` (32) comes from snp_csr.
+Bank control (snp_seq and snp_csr to snp_grid)
+  A released bank sleeps only while ``seq_gating`` is high.
+  ``cfg_carrier_inc`` comes from snp_csr.
 
 Grid reads (readers ``chest``, ``sss`` and ``eq``)
-  ``<r>_grid_req`` with ``<r>_grid_bank``, ``<r>_grid_sym`` (4) and
-  ``<r>_grid_sc`` (9), granted by ``grid_<r>_gnt`` in the same cycle.
-  Exactly three cycles after a grant ``grid_<r>_rvalid`` is high with
-  ``grid_<r>_rdata`` (64), ``grid_<r>_rexp0`` and ``grid_<r>_rexp1`` (6
-  each) and ``grid_<r>_rflag`` (overrun). A reader must only read symbols
-  whose written flag is set. snp_sss raises ``sss_grid_search`` to read a
-  search slot, with the slot on ``sss_grid_sym`` and the SSB subcarrier
-  (0 to 239) on ``sss_grid_sc``.
+  ``grid_<r>_gnt`` grants in the request cycle, and ``grid_<r>_rvalid``
+  returns the data exactly three cycles after a grant. A reader must only
+  read symbols whose written flag is set.
 
 Job dispatch (snp_seq to snp_rs, snp_chest, snp_eq)
   ``seq_job_valid`` pulse with ``seq_job_ctx`` (3, job context 0 to 5),
@@ -492,13 +466,13 @@ Job dispatch (snp_seq to snp_rs, snp_chest, snp_eq)
   the slot has started.
 
 Reference signals (snp_chest and snp_eq to snp_rs)
-  DMRS channel: ``chest_rs_start`` pulse with ``chest_rs_desc`` (192),
+  On the DMRS channel a ``chest_rs_start`` pulse with ``chest_rs_desc`` (192),
   ``chest_rs_sym`` (4) and ``chest_rs_second`` (the second symbol of a
   double-symbol pair). snp_rs then streams ``rs_dmrs_valid`` and
   ``chest_rs_ready`` with ``rs_dmrs_sc`` (9), ``rs_dmrs_ref`` (2, bit 0 is ``c(2m)`` and bit 1 is ``c(2m+1)`` of the
   RE's QPSK reference, without OCC weights),
   ``rs_dmrs_kprime`` and ``rs_dmrs_last``, in increasing subcarrier order.
-  Data channel: ``eq_rs_start`` with ``eq_rs_desc`` and ``eq_rs_sym``,
+  On the data channel ``eq_rs_start`` with ``eq_rs_desc`` and ``eq_rs_sym``,
   answered by a stream ``rs_data_valid`` and ``eq_rs_ready`` with
   ``rs_data_sc`` (9) and ``rs_data_last``, or by one ``rs_data_empty`` pulse
   when the symbol has no data RE. A start is allowed only when the
@@ -510,7 +484,7 @@ Estimates (snp_chest to snp_eq)
   ``chest_est_ready`` (84 bits, bit ``14 c + l`` for context ``c`` and
   symbol ``l``) tells snp_eq that the estimate of a data symbol can be read.
   ``chest_ctx_exp`` (36 bits, 6 per context) is each context's ``E_ref``,
-  valid once any of its symbols is ready. Reads: ``eq_est_req`` with
+  valid once any of its symbols is ready. Reads are ``eq_est_req`` with
   ``eq_est_ctx``, ``eq_est_sym`` and ``eq_est_sc``, one per cycle, never
   refused, answered exactly five cycles later by ``chest_est_rvalid`` with
   ``chest_est_rdata`` (128) and ``chest_est_noise`` (24). ``eq_sym_done`` with ``eq_sym_done_ctx`` and ``eq_sym_done_sym`` tells
@@ -548,7 +522,7 @@ Job completion (snp_eq to snp_seq)
 
 Push (snp_csr to snp_seq)
   ``csr_push_req`` pulse with ``csr_push_desc`` (192), answered in the next
-  cycle by ``seq_push_ack`` with ``seq_push_status`` (2: 0 queued,
+  cycle by ``seq_push_ack`` with ``seq_push_status`` (2 bits, 0 queued,
   1 full, 2 malformed, 3 order). snp_csr completes the APB access on the
   answer.
 
@@ -561,43 +535,46 @@ Control and status (snp_csr and snp_seq)
   ``seq_event_irq``) and ``seq_status_set`` (one pulse bit per ``STATUS``
   bit that snp_seq or the units raise).
 
-Search (snp_seq, snp_pss, snp_sss)
+Search candidates (snp_seq and snp_pss)
   snp_seq drives ``seq_search_run`` (level, from dispatch of a SEARCH job
-  to its end), ``seq_search_burst`` (pulse on the first sample of every burst
-  period, the first one included) with ``seq_search_burst_num`` (4, 0 for the
-  first period) and ``seq_search_end`` (pulse). snp_pss keeps four candidate
-  entries and drives, per entry ``c`` in bits ``[w c + w - 1 : w c]``:
-  ``pss_cand_valid`` (4 x 1), ``pss_cand_timing`` (4 x 21, the sample offset
-  from the burst start of the first sample after the PSS cyclic prefix,
-  7.68 Msps), ``pss_cand_root`` (4 x 2, ``N_ID2``), ``pss_cand_cfo`` (4 x 16,
-  signed total CFO in 2^-12 subcarrier spacings, integer hypothesis and
-  fraction), ``pss_cand_metric`` (4 x 16), ``pss_cand_gen`` (4 x 4) and
-  ``pss_best`` (2). ``pss_period_done`` pulses when the table of a period
-  is final, within 1,000 cycles of the burst that ends the period, and the
-  table then stays stable until the next period ends. ``seq_cand_lock`` (4)
-  is high for candidate ``c`` from the first FFT request of its burst until
-  snp_sss reports it read, and snp_pss changes no field of a locked entry.
+  to its end), ``seq_search_burst`` (pulse on the first sample of every
+  burst period, the first one included) with ``seq_search_burst_num`` (4, 0
+  for the first period) and ``seq_search_end`` (pulse).
   ``seq_search_burst`` is high in the cycle of ``seq_smp_valid`` of the
-  burst's first sample, and snp_pss takes the search tap 10 cycles later
-  (the tap latency of snp_fe) as that sample's. ``pss_idle`` follows the
-  usual rule.
-  For each candidate and burst, once its four symbols are written, snp_seq
-  pulses ``seq_sss_start`` with ``seq_sss_cand`` (2), ``seq_sss_gen`` (4),
-  ``seq_sss_root`` (2), ``seq_sss_shift`` (3, signed integer subcarrier
-  shift of the SSB in the grid), ``seq_sss_bank``, ``seq_sss_slot`` (4,
-  grid symbol slot of the PSS), ``seq_sss_timing`` (32, word 1 of the
-  record) and ``seq_sss_cfo`` (16, the CFO in 2^-12 subcarrier spacings at
-  which the candidate's SSB appears centered at grid subcarrier
-  ``150 + seq_sss_shift``, that is the NCO's CFO plus 4096
-  ``seq_sss_shift``). snp_sss answers with ``sss_cand_done``
-  pulse and ``sss_cand_done_cand`` (2) when it has read the grid, reports
-  ``sss_lead`` (the margin test of the interface page, valid after each
+  first sample of the burst, and snp_pss takes the search tap 10 cycles
+  later (the tap latency of snp_fe) as that sample.
+
+  snp_pss keeps four candidate entries and drives entry ``c`` in bits
+  ``[w c + w - 1 : w c]`` of ``pss_cand_valid`` (4 x 1), ``pss_cand_timing``
+  (4 x 21, the sample offset from the burst start of the first sample after
+  the PSS cyclic prefix, 7.68 Msps), ``pss_cand_root`` (4 x 2, ``N_ID2``),
+  ``pss_cand_cfo`` (4 x 16, signed total CFO in 2^-12 subcarrier spacings,
+  integer hypothesis and fraction), ``pss_cand_metric`` (4 x 16) and
+  ``pss_cand_gen`` (4 x 4), with ``pss_best`` (2). ``pss_period_done``
+  pulses when the table of a period is final, within 2,000 cycles of the
+  burst that ends the period, and the table then stays stable until the
+  next period ends. ``seq_cand_lock`` (4) is high for candidate ``c`` from
+  the first FFT request of its burst until snp_sss reports it read, and
+  snp_pss changes no field of a locked entry. ``pss_idle`` follows the usual
+  rule.
+
+Search reads (snp_seq and snp_sss)
+  For each candidate and burst, once its four search slots are written,
+  snp_seq pulses ``seq_sss_start`` with ``seq_sss_cand`` (2),
+  ``seq_sss_gen`` (4), ``seq_sss_root`` (2), ``seq_sss_bank``,
+  ``seq_sss_slot`` (4, the first packed search slot ``4 c``),
+  ``seq_sss_timing`` (32, word 1 of the record) and ``seq_sss_cfo`` (16,
+  the frozen CFO of the candidate in 2^-12 subcarrier spacings, at which its
+  windows were derotated). snp_sss answers with a ``sss_cand_done`` pulse
+  and ``sss_cand_done_cand`` (2) when it has read the grid, reports
+  ``sss_lead`` (the margin test of :doc:`interface`, valid after each
   ``sss_cand_done``) and writes records on ``sss_meas_valid`` with
   ``sss_meas_data`` (128, word ``i`` in bits ``32 i + 31 : 32 i``) after
-  ``seq_search_end``. ``cfg_search_margin`` (8) and ``cfg_search_threshold``
-  (8) come from snp_csr. snp_sss has the third grid read port
-  (``sss_grid_*``), reads ``grid_written`` and holds its metric store
-  asleep while ``seq_search_run`` is low and no candidate work remains.
+  ``seq_search_end``. ``cfg_search_margin`` (8) and
+  ``cfg_search_threshold`` (8) come from snp_csr. snp_sss has the third
+  grid read port (``sss_grid_*``), reads ``grid_written`` and holds its
+  metric store asleep while ``seq_search_run`` is low and no candidate work
+  remains.
 
 SSB jobs (snp_seq to snp_sss)
   snp_sss takes SSB jobs from ``seq_job_valid`` like the other units, reads
@@ -679,183 +656,45 @@ RAM ownership
      - snp_csr
      - written by snp_sss and snp_trk, read over APB
 
-Equalizer area (snp_eq)
-------------------------
+Area of snp_eq and snp_chest
+----------------------------
 
 snp_eq is mostly multipliers. The two layers of an RE share the per-layer
-solve, the reciprocal and the LLR stage, one layer per cycle, and the
-two passes of an RE also share the exact-term stage (see :doc:`eq`). These
-stages run every cycle at one beat per cycle, and at one decoder stall in
-four every multiplier is busy in three cycles of four of a busy period, so
-none of the 47 ``snp_mul`` is idle half the time and none is shared further.
-An idle multiplier holds its operands, because its operand registers and
-its own two stages are clocked only while an item is in them.
+solve, the reciprocal and the LLR stage, one layer per cycle, and the two
+passes of an RE share the exact-term stage (see :doc:`eq`). At one beat per
+cycle and one decoder stall in four, every multiplier is busy in three
+cycles of four of a busy period, so none of the 47 ``snp_mul`` is idle half
+the time and none is shared further. Each delay-line tap is registered
+before it reaches a multiplier.
 
-Registers
-~~~~~~~~~
-
-The table counts the flop bits of the RTL (Yosys ``proc`` and ``flatten``,
-before synthesis trims constant bits) by the gate that clocks them. The
-clocked bits are the mean per cycle over the full-allocation slot (25 RB, two
-layers, 64QAM, DMRS in symbols 2 and 11, 3,900 REs and 7,800 beats in 76,800
-cycles), estimated from the width of each group and its number of loads, with
-1.5 clock edges per beat for a multiplier and about 11,000 cycles of open
-unit gate.
+The figures below are synthesis figures at the 13.021 ns clock, before
+placement. The flow removes the mapping buffers at floorplan and buffers the
+nets again during placement.
 
 .. list-table::
    :header-rows: 1
 
-   * - Group
-     - Bits
-     - Clocked bits per cycle
-   * - Multipliers (47 ``snp_mul``)
-     - 3,973
-     - 605
-   * - Solve and LLR stages, delay-line taps
-     - 4,742
-     - 482
-   * - Unit clock (valids, counters, pointers, state)
-     - 293
-     - 42
-   * - Issue stages and pass register
-     - 640
-     - 39
-   * - Delay lines (metadata, ``S``, ``D``, ``A``, LLR payload)
-     - 2,859
-     - 18
-   * - Output FIFO words and output register
-     - 6,240
-     - 20
-   * - Scanner descriptors and current symbol
-     - 1,362
-     - 0
-   * - Total
-     - 20,109
-     - 1,206
+   * - Figure
+     - ``make synth DESIGN=snp_eq NUM_CORES=2``
+     - ``make synth DESIGN=snp_chest``, commit e081051
+   * - Cells (mapping buffers)
+     - 301,218 (156,327)
+     - 393,231
+   * - Flip-flops
+     - 19,186
+     - 15,494
+   * - Clock gate latches
+     - 212
+     - 95
+   * - ``snp_mul`` instances
+     - 47
+     - 66
+   * - Area
+     - 3.446 mm²
+     - 7.592 mm²
 
-The same count gives 12,718 bits for the design with the FIFO in an SRAM
-macro and every register on the unit clock. Its unit gate stayed open for
-the whole job, which covers the slot, so all of them were clocked in every
-cycle, about 30 mW at 31 fJ per edge, besides about 15,600 accesses of the
-FIFO macro. The gated design clocks about 1,210 bits per cycle, about
-2.9 mW. The FIFO words add 6,144 flops of area, and each is clocked once per
-beat written to it.
-
-Synthesis of the gated design (``make synth DESIGN=snp_eq NUM_CORES=2``)
-gives 301,218 cells, of which 156,327 are mapping buffers, with 19,186
-flip-flops, 212 gate latches and no macro, 3.446 mm² in all. Every
-register-to-register path meets the clock at the slow corner. The only
-endpoints at zero slack are the enable latches of the FIFO word gates and of
-the first issue stage, which borrow time in the low phase of the clock from
-the soft reset input. A first version that read the delay lines straight
-into the multipliers missed the clock by 4.58 ns, so each tap is registered.
-
-The figures below are synthesis figures from ``make synth DESIGN=snp_eq
-NUM_CORES=2`` (IHP SG13G2, 13.021 ns clock, before placement) of the design
-with the FIFO macro and without the group gates. Before is the tree with the
-four-cycle estimate port and a term stage per pass, after is the tree with
-the five-cycle port, the shared term stage and the register copies that
-split high-fanout selects. A multiplier's cells are the
-registers of its ``snp_mul`` instance and the logic in their fan-in back to
-its operand registers. The mapping buffers are counted apart, because the flow
-removes them at floorplan.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Cells before
-     - Area before (mm²)
-     - Cells after
-     - Area after (mm²)
-   * - Multipliers (54 before, 47 after)
-     - 104,198
-     - 1.215
-     - 91,329
-     - 1.058
-   * - Other registers
-     - 9,488
-     - 0.465
-     - 9,663
-     - 0.473
-   * - SRAM macros (output FIFO)
-     - 3
-     - 0.289
-     - 3
-     - 0.289
-   * - Other logic
-     - 27,296
-     - 0.328
-     - 26,714
-     - 0.320
-   * - Total without mapping buffers
-     - 140,985
-     - 2.297
-     - 127,709
-     - 2.140
-   * - Mapping buffers
-     - 146,109
-     - 1.086
-     - 131,925
-     - 0.957
-   * - Total
-     - 287,094
-     - 3.383
-     - 259,634
-     - 3.098
-
-Setup slack at synthesis is +2.04 ns before and +0.38 ns after at the slow
-corner, and +4.06 ns and +4.04 ns at the fast corner. The worst path after
-the change is inside the LLR weight multiplier (``u_llr.u_mul_g``), which the
-change does not touch. Hold is repaired only at placement, so hold slack is
-negative at the macro data pins at synthesis, by the same amount before and
-after. The placed design has not been run again (``make place``).
-
-Area of snp_chest
------------------
-
-The table splits the cells and area of snp_chest as synthesized by
-``make synth DESIGN=snp_chest`` on commit ``41b8b9d``. It is a synthesis
-figure, before placement. Flip-flops, SRAM macros and synthesis buffers are
-counted from the synthesis cell report. The multiplier row is an estimate:
-each of the 69 ``snp_mul`` instances was synthesized alone with Yosys and
-ABC on the same typical library, and its logic is counted without its
-pipeline registers, which sit in the flip-flop row (5,910 of them,
-0.29 mm²). Other logic is the rest of the combinational cells. The
-flow removes the synthesis buffers at floorplan and buffers the nets again
-during placement, so the placed area is smaller than the total here.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Cells
-     - Area (mm²)
-   * - Multipliers (69 ``snp_mul``, logic only, estimate)
-     - about 125,100
-     - about 1.29
-   * - Flip-flops and latches
-     - 15,829
-     - 0.775
-   * - SRAM macros
-     - 20
-     - 3.358
-   * - Synthesis buffers
-     - 210,627
-     - 1.565
-   * - Other logic
-     - about 58,000
-     - about 0.57
-   * - Total
-     - 409,543
-     - 7.561
-
-The table predates the clock gating of the unit, and it will change at the
-next synthesis run. The gating work removed three multipliers, so 66
-``snp_mul`` remain. It also replaced the ten-stage side-field shift of the
-filter with a ten-word array and removed the duplicated gain copies of the
-noise scaling. ``make synth DESIGN=snp_chest`` of the gated unit
-(commit ``e081051``) gives 393,231 cells and 7.592 mm², with 15,494
-flip-flops and 95 clock-gate latches. About 1,540 register bits remain on
-the unit clock, and the rest load through the 95 group and word gates
-listed in :doc:`chest`.
+snp_eq has no SRAM macro. In snp_eq every register-to-register path meets the clock at the slow
+corner. The only endpoints at zero slack are the enable latches of the FIFO
+word gates and of the first issue stage, which borrow time in the low phase
+of the clock from the soft reset input. snp_chest has not been placed since
+its clock gating.
