@@ -203,9 +203,11 @@ The following symbols give no record and no AGC decision:
 * an open symbol abandoned by a symbol start before its count has run out,
 * an open symbol that meets a sample with a non-zero ``seq_smp_skip``
   (its timing runs on, so a drive point inside it is still found),
-* a symbol open at a soft reset or starting while ``seq_srst`` is high.
+* the open symbol at a soft reset, whose record or decision in flight is
+  dropped as well.
 
-A symbol start with a length of zero is ignored.
+A symbol that starts while ``seq_srst`` is high is not measured, and a
+symbol start with a length of zero is ignored.
 
 AGC
 ---
@@ -247,8 +249,8 @@ Resets
 Hardware reset clears every loop (DC estimates and their count, IQ
 coefficients, NCO phase, gain word and pending changes) and the path. The
 soft reset keeps the loops and keeps processing samples, so the buffer, the
-tap and the NCO stay continuous. It abandons the open symbol and any record
-or decision in flight.
+tap and the NCO stay continuous (see Symbols and records for what it
+abandons).
 
 Every valid bit and the loop state (the above plus the symbol accumulators)
 are reset. Stage data, antenna and tag bits, the per-sample configuration,

@@ -589,7 +589,7 @@ at the macro pins.
 Every path of the derotator and the search start meets the slow corner. The
 other listed endpoints are clock gate latches at zero slack, among them the
 phase gate of the derotator. The rotator margin is thin. The unit has not
-been placed with the row lines.
+been placed in this form.
 
 ``make power DESIGN=snp_fft`` at commit 5b5a9b1, which precedes the split
 rotator products and the derotator, measured 17.80 mW at the typical corner
