@@ -312,7 +312,14 @@ bit-exact model with ``make targets``.
    * - Weakness
      - Case and measurement
    * - PSS detection at -6 dB
-     - @@PSSMISS@@
+     - 37 of the 40 wrong answers of ``make targets`` have no record on a
+       transmitted SSB. In the trials traced, the true cell's PSS peak does
+       not get into the eight new peaks of its period, because noise maxima
+       reach about 1,000 to 1,040 metric units at -6 dB, or it gets in only
+       in period 3, too late for an SSS burst. By delay profile the correct
+       identities are 68.6 % of the long, 88.6 % of the medium and 83.3 %
+       of the short trials, and 76.2 % of the trials within 0.1 spacings of
+       a half spacing.
    * - Found-bit factor
      - The found bit compares the best summed metric with 33/8 of the mean
        metric, for any number of bursts. The factor rests on the spread of
@@ -369,7 +376,17 @@ Checks not met or not run
    * - Check
      - State
    * - Cell-search target
-     - @@TARGET@@
+     - Missed. The third design gives 80.0 % of 200 trials with the
+       correct identity and SSB index within four bursts and 79.0 % with a
+       residual CFO under 2 % of a subcarrier spacing, against 90 % for
+       each (``make targets`` at commit 9577797, on the bit-exact model,
+       because 200 trials of four 20 ms bursts are far too slow on the RTL).
+       Of the 40 wrong answers, 37 have no record on a transmitted SSB and
+       2 name the right cell, 1 of them without the found bit. 4 right
+       answers have the CFO outside the bound, 1 of them by a wrong turn
+       of the fine CFO wrap. The two correlator options of the plan were
+       tried and lost (see Search algorithm). Eight of the trials run on
+       the RTL in the long tier (``top_search_target_<seed>``).
    * - Power
      - Missed. The full-allocation slot measured 59.1 mW, or 66.1 mW with
        the clock-tree estimate, against 20 mW, with activity that OpenSTA
