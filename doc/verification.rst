@@ -557,23 +557,23 @@ to ``top_search_drx`` also set ``+nco_check``, except
      - The schedule of ``top_ssb_job`` with ``GATING`` set and DRX off.
    * - ``top_search_pdsch``
      - A search and a later PDSCH job (cell 17 at 25 dB, CFO 0.3 spacings).
-       The BER is not limited, because the NCO keeps the PSS estimate, about
-       0.03 spacings off.
+       The BER is not limited, because the scene leaves ``NCO_INC`` at zero
+       and a search never loads it, so the PDSCH keeps the cell's CFO.
    * - ``top_search_clean_cfo``
      - Cell 17 without the PDSCH, all four SSBs found with the CFO within
        2 % of a spacing.
    * - ``top_search_nco_commit``
-     - Cell 17 with SSBs in the first slot of a period, before the NCO load
-       commits. They are transformed in the next burst (``BURSTS`` 2), and
-       all four are found within 5 % of a spacing.
+     - Cell 17 with SSBs in the first slot of a period, right after the
+       period marker, taken in the burst of that period (``BURSTS`` 3), and
+       all four found within 5 % of a spacing.
    * - ``top_search_soft_reset``
-     - A soft reset in the period of the NCO commit, PDSCH in slot 20. The
-       block must be idle (``CTRL`` 1, no search, queue empty, no record),
+     - A soft reset at sample 78,000, in the first SSS period, PDSCH in
+       slot 20. The block must be idle (``CTRL`` 1, no search, queue empty, no record),
        the first access after the reset normal, and the PDSCH pushed again
        bit-exact.
    * - ``top_search_soft_reset_burst``
      - The same at sample 71,000, in the first transformed burst of the
-       ``top_search_pdsch`` schedule.
+       ``top_search_pdsch`` schedule, inside its first SSS burst.
    * - ``top_search_gating``
      - ``GATING`` set and cleared nine times during a search, once while SSB
        symbols are transformed, all four SSBs found.
@@ -584,8 +584,8 @@ to ``top_search_drx`` also set ``+nco_check``, except
      - 15 and 50 ppm sample-clock offset over four bursts, so every SSB
        moves between periods.
    * - ``top_search_noise_best``
-     - The best first-period entry is a noise peak. The trial names the
-       wrong cell, because the NCO is not reloaded.
+     - The best first-period entry is a noise peak (trial seed 6), with
+       the records bit-exact against the model.
    * - ``top_search_target_<seed>``
      - Eight trials of the cell-search target over the CFO range, so that
        the model figure of ``make targets`` stands for the RTL.
@@ -599,9 +599,8 @@ RTL simulation. Each trial draws from its seed (1 to 200) a cell identity, a
 CFO uniform in ±2.5 spacings, a start of the burst set within the first
 period and one of the three profiles (static), at -6 dB SNR per antenna with
 the upconversion phase at 2,140 MHz. The search runs with the reset values of
-``THRESHOLD`` and ``MARGIN`` and ``BURSTS`` 3. The four bursts are the
-detection period, the period of the NCO commit (whose candidates after the
-commit are transformed) and two SSS periods. A search that needs a fifth burst
+``THRESHOLD`` and ``MARGIN`` and ``BURSTS`` 4. The four bursts are the
+detection period and three SSS periods. A search that needs a fifth burst
 misses on both shares.
 
 The answer is the record with the largest accumulated SSS metric. It is
@@ -618,19 +617,19 @@ trials missed.
    :header-rows: 1
    :widths: 50 25 25
 
-   * - ``make targets``, 200 trials, commit 765302a
+   * - ``make targets``, 200 trials, commit 9577797
      - Target
      - Measured
    * - Correct identity and SSB index
      - at least 90 %
-     - 74.0 %
+     - 80.0 %
    * - Residual CFO under 2 % of a spacing
      - at least 90 %
-     - 66.5 %
+     - 79.0 %
 
 The target is missed, and because the model follows the snp_pss and snp_sss
 pages the misses are the algorithm's (see :doc:`known_issues`). The run took
-1,539 s with three jobs, and no search needed a fifth burst. Its misses were:
+459 s with two jobs, and no search needed a fifth burst. Its misses were:
 
 .. list-table::
    :header-rows: 1
@@ -638,22 +637,19 @@ pages the misses are the algorithm's (see :doc:`known_issues`). The run took
 
    * - Miss
      - Trials
-   * - No record on a transmitted SSB (no SSB reached the candidate table in
-       time)
-     - 43 of 52
-   * - The right cell, four of them without the found bit
-     - 7 of 52
+   * - No record on a transmitted SSB
+     - 37 of 40
+   * - The right cell, one of them without the found bit
+     - 2 of 40
    * - A transmitted SSB with a wrong identity
-     - 2 of 52
+     - 1 of 40
    * - Right identity, CFO off by about 1,914 units (the fine CFO wrap)
-     - 6 of 16
-   * - Right identity, CFO off by 82 to 105 units
-     - 3 of 16
-   * - Right identity, CFO off by 308 to 1,371 units
-     - 7 of 16
+     - 1 of 4
+   * - Right identity, CFO off by less than 1,914 units
+     - 3 of 4
 
-The replacement margin was chosen on seeds 1,001 to 1,020 and 2,001 to 2,030,
-and the half-spacing power on seeds 3,001 to 3,040, none of them trial seeds.
+The options of the correlator were tried on seeds from 1,001, none of them
+trial seeds (see :doc:`pss`).
 
 DRX sleep tests
 ---------------
