@@ -2,86 +2,100 @@ Sequencer and register file
 ===========================
 
 snp_seq owns the timing reference, the job queue, dispatch, the two slot
-banks, the FFT requests and the clock gates. snp_csr is the APB4 register
-file in front of it. Both follow the rules of the :doc:`interface` page, and
-this page describes how they do it and what they decide where that page is
-silent. Internal nets keep the names of the :doc:`microarch` page.
+banks, the FFT requests, the cell search, the tracking loops, DRX sleep and
+the clock gates. snp_csr is the APB4 register file in front of it. Both
+follow the rules of the :doc:`interface` page, and this page gives what they
+decide where that page is silent. Internal nets keep the names of the
+:doc:`microarch` page.
 
-snp_seq has two clocks. The strobe capture, the sample counter, the
-boundary generator, the loop outputs with the drift accumulator
-(snp_seq_track), the DRX wake timer (snp_seq_drx), the soft reset sequence
-and the gate control take ``clk``, and the strobe-clocked parts of them load
-through gates of their own (see `Register groups`_). The queue, dispatch,
-the slot banks and the search sequencing (snp_seq_queue, snp_seq_slot and
-snp_seq_search) run on ``clk_core``, which the top gates with
-``seq_gate_core``. snp_csr has two clocks as well. The APB front end,
-``STATUS``, ``IRQ_STATUS``, ``irq``, the event and measurement FIFOs and the
-``COUNT_HI`` snapshot take ``clk``, and the configuration and staging
-registers take the gated clock ``csr_gclk``.
+snp_seq runs on two clocks. snp_seq_time (strobe capture, counter,
+boundaries, symbol starts), snp_seq_track (loop outputs, drift accumulator,
+delay ramp), snp_seq_drx (DRX timer), snp_seq_srst (soft reset) and
+snp_seq_gate (gate enables, RAM sleep) take ``clk``, and their
+strobe-clocked registers load through gates of their own (see `Register
+groups`_). snp_seq_queue (queue, push checks), snp_seq_slot and
+snp_seq_ctx (dispatch, banks, job contexts, events), snp_seq_request (slot
+FFT requests) and snp_seq_search, snp_seq_search_cand and snp_seq_window
+(cell search) take ``clk_core``, which the top level gates with
+``seq_gate_core``. In snp_csr, snp_csr_apb (access phase, wait state,
+``apb_pslverr``, push request), snp_csr_event (event FIFO), snp_csr_meas
+(measurement FIFO), ``STATUS``, ``IRQ_STATUS``, ``irq`` and the
+``COUNT_HI`` snapshot take ``clk``. snp_csr_regs (read-write registers,
+descriptor staging) and snp_csr_shadow (pending and active copy of a
+shadowed register) take ``csr_gclk``, gated by ``seq_gate_csr``.
 
 Timing reference
 ----------------
 
-The strobe capture keeps the number of cycles since the last accepted strobe,
-saturating at 8, and accepts a strobe when it reads 8. The counter resets to
-8, so a strobe in the first cycle after reset is accepted. An accepted strobe
-is registered with its index, so ``seq_smp_valid`` follows the strobe by one
-cycle, and ``seq_count`` then reads one more.
+The strobe capture counts the cycles since the last accepted strobe,
+saturating at 8, and accepts a strobe when the count reads 8. The count
+resets to 8, so a strobe in the first cycle after reset is accepted. An
+accepted strobe is registered with its index, so ``seq_smp_valid`` follows
+the strobe by one cycle and ``seq_count`` then reads one more.
 
 The boundary generator keeps the next nominal start ``S`` and the next
-boundary ``b = S + D`` in registers. Setting ``ENABLE`` loads ``S = ORIGIN``
-and ``b = ORIGIN + D`` and then steps both by 7,680 once per cycle while
-``b`` has passed, counting a sample accepted in that cycle. After that, a
-boundary is marked on the first accepted sample whose index is ``b`` or
-more, ``S`` steps by one slot, and ``b`` is recomputed from the new ``S``
-and the ``D`` that the boundary commits. A step of ``D`` that puts the next
-boundary in the past therefore emits it on the next sample.
+boundary ``b = S + D`` in registers. Setting ``ENABLE`` loads
+``S = ORIGIN`` and ``b = ORIGIN + D`` and then steps both by 7,680 once per
+cycle while ``b`` has passed, counting a sample accepted in that cycle. From
+then on a boundary is marked on the first accepted sample whose index is
+``b`` or more. ``S`` then steps by one slot and ``b`` is recomputed from the
+new ``S`` and the ``D`` that the boundary commits. There is one boundary per
+nominal slot whatever ``D`` does, and a step of ``D`` that puts the next
+boundary in the past emits it on the next sample.
 
-Symbol starts come from a slot-relative sample position that restarts at each
-boundary and is compared with the symbol offsets. The length given with
-symbol 13 is the low ten bits of ``b(n + 1)`` minus its first sample, so a
-change of ``D`` between two slots must stay within -548 to 475. There are no
-symbol ticks before the first boundary or while ``ENABLE`` is low.
+Symbol starts come from a slot-relative sample position that restarts at
+each boundary and is compared with the symbol offsets. The length given with
+symbol 13 is the low ten bits of ``b(n + 1)`` minus its first sample. A
+change of ``D`` at one boundary lengthens or shortens that symbol, so it
+must stay within -547 to +475 samples to keep the symbol between 1 and
+1,023 samples long (the width of ``seq_smp_sym_len``). The timing loop moves
+``D`` by at most 128 samples a slot, the drift by one sample a slot at rates
+below 2^32 / 7,680, and their sum with a software change of ``TIMING`` must
+respect the same limit. There are no symbol ticks before the first boundary
+or while ``ENABLE`` is low.
 
 Queue and push checks
 ---------------------
 
 The queue holds eight descriptors in flops with head and tail pointers.
 ``csr_push_req`` is asserted in the first access cycle of a ``PUSH`` write,
-and snp_seq answers in the next cycle, which is the cycle ``apb_pready`` is
-high. The checks that need only the descriptor are registered from the
-staging registers every cycle, because a push always follows the last
-staging write by at least one cycle.
+and snp_seq answers in the next cycle, in which ``apb_pready`` is high. The
+checks that need only the descriptor are registered from the staging
+registers every cycle, because a push always follows the last staging write
+by at least one cycle. The head descriptor is kept in a register beside the
+entries. A pop loads the next entry, and a push into a queue that is empty
+after that cycle's pop loads the pushed descriptor, so the dispatch compares
+start from a register.
 
-The order reference is the ``T`` of the last queued job. Because ``T`` never
-decreases, every job with the same ``T`` was pushed since the last change of
-``T``, so the same-type and shared-symbol checks compare the new job with
-this group alone: its types and the symbols of its PDCCH and PDSCH jobs.
-Rejected pushes and late PDSCH joins leave the reference alone.
+The order reference is the ``T`` of the last queued job. Because ``T``
+never decreases, every job with the same ``T`` has been pushed since the
+last change of ``T``, so the same-type and shared-symbol checks compare the
+new job with this group alone (its types and the symbols of its PDCCH and
+PDSCH jobs). Rejected pushes and late PDSCH joins leave the reference alone.
 
 The port, CDM group, DMRS position and double-symbol checks apply to PDSCH
-descriptors only, because a PDCCH job ignores those fields. A
-double-symbol pair leaves the job's symbols when exactly one of its two
-symbols is inside them, and a pair marked at symbol 13 always does.
+descriptors only, because a PDCCH job ignores those fields. A double-symbol
+pair leaves the job's symbols when exactly one of its two symbols is inside
+them, and a pair marked at symbol 13 always does.
 
 A PDSCH push is a late join when a slot in flight has the same ``T``, holds
 a capture (a PDCCH job with a non-zero ``CAPTURE``), has not passed its
 deadline in the push cycle, and the PDSCH symbols lie inside the capture
 mask. A late join needs no queue entry, so a full queue does not refuse it.
-It is malformed if its fields fail, if the slot already has a PDSCH, or if it
-shares a symbol with the slot's PDCCH. An accepted join waits in one
-register and is put on the dispatch bus with ``seq_job_late`` set in the
+It is malformed if its fields fail, if the slot already has a PDSCH, or if
+it shares a symbol with the slot's PDCCH. An accepted join waits in one
+register and goes out on the dispatch bus with ``seq_job_late`` set in the
 first cycle in which the queue does not dispatch.
 
 Dispatch and slots
 ------------------
 
 The head of the queue is compared with ``S``, the counter with
-``b - LEAD``, and ``T`` with the slot of each bank, and the results are
+``b - LEAD`` and ``T`` with the slot of each bank, and the results are
 registered. A decision is taken in the next cycle, unless the head, the
-counter or the boundary changed in between. Decisions wait four cycles after
-a boundary for ``b`` and ``b - LEAD`` to settle. The jobs of one slot leave
-two cycles apart, well inside the sample period.
+counter or the boundary changed in between. Decisions wait four cycles
+after a boundary for ``b`` and ``b - LEAD`` to settle. The jobs of one slot
+leave two cycles apart.
 
 .. list-table::
    :header-rows: 1
@@ -100,57 +114,283 @@ two cycles apart, well inside the sample period.
    * - ``T`` above ``S``, or the counter before ``b - LEAD``
      - Waits
 
-Every dispatched job takes the lowest free of the six job contexts. A job
-that finds no free context is rejected with no bank. Two slots of at most
-two jobs each use four contexts, so this cannot happen while SSB and search
-jobs are refused. The context is freed by ``eq_job_done``.
+Every dispatched job takes the lowest free of the six job contexts, and a
+job that finds none is rejected with no bank. ``eq_job_done`` frees the
+context. Each bank keeps the slot's ``T``, the low 16 bits of its boundary,
+its deadline ``b + DEADLINE``, the union of its jobs' symbols and capture
+mask, the capture mask itself, the PDCCH symbols, a PDSCH flag, the number
+of open jobs, the symbols requested and the number of FFT requests
+outstanding. A slot starts at the next boundary, and the window advance
+committed there is latched one cycle later into ``seq_slot_adv``.
 
-Each bank keeps the slot's ``T``, the low 16 bits of its boundary, its
-deadline ``b + DEADLINE``, the union of its jobs' symbols and capture mask,
-the capture mask itself, the PDCCH symbols, a PDSCH flag, the number of open
-jobs, the symbols requested and the number of FFT requests outstanding. A
-slot starts at the next boundary, and the window advance committed there is
-latched one cycle later into ``seq_slot_adv``.
+SSB jobs
+^^^^^^^^
+
+An SSB job is checked, queued and dispatched like a PDCCH or PDSCH job. It
+takes a job context, joins or allocates the bank of its slot, and its four
+symbols join the union that is transformed. It has two completions, its
+record (``sss_job_done`` with the context) and its last PBCH beat
+(``eq_job_done``). They can come in either order, and the job finishes with
+the later one. Per context, ``seq_ctx_half`` marks the first completion and
+``seq_ctx_flagged`` keeps the flag of an ``eq_job_done`` that came first.
+The second completion frees the context and writes the event, code 1 when
+``eq_job_done_flagged`` was set and code 0 otherwise. When both completions
+come in one cycle, the snp_eq one is taken first and the snp_sss one is held
+one cycle in ``seq_sss_done_q``.
 
 Events
-------
+^^^^^^
 
-One event record can be written per cycle. A finished job has priority, and a
-rejection waits one cycle when ``eq_job_done`` arrives in the same cycle.
-``seq_event_irq`` is set for a finished job whose ``IRQ`` bit is set, for a
-flagged job and for every rejection.
+One event record can be written per cycle. A finished job has priority,
+and a rejection waits one cycle when ``eq_job_done`` arrives in the same
+cycle. ``seq_event_irq`` is set for a finished job whose ``IRQ`` bit is
+set, for a flagged job and for every rejection.
 
 FFT requests
-------------
+^^^^^^^^^^^^
 
 The slot that owns the symbols being received is set at each boundary. A
 symbol record for symbol 13 can arrive after the next boundary, so the owner
 of symbol 13 is latched separately when that symbol starts. A record makes a
-request when the owning slot has started, the symbol is in its union and has
-not been requested. The window start is the low 16 bits of
+request when the owning slot has started and the symbol is in its union and
+has not been requested. The window start is the low 16 bits of
 ``b + offset(l) + CP(l) - A``. Requests wait in a four-entry FIFO, which
-cannot fill because there is at most one record per symbol period.
+cannot fill because there is at most one record per symbol period. Every
+slot request also writes the delay ramp of its bank and symbol to snp_grid
+(``seq_grid_ramp_*``) by the rule of the timing reference in
+:doc:`interface`. snp_seq_track keeps the ramps of the last two windows,
+because the next window can open before the record that requests the one
+before it, and gives zero for any other symbol.
 
 Bank release
-------------
+^^^^^^^^^^^^
 
 A bank is released when its slot has started, the counter is past its
 deadline, no job of the slot is open or waiting to join, no FFT request is
-outstanding and every requested symbol has its written flag in
-``grid_written``. The flag is checked as well as ``fft_done_valid`` because
+outstanding and every requested symbol has its flag set in
+``grid_written``. The flag is checked as well as ``fft_done_valid``, because
 the grid writes the last REs a few cycles after the FFT reports completion.
 One bank is released per cycle.
+
+Cell search
+-----------
+
+snp_seq_search sequences a SEARCH job, snp_seq_search_cand holds the bursts
+of the four candidates, and snp_seq_window places their FFT windows. The
+dispatcher starts a search at ``T + D - LEAD`` when one bank is free, no
+other search runs and a context is free, and rejects it with no bank
+otherwise. The search takes the lower free bank with its dispatch pulse and
+keeps it to the end. The other bank stays with the dispatcher, so slot jobs
+behind the search are dispatched, joined and released as usual. A search
+never loads or steps the NCO.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Phase
+     - Action
+   * - Markers
+     - ``seq_search_run`` rises with the dispatch. ``seq_search_burst``
+       marks the sample ``T + D`` and every ``SEARCH_PERIOD`` samples after
+       it. ``seq_search_burst_num`` counts the markers from 0 and stops at
+       15. snp_pss publishes its table at every marker after the first and
+       pulses ``pss_period_done``.
+   * - Takes
+     - Markers 1 to ``L`` take a burst, with ``L = BURSTS - 1`` and at least
+       1. One cycle after ``pss_period_done`` every valid candidate ``c`` is
+       taken. Its generation, root, frozen CFO, ``pss_first = m + timing``
+       (``m`` the marker sample), the window advance ``A`` and the
+       increment ``seq_nco_inc`` in force are kept for all four windows of
+       the burst. With no valid candidate at marker 1 the search ends with
+       no record.
+   * - Windows
+     - Window ``s`` of the burst starts at ``pss_first + 548 s - A`` and
+       goes to search slot ``4 c + s`` of the search bank. It is requested
+       once the symbol record that covers its last sample has arrived, one
+       request per cycle, lowest slot first, with at most eight search
+       windows in snp_fft. No window of ``c`` is requested from its
+       ``seq_sss_start`` to its ``sss_cand_done``.
+   * - Derotation
+     - A search request carries ``seq_fft_req_search``,
+       ``seq_fft_req_rot_inc = (cfo << 11) - increment`` of the take, modulo
+       2^32, and ``seq_fft_req_rot_offset = 548 s``. Slot requests carry
+       zeros.
+   * - snp_sss start
+     - Once the four windows of ``c`` are complete and their flags are set
+       in ``grid_search_written``, ``seq_sss_start`` carries the candidate,
+       generation, root, ``pss_first``, the frozen CFO, the search bank and
+       ``seq_sss_slot = 4 c``.
+   * - End
+     - When marker ``L`` has been taken (or ``sss_lead`` is high) and no
+       candidate has a burst loaded, held or being read, ``seq_search_end``
+       pulses and ``seq_search_run`` falls.
+   * - Release
+     - After ``sss_job_done`` with the search's context, and with no search
+       window left in snp_fft, the search bank is released and the job
+       finishes with event code 0, its tag and the ``IRQ`` rule of other
+       jobs.
+
+The shifts and gain tag of a search request come from the symbol records of
+snp_fe whose symbols overlap the window. Each shift is the smaller of the
+overlapping records' shifts, and the gain tag is the later record's, so a
+gain step inside a search window is not compensated. snp_seq_window keeps
+the start and length of every symbol of the current slot to give each
+record its sample range, and the last record, so that a window that starts
+before its take still sees the symbol it starts in. Windows are compared in
+the low 32 bits of the sample index.
+
+NCO increment hold
+^^^^^^^^^^^^^^^^^^
+
+The increment is held while a burst needs it. At a boundary at sample ``b``
+the applied increment ``seq_nco_inc`` keeps its value, so a pending
+``NCO_INC`` commit or a frequency-loop step waits, when any of these holds:
+
+- the next marker ``m`` takes a burst and ``b >= m - 64``,
+- ``b`` is at or before the last sample of the latest burst taken, over all
+  candidates (``m + timing - A + 2,155``),
+- a marker that takes a burst has passed and its table is not yet taken.
+
+The first boundary at which none holds applies the increment. ``NCO_INC``
+reads back the written value at once. The hold covers the stretch from
+``m - 64`` to the end of the latest burst of that marker, the gaps between
+candidates included, so the increment never changes inside the four windows
+of a burst and the take knows the increment the windows were written with.
+
+Crossing bursts and held takes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A burst is complete once its four windows are written, even when it crosses
+the next marker. A candidate whose last burst has not yet started snp_sss
+keeps its next take in a second register set and loads it when that start
+goes out. A take whose first window would begin less than 2,048 samples
+after the end of the candidate's last burst is dropped. The search ends only
+after the bursts of marker ``L`` have been read, so a burst that crosses the
+end of the last period still counts.
+
+A request that waits for a read keeps its samples only while the input
+buffer holds them, 1,536 samples after the window completes. With the
+default ``SEARCH_PERIOD`` of 153,600 samples a candidate's bursts are a
+period apart and no request waits. A held take whose windows begin before
+snp_sss has finished reading the burst before can wait past that limit, and
+:doc:`known_issues` lists the case.
+
+A search that finds no candidate ends the same way as one with records, so
+snp_sss must answer the end pulse even when it writes no record. A soft
+reset in mid-search drops ``seq_search_run`` and the candidates without an
+end pulse and writes no event, and the search bank returns with the rest of
+the grid.
+
+Tracking loops
+--------------
+
+snp_seq_track applies the outputs of snp_trk. ``seq_slot_count`` is the
+14-bit count of the slot that starts at the next boundary, so in the
+boundary cycle it names the slot starting there. It counts every boundary
+from hardware reset and wraps.
+
+snp_seq holds the newest ``trk_meas_valid`` record. The boundary that
+starts slot ``m`` uses the held record if it is the record of slot
+``m - 2`` and then empties the hold. An older record is dropped, and a
+record that arrives in the boundary cycle is held for the next boundary.
+Each enabled loop whose presence bit is set takes its value, ``F =
+trk_freq``, the drift rate ``= trk_sco``, ``G = G + trk_timing_step`` and
+the class ``= trk_ds_class`` (presence bit ``trk_meas_timing``). A loop that
+is disabled or not present holds its value. ``STATUS.MEAS_MISSING`` follows
+the rule of :doc:`interface`, where a slot expects a measurement only if it
+started at its boundary with its jobs, so a late PDSCH that joins after the
+boundary does not make the slot expect one, but a measurement that arrives
+for it is applied.
+
+The active values are ``seq_nco_inc = cfg_nco_inc + F`` to snp_fe,
+``seq_timing_d = cfg_timing_d + G`` to the boundary generator and every
+comparison that uses ``D``, and ``seq_ds_class``, which is the tracked
+class once one has been applied with ``TRK_CFG.DS_CLASS`` set and the
+``CHEST_CFG`` default otherwise. ``seq_nco_inc`` is loaded in the boundary
+cycle with the ``F`` that the boundary commits, because snp_fe makes the NCO
+step out of the boundary sample in the next cycle (see :doc:`fe`). snp_csr
+likewise drives ``cfg_nco_inc`` from the pending copy of ``NCO_INC`` in the
+commit cycle. Both a tracked ``F`` and an ``NCO_INC`` committed at boundary
+``b`` therefore take the step from ``b`` to ``b + 1``. Where the search
+holds the increment, ``seq_nco_inc`` keeps its value until a later
+boundary. ``seq_timing_d`` reaches its sum one cycle after its commit, which
+is never seen, because the first sample after a boundary is at least eight
+cycles later.
+
+The drift accumulator (48 bits, 32 fractional) adds the active rate in
+2^-32 samples per sample on every accepted sample while ``CTRL.ENABLE`` is
+set. It holds while ``ENABLE`` is low. At each boundary the integer part
+(rounded down) is added to ``G`` and removed from the accumulator, so
+``D = TIMING + G`` always holds and ``TRK_TIMING`` shows the drift too.
+
+A write of 1 to ``TRK_CFG.CLEAR`` zeroes ``F``, ``G``, the rate and the
+accumulator at the next boundary, so that ``D`` and the NCO increment still
+change only there. While ``ENABLE`` is low it acts at once. The soft reset
+keeps the loop state.
+
+Register file
+-------------
+
+Every access completes in its second access cycle. Read data and read side
+effects (the ``EVENT`` pop, the ``COUNT_HI`` snapshot) are taken in the
+first access cycle, and writes take effect at the end of the second. The
+word address is registered at the end of the setup cycle, in which
+``apb_psel`` already opens ``csr_gclk``, so the address decode and the read
+multiplexer start from a register. A status set meets a read when it lands
+in the read's first access cycle, and an event record meets an ``EVENT``
+read in that cycle too. The event FIFO has nine entries and counts as full
+at eight, so a record that arrives in the cycle a read frees a place is
+kept.
+
+``apb_pstrb`` selects the bytes of every read-write register. ``CTRL``,
+``IRQ_MASK`` and ``GATE_CFG`` change only with byte 0 strobed, and so does
+the start of a soft reset. Bits outside the listed fields are not stored.
+``WINDOW`` clamps bits 5:0 to 36. ``CTRL.BUSY`` is ``seq_busy`` (a job
+queued, a job context in use or a late join waiting) or ``eq_closing``. A
+slot held only for its capture deadline is not busy, and it appears in
+``QUEUE_STATUS`` as a slot in flight.
+
+Measurement FIFO
+^^^^^^^^^^^^^^^^
+
+The measurement FIFO holds 32 records of 128 bits in flops, each record
+behind its own gate, with a read pointer, a write pointer and a fill count.
+It runs on ``clk``, so records are taken while the register file is gated,
+and it keeps its records through DRX sleep. A macro would need four
+256 x 32 tiles for one record per cycle, or a writer that splits each record
+over four cycles and a buffer for back-to-back records, whose rate the
+interface does not bound.
+
+A record from snp_sss is written in the cycle it arrives. A tracking record
+that meets a snp_sss record, or finds a tracking record already held, waits
+in a holding register and is written in the next cycle without a snp_sss
+record, so nothing is lost and the order of each source is kept. A record
+that finds 32 stored and no pop in the same cycle is dropped.
+
+``MEAS0`` to ``MEAS3`` show a record from the cycle after it is written,
+and ``MEAS_STATUS`` counts it from the cycle it is written. A ``MEAS3`` read
+pops the record only if the record was shown in the read's first access
+cycle, so a read that meets the first record into an empty FIFO returns
+zero and leaves the record in place. A pop frees its entry in its own cycle,
+so a record arriving then is kept. ``DROPPED`` counts dropped records up to
+255. A write of 1 to ``STATUS.MEAS_OVERFLOW`` clears it, and a drop in the
+same cycle leaves it at 1. ``TRK_TIMING`` bits 31:16 are taken from word 3
+of the last tracking record, so they change only with ``TRK_CFG.RECORD``
+set.
 
 Clock gates
 -----------
 
 While ``GATE_CFG.GATING`` is 0, or from the cycle before the soft reset to
-the cycle after it, every enable is high. Otherwise each enable is high while
-the unit is not idle or a request for it is present in that cycle.
+the cycle after it, every enable is high. Otherwise each enable is high
+while its unit is not idle or a request for it is present in that cycle. A
+unit is gated only with no item in flight and no request pending. Contents
+held in its RAMs, arrays and registers do not count.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 75
+   :widths: 22 78
 
    * - Enable
      - Opened by
@@ -163,7 +403,8 @@ the unit is not idle or a request for it is present in that cycle.
      - ``seq_gate_fft``, ``fe_buf_we``
    * - ``seq_gate_grid``
      - ``fft_out_valid``, ``chest_grid_req``, ``eq_grid_req``,
-       ``sss_grid_req``, bank pulses, ``!grid_idle``
+       ``sss_grid_req``, bank allocation and release, ramp write,
+       ``!grid_idle``
    * - ``seq_gate_rs``
      - ``chest_rs_start``, ``eq_rs_start``, ``!rs_idle``
    * - ``seq_gate_chest``
@@ -177,68 +418,60 @@ the unit is not idle or a request for it is present in that cycle.
      - ``seq_search_run`` (every cycle of a search), ``seq_search_end``,
        ``fe_pss_valid`` unless DRX holds snp_pss, ``!pss_idle``
    * - ``seq_gate_sss``
-     - ``seq_job_valid`` (SSB jobs), ``seq_sss_start``, ``seq_search_end``,
+     - ``seq_job_valid``, ``seq_sss_start``, ``seq_search_end``,
        ``!sss_idle``
    * - ``seq_gate_trk``
-     - ``seq_smp_boundary`` (with ``seq_slot_count``) unless DRX holds
-       snp_trk, ``fft_cp_valid``, ``fft_out_valid`` with
-       ``fft_out_inverse``, ``chest_trk_valid``, ``csr_trk_clear``,
-       ``!trk_idle``
+     - ``seq_smp_boundary`` unless DRX holds snp_trk, ``fft_cp_valid``,
+       ``fft_out_valid`` with ``fft_out_inverse``, ``chest_trk_valid``,
+       ``csr_trk_clear``, ``!trk_idle``
    * - ``seq_gate_core``
-     - ``apb_psel``, a job context in use, a late join
-       waiting, a slot in flight or an FFT request pending, a search, a
-       queued job unless asleep, ``eq_job_done``, ``sss_job_done``, and
-       three cycles after the last of these
-
-Every grid read request opens the grid gate in its own cycle. snp_grid
-grants a read combinationally and registers it on its gated clock, so a
-request granted while that clock is stopped is lost and its reader waits
-forever.
+     - ``apb_psel``, a job context in use, a late join waiting, a slot in
+       flight, an FFT request pending, a search, a queued job unless
+       asleep, ``eq_job_done``, ``sss_job_done``, and three cycles after the
+       last of these
 
 ``chest_trk_valid`` stands for the valid of the DMRS measurement records of
-snp_chest, whose names the :doc:`microarch` page leaves to snp_chest. The
-formal harness ``seq`` proves every gate rule of this table, and the soft
-reset and gating-off rules over all twelve gates (``dv/formal``,
-``python3 dv/formal/run_formal.py seq``). A unit is gated only with no item
-in flight and no request pending. Contents held in its RAMs, arrays and
-registers do not count, so the proofs take the unit's idle flag and its
-request inputs as the whole of its work.
+snp_chest. Every grid read request opens the grid gate in its own cycle.
+snp_grid grants a read combinationally and registers it on its gated clock,
+so a request granted while that clock is stopped would be lost and its
+reader would wait forever.
 
 A boundary commit opens, in its cycle, the gates of everything that it
 loads, also during DRX sleep: ``seq_gate_csr`` for the shadow registers and
-the gate of snp_seq_track for the loop outputs (``a_gate_commit_loops``).
-A loop report from snp_trk opens the same gate in its cycle
+the gate of snp_seq_track for the loop outputs (``a_gate_commit_loops``). A
+loop report from snp_trk opens the same gate in its cycle
 (``a_gate_report_loops``), so a report that arrives while the block drains
-or sleeps is held. A loop update due at a boundary in sleep therefore takes
-effect at that boundary.
+or sleeps is held, and a loop update due at a boundary in sleep takes effect
+at that boundary.
 
 The core gate closes only with the queue empty and nothing in flight, or
-with the block asleep. A core with nothing in flight misses boundaries,
-symbol starts and records, which is safe because its slot owner registers
-are cleared with the last bank release. After a wake the registered dispatch
-compares restart from the values of the last clocked cycle, which were
-"wait", because the head was then more than its lead away. The three-cycle
-tail lets the registered event, status and push answers of the last work
-reach the status and event logic of snp_csr. ``csr_push_req`` is not a term
-of the enable, because it comes only inside an access and snp_csr raises it
-only once the enable is high, which would close a combinational loop.
+with the block asleep. The boundaries, symbol starts and records it then
+misses do no harm, because its slot owner registers are cleared with the
+last bank release, and after a wake the registered dispatch compares
+restart from "wait". The three-cycle tail lets the registered event, status
+and push answers of the last work reach snp_csr. ``csr_push_req`` is not a
+term of the enable, because snp_csr raises it only once the enable is high
+(``apb_psel`` covers it), which would otherwise close a combinational loop.
 
-The wake lead is the dispatch time itself: a dispatch opens snp_chest and
-snp_eq, and the first FFT request opens snp_fft. ``seq_buf_sleep`` is high
-while gating is on, no slot is in flight, no FFT request is queued or
+The wake lead is the dispatch itself, which opens snp_chest and snp_eq, and
+the first FFT request opens snp_fft. ``seq_buf_sleep`` is high while gating
+is on, no slot or search is in flight, no FFT request is queued or
 outstanding and ``fft_idle`` is high. snp_fe keeps writing samples, so
-snp_fft must drop buffer writes while the buffer sleeps. A slot is in flight
-from its dispatch at ``b - LEAD``, and its first window starts at
+snp_fft must drop buffer writes while the buffer sleeps. A slot is in
+flight from its dispatch at ``b - LEAD``, and its first window starts at
 ``b + 40 - A``, after ``b`` because ``A`` is at most 36, so the buffer is
-awake for every sample that a request of the slot reads. This holds for a
-slot of SSB jobs alone too.
+awake for every sample that a request of the slot reads, also for a slot of
+SSB jobs alone.
+
+RAM sleep
+^^^^^^^^^
 
 ``seq_ram_sleep`` carries one registered sleep request per RAM group. Every
 bit is low while gating is off or around the soft reset.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 20 70
+   :widths: 8 18 74
 
    * - Bit
      - Group
@@ -248,35 +481,33 @@ bit is low while gating is off or around the soft reset.
      - ``seq_buf_sleep`` (above)
    * - 1
      - Grid banks
-     - no slot in flight, no search and ``grid_idle``
+     - no slot or search and ``grid_idle``
    * - 2
      - snp_chest
-     - no slot, no search, no job context and ``chest_idle``
+     - no slot or search, no job context and ``chest_idle``
    * - 3
      - snp_eq
-     - no slot, no search, no job context and ``eq_idle``
+     - no slot or search, no job context and ``eq_idle``
    * - 4
      - snp_pss
      - no search and ``pss_idle``
    * - 5
      - snp_sss
-     - no slot, no search, no job context and ``sss_idle``
+     - no slot or search, no job context and ``sss_idle``
    * - 6
      - snp_trk
-     - no slot, no search and ``trk_idle``
+     - no slot or search and ``trk_idle``
 
-A group wakes from the cycle after its slot, context or search appears,
-which is the cycle after the dispatch, and a unit's first RAM write comes
-thousands of cycles later, after the first symbol record. Bit 0 reaches
-snp_fft as ``seq_buf_sleep``. The other bits reach their units as
-``seq_ram_sleep_grid``, ``seq_ram_sleep_chest``, ``seq_ram_sleep_eq``,
-``seq_ram_sleep_sss`` and ``seq_ram_sleep_trk``. Each unit ORs its bit into
-the sleep pin of every RAM wrapper it owns, next to its own rule, so a RAM
-sleeps when either asks.
+Bit 0 reaches snp_fft as ``seq_buf_sleep``. The other bits reach their
+units as ``seq_ram_sleep_grid``, ``seq_ram_sleep_chest``,
+``seq_ram_sleep_eq``, ``seq_ram_sleep_sss`` and ``seq_ram_sleep_trk``.
+snp_pss keeps everything in flops, so bit 4 has no load. Each unit ORs its
+bit into the sleep pin of every RAM wrapper it owns, next to its own rule,
+so a RAM sleeps when either asks.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 18 42 40
 
    * - Unit
      - RAM
@@ -297,224 +528,179 @@ sleeps when either asks.
      - Product buffer (381 x 32)
      - None
    * - snp_sss
-     - Metric store
+     - Metric store and PBCH sums
      - No search and no candidate work left
    * - snp_trk
      - Delay profile
      - No profile being written or read
 
-The own rules are combinational or registered on the unit state and wake a
-RAM before its first write. The group bit is registered and falls
-one cycle after the dispatch or search start, and no unit reads or writes
-one of these RAMs within hundreds of cycles of that, so no access meets a
-RAM in the cycle it wakes. The wrapper checkers (``a_no_access_asleep``,
-``a_no_write_asleep`` and ``a_no_read_asleep``) fire on any access to a
-sleeping RAM. snp_pss keeps its sample FIFOs, tables and candidates in
-flops, so bit 4 has no load. The measurement FIFO is built in flops with a
-gate per record and keeps its records through DRX sleep, so it has no bit.
+A group bit falls one cycle after the dispatch or search start, and the
+first RAM access of a unit comes hundreds of cycles later at the earliest,
+after the first symbol record. The own rules are combinational or registered
+on the unit state and wake a RAM before its first write. No access
+therefore meets a RAM in the cycle it wakes, and the wrapper checkers
+(``a_no_access_asleep``, ``a_no_write_asleep``, ``a_no_read_asleep``) fire
+on any access to a sleeping RAM.
 
 Register groups
----------------
+^^^^^^^^^^^^^^^
 
-Every register group of snp_seq and snp_csr that is wider than about 16 bits
-loads through its own ``snp_clk_gate``, opened only in the cycles in which
-the group can change. The formal harnesses run on one clock and replace the
-gate with a wire (``dv/formal/snp_clk_gate_formal.sv``), so every gated
-process of snp_seq also keeps its load condition, and its registers change
-exactly as they did on the free clock. snp_csr has no harness, and its
-gated registers load through the gate alone.
-
-The strobe-clocked group follows the samples. Its enables are decoded from
-the accepted strobe (``trx_strobe`` with the strobe age at 8), which is the
-cycle in which the counter has always counted, so the counter, the sample
-index and the boundaries keep their timing. Groups that settle after a
-boundary or after a register write stay open for those cycles as well. Note
-that the enable of the counter gate therefore starts at the ``trx_strobe``
-port, so the input delay of ``trx_strobe`` must leave the latch of the gate
-its setup time before the rising edge.
+Every register group of snp_seq and snp_csr wider than about 16 bits loads
+through its own ``snp_clk_gate``, opened only in the cycles in which the
+group can change.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 22 48
+   :widths: 50 50
 
    * - Group
-     - Module
      - Gate enable
    * - Counter, sample index, sample data
-     - snp_seq_time
      - Accepted strobe
    * - Boundary generator, dispatch time, settle count, symbol position
-     - snp_seq_time
      - Accepted strobe, generator not running, settle count not zero, an
-       access or the two cycles after it
+       access and two cycles after it
    * - Loop state, held measurement, ``seq_nco_inc``, ``seq_timing_d``
-     - snp_seq_track
      - ``seq_smp_valid`` and the cycle after it, ``trk_meas_valid``,
        ``csr_trk_clear``, ``CTRL.ENABLE`` clear
-   * - Head times and unit open times
-     - snp_seq_drx
-     - A push, pop or soft reset and the five settle cycles after it, the
-       boundary settle window, an access or the two cycles after it
-   * - Sleep horizon (counter plus ``DRX_SLEEP.LEAD``)
-     - snp_seq_drx
-     - ``seq_smp_valid``, an access or the two cycles after it
-   * - ``DRX_SLEPT``
-     - snp_seq_drx
-     - A sample counted asleep
-   * - Skipped samples and their NCO sum
-     - snp_seq_drx
-     - ``seq_smp_valid`` and the cycle after an untaken sample
-
-Only the strobe age, ``seq_smp_valid``, the strobe-gap flag, the boundary and
-symbol pulses, the DRX state with its settle count and compare flags, the soft
-reset sequence and its copies, the core tail, the sleep requests and the
-access tail stay on the free clock, 55 flops in all.
-
-The core groups load on their item.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 22 48
-
-   * - Group
-     - Module
-     - Gate enable
-   * - Queue entry (one gate each, 8 x 192 bits)
-     - snp_seq_queue
+   * - DRX head and unit open times
+     - A push, pop or soft reset and five cycles after it, the boundary
+       settle window, an access and two cycles after it
+   * - DRX sleep horizon (counter plus ``DRX_SLEEP.LEAD``)
+     - ``seq_smp_valid``, an access and two cycles after it
+   * - ``DRX_SLEPT``, skipped samples and their NCO sum
+     - A sample counted asleep, ``seq_smp_valid`` and the cycle after an
+       untaken sample
+   * - Queue entry (one gate each, 8 x 192 bits), ``T`` of the last job
      - ``seq_enqueue`` with the tail at that entry
    * - Head descriptor
-     - snp_seq_queue
      - A pop, or a push into a queue that the same cycle leaves empty
-   * - Late join descriptor
-     - snp_seq_queue
-     - A PDSCH push that meets an open capture
-   * - ``T`` of the last queued job
-     - snp_seq_queue
-     - ``seq_enqueue``
-   * - Slot context (``T``, boundary, deadline, one gate per bank)
-     - snp_seq_slot
-     - Bank allocation
-   * - Waiting late join, no-bank ``T``
-     - snp_seq_slot
-     - ``seq_late_valid``, a no-bank rejection
-   * - Dispatch descriptor ``seq_job_desc``
-     - snp_seq_slot
-     - A dispatch or a late join going out
-   * - Symbol starts and lengths (14 x 42)
-     - snp_seq_search
+   * - Late join descriptor, waiting late join, no-bank ``T``
+     - A PDSCH push that meets an open capture, ``seq_late_valid``, a
+       no-bank rejection
+   * - Slot context (one gate per bank), ``seq_job_desc``
+     - Bank allocation, a dispatch or a late join going out
+   * - Symbol starts and lengths of the search (14 x 42)
      - ``seq_smp_sym_start``
 
-The descriptor registers, the slot context and ``T`` of the last job have no
-reset, because nothing reads them before their valid bit is set. The slot
-tables of symbols, requests and jobs, the window offsets of the search and
-the candidate table of the search (about 2,000 bits) load on most cycles of
-a slot or a search and stay on the core clock.
+The strobe-clocked enables are decoded from the accepted strobe
+(``trx_strobe`` with the strobe age at 8). Note that the enable of the
+counter gate therefore starts at the ``trx_strobe`` port, so the input delay
+of ``trx_strobe`` must leave the latch of the gate its setup time before the
+rising edge. On the free clock stay only the strobe age, ``seq_smp_valid``,
+the strobe-gap flag, the boundary and symbol pulses, the DRX state with its
+settle count and compare flags, the soft reset sequence and its copies, the
+core tail, the sleep requests and the access tail. The slot tables, the
+search window offsets and the search candidate table (about 2,000 bits)
+load on most cycles of a slot or a search and stay on the core clock. The
+descriptor registers, the slot context and ``T`` of the last job have no
+reset, because nothing reads them before their valid bit is set.
 
-In snp_csr every 32-bit register (``ORIGIN_LO`` to ``DRX_LEAD1``), every
-staging word, and the pending and active copy of every shadow register loads
-through its own gate, opened by its write decode, by the commit (active
-copy) or by the soft reset (staging). The registers of one to four bits stay
-on ``csr_gclk`` with a load enable. The measurement FIFO stores each record
-behind the gate of its word, the held tracking record behind its own gate,
-and the event FIFO runs on a gate opened by a record, an ``EVENT`` read and
-every cycle while ``GATE_CFG.GATING`` is clear, which covers the hardware
-reset. ``apb_prdata`` loads on the first access cycle, the ``COUNT_HI``
-snapshot on a ``COUNT_LO`` read, the tracking error on a tracking record,
-and ``STATUS``, ``IRQ_STATUS`` and ``irq`` in a cycle with a set pulse, a
-write or a change of ``irq``. The bound checkers assert that each queue
-entry's gate opens exactly on a push to it (``a_queue_gate_open``) and the
-symbol gate of the search (``a_search_sym_gate``), and the ``seq`` and
-``queue`` harnesses prove both.
-
-.. list-table:: Flops of snp_seq and snp_csr (Yosys, after ``proc`` and ``memory_map``)
-   :header-rows: 1
-   :widths: 40 30 30
-
-   * - Unit
-     - Flops
-     - On the free clock
-   * - snp_seq
-     - 7,972
-     - 55
-   * - snp_csr
-     - 5,415
-     - 33
+In snp_csr every 32-bit register, staging word and shadow copy loads through
+its own gate, opened by its write decode, the commit (active copy) or the
+soft reset (staging). The measurement FIFO gates each record word and the
+held tracking record. The event FIFO gate opens on a record, an ``EVENT``
+read and every cycle while ``GATE_CFG.GATING`` is clear, which covers the
+hardware reset. ``apb_prdata`` loads on the first access cycle, the
+``COUNT_HI`` snapshot on a ``COUNT_LO`` read, the tracking error on a
+tracking record, and ``STATUS``,
+``IRQ_STATUS`` and ``irq`` in a cycle with a set pulse, a write or a change
+of ``irq``. Registers of one to four bits stay on ``csr_gclk`` with a load
+enable.
 
 DRX sleep
 ---------
 
 snp_seq_drx decides when the block sleeps. Its states are awake, draining,
-asleep and waking, and ``seq_asleep`` (``DRX_STATUS.ASLEEP``) is high in the
-asleep state only.
+asleep and waking, and ``seq_asleep`` (``DRX_STATUS.ASLEEP``) is high in
+the asleep state only.
 
 A three-stage pipeline follows the head job. It registers the head time
 ``H = T + D - LEAD`` (``D`` the active value with ``G``, a negative result
 counting as 0), the largest of the four unit leads and the counter plus
-``DRX_SLEEP.LEAD``. It then forms the wake time ``W = H - max lead`` and each
-unit's open time ``H - lead``, stopping at 0. Its last stage compares these
-with the counter: the wake is due once the counter is ``W`` or more, a unit
-is due once the counter reaches its open time and its lead is not zero, and
-the head is far when ``H`` is above the counter plus ``DRX_SLEEP.LEAD``. An
-empty queue counts as far and never due.
+``DRX_SLEEP.LEAD``. It then forms the wake time ``W = H - max lead`` and
+each unit's open time ``H - lead``, stopping at 0. Its last stage compares
+these with the counter. The wake is due once the counter is ``W`` or more,
+a unit is due once the counter reaches its open time and its lead is not
+zero, and the head is far when ``H`` is above the counter plus
+``DRX_SLEEP.LEAD``. An empty queue counts as far and never due.
 
-Sleep is ready when ``DRX_CFG.ENABLE`` and ``GATE_CFG.GATING`` are set, no
-soft reset runs, no push is requested, no push or pop has happened in the
-last five cycles, snp_fft, snp_grid, snp_rs, snp_chest, snp_eq, snp_sss and
-snp_trk are idle (``seq_job_units_idle``), no job context is in use, no late
-join waits, no slot is in flight, no FFT request is pending, no search runs,
-the head is far and its wake is not due. The drain therefore starts as soon
-as the last job of a slot has written its record and the units are idle.
+Sleep is ready when all of these hold:
+
+- ``DRX_CFG.ENABLE`` and ``GATE_CFG.GATING`` are set,
+- no soft reset runs, no push is requested, and no push or pop has happened
+  in the last five cycles,
+- snp_fft, snp_grid, snp_rs, snp_chest, snp_eq, snp_sss and snp_trk are
+  idle (``seq_job_units_idle``),
+- no job context is in use, no late join waits, no slot is in flight, no
+  FFT request is pending and no search runs,
+- the head is far and its wake is not due.
+
 snp_fe and snp_pss are left out of this test, because a sample reaches
-snp_fe every 10 cycles and its pipeline is 13 stages deep, so ``fe_idle`` is
-never high while samples flow.
+snp_fe every 10 cycles and its pipeline is 13 stages deep, so ``fe_idle``
+is never high while samples flow.
 
-The loop update of a slot ``n`` with jobs is applied at the boundary that
-starts slot ``n + 2``, which can fall in sleep. The report waits in
-snp_seq_track, and the boundary commit opens the gate of its loop outputs
-also in sleep, so you get the same ``F``, drift rate and ``G`` as with the
-block awake. ``trk_idle`` is low while a measurement is in the snp_trk
-pipeline and while it closes a slot, and high while a slot's measurements
-only wait for their close. The close of slot ``n`` runs 4,096 samples into
-slot ``n + 1`` whether the block is awake or asleep, because the top level
-opens the snp_trk gate at the close time (``trk_close_due``) and at every
-boundary, and its report is then held in snp_seq_track as above. The block
-therefore sleeps as soon as the last job has written its record (see
-`Awake time`_).
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 42
 
-From the awake state a ready sleep moves the block to asleep if snp_fe and
-snp_pss are idle as well, and to draining otherwise. While
-draining, the three DRX holds are high, so ``seq_smp_valid`` is held low
-towards the units (the slot, search and DRX logic inside snp_seq still see
-every sample), and ``fe_pss_valid`` and boundaries are no request either. The
-block moves to asleep in the first cycle in which every unit is idle, and back
-to awake as soon as sleep is no longer ready. A boundary also ends the drain,
-and its sample goes to the units with it, so that snp_fe and snp_trk never
-miss a boundary while the block is awake. The drain then starts again in the
-next cycle. ``seq_asleep`` rises in the cycle after the decision.
+   * - State
+     - Leaves on
+     - To
+   * - Awake
+     - Sleep ready, snp_fe and snp_pss idle
+     - Asleep
+   * - Awake
+     - Sleep ready otherwise
+     - Draining
+   * - Draining
+     - Every unit idle
+     - Asleep
+   * - Draining
+     - Sleep no longer ready, or a boundary
+     - Awake
+   * - Asleep
+     - ``DRX_CFG.ENABLE`` or ``GATE_CFG.GATING`` cleared, soft reset
+     - Awake
+   * - Asleep
+     - A push
+     - Draining
+   * - Asleep
+     - Wake due
+     - Waking
+   * - Waking
+     - Head dispatched or rejected, counter past ``H``, queue empty, or an
+       event that ends the asleep state
+     - Awake
 
-From the asleep state a clear of ``DRX_CFG.ENABLE`` or of
-``GATE_CFG.GATING`` and a soft reset return the block to awake, a push moves
-it to draining, and a due wake moves it to waking. Draining after a push
-keeps the feed stopped while the new head passes the pipeline, and it ends in
-asleep if the head is far or in awake if not. ``seq_asleep`` falls two cycles after the counter
-reaches ``W``, within the sample period in which the counter reads ``W``.
-The block stays waking until the head is dispatched or rejected, the
-counter passes ``H``, the queue empties or one of the events above comes,
-and then it is awake.
+The slot, search and DRX logic inside snp_seq see every sample in every
+state. A boundary ends the drain and its sample goes to the units with it,
+and the drain starts again in the next cycle. Draining after a push keeps the feed
+stopped while the new head passes the pipeline, and it ends in asleep if the
+head is far or in awake if not. ``seq_asleep`` rises in the cycle after the
+decision and falls two cycles after the counter reaches ``W``, within the
+sample period in which the counter reads ``W``.
 
 While draining or asleep, and while waking until a unit's own lead has
-come, the unit is held: samples are not passed to snp_fe (``seq_smp_valid``
-is the accepted sample gated by the snp_fe hold), search taps are no request
-for snp_pss and boundaries no request for snp_trk. snp_fe therefore takes its
-first sample with index ``H - lead``, and snp_pss and snp_trk follow from their open
-times. snp_fft has no such request, so its gate is held open from its open
-time. A unit with a zero lead is held until the block is awake, which is
-the dispatch, and opens on its first request. While asleep the core gate
-opens only for an APB access and its three-cycle tail, and the register file
-gate only for an access and the commit at each boundary.
+come, the unit is held by its DRX hold. Samples are not passed to snp_fe
+(``seq_smp_valid`` is the accepted sample gated by the snp_fe hold), search
+taps (``fe_pss_valid``) are no request for snp_pss and boundaries are no
+request for snp_trk.
+snp_fe therefore takes its first sample with index ``H - lead``, and snp_pss
+and snp_trk follow from their open times. snp_fft has no such request, so
+its gate is held open from its open time. A unit with a zero lead is held
+until the block is awake, which is the dispatch, and opens on its first
+request. While asleep the core gate opens only for an APB access and its
+three-cycle tail, and the register file gate only for an access and the
+commit at each boundary.
 
-``DRX_SLEPT`` counts the samples accepted while ``seq_asleep`` is high and
-stops at 2^32 - 1. Only hardware reset clears it.
+The top level opens the snp_trk gate at its close time
+(``trk_close_due``) and at every boundary, so snp_trk closes a slot and
+reports in sleep as it does awake, and the report is applied at the boundary
+of slot ``n + 2`` (see `Clock gates`_).
+
+Skipped samples
+^^^^^^^^^^^^^^^
 
 Every accepted sample that snp_fe does not take is counted in
 ``seq_smp_skip``, which stops at 1,023, and its increment is added to
@@ -523,50 +709,40 @@ the sample, the value snp_fe would have stepped by, so an increment
 committed at a boundary during sleep counts from that boundary sample on.
 Both go to snp_fe with the next sample passed on and restart from zero in
 the same cycle. Only hardware reset clears them, so the soft reset keeps the
-sum of a sleep it ends, as it keeps the phase. They run on ``clk`` with the
-counter. The sum is one 32-bit adder into a register, and snp_fe adds it to
-its phase in the cycle of ``seq_smp_valid``, one cycle before the step of
-the sample (see :doc:`fe`).
+sum of a sleep it ends, as it keeps the phase. snp_fe adds the sum to its
+phase in the cycle of ``seq_smp_valid``, one cycle before the step of the
+sample (see :doc:`fe`). ``DRX_SLEPT`` counts the samples accepted while
+``seq_asleep`` is high, stops at 2^32 - 1 and is cleared only by hardware
+reset.
+
+Contents and access in sleep
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Every RAM group bit is high through a sleep, because the block falls asleep
-only with no slot, search or job context and every unit idle. A sleeping
-RAM keeps no contents, so a sleep loses the following, none of which is
-read again:
+only with no slot, search or job context and every unit idle. RAMs lose
+their contents and flops keep theirs, as the DRX section of
+:doc:`interface` lists. The snp_sss PBCH sums are lost with its metric
+store. Note that the RAM simulation model clears an array to X only on a
+clock edge with sleep high, so a unit whose gate closes before its group bit
+rises keeps its array in simulation until its clock runs again.
 
-- the input buffer and the FFT delay lines,
-- both grid banks,
-- the snp_chest LS, estimate and tracking buffers and its inverse FFT
-  stream,
-- the snp_eq output FIFO, which is empty because ``eq_idle`` is high,
-- the snp_sss product buffer and metric store,
-- the snp_trk delay profile.
-
-Everything in flops keeps its value, because a closed gate stops the clock
-without a reset. That covers the job queue and the staged descriptor, every
-register of the :doc:`interface` page, the active and pending shadow
-copies, the loop state (``F``, ``G``, the drift rate and the drift
-accumulator), the event FIFO, the measurement FIFO, the AXI4-Stream output
-register with its open-packet state and the snp_pss candidates. Note that
-the RAM simulation model clears an array to X only on a clock edge with
-sleep high, so a unit whose gate closes before its group bit rises keeps
-its array in simulation until its clock runs again.
-
-Because ``apb_psel`` opens ``seq_gate_csr`` and ``seq_gate_core`` in the
-setup cycle, both clocks run in the first access cycle, and an access in
-sleep keeps its one wait state. snp_csr starts an access only in a cycle
-in which both enables are high, so ``apb_pready`` cannot rise before the
-clocks run. An access does not wake the block. A push is answered by the
-core while it is clocked for the access, and it wakes the block, which can
-fall asleep again five cycles later if the new head is far. snp_fe, snp_pss
-and snp_trk stay held over those cycles.
+An access does not wake the block. ``apb_psel`` opens ``seq_gate_csr`` and
+``seq_gate_core`` in the setup cycle, and snp_csr starts an access only in a
+cycle in which both enables are high, so ``apb_pready`` cannot rise before
+the clocks run. A push is answered by the core while it is clocked for the
+access, and it wakes the block, which can fall asleep again five cycles
+later if the new head is far. snp_fe, snp_pss and snp_trk stay held over
+those cycles.
 
 Awake time
-----------
+^^^^^^^^^^
 
 In an SSB-only schedule the block is awake for each SSB occasion from its
-wake at ``W`` to the end of the drain. The testbench of the top level prints
-this span with every sleep (``drx: asleep from sample ...``). The
-SSB-only tests give the figures below, with one SSB job per occasion.
+wake at ``W`` to the end of the drain. The top-level testbench prints this
+span with every sleep (``drx: asleep from sample ...``). The SSB-only tests
+(``make test TESTS='<name>'``) give the figures below, with one SSB job per
+occasion, against at most 1 ms (7,680 samples) in the plan.
+``top_ssb_awake_time`` fails a run in which an occasion is awake for longer.
 
 .. list-table::
    :header-rows: 1
@@ -594,351 +770,63 @@ SSB-only tests give the figures below, with one SSB job per occasion.
      - 5,661 samples (0.74 ms)
 
 Each span is the wake lead, the SSB symbols and the time to transform,
-measure and write the record, against at most 1 ms (7,680 samples) in the
-plan. ``top_ssb_awake_time`` fails a run in which an occasion is awake for
-longer.
-
-The wake lead is ``WAKE_LEAD`` plus the largest unit lead of ``DRX_LEAD0``
-and ``DRX_LEAD1``, so you set it with the registers. It is counted from the
-slot start ``T``, not from the first SSB symbol, so an SSB in symbols 8 to
-11, which ends 6,584 samples after ``T``, keeps within 1 ms only with a wake
-lead below about 1,100 samples.
+measure and write the record. The wake lead is ``WAKE_LEAD`` plus the
+largest unit lead of ``DRX_LEAD0`` and ``DRX_LEAD1``, counted from the slot
+start ``T`` and not from the first SSB symbol. An SSB in symbols 8 to 11,
+which ends 6,584 samples after ``T``, therefore keeps within 1 ms only with
+a wake lead below about 1,100 samples.
 
 Soft reset
 ----------
 
 A write of 1 to ``CTRL.SOFT_RESET`` sends ``csr_srst_req``. snp_seq opens
 every gate for one cycle, drives ``seq_srst`` for two cycles and keeps the
-gates open for one more. During ``seq_srst`` it clears the queue, the order
-reference, the job contexts, the waiting late join, the request FIFO and the
-slot state, and it releases bank 0 and then bank 1 if they were held. The
-counter, the boundaries and the events are kept. snp_csr clears the staging
-registers while ``seq_srst`` is high, so a staging write in those two cycles
-is lost. ``CTRL.SOFT_RESET`` reads 1 from the write until ``seq_srst`` and
-then while ``eq_closing`` is high, and a write of 1 in that time is ignored.
+gates open for one more. During ``seq_srst`` it clears the queue pointers,
+the order reference and its same-``T`` group, the job contexts, the waiting
+late join, the request FIFO pointers and the slot state, and it releases
+bank 0 and then bank 1 if they were held. The counter, the boundaries, the
+loop state and the events are kept. The queue entries, the descriptor
+registers and the slot context keep their contents, because nothing reads
+them before a valid bit is set again. snp_csr clears its six staging words
+while ``seq_srst`` is high, each behind its own gate, which the soft reset
+opens, so a staging write in those two cycles is lost. ``CTRL.SOFT_RESET``
+reads 1 from the write until ``seq_srst`` and then while ``eq_closing`` is
+high, and a write of 1 in that time is ignored.
 
-The soft reset leaves snp_seq as thirteen flops that all take the same next
-state: ``seq_srst`` for snp_csr, ``seq_srst_fe``, ``seq_srst_fft``,
+snp_seq_srst drives thirteen flops that all take the same next state:
+``seq_srst`` for snp_csr, ``seq_srst_fe``, ``seq_srst_fft``,
 ``seq_srst_grid``, ``seq_srst_rs``, ``seq_srst_chest``, ``seq_srst_eq``,
 ``seq_srst_pss``, ``seq_srst_sss`` and ``seq_srst_trk`` for the units, and
-one each for the queue, the slot logic and the search inside snp_seq. Every
-copy is high in the same two cycles, so the units see exactly the
-``seq_srst`` of the :doc:`microarch` page, and each copy drives one unit
-instead of the whole block. The copies carry the ``keep`` attribute so that
+one each for the queue, the slot logic and the search. Every copy is high in
+the same two cycles, so each unit sees exactly the ``seq_srst`` of the
+:doc:`microarch` page. The copies carry the ``keep`` attribute so that
 synthesis does not merge them. Connect each unit's ``seq_srst`` port to its
-own copy. The sequence and the copies sit in snp_seq_srst.
+own copy.
 
-Inside snp_seq the soft reset reaches only the registers that the
-:doc:`interface` page lists as cleared: the queue pointers, the order
-reference and its same-``T`` group, the job contexts, the waiting late join,
-the request FIFO pointers and the slot state. The queue entries, the
-descriptor registers and the slot context keep their contents, because
-nothing reads them before a valid bit is set again. In snp_csr it clears the
-six staging words, each behind its own gate, which the soft reset opens.
-
-Delivery is proved for a request ``csr_srst_req`` in cycle ``R``. Every one
-of the thirteen copies is high in cycles ``R + 2`` and ``R + 3`` with every
-unit gate and the core gate open, every gate is also open in ``R + 1`` and
-``R + 4``, and no copy is high in any other cycle. The bound is therefore
-three cycles from the request to the last cycle of each copy
-(``a_srst_delivered``, ``a_srst_only_in_window`` and
+For a request ``csr_srst_req`` in cycle ``R``, every copy is high in cycles
+``R + 2`` and ``R + 3`` with every unit gate and the core gate open, every
+gate is also open in ``R + 1`` and ``R + 4``, and no copy is high in any
+other cycle (``a_srst_delivered``, ``a_srst_only_in_window`` and
 ``a_srst_gates_around`` in ``dv/formal/snp_seq_srst_sva.sv``). A unit that
-registers a copy of its own per submodule clears one cycle later, in
-``R + 4``, which the open gates still cover.
+registers a copy of its own per submodule clears in ``R + 4``, which the
+open gates still cover.
 
-The queue keeps its head descriptor in a register beside the eight entries.
-A pop loads the next entry, and a push into a queue that is empty after that
-cycle's pop loads the pushed descriptor, so the register shows the head in
-the same cycle as the entry multiplexer did. The dispatch compares start
-from this register. The queue harness proves the copy equal to the head
-entry whenever the queue is not empty (``h_queue_head_copy``).
+Clearing ENABLE
+---------------
 
-Register file
--------------
+Clear ``CTRL.ENABLE`` only while no job is queued or in flight, or follow it
+with a soft reset, because a slot dispatched but not started keeps the
+boundary it was given.
 
-.. list-table:: snp_csr modules
-   :header-rows: 1
-   :widths: 25 15 60
+Ports
+-----
 
-   * - Module
-     - Clock
-     - Contents
-   * - snp_csr_apb
-     - ``clk``
-     - Access phase, wait state, ``apb_pready``, ``apb_pslverr`` and the push request
-   * - snp_csr_regs
-     - ``csr_gclk``
-     - Plain read-write registers and descriptor staging
-   * - snp_csr_shadow
-     - ``csr_gclk``
-     - One shadowed register, pending and active copy
-   * - snp_csr_event
-     - ``clk``
-     - Event FIFO and its drop decision
-   * - snp_csr_meas
-     - ``clk``
-     - Measurement FIFO
-   * - snp_csr
-     - both
-     - Address decode, read multiplexer, ``STATUS``, ``IRQ_STATUS``, ``irq``,
-       ``COUNT_HI`` snapshot and the soft reset request
-
-Every access completes in its second access cycle. Read data and read side
-effects (the ``EVENT`` pop, the ``COUNT_HI`` snapshot) are taken in the
-first access cycle, and writes take effect at the end of the second. The
-word address is registered at the end of the setup cycle, in which
-``apb_psel`` already opens ``csr_gclk``, so the address decode and the read
-multiplexer start from a register. The wait state that every access takes
-leaves the timing at the ports unchanged. A status set meets a read when it
-lands in the read's first access cycle, and an event record meets an
-``EVENT`` read in that cycle too. The event FIFO is built with nine entries
-and counted as full at eight, so a record that arrives in the cycle a read
-frees a place is kept.
-
-``apb_pstrb`` selects the bytes of every read-write register. ``CTRL``,
-``IRQ_MASK`` and ``GATE_CFG`` change only with byte 0 strobed, and so does
-the start of a soft reset. Bits outside the listed fields are not stored.
-``WINDOW`` clamps bits 5:0 to 36. ``CTRL.BUSY`` is ``seq_busy`` (a job
-queued, a job context in use or a late join waiting) or ``eq_closing``. A
-slot held only for its capture deadline is not busy, and it appears in
-``QUEUE_STATUS`` as a slot in flight.
-
-Clear ``ENABLE`` only while no job is queued or in flight, or follow it with
-a soft reset, because a slot dispatched but not started keeps the boundary it
-was given.
-
-SSB jobs
---------
-
-An SSB job is checked, queued and dispatched like a PDCCH or PDSCH job. It
-takes a job context, joins or allocates the bank of its slot, and its four
-symbols join the union that is transformed. It has two completions, its
-record (``sss_job_done`` with the context) and its last PBCH beat
-(``eq_job_done``), which can come in either order, and it finishes with the
-later of the two. snp_seq keeps a flag per context for the first completion
-of an SSB job (``seq_ctx_half``) and the flag of ``eq_job_done`` when that
-came first (``seq_ctx_flagged``). The second completion frees the context
-and writes the event, code 1 when ``eq_job_done_flagged`` was set and code 0
-otherwise. Completions are taken one per cycle: when ``eq_job_done`` and
-``sss_job_done`` come in one cycle, the snp_eq one is taken first and the
-snp_sss one is held one cycle in ``seq_sss_done_q``.
-
-Cell search
------------
-
-snp_seq_search sequences a SEARCH job, snp_seq_search_cand holds the four
-candidates' bursts, and snp_seq_window places their FFT windows. The
-dispatcher starts a search at ``T + D - LEAD`` when one bank is free, no
-other search runs and a context is free, and rejects it with no bank
-otherwise. The search takes the lower free bank with its dispatch pulse and
-keeps it to the end. The other bank stays with the dispatcher, so slot jobs
-behind the search are dispatched, joined and released as usual.
+snp_seq has the ports below. Buses of the four candidates carry entry ``c``
+in bits ``[w c + w - 1 : w c]``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
-
-   * - Phase
-     - Action
-   * - Markers
-     - ``seq_search_run`` rises with the dispatch. ``seq_search_burst`` marks
-       the sample ``T + D`` and every ``SEARCH_PERIOD`` samples after it.
-       ``seq_search_burst_num`` counts the markers from 0 and stops at 15.
-       snp_pss publishes its table at every marker after the first and
-       pulses ``pss_period_done``.
-   * - Takes
-     - Markers 1 to ``L`` take a burst, with ``L = BURSTS - 1`` and at least
-       1. One cycle after ``pss_period_done`` every valid candidate ``c`` is
-       taken: generation, root, frozen CFO, ``pss_first = m + timing`` (``m``
-       the marker sample), the window advance ``A`` and the increment
-       ``seq_nco_inc`` in force are kept for all four windows of the burst.
-       With no valid candidate at marker 1 the search ends with no record.
-   * - Held takes
-     - A candidate whose last burst has not yet started snp_sss keeps the
-       take in a second register set and loads it when that start goes out.
-       A take whose first window would begin less than 2,048 samples after
-       the end of the candidate's last burst is dropped.
-   * - Windows
-     - Window ``s`` of the burst starts at ``pss_first + 548 s - A`` and goes
-       to search slot ``4 c + s`` of the search bank. It is requested once
-       the symbol record that covers its last sample has arrived, one request
-       per cycle, lowest slot first, with at most eight search windows in
-       snp_fft. No window of ``c`` is requested from its ``seq_sss_start`` to
-       its ``sss_cand_done``.
-   * - Derotation
-     - A search request carries ``seq_fft_req_search``,
-       ``seq_fft_req_rot_inc = (cfo << 11) - increment`` of the take and
-       ``seq_fft_req_rot_offset = 548 s``. Slot requests carry zeros.
-   * - snp_sss start
-     - When the four windows of ``c`` are complete and their search written
-       flags are set, ``seq_sss_start`` carries the candidate, generation,
-       root, ``pss_first``, the frozen CFO, the search bank and
-       ``seq_sss_slot = 4 c``.
-   * - End
-     - When marker ``L`` has been taken (or ``sss_lead`` is high) and no
-       candidate has a burst loaded, held or being read, ``seq_search_end``
-       pulses and ``seq_search_run`` falls.
-   * - Release
-     - After ``sss_job_done`` with the search's context and with no search
-       window left in snp_fft, the search bank is released and the job
-       finishes with event code 0, its tag and the ``IRQ`` rule of other
-       jobs.
-
-The increment is held while a burst needs it. At a boundary at sample ``b``
-the applied increment ``seq_nco_inc`` keeps its value, so a pending
-``NCO_INC`` commit or a frequency-loop step waits, when any of these holds:
-
-- the next marker ``m`` takes a burst and ``b >= m - 64``,
-- ``b`` is at or before the last sample of the latest burst taken, over all
-  candidates (``m + timing - A + 2,155``),
-- a marker that takes a burst has passed and its table is not yet taken.
-
-The first boundary at which none holds applies the increment. ``NCO_INC``
-reads back the written value at once. The search therefore never changes
-the increment inside the four windows of a burst, and the take knows the
-increment the windows were written with. The hold covers the stretch from
-``m - 64`` to the end of the latest burst of that marker, including the gaps
-between candidates.
-
-A burst is complete once its four windows are written, even when it crosses
-the next marker. The next take of that candidate then waits in the held
-register set, and the search ends only after the bursts of marker ``L`` have
-been read, so a burst that crosses the end of the last period still counts.
-A soft reset in mid-search drops ``seq_search_run`` and the candidates without
-an end pulse and writes no event. The search bank returns with the rest of
-the grid. A search that finds no candidate ends the same way as one with
-records, so snp_sss must answer the end pulse even when it writes no record.
-
-The shifts and gain tag of a search request come from the symbol records of
-snp_fe whose symbols overlap the window: each shift is the smaller of the
-overlapping records' shifts, and the gain tag is the later record's. A gain
-step inside a search window is not compensated. snp_seq_window keeps the
-start and length of every symbol of the current slot to give each record its
-sample range, and the last record, so that a window that starts before its
-take still sees the symbol it starts in. The windows are compared in the low
-32 bits of the sample index.
-
-A request that waits for a read keeps its samples only while the input
-buffer holds them, 1,536 samples after the window completes. With the
-default ``SEARCH_PERIOD`` of 153,600 samples a candidate's bursts are a
-period apart and no request waits. A held take whose windows begin before
-snp_sss has finished reading the burst before can wait past that limit, and
-:doc:`known_issues` lists the case.
-
-Tracking loops
---------------
-
-snp_seq_track applies the outputs of snp_trk. ``seq_slot_count`` is the
-14-bit count of the slot that starts at the next boundary, so in the
-boundary cycle it names the slot starting there. It counts every boundary
-from hardware reset and wraps.
-
-snp_seq holds the newest ``trk_meas_valid`` record. The boundary that starts
-slot ``m`` uses the held record if it is the record of slot ``m - 2``, and
-then empties the hold. A record that arrives in the boundary cycle is held
-for the next boundary, which keeps the loop inputs off the boundary path.
-For each enabled loop whose presence bit is set, it takes the value:
-``F = trk_freq``, the drift rate ``= trk_sco``, ``G = G + trk_timing_step``
-and the delay-spread class ``= trk_ds_class`` (presence bit
-``trk_meas_timing``). A loop that is disabled or not present holds its value.
-An older record is dropped.
-
-A loop counts its measurement as missing, and the boundary sets
-``STATUS.MEAS_MISSING``, only when the loop is enabled and slot ``m - 2`` is a
-slot that feeds it:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Loop
-     - Slot ``m - 2`` expects a measurement when
-   * - Frequency
-     - a job slot started at its boundary (any transformed slot)
-   * - Sample clock, timing, delay-spread class
-     - a job slot with a PDSCH job started at its boundary
-
-A search and idle slots expect nothing, so they never flag. A late PDSCH
-that joins a slot after its boundary does not make the slot expect a
-measurement, but a measurement that arrives for it is applied.
-
-The active values are ``seq_nco_inc = cfg_nco_inc + F`` to snp_fe,
-``seq_timing_d = cfg_timing_d + G`` to the boundary generator and every
-comparison that uses ``D``, and ``seq_ds_class``, which is the tracked class
-once one has been applied with ``TRK_CFG.DS_CLASS`` set, and ``CHEST_CFG``'s
-default otherwise. ``seq_nco_inc`` and ``seq_timing_d`` are registers.
-``seq_nco_inc`` is loaded in the boundary cycle with the ``F`` that the
-boundary commits, because snp_fe makes the NCO step out of the boundary sample
-in the next cycle (see :doc:`fe`), so a tracked ``F`` committed at boundary
-``b`` already makes the step from ``b`` to ``b + 1``. For the same reason
-snp_csr drives ``cfg_nco_inc`` from the pending copy of ``NCO_INC`` in the
-commit cycle, so an ``NCO_INC`` committed at ``b`` also takes the step from
-``b`` to ``b + 1``. At a boundary where the search holds the increment
-(`Cell search`_) ``seq_nco_inc`` keeps its value until the next boundary.
-``cfg_timing_d`` reaches its sum one cycle after its commit, which is never
-seen, because the first sample after a boundary is at least eight cycles
-later.
-
-The drift accumulator (48 bits, 32 fractional) adds the active rate in
-2^-32 samples per sample on every accepted sample while ``CTRL.ENABLE`` is
-set. It holds while ``ENABLE`` is low, because there are no boundaries to
-apply its moves and software sets ``ORIGIN`` and ``TIMING`` again when it
-enables. At each boundary the integer part (rounded down) is added to
-``G`` and removed from the accumulator, so ``D = TIMING + G`` always holds
-and ``TRK_TIMING`` shows the drift too.
-
-A write of 1 to ``TRK_CFG.CLEAR`` zeroes ``F``, ``G``, the rate and the
-accumulator at the next boundary, so that ``D`` and the NCO increment still
-change only there. While ``ENABLE`` is low it acts at once. The soft reset
-keeps the loop state.
-
-There is one boundary per nominal slot whatever ``D`` does: the boundary
-generator places boundary ``n + 1`` at ``S(n + 1) + D``, with ``S`` stepped
-at every boundary. A change of ``D`` at one boundary lengthens or shortens
-symbol 13 of the slot that starts there, so it must stay within -547 to
-+475 samples to keep that symbol between 1 and 1,023 samples long (the width
-of ``seq_smp_sym_len``). The timing loop moves ``D`` by at most 128 samples a
-slot and the drift by one sample a slot at rates below 2^32 / 7,680, and
-the sum with a software change of ``TIMING`` must respect the same limit.
-A decrease that puts the next boundary in the past places it on the next
-sample.
-
-Measurement FIFO
-----------------
-
-The measurement FIFO in snp_csr holds 32 records of 128 bits in flops, each
-record behind its own gate, with a read pointer, a write pointer and a fill
-count. It runs on ``clk``, so records are taken while the register file is
-gated, and it keeps its records through DRX sleep. A macro would need four
-256 x 32 tiles for one record per cycle, or a writer that splits each record
-over four cycles and a buffer for records that arrive back to back, whose
-rate the interface does not bound.
-
-A record from snp_sss is written in the cycle it arrives. A tracking record
-that meets a snp_sss record, or a tracking record already held, waits in a
-holding register and is written in the next cycle without a snp_sss record,
-so nothing is lost and the order of each source is kept. A record that
-finds 32 stored and no pop in the same cycle is dropped.
-
-``MEAS0`` to ``MEAS3`` show a record from the cycle after it is written,
-because the head is shown only once the fill count of the cycle before
-includes it. ``MEAS_STATUS`` counts it from the cycle it is written. A
-``MEAS3`` read pops the record only if the record was shown in the read's
-first access cycle, so a read that meets the first record into an empty FIFO
-returns zero and leaves the record in place. A pop frees its entry in its
-own cycle, so a record arriving then is kept.
-
-``DROPPED`` counts dropped records up to 255. A write of 1 to
-``STATUS.MEAS_OVERFLOW`` clears it, and a drop in the same cycle leaves it
-at 1. ``TRK_TIMING`` bits 31:16 are taken from word 3 of the last tracking
-record, so they change only with ``TRK_CFG.RECORD`` set.
-
-snp_seq ports
--------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 6 8 52
+   :widths: 36 6 10 48
 
    * - Port
      - Dir
@@ -948,6 +836,10 @@ snp_seq ports
      - in
      - 1
      - Free-running clock, synchronized reset
+   * - ``clk_core``
+     - in
+     - 1
+     - Gated clock of the queue, dispatch, slots and search
    * - ``trx_strobe``
      - in
      - 1
@@ -959,53 +851,55 @@ snp_seq ports
    * - ``apb_psel``
      - in
      - 1
-     - Opens the register file gate
-   * - ``csr_enable``, ``csr_srst_req``
+     - Opens the register file and core gates
+   * - ``csr_enable``, ``csr_srst_req``, ``csr_push_req``
      - in
      - 1
-     - ``CTRL.ENABLE``, soft reset request pulse
-   * - ``csr_push_req``
-     - in
-     - 1
-     - Push pulse in the first access cycle
+     - ``CTRL.ENABLE``, soft reset request, push in the first access cycle
    * - ``csr_push_desc``
      - in
      - 192
      - Staged descriptor
-   * - ``cfg_origin``
+   * - ``cfg_origin``, ``cfg_timing_d``, ``cfg_window_adv``
      - in
-     - 64
-     - ``ORIGIN``
-   * - ``cfg_timing_d``
+     - 64, 16, 6
+     - ``ORIGIN``, active ``D`` and ``A``
+   * - ``cfg_wake_lead``, ``cfg_deadline``
      - in
-     - 16
-     - Active ``D``
-   * - ``cfg_window_adv``
-     - in
-     - 6
-     - Active ``A``
-   * - ``cfg_wake_lead``
-     - in
-     - 12
-     - ``LEAD``
-   * - ``cfg_deadline``
-     - in
-     - 14
-     - ``DEADLINE``
+     - 12, 14
+     - ``LEAD``, ``DEADLINE``
    * - ``cfg_gating``
      - in
      - 1
      - ``GATE_CFG.GATING``
+   * - ``cfg_nco_inc``, ``cfg_ds_class``
+     - in
+     - 32, 2
+     - ``NCO_INC`` in force after the current edge, ``CHEST_CFG``
+       delay-spread class
+   * - ``cfg_trk_freq``, ``cfg_trk_sco``, ``cfg_trk_timing``,
+       ``cfg_trk_ds_class``, ``csr_trk_clear``
+     - in
+     - 1
+     - Loop enables, ``TRK_CFG.CLEAR`` pulse
+   * - ``cfg_search_bursts``, ``cfg_search_period``
+     - in
+     - 4, 21
+     - ``SEARCH_CFG.BURSTS``, ``SEARCH_PERIOD``
+   * - ``cfg_drx_enable``, ``cfg_drx_sleep_lead``
+     - in
+     - 1, 24
+     - ``DRX_CFG.ENABLE``, ``DRX_SLEEP.LEAD``
+   * - ``cfg_drx_lead_fe``, ``cfg_drx_lead_fft``, ``cfg_drx_lead_pss``,
+       ``cfg_drx_lead_trk``
+     - in
+     - 16
+     - Unit wake leads from ``DRX_LEAD0`` and ``DRX_LEAD1``
    * - ``seq_smp_valid``, ``seq_smp_sym_start``, ``seq_smp_boundary``,
        ``seq_commit``
      - out
      - 1
      - Sample passed to snp_fe, symbol start, boundary and commit marks
-   * - ``seq_smp_skip``, ``seq_smp_skip_phase``
-     - out
-     - 10, 32
-     - Samples not passed to snp_fe since the last one passed, and the sum
-       of their NCO increments
    * - ``seq_smp_data``
      - out
      - 48
@@ -1014,208 +908,97 @@ snp_seq ports
      - out
      - 64
      - Sample index, counter
-   * - ``seq_smp_sym``
+   * - ``seq_smp_sym``, ``seq_smp_sym_len``
      - out
-     - 4
-     - Symbol in the slot
-   * - ``seq_smp_sym_len``
+     - 4, 10
+     - Symbol in the slot, samples to the next symbol start
+   * - ``seq_smp_skip``, ``seq_smp_skip_phase``
      - out
-     - 10
-     - Samples to the next symbol start
-   * - ``seq_push_ack``
+     - 10, 32
+     - Samples not passed to snp_fe since the last one passed, sum of their
+       NCO increments
+   * - ``seq_push_ack``, ``seq_push_status``
      - out
-     - 1
-     - Push answer
-   * - ``seq_push_status``
-     - out
-     - 2
-     - 0 queued, 1 full, 2 malformed, 3 order
+     - 1, 2
+     - Push answer, 0 queued, 1 full, 2 malformed, 3 order
    * - ``seq_job_valid``, ``seq_job_bank``, ``seq_job_late``
      - out
      - 1
      - Dispatch pulse, bank, late join
-   * - ``seq_job_ctx``
+   * - ``seq_job_ctx``, ``seq_job_desc``
      - out
-     - 3
-     - Job context
-   * - ``seq_job_desc``
-     - out
-     - 192
-     - Descriptor
+     - 3, 192
+     - Job context, descriptor
    * - ``seq_slot_adv``
      - out
      - 12
      - Window advance of each bank's slot
-   * - ``seq_fft_req_valid``, ``seq_fft_req_bank``
-     - out
+   * - ``seq_fft_req_valid``, ``seq_fft_req_bank``, ``fft_req_ready``
+     - out, out, in
      - 1
-     - FFT request, bank
-   * - ``fft_req_ready``
-     - in
-     - 1
-     - Request taken
+     - FFT request, bank, request taken
    * - ``seq_fft_req_start``
      - out
      - 16
      - Window start
-   * - ``seq_fft_req_sym``, ``seq_fft_req_shift0``, ``seq_fft_req_shift1``
+   * - ``seq_fft_req_sym``, ``seq_fft_req_shift0``, ``seq_fft_req_shift1``,
+       ``seq_fft_req_gain``, ``seq_fft_req_adv``
      - out
-     - 4
-     - Symbol and input shifts
-   * - ``seq_fft_req_gain``
-     - out
-     - 5
-     - Gain tag
-   * - ``seq_fft_req_adv``
-     - out
-     - 6
-     - Window advance
-   * - ``fft_done_valid``, ``fft_done_bank``, ``fft_done_overrun``
-     - in
-     - 1
-     - Request completion
-   * - ``fft_done_sym``
-     - in
-     - 4
-     - Completed symbol
-   * - ``seq_bank_alloc``, ``seq_bank_alloc_id``, ``seq_bank_release``,
-       ``seq_bank_release_id``
-     - out
-     - 1
-     - Bank control
-   * - ``grid_written``
-     - in
-     - 28
-     - Written flags
-   * - ``fe_sym_valid``
-     - in
-     - 1
-     - Symbol record
-   * - ``fe_sym_index``, ``fe_sym_shift0``, ``fe_sym_shift1``
-     - in
-     - 4
-     - Record symbol and shifts
-   * - ``fe_sym_gain``
-     - in
-     - 5
-     - Record gain tag
-   * - ``eq_job_done``, ``eq_job_done_flagged``
-     - in
-     - 1
-     - Job finished
-   * - ``eq_job_done_ctx``
-     - in
-     - 3
-     - Finished context
-   * - ``seq_srst``
-     - out
-     - 1
-     - Soft reset, two cycles
-   * - ``seq_busy``
-     - out
-     - 1
-     - A job queued or in flight
-   * - ``seq_queue_count``
-     - out
-     - 4
-     - Jobs queued
-   * - ``seq_ctx_used``
-     - out
-     - 3
-     - Job contexts in use
-   * - ``seq_slots``
-     - out
-     - 2
-     - Slots in flight
-   * - ``seq_event_valid``, ``seq_event_irq``
-     - out
-     - 1
-     - Event record, interrupt request
-   * - ``seq_event_code``, ``seq_event_tag``
-     - out
-     - 4
-     - Event code and tag
-   * - ``seq_status_set``
-     - out
-     - 10
-     - ``STATUS`` set pulses
-   * - ``fe_idle``, ``fft_idle``, ``grid_idle``, ``rs_idle``, ``chest_idle``,
-       ``eq_idle``
-     - in
-     - 1
-     - Unit idle flags
-   * - ``fe_buf_we``, ``fft_out_valid``, ``chest_ifft_valid``,
-       ``chest_grid_req``, ``eq_grid_req``, ``sss_grid_req``,
-       ``chest_rs_start``, ``eq_rs_start``, ``eq_est_req``, ``eq_sym_done``
-     - in
-     - 1
-     - Requests that open gates
-   * - ``seq_gate_fe``, ``seq_gate_fft``, ``seq_gate_buf``,
-       ``seq_gate_grid``, ``seq_gate_rs``, ``seq_gate_chest``,
-       ``seq_gate_eq``, ``seq_gate_csr``
-     - out
-     - 1
-     - Gate enables
-   * - ``seq_buf_sleep``
-     - out
-     - 1
-     - Input buffer sleep
-   * - ``seq_gating``
-     - out
-     - 1
-     - ``GATE_CFG.GATING`` to snp_grid
-
-.. list-table:: Ports added for search, SSB jobs, tracking and gating
-   :header-rows: 1
-   :widths: 34 6 8 52
-
-   * - Port
-     - Dir
-     - Width
-     - Function
-   * - ``cfg_nco_inc``, ``cfg_ds_class``
-     - in
-     - 32, 2
-     - ``NCO_INC`` in force after the current edge, and the ``CHEST_CFG``
-       delay-spread class
-   * - ``cfg_trk_freq``, ``cfg_trk_sco``, ``cfg_trk_timing``,
-       ``cfg_trk_ds_class``, ``csr_trk_clear``
-     - in
-     - 1
-     - Loop enables and the ``TRK_CFG.CLEAR`` pulse
-   * - ``cfg_search_bursts``, ``cfg_search_period``
-     - in
-     - 4, 21
-     - ``SEARCH_CFG.BURSTS`` and ``SEARCH_PERIOD``
-   * - ``seq_search_run``, ``seq_search_burst``, ``seq_search_end``
-     - out
-     - 1
-     - Search level, burst start and end marks
-   * - ``seq_search_burst_num``
-     - out
-     - 4
-     - Period number with the burst mark
-   * - ``pss_period_done``, ``pss_cand_valid``, ``pss_cand_timing``,
-       ``pss_cand_root``, ``pss_cand_cfo``, ``pss_cand_gen``, ``pss_best``
-     - in
-     - 1, 4, 84, 8, 64, 16, 2
-     - Candidate table of snp_pss
-   * - ``seq_sss_start`` with ``seq_sss_cand``, ``seq_sss_gen``,
-       ``seq_sss_root``, ``seq_sss_bank``, ``seq_sss_slot``,
-       ``seq_sss_timing``, ``seq_sss_cfo``
-     - out
-     - 1, 2, 4, 2, 1, 4, 32, 16
-     - snp_sss start, first search slot ``4 c``, frozen CFO
+     - 4, 4, 4, 5, 6
+     - Symbol (search slot for a search window), input shifts, gain tag,
+       window advance
    * - ``seq_fft_req_search``, ``seq_fft_req_rot_inc``,
        ``seq_fft_req_rot_offset``
      - out
      - 1, 32, 12
      - Search window flag and its derotation, zero on slot requests
-   * - ``fft_done_search``, ``grid_search_written``
+   * - ``seq_grid_ramp_valid``, ``seq_grid_ramp_bank``,
+       ``seq_grid_ramp_sym``, ``seq_grid_ramp_delay``
+     - out
+     - 1, 1, 4, 22
+     - Delay ramp of a slot request's bank and symbol
+   * - ``fft_done_valid``, ``fft_done_search``, ``fft_done_bank``,
+       ``fft_done_overrun``, ``fft_done_sym``
      - in
-     - 1, 32
-     - Completion of a search window, written flags of the search slots
-       (bit ``16 bank + slot``)
+     - 1, 1, 1, 1, 4
+     - Request completion
+   * - ``seq_bank_alloc``, ``seq_bank_alloc_id``, ``seq_bank_release``,
+       ``seq_bank_release_id``
+     - out
+     - 1
+     - Bank control
+   * - ``grid_written``, ``grid_search_written``
+     - in
+     - 28, 32
+     - Written flags, search slots at bit ``16 bank + slot``
+   * - ``fe_sym_valid``, ``fe_sym_index``, ``fe_sym_shift0``,
+       ``fe_sym_shift1``, ``fe_sym_gain``
+     - in
+     - 1, 4, 4, 4, 5
+     - Symbol record of snp_fe
+   * - ``eq_job_done``, ``eq_job_done_flagged``, ``eq_job_done_ctx``
+     - in
+     - 1, 1, 3
+     - Job finished by snp_eq
+   * - ``seq_search_run``, ``seq_search_burst``, ``seq_search_end``
+     - out
+     - 1
+     - Search level, burst marker, end pulse
+   * - ``seq_search_burst_num``
+     - out
+     - 4
+     - Marker number with the burst mark
+   * - ``pss_period_done``, ``pss_cand_valid``, ``pss_cand_timing``,
+       ``pss_cand_root``, ``pss_cand_cfo``, ``pss_cand_gen``, ``pss_best``
+     - in
+     - 1, 4, 84, 8, 64, 16, 2
+     - Candidate table of snp_pss
+   * - ``seq_sss_start``, ``seq_sss_cand``, ``seq_sss_gen``,
+       ``seq_sss_root``, ``seq_sss_bank``, ``seq_sss_slot``,
+       ``seq_sss_timing``, ``seq_sss_cfo``
+     - out
+     - 1, 2, 4, 2, 1, 4, 32, 16
+     - snp_sss start, first search slot ``4 c``, frozen CFO
    * - ``sss_cand_done``, ``sss_cand_done_cand``, ``sss_lead``
      - in
      - 1, 2, 1
@@ -1248,112 +1031,102 @@ snp_seq ports
    * - ``seq_trk_freq``, ``seq_trk_sco``, ``seq_trk_g``
      - out
      - 32, 32, 16
-     - ``F``, the drift rate and ``G`` for ``TRK_FREQ``, ``TRK_SCO`` and
+     - ``F``, drift rate and ``G`` for ``TRK_FREQ``, ``TRK_SCO`` and
        ``TRK_TIMING``
-   * - ``pss_idle``, ``sss_idle``, ``trk_idle``
+   * - ``seq_srst``, ``seq_srst_fe`` to ``seq_srst_trk``
+     - out
+     - 1
+     - Soft reset, two cycles, one copy per unit
+   * - ``seq_busy``, ``seq_queue_count``, ``seq_ctx_used``, ``seq_slots``
+     - out
+     - 1, 4, 3, 2
+     - A job queued or in flight, jobs queued, contexts in use, slots in
+       flight
+   * - ``seq_event_valid``, ``seq_event_irq``, ``seq_event_code``,
+       ``seq_event_tag``
+     - out
+     - 1, 1, 4, 4
+     - Event record, interrupt request
+   * - ``seq_status_set``
+     - out
+     - 10
+     - ``STATUS`` set pulses
+   * - ``fe_idle``, ``fft_idle``, ``grid_idle``, ``rs_idle``,
+       ``chest_idle``, ``eq_idle``, ``pss_idle``, ``sss_idle``,
+       ``trk_idle``
      - in
      - 1
-     - Idle flags of the search and tracking units
-   * - ``fe_pss_valid``, ``fft_cp_valid``, ``fft_out_inverse``,
+     - Unit idle flags
+   * - ``fe_buf_we``, ``fft_out_valid``, ``chest_ifft_valid``,
+       ``chest_grid_req``, ``eq_grid_req``, ``sss_grid_req``,
+       ``chest_rs_start``, ``eq_rs_start``, ``eq_est_req``, ``eq_sym_done``,
+       ``fe_pss_valid``, ``fft_cp_valid``, ``fft_out_inverse``,
        ``chest_trk_valid``
      - in
      - 1
-     - Requests that open the new gates
-   * - ``seq_gate_pss``, ``seq_gate_sss``, ``seq_gate_trk``
+     - Requests that open gates
+   * - ``seq_gate_fe`` to ``seq_gate_trk``, ``seq_gate_core``
      - out
      - 1
-     - Gate enables
-   * - ``seq_srst_fe`` to ``seq_srst_trk``
+     - Gate enables, ``seq_gate_core`` also to snp_csr
+   * - ``seq_buf_sleep``, ``seq_ram_sleep``
+     - out
+     - 1, 7
+     - Input buffer sleep, RAM group sleep requests
+   * - ``seq_gating``
      - out
      - 1
-     - Soft reset copies, one per unit
-
-.. list-table:: Ports added for DRX sleep
-   :header-rows: 1
-   :widths: 34 6 8 52
-
-   * - Port
-     - Dir
-     - Width
-     - Function
-   * - ``clk_core``
-     - in
-     - 1
-     - Gated clock of the queue, dispatch, slots and search
-   * - ``cfg_drx_enable``
-     - in
-     - 1
-     - ``DRX_CFG.ENABLE``
-   * - ``cfg_drx_sleep_lead``
-     - in
-     - 24
-     - ``DRX_SLEEP.LEAD``
-   * - ``cfg_drx_lead_fe``, ``cfg_drx_lead_fft``, ``cfg_drx_lead_pss``,
-       ``cfg_drx_lead_trk``
-     - in
-     - 16
-     - Unit wake leads from ``DRX_LEAD0`` and ``DRX_LEAD1``
-   * - ``seq_gate_core``
+     - ``GATE_CFG.GATING`` to snp_grid
+   * - ``seq_asleep``, ``seq_drx_slept``
      - out
-     - 1
-     - Enable of the ``clk_core`` gate, also to snp_csr
-   * - ``seq_ram_sleep``
-     - out
-     - 7
-     - RAM group sleep requests
-   * - ``seq_asleep``
-     - out
-     - 1
-     - ``DRX_STATUS.ASLEEP``
-   * - ``seq_drx_slept``
-     - out
-     - 32
-     - ``DRX_SLEPT``
-
-snp_csr adds ``seq_search_status``, ``seq_trk_freq``, ``seq_trk_sco``, ``seq_trk_g``,
-``sss_meas_valid``, ``sss_meas_data``, ``trk_rec_valid`` and
-``trk_rec_data`` as inputs, and drives ``cfg_search_threshold``,
-``cfg_search_margin``, ``cfg_search_bursts``, ``cfg_search_period``,
-``cfg_trk_freq``, ``cfg_trk_sco``, ``cfg_trk_timing``,
-``cfg_trk_ds_class``, ``cfg_trk_record``, ``cfg_trk_gains`` (24) and the
-``csr_trk_clear`` pulse.
+     - 1, 32
+     - ``DRX_STATUS.ASLEEP``, ``DRX_SLEPT``
 
 snp_csr has ``clk``, ``csr_gclk`` and ``rst_n``, the APB4 signals and
-``irq`` of the top level, the snp_seq outputs listed above that it reads,
-``eq_closing``, ``fe_gain``, ``fe_agc_level``, ``seq_gate_core``,
-``seq_asleep`` and ``seq_drx_slept``. It drives
-``csr_push_req``, ``csr_push_desc``, ``csr_enable``, ``csr_srst_req`` and
-one ``cfg_<field>`` net for each configuration field, the DRX ones
-included.
+``irq`` of the top level, and as inputs the snp_seq outputs above that it
+reads, ``eq_closing``, ``fe_gain``, ``fe_agc_level``,
+``sss_meas_valid``, ``sss_meas_data``, ``trk_rec_valid`` and
+``trk_rec_data``. It drives ``csr_push_req``, ``csr_push_desc``,
+``csr_enable``, ``csr_srst_req``, ``csr_trk_clear`` and one ``cfg_<field>``
+net for each configuration field (``cfg_trk_gains`` is 24 bits).
 
 Verification
 ------------
 
 The testbench in ``dv/tb/seq`` runs snp_seq and snp_csr together with an
-APB driver, stand-ins for the symbol records, FFT completions, written flags
-and job completions, and a reference model of the rules in
+APB driver, stand-ins for the units and a reference model of the rules in
 :doc:`interface`. The model predicts every sample, boundary, symbol start,
-commit and active ``D`` and ``A`` value cycle by cycle, the outcome of every
-push, and the order, time, bank and lateness of every dispatch and
-rejection. The checkers in ``dv/sva`` are bound in every test.
+commit and active ``D`` and ``A`` cycle by cycle, the outcome of every push,
+and the order, time, bank and lateness of every dispatch and rejection. The
+checkers in ``dv/sva`` are bound in every test.
+
+The formal harnesses ``seq`` and ``queue`` (``python3
+dv/formal/run_formal.py seq``) prove the gate rules of `Clock gates`_, the
+soft reset and gating-off rules over all twelve gates, the soft reset
+window, ``a_queue_gate_open`` (a queue entry's gate opens exactly on a push
+to it), ``a_search_sym_gate`` and ``h_queue_head_copy`` (the head register
+equals the head entry whenever the queue is not empty). They take a unit's
+idle flag and request inputs as the whole of its work, and they run on one
+clock with the gate replaced by a wire (``dv/formal/snp_clk_gate_formal.sv``),
+so every gated process of snp_seq also keeps its load condition. snp_csr has
+no harness.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 26 74
 
    * - Test
      - Covers
    * - ``seq_registers``
      - Access started in reset, reset values, unmapped addresses, read-only
-       writes, field masks, ``WINDOW`` clamp, byte strobes, ``ORIGIN`` locked
-       while enabled, the counter read
+       writes, masks, ``WINDOW`` clamp, byte strobes, ``ORIGIN`` locked while
+       enabled, counter read
    * - ``seq_push_checks``
-     - Each malformed case alone, valid corner descriptors, same ``T``,
-       order, staging kept, full queue ahead of the other checks
+     - Each malformed case alone, valid corners, same ``T``, order, staging
+       kept, full queue ahead of the other checks
    * - ``seq_dispatch``
-     - Dispatch times with ``D`` and ``LEAD``, a slot of two jobs, bank
-       allocation, no bank, late and misaligned ``T``, release, events and
-       interrupts
+     - Dispatch times with ``D`` and ``LEAD``, a slot of two jobs, banks, no
+       bank, late and misaligned ``T``, release, events, interrupts
    * - ``seq_late_pdsch``
      - Join before the deadline, second join, PDSCH outside the capture,
        push after the deadline
@@ -1364,114 +1137,101 @@ rejection. The checkers in ``dv/sva`` are bound in every test.
      - Writes completing one cycle before, in and after the commit cycle
    * - ``seq_soft_reset``
      - Queue, staging and slots cleared, ``PUSH`` refused, ``STATUS`` and
-       configuration kept, access in the first cycle after the closing beats
+       configuration kept, access right after the closing beats
    * - ``seq_status``
-     - Strobe gap, W1C in the set cycle, read in the set cycle, event FIFO
-       overflow and order, ``irq`` timing, ``EVENT`` read meeting a record
+     - Strobe gap, W1C and read in the set cycle, event FIFO overflow and
+       order, ``irq`` timing, ``EVENT`` read meeting a record
    * - ``seq_strobes``
      - Random strobe spacing, strobe in the first cycle after reset
    * - ``seq_meas_registers``
-     - Reset values and masks of the search and tracking registers,
-       ``TRK_CFG.CLEAR`` pulse, reset values, masks and byte strobes of the
-       DRX registers, read-only ``DRX_STATUS`` and ``DRX_SLEPT``
+     - Reset values, masks and byte strobes of the search, tracking and DRX
+       registers, ``TRK_CFG.CLEAR``, read-only ``DRX_STATUS`` and
+       ``DRX_SLEPT``
    * - ``seq_meas_fifo``
-     - Record order from both sources, both in one cycle, a held tracking
-       record behind a later snp_sss record, overflow, ``DROPPED`` and its
-       saturation and clear, ``MEAS`` interrupt, pop meeting a record into
-       a full and into an empty FIFO
+     - Order from both sources, both in one cycle, a held tracking record
+       behind a later snp_sss record, overflow, ``DROPPED`` saturation and
+       clear, ``MEAS`` interrupt, pop meeting a record into a full and an
+       empty FIFO
    * - ``seq_search_push``
-     - SEARCH with ignored fields, same ``T``, order; SSB symbol count,
+     - SEARCH with ignored fields, same ``T``, order, SSB symbol count,
        layers, capture, ``12 RB_START + K_SSB`` limit, second SSB of a slot
    * - ``seq_ssb_job``
-     - SSB jobs alone and with a PDSCH, the record and the last beat of an
-       SSB job in either order or in one cycle, events, an SSB record and a
-       PDSCH end in one cycle with the SSB's flagged last beat later, and a
-       flagged last beat ahead of the record
+     - SSB jobs alone and with a PDSCH, record and last beat in either order
+       or one cycle, an SSB record and a PDSCH end in one cycle with a
+       flagged last beat later, a flagged last beat ahead of the record
    * - ``seq_search``
-     - Search with three candidates taken at markers 1 and 2, ``NCO_INC``
-       left alone, window placement, search slots, derotation fields,
-       shifts and gain tags from the symbol records, snp_sss start fields, a
-       candidate replaced at a marker, a PDSCH pushed during the search
-       dispatched into the other bank, release of the search bank and event
+     - Three candidates taken at markers 1 and 2, ``NCO_INC`` left alone,
+       window placement, slots, derotation fields, shifts and gain tags,
+       snp_sss start fields, a candidate replaced at a marker, a PDSCH during
+       the search in the other bank, release and event
    * - ``seq_search_sss_cfo``
      - Frozen CFO on ``seq_sss_cfo`` and ``seq_fft_req_rot_inc`` against a
-       non-zero ``NCO_INC``, CFO values up to -32,768
+       non-zero ``NCO_INC``, CFO down to -32,768
    * - ``seq_search_held``
-     - A read that lasts past the next marker and windows that cross it;
-       a replaced candidate held behind its crossing burst and one dropped
-       for the 2,048-sample gap; ``BURSTS`` of 1 taking exactly one burst
+     - A read past the next marker, windows crossing it, a replaced
+       candidate held behind its crossing burst, one dropped for the
+       2,048-sample gap, ``BURSTS`` of 1 taking exactly one burst
    * - ``seq_search_nco_commit``
-     - An ``NCO_INC`` commit inside a burst applied at the first boundary
-       after its last window, and a commit 20 samples before a taking
-       marker held the same way
+     - ``NCO_INC`` commits inside a burst and 20 samples before a taking
+       marker applied at the first boundary after the last window
    * - ``seq_search_commit_period``
-     - A commit between the bursts of two markers applied at once, and the
-       next take carrying the new increment
+     - A commit between the bursts of two markers applied at once, the next
+       take carrying it
    * - ``seq_search_gating``
-     - ``GATE_CFG.GATING`` toggled through a search with grid reads by the
-       snp_sss stand-in, the grid gate open on every ``sss_grid_req``
+     - ``GATE_CFG.GATING`` toggled through a search, the grid gate open on
+       every ``sss_grid_req``
    * - ``seq_search_no_candidate``, ``seq_search_early_end``
-     - Empty table; ``sss_lead`` ending after one burst with gating on
+     - Empty table, ``sss_lead`` ending after one burst with gating on
    * - ``seq_search_soft_reset``, ``seq_search_no_bank``
-     - Soft reset in mid-search; a search due while both banks hold slots
-       rejected, and one beside a slot in bank 0 taking bank 1
+     - Soft reset in mid-search, a search rejected with both banks held,
+       one beside a slot in bank 0 taking bank 1
    * - ``seq_track_apply``
-     - Every loop applied at slot ``n + 2``, ``seq_nco_inc``,
-       ``seq_timing_d``, ``seq_ds_class``, the loop registers, boundaries
-       placed with ``G``
+     - Every loop applied at slot ``n + 2``, the active values, the loop
+       registers, boundaries placed with ``G``
    * - ``seq_track_missing``
      - ``MEAS_MISSING`` for a transformed slot without a measurement, none
        for idle slots
    * - ``seq_track_drift``
-     - Drift at positive and negative rates moving the boundaries,
-       ``TRK_CFG.CLEAR`` at the next boundary and at once while disabled
+     - Drift at positive and negative rates, ``TRK_CFG.CLEAR`` at the next
+       boundary and at once while disabled
    * - ``seq_drx_entry``
-     - Sleep with an empty queue, ``ENABLE`` and ``GATING`` each needed, each
-       of the nine unit idles alone, the head 2,100 and 1,980 samples away
-       with ``DRX_SLEEP.LEAD`` 2,000, a slot in flight
+     - Empty queue, ``ENABLE`` and ``GATING`` each needed, each of the nine
+       unit idles alone, the head 2,100 and 1,980 samples away with
+       ``DRX_SLEEP.LEAD`` 2,000, a slot in flight
    * - ``seq_drx_wake``
-     - Wake at ``W`` for four sets of unit leads, among them all zero,
-       snp_fft opening at its lead, snp_fe's first sample, snp_pss and
-       snp_trk not before their leads, zero leads held to the dispatch, the
-       dispatch at ``H``
+     - Wake at ``W`` for four sets of unit leads (all zero among them), each
+       unit opening at its lead, zero leads held to the dispatch, dispatch
+       at ``H``
    * - ``seq_drx_push_enable``
-     - Wake on a soft reset, on a push to an empty queue and behind the
-       head and sleep again, wake on an ``ENABLE`` clear and a ``GATING``
-       clear, jobs queued across the sleeps dispatched on time
+     - Wake on a soft reset, on a push to an empty queue and behind the head,
+       on an ``ENABLE`` and a ``GATING`` clear, jobs dispatched on time
    * - ``seq_drx_apb``
-     - Reads and writes in sleep with one wait state, a read starting one
-       cycle before, in and one cycle after the first cycle of sleep, a
-       push starting one cycle before and in the first cycle of sleep,
-       accesses while waking
+     - Accesses in sleep with one wait state, a read starting one cycle
+       before, in and after the first cycle of sleep, a push one cycle before
+       and in it, accesses while waking
    * - ``seq_drx_slept``
-     - ``DRX_SLEPT`` against the samples counted asleep over two sleeps,
-       held while awake, saturation from a count preset by the testbench
+     - ``DRX_SLEPT`` over two sleeps, held while awake, saturation from a
+       preset count
    * - ``seq_drx_ram_sleep``
-     - Every RAM group awake with gating off, asleep with gating on and no
-       work, awake from the dispatch to the release of a PDSCH slot (snp_pss
-       stays asleep), asleep through DRX sleep
+     - Every group awake with gating off, asleep with no work, awake from
+       dispatch to release of a PDSCH slot (snp_pss asleep), asleep in DRX
+       sleep
    * - ``seq_drx_drift``
-     - A drift rate of 1/1,000 moving ``D`` through a sleep of about seven
-       slots, the wake at ``W`` with the drifted ``D``, the loops against
-       the model at every boundary, the dispatch after the wake
+     - A drift rate of 1/1,000 through a sleep of about seven slots, the wake
+       at ``W`` with the drifted ``D``, the loops at every boundary
    * - ``seq_drx_loop_held``
-     - A PDSCH slot ``n`` with the snp_trk stand-in busy until its report in
-       slot ``n + 1``, the sleep within 400 cycles of the report, ``TRK_FREQ``
-       and ``seq_nco_inc`` updated at the boundary of slot ``n + 2`` in sleep
-       without a wake
+     - snp_trk busy until its report in slot ``n + 1``, sleep within 400
+       cycles of it, ``TRK_FREQ`` and ``seq_nco_inc`` updated at slot
+       ``n + 2`` in sleep without a wake
    * - ``seq_drx_nco``
-     - ``seq_smp_skip`` and ``seq_smp_skip_phase`` with every sample passed
-       on, against the testbench's own count and sum of the ``NCO_INC``
-       values committed at its model's boundaries: a drain into sleep,
-       ``NCO_INC`` commits during the sleep, a push that wakes the block
-       and lets it sleep again without a sample, a soft reset in the middle
-       of the sleep, and the wake at the snp_fe lead, both runs past the
-       1,023 count
+     - ``seq_smp_skip`` and ``seq_smp_skip_phase`` against the testbench's
+       own sums through a drain, commits in sleep, a push that wakes and
+       sleeps again, a soft reset in sleep, the wake at the snp_fe lead, past
+       the 1,023 count
 
 Every DRX test also checks that no unit gate opens while the block sleeps
-and that the core gate opens then only around an access. The unit idles
-and requests are stand-ins, so the tests show the gate rules and not that
-the real units come back to work after a sleep. That is left to the
-top-level DRX tests.
-The ``COUNT_HI`` snapshot is checked only with a counter below 2^32, and the
-meeting of a late push with the deadline in the same cycle is not tested.
+and that the core gate opens then only around an access. The unit idles and
+requests are stand-ins, so whether the real units come back to work after a
+sleep is left to the top-level DRX tests. The ``COUNT_HI`` snapshot is
+checked only with a counter below 2^32, and a late push meeting the deadline
+in the same cycle is not tested.
