@@ -467,8 +467,8 @@ The correlator takes one decimated sample every 32 cycles and never stalls.
 In each cycle it forms three segment sums (one per root, the same antenna
 and segment), 24 complex sign-MACs, and rotates them for the four non-zero
 hypotheses with eight ``snp_mul`` products per root. Strobes at the closest
-allowed spacing of 8 cycles bring a decimated sample every 32 cycles, so the
-FIFO cannot grow. The tap queue and the FIFO hold 4 samples each. The power
+allowed spacing of 8 cycles bring no more than one decimated sample every 32
+cycles. The tap queue and the FIFO hold 4 samples each. The power
 stage walks the 15 root and hypothesis pairs in 15 cycles with 12
 ``snp_mul``, and the half-spacing power adds one pipeline stage. It reads
 the antenna 0 results until the cycle before the next position overwrites
@@ -512,61 +512,20 @@ for it holds ``pss_idle`` low.
 ``pss_clear`` is high while ``seq_search_run`` is low, and every tap is then
 dropped. The unit gate still opens on each tap of snp_fe (``fe_pss_valid``,
 one cycle in ten), so every register group wider than about 16 bits loads
-through a gate of its own, opened only on a load condition that cannot be
-true outside a search.
+through a gate of its own (``u_gate_<group>``), opened only on a load
+condition that cannot be true outside a search. The stages of the filter,
+the correlator, the power walk and the peak test open on their valid flags.
+Each word of the filter line, the window, the challenger list, the track
+list and the order list has its own gate, opened in a cycle that writes it.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Group (gate)
-     - Opened when
-   * - Filter line, one gate per 64-bit word (``g_line[*].u_gate_line``)
-     - A sample leaves the tap queue into that word, or every word with the
-       first sample of a search, which clears the others
-   * - Pre-adds, tap, four filter multipliers (``u_gate_mac``)
-     - The MAC is busy or a multiplier stage holds a product
-   * - Filter accumulators (``u_gate_fir``), decimated sample
-       (``u_gate_sample``)
-     - A product leaves the multipliers, the filter output is valid
-   * - Window, one gate per 12-bit word (``g_window[*].u_gate_window``)
-     - A decimated sample is written to that word, or ``pss_clear`` is high
-       and the window has taken a sample since it was last cleared
-   * - Segment sums, rotation factors, 24 rotation multipliers
-       (``u_gate_rotate``)
-     - The correlator steps or one of its three stages is valid
-   * - Segment accumulators (``u_gate_acc``), half-window sums
-       (``u_gate_half``)
-     - Stage 3 is valid, on segment 7 for the halves
-   * - Position, index and energy (``u_gate_out``)
-     - The last correlator step of a sample
-   * - Hold registers of antenna 0 and 1 (``u_gate_hold0``,
-       ``u_gate_hold1``)
-     - The last segment of that antenna
-   * - Power walk stage, 12 multipliers (``u_gate_walk``)
-     - The walk runs or one of its two stages is valid
-   * - Best hypothesis (``u_gate_best``), suppression history
-       (``u_gate_hist``), threshold multiplier (``u_gate_bound``)
-     - A power is valid, a position event or a valid threshold product,
-       threshold stages 1 and 2
-   * - Moved position (``u_gate_moved``), previous entry in the join and
-       reach passes (``u_gate_prev``)
-     - An entry is measured, a pass takes a listed entry
-   * - Free flags (``u_gate_free``)
-     - A new peak is listed, a join frees an entry, or the table is cleared
-   * - Tested peak (``u_gate_test``), found peak (``u_gate_found``),
-       challenger words (``g_chal[*].u_gate_chal``)
-     - A root is tested, a peak is found, a found peak goes into that word
-   * - Track list entries (``u_gate_track``), order list words
-       (``u_gate_order``)
-     - A measurement, merge step or sort step writes it
-
-The filter line and the window are written through a pointer to their
-oldest word, one word per sample, and read through pointers (the filter
-pair from the newest and the oldest word inwards, the window by column from
-the oldest word), so a sample clocks one word. The window must be zero at
-the start of a search. It is cleared by the first ``pss_clear`` after it has
-taken a sample and then keeps its zeros without a clock.
+The filter line and the window are written through a pointer to their oldest
+word, one word per sample, and read through pointers (the filter pair from
+the newest and the oldest word inwards, the window by column from the oldest
+word), so a sample clocks one word. The first sample of a search opens the
+gate of every filter word, so that the other words are cleared. The window
+must be zero at the start of a search. It is cleared by the first
+``pss_clear`` after it has taken a sample and then keeps its zeros without a
+clock.
 
 In the full-allocation schedule (``top_power_full``) the unit clock is open
 in 10.0 % of the cycles and in the SSB-only schedule (``top_power_ssb``) in

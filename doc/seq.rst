@@ -498,47 +498,17 @@ bit is low while gating is off or around the soft reset.
      - snp_trk
      - no slot or search and ``trk_idle``
 
-Bit 0 reaches snp_fft as ``seq_buf_sleep``. The other bits reach their
-units as ``seq_ram_sleep_grid``, ``seq_ram_sleep_chest``,
+Bit 0 reaches snp_fft as ``seq_buf_sleep``, and the other bits reach
+their units as ``seq_ram_sleep_grid``, ``seq_ram_sleep_chest``,
 ``seq_ram_sleep_eq``, ``seq_ram_sleep_sss`` and ``seq_ram_sleep_trk``.
 snp_pss keeps everything in flops, so bit 4 has no load. Each unit ORs its
-bit into the sleep pin of every RAM wrapper it owns, next to its own rule,
-so a RAM sleeps when either asks.
+bit into the sleep pin of every RAM wrapper it owns, next to the rule of its
+own page. The snp_eq output FIFO and the snp_sss product buffer have no rule
+of their own.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 18 42 40
-
-   * - Unit
-     - RAM
-     - Own rule
-   * - snp_grid
-     - Each bank
-     - Released with ``seq_gating`` set
-   * - snp_chest
-     - LS, estimate and tracking buffers
-     - No job context open
-   * - snp_chest
-     - Inverse FFT stream
-     - Stream idle
-   * - snp_eq
-     - Output FIFO
-     - None
-   * - snp_sss
-     - Product buffer (381 x 32)
-     - None
-   * - snp_sss
-     - Metric store and PBCH sums
-     - No search and no candidate work left
-   * - snp_trk
-     - Delay profile
-     - No profile being written or read
-
-A group bit falls one cycle after the dispatch or search start, and the
-first RAM access of a unit comes hundreds of cycles later at the earliest,
-after the first symbol record. The own rules are combinational or registered
-on the unit state and wake a RAM before its first write. No access
-therefore meets a RAM in the cycle it wakes, and the wrapper checkers
+A group bit falls one cycle after the dispatch or search start, and no unit
+accesses one of these RAMs within hundreds of cycles of that, so no access
+meets a RAM in the cycle it wakes. The wrapper checkers
 (``a_no_access_asleep``, ``a_no_write_asleep``, ``a_no_read_asleep``) fire
 on any access to a sleeping RAM.
 
@@ -547,48 +517,19 @@ Register groups
 
 Every register group of snp_seq and snp_csr wider than about 16 bits loads
 through its own ``snp_clk_gate``, opened only in the cycles in which the
-group can change.
+group can change. The counter, sample index and sample data load on the
+accepted strobe (``trx_strobe`` with the strobe age at 8). Note that the
+enable of the counter gate therefore starts at the ``trx_strobe`` port, so
+the input delay of ``trx_strobe`` must leave the latch of the gate its
+setup time before the rising edge. The boundary generator, the loop state
+and the DRX times load on the strobe as well and stay open for the cycles in
+which they settle after a boundary, a push, a pop or a register access.
+Each queue entry loads only on a push to it (``a_queue_gate_open``), and the
+symbol starts and lengths of the search only on ``seq_smp_sym_start``
+(``a_search_sym_gate``).
 
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Group
-     - Gate enable
-   * - Counter, sample index, sample data
-     - Accepted strobe
-   * - Boundary generator, dispatch time, settle count, symbol position
-     - Accepted strobe, generator not running, settle count not zero, an
-       access and two cycles after it
-   * - Loop state, held measurement, ``seq_nco_inc``, ``seq_timing_d``
-     - ``seq_smp_valid`` and the cycle after it, ``trk_meas_valid``,
-       ``csr_trk_clear``, ``CTRL.ENABLE`` clear
-   * - DRX head and unit open times
-     - A push, pop or soft reset and five cycles after it, the boundary
-       settle window, an access and two cycles after it
-   * - DRX sleep horizon (counter plus ``DRX_SLEEP.LEAD``)
-     - ``seq_smp_valid``, an access and two cycles after it
-   * - ``DRX_SLEPT``, skipped samples and their NCO sum
-     - A sample counted asleep, ``seq_smp_valid`` and the cycle after an
-       untaken sample
-   * - Queue entry (one gate each, 8 x 192 bits), ``T`` of the last job
-     - ``seq_enqueue`` with the tail at that entry
-   * - Head descriptor
-     - A pop, or a push into a queue that the same cycle leaves empty
-   * - Late join descriptor, waiting late join, no-bank ``T``
-     - A PDSCH push that meets an open capture, ``seq_late_valid``, a
-       no-bank rejection
-   * - Slot context (one gate per bank), ``seq_job_desc``
-     - Bank allocation, a dispatch or a late join going out
-   * - Symbol starts and lengths of the search (14 x 42)
-     - ``seq_smp_sym_start``
-
-The strobe-clocked enables are decoded from the accepted strobe
-(``trx_strobe`` with the strobe age at 8). Note that the enable of the
-counter gate therefore starts at the ``trx_strobe`` port, so the input delay
-of ``trx_strobe`` must leave the latch of the gate its setup time before the
-rising edge. On the free clock stay only the strobe age, ``seq_smp_valid``,
-the strobe-gap flag, the boundary and symbol pulses, the DRX state with its
+On the free clock stay only the strobe age, ``seq_smp_valid``, the
+strobe-gap flag, the boundary and symbol pulses, the DRX state with its
 settle count and compare flags, the soft reset sequence and its copies, the
 core tail, the sleep requests and the access tail. The slot tables, the
 search window offsets and the search candidate table (about 2,000 bits)
@@ -598,15 +539,10 @@ reset, because nothing reads them before their valid bit is set.
 
 In snp_csr every 32-bit register, staging word and shadow copy loads through
 its own gate, opened by its write decode, the commit (active copy) or the
-soft reset (staging). The measurement FIFO gates each record word and the
-held tracking record. The event FIFO gate opens on a record, an ``EVENT``
-read and every cycle while ``GATE_CFG.GATING`` is clear, which covers the
-hardware reset. ``apb_prdata`` loads on the first access cycle, the
-``COUNT_HI`` snapshot on a ``COUNT_LO`` read, the tracking error on a
-tracking record, and ``STATUS``,
-``IRQ_STATUS`` and ``irq`` in a cycle with a set pulse, a write or a change
-of ``irq``. Registers of one to four bits stay on ``csr_gclk`` with a load
-enable.
+soft reset (staging), and each measurement FIFO record word has its own
+gate. The event FIFO gate opens on a record, an ``EVENT`` read and every
+cycle while ``GATE_CFG.GATING`` is clear, which covers the hardware reset.
+Registers of one to four bits stay on ``csr_gclk`` with a load enable.
 
 DRX sleep
 ---------
@@ -675,24 +611,23 @@ is never high while samples flow.
 
 The slot, search and DRX logic inside snp_seq see every sample in every
 state. A boundary ends the drain and its sample goes to the units with it,
-and the drain starts again in the next cycle. Draining after a push keeps the feed
-stopped while the new head passes the pipeline, and it ends in asleep if the
-head is far or in awake if not. ``seq_asleep`` rises in the cycle after the
-decision and falls two cycles after the counter reaches ``W``, within the
-sample period in which the counter reads ``W``.
+and the drain starts again in the next cycle. Draining after a push keeps
+the feed stopped while the new head passes the pipeline, and it ends in
+asleep if the head is far or in awake if not. ``seq_asleep`` rises in the
+cycle after the decision and falls two cycles after the counter reaches
+``W``, within the sample period in which the counter reads ``W``.
 
-While draining or asleep, and while waking until a unit's own lead has
-come, the unit is held by its DRX hold. Samples are not passed to snp_fe
+While draining or asleep, and while waking until a unit's own lead has come,
+the unit is held by its DRX hold. Samples are not passed to snp_fe
 (``seq_smp_valid`` is the accepted sample gated by the snp_fe hold), search
 taps (``fe_pss_valid``) are no request for snp_pss and boundaries are no
-request for snp_trk.
-snp_fe therefore takes its first sample with index ``H - lead``, and snp_pss
-and snp_trk follow from their open times. snp_fft has no such request, so
-its gate is held open from its open time. A unit with a zero lead is held
-until the block is awake, which is the dispatch, and opens on its first
-request. While asleep the core gate opens only for an APB access and its
-three-cycle tail, and the register file gate only for an access and the
-commit at each boundary.
+request for snp_trk. snp_fe therefore takes its first sample with index ``H
+- lead``, and snp_pss and snp_trk follow from their open times. snp_fft has
+no such request, so its gate is held open from its open time. A unit with a
+zero lead is held until the block is awake, which is the dispatch, and opens
+on its first request. While asleep the core gate opens only for an APB
+access and its three-cycle tail, and the register file gate only for an
+access and the commit at each boundary.
 
 The top level opens the snp_trk gate at its close time
 (``trk_close_due``) and at every boundary, so snp_trk closes a slot and
@@ -832,46 +767,27 @@ in bits ``[w c + w - 1 : w c]``.
      - Dir
      - Width
      - Function
-   * - ``clk``, ``rst_n``
+   * - ``clk``, ``clk_core``, ``rst_n``
      - in
      - 1
-     - Free-running clock, synchronized reset
-   * - ``clk_core``
+     - Free-running clock, core clock, synchronized reset
+   * - ``trx_strobe``, ``trx_a0_i``, ``trx_a0_q``, ``trx_a1_i``,
+       ``trx_a1_q``
      - in
-     - 1
-     - Gated clock of the queue, dispatch, slots and search
-   * - ``trx_strobe``
+     - 1, 12
+     - Sample strobe, ADC samples
+   * - ``apb_psel``, ``csr_enable``, ``csr_srst_req``, ``csr_push_req``,
+       ``csr_push_desc``
      - in
-     - 1
-     - Sample strobe
-   * - ``trx_a0_i``, ``trx_a0_q``, ``trx_a1_i``, ``trx_a1_q``
+     - 1, 192
+     - APB select, ``CTRL.ENABLE``, soft reset request, push in the first
+       access cycle, staged descriptor
+   * - ``cfg_origin``, ``cfg_timing_d``, ``cfg_window_adv``,
+       ``cfg_wake_lead``, ``cfg_deadline``, ``cfg_gating``
      - in
-     - 12
-     - ADC samples
-   * - ``apb_psel``
-     - in
-     - 1
-     - Opens the register file and core gates
-   * - ``csr_enable``, ``csr_srst_req``, ``csr_push_req``
-     - in
-     - 1
-     - ``CTRL.ENABLE``, soft reset request, push in the first access cycle
-   * - ``csr_push_desc``
-     - in
-     - 192
-     - Staged descriptor
-   * - ``cfg_origin``, ``cfg_timing_d``, ``cfg_window_adv``
-     - in
-     - 64, 16, 6
-     - ``ORIGIN``, active ``D`` and ``A``
-   * - ``cfg_wake_lead``, ``cfg_deadline``
-     - in
-     - 12, 14
-     - ``LEAD``, ``DEADLINE``
-   * - ``cfg_gating``
-     - in
-     - 1
-     - ``GATE_CFG.GATING``
+     - 64, 16, 6, 12, 14, 1
+     - ``ORIGIN``, active ``D`` and ``A``, ``LEAD``, ``DEADLINE``,
+       ``GATE_CFG.GATING``
    * - ``cfg_nco_inc``, ``cfg_ds_class``
      - in
      - 32, 2
@@ -886,32 +802,23 @@ in bits ``[w c + w - 1 : w c]``.
      - in
      - 4, 21
      - ``SEARCH_CFG.BURSTS``, ``SEARCH_PERIOD``
-   * - ``cfg_drx_enable``, ``cfg_drx_sleep_lead``
+   * - ``cfg_drx_enable``, ``cfg_drx_sleep_lead``, ``cfg_drx_lead_fe``,
+       ``cfg_drx_lead_fft``, ``cfg_drx_lead_pss``, ``cfg_drx_lead_trk``
      - in
-     - 1, 24
-     - ``DRX_CFG.ENABLE``, ``DRX_SLEEP.LEAD``
-   * - ``cfg_drx_lead_fe``, ``cfg_drx_lead_fft``, ``cfg_drx_lead_pss``,
-       ``cfg_drx_lead_trk``
-     - in
-     - 16
-     - Unit wake leads from ``DRX_LEAD0`` and ``DRX_LEAD1``
+     - 1, 24, 16
+     - ``DRX_CFG.ENABLE``, ``DRX_SLEEP.LEAD``, unit wake leads from
+       ``DRX_LEAD0`` and ``DRX_LEAD1``
    * - ``seq_smp_valid``, ``seq_smp_sym_start``, ``seq_smp_boundary``,
        ``seq_commit``
      - out
      - 1
      - Sample passed to snp_fe, symbol start, boundary and commit marks
-   * - ``seq_smp_data``
+   * - ``seq_smp_data``, ``seq_smp_index``, ``seq_count``,
+       ``seq_smp_sym``, ``seq_smp_sym_len``
      - out
-     - 48
-     - Sample of both antennas
-   * - ``seq_smp_index``, ``seq_count``
-     - out
-     - 64
-     - Sample index, counter
-   * - ``seq_smp_sym``, ``seq_smp_sym_len``
-     - out
-     - 4, 10
-     - Symbol in the slot, samples to the next symbol start
+     - 48, 64, 64, 4, 10
+     - Sample of both antennas, its index, counter, symbol in the slot,
+       samples to the next symbol start
    * - ``seq_smp_skip``, ``seq_smp_skip_phase``
      - out
      - 10, 32
@@ -921,32 +828,26 @@ in bits ``[w c + w - 1 : w c]``.
      - out
      - 1, 2
      - Push answer, 0 queued, 1 full, 2 malformed, 3 order
-   * - ``seq_job_valid``, ``seq_job_bank``, ``seq_job_late``
+   * - ``seq_job_valid``, ``seq_job_bank``, ``seq_job_late``,
+       ``seq_job_ctx``, ``seq_job_desc``
      - out
-     - 1
-     - Dispatch pulse, bank, late join
-   * - ``seq_job_ctx``, ``seq_job_desc``
-     - out
-     - 3, 192
-     - Job context, descriptor
+     - 1, 1, 1, 3, 192
+     - Dispatch pulse, bank, late join, job context, descriptor
    * - ``seq_slot_adv``
      - out
      - 12
      - Window advance of each bank's slot
-   * - ``seq_fft_req_valid``, ``seq_fft_req_bank``, ``fft_req_ready``
-     - out, out, in
+   * - ``fft_req_ready``
+     - in
      - 1
-     - FFT request, bank, request taken
-   * - ``seq_fft_req_start``
-     - out
-     - 16
-     - Window start
-   * - ``seq_fft_req_sym``, ``seq_fft_req_shift0``, ``seq_fft_req_shift1``,
+     - FFT request taken
+   * - ``seq_fft_req_valid``, ``seq_fft_req_bank``, ``seq_fft_req_start``,
+       ``seq_fft_req_sym``, ``seq_fft_req_shift0``, ``seq_fft_req_shift1``,
        ``seq_fft_req_gain``, ``seq_fft_req_adv``
      - out
-     - 4, 4, 4, 5, 6
-     - Symbol (search slot for a search window), input shifts, gain tag,
-       window advance
+     - 1, 1, 16, 4, 4, 4, 5, 6
+     - FFT request, bank, window start, symbol (search slot for a search
+       window), input shifts, gain tag, window advance
    * - ``seq_fft_req_search``, ``seq_fft_req_rot_inc``,
        ``seq_fft_req_rot_offset``
      - out
@@ -980,14 +881,11 @@ in bits ``[w c + w - 1 : w c]``.
      - in
      - 1, 1, 3
      - Job finished by snp_eq
-   * - ``seq_search_run``, ``seq_search_burst``, ``seq_search_end``
+   * - ``seq_search_run``, ``seq_search_burst``, ``seq_search_end``,
+       ``seq_search_burst_num``
      - out
-     - 1
-     - Search level, burst marker, end pulse
-   * - ``seq_search_burst_num``
-     - out
-     - 4
-     - Marker number with the burst mark
+     - 1, 1, 1, 4
+     - Search level, burst marker, end pulse, marker number
    * - ``pss_period_done``, ``pss_cand_valid``, ``pss_cand_timing``,
        ``pss_cand_root``, ``pss_cand_cfo``, ``pss_cand_gen``, ``pss_best``
      - in
@@ -1007,14 +905,11 @@ in bits ``[w c + w - 1 : w c]``.
      - in
      - 1, 3
      - SSB job or search finished
-   * - ``seq_search_status``
+   * - ``seq_search_status``, ``seq_slot_count``
      - out
      - 14
-     - ``SEARCH_STATUS`` bits 13:0
-   * - ``seq_slot_count``
-     - out
-     - 14
-     - Count of the slot starting at the boundary
+     - ``SEARCH_STATUS`` bits 13:0, count of the slot starting at the
+       boundary
    * - ``trk_meas_valid``, ``trk_meas_slot``, ``trk_meas_freq``,
        ``trk_meas_sco``, ``trk_meas_timing``
      - in
@@ -1069,14 +964,11 @@ in bits ``[w c + w - 1 : w c]``.
      - out
      - 1
      - Gate enables, ``seq_gate_core`` also to snp_csr
-   * - ``seq_buf_sleep``, ``seq_ram_sleep``
+   * - ``seq_buf_sleep``, ``seq_ram_sleep``, ``seq_gating``
      - out
-     - 1, 7
-     - Input buffer sleep, RAM group sleep requests
-   * - ``seq_gating``
-     - out
-     - 1
-     - ``GATE_CFG.GATING`` to snp_grid
+     - 1, 7, 1
+     - Input buffer sleep, RAM group sleep requests, ``GATE_CFG.GATING``
+       to snp_grid
    * - ``seq_asleep``, ``seq_drx_slept``
      - out
      - 1, 32
@@ -1101,15 +993,16 @@ and the order, time, bank and lateness of every dispatch and rejection. The
 checkers in ``dv/sva`` are bound in every test.
 
 The formal harnesses ``seq`` and ``queue`` (``python3
-dv/formal/run_formal.py seq``) prove the gate rules of `Clock gates`_, the
-soft reset and gating-off rules over all twelve gates, the soft reset
-window, ``a_queue_gate_open`` (a queue entry's gate opens exactly on a push
-to it), ``a_search_sym_gate`` and ``h_queue_head_copy`` (the head register
-equals the head entry whenever the queue is not empty). They take a unit's
-idle flag and request inputs as the whole of its work, and they run on one
-clock with the gate replaced by a wire (``dv/formal/snp_clk_gate_formal.sv``),
-so every gated process of snp_seq also keeps its load condition. snp_csr has
-no harness.
+dv/formal/run_formal.py seq``) prove that every term of the table in `Clock
+gates`_ opens its gate, apart from the ramp write of the grid gate, which
+they do not check. They also prove the soft reset and gating-off rules over
+all twelve gates, the soft reset window, ``a_queue_gate_open`` (a queue
+entry's gate opens exactly on a push to it), ``a_search_sym_gate`` and
+``h_queue_head_copy`` (the head register equals the head entry whenever the
+queue is not empty). They take a unit's idle flag and request inputs as the
+whole of its work, and they run on one clock with the gate replaced by a
+wire (``dv/formal/snp_clk_gate_formal.sv``), so every gated process of
+snp_seq also keeps its load condition. snp_csr has no harness.
 
 .. list-table::
    :header-rows: 1
