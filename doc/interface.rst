@@ -766,7 +766,7 @@ sleeps only with no job in flight, what is lost is never read again.
      - Loop offsets ``F`` and ``G``, drift rate and drift accumulator
    * - snp_eq output FIFO (empty at sleep)
      - Event FIFO and measurement FIFO
-   * - snp_sss product buffer and metric store
+   * - snp_sss product buffer, metric store and PBCH sums
      - AXI4-Stream output register and open-packet state
    * - snp_trk delay profile
      - snp_pss candidates
