@@ -463,6 +463,10 @@ Checks not met or not run
    * - Proof time of ``a_queue_order``
      - The k-induction proof takes about 210 s of its 300 s limit on a
        loaded host, so a slower host can time it out.
+   * - Grid gate rule of the seq harness
+     - snp_seq opens the snp_grid gate for a delay-ramp write
+       (``seq_grid_ramp_valid``), but the gate rule of the seq formal
+       harness does not include that request, so no proof covers it.
    * - RAM group bit of snp_pss
      - snp_pss has no RAM, so ``seq_ram_sleep`` bit 4 is left open in
        snp_top. Verilator and slang do not report the open bit.
