@@ -226,7 +226,7 @@ bind snp_top snp_cover u_snp_cover (
     .csr_srst_busy   (u_csr.csr_srst_busy),
     .csr_event_count (u_csr.csr_event_count),
     .seq_search_burst(seq_search_burst),
-    .pss_replace     (u_pss.u_table.pss_insert_valid && u_pss.u_table.list_full),
+    .pss_replace     (u_pss.u_table.u_merge.pss_replace),
     .sss_meas_valid  (sss_meas_valid),
     .sss_meas_data   (sss_meas_data),
     .trk_meas_valid  (trk_meas_valid),
