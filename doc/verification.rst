@@ -158,6 +158,10 @@ ran in CI. Commit a54514a has the same RTL as the first commit with tiers. No
    * - a54514a
      - ``.ci/run`` (CI tier of the time)
      - The same tests passed.
+   * - 9577797
+     - ``make test-long`` (in two parts, ``JOBS=2`` then ``JOBS=4``)
+     - 61 passed, 0 failed, 1 known failure (``top_search_shared_root_ids``,
+       long at that commit). The RTL and the tests are those of 685e34c.
 
 Running the tests
 -----------------
@@ -943,13 +947,11 @@ depend on other load. The cores come from ``nproc``, which follows
      - 6 while the proofs run, else 8
 
 The aim is about half an hour on eight cores and at most 90 minutes on two,
-below the two-hour limit of a CI run. The stages below ran as ``CI=true
-taskset -c 0,1 bash .ci/run`` in a fresh clone at commit 3ade14b with an
-empty ``HOME``, on two cores of a host at a load average of 15 to 25.
-``top_random_33`` and the eight known failures were then run with
-``--coverage`` in the same clone, and ``make coverage`` and ``make mutants``
-at commit 0ba7fca. The CI tier gave 329 passed, 0 failed and 10 known
-failures.
+below the two-hour limit of a CI run. The stages below ran as ``CI=true bash
+.ci/run`` in a fresh clone at commit 685e34c with an empty ``HOME``, on a host
+shared with a second CI run on two cores, ``make test-long`` and a layout, so
+the wall times are longer than on an idle host and the CPU times are the
+figures to compare.
 
 .. list-table::
    :header-rows: 1
@@ -959,48 +961,43 @@ failures.
      - Wall
      - CPU
      - Result
-   * - Packages and tools
-     - 8 s
-     - 6 s
-     - pass
    * - ``make lint``
-     - 35 s
-     - 24 s
+     - 31 s
+     - 29 s
      - pass, 21 tops
-   * - ``make test COVERAGE=1 JOBS=2``
-     - 3,600 s
-     - 4,724 s
-     - 328 passed, 0 failed, 2 known failures, 65 long tests left out.
-       Builds 1,407 s CPU (``tb_top`` 336 s), runs 3,316 s (2,574 s in 83
-       top-level tests).
-   * - ``top_random_33`` and the eight known failures
-     - 666 s
-     - 922 s
-     - pass, the known failures ``XFAIL``
+   * - ``make test COVERAGE=1 JOBS=6``
+     - 2,396 s
+     - 8,140 s
+     - 351 passed, 0 failed, 7 known failures, 61 long tests left out.
+       Builds 1,509 s CPU (``tb_top`` 912 s wall), runs 6,629 s
    * - ``make elab``
-     - 40 s
-     - 30 s
+     - 25 s
+     - 25 s
      - pass
    * - ``make coverage``
-     - 29 s
-     - 28 s
+     - 25 s
+     - 24 s
      - pass
-   * - ``make mutants MUTANT_CORES=2``
-     - 1,027 s
-     - 1,103 s
-     - 26 killed, 4 equivalent, 2 survived and waived
-   * - ``make formal FORMAL_JOBS=1``
-     - 2,386 s
-     - 1,245 s
+   * - ``make formal FORMAL_JOBS=2``
+     - 671 s
+     - not recorded
      - 85 proved, 0 bounded, 0 failed, 0 undecided
+   * - ``make mutants``
+     - 259 s
+     - 742 s
+     - failed on rows M025 and M026, whose lines had moved into
+       snp_seq_ctx. With the rows moved, ``make mutants ROWS="M025 M026"``
+       killed both, and the table holds 26 killed, 4 equivalent and 2
+       survived and waived.
 
-The CI tier takes about 8,100 s of CPU time, which projects to 70 to 75
-minutes on two cores of its own and about 21 minutes on eight, where the build
-of ``tb_top`` and then ``top_meas_overflow`` bound the test stage. These are
-projections, not measured runs. The costliest tests were
-``top_meas_overflow`` (377 s), ``top_search_clean_cfo`` (228 s),
-``top_track_cfo_ramp`` (179 s), ``top_track_cfo_ramp_random`` (161 s) and
-``top_gate_equiv_drx`` (108 s).
+The run took 2,742 s to the mutant stage. The CI tier takes about 8,100 s of
+CPU time in its test stage, about 10,500 s with the proofs and mutants, which
+projects to about 88 minutes on two cores of its own. A run under ``taskset
+-c 0,1`` in a fresh clone of 685e34c, on the same shared host, took 3,560 s
+for its first 189 of 358 tests, so two cores are at or above the 90-minute
+aim and it is listed in :doc:`known_issues`. The costliest tests were
+``top_meas_overflow`` (461 s), ``top_search_first_burst``,
+``top_search_nco_hold`` and ``top_search_cfo_1_5`` (about 290 s each).
 
 Simulation cost
 ~~~~~~~~~~~~~~~
