@@ -473,7 +473,7 @@ Checks not met or not run
        failed, 7 known failures), about 10,500 s with the proofs and mutants,
        which projects to about 88 minutes on two cores of its own. A run
        under ``taskset -c 0,1`` on a host loaded by other builds needed
-       3,560 s for 189 of its 358 tests. On eight cores the same run took
+       about 3,500 s for 189 of its 358 tests. On eight cores the same run took
        2,742 s to the mutant stage on the shared host, against the
        half-hour aim (see :doc:`verification`, CI time).
    * - Testbench coroutines at ``-O0``

@@ -993,7 +993,7 @@ figures to compare.
 The run took 2,742 s to the mutant stage. The CI tier takes about 8,100 s of
 CPU time in its test stage, about 10,500 s with the proofs and mutants, which
 projects to about 88 minutes on two cores of its own. A run under ``taskset
--c 0,1`` in a fresh clone of 685e34c, on the same shared host, took 3,560 s
+-c 0,1`` in a fresh clone of 685e34c, on the same shared host, took about 3,500 s
 for its first 189 of 358 tests, so two cores are at or above the 90-minute
 aim and it is listed in :doc:`known_issues`. The costliest tests were
 ``top_meas_overflow`` (461 s), ``top_search_first_burst``,
