@@ -46,7 +46,9 @@ Features not yet built
        declare literal widths. snp_csr, snp_trk, snp_trk_close,
        snp_seq_slot, snp_eq and snp_chest_filt are past about 600 lines.
        Verible formatting has been applied to the files changed with the
-       third search design and the snp_fe acquisition only.
+       third search design and the snp_fe acquisition only. snp_fe_mul repeats
+       the body of snp_mul with a clock per stage instead of giving snp_mul
+       stage clocks of its own.
    * - Wake counted from the first symbol of a job
      - The DRX wake lead counts from the slot start (see Wake lead of an
        SSB occasion).
