@@ -10,6 +10,14 @@ set output_min -0.10
 set clock_ports [get_ports -quiet {clk clk_* *_gclk}]
 create_clock -name clk -period $clk_period $clock_ports
 
+# Keep a margin for the PLL clock. Setup keeps 0.25 ns, about 0.15 ns of peak
+# period jitter of an on-die PLL at 76.8 MHz and 0.10 ns of skew and on-chip
+# variation that the corner libraries do not hold. Hold keeps the 0.10 ns of
+# skew and variation alone, because jitter moves the launch and capture edges
+# of a hold check together.
+set_clock_uncertainty -setup 0.25 [get_clocks clk]
+set_clock_uncertainty -hold 0.10 [get_clocks clk]
+
 # Bound every port
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $input_max -clock clk $data_inputs
