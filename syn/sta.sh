@@ -26,7 +26,8 @@ flow_variable() {
 SLOW_LIB_FILES=$(flow_variable SLOW_LIB_FILES)
 FAST_LIB_FILES=$(flow_variable FAST_LIB_FILES)
 results=$(flow_variable RESULTS_DIR)
-[[ -n $SLOW_LIB_FILES && -n $FAST_LIB_FILES && -n $results ]] || { echo "sta: the flow gave no libraries for $design"; exit 1; }
+logs=$(flow_variable LOG_DIR)
+[[ -n $SLOW_LIB_FILES && -n $FAST_LIB_FILES && -n $results && -n $logs ]] || { echo "sta: the flow gave no libraries for $design"; exit 1; }
 export SLOW_LIB_FILES FAST_LIB_FILES DESIGN=$design STA_DIR=$work
 export STA_REPORT=$work/sta_report.txt SDC_FILE=$PWD/syn/constraint.sdc
 rm -f "$STA_REPORT"
@@ -61,4 +62,8 @@ if [[ $stage == route ]]; then
 fi
 
 [[ -s $STA_REPORT ]] || { tail -20 "$work/sta.log"; echo "sta: no timing report from $design"; exit 1; }
-python3 syn/summary.py "$STA_REPORT" "$results/mem.json" | tee "$work/summary.txt"
+
+# Print the summary, then fail on the checks of this stage
+checks=(--stage "$stage")
+[[ $stage != route ]] || checks+=(--route-metrics "$logs/5_2_route.json")
+python3 syn/summary.py "${checks[@]}" "$STA_REPORT" "$results/mem.json" | tee "$work/summary.txt"

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 """Synthesis timing summary"""
+import argparse
 import json
 import re
 import sys
@@ -14,6 +15,11 @@ SLACK = re.compile(rf"(worst slack|tns) (max|min) {NUMBER}$")
 ALSO = re.compile(rf"also {NUMBER} (\S+) (\S+)$")
 DESIGN = re.compile(r"(cells|buffers|macros|area|registers|unclocked) ([0-9.]+)$")
 RAM_MAX_BITS = 4096
+DRC_METRIC = "detailedroute__route__drc_errors"
+
+# Check no slack of the synthesized netlist, which has neither fanout buffers
+# nor wire, and no hold before the clock tree is built
+SLACK_CHECKS = {"synth": (), "place": ("setup",), "route": ("setup", "hold")}
 
 
 def fail(message):
@@ -67,8 +73,11 @@ def group_name(pin):
 
 # Hold inferred RAMs to the flow's limit, which the config raises for ROMs
 def check_memories(path):
-    with open(path) as handle:
-        modules = json.load(handle)["modules"]
+    try:
+        with open(path) as handle:
+            modules = json.load(handle)["modules"]
+    except (OSError, ValueError, KeyError) as error:
+        return [f"cannot read the memory list {path}: {error}"]
     large = []
     for module, info in modules.items():
         for name, cell in info["cells"].items():
@@ -79,7 +88,29 @@ def check_memories(path):
             if int(parameters["WR_PORTS"], 2) > 0 and rows * width > RAM_MAX_BITS:
                 large.append(f"{module} {name} {rows}x{width}")
     if large:
-        fail("RAM over %d bits outside the macro wrapper: %s" % (RAM_MAX_BITS, "; ".join(large)))
+        return ["RAM over %d bits outside the macro wrapper: %s" % (RAM_MAX_BITS, "; ".join(large))]
+    return []
+
+
+# Read the violation count that detailed routing leaves in its metrics
+def route_violations(path):
+    try:
+        with open(path) as handle:
+            metrics = json.load(handle)
+    except (OSError, ValueError) as error:
+        return None, f"cannot read the routing metrics {path}: {error}"
+    if not isinstance(metrics, dict) or not isinstance(metrics.get(DRC_METRIC), int):
+        return None, f"no {DRC_METRIC} in {path}"
+    return metrics[DRC_METRIC], None
+
+
+# Check the worst slack of one corner, where a slack of INF means no path was timed
+def slack_problem(corner, check, text):
+    if text in ("INF", "-INF"):
+        return f"no {check} path was timed at the {corner} corner"
+    if float(text) < 0:
+        return f"negative {check} slack {float(text):.3f} ns at the {corner} corner"
+    return None
 
 
 def print_failing(corner, check, rows):
@@ -99,10 +130,16 @@ def print_failing(corner, check, rows):
 
 
 def main():
-    if len(sys.argv) != 3:
-        fail("usage: summary.py STA_LOG MEMORY_JSON")
-    check_memories(sys.argv[2])
-    sections = parse(sys.argv[1])
+    parser = argparse.ArgumentParser(description="Summarize and check a timing report")
+    parser.add_argument("report", help="summary lines written by sta.tcl")
+    parser.add_argument("memories", help="mem.json of the synthesis run")
+    parser.add_argument("--stage", choices=SLACK_CHECKS, required=True)
+    parser.add_argument("--route-metrics", help="metrics of the detailed routing step")
+    args = parser.parse_args()
+    if args.stage == "route" and not args.route_metrics:
+        fail("the route stage needs --route-metrics")
+    problems = check_memories(args.memories)
+    sections = parse(args.report)
 
     # Print size
     design = sections["design"]
@@ -115,16 +152,19 @@ def main():
     print(f"cells {cells} (buffers {buffers}), registers {registers}, macros {macros}, "
           f"area {area / 1e6:.3f} mm2")
     if unclocked:
-        fail(f"{unclocked} registers have no clock")
+        problems.append(f"{unclocked} registers have no clock")
 
     # Print slack per corner
     print(f"{'corner':8}{'setup WNS':>12}{'setup TNS':>14}{'hold WNS':>12}{'hold TNS':>12}")
+    worst = {}
     for corner in CORNERS:
         setup = sections[f"{corner} setup"]
         hold = sections[f"{corner} hold"]
-        print(f"{corner:8}{field(corner, setup, 'worst slack', 'max'):>12}"
+        worst[corner, "setup"] = field(corner, setup, 'worst slack', 'max')
+        worst[corner, "hold"] = field(corner, hold, 'worst slack', 'min')
+        print(f"{corner:8}{worst[corner, 'setup']:>12}"
               f"{field(corner, setup, 'tns', 'max'):>14}"
-              f"{field(corner, hold, 'worst slack', 'min'):>12}"
+              f"{worst[corner, 'hold']:>12}"
               f"{field(corner, hold, 'tns', 'min'):>12}")
 
     # Print worst paths
@@ -142,6 +182,31 @@ def main():
     for corner in CORNERS:
         for check, section in (("setup", f"{corner} failing"), ("hold", f"{corner} hold failing")):
             print_failing(corner, check, sections[section])
+
+    # Check the slack and the routing of this stage
+    for corner in CORNERS:
+        for check in SLACK_CHECKS[args.stage]:
+            problem = slack_problem(corner, check, worst[corner, check])
+            if problem:
+                problems.append(problem)
+    unchecked = [check for check in ("setup", "hold") if check not in SLACK_CHECKS[args.stage]]
+    if unchecked:
+        verb = "is" if len(unchecked) == 1 else "are"
+        print(f"{' and '.join(unchecked)} slack {verb} not checked at the {args.stage} stage")
+    if args.stage == "route":
+        violations, problem = route_violations(args.route_metrics)
+        if problem:
+            problems.append(problem)
+        else:
+            print(f"router DRC violations {violations}")
+            if violations:
+                problems.append(f"{violations} router DRC violations")
+    if problems:
+        for problem in problems:
+            print(f"summary: {problem}")
+        sys.exit(1)
+    print(f"summary: {args.stage} checks pass")
+
 
 if __name__ == "__main__":
     main()
