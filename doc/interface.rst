@@ -137,7 +137,10 @@ and the word sampled with sample ``n`` applies to sample ``n + L``, where
 that the new gain lands exactly on the first cyclic-prefix sample of a
 symbol. A gain that must land on sample ``c`` is therefore put on
 ``trx_gain`` after the strobe of sample ``c - L - 1`` and is present at the
-strobe of sample ``c - L``.
+strobe of sample ``c - L``. A change that was decided but not yet driven when
+``CTRL.ENABLE`` was cleared waits while ``ENABLE`` is low, so after
+``ENABLE`` is set again the first gain change can land on symbol 1 of the
+first slot.
 
 Timing reference
 ----------------
@@ -209,6 +212,13 @@ The FFT window of symbol ``l`` of slot ``n`` is the 512 samples starting at
 (``WINDOW``, 0 to 36) committed at ``b(n)``. Every comparison that involves a
 job's time uses ``T + D`` of the job's slot: the dispatch time, lateness, bank
 allocation, FFT windows and the capture deadline.
+
+With the timing or sample-clock loop on (``TRK_CFG.TIMING`` or ``SCO``),
+``A`` must be at least ``TIME_HYST + 2``, because a window that starts after
+the first path takes samples of the next symbol's cyclic prefix. The timing
+loop leaves the first path up to ``TIME_HYST`` samples ahead of the start of
+the useful part, and within a slot a drift of 50 ppm moves it up to about
+0.8 samples further (``tau`` below).
 
 Boundaries start when ``CTRL.ENABLE`` is set. The first boundary is at
 ``ORIGIN + D``. If that time has already passed, the block steps ``S`` by one
@@ -367,7 +377,8 @@ returns ``PSLVERR``. A SEARCH job is checked only for the full queue, a job
 with the same ``T`` and the order. Its other fields are ignored, so the
 field checks below do not apply to it. The staging registers keep their contents in both cases,
 so software can fix one word and push again. The checks, in order, and the
-status bit each sets:
+status bit each sets are given below. A push that fails several checks sets
+the status bit of the first of them alone.
 
 .. list-table::
    :header-rows: 1
@@ -379,15 +390,15 @@ status bit each sets:
    * - Soft reset in progress
      - ``PSLVERR``
      - none
-   * - Queue full in the cycle the push completes (a dispatch in the same
+   * - Queue full in the first access cycle of the push (a dispatch in that
        cycle does not make room)
      - ``PSLVERR``
      - ``PUSH_FULL``
    * - ``START_SYM + NUM_SYM > 14``, ``NUM_SYM = 0``, ``RB_NUM = 0``,
        ``RB_START + RB_NUM > 25``, ``SLOT > 9``, an SSB job with
        ``NUM_SYM`` other than 4, ``LAYERS`` set or
-       ``12 RB_START + K_SSB > 60``, a SEARCH job with the same ``T`` as
-       another job, PDCCH with ``MOD`` not QPSK or ``LAYERS`` set, two
+       ``12 RB_START + K_SSB > 60``, a SEARCH job and another job with the
+       same ``T``, in either order, PDCCH with ``MOD`` not QPSK or ``LAYERS`` set, two
        layers with an odd ``PORT``, ``PORT`` outside the configuration type
        (type 1: 0 to 3 single, 0 to 7 double; type 2: 0 to 5 single, 0 to 11
        double), for a PDSCH ``CDM_NODATA`` 0, above 2 for type 1, or below the ports' CDM
@@ -403,12 +414,20 @@ status bit each sets:
      - ``PSLVERR``
      - ``PUSH_ORDER``
 
+The checks against jobs with the same ``T`` compare the job with the jobs
+queued since ``T`` last changed, so a job that repeats an older ``T`` fails
+the order check.
+
 A PDSCH whose ``T`` matches a dispatched PDCCH job that holds a capture, and
 that is pushed before that capture's deadline, is a late PDSCH. It is not
 queued. It joins the PDCCH's slot directly, bypassing the ``T`` order and the
 lateness check, provided that its symbols lie inside the capture mask. If they
-do not, it is checked as an ordinary push. Its latency is counted from the
-later of each symbol's last sample and the push.
+do not, it is checked as an ordinary push. A late PDSCH needs no queue
+entry, so a full queue does not refuse it, and it leaves the ``T`` that the
+next push is ordered against unchanged. It is malformed if its fields fail,
+if the slot already has a PDSCH, or if it shares a symbol with the slot's
+PDCCH. Its latency is counted from the later of each symbol's last sample
+and the push.
 
 Dispatch
 ~~~~~~~~
@@ -589,8 +608,9 @@ slot that feeds the loop: for the frequency loop a slot that was
 transformed for a job, and for the sample-clock, timing and delay-spread
 loops a slot with a PDSCH job. Idle slots and searches never set the bit. A window move of ``D`` applies only at a
 boundary, with one boundary per nominal slot. ``TRK_CFG.CLEAR`` sets
-``F``, ``G``, the drift rate and the drift accumulator to zero. The loop
-equations are in the :doc:`trk` page.
+``F``, ``G``, the drift rate and the drift accumulator to zero at the next
+boundary, and at once while ``CTRL.ENABLE`` is low. The loop equations are
+in the :doc:`trk` page.
 
 Measurement records
 -------------------
@@ -632,10 +652,10 @@ Word 0 is common to every record.
      - Cell identity ``3 N_ID1 + N_ID2``.
    * - 0
      - 12:10
-     - SSB index.
+     - SSB index of the best PBCH DMRS hypothesis, 0 to 3.
    * - 0
      - 13
-     - Half-frame.
+     - Half-frame of the best PBCH DMRS hypothesis.
    * - 0
      - 15:14
      - Candidate number (search), zero for SSB records.
@@ -879,8 +899,11 @@ state: ``apb_pready`` is low in the first cycle of the access phase and high
 in the second. It stays low longer only while the register file's clock
 wakes from DRX sleep and while the block is in hardware reset. In this
 design the clock wakes in the setup cycle, so an access during DRX sleep
-also takes one wait state. An access to an address that is not listed
-returns ``PSLVERR`` and reads zero. Writes to
+also takes one wait state. A read returns, and a ``PUSH`` is checked
+against, the state in the first access cycle (the last with ``apb_pready``
+low), and an accepted ``PUSH`` enters the queue at its end. A write takes
+effect at the end of the second cycle, in which ``apb_pready`` is high. An
+access to an address that is not listed returns ``PSLVERR`` and reads zero. Writes to
 read-only registers are ignored without an error. Fields not listed read as
 zero.
 
@@ -903,8 +926,10 @@ zero.
    * - 0x008
      - ``CTRL``
      - RW
-     - Bit 0 ``ENABLE``. Bit 1 ``SOFT_RESET``: write 1 to start a soft reset,
-       reads 1 until it has finished. Bit 2 ``BUSY`` (RO): a job is queued or
+     - Bit 0 ``ENABLE``. Clear it only while no job is queued or in flight,
+       or follow the clear with a soft reset, because a slot dispatched but
+       not started keeps the boundary it was given. Bit 1 ``SOFT_RESET``:
+       write 1 to start a soft reset, reads 1 until it has finished. Bit 2 ``BUSY`` (RO): a job is queued or
        in flight, or a closing beat is pending.
    * - 0x00C
      - ``STATUS``
@@ -934,7 +959,8 @@ zero.
    * - 0x020 to 0x034
      - ``DESC0`` to ``DESC5``
      - RW
-     - Descriptor staging. Cleared by the soft reset.
+     - Descriptor staging. The soft reset clears the words while it runs,
+       so write them after ``CTRL.SOFT_RESET`` reads 0.
    * - 0x038
      - ``PUSH``
      - WO
@@ -960,7 +986,9 @@ zero.
    * - 0x054
      - ``WINDOW``
      - RW, shadow
-     - ``A``, bits 5:0. A value above 36 is written as 36.
+     - ``A`` in bits 5:0. Higher bits are ignored, and a value of bits 5:0
+       above 36 is written as 36. At least ``TIME_HYST + 2`` with the
+       timing or sample-clock loop on (see `Timing reference`_).
    * - 0x058
      - ``NCO_INC``
      - RW, shadow
@@ -1149,7 +1177,9 @@ During hardware reset ``axis_tvalid``, ``apb_pready``, ``apb_pslverr`` and
 ``irq`` are low, ``trx_gain`` is zero and strobes are ignored. An APB access
 that starts during reset waits with ``apb_pready`` low and completes normally
 after reset. A strobe in the first cycle after the block leaves reset is
-accepted.
+accepted. A beat presented on ``axis_tvalid`` when ``rst_n`` falls is dropped
+and no closing beat follows, so the AXI4-Stream sink must be reset with
+``rst_n``.
 
 The soft reset clears the job queue (so the next push has no previous ``T``
 to be ordered against), the staging registers, the job contexts,
@@ -1175,21 +1205,22 @@ Meeting requests
 
    * - Requests that meet
      - Outcome
-   * - ``PUSH`` and a dispatch in the same cycle
+   * - A dispatch in the first access cycle of a ``PUSH``
      - Both happen. Fullness is judged before the dispatch, so a push to a
        queue that was full fails.
    * - A shadow write and a commit in the same cycle
      - The write waits for the next boundary.
-   * - A W1C write and a status set in the same cycle
+   * - A status set in the second access cycle of a W1C write
      - The bit stays set.
-   * - A status read and a set in the same cycle
+   * - A status set in the first access cycle of a read
      - The read returns the old value.
    * - An FFT write and a reader on the same grid macro
      - The write goes first and the reader waits a cycle. A reader only
        reads symbols already written, so it never sees a half-written symbol.
    * - Two readers on one grid macro
      - Fixed priority: estimation, then search, then equalization.
-   * - A late PDSCH push and the capture deadline in the same cycle
+   * - The capture deadline passing in the first access cycle of a late
+       PDSCH push
      - The deadline wins and the push is checked as an ordinary push.
    * - ``EVENT`` read and a new record in the same cycle
      - The read takes the oldest record, the new one is added behind it.

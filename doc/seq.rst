@@ -71,7 +71,7 @@ The order reference is the ``T`` of the last queued job. Because ``T``
 never decreases, every job with the same ``T`` has been pushed since the
 last change of ``T``, so the same-type and shared-symbol checks compare the
 new job with this group alone (its types and the symbols of its PDCCH and
-PDSCH jobs). Rejected pushes and late PDSCH joins leave the reference alone.
+PDSCH jobs). Rejected pushes leave the reference alone.
 
 The port, CDM group, DMRS position and double-symbol checks apply to PDSCH
 descriptors only, because a PDCCH job ignores those fields. A double-symbol
@@ -81,11 +81,10 @@ them, and a pair marked at symbol 13 always does.
 A PDSCH push is a late join when a slot in flight has the same ``T``, holds
 a capture (a PDCCH job with a non-zero ``CAPTURE``), has not passed its
 deadline in the push cycle, and the PDSCH symbols lie inside the capture
-mask. A late join needs no queue entry, so a full queue does not refuse it.
-It is malformed if its fields fail, if the slot already has a PDSCH, or if
-it shares a symbol with the slot's PDCCH. An accepted join waits in one
-register and goes out on the dispatch bus with ``seq_job_late`` set in the
-first cycle in which the queue does not dispatch.
+mask. Its outcomes are given under PUSH checks in :doc:`interface`. An
+accepted join waits in one register and goes out on the dispatch bus with
+``seq_job_late`` set in the first cycle in which the queue does not
+dispatch.
 
 Dispatch and slots
 ------------------
@@ -325,9 +324,9 @@ set. It holds while ``ENABLE`` is low. At each boundary the integer part
 ``D = TIMING + G`` always holds and ``TRK_TIMING`` shows the drift too.
 
 A write of 1 to ``TRK_CFG.CLEAR`` zeroes ``F``, ``G``, the rate and the
-accumulator at the next boundary, so that ``D`` and the NCO increment still
-change only there. While ``ENABLE`` is low it acts at once. The soft reset
-keeps the loop state.
+accumulator when the Tracking section of :doc:`interface` gives. It waits in
+``seq_clear_pending`` so that ``D`` and the NCO increment still change only
+at a boundary. The soft reset keeps the loop state.
 
 Register file
 -------------
@@ -749,9 +748,9 @@ open gates still cover.
 Clearing ENABLE
 ---------------
 
-Clear ``CTRL.ENABLE`` only while no job is queued or in flight, or follow it
-with a soft reset, because a slot dispatched but not started keeps the
-boundary it was given.
+A slot dispatched but not started keeps the boundary it was given when
+``CTRL.ENABLE`` is cleared, which is the reason for the rule on clearing it
+given with ``CTRL`` in :doc:`interface`.
 
 Ports
 -----
