@@ -89,6 +89,11 @@ Design limits
        ``top_drx_fe_loops_64qam`` sees 12. The error budget of the 16QAM
        and 64QAM variants of that scene counts these bits (see
        :doc:`fe`).
+       Where subcarrier 0 carries DMRS, its error also enters the filtered
+       channel estimates of the neighbouring subcarriers, which then lose
+       bits too. In ``drx_fe_loops.json`` with 64QAM at 30 dB, a
+       ``DC_SHIFT`` of 12 gives 28 wrong signs, all on subcarrier 0, and a
+       ``DC_SHIFT`` of 11 gives 44, of which 4 fall on subcarriers -2 to +1.
    * - DC estimate after reset
      - The DC loop starts with a shift of 6 that grows with the samples
        taken (see :doc:`fe`). A job within about 2^DC_SHIFT samples of
