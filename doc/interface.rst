@@ -208,7 +208,13 @@ The FFT window of symbol ``l`` of slot ``n`` is the 512 samples starting at
 ``b(n) + offset(l) + CP(l) - A``, where ``A`` is the window advance
 (``WINDOW``, 0 to 36) committed at ``b(n)``. Every comparison that involves a
 job's time uses ``T + D`` of the job's slot: the dispatch time, lateness, bank
-allocation, FFT windows and the capture deadline.
+allocation, FFT windows and the capture deadline. The windows of a search
+burst start ``A`` samples early as well, with the ``A`` in force when the
+burst is taken. The advance turns subcarrier ``k`` of every symbol by
+``exp(-2 pi j k A / 512)``, and the block turns it back before it estimates
+the channel (:doc:`chest`) and before it measures an SSB job or a search
+candidate (:doc:`sss`), so a record does not depend on ``A`` beyond a phase
+common to all subcarriers.
 
 Boundaries start when ``CTRL.ENABLE`` is set. The first boundary is at
 ``ORIGIN + D``. If that time has already passed, the block steps ``S`` by one

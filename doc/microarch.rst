@@ -563,10 +563,12 @@ Search reads (snp_seq and snp_sss)
   snp_seq pulses ``seq_sss_start`` with ``seq_sss_cand`` (2),
   ``seq_sss_gen`` (4), ``seq_sss_root`` (2), ``seq_sss_bank``,
   ``seq_sss_slot`` (4, the first packed search slot ``4 c``),
-  ``seq_sss_timing`` (32, word 1 of the record) and ``seq_sss_cfo`` (16,
+  ``seq_sss_timing`` (32, word 1 of the record), ``seq_sss_cfo`` (16,
   the frozen CFO of the candidate in 2^-12 subcarrier spacings, at which its
-  windows were derotated). snp_sss answers with a ``sss_cand_done`` pulse
-  and ``sss_cand_done_cand`` (2) when it has read the grid, reports
+  windows were derotated) and ``seq_sss_adv`` (6, the window advance of the
+  take). For an SSB job snp_sss takes the advance from ``seq_slot_adv``.
+  snp_sss answers with a ``sss_cand_done`` pulse and ``sss_cand_done_cand``
+  (2) when it has read the grid, reports
   ``sss_lead`` (the margin test of :doc:`interface`, valid after each
   ``sss_cand_done``) and writes records on ``sss_meas_valid`` with
   ``sss_meas_data`` (128, word ``i`` in bits ``32 i + 31 : 32 i``) after

@@ -893,10 +893,11 @@ in bits ``[w c + w - 1 : w c]``.
      - Candidate table of snp_pss
    * - ``seq_sss_start``, ``seq_sss_cand``, ``seq_sss_gen``,
        ``seq_sss_root``, ``seq_sss_bank``, ``seq_sss_slot``,
-       ``seq_sss_timing``, ``seq_sss_cfo``
+       ``seq_sss_timing``, ``seq_sss_cfo``, ``seq_sss_adv``
      - out
-     - 1, 2, 4, 2, 1, 4, 32, 16
-     - snp_sss start, first search slot ``4 c``, frozen CFO
+     - 1, 2, 4, 2, 1, 4, 32, 16, 6
+     - snp_sss start, first search slot ``4 c``, frozen CFO, window advance
+       ``A`` of the take
    * - ``sss_cand_done``, ``sss_cand_done_cand``, ``sss_lead``
      - in
      - 1, 2, 1

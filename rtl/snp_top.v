@@ -289,6 +289,7 @@ module snp_top (
   wire [  3:0] seq_sss_slot;
   wire [ 31:0] seq_sss_timing;
   wire [ 15:0] seq_sss_cfo;
+  wire [  5:0] seq_sss_adv;
   wire [ 13:0] seq_search_status;
   wire [ 13:0] seq_slot_count;
   wire [ 31:0] seq_nco_inc;
@@ -545,6 +546,7 @@ module snp_top (
       .seq_sss_slot(seq_sss_slot),
       .seq_sss_timing(seq_sss_timing),
       .seq_sss_cfo(seq_sss_cfo),
+      .seq_sss_adv(seq_sss_adv),
       .sss_cand_done(sss_cand_done),
       .sss_cand_done_cand(sss_cand_done_cand),
       .sss_lead(sss_lead),
@@ -1071,6 +1073,7 @@ module snp_top (
       .seq_job_ctx(seq_job_ctx),
       .seq_job_bank(seq_job_bank),
       .seq_job_desc(seq_job_desc),
+      .seq_slot_adv(seq_slot_adv),
       .seq_search_run(seq_search_run),
       .seq_search_end(seq_search_end),
       .seq_sss_start(seq_sss_start),
@@ -1081,6 +1084,7 @@ module snp_top (
       .seq_sss_slot(seq_sss_slot),
       .seq_sss_timing(seq_sss_timing),
       .seq_sss_cfo(seq_sss_cfo),
+      .seq_sss_adv(seq_sss_adv),
       .cfg_cell_id(cfg_cell_id),
       .cfg_search_margin(cfg_search_margin),
       .grid_written(grid_written),

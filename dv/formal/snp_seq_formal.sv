@@ -167,6 +167,7 @@ module snp_seq_formal (
   logic [3:0] seq_sss_slot;
   logic [31:0] seq_sss_timing;
   logic [15:0] seq_sss_cfo;
+  logic [5:0] seq_sss_adv;
   logic [13:0] seq_search_status;
   logic [13:0] seq_slot_count;
   logic [31:0] seq_nco_inc;
@@ -352,6 +353,7 @@ module snp_seq_formal (
       .seq_sss_slot(seq_sss_slot),
       .seq_sss_timing(seq_sss_timing),
       .seq_sss_cfo(seq_sss_cfo),
+      .seq_sss_adv(seq_sss_adv),
       .seq_search_status(seq_search_status),
       .seq_slot_count(seq_slot_count),
       .seq_nco_inc(seq_nco_inc),

@@ -37,7 +37,9 @@ struct snp_sss_phase {
  * One SSB in a grid store. A search item (nid1 below zero) reads the packed
  * search slot, so REs outside grid subcarriers 30 to 269 read as zero, and
  * phase carries its state from burst to burst (none for a single burst).
- * metrics, when set, receives the metric M of every hypothesis.
+ * metrics, when set, receives the metric M of every hypothesis. advance is
+ * the window advance A (0 to 36) that the item's symbols were transformed
+ * with.
  */
 struct snp_sss_item {
     const struct snp_model_grid_store *grid;
@@ -48,6 +50,7 @@ struct snp_sss_item {
     short *metrics;
     struct snp_sss_phase *phase;
     int first_burst;
+    int advance;
 };
 
 struct snp_sss_result {

@@ -159,13 +159,56 @@ static void cordic(long long x, long long y, long long *angle, long long *length
     *length = x;
 }
 
-static void aligned(const struct snp_model_grid_store *grid, int sym, int sc, int antenna,
-                    int exponent, int *re, int *im)
+/* T(r) = round(16384 cos(2 pi r / 512)) for r = 0 to 128 */
+static long long quarter_cos(int r)
+{
+    const double pi = 3.14159265358979323846;
+
+    return (long long)floor(16384.0 * cos(2.0 * pi * r / 512.0) + 0.5);
+}
+
+/*
+ * Stored value turned by exp(+2 pi j p / 512), p = (k A) mod 512 for grid
+ * subcarrier k, rounded to 16 bits, then aligned. This removes the phase
+ * slope that a window advance of A samples leaves across the subcarriers.
+ */
+static void turned(const struct snp_model_grid_store *grid, int sym, int sc, int antenna,
+                   int exponent, int advance, int *re, int *im)
 {
     int own = grid->exponent[sym][antenna];
+    int p = (sc * advance) & 511;
+    int r = p & 127;
+    long long near = quarter_cos(r);
+    long long far = quarter_cos(128 - r);
+    long long c;
+    long long s;
+    long long vr = grid->re[sym][sc][antenna];
+    long long vi = grid->im[sym][sc][antenna];
+    int tr;
+    int ti;
 
-    *re = snp_model_grid_align(grid->re[sym][sc][antenna], own, exponent);
-    *im = snp_model_grid_align(grid->im[sym][sc][antenna], own, exponent);
+    switch (p >> 7) {
+    case 0:
+        c = near;
+        s = far;
+        break;
+    case 1:
+        c = -far;
+        s = near;
+        break;
+    case 2:
+        c = -near;
+        s = -far;
+        break;
+    default:
+        c = far;
+        s = -near;
+        break;
+    }
+    tr = (int)snp_model_sat(snp_model_rnd(vr * c - vi * s, 14), 16);
+    ti = (int)snp_model_sat(snp_model_rnd(vr * s + vi * c, 14), 16);
+    *re = snp_model_grid_align(tr, own, exponent);
+    *im = snp_model_grid_align(ti, own, exponent);
 }
 
 static unsigned long long rnd_unsigned(unsigned long long x, int k)
@@ -223,8 +266,8 @@ static void dmrs_position(int m, int v, int *symbol, int *k)
  * grid subcarriers 30 to 269 only, so a shifted read past its edge is zero.
  */
 static void dmrs_hypothesis(const struct snp_model_grid_store *grid, int p, int o, int shift,
-                            int cell, int ibar, int exponent, int search, long long *metric,
-                            long long *pair_re, long long *pair_im)
+                            int cell, int ibar, int exponent, int search, int advance,
+                            long long *metric, long long *pair_re, long long *pair_im)
 {
     static const int later[4] = {60, 72, 84, 132};
     static const int earlier[4] = {0, 48, 60, 72};
@@ -256,7 +299,7 @@ static void dmrs_hypothesis(const struct snp_model_grid_store *grid, int p, int 
             int yi = 0;
 
             if (!search || (sc >= SEARCH_SC_FIRST && sc <= SEARCH_SC_LAST))
-                aligned(grid, p + symbol, sc, antenna, exponent, &yr, &yi);
+                turned(grid, p + symbol, sc, antenna, exponent, advance, &yr, &yi);
             t_re[m][antenna] = s0 * yr + s1 * yi;
             t_im[m][antenna] = s0 * yi - s1 * yr;
             block_re[m / 12][antenna] += t_re[m][antenna];
@@ -377,6 +420,8 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
         return SNP_MODEL_E_ARG;
     if (search && (o - 1 < 0 || o + 240 > SNP_MODEL_SC - 1))
         return SNP_MODEL_E_ARG;
+    if (item->advance < 0 || item->advance > 36)
+        return SNP_MODEL_E_ARG;
 
     /* Energy and reference exponent */
     exponent = grid->exponent[p][0];
@@ -419,7 +464,7 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
                 int pr;
                 int pi;
 
-                aligned(grid, p, o + 56 + j + m, antenna, exponent, &pr, &pi);
+                turned(grid, p, o + 56 + j + m, antenna, exponent, item->advance, &pr, &pi);
                 p_re[m][antenna] = sign * pr;
                 p_im[m][antenna] = sign * pi;
             }
@@ -438,7 +483,8 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
                     h_re += p_re[m][antenna];
                     h_im += p_im[m][antenna];
                 }
-                aligned(grid, p + 2, o + 56 + j + n, antenna, exponent, &sr, &si);
+                turned(grid, p + 2, o + 56 + j + n, antenna, exponent, item->advance, &sr,
+                       &si);
                 q_re += h_re * sr + h_im * si;
                 q_im += h_re * si - h_im * sr;
             }
@@ -578,8 +624,8 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
             long long pair_re;
             long long pair_im;
 
-            dmrs_hypothesis(grid, p, o, 0, cell, ibar, exponent, 0, &out->dmrs[ibar], &pair_re,
-                            &pair_im);
+            dmrs_hypothesis(grid, p, o, 0, cell, ibar, exponent, 0, item->advance,
+                            &out->dmrs[ibar], &pair_re, &pair_im);
             if (ibar == 0 || out->dmrs[ibar] > out->dmrs[out->ibar]) {
                 out->ibar = ibar;
                 best_re = pair_re;
@@ -605,8 +651,8 @@ int snp_sss_run(const struct snp_sss_item *item, struct snp_sss_result *out)
                 long long pair_im;
                 long long scaled;
 
-                dmrs_hypothesis(grid, p, o, h % 3 - 1, leader_cell, ibar, exponent, 1, &metric,
-                                &pair_re, &pair_im);
+                dmrs_hypothesis(grid, p, o, h % 3 - 1, leader_cell, ibar, exponent, 1,
+                                item->advance, &metric, &pair_re, &pair_im);
                 scaled = snp_model_rnd(metric, (norm >> 1) + 1);
                 scaled = scaled > 65535 ? 65535 : scaled;
                 if (fresh[j]) {

@@ -1203,6 +1203,7 @@ static void ssb_jobs_check(int bank)
         item.metrics = NULL;
         item.phase = NULL;
         item.first_burst = 1;
+        item.advance = slot->adv;
         snp_sss_run(&item, &result);
         snp_model_meas_pack(1, job->desc.tag, cell, result.ibar % 4, result.ibar / 4, 0, 0,
                             result.ibar == job->desc.ssb_index + 4 * job->desc.half_frame,
@@ -1997,6 +1998,7 @@ static void search_serve(int c)
     item.metrics = cand->metrics;
     item.phase = &cand->phase;
     item.first_burst = !cand->served || cand->served_gen != cand->burst.gen;
+    item.advance = cand->burst.adv;
     snp_sss_run(&item, &result);
     cfo = (int)snp_model_sat((long long)cand->burst.cfo + 4096LL * result.shift + result.fine_cfo,
                              16);

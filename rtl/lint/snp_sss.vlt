@@ -25,3 +25,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_corr.v" -match "*'sss_co
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_corr.v" -match "*'sss_corr_smaller_3'*"
 // The PBCH store words keep four spare bits
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_pbch.v" -match "*'sss_word_rdata'*"
+
+// The rotation phase is k A modulo 512
+lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_sss/snp_sss_rotate.v" -match "*'sss_rot_phase_product'*"

@@ -108,6 +108,7 @@ module snp_seq (
     seq_sss_slot,
     seq_sss_timing,
     seq_sss_cfo,
+    seq_sss_adv,
     sss_cand_done,
     sss_cand_done_cand,
     sss_lead,
@@ -302,6 +303,7 @@ module snp_seq (
   output wire [SNP_SEARCH_SLOT_W-1:0] seq_sss_slot;
   output wire [31:0] seq_sss_timing;
   output wire [SNP_CFO_W-1:0] seq_sss_cfo;
+  output wire [SNP_ADV_W-1:0] seq_sss_adv;
   input wire sss_cand_done;
   input wire [SNP_CAND_W-1:0] sss_cand_done_cand;
   input wire sss_lead;
@@ -712,6 +714,7 @@ module snp_seq (
       .seq_sss_slot         (seq_sss_slot),
       .seq_sss_timing       (seq_sss_timing),
       .seq_sss_cfo          (seq_sss_cfo),
+      .seq_sss_adv          (seq_sss_adv),
       .seq_nco_hold         (seq_nco_hold),
       .seq_search_status    (seq_search_status),
       .seq_search_req_push  (seq_search_req_push),

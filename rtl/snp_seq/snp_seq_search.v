@@ -57,6 +57,7 @@ module snp_seq_search (
     seq_sss_slot,
     seq_sss_timing,
     seq_sss_cfo,
+    seq_sss_adv,
     seq_nco_hold,
     seq_search_status,
     seq_search_req_push,
@@ -130,6 +131,7 @@ module snp_seq_search (
   output reg [SNP_SEARCH_SLOT_W-1:0] seq_sss_slot;
   output reg [SNP_INDEX_W-1:0] seq_sss_timing;
   output reg [SNP_CFO_W-1:0] seq_sss_cfo;
+  output reg [SNP_ADV_W-1:0] seq_sss_adv;
   output wire seq_nco_hold;
   output wire [SNP_SEARCH_STATUS_W-1:0] seq_search_status;
   output wire seq_search_req_push;
@@ -215,6 +217,7 @@ module snp_seq_search (
   wire [SNP_CAND_ROOT_BUS_W-1:0] seq_cand_root;
   wire [SNP_CAND_CFO_BUS_W-1:0] seq_cand_cfo;
   wire [SNP_CAND_INDEX_BUS_W-1:0] seq_cand_time;
+  wire [CANDS*SNP_ADV_W-1:0] seq_cand_adv;
   wire [CANDS-1:0] seq_cand_written;
   wire [SNP_SEARCH_OUTSTANDING_W-1:0] seq_outstanding;
   reg [SNP_CAND_W-1:0] seq_start_cand;
@@ -248,7 +251,8 @@ module snp_seq_search (
       .seq_cand_root     (seq_cand_root),
       .seq_cand_cfo      (seq_cand_cfo),
       .seq_cand_time     (seq_cand_time),
-      .seq_cand_rot_inc  (seq_search_rot_inc)
+      .seq_cand_rot_inc  (seq_search_rot_inc),
+      .seq_cand_adv      (seq_cand_adv)
   );
 
   snp_seq_window u_window (
@@ -309,6 +313,7 @@ module snp_seq_search (
       seq_sss_slot   <= {SNP_SEARCH_SLOT_W{1'b0}};
       seq_sss_timing <= {SNP_INDEX_W{1'b0}};
       seq_sss_cfo    <= {SNP_CFO_W{1'b0}};
+      seq_sss_adv    <= {SNP_ADV_W{1'b0}};
     end else begin
       seq_sss_start <= seq_start_fire;
       if (seq_start_fire) begin
@@ -319,6 +324,7 @@ module snp_seq_search (
         seq_sss_slot   <= {seq_start_cand, {(SNP_SEARCH_SLOT_W - SNP_CAND_W) {1'b0}}};
         seq_sss_timing <= seq_cand_time[SNP_INDEX_W*seq_start_cand+:SNP_INDEX_W];
         seq_sss_cfo    <= seq_cand_cfo[SNP_CFO_W*seq_start_cand+:SNP_CFO_W];
+        seq_sss_adv    <= seq_cand_adv[SNP_ADV_W*seq_start_cand+:SNP_ADV_W];
       end
     end
   end

@@ -27,7 +27,8 @@ module snp_seq_search_cand (
     seq_cand_root,
     seq_cand_cfo,
     seq_cand_time,
-    seq_cand_rot_inc
+    seq_cand_rot_inc,
+    seq_cand_adv
 );
 
   `include "snp_defs.vh"
@@ -60,6 +61,7 @@ module snp_seq_search_cand (
   output wire [SNP_CAND_CFO_BUS_W-1:0] seq_cand_cfo;
   output wire [SNP_CAND_INDEX_BUS_W-1:0] seq_cand_time;
   output wire [SNP_CAND_ROT_BUS_W-1:0] seq_cand_rot_inc;
+  output wire [SNP_CANDIDATES*SNP_ADV_W-1:0] seq_cand_adv;
 
   localparam integer CANDS = SNP_CANDIDATES;
   localparam [SNP_INDEX_W-1:0] BURST_SPAN = SNP_SEARCH_BURST_SPAN;
@@ -116,12 +118,14 @@ module snp_seq_search_cand (
       reg [SNP_CFO_W-1:0] seq_cfo_word;
       reg [SNP_INDEX_W-1:0] seq_time_word;
       reg [SNP_PHASE_W-1:0] seq_rot_word;
+      reg [SNP_ADV_W-1:0] seq_adv_word;
       reg [SNP_GEN_W-1:0] seq_next_gen_word;
       reg [1:0] seq_next_root_word;
       reg [SNP_CFO_W-1:0] seq_next_cfo_word;
       reg [SNP_INDEX_W-1:0] seq_next_time_word;
       reg [SNP_INDEX_W-1:0] seq_next_first_word;
       reg [SNP_PHASE_W-1:0] seq_next_rot_word;
+      reg [SNP_ADV_W-1:0] seq_next_adv_word;
 
       snp_clk_gate u_gate_burst (
           .clk    (clk),
@@ -137,12 +141,14 @@ module snp_seq_search_cand (
           seq_cfo_word  <= seq_next_cfo_word;
           seq_time_word <= seq_next_time_word;
           seq_rot_word  <= seq_next_rot_word;
+          seq_adv_word  <= seq_next_adv_word;
         end else begin
           seq_gen_word  <= pss_cand_gen[SNP_GEN_W*word+:SNP_GEN_W];
           seq_root_word <= pss_cand_root[2*word+:2];
           seq_cfo_word  <= seq_table_cfo;
           seq_time_word <= seq_table_time;
           seq_rot_word  <= seq_table_rot;
+          seq_adv_word  <= cfg_window_adv;
         end
       end
 
@@ -160,6 +166,7 @@ module snp_seq_search_cand (
         seq_next_time_word  <= seq_table_time;
         seq_next_first_word <= seq_table_first;
         seq_next_rot_word   <= seq_table_rot;
+        seq_next_adv_word   <= cfg_window_adv;
       end
 
       // A take that would start within the gap after this candidate's last
@@ -174,6 +181,7 @@ module snp_seq_search_cand (
       assign seq_cand_cfo[SNP_CFO_W*word+:SNP_CFO_W] = seq_cfo_word;
       assign seq_cand_time[SNP_INDEX_W*word+:SNP_INDEX_W] = seq_time_word;
       assign seq_cand_rot_inc[SNP_PHASE_W*word+:SNP_PHASE_W] = seq_rot_word;
+      assign seq_cand_adv[SNP_ADV_W*word+:SNP_ADV_W] = seq_adv_word;
     end
   endgenerate
 

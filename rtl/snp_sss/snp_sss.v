@@ -9,6 +9,7 @@ module snp_sss (
     input  wire [  2:0] seq_job_ctx,
     input  wire         seq_job_bank,
     input  wire [191:0] seq_job_desc,
+    input  wire [ 11:0] seq_slot_adv,
     input  wire         seq_search_run,
     input  wire         seq_search_end,
     input  wire         seq_sss_start,
@@ -19,6 +20,7 @@ module snp_sss (
     input  wire [  3:0] seq_sss_slot,
     input  wire [ 31:0] seq_sss_timing,
     input  wire [ 15:0] seq_sss_cfo,
+    input  wire [  5:0] seq_sss_adv,
     input  wire [  9:0] cfg_cell_id,
     input  wire [  7:0] cfg_search_margin,
     input  wire [ 27:0] grid_written,
@@ -58,6 +60,7 @@ module snp_sss (
   wire        [                 1:0] sss_item_cand;
   wire                               sss_item_fresh;
   wire        [                15:0] sss_item_cfo;
+  wire        [                 5:0] sss_item_adv;
   wire                               sss_item_done;
 
   // Read tags
@@ -151,6 +154,7 @@ module snp_sss (
       .seq_job_ctx       (seq_job_ctx),
       .seq_job_bank      (seq_job_bank),
       .seq_job_desc      (seq_job_desc),
+      .seq_slot_adv      (seq_slot_adv),
       .seq_search_end    (seq_search_end),
       .seq_sss_start     (seq_sss_start),
       .seq_sss_cand      (seq_sss_cand),
@@ -160,6 +164,7 @@ module snp_sss (
       .seq_sss_slot      (seq_sss_slot),
       .seq_sss_timing    (seq_sss_timing),
       .seq_sss_cfo       (seq_sss_cfo),
+      .seq_sss_adv       (seq_sss_adv),
       .cfg_cell_id       (cfg_cell_id),
       .cfg_search_margin (cfg_search_margin),
       .grid_written      (grid_written),
@@ -173,6 +178,7 @@ module snp_sss (
       .sss_item_cand     (sss_item_cand),
       .sss_item_fresh    (sss_item_fresh),
       .sss_item_cfo      (sss_item_cfo),
+      .sss_item_adv      (sss_item_adv),
       .sss_item_done     (sss_item_done),
       .sss_corr_m1       (sss_corr_m1),
       .sss_corr_m2       (sss_corr_m2),
@@ -210,6 +216,7 @@ module snp_sss (
       .sss_item_nid2      (sss_item_nid2),
       .sss_item_nid1      (sss_item_nid1),
       .sss_item_search    (sss_item_search),
+      .sss_item_adv       (sss_item_adv),
       .sss_grid_req       (sss_grid_req),
       .sss_grid_search    (sss_grid_search),
       .sss_grid_bank      (sss_grid_bank),

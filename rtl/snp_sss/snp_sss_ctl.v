@@ -8,6 +8,7 @@ module snp_sss_ctl (
     input  wire        [  2:0] seq_job_ctx,
     input  wire                seq_job_bank,
     input  wire        [191:0] seq_job_desc,
+    input  wire        [ 11:0] seq_slot_adv,
     input  wire                seq_search_end,
     input  wire                seq_sss_start,
     input  wire        [  1:0] seq_sss_cand,
@@ -17,6 +18,7 @@ module snp_sss_ctl (
     input  wire        [  3:0] seq_sss_slot,
     input  wire        [ 31:0] seq_sss_timing,
     input  wire        [ 15:0] seq_sss_cfo,
+    input  wire        [  5:0] seq_sss_adv,
     input  wire        [  9:0] cfg_cell_id,
     input  wire        [  7:0] cfg_search_margin,
     input  wire        [ 27:0] grid_written,
@@ -30,6 +32,7 @@ module snp_sss_ctl (
     output reg         [  1:0] sss_item_cand,
     output reg                 sss_item_fresh,
     output reg         [ 15:0] sss_item_cfo,
+    output reg         [  5:0] sss_item_adv,
     input  wire                sss_item_done,
     input  wire signed [ 15:0] sss_corr_m1,
     input  wire signed [ 15:0] sss_corr_m2,
@@ -76,6 +79,7 @@ module snp_sss_ctl (
   reg [3:0] sss_pend_slot[0:CANDS-1];
   reg [31:0] sss_pend_timing[0:CANDS-1];
   reg [15:0] sss_pend_cfo[0:CANDS-1];
+  reg [5:0] sss_pend_adv[0:CANDS-1];
 
   // Results of the last burst of each candidate
   reg [CANDS-1:0] sss_served;
@@ -129,6 +133,9 @@ module snp_sss_ctl (
   wire [27:0] sss_head_written = grid_written >> (sss_ssb_bank[sss_ssb_rd] ? 5'd14 : 5'd0);
   wire [27:0] sss_head_symbols = sss_head_written >> sss_ssb_sym[sss_ssb_rd];
   wire sss_head_ready = sss_ssb_count != 2'd0 && sss_head_symbols[3:0] == 4'hf;
+
+  // Window advance of the head job's slot, fixed while the job holds its bank
+  wire [5:0] sss_head_adv = seq_slot_adv[6*sss_ssb_bank[sss_ssb_rd]+:6];
 
   // Lowest pending candidate
   wire [1:0] sss_next_cand = sss_pend[0] ? 2'd0 : sss_pend[1] ? 2'd1 : sss_pend[2] ? 2'd2 : 2'd3;
@@ -298,6 +305,7 @@ module snp_sss_ctl (
       sss_item_cand      <= 2'd0;
       sss_item_fresh     <= 1'b0;
       sss_item_cfo       <= 16'd0;
+      sss_item_adv       <= 6'd0;
       sss_cand_done      <= 1'b0;
       sss_cand_done_cand <= 2'd0;
       sss_lead           <= 1'b0;
@@ -312,6 +320,7 @@ module snp_sss_ctl (
         sss_pend_slot[entry]   <= 4'd0;
         sss_pend_timing[entry] <= 32'd0;
         sss_pend_cfo[entry]    <= 16'd0;
+        sss_pend_adv[entry]    <= 6'd0;
         sss_gen[entry]         <= 4'd0;
         sss_rec_cell[entry]    <= 10'd0;
         sss_rec_ibar[entry]    <= 3'd0;
@@ -359,6 +368,7 @@ module snp_sss_ctl (
         sss_pend_slot[seq_sss_cand]   <= seq_sss_slot;
         sss_pend_timing[seq_sss_cand] <= seq_sss_timing;
         sss_pend_cfo[seq_sss_cand]    <= seq_sss_cfo;
+        sss_pend_adv[seq_sss_cand]    <= seq_sss_adv;
       end
       if (sss_take_search) begin
         sss_search_ctx <= seq_job_ctx;
@@ -401,6 +411,7 @@ module snp_sss_ctl (
             sss_item_fresh  <= !sss_served[sss_next_cand] ||
                 sss_gen[sss_next_cand] != sss_pend_gen[sss_next_cand];
             sss_item_cfo <= sss_pend_cfo[sss_next_cand];
+            sss_item_adv <= sss_pend_adv[sss_next_cand];
             sss_state <= ST_ITEM;
           end else if (sss_end_pending) begin
             sss_end_pending <= 1'b0;
@@ -428,6 +439,7 @@ module snp_sss_ctl (
             sss_item_nid1   <= sss_cell_id1;
             sss_item_fresh  <= 1'b1;
             sss_item_cfo    <= 16'd0;
+            sss_item_adv    <= sss_head_adv;
             sss_state       <= ST_ITEM;
           end
         end

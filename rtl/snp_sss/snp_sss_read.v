@@ -14,6 +14,7 @@ module snp_sss_read #(
     input  wire [                 1:0] sss_item_nid2,
     input  wire [                 8:0] sss_item_nid1,
     input  wire                        sss_item_search,
+    input  wire [                 5:0] sss_item_adv,
     output wire                        sss_grid_req,
     output wire                        sss_grid_search,
     output wire                        sss_grid_bank,
@@ -24,10 +25,10 @@ module snp_sss_read #(
     input  wire [                63:0] grid_sss_rdata,
     input  wire [                 5:0] grid_sss_rexp0,
     input  wire [                 5:0] grid_sss_rexp1,
-    output reg                         sss_ret_valid,
-    output reg  [                63:0] sss_ret_data,
-    output reg  [                 5:0] sss_ret_exp0,
-    output reg  [                 5:0] sss_ret_exp1,
+    output wire                        sss_ret_valid,
+    output wire [                63:0] sss_ret_data,
+    output wire [                 5:0] sss_ret_exp0,
+    output wire [                 5:0] sss_ret_exp1,
     output reg  [                 1:0] sss_rd_kind,
     output reg                         sss_rd_second,
     output reg                         sss_rd_last,
@@ -91,6 +92,8 @@ module snp_sss_read #(
   localparam [1:0] LEADER_LAST = 2'd3;
   localparam [9:0] PACKED_LAST = 10'd239;
   localparam integer TAG_W = 17;
+  localparam integer TAG_DELAY = 6;
+  localparam [8:0] SEARCH_FIRST_SC = 9'd30;
 
   reg [3:0] sss_phase;
   reg sss_bank_q;
@@ -99,6 +102,7 @@ module snp_sss_read #(
   reg [1:0] sss_nid2_q;
   reg [8:0] sss_nid1_q;
   reg sss_search_q;
+  reg [5:0] sss_adv_q;
   reg [7:0] sss_count;
   reg sss_half;
   reg [1:0] sss_pass;
@@ -213,6 +217,7 @@ module snp_sss_read #(
       sss_nid2_q     <= 2'd0;
       sss_nid1_q     <= 9'd0;
       sss_search_q   <= 1'b0;
+      sss_adv_q      <= 6'd0;
       sss_count      <= 8'd0;
       sss_half       <= 1'b0;
       sss_pass       <= 2'd0;
@@ -256,6 +261,7 @@ module snp_sss_read #(
             sss_nid2_q    <= sss_item_nid2;
             sss_nid1_q    <= sss_item_nid1;
             sss_search_q  <= sss_item_search;
+            sss_adv_q     <= sss_item_adv;
             sss_count     <= 8'd0;
             sss_half      <= 1'b0;
             sss_meas_seen <= 1'b0;
@@ -382,10 +388,29 @@ module snp_sss_read #(
     end
   end
 
-  // Tags that return with the data three cycles after the grant, both registered once more
-  reg [TAG_W-1:0] sss_tag_q1;
-  reg [TAG_W-1:0] sss_tag_q2;
-  reg [TAG_W-1:0] sss_tag_q3;
+  // Rotate the PSS, SSS and DMRS reads by the window advance of the item
+  wire [8:0] sss_rot_sc = sss_search_q ? sss_grid_sc + SEARCH_FIRST_SC : sss_grid_sc;
+
+  snp_sss_rotate u_rotate (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .seq_srst       (seq_srst),
+      .sss_rot_issue  (sss_reading && grid_sss_gnt),
+      .sss_rot_turn   (sss_phase != PH_ENERGY),
+      .sss_rot_sc     (sss_rot_sc),
+      .sss_rot_adv    (sss_adv_q),
+      .grid_sss_rvalid(grid_sss_rvalid),
+      .grid_sss_rdata (grid_sss_rdata),
+      .grid_sss_rexp0 (grid_sss_rexp0),
+      .grid_sss_rexp1 (grid_sss_rexp1),
+      .sss_ret_valid  (sss_ret_valid),
+      .sss_ret_data   (sss_ret_data),
+      .sss_ret_exp0   (sss_ret_exp0),
+      .sss_ret_exp1   (sss_ret_exp1)
+  );
+
+  // Tags that return with the data three cycles after the grant and leave the rotation with it
+  reg [TAG_W-1:0] sss_tag_q[1:TAG_DELAY];
   wire [1:0] sss_kind = sss_phase == PH_ENERGY ? KIND_ENERGY :
       sss_phase == PH_PRODUCT ? KIND_PRODUCT : KIND_DMRS;
   wire [1:0] sss_bits = sss_phase == PH_PRODUCT ? {1'b0, sss_pss_seq[0]} : sss_gold_bits;
@@ -404,15 +429,12 @@ module snp_sss_read #(
     sss_count > PSS_LAST
   };
 
-  always @(posedge clk or negedge rst_n) begin
+  always @(posedge clk or negedge rst_n) begin : tag_delay
+    integer stage;
     if (!rst_n) begin
-      sss_tag_q1          <= {TAG_W{1'b0}};
-      sss_tag_q2          <= {TAG_W{1'b0}};
-      sss_tag_q3          <= {TAG_W{1'b0}};
-      sss_ret_valid       <= 1'b0;
-      sss_ret_data        <= 64'd0;
-      sss_ret_exp0        <= 6'd0;
-      sss_ret_exp1        <= 6'd0;
+      for (stage = 1; stage <= TAG_DELAY; stage = stage + 1) begin
+        sss_tag_q[stage] <= {TAG_W{1'b0}};
+      end
       sss_rd_window_clear <= 1'b0;
       sss_rd_window_zero  <= 1'b0;
       sss_rd_kind         <= 2'd0;
@@ -426,18 +448,13 @@ module snp_sss_read #(
       sss_rd_leader       <= 2'd0;
       sss_rd_outside      <= 1'b0;
     end else begin
-      sss_tag_q1 <= sss_tag;
-      sss_tag_q2 <= sss_tag_q1;
-      sss_tag_q3 <= sss_tag_q2;
+      sss_tag_q[1] <= sss_tag;
+      for (stage = 2; stage <= TAG_DELAY; stage = stage + 1) begin
+        sss_tag_q[stage] <= sss_tag_q[stage-1];
+      end
       {sss_rd_leader, sss_rd_outside, sss_rd_kind, sss_rd_second, sss_rd_last, sss_rd_bits, sss_rd_block_first,
        sss_rd_block_last, sss_rd_hyp_last, sss_rd_hyp, sss_rd_window_clear,
-       sss_rd_window_zero} <= sss_tag_q3;
-      sss_ret_valid <= grid_sss_rvalid && !seq_srst;
-      if (grid_sss_rvalid) begin
-        sss_ret_data <= grid_sss_rdata;
-        sss_ret_exp0 <= grid_sss_rexp0;
-        sss_ret_exp1 <= grid_sss_rexp1;
-      end
+       sss_rd_window_zero} <= sss_tag_q[TAG_DELAY];
     end
   end
 

@@ -190,6 +190,7 @@ static void check_sss_unit(void)
     item.metrics = metrics;
     item.phase = NULL;
     item.first_burst = 1;
+    item.advance = 0;
     check(snp_sss_run(&item, &result) == SNP_MODEL_OK, "snp_sss on a hand-built grid");
     snprintf(what, sizeof(what), "identity %d shift %d ibar %d", result.cell, result.shift,
              result.ibar);

@@ -260,6 +260,7 @@ module tb_seq;
   logic [  3:0] seq_sss_slot;
   logic [ 31:0] seq_sss_timing;
   logic [ 15:0] seq_sss_cfo;
+  logic [  5:0] seq_sss_adv;
   logic         sss_cand_done = 1'b0;
   logic [  1:0] sss_cand_done_cand = '0;
   logic         sss_lead = 1'b0;
@@ -421,6 +422,7 @@ module tb_seq;
       .seq_sss_slot        (seq_sss_slot),
       .seq_sss_timing      (seq_sss_timing),
       .seq_sss_cfo         (seq_sss_cfo),
+      .seq_sss_adv         (seq_sss_adv),
       .sss_cand_done       (sss_cand_done),
       .sss_cand_done_cand  (sss_cand_done_cand),
       .sss_lead            (sss_lead),

@@ -33,6 +33,8 @@ module tb_sss;
   logic [  3:0] seq_sss_slot = '0;
   logic [ 31:0] seq_sss_timing = '0;
   logic [ 15:0] seq_sss_cfo = '0;
+  logic [  5:0] seq_sss_adv = '0;
+  logic [ 11:0] seq_slot_adv = '0;
   logic [  9:0] cfg_cell_id = '0;
   logic [  7:0] cfg_search_margin = '0;
   logic [ 27:0] grid_written = '0;
