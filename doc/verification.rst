@@ -102,9 +102,10 @@ with 99 of the 160 top-level tests. The long tier holds the other 61:
      - ``top_search_clean_cfo`` (a whole search, all four SSBs found),
        ``_first_burst``, ``_straddle_replaced``, ``_cfo_1_5``,
        ``_shared_root``, ``_ssb_bank``, ``_nco_hold``, ``_reset_mid``,
-       ``_drx`` and the known failure ``_shared_root_ids``, the SSB jobs
-       ``top_ssb_job``, ``_pbch``, ``_pbch_kssb`` (random back-pressure),
-       ``_pdsch``, ``_pbch_gating`` and ``_job_gating``
+       ``_drx``, ``_window`` (``WINDOW`` 36) and the known failure
+       ``_shared_root_ids``, the SSB jobs ``top_ssb_job``, ``_pbch``,
+       ``_pbch_kssb`` (random back-pressure), ``_pdsch``, ``_pbch_gating``,
+       ``_job_gating`` and ``_window`` (``WINDOW`` 0, 18 and 36)
    * - Tracking over 20 to 200 slots: ``top_track_sco``, ``_sco_only``,
        ``_sco_only_random``, ``_drift_gap``, ``_freq_pull``, ``_freq_step``,
        ``_sco_long`` and ``_timing_type2``

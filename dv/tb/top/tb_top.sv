@@ -1793,7 +1793,15 @@ module tb_top;
     int        cfo_tolerance;
     int        timing_tolerance;
     int        strict;
+    int        sinr_spread;
+    int        sinr_first;
+    int        sinr;
+    bit        sinr_seen;
     if (!$value$plusargs("cfo_tolerance=%d", cfo_tolerance)) cfo_tolerance = 205;
+    // SSB records whose SINR must lie within this many 1/16 steps of the first one's
+    if (!$value$plusargs("sinr_spread=%d", sinr_spread)) sinr_spread = -1;
+    sinr_seen = 0;
+    sinr_first = 0;
     if (!$value$plusargs("timing_tolerance=%d", timing_tolerance)) timing_tolerance = 16;
     if (!$value$plusargs("truth_strict=%d", strict)) strict = 1;
     if (trx.use_model && snp_model_top_search_missing())
@@ -1834,7 +1842,22 @@ module tb_top;
       end
       if (truth_check)
         check_truth(record, number, case_path, cfo_tolerance, timing_tolerance, strict != 0);
+      if (sinr_spread >= 0 && record[0][29:28] == SNP_MEAS_SSB) begin
+        sinr = int'($signed(record[3][15:0]));
+        if (!sinr_seen) begin
+          sinr_first = sinr;
+          sinr_seen  = 1;
+        end else if (sinr > sinr_first + sinr_spread || sinr < sinr_first - sinr_spread)
+          fail($sformatf(
+               "SSB record %0d: SINR %0d, expected within %0d of the first SSB record's %0d",
+               number,
+               sinr,
+               sinr_spread,
+               sinr_first
+               ));
+      end
     end
+    if (sinr_spread >= 0 && !sinr_seen) fail("+sinr_spread given, but no SSB record was read");
     if (trx.use_model && !snp_model_top_search_missing() && snp_model_top_next_meas(
             expected
         ) == SNP_MODEL_OK)
