@@ -86,6 +86,11 @@ Ports
      - out
      - 84, 36
      - Ready flags per context and symbol, and ``E_ref`` per context.
+   * - ``chest_est_early``, ``chest_est_fill``
+     - out
+     - 84, 9
+     - Symbols of the estimate being written, and the carrier subcarrier
+       below which its words are final.
    * - ``eq_sym_done``, ``eq_sym_done_ctx``, ``eq_sym_done_sym``
      - in
      - 1, 3, 4
@@ -436,7 +441,14 @@ Estimate port
 the estimate word and the noise of ``(eq_est_ctx, eq_est_sym, eq_est_sc)``,
 where ``eq_est_sc`` is the carrier subcarrier. Fields of a missing layer are
 zero. A read of a symbol whose ready bit is low returns undefined data, so you
-must wait for the bit. ``chest_ctx_exp`` holds ``E_ref`` of each context from
+must wait for the bit, with one exception. While the estimate stage writes a
+PDSCH or PDCCH estimate, ``chest_est_early`` flags the symbols that the
+estimate will make ready, and every word of a carrier subcarrier below
+``chest_est_fill`` is final. You can read such a subcarrier at once. The flags
+rise once the noise of the estimate is known, before its first word is
+written, and fall when it is done, one cycle before the ready bits rise.
+``chest_est_fill`` only grows while the flags are up. PBCH estimates are not
+opened early. ``chest_ctx_exp`` holds ``E_ref`` of each context from
 the first read of its first DMRS symbol until the context is reused.
 
 Tracking record
@@ -683,6 +695,8 @@ Timing
      - 150 reads plus about 40 of pipeline and noise scaling
    * - Estimate stage, two layers, 25 RB
      - 1,200 outputs plus about 20 of pipeline and window fill
+   * - First word below ``chest_est_fill`` after ``chest_est_early`` rises
+     - about 25
 
 Synthesis
 ---------
@@ -724,7 +738,10 @@ Unit tests
 The testbench (``dv/tb/chest``) stands in for snp_grid, snp_rs, snp_eq and
 the inverse FFT. The grid refuses one grant in five, the DMRS stream pauses at
 random, ``fft_ifft_ready`` is low one cycle in four, and each job symbol is
-read the way snp_eq reads it. The unit is clocked through a ``snp_clk_gate``
+read the way snp_eq reads it, from its ``chest_est_early`` flag on and below
+``chest_est_fill``. The bound checker asserts that every estimate read names a
+ready symbol or an open one below the fill, and that a readable buffer is
+written only above the fill. The unit is clocked through a ``snp_clk_gate``
 with the enable of snp_seq, and the bound checker asserts that ``chest_idle``
 is low while any pipeline holds an item. The cases are made by
 ``chest_cases.py`` from a channel and py3gpp DMRS sequences.

@@ -57,6 +57,11 @@ Ports
      - in
      - 84, 36
      - Estimate ready flags and reference exponents.
+   * - ``chest_est_early``, ``chest_est_fill``
+     - in
+     - 84, 9
+     - Symbols of the estimate being written, and the carrier subcarrier
+       below which it can be read.
    * - ``eq_est_req``, ``eq_est_ctx``, ``eq_est_sym``, ``eq_est_sc``
      - out
      - 1, 3, 4, 9
@@ -101,10 +106,15 @@ dispatch order. A late PDSCH is served as its own backlog, interleaved with
 the other jobs per (job, symbol), and a backlog symbol that is ready goes
 first.
 
-A (job, symbol) starts when the symbol's written flag and the job's
-``chest_est_ready`` bit are both set. snp_eq then asks snp_rs for the data
-REs of the symbol and reads each once from the grid, in increasing
-subcarrier order, with its estimate and noise variance. When
+A (job, symbol) starts when the symbol's written flag is set and the job's
+``chest_est_ready`` or ``chest_est_early`` bit is set. snp_eq then asks snp_rs
+for the data REs of the symbol and reads each once from the grid, in
+increasing subcarrier order, with its estimate and noise variance. While the
+ready bit is low, an RE is issued only if its subcarrier lies below
+``chest_est_fill`` (registered, one cycle late), so the symbol follows the
+estimate stage of snp_chest, which writes one subcarrier every four cycles
+for two layers. The first data symbols of a job therefore leave while their
+estimate is still filtered. When
 ``rs_data_empty`` answers, the symbol has no beats. ``eq_sym_done`` pulses
 after the estimate of the last RE has returned, or on the empty answer.
 
@@ -370,7 +380,8 @@ output register, and the estimate read, the data-RE request and every
 completion are registered. ``eq_grid_req``, ``eq_rs_ready``, ``eq_grid_sc``,
 ``eq_closing`` and ``eq_idle`` are combinational from inputs
 (``rs_data_valid``, ``grid_eq_gnt``, ``rs_data_sc``, ``seq_srst``,
-``grid_written``, ``chest_est_ready``) and control registers.
+``grid_written``, ``chest_est_ready``, ``chest_est_early``) and control
+registers.
 
 Soft reset
 ----------
@@ -394,7 +405,8 @@ with no symbol open and no estimate read outstanding, no ``eq_sym_done`` or
 ``eq_job_done`` waits, no beat was accepted in the cycle before, and
 ``eq_closing`` is low. Open jobs that wait for their next symbol do not
 count. ``eq_idle`` falls in the cycle in which the written flag and the
-``chest_est_ready`` bit of the next (job, symbol) in scan order are both set,
+``chest_est_ready`` or ``chest_est_early`` bit of the next (job, symbol) in
+scan order are both set,
 and stays low without a gap until the symbol's last beat is accepted.
 snp_seq opens the unit gate on ``!eq_idle``, ``seq_job_valid`` and the soft
 reset.
@@ -449,12 +461,15 @@ opens as snp_seq opens it, and stands in for its neighbours. The grid grants
 at random and answers three cycles after a grant, the data-RE list follows
 :doc:`interface` with random gaps, and the estimate port answers five cycles
 after each request, with ready flags that follow the written flags after a
-random delay. The estimates of each random slot come from the reference
+random delay. With ``+early_percent`` it also opens one written symbol at a
+time through ``chest_est_early``, with a fill that rises by one subcarrier
+every four cycles on average before the ready bit is set. The estimates of each random slot come from the reference
 model's estimator.
 
 Every accepted beat is compared with the reference model, and beats of jobs
 other than a late PDSCH must come in scan order. The testbench also checks
-the completions, that every read names a written or ready symbol, that a
+the completions, that every read names a written symbol and a ready one or
+an open one below the fill, that a
 waiting beat is held, the closing beats and ``eq_closing`` cycle by cycle, and
 ``eq_idle`` at the end. The bound checker ``dv/sva/snp_eq_sva.sv`` is on in
 every run. It checks the port rules, that ``eq_idle`` is low while any RE or
@@ -475,6 +490,9 @@ four-word FIFO).
    * - ``eq_pdsch_one``, ``eq_pdsch_two``
      - Random PDSCH jobs with one and two layers, all four modulations and
        both formats, with random DMRS patterns and two slots in flight.
+   * - ``eq_open_two``, ``eq_open_pdcch``
+     - ``eq_pdsch_two`` and ``eq_pdcch`` with every symbol opened early, so
+       that reads follow a rising fill.
    * - ``eq_pdcch``
      - PDCCH jobs alone and sharing a slot with a PDSCH job before and after
        it.

@@ -483,6 +483,11 @@ Reference signals (snp_chest and snp_eq to snp_rs)
 Estimates (snp_chest to snp_eq)
   ``chest_est_ready`` (84 bits, bit ``14 c + l`` for context ``c`` and
   symbol ``l``) tells snp_eq that the estimate of a data symbol can be read.
+  ``chest_est_early`` (84 bits, same layout) marks the symbols of the one
+  estimate that is being written, and ``chest_est_fill`` (9) is the carrier
+  subcarrier below which its words are final. snp_eq may read such a symbol
+  below the fill before its ready bit is set, so it can equalize the first
+  subcarriers of a symbol while the estimate stage is still filtering the rest.
   ``chest_ctx_exp`` (36 bits, 6 per context) is each context's ``E_ref``,
   valid once any of its symbols is ready. Reads are ``eq_est_req`` with
   ``eq_est_ctx``, ``eq_est_sym`` and ``eq_est_sc``, one per cycle, never

@@ -237,6 +237,8 @@ module snp_top (
   wire [127:0] chest_est_rdata;
   wire [ 23:0] chest_est_noise;
   wire [ 83:0] chest_est_ready;
+  wire [ 83:0] chest_est_early;
+  wire [  8:0] chest_est_fill;
   wire [ 35:0] chest_ctx_exp;
   wire         chest_idle;
   wire         eq_grid_req;
@@ -952,6 +954,8 @@ module snp_top (
       .chest_est_rdata(chest_est_rdata),
       .chest_est_noise(chest_est_noise),
       .chest_est_ready(chest_est_ready),
+      .chest_est_early(chest_est_early),
+      .chest_est_fill(chest_est_fill),
       .chest_ctx_exp(chest_ctx_exp),
       .eq_sym_done(eq_sym_done),
       .eq_sym_done_ctx(eq_sym_done_ctx),
@@ -1011,6 +1015,8 @@ module snp_top (
       .rs_data_last(rs_data_last),
       .rs_data_empty(rs_data_empty),
       .chest_est_ready(chest_est_ready),
+      .chest_est_early(chest_est_early),
+      .chest_est_fill(chest_est_fill),
       .chest_ctx_exp(chest_ctx_exp),
       .eq_est_req(eq_est_req),
       .eq_est_ctx(eq_est_ctx),

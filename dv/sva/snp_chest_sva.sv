@@ -5,6 +5,13 @@ module snp_chest_sva (
     input logic        rst_n,
     input logic        seq_srst,
     input logic        eq_est_req,
+    input logic [ 2:0] eq_est_ctx,
+    input logic [ 3:0] eq_est_sym,
+    input logic [ 8:0] eq_est_sc,
+    input logic [83:0] chest_est_ready,
+    input logic [83:0] chest_est_early,
+    input logic [ 8:0] chest_est_fill,
+    input logic [ 8:0] chest_est_wr_addr,
     input logic        chest_est_rvalid,
     input logic        chest_grid_req,
     input logic        grid_chest_gnt,
@@ -58,6 +65,13 @@ module snp_chest_sva (
   assert property (chest_est_rvalid |-> $past(eq_est_req, 5))
   else $error("snp_chest: estimate without a read");
 
+  // Read a ready symbol, or an open one below the fill
+  a_est_read_open :
+  assert property (eq_est_req |-> chest_est_ready[eq_est_ctx*14+eq_est_sym] ||
+      (chest_est_early[eq_est_ctx*14+eq_est_sym] && eq_est_sc < chest_est_fill))
+  else $error("snp_chest: estimate read of context %0d symbol %0d subcarrier %0d before it is written",
+              eq_est_ctx, eq_est_sym, eq_est_sc);
+
   // Grant only what was asked for, and read only written symbols
   a_grant_requested :
   assert property (grid_chest_gnt |-> chest_grid_req)
@@ -72,10 +86,12 @@ module snp_chest_sva (
   assert property (grid_chest_rvalid |-> chest_meas_read)
   else $error("snp_chest: grid data with no read in flight");
 
-  // Never write a buffer that snp_eq can read
+  // Write a buffer that snp_eq can read only as the open estimate, above its fill
   a_write_free_buffer :
-  assert property (chest_est_wr_en |-> !chest_buf_valid[chest_est_wr_buf])
-  else $error("snp_chest: write into a readable estimate buffer");
+  assert property (chest_est_wr_en && chest_buf_valid[chest_est_wr_buf] |->
+      chest_est_early != '0 && chest_est_wr_addr >= chest_est_fill)
+  else $error("snp_chest: write into a readable estimate buffer at word %0d, fill %0d",
+              chest_est_wr_addr, chest_est_fill);
 
   // Keep the one-hot launch copies equal to the scanner's choice
   a_best_hot :
@@ -139,5 +155,8 @@ module snp_chest_sva (
 
   c_rs_stall :
   cover property (rs_dmrs_valid && !chest_rs_ready);
+
+  c_read_open :
+  cover property (eq_est_req && !chest_est_ready[eq_est_ctx*14+eq_est_sym]);
 
 endmodule

@@ -40,6 +40,8 @@ module snp_chest (
     output wire [127:0] chest_est_rdata,
     output wire [ 23:0] chest_est_noise,
     output wire [ 83:0] chest_est_ready,
+    output wire [ 83:0] chest_est_early,
+    output wire [  8:0] chest_est_fill,
     output wire [ 35:0] chest_ctx_exp,
     input  wire         eq_sym_done,
     input  wire [  2:0] eq_sym_done_ctx,
@@ -160,6 +162,7 @@ module snp_chest (
   wire [127:0] chest_est_wr_data;
   wire         chest_est_alloc;
   wire [  1:0] chest_est_alloc_buf;
+  wire         chest_est_open;
   wire         chest_est_done;
   wire         chest_est_discard;
   wire [  2:0] chest_est_ctx;
@@ -411,6 +414,7 @@ module snp_chest (
       .chest_est_wr_data    (chest_est_wr_data),
       .chest_est_alloc      (chest_est_alloc),
       .chest_est_alloc_buf  (chest_est_alloc_buf),
+      .chest_est_open       (chest_est_open),
       .chest_est_done       (chest_est_done),
       .chest_est_discard    (chest_est_discard),
       .chest_est_ctx        (chest_est_ctx),
@@ -426,6 +430,8 @@ module snp_chest (
       .chest_ready_ctx      (chest_ready_ctx),
       .chest_ready_gen      (chest_ready_gen),
       .chest_ready_mask     (chest_ready_mask),
+      .chest_est_early      (chest_est_early),
+      .chest_est_fill       (chest_est_fill),
       .chest_filt_idle      (chest_filt_idle)
   );
 
@@ -462,6 +468,7 @@ module snp_chest (
       .chest_est_wr_addr  (chest_est_wr_addr),
       .chest_est_wr_mask  (chest_est_wr_mask),
       .chest_est_wr_data  (chest_est_wr_data),
+      .chest_est_open     (chest_est_open),
       .chest_est_done     (chest_est_done),
       .chest_est_discard  (chest_est_discard),
       .chest_est_ctx      (chest_est_ctx),

@@ -35,6 +35,7 @@ module snp_chest_buf (
     input  wire [  8:0] chest_est_wr_addr,
     input  wire [127:0] chest_est_wr_mask,
     input  wire [127:0] chest_est_wr_data,
+    input  wire         chest_est_open,
     input  wire         chest_est_done,
     input  wire         chest_est_discard,
     input  wire [  2:0] chest_est_ctx,
@@ -469,10 +470,12 @@ module snp_chest_buf (
         write_buf <= chest_est_alloc_buf;
       end
 
-      // Record a finished estimate
-      if (chest_est_done && write_buf != PBCH_BUFFER) begin
-        buf_writing[write_buf] <= 1'b0;
-        buf_valid[write_buf] <= !chest_est_discard;
+      // Open a data estimate to reads while it is written
+      // A job that ends in this very cycle is not caught by the release
+      // below, which looks at the old valid bit, so test it here.
+      if (chest_est_open && write_buf != PBCH_BUFFER) begin
+        buf_valid[write_buf] <= !chest_est_discard &&
+            !(eq_job_done && eq_job_done_ctx == chest_est_ctx);
         buf_ctx[write_buf] <= chest_est_ctx;
         buf_sym[write_buf] <= chest_est_sym;
         buf_first[write_buf] <= chest_est_first;
@@ -491,6 +494,12 @@ module snp_chest_buf (
         end
         buf_hold[write_buf] <= chest_est_hold;
         buf_read_done[write_buf] <= 1'b0;
+      end
+
+      // Finish it, and free the running mean it was formed from
+      if (chest_est_done && write_buf != PBCH_BUFFER) begin
+        buf_writing[write_buf] <= 1'b0;
+        if (chest_est_discard) buf_valid[write_buf] <= 1'b0;
         if (chest_est_release) buf_hold[chest_est_prev] <= 1'b0;
       end
 

@@ -50,6 +50,7 @@ module snp_chest_filt (
     output wire [127:0] chest_est_wr_data,
     output reg          chest_est_alloc,
     output wire [  1:0] chest_est_alloc_buf,
+    output reg          chest_est_open,
     output reg          chest_est_done,
     output reg          chest_est_discard,
     output reg  [  2:0] chest_est_ctx,
@@ -66,6 +67,8 @@ module snp_chest_filt (
     output reg  [  2:0] chest_ready_ctx,
     output reg          chest_ready_gen,
     output reg  [ 13:0] chest_ready_mask,
+    output wire [ 83:0] chest_est_early,
+    output reg  [  8:0] chest_est_fill,
     output wire         chest_filt_idle
 );
 
@@ -208,7 +211,8 @@ module snp_chest_filt (
   wire chest_page_clk;
   wire chest_done_clk;
   wire new_noise_load = filt_state == STATE_PREP && filt_wait == PREP_CYCLES;
-  wire done_load = filt_state >= STATE_DONE;
+  wire open_load = new_noise_load && !filt_ssb;
+  wire done_load = filt_state >= STATE_DONE || open_load;
 
   snp_clk_gate u_gate_prep (
       .clk    (clk),
@@ -445,6 +449,7 @@ module snp_chest_filt (
       filt_span <= 1'b0;
       chest_page_pop <= 1'b0;
       chest_est_alloc <= 1'b0;
+      chest_est_open <= 1'b0;
       chest_est_done <= 1'b0;
       chest_avg_rd_buf <= 2'd0;
       chest_ready_set <= 1'b0;
@@ -461,12 +466,14 @@ module snp_chest_filt (
       filt_state <= state_next;
       chest_page_pop <= 1'b0;
       chest_est_alloc <= 1'b0;
+      chest_est_open <= 1'b0;
       chest_est_done <= 1'b0;
       chest_ready_set <= 1'b0;
     end else begin
       filt_state      <= state_next;
       chest_page_pop  <= 1'b0;
       chest_est_alloc <= 1'b0;
+      chest_est_open  <= open_load;
       chest_est_done  <= 1'b0;
       chest_ready_set <= 1'b0;
       case (filt_state)
@@ -536,6 +543,36 @@ module snp_chest_filt (
       endcase
     end
   end
+
+  // Publish the words written so far
+  // A data estimate opens to snp_eq once its noise is known. Words below
+  // chest_est_fill are final, so snp_eq can equalize the first subcarriers
+  // while the rest of the symbol is still filtered.
+  wire last_word_write = chest_est_wr_en && chest_est_wr_mask[last_stream*32];
+  reg  fill_open;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_open <= 1'b0;
+      chest_est_fill <= 9'd0;
+    end else if (seq_srst || start || filt_state == STATE_DONE) begin
+      fill_open <= 1'b0;
+      chest_est_fill <= 9'd0;
+    end else begin
+      if (chest_est_open) fill_open <= 1'b1;
+      if (last_word_write) chest_est_fill <= chest_est_wr_addr + 9'd1;
+    end
+  end
+
+  // Flag the symbols of the open estimate while its job holds the context
+  wire fill_live = fill_open && !chest_est_discard && chest_ctx_active[chest_ready_ctx] &&
+      chest_ctx_gen[chest_ready_ctx] == chest_ready_gen;
+  genvar early_ctx;
+  generate
+    for (early_ctx = 0; early_ctx < SNP_JOB_CTX; early_ctx = early_ctx + 1) begin : g_early
+      assign chest_est_early[early_ctx*SNP_SYMBOLS+:SNP_SYMBOLS] =
+          fill_live && chest_ready_ctx == early_ctx ? chest_ready_mask : {SNP_SYMBOLS{1'b0}};
+    end
+  endgenerate
 
   // Shift the LS window
   // Only the last word is cleared for a page, because the three fill shifts
@@ -664,7 +701,8 @@ module snp_chest_filt (
 
   // A page waiting for an estimate buffer is not work, a page that can start or drop is
   wire page_takeable = chest_page_ready && !chest_page_pop && (page_stale || page_buffer_free);
-  wire filt_pulses = chest_page_pop || chest_est_alloc || chest_est_done || chest_ready_set;
+  wire filt_pulses = chest_page_pop || chest_est_alloc || chest_est_open || chest_est_done ||
+      chest_ready_set;
   assign chest_filt_idle = filt_state == STATE_IDLE && !page_takeable && !filt_pulses &&
       !chest_est_wr_en;
 

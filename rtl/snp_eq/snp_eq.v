@@ -29,6 +29,8 @@ module snp_eq (
     rs_data_last,
     rs_data_empty,
     chest_est_ready,
+    chest_est_early,
+    chest_est_fill,
     chest_ctx_exp,
     eq_est_req,
     eq_est_ctx,
@@ -90,6 +92,8 @@ module snp_eq (
   input wire rs_data_last;
   input wire rs_data_empty;
   input wire [READY_FLAGS-1:0] chest_est_ready;
+  input wire [READY_FLAGS-1:0] chest_est_early;
+  input wire [SNP_SC_W-1:0] chest_est_fill;
   input wire [CTX_EXP_WIDTH-1:0] chest_ctx_exp;
   output reg eq_est_req;
   output reg [SNP_JOB_CTX_W-1:0] eq_est_ctx;
@@ -154,6 +158,8 @@ module snp_eq (
       .seq_job_desc    (seq_job_desc),
       .grid_written    (grid_written),
       .chest_est_ready (chest_est_ready),
+      .chest_est_early (chest_est_early),
+      .chest_est_fill  (chest_est_fill),
       .scan_est_return (eq_issue_valid[EST_LATENCY-1]),
       .eq_grid_req     (eq_grid_req),
       .eq_grid_bank    (eq_grid_bank),

@@ -11,6 +11,8 @@ module snp_eq_scan (
     seq_job_desc,
     grid_written,
     chest_est_ready,
+    chest_est_early,
+    chest_est_fill,
     scan_est_return,
     eq_grid_req,
     eq_grid_bank,
@@ -56,6 +58,8 @@ module snp_eq_scan (
   input wire [SNP_DESC_W-1:0] seq_job_desc;
   input wire [WRITTEN_FLAGS-1:0] grid_written;
   input wire [READY_FLAGS-1:0] chest_est_ready;
+  input wire [READY_FLAGS-1:0] chest_est_early;
+  input wire [SNP_SC_W-1:0] chest_est_fill;
   input wire scan_est_return;
   output wire eq_grid_req;
   output reg eq_grid_bank;
@@ -166,7 +170,8 @@ module snp_eq_scan (
       base_index = job * SNP_SYMBOLS;
       grid_index = {1'b0, scan_sym[job]} + (scan_bank[job] ? 5'd14 : 5'd0);
       est_index = base_index[6:0] + {3'd0, scan_sym[job]};
-      pick_ready[job] = grid_written[grid_index] && chest_est_ready[est_index];
+      pick_ready[job] = grid_written[grid_index] &&
+          (chest_est_ready[est_index] || chest_est_early[est_index]);
     end
     for (job = 0; job < CTX; job = job + 1) begin
       pick_slot[job] = scan_active[job] && !scan_late[job] && scan_bank[job] == pick_bank;
@@ -196,6 +201,26 @@ module snp_eq_scan (
     end
   end
 
+  // Estimate subcarriers open to the symbol
+  // A symbol may start on an estimate that snp_chest still writes, and then
+  // reads only below chest_est_fill. The bound is registered, so it lags the
+  // flags by a cycle and never runs ahead of the written words.
+  wire [6:0] current_index = {1'b0, scan_ctx, 3'd0} + {2'd0, scan_ctx, 2'd0} +
+      {3'd0, scan_ctx, 1'b0} + {3'd0, eq_grid_sym};
+  reg scan_est_full;
+  reg [SNP_SC_W-1:0] scan_est_fill;
+  wire scan_est_covers = scan_est_full || rs_data_sc < scan_est_fill;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_est_full <= 1'b0;
+      scan_est_fill <= {SNP_SC_W{1'b0}};
+    end else begin
+      scan_est_full <= chest_est_ready[current_index];
+      scan_est_fill <= chest_est_early[current_index] ? chest_est_fill : {SNP_SC_W{1'b0}};
+    end
+  end
+
   // Symbol state machine
   reg [1:0] scan_state;
   reg scan_pace;
@@ -215,7 +240,7 @@ module snp_eq_scan (
       {3'd0, scan_est_return};
 
   assign eq_grid_req = scan_state == STATE_STREAM && rs_data_valid && scan_credit_ok && !scan_pace &&
-      !seq_srst;
+      scan_est_covers && !seq_srst;
   assign eq_rs_ready = scan_grant;
   assign eq_grid_sc = rs_data_sc;
   assign scan_issue = scan_grant;

@@ -45,6 +45,8 @@ module tb_chest;
   logic [127:0] chest_est_rdata;
   logic [ 23:0] chest_est_noise;
   logic [ 83:0] chest_est_ready;
+  logic [ 83:0] chest_est_early;
+  logic [  8:0] chest_est_fill;
   logic [ 35:0] chest_ctx_exp;
   logic         eq_sym_done = 1'b0;
   logic [  2:0] eq_sym_done_ctx = '0;
@@ -145,6 +147,8 @@ module tb_chest;
       .chest_est_rdata     (chest_est_rdata),
       .chest_est_noise     (chest_est_noise),
       .chest_est_ready     (chest_est_ready),
+      .chest_est_early     (chest_est_early),
+      .chest_est_fill      (chest_est_fill),
       .chest_ctx_exp       (chest_ctx_exp),
       .eq_sym_done         (eq_sym_done),
       .eq_sym_done_ctx     (eq_sym_done_ctx),
@@ -214,6 +218,7 @@ module tb_chest;
   real error_power = 0.0;
   real signal_power = 0.0;
   int reads = 0;
+  int open_reads = 0;
 
   // Reference model expectations
   bit model_check = 1'b0;
@@ -777,11 +782,13 @@ module tb_chest;
     return relative == 0 || (relative == 2 && k >= 48 && k < 192);
   endfunction
 
-  // Read one job symbol the way snp_eq does, with no read for a symbol without data
+  // Read one job symbol the way snp_eq does, with no read for a symbol without data,
+  // starting on an open estimate and reading it only below its fill
   task automatic read_symbol(int ctx, int sym, int first_sc, int count, bit empty,
                              logic [191:0] desc);
     int stall;
-    while (!chest_est_ready[ctx*14+sym] && !abort) @(posedge clk);
+    while (!chest_est_ready[ctx*14+sym] && !chest_est_early[ctx*14+sym] && !abort)
+      @(posedge clk);
     if (abort) return;
     stall = stall_max > 0 ? $urandom_range(0, stall_max) : 0;
     repeat (stall) @(posedge clk);
@@ -790,7 +797,8 @@ module tb_chest;
       @(negedge clk);
       while ($urandom_range(
           0, 3
-      ) == 0) begin
+      ) == 0 || !(chest_est_ready[ctx*14+sym] || chest_est_early[ctx*14+sym] &&
+                  k < int'(chest_est_fill)) && !abort) begin
         eq_est_req = 1'b0;
         @(negedge clk);
       end
@@ -803,6 +811,7 @@ module tb_chest;
       eq_est_sym = sym[3:0];
       eq_est_sc  = k[8:0];
       reads++;
+      if (!chest_est_ready[ctx*14+sym]) open_reads++;
     end
     @(negedge clk);
     eq_est_req = 1'b0;
@@ -999,6 +1008,7 @@ module tb_chest;
     while (chest_ifft_valid || dut.chest_ifft_busy) @(posedge clk);
 
     repeat (20) @(posedge clk);
+    $display("tb_chest: %0d reads, %0d of them on an open estimate", reads, open_reads);
     if (responses != reads) begin
       $display("tb_chest: %0d reads, %0d estimates", reads, responses);
       errors++;

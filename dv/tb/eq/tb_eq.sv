@@ -80,6 +80,8 @@ module tb_eq;
   logic         rs_data_last = 1'b0;
   logic         rs_data_empty = 1'b0;
   logic [ 83:0] chest_est_ready = '0;
+  logic [ 83:0] chest_est_early = '0;
+  logic [  8:0] chest_est_fill = '0;
   logic [ 35:0] chest_ctx_exp = '0;
   logic         eq_est_req;
   logic [  2:0] eq_est_ctx;
@@ -149,6 +151,8 @@ module tb_eq;
       .rs_data_last       (rs_data_last),
       .rs_data_empty      (rs_data_empty),
       .chest_est_ready    (chest_est_ready),
+      .chest_est_early    (chest_est_early),
+      .chest_est_fill     (chest_est_fill),
       .chest_ctx_exp      (chest_ctx_exp),
       .eq_est_req         (eq_est_req),
       .eq_est_ctx         (eq_est_ctx),
@@ -210,6 +214,9 @@ module tb_eq;
   // Several processes set the flags through these copies
   logic   [ 27:0] written_next = '0;
   logic   [ 83:0] ready_next = '0;
+  logic   [ 83:0] early_next = '0;
+  int             fill_next = 0;
+  int             fill_index = -1;
 
   logic   [ 63:0] grid_mem                [   2] [SYMBOLS] [SC];
   int             grid_exp                [   2] [SYMBOLS] [ 2];
@@ -228,6 +235,8 @@ module tb_eq;
   bit             closed_form = 1'b0;
   int             writer_gap = 40;
   int             ready_percent = 20;
+  int             early_percent = 0;
+  longint         open_reads = 0;
   int             grant_percent = 70;
   int             sink_mode = SINK_RANDOM;
   int             overrun_sym = -1;
@@ -653,10 +662,46 @@ module tb_eq;
   always @(posedge clk) begin
     grid_written    <= written_next;
     chest_est_ready <= ready_next;
+    chest_est_early <= early_next;
+    chest_est_fill  <= 9'(fill_next);
   end
 
   // Estimate stand-in: a symbol of a dispatched job becomes ready after it is written
+  // With +early_percent one written symbol at a time is first opened with a
+  // fill that rises by one subcarrier every four cycles on average, as the
+  // estimate stage of snp_chest writes it.
   always @(posedge clk) begin
+    if (!rst_n || seq_srst) begin
+      early_next = '0;
+      fill_index = -1;
+      fill_next  = 0;
+    end else if (fill_index >= 0) begin
+      if (!ctx_busy[fill_index/14] || ready_next[fill_index]) begin
+        early_next[fill_index] = 1'b0;
+        fill_index = -1;
+      end else if (fill_next >= SC) begin
+        early_next[fill_index] = 1'b0;
+        ready_next[fill_index] = 1'b1;
+        fill_index = -1;
+      end else if ($urandom_range(0, 3) == 0) begin
+        fill_next++;
+      end
+    end else if ($urandom_range(0, 99) < early_percent) begin
+      for (int ctx = 0; ctx < CTX && fill_index < 0; ctx++) begin
+        if (ctx_busy[ctx] && jobs[ctx_job[ctx]].dispatched && !jobs[ctx_job[ctx]].done) begin
+          automatic int id = ctx_job[ctx];
+          automatic int start = field(jobs[id].desc[0], 18, 4);
+          automatic int sym_count = field(jobs[id].desc[0], 22, 4);
+          for (int sym = start; sym < start + sym_count && fill_index < 0; sym++) begin
+            if (grid_written[14*jobs[id].bank+sym] && !ready_next[14*ctx+sym]) begin
+              fill_index = 14 * ctx + sym;
+              fill_next = 0;
+              early_next[fill_index] = 1'b1;
+            end
+          end
+        end
+      end
+    end
     if (rst_n && !seq_srst) begin
       for (int ctx = 0; ctx < CTX; ctx++) begin
         if (ctx_busy[ctx] && jobs[ctx_job[ctx]].dispatched && !jobs[ctx_job[ctx]].done) begin
@@ -664,7 +709,8 @@ module tb_eq;
           automatic int start = field(jobs[id].desc[0], 18, 4);
           automatic int sym_count = field(jobs[id].desc[0], 22, 4);
           for (int sym = start; sym < start + sym_count; sym++) begin
-            if (grid_written[14*jobs[id].bank+sym] && !ready_next[14*ctx+sym] && $urandom_range(
+            if (grid_written[14*jobs[id].bank+sym] && !ready_next[14*ctx+sym] &&
+                !early_next[14*ctx+sym] && $urandom_range(
                     0, 99
                 ) < ready_percent)
               ready_next[14*ctx+sym] = 1'b1;
@@ -724,9 +770,15 @@ module tb_eq;
       chest_est_rdata <= {$urandom, $urandom, $urandom, $urandom};
       chest_est_noise <= 24'($urandom);
     end
-    if (rst_n && eq_est_req && !chest_est_ready[14*eq_est_ctx+eq_est_sym])
+    if (rst_n && eq_est_req && !chest_est_ready[14*eq_est_ctx+eq_est_sym]) open_reads++;
+    if (rst_n && eq_est_req && !chest_est_ready[14*eq_est_ctx+eq_est_sym] &&
+        !(chest_est_early[14*eq_est_ctx+eq_est_sym] && eq_est_sc < chest_est_fill))
       fail($sformatf(
-           "estimate read of context %0d symbol %0d before it is ready", eq_est_ctx, eq_est_sym));
+           "estimate read of context %0d symbol %0d subcarrier %0d before it is written",
+           eq_est_ctx,
+           eq_est_sym,
+           eq_est_sc
+           ));
   end
 
   // Data-RE list stand-in
@@ -1538,6 +1590,7 @@ module tb_eq;
   initial begin
     void'($value$plusargs("test=%s", test));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("early_percent=%d", early_percent));
     $display("[tb_eq] test %s", test);
     for (int ctx = 0; ctx < CTX; ctx++) begin
       ctx_busy[ctx] = 1'b0;
@@ -1564,6 +1617,7 @@ module tb_eq;
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test));
     endcase
+    if (early_percent > 0) $display("[tb_eq] %0d estimate reads on an open estimate", open_reads);
     $display("[tb_eq] %0d beats accepted, %0d errors", accepted, errors);
     $display("%s", errors == 0 ? "TEST PASSED" : "TEST FAILED");
     $finish;
