@@ -54,7 +54,13 @@ eight-cycle rule, and applies the gain word after its latency. The sink
 applies random back-pressure, long holds or exactly one stall in four. Bound
 checkers watch APB4 and AXI4-Stream. The scoreboard compares every beat with
 the model's next beat for the same tag and reports the first mismatch with
-its job, symbol and subcarrier. Three monitors run in every top-level test:
+its job, symbol and subcarrier. With ``+latency_check`` it also measures
+each symbol from its last sample to its last accepted beat and fails the run
+past one symbol period (5,480 cycles). ``+latency_from_dmrs`` exempts the data
+symbols of a PDSCH job before its first DMRS symbol, which wait for that
+symbol by the causal time rule. The run reports them apart with their worst
+figure as the specification's limit, and checks every later symbol. Three
+monitors run in every top-level test:
 
 * A gate monitor bound into snp_seq fails the run when the FFT or
   input-buffer gate is closed while the FFT holds a request, and counts how
@@ -324,9 +330,18 @@ compares every beat with the model. The corner cases are:
 
    * - Test
      - What it checks
-   * - ``top_gating_full`` (known failure)
+   * - ``top_gating_full``
      - A full-allocation two-layer slot with ``GATE_CFG.GATING`` set, every
-       unit closed and woken, the latency target at one stall in four.
+       unit closed and woken, the latency target at one stall in four from
+       the first DMRS symbol on.
+   * - ``top_latency_first_dmrs``, ``top_latency_first_dmrs_256qam``
+     - 64QAM and 256QAM, two layers, symbols 0 to 13 with DMRS in symbols 2
+       and 11 and data beside it (``CDM_NODATA`` 1), one stall in four. Symbol
+       2 leaves behind the 1,200 beats of symbols 0 and 1 and must still meet
+       the latency target.
+   * - ``top_latency_first_dmrs_pos3`` (known failure)
+     - The same 64QAM slot with DMRS in symbols 3 and 11, so symbol 3 leaves
+       behind three data symbols.
    * - ``top_gating_gaps``
      - Six slots with jobs in four, so the units close and the input buffer
        sleeps in the idle slots.

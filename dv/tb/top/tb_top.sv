@@ -386,7 +386,7 @@ module tb_top;
         );
         if (!tag_mask[words[0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W]]) continue;
         job_words.push_back(words);
-        board.format_symbols[words[0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W]] = words[0][SNP_D0_FORMAT_BIT];
+        board.take_job(words[0], words[4]);
         if (push_jobs && kind == "P") begin
           apb.push(words, error);
           if (error) fail($sformatf("push of job %0d returned pslverr", words[0][7:4]));
@@ -449,6 +449,7 @@ module tb_top;
       else if (text == "hold") sink.mode = axis_sink::LONG_HOLD;
     end
     if ($value$plusargs("latency_check=%d", value)) board.check_latency = value != 0;
+    if ($value$plusargs("latency_from_dmrs=%d", value)) board.latency_from_dmrs = value != 0;
     if ($value$plusargs("model_only=%d", value)) board.model_only = value != 0;
     if ($value$plusargs("check_order=%d", value)) board.check_order = value != 0;
     if ($value$plusargs("gain_latency=%d", value)) trx.latency = value;
@@ -1449,7 +1450,7 @@ module tb_top;
     rejections = 0;
     foreach (later[index]) begin
       job_words.push_back(later[index]);
-      board.format_symbols[later[index][0][7:4]] = later[index][0][SNP_D0_FORMAT_BIT];
+      board.take_job(later[index][0], later[index][4]);
       apb.push(later[index], error);
       if (error)
         fail($sformatf("push of job %0d after the soft reset failed", later[index][0][7:4]));

@@ -690,7 +690,11 @@ package tb_top_pkg;
     longint           worst_latency               = 0;
     int               latency_limit               = 5480;
     bit               check_latency               = 0;
+    bit               latency_from_dmrs           = 0;
     longint           latency_misses              = 0;
+    int               first_dmrs        [16];
+    longint           before_dmrs_worst           = 0;
+    longint           before_dmrs_symbols         = 0;
     bit               mismatch_seen     [16];
     bit               track_float                 = 0;
     real              float_error_power           = 0.0;
@@ -703,6 +707,18 @@ package tb_top_pkg;
     function new(mailbox#(beat_t) beats, trx_bfm trx);
       this.beats = beats;
       this.trx   = trx;
+      foreach (first_dmrs[tag]) first_dmrs[tag] = -1;
+    endfunction
+
+    // Note the format and the first DMRS symbol of a pushed job
+    function void take_job(bit [31:0] word0, bit [31:0] word4);
+      int tag = int'(word0[SNP_D0_TAG_LSB+:SNP_D0_TAG_W]);
+      int start = int'(word0[SNP_D0_START_SYM_LSB+:4]);
+      format_symbols[tag] = word0[SNP_D0_FORMAT_BIT];
+      first_dmrs[tag] = -1;
+      if (word0[SNP_D0_TYPE_LSB+:SNP_D0_TYPE_W] != SNP_JOB_PDSCH) return;
+      for (int sym = 13; sym >= start; sym--)
+        if (word4[SNP_D4_DMRS_POS_LSB+sym]) first_dmrs[tag] = sym;
     endfunction
 
     // Read the .beats file of a stimulus case
@@ -843,6 +859,21 @@ package tb_top_pkg;
           && (expected[beat.tid].size() == 0
               || expected[beat.tid][0].tuser[5:2] != sent.tuser[5:2])) begin
         latency = beat.accepted - trx.capture_cycle[sent.last_sample];
+
+        // Report data symbols ahead of the first DMRS symbol apart, as the listed limit
+        if (latency_from_dmrs && int'(sent.tuser[5:2]) < first_dmrs[beat.tid]) begin
+          if (latency > before_dmrs_worst) before_dmrs_worst = latency;
+          before_dmrs_symbols++;
+          if (print_latency)
+            note($sformatf(
+                 "latency: job %0d symbol %2d %5d cycles, before DMRS symbol %0d, listed limit",
+                 beat.tid,
+                 sent.tuser[5:2],
+                 latency,
+                 first_dmrs[beat.tid]
+                 ));
+          return;
+        end
         if (latency > worst_latency) worst_latency = latency;
         if (print_latency)
           note($sformatf(
@@ -1003,6 +1034,12 @@ package tb_top_pkg;
              worst_latency,
              latency_limit,
              latency_misses
+             ));
+      if (check_latency && latency_from_dmrs)
+        note($sformatf(
+             "scoreboard: %0d data symbols before the first DMRS symbol of their job not checked (listed limit), worst %0d cycles",
+             before_dmrs_symbols,
+             before_dmrs_worst
              ));
     endfunction
   endclass
