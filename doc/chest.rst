@@ -179,10 +179,13 @@ Measurement
 The measurement stage handles one DMRS symbol at a time. It starts a symbol
 when the symbol's written flag is set and a free LS page exists (the second
 symbol of a pair reuses the page of the first). Among the pending DMRS
-symbols of all jobs it picks the oldest slot, then the lowest symbol, then
-the job dispatched first, which is the order in which snp_eq reads the slot.
-The scanner visits one context per cycle and launches its choice in the cycle
-after the last context.
+symbols of all jobs whose written flags are set, it picks the oldest slot, then
+the lowest symbol, then the job dispatched first, which is the order in which
+snp_eq reads the slot. An unwritten symbol is never picked, so it cannot hold
+back a written one. A late PDSCH counts as a job of its PDCCH's slot, also when
+no other job of that slot is still open, so its written symbols go ahead of
+those of the next slot. The scanner visits one context per cycle and launches
+its choice in the cycle after the last context.
 
 snp_rs streams the REs of the job's CDM group in increasing subcarrier order
 (see :doc:`rs`), with the Gold bits ``c0`` and ``c1`` in bits 0 and 1 of
@@ -806,8 +809,7 @@ Limits
 
 * Type 2 with one RB has no interior LS position, so its noise variance is
   zero.
-* A late PDSCH is measured as a backlog in dispatch order, and its buffer
-  use is outside the deadlock argument above.
+* The buffer use of a late PDSCH is outside the deadlock argument above.
 * While all eight LS pages are taken and a written DMRS symbol waits for
   one, ``chest_idle`` stays low, so the unit stays clocked until a page is
   freed, also when the estimate stage itself waits for an estimate buffer.

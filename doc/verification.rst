@@ -85,7 +85,7 @@ should go to the long tier, unless it is the only test that reaches a
 feature, a cover point or a mutant.
 
 Every unit test, and so every test that a mutant row names, is in the CI tier,
-with 99 of the 160 top-level tests. The long tier holds the other 61:
+with 101 of the 162 top-level tests. The long tier holds the other 61:
 
 .. list-table::
    :header-rows: 1
@@ -336,6 +336,13 @@ compares every beat with the model. The corner cases are:
    * - ``top_gating_late_pdsch``
      - A PDCCH capture with gating on, the FFT the only busy unit until the
        late PDSCH reads the captured symbols.
+   * - ``top_late_pdsch_next_dmrs``,
+       ``top_late_pdsch_next_dmrs_two_layers``
+     - A late PDSCH pushed 300 samples into the next slot, whose only DMRS
+       symbol is symbol 13 (pairs at 0, 3 and 12 beside a two-layer late
+       PDSCH), with ``GATING`` set. The late PDSCH must meet the latency
+       target from its push (``+latency_tags``), and the job of the slot
+       after must get a bank.
    * - ``top_gating_clear``
      - ``GATING`` cleared at the edge a window completes and 40, 100, 200
        and 400 cycles later, set again 60 samples after each. At least four

@@ -1,7 +1,6 @@
 `verilator_config
 
-// Dispatch and grid read ports are common to every reader, and snp_chest needs neither the late flag nor the overrun flag
-lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest.v" -match "*'seq_job_late'*"
+// Grid read ports are common to every reader, and snp_chest does not need the overrun flag
 lint_off -rule UNUSEDSIGNAL -file "*rtl/snp_chest/snp_chest.v" -match "*'grid_chest_rflag'*"
 
 // PBCH DMRS needs only the cell identity modulo 4

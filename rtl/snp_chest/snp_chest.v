@@ -180,6 +180,7 @@ module snp_chest (
       .seq_job_valid       (seq_job_valid),
       .seq_job_ctx         (seq_job_ctx),
       .seq_job_bank        (seq_job_bank),
+      .seq_job_late        (seq_job_late),
       .seq_job_desc        (seq_job_desc),
       .seq_slot_adv        (seq_slot_adv),
       .grid_written        (grid_written),

@@ -7,6 +7,7 @@ module snp_chest_ctl (
     input  wire         seq_job_valid,
     input  wire [  2:0] seq_job_ctx,
     input  wire         seq_job_bank,
+    input  wire         seq_job_late,
     input  wire [191:0] seq_job_desc,
     input  wire [ 11:0] seq_slot_adv,
     input  wire [ 27:0] grid_written,
@@ -148,14 +149,17 @@ module snp_chest_ctl (
   reg [2:0] ctx_page[0:SNP_JOB_CTX-1];
   wire [191:0] ctx_desc[0:SNP_JOB_CTX-1];
   reg [7:0] dispatch_seq;
+  reg [7:0] bank_slot_seq[0:1];
   reg [2:0] chest_cmd_ctx;
 
-  // Find the slot of a job that shares its bank
+  // Find the slot of a job that shares its bank. A late PDSCH whose slot has no
+  // open job left takes the age that its bank last gave, so it is not counted
+  // as newer than the next slot.
   reg [7:0] shared_slot_seq;
   reg shared_found;
   integer peer;
   always @(*) begin
-    shared_slot_seq = dispatch_seq;
+    shared_slot_seq = seq_job_late ? bank_slot_seq[seq_job_bank] : dispatch_seq;
     shared_found = 1'b0;
     for (peer = 0; peer < SNP_JOB_CTX; peer = peer + 1) begin
       if (chest_ctx_active[peer] && ctx_bank[peer] == seq_job_bank && !shared_found) begin
@@ -165,7 +169,8 @@ module snp_chest_ctl (
     end
   end
 
-  // Scanner over the contexts
+  // Scanner over the contexts, offered only written symbols so that an unwritten
+  // symbol never holds back a written one
   reg     [ 2:0] scan_index;
   reg            best_valid;
   reg     [ 2:0] best_ctx;
@@ -176,7 +181,8 @@ module snp_chest_ctl (
   reg     [ 7:0] best_job;
 
   wire    [ 2:0] scan_ctx = scan_index == SCAN_DECIDE ? 3'd0 : scan_index;
-  wire    [13:0] scan_pend = ctx_pend[scan_ctx];
+  wire    [13:0] scan_written = grid_written[ctx_bank[scan_ctx]*SNP_SYMBOLS+:SNP_SYMBOLS];
+  wire    [13:0] scan_pend = ctx_pend[scan_ctx] & scan_written;
   reg     [ 3:0] scan_sym;
   integer        bit_index;
   always @(*) begin
@@ -239,6 +245,8 @@ module snp_chest_ctl (
       ctx_exp_valid <= 6'd0;
       ctx_bank <= 6'd0;
       dispatch_seq <= 8'd0;
+      bank_slot_seq[0] <= 8'd0;
+      bank_slot_seq[1] <= 8'd0;
       for (ctx_index = 0; ctx_index < SNP_JOB_CTX; ctx_index = ctx_index + 1) begin
         ctx_pend[ctx_index] <= 14'd0;
         ctx_ready[ctx_index] <= 14'd0;
@@ -273,6 +281,7 @@ module snp_chest_ctl (
         // SSB symbol 0 has no data RE, so snp_eq can pass it without waiting for an estimate
         ctx_ready[seq_job_ctx] <= desc_ssb ? 14'd1 << desc_start : 14'd0;
         ctx_slot_seq[seq_job_ctx] <= shared_slot_seq;
+        bank_slot_seq[seq_job_bank] <= shared_slot_seq;
         ctx_job_seq[seq_job_ctx] <= dispatch_seq;
         ctx_count[seq_job_ctx] <= 4'd0;
         dispatch_seq <= dispatch_seq + 8'd1;

@@ -449,6 +449,8 @@ module tb_top;
       else if (text == "hold") sink.mode = axis_sink::LONG_HOLD;
     end
     if ($value$plusargs("latency_check=%d", value)) board.check_latency = value != 0;
+    if ($value$plusargs("latency_tags=%h", value))
+      for (int tag = 0; tag < 16; tag++) board.latency_tags[tag] = value[tag];
     if ($value$plusargs("model_only=%d", value)) board.model_only = value != 0;
     if ($value$plusargs("check_order=%d", value)) board.check_order = value != 0;
     if ($value$plusargs("gain_latency=%d", value)) trx.latency = value;

@@ -690,6 +690,7 @@ package tb_top_pkg;
     longint           worst_latency               = 0;
     int               latency_limit               = 5480;
     bit               check_latency               = 0;
+    bit               latency_tags      [16]      = '{default: 1'b1};
     longint           latency_misses              = 0;
     bit               mismatch_seen     [16];
     bit               track_float                 = 0;
@@ -839,7 +840,8 @@ package tb_top_pkg;
       if (sent.known && format_symbols[beat.tid]) check_symbol(beat, sent);
 
       // Latency of the last beat of each symbol
-      if (check_latency && sent.last_sample < longint'(trx.capture_cycle.size())
+      if (check_latency && latency_tags[beat.tid]
+          && sent.last_sample < longint'(trx.capture_cycle.size())
           && (expected[beat.tid].size() == 0
               || expected[beat.tid][0].tuser[5:2] != sent.tuser[5:2])) begin
         latency = beat.accepted - trx.capture_cycle[sent.last_sample];
