@@ -302,15 +302,19 @@ Noise variance
 
 The residual of an interior LS position ``i`` (1 to ``N - 2``) of one
 stream is ``r = ls(i) - rnd(ls(i-1) + ls(i+1), 1)`` per component (17 bits),
-taken on the final values of a double-symbol pair. ``Q`` is the sum of
-``r_re^2 + r_im^2`` over the ``M = N - 2`` interior positions and the ``T``
-active streams (two per layer).
+taken on the final values of a double-symbol pair. Type 2 with one RB has
+``N = 2`` and no interior position, so its one residual per stream is
+``r = ls(0) - ls(1)``. ``Q`` is the sum of ``r_re^2 + r_im^2`` over the ``M``
+residual positions (``N - 2``, or 1 when ``N = 2``) and the ``T`` active
+streams (two per layer).
 
 With ``n`` the number of REs in one LS value (1 for PDCCH, 2 for a
 single-symbol pair, 4 for a double-symbol pair, and ``g = 1`` for PDCCH), the
 noise variance of the symbol in squared units of ``E_ref`` is
 
-``P = rnd(Q R(M), 24)`` with ``R(M) = round(2^24 / M)`` and ``R(0) = 0``,
+``P = rnd(Q R, 24)`` with ``R = R(M) = round(2^24 / M)``, and
+``R = 12,582,912`` (3/4) when ``N = 2``, because the difference of two LS
+values carries 4/3 of the noise of an interior residual,
 
 ``n_sym = min(rnd(P G, 14), 2^24 - 1)`` with
 ``G = round(2^14 * 2 n g / (3 T))``.
@@ -791,6 +795,9 @@ model, bit for bit.
    * - ``align``
      - Mixed and negative exponents in DMRS symbols 2, 7 and 11 against
        ``E_ref = -1``, run with ``+model`` only.
+   * - ``noise_one_rb``
+     - Type 2 on one RB with two layers and AWGN, DMRS in symbols 2 and 11,
+       so the noise variance comes from the difference residual.
    * - ``clip``
      - One RB of type 1 double-symbol DMRS at full scale, so antenna 0 REs
        of (-32768, -32768) meet ``q = (-1, -1)`` and the LS value reaches
@@ -807,8 +814,9 @@ model, bit for bit.
 Limits
 ------
 
-* Type 2 with one RB has no interior LS position, so its noise variance is
-  zero.
+* Type 2 with one RB has one residual per stream and symbol, the difference
+  of two LS values 6 subcarriers apart, so a channel that changes across them
+  raises its noise variance.
 * The buffer use of a late PDSCH is outside the deadlock argument above.
 * While all eight LS pages are taken and a written DMRS symbol waits for
   one, ``chest_idle`` stays low, so the unit stays clocked until a page is

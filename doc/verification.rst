@@ -85,7 +85,7 @@ should go to the long tier, unless it is the only test that reaches a
 feature, a cover point or a mutant.
 
 Every unit test, and so every test that a mutant row names, is in the CI tier,
-with 101 of the 162 top-level tests. The long tier holds the other 61:
+with 103 of the 164 top-level tests. The long tier holds the other 61:
 
 .. list-table::
    :header-rows: 1
@@ -343,6 +343,12 @@ compares every beat with the model. The corner cases are:
        PDSCH), with ``GATING`` set. The late PDSCH must meet the latency
        target from its push (``+latency_tags``), and the job of the slot
        after must get a bank.
+   * - ``top_pdsch_one_rb_type2``, ``top_pdsch_one_rb_type2_two_layers``
+     - One RB of type 2 at 5 dB SNR on a flat channel in ten slots, with
+       ``FORMAT`` 1. The stimulus writes the closed-form post-MMSE SINR of
+       each layer from the true channel and noise, and with
+       ``+sinr_limit_centi_db`` the mean ratio of that value to the SINR
+       field must lie within the limit.
    * - ``top_gating_clear``
      - ``GATING`` cleared at the edge a window completes and 40, 100, 200
        and 400 cycles later, set again 60 samples after each. At least four

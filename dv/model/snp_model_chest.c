@@ -369,6 +369,7 @@ static long long noise_fixed(const struct snp_desc *desc, int pair, const struct
 {
     int streams = 2 * desc->layers;
     int interior = 0;
+    int edge = 0;
     int n = desc->type <= 2 ? 1 : (pair ? 4 : 2);
     int g = desc->type <= 2 ? 1 : desc->cdm_nodata;
     long long sum = 0;
@@ -395,8 +396,22 @@ static long long noise_fixed(const struct snp_desc *desc, int pair, const struct
 
                     sum += r * r;
                 }
+
+        /* Two LS positions give one difference residual */
+        if (span[run].count == 2) {
+            edge = 1;
+            for (stream = 0; stream < streams; stream++)
+                for (part = 0; part < 2; part++) {
+                    long long r = ls[last - 1][stream][part] - ls[last][stream][part];
+
+                    sum += r * r;
+                }
+        }
     }
-    reciprocal = interior > 0 ? snp_round_ratio(1LL << 24, interior) : 0;
+    if (interior > 0)
+        reciprocal = snp_round_ratio(1LL << 24, interior);
+    else
+        reciprocal = edge ? 3LL << 22 : 0;
     gain = snp_round_ratio((1LL << 14) * 2 * n * g, 3LL * streams);
     p = snp_model_rnd(sum * reciprocal, 24);
     noise = snp_model_rnd(p * gain, 14);
@@ -524,6 +539,7 @@ static void estimate_float(const struct snp_desc *desc, int cell, int adv, int f
     int streams = 2 * desc->layers;
     int spacing = ls_spacing(desc);
     int interior = 0;
+    int edge = 0;
     double sum = 0.0;
     int run;
 
@@ -603,12 +619,27 @@ static void estimate_float(const struct snp_desc *desc, int cell, int adv, int f
                     sum += r * r;
                 }
         }
+        if (span[run].count == 2) {
+            int stream;
+            int part;
+
+            edge = 1;
+            for (stream = 0; stream < streams; stream++)
+                for (part = 0; part < 2; part++) {
+                    double r = ls[last - 1][stream][part] - ls[last][stream][part];
+
+                    sum += r * r;
+                }
+        }
     }
     {
         int n = desc->type <= 2 ? 1 : (pair ? 4 : 2);
         int g = desc->type <= 2 ? 1 : groups;
 
-        *noise = interior > 0 ? sum / interior * 2.0 * n * g / (3.0 * streams) : 0.0;
+        if (interior > 0)
+            *noise = sum / interior * 2.0 * n * g / (3.0 * streams);
+        else
+            *noise = edge ? sum * 0.75 * 2.0 * n * g / (3.0 * streams) : 0.0;
     }
 
     /* Linear interpolation and extrapolation, or the class set */

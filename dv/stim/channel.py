@@ -113,6 +113,16 @@ def mean_power_gains(config, ports, antennas):
     return np.ones((antennas, ports))
 
 
+def fixed_matrix(config, ports, antennas):
+    """Matrix (antennas, ports) of a fixed channel, or None for a fading profile."""
+    profile = config.get("profile", "identity")
+    if profile == "flat":
+        return np.array([[complex(*entry) for entry in row] for row in config["matrix"]])
+    if profile == "identity":
+        return np.eye(antennas) if ports == antennas else np.ones((antennas, ports))
+    return None
+
+
 def apply_channel(transmit, config, count, rng, antennas=2):
     """Received samples (antennas, count) of one cell.
 
@@ -129,13 +139,8 @@ def apply_channel(transmit, config, count, rng, antennas=2):
     received = np.zeros((antennas, count), dtype=complex)
 
     # Fixed matrix channels
-    if profile in ("identity", "flat"):
-        if profile == "flat":
-            matrix = np.array([[complex(*entry) for entry in row] for row in config["matrix"]])
-        elif ports == antennas:
-            matrix = np.eye(antennas)
-        else:
-            matrix = np.ones((antennas, ports))
+    matrix = fixed_matrix(config, ports, antennas)
+    if matrix is not None:
         for port in range(ports):
             shifted = sample_at(transmit[port], timeline)
             for antenna in range(antennas):

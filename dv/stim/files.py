@@ -102,7 +102,8 @@ def origin_of(result):
 
 def write_all(prefix, result, with_pre=True):
     names = {"samples": prefix + ".hex", "sidecar": prefix + ".json", "grids": prefix + ".npz",
-             "setup": prefix + ".setup", "beats": prefix + ".beats", "ssb": prefix + ".ssb"}
+             "setup": prefix + ".setup", "beats": prefix + ".beats", "ssb": prefix + ".ssb",
+             "sinr": prefix + ".sinr"}
     write_samples(names["samples"], result["adc"])
     if with_pre:
         names["pre"] = prefix + ".pre"
@@ -117,6 +118,7 @@ def write_all(prefix, result, with_pre=True):
     beats = jobs.expected_beats(job_list, records, timing)
     jobs.write_setup(names["setup"], jobs.setup_writes(result["config"], origin), job_list)
     jobs.write_beats(names["beats"], beats)
+    jobs.write_sinr(names["sinr"], jobs.closed_form_sinr(job_list, result))
     ssbs = search.truth(result, origin)
     search.write_truth(names["ssb"], ssbs)
 

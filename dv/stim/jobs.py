@@ -2,7 +2,7 @@
 
 import numpy as np
 
-from . import grid, nr, ofdm, search
+from . import channel, grid, nr, ofdm, search
 
 JOB_SSB = search.JOB_SSB
 JOB_PDCCH = 2
@@ -271,6 +271,38 @@ def write_setup(path, writes, jobs):
         for job in jobs:
             if job["expect"] != "done":
                 handle.write(f"X {job['fields']['TAG']:x} {OUTCOMES[job['expect']]:x}\n")
+
+
+def closed_form_sinr(jobs, result):
+    """Post-MMSE SINR of each layer of every PDSCH job on a fixed channel, from the true
+    channel and noise, as (tag, layer, linear SINR)."""
+    if not result["cells"] or result["noise_power_lsb"] <= 0.0:
+        return []
+    cell = result["cells"][0]
+    link = cell["config"].get("channel", {})
+    ports = cell["records"][0]["grid"].shape[0]
+    antennas = result["adc"].shape[0]
+    matrix = channel.fixed_matrix(link, ports, antennas)
+    if matrix is None:
+        return []
+    matrix = matrix * 10.0 ** (link.get("power_db", 0.0) / 20.0)
+    noise = result["noise_power_lsb"] / result["scale"] ** 2
+    entries = []
+    for job in jobs:
+        if job["kind"] != JOB_PDSCH or job["expect"] != "done":
+            continue
+        layers = job["fields"]["LAYERS"] + 1
+        link_matrix = matrix[:, :layers]
+        error = np.linalg.inv(np.eye(layers) + link_matrix.conj().T @ link_matrix / noise)
+        for layer in range(layers):
+            entries.append((job["fields"]["TAG"], layer, 1.0 / error[layer, layer].real - 1.0))
+    return entries
+
+
+def write_sinr(path, entries):
+    with open(path, "w") as handle:
+        for tag, layer, sinr in entries:
+            handle.write(f"{tag:x} {layer} {sinr:.9e}\n")
 
 
 def write_beats(path, beats):

@@ -73,6 +73,8 @@ module snp_chest_meas (
   wire cmd_type2 = chest_cmd_desc[96+SNP_D3_DMRS_TYPE_BIT];
   wire cmd_double = chest_cmd_desc[96+SNP_D3_DOUBLE_BIT] && !cmd_pdcch;
   wire [1:0] cmd_groups = chest_cmd_desc[96+SNP_D3_CDM_NODATA_LSB+:SNP_D3_CDM_NODATA_W];
+  wire [4:0] cmd_rb_num = chest_cmd_desc[96+SNP_D3_RB_NUM_LSB+:SNP_RB_W];
+  wire cmd_two_positions = cmd_type2 && !cmd_pdcch && cmd_rb_num == 5'd1;
   wire cmd_time_negative = cmd_type2 ? cmd_port >= 4'd6 : cmd_port >= 4'd4;
   wire [15:0] cmd_scale = cmd_pdcch ? SCALE_G1 :
       cmd_groups == 2'd3 ? SCALE_G3 : cmd_groups == 2'd2 ? SCALE_G2 : SCALE_G1;
@@ -118,6 +120,7 @@ module snp_chest_meas (
   reg [15:0] meas_scale;
   reg [16:0] noise_gain;
   reg meas_sss_gap;
+  reg meas_two_positions;
 
   // The command descriptor holds still until the measurement is done
   assign chest_rs_desc   = chest_cmd_desc;
@@ -151,6 +154,7 @@ module snp_chest_meas (
     meas_scale <= cmd_scale;
     noise_gain <= cmd_noise_gain;
     meas_sss_gap <= cmd_sss_gap;
+    meas_two_positions <= cmd_two_positions;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -450,6 +454,7 @@ module snp_chest_meas (
       .meas_final            (meas_final),
       .meas_layers           (meas_layers),
       .meas_sss_gap          (meas_sss_gap),
+      .meas_two_positions    (meas_two_positions),
       .noise_gain            (noise_gain),
       .chest_ls_wr_en        (chest_ls_wr_en),
       .chest_ls_wr_data      (chest_ls_wr_data),

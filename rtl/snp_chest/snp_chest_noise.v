@@ -8,6 +8,7 @@ module snp_chest_noise (
     input  wire         meas_final,
     input  wire         meas_layers,
     input  wire         meas_sss_gap,
+    input  wire         meas_two_positions,
     input  wire [ 16:0] noise_gain,
     input  wire         chest_ls_wr_en,
     input  wire [127:0] chest_ls_wr_data,
@@ -61,6 +62,10 @@ module snp_chest_noise (
   localparam [6:0] SSS_GAP_SKIPPED = 7'd2;
   wire residual_skip = meas_sss_gap && (final_count == SSS_GAP_FIRST || final_count == SSS_GAP_LAST);
 
+  // Take the difference of the two LS values when there is no interior position
+  wire residual_edge = meas_two_positions && final_count == 7'd1;
+  wire [127:0] residual_far = residual_edge ? chest_ls_wr_data : previous2;
+
   // Form the residuals
   genvar lane;
   wire chest_residual_clk;
@@ -77,14 +82,15 @@ module snp_chest_noise (
     if (!rst_n) begin
       residual_valid_s10 <= 1'b0;
     end else begin
-      residual_valid_s10 <= final_word && final_count >= 7'd2 && !residual_skip && !seq_srst;
+      residual_valid_s10 <= final_word && (final_count >= 7'd2 || residual_edge) && !residual_skip &&
+          !seq_srst;
     end
   end
 
   generate
     for (lane = 0; lane < 8; lane = lane + 1) begin : g_residual
       wire signed [RESIDUAL_W:0] neighbour_sum =
-          {{2{previous2[lane*16+15]}}, previous2[lane*16+:16]} +
+          {{2{residual_far[lane*16+15]}}, residual_far[lane*16+:16]} +
           {{2{chest_ls_wr_data[lane*16+15]}}, chest_ls_wr_data[lane*16+:16]} + 18'sd1;
 
       always @(posedge chest_residual_clk) begin
@@ -224,6 +230,10 @@ module snp_chest_noise (
       .value(reciprocal)
   );
 
+  // Weight the difference residual by 3/4, because it carries 4/3 of the noise of an interior one
+  localparam [24:0] EDGE_WEIGHT = 25'd12582912;
+  wire [24:0] residual_weight = meas_two_positions ? EDGE_WEIGHT : reciprocal;
+
   // Clock the noise scaling only while it runs
   wire chest_scaling_clk;
   wire chest_mean_power_clk;
@@ -254,7 +264,7 @@ module snp_chest_noise (
 
   reg [24:0] reciprocal_q;
   always @(posedge chest_scaling_clk) begin
-    reciprocal_q <= reciprocal;
+    reciprocal_q <= residual_weight;
   end
 
   // Run the mean and then the gain on one multiplier: the mean from the

@@ -148,6 +148,7 @@ def symbol_noise(job, page, spans=None):
     streams = 2 * (1 if single else job["layers"])
     total = 0
     interior = 0
+    edge = False
     for first, count in spans or [(0, len(page))]:
         interior += max(count - 2, 0)
         for i in range(first + 1, first + count - 1):
@@ -156,7 +157,18 @@ def symbol_noise(job, page, spans=None):
                     residual = (page[i][stream][c]
                                 - rnd(page[i - 1][stream][c] + page[i + 1][stream][c], 1))
                     total += residual * residual
-    reciprocal = int(np.floor(2 ** 24 / interior + 0.5)) if interior > 0 else 0
+
+        # Two LS positions give one difference residual, weighted by 3/4
+        if count == 2:
+            edge = True
+            for stream in range(streams):
+                for c in range(2):
+                    residual = page[first][stream][c] - page[first + 1][stream][c]
+                    total += residual * residual
+    if interior > 0:
+        reciprocal = int(np.floor(2 ** 24 / interior + 0.5))
+    else:
+        reciprocal = 3 << 22 if edge else 0
     power = rnd(total * reciprocal, 24)
     if single:
         res_per_ls, groups = 1, 1
@@ -355,6 +367,12 @@ def main():
         adv = 9
         jobs.append(("pdsch", 0, 2, 12, 0, 25, 1, 1, 0, 1, 2, 5, (2, 9)))
         limit = -25.0
+    elif case == "noise_one_rb":
+        # Type 2 on one RB has two LS positions, so its residual is their difference
+        noise = 0.05
+        awgn_check = False
+        jobs.append(("pdsch", 0, 0, 14, 7, 1, 2, 0, 1, 0, 2, 0, (2, 11)))
+        limit = -20.0
     elif case == "clip":
         # One RB at full scale, so that an antenna 0 RE of (-32768, -32768) meets q = (-1, -1)
         scale = 32768.0

@@ -868,6 +868,7 @@ module tb_top;
     bit     [31:0] irq_word;
     int            expect_irq;
     int            expect_code;
+    int            sinr_limit;
     if (!$value$plusargs("case=%s", case_path)) begin
       fail("no +case= given");
       return;
@@ -885,6 +886,8 @@ module tb_top;
     if (!generate_case(case_path, extra)) return;
     if (!trx.load({stim_path, ".pre"})) return;
     if (!board.load({stim_path, ".beats"})) return;
+    if ($value$plusargs("sinr_limit_centi_db=%d", sinr_limit))
+      if (!board.load_sinr({stim_path, ".sinr"})) return;
     apply_modes();
 
     hardware_reset(8);
@@ -951,6 +954,7 @@ module tb_top;
       end
     end
     if (trx.mode == trx_bfm::VIOLATE) note($sformatf("trx: %0d extra strobes", trx.extra_strobes));
+    if ($value$plusargs("sinr_limit_centi_db=%d", sinr_limit)) board.check_sinr_limit(sinr_limit);
     if ($value$plusargs("check_landing=%d", value) && value != 0) check_landings();
     check_slots();
     check_gating();

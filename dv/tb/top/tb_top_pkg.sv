@@ -687,6 +687,9 @@ package tb_top_pkg;
     real              error_power                 = 0.0;
     real              symbol_power                = 0.0;
     longint           symbols_checked             = 0;
+    real              sinr_closed       [16] [2];
+    real              sinr_ratio_sum    [ 2];
+    longint           sinr_checked      [ 2];
     longint           worst_latency               = 0;
     int               latency_limit               = 5480;
     bit               check_latency               = 0;
@@ -764,6 +767,33 @@ package tb_top_pkg;
       return 1;
     endfunction
 
+    // Read the closed-form SINR of each PDSCH layer from the .sinr file of a stimulus case
+    function bit load_sinr(string path);
+      int        handle;
+      int        read;
+      bit  [3:0] tag;
+      int        layer;
+      real       sinr;
+      int        total;
+      handle = $fopen(path, "r");
+      if (handle == 0) begin
+        fail($sformatf("cannot open SINR file %s", path));
+        return 0;
+      end
+      total = 0;
+      while (!$feof(
+          handle
+      )) begin
+        read = $fscanf(handle, "%h %d %f\n", tag, layer, sinr);
+        if (read != 3) break;
+        sinr_closed[tag][layer] = sinr;
+        total++;
+      end
+      $fclose(handle);
+      note($sformatf("scoreboard: %0d closed-form SINR values from %s", total, path));
+      return 1;
+    endfunction
+
     function int expected_left();
       int left = 0;
       foreach (expected[tid]) left += expected[tid].size();
@@ -792,6 +822,35 @@ package tb_top_pkg;
       error_power += (re - sent.eq_re) ** 2 + (im - sent.eq_im) ** 2;
       symbol_power += $itor(sent.eq_re) ** 2 + $itor(sent.eq_im) ** 2;
       symbols_checked++;
+    endfunction
+
+    // Ratio of the closed-form SINR to the SINR field, whose mean is linear in the noise estimate
+    function void check_sinr(beat_t beat);
+      int field;
+      field = int'(beat.tdata[47:32]);
+      if (field == 0) field = 1;
+      sinr_ratio_sum[beat.tuser[1]] += sinr_closed[beat.tid][beat.tuser[1]] * 64.0 / $itor(field);
+      sinr_checked[beat.tuser[1]]++;
+    endfunction
+
+    // Mean ratio of each layer against a limit in dB
+    function void check_sinr_limit(int limit_centi_db);
+      real mean_db;
+      if (sinr_checked[0] == 0) fail("sinr: no equalized symbol checked against the closed form");
+      for (int layer = 0; layer < 2; layer++) begin
+        if (sinr_checked[layer] == 0) continue;
+        mean_db = 10.0 * $log10(sinr_ratio_sum[layer] / $itor(sinr_checked[layer]));
+        note($sformatf(
+             "sinr: layer %0d, %0d symbols, closed form over the SINR field %0.2f dB, limit %0.2f dB",
+             layer,
+             sinr_checked[layer],
+             mean_db,
+             limit_centi_db / 100.0
+             ));
+        if (100.0 * (mean_db < 0.0 ? -mean_db : mean_db) > $itor(limit_centi_db))
+          fail($sformatf("sinr: layer %0d SINR field %0.2f dB off the closed form", layer, mean_db
+               ));
+      end
     endfunction
 
     // Structure, bits and latency from the stimulus
@@ -838,6 +897,8 @@ package tb_top_pkg;
       end
       if (sent.known && !format_symbols[beat.tid]) check_llrs(beat, sent);
       if (sent.known && format_symbols[beat.tid]) check_symbol(beat, sent);
+      if (sent.known && format_symbols[beat.tid] && sinr_closed[beat.tid][beat.tuser[1]] > 0.0)
+        check_sinr(beat);
 
       // Latency of the last beat of each symbol
       if (check_latency && latency_tags[beat.tid]
