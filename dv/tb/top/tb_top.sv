@@ -450,6 +450,8 @@ module tb_top;
     end
     if ($value$plusargs("latency_check=%d", value)) board.check_latency = value != 0;
     if ($value$plusargs("latency_from_dmrs=%d", value)) board.latency_from_dmrs = value != 0;
+    if ($value$plusargs("latency_tags=%h", value))
+      for (int tag = 0; tag < 16; tag++) board.latency_tags[tag] = value[tag];
     if ($value$plusargs("model_only=%d", value)) board.model_only = value != 0;
     if ($value$plusargs("check_order=%d", value)) board.check_order = value != 0;
     if ($value$plusargs("gain_latency=%d", value)) trx.latency = value;
@@ -867,6 +869,7 @@ module tb_top;
     bit     [31:0] irq_word;
     int            expect_irq;
     int            expect_code;
+    int            sinr_limit;
     if (!$value$plusargs("case=%s", case_path)) begin
       fail("no +case= given");
       return;
@@ -884,6 +887,8 @@ module tb_top;
     if (!generate_case(case_path, extra)) return;
     if (!trx.load({stim_path, ".pre"})) return;
     if (!board.load({stim_path, ".beats"})) return;
+    if ($value$plusargs("sinr_limit_centi_db=%d", sinr_limit))
+      if (!board.load_sinr({stim_path, ".sinr"})) return;
     apply_modes();
 
     hardware_reset(8);
@@ -950,6 +955,7 @@ module tb_top;
       end
     end
     if (trx.mode == trx_bfm::VIOLATE) note($sformatf("trx: %0d extra strobes", trx.extra_strobes));
+    if ($value$plusargs("sinr_limit_centi_db=%d", sinr_limit)) board.check_sinr_limit(sinr_limit);
     if ($value$plusargs("check_landing=%d", value) && value != 0) check_landings();
     check_slots();
     check_gating();
