@@ -40,18 +40,31 @@ def resolve(config):
     return merged
 
 
+def slot_move(cell, index):
+    """Samples by which a cell sends slot index away from its nominal place.
+
+    Each entry of slot_moves moves its slot and every later one, so a move of
+    -547 at slot 2 starts slot 2 547 samples early. Slots that then overlap add.
+    """
+    return sum(int(move["samples"]) for move in cell.get("slot_moves", []) if move["slot"] <= index)
+
+
 def cell_waveform(cell, carrier, slots, rng):
-    """Transmit samples (ports, slots x 7,680) and the slot records of one cell."""
+    """Transmit samples (ports, slots x 7,680 and any later moves) and the slot records of one cell."""
     records = []
     ports = cell.get("ports", 2)
-    waveform = np.zeros((ports, slots * ofdm.SLOT_SAMPLES), dtype=complex)
+    moves = [slot_move(cell, index) for index in range(slots)]
+    if moves and moves[0] < 0:
+        raise ValueError("slot 0 cannot move earlier")
+    waveform = np.zeros((ports, slots * ofdm.SLOT_SAMPLES + max(moves + [0])), dtype=complex)
     for index in range(slots):
         built = grid.build_slot(cell, carrier, index, rng)
-        start = index * ofdm.SLOT_SAMPLES
+        start = index * ofdm.SLOT_SAMPLES + moves[index]
         for port in range(ports):
-            waveform[port, start:start + ofdm.SLOT_SAMPLES] = ofdm.modulate_slot(
+            waveform[port, start:start + ofdm.SLOT_SAMPLES] += ofdm.modulate_slot(
                 built["grid"][port], carrier["frequency_hz"])
         built["index"] = index
+        built["move"] = moves[index]
         records.append(built)
     return waveform, records
 
@@ -115,7 +128,8 @@ def build(config):
         received += cell_levels(arrived, link, config["lead_samples"])
         ratio = 1.0 + link.get("sco_ppm", 0.0) * 1e-6
         for record in records:
-            record["start_sample"] = link["delay_samples"] + record["index"] * ofdm.SLOT_SAMPLES / ratio
+            record["start_sample"] = link["delay_samples"] + (
+                record["index"] * ofdm.SLOT_SAMPLES + record["move"]) / ratio
         cells.append({"config": cell, "records": records})
 
     # Received energy per occupied RE of the first cell, mean over antennas

@@ -926,6 +926,12 @@ module tb_top;
             max_evm_centi_db
         ))
       fail($sformatf("EVM above %0.2f dB", max_evm_centi_db / 100.0));
+    if ($value$plusargs("symbol_evm_spread_centi_db=%d", value)) begin
+      if (board.symbols_checked == 0) fail("scoreboard: no equalized symbol for the per-symbol EVM");
+      else if (board.symbol_evm_spread(value / 100.0) > 0)
+        fail($sformatf("scoreboard: a symbol EVM lies more than %0.2f dB above the EVM of the job set",
+                       value / 100.0));
+    end
 
     // Compare with the double-precision run
     if (accuracy_centi_db >= 0) begin

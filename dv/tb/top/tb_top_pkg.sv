@@ -687,6 +687,8 @@ package tb_top_pkg;
     real              error_power                 = 0.0;
     real              symbol_power                = 0.0;
     longint           symbols_checked             = 0;
+    real              job_symbol_error  [16] [14];
+    real              job_symbol_power  [16] [14];
     longint           worst_latency               = 0;
     int               latency_limit               = 5480;
     bit               check_latency               = 0;
@@ -791,6 +793,25 @@ package tb_top_pkg;
       error_power += (re - sent.eq_re) ** 2 + (im - sent.eq_im) ** 2;
       symbol_power += $itor(sent.eq_re) ** 2 + $itor(sent.eq_im) ** 2;
       symbols_checked++;
+      if (beat.tuser[5:2] < 14) begin
+        job_symbol_error[beat.tid][beat.tuser[5:2]] += (re - sent.eq_re) ** 2 + (im - sent.eq_im) ** 2;
+        job_symbol_power[beat.tid][beat.tuser[5:2]] += $itor(sent.eq_re) ** 2 + $itor(sent.eq_im) ** 2;
+      end
+    endfunction
+
+    // Worst OFDM symbol of every job against the EVM over all symbols
+    function int symbol_evm_spread(real limit_db);
+      int outliers = 0;
+      for (int tid = 0; tid < 16; tid++) begin
+        for (int symbol = 0; symbol < 14; symbol++) begin
+          real evm;
+          if (job_symbol_power[tid][symbol] == 0.0) continue;
+          evm = 10.0 * $log10(job_symbol_error[tid][symbol] / job_symbol_power[tid][symbol]);
+          note($sformatf("scoreboard: job %0d symbol %0d EVM %0.2f dB", tid, symbol, evm));
+          if (evm - evm_db() > limit_db) outliers++;
+        end
+      end
+      return outliers;
     endfunction
 
     // Structure, bits and latency from the stimulus
