@@ -209,6 +209,16 @@ The following symbols give no record and no AGC decision:
 A symbol that starts while ``seq_srst`` is high is not measured, and a
 symbol start with a length of zero is ignored.
 
+A symbol with a length below 548 samples (symbol 13 before an early
+boundary) keeps its timing, so gain changes still land on the next start,
+but its peaks are taken in a second measurement, the tail. The tail runs
+for 548 taken samples from the start, beside the measurement of the next
+symbol, and its samples carry three tag bits of their own through the path.
+``snp_fe_sym`` keeps the tail peaks apart from the symbol peaks, and the
+record follows 16 cycles after the 548th sample with the gain tag of the
+start. The tail gives no level and no AGC decision. A sample not taken or a
+soft reset ends it without a record.
+
 AGC
 ---
 

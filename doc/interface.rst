@@ -850,9 +850,10 @@ The rest of snp_fe does the following on an untaken sample.
        start that is untaken opens no symbol, so snp_fe is outside every
        symbol until the next taken start.
    * - Symbol measurement
-     - A symbol is measured only if every sample from its start to its last
-       sample is taken. Any other symbol gives no record (``fe_sym_valid``),
-       no level and no AGC decision.
+     - A symbol is measured only if every sample from its start to the
+       last sample of its peak (see Peak and shift in :doc:`microarch`) is
+       taken. Any other symbol gives no record (``fe_sym_valid``), no level
+       and no AGC decision.
    * - Gain change, drive
      - A decided change is driven in a taken sample that lies ``L + 1``
        samples before a symbol start ``c`` and inside a symbol opened by a

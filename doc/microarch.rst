@@ -254,11 +254,15 @@ NCO
 
 Peak and shift
   For each symbol (from one symbol tick to the next) and antenna the peak is
-  ``max(min(|v_re|, 32767), min(|v_im|, 32767))``. The FFT input shift code
-  is ``u = 15`` for a zero peak and otherwise ``u = 14 - m``, where ``m`` is
-  the bit position of the peak's leading one (0 to 14). The FFT scales the
-  antenna by ``2^u``, so every peak other than zero is raised into ``2^14``
-  to ``2^15 - 1``.
+  ``max(min(|v_re|, 32767), min(|v_im|, 32767))``. Symbol 13 ends at the next
+  boundary, which a change of ``D`` can bring to fewer than 548 samples after
+  its start, while its FFT window still ends 548 - ``A`` samples after that
+  start. A symbol shorter than 548 samples therefore takes its peak over the
+  548 samples from its start, on into the next slot, and it has no level and
+  makes no AGC decision. The FFT input shift code is ``u = 15`` for a zero
+  peak and otherwise ``u = 14 - m``, where ``m`` is the bit position of the
+  peak's leading one (0 to 14). The FFT scales the antenna by ``2^u``, so
+  every peak other than zero is raised into ``2^14`` to ``2^15 - 1``.
 
 AGC
   The level of a symbol is measured over all its samples as
@@ -274,9 +278,9 @@ AGC
   gain tag of a symbol is the gain in effect at the ADC for it.
 
 Symbol record
-  After the last sample of every symbol, snp_fe reports the symbol's gain
-  tag and the two shifts to snp_seq, which copies them into the symbol's FFT
-  request.
+  After the last sample of every symbol (the 548th for a symbol shorter than
+  548 samples), snp_fe reports the symbol's gain tag and the two shifts to
+  snp_seq, which copies them into the symbol's FFT request.
 
 FFT (snp_fft)
 -------------
@@ -413,8 +417,8 @@ Samples and symbols (snp_seq to snp_fe)
   shadow commit (``seq_commit``) happens in that cycle.
 
 Symbol records (snp_fe to snp_seq)
-  ``fe_sym_valid`` pulses within 32 cycles of the last sample of the
-  symbol. ``fe_gain`` drives the ``trx_gain`` port.
+  ``fe_sym_valid`` pulses within 32 cycles of the last sample that the
+  symbol's peak is taken over. ``fe_gain`` drives the ``trx_gain`` port.
 
 Input buffer writes and search tap (snp_fe to snp_fft and snp_pss)
   snp_fe makes at most one buffer write per sample period. The input buffer

@@ -247,6 +247,10 @@ The top-level testbench takes these plusargs beside those of each scene:
    * - ``+fe_pending_drains=1``, ``+fe_waking_samples=1``
      - Fail the run unless a drain begins with an AGC change pending in the
        model, or unless untaken samples are seen while waking.
+   * - ``+symbol_evm_spread_centi_db=N``
+     - Prints the EVM of every OFDM symbol of every job with equalized
+       output and fails the run if one lies more than ``N`` / 100 dB above
+       the EVM over all symbols.
 
 Unit tests
 ----------
@@ -361,6 +365,12 @@ compares every beat with the model. The corner cases are:
      - ``TIMING`` and ``WINDOW`` moves committed at boundaries followed by a
        DMRS symbol, with writes in the cycle before a commit and in the
        commit cycle, checked against the shadow rule.
+   * - ``top_timing_step_early_547``, ``_546``, ``_545``, ``_530``,
+       ``_300`` and ``top_timing_step_late_475``
+     - ``TIMING`` moved by -547 to +475 samples at the boundary of slot 2,
+       the cell moved with it (``slot_moves`` of the scene). Symbol 13 of
+       slot 1 is then 1 to 1,023 samples long, and every symbol of the jobs
+       of slots 1 and 2 must stay within 3 dB of the EVM over all symbols.
    * - ``top_agc_step_data``, ``top_agc_step_interpolate``
      - An AGC step on symbol 2 of a job whose DMRS is in symbol 0 (and 9),
        so the grid compensates the gain inside a job.

@@ -7,6 +7,8 @@
 #define IQ_LIMIT (1LL << 29)
 #define DC_GEAR_START 6
 #define DC_COUNT_MAX (1 << 14)
+#define CP_SHORT 36
+#define TAIL_SPAN (SNP_MODEL_FFT_N + CP_SHORT)
 
 struct fe_config {
     int fe_cfg;
@@ -34,6 +36,13 @@ struct fe_state {
     int peak[2];
     long long power;
     int sym_gain;
+
+    /* A symbol cut short by the next boundary, measured over TAIL_SPAN samples */
+    int tail_active;
+    int tail_index;
+    int tail_gain;
+    long long tail_last;
+    int tail_peak[2];
 
     long long sample;
     int gain_adc;
@@ -294,7 +303,14 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
     /* Start a symbol, ignoring a start of zero length */
     if (sym_start && sym_len <= 0)
         sym_start = 0;
-    if (sym_start) {
+    if (sym_start && sym_len < TAIL_SPAN) {
+        fe.in_symbol = 0;
+        fe.tail_active = 1;
+        fe.tail_index = sym & 15;
+        fe.tail_last = fe.sample + TAIL_SPAN - 1;
+        fe.tail_peak[0] = 0;
+        fe.tail_peak[1] = 0;
+    } else if (sym_start) {
         fe.in_symbol = 1;
         fe.sym_complete = 1;
         fe.sym_index = sym & 15;
@@ -302,6 +318,8 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
         fe.peak[0] = 0;
         fe.peak[1] = 0;
         fe.power = 0;
+    }
+    if (sym_start) {
         fe.next_start = fe.sample + sym_len;
         /* A latency within three samples of this symbol's length lands a symbol later */
         if (fe.change_pending && fe.change_wait_tick && latency < sym_len - 3) {
@@ -321,7 +339,9 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
         fe.gain_adc = fe.change_value;
         fe.change_pending = 0;
     }
-    if (sym_start)
+    if (sym_start && sym_len < TAIL_SPAN)
+        fe.tail_gain = fe.gain_adc;
+    else if (sym_start)
         fe.sym_gain = fe.gain_adc;
 
     /* Scale and remove DC */
@@ -352,7 +372,17 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
         out[SNP_MODEL_FE_BUF_A0_Q + 2 * antenna] = (int)v[antenna][1];
     }
 
-    /* Measure peak and power of the symbol */
+    /* Measure peak and power of the symbol, and the peaks of a cut symbol */
+    if (fe.tail_active) {
+        for (antenna = 0; antenna < 2; antenna++) {
+            int peak = magnitude(v[antenna][0]);
+
+            if (magnitude(v[antenna][1]) > peak)
+                peak = magnitude(v[antenna][1]);
+            if (peak > fe.tail_peak[antenna])
+                fe.tail_peak[antenna] = peak;
+        }
+    }
     if (fe.in_symbol) {
         for (antenna = 0; antenna < 2; antenna++) {
             int peak = magnitude(v[antenna][0]);
@@ -381,6 +411,18 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
         out[SNP_MODEL_FE_SYM_SHIFT1] = snp_model_fe_shift(fe.peak[1]);
         fe.in_symbol = 0;
         agc_decide();
+    }
+
+    /* Close a cut symbol with a record and no AGC decision, after any other record */
+    if (fe.tail_active && fe.sample == fe.tail_last) {
+        if (!out[SNP_MODEL_FE_SYM_VALID]) {
+            out[SNP_MODEL_FE_SYM_VALID] = 1;
+            out[SNP_MODEL_FE_SYM_INDEX] = fe.tail_index;
+            out[SNP_MODEL_FE_SYM_GAIN] = fe.tail_gain;
+            out[SNP_MODEL_FE_SYM_SHIFT0] = snp_model_fe_shift(fe.tail_peak[0]);
+            out[SNP_MODEL_FE_SYM_SHIFT1] = snp_model_fe_shift(fe.tail_peak[1]);
+        }
+        fe.tail_active = 0;
     }
 
     out[SNP_MODEL_FE_GAIN] = fe.gain_drive;
@@ -415,6 +457,7 @@ int snp_model_fe_skip(int sym_start, int sym_len, int boundary, int *out)
     }
 
     /* An untaken start opens no symbol, and an open symbol loses its measurement */
+    fe.tail_active = 0;
     if (sym_start && sym_len > 0) {
         fe.in_symbol = 0;
     } else if (fe.in_symbol) {
@@ -456,4 +499,5 @@ int snp_model_fe_gain_next(void)
 void snp_fe_abandon_symbol(void)
 {
     fe.in_symbol = 0;
+    fe.tail_active = 0;
 }

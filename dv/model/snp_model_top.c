@@ -261,7 +261,7 @@ struct top_state {
     long long boundary_log[BOUNDARY_LOG];
     long long boundary_count;
     int boundary_adv[BOUNDARY_LOG];
-    long long tick_slot;
+    long long tick_slot[SNP_MODEL_SYMBOLS];
 
     /* Front end */
     int gain;
@@ -313,7 +313,8 @@ struct top_state {
     int write_count;
 
     /* Symbol records of the front end, for the search windows */
-    long long tick_start;
+    long long tick_start[SNP_MODEL_SYMBOLS];
+    int tick_len[SNP_MODEL_SYMBOLS];
     long long record_start[SYMBOL_LOG];
     long long record_end[SYMBOL_LOG];
     int record_gain[SYMBOL_LOG];
@@ -1223,7 +1224,7 @@ static void symbol_record(int sym, int gain, int shift0, int shift1)
         struct top_slot *slot = &top.slots[bank];
         long long last;
 
-        if (!slot->live || !slot->started || slot->start != top.tick_slot ||
+        if (!slot->live || !slot->started || slot->start != top.tick_slot[sym] ||
             !((slot->need >> sym) & 1) || ((slot->written >> sym) & 1))
             continue;
         last = slot->start + snp_model_sym_offset(sym) + snp_model_sym_cp(sym) - slot->adv +
@@ -1864,12 +1865,14 @@ int snp_model_top_push_at(long long count, const int *desc)
 
 /* Search */
 
-static void log_symbol(long long index, const int *out)
+/* A cut symbol reports after the next boundary, for its samples before that boundary */
+static void log_symbol(const int *out)
 {
     int slot = top.record_count % SYMBOL_LOG;
+    int sym = out[SNP_MODEL_FE_SYM_INDEX];
 
-    top.record_start[slot] = top.tick_start;
-    top.record_end[slot] = index;
+    top.record_start[slot] = top.tick_start[sym];
+    top.record_end[slot] = top.tick_start[sym] + top.tick_len[sym] - 1;
     top.record_gain[slot] = out[SNP_MODEL_FE_SYM_GAIN];
     top.record_shift[slot][0] = out[SNP_MODEL_FE_SYM_SHIFT0];
     top.record_shift[slot][1] = out[SNP_MODEL_FE_SYM_SHIFT1];
@@ -2266,11 +2269,13 @@ static int top_sample(int a0_i, int a0_q, int a1_i, int a1_q, int taken)
                 sym = l;
                 sym_len = l < 13 ? snp_model_sym_offset(l + 1) - snp_model_sym_offset(l)
                                  : (int)(top.next_boundary - index);
-                top.tick_slot = top.slot_start;
+                top.tick_slot[l] = top.slot_start;
             }
     }
-    if (sym_start)
-        top.tick_start = index;
+    if (sym_start) {
+        top.tick_start[sym] = index;
+        top.tick_len[sym] = sym_len;
+    }
     track_sample(index);
     if (top.in_slot)
         capture_ramp(index);
@@ -2294,7 +2299,7 @@ static int top_sample(int a0_i, int a0_q, int a1_i, int a1_q, int taken)
     top.level = out[SNP_MODEL_FE_AGC_LEVEL];
     top.nco_history[index & HISTORY_MASK] = top.active[SH_NCO_INC];
     if (out[SNP_MODEL_FE_SYM_VALID])
-        log_symbol(index, out);
+        log_symbol(out);
     if (search.live)
         search_sample(index, out);
     top.count = index + 1;

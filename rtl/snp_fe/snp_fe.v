@@ -43,6 +43,8 @@ module snp_fe (
   `include "snp_defs.vh"
 
   localparam integer LEN_W = 10;
+  localparam [31:0] SPAN_WORD = SNP_FFT_N + SNP_CP_SHORT;
+  localparam [LEN_W-1:0] SPAN_SHORT = SPAN_WORD[LEN_W-1:0];
   localparam [31:0] PHASE_HALF_STEP = 32'h0020_0000;
   localparam integer DC_COUNT_W = 15;
   localparam [SNP_SHIFT_W-1:0] DC_GEAR_START = 4'd6;
@@ -160,6 +162,9 @@ module snp_fe (
   reg [LEN_W-1:0] fe_left;
   wire fe_skipped = fe_skip_s1 != {LEN_W{1'b0}};
   wire fe_start = fe_start_s1 && fe_len_s1 != {LEN_W{1'b0}};
+  wire fe_cut = fe_len_s1 < SPAN_SHORT;
+  wire fe_start_whole = fe_start && !fe_cut;
+  wire fe_start_cut = fe_start && fe_cut;
   wire fe_in_sym_kept = fe_in_sym && fe_left > fe_skip_s1;
   wire fe_in_sym_now = fe_start || fe_in_sym_kept;
   wire [LEN_W-1:0] fe_left_kept = fe_left - fe_skip_s1 - 1'b1;
@@ -181,8 +186,17 @@ module snp_fe (
 
   // Measurement window, closed by a sample not taken
   reg fe_measure_open;
-  wire fe_measure_now = !seq_srst && (fe_start || (fe_measure_open && fe_in_sym && !fe_skipped));
+  wire fe_measure_now = !seq_srst && (fe_start_whole || (fe_measure_open && fe_in_sym && !fe_skipped && !fe_start));
   wire fe_last_now = fe_measure_now && fe_left_after == {LEN_W{1'b0}};
+
+  // A symbol shorter than 548 samples, which the next boundary has cut, is
+  // measured over 548 samples from its start in a window of its own, because
+  // its FFT window runs on past that boundary
+  reg fe_tail_open;
+  reg [LEN_W-1:0] fe_tail_left;
+  wire fe_tail_now = !seq_srst && (fe_start_cut || (fe_tail_open && !fe_skipped));
+  wire [LEN_W-1:0] fe_tail_left_after = fe_start_cut ? SPAN_SHORT - 1'b1 : fe_tail_left - 1'b1;
+  wire fe_tail_last_now = fe_tail_now && fe_tail_left_after == {LEN_W{1'b0}};
 
   // Load the per-sample control on samples, the soft reset and gain decisions
   wire fe_control_load = seq_smp_valid || fe_issue_s1 || seq_srst || fe_decide_change || fe_reset_open;
@@ -207,6 +221,8 @@ module snp_fe (
       fe_in_sym       <= 1'b0;
       fe_left         <= {LEN_W{1'b0}};
       fe_measure_open <= 1'b0;
+      fe_tail_open    <= 1'b0;
+      fe_tail_left    <= {LEN_W{1'b0}};
     end else begin
       if (fe_issue_s1) begin
         fe_in_sym <= fe_in_sym_now && fe_left_after != {LEN_W{1'b0}};
@@ -214,8 +230,11 @@ module snp_fe (
       end
       if (seq_srst) begin
         fe_measure_open <= 1'b0;
+        fe_tail_open    <= 1'b0;
       end else if (fe_issue_s1) begin
         fe_measure_open <= fe_measure_now && !fe_last_now;
+        fe_tail_open    <= fe_tail_now && !fe_tail_last_now;
+        fe_tail_left    <= fe_tail_left_after;
       end
     end
   end
@@ -291,6 +310,8 @@ module snp_fe (
   reg [SNP_SYM_W-1:0] fe_close_sym;
   reg [SNP_GAIN_W-1:0] fe_close_gain;
   reg fe_close_taint;
+  reg [SNP_SYM_W-1:0] fe_tail_sym;
+  reg [SNP_GAIN_W-1:0] fe_tail_gain;
   reg fe_close_agc_enable;
   reg [SNP_GAIN_W-1:0] fe_close_agc_manual;
   reg [5:0] fe_close_agc_target;
@@ -302,6 +323,10 @@ module snp_fe (
     if (fe_issue_s1 && fe_start) begin
       fe_open_sym  <= fe_sym_s1;
       fe_open_gain <= fe_gain_now;
+    end
+    if (fe_issue_s1 && fe_start_cut) begin
+      fe_tail_sym  <= fe_sym_s1;
+      fe_tail_gain <= fe_gain_now;
     end
   end
 
@@ -341,21 +366,31 @@ module snp_fe (
   end
 
   // Per-sample configuration and tags
-  reg [               3:0] fe_dc_shift_s2;
-  reg [               4:0] fe_iq_step_s2;
-  reg                      fe_iq_enable_s2;
-  reg                      fe_iq_freeze_s2;
-  reg [               2:0] fe_tag_s2;
+  reg [3:0] fe_dc_shift_s2;
+  reg [4:0] fe_iq_step_s2;
+  reg fe_iq_enable_s2;
+  reg fe_iq_freeze_s2;
+  reg [5:0] fe_tag_s2;
   reg [SNP_BUF_ADDR_W-1:0] fe_addr_s2;
-  reg                      fe_land_s2;
-  reg [      SNP_GAIN_W:0] fe_land_step_s2;
+  reg fe_land_s2;
+  reg [SNP_GAIN_W:0] fe_land_step_s2;
+
+  // Tag the sample for the symbol and tail measurements
+  wire [5:0] fe_tag_s1 = {
+    fe_tail_last_now,
+    fe_tail_now,
+    fe_start_cut && fe_tail_now,
+    fe_last_now,
+    fe_measure_now,
+    fe_start && fe_measure_now
+  };
 
   always @(posedge fe_s2_clk) begin
     fe_dc_shift_s2  <= fe_dc_shift_now;
     fe_iq_step_s2   <= fe_iq_step_s1;
     fe_iq_enable_s2 <= fe_iq_enable_s1;
     fe_iq_freeze_s2 <= fe_iq_freeze_s1;
-    fe_tag_s2       <= {fe_last_now, fe_measure_now, fe_start && fe_measure_now};
+    fe_tag_s2       <= fe_tag_s1;
     fe_addr_s2      <= fe_addr_s1;
     fe_land_s2      <= fe_land;
     fe_land_step_s2 <= {1'b0, fe_gain} - {1'b0, fe_adc_gain};
@@ -383,7 +418,7 @@ module snp_fe (
   // Sample path
   wire        fe_meas_valid_s13;
   wire        fe_meas_ant_s13;
-  wire [ 2:0] fe_meas_tag_s13;
+  wire [ 5:0] fe_meas_tag_s13;
   wire [14:0] fe_meas_peak_s13;
   wire [15:0] fe_meas_power_s13;
   wire        fe_path_busy;
@@ -430,6 +465,8 @@ module snp_fe (
       .fe_meas_power_s13  (fe_meas_power_s13),
       .fe_close_sym       (fe_close_sym),
       .fe_close_gain      (fe_close_gain),
+      .fe_tail_sym        (fe_tail_sym),
+      .fe_tail_gain       (fe_tail_gain),
       .fe_close_taint     (fe_close_taint),
       .fe_close_agc_enable(fe_close_agc_enable),
       .fe_close_agc_manual(fe_close_agc_manual),

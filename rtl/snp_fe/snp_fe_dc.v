@@ -9,14 +9,14 @@ module snp_fe_dc (
     input  wire [ 4:0] fe_iq_step_s2,
     input  wire        fe_iq_enable_s2,
     input  wire        fe_iq_freeze_s2,
-    input  wire [ 2:0] fe_tag_s2,
+    input  wire [ 5:0] fe_tag_s2,
     input  wire        fe_land_s2,
     input  wire [ 5:0] fe_land_step_s2,
     output reg         fe_valid_s3,
     output reg         fe_ant_s3,
     output reg         fe_valid_s4,
     output reg         fe_ant_s4,
-    output reg  [ 2:0] fe_tag_s4,
+    output reg  [ 5:0] fe_tag_s4,
     output reg         fe_iq_enable_s4,
     output reg         fe_iq_freeze_s4,
     output reg  [ 4:0] fe_iq_step_s4,
@@ -125,7 +125,7 @@ module snp_fe_dc (
   wire signed [DIFF_W-1:0] fe_x_wide_i = fe_x_long_s2_i <<< 12;
   wire signed [DIFF_W-1:0] fe_x_wide_q = fe_x_long_s2_q <<< 12;
 
-  reg [2:0] fe_tag_s3;
+  reg [5:0] fe_tag_s3;
   reg [3:0] fe_shift_s3;
   reg fe_iq_enable_s3;
   reg fe_iq_freeze_s3;

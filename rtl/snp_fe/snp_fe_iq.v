@@ -7,7 +7,7 @@ module snp_fe_iq (
     input  wire               fe_ant_s3,
     input  wire               fe_valid_s4,
     input  wire               fe_ant_s4,
-    input  wire        [ 2:0] fe_tag_s4,
+    input  wire        [ 5:0] fe_tag_s4,
     input  wire               fe_iq_enable_s4,
     input  wire               fe_iq_freeze_s4,
     input  wire        [ 4:0] fe_iq_step_s4,
@@ -15,7 +15,7 @@ module snp_fe_iq (
     input  wire signed [15:0] fe_y_q_s4,
     output reg                fe_valid_s8,
     output reg                fe_ant_s8,
-    output reg         [ 2:0] fe_tag_s8,
+    output reg         [ 5:0] fe_tag_s8,
     output reg signed  [15:0] fe_z_i_s8,
     output reg signed  [15:0] fe_z_q_s8,
     output wire               fe_iq_busy
@@ -205,14 +205,14 @@ module snp_fe_iq (
   );
 
   reg                           fe_ant_s5;
-  reg        [             2:0] fe_tag_s5;
+  reg        [             5:0] fe_tag_s5;
   reg                           fe_iq_enable_s5;
   reg                           fe_iq_freeze_s5;
   reg        [             4:0] fe_iq_step_s5;
   reg signed [SNP_SAMPLE_W-1:0] fe_y_i_s5;
   reg signed [SNP_SAMPLE_W-1:0] fe_y_q_s5;
   reg                           fe_ant_s6;
-  reg        [             2:0] fe_tag_s6;
+  reg        [             5:0] fe_tag_s6;
   reg                           fe_iq_enable_s6;
   reg                           fe_iq_freeze_s6;
   reg        [             4:0] fe_iq_step_s6;
@@ -251,7 +251,7 @@ module snp_fe_iq (
 
   // Sum the correction terms with rounding
   reg                           fe_ant_s7;
-  reg        [             2:0] fe_tag_s7;
+  reg        [             5:0] fe_tag_s7;
   reg                           fe_iq_enable_s7;
   reg                           fe_iq_freeze_s7;
   reg        [             4:0] fe_iq_step_s7;

@@ -10,7 +10,7 @@ module snp_fe_path (
     input  wire [ 4:0] fe_iq_step_s2,
     input  wire        fe_iq_enable_s2,
     input  wire        fe_iq_freeze_s2,
-    input  wire [ 2:0] fe_tag_s2,
+    input  wire [ 5:0] fe_tag_s2,
     input  wire        fe_land_s2,
     input  wire [ 5:0] fe_land_step_s2,
     input  wire [15:0] fe_cos,
@@ -22,7 +22,7 @@ module snp_fe_path (
     output reg  [63:0] fe_buf_wdata,
     output reg         fe_meas_valid_s13,
     output reg         fe_meas_ant_s13,
-    output reg  [ 2:0] fe_meas_tag_s13,
+    output reg  [ 5:0] fe_meas_tag_s13,
     output reg  [14:0] fe_meas_peak_s13,
     output reg  [15:0] fe_meas_power_s13,
     output wire        fe_path_busy
@@ -54,7 +54,7 @@ module snp_fe_path (
   wire        fe_ant_s3;
   wire        fe_valid_s4;
   wire        fe_ant_s4;
-  wire [ 2:0] fe_tag_s4;
+  wire [ 5:0] fe_tag_s4;
   wire        fe_iq_enable_s4;
   wire        fe_iq_freeze_s4;
   wire [ 4:0] fe_iq_step_s4;
@@ -90,7 +90,7 @@ module snp_fe_path (
   // IQ correction
   wire                           fe_valid_s8;
   wire                           fe_ant_s8;
-  wire        [             2:0] fe_tag_s8;
+  wire        [             5:0] fe_tag_s8;
   wire signed [SNP_SAMPLE_W-1:0] fe_z_i_s8;
   wire signed [SNP_SAMPLE_W-1:0] fe_z_q_s8;
   wire                           fe_iq_busy;
@@ -299,9 +299,9 @@ module snp_fe_path (
 
 
   reg       fe_ant_s9;
-  reg [2:0] fe_tag_s9;
+  reg [5:0] fe_tag_s9;
   reg       fe_ant_s10;
-  reg [2:0] fe_tag_s10;
+  reg [5:0] fe_tag_s10;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -325,7 +325,7 @@ module snp_fe_path (
 
   // Combine products
   reg                         fe_ant_s11;
-  reg        [           2:0] fe_tag_s11;
+  reg        [           5:0] fe_tag_s11;
   reg signed [     SUM_W-1:0] fe_rot_i_s11;
   reg signed [     SUM_W-1:0] fe_rot_q_s11;
   reg        [POWER_SQ_W-1:0] fe_power_s11;
@@ -349,7 +349,7 @@ module snp_fe_path (
     fe_power_s11 <= fe_pi_sq_s10 + fe_pq_sq_s10;
   end
 
-  reg         [             2:0] fe_tag_s12;
+  reg         [             5:0] fe_tag_s12;
   reg signed  [SNP_SAMPLE_W-1:0] fe_v_i_s12;
   reg signed  [SNP_SAMPLE_W-1:0] fe_v_q_s12;
   reg         [  POWER_SQ_W-1:0] fe_power_s12;

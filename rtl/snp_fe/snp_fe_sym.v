@@ -6,11 +6,13 @@ module snp_fe_sym (
     input  wire        seq_srst,
     input  wire        fe_meas_valid_s13,
     input  wire        fe_meas_ant_s13,
-    input  wire [ 2:0] fe_meas_tag_s13,
+    input  wire [ 5:0] fe_meas_tag_s13,
     input  wire [14:0] fe_meas_peak_s13,
     input  wire [15:0] fe_meas_power_s13,
     input  wire [ 3:0] fe_close_sym,
     input  wire [ 4:0] fe_close_gain,
+    input  wire [ 3:0] fe_tail_sym,
+    input  wire [ 4:0] fe_tail_gain,
     input  wire        fe_close_taint,
     input  wire        fe_close_agc_enable,
     input  wire [ 4:0] fe_close_agc_manual,
@@ -37,6 +39,9 @@ module snp_fe_sym (
   localparam integer TAG_FIRST = 0;
   localparam integer TAG_MEASURE = 1;
   localparam integer TAG_LAST = 2;
+  localparam integer TAG_TAIL_FIRST = 3;
+  localparam integer TAG_TAIL = 4;
+  localparam integer TAG_TAIL_LAST = 5;
   localparam [3:0] SHIFT_EMPTY = 4'd15;
   localparam [3:0] SHIFT_TOP = 4'd14;
   localparam integer ERROR_W = 8;
@@ -98,6 +103,17 @@ module snp_fe_sym (
   wire fe_close = fe_measure && fe_meas_ant_s13 && fe_meas_tag_s13[TAG_LAST] &&
       (fe_open || fe_meas_tag_s13[TAG_FIRST]);
 
+  // Peaks of a cut symbol over its 548 samples, which overlap the next symbol
+  reg fe_tail_open;
+  reg [PEAK_W-1:0] fe_tail_peak0;
+  reg [PEAK_W-1:0] fe_tail_peak1;
+  wire [PEAK_W-1:0] fe_tail_peak_old = fe_meas_ant_s13 ? fe_tail_peak1 : fe_tail_peak0;
+  wire [PEAK_W-1:0] fe_tail_peak_new = fe_meas_tag_s13[TAG_TAIL_FIRST] || fe_meas_peak_s13 > fe_tail_peak_old ?
+      fe_meas_peak_s13 : fe_tail_peak_old;
+  wire fe_tail_measure = fe_meas_valid_s13 && fe_meas_tag_s13[TAG_TAIL] && !seq_srst;
+  wire fe_tail_close = fe_tail_measure && fe_meas_ant_s13 && fe_meas_tag_s13[TAG_TAIL_LAST] &&
+      (fe_tail_open || fe_meas_tag_s13[TAG_TAIL_FIRST]);
+
   // Copy the reset for the gated loop state. The open flag holds the loop
   // gates open while the copy is low, so no net of the top reset synchronizer
   // reaches a gate enable. The copy is released one cycle after rst_n, before
@@ -116,7 +132,7 @@ module snp_fe_sym (
   end
 
   // Measurement and record gates
-  wire fe_power_load = fe_measure || fe_sym_open;
+  wire fe_power_load = fe_measure || fe_tail_measure || fe_sym_open;
   wire fe_power_clk;
   wire fe_record_clk;
 
@@ -129,7 +145,7 @@ module snp_fe_sym (
 
   snp_clk_gate u_gate_record (
       .clk    (clk),
-      .en     (fe_close),
+      .en     (fe_close || fe_tail_close),
       .test_en(1'b0),
       .gclk   (fe_record_clk)
   );
@@ -155,6 +171,19 @@ module snp_fe_sym (
     end
   end
 
+  always @(posedge fe_power_clk or negedge fe_sym_rst_n) begin
+    if (!fe_sym_rst_n) begin
+      fe_tail_peak0 <= {PEAK_W{1'b0}};
+      fe_tail_peak1 <= {PEAK_W{1'b0}};
+    end else if (fe_tail_measure) begin
+      if (fe_meas_ant_s13) begin
+        fe_tail_peak1 <= fe_tail_peak_new;
+      end else begin
+        fe_tail_peak0 <= fe_tail_peak_new;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_open <= 1'b0;
@@ -169,8 +198,23 @@ module snp_fe_sym (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_tail_open <= 1'b0;
+    end else if (seq_srst) begin
+      fe_tail_open <= 1'b0;
+    end else if (fe_tail_measure) begin
+      if (fe_meas_tag_s13[TAG_TAIL_FIRST]) begin
+        fe_tail_open <= 1'b1;
+      end else if (fe_tail_close) begin
+        fe_tail_open <= 1'b0;
+      end
+    end
+  end
+
   // Close the symbol
   reg               fe_close_c1;
+  reg               fe_tail_c1;
   reg [ PEAK_W-1:0] fe_peak0_c1;
   reg [ PEAK_W-1:0] fe_peak1_c1;
   reg [POWER_W-1:0] fe_power_c1;
@@ -178,14 +222,16 @@ module snp_fe_sym (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_close_c1 <= 1'b0;
+      fe_tail_c1  <= 1'b0;
     end else begin
       fe_close_c1 <= fe_close;
+      fe_tail_c1  <= fe_tail_close && !fe_close;
     end
   end
 
   always @(posedge fe_record_clk) begin
-    fe_peak0_c1 <= fe_peak0;
-    fe_peak1_c1 <= fe_peak_new;
+    fe_peak0_c1 <= fe_close ? fe_peak0 : fe_tail_peak0;
+    fe_peak1_c1 <= fe_close ? fe_peak_new : fe_tail_peak_new;
     fe_power_c1 <= fe_power_sum;
   end
 
@@ -197,7 +243,7 @@ module snp_fe_sym (
   reg signed [ERROR_W-1:0] fe_target_c3;
 
   // Load the record and the decision through one gate, open from the close to the decision
-  wire fe_report_load = fe_close_c1 || fe_decide_c2 || fe_decide_c3 || fe_sym_open;
+  wire fe_report_load = fe_close_c1 || fe_tail_c1 || fe_decide_c2 || fe_decide_c3 || fe_sym_open;
   wire fe_report_clk;
 
   snp_clk_gate u_gate_report (
@@ -212,7 +258,7 @@ module snp_fe_sym (
       fe_sym_valid <= 1'b0;
       fe_decide_c2 <= 1'b0;
     end else begin
-      fe_sym_valid <= fe_close_c1 && !seq_srst;
+      fe_sym_valid <= (fe_close_c1 || fe_tail_c1) && !seq_srst;
       fe_decide_c2 <= fe_close_c1 && !seq_srst;
     end
   end
@@ -232,6 +278,11 @@ module snp_fe_sym (
       fe_sym_shift1 <= peak_shift(fe_peak1_c1);
       fe_agc_level  <= power_level(fe_power_c1);
       fe_level_c2   <= power_level(fe_power_c1);
+    end else if (fe_tail_c1) begin
+      fe_sym_index  <= fe_tail_sym;
+      fe_sym_gain   <= fe_tail_gain;
+      fe_sym_shift0 <= peak_shift(fe_peak0_c1);
+      fe_sym_shift1 <= peak_shift(fe_peak1_c1);
     end
   end
 
@@ -284,6 +335,6 @@ module snp_fe_sym (
     end
   end
 
-  assign fe_sym_busy = fe_close_c1 | fe_decide_c2 | fe_decide_c3 | fe_decide_change;
+  assign fe_sym_busy = fe_close_c1 | fe_tail_c1 | fe_decide_c2 | fe_decide_c3 | fe_decide_change;
 
 endmodule
