@@ -488,6 +488,12 @@ its transceiver model applied to the last sample taken.
        two samples just before a boundary. The model runs every accepted sample
        with the DC and IQ loops off, and every buffer word, tap word and
        record of a symbol taken whole is compared with it.
+   * - ``fe_short_last``
+     - Symbol 13 cut to 1, 2, 3, 300, 547, 40 and 200 samples by an early
+       boundary, with manual gain changes decided at the end of symbol 12, a
+       soft reset inside one tail and a sample not taken inside another.
+       Every record, level, buffer word and gain word is compared with the
+       model.
    * - ``fe_skip_agc``
      - Manual gain changes at latency 20 with samples not taken over a
        landing sample, over a drive sample, over a landing and a boundary,

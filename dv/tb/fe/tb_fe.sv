@@ -418,7 +418,7 @@ module tb_fe;
 
   int slot_sym = 0;
   int sym_left = 0;
-  int slot_pos = 0;
+  int last_len = 0;
   bit ticks_on = 1'b1;
   int gap_min = 8;
   int gap_max = 12;
@@ -454,10 +454,11 @@ module tb_fe;
     record_t expect_record;
 
     // Place the sample in the slot
-    boundary = ticks_on && slot_pos == 0;
+    boundary = ticks_on && sym_left == 0 && slot_sym == 0;
     start = ticks_on && sym_left == 0;
     sym = slot_sym;
     len = 512 + cp_length(slot_sym);
+    if (slot_sym == SYMBOLS - 1 && last_len > 0) len = last_len;
     if (start) sym_left = len;
 
     // Wait for the strobe cycle and record the word the transceiver sees
@@ -560,7 +561,6 @@ module tb_fe;
       if (ticks_on) begin
         sym_left--;
         if (sym_left == 0) slot_sym = (slot_sym + 1) % SYMBOLS;
-        slot_pos = (slot_pos + 1) % SLOT;
       end
       sample_index++;
       return;
@@ -614,7 +614,6 @@ module tb_fe;
     if (ticks_on) begin
       sym_left--;
       if (sym_left == 0) slot_sym = (slot_sym + 1) % SYMBOLS;
-      slot_pos = (slot_pos + 1) % SLOT;
     end
     sample_index++;
   endtask
@@ -1115,7 +1114,6 @@ module tb_fe;
     phase_known = 1'b0;
     slot_sym = 0;
     sym_left = 0;
-    slot_pos = 0;
     sample_index = 0;
     gap_min = 1;
     gap_max = 1;
@@ -1232,6 +1230,63 @@ module tb_fe;
              gain_changes, untaken_total);
   endtask
 
+  // Symbol 13 cut short by an early boundary, as a TIMING step of -1 to -547
+  // samples makes it. Its peaks run on over 548 samples into the next slot,
+  // beside those of symbol 0. A soft reset and a sample not taken fall inside
+  // two of these tails, and manual gain changes decided at the end of
+  // symbol 12 are driven inside the cut symbols.
+  task automatic test_short_last();
+    fe_config_t c = default_cfg();
+    int lengths[7] = '{1, 2, 3, 300, 547, 40, 200};
+    real sig[4];
+    longint slot_first;
+    int dropped = 0;
+    c.nco_inc = 32'h0310_0000;
+    c.agc_latency = 9;
+    c.agc_manual = 8;
+    set_cfg_now(c);
+    peak_check = 1'b0;
+    for (int slot = 0; slot < 8; slot++) begin
+      last_len = slot < 7 ? lengths[slot] : 0;
+      $display("tb_fe: slot %0d, symbol 13 of %0d samples, %0d records so far", slot,
+               last_len > 0 ? last_len : 548, record_seen);
+      slot_first = sample_index;
+      while (sample_index == slot_first || sym_left != 0 || slot_sym != 0) begin
+        longint offset = sample_index - slot_first;
+
+        // Toggle the manual gain inside symbol 12
+        if (offset == 6700) begin
+          c.agc_manual = c.agc_manual == 8 ? 14 : 8;
+          set_cfg_now(c);
+        end
+
+        // Reset inside the tail of slot 5, whose two records the model still gives
+        if (slot == 6 && offset == 100) begin
+          @(posedge clk);
+          #1;
+          seq_srst = 1'b1;
+          repeat (2) @(posedge clk);
+          #1;
+          seq_srst = 1'b0;
+          dropped = 1;
+        end
+        sample_taken = !(slot == 7 && offset == 100);
+        noise(sig, 60.0 + 40.0 * (offset % 7));
+        send_sample(sig);
+        if (dropped > 0 && dropped < 3 && record_queue.size() > 0) begin
+          void'(record_queue.pop_back());
+          dropped++;
+        end
+      end
+    end
+    sample_taken = 1'b1;
+    for (int n = 0; n < 600; n++) begin
+      noise(sig, 60.0);
+      send_sample(sig);
+    end
+    if (dropped != 3) fail("the soft reset dropped fewer than two records");
+  endtask
+
   // Run the selected test
   initial begin
     fe_config_t c = default_cfg();
@@ -1260,6 +1315,7 @@ module tb_fe;
       "reset": test_reset();
       "skip_phase": test_skip_phase();
       "skip_agc": test_skip_agc();
+      "short_last": test_short_last();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_drain();
