@@ -209,6 +209,16 @@ The following symbols give no record and no AGC decision:
 A symbol that starts while ``seq_srst`` is high is not measured, and a
 symbol start with a length of zero is ignored.
 
+A symbol with a length below 548 samples (symbol 13 before an early
+boundary) keeps its timing, so gain changes still land on the next start,
+but its peaks are taken in a second measurement, the tail. The tail runs
+for 548 taken samples from the start, beside the measurement of the next
+symbol, and its samples carry three tag bits of their own through the path.
+``snp_fe_sym`` keeps the tail peaks apart from the symbol peaks, and the
+record follows 16 cycles after the 548th sample with the gain tag of the
+start. The tail gives no level and no AGC decision. A sample not taken or a
+soft reset ends it without a record.
+
 AGC
 ---
 
@@ -478,6 +488,12 @@ its transceiver model applied to the last sample taken.
        two samples just before a boundary. The model runs every accepted sample
        with the DC and IQ loops off, and every buffer word, tap word and
        record of a symbol taken whole is compared with it.
+   * - ``fe_short_last``
+     - Symbol 13 cut to 1, 2, 3, 300, 547, 40 and 200 samples by an early
+       boundary, with manual gain changes decided at the end of symbol 12, a
+       soft reset inside one tail and a sample not taken inside another.
+       Every record, level, buffer word and gain word is compared with the
+       model.
    * - ``fe_skip_agc``
      - Manual gain changes at latency 20 with samples not taken over a
        landing sample, over a drive sample, over a landing and a boundary,
