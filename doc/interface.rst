@@ -128,7 +128,9 @@ reset.
 The 64-bit sample counter counts accepted strobes from hardware reset. The
 sample accepted while the counter reads ``n`` has index ``n``, and the counter
 then reads ``n + 1``. A sample time ``t`` has passed once the counter is
-greater than ``t``. The counter keeps running through the soft reset and while
+greater than ``t``. Sample times (``ORIGIN``, ``T`` and every time derived
+from them) are signed 64-bit values, so a time below zero, such as
+``ORIGIN + D`` with ``ORIGIN`` 0 and a negative ``D``, has always passed. The counter keeps running through the soft reset and while
 ``CTRL.ENABLE`` is low.
 
 The transceiver samples ``trx_gain`` in the cycle of each accepted strobe,

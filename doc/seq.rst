@@ -41,7 +41,9 @@ then on a boundary is marked on the first accepted sample whose index is
 ``b`` or more. ``S`` then steps by one slot and ``b`` is recomputed from the
 new ``S`` and the ``D`` that the boundary commits. There is one boundary per
 nominal slot whatever ``D`` does, and a step of ``D`` that puts the next
-boundary in the past emits it on the next sample.
+boundary in the past emits it on the next sample. Sample times are compared
+as signed numbers, so a first boundary ``ORIGIN + D`` below zero is stepped
+like any other that has passed, and a ``b - LEAD`` below zero has passed.
 
 Symbol starts come from a slot-relative sample position that restarts at
 each boundary and is compared with the symbol offsets. The length given with

@@ -361,6 +361,11 @@ compares every beat with the model. The corner cases are:
      - ``TIMING`` and ``WINDOW`` moves committed at boundaries followed by a
        DMRS symbol, with writes in the cycle before a commit and in the
        commit cycle, checked against the shadow rule.
+   * - ``top_negative_boundary``, ``top_negative_boundary_origin``
+     - ``ORIGIN`` 0 with ``TIMING`` -1,000, and ``ORIGIN`` 266 with
+       ``TIMING`` -1,517, so the first boundary lies below zero. The slot 0
+       job must be rejected late at once and the slot 1 job dispatched at
+       ``T + D - LEAD`` with every beat bit-exact.
    * - ``top_agc_step_data``, ``top_agc_step_interpolate``
      - An AGC step on symbol 2 of a job whose DMRS is in symbol 0 (and 9),
        so the grid compensates the gain inside a job.

@@ -1318,12 +1318,19 @@ static int drx_max_lead(void)
     return largest;
 }
 
-/* Dispatch time T + D - LEAD of the queue head, or -1 with an empty queue */
-static long long head_due(void)
+/* Dispatch time T + D - LEAD of the queue head, below zero for a head already late; 0 with an empty queue */
+static int head_due(long long *due)
 {
     if (top.queued == 0)
-        return -1;
-    return top.queue[0].desc.t + timing_offset() - top.wake_lead;
+        return 0;
+    *due = top.queue[0].desc.t + timing_offset() - top.wake_lead;
+    return 1;
+}
+
+/* A wake time before the head's dispatch time, stopping at zero */
+static long long drx_before(long long due, int lead)
+{
+    return due < lead ? 0 : due - lead;
 }
 
 static void drx_wake(int cause)
@@ -1347,11 +1354,12 @@ static void drx_wake(int cause)
  */
 static void drx_update(void)
 {
-    long long due = head_due();
+    long long due = 0;
+    int queued = head_due(&due);
     int entry;
 
     if (top.asleep) {
-        if (due >= 0 && top.count >= due - drx_max_lead())
+        if (queued && top.count >= due - drx_max_lead())
             drx_wake(DRX_WAKE_HEAD);
         return;
     }
@@ -1359,9 +1367,9 @@ static void drx_update(void)
         return;
     if (slots_in_flight() > 0 || jobs_in_use() > 0 || closing_pending() || !top.work_idle)
         return;
-    if (due >= 0 && due - top.count <= top.drx_sleep_lead)
+    if (queued && due - top.count <= top.drx_sleep_lead)
         return;
-    if (due >= 0 && top.count >= due - drx_max_lead())
+    if (queued && top.count >= due - drx_max_lead())
         return;
     entry = top.sleeps % DRX_LOG;
     top.asleep = 1;
@@ -2655,8 +2663,9 @@ long long snp_model_top_drx_wake_due(void)
     long long due;
 
     model_init();
-    due = head_due();
-    return due < 0 ? -1 : due - drx_max_lead();
+    if (!head_due(&due))
+        return -1;
+    return drx_before(due, drx_max_lead());
 }
 
 /* First sample of the head that snp_fe takes after a wake, the dispatch with a zero lead */
@@ -2665,6 +2674,7 @@ long long snp_model_top_drx_fe_open(void)
     long long due;
 
     model_init();
-    due = head_due();
-    return due < 0 ? -1 : due - (top.drx_lead0 & 0xFFFF);
+    if (!head_due(&due))
+        return -1;
+    return drx_before(due, top.drx_lead0 & 0xFFFF);
 }

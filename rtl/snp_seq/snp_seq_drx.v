@@ -71,7 +71,7 @@ module snp_seq_drx (
   reg drx_due_pss;
   reg drx_due_trk;
 
-  wire [64:0] drx_head_t_ext = {1'b0, seq_head_t};
+  wire [64:0] drx_head_t_ext = {seq_head_t[63], seq_head_t};
   wire [64:0] drx_d_ext = {{49{seq_timing_d[15]}}, seq_timing_d};
   wire [64:0] drx_lead_ext = {53'd0, cfg_wake_lead};
   wire [64:0] drx_head_sum = drx_head_t_ext + drx_d_ext - drx_lead_ext;

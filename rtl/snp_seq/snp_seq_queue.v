@@ -180,7 +180,7 @@ module snp_seq_queue (
        seq_is_search || seq_group_types[SNP_JOB_SEARCH] ||
        (seq_is_pdcch && (seq_group_pdsch_syms & seq_desc_syms_s1) != 14'd0) ||
        (seq_is_pdsch && (seq_group_pdcch_syms & seq_desc_syms_s1) != 14'd0));
-  wire seq_order_bad = seq_last_valid && seq_t < seq_last_t;
+  wire seq_order_bad = seq_last_valid && $signed(seq_t) < $signed(seq_last_t);
   wire [1:0] seq_join_hit;
   genvar bank;
   generate

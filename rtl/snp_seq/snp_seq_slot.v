@@ -271,10 +271,10 @@ module snp_seq_slot (
       seq_count_moved     <= 1'b0;
     end else begin
       seq_head_ok_s1      <= seq_head_valid;
-      seq_head_before_s1  <= seq_head_t < seq_nominal_next;
+      seq_head_before_s1  <= $signed(seq_head_t) < $signed(seq_nominal_next);
       seq_head_match_s1   <= seq_head_t == seq_nominal_next;
       seq_count_equal_s1  <= seq_count == seq_dispatch_time;
-      seq_count_past_s1   <= seq_count > seq_dispatch_time;
+      seq_count_past_s1   <= $signed(seq_count) > $signed(seq_dispatch_time);
       seq_head_slot_s1[0] <= seq_slot_valid[0] && seq_head_t == seq_slot_time[0];
       seq_head_slot_s1[1] <= seq_slot_valid[1] && seq_head_t == seq_slot_time[1];
       seq_head_no_bank_s1 <= seq_no_bank_valid && seq_head_t == seq_no_bank_t;
@@ -533,7 +533,7 @@ module snp_seq_slot (
   genvar bank;
   generate
     for (bank = 0; bank < SNP_BANKS; bank = bank + 1) begin : g_slot
-      assign seq_deadline_past[bank] = seq_count > seq_slot_deadline[bank];
+      assign seq_deadline_past[bank] = $signed(seq_count) > $signed(seq_slot_deadline[bank]);
       assign seq_release_ready[bank] = seq_slot_valid[bank] && seq_slot_started[bank] &&
           seq_deadline_past[bank] && seq_slot_jobs[bank] == 3'd0 &&
           seq_slot_outstanding[bank] == 4'd0 &&

@@ -62,7 +62,8 @@ module snp_seq_time (
   wire seq_accept = trx_strobe && seq_strobe_age >= SEQ_GAP_FULL;
   wire [63:0] seq_count_inc = seq_count + 64'd1;
   wire [63:0] seq_timing_ext = {{48{cfg_timing_d[15]}}, cfg_timing_d};
-  wire seq_count_gt = seq_count > seq_boundary_next;
+  // Compare sample times signed, because ORIGIN + D can lie below zero
+  wire seq_count_gt = $signed(seq_count) > $signed(seq_boundary_next);
   wire seq_count_eq = seq_count == seq_boundary_next;
   wire seq_run = seq_time_state == SEQ_TIME_RUN;
   wire seq_boundary_hit = seq_accept && seq_run && (seq_count_gt || seq_count_eq);
