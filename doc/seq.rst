@@ -96,7 +96,12 @@ The head of the queue is compared with ``S``, the counter with
 ``b - LEAD`` and ``T`` with the slot of each bank, and the results are
 registered. A decision is taken in the next cycle, unless the head, the
 counter or the boundary changed in between. Decisions wait four cycles
-after a boundary for ``b`` and ``b - LEAD`` to settle. The jobs of one slot
+after a boundary for ``b`` and ``b - LEAD`` to settle. In DRX sleep an
+access runs ``clk_core`` for a few cycles only, so the registered results
+can be older than the cycle before. A decision is therefore taken only in a
+cycle that began with a ``clk_core`` edge and ends with one
+(``seq_core_steady``), and a pop keeps the core clock running for its
+three-cycle tail, so that a rejection's event reaches snp_csr. The jobs of one slot
 leave two cycles apart.
 
 .. list-table::
@@ -429,8 +434,8 @@ held in its RAMs, arrays and registers do not count.
    * - ``seq_gate_core``
      - ``apb_psel``, a job context in use, a late join waiting, a slot in
        flight, an FFT request pending, a search, a queued job unless
-       asleep, ``eq_job_done``, ``sss_job_done``, and three cycles after the
-       last of these
+       asleep, ``eq_job_done``, ``sss_job_done``, a queue pop, and three
+       cycles after the last of these
 
 ``chest_trk_valid`` stands for the valid of the DMRS measurement records of
 snp_chest. Every grid read request opens the grid gate in its own cycle.

@@ -787,6 +787,12 @@ wrong signs of 23,328, which is not explained yet. 16QAM jobs gave 670 to
    * - ``top_drx_trk_sleep``
      - A slot-0 report changes ``F`` just before a sleep, snp_trk lead 0,
        ``+trk_every_boundary``.
+   * - ``top_drx_boundary_reads``
+     - Fifteen PDSCH jobs two slots apart, each alone in the queue through a
+       sleep. At the boundary before each job's slot a ``DRX_STATUS`` and
+       ``DRX_SLEPT`` read pair ends 7 cycles before to 7 cycles after the
+       edge that samples the boundary strobe, one offset per boundary. No
+       job may be rejected, and every beat is bit-exact.
    * - ``top_drx_ssb_loop``, ``top_drx_pdsch_loop``, ``top_ssb_freq_loop``,
        ``top_drx_ssb_bursts_loop``
      - The frequency loop update due before a sleep and an ``NCO_INC``

@@ -80,6 +80,8 @@ module snp_seq_gate_sva (
   logic ram_sleep_allowed_q;
   logic gating_q;
   logic ctx_sleep_allowed_q;
+  logic core_q;
+  logic pop_q;
 
   assign all_open = seq_gate_fe && seq_gate_fft && seq_gate_buf && seq_gate_grid && seq_gate_rs &&
       seq_gate_chest && seq_gate_eq && seq_gate_csr && seq_gate_pss && seq_gate_sss &&
@@ -94,7 +96,11 @@ module snp_seq_gate_sva (
       ram_sleep_allowed_q <= 1'b0;
       ctx_sleep_allowed_q <= 1'b0;
       gating_q <= 1'b0;
+      core_q <= 1'b0;
+      pop_q <= 1'b0;
     end else begin
+      core_q <= seq_gate_core;
+      pop_q <= seq_queue_pop;
       gating_q <= cfg_gating;
       srst_q          <= seq_srst;
       all_open_q      <= all_open;
@@ -180,6 +186,12 @@ module snp_seq_gate_sva (
 
   a_gate_core :
   assert property (@(posedge clk) !rst_n || !core_work || seq_gate_core);
+
+  a_seq_pop_core :
+  assert property (@(posedge clk) !rst_n || !seq_queue_pop || core_q && seq_gate_core);
+
+  a_gate_core_after_pop :
+  assert property (@(posedge clk) !rst_n || !pop_q || seq_gate_core);
 
   a_gate_drx_hold :
   assert property (@(posedge clk) !rst_n || !drx_hold_any || gating_q);
@@ -267,6 +279,14 @@ module snp_seq_gate_sva (
   a_gate_core :
   assert property (@(posedge clk) disable iff (!rst_n) core_work |-> seq_gate_core)
   else $error("snp_seq: sequencer core gated with work or an access");
+
+  a_seq_pop_core :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_queue_pop |-> core_q && seq_gate_core)
+  else $error("snp_seq: queue pop without a clk_core edge at the start and at the end of its cycle");
+
+  a_gate_core_after_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_q |-> seq_gate_core)
+  else $error("snp_seq: sequencer core gated in the cycle after a queue pop");
 
   a_gate_drx_hold :
   assert property (@(posedge clk) disable iff (!rst_n) drx_hold_any |-> gating_q)

@@ -482,16 +482,22 @@ module snp_seq (
   // group recomputes from them over the next two cycles
   reg  [1:0] seq_access_tail;
   reg        seq_smp_accept_q;
+  reg        seq_core_ran;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_access_tail  <= 2'd0;
       seq_smp_accept_q <= 1'b0;
+      seq_core_ran     <= 1'b0;
     end else begin
       seq_access_tail  <= {seq_access_tail[0], apb_psel};
       seq_smp_accept_q <= seq_smp_accept;
+      seq_core_ran     <= seq_gate_core;
     end
   end
+
+  // clk_core edges at the start and at the end of this cycle
+  wire seq_core_steady = seq_core_ran && seq_gate_core;
 
   wire seq_config_open = apb_psel || seq_access_tail != 2'd0;
   wire seq_smp_window;
@@ -568,6 +574,7 @@ module snp_seq (
       .seq_boundary_next      (seq_boundary_next),
       .seq_dispatch_time      (seq_dispatch_time),
       .seq_time_settled       (seq_time_settled),
+      .seq_core_steady        (seq_core_steady),
       .seq_smp_valid          (seq_smp_accept),
       .seq_smp_boundary       (seq_smp_boundary),
       .seq_smp_sym_start      (seq_smp_sym_start),
@@ -870,6 +877,7 @@ module snp_seq (
       .seq_srst_busy(seq_srst_busy),
       .apb_psel(apb_psel),
       .csr_push_req(csr_push_req),
+      .seq_queue_pop(seq_queue_pop),
       .seq_commit(seq_commit),
       .seq_smp_valid(seq_smp_valid),
       .seq_smp_boundary(seq_smp_boundary),

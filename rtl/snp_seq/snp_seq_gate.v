@@ -7,6 +7,7 @@ module snp_seq_gate (
     seq_srst_busy,
     apb_psel,
     csr_push_req,
+    seq_queue_pop,
     seq_commit,
     seq_smp_valid,
     seq_smp_boundary,
@@ -78,6 +79,7 @@ module snp_seq_gate (
   input wire seq_srst_busy;
   input wire apb_psel;
   input wire csr_push_req;
+  input wire seq_queue_pop;
   input wire seq_commit;
   input wire seq_smp_valid;
   input wire seq_smp_boundary;
@@ -170,7 +172,8 @@ module snp_seq_gate (
 
   // Keep the queue, dispatch, slots and search running for a few cycles
   // after their last work, so that the event, status and push answers they
-  // register on the way out still get their clock edge.
+  // register on the way out still get their clock edge. A pop in DRX sleep
+  // counts as work, because its rejection event needs the edge after it.
   localparam [1:0] SEQ_CORE_TAIL = 2'd3;
   reg  [1:0] seq_core_tail;
   wire       seq_core_work = !seq_core_idle || seq_queue_count != 4'd0 && !seq_asleep;
@@ -178,8 +181,8 @@ module snp_seq_gate (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_core_tail <= SEQ_CORE_TAIL;
-    end else if (seq_open_all || apb_psel || csr_push_req || seq_core_work || eq_job_done ||
-                 sss_job_done) begin
+    end else if (seq_open_all || apb_psel || csr_push_req || seq_queue_pop || seq_core_work ||
+                 eq_job_done || sss_job_done) begin
       seq_core_tail <= SEQ_CORE_TAIL;
     end else if (seq_core_tail != 2'd0) begin
       seq_core_tail <= seq_core_tail - 2'd1;

@@ -10,6 +10,7 @@ module snp_seq_slot (
     seq_boundary_next,
     seq_dispatch_time,
     seq_time_settled,
+    seq_core_steady,
     seq_smp_valid,
     seq_smp_boundary,
     seq_smp_sym_start,
@@ -110,6 +111,7 @@ module snp_seq_slot (
   input wire [SNP_COUNT_W-1:0] seq_boundary_next;
   input wire [SNP_COUNT_W-1:0] seq_dispatch_time;
   input wire seq_time_settled;
+  input wire seq_core_steady;
   input wire seq_smp_valid;
   input wire seq_smp_boundary;
   input wire seq_smp_sym_start;
@@ -283,9 +285,11 @@ module snp_seq_slot (
     end
   end
 
-  // Decide on the head
+  // Decide on the head. Decide only in a cycle whose clk_core edge loaded the flags and
+  // whose next edge takes the pop, because an access in DRX sleep runs clk_core for a few
+  // cycles only and the flags can then be older than the boundary and counter they meet.
   wire seq_decide = seq_head_ok_s1 && seq_head_valid && seq_time_settled && !seq_head_moved &&
-      !seq_count_moved && !seq_srst;
+      !seq_count_moved && seq_core_steady && !seq_srst;
   wire seq_head_search = seq_head_type == SNP_JOB_SEARCH;
 
   wire seq_is_late = seq_head_before_s1 || (seq_head_match_s1 && seq_count_past_s1);

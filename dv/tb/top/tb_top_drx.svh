@@ -460,6 +460,84 @@
            ));
   endtask
 
+  // Two reads back to back in sleep, the second ending a number of cycles after the
+  // edge that samples the strobe of a boundary sample (before it when negative)
+  task automatic drx_edge_reads(longint sample, int offset);
+    realtime   target;
+    realtime   edge_time;
+    bit [31:0] status;
+    bit [31:0] slept;
+    bit        error_status;
+    bit        error_slept;
+    int        done;
+    int        rejected;
+    while (trx.captured < sample - 2) @(posedge clk);
+    #1;
+    edge_time = trx.capture_time[sample-3] + 30 * clock_period;
+    target = edge_time + offset * clock_period;
+
+    // Hold the bus from here, so that no sleep poll moves the pair off its edge
+    apb.lock.get(1);
+    while ($realtime < target - 6 * clock_period - 1.0) @(posedge clk);
+    trace_quiet = 1;
+    apb.access(1'b0, SNP_REG_DRX_STATUS, 32'd0, 4'd0, status, error_status, 1'b1);
+    apb.access(1'b0, SNP_REG_DRX_SLEPT, 32'd0, 4'd0, slept, error_slept, 1'b1);
+    trace_quiet = 0;
+
+    // Keep every other access away until the boundary has long settled
+    while (trx.captured < sample + 20) @(posedge clk);
+    apb.lock.put(1);
+    if (error_status || error_slept)
+      fail($sformatf("drx: reads at the boundary sample %0d returned pslverr", sample));
+    if (abs_time(trx.capture_time[sample] - edge_time) > 1.0 || abs_time(apb.last_end - target) > 1.0)
+      fail($sformatf(
+           "drx: reads at the boundary sample %0d missed their edge: strobe at %0t, reads ended at %0t, wanted %0t",
+           sample,
+           trx.capture_time[sample],
+           apb.last_end,
+           target
+           ));
+    else if (!status[SNP_DRX_ASLEEP_BIT])
+      fail($sformatf("drx: block awake at the boundary sample %0d, so the reads test no sleep", sample));
+    else
+      note($sformatf(
+           "drx: reads in sleep ended %0d cycles from the strobe edge of the boundary sample %0d, DRX_SLEPT %0d",
+           offset,
+           sample,
+           slept
+           ));
+
+    // Take the event of the job before, because the scene has more jobs than the FIFO depth
+    drain_events(done, rejected);
+    early_done += done;
+    early_rejected += rejected;
+  endtask
+
+  // Read pairs at every other boundary, each at the next offset of a range of cycles
+  task automatic drx_edge_sweep(string spec);
+    int     first_slot;
+    int     step;
+    int     first_offset;
+    int     last_offset;
+    longint sample;
+    if ($sscanf(spec, "%d:%d:%d:%d", first_slot, step, first_offset, last_offset) != 4) begin
+      fail($sformatf("bad +drx_edge_reads '%s'", spec));
+      return;
+    end
+    note($sformatf(
+         "drx: read pairs from the boundary of slot %0d every %0d slots, %0d to %0d cycles from the strobe edge",
+         first_slot,
+         step,
+         first_offset,
+         last_offset
+         ));
+    for (int offset = first_offset; offset <= last_offset; offset++) begin
+      sample = origin + longint'(timing) +
+          longint'(first_slot + step * (offset - first_offset)) * longint'(SNP_SLOT_SAMPLES);
+      drx_edge_reads(sample, offset);
+    end
+  endtask
+
   // DRX writes of a setup file given to the model alone, for the loopback
   function automatic void drx_model_setup(string path);
     int           source;
@@ -796,6 +874,8 @@
       drx_apb_train(origin + from, samples, $sformatf("train at %0d", from), drx_off != 0);
       item = "";
     end
+
+    if ($value$plusargs("drx_edge_reads=%s", item)) drx_edge_sweep(item);
 
     // Resets in sleep
     if (action == "soft_reset") drx_soft_reset(origin + action_at, drx_off != 0);
