@@ -400,6 +400,11 @@ compares every beat with the model. The corner cases are:
        the cell moved with it (``slot_moves`` of the scene). Symbol 13 of
        slot 1 is then 1 to 1,023 samples long, and every symbol of the jobs
        of slots 1 and 2 must stay within 3 dB of the EVM over all symbols.
+   * - ``top_negative_boundary``, ``top_negative_boundary_origin``
+     - ``ORIGIN`` 0 with ``TIMING`` -1,000, and ``ORIGIN`` 266 with
+       ``TIMING`` -1,517, so the first boundary lies below zero. The slot 0
+       job must be rejected late at once and the slot 1 job dispatched at
+       ``T + D - LEAD`` with every beat bit-exact.
    * - ``top_agc_step_data``, ``top_agc_step_interpolate``
      - An AGC step on symbol 2 of a job whose DMRS is in symbol 0 (and 9),
        so the grid compensates the gain inside a job.
@@ -821,6 +826,12 @@ wrong signs of 23,328, which is not explained yet. 16QAM jobs gave 670 to
    * - ``top_drx_trk_sleep``
      - A slot-0 report changes ``F`` just before a sleep, snp_trk lead 0,
        ``+trk_every_boundary``.
+   * - ``top_drx_boundary_reads``
+     - Fifteen PDSCH jobs two slots apart, each alone in the queue through a
+       sleep. At the boundary before each job's slot a ``DRX_STATUS`` and
+       ``DRX_SLEPT`` read pair ends 7 cycles before to 7 cycles after the
+       edge that samples the boundary strobe, one offset per boundary. No
+       job may be rejected, and every beat is bit-exact.
    * - ``top_drx_ssb_loop``, ``top_drx_pdsch_loop``, ``top_ssb_freq_loop``,
        ``top_drx_ssb_bursts_loop``
      - The frequency loop update due before a sleep and an ``NCO_INC``
