@@ -11,9 +11,9 @@ set and never waits on snp_eq. It forms the least-squares (LS) values of the
 symbol, rotates them by the known delay, despreads the CDM group, writes one
 LS page and measures the noise variance. It also sends snp_trk a tracking
 record per DMRS symbol of every PDSCH job and streams each PDSCH job's first
-LS values to the inverse FFT. The estimate stage takes LS pages in the order
-they were written, filters them across frequency and writes one of three data
-estimate buffers, which snp_eq reads through the time rule.
+LS values to the inverse FFT. The estimate stage takes each complete LS page
+once its estimate buffer is free, filters it across frequency and writes one
+of three data estimate buffers, which snp_eq reads through the time rule.
 
 The notation (``rnd``, ``sat``, ``>>``) is that of :doc:`microarch`.
 
@@ -564,8 +564,8 @@ ready flag of SSB symbol 0, which has no data RE, is set at dispatch.
 Buffers and deadlock freedom
 ----------------------------
 
-The estimate stage takes a free data buffer for each page. A buffer is freed
-when both of the following hold:
+The estimate stage takes a free data buffer for each PDSCH or PDCCH page. A
+data buffer is freed when both of the following hold:
 
 * snp_eq has reported ``eq_sym_done`` for a symbol at or after the last
   reader of the buffer, or ``eq_job_done`` for the job.
@@ -576,23 +576,36 @@ The last reader of estimate ``m`` is the symbol before ``D_(m+1)`` in class
 AVERAGE. In class INTERPOLATE it is the symbol before ``D_(m+2)`` when a
 symbol lies strictly between ``D_(m+1)`` and ``D_(m+2)``, and the symbol
 before ``D_(m+1)`` otherwise. A missing ``D`` stands for the symbol after the
-job's last symbol.
+job's last symbol. A PBCH page takes the PBCH buffer, which is freed by
+``eq_sym_done`` for its PBCH symbol or by ``eq_job_done``.
 
-Three buffers are enough when every slot holds at most one PDSCH and one
-PDCCH job that share no symbol, because estimates are written in the order in
-which snp_eq reads them. While snp_eq waits for estimate ``m(l)`` of job
-``J``, only ``J``'s estimate ``m(l) - 1`` can still be held and needed, and
-the third buffer lets the estimate stage run one estimate ahead.
+The eight LS pages are taken out of order. The estimate stage takes the
+oldest page that can start now, which is either a page of a closed job,
+dropped as soon as no measurement writes it, or a complete page with no
+older page of its job still queued and a free buffer of its kind. A page
+that waits for a buffer therefore never holds back a page of another job,
+and every page is estimated once, after the last symbol of its pair.
 
-The argument covers only slots of that form. The PBCH
-buffer is freed by ``eq_sym_done`` for its PBCH symbol or by
-``eq_job_done``. A PBCH page that finds it busy waits at the head of the page
-queue, which cannot deadlock because every page that snp_eq needs first was
-queued earlier.
+The stage and snp_eq cannot deadlock for any set of jobs that the PUSH
+checks accept, that is, at most one SSB, one PDCCH and one PDSCH job per
+slot, with the PDCCH and PDSCH jobs sharing no symbol. Pages are written in
+the order of slot, symbol and dispatch, and snp_eq serves the oldest slot
+first and its symbols in increasing order. The argument has three parts:
 
-The measurement stage waits for a free LS page only when eight pages await
-the estimate stage. Two slots of a PDSCH with three estimate symbols and a
-PDCCH with two symbols leave at most seven.
+* A data page waits only while all three data buffers are held. Data
+  estimates are written in the order in which snp_eq reads them, so while
+  snp_eq waits for estimate ``m(l)`` of job ``J``, only ``J``'s estimate
+  ``m(l) - 1`` can still be held and needed, and the third buffer lets the
+  estimate stage run one estimate ahead.
+* A PBCH page waits only while the PBCH buffer holds an earlier PBCH
+  symbol, of its own job or of an older slot. snp_eq reads a PBCH estimate
+  only at its own symbol, so it frees the buffer before it needs the waiting
+  page.
+* While snp_eq waits for a page that is not yet written, at most the two
+  later PBCH pages of its slot wait for a buffer, and every other queued page
+  is taken without further progress of snp_eq. The measurement stage, which
+  waits for a free page only when all eight are queued, therefore always
+  gets a page for the symbol that snp_eq needs.
 
 Power
 -----
@@ -611,11 +624,11 @@ estimates do not count):
 * An open job has a pending DMRS symbol whose written flag is set, so the
   unit wakes in the cycle the flag rises.
 * The symbol scanner is not parked at its first context with no candidate.
-* A measurement command is issued, the measurement stage is busy, or a
-  finished page has not reached the page head.
+* A measurement command is issued, the measurement stage is busy, or a page
+  that the estimate stage can take has not reached the page head (a page
+  that waits for an estimate buffer does not count).
 * The estimate stage runs a page, sends a done pulse or writes an estimate,
-  or the head page can start or must be dropped (not while it waits for an
-  estimate buffer).
+  or a page is at the page head.
 * An estimate read is in its five cycles, or a buffer whose readers are done
   has not been released.
 * A tracking product, the class step or the tracking record is in flight.
@@ -662,8 +675,8 @@ machines, buffer ownership bits, the running sums and the SNR class are reset.
 Soft reset
 ----------
 
-While ``seq_srst`` is high, snp_chest closes every job context, empties the
-LS page queue and the DMRS RE queue, stops both stages and holds
+While ``seq_srst`` is high, snp_chest closes every job context, frees every
+LS page, empties the DMRS RE queue, stops both stages and holds
 ``chest_rs_ready`` low. It also drops the LS stream and the stream buffer
 (snp_fft clears its inverse input under the same soft reset) and forgets the
 previous DMRS symbol of every bank, so the next record of a job has

@@ -14,7 +14,17 @@ module snp_chest_sva (
     input logic        chest_est_wr_en,
     input logic [ 1:0] chest_est_wr_buf,
     input logic [ 3:0] chest_buf_valid,
-    input logic [ 3:0] chest_page_used,
+    input logic [ 7:0] chest_page_valid,
+    input logic [ 7:0] chest_page_done,
+    input logic        chest_page_push,
+    input logic [ 2:0] chest_page_write,
+    input logic [ 2:0] chest_meas_page,
+    input logic        chest_meas_active,
+    input logic [ 7:0] chest_head_hot,
+    input logic        chest_page_pop,
+    input logic        chest_filt_start,
+    input logic        chest_filt_drop,
+    input logic        chest_filt_waiting,
     input logic        chest_meas_read,
     input logic [27:0] grid_written,
     input logic        chest_grid_bank,
@@ -82,9 +92,36 @@ module snp_chest_sva (
   assert property (chest_best_hot == {14'd1 << chest_best_index[6:3], 6'd1 << chest_best_index[2:0]})
   else $error("snp_chest: one-hot copy of the best candidate differs from its index");
 
-  a_page_bound :
-  assert property (chest_page_used <= 4'd8)
-  else $error("snp_chest: LS page count out of range");
+  // Take a free LS page, and measure only into a queued one
+  a_page_push_free :
+  assert property (chest_page_push |-> !chest_page_valid[chest_page_write])
+  else $error("snp_chest: LS page taken twice");
+
+  a_meas_page_valid :
+  assert property (chest_meas_active |-> chest_page_valid[chest_meas_page])
+  else $error("snp_chest: measurement into a page that is not queued");
+
+  a_done_valid :
+  assert property ((chest_page_done & ~chest_page_valid) == 8'd0)
+  else $error("snp_chest: finished flag on a free LS page");
+
+  // Offer a queued page, estimate it only once it is complete, and never let it wait
+  a_head_page :
+  assert property (chest_head_ready |-> chest_head_hot == 8'd1 << chest_head_fields[44:42] &&
+      chest_page_valid[chest_head_fields[44:42]])
+  else $error("snp_chest: page head is not a queued page");
+
+  a_pop_head :
+  assert property (chest_page_pop |-> chest_head_ready)
+  else $error("snp_chest: LS page popped with no head");
+
+  a_start_complete :
+  assert property (chest_filt_start |-> chest_page_done[chest_head_fields[44:42]])
+  else $error("snp_chest: estimate of an unfinished LS page");
+
+  a_head_taken :
+  assert property (chest_head_ready && chest_filt_waiting |-> chest_filt_start || chest_filt_drop)
+  else $error("snp_chest: offered page waits at the head");
 
   // Take no DMRS RE while the soft reset is high
   a_srst_no_rs :

@@ -214,6 +214,7 @@ module snp_chest (
       .chest_page_adv      (chest_page_adv),
       .chest_page_noise    (chest_page_noise),
       .chest_page_pop      (chest_page_pop),
+      .chest_buf_free      (chest_buf_free),
       .chest_ctx_active    (chest_ctx_active),
       .chest_ctx_gen       (chest_ctx_gen),
       .chest_ctx_pattern   (chest_ctx_pattern),

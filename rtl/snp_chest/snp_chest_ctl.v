@@ -43,6 +43,7 @@ module snp_chest_ctl (
     output wire [  5:0] chest_page_adv,
     output wire [ 23:0] chest_page_noise,
     input  wire         chest_page_pop,
+    input  wire [  3:0] chest_buf_free,
     // Context fields
     output reg  [  5:0] chest_ctx_active,
     output reg  [  5:0] chest_ctx_gen,
@@ -193,11 +194,12 @@ module snp_chest_ctl (
   wire scan_end = scan_index == SCAN_DECIDE;
   wire scan_candidate = !scan_end && chest_ctx_active[scan_ctx] && scan_pend != 14'd0;
 
-  // Page FIFO
+  // Page pool
+  reg [PAGES-1:0] page_valid;
+  reg [PAGES-1:0] page_done;
+  reg [PAGES-1:0] page_older[0:PAGES-1];
+  reg [PAGES-1:0] page_same_job[0:PAGES-1];
   reg [2:0] page_write;
-  reg [2:0] page_read;
-  reg [3:0] page_used;
-  reg [3:0] page_complete;
   wire [2:0] page_ctx[0:PAGES-1];
   wire page_gen[0:PAGES-1];
   wire [3:0] page_sym[0:PAGES-1];
@@ -224,7 +226,7 @@ module snp_chest_ctl (
   wire best_written = |((best_bank ? grid_written[2*SNP_SYMBOLS-1:SNP_SYMBOLS] :
       grid_written[SNP_SYMBOLS-1:0]) & best_sym_hot);
   wire best_second = ~|(best_est_hits & best_ctx_hot);
-  wire page_free = page_used != PAGES[3:0];
+  wire page_free = page_valid != {PAGES{1'b1}};
   wire best_launch = scan_end && best_valid && |(chest_ctx_active & best_ctx_hot) && best_written &&
       !chest_meas_busy && !chest_cmd_valid && (best_second || page_free) &&
       |(best_pend_hits & best_ctx_hot);
@@ -441,7 +443,7 @@ module snp_chest_ctl (
     chest_cmd_desc <= ctx_desc[best_ctx];
   end
 
-  // Keep the page FIFO
+  // Keep the page pool
   wire page_push = best_launch && !best_second;
   // Page words, the entry and the noise each on their own gate
   genvar page_slot;
@@ -493,53 +495,131 @@ module snp_chest_ctl (
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      page_write <= 3'd0;
-      page_read <= 3'd0;
-      page_used <= 4'd0;
-      page_complete <= 4'd0;
-      meas_page <= 3'd0;
-    end else if (seq_srst) begin
-      page_write <= 3'd0;
-      page_read <= 3'd0;
-      page_used <= 4'd0;
-      page_complete <= 4'd0;
-    end else begin
-      if (page_push) begin
-        page_write <= page_write + 3'd1;
-      end
-      if (best_launch) begin
-        meas_page <= best_second ? ctx_page[best_ctx] : page_write;
-      end
-      if (chest_page_pop) begin
-        page_read <= page_read + 3'd1;
-      end
-      page_used <= page_used + {3'd0, page_push} - {3'd0, chest_page_pop};
-      page_complete <= page_complete + {3'd0, chest_meas_done && chest_cmd_final} -
-          {3'd0, chest_page_pop};
+  // Pick the lowest free page
+  integer free_index;
+  always @(*) begin
+    page_write = 3'd0;
+    for (free_index = PAGES - 1; free_index >= 0; free_index = free_index - 1) begin
+      if (!page_valid[free_index]) page_write = free_index[2:0];
     end
   end
 
-  // Register the oldest page, held back for a cycle after each pop
-  reg        head_ready;
-  reg [ 2:0] head_index;
-  reg [ 2:0] head_ctx;
-  reg        head_gen;
-  reg [ 3:0] head_sym;
-  reg [ 3:0] head_count;
-  reg [ 5:0] head_adv;
-  reg [23:0] head_noise;
+  // Mark the pages of the pushed job that are still queued
+  reg [PAGES-1:0] push_same_job;
+  integer same_index;
+  always @(*) begin
+    for (same_index = 0; same_index < PAGES; same_index = same_index + 1) begin
+      push_same_job[same_index] = page_valid[same_index] && page_ctx[same_index] == best_ctx &&
+          page_gen[same_index] == chest_ctx_gen[best_ctx];
+    end
+  end
+
+  // Keep the pool flags and the age of every page
+  reg [PAGES-1:0] head_hot;
+  wire [PAGES-1:0] page_pop_hot = chest_page_pop ? head_hot : {PAGES{1'b0}};
+  wire [PAGES-1:0] page_push_hot = page_push ? {{(PAGES - 1) {1'b0}}, 1'b1} << page_write :
+      {PAGES{1'b0}};
+  wire [PAGES-1:0] page_finish_hot = chest_meas_done && chest_cmd_final ?
+      {{(PAGES - 1) {1'b0}}, 1'b1} << meas_page : {PAGES{1'b0}};
+  integer age_index;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_valid <= {PAGES{1'b0}};
+      page_done  <= {PAGES{1'b0}};
+      meas_page  <= 3'd0;
+      for (age_index = 0; age_index < PAGES; age_index = age_index + 1) begin
+        page_older[age_index] <= {PAGES{1'b0}};
+        page_same_job[age_index] <= {PAGES{1'b0}};
+      end
+    end else if (seq_srst) begin
+      page_valid <= {PAGES{1'b0}};
+      page_done  <= {PAGES{1'b0}};
+    end else begin
+      page_valid <= (page_valid & ~page_pop_hot) | page_push_hot;
+      page_done  <= (page_done & ~page_pop_hot & ~page_push_hot) | page_finish_hot;
+      if (best_launch) begin
+        meas_page <= best_second ? ctx_page[best_ctx] : page_write;
+      end
+
+      // A new page is younger than every queued page
+      for (age_index = 0; age_index < PAGES; age_index = age_index + 1) begin
+        if (page_push_hot[age_index]) begin
+          page_older[age_index] <= page_valid & ~page_pop_hot;
+          page_same_job[age_index] <= push_same_job & ~page_pop_hot;
+        end else begin
+          page_older[age_index] <= page_older[age_index] & ~page_pop_hot & ~page_push_hot;
+          page_same_job[age_index] <= page_same_job[age_index] & ~page_pop_hot & ~page_push_hot;
+        end
+      end
+    end
+  end
+
+  // Find the pages the estimate stage can take now. A page waiting for a
+  // buffer that only snp_eq frees must not hold back the pages behind it,
+  // because snp_eq may need one of them first. A page of a closed job is
+  // dropped, also unfinished, once no measurement writes it.
+  wire meas_active = chest_cmd_valid || chest_meas_busy;
+  reg [PAGES-1:0] page_takeable;
+  integer take_index;
+  always @(*) begin
+    for (take_index = 0; take_index < PAGES; take_index = take_index + 1) begin
+      if (!chest_ctx_active[page_ctx[take_index]] ||
+          chest_ctx_gen[page_ctx[take_index]] != page_gen[take_index]) begin
+        page_takeable[take_index] = page_valid[take_index] &&
+            (page_done[take_index] || !meas_active || meas_page != take_index);
+      end else begin
+        page_takeable[take_index] = page_valid[take_index] && page_done[take_index] &&
+            (page_same_job[take_index] & page_valid) == {PAGES{1'b0}} &&
+            (chest_ctx_ssb[page_ctx[take_index]] ? chest_buf_free[3] : chest_buf_free[2:0] != 3'd0);
+      end
+    end
+  end
+
+  // Offer the oldest takeable page
+  reg [PAGES-1:0] page_pick;
+  integer pick_index;
+  always @(*) begin
+    for (pick_index = 0; pick_index < PAGES; pick_index = pick_index + 1) begin
+      page_pick[pick_index] = page_takeable[pick_index] &&
+          (page_takeable & page_older[pick_index]) == {PAGES{1'b0}};
+    end
+  end
+
+  reg [2:0] pick_page;
+  integer encode_index;
+  always @(*) begin
+    pick_page = 3'd0;
+    for (encode_index = 0; encode_index < PAGES; encode_index = encode_index + 1) begin
+      if (page_pick[encode_index]) pick_page = encode_index[2:0];
+    end
+  end
+
+  // Hold the offered page until the estimate stage pops it
+  reg         head_ready;
+  reg  [ 2:0] head_index;
+  reg  [ 2:0] head_ctx;
+  reg         head_gen;
+  reg  [ 3:0] head_sym;
+  reg  [ 3:0] head_count;
+  reg  [ 5:0] head_adv;
+  reg  [23:0] head_noise;
+  wire        page_offer = page_takeable != {PAGES{1'b0}};
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_ready <= 1'b0;
+      head_hot   <= {PAGES{1'b0}};
+    end else if (seq_srst) begin
+      head_ready <= 1'b0;
+    end else if (head_ready) begin
+      head_ready <= !chest_page_pop;
     end else begin
-      head_ready <= page_complete != 4'd0 && !chest_page_pop && !seq_srst;
+      head_ready <= page_offer;
+      head_hot   <= page_pick;
     end
   end
 
   // Load the head fields once per page, as the head turns ready
-  wire chest_head_load = page_complete != 4'd0 && !chest_page_pop && !head_ready;
+  wire chest_head_load = page_offer && !head_ready;
   wire chest_head_clk;
   snp_clk_gate u_gate_head (
       .clk    (clk),
@@ -549,13 +629,13 @@ module snp_chest_ctl (
   );
 
   always @(posedge chest_head_clk) begin
-    head_index <= page_read;
-    head_ctx   <= page_ctx[page_read];
-    head_gen   <= page_gen[page_read];
-    head_sym   <= page_sym[page_read];
-    head_count <= page_count[page_read];
-    head_adv   <= page_adv[page_read];
-    head_noise <= page_noise[page_read];
+    head_index <= pick_page;
+    head_ctx   <= page_ctx[pick_page];
+    head_gen   <= page_gen[pick_page];
+    head_sym   <= page_sym[pick_page];
+    head_count <= page_count[pick_page];
+    head_adv   <= page_adv[pick_page];
+    head_noise <= page_noise[pick_page];
   end
 
   assign chest_page_ready = head_ready;
@@ -591,7 +671,7 @@ module snp_chest_ctl (
 
   // Sleep with the scan parked at its start, so a woken scan sees every context
   wire scan_parked = scan_index == 3'd0 && !best_valid;
-  wire head_loading = page_complete != 4'd0 && !head_ready;
+  wire head_loading = page_offer && !head_ready;
   assign chest_ctl_idle = !written_pending && scan_parked && !head_loading && !chest_cmd_valid;
 
 endmodule
