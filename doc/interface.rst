@@ -398,6 +398,11 @@ status bit each sets:
        PDCCH and a PDSCH with the same ``T`` that share a symbol
      - ``PSLVERR``
      - ``PUSH_MALFORMED``
+   * - A PDSCH with ``DOUBLE`` set and two double-symbol pairs that share a
+       symbol (``DMRS_POS`` bits ``l`` and ``l + 1`` both inside the job's
+       symbols)
+     - ``PSLVERR``
+     - ``PUSH_MALFORMED``
    * - ``T`` below the ``T`` of the job pushed before it, unless the job is a
        late PDSCH that joins an open capture (below)
      - ``PSLVERR``

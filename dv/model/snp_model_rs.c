@@ -123,6 +123,9 @@ int snp_desc_check(const struct snp_desc *desc)
         for (sym = 0; sym < 14; sym++)
             if ((pos >> sym) & 1 && !((job_symbols(desc) >> (sym + 1)) & 1))
                 return 1;
+        /* Two pairs that share a symbol */
+        if (pos & (pos >> 1))
+            return 1;
     }
     return 0;
 }

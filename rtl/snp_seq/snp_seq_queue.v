@@ -106,6 +106,7 @@ module snp_seq_queue (
   wire [3:0] seq_k_ssb = csr_push_desc[SNP_DESC_D5_LSB+SNP_D5_K_SSB_LSB+:SNP_D5_K_SSB_W];
   wire [8:0] seq_ssb_first_sc = {4'd0, seq_rb_start} * 9'd12 + {5'd0, seq_k_ssb};
   wire [3:0] seq_type_onehot = 4'd1 << seq_type;
+  wire [13:0] seq_pair_first = seq_dmrs_pos & seq_desc_syms;
 
   // Symbols of the job
   always @(*) begin
@@ -154,6 +155,8 @@ module snp_seq_queue (
       if (seq_double && (seq_dmrs_pos & (seq_desc_syms ^ {1'b0, seq_desc_syms[13:1]})) != 14'd0) begin
         seq_desc_bad = 1'b1;
       end
+      if (seq_double && (seq_pair_first & {1'b0, seq_pair_first[13:1]}) != 14'd0)
+        seq_desc_bad = 1'b1;
     end
     if (!seq_is_pdcch && seq_capture != 14'd0) seq_desc_bad = 1'b1;
 

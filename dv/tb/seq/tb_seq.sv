@@ -852,6 +852,7 @@ module tb_seq;
       for (int l = 0; l < 14; l++) begin
         if (dmrs[l] && (syms[l] != (l + 1 < 14 ? syms[l+1] : 1'b0))) return 1;
       end
+      if (kind == PDSCH && ((dmrs & syms) & ((dmrs & syms) >> 1)) != 0) return 1;
     end
     if (kind != PDCCH && capture != 0) return 1;
     return 0;

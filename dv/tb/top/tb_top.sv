@@ -1133,8 +1133,8 @@ module tb_top;
     base[5] = 32'd0;
 
     // Malformed descriptors
-    note("twenty malformed descriptors");
-    for (int variant = 0; variant < 20; variant++) begin
+    note("twenty-one malformed descriptors");
+    for (int variant = 0; variant < 21; variant++) begin
       words = base;
       case (variant)
         0:  words[0][SNP_D0_NUM_SYM_LSB+:4] = 4'd0;
@@ -1182,9 +1182,13 @@ module tb_top;
           words[0][SNP_D0_START_SYM_LSB+:4] = 4'd3;
           words[0][SNP_D0_NUM_SYM_LSB+:4]   = 4'd11;
         end
-        default: begin
+        19: begin
           words[3][SNP_D3_DMRS_TYPE_BIT] = 1'b1;
           words[3][SNP_D3_PORT_LSB+:4]   = 4'd4;
+        end
+        default: begin
+          words[3][SNP_D3_DOUBLE_BIT] = 1'b1;
+          words[4][SNP_D4_DMRS_POS_LSB+:14] = 14'h000C;
         end
       endcase
       apb.push(words, error);
