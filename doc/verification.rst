@@ -557,6 +557,20 @@ to ``top_search_drx`` also set ``+nco_check``, except
        interleaved, one stall in four, the latency of every symbol checked.
        The PDSCH has data in its DMRS symbol, the PSS symbol, so it must not
        wait for the first PBCH estimate.
+   * - ``top_ssb_pdsch_dmrs9``, ``_dmrs9_pdsch_first``, ``_dmrs4``,
+       ``_dmrs5``
+     - An SSB job in symbols 2 to 5 beside a 3-RB PDSCH whose only DMRS
+       symbol is 9, 4 or 5, strobes every 8 cycles, both push orders for
+       symbol 9. snp_eq needs the PDSCH page while later PBCH pages wait for
+       the PBCH buffer.
+   * - ``top_ssb_pdsch_double_sinr``
+     - An SSB job in symbols 8 to 11 pushed ahead of a two-layer PDSCH with
+       the double-symbol pair 8 and 9 at 15 dB, ``FORMAT`` 1. The mean SINR
+       field of each layer must lie within 3 dB of the closed-form MMSE value
+       that the stimulus computes from the sent grid and the noise power.
+   * - ``top_pdsch_double_overlap``
+     - A PDSCH with the overlapping pairs 2 and 3, and 3 and 4, must be
+       refused with ``PUSH_MALFORMED``, and the next slot's PDSCH must run.
    * - ``top_ssb_pbch_gating``, ``top_ssb_job_gating``
      - The schedule of ``top_ssb_job`` with ``GATING`` set and DRX off.
    * - ``top_search_pdsch``

@@ -115,7 +115,12 @@ def write_all(prefix, result, with_pre=True):
     timing = result["config"].get("setup", {}).get("timing", 0)
     records = result["cells"][0]["records"] if result["cells"] else []
     beats = jobs.expected_beats(job_list, records, timing)
-    jobs.write_setup(names["setup"], jobs.setup_writes(result["config"], origin), job_list)
+    sinr = []
+    if result["cells"]:
+        scale = result["scale"]
+        sinr = jobs.closed_form_sinr(job_list, records, result["cells"][0]["config"].get("channel", {}),
+                                     result["noise_power_lsb"] / scale ** 2)
+    jobs.write_setup(names["setup"], jobs.setup_writes(result["config"], origin), job_list, sinr)
     jobs.write_beats(names["beats"], beats)
     ssbs = search.truth(result, origin)
     search.write_truth(names["ssb"], ssbs)

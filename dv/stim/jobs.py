@@ -13,6 +13,9 @@ EQUALIZED_UNIT = 2048
 # Expected job outcomes and their event codes
 OUTCOMES = {"done": 0, "late": 2, "no_bank": 3}
 
+# A push refused with PUSH_MALFORMED, which writes no event
+REFUSED = "malformed"
+
 # Register byte addresses
 REGISTERS = {
     "CTRL": 0x008, "STATUS": 0x00C, "IRQ_STATUS": 0x010, "IRQ_MASK": 0x014,
@@ -96,11 +99,13 @@ def collect_jobs(config, origin):
                     "NSCID": dmrs.get("n_scid", 0),
                     "DMRS_POS": position,
                 })
+                if "dmrs_pos" in options:
+                    fields["DMRS_POS"] = options["dmrs_pos"]
             else:
                 fields.update({"MOD": 0, "LAYERS": 0, "CDM_NODATA": 1,
                                "NID": entry.get("scrambling_id", 0)})
             outcome = options.get("expect", "done")
-            if outcome not in OUTCOMES:
+            if outcome not in OUTCOMES and outcome != REFUSED:
                 raise ValueError(f"unknown job outcome {outcome}")
             push_at = options.get("push_at")
             jobs.append({"kind": kind, "entry": entry, "slot_index": index, "T": start,
@@ -222,6 +227,46 @@ def expected_beats(jobs, records, timing):
     return beats
 
 
+def closed_form_sinr(jobs, records, link, noise_power):
+    """Post-MMSE SINR in dB of each layer of every FORMAT 1 PDSCH job on a fixed matrix channel.
+
+    Each layer's power is the mean power of its data REs in the sent grid, and
+    the noise is the AWGN power per RE. Other channels give no value.
+    """
+    profile = link.get("profile", "identity")
+    if profile not in ("identity", "flat") or noise_power <= 0.0:
+        return []
+    found = []
+    for job in jobs:
+        fields = job["fields"]
+        if job["kind"] != JOB_PDSCH or job["expect"] != "done" or not fields.get("FORMAT", 0):
+            continue
+        record = records[job["slot_index"]]
+        ports = record["grid"].shape[0]
+        if profile == "flat":
+            matrix = np.array([[complex(*entry) for entry in row] for row in link["matrix"]])
+        elif ports == 2:
+            matrix = np.eye(2)
+        else:
+            matrix = np.ones((2, ports))
+        matrix = matrix * 10.0 ** (link.get("power_db", 0.0) / 20.0)
+
+        # Columns scaled by the layer powers of the job's data REs
+        layers = fields.get("LAYERS", 0) + 1
+        columns = []
+        for layer in range(layers):
+            values = [record["grid"][layer, symbol, data_subcarriers(fields, symbol)]
+                      for symbol in range(fields["START_SYM"], fields["START_SYM"] + fields["NUM_SYM"])]
+            power = float(np.mean(np.abs(np.concatenate(values)) ** 2))
+            columns.append(matrix[:, layer] * np.sqrt(power))
+        channel = np.stack(columns, axis=1)
+        inverse = np.linalg.inv(np.eye(layers) + channel.conj().T @ channel / noise_power)
+        for layer in range(layers):
+            sinr = 1.0 / inverse[layer, layer].real - 1.0
+            found.append((fields["TAG"], layer, 10.0 * np.log10(sinr)))
+    return found
+
+
 def pbch_subcarriers(fields, kinds):
     """PBCH data subcarriers of one symbol inside the job's SSB, as the grid was built."""
     first = 12 * fields["RB_START"] + fields.get("K_SSB", 0)
@@ -245,14 +290,15 @@ def _sent_lookup(record, job):
     return table
 
 
-def write_setup(path, writes, jobs):
+def write_setup(path, writes, jobs, sinr=()):
     """Setup lines for the testbench.
 
     W address value: write at setup. T count address value: write once the
     counter reaches count. C count address value edge: write that completes
     edge clock edges after the strobe of sample count is sampled. P words: push
-    at setup. L count words: push at a sample count. X tag code: an expected
-    rejection.
+    at setup. L count words: push at a sample count. M words: push at setup
+    that must be refused as malformed. X tag code: an expected rejection.
+    S tag layer centi-dB: the closed-form post-SINR of a layer.
     """
     with open(path, "w") as handle:
         for address, value, count, edge in writes:
@@ -264,13 +310,17 @@ def write_setup(path, writes, jobs):
                 handle.write(f"C {count:x} {address:03x} {value:08x} {edge:x}\n")
         for job in jobs:
             words = " ".join(f"{word:08x}" for word in job["words"])
-            if job["push_at"] is None:
+            if job["expect"] == REFUSED:
+                handle.write(f"M {words}\n")
+            elif job["push_at"] is None:
                 handle.write(f"P {words}\n")
             else:
                 handle.write(f"L {job['push_at']:x} {words}\n")
         for job in jobs:
-            if job["expect"] != "done":
+            if job["expect"] in OUTCOMES and job["expect"] != "done":
                 handle.write(f"X {job['fields']['TAG']:x} {OUTCOMES[job['expect']]:x}\n")
+        for tag, layer, value in sinr:
+            handle.write(f"S {tag:x} {layer:x} {int(round(100.0 * value))}\n")
 
 
 def write_beats(path, beats):

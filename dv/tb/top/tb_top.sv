@@ -69,6 +69,7 @@ module tb_top;
   bit        [31:0] job_words          [$][6];
   int               rejections = 0;
   int               late_pushes = 0;
+  int               sinr_wanted        [$][3];
   longint           origin = 0;
   bit               track_done = 1;
   int               early_done = 0;
@@ -331,6 +332,7 @@ module tb_top;
       return;
     end
     job_words.delete();
+    sinr_wanted.delete();
     rejections = 0;
     while (!$feof(
         handle
@@ -371,6 +373,35 @@ module tb_top;
       end else if (kind == "X") begin
         read = $fscanf(handle, "%h %h\n", address, value);
         if (tag_mask[address[3:0]]) rejections++;
+      end else if (kind == "S") begin
+        read = $fscanf(handle, "%h %h %d\n", address, value, edges);
+        sinr_wanted.push_back('{int'(address), int'(value), edges});
+      end else if (kind == "M") begin
+        read = $fscanf(
+            handle,
+            "%h %h %h %h %h %h\n",
+            words[0],
+            words[1],
+            words[2],
+            words[3],
+            words[4],
+            words[5]
+        );
+        if (!push_jobs || !tag_mask[words[0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W]]) continue;
+
+        // Push a descriptor that the checks must refuse
+        apb.push(words, error);
+        apb.read_ok(SNP_REG_STATUS, value);
+        note($sformatf(
+             "setup: malformed push of job %0d, pslverr %0d STATUS %08h",
+             words[0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W],
+             error,
+             value
+             ));
+        if (!error || !value[SNP_ST_PUSH_MALFORMED_BIT])
+          fail($sformatf(
+               "push of job %0d was not refused as malformed", words[0][SNP_D0_TAG_LSB+:SNP_D0_TAG_W]
+               ));
       end else if (kind == "P" || kind == "L") begin
         count = 0;
         if (kind == "L") read = $fscanf(handle, "%h", count);
@@ -720,6 +751,37 @@ module tb_top;
       fail($sformatf("STATUS %08h, model %08h", status, snp_model_top_status()));
   endtask
 
+  // Mean SINR field of each layer against the closed-form MMSE value of the stimulus
+  task automatic check_sinr(int tolerance);
+    int  tag;
+    int  layer;
+    real mean_db;
+    real want_db;
+    if (sinr_wanted.size() == 0) fail("sinr: the stimulus gives no closed-form value");
+    foreach (sinr_wanted[index]) begin
+      tag = sinr_wanted[index][0];
+      layer = sinr_wanted[index][1];
+      want_db = sinr_wanted[index][2] / 100.0;
+      if (board.sinr_count[tag][layer] == 0) begin
+        fail($sformatf("sinr: job %0d layer %0d has no equalized symbol", tag, layer));
+        continue;
+      end
+      mean_db = 10.0 * $log10(board.sinr_sum[tag][layer] / board.sinr_count[tag][layer]);
+      note($sformatf(
+           "sinr: job %0d layer %0d mean field %0.2f dB over %0d beats, closed form %0.2f dB, limit %0.2f dB",
+           tag,
+           layer,
+           mean_db,
+           board.sinr_count[tag][layer],
+           want_db,
+           tolerance / 100.0
+           ));
+      if (100.0 * (mean_db > want_db ? mean_db - want_db : want_db - mean_db) > $itor(tolerance))
+        fail($sformatf("sinr: job %0d layer %0d differs from the closed form by more than the limit",
+                       tag, layer));
+    end
+  endtask
+
   // Loop outputs in the middle of every slot, against the model, optionally logged
   task automatic track_history(int slots, string path);
     int        handle;
@@ -948,6 +1010,7 @@ module tb_top;
           fail("accuracy: EVM differs from the double-precision run by more than the limit");
       end
     end
+    if ($value$plusargs("sinr_tolerance_centi_db=%d", value)) check_sinr(value);
     if (trx.mode == trx_bfm::VIOLATE) note($sformatf("trx: %0d extra strobes", trx.extra_strobes));
     if ($value$plusargs("check_landing=%d", value) && value != 0) check_landings();
     check_slots();

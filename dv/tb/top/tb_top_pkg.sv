@@ -696,6 +696,8 @@ package tb_top_pkg;
     real              float_error_power           = 0.0;
     real              float_symbol_power          = 0.0;
     longint           float_checked               = 0;
+    real              sinr_sum          [16] [2];
+    longint           sinr_count        [16] [2];
     bit               print_latency               = 1;
     bit               model_only                  = 0;
     trx_bfm           trx;
@@ -837,6 +839,12 @@ package tb_top_pkg;
       end
       if (sent.known && !format_symbols[beat.tid]) check_llrs(beat, sent);
       if (sent.known && format_symbols[beat.tid]) check_symbol(beat, sent);
+
+      // Sum the SINR field of equalized symbols per job and layer
+      if (format_symbols[beat.tid]) begin
+        sinr_sum[beat.tid][beat.tuser[1]] += real'(beat.tdata[47:32]) / 64.0;
+        sinr_count[beat.tid][beat.tuser[1]]++;
+      end
 
       // Latency of the last beat of each symbol
       if (check_latency && sent.last_sample < longint'(trx.capture_cycle.size())
