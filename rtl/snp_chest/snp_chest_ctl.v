@@ -566,7 +566,7 @@ module snp_chest_ctl (
       if (!chest_ctx_active[page_ctx[take_index]] ||
           chest_ctx_gen[page_ctx[take_index]] != page_gen[take_index]) begin
         page_takeable[take_index] = page_valid[take_index] &&
-            (page_done[take_index] || !meas_active || meas_page != take_index);
+            (page_done[take_index] || !meas_active || meas_page != take_index[2:0]);
       end else begin
         page_takeable[take_index] = page_valid[take_index] && page_done[take_index] &&
             (page_same_job[take_index] & page_valid) == {PAGES{1'b0}} &&
