@@ -706,6 +706,8 @@ package tb_top_pkg;
     real              float_error_power           = 0.0;
     real              float_symbol_power          = 0.0;
     longint           float_checked               = 0;
+    real              sinr_sum          [16] [2];
+    longint           sinr_count        [16] [2];
     bit               print_latency               = 1;
     bit               model_only                  = 0;
     trx_bfm           trx;
@@ -936,6 +938,12 @@ package tb_top_pkg;
       if (sent.known && format_symbols[beat.tid]) check_symbol(beat, sent);
       if (sent.known && format_symbols[beat.tid] && sinr_closed[beat.tid][beat.tuser[1]] > 0.0)
         check_sinr(beat);
+
+      // Sum the SINR field of equalized symbols per job and layer
+      if (format_symbols[beat.tid]) begin
+        sinr_sum[beat.tid][beat.tuser[1]] += real'(beat.tdata[47:32]) / 64.0;
+        sinr_count[beat.tid][beat.tuser[1]]++;
+      end
 
       // Latency of the last beat of each symbol
       if (check_latency && latency_tags[beat.tid]
