@@ -365,10 +365,8 @@ compares every beat with the model. The corner cases are:
        after must get a bank.
    * - ``top_pdsch_one_rb_type2``, ``top_pdsch_one_rb_type2_two_layers``
      - One RB of type 2 at 5 dB SNR on a flat channel in ten slots, with
-       ``FORMAT`` 1. The stimulus writes the closed-form post-MMSE SINR of
-       each layer from the true channel and noise, and with
-       ``+sinr_limit_centi_db`` the mean ratio of that value to the SINR
-       field must lie within the limit.
+       ``FORMAT`` 1. The mean SINR field of each layer must lie within 3 dB
+       of the closed-form MMSE value (``+sinr_tolerance_centi_db``).
    * - ``top_gating_clear``
      - ``GATING`` cleared at the edge a window completes and 40, 100, 200
        and 400 cycles later, set again 60 samples after each. At least four

@@ -102,8 +102,7 @@ def origin_of(result):
 
 def write_all(prefix, result, with_pre=True):
     names = {"samples": prefix + ".hex", "sidecar": prefix + ".json", "grids": prefix + ".npz",
-             "setup": prefix + ".setup", "beats": prefix + ".beats", "ssb": prefix + ".ssb",
-             "sinr": prefix + ".sinr"}
+             "setup": prefix + ".setup", "beats": prefix + ".beats", "ssb": prefix + ".ssb"}
     write_samples(names["samples"], result["adc"])
     if with_pre:
         names["pre"] = prefix + ".pre"
@@ -123,7 +122,6 @@ def write_all(prefix, result, with_pre=True):
                                      result["noise_power_lsb"] / scale ** 2)
     jobs.write_setup(names["setup"], jobs.setup_writes(result["config"], origin), job_list, sinr)
     jobs.write_beats(names["beats"], beats)
-    jobs.write_sinr(names["sinr"], jobs.closed_form_sinr(job_list, result))
     ssbs = search.truth(result, origin)
     search.write_truth(names["ssb"], ssbs)
 

@@ -233,8 +233,7 @@ def closed_form_sinr(jobs, records, link, noise_power):
     Each layer's power is the mean power of its data REs in the sent grid, and
     the noise is the AWGN power per RE. Other channels give no value.
     """
-    profile = link.get("profile", "identity")
-    if profile not in ("identity", "flat") or noise_power <= 0.0:
+    if noise_power <= 0.0:
         return []
     found = []
     for job in jobs:
@@ -242,13 +241,9 @@ def closed_form_sinr(jobs, records, link, noise_power):
         if job["kind"] != JOB_PDSCH or job["expect"] != "done" or not fields.get("FORMAT", 0):
             continue
         record = records[job["slot_index"]]
-        ports = record["grid"].shape[0]
-        if profile == "flat":
-            matrix = np.array([[complex(*entry) for entry in row] for row in link["matrix"]])
-        elif ports == 2:
-            matrix = np.eye(2)
-        else:
-            matrix = np.ones((2, ports))
+        matrix = channel.fixed_matrix(link, record["grid"].shape[0], 2)
+        if matrix is None:
+            continue
         matrix = matrix * 10.0 ** (link.get("power_db", 0.0) / 20.0)
 
         # Columns scaled by the layer powers of the job's data REs
@@ -259,8 +254,8 @@ def closed_form_sinr(jobs, records, link, noise_power):
                       for symbol in range(fields["START_SYM"], fields["START_SYM"] + fields["NUM_SYM"])]
             power = float(np.mean(np.abs(np.concatenate(values)) ** 2))
             columns.append(matrix[:, layer] * np.sqrt(power))
-        channel = np.stack(columns, axis=1)
-        inverse = np.linalg.inv(np.eye(layers) + channel.conj().T @ channel / noise_power)
+        link_matrix = np.stack(columns, axis=1)
+        inverse = np.linalg.inv(np.eye(layers) + link_matrix.conj().T @ link_matrix / noise_power)
         for layer in range(layers):
             sinr = 1.0 / inverse[layer, layer].real - 1.0
             found.append((fields["TAG"], layer, 10.0 * np.log10(sinr)))
@@ -321,38 +316,6 @@ def write_setup(path, writes, jobs, sinr=()):
                 handle.write(f"X {job['fields']['TAG']:x} {OUTCOMES[job['expect']]:x}\n")
         for tag, layer, value in sinr:
             handle.write(f"S {tag:x} {layer:x} {int(round(100.0 * value))}\n")
-
-
-def closed_form_sinr(jobs, result):
-    """Post-MMSE SINR of each layer of every PDSCH job on a fixed channel, from the true
-    channel and noise, as (tag, layer, linear SINR)."""
-    if not result["cells"] or result["noise_power_lsb"] <= 0.0:
-        return []
-    cell = result["cells"][0]
-    link = cell["config"].get("channel", {})
-    ports = cell["records"][0]["grid"].shape[0]
-    antennas = result["adc"].shape[0]
-    matrix = channel.fixed_matrix(link, ports, antennas)
-    if matrix is None:
-        return []
-    matrix = matrix * 10.0 ** (link.get("power_db", 0.0) / 20.0)
-    noise = result["noise_power_lsb"] / result["scale"] ** 2
-    entries = []
-    for job in jobs:
-        if job["kind"] != JOB_PDSCH or job["expect"] != "done":
-            continue
-        layers = job["fields"]["LAYERS"] + 1
-        link_matrix = matrix[:, :layers]
-        error = np.linalg.inv(np.eye(layers) + link_matrix.conj().T @ link_matrix / noise)
-        for layer in range(layers):
-            entries.append((job["fields"]["TAG"], layer, 1.0 / error[layer, layer].real - 1.0))
-    return entries
-
-
-def write_sinr(path, entries):
-    with open(path, "w") as handle:
-        for tag, layer, sinr in entries:
-            handle.write(f"{tag:x} {layer} {sinr:.9e}\n")
 
 
 def write_beats(path, beats):

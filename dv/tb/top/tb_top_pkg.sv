@@ -687,9 +687,6 @@ package tb_top_pkg;
     real              error_power                 = 0.0;
     real              symbol_power                = 0.0;
     longint           symbols_checked             = 0;
-    real              sinr_closed       [16] [2];
-    real              sinr_ratio_sum    [ 2];
-    longint           sinr_checked      [ 2];
     real              job_symbol_error  [16] [14];
     real              job_symbol_power  [16] [14];
     longint           worst_latency               = 0;
@@ -706,7 +703,7 @@ package tb_top_pkg;
     real              float_error_power           = 0.0;
     real              float_symbol_power          = 0.0;
     longint           float_checked               = 0;
-    real              sinr_sum          [16] [2];
+    real              sinr_inverse_sum          [16] [2];
     longint           sinr_count        [16] [2];
     bit               print_latency               = 1;
     bit               model_only                  = 0;
@@ -787,33 +784,6 @@ package tb_top_pkg;
       return 1;
     endfunction
 
-    // Read the closed-form SINR of each PDSCH layer from the .sinr file of a stimulus case
-    function bit load_sinr(string path);
-      int        handle;
-      int        read;
-      bit  [3:0] tag;
-      int        layer;
-      real       sinr;
-      int        total;
-      handle = $fopen(path, "r");
-      if (handle == 0) begin
-        fail($sformatf("cannot open SINR file %s", path));
-        return 0;
-      end
-      total = 0;
-      while (!$feof(
-          handle
-      )) begin
-        read = $fscanf(handle, "%h %d %f\n", tag, layer, sinr);
-        if (read != 3) break;
-        sinr_closed[tag][layer] = sinr;
-        total++;
-      end
-      $fclose(handle);
-      note($sformatf("scoreboard: %0d closed-form SINR values from %s", total, path));
-      return 1;
-    endfunction
-
     function int expected_left();
       int left = 0;
       foreach (expected[tid]) left += expected[tid].size();
@@ -863,35 +833,6 @@ package tb_top_pkg;
       return outliers;
     endfunction
 
-    // Ratio of the closed-form SINR to the SINR field, whose mean is linear in the noise estimate
-    function void check_sinr(beat_t beat);
-      int field;
-      field = int'(beat.tdata[47:32]);
-      if (field == 0) field = 1;
-      sinr_ratio_sum[beat.tuser[1]] += sinr_closed[beat.tid][beat.tuser[1]] * 64.0 / $itor(field);
-      sinr_checked[beat.tuser[1]]++;
-    endfunction
-
-    // Mean ratio of each layer against a limit in dB
-    function void check_sinr_limit(int limit_centi_db);
-      real mean_db;
-      if (sinr_checked[0] == 0) fail("sinr: no equalized symbol checked against the closed form");
-      for (int layer = 0; layer < 2; layer++) begin
-        if (sinr_checked[layer] == 0) continue;
-        mean_db = 10.0 * $log10(sinr_ratio_sum[layer] / $itor(sinr_checked[layer]));
-        note($sformatf(
-             "sinr: layer %0d, %0d symbols, closed form over the SINR field %0.2f dB, limit %0.2f dB",
-             layer,
-             sinr_checked[layer],
-             mean_db,
-             limit_centi_db / 100.0
-             ));
-        if (100.0 * (mean_db < 0.0 ? -mean_db : mean_db) > $itor(limit_centi_db))
-          fail($sformatf("sinr: layer %0d SINR field %0.2f dB off the closed form", layer, mean_db
-               ));
-      end
-    endfunction
-
     // Structure, bits and latency from the stimulus
     function void check_stim(beat_t beat);
       stim_beat sent;
@@ -936,12 +877,11 @@ package tb_top_pkg;
       end
       if (sent.known && !format_symbols[beat.tid]) check_llrs(beat, sent);
       if (sent.known && format_symbols[beat.tid]) check_symbol(beat, sent);
-      if (sent.known && format_symbols[beat.tid] && sinr_closed[beat.tid][beat.tuser[1]] > 0.0)
-        check_sinr(beat);
 
-      // Sum the SINR field of equalized symbols per job and layer
+      // Sum the inverse SINR field of equalized symbols per job and layer, which is linear in
+      // the noise estimate, so one noisy estimate does not dominate the mean
       if (format_symbols[beat.tid]) begin
-        sinr_sum[beat.tid][beat.tuser[1]] += real'(beat.tdata[47:32]) / 64.0;
+        sinr_inverse_sum[beat.tid][beat.tuser[1]] += 64.0 / real'(beat.tdata[47:32] == 0 ? 1 : beat.tdata[47:32]);
         sinr_count[beat.tid][beat.tuser[1]]++;
       end
 
