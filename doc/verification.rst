@@ -346,6 +346,10 @@ compares every beat with the model. The corner cases are:
        in symbols 2, 7 and 11, ``axis_tready`` held for 4,000 or 30 cycles.
        Open packets must close as specified, the first access after the
        reset must behave normally, and a second job must be bit-exact.
+   * - ``top_soft_reset_grid_bins``, ``top_soft_reset_eq_read``
+     - A soft reset at strobes every 8 cycles while the bins of symbol 2 of
+       slot 1 pass into the grid (``WINDOW`` 17), and while snp_eq reads
+       symbol 1 of slot 1. The job of slot 2 must be bit-exact.
    * - ``top_hardware_reset_gating``
      - ``top_hardware_reset`` with ``GATING`` set.
    * - ``top_power_full``, ``top_power_ssb``

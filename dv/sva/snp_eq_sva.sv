@@ -48,9 +48,10 @@ module snp_eq_sva (
       axis_tdata[15:8] != 8'h80)
   else $error("snp_eq: LLR of -128");
 
-  // Grid data returns three cycles after each grant
+  // Grid data returns three cycles after each grant. The soft reset clears
+  // the read pipeline of snp_grid, so it cancels the grants still in flight.
   a_grid_latency :
-  assert property (eq_grid_req && grid_eq_gnt && !seq_srst |-> ##3 grid_eq_rvalid)
+  assert property (disable iff (!rst_n || seq_srst) eq_grid_req && grid_eq_gnt |-> ##3 grid_eq_rvalid)
   else $error("snp_eq: grid data missing three cycles after the grant");
 
   // Estimates return five cycles after each request. The unit can sleep

@@ -137,13 +137,16 @@ module snp_grid_sva (
 
   // Ramp table: a bin reads the word of its symbol in the cycle after it
   // arrives, so the word must not be written from the cycle after the
-  // first bin of a transform to its last bin
+  // first bin of a transform to its last bin. A transform cut by the soft
+  // reset never sends its last bin, so the soft reset ends the window.
   logic       ramp_busy;
   logic       ramp_bank;
   logic [3:0] ramp_sym;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      ramp_busy <= 1'b0;
+    end else if (seq_srst) begin
       ramp_busy <= 1'b0;
     end else if (fft_out_valid && !fft_out_inverse) begin
       ramp_busy <= !fft_out_last && !fft_out_search;

@@ -1418,6 +1418,7 @@ module tb_top;
     if (!generate_case(case_path, extra)) return;
     if (!trx.load({stim_path, ".pre"})) return;
     if (!board.load({stim_path, ".beats"})) return;
+    apply_modes();
     hardware_reset(8);
     start_models();
     apply_setup({stim_path, ".setup"});
