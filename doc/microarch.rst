@@ -97,6 +97,12 @@ is ``u_gate_<group>``, its enable ``<prefix>_<group>_load`` and its clock
 ``<prefix>_<group>_clk``, where ``<prefix>`` is the unit prefix (``eq``,
 ``chest``).
 
+Every module that contains a gate, or a module that does, has an input
+``test_en`` beside ``clk`` and ``rst_n``, and every ``snp_clk_gate`` takes it,
+so the port ``test_en`` holds every gate of the block open. ``make elab``
+flattens ``snp_top`` around its gates and fails unless the ``test_en`` pin of
+each one is driven by that port.
+
 A register array (a FIFO, a table, a flop RAM behind ``snp_ram_1p`` or
 ``snp_ram_2p``, a short delay line) clocks only the word that is written,
 through one gate per word, or per row where a row is written as a whole. A

@@ -447,6 +447,7 @@ module snp_top (
       .clk(clk),
       .clk_core(top_clk_core),
       .rst_n(top_rst_n),
+      .test_en(test_en),
       .trx_strobe(trx_strobe),
       .trx_a0_i(trx_a0_i),
       .trx_a0_q(trx_a0_q),
@@ -638,6 +639,7 @@ module snp_top (
       .clk(clk),
       .csr_gclk(top_clk_csr),
       .rst_n(top_rst_n),
+      .test_en(test_en),
       .apb_psel(apb_psel),
       .apb_penable(apb_penable),
       .apb_pwrite(apb_pwrite),
@@ -728,6 +730,7 @@ module snp_top (
   snp_fe u_fe (
       .clk(top_clk_fe),
       .rst_n(top_rst_n),
+      .test_en(test_en),
       .seq_srst(seq_srst_fe),
       .seq_smp_valid(seq_smp_valid),
       .seq_smp_data(seq_smp_data),
@@ -769,6 +772,7 @@ module snp_top (
       .clk(top_clk_fft),
       .clk_buf(top_clk_buf),
       .rst_n(top_rst_n),
+      .test_en(test_en),
       .seq_srst(seq_srst_fft),
       .seq_count(seq_count),
       .seq_buf_sleep(seq_buf_sleep),
@@ -820,6 +824,7 @@ module snp_top (
   snp_grid u_grid (
       .clk(top_clk_grid),
       .rst_n(top_rst_n),
+      .test_en(test_en),
       .seq_srst(seq_srst_grid),
       .seq_ram_sleep_grid(seq_ram_sleep[SNP_RAM_GRID]),
       .cfg_carrier_inc(cfg_carrier_inc),
@@ -888,6 +893,7 @@ module snp_top (
   snp_rs u_rs (
       .clk(top_clk_rs),
       .rst_n(top_rst_n),
+      .test_en(test_en),
       .seq_srst(seq_srst_rs),
       .cfg_cell_id(cfg_cell_id),
       .cfg_crb_offset(cfg_crb_offset),
@@ -915,6 +921,7 @@ module snp_top (
   snp_chest u_chest (
       .clk(top_clk_chest),
       .rst_n(top_rst_n),
+      .test_en(test_en),
       .seq_srst(seq_srst_chest),
       .seq_ram_sleep_chest(seq_ram_sleep[SNP_RAM_CHEST]),
       .seq_job_valid(seq_job_valid),
@@ -985,6 +992,7 @@ module snp_top (
   snp_eq u_eq (
       .clk(top_clk_eq),
       .rst_n(top_rst_n),
+      .test_en(test_en),
       .seq_srst(seq_srst_eq),
       .seq_job_valid(seq_job_valid),
       .seq_job_ctx(seq_job_ctx),
@@ -1040,6 +1048,7 @@ module snp_top (
   snp_pss u_pss (
       .clk(top_clk_pss),
       .rst_n(top_rst_n),
+      .test_en(test_en),
       .seq_srst(seq_srst_pss),
       .seq_smp_valid(seq_smp_valid),
       .fe_pss_valid(fe_pss_valid),
@@ -1065,6 +1074,7 @@ module snp_top (
   snp_sss u_sss (
       .clk(top_clk_sss),
       .rst_n(top_rst_n),
+      .test_en(test_en),
       .seq_srst(seq_srst_sss),
       .seq_ram_sleep_sss(seq_ram_sleep[SNP_RAM_SSS]),
       .seq_job_valid(seq_job_valid),
@@ -1108,6 +1118,7 @@ module snp_top (
   snp_trk u_trk (
       .clk(top_clk_trk),
       .rst_n(top_rst_n),
+      .test_en(test_en),
       .seq_srst(seq_srst_trk),
       .seq_smp_boundary(seq_smp_boundary),
       .seq_slot_count(seq_slot_count),

@@ -85,6 +85,40 @@ sed 's/^/elab:   /' "$out/latch_nets.txt"
 echo "elab: no register with an initial value"
 grep -q "Found and reported 0 problems" "$out/check.txt" || { echo "elab: FAIL, check found problems"; exit 1; }
 echo "elab: no combinational loop, undriven or multiply driven net"
+
+# Flatten snp_top around its clock gates, whose test_en pins must all sit on the port test_en
+{
+  for lib in "${libs[@]}"; do echo "read_liberty -lib $lib"; done
+  echo "read_slang -D SYNTHESIS --best-effort-hierarchy -f $out/design.f --top snp_top"
+  echo "hierarchy -check -top snp_top"
+  echo "proc"
+  echo "setattr -mod -set keep_hierarchy 1 snp_clk_gate*"
+  echo "flatten"
+  echo "opt_clean"
+  echo "select -set gates snp_top/t:snp_clk_gate*"
+  echo "select -set held snp_top/w:test_en %x:+[test_en] @gates %i"
+  echo "tee -o $out/gates.txt select -list @gates"
+  echo "tee -o $out/gates_held.txt select -list @held"
+  echo "tee -o $out/gates_loose.txt select -list @gates @held %d"
+} >"$out/gates.ys"
+
+if ! yosys -q -l "$out/gates.log" "$out/gates.ys" >/dev/null 2>&1; then
+  grep -E "^ERROR|: error:" "$out/gates.log" | head -40 || true
+  echo "elab: FAIL, clock gate check did not run, see $out/gates.log"
+  exit 1
+fi
+for report in gates gates_held gates_loose; do
+  [[ -f $out/$report.txt ]] || { echo "elab: FAIL, report $report missing"; exit 1; }
+done
+gates=$(grep -c "/" "$out/gates.txt" || true)
+held=$(grep -c "/" "$out/gates_held.txt" || true)
+loose=$(grep -c "/" "$out/gates_loose.txt" || true)
+if [[ $gates -eq 0 || $held -ne $gates || $loose -ne 0 ]]; then
+  echo "elab: FAIL, $held of $gates clock gates take test_en from the port, $loose do not, first of them:"
+  head -20 "$out/gates_loose.txt" | sed 's/^/elab:   /'
+  exit 1
+fi
+echo "elab: $gates clock gates in snp_top, every one held open by test_en"
 awk -v ticks="$(getconf CLK_TCK)" -v wall=$SECONDS \
   '{ printf "elab: time %d s, %d s CPU\n", wall, ($16 + $17) / ticks }' "/proc/$$/stat"
 echo "elab: pass"

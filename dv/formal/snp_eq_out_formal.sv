@@ -39,6 +39,7 @@ module snp_eq_out_formal (
   ) u_out (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .test_en             (1'b0),
       .seq_srst            (seq_srst),
       .seq_job_valid       (seq_job_valid),
       .seq_job_ctx         (seq_job_ctx),

@@ -33,6 +33,7 @@ module snp_fifo_formal #(
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .test_en  (1'b0),
       .clr      (clr),
       .push     (push),
       .push_data(push_data),

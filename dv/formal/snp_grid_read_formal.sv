@@ -61,6 +61,7 @@ module snp_grid_read_formal (
   snp_grid_read u_read (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .test_en             (1'b0),
       .seq_srst            (seq_srst),
       .chest_grid_req      (chest_grid_req),
       .chest_grid_bank     (chest_grid_bank),

@@ -8,6 +8,7 @@ module snp_ram_1p #(
     parameter ADDR_WIDTH = 10
 ) (
     input  logic                  clk,
+    input  logic                  test_en,
     input  logic                  sleep,
     input  logic                  en,
     input  logic                  we,

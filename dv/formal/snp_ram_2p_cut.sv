@@ -9,6 +9,7 @@ module snp_ram_2p #(
     parameter ADDR_WIDTH = 9
 ) (
     input  logic                  clk,
+    input  logic                  test_en,
     input  logic                  sleep,
     input  logic                  wr_en,
     input  logic [ADDR_WIDTH-1:0] wr_addr,

@@ -28,6 +28,7 @@ module snp_rs_gold_formal (
   snp_rs_gold u_gold (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (1'b0),
       .rs_gold_clr       (rs_gold_clr),
       .rs_gold_start     (rs_gold_start),
       .rs_gold_desc      (rs_gold_desc),

@@ -191,6 +191,7 @@ module snp_seq_formal (
       .clk(clk),
       .clk_core(clk),
       .rst_n(rst_n),
+      .test_en(1'b0),
       .trx_strobe(trx_strobe),
       .trx_a0_i(trx_a0_i),
       .trx_a0_q(trx_a0_q),

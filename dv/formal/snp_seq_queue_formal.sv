@@ -41,6 +41,7 @@ module snp_seq_queue_formal (
   snp_seq_queue u_queue (
       .clk                (clk),
       .rst_n              (rst_n),
+      .test_en            (1'b0),
       .seq_clear          (seq_clear),
       .csr_push_req       (csr_push_req),
       .csr_push_desc      (csr_push_desc),

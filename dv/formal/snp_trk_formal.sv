@@ -69,6 +69,7 @@ module snp_trk_formal (
   snp_trk u_trk (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .test_en             (1'b0),
       .seq_srst            (seq_srst),
       .seq_smp_boundary    (seq_smp_boundary),
       .seq_slot_count      (seq_slot_count),

@@ -7,6 +7,7 @@ module snp_fifo #(
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
+    input  wire                   test_en,
     input  wire                   clr,
     input  wire                   push,
     input  wire [      WIDTH-1:0] push_data,
@@ -72,7 +73,7 @@ module snp_fifo #(
       snp_clk_gate u_gate_word (
           .clk    (clk),
           .en     (word_gate_en[word]),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (word_clk)
       );
 

@@ -6,6 +6,7 @@ module snp_ram_1p #(
     parameter ADDR_WIDTH = 10
 ) (
     input  wire                  clk,
+    input  wire                  test_en,
     input  wire                  sleep,
     input  wire                  en,
     input  wire                  we,
@@ -109,7 +110,7 @@ module snp_ram_1p #(
         snp_clk_gate u_gate_row (
             .clk    (clk),
             .en     (row_access),
-            .test_en(1'b0),
+            .test_en(test_en),
             .gclk   (row_clk)
         );
 
@@ -164,7 +165,7 @@ module snp_ram_1p #(
         snp_clk_gate u_gate_word (
             .clk    (clk),
             .en     (word_gate_en[word]),
-            .test_en(1'b0),
+            .test_en(test_en),
             .gclk   (word_clk)
         );
 
@@ -188,7 +189,7 @@ module snp_ram_1p #(
       snp_clk_gate u_gate_read (
           .clk    (clk),
           .en     (en && !we && !sleep),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (read_clk)
       );
 

@@ -6,6 +6,7 @@ module snp_ram_2p #(
     parameter ADDR_WIDTH = 9
 ) (
     input  wire                  clk,
+    input  wire                  test_en,
     input  wire                  sleep,
     input  wire                  wr_en,
     input  wire [ADDR_WIDTH-1:0] wr_addr,
@@ -116,7 +117,7 @@ module snp_ram_2p #(
         snp_clk_gate u_gate_row (
             .clk    (clk),
             .en     (row_write || row_read),
-            .test_en(1'b0),
+            .test_en(test_en),
             .gclk   (row_clk)
         );
 
@@ -172,7 +173,7 @@ module snp_ram_2p #(
         snp_clk_gate u_gate_word (
             .clk    (clk),
             .en     (word_gate_en[word]),
-            .test_en(1'b0),
+            .test_en(test_en),
             .gclk   (word_clk)
         );
 
@@ -196,7 +197,7 @@ module snp_ram_2p #(
       snp_clk_gate u_gate_read (
           .clk    (clk),
           .en     (rd_en && !sleep),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (read_clk)
       );
 

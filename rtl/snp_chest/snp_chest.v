@@ -3,6 +3,7 @@
 module snp_chest (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     input  wire         seq_ram_sleep_chest,
     input  wire         seq_job_valid,
@@ -176,6 +177,7 @@ module snp_chest (
   snp_chest_ctl u_ctl (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .test_en             (test_en),
       .seq_srst            (seq_srst),
       .seq_job_valid       (seq_job_valid),
       .seq_job_ctx         (seq_job_ctx),
@@ -240,6 +242,7 @@ module snp_chest (
   snp_chest_meas u_meas (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .test_en               (test_en),
       .seq_srst              (seq_srst),
       .chest_cmd_valid       (chest_cmd_valid),
       .chest_cmd_sym         (chest_cmd_sym),
@@ -296,6 +299,7 @@ module snp_chest (
   snp_chest_trk u_trk (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .test_en               (test_en),
       .seq_srst              (seq_srst),
       .chest_ram_sleep       (chest_ram_sleep),
       .chest_cmd_valid       (chest_cmd_valid),
@@ -329,6 +333,7 @@ module snp_chest (
   snp_chest_ifft u_ifft (
       .clk                (clk),
       .rst_n              (rst_n),
+      .test_en            (test_en),
       .seq_srst           (seq_srst),
       .seq_ram_sleep_chest(seq_ram_sleep_chest),
       .chest_cmd_valid    (chest_cmd_valid),
@@ -355,6 +360,7 @@ module snp_chest (
       .ADDR_WIDTH(LS_ADDR_W)
   ) u_ls_ram (
       .clk    (clk),
+      .test_en(test_en),
       .sleep  (chest_ram_sleep),
       .wr_en  (chest_ls_wr_en),
       .wr_addr(chest_ls_wr_addr),
@@ -368,6 +374,7 @@ module snp_chest (
   snp_chest_filt u_filt (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .test_en              (test_en),
       .seq_srst             (seq_srst),
       .chest_page_ready     (chest_page_ready),
       .chest_page_index     (chest_page_index),
@@ -432,6 +439,7 @@ module snp_chest (
   snp_chest_buf u_buf (
       .clk                (clk),
       .rst_n              (rst_n),
+      .test_en            (test_en),
       .seq_srst           (seq_srst),
       .eq_est_req         (eq_est_req),
       .eq_est_ctx         (eq_est_ctx),

@@ -3,6 +3,7 @@
 module snp_chest_buf (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     // Reads from snp_eq
     input  wire         eq_est_req,
@@ -153,6 +154,7 @@ module snp_chest_buf (
       .ADDR_WIDTH(PBCH_ADDR_W)
   ) u_pbch_ram (
       .clk    (clk),
+      .test_en(test_en),
       .sleep  (chest_ram_sleep),
       .wr_en  (chest_est_wr_en && chest_est_wr_buf == PBCH_BUFFER),
       .wr_addr(chest_est_wr_addr[PBCH_ADDR_W-1:0]),
@@ -173,6 +175,7 @@ module snp_chest_buf (
           .ADDR_WIDTH(SNP_SC_W)
       ) u_ram (
           .clk    (clk),
+          .test_en(test_en),
           .sleep  (chest_ram_sleep),
           .wr_en  (chest_est_wr_en && chest_est_wr_buf == ram),
           .wr_addr(chest_est_wr_addr),
@@ -222,35 +225,35 @@ module snp_chest_buf (
   snp_clk_gate u_gate_select (
       .clk    (clk),
       .en     (eq_est_req),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_select_clk)
   );
 
   snp_clk_gate u_gate_words (
       .clk    (clk),
       .en     (read_valid_s1),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_words_clk)
   );
 
   snp_clk_gate u_gate_weight_mul (
       .clk    (clk),
       .en     (read_valid_s2 || read_valid_s3),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_weight_mul_clk)
   );
 
   snp_clk_gate u_gate_combine (
       .clk    (clk),
       .en     (read_valid_s2 || read_valid_s3),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_combine_clk)
   );
 
   snp_clk_gate u_gate_answer (
       .clk    (clk),
       .en     (rvalid_s4),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_answer_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_chest_ctl (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     input  wire         seq_job_valid,
     input  wire [  2:0] seq_job_ctx,
@@ -348,7 +349,7 @@ module snp_chest_ctl (
       snp_clk_gate u_gate_ctx (
           .clk    (clk),
           .en     (chest_ctx_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (chest_ctx_clk)
       );
 
@@ -424,7 +425,7 @@ module snp_chest_ctl (
   snp_clk_gate u_gate_cmd (
       .clk    (clk),
       .en     (best_launch),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_cmd_clk)
   );
 
@@ -461,14 +462,14 @@ module snp_chest_ctl (
       snp_clk_gate u_gate_page (
           .clk    (clk),
           .en     (chest_page_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (chest_page_clk)
       );
 
       snp_clk_gate u_gate_noise (
           .clk    (clk),
           .en     (chest_noise_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (chest_noise_clk)
       );
 
@@ -544,7 +545,7 @@ module snp_chest_ctl (
   snp_clk_gate u_gate_head (
       .clk    (clk),
       .en     (chest_head_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_head_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_chest_filt (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     // LS pages
     input  wire         chest_page_ready,
@@ -213,28 +214,28 @@ module snp_chest_filt (
   snp_clk_gate u_gate_prep (
       .clk    (clk),
       .en     (filt_state == STATE_PREP),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_prep_clk)
   );
 
   snp_clk_gate u_gate_new_noise (
       .clk    (clk),
       .en     (new_noise_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_new_noise_clk)
   );
 
   snp_clk_gate u_gate_page (
       .clk    (clk),
       .en     (start),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_page_clk)
   );
 
   snp_clk_gate u_gate_done (
       .clk    (clk),
       .en     (done_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_done_clk)
   );
 
@@ -357,7 +358,7 @@ module snp_chest_filt (
   snp_clk_gate u_gate_next (
       .clk    (clk),
       .en     (chest_next_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_next_clk)
   );
 
@@ -551,7 +552,7 @@ module snp_chest_filt (
       snp_clk_gate u_gate_window (
           .clk    (clk),
           .en     (chest_window_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (chest_window_clk)
       );
 
@@ -588,7 +589,7 @@ module snp_chest_filt (
   snp_clk_gate u_gate_old (
       .clk    (clk),
       .en     (old_fresh_s1),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_old_clk)
   );
 
@@ -621,7 +622,7 @@ module snp_chest_filt (
   snp_clk_gate u_gate_out (
       .clk    (clk),
       .en     (issue),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_out_clk)
   );
 
@@ -645,6 +646,7 @@ module snp_chest_filt (
   snp_chest_taps u_taps (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_en          (test_en),
       .seq_srst         (seq_srst),
       .out_valid_s1     (out_valid_s1),
       .out_taps_s1      (out_taps_s1),

@@ -3,6 +3,7 @@
 module snp_chest_ifft (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     input  wire         seq_ram_sleep_chest,
     // Symbol command
@@ -167,6 +168,7 @@ module snp_chest_ifft (
       .ADDR_WIDTH(WORD_ADDR_W)
   ) u_stream_ram (
       .clk    (clk),
+      .test_en(test_en),
       .sleep  (ifft_state == STATE_IDLE || seq_ram_sleep_chest),
       .wr_en  (capture),
       .wr_addr(write_index),
@@ -200,6 +202,7 @@ module snp_chest_ifft (
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
+      .test_en  (test_en),
       .clr      (seq_srst),
       .push     (read_pending),
       .push_data({read_last, read_present ? stored_word : 64'd0}),

@@ -3,6 +3,7 @@
 module snp_chest_meas (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     // Symbol command
     input  wire         chest_cmd_valid,
@@ -132,7 +133,7 @@ module snp_chest_meas (
   snp_clk_gate u_gate_fields (
       .clk    (clk),
       .en     (chest_cmd_valid),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_fields_clk)
   );
 
@@ -192,6 +193,7 @@ module snp_chest_meas (
   ) u_entry (
       .clk      (clk),
       .rst_n    (rst_n),
+      .test_en  (test_en),
       .clr      (seq_srst),
       .push     (rs_dmrs_valid && chest_rs_ready),
       .push_data({rs_dmrs_last, rs_dmrs_kprime, rs_dmrs_ref, rs_dmrs_sc}),
@@ -312,21 +314,21 @@ module snp_chest_meas (
   snp_clk_gate u_gate_align (
       .clk    (clk),
       .en     (align_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_align_clk)
   );
 
   snp_clk_gate u_gate_aligned (
       .clk    (clk),
       .en     (align_valid),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_aligned_clk)
   );
 
   snp_clk_gate u_gate_ls (
       .clk    (clk),
       .en     (aligned_valid),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_ls_clk)
   );
 
@@ -417,6 +419,7 @@ module snp_chest_meas (
   snp_chest_rotate u_rotate (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (test_en),
       .seq_srst          (seq_srst),
       .chest_cmd_valid   (chest_cmd_valid),
       .meas_adv          (meas_adv),
@@ -445,6 +448,7 @@ module snp_chest_meas (
   snp_chest_noise u_noise (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .test_en               (test_en),
       .seq_srst              (seq_srst),
       .chest_cmd_valid       (chest_cmd_valid),
       .meas_final            (meas_final),

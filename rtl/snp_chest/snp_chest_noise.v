@@ -3,6 +3,7 @@
 module snp_chest_noise (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     input  wire         chest_cmd_valid,
     input  wire         meas_final,
@@ -46,7 +47,7 @@ module snp_chest_noise (
   snp_clk_gate u_gate_previous (
       .clk    (clk),
       .en     (previous_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_previous_clk)
   );
 
@@ -67,7 +68,7 @@ module snp_chest_noise (
   snp_clk_gate u_gate_residual (
       .clk    (clk),
       .en     (final_word),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_residual_clk)
   );
 
@@ -118,14 +119,14 @@ module snp_chest_noise (
   snp_clk_gate u_gate_square_in (
       .clk    (clk),
       .en     (residual_valid_s10 || upper_pending),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_square_in_clk)
   );
 
   snp_clk_gate u_gate_upper (
       .clk    (clk),
       .en     (residual_valid_s10),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_upper_clk)
   );
 
@@ -179,14 +180,14 @@ module snp_chest_noise (
   snp_clk_gate u_gate_square (
       .clk    (clk),
       .en     (square_valid_s11 || residual_valid_s12),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_square_clk)
   );
 
   snp_clk_gate u_gate_square_sum (
       .clk    (clk),
       .en     (residual_valid_s13),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_square_sum_clk)
   );
 
@@ -201,7 +202,7 @@ module snp_chest_noise (
   snp_clk_gate u_gate_residual_total (
       .clk    (clk),
       .en     (chest_cmd_valid || seq_srst || residual_valid_s14),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_residual_total_clk)
   );
 
@@ -234,21 +235,21 @@ module snp_chest_noise (
   snp_clk_gate u_gate_scaling (
       .clk    (clk),
       .en     (noise_start || noise_running),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_scaling_clk)
   );
 
   snp_clk_gate u_gate_mean_power (
       .clk    (clk),
       .en     (mean_power_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_mean_power_clk)
   );
 
   snp_clk_gate u_gate_noise (
       .clk    (clk),
       .en     (noise_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_noise_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_chest_rotate (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     // Job constants
     input  wire         chest_cmd_valid,
@@ -66,112 +67,112 @@ module snp_chest_rotate (
   snp_clk_gate u_gate_phase_mul (
       .clk    (clk),
       .en     (ls_valid_s1 || ls_valid[2]),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_phase_mul_clk)
   );
 
   snp_clk_gate u_gate_phase (
       .clk    (clk),
       .en     (ls_valid[3]),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_phase_clk)
   );
 
   snp_clk_gate u_gate_delay2 (
       .clk    (clk),
       .en     (ls_valid_s1),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_delay2_clk)
   );
 
   snp_clk_gate u_gate_delay3 (
       .clk    (clk),
       .en     (ls_valid[2]),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_delay3_clk)
   );
 
   snp_clk_gate u_gate_delay4 (
       .clk    (clk),
       .en     (ls_valid[3]),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_delay4_clk)
   );
 
   snp_clk_gate u_gate_rotate_mul (
       .clk    (clk),
       .en     (ls_valid[DELAY] || rotate_valid_s5),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_rotate_mul_clk)
   );
 
   snp_clk_gate u_gate_rot (
       .clk    (clk),
       .en     (rotate_valid_s6),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_rot_clk)
   );
 
   snp_clk_gate u_gate_first (
       .clk    (clk),
       .en     (rot_valid_s7 && !rot_kprime),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_first_clk)
   );
 
   snp_clk_gate u_gate_scale_in (
       .clk    (clk),
       .en     (word_make || scale_valid_s8),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_scale_in_clk)
   );
 
   snp_clk_gate u_gate_upper (
       .clk    (clk),
       .en     (word_make),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_upper_clk)
   );
 
   snp_clk_gate u_gate_scale_mul (
       .clk    (clk),
       .en     (scale_valid_s8 || scale_valid_s9 || scale_valid_s10),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_scale_mul_clk)
   );
 
   snp_clk_gate u_gate_stored9 (
       .clk    (clk),
       .en     (scale_valid_s8 && meas_second),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_stored9_clk)
   );
 
   snp_clk_gate u_gate_stored10 (
       .clk    (clk),
       .en     (scale_valid_s9 && meas_second),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_stored10_clk)
   );
 
   snp_clk_gate u_gate_stored11 (
       .clk    (clk),
       .en     (scale_valid_s10 && meas_second),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_stored11_clk)
   );
 
   snp_clk_gate u_gate_lower (
       .clk    (clk),
       .en     (scale_valid_s10),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_lower_clk)
   );
 
   snp_clk_gate u_gate_write (
       .clk    (clk),
       .en     (scale_valid_s11),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_write_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_chest_taps (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     // One output from the sweep
     input  wire         out_valid_s1,
@@ -70,56 +71,56 @@ module snp_chest_taps (
   snp_clk_gate u_gate_operands (
       .clk    (clk),
       .en     (chest_operands_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_operands_clk)
   );
 
   snp_clk_gate u_gate_tap_mul (
       .clk    (clk),
       .en     (chest_tap_mul_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_tap_mul_clk)
   );
 
   snp_clk_gate u_gate_pair (
       .clk    (clk),
       .en     (chest_pair_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_pair_clk)
   );
 
   snp_clk_gate u_gate_filtered (
       .clk    (clk),
       .en     (chest_filtered_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_filtered_clk)
   );
 
   snp_clk_gate u_gate_restore_mul (
       .clk    (clk),
       .en     (chest_restore_mul_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_restore_mul_clk)
   );
 
   snp_clk_gate u_gate_step (
       .clk    (clk),
       .en     (chest_step_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_step_clk)
   );
 
   snp_clk_gate u_gate_mean_mul (
       .clk    (clk),
       .en     (chest_mean_mul_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_mean_mul_clk)
   );
 
   snp_clk_gate u_gate_write (
       .clk    (clk),
       .en     (chest_write_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_write_clk)
   );
 
@@ -170,7 +171,7 @@ module snp_chest_taps (
       snp_clk_gate u_gate_side (
           .clk    (clk),
           .en     (chest_side_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (chest_side_clk)
       );
 
@@ -190,7 +191,7 @@ module snp_chest_taps (
   snp_clk_gate u_gate_side_out (
       .clk    (clk),
       .en     (valid_pipe[10]),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_side_out_clk)
   );
 

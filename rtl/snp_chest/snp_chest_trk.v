@@ -3,6 +3,7 @@
 module snp_chest_trk (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     input  wire         chest_ram_sleep,
     // Symbol command
@@ -165,14 +166,14 @@ module snp_chest_trk (
   snp_clk_gate u_gate_value (
       .clk    (clk),
       .en     (take_s1),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_value_clk)
   );
 
   snp_clk_gate u_gate_history (
       .clk    (clk),
       .en     (take_s2),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_history_clk)
   );
 
@@ -182,21 +183,21 @@ module snp_chest_trk (
   snp_clk_gate u_gate_product (
       .clk    (clk),
       .en     (take_s3 || take_s4),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_product_clk)
   );
 
   snp_clk_gate u_gate_term (
       .clk    (clk),
       .en     (take_s5),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_term_clk)
   );
 
   snp_clk_gate u_gate_class_mul (
       .clk    (clk),
       .en     (chest_meas_noise_valid || class_step[0]),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_class_mul_clk)
   );
 
@@ -216,6 +217,7 @@ module snp_chest_trk (
       .ADDR_WIDTH(PREV_ADDR_W)
   ) u_prev_ram (
       .clk    (clk),
+      .test_en(test_en),
       .sleep  (chest_ram_sleep),
       .wr_en  (take_s2),
       .wr_addr(address_s2),
@@ -354,7 +356,7 @@ module snp_chest_trk (
   snp_clk_gate u_gate_total (
       .clk    (clk),
       .en     (seq_srst || chest_cmd_valid || take_s6),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_total_clk)
   );
 
@@ -450,7 +452,7 @@ module snp_chest_trk (
   snp_clk_gate u_gate_record (
       .clk    (clk),
       .en     (record_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (chest_record_clk)
   );
 

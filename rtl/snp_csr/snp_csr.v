@@ -4,6 +4,7 @@ module snp_csr (
     input  wire         clk,
     input  wire         csr_gclk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         apb_psel,
     input  wire         apb_penable,
     input  wire         apb_pwrite,
@@ -313,7 +314,7 @@ module snp_csr (
   snp_clk_gate u_gate_read (
       .clk    (clk),
       .en     (csr_first),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (csr_read_clk)
   );
 
@@ -332,7 +333,7 @@ module snp_csr (
   snp_clk_gate u_gate_count_hi (
       .clk    (clk),
       .en     (csr_count_hi_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (csr_count_hi_clk)
   );
 
@@ -348,6 +349,7 @@ module snp_csr (
   snp_csr_event u_event (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_en        (test_en),
       .cfg_gating     (csr_gating),
       .seq_event_valid(seq_event_valid),
       .seq_event_code (seq_event_code),
@@ -385,7 +387,7 @@ module snp_csr (
   snp_clk_gate u_gate_status (
       .clk    (clk),
       .en     (csr_status_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (csr_status_clk)
   );
 
@@ -423,6 +425,7 @@ module snp_csr (
   snp_csr_regs u_regs (
       .csr_gclk         (csr_gclk),
       .rst_n            (rst_n),
+      .test_en          (test_en),
       .seq_srst         (seq_srst),
       .csr_write        (csr_write),
       .csr_word_addr    (csr_word_addr),
@@ -462,7 +465,7 @@ module snp_csr (
   snp_clk_gate u_gate_trk_error (
       .clk    (clk),
       .en     (trk_rec_valid),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (csr_trk_error_clk)
   );
 
@@ -477,6 +480,7 @@ module snp_csr (
   snp_csr_meas u_meas (
       .clk             (clk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .sss_meas_valid  (sss_meas_valid),
       .sss_meas_data   (sss_meas_data),
       .trk_rec_valid   (trk_rec_valid),
@@ -504,6 +508,7 @@ module snp_csr (
   ) u_timing (
       .clk             (csr_gclk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .csr_write       (csr_write && csr_hit_timing),
       .csr_write_data  (apb_pwdata),
       .csr_write_strobe(apb_pstrb),
@@ -519,6 +524,7 @@ module snp_csr (
   ) u_window (
       .clk             (csr_gclk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .csr_write       (csr_write && csr_hit_window),
       .csr_write_data  (csr_window_wdata),
       .csr_write_strobe(apb_pstrb),
@@ -534,6 +540,7 @@ module snp_csr (
   ) u_nco (
       .clk             (csr_gclk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .csr_write       (csr_write && csr_hit_nco_inc),
       .csr_write_data  (apb_pwdata),
       .csr_write_strobe(apb_pstrb),
@@ -549,6 +556,7 @@ module snp_csr (
   ) u_cell (
       .clk             (csr_gclk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .csr_write       (csr_write && csr_hit_cell),
       .csr_write_data  (apb_pwdata),
       .csr_write_strobe(apb_pstrb),
@@ -564,6 +572,7 @@ module snp_csr (
   ) u_fe_cfg (
       .clk             (csr_gclk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .csr_write       (csr_write && csr_hit_fe_cfg),
       .csr_write_data  (apb_pwdata),
       .csr_write_strobe(apb_pstrb),
@@ -579,6 +588,7 @@ module snp_csr (
   ) u_agc_cfg (
       .clk             (csr_gclk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .csr_write       (csr_write && csr_hit_agc_cfg),
       .csr_write_data  (apb_pwdata),
       .csr_write_strobe(apb_pstrb),
@@ -594,6 +604,7 @@ module snp_csr (
   ) u_agc_limits (
       .clk             (csr_gclk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .csr_write       (csr_write && csr_hit_agc_limits),
       .csr_write_data  (apb_pwdata),
       .csr_write_strobe(apb_pstrb),
@@ -609,6 +620,7 @@ module snp_csr (
   ) u_chest_cfg (
       .clk             (csr_gclk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .csr_write       (csr_write && csr_hit_chest_cfg),
       .csr_write_data  (apb_pwdata),
       .csr_write_strobe(apb_pstrb),
@@ -624,6 +636,7 @@ module snp_csr (
   ) u_eq_cfg (
       .clk             (csr_gclk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .csr_write       (csr_write && csr_hit_eq_cfg),
       .csr_write_data  (apb_pwdata),
       .csr_write_strobe(apb_pstrb),

@@ -3,6 +3,7 @@
 module snp_csr_event (
     input  wire       clk,
     input  wire       rst_n,
+    input  wire       test_en,
     input  wire       cfg_gating,
     input  wire       seq_event_valid,
     input  wire [3:0] seq_event_code,
@@ -39,7 +40,7 @@ module snp_csr_event (
   snp_clk_gate u_gate_fifo (
       .clk    (clk),
       .en     (csr_event_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (csr_event_clk)
   );
 
@@ -50,6 +51,7 @@ module snp_csr_event (
   ) u_fifo (
       .clk      (csr_event_clk),
       .rst_n    (rst_n),
+      .test_en  (test_en),
       .clr      (1'b0),
       .push     (csr_event_push),
       .push_data({seq_event_code, seq_event_tag}),

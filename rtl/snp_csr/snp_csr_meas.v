@@ -3,6 +3,7 @@
 module snp_csr_meas (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         sss_meas_valid,
     input  wire [127:0] sss_meas_data,
     input  wire         trk_rec_valid,
@@ -61,7 +62,7 @@ module snp_csr_meas (
   snp_clk_gate u_gate_hold (
       .clk    (clk),
       .en     (csr_trk_wait),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (csr_hold_clk)
   );
 
@@ -114,7 +115,7 @@ module snp_csr_meas (
       snp_clk_gate u_gate_word (
           .clk    (clk),
           .en     (csr_meas_write && csr_meas_wr_ptr == WORD),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (csr_word_clk)
       );
 

@@ -3,6 +3,7 @@
 module snp_csr_regs (
     input  wire         csr_gclk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     input  wire         csr_write,
     input  wire [  9:0] csr_word_addr,
@@ -150,7 +151,7 @@ module snp_csr_regs (
       snp_clk_gate u_gate_wide (
           .clk    (csr_gclk),
           .en     (csr_wide_load[index]),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (csr_wide_clk)
       );
 
@@ -191,7 +192,7 @@ module snp_csr_regs (
       snp_clk_gate u_gate_desc (
           .clk    (csr_gclk),
           .en     (csr_desc_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (csr_desc_clk)
       );
 

@@ -6,6 +6,7 @@ module snp_csr_shadow #(
 ) (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        csr_write,
     input  wire [31:0] csr_write_data,
     input  wire [ 3:0] csr_write_strobe,
@@ -33,14 +34,14 @@ module snp_csr_shadow #(
   snp_clk_gate u_gate_pending (
       .clk    (clk),
       .en     (csr_pending_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (csr_pending_clk)
   );
 
   snp_clk_gate u_gate_active (
       .clk    (clk),
       .en     (csr_active_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (csr_active_clk)
   );
 

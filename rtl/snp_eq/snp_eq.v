@@ -3,6 +3,7 @@
 module snp_eq (
     clk,
     rst_n,
+    test_en,
     seq_srst,
     seq_job_valid,
     seq_job_ctx,
@@ -64,6 +65,7 @@ module snp_eq (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire seq_srst;
   input wire seq_job_valid;
   input wire [SNP_JOB_CTX_W-1:0] seq_job_ctx;
@@ -146,6 +148,7 @@ module snp_eq (
   snp_eq_scan u_scan (
       .clk             (clk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .seq_srst        (seq_srst),
       .seq_job_valid   (seq_job_valid),
       .seq_job_ctx     (seq_job_ctx),
@@ -253,7 +256,7 @@ module snp_eq (
       snp_clk_gate u_gate_issue (
           .clk    (clk),
           .en     (eq_issue_load[stage]),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (eq_issue_clk[stage])
       );
 
@@ -414,7 +417,7 @@ module snp_eq (
   snp_clk_gate u_gate_pass (
       .clk    (clk),
       .en     (eq_pass_next),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (eq_pass_clk)
   );
 
@@ -437,7 +440,7 @@ module snp_eq (
   snp_clk_gate u_gate_pass_y (
       .clk    (clk),
       .en     (eq_issue_valid[EST_LATENCY-1]),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (eq_pass_y_clk)
   );
 
@@ -449,7 +452,7 @@ module snp_eq (
   snp_clk_gate u_gate_second (
       .clk    (clk),
       .en     (eq_second_next),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (eq_second_clk)
   );
 
@@ -478,6 +481,7 @@ module snp_eq (
       .MULS  (MUL_CLOCKS)
   ) u_clocks (
       .clk        (clk),
+      .test_en    (test_en),
       .stage_valid(eq_stage_valid),
       .stage_clk  (eq_stage_clk),
       .mul_clk    (eq_mul_clk)
@@ -497,6 +501,7 @@ module snp_eq (
   ) u_meta_line (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_en        (test_en),
       .seq_srst       (seq_srst),
       .line_write     (eq_pass_next),
       .line_write_data(eq_pass_meta),
@@ -519,6 +524,7 @@ module snp_eq (
   ) u_solve (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_en          (test_en),
       .seq_srst         (seq_srst),
       .stage_clk        (eq_stage_clk[SOLVE_LATENCY:1]),
       .mul_clk          (eq_mul_clk[SOLVE_MULS-1:0]),
@@ -557,6 +563,7 @@ module snp_eq (
   ) u_llr (
       .clk          (clk),
       .rst_n        (rst_n),
+      .test_en      (test_en),
       .seq_srst     (seq_srst),
       .stage_clk    (eq_stage_clk[BEAT_LATENCY:SOLVE_LATENCY+1]),
       .scale_clk    (eq_mul_clk[SOLVE_MULS]),
@@ -596,6 +603,7 @@ module snp_eq (
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
+      .test_en(test_en),
       .seq_srst(seq_srst),
       .seq_job_valid(seq_job_valid),
       .seq_job_ctx(seq_job_ctx),

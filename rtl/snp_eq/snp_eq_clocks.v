@@ -5,6 +5,7 @@ module snp_eq_clocks #(
     parameter MULS   = 10
 ) (
     input  wire            clk,
+    input  wire            test_en,
     input  wire [STAGES:0] stage_valid,
     output wire [STAGES:1] stage_clk,
     output wire [MULS-1:0] mul_clk
@@ -24,7 +25,7 @@ module snp_eq_clocks #(
       snp_clk_gate u_gate_stage (
           .clk    (clk),
           .en     (stage_valid[stage-1]),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (stage_clk[stage])
       );
     end
@@ -36,7 +37,7 @@ module snp_eq_clocks #(
       snp_clk_gate u_gate_mul (
           .clk    (clk),
           .en     (stage_valid[OPERANDS] || stage_valid[OPERANDS+1]),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (mul_clk[index])
       );
     end

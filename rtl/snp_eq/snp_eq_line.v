@@ -8,6 +8,7 @@ module snp_eq_line #(
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
+    input  wire                  test_en,
     input  wire                  seq_srst,
     input  wire                  line_write,
     input  wire [     WIDTH-1:0] line_write_data,
@@ -59,7 +60,7 @@ module snp_eq_line #(
       snp_clk_gate u_gate_word (
           .clk    (clk),
           .en     (line_word_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (line_word_clk)
       );
 

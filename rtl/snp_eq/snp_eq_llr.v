@@ -5,6 +5,7 @@ module snp_eq_llr #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
+    input  wire                        test_en,
     input  wire                        seq_srst,
     input  wire        [         10:1] stage_clk,
     input  wire                        scale_clk,
@@ -230,6 +231,7 @@ module snp_eq_llr #(
   ) u_line (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_en        (test_en),
       .seq_srst       (seq_srst),
       .line_write     (valid_s0),
       .line_write_data({modulation, symbol_format, sinr_field, x_im, x_re}),

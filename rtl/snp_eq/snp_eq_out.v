@@ -6,6 +6,7 @@ module snp_eq_out #(
 ) (
     clk,
     rst_n,
+    test_en,
     seq_srst,
     seq_job_valid,
     seq_job_ctx,
@@ -32,6 +33,7 @@ module snp_eq_out #(
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire seq_srst;
   input wire seq_job_valid;
   input wire [SNP_JOB_CTX_W-1:0] seq_job_ctx;
@@ -103,7 +105,7 @@ module snp_eq_out #(
       snp_clk_gate u_gate_word (
           .clk    (clk),
           .en     (out_word_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (out_word_clk)
       );
 
@@ -195,7 +197,7 @@ module snp_eq_out #(
   snp_clk_gate u_gate_entry (
       .clk    (clk),
       .en     (out_entry_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (out_entry_clk)
   );
 

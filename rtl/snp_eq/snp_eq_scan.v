@@ -3,6 +3,7 @@
 module snp_eq_scan (
     clk,
     rst_n,
+    test_en,
     seq_srst,
     seq_job_valid,
     seq_job_ctx,
@@ -48,6 +49,7 @@ module snp_eq_scan (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire seq_srst;
   input wire seq_job_valid;
   input wire [SNP_JOB_CTX_W-1:0] seq_job_ctx;
@@ -345,7 +347,7 @@ module snp_eq_scan (
       snp_clk_gate u_gate_desc (
           .clk    (clk),
           .en     (scan_desc_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (scan_desc_clk)
       );
 
@@ -371,7 +373,7 @@ module snp_eq_scan (
   snp_clk_gate u_gate_pick (
       .clk    (clk),
       .en     (scan_pick_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (scan_pick_clk)
   );
 

@@ -5,6 +5,7 @@ module snp_eq_solve #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
+    input  wire                        test_en,
     input  wire                        seq_srst,
     input  wire        [         29:1] stage_clk,
     input  wire        [          6:0] mul_clk,
@@ -166,6 +167,7 @@ module snp_eq_solve #(
   ) u_s_line (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_en        (test_en),
       .seq_srst       (seq_srst),
       .line_write     (valid_s10),
       .line_write_data({s_m_s10, s_e_s10}),
@@ -182,6 +184,7 @@ module snp_eq_solve #(
   ) u_d_line (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_en        (test_en),
       .seq_srst       (seq_srst),
       .line_write     (valid_s11),
       .line_write_data({d_m_s11, d_e_s11}),
@@ -197,6 +200,7 @@ module snp_eq_solve #(
   ) u_a_line (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_en        (test_en),
       .seq_srst       (seq_srst),
       .line_write     (valid_s13),
       .line_write_data({a_re_s13, a_im_s13, a_e_s13}),

@@ -3,6 +3,7 @@
 module snp_fe (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        seq_srst,
     input  wire        seq_smp_valid,
     input  wire [47:0] seq_smp_data,
@@ -94,14 +95,14 @@ module snp_fe (
   snp_clk_gate u_gate_capture (
       .clk    (clk),
       .en     (seq_smp_valid),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_capture_clk)
   );
 
   snp_clk_gate u_gate_s2 (
       .clk    (clk),
       .en     (fe_issue_s1),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_s2_clk)
   );
 
@@ -109,14 +110,14 @@ module snp_fe (
   snp_clk_gate u_gate_phase (
       .clk    (clk),
       .en     (fe_phase_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_phase_clk)
   );
 
   snp_clk_gate u_gate_close (
       .clk    (clk),
       .en     (fe_close_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_close_clk)
   );
 
@@ -190,7 +191,7 @@ module snp_fe (
   snp_clk_gate u_gate_control (
       .clk    (clk),
       .en     (fe_control_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_control_clk)
   );
 
@@ -369,7 +370,7 @@ module snp_fe (
   snp_clk_gate u_gate_sincos (
       .clk    (clk),
       .en     (fe_issue_s2),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_sincos_clk)
   );
 
@@ -391,6 +392,7 @@ module snp_fe (
   snp_fe_path u_path (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_en          (test_en),
       .fe_issue_s1      (fe_issue_s1),
       .fe_adc_s1        (fe_adc_s1),
       .fe_addr_s2       (fe_addr_s2),
@@ -422,6 +424,7 @@ module snp_fe (
   snp_fe_sym u_sym (
       .clk                (clk),
       .rst_n              (rst_n),
+      .test_en            (test_en),
       .seq_srst           (seq_srst),
       .fe_meas_valid_s13  (fe_meas_valid_s13),
       .fe_meas_ant_s13    (fe_meas_ant_s13),

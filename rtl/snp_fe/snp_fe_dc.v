@@ -3,6 +3,7 @@
 module snp_fe_dc (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        fe_issue_s1,
     input  wire [47:0] fe_adc_s1,
     input  wire [ 3:0] fe_dc_shift_s2,
@@ -71,21 +72,21 @@ module snp_fe_dc (
   snp_clk_gate u_gate_s2 (
       .clk    (clk),
       .en     (fe_s2_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_s2_clk)
   );
 
   snp_clk_gate u_gate_s3 (
       .clk    (clk),
       .en     (fe_valid_s2),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_s3_clk)
   );
 
   snp_clk_gate u_gate_s4 (
       .clk    (clk),
       .en     (fe_valid_s3),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_s4_clk)
   );
 
@@ -243,14 +244,14 @@ module snp_fe_dc (
   snp_clk_gate u_gate_scale_mul (
       .clk    (clk),
       .en     (fe_scale_mul_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_scale_mul_clk)
   );
 
   snp_clk_gate u_gate_scale_sum (
       .clk    (clk),
       .en     (fe_scale_sum_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_scale_sum_clk)
   );
 
@@ -306,28 +307,28 @@ module snp_fe_dc (
   snp_clk_gate u_gate_acc_i0 (
       .clk    (clk),
       .en     (fe_acc_i0_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_acc_i0_clk)
   );
 
   snp_clk_gate u_gate_acc_q0 (
       .clk    (clk),
       .en     (fe_acc_q0_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_acc_q0_clk)
   );
 
   snp_clk_gate u_gate_acc_i1 (
       .clk    (clk),
       .en     (fe_acc_i1_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_acc_i1_clk)
   );
 
   snp_clk_gate u_gate_acc_q1 (
       .clk    (clk),
       .en     (fe_acc_q1_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_acc_q1_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_fe_iq (
     input  wire               clk,
     input  wire               rst_n,
+    input  wire               test_en,
     input  wire               fe_valid_s3,
     input  wire               fe_ant_s3,
     input  wire               fe_valid_s4,
@@ -71,77 +72,77 @@ module snp_fe_iq (
   snp_clk_gate u_gate_s4 (
       .clk    (clk),
       .en     (fe_valid_s3),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_s4_clk)
   );
 
   snp_clk_gate u_gate_corr_mul (
       .clk    (clk),
       .en     (fe_valid_s4),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_corr_mul_clk)
   );
 
   snp_clk_gate u_gate_corr_sum (
       .clk    (clk),
       .en     (fe_valid_s5),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_corr_sum_clk)
   );
 
   snp_clk_gate u_gate_s5 (
       .clk    (clk),
       .en     (fe_valid_s4),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_s5_clk)
   );
 
   snp_clk_gate u_gate_s6 (
       .clk    (clk),
       .en     (fe_valid_s5),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_s6_clk)
   );
 
   snp_clk_gate u_gate_s7 (
       .clk    (clk),
       .en     (fe_valid_s6),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_s7_clk)
   );
 
   snp_clk_gate u_gate_s8 (
       .clk    (clk),
       .en     (fe_valid_s7),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_s8_clk)
   );
 
   snp_clk_gate u_gate_err_mul (
       .clk    (clk),
       .en     (fe_valid_s8),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_err_mul_clk)
   );
 
   snp_clk_gate u_gate_err_sum (
       .clk    (clk),
       .en     (fe_valid_s9),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_err_sum_clk)
   );
 
   snp_clk_gate u_gate_s11 (
       .clk    (clk),
       .en     (fe_valid_s10),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_s11_clk)
   );
 
   snp_clk_gate u_gate_s12 (
       .clk    (clk),
       .en     (fe_valid_s11),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_s12_clk)
   );
 
@@ -488,28 +489,28 @@ module snp_fe_iq (
   snp_clk_gate u_gate_w0 (
       .clk    (clk),
       .en     (fe_w0_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_w0_clk)
   );
 
   snp_clk_gate u_gate_n0 (
       .clk    (clk),
       .en     (fe_n0_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_n0_clk)
   );
 
   snp_clk_gate u_gate_w1 (
       .clk    (clk),
       .en     (fe_w1_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_w1_clk)
   );
 
   snp_clk_gate u_gate_n1 (
       .clk    (clk),
       .en     (fe_n1_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_n1_clk)
   );
 

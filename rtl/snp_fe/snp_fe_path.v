@@ -3,6 +3,7 @@
 module snp_fe_path (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        fe_issue_s1,
     input  wire [47:0] fe_adc_s1,
     input  wire [10:0] fe_addr_s2,
@@ -65,6 +66,7 @@ module snp_fe_path (
   snp_fe_dc u_dc (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_en        (test_en),
       .fe_issue_s1    (fe_issue_s1),
       .fe_adc_s1      (fe_adc_s1),
       .fe_dc_shift_s2 (fe_dc_shift_s2),
@@ -98,6 +100,7 @@ module snp_fe_path (
   snp_fe_iq u_iq (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_en        (test_en),
       .fe_valid_s3    (fe_valid_s3),
       .fe_ant_s3      (fe_ant_s3),
       .fe_valid_s4    (fe_valid_s4),
@@ -142,63 +145,63 @@ module snp_fe_path (
   snp_clk_gate u_gate_pss_hold (
       .clk    (clk),
       .en     (fe_pss_hold_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_pss_hold_clk)
   );
 
   snp_clk_gate u_gate_pss_data (
       .clk    (clk),
       .en     (fe_pss_data_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_pss_data_clk)
   );
 
   snp_clk_gate u_gate_rot_mul (
       .clk    (clk),
       .en     (fe_rot_mul_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_rot_mul_clk)
   );
 
   snp_clk_gate u_gate_rot_sum (
       .clk    (clk),
       .en     (fe_valid_s9),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_rot_sum_clk)
   );
 
   snp_clk_gate u_gate_s11 (
       .clk    (clk),
       .en     (fe_valid_s10),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_s11_clk)
   );
 
   snp_clk_gate u_gate_s12 (
       .clk    (clk),
       .en     (fe_valid_s11),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_s12_clk)
   );
 
   snp_clk_gate u_gate_buf_hold (
       .clk    (clk),
       .en     (fe_buf_hold_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_buf_hold_clk)
   );
 
   snp_clk_gate u_gate_buf_data (
       .clk    (clk),
       .en     (fe_buf_data_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_buf_data_clk)
   );
 
   snp_clk_gate u_gate_meas (
       .clk    (clk),
       .en     (fe_valid_s12),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_meas_clk)
   );
 

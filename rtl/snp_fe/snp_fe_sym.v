@@ -3,6 +3,7 @@
 module snp_fe_sym (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        seq_srst,
     input  wire        fe_meas_valid_s13,
     input  wire        fe_meas_ant_s13,
@@ -123,14 +124,14 @@ module snp_fe_sym (
   snp_clk_gate u_gate_power (
       .clk    (clk),
       .en     (fe_power_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_power_clk)
   );
 
   snp_clk_gate u_gate_record (
       .clk    (clk),
       .en     (fe_close),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_record_clk)
   );
 
@@ -203,7 +204,7 @@ module snp_fe_sym (
   snp_clk_gate u_gate_report (
       .clk    (clk),
       .en     (fe_report_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fe_report_clk)
   );
 

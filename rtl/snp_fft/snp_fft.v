@@ -4,6 +4,7 @@ module snp_fft (
     input  wire        clk,
     input  wire        clk_buf,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        seq_srst,
     input  wire [63:0] seq_count,
     input  wire        seq_buf_sleep,
@@ -95,6 +96,7 @@ module snp_fft (
       .clk           (clk),
       .clk_buf       (clk_buf),
       .rst_n         (rst_n),
+      .test_en       (test_en),
       .srst          (seq_srst),
       .count         (seq_count[15:0]),
       .buf_sleep     (seq_buf_sleep),
@@ -133,6 +135,7 @@ module snp_fft (
   snp_fft_feed u_feed (
       .clk          (clk),
       .rst_n        (rst_n),
+      .test_en      (test_en),
       .srst         (seq_srst),
       .frame_valid  (fft_frame_valid),
       .frame_data   (fft_frame_data),
@@ -170,6 +173,7 @@ module snp_fft (
   ) u_bf_512a (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .srst       (seq_srst),
       .in_valid   (fft_valid[0]),
       .in_re      (fft_re[0]),
@@ -192,6 +196,7 @@ module snp_fft (
   ) u_bf_512b (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .srst       (seq_srst),
       .in_valid   (fft_valid[1]),
       .in_re      (fft_re[1]),
@@ -209,6 +214,7 @@ module snp_fft (
   ) u_rotate_512 (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .srst       (seq_srst),
       .in_valid   (fft_valid[2]),
       .in_re      (fft_re[2]),
@@ -233,6 +239,7 @@ module snp_fft (
   ) u_bf_128a (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .srst       (seq_srst),
       .in_valid   (fft_valid[3]),
       .in_re      (fft_re[3]),
@@ -255,6 +262,7 @@ module snp_fft (
   ) u_bf_128b (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .srst       (seq_srst),
       .in_valid   (fft_valid[4]),
       .in_re      (fft_re[4]),
@@ -272,6 +280,7 @@ module snp_fft (
   ) u_rotate_128 (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .srst       (seq_srst),
       .in_valid   (fft_valid[5]),
       .in_re      (fft_re[5]),
@@ -296,6 +305,7 @@ module snp_fft (
   ) u_bf_32a (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .srst       (seq_srst),
       .in_valid   (fft_valid[6]),
       .in_re      (fft_re[6]),
@@ -318,6 +328,7 @@ module snp_fft (
   ) u_bf_32b (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .srst       (seq_srst),
       .in_valid   (fft_valid[7]),
       .in_re      (fft_re[7]),
@@ -335,6 +346,7 @@ module snp_fft (
   ) u_rotate_32 (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .srst       (seq_srst),
       .in_valid   (fft_valid[8]),
       .in_re      (fft_re[8]),
@@ -359,6 +371,7 @@ module snp_fft (
   ) u_bf_8a (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .srst       (seq_srst),
       .in_valid   (fft_valid[9]),
       .in_re      (fft_re[9]),
@@ -381,6 +394,7 @@ module snp_fft (
   ) u_bf_8b (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .srst       (seq_srst),
       .in_valid   (fft_valid[10]),
       .in_re      (fft_re[10]),
@@ -398,6 +412,7 @@ module snp_fft (
   ) u_rotate_8 (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .srst       (seq_srst),
       .in_valid   (fft_valid[11]),
       .in_re      (fft_re[11]),
@@ -422,6 +437,7 @@ module snp_fft (
   ) u_bf_2 (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .srst       (seq_srst),
       .in_valid   (fft_valid[12]),
       .in_re      (fft_re[12]),
@@ -436,6 +452,7 @@ module snp_fft (
   snp_fft_out u_out (
       .clk         (clk),
       .rst_n       (rst_n),
+      .test_en     (test_en),
       .srst        (seq_srst),
       .in_valid    (fft_valid[13]),
       .in_re       (fft_re[13]),

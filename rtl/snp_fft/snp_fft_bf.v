@@ -11,6 +11,7 @@ module snp_fft_bf #(
 ) (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        srst,
     input  wire        in_valid,
     input  wire [20:0] in_re,
@@ -97,11 +98,12 @@ module snp_fft_bf #(
       .ADDR_WIDTH(DELAY_ADDR_WIDTH),
       .WIDTH     (2 * STORE_WIDTH)
   ) u_delay (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
+      .test_en(test_en),
       .shift(in_valid),
       .wdata(fft_store_word),
-      .head (fft_head_word)
+      .head(fft_head_word)
   );
 
   generate
@@ -167,7 +169,7 @@ module snp_fft_bf #(
   snp_clk_gate u_gate_out (
       .clk    (clk),
       .en     (fft_out_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_out_clk)
   );
 

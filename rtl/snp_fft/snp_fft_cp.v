@@ -3,6 +3,7 @@
 module snp_fft_cp (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        srst,
     input  wire        early_valid,
     input  wire        late_valid,
@@ -83,49 +84,49 @@ module snp_fft_cp (
   snp_clk_gate u_gate_hold (
       .clk    (clk),
       .en     (fft_hold_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_hold_clk)
   );
 
   snp_clk_gate u_gate_late (
       .clk    (clk),
       .en     (fft_late_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_late_clk)
   );
 
   snp_clk_gate u_gate_operand (
       .clk    (clk),
       .en     (fft_operand_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_operand_clk)
   );
 
   snp_clk_gate u_gate_product (
       .clk    (clk),
       .en     (fft_product_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_product_clk)
   );
 
   snp_clk_gate u_gate_term (
       .clk    (clk),
       .en     (fft_term_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_term_clk)
   );
 
   snp_clk_gate u_gate_sum (
       .clk    (clk),
       .en     (fft_sum_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_sum_clk)
   );
 
   snp_clk_gate u_gate_result (
       .clk    (clk),
       .en     (fft_result_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_result_clk)
   );
 
@@ -280,6 +281,7 @@ module snp_fft_cp (
   ) u_results (
       .clk      (clk),
       .rst_n    (rst_n),
+      .test_en  (test_en),
       .clr      (srst),
       .push     (cp_push),
       .push_data({cp_push_im, cp_push_re}),

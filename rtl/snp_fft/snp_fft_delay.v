@@ -7,6 +7,7 @@ module snp_fft_delay #(
 ) (
     input  wire             clk,
     input  wire             rst_n,
+    input  wire             test_en,
     input  wire             shift,
     input  wire [WIDTH-1:0] wdata,
     output wire [WIDTH-1:0] head
@@ -70,7 +71,7 @@ module snp_fft_delay #(
         snp_clk_gate u_gate_stage (
             .clk    (clk),
             .en     (fft_word_load[entry]),
-            .test_en(1'b0),
+            .test_en(test_en),
             .gclk   (stage_clk)
         );
 
@@ -88,7 +89,7 @@ module snp_fft_delay #(
       snp_clk_gate u_gate_commit (
           .clk    (clk),
           .en     (fft_commit),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (fft_commit_clk)
       );
 
@@ -101,7 +102,7 @@ module snp_fft_delay #(
         snp_clk_gate u_gate_row (
             .clk    (fft_commit_clk),
             .en     (fft_row_load[row]),
-            .test_en(1'b0),
+            .test_en(test_en),
             .gclk   (row_clk)
         );
 
@@ -155,7 +156,7 @@ module snp_fft_delay #(
         snp_clk_gate u_gate_row (
             .clk    (clk),
             .en     (fft_row_load[row]),
-            .test_en(1'b0),
+            .test_en(test_en),
             .gclk   (row_clk)
         );
 
@@ -169,7 +170,7 @@ module snp_fft_delay #(
           snp_clk_gate u_gate_entry (
               .clk    (row_clk),
               .en     (fft_word_load[row*ROW_WORDS+entry]),
-              .test_en(1'b0),
+              .test_en(test_en),
               .gclk   (entry_clk)
           );
 
@@ -191,7 +192,7 @@ module snp_fft_delay #(
   snp_clk_gate u_gate_head (
       .clk    (clk),
       .en     (shift),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_head_clk)
   );
 

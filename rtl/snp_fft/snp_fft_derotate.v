@@ -6,6 +6,7 @@ module snp_fft_derotate #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
+    input  wire                        test_en,
     input  wire                        srst,
     input  wire                        head_valid,
     input  wire [                31:0] head_inc,
@@ -53,7 +54,7 @@ module snp_fft_derotate #(
   snp_clk_gate u_gate_start (
       .clk    (clk),
       .en     (rot_iterate),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (rot_start_clk)
   );
 
@@ -101,6 +102,7 @@ module snp_fft_derotate #(
   ) u_words (
       .clk      (clk),
       .rst_n    (rst_n),
+      .test_en  (test_en),
       .clr      (srst),
       .push     (in_valid),
       .push_data(in_data),
@@ -124,14 +126,14 @@ module snp_fft_derotate #(
   snp_clk_gate u_gate_phase (
       .clk    (clk),
       .en     (rot_phase_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (rot_phase_clk)
   );
 
   snp_clk_gate u_gate_inc (
       .clk    (clk),
       .en     (head_take),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (rot_inc_clk)
   );
 
@@ -151,7 +153,7 @@ module snp_fft_derotate #(
   snp_clk_gate u_gate_table (
       .clk    (clk),
       .en     (rot_pop),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (rot_table_clk)
   );
 
@@ -193,14 +195,14 @@ module snp_fft_derotate #(
   snp_clk_gate u_gate_operand (
       .clk    (clk),
       .en     (rot_operand_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (rot_operand_clk)
   );
 
   snp_clk_gate u_gate_hold (
       .clk    (clk),
       .en     (rot_pop),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (rot_hold_clk)
   );
 
@@ -244,7 +246,7 @@ module snp_fft_derotate #(
   snp_clk_gate u_gate_mul (
       .clk    (clk),
       .en     (rot_mul_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (rot_mul_clk)
   );
 
@@ -355,7 +357,7 @@ module snp_fft_derotate #(
   snp_clk_gate u_gate_ant0 (
       .clk    (clk),
       .en     (rot_s3),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (rot_ant0_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_fft_feed (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        srst,
     input  wire        frame_valid,
     input  wire [21:0] frame_data,
@@ -84,28 +85,28 @@ module snp_fft_feed (
   snp_clk_gate u_gate_frame (
       .clk    (clk),
       .en     (fft_frame_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_frame_clk)
   );
 
   snp_clk_gate u_gate_token (
       .clk    (clk),
       .en     (fft_token_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_token_clk)
   );
 
   snp_clk_gate u_gate_bound (
       .clk    (clk),
       .en     (fft_bound_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_bound_clk)
   );
 
   snp_clk_gate u_gate_sum (
       .clk    (clk),
       .en     (fft_sum_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_sum_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_fft_out (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        srst,
     input  wire        in_valid,
     input  wire [20:0] in_re,
@@ -99,6 +100,7 @@ module snp_fft_out (
   ) u_frames (
       .clk      (clk),
       .rst_n    (rst_n),
+      .test_en  (test_en),
       .clr      (srst),
       .push     (meta_push),
       .push_data(meta_data),
@@ -117,6 +119,7 @@ module snp_fft_out (
   ) u_scales (
       .clk      (clk),
       .rst_n    (rst_n),
+      .test_en  (test_en),
       .clr      (srst),
       .push     (shift_push),
       .push_data(shift_data),
@@ -214,14 +217,14 @@ module snp_fft_out (
   snp_clk_gate u_gate_word (
       .clk    (clk),
       .en     (fft_word_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_word_clk)
   );
 
   snp_clk_gate u_gate_done (
       .clk    (clk),
       .en     (fft_done_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_done_clk)
   );
 

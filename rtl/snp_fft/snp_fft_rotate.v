@@ -6,6 +6,7 @@ module snp_fft_rotate #(
 ) (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        srst,
     input  wire        in_valid,
     input  wire [20:0] in_re,
@@ -164,63 +165,63 @@ module snp_fft_rotate #(
   snp_clk_gate u_gate_s1 (
       .clk    (clk),
       .en     (fft_s1_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_s1_clk)
   );
 
   snp_clk_gate u_gate_bypass_s2 (
       .clk    (clk),
       .en     (fft_bypass_s2_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_bypass_s2_clk)
   );
 
   snp_clk_gate u_gate_bypass_s3 (
       .clk    (clk),
       .en     (fft_bypass_s3_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_bypass_s3_clk)
   );
 
   snp_clk_gate u_gate_bypass_s4 (
       .clk    (clk),
       .en     (fft_bypass_s4_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_bypass_s4_clk)
   );
 
   snp_clk_gate u_gate_bypass_s5 (
       .clk    (clk),
       .en     (fft_bypass_s5_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_bypass_s5_clk)
   );
 
   snp_clk_gate u_gate_operand (
       .clk    (clk),
       .en     (fft_operand_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_operand_clk)
   );
 
   snp_clk_gate u_gate_product (
       .clk    (clk),
       .en     (fft_product_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_product_clk)
   );
 
   snp_clk_gate u_gate_sum (
       .clk    (clk),
       .en     (fft_sum_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_sum_clk)
   );
 
   snp_clk_gate u_gate_s6 (
       .clk    (clk),
       .en     (fft_s6_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_s6_clk)
   );
 

@@ -4,6 +4,7 @@ module snp_fft_sched (
     input  wire        clk,
     input  wire        clk_buf,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        srst,
     input  wire [15:0] count,
     input  wire        buf_sleep,
@@ -135,6 +136,7 @@ module snp_fft_sched (
   ) u_requests (
       .clk      (clk),
       .rst_n    (rst_n),
+      .test_en  (test_en),
       .clr      (srst),
       .push     (fft_data_take),
       .push_data({req_adv, req_shift1, req_shift0, req_gain, req_sym, req_bank, req_start}),
@@ -152,6 +154,7 @@ module snp_fft_sched (
   ) u_searches (
       .clk(clk),
       .rst_n(rst_n),
+      .test_en(test_en),
       .clr(srst),
       .push(fft_search_take),
       .push_data({
@@ -174,7 +177,7 @@ module snp_fft_sched (
   snp_clk_gate u_gate_search_copy (
       .clk    (clk),
       .en     (fft_search_copy_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (fft_search_copy_clk)
   );
 
@@ -311,6 +314,7 @@ module snp_fft_sched (
   ) u_frames (
       .clk      (clk),
       .rst_n    (rst_n),
+      .test_en  (test_en),
       .clr      (srst),
       .push     (fft_forward_go || fft_search_go || fft_inverse_go),
       .push_data(fft_frame_push_data),
@@ -449,6 +453,7 @@ module snp_fft_sched (
       .ADDR_WIDTH(SNP_FFT_BUF_BANK_ADDR_W)
   ) u_buffer_low (
       .clk  (clk_buf),
+      .test_en(test_en),
       .sleep(buf_sleep),
       .en   (fft_buf_en && !fft_buf_bank),
       .we   (fe_buf_we),
@@ -464,6 +469,7 @@ module snp_fft_sched (
       .ADDR_WIDTH(SNP_FFT_BUF_BANK_ADDR_W)
   ) u_buffer_high (
       .clk  (clk_buf),
+      .test_en(test_en),
       .sleep(buf_sleep),
       .en   (fft_buf_en && fft_buf_bank),
       .we   (fe_buf_we),
@@ -489,6 +495,7 @@ module snp_fft_sched (
   ) u_derotate (
       .clk        (clk),
       .rst_n      (rst_n),
+      .test_en    (test_en),
       .srst       (srst),
       .head_valid (fft_search_held),
       .head_inc   (fft_search_inc),
@@ -516,6 +523,7 @@ module snp_fft_sched (
   ) u_words (
       .clk      (clk),
       .rst_n    (rst_n),
+      .test_en  (test_en),
       .clr      (srst),
       .push     (fft_window_s1 || fft_rot_valid || fft_inverse_take),
       .push_data(fft_rot_valid ? fft_rot_data : fft_window_s1 ? fft_buf_rdata : ifft_data),
@@ -532,6 +540,7 @@ module snp_fft_sched (
   snp_fft_cp u_cp (
       .clk         (clk),
       .rst_n       (rst_n),
+      .test_en     (test_en),
       .srst        (srst),
       .early_valid (fft_early_s1),
       .late_valid  (fft_late_s1 || fft_last_s1),

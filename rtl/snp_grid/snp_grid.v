@@ -3,6 +3,7 @@
 module snp_grid (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        seq_srst,
     input  wire [31:0] cfg_carrier_inc,
     input  wire        seq_gating,
@@ -103,6 +104,7 @@ module snp_grid (
 
   snp_grid_ramp u_ramp (
       .clk                (clk),
+      .test_en            (test_en),
       .seq_grid_ramp_valid(seq_grid_ramp_valid),
       .seq_grid_ramp_bank (seq_grid_ramp_bank),
       .seq_grid_ramp_sym  (seq_grid_ramp_sym),
@@ -122,13 +124,14 @@ module snp_grid (
   snp_clk_gate u_gate_write (
       .clk    (clk),
       .en     (grid_write_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (grid_write_clk)
   );
 
   snp_grid_write u_write (
       .clk                 (grid_write_clk),
       .rst_n               (rst_n),
+      .test_en             (test_en),
       .seq_srst            (seq_srst),
       .cfg_carrier_inc     (cfg_carrier_inc),
       .fft_out_valid       (fft_out_valid),
@@ -213,7 +216,7 @@ module snp_grid (
   snp_clk_gate u_gate_flags (
       .clk    (clk),
       .en     (grid_flags_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (grid_flags_clk)
   );
 
@@ -256,7 +259,7 @@ module snp_grid (
   snp_clk_gate u_gate_search_flags (
       .clk    (clk),
       .en     (grid_search_flags_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (grid_search_flags_clk)
   );
 
@@ -298,7 +301,7 @@ module snp_grid (
       snp_clk_gate u_gate_exp (
           .clk    (clk),
           .en     (grid_exp_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (grid_exp_clk)
       );
 
@@ -330,7 +333,7 @@ module snp_grid (
       snp_clk_gate u_gate_exp (
           .clk    (clk),
           .en     (grid_exp_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (grid_exp_clk)
       );
 
@@ -358,13 +361,14 @@ module snp_grid (
   snp_clk_gate u_gate_read (
       .clk    (clk),
       .en     (grid_read_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (grid_read_clk)
   );
 
   snp_grid_read u_read (
       .clk                 (grid_read_clk),
       .rst_n               (rst_n),
+      .test_en             (test_en),
       .seq_srst            (seq_srst),
       .chest_grid_req      (chest_grid_req),
       .chest_grid_bank     (chest_grid_bank),
@@ -430,6 +434,7 @@ module snp_grid (
           .ADDR_WIDTH(SNP_GRID_MACRO_ADDR_W)
       ) u_ram (
           .clk  (clk),
+          .test_en(test_en),
           .sleep(grid_bank_sleep),
           .en   (grid_awake && (grid_write_here || grid_rd_en[macro])),
           .we   (grid_write_here),

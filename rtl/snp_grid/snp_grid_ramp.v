@@ -2,6 +2,7 @@
 
 module snp_grid_ramp (
     input  wire        clk,
+    input  wire        test_en,
     input  wire        seq_grid_ramp_valid,
     input  wire        seq_grid_ramp_bank,
     input  wire [ 3:0] seq_grid_ramp_sym,
@@ -46,7 +47,7 @@ module snp_grid_ramp (
       snp_clk_gate u_gate_word (
           .clk    (clk),
           .en     (word_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (word_clk)
       );
 

@@ -3,6 +3,7 @@
 module snp_grid_read (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     input  wire         chest_grid_req,
     input  wire         chest_grid_bank,
@@ -174,7 +175,7 @@ module snp_grid_read (
       snp_clk_gate u_gate_request (
           .clk    (clk),
           .en     (grid_gnt[reader]),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (grid_request_clk)
       );
 
@@ -241,7 +242,7 @@ module snp_grid_read (
       snp_clk_gate u_gate_delay (
           .clk    (clk),
           .en     (grid_valid_r1[reader]),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (grid_delay_clk)
       );
 
@@ -287,7 +288,7 @@ module snp_grid_read (
   snp_clk_gate u_gate_chest_return (
       .clk    (clk),
       .en     (grid_valid_r2[CHEST]),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (grid_chest_return_clk)
   );
 
@@ -306,7 +307,7 @@ module snp_grid_read (
   snp_clk_gate u_gate_sss_return (
       .clk    (clk),
       .en     (grid_valid_r2[SSS]),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (grid_sss_return_clk)
   );
 
@@ -325,7 +326,7 @@ module snp_grid_read (
   snp_clk_gate u_gate_eq_return (
       .clk    (clk),
       .en     (grid_valid_r2[EQ]),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (grid_eq_return_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_grid_write (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        seq_srst,
     input  wire [31:0] cfg_carrier_inc,
     input  wire        fft_out_valid,
@@ -222,7 +223,7 @@ module snp_grid_write (
       snp_clk_gate u_gate_stage (
           .clk    (clk),
           .en     (grid_stage_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (grid_stage_clk)
       );
 
@@ -337,7 +338,7 @@ module snp_grid_write (
   snp_clk_gate u_gate_factor (
       .clk    (clk),
       .en     (grid_factor_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (grid_factor_clk)
   );
 
@@ -403,7 +404,7 @@ module snp_grid_write (
   snp_clk_gate u_gate_sum (
       .clk    (clk),
       .en     (grid_sum_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (grid_sum_clk)
   );
 
@@ -421,7 +422,7 @@ module snp_grid_write (
   snp_clk_gate u_gate_result (
       .clk    (clk),
       .en     (grid_result_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (grid_result_clk)
   );
 
@@ -478,7 +479,7 @@ module snp_grid_write (
   snp_clk_gate u_gate_hold (
       .clk    (clk),
       .en     (grid_hold_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (grid_hold_clk)
   );
 
@@ -504,7 +505,7 @@ module snp_grid_write (
   snp_clk_gate u_gate_store (
       .clk    (clk),
       .en     (grid_store_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (grid_store_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_pss (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        seq_srst,
     input  wire        seq_smp_valid,
     input  wire        fe_pss_valid,
@@ -86,6 +87,7 @@ module snp_pss (
   snp_pss_decim u_decim (
       .clk           (clk),
       .rst_n         (rst_n),
+      .test_en       (test_en),
       .pss_clear     (pss_clear),
       .pss_tap_valid (tap_valid),
       .pss_tap_data  (fe_pss_data),
@@ -112,6 +114,7 @@ module snp_pss (
   snp_pss_corr u_corr (
       .clk           (clk),
       .rst_n         (rst_n),
+      .test_en       (test_en),
       .pss_clear     (pss_clear),
       .pss_dec_valid (dec_valid),
       .pss_dec_data  (dec_data),
@@ -139,6 +142,7 @@ module snp_pss (
   snp_pss_power u_power (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_en        (test_en),
       .pss_clear      (pss_clear),
       .pss_hold0      (hold0),
       .pss_hold1      (hold1),
@@ -180,6 +184,7 @@ module snp_pss (
   snp_pss_peak u_peak (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .test_en             (test_en),
       .pss_clear           (pss_clear),
       .pss_power_valid     (power_valid),
       .pss_power_root      (power_root),
@@ -221,6 +226,7 @@ module snp_pss (
   snp_pss_table u_table (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_en          (test_en),
       .pss_clear        (pss_clear),
       .pss_table_clear  (pss_table_clear),
       .pss_event        (hist_event),

@@ -3,6 +3,7 @@
 module snp_pss_corr (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         pss_clear,
     input  wire         pss_dec_valid,
     input  wire [ 12:0] pss_dec_data,
@@ -131,7 +132,7 @@ module snp_pss_corr (
       snp_clk_gate u_gate_window (
           .clk    (clk),
           .en     (pss_window_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (pss_window_clk)
       );
 
@@ -241,7 +242,7 @@ module snp_pss_corr (
   snp_clk_gate u_gate_rotate (
       .clk    (clk),
       .en     (pss_rotate_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_rotate_clk)
   );
 
@@ -273,14 +274,14 @@ module snp_pss_corr (
   snp_clk_gate u_gate_acc (
       .clk    (clk),
       .en     (pss_acc_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_acc_clk)
   );
 
   snp_clk_gate u_gate_half (
       .clk    (clk),
       .en     (pss_half_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_half_clk)
   );
 
@@ -497,21 +498,21 @@ module snp_pss_corr (
   snp_clk_gate u_gate_out (
       .clk    (clk),
       .en     (pss_out_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_out_clk)
   );
 
   snp_clk_gate u_gate_hold0 (
       .clk    (clk),
       .en     (pss_hold0_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_hold0_clk)
   );
 
   snp_clk_gate u_gate_hold1 (
       .clk    (clk),
       .en     (pss_hold1_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_hold1_clk)
   );
 

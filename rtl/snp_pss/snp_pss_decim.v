@@ -3,6 +3,7 @@
 module snp_pss_decim (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        pss_clear,
     input  wire        pss_tap_valid,
     input  wire [63:0] pss_tap_data,
@@ -49,6 +50,7 @@ module snp_pss_decim (
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
+      .test_en  (test_en),
       .clr      (pss_clear),
       .push     (pss_tap_valid),
       .push_data({pss_tap_first, pss_tap_mark, pss_tap_data}),
@@ -99,7 +101,7 @@ module snp_pss_decim (
       snp_clk_gate u_gate_line (
           .clk    (clk),
           .en     (pss_line_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (pss_line_clk)
       );
 
@@ -197,7 +199,7 @@ module snp_pss_decim (
   snp_clk_gate u_gate_mac (
       .clk    (clk),
       .en     (pss_mac_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_mac_clk)
   );
 
@@ -287,7 +289,7 @@ module snp_pss_decim (
   snp_clk_gate u_gate_fir (
       .clk    (clk),
       .en     (pss_fir_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_fir_clk)
   );
 
@@ -381,7 +383,7 @@ module snp_pss_decim (
   snp_clk_gate u_gate_sample (
       .clk    (clk),
       .en     (pss_sample_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_sample_clk)
   );
 
@@ -454,6 +456,7 @@ module snp_pss_decim (
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .test_en  (test_en),
       .clr      (pss_clear),
       .push     (pss_y_valid_s5),
       .push_data({pss_y_new_s5, y_code[3], y_code[2], y_code[1], y_code[0]}),

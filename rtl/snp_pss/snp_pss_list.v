@@ -2,6 +2,7 @@
 
 module snp_pss_list (
     clk,
+    test_en,
     pss_track_load,
     pss_track_write,
     pss_order_load,
@@ -16,6 +17,7 @@ module snp_pss_list (
   `include "snp_pss_defs.vh"
 
   input wire clk;
+  input wire test_en;
   input wire [SNP_PSS_TRACKS-1:0] pss_track_load;
   input wire [SNP_PSS_TRACK_W-1:0] pss_track_write;
   input wire [SNP_PSS_TRACKS-1:0] pss_order_load;
@@ -44,7 +46,7 @@ module snp_pss_list (
       snp_clk_gate u_gate_track (
           .clk    (clk),
           .en     (pss_track_load[track]),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (pss_track_clk)
       );
 
@@ -55,7 +57,7 @@ module snp_pss_list (
       snp_clk_gate u_gate_order (
           .clk    (clk),
           .en     (pss_order_load[track]),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (pss_order_clk)
       );
 

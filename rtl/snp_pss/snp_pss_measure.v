@@ -3,6 +3,7 @@
 module snp_pss_measure (
     clk,
     rst_n,
+    test_en,
     pss_clear,
     pss_period_end,
     pss_event,
@@ -38,6 +39,7 @@ module snp_pss_measure (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire pss_clear;
   input wire pss_period_end;
   input wire pss_event;
@@ -158,7 +160,7 @@ module snp_pss_measure (
   snp_clk_gate u_gate_moved (
       .clk    (clk),
       .en     (pss_u1_valid),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_moved_clk)
   );
 

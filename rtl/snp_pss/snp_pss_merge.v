@@ -3,6 +3,7 @@
 module snp_pss_merge (
     clk,
     rst_n,
+    test_en,
     pss_table_clear,
     pss_period_end,
     pss_chal_valid,
@@ -42,6 +43,7 @@ module snp_pss_merge (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire pss_table_clear;
   input wire pss_period_end;
   input wire [SNP_PSS_CHALLENGERS-1:0] pss_chal_valid;
@@ -393,7 +395,7 @@ module snp_pss_merge (
   snp_clk_gate u_gate_prev (
       .clk    (clk),
       .en     (prev_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_prev_clk)
   );
 
@@ -410,7 +412,7 @@ module snp_pss_merge (
   snp_clk_gate u_gate_free (
       .clk    (clk),
       .en     (free_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_free_clk)
   );
 

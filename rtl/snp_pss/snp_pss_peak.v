@@ -3,6 +3,7 @@
 module snp_pss_peak (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         pss_clear,
     input  wire         pss_power_valid,
     input  wire [  1:0] pss_power_root,
@@ -65,7 +66,7 @@ module snp_pss_peak (
   snp_clk_gate u_gate_best (
       .clk    (clk),
       .en     (pss_best_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_best_clk)
   );
 
@@ -123,14 +124,14 @@ module snp_pss_peak (
   snp_clk_gate u_gate_hist (
       .clk    (clk),
       .en     (pss_hist_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_hist_clk)
   );
 
   snp_clk_gate u_gate_bound (
       .clk    (clk),
       .en     (pss_bound_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_bound_clk)
   );
 
@@ -268,14 +269,14 @@ module snp_pss_peak (
   snp_clk_gate u_gate_test (
       .clk    (clk),
       .en     (pss_test_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_test_clk)
   );
 
   snp_clk_gate u_gate_found (
       .clk    (clk),
       .en     (pss_found_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_found_clk)
   );
 
@@ -389,7 +390,7 @@ module snp_pss_peak (
       snp_clk_gate u_gate_chal (
           .clk    (clk),
           .en     (pss_chal_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (pss_chal_clk)
       );
 

@@ -3,6 +3,7 @@
 module snp_pss_power (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         pss_clear,
     input  wire [779:0] pss_hold0,
     input  wire [779:0] pss_hold1,
@@ -126,7 +127,7 @@ module snp_pss_power (
   snp_clk_gate u_gate_walk (
       .clk    (clk),
       .en     (pss_walk_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (pss_walk_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_pss_table (
     clk,
     rst_n,
+    test_en,
     pss_clear,
     pss_table_clear,
     pss_event,
@@ -42,6 +43,7 @@ module snp_pss_table (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire pss_clear;
   input wire pss_table_clear;
   input wire pss_event;
@@ -97,6 +99,7 @@ module snp_pss_table (
 
   snp_pss_list u_list (
       .clk            (clk),
+      .test_en        (test_en),
       .pss_track_load (track_load),
       .pss_track_write(track_write),
       .pss_order_load (order_load),
@@ -125,6 +128,7 @@ module snp_pss_table (
   snp_pss_measure u_measure (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_en          (test_en),
       .pss_clear        (pss_clear),
       .pss_period_end   (pss_period_end),
       .pss_event        (pss_event),
@@ -166,6 +170,7 @@ module snp_pss_table (
   snp_pss_merge u_merge (
       .clk             (clk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .pss_table_clear (pss_table_clear),
       .pss_period_end  (pss_period_end),
       .pss_chal_valid  (pss_chal_valid),

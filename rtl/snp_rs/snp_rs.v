@@ -3,6 +3,7 @@
 module snp_rs (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     input  wire [  9:0] cfg_cell_id,
     input  wire [  8:0] cfg_crb_offset,
@@ -60,6 +61,7 @@ module snp_rs (
   snp_rs_gold u_gold (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (test_en),
       .rs_gold_clr       (seq_srst),
       .rs_gold_start     (chest_rs_start),
       .rs_gold_desc      (chest_rs_desc),
@@ -80,6 +82,7 @@ module snp_rs (
   snp_rs_scan u_dmrs_scan (
       .clk                (clk),
       .rst_n              (rst_n),
+      .test_en            (test_en),
       .rs_scan_clr        (seq_srst),
       .rs_scan_start      (chest_rs_start),
       .rs_scan_go         (rs_gold_ready),
@@ -144,6 +147,7 @@ module snp_rs (
   snp_rs_scan u_data_scan (
       .clk                (clk),
       .rst_n              (rst_n),
+      .test_en            (test_en),
       .rs_scan_clr        (seq_srst),
       .rs_scan_start      (eq_rs_start),
       .rs_scan_go         (rs_data_go),

@@ -3,6 +3,7 @@
 module snp_rs_gold (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         rs_gold_clr,
     input  wire         rs_gold_start,
     input  wire [191:0] rs_gold_desc,
@@ -69,7 +70,7 @@ module snp_rs_gold (
   snp_clk_gate u_gate_desc (
       .clk    (clk),
       .en     (rs_gold_desc_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (rs_gold_desc_clk)
   );
 
@@ -124,7 +125,7 @@ module snp_rs_gold (
   snp_clk_gate u_gate_operand (
       .clk    (clk),
       .en     (rs_gold_operand_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (rs_gold_operand_clk)
   );
 
@@ -162,7 +163,7 @@ module snp_rs_gold (
   snp_clk_gate u_gate_mul (
       .clk    (clk),
       .en     (rs_gold_mul_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (rs_gold_mul_clk)
   );
 
@@ -269,7 +270,7 @@ module snp_rs_gold (
   snp_clk_gate u_gate_sequence (
       .clk    (clk),
       .en     (rs_gold_sequence_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (rs_gold_sequence_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_rs_scan (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        rs_scan_clr,
     input  wire        rs_scan_start,
     input  wire        rs_scan_go,
@@ -82,14 +83,14 @@ module snp_rs_scan (
   snp_clk_gate u_gate_pattern (
       .clk    (clk),
       .en     (rs_scan_start),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (rs_scan_pattern_clk)
   );
 
   snp_clk_gate u_gate_table (
       .clk    (clk),
       .en     (rs_scan_table_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (rs_scan_table_clk)
   );
 

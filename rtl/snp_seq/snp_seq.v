@@ -4,6 +4,7 @@ module snp_seq (
     clk,
     clk_core,
     rst_n,
+    test_en,
     trx_strobe,
     trx_a0_i,
     trx_a0_q,
@@ -198,6 +199,7 @@ module snp_seq (
   input wire clk;
   input wire clk_core;
   input wire rst_n;
+  input wire test_en;
   input wire trx_strobe;
   input wire [11:0] trx_a0_i;
   input wire [11:0] trx_a0_q;
@@ -503,6 +505,7 @@ module snp_seq (
   snp_seq_time u_time (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_en          (test_en),
       .trx_strobe       (trx_strobe),
       .trx_a0_i         (trx_a0_i),
       .trx_a0_q         (trx_a0_q),
@@ -536,6 +539,7 @@ module snp_seq (
   snp_seq_queue u_queue (
       .clk                (clk_core),
       .rst_n              (rst_n),
+      .test_en            (test_en),
       .seq_clear          (seq_srst_copy[SEQ_COPY_QUEUE]),
       .csr_push_req       (csr_push_req),
       .csr_push_desc      (csr_push_desc),
@@ -561,6 +565,7 @@ module snp_seq (
   snp_seq_slot u_slot (
       .clk                    (clk_core),
       .rst_n                  (rst_n),
+      .test_en                (test_en),
       .seq_srst               (seq_srst_copy[SEQ_COPY_SLOT]),
       .seq_srst_first         (seq_srst_first),
       .seq_count              (seq_count),
@@ -658,6 +663,7 @@ module snp_seq (
   snp_seq_search u_search (
       .clk                  (clk_core),
       .rst_n                (rst_n),
+      .test_en              (test_en),
       .seq_srst             (seq_srst_copy[SEQ_COPY_SEARCH]),
       .seq_smp_valid        (seq_smp_accept),
       .seq_count            (seq_count),
@@ -736,7 +742,7 @@ module snp_seq (
   snp_clk_gate u_gate_track (
       .clk    (clk),
       .en     (seq_track_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (seq_track_clk)
   );
 
@@ -824,6 +830,7 @@ module snp_seq (
   snp_seq_drx u_drx (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (test_en),
       .cfg_gating        (cfg_gating),
       .cfg_drx_enable    (cfg_drx_enable),
       .cfg_drx_sleep_lead(cfg_drx_sleep_lead),

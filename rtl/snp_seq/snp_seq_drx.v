@@ -3,6 +3,7 @@
 module snp_seq_drx (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        cfg_gating,
     input  wire        cfg_drx_enable,
     input  wire [23:0] cfg_drx_sleep_lead,
@@ -107,21 +108,21 @@ module snp_seq_drx (
   snp_clk_gate u_gate_head (
       .clk    (clk),
       .en     (drx_head_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (drx_head_clk)
   );
 
   snp_clk_gate u_gate_far (
       .clk    (clk),
       .en     (drx_far_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (drx_far_clk)
   );
 
   snp_clk_gate u_gate_slept (
       .clk    (clk),
       .en     (drx_slept_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (drx_slept_clk)
   );
 
@@ -286,7 +287,7 @@ module snp_seq_drx (
   snp_clk_gate u_gate_skip (
       .clk    (clk),
       .en     (seq_skip_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (seq_skip_clk)
   );
 

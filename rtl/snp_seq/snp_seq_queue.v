@@ -3,6 +3,7 @@
 module snp_seq_queue (
     clk,
     rst_n,
+    test_en,
     seq_clear,
     csr_push_req,
     csr_push_desc,
@@ -30,6 +31,7 @@ module snp_seq_queue (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire seq_clear;
   input wire csr_push_req;
   input wire [SNP_DESC_W-1:0] csr_push_desc;
@@ -244,7 +246,7 @@ module snp_seq_queue (
   snp_clk_gate u_gate_late (
       .clk    (clk),
       .en     (seq_late_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (seq_late_clk)
   );
 
@@ -288,7 +290,7 @@ module snp_seq_queue (
   snp_clk_gate u_gate_last (
       .clk    (clk),
       .en     (seq_last_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (seq_last_clk)
   );
 
@@ -337,7 +339,7 @@ module snp_seq_queue (
       snp_clk_gate u_gate_entry (
           .clk    (clk),
           .en     (seq_queue_gate_en[entry]),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (seq_entry_clk)
       );
 
@@ -366,7 +368,7 @@ module snp_seq_queue (
   snp_clk_gate u_gate_head (
       .clk    (clk),
       .en     (seq_head_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (seq_head_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_seq_request (
     clk,
     rst_n,
+    test_en,
     seq_srst,
     seq_smp_boundary,
     seq_smp_sym_start,
@@ -51,6 +52,7 @@ module snp_seq_request (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire seq_srst;
   input wire seq_smp_boundary;
   input wire seq_smp_sym_start;
@@ -152,6 +154,7 @@ module snp_seq_request (
   ) u_req_fifo (
       .clk(clk),
       .rst_n(rst_n),
+      .test_en(test_en),
       .clr(seq_srst),
       .push(seq_fifo_push),
       .push_data(seq_req_push ? {

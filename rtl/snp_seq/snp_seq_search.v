@@ -3,6 +3,7 @@
 module snp_seq_search (
     clk,
     rst_n,
+    test_en,
     seq_srst,
     seq_smp_valid,
     seq_count,
@@ -76,6 +77,7 @@ module snp_seq_search (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire seq_srst;
   input wire seq_smp_valid;
   input wire [SNP_COUNT_W-1:0] seq_count;
@@ -224,6 +226,7 @@ module snp_seq_search (
   snp_seq_search_cand u_cand (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (test_en),
       .seq_srst          (seq_srst),
       .seq_search_idle   (seq_search_idle),
       .seq_take          (seq_take),
@@ -254,6 +257,7 @@ module snp_seq_search (
   snp_seq_window u_window (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .test_en              (test_en),
       .seq_srst             (seq_srst),
       .seq_search_idle      (seq_search_idle),
       .seq_search_bank      (seq_search_bank),

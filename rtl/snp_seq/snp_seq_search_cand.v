@@ -3,6 +3,7 @@
 module snp_seq_search_cand (
     clk,
     rst_n,
+    test_en,
     seq_srst,
     seq_search_idle,
     seq_take,
@@ -35,6 +36,7 @@ module snp_seq_search_cand (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire seq_srst;
   input wire seq_search_idle;
   input wire seq_take;
@@ -126,7 +128,7 @@ module snp_seq_search_cand (
       snp_clk_gate u_gate_burst (
           .clk    (clk),
           .en     (seq_burst_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (seq_burst_clk)
       );
 
@@ -149,7 +151,7 @@ module snp_seq_search_cand (
       snp_clk_gate u_gate_next (
           .clk    (clk),
           .en     (seq_next_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (seq_next_clk)
       );
 

@@ -3,6 +3,7 @@
 module snp_seq_slot (
     clk,
     rst_n,
+    test_en,
     seq_srst,
     seq_srst_first,
     seq_count,
@@ -103,6 +104,7 @@ module snp_seq_slot (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire seq_srst;
   input wire seq_srst_first;
   input wire [SNP_COUNT_W-1:0] seq_count;
@@ -340,7 +342,7 @@ module snp_seq_slot (
   snp_clk_gate u_gate_no_bank (
       .clk    (clk),
       .en     (seq_no_bank_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (seq_no_bank_clk)
   );
 
@@ -370,7 +372,7 @@ module snp_seq_slot (
   snp_clk_gate u_gate_late (
       .clk    (clk),
       .en     (seq_late_valid && !seq_srst),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (seq_late_clk)
   );
 
@@ -414,7 +416,7 @@ module snp_seq_slot (
   snp_clk_gate u_gate_job (
       .clk    (clk),
       .en     (seq_job_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (seq_job_clk)
   );
 
@@ -484,6 +486,7 @@ module snp_seq_slot (
   snp_seq_request u_request (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .test_en               (test_en),
       .seq_srst              (seq_srst),
       .seq_smp_boundary      (seq_smp_boundary),
       .seq_smp_sym_start     (seq_smp_sym_start),
@@ -665,7 +668,7 @@ module snp_seq_slot (
       snp_clk_gate u_gate_context (
           .clk    (clk),
           .en     (seq_here_alloc && !seq_srst),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (seq_context_clk)
       );
 

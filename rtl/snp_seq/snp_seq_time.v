@@ -3,6 +3,7 @@
 module snp_seq_time (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        trx_strobe,
     input  wire [11:0] trx_a0_i,
     input  wire [11:0] trx_a0_q,
@@ -107,14 +108,14 @@ module snp_seq_time (
   snp_clk_gate u_gate_count (
       .clk    (clk),
       .en     (seq_count_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (seq_count_clk)
   );
 
   snp_clk_gate u_gate_time (
       .clk    (clk),
       .en     (seq_time_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (seq_time_clk)
   );
 

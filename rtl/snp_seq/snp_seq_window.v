@@ -3,6 +3,7 @@
 module snp_seq_window (
     clk,
     rst_n,
+    test_en,
     seq_srst,
     seq_search_idle,
     seq_search_bank,
@@ -39,6 +40,7 @@ module snp_seq_window (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire seq_srst;
   input wire seq_search_idle;
   input wire seq_search_bank;
@@ -108,7 +110,7 @@ module snp_seq_window (
       snp_clk_gate u_gate_symbol (
           .clk    (clk),
           .en     (seq_sym_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (seq_sym_clk)
       );
 
@@ -201,7 +203,7 @@ module snp_seq_window (
       snp_clk_gate u_gate_window (
           .clk    (clk),
           .en     (seq_win_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (seq_win_clk)
       );
 

@@ -3,6 +3,7 @@
 module snp_sss (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     input  wire         seq_ram_sleep_sss,
     input  wire         seq_job_valid,
@@ -146,6 +147,7 @@ module snp_sss (
   snp_sss_ctl u_ctl (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (test_en),
       .seq_srst          (seq_srst),
       .seq_job_valid     (seq_job_valid),
       .seq_job_ctx       (seq_job_ctx),
@@ -202,6 +204,7 @@ module snp_sss (
   ) u_read (
       .clk                (clk),
       .rst_n              (rst_n),
+      .test_en            (test_en),
       .seq_srst           (seq_srst),
       .sss_item_start     (sss_item_start),
       .sss_item_bank      (sss_item_bank),
@@ -253,6 +256,7 @@ module snp_sss (
   snp_sss_front u_front (
       .clk                (clk),
       .rst_n              (rst_n),
+      .test_en            (test_en),
       .seq_srst           (seq_srst),
       .sss_item_start     (sss_item_start),
       .sss_ret_valid      (sss_ret_valid),
@@ -279,6 +283,7 @@ module snp_sss (
   snp_sss_dmrs u_dmrs (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (test_en),
       .seq_srst          (seq_srst),
       .sss_item_start    (sss_item_start),
       .sss_ret_valid     (sss_ret_valid),
@@ -312,6 +317,7 @@ module snp_sss (
   ) u_pbch (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_en          (test_en),
       .seq_srst         (seq_srst),
       .sss_store_sleep  (sss_store_sleep),
       .sss_item_start   (sss_item_start),
@@ -342,6 +348,7 @@ module snp_sss (
   ) u_corr (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_en          (test_en),
       .seq_srst         (seq_srst),
       .seq_ram_sleep_sss(seq_ram_sleep_sss),
       .sss_store_sleep  (sss_store_sleep),
@@ -371,6 +378,7 @@ module snp_sss (
   snp_sss_meas u_meas (
       .clk             (clk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .seq_srst        (seq_srst),
       .sss_meas_start  (sss_meas_start),
       .sss_corr_c_re   (sss_corr_c_re),
@@ -394,6 +402,7 @@ module snp_sss (
   snp_sss_wrap u_wrap (
       .clk           (clk),
       .rst_n         (rst_n),
+      .test_en       (test_en),
       .seq_srst      (seq_srst),
       .sss_item_start(sss_item_start),
       .sss_meas_done (sss_meas_done),

@@ -6,6 +6,7 @@ module snp_sss_corr #(
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
+    input  wire                              test_en,
     input  wire                              seq_srst,
     input  wire                              seq_ram_sleep_sss,
     input  wire                              sss_store_sleep,
@@ -224,6 +225,7 @@ module snp_sss_corr #(
       .ADDR_WIDTH(9)
   ) u_buf (
       .clk  (clk),
+      .test_en(test_en),
       .sleep(seq_ram_sleep_sss),
       .en   (sss_buf_we || sss_corr_running),
       .we   (sss_buf_we),
@@ -404,6 +406,7 @@ module snp_sss_corr #(
       .ADDR_WIDTH(12)
   ) u_store (
       .clk(clk),
+      .test_en(test_en),
       .sleep(sss_store_sleep),
       .en(sss_corr_store_read || sss_corr_store_write),
       .we(sss_corr_store_write),

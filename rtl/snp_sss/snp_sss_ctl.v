@@ -3,6 +3,7 @@
 module snp_sss_ctl (
     input  wire                clk,
     input  wire                rst_n,
+    input  wire                test_en,
     input  wire                seq_srst,
     input  wire                seq_job_valid,
     input  wire        [  2:0] seq_job_ctx,
@@ -141,7 +142,7 @@ module snp_sss_ctl (
   snp_clk_gate u_gate_third (
       .clk    (clk),
       .en     (sss_state == ST_PREP),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_third_clk)
   );
 
@@ -199,7 +200,7 @@ module snp_sss_ctl (
   snp_clk_gate u_gate_margin (
       .clk    (clk),
       .en     (sss_state == ST_LEAD),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_margin_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_sss_dmrs (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        seq_srst,
     input  wire        sss_item_start,
     input  wire        sss_ret_valid,
@@ -265,7 +266,7 @@ module snp_sss_dmrs (
       snp_clk_gate u_gate_edge (
           .clk    (clk),
           .en     (sss_edge_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (sss_edge_clk)
       );
 
@@ -288,7 +289,7 @@ module snp_sss_dmrs (
   snp_clk_gate u_gate_pair_mul (
       .clk    (clk),
       .en     (sss_pair_mul_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_pair_mul_clk)
   );
   genvar lane_pair;

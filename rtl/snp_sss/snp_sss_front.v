@@ -3,6 +3,7 @@
 module snp_sss_front (
     input  wire              clk,
     input  wire              rst_n,
+    input  wire              test_en,
     input  wire              seq_srst,
     input  wire              sss_item_start,
     input  wire              sss_ret_valid,
@@ -134,7 +135,7 @@ module snp_sss_front (
   snp_clk_gate u_gate_window (
       .clk    (clk),
       .en     (sss_window_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_window_clk)
   );
 
@@ -228,14 +229,14 @@ module snp_sss_front (
   snp_clk_gate u_gate_op_a (
       .clk    (clk),
       .en     (sss_op_a_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_op_a_clk)
   );
 
   snp_clk_gate u_gate_op_b (
       .clk    (clk),
       .en     (sss_op_b_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_op_b_clk)
   );
 
@@ -292,7 +293,7 @@ module snp_sss_front (
   snp_clk_gate u_gate_mul (
       .clk    (clk),
       .en     (sss_mul_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_mul_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_sss_meas (
     input  wire               clk,
     input  wire               rst_n,
+    input  wire               test_en,
     input  wire               seq_srst,
     input  wire               sss_meas_start,
     input  wire signed [22:0] sss_corr_c_re,
@@ -112,7 +113,7 @@ module snp_sss_meas (
   snp_clk_gate u_gate_product (
       .clk    (clk),
       .en     (sss_product_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_product_clk)
   );
 

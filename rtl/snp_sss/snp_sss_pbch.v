@@ -6,6 +6,7 @@ module snp_sss_pbch #(
 ) (
     input  wire                              clk,
     input  wire                              rst_n,
+    input  wire                              test_en,
     input  wire                              seq_srst,
     input  wire                              sss_store_sleep,
     input  wire                              sss_item_start,
@@ -168,7 +169,7 @@ module snp_sss_pbch #(
       snp_clk_gate u_gate_entry (
           .clk    (clk),
           .en     (sss_entry_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (sss_entry_clk)
       );
 
@@ -387,28 +388,28 @@ module snp_sss_pbch #(
   snp_clk_gate u_gate_shift (
       .clk    (clk),
       .en     (sss_update),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_shift_clk)
   );
 
   snp_clk_gate u_gate_term (
       .clk    (clk),
       .en     (sss_round_s1),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_term_clk)
   );
 
   snp_clk_gate u_gate_word (
       .clk    (clk),
       .en     (sss_hold_s3),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_word_clk)
   );
 
   snp_clk_gate u_gate_sum (
       .clk    (clk),
       .en     (sss_add_s4),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_sum_clk)
   );
 
@@ -444,6 +445,7 @@ module snp_sss_pbch #(
       .ADDR_WIDTH(8)
   ) u_store (
       .clk  (clk),
+      .test_en(test_en),
       .sleep(sss_store_sleep),
       .en   (sss_read_s2 || sss_write_s5),
       .we   (sss_write_s5),
@@ -463,7 +465,7 @@ module snp_sss_pbch #(
   snp_clk_gate u_gate_best (
       .clk    (clk),
       .en     (sss_track),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_best_clk)
   );
 
@@ -495,7 +497,7 @@ module snp_sss_pbch #(
   snp_clk_gate u_gate_margin (
       .clk    (clk),
       .en     (sss_margin_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_margin_clk)
   );
 

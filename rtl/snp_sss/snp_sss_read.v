@@ -6,6 +6,7 @@ module snp_sss_read #(
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
+    input  wire                        test_en,
     input  wire                        seq_srst,
     input  wire                        sss_item_start,
     input  wire                        sss_item_bank,
@@ -132,6 +133,7 @@ module snp_sss_read #(
   snp_rs_gold u_gold (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (test_en),
       .rs_gold_clr       (seq_srst),
       .rs_gold_start     (sss_gold_start),
       .rs_gold_desc      (sss_gold_desc),

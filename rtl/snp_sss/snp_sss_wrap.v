@@ -3,6 +3,7 @@
 module snp_sss_wrap (
     input  wire               clk,
     input  wire               rst_n,
+    input  wire               test_en,
     input  wire               seq_srst,
     input  wire               sss_item_start,
     input  wire               sss_meas_done,
@@ -77,7 +78,7 @@ module snp_sss_wrap (
   snp_clk_gate u_gate_scale (
       .clk    (clk),
       .en     (sss_scale_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_scale_clk)
   );
 

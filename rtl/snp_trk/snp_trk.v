@@ -3,6 +3,7 @@
 module snp_trk (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     input  wire         seq_smp_boundary,
     input  wire [ 13:0] seq_slot_count,
@@ -236,14 +237,14 @@ module snp_trk (
   snp_clk_gate u_gate_cp (
       .clk    (clk),
       .en     (trk_cp_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (trk_cp_clk)
   );
 
   snp_clk_gate u_gate_chest (
       .clk    (clk),
       .en     (trk_chest_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (trk_chest_clk)
   );
 
@@ -479,42 +480,42 @@ module snp_trk (
       snp_clk_gate u_gate_head (
           .clk    (clk),
           .en     (trk_head_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (trk_head_clk)
       );
 
       snp_clk_gate u_gate_sum_cp (
           .clk    (clk),
           .en     (trk_sum_cp_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (trk_sum_cp_clk)
       );
 
       snp_clk_gate u_gate_sum_slope (
           .clk    (clk),
           .en     (trk_sum_slope_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (trk_sum_slope_clk)
       );
 
       snp_clk_gate u_gate_slope_first (
           .clk    (clk),
           .en     (trk_slope_first_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (trk_slope_first_clk)
       );
 
       snp_clk_gate u_gate_phase (
           .clk    (clk),
           .en     (trk_phase_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (trk_phase_clk)
       );
 
       snp_clk_gate u_gate_prof (
           .clk    (clk),
           .en     (trk_prof_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (trk_prof_clk)
       );
 
@@ -595,6 +596,7 @@ module snp_trk (
   snp_trk_profile u_profile (
       .clk           (clk),
       .rst_n         (rst_n),
+      .test_en       (test_en),
       .srst          (seq_srst),
       .ram_sleep_req (seq_ram_sleep_trk),
       .thr_shift     ({1'b0, cfg_trk_gains[SNP_TRK_THR_LSB+:SNP_TRK_THR_W]}),
@@ -618,6 +620,7 @@ module snp_trk (
   snp_trk_close u_close (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_en        (test_en),
       .srst           (seq_srst),
       .boundary       (seq_smp_boundary),
       .clear          (cfg_trk_clear),

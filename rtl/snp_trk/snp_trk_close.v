@@ -3,6 +3,7 @@
 module snp_trk_close (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         srst,
     input  wire         boundary,
     input  wire         clear,
@@ -278,7 +279,7 @@ module snp_trk_close (
   snp_clk_gate u_gate_close (
       .clk    (clk),
       .en     (trk_close_load),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (trk_close_clk)
   );
 

@@ -3,6 +3,7 @@
 module snp_trk_profile (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        srst,
     input  wire        ram_sleep_req,
     input  wire [ 3:0] thr_shift,
@@ -297,6 +298,7 @@ module snp_trk_profile (
       .ADDR_WIDTH(ADDR_W)
   ) u_ram (
       .clk  (clk),
+      .test_en(test_en),
       .sleep(ram_sleep),
       .en   (ram_en),
       .we   (ram_we),

@@ -82,6 +82,7 @@ module m027_pair (
       .clk            (clk),
       .csr_gclk       (csr_gclk),
       .rst_n          (rst_n),
+      .test_en        (1'b0),
       .apb_psel       (apb_psel),
       .apb_penable    (apb_penable),
       .apb_pwrite     (apb_pwrite),
@@ -144,6 +145,7 @@ module m027_pair (
   snp_seq_queue u_queue (
       .clk                (clk),
       .rst_n              (rst_n),
+      .test_en            (1'b0),
       .seq_clear          (seq_clear),
       .csr_push_req       (csr_push_req),
       .csr_push_desc      (csr_push_desc),

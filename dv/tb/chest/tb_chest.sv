@@ -108,6 +108,7 @@ module tb_chest;
   snp_chest dut (
       .clk                 (chest_clk),
       .rst_n               (rst_n),
+      .test_en             (1'b0),
       .seq_srst            (seq_srst),
       .seq_ram_sleep_chest (1'b0),
       .seq_job_valid       (seq_job_valid),

@@ -32,6 +32,7 @@ module tb_common_fifo #(
   ) u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
+      .test_en  (1'b0),
       .clr      (clr),
       .push     (push),
       .push_data(push_data),

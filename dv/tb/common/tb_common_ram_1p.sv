@@ -27,6 +27,7 @@ module tb_common_ram_1p #(
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_dut (
       .clk  (clk),
+      .test_en(1'b0),
       .sleep(sleep),
       .en   (en),
       .we   (we),

@@ -29,6 +29,7 @@ module tb_common_ram_2p #(
       .ADDR_WIDTH(ADDR_WIDTH)
   ) u_dut (
       .clk    (clk),
+      .test_en(1'b0),
       .sleep  (sleep),
       .wr_en  (wr_en),
       .wr_addr(wr_addr),

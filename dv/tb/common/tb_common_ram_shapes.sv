@@ -92,6 +92,7 @@ module tb_common_ram_shapes (
         .ADDR_WIDTH(ADDR_WIDTH)
     ) u_ram (
         .clk  (clk),
+        .test_en(1'b0),
         .sleep(1'b0),
         .en   (1'b0),
         .we   (1'b0),
@@ -119,6 +120,7 @@ module tb_common_ram_shapes (
         .ADDR_WIDTH(ADDR_WIDTH)
     ) u_ram (
         .clk    (clk),
+        .test_en(1'b0),
         .sleep  (1'b0),
         .wr_en  (1'b0),
         .wr_addr('0),

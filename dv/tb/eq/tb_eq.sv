@@ -123,6 +123,7 @@ module tb_eq;
   snp_eq u_eq (
       .clk                (eq_clk),
       .rst_n              (rst_n),
+      .test_en            (1'b0),
       .seq_srst           (seq_srst),
       .seq_job_valid      (seq_job_valid),
       .seq_job_ctx        (seq_job_ctx),

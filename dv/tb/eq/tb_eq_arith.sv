@@ -62,6 +62,7 @@ module tb_eq_arith;
       .MULS  (SOLVE_MULS)
   ) u_clocks (
       .clk        (clk),
+      .test_en    (1'b0),
       .stage_valid(stage_valid),
       .stage_clk  (stage_clk),
       .mul_clk    (mul_clk)
@@ -72,6 +73,7 @@ module tb_eq_arith;
   ) u_solve (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_en          (1'b0),
       .seq_srst         (1'b0),
       .stage_clk        (stage_clk),
       .mul_clk          (mul_clk),

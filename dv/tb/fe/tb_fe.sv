@@ -55,6 +55,7 @@ module tb_fe;
   snp_fe dut (
       .clk               (clk),
       .rst_n             (rst_n),
+      .test_en           (1'b0),
       .seq_srst          (seq_srst),
       .seq_smp_valid     (seq_smp_valid),
       .seq_smp_data      (seq_smp_data),

@@ -131,6 +131,7 @@ module tb_fft;
       .clk                   (clk),
       .clk_buf               (clk),
       .rst_n                 (rst_n),
+      .test_en               (1'b0),
       .seq_srst              (seq_srst),
       .seq_count             (seq_count),
       .seq_buf_sleep         (seq_buf_sleep),

@@ -47,6 +47,7 @@ module tb_gl_rs;
   snp_rs u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_en        (1'b0),
       .seq_srst       (seq_srst),
       .cfg_cell_id    (cfg_cell_id),
       .cfg_crb_offset (cfg_crb_offset),

@@ -77,6 +77,7 @@ module tb_grid;
   snp_grid dut (
       .clk                (clk),
       .rst_n              (rst_n),
+      .test_en            (1'b0),
       .seq_srst           (seq_srst),
       .seq_ram_sleep_grid (1'b0),
       .cfg_carrier_inc    (cfg_carrier_inc),

@@ -55,6 +55,7 @@ module tb_pss;
   snp_pss dut (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .test_en             (1'b0),
       .seq_srst            (seq_srst),
       .seq_smp_valid       (seq_smp_valid),
       .fe_pss_valid        (fe_pss_valid),

@@ -17,6 +17,7 @@ module tb_sss;
 
   logic         clk = 1'b0;
   logic         rst_n = 1'b1;
+  logic         test_en = 1'b0;
   logic         seq_srst = 1'b0;
   logic         seq_ram_sleep_sss = 1'b0;
   logic         seq_job_valid = 1'b0;

@@ -95,6 +95,7 @@ module tb_trk;
   snp_trk u_dut (
       .clk                 (unit_clk),
       .rst_n               (rst_n),
+      .test_en             (1'b0),
       .seq_srst            (seq_srst),
       .seq_smp_boundary    (seq_smp_boundary),
       .seq_slot_count      (seq_slot_count),
