@@ -3,6 +3,7 @@
 module snp_chest (
     input  wire         clk,
     input  wire         rst_n,
+    input  wire         test_en,
     input  wire         seq_srst,
     input  wire         seq_ram_sleep_chest,
     input  wire         seq_job_valid,
@@ -179,6 +180,7 @@ module snp_chest (
   snp_chest_ctl u_ctl (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .test_en             (test_en),
       .seq_srst            (seq_srst),
       .seq_job_valid       (seq_job_valid),
       .seq_job_ctx         (seq_job_ctx),
@@ -245,6 +247,7 @@ module snp_chest (
   snp_chest_meas u_meas (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .test_en               (test_en),
       .seq_srst              (seq_srst),
       .chest_cmd_valid       (chest_cmd_valid),
       .chest_cmd_sym         (chest_cmd_sym),
@@ -301,6 +304,7 @@ module snp_chest (
   snp_chest_trk u_trk (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .test_en               (test_en),
       .seq_srst              (seq_srst),
       .chest_ram_sleep       (chest_ram_sleep),
       .chest_cmd_valid       (chest_cmd_valid),
@@ -334,6 +338,7 @@ module snp_chest (
   snp_chest_ifft u_ifft (
       .clk                (clk),
       .rst_n              (rst_n),
+      .test_en            (test_en),
       .seq_srst           (seq_srst),
       .seq_ram_sleep_chest(seq_ram_sleep_chest),
       .chest_cmd_valid    (chest_cmd_valid),
@@ -360,6 +365,7 @@ module snp_chest (
       .ADDR_WIDTH(LS_ADDR_W)
   ) u_ls_ram (
       .clk    (clk),
+      .test_en(test_en),
       .sleep  (chest_ram_sleep),
       .wr_en  (chest_ls_wr_en),
       .wr_addr(chest_ls_wr_addr),
@@ -373,6 +379,7 @@ module snp_chest (
   snp_chest_filt u_filt (
       .clk                  (clk),
       .rst_n                (rst_n),
+      .test_en              (test_en),
       .seq_srst             (seq_srst),
       .chest_page_ready     (chest_page_ready),
       .chest_page_index     (chest_page_index),
@@ -440,6 +447,7 @@ module snp_chest (
   snp_chest_buf u_buf (
       .clk                (clk),
       .rst_n              (rst_n),
+      .test_en            (test_en),
       .seq_srst           (seq_srst),
       .eq_est_req         (eq_est_req),
       .eq_est_ctx         (eq_est_ctx),

@@ -3,6 +3,7 @@
 module snp_eq (
     clk,
     rst_n,
+    test_en,
     seq_srst,
     seq_job_valid,
     seq_job_ctx,
@@ -66,6 +67,7 @@ module snp_eq (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire seq_srst;
   input wire seq_job_valid;
   input wire [SNP_JOB_CTX_W-1:0] seq_job_ctx;
@@ -150,6 +152,7 @@ module snp_eq (
   snp_eq_scan u_scan (
       .clk             (clk),
       .rst_n           (rst_n),
+      .test_en         (test_en),
       .seq_srst        (seq_srst),
       .seq_job_valid   (seq_job_valid),
       .seq_job_ctx     (seq_job_ctx),
@@ -259,7 +262,7 @@ module snp_eq (
       snp_clk_gate u_gate_issue (
           .clk    (clk),
           .en     (eq_issue_load[stage]),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (eq_issue_clk[stage])
       );
 
@@ -420,7 +423,7 @@ module snp_eq (
   snp_clk_gate u_gate_pass (
       .clk    (clk),
       .en     (eq_pass_next),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (eq_pass_clk)
   );
 
@@ -443,7 +446,7 @@ module snp_eq (
   snp_clk_gate u_gate_pass_y (
       .clk    (clk),
       .en     (eq_issue_valid[EST_LATENCY-1]),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (eq_pass_y_clk)
   );
 
@@ -455,7 +458,7 @@ module snp_eq (
   snp_clk_gate u_gate_second (
       .clk    (clk),
       .en     (eq_second_next),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (eq_second_clk)
   );
 
@@ -484,6 +487,7 @@ module snp_eq (
       .MULS  (MUL_CLOCKS)
   ) u_clocks (
       .clk        (clk),
+      .test_en    (test_en),
       .stage_valid(eq_stage_valid),
       .stage_clk  (eq_stage_clk),
       .mul_clk    (eq_mul_clk)
@@ -503,6 +507,7 @@ module snp_eq (
   ) u_meta_line (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_en        (test_en),
       .seq_srst       (seq_srst),
       .line_write     (eq_pass_next),
       .line_write_data(eq_pass_meta),
@@ -525,6 +530,7 @@ module snp_eq (
   ) u_solve (
       .clk              (clk),
       .rst_n            (rst_n),
+      .test_en          (test_en),
       .seq_srst         (seq_srst),
       .stage_clk        (eq_stage_clk[SOLVE_LATENCY:1]),
       .mul_clk          (eq_mul_clk[SOLVE_MULS-1:0]),
@@ -563,6 +569,7 @@ module snp_eq (
   ) u_llr (
       .clk          (clk),
       .rst_n        (rst_n),
+      .test_en      (test_en),
       .seq_srst     (seq_srst),
       .stage_clk    (eq_stage_clk[BEAT_LATENCY:SOLVE_LATENCY+1]),
       .scale_clk    (eq_mul_clk[SOLVE_MULS]),
@@ -602,6 +609,7 @@ module snp_eq (
   ) u_out (
       .clk(clk),
       .rst_n(rst_n),
+      .test_en(test_en),
       .seq_srst(seq_srst),
       .seq_job_valid(seq_job_valid),
       .seq_job_ctx(seq_job_ctx),

@@ -3,6 +3,7 @@
 module snp_seq_search_cand (
     clk,
     rst_n,
+    test_en,
     seq_srst,
     seq_search_idle,
     seq_take,
@@ -36,6 +37,7 @@ module snp_seq_search_cand (
 
   input wire clk;
   input wire rst_n;
+  input wire test_en;
   input wire seq_srst;
   input wire seq_search_idle;
   input wire seq_take;
@@ -130,7 +132,7 @@ module snp_seq_search_cand (
       snp_clk_gate u_gate_burst (
           .clk    (clk),
           .en     (seq_burst_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (seq_burst_clk)
       );
 
@@ -155,7 +157,7 @@ module snp_seq_search_cand (
       snp_clk_gate u_gate_next (
           .clk    (clk),
           .en     (seq_next_load),
-          .test_en(1'b0),
+          .test_en(test_en),
           .gclk   (seq_next_clk)
       );
 
