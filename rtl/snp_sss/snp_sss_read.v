@@ -396,6 +396,7 @@ module snp_sss_read #(
   snp_sss_rotate u_rotate (
       .clk            (clk),
       .rst_n          (rst_n),
+      .test_en        (test_en),
       .seq_srst       (seq_srst),
       .sss_rot_issue  (sss_reading && grid_sss_gnt),
       .sss_rot_turn   (sss_phase != PH_ENERGY),

@@ -3,6 +3,7 @@
 module snp_sss_rotate (
     input  wire        clk,
     input  wire        rst_n,
+    input  wire        test_en,
     input  wire        seq_srst,
     input  wire        sss_rot_issue,
     input  wire        sss_rot_turn,
@@ -60,42 +61,42 @@ module snp_sss_rotate (
   snp_clk_gate u_gate_sc (
       .clk    (clk),
       .en     (sss_rot_issue),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_rot_sc_clk)
   );
 
   snp_clk_gate u_gate_phase_mul (
       .clk    (clk),
       .en     (issue_s1 || issue_s2),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_rot_phase_mul_clk)
   );
 
   snp_clk_gate u_gate_phase (
       .clk    (clk),
       .en     (phase_s3),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_rot_phase_clk)
   );
 
   snp_clk_gate u_gate_data (
       .clk    (clk),
       .en     (grid_sss_rvalid),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_rot_data_clk)
   );
 
   snp_clk_gate u_gate_mul (
       .clk    (clk),
       .en     (data_s1 || data_s2),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_rot_mul_clk)
   );
 
   snp_clk_gate u_gate_out (
       .clk    (clk),
       .en     (data_s3),
-      .test_en(1'b0),
+      .test_en(test_en),
       .gclk   (sss_rot_out_clk)
   );
 
