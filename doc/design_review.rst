@@ -469,3 +469,131 @@ against 20 mW. One reviewer worked cases through the revised plan.
        one estimate per 2 cycles and snp_eq at no less than one RE per 4
        cycles on data symbols.
      - ``top_latency_*`` with the decoder stalling one cycle in four
+
+Faults found in the built design
+--------------------------------
+
+The cases below were worked at the top level against the interface
+specification after the third design was built. Each held against the RTL,
+and the RTL, the model, the flow or a checker was changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 45 8 27 15
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T10
+     - An SSB job in symbols 2 to 5 beside a PDSCH whose only DMRS symbol
+       is 4, 5 or 9. The estimate stage took LS pages in written order, a
+       PBCH page waited at the head for the PBCH buffer that only snp_eq
+       frees, and snp_eq waited for the PDSCH page behind it. Both jobs
+       hung and both banks stayed taken.
+     - high
+     - The LS pages form a pool, and the estimate stage takes the oldest
+       page that can start (complete, no older page of its job queued, a
+       free buffer of its kind).
+     - ``top_ssb_pdsch_dmrs9``, ``_dmrs9_pdsch_first``, ``_dmrs4``,
+       ``_dmrs5``
+   * - T11
+     - A double-symbol pair whose second symbol is measured after a PBCH
+       symbol was estimated before it was complete, with a noise variance of
+       zero (SINR field 30.1 dB against 14 dB). Overlapping pairs (DMRS_POS
+       bits 2 and 3) were accepted and put the page count out of step, so a
+       later slot never sent a beat.
+     - high
+     - A pair is estimated only after its second symbol. A push with
+       overlapping double-symbol pairs is refused with ``PUSH_MALFORMED``.
+     - ``top_ssb_pdsch_double_sinr``, ``top_pdsch_double_overlap``,
+       ``top_push_errors``
+   * - T12
+     - A late PDSCH pushed 300 samples into the next slot, whose only DMRS
+       symbol is 13. The measurement scanner picked the oldest pending DMRS
+       symbol whether or not it was written, and the late join counted as
+       newer than the next slot. Its first symbol finished 76,753 cycles
+       after the push, and the job of slot 3 was rejected with no bank.
+     - high
+     - The scanner picks written symbols only. A late join takes the slot
+       age its bank last gave.
+     - ``top_late_pdsch_next_dmrs``, ``_two_layers``
+   * - T13
+     - SSB jobs at ``WINDOW`` 18 and 36. The phase slope of the window
+       advance reached the SSS correlation and the PBCH DMRS sums, so the
+       record named a wrong hypothesis and its SINR fell from 187 to 53 and
+       14. A search at ``WINDOW`` 36 named wrong SSB indices.
+     - high
+     - snp_sss turns every PSS, SSS and PBCH DMRS read back by the advance
+       of its job or burst, in the RTL and the model.
+     - ``top_ssb_window``, ``top_search_window``
+   * - T14
+     - Two register reads in DRX sleep, the second ending one cycle before
+       the strobe of a boundary. The head compares of snp_seq were
+       registered on the core clock, which the access opened across the
+       boundary, and the head job was rejected as late 6,900 samples early.
+     - high
+     - The head decision is taken only between two core clock edges, and a
+       pop restarts the core clock tail.
+     - ``top_drx_boundary_reads``, ``a_seq_pop_core``,
+       ``a_gate_core_after_pop``
+   * - T15
+     - A one-RB PDSCH with DMRS type 2 has two LS positions and no interior
+       residual, so its noise variance was zero and the SINR field
+       saturated at 65,535.
+     - high
+     - With two LS positions the residual is the difference of the two,
+       weighted by 3/4, in the RTL and the model.
+     - ``top_pdsch_one_rb_type2``, ``_two_layers``, ``chest_noise_one_rb``,
+       ``chest_model_noise_one_rb``
+   * - T16
+     - ``ORIGIN + TIMING`` below zero. The first boundary was compared
+       unsigned and read as about 2^64, so no boundary came and the queued
+       jobs were neither dispatched nor rejected.
+     - high
+     - Every sample time is compared signed.
+     - ``top_negative_boundary``, ``_origin``
+   * - T17
+     - ``TIMING`` moved 300 to 547 samples earlier at a boundary. A
+       one-sample symbol 13 overwrote the record of symbol 12, so the job
+       hung, and a short symbol 13 took its FFT input shift from the samples
+       before the boundary (EVM -19.6 dB).
+     - high
+     - A symbol cut short by the boundary is measured over its own 548
+       samples in a second snp_fe measurement, in the RTL and the model.
+     - ``top_timing_step_early_547``, ``_546``, ``_545``, ``_530``,
+       ``_300``, ``top_timing_step_late_475``, ``fe_short_last``
+   * - T18
+     - A PDSCH from symbol 0 with DMRS in symbols 2 and 11, 64QAM, two
+       layers, the decoder stalling one cycle in four. The 1,500 beats of
+       symbols 0 to 2 waited for the whole filtered estimate, and symbol 2
+       finished 5,610 cycles after its last sample.
+     - high
+     - snp_eq reads an estimate below the filter's fill while snp_chest
+       writes it. Symbol 2 takes 4,814 cycles. With the first DMRS symbol
+       in symbol 3 the miss remains (see :doc:`known_issues`).
+     - ``top_latency_first_dmrs``, ``_256qam``, ``eq_open_two``,
+       ``eq_open_pdcch``, ``top_gating_full``
+   * - T19
+     - A soft reset while the bins of a symbol pass into the grid, and one
+       while snp_eq reads the grid, fired ``a_ramp_stable`` and
+       ``a_grid_latency`` on legal input.
+     - low
+     - The soft reset closes the ramp window of the checker, and the grid
+       latency property is disabled across it.
+     - ``top_soft_reset_grid_bins``, ``top_soft_reset_eq_read``
+   * - T20
+     - ``test_en`` held open the 12 unit gates of snp_top only, so a scan
+       shift through 92 % of the register bits depended on their enables.
+     - high
+     - ``test_en`` reaches every clock gate.
+     - ``make elab`` (gate check of every snp_clk_gate)
+   * - T21
+     - ``make pnr`` passed with negative slack or router DRC violations,
+       and the constraints had no clock uncertainty.
+     - medium
+     - The summary fails by stage on negative slack and routing
+       violations, and the SDC holds 0.25 ns of setup and 0.10 ns of hold
+       uncertainty.
+     - ``make pnr DESIGN=snp_rs``

@@ -57,7 +57,26 @@ Design faults
 -------------
 
 These are faults of the block against its specification, not of the model,
-that no registered test catches yet. None is known at present.
+that no registered test catches yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Fault
+     - Reason
+   * - Samples not taken with DC removal or IQ correction on
+     - In a variant of the snp_fe unit test ``fe_short_last`` with both
+       loops on, the buffer and tap words of snp_fe differ from the model
+       from the sample after one not taken. It is not known whether the
+       block or the model departs from the specification. The unit tests
+       with samples not taken run with both loops off, and the top-level DRX
+       scenes, which drop samples around a sleep, are bit-exact.
+   * - PBCH estimate ending with its job
+     - Found by reading the RTL, not run. A PBCH estimate that finishes in
+       the same cycle as ``eq_job_done`` of its context can leave a stale
+       buffer marked valid. The open path of PDSCH and PDCCH estimates
+       excludes that cycle, and the PBCH path does not.
 
 Design limits
 -------------
@@ -103,8 +122,11 @@ Design limits
        has no register, so you cannot turn it off or tune it.
    * - Data symbols before a job's first DMRS symbol
      - They wait for that symbol by the causal time rule, so their latency
-       exceeds one symbol period (about 15,000 cycles for symbols 0 and 1 of
-       a job with DMRS in symbol 2).
+       exceeds one symbol period (14,566 cycles for symbol 0 and 9,894 for
+       symbol 1 of a job with DMRS in symbol 2, ``top_latency_first_dmrs``).
+       The latency check of ``top_gating_full`` and
+       ``top_latency_first_dmrs`` reports them apart and does not fail on
+       them.
    * - FFT output level of wideband symbols
      - The output shift bounds every bin by the sum of the input magnitudes,
        which only a tone reaches. A full-allocation symbol therefore leaves
@@ -137,6 +159,16 @@ Design limits
        slot, so records of one slot are always aligned.
    * - Noise of the first symbol of a double-symbol pair
      - The noise field of its tracking record is zero.
+   * - Noise of a one-RB type 2 allocation
+     - With two LS positions the noise rests on one residual per stream and
+       symbol, the difference of the two, so it varies widely from slot to
+       slot, and a channel that changes across the six subcarriers inflates
+       it. ``top_pdsch_one_rb_type2`` checks the mean over ten slots.
+   * - Cut last symbol during a search
+     - The record of a symbol 13 cut short by an early boundary arrives
+       about 548 samples after the symbol starts, and ``snp_seq_window``
+       maps it to its samples before the boundary. No test combines a
+       search with a cut symbol.
    * - PSS near the end of a burst period
      - A PSS that starts in the last 536 samples of a period is not found in
        that period.
@@ -229,7 +261,11 @@ Design limits
        changes only while ``TRK_CFG.RECORD`` is set.
    * - Limits of a ``D`` change between slots
      - The change must stay within -547 to +475 samples per boundary. The
-       hardware does not check it.
+       hardware does not check it. A gain change that lands on a boundary
+       brought early lies inside the FFT window of symbol 13 before it, and
+       that symbol is not compensated for it. After a step later, a symbol 13
+       of up to 1,023 samples takes its level over the whole span, so the
+       AGC level can read up to about 2 units high.
    * - Delay range of the timing loop
      - The profile of an LS comb repeats every 128 samples for type 1 and
        85.3 samples for type 2, so snp_trk searches the first path from -64
@@ -346,10 +382,17 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_gating_full``
-     - Symbols 0 and 1 of the job are data symbols before its first DMRS
-       symbol and miss the latency check (see above). Every beat is
-       bit-exact.
+   * - ``top_latency_first_dmrs_pos3``
+     - A job from symbol 0 whose first DMRS symbol is symbol 3. Symbol 3
+       finishes 5,615 cycles after its last sample, 135 over one symbol
+       period. Its estimate opens about 2,330 cycles after that sample,
+       snp_eq then follows the filter at one subcarrier per 4 cycles, and
+       the 2,100 beats of symbols 0 to 3 leave at no more than 0.75 a
+       cycle. Every beat is bit-exact. A transform cannot start before the
+       last sample of its symbol, because the FFT input shift is taken from
+       the peak of the whole symbol. Applying the shift at the first
+       butterfly instead would let half of the window enter early and take
+       about 500 cycles off, and a filter of twice the rate about 300. Neither is built.
    * - ``top_gate_equiv_soft_reset``, ``top_gate_equiv_drx``
      - Beats leave up to 6 cycles later with gating on than with it off,
        with the same contents and order (see Design limits).
@@ -446,7 +489,10 @@ Checks not met or not run
        191,981 (bf92608), snp_eq 144,891 (5be8435), snp_fft 159,245
        (6e7099e), snp_sss 84,423 (9ac42bb), snp_fe
        34,958 (b6b3b9c). The first three are above the 100,000 cells that
-       power rule 11 allows.
+       power rule 11 allows. No unit was synthesized after the LS page pool
+       of snp_chest, the open estimate read of snp_chest and snp_eq, the
+       second measurement of snp_fe and the window-advance rotation of
+       snp_sss (nine more multipliers) were built.
    * - ``apb_pready`` in DRX sleep
      - The gated clocks are not visible from the ports. The snp_csr checker
        asserts that the snp_csr and snp_seq gate enables are high in the
@@ -505,3 +551,23 @@ Checks not met or not run
        output beats and every output in every cycle. No test with output
        beats has run on a full-size netlist, and no gate-level run was made
        on the landed RTL.
+   * - Slot age of a late join
+     - A late PDSCH takes the slot age its bank last gave. Both
+       ``top_late_pdsch_next_dmrs`` tests also pass without that rule, which
+       matters only when a written DMRS symbol of the next slot is pending
+       together with one of the late job. No test reaches that case.
+   * - Deadlock argument with a late PDSCH
+     - The argument of :doc:`chest` (Buffers and deadlock freedom) covers
+       every mix of SSB, PDCCH and PDSCH jobs that the push checks accept
+       in their slot. The buffers of a late PDSCH, whose DMRS symbols can be
+       measured after those of a newer slot, are outside it.
+   * - ``test_en`` at the top level
+     - ``make elab`` checks that the pin of every clock gate under
+       ``snp_top`` is driven by the port. No top-level test drives
+       ``test_en`` high, and the gate itself is tested by
+       ``common_clk_gate``.
+   * - Slack of ``make synth``
+     - ``make synth`` reports the slack of the synthesized netlist and does
+       not fail on it, because that netlist has no fanout buffers and no
+       wire. ``make place`` fails on negative setup slack and ``make pnr``
+       on negative setup or hold slack and on router DRC violations.

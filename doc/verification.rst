@@ -91,7 +91,7 @@ should go to the long tier, unless it is the only test that reaches a
 feature, a cover point or a mutant.
 
 Every unit test, and so every test that a mutant row names, is in the CI tier,
-with 103 of the 164 top-level tests. The long tier holds the other 61:
+with 125 of the 186 top-level tests. The long tier holds the other 61:
 
 .. list-table::
    :header-rows: 1
@@ -1069,7 +1069,7 @@ Simulation cost
 ~~~~~~~~~~~~~~~
 
 A top-level test costs 76,800 cycles a slot. Most of the time goes to the
-1,055 clock gates under ``snp_top``, because Verilator evaluates the latch and
+1,297 clock gates under ``snp_top``, because Verilator evaluates the latch and
 gated clock of every gate on every edge, whether or not it fires. A bench of
 1,024 gated words ran about ten times slower than with enable flops, but
 simulating the arrays as enable flops would change the RTL under test. With
