@@ -464,10 +464,10 @@ Checks not met or not run
        glue, clock gates and reset synchronizer are measured by
        propagation only.
    * - Timing at 76.8 MHz
-     - snp_rs is routed (``make pnr DESIGN=snp_rs`` at RTL a54514a, which
-       the landed RTL keeps for snp_rs) with no router DRC violation and
-       slack of +1.492 ns setup and +0.216 ns hold at the slow corner and
-       +2.221 ns and +0.171 ns at the fast corner. The layout of snp_csr
+     - snp_rs is routed (``make pnr DESIGN=snp_rs`` at RTL 319b225, with
+       0.25 ns setup and 0.10 ns hold clock uncertainty) with no router DRC
+       violation and slack of +1.621 ns setup and +0.216 ns hold at the slow
+       corner and +2.093 ns and +0.167 ns at the fast corner. The layout of snp_csr
        was stopped in detailed routing after its first pass left 32,047
        violations, on a host loaded with eight other builds, and that of
        snp_eq in detailed placement, to free the cores for the final test
