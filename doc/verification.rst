@@ -169,6 +169,10 @@ ran in CI. Commit a54514a has the same RTL as the first commit with tiers. No
      - ``make test-long`` (in two parts, ``JOBS=2`` then ``JOBS=4``)
      - 61 passed, 0 failed, 1 known failure (``top_search_shared_root_ids``,
        long at that commit). The RTL and the tests are those of 685e34c.
+   * - 4494519
+     - ``make test-long JOBS=5``
+     - 61 passed, 0 failed, in 1,665 s (8,035 s of CPU time). The RTL is
+       that of 319b225.
 
 Running the tests
 -----------------
