@@ -499,12 +499,12 @@ Checks not met or not run
        cycle of ``apb_pready`` and in the cycle before. That a clock gate
        turns its enable into a clock edge is not checked there.
    * - ``make coverage``
-     - Met. On the CI tier at commit 685e34c, 98.3 % of lines and 96.5 %
-       of branches with the exclusions, and 74.1 % of lines with the
+     - Met. On the CI tier at commit ca4fa48, 98.4 % of lines and 96.6 %
+       of branches with the exclusions, and 75.6 % of lines with the
        generated snp_chest tables counted. 41 of the 42 cover points are
        reached, and ``c_pss_replace`` (below) is a listed known miss. The
        data of the seven known failures is left out. The lowest figures of
-       a unit are 93.9 % of the lines of snp_sss and 88.8 % of the branches
+       a unit are 93.4 % of the lines of snp_sss and 88.8 % of the branches
        of snp_grid.
    * - Cover point ``c_pss_replace``
      - No top-level search fills the 32-entry track list, so the
@@ -519,16 +519,16 @@ Checks not met or not run
        snp_seq_ctx when snp_seq was split, and both are killed there. The
        equivalence proof of M031
        keeps the result of its proof on the earlier macro FIFO of snp_eq,
-       because it did not finish within 900 s on the gated FIFO.
+       because it did not finish within 900 s on the gated FIFO. The proof of M022 was
+       run again after the one-RB noise rule changed snp_chest_meas (passed
+       in 518 s), before its ``test_en`` port was added, and not after.
    * - CI time
      - The two-core aim of 90 minutes is not shown to be met. ``.ci/run`` at
-       commit 685e34c ran its CI tier in 8,140 s of CPU time (351 passed, 0
-       failed, 7 known failures), about 10,500 s with the proofs and mutants,
-       which projects to about 88 minutes on two cores of its own. A run
-       under ``taskset -c 0,1`` on a host loaded by other builds needed
-       about 3,500 s for 189 of its 358 tests. On eight cores the same run took
-       2,742 s to the mutant stage on the shared host, against the
-       half-hour aim (see :doc:`verification`, CI time).
+       commit ca4fa48 on eight cores took 1,472 s (24.5 minutes) and
+       9,200 s of CPU time, 7,291 s of it in the test stage (382 passed, 0
+       failed, 7 known failures), which projects to about 77 minutes on two
+       cores of its own. No run was made on two cores (see
+       :doc:`verification`, CI time).
    * - Testbench coroutines at ``-O0``
      - The initial blocks of ``tb_eq`` and ``tb_seq`` are compiled without
        optimization to keep their builds short, at a small cost in run

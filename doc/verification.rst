@@ -954,8 +954,8 @@ properties proved without a bound, proved to a depth (with the depths), failed
 and undecided, and it fails on any failed or undecided property, a time-out
 included. Every property of the gate control (the snp_pss, snp_sss and snp_trk
 gates included), the job queue, the output packets and the common FIFO is
-proved without a bound. At commit 3ade14b ``make formal FORMAL_JOBS=1`` gave
-85 proved without a bound, 0 bounded, 0 failed and 0 undecided.
+proved without a bound. In ``.ci/run`` at commit ca4fa48 ``make formal FORMAL_JOBS=2`` gave
+87 proved without a bound, 0 bounded, 0 failed and 0 undecided.
 
 Mutants
 -------
@@ -1018,10 +1018,8 @@ depend on other load. The cores come from ``nproc``, which follows
 
 The aim is about half an hour on eight cores and at most 90 minutes on two,
 below the two-hour limit of a CI run. The stages below ran as ``CI=true bash
-.ci/run`` in a fresh clone at commit 685e34c with an empty ``HOME``, on a host
-shared with a second CI run on two cores, ``make test-long`` and a layout, so
-the wall times are longer than on an idle host and the CPU times are the
-figures to compare.
+.ci/run`` in a fresh clone at commit ca4fa48 with an empty ``HOME``, on an
+otherwise idle host with eight cores.
 
 .. list-table::
    :header-rows: 1
@@ -1032,42 +1030,38 @@ figures to compare.
      - CPU
      - Result
    * - ``make lint``
-     - 31 s
-     - 29 s
+     - 20 s
+     - 20 s
      - pass, 21 tops
    * - ``make test COVERAGE=1 JOBS=6``
-     - 2,396 s
-     - 8,140 s
-     - 351 passed, 0 failed, 7 known failures, 61 long tests left out.
-       Builds 1,509 s CPU (``tb_top`` 912 s wall), runs 6,629 s
+     - 1,211 s
+     - 7,291 s
+     - 382 passed, 0 failed, 7 known failures, 61 long tests left out
    * - ``make elab``
-     - 25 s
-     - 25 s
-     - pass
+     - 37 s
+     - 41 s
+     - pass, 1,297 clock gates held open by ``test_en``
    * - ``make coverage``
-     - 25 s
-     - 24 s
+     - 26 s
+     - 26 s
      - pass
    * - ``make formal FORMAL_JOBS=2``
-     - 671 s
-     - not recorded
-     - 85 proved, 0 bounded, 0 failed, 0 undecided
+     - 1,468 s beside the others
+     - 869 s
+     - 87 proved, 0 bounded, 0 failed, 0 undecided
    * - ``make mutants``
-     - 259 s
-     - 742 s
-     - failed on rows M025 and M026, whose lines had moved into
-       snp_seq_ctx. With the rows moved, ``make mutants ROWS="M025 M026"``
-       killed both, and the table holds 26 killed, 4 equivalent and 2
-       survived and waived.
+     - 173 s
+     - 948 s
+     - 26 killed, 4 equivalent, 2 survived and waived
+   * - Whole run
+     - 1,472 s
+     - 9,200 s
+     -
 
-The run took 2,742 s to the mutant stage. The CI tier takes about 8,100 s of
-CPU time in its test stage, about 10,500 s with the proofs and mutants, which
-projects to about 88 minutes on two cores of its own. A run under ``taskset
--c 0,1`` in a fresh clone of 685e34c, on the same shared host, took about 3,500 s
-for its first 189 of 358 tests, so two cores are at or above the 90-minute
-aim and it is listed in :doc:`known_issues`. The costliest tests were
-``top_meas_overflow`` (461 s), ``top_search_first_burst``,
-``top_search_nco_hold`` and ``top_search_cfo_1_5`` (about 290 s each).
+The test stage takes 7,291 s of CPU time, 9,200 s with the proofs and
+mutants, which projects to about 77 minutes on two cores of its own. No run
+was made on two cores, so the 90-minute aim is not shown to be met and it is
+listed in :doc:`known_issues`.
 
 Simulation cost
 ~~~~~~~~~~~~~~~
