@@ -517,11 +517,11 @@ Checks not met or not run
        testbench that drives ``fft_out_last`` low between transforms, which
        is not written. Rows M025 and M026 moved with their lines into
        snp_seq_ctx when snp_seq was split, and both are killed there. The
-       equivalence proof of M031
-       keeps the result of its proof on the earlier macro FIFO of snp_eq,
-       because it did not finish within 900 s on the gated FIFO. The proof of M022 was
-       run again after the one-RB noise rule changed snp_chest_meas (passed
-       in 518 s), before its ``test_en`` port was added, and not after.
+       equivalence proof of M031 keeps the result of its proof on the
+       earlier macro FIFO of snp_eq, because it did not finish within 900 s
+       on the gated FIFO. The proof of M022 was run again after the one-RB
+       noise rule changed snp_chest_meas (passed in 518 s), before its
+       ``test_en`` port was added, and not after.
    * - CI time
      - The two-core aim of 90 minutes is not shown to be met. ``.ci/run`` at
        commit ca4fa48 on eight cores took 1,472 s (24.5 minutes) and
