@@ -246,12 +246,17 @@ def closed_form_sinr(jobs, records, link, noise_power):
             continue
         matrix = matrix * 10.0 ** (link.get("power_db", 0.0) / 20.0)
 
+        # Skip a job with no data RE, which has no SINR field
+        symbols = range(fields["START_SYM"], fields["START_SYM"] + fields["NUM_SYM"])
+        if not any(data_subcarriers(fields, symbol).size for symbol in symbols):
+            continue
+
         # Columns scaled by the layer powers of the job's data REs
         layers = fields.get("LAYERS", 0) + 1
         columns = []
         for layer in range(layers):
             values = [record["grid"][layer, symbol, data_subcarriers(fields, symbol)]
-                      for symbol in range(fields["START_SYM"], fields["START_SYM"] + fields["NUM_SYM"])]
+                      for symbol in symbols]
             power = float(np.mean(np.abs(np.concatenate(values)) ** 2))
             columns.append(matrix[:, layer] * np.sqrt(power))
         link_matrix = np.stack(columns, axis=1)

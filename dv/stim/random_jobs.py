@@ -27,11 +27,22 @@ def dmrs_positions(rng, first, last, double):
     return positions
 
 
-def random_pdsch(rng, slot, start, tag, layers_max):
-    symbols = int(rng.integers(max(1, 4 - start % 4), SYMBOLS_PER_SLOT - start + 1))
+def spread_dmrs(rng, first, last, counts):
+    """Single DMRS symbols anywhere in the job, as many as counts allows."""
+    symbols = last - first + 1
+    count = int(rng.integers(min(counts[0], symbols), min(counts[1], symbols) + 1))
+    return sorted(int(symbol) for symbol in rng.choice(np.arange(first, last + 1), count, replace=False))
+
+
+def random_pdsch(rng, slot, start, tag, layers_max, dmrs_counts=None):
+    if dmrs_counts:
+        shortest = min(dmrs_counts[0], SYMBOLS_PER_SLOT - start)
+        symbols = int(rng.integers(shortest, SYMBOLS_PER_SLOT - start + 1))
+    else:
+        symbols = int(rng.integers(max(1, 4 - start % 4), SYMBOLS_PER_SLOT - start + 1))
     last = start + symbols - 1
     config_type = int(rng.integers(1, 3))
-    double = symbols >= 4 and rng.random() < 0.3
+    double = not dmrs_counts and symbols >= 4 and rng.random() < 0.3
     layers = int(rng.integers(1, layers_max + 1))
     port_count = (4 if config_type == 1 else 6) * (2 if double else 1)
     if layers == 2:
@@ -47,7 +58,9 @@ def random_pdsch(rng, slot, start, tag, layers_max):
         "rb_start": rb_start, "rb_count": rb_count,
         "modulation": MODULATIONS[int(rng.integers(0, 4))], "layers": layers,
         "dmrs": {
-            "type": config_type, "symbols": dmrs_positions(rng, start, last, double),
+            "type": config_type,
+            "symbols": (spread_dmrs(rng, start, last, dmrs_counts) if dmrs_counts
+                        else dmrs_positions(rng, start, last, double)),
             "length": 2 if double else 1, "cdm_groups_without_data": cdm,
             "ports": [port + layer for layer in range(layers)],
             "n_scid": int(rng.integers(0, 2)), "scrambling_id": int(rng.integers(0, 65536)),
@@ -81,6 +94,7 @@ def expand(config):
             start = int(rng.integers(1, 3))
             cell["pdcch"].append(random_pdcch(rng, slot, start, tag))
             tag += 1
-        cell["pdsch"].append(random_pdsch(rng, slot, start, tag, layers_max))
+        cell["pdsch"].append(random_pdsch(rng, slot, start, tag, layers_max,
+                                          options.get("dmrs_symbols")))
         tag += 1
     return config
