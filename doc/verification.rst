@@ -262,6 +262,15 @@ The top-level testbench takes these plusargs beside those of each scene:
      - Prints the EVM of every OFDM symbol of every job with equalized
        output and fails the run if one lies more than ``N`` / 100 dB above
        the EVM over all symbols.
+   * - ``+strobe_range=A,B``
+     - With ``+strobe=jitter``, draws every strobe gap from ``A`` to ``B``
+       cycles instead of 8 to 12.
+   * - ``+ready_percent=N``
+     - With ``+ready=random``, raises ``axis_tready`` in ``N`` % of cycles
+       at random instead of 70 %.
+   * - ``+all_samples=1``
+     - Sends every sample of the scene before the beat check, for scenes
+       whose jobs have too few beats to keep the run going.
 
 Unit tests
 ----------

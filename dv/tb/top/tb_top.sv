@@ -468,16 +468,36 @@ module tb_top;
   function automatic void apply_modes();
     string text;
     int    value;
+    int    low;
+    int    high;
     if ($value$plusargs("strobe=%s", text)) begin
       if (text == "jitter") trx.mode = trx_bfm::JITTER;
       else if (text == "violate") trx.mode = trx_bfm::VIOLATE;
       else if (text == "fixed") trx.mode = trx_bfm::FIXED;
     end
     if ($value$plusargs("strobe_gap=%d", value)) trx.fixed_gap = value;
+    if ($value$plusargs("strobe_range=%s", text)) begin
+      if ($sscanf(text, "%d,%d", low, high) != 2 || low < 1 || high < low)
+        fail($sformatf("strobe: +strobe_range=%s is not two gaps in order", text));
+      else if (trx.mode != trx_bfm::JITTER) fail("strobe: +strobe_range needs +strobe=jitter");
+      else begin
+        trx.jitter_min = low;
+        trx.jitter_max = high;
+        note($sformatf("strobe: gaps of %0d to %0d cycles at random", low, high));
+      end
+    end
     if ($value$plusargs("ready=%s", text)) begin
       if (text == "random") sink.mode = axis_sink::RANDOM;
       else if (text == "quarter") sink.mode = axis_sink::ONE_IN_FOUR;
       else if (text == "hold") sink.mode = axis_sink::LONG_HOLD;
+    end
+    if ($value$plusargs("ready_percent=%d", value)) begin
+      if (sink.mode != axis_sink::RANDOM || value < 1 || value > 100)
+        fail($sformatf("sink: +ready_percent=%0d needs +ready=random and 1 to 100", value));
+      else begin
+        sink.ready_percent = value;
+        note($sformatf("sink: TREADY high in %0d %% of cycles at random", value));
+      end
     end
     if ($value$plusargs("latency_check=%d", value)) board.check_latency = value != 0;
     if ($value$plusargs("latency_from_dmrs=%d", value)) board.latency_from_dmrs = value != 0;
@@ -985,6 +1005,13 @@ module tb_top;
       join_none
     end
     limit = longint'(trx.count) * 12 + 200000;
+
+    // Send every sample first when the jobs of a scene have no beats to wait for
+    if ($value$plusargs("all_samples=%d", value) && value != 0) begin
+      note($sformatf("case: sending all %0d samples before the beat check", trx.count));
+      while (trx.captured < longint'(trx.count)) @(posedge clk);
+      note($sformatf("case: last sample sent at cycle %0d", cycle));
+    end
     wait_beats(limit);
     while (!track_done) @(posedge clk);
 

@@ -219,6 +219,8 @@ package tb_top_pkg;
     int               latency                     = 0;
     int               violate_percent             = 5;
     int               fixed_gap                   = 10;
+    int               jitter_min                  = 8;
+    int               jitter_max                  = 12;
     bit               use_model                   = 1;
     bit               running                     = 0;
     bit               stop                        = 0;
@@ -310,7 +312,7 @@ package tb_top_pkg;
     endfunction
 
     function int next_gap();
-      if (mode == JITTER) return $urandom_range(8, 12);
+      if (mode == JITTER) return $urandom_range(jitter_min, jitter_max);
       if (mode == FIXED) return fixed_gap;
       return 10;
     endfunction
