@@ -479,6 +479,16 @@ module tb_top;
       else if (text == "quarter") sink.mode = axis_sink::ONE_IN_FOUR;
       else if (text == "hold") sink.mode = axis_sink::LONG_HOLD;
     end
+
+    // Set the share of random ready cycles
+    if ($value$plusargs("ready_percent=%d", value)) begin
+      if (sink.mode != axis_sink::RANDOM || value < 1 || value > 100) begin
+        fail($sformatf("+ready_percent=%0d needs +ready=random and a value of 1 to 100", value));
+      end else begin
+        sink.ready_percent = value;
+        note($sformatf("sink: TREADY high in %0d percent of cycles at random", value));
+      end
+    end
     if ($value$plusargs("latency_check=%d", value)) board.check_latency = value != 0;
     if ($value$plusargs("latency_from_dmrs=%d", value)) board.latency_from_dmrs = value != 0;
     if ($value$plusargs("latency_tags=%h", value))
@@ -678,6 +688,15 @@ module tb_top;
     int        wanted;
     bit [31:0] status;
     board.report();
+
+    // Report the backpressure behind the latency figures
+    if (board.check_latency && sink.accepted > 0)
+      note($sformatf(
+           "sink: %0d beats accepted, %0d cycles stalled with TVALID high (%0.1f %%)",
+           sink.accepted,
+           sink.stalled_cycles,
+           100.0 * real'(sink.stalled_cycles) / real'(sink.accepted + sink.stalled_cycles)
+           ));
     if (board.expected_left() != 0)
       fail($sformatf("%0d expected beats never arrived", board.expected_left()));
     for (int tag = 0; tag < 16; tag++)
