@@ -72,6 +72,17 @@ that no registered test catches yet.
        block or the model departs from the specification. The unit tests
        with samples not taken run with both loops off, and the top-level DRX
        scenes, which drop samples around a sleep, are bit-exact.
+   * - First symbol of a double-symbol pair with data
+     - Found by probe runs, not registered. ``DMRS_POS`` marks the first
+       symbol of each pair, so ``+latency_from_dmrs`` checks that symbol,
+       and the time rule gives it the estimate of the whole pair, which
+       needs the second symbol's samples. With pairs in symbols 2 and 11
+       (64QAM, two layers, ``CDM_NODATA`` 1, one stall in four) symbol 2
+       finishes 10,302 cycles after its last sample and symbol 11 9,098.
+       With pairs in symbols 3 and 10, symbol 3 takes 11,103, symbol 4
+       6,023 and symbol 10 9,097. Every beat is bit-exact. The data
+       symbols before a job's first DMRS symbol are the only symbols that
+       this list excuses.
    * - PBCH estimate ending with its job
      - Found by reading the RTL, not run. A PBCH estimate that finishes in
        the same cycle as ``eq_job_done`` of its context can leave a stale
@@ -393,6 +404,14 @@ Failing tests
        the peak of the whole symbol. Applying the shift at the first
        butterfly instead would let half of the window enter early and take
        about 500 cycles off, and a filter of twice the rate about 300. Neither is built.
+   * - ``top_latency_first_dmrs_pos3_type2``, ``_256qam``, ``_strobe8``,
+       ``_random_ready``
+     - The same miss of symbol 3 in variants of that slot. Symbol 3
+       finishes 5,705 cycles after its last sample with configuration
+       type 2 (8,000 beats), 5,622 with 256QAM, 5,627 with strobes every
+       8 cycles and 5,605 with the decoder stalling at random. Every beat
+       is bit-exact. With one layer the same slot meets the target (4,022
+       cycles, ``top_latency_first_dmrs_pos3_one_layer``).
    * - ``top_gate_equiv_soft_reset``, ``top_gate_equiv_drx``
      - Beats leave up to 6 cycles later with gating on than with it off,
        with the same contents and order (see Design limits).

@@ -91,7 +91,7 @@ should go to the long tier, unless it is the only test that reaches a
 feature, a cover point or a mutant.
 
 Every unit test, and so every test that a mutant row names, is in the CI tier,
-with 125 of the 186 top-level tests. The long tier holds the other 61:
+with 132 of the 193 top-level tests. The long tier holds the other 61:
 
 .. list-table::
    :header-rows: 1
@@ -258,6 +258,10 @@ The top-level testbench takes these plusargs beside those of each scene:
    * - ``+fe_pending_drains=1``, ``+fe_waking_samples=1``
      - Fail the run unless a drain begins with an AGC change pending in the
        model, or unless untaken samples are seen while waking.
+   * - ``+ready_percent=N``
+     - With ``+ready=random``, holds ``TREADY`` high in ``N`` percent of
+       cycles (70 by default). The run fails on any other sink mode or on
+       ``N`` outside 1 to 100.
    * - ``+symbol_evm_spread_centi_db=N``
      - Prints the EVM of every OFDM symbol of every job with equalized
        output and fails the run if one lies more than ``N`` / 100 dB above
@@ -351,6 +355,21 @@ compares every beat with the model. The corner cases are:
    * - ``top_latency_first_dmrs_pos3`` (known failure)
      - The same 64QAM slot with DMRS in symbols 3 and 11, so symbol 3 leaves
        behind three data symbols.
+   * - ``top_latency_first_dmrs_one_layer``,
+       ``top_latency_first_dmrs_pos3_one_layer``
+     - The same slot with one layer (port 0), DMRS in symbol 2 or 3.
+   * - ``top_latency_first_dmrs_type2``,
+       ``top_latency_first_dmrs_pos3_type2`` (known failure)
+     - Configuration type 2 with two layers in CDM group 0 and data in
+       groups 1 and 2, DMRS in symbol 2 or 3.
+   * - ``top_latency_first_dmrs_pos3_256qam`` (known failure)
+     - 256QAM, two layers, DMRS in symbols 3 and 11.
+   * - ``top_latency_first_dmrs_pos3_strobe8`` (known failure)
+     - The 64QAM slot with DMRS in symbol 3 and strobes every 8 cycles. The
+       limit stays at 5,480 cycles.
+   * - ``top_latency_first_dmrs_pos3_random_ready`` (known failure)
+     - The 64QAM slot with DMRS in symbol 3 and the decoder stalling one
+       cycle in four at random (``+ready=random +ready_percent=75``).
    * - ``top_gating_gaps``
      - Six slots with jobs in four, so the units close and the input buffer
        sleeps in the idle slots.
