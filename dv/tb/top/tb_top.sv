@@ -698,6 +698,15 @@ module tb_top;
     int        wanted;
     bit [31:0] status;
     board.report();
+
+    // Report the backpressure behind the latency figures
+    if (board.check_latency && sink.accepted > 0)
+      note($sformatf(
+           "sink: %0d beats accepted, %0d cycles stalled with TVALID high (%0.1f %%)",
+           sink.accepted,
+           sink.stalled_cycles,
+           100.0 * real'(sink.stalled_cycles) / real'(sink.accepted + sink.stalled_cycles)
+           ));
     if (board.expected_left() != 0)
       fail($sformatf("%0d expected beats never arrived", board.expected_left()));
     for (int tag = 0; tag < 16; tag++)
