@@ -22,6 +22,7 @@ DEFAULTS = {
         "backoff_db": 12.0,
         "scale": None,
         "level_steps": [],
+        "tones": [],
     },
 }
 
@@ -107,6 +108,31 @@ def cell_levels(arrived, link, lead):
     return arrived * gain[None, :]
 
 
+def signal_power(received):
+    """Mean power of a received signal over the samples where it is not zero."""
+    power = np.sum(np.abs(received) ** 2, axis=0)
+    active = power > 1e-12 * max(float(np.max(power)), 1e-300)
+    if not np.any(active):
+        return 0.0
+    return float(np.mean(power[active])) / received.shape[0]
+
+
+def tone_samples(tone, reference_power, carrier, lead, count):
+    """A tone on one carrier subcarrier, its level in dB against a reference power.
+
+    Steps change the level from their sample after the first slot start on, as
+    level steps do, and the phase runs on across them.
+    """
+    subcarrier_count = 12 * carrier["n_rb"]
+    frequency_bin = tone["subcarrier"] - subcarrier_count // 2
+    level = np.full(count, float(tone.get("db", 0.0)))
+    for step in sorted(tone.get("steps", []), key=lambda item: item["at"]):
+        level[max(0, lead + int(step["at"])):] = step["db"]
+    amplitude = np.sqrt(reference_power * 10.0 ** (level / 10.0))
+    phase = 2.0 * np.pi * frequency_bin * np.arange(count) / ofdm.FFT_SIZE + tone.get("phase", 0.0)
+    return amplitude * np.exp(1j * phase)
+
+
 def build(config):
     """Run one scene and return its streams and records."""
     config = resolve(config)
@@ -120,12 +146,16 @@ def build(config):
     # Cells through their channels
     received = np.zeros((antennas, count), dtype=complex)
     cells = []
+    first_power = 0.0
     for cell in config["cells"]:
         waveform, records = cell_waveform(cell, carrier, slots, rng)
         link = dict(cell.get("channel", {}))
         link["delay_samples"] = config["lead_samples"] + link.get("delay_samples", 0.0)
-        arrived = channel.apply_channel(waveform, link, count, rng, antennas)
-        received += cell_levels(arrived, link, config["lead_samples"])
+        arrived = cell_levels(channel.apply_channel(waveform, link, count, rng, antennas), link,
+                              config["lead_samples"])
+        if not cells:
+            first_power = signal_power(arrived)
+        received += arrived
         ratio = 1.0 + link.get("sco_ppm", 0.0) * 1e-6
         for record in records:
             record["start_sample"] = link["delay_samples"] + (
@@ -161,6 +191,11 @@ def build(config):
         rms = np.sqrt(np.mean(np.abs(received) ** 2))
         scale = FULL_SCALE * 10.0 ** (-receiver["backoff_db"] / 20.0) / max(rms, 1e-30)
     analog = received * scale
+
+    # Add each tone against the first cell's received power, ahead of the level steps
+    for tone in receiver["tones"]:
+        analog += tone_samples(tone, first_power * scale ** 2, carrier, config["lead_samples"],
+                               count)[None, :]
 
     # Level steps ahead of the ADC, each in dB from its sample after the first slot start on
     for step in receiver["level_steps"]:

@@ -225,6 +225,19 @@ def test_stream():
     moved = np.allclose(ratio[plain["analog"][:, first:] != dc], 10.0 ** (-6.0 / 20.0))
     check("level step from its sample on", same and moved)
 
+    # Tone on carrier subcarrier 250 against the cell's power, raised by 18 dB at a step
+    toned = scene.build(pdsch_scene(tones=[{"subcarrier": 250, "db": -6.0,
+                                            "steps": [{"at": 3000, "db": 12.0}]}]))
+    tone = toned["analog"] - result["analog"]
+    cell = result["analog"][:, 640:640 + ofdm.SLOT_SAMPLES]
+    reference = np.mean(np.abs(cell) ** 2)
+    before = db(np.mean(np.abs(tone[:, :640 + 3000]) ** 2) / reference)
+    after = db(np.mean(np.abs(tone[:, 640 + 3000:]) ** 2) / reference)
+    turn = np.delete(tone[0, 1:] / tone[0, :-1], 640 + 3000 - 1)
+    check("tone level against the cell", abs(before + 6.0) < 0.01 and abs(after - 12.0) < 0.01,
+          f"{before:.2f} dB, {after:.2f} dB")
+    check("tone on FFT bin 100", np.allclose(turn, np.exp(2j * np.pi * 100 / 512)))
+
 
 def test_channels():
     rng = np.random.default_rng(9)
