@@ -78,6 +78,8 @@ module tb_top;
   string            track_log;
   int               timing = 0;
 
+  `include "tb_top_window.svh"
+
   // Cycle count, progress and watchdog
   always @(posedge clk) begin
     cycle++;
@@ -334,6 +336,7 @@ module tb_top;
     job_words.delete();
     sinr_wanted.delete();
     rejections = 0;
+    rejected_tag = '{default: 1'b0};
     while (!$feof(
         handle
     )) begin
@@ -372,7 +375,10 @@ module tb_top;
         end
       end else if (kind == "X") begin
         read = $fscanf(handle, "%h %h\n", address, value);
-        if (tag_mask[address[3:0]]) rejections++;
+        if (tag_mask[address[3:0]]) begin
+          rejections++;
+          rejected_tag[address[3:0]] = 1'b1;
+        end
       end else if (kind == "S") begin
         read = $fscanf(handle, "%h %h %d\n", address, value, edges);
         sinr_wanted.push_back('{int'(address), int'(value), edges});
@@ -1035,6 +1041,7 @@ module tb_top;
     if ($value$plusargs("sinr_tolerance_centi_db=%d", value)) check_sinr(value);
     if (trx.mode == trx_bfm::VIOLATE) note($sformatf("trx: %0d extra strobes", trx.extra_strobes));
     if ($value$plusargs("check_landing=%d", value) && value != 0) check_landings();
+    if ($value$plusargs("gain_windows=%d", value) && value != 0) check_gain_windows();
     check_slots();
     check_gating();
     check_residual_cfo();
@@ -2151,6 +2158,7 @@ module tb_top;
            search_cells.size(),
            expect_cells
            ));
+    if ($value$plusargs("gain_windows=%d", value) && value != 0) check_gain_windows();
     check_gating();
     search_checks();
   endtask
