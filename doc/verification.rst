@@ -91,7 +91,7 @@ should go to the long tier, unless it is the only test that reaches a
 feature, a cover point or a mutant.
 
 Every unit test, and so every test that a mutant row names, is in the CI tier,
-with 125 of the 186 top-level tests. The long tier holds the other 61:
+with 134 of the 195 top-level tests. The long tier holds the other 61:
 
 .. list-table::
    :header-rows: 1
@@ -262,6 +262,24 @@ The top-level testbench takes these plusargs beside those of each scene:
      - Prints the EVM of every OFDM symbol of every job with equalized
        output and fails the run if one lies more than ``N`` / 100 dB above
        the EVM over all symbols.
+   * - ``+gain_windows=1``
+     - Fails the run when the gain at the ADC changes on a sample inside an
+       FFT window other than its first sample. The gain at the ADC is
+       ``trx_gain`` delayed by the latency that the transceiver model
+       applies. The testbench places every slot boundary and window advance
+       from the APB writes seen at the port by the shadow rule of
+       :doc:`interface`, and the run fails if they differ from the model's
+       boundaries. The windows are those of every job that is not rejected,
+       and for a search the four windows of every SSB that the stimulus
+       sends in a period that takes a burst. A run with no window, no gain
+       change, a write to ``TIMING``, ``WINDOW`` or ``CTRL`` within a cycle
+       of a commit, or ``TRK_CFG.SCO`` or ``TIMING`` set also fails, because
+       the check cannot be made.
+   * - ``+gain_search_tolerance=N``
+     - Leaves out the first and last ``N`` samples of every search window
+       (8 by default), because a candidate's timing can differ from the
+       transmitted PSS by a few samples. Windows of candidates that no
+       transmitted SSB explains are not checked.
 
 Unit tests
 ----------
@@ -418,6 +436,28 @@ compares every beat with the model. The corner cases are:
        ``_evm`` forms
      - The same step with 64QAM at 30 dB, against the slot without it. No
        wrong sign in either. EVM -32.66 dB with the step, -32.67 dB without.
+   * - ``top_agc_early_boundary_200``, ``_53`` and ``_432`` (known
+       failures)
+     - A 16QAM job over RB 0 to 9 in slot 1 and another from symbol 1 of
+       slot 2, at 37 dB with the AGC on (``TARGET`` 36, ``HYST`` 2).
+       ``TIMING`` written in slot 0 brings the boundary of slot 2 200, 53 or
+       432 samples earlier, with ``LATENCY`` 16, 5 or 29, and the cell moves
+       with it. A tone on carrier subcarrier 250, 6 dB below the cell, rises
+       to 12 dB above it from symbol 12 of slot 1, so the AGC steps down.
+       With ``+gain_windows=1`` and no wrong sign allowed, because the
+       expected count of wrong 16QAM bits at 37 dB is far below one.
+   * - ``top_agc_early_boundary_200_evm`` (known failure)
+     - The 200-sample scene with equalized symbols. Every symbol must stay
+       within 3 dB of the EVM over both jobs.
+   * - ``top_agc_early_boundary_window`` (known failure)
+     - The 200-sample scene with ``WINDOW`` 36.
+   * - ``top_agc_early_boundary_manual``
+     - The 200-sample scene with ``AGC_CFG.ENABLE`` low, ``MANUAL`` 16 from
+       the start and ``MANUAL`` 6 written in slot 1, so that it commits at
+       the early boundary.
+   * - ``top_agc_early_boundary_547``, ``_547_window``
+     - The scene with the boundary 547 samples earlier, with ``WINDOW`` 0
+       and 36, so that symbol 13 of slot 1 is one sample long.
    * - ``top_nco_step``
      - ``NCO_INC`` changed in four slots of traffic, with writes one cycle
        before and in the commit cycle.
@@ -595,6 +635,12 @@ to ``top_search_drx`` also set ``+nco_check``, except
    * - ``top_search_drx``
      - DRX sleep before and after the search, then a PDSCH that wakes the
        block, ``NCO_INC`` on the cell's CFO from the start.
+   * - ``top_search_agc_step`` (known failure)
+     - SSBs 0 and 1 in a ``SEARCH_PERIOD`` and burst period of 5 ms, two
+       ``BURSTS``, with the block's slots 300 samples after the cell's.
+       ``AGC_CFG.MANUAL`` 4 commits at the boundary of slot 5, so the gain
+       step lands on symbol 2 of that slot, inside the first window of the
+       SSS burst of SSB 0 (``+gain_windows=1``).
    * - ``top_ssb_job``, ``top_ssb_pbch``
      - SSB 0 and 3 of the second half-frame (``K_SSB`` 6), residual CFO
        150 Hz, records and PBCH beats bit-exact. ``top_ssb_pbch`` also
