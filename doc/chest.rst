@@ -629,10 +629,22 @@ first and its symbols in increasing order. The argument has three parts:
 Power
 -----
 
-The LS buffer, the three data estimate buffers and the PBCH buffer sleep
-while no job context is open or ``seq_ram_sleep_chest`` is high. They lose
-their contents, which is harmless because a job writes every word before it
-reads it.
+The LS buffer, the tracking history, the three data estimate buffers and
+the PBCH buffer sleep once no job context is open and every stage that can
+access them has finished. That is, no measurement command is issued, the
+measurement stage and the tracking products are idle, the estimate stage is
+idle as defined for ``chest_idle`` below, and no estimate read or buffer
+release is in flight. Because a closed job's estimate is finished, the
+buffers stay awake until its last word is written. They also sleep while
+``seq_ram_sleep_chest`` is high. The LS stream buffer sleeps while no stream
+is armed or ``seq_ram_sleep_chest`` is high. A sleeping buffer loses its
+contents, which is harmless because a job writes every word before it reads
+it.
+
+The unit clock and the buffer sleep are separate. A unit that waits for the
+next DMRS symbol of an open job has its clock stopped and its buffers awake.
+snp_seq raises ``seq_ram_sleep_chest`` only while no slot, search or job
+context is open and ``chest_idle`` is high (see :doc:`seq`).
 
 The unit gate in snp_seq opens for a job dispatch, an estimate read, an
 ``eq_sym_done`` or ``eq_job_done`` pulse, the soft reset with the cycle after
@@ -840,6 +852,10 @@ model, bit for bit.
      - An SSB job with ``K_SSB`` 11 at the top of the carrier on cell 1003
        (offset 3) beside a 4-RB PDSCH with DMRS in symbols 2 and 9, AWGN and
        snp_eq stalling up to 1,000 cycles per symbol.
+   * - ``nodata``
+     - A PDCCH job in symbol 0, then a one-RB PDSCH in symbol 1 (type 2,
+       two layers, ``CDM_NODATA`` 3) without data REs. The PDSCH ends on its
+       open flag while its estimate is filtered and no other job is open.
 
 Limits
 ------

@@ -355,8 +355,12 @@ module snp_chest (
       .chest_ifft_busy    (chest_ifft_busy)
   );
 
-  // Let the buffers sleep while no job context is open, because nothing in them is read again
-  assign chest_ram_sleep = chest_ctx_active == 6'd0 || seq_ram_sleep_chest;
+  // Let the buffers sleep once no job context is open and no stage can still reach them
+  // A job can close while its estimate is filtered or its DMRS symbol measured, and
+  // that work runs on to its end, so the sleep waits for it.
+  wire chest_ram_quiet = !chest_cmd_valid && !chest_meas_busy && !chest_trk_busy &&
+      chest_filt_idle && chest_buf_idle;
+  assign chest_ram_sleep = chest_ctx_active == 6'd0 && chest_ram_quiet || seq_ram_sleep_chest;
 
   // LS buffer, the measurement read first
   snp_ram_2p #(

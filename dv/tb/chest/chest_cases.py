@@ -408,6 +408,11 @@ def main():
         delay = 2.0
         jobs.append(("pdsch", 0, 2, 12, 1, 24, 2, 0, 1, 0, 2, 2, (2, 11)))
         limit = -25.0
+    elif case == "nodata":
+        # A PDSCH without data REs after a PDCCH, so snp_eq ends it on the open flag alone
+        jobs.append(("pdcch", 1, 0, 1, 2, 10, 1, 0, 0, 0, 1, 0, ()))
+        jobs.append(("pdsch", 0, 1, 1, 0, 1, 2, 0, 1, 0, 3, 2, (1,)))
+        limit = -20.0
     elif case == "pdcch_only":
         # A slot without PDSCH, so no tracking record and no LS stream
         cfg_ds, cfg_snr = 2, 1
