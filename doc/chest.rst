@@ -453,10 +453,13 @@ PDSCH or PDCCH estimate, ``chest_est_early`` flags the symbols that the
 estimate will make ready, and every word of a carrier subcarrier below
 ``chest_est_fill`` is final. You can read such a subcarrier at once. The flags
 rise once the noise of the estimate is known, before its first word is
-written, and fall when it is done, one cycle before the ready bits rise.
-``chest_est_fill`` only grows while the flags are up. PBCH estimates are not
-opened early. ``chest_ctx_exp`` holds ``E_ref`` of each context from
-the first read of its first DMRS symbol until the context is reused.
+written, and fall in the cycle in which the ready bits rise.
+``chest_est_fill`` only grows while the flags are up. In every cycle each
+symbol of the estimate is therefore either ready or open up to the fill, and
+a read that you decide on the flags of an earlier cycle stays covered. PBCH
+estimates are not opened early. ``chest_ctx_exp`` holds ``E_ref`` of each
+context from the first read of its first DMRS symbol until the context is
+reused.
 
 Tracking record
 ---------------
@@ -784,7 +787,7 @@ computed from the same grid, and with AWGN lie within five standard deviations
 of the AWGN power (one symbol's deviation over 400 draws, divided by the
 square root of the number of estimates a read combines). Tracking records, LS
 streams and classes are compared with the case script. Each case runs as the
-test ``chest_<case>``. The ``chest_model_<case>`` tests (``+model``) also
+test ``chest_<case>``, and the ``chest_model_<case>`` tests (``+model``) also
 compare every estimate word, noise variance and ``E_ref`` with the reference
 model, bit for bit.
 
@@ -856,6 +859,12 @@ model, bit for bit.
      - A PDCCH job in symbol 0, then a one-RB PDSCH in symbol 1 (type 2,
        two layers, ``CDM_NODATA`` 3) without data REs. The PDSCH ends on its
        open flag while its estimate is filtered and no other job is open.
+
+With ``+lagged_reads`` the snp_eq stand-in decides each read on the flags of
+the previous cycle, as snp_eq decides it, and starts a symbol only once its
+open estimate is within 16 subcarriers of its end, so that the reads run
+across the close of every estimate. The test fails unless such a read is made.
+``chest_lagged_reads`` runs ``rule_int`` with ``+lagged_reads``.
 
 Limits
 ------

@@ -220,6 +220,7 @@ module tb_chest;
   real signal_power = 0.0;
   int reads = 0;
   int open_reads = 0;
+  int close_reads = 0;
 
   // Reference model expectations
   bit model_check = 1'b0;
@@ -783,23 +784,51 @@ module tb_chest;
     return relative == 0 || (relative == 2 && k >= 48 && k < 192);
   endfunction
 
+  // Keep the flags of the previous cycle, which snp_eq decides on
+  logic [83:0] ready_seen = '0;
+  logic [83:0] early_seen = '0;
+  logic [ 8:0] fill_seen = '0;
+  bit          lagged_reads = 1'b0;
+  always @(posedge clk) begin
+    ready_seen <= chest_est_ready;
+    early_seen <= chest_est_early;
+    fill_seen  <= chest_est_fill;
+  end
+
+  function automatic bit readable(int ctx, int sym, int sc);
+    if (lagged_reads)
+      return ready_seen[ctx*14+sym] || early_seen[ctx*14+sym] && sc < int'(fill_seen);
+    return chest_est_ready[ctx*14+sym] || chest_est_early[ctx*14+sym] && sc < int'(chest_est_fill);
+  endfunction
+
+  // Hold a read at random, or while its subcarrier is not yet readable
+  function automatic bit hold_read(int ctx, int sym, int sc);
+    return !lagged_reads && $urandom_range(0, 3) == 0 || !readable(ctx, sym, sc);
+  endfunction
+
+  // Start a symbol on the flags, or with lagged reads only once its open estimate is
+  // within 16 subcarriers of its end, so that the reads run across the estimate's close
+  function automatic bit startable(int ctx, int sym, int first_sc, int count);
+    if (!lagged_reads) return chest_est_ready[ctx*14+sym] || chest_est_early[ctx*14+sym];
+    return ready_seen[ctx*14+sym] ||
+        early_seen[ctx*14+sym] && int'(fill_seen) + 16 >= first_sc + count;
+  endfunction
+
   // Read one job symbol the way snp_eq does, with no read for a symbol without data,
   // starting on an open estimate and reading it only below its fill
   task automatic read_symbol(int ctx, int sym, int first_sc, int count, bit empty,
                              logic [191:0] desc);
     int stall;
-    while (!chest_est_ready[ctx*14+sym] && !chest_est_early[ctx*14+sym] && !abort)
-      @(posedge clk);
+    while (!startable(ctx, sym, first_sc, count) && !abort) @(posedge clk);
     if (abort) return;
     stall = stall_max > 0 ? $urandom_range(0, stall_max) : 0;
     repeat (stall) @(posedge clk);
     for (int k = first_sc; k < first_sc + count && !empty; k++) begin
       if (pbch_skip(desc, sym, k)) continue;
       @(negedge clk);
-      while ($urandom_range(
-          0, 3
-      ) == 0 || !(chest_est_ready[ctx*14+sym] || chest_est_early[ctx*14+sym] &&
-                  k < int'(chest_est_fill)) && !abort) begin
+      while (hold_read(
+          ctx, sym, k
+      ) && !abort) begin
         eq_est_req = 1'b0;
         @(negedge clk);
       end
@@ -813,6 +842,7 @@ module tb_chest;
       eq_est_sc  = k[8:0];
       reads++;
       if (!chest_est_ready[ctx*14+sym]) open_reads++;
+      if (lagged_reads && early_seen[ctx*14+sym] && !chest_est_early[ctx*14+sym]) close_reads++;
     end
     @(negedge clk);
     eq_est_req = 1'b0;
@@ -955,6 +985,7 @@ module tb_chest;
     if (!$value$plusargs("root=%s", root)) root = ".";
     void'($value$plusargs("max_cycles=%d", max_cycles));
     model_check = $test$plusargs("model");
+    lagged_reads = $test$plusargs("lagged_reads");
     case_path = $sformatf("chest_%s.txt", case_name);
     command = $sformatf("python3 %s/dv/tb/chest/chest_cases.py %s %s", root, case_name, case_path);
     $display("tb_chest: %s", command);
@@ -964,7 +995,8 @@ module tb_chest;
       $finish;
     end
     load_case(case_path);
-    $display("tb_chest: case %s, %0d jobs, limit %0.1f dB", case_name, jobs.size(), limit_db);
+    $display("tb_chest: case %s, %0d jobs, limit %0.1f dB%s", case_name, jobs.size(), limit_db,
+             lagged_reads ? ", reads decided on the flags of the previous cycle" : "");
     if (model_check) load_model();
 
     // Reset, then run the slot
@@ -1010,6 +1042,10 @@ module tb_chest;
 
     repeat (20) @(posedge clk);
     $display("tb_chest: %0d reads, %0d of them on an open estimate", reads, open_reads);
+    if (lagged_reads) begin
+      $display("tb_chest: %0d reads decided on an open flag that has since fallen", close_reads);
+      if (close_reads == 0) errors++;
+    end
     if (responses != reads) begin
       $display("tb_chest: %0d reads, %0d estimates", reads, responses);
       errors++;
