@@ -601,6 +601,10 @@ before ``D_(m+1)`` otherwise. A missing ``D`` stands for the symbol after the
 job's last symbol. A PBCH page takes the PBCH buffer, which is freed by
 ``eq_sym_done`` for its PBCH symbol or by ``eq_job_done``.
 
+An estimate whose job closes while it is filtered is finished and then
+discarded. It sets no ready bit and leaves its buffer free, also when
+``eq_job_done`` comes in the cycle in which the estimate opens or ends.
+
 The eight LS pages are taken out of order. The estimate stage takes the
 oldest page that can start now, which is either a page of a closed job,
 dropped as soon as no measurement writes it, or a complete page with no
@@ -855,16 +859,25 @@ model, bit for bit.
      - An SSB job with ``K_SSB`` 11 at the top of the carrier on cell 1003
        (offset 3) beside a 4-RB PDSCH with DMRS in symbols 2 and 9, AWGN and
        snp_eq stalling up to 1,000 cycles per symbol.
+   * - ``pbch_twice``
+     - The ``pbch`` slot run twice, so the second SSB job needs the PBCH
+       buffer that the first one left.
    * - ``nodata``
      - A PDCCH job in symbol 0, then a one-RB PDSCH in symbol 1 (type 2,
        two layers, ``CDM_NODATA`` 3) without data REs. The PDSCH ends on its
        open flag while its estimate is filtered and no other job is open.
 
-With ``+lagged_reads`` the snp_eq stand-in decides each read on the flags of
-the previous cycle, as snp_eq decides it, and starts a symbol only once its
-open estimate is within 16 subcarriers of its end, so that the reads run
-across the close of every estimate. The test fails unless such a read is made.
-``chest_lagged_reads`` runs ``rule_int`` with ``+lagged_reads``.
+Two plusargs change the way the snp_eq stand-in reads. With
+``+lagged_reads`` each read is decided on the flags of the previous cycle, as
+snp_eq decides it, and a symbol is started only once its open estimate is
+within 16 subcarriers of its end, so that the reads run across the close of
+every estimate. The test fails unless such a read is made. With
+``+close_on_estimate`` the last job of the case ends without reading its last
+symbol, in the cycle in which the estimate stage samples whether the job is
+still open for the estimate of that symbol. ``chest_lagged_reads`` runs
+``rule_int`` with ``+lagged_reads``, and ``chest_close_open`` and
+``chest_close_pbch`` run ``nodata`` and ``pbch_twice`` with
+``+close_on_estimate``.
 
 Limits
 ------

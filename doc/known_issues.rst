@@ -72,11 +72,6 @@ that no registered test catches yet.
        block or the model departs from the specification. The unit tests
        with samples not taken run with both loops off, and the top-level DRX
        scenes, which drop samples around a sleep, are bit-exact.
-   * - PBCH estimate ending with its job
-     - Found by reading the RTL, not run. A PBCH estimate that finishes in
-       the same cycle as ``eq_job_done`` of its context can leave a stale
-       buffer marked valid. The open path of PDSCH and PDCCH estimates
-       excludes that cycle, and the PBCH path does not.
 
 Design limits
 -------------

@@ -465,6 +465,7 @@ module snp_chest (
       .eq_sym_done_sym    (eq_sym_done_sym),
       .eq_job_done        (eq_job_done),
       .eq_job_done_ctx    (eq_job_done_ctx),
+      .chest_ctx_active   (chest_ctx_active),
       .chest_ctx_doppler  (chest_ctx_doppler),
       .chest_ctx_layers   (chest_ctx_layers),
       .chest_ram_sleep    (chest_ram_sleep),

@@ -18,6 +18,7 @@ module snp_chest_buf (
     input  wire [  3:0] eq_sym_done_sym,
     input  wire         eq_job_done,
     input  wire [  2:0] eq_job_done_ctx,
+    input  wire [  5:0] chest_ctx_active,
     input  wire [  5:0] chest_ctx_doppler,
     input  wire [  5:0] chest_ctx_layers,
     input  wire         chest_ram_sleep,
@@ -436,6 +437,13 @@ module snp_chest_buf (
   assign chest_est_noise  = noise_s5;
   assign chest_est_rdata  = rdata_s5;
 
+  // Keep an estimate only while its job is open
+  // The discard flag was sampled a cycle before chest_est_open and
+  // chest_est_done, and the releases below look at the old valid bits, so a
+  // job that closes in either cycle is tested here.
+  wire est_job_open = !chest_est_discard && chest_ctx_active[chest_est_ctx] &&
+      !(eq_job_done && eq_job_done_ctx == chest_est_ctx);
+
   // Allocate, fill and free the buffers
   always @(posedge clk or negedge rst_n) begin : track_buffers
     integer buffer;
@@ -474,11 +482,8 @@ module snp_chest_buf (
       end
 
       // Open a data estimate to reads while it is written
-      // A job that ends in this very cycle is not caught by the release
-      // below, which looks at the old valid bit, so test it here.
       if (chest_est_open && write_buf != PBCH_BUFFER) begin
-        buf_valid[write_buf] <= !chest_est_discard &&
-            !(eq_job_done && eq_job_done_ctx == chest_est_ctx);
+        buf_valid[write_buf] <= est_job_open;
         buf_ctx[write_buf] <= chest_est_ctx;
         buf_sym[write_buf] <= chest_est_sym;
         buf_first[write_buf] <= chest_est_first;
@@ -542,7 +547,7 @@ module snp_chest_buf (
       if (chest_est_alloc && chest_est_alloc_buf == PBCH_BUFFER) pbch_writing <= 1'b1;
       if (chest_est_done && write_buf == PBCH_BUFFER) begin
         pbch_writing <= 1'b0;
-        pbch_valid <= !chest_est_discard;
+        pbch_valid <= est_job_open;
         pbch_read_done <= 1'b0;
         pbch_ctx <= chest_est_ctx;
         pbch_last_user <= chest_est_last_user;

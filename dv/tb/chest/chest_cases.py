@@ -425,8 +425,9 @@ def main():
         overrides = {0: (int(case[6]), int(case[7]))}
         jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 0, 2, 0, (2,)))
         limit = -20.0
-    elif case == "pbch":
+    elif case in ("pbch", "pbch_twice"):
         # SSB off the RB grid (K_SSB 6), PBCH DMRS offset 1, window advance 18
+        again = case == "pbch_twice"
         adv = 18
         delay = 1.0
         ssb = {"cell": 737, "k_ssb": 6, "index": 3, "half": 1}

@@ -855,6 +855,20 @@ module tb_chest;
     eq_sym_done = 1'b0;
   endtask
 
+  // End the last job in the cycle in which the estimate stage samples whether the job
+  // is still open, for the estimate of the job's last symbol
+  bit close_on_estimate = 1'b0;
+  function automatic bit estimate_sampled(int ctx, int sym);
+    return dut.u_filt.done_load && dut.u_filt.filt_ctx == ctx && dut.u_filt.filt_sym == sym;
+  endfunction
+
+  task automatic close_at_estimate(int ctx, int sym);
+    while (!estimate_sampled(ctx, sym) && !abort) @(negedge clk);
+    if (abort) return;
+    $display("tb_chest: cycle %0d, job %0d closed as the estimate of symbol %0d starts", cycle,
+             ctx, sym);
+  endtask
+
   // Run the jobs of one slot, entered at a falling edge
   bit dispatched[$];
   bit finished[$];
@@ -923,13 +937,20 @@ module tb_chest;
         for (int sym = 0; sym < 14 && !abort; sym++) begin
           foreach (jobs[index]) begin
             int start, count;
-            start = jobs[index].desc[21:18];
-            count = jobs[index].desc[25:22];
+            bit closing;
+            start   = jobs[index].desc[21:18];
+            count   = jobs[index].desc[25:22];
+            closing = close_on_estimate && index == jobs.size() - 1 && sym == start + count - 1;
             if (sym >= start && sym < start + count && !abort) begin
               while (!dispatched[index] && !abort) @(negedge clk);
-              read_symbol(jobs[index].ctx, sym, job_first_sc(jobs[index].desc), job_width(
-                          jobs[index].desc), empty_symbol(jobs[index].desc, sym), jobs[index].desc);
-              if (!abort)
+              if (closing) begin
+                close_at_estimate(jobs[index].ctx, sym);
+              end else begin
+                read_symbol(jobs[index].ctx, sym, job_first_sc(jobs[index].desc), job_width(
+                            jobs[index].desc), empty_symbol(jobs[index].desc, sym),
+                            jobs[index].desc);
+              end
+              if (!abort && !closing)
                 $display(
                     "tb_chest: cycle %0d, job %0d symbol %0d %s",
                     cycle,
@@ -986,6 +1007,7 @@ module tb_chest;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     model_check = $test$plusargs("model");
     lagged_reads = $test$plusargs("lagged_reads");
+    close_on_estimate = $test$plusargs("close_on_estimate");
     case_path = $sformatf("chest_%s.txt", case_name);
     command = $sformatf("python3 %s/dv/tb/chest/chest_cases.py %s %s", root, case_name, case_path);
     $display("tb_chest: %s", command);
