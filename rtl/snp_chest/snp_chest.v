@@ -355,9 +355,10 @@ module snp_chest (
       .chest_ifft_busy    (chest_ifft_busy)
   );
 
-  // Let the buffers sleep once no job context is open and no stage can still reach them
-  // A job can close while its estimate is filtered or its DMRS symbol measured, and
-  // that work runs on to its end, so the sleep waits for it.
+  // Put the RAMs to sleep
+  // A job can close while one of its DMRS symbols is measured or its estimate is
+  // filtered. That work runs to its end, so the RAMs sleep only once no context is
+  // open and every stage that reaches them is idle.
   wire chest_ram_quiet = !chest_cmd_valid && !chest_meas_busy && !chest_trk_busy &&
       chest_filt_idle && chest_buf_idle;
   assign chest_ram_sleep = chest_ctx_active == 6'd0 && chest_ram_quiet || seq_ram_sleep_chest;
