@@ -453,10 +453,13 @@ PDSCH or PDCCH estimate, ``chest_est_early`` flags the symbols that the
 estimate will make ready, and every word of a carrier subcarrier below
 ``chest_est_fill`` is final. You can read such a subcarrier at once. The flags
 rise once the noise of the estimate is known, before its first word is
-written, and fall when it is done, one cycle before the ready bits rise.
-``chest_est_fill`` only grows while the flags are up. PBCH estimates are not
-opened early. ``chest_ctx_exp`` holds ``E_ref`` of each context from
-the first read of its first DMRS symbol until the context is reused.
+written, and fall in the cycle in which the ready bits rise.
+``chest_est_fill`` only grows while the flags are up. In every cycle each
+symbol of the estimate is therefore either ready or open up to the fill, and
+a read that you decide on the flags of an earlier cycle stays covered. PBCH
+estimates are not opened early. ``chest_ctx_exp`` holds ``E_ref`` of each
+context from the first read of its first DMRS symbol until the context is
+reused.
 
 Tracking record
 ---------------
@@ -598,6 +601,10 @@ before ``D_(m+1)`` otherwise. A missing ``D`` stands for the symbol after the
 job's last symbol. A PBCH page takes the PBCH buffer, which is freed by
 ``eq_sym_done`` for its PBCH symbol or by ``eq_job_done``.
 
+An estimate whose job closes while it is filtered is finished and then
+discarded. It sets no ready bit and leaves its buffer free, also when
+``eq_job_done`` comes in the cycle in which the estimate opens or ends.
+
 The eight LS pages are taken out of order. The estimate stage takes the
 oldest page that can start now, which is either a page of a closed job,
 dropped as soon as no measurement writes it, or a complete page with no
@@ -629,10 +636,22 @@ first and its symbols in increasing order. The argument has three parts:
 Power
 -----
 
-The LS buffer, the three data estimate buffers and the PBCH buffer sleep
-while no job context is open or ``seq_ram_sleep_chest`` is high. They lose
-their contents, which is harmless because a job writes every word before it
-reads it.
+The LS buffer, the tracking history, the three data estimate buffers and
+the PBCH buffer sleep once no job context is open and every stage that can
+access them has finished. That is, no measurement command is issued, the
+measurement stage and the tracking products are idle, the estimate stage is
+idle as defined for ``chest_idle`` below, and no estimate read or buffer
+release is in flight. Because a closed job's estimate is finished, the
+buffers stay awake until its last word is written. They also sleep while
+``seq_ram_sleep_chest`` is high. The LS stream buffer sleeps while no stream
+is armed or ``seq_ram_sleep_chest`` is high. A sleeping buffer loses its
+contents, which is harmless because a job writes every word before it reads
+it.
+
+The unit clock and the buffer sleep are separate. A unit that waits for the
+next DMRS symbol of an open job has its clock stopped and its buffers awake.
+snp_seq raises ``seq_ram_sleep_chest`` only while no slot, search or job
+context is open and ``chest_idle`` is high (see :doc:`seq`).
 
 The unit gate in snp_seq opens for a job dispatch, an estimate read, an
 ``eq_sym_done`` or ``eq_job_done`` pulse, the soft reset with the cycle after
@@ -772,7 +791,7 @@ computed from the same grid, and with AWGN lie within five standard deviations
 of the AWGN power (one symbol's deviation over 400 draws, divided by the
 square root of the number of estimates a read combines). Tracking records, LS
 streams and classes are compared with the case script. Each case runs as the
-test ``chest_<case>``. The ``chest_model_<case>`` tests (``+model``) also
+test ``chest_<case>``, and the ``chest_model_<case>`` tests (``+model``) also
 compare every estimate word, noise variance and ``E_ref`` with the reference
 model, bit for bit.
 
@@ -840,6 +859,25 @@ model, bit for bit.
      - An SSB job with ``K_SSB`` 11 at the top of the carrier on cell 1003
        (offset 3) beside a 4-RB PDSCH with DMRS in symbols 2 and 9, AWGN and
        snp_eq stalling up to 1,000 cycles per symbol.
+   * - ``pbch_twice``
+     - The ``pbch`` slot run twice, so the second SSB job needs the PBCH
+       buffer that the first one left.
+   * - ``nodata``
+     - A PDCCH job in symbol 0, then a one-RB PDSCH in symbol 1 (type 2,
+       two layers, ``CDM_NODATA`` 3) without data REs. The PDSCH ends on its
+       open flag while its estimate is filtered and no other job is open.
+
+Two plusargs change the way the snp_eq stand-in reads. With
+``+lagged_reads`` each read is decided on the flags of the previous cycle, as
+snp_eq decides it, and a symbol is started only once its open estimate is
+within 16 subcarriers of its end, so that the reads run across the close of
+every estimate. The test fails unless such a read is made. With
+``+close_on_estimate`` the last job of the case ends without reading its last
+symbol, in the cycle in which the estimate stage samples whether the job is
+still open for the estimate of that symbol. ``chest_lagged_reads`` runs
+``rule_int`` with ``+lagged_reads``, and ``chest_close_open`` and
+``chest_close_pbch`` run ``nodata`` and ``pbch_twice`` with
+``+close_on_estimate``.
 
 Limits
 ------

@@ -83,11 +83,14 @@ that no registered test catches yet.
        6,023 and symbol 10 9,097. Every beat is bit-exact. The data
        symbols before a job's first DMRS symbol are the only symbols that
        this list excuses.
-   * - PBCH estimate ending with its job
-     - Found by reading the RTL, not run. A PBCH estimate that finishes in
-       the same cycle as ``eq_job_done`` of its context can leave a stale
-       buffer marked valid. The open path of PDSCH and PDCCH estimates
-       excludes that cycle, and the PBCH path does not.
+   * - Inverse stream of a job closed inside its first pair
+     - Found by reading the RTL, not run. snp_chest_ifft stays armed if a
+       job closes between the two symbols of its first double-symbol DMRS
+       pair, and it would then take the next PDSCH command with the closed
+       job's first subcarrier and step. snp_eq closes a job only after it
+       has read the estimate that covers the job's last symbol, which needs
+       both symbols of the pair, and a soft reset returns the stream to
+       idle. No legal run is known to reach this state.
 
 Design limits
 -------------

@@ -355,8 +355,13 @@ module snp_chest (
       .chest_ifft_busy    (chest_ifft_busy)
   );
 
-  // Let the buffers sleep while no job context is open, because nothing in them is read again
-  assign chest_ram_sleep = chest_ctx_active == 6'd0 || seq_ram_sleep_chest;
+  // Put the RAMs to sleep
+  // A job can close while one of its DMRS symbols is measured or its estimate is
+  // filtered. That work runs to its end, so the RAMs sleep only once no context is
+  // open and every stage that reaches them is idle.
+  wire chest_ram_quiet = !chest_cmd_valid && !chest_meas_busy && !chest_trk_busy &&
+      chest_filt_idle && chest_buf_idle;
+  assign chest_ram_sleep = chest_ctx_active == 6'd0 && chest_ram_quiet || seq_ram_sleep_chest;
 
   // LS buffer, the measurement read first
   snp_ram_2p #(
@@ -461,6 +466,7 @@ module snp_chest (
       .eq_sym_done_sym    (eq_sym_done_sym),
       .eq_job_done        (eq_job_done),
       .eq_job_done_ctx    (eq_job_done_ctx),
+      .chest_ctx_active   (chest_ctx_active),
       .chest_ctx_doppler  (chest_ctx_doppler),
       .chest_ctx_layers   (chest_ctx_layers),
       .chest_ram_sleep    (chest_ram_sleep),

@@ -408,6 +408,11 @@ def main():
         delay = 2.0
         jobs.append(("pdsch", 0, 2, 12, 1, 24, 2, 0, 1, 0, 2, 2, (2, 11)))
         limit = -25.0
+    elif case == "nodata":
+        # A PDSCH without data REs after a PDCCH, so snp_eq ends it on the open flag alone
+        jobs.append(("pdcch", 1, 0, 1, 2, 10, 1, 0, 0, 0, 1, 0, ()))
+        jobs.append(("pdsch", 0, 1, 1, 0, 1, 2, 0, 1, 0, 3, 2, (1,)))
+        limit = -20.0
     elif case == "pdcch_only":
         # A slot without PDSCH, so no tracking record and no LS stream
         cfg_ds, cfg_snr = 2, 1
@@ -420,8 +425,9 @@ def main():
         overrides = {0: (int(case[6]), int(case[7]))}
         jobs.append(("pdsch", 0, 2, 12, 0, 25, 2, 0, 0, 0, 2, 0, (2,)))
         limit = -20.0
-    elif case == "pbch":
+    elif case in ("pbch", "pbch_twice"):
         # SSB off the RB grid (K_SSB 6), PBCH DMRS offset 1, window advance 18
+        again = case == "pbch_twice"
         adv = 18
         delay = 1.0
         ssb = {"cell": 737, "k_ssb": 6, "index": 3, "half": 1}
