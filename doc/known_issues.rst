@@ -407,27 +407,6 @@ Failing tests
        the peak of the whole symbol. Applying the shift at the first
        butterfly instead would let half of the window enter early and take
        about 500 cycles off, and a filter of twice the rate about 300. Neither is built.
-   * - ``top_chest_no_data``
-     - The PDSCH of slot 1 has no data RE. After it has finished, snp_chest
-       writes estimate buffer 0 while that buffer sleeps, and the checker
-       ``a_no_write_asleep`` of ``snp_ram_2p`` stops the run at 1,113,399 ns.
-       The RAMs of snp_chest may be accessed only while awake. The run
-       fails the same way with nominal strobes and with ``GATING`` clear.
-   * - ``top_chest_dmrs_many_5``, ``top_chest_dmrs_many_8``
-     - snp_chest reads estimate buffer 0 (stimulus seed 5, at 406,335 ns)
-       or the LS buffer (seed 8, at 3,105,719 ns) while it sleeps, and
-       ``a_no_read_asleep`` stops the run. Both runs stop in the slot of a
-       job with DMRS in every symbol and no data RE (slot 0 of seed 5, slot
-       3 of seed 8). Stimulus seeds 1 to 16 fail in 12 cases, 10 on a
-       sleeping read and 2 on a sleeping write.
-   * - ``top_chest_open_read``
-     - snp_eq reads subcarrier 266 of symbol 0 of context 0 in a cycle in
-       which neither ``chest_est_early`` nor ``chest_est_ready`` is set for
-       that symbol, and ``a_est_read_open`` stops the run at 223,078 ns.
-       Seeds 1 to 20 fail in 12 cases. The chest page lets the flags fall
-       one cycle before the ready bits rise, and the eq page lets snp_eq
-       issue against a fill registered one cycle late, so the two pages
-       together allow such a read.
    * - ``top_latency_first_dmrs_pos3_type2``, ``_256qam``, ``_strobe8``,
        ``_random_ready``
      - The same miss of symbol 3 in variants of that slot. Symbol 3

@@ -489,19 +489,18 @@ compares every beat with the model. The corner cases are:
    * - ``top_random_127``
      - A job context reused by the next slot while the previous slot still
        holds its bank.
-   * - ``top_chest_no_data`` (known failure)
+   * - ``top_chest_no_data``
      - A one-RB PDSCH in each of slots 1 to 3 whose only symbol, symbol 0,
        is its DMRS symbol (type 2, ``PORT`` 2, two layers, 256QAM,
        ``CDM_NODATA`` 3), so no job has a data RE. ``GATING`` set, ``DEADLINE`` 11,062 and strobes
        every 8 to 10 cycles. Every job must finish with its event and no
        bound checker may fire.
-   * - ``top_chest_dmrs_many_5``, ``top_chest_dmrs_many_8`` (known
-       failures)
+   * - ``top_chest_dmrs_many_5``, ``top_chest_dmrs_many_8``
      - Six slots of random PDSCH jobs with single DMRS symbols in 4 to 14
        symbols of each job (``random.dmrs_symbols`` of the scene), so some
        jobs have no data RE at all. ``GATING`` set, strobes every 8 to 10
        cycles and random back-pressure.
-   * - ``top_chest_open_read`` (known failure)
+   * - ``top_chest_open_read``
      - Two slots, each with a PDCCH over 25 RBs in symbols 0 and 1, a
        two-layer 64QAM PDSCH of type 2 over RBs 0 to 4 in symbols 2 to 13
        with DMRS in symbols 2 and 7, and an SSB job in symbols 8 to 11 from
