@@ -159,6 +159,7 @@ module snp_chest_filt (
   wire rerun = filt_sss_sym && !filt_span;
   wire [6:0] spacing2 = filt_type2 ? 7'd12 : 7'd8;
   wire [1:0] last_stream = filt_layers ? 2'd3 : 2'd1;
+  wire last_pair = filt_layers;
   wire use_old = filt_average && filt_count != 4'd1;
 
   // Next estimate symbols after this one
@@ -287,7 +288,7 @@ module snp_chest_filt (
 
   // Sweep registers
   reg  [  8:0] sweep_j;
-  reg  [  1:0] sweep_stream;
+  reg          sweep_pair;
   reg  [  6:0] sweep_i0;
   reg  [  6:0] sweep_d2;
   reg  [  8:0] sweep_phase;
@@ -300,9 +301,9 @@ module snp_chest_filt (
 
   wire [  6:0] d2_step = sweep_d2 + 7'd2;
   wire         shift_after = !d2_step[6] && d2_step >= spacing2 && sweep_i0 + 7'd1 < ls_count;
-  wire         last_of_j = sweep_stream == last_stream;
+  wire         last_of_j = sweep_pair == last_pair;
   wire         last_output = last_of_j && sweep_j == output_count - 9'd1;
-  wire         old_ready = !use_old || sweep_stream != 2'd0 || chest_avg_gnt;
+  wire         old_ready = !use_old || sweep_pair || chest_avg_gnt;
   wire         shift_ready = !(last_of_j && shift_after) || next_valid;
   wire         issue = filt_state == STATE_RUN && old_ready && shift_ready;
   wire         fill_shift = filt_state == STATE_FILL && next_valid;
@@ -455,7 +456,7 @@ module snp_chest_filt (
       chest_avg_rd_buf <= 2'd0;
       chest_ready_set <= 1'b0;
       sweep_j <= 9'd0;
-      sweep_stream <= 2'd0;
+      sweep_pair <= 1'b0;
       sweep_i0 <= 7'd0;
       sweep_d2 <= 7'd0;
       sweep_phase <= 9'd0;
@@ -492,7 +493,7 @@ module snp_chest_filt (
         STATE_PREP: begin
           filt_wait <= filt_wait + 4'd1;
           sweep_j <= 9'd0;
-          sweep_stream <= 2'd0;
+          sweep_pair <= 1'b0;
           sweep_i0 <= 7'd0;
           sweep_d2 <= 7'd0 - first_pos2;
           fill_count <= 2'd0;
@@ -511,7 +512,7 @@ module snp_chest_filt (
         STATE_RUN: begin
           if (issue) begin
             if (last_of_j) begin
-              sweep_stream <= 2'd0;
+              sweep_pair <= 1'b0;
               sweep_j <= sweep_j + 9'd1;
               sweep_phase <= sweep_phase + {3'd0, filt_adv};
               if (shift_after) begin
@@ -521,7 +522,7 @@ module snp_chest_filt (
                 sweep_d2 <= d2_step;
               end
             end else begin
-              sweep_stream <= sweep_stream + 2'd1;
+              sweep_pair <= 1'b1;
             end
             if (last_output) filt_wait <= 4'd0;
           end
@@ -608,7 +609,7 @@ module snp_chest_filt (
   endgenerate
 
   // Read the previous running mean
-  assign chest_avg_rd_en   = issue && use_old && sweep_stream == 2'd0;
+  assign chest_avg_rd_en   = issue && use_old && !sweep_pair;
   assign chest_avg_rd_addr = first_sc + sweep_j;
 
   reg  [127:0] old_word;
@@ -622,7 +623,7 @@ module snp_chest_filt (
     end
   end
 
-  // Keep the previous mean word for the other streams of the output
+  // Keep the previous mean word for the second pair of the output
   snp_clk_gate u_gate_old (
       .clk    (clk),
       .en     (old_fresh_s1),
@@ -634,19 +635,19 @@ module snp_chest_filt (
     old_word <= chest_avg_rd_data;
   end
 
-  // Issue one output
+  // Issue two streams of one output
   wire [1:0] edge_code = sweep_i0 == 7'd0 ? 2'd1 : sweep_i0 == ls_count - 7'd1 ? 2'd3 :
       sweep_i0 == ls_count - 7'd2 ? 2'd2 : 2'd0;
   wire [4:0] position = sweep_d2[4:0] + POS_OFFSET;
 
   reg out_valid_s1;
-  reg [127:0] out_taps_s1;
-  reg [1:0] out_stream_s1;
+  reg [255:0] out_taps_s1;
+  reg out_pair_s1;
   reg [8:0] out_address_s1;
   reg [12:0] out_rom_s1;
   reg [8:0] out_phase_s1;
   reg out_use_old_s1;
-  integer lane;
+  integer tap_word;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_s1 <= 1'b0;
@@ -664,10 +665,10 @@ module snp_chest_filt (
   );
 
   always @(posedge chest_out_clk) begin
-    for (lane = 0; lane < 4; lane = lane + 1) begin
-      out_taps_s1[lane*32+:32] <= window[lane][sweep_stream*32+:32];
+    for (tap_word = 0; tap_word < 4; tap_word = tap_word + 1) begin
+      out_taps_s1[tap_word*64+:64] <= window[tap_word][sweep_pair*64+:64];
     end
-    out_stream_s1 <= sweep_stream;
+    out_pair_s1 <= sweep_pair;
     out_address_s1 <= (filt_ssb ? span_sc : first_sc) + sweep_j;
     out_rom_s1 <= {filt_class, filt_pattern, edge_code, position};
     out_phase_s1 <= sweep_phase;
@@ -675,9 +676,9 @@ module snp_chest_filt (
   end
 
   // Select the previous running mean of the output
-  wire [31:0] old_value_s1 = old_fresh_s1 ? chest_avg_rd_data[out_stream_s1*32+:32] :
-      old_word[out_stream_s1*32+:32];
-  wire [31:0] out_old_s1 = out_use_old_s1 ? old_value_s1 : 32'd0;
+  wire [63:0] old_value_s1 = old_fresh_s1 ? chest_avg_rd_data[out_pair_s1*64+:64] :
+      old_word[out_pair_s1*64+:64];
+  wire [63:0] out_old_s1 = out_use_old_s1 ? old_value_s1 : 64'd0;
 
   // Filter, restore and average
   snp_chest_taps u_taps (
@@ -687,7 +688,7 @@ module snp_chest_filt (
       .seq_srst         (seq_srst),
       .out_valid_s1     (out_valid_s1),
       .out_taps_s1      (out_taps_s1),
-      .out_stream_s1    (out_stream_s1),
+      .out_pair_s1      (out_pair_s1),
       .out_address_s1   (out_address_s1),
       .out_rom_s1       (out_rom_s1),
       .out_phase_s1     (out_phase_s1),
