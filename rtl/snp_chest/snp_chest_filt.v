@@ -549,14 +549,16 @@ module snp_chest_filt (
   // Publish the words written so far
   // A data estimate opens to snp_eq once its noise is known. Words below
   // chest_est_fill are final, so snp_eq can equalize the first subcarriers
-  // while the rest of the symbol is still filtered.
+  // while the rest of the symbol is still filtered. The flags and the fill
+  // are held until the ready bits rise, because snp_eq reads an estimate two
+  // cycles after it sampled them.
   wire last_word_write = chest_est_wr_en && chest_est_wr_mask[last_stream*32];
   reg  fill_open;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_open <= 1'b0;
       chest_est_fill <= 9'd0;
-    end else if (seq_srst || start || filt_state == STATE_DONE) begin
+    end else if (seq_srst || start || chest_ready_set) begin
       fill_open <= 1'b0;
       chest_est_fill <= 9'd0;
     end else begin
