@@ -12,8 +12,9 @@ symbol, rotates them by the known delay, despreads the CDM group, writes one
 LS page and measures the noise variance. It also sends snp_trk a tracking
 record per DMRS symbol of every PDSCH job and streams each PDSCH job's first
 LS values to the inverse FFT. The estimate stage takes each complete LS page
-once its estimate buffer is free, filters it across frequency and writes one
-of three data estimate buffers, which snp_eq reads through the time rule.
+once its estimate buffer is free, filters it across frequency two streams at
+a time and writes one of three data estimate buffers, which snp_eq reads
+through the time rule.
 
 The notation (``rnd``, ``sat``, ``>>``) is that of :doc:`microarch`.
 
@@ -344,8 +345,15 @@ Frequency filter
 
 The estimate stage produces the estimate of subcarrier ``12 RB_START + j``
 for ``j`` = 0 to ``12 RB_NUM - 1``. For each ``j`` it issues the active
-streams in the order layer 0 antenna 0, layer 0 antenna 1, layer 1 antenna 0,
-layer 1 antenna 1.
+streams in pairs, at most one pair per cycle: both antennas of layer 0, then
+both antennas of layer 1. One layer and PBCH therefore take one issue per
+subcarrier, and two layers take two.
+
+Two lanes filter the two streams of a pair. Because both work on the same
+subcarrier, they share one coefficient ROM read and one restore phase. Each
+lane has eight tap, four restore and two running-mean multipliers, 28 of the
+80 ``snp_mul`` instances of snp_chest. The pair is written to the estimate
+buffer as one access, with the fields of the other layer masked.
 
 ``i0`` is the largest ``i`` with ``x_i <= j``, or 0 when ``j < x_0``. The
 window is ``w_t = ls(i0 - 1 + t)`` for ``t`` = 0 to 3, and positions outside
@@ -453,7 +461,8 @@ PDSCH or PDCCH estimate, ``chest_est_early`` flags the symbols that the
 estimate will make ready, and every word of a carrier subcarrier below
 ``chest_est_fill`` is final. You can read such a subcarrier at once. The flags
 rise once the noise of the estimate is known, before its first word is
-written, and fall when it is done, one cycle before the ready bits rise.
+written, and fall when it is done, in the cycle in which the ready bits
+rise. The fill is held until then.
 ``chest_est_fill`` only grows while the flags are up. PBCH estimates are not
 opened early. ``chest_ctx_exp`` holds ``E_ref`` of each context from
 the first read of its first DMRS symbol until the context is reused.
@@ -714,7 +723,9 @@ Timing
    * - Measurement, type 1, 25 RB
      - 150 reads plus about 40 of pipeline and noise scaling
    * - Estimate stage, two layers, 25 RB
-     - 1,200 outputs plus about 20 of pipeline and window fill
+     - 600 issues plus about 30 of set-up, window fill and pipeline
+   * - Estimate stage, one layer, 25 RB
+     - 300 issues plus about 30 of set-up, window fill and pipeline
    * - First word below ``chest_est_fill`` after ``chest_est_early`` rises
      - about 25
 

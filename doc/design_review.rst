@@ -571,10 +571,11 @@ and the RTL, the model, the flow or a checker was changed.
        finished 5,610 cycles after its last sample.
      - high
      - snp_eq reads an estimate below the filter's fill while snp_chest
-       writes it. Symbol 2 takes 4,814 cycles. With the first DMRS symbol
-       in symbol 3 the miss remains (see :doc:`known_issues`).
-     - ``top_latency_first_dmrs``, ``_256qam``, ``eq_open_two``,
-       ``eq_open_pdcch``, ``top_gating_full``
+       writes it, and the estimate stage filters two streams per cycle.
+       Symbol 2 takes 4,411 cycles, and with the first DMRS symbol in
+       symbol 3 that symbol takes 5,213.
+     - ``top_latency_first_dmrs``, ``_256qam``, ``_pos3``,
+       ``eq_open_two``, ``eq_open_pdcch``, ``top_gating_full``
    * - T19
      - A soft reset while the bins of a symbol pass into the grid, and one
        while snp_eq reads the grid, fired ``a_ramp_stable`` and

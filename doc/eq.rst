@@ -112,7 +112,7 @@ for the data REs of the symbol and reads each once from the grid, in
 increasing subcarrier order, with its estimate and noise variance. While the
 ready bit is low, an RE is issued only if its subcarrier lies below
 ``chest_est_fill`` (registered, one cycle late), so the symbol follows the
-estimate stage of snp_chest, which writes one subcarrier every four cycles
+estimate stage of snp_chest, which writes one subcarrier every two cycles
 for two layers. The first data symbols of a job therefore leave while their
 estimate is still filtered. When
 ``rs_data_empty`` answers, the symbol has no beats. ``eq_sym_done`` pulses

@@ -710,6 +710,10 @@ nets again during placement.
      - 3.446 mm²
      - 7.592 mm²
 
+The snp_chest column was synthesized with one filter lane. The second lane
+of the current RTL brings snp_chest to 80 ``snp_mul`` instances (``make
+elab`` statistics), and it has not been synthesized with that lane.
+
 snp_eq has no SRAM macro. In snp_eq every register-to-register path meets the clock at the slow
 corner. The only endpoints at zero slack are the enable latches of the FIFO
 word gates and of the first issue stage, which borrow time in the low phase

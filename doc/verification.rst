@@ -348,9 +348,9 @@ compares every beat with the model. The corner cases are:
        and 11 and data beside it (``CDM_NODATA`` 1), one stall in four. Symbol
        2 leaves behind the 1,200 beats of symbols 0 and 1 and must still meet
        the latency target.
-   * - ``top_latency_first_dmrs_pos3`` (known failure)
+   * - ``top_latency_first_dmrs_pos3``
      - The same 64QAM slot with DMRS in symbols 3 and 11, so symbol 3 leaves
-       behind three data symbols.
+       behind three data symbols and must still meet the latency target.
    * - ``top_gating_gaps``
      - Six slots with jobs in four, so the units close and the input buffer
        sleeps in the idle slots.
