@@ -628,7 +628,7 @@ module snp_chest_filt (
   // Keep the previous mean word for the second pair of the output
   snp_clk_gate u_gate_old (
       .clk    (clk),
-      .en     (old_fresh_s1),
+      .en     (old_fresh_s1 && last_pair),
       .test_en(test_en),
       .gclk   (chest_old_clk)
   );
