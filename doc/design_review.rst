@@ -571,8 +571,7 @@ and the RTL, the model, the flow or a checker was changed.
        finished 5,610 cycles after its last sample.
      - high
      - snp_eq reads an estimate below the filter's fill while snp_chest
-       writes it. Symbol 2 takes 4,814 cycles. With the first DMRS symbol
-       in symbol 3 the miss remains (see :doc:`known_issues`).
+       writes it (see T25 for the rate of the filter).
      - ``top_latency_first_dmrs``, ``_256qam``, ``eq_open_two``,
        ``eq_open_pdcch``, ``top_gating_full``
    * - T19

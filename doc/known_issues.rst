@@ -72,17 +72,6 @@ that no registered test catches yet.
        block or the model departs from the specification. The unit tests
        with samples not taken run with both loops off, and the top-level DRX
        scenes, which drop samples around a sleep, are bit-exact.
-   * - First symbol of a double-symbol pair with data
-     - Found by probe runs, not registered. ``DMRS_POS`` marks the first
-       symbol of each pair, so ``+latency_from_dmrs`` checks that symbol,
-       and the time rule gives it the estimate of the whole pair, which
-       needs the second symbol's samples. With pairs in symbols 2 and 11
-       (64QAM, two layers, ``CDM_NODATA`` 1, one stall in four) symbol 2
-       finishes 10,302 cycles after its last sample and symbol 11 9,098.
-       With pairs in symbols 3 and 10, symbol 3 takes 11,103, symbol 4
-       6,023 and symbol 10 9,097. Every beat is bit-exact. The data
-       symbols before a job's first DMRS symbol are the only symbols that
-       this list excuses.
    * - Inverse stream of a job closed inside its first pair
      - Found by reading the RTL, not run. snp_chest_ifft stays armed if a
        job closes between the two symbols of its first double-symbol DMRS
@@ -136,8 +125,10 @@ Design limits
        has no register, so you cannot turn it off or tune it.
    * - Data symbols before a job's first DMRS symbol
      - They wait for that symbol by the causal time rule, so their latency
-       exceeds one symbol period (14,566 cycles for symbol 0 and 9,894 for
-       symbol 1 of a job with DMRS in symbol 2, ``top_latency_first_dmrs``).
+       exceeds one symbol period (14,171 cycles for symbol 0 and 9,491 for
+       symbol 1 of a job with DMRS in symbol 2, ``top_latency_first_dmrs``,
+       and 19,653 for symbol 0 with DMRS in symbol 3,
+       ``top_latency_first_dmrs_pos3``).
        The latency check of ``top_gating_full`` and
        ``top_latency_first_dmrs`` reports them apart and does not fail on
        them.
@@ -396,25 +387,15 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_latency_first_dmrs_pos3``
-     - A job from symbol 0 whose first DMRS symbol is symbol 3. Symbol 3
-       finishes 5,615 cycles after its last sample, 135 over one symbol
-       period. Its estimate opens about 2,330 cycles after that sample,
-       snp_eq then follows the filter at one subcarrier per 4 cycles, and
-       the 2,100 beats of symbols 0 to 3 leave at no more than 0.75 a
-       cycle. Every beat is bit-exact. A transform cannot start before the
-       last sample of its symbol, because the FFT input shift is taken from
-       the peak of the whole symbol. Applying the shift at the first
-       butterfly instead would let half of the window enter early and take
-       about 500 cycles off, and a filter of twice the rate about 300. Neither is built.
-   * - ``top_latency_first_dmrs_pos3_type2``, ``_256qam``, ``_strobe8``,
-       ``_random_ready``
-     - The same miss of symbol 3 in variants of that slot. Symbol 3
-       finishes 5,705 cycles after its last sample with configuration
-       type 2 (8,000 beats), 5,622 with 256QAM, 5,627 with strobes every
-       8 cycles and 5,605 with the decoder stalling at random. Every beat
-       is bit-exact. With one layer the same slot meets the target (4,022
-       cycles, ``top_latency_first_dmrs_pos3_one_layer``).
+   * - ``top_latency_double_dmrs``
+     - Double-symbol DMRS pairs in symbols 2 and 3 and in 11 and 12, with
+       data beside them (64QAM, two layers, ``CDM_NODATA`` 1, one stall in
+       four). The time rule gives both symbols of a pair one estimate,
+       which needs the samples of the second symbol, so the first symbol
+       of each pair waits for it as the data symbols before a job's first
+       DMRS symbol do. Symbol 2 finishes 9,893 cycles after its last
+       sample and symbol 11 8,498. The second symbols meet the target
+       (4,813 and 3,426 cycles), and every beat is bit-exact.
    * - ``top_gate_equiv_soft_reset``, ``top_gate_equiv_drx``
      - Beats leave up to 6 cycles later with gating on than with it off,
        with the same contents and order (see Design limits).

@@ -91,7 +91,7 @@ should go to the long tier, unless it is the only test that reaches a
 feature, a cover point or a mutant.
 
 Every unit test, and so every test that a mutant row names, is in the CI tier,
-with 145 of the 206 top-level tests. The long tier holds the other 61:
+with 146 of the 207 top-level tests. The long tier holds the other 61:
 
 .. list-table::
    :header-rows: 1
@@ -376,24 +376,27 @@ compares every beat with the model. The corner cases are:
        and 11 and data beside it (``CDM_NODATA`` 1), one stall in four. Symbol
        2 leaves behind the 1,200 beats of symbols 0 and 1 and must still meet
        the latency target.
-   * - ``top_latency_first_dmrs_pos3`` (known failure)
+   * - ``top_latency_first_dmrs_pos3``
      - The same 64QAM slot with DMRS in symbols 3 and 11, so symbol 3 leaves
-       behind three data symbols.
+       behind three data symbols and must still meet the latency target.
    * - ``top_latency_first_dmrs_one_layer``,
        ``top_latency_first_dmrs_pos3_one_layer``
      - The same slot with one layer (port 0), DMRS in symbol 2 or 3.
    * - ``top_latency_first_dmrs_type2``,
-       ``top_latency_first_dmrs_pos3_type2`` (known failure)
+       ``top_latency_first_dmrs_pos3_type2``
      - Configuration type 2 with two layers in CDM group 0 and data in
        groups 1 and 2, DMRS in symbol 2 or 3.
-   * - ``top_latency_first_dmrs_pos3_256qam`` (known failure)
+   * - ``top_latency_first_dmrs_pos3_256qam``
      - 256QAM, two layers, DMRS in symbols 3 and 11.
-   * - ``top_latency_first_dmrs_pos3_strobe8`` (known failure)
+   * - ``top_latency_first_dmrs_pos3_strobe8``
      - The 64QAM slot with DMRS in symbol 3 and strobes every 8 cycles. The
        limit stays at 5,480 cycles.
-   * - ``top_latency_first_dmrs_pos3_random_ready`` (known failure)
+   * - ``top_latency_first_dmrs_pos3_random_ready``
      - The 64QAM slot with DMRS in symbol 3 and the decoder stalling one
        cycle in four at random (``+ready=random +ready_percent=75``).
+   * - ``top_latency_double_dmrs`` (known failure)
+     - The 64QAM slot with double-symbol DMRS pairs in symbols 2 and 3 and
+       in 11 and 12, with data beside them.
    * - ``top_gating_gaps``
      - Six slots with jobs in four, so the units close and the input buffer
        sleeps in the idle slots.
