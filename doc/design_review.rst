@@ -596,3 +596,50 @@ and the RTL, the model, the flow or a checker was changed.
        violations, and the SDC holds 0.25 ns of setup and 0.10 ns of hold
        uncertainty.
      - ``make pnr DESIGN=snp_rs``
+   * - T22
+     - A PDSCH whose only symbol is its DMRS symbol and has no data RE
+       (one RB, type 2, ``CDM_NODATA`` 3) under clock gating, and random
+       jobs with DMRS in most of their symbols. snp_eq finished the job
+       from the open estimate while the estimate stage still worked on it,
+       the job's context closed, and the RAMs of snp_chest went to sleep
+       under a write or read of that estimate (``a_no_write_asleep``,
+       ``a_no_read_asleep``).
+     - high
+     - The RAMs of snp_chest sleep only once no job context is open and
+       no stage that can reach them holds work. An estimate whose job has
+       closed is finished and discarded.
+     - ``top_chest_no_data``, ``top_chest_dmrs_many_5``, ``_8``,
+       ``chest_nodata``
+   * - T23
+     - Two slots of PDCCH, PDSCH and SSB jobs with the decoder ready one
+       cycle in four. The open flags and the fill of an estimate fell one
+       cycle before its ready bits rose, and snp_eq, which decides on flags
+       it registered a cycle earlier, read a subcarrier in that cycle
+       (``a_est_read_open``). The twice-rate estimate stage of T25 made the
+       read common.
+     - high
+     - The open flags and the fill fall in the cycle in which the ready
+       bits rise.
+     - ``top_chest_open_read``, ``top_gating_gaps``,
+       ``chest_lagged_reads``
+   * - T24
+     - A job that closes in the cycle before snp_chest marks its finished
+       estimate valid. The estimate was marked valid for a closed job, so a
+       data buffer was later written while valid (``a_write_free_buffer``),
+       and a PBCH buffer stayed valid and stopped the next SSB job.
+     - high
+     - The buffer is marked valid only while its job's context is open and
+       not closing in the same cycle.
+     - ``chest_close_open``, ``chest_close_pbch``
+   * - T25
+     - A PDSCH from symbol 0 with DMRS in symbols 3 and 11, 64QAM, two
+       layers, 25 RB, the decoder stalling one cycle in four. snp_eq read
+       symbol 0 at the pace of the estimate stage, one subcarrier per four
+       cycles, and the 2,100 beats of symbols 0 to 3 then left at 0.75 a
+       cycle. Symbol 3 finished 5,622 cycles after its last sample.
+     - high
+     - The estimate stage filters two streams of a subcarrier per cycle,
+       in two lanes that share the coefficient ROM and the restore phase.
+       Symbol 3 takes 5,213 cycles, and 5,297 with configuration type 2.
+     - ``top_latency_first_dmrs_pos3``, ``_type2``, ``_256qam``,
+       ``_strobe8``, ``_random_ready``, ``_one_layer``
