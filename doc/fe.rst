@@ -210,14 +210,14 @@ A symbol that starts while ``seq_srst`` is high is not measured, and a
 symbol start with a length of zero is ignored.
 
 A symbol with a length below 548 samples (symbol 13 before an early
-boundary) keeps its timing, so gain changes still land on the next start,
-but its peaks are taken in a second measurement, the tail. The tail runs
-for 548 taken samples from the start, beside the measurement of the next
-symbol, and its samples carry three tag bits of their own through the path.
-``snp_fe_sym`` keeps the tail peaks apart from the symbol peaks, and the
-record follows 16 cycles after the 548th sample with the gain tag of the
-start. The tail gives no level and no AGC decision. A sample not taken or a
-soft reset ends it without a record.
+boundary) keeps its timing but has no drive point (see AGC), and its peaks
+are taken in a second measurement, the tail. The tail runs for 548 taken
+samples from the start, beside the measurement of the next symbol, and its
+samples carry three tag bits of their own through the path. ``snp_fe_sym``
+keeps the tail peaks apart from the symbol peaks, and the record follows 16
+cycles after the 548th sample with the gain tag of the start. The tail gives
+no level and no AGC decision. A sample not taken or a soft reset ends it
+without a record.
 
 AGC
 ---
@@ -238,6 +238,14 @@ strobe of sample ``c - L``. A change lands on the start of symbol ``l + 2``
 only if ``L`` is below the length of symbol ``l + 1`` minus 3, because the
 decision takes up to three samples to arrive. With longer latencies it lands
 one symbol later.
+
+A symbol shorter than 548 samples has no drive point, because its FFT window
+ends ``548 - A`` samples after its start and would contain the start that
+follows it. The change stays armed and lands on the next start that follows
+a symbol of at least 548 samples. A change decided on symbol 12 before a
+boundary brought early therefore lands on symbol 1 of the next slot. The
+unit does not know ``A``, so it also passes on the start after a cut symbol
+of 512 to 547 samples whose window ends in time.
 
 A change in flight counts down ``L`` samples from its drive. A taken sample
 subtracts ``seq_smp_skip + 1``, and the change lands on the first taken
@@ -410,12 +418,13 @@ Verification
 The testbench in ``dv/tb/fe`` compares every buffer word, tap word, symbol
 record, level and the gain word seen at every strobe with the reference
 model through DPI. Independently of the model it checks that every gain
-change lands on a symbol start, that the record shifts match the peaks of
-the buffer words, that the NCO phase steps follow the increments across a
-boundary, that the image ratio falls by at least 15 dB and that the DC is
-removed. Before every sample it compares the phase register with the phase
-of the model, and the gain that the unit counts landed with the gain that
-its transceiver model applied to the last sample taken.
+change lands on a symbol start at least 548 samples after the start of the
+symbol before it, that the record shifts match the peaks of the buffer
+words, that the NCO phase steps follow the increments across a boundary,
+that the image ratio falls by at least 15 dB and that the DC is removed.
+Before every sample it compares the phase register with the phase of the
+model, and the gain that the unit counts landed with the gain that its
+transceiver model applied to the last sample taken.
 
 .. list-table::
    :header-rows: 1
@@ -494,6 +503,12 @@ its transceiver model applied to the last sample taken.
        soft reset inside one tail and a sample not taken inside another.
        Every record, level, buffer word and gain word is compared with the
        model.
+   * - ``fe_agc_cut``
+     - A 12 dB rise of the level from symbol 12 on with the AGC loop, and a
+       manual change made in symbol 12, each before a symbol 13 of 1 to 547
+       samples at latencies 0 to 29. Every change decided on symbol 12 must
+       land on symbol 1 of the next slot. Symbols 13 of 548 and 1,023
+       samples are the controls, whose changes land on the boundary.
    * - ``fe_skip_agc``
      - Manual gain changes at latency 20 with samples not taken over a
        landing sample, over a drive sample, over a landing and a boundary,

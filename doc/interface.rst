@@ -889,8 +889,8 @@ The rest of snp_fe does the following on an untaken sample.
        and no AGC decision.
    * - Gain change, drive
      - A decided change is driven in a taken sample that lies ``L + 1``
-       samples before a symbol start ``c`` and inside a symbol opened by a
-       taken start, and it then targets ``c``. When that sample of the
+       samples before a symbol start ``c`` and inside a symbol of at least
+       548 samples opened by a taken start, and it then targets ``c``. When that sample of the
        intended start is untaken, the change stays pending and is driven at
        the first later start whose drive sample meets the rule.
    * - Gain change, landing

@@ -261,11 +261,9 @@ Design limits
        changes only while ``TRK_CFG.RECORD`` is set.
    * - Limits of a ``D`` change between slots
      - The change must stay within -547 to +475 samples per boundary. The
-       hardware does not check it. A gain change that lands on a boundary
-       brought early lies inside the FFT window of symbol 13 before it, and
-       that symbol is not compensated for it. After a step later, a symbol 13
-       of up to 1,023 samples takes its level over the whole span, so the
-       AGC level can read up to about 2 units high.
+       hardware does not check it. After a step later, a symbol 13 of up to
+       1,023 samples takes its level over the whole span, so the AGC level
+       can read up to about 2 units high.
    * - Delay range of the timing loop
      - The profile of an LS comb repeats every 128 samples for type 1 and
        85.3 samples for type 2, so snp_trk searches the first path from -64

@@ -280,8 +280,12 @@ AGC
   ``clamp(g + e, MIN, MAX)``. If it differs from ``g`` it is driven so that
   it lands on the first sample of symbol ``l + 2``. With
   ``AGC_CFG.ENABLE`` low, the decision at the end of every symbol with no
-  change pending is the ``MANUAL`` value, which lands the same way. The
-  gain tag of a symbol is the gain in effect at the ADC for it.
+  change pending is the ``MANUAL`` value, which lands the same way. A change
+  never lands on the start that ends a symbol shorter than 548 samples,
+  because the FFT window of that symbol reaches past its end. It lands on
+  the next start instead, so a change decided on symbol 12 before a
+  boundary brought early lands on symbol 1 of the next slot. The gain tag
+  of a symbol is the gain in effect at the ADC for it.
 
 Symbol record
   After the last sample of every symbol (the 548th for a symbol shorter than

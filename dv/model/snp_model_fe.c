@@ -321,8 +321,13 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
     }
     if (sym_start) {
         fe.next_start = fe.sample + sym_len;
-        /* A latency within three samples of this symbol's length lands a symbol later */
-        if (fe.change_pending && fe.change_wait_tick && latency < sym_len - 3) {
+        /*
+         * A latency within three samples of this symbol's length lands a
+         * symbol later. So does a symbol shorter than TAIL_SPAN, whose FFT
+         * window runs past its end.
+         */
+        if (fe.change_pending && fe.change_wait_tick && sym_len >= TAIL_SPAN &&
+            latency < sym_len - 3) {
             fe.change_wait_tick = 0;
             fe.change_land = fe.next_start;
             fe.change_drive = fe.change_land - latency;

@@ -170,7 +170,13 @@ module snp_fe (
   wire fe_in_sym_now = fe_start || fe_in_sym_kept;
   wire [LEN_W-1:0] fe_left_kept = fe_left - fe_skip_s1 - 1'b1;
   wire [LEN_W-1:0] fe_left_after = fe_start ? fe_len_s1 - 1'b1 : (fe_in_sym_kept ? fe_left_kept : {LEN_W{1'b0}});
-  wire fe_drive_point = fe_in_sym_now && fe_left_after == {2'b00, fe_agc_latency_s1};
+
+  // Give a symbol shorter than 548 samples no drive point. Its FFT window runs
+  // past its end, so a change landing there would corrupt it, and the change
+  // stays armed for the next symbol.
+  reg fe_sym_cut;
+  wire fe_cut_now = fe_start ? fe_cut : fe_sym_cut;
+  wire fe_drive_point = fe_in_sym_now && !fe_cut_now && fe_left_after == {2'b00, fe_agc_latency_s1};
 
   // Gain change state
   reg fe_armed;
@@ -221,13 +227,15 @@ module snp_fe (
     if (!rst_n) begin
       fe_in_sym       <= 1'b0;
       fe_left         <= {LEN_W{1'b0}};
+      fe_sym_cut      <= 1'b0;
       fe_measure_open <= 1'b0;
       fe_tail_open    <= 1'b0;
       fe_tail_left    <= {LEN_W{1'b0}};
     end else begin
       if (fe_issue_s1) begin
-        fe_in_sym <= fe_in_sym_now && fe_left_after != {LEN_W{1'b0}};
-        fe_left   <= fe_left_after;
+        fe_in_sym  <= fe_in_sym_now && fe_left_after != {LEN_W{1'b0}};
+        fe_left    <= fe_left_after;
+        fe_sym_cut <= fe_cut_now;
       end
       if (seq_srst) begin
         fe_measure_open <= 1'b0;

@@ -9,6 +9,7 @@ module tb_fe;
   localparam int SLOT = 7680;
   localparam int SYMBOLS = 14;
   localparam int RECORD_DEADLINE = 32;
+  localparam int SPAN_SHORT = 548;
   localparam real PI = 3.14159265358979;
 
   logic clk = 1'b0;
@@ -403,6 +404,7 @@ module tb_fe;
   longint sample_index = 0;
   int     gain_changes = 0;
   longint landing_index = -1;
+  longint landings[$];
   int     last_adc_gain = 0;
   bit     boundary_pending = 1'b0;
 
@@ -496,8 +498,19 @@ module tb_fe;
     if (gain != last_adc_gain) begin
       gain_changes++;
       landing_index = sample_index;
+      landings.push_back(sample_index);
       if (!start)
         fail($sformatf("gain changed to %0d at sample %0d, not a symbol start", gain, sample_index
+             ));
+
+      // Check the landing against the FFT window of the symbol before, which
+      // ends 548 - A samples after that symbol's start
+      if (start && sample_index - symbol_start_index < SPAN_SHORT)
+        fail($sformatf(
+             "gain changed to %0d at sample %0d, %0d samples after the start of the symbol before",
+             gain,
+             sample_index,
+             sample_index - symbol_start_index
              ));
     end
     last_adc_gain = gain;
@@ -1235,7 +1248,7 @@ module tb_fe;
   // samples makes it. Its peaks run on over 548 samples into the next slot,
   // beside those of symbol 0. A soft reset and a sample not taken fall inside
   // two of these tails, and manual gain changes decided at the end of
-  // symbol 12 are driven inside the cut symbols.
+  // symbol 12 wait in the cut symbols for symbol 0 of the next slot.
   task automatic test_short_last();
     fe_config_t c = default_cfg();
     int lengths[7] = '{1, 2, 3, 300, 547, 40, 200};
@@ -1288,6 +1301,89 @@ module tb_fe;
     if (dropped != 3) fail("the soft reset dropped fewer than two records");
   endtask
 
+  // Gain changes decided on symbol 12 ahead of an early boundary, with the
+  // loop and with manual gain. Each case has a slot at a low level and then a
+  // slot whose level rises by 12 dB from symbol 12 on and whose symbol 13 is
+  // cut to the case length. A change must skip the start after a cut symbol
+  // and land on symbol 1 of the next slot. Symbols 13 of 548 and 1,023
+  // samples are the controls, whose changes land on the boundary.
+  task automatic test_agc_cut();
+    fe_config_t c = default_cfg();
+    int lengths[10] = '{495, 116, 508, 98, 547, 33, 1, 300, 1023, 548};
+    int latencies[10] = '{5, 29, 17, 0, 29, 29, 5, 12, 20, 20};
+    bit manual[10] = '{0, 0, 0, 0, 0, 0, 1, 1, 0, 1};
+    longint rise_index[10];
+    longint expect_index[10];
+    real sig[4];
+    real sigma;
+    longint slot_first;
+    int checked = 0;
+    string mode;
+    c.agc_enable = 1;
+    c.agc_target = 36;
+    c.agc_hyst = 2;
+    c.agc_min = 0;
+    c.agc_max = 24;
+    c.agc_latency = latencies[0];
+    set_cfg_now(c);
+    peak_check = 1'b0;
+
+    for (int k = 0; k <= 10; k++) begin
+      // Run the low slot, where the previous case lands
+      last_len = 0;
+      slot_first = sample_index;
+      if (k > 0) expect_index[k-1] = slot_first + (lengths[k-1] < SPAN_SHORT ? 552 : 0);
+      while (sample_index == slot_first || sym_left != 0 || slot_sym != 0) begin
+        if (k < 10 && sample_index - slot_first == 2900) begin
+          c.agc_enable  = !manual[k];
+          c.agc_manual  = 16;
+          c.agc_latency = latencies[k];
+          set_cfg_now(c);
+        end
+        noise(sig, 12.0);
+        send_sample(sig);
+      end
+      if (k == 10) break;
+
+      // Run the slot with the rise and the cut symbol 13
+      mode = manual[k] ? "manual gain" : "the loop";
+      $display("tb_fe: case %0d, symbol 13 of %0d samples, latency %0d, %0s", k, lengths[k],
+               latencies[k], mode);
+      last_len = lengths[k];
+      slot_first = sample_index;
+      rise_index[k] = slot_first + 6584;
+      while (sample_index == slot_first || sym_left != 0 || slot_sym != 0) begin
+        if (manual[k] && sample_index - slot_first == 6700) begin
+          c.agc_manual = 6;
+          set_cfg_now(c);
+        end
+        sigma = sample_index < rise_index[k] ? 12.0 : 48.0;
+        noise(sig, sigma);
+        send_sample(sig);
+      end
+    end
+    last_len = 0;
+
+    // Find the first landing after each rise
+    for (int k = 0; k < 10; k++) begin
+      longint seen = -1;
+      foreach (landings[n]) begin
+        if (seen < 0 && landings[n] > rise_index[k]) seen = landings[n];
+      end
+      if (seen != expect_index[k]) begin
+        fail($sformatf(
+             "case %0d: the change decided on symbol 12 landed at sample %0d, expected %0d",
+             k,
+             seen,
+             expect_index[k]
+             ));
+      end else begin
+        checked++;
+      end
+    end
+    $display("tb_fe: %0d of 10 changes landed on the expected start", checked);
+  endtask
+
   // Run the selected test
   initial begin
     fe_config_t c = default_cfg();
@@ -1317,6 +1413,7 @@ module tb_fe;
       "skip_phase": test_skip_phase();
       "skip_agc": test_skip_agc();
       "short_last": test_short_last();
+      "agc_cut": test_agc_cut();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_drain();
