@@ -65,6 +65,10 @@ Ports
      - 10, 32
      - Accepted samples not passed on since the last sample passed
        (stopping at 1,023), and the sum of their NCO increments.
+   * - ``seq_gain_hold``
+     - in
+     - 1
+     - No gain drive at this sample, around the SSS bursts of a search.
    * - ``cfg_dc_shift``, ``cfg_iq_step``, ``cfg_iq_enable``, ``cfg_iq_freeze``
      - in
      - 4, 5, 1, 1
@@ -110,7 +114,7 @@ every 8 cycles, so up to two samples are in the path at once.
 
    * - Event
      - Cycle
-   * - Configuration for the sample is sampled
+   * - Configuration and ``seq_gain_hold`` for the sample are sampled
      - 0
    * - ``fe_gain`` changes, when the sample is a drive point
      - 2
@@ -249,9 +253,12 @@ of 512 to 547 samples whose window ends in time.
 
 A change in flight counts down ``L`` samples from its drive. A taken sample
 subtracts ``seq_smp_skip + 1``, and the change lands on the first taken
-sample at or after the landing sample. A change whose drive point falls on
-a sample that is not taken stays armed and is driven at the next drive
-point that is taken, so it lands on a later symbol start.
+sample at or after the landing sample. A change whose drive point falls on a
+sample that is not taken, or on a sample that comes with ``seq_gain_hold``
+high, stays armed and is driven at the next drive point that is taken
+without the hold, so it lands on a later symbol start. snp_seq raises the
+hold so that no change lands inside the SSS bursts of a search (see
+:doc:`seq`).
 
 When a change lands, the four DC estimates are scaled by the gain step as
 :doc:`microarch` gives. One shared ``snp_mul`` forms the four products after
@@ -419,12 +426,13 @@ The testbench in ``dv/tb/fe`` compares every buffer word, tap word, symbol
 record, level and the gain word seen at every strobe with the reference
 model through DPI. Independently of the model it checks that every gain
 change lands on a symbol start at least 548 samples after the start of the
-symbol before it, that the record shifts match the peaks of the buffer
-words, that the NCO phase steps follow the increments across a boundary,
-that the image ratio falls by at least 15 dB and that the DC is removed.
-Before every sample it compares the phase register with the phase of the
-model, and the gain that the unit counts landed with the gain that its
-transceiver model applied to the last sample taken.
+symbol before it and was driven without the hold, that the record shifts
+match the peaks of the buffer words, that the NCO phase steps follow the
+increments across a boundary, that the image ratio falls by at least 15 dB
+and that the DC is removed. Before every sample it compares the phase
+register with the phase of the model, and the gain that the unit counts
+landed with the gain that its transceiver model applied to the last sample
+taken.
 
 .. list-table::
    :header-rows: 1
@@ -509,6 +517,11 @@ transceiver model applied to the last sample taken.
        samples at latencies 0 to 29. Every change decided on symbol 12 must
        land on symbol 1 of the next slot. Symbols 13 of 548 and 1,023
        samples are the controls, whose changes land on the boundary.
+   * - ``fe_gain_hold``
+     - Manual gain changes at latency 20 with ``seq_gain_hold`` high on no
+       sample, on exactly the drive sample, on the samples just before it,
+       over five drive points and over the flight after the drive. Each
+       change must land on the first start whose drive sample is free.
    * - ``fe_skip_agc``
      - Manual gain changes at latency 20 with samples not taken over a
        landing sample, over a drive sample, over a landing and a boundary,

@@ -561,6 +561,14 @@ first slot boundary outside the SSS bursts of the search (from 64 samples
 before a period start to the end of that period's last burst). A
 frequency-loop step waits the same way.
 
+A gain change never lands in that stretch either. While the search runs, a
+change whose drive sample lies from 320 samples before a period start that
+takes bursts to the last sample of that period's last burst is not driven.
+It stays pending and is driven at the next drive sample outside the stretch,
+so it lands before the NCO hold begins or after the last burst. The 320
+samples are the 64 of the NCO hold plus 256, the longest time from a drive
+to its landing.
+
 SSB jobs
 --------
 
@@ -889,8 +897,9 @@ The rest of snp_fe does the following on an untaken sample.
        and no AGC decision.
    * - Gain change, drive
      - A decided change is driven in a taken sample that lies ``L + 1``
-       samples before a symbol start ``c`` and inside a symbol of at least
-       548 samples opened by a taken start, and it then targets ``c``. When that sample of the
+       samples before a symbol start ``c``, inside a symbol of at least 548
+       samples opened by a taken start and outside the gain hold of a search
+       (see `Cell search`_), and it then targets ``c``. When that sample of the
        intended start is untaken, the change stays pending and is driven at
        the first later start whose drive sample meets the rule.
    * - Gain change, landing

@@ -218,10 +218,6 @@ Design limits
      - ``m2`` of the margin test is usually the best metric of another real
        cell, so with two cells of similar strength the search runs all its
        bursts.
-   * - Gain step inside a search window
-     - A search request takes the smaller shift of the symbol records its
-       window overlaps and the later record's gain tag, so the part of the
-       window before an AGC step is scaled by the wrong gain.
    * - Search period against the snp_sss time
      - A request of a candidate waits while snp_sss reads its last burst. With
        ``SEARCH_PERIOD`` below about 56,000 samples and four candidates, or a
@@ -243,6 +239,13 @@ Design limits
        and an empty table at a marker, a boundary within the few cycles
        between the marker and the take is held in the RTL and not in the
        model. No test places a boundary there.
+   * - Gain hold between a marker and its table
+     - The model takes the table at the marker, while the RTL holds gain
+       drives until the table arrives, up to 1,496 cycles later. When the
+       table of a taking marker is empty (at marker 1, a search that finds
+       no cell), a gain change whose drive sample falls in that gap is
+       driven a symbol later in the RTL than in the model. No test places a
+       drive sample there.
    * - Early end against the model
      - With ``MARGIN`` non-zero the block tests the lead when snp_sss has read
        the last candidate, the model when its last window is in. A read that

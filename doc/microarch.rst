@@ -284,8 +284,10 @@ AGC
   never lands on the start that ends a symbol shorter than 548 samples,
   because the FFT window of that symbol reaches past its end. It lands on
   the next start instead, so a change decided on symbol 12 before a
-  boundary brought early lands on symbol 1 of the next slot. The gain tag
-  of a symbol is the gain in effect at the ADC for it.
+  boundary brought early lands on symbol 1 of the next slot. Around the SSS
+  bursts of a search, snp_seq holds the drive in the same way (see
+  :doc:`seq`), so no change lands inside a search window. The gain tag of a
+  symbol is the gain in effect at the ADC for it.
 
 Symbol record
   After the last sample of every symbol (the 548th for a symbol shorter than

@@ -239,8 +239,9 @@ never loads or steps the NCO.
 
 The shifts and gain tag of a search request come from the symbol records of
 snp_fe whose symbols overlap the window. Each shift is the smaller of the
-overlapping records' shifts, and the gain tag is the later record's, so a
-gain step inside a search window is not compensated. snp_seq_window keeps
+overlapping records' shifts, and the gain tag is the later record's. Every
+record that a window overlaps has the same gain tag, because no gain change
+lands inside a burst (see `Gain hold`_). snp_seq_window keeps
 the start and length of every symbol of the current slot to give each
 record its sample range, and the last record, so that a window that starts
 before its take still sees the symbol it starts in. Windows are compared in
@@ -263,6 +264,24 @@ reads back the written value at once. The hold covers the stretch from
 ``m - 64`` to the end of the latest burst of that marker, the gaps between
 candidates included, so the increment never changes inside the four windows
 of a burst and the take knows the increment the windows were written with.
+
+Gain hold
+^^^^^^^^^
+
+``seq_gain_hold`` goes to snp_fe with every sample it passes. snp_fe does
+not drive a gain change at a drive sample that comes with the hold high and
+keeps the change armed, as at a drive sample that is not taken. The hold is
+high for sample ``n`` when any of these holds:
+
+- the next marker ``m`` takes a burst and ``n >= m - 320``,
+- ``n`` is at or before the last sample of the latest burst taken,
+- a marker that takes a burst has passed and its table is not yet taken.
+
+The lead of 320 samples is the 64 of the NCO hold plus 256
+(``SNP_GAIN_DRIVE_LEAD``), the longest time from a drive to its landing, at
+an ``AGC_LIMITS.LATENCY`` of 255. A change driven before the hold has
+therefore landed when the NCO hold begins, and no change lands from
+``m - 64`` to the end of the latest burst of ``m``.
 
 Crossing bursts and held takes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -830,6 +849,10 @@ in bits ``[w c + w - 1 : w c]``.
      - 10, 32
      - Samples not passed to snp_fe since the last one passed, sum of their
        NCO increments
+   * - ``seq_gain_hold``
+     - out
+     - 1
+     - No gain drive at this sample (see `Gain hold`_)
    * - ``seq_push_ack``, ``seq_push_status``
      - out
      - 1, 2
@@ -997,7 +1020,11 @@ APB driver, stand-ins for the units and a reference model of the rules in
 :doc:`interface`. The model predicts every sample, boundary, symbol start,
 commit and active ``D`` and ``A`` cycle by cycle, the outcome of every push,
 and the order, time, bank and lateness of every dispatch and rejection. The
-checkers in ``dv/sva`` are bound in every test.
+checkers in ``dv/sva`` are bound in every test. Every search test that
+checks its takes also checks ``seq_gain_hold`` at every sample passed to
+snp_fe against the stretches of `Gain hold`_, computed from the markers and
+the tables of the snp_pss stand-in. Samples between a marker whose table is
+empty and that table are not checked.
 
 The formal harnesses ``seq`` and ``queue`` (``python3
 dv/formal/run_formal.py seq``) prove that every term of the table in `Clock

@@ -57,6 +57,7 @@ module snp_top (
   wire         seq_smp_boundary;
   wire [  9:0] seq_smp_skip;
   wire [ 31:0] seq_smp_skip_phase;
+  wire         seq_gain_hold;
   wire         seq_commit;
   wire [ 63:0] seq_count;
   wire         seq_push_ack;
@@ -485,6 +486,7 @@ module snp_top (
       .seq_smp_boundary(seq_smp_boundary),
       .seq_smp_skip(seq_smp_skip),
       .seq_smp_skip_phase(seq_smp_skip_phase),
+      .seq_gain_hold(seq_gain_hold),
       .seq_commit(seq_commit),
       .seq_count(seq_count),
       .seq_push_ack(seq_push_ack),
@@ -745,6 +747,7 @@ module snp_top (
       .seq_smp_boundary(seq_smp_boundary),
       .seq_smp_skip(seq_smp_skip),
       .seq_smp_skip_phase(seq_smp_skip_phase),
+      .seq_gain_hold(seq_gain_hold),
       .cfg_dc_shift(cfg_dc_shift),
       .cfg_iq_step(cfg_iq_step),
       .cfg_iq_enable(cfg_iq_enable),

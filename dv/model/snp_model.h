@@ -105,6 +105,7 @@ long long snp_model_fe_phase(void);
 int snp_model_fe_shift(int peak);
 int snp_model_fe_gain_next(void);
 int snp_model_fe_change_pending(void);
+int snp_model_fe_gain_hold(int hold);
 
 /* Grid */
 int snp_model_grid_bin_to_sc(int bin);

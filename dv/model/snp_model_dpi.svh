@@ -97,6 +97,7 @@ import "DPI-C" function longint snp_model_fe_phase();
 import "DPI-C" function int snp_model_fe_shift(input int peak);
 import "DPI-C" function int snp_model_fe_gain_next();
 import "DPI-C" function int snp_model_fe_change_pending();
+import "DPI-C" function int snp_model_fe_gain_hold(input int hold);
 
 // Grid
 import "DPI-C" function int snp_model_grid_bin_to_sc(input int bin);

@@ -53,6 +53,7 @@ struct fe_state {
     long long change_land;
     long long change_drive;
     long long next_start;
+    int gain_hold;
     int level;
 };
 
@@ -334,6 +335,11 @@ int snp_model_fe_sample(const int *adc, int sym_start, int sym, int sym_len,
         }
     }
 
+    /* A drive sample under the gain hold of a search sends the change to a later start */
+    if (fe.change_pending && !fe.change_wait_tick && fe.gain_hold &&
+        fe.sample == fe.change_drive - 1)
+        fe.change_wait_tick = 1;
+
     /* Drive a gain change to the transceiver, before it lands when the latency is zero */
     if (fe.change_pending && !fe.change_wait_tick && fe.sample == fe.change_drive)
         fe.gain_drive = fe.change_value;
@@ -483,6 +489,13 @@ int snp_model_fe_skip(int sym_start, int sym_len, int boundary, int *out)
     out[SNP_MODEL_FE_GAIN] = fe.gain_drive;
     out[SNP_MODEL_FE_AGC_LEVEL] = fe.level;
     fe.sample++;
+    return SNP_MODEL_OK;
+}
+
+/* Gain hold of a search for the next sample */
+int snp_model_fe_gain_hold(int hold)
+{
+    fe.gain_hold = hold != 0;
     return SNP_MODEL_OK;
 }
 

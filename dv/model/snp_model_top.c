@@ -75,6 +75,7 @@
 
 /* First window sample of a take in the commit period, after the commit sample */
 #define SEARCH_HOLD_LEAD 64
+#define GAIN_DRIVE_LEAD 256
 #define SEARCH_BURST_SPAN (548 * 3 + 511)
 #define SEARCH_BURST_GAP 2048
 #define SEARCH_SYMBOL_SPACING 548
@@ -1993,6 +1994,20 @@ static int search_nco_hold(long long index)
     return index <= search.hold_until;
 }
 
+/*
+ * Gain drives wait over the same stretch, from a drive lead earlier, so that
+ * a change driven before it has landed when the NCO hold begins
+ */
+static int search_gain_hold(long long index)
+{
+    if (!search.live)
+        return 0;
+    if (search.burst >= 1 && search.burst <= search.last &&
+        index + SEARCH_HOLD_LEAD + GAIN_DRIVE_LEAD >= search.next_burst)
+        return 1;
+    return index <= search.hold_until;
+}
+
 /* snp_sss on one candidate whose four symbols are written */
 static void search_serve(int c)
 {
@@ -2293,6 +2308,7 @@ static int top_sample(int a0_i, int a0_q, int a1_i, int a1_q, int taken)
     top.untaken[index & HISTORY_MASK] = !taken;
 
     /* An untaken sample leaves the buffer word as it was */
+    snp_model_fe_gain_hold(search_gain_hold(index));
     if (taken) {
         snp_model_fe_sample(adc, sym_start, sym, sym_len, boundary, out);
         top.history[index & HISTORY_MASK][0] = out[SNP_MODEL_FE_BUF_A0_I];

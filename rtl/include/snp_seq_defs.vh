@@ -24,6 +24,10 @@ localparam integer SNP_SEARCH_OUTSTANDING_W = 5;
 // NCO increment hold ahead of a burst marker, in samples
 localparam integer SNP_SEARCH_HOLD_LEAD = 64;
 
+// Gain hold ahead of the NCO hold: a change lands AGC_LIMITS.LATENCY + 1
+// samples after its drive, at most 256
+localparam integer SNP_GAIN_DRIVE_LEAD = 256;
+
 // Samples from the last window of a burst to the first window of the next
 // burst of the same candidate, below which the next take is dropped
 localparam integer SNP_SEARCH_BURST_SPAN = SNP_SSB_SPACING * (SNP_SSB_SYMBOLS - 1) + SNP_FFT_N - 1;

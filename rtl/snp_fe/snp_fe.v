@@ -14,6 +14,7 @@ module snp_fe (
     input  wire        seq_smp_boundary,
     input  wire [ 9:0] seq_smp_skip,
     input  wire [31:0] seq_smp_skip_phase,
+    input  wire        seq_gain_hold,
     input  wire [ 3:0] cfg_dc_shift,
     input  wire [ 4:0] cfg_iq_step,
     input  wire        cfg_iq_enable,
@@ -59,6 +60,7 @@ module snp_fe (
   reg [SNP_SYM_W-1:0] fe_sym_s1;
   reg [LEN_W-1:0] fe_len_s1;
   reg [LEN_W-1:0] fe_skip_s1;
+  reg fe_gain_hold_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,11 +126,12 @@ module snp_fe (
   );
 
   always @(posedge fe_capture_clk) begin
-    fe_adc_s1   <= seq_smp_data;
-    fe_addr_s1  <= seq_smp_index[SNP_BUF_ADDR_W-1:0];
-    fe_start_s1 <= seq_smp_sym_start;
-    fe_sym_s1   <= seq_smp_sym;
-    fe_len_s1   <= seq_smp_sym_len;
+    fe_adc_s1       <= seq_smp_data;
+    fe_addr_s1      <= seq_smp_index[SNP_BUF_ADDR_W-1:0];
+    fe_start_s1     <= seq_smp_sym_start;
+    fe_sym_s1       <= seq_smp_sym;
+    fe_len_s1       <= seq_smp_sym_len;
+    fe_gain_hold_s1 <= seq_gain_hold;
   end
 
   // Take the configuration before a commit in this cycle, which applies from the next sample on
@@ -188,7 +191,7 @@ module snp_fe (
   wire [SNP_GAIN_W-1:0] fe_decide_gain;
   wire fe_land = fe_flight && {2'b00, fe_land_count} <= fe_skip_s1;
   wire fe_waiting = fe_armed || (fe_flight && !fe_land);
-  wire fe_drive = fe_issue_s1 && fe_armed && fe_drive_point;
+  wire fe_drive = fe_issue_s1 && fe_armed && fe_drive_point && !fe_gain_hold_s1;
   wire [SNP_GAIN_W-1:0] fe_gain_now = fe_land ? fe_gain : fe_adc_gain;
 
   // Measurement window, closed by a sample not taken

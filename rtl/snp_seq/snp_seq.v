@@ -45,6 +45,7 @@ module snp_seq (
     seq_smp_boundary,
     seq_smp_skip,
     seq_smp_skip_phase,
+    seq_gain_hold,
     seq_commit,
     seq_count,
     seq_push_ack,
@@ -241,6 +242,7 @@ module snp_seq (
   output wire seq_smp_boundary;
   output wire [9:0] seq_smp_skip;
   output wire [31:0] seq_smp_skip_phase;
+  output wire seq_gain_hold;
   output wire seq_commit;
   output wire [SNP_COUNT_W-1:0] seq_count;
   output wire seq_push_ack;
@@ -729,6 +731,7 @@ module snp_seq (
       .seq_sss_cfo          (seq_sss_cfo),
       .seq_sss_adv          (seq_sss_adv),
       .seq_nco_hold         (seq_nco_hold),
+      .seq_gain_hold        (seq_gain_hold),
       .seq_search_status    (seq_search_status),
       .seq_search_req_push  (seq_search_req_push),
       .seq_search_req_start (seq_search_req_start),

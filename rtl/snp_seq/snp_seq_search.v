@@ -60,6 +60,7 @@ module snp_seq_search (
     seq_sss_cfo,
     seq_sss_adv,
     seq_nco_hold,
+    seq_gain_hold,
     seq_search_status,
     seq_search_req_push,
     seq_search_req_start,
@@ -135,6 +136,7 @@ module snp_seq_search (
   output reg [SNP_CFO_W-1:0] seq_sss_cfo;
   output reg [SNP_ADV_W-1:0] seq_sss_adv;
   output wire seq_nco_hold;
+  output wire seq_gain_hold;
   output wire [SNP_SEARCH_STATUS_W-1:0] seq_search_status;
   output wire seq_search_req_push;
   output wire [15:0] seq_search_req_start;
@@ -157,6 +159,7 @@ module snp_seq_search (
   localparam integer CANDS = SNP_CANDIDATES;
   localparam [3:0] BURSTS_MAX = 4'd15;
   localparam [SNP_INDEX_W-1:0] HOLD_LEAD = SNP_SEARCH_HOLD_LEAD;
+  localparam [SNP_INDEX_W-1:0] GAIN_HOLD_LEAD = SNP_SEARCH_HOLD_LEAD + SNP_GAIN_DRIVE_LEAD;
   localparam [SNP_INDEX_W-1:0] BURST_SPAN = SNP_SSB_SPACING * (SNP_SSB_SYMBOLS - 1) + SNP_FFT_N - 1;
 
   reg [2:0] seq_search_state;
@@ -361,6 +364,14 @@ module snp_seq_search (
   wire seq_hold_take = seq_srch_running && seq_take_pending;
 
   assign seq_nco_hold = !seq_search_idle && (seq_hold_marker || seq_hold_burst || seq_hold_take);
+
+  // Hold gain drives over the same stretch, starting a drive lead earlier so
+  // that a change driven before it has landed when the NCO hold begins
+  wire seq_gain_hold_marker = seq_srch_running && seq_next_takes && $signed(
+      GAIN_HOLD_LEAD - seq_to_marker
+  ) >= 0;
+
+  assign seq_gain_hold = !seq_search_idle && (seq_gain_hold_marker || seq_hold_burst || seq_hold_take);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

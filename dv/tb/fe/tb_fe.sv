@@ -27,6 +27,7 @@ module tb_fe;
   logic        seq_smp_boundary = 1'b0;
   logic [ 9:0] seq_smp_skip = '0;
   logic [31:0] seq_smp_skip_phase = '0;
+  logic        seq_gain_hold = 1'b0;
   logic [ 3:0] cfg_dc_shift = '0;
   logic [ 4:0] cfg_iq_step = '0;
   logic        cfg_iq_enable = 1'b0;
@@ -67,6 +68,7 @@ module tb_fe;
       .seq_smp_boundary  (seq_smp_boundary),
       .seq_smp_skip      (seq_smp_skip),
       .seq_smp_skip_phase(seq_smp_skip_phase),
+      .seq_gain_hold     (seq_gain_hold),
       .cfg_dc_shift      (cfg_dc_shift),
       .cfg_iq_step       (cfg_iq_step),
       .cfg_iq_enable     (cfg_iq_enable),
@@ -405,6 +407,16 @@ module tb_fe;
   int     gain_changes = 0;
   longint landing_index = -1;
   longint landings[$];
+
+  // Gain hold of a search, as sample ranges from the first to before the last
+  longint hold_from[$];
+  longint hold_to[$];
+  bit     hold_history[longint];
+
+  function automatic bit hold_at(longint index);
+    foreach (hold_from[k]) if (index >= hold_from[k] && index < hold_to[k]) return 1'b1;
+    return 1'b0;
+  endfunction
   int     last_adc_gain = 0;
   bit     boundary_pending = 1'b0;
 
@@ -451,6 +463,8 @@ module tb_fe;
     int sym;
     int len;
     bit boundary;
+    bit hold;
+    longint drive_index;
     real scale;
     sample_word_t expect_buf;
     sample_word_t expect_tap;
@@ -512,6 +526,11 @@ module tb_fe;
              sample_index,
              sample_index - symbol_start_index
              ));
+
+      // Check that the drive sample was not under the gain hold
+      drive_index = sample_index - active_cfg.agc_latency - 1;
+      if (hold_history.exists(drive_index) && hold_history[drive_index])
+        fail($sformatf("gain changed at sample %0d, driven under the gain hold", sample_index));
     end
     last_adc_gain = gain;
     scale = 2.0 ** ($itor(gain) / 4.0);
@@ -527,6 +546,9 @@ module tb_fe;
     if (boundary && pending_commit) begin
       active_cfg = pending_cfg;
     end
+    hold = hold_at(sample_index);
+    hold_history[sample_index] = hold;
+    void'(snp_model_fe_gain_hold(int'(hold)));
     void'(snp_model_fe_sample(adc, int'(start), sym, len, int'(boundary), out));
     if (sample_taken) begin
       phase_expected = snp_model_fe_phase();
@@ -594,6 +616,7 @@ module tb_fe;
     seq_smp_sym        = sym[3:0];
     seq_smp_sym_len    = len[9:0];
     seq_smp_boundary   = boundary;
+    seq_gain_hold      = hold;
     if (start) symbol_first.push_back(sample_index);
     if (ticks_on && sym_left == 1) symbol_last.push_back(sample_index);
     if (ticks_on && sym_left == 1 && symbol_all_taken && !model_records) begin
@@ -617,6 +640,7 @@ module tb_fe;
     seq_smp_valid = 1'b0;
     seq_smp_sym_start = 1'b0;
     seq_smp_boundary = 1'b0;
+    seq_gain_hold = 1'b0;
 
     // The commit is seen one cycle ratio_end the boundary sample
     if (boundary && pending_commit) begin
@@ -1384,6 +1408,64 @@ module tb_fe;
     $display("tb_fe: %0d of 10 changes landed on the expected start", checked);
   endtask
 
+  // Manual gain changes decided on symbol 0 at latency 20, so that each is
+  // driven at slot offset 1079 and lands on symbol 2 at 1100. The gain hold
+  // covers nothing, exactly the drive sample, the samples just before it, a
+  // stretch over five drive points, and the flight after the drive.
+  task automatic test_gain_hold();
+    fe_config_t c = default_cfg();
+    longint hold_first[5] = '{-1, 1079, 1000, 1079, 1080};
+    longint hold_last[5] = '{-1, 1080, 1079, 3000, 1101};
+    longint expect_offset[5] = '{1100, 1648, 1100, 3292, 1100};
+    longint slot_first[5];
+    real sig[4];
+    int checked = 0;
+    c.agc_latency = 20;
+    c.agc_manual = 8;
+    set_cfg_now(c);
+    for (int n = 0; n < SLOT; n++) begin
+      noise(sig, 20.0);
+      send_sample(sig);
+    end
+
+    for (int k = 0; k < 5; k++) begin
+      $display("tb_fe: hold case %0d, hold from offset %0d to %0d", k, hold_first[k],
+               hold_last[k]);
+      slot_first[k] = sample_index;
+      if (hold_first[k] >= 0) begin
+        hold_from.push_back(sample_index + hold_first[k]);
+        hold_to.push_back(sample_index + hold_last[k]);
+      end
+      for (int n = 0; n < SLOT; n++) begin
+        if (n == 100) begin
+          c.agc_manual = c.agc_manual == 8 ? 14 : 8;
+          set_cfg_now(c);
+        end
+        noise(sig, 20.0);
+        send_sample(sig);
+      end
+    end
+
+    // Find the landing of each case
+    for (int k = 0; k < 5; k++) begin
+      longint seen = -1;
+      foreach (landings[n]) begin
+        if (seen < 0 && landings[n] > slot_first[k]) seen = landings[n];
+      end
+      if (seen != slot_first[k] + expect_offset[k]) begin
+        fail($sformatf(
+             "hold case %0d: the change landed at slot offset %0d, expected %0d",
+             k,
+             seen - slot_first[k],
+             expect_offset[k]
+             ));
+      end else begin
+        checked++;
+      end
+    end
+    $display("tb_fe: %0d of 5 changes landed on the expected start", checked);
+  endtask
+
   // Run the selected test
   initial begin
     fe_config_t c = default_cfg();
@@ -1414,6 +1496,7 @@ module tb_fe;
       "skip_agc": test_skip_agc();
       "short_last": test_short_last();
       "agc_cut": test_agc_cut();
+      "gain_hold": test_gain_hold();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_drain();

@@ -155,6 +155,7 @@ module tb_seq;
   logic         seq_smp_boundary;
   logic [  9:0] seq_smp_skip;
   logic [ 31:0] seq_smp_skip_phase;
+  logic         seq_gain_hold;
   logic         seq_commit;
   logic [ 63:0] seq_count;
   logic         seq_push_ack;
@@ -363,6 +364,7 @@ module tb_seq;
       .seq_smp_boundary    (seq_smp_boundary),
       .seq_smp_skip        (seq_smp_skip),
       .seq_smp_skip_phase  (seq_smp_skip_phase),
+      .seq_gain_hold       (seq_gain_hold),
       .seq_commit          (seq_commit),
       .seq_count           (seq_count),
       .seq_push_ack        (seq_push_ack),

@@ -88,6 +88,18 @@ int takes_seen = 0;
 // Increment changes seen at boundaries
 longint nco_change_at[$];
 
+// Gain hold and search run at every sample passed to snp_fe
+localparam int GAIN_HOLD_LEAD = 64 + 256;
+bit gain_hold_log[longint];
+bit gain_run_log[longint];
+
+always @(posedge clk) begin
+  if (checking && search_checks && seq_smp_valid) begin
+    gain_hold_log[seq_smp_index] = seq_gain_hold;
+    gain_run_log[seq_smp_index]  = seq_search_run;
+  end
+end
+
 always @(posedge clk) begin
   if (checking && search_checks) begin
     if (seq_search_burst) begin
@@ -282,6 +294,8 @@ task automatic clear_search_log();
   search_releases.delete();
   search_allocs.delete();
   nco_change_at.delete();
+  gain_hold_log.delete();
+  gain_run_log.delete();
   foreach (taken_in_burst[k]) taken_in_burst[k] = 0;
   foreach (take_valid[k]) take_valid[k] = 0;
   foreach (requests_of_cand[c]) requests_of_cand[c] = 0;
@@ -365,9 +379,49 @@ task automatic finish_search(int ctx, int tag, bit irq_flag);
   end
 endtask
 
+// The gain hold must cover every sample from GAIN_HOLD_LEAD before a taking
+// marker to the last window of the latest burst taken there, and no other
+// sample. The samples between a marker whose table is empty and its table
+// are not checked.
+task automatic check_gain_hold();
+  longint marker[16];
+  longint burst_end[16];
+  int held = 0;
+  int checked = 0;
+  int wrong = 0;
+  for (int k = 1; k <= last_marker; k++) begin
+    marker[k] = model_search_start + longint'(k) * search_period;
+    burst_end[k] = -1;
+    for (int c = 0; c < 4; c++) begin
+      longint last = marker[k] + take_timing[k][c] - search_adv + 3 * SSB_STEP + 511;
+      if (take_valid[k][c] && last > burst_end[k]) burst_end[k] = last;
+    end
+  end
+  foreach (gain_hold_log[n]) begin
+    bit expect_high = 1'b0;
+    bit free = 1'b0;
+    for (int k = 1; k <= last_marker; k++) begin
+      if (gain_run_log[n] && n >= marker[k] - GAIN_HOLD_LEAD && n <= marker[k]) expect_high = 1'b1;
+      if (n >= marker[k] && n <= burst_end[k]) expect_high = 1'b1;
+      if (take_valid[k] == 0 && n > marker[k] && n <= marker[k] + 16) free = 1'b1;
+    end
+    if (!free && gain_hold_log[n] != expect_high) begin
+      if (wrong < 10)
+        fail($sformatf("gain hold %0d at sample %0d, expected %0d", gain_hold_log[n], n,
+                       expect_high));
+      wrong++;
+    end
+    held += gain_hold_log[n];
+    checked++;
+  end
+  if (wrong > 0) fail($sformatf("gain hold wrong at %0d samples", wrong));
+  $display("  gain hold checked at %0d samples, high at %0d", checked, held);
+endtask
+
 // Every candidate taken must have four requests and one snp_sss start per take
 task automatic check_every_take();
   int starts = 0;
+  check_gain_hold();
   for (int c = 0; c < 4; c++) begin
     int takes = 0;
     for (int k = 1; k < 16; k++) takes += take_valid[k][c];
