@@ -446,6 +446,9 @@ taken.
    * - ``a_nco_skip``
      - The phase takes ``seq_smp_skip_phase`` in the cycle of
        ``seq_smp_valid``.
+   * - ``a_gain_hold``
+     - The gain word does not change for a sample that comes with
+       ``seq_gain_hold`` high.
    * - ``a_nco_apart``, ``a_nco_hold``
      - A sample never meets the step of the one before, and the phase holds
        otherwise.

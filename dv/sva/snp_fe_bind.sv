@@ -16,6 +16,7 @@ bind snp_fe snp_fe_sva u_snp_fe_sva (
     .fe_idle           (fe_idle),
     .cfg_nco_inc       (cfg_nco_inc),
     .seq_smp_skip_phase(seq_smp_skip_phase),
+    .seq_gain_hold     (seq_gain_hold),
     .fe_phase          (fe_phase),
     .fe_reset_open     (fe_reset_open),
     .fe_control_load   (fe_control_load),

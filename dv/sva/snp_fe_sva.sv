@@ -16,6 +16,7 @@ module snp_fe_sva (
     input logic        fe_idle,
     input logic [31:0] cfg_nco_inc,
     input logic [31:0] seq_smp_skip_phase,
+    input logic        seq_gain_hold,
     input logic [31:0] fe_phase,
     input logic        fe_reset_open,
     input logic        fe_control_load,
@@ -50,6 +51,13 @@ module snp_fe_sva (
       fe_issue_s1
   ))
   else $error("snp_fe: gain word changed outside a sample");
+
+  // A sample under the gain hold of a search is never a drive
+  a_gain_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_smp_valid && seq_gain_hold |=> ##1 $stable(
+      fe_gain
+  ))
+  else $error("snp_fe: gain word driven at a sample under the gain hold");
 
   a_idle_means_empty :
   assert property (@(posedge clk) disable iff (!rst_n) fe_idle && !seq_smp_valid |=> !fe_buf_we && !fe_pss_valid && !fe_sym_valid)
