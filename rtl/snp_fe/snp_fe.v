@@ -14,6 +14,7 @@ module snp_fe (
     input  wire        seq_smp_boundary,
     input  wire [ 9:0] seq_smp_skip,
     input  wire [31:0] seq_smp_skip_phase,
+    input  wire        seq_gain_hold,
     input  wire [ 3:0] cfg_dc_shift,
     input  wire [ 4:0] cfg_iq_step,
     input  wire        cfg_iq_enable,
@@ -59,6 +60,7 @@ module snp_fe (
   reg [SNP_SYM_W-1:0] fe_sym_s1;
   reg [LEN_W-1:0] fe_len_s1;
   reg [LEN_W-1:0] fe_skip_s1;
+  reg fe_gain_hold_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,11 +126,12 @@ module snp_fe (
   );
 
   always @(posedge fe_capture_clk) begin
-    fe_adc_s1   <= seq_smp_data;
-    fe_addr_s1  <= seq_smp_index[SNP_BUF_ADDR_W-1:0];
-    fe_start_s1 <= seq_smp_sym_start;
-    fe_sym_s1   <= seq_smp_sym;
-    fe_len_s1   <= seq_smp_sym_len;
+    fe_adc_s1       <= seq_smp_data;
+    fe_addr_s1      <= seq_smp_index[SNP_BUF_ADDR_W-1:0];
+    fe_start_s1     <= seq_smp_sym_start;
+    fe_sym_s1       <= seq_smp_sym;
+    fe_len_s1       <= seq_smp_sym_len;
+    fe_gain_hold_s1 <= seq_gain_hold;
   end
 
   // Take the configuration before a commit in this cycle, which applies from the next sample on
@@ -170,7 +173,13 @@ module snp_fe (
   wire fe_in_sym_now = fe_start || fe_in_sym_kept;
   wire [LEN_W-1:0] fe_left_kept = fe_left - fe_skip_s1 - 1'b1;
   wire [LEN_W-1:0] fe_left_after = fe_start ? fe_len_s1 - 1'b1 : (fe_in_sym_kept ? fe_left_kept : {LEN_W{1'b0}});
-  wire fe_drive_point = fe_in_sym_now && fe_left_after == {2'b00, fe_agc_latency_s1};
+
+  // Give a symbol shorter than 548 samples no drive point. Its FFT window runs
+  // past its end, so a change landing there would corrupt it, and the change
+  // stays armed for the next symbol.
+  reg fe_sym_cut;
+  wire fe_cut_now = fe_start ? fe_cut : fe_sym_cut;
+  wire fe_drive_point = fe_in_sym_now && !fe_cut_now && fe_left_after == {2'b00, fe_agc_latency_s1};
 
   // Gain change state
   reg fe_armed;
@@ -182,7 +191,7 @@ module snp_fe (
   wire [SNP_GAIN_W-1:0] fe_decide_gain;
   wire fe_land = fe_flight && {2'b00, fe_land_count} <= fe_skip_s1;
   wire fe_waiting = fe_armed || (fe_flight && !fe_land);
-  wire fe_drive = fe_issue_s1 && fe_armed && fe_drive_point;
+  wire fe_drive = fe_issue_s1 && fe_armed && fe_drive_point && !fe_gain_hold_s1;
   wire [SNP_GAIN_W-1:0] fe_gain_now = fe_land ? fe_gain : fe_adc_gain;
 
   // Measurement window, closed by a sample not taken
@@ -221,13 +230,15 @@ module snp_fe (
     if (!rst_n) begin
       fe_in_sym       <= 1'b0;
       fe_left         <= {LEN_W{1'b0}};
+      fe_sym_cut      <= 1'b0;
       fe_measure_open <= 1'b0;
       fe_tail_open    <= 1'b0;
       fe_tail_left    <= {LEN_W{1'b0}};
     end else begin
       if (fe_issue_s1) begin
-        fe_in_sym <= fe_in_sym_now && fe_left_after != {LEN_W{1'b0}};
-        fe_left   <= fe_left_after;
+        fe_in_sym  <= fe_in_sym_now && fe_left_after != {LEN_W{1'b0}};
+        fe_left    <= fe_left_after;
+        fe_sym_cut <= fe_cut_now;
       end
       if (seq_srst) begin
         fe_measure_open <= 1'b0;

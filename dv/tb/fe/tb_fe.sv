@@ -9,6 +9,7 @@ module tb_fe;
   localparam int SLOT = 7680;
   localparam int SYMBOLS = 14;
   localparam int RECORD_DEADLINE = 32;
+  localparam int SPAN_SHORT = 548;
   localparam real PI = 3.14159265358979;
 
   logic clk = 1'b0;
@@ -26,6 +27,7 @@ module tb_fe;
   logic        seq_smp_boundary = 1'b0;
   logic [ 9:0] seq_smp_skip = '0;
   logic [31:0] seq_smp_skip_phase = '0;
+  logic        seq_gain_hold = 1'b0;
   logic [ 3:0] cfg_dc_shift = '0;
   logic [ 4:0] cfg_iq_step = '0;
   logic        cfg_iq_enable = 1'b0;
@@ -66,6 +68,7 @@ module tb_fe;
       .seq_smp_boundary  (seq_smp_boundary),
       .seq_smp_skip      (seq_smp_skip),
       .seq_smp_skip_phase(seq_smp_skip_phase),
+      .seq_gain_hold     (seq_gain_hold),
       .cfg_dc_shift      (cfg_dc_shift),
       .cfg_iq_step       (cfg_iq_step),
       .cfg_iq_enable     (cfg_iq_enable),
@@ -403,6 +406,17 @@ module tb_fe;
   longint sample_index = 0;
   int     gain_changes = 0;
   longint landing_index = -1;
+  longint landings[$];
+
+  // Gain hold of a search, as sample ranges from the first to before the last
+  longint hold_from[$];
+  longint hold_to[$];
+  bit     hold_history[longint];
+
+  function automatic bit hold_at(longint index);
+    foreach (hold_from[k]) if (index >= hold_from[k] && index < hold_to[k]) return 1'b1;
+    return 1'b0;
+  endfunction
   int     last_adc_gain = 0;
   bit     boundary_pending = 1'b0;
 
@@ -449,6 +463,8 @@ module tb_fe;
     int sym;
     int len;
     bit boundary;
+    bit hold;
+    longint drive_index;
     real scale;
     sample_word_t expect_buf;
     sample_word_t expect_tap;
@@ -496,9 +512,25 @@ module tb_fe;
     if (gain != last_adc_gain) begin
       gain_changes++;
       landing_index = sample_index;
+      landings.push_back(sample_index);
       if (!start)
         fail($sformatf("gain changed to %0d at sample %0d, not a symbol start", gain, sample_index
              ));
+
+      // Check the landing against the FFT window of the symbol before, which
+      // ends 548 - A samples after that symbol's start
+      if (start && sample_index - symbol_start_index < SPAN_SHORT)
+        fail($sformatf(
+             "gain changed to %0d at sample %0d, %0d samples after the start of the symbol before",
+             gain,
+             sample_index,
+             sample_index - symbol_start_index
+             ));
+
+      // Check that the drive sample was not under the gain hold
+      drive_index = sample_index - active_cfg.agc_latency - 1;
+      if (hold_history.exists(drive_index) && hold_history[drive_index])
+        fail($sformatf("gain changed at sample %0d, driven under the gain hold", sample_index));
     end
     last_adc_gain = gain;
     scale = 2.0 ** ($itor(gain) / 4.0);
@@ -514,6 +546,9 @@ module tb_fe;
     if (boundary && pending_commit) begin
       active_cfg = pending_cfg;
     end
+    hold = hold_at(sample_index);
+    hold_history[sample_index] = hold;
+    void'(snp_model_fe_gain_hold(int'(hold)));
     void'(snp_model_fe_sample(adc, int'(start), sym, len, int'(boundary), out));
     if (sample_taken) begin
       phase_expected = snp_model_fe_phase();
@@ -581,6 +616,7 @@ module tb_fe;
     seq_smp_sym        = sym[3:0];
     seq_smp_sym_len    = len[9:0];
     seq_smp_boundary   = boundary;
+    seq_gain_hold      = hold;
     if (start) symbol_first.push_back(sample_index);
     if (ticks_on && sym_left == 1) symbol_last.push_back(sample_index);
     if (ticks_on && sym_left == 1 && symbol_all_taken && !model_records) begin
@@ -604,6 +640,7 @@ module tb_fe;
     seq_smp_valid = 1'b0;
     seq_smp_sym_start = 1'b0;
     seq_smp_boundary = 1'b0;
+    seq_gain_hold = 1'b0;
 
     // The commit is seen one cycle ratio_end the boundary sample
     if (boundary && pending_commit) begin
@@ -1235,7 +1272,7 @@ module tb_fe;
   // samples makes it. Its peaks run on over 548 samples into the next slot,
   // beside those of symbol 0. A soft reset and a sample not taken fall inside
   // two of these tails, and manual gain changes decided at the end of
-  // symbol 12 are driven inside the cut symbols.
+  // symbol 12 wait in the cut symbols for symbol 0 of the next slot.
   task automatic test_short_last();
     fe_config_t c = default_cfg();
     int lengths[7] = '{1, 2, 3, 300, 547, 40, 200};
@@ -1288,6 +1325,147 @@ module tb_fe;
     if (dropped != 3) fail("the soft reset dropped fewer than two records");
   endtask
 
+  // Gain changes decided on symbol 12 ahead of an early boundary, with the
+  // loop and with manual gain. Each case has a slot at a low level and then a
+  // slot whose level rises by 12 dB from symbol 12 on and whose symbol 13 is
+  // cut to the case length. A change must skip the start after a cut symbol
+  // and land on symbol 1 of the next slot. Symbols 13 of 548 and 1,023
+  // samples are the controls, whose changes land on the boundary.
+  task automatic test_agc_cut();
+    fe_config_t c = default_cfg();
+    int lengths[10] = '{495, 116, 508, 98, 547, 33, 1, 300, 1023, 548};
+    int latencies[10] = '{5, 29, 17, 0, 29, 29, 5, 12, 20, 20};
+    bit manual[10] = '{0, 0, 0, 0, 0, 0, 1, 1, 0, 1};
+    longint rise_index[10];
+    longint expect_index[10];
+    real sig[4];
+    real sigma;
+    longint slot_first;
+    int checked = 0;
+    string mode;
+    c.agc_enable = 1;
+    c.agc_target = 36;
+    c.agc_hyst = 2;
+    c.agc_min = 0;
+    c.agc_max = 24;
+    c.agc_latency = latencies[0];
+    set_cfg_now(c);
+    peak_check = 1'b0;
+
+    for (int k = 0; k <= 10; k++) begin
+      // Run the low slot, where the previous case lands
+      last_len = 0;
+      slot_first = sample_index;
+      if (k > 0) expect_index[k-1] = slot_first + (lengths[k-1] < SPAN_SHORT ? 552 : 0);
+      while (sample_index == slot_first || sym_left != 0 || slot_sym != 0) begin
+        if (k < 10 && sample_index - slot_first == 2900) begin
+          c.agc_enable  = !manual[k];
+          c.agc_manual  = 16;
+          c.agc_latency = latencies[k];
+          set_cfg_now(c);
+        end
+        noise(sig, 12.0);
+        send_sample(sig);
+      end
+      if (k == 10) break;
+
+      // Run the slot with the rise and the cut symbol 13
+      mode = manual[k] ? "manual gain" : "the loop";
+      $display("tb_fe: case %0d, symbol 13 of %0d samples, latency %0d, %0s", k, lengths[k],
+               latencies[k], mode);
+      last_len = lengths[k];
+      slot_first = sample_index;
+      rise_index[k] = slot_first + 6584;
+      while (sample_index == slot_first || sym_left != 0 || slot_sym != 0) begin
+        if (manual[k] && sample_index - slot_first == 6700) begin
+          c.agc_manual = 6;
+          set_cfg_now(c);
+        end
+        sigma = sample_index < rise_index[k] ? 12.0 : 48.0;
+        noise(sig, sigma);
+        send_sample(sig);
+      end
+    end
+    last_len = 0;
+
+    // Find the first landing after each rise
+    for (int k = 0; k < 10; k++) begin
+      longint seen = -1;
+      foreach (landings[n]) begin
+        if (seen < 0 && landings[n] > rise_index[k]) seen = landings[n];
+      end
+      if (seen != expect_index[k]) begin
+        fail($sformatf(
+             "case %0d: the change decided on symbol 12 landed at sample %0d, expected %0d",
+             k,
+             seen,
+             expect_index[k]
+             ));
+      end else begin
+        checked++;
+      end
+    end
+    $display("tb_fe: %0d of 10 changes landed on the expected start", checked);
+  endtask
+
+  // Manual gain changes decided on symbol 0 at latency 20, so that each is
+  // driven at slot offset 1079 and lands on symbol 2 at 1100. The gain hold
+  // covers nothing, exactly the drive sample, the samples just before it, a
+  // stretch over five drive points, and the flight after the drive.
+  task automatic test_gain_hold();
+    fe_config_t c = default_cfg();
+    longint hold_first[5] = '{-1, 1079, 1000, 1079, 1080};
+    longint hold_last[5] = '{-1, 1080, 1079, 3000, 1101};
+    longint expect_offset[5] = '{1100, 1648, 1100, 3292, 1100};
+    longint slot_first[5];
+    real sig[4];
+    int checked = 0;
+    c.agc_latency = 20;
+    c.agc_manual = 8;
+    set_cfg_now(c);
+    for (int n = 0; n < SLOT; n++) begin
+      noise(sig, 20.0);
+      send_sample(sig);
+    end
+
+    for (int k = 0; k < 5; k++) begin
+      $display("tb_fe: hold case %0d, hold from offset %0d to %0d", k, hold_first[k],
+               hold_last[k]);
+      slot_first[k] = sample_index;
+      if (hold_first[k] >= 0) begin
+        hold_from.push_back(sample_index + hold_first[k]);
+        hold_to.push_back(sample_index + hold_last[k]);
+      end
+      for (int n = 0; n < SLOT; n++) begin
+        if (n == 100) begin
+          c.agc_manual = c.agc_manual == 8 ? 14 : 8;
+          set_cfg_now(c);
+        end
+        noise(sig, 20.0);
+        send_sample(sig);
+      end
+    end
+
+    // Find the landing of each case
+    for (int k = 0; k < 5; k++) begin
+      longint seen = -1;
+      foreach (landings[n]) begin
+        if (seen < 0 && landings[n] > slot_first[k]) seen = landings[n];
+      end
+      if (seen != slot_first[k] + expect_offset[k]) begin
+        fail($sformatf(
+             "hold case %0d: the change landed at slot offset %0d, expected %0d",
+             k,
+             seen - slot_first[k],
+             expect_offset[k]
+             ));
+      end else begin
+        checked++;
+      end
+    end
+    $display("tb_fe: %0d of 5 changes landed on the expected start", checked);
+  endtask
+
   // Run the selected test
   initial begin
     fe_config_t c = default_cfg();
@@ -1317,6 +1495,8 @@ module tb_fe;
       "skip_phase": test_skip_phase();
       "skip_agc": test_skip_agc();
       "short_last": test_short_last();
+      "agc_cut": test_agc_cut();
+      "gain_hold": test_gain_hold();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     wait_drain();
