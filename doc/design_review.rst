@@ -643,3 +643,28 @@ and the RTL, the model, the flow or a checker was changed.
        Symbol 3 takes 5,213 cycles, and 5,297 with configuration type 2.
      - ``top_latency_first_dmrs_pos3``, ``_type2``, ``_256qam``,
        ``_strobe8``, ``_random_ready``, ``_one_layer``
+   * - T26
+     - A PDSCH in slots 1 and 2 with the AGC on and ``TIMING`` bringing the
+       boundary of slot 2 up to 547 samples early. A tone that rose in
+       symbol 12 made the AGC decide there, and the step landed on the
+       early boundary, inside the FFT window of the cut symbol 13, which
+       is compensated with its own gain tag. Symbol 13 had an EVM of
+       -2.4 to -13.4 dB and up to 166 wrong bits. The same held for the
+       manual gain and any window advance.
+     - high
+     - A gain change never lands on the symbol start that follows a symbol
+       shorter than 548 samples. It lands on the next start, in the RTL
+       and the model.
+     - ``top_agc_early_boundary_200``, ``_53``, ``_432``, ``_200_evm``,
+       ``_window``, ``_manual``, ``_547``, ``_547_window``, ``fe_agc_cut``
+   * - T27
+     - A search with a gain change decided while an SSS burst is ahead. A
+       search window is scaled with one gain tag, and the step landed 264
+       samples into the first window of a burst, so that record's SINR
+       field read 52 against 128.
+     - medium
+     - snp_seq holds gain drives (``seq_gain_hold``) from 320 samples
+       before a marker that takes a burst to the end of the latest burst
+       taken, the stretch of the NCO increment hold led by the longest
+       drive. A held change stays armed, in the RTL and the model.
+     - ``top_search_agc_step``, ``fe_gain_hold``, ``seq_search``

@@ -419,24 +419,6 @@ Failing tests
        slots late, and none fall after slot 6. The run with ``GATE_CFG.GATING`` set gives the same beats and errors. The Wiener sets without the
        timing margin give 25,317 errors on the same scene, so the limit is
        missed by the acquisition of the scene, not by a fault found so far.
-   * - ``top_agc_early_boundary_200``, ``_53``, ``_432``, ``_200_evm``,
-       ``_window``
-     - The tone makes the AGC decide on symbol 12 of slot 1, and the gain
-       word steps from 16 to 10 on the boundary of slot 2, which ``TIMING``
-       has brought ``s`` samples early. That sample lies inside the FFT
-       window of symbol 13 of slot 1, which is compensated with the gain tag
-       of its start. The change lands 312, 459 and 80 samples into that
-       window for ``s`` of 200, 53 and 432, and 348 with ``WINDOW`` 36, and
-       74, 4, 134 and 61 of 12,480 LLR signs are wrong. Every beat matches
-       the model. With equalized symbols, symbol 13 of slot 1 has an EVM of
-       -7.96 dB, against -38.40 to -39.94 dB for every other symbol of the
-       two jobs. See Limits of a ``D`` change between slots.
-   * - ``top_search_agc_step``
-     - A ``MANUAL`` gain step from 0 to 4 lands on sample 40,824, 264
-       samples into the first window of the SSS burst of SSB 0 (40,560 to
-       41,071), which is scaled with one gain tag (see Gain step inside a
-       search window). The records match the model, and the record of SSB
-       0 reads a SINR field of 52 against 128 for SSB 1.
 
 Checks not met or not run
 -------------------------

@@ -464,8 +464,7 @@ compares every beat with the model. The corner cases are:
        ``_evm`` forms
      - The same step with 64QAM at 30 dB, against the slot without it. No
        wrong sign in either. EVM -32.66 dB with the step, -32.67 dB without.
-   * - ``top_agc_early_boundary_200``, ``_53`` and ``_432`` (known
-       failures)
+   * - ``top_agc_early_boundary_200``, ``_53`` and ``_432``
      - A 16QAM job over RB 0 to 9 in slot 1 and another from symbol 1 of
        slot 2, at 37 dB with the AGC on (``TARGET`` 36, ``HYST`` 2).
        ``TIMING`` written in slot 0 brings the boundary of slot 2 200, 53 or
@@ -474,10 +473,10 @@ compares every beat with the model. The corner cases are:
        to 12 dB above it from symbol 12 of slot 1, so the AGC steps down.
        With ``+gain_windows=1`` and no wrong sign allowed, because the
        expected count of wrong 16QAM bits at 37 dB is far below one.
-   * - ``top_agc_early_boundary_200_evm`` (known failure)
+   * - ``top_agc_early_boundary_200_evm``
      - The 200-sample scene with equalized symbols. Every symbol must stay
        within 3 dB of the EVM over both jobs.
-   * - ``top_agc_early_boundary_window`` (known failure)
+   * - ``top_agc_early_boundary_window``
      - The 200-sample scene with ``WINDOW`` 36.
    * - ``top_agc_early_boundary_manual``
      - The 200-sample scene with ``AGC_CFG.ENABLE`` low, ``MANUAL`` 16 from
@@ -681,7 +680,7 @@ to ``top_search_drx`` also set ``+nco_check``, except
    * - ``top_search_drx``
      - DRX sleep before and after the search, then a PDSCH that wakes the
        block, ``NCO_INC`` on the cell's CFO from the start.
-   * - ``top_search_agc_step`` (known failure)
+   * - ``top_search_agc_step``
      - SSBs 0 and 1 in a ``SEARCH_PERIOD`` and burst period of 5 ms, two
        ``BURSTS``, with the block's slots 300 samples after the cell's.
        ``AGC_CFG.MANUAL`` 4 commits at the boundary of slot 5, so the gain
