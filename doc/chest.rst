@@ -750,9 +750,10 @@ Timing
 Synthesis
 ---------
 
-``make synth DESIGN=snp_chest`` at a period of 13.02 ns on ``bf92608`` gave
-the figures below. Synthesis slack includes mapping buffers that the flow
-removes at floorplan, so it is a poor guide to placed timing.
+``make synth DESIGN=snp_chest NUM_CORES=2`` at a period of 13.02 ns on
+``498b362``, with both filter lanes, gave the figures below. Synthesis slack
+includes mapping buffers that the flow removes at floorplan, so it is a poor
+guide to placed timing.
 
 .. list-table::
    :header-rows: 1
@@ -766,20 +767,22 @@ removes at floorplan, so it is a poor guide to placed timing.
      - TNS slow (ns)
      - WNS fast (ns)
      - TNS fast (ns)
-   * - 393,354
-     - 201,373
-     - 15,750
+   * - 466,343
+     - 238,656
+     - 17,987
      - 22
-     - 7.602
-     - -7.642
-     - -2,295.7
+     - 8.326
+     - -8.823
+     - -3,274.7
      - 0.000
      - 0
 
-The worst slow-corner paths start at ``best_ctx``, whose bit 0 drives 622
-inputs as one unbuffered net. The noise scale multiplier (-2.151 ns) and the
-path from ``seq_srst`` to ``chest_rs_ready`` (-0.251 ns) also fail there.
-Hold fails only at SRAM pins, which the flow repairs after placement.
+The same run on ``cbd7a11``, with one lane, gave 401,558 cells (205,622
+synthesis buffers), 15,916 registers and 7.675 mm², so the second lane
+costs about 31,800 cells without buffers and 0.65 mm². The worst
+slow-corner paths start at ``best_ctx``, whose bit 0 drives 634 inputs as
+one unbuffered net. Hold fails only at SRAM pins, which the flow repairs
+after placement.
 
 Unit tests
 ----------

@@ -478,8 +478,8 @@ Checks not met or not run
        runs. No other unit has been placed. At unit synthesis, before
        fanout buffering, at the slow corner: snp_fe meets with +0.651 ns
        (b6b3b9c), snp_eq met with zero slack (ddc50ea), snp_fft misses by
-       0.359 ns in a rotator multiplier (6e7099e), snp_chest by 7.642 ns
-       (bf92608) and snp_sss by 19.184 ns (9ac42bb), the last two on
+       0.359 ns in a rotator multiplier (6e7099e), snp_chest by 8.823 ns
+       (498b362) and snp_sss by 19.184 ns (9ac42bb), the last two on
        unbuffered nets of hundreds of loads. Gate enables that come
        straight from a port or from unregistered decodes (``trx_strobe``,
        ``eq_idle``) are not timed at the top level.
@@ -490,13 +490,14 @@ Checks not met or not run
        not run on the landed RTL.
    * - Area
      - Cells without synthesis buffers at unit synthesis: snp_chest
-       191,981 (bf92608), snp_eq 144,891 (5be8435), snp_fft 159,245
-       (6e7099e), snp_sss 84,423 (9ac42bb), snp_fe
-       34,958 (b6b3b9c). The first three are above the 100,000 cells that
-       power rule 11 allows. No unit was synthesized after the LS page pool
-       of snp_chest, the open estimate read of snp_chest and snp_eq, the
-       second measurement of snp_fe and the window-advance rotation of
-       snp_sss (nine more multipliers) were built.
+       227,687 (498b362), snp_eq 144,891 (5be8435), snp_fft 159,245
+       (6e7099e), snp_sss 84,423 (9ac42bb), snp_fe 34,958 (b6b3b9c). The
+       first three are above the 100,000 cells that power rule 11 allows.
+       The second filter lane of snp_chest costs about 31,800 of its cells.
+       No other unit was synthesized after the open estimate read of
+       snp_eq, the second measurement and the gain hold of snp_fe and the
+       window-advance rotation of snp_sss (nine more multipliers) were
+       built.
    * - ``apb_pready`` in DRX sleep
      - The gated clocks are not visible from the ports. The snp_csr checker
        asserts that the snp_csr and snp_seq gate enables are high in the

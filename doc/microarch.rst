@@ -699,26 +699,22 @@ nets again during placement.
 
    * - Figure
      - ``make synth DESIGN=snp_eq NUM_CORES=2``
-     - ``make synth DESIGN=snp_chest``, commit e081051
+     - ``make synth DESIGN=snp_chest NUM_CORES=2``, commit 498b362
    * - Cells (mapping buffers)
      - 301,218 (156,327)
-     - 393,231
+     - 466,343 (238,656)
    * - Flip-flops
      - 19,186
-     - 15,494
+     - 17,987
    * - Clock gate latches
      - 212
-     - 95
+     - 109
    * - ``snp_mul`` instances
      - 47
-     - 66
+     - 80
    * - Area
      - 3.446 mm²
-     - 7.592 mm²
-
-The snp_chest column was synthesized with one filter lane. The second lane
-of the current RTL brings snp_chest to 80 ``snp_mul`` instances (``make
-elab`` statistics), and it has not been synthesized with that lane.
+     - 8.326 mm²
 
 snp_eq has no SRAM macro. In snp_eq every register-to-register path meets the clock at the slow
 corner. The only endpoints at zero slack are the enable latches of the FIFO
