@@ -668,3 +668,13 @@ and the RTL, the model, the flow or a checker was changed.
        taken, the stretch of the NCO increment hold led by the longest
        drive. A held change stays armed, in the RTL and the model.
      - ``top_search_agc_step``, ``fe_gain_hold``, ``seq_search``
+   * - T28
+     - A search with ``SEARCH_PERIOD`` 3,500 whose takes of marker 2 are all
+       dropped, because each would start within 2,048 samples of its
+       candidate's burst before. The block extended the NCO and gain holds
+       to the end that the dropped bursts would have had, so a gain change
+       landed 2,870 samples later than in the model.
+     - medium
+     - A dropped take does not extend either hold, in the RTL and the
+       model.
+     - ``top_search_gain_dropped_take``

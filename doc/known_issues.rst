@@ -397,6 +397,13 @@ Failing tests
        DMRS symbol do. Symbol 2 finishes 9,893 cycles after its last
        sample and symbol 11 8,498. The second symbols meet the target
        (4,813 and 3,426 cycles), and every beat is bit-exact.
+   * - ``top_search_period_4500``
+     - A search with ``SEARCH_PERIOD`` 4,500, ``BURSTS`` 3 and four
+       candidates on noise never ends. ``CTRL`` still reads busy 45,277
+       samples after the last sample sent, ``SEARCH_STATUS`` reads
+       ``0xff1`` and ``STATUS.FFT_OVERRUN`` is set, while the model writes
+       its records and event. This is a hang on a legal register value. The
+       cause has not been found.
    * - ``top_gate_equiv_soft_reset``, ``top_gate_equiv_drx``
      - Beats leave up to 6 cycles later with gating on than with it off,
        with the same contents and order (see Design limits).

@@ -259,7 +259,9 @@ the applied increment ``seq_nco_inc`` keeps its value, so a pending
   candidates (``m + timing - A + 2,155``),
 - a marker that takes a burst has passed and its table is not yet taken.
 
-The first boundary at which none holds applies the increment. ``NCO_INC``
+A take that is dropped because it would start too soon after its
+candidate's burst before (see Crossing bursts and held takes) is not taken
+and does not extend the hold. The first boundary at which none holds applies the increment. ``NCO_INC``
 reads back the written value at once. The hold covers the stretch from
 ``m - 64`` to the end of the latest burst of that marker, the gaps between
 candidates included, so the increment never changes inside the four windows
@@ -281,7 +283,9 @@ The lead of 320 samples is the 64 of the NCO hold plus 256
 (``SNP_GAIN_DRIVE_LEAD``), the longest time from a drive to its landing, at
 an ``AGC_LIMITS.LATENCY`` of 255. A change driven before the hold has
 therefore landed when the NCO hold begins, and no change lands from
-``m - 64`` to the end of the latest burst of ``m``.
+``m - 64`` to the end of the latest burst of ``m``. Like the NCO hold, the
+gain hold is low while no search runs, and a soft reset drops it with the
+search.
 
 Crossing bursts and held takes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -91,7 +91,7 @@ should go to the long tier, unless it is the only test that reaches a
 feature, a cover point or a mutant.
 
 Every unit test, and so every test that a mutant row names, is in the CI tier,
-with 146 of the 207 top-level tests. The long tier holds the other 61:
+with 148 of the 209 top-level tests. The long tier holds the other 61:
 
 .. list-table::
    :header-rows: 1
@@ -686,6 +686,15 @@ to ``top_search_drx`` also set ``+nco_check``, except
        ``AGC_CFG.MANUAL`` 4 commits at the boundary of slot 5, so the gain
        step lands on symbol 2 of that slot, inside the first window of the
        SSS burst of SSB 0 (``+gain_windows=1``).
+   * - ``top_search_gain_dropped_take``
+     - ``SEARCH_PERIOD`` 3,500 and ``BURSTS`` 3 with no cell, the AGC on
+       (``LATENCY`` 130) and a 12 dB level step at sample 7,360. Every take
+       of marker 2 starts within 2,048 samples of its candidate's burst of
+       marker 1 and is dropped, so the gain hold ends with the bursts of
+       marker 1 and ``trx_gain`` must follow the model.
+   * - ``top_search_period_4500`` (known failure)
+     - The same scene with ``SEARCH_PERIOD`` 4,500, so that the takes of
+       marker 2 load. The search must end with its records and event.
    * - ``top_ssb_job``, ``top_ssb_pbch``
      - SSB 0 and 3 of the second half-frame (``K_SSB`` 6), residual CFO
        150 Hz, records and PBCH beats bit-exact. ``top_ssb_pbch`` also

@@ -2116,15 +2116,15 @@ static void search_take_table(long long index)
         take.pss_first = index + fields[1];
         take.adv = top.active[SH_WINDOW];
         take.nco = top.nco_applied;
-        last = search_window_first(&take, SNP_SSB_SYMBOLS_MODEL - 1) + SNP_MODEL_FFT_N - 1;
-        if (last > search.hold_until)
-            search.hold_until = last;
 
         /* Drop a take that would start within the gap after the burst before */
         if (cand->had &&
             search_window_first(&take, 0) - cand->burst.pss_first - SEARCH_BURST_SPAN <
                 SEARCH_BURST_GAP)
             continue;
+        last = search_window_first(&take, SNP_SSB_SYMBOLS_MODEL - 1) + SNP_MODEL_FFT_N - 1;
+        if (last > search.hold_until)
+            search.hold_until = last;
         if (cand->pending) {
             cand->next = take;
             cand->held = 1;

@@ -224,6 +224,7 @@ module snp_seq_search (
   wire [SNP_CAND_INDEX_BUS_W-1:0] seq_cand_time;
   wire [CANDS*SNP_ADV_W-1:0] seq_cand_adv;
   wire [CANDS-1:0] seq_cand_written;
+  wire [CANDS-1:0] seq_cand_kept;
   wire [SNP_SEARCH_OUTSTANDING_W-1:0] seq_outstanding;
   reg [SNP_CAND_W-1:0] seq_start_cand;
   reg seq_start_valid;
@@ -258,7 +259,8 @@ module snp_seq_search (
       .seq_cand_cfo      (seq_cand_cfo),
       .seq_cand_time     (seq_cand_time),
       .seq_cand_rot_inc  (seq_search_rot_inc),
-      .seq_cand_adv      (seq_cand_adv)
+      .seq_cand_adv      (seq_cand_adv),
+      .seq_cand_kept     (seq_cand_kept)
   );
 
   snp_seq_window u_window (
@@ -336,13 +338,13 @@ module snp_seq_search (
     end
   end
 
-  // Last sample of the bursts of a take, the latest of the valid candidates
+  // Last sample of the bursts of a take, the latest of the candidates it keeps
   reg [SNP_CAND_TIMING_W-1:0] seq_reach_timing;
 
   always @(*) begin
     seq_reach_timing = {SNP_CAND_TIMING_W{1'b0}};
     for (reach = 0; reach < CANDS; reach = reach + 1) begin
-      if (seq_tab_valid[reach] &&
+      if (seq_cand_kept[reach] &&
           pss_cand_timing[SNP_CAND_TIMING_W*reach+:SNP_CAND_TIMING_W] > seq_reach_timing) begin
         seq_reach_timing = pss_cand_timing[SNP_CAND_TIMING_W*reach+:SNP_CAND_TIMING_W];
       end
@@ -379,7 +381,7 @@ module snp_seq_search (
       seq_hold_until <= {SNP_INDEX_W{1'b0}};
     end else if (seq_srst || seq_search_idle) begin
       seq_hold_valid <= 1'b0;
-    end else if (seq_take && (!seq_hold_valid || $signed(
+    end else if (seq_take && seq_cand_kept != {CANDS{1'b0}} && (!seq_hold_valid || $signed(
             seq_reach_last - seq_hold_until
         ) > 0)) begin
       seq_hold_valid <= 1'b1;

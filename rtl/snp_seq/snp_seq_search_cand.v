@@ -29,7 +29,8 @@ module snp_seq_search_cand (
     seq_cand_cfo,
     seq_cand_time,
     seq_cand_rot_inc,
-    seq_cand_adv
+    seq_cand_adv,
+    seq_cand_kept
 );
 
   `include "snp_defs.vh"
@@ -64,6 +65,7 @@ module snp_seq_search_cand (
   output wire [SNP_CAND_INDEX_BUS_W-1:0] seq_cand_time;
   output wire [SNP_CAND_ROT_BUS_W-1:0] seq_cand_rot_inc;
   output wire [SNP_CANDIDATES*SNP_ADV_W-1:0] seq_cand_adv;
+  output wire [SNP_CANDIDATES-1:0] seq_cand_kept;
 
   localparam integer CANDS = SNP_CANDIDATES;
   localparam [SNP_INDEX_W-1:0] BURST_SPAN = SNP_SEARCH_BURST_SPAN;
@@ -81,11 +83,14 @@ module snp_seq_search_cand (
   integer taking;
   integer candidate;
 
+  // Keep the valid candidates of a take whose burst is not dropped
+  assign seq_cand_kept = pss_cand_valid & ~seq_too_close;
+
   // A take loads a candidate's burst at once unless its burst before still
   // waits for snp_sss, and is then held until that burst's start leaves
   always @(*) begin
     for (taking = 0; taking < CANDS; taking = taking + 1) begin
-      seq_take_cand[taking] = seq_take && pss_cand_valid[taking] && !seq_too_close[taking];
+      seq_take_cand[taking] = seq_take && seq_cand_kept[taking];
       seq_fire[taking] = seq_start_fire && seq_start_cand == taking[SNP_CAND_W-1:0];
       seq_load_now[taking] = seq_take_cand[taking] &&
           (!seq_cand_work[taking] || seq_fire[taking] && !seq_cand_next[taking]);
