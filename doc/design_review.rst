@@ -673,7 +673,7 @@ and the RTL, the model, the flow or a checker was changed.
        dropped, because each would start within 2,048 samples of its
        candidate's burst before. The block extended the NCO and gain holds
        to the end that the dropped bursts would have had, so a gain change
-       landed 2,870 samples later than in the model.
+       that the model drives at sample 9,973 landed on sample 12,844.
      - medium
      - A dropped take does not extend either hold, in the RTL and the
        model.
