@@ -460,17 +460,22 @@ Checks not met or not run
        units at RTL 5be8435 (``make power DESIGN=<unit>`` and
        ``SCHEDULE=ssb``, with the clock-tree estimate): snp_rs 0.079 and
        0.001 mW, snp_csr 0.371 and 0.374 mW, snp_trk 0.218 and 0.008 mW,
-       snp_eq 9.873 and 0.051 mW. snp_eq misses its 3.5 mW row. The power
-       of the RTL that landed with the third search design and the snp_fe
-       acquisition was not measured.
+       snp_eq 9.873 and 0.051 mW. snp_eq misses its 3.5 mW row. snp_chest
+       with both filter lanes, replayed in the full slot at RTL 498b362
+       (``make power DESIGN=snp_chest``), takes 2.540 mW, or 3.270 mW with
+       the clock-tree estimate, against its 2.5 mW row (missed), and
+       3.220 mW propagated. Its SSB-only figure was not measured. No other
+       unit of the RTL that landed with the third search design, the snp_fe
+       acquisition and the gain hold was measured.
    * - Power method
      - ``make power`` of the whole ``snp_top`` reports the propagated
        figures and then fails, because the top level is not replayed. The
        figures of record come from unit netlists replayed with the port
        values of the same top-level schedule, of which snp_rs, snp_csr,
-       snp_trk and snp_eq have run. The replay is a zero-delay simulation,
+       snp_trk, snp_eq and snp_chest have run. The replay is a zero-delay simulation,
        so glitch power is left out. Output differences before the power
-       window are counted and do not fail (snp_eq 426,575 in the full slot,
+       window are counted and do not fail (snp_eq 426,575 and snp_chest 551,104
+       in the full slot,
        from registers without reset that start from other values). The top
        glue, clock gates and reset synchronizer are measured by
        propagation only.
