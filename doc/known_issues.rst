@@ -469,14 +469,14 @@ Checks not met or not run
        acquisition and the gain hold was measured.
    * - Power method
      - ``make power`` of the whole ``snp_top`` reports the propagated
-       figures and then fails, because the top level is not replayed. The
-       figures of record come from unit netlists replayed with the port
-       values of the same top-level schedule, of which snp_rs, snp_csr,
-       snp_trk, snp_eq and snp_chest have run. The replay is a zero-delay simulation,
-       so glitch power is left out. Output differences before the power
-       window are counted and do not fail (snp_eq 426,575 and snp_chest 551,104
-       in the full slot,
-       from registers without reset that start from other values). The top
+       figures and then fails, because the top level is not replayed.
+       The figures of record come from unit netlists replayed with the
+       port values of the same top-level schedule, of which snp_rs,
+       snp_csr, snp_trk, snp_eq and snp_chest have run. The replay is a
+       zero-delay simulation, so glitch power is left out. Output
+       differences before the power window are counted and do not fail
+       (snp_eq 426,575 and snp_chest 551,104 in the full slot, from
+       registers without reset that start from other values). The top
        glue, clock gates and reset synchronizer are measured by
        propagation only.
    * - Timing at 76.8 MHz
