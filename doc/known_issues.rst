@@ -80,6 +80,18 @@ that no registered test catches yet.
        has read the estimate that covers the job's last symbol, which needs
        both symbols of the pair, and a soft reset returns the stream to
        idle. No legal run is known to reach this state.
+   * - Search window requested more than 32,767 samples late
+     - snp_fft ages a search request on the low 16 bits of the sample
+       count, and snp_seq_window sends only the low 16 bits of the window
+       start. A window requested 32,768 to 67,072 samples after its first
+       sample is transformed, once the age has wrapped, from the samples
+       65,536 later, with no overrun flag, no
+       ``STATUS.FFT_OVERRUN`` and no interrupt. A request is this late only
+       when it waits for snp_sss at a short ``SEARCH_PERIOD`` (see Search
+       period against the snp_sss time). ``top_search_period_4500`` reaches
+       it at search slots 8 to 11 (first samples 12,387 to 14,031, requested
+       at sample 77,003, done at samples 78,643 to 80,287), and its
+       records differ from the model for other reasons too.
 
 Design limits
 -------------
