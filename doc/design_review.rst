@@ -678,3 +678,20 @@ and the RTL, the model, the flow or a checker was changed.
      - A dropped take does not extend either hold, in the RTL and the
        model.
      - ``top_search_gain_dropped_take``
+   * - T29
+     - A search with ``SEARCH_PERIOD`` 4,500 and four candidates. Takes
+       load while snp_sss still reads the candidates' bursts before, their
+       windows wait for those reads, two bursts are overrun and the search
+       ends far later than the model's, with other records.
+     - high
+     - None yet. A take gap that covers the snp_sss read time, in the RTL
+       and the model, is proposed in the known issues.
+     - ``top_search_period_4500`` (known failure)
+   * - T30
+     - The same search. A window requested 32,768 to 67,072 samples after
+       its first sample is aged in 16 bits, so it is transformed from the
+       samples 65,536 later without an overrun flag.
+     - high
+     - None yet. snp_seq_window knows the full age and could send such a
+       window as an overrun.
+     - Probe of ``top_search_period_4500``

@@ -242,7 +242,9 @@ Design limits
        behind the candidate's last burst, it can wait longer than the input
        buffer holds the window. The FFT then flags an overrun and the burst
        differs from the model, which reads its samples from an unbounded
-       history. Not covered by a top-level test.
+       history. Each burst that waits adds one read to the end of the
+       search. ``top_search_period_4500`` reaches this case (see Failing
+       tests).
    * - Dropped take of a moved candidate
      - A take whose first window would begin less than 2,048 samples after
        the end of the same candidate's last burst is dropped (model and RTL),
@@ -411,11 +413,18 @@ Failing tests
        (4,813 and 3,426 cycles), and every beat is bit-exact.
    * - ``top_search_period_4500``
      - A search with ``SEARCH_PERIOD`` 4,500, ``BURSTS`` 3 and four
-       candidates on noise never ends. ``CTRL`` still reads busy 45,277
-       samples after the last sample sent, ``SEARCH_STATUS`` reads
-       ``0xff1`` and ``STATUS.FFT_OVERRUN`` is set, while the model writes
-       its records and event. This is a hang on a legal register value. The
-       cause has not been found.
+       candidates on noise. The takes of marker 2 of candidates 0 to 2 load
+       while snp_sss still reads or queues their bursts of marker 1, and a
+       window of a candidate being read is requested only after that read.
+       snp_sss reads one candidate in about 13,600 samples, so the seven
+       reads end at sample 104,118, after the testbench has stopped waiting
+       (about sample 71,400, ``CTRL`` still busy). Two bursts are then
+       overrun and zeroed with ``STATUS.FFT_OVERRUN`` set, one is read
+       from the wrong samples (see Search window requested more than
+       32,767 samples late), and records 0 to 2 and ``STATUS`` differ from
+       the model, which reads every burst at once. A take gap of about
+       55,000 samples instead of 2,048, in the RTL and the model, would
+       drop such takes. It is not built.
    * - ``top_gate_equiv_soft_reset``, ``top_gate_equiv_drx``
      - Beats leave up to 6 cycles later with gating on than with it off,
        with the same contents and order (see Design limits).

@@ -694,7 +694,8 @@ to ``top_search_drx`` also set ``+nco_check``, except
        marker 1 and ``trx_gain`` must follow the model.
    * - ``top_search_period_4500`` (known failure)
      - The same scene with ``SEARCH_PERIOD`` 4,500, so that the takes of
-       marker 2 load. The search must end with its records and event.
+       marker 2 load. The search must end with its records and event, equal
+       to the model's.
    * - ``top_ssb_job``, ``top_ssb_pbch``
      - SSB 0 and 3 of the second half-frame (``K_SSB`` 6), residual CFO
        150 Hz, records and PBCH beats bit-exact. ``top_ssb_pbch`` also
