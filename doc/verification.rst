@@ -173,6 +173,15 @@ ran in CI. Commit a54514a has the same RTL as the first commit with tiers. No
      - ``make test-long JOBS=5``
      - 61 passed, 0 failed, in 1,665 s (8,035 s of CPU time). The RTL is
        that of 319b225.
+   * - e44eafb
+     - ``make test-long JOBS=4``
+     - 61 passed, 0 failed, in 1,980 s (7,799 s of CPU time).
+   * - c293b13
+     - ``make test-long JOBS=7 TESTS="top_search_* top_gate_equiv_search
+       top_power_ssb"``
+     - 25 passed, 0 failed, in 832 s. The RTL is that of 7957014, whose
+       search holds changed after e44eafb. The other 36 long tests were not
+       run again.
 
 Running the tests
 -----------------
