@@ -537,11 +537,11 @@ Checks not met or not run
        cycle of ``apb_pready`` and in the cycle before. That a clock gate
        turns its enable into a clock edge is not checked there.
    * - ``make coverage``
-     - Met. On the CI tier at commit ca4fa48, 98.4 % of lines and 96.6 %
-       of branches with the exclusions, and 75.6 % of lines with the
+     - Met. On the CI tier at commit c293b13, 98.5 % of lines and 96.7 %
+       of branches with the exclusions, and 75.9 % of lines with the
        generated snp_chest tables counted. 41 of the 42 cover points are
        reached, and ``c_pss_replace`` (below) is a listed known miss. The
-       data of the seven known failures is left out. The lowest figures of
+       data of the eight known failures is left out. The lowest figures of
        a unit are 93.4 % of the lines of snp_sss and 88.8 % of the branches
        of snp_grid.
    * - Cover point ``c_pss_replace``
@@ -562,9 +562,9 @@ Checks not met or not run
        ``test_en`` port was added, and not after.
    * - CI time
      - The two-core aim of 90 minutes is not shown to be met. ``.ci/run`` at
-       commit ca4fa48 on eight cores took 1,472 s (24.5 minutes) and
-       9,200 s of CPU time, 7,291 s of it in the test stage (382 passed, 0
-       failed, 7 known failures), which projects to about 77 minutes on two
+       commit c293b13 on eight cores took 1,419 s (23.7 minutes) and
+       8,758 s of CPU time, 7,129 s of it in the test stage (410 passed, 0
+       failed, 8 known failures), which projects to about 73 minutes on two
        cores of its own. No run was made on two cores (see
        :doc:`verification`, CI time).
    * - Testbench coroutines at ``-O0``

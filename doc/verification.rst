@@ -1015,16 +1015,16 @@ no passing test reaches are in ``dv/coverage/known_misses``.
    :header-rows: 1
    :widths: 50 50
 
-   * - ``make coverage``, CI tier, commit 0ba7fca
+   * - ``make coverage``, CI tier, commit c293b13
      - Result
    * - Runs merged
-     - 322 passing must-pass runs of 332
+     - 403 of 411 runs, the 8 known failures left out
    * - Line points with the exclusions
-     - 98.4 % (2,760 of 2,804)
+     - 98.5 % (2,903 of 2,948)
    * - Branches with the exclusions
-     - 96.2 % (2,302 of 2,392)
+     - 96.7 % (2,504 of 2,590)
    * - Line points without exclusions
-     - 73.6 %, because the entries of the generated tables
+     - 75.9 %, because the entries of the generated tables
        ``snp_chest_coef.v``, ``snp_chest_interp.v`` and ``snp_chest_mean.v``
        count as lines
    * - Cover points
@@ -1064,7 +1064,7 @@ properties proved without a bound, proved to a depth (with the depths), failed
 and undecided, and it fails on any failed or undecided property, a time-out
 included. Every property of the gate control (the snp_pss, snp_sss and snp_trk
 gates included), the job queue, the output packets and the common FIFO is
-proved without a bound. In ``.ci/run`` at commit ca4fa48 ``make formal FORMAL_JOBS=2`` gave
+proved without a bound. In ``.ci/run`` at commit c293b13 ``make formal FORMAL_JOBS=2`` gave
 87 proved without a bound, 0 bounded, 0 failed and 0 undecided.
 
 Mutants
@@ -1128,8 +1128,8 @@ depend on other load. The cores come from ``nproc``, which follows
 
 The aim is about half an hour on eight cores and at most 90 minutes on two,
 below the two-hour limit of a CI run. The stages below ran as ``CI=true bash
-.ci/run`` in a fresh clone at commit ca4fa48 with an empty ``HOME``, on an
-otherwise idle host with eight cores.
+.ci/run`` in a fresh clone at commit c293b13 with an empty ``HOME``, on a
+host with eight cores and no other build running.
 
 .. list-table::
    :header-rows: 1
@@ -1140,36 +1140,36 @@ otherwise idle host with eight cores.
      - CPU
      - Result
    * - ``make lint``
-     - 20 s
-     - 20 s
+     - 17 s
+     - 16 s
      - pass, 21 tops
    * - ``make test COVERAGE=1 JOBS=6``
-     - 1,211 s
-     - 7,291 s
-     - 382 passed, 0 failed, 7 known failures, 61 long tests left out
+     - 1,198 s
+     - 7,129 s
+     - 410 passed, 0 failed, 8 known failures, 61 long tests left out
    * - ``make elab``
-     - 37 s
-     - 41 s
+     - 32 s
+     - 34 s
      - pass, 1,297 clock gates held open by ``test_en``
    * - ``make coverage``
-     - 26 s
-     - 26 s
+     - 27 s
+     - 27 s
      - pass
    * - ``make formal FORMAL_JOBS=2``
-     - 1,468 s beside the others
-     - 869 s
+     - 1,416 s beside the others
+     - 773 s
      - 87 proved, 0 bounded, 0 failed, 0 undecided
    * - ``make mutants``
-     - 173 s
-     - 948 s
+     - 142 s
+     - 773 s
      - 26 killed, 4 equivalent, 2 survived and waived
    * - Whole run
-     - 1,472 s
-     - 9,200 s
+     - 1,419 s
+     - 8,758 s
      -
 
-The test stage takes 7,291 s of CPU time, 9,200 s with the proofs and
-mutants, which projects to about 77 minutes on two cores of its own. No run
+The test stage takes 7,129 s of CPU time, 8,758 s with the proofs and
+mutants, which projects to about 73 minutes on two cores of its own. No run
 was made on two cores, so the 90-minute aim is not shown to be met and it is
 listed in :doc:`known_issues`.
 
