@@ -86,6 +86,11 @@ The handshake rules are given in the Internal interfaces section of
    * - ``seq_fft_req_search``
      - 1
      - Search window.
+   * - ``seq_fft_req_late``
+     - 1
+     - Search window requested more than 1,536 samples after its first
+       sample. It is transformed at once as an overrun. Low on data and SSB
+       requests.
    * - ``seq_fft_req_rot_inc``, ``seq_fft_req_rot_offset``
      - 32, 12
      - Derotation increment and sample offset of a search window.
@@ -362,22 +367,35 @@ data queue of four, and a search window enters the search queue of eight.
 names, so a full search queue never holds back a data request. A request
 must stay stable while it waits.
 
-The age of a head request is ``d = (seq_count[15:0] - start) mod 2^16``, and
-the request is complete when ``512 <= d < 32768``. In the first cycle in
-which the reader is free and the frame queue has room, the scheduler starts,
-in this order of priority:
+The age of a head request is ``d = (seq_count[15:0] - start) mod 2^16``. A
+request is complete when ``512 <= d < 32768``, and a search request with
+``seq_fft_req_late`` set is complete at once. In the first cycle in which the
+reader is free and the frame queue has room, the scheduler starts, in this
+order of priority:
 
 1. the head data request, if it is complete,
 2. the head search request, if it is complete, its start phase is formed and
    no flush is running,
 3. an inverse stream, if ``chest_ifft_valid`` is high.
 
-A started request with ``d > 1536`` is an overrun. It goes through the
-pipeline as 1,024 zero tokens without a buffer read, so its bins are exactly
-zero. A value of ``d`` of 32,768 or more is a window that has not started,
-and the request waits. Because the last window sample is read at least 511
-reads after the first, snp_fe must write sample ``n`` within 500 cycles
-after the counter passes ``n``.
+A started request with ``d > 1536``, or with ``seq_fft_req_late`` set, is an
+overrun. It goes through the pipeline as 1,024 zero tokens without a buffer
+read, so its bins are exactly zero. A value of ``d`` of 32,768 or more is a
+window that has not started, and the request waits. Because the last window
+sample is read at least 511 reads after the first, snp_fe must write sample
+``n`` within 500 cycles after the counter passes ``n``.
+
+The 16-bit age is exact while a request starts less than 32,768 samples
+after its first sample. snp_seq issues a data or SSB request once the symbol
+record of the window is in, and a search request once its window is
+complete and no more than 1,536 samples old, or else with
+``seq_fft_req_late`` set. The wait of a search window for snp_sss, which can
+last several search periods, comes before the request, in snp_seq, where the
+window start and the sample index are 32 bits wide (see :doc:`seq`). Each
+queue then serves its head within a few transforms, so a request without
+``seq_fft_req_late`` starts far less than 32,768 samples after its first
+sample. The checkers ``a_data_age`` and ``a_search_age`` assert that no
+such request starts 16,384 or more samples after its first sample.
 
 When a frame has entered the pipeline and the next frame is not in the
 frame queue, the feeder flushes at once with 1,024 zero tokens. A flush

@@ -306,7 +306,7 @@ Input buffer and scheduler
   its window is complete, and a complete data or SSB window starts ahead of
   a search window (see :doc:`fft`). A request whose first sample is more
   than 1,536 samples older than the counter when its read starts is an
-  overrun. No buffer read is made for it, and the symbol is transformed as
+  overrun, and so is a search window that snp_seq requests that late. No buffer read is made for it, and the symbol is transformed as
   all zero and marked overrun.
 
 Input

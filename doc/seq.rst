@@ -216,7 +216,13 @@ never loads or steps the NCO.
        once the symbol record that covers its last sample has arrived, one
        request per cycle, lowest slot first, with at most eight search
        windows in snp_fft. No window of ``c`` is requested from its
-       ``seq_sss_start`` to its ``sss_cand_done``.
+       ``seq_sss_start`` to its ``sss_cand_done``. A window requested when
+       its first sample is more than 1,536 samples before ``seq_count``
+       carries ``seq_fft_req_late``, and snp_fft transforms it as an
+       overrun. The window start and the sample index are 32 bits wide, and
+       a search lasts less than 16 times the largest ``SEARCH_PERIOD``
+       plus the snp_sss time of its candidates, far below 2^31 samples, so
+       the age of a waiting window never wraps.
    * - Derotation
      - A search request carries ``seq_fft_req_search``,
        ``seq_fft_req_rot_inc = (cfo << 11) - increment`` of the take, modulo
@@ -886,6 +892,11 @@ in bits ``[w c + w - 1 : w c]``.
      - out
      - 1, 32, 12
      - Search window flag and its derotation, zero on slot requests
+   * - ``seq_fft_req_late``
+     - out
+     - 1
+     - Search window requested more than 1,536 samples after its first
+       sample, transformed as an overrun; zero on slot requests
    * - ``seq_grid_ramp_valid``, ``seq_grid_ramp_bank``,
        ``seq_grid_ramp_sym``, ``seq_grid_ramp_delay``
      - out
