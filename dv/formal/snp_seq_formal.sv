@@ -126,6 +126,7 @@ module snp_seq_formal (
   logic [3:0] seq_fft_req_shift1;
   logic [5:0] seq_fft_req_adv;
   logic seq_fft_req_search;
+  logic seq_fft_req_late;
   logic [31:0] seq_fft_req_rot_inc;
   logic [11:0] seq_fft_req_rot_offset;
   logic seq_bank_alloc;
@@ -271,6 +272,7 @@ module snp_seq_formal (
       .seq_fft_req_shift1(seq_fft_req_shift1),
       .seq_fft_req_adv(seq_fft_req_adv),
       .seq_fft_req_search(seq_fft_req_search),
+      .seq_fft_req_late(seq_fft_req_late),
       .seq_fft_req_rot_inc(seq_fft_req_rot_inc),
       .seq_fft_req_rot_offset(seq_fft_req_rot_offset),
       .seq_bank_alloc(seq_bank_alloc),

@@ -66,6 +66,7 @@ module snp_seq (
     seq_fft_req_shift1,
     seq_fft_req_adv,
     seq_fft_req_search,
+    seq_fft_req_late,
     seq_fft_req_rot_inc,
     seq_fft_req_rot_offset,
     seq_grid_ramp_valid,
@@ -263,6 +264,7 @@ module snp_seq (
   output wire [SNP_SHIFT_W-1:0] seq_fft_req_shift1;
   output wire [SNP_ADV_W-1:0] seq_fft_req_adv;
   output wire seq_fft_req_search;
+  output wire seq_fft_req_late;
   output wire [SNP_PHASE_W-1:0] seq_fft_req_rot_inc;
   output wire [SNP_ROT_OFFSET_W-1:0] seq_fft_req_rot_offset;
   output wire seq_grid_ramp_valid;
@@ -435,6 +437,7 @@ module snp_seq (
   wire                  seq_meas_missing;
   wire                  seq_search_req_push;
   wire [          15:0] seq_search_req_start;
+  wire                  seq_search_req_late;
   wire [           3:0] seq_search_req_sym;
   wire [           4:0] seq_search_req_gain;
   wire [           3:0] seq_search_req_shift0;
@@ -627,6 +630,7 @@ module snp_seq (
       .seq_fft_req_shift1     (seq_fft_req_shift1),
       .seq_fft_req_adv        (seq_fft_req_adv),
       .seq_fft_req_search     (seq_fft_req_search),
+      .seq_fft_req_late       (seq_fft_req_late),
       .seq_fft_req_rot_inc    (seq_fft_req_rot_inc),
       .seq_fft_req_rot_offset (seq_fft_req_rot_offset),
       .fft_done_valid         (fft_done_valid),
@@ -645,6 +649,7 @@ module snp_seq (
       .seq_search_ctx         (seq_search_ctx),
       .seq_search_req_push    (seq_search_req_push),
       .seq_search_req_start   (seq_search_req_start),
+      .seq_search_req_late    (seq_search_req_late),
       .seq_search_req_sym     (seq_search_req_sym),
       .seq_search_req_gain    (seq_search_req_gain),
       .seq_search_req_shift0  (seq_search_req_shift0),
@@ -735,6 +740,7 @@ module snp_seq (
       .seq_search_status    (seq_search_status),
       .seq_search_req_push  (seq_search_req_push),
       .seq_search_req_start (seq_search_req_start),
+      .seq_search_req_late  (seq_search_req_late),
       .seq_search_req_sym   (seq_search_req_sym),
       .seq_search_req_gain  (seq_search_req_gain),
       .seq_search_req_shift0(seq_search_req_shift0),

@@ -23,6 +23,7 @@ module snp_seq_request (
     fe_sym_shift1,
     seq_search_req_push,
     seq_search_req_start,
+    seq_search_req_late,
     seq_search_req_bank,
     seq_search_req_sym,
     seq_search_req_gain,
@@ -43,6 +44,7 @@ module snp_seq_request (
     seq_fft_req_shift1,
     seq_fft_req_adv,
     seq_fft_req_search,
+    seq_fft_req_late,
     seq_fft_req_rot_inc,
     seq_fft_req_rot_offset
 );
@@ -72,6 +74,7 @@ module snp_seq_request (
   input wire [SNP_SHIFT_W-1:0] fe_sym_shift1;
   input wire seq_search_req_push;
   input wire [15:0] seq_search_req_start;
+  input wire seq_search_req_late;
   input wire seq_search_req_bank;
   input wire [SNP_SEARCH_SLOT_W-1:0] seq_search_req_sym;
   input wire [SNP_GAIN_W-1:0] seq_search_req_gain;
@@ -92,10 +95,11 @@ module snp_seq_request (
   output wire [SNP_SHIFT_W-1:0] seq_fft_req_shift1;
   output wire [SNP_ADV_W-1:0] seq_fft_req_adv;
   output wire seq_fft_req_search;
+  output wire seq_fft_req_late;
   output wire [SNP_PHASE_W-1:0] seq_fft_req_rot_inc;
   output wire [SNP_ROT_OFFSET_W-1:0] seq_fft_req_rot_offset;
 
-  localparam integer SEQ_REQ_W = 1 + 16 + 1 + SNP_SYM_W + SNP_GAIN_W + 2 * SNP_SHIFT_W + SNP_ADV_W;
+  localparam integer SEQ_REQ_W = 2 + 16 + 1 + SNP_SYM_W + SNP_GAIN_W + 2 * SNP_SHIFT_W + SNP_ADV_W;
   localparam integer SEQ_REQ_DEPTH = 4;
   localparam [31:0] SEQ_CP_LONG_WORD = SNP_CP_LONG;
   localparam [31:0] SEQ_CP_SHORT_WORD = SNP_CP_SHORT;
@@ -159,6 +163,7 @@ module snp_seq_request (
       .push(seq_fifo_push),
       .push_data(seq_req_push ? {
         1'b0,
+        1'b0,
         seq_window_start,
         seq_record_bank,
         fe_sym_index,
@@ -168,6 +173,7 @@ module snp_seq_request (
         seq_record_adv
       } : {
         1'b1,
+        seq_search_req_late,
         seq_search_req_start,
         seq_search_req_bank,
         seq_search_req_sym,
@@ -184,8 +190,9 @@ module snp_seq_request (
   );
 
   assign seq_fft_req_valid = !seq_req_empty;
-  assign {seq_fft_req_search, seq_fft_req_start, seq_fft_req_bank, seq_fft_req_sym,
-          seq_fft_req_gain, seq_fft_req_shift0, seq_fft_req_shift1, seq_fft_req_adv} = seq_req_word;
+  assign {seq_fft_req_search, seq_fft_req_late, seq_fft_req_start, seq_fft_req_bank,
+          seq_fft_req_sym, seq_fft_req_gain, seq_fft_req_shift0, seq_fft_req_shift1,
+          seq_fft_req_adv} = seq_req_word;
 
   // Derotation of a search window from its candidate's burst, which stays
   // fixed until every window of that burst is written

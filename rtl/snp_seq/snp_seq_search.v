@@ -64,6 +64,7 @@ module snp_seq_search (
     seq_search_status,
     seq_search_req_push,
     seq_search_req_start,
+    seq_search_req_late,
     seq_search_req_sym,
     seq_search_req_gain,
     seq_search_req_shift0,
@@ -140,6 +141,7 @@ module snp_seq_search (
   output wire [SNP_SEARCH_STATUS_W-1:0] seq_search_status;
   output wire seq_search_req_push;
   output wire [15:0] seq_search_req_start;
+  output wire seq_search_req_late;
   output wire [SNP_SEARCH_SLOT_W-1:0] seq_search_req_sym;
   output wire [SNP_GAIN_W-1:0] seq_search_req_gain;
   output wire [SNP_SHIFT_W-1:0] seq_search_req_shift0;
@@ -270,6 +272,7 @@ module snp_seq_search (
       .seq_srst             (seq_srst),
       .seq_search_idle      (seq_search_idle),
       .seq_search_bank      (seq_search_bank),
+      .seq_count            (seq_count[SNP_INDEX_W-1:0]),
       .seq_smp_index        (seq_smp_index),
       .seq_smp_sym_start    (seq_smp_sym_start),
       .seq_smp_sym          (seq_smp_sym),
@@ -292,6 +295,7 @@ module snp_seq_search (
       .seq_outstanding      (seq_outstanding),
       .seq_search_req_push  (seq_search_req_push),
       .seq_search_req_start (seq_search_req_start),
+      .seq_search_req_late  (seq_search_req_late),
       .seq_search_req_sym   (seq_search_req_sym),
       .seq_search_req_gain  (seq_search_req_gain),
       .seq_search_req_shift0(seq_search_req_shift0),

@@ -70,12 +70,14 @@ module snp_seq_slot (
     seq_search_ctx,
     seq_search_req_push,
     seq_search_req_start,
+    seq_search_req_late,
     seq_search_req_sym,
     seq_search_req_gain,
     seq_search_req_shift0,
     seq_search_req_shift1,
     seq_search_rot_inc,
     seq_fft_req_search,
+    seq_fft_req_late,
     seq_fft_req_rot_inc,
     seq_fft_req_rot_offset,
     seq_search_go,
@@ -172,12 +174,14 @@ module snp_seq_slot (
   input wire [SNP_JOB_CTX_W-1:0] seq_search_ctx;
   input wire seq_search_req_push;
   input wire [15:0] seq_search_req_start;
+  input wire seq_search_req_late;
   input wire [SNP_SEARCH_SLOT_W-1:0] seq_search_req_sym;
   input wire [SNP_GAIN_W-1:0] seq_search_req_gain;
   input wire [SNP_SHIFT_W-1:0] seq_search_req_shift0;
   input wire [SNP_SHIFT_W-1:0] seq_search_req_shift1;
   input wire [SNP_CAND_ROT_BUS_W-1:0] seq_search_rot_inc;
   output wire seq_fft_req_search;
+  output wire seq_fft_req_late;
   output wire [SNP_PHASE_W-1:0] seq_fft_req_rot_inc;
   output wire [SNP_ROT_OFFSET_W-1:0] seq_fft_req_rot_offset;
   output wire seq_search_go;
@@ -510,6 +514,7 @@ module snp_seq_slot (
       .fe_sym_shift1         (fe_sym_shift1),
       .seq_search_req_push   (seq_search_req_push),
       .seq_search_req_start  (seq_search_req_start),
+      .seq_search_req_late   (seq_search_req_late),
       .seq_search_req_bank   (seq_search_bank),
       .seq_search_req_sym    (seq_search_req_sym),
       .seq_search_req_gain   (seq_search_req_gain),
@@ -530,6 +535,7 @@ module snp_seq_slot (
       .seq_fft_req_shift1    (seq_fft_req_shift1),
       .seq_fft_req_adv       (seq_fft_req_adv),
       .seq_fft_req_search    (seq_fft_req_search),
+      .seq_fft_req_late      (seq_fft_req_late),
       .seq_fft_req_rot_inc   (seq_fft_req_rot_inc),
       .seq_fft_req_rot_offset(seq_fft_req_rot_offset)
   );

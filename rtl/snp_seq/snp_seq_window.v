@@ -7,6 +7,7 @@ module snp_seq_window (
     seq_srst,
     seq_search_idle,
     seq_search_bank,
+    seq_count,
     seq_smp_index,
     seq_smp_sym_start,
     seq_smp_sym,
@@ -29,6 +30,7 @@ module snp_seq_window (
     seq_outstanding,
     seq_search_req_push,
     seq_search_req_start,
+    seq_search_req_late,
     seq_search_req_sym,
     seq_search_req_gain,
     seq_search_req_shift0,
@@ -44,6 +46,7 @@ module snp_seq_window (
   input wire seq_srst;
   input wire seq_search_idle;
   input wire seq_search_bank;
+  input wire [SNP_INDEX_W-1:0] seq_count;
   input wire [SNP_INDEX_W-1:0] seq_smp_index;
   input wire seq_smp_sym_start;
   input wire [SNP_SYM_W-1:0] seq_smp_sym;
@@ -66,6 +69,7 @@ module snp_seq_window (
   output reg [SNP_SEARCH_OUTSTANDING_W-1:0] seq_outstanding;
   output wire seq_search_req_push;
   output wire [15:0] seq_search_req_start;
+  output wire seq_search_req_late;
   output wire [SNP_SEARCH_SLOT_W-1:0] seq_search_req_sym;
   output wire [SNP_GAIN_W-1:0] seq_search_req_gain;
   output wire [SNP_SHIFT_W-1:0] seq_search_req_shift0;
@@ -74,6 +78,7 @@ module snp_seq_window (
   localparam integer CANDS = SNP_CANDIDATES;
   localparam integer REQS = SNP_SEARCH_SLOTS;
   localparam [SNP_INDEX_W-1:0] WINDOW_LAST = SNP_FFT_N - 1;
+  localparam [SNP_INDEX_W-1:0] SERVE_LIMIT = SNP_BUF_SERVE_LIMIT;
   localparam [SNP_SHIFT_W-1:0] SHIFT_NONE = {SNP_SHIFT_W{1'b1}};
   localparam [31:0] OUTSTANDING_MAX_WORD = SNP_SEARCH_QUEUE;
   localparam [SNP_SEARCH_OUTSTANDING_W-1:0] OUTSTANDING_MAX =
@@ -266,8 +271,14 @@ module snp_seq_window (
 
   wire seq_issue = seq_pick_valid && seq_req_room && seq_outstanding < OUTSTANDING_MAX && !seq_srst;
 
+  // Mark a window older than the input buffer serves. The age is taken from
+  // seq_count, the counter that snp_fft ages its requests against, in full
+  // width, because a window can wait for snp_sss far longer than 2^16 samples.
+  wire [SNP_INDEX_W-1:0] seq_pick_age = seq_count - seq_req_first[seq_pick];
+
   assign seq_search_req_push = seq_issue;
   assign seq_search_req_start = seq_req_first[seq_pick][15:0];
+  assign seq_search_req_late = seq_pick_age > SERVE_LIMIT;
   assign seq_search_req_sym = seq_pick;
   assign seq_search_req_gain = seq_req_gain[seq_pick];
   assign seq_search_req_shift0 = seq_req_shift0[seq_pick];
