@@ -16,6 +16,7 @@ module snp_fft_sva (
     input logic [ 3:0] seq_fft_req_shift1,
     input logic [ 5:0] seq_fft_req_adv,
     input logic        seq_fft_req_search,
+    input logic        seq_fft_req_late,
     input logic [31:0] seq_fft_req_rot_inc,
     input logic [11:0] seq_fft_req_rot_offset,
     input logic        chest_ifft_valid,
@@ -118,7 +119,7 @@ module snp_fft_sva (
       && $stable(
       {seq_fft_req_start, seq_fft_req_bank, seq_fft_req_sym, seq_fft_req_gain,
                   seq_fft_req_shift0, seq_fft_req_shift1, seq_fft_req_adv, seq_fft_req_search,
-                  seq_fft_req_rot_inc, seq_fft_req_rot_offset}
+                  seq_fft_req_late, seq_fft_req_rot_inc, seq_fft_req_rot_offset}
   ))
   else $error("snp_fft: request withdrawn or changed while waiting");
 
@@ -426,6 +427,9 @@ module snp_fft_sched_sva (
     input logic        forward_go,
     input logic        search_go,
     input logic        inverse_go,
+    input logic [15:0] data_age,
+    input logic [15:0] search_age,
+    input logic        search_late,
     input logic        read_search,
     input logic        window_grant,
     input logic        window_s1,
@@ -449,6 +453,16 @@ module snp_fft_sched_sva (
       {forward_go, search_go, inverse_go}
   ))
   else $error("snp_fft_sched: two starts in one cycle");
+
+  // Ages at a start stay far from the wrap of the 16-bit age
+  a_data_age :
+  assert property (@(posedge clk) disable iff (!rst_n || srst) forward_go |-> data_age < 16'd16384)
+  else $error("snp_fft_sched: data request started at age %0d", data_age);
+
+  a_search_age :
+  assert property (@(posedge clk) disable iff (!rst_n || srst)
+      search_go && !search_late |-> search_age < 16'd16384)
+  else $error("snp_fft_sched: search request without the late flag started at age %0d", search_age);
 
   // Words of other requests reach the queue exactly as read
   a_plain_unrotated :

@@ -21,6 +21,7 @@ module snp_fft_sched (
     input  wire [ 3:0] req_shift1,
     input  wire [ 5:0] req_adv,
     input  wire        req_search,
+    input  wire        req_late,
     input  wire [31:0] req_rot_inc,
     input  wire [11:0] req_rot_offset,
     input  wire        ifft_valid,
@@ -51,7 +52,7 @@ module snp_fft_sched (
   localparam integer FRAME_COUNT_WIDTH = 2;
   localparam integer FRAME_WIDTH = 22;
   localparam integer SEARCH_WIDTH = 16 + 1 + SNP_SYM_W + SNP_GAIN_W + 2 * SNP_SHIFT_W +
-      SNP_PHASE_W + SNP_FFT_ROT_OFFSET_W;
+      SNP_PHASE_W + SNP_FFT_ROT_OFFSET_W + 1;
   localparam integer SEARCH_COUNT_WIDTH = 4;
 
   // Frame word fields
@@ -158,7 +159,15 @@ module snp_fft_sched (
       .clr(srst),
       .push(fft_search_take),
       .push_data({
-        req_rot_offset, req_rot_inc, req_shift1, req_shift0, req_gain, req_sym, req_bank, req_start
+        req_late,
+        req_rot_offset,
+        req_rot_inc,
+        req_shift1,
+        req_shift0,
+        req_gain,
+        req_sym,
+        req_bank,
+        req_start
       }),
       .full(fft_search_full),
       .pop(fft_search_pop),
@@ -203,15 +212,19 @@ module snp_fft_sched (
   wire [3:0] fft_search_shift1 = fft_search_copy[33:30];
   wire [31:0] fft_search_inc = fft_search_copy[65:34];
   wire [11:0] fft_search_offset = fft_search_copy[77:66];
+  wire fft_search_late = fft_search_copy[78];
 
   // Window age of the head requests
   wire [15:0] fft_age = count - fft_head_start;
   wire fft_head_complete = !fft_req_empty && !fft_age[15] && fft_age >= WINDOW_SAMPLES;
   wire fft_head_overrun = fft_age > SERVE_LIMIT;
+
+  // Serve a late search window at once as an overrun. snp_seq has decided
+  // it on the full sample index, which the 16-bit age cannot show.
   wire [15:0] fft_search_age = count - fft_search_start;
-  wire        fft_search_complete = fft_search_held && !fft_search_age[15] &&
-      fft_search_age >= WINDOW_SAMPLES;
-  wire fft_search_overrun = fft_search_age > SERVE_LIMIT;
+  wire fft_search_complete = fft_search_held &&
+      (fft_search_late || !fft_search_age[15] && fft_search_age >= WINDOW_SAMPLES);
+  wire fft_search_overrun = fft_search_late || fft_search_age > SERVE_LIMIT;
 
   // Early samples of the cyclic prefix before the window
   wire [ 5:0] fft_head_cp = fft_head_sym == SYM_LONG_FIRST || fft_head_sym == SYM_LONG_SECOND ?
