@@ -77,6 +77,7 @@ module snp_top (
   wire [  3:0] seq_fft_req_shift1;
   wire [  5:0] seq_fft_req_adv;
   wire         seq_fft_req_search;
+  wire         seq_fft_req_late;
   wire [ 31:0] seq_fft_req_rot_inc;
   wire [ 11:0] seq_fft_req_rot_offset;
   wire         seq_grid_ramp_valid;
@@ -507,6 +508,7 @@ module snp_top (
       .seq_fft_req_shift1(seq_fft_req_shift1),
       .seq_fft_req_adv(seq_fft_req_adv),
       .seq_fft_req_search(seq_fft_req_search),
+      .seq_fft_req_late(seq_fft_req_late),
       .seq_fft_req_rot_inc(seq_fft_req_rot_inc),
       .seq_fft_req_rot_offset(seq_fft_req_rot_offset),
       .seq_grid_ramp_valid(seq_grid_ramp_valid),
@@ -796,6 +798,7 @@ module snp_top (
       .seq_fft_req_shift1(seq_fft_req_shift1),
       .seq_fft_req_adv(seq_fft_req_adv),
       .seq_fft_req_search(seq_fft_req_search),
+      .seq_fft_req_late(seq_fft_req_late),
       .seq_fft_req_rot_inc(seq_fft_req_rot_inc),
       .seq_fft_req_rot_offset(seq_fft_req_rot_offset),
       .chest_ifft_valid(chest_ifft_valid),
