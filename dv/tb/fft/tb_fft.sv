@@ -21,6 +21,11 @@ module tb_fft;
   localparam int MAX_INVERSE = 64;
   localparam int SERVE_LIMIT = 1536;
 
+  // A late search request waits for no age. From its acceptance, or from the first output
+  // of the frame before it if that comes later, it waits at most for a flush (1,024
+  // cycles), its start phase (12) and the pipeline (1,061) before its first output.
+  localparam int LATE_FIRST_LIMIT = 2200;
+
   // Bound the rounding error by 46 rounding points, each weighted by its gain
   // to the output and at most 0.7071 LSB in magnitude
   localparam real ROUNDING_BOUND = 46.0 * 0.70711;
@@ -50,6 +55,7 @@ module tb_fft;
     longint issue_at;
     int overrun;
     bit search;
+    bit late;
     int unsigned rot_inc;
     int rot_offset;
   } plan_t;
@@ -96,6 +102,7 @@ module tb_fft;
   logic [3:0] seq_fft_req_shift1 = 4'd0;
   logic [5:0] seq_fft_req_adv = 6'd0;
   logic seq_fft_req_search = 1'b0;
+  logic seq_fft_req_late = 1'b0;
   logic [31:0] seq_fft_req_rot_inc = 32'd0;
   logic [11:0] seq_fft_req_rot_offset = 12'd0;
   logic chest_ifft_valid = 1'b0;
@@ -148,6 +155,7 @@ module tb_fft;
       .seq_fft_req_shift1    (seq_fft_req_shift1),
       .seq_fft_req_adv       (seq_fft_req_adv),
       .seq_fft_req_search    (seq_fft_req_search),
+      .seq_fft_req_late      (seq_fft_req_late),
       .seq_fft_req_rot_inc   (seq_fft_req_rot_inc),
       .seq_fft_req_rot_offset(seq_fft_req_rot_offset),
       .chest_ifft_valid      (chest_ifft_valid),
@@ -378,6 +386,7 @@ module tb_fft;
         seq_fft_req_shift1 <= 4'(presented.shift1);
         seq_fft_req_adv <= 6'(presented.adv);
         seq_fft_req_search <= presented.search;
+        seq_fft_req_late <= presented.late;
         seq_fft_req_rot_inc <= presented.rot_inc;
         seq_fft_req_rot_offset <= 12'(presented.rot_offset);
       end else if (free) begin
@@ -456,6 +465,7 @@ module tb_fft;
   accepted_t frame;
   int        frame_inverse_id = 0;
   longint    frame_first_cycle = 0;
+  longint    frame_before_first = -1;
   int        out_re                            [              2] [POINTS];
   int        out_im                            [              2] [POINTS];
   bit        done_due = 1'b0;
@@ -473,6 +483,8 @@ module tb_fft;
   longint    data_latency_max = 0;
   longint    search_latency_max = 0;
   longint    data_latency_limit = 0;
+  int        frames_late = 0;
+  longint    late_first_max = 0;
   int        frames_exact = 0;
   int        cp_checked = 0;
   real       worst_error = 0.0;
@@ -832,6 +844,7 @@ module tb_fft;
           in_frame = 1'b1;
           frame_index = 0;
           frame_inverse = fft_out_inverse;
+          frame_before_first = frame_first_cycle;
           frame_first_cycle = cycle;
           if (fft_out_inverse) begin
             if (inverse_expected.size() == 0) begin
@@ -911,6 +924,21 @@ module tb_fft;
                 end
               end
             end
+            if (frame.plan.late) begin
+              longint wait_cycles;
+              wait_cycles = frame_first_cycle - (frame_before_first > frame.accept_cycle ?
+                                                 frame_before_first : frame.accept_cycle);
+              frames_late++;
+              if (wait_cycles > late_first_max) late_first_max = wait_cycles;
+              if (wait_cycles > LATE_FIRST_LIMIT) begin
+                fail($sformatf(
+                     "late search request %0d: first output %0d cycles after it could start, limit %0d",
+                     frame.id,
+                     wait_cycles,
+                     LATE_FIRST_LIMIT
+                     ));
+              end
+            end
             if (!fft_out_overrun) begin
               if (first < latency_first_min) latency_first_min = first;
               if (first > latency_first_max) latency_first_max = first;
@@ -987,6 +1015,7 @@ module tb_fft;
     item.issue_at = issue_at;
     item.overrun = OVERRUN_NO;
     item.search = 1'b0;
+    item.late = 1'b0;
     item.rot_inc = 0;
     item.rot_offset = 0;
     return item;
@@ -1025,6 +1054,42 @@ module tb_fft;
         plan.push_back(item);
       end
     end
+  endfunction
+
+  // Late search requests, each followed by a search request in time. Their ages give a
+  // 16-bit age that reads as not started (100,000 and 32,768 samples), as not complete
+  // (66,000), and as in time (600 and 1,000), and one just past the limit (1,537).
+  function automatic void add_late_searches(longint first);
+    int ages[6] = '{100000, 32768, 66000, 1000, 600, 1537};
+    longint issue[6];
+    issue[0] = first + useful_start(3) + 100;
+    issue[1] = first + useful_start(9) + 300;
+    issue[2] = first + SLOT_SAMPLES + 1500;
+    issue[3] = first + SLOT_SAMPLES + useful_start(10);
+    issue[4] = first + 2 * SLOT_SAMPLES + useful_start(9) + 700;
+    issue[5] = first + 2 * SLOT_SAMPLES + useful_start(13);
+    for (int index = 0; index < 6; index++) begin
+      plan_t item;
+      plan_t beside;
+      item = new_plan(issue[index] - ages[index], 2 * index, 0, issue[index]);
+      item.bank = 1;
+      item.search = 1'b1;
+      item.late = 1'b1;
+      item.overrun = OVERRUN_YES;
+      item.shift_mode = SHIFT_FIXED;
+      item.shift0 = index % 4;
+      item.shift1 = 3 - index % 4;
+      item.rot_inc = candidate_inc(1);
+      item.rot_offset = 548 * (index % 4);
+      plan.push_back(item);
+      beside = new_plan(issue[index] - POINTS - 8, 2 * index + 1, 0, issue[index] + 1);
+      beside.bank = 1;
+      beside.search = 1'b1;
+      beside.rot_inc = candidate_inc(1);
+      beside.rot_offset = 548 * (index % 4);
+      plan.push_back(beside);
+    end
+    plan.sort() with (item.issue_at);
   endfunction
 
   // Full slots of data windows without inverse streams
@@ -1236,6 +1301,11 @@ module tb_fft;
         add_data_slots(3, 600);
         add_search_load(600, 3);
       end
+      "search_late": begin
+        add_data_slots(3, 600);
+        add_search_load(600, 0);
+        add_late_searches(600);
+      end
       "search_srst", "search_hwreset": begin
         add_data_slots(2, 600);
         add_search_load(600, 0);
@@ -1392,6 +1462,10 @@ module tb_fft;
                largest_search_age, search_gaps);
       $display("tb_fft: last output after the window, data %0d and search %0d cycles at most",
                data_latency_max, search_latency_max);
+    end
+    if (frames_late > 0) begin
+      $display("tb_fft: %0d late search requests, first output at most %0d cycles after it could start",
+               frames_late, late_first_max);
     end
     $display("tb_fft: worst error %.2f LSB (bound %.2f), worst RMS error %.3f LSB", worst_error,
              worst_bound, worst_rms);

@@ -176,6 +176,7 @@ module tb_seq;
   logic [  3:0] seq_fft_req_shift1;
   logic [  5:0] seq_fft_req_adv;
   logic         seq_fft_req_search;
+  logic         seq_fft_req_late;
   logic [ 31:0] seq_fft_req_rot_inc;
   logic [ 11:0] seq_fft_req_rot_offset;
   logic         fft_done_valid = 1'b0;
@@ -385,6 +386,7 @@ module tb_seq;
       .seq_fft_req_shift1  (seq_fft_req_shift1),
       .seq_fft_req_adv     (seq_fft_req_adv),
       .seq_fft_req_search  (seq_fft_req_search),
+      .seq_fft_req_late    (seq_fft_req_late),
       .seq_fft_req_rot_inc (seq_fft_req_rot_inc),
       .seq_fft_req_rot_offset(seq_fft_req_rot_offset),
       .fft_done_valid      (fft_done_valid),
@@ -1240,6 +1242,7 @@ module tb_seq;
       longint unsigned start;
       if (seq_fft_req_rot_inc !== 32'd0 || seq_fft_req_rot_offset !== 12'd0)
         fail("slot request with a derotation");
+      if (seq_fft_req_late !== 1'b0) fail("slot request with the late flag");
       b = seq_fft_req_bank;
       l = seq_fft_req_sym;
       start = model_slot[b].start + OFFSET[l] + ((l == 0 || l == 7) ? 40 : 36) - model_slot[b].adv;

@@ -43,7 +43,7 @@ always @(posedge clk) begin
     record.shift1 = fe_sym_shift1;
     record.gain   = fe_sym_gain;
     record_log.push_back(record);
-    if (record_log.size() > 64) void'(record_log.pop_front());
+    if (record_log.size() > 256) void'(record_log.pop_front());
   end
   if (checking && seq_smp_sym_start) begin
     sym_start_prev = sym_start_last;
@@ -72,6 +72,21 @@ bit [3:0] sss_reading = '0;
 int request_burst[4];
 int first_request_burst = -1;
 int grid_gate_misses = 0;
+
+// Reads of the marker-1 burst held until the marker-2 window 0 reaches an age
+localparam int SERVE_LIMIT = 1536;
+int hold_to_age[4] = '{-1, -1, -1, -1};
+longint window0_age[4];
+int window0_late[4];
+int late_requests = 0;
+
+// Counter at the last search request that snp_seq pushed for each slot
+longint push_count[16];
+
+always @(negedge clk) begin
+  if (checking && u_seq.u_search.seq_search_req_push)
+    push_count[u_seq.u_search.seq_search_req_sym] = model_count;
+end
 
 // Table of the snp_pss stand-in at each marker, and the increment at its take
 bit auto_table = 1'b1;
@@ -168,12 +183,13 @@ task automatic check_search_request();
   int i = seq_fft_req_sym % 4;
   int k = -1;
   longint first;
+  longint age;
   int shift0 = 15;
   int shift1 = 15;
   int gain = 0;
 
-  // Find the take whose window this is, the last one or the one before
-  for (int n = bursts_seen - 1; n >= 1 && n >= bursts_seen - 3 && k < 0; n--)
+  // Find the take whose window this is, the latest first
+  for (int n = bursts_seen - 1; n >= 1 && k < 0; n--)
     if (take_valid[n][c] &&
         seq_fft_req_start == 16'(burst_start[n] + take_timing[n][c] + SSB_STEP * i - search_adv))
       k = n;
@@ -198,6 +214,15 @@ task automatic check_search_request();
     end
   end
   if (model_count <= first + 511) fail("search request before its window is complete");
+  age = push_count[seq_fft_req_sym] - first;
+  if (seq_fft_req_late !== (age > SERVE_LIMIT))
+    fail($sformatf("candidate %0d symbol %0d requested at age %0d with late flag %b", c, i, age,
+                   seq_fft_req_late));
+  if (seq_fft_req_late === 1'b1) late_requests++;
+  if (k == 2 && i == 0) begin
+    window0_age[c]  = age;
+    window0_late[c] = seq_fft_req_late;
+  end
   if (seq_fft_req_shift0 !== 4'(shift0) || seq_fft_req_shift1 !== 4'(shift1) ||
       seq_fft_req_gain !== 5'(gain))
     fail($sformatf(
@@ -259,6 +284,18 @@ endtask
 // Stand-in read of one candidate: grid reads with gaps, then the done pulse
 task automatic sss_answer(int c, int delay);
   int spent = 0;
+
+  // Hold the read of the marker-1 burst until window 0 of the marker-2 burst
+  // is the chosen age, then answer right after that sample
+  if (hold_to_age[c] >= 0 && request_burst[c] == 1) begin
+    longint target;
+    while (!take_valid[2][c]) @(negedge clk);
+    target = burst_start[2] + take_timing[2][c] - search_adv + hold_to_age[c];
+    $display("  cycle %0d: snp_sss holds candidate %0d until sample %0d", cycle, c, target);
+    while (model_count < target) @(negedge clk);
+    delay = 0;
+  end
+
   while (spent < delay) begin
     @(negedge clk);
     spent++;
@@ -300,6 +337,8 @@ task automatic clear_search_log();
   foreach (take_valid[k]) take_valid[k] = 0;
   foreach (requests_of_cand[c]) requests_of_cand[c] = 0;
   foreach (request_burst[c]) request_burst[c] = 0;
+  foreach (window0_age[c]) window0_age[c] = -1;
+  late_requests = 0;
   sss_reading = '0;
   first_request_burst = -1;
   grid_gate_misses = 0;
@@ -946,4 +985,52 @@ task automatic test_search_gating();
   sss_grid_reads = 1'b0;
   sss_delay      = 200;
   search_checks  = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+// Hold each candidate's first read until window 0 of its second burst is the
+// age given, and check the late flag of every window against the counter
+task automatic run_late_search(int tag, int ages[4], bit [3:0] valid);
+  longint t;
+  int ctx;
+  int expected = 0;
+  cand_valid  = valid;
+  cand_timing = '{300, 1100, 1900, 2700};
+  cand_cfo    = '{-1200, 500, 0, 3000};
+  cand_root   = '{0, 1, 2, 1};
+  cand_gen    = '{1, 2, 3, 4};
+  cand_best   = 0;
+  hold_to_age = ages;
+  for (int c = 0; c < 4; c++) expected += valid[c] ? 8 : 0;
+  start_search(3, 4, tag, 0, t, ctx, tag == 1);
+  while (search_requests < expected && model_count < t + 4 * search_period + 120000)
+    @(posedge clk);
+  finish_search(ctx, tag, 0);
+  check_every_take();
+  for (int c = 0; c < 4; c++) begin
+    if (!valid[c]) continue;
+    $display("search_late: candidate %0d window 0 of marker 2 requested at age %0d, late %0d",
+             c, window0_age[c], window0_late[c]);
+    if (window0_age[c] != longint'(ages[c]))
+      fail($sformatf("candidate %0d window 0 requested at age %0d, the test holds it to %0d", c,
+                     window0_age[c], ages[c]));
+  end
+  $display("search_late: %0d of %0d search requests late", late_requests, search_requests);
+  hold_to_age   = '{-1, -1, -1, -1};
+  search_checks = 0;
+endtask
+
+task automatic test_search_late();
+  strobe_period = 8;
+
+  $display("search_late: ages 1,536, 1,537, 32,768 and 66,000 samples");
+  search_period = 10000;
+  run_late_search(1, '{1536, 1537, 32768, 66000}, 4'b1111);
+
+  $display("search_late: ages 67,073 and 100,000 samples");
+  search_period = 12000;
+  run_late_search(2, '{67073, 100000, -1, -1}, 4'b0011);
+
+  search_period = 6000;
+  strobe_period = 10;
 endtask

@@ -764,6 +764,7 @@ task automatic run_test(string name);
     "search_nco_commit": test_search_nco_commit();
     "search_commit_period": test_search_commit_period();
     "search_gating": test_search_gating();
+    "search_late": test_search_late();
     "search_no_bank": test_search_no_bank();
     "track_apply": test_track_apply();
     "track_missing": test_track_missing();
