@@ -386,16 +386,23 @@ sample is read at least 511 reads after the first, snp_fe must write sample
 ``n`` within 500 cycles after the counter passes ``n``.
 
 The 16-bit age is exact while a request starts less than 32,768 samples
-after its first sample. snp_seq issues a data or SSB request once the symbol
-record of the window is in, and a search request once its window is
-complete and no more than 1,536 samples old, or else with
-``seq_fft_req_late`` set. The wait of a search window for snp_sss, which can
-last several search periods, comes before the request, in snp_seq, where the
-window start and the sample index are 32 bits wide (see :doc:`seq`). Each
-queue then serves its head within a few transforms, so a request without
-``seq_fft_req_late`` starts far less than 32,768 samples after its first
-sample. The checkers ``a_data_age`` and ``a_search_age`` assert that no
-such request starts 16,384 or more samples after its first sample.
+after its first sample. snp_seq requests a data or SSB window with the
+symbol record that covers it, and a search window once it is complete, with
+``seq_fft_req_late`` set if it is then more than 1,536 samples old. A search
+window can wait for snp_sss for several search periods, but it waits in
+snp_seq, where its age is formed in 32 bits (see :doc:`seq`). Once accepted,
+a request waits only for the requests ahead of it in its queue (at most
+three data windows or seven search windows), for data windows, which start
+first, and for one inverse stream or flush. That adds a few thousand samples
+at most, so a request without ``seq_fft_req_late`` starts far less than
+32,768 samples after its first sample.
+
+The checkers ``a_data_age`` and ``a_search_age`` read ``d`` in the cycle in
+which a request starts and assert that it is below 16,384 for every data or
+SSB request and for every search request without ``seq_fft_req_late``. They
+fire when such a request starts with ``16384 <= d < 32768``. They cannot see
+an age that has wrapped past 65,536, because snp_fft holds only the low 16
+bits of the start.
 
 When a frame has entered the pipeline and the next frame is not in the
 frame queue, the feeder flushes at once with 1,024 zero tokens. A flush
@@ -706,6 +713,15 @@ of their start.
      - The same load with every third search window issued past the limit.
        Bins must be zero, the overrun and search flags set, and no
        correlation result given.
+   * - ``fft_search_late``
+     - The same load with six search requests that carry
+       ``seq_fft_req_late``, at ages of 100,000, 32,768 and 66,000 samples
+       (16-bit ages of 34,464, 32,768 and 464) and of 600, 1,000 and 1,537,
+       each followed by a search request in time. A late request must come
+       out as an overrun without a buffer read, with its first output at
+       most 2,200 cycles after its acceptance or the first output of the
+       frame before it, whichever is later. The requests beside it must be
+       bit-exact.
    * - ``fft_search_srst``, ``fft_search_hwreset``
      - Two slots of data windows and the search bursts, with a soft or
        hardware reset while a search window is read and others wait, and a
@@ -724,7 +740,8 @@ following:
    * - Bound into
      - Assertions
    * - ``snp_fft_sched``
-     - Start priority, one start per cycle, every word of a data or SSB
+     - Start priority, one start per cycle, the window age at a start
+       (``a_data_age``, ``a_search_age``), every word of a data or SSB
        window reaches the word queue unchanged, and search words take the
        derotator and feed no correlation.
    * - ``snp_fft_derotate``

@@ -217,12 +217,14 @@ never loads or steps the NCO.
        request per cycle, lowest slot first, with at most eight search
        windows in snp_fft. No window of ``c`` is requested from its
        ``seq_sss_start`` to its ``sss_cand_done``. A window requested when
-       its first sample is more than 1,536 samples before ``seq_count``
+       ``seq_count - first > 1536``, with ``first`` its first sample,
        carries ``seq_fft_req_late``, and snp_fft transforms it as an
-       overrun. The window start and the sample index are 32 bits wide, and
-       a search lasts less than 16 times the largest ``SEARCH_PERIOD``
-       plus the snp_sss time of its candidates, far below 2^31 samples, so
-       the age of a waiting window never wraps.
+       overrun. The age is formed from the 32-bit window start and the low
+       32 bits of ``seq_count``. A window waits only until snp_sss has read
+       its candidate's burst before, behind at most the other candidates and
+       the SSB jobs (see :doc:`sss`). That takes milliseconds, far less than
+       the 2^31 samples within which the 32-bit comparisons of snp_seq are
+       exact.
    * - Derotation
      - A search request carries ``seq_fft_req_search``,
        ``seq_fft_req_rot_inc = (cfo << 11) - increment`` of the take, modulo
@@ -1039,7 +1041,9 @@ checkers in ``dv/sva`` are bound in every test. Every search test that
 checks its takes also checks ``seq_gain_hold`` at every sample passed to
 snp_fe against the stretches of `Gain hold`_, computed from the markers and
 the tables of the snp_pss stand-in. Samples between a marker whose table is
-empty and that table are not checked.
+empty and that table are not checked. The late flag of every search request
+is checked against the counter of the cycle in which snp_seq queues the
+request.
 
 The formal harnesses ``seq`` and ``queue`` (``python3
 dv/formal/run_formal.py seq``) prove that every term of the table in `Clock
@@ -1122,6 +1126,11 @@ snp_seq also keeps its load condition. snp_csr has no harness.
    * - ``seq_search_gating``
      - ``GATE_CFG.GATING`` toggled through a search, the grid gate open on
        every ``sss_grid_req``
+   * - ``seq_search_late``
+     - snp_sss holding each candidate's first read until window 0 of its
+       second burst is 1,536, 1,537, 32,768, 66,000, 67,073 or 100,000
+       samples old, ``seq_fft_req_late`` and ``seq_fft_req_start`` of every
+       window
    * - ``seq_search_no_candidate``, ``seq_search_early_end``
      - Empty table, ``sss_lead`` ending after one burst with gating on
    * - ``seq_search_soft_reset``, ``seq_search_no_bank``

@@ -322,7 +322,7 @@ Unit tests
      - Both antennas against a double-precision DFT with a derived error
        bound and bit-exact, forward and inverse, a tone on one antenna and
        noise on the other, back-to-back requests, random buffer stalls,
-       overrun, CP correlation, resets.
+       overrun, late search requests, CP correlation, resets.
    * - ``grid_*``
      - Stored REs and exponents bit-exact, reader priority and the fixed read
        latency under write traffic, carrier-phase rotation, bank sleep losing
@@ -347,7 +347,8 @@ Unit tests
      - PUSH checks one by one, queue order, dispatch times, lateness, the
        late PDSCH, boundaries with ``D`` stepping up and down, shadow commit
        with a write in the commit cycle, soft reset, status and events,
-       strobe gaps.
+       strobe gaps, the late flag of search windows requested up to 100,000
+       samples after their first sample.
    * - ``pss_*``, ``sss_*``, ``trk_*``
      - Described on :doc:`pss`, :doc:`sss` and :doc:`trk`. The
        ``sss_*_model`` tests are bit-exact against the model, and the other
