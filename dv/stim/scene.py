@@ -23,6 +23,7 @@ DEFAULTS = {
         "scale": None,
         "level_steps": [],
         "tones": [],
+        "noise_steps": [],
     },
 }
 
@@ -196,6 +197,15 @@ def build(config):
     for tone in receiver["tones"]:
         analog += tone_samples(tone, first_power * scale ** 2, carrier, config["lead_samples"],
                                count)[None, :]
+
+    # Add each noise step from its stream sample on, its RMS a multiple of the first cell's.
+    # Draw every step from a separate generator to keep the earlier samples equal to those
+    # of the scene without it.
+    for number, step in enumerate(receiver["noise_steps"]):
+        first = max(0, int(step["sample"]))
+        power = first_power * scale ** 2 * float(step["amplitude"]) ** 2
+        step_rng = np.random.default_rng([config["seed"], number + 1])
+        analog[:, first:] = channel.add_noise(analog[:, first:], power, step_rng)
 
     # Level steps ahead of the ADC, each in dB from its sample after the first slot start on
     for step in receiver["level_steps"]:

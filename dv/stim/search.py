@@ -21,6 +21,9 @@ def search_config(config):
 
 
 def period_samples(search):
+    """SEARCH_PERIOD: period_samples if given, else period_slots whole slots."""
+    if "period_samples" in search:
+        return int(search["period_samples"])
     return search.get("period_slots", PERIOD_SLOTS) * ofdm.SLOT_SAMPLES
 
 

@@ -238,6 +238,14 @@ def test_stream():
           f"{before:.2f} dB, {after:.2f} dB")
     check("tone on FFT bin 100", np.allclose(turn, np.exp(2j * np.pi * 100 / 512)))
 
+    # Noise step at twice the cell's amplitude from stream sample 3,000, earlier samples kept
+    stepped = scene.build(pdsch_scene(noise_steps=[{"sample": 3000, "amplitude": 2.0}]))
+    added = stepped["analog"] - result["analog"]
+    kept = np.array_equal(stepped["adc"][:, :, :3000], result["adc"][:, :, :3000])
+    level = db(np.mean(np.abs(added[:, 3000:]) ** 2) / reference)
+    check("noise step from its sample on", kept and not np.any(added[:, :3000]))
+    check("noise step level against the cell", abs(level - db(4.0)) < 0.2, f"{level:.2f} dB")
+
 
 def test_channels():
     rng = np.random.default_rng(9)
@@ -473,6 +481,8 @@ def test_search_scene():
           f"{len(kept)} rows")
     check("search registers", search.search_registers(config) == {
         "SEARCH_CFG": 0x10030, "SEARCH_PERIOD": 15360})
+    check("search period in samples", search.search_registers(
+        dict(config, search=dict(config["search"], period_samples=28000)))["SEARCH_PERIOD"] == 28000)
     check("record CFO unit", search.cfo_units(-22500.0) == -6144)
 
 
