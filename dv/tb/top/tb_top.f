@@ -50,4 +50,5 @@ tb_top_bind.sv
 tb_top_gate.sv
 tb_top_take.sv
 tb_top_force.sv
+tb_top_search_log.sv
 tb_top.sv

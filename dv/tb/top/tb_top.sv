@@ -234,12 +234,13 @@ module tb_top;
   endtask
 
   // Generate a stimulus case into the run folder; +stim_set takes overrides separated by ';'
-  function automatic bit generate_case(string case_path, string settings);
+  function automatic bit generate_case(string case_path, string settings, string prefix = "");
     string command;
     string setting;
     int    status;
+    if (prefix == "") prefix = stim_prefix;
     command = $sformatf("PYTHONPATH=%s python3 -m dv.stim.gen %s/%s --out %s", root, root,
-                        case_path, stim_prefix);
+                        case_path, prefix);
     if ($value$plusargs("stim_seed=%d", status))
       command = $sformatf("%s --seed %0d", command, status);
     setting = "";
@@ -2202,6 +2203,7 @@ module tb_top;
   `include "tb_top_drx.svh"
   `include "tb_top_search.svh"
   `include "tb_top_equiv.svh"
+  `include "tb_top_repeat.svh"
 
   initial begin
     // Assert the reset after time zero, so that every asynchronous reset sees an edge
@@ -2232,6 +2234,7 @@ module tb_top;
       "soft_reset": test_soft_reset();
       "hardware_reset": test_hardware_reset();
       "search": test_search();
+      "search_repeat": test_search_repeat();
       "drx": test_drx();
       default: fail($sformatf("unknown test '%s'", test));
     endcase

@@ -20,6 +20,7 @@ package tb_top_pkg;
   longint fft_alone_cycles = 0;
   bit fft_stall = 0;
   bit fft_stall_active = 0;
+  bit search_fft_log = 0;
   bit [15:0] event_codes_seen = 0;
   longint fft_idle_held_cycles = 0;
   longint rs_idle_open_cycles = 0;
