@@ -694,4 +694,5 @@ and the RTL, the model, the flow or a checker was changed.
      - high
      - None yet. snp_seq_window knows the full age and could send such a
        window as an overrun.
-     - Probe of ``top_search_period_4500``
+     - ``top_search_late_window``, ``top_search_late_window_period_20000``
+       (known failures)

@@ -80,18 +80,21 @@ that no registered test catches yet.
        has read the estimate that covers the job's last symbol, which needs
        both symbols of the pair, and a soft reset returns the stream to
        idle. No legal run is known to reach this state.
-   * - Search window requested more than 32,767 samples late
-     - snp_fft ages a search request on the low 16 bits of the sample
-       count, and snp_seq_window sends only the low 16 bits of the window
-       start. A window requested 32,768 to 67,072 samples after its first
-       sample is transformed, once the age has wrapped, from the samples
-       65,536 later, with no overrun flag, no
-       ``STATUS.FFT_OVERRUN`` and no interrupt. A request is this late only
-       when it waits for snp_sss at a short ``SEARCH_PERIOD`` (see Search
-       period against the snp_sss time). ``top_search_period_4500`` reaches
-       it at search slots 8 to 11 (first samples 12,387 to 14,031, requested
-       at sample 77,003, done at samples 78,643 to 80,287), and its
-       records differ from the model for other reasons too.
+   * - Search that never ends with ``BURSTS`` 4 at a short period
+     - The scene of ``top_search_late_window`` with
+       ``+stim_set=search.bursts=4;slots=32``, and the noise of the second
+       run from sample 123,680, never ends in either run. The period-4 windows
+       of candidates 2 and 3 are never requested, no search window is
+       requested after sample 177,239, and at sample 420,704 ``CTRL.BUSY``
+       is still set with ``SEARCH_STATUS`` 0x0fe1. In the same run the
+       period-3 windows of candidate 3, requested 107,860 samples late, are
+       done at sample 201,224 without an overrun, from the samples 131,072
+       later. The cause is not known.
+   * - Second held take with ``BURSTS`` 5 at a short period
+     - The same scene with ``+stim_set=search.bursts=5;slots=36`` stops in
+       its first run about 150 samples after the start of period 5 (sample
+       122,680) on the snp_seq checker ``a_one_held_take`` (second take held
+       for a candidate, one burst lost).
 
 Design limits
 -------------
@@ -420,11 +423,32 @@ Failing tests
        reads end at sample 104,118, after the testbench has stopped waiting
        (about sample 71,400, ``CTRL`` still busy). Two bursts are then
        overrun and zeroed with ``STATUS.FFT_OVERRUN`` set, one is read
-       from the wrong samples (see Search window requested more than
-       32,767 samples late), and records 0 to 2 and ``STATUS`` differ from
-       the model, which reads every burst at once. A take gap of about
-       55,000 samples instead of 2,048, in the RTL and the model, would
-       drop such takes. It is not built.
+       from the wrong samples (see ``top_search_late_window``), and records
+       0 to 2 and ``STATUS`` differ from the model, which reads every burst
+       at once. A take gap of about 55,000 samples instead of 2,048, in the
+       RTL and the model, would drop such takes. It is not built.
+   * - ``top_search_late_window``
+     - snp_fft ages a search request on the low 16 bits of the sample
+       count, and snp_seq_window sends only the low 16 bits of the window
+       start. A window requested 32,768 to 67,072 samples after its first
+       sample is therefore transformed, once the age has wrapped, from the
+       samples 65,536 later, with no overrun flag. A request is this late
+       only when it waits for snp_sss at a short ``SEARCH_PERIOD`` (see
+       Search period against the snp_sss time). In this search of four
+       cells at ``SEARCH_PERIOD`` 28,000 the period-3 windows of candidate 2
+       (search slots 8 to 11, first sample 69,379 for slot 8) wait for
+       snp_sss and are requested at sample 126,400, 55,377 to 57,021
+       samples late. They are done at samples 135,688 to 137,332 without an
+       overrun, so record 2 takes up the noise that the second run adds
+       from sample 95,680, and its words 2 and 3 differ between the runs.
+       Records 0, 1 and 3 and ``STATUS`` (0x020, from the overruns of
+       candidates 1 and 3) are the same.
+   * - ``top_search_late_window_period_20000``
+     - The same fault at ``SEARCH_PERIOD`` 20,000. The period-3 windows of
+       candidate 2 are requested at sample 118,172, 63,949 to 65,593
+       samples late, and done without an overrun at samples 118,888 to
+       120,532. Slot 8 is 65,593 samples late, so its 16-bit age is 57 with
+       bit 15 clear. Record 2 differs between the runs.
    * - ``top_gate_equiv_soft_reset``, ``top_gate_equiv_drx``
      - Beats leave up to 6 cycles later with gating on than with it off,
        with the same contents and order (see Design limits).

@@ -81,8 +81,9 @@ back-pressure, errors and a reset under traffic. The long tier holds the
 scenes that repeat a feature over many slots, the further seeds and variants,
 and the characterization runs. ``make test-long`` runs it, and it must pass
 before a change of the RTL lands. A test keeps its cycle limit, plusargs and
-checks in either tier. Every known failure is in the CI tier, where it runs
-and is reported as ``XFAIL`` (or ``XPASS``).
+checks in either tier. Every known failure but
+``top_search_late_window_period_20000`` is in the CI tier, where it runs and
+is reported as ``XFAIL`` (or ``XPASS``).
 
 You put a row in the long tier by writing ``,long`` after its status in
 ``tests.tsv`` (``must-pass,long`` or ``known-fail,long``). A row without it
@@ -91,7 +92,7 @@ should go to the long tier, unless it is the only test that reaches a
 feature, a cover point or a mutant.
 
 Every unit test, and so every test that a mutant row names, is in the CI tier,
-with 148 of the 209 top-level tests. The long tier holds the other 61:
+with 149 of the 211 top-level tests. The long tier holds the other 62:
 
 .. list-table::
    :header-rows: 1
@@ -103,7 +104,8 @@ with 148 of the 209 top-level tests. The long tier holds the other 61:
        ``_trial_2``, ``_noise_best``, ``_gating``, ``_nco_commit``,
        ``_sco_15``, ``_sco_50``, ``_pdsch``, ``_soft_reset``,
        ``_soft_reset_burst``, ``_straddle_kept``, ``_cfo_0_5``,
-       ``_cfo_2_5``, ``top_gate_equiv_search`` and the eight
+       ``_cfo_2_5``, the known failure ``_late_window_period_20000``,
+       ``top_gate_equiv_search`` and the eight
        ``top_search_target_<seed>``, 17 to 80 slots each
      - ``top_search_clean_cfo`` (a whole search, all four SSBs found),
        ``_first_burst``, ``_straddle_replaced``, ``_cfo_1_5``,
@@ -294,6 +296,17 @@ The top-level testbench takes these plusargs beside those of each scene:
        change, a write to ``TIMING``, ``WINDOW`` or ``CTRL`` within a cycle
        of a commit, or ``TRK_CFG.SCO`` or ``TIMING`` set also fails, because
        the check cannot be made.
+   * - ``+repeat_set=PATH=VALUE;...``
+     - With ``+test=search_repeat``, generates the search case a second time
+       with these overrides as well and runs it again after a hardware
+       reset. The run fails if the second stimulus departs from the first
+       before the end of period ``BURSTS`` or the last window of an SSB sent
+       in that period, or if the two runs give different records, events,
+       ``STATUS``, ``IRQ_STATUS`` or ``SEARCH_STATUS``. With
+       ``+expect_overrun=1`` each run must also set ``STATUS.FFT_OVERRUN``
+       and ``IRQ_STATUS.OVERRUN``. Every search window that snp_seq hands to
+       snp_fft is logged with its 16-bit age, and its completion with the
+       overrun flag.
    * - ``+gain_search_tolerance=N``
      - Leaves out the first and last ``N`` samples of every search window
        (8 by default), because a candidate's timing can differ from the
@@ -705,6 +718,25 @@ to ``top_search_drx`` also set ``+nco_check``, except
      - The same scene with ``SEARCH_PERIOD`` 4,500, so that the takes of
        marker 2 load. The search must end with its records and event, equal
        to the model's.
+   * - ``top_search_late_window`` (known failure)
+     - Four cells at 30 dB, each with one SSB every 28,000 samples and a
+       CFO below half a spacing, their PSS 300, 1,100, 1,900 and 2,700
+       samples into each search period. The search (``SEARCH_PERIOD``
+       28,000, ``BURSTS`` 3, ``GATING`` 1, strobes every 8 cycles) runs
+       twice from a hardware reset, and the second stimulus adds noise at
+       20 times the cells' amplitude from sample 95,680, after every sample
+       that can reach a record. Both runs must give the same four records,
+       events and status, with ``STATUS`` 0x020 and ``IRQ_STATUS.OVERRUN``
+       set, and each record must name a transmitted cell. The records are
+       not compared with the model, because it serves a candidate as soon
+       as its windows are complete and has no snp_sss read time, so at this
+       ``SEARCH_PERIOD`` its records differ from the block's (see
+       :doc:`known_issues`, Search period against the snp_sss time).
+   * - ``top_search_late_window_period_20000`` (known failure)
+     - The same cells and search with SSBs and ``SEARCH_PERIOD`` every
+       20,000 samples, and the noise from sample 71,680. One window of
+       candidate 2 is requested 65,593 samples late, so its 16-bit age has
+       bit 15 clear.
    * - ``top_ssb_job``, ``top_ssb_pbch``
      - SSB 0 and 3 of the second half-frame (``K_SSB`` 6), residual CFO
        150 Hz, records and PBCH beats bit-exact. ``top_ssb_pbch`` also
