@@ -88,6 +88,7 @@ module snp_seq_window (
   reg [REQS-1:0] seq_req_ready;
   reg [REQS-1:0] seq_req_issued;
   reg [REQS-1:0] seq_req_done;
+  reg [REQS-1:0] seq_req_missed;
   reg [SNP_SHIFT_W-1:0] seq_req_shift0[0:REQS-1];
   reg [SNP_SHIFT_W-1:0] seq_req_shift1[0:REQS-1];
   reg [SNP_GAIN_W-1:0] seq_req_gain[0:REQS-1];
@@ -222,33 +223,44 @@ module snp_seq_window (
     end
   endgenerate
 
-  // Windows of a load, against the last record
+  // Windows of a load, against the last record. Make a window that ends
+  // before that record ready and late at once, because no later record can
+  // cover it (a held take loaded after its windows have passed).
+  reg [REQS-1:0] seq_new_reach;
   reg [REQS-1:0] seq_new_overlap;
   reg [REQS-1:0] seq_new_complete;
+  reg [REQS-1:0] seq_new_passed;
 
   always @(*) begin
     for (match = 0; match < REQS; match = match + 1) begin
       seq_new_first[match] = seq_load_first[SNP_INDEX_W*(match/SNP_SSB_SYMBOLS)+:SNP_INDEX_W] +
           SNP_SSB_SPACING * (match % SNP_SSB_SYMBOLS);
       seq_new_last[match] = seq_new_first[match] + WINDOW_LAST;
-      seq_new_overlap[match] = seq_rec_seen && $signed(seq_rec_last_s1 - seq_new_first[match]) >=
-          0 && $signed(seq_new_last[match] - seq_rec_first_s1) >= 0;
+      seq_new_reach[match] = $signed(seq_new_last[match] - seq_rec_first_s1) >= 0;
+      seq_new_overlap[match] = seq_rec_seen &&
+          $signed(seq_rec_last_s1 - seq_new_first[match]) >= 0 && seq_new_reach[match];
       seq_new_complete[match] = seq_new_overlap[match] &&
           $signed(seq_rec_last_s1 - seq_new_last[match]) >= 0;
+      seq_new_passed[match] = seq_rec_seen && !seq_new_reach[match];
     end
   end
 
-  // Records against the waiting windows
+  // Records against the waiting windows. Make a window that a record starts
+  // after ready and late, because the records have skipped it.
+  reg [REQS-1:0] seq_rec_reach;
   reg [REQS-1:0] seq_rec_overlap;
   reg [REQS-1:0] seq_rec_complete;
+  reg [REQS-1:0] seq_rec_skipped;
 
   always @(*) begin
     for (complete = 0; complete < REQS; complete = complete + 1) begin
+      seq_rec_reach[complete] = $signed(seq_req_last[complete] - seq_rec_first_s1) >= 0;
       seq_rec_overlap[complete] = seq_rec_valid_s1 && seq_req_wait[complete] &&
-          $signed(seq_rec_last_s1 - seq_req_first[complete]) >= 0 &&
-          $signed(seq_req_last[complete] - seq_rec_first_s1) >= 0;
+          $signed(seq_rec_last_s1 - seq_req_first[complete]) >= 0 && seq_rec_reach[complete];
       seq_rec_complete[complete] = seq_rec_overlap[complete] &&
           $signed(seq_rec_last_s1 - seq_req_last[complete]) >= 0;
+      seq_rec_skipped[complete] = seq_rec_valid_s1 && seq_req_wait[complete] &&
+          !seq_rec_reach[complete];
     end
   end
 
@@ -271,14 +283,15 @@ module snp_seq_window (
 
   wire seq_issue = seq_pick_valid && seq_req_room && seq_outstanding < OUTSTANDING_MAX && !seq_srst;
 
-  // Mark a window older than the input buffer serves. The age is taken from
-  // seq_count, the counter that snp_fft ages its requests against, in full
-  // width, because a window can wait for snp_sss far longer than 2^16 samples.
+  // Mark a window older than the input buffer serves, or one that no record
+  // covered. The age is taken from seq_count, the counter that snp_fft ages
+  // its requests against, in full width, because a window can wait for
+  // snp_sss far longer than 2^16 samples.
   wire [SNP_INDEX_W-1:0] seq_pick_age = seq_count - seq_req_first[seq_pick];
 
   assign seq_search_req_push = seq_issue;
   assign seq_search_req_start = seq_req_first[seq_pick][15:0];
-  assign seq_search_req_late = seq_pick_age > SERVE_LIMIT;
+  assign seq_search_req_late = seq_pick_age > SERVE_LIMIT || seq_req_missed[seq_pick];
   assign seq_search_req_sym = seq_pick;
   assign seq_search_req_gain = seq_req_gain[seq_pick];
   assign seq_search_req_shift0 = seq_req_shift0[seq_pick];
@@ -310,6 +323,7 @@ module snp_seq_window (
       seq_req_ready  <= {REQS{1'b0}};
       seq_req_issued <= {REQS{1'b0}};
       seq_req_done   <= {REQS{1'b0}};
+      seq_req_missed <= {REQS{1'b0}};
       for (entry = 0; entry < REQS; entry = entry + 1) begin
         seq_req_shift0[entry] <= {SNP_SHIFT_W{1'b0}};
         seq_req_shift1[entry] <= {SNP_SHIFT_W{1'b0}};
@@ -320,13 +334,15 @@ module snp_seq_window (
       seq_req_ready  <= {REQS{1'b0}};
       seq_req_issued <= {REQS{1'b0}};
       seq_req_done   <= {REQS{1'b0}};
+      seq_req_missed <= {REQS{1'b0}};
     end else begin
       for (entry = 0; entry < REQS; entry = entry + 1) begin
         if (seq_load[entry/SNP_SSB_SYMBOLS]) begin
-          seq_req_wait[entry]   <= !seq_new_complete[entry];
-          seq_req_ready[entry]  <= seq_new_complete[entry];
+          seq_req_wait[entry]   <= !seq_new_complete[entry] && !seq_new_passed[entry];
+          seq_req_ready[entry]  <= seq_new_complete[entry] || seq_new_passed[entry];
           seq_req_issued[entry] <= 1'b0;
           seq_req_done[entry]   <= 1'b0;
+          seq_req_missed[entry] <= seq_new_passed[entry];
           seq_req_shift0[entry] <= seq_new_overlap[entry] ? seq_rec_shift0_s1 : SHIFT_NONE;
           seq_req_shift1[entry] <= seq_new_overlap[entry] ? seq_rec_shift1_s1 : SHIFT_NONE;
           seq_req_gain[entry]   <= seq_new_overlap[entry] ? seq_rec_gain_s1 : {SNP_GAIN_W{1'b0}};
@@ -340,9 +356,12 @@ module snp_seq_window (
             end
             seq_req_gain[entry] <= seq_rec_gain_s1;
           end
-          if (seq_rec_complete[entry]) begin
+          if (seq_rec_complete[entry] || seq_rec_skipped[entry]) begin
             seq_req_wait[entry]  <= 1'b0;
             seq_req_ready[entry] <= 1'b1;
+          end
+          if (seq_rec_skipped[entry]) begin
+            seq_req_missed[entry] <= 1'b1;
           end
           if (seq_issue && seq_pick == entry[SNP_SEARCH_SLOT_W-1:0]) begin
             seq_req_ready[entry]  <= 1'b0;
