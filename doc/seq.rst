@@ -1052,7 +1052,10 @@ snp_fe against the stretches of `Gain hold`_, computed from the markers and
 the tables of the snp_pss stand-in. Samples between a marker whose table is
 empty and that table are not checked. The late flag of every search request
 is checked against the counter of the cycle in which snp_seq queues the
-request.
+request and against the records logged from the window's load, which is the
+take or, for a held take, the snp_sss start of the burst before. Those
+records also give the shifts and gain tag expected of a window that no
+record covered.
 
 The formal harnesses ``seq`` and ``queue`` (``python3
 dv/formal/run_formal.py seq``) prove that every term of the table in `Clock
@@ -1140,6 +1143,17 @@ snp_seq also keeps its load condition. snp_csr has no harness.
        second burst is 1,536, 1,537, 32,768, 66,000, 67,073 or 100,000
        samples old, ``seq_fft_req_late`` and ``seq_fft_req_start`` of every
        window
+   * - ``seq_search_held_past``
+     - One candidate, ``SEARCH_PERIOD`` 4,500, ``BURSTS`` 4 and reads of
+       15,000 samples, so that the take of marker 3 loads after its windows
+       have passed. All 12 windows are requested, the 4 that passed are
+       late, snp_sss starts three times, and the search ends and releases
+       its bank
+   * - ``seq_search_record_gap``
+     - The snp_fe stand-in withholding the records under four waiting
+       windows of two candidates, one window without any record. Each is
+       ready and late when the next record arrives, three of them less than
+       1,537 samples old
    * - ``seq_search_no_candidate``, ``seq_search_early_end``
      - Empty table, ``sss_lead`` ending after one burst with gating on
    * - ``seq_search_soft_reset``, ``seq_search_no_bank``

@@ -348,7 +348,8 @@ Unit tests
        late PDSCH, boundaries with ``D`` stepping up and down, shadow commit
        with a write in the commit cycle, soft reset, status and events,
        strobe gaps, the late flag of search windows requested up to 100,000
-       samples after their first sample.
+       samples after their first sample, of windows that passed before their
+       held take loaded and of windows that the symbol records skip.
    * - ``pss_*``, ``sss_*``, ``trk_*``
      - Described on :doc:`pss`, :doc:`sss` and :doc:`trk`. The
        ``sss_*_model`` tests are bit-exact against the model, and the other

@@ -94,7 +94,11 @@ bind snp_seq_window snp_seq_search_sva u_snp_seq_search_sva (
     .seq_cand_reading(seq_cand_reading),
     .seq_load        (seq_load),
     .seq_new_overlap (seq_new_overlap),
-    .seq_outstanding (seq_outstanding)
+    .seq_outstanding (seq_outstanding),
+    .seq_rec_seen    (seq_rec_seen),
+    .seq_rec_valid_s1(seq_rec_valid_s1),
+    .seq_req_wait    (seq_req_wait),
+    .seq_rec_reach   (seq_rec_reach)
 );
 
 bind snp_seq_search_cand snp_seq_search_cand_sva u_snp_seq_search_cand_sva (

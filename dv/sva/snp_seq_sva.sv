@@ -314,7 +314,11 @@ module snp_seq_search_sva (
     input logic [ 3:0] seq_cand_reading,
     input logic [ 3:0] seq_load,
     input logic [15:0] seq_new_overlap,
-    input logic [ 4:0] seq_outstanding
+    input logic [ 4:0] seq_outstanding,
+    input logic        seq_rec_seen,
+    input logic        seq_rec_valid_s1,
+    input logic [15:0] seq_req_wait,
+    input logic [15:0] seq_rec_reach
 );
 
   a_request_not_while_read :
@@ -326,6 +330,13 @@ module snp_seq_search_sva (
   assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
       seq_issue |-> seq_outstanding < 5'd8)
   else $error("snp_seq: search window issued with the FFT search queue full");
+
+  // Waiting windows still reachable by a record
+  a_window_reachable :
+  assert property (@(posedge clk) disable iff (!rst_n || seq_srst)
+      seq_rec_seen && !seq_rec_valid_s1 |-> (seq_req_wait & ~seq_rec_reach) == 16'd0)
+  else
+    $error("snp_seq: search windows %h wait behind the last record", seq_req_wait & ~seq_rec_reach);
 
   c_request_waits_for_read :
   cover property (@(posedge clk) seq_cand_reading != 4'd0 && seq_issue);

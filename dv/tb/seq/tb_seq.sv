@@ -1283,12 +1283,23 @@ module tb_seq;
   int fft_delay = 60;
   int last_sym = -1;
 
-  // Symbol records a few cycles after each symbol's last sample
+  // Symbol records a few cycles after each symbol's last sample, except for
+  // a symbol that holds a sample listed in record_drop
+  longint record_drop[$];
+  longint last_sym_first = -1;
+
   always @(posedge clk) begin
     if (checking && auto_records && seq_smp_sym_start) begin
       automatic int previous = last_sym;
+      automatic bit withheld = 1'b0;
+      foreach (record_drop[n])
+        if (record_drop[n] >= last_sym_first && record_drop[n] < seq_smp_index) withheld = 1'b1;
+      if (previous >= 0 && withheld)
+        $display("  cycle %0d: record of symbol %0d (samples %0d to %0d) withheld", cycle,
+                 previous, last_sym_first, seq_smp_index - 1);
       last_sym = seq_smp_sym;
-      if (previous >= 0) begin
+      last_sym_first = seq_smp_index;
+      if (previous >= 0 && !withheld) begin
         fork
           begin
             repeat (3) @(negedge clk);

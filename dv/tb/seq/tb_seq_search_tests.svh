@@ -29,6 +29,7 @@ typedef struct {
   int shift0;
   int shift1;
   int gain;
+  longint at;
 } record_t;
 record_t record_log[$];
 longint sym_start_last = -1;
@@ -42,6 +43,7 @@ always @(posedge clk) begin
     record.shift0 = fe_sym_shift0;
     record.shift1 = fe_sym_shift1;
     record.gain   = fe_sym_gain;
+    record.at     = cycle;
     record_log.push_back(record);
     if (record_log.size() > 256) void'(record_log.pop_front());
   end
@@ -79,6 +81,13 @@ int hold_to_age[4] = '{-1, -1, -1, -1};
 longint window0_age[4];
 int window0_late[4];
 int late_requests = 0;
+
+// Cycles in which snp_seq loads a take and in which snp_sss last started
+// each candidate, and the windows that no record could cover from their load
+longint take_cycle[16];
+longint sss_start_cycle[4];
+int missed_requests = 0;
+int missed_young = 0;
 
 // Counter at the last search request that snp_seq pushed for each slot
 longint push_count[16];
@@ -168,6 +177,7 @@ task automatic deliver_table(int k);
   end
   @(negedge clk);
   pss_period_done <= 1'b1;
+  if (k < 16) take_cycle[k] = cycle + 1;
   @(negedge clk);
   pss_period_done <= 1'b0;
 endtask
@@ -175,6 +185,28 @@ endtask
 // Derotation increment of a candidate taken at marker k
 function automatic logic [31:0] expected_rot(int k, int c);
   return 32'(take_cfo[k][c] * 2048) - take_nco[k];
+endfunction
+
+// Scan the records that snp_seq compares a window with, the last one at its
+// load and every later one. The window is missed when the first of them that
+// reaches its last sample starts after that sample.
+function automatic bit window_missed(longint first, longint load, output int shift0,
+                                     output int shift1, output int gain);
+  longint last = first + 511;
+  int from = 0;
+  shift0 = 15;
+  shift1 = 15;
+  gain   = 0;
+  foreach (record_log[r]) if (record_log[r].at + 2 <= load) from = r;
+  for (int r = from; r < record_log.size(); r++) begin
+    if (record_log[r].last >= first && record_log[r].first <= last) begin
+      if (record_log[r].shift0 < shift0) shift0 = record_log[r].shift0;
+      if (record_log[r].shift1 < shift1) shift1 = record_log[r].shift1;
+      gain = record_log[r].gain;
+    end
+    if (record_log[r].last >= last) return record_log[r].first > last;
+  end
+  return 1'b0;
 endfunction
 
 // A search request must name the window of one candidate's SSB symbol
@@ -187,6 +219,11 @@ task automatic check_search_request();
   int shift0 = 15;
   int shift1 = 15;
   int gain = 0;
+  longint load;
+  bit missed;
+  int seen_shift0;
+  int seen_shift1;
+  int seen_gain;
 
   // Find the take whose window this is, the latest first
   for (int n = bursts_seen - 1; n >= 1 && k < 0; n--)
@@ -213,12 +250,29 @@ task automatic check_search_request();
       gain = record_log[r].gain;
     end
   end
+
+  // Load a held take with the snp_sss start of the burst before
+  load = take_cycle[k];
+  if (sss_start_cycle[c] - 1 > load) load = sss_start_cycle[c] - 1;
+  missed = window_missed(first, load, seen_shift0, seen_shift1, seen_gain);
+  if (missed) begin
+    shift0 = seen_shift0;
+    shift1 = seen_shift1;
+    gain   = seen_gain;
+  end
+
   if (model_count <= first + 511) fail("search request before its window is complete");
   age = push_count[seq_fft_req_sym] - first;
-  if (seq_fft_req_late !== (age > SERVE_LIMIT))
-    fail($sformatf("candidate %0d symbol %0d requested at age %0d with late flag %b", c, i, age,
-                   seq_fft_req_late));
+  if (seq_fft_req_late !== (age > SERVE_LIMIT || missed))
+    fail($sformatf("candidate %0d symbol %0d requested at age %0d, missed %0d, with late flag %b",
+                   c, i, age, missed, seq_fft_req_late));
   if (seq_fft_req_late === 1'b1) late_requests++;
+  if (missed) begin
+    missed_requests++;
+    if (age <= SERVE_LIMIT) missed_young++;
+    $display("  cycle %0d: candidate %0d symbol %0d of marker %0d missed, age %0d", cycle, c, i,
+             k, age);
+  end
   if (k == 2 && i == 0) begin
     window0_age[c]  = age;
     window0_late[c] = seq_fft_req_late;
@@ -257,6 +311,7 @@ task automatic check_sss_start();
   int k = request_burst[c];
   int delay = sss_delay_of[c] >= 0 ? sss_delay_of[c] : sss_delay;
   sss_starts++;
+  sss_start_cycle[c] = cycle;
   if (sss_reading[c]) fail($sformatf("candidate %0d started again before its read ended", c));
   sss_reading[c] = 1'b1;
   if (grid_search_written[16*search_bank+4*c+:4] !== 4'hF)
@@ -338,7 +393,11 @@ task automatic clear_search_log();
   foreach (requests_of_cand[c]) requests_of_cand[c] = 0;
   foreach (request_burst[c]) request_burst[c] = 0;
   foreach (window0_age[c]) window0_age[c] = -1;
+  foreach (take_cycle[k]) take_cycle[k] = -1;
+  foreach (sss_start_cycle[c]) sss_start_cycle[c] = -1;
   late_requests = 0;
+  missed_requests = 0;
+  missed_young = 0;
   sss_reading = '0;
   first_request_burst = -1;
   grid_gate_misses = 0;
@@ -1033,4 +1092,73 @@ task automatic test_search_late();
 
   search_period = 6000;
   strobe_period = 10;
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_search_held_past();
+  longint t;
+  int ctx;
+  longint stop;
+  $display("search_held_past: a take held behind reads of 15,000 samples loads after its windows");
+  cand_valid      = 4'b0001;
+  cand_timing     = '{300, 0, 0, 0};
+  cand_cfo        = '{0, 0, 0, 0};
+  cand_root       = '{0, 0, 0, 0};
+  cand_gen        = '{0, 0, 0, 0};
+  cand_best       = 0;
+  search_period   = 4500;
+  sss_delay_of[0] = 150000;
+  start_search(4, 0, 8, 0, t, ctx);
+
+  // Wait for three reads, then end and release
+  stop = model_count + 80000;
+  while (ends_seen == 0 && model_count < stop) @(posedge clk);
+  finish_search(ctx, 8, 0);
+  check_every_take();
+  $display("search_held_past: %0d takes, %0d requests, %0d late, %0d missed, %0d snp_sss starts",
+           takes_seen, search_requests, late_requests, missed_requests, sss_starts);
+  if (takes_seen != 3) fail($sformatf("%0d takes, expected 3", takes_seen));
+  if (missed_requests != 4)
+    fail($sformatf("%0d windows missed at their load, expected the 4 of marker 3",
+                   missed_requests));
+  if (seq_cand_lock != 0) fail($sformatf("candidates %b still locked", seq_cand_lock));
+  sss_delay_of[0] = -1;
+  search_period   = 6000;
+  search_checks   = 0;
+endtask
+
+// ---------------------------------------------------------------------------
+task automatic test_search_record_gap();
+  longint t;
+  int ctx;
+  longint marker1;
+  longint marker2;
+  $display("search_record_gap: records withheld under the last samples of waiting windows");
+  cand_valid    = 4'b0011;
+  cand_timing   = '{300, 2000, 0, 0};
+  cand_cfo      = '{-1200, 500, 0, 0};
+  cand_root     = '{0, 1, 0, 0};
+  cand_gen      = '{1, 2, 0, 0};
+  cand_best     = 0;
+  search_period = 6000;
+  start_search(3, 4, 12, 0, t, ctx);
+  marker1 = model_search_start + search_period;
+  marker2 = marker1 + search_period;
+
+  // Withhold the record under the end of window 1 of candidate 0 at marker 1
+  // and of window 3 of candidate 1 at marker 2, and both records under window
+  // 2 of candidate 0 at marker 2, the first of which ends its window 1
+  record_drop.push_back(marker1 + 300 - 4 + SSB_STEP + 511);
+  record_drop.push_back(marker2 + 300 - 4 + 2 * SSB_STEP);
+  record_drop.push_back(marker2 + 300 - 4 + 2 * SSB_STEP + 511);
+  record_drop.push_back(marker2 + 2000 - 4 + 3 * SSB_STEP + 511);
+  finish_search(ctx, 12, 0);
+  check_every_take();
+  $display("search_record_gap: %0d requests, %0d late, %0d missed, %0d of them at most %0d old",
+           search_requests, late_requests, missed_requests, missed_young, SERVE_LIMIT);
+  if (missed_requests != 4)
+    fail($sformatf("%0d windows missed by the records, expected 4", missed_requests));
+  if (missed_young == 0) fail("no missed window younger than the buffer limit");
+  record_drop.delete();
+  search_checks = 0;
 endtask

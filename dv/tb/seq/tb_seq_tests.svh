@@ -765,6 +765,8 @@ task automatic run_test(string name);
     "search_commit_period": test_search_commit_period();
     "search_gating": test_search_gating();
     "search_late": test_search_late();
+    "search_held_past": test_search_held_past();
+    "search_record_gap": test_search_record_gap();
     "search_no_bank": test_search_no_bank();
     "track_apply": test_track_apply();
     "track_missing": test_track_missing();
