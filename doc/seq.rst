@@ -1149,6 +1149,12 @@ snp_seq also keeps its load condition. snp_csr has no harness.
        have passed. All 12 windows are requested, the 4 that passed are
        late, snp_sss starts three times, and the search ends and releases
        its bank
+   * - ``seq_search_held_inside``
+     - The same search with reads of 9,000 samples, so that the take of
+       marker 3 loads while its windows go by. The 2 windows that ended
+       before the last record are missed, the others complete against the
+       records, all 4 are late from the wait for the read, and the search
+       ends and releases its bank
    * - ``seq_search_record_gap``
      - The snp_fe stand-in withholding the records under four waiting
        windows of two candidates, one window without any record. Each is

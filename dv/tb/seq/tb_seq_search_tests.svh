@@ -1128,6 +1128,42 @@ task automatic test_search_held_past();
 endtask
 
 // ---------------------------------------------------------------------------
+task automatic test_search_held_inside();
+  longint t;
+  int ctx;
+  longint stop;
+  int read;
+  if (!$value$plusargs("held_read=%d", read)) read = 90000;
+  $display("search_held_inside: a take held behind reads of %0d cycles loads inside its windows",
+           read);
+  cand_valid      = 4'b0001;
+  cand_timing     = '{300, 0, 0, 0};
+  cand_cfo        = '{0, 0, 0, 0};
+  cand_root       = '{0, 0, 0, 0};
+  cand_gen        = '{0, 0, 0, 0};
+  cand_best       = 0;
+  search_period   = 4500;
+  sss_delay_of[0] = read;
+  start_search(4, 0, 8, 0, t, ctx);
+
+  // Wait for three reads, then end and release
+  stop = model_count + 80000;
+  while (ends_seen == 0 && model_count < stop) @(posedge clk);
+  finish_search(ctx, 8, 0);
+  check_every_take();
+  $display("search_held_inside: %0d takes, %0d requests, %0d late, %0d missed, %0d snp_sss starts",
+           takes_seen, search_requests, late_requests, missed_requests, sss_starts);
+  if (takes_seen != 3) fail($sformatf("%0d takes, expected 3", takes_seen));
+  if (missed_requests == 0 || missed_requests >= 4)
+    fail($sformatf("%0d windows missed at their load, expected 1 to 3 of marker 3",
+                   missed_requests));
+  if (seq_cand_lock != 0) fail($sformatf("candidates %b still locked", seq_cand_lock));
+  sss_delay_of[0] = -1;
+  search_period   = 6000;
+  search_checks   = 0;
+endtask
+
+// ---------------------------------------------------------------------------
 task automatic test_search_record_gap();
   longint t;
   int ctx;

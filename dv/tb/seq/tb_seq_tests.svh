@@ -766,6 +766,7 @@ task automatic run_test(string name);
     "search_gating": test_search_gating();
     "search_late": test_search_late();
     "search_held_past": test_search_held_past();
+    "search_held_inside": test_search_held_inside();
     "search_record_gap": test_search_record_gap();
     "search_no_bank": test_search_no_bank();
     "track_apply": test_track_apply();
