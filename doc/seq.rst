@@ -220,8 +220,14 @@ never loads or steps the NCO.
        ``seq_count - first > 1536``, with ``first`` its first sample,
        carries ``seq_fft_req_late``, and snp_fft transforms it as an
        overrun. The age is formed from the 32-bit window start and the low
-       32 bits of ``seq_count``. A window waits only until snp_sss has read
-       its candidate's burst before, behind at most the other candidates and
+       32 bits of ``seq_count``. A window that no record can cover any
+       more is ready at once and carries ``seq_fft_req_late`` whatever its
+       age, because snp_seq has no record of some of its samples. That is
+       the case when its last sample lies before the first sample of the
+       last record at its load (a held take loaded after its windows have
+       passed), or when a record that starts after its last sample arrives
+       while it waits. A window waits only until snp_sss has read its
+       candidate's burst before, behind at most the other candidates and
        the SSB jobs (see :doc:`sss`). That takes milliseconds, far less than
        the 2^31 samples within which the 32-bit comparisons of snp_seq are
        exact.
@@ -249,7 +255,10 @@ The shifts and gain tag of a search request come from the symbol records of
 snp_fe whose symbols overlap the window. Each shift is the smaller of the
 overlapping records' shifts, and the gain tag is the later record's. Every
 record that a window overlaps has the same gain tag, because no gain change
-lands inside a burst (see `Gain hold`_). snp_seq_window keeps
+lands inside a burst (see `Gain hold`_). A window that is ready with no
+record covering its last sample takes them only from the last record at its
+load and the records that arrived while it waited, and it has shifts of 15
+and a gain tag of 0 if none of these overlaps it. snp_seq_window keeps
 the start and length of every symbol of the current slot to give each
 record its sample range, and the last record, so that a window that starts
 before its take still sees the symbol it starts in. Windows are compared in
@@ -1043,7 +1052,10 @@ snp_fe against the stretches of `Gain hold`_, computed from the markers and
 the tables of the snp_pss stand-in. Samples between a marker whose table is
 empty and that table are not checked. The late flag of every search request
 is checked against the counter of the cycle in which snp_seq queues the
-request.
+request and against the records logged from the window's load, which is the
+take or, for a held take, the snp_sss start of the burst before. Those
+records also give the shifts and gain tag expected of a window that no
+record covered.
 
 The formal harnesses ``seq`` and ``queue`` (``python3
 dv/formal/run_formal.py seq``) prove that every term of the table in `Clock
@@ -1131,6 +1143,23 @@ snp_seq also keeps its load condition. snp_csr has no harness.
        second burst is 1,536, 1,537, 32,768, 66,000, 67,073 or 100,000
        samples old, ``seq_fft_req_late`` and ``seq_fft_req_start`` of every
        window
+   * - ``seq_search_held_past``
+     - One candidate, ``SEARCH_PERIOD`` 4,500, ``BURSTS`` 4 and reads of
+       15,000 samples, so that the take of marker 3 loads after its windows
+       have passed. All 12 windows are requested, the 4 that passed are
+       late, snp_sss starts three times, and the search ends and releases
+       its bank
+   * - ``seq_search_held_inside``
+     - The same search with reads of 9,000 samples, so that the take of
+       marker 3 loads while its windows go by. The 2 windows that ended
+       before the last record are missed, the others complete against the
+       records, all 4 are late from the wait for the read, and the search
+       ends and releases its bank
+   * - ``seq_search_record_gap``
+     - The snp_fe stand-in withholding the records under four waiting
+       windows of two candidates, one window without any record. Each is
+       ready and late when the next record arrives, three of them less than
+       1,537 samples old
    * - ``seq_search_no_candidate``, ``seq_search_early_end``
      - Empty table, ``sss_lead`` ending after one burst with gating on
    * - ``seq_search_soft_reset``, ``seq_search_no_bank``
