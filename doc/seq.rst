@@ -223,10 +223,10 @@ never loads or steps the NCO.
        32 bits of ``seq_count``. A window that no record can cover any
        more is ready at once and carries ``seq_fft_req_late`` whatever its
        age, because snp_seq has no record of some of its samples. That is
-       the case when its last sample lies before the first sample of the
-       last record at its load (a held take loaded after its windows have
-       passed), or when a record that starts after its last sample arrives
-       while it waits. A window waits only until snp_sss has read its
+       the case when its first sample lies before the first sample of the
+       last record at its load, so that an earlier record holds part of it
+       (a held take loaded after its windows have begun), or when a record
+       that starts after its last sample arrives while it waits. A window waits only until snp_sss has read its
        candidate's burst before, behind at most the other candidates and
        the SSB jobs (see :doc:`sss`). That takes milliseconds, far less than
        the 2^31 samples within which the 32-bit comparisons of snp_seq are
@@ -255,10 +255,10 @@ The shifts and gain tag of a search request come from the symbol records of
 snp_fe whose symbols overlap the window. Each shift is the smaller of the
 overlapping records' shifts, and the gain tag is the later record's. Every
 record that a window overlaps has the same gain tag, because no gain change
-lands inside a burst (see `Gain hold`_). A window that is ready with no
-record covering its last sample takes them only from the last record at its
-load and the records that arrived while it waited, and it has shifts of 15
-and a gain tag of 0 if none of these overlaps it. snp_seq_window keeps
+lands inside a burst (see `Gain hold`_). A window that is late for want of
+records takes them only from the last record at its load and the records
+that arrived while it waited, and it has shifts of 15 and a gain tag of 0 if
+none of these overlaps it. snp_seq_window keeps
 the start and length of every symbol of the current slot to give each
 record its sample range, and the last record, so that a window that starts
 before its take still sees the symbol it starts in. Windows are compared in
@@ -1151,8 +1151,8 @@ snp_seq also keeps its load condition. snp_csr has no harness.
        its bank
    * - ``seq_search_held_inside``
      - The same search with reads of 9,000 samples, so that the take of
-       marker 3 loads while its windows go by. The 2 windows that ended
-       before the last record are missed, the others complete against the
+       marker 3 loads while its windows go by. The 3 windows that began
+       before the last record are missed, the last completes against the
        records, all 4 are late from the wait for the read, and the search
        ends and releases its bank
    * - ``seq_search_record_gap``

@@ -100,6 +100,7 @@ module snp_seq_window (
   integer pick;
   integer written;
   integer entry;
+  integer aged;
 
   // Record the start and length of every symbol, one gated word per symbol
   wire [SNP_INDEX_W-1:0] seq_sym_start_at[0:SNP_SYMBOLS-1];
@@ -223,9 +224,10 @@ module snp_seq_window (
     end
   endgenerate
 
-  // Windows of a load, against the last record. Make a window that ends
-  // before that record ready and late at once, because no later record can
-  // cover it (a held take loaded after its windows have passed).
+  // Windows of a load, against the last record. Make a window that starts
+  // before that record ready and late at once, because part of it lies in an
+  // earlier record that is no longer held (a held take loaded after its
+  // windows have begun).
   reg [REQS-1:0] seq_new_reach;
   reg [REQS-1:0] seq_new_overlap;
   reg [REQS-1:0] seq_new_complete;
@@ -241,7 +243,7 @@ module snp_seq_window (
           $signed(seq_rec_last_s1 - seq_new_first[match]) >= 0 && seq_new_reach[match];
       seq_new_complete[match] = seq_new_overlap[match] &&
           $signed(seq_rec_last_s1 - seq_new_last[match]) >= 0;
-      seq_new_passed[match] = seq_rec_seen && !seq_new_reach[match];
+      seq_new_passed[match] = seq_rec_seen && $signed(seq_new_first[match] - seq_rec_first_s1) < 0;
     end
   end
 
@@ -283,15 +285,22 @@ module snp_seq_window (
 
   wire seq_issue = seq_pick_valid && seq_req_room && seq_outstanding < OUTSTANDING_MAX && !seq_srst;
 
-  // Mark a window older than the input buffer serves, or one that no record
-  // covered. The age is taken from seq_count, the counter that snp_fft ages
-  // its requests against, in full width, because a window can wait for
-  // snp_sss far longer than 2^16 samples.
-  wire [SNP_INDEX_W-1:0] seq_pick_age = seq_count - seq_req_first[seq_pick];
+  // Mark every window older than the input buffer serves, against seq_count,
+  // the counter that snp_fft ages its requests against. The compare is made
+  // in full width, because a window can wait for snp_sss far longer than 2^16
+  // samples, and per window, so that the request select stays short.
+  wire [SNP_INDEX_W-1:0] seq_old_line = seq_count - SERVE_LIMIT;
+  reg  [       REQS-1:0] seq_req_old;
+
+  always @(*) begin
+    for (aged = 0; aged < REQS; aged = aged + 1) begin
+      seq_req_old[aged] = $signed(seq_req_first[aged] - seq_old_line) < 0;
+    end
+  end
 
   assign seq_search_req_push = seq_issue;
   assign seq_search_req_start = seq_req_first[seq_pick][15:0];
-  assign seq_search_req_late = seq_pick_age > SERVE_LIMIT || seq_req_missed[seq_pick];
+  assign seq_search_req_late = seq_req_old[seq_pick] || seq_req_missed[seq_pick];
   assign seq_search_req_sym = seq_pick;
   assign seq_search_req_gain = seq_req_gain[seq_pick];
   assign seq_search_req_shift0 = seq_req_shift0[seq_pick];

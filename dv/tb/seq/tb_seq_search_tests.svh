@@ -188,16 +188,26 @@ function automatic logic [31:0] expected_rot(int k, int c);
 endfunction
 
 // Scan the records that snp_seq compares a window with, the last one at its
-// load and every later one. The window is missed when the first of them that
-// reaches its last sample starts after that sample.
+// load and every later one. The window is missed when it starts before the
+// last record at its load, or when the first of them that reaches its last
+// sample starts after that sample.
 function automatic bit window_missed(longint first, longint load, output int shift0,
                                      output int shift1, output int gain);
   longint last = first + 511;
-  int from = 0;
+  int from = -1;
   shift0 = 15;
   shift1 = 15;
   gain   = 0;
   foreach (record_log[r]) if (record_log[r].at + 2 <= load) from = r;
+  if (from >= 0 && record_log[from].first > first) begin
+    if (record_log[from].last >= first && record_log[from].first <= last) begin
+      shift0 = record_log[from].shift0;
+      shift1 = record_log[from].shift1;
+      gain   = record_log[from].gain;
+    end
+    return 1'b1;
+  end
+  if (from < 0) from = 0;
   for (int r = from; r < record_log.size(); r++) begin
     if (record_log[r].last >= first && record_log[r].first <= last) begin
       if (record_log[r].shift0 < shift0) shift0 = record_log[r].shift0;
@@ -1154,8 +1164,8 @@ task automatic test_search_held_inside();
   $display("search_held_inside: %0d takes, %0d requests, %0d late, %0d missed, %0d snp_sss starts",
            takes_seen, search_requests, late_requests, missed_requests, sss_starts);
   if (takes_seen != 3) fail($sformatf("%0d takes, expected 3", takes_seen));
-  if (missed_requests == 0 || missed_requests >= 4)
-    fail($sformatf("%0d windows missed at their load, expected 1 to 3 of marker 3",
+  if (missed_requests != 3)
+    fail($sformatf("%0d windows missed at their load, expected the first 3 of marker 3",
                    missed_requests));
   if (seq_cand_lock != 0) fail($sformatf("candidates %b still locked", seq_cand_lock));
   sss_delay_of[0] = -1;
