@@ -88,9 +88,9 @@ The handshake rules are given in the Internal interfaces section of
      - Search window.
    * - ``seq_fft_req_late``
      - 1
-     - Search window requested more than 1,536 samples after its first
-       sample. It is transformed at once as an overrun. Low on data and SSB
-       requests.
+     - Search window that is older than the input buffer holds, or that
+       snp_seq has no full symbol record of (see :doc:`seq`). It is
+       transformed at once as an overrun. Low on data and SSB requests.
    * - ``seq_fft_req_rot_inc``, ``seq_fft_req_rot_offset``
      - 32, 12
      - Derotation increment and sample offset of a search window.
@@ -388,7 +388,8 @@ sample is read at least 511 reads after the first, snp_fe must write sample
 The 16-bit age is exact while a request starts less than 32,768 samples
 after its first sample. snp_seq requests a data or SSB window with the
 symbol record that covers it, and a search window once it is complete, with
-``seq_fft_req_late`` set if it is then more than 1,536 samples old. A search
+``seq_fft_req_late`` set if it is then more than 1,536 samples old or lacks
+a record. A search
 window can wait for snp_sss for several search periods, but it waits in
 snp_seq, where its age is formed in 32 bits (see :doc:`seq`). Once accepted,
 a request waits only for the requests ahead of it in its queue (at most

@@ -1179,10 +1179,13 @@ Errors
    * - Job late at dispatch, no free bank
      - Job rejected before it reads anything, event record, status bit,
        ``JOB_REJECT`` interrupt
-   * - FFT overrun: a window not read before its first sample is overwritten
+   * - FFT overrun: a window not read before its first sample is
+       overwritten, or a search window without a full symbol record
      - The symbol's REs are written as zero and every job that reads them
        carries the error flag on those beats, ``STATUS.FFT_OVERRUN``,
-       ``OVERRUN`` interrupt, the job's event code is 1
+       ``OVERRUN`` interrupt, the job's event code is 1. A search reads a
+       zeroed window like any other, its records carry no flag and it ends
+       with event code 0
    * - Strobe closer than 8 cycles
      - Strobe ignored, ``STATUS.STROBE_GAP``
    * - Event FIFO full

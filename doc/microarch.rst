@@ -306,9 +306,9 @@ Input buffer and scheduler
   its window is complete, and a complete data or SSB window starts ahead of
   a search window (see :doc:`fft`). A request whose first sample is more
   than 1,536 samples older than the counter when its read starts is an
-  overrun, and so is a search window that snp_seq requests that late. No
-  buffer read is made for it, and the symbol is transformed as all zero and
-  marked overrun.
+  overrun, and so is a search window that snp_seq requests that late or
+  has no full symbol record of. No buffer read is made for it, and the
+  symbol is transformed as all zero and marked overrun.
 
 Input
   Each buffer word gives one sample of both antennas. Antenna ``a`` enters
@@ -446,7 +446,8 @@ FFT requests (snp_seq to snp_fft)
   names is complete or completes within the 36-sample advance of the
   request. A search window has ``seq_fft_req_search`` high and its search
   slot on ``seq_fft_req_sym``, and ``seq_fft_req_late`` high if snp_seq
-  requests it more than 1,536 samples after its first sample.
+  requests it more than 1,536 samples after its first sample or has no full
+  symbol record of it.
   ``fft_done_valid`` pulses after the last output of the request.
 
 Inverse requests (snp_chest to snp_fft)

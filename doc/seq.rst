@@ -316,11 +316,12 @@ after the bursts of marker ``L`` have been read, so a burst that crosses the
 end of the last period still counts.
 
 A request that waits for a read keeps its samples only while the input
-buffer holds them, 1,536 samples after the window completes. With the
-default ``SEARCH_PERIOD`` of 153,600 samples a candidate's bursts are a
-period apart and no request waits. A held take whose windows begin before
-snp_sss has finished reading the burst before can wait past that limit, and
-:doc:`known_issues` lists the case.
+buffer holds them, up to 1,536 samples after the window's first sample.
+With the default ``SEARCH_PERIOD`` of 153,600 samples a candidate's bursts
+are a period apart and no request waits. A held take whose windows begin
+before snp_sss has finished reading the burst before waits past that limit,
+and its windows are then transformed as overruns (see Search). The
+:doc:`known_issues` page lists the search periods at which this happens.
 
 A search that finds no candidate ends the same way as one with records, so
 snp_sss must answer the end pulse even when it writes no record. A soft
@@ -906,8 +907,8 @@ in bits ``[w c + w - 1 : w c]``.
    * - ``seq_fft_req_late``
      - out
      - 1
-     - Search window requested more than 1,536 samples after its first
-       sample, transformed as an overrun; zero on slot requests
+     - Search window to be transformed as an overrun (see the Windows rule
+       of Search), zero on slot requests
    * - ``seq_grid_ramp_valid``, ``seq_grid_ramp_bank``,
        ``seq_grid_ramp_sym``, ``seq_grid_ramp_delay``
      - out
