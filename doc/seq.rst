@@ -223,10 +223,10 @@ never loads or steps the NCO.
        32 bits of ``seq_count``. A window that no record can cover any
        more is ready at once and carries ``seq_fft_req_late`` whatever its
        age, because snp_seq has no record of some of its samples. That is
-       the case when its last sample lies before the first sample of the
-       last record at its load (a held take loaded after its windows have
-       passed), or when a record that starts after its last sample arrives
-       while it waits. A window waits only until snp_sss has read its
+       the case when its first sample lies before the first sample of the
+       last record at its load, so that an earlier record holds part of it
+       (a held take loaded after its windows have begun), or when a record
+       that starts after its last sample arrives while it waits. A window waits only until snp_sss has read its
        candidate's burst before, behind at most the other candidates and
        the SSB jobs (see :doc:`sss`). That takes milliseconds, far less than
        the 2^31 samples within which the 32-bit comparisons of snp_seq are
@@ -255,10 +255,10 @@ The shifts and gain tag of a search request come from the symbol records of
 snp_fe whose symbols overlap the window. Each shift is the smaller of the
 overlapping records' shifts, and the gain tag is the later record's. Every
 record that a window overlaps has the same gain tag, because no gain change
-lands inside a burst (see `Gain hold`_). A window that is ready with no
-record covering its last sample takes them only from the last record at its
-load and the records that arrived while it waited, and it has shifts of 15
-and a gain tag of 0 if none of these overlaps it. snp_seq_window keeps
+lands inside a burst (see `Gain hold`_). A window that is late for want of
+records takes them only from the last record at its load and the records
+that arrived while it waited, and it has shifts of 15 and a gain tag of 0 if
+none of these overlaps it. snp_seq_window keeps
 the start and length of every symbol of the current slot to give each
 record its sample range, and the last record, so that a window that starts
 before its take still sees the symbol it starts in. Windows are compared in
@@ -316,11 +316,12 @@ after the bursts of marker ``L`` have been read, so a burst that crosses the
 end of the last period still counts.
 
 A request that waits for a read keeps its samples only while the input
-buffer holds them, 1,536 samples after the window completes. With the
-default ``SEARCH_PERIOD`` of 153,600 samples a candidate's bursts are a
-period apart and no request waits. A held take whose windows begin before
-snp_sss has finished reading the burst before can wait past that limit, and
-:doc:`known_issues` lists the case.
+buffer holds them, up to 1,536 samples after the window's first sample.
+With the default ``SEARCH_PERIOD`` of 153,600 samples a candidate's bursts
+are a period apart and no request waits. A held take whose windows begin
+before snp_sss has finished reading the burst before waits past that limit,
+and its windows are then transformed as overruns (see Search). The
+:doc:`known_issues` page lists the search periods at which this happens.
 
 A search that finds no candidate ends the same way as one with records, so
 snp_sss must answer the end pulse even when it writes no record. A soft
@@ -906,8 +907,8 @@ in bits ``[w c + w - 1 : w c]``.
    * - ``seq_fft_req_late``
      - out
      - 1
-     - Search window requested more than 1,536 samples after its first
-       sample, transformed as an overrun; zero on slot requests
+     - Search window to be transformed as an overrun (see the Windows rule
+       of Search), zero on slot requests
    * - ``seq_grid_ramp_valid``, ``seq_grid_ramp_bank``,
        ``seq_grid_ramp_sym``, ``seq_grid_ramp_delay``
      - out
@@ -1151,8 +1152,8 @@ snp_seq also keeps its load condition. snp_csr has no harness.
        its bank
    * - ``seq_search_held_inside``
      - The same search with reads of 9,000 samples, so that the take of
-       marker 3 loads while its windows go by. The 2 windows that ended
-       before the last record are missed, the others complete against the
+       marker 3 loads while its windows go by. The 3 windows that began
+       before the last record are missed, the last completes against the
        records, all 4 are late from the wait for the read, and the search
        ends and releases its bank
    * - ``seq_search_record_gap``
