@@ -473,9 +473,10 @@ against 20 mW. One reviewer worked cases through the revised plan.
 Faults found in the built design
 --------------------------------
 
-The cases below were worked at the top level against the interface
-specification after the third design was built. Each held against the RTL,
-and the RTL, the model, the flow or a checker was changed.
+The cases below were worked against the interface specification after the
+third design was built. Each held against the RTL. The RTL, the model, the
+flow or a checker was changed for every case with a fix, and a case marked
+None yet is listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -692,7 +693,51 @@ and the RTL, the model, the flow or a checker was changed.
        its first sample is aged in 16 bits, so it is transformed from the
        samples 65,536 later without an overrun flag.
      - high
-     - None yet. snp_seq_window knows the full age and could send such a
-       window as an overrun.
-     - ``top_search_late_window``, ``top_search_late_window_period_20000``
-       (known failures)
+     - snp_seq_window compares each window's start with ``seq_count`` in
+       32 bits and sends one older than the buffer limit with
+       ``seq_fft_req_late``. snp_fft serves a late request at once as an
+       overrun.
+     - ``top_search_late_window``, ``top_search_late_window_period_20000``,
+       ``seq_search_late``, ``fft_search_late``
+   * - T31
+     - A search with ``SEARCH_PERIOD`` 4,500, ``BURSTS`` 4, one candidate
+       and snp_sss reads of 15,000 samples. The take of marker 3 was held
+       and loaded after its windows had passed. They lay wholly before the
+       last symbol record, no later record could cover them, and the
+       search never ended. The four-cell search of T30 with ``BURSTS`` 4
+       hung the same way.
+     - high
+     - A window that starts before the last record at its load, or that a
+       later record skips, is ready at once and late.
+     - ``seq_search_held_past``, ``seq_search_record_gap``,
+       ``top_search_late_window_bursts4``
+   * - T32
+     - The take of T31 with reads of 9,000 samples loads while its windows
+       go by. A window that began before the last record at its load took
+       its shifts from that record only, so an earlier record's smaller
+       shift was lost (four of seven seeds).
+     - medium
+     - Such a window is missed and late too.
+     - ``seq_search_held_inside``
+   * - T33
+     - The late decision formed a 32-bit age after the 16-to-1 request
+       select. At synthesis the path from ``seq_req_ready`` into the
+       request queue went from +8.13 ns to -1.21 ns of slack.
+     - medium
+     - Each window compares its own start, and the select takes one bit.
+     - ``make synth DESIGN=snp_seq``
+   * - T34
+     - The four-cell search of T30 with ``BURSTS`` 5. A candidate that
+       falls two bursts behind snp_sss has a burst loaded, a take held and
+       a third take due, and one burst is lost.
+     - high
+     - None yet. The take gap proposed for T29 would drop such takes.
+     - ``top_search_late_window_bursts5`` (known failure)
+   * - T35
+     - A connected receiver with a sample-clock offset of 20 ppm. ``G``
+       gains 153.6 samples a second in 16 bits and wraps after 213 s, so
+       every later boundary is placed 65,536 samples off.
+     - high
+     - None yet. The offset has the width that the register map gives it,
+       and a wider one changes the map. Listed in the known issues.
+     - Not run

@@ -80,21 +80,6 @@ that no registered test catches yet.
        has read the estimate that covers the job's last symbol, which needs
        both symbols of the pair, and a soft reset returns the stream to
        idle. No legal run is known to reach this state.
-   * - Search that never ends with ``BURSTS`` 4 at a short period
-     - The scene of ``top_search_late_window`` with
-       ``+stim_set=search.bursts=4;slots=32``, and the noise of the second
-       run from sample 123,680, never ends in either run. The period-4 windows
-       of candidates 2 and 3 are never requested, no search window is
-       requested after sample 177,239, and at sample 420,704 ``CTRL.BUSY``
-       is still set with ``SEARCH_STATUS`` 0x0fe1. In the same run the
-       period-3 windows of candidate 3, requested 107,860 samples late, are
-       done at sample 201,224 without an overrun, from the samples 131,072
-       later. The cause is not known.
-   * - Second held take with ``BURSTS`` 5 at a short period
-     - The same scene with ``+stim_set=search.bursts=5;slots=36`` stops in
-       its first run about 150 samples after the start of period 5 (sample
-       122,680) on the snp_seq checker ``a_one_held_take`` (second take held
-       for a candidate, one burst lost).
 
 Design limits
 -------------
@@ -230,6 +215,16 @@ Design limits
        4,096-cycle allowance in the same stretch could push a search window
        past the limit, and it would then be written as zeros with its
        overrun flag. This is reasoned, not run.
+   * - Overrun search windows in the records
+     - A search window zeroed as an overrun is read by snp_sss like any
+       other, and its record carries no mark of it. Only
+       ``STATUS.FFT_OVERRUN`` and the ``OVERRUN`` interrupt tell you that
+       some burst of the search was lost.
+   * - Missing record under the start of a search window
+     - A window whose first samples lie in a symbol that snp_fe never
+       records, while a later record covers its end, completes with the
+       later record's shifts and is not marked late. snp_fe skips no record
+       while a search runs, so this is reasoned and not run.
    * - Soft reset after the model's search end
      - The model runs snp_sss at once and can end a search up to about
        50,000 samples before the block. A soft reset between the two ends
@@ -243,11 +238,14 @@ Design limits
        ``SEARCH_PERIOD`` below about 56,000 samples and four candidates, or a
        held take whose first window begins soon after the 2,048-sample gap
        behind the candidate's last burst, it can wait longer than the input
-       buffer holds the window. The FFT then flags an overrun and the burst
-       differs from the model, which reads its samples from an unbounded
-       history. Each burst that waits adds one read to the end of the
-       search. ``top_search_period_4500`` reaches this case (see Failing
-       tests).
+       buffer holds the window. The window is then zeroed as an overrun,
+       however late it comes, and the burst differs from the model, which
+       reads its samples from an unbounded history. Each burst that waits
+       adds one read to the end of the search. A candidate that falls two
+       bursts behind loses one (``top_search_late_window_bursts5``).
+       ``top_search_period_4500`` reaches this case too, and
+       ``top_search_late_window`` and its variants check that the records
+       of such a search do not depend on samples after its last burst.
    * - Dropped take of a moved candidate
      - A take whose first window would begin less than 2,048 samples after
        the end of the same candidate's last burst is dropped (model and RTL),
@@ -289,6 +287,15 @@ Design limits
        hardware does not check it. After a step later, a symbol 13 of up to
        1,023 samples takes its level over the whole span, so the AGC level
        can read up to about 2 units high.
+   * - Timing offset of a long drift
+     - ``D`` and ``G`` are 16-bit signed (``TIMING``, ``TRK_TIMING``), and
+       the drift accumulator adds the sample-clock offset to ``G`` without
+       end. ``G`` therefore wraps once the cell timing has drifted 32,768
+       samples from ``ORIGIN``, 213 s after enable at 20 ppm and 85 s at
+       50 ppm, and every later boundary is placed 65,536 samples off. The
+       timing loop cannot recover from it. Software must disable the block
+       and write a new ``ORIGIN`` before that. This is reasoned from the
+       RTL and the model, which keeps the same width, and not run.
    * - Delay range of the timing loop
      - The profile of an LS comb repeats every 128 samples for type 1 and
        85.3 samples for type 2, so snp_trk searches the first path from -64
@@ -421,34 +428,23 @@ Failing tests
        window of a candidate being read is requested only after that read.
        snp_sss reads one candidate in about 13,600 samples, so the seven
        reads end at sample 104,118, after the testbench has stopped waiting
-       (about sample 71,400, ``CTRL`` still busy). Two bursts are then
-       overrun and zeroed with ``STATUS.FFT_OVERRUN`` set, one is read
-       from the wrong samples (see ``top_search_late_window``), and records
-       0 to 2 and ``STATUS`` differ from the model, which reads every burst
-       at once. A take gap of about 55,000 samples instead of 2,048, in the
-       RTL and the model, would drop such takes. It is not built.
-   * - ``top_search_late_window``
-     - snp_fft ages a search request on the low 16 bits of the sample
-       count, and snp_seq_window sends only the low 16 bits of the window
-       start. A window requested 32,768 to 67,072 samples after its first
-       sample is therefore transformed, once the age has wrapped, from the
-       samples 65,536 later, with no overrun flag. A request is this late
-       only when it waits for snp_sss at a short ``SEARCH_PERIOD`` (see
-       Search period against the snp_sss time). In this search of four
-       cells at ``SEARCH_PERIOD`` 28,000 the period-3 windows of candidate 2
-       (search slots 8 to 11, first sample 69,379 for slot 8) wait for
-       snp_sss and are requested at sample 126,400, 55,377 to 57,021
-       samples late. They are done at samples 135,688 to 137,332 without an
-       overrun, so record 2 takes up the noise that the second run adds
-       from sample 95,680, and its words 2 and 3 differ between the runs.
-       Records 0, 1 and 3 and ``STATUS`` (0x020, from the overruns of
-       candidates 1 and 3) are the same.
-   * - ``top_search_late_window_period_20000``
-     - The same fault at ``SEARCH_PERIOD`` 20,000. The period-3 windows of
-       candidate 2 are requested at sample 118,172, 63,949 to 65,593
-       samples late, and done without an overrun at samples 118,888 to
-       120,532. Slot 8 is 65,593 samples late, so its 16-bit age is 57 with
-       bit 15 clear. Record 2 differs between the runs.
+       (about sample 71,400, ``CTRL`` still busy). The bursts that waited
+       past the buffer limit are zeroed as overruns with
+       ``STATUS.FFT_OVERRUN`` set, among them search slots 8 to 11, which
+       are requested at sample 77,003, 62,973 to 64,617 samples late, and
+       records 0 to 2 and ``STATUS`` differ from the model, which reads
+       every burst at once. A take gap of about 55,000 samples instead of
+       2,048, in the RTL and the model, would drop such takes. It is not
+       built.
+   * - ``top_search_late_window_bursts5``
+     - The scene of ``top_search_late_window`` (four cells,
+       ``SEARCH_PERIOD`` 28,000) with ``BURSTS`` 5. snp_sss reads the
+       lowest ready candidate first, so a higher candidate falls behind,
+       and at the marker of period 5 one has a burst loaded, a take held
+       and a third take due. The snp_seq checker ``a_one_held_take`` stops
+       the first run about 150 samples into period 5 (sample 122,830),
+       because snp_seq keeps one held take and that burst would be lost.
+       This is a further case of Search period against the snp_sss time.
    * - ``top_gate_equiv_soft_reset``, ``top_gate_equiv_drx``
      - Beats leave up to 6 cycles later with gating on than with it off,
        with the same contents and order (see Design limits).

@@ -82,8 +82,8 @@ scenes that repeat a feature over many slots, the further seeds and variants,
 and the characterization runs. ``make test-long`` runs it, and it must pass
 before a change of the RTL lands. A test keeps its cycle limit, plusargs and
 checks in either tier. Every known failure but
-``top_search_late_window_period_20000`` is in the CI tier, where it runs and
-is reported as ``XFAIL`` (or ``XPASS``).
+``top_search_late_window_bursts5`` is in the CI tier, where it runs and is
+reported as ``XFAIL`` (or ``XPASS``).
 
 You put a row in the long tier by writing ``,long`` after its status in
 ``tests.tsv`` (``must-pass,long`` or ``known-fail,long``). A row without it
@@ -104,14 +104,15 @@ with 149 of the 211 top-level tests. The long tier holds the other 62:
        ``_trial_2``, ``_noise_best``, ``_gating``, ``_nco_commit``,
        ``_sco_15``, ``_sco_50``, ``_pdsch``, ``_soft_reset``,
        ``_soft_reset_burst``, ``_straddle_kept``, ``_cfo_0_5``,
-       ``_cfo_2_5``, the known failure ``_late_window_period_20000``,
+       ``_cfo_2_5``, ``_late_window_period_20000``,
+       ``_late_window_bursts4``, the known failure ``_late_window_bursts5``,
        ``top_gate_equiv_search`` and the eight
        ``top_search_target_<seed>``, 17 to 80 slots each
      - ``top_search_clean_cfo`` (a whole search, all four SSBs found),
        ``_first_burst``, ``_straddle_replaced``, ``_cfo_1_5``,
        ``_shared_root``, ``_ssb_bank``, ``_nco_hold``, ``_reset_mid``,
-       ``_drx``, ``_window`` (``WINDOW`` 36) and the known failure
-       ``_shared_root_ids``, the SSB jobs ``top_ssb_job``, ``_pbch``,
+       ``_drx``, ``_window`` (``WINDOW`` 36), ``_late_window`` and the
+       known failure ``_shared_root_ids``, the SSB jobs ``top_ssb_job``, ``_pbch``,
        ``_pbch_kssb`` (random back-pressure), ``_pdsch``, ``_pbch_gating``,
        ``_job_gating`` and ``_window`` (``WINDOW`` 0, 18 and 36)
    * - Tracking over 20 to 200 slots: ``top_track_sco``, ``_sco_only``,
@@ -720,7 +721,7 @@ to ``top_search_drx`` also set ``+nco_check``, except
      - The same scene with ``SEARCH_PERIOD`` 4,500, so that the takes of
        marker 2 load. The search must end with its records and event, equal
        to the model's.
-   * - ``top_search_late_window`` (known failure)
+   * - ``top_search_late_window``
      - Four cells at 30 dB, each with one SSB every 28,000 samples and a
        CFO below half a spacing, their PSS 300, 1,100, 1,900 and 2,700
        samples into each search period. The search (``SEARCH_PERIOD``
@@ -734,11 +735,20 @@ to ``top_search_drx`` also set ``+nco_check``, except
        as its windows are complete and has no snp_sss read time, so at this
        ``SEARCH_PERIOD`` its records differ from the block's (see
        :doc:`known_issues`, Search period against the snp_sss time).
-   * - ``top_search_late_window_period_20000`` (known failure)
+   * - ``top_search_late_window_period_20000``
      - The same cells and search with SSBs and ``SEARCH_PERIOD`` every
        20,000 samples, and the noise from sample 71,680. One window of
        candidate 2 is requested 65,593 samples late, so its 16-bit age has
        bit 15 clear.
+   * - ``top_search_late_window_bursts4``
+     - The search of ``top_search_late_window`` with ``BURSTS`` 4 and the
+       noise from sample 123,680. Held takes of the higher candidates load
+       after their windows have begun, and the search must still end with
+       the same four records in both runs.
+   * - ``top_search_late_window_bursts5`` (known failure)
+     - The same with ``BURSTS`` 5 and the noise from sample 151,680. A
+       candidate meets a third take with one held, and ``a_one_held_take``
+       stops the run.
    * - ``top_ssb_job``, ``top_ssb_pbch``
      - SSB 0 and 3 of the second half-frame (``K_SSB`` 6), residual CFO
        150 Hz, records and PBCH beats bit-exact. ``top_ssb_pbch`` also
