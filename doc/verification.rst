@@ -1122,10 +1122,12 @@ from a fixed random source, half of them in control logic, and a fault from
 the fixed operator list of ``scripts/mutants.py``. At most two rows may carry
 a waiver, with its reason in the table.
 
-The 32 rows are 22 on the first eight units, six on the common modules and
-four on the search and tracking units. ``make mutants MUTANT_CORES=2`` at
-commit 0ba7fca gave 26 killed, 4 proved equivalent and 2 survived (M002 and
-M013, both waived). M035, a changed word of the PSS reference table, is killed
+The 34 rows are 24 on the first eight units, six on the common modules and
+four on the search and tracking units. M038 and M039 turn the late decision
+of search windows in snp_seq and snp_fft into an and, and
+``make mutants ROWS="M038 M039"`` kills both. ``make mutants MUTANT_CORES=2``
+at commit 0ba7fca gave 26 killed, 4 proved equivalent and 2 survived (M002
+and M013, both waived) on the other 32. M035, a changed word of the PSS reference table, is killed
 by ``tables_pss_ref`` and not by the ``pss_*`` tests. M036, on the gate enable
 of the snp_sss product window, is killed by the bit-exact ``sss_*_model``
 tests and not by the other ``sss_*`` tests.
