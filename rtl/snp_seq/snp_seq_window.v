@@ -228,22 +228,26 @@ module snp_seq_window (
   // before that record ready and late at once, because part of it lies in an
   // earlier record that is no longer held (a held take loaded after its
   // windows have begun).
+  reg [SNP_INDEX_W-1:0] seq_new_lead[0:REQS-1];
   reg [REQS-1:0] seq_new_reach;
   reg [REQS-1:0] seq_new_overlap;
   reg [REQS-1:0] seq_new_complete;
   reg [REQS-1:0] seq_new_passed;
 
+  // Test both the reach and the start of a window on the lead of its last
+  // sample over the record, so that one subtract serves both
   always @(*) begin
     for (match = 0; match < REQS; match = match + 1) begin
       seq_new_first[match] = seq_load_first[SNP_INDEX_W*(match/SNP_SSB_SYMBOLS)+:SNP_INDEX_W] +
           SNP_SSB_SPACING * (match % SNP_SSB_SYMBOLS);
       seq_new_last[match] = seq_new_first[match] + WINDOW_LAST;
-      seq_new_reach[match] = $signed(seq_new_last[match] - seq_rec_first_s1) >= 0;
+      seq_new_lead[match] = seq_new_last[match] - seq_rec_first_s1;
+      seq_new_reach[match] = $signed(seq_new_lead[match]) >= 0;
       seq_new_overlap[match] = seq_rec_seen &&
           $signed(seq_rec_last_s1 - seq_new_first[match]) >= 0 && seq_new_reach[match];
       seq_new_complete[match] = seq_new_overlap[match] &&
           $signed(seq_rec_last_s1 - seq_new_last[match]) >= 0;
-      seq_new_passed[match] = seq_rec_seen && $signed(seq_new_first[match] - seq_rec_first_s1) < 0;
+      seq_new_passed[match] = seq_rec_seen && $signed(seq_new_lead[match]) < $signed(WINDOW_LAST);
     end
   end
 
