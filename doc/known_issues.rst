@@ -528,10 +528,17 @@ Checks not met or not run
        was stopped in detailed routing after its first pass left 32,047
        violations, on a host loaded with eight other builds, and that of
        snp_eq in detailed placement, to free the cores for the final test
-       runs. No other unit has been placed. At unit synthesis, before
-       fanout buffering, at the slow corner: snp_fe meets with +0.651 ns
-       (b6b3b9c), snp_eq met with zero slack (ddc50ea), snp_fft misses by
-       0.359 ns in a rotator multiplier (6e7099e), snp_chest by 8.823 ns
+       runs. Placed snp_seq (``make place DESIGN=snp_seq`` at 549eb51)
+       misses setup by 7.595 ns at the slow corner on the search hold end
+       and by about 5.6 ns on the take and load of a burst into the window
+       state, paths that start at unit ports (see ``syn/README.rst``). The
+       late rule of search windows adds about 1.8 ns to the second group.
+       Registering the loaded window starts before their compares would
+       take the load off those paths, and it is not built. At unit
+       synthesis, before fanout buffering, at the slow corner: snp_fe meets
+       with +0.651 ns (b6b3b9c), snp_eq met with zero slack (ddc50ea),
+       snp_fft misses by 0.671 ns in a rotator multiplier (c54366e),
+       snp_chest by 8.823 ns
        (498b362) and snp_sss by 19.184 ns (9ac42bb), the last two on
        unbuffered nets of hundreds of loads. Gate enables that come
        straight from a port or from unregistered decodes (``trx_strobe``,
@@ -543,8 +550,11 @@ Checks not met or not run
        not run on the landed RTL.
    * - Area
      - Cells without synthesis buffers at unit synthesis: snp_chest
-       227,687 (498b362), snp_eq 144,891 (5be8435), snp_fft 159,245
-       (6e7099e), snp_sss 84,423 (9ac42bb), snp_fe 34,958 (b6b3b9c). The
+       227,687 (498b362), snp_eq 144,891 (5be8435), snp_fft 159,672
+       (c54366e), snp_sss 84,423 (9ac42bb), snp_seq 48,140 (549eb51),
+       snp_fe 34,958 (b6b3b9c). The late rule of search windows costs
+       snp_seq about 2,600 of its cells, most of them the window age
+       compares. The
        first three are above the 100,000 cells that power rule 11 allows.
        The second filter lane of snp_chest costs about 31,800 of its cells.
        No other unit was synthesized after the open estimate read of
