@@ -11,6 +11,7 @@ FREQ = 0x01
 SCO = 0x02
 TIMING = 0x04
 DS_CLASS = 0x08
+RECORD = 0x10
 
 
 def gains(freq_kp=0, freq_ki=0, sco_k=0, time_k=0, time_hyst=0, path_thr=0):
@@ -109,6 +110,20 @@ def cases():
         {"TRK_CFG": FREQ | gains(freq_kp=1), "NCO_INC": nco_inc(1500.0)},
         setup={"timed": [{"at": 8 * 7680 - 3000, "register": "NCO_INC",
                           "value": nco_inc(1200.0)}]})
+
+    # The drift scene stopped by CTRL.ENABLE low for 40.6 slots after slot 7 and resumed
+    # with ORIGIN unchanged, so the first boundary is the nominal start of slot 50. The
+    # first job after the restart is pushed once ENABLE is set again.
+    restart_jobs = [pdsch(slot, number) for number, slot in enumerate(list(range(8)) + list(range(50, 58)))]
+    restart_jobs[8]["job"]["push_at"] = -5000
+    yield "track_sco_restart", scene(
+        79, 58,
+        {"profile": "identity", "sco_ppm": 20.0},
+        restart_jobs,
+        {"TRK_CFG": SCO | TIMING | RECORD | gains(sco_k=1, time_k=0, time_hyst=1)},
+        setup={"window": 8,
+               "timed": [{"at": 8 * 7680 + 5000, "register": "CTRL", "value": 0},
+                         {"at": 50 * 7680 - 6000, "register": "CTRL", "value": 1}]})
 
     # Drift across a long idle gap between two groups of jobs
     # At 50 ppm the delay moves 0.38 samples within a slot, so the jobs interpolate in time

@@ -78,6 +78,19 @@ module tb_top;
   string            track_log;
   int               timing = 0;
 
+  // Tracking records and the drift-rate limit
+  bit               track_records = 0;
+  int               track_record_count = 0;
+  int               sco_target = 0;
+  int               sco_limit = -1;
+  int               sco_limit_from = 0;
+  int               sco_checked = 0;
+  longint           sco_worst = 0;
+  int               sco_worst_slot = -1;
+  int               sco_resume = -1;
+  int               sco_resume_wanted = 0;
+  int               sco_resume_updates = 0;
+
   `include "tb_top_window.svh"
 
   // Cycle count, progress and watchdog
@@ -833,6 +846,121 @@ module tb_top;
     end
   endtask
 
+  // Options of the tracking checks
+  function automatic void track_setup();
+    string text;
+    track_records = $test$plusargs("track_records");
+    if (!$value$plusargs("sco_limit=%d", sco_limit)) sco_limit = -1;
+    if (!$value$plusargs("sco_limit_from=%d", sco_limit_from)) sco_limit_from = 0;
+    if (sco_limit >= 0 && !$value$plusargs("expect_sco=%d", sco_target))
+      fail("track: +sco_limit needs +expect_sco");
+    if ($value$plusargs("sco_resume=%s", text)
+        && $sscanf(text, "%d:%d", sco_resume, sco_resume_wanted) != 2) begin
+      fail($sformatf("track: +sco_resume=%s is not <slot>:<updates>", text));
+      sco_resume = -1;
+    end
+  endfunction
+
+  // Drift rate against the injected offset from a slot on, independent of the model
+  function automatic void check_sco_limit(int slot, bit [31:0] value, string source);
+    longint deviation;
+    if (sco_limit < 0 || slot < sco_limit_from) return;
+    deviation = longint'(int'(value)) - longint'(sco_target);
+    if (deviation < 0) deviation = -deviation;
+    sco_checked++;
+    if (deviation > sco_worst) begin
+      sco_worst = deviation;
+      sco_worst_slot = slot;
+    end
+    if (deviation > longint'(sco_limit))
+      fail($sformatf(
+           "track: slot %0d %s drift rate %0d lies %0d from the offset %0d, limit %0d",
+           slot,
+           source,
+           int'(value),
+           deviation,
+           sco_target,
+           sco_limit
+           ));
+  endfunction
+
+  // Tracking records in FIFO order, each equal to the model's
+  task automatic drain_track_records(int slot);
+    bit [31:0] record   [4];
+    int        expected [4];
+    for (int number = 0; number <= SNP_MEAS_DEPTH; number++) begin
+      read_meas(record);
+      if (!record[0][SNP_MEAS_VALID_BIT]) break;
+      if (number == SNP_MEAS_DEPTH) begin
+        fail("track: MEAS0 still valid after draining the FIFO depth");
+        break;
+      end
+      track_record_count++;
+      if (record[0][SNP_MEAS_TYPE_LSB+:SNP_MEAS_TYPE_W] != SNP_MEAS_TRACK)
+        fail($sformatf("track: %s is not a tracking record", record_text(record)));
+      if (snp_model_top_next_meas(expected) != SNP_MODEL_OK)
+        fail($sformatf("track: %s read in slot %0d, model has no record", record_text(record), slot));
+      else if (record[0] != 32'(expected[0]) || record[1] != 32'(expected[1])
+               || record[2] != 32'(expected[2]) || record[3] != 32'(expected[3]))
+        fail($sformatf(
+             "track: record read in slot %0d, expected %s, seen %s",
+             slot,
+             record_text(
+                 '{32'(expected[0]), 32'(expected[1]), 32'(expected[2]), 32'(expected[3])}
+             ),
+             record_text(
+                 record
+             )
+             ));
+      note($sformatf(
+           "track: record of slot count %0d read in slot %0d, present %03b (timing, sample clock, frequency), sco %0d",
+           record[0][SNP_MR_SLOT_LSB+:SNP_MR_SLOT_W],
+           slot,
+           record[0][SNP_MR_PRESENT_LSB+:3],
+           int'(record[2])
+           ));
+      check_sco_limit(slot, record[2], "record");
+      if (sco_resume >= 0 && slot > sco_resume && record[0][SNP_MR_PRESENT_LSB+1])
+        sco_resume_updates++;
+    end
+  endtask
+
+  // Records left at the end, and the summary of the drift-rate limit
+  task automatic finish_track_records();
+    int expected[4];
+    if (track_records) begin
+      drain_track_records(track_slots);
+      if (snp_model_top_next_meas(expected) == SNP_MODEL_OK)
+        fail($sformatf("track: model holds record %08h %08h %08h %08h that the block never wrote",
+                       expected[0], expected[1], expected[2], expected[3]));
+      note($sformatf("track: %0d tracking records read", track_record_count));
+      if (track_record_count == 0) fail("track: +track_records given and no tracking record read");
+    end
+    if (sco_limit >= 0) begin
+      note($sformatf(
+           "track: %0d drift rates from slot %0d on, largest distance %0d from the offset %0d in slot %0d, limit %0d",
+           sco_checked,
+           sco_limit_from,
+           sco_worst,
+           sco_target,
+           sco_worst_slot,
+           sco_limit
+           ));
+      if (sco_checked == 0) fail("track: no drift rate read within the limit window");
+    end
+    if (sco_resume >= 0) begin
+      note($sformatf(
+           "track: %0d drift-rate updates read after slot %0d, at least %0d wanted",
+           sco_resume_updates,
+           sco_resume,
+           sco_resume_wanted
+           ));
+      if (!track_records) fail("track: +sco_resume needs +track_records");
+      if (sco_resume_updates < sco_resume_wanted)
+        fail("track: too few drift-rate updates after the restart");
+    end
+  endtask
+
   // Loop outputs in the middle of every slot, against the model, optionally logged
   task automatic track_history(int slots, string path);
     int        handle;
@@ -858,6 +986,7 @@ module tb_top;
       void'(snp_model_top_reg_read(int'(SNP_REG_TRK_SCO), expected));
       if (sco != 32'(expected))
         fail($sformatf("track: slot %0d TRK_SCO %08h, model %08h", slot, sco, expected));
+      check_sco_limit(slot, sco, "TRK_SCO");
       apb.read_ok(SNP_REG_TRK_TIMING, timing_word);
       void'(snp_model_top_reg_read(int'(SNP_REG_TRK_TIMING), expected));
       if (timing_word[15:0] != 16'(expected))
@@ -883,6 +1012,7 @@ module tb_top;
       drain_events(done, rejected);
       early_done += done;
       early_rejected += rejected;
+      if (track_records) drain_track_records(slot);
     end
     if (handle != 0) $fclose(handle);
     track_done = 1;
@@ -1008,6 +1138,7 @@ module tb_top;
     track_done = 1;
     if ($value$plusargs("track_slots=%d", track_slots)) begin
       if (!$value$plusargs("track_log=%s", track_log)) track_log = "";
+      track_setup();
       track_done = 0;
       fork
         track_history(track_slots, track_log);
@@ -1029,6 +1160,7 @@ module tb_top;
     end
     wait_beats(limit);
     while (!track_done) @(posedge clk);
+    finish_track_records();
 
     if (board.model_only) begin
       board.report();
