@@ -91,7 +91,7 @@ should go to the long tier, unless it is the only test that reaches a
 feature, a cover point or a mutant.
 
 Every unit test, and so every test that a mutant row names, is in the CI tier,
-with 148 of the 209 top-level tests. The long tier holds the other 61:
+with 149 of the 210 top-level tests. The long tier holds the other 61:
 
 .. list-table::
    :header-rows: 1
@@ -119,7 +119,8 @@ with 148 of the 209 top-level tests. The long tier holds the other 61:
        fills the measurement FIFO), ``top_track_timing_dmrs`` and its
        ``_random`` form, ``top_ssb_freq_loop``, ``top_drx_trk_sleep``,
        ``top_drx_loop_drift_sleep``, and the known failures
-       ``top_track_cfo_ramp``, ``_random`` and ``_gating``
+       ``top_track_cfo_ramp``, ``_random``, ``_gating`` and
+       ``top_track_sco_restart``
    * - DRX: ``top_drx_drift``, ``top_ssb_awake_time``, ``top_power_ssb``,
        ``top_drx_ssb_bursts_loop``, ``_sleep_lead``, ``_pdsch_loop``,
        ``_loop_step_sleep``, ``_apb_single_wait``, ``_soft_reset_dmrs3``,
@@ -581,6 +582,18 @@ window.
        within 3 samples of the cell's drift (-17 samples), and every job
        after the gap must dispatch on the model's ``T + D`` with BER below
        10^-3 (212 wrong signs of 259,200).
+   * - ``top_track_sco_restart`` (known failure)
+     - The scene of ``top_track_sco`` with ``RECORD`` set and jobs in slots
+       0 to 7 and 50 to 57. ``CTRL.ENABLE`` is cleared 5,000 samples into
+       slot 8 and set again 6,000 samples before slot 50. ``ORIGIN`` stays
+       unchanged, as software that keeps its slots on one grid would leave
+       it, so the block resumes at slot 50 after 40.6 slots without
+       boundaries. The cell timing moves by 6.6 samples between the delay
+       measurements of slots 7 and 50, while the drift accumulator holds.
+       The tracking records are read in every slot and must equal the
+       model's. Every ``TRK_SCO`` read and record from slot 6 on must lie
+       within 5 ppm of the offset, at least four records after slot 50 must
+       carry the sample-clock bit, and the BER must stay below 10^-3.
    * - ``top_track_freq_pull``
      - A 300 Hz residual after search (``NCO_INC`` at 1,200 Hz, CFO
        1,500 Hz), ``FREQ`` on, ``FREQ_KP`` 1. ``NCO_INC + F`` must come

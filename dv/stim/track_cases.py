@@ -111,10 +111,11 @@ def cases():
         setup={"timed": [{"at": 8 * 7680 - 3000, "register": "NCO_INC",
                           "value": nco_inc(1200.0)}]})
 
-    # The drift scene stopped by CTRL.ENABLE low for 40.6 slots after slot 7 and resumed
-    # with ORIGIN unchanged, so the first boundary is the nominal start of slot 50. The
-    # first job after the restart is pushed once ENABLE is set again.
-    restart_jobs = [pdsch(slot, number) for number, slot in enumerate(list(range(8)) + list(range(50, 58)))]
+    # The 20 ppm scene with CTRL.ENABLE low from slot 8 to just before slot 50, resumed with
+    # ORIGIN unchanged. The first job after the restart is pushed only once ENABLE is set,
+    # because ENABLE must not be low while a job is queued.
+    restart_slots = list(range(8)) + list(range(50, 58))
+    restart_jobs = [pdsch(slot, number) for number, slot in enumerate(restart_slots)]
     restart_jobs[8]["job"]["push_at"] = -5000
     yield "track_sco_restart", scene(
         79, 58,
