@@ -37,7 +37,7 @@ Ports
    * - ``seq_count``
      - in
      - 64
-     - Sample counter. Bits 15:0 are used.
+     - Sample counter.
    * - ``seq_timing_d``
      - in
      - 16
@@ -183,12 +183,11 @@ profile pass starts, so a change applies from the next close or pass.
 Slots and attribution
 ---------------------
 
-snp_trk keeps the slot count ``m`` and the sample count
-``c_b = seq_count[15:0]`` of the latest boundary, and ``D(m)`` and
-``D(m - 1)``. Every input before the first boundary after reset is dropped.
-The time into the current slot is ``t = (seq_count[15:0] - c_b) mod 2^16``,
-formed from the live ``seq_count`` in every cycle. Each input is assigned to
-a slot as follows.
+snp_trk keeps the slot count ``m`` and the sample count ``c_b`` (all 64
+bits of ``seq_count``) of the latest boundary, and ``D(m)`` and ``D(m - 1)``.
+Every input before the first boundary after reset is dropped. The time into
+the current slot is ``t = (seq_count - c_b) mod 2^16``, formed from the live
+``seq_count`` in every cycle. Each input is assigned to a slot as follows.
 
 .. list-table::
    :header-rows: 1
@@ -225,6 +224,21 @@ start of symbol 13, before ``b(n + 1) + 1,400``, and the DMRS records and
 inverse transform follow within the measurement time of snp_chest, estimated
 at under 1,500 samples more when the DMRS lies in symbols 12 and 13. A late
 PDSCH (``K0 = 0``) measured as a backlog after the close contributes nothing.
+
+Slot ``m`` starts in step when its boundary lies one nominal slot after
+the boundary before, which snp_trk checks on all 64 bits:
+
+.. code-block:: text
+
+   c_b(m) - c_b(m - 1) = 7680 + D(m) - D(m - 1)
+
+Every boundary is in step while ``CTRL.ENABLE`` stays set, because snp_seq
+places one boundary per nominal slot and limits the change of ``D`` at a
+boundary (see :doc:`seq`). While ``ENABLE`` is low there are no boundaries
+and the slot count stops. The first boundary after ``ENABLE`` is set again
+is in step only if its nominal start ``S`` is one slot after the last one,
+as when no nominal slot was missed and ``ORIGIN`` is unchanged. The first
+boundary after reset is not in step.
 
 A slot that receives no input is never opened and gets no report, which
 snp_seq treats like a report with every presence bit low. The report of slot
@@ -336,8 +350,15 @@ has no DMRS record, has no delay measurement. ``rho`` is the mean ramp of
 the records when the DMRS symbols are evenly spaced (2 and 11, or 2, 5, 8
 and 11).
 
-The reference is ``tabs`` and the slot count ``nr`` of the latest slot with
-a delay measurement. With ``gap = (n - nr) mod 2^14`` from 1 to 4:
+The reference holds ``tabs_ref``, the ``tabs`` of the latest slot ``nr``
+with a delay measurement, and its age ``gap``. A delay measurement always
+becomes the new reference with ``gap = 0``, also when ``SCO`` is low or the
+old reference was not used. ``gap`` then counts the boundaries that snp_trk
+sees, saturating at 7, so when slot ``n`` closes ``gap = n - nr`` for every
+reference up to 7 slots old. The reference is forgotten at the boundary
+that ends a slot which did not start in step, so at the close of slot ``n``
+it is still held only if slots ``nr + 1`` to ``n`` all started in step. When
+slot ``n`` closes with a reference held and ``gap`` from 1 to 4:
 
 .. code-block:: text
 
@@ -346,9 +367,10 @@ a delay measurement. With ``gap = (n - nr) mod 2^14`` from 1 to 4:
    sco = sat(sco + rnd(r - sco, ks), 32)
 
 with ``M(gap) = round(2^32 / (7680 gap))``: 559241, 279620, 186414, 139810.
-The sample-clock presence bit is high when ``SCO`` is set, and ``sco``
-updates only then. A delay measurement always becomes the new reference,
-also when ``SCO`` is low or the gap is out of range.
+``sco`` updates only with ``SCO`` set, and the sample-clock presence bit is
+high when it updates. A reference more than 4 slots old or from before a
+break in the slot timeline is not used, whatever the length of the break or
+of the run without a delay measurement.
 
 Delay profile
 -------------
@@ -490,9 +512,9 @@ Soft reset
 ----------
 
 The soft reset empties both measurement sets, the bank marks and the profile
-pass, and cancels a close. It keeps the loop state, the drift reference, the
-slot count and the sampled ``D`` values. The loop state is cleared only by
-``CLEAR`` and by the hardware reset.
+pass, and cancels a close. It keeps the loop state, the drift reference and
+its age, the slot count, ``c_b`` and the sampled ``D`` values. The loop
+state is cleared only by ``CLEAR`` and by the hardware reset.
 
 Clock gating
 ------------
@@ -502,8 +524,8 @@ every ``seq_smp_boundary`` and ``trk_close_due``. snp_seq requests it for
 ``fft_cp_valid``, an inverse ``fft_out_valid``, ``chest_trk_valid``,
 ``cfg_trk_clear``, the soft reset and while ``trk_idle`` is low. Every
 boundary is clocked, also during DRX sleep and its wake lead, because the
-slot count, ``c_b``, ``D`` and the copies of ``F`` advance there, so the wake
-lead in ``DRX_LEAD1`` has no effect on snp_trk.
+slot count, ``c_b``, ``D``, the reference age and the copies of ``F``
+advance there, so the wake lead in ``DRX_LEAD1`` has no effect on snp_trk.
 
 ``trk_idle`` is registered. It is low from the cycle after an input until
 the input is in its measurement set, while the profile pipeline, its read
