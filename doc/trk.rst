@@ -183,11 +183,12 @@ profile pass starts, so a change applies from the next close or pass.
 Slots and attribution
 ---------------------
 
-snp_trk keeps the slot count ``m`` and the sample count ``c_b`` (all 64
-bits of ``seq_count``) of the latest boundary, and ``D(m)`` and ``D(m - 1)``.
-Every input before the first boundary after reset is dropped. The time into
-the current slot is ``t = (seq_count - c_b) mod 2^16``, formed from the live
-``seq_count`` in every cycle. Each input is assigned to a slot as follows.
+snp_trk keeps the slot count ``m``, the sample counts ``c_b(m)`` and
+``c_b(m - 1)`` (all 64 bits of ``seq_count``) of the latest two boundaries,
+and ``D(m)`` and ``D(m - 1)``. Every input before the first boundary after
+reset is dropped. The time into the current slot is
+``t = (seq_count - c_b(m)) mod 2^16``, formed from the live ``seq_count`` in
+every cycle. Each input is assigned to a slot as follows.
 
 .. list-table::
    :header-rows: 1
@@ -226,7 +227,8 @@ at under 1,500 samples more when the DMRS lies in symbols 12 and 13. A late
 PDSCH (``K0 = 0``) measured as a backlog after the close contributes nothing.
 
 Slot ``m`` starts in step when its boundary lies one nominal slot after
-the boundary before, which snp_trk checks on all 64 bits:
+the boundary before, which snp_trk checks on all 64 bits from the registered
+counts:
 
 .. code-block:: text
 
@@ -513,7 +515,7 @@ Soft reset
 
 The soft reset empties both measurement sets, the bank marks and the profile
 pass, and cancels a close. It keeps the loop state, the drift reference and
-its age, the slot count, ``c_b`` and the sampled ``D`` values. The loop
+its age, the slot count, both ``c_b`` and the sampled ``D`` values. The loop
 state is cleared only by ``CLEAR`` and by the hardware reset.
 
 Clock gating
@@ -534,7 +536,8 @@ measurement set is not work, so the gate is closed between the inputs of a
 slot. ``trk_close_due`` opens the gate in the cycle in which ``t`` first
 reaches 4,096, so the report comes in the same cycle as with gating off.
 
-The registered inputs load through ``u_gate_cp`` and ``u_gate_chest``, each
+The registered inputs load through ``u_gate_cp`` and ``u_gate_chest``, the
+two boundary counts through ``u_gate_boundary`` at each boundary, each
 measurement set has six gated groups clocked only when written, and the close
 engine with the CORDIC and the loop state runs on ``u_gate_close``. That gate
 is open while a close starts or runs and for a report, a boundary, ``CLEAR``
@@ -557,11 +560,11 @@ default). The register bits behind each clock are given below.
    * - Clock
      - Register bits
    * - Unit clock (boundary tracking, set flags, profile)
-     - 1,439
+     - 1,424
    * - Close engine gate (``u_gate_close``)
-     - 1,152
-   * - ``u_gate_chest``, ``u_gate_cp``
-     - 164, 95
+     - 1,141
+   * - ``u_gate_chest``, ``u_gate_cp``, ``u_gate_boundary``
+     - 164, 95, 128
    * - Per set: slope sums, correlation sums, phase record, head, first
        record, profile results
      - 94, 88, 72, 30, 26, 19

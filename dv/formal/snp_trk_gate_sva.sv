@@ -17,18 +17,18 @@ module snp_trk_gate_sva (
     input logic         close_busy,
     input logic         prof_busy,
     input logic         close_load,
-    input logic [141:0] unit_state,
+    input logic [254:0] unit_state,
     input logic [ 17:0] profile_state,
-    input logic [256:0] close_state
+    input logic [245:0] close_state
 );
 
   logic         srst_q;
   logic         unit_gate;
   logic         unit_closed_q;
   logic         close_closed_q;
-  logic [141:0] unit_state_q;
+  logic [254:0] unit_state_q;
   logic [ 17:0] profile_state_q;
-  logic [256:0] close_state_q;
+  logic [245:0] close_state_q;
   logic         work;
 
   // Model the enable that snp_seq and snp_top give the unit gate with gating on

@@ -15,6 +15,8 @@
 #define TRK_ANGLE_W 20
 #define TRK_CORDIC_STEPS 18
 #define TRK_SLOT_MASK 0x3FFF
+#define TRK_SLOT_SAMPLES 7680
+#define TRK_AGE_MAX 7
 
 static const long long cordic_table[TRK_CORDIC_STEPS] = {
     131072, 77376, 40884, 20753, 10417, 5213, 2607, 1304, 652,
@@ -54,6 +56,7 @@ struct trk_set {
 static struct {
     int started;
     int slot;
+    int in_step;
     long long boundary_count;
     int d_now;
     int d_prev;
@@ -72,7 +75,7 @@ static struct {
     long long freq_e1;
     long long sco;
     int ref_valid;
-    int ref_slot;
+    int ref_age;
     long long ref_delay;
     int ds_class;
 
@@ -269,7 +272,7 @@ static void close_slot(struct trk_set *set)
         long long tau = -snp_model_rnd(a_p * delay_ratio[set->slope_delta], 10);
         long long ramp = snp_model_rnd((long long)set->slope_ramp + set->slope_ramp_last, 1);
         long long tabs = tau + ramp + 65536LL * trk.d_prev;
-        int gap = (n - trk.ref_slot) & TRK_SLOT_MASK;
+        int gap = trk.ref_age;
 
         if (trk.ref_valid && gap >= 1 && gap <= 4 && trk.en_sco) {
             long long dt = sat_bits(tabs - trk.ref_delay, 24);
@@ -279,7 +282,7 @@ static void close_slot(struct trk_set *set)
             present_sco = 1;
         }
         trk.ref_valid = 1;
-        trk.ref_slot = n;
+        trk.ref_age = 0;
         trk.ref_delay = tabs;
     }
 
@@ -377,6 +380,14 @@ void snp_model_trk_boundary(long long count, int slot, int d)
         if (set->open && set->slot == ((trk.slot - 1) & TRK_SLOT_MASK))
             close_slot(set);
     }
+
+    /* Age the reference, and forget it if the slot that ends broke the timeline */
+    if (!trk.in_step)
+        trk.ref_valid = 0;
+    if (trk.ref_age < TRK_AGE_MAX)
+        trk.ref_age++;
+    trk.in_step = trk.started && count - trk.boundary_count == TRK_SLOT_SAMPLES + d - trk.d_now;
+
     trk.started = 1;
     trk.slot = slot & TRK_SLOT_MASK;
     trk.boundary_count = count;

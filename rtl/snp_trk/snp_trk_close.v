@@ -9,6 +9,7 @@ module snp_trk_close (
     input  wire         clear,
     input  wire         start,
     input  wire [ 13:0] slot,
+    input  wire         slot_in_step,
     input  wire         cfg_freq,
     input  wire         cfg_sco,
     input  wire         cfg_timing,
@@ -63,6 +64,8 @@ module snp_trk_close (
   localparam integer SLOT_W = SNP_SLOT_COUNT_W;
   localparam integer DT_W = 24;
   localparam integer TIME_W = 18;
+  localparam integer AGE_W = 3;
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
 
   localparam [4:0] ST_IDLE = 5'd0;
   localparam [4:0] ST_CP = 5'd1;
@@ -171,12 +174,12 @@ module snp_trk_close (
 
   // M(gap) = round(2^32 / (7680 gap))
   function [19:0] rate_gain;
-    input [SLOT_W-1:0] gap;
+    input [AGE_W-1:0] gap;
     begin
       case (gap)
-        14'd1:   rate_gain = 20'd559241;
-        14'd2:   rate_gain = 20'd279620;
-        14'd3:   rate_gain = 20'd186414;
+        3'd1:    rate_gain = 20'd559241;
+        3'd2:    rate_gain = 20'd279620;
+        3'd3:    rate_gain = 20'd186414;
         default: rate_gain = 20'd139810;
       endcase
     end
@@ -204,7 +207,7 @@ module snp_trk_close (
   reg signed  [ LOOP_W-1:0] loop_f_edge0;
   reg signed  [ LOOP_W-1:0] loop_f_edge1;
   reg signed  [  TAU_W-1:0] loop_tau_ref;
-  reg         [ SLOT_W-1:0] loop_slot_ref;
+  reg         [  AGE_W-1:0] loop_ref_age;
   reg                       loop_ref_valid;
 
   // Values of this close
@@ -242,8 +245,10 @@ module snp_trk_close (
   wire signed [  TAU_W-1:0] tau_abs;
   wire signed [    TAU_W:0] tau_diff;
   wire signed [   DT_W-1:0] tau_step;
-  wire        [ SLOT_W-1:0] slot_gap;
   wire                      gap_ok;
+  wire                      loop_clear;
+  wire                      ref_take;
+  wire        [  AGE_W-1:0] ref_age_start;
   wire signed [ WIDE_W-1:0] wide_error;
   wire signed [ WIDE_W-1:0] wide_ec;
   wire signed [ WIDE_W-1:0] wide_v;
@@ -309,7 +314,7 @@ module snp_trk_close (
   // variables of a function called inside one into flops with several drivers
   assign phase_gain_value = phase_gain(phase_dist);
   assign slope_gain_value = slope_gain(slope_delta);
-  assign rate_gain_value = rate_gain(slot_gap);
+  assign rate_gain_value = rate_gain(loop_ref_age);
   assign sat_ec = sat_loop(wide_ec);
   assign sat_v = sat_loop(wide_v);
   assign sat_f = sat_loop(wide_f);
@@ -319,9 +324,8 @@ module snp_trk_close (
   assign phase_ok = phase_present && phase_dist != 4'd0 && phase_dist <= phase_sym;
   assign slope_ok = slope_present && slope_delta != 4'd0 && slope_delta <= SNP_TRK_DELTA_MAX[3:0];
   assign phase_span = useful_start(phase_sym) - useful_start(phase_sym - phase_dist);
-  assign slot_gap = close_slot - loop_slot_ref;
-  assign gap_ok = loop_ref_valid && slot_gap != {SLOT_W{1'b0}} &&
-      slot_gap <= SNP_TRK_GAP_MAX[SLOT_W-1:0];
+  assign gap_ok = loop_ref_valid && loop_ref_age != {AGE_W{1'b0}} &&
+      loop_ref_age <= SNP_TRK_GAP_MAX[AGE_W-1:0];
   assign timing_present = prof_present && (close_timing_on || close_ds_on);
   assign ki_shift = {1'b0, close_ki};
 
@@ -580,6 +584,34 @@ module snp_trk_close (
     end
   end
 
+  assign loop_clear = (clear || close_clear_pending) && (close_state == ST_IDLE || srst);
+  assign ref_take = close_state == ST_REPORT && !srst && !clear && slope_ok;
+  assign ref_age_start = ref_take ? {AGE_W{1'b0}} : loop_ref_age;
+
+  // Take the delay reference on report and age it at each boundary. A
+  // reference taken in a boundary cycle is one boundary old after it.
+  always @(posedge trk_close_clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_tau_ref   <= {TAU_W{1'b0}};
+      loop_ref_age   <= {AGE_W{1'b0}};
+      loop_ref_valid <= 1'b0;
+    end else if (loop_clear) begin
+      loop_ref_valid <= 1'b0;
+    end else begin
+      if (ref_take) begin
+        loop_tau_ref   <= close_tau;
+        loop_ref_age   <= {AGE_W{1'b0}};
+        loop_ref_valid <= 1'b1;
+      end
+
+      // Forget the reference when the slot that ends did not start in step
+      if (boundary) begin
+        if (!slot_in_step) loop_ref_valid <= 1'b0;
+        if (ref_age_start != AGE_MAX) loop_ref_age <= ref_age_start + 1'b1;
+      end
+    end
+  end
+
   // Commit on report, and clear the loop state on CLEAR
   always @(posedge trk_close_clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -588,9 +620,6 @@ module snp_trk_close (
       loop_sco <= {LOOP_W{1'b0}};
       loop_f_edge0 <= {LOOP_W{1'b0}};
       loop_f_edge1 <= {LOOP_W{1'b0}};
-      loop_tau_ref <= {TAU_W{1'b0}};
-      loop_slot_ref <= {SLOT_W{1'b0}};
-      loop_ref_valid <= 1'b0;
       close_clear_pending <= 1'b0;
       trk_meas_valid <= 1'b0;
       trk_meas_slot <= {SLOT_W{1'b0}};
@@ -604,13 +633,12 @@ module snp_trk_close (
     end else begin
       trk_meas_valid <= 1'b0;
       trk_rec_valid  <= 1'b0;
-      if ((clear || close_clear_pending) && (close_state == ST_IDLE || srst)) begin
+      if (loop_clear) begin
         loop_f <= {LOOP_W{1'b0}};
         loop_v <= {LOOP_W{1'b0}};
         loop_sco <= {LOOP_W{1'b0}};
         loop_f_edge0 <= {LOOP_W{1'b0}};
         loop_f_edge1 <= {LOOP_W{1'b0}};
-        loop_ref_valid <= 1'b0;
         close_clear_pending <= 1'b0;
       end else if (clear) begin
         close_clear_pending <= 1'b1;
@@ -620,11 +648,6 @@ module snp_trk_close (
           loop_v <= close_v;
         end
         if (close_sco_on && close_sco_ok) loop_sco <= close_sco;
-        if (close_state == ST_REPORT && slope_ok) begin
-          loop_tau_ref   <= close_tau;
-          loop_slot_ref  <= close_slot;
-          loop_ref_valid <= 1'b1;
-        end
         trk_meas_valid <= 1'b1;
         trk_meas_slot <= close_slot;
         trk_meas_freq <= close_freq_on && close_freq_ok;
