@@ -629,6 +629,20 @@ second test ``trk_<case>_bitexact``.
    * - ``srst``, ``hwreset``, ``clear``
      - Soft and hardware reset in mid-slot, each followed by an input in its
        first cycle, and ``CLEAR``.
+   * - ``sco_wrap``
+     - 5 ppm drift, then delay measurements 16,385 and 16,388 slots after
+       the reference, where the 14-bit slot count gives a gap of 1 and 4,
+       and one 4 slots after the reference. The first two must leave the
+       drift rate unchanged with its presence bit low and become the new
+       reference, so that the slot after each updates, and the third must
+       update. The testbench passes over each slot without input in a few
+       cycles.
+   * - ``sco_restart``
+     - 5 ppm drift, then the boundaries stopped for 40 nominal slots as
+       ``CTRL.ENABLE`` low stops them, and later for 3 nominal slots followed
+       by three slots without input, with the slot count going on by one.
+       The first delay measurement after each restart must leave the drift
+       rate unchanged with its presence bit low, and the next must update.
 
 Synthesis
 ---------

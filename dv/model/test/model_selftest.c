@@ -1355,6 +1355,33 @@ static void test_top_push(void)
     }
 }
 
+/* One slot of the drift loop scenes: a boundary and, with a delay, a DMRS record */
+static void trk_drift_slot(long long base, int slot, int with_dmrs)
+{
+    const double pi = 3.14159265358979323846;
+    double angle = -2.0 * pi * 2.0 * (slot / 64.0) / 512.0;
+
+    snp_model_trk_boundary(base, slot, 0);
+    if (with_dmrs) {
+        snp_model_trk_cp(base + 3000, slot & 1, 3, 1000, 0);
+        snp_model_trk_dmrs(base + 3500, slot & 1, 2, (int)(100000000 * cos(angle)),
+                           (int)(100000000 * sin(angle)), 2, 0, 0, 0, 0, 0);
+    }
+    snp_model_trk_advance(base + 4200);
+}
+
+/* Sample-clock presence bit of the newest report of a slot, -1 without one */
+static int trk_sco_present(int slot)
+{
+    struct snp_model_trk_report report;
+    int present = -1;
+
+    while (snp_model_trk_report(&report))
+        if (report.slot == (slot & 0x3FFF))
+            present = report.present_sco;
+    return present;
+}
+
 /* Tracking: CORDIC, packing and one response of each loop */
 static void test_trk(void)
 {
@@ -1432,6 +1459,26 @@ static void test_trk(void)
     check(report.slot == 3 && report.present_sco &&
               fabs(report.sco - 4294967296.0 / 64.0 / 7680.0) < 200.0,
           "drift rate of 1/64 sample per slot");
+
+    /* Sample clock: the reference ages by boundaries, not by the 14-bit slot count */
+    snp_model_trk_reset();
+    snp_model_trk_config(0, 1, 0, 0, 0, 0);
+    trk_drift_slot(100, 0, 1);
+    trk_drift_slot(100 + 7680LL, 1, 1);
+    for (slot = 2; slot <= 16385; slot++)
+        trk_drift_slot(100 + 7680LL * slot, slot, 0);
+    trk_drift_slot(100 + 7680LL * 16386, 16386, 1);
+    trk_drift_slot(100 + 7680LL * 16387, 16387, 1);
+    check(trk_sco_present(16386) == 0, "no update from a reference 16,385 slots old");
+    trk_drift_slot(100 + 7680LL * 16388, 16388, 0);
+    check(trk_sco_present(16387) == 1, "the measurement at the wrap is the new reference");
+
+    /* Sample clock: a restart 10 slots late breaks the timeline */
+    trk_drift_slot(100 + 7680LL * 16398, 16389, 1);
+    trk_drift_slot(100 + 7680LL * 16399, 16390, 1);
+    check(trk_sco_present(16389) == 0, "no update across a restart 10 slots late");
+    trk_drift_slot(100 + 7680LL * 16400, 16391, 0);
+    check(trk_sco_present(16390) == 1, "the slot after the restart updates");
 
     /* Timing: one path at delay 5 gives a step of 5 and spread 0 */
     snp_model_trk_reset();

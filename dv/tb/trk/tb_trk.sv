@@ -175,6 +175,12 @@ module tb_trk;
   int     dmrs_sym              [$];
   int     skip_first = -1;
   int     skip_last = -1;
+  int     skip_from             [$];
+  int     skip_to               [$];
+  int     pause_after           [int];
+  bit     sco_expect            [int];
+  bit     fast_skip = 1'b0;
+  int     progress_every = 5;
   bit     skip_dmrs_only = 1'b0;
   int     srst_slot = -1;
   int     hwreset_slot = -1;
@@ -192,6 +198,7 @@ module tb_trk;
   int     slot = 0;
   longint next_boundary = 2000;
   longint nominal_next = 2000;
+  longint slot_start = 0;
   longint d_active = 0;
   longint d_active_placing = 0;
   longint f_active = 0;
@@ -321,6 +328,22 @@ module tb_trk;
     end
   endtask
 
+  // Slots without input
+  function automatic bit slot_skipped(int m);
+    if (m >= skip_first && m <= skip_last) return 1'b1;
+    foreach (skip_from[i]) if (m >= skip_from[i] && m <= skip_to[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Jump the sample count to just before the next boundary once nothing more
+  // can arrive in the slot, so that long runs without input cost few cycles
+  function automatic bit fast_forward();
+    if (!fast_skip || sample + 2 >= next_boundary) return 1'b0;
+    if (cp_queue.size() > 0 || chest_queue.size() > 0 || inverse_queue.size() > 0) return 1'b0;
+    if (stream_pos >= 0 || !trk_idle) return 1'b0;
+    return slot_skipped(slot - 1) && slot_skipped(slot - 2) || sample + 1 - slot_start > 9000;
+  endfunction
+
   // Measurements of slot m, from its residual offset and delay
   task automatic schedule_slot(int m, longint boundary);
     real f_res = (cfo_true - f_active) / TURN;
@@ -330,7 +353,7 @@ module tb_trk;
     real angle;
     int  previous = -1;
     bit  first_dmrs = 1'b1;
-    bit  skipped = (m >= skip_first && m <= skip_last);
+    bit  skipped = slot_skipped(m);
     slot_f_res[m] = f_res * SAMPLE_RATE;
     slot_tau_rel[m] = tau_rel;
     slot_has_input[m] = !skipped || skip_dmrs_only;
@@ -407,6 +430,7 @@ module tb_trk;
         if (sample + 1 == next_boundary) begin
           seq_smp_boundary <= 1'b1;
           seq_slot_count   <= 14'(slot);
+          slot_start = sample + 1;
           d_active_placing = d_active;
           if (slot == cfo_step_slot) cfo_true = cfo_true + cfo_step;
 
@@ -481,7 +505,14 @@ module tb_trk;
           end
           slot <= slot + 1;
           nominal_next += SLOT_SAMPLES;
+
+          // Stop the boundaries for whole nominal slots, as CTRL.ENABLE low
+          // does, with the slot count going on from the last one
+          if (pause_after.exists(slot)) nominal_next += pause_after[slot] * SLOT_SAMPLES;
           next_boundary <= nominal_next + d_active;
+        end else if (fast_forward()) begin
+          sample <= next_boundary - 1;
+          seq_count <= 64'(next_boundary - 1);
         end
       end
     end
@@ -555,7 +586,7 @@ module tb_trk;
   always @(posedge clk) begin
     if (rst_n && trk_meas_valid) begin
       int m;
-      m = int'(trk_meas_slot);
+      m = (slot - 1) - ((slot - 1 - int'(trk_meas_slot)) & 16383);
       if (verbose)
         $display(
             "[%0d] tb_trk: report slot %0d freq %0d sco %0d timing %0d F %0d S %0d step %0d class %0d",
@@ -858,6 +889,46 @@ module tb_trk;
         tap_delay = '{0, 2, 5};
         tap_amp = '{8000.0, 5000.0, 3000.0};
       end
+      "sco_wrap": begin
+        drift = 5.0e-6;
+        tau_start = 0.3;
+        noise = 0.00001;
+        cfg_trk_sco = 1'b1;
+        settle = 20;
+        fast_skip = 1'b1;
+        progress_every = 4096;
+
+        // References 16,385 and 16,388 slots old, then one truly 4 slots old
+        skip_from = '{25, 16411, 32800};
+        skip_to = '{16408, 32797, 32802};
+        sco_expect[16409] = 1'b0;
+        sco_expect[16410] = 1'b1;
+        sco_expect[32798] = 1'b0;
+        sco_expect[32799] = 1'b1;
+        sco_expect[32803] = 1'b1;
+        slots = 32809;
+      end
+      "sco_restart": begin
+        drift = 5.0e-6;
+        tau_start = 0.3;
+        noise = 0.00001;
+        cfg_trk_sco = 1'b1;
+        settle = 20;
+        fast_skip = 1'b1;
+
+        // Restarts 40 and 3 nominal slots late, the second followed by three slots without input
+        pause_after[22] = 40;
+        pause_after[30] = 3;
+        skip_from = '{31};
+        skip_to = '{33};
+        sco_expect[22] = 1'b1;
+        sco_expect[23] = 1'b0;
+        sco_expect[24] = 1'b1;
+        sco_expect[30] = 1'b1;
+        sco_expect[34] = 1'b0;
+        sco_expect[35] = 1'b1;
+        slots = 40;
+      end
       "srst": begin
         cfo_true = 1200.0 / SAMPLE_RATE * TURN;
         cfg_trk_freq = 1'b1;
@@ -931,6 +1002,20 @@ module tb_trk;
         fail($sformatf("slot %0d: timing presence %0d", m, rep_timing[m]));
       if (!exp_timing[m] && rep_seen.exists(m - 1) && rep_step[m] != rep_step[m-1])
         fail($sformatf("slot %0d: timing step changed without a profile", m));
+      if (sco_expect.exists(m)) begin
+        int previous = m - 1;
+        if (rep_sco[m] != sco_expect[m])
+          fail($sformatf(
+               "slot %0d: sample-clock presence %0d, expected %0d", m, rep_sco[m], sco_expect[m]));
+        while (previous > 0 && !rep_seen.exists(previous)) previous--;
+        if (!sco_expect[m] && rep_seen.exists(previous) && rep_s[m] != rep_s[previous])
+          fail($sformatf(
+               "slot %0d: drift rate moved from %0d to %0d without an update",
+               m,
+               rep_s[previous],
+               rep_s[m]
+               ));
+      end
       if (m < settle || (m >= quiet_first && m <= quiet_last)) continue;
       if (cfg_trk_freq && (slot_f_res[m] > freq_tol_hz || slot_f_res[m] < -freq_tol_hz))
         fail($sformatf("slot %0d: residual CFO %.2f Hz", m, slot_f_res[m]));
@@ -1000,7 +1085,7 @@ module tb_trk;
       int shown;
       shown = slot;
       @(posedge clk);
-      if (slot != shown && slot % 5 == 0)
+      if (slot != shown && slot % progress_every == 0)
         $display("[%0d] tb_trk: slot %0d, %0d reports", cycle, slot, reports);
     end
     check_results();
