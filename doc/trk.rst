@@ -648,22 +648,35 @@ Synthesis
 ---------
 
 ``make synth DESIGN=snp_trk`` gives the figures below, before placement and
-with the mapping buffers still in the netlist. Hold is not repaired at this
-stage, and the failing hold paths end at the profile RAM inputs.
+with the mapping buffers still in the netlist, and ``make place
+DESIGN=snp_trk`` gives them after placement and timing repair. Hold is not
+repaired at the synthesis stage, and its failing hold paths end at the
+profile RAM inputs.
 
 .. list-table::
    :header-rows: 1
 
-   * - Cells (buffers)
+   * - Stage
+     - Cells (buffers)
      - Registers
      - Area
      - Setup WNS, slow corner
      - Setup WNS, fast corner
-   * - 78,499 (41,007)
-     - 3,297
-     - 0.980 mm2
-     - +0.398 ns
-     - +2.481 ns
+   * - Synthesis
+     - 77,934 (40,446)
+     - 3,514
+     - 0.996 mm2
+     - -1.774 ns
+     - 0.000 ns
+   * - Placement
+     - 43,742 (3,450)
+     - 3,514
+     - 0.615 mm2
+     - -0.773 ns
+     - 0.000 ns
 
-The worst setup path at the slow corner runs from ``seq_timing_d``, with the
-input delay of the constraints, to the registered timing error.
+Every failing setup path starts at ``seq_count``, with the input delay of
+the constraints, and runs through the time into the slot. After placement
+they end at ``cp_slot`` (14 endpoints, -0.773 ns) and at the
+``trk_close_due`` output with its output delay (-0.087 ns). The clock-gate
+latches of the measurement sets meet setup by borrowing time.
