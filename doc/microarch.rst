@@ -611,7 +611,8 @@ Tracking (snp_fft, snp_chest, snp_trk, snp_seq)
   FFT output (``fft_out_*`` with ``fft_out_inverse``), the DMRS measurement
   records of snp_chest (``chest_trk_*``, see :doc:`chest`) and the slot marks
   ``seq_smp_boundary`` with ``seq_slot_count`` (14, slot count of the slot
-  that starts at that boundary). Once per slot ``n`` it pulses
+  that starts at that boundary) and ``seq_smp_restart`` (the first boundary
+  after ``CTRL.ENABLE`` is set). Once per slot ``n`` it pulses
   ``trk_meas_valid`` with ``trk_meas_slot`` (14, ``n``), the presence bits
   ``trk_meas_freq``, ``trk_meas_sco`` and ``trk_meas_timing``, and the new
   loop outputs ``trk_freq`` (32, ``F``), ``trk_sco`` (32, the drift rate),

@@ -41,7 +41,8 @@ then on a boundary is marked on the first accepted sample whose index is
 ``b`` or more. ``S`` then steps by one slot and ``b`` is recomputed from the
 new ``S`` and the ``D`` that the boundary commits. There is one boundary per
 nominal slot whatever ``D`` does, and a step of ``D`` that puts the next
-boundary in the past emits it on the next sample. Sample times are compared
+boundary in the past emits it on the next sample. The first boundary after
+``ENABLE`` is set comes with ``seq_smp_restart``. Sample times are compared
 as signed numbers, so a first boundary ``ORIGIN + D`` below zero is stepped
 like any other that has passed, and a ``b - LEAD`` below zero has passed.
 
@@ -558,13 +559,13 @@ symbol starts and lengths of the search only on ``seq_smp_sym_start``
 (``a_search_sym_gate``).
 
 On the free clock stay only the strobe age, ``seq_smp_valid``, the
-strobe-gap flag, the boundary and symbol pulses, the DRX state with its
-settle count and compare flags, the soft reset sequence and its copies, the
-core tail, the sleep requests and the access tail. The slot tables, the
-search window offsets and the search candidate table (about 2,000 bits)
-load on most cycles of a slot or a search and stay on the core clock. The
-descriptor registers, the slot context and ``T`` of the last job have no
-reset, because nothing reads them before their valid bit is set.
+strobe-gap flag, the boundary and symbol pulses, the restart flag, the DRX
+state with its settle count and compare flags, the soft reset sequence and
+its copies, the core tail, the sleep requests and the access tail. The slot
+tables, the search window offsets and the search candidate table (about
+2,000 bits) load on most cycles of a slot or a search and stay on the core
+clock. The descriptor registers, the slot context and ``T`` of the last job
+have no reset, because nothing reads them before their valid bit is set.
 
 In snp_csr every 32-bit register, staging word and shadow copy loads through
 its own gate, opened by its write decode, the commit (active copy) or the
@@ -842,6 +843,11 @@ in bits ``[w c + w - 1 : w c]``.
      - out
      - 1
      - Sample passed to snp_fe, symbol start, boundary and commit marks
+   * - ``seq_smp_restart``
+     - out
+     - 1
+     - High with ``seq_smp_boundary`` on the first boundary after
+       ``CTRL.ENABLE`` is set
    * - ``seq_smp_data``, ``seq_smp_index``, ``seq_count``,
        ``seq_smp_sym``, ``seq_smp_sym_len``
      - out
@@ -1063,7 +1069,8 @@ snp_seq also keeps its load condition. snp_csr has no harness.
        push after the deadline
    * - ``seq_boundaries``
      - ``D`` stepping up and down, ``A`` changes, catch-up at enable,
-       ``ORIGIN + D`` on the next sample
+       ``ORIGIN + D`` on the next sample, a restart mark after each of the
+       three enables
    * - ``seq_shadow``
      - Writes completing one cycle before, in and after the commit cycle
    * - ``seq_soft_reset``

@@ -34,10 +34,15 @@ Ports
      - in
      - 1, 14
      - Slot boundary pulse and the count of the slot that starts there.
+   * - ``seq_smp_restart``
+     - in
+     - 1
+     - Restart mark, high with the first boundary after ``CTRL.ENABLE`` is
+       set.
    * - ``seq_count``
      - in
      - 64
-     - Sample counter.
+     - Sample counter. Bits 15:0 are used.
    * - ``seq_timing_d``
      - in
      - 16
@@ -183,12 +188,12 @@ profile pass starts, so a change applies from the next close or pass.
 Slots and attribution
 ---------------------
 
-snp_trk keeps the slot count ``m``, the sample counts ``c_b(m)`` and
-``c_b(m - 1)`` (all 64 bits of ``seq_count``) of the latest two boundaries,
-and ``D(m)`` and ``D(m - 1)``. Every input before the first boundary after
-reset is dropped. The time into the current slot is
-``t = (seq_count - c_b(m)) mod 2^16``, formed from the live ``seq_count`` in
-every cycle. Each input is assigned to a slot as follows.
+snp_trk keeps the slot count ``m`` and the sample count
+``c_b = seq_count[15:0]`` of the latest boundary, its restart mark, and
+``D(m)`` and ``D(m - 1)``. Every input before the first boundary after reset
+is dropped. The time into the current slot is
+``t = (seq_count[15:0] - c_b) mod 2^16``, formed from the live ``seq_count``
+in every cycle. Each input is assigned to a slot as follows.
 
 .. list-table::
    :header-rows: 1
@@ -225,22 +230,6 @@ start of symbol 13, before ``b(n + 1) + 1,400``, and the DMRS records and
 inverse transform follow within the measurement time of snp_chest, estimated
 at under 1,500 samples more when the DMRS lies in symbols 12 and 13. A late
 PDSCH (``K0 = 0``) measured as a backlog after the close contributes nothing.
-
-Slot ``m`` starts in step when its boundary lies one nominal slot after
-the boundary before, which snp_trk checks on all 64 bits from the registered
-counts:
-
-.. code-block:: text
-
-   c_b(m) - c_b(m - 1) = 7680 + D(m) - D(m - 1)
-
-Every boundary is in step while ``CTRL.ENABLE`` stays set, because snp_seq
-places one boundary per nominal slot and limits the change of ``D`` at a
-boundary (see :doc:`seq`). While ``ENABLE`` is low there are no boundaries
-and the slot count stops. The first boundary after ``ENABLE`` is set again
-is in step only if its nominal start ``S`` is one slot after the last one,
-as when no nominal slot was missed and ``ORIGIN`` is unchanged. The first
-boundary after reset is not in step.
 
 A slot that receives no input is never opened and gets no report, which
 snp_seq treats like a report with every presence bit low. The report of slot
@@ -356,11 +345,9 @@ The reference holds ``tabs_ref``, the ``tabs`` of the latest slot ``nr``
 with a delay measurement, and its age ``gap``. A delay measurement always
 becomes the new reference with ``gap = 0``, also when ``SCO`` is low or the
 old reference was not used. ``gap`` then counts the boundaries that snp_trk
-sees, saturating at 7, so when slot ``n`` closes ``gap = n - nr`` for every
-reference up to 7 slots old. The reference is forgotten at the boundary
-that ends a slot which did not start in step, so at the close of slot ``n``
-it is still held only if slots ``nr + 1`` to ``n`` all started in step. When
-slot ``n`` closes with a reference held and ``gap`` from 1 to 4:
+sees and saturates at 7, so ``gap = n - nr`` when slot ``n`` closes, for a
+reference up to 7 slots old. ``sco`` updates only when slot ``n`` closes
+with a reference held, ``gap`` from 1 to 4 and ``SCO`` set:
 
 .. code-block:: text
 
@@ -369,10 +356,17 @@ slot ``n`` closes with a reference held and ``gap`` from 1 to 4:
    sco = sat(sco + rnd(r - sco, ks), 32)
 
 with ``M(gap) = round(2^32 / (7680 gap))``: 559241, 279620, 186414, 139810.
-``sco`` updates only with ``SCO`` set, and the sample-clock presence bit is
-high when it updates. A reference more than 4 slots old or from before a
-break in the slot timeline is not used, whatever the length of the break or
-of the run without a delay measurement.
+The sample-clock presence bit is high when ``sco`` updates.
+
+While ``CTRL.ENABLE`` is low there are no boundaries and the slot count
+stops, so neither shows how long the break lasted. The reference is
+therefore forgotten at the boundary after the one that carries
+``seq_smp_restart``, however long ``ENABLE`` was low and even when no
+nominal slot was missed. It is not forgotten at the marked boundary itself,
+because the last slot before the break closes after that boundary. That
+slot can still update from a reference taken before the break, and the
+reference it takes is the one dropped. The first slot after a restart never
+updates ``sco``, and the slot after it can.
 
 Delay profile
 -------------
@@ -515,8 +509,9 @@ Soft reset
 
 The soft reset empties both measurement sets, the bank marks and the profile
 pass, and cancels a close. It keeps the loop state, the drift reference and
-its age, the slot count, both ``c_b`` and the sampled ``D`` values. The loop
-state is cleared only by ``CLEAR`` and by the hardware reset.
+its age, the slot count, ``c_b``, the restart mark and the sampled ``D``
+values. The loop state is cleared only by ``CLEAR`` and by the hardware
+reset.
 
 Clock gating
 ------------
@@ -526,8 +521,9 @@ every ``seq_smp_boundary`` and ``trk_close_due``. snp_seq requests it for
 ``fft_cp_valid``, an inverse ``fft_out_valid``, ``chest_trk_valid``,
 ``cfg_trk_clear``, the soft reset and while ``trk_idle`` is low. Every
 boundary is clocked, also during DRX sleep and its wake lead, because the
-slot count, ``c_b``, ``D``, the reference age and the copies of ``F``
-advance there, so the wake lead in ``DRX_LEAD1`` has no effect on snp_trk.
+slot count, ``c_b``, the restart mark, ``D``, the reference age and the
+copies of ``F`` advance there, so the wake lead in ``DRX_LEAD1`` has no
+effect on snp_trk.
 
 ``trk_idle`` is registered. It is low from the cycle after an input until
 the input is in its measurement set, while the profile pipeline, its read
@@ -536,8 +532,7 @@ measurement set is not work, so the gate is closed between the inputs of a
 slot. ``trk_close_due`` opens the gate in the cycle in which ``t`` first
 reaches 4,096, so the report comes in the same cycle as with gating off.
 
-The registered inputs load through ``u_gate_cp`` and ``u_gate_chest``, the
-two boundary counts through ``u_gate_boundary`` at each boundary, each
+The registered inputs load through ``u_gate_cp`` and ``u_gate_chest``, each
 measurement set has six gated groups clocked only when written, and the close
 engine with the CORDIC and the loop state runs on ``u_gate_close``. That gate
 is open while a close starts or runs and for a report, a boundary, ``CLEAR``
@@ -560,11 +555,11 @@ default). The register bits behind each clock are given below.
    * - Clock
      - Register bits
    * - Unit clock (boundary tracking, set flags, profile)
-     - 1,424
+     - 1,440
    * - Close engine gate (``u_gate_close``)
      - 1,141
-   * - ``u_gate_chest``, ``u_gate_cp``, ``u_gate_boundary``
-     - 164, 95, 128
+   * - ``u_gate_chest``, ``u_gate_cp``
+     - 164, 95
    * - Per set: slope sums, correlation sums, phase record, head, first
        record, profile results
      - 94, 88, 72, 30, 26, 19
@@ -638,11 +633,13 @@ second test ``trk_<case>_bitexact``.
        update. The testbench passes over each slot without input in a few
        cycles.
    * - ``sco_restart``
-     - 5 ppm drift, then the boundaries stopped for 40 nominal slots as
-       ``CTRL.ENABLE`` low stops them, and later for 3 nominal slots followed
-       by three slots without input, with the slot count going on by one.
-       The first delay measurement after each restart must leave the drift
-       rate unchanged with its presence bit low, and the next must update.
+     - 5 ppm drift, then three restarts as ``CTRL.ENABLE`` low gives them.
+       The boundaries stop for 40 nominal slots, for 3 nominal slots
+       followed by three slots without input, and for none. Each time the
+       slot count goes on by one and the next boundary carries
+       ``seq_smp_restart``. The slot before each restart must update, the
+       first delay measurement after it must leave the drift rate unchanged
+       with its presence bit low, and the next must update.
 
 Synthesis
 ---------

@@ -1177,7 +1177,7 @@ Simulation cost
 ~~~~~~~~~~~~~~~
 
 A top-level test costs 76,800 cycles a slot. Most of the time goes to the
-1,298 clock gates under ``snp_top``, because Verilator evaluates the latch and
+1,297 clock gates under ``snp_top``, because Verilator evaluates the latch and
 gated clock of every gate on every edge, whether or not it fires. A bench of
 1,024 gated words ran about ten times slower than with enable flops, but
 simulating the arrays as enable flops would change the RTL under test. With

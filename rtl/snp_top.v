@@ -55,6 +55,7 @@ module snp_top (
   wire [  3:0] seq_smp_sym;
   wire [  9:0] seq_smp_sym_len;
   wire         seq_smp_boundary;
+  wire         seq_smp_restart;
   wire [  9:0] seq_smp_skip;
   wire [ 31:0] seq_smp_skip_phase;
   wire         seq_gain_hold;
@@ -484,6 +485,7 @@ module snp_top (
       .seq_smp_sym(seq_smp_sym),
       .seq_smp_sym_len(seq_smp_sym_len),
       .seq_smp_boundary(seq_smp_boundary),
+      .seq_smp_restart(seq_smp_restart),
       .seq_smp_skip(seq_smp_skip),
       .seq_smp_skip_phase(seq_smp_skip_phase),
       .seq_gain_hold(seq_gain_hold),
@@ -1134,6 +1136,7 @@ module snp_top (
       .test_en(test_en),
       .seq_srst(seq_srst_trk),
       .seq_smp_boundary(seq_smp_boundary),
+      .seq_smp_restart(seq_smp_restart),
       .seq_slot_count(seq_slot_count),
       .seq_count(seq_count),
       .seq_timing_d(seq_timing_d),

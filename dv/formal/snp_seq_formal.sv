@@ -104,6 +104,7 @@ module snp_seq_formal (
   logic [3:0] seq_smp_sym;
   logic [9:0] seq_smp_sym_len;
   logic seq_smp_boundary;
+  logic seq_smp_restart;
   logic [9:0] seq_smp_skip;
   logic [31:0] seq_smp_skip_phase;
   logic seq_gain_hold;
@@ -249,6 +250,7 @@ module snp_seq_formal (
       .seq_smp_sym(seq_smp_sym),
       .seq_smp_sym_len(seq_smp_sym_len),
       .seq_smp_boundary(seq_smp_boundary),
+      .seq_smp_restart(seq_smp_restart),
       .seq_smp_skip(seq_smp_skip),
       .seq_smp_skip_phase(seq_smp_skip_phase),
       .seq_gain_hold(seq_gain_hold),

@@ -17,7 +17,7 @@ module snp_trk_gate_sva (
     input logic         close_busy,
     input logic         prof_busy,
     input logic         close_load,
-    input logic [254:0] unit_state,
+    input logic [142:0] unit_state,
     input logic [ 17:0] profile_state,
     input logic [245:0] close_state
 );
@@ -26,7 +26,7 @@ module snp_trk_gate_sva (
   logic         unit_gate;
   logic         unit_closed_q;
   logic         close_closed_q;
-  logic [254:0] unit_state_q;
+  logic [142:0] unit_state_q;
   logic [ 17:0] profile_state_q;
   logic [245:0] close_state_q;
   logic         work;

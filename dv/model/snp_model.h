@@ -234,7 +234,7 @@ void snp_model_trk_reset(void);
 void snp_model_trk_soft_reset(void);
 void snp_model_trk_config(int freq, int sco, int timing, int ds_class, int record, int gains);
 void snp_model_trk_clear(void);
-void snp_model_trk_boundary(long long count, int slot, int d);
+void snp_model_trk_boundary(long long count, int slot, int d, int restart);
 void snp_model_trk_cp(long long count, int bank, int sym, long long re, long long im);
 void snp_model_trk_dmrs(long long count, int bank, int sym, int freq_re, int freq_im,
                         int delta, int time_valid, int time_re, int time_im, int dist,

@@ -241,7 +241,7 @@ import "DPI-C" function void snp_model_trk_config(input int freq, input int sco,
                                                   input int gains);
 import "DPI-C" function void snp_model_trk_clear();
 import "DPI-C" function void snp_model_trk_boundary(input longint count, input int slot,
-                                                    input int d);
+                                                    input int d, input int restart);
 import "DPI-C" function void snp_model_trk_cp(input longint count, input int bank, input int sym,
                                               input longint re, input longint im);
 import "DPI-C" function void snp_model_trk_dmrs(input longint count, input int bank,

@@ -254,6 +254,7 @@ struct top_state {
 
     /* Timing reference */
     int have_boundary;
+    int restart_due;
     long long next_nominal;
     long long next_boundary;
     long long slot_start;
@@ -549,6 +550,7 @@ static void start_boundaries(void)
     top.next_nominal = nominal;
     top.next_boundary = nominal + offset;
     top.have_boundary = 1;
+    top.restart_due = 1;
 }
 
 /* Soft reset */
@@ -1035,8 +1037,9 @@ static void track_boundary(long long index)
         }
     }
     if (track_top_boundary(index + 1, (int)(top.boundary_count & 0x3FFF), (int)timing_offset(),
-                           has_job, has_pdsch))
+                           top.restart_due, has_job, has_pdsch))
         top.status |= ST_MEAS_MISSING;
+    top.restart_due = 0;
 }
 
 /* Count the samples of [first, end) that snp_fe did not take */

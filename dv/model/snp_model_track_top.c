@@ -201,7 +201,8 @@ void track_top_sample(long long count, int enable)
     track_top_sample_record(count, enable, record);
 }
 
-int track_top_boundary(long long count, int slot, int d_placed, int has_job, int has_pdsch)
+int track_top_boundary(long long count, int slot, int d_placed, int restart, int has_job,
+                       int has_pdsch)
 {
     int m2 = (slot - 2) & SLOT_MASK;
     int index = m2 & (EXPECT_SLOTS - 1);
@@ -213,7 +214,7 @@ int track_top_boundary(long long count, int slot, int d_placed, int has_job, int
     int record[4];
     long long whole;
 
-    snp_model_trk_boundary(count, slot & SLOT_MASK, d_placed);
+    snp_model_trk_boundary(count, slot & SLOT_MASK, d_placed, restart);
     take_reports(record);
 
     /* The boundary sample adds the rate in force before the commit */

@@ -19,7 +19,8 @@ long long track_top_g(void);
 void track_top_sample(long long count, int enable);
 int track_top_sample_record(long long count, int enable, int *record);
 int track_top_ds_class(int fallback);
-int track_top_boundary(long long count, int slot, int d_placed, int has_job, int has_pdsch);
+int track_top_boundary(long long count, int slot, int d_placed, int restart, int has_job,
+                       int has_pdsch);
 void track_top_live_d(int d);
 int track_top_ramp(void);
 void track_top_cp(long long count, int bank, int sym, int adv, const int (*history)[4],

@@ -15,7 +15,6 @@
 #define TRK_ANGLE_W 20
 #define TRK_CORDIC_STEPS 18
 #define TRK_SLOT_MASK 0x3FFF
-#define TRK_SLOT_SAMPLES 7680
 #define TRK_AGE_MAX 7
 
 static const long long cordic_table[TRK_CORDIC_STEPS] = {
@@ -56,7 +55,7 @@ struct trk_set {
 static struct {
     int started;
     int slot;
-    int in_step;
+    int restart;
     long long boundary_count;
     int d_now;
     int d_prev;
@@ -370,7 +369,7 @@ void snp_model_trk_clear(void)
     trk.ref_valid = 0;
 }
 
-void snp_model_trk_boundary(long long count, int slot, int d)
+void snp_model_trk_boundary(long long count, int slot, int d, int restart)
 {
     close_due(count);
     if (trk.started) {
@@ -381,12 +380,12 @@ void snp_model_trk_boundary(long long count, int slot, int d)
             close_slot(set);
     }
 
-    /* Age the reference, and forget it if the slot that ends broke the timeline */
-    if (!trk.in_step)
+    /* Age the reference, and forget it at the end of a slot opened by a restart */
+    if (trk.restart)
         trk.ref_valid = 0;
     if (trk.ref_age < TRK_AGE_MAX)
         trk.ref_age++;
-    trk.in_step = trk.started && count - trk.boundary_count == TRK_SLOT_SAMPLES + d - trk.d_now;
+    trk.restart = restart;
 
     trk.started = 1;
     trk.slot = slot & TRK_SLOT_MASK;

@@ -43,6 +43,7 @@ module snp_seq (
     seq_smp_sym,
     seq_smp_sym_len,
     seq_smp_boundary,
+    seq_smp_restart,
     seq_smp_skip,
     seq_smp_skip_phase,
     seq_gain_hold,
@@ -240,6 +241,7 @@ module snp_seq (
   output wire [SNP_SYM_W-1:0] seq_smp_sym;
   output wire [9:0] seq_smp_sym_len;
   output wire seq_smp_boundary;
+  output wire seq_smp_restart;
   output wire [9:0] seq_smp_skip;
   output wire [31:0] seq_smp_skip_phase;
   output wire seq_gain_hold;
@@ -534,6 +536,7 @@ module snp_seq (
       .seq_smp_sym      (seq_smp_sym),
       .seq_smp_sym_len  (seq_smp_sym_len),
       .seq_smp_boundary (seq_smp_boundary),
+      .seq_smp_restart  (seq_smp_restart),
       .seq_smp_window   (seq_smp_window),
       .seq_window_sym   (seq_window_sym),
       .seq_count        (seq_count),

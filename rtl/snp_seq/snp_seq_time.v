@@ -22,6 +22,7 @@ module snp_seq_time (
     output reg  [ 3:0] seq_smp_sym,
     output reg  [ 9:0] seq_smp_sym_len,
     output reg         seq_smp_boundary,
+    output wire        seq_smp_restart,
     output reg         seq_smp_window,
     output reg  [ 3:0] seq_window_sym,
     output reg  [63:0] seq_count,
@@ -59,6 +60,7 @@ module snp_seq_time (
   reg [2:0] seq_settle;
   reg [12:0] seq_sym_next_pos;
   reg [12:0] seq_useful_pos;
+  reg seq_restart_due;
 
   wire seq_accept = trx_strobe && seq_strobe_age >= SEQ_GAP_FULL;
   wire [63:0] seq_count_inc = seq_count + 64'd1;
@@ -239,6 +241,19 @@ module snp_seq_time (
       seq_smp_sym_start <= seq_boundary_hit || seq_sym_hit;
     end
   end
+
+  // Mark the first boundary after the generator leaves the off state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_restart_due <= 1'b1;
+    end else if (!seq_run) begin
+      seq_restart_due <= 1'b1;
+    end else if (seq_smp_boundary) begin
+      seq_restart_due <= 1'b0;
+    end
+  end
+
+  assign seq_smp_restart = seq_smp_boundary && seq_restart_due;
 
   // Remember the symbol of the last window start
   always @(posedge seq_time_clk or negedge rst_n) begin

@@ -6,6 +6,7 @@ module snp_trk (
     input  wire         test_en,
     input  wire         seq_srst,
     input  wire         seq_smp_boundary,
+    input  wire         seq_smp_restart,
     input  wire [ 13:0] seq_slot_count,
     input  wire [ 63:0] seq_count,
     input  wire [ 15:0] seq_timing_d,
@@ -67,15 +68,11 @@ module snp_trk (
   localparam integer CHEST_W = SNP_TRK_CHEST_W;
   localparam integer D_W = SNP_TRK_D_W;
   localparam integer TIME_W = 16;
-  localparam integer COUNT_W = 64;
-  localparam integer STEP_W = D_W + 2;
   localparam [31:0] CLOSE_WORD = SNP_TRK_CLOSE_SAMPLES;
   localparam [31:0] MARGIN_WORD = SNP_TRK_ATTRIB_MARGIN;
   localparam [TIME_W-1:0] CLOSE_TIME = CLOSE_WORD[TIME_W-1:0];
   localparam [TIME_W-1:0] MARGIN = MARGIN_WORD[TIME_W-1:0];
   localparam [SLOT_W-1:0] SLOT_ONE = 1;
-  localparam [31:0] SLOT_WORD = SNP_SLOT_SAMPLES;
-  localparam [COUNT_W-1:0] SLOT_STEP = {32'd0, SLOT_WORD};
 
   // Earliest time into its slot at which a window of symbol l is complete
   function [TIME_W-1:0] late_time;
@@ -105,14 +102,10 @@ module snp_trk (
   // Slot reference
   reg                   trk_slot_known;
   reg     [ SLOT_W-1:0] trk_slot;
-  reg     [COUNT_W-1:0] trk_boundary_count;
-  reg     [COUNT_W-1:0] trk_boundary_prev;
-  reg                   trk_prev_known;
+  reg                   trk_slot_restart;
+  reg     [ TIME_W-1:0] trk_boundary_count;
   reg     [    D_W-1:0] trk_d_cur;
   reg     [    D_W-1:0] trk_d_prev;
-  wire                  trk_in_step;
-  wire    [COUNT_W-1:0] trk_interval;
-  wire    [ STEP_W-1:0] trk_interval_nominal;
   wire    [ TIME_W-1:0] trk_time;
   wire                  trk_late;
   wire    [ SLOT_W-1:0] trk_slot_prev;
@@ -148,26 +141,26 @@ module snp_trk (
   // Measurement sets, indexed by slot parity
   reg     [        1:0] set_open;
   reg     [        1:0] set_done;
-  wire    [ SLOT_W-1:0] set_slot             [0:1];
-  wire    [    D_W-1:0] set_d                [0:1];
+  wire    [ SLOT_W-1:0] set_slot            [0:1];
+  wire    [    D_W-1:0] set_d               [0:1];
   reg     [        1:0] set_cp;
-  wire    [   CP_W-1:0] set_cp_re            [0:1];
-  wire    [   CP_W-1:0] set_cp_im            [0:1];
+  wire    [   CP_W-1:0] set_cp_re           [0:1];
+  wire    [   CP_W-1:0] set_cp_im           [0:1];
   reg     [        1:0] set_slope;
-  wire    [SLOPE_W-1:0] set_slope_re         [0:1];
-  wire    [SLOPE_W-1:0] set_slope_im         [0:1];
-  wire    [        3:0] set_delta            [0:1];
-  wire    [       21:0] set_ramp             [0:1];
-  wire    [       21:0] set_ramp_last        [0:1];
+  wire    [SLOPE_W-1:0] set_slope_re        [0:1];
+  wire    [SLOPE_W-1:0] set_slope_im        [0:1];
+  wire    [        3:0] set_delta           [0:1];
+  wire    [       21:0] set_ramp            [0:1];
+  wire    [       21:0] set_ramp_last       [0:1];
   reg     [        1:0] set_phase;
-  wire    [CHEST_W-1:0] set_phase_re         [0:1];
-  wire    [CHEST_W-1:0] set_phase_im         [0:1];
-  wire    [        3:0] set_phase_sym        [0:1];
-  wire    [        3:0] set_phase_dist       [0:1];
+  wire    [CHEST_W-1:0] set_phase_re        [0:1];
+  wire    [CHEST_W-1:0] set_phase_im        [0:1];
+  wire    [        3:0] set_phase_sym       [0:1];
+  wire    [        3:0] set_phase_dist      [0:1];
   reg     [        1:0] set_prof;
-  wire    [        7:0] set_prof_first       [0:1];
-  wire    [        8:0] set_prof_spread      [0:1];
-  wire    [        1:0] set_prof_class       [0:1];
+  wire    [        7:0] set_prof_first      [0:1];
+  wire    [        8:0] set_prof_spread     [0:1];
+  wire    [        1:0] set_prof_class      [0:1];
 
   // Close control
   reg                   close_start;
@@ -219,20 +212,9 @@ module snp_trk (
   // Take the time into the slot from the live sample count. A registered copy
   // would go stale while the unit's gate is closed, and the first input after
   // a gap would then be attributed with an old time.
-  assign trk_time = seq_count[TIME_W-1:0] - trk_boundary_count[TIME_W-1:0];
+  assign trk_time = seq_count[15:0] - trk_boundary_count;
   assign trk_late = trk_time >= CLOSE_TIME;
   assign trk_slot_prev = trk_slot - SLOT_ONE;
-
-  // Compare boundaries on the full count, because CTRL.ENABLE can stay low
-  // for any time and a narrower difference would wrap onto a whole slot. The
-  // check uses the registered counts of the last two boundaries, so it is
-  // ready long before the boundary that ends the slot needs it.
-  assign trk_interval = trk_boundary_count - trk_boundary_prev;
-  assign trk_interval_nominal = SLOT_STEP[STEP_W-1:0] +
-      {{(STEP_W - D_W) {trk_d_cur[D_W-1]}}, trk_d_cur} -
-      {{(STEP_W - D_W) {trk_d_prev[D_W-1]}}, trk_d_prev};
-  assign trk_in_step = trk_prev_known && trk_interval[STEP_W-1:0] == trk_interval_nominal &&
-      trk_interval[COUNT_W-1:STEP_W] == {(COUNT_W - STEP_W){trk_interval_nominal[STEP_W-1]}};
 
   // Register the measurement inputs
   always @(posedge clk or negedge rst_n) begin
@@ -288,27 +270,6 @@ module snp_trk (
     chest_ramp_s1 <= grid_trk_ramp;
   end
 
-  // Load the boundary counts only at boundaries
-  wire trk_boundary_load = seq_smp_boundary;
-  wire trk_boundary_clk;
-
-  snp_clk_gate u_gate_boundary (
-      .clk    (clk),
-      .en     (trk_boundary_load),
-      .test_en(test_en),
-      .gclk   (trk_boundary_clk)
-  );
-
-  always @(posedge trk_boundary_clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_boundary_count <= {COUNT_W{1'b0}};
-      trk_boundary_prev  <= {COUNT_W{1'b0}};
-    end else if (trk_boundary_load) begin
-      trk_boundary_count <= seq_count;
-      trk_boundary_prev  <= trk_boundary_count;
-    end
-  end
-
   // Attribute each input to a slot and a set
   assign cp_slot_next = (trk_time >= late_time(fft_cp_sym)) ? trk_slot : trk_slot_prev;
   assign cp_set = cp_slot[0];
@@ -351,7 +312,8 @@ module snp_trk (
     if (!rst_n) begin
       trk_slot_known <= 1'b0;
       trk_slot <= {SLOT_W{1'b0}};
-      trk_prev_known <= 1'b0;
+      trk_slot_restart <= 1'b0;
+      trk_boundary_count <= {TIME_W{1'b0}};
       trk_d_cur <= {D_W{1'b0}};
       trk_d_prev <= {D_W{1'b0}};
       bank_known <= 2'b00;
@@ -367,7 +329,8 @@ module snp_trk (
       if (seq_smp_boundary) begin
         trk_slot_known <= 1'b1;
         trk_slot <= seq_slot_count;
-        trk_prev_known <= trk_slot_known;
+        trk_slot_restart <= seq_smp_restart;
+        trk_boundary_count <= seq_count[15:0];
         trk_d_prev <= trk_d_cur;
         trk_d_cur <= seq_timing_d;
       end
@@ -667,7 +630,7 @@ module snp_trk (
       .clear          (cfg_trk_clear),
       .start          (close_start),
       .slot           (set_slot[close_set]),
-      .slot_in_step   (trk_in_step),
+      .slot_restart   (trk_slot_restart),
       .cfg_freq       (cfg_trk_freq),
       .cfg_sco        (cfg_trk_sco),
       .cfg_timing     (cfg_trk_timing),

@@ -9,7 +9,7 @@ module snp_trk_close (
     input  wire         clear,
     input  wire         start,
     input  wire [ 13:0] slot,
-    input  wire         slot_in_step,
+    input  wire         slot_restart,
     input  wire         cfg_freq,
     input  wire         cfg_sco,
     input  wire         cfg_timing,
@@ -604,9 +604,12 @@ module snp_trk_close (
         loop_ref_valid <= 1'b1;
       end
 
-      // Forget the reference when the slot that ends did not start in step
+      // Forget the reference at the boundary that ends the slot opened by a
+      // restart, not at the restart itself. The slot before the restart
+      // closes after the restart boundary and takes a reference from before
+      // the break, which must not reach the next close.
       if (boundary) begin
-        if (!slot_in_step) loop_ref_valid <= 1'b0;
+        if (slot_restart) loop_ref_valid <= 1'b0;
         if (ref_age_start != AGE_MAX) loop_ref_age <= ref_age_start + 1'b1;
       end
     end

@@ -1356,12 +1356,12 @@ static void test_top_push(void)
 }
 
 /* One slot of the drift loop scenes: a boundary and, with a delay, a DMRS record */
-static void trk_drift_slot(long long base, int slot, int with_dmrs)
+static void trk_drift_slot(long long base, int slot, int restart, int with_dmrs)
 {
     const double pi = 3.14159265358979323846;
     double angle = -2.0 * pi * 2.0 * (slot / 64.0) / 512.0;
 
-    snp_model_trk_boundary(base, slot, 0);
+    snp_model_trk_boundary(base, slot, 0, restart);
     if (with_dmrs) {
         snp_model_trk_cp(base + 3000, slot & 1, 3, 1000, 0);
         snp_model_trk_dmrs(base + 3500, slot & 1, 2, (int)(100000000 * cos(angle)),
@@ -1426,9 +1426,9 @@ static void test_trk(void)
     /* Frequency: a correlation of -512 f turns with f = 2^-16, kp = 0, no integral */
     snp_model_trk_reset();
     snp_model_trk_config(1, 0, 0, 0, 1, 0);
-    snp_model_trk_boundary(100, 0, 0);
+    snp_model_trk_boundary(100, 0, 0, 1);
     snp_model_trk_cp(100 + 3000, 0, 3, 1000000, -(long long)(1000000 * tan(2 * pi / 128)));
-    snp_model_trk_boundary(100 + 7680, 1, 0);
+    snp_model_trk_boundary(100 + 7680, 1, 0, 0);
     snp_model_trk_advance(100 + 7680 + 4096);
     check(snp_model_trk_report(&report) && report.slot == 0 && report.present_freq &&
               report.freq > 65536 - 64 && report.freq < 65536 + 64,
@@ -1444,12 +1444,12 @@ static void test_trk(void)
         double tau = slot / 64.0;
         double angle = -2.0 * pi * 2.0 * tau / 512.0;
 
-        snp_model_trk_boundary(base, slot, 0);
+        snp_model_trk_boundary(base, slot, 0, slot == 0);
         snp_model_trk_cp(base + 3000, 1, 3, 1000, 0);
         snp_model_trk_dmrs(base + 3500, 1, 2, (int)(100000000 * cos(angle)),
                            (int)(100000000 * sin(angle)), 2, 0, 0, 0, 0, 0);
     }
-    snp_model_trk_boundary(100 + 7680LL * 4, 4, 0);
+    snp_model_trk_boundary(100 + 7680LL * 4, 4, 0, 0);
     snp_model_trk_advance(100 + 7680LL * 4 + 4096);
     while (snp_model_trk_report(&report))
         if (report.slot == 3)
@@ -1463,22 +1463,31 @@ static void test_trk(void)
     /* Sample clock: the reference ages by boundaries, not by the 14-bit slot count */
     snp_model_trk_reset();
     snp_model_trk_config(0, 1, 0, 0, 0, 0);
-    trk_drift_slot(100, 0, 1);
-    trk_drift_slot(100 + 7680LL, 1, 1);
+    trk_drift_slot(100, 0, 1, 1);
+    trk_drift_slot(100 + 7680LL, 1, 0, 1);
     for (slot = 2; slot <= 16385; slot++)
-        trk_drift_slot(100 + 7680LL * slot, slot, 0);
-    trk_drift_slot(100 + 7680LL * 16386, 16386, 1);
-    trk_drift_slot(100 + 7680LL * 16387, 16387, 1);
+        trk_drift_slot(100 + 7680LL * slot, slot, 0, 0);
+    trk_drift_slot(100 + 7680LL * 16386, 16386, 0, 1);
+    trk_drift_slot(100 + 7680LL * 16387, 16387, 0, 1);
     check(trk_sco_present(16386) == 0, "no update from a reference 16,385 slots old");
-    trk_drift_slot(100 + 7680LL * 16388, 16388, 0);
+    trk_drift_slot(100 + 7680LL * 16388, 16388, 0, 0);
     check(trk_sco_present(16387) == 1, "the measurement at the wrap is the new reference");
 
-    /* Sample clock: a restart 10 slots late breaks the timeline */
-    trk_drift_slot(100 + 7680LL * 16398, 16389, 1);
-    trk_drift_slot(100 + 7680LL * 16399, 16390, 1);
-    check(trk_sco_present(16389) == 0, "no update across a restart 10 slots late");
-    trk_drift_slot(100 + 7680LL * 16400, 16391, 0);
-    check(trk_sco_present(16390) == 1, "the slot after the restart updates");
+    /* Sample clock: a restart 10 slots late, the last slot before it still updating */
+    trk_drift_slot(100 + 7680LL * 16389, 16389, 0, 1);
+    trk_drift_slot(100 + 7680LL * 16390, 16390, 0, 1);
+    trk_drift_slot(100 + 7680LL * 16401, 16391, 1, 1);
+    check(trk_sco_present(16390) == 1, "the slot before the restart updates after it");
+    trk_drift_slot(100 + 7680LL * 16402, 16392, 0, 1);
+    check(trk_sco_present(16391) == 0, "no update across a restart 10 slots late");
+    trk_drift_slot(100 + 7680LL * 16403, 16393, 0, 0);
+    check(trk_sco_present(16392) == 1, "the slot after the restart updates");
+
+    /* Sample clock: a restart with no slot missed also drops the reference */
+    trk_drift_slot(100 + 7680LL * 16404, 16394, 0, 1);
+    trk_drift_slot(100 + 7680LL * 16405, 16395, 1, 1);
+    trk_drift_slot(100 + 7680LL * 16406, 16396, 0, 0);
+    check(trk_sco_present(16395) == 0, "no update across a restart in step");
 
     /* Timing: one path at delay 5 gives a step of 5 and spread 0 */
     snp_model_trk_reset();
@@ -1489,11 +1498,11 @@ static void test_trk(void)
         re1[k] = k == 5 ? 0 : 0;
         im1[k] = k == 5 ? 3000 : 0;
     }
-    snp_model_trk_boundary(100, 0, 0);
+    snp_model_trk_boundary(100, 0, 0, 1);
     snp_model_trk_cp(100 + 3000, 0, 3, 1000, 0);
     snp_model_trk_dmrs(100 + 3500, 0, 2, 1000, 0, 2, 0, 0, 0, 0, 0);
     snp_model_trk_profile(100 + 4000, re0, im0, re1, im1);
-    snp_model_trk_boundary(100 + 7680, 1, 0);
+    snp_model_trk_boundary(100 + 7680, 1, 0, 0);
     snp_model_trk_advance(100 + 7680 + 4096);
     check(snp_model_trk_report(&report) && report.present_timing && report.timing_step == 5 &&
               report.ds_class == 0 && (report.word[3] & 0xFFFF) == 80,

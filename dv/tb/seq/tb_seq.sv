@@ -153,6 +153,7 @@ module tb_seq;
   logic [  3:0] seq_smp_sym;
   logic [  9:0] seq_smp_sym_len;
   logic         seq_smp_boundary;
+  logic         seq_smp_restart;
   logic [  9:0] seq_smp_skip;
   logic [ 31:0] seq_smp_skip_phase;
   logic         seq_gain_hold;
@@ -362,6 +363,7 @@ module tb_seq;
       .seq_smp_sym         (seq_smp_sym),
       .seq_smp_sym_len     (seq_smp_sym_len),
       .seq_smp_boundary    (seq_smp_boundary),
+      .seq_smp_restart     (seq_smp_restart),
       .seq_smp_skip        (seq_smp_skip),
       .seq_smp_skip_phase  (seq_smp_skip_phase),
       .seq_gain_hold       (seq_gain_hold),
@@ -660,6 +662,7 @@ module tb_seq;
 
   // Boundaries
   bit model_running = 0;
+  bit model_restart_due = 0;
   bit model_in_slot = 0;
   longint model_s_next = 0;
   longint model_b_next = 0;
@@ -749,6 +752,7 @@ module tb_seq;
   endtask
   bit expect_valid = 0;
   bit expect_boundary = 0;
+  bit expect_restart = 0;
   bit expect_sym_start = 0;
   int expect_sym = 0;
   int expect_len = 0;
@@ -756,6 +760,7 @@ module tb_seq;
   logic [47:0] expect_data = 0;
   bit expect_gap = 0;
   int boundaries_seen = 0;
+  int restarts_seen = 0;
   longint boundary_log[$];
 
   // Jobs
@@ -1023,6 +1028,13 @@ module tb_seq;
              expect_boundary
              ));
       if (seq_commit !== expect_boundary) fail("seq_commit differs from the boundary");
+      if (seq_smp_restart !== (expect_boundary && expect_restart))
+        fail($sformatf(
+             "restart mark %b at sample %0d, expected %b",
+             seq_smp_restart,
+             seq_smp_index,
+             expect_boundary && expect_restart
+             ));
       if (seq_smp_sym_start !== expect_sym_start)
         fail($sformatf(
              "symbol start %b at sample %0d, expected %b (symbol %0d)",
@@ -1050,6 +1062,7 @@ module tb_seq;
     end
     expect_valid = 0;
     expect_boundary = 0;
+    expect_restart = 0;
     expect_sym_start = 0;
     expect_gap = 0;
 
@@ -1099,8 +1112,9 @@ module tb_seq;
             // First boundary at ORIGIN + D, stepped past the counter
             model_s_next = model_origin;
             while (model_count > model_s_next + model_d_total()) model_s_next += SLOT;
-            model_b_next  = model_s_next + model_d_total();
-            model_running = 1;
+            model_b_next      = model_s_next + model_d_total();
+            model_running     = 1;
+            model_restart_due = 1;
           end
           if (!apb_pwdata[0]) begin
             model_running = 0;
@@ -1125,10 +1139,13 @@ module tb_seq;
           if (index != model_b_next)
             fail($sformatf("boundary %0d expected, sample %0d came", model_b_next, index));
           expect_boundary = 1;
+          expect_restart = model_restart_due;
           expect_sym_start = 1;
           expect_sym = 0;
           expect_len = 552;
           boundaries_seen++;
+          if (model_restart_due) restarts_seen++;
+          model_restart_due = 0;
           boundary_log.push_back(index);
           model_b_cur = index;
           model_in_slot = 1;
@@ -1577,6 +1594,7 @@ module tb_seq;
     #2 rst_n = 1'b1;
     model_enable = 0;
     model_running = 0;
+    model_restart_due = 0;
     model_in_slot = 0;
     model_d_pending = 0;
     model_d_active = 0;
@@ -1637,8 +1655,8 @@ module tb_seq;
       fail($sformatf("%0d expected dispatch actions never came", expected_actions.size()));
     if (errors == 0) begin
       $display(
-          "TEST PASSED: %s after %0d cycles, %0d dispatched, %0d late, %0d no bank, %0d boundaries",
-          test, cycle, dispatched, rejected_late, rejected_no_bank, boundaries_seen);
+          "TEST PASSED: %s after %0d cycles, %0d dispatched, %0d late, %0d no bank, %0d boundaries, %0d restarts",
+          test, cycle, dispatched, rejected_late, rejected_no_bank, boundaries_seen, restarts_seen);
       $finish;
     end else begin
       $display("TEST FAILED: %s, %0d errors", test, errors);

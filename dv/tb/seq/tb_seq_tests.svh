@@ -438,6 +438,7 @@ task automatic test_boundaries();
   strobe_run = 1;
   wait_count(model_b_next + 10);
   if (boundaries_seen < 10) fail($sformatf("only %0d boundaries", boundaries_seen));
+  if (restarts_seen != 3) fail($sformatf("%0d restart marks after three enables", restarts_seen));
 endtask
 
 // ---------------------------------------------------------------------------

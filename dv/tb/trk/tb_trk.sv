@@ -17,6 +17,7 @@ module tb_trk;
   logic         rst_n = 1'b0;
   logic         seq_srst = 1'b0;
   logic         seq_smp_boundary = 1'b0;
+  logic         seq_smp_restart = 1'b0;
   logic [ 13:0] seq_slot_count = '0;
   logic [ 63:0] seq_count = '0;
   logic [ 15:0] seq_timing_d = '0;
@@ -98,6 +99,7 @@ module tb_trk;
       .test_en             (1'b0),
       .seq_srst            (seq_srst),
       .seq_smp_boundary    (seq_smp_boundary),
+      .seq_smp_restart     (seq_smp_restart),
       .seq_slot_count      (seq_slot_count),
       .seq_count           (seq_count),
       .seq_timing_d        (seq_timing_d),
@@ -198,6 +200,7 @@ module tb_trk;
   int     slot = 0;
   longint next_boundary = 2000;
   longint nominal_next = 2000;
+  bit     restart_next = 1'b1;
   longint slot_start = 0;
   longint d_active = 0;
   longint d_active_placing = 0;
@@ -420,6 +423,7 @@ module tb_trk;
   // Sample counter, boundaries and the loop outputs applied two slots later
   always @(posedge clk) begin
     seq_smp_boundary <= 1'b0;
+    seq_smp_restart <= 1'b0;
     seq_srst <= 1'b0;
     cfg_trk_clear <= 1'b0;
     if (started) begin
@@ -429,6 +433,7 @@ module tb_trk;
         seq_count <= 64'(sample + 1);
         if (sample + 1 == next_boundary) begin
           seq_smp_boundary <= 1'b1;
+          seq_smp_restart  <= restart_next;
           seq_slot_count   <= 14'(slot);
           slot_start = sample + 1;
           d_active_placing = d_active;
@@ -506,9 +511,11 @@ module tb_trk;
           slot <= slot + 1;
           nominal_next += SLOT_SAMPLES;
 
-          // Stop the boundaries for whole nominal slots, as CTRL.ENABLE low
-          // does, with the slot count going on from the last one
-          if (pause_after.exists(slot)) nominal_next += pause_after[slot] * SLOT_SAMPLES;
+          // Clear CTRL.ENABLE for whole nominal slots, none for a short clear,
+          // so the boundaries stop, the slot count goes on from the last one
+          // and the next boundary carries the restart mark
+          restart_next = pause_after.exists(slot);
+          if (restart_next) nominal_next += pause_after[slot] * SLOT_SAMPLES;
           next_boundary <= nominal_next + d_active;
         end else if (fast_forward()) begin
           sample <= next_boundary - 1;
@@ -653,7 +660,7 @@ module tb_trk;
       if (cfg_trk_clear) snp_model_trk_clear();
       if (seq_smp_boundary)
         snp_model_trk_boundary(longint'(seq_count), int'(seq_slot_count), int'($signed(seq_timing_d
-                               )));
+                               )), int'(seq_smp_restart));
       if (fft_cp_valid)
         snp_model_trk_cp(longint'(seq_count), int'(fft_cp_bank), int'(fft_cp_sym), longint'($signed(
                          fft_cp_re)), longint'($signed(fft_cp_im)));
@@ -916,9 +923,11 @@ module tb_trk;
         settle = 20;
         fast_skip = 1'b1;
 
-        // Restarts 40 and 3 nominal slots late, the second followed by three slots without input
+        // Restarts 40, 3 and 0 nominal slots late, the second followed by
+        // three slots without input
         pause_after[22] = 40;
         pause_after[30] = 3;
+        pause_after[36] = 0;
         skip_from = '{31};
         skip_to = '{33};
         sco_expect[22] = 1'b1;
@@ -927,7 +936,10 @@ module tb_trk;
         sco_expect[30] = 1'b1;
         sco_expect[34] = 1'b0;
         sco_expect[35] = 1'b1;
-        slots = 40;
+        sco_expect[36] = 1'b1;
+        sco_expect[37] = 1'b0;
+        sco_expect[38] = 1'b1;
+        slots = 42;
       end
       "srst": begin
         cfo_true = 1200.0 / SAMPLE_RATE * TURN;
