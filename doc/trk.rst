@@ -644,11 +644,11 @@ second test ``trk_<case>_bitexact``.
 Synthesis
 ---------
 
-``make synth DESIGN=snp_trk`` gives the figures below, before placement and
-with the mapping buffers still in the netlist, and ``make place
-DESIGN=snp_trk`` gives them after placement and timing repair. Hold is not
-repaired at the synthesis stage, and its failing hold paths end at the
-profile RAM inputs.
+``make synth DESIGN=snp_trk`` gives the figures below before placement, with
+the mapping buffers still in the netlist, and ``make place DESIGN=snp_trk``
+gives them after placement and timing repair. Both were run at e17354b.
+Hold is not repaired at the synthesis stage, and its failing hold paths end
+at the profile RAM inputs.
 
 .. list-table::
    :header-rows: 1
@@ -660,20 +660,21 @@ profile RAM inputs.
      - Setup WNS, slow corner
      - Setup WNS, fast corner
    * - Synthesis
-     - 77,934 (40,446)
-     - 3,514
-     - 0.996 mm2
-     - -1.774 ns
+     - 74,727 (38,761)
+     - 3,401
+     - 0.959 mm2
+     - -1.919 ns
      - 0.000 ns
    * - Placement
-     - 43,742 (3,450)
-     - 3,514
-     - 0.615 mm2
-     - -0.773 ns
+     - 42,006 (3,238)
+     - 3,401
+     - 0.591 mm2
+     - -0.004 ns
      - 0.000 ns
 
 Every failing setup path starts at ``seq_count``, with the input delay of
 the constraints, and runs through the time into the slot. After placement
-they end at ``cp_slot`` (14 endpoints, -0.773 ns) and at the
-``trk_close_due`` output with its output delay (-0.087 ns). The clock-gate
-latches of the measurement sets meet setup by borrowing time.
+one path fails, to the ``trk_close_due`` output with its output delay
+(-0.004 ns). Before placement the paths also end at the ``D`` of the
+measurement sets and at ``cp_slot``. The clock-gate latches of the
+measurement sets meet setup by borrowing time.
