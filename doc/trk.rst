@@ -34,6 +34,11 @@ Ports
      - in
      - 1, 14
      - Slot boundary pulse and the count of the slot that starts there.
+   * - ``seq_smp_restart``
+     - in
+     - 1
+     - Restart mark, high with the first boundary after ``CTRL.ENABLE`` is
+       set.
    * - ``seq_count``
      - in
      - 64
@@ -184,11 +189,11 @@ Slots and attribution
 ---------------------
 
 snp_trk keeps the slot count ``m`` and the sample count
-``c_b = seq_count[15:0]`` of the latest boundary, and ``D(m)`` and
-``D(m - 1)``. Every input before the first boundary after reset is dropped.
-The time into the current slot is ``t = (seq_count[15:0] - c_b) mod 2^16``,
-formed from the live ``seq_count`` in every cycle. Each input is assigned to
-a slot as follows.
+``c_b = seq_count[15:0]`` of the latest boundary, its restart mark, and
+``D(m)`` and ``D(m - 1)``. Every input before the first boundary after reset
+is dropped. The time into the current slot is
+``t = (seq_count[15:0] - c_b) mod 2^16``, formed from the live ``seq_count``
+in every cycle. Each input is assigned to a slot as follows.
 
 .. list-table::
    :header-rows: 1
@@ -336,8 +341,13 @@ has no DMRS record, has no delay measurement. ``rho`` is the mean ramp of
 the records when the DMRS symbols are evenly spaced (2 and 11, or 2, 5, 8
 and 11).
 
-The reference is ``tabs`` and the slot count ``nr`` of the latest slot with
-a delay measurement. With ``gap = (n - nr) mod 2^14`` from 1 to 4:
+The reference holds ``tabs_ref``, the ``tabs`` of the latest slot ``nr``
+with a delay measurement, and its age ``gap``. A delay measurement always
+becomes the new reference with ``gap = 0``, also when ``SCO`` is low or the
+old reference was not used. ``gap`` then counts the boundaries that snp_trk
+sees and saturates at 7, so ``gap = n - nr`` when slot ``n`` closes, for a
+reference up to 7 slots old. ``sco`` updates only when slot ``n`` closes
+with a reference held, ``gap`` from 1 to 4 and ``SCO`` set:
 
 .. code-block:: text
 
@@ -346,9 +356,17 @@ a delay measurement. With ``gap = (n - nr) mod 2^14`` from 1 to 4:
    sco = sat(sco + rnd(r - sco, ks), 32)
 
 with ``M(gap) = round(2^32 / (7680 gap))``: 559241, 279620, 186414, 139810.
-The sample-clock presence bit is high when ``SCO`` is set, and ``sco``
-updates only then. A delay measurement always becomes the new reference,
-also when ``SCO`` is low or the gap is out of range.
+The sample-clock presence bit is high when ``sco`` updates.
+
+While ``CTRL.ENABLE`` is low there are no boundaries and the slot count
+stops, so neither shows how long the break lasted. The reference is
+therefore forgotten at the boundary after the one that carries
+``seq_smp_restart``, however long ``ENABLE`` was low and even when no
+nominal slot was missed. It is not forgotten at the marked boundary itself,
+because the last slot before the break closes after that boundary. That
+slot can still update from a reference taken before the break, and the
+reference it takes is the one dropped. The first slot after a restart never
+updates ``sco``, and the slot after it can.
 
 Delay profile
 -------------
@@ -490,9 +508,10 @@ Soft reset
 ----------
 
 The soft reset empties both measurement sets, the bank marks and the profile
-pass, and cancels a close. It keeps the loop state, the drift reference, the
-slot count and the sampled ``D`` values. The loop state is cleared only by
-``CLEAR`` and by the hardware reset.
+pass, and cancels a close. It keeps the loop state, the drift reference and
+its age, the slot count, ``c_b``, the restart mark and the sampled ``D``
+values. The loop state is cleared only by ``CLEAR`` and by the hardware
+reset.
 
 Clock gating
 ------------
@@ -502,8 +521,9 @@ every ``seq_smp_boundary`` and ``trk_close_due``. snp_seq requests it for
 ``fft_cp_valid``, an inverse ``fft_out_valid``, ``chest_trk_valid``,
 ``cfg_trk_clear``, the soft reset and while ``trk_idle`` is low. Every
 boundary is clocked, also during DRX sleep and its wake lead, because the
-slot count, ``c_b``, ``D`` and the copies of ``F`` advance there, so the wake
-lead in ``DRX_LEAD1`` has no effect on snp_trk.
+slot count, ``c_b``, the restart mark, ``D``, the reference age and the
+copies of ``F`` advance there, so the wake lead in ``DRX_LEAD1`` has no
+effect on snp_trk.
 
 ``trk_idle`` is registered. It is low from the cycle after an input until
 the input is in its measurement set, while the profile pipeline, its read
@@ -535,9 +555,9 @@ default). The register bits behind each clock are given below.
    * - Clock
      - Register bits
    * - Unit clock (boundary tracking, set flags, profile)
-     - 1,439
+     - 1,440
    * - Close engine gate (``u_gate_close``)
-     - 1,152
+     - 1,141
    * - ``u_gate_chest``, ``u_gate_cp``
      - 164, 95
    * - Per set: slope sums, correlation sums, phase record, head, first
@@ -604,27 +624,57 @@ second test ``trk_<case>_bitexact``.
    * - ``srst``, ``hwreset``, ``clear``
      - Soft and hardware reset in mid-slot, each followed by an input in its
        first cycle, and ``CLEAR``.
+   * - ``sco_wrap``
+     - 5 ppm drift, then delay measurements 16,385 and 16,388 slots after
+       the reference, where the 14-bit slot count gives a gap of 1 and 4,
+       and one 4 slots after the reference. The first two must leave the
+       drift rate unchanged with its presence bit low and become the new
+       reference, so that the slot after each updates, and the third must
+       update. The testbench passes over each slot without input in a few
+       cycles.
+   * - ``sco_restart``
+     - 5 ppm drift, then three restarts as ``CTRL.ENABLE`` low gives them.
+       The boundaries stop for 40 nominal slots, for 3 nominal slots
+       followed by three slots without input, and for none. Each time the
+       slot count goes on by one and the next boundary carries
+       ``seq_smp_restart``. The slot before each restart must update, the
+       first delay measurement after it must leave the drift rate unchanged
+       with its presence bit low, and the next must update.
 
 Synthesis
 ---------
 
-``make synth DESIGN=snp_trk`` gives the figures below, before placement and
-with the mapping buffers still in the netlist. Hold is not repaired at this
-stage, and the failing hold paths end at the profile RAM inputs.
+``make synth DESIGN=snp_trk`` gives the figures below before placement, with
+the mapping buffers still in the netlist, and ``make place DESIGN=snp_trk``
+gives them after placement and timing repair. Both were run at e17354b.
+Hold is not repaired at the synthesis stage, and its failing hold paths end
+at the profile RAM inputs.
 
 .. list-table::
    :header-rows: 1
 
-   * - Cells (buffers)
+   * - Stage
+     - Cells (buffers)
      - Registers
      - Area
      - Setup WNS, slow corner
      - Setup WNS, fast corner
-   * - 78,499 (41,007)
-     - 3,297
-     - 0.980 mm2
-     - +0.398 ns
-     - +2.481 ns
+   * - Synthesis
+     - 74,727 (38,761)
+     - 3,401
+     - 0.959 mm2
+     - -1.919 ns
+     - 0.000 ns
+   * - Placement
+     - 42,006 (3,238)
+     - 3,401
+     - 0.591 mm2
+     - -0.004 ns
+     - 0.000 ns
 
-The worst setup path at the slow corner runs from ``seq_timing_d``, with the
-input delay of the constraints, to the registered timing error.
+Every failing setup path starts at ``seq_count``, with the input delay of
+the constraints, and runs through the time into the slot. After placement
+one path fails, to the ``trk_close_due`` output with its output delay
+(-0.004 ns). Before placement the paths also end at the ``D`` of the
+measurement sets and at ``cp_slot``. The clock-gate latches of the
+measurement sets meet setup by borrowing time.

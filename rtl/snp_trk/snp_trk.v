@@ -6,6 +6,7 @@ module snp_trk (
     input  wire         test_en,
     input  wire         seq_srst,
     input  wire         seq_smp_boundary,
+    input  wire         seq_smp_restart,
     input  wire [ 13:0] seq_slot_count,
     input  wire [ 63:0] seq_count,
     input  wire [ 15:0] seq_timing_d,
@@ -101,6 +102,7 @@ module snp_trk (
   // Slot reference
   reg                   trk_slot_known;
   reg     [ SLOT_W-1:0] trk_slot;
+  reg                   trk_slot_restart;
   reg     [ TIME_W-1:0] trk_boundary_count;
   reg     [    D_W-1:0] trk_d_cur;
   reg     [    D_W-1:0] trk_d_prev;
@@ -310,6 +312,7 @@ module snp_trk (
     if (!rst_n) begin
       trk_slot_known <= 1'b0;
       trk_slot <= {SLOT_W{1'b0}};
+      trk_slot_restart <= 1'b0;
       trk_boundary_count <= {TIME_W{1'b0}};
       trk_d_cur <= {D_W{1'b0}};
       trk_d_prev <= {D_W{1'b0}};
@@ -326,6 +329,7 @@ module snp_trk (
       if (seq_smp_boundary) begin
         trk_slot_known <= 1'b1;
         trk_slot <= seq_slot_count;
+        trk_slot_restart <= seq_smp_restart;
         trk_boundary_count <= seq_count[15:0];
         trk_d_prev <= trk_d_cur;
         trk_d_cur <= seq_timing_d;
@@ -626,6 +630,7 @@ module snp_trk (
       .clear          (cfg_trk_clear),
       .start          (close_start),
       .slot           (set_slot[close_set]),
+      .slot_restart   (trk_slot_restart),
       .cfg_freq       (cfg_trk_freq),
       .cfg_sco        (cfg_trk_sco),
       .cfg_timing     (cfg_trk_timing),
