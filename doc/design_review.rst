@@ -742,3 +742,16 @@ None yet is listed in the known issues.
      - None yet. The offset has the width that the register map gives it,
        and a wider one changes the map. Listed in the known issues.
      - Not run
+   * - T36
+     - Sample-clock tracking on, a delay measurement in slot ``n`` and the
+       next in slot ``n + 16,385``, or ``CTRL.ENABLE`` low for 40 slots
+       between two. The reference age was kept modulo 2^14 slots and did
+       not advance while the slot count stopped, so a stale reference was
+       taken as one or two slots old and the drift rate jumped (to about
+       4,170 ppm at the wrap and -225 ppm after the restart of a 20 ppm
+       cell).
+     - high
+     - The age counts boundaries and saturates, and snp_seq marks the first
+       boundary after ``ENABLE`` is set, after which the reference is
+       forgotten, in the RTL and the model.
+     - ``trk_sco_wrap``, ``trk_sco_restart``, ``top_track_sco_restart``

@@ -296,6 +296,12 @@ Design limits
        timing loop cannot recover from it. Software must disable the block
        and write a new ``ORIGIN`` before that. This is reasoned from the
        RTL and the model, which keeps the same width, and not run.
+   * - Sample clock after a restart
+     - The delay reference is forgotten when ``CTRL.ENABLE`` is set again,
+       so the first slot after a restart has no sample-clock measurement,
+       even when no slot was missed. With ``SCO`` on and a PDSCH in that
+       slot, its sample-clock presence bit is low and ``STATUS.MEAS_MISSING``
+       can be set.
    * - Delay range of the timing loop
      - The profile of an LS comb repeats every 128 samples for type 1 and
        85.3 samples for type 2, so snp_trk searches the first path from -64

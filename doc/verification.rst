@@ -82,8 +82,8 @@ scenes that repeat a feature over many slots, the further seeds and variants,
 and the characterization runs. ``make test-long`` runs it, and it must pass
 before a change of the RTL lands. A test keeps its cycle limit, plusargs and
 checks in either tier. Every known failure but
-``top_search_late_window_bursts5`` and ``top_track_sco_restart`` is in the
-CI tier, where it runs and is reported as ``XFAIL`` (or ``XPASS``).
+``top_search_late_window_bursts5`` is in the CI tier, where it runs and is
+reported as ``XFAIL`` (or ``XPASS``).
 
 You put a row in the long tier by writing ``,long`` after its status in
 ``tests.tsv`` (``must-pass,long`` or ``known-fail,long``). A row without it
@@ -117,8 +117,7 @@ with 149 of the 214 top-level tests. The long tier holds the other 65:
        ``_job_gating`` and ``_window`` (``WINDOW`` 0, 18 and 36)
    * - Tracking over 20 to 200 slots: ``top_track_sco``, ``_sco_only``,
        ``_sco_only_random``, ``_drift_gap``, ``_freq_pull``, ``_freq_step``,
-       ``_sco_long``, ``_timing_type2`` and the known failure
-       ``_sco_restart``
+       ``_sco_long``, ``_sco_restart`` and ``_timing_type2``
      - ``top_meas_overflow`` (40 slots of SCO tracking, the only test that
        fills the measurement FIFO), ``top_track_timing_dmrs`` and its
        ``_random`` form, ``top_ssb_freq_loop``, ``top_drx_trk_sleep``,
@@ -598,7 +597,7 @@ window.
        within 3 samples of the cell's drift (-17 samples), and every job
        after the gap must dispatch on the model's ``T + D`` with BER below
        10^-3 (212 wrong signs of 259,200).
-   * - ``top_track_sco_restart`` (known failure)
+   * - ``top_track_sco_restart``
      - The scene of ``top_track_sco`` with ``RECORD`` set and jobs in slots
        0 to 7 and 50 to 57. ``CTRL.ENABLE`` is cleared 5,000 samples into
        slot 8 and set again 6,000 samples before slot 50. ``ORIGIN`` stays
