@@ -725,7 +725,7 @@ None yet is listed in the known issues.
        request queue went from +8.13 ns to -1.21 ns of slack.
      - medium
      - Each window compares its own start, and the select takes one bit.
-       At 549eb51 no path into the request queue fails at synthesis.
+       At dc0ea0e no path into the request queue fails at synthesis.
      - ``make synth DESIGN=snp_seq``
    * - T34
      - The four-cell search of T30 with ``BURSTS`` 5. A candidate that

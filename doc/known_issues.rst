@@ -534,11 +534,11 @@ Checks not met or not run
        was stopped in detailed routing after its first pass left 32,047
        violations, on a host loaded with eight other builds, and that of
        snp_eq in detailed placement, to free the cores for the final test
-       runs. Placed snp_seq (``make place DESIGN=snp_seq`` at 549eb51)
-       misses setup by 7.595 ns at the slow corner on the search hold end
-       and by about 5.6 ns on the take and load of a burst into the window
+       runs. Placed snp_seq (``make place DESIGN=snp_seq`` at dc0ea0e)
+       misses setup by 9.394 ns at the slow corner on the search hold end
+       and by about 5.2 ns on the take and load of a burst into the window
        state, paths that start at unit ports (see ``syn/README.rst``). The
-       late rule of search windows adds about 1.8 ns to the second group.
+       late rule of search windows adds roughly 1.5 ns to the second group.
        Registering the loaded window starts before their compares would
        take the load off those paths, and it is not built. At unit
        synthesis, before fanout buffering, at the slow corner: snp_fe meets
@@ -557,10 +557,10 @@ Checks not met or not run
    * - Area
      - Cells without synthesis buffers at unit synthesis: snp_chest
        227,687 (498b362), snp_eq 144,891 (5be8435), snp_fft 159,672
-       (c54366e), snp_sss 84,423 (9ac42bb), snp_seq 48,140 (549eb51),
+       (c54366e), snp_sss 84,423 (9ac42bb), snp_seq 47,219 (dc0ea0e),
        snp_fe 34,958 (b6b3b9c). The late rule of search windows costs
-       snp_seq about 2,600 of its cells, most of them the window age
-       compares. The
+       snp_seq about 1,700 to 2,600 of its cells over three runs, most of
+       them the window age compares. The
        first three are above the 100,000 cells that power rule 11 allows.
        The second filter lane of snp_chest costs about 31,800 of its cells.
        No other unit was synthesized after the open estimate read of
