@@ -19,9 +19,13 @@ import flist
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SEED = 12345
+# Keep every generated file a compile unit of its own. Verilator otherwise groups
+# them by the build jobs, and a group that holds a long testbench coroutine is
+# compiled at -O0 with the scheduler beside it, which runs a top test three times
+# slower.
 VERILATOR_FLAGS = [
     "--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-O2",
-    "--output-split-cfuncs", "2000",
+    "--output-split-cfuncs", "2000", "--output-groups", "0",
     "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
 ]
 RUN_FLAGS = ["+verilator+rand+reset+2", f"+verilator+seed+{SEED}"]
